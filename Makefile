@@ -1,0 +1,103 @@
+# Fuengirola-OFDM build: lint, test, elab, synth and pnr for BUILD=large|small.
+BUILD    ?= large
+TEST     ?=
+SEED     ?= 1
+PLUSARGS ?=
+JOBS     ?= 2
+
+ifeq ($(BUILD),large)
+  NUM_CHAINS   := 4
+  FFT_LOG2_MAX := 9
+else ifeq ($(BUILD),small)
+  NUM_CHAINS   := 1
+  FFT_LOG2_MAX := 7
+else
+  $(error BUILD must be large or small)
+endif
+
+ROOT      := $(abspath .)
+OUT       ?= $(ROOT)/build/$(BUILD)
+RESULTS   := $(OUT)/results$(if $(TEST),-$(TEST)).txt
+PARAMS    := -GNUM_CHAINS=$(NUM_CHAINS) -GFFT_LOG2_MAX=$(FFT_LOG2_MAX)
+PKG_SRC   := $(ROOT)/rtl/pkg/fgr_pkg.sv $(ROOT)/rtl/pkg/fgr_regs_pkg.sv
+RTL_F     := $(ROOT)/rtl/$(BUILD).f
+PYTHON    ?= python3
+VERILATOR ?= verilator
+
+VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+          -Wno-UNOPTFLAT --x-assign unique --x-initial unique \
+          -O2 -CFLAGS -O1 -CFLAGS -march=x86-64
+
+
+UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
+TOP_TESTS  := $(shell cat dv/tests/$(BUILD).list 2>/dev/null)
+
+.PHONY: lint test elab synth pnr clean unit-% top-%
+
+# LINT
+lint:
+	@mkdir -p $(OUT)/lint
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module fgr_top
+	slang -f $(RTL_F) --top fgr_top -Weverything --ignore-unknown-modules=false -q
+
+# TEST
+ifeq ($(TEST),)
+test:
+	@rm -f $(RESULTS)
+	@for t in $(UNIT_TESTS); do $(MAKE) --no-print-directory unit-$$t BUILD=$(BUILD) SEED=$(SEED) || true; done
+	@for t in $(TOP_TESTS); do $(MAKE) --no-print-directory top-$$t BUILD=$(BUILD) SEED=$(SEED) || true; done
+	@$(PYTHON) dv/scripts/summary.py $(RESULTS)
+else ifneq ($(filter $(TEST),$(UNIT_TESTS)),)
+test:
+	@rm -f $(RESULTS)
+	@$(MAKE) --no-print-directory unit-$(TEST)
+	@$(PYTHON) dv/scripts/summary.py $(RESULTS)
+else
+test:
+	@rm -f $(RESULTS)
+	@$(MAKE) --no-print-directory top-$(TEST)
+	@$(PYTHON) dv/scripts/summary.py $(RESULTS)
+endif
+
+# one unit testbench: dv/unit/NAME/tb_NAME.sv with files.f (the RTL it needs), optional check.py
+unit-%:
+	@mkdir -p $(OUT)/unit/$*
+	@$(VERILATOR) $(VFLAGS) $(PARAMS) $(PKG_SRC) -f dv/unit/$*/files.f \
+	  dv/unit/$*/tb_$*.sv --top-module tb_$* -Mdir $(OUT)/unit/$*/obj \
+	  > $(OUT)/unit/$*/build.log 2>&1 \
+	  || { echo "unit-$* FAIL build" | tee -a $(RESULTS); tail -20 $(OUT)/unit/$*/build.log; exit 1; }
+	@cd $(OUT)/unit/$* && timeout 1200 ./obj/Vtb_$* +seed=$(SEED) +outdir=$(OUT)/unit/$* $(PLUSARGS) \
+	  > sim.log 2>&1; rc=$$?; \
+	  if [ -f $(ROOT)/dv/unit/$*/check.py ] && [ $$rc -eq 0 ]; then \
+	    $(PYTHON) $(ROOT)/dv/unit/$*/check.py $(OUT)/unit/$* >> sim.log 2>&1; rc=$$?; fi; \
+	  grep -E '^(RESULT|MEASURE)' sim.log || true; \
+	  if [ $$rc -eq 0 ] && grep -q '^RESULT PASS' sim.log && ! grep -q '^RESULT FAIL' sim.log; then \
+	    echo "unit-$* PASS" | tee -a $(RESULTS); \
+	  else echo "unit-$* FAIL (rc=$$rc)" | tee -a $(RESULTS); tail -30 sim.log; exit 1; fi
+
+# one top-level test: the shared testbench with +TEST=NAME
+$(OUT)/top/obj/Vtb_top: $(shell find rtl dv/tb -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
+	@mkdir -p $(OUT)/top
+	@$(VERILATOR) $(VFLAGS) -f $(RTL_F) -f dv/tb/files.f --top-module tb_top -Mdir $(OUT)/top/obj \
+	  > $(OUT)/top/build.log 2>&1 || { tail -30 $(OUT)/top/build.log; exit 1; }
+
+top-%:
+	@$(MAKE) --no-print-directory $(OUT)/top/obj/Vtb_top || { echo "top-$* FAIL build" | tee -a $(RESULTS); exit 1; }
+	@mkdir -p $(OUT)/top/$*
+	@cd $(OUT)/top/$* && timeout 1800 ../obj/Vtb_top +TEST=$* +seed=$(SEED) +verilator+seed+$(SEED) \
+	  +verilator+rand+reset+2 $(PLUSARGS) > sim.log 2>&1; rc=$$?; \
+	  grep -E '^(RESULT|MEASURE)' sim.log || true; \
+	  if [ $$rc -eq 0 ] && grep -q '^RESULT PASS' sim.log && ! grep -q '^RESULT FAIL' sim.log; then \
+	    echo "top-$* PASS" | tee -a $(RESULTS); \
+	  else echo "top-$* FAIL (rc=$$rc)" | tee -a $(RESULTS); tail -30 sim.log; exit 1; fi
+
+# ELAB
+ELAB_CHECK := hierarchy -check -top fgr_top; proc; flatten; opt_clean; check -assert; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
+elab:
+	@mkdir -p $(OUT)/elab
+	@yosys -q -l $(OUT)/elab/yosys.log -p 'read_slang -f $(RTL_F) --top fgr_top; $(ELAB_CHECK)' > /dev/null \
+	  && echo "elab $(BUILD) PASS" || { tail -30 $(OUT)/elab/yosys.log; echo "elab $(BUILD) FAIL"; exit 1; }
+
+clean:
+	rm -rf build

@@ -1,0 +1,184 @@
+Architecture
+============
+
+Fuengirola-OFDM receives scheduled OFDM bursts on one to four direct-conversion
+chains and delivers 6-bit LLRs and one status record per descriptor. The whole
+block runs in one 80 MHz clock domain with one synchronous active-low reset.
+ADC samples arrive per chain at 20 Msps, so a sample time is four clocks in both
+builds.
+
+.. code-block:: text
+
+   ADC x C --> fgr_fe --+--> fgr_det -----------------------------+
+   AGC <-----> (blank)  |                                         v
+                        +--> fgr_cfo (NCO derotator) --> fgr_sync (ring, xcorr) --> fgr_fft --> tone buffer
+                               ^  ^ R16 from det          |  CP correlation       |               |
+                               |  +-----------------------+                       v               v
+                               +------ loop filter ----- fgr_pilot <-- pilots -- fgr_eq <------ fgr_est (A)
+                                                             | phase, slope ----> |
+                                                                                  v
+                                           APB4 <--> fgr_ctl <-- LLRs -- fgr_demap <--+
+                                                     AXI4-Stream out, IRQ
+
+The two builds come from the same RTL through two top-level parameters.
+
+=========  ==========  ============  =====================================
+build      NUM_CHAINS  FFT_LOG2_MAX  datapath
+=========  ==========  ============  =====================================
+large      4           9             one chain-sample per clock
+small      1           7             one chain-sample every four clocks
+=========  ==========  ============  =====================================
+
+Units
+-----
+
+=========  ===========================================================================
+unit       work
+=========  ===========================================================================
+fgr_fe     Alignment FIFOs, DC removal, saturation and clipping flags, gain-step
+           blanking, blind IQ corrector, AGC hold.
+fgr_det    Lag-16 autocorrelation over the enabled chains, noise-floor threshold,
+           plateau qualification, CW and clipping rejection, R16 for the coarse CFO.
+fgr_cfo    CORDIC angles, ambiguity resolution, 24-bit NCO and derotator, fine CFO,
+           per-training-symbol residual phase.
+fgr_sync   Sample rings, template cross-correlation, first path and backoff, symbol
+           windows, CP correlation, window slip.
+fgr_fft    Radix-2² SDF FFT of 64 to 2^FFT_LOG2_MAX points with block exponents, tone
+           stream and ping-pong tone buffer.
+fgr_est    LS training accumulators per chain and tone pair, smoothing of the image
+           ratio, noise variance per chain.
+fgr_eq     Joint 2x2 solve over chains, W memory, data pass with pilot correction and
+           LMS tracking.
+fgr_pilot  Common phase and slope per data symbol, loop filter to the NCO, drift.
+fgr_demap  Max-log LLRs with per-tone scaling, 6-bit saturation, EVM.
+fgr_ctl    APB4 registers, configuration banks and tables, descriptor queue, burst
+           sequencer, records, LLR buffer and AXI4-Stream output.
+=========  ===========================================================================
+
+Library modules are shared by the units: ``fgr_ram_1p`` and ``fgr_ram_2p`` (RAM
+wrappers), ``fgr_fifo``, ``fgr_cordic``, ``fgr_div`` and ``fgr_cmult``.
+
+Streams and events
+------------------
+
+Inside the block a stream has a valid and no ready. Every unit is sized for the
+worst-case rate. An event is a one-clock pulse with its data valid in the same
+clock. The types are in ``fgr_pkg``.
+
+Chain-sample stream
+~~~~~~~~~~~~~~~~~~~
+
+``fgr_fe`` emits one sample time as NUM_CHAINS beats on consecutive clocks, chain
+0 first (``first`` set) and chain NUM_CHAINS-1 last (``last`` set). A sample time
+is emitted when every enabled chain's alignment FIFO holds a sample, so sample
+times are at least four clocks apart. A chain outside ``chain_mask`` still has its
+beat, with ``en`` clear and a zero sample. ``sidx`` is the sample time, counted
+from zero after reset, and it is the sample counter that firmware reads and that
+the arrival windows are compared with. ``fgr_cfo`` passes the same stream on
+derotated, with a fixed latency and every field except ``x`` unchanged.
+
+Burst plan and slots
+~~~~~~~~~~~~~~~~~~~~
+
+Two bursts can be in flight, each in one of two slots. When the sequencer accepts
+a qualified detection for the head descriptor it pulses ``plan_vld`` with the
+plan (slot, modulation, n_train, n_sym, tag) to est, eq and pilot, and ``acq_vld``
+with the same plan and the estimated preamble start to sync. ``trig_slot`` names
+the slot that the next qualified detection will take, and cfo tags its coarse
+load with it. ``flush`` is a one-clock slot mask. A unit that sees its slot's bit
+drops that slot's work at the next symbol boundary and frees its resources.
+
+Detection to timing
+~~~~~~~~~~~~~~~~~~~
+
+1. det pulses ``trig`` with the estimated preamble start while ``det_arm`` is set.
+2. Exactly Q = 48 sample times after the trigger sample, det pulses either
+   ``qual``, together with ``r16_vld`` and R16 summed over those 48 sample times,
+   or ``rej``. After ``rej`` det is back in search within 64 sample times.
+3. On ``r16_vld`` cfo computes the coarse CFO, resolves the ±625 kHz ambiguity,
+   and loads the NCO within 24 sample times, pulsing ``nco_load``. The load resets
+   the NCO phase, trims and loop state and gives NCO ownership to ``trig_slot``.
+4. sync receives ``acq_vld`` and searches the template correlation. It pulses
+   ``tim_vld`` with the timing point, or ``tim_fail`` when no peak is found, after
+   which det is re-armed by ctl within 64 sample times.
+
+Symbol windows
+~~~~~~~~~~~~~~
+
+The timing point T is the sample time of the first body sample of training
+symbol 0, moved back by ``backoff`` into the prefix. Symbol s of the burst
+(training symbols first, then data) has its window at T + s·(N+cp) to
+T + s·(N+cp) + N - 1. sync pulses ``win_vld`` once the window's last sample is in
+every ring. The window carries its tag, its last sample time ``wend``, the ring
+address ``base`` of its first sample and each chain's peak as a leading-zero
+count for the FFT's block exponent.
+
+Rings, FFT and tone buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+sync owns one ring of 2·2^FFT_LOG2_MAX samples per chain. fft reads it through a
+port with a latency of RING_RD_LAT clocks. fft takes every window's enabled
+chains in turn, streams every tone of every symbol to est (``tone``) and writes the
+tones of data symbols into the ping-pong tone buffer. Tone t of a chain is kept in
+the low bank at t when t < N/2 and in the high bank at t - N/2 otherwise, so eq
+reads tone k and N-k of one chain in one clock (latency TB_RD_LAT). fft pulses
+``tb_done`` with the buffer half and the tag (with every chain's exponent) when a
+data symbol is complete, and eq returns that half with ``tb_rel``. A data symbol
+that finds its half still owned is an overrun (``fft_ovr``).
+
+Estimation and solve
+~~~~~~~~~~~~~~~~~~~~
+
+est accumulates the training symbols of a slot. After the last one it waits for
+``eq_ready``, then streams one ``est`` beat per (schedule entry, enabled chain) in
+schedule order, one per clock, and the noise variance of every chain. eq raises
+``eq_ready`` only while no data pass uses the W memory, because a second burst's
+training can finish while the first burst's data is still in eq.
+
+Data pass
+~~~~~~~~~
+
+For each ``tb_done`` eq asks ctl with ``sym_req`` whether the symbol may enter. ctl
+answers ``sym_go`` once the symbol is clear of a pending trigger and LLR buffer
+room for the whole symbol is reserved, or ``sym_drop``. A symbol that has entered
+is always finished. eq sends its pilot observations to pilot first, waits for the
+phase and slope (``pc``), then equalizes the data tones in schedule order and
+hands them to demap, which emits one LLR beat per data tone.
+
+Tables
+~~~~~~
+
+ctl holds two banks of configuration, tone map, template and pair schedule. est
+and eq each have a combinational read port into the active bank's tone map and
+pair schedule. ``sc_count`` is the number of schedule entries and ``sc_pilots``
+the number of leading entries that hold a pilot.
+
+Memories
+--------
+
+=============================================  ======  ===============  ===============
+memory                                          owner   large build      small build
+=============================================  ======  ===============  ===============
+sample ring, one per chain, 2-port              sync    4 × 1024 × 32    256 × 32
+SDF delay lines                                 fft     256 and 128      flops
+                                                        words as RAM
+tone buffer, ping-pong, two tone-half banks     fft     2 × 2048 × 32    2 × 128 × 32
+training accumulators, two tone-half banks      est     4 × 512 × 2      128 × 2
+                                                        complex          complex
+W and LLR scale per (pair, chain)               eq      1024 × 128 and   64 × 128 and
+                                                        256 × 32         64 × 32
+tone map, template and pair schedule, 2 banks   ctl     flops            flops
+LLR elastic buffer                              ctl     512 × 48         512 × 48
+=============================================  ======  ===============  ===============
+
+Arrays over 4,096 bits map to IHP SG13G2 SRAM macros through the wrappers and
+smaller ones to flops.
+
+Symbol schedule
+---------------
+
+All chains' windows of a symbol close at the same sample time. The FFT then takes
+the enabled chains in turn, N clocks each, so it is busy C·N of every 4·(N+cp)
+clocks. The eq pass starts once the last chain has drained, and takes one chain's
+tone pair per clock, so a schedule entry takes max(C, 2) clocks. The latency
+budget per step is given in the datapath document.

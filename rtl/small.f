@@ -1,0 +1,3 @@
+-GNUM_CHAINS=1
+-GFFT_LOG2_MAX=7
+-f rtl/sources.f
