@@ -135,6 +135,7 @@ module fgr_top
   logic                              noise_vld;
   logic [MAX_CHAINS-1:0][15:0]       noise;
   fgr_cplx_t [MAX_CHAINS-1:0]        ratio;
+  logic [MAX_CHAINS-1:0][EXP_W-1:0]  texp;
   logic                              img_off;
 
   // EQUALIZER AND PILOTS
@@ -319,6 +320,7 @@ module fgr_top
     .o_noise_vld  (noise_vld),
     .o_noise      (noise),
     .o_ratio      (ratio),
+    .o_texp       (texp),
     .o_img_off    (img_off)
   );
 
@@ -336,6 +338,7 @@ module fgr_top
     .i_est          (est),
     .i_noise_vld    (noise_vld),
     .i_noise        (noise),
+    .i_texp         (texp),
     .o_eq_ready     (eq_ready),
     .i_nco_inc      (nco_inc),
     .o_tm_addr      (eq_tm_addr),

@@ -1,0 +1,203 @@
+Equalizer (fgr_eq)
+==================
+
+fgr_eq solves every schedule entry jointly over the enabled chains once per
+burst and then applies the solution to each data symbol. The solve pass turns
+the estimate beats from est into the MMSE combiner
+
+.. code-block:: text
+
+   G   = sum_c A_c^H A_c / sigma_c² + I
+   W_c = G^-1 A_c^H / sigma_c²
+   X^  = sum_c W_c [Y_c(k); Y_c*(h)],    h = N - k
+
+and a post-combining SNR per output, 1/[G^-1]_ii. The data pass reads each
+chain's tone pair from the tone buffer, applies W, hands the pilot outputs to
+pilot, rotates the data outputs by the pilot phase and sends them to demap.
+
+Notation follows the estimation section: ``>>>`` is a floor shift,
+``rnd(x, s) = (x + 2^(s-1)) >>> s`` for s > 0 and x for s = 0, ``satN``
+saturates to N bits two's complement, ``bitlen(x)`` is the number of bits of
+|x| for x >= 0 and of -x-1 for x < 0, and ``div(n, d, F)`` is the library
+divider, sign(n)·floor(|n|·2^F / max(d, 1)) saturated to its Q_W.
+
+Ports beyond the top level
+--------------------------
+
+eq also has ``i_texp`` (per-chain training exponent, signed 5 bits), connected to
+est's ``o_texp`` and latched on ``i_noise_vld``.
+
+Noise reciprocal
+----------------
+
+On ``i_noise_vld`` eq latches ``i_noise`` and ``i_texp``, lowers ``o_eq_ready``
+and computes per chain
+
+.. code-block:: text
+
+   r(c) = div(1, noise(c)·2^18, 44) = floor(2^26 / noise(c))      (u27)
+
+so 1/sigma² = r(c)·2^-30, since sigma² = 16·noise(c). ``o_eq_ready`` rises
+again once every r(c) is known and no data pass holds W.
+
+Gram matrix
+-----------
+
+Per beat (entry e, chain c) with A terms a11..a22 (16-bit components):
+
+.. code-block:: text
+
+   t11 = |a11|² + |a21|²                           (u32)
+   t22 = |a12|² + |a22|²                           (u32)
+   t12 = conj(a11)·a12 + conj(a21)·a22             (34 bits per component)
+   g11 = (t11·r) >> 22,  g22 = (t22·r) >> 22,  g12 = (t12·r) >>> 22
+
+and over the enabled chains of the entry, starting from the identity,
+
+.. code-block:: text
+
+   G11 = 256 + sum g11,  G22 = 256 + sum g22,  G12 = sum g12
+
+so G is in units of 2^-8 (40 bits for G11 and G22, 41 bits per G12 component).
+
+Inverse
+-------
+
+Per entry:
+
+.. code-block:: text
+
+   s    = max(0, bitlen(max(G11, G22)) - 15)
+   G11' = G11 >> s,  G22' = G22 >> s,  G12' = sat16(G12 >>> s) per component
+   D'   = G11'·G22' - G12'.re² - G12'.im²
+   Dm   = max(D', 2^(2·(8-s))) for s < 8, max(D', 1) otherwise
+   l    = 29 - (bitlen(Dm) - 1),  Dn = Dm << l          (2^29 <= Dn < 2^30)
+   q    = div(1, Dn, 44)                                 (2^14 < q <= 2^15)
+
+The floor on Dm is the regularization. The true determinant of G is at least
+one because of the identity, and the floor keeps D' there after the
+truncations, so an entry whose chains are all deeply faded gets G close to I
+and bounded outputs.
+
+Combiner
+--------
+
+Per beat, with adj = [[G22', -G12'], [-conj(G12'), G11']],
+
+.. code-block:: text
+
+   M   = adj · [[conj(a11), conj(a21)], [conj(a12), conj(a22)]]    (34 bits)
+   P   = (M·q) >>> 16                                              (34 bits)
+   R   = P·r(c)                                                    (62 bits)
+
+per complex component of the four terms. For the entry,
+n = max(0, max over its chains and components of bitlen(R) - 15), and
+
+.. code-block:: text
+
+   W   = sat16(rnd(R, n))   per component
+   SH  = min(63, max(0, 37 + s - l - n))
+
+W is stored per (entry, chain), SH per entry. The combined output below is then
+X^ in Q2.13. W11 and W12 are the first row (output for tone k), W21 and W22 the
+second row (output for conj of tone h).
+
+Scales
+------
+
+Per entry, for the two outputs,
+
+.. code-block:: text
+
+   q0 = div(Dm, G22', 8),  q1 = div(Dm, G11', 8)
+   scale_i = min(65535, q_i << (s - 8)) for s >= 8, q_i >> (8 - s) otherwise
+
+scale0 belongs to tone k (and to DC and N/2), scale1 to tone h. Both are
+1/[G^-1]_ii in u8.8.
+
+Solve timing
+------------
+
+The solve pass takes the est beats at one per clock. The beats wait in a
+128-deep buffer until their entry's reciprocal is known. eq keeps ``o_eq_ready``
+low from the first beat until the last W, SH and scale words are written. W is
+then owned by the burst's slot until that slot's symbol with ``tag.last`` is
+released, the slot is flushed, or a tb_done of the other slot arrives.
+
+Memories
+--------
+
+======  ================================  ======================  ====================
+memory  word                              large build             small build
+======  ================================  ======================  ====================
+W       W11, W12, W21, W22, 4 × 32 bits   1028 × 128, 1p          65 × 128, 1p
+scale   scale1, scale0                    257 × 32, 1p            65 × 32, 1p
+shift   SH                                257 × 6, 1p             65 × 6, 1p
+beats   one estimate beat                 128 × 140, 2p           128 × 140, 2p
+======  ================================  ======================  ====================
+
+The W address is entry·NUM_CHAINS + chain. N = 512 can have 257 entries (255
+pairs, DC and N/2), so the depths are one entry above a power of two. The
+decision-directed LMS update can later keep its state beside W without a
+change of the W word.
+
+Data pass
+---------
+
+eq keeps a queue of two ``tb_done`` events. The head is handled in order:
+
+1. A symbol with ``tag.drop`` set, or one whose slot is flushed while it waits,
+   is released at once with ``o_tb_rel`` and no request.
+2. Once W belongs to the head's slot, eq pulses ``o_sym_req_vld`` with the tag
+   and waits for ``i_sym_go`` or ``i_sym_drop`` (accepted from the request
+   clock on). On drop the half is released with no output.
+3. On go the pilot walk visits entries 0 to i_sc_pilots-1, then eq waits for
+   ``i_pc_vld``. With i_sc_pilots = 0 there is no pilot output and the phase
+   and slope are zero.
+4. The data walk visits entries 0 to i_sc_count-1 and skips, in one clock,
+   every entry without a data tone.
+5. The half is released when the last tone-buffer read of the data walk has
+   returned. A symbol that has entered is always finished.
+
+A visited entry takes max(C, 2) clocks. In its first C clocks eq reads the
+enabled chains in increasing order through ``o_tb_rd_*`` with k = 0 for DC and
+for N/2 (the tone buffer then gives tone N/2 on the high bank).
+
+Per chain, with the data exponent x(c) from the tb_done tag,
+d = x(c) - texp(c) limited to -15..3, and b = y << d or y >>> -d per component
+(20 bits) for the low tone b0 and the high tone b1. For a DC entry b0 is tone
+0, for an N/2 entry b0 is tone N/2, and b1 = 0 in both.
+
+.. code-block:: text
+
+   acc0 = sum_c W11·b0 + W12·conj(b1)           (42 bits per component)
+   acc1 = sum_c W21·b0 + W22·conj(b1)
+   X(k) = sat16(rnd(acc0, SH)) per component
+   X(h) = conj(sat16(rnd(acc1, SH))), the negation saturating at 32767
+
+Outputs
+-------
+
+Within an entry tone k is sent before tone h. Pilot outputs go to pilot with
+z = X · conj(pilot value) (exact), first on the symbol's first pilot and last on
+the last pilot of entry i_sc_pilots-1. Data outputs are rotated by
+
+.. code-block:: text
+
+   theta = -(phase + ((slope·ks) >>> 4))  modulo 2^16
+
+with ks = k for k <= N/2 and k - N otherwise, through the library CORDIC
+(rotation mode, DATA_W = 18, ITER = 14), and dt.x = sat16 of its outputs.
+dt.scale is scale0 for tone k and scale1 for tone h, dt.mod is the slot's plan
+modulation and dt.last marks the symbol's last data tone. For DC and N/2
+entries the tone type is taken from ``kind_lo``. The tone types are read from
+the schedule and the pilot values from the tone map.
+
+Not built
+---------
+
+- The decision-directed LMS update with leakage and bounds.
+- Advancing the image terms by the per-symbol image rotation (DR-1), which
+  would use ``i_nco_inc``.
+- MMSE bias removal. X^ is shrunk by SNR/(1+SNR), which matters only at the
+  lowest SNR.

@@ -1,0 +1,224 @@
+Estimation (fgr_est)
+====================
+
+fgr_est turns the long training symbols of one burst into a 2x2 matrix A per
+schedule entry and enabled chain, a noise variance per chain and a residual
+IQ ratio per chain. Every training tone is derotated by its symbol's residual
+phase and added into one of two accumulators, one for even and one for odd
+training symbols. The LS weights are applied only when the estimate is read
+out, so the choice between the full LS solve and the wanted-only weights can be
+made after the last training symbol.
+
+We follow the mirror-tone model of the reference thesis on IQ imbalance in OFDM
+receivers (sections 3.2 to 3.3 and 4.2). For tone k, its mirror h = N - k and
+chain c,
+
+.. code-block:: text
+
+   [Y(k); Y*(h)] = A [X(k); X*(h)] + n,   A = [[a11, a12], [a21, a22]]
+
+Notation in this section: ``sat16`` saturates to -32768..32767, ``>>>`` is an
+arithmetic (floor) shift, ``rnd(x, s)`` is ``(x + 2^(s-1)) >>> s`` for s > 0
+and x for s = 0, and ``neg(x)`` is -x except that neg(-32768) = 32767.
+
+Burst plan and ports
+--------------------
+
+est keeps the last ``i_plan`` (slot and n_train). It starts a new accumulation
+when it is idle and a plan has arrived. A tone on ``i_tone`` is accepted when
+``tag.train`` is set, ``tag.slot`` is the plan's slot, ``tag.idx < n_train``,
+``tag.drop`` is clear and the chain is enabled in ``chain_mask``. Tones that
+arrive while the previous estimate has not yet been sent are ignored.
+
+=================  =====  ==========================================================
+port               dir    use
+=================  =====  ==========================================================
+i_plan_vld/i_plan  in     slot and n_train of the next burst
+i_flush            in     a set bit of the current slot returns est to idle
+i_tone_vld/i_tone  in     FFT output of every symbol, one tone per clock at most
+i_tph_vld/idx/tph  in     residual phase of training symbol idx, ANGLE units
+i_nco_inc          in     NCO increment, compared with ``img_cfo_limit``
+o_tm_addr/i_tm     out    tone map, read for every accepted tone
+o_sc_addr/i_sc     out    pair schedule, read once per entry during read-out
+i_eq_ready         in     eq can take an estimate
+o_est_vld/o_est    out    one beat per (entry, enabled chain)
+o_noise_vld        out    one-clock pulse, o_noise and o_texp are valid from then on
+o_noise            out    per-chain noise variance, u16
+o_texp             out    per-chain training exponent, signed 5 bits
+o_ratio            out    per-chain residual IQ ratio, Q0.15 complex
+o_img_off          out    the image columns of the last estimate were zeroed
+=================  =====  ==========================================================
+
+``o_texp`` is not in the top-level port list yet. eq needs it to align data
+symbols with the training exponent, and the top level must connect it to eq's
+``i_texp``.
+
+Residual phase
+--------------
+
+est holds one phase per training index. ``i_tph_vld`` writes ``i_tph`` into the
+entry ``i_tph_idx``, and the entries are cleared to zero by ``i_plan_vld``. The
+phase of symbol t must be written before that symbol's first tone reaches est,
+or in the same clock. It must not change while the symbol's tones stream in.
+
+Accumulation
+------------
+
+For an accepted tone m of training symbol t on chain c:
+
+1. The tone is rotated by -tph(t) in the library CORDIC (rotation mode,
+   DATA_W = 18, ANGLE_W = 16, ITER = 14), with x = y.re, y = y.im and
+   z = -tph(t) taken modulo 2^16. The outputs form the 18-bit complex z.
+2. The exponent offset d = tag.exp[c] - e0(c) is limited to -15..3, where e0(c)
+   is the exponent of chain c in training symbol 0. The term is z << d for
+   d >= 0 and z >>> -d otherwise, per component.
+3. The term is added to the even accumulator Ev(c, m) when t is even and to the
+   odd one Od(c, m) when t is odd. The first symbol of each parity (t = 0 and
+   t = 1) overwrites the accumulator instead of adding to it. Symbol 0 also
+   clears Od, so with n_train = 1 the odd accumulator is zero.
+
+Accumulators are 22-bit signed per component and never overflow, because at
+most two terms of at most 2^17·2^3 magnitude are summed. Tone m < N/2 is kept
+in the low bank at chain·2^(FFT_LOG2_MAX-1) + m and tone m >= N/2 in the high
+bank at chain·2^(FFT_LOG2_MAX-1) + m - N/2. Each word also keeps the training
+value code v(m) of the tone, read from the tone map on every write.
+
+The training exponent of chain c is E(c), the largest tag.exp[c] of the burst's
+training symbols, and sh(c) = min(E(c) - e0(c), 15).
+
+Noise
+-----
+
+Every accepted tone whose tone-map kind is null also adds its power to its
+chain's noise sum. The power is p = y.re² + y.im² of the FFT output before
+rotation, aligned as p << 2d for d >= 0 and p >> -2d otherwise, with the same
+limited d as above. The sum is 50 bits unsigned and a counter per chain counts
+the null tones added (M(c)).
+
+After the last training symbol, per enabled chain,
+
+.. code-block:: text
+
+   noise(c) = max(1, min(65535, floor((S(c) >> (4 + 2·sh(c))) / max(M(c), 1))))
+
+through the library divider (FRAC = 15, the denominator given as M(c)·2^15).
+The variance in squared mantissa units at exponent E(c) is therefore
+noise(c)·16. A null tone whose mirror carries a signal also holds that tone's
+image, so at high SNR the estimate is biased upward by the image power.
+
+Image switch
+------------
+
+At the clock after the last training tone is written, est decides
+
+.. code-block:: text
+
+   img_off = (n_train == 1) or (|i_nco_inc| > img_cfo_limit)
+
+with |i_nco_inc| as a 24-bit unsigned value and img_cfo_limit zero-extended.
+The image rotation between training symbols is not compensated yet, so the
+mirror stage is only correct below the limit, where the image stays on its
+mirror. At N = 64 and cp = 16 the cover and that rotation make the LS system
+singular near 187.5 kHz, and at 62.5 kHz the image is 0.4 tone off its mirror.
+The limit must therefore lie well below both. The default 0x1000 corresponds to
+about 4.9 kHz.
+
+Read-out weights
+----------------
+
+Read-out combines the two accumulators of a tone into the sums SP = Ev + c·Od
+and SQ = Ev - c·Od (24 bits) and scales them as
+
+.. code-block:: text
+
+   V = sat16(rnd(S·K, 16 + s + sh(c)))
+
+=========  ===========  ===  =======  ===  ==========================================
+n_train    weights      c    K        s    resulting weights
+=========  ===========  ===  =======  ===  ==========================================
+1          any          0    65536    0    wanted 1
+2          LS           1    65536    1    (1/2, 1/2) and (1/2, -1/2)
+3          LS           2    65536    2    (1/4, 1/2, 1/4) and (1/4, -1/2, 1/4)
+4          LS           1    65536    2    1/4 each, alternating for the image
+2          wanted-only  1    65536    1    1/2 each
+3          wanted-only  1    21845    0    1/3 each (21845/65536)
+4          wanted-only  1    65536    2    1/4 each
+=========  ===========  ===  =======  ===  ==========================================
+
+The LS rows are used when img_off is clear, the wanted-only rows when it is
+set. With n_train = 1 both sums equal Ev. DC and N/2 always use the
+wanted-only rows.
+
+Estimate beats
+--------------
+
+For a pair entry with tone k (low bank) and h = N - k (high bank), Pk and Qk are
+V of SP and SQ of tone k, and Ph and Qh those of tone h. A unit value u is
+applied to a complex value as a swap and sign change (u·x for +1, -1, +j, -j)
+with neg for every negation, and conj negates the imaginary part with neg.
+
+=====  ==========================================  ======================================
+term   value                                       zeroed when
+=====  ==========================================  ======================================
+a11    Pk · conj(v(k))                             tone k is null
+a12    Qk · v(h)                                   img_off, or tone h is null
+a21    conj(Ph · v(k))                             img_off, or tone k is null
+a22    conj(Qh · conj(v(h)))                       tone h is null
+=====  ==========================================  ======================================
+
+Tones 0 and N/2 are their own mirrors. For a DC entry est reads the low bank at
+tone 0, for an N/2 entry the high bank at tone N/2, and sends a11 = P · conj(v)
+of that tone with the wanted-only weights and a12 = a21 = a22 = 0. The image of
+the tone onto itself is not removed.
+
+The A terms are in mantissa units at exponent E(c) for a unit-modulus X. The
+noise variance is in the same scale, squared and divided by 16.
+
+Beat order and timing
+---------------------
+
+After the last tone of training symbol n_train-1 of every enabled chain, est
+runs the noise divisions and pulses ``o_noise_vld``. From the second clock after
+that pulse it waits for ``i_eq_ready``, and in the clock after it sees the
+signal high it starts the stream. The stream has one beat per clock with no gap,
+entry 0 to i_sc_count-1 and within an entry the enabled chains in increasing
+order. ``o_est.last`` marks the final beat. ``o_img_off`` changes with
+``o_noise_vld`` and holds until the next one.
+
+Residual ratio
+--------------
+
+When img_off is clear, est sums over every pair entry whose tones are both
+non-null, per chain and from the beat values,
+
+.. code-block:: text
+
+   num(c) += a12·conj(a22) + conj(a21)·a11      (44-bit signed per component)
+   den(c) += |a22|² + |a11|²                    (44-bit unsigned)
+
+and after the last beat divides each component of num(c) by den(c) with the
+library divider (FRAC = 15), saturating to -32767..32767. The ratio estimates
+beta/conj(alpha) in Q0.15. When img_off is set, or a chain has no such pair,
+the ratio is zero. ``o_ratio`` updates within 200 clocks of the last beat and
+holds until the next estimate.
+
+Memories
+--------
+
+=================  ===============================  ==========================
+memory             large build                      small build
+=================  ===============================  ==========================
+low tone bank      fgr_ram_2p, 1024 × 90            fgr_ram_2p, 64 × 90
+high tone bank     fgr_ram_2p, 1024 × 90            fgr_ram_2p, 64 × 90
+=================  ===============================  ==========================
+
+A word holds Ev (2 × 22 bits), Od (2 × 22 bits) and the 2-bit training code.
+Port A reads and port B writes, and a tone's read and write are one clock
+apart, so the two ports never touch one address in the same clock.
+
+Not built
+---------
+
+- Smoothing of the image ratio across neighbouring pairs (DR-9).
+- Compensation of the image rotation between training symbols (DR-1). Above
+  ``img_cfo_limit`` the image columns are zeroed instead.

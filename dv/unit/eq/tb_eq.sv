@@ -1,0 +1,595 @@
+// Unit testbench of fgr_eq against a double-precision MMSE model.
+module tb_eq
+  import fgr_pkg::*;
+#(
+    parameter int NUM_CHAINS   = 4,
+    parameter int FFT_LOG2_MAX = 9
+);
+
+  localparam int N = 64;
+  localparam real PI = 3.14159265358979323846;
+
+  logic i_clk = 1'b0;
+  logic i_rst_n = 1'b0;
+
+  always #5 i_clk = !i_clk;
+
+  // DUT SIGNALS
+  fgr_cfg_t                               cfg;
+  logic                                   plan_vld;
+  fgr_plan_t                              plan;
+  logic                                   est_vld;
+  fgr_est_t                               est;
+  logic                                   noise_vld;
+  logic       [MAX_CHAINS-1:0][     15:0] noise;
+  logic       [MAX_CHAINS-1:0][EXP_W-1:0] texp;
+  logic                                   eq_ready;
+  logic       [    TONE_W-1:0]            tm_addr;
+  fgr_tmap_t                              tm;
+  logic       [   ENTRY_W-1:0]            sc_addr;
+  fgr_sched_t                             sc;
+  logic       [     ENTRY_W:0]            sc_count;
+  logic       [     ENTRY_W:0]            sc_pilots;
+  logic                                   tb_done_vld;
+  fgr_tag_t                               tb_done_tag;
+  logic                                   tb_rd_vld;
+  logic                                   tb_rd_pp;
+  logic       [   CHAIN_W-1:0]            tb_rd_chain;
+  logic       [    TONE_W-1:0]            tb_rd_k;
+  fgr_cplx_t                              tb_lo;
+  fgr_cplx_t                              tb_hi;
+  logic                                   tb_rel_vld;
+  logic                                   tb_rel_pp;
+  logic                                   sym_req_vld;
+  fgr_tag_t                               sym_req_tag;
+  logic                                   sym_go;
+  logic                                   sym_drop;
+  logic                                   pil_vld;
+  fgr_pil_t                               pil;
+  logic                                   pc_vld;
+  fgr_pcorr_t                             pc;
+  logic                                   dt_vld;
+  fgr_dtone_t                             dt;
+
+  fgr_eq #(
+      .NUM_CHAINS  (NUM_CHAINS),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_dut (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (cfg),
+      .i_plan_vld   (plan_vld),
+      .i_plan       (plan),
+      .i_flush      (2'b00),
+      .i_est_vld    (est_vld),
+      .i_est        (est),
+      .i_noise_vld  (noise_vld),
+      .i_noise      (noise),
+      .i_texp       (texp),
+      .o_eq_ready   (eq_ready),
+      .i_nco_inc    ('0),
+      .o_tm_addr    (tm_addr),
+      .i_tm         (tm),
+      .o_sc_addr    (sc_addr),
+      .i_sc         (sc),
+      .i_sc_count   (sc_count),
+      .i_sc_pilots  (sc_pilots),
+      .i_tb_done_vld(tb_done_vld),
+      .i_tb_done_pp (1'b0),
+      .i_tb_done_tag(tb_done_tag),
+      .o_tb_rd_vld  (tb_rd_vld),
+      .o_tb_rd_pp   (tb_rd_pp),
+      .o_tb_rd_chain(tb_rd_chain),
+      .o_tb_rd_k    (tb_rd_k),
+      .i_tb_lo      (tb_lo),
+      .i_tb_hi      (tb_hi),
+      .o_tb_rel_vld (tb_rel_vld),
+      .o_tb_rel_pp  (tb_rel_pp),
+      .o_sym_req_vld(sym_req_vld),
+      .o_sym_req_tag(sym_req_tag),
+      .i_sym_go     (sym_go),
+      .i_sym_drop   (sym_drop),
+      .o_pil_vld    (pil_vld),
+      .o_pil        (pil),
+      .i_pc_vld     (pc_vld),
+      .i_pc         (pc),
+      .o_dt_vld     (dt_vld),
+      .o_dt         (dt)
+  );
+
+  // TONE MAP AND SCHEDULE
+  fgr_tmap_t  tmap            [N];
+  fgr_sched_t sched           [N];
+  int         n_entries;
+  int         n_pilot_entries;
+
+  assign tm = tmap[tm_addr];
+  assign sc = sched[sc_addr];
+
+  function automatic fgr_tone_e kind_of(int t);
+    if (t == 0 || t == 32 || (t >= 27 && t <= 38)) return TONE_NULL;
+    if (t == 7 || t == 21 || t == 43 || t == 50) return TONE_PILOT;
+    return TONE_DATA;
+  endfunction
+
+  task automatic build_tables(bit dc_data);
+    int e;
+    for (int t = 0; t < N; t++) begin
+      tmap[t].kind = kind_of(t);
+      if (dc_data && t == 0) tmap[t].kind = TONE_DATA;
+      tmap[t].pilot = fgr_uv_e'($urandom_range(0, 3));
+      tmap[t].ltf   = fgr_uv_e'($urandom_range(0, 3));
+    end
+    e = 0;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int k = 0; k <= N / 2; k++) begin
+        fgr_sched_t s;
+        bit pil;
+        s.k = TONE_W'(k);
+        s.kind = (k == 0) ? ENT_DC : (k == N / 2) ? ENT_NYQ : ENT_PAIR;
+        s.kind_lo = tmap[k].kind;
+        s.kind_hi = (k == 0 || k == N / 2) ? tmap[k].kind : tmap[N-k].kind;
+        if (s.kind_lo == TONE_NULL && s.kind_hi == TONE_NULL) continue;
+        pil = (s.kind_lo == TONE_PILOT) || (s.kind_hi == TONE_PILOT);
+        if (pil != (pass == 0)) continue;
+        sched[e] = s;
+        e++;
+      end
+      if (pass == 0) n_pilot_entries = e;
+    end
+    n_entries = e;
+  endtask
+
+  // MODEL STATE
+  typedef struct {
+    real re;
+    real im;
+  } cx_t;
+
+  function automatic cx_t cx(real re, real im);
+    cx_t r;
+    r.re = re;
+    r.im = im;
+    return r;
+  endfunction
+  function automatic cx_t cadd(cx_t a, cx_t b);
+    return cx(a.re + b.re, a.im + b.im);
+  endfunction
+  function automatic cx_t cmul(cx_t a, cx_t b);
+    return cx(a.re * b.re - a.im * b.im, a.re * b.im + a.im * b.re);
+  endfunction
+  function automatic cx_t cconj(cx_t a);
+    return cx(a.re, -a.im);
+  endfunction
+  function automatic cx_t cscale(cx_t a, real s);
+    return cx(a.re * s, a.im * s);
+  endfunction
+  function automatic cx_t uv(fgr_uv_e code);
+    case (code)
+      UV_P1:   return cx(1, 0);
+      UV_M1:   return cx(-1, 0);
+      UV_PJ:   return cx(0, 1);
+      default: return cx(0, -1);
+    endcase
+  endfunction
+  function automatic real gauss();
+    real u1, u2;
+    u1 = ($urandom_range(1, 1000000)) / 1000001.0;
+    u2 = ($urandom_range(0, 1000000)) / 1000001.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  // A per (entry, chain): a[0]=a11, a[1]=a12, a[2]=a21, a[3]=a22, as sent (integers)
+  int        a_re      [         N] [MAX_CHAINS] [4];
+  int        a_im      [         N] [MAX_CHAINS] [4];
+  int        noise_val [MAX_CHAINS];
+  cx_t       x_tx      [         N];
+  fgr_cplx_t ybuf      [MAX_CHAINS] [         N];
+  int        exp_data  [MAX_CHAINS];
+  int        exp_train [MAX_CHAINS];
+  cx_t       xhat      [         N];
+  real       snr       [         N];
+  int        errors;
+  int        checked;
+  real       worst_err;
+
+  function automatic int sat16(real v);
+    int r;
+    r = $rtoi(v >= 0 ? v + 0.5 : v - 0.5);
+    if (r > 32767) r = 32767;
+    if (r < -32768) r = -32768;
+    return r;
+  endfunction
+
+  // solve one entry in double precision
+  task automatic model_entry(int e, bit [NUM_CHAINS-1:0] m);
+    cx_t g11, g22, g12, det, w[MAX_CHAINS][4], acc0, acc1;
+    fgr_sched_t s;
+    int k, h;
+    real inv_s2;
+    s   = sched[e];
+    k   = s.k;
+    h   = (s.kind == ENT_PAIR) ? N - k : k;
+    g11 = cx(1, 0);
+    g22 = cx(1, 0);
+    g12 = cx(0, 0);
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      cx_t a11, a12, a21, a22;
+      if (!m[c]) continue;
+      inv_s2 = 1.0 / (16.0 * noise_val[c]);
+      a11 = cx(a_re[e][c][0], a_im[e][c][0]);
+      a12 = cx(a_re[e][c][1], a_im[e][c][1]);
+      a21 = cx(a_re[e][c][2], a_im[e][c][2]);
+      a22 = cx(a_re[e][c][3], a_im[e][c][3]);
+      g11.re += (a11.re ** 2 + a11.im ** 2 + a21.re ** 2 + a21.im ** 2) * inv_s2;
+      g22.re += (a12.re ** 2 + a12.im ** 2 + a22.re ** 2 + a22.im ** 2) * inv_s2;
+      g12 = cadd(g12, cscale(cadd(cmul(cconj(a11), a12), cmul(cconj(a21), a22)), inv_s2));
+    end
+    det  = cx(g11.re * g22.re - (g12.re ** 2 + g12.im ** 2), 0);
+    acc0 = cx(0, 0);
+    acc1 = cx(0, 0);
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      cx_t a11, a12, a21, a22, b0, b1;
+      real d;
+      if (!m[c]) continue;
+      inv_s2 = 1.0 / (16.0 * noise_val[c]);
+      a11 = cx(a_re[e][c][0], a_im[e][c][0]);
+      a12 = cx(a_re[e][c][1], a_im[e][c][1]);
+      a21 = cx(a_re[e][c][2], a_im[e][c][2]);
+      a22 = cx(a_re[e][c][3], a_im[e][c][3]);
+      // W = G^-1 A^H / sigma^2
+      w[c][0] = cscale(cadd(cscale(cconj(a11), g22.re), cscale(cmul(g12, cconj(a12)), -1)),
+                       inv_s2 / det.re);
+      w[c][1] = cscale(cadd(cscale(cconj(a21), g22.re), cscale(cmul(g12, cconj(a22)), -1)),
+                       inv_s2 / det.re);
+      w[c][2] = cscale(
+          cadd(
+              cscale(cmul(cconj(g12), cconj(a11)), -1), cscale(cconj(a12), g11.re)
+          ),
+          inv_s2 / det.re
+      );
+      w[c][3] = cscale(
+          cadd(
+              cscale(cmul(cconj(g12), cconj(a21)), -1), cscale(cconj(a22), g11.re)
+          ),
+          inv_s2 / det.re
+      );
+      d = 2.0 ** (exp_data[c] - exp_train[c]);
+      if (s.kind == ENT_NYQ) b0 = cx(ybuf[c][N/2].re * d, ybuf[c][N/2].im * d);
+      else b0 = cx(ybuf[c][k].re * d, ybuf[c][k].im * d);
+      b1   = (s.kind == ENT_PAIR) ? cx(ybuf[c][h].re * d, -ybuf[c][h].im * d) : cx(0, 0);
+      acc0 = cadd(acc0, cadd(cmul(w[c][0], b0), cmul(w[c][1], b1)));
+      acc1 = cadd(acc1, cadd(cmul(w[c][2], b0), cmul(w[c][3], b1)));
+    end
+    if (s.kind == ENT_NYQ) begin
+      xhat[N/2] = acc0;
+      snr[N/2]  = det.re / g22.re;
+    end else begin
+      xhat[k] = acc0;
+      snr[k]  = det.re / g22.re;
+      if (s.kind == ENT_PAIR) begin
+        xhat[h] = cconj(acc1);
+        snr[h]  = det.re / g11.re;
+      end
+    end
+  endtask
+
+  // STIMULUS
+  task automatic make_burst(bit [NUM_CHAINS-1:0] m, int faded_entry);
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      noise_val[c] = $urandom_range(40, 400);
+      exp_train[c] = $urandom_range(0, 3) - 1;
+      exp_data[c]  = exp_train[c] + $urandom_range(0, 2) - 1;
+    end
+    for (int t = 0; t < N; t++) begin
+      if (tmap[t].kind == TONE_NULL) x_tx[t] = cx(0, 0);
+      else if (tmap[t].kind == TONE_PILOT) x_tx[t] = uv(tmap[t].pilot);
+      else begin
+        int lvl_re, lvl_im;
+        lvl_re  = $urandom_range(0, 3);
+        lvl_im  = $urandom_range(0, 3);
+        x_tx[t] = cx((2 * lvl_re - 3) / $sqrt(10.0), (2 * lvl_im - 3) / $sqrt(10.0));
+      end
+    end
+    for (int e = 0; e < n_entries; e++) begin
+      fgr_sched_t s;
+      s = sched[e];
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        real amp;
+        amp = (e == faded_entry) ? 0.7 : 2500.0;
+        for (int i = 0; i < 4; i++) begin
+          a_re[e][c][i] = $rtoi(amp * gauss() * ((i == 1 || i == 2) ? 0.03 : 1.0));
+          a_im[e][c][i] = $rtoi(amp * gauss() * ((i == 1 || i == 2) ? 0.03 : 1.0));
+        end
+        if (s.kind != ENT_PAIR || s.kind_hi == TONE_NULL) begin
+          a_re[e][c][1] = 0;
+          a_im[e][c][1] = 0;
+          a_re[e][c][3] = 0;
+          a_im[e][c][3] = 0;
+        end
+        if (s.kind != ENT_PAIR) begin
+          a_re[e][c][2] = 0;
+          a_im[e][c][2] = 0;
+        end
+        if (s.kind == ENT_PAIR && s.kind_lo == TONE_NULL) begin
+          a_re[e][c][0] = 0;
+          a_im[e][c][0] = 0;
+          a_re[e][c][2] = 0;
+          a_im[e][c][2] = 0;
+        end
+      end
+    end
+    // received tones at the data exponent
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      for (int t = 0; t < N; t++) ybuf[c][t] = '0;
+      for (int e = 0; e < n_entries; e++) begin
+        fgr_sched_t s;
+        cx_t a11, a12, a21, a22, yk, yh, xk, xh;
+        real sd, scl;
+        int k, h;
+        s = sched[e];
+        k = (s.kind == ENT_NYQ) ? N / 2 : s.k;
+        h = N - k;
+        a11 = cx(a_re[e][c][0], a_im[e][c][0]);
+        a12 = cx(a_re[e][c][1], a_im[e][c][1]);
+        a21 = cx(a_re[e][c][2], a_im[e][c][2]);
+        a22 = cx(a_re[e][c][3], a_im[e][c][3]);
+        xk = x_tx[k];
+        xh = (s.kind == ENT_PAIR) ? x_tx[h] : cx(0, 0);
+        sd = $sqrt(16.0 * noise_val[c] / 2.0);
+        yk = cadd(cadd(cmul(a11, xk), cmul(a12, cconj(xh))), cx(sd * gauss(), sd * gauss()));
+        yh = cconj(cadd(cadd(cmul(a21, xk), cmul(a22, cconj(xh))), cx(sd * gauss(), sd * gauss())));
+        scl = 2.0 ** (exp_train[c] - exp_data[c]);
+        ybuf[c][k] = '{re: 16'(sat16(yk.re * scl)), im: 16'(sat16(yk.im * scl))};
+        if (s.kind == ENT_PAIR)
+          ybuf[c][h] = '{re: 16'(sat16(yh.re * scl)), im: 16'(sat16(yh.im * scl))};
+      end
+    end
+  endtask
+
+  // TONE BUFFER MODEL
+  fgr_cplx_t lo_d1, hi_d1;
+  always_ff @(posedge i_clk) begin
+    lo_d1 <= ybuf[tb_rd_chain][tb_rd_k];
+    hi_d1 <= ybuf[tb_rd_chain][(tb_rd_k==0)?N/2 : N-tb_rd_k];
+    tb_lo <= lo_d1;
+    tb_hi <= hi_d1;
+  end
+
+  // CHECKERS
+  int pil_count, dt_count, pil_last_seen, dt_last_seen;
+  int exp_pil, exp_dt;
+  int pc_phase, pc_slope;
+  real tol_abs;
+
+  function automatic void check_x(string what, int tone, fgr_cplx_t got, cx_t want);
+    real err;
+    int gr, gi;
+    gr  = int'($signed(got.re));
+    gi  = int'($signed(got.im));
+    err = $sqrt((gr - want.re) ** 2 + (gi - want.im) ** 2);
+    if (err > worst_err && !(want.re > 32000 || want.re < -32000 || want.im > 32000 || want.im < -32000))
+      worst_err = err;
+    checked++;
+    if (err > tol_abs && !(gr == 32767 || gr == -32768 || gi == 32767 || gi == -32768)) begin
+      errors++;
+      if (errors < 20)
+        $display(
+            "MISMATCH %s tone %0d got (%0d,%0d) want (%0.1f,%0.1f)",
+            what,
+            tone,
+            gr,
+            gi,
+            want.re,
+            want.im
+        );
+    end
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && pil_vld) begin
+      cx_t want;
+      want = cscale(cmul(xhat[pil.tone], cconj(uv(tmap[pil.tone].pilot))), 8192.0);
+      check_x("pilot", pil.tone, pil.z, want);
+      if (pil.first != (pil_count == 0)) begin
+        errors++;
+        $display("MISMATCH pilot first flag");
+      end
+      pil_count++;
+      if (pil.last) pil_last_seen++;
+      if (tmap[pil.tone].kind != TONE_PILOT) begin
+        errors++;
+        $display("MISMATCH pilot on tone %0d", pil.tone);
+      end
+    end
+    if (i_rst_n && dt_vld) begin
+      cx_t want;
+      int  ks;
+      real theta, sw;
+      ks = (dt.tone <= N / 2) ? int'(dt.tone) : int'(dt.tone) - N;
+      theta = -(pc_phase + ((pc_slope * ks) >>> 4)) * 2.0 * PI / 65536.0;
+      want = cscale(cmul(xhat[dt.tone], cx($cos(theta), $sin(theta))), 8192.0);
+      check_x("data", dt.tone, dt.x, want);
+      sw = 256.0 * snr[dt.tone];
+      if (sw > 65535.0) sw = 65535.0;
+      if ((dt.scale - sw) > 0.02 * sw + 2.0 || (sw - dt.scale) > 0.02 * sw + 2.0) begin
+        errors++;
+        if (errors < 20)
+          $display("MISMATCH scale tone %0d got %0d want %0.1f", dt.tone, dt.scale, sw);
+      end
+      if (tmap[dt.tone].kind != TONE_DATA) begin
+        errors++;
+        $display("MISMATCH data on tone %0d", dt.tone);
+      end
+      dt_count++;
+      if (dt.last) begin
+        dt_last_seen++;
+        if (dt_count != exp_dt) begin
+          errors++;
+          $display("MISMATCH last after %0d of %0d tones", dt_count, exp_dt);
+        end
+      end
+    end
+  end
+
+  // PILOT AND CONTROL RESPONDER
+  always @(posedge i_clk) begin
+    sym_go <= 1'b0;
+    pc_vld <= 1'b0;
+    if (sym_req_vld) begin
+      sym_go <= 1'b1;
+    end
+    if (pil_vld && pil.last) begin
+      pc_vld   <= 1'b1;
+      pc.phase <= 16'(pc_phase);
+      pc.slope <= 16'(pc_slope);
+    end
+  end
+
+  // RUN ONE BURST
+  task automatic run_burst(bit [NUM_CHAINS-1:0] m, int faded_entry, string name);
+    int e, c, t0, lat;
+    int base_err;
+    base_err = errors;
+    cfg.chain_mask = '0;
+    cfg.chain_mask[NUM_CHAINS-1:0] = m;
+    make_burst(m, faded_entry);
+    for (int i = 0; i < n_entries; i++) model_entry(i, m);
+    exp_pil = 0;
+    exp_dt  = 0;
+    for (int t = 0; t < N; t++) begin
+      if (tmap[t].kind == TONE_PILOT) exp_pil++;
+      if (tmap[t].kind == TONE_DATA) exp_dt++;
+    end
+    pil_count = 0;
+    dt_count = 0;
+    pil_last_seen = 0;
+    dt_last_seen = 0;
+    pc_phase = $urandom_range(0, 65535) - 32768;
+    pc_slope = $urandom_range(0, 400) - 200;
+
+    // noise, then estimate beats
+    @(posedge i_clk);
+    noise_vld <= 1'b1;
+    for (int i = 0; i < MAX_CHAINS; i++) begin
+      noise[i] <= 16'(noise_val[i]);
+      texp[i]  <= EXP_W'(exp_train[i]);
+    end
+    @(posedge i_clk);
+    noise_vld <= 1'b0;
+    @(posedge i_clk);
+    while (!eq_ready) @(posedge i_clk);
+    for (e = 0; e < n_entries; e++) begin
+      for (c = 0; c < NUM_CHAINS; c++) begin
+        if (!m[c]) continue;
+        est_vld   <= 1'b1;
+        est.slot  <= '0;
+        est.entry <= ENTRY_W'(e);
+        est.chain <= CHAIN_W'(c);
+        est.a11   <= '{re: 16'(a_re[e][c][0]), im: 16'(a_im[e][c][0])};
+        est.a12   <= '{re: 16'(a_re[e][c][1]), im: 16'(a_im[e][c][1])};
+        est.a21   <= '{re: 16'(a_re[e][c][2]), im: 16'(a_im[e][c][2])};
+        est.a22   <= '{re: 16'(a_re[e][c][3]), im: 16'(a_im[e][c][3])};
+        est.last  <= (e == n_entries - 1) && (32'(c) == $clog2(32'(m) + 1) - 1);
+        @(posedge i_clk);
+      end
+    end
+    est_vld <= 1'b0;
+    est <= '0;
+    repeat (200) @(posedge i_clk);
+
+    // one data symbol
+    tb_done_vld <= 1'b1;
+    tb_done_tag <= '0;
+    tb_done_tag.last <= 1'b1;
+    for (int i = 0; i < NUM_CHAINS; i++) tb_done_tag.exp[i] <= EXP_W'(exp_data[i]);
+    @(posedge i_clk);
+    tb_done_vld <= 1'b0;
+    t0  = $time;
+    lat = 0;
+    while (!tb_rel_vld && lat < 5000) begin
+      @(posedge i_clk);
+      lat++;
+    end
+    repeat (40) @(posedge i_clk);
+    if (lat >= 5000) begin
+      errors++;
+      $display("MISMATCH tone-buffer half never released");
+    end
+    if (pil_count != exp_pil || pil_last_seen != 1) begin
+      errors++;
+      $display("MISMATCH %0d pilots (%0d last) of %0d", pil_count, pil_last_seen, exp_pil);
+    end
+    if (dt_count != exp_dt || dt_last_seen != 1) begin
+      errors++;
+      $display("MISMATCH %0d data tones (%0d last) of %0d", dt_count, dt_last_seen, exp_dt);
+    end
+    if (!eq_ready) begin
+      errors++;
+      $display("MISMATCH eq_ready low after the last symbol");
+    end
+    $display("MEASURE eq_release_clocks_%s %0d chains=%0d entries=%0d", name, lat, $countones(m),
+             n_entries);
+    $display("burst %s: %0d errors", name, errors - base_err);
+  endtask
+
+  initial begin
+    int seed;
+    bit [NUM_CHAINS-1:0] m;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    checked = 0;
+    worst_err = 0;
+    tol_abs = 24.0;
+    cfg = '0;
+    cfg.fft_log2 = 4'd6;
+    cfg.cp = 8'd16;
+    plan_vld = 1'b0;
+    plan = '0;
+    est_vld = 1'b0;
+    est = '0;
+    noise_vld = 1'b0;
+    noise = '0;
+    texp = '0;
+    tb_done_vld = 1'b0;
+    tb_done_tag = '0;
+    sym_drop = 1'b0;
+    sc_count = '0;
+    sc_pilots = '0;
+    build_tables(1'b0);
+    sc_count  = (ENTRY_W + 1)'(n_entries);
+    sc_pilots = (ENTRY_W + 1)'(n_pilot_entries);
+    repeat (5) @(posedge i_clk);
+    i_rst_n = 1'b1;
+    repeat (5) @(posedge i_clk);
+    plan_vld <= 1'b1;
+    plan.mod <= MOD_QAM16;
+    @(posedge i_clk);
+    plan_vld <= 1'b0;
+
+    // 1 to NUM_CHAINS chains, then a faded pair and a DC data tone
+    for (int nc = 1; nc <= NUM_CHAINS; nc++) begin
+      m = '0;
+      for (int c = 0; c < nc; c++) m[c] = 1'b1;
+      run_burst(m, -1, $sformatf("chains%0d", nc));
+    end
+    m = '1;
+    run_burst(m, n_pilot_entries + 3, "faded");
+    build_tables(1'b1);
+    sc_count  = (ENTRY_W + 1)'(n_entries);
+    sc_pilots = (ENTRY_W + 1)'(n_pilot_entries);
+    run_burst(m, -1, "dc_data");
+    $display("MEASURE eq_worst_abs_error %0.2f LSB of Q2.13 over %0d outputs", worst_err, checked);
+    if (errors == 0 && checked > 0) $display("RESULT PASS");
+    else $display("RESULT FAIL %0d mismatches", errors);
+    $finish;
+  end
+
+  initial begin
+    #20ms;
+    $display("RESULT FAIL timeout");
+    $finish;
+  end
+
+endmodule

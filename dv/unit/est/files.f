@@ -1,0 +1,4 @@
+rtl/lib/fgr_ram_2p.sv
+rtl/lib/fgr_div.sv
+rtl/lib/fgr_cordic.sv
+rtl/est/fgr_est.sv

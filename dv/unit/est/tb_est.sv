@@ -1,0 +1,468 @@
+// Unit testbench of fgr_est against a double-precision LS model.
+module tb_est
+  import fgr_pkg::*;
+#(
+    parameter int NUM_CHAINS   = 4,
+    parameter int FFT_LOG2_MAX = 9
+);
+
+  localparam int N = 64;
+  localparam real PI = 3.14159265358979323846;
+
+  logic i_clk = 1'b0;
+  logic i_rst_n = 1'b0;
+
+  always #5 i_clk = !i_clk;
+
+  fgr_cfg_t                                cfg;
+  logic                                    plan_vld;
+  fgr_plan_t                               plan;
+  logic                                    tone_vld;
+  fgr_tone_t                               tone;
+  logic                                    tph_vld;
+  logic        [  NTRAIN_W-1:0]            tph_idx;
+  logic signed [   ANGLE_W-1:0]            tph;
+  logic signed [     NCO_W-1:0]            nco_inc;
+  logic        [    TONE_W-1:0]            tm_addr;
+  fgr_tmap_t                               tm;
+  logic        [   ENTRY_W-1:0]            sc_addr;
+  fgr_sched_t                              sc;
+  logic        [     ENTRY_W:0]            sc_count;
+  logic                                    eq_ready;
+  logic                                    est_vld;
+  fgr_est_t                                est;
+  logic                                    noise_vld;
+  logic        [MAX_CHAINS-1:0][     15:0] noise;
+  logic        [MAX_CHAINS-1:0][EXP_W-1:0] texp;
+  fgr_cplx_t   [MAX_CHAINS-1:0]            ratio;
+  logic                                    img_off;
+
+  fgr_est #(
+      .NUM_CHAINS  (NUM_CHAINS),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_dut (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cfg      (cfg),
+      .i_plan_vld (plan_vld),
+      .i_plan     (plan),
+      .i_flush    (2'b00),
+      .i_tone_vld (tone_vld),
+      .i_tone     (tone),
+      .i_tph_vld  (tph_vld),
+      .i_tph_idx  (tph_idx),
+      .i_tph      (tph),
+      .i_nco_inc  (nco_inc),
+      .o_tm_addr  (tm_addr),
+      .i_tm       (tm),
+      .o_sc_addr  (sc_addr),
+      .i_sc       (sc),
+      .i_sc_count (sc_count),
+      .i_sc_pilots('0),
+      .i_eq_ready (eq_ready),
+      .o_est_vld  (est_vld),
+      .o_est      (est),
+      .o_noise_vld(noise_vld),
+      .o_noise    (noise),
+      .o_texp     (texp),
+      .o_ratio    (ratio),
+      .o_img_off  (img_off)
+  );
+
+  // TABLES
+  fgr_tmap_t  tmap      [N];
+  fgr_sched_t sched     [N];
+  int         n_entries;
+
+  assign tm = tmap[tm_addr];
+  assign sc = sched[sc_addr];
+
+  function automatic fgr_tone_e kind_of(int t);
+    if (t == 0 || t == 32 || (t >= 27 && t <= 38)) return TONE_NULL;
+    if (t == 7 || t == 21 || t == 43 || t == 50) return TONE_PILOT;
+    return TONE_DATA;
+  endfunction
+
+  task automatic build_tables();
+    int e;
+    for (int t = 0; t < N; t++) begin
+      tmap[t].kind  = kind_of(t);
+      tmap[t].pilot = UV_P1;
+      tmap[t].ltf   = fgr_uv_e'($urandom_range(0, 3));
+    end
+    tmap[0].kind = TONE_DATA;
+    e = 0;
+    for (int k = 0; k <= N / 2; k++) begin
+      fgr_sched_t s;
+      s.k = TONE_W'(k);
+      s.kind = (k == 0) ? ENT_DC : (k == N / 2) ? ENT_NYQ : ENT_PAIR;
+      s.kind_lo = tmap[k].kind;
+      s.kind_hi = (k == 0 || k == N / 2) ? tmap[k].kind : tmap[N-k].kind;
+      if (s.kind_lo == TONE_NULL && s.kind_hi == TONE_NULL) continue;
+      sched[e] = s;
+      e++;
+    end
+    n_entries = e;
+  endtask
+
+  // COMPLEX HELPERS
+  typedef struct {
+    real re;
+    real im;
+  } cx_t;
+
+  function automatic cx_t cx(real re, real im);
+    cx_t r;
+    r.re = re;
+    r.im = im;
+    return r;
+  endfunction
+  function automatic cx_t cadd(cx_t a, cx_t b);
+    return cx(a.re + b.re, a.im + b.im);
+  endfunction
+  function automatic cx_t cmul(cx_t a, cx_t b);
+    return cx(a.re * b.re - a.im * b.im, a.re * b.im + a.im * b.re);
+  endfunction
+  function automatic cx_t cconj(cx_t a);
+    return cx(a.re, -a.im);
+  endfunction
+  function automatic cx_t cscale(cx_t a, real s);
+    return cx(a.re * s, a.im * s);
+  endfunction
+  function automatic cx_t uv(fgr_uv_e code);
+    case (code)
+      UV_P1:   return cx(1, 0);
+      UV_M1:   return cx(-1, 0);
+      UV_PJ:   return cx(0, 1);
+      default: return cx(0, -1);
+    endcase
+  endfunction
+  function automatic real gauss();
+    real u1, u2;
+    u1 = ($urandom_range(1, 1000000)) / 1000001.0;
+    u2 = ($urandom_range(0, 1000000)) / 1000001.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  // STIMULUS AND MODEL
+  fgr_cplx_t y          [         4] [MAX_CHAINS] [N];
+  int        sym_exp    [         4] [MAX_CHAINS];
+  int        phase      [         4];
+  cx_t       amod       [         N] [MAX_CHAINS] [4];
+  real       noise_model[MAX_CHAINS];
+  int        errors;
+  int        checked;
+  real       worst;
+
+  task automatic make_training(int n_train);
+    cx_t a[N][MAX_CHAINS][4];
+    for (int t = 0; t < n_train; t++) phase[t] = $urandom_range(0, 65535) - 32768;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      for (int t = 0; t < n_train; t++) sym_exp[t][c] = (t == 1 && c == 0) ? 1 : 0;
+      for (int k = 0; k <= N / 2; k++) begin
+        int h;
+        cx_t hk, hh, alpha, beta;
+        h = (k == 0) ? 0 : N - k;
+        hk = cx(3000.0 * gauss(), 3000.0 * gauss());
+        hh = cx(3000.0 * gauss(), 3000.0 * gauss());
+        alpha = cx(1.0, 0.01);
+        beta = cx(0.02, -0.015);
+        a[k][c][0] = cmul(alpha, hk);
+        a[k][c][1] = cmul(beta, cconj(hh));
+        a[k][c][2] = cmul(cconj(beta), hk);
+        a[k][c][3] = cmul(cconj(alpha), cconj(hh));
+      end
+      for (int t = 0; t < n_train; t++) begin
+        for (int m = 0; m < N; m++) begin
+          int k, mir;
+          cx_t x_m, x_mir, yv, rot;
+          real sd, scl;
+          mir   = (N - m) % N;
+          x_m   = (tmap[m].kind == TONE_NULL) ? cx(0, 0) : uv(tmap[m].ltf);
+          x_mir = (tmap[mir].kind == TONE_NULL) ? cx(0, 0) : uv(tmap[mir].ltf);
+          if (m > N / 2 && t % 2 == 1) x_m = cscale(x_m, -1);
+          if (mir > N / 2 && t % 2 == 1) x_mir = cscale(x_mir, -1);
+          if (m <= N / 2) begin
+            k  = m;
+            yv = cadd(cmul(a[k][c][0], x_m), cmul(a[k][c][1], cconj(x_mir)));
+          end else begin
+            k  = N - m;
+            yv = cconj(cadd(cmul(a[k][c][2], x_mir), cmul(a[k][c][3], cconj(x_m))));
+          end
+          sd = 20.0;
+          yv = cadd(yv, cx(sd * gauss(), sd * gauss()));
+          rot = cx($cos(phase[t] * 2.0 * PI / 65536.0), $sin(phase[t] * 2.0 * PI / 65536.0));
+          yv = cmul(yv, rot);
+          scl = 2.0 ** (-sym_exp[t][c]);
+          y[t][c][m] = '{re: 16'($rtoi(yv.re * scl)), im: 16'($rtoi(yv.im * scl))};
+        end
+      end
+    end
+  endtask
+
+  // model of the read-out from the same quantized inputs
+  task automatic model(int n_train, bit wanted_only, bit [NUM_CHAINS-1:0] m);
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      int emax;
+      real npow;
+      int ncount;
+      cx_t z[4][N];
+      emax = 0;
+      for (int t = 0; t < n_train; t++) if (sym_exp[t][c] > emax) emax = sym_exp[t][c];
+      npow   = 0;
+      ncount = 0;
+      for (int t = 0; t < n_train; t++) begin
+        for (int tn = 0; tn < N; tn++) begin
+          cx_t v, rot;
+          real s;
+          s = 2.0 ** (sym_exp[t][c] - emax);
+          v = cx(y[t][c][tn].re * s, y[t][c][tn].im * s);
+          rot = cx($cos(phase[t] * 2.0 * PI / 65536.0), -$sin(phase[t] * 2.0 * PI / 65536.0));
+          z[t][tn] = cmul(v, rot);
+          if (tmap[tn].kind == TONE_NULL) begin
+            npow += v.re * v.re + v.im * v.im;
+            ncount++;
+          end
+        end
+      end
+      noise_model[c] = npow / ncount / 16.0;
+      for (int e = 0; e < n_entries; e++) begin
+        fgr_sched_t s;
+        cx_t p_k, q_k, p_h, q_h;
+        int k, h;
+        real wp[4], wq[4];
+        bit wo;
+        s  = sched[e];
+        k  = (s.kind == ENT_NYQ) ? N / 2 : s.k;
+        h  = (s.kind == ENT_PAIR) ? N - k : k;
+        wo = wanted_only || s.kind != ENT_PAIR;
+        for (int t = 0; t < 4; t++) begin
+          wp[t] = 0;
+          wq[t] = 0;
+        end
+        for (int t = 0; t < n_train; t++) begin
+          real sg;
+          sg = (t % 2 == 0) ? 1.0 : -1.0;
+          if (wo) begin
+            wp[t] = 1.0 / n_train;
+            wq[t] = sg / n_train;
+          end else if (n_train == 3) begin
+            wp[t] = (t == 1) ? 0.5 : 0.25;
+            wq[t] = sg * wp[t];
+          end else begin
+            wp[t] = 1.0 / n_train;
+            wq[t] = sg / n_train;
+          end
+        end
+        p_k = cx(0, 0);
+        q_k = cx(0, 0);
+        p_h = cx(0, 0);
+        q_h = cx(0, 0);
+        for (int t = 0; t < n_train; t++) begin
+          p_k = cadd(p_k, cscale(z[t][k], wp[t]));
+          q_k = cadd(q_k, cscale(z[t][k], wq[t]));
+          p_h = cadd(p_h, cscale(z[t][h], wp[t]));
+          q_h = cadd(q_h, cscale(z[t][h], wq[t]));
+        end
+        for (int i = 0; i < 4; i++) amod[e][c][i] = cx(0, 0);
+        if (s.kind != ENT_PAIR) begin
+          amod[e][c][0] = cmul(p_k, cconj(uv(tmap[k].ltf)));
+        end else begin
+          if (s.kind_lo != TONE_NULL) begin
+            amod[e][c][0] = cmul(p_k, cconj(uv(tmap[k].ltf)));
+            if (!wo) amod[e][c][2] = cconj(cmul(p_h, uv(tmap[k].ltf)));
+          end
+          if (s.kind_hi != TONE_NULL) begin
+            amod[e][c][3] = cconj(cmul(q_h, cconj(uv(tmap[h].ltf))));
+            if (!wo) amod[e][c][1] = cmul(q_k, uv(tmap[h].ltf));
+          end
+        end
+      end
+    end
+  endtask
+
+  function automatic void check_term(int e, int c, int i, fgr_cplx_t got);
+    real err;
+    int gr, gi;
+    gr  = int'($signed(got.re));
+    gi  = int'($signed(got.im));
+    err = $sqrt((gr - amod[e][c][i].re) ** 2 + (gi - amod[e][c][i].im) ** 2);
+    if (err > worst) worst = err;
+    checked++;
+    if (err > 6.0) begin
+      errors++;
+      if (errors < 20)
+        $display(
+            "MISMATCH entry %0d chain %0d a%0d got (%0d,%0d) want (%0.1f,%0.1f)",
+            e,
+            c,
+            i,
+            gr,
+            gi,
+            amod[e][c][i].re,
+            amod[e][c][i].im
+        );
+    end
+  endfunction
+
+  // RUN ONE BURST
+  task automatic run_burst(int n_train, int inc, bit [NUM_CHAINS-1:0] m, string name);
+    int beats, expect_beats, base, cyc;
+    bit wo, got_noise;
+    base = errors;
+    cfg.chain_mask = '0;
+    cfg.chain_mask[NUM_CHAINS-1:0] = m;
+    nco_inc = NCO_W'(inc);
+    wo = (n_train == 1) || (inc > int'(cfg.img_cfo_limit)) || (-inc > int'(cfg.img_cfo_limit));
+    make_training(n_train);
+    model(n_train, wo, m);
+    @(posedge i_clk);
+    plan_vld <= 1'b1;
+    plan.slot <= 1'b1;
+    plan.n_train <= NTRAIN_W'(n_train);
+    @(posedge i_clk);
+    plan_vld <= 1'b0;
+    repeat (4) @(posedge i_clk);
+    for (int t = 0; t < n_train; t++) begin
+      tph_vld <= 1'b1;
+      tph_idx <= NTRAIN_W'(t);
+      tph <= 16'(phase[t]);
+      @(posedge i_clk);
+      tph_vld <= 1'b0;
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (!m[c]) continue;
+        for (int i = 0; i < N; i++) begin
+          int tn;
+          tn = 0;
+          for (int b = 0; b < 6; b++) tn |= ((i >> b) & 1) << (5 - b);
+          tone_vld <= 1'b1;
+          tone.tag <= '0;
+          tone.tag.train <= 1'b1;
+          tone.tag.slot <= 1'b1;
+          tone.tag.idx <= NSYM_W'(t);
+          for (int cc = 0; cc < NUM_CHAINS; cc++) tone.tag.exp[cc] <= EXP_W'(sym_exp[t][cc]);
+          tone.chain <= CHAIN_W'(c);
+          tone.tone <= TONE_W'(tn);
+          tone.last <= (i == N - 1);
+          tone.y <= y[t][c][tn];
+          @(posedge i_clk);
+        end
+      end
+      tone_vld <= 1'b0;
+      repeat (30) @(posedge i_clk);
+    end
+    expect_beats = n_entries * $countones(m);
+    beats = 0;
+    got_noise = 0;
+    cyc = 0;
+    eq_ready <= 1'b0;
+    while (beats < expect_beats && cyc < 4000) begin
+      @(posedge i_clk);
+      cyc++;
+      if (cyc == 100) eq_ready <= 1'b1;
+      if (noise_vld) begin
+        got_noise = 1;
+        if (beats != 0) begin
+          errors++;
+          $display("MISMATCH noise after the first beat");
+        end
+        if (img_off != wo) begin
+          errors++;
+          $display("MISMATCH img_off %0d want %0d", img_off, wo);
+        end
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          real want;
+          if (!m[c]) continue;
+          want = noise_model[c] < 1.0 ? 1.0 : noise_model[c];
+          if (noise[c] > want * 1.03 + 2 || noise[c] < want * 0.97 - 2) begin
+            errors++;
+            $display("MISMATCH noise chain %0d got %0d want %0.1f", c, noise[c], want);
+          end
+          if (texp[c] != EXP_W'((c == 0 && n_train > 1) ? 1 : 0)) begin
+            errors++;
+            $display("MISMATCH texp chain %0d", c);
+          end
+        end
+      end
+      if (est_vld) begin
+        if (!eq_ready && cyc < 100) begin
+          errors++;
+          $display("MISMATCH beat before eq_ready");
+        end
+        check_term(est.entry, est.chain, 0, est.a11);
+        check_term(est.entry, est.chain, 1, est.a12);
+        check_term(est.entry, est.chain, 2, est.a21);
+        check_term(est.entry, est.chain, 3, est.a22);
+        if (est.slot != 1'b1) begin
+          errors++;
+          $display("MISMATCH slot");
+        end
+        if (est.last != (beats == expect_beats - 1)) begin
+          errors++;
+          $display("MISMATCH last flag at beat %0d", beats);
+        end
+        beats++;
+      end
+    end
+    eq_ready <= 1'b0;
+    if (!got_noise) begin
+      errors++;
+      $display("MISMATCH no noise pulse");
+    end
+    if (beats != expect_beats) begin
+      errors++;
+      $display("MISMATCH %0d beats of %0d", beats, expect_beats);
+    end
+    repeat (200) @(posedge i_clk);
+    $display("burst %s: %0d errors, img_off %0d", name, errors - base, wo);
+  endtask
+
+  initial begin
+    int seed;
+    bit [NUM_CHAINS-1:0] m;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    checked = 0;
+    worst = 0;
+    cfg = '0;
+    cfg.fft_log2 = 4'd6;
+    cfg.img_cfo_limit = 16'h1000;
+    plan_vld = 1'b0;
+    plan = '0;
+    tone_vld = 1'b0;
+    tone = '0;
+    tph_vld = 1'b0;
+    tph_idx = '0;
+    tph = '0;
+    nco_inc = '0;
+    eq_ready = 1'b0;
+    build_tables();
+    sc_count = (ENTRY_W + 1)'(n_entries);
+    repeat (5) @(posedge i_clk);
+    i_rst_n = 1'b1;
+    repeat (5) @(posedge i_clk);
+    for (int nt = 1; nt <= 4; nt++) begin
+      for (int nc = 1; nc <= NUM_CHAINS; nc += (NUM_CHAINS > 1 ? NUM_CHAINS - 1 : 1)) begin
+        m = '0;
+        for (int c = 0; c < nc; c++) m[c] = 1'b1;
+        run_burst(nt, 0, m, $sformatf("ntrain%0d_chains%0d", nt, nc));
+      end
+      if (nt > 1) begin
+        run_burst(nt, 52429, m, $sformatf("ntrain%0d_62k5", nt));
+        run_burst(nt, -157286, m, $sformatf("ntrain%0d_m187k5", nt));
+      end
+    end
+    $display("MEASURE est_worst_abs_error %0.2f LSB over %0d terms", worst, checked);
+    if (errors == 0 && checked > 0) $display("RESULT PASS");
+    else $display("RESULT FAIL %0d mismatches", errors);
+    $finish;
+  end
+
+  initial begin
+    #20ms;
+    $display("RESULT FAIL timeout");
+    $finish;
+  end
+
+endmodule

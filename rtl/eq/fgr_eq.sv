@@ -1,0 +1,835 @@
+// Joint equalizer: per-burst solve, W memory and the per-symbol data pass.
+module fgr_eq
+  import fgr_pkg::*;
+#(
+    parameter int NUM_CHAINS   = 4,
+    parameter int FFT_LOG2_MAX = 9
+) (
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  fgr_cfg_t                                i_cfg,
+    input  logic                                    i_plan_vld,
+    input  fgr_plan_t                               i_plan,
+    input  logic        [           1:0]            i_flush,
+    input  logic                                    i_est_vld,
+    input  fgr_est_t                                i_est,
+    input  logic                                    i_noise_vld,
+    input  logic        [MAX_CHAINS-1:0][     15:0] i_noise,
+    input  logic        [MAX_CHAINS-1:0][EXP_W-1:0] i_texp,
+    output logic                                    o_eq_ready,
+    input  logic signed [     NCO_W-1:0]            i_nco_inc,
+    output logic        [    TONE_W-1:0]            o_tm_addr,
+    input  fgr_tmap_t                               i_tm,
+    output logic        [   ENTRY_W-1:0]            o_sc_addr,
+    input  fgr_sched_t                              i_sc,
+    input  logic        [     ENTRY_W:0]            i_sc_count,
+    input  logic        [     ENTRY_W:0]            i_sc_pilots,
+    input  logic                                    i_tb_done_vld,
+    input  logic                                    i_tb_done_pp,
+    input  fgr_tag_t                                i_tb_done_tag,
+    output logic                                    o_tb_rd_vld,
+    output logic                                    o_tb_rd_pp,
+    output logic        [   CHAIN_W-1:0]            o_tb_rd_chain,
+    output logic        [    TONE_W-1:0]            o_tb_rd_k,
+    input  fgr_cplx_t                               i_tb_lo,
+    input  fgr_cplx_t                               i_tb_hi,
+    output logic                                    o_tb_rel_vld,
+    output logic                                    o_tb_rel_pp,
+    output logic                                    o_sym_req_vld,
+    output fgr_tag_t                                o_sym_req_tag,
+    input  logic                                    i_sym_go,
+    input  logic                                    i_sym_drop,
+    output logic                                    o_pil_vld,
+    output fgr_pil_t                                o_pil,
+    input  logic                                    i_pc_vld,
+    input  fgr_pcorr_t                              i_pc,
+    output logic                                    o_dt_vld,
+    output fgr_dtone_t                              o_dt
+);
+
+  // SIZES
+  localparam int ENTRIES = 2 ** (FFT_LOG2_MAX - 1) + 1;
+  localparam int W_DEPTH = ENTRIES * NUM_CHAINS;
+  localparam int W_AW = $clog2(W_DEPTH);
+  localparam int E_AW = $clog2(ENTRIES);
+  localparam int B_W = 20;
+  localparam int P_W = 37;
+  localparam int A_W = 42;
+  localparam int ROT_W = 18;
+  localparam int ROT_TAG_W = $bits(fgr_tag_t) + TONE_W + SCALE_W + 1;
+
+  typedef logic signed [B_W-1:0] b_t;
+  typedef logic signed [A_W-1:0] a_t;
+
+  typedef enum logic [2:0] {
+    SY_IDLE,
+    SY_REQ,
+    SY_WAIT,
+    SY_PIL,
+    SY_PC,
+    SY_DAT,
+    SY_END,
+    SY_REL
+  } sym_e;
+
+  // HELPERS
+  function automatic logic signed [15:0] neg16(logic signed [15:0] value);
+    return (value == -16'sd32768) ? 16'sd32767 : -value;
+  endfunction
+
+  function automatic fgr_cplx_t unit_conj_mul(fgr_cplx_t value, fgr_uv_e code);
+    case (code)
+      UV_P1:   return value;
+      UV_M1:   return '{re: neg16(value.re), im: neg16(value.im)};
+      UV_PJ:   return '{re: value.im, im: neg16(value.re)};
+      default: return '{re: neg16(value.im), im: value.re};
+    endcase
+  endfunction
+
+  function automatic logic signed [15:0] round_sat16(a_t value, logic [5:0] shift);
+    logic signed [A_W:0] biased;
+    logic signed [A_W:0] shifted;
+    biased = (shift == '0) ? (A_W + 1)'(value) :
+        (A_W + 1)'(value) + ((A_W + 1)'(1) <<< (shift - 6'd1));
+    shifted = biased >>> shift;
+    if (shifted > 32767) begin
+      return 16'sd32767;
+    end else if (shifted < -32768) begin
+      return -16'sd32768;
+    end
+    return 16'(shifted);
+  endfunction
+
+  function automatic logic has_kind(fgr_sched_t entry, fgr_tone_e kind);
+    return (entry.kind_lo == kind) || (entry.kind == ENT_PAIR && entry.kind_hi == kind);
+  endfunction
+
+  // CHAINS
+  logic [NUM_CHAINS-1:0]              mask;
+  logic [     CHAIN_W:0]              chain_count;
+  logic [NUM_CHAINS-1:0][CHAIN_W-1:0] chain_list;
+  logic [     CHAIN_W:0]              entry_clocks;
+  logic [      TONE_W:0]              n_tones;
+
+  always_comb begin
+    mask = i_cfg.chain_mask[NUM_CHAINS-1:0];
+    chain_count = '0;
+    chain_list = '0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (mask[c]) begin
+        chain_list[chain_count[CHAIN_W-1:0]] = CHAIN_W'(c);
+        chain_count = chain_count + 1'b1;
+      end
+    end
+  end
+
+  assign entry_clocks = (chain_count < 2) ? (CHAIN_W + 1)'(2) : chain_count;
+  assign n_tones = (TONE_W + 1)'(1) << i_cfg.fft_log2;
+
+  // PLANS
+  fgr_mod_e [1:0] mod_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mod_r <= {MOD_BPSK, MOD_BPSK};
+    end else if (i_plan_vld) begin
+      mod_r[i_plan.slot] <= i_plan.mod;
+    end
+  end
+
+  // SOLVE
+  logic            solve_busy;
+  logic            solve_done;
+  logic            sv_w_we;
+  logic [W_AW-1:0] sv_w_addr;
+  logic [   127:0] sv_w_wdata;
+  logic            sv_sh_we;
+  logic [E_AW-1:0] sv_sh_addr;
+  logic [     5:0] sv_sh_wdata;
+  logic            sv_scale_we;
+  logic [E_AW-1:0] sv_scale_addr;
+  logic [    31:0] sv_scale_wdata;
+
+  fgr_eq_solve #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .ENTRIES   (ENTRIES)
+  ) u_solve (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_mask       (mask),
+      .i_noise_vld  (i_noise_vld),
+      .i_noise      (i_noise),
+      .i_est_vld    (i_est_vld),
+      .i_est        (i_est),
+      .o_busy       (solve_busy),
+      .o_done       (solve_done),
+      .o_w_we       (sv_w_we),
+      .o_w_addr     (sv_w_addr),
+      .o_w_wdata    (sv_w_wdata),
+      .o_sh_we      (sv_sh_we),
+      .o_sh_addr    (sv_sh_addr),
+      .o_sh_wdata   (sv_sh_wdata),
+      .o_scale_we   (sv_scale_we),
+      .o_scale_addr (sv_scale_addr),
+      .o_scale_wdata(sv_scale_wdata)
+  );
+
+  // BURST OWNERSHIP
+  logic                             own_r;
+  logic [    SLOT_W-1:0]            own_slot_r;
+  logic [    SLOT_W-1:0]            solve_slot_r;
+  logic [NUM_CHAINS-1:0][EXP_W-1:0] texp_r;
+  logic [   ENTRY_W-1:0]            last_entry_r;
+  logic                             last_hi_r;
+  sym_e                             sym_r;
+  logic                             pass_active;
+
+  assign pass_active = (sym_r == SY_PIL) || (sym_r == SY_PC) || (sym_r == SY_DAT) ||
+      (sym_r == SY_END);
+  assign o_eq_ready = !solve_busy && !own_r && !pass_active && !i_noise_vld;
+
+  // SYMBOL QUEUE
+  logic     [1:0] q_vld_r;
+  logic     [1:0] q_pp_r;
+  fgr_tag_t [1:0] q_tag_r;
+  logic           q_pop;
+  fgr_tag_t       head;
+
+  assign head = q_tag_r[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q_vld_r <= '0;
+      q_pp_r  <= '0;
+      q_tag_r <= '0;
+    end else begin
+      if (q_pop) begin
+        q_vld_r <= {1'b0, q_vld_r[1]};
+        q_pp_r <= {1'b0, q_pp_r[1]};
+        q_tag_r[0] <= q_tag_r[1];
+        if (i_tb_done_vld) begin
+          if (q_vld_r[1]) begin
+            q_vld_r[1] <= 1'b1;
+            q_pp_r[1]  <= i_tb_done_pp;
+            q_tag_r[1] <= i_tb_done_tag;
+          end else begin
+            q_vld_r[0] <= 1'b1;
+            q_pp_r[0]  <= i_tb_done_pp;
+            q_tag_r[0] <= i_tb_done_tag;
+          end
+        end
+      end else if (i_tb_done_vld) begin
+        if (q_vld_r[0]) begin
+          q_vld_r[1] <= 1'b1;
+          q_pp_r[1]  <= i_tb_done_pp;
+          q_tag_r[1] <= i_tb_done_tag;
+        end else begin
+          q_vld_r[0] <= 1'b1;
+          q_pp_r[0]  <= i_tb_done_pp;
+          q_tag_r[0] <= i_tb_done_tag;
+        end
+      end
+    end
+  end
+
+  // WALK
+  logic       [ENTRY_W:0] walk_e_r;
+  logic       [CHAIN_W:0] walk_j_r;
+  logic                   walk_pil;
+  logic                   walk_dat;
+  logic                   walk_skip;
+  logic                   walk_entry_end;
+  logic                   walk_read;
+  logic       [ENTRY_W:0] walk_limit;
+  logic                   walk_done;
+  fgr_pcorr_t             pc_r;
+  logic                   pc_got_r;
+  logic       [      1:0] end_cnt_r;
+
+  assign walk_pil = (sym_r == SY_PIL);
+  assign walk_dat = (sym_r == SY_DAT);
+  assign walk_limit = walk_pil ? i_sc_pilots : i_sc_count;
+  assign walk_skip = walk_dat && !has_kind(i_sc, TONE_DATA);
+  assign walk_read = (walk_pil || walk_dat) && !walk_skip && (walk_j_r < chain_count) &&
+      (walk_e_r < walk_limit);
+  assign walk_entry_end = walk_skip || (walk_j_r == entry_clocks - 1'b1);
+  assign walk_done = (walk_pil || walk_dat) &&
+      ((walk_e_r >= walk_limit) || (walk_entry_end && walk_e_r + 1'b1 == walk_limit));
+
+  logic solving_r;
+
+  assign o_sc_addr = (walk_pil || walk_dat) ? walk_e_r[ENTRY_W-1:0] : i_est.entry;
+
+  // tone-buffer and memory reads
+  logic [CHAIN_W-1:0] rd_chain;
+  logic [ TONE_W-1:0] rd_k;
+
+  assign rd_chain = chain_list[walk_j_r[CHAIN_W-1:0]];
+  assign rd_k = (i_sc.kind == ENT_PAIR || i_sc.kind == ENT_DC) ? i_sc.k : '0;
+  assign o_tb_rd_vld = walk_read;
+  assign o_tb_rd_pp = q_pp_r[0];
+  assign o_tb_rd_chain = rd_chain;
+  assign o_tb_rd_k = (i_sc.kind == ENT_PAIR) ? i_sc.k : '0;
+
+  // MEMORIES
+  logic [127:0] w_rdata;
+  logic [  5:0] sh_rdata;
+  logic [ 31:0] scale_rdata;
+  logic         ent_read;
+
+  assign ent_read = walk_read && (walk_j_r == chain_count - 1'b1);
+
+  fgr_ram_1p #(
+      .DEPTH(W_DEPTH),
+      .WIDTH(128)
+  ) u_w (
+      .i_clk  (i_clk),
+      .i_en   (sv_w_we || walk_read),
+      .i_we   (sv_w_we),
+      .i_addr (sv_w_we ? sv_w_addr : W_AW'(32'(walk_e_r) * NUM_CHAINS + 32'(rd_chain))),
+      .i_wdata(sv_w_wdata),
+      .o_rdata(w_rdata)
+  );
+
+  fgr_ram_1p #(
+      .DEPTH(ENTRIES),
+      .WIDTH(6)
+  ) u_sh (
+      .i_clk  (i_clk),
+      .i_en   (sv_sh_we || ent_read),
+      .i_we   (sv_sh_we),
+      .i_addr (sv_sh_we ? sv_sh_addr : E_AW'(walk_e_r)),
+      .i_wdata(sv_sh_wdata),
+      .o_rdata(sh_rdata)
+  );
+
+  fgr_ram_1p #(
+      .DEPTH(ENTRIES),
+      .WIDTH(32)
+  ) u_scale (
+      .i_clk  (i_clk),
+      .i_en   (sv_scale_we || ent_read),
+      .i_we   (sv_scale_we),
+      .i_addr (sv_scale_we ? sv_scale_addr : E_AW'(walk_e_r)),
+      .i_wdata(sv_scale_wdata),
+      .o_rdata(scale_rdata)
+  );
+
+  // READ PIPELINE CONTROL
+  typedef struct packed {
+    logic               vld;
+    logic               first;
+    logic               last;
+    logic               pil;
+    logic [CHAIN_W-1:0] chain;
+    logic [ENTRY_W-1:0] entry;
+    fgr_sched_t         sc;
+    fgr_tag_t           tag;
+  } dctl_t;
+
+  dctl_t         d0;
+  dctl_t         d1;
+  dctl_t         d2;
+  dctl_t         d3;
+  dctl_t         d4;
+  logic  [127:0] d2_w;
+  logic  [  5:0] d2_sh;
+  logic  [ 31:0] d2_scale;
+
+  always_comb begin
+    d0 = '{
+        vld: walk_read,
+        first: walk_j_r == '0,
+        last: walk_j_r == chain_count - 1'b1,
+        pil: walk_pil,
+        chain: rd_chain,
+        entry: walk_e_r[ENTRY_W-1:0],
+        sc: i_sc,
+        tag: head
+    };
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d1 <= '0;
+      d2 <= '0;
+      d2_w <= '0;
+      d2_sh <= '0;
+      d2_scale <= '0;
+    end else begin
+      d1 <= d0;
+      d2 <= d1;
+      d2_w <= w_rdata;
+      d2_sh <= sh_rdata;
+      d2_scale <= scale_rdata;
+    end
+  end
+
+  // EXPONENT ALIGNMENT
+  function automatic b_t align(logic signed [15:0] value, logic signed [5:0] d);
+    if (d >= 0) begin
+      return B_W'(value) <<< d;
+    end
+    return B_W'(value) >>> (-d);
+  endfunction
+
+  logic signed [5:0] d_raw;
+  logic signed [5:0] d_lim;
+  fgr_cplx_t         obs_lo;
+  fgr_cplx_t         obs_hi;
+
+  assign d_raw  = 6'(signed'(d2.tag.exp[d2.chain])) - 6'(signed'(texp_r[d2.chain]));
+  assign d_lim  = (d_raw > 6'sd3) ? 6'sd3 : (d_raw < -6'sd15) ? -6'sd15 : d_raw;
+  assign obs_lo = (d2.sc.kind == ENT_NYQ) ? i_tb_hi : i_tb_lo;
+  assign obs_hi = (d2.sc.kind == ENT_PAIR) ? i_tb_hi : '0;
+
+  b_t           b0_re;
+  b_t           b0_im;
+  b_t           b1_re;
+  b_t           b1_im;
+  logic [127:0] d3_w;
+  logic [  5:0] d3_sh;
+  logic [ 31:0] d3_scale;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d3 <= '0;
+      b0_re <= '0;
+      b0_im <= '0;
+      b1_re <= '0;
+      b1_im <= '0;
+      d3_w <= '0;
+      d3_sh <= '0;
+      d3_scale <= '0;
+    end else begin
+      d3 <= d2;
+      b0_re <= align(obs_lo.re, d_lim);
+      b0_im <= align(obs_lo.im, d_lim);
+      b1_re <= align(obs_hi.re, d_lim);
+      b1_im <= -align(obs_hi.im, d_lim);
+      d3_w <= d2_w;
+      d3_sh <= d2_sh;
+      d3_scale <= d2_scale;
+    end
+  end
+
+  // COMBINER PRODUCTS
+  logic signed [15:0] w11_re;
+  logic signed [15:0] w11_im;
+  logic signed [15:0] w12_re;
+  logic signed [15:0] w12_im;
+  logic signed [15:0] w21_re;
+  logic signed [15:0] w21_im;
+  logic signed [15:0] w22_re;
+  logic signed [15:0] w22_im;
+
+  assign {w11_re, w11_im, w12_re, w12_im, w21_re, w21_im, w22_re, w22_im} = d3_w;
+
+  logic signed [P_W-1:0] pr       [16];
+  logic        [    5:0] d4_sh;
+  logic        [   31:0] d4_scale;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d4 <= '0;
+      d4_sh <= '0;
+      d4_scale <= '0;
+      for (int i = 0; i < 16; i++) begin
+        pr[i] <= '0;
+      end
+    end else begin
+      d4 <= d3;
+      d4_sh <= d3_sh;
+      d4_scale <= d3_scale;
+      pr[0] <= P_W'(w11_re * b0_re);
+      pr[1] <= P_W'(w11_im * b0_im);
+      pr[2] <= P_W'(w11_re * b0_im);
+      pr[3] <= P_W'(w11_im * b0_re);
+      pr[4] <= P_W'(w12_re * b1_re);
+      pr[5] <= P_W'(w12_im * b1_im);
+      pr[6] <= P_W'(w12_re * b1_im);
+      pr[7] <= P_W'(w12_im * b1_re);
+      pr[8] <= P_W'(w21_re * b0_re);
+      pr[9] <= P_W'(w21_im * b0_im);
+      pr[10] <= P_W'(w21_re * b0_im);
+      pr[11] <= P_W'(w21_im * b0_re);
+      pr[12] <= P_W'(w22_re * b1_re);
+      pr[13] <= P_W'(w22_im * b1_im);
+      pr[14] <= P_W'(w22_re * b1_im);
+      pr[15] <= P_W'(w22_im * b1_re);
+    end
+  end
+
+  // CHAIN SUM
+  a_t row0_re;
+  a_t row0_im;
+  a_t row1_re;
+  a_t row1_im;
+  a_t acc0_re_r;
+  a_t acc0_im_r;
+  a_t acc1_re_r;
+  a_t acc1_im_r;
+
+  assign row0_re = A_W'(pr[0]) - A_W'(pr[1]) + A_W'(pr[4]) - A_W'(pr[5]);
+  assign row0_im = A_W'(pr[2]) + A_W'(pr[3]) + A_W'(pr[6]) + A_W'(pr[7]);
+  assign row1_re = A_W'(pr[8]) - A_W'(pr[9]) + A_W'(pr[12]) - A_W'(pr[13]);
+  assign row1_im = A_W'(pr[10]) + A_W'(pr[11]) + A_W'(pr[14]) + A_W'(pr[15]);
+
+  dctl_t        d5;
+  logic  [ 5:0] d5_sh;
+  logic  [31:0] d5_scale;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc0_re_r <= '0;
+      acc0_im_r <= '0;
+      acc1_re_r <= '0;
+      acc1_im_r <= '0;
+      d5 <= '0;
+      d5_sh <= '0;
+      d5_scale <= '0;
+    end else begin
+      if (d4.vld) begin
+        acc0_re_r <= (d4.first ? '0 : acc0_re_r) + row0_re;
+        acc0_im_r <= (d4.first ? '0 : acc0_im_r) + row0_im;
+        acc1_re_r <= (d4.first ? '0 : acc1_re_r) + row1_re;
+        acc1_im_r <= (d4.first ? '0 : acc1_im_r) + row1_im;
+      end
+      d5 <= d4;
+      d5.vld <= d4.vld && d4.last;
+      d5_sh <= d4_sh;
+      d5_scale <= d4_scale;
+    end
+  end
+
+  // ENTRY RESULT
+  dctl_t                    d6;
+  fgr_cplx_t                x_lo;
+  fgr_cplx_t                x_hi;
+  logic        [      31:0] d6_scale;
+  logic signed [      25:0] slope_k;
+  logic        [TONE_W-1:0] tone_lo;
+
+  assign tone_lo = (d5.sc.kind == ENT_NYQ) ? TONE_W'(n_tones >> 1) :
+                   (d5.sc.kind == ENT_DC) ? '0 : d5.sc.k;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d6 <= '0;
+      x_lo <= '0;
+      x_hi <= '0;
+      d6_scale <= '0;
+      slope_k <= '0;
+    end else begin
+      d6 <= d5;
+      x_lo <= '{re: round_sat16(acc0_re_r, d5_sh), im: round_sat16(acc0_im_r, d5_sh)};
+      x_hi <= '{re: round_sat16(acc1_re_r, d5_sh), im: neg16(round_sat16(acc1_im_r, d5_sh))};
+      d6_scale <= d5_scale;
+      slope_k <= 26'(pc_r.slope) * 26'(signed'({1'b0, tone_lo}));
+      d6.sc.k <= tone_lo;
+    end
+  end
+
+  // SERIALIZER
+  logic                      hi_pend_r;
+  dctl_t                     hi_ctl_r;
+  fgr_cplx_t                 hi_x_r;
+  logic        [       15:0] hi_scale_r;
+  logic signed [ANGLE_W-1:0] hi_angle_r;
+
+  logic                      ser_vld;
+  logic                      ser_hi;
+  dctl_t                     ser_ctl;
+  fgr_cplx_t                 ser_x;
+  logic        [       15:0] ser_scale;
+  logic        [ TONE_W-1:0] ser_tone;
+  logic signed [ANGLE_W-1:0] ser_angle;
+  logic                      ser_lo_use;
+  logic                      ser_hi_use;
+  fgr_tone_e                 want;
+  logic signed [ANGLE_W-1:0] angle_lo;
+  logic signed [ANGLE_W-1:0] angle_hi;
+
+  assign want = d6.pil ? TONE_PILOT : TONE_DATA;
+  assign ser_lo_use = d6.vld && (d6.sc.kind_lo == want);
+  assign ser_hi_use = d6.vld && (d6.sc.kind == ENT_PAIR) && (d6.sc.kind_hi == want);
+  assign angle_lo = -(pc_r.phase + ANGLE_W'(slope_k >>> 4));
+  assign angle_hi = -(pc_r.phase + ANGLE_W'((-slope_k) >>> 4));
+
+  always_comb begin
+    ser_vld = 1'b0;
+    ser_hi = 1'b0;
+    ser_ctl = d6;
+    ser_x = x_lo;
+    ser_scale = d6_scale[15:0];
+    ser_tone = d6.sc.k;
+    ser_angle = angle_lo;
+    if (hi_pend_r) begin
+      ser_vld = 1'b1;
+      ser_hi = 1'b1;
+      ser_ctl = hi_ctl_r;
+      ser_x = hi_x_r;
+      ser_scale = hi_scale_r;
+      ser_tone = TONE_W'(n_tones - (TONE_W + 1)'(hi_ctl_r.sc.k));
+      ser_angle = hi_angle_r;
+    end else if (ser_lo_use) begin
+      ser_vld = 1'b1;
+    end else if (ser_hi_use) begin
+      ser_vld = 1'b1;
+      ser_hi = 1'b1;
+      ser_x = x_hi;
+      ser_scale = d6_scale[31:16];
+      ser_tone = TONE_W'(n_tones - (TONE_W + 1)'(d6.sc.k));
+      ser_angle = angle_hi;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hi_pend_r <= 1'b0;
+      hi_ctl_r <= '0;
+      hi_x_r <= '0;
+      hi_scale_r <= '0;
+      hi_angle_r <= '0;
+    end else begin
+      hi_pend_r <= !hi_pend_r && ser_lo_use && ser_hi_use;
+      hi_ctl_r <= d6;
+      hi_x_r <= x_hi;
+      hi_scale_r <= d6_scale[31:16];
+      hi_angle_r <= angle_hi;
+    end
+  end
+
+  // PILOT OUTPUT
+  logic pil_first_r;
+  logic ser_pil_last;
+
+  assign o_tm_addr = ser_tone;
+  assign ser_pil_last = (32'(ser_ctl.entry) + 1 == 32'(i_sc_pilots)) &&
+      (ser_hi || !(ser_ctl.sc.kind == ENT_PAIR && ser_ctl.sc.kind_hi == TONE_PILOT));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_pil_vld <= 1'b0;
+      o_pil <= '0;
+    end else begin
+      o_pil_vld <= ser_vld && ser_ctl.pil;
+      o_pil.slot <= ser_ctl.tag.slot;
+      o_pil.tone <= ser_tone;
+      o_pil.first <= pil_first_r;
+      o_pil.last <= ser_pil_last;
+      o_pil.z <= unit_conj_mul(ser_x, i_tm.pilot);
+    end
+  end
+
+  // ROTATION
+  logic                        rot_in_vld;
+  logic        [ROT_TAG_W-1:0] rot_in_tag;
+  logic                        ser_dat_last;
+  logic                        rot_vld;
+  logic signed [    ROT_W-1:0] rot_x;
+  logic signed [    ROT_W-1:0] rot_y;
+  logic signed [  ANGLE_W-1:0] rot_z_unused;
+  logic        [ROT_TAG_W-1:0] rot_tag;
+  fgr_tag_t                    rot_sym;
+  logic        [   TONE_W-1:0] rot_tone;
+  logic        [  SCALE_W-1:0] rot_scale;
+  logic                        rot_last;
+
+  assign rot_in_vld = ser_vld && !ser_ctl.pil;
+  assign ser_dat_last = (ser_ctl.entry == last_entry_r) && (ser_hi == last_hi_r);
+  assign rot_in_tag = {ser_ctl.tag, ser_tone, ser_scale, ser_dat_last};
+  assign {rot_sym, rot_tone, rot_scale, rot_last} = rot_tag;
+
+  fgr_cordic #(
+      .DATA_W (ROT_W),
+      .ANGLE_W(ANGLE_W),
+      .ITER   (14),
+      .TAG_W  (ROT_TAG_W)
+  ) u_rot (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_vld   (rot_in_vld),
+      .i_vector(1'b0),
+      .i_x     (ROT_W'(ser_x.re)),
+      .i_y     (ROT_W'(ser_x.im)),
+      .i_z     (ser_angle),
+      .i_tag   (rot_in_tag),
+      .o_vld   (rot_vld),
+      .o_x     (rot_x),
+      .o_y     (rot_y),
+      .o_z     (rot_z_unused),
+      .o_tag   (rot_tag)
+  );
+
+  function automatic logic signed [15:0] sat16_rot(logic signed [ROT_W-1:0] value);
+    if (value > 32767) begin
+      return 16'sd32767;
+    end else if (value < -32768) begin
+      return -16'sd32768;
+    end
+    return 16'(value);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_dt_vld <= 1'b0;
+      o_dt <= '0;
+    end else begin
+      o_dt_vld <= rot_vld;
+      o_dt.tag <= rot_sym;
+      o_dt.mod <= mod_r[rot_sym.slot];
+      o_dt.tone <= rot_tone;
+      o_dt.last <= rot_last;
+      o_dt.scale <= rot_scale;
+      o_dt.x <= '{re: sat16_rot(rot_x), im: sat16_rot(rot_y)};
+    end
+  end
+
+  // SYMBOL CONTROL
+  logic head_ready;
+  logic head_gone;
+  logic answer_go;
+  logic answer_drop;
+
+  assign head_ready = q_vld_r[0] && own_r && (head.slot == own_slot_r);
+  assign head_gone = q_vld_r[0] && (head.drop || (i_flush[head.slot] && !head_ready));
+  assign answer_go = i_sym_go && ((sym_r == SY_REQ) || (sym_r == SY_WAIT));
+  assign answer_drop = i_sym_drop && ((sym_r == SY_REQ) || (sym_r == SY_WAIT));
+  assign o_sym_req_vld = (sym_r == SY_REQ);
+  assign o_sym_req_tag = head;
+  assign q_pop = (sym_r == SY_REL) || (sym_r == SY_END && end_cnt_r == 2'd3);
+  assign o_tb_rel_vld = q_pop;
+  assign o_tb_rel_pp = q_pp_r[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sym_r <= SY_IDLE;
+      walk_e_r <= '0;
+      walk_j_r <= '0;
+      pc_r <= '0;
+      pc_got_r <= 1'b0;
+      end_cnt_r <= '0;
+      pil_first_r <= 1'b0;
+      own_r <= 1'b0;
+      own_slot_r <= '0;
+      solve_slot_r <= '0;
+      texp_r <= '0;
+      last_entry_r <= '0;
+      last_hi_r <= 1'b0;
+      solving_r <= 1'b0;
+    end else begin
+      // solve bookkeeping
+      if (i_noise_vld) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          texp_r[c] <= i_texp[c];
+        end
+      end
+      if (i_est_vld) begin
+        solve_slot_r <= i_est.slot;
+        solving_r <= 1'b1;
+        if (has_kind(i_sc, TONE_DATA) && i_est.chain == chain_list[0]) begin
+          last_entry_r <= i_est.entry;
+          last_hi_r <= (i_sc.kind == ENT_PAIR) && (i_sc.kind_hi == TONE_DATA);
+        end
+      end
+      if (solve_done) begin
+        own_r <= 1'b1;
+        own_slot_r <= solve_slot_r;
+        solving_r <= 1'b0;
+      end else if (own_r && i_flush[own_slot_r]) begin
+        own_r <= 1'b0;
+      end else if (own_r && q_vld_r[0] && head.slot != own_slot_r && !pass_active) begin
+        own_r <= 1'b0;
+      end else if (own_r && q_pop && head.last && head.slot == own_slot_r) begin
+        own_r <= 1'b0;
+      end
+
+      if (i_pc_vld) begin
+        pc_r <= i_pc;
+        pc_got_r <= 1'b1;
+      end
+      if (ser_vld && ser_ctl.pil) begin
+        pil_first_r <= 1'b0;
+      end
+
+      case (sym_r)
+        SY_IDLE: begin
+          if (head_gone) begin
+            sym_r <= SY_REL;
+          end else if (head_ready) begin
+            sym_r <= SY_REQ;
+          end
+        end
+        SY_REQ, SY_WAIT: begin
+          sym_r <= SY_WAIT;
+          if (answer_drop) begin
+            sym_r <= SY_REL;
+          end else if (answer_go) begin
+            walk_e_r <= '0;
+            walk_j_r <= '0;
+            pc_got_r <= 1'b0;
+            pil_first_r <= 1'b1;
+            if (i_sc_pilots == '0) begin
+              pc_r  <= '0;
+              sym_r <= SY_DAT;
+            end else begin
+              sym_r <= SY_PIL;
+            end
+          end
+        end
+        SY_PIL, SY_DAT: begin
+          if (walk_done) begin
+            walk_e_r <= '0;
+            walk_j_r <= '0;
+            end_cnt_r <= '0;
+            sym_r <= walk_pil ? SY_PC : SY_END;
+          end else if (walk_entry_end) begin
+            walk_e_r <= walk_e_r + 1'b1;
+            walk_j_r <= '0;
+          end else begin
+            walk_j_r <= walk_j_r + 1'b1;
+          end
+        end
+        SY_PC: begin
+          if (pc_got_r || i_pc_vld) begin
+            sym_r <= SY_DAT;
+          end
+        end
+        SY_END: begin
+          end_cnt_r <= end_cnt_r + 1'b1;
+          if (end_cnt_r == 2'd3) begin
+            sym_r <= SY_IDLE;
+          end
+        end
+        default: sym_r <= SY_IDLE;
+      endcase
+    end
+  end
+
+  logic unused_ok;
+  assign unused_ok = ^{i_nco_inc, i_cfg, i_plan, i_tm, rot_z_unused, rd_k, solving_r,
+                       i_est, ser_ctl};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_queue_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tb_done_vld |-> !(q_vld_r[1] && !q_pop))
+  else $error("fgr_eq: third tone-buffer half announced");
+
+  a_solve_outside_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sv_w_we |-> !pass_active)
+  else $error("fgr_eq: W written during a data pass");
+
+  a_req_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_sym_go || i_sym_drop) |-> (sym_r == SY_REQ || sym_r == SY_WAIT))
+  else $error("fgr_eq: symbol answer without a request");
+
+  a_dt_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dt_vld |-> !$isunknown(o_dt))
+  else $error("fgr_eq: unknown data tone");
+`endif
+
+endmodule
