@@ -1,0 +1,2 @@
+rtl/lib/fgr_cmult.sv
+dv/unit/cmult/cmult_bench.sv

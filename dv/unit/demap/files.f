@@ -1,0 +1,2 @@
+rtl/lib/fgr_div.sv
+rtl/demap/fgr_demap.sv

@@ -1,0 +1,3 @@
+rtl/lib/fgr_cordic.sv
+rtl/lib/fgr_div.sv
+rtl/pilot/fgr_pilot.sv

@@ -1,0 +1,371 @@
+// Gray square-QAM max-log soft demapper with per-tone SNR scaling and decision-directed EVM.
+module fgr_demap
+  import fgr_pkg::*;
+(
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_dt_vld,
+    input  fgr_dtone_t              i_dt,
+    output logic                    o_llr_vld,
+    output fgr_llr_t                o_llr,
+    output logic                    o_evm_vld,
+    output logic       [SLOT_W-1:0] o_evm_slot,
+    output logic       [      15:0] o_evm
+);
+
+  // FORMATS
+  localparam int X_W = SAMPLE_W;  // Q2.13 input
+  localparam int X_F = 13;
+  localparam int L_W = X_W + 2;  // axis metrics, Q2.13 with headroom
+  localparam int AMP_W = 16;  // a in u1.15
+  localparam int WEIGHT_W = SCALE_W + 1;  // round(scale * a), u8.8
+  localparam int PROD_W = WEIGHT_W + L_W + 1;
+  localparam int PROD_SHIFT = 8 + X_F;
+  localparam int LLR_MAX = 31;
+  localparam int AXIS_BITS = 4;
+  localparam int ERR_W = X_W + 2;
+  localparam int POWER_W = 2 * ERR_W;
+  localparam int POWER_SHIFT = 2 * X_F - 16;  // error power to u.16
+  localparam int EPOWER_W = 20;  // one tone's error power, u4.16 saturated
+  localparam int COUNT_W = 22;
+  localparam int ACC_W = EPOWER_W + COUNT_W;
+
+  typedef logic signed [L_W-1:0] metric_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+
+  // CONSTELLATION CONSTANTS
+  function automatic real norm_of(fgr_mod_e mod);
+    case (mod)
+      MOD_BPSK: return 1.0;
+      MOD_QPSK: return 2.0;
+      MOD_QAM16: return 10.0;
+      MOD_QAM64: return 42.0;
+      MOD_QAM256: return 170.0;
+      default: return 170.0;
+    endcase
+  endfunction
+
+  function automatic int axis_bits(fgr_mod_e mod);
+    case (mod)
+      MOD_BPSK, MOD_QPSK: return 1;
+      MOD_QAM16:          return 2;
+      MOD_QAM64:          return 3;
+      MOD_QAM256:         return 4;
+      default:            return 4;
+    endcase
+  endfunction
+
+  // round(v * 2^frac / sqrt(norm)) for a modulation
+  function automatic int scaled(fgr_mod_e mod, real value, int frac);
+    return int'($floor(value * (2.0 ** real'(frac)) / $sqrt(norm_of(mod)) + 0.5));
+  endfunction
+
+  typedef logic [4:0][AXIS_BITS-1:0][X_W-1:0] threshold_table_t;
+  typedef logic [4:0][(1<<AXIS_BITS)-1:0][X_W-1:0] level_table_t;
+  typedef logic [4:0][AMP_W-1:0] amp_table_t;
+
+  function automatic threshold_table_t threshold_table();
+    threshold_table_t values;
+    values = '0;
+    for (int m = 0; m < 5; m++) begin
+      for (int k = 0; k < AXIS_BITS; k++) begin
+        values[m][k] = X_W'(unsigned'(scaled(fgr_mod_e'(m), 2.0 ** real'(k), X_F)));
+      end
+    end
+    return values;
+  endfunction
+
+  function automatic level_table_t level_table();
+    level_table_t values;
+    values = '0;
+    for (int m = 0; m < 5; m++) begin
+      for (int i = 0; i < (1 << AXIS_BITS); i++) begin
+        values[m][i] = X_W'(unsigned'(scaled(fgr_mod_e'(m), real'(2 * i + 1), X_F)));
+      end
+    end
+    return values;
+  endfunction
+
+  function automatic amp_table_t amp_table();
+    amp_table_t values;
+    for (int m = 0; m < 5; m++) begin
+      values[m] = AMP_W'(unsigned'(scaled(fgr_mod_e'(m), 1.0, 15)));
+    end
+    return values;
+  endfunction
+
+  localparam threshold_table_t THRESHOLD = threshold_table();  // 2^k a
+  localparam level_table_t LEVEL = level_table();  // (2i+1) a
+  localparam amp_table_t AMP = amp_table();  // a
+
+  // AXIS METRICS
+  function automatic metric_t magnitude(metric_t value);
+    return value[L_W-1] ? -value : value;
+  endfunction
+
+  function automatic metric_t [AXIS_BITS-1:0] axis_metrics(logic signed [X_W-1:0] x, int bits,
+                                                           int mod);
+    metric_t [AXIS_BITS-1:0] metrics;
+    metrics = '0;
+    metrics[0] = metric_t'(x);
+    for (int j = 1; j < AXIS_BITS; j++) begin
+      if (j == 1 && bits > 1) begin
+        metrics[1] = $signed(L_W'(THRESHOLD[mod][bits-1])) - magnitude(metric_t'(x));
+      end else if (j < bits) begin
+        metrics[j] = magnitude(metrics[j-1]) - $signed(L_W'(THRESHOLD[mod][bits-j]));
+      end
+    end
+    return metrics;
+  endfunction
+
+  // STAGE 1: METRICS, WEIGHT, SLICE
+  metric_t [AXIS_BITS-1:0] metric_re;
+  metric_t [AXIS_BITS-1:0] metric_im;
+  int                      bits_axis;
+  int                      mod_index;
+
+  assign mod_index = (i_dt.mod > MOD_QAM256) ? int'(MOD_QAM256) : int'(i_dt.mod);
+  assign bits_axis = axis_bits(fgr_mod_e'(mod_index));
+  assign metric_re = axis_metrics(i_dt.x.re, bits_axis, mod_index);
+  assign metric_im = axis_metrics(i_dt.x.im, bits_axis, mod_index);
+
+  // Hard decision per axis from the metric signs, then the Gray index back to binary
+  function automatic logic signed [X_W:0] sliced(metric_t [AXIS_BITS-1:0] metrics, int bits,
+                                                 int mod);
+    logic [AXIS_BITS-1:0] gray;
+    logic [AXIS_BITS-1:0] index;
+    logic signed [X_W:0] level;
+    gray = '0;
+    for (int j = 1; j < AXIS_BITS; j++) begin
+      if (j < bits) begin
+        gray[bits-1-j] = metrics[j] < 0;
+      end
+    end
+    index[AXIS_BITS-1] = gray[AXIS_BITS-1];
+    for (int i = AXIS_BITS - 2; i >= 0; i--) begin
+      index[i] = index[i+1] ^ gray[i];
+    end
+    level = $signed({1'b0, LEVEL[mod][index]});
+    return metrics[0][L_W-1] ? -level : level;
+  endfunction
+
+  fgr_tag_t                        s1_tag_r;
+  logic        [       TONE_W-1:0] s1_tone_r;
+  logic                            s1_last_r;
+  fgr_mod_e                        s1_mod_r;
+  logic                            s1_vld_r;
+  metric_t     [    AXIS_BITS-1:0] s1_re_r;
+  metric_t     [    AXIS_BITS-1:0] s1_im_r;
+  logic        [     WEIGHT_W-1:0] s1_weight_r;
+  logic signed [        ERR_W-1:0] s1_err_re_r;
+  logic signed [        ERR_W-1:0] s1_err_im_r;
+  logic        [SCALE_W+AMP_W-1:0] weight_full;
+  logic signed [            X_W:0] slice_re;
+  logic signed [            X_W:0] slice_im;
+
+  assign weight_full = i_dt.scale * AMP[mod_index];
+  assign slice_re = sliced(metric_re, bits_axis, mod_index);
+  assign slice_im = (mod_index == int'(MOD_BPSK)) ? $signed(
+      (X_W + 1)'(0)
+  ) : sliced(
+      metric_im, bits_axis, mod_index
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_vld_r <= 1'b0;
+      s1_tag_r <= '0;
+      s1_tone_r <= '0;
+      s1_last_r <= 1'b0;
+      s1_mod_r <= MOD_BPSK;
+      s1_re_r <= '0;
+      s1_im_r <= '0;
+      s1_weight_r <= '0;
+      s1_err_re_r <= '0;
+      s1_err_im_r <= '0;
+    end else begin
+      s1_vld_r <= i_dt_vld;
+      s1_tag_r <= i_dt.tag;
+      s1_tone_r <= i_dt.tone;
+      s1_last_r <= i_dt.last;
+      s1_mod_r <= i_dt.mod;
+      s1_re_r <= metric_re;
+      s1_im_r <= metric_im;
+      s1_weight_r <= WEIGHT_W'((weight_full + (1 << 14)) >> 15);
+      s1_err_re_r <= ERR_W'(i_dt.x.re) - ERR_W'(slice_re);
+      s1_err_im_r <= ERR_W'(i_dt.x.im) - ERR_W'(slice_im);
+    end
+  end
+
+  // STAGE 2: PRODUCTS
+  metric_t [LLR_PER_BEAT-1:0] s1_metric;
+  int                         s1_bits_axis;
+  int                         s1_mod_index;
+
+  assign s1_mod_index = (s1_mod_r > MOD_QAM256) ? int'(MOD_QAM256) : int'(s1_mod_r);
+  assign s1_bits_axis = axis_bits(fgr_mod_e'(s1_mod_index));
+
+  // I metrics first, then Q, in bit order
+  always_comb begin
+    s1_metric = '0;
+    for (int j = 0; j < AXIS_BITS; j++) begin
+      if (j < s1_bits_axis) begin
+        s1_metric[j] = s1_re_r[j];
+        if (s1_mod_index != int'(MOD_BPSK)) begin
+          s1_metric[s1_bits_axis+j] = s1_im_r[j];
+        end
+      end
+    end
+  end
+
+  fgr_tag_t                    s2_tag_r;
+  logic     [      TONE_W-1:0] s2_tone_r;
+  logic                        s2_last_r;
+  logic                        s2_vld_r;
+  prod_t    [LLR_PER_BEAT-1:0] s2_prod_r;
+  logic     [     POWER_W-1:0] s2_power_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_vld_r   <= 1'b0;
+      s2_tag_r   <= '0;
+      s2_tone_r  <= '0;
+      s2_last_r  <= 1'b0;
+      s2_prod_r  <= '0;
+      s2_power_r <= '0;
+    end else begin
+      s2_vld_r  <= s1_vld_r;
+      s2_tag_r  <= s1_tag_r;
+      s2_tone_r <= s1_tone_r;
+      s2_last_r <= s1_last_r;
+      for (int j = 0; j < LLR_PER_BEAT; j++) begin
+        s2_prod_r[j] <= PROD_W'($signed(s1_metric[j])) * PROD_W'($signed({1'b0, s1_weight_r}));
+      end
+      s2_power_r <= $unsigned(
+          POWER_W'(s1_err_re_r) * POWER_W'(s1_err_re_r)
+                              + POWER_W'(s1_err_im_r) * POWER_W'(s1_err_im_r)
+      );
+    end
+  end
+
+  // STAGE 3: ROUNDING AND SATURATION
+  function automatic logic [LLR_W-1:0] llr_of(prod_t product);
+    logic signed [PROD_W-1:0] rounded;
+    rounded = (product + (PROD_W'(1) <<< (PROD_SHIFT - 1))) >>> PROD_SHIFT;
+    if (rounded > PROD_W'(LLR_MAX)) begin
+      return LLR_W'(LLR_MAX);
+    end else if (rounded < -PROD_W'(LLR_MAX)) begin
+      return LLR_W'(-LLR_MAX);
+    end
+    return LLR_W'($unsigned(rounded));
+  endfunction
+
+  logic [EPOWER_W-1:0] tone_power;
+  assign tone_power = (s2_power_r >> POWER_SHIFT) > POWER_W'({EPOWER_W{1'b1}})
+                    ? '1 : EPOWER_W'(s2_power_r >> POWER_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_llr_vld <= 1'b0;
+      o_llr <= '0;
+    end else begin
+      o_llr_vld  <= s2_vld_r;
+      o_llr.tag  <= s2_tag_r;
+      o_llr.tone <= s2_tone_r;
+      o_llr.last <= s2_last_r;
+      for (int j = 0; j < LLR_PER_BEAT; j++) begin
+        o_llr.llr[j] <= llr_of(s2_prod_r[j]);
+      end
+    end
+  end
+
+  // EVM ACCUMULATION
+  // A burst starts at data symbol 0 after a symbol boundary or on a change of slot.
+  logic               boundary_r;
+  logic [ SLOT_W-1:0] slot_r;
+  logic [  ACC_W-1:0] acc_power_r;
+  logic [COUNT_W-1:0] acc_count_r;
+  logic               burst_start;
+  logic               burst_end;
+  logic [  ACC_W-1:0] acc_power_nxt;
+  logic [COUNT_W-1:0] acc_count_nxt;
+
+  assign burst_start = (boundary_r && s2_tag_r.idx == '0) || s2_tag_r.slot != slot_r;
+  assign burst_end = s2_tag_r.last && s2_last_r;
+  assign acc_power_nxt = (burst_start ? '0 : acc_power_r) + ACC_W'(tone_power);
+  assign acc_count_nxt = (burst_start ? '0 : acc_count_r) + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      boundary_r <= 1'b1;
+      slot_r <= '0;
+      acc_power_r <= '0;
+      acc_count_r <= '0;
+    end else if (s2_vld_r) begin
+      boundary_r <= s2_last_r;
+      slot_r <= s2_tag_r.slot;
+      acc_power_r <= acc_power_nxt;
+      acc_count_r <= acc_count_nxt;
+    end
+  end
+
+  // MEAN ERROR POWER
+  logic                     mean_vld;
+  logic signed [      16:0] mean_q;
+  logic                     mean_sat;
+  logic        [SLOT_W-1:0] mean_slot;
+
+  fgr_div #(
+      .NUM_W(ACC_W + 1),
+      .DEN_W(COUNT_W),
+      .Q_W  (17),
+      .FRAC (0),
+      .TAG_W(SLOT_W)
+  ) u_mean (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_vld    (s2_vld_r && burst_end),
+      .i_num    ($signed({1'b0, acc_power_nxt})),
+      .i_den    (acc_count_nxt),
+      .i_den_min('0),
+      .i_tag    (s2_tag_r.slot),
+      .o_vld    (mean_vld),
+      .o_q      (mean_q),
+      .o_sat    (mean_sat),
+      .o_tag    (mean_slot)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_evm_vld <= 1'b0;
+      o_evm_slot <= '0;
+      o_evm <= '0;
+    end else begin
+      o_evm_vld <= mean_vld;
+      if (mean_vld) begin
+        o_evm_slot <= mean_slot;
+        o_evm <= mean_sat ? 16'hFFFF : mean_q[15:0];
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_mod_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dt_vld |-> i_dt.mod <= MOD_QAM256)
+  else $error("fgr_demap: illegal modulation %0d", i_dt.mod);
+
+  a_llr_symmetric :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_llr_vld |-> !$isunknown(o_llr))
+  else $error("fgr_demap: unknown LLR beat");
+
+  a_mean_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mean_vld |-> !mean_q[16])
+  else $error("fgr_demap: negative mean error power");
+
+  a_count_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_vld_r |-> acc_count_r != '1)
+  else $error("fgr_demap: EVM tone count overflow");
+`endif
+
+endmodule

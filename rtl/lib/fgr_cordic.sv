@@ -1,0 +1,235 @@
+// Pipelined CORDIC for rotation and full-circle vectoring with gain compensation.
+module fgr_cordic #(
+    parameter int DATA_W  = 18,
+    parameter int ANGLE_W = 16,
+    parameter int ITER    = 14,
+    parameter int TAG_W   = 1
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_vld,
+    input  logic                      i_vector,
+    input  logic signed [ DATA_W-1:0] i_x,
+    input  logic signed [ DATA_W-1:0] i_y,
+    input  logic signed [ANGLE_W-1:0] i_z,
+    input  logic        [  TAG_W-1:0] i_tag,
+    output logic                      o_vld,
+    output logic signed [ DATA_W-1:0] o_x,
+    output logic signed [ DATA_W-1:0] o_y,
+    output logic signed [ANGLE_W-1:0] o_z,
+    output logic        [  TAG_W-1:0] o_tag
+);
+
+  localparam int LATENCY = ITER + 3;
+
+  // INTERNAL FORMATS
+  localparam int GUARD = 4;  // fraction bits below the x/y LSB
+  localparam int XW = DATA_W + 2 + GUARD;  // headroom for the CORDIC gain and sqrt(2)
+  localparam int ZG = 4;  // fraction bits below the angle LSB
+  localparam int ZW = ANGLE_W + ZG;
+  localparam int GAIN_F = 17;
+  localparam int GAIN_W = GAIN_F + 1;
+  localparam int PROD_W = XW + GAIN_W;
+  localparam int OUT_SHIFT = GAIN_F + GUARD;
+  localparam int ROUND_W = PROD_W - OUT_SHIFT;
+
+  typedef logic signed [XW-1:0] data_t;
+  typedef logic signed [ZW-1:0] angle_t;
+  typedef logic [ITER-1:0][ZW-1:0] table_t;
+
+  // CONSTANTS
+  function automatic table_t atan_table();
+    table_t values;
+    for (int i = 0; i < ITER; i++) begin
+      values[i] =
+          unsigned'(ZW'(longint'($floor($atan(2.0 ** real'(-i)) / (2.0 * 3.14159265358979323846) *
+                                        (2.0 ** ZW) + 0.5))));
+    end
+    return values;
+  endfunction
+
+  function automatic int inverse_gain();
+    real gain;
+    gain = 1.0;
+    for (int i = 0; i < ITER; i++) begin
+      gain = gain / $sqrt(1.0 + 2.0 ** real'(-2 * i));
+    end
+    return int'($floor(gain * (2.0 ** GAIN_F) + 0.5));
+  endfunction
+
+  localparam table_t ATAN = atan_table();
+  localparam logic signed [GAIN_W-1:0] GAIN_INV = GAIN_W'(inverse_gain());
+  localparam angle_t QUARTER = angle_t'(1) <<< (ZW - 2);
+
+  // QUADRANT PRE-ROTATION
+  data_t  x_in;
+  data_t  y_in;
+  angle_t z_in;
+  data_t  x_pre;
+  data_t  y_pre;
+  angle_t z_pre;
+
+  assign x_in = data_t'(i_x) <<< GUARD;
+  assign y_in = data_t'(i_y) <<< GUARD;
+  assign z_in = angle_t'(i_z) <<< ZG;
+
+  always_comb begin
+    x_pre = x_in;
+    y_pre = y_in;
+    z_pre = z_in;
+    if (i_vector) begin
+      if (i_x < 0 && i_y >= 0) begin
+        x_pre = y_in;
+        y_pre = -x_in;
+        z_pre = QUARTER;
+      end else if (i_x < 0) begin
+        x_pre = -y_in;
+        y_pre = x_in;
+        z_pre = -QUARTER;
+      end else begin
+        z_pre = '0;
+      end
+    end else begin
+      if (i_z[ANGLE_W-1:ANGLE_W-2] == 2'b01) begin
+        x_pre = -y_in;
+        y_pre = x_in;
+        z_pre = z_in - QUARTER;
+      end else if (i_z[ANGLE_W-1:ANGLE_W-2] == 2'b10) begin
+        x_pre = y_in;
+        y_pre = -x_in;
+        z_pre = z_in + QUARTER;
+      end
+    end
+  end
+
+  // MICRO-ROTATION PIPELINE
+  data_t [ITER:0] x_r;
+  data_t [ITER:0] y_r;
+  angle_t [ITER:0] z_r;
+  logic [ITER-1:0] vector_r;
+  logic [ITER:0] vld_r;
+  logic [ITER:0][TAG_W-1:0] tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      x_r[0] <= '0;
+      y_r[0] <= '0;
+      z_r[0] <= '0;
+      vector_r[0] <= 1'b0;
+      vld_r[0] <= 1'b0;
+      tag_r[0] <= '0;
+    end else begin
+      x_r[0] <= x_pre;
+      y_r[0] <= y_pre;
+      z_r[0] <= z_pre;
+      vector_r[0] <= i_vector;
+      vld_r[0] <= i_vld;
+      tag_r[0] <= i_tag;
+    end
+  end
+
+  for (genvar i = 0; i < ITER; i++) begin : g_stage
+    logic  up;
+    data_t x_shift;
+    data_t y_shift;
+
+    // Counter-clockwise when the residual angle is positive or y is negative
+    assign up = vector_r[i] ? (y_r[i] < 0) : (z_r[i] >= 0);
+    assign x_shift = x_r[i] >>> i;
+    assign y_shift = y_r[i] >>> i;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        x_r[i+1]   <= '0;
+        y_r[i+1]   <= '0;
+        z_r[i+1]   <= '0;
+        vld_r[i+1] <= 1'b0;
+        tag_r[i+1] <= '0;
+      end else begin
+        x_r[i+1]   <= up ? x_r[i] - y_shift : x_r[i] + y_shift;
+        y_r[i+1]   <= up ? y_r[i] + x_shift : y_r[i] - x_shift;
+        z_r[i+1]   <= up ? z_r[i] - angle_t'(ATAN[i]) : z_r[i] + angle_t'(ATAN[i]);
+        vld_r[i+1] <= vld_r[i];
+        tag_r[i+1] <= tag_r[i];
+      end
+    end
+
+    if (i + 1 < ITER) begin : g_mode
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          vector_r[i+1] <= 1'b0;
+        end else begin
+          vector_r[i+1] <= vector_r[i];
+        end
+      end
+    end
+  end
+
+  // GAIN COMPENSATION
+  logic signed [PROD_W-1:0] x_prod_r;
+  logic signed [PROD_W-1:0] y_prod_r;
+  angle_t                   z_prod_r;
+  logic                     vld_prod_r;
+  logic        [ TAG_W-1:0] tag_prod_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      x_prod_r   <= '0;
+      y_prod_r   <= '0;
+      z_prod_r   <= '0;
+      vld_prod_r <= 1'b0;
+      tag_prod_r <= '0;
+    end else begin
+      x_prod_r   <= PROD_W'(x_r[ITER]) * PROD_W'(GAIN_INV);
+      y_prod_r   <= PROD_W'(y_r[ITER]) * PROD_W'(GAIN_INV);
+      z_prod_r   <= z_r[ITER];
+      vld_prod_r <= vld_r[ITER];
+      tag_prod_r <= tag_r[ITER];
+    end
+  end
+
+  // ROUNDING AND SATURATION
+  function automatic logic signed [DATA_W-1:0] round_sat(logic signed [PROD_W-1:0] value);
+    logic signed [ PROD_W-1:0] biased;
+    logic signed [ROUND_W-1:0] shifted;
+    biased  = value + (PROD_W'(1) <<< (OUT_SHIFT - 1));
+    shifted = ROUND_W'(biased >>> OUT_SHIFT);
+    if (shifted > ROUND_W'((1 <<< (DATA_W - 1)) - 1)) begin
+      return $signed({1'b0, {(DATA_W - 1) {1'b1}}});
+    end else if (shifted < -ROUND_W'(1 <<< (DATA_W - 1))) begin
+      return $signed({1'b1, {(DATA_W - 1) {1'b0}}});
+    end
+    return DATA_W'(shifted);
+  endfunction
+
+  angle_t z_biased;
+  assign z_biased = z_prod_r + (angle_t'(1) <<< (ZG - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_x   <= '0;
+      o_y   <= '0;
+      o_z   <= '0;
+      o_vld <= 1'b0;
+      o_tag <= '0;
+    end else begin
+      o_x   <= round_sat(x_prod_r);
+      o_y   <= round_sat(y_prod_r);
+      o_z   <= ANGLE_W'(z_biased >>> ZG);
+      o_vld <= vld_prod_r;
+      o_tag <= tag_prod_r;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_out_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vld |-> !$isunknown({o_x, o_y, o_z}))
+  else $error("fgr_cordic: unknown output");
+
+  a_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vld |-> ##LATENCY o_vld)
+  else $error("fgr_cordic: result missing %0d clocks after its input", LATENCY);
+`endif
+
+endmodule

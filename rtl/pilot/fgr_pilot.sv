@@ -1,0 +1,492 @@
+// Common phase and phase slope per data symbol from the pilot observations.
+module fgr_pilot
+  import fgr_pkg::*;
+#(
+    parameter int FFT_LOG2_MAX = 9
+) (
+    input  logic          i_clk,
+    input  logic          i_rst_n,
+    input  fgr_cfg_t      i_cfg,
+    input  logic          i_plan_vld,
+    input  fgr_plan_t     i_plan,
+    input  logic          i_pil_vld,
+    input  fgr_pil_t      i_pil,
+    output logic          o_pc_vld,
+    output fgr_pcorr_t    o_pc,
+    output logic          o_ncorr_vld,
+    output fgr_nco_corr_t o_ncorr,
+    output logic          o_slip_vld,
+    output fgr_slip_t     o_slip
+);
+
+  // WIDTHS
+  localparam int K_W = FFT_LOG2_MAX + 1;  // signed tone index
+  localparam int CNT_W = FFT_LOG2_MAX + 1;  // pilots per symbol
+  localparam int SK_W = K_W + CNT_W;  // sum of k
+  localparam int SKK_W = 2 * K_W + CNT_W;  // sum of k squared
+  localparam int SD_W = ANGLE_W + CNT_W;  // sum of relative phases
+  localparam int SKD_W = K_W + ANGLE_W + CNT_W;  // sum of k times phase
+  localparam int DEN_W = CNT_W + SKK_W + 1;  // P sum(k^2) - sum(k)^2
+  localparam int NS_W = CNT_W + SKD_W + 2;  // slope numerator
+  localparam int NC_W = SKK_W + SD_W + 2;  // intercept numerator
+  localparam int LEN_W = $clog2(DEN_W + 1);
+  localparam int MANT_W = 16;  // normalized denominator
+  localparam int RECIP_F = 26;  // reciprocal = floor(2^26 / mantissa)
+  localparam int RECIP_W = 13;
+  localparam int CORDIC_W = SAMPLE_W;
+  localparam int CORDIC_ITER = 13;
+  localparam int CORDIC_TAG_W = K_W + 2;
+
+  typedef logic signed [K_W-1:0] tone_t;
+
+  // SIGNED TONE INDEX
+  logic  [TONE_W:0] fft_size;
+  logic  [TONE_W:0] tone_wide;
+  tone_t            tone_in;
+
+  assign fft_size = {{TONE_W{1'b0}}, 1'b1} << i_cfg.fft_log2;
+  assign tone_wide = ({1'b0, i_pil.tone} > (fft_size >> 1)) ? {1'b0, i_pil.tone} - fft_size
+                                                             : {1'b0, i_pil.tone};
+  assign tone_in = $signed(tone_wide[K_W-1:0]);
+
+  // SYMBOL FRAMING
+  // Beats before the first pilot of a symbol are dropped, so a symbol cut by a reset yields nothing.
+  logic in_symbol_r;
+  logic accept;
+
+  assign accept = i_pil_vld && (i_pil.first || in_symbol_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_symbol_r <= 1'b0;
+    end else if (accept) begin
+      in_symbol_r <= !i_pil.last;
+    end
+  end
+
+  // PILOT GEOMETRY
+  // P, sum(k) and sum(k^2) are needed early for the reciprocal, so they are summed at the input.
+  logic        [CNT_W-1:0] geo_count_r;
+  logic signed [ SK_W-1:0] geo_sum_k_r;
+  logic        [SKK_W-1:0] geo_sum_kk_r;
+  logic        [CNT_W-1:0] geo_count_nxt;
+  logic signed [ SK_W-1:0] geo_sum_k_nxt;
+  logic        [SKK_W-1:0] geo_sum_kk_nxt;
+  logic        [SKK_W-1:0] tone_sq;
+
+  assign tone_sq = $unsigned(SKK_W'(tone_in) * SKK_W'(tone_in));
+  assign geo_count_nxt = i_pil.first ? CNT_W'(1) : geo_count_r + 1'b1;
+  assign geo_sum_k_nxt = i_pil.first ? SK_W'(tone_in) : geo_sum_k_r + SK_W'(tone_in);
+  assign geo_sum_kk_nxt = i_pil.first ? tone_sq : geo_sum_kk_r + tone_sq;
+
+  logic                    snap_vld_r;
+  logic        [CNT_W-1:0] snap_count_r;
+  logic signed [ SK_W-1:0] snap_sum_k_r;
+  logic        [SKK_W-1:0] snap_sum_kk_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      geo_count_r <= '0;
+      geo_sum_k_r <= '0;
+      geo_sum_kk_r <= '0;
+      snap_vld_r <= 1'b0;
+      snap_count_r <= '0;
+      snap_sum_k_r <= '0;
+      snap_sum_kk_r <= '0;
+    end else begin
+      if (accept) begin
+        geo_count_r  <= geo_count_nxt;
+        geo_sum_k_r  <= geo_sum_k_nxt;
+        geo_sum_kk_r <= geo_sum_kk_nxt;
+      end
+      snap_vld_r <= accept && i_pil.last;
+      if (accept && i_pil.last) begin
+        snap_count_r  <= geo_count_nxt;
+        snap_sum_k_r  <= geo_sum_k_nxt;
+        snap_sum_kk_r <= geo_sum_kk_nxt;
+      end
+    end
+  end
+
+  // DENOMINATOR
+  logic             den_prod_vld_r;
+  logic [DEN_W-1:0] den_count_kk_r;
+  logic [DEN_W-1:0] den_k_k_r;
+  logic             den_vld_r;
+  logic [DEN_W-1:0] den_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      den_prod_vld_r <= 1'b0;
+      den_count_kk_r <= '0;
+      den_k_k_r <= '0;
+      den_vld_r <= 1'b0;
+      den_r <= '0;
+    end else begin
+      den_prod_vld_r <= snap_vld_r;
+      den_count_kk_r <= DEN_W'(snap_count_r) * DEN_W'(snap_sum_kk_r);
+      den_k_k_r <= $unsigned(DEN_W'(snap_sum_k_r) * DEN_W'(snap_sum_k_r));
+      den_vld_r <= den_prod_vld_r;
+      den_r <= den_count_kk_r - den_k_k_r;
+    end
+  end
+
+  // NORMALIZATION
+  logic [ LEN_W-1:0] den_len;
+  logic [MANT_W-1:0] den_mant;
+
+  always_comb begin
+    den_len = '0;
+    for (int i = 0; i < DEN_W; i++) begin
+      if (den_r[i]) begin
+        den_len = LEN_W'(unsigned'(i + 1));
+      end
+    end
+  end
+
+  assign den_mant = (int'(den_len) >= MANT_W) ? MANT_W'(den_r >> (int'(den_len) - MANT_W))
+                                              : MANT_W'(den_r << (MANT_W - int'(den_len)));
+
+  logic              norm_vld_r;
+  logic [MANT_W-1:0] norm_mant_r;
+  logic [ LEN_W-1:0] norm_len_r;
+  logic              norm_zero_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      norm_vld_r  <= 1'b0;
+      norm_mant_r <= '0;
+      norm_len_r  <= '0;
+      norm_zero_r <= 1'b1;
+    end else begin
+      norm_vld_r  <= den_vld_r;
+      norm_mant_r <= den_mant;
+      norm_len_r  <= den_len;
+      norm_zero_r <= den_r == '0;
+    end
+  end
+
+  // RECIPROCAL
+  logic                      recip_vld;
+  logic signed [RECIP_W-1:0] recip_q;
+  logic                      recip_sat_unused;
+  logic        [    LEN_W:0] recip_tag;
+
+  fgr_div #(
+      .NUM_W(2),
+      .DEN_W(MANT_W),
+      .Q_W  (RECIP_W),
+      .FRAC (RECIP_F),
+      .TAG_W(LEN_W + 1)
+  ) u_recip (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_vld    (norm_vld_r),
+      .i_num    (2'sd1),
+      .i_den    (norm_mant_r),
+      .i_den_min('0),
+      .i_tag    ({norm_zero_r, norm_len_r}),
+      .o_vld    (recip_vld),
+      .o_q      (recip_q),
+      .o_sat    (recip_sat_unused),
+      .o_tag    (recip_tag)
+  );
+
+  // PILOT ANGLES
+  logic                           ang_vld;
+  logic signed [     ANGLE_W-1:0] ang;
+  logic        [CORDIC_TAG_W-1:0] ang_tag;
+  logic signed [    CORDIC_W-1:0] ang_x_unused;
+  logic signed [    CORDIC_W-1:0] ang_y_unused;
+
+  fgr_cordic #(
+      .DATA_W (CORDIC_W),
+      .ANGLE_W(ANGLE_W),
+      .ITER   (CORDIC_ITER),
+      .TAG_W  (CORDIC_TAG_W)
+  ) u_cordic (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_vld   (accept),
+      .i_vector(1'b1),
+      .i_x     (i_pil.z.re),
+      .i_y     (i_pil.z.im),
+      .i_z     ('0),
+      .i_tag   ({i_pil.first, i_pil.last, tone_in}),
+      .o_vld   (ang_vld),
+      .o_x     (ang_x_unused),
+      .o_y     (ang_y_unused),
+      .o_z     (ang),
+      .o_tag   (ang_tag)
+  );
+
+  logic  ang_first;
+  logic  ang_last;
+  tone_t ang_tone;
+
+  assign ang_first = ang_tag[CORDIC_TAG_W-1];
+  assign ang_last  = ang_tag[CORDIC_TAG_W-2];
+  assign ang_tone  = $signed(ang_tag[K_W-1:0]);
+
+  // RELATIVE PHASE
+  // Phases are taken against the first pilot, so that only the spread across the band can wrap.
+  logic signed [ANGLE_W-1:0] base_r;
+  logic signed [ANGLE_W-1:0] rel;
+
+  assign rel = ang_first ? $signed(ANGLE_W'(0)) : ang - base_r;
+
+  logic                          rel_vld_r;
+  logic                          rel_first_r;
+  logic                          rel_last_r;
+  tone_t                         rel_tone_r;
+  logic signed [    ANGLE_W-1:0] rel_r;
+  logic signed [K_W+ANGLE_W-1:0] rel_k_r;
+  logic signed [    ANGLE_W-1:0] rel_base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      base_r <= '0;
+      rel_vld_r <= 1'b0;
+      rel_first_r <= 1'b0;
+      rel_last_r <= 1'b0;
+      rel_tone_r <= '0;
+      rel_r <= '0;
+      rel_k_r <= '0;
+      rel_base_r <= '0;
+    end else begin
+      if (ang_vld && ang_first) begin
+        base_r <= ang;
+      end
+      rel_vld_r <= ang_vld;
+      rel_first_r <= ang_first;
+      rel_last_r <= ang_last;
+      rel_tone_r <= ang_tone;
+      rel_r <= rel;
+      rel_k_r <= (K_W + ANGLE_W)'(ang_tone) * (K_W + ANGLE_W)'(rel);
+      rel_base_r <= ang_first ? ang : base_r;
+    end
+  end
+
+  // PHASE SUMS
+  logic        [CNT_W-1:0] sum_count_r;
+  logic signed [ SK_W-1:0] sum_k_r;
+  logic        [SKK_W-1:0] sum_kk_r;
+  logic signed [ SD_W-1:0] sum_d_r;
+  logic signed [SKD_W-1:0] sum_kd_r;
+  logic        [CNT_W-1:0] sum_count_nxt;
+  logic signed [ SK_W-1:0] sum_k_nxt;
+  logic        [SKK_W-1:0] sum_kk_nxt;
+  logic signed [ SD_W-1:0] sum_d_nxt;
+  logic signed [SKD_W-1:0] sum_kd_nxt;
+  logic        [SKK_W-1:0] rel_tone_sq;
+
+  assign sum_count_nxt = rel_first_r ? CNT_W'(1) : sum_count_r + 1'b1;
+  assign sum_k_nxt = rel_first_r ? SK_W'(rel_tone_r) : sum_k_r + SK_W'(rel_tone_r);
+  assign rel_tone_sq = $unsigned(SKK_W'(rel_tone_r) * SKK_W'(rel_tone_r));
+  assign sum_kk_nxt = rel_first_r ? rel_tone_sq : sum_kk_r + rel_tone_sq;
+  assign sum_d_nxt = rel_first_r ? SD_W'(rel_r) : sum_d_r + SD_W'(rel_r);
+  assign sum_kd_nxt = rel_first_r ? SKD_W'(rel_k_r) : sum_kd_r + SKD_W'(rel_k_r);
+
+  logic                      tot_vld_r;
+  logic        [  CNT_W-1:0] tot_count_r;
+  logic signed [   SK_W-1:0] tot_k_r;
+  logic        [  SKK_W-1:0] tot_kk_r;
+  logic signed [   SD_W-1:0] tot_d_r;
+  logic signed [  SKD_W-1:0] tot_kd_r;
+  logic signed [ANGLE_W-1:0] tot_base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_count_r <= '0;
+      sum_k_r <= '0;
+      sum_kk_r <= '0;
+      sum_d_r <= '0;
+      sum_kd_r <= '0;
+      tot_vld_r <= 1'b0;
+      tot_count_r <= '0;
+      tot_k_r <= '0;
+      tot_kk_r <= '0;
+      tot_d_r <= '0;
+      tot_kd_r <= '0;
+      tot_base_r <= '0;
+    end else begin
+      if (rel_vld_r) begin
+        sum_count_r <= sum_count_nxt;
+        sum_k_r <= sum_k_nxt;
+        sum_kk_r <= sum_kk_nxt;
+        sum_d_r <= sum_d_nxt;
+        sum_kd_r <= sum_kd_nxt;
+      end
+      tot_vld_r <= rel_vld_r && rel_last_r;
+      if (rel_vld_r && rel_last_r) begin
+        tot_count_r <= sum_count_nxt;
+        tot_k_r <= sum_k_nxt;
+        tot_kk_r <= sum_kk_nxt;
+        tot_d_r <= sum_d_nxt;
+        tot_kd_r <= sum_kd_nxt;
+        tot_base_r <= rel_base_r;
+      end
+    end
+  end
+
+  // NUMERATOR PRODUCTS
+  logic                      prod_vld_r;
+  logic signed [   NS_W-1:0] prod_count_kd_r;
+  logic signed [   NS_W-1:0] prod_k_d_r;
+  logic signed [   NC_W-1:0] prod_kk_d_r;
+  logic signed [   NC_W-1:0] prod_k_kd_r;
+  logic signed [ANGLE_W-1:0] prod_base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prod_vld_r <= 1'b0;
+      prod_count_kd_r <= '0;
+      prod_k_d_r <= '0;
+      prod_kk_d_r <= '0;
+      prod_k_kd_r <= '0;
+      prod_base_r <= '0;
+    end else begin
+      prod_vld_r <= tot_vld_r;
+      prod_count_kd_r <= NS_W'($signed({1'b0, tot_count_r})) * NS_W'(tot_kd_r);
+      prod_k_d_r <= NS_W'(tot_k_r) * NS_W'(tot_d_r);
+      prod_kk_d_r <= NC_W'($signed({1'b0, tot_kk_r})) * NC_W'(tot_d_r);
+      prod_k_kd_r <= NC_W'(tot_k_r) * NC_W'(tot_kd_r);
+      prod_base_r <= tot_base_r;
+    end
+  end
+
+  // NUMERATORS
+  logic                      num_vld_r;
+  logic signed [   NS_W-1:0] num_slope_r;
+  logic signed [   NC_W-1:0] num_phase_r;
+  logic signed [ANGLE_W-1:0] num_base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      num_vld_r   <= 1'b0;
+      num_slope_r <= '0;
+      num_phase_r <= '0;
+      num_base_r  <= '0;
+    end else begin
+      num_vld_r   <= prod_vld_r;
+      num_slope_r <= prod_count_kd_r - prod_k_d_r;
+      num_phase_r <= prod_kk_d_r - prod_k_kd_r;
+      num_base_r  <= prod_base_r;
+    end
+  end
+
+  // RECIPROCAL ALIGNMENT
+  logic               recip_vld_r;
+  logic [RECIP_W-1:0] recip_r;
+  logic [  LEN_W-1:0] recip_len_r;
+  logic               recip_zero_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recip_vld_r <= 1'b0;
+      recip_r <= '0;
+      recip_len_r <= '0;
+      recip_zero_r <= 1'b1;
+    end else begin
+      recip_vld_r <= recip_vld;
+      if (recip_vld) begin
+        recip_r <= $unsigned(recip_q);
+        recip_len_r <= recip_tag[LEN_W-1:0];
+        recip_zero_r <= recip_tag[LEN_W];
+      end
+    end
+  end
+
+  // SCALING
+  localparam int SS_W = NS_W + RECIP_W + 1;
+  localparam int SC_W = NC_W + RECIP_W + 1;
+
+  logic                      scale_vld_r;
+  logic signed [   SS_W-1:0] scale_slope_r;
+  logic signed [   SC_W-1:0] scale_phase_r;
+  logic        [  LEN_W-1:0] scale_len_r;
+  logic                      scale_zero_r;
+  logic signed [ANGLE_W-1:0] scale_base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scale_vld_r   <= 1'b0;
+      scale_slope_r <= '0;
+      scale_phase_r <= '0;
+      scale_len_r   <= '0;
+      scale_zero_r  <= 1'b1;
+      scale_base_r  <= '0;
+    end else begin
+      scale_vld_r   <= num_vld_r;
+      scale_slope_r <= SS_W'(num_slope_r) * SS_W'($signed({1'b0, recip_r}));
+      scale_phase_r <= SC_W'(num_phase_r) * SC_W'($signed({1'b0, recip_r}));
+      scale_len_r   <= recip_len_r;
+      scale_zero_r  <= recip_zero_r;
+      scale_base_r  <= num_base_r;
+    end
+  end
+
+  // ROUNDING AND OUTPUT
+  localparam logic signed [SS_W-1:0] SLOPE_MAX = SS_W'((1 <<< (ANGLE_W - 1)) - 1);
+
+  logic signed [SS_W-1:0] slope_round;
+  logic signed [ANGLE_W-1:0] phase_round;
+  logic signed [ANGLE_W-1:0] slope_sat;
+
+  assign slope_round = (scale_slope_r + (SS_W'(1) <<< (int'(scale_len_r) + 5)))
+                     >>> (int'(scale_len_r) + 6);
+  assign phase_round = ANGLE_W'((scale_phase_r + (SC_W'(1) <<< (int'(scale_len_r) + 9)))
+                     >>> (int'(scale_len_r) + 10));
+  assign slope_sat = (slope_round > SLOPE_MAX) ? ANGLE_W'(SLOPE_MAX)
+                   : (slope_round < -SLOPE_MAX) ? ANGLE_W'(-SLOPE_MAX) : ANGLE_W'(slope_round);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_pc_vld <= 1'b0;
+      o_pc <= '0;
+    end else begin
+      o_pc_vld <= scale_vld_r;
+      if (scale_vld_r) begin
+        o_pc.slope <= scale_zero_r ? $signed(ANGLE_W'(0)) : slope_sat;
+        o_pc.phase <= scale_zero_r ? scale_base_r : scale_base_r + phase_round;
+      end
+    end
+  end
+
+  // LOOP FILTER AND SLIP
+  assign o_ncorr_vld = 1'b0;
+  assign o_ncorr = '0;
+  assign o_slip_vld = 1'b0;
+  assign o_slip = '0;
+
+  logic plan_unused;
+  assign plan_unused = ^{i_plan_vld, i_plan, i_pil.slot, i_cfg};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_fft_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pil_vld |-> int'(i_cfg.fft_log2) <= FFT_LOG2_MAX)
+  else $error("fgr_pilot: FFT size beyond the build");
+
+  a_reciprocal_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (recip_vld && !recip_tag[LEN_W]) |-> !recip_sat_unused)
+  else $error("fgr_pilot: reciprocal saturated");
+
+  a_alignment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) num_vld_r == recip_vld_r)
+  else $error("fgr_pilot: reciprocal and numerators out of step");
+
+  a_first_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_pil_vld && i_pil.first) |-> !in_symbol_r)
+  else $error("fgr_pilot: first pilot inside a symbol");
+
+  a_denominator_sign :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) den_vld_r |-> !den_r[DEN_W-1])
+  else $error("fgr_pilot: negative denominator");
+
+  a_outputs_known :
+  assert property (@(posedge i_clk) !$isunknown({o_pc_vld, o_pc, o_ncorr_vld, o_slip_vld}))
+  else $error("fgr_pilot: unknown output");
+`endif
+
+endmodule
