@@ -35,29 +35,25 @@ TOP_TESTS  := $(shell cat dv/tests/$(BUILD).list 2>/dev/null)
 .PHONY: lint test elab synth pnr clean unit-% top-%
 
 # LINT
+# Width casts are written for parameter-dependent widths, so in one build they are
+# the identity and slang calls them useless.
+SLANG_WAIVERS := -Wno-useless-cast
+
 lint:
 	@mkdir -p $(OUT)/lint
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module fgr_top
-	slang -f $(RTL_F) --top fgr_top -Weverything --ignore-unknown-modules=false -q
+	slang -f $(RTL_F) --top fgr_top -q -Werror -Wextra $(SLANG_WAIVERS)
 
 # TEST
-ifeq ($(TEST),)
+ALL_TESTS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
+SELECTED  := $(if $(TEST),$(if $(filter $(TEST),$(UNIT_TESTS)),unit-$(TEST),top-$(TEST)),$(ALL_TESTS))
+PAR       ?= 1
+
 test:
+	@mkdir -p $(OUT)
 	@rm -f $(RESULTS)
-	@for t in $(UNIT_TESTS); do $(MAKE) --no-print-directory unit-$$t BUILD=$(BUILD) SEED=$(SEED) || true; done
-	@for t in $(TOP_TESTS); do $(MAKE) --no-print-directory top-$$t BUILD=$(BUILD) SEED=$(SEED) || true; done
-	@$(PYTHON) dv/scripts/summary.py $(RESULTS)
-else ifneq ($(filter $(TEST),$(UNIT_TESTS)),)
-test:
-	@rm -f $(RESULTS)
-	@$(MAKE) --no-print-directory unit-$(TEST)
-	@$(PYTHON) dv/scripts/summary.py $(RESULTS)
-else
-test:
-	@rm -f $(RESULTS)
-	@$(MAKE) --no-print-directory top-$(TEST)
-	@$(PYTHON) dv/scripts/summary.py $(RESULTS)
-endif
+	@$(MAKE) --no-print-directory -k -j$(PAR) $(SELECTED) || true
+	@$(PYTHON) dv/scripts/summary.py $(RESULTS) $(BUILD) $(SELECTED)
 
 # one unit testbench: dv/unit/NAME/tb_NAME.sv with files.f (the RTL it needs), optional check.py
 unit-%:
@@ -79,10 +75,9 @@ unit-%:
 $(OUT)/top/obj/Vtb_top: $(shell find rtl dv/tb -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 	@mkdir -p $(OUT)/top
 	@$(VERILATOR) $(VFLAGS) -f $(RTL_F) -f dv/tb/files.f --top-module tb_top -Mdir $(OUT)/top/obj \
-	  > $(OUT)/top/build.log 2>&1 || { tail -30 $(OUT)/top/build.log; exit 1; }
+	  > $(OUT)/top/build.log 2>&1 || { tail -30 $(OUT)/top/build.log; echo "top testbench FAIL build"; exit 1; }
 
-top-%:
-	@$(MAKE) --no-print-directory $(OUT)/top/obj/Vtb_top || { echo "top-$* FAIL build" | tee -a $(RESULTS); exit 1; }
+top-%: $(OUT)/top/obj/Vtb_top
 	@mkdir -p $(OUT)/top/$*
 	@cd $(OUT)/top/$* && timeout 1800 ../obj/Vtb_top +TEST=$* +seed=$(SEED) +verilator+seed+$(SEED) \
 	  +verilator+rand+reset+2 $(PLUSARGS) > sim.log 2>&1; rc=$$?; \
@@ -101,3 +96,6 @@ elab:
 
 clean:
 	rm -rf build
+
+# SYNTHESIS AND LAYOUT (outside CI)
+include syn/flow.mk

@@ -9,11 +9,23 @@ rtl/lib/fgr_cmult.sv
 rtl/fe/fgr_fe.sv
 rtl/det/fgr_det.sv
 rtl/cfo/fgr_cfo.sv
+rtl/sync/fgr_sync_xcorr.sv
+rtl/sync/fgr_sync_cpc.sv
 rtl/sync/fgr_sync.sv
+rtl/fft/fgr_fft_twiddle.sv
+rtl/fft/fgr_fft_tw.sv
+rtl/fft/fgr_fft_bf.sv
+rtl/fft/fgr_fft_tbuf.sv
 rtl/fft/fgr_fft.sv
 rtl/est/fgr_est.sv
+rtl/eq/fgr_eq_solve.sv
 rtl/eq/fgr_eq.sv
 rtl/pilot/fgr_pilot.sv
 rtl/demap/fgr_demap.sv
+rtl/ctl/fgr_ctl_regs.sv
+rtl/ctl/fgr_ctl_tables.sv
+rtl/ctl/fgr_ctl_slot.sv
+rtl/ctl/fgr_ctl_seq.sv
+rtl/ctl/fgr_ctl_out.sv
 rtl/ctl/fgr_ctl.sv
 rtl/top/fgr_top.sv

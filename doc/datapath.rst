@@ -1,0 +1,69 @@
+Datapath
+========
+
+This document gives every arithmetic step of the receiver bit-exactly, unit by
+unit, so that the transaction-level model can be written from it without the RTL.
+Each unit's section is its own file. Widths are in bits, ``sat_W`` saturates to a
+W-bit two's-complement range and ``round`` adds half an LSB before an arithmetic
+right shift unless a section says otherwise.
+
+.. toctree::
+   :maxdepth: 1
+
+   datapath/lib
+   datapath/fe
+   datapath/det
+   datapath/cfo
+   datapath/sync
+   datapath/fft
+   datapath/est
+   datapath/eq
+   datapath/pilot
+   datapath/demap
+   datapath/ctl
+
+Short-training timeline
+-----------------------
+
+The timeline below is for stf_reps = 8, a 128-sample STF whose first sample is
+sample time s. The trigger and its estimated start are tied by
+``DET_LAG``, and qualification follows the trigger by exactly ``DET_Q``
+sample times, so the bound Q is 48 sample times.
+
+=========================================  ==============================
+event                                      sample time
+=========================================  ==============================
+STF starts                                 s
+lag-16 metric sees full repetition         s + 31
+trigger, estimated start = trigger - 32    about s + 32
+qualification or rejection, R16 closed     trigger + 48, about s + 80
+coarse NCO load                            at most 24 later, about s + 104
+first LTF prefix sample                    s + 128
+=========================================  ==============================
+
+R16 is summed over the 48 sample times from the trigger, so it closes inside the
+STF, and the NCO is loaded before the first LTF prefix sample reaches the
+derotator (DR-3). The trigger can come later than s + 32 at low SNR. The load
+stays inside the STF as long as the trigger comes no later than s + 56.
+
+Latency budget
+--------------
+
+All chains' windows of a symbol close at the same sample time T. The table gives
+the budget per step for the large build in clocks after T, with C enabled chains.
+
+==============================================  ===============================
+step                                            clocks
+==============================================  ===============================
+fe, derotator and ring write                    24 at most
+FFT input of C chains                           C·N
+drain of the last chain, tone-buffer write      N + 40 at most
+eq pass, pilot entries first                    schedule entries · max(C, 2)
+rotation, slicing, demap, LLR buffer, stream    40 at most
+==============================================  ===============================
+
+Two symbol periods are 8·(N+cp) clocks. The worst legal case is N = 64, cp = 8,
+four chains and a full tone map (31 pairs plus DC and N/2, 33 entries), which
+gives 24 + 256 + 104 + 132 + 40 = 556 clocks against 576. The fixed overhead must
+therefore stay within 104 clocks. The pilot wait inside the eq pass counts against
+the last row. In the small build the sum is at most 3·N + 104.

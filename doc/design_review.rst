@@ -1,0 +1,167 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had no part in it
+and worked only from the requirements and the plan. Each finding below has its
+failing case, the fix that is now in the architecture and the test or run that
+covers it. A covering test that does not exist yet is marked "not written".
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 7 30 19
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - The mirror model fails after the derotator at any real CFO. At 100 kHz and
+       N = 64 the residual image is 0.64 tone off its mirror and turns by 5 rad per
+       symbol, so the cover LS image column matches only at training time and the
+       mirror stage makes rejection 2.2 dB worse than no mirror stage.
+     - high
+     - The time-domain corrector before the derotator carries the image rejection
+       at any CFO. est zeroes the image columns above ``img_cfo_limit``. Advancing
+       the image terms by the known rotation is not built.
+     - ``fe`` unit test (rejection per chain); ``iq_sweep`` at 0, ±100 and
+       ±200 kHz
+   * - DR-2
+     - Coarse CFO is ambiguous at ±625 kHz, because R16 has angle ±π for both
+       signs. About half of the bursts are derotated 1.25 MHz off and time out.
+     - high
+     - cfo compares the energy in the STF's empty bins under the two candidates
+       before the NCO load.
+     - ``cfo`` unit test at +625 and -625 kHz
+   * - DR-3
+     - The coarse CFO reached the NCO after the STF, so the first LTF prefix
+       samples were not derotated. That biases the fine CFO by 9 to 21 kHz and
+       puts a false -24 dB image column into the LS.
+     - high
+     - R16 is summed over the 48 sample times after the trigger and the NCO is
+       loaded within 24 more, before the STF ends for stf_reps = 8. The fine
+       estimate uses only samples derotated after the load.
+     - ``cfo`` unit test (load time); top-level test at stf_reps = 8, 6 dB and
+       ±200 kHz not written
+   * - DR-4
+     - Holding a symbol's LLRs until it was complete added the beat drain to the
+       latency (611 clocks against 576), while streaming early let an abort leave
+       a partial symbol.
+     - high
+     - Cut-through streaming with room for the whole symbol reserved when it enters
+       the eq pass. A symbol that has entered is always finished.
+     - ``latency``; abort and flush mid-symbol with count checks not written
+   * - DR-5
+     - Truncation was decided after the symbols it should drop had left. With B's
+       preamble 8 samples before A's last window closes, A reported DONE with B's
+       STF demapped as data.
+     - high
+     - det reports a trigger at once and resolves it within Q. While a trigger is
+       pending no symbol whose window ends after its estimated start enters the eq
+       pass.
+     - truncated-burst test with the next preamble inside the last symbol not
+       written
+   * - DR-6
+     - A commit was not ordered against the queue, so a descriptor queued before
+       it could run with the new numerology.
+     - high
+     - Two banks. The commit builds the inactive bank's schedule in the background
+       and the banks swap when the first descriptor posted after it reaches the
+       head and the previous burst has drained.
+     - ``ctl`` unit test (commit and bank swap with queued descriptors)
+   * - DR-7
+     - A window that closes during qualification lost its burst or gave it to the
+       next descriptor.
+     - high
+     - Window membership is decided by the trigger's estimated start, and the head
+       stays in search after its window end (see the second review, case R-4).
+     - ``window_edge``
+   * - DR-8
+     - Burst A's pilot loop corrected the shared NCO, or slipped the window, while
+       burst B was in training.
+     - high
+     - NCO corrections and slips carry the burst slot. The coarse load takes
+       ownership and cfo and sync drop requests from other slots.
+     - ``cfo`` unit test (slot ownership); back-to-back top-level test not written
+   * - DR-9
+     - Smoothing per-pair image ratios let a faded tone spoil its neighbours.
+     - high
+     - Smooth the numerator and denominator moments, then one saturating divide.
+       Smoothing is not built yet.
+     - not written
+   * - DR-10
+     - The small build's LLR buffer was below one 512-point 256-QAM symbol, so
+       backpressure of 600 clocks aborted a 128-point burst.
+     - high
+     - 512 × 48 in both builds.
+     - ``backpressure`` in the small build
+   * - DR-11
+     - Some legal tone maps had no source for the noise variance.
+     - medium
+     - Noise from every null tone, DC and N/2 included. A commit with fewer than
+       four null tones is refused with PSLVERR.
+     - ``ctl`` unit test (commit refusal); ``est`` unit test (noise with the
+       minimum map)
+   * - DR-12
+     - The latency table counted 32 eq entries at N = 64 instead of 33.
+     - low
+     - Budget corrected to 556 against 576 clocks.
+     - ``latency``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 7 30 19
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R-1
+     - With the image rotation folded into the LS weights, N = 64, cp = 16,
+       n_train = 2 and 187.5 kHz turn the image by π per symbol, which with the
+       cover makes the 2x2 weight system singular. Zeroing the image columns
+       alone does not help, since the wanted weights come from the same inverse.
+     - high
+     - Whenever est zeroes the image columns it uses wanted-only weights
+       (1/n_train each). The weights do not include the rotation yet, so the
+       system is never singular.
+     - ``est`` unit test at 62.5 and 187.5 kHz
+   * - R-2
+     - The blind corrector starts from w = 0 after reset and adapted towards 0 on
+       noise during idle gaps, so the first burst after reset, or after a long gap,
+       at 200 kHz falls far short of 45 dB of rejection.
+     - high
+     - Moments are updated only on signal above the tracked floor. An estimate of
+       each chain's imbalance from the training symbols is not built.
+     - ``iq_first_burst`` (listed as a known issue)
+   * - R-3
+     - A 6 dB AGC step between training symbols gives LS a wrong wanted term and a
+       false image term, and the burst ended DONE with wrong LLRs.
+     - high
+     - A gain change on an enabled chain from the first training window to the
+       last data window ends the burst as ABORTED with cause GAIN_STEP and that
+       sample index.
+     - ``gain_step``
+   * - R-4
+     - A preamble starting 5 samples before its window end triggers after the
+       window end. No trigger was pending at the end, so the head timed out, and
+       the next descriptor had to refuse the event.
+     - high
+     - After every window end the head stays in search for DET_LAG + DET_Q sample
+       times, and only estimated starts inside the window are taken.
+     - ``window_edge``
+   * - R-5
+     - A complete burst followed closely by the next preamble was reported
+       TRUNCATED because its record had not been sent yet, which under TREADY
+       backpressure happens at any gap.
+     - medium
+     - TRUNCATED only when the new preamble's estimated start precedes the end of
+       the burst's last data window. Otherwise the burst ends DONE.
+     - ``close_follow``
