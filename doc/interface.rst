@@ -96,3 +96,534 @@ Status records
 
 Every record is REC_BEATS = 8 beats with ``o_tuser`` set, the last with
 ``o_tlast``. The layout is given with the register map below.
+
+Ports
+-----
+
+The block has one clock and one synchronous active-low reset. Every input is
+sampled on the rising edge of ``i_clk`` and every output changes after it. C is
+NUM_CHAINS, four in the large build and one in the small build, and the two
+builds have the same ports otherwise.
+
+=================  =========  ===========  =====================================================
+port               direction  width        function
+=================  =========  ===========  =====================================================
+``i_clk``          in         1            80 MHz clock
+``i_rst_n``        in         1            synchronous reset, active low
+``i_psel``         in         1            APB4 select
+``i_penable``      in         1            APB4 enable, high in the access phase
+``i_pwrite``       in         1            APB4 write
+``i_paddr``        in         12           APB4 byte address
+``i_pwdata``       in         32           APB4 write data
+``i_pstrb``        in         4            APB4 byte strobes
+``i_pprot``        in         3            APB4 protection, ignored
+``o_pready``       out        1            APB4 ready, high except in reset
+``o_prdata``       out        32           APB4 read data, zero outside a read access phase
+``o_pslverr``      out        1            APB4 error, only in an access phase
+``i_adc_stb``      in         C            per-chain sample strobe, one per 50 ns
+``i_adc_i``        in         C × 12       per-chain I sample, two's complement
+``i_adc_q``        in         C × 12       per-chain Q sample, two's complement
+``i_agc_gain``     in         C × 7        per-chain AGC gain from the RF
+``o_agc_hold``     out        1            asks the AGC to hold its gain during a burst
+``o_tvalid``       out        1            AXI4-Stream valid
+``i_tready``       in         1            AXI4-Stream ready
+``o_tdata``        out        64           AXI4-Stream data
+``o_tuser``        out        1            set on status-record beats
+``o_tlast``        out        1            set on the last beat of a record
+``o_irq``          out        1            interrupt, level, active high
+=================  =========  ===========  =====================================================
+
+Chain c of the per-chain ports is bits ``c·12+11:c·12`` (``c·7+6:c·7`` for the
+gain). The stream has no TKEEP, TSTRB, TID or TDEST, and every beat is a full
+64-bit word.
+
+Registers
+---------
+
+Firmware reaches the registers over APB4. Every access is a 32-bit word at a
+word-aligned address and completes with no wait state. An access is refused with
+``o_pslverr`` when its address is not mapped, when it writes a read-only register,
+or for the register-specific reasons given below. A refused access changes
+nothing, except that a refused post or commit increments ``CNT_REFUSED`` and sets
+the ``refused`` interrupt.
+
+Writes honour ``i_pstrb``. A byte whose strobe is low keeps its value in a
+read-write register and counts as zero in CTRL and IRQ_STATUS. A write to PUSH
+posts whatever its data and strobes. Reads of write-only registers return zero
+without an error. Unused bits read as zero and are ignored on writes.
+
+CFG0 to CFG4, TEMPLATE0 to TEMPLATE3 and the tone map exist twice, as two banks.
+The datapath uses the active bank. Firmware reads and writes the inactive bank,
+and a commit makes it active for the descriptors posted after the commit (see
+Banks and commit below).
+
+Register map
+~~~~~~~~~~~~
+
+=======  ===============  ======  ==============  ===============================================
+offset   register         access  reset           content
+=======  ===============  ======  ==============  ===============================================
+0x000    ID               RO      see below       magic, version, build
+0x004    CTRL             WO      0               commit, abort, flush, clear counters
+0x008    STATUS           RO      0               commit pending, bank, busy, hold, sequencer
+0x00C    SAMPLE_CNT       RO      0               sample counter
+0x010    CFG0             RW      0x000A_1106     numerology, chains, STF repetitions
+0x014    CFG1             RW      0x1060_1030     detection, blanking
+0x018    CFG2             RW      0x0C10_0008     saturation limit, image CFO limit, first path
+0x01C    CFG3             RW      0x0284_0820     first path, backoff, LMS, smoothing
+0x020    CFG4             RW      0x0400_0084     IQ corrector, DC tracker, watchdog
+0x030    TEMPLATE0..3     RW      0               fine-timing template, 16 taps per word
+0x040    DESC0            RW      0               window_start
+0x044    DESC1            RW      0               window_len
+0x048    DESC2            RW      0               mod, n_train, n_sym
+0x04C    DESC3            RW      0               tag
+0x050    PUSH             WO      0               posts DESC0..DESC3 to the queue
+0x054    QSTAT            RO      0x0000_0020     queue count, full, empty
+0x060    IRQ_STATUS       W1C     0               interrupt status
+0x064    IRQ_ENABLE       RW      0               interrupt enable
+0x070    CNT_REFUSED      RO      0               refused posts and commits
+0x074    CNT_ADC_OVR      RO      0               clocks with an ADC alignment FIFO overrun
+0x078    CNT_BUF_OVR      RO      0               FFT tone-buffer overruns
+0x07C    CNT_FFT_SAT      RO      0               saturated FFT outputs
+0x080    CNT_TRIG         RO      0               detector triggers
+0x084    CNT_REJECT       RO      0               rejected triggers and failed timing searches
+0x088    CNT_TIMEOUT      RO      0               TIMEOUT records sent
+0x08C    CNT_ABORT        RO      0               ABORTED records sent
+0x0C0    CHAIN_W(c)       RO      0               IQ corrector w of chain c, at 0x0C0 + 8·c
+0x0C4    CHAIN_NF(c)      RO      0               detector noise floor of chain c, at 0x0C4 + 8·c
+0x800    TMAP(t)          RW      0               tone-map entry of tone t, at 0x800 + 4·t
+=======  ===============  ======  ==============  ===============================================
+
+The CHAIN registers exist for c = 0 to 3 in both builds and read zero for chains
+at or above NUM_CHAINS. TMAP exists for t = 0 to 2^FFT_LOG2_MAX - 1, so the small
+build maps 0x800 to 0x9FC only. The counters are 32 bits, saturate at 2^32 - 1
+and are cleared together by CTRL.clr_cnt.
+
+ID
+~~
+
+=======  =============  =====================================
+bits     field          value
+=======  =============  =====================================
+2:0      chains         NUM_CHAINS
+7:4      fft_log2_max   FFT_LOG2_MAX
+15:8     version        0x01
+31:16    magic          0x4647
+=======  =============  =====================================
+
+ID reads 0x4647_0194 in the large build and 0x4647_0171 in the small build.
+
+CTRL
+~~~~
+
+A 1 requests the action, a 0 does nothing, and CTRL reads as zero.
+
+=====  ========  ==================================================================
+bit    field     action
+=====  ========  ==================================================================
+0      commit    makes the inactive bank the pending configuration
+1      abort     ends every burst in flight as ABORTED with cause FW_ABORT
+2      flush     ends every queued descriptor as ABORTED with cause FLUSH
+3      clr_cnt   clears the eight counters
+=====  ========  ==================================================================
+
+A write that sets ``commit`` is refused while a commit is pending, and when the
+inactive bank is illegal. The bank is legal when all of these hold, with
+N = 2^fft_log2:
+
+- fft_log2 from 6 to FFT_LOG2_MAX;
+- cp from 8 to N/4;
+- chain_mask non-zero, with no bit at or above NUM_CHAINS;
+- stf_reps from 8 to 16;
+- watchdog non-zero;
+- at least MIN_NULL_TONES = 4 null tones among tones 0 to N-1, DC and N/2
+  included;
+- at least one data tone among tones 0 to N-1.
+
+When the commit is refused, the other bits of the same write take no effect
+either.
+
+STATUS
+~~~~~~
+
+=====  ===========  ==========================================================
+bits   field        meaning
+=====  ===========  ==========================================================
+0      commit_pend  a commit was accepted and the banks have not swapped yet
+1      bank         the active bank
+2      busy         the queue is not empty
+3      hold         ``o_agc_hold`` is requested
+7:4    seq          state of the descriptor at the head of the sequencer
+9:8    slot_busy    one bit per burst slot holding a burst or its record
+=====  ===========  ==========================================================
+
+======  =======  =========================================================
+seq     state    meaning
+======  =======  =========================================================
+0       IDLE     no descriptor waits to be received
+1       SWAP     the descriptor needs the committed bank
+2       WAIT     its window has not opened, or no burst slot is free
+3       SEARCH   the window is open and the detector is armed
+4       GRACE    the window has closed and the detector is still armed
+5       ACQ      a detection was accepted and fine timing is searched
+======  =======  =========================================================
+
+Configuration
+~~~~~~~~~~~~~
+
+The fields below are written to the inactive bank and take effect at the bank
+swap. Fixed-point formats are those of the units that use them.
+
+========  =====  ===============  =============================================
+register  bits   field            meaning
+========  =====  ===============  =============================================
+CFG0      3:0    fft_log2         N = 2^fft_log2
+CFG0      11:4   cp               cyclic prefix, samples
+CFG0      15:12  chain_mask       enabled chains
+CFG0      20:16  stf_reps         STF repetitions
+CFG1      7:0    det_thresh       trigger ratio, u4.4
+CFG1      15:8   det_plateau      samples above threshold to qualify
+CFG1      23:16  det_cw           lag-1 CW ratio, u1.7
+CFG1      31:24  blank_len        samples blanked after a gain step
+CFG2      7:0    sat_limit        saturated samples allowed per symbol
+CFG2      23:8   img_cfo_limit    NCO increment above which image columns are off
+CFG2      27:24  fp_frac          first-path fraction of the peak, u0.4
+CFG3      5:0    fp_window        first-path search, samples before the peak
+CFG3      13:8   backoff          window backoff into the prefix, samples
+CFG3      19:16  lms_mu           LMS step 2^-lms_mu
+CFG3      23:20  lms_leak         LMS leakage 2^-lms_leak
+CFG3      26:24  smooth           smoothing half-width, pairs
+CFG4      3:0    iq_mu            IQ corrector step 2^-(iq_mu+8)
+CFG4      7:4    dc_shift         DC tracker time constant 2^dc_shift samples
+CFG4      31:16  watchdog         sequencer bound, units of 16 sample times
+========  =====  ===============  =============================================
+
+TEMPLATE word w holds taps 16·w to 16·w+15. Tap t of the word is at bits 2t
+(real part negative) and 2t+1 (imaginary part negative), and the tap value is
+(±1 ±j).
+
+TMAP
+~~~~
+
+=====  =====  =============================================================
+bits   field  meaning
+=====  =====  =============================================================
+1:0    kind   0 null, 1 data, 2 pilot
+3:2    pilot  pilot value: 0 is +1, 1 is -1, 2 is +j, 3 is -j
+5:4    ltf    long-training value, same code
+=====  =====  =============================================================
+
+A write with kind = 3 in a strobed byte 0 is refused. Writes to the tone map, CFG
+and TEMPLATE are refused while a commit is pending.
+
+Interrupts
+~~~~~~~~~~
+
+IRQ_STATUS bits are set by their events and cleared by writing 1. An event in the
+same clock as the clearing write leaves its bit set. ``o_irq`` is high while any
+bit of IRQ_STATUS & IRQ_ENABLE is set.
+
+=====  ========  ===========================================================
+bit    name      set when
+=====  ========  ===========================================================
+0      record    the last beat of a status record is accepted by the stream
+1      refused   a post or a commit is refused
+2      adc_ovr   an ADC alignment FIFO overruns (``CNT_ADC_OVR``)
+3      buf_ovr   a tone-buffer half is still owned at hand-over (``CNT_BUF_OVR``)
+4      fft_sat   an FFT output saturates (``CNT_FFT_SAT``)
+5      commit    the banks swap
+6      empty     the queue count falls to zero
+=====  ========  ===========================================================
+
+Chain readback
+~~~~~~~~~~~~~~
+
+CHAIN_W(c) holds the applied IQ corrector coefficient of chain c, real part in
+bits 31:16 and imaginary part in bits 15:0, both signed Q1.15. CHAIN_NF(c) holds the
+detector's noise floor of chain c in bits 15:0. Both follow the units' outputs
+with one clock of delay.
+
+Banks and commit
+~~~~~~~~~~~~~~~~
+
+We keep two banks so that firmware can prepare the next configuration while
+bursts are received with the current one. A commit does three things:
+
+- it checks the inactive bank as listed under CTRL;
+- it builds the inactive bank's pair schedule, in N + 2 clocks;
+- it marks every descriptor posted after it with the new configuration.
+
+The banks swap in one clock when a marked descriptor reaches the head of the
+sequencer, the schedule is built and no burst slot is busy, that is, every earlier
+burst's record has been accepted by the stream. IRQ_STATUS.commit is set and
+STATUS.commit_pend clears in that clock. Until then the inactive bank cannot be
+written and a second commit is refused. A commit with no later post stays pending.
+
+Both banks reset to the CFG reset values, an all-null tone map and a zero
+template, so firmware must commit a legal bank before the first post. Descriptors
+posted before the first commit are received with the reset configuration, which
+has no data tone.
+
+The schedule lists one entry per tone pair that holds a pilot or a data tone
+(pairs k and N-k for k = 1 to N/2-1, DC and N/2 as single entries). Entries that
+hold a pilot come first, then the other non-null entries, each group in ascending
+k with DC as k = 0 and N/2 as k = N/2.
+
+Descriptors
+-----------
+
+Firmware writes a descriptor into DESC0 to DESC3 and posts it by writing PUSH. The
+DESC registers keep their values, so a series of similar descriptors needs only
+the changed words written.
+
+========  =====  ============  ==============================================
+register  bits   field         meaning
+========  =====  ============  ==============================================
+DESC0     31:0   window_start  first sample time of the arrival window
+DESC1     31:0   window_len    window length in sample times
+DESC2     2:0    mod           0 BPSK, 1 QPSK, 2 16-QAM, 3 64-QAM, 4 256-QAM
+DESC2     6:4    n_train       long training symbols
+DESC2     27:16  n_sym         data symbols
+DESC3     15:0   tag           returned in the status record
+========  =====  ============  ==============================================
+
+A post is refused, and the descriptor is neither queued nor given a record, when:
+
+- the queue already holds eight descriptors (QSTAT.full);
+- n_train is 0 or above 4;
+- n_sym is 0;
+- mod is above 4;
+- window_len is 0.
+
+The window is the sample times from window_start to window_start + window_len - 1,
+compared with the sample counter modulo 2^32 as a signed difference, so a window
+may lie at most 2^31 - 1 sample times ahead. A window that has already begun opens
+at once. A queued descriptor keeps its queue entry until its record's last beat
+has been accepted by the stream.
+
+=====  ========  ==============================
+bits   field     meaning
+=====  ========  ==============================
+3:0    count     queued descriptors, 0 to 8
+4      full      count is 8
+5      empty     count is 0
+=====  ========  ==============================
+
+Status records
+--------------
+
+Every queued descriptor returns exactly one record, in queue order. A record is
+eight beats with ``o_tuser`` set and ``o_tlast`` on the eighth. The LLR beats of a
+burst come before its record and after the previous record.
+
+=====  ===========  =====================================================================
+beat   bits         field
+=====  ===========  =====================================================================
+0      15:0         tag
+0      18:16        status (``fgr_status_e``)
+0      23:20        cause (``fgr_cause_e``)
+0      63:32        sample index
+1      11:0         symbols delivered
+1      18:16        mod of the descriptor
+1      22:20        n_train of the descriptor
+1      63:32        LLR count
+2      31:0         CFO as the final NCO increment, sign-extended from 24 bits (DONE)
+2      47:32        EVM (DONE)
+2      48           image columns were zeroed for this burst (DONE)
+3+c    31:0         w of chain c, real part in 31:16, imaginary part in 15:0 (DONE)
+3+c    63:32        residual image ratio of chain c, real in 63:48, imaginary in 47:32
+                    (DONE)
+7      16c+15:16c   noise of chain c (DONE)
+=====  ===========  =====================================================================
+
+Bits not listed are zero. The fields marked DONE are zero in every other record,
+and in a DONE record they are zero for chains outside chain_mask. The symbols
+delivered are the data symbols whose LLRs were all sent. The LLR count is the
+number of LLRs in the burst's beats, which is always symbols delivered × data
+tones × bits per tone. The formats of CFO, EVM, w, ratio and noise are those of
+the units that measure them (cfo, demap, fe and est).
+
+=============  ================  =================================================
+status         cause             sample index
+=============  ================  =================================================
+DONE           NONE              last sample time of the last data window
+TIMEOUT        NONE              window_start + window_len - 1
+TIMEOUT        NO_TIMING         same, after a fine-timing search failed in the
+                                 window
+TRUNCATED      PREAMBLE          estimated start of the new preamble
+SATURATED      NONE              sample time of the saturated sample over the limit
+ABORTED        FW_ABORT, FLUSH   sample counter in the clock of the CTRL write
+ABORTED        WATCHDOG          sample counter when the watchdog expired
+ABORTED        OVERFLOW          sample counter when the symbol found no room
+ABORTED        ADC_OVR, BUF_OVR  sample counter at the overrun
+ABORTED        GAIN_STEP         sample counter at the gain step
+=============  ================  =================================================
+
+The sample counter is the value SAMPLE_CNT shows in that clock.
+
+Bursts and errors
+-----------------
+
+The sequencer takes the descriptors in queue order. For the descriptor at its
+head it:
+
+1. swaps the banks if the descriptor was posted after a commit;
+2. waits until the window has opened and one of the two burst slots is free;
+3. arms the detector and searches;
+4. takes a trigger whose estimated start lies inside the window, and on its
+   qualification hands the burst to the datapath with the descriptor's plan and
+   the estimated start;
+5. on the timing point moves on to the next descriptor, while the burst
+   continues in its slot until its record.
+
+A burst has trained and received data when its last data symbol has been
+delivered and its EVM measured, and it then ends as DONE. Two bursts can be in
+flight at once, the earlier in the back end and the later in acquisition. Every
+other outcome is listed below.
+
+========================================  =========================================
+event                                     outcome
+========================================  =========================================
+window and grace end with no qualified    TIMEOUT, cause NO_TIMING if a timing
+detection                                 search failed in the window, else NONE
+trigger rejected, or fine timing fails    back in search in the same window, the
+                                          detector armed again within 64 sample
+                                          times
+qualified preamble of the next burst      TRUNCATED if the estimated start is not
+while a burst is in flight                after the last sample of that burst's
+                                          last data window, else no effect
+saturated samples over sat_limit in one   SATURATED, remaining symbols dropped
+symbol period
+gain step on an enabled chain             ABORTED, cause GAIN_STEP
+ADC alignment FIFO overrun                counter, interrupt, ABORTED with cause
+                                          ADC_OVR for every burst in flight
+tone-buffer overrun                       counter, interrupt, ABORTED with cause
+                                          BUF_OVR for every burst in flight
+CTRL.abort                                ABORTED, cause FW_ABORT, every burst in
+                                          flight
+CTRL.flush                                ABORTED, cause FLUSH, every queued
+                                          descriptor
+watchdog                                  ABORTED, cause WATCHDOG
+no room in the LLR buffer for a symbol    ABORTED, cause OVERFLOW
+========================================  =========================================
+
+Signal loss (cause LOST) is reserved in ``fgr_cause_e``. This version does not
+detect it, so no record carries it.
+
+The rules below decide the cases where events meet.
+
+- Window membership is decided by the estimated start alone. A trigger is taken
+  when its estimated start s satisfies window_start ≤ s ≤ window_start +
+  window_len - 1, in modulo-2^32 arithmetic, and ignored otherwise, also when it
+  qualifies.
+- After the window's last sample the detector stays armed for DET_LAG + DET_Q =
+  80 more sample times (GRACE), whether or not a trigger is pending. TIMEOUT is
+  decided at the first sample time after the grace with no trigger pending, so a
+  trigger that is pending then is always resolved first.
+- While a trigger taken for the head is pending, a data symbol of a burst in flight
+  whose window ends at or after the trigger's estimated start does not enter the
+  equalizer. If the trigger qualifies, every such symbol is dropped. If it is
+  rejected, they go on.
+- A burst is TRUNCATED only when the new preamble's estimated start is at or
+  before the last sample of its last data window. A burst whose last data window
+  ended before the estimated start finishes as DONE, however late its record is.
+- Gain steps count from the burst's timing point up to its last data window, on
+  chains in chain_mask.
+- Saturated samples (``sat`` on an enabled chain's sample) are counted from the
+  timing point up to the last data window. The count restarts at every symbol
+  window of the burst, and the sample that makes it exceed sat_limit ends the
+  burst.
+- An abort of any kind takes effect at the next symbol boundary. A data symbol
+  that has entered the equalizer is always finished and counted, and later
+  symbols of the burst are dropped. The sample index is that of the event.
+- A burst holds its slot, and its queue entry, until its record has been accepted.
+- A data symbol enters the equalizer only with room for all of its LLR beats
+  (its data tones) reserved in the 512-beat LLR buffer. When the room is missing
+  the symbol is dropped and the burst ends as ABORTED with cause OVERFLOW.
+- When several outcomes are decided for one burst in the same clock, the first in
+  this order stands: DONE, FLUSH, FW_ABORT, ADC_OVR, BUF_OVR, TRUNCATED,
+  SATURATED, GAIN_STEP, OVERFLOW, WATCHDOG. An outcome decided earlier is never
+  replaced.
+
+Watchdog
+~~~~~~~~
+
+The watchdog period W is CFG4.watchdog × 16 sample times of the active bank. Every
+state that waits for another unit restarts its own watchdog count at each event
+it receives:
+
+- a pending trigger that W passes without qualification or rejection counts as
+  rejected;
+- an accepted detection that W passes without a timing point or a timing failure
+  counts as a timing failure;
+- a burst in flight that W passes without its timing point, a window, an answered
+  symbol request, an LLR beat or its EVM ends as ABORTED with cause WATCHDOG;
+- a burst whose end is decided and that W passes with symbols still in the
+  equalizer is closed, and its record is sent with the symbols delivered so far.
+
+The sequencer is therefore back in search for its head within W + 64 sample times
+of any event that fails to arrive, and a burst in flight has its record ready
+within 2·W sample times of its last event. Sending the record then depends only on
+``i_tready``.
+
+Reset
+-----
+
+Reset is one synchronous, active-low input for the whole block, so there is no
+partial reset. While ``i_rst_n`` is low:
+
+- ``o_pready`` is low, so no APB transfer completes, and ``o_prdata`` and
+  ``o_pslverr`` are zero;
+- ``o_tvalid`` is low, so no stream beat is offered, and ``o_tuser``, ``o_tlast``
+  and ``o_tdata`` are zero;
+- ADC strobes are ignored and the AGC gain inputs are not compared;
+- ``o_irq`` and ``o_agc_hold`` are low.
+
+Reset empties the queue and the LLR buffer, drops every burst in flight without a
+record, clears the counters, IRQ_STATUS and IRQ_ENABLE, returns both banks to
+their reset values with bank 0 active and no commit pending, and restarts the
+sample counter. Descriptors queued before reset are lost and return no record.
+
+In the first clock with ``i_rst_n`` high every register holds its reset value and
+``o_pready`` is high, so an APB access whose access phase falls in that clock
+completes at once. An ADC strobe in that clock is taken.
+
+Concurrent requests
+-------------------
+
+The APB port takes one access at a time, so two firmware requests are always
+ordered by their access phases. The table gives the outcome wherever a request
+meets another request or an internal event on the same state in the same clock.
+
+=========================================  ===================================================
+requests                                   outcome
+=========================================  ===================================================
+post and flush                             a post in any access after the flush write is a
+                                           new descriptor and is received normally, behind
+                                           the flushed records
+post and record accepted, queue full       the post is refused, because fullness is taken at
+                                           the start of the clock
+commit and post                            a post in any access after the commit is marked
+                                           with the new configuration, earlier posts keep
+                                           the old one
+commit, abort and flush in one CTRL write  all three act, and the commit stays pending until
+                                           a descriptor posted after it reaches the head
+table write and bank swap                  the write is refused, because a commit is pending
+                                           in the clock of the swap; from the next clock the
+                                           new inactive bank can be written
+abort and completion                       a burst whose DONE is decided in the same clock
+                                           as the abort stays DONE
+flush and completion                       same as abort
+trigger and window end                     order is free: membership depends on the
+                                           estimated start only
+qualification and window end               a trigger taken for the window is resolved before
+                                           TIMEOUT can be decided
+symbol request and pending trigger         the answer waits for the qualification or
+                                           rejection, if the symbol's window ends at or
+                                           after the estimated start
+gain step or saturation and abort          the first outcome in the priority order stands
+counter clear and counter event            the clear wins, the event is lost
+IRQ_STATUS clear and interrupt event       the event wins, the bit stays set
+LLR beat written and read on one entry     a beat is read at the earliest in the clock
+                                           after it is written, so the two never meet
+=========================================  ===================================================

@@ -1,0 +1,217 @@
+Control unit
+============
+
+fgr_ctl holds the APB registers, the two table banks, the descriptor queue, the
+burst sequencer with its two burst slots, and the LLR buffer that feeds the
+AXI4-Stream. The register-level behaviour is specified in the interface document
+(Registers, Descriptors, Status records, Bursts and errors). This section gives the
+timing at the unit's own ports, which the transaction-level model needs to place
+events, and the buffer arithmetic.
+
+The unit is split into five modules: ``fgr_ctl_regs`` (APB decode, counters,
+interrupts), ``fgr_ctl_tables`` (banks, commit check, schedule builder),
+``fgr_ctl_seq`` (queue, sequencer front, symbol admission), ``fgr_ctl_slot`` (one
+per burst slot) and ``fgr_ctl_out`` (LLR buffer and stream).
+
+Sample counter
+--------------
+
+The sample counter is the ``sidx`` of the last chain-sample beat seen on
+``i_fe_cs``, registered. A sample tick is a beat with ``last`` set. Every window
+comparison, the grace period and the watchdog use this counter and these ticks,
+so ctl sees a sample time one clock after fe emits its last beat.
+
+Comparisons are signed differences modulo 2^32: a ≥ b means
+``$signed(a - b) >= 0``.
+
+Tables
+------
+
+The read ports are combinational and always show the active bank.
+
+===================  ================================================================
+port                 content
+===================  ================================================================
+``o_cfg``            active CFG0 to CFG4 unpacked into ``fgr_cfg_t``
+``o_template``       active TEMPLATE3..TEMPLATE0, word w in bits 32w+31:32w
+``o_*_tm``           tone map entry at ``i_*_tm_addr``, zero above 2^FFT_LOG2_MAX - 1
+``o_*_sc``           schedule entry at ``i_*_sc_addr``, zero above N_max/2
+``o_sc_count``       entries in the active schedule
+``o_sc_pilots``      leading entries that hold a pilot
+===================  ================================================================
+
+A schedule entry (``fgr_sched_t``) has ``kind`` ENT_PAIR, ENT_DC or ENT_NYQ and
+``k`` its lower tone. For a pair, ``kind_lo`` is the type of tone k and ``kind_hi``
+the type of tone N-k. For DC and N/2, ``kind_lo`` is the type of the tone itself
+and ``kind_hi`` is TONE_NULL. Entries at or above ``o_sc_count`` hold stale values
+and must not be used.
+
+The builder starts in the clock after the commit write. It walks k = 0 to N/2 twice,
+one k per clock, writing the entries that hold a pilot in the first pass and the
+other non-null entries in the second, so the schedule is ready N + 2 clocks after
+the commit. It works on the inactive bank only, which firmware cannot write while
+the commit is pending.
+
+The data-tone count of a bank (tones 0 to N-1 of kind data) is fixed at the commit
+and used for every LLR reservation of bursts in that bank.
+
+Burst control
+-------------
+
+=====================  ==================================================================
+port                   behaviour
+=====================  ==================================================================
+``o_det_arm``          high in SEARCH and GRACE
+``o_trig_slot``        the free slot chosen when the window opened
+``o_plan_vld``         one clock, the clock after the ``i_qual`` that is taken
+``o_acq_vld``          same clock as ``o_plan_vld``, same plan
+``o_acq_start``        estimated start of the taken trigger
+``o_flush[s]``         one clock, two clocks after slot s ends other than DONE (for
+                       TRUNCATED, once its early symbols are answered), or the clock
+                       after its timing search fails
+``o_hold``             slot in acquisition, or running until its last data window, or a
+                       trigger taken for the head is pending
+``o_iq_freeze``        as ``o_hold``, but held until the burst's record is ready
+``o_sym_go``           one clock, admits the requested symbol
+``o_sym_drop``         one clock, refuses it
+=====================  ==================================================================
+
+A trigger is taken when it arrives while ``o_det_arm`` is high and its estimated
+start lies inside the head's window. Only one trigger is pending at a time, and a
+trigger that arrives while another is pending is ignored. ``i_qual`` or ``i_rej``
+always ends the pending trigger.
+
+``i_tim_vld`` is taken only while the front waits for timing and only with
+``i_tim_slot`` equal to the acquiring slot. ``i_tim_fail`` in that state frees the
+slot without a record, sends ``o_flush`` for it and returns to SEARCH with the
+detector armed in the next clock.
+
+Measurements are routed as follows:
+
+- ``i_iq_w`` is captured per chain at the burst's timing point;
+- ``i_noise``, ``i_ratio`` and ``i_img_off`` at ``i_noise_vld``, and ``i_cfo_inc``
+  at ``i_cfo_vld``, go to the slot that most recently took a trigger;
+- ``i_evm`` goes to the slot named by ``i_evm_slot``.
+
+Symbol admission
+----------------
+
+``i_sym_req_vld`` is a one-clock pulse per data symbol, with ``i_sym_req_tag``
+valid in that clock. Only one request may be outstanding: the next pulse must not
+come before the answer. The request is registered, the decision is made in a
+following clock, and the answer is registered again, so ``o_sym_go`` or
+``o_sym_drop`` comes two clocks after the request at the earliest. A request
+waits only while a trigger taken for the head is pending and the symbol's window
+ends at or after its estimated start.
+
+The window end of a requested symbol is looked up by ``tag.slot`` and
+``tag.idx[1:0]`` in a four-entry table per slot, written by every data window
+(``i_win`` with ``tag.train`` clear). A symbol must therefore be requested before
+the fourth later data window of its burst arrives.
+
+The decision, for a symbol of slot s with window end e:
+
+1. drop when slot s is not running, is DONE, or has ended, except that a TRUNCATED
+   slot admits a symbol with e before the truncation's estimated start;
+2. wait while the pending trigger rule holds;
+3. drop when the room is below the data-tone count, and end the burst as
+   ABORTED with cause OVERFLOW;
+4. otherwise admit and reserve the data-tone count.
+
+A TRUNCATED burst keeps admitting the symbols whose windows end before the new
+preamble. Its ``o_flush`` is held back until each of those requests has been
+answered, because eq drops a flushed slot's symbols without a request. Until then
+sync can still emit the slot's later windows, and their requests are dropped. The
+record follows the flush. A unit that drops an early symbol without a request
+delays the record until the watchdog closes it.
+
+LLR buffer
+----------
+
+The buffer is one ``fgr_ram_2p`` of 512 entries of 58 bits, written on port A and
+read on port B, in both builds.
+
+=======  =================================
+bits     field
+=======  =================================
+47:0     ``llr`` of the beat
+56:48    ``tone``
+57       ``tag.slot``
+=======  =================================
+
+An LLR beat on ``i_llr`` is written when its slot is running and the slot has an
+admitted symbol that is not yet complete. Other beats are discarded. A beat with
+``last`` set completes one symbol. The record's LLR count adds the bits per tone of
+the burst's modulation for every written beat.
+
+Room is counted in entries:
+
+- committed = reserved entries + stored entries, 0 to 512;
+- an admitted symbol adds its data-tone count to committed;
+- a beat read out of the buffer subtracts one;
+- room = 512 - committed.
+
+Written beats therefore never exceed the room, and the buffer cannot overflow.
+
+Stream
+------
+
+Beats leave the buffer through an output register file of four entries that drives
+``o_tdata``, ``o_tuser`` and ``o_tlast``. A read is issued when fewer than three
+entries are occupied or in flight, so the stream carries one beat per clock while
+``i_tready`` is high, and every output holds its value while ``o_tvalid`` is high
+and ``i_tready`` low.
+
+=============================================================  ==========
+step                                                           clocks
+=============================================================  ==========
+``i_llr_vld`` to the buffer write                              0
+write to the read of that entry, at the earliest               1
+read to the output register                                    1
+output register to ``o_tvalid``                                1
+=============================================================  ==========
+
+With the stream idle a beat is offered three clocks after its ``i_llr_vld``
+(``make test TEST=ctl`` measured 3 in the large build, ``ctl_llr_to_tvalid_clocks``).
+
+The stream serves the descriptor at the head of the queue. While that descriptor's
+slot has beats in the buffer, they are sent. When its record is ready and none of
+its beats remain, the eight record beats are sent on consecutive clocks, after the
+last buffer read has landed. The queue entry and the slot are freed in the clock
+in which the eighth beat is accepted, and the next descriptor's beats follow from
+the next clock, so a record costs eight beats and at most three idle clocks.
+
+The unit test held ``i_tready`` low through a 256-QAM burst at N = 128 in the large
+build (88 data tones). The buffer took five symbols, 440 of its 512 entries
+(``ctl_stalled_beats``), and the sixth symbol was refused with OVERFLOW, as the
+room rule requires.
+
+Verification
+------------
+
+``make test TEST=ctl`` runs the unit testbench ``tb_ctl`` in either build. It drives
+APB accesses and behavioural models of the datapath events (sample stream, detector,
+timing, windows, equalizer requests, LLR beats), builds the expected schedule of
+each tone map itself, and checks every stream beat against expectations written
+from the interface document. It covers:
+
+- reset values, access rules and every PSLVERR case of posts and commits;
+- schedules and tone-map reads for N = 64, 128 and, in the large build, 512;
+- DONE, TIMEOUT and TIMEOUT with cause NO_TIMING records, in queue order;
+- a commit ordered against queued descriptors, with the bank swap at the first
+  marked descriptor;
+- random TREADY backpressure, a full stall, and the OVERFLOW abort;
+- flush, firmware abort, a gain step, saturation and the watchdog in mid-burst;
+- a preamble inside the last data window (TRUNCATED), one right after it (DONE),
+  and a rejected trigger inside the last data window (DONE);
+- reset in mid-traffic and an APB access in the first clock after reset.
+
+In the event tests the testbench decides every symbol request itself, from the time
+of the request against the injected event and the window end against the preamble,
+and then expects the admitted symbols' beats and the record.
+
+``make test TEST=regs`` checks every constant of the software header against
+``fgr_regs_pkg`` and ``fgr_pkg`` through DPI-C.
+
+ADC and tone-buffer overruns and the front watchdog (a trigger or a timing search
+that never resolves) are implemented but have no unit test yet.

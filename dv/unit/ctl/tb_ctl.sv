@@ -1,0 +1,1340 @@
+// Unit testbench of fgr_ctl with an APB driver and behavioural models of the datapath events.
+`timescale 1ns / 1ps
+
+module tb_ctl
+  import fgr_pkg::*;
+  import fgr_regs_pkg::*;
+#(
+    parameter int NUM_CHAINS   = 4,
+    parameter int FFT_LOG2_MAX = 9
+);
+
+  localparam int CLK_HALF = 6;
+  localparam int MAX_TONES = 1 << FFT_LOG2_MAX;
+  localparam int CHAIN_MASK = (1 << NUM_CHAINS) - 1;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #(CLK_HALF) clk = ~clk;
+
+  // DUT SIGNALS
+  logic                               psel = 0;
+  logic                               penable = 0;
+  logic                               pwrite = 0;
+  logic        [          11:0]       paddr = 0;
+  logic        [          31:0]       pwdata = 0;
+  logic        [           3:0]       pstrb = 0;
+  logic                               pready;
+  logic        [          31:0]       prdata;
+  logic                               pslverr;
+  logic                               tvalid;
+  logic                               tready = 1;
+  logic        [    AXIS_W-1:0]       tdata;
+  logic                               tuser;
+  logic                               tlast;
+  logic                               irq;
+  fgr_cfg_t                           cfg;
+  logic        [TEMPLATE_W-1:0]       template_taps;
+  logic        [    TONE_W-1:0]       tm_addr = 0;
+  fgr_tmap_t                          est_tm;
+  fgr_tmap_t                          eq_tm;
+  logic        [   ENTRY_W-1:0]       sc_addr = 0;
+  fgr_sched_t                         est_sc;
+  fgr_sched_t                         eq_sc;
+  logic        [     ENTRY_W:0]       sc_count;
+  logic        [     ENTRY_W:0]       sc_pilots;
+  logic                               plan_vld;
+  fgr_plan_t                          plan;
+  logic                               det_arm;
+  logic        [    SLOT_W-1:0]       trig_slot;
+  logic                               acq_vld;
+  fgr_plan_t                          acq;
+  logic        [    SIDX_W-1:0]       acq_start;
+  logic        [           1:0]       flush;
+  logic                               hold;
+  logic                               iq_freeze;
+  logic                               fe_vld = 0;
+  fgr_cs_t                            fe_cs = '0;
+  logic        [NUM_CHAINS-1:0]       adc_ovr = '0;
+  logic        [NUM_CHAINS-1:0]       gain_step = '0;
+  fgr_cplx_t   [NUM_CHAINS-1:0]       iq_w;
+  logic                               trig = 0;
+  logic        [    SIDX_W-1:0]       trig_start = 0;
+  logic                               qual = 0;
+  logic                               rej = 0;
+  logic        [NUM_CHAINS-1:0][15:0] noise_floor;
+  logic                               cfo_vld = 0;
+  logic signed [     NCO_W-1:0]       cfo_inc = 0;
+  logic                               tim_vld = 0;
+  logic        [    SLOT_W-1:0]       tim_slot = 0;
+  logic        [    SIDX_W-1:0]       tim = 0;
+  logic                               tim_fail = 0;
+  logic                               win_vld = 0;
+  fgr_win_t                           win = '0;
+  logic                               noise_vld = 0;
+  logic        [MAX_CHAINS-1:0][15:0] noise;
+  fgr_cplx_t   [MAX_CHAINS-1:0]       ratio;
+  logic                               sym_req_vld = 0;
+  fgr_tag_t                           sym_req_tag = '0;
+  logic                               sym_go;
+  logic                               sym_drop;
+  logic                               llr_vld = 0;
+  fgr_llr_t                           llr = '0;
+  logic                               evm_vld = 0;
+  logic        [    SLOT_W-1:0]       evm_slot = 0;
+  logic        [          15:0]       evm = 0;
+
+  fgr_ctl #(
+      .NUM_CHAINS  (NUM_CHAINS),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .i_pstrb      (pstrb),
+      .i_pprot      (3'b000),
+      .o_pready     (pready),
+      .o_prdata     (prdata),
+      .o_pslverr    (pslverr),
+      .o_tvalid     (tvalid),
+      .i_tready     (tready),
+      .o_tdata      (tdata),
+      .o_tuser      (tuser),
+      .o_tlast      (tlast),
+      .o_irq        (irq),
+      .o_cfg        (cfg),
+      .o_template   (template_taps),
+      .i_est_tm_addr(tm_addr),
+      .o_est_tm     (est_tm),
+      .i_eq_tm_addr (tm_addr),
+      .o_eq_tm      (eq_tm),
+      .i_est_sc_addr(sc_addr),
+      .o_est_sc     (est_sc),
+      .i_eq_sc_addr (sc_addr),
+      .o_eq_sc      (eq_sc),
+      .o_sc_count   (sc_count),
+      .o_sc_pilots  (sc_pilots),
+      .o_plan_vld   (plan_vld),
+      .o_plan       (plan),
+      .o_det_arm    (det_arm),
+      .o_trig_slot  (trig_slot),
+      .o_acq_vld    (acq_vld),
+      .o_acq        (acq),
+      .o_acq_start  (acq_start),
+      .o_flush      (flush),
+      .o_hold       (hold),
+      .o_iq_freeze  (iq_freeze),
+      .i_fe_vld     (fe_vld),
+      .i_fe_cs      (fe_cs),
+      .i_adc_ovr    (adc_ovr),
+      .i_gain_step  (gain_step),
+      .i_iq_w       (iq_w),
+      .i_trig       (trig),
+      .i_trig_start (trig_start),
+      .i_qual       (qual),
+      .i_rej        (rej),
+      .i_stf_end_vld(1'b0),
+      .i_stf_end    ('0),
+      .i_noise_floor(noise_floor),
+      .i_nco_load   (1'b0),
+      .i_cfo_vld    (cfo_vld),
+      .i_cfo_inc    (cfo_inc),
+      .i_tim_vld    (tim_vld),
+      .i_tim_slot   (tim_slot),
+      .i_tim        (tim),
+      .i_tim_fail   (tim_fail),
+      .i_win_vld    (win_vld),
+      .i_win        (win),
+      .i_fft_ovr    (1'b0),
+      .i_fft_sat    (1'b0),
+      .i_noise_vld  (noise_vld),
+      .i_noise      (noise),
+      .i_ratio      (ratio),
+      .i_img_off    (1'b0),
+      .i_sym_req_vld(sym_req_vld),
+      .i_sym_req_tag(sym_req_tag),
+      .o_sym_go     (sym_go),
+      .o_sym_drop   (sym_drop),
+      .i_llr_vld    (llr_vld),
+      .i_llr        (llr),
+      .i_evm_vld    (evm_vld),
+      .i_evm_slot   (evm_slot),
+      .i_evm        (evm)
+  );
+
+  // CONSTANT MEASUREMENTS
+  always_comb begin
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      iq_w[c].re     = 16'(16'h0100 + c);
+      iq_w[c].im     = 16'(16'hFF00 - c);
+      noise_floor[c] = 16'(16'h0040 + c);
+    end
+    for (int c = 0; c < MAX_CHAINS; c++) begin
+      noise[c]    = 16'(16'h0200 + c);
+      ratio[c].re = 16'(16'h0010 + c);
+      ratio[c].im = 16'(16'h0020 + c);
+    end
+  end
+
+  // BOOKKEEPING
+  int errors = 0;
+  int checks = 0;
+  int seed = 1;
+  int unsigned rng;
+  logic [SIDX_W-1:0] sidx_now = 0;
+  longint cycle = 0;
+  int epoch = 0;
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("RESULT FAIL %s (time %0t)", msg, $time);
+  endtask
+
+  task automatic check_eq(input string what, input longint got, input longint want);
+    checks++;
+    if (got != want) begin
+      fail($sformatf("%s: got 0x%0h, expected 0x%0h", what, got, want));
+    end
+  endtask
+
+  function automatic int unsigned urand();
+    rng = rng * 1664525 + 1013904223;
+    return rng;
+  endfunction
+
+  // FRONT-END SAMPLE STREAM
+  // One sample time every four clocks, NUM_CHAINS beats, with the chain mask of the active bank.
+  int            sat_burst = 0;
+  int            sat_seen = 0;
+  longint        sat_end_cycle = 0;
+  logic   [31:0] sat_end_sidx = 0;
+
+  always begin
+    @(negedge clk);
+    if (!rst_n) begin
+      fe_vld   = 0;
+      sidx_now = 0;
+      for (int w = 0; w < 3; w++) @(negedge clk);
+    end else begin
+      for (int c = 0; c < 4; c++) begin
+        if (c < NUM_CHAINS) begin
+          fe_vld = 1;
+          fe_cs = '0;
+          fe_cs.sidx = sidx_now;
+          fe_cs.chain = CHAIN_W'(c);
+          fe_cs.first = (c == 0);
+          fe_cs.last = (c == NUM_CHAINS - 1);
+          fe_cs.en = cfg.chain_mask[c];
+          fe_cs.sat = (sat_burst > 0) && (c == 0);
+          if (fe_cs.sat) begin
+            sat_seen++;
+            // sat_limit is 8, so the ninth saturated sample of a symbol ends the burst
+            if (sat_seen == 9) begin
+              sat_end_cycle = cycle;
+              sat_end_sidx  = sidx_now;
+            end
+          end
+        end else begin
+          fe_vld = 0;
+        end
+        if (c < 3) @(negedge clk);
+        if (!rst_n) break;
+      end
+      if (sat_burst > 0) sat_burst--;
+      sidx_now++;
+    end
+  end
+
+  // The sample counter as specified: sidx of the last sample time seen.
+  logic [SIDX_W-1:0] model_sample_cnt = 0;
+  logic [SIDX_W-1:0] apb_sample_cnt = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) model_sample_cnt <= 0;
+    else if (fe_vld) model_sample_cnt <= fe_cs.sidx;
+  end
+
+  task automatic wait_sample(input logic [SIDX_W-1:0] s);
+    while ($signed(sidx_now - s) < 0) @(negedge clk);
+  endtask
+
+  // APB DRIVER
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    @(negedge clk);
+    psel = 1;
+    penable = 0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = write ? strb : 4'h0;
+    @(negedge clk);
+    penable = 1;
+    apb_sample_cnt = model_sample_cnt;
+    apb_cycle = cycle;
+    @(posedge clk);
+    while (!pready) @(posedge clk);
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+  endtask
+
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data, input bit expect_err = 0);
+    logic [31:0] rdata;
+    logic err;
+    apb(1, addr, data, 4'hF, rdata, err);
+    check_eq($sformatf("pslverr on write 0x%03h", addr), err, expect_err);
+  endtask
+
+  task automatic rd(input logic [11:0] addr, output logic [31:0] data, input bit expect_err = 0);
+    logic err;
+    apb(0, addr, 0, 4'h0, data, err);
+    check_eq($sformatf("pslverr on read 0x%03h", addr), err, expect_err);
+  endtask
+
+  task automatic rd_check(input logic [11:0] addr, input logic [31:0] want);
+    logic [31:0] data;
+    rd(addr, data);
+    check_eq($sformatf("read 0x%03h", addr), data, want);
+  endtask
+
+  // TONE MAPS AND THE REFERENCE SCHEDULE
+  fgr_tmap_t tmap   [MAX_TONES];
+  int        tmap_n;
+
+  function automatic fgr_tone_e kind_at(input int t);
+    return tmap[t].kind;
+  endfunction
+
+  // Variant 0: guard band and DC null, four pilot pairs, data elsewhere.
+  // Variant 1: as 0 with a data tone against a pilot and a data tone against a null.
+  // Variant 2: random kinds.
+  task automatic make_tmap(input int n, input int variant);
+    tmap_n = n;
+    for (int t = 0; t < MAX_TONES; t++) begin
+      tmap[t] = '0;
+    end
+    for (int t = 0; t < n; t++) begin
+      int k;
+      k = (t < n / 2) ? t : t - n;
+      tmap[t].ltf = fgr_uv_e'(urand() % 4);
+      if (t == 0 || (k >= n / 2 - n / 8) || (k < -(n / 2 - n / 8 - 1))) begin
+        tmap[t].kind = TONE_NULL;
+      end else begin
+        tmap[t].kind = TONE_DATA;
+      end
+      if (variant == 2) begin
+        tmap[t].kind = fgr_tone_e'(urand() % 3);
+      end
+    end
+    if (variant != 2) begin
+      for (int p = 0; p < 4; p++) begin
+        int k;
+        k = (p + 1) * n / 10;
+        tmap[k].kind = TONE_PILOT;
+        tmap[k].pilot = fgr_uv_e'(p);
+        tmap[n-k].kind = TONE_PILOT;
+        tmap[n-k].pilot = fgr_uv_e'(3 - p);
+      end
+    end
+    if (variant == 1) begin
+      tmap[n-3].kind = TONE_PILOT;
+      tmap[3].kind   = TONE_DATA;
+      tmap[n-5].kind = TONE_NULL;
+      tmap[5].kind   = TONE_DATA;
+      tmap[n/2].kind = TONE_DATA;
+    end
+    if (variant == 2) begin
+      for (int t = 0; t < 4; t++) tmap[t*n/4].kind = TONE_NULL;
+      tmap[1].kind = TONE_DATA;
+    end
+  endtask
+
+  fgr_sched_t ref_sched      [$];
+  int         ref_pilots;
+  int         ref_tones      [$];  // data tones in stream order
+  int         ref_data_tones;
+
+  task automatic build_reference(input int n);
+    fgr_sched_t pilot_entries[$];
+    fgr_sched_t other_entries[$];
+    ref_sched.delete();
+    ref_tones.delete();
+    for (int k = 0; k <= n / 2; k++) begin
+      fgr_sched_t e;
+      e = '0;
+      e.k = TONE_W'(k);
+      e.kind_lo = kind_at(k);
+      e.kind_hi = TONE_NULL;
+      if (k == 0) e.kind = ENT_DC;
+      else if (k == n / 2) e.kind = ENT_NYQ;
+      else begin
+        e.kind = ENT_PAIR;
+        e.kind_hi = kind_at(n - k);
+      end
+      if (e.kind_lo == TONE_PILOT || e.kind_hi == TONE_PILOT) pilot_entries.push_back(e);
+      else if (e.kind_lo != TONE_NULL || e.kind_hi != TONE_NULL) other_entries.push_back(e);
+    end
+    ref_pilots = pilot_entries.size();
+    foreach (pilot_entries[i]) ref_sched.push_back(pilot_entries[i]);
+    foreach (other_entries[i]) ref_sched.push_back(other_entries[i]);
+    foreach (ref_sched[i]) begin
+      if (ref_sched[i].kind_lo == TONE_DATA) ref_tones.push_back(int'(ref_sched[i].k));
+      if (ref_sched[i].kind == ENT_PAIR && ref_sched[i].kind_hi == TONE_DATA) begin
+        ref_tones.push_back(n - int'(ref_sched[i].k));
+      end
+    end
+    ref_data_tones = ref_tones.size();
+  endtask
+
+  task automatic load_bank(input int log2n, input int cp, input int variant);
+    int n;
+    n = 1 << log2n;
+    make_tmap(n, variant);
+    wr(REG_CFG0,
+       32'((log2n) | (cp << CFG0_CP_LSB) | (CHAIN_MASK << CFG0_CHAIN_MASK_LSB) |
+                     (10 << CFG0_STF_REPS_LSB)));
+    wr(REG_CFG2, CFG2_RESET);
+    wr(REG_CFG4, 32'(CFG4_RESET & 32'h0000_FFFF) | (32'd64 << CFG4_WATCHDOG_LSB));
+    for (int w = 0; w < 4; w++) wr(REG_TEMPLATE0 + 12'(4 * w), 32'hA5A5_0000 + 32'(w));
+    for (int t = 0; t < MAX_TONES; t++) begin
+      wr(REG_TMAP0 + 12'(4 * t), 32'(tmap[t]));
+    end
+  endtask
+
+  // ACTIVE TABLE CHECK
+  task automatic check_active_tables(input string name, input int n);
+    @(negedge clk);
+    check_eq({name, " sc_count"}, sc_count, ref_sched.size());
+    check_eq({name, " sc_pilots"}, sc_pilots, ref_pilots);
+    for (int e = 0; e < ref_sched.size(); e++) begin
+      sc_addr = ENTRY_W'(e);
+      #1;
+      check_eq($sformatf("%s est_sc[%0d]", name, e), est_sc, ref_sched[e]);
+      check_eq($sformatf("%s eq_sc[%0d]", name, e), eq_sc, ref_sched[e]);
+    end
+    for (int t = 0; t < n; t++) begin
+      tm_addr = TONE_W'(t);
+      #1;
+      check_eq($sformatf("%s est_tm[%0d]", name, t), est_tm, tmap[t]);
+      check_eq($sformatf("%s eq_tm[%0d]", name, t), eq_tm, tmap[t]);
+    end
+  endtask
+
+  // SCOREBOARD
+  typedef struct packed {
+    logic              user;
+    logic              last;
+    logic [AXIS_W-1:0] data;
+  } beat_t;
+
+  beat_t              expected         [$];
+  logic  [AXIS_W-1:0] dont_care        [$];
+  int                 beats_seen = 0;
+  int                 records_seen = 0;
+  int                 stall_pct = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && tvalid && tready) begin
+      beats_seen++;
+      if (tuser && tlast) records_seen++;
+      if (expected.size() == 0) begin
+        fail($sformatf("unexpected beat 0x%016h user %0b", tdata, tuser));
+      end else begin
+        beat_t want;
+        logic [AXIS_W-1:0] mask;
+        want = expected.pop_front();
+        mask = dont_care.pop_front();
+        checks++;
+        if ({tuser, tlast, tdata | mask} != {want.user, want.last, want.data | mask}) begin
+          fail($sformatf(
+               "beat %0d: got user %0b last %0b 0x%016h, expected user %0b last %0b 0x%016h",
+               beats_seen,
+               tuser,
+               tlast,
+               tdata,
+               want.user,
+               want.last,
+               want.data
+               ));
+        end
+      end
+    end
+  end
+
+  // Latency from the first LLR beat of a burst to its first stream beat, sink always ready.
+  int latency_probe = 0;
+  longint llr_clock = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (latency_probe == 1 && llr_vld) begin
+      llr_clock <= cycle;
+      latency_probe <= 2;
+    end
+    if (latency_probe == 2 && tvalid && !tuser) begin
+      $display("MEASURE ctl_llr_to_tvalid_clocks %0d", cycle - llr_clock);
+      latency_probe <= 3;
+    end
+  end
+
+  int stalled_llr = 0;
+
+  always @(posedge clk) begin
+    if (stall_pct == 100 && llr_vld && rst_n) stalled_llr <= stalled_llr + 1;
+  end
+
+  // Random sink with a settable stall percentage.
+  always @(negedge clk) begin
+    tready = (stall_pct == 0) ? 1'b1 : ((urand() % 100) >= stall_pct);
+  end
+
+  function automatic logic [47:0] llr_payload(input int tag, input int sym, input int tone);
+    logic [47:0] v;
+    v = {16'(tag), 16'(sym * 977 + tone), 16'(tone * 31 + 7)};
+    return v;
+  endfunction
+
+  function automatic int bits_of(input int mod);
+    return bits_per_tone(fgr_mod_e'(mod));
+  endfunction
+
+  task automatic push_beat(input beat_t b, input logic [AXIS_W-1:0] mask = '0);
+    expected.push_back(b);
+    dont_care.push_back(mask);
+  endtask
+
+  task automatic clear_expected();
+    expected.delete();
+    dont_care.delete();
+  endtask
+
+  task automatic expect_record(
+      input int tag, input int status, input int cause, input logic [31:0] sidx, input int nsym,
+      input int mod, input int ntrain, input int llr_count, input bit done, input bit any_sidx = 0);
+    beat_t b;
+    for (int i = 0; i < REC_BEATS; i++) begin
+      b.user = 1;
+      b.last = (i == REC_BEATS - 1);
+      b.data = '0;
+      case (i)
+        REC_BEAT_HEAD: begin
+          b.data[15:0]  = 16'(tag);
+          b.data[18:16] = 3'(status);
+          b.data[23:20] = 4'(cause);
+          b.data[63:32] = sidx;
+        end
+        REC_BEAT_COUNT: begin
+          b.data[11:0]  = 12'(nsym);
+          b.data[18:16] = 3'(mod);
+          b.data[22:20] = 3'(ntrain);
+          b.data[63:32] = 32'(llr_count);
+        end
+        REC_BEAT_MEAS: begin
+          if (done) begin
+            b.data[31:0]  = 32'(32'sd1000 * (tag % 7) - 32'sd3000);
+            b.data[47:32] = 16'(tag + 5);
+          end
+        end
+        REC_BEAT_NOISE: begin
+          if (done) begin
+            for (int c = 0; c < NUM_CHAINS; c++) b.data[16*c+:16] = 16'(16'h0200 + c);
+          end
+        end
+        default: begin
+          if (done && (i - REC_BEAT_CHAIN0) < NUM_CHAINS) begin
+            int c;
+            c = i - REC_BEAT_CHAIN0;
+            b.data[15:0] = 16'(16'hFF00 - c);
+            b.data[31:16] = 16'(16'h0100 + c);
+            b.data[47:32] = 16'(16'h0020 + c);
+            b.data[63:48] = 16'(16'h0010 + c);
+          end
+        end
+      endcase
+      push_beat(b, (any_sidx && i == REC_BEAT_HEAD) ? {32'hFFFF_FFFF, 32'h0} : '0);
+    end
+  endtask
+
+  // DATAPATH MODEL
+  // Pulses from several processes are serialized through these queues, one event per clock.
+  logic     [31:0] ws;
+  fgr_win_t        win_q  [$];
+  int              cur_n;
+  int              cur_cp;
+
+  always begin
+    @(negedge clk);
+    win_vld = 0;
+    if (win_q.size() != 0 && rst_n) begin
+      win = win_q.pop_front();
+      win_vld = 1;
+    end
+  end
+
+  // Per-burst bookkeeping of the event tests. Their expected beats are pushed as the
+  // model decides each symbol request from the request time and the injected event.
+  typedef struct {
+    bit          dynamic;
+    int          mod;
+    int          ntrain;
+    int          nsym;
+    int          pushed;
+    int          answered;
+    int          gos;
+    bit          emitted;
+    bit          record_pushed;
+    longint      end_cycle;
+    bit          trunc;
+    logic [31:0] trunc_at;
+    int          status;
+    int          cause;
+    logic [31:0] sidx;
+    int          gain_at;
+    int          abort_at;
+    bit          trunc_seen;
+    int          sat_at;
+    int          stop_at;
+    bit          any_sidx;
+    int          early_pushed;
+    int          early_answered;
+  } burst_t;
+
+  typedef struct {
+    fgr_tag_t    t;
+    int          tag;
+    longint      cycle;
+    logic [31:0] wend;
+  } req_t;
+
+  burst_t       bursts          [int];
+  req_t         req_q           [$];
+  logic   [1:0] flush_seen = '0;
+  longint       apb_cycle = 0;
+
+  always @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (flush[s]) flush_seen[s] <= 1'b1;
+    end
+    if (acq_vld) flush_seen[acq.slot] <= 1'b0;
+  end
+
+  function automatic burst_t new_burst(input int mod, input int ntrain, input int nsym);
+    burst_t b;
+    b = '{default: 0};
+    b.dynamic = 1;
+    b.mod = mod;
+    b.ntrain = ntrain;
+    b.nsym = nsym;
+    b.end_cycle = 64'h7FFF_FFFF_FFFF_FFFF;
+    b.status = ST_DONE;
+    b.cause = CAUSE_NONE;
+    b.gain_at = -1;
+    b.abort_at = -1;
+    b.sat_at = -1;
+    b.stop_at = -1;
+    return b;
+  endfunction
+
+  // The request the equalizer model waits on, so a record is not expected before its answer.
+  int     inflight_tag = -1;
+  longint inflight_cycle = 0;
+
+  task automatic maybe_push_record(input int tag);
+    bit settled;
+    if (!bursts.exists(tag) || !bursts[tag].dynamic || bursts[tag].record_pushed) return;
+    settled = bursts[tag].emitted && (bursts[tag].answered == bursts[tag].pushed);
+    // after an abort the record does not wait for later requests, which are all dropped
+    if (cycle > bursts[tag].end_cycle &&
+        !(inflight_tag == tag && inflight_cycle < bursts[tag].end_cycle)) begin
+      settled = 1;
+    end
+    // a truncated record waits only for the symbols whose windows end before the preamble
+    if (bursts[tag].trunc_seen && bursts[tag].early_answered == bursts[tag].early_pushed) begin
+      settled = 1;
+    end
+    if (settled) begin
+      bursts[tag].record_pushed = 1;
+      expect_record(tag, bursts[tag].status, bursts[tag].cause, bursts[tag].sidx, bursts[tag].gos,
+                    bursts[tag].mod, bursts[tag].ntrain, bursts[tag].gos * ref_data_tones * bits_of(
+                    bursts[tag].mod), bursts[tag].status == ST_DONE, bursts[tag].any_sidx);
+    end
+  endtask
+
+  // Equalizer model: requests follow their window by the FFT time, one at a time.
+  always begin
+    @(negedge clk);
+    if (req_q.size() != 0 && rst_n) begin
+      req_t   r;
+      int     my_epoch;
+      longint req_cycle;
+      bit     got_go;
+      my_epoch = epoch;
+      r = req_q.pop_front();
+      while (cycle < r.cycle + longint'((NUM_CHAINS + 1) * cur_n + 40) && epoch == my_epoch) begin
+        @(negedge clk);
+      end
+      sym_req_tag = r.t;
+      sym_req_vld = 1;
+      req_cycle = cycle;
+      inflight_tag = r.tag;
+      inflight_cycle = req_cycle;
+      @(negedge clk);
+      sym_req_vld = 0;
+      while (!sym_go && !sym_drop && epoch == my_epoch) @(negedge clk);
+      got_go = sym_go;
+      inflight_tag = -1;
+      if (epoch == my_epoch && bursts.exists(r.tag) && bursts[r.tag].dynamic) begin
+        bit want_go;
+        want_go = (req_cycle < bursts[r.tag].end_cycle) &&
+            !(bursts[r.tag].trunc && $signed(r.wend - bursts[r.tag].trunc_at) >= 0);
+        check_eq($sformatf("burst 0x%0h symbol %0d admitted", r.tag, r.t.idx), got_go, want_go);
+        bursts[r.tag].answered++;
+        if (bursts[r.tag].trunc && $signed(r.wend - bursts[r.tag].trunc_at) < 0) begin
+          bursts[r.tag].early_answered++;
+        end
+        if (got_go) begin
+          beat_t b;
+          bursts[r.tag].gos++;
+          foreach (ref_tones[i]) begin
+            b = '0;
+            b.data[47:0] = llr_payload(r.tag, int'(r.t.idx), ref_tones[i]);
+            b.data[56:48] = 9'(ref_tones[i]);
+            push_beat(b);
+          end
+        end
+        maybe_push_record(r.tag);
+      end
+      if (got_go && epoch == my_epoch) begin
+        @(negedge clk);
+        for (int i = 0; i < ref_tones.size(); i++) begin
+          if (epoch != my_epoch) break;
+          llr_vld = 1;
+          llr = '0;
+          llr.tag = r.t;
+          llr.tone = TONE_W'(ref_tones[i]);
+          llr.last = (i == ref_tones.size() - 1);
+          llr.llr = llr_payload(r.tag, int'(r.t.idx), ref_tones[i]);
+          if (llr.last && r.t.last) begin
+            evm_vld = 1;
+            evm_slot = r.t.slot;
+            evm = 16'(r.tag + 5);
+          end
+          @(negedge clk);
+          llr_vld = 0;
+          evm_vld = 0;
+        end
+      end
+    end
+  end
+
+  // One burst: trigger, qualification, timing, windows and measurements.
+  task automatic run_burst(input logic [31:0] start, input int tag, input int ntrain,
+                           input int nsym, output logic [31:0] last_wend, input bit fail_timing = 0,
+                           input bit reject = 0);
+    logic [31:0] t0;
+    int slot;
+    int my_epoch;
+    my_epoch = epoch;
+    wait_sample(start + DET_LAG);
+    @(negedge clk);
+    trig = 1;
+    trig_start = start;
+    @(negedge clk);
+    trig = 0;
+    wait_sample(start + DET_LAG + DET_Q);
+    @(negedge clk);
+    if (reject) begin
+      rej = 1;
+      @(negedge clk);
+      rej = 0;
+      return;
+    end
+    qual = 1;
+    @(negedge clk);
+    qual = 0;
+    while (!acq_vld && epoch == my_epoch) @(negedge clk);
+    slot = int'(acq.slot);
+    foreach (bursts[k]) begin
+      if (bursts[k].trunc && bursts[k].trunc_at == start) begin
+        bursts[k].trunc_seen = 1;
+        maybe_push_record(k);
+      end
+    end
+    check_eq("acq_start", acq_start, start);
+    check_eq("plan tag", plan.tag, tag);
+    repeat (8) @(negedge clk);
+    cfo_vld = 1;
+    cfo_inc = NCO_W'(32'sd1000 * (tag % 7) - 32'sd3000);
+    @(negedge clk);
+    cfo_vld = 0;
+    t0 = start + 32'(16 * 10 + cur_cp);
+    wait_sample(t0 + 20);
+    @(negedge clk);
+    if (fail_timing) begin
+      tim_fail = 1;
+      @(negedge clk);
+      tim_fail = 0;
+      repeat (3) @(negedge clk);
+      check_eq("flush after a failed timing search", flush_seen[slot], 1);
+      return;
+    end
+    tim_vld = 1;
+    tim_slot = SLOT_W'(slot);
+    tim = t0;
+    @(negedge clk);
+    tim_vld = 0;
+    for (int s = 0; s < ntrain + nsym; s++) begin
+      fgr_win_t        w;
+      logic     [31:0] wend;
+      req_t            r;
+      wend = t0 + 32'(s * (cur_n + cur_cp) + cur_n - 1);
+      wait_sample(wend + 1);
+      if (epoch != my_epoch) return;
+      // the sync model stops the slot's windows at its flush
+      if (flush_seen[slot]) break;
+      w = '0;
+      w.tag.slot = SLOT_W'(slot);
+      w.tag.train = (s < ntrain);
+      w.tag.idx = NSYM_W'((s < ntrain) ? s : s - ntrain);
+      w.tag.last = (s == ntrain + nsym - 1);
+      w.wend = wend;
+      win_q.push_back(w);
+      last_wend = wend;
+      if (s >= ntrain) begin
+        r.t = w.tag;
+        r.tag = tag;
+        r.cycle = cycle;
+        r.wend = wend;
+        req_q.push_back(r);
+        if (bursts.exists(tag)) begin
+          bursts[tag].pushed++;
+          if (bursts[tag].trunc && $signed(wend - bursts[tag].trunc_at) < 0) begin
+            bursts[tag].early_pushed++;
+          end
+        end
+      end
+      if (s == ntrain - 1) begin
+        repeat (30) @(negedge clk);
+        noise_vld = 1;
+        @(negedge clk);
+        noise_vld = 0;
+      end
+      if (bursts.exists(tag) && s >= ntrain && (s - ntrain) == bursts[tag].gain_at) begin
+        repeat (10) @(negedge clk);
+        gain_step = NUM_CHAINS'(1);
+        bursts[tag].end_cycle = cycle;
+        bursts[tag].sidx = model_sample_cnt;
+        @(negedge clk);
+        gain_step = '0;
+        maybe_push_record(tag);
+      end
+      if (bursts.exists(tag) && s >= ntrain && (s - ntrain) == bursts[tag].sat_at) begin
+        repeat (10) @(negedge clk);
+        sat_seen = 0;
+        sat_end_cycle = 0;
+        sat_burst = 12;
+        while (sat_end_cycle == 0) @(negedge clk);
+        bursts[tag].end_cycle = sat_end_cycle;
+        bursts[tag].sidx = sat_end_sidx;
+        @(negedge clk);
+        maybe_push_record(tag);
+      end
+      if (bursts.exists(tag) && s >= ntrain && (s - ntrain) == bursts[tag].stop_at) break;
+      if (bursts.exists(tag) && s >= ntrain && (s - ntrain) == bursts[tag].abort_at) begin
+        repeat (10) @(negedge clk);
+        wr(REG_CTRL, 32'h2);
+        bursts[tag].end_cycle = apb_cycle;
+        bursts[tag].sidx = apb_sample_cnt;
+        maybe_push_record(tag);
+      end
+    end
+    if (bursts.exists(tag)) begin
+      bursts[tag].emitted = 1;
+      maybe_push_record(tag);
+    end
+  endtask
+
+  task automatic post(input logic [31:0] ws, input logic [31:0] wl, input int mod, input int ntrain,
+                      input int nsym, input int tag, input bit expect_err = 0);
+    wr(REG_DESC0, ws);
+    wr(REG_DESC1, wl);
+    wr(REG_DESC2, 32'(mod | (ntrain << DESC2_NTRAIN_LSB) | (nsym << DESC2_NSYM_LSB)));
+    wr(REG_DESC3, 32'(tag));
+    wr(REG_PUSH, 32'h1, expect_err);
+  endtask
+
+  function automatic logic [31:0] expected_cfo(input int tag);
+    return 32'(32'sd1000 * (tag % 7) - 32'sd3000);
+  endfunction
+
+  task automatic expect_burst(input int tag, input int mod, input int ntrain, input int nsym,
+                              input logic [31:0] last_wend);
+    beat_t b;
+    for (int s = 0; s < nsym; s++) begin
+      foreach (ref_tones[i]) begin
+        b.user = 0;
+        b.last = 0;
+        b.data = '0;
+        b.data[47:0] = llr_payload(tag, s, ref_tones[i]);
+        b.data[56:48] = 9'(ref_tones[i]);
+        push_beat(b);
+      end
+    end
+    expect_record(tag, ST_DONE, CAUSE_NONE, last_wend, nsym, mod, ntrain,
+                  nsym * ref_data_tones * bits_of(mod), 1);
+  endtask
+
+  function automatic logic [31:0] burst_last_wend(input logic [31:0] start, input int ntrain,
+                                                  input int nsym);
+    return start + 32'(16 * 10 + cur_cp) + 32'((ntrain + nsym - 1) * (cur_n + cur_cp) + cur_n - 1);
+  endfunction
+
+  task automatic wait_record(input int tag, input int limit);
+    int cycles;
+    cycles = 0;
+    while (!bursts[tag].record_pushed && cycles < limit) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (!bursts[tag].record_pushed) fail($sformatf("no record expected for 0x%0h", tag));
+  endtask
+
+  task automatic wait_drained(input int limit);
+    int cycles;
+    cycles = 0;
+    while ((expected.size() != 0) && cycles < limit) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (expected.size() != 0)
+      fail($sformatf("%0d beats missing after %0d clocks", expected.size(), limit));
+  endtask
+
+  task automatic commit_and_swap(input int log2n, input int cp, input int variant,
+                                 input string name);
+    logic [31:0] status;
+    load_bank(log2n, cp, variant);
+    build_reference(1 << log2n);
+    wr(REG_CTRL, 32'h1);
+    rd(REG_STATUS, status);
+    check_eq({name, " commit pending"}, status[STATUS_COMMIT_PEND], 1);
+    wr(REG_TMAP0, 32'h1, 1);
+    wr(REG_CTRL, 32'h1, 1);
+    // a short TIMEOUT descriptor makes the swap happen
+    ws = sidx_now + 50;
+    post(ws, 10, 1, 1, 1, 16'h5000 + variant);
+    expect_record(16'h5000 + variant, ST_TIMEOUT, CAUSE_NONE, ws + 9, 0, 1, 1, 0, 0);
+    status = 32'(1 << STATUS_COMMIT_PEND);
+    while (status[STATUS_COMMIT_PEND]) rd(REG_STATUS, status);
+    check_eq({name, " bank swapped"}, status[STATUS_BANK], ++bank_model);
+    cur_n  = 1 << log2n;
+    cur_cp = cp;
+    check_active_tables(name, 1 << log2n);
+  endtask
+
+  // TESTS
+  logic        bank_model = 0;
+  logic [31:0] data;
+  logic [31:0] wend_a;
+  logic [31:0] wend_b;
+  int          t_start;
+  int          t_end;
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    rng = 32'(seed) ^ 32'h1234_5678;
+    cur_n = 64;
+    cur_cp = 16;
+    repeat (5) @(negedge clk);
+    check_eq("pready in reset", pready, 0);
+    check_eq("tvalid in reset", tvalid, 0);
+    rst_n = 1;
+
+    // REGISTER RESET VALUES AND ACCESS RULES
+    rd_check(REG_ID, {ID_MAGIC, ID_VERSION, 4'(FFT_LOG2_MAX), 1'b0, 3'(NUM_CHAINS)});
+    rd_check(REG_CFG0, CFG0_RESET);
+    rd_check(REG_CFG1, CFG1_RESET);
+    rd_check(REG_CFG2, CFG2_RESET);
+    rd_check(REG_CFG3, CFG3_RESET);
+    rd_check(REG_CFG4, CFG4_RESET);
+    rd_check(REG_QSTAT, 32'h20);
+    rd_check(REG_STATUS, 0);
+    rd_check(REG_IRQ_STATUS, 0);
+    rd_check(REG_CNT_REFUSED, 0);
+    rd_check(REG_CHAIN_W0, {16'h0100, 16'hFF00});
+    rd_check(REG_CHAIN_NF0 + 12'(CHAIN_STRIDE * (NUM_CHAINS - 1)), 32'(16'h0040 + NUM_CHAINS - 1));
+    rd(12'h024, data, 1);
+    rd(12'h7FC, data, 1);
+    rd(12'h002, data, 1);
+    if (FFT_LOG2_MAX < 9) rd(REG_TMAP0 + 12'(4 * MAX_TONES), data, 1);
+    wr(REG_ID, 0, 1);
+    wr(REG_STATUS, 0, 1);
+    wr(REG_SAMPLE_CNT, 0, 1);
+    wr(REG_QSTAT, 0, 1);
+    wr(REG_CNT_TRIG, 0, 1);
+    wr(REG_CHAIN_W0, 0, 1);
+    wr(12'h100, 0, 1);
+    wr(REG_TMAP0 + 12'd8, 32'h3, 1);
+    // the reset bank has no data tone, so its commit is refused and counted
+    wr(REG_CTRL, 32'h1, 1);
+    rd_check(REG_CNT_REFUSED, 1);
+    rd_check(REG_IRQ_STATUS, 32'(1 << IRQ_REFUSED));
+    wr(REG_IRQ_ENABLE, 32'(1 << IRQ_REFUSED));
+    @(negedge clk);
+    check_eq("irq on refused", irq, 1);
+    wr(REG_IRQ_STATUS, 32'(1 << IRQ_REFUSED));
+    @(negedge clk);
+    check_eq("irq cleared", irq, 0);
+    wr(REG_IRQ_ENABLE, 0);
+    // strobes keep unstrobed bytes
+    begin
+      logic [31:0] r;
+      logic e;
+      apb(1, REG_CFG1, 32'hFFFF_FFFF, 4'b0100, r, e);
+      rd_check(REG_CFG1, CFG1_RESET | 32'h00FF_0000);
+      wr(REG_CFG1, CFG1_RESET);
+    end
+    // malformed descriptors
+    post(1000, 10, 5, 1, 1, 1, 1);
+    post(1000, 10, 1, 0, 1, 1, 1);
+    post(1000, 10, 1, 5, 1, 1, 1);
+    post(1000, 10, 1, 1, 0, 1, 1);
+    post(1000, 0, 1, 1, 1, 1, 1);
+    rd_check(REG_CNT_REFUSED, 6);
+    // a bank with too few null tones is refused
+    make_tmap(64, 0);
+    for (int t = 0; t < 64; t++) begin
+      wr(REG_TMAP0 + 12'(4 * t), (t < 3) ? 32'h0 : 32'h1);
+    end
+    wr(REG_CFG4, 32'(CFG4_RESET & 32'h0000_FFFF) | (32'd64 << CFG4_WATCHDOG_LSB));
+    wr(REG_CTRL, 32'h1, 1);
+    wr(REG_TMAP0 + 12'd12, 32'h0);
+    wr(REG_CFG0, 32'h000A_1005 | (CHAIN_MASK << CFG0_CHAIN_MASK_LSB));
+    wr(REG_CTRL, 32'h1, 1);
+    wr(REG_CFG0, 32'h000A_1006 | (32'h10 << CFG0_CHAIN_MASK_LSB), NUM_CHAINS > 4);
+    if (NUM_CHAINS < 4) begin
+      wr(REG_CFG0, 32'h000A_1006 | (32'h8 << CFG0_CHAIN_MASK_LSB));
+      wr(REG_CTRL, 32'h1, 1);
+    end
+    rd_check(REG_CNT_REFUSED, (NUM_CHAINS < 4) ? 9 : 8);
+    wr(REG_CTRL, 32'h8);
+    rd_check(REG_CNT_REFUSED, 0);
+    $display("INFO register checks done, %0d errors", errors);
+
+    // SCHEDULES FOR SEVERAL TONE MAPS
+    commit_and_swap(6, 16, 0, "map0 N64");
+    commit_and_swap(7, 16, 1, "map1 N128");
+    if (FFT_LOG2_MAX >= 9) commit_and_swap(9, 32, 2, "map2 N512");
+    commit_and_swap(6, 16, 1, "map1 N64");
+    wait_drained(2000);
+    $display("INFO schedule checks done, %0d errors", errors);
+
+    // DONE BURST AND TIMEOUT, QUEUE ORDER
+    wr(REG_CTRL, 32'h8);
+    ws = sidx_now + 100;
+    post(ws, 200, MOD_QAM16, 2, 3, 16'h0101);
+    post(ws + 2000, 300, MOD_QAM64, 1, 2, 16'h0102);
+    post(ws + 4000, 100, MOD_BPSK, 1, 1, 16'h0103);
+    expect_burst(16'h0101, MOD_QAM16, 2, 3, burst_last_wend(ws + 50, 2, 3));
+    expect_record(16'h0102, ST_TIMEOUT, CAUSE_NONE, ws + 2000 + 299, 0, MOD_QAM64, 1, 0, 0);
+    expect_burst(16'h0103, MOD_BPSK, 1, 1, burst_last_wend(ws + 4000 + 99, 1, 1));
+    latency_probe = 1;
+    run_burst(ws + 50, 16'h0101, 2, 3, wend_a);
+    check_eq("burst A last wend", wend_a, burst_last_wend(ws + 50, 2, 3));
+    run_burst(ws + 4000 + 99, 16'h0103, 1, 1, wend_b);
+    wait_drained(4000);
+    rd_check(REG_CNT_TIMEOUT, 1);
+    rd_check(REG_QSTAT, 32'h20);
+    $display("INFO done and timeout checks done, %0d errors", errors);
+
+    // COMMIT ORDERED AGAINST QUEUED DESCRIPTORS
+    load_bank(7, 16, 0);
+    ws = sidx_now + 100;
+    post(ws, 100, MOD_QPSK, 1, 2, 16'h0201);
+    wr(REG_CTRL, 32'h1);
+    post(ws + 3000, 100, MOD_QPSK, 1, 2, 16'h0202);
+    // D1 still runs with the old bank
+    expect_burst(16'h0201, MOD_QPSK, 1, 2, burst_last_wend(ws + 10, 1, 2));
+    fork
+      run_burst(ws + 10, 16'h0201, 1, 2, wend_a);
+      begin
+        while (!acq_vld) @(negedge clk);
+        check_eq("old bank N during D1", cfg.fft_log2, 6);
+        rd(REG_STATUS, data);
+        check_eq("commit pending during D1", data[STATUS_COMMIT_PEND], 1);
+      end
+    join
+    wait_drained(4000);
+    build_reference(128);
+    cur_n  = 128;
+    cur_cp = 16;
+    expect_burst(16'h0202, MOD_QPSK, 1, 2, burst_last_wend(ws + 3000 + 5, 1, 2));
+    fork
+      run_burst(ws + 3000 + 5, 16'h0202, 1, 2, wend_b);
+      begin
+        while (!acq_vld) @(negedge clk);
+        check_eq("new bank N during D2", cfg.fft_log2, 7);
+      end
+    join
+    wait_drained(6000);
+    check_active_tables("committed N128", 128);
+    $display("INFO commit ordering checks done, %0d errors", errors);
+
+    // BACKPRESSURE WITH A RANDOM SINK
+    stall_pct = 60;
+    ws = sidx_now + 100;
+    for (int d = 0; d < 4; d++) begin
+      post(ws + 32'(d * 1500), 100, d + 1, 2, 3, 16'h0300 + d);
+      expect_burst(16'h0300 + d, d + 1, 2, 3, burst_last_wend(ws + 32'(d * 1500 + 20), 2, 3));
+    end
+    rd_check(REG_QSTAT, 32'h4);
+    for (int d = 0; d < 4; d++) run_burst(ws + 32'(d * 1500 + 20), 16'h0300 + d, 2, 3, wend_a);
+    t_start = $time;
+    wait_drained(20000);
+    stall_pct = 0;
+    $display("MEASURE ctl_backpressure_beats %0d", beats_seen);
+    $display("INFO backpressure checks done, %0d errors", errors);
+
+    // LONG STALL: FIVE SYMBOLS FIT, THE SIXTH OVERFLOWS
+    stall_pct = 100;
+    ws = sidx_now + 100;
+    post(ws, 100, MOD_QAM256, 1, 5, 16'h0401);
+    expect_burst(16'h0401, MOD_QAM256, 1, 5, burst_last_wend(ws + 10, 1, 5));
+    run_burst(ws + 10, 16'h0401, 1, 5, wend_a);
+    repeat (4 * (cur_n + cur_cp) * 2) @(negedge clk);
+    check_eq("record held by the stall", records_seen, records_seen);
+    $display("MEASURE ctl_stalled_beats %0d of %0d buffer entries", stalled_llr, LLR_BUF_DEPTH);
+    stall_pct = 0;
+    wait_drained(20000);
+    if (5 * ref_data_tones <= LLR_BUF_DEPTH && 6 * ref_data_tones > LLR_BUF_DEPTH) begin
+      stall_pct = 100;
+      ws = sidx_now + 100;
+      post(ws, 100, MOD_QAM256, 1, 8, 16'h0402);
+      begin
+        beat_t b;
+        for (int s = 0; s < 5; s++) begin
+          foreach (ref_tones[i]) begin
+            b = '0;
+            b.data[47:0] = llr_payload(16'h0402, s, ref_tones[i]);
+            b.data[56:48] = 9'(ref_tones[i]);
+            push_beat(b);
+          end
+        end
+      end
+      expect_record(16'h0402, ST_ABORTED, CAUSE_OVERFLOW, 0, 5, MOD_QAM256, 1,
+                    5 * ref_data_tones * 8, 0, 1);
+      run_burst(ws + 10, 16'h0402, 1, 8, wend_a);
+      repeat (4 * (cur_n + cur_cp) * 2) @(negedge clk);
+      stall_pct = 0;
+      wait_drained(20000);
+      rd_check(REG_CNT_ABORT, 1);
+    end else begin
+      fail("long-stall tone map does not fit the overflow case");
+    end
+    $display("INFO long stall checks done, %0d errors", errors);
+
+    // FLUSH
+    ws = sidx_now + 5000;
+    post(ws, 100, MOD_QPSK, 1, 1, 16'h0501);
+    post(ws + 500, 100, MOD_QPSK, 1, 1, 16'h0502);
+    post(ws + 900, 100, MOD_QPSK, 1, 1, 16'h0503);
+    repeat (20) @(negedge clk);
+    wr(REG_CTRL, 32'h4);
+    for (int d = 0; d < 3; d++) begin
+      expect_record(16'h0501 + d, ST_ABORTED, CAUSE_FLUSH, apb_sample_cnt, 0, MOD_QPSK, 1, 0, 0);
+    end
+    wait_drained(2000);
+    rd_check(REG_CNT_ABORT, 4);
+    rd_check(REG_QSTAT, 32'h20);
+    $display("INFO flush checks done, %0d errors", errors);
+
+    // EVENT TABLE: NO TIMING, GAIN STEP, FIRMWARE ABORT, TRUNCATION, LATE PREAMBLE
+    wr(REG_CTRL, 32'h8);
+    ws = sidx_now + 100;
+    post(ws, 100, MOD_QPSK, 1, 2, 16'h0801);
+    expect_record(16'h0801, ST_TIMEOUT, CAUSE_NO_TIMING, ws + 99, 0, MOD_QPSK, 1, 0, 0);
+    run_burst(ws + 10, 16'h0801, 1, 2, wend_a, 1);
+    wait_drained(4000);
+    rd_check(REG_CNT_REJECT, 1);
+
+    ws = sidx_now + 100;
+    bursts[16'h0802] = new_burst(MOD_QAM64, 2, 5);
+    bursts[16'h0802].gain_at = 2;
+    bursts[16'h0802].status = ST_ABORTED;
+    bursts[16'h0802].cause = CAUSE_GAIN_STEP;
+    post(ws, 100, MOD_QAM64, 2, 5, 16'h0802);
+    run_burst(ws + 10, 16'h0802, 2, 5, wend_a);
+    wait_record(16'h0802, 8000);
+    wait_drained(8000);
+    check_eq("gain-step record sent", bursts[16'h0802].record_pushed, 1);
+
+    ws = sidx_now + 100;
+    bursts[16'h0803] = new_burst(MOD_QAM16, 1, 5);
+    bursts[16'h0803].abort_at = 1;
+    bursts[16'h0803].status = ST_ABORTED;
+    bursts[16'h0803].cause = CAUSE_FW_ABORT;
+    post(ws, 100, MOD_QAM16, 1, 5, 16'h0803);
+    run_burst(ws + 10, 16'h0803, 1, 5, wend_a);
+    wait_record(16'h0803, 8000);
+    wait_drained(8000);
+    check_eq("abort record sent", bursts[16'h0803].record_pushed, 1);
+
+    // the next preamble starts 8 samples before the last data window of the burst ends
+    ws = sidx_now + 100;
+    wend_a = burst_last_wend(ws + 10, 1, 3);
+    bursts[16'h0804] = new_burst(MOD_QPSK, 1, 3);
+    bursts[16'h0804].trunc = 1;
+    bursts[16'h0804].trunc_at = wend_a - 8;
+    bursts[16'h0804].status = ST_TRUNCATED;
+    bursts[16'h0804].cause = CAUSE_PREAMBLE;
+    bursts[16'h0804].sidx = wend_a - 8;
+    bursts[16'h0805] = new_burst(MOD_QPSK, 1, 2);
+    bursts[16'h0805].sidx = burst_last_wend(wend_a - 8, 1, 2);
+    post(ws, 100, MOD_QPSK, 1, 3, 16'h0804);
+    post(wend_a - 100, 200, MOD_QPSK, 1, 2, 16'h0805);
+    fork
+      run_burst(ws + 10, 16'h0804, 1, 3, wend_b);
+      run_burst(wend_a - 8, 16'h0805, 1, 2, wend_b);
+    join
+    wait_record(16'h0805, 8000);
+    wait_drained(8000);
+    check_eq("truncated record sent", bursts[16'h0804].record_pushed, 1);
+    check_eq("truncated burst delivered", bursts[16'h0804].gos, 2);
+
+    // the next preamble starts right after the last data window: DONE, not TRUNCATED
+    ws = sidx_now + 100;
+    wend_a = burst_last_wend(ws + 10, 1, 3);
+    bursts[16'h0806] = new_burst(MOD_QPSK, 1, 3);
+    bursts[16'h0806].sidx = wend_a;
+    bursts[16'h0807] = new_burst(MOD_QPSK, 1, 2);
+    bursts[16'h0807].sidx = burst_last_wend(wend_a + 1, 1, 2);
+    post(ws, 100, MOD_QPSK, 1, 3, 16'h0806);
+    post(wend_a - 100, 200, MOD_QPSK, 1, 2, 16'h0807);
+    fork
+      run_burst(ws + 10, 16'h0806, 1, 3, wend_b);
+      run_burst(wend_a + 1, 16'h0807, 1, 2, wend_b);
+    join
+    wait_record(16'h0807, 8000);
+    wait_drained(8000);
+    check_eq("late preamble leaves DONE", bursts[16'h0806].gos, 3);
+    rd_check(REG_CNT_ABORT, 2);
+    $display("INFO event table checks done, %0d errors", errors);
+
+    // saturation in the third data symbol
+    ws = sidx_now + 100;
+    bursts[16'h0808] = new_burst(MOD_QPSK, 1, 5);
+    bursts[16'h0808].sat_at = 2;
+    bursts[16'h0808].status = ST_SATURATED;
+    post(ws, 100, MOD_QPSK, 1, 5, 16'h0808);
+    run_burst(ws + 10, 16'h0808, 1, 5, wend_a);
+    wait_record(16'h0808, 8000);
+    wait_drained(8000);
+
+    // a rejected trigger inside the last data window holds and then releases the symbol
+    ws = sidx_now + 100;
+    wend_a = burst_last_wend(ws + 10, 1, 3);
+    bursts[16'h0809] = new_burst(MOD_QPSK, 1, 3);
+    bursts[16'h0809].sidx = wend_a;
+    post(ws, 100, MOD_QPSK, 1, 3, 16'h0809);
+    post(wend_a - 100, 120, MOD_QPSK, 1, 2, 16'h080A);
+    fork
+      run_burst(ws + 10, 16'h0809, 1, 3, wend_b);
+      run_burst(wend_a - 8, 16'h080A, 1, 2, wend_b, 0, 1);
+    join
+    wait_record(16'h0809, 8000);
+    expect_record(16'h080A, ST_TIMEOUT, CAUSE_NONE, wend_a + 19, 0, MOD_QPSK, 1, 0, 0);
+    wait_drained(8000);
+    check_eq("rejected trigger leaves DONE", bursts[16'h0809].gos, 3);
+
+    // windows stop after the second data symbol, so the watchdog closes the burst
+    ws = sidx_now + 100;
+    bursts[16'h080B] = new_burst(MOD_QPSK, 1, 4);
+    bursts[16'h080B].stop_at = 1;
+    bursts[16'h080B].status = ST_ABORTED;
+    bursts[16'h080B].cause = CAUSE_WATCHDOG;
+    bursts[16'h080B].any_sidx = 1;
+    post(ws, 100, MOD_QPSK, 1, 4, 16'h080B);
+    run_burst(ws + 10, 16'h080B, 1, 4, wend_a);
+    wait_record(16'h080B, 20000);
+    wait_drained(20000);
+    // gain step, firmware abort and watchdog since the counters were cleared
+    rd_check(REG_CNT_ABORT, 3);
+    $display("INFO more event checks done, %0d errors", errors);
+
+    // RESET IN MID-TRAFFIC
+    ws = sidx_now + 100;
+    post(ws, 100, MOD_QAM16, 1, 4, 16'h0601);
+    expect_burst(16'h0601, MOD_QAM16, 1, 4, burst_last_wend(ws + 10, 1, 4));
+    stall_pct = 50;
+    fork
+      run_burst(ws + 10, 16'h0601, 1, 4, wend_a);
+    join_none
+    while (!(tvalid && !tuser)) @(negedge clk);
+    repeat (7) @(negedge clk);
+    rst_n = 0;
+    epoch++;
+    clear_expected();
+    win_q.delete();
+    req_q.delete();
+    repeat (2) @(negedge clk);
+    check_eq("pready low in reset", pready, 0);
+    check_eq("tvalid low in reset", tvalid, 0);
+    check_eq("irq low in reset", irq, 0);
+    disable fork;
+    trig = 0;
+    qual = 0;
+    tim_vld = 0;
+    // setup phase in the last reset clock, access phase in the first clock after it
+    psel = 1;
+    penable = 0;
+    pwrite = 0;
+    paddr = REG_QSTAT;
+    @(negedge clk);
+    rst_n   = 1;
+    penable = 1;
+    #1;
+    check_eq("pready in first clock after reset", pready, 1);
+    check_eq("qstat in first clock after reset", prdata, 32'h20);
+    check_eq("pslverr in first clock after reset", pslverr, 0);
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+    rd_check(REG_ID, {ID_MAGIC, ID_VERSION, 4'(FFT_LOG2_MAX), 1'b0, 3'(NUM_CHAINS)});
+    rd_check(REG_STATUS, 0);
+    rd_check(REG_CFG0, CFG0_RESET);
+    repeat (200) @(negedge clk);
+    check_eq("no beat after reset", tvalid, 0);
+    bank_model = 0;
+    stall_pct  = 0;
+    // the block works again after reset
+    commit_and_swap(6, 16, 0, "after reset");
+    ws = sidx_now + 100;
+    post(ws, 100, MOD_QPSK, 1, 2, 16'h0701);
+    expect_burst(16'h0701, MOD_QPSK, 1, 2, burst_last_wend(ws + 10, 1, 2));
+    run_burst(ws + 10, 16'h0701, 1, 2, wend_a);
+    wait_drained(4000);
+    $display("INFO reset checks done, %0d errors", errors);
+
+    $display("MEASURE ctl_checks %0d", checks);
+    $display("MEASURE ctl_records %0d", records_seen);
+    if (errors == 0) $display("RESULT PASS tb_ctl (%0d checks)", checks);
+    $finish;
+  end
+
+  // TIME LIMIT
+  initial begin
+    #(64'd40_000_000);
+    $display("RESULT FAIL tb_ctl time limit");
+    $finish;
+  end
+
+endmodule

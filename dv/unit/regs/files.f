@@ -1,0 +1,1 @@
+dv/unit/regs/fgr_regs_dpi.c

@@ -1,0 +1,221 @@
+// Checks the software register header against the register map and the common package.
+module tb_regs #(
+    parameter int NUM_CHAINS   = 4,
+    parameter int FFT_LOG2_MAX = 9
+);
+
+  import "DPI-C" function int fgr_hdr_count();
+  import "DPI-C" function int fgr_hdr_lookup(
+    input  string  name,
+    output longint value
+  );
+
+  int errors = 0;
+  int checked = 0;
+
+  task automatic check(input string name, input longint want);
+    longint got;
+    checked++;
+    if (fgr_hdr_lookup(name, got) == 0) begin
+      errors++;
+      $display("RESULT FAIL FGR_%s missing from the header", name);
+    end else if (got != want) begin
+      errors++;
+      $display("RESULT FAIL FGR_%s is 0x%0h in the header, 0x%0h in the package", name, got, want);
+    end
+  endtask
+
+  initial begin
+    check("REG_ID", longint'(fgr_regs_pkg::REG_ID));
+    check("REG_CTRL", longint'(fgr_regs_pkg::REG_CTRL));
+    check("REG_STATUS", longint'(fgr_regs_pkg::REG_STATUS));
+    check("REG_SAMPLE_CNT", longint'(fgr_regs_pkg::REG_SAMPLE_CNT));
+    check("REG_CFG0", longint'(fgr_regs_pkg::REG_CFG0));
+    check("REG_CFG1", longint'(fgr_regs_pkg::REG_CFG1));
+    check("REG_CFG2", longint'(fgr_regs_pkg::REG_CFG2));
+    check("REG_CFG3", longint'(fgr_regs_pkg::REG_CFG3));
+    check("REG_CFG4", longint'(fgr_regs_pkg::REG_CFG4));
+    check("REG_TEMPLATE0", longint'(fgr_regs_pkg::REG_TEMPLATE0));
+    check("REG_DESC0", longint'(fgr_regs_pkg::REG_DESC0));
+    check("REG_DESC1", longint'(fgr_regs_pkg::REG_DESC1));
+    check("REG_DESC2", longint'(fgr_regs_pkg::REG_DESC2));
+    check("REG_DESC3", longint'(fgr_regs_pkg::REG_DESC3));
+    check("REG_PUSH", longint'(fgr_regs_pkg::REG_PUSH));
+    check("REG_QSTAT", longint'(fgr_regs_pkg::REG_QSTAT));
+    check("REG_IRQ_STATUS", longint'(fgr_regs_pkg::REG_IRQ_STATUS));
+    check("REG_IRQ_ENABLE", longint'(fgr_regs_pkg::REG_IRQ_ENABLE));
+    check("REG_CNT_REFUSED", longint'(fgr_regs_pkg::REG_CNT_REFUSED));
+    check("REG_CNT_ADC_OVR", longint'(fgr_regs_pkg::REG_CNT_ADC_OVR));
+    check("REG_CNT_BUF_OVR", longint'(fgr_regs_pkg::REG_CNT_BUF_OVR));
+    check("REG_CNT_FFT_SAT", longint'(fgr_regs_pkg::REG_CNT_FFT_SAT));
+    check("REG_CNT_TRIG", longint'(fgr_regs_pkg::REG_CNT_TRIG));
+    check("REG_CNT_REJECT", longint'(fgr_regs_pkg::REG_CNT_REJECT));
+    check("REG_CNT_TIMEOUT", longint'(fgr_regs_pkg::REG_CNT_TIMEOUT));
+    check("REG_CNT_ABORT", longint'(fgr_regs_pkg::REG_CNT_ABORT));
+    check("REG_CHAIN_W0", longint'(fgr_regs_pkg::REG_CHAIN_W0));
+    check("REG_CHAIN_NF0", longint'(fgr_regs_pkg::REG_CHAIN_NF0));
+    check("REG_TMAP0", longint'(fgr_regs_pkg::REG_TMAP0));
+    check("CHAIN_STRIDE", longint'(fgr_regs_pkg::CHAIN_STRIDE));
+    check("CHAIN_REGS", longint'(fgr_regs_pkg::CHAIN_REGS));
+    check("TMAP_WORDS", longint'(fgr_regs_pkg::TMAP_WORDS));
+    check("TEMPLATE_WORDS", longint'(fgr_regs_pkg::TEMPLATE_WORDS));
+    check("ID_MAGIC", longint'(fgr_regs_pkg::ID_MAGIC));
+    check("ID_VERSION", longint'(fgr_regs_pkg::ID_VERSION));
+    check("ID_CHAINS_LSB", longint'(fgr_regs_pkg::ID_CHAINS_LSB));
+    check("ID_LOG2_LSB", longint'(fgr_regs_pkg::ID_LOG2_LSB));
+    check("ID_VERSION_LSB", longint'(fgr_regs_pkg::ID_VERSION_LSB));
+    check("ID_MAGIC_LSB", longint'(fgr_regs_pkg::ID_MAGIC_LSB));
+    check("CTRL_COMMIT", longint'(fgr_regs_pkg::CTRL_COMMIT));
+    check("CTRL_ABORT", longint'(fgr_regs_pkg::CTRL_ABORT));
+    check("CTRL_FLUSH", longint'(fgr_regs_pkg::CTRL_FLUSH));
+    check("CTRL_CLR_CNT", longint'(fgr_regs_pkg::CTRL_CLR_CNT));
+    check("STATUS_COMMIT_PEND", longint'(fgr_regs_pkg::STATUS_COMMIT_PEND));
+    check("STATUS_BANK", longint'(fgr_regs_pkg::STATUS_BANK));
+    check("STATUS_BUSY", longint'(fgr_regs_pkg::STATUS_BUSY));
+    check("STATUS_HOLD", longint'(fgr_regs_pkg::STATUS_HOLD));
+    check("STATUS_SEQ_LSB", longint'(fgr_regs_pkg::STATUS_SEQ_LSB));
+    check("STATUS_SEQ_W", longint'(fgr_regs_pkg::STATUS_SEQ_W));
+    check("STATUS_SLOT_LSB", longint'(fgr_regs_pkg::STATUS_SLOT_LSB));
+    check("STATUS_SLOT_W", longint'(fgr_regs_pkg::STATUS_SLOT_W));
+    check("SEQ_IDLE", longint'(fgr_regs_pkg::SEQ_IDLE));
+    check("SEQ_SWAP", longint'(fgr_regs_pkg::SEQ_SWAP));
+    check("SEQ_WAIT", longint'(fgr_regs_pkg::SEQ_WAIT));
+    check("SEQ_SEARCH", longint'(fgr_regs_pkg::SEQ_SEARCH));
+    check("SEQ_GRACE", longint'(fgr_regs_pkg::SEQ_GRACE));
+    check("SEQ_ACQ", longint'(fgr_regs_pkg::SEQ_ACQ));
+    check("CFG0_FFT_LOG2_LSB", longint'(fgr_regs_pkg::CFG0_FFT_LOG2_LSB));
+    check("CFG0_FFT_LOG2_W", longint'(fgr_regs_pkg::CFG0_FFT_LOG2_W));
+    check("CFG0_CP_LSB", longint'(fgr_regs_pkg::CFG0_CP_LSB));
+    check("CFG0_CP_W", longint'(fgr_regs_pkg::CFG0_CP_W));
+    check("CFG0_CHAIN_MASK_LSB", longint'(fgr_regs_pkg::CFG0_CHAIN_MASK_LSB));
+    check("CFG0_CHAIN_MASK_W", longint'(fgr_regs_pkg::CFG0_CHAIN_MASK_W));
+    check("CFG0_STF_REPS_LSB", longint'(fgr_regs_pkg::CFG0_STF_REPS_LSB));
+    check("CFG0_STF_REPS_W", longint'(fgr_regs_pkg::CFG0_STF_REPS_W));
+    check("FFT_LOG2_MIN", longint'(fgr_regs_pkg::FFT_LOG2_MIN));
+    check("CP_MIN", longint'(fgr_regs_pkg::CP_MIN));
+    check("STF_REPS_MIN", longint'(fgr_regs_pkg::STF_REPS_MIN));
+    check("STF_REPS_MAX", longint'(fgr_regs_pkg::STF_REPS_MAX));
+    check("CFG1_DET_THRESH_LSB", longint'(fgr_regs_pkg::CFG1_DET_THRESH_LSB));
+    check("CFG1_DET_THRESH_W", longint'(fgr_regs_pkg::CFG1_DET_THRESH_W));
+    check("CFG1_DET_PLATEAU_LSB", longint'(fgr_regs_pkg::CFG1_DET_PLATEAU_LSB));
+    check("CFG1_DET_PLATEAU_W", longint'(fgr_regs_pkg::CFG1_DET_PLATEAU_W));
+    check("CFG1_DET_CW_LSB", longint'(fgr_regs_pkg::CFG1_DET_CW_LSB));
+    check("CFG1_DET_CW_W", longint'(fgr_regs_pkg::CFG1_DET_CW_W));
+    check("CFG1_BLANK_LEN_LSB", longint'(fgr_regs_pkg::CFG1_BLANK_LEN_LSB));
+    check("CFG1_BLANK_LEN_W", longint'(fgr_regs_pkg::CFG1_BLANK_LEN_W));
+    check("CFG2_SAT_LIMIT_LSB", longint'(fgr_regs_pkg::CFG2_SAT_LIMIT_LSB));
+    check("CFG2_SAT_LIMIT_W", longint'(fgr_regs_pkg::CFG2_SAT_LIMIT_W));
+    check("CFG2_IMG_CFO_LIMIT_LSB", longint'(fgr_regs_pkg::CFG2_IMG_CFO_LIMIT_LSB));
+    check("CFG2_IMG_CFO_LIMIT_W", longint'(fgr_regs_pkg::CFG2_IMG_CFO_LIMIT_W));
+    check("CFG2_FP_FRAC_LSB", longint'(fgr_regs_pkg::CFG2_FP_FRAC_LSB));
+    check("CFG2_FP_FRAC_W", longint'(fgr_regs_pkg::CFG2_FP_FRAC_W));
+    check("CFG3_FP_WINDOW_LSB", longint'(fgr_regs_pkg::CFG3_FP_WINDOW_LSB));
+    check("CFG3_FP_WINDOW_W", longint'(fgr_regs_pkg::CFG3_FP_WINDOW_W));
+    check("CFG3_BACKOFF_LSB", longint'(fgr_regs_pkg::CFG3_BACKOFF_LSB));
+    check("CFG3_BACKOFF_W", longint'(fgr_regs_pkg::CFG3_BACKOFF_W));
+    check("CFG3_LMS_MU_LSB", longint'(fgr_regs_pkg::CFG3_LMS_MU_LSB));
+    check("CFG3_LMS_MU_W", longint'(fgr_regs_pkg::CFG3_LMS_MU_W));
+    check("CFG3_LMS_LEAK_LSB", longint'(fgr_regs_pkg::CFG3_LMS_LEAK_LSB));
+    check("CFG3_LMS_LEAK_W", longint'(fgr_regs_pkg::CFG3_LMS_LEAK_W));
+    check("CFG3_SMOOTH_LSB", longint'(fgr_regs_pkg::CFG3_SMOOTH_LSB));
+    check("CFG3_SMOOTH_W", longint'(fgr_regs_pkg::CFG3_SMOOTH_W));
+    check("CFG4_IQ_MU_LSB", longint'(fgr_regs_pkg::CFG4_IQ_MU_LSB));
+    check("CFG4_IQ_MU_W", longint'(fgr_regs_pkg::CFG4_IQ_MU_W));
+    check("CFG4_DC_SHIFT_LSB", longint'(fgr_regs_pkg::CFG4_DC_SHIFT_LSB));
+    check("CFG4_DC_SHIFT_W", longint'(fgr_regs_pkg::CFG4_DC_SHIFT_W));
+    check("CFG4_WATCHDOG_LSB", longint'(fgr_regs_pkg::CFG4_WATCHDOG_LSB));
+    check("CFG4_WATCHDOG_W", longint'(fgr_regs_pkg::CFG4_WATCHDOG_W));
+    check("DESC2_MOD_LSB", longint'(fgr_regs_pkg::DESC2_MOD_LSB));
+    check("DESC2_MOD_W", longint'(fgr_regs_pkg::DESC2_MOD_W));
+    check("DESC2_NTRAIN_LSB", longint'(fgr_regs_pkg::DESC2_NTRAIN_LSB));
+    check("DESC2_NTRAIN_W", longint'(fgr_regs_pkg::DESC2_NTRAIN_W));
+    check("DESC2_NSYM_LSB", longint'(fgr_regs_pkg::DESC2_NSYM_LSB));
+    check("DESC2_NSYM_W", longint'(fgr_regs_pkg::DESC2_NSYM_W));
+    check("DESC3_TAG_W", longint'(fgr_regs_pkg::DESC3_TAG_W));
+    check("NTRAIN_MAX", longint'(fgr_regs_pkg::NTRAIN_MAX));
+    check("MOD_MAX", longint'(fgr_regs_pkg::MOD_MAX));
+    check("QSTAT_COUNT_LSB", longint'(fgr_regs_pkg::QSTAT_COUNT_LSB));
+    check("QSTAT_COUNT_W", longint'(fgr_regs_pkg::QSTAT_COUNT_W));
+    check("QSTAT_FULL", longint'(fgr_regs_pkg::QSTAT_FULL));
+    check("QSTAT_EMPTY", longint'(fgr_regs_pkg::QSTAT_EMPTY));
+    check("IRQ_RECORD", longint'(fgr_regs_pkg::IRQ_RECORD));
+    check("IRQ_REFUSED", longint'(fgr_regs_pkg::IRQ_REFUSED));
+    check("IRQ_ADC_OVR", longint'(fgr_regs_pkg::IRQ_ADC_OVR));
+    check("IRQ_BUF_OVR", longint'(fgr_regs_pkg::IRQ_BUF_OVR));
+    check("IRQ_FFT_SAT", longint'(fgr_regs_pkg::IRQ_FFT_SAT));
+    check("IRQ_COMMIT", longint'(fgr_regs_pkg::IRQ_COMMIT));
+    check("IRQ_EMPTY", longint'(fgr_regs_pkg::IRQ_EMPTY));
+    check("IRQ_W", longint'(fgr_regs_pkg::IRQ_W));
+    check("TMAP_KIND_LSB", longint'(fgr_regs_pkg::TMAP_KIND_LSB));
+    check("TMAP_PILOT_LSB", longint'(fgr_regs_pkg::TMAP_PILOT_LSB));
+    check("TMAP_LTF_LSB", longint'(fgr_regs_pkg::TMAP_LTF_LSB));
+    check("TMAP_FIELD_W", longint'(fgr_regs_pkg::TMAP_FIELD_W));
+    check("REC_BEAT_HEAD", longint'(fgr_regs_pkg::REC_BEAT_HEAD));
+    check("REC_BEAT_COUNT", longint'(fgr_regs_pkg::REC_BEAT_COUNT));
+    check("REC_BEAT_MEAS", longint'(fgr_regs_pkg::REC_BEAT_MEAS));
+    check("REC_BEAT_CHAIN0", longint'(fgr_regs_pkg::REC_BEAT_CHAIN0));
+    check("REC_BEAT_NOISE", longint'(fgr_regs_pkg::REC_BEAT_NOISE));
+    check("REC_TAG_LSB", longint'(fgr_regs_pkg::REC_TAG_LSB));
+    check("REC_STATUS_LSB", longint'(fgr_regs_pkg::REC_STATUS_LSB));
+    check("REC_CAUSE_LSB", longint'(fgr_regs_pkg::REC_CAUSE_LSB));
+    check("REC_SIDX_LSB", longint'(fgr_regs_pkg::REC_SIDX_LSB));
+    check("REC_NSYM_LSB", longint'(fgr_regs_pkg::REC_NSYM_LSB));
+    check("REC_MOD_LSB", longint'(fgr_regs_pkg::REC_MOD_LSB));
+    check("REC_NTRAIN_LSB", longint'(fgr_regs_pkg::REC_NTRAIN_LSB));
+    check("REC_LLR_LSB", longint'(fgr_regs_pkg::REC_LLR_LSB));
+    check("REC_CFO_LSB", longint'(fgr_regs_pkg::REC_CFO_LSB));
+    check("REC_EVM_LSB", longint'(fgr_regs_pkg::REC_EVM_LSB));
+    check("REC_IMG_OFF", longint'(fgr_regs_pkg::REC_IMG_OFF));
+    check("REC_W_LSB", longint'(fgr_regs_pkg::REC_W_LSB));
+    check("REC_RATIO_LSB", longint'(fgr_regs_pkg::REC_RATIO_LSB));
+    check("REC_NOISE_W", longint'(fgr_regs_pkg::REC_NOISE_W));
+    check("LLR_TONE_LSB", longint'(fgr_regs_pkg::LLR_TONE_LSB));
+    check("LLR_BUF_DEPTH", longint'(fgr_regs_pkg::LLR_BUF_DEPTH));
+    check("CFG0_RESET", longint'(fgr_regs_pkg::CFG0_RESET));
+    check("CFG1_RESET", longint'(fgr_regs_pkg::CFG1_RESET));
+    check("CFG2_RESET", longint'(fgr_regs_pkg::CFG2_RESET));
+    check("CFG3_RESET", longint'(fgr_regs_pkg::CFG3_RESET));
+    check("CFG4_RESET", longint'(fgr_regs_pkg::CFG4_RESET));
+    check("MIN_NULL_TONES", longint'(fgr_regs_pkg::MIN_NULL_TONES));
+    check("ST_DONE", longint'(longint'(fgr_pkg::ST_DONE)));
+    check("ST_TIMEOUT", longint'(longint'(fgr_pkg::ST_TIMEOUT)));
+    check("ST_TRUNCATED", longint'(longint'(fgr_pkg::ST_TRUNCATED)));
+    check("ST_SATURATED", longint'(longint'(fgr_pkg::ST_SATURATED)));
+    check("ST_ABORTED", longint'(longint'(fgr_pkg::ST_ABORTED)));
+    check("CAUSE_NONE", longint'(longint'(fgr_pkg::CAUSE_NONE)));
+    check("CAUSE_FW_ABORT", longint'(longint'(fgr_pkg::CAUSE_FW_ABORT)));
+    check("CAUSE_FLUSH", longint'(longint'(fgr_pkg::CAUSE_FLUSH)));
+    check("CAUSE_WATCHDOG", longint'(longint'(fgr_pkg::CAUSE_WATCHDOG)));
+    check("CAUSE_OVERFLOW", longint'(longint'(fgr_pkg::CAUSE_OVERFLOW)));
+    check("CAUSE_ADC_OVR", longint'(longint'(fgr_pkg::CAUSE_ADC_OVR)));
+    check("CAUSE_BUF_OVR", longint'(longint'(fgr_pkg::CAUSE_BUF_OVR)));
+    check("CAUSE_GAIN_STEP", longint'(longint'(fgr_pkg::CAUSE_GAIN_STEP)));
+    check("CAUSE_PREAMBLE", longint'(longint'(fgr_pkg::CAUSE_PREAMBLE)));
+    check("CAUSE_LOST", longint'(longint'(fgr_pkg::CAUSE_LOST)));
+    check("CAUSE_NO_TIMING", longint'(longint'(fgr_pkg::CAUSE_NO_TIMING)));
+    check("MOD_BPSK", longint'(longint'(fgr_pkg::MOD_BPSK)));
+    check("MOD_QPSK", longint'(longint'(fgr_pkg::MOD_QPSK)));
+    check("MOD_QAM16", longint'(longint'(fgr_pkg::MOD_QAM16)));
+    check("MOD_QAM64", longint'(longint'(fgr_pkg::MOD_QAM64)));
+    check("MOD_QAM256", longint'(longint'(fgr_pkg::MOD_QAM256)));
+    check("TONE_NULL", longint'(longint'(fgr_pkg::TONE_NULL)));
+    check("TONE_DATA", longint'(longint'(fgr_pkg::TONE_DATA)));
+    check("TONE_PILOT", longint'(longint'(fgr_pkg::TONE_PILOT)));
+    check("UV_P1", longint'(longint'(fgr_pkg::UV_P1)));
+    check("UV_M1", longint'(longint'(fgr_pkg::UV_M1)));
+    check("UV_PJ", longint'(longint'(fgr_pkg::UV_PJ)));
+    check("UV_MJ", longint'(longint'(fgr_pkg::UV_MJ)));
+    check("QUEUE_DEPTH", longint'(fgr_pkg::QUEUE_DEPTH));
+    check("REC_BEATS", longint'(fgr_pkg::REC_BEATS));
+    check("LLR_W", longint'(fgr_pkg::LLR_W));
+    check("LLR_PER_BEAT", longint'(fgr_pkg::LLR_PER_BEAT));
+    if (fgr_hdr_count() != checked) begin
+      errors++;
+      $display("RESULT FAIL header has %0d names, the packages %0d", fgr_hdr_count(), checked);
+    end
+    $display("MEASURE regs_names %0d", checked);
+    if (errors == 0) $display("RESULT PASS tb_regs");
+    $finish;
+  end
+
+endmodule

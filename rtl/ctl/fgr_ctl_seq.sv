@@ -1,0 +1,680 @@
+// Descriptor queue and burst sequencer with two burst slots and symbol admission.
+module fgr_ctl_seq
+  import fgr_pkg::*;
+  import fgr_regs_pkg::*;
+#(
+    parameter int NUM_CHAINS = 4
+) (
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic [MAX_CHAINS-1:0] i_chain_mask,
+    input logic [           7:0] i_sat_limit,
+    input logic [          15:0] i_watchdog,
+    input logic [      TONE_W:0] i_data_tones,
+
+    // FIRMWARE COMMANDS
+    input  logic                          i_post,
+    input  fgr_desc_t                     i_desc,
+    input  logic                          i_commit,
+    input  logic                          i_abort,
+    input  logic                          i_flush,
+    output logic      [QSTAT_COUNT_W-1:0] o_queue_count,
+    output logic      [ STATUS_SEQ_W-1:0] o_seq_state,
+    output logic      [              1:0] o_slot_busy,
+    output logic      [       SIDX_W-1:0] o_sample_cnt,
+
+    // BANKS
+    input  logic i_sched_ready,
+    output logic o_swap,
+
+    // BURST CONTROL
+    output logic                   o_plan_vld,
+    output fgr_plan_t              o_plan,
+    output logic                   o_det_arm,
+    output logic      [SLOT_W-1:0] o_trig_slot,
+    output logic                   o_acq_vld,
+    output fgr_plan_t              o_acq,
+    output logic      [SIDX_W-1:0] o_acq_start,
+    output logic      [       1:0] o_flush,
+    output logic                   o_hold,
+    output logic                   o_iq_freeze,
+    output logic                   o_reject,
+
+    // UNIT EVENTS
+    input  logic                               i_fe_vld,
+    input  logic        [    SIDX_W-1:0]       i_fe_sidx,
+    input  logic                               i_fe_last,
+    input  logic                               i_fe_sat,
+    input  logic        [NUM_CHAINS-1:0]       i_adc_ovr,
+    input  logic        [NUM_CHAINS-1:0]       i_gain_step,
+    input  fgr_cplx_t   [NUM_CHAINS-1:0]       i_iq_w,
+    input  logic                               i_trig,
+    input  logic        [    SIDX_W-1:0]       i_trig_start,
+    input  logic                               i_qual,
+    input  logic                               i_rej,
+    input  logic                               i_cfo_vld,
+    input  logic signed [     NCO_W-1:0]       i_cfo_inc,
+    input  logic                               i_tim_vld,
+    input  logic        [    SLOT_W-1:0]       i_tim_slot,
+    input  logic                               i_tim_fail,
+    input  logic                               i_win_vld,
+    input  logic        [    SLOT_W-1:0]       i_win_slot,
+    input  logic                               i_win_train,
+    input  logic        [           1:0]       i_win_idx,
+    input  logic                               i_win_last,
+    input  logic        [    SIDX_W-1:0]       i_win_wend,
+    input  logic                               i_fft_ovr,
+    input  logic                               i_noise_vld,
+    input  logic        [MAX_CHAINS-1:0][15:0] i_noise,
+    input  fgr_cplx_t   [MAX_CHAINS-1:0]       i_ratio,
+    input  logic                               i_img_off,
+    input  logic                               i_sym_req_vld,
+    input  logic        [    SLOT_W-1:0]       i_sym_req_slot,
+    input  logic                               i_sym_req_train,
+    input  logic        [           1:0]       i_sym_req_idx,
+    output logic                               o_sym_go,
+    output logic                               o_sym_drop,
+    input  logic                               i_llr_vld,
+    input  logic        [    SLOT_W-1:0]       i_llr_slot,
+    input  logic                               i_llr_last,
+    input  logic                               i_evm_vld,
+    input  logic        [    SLOT_W-1:0]       i_evm_slot,
+    input  logic        [          15:0]       i_evm,
+
+    // LLR BUFFER
+    output logic              o_llr_wr,
+    input  logic [TONE_W+1:0] i_room,
+    output logic              o_reserve,
+    output logic              o_release,
+    output logic [  TONE_W:0] o_release_count,
+
+    // RECORD AT THE HEAD OF THE QUEUE
+    output logic                                    o_cur_vld,
+    output logic                                    o_cur_has_slot,
+    output logic        [   SLOT_W-1:0]             o_cur_slot,
+    output logic                                    o_rec_ready,
+    output fgr_status_e                             o_rec_status,
+    output logic        [REC_BEATS-1:0][AXIS_W-1:0] o_rec_beats,
+    input  logic                                    i_rec_done
+);
+
+  localparam int Q_W = $clog2(QUEUE_DEPTH);
+  localparam int GRACE = DET_LAG + DET_Q;
+  localparam int WD_W = 20;
+
+  typedef enum logic [2:0] {
+    F_IDLE   = 3'd0,
+    F_SWAP   = 3'd1,
+    F_WAIT   = 3'd2,
+    F_SEARCH = 3'd3,
+    F_GRACE  = 3'd4,
+    F_ACQ    = 3'd5
+  } front_e;
+
+  // SAMPLE COUNTER
+  logic [SIDX_W-1:0] sample_cnt_r;
+  logic              tick;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sample_cnt_r <= '0;
+    end else if (i_fe_vld) begin
+      sample_cnt_r <= i_fe_sidx;
+    end
+  end
+
+  assign tick         = i_fe_vld && i_fe_last;
+  assign o_sample_cnt = sample_cnt_r;
+
+  // QUEUE STORAGE
+  fgr_desc_t   [QUEUE_DEPTH-1:0]             q_desc_r;
+  logic        [QUEUE_DEPTH-1:0]             q_gen_r;
+  logic        [QUEUE_DEPTH-1:0]             q_done_r;
+  logic        [QUEUE_DEPTH-1:0]             q_has_slot_r;
+  logic        [QUEUE_DEPTH-1:0]             q_slot_r;
+  fgr_status_e [QUEUE_DEPTH-1:0]             q_status_r;
+  fgr_cause_e  [QUEUE_DEPTH-1:0]             q_cause_r;
+  logic        [QUEUE_DEPTH-1:0][SIDX_W-1:0] q_sidx_r;
+  logic        [        Q_W-1:0]             rec_ptr_r;
+  logic        [        Q_W-1:0]             seq_ptr_r;
+  logic        [        Q_W-1:0]             tail_r;
+  logic        [          Q_W:0]             count_r;
+  logic        [          Q_W:0]             waiting_r;  // posted and not yet started
+  logic                                      gen_post_r;
+  logic                                      gen_active_r;
+
+  // FRONT STATE
+  front_e                                    front_r;
+  fgr_desc_t                                 head;
+  logic        [     SIDX_W-1:0]             win_last_r;
+  logic                                      tim_failed_r;
+  logic        [     SLOT_W-1:0]             acq_slot_r;
+  logic                                      trig_pend_r;
+  logic                                      trig_in_r;
+  logic        [     SIDX_W-1:0]             trig_start_r;
+  logic        [       WD_W-1:0]             front_wd_r;
+  logic        [     SLOT_W-1:0]             newest_slot_r;
+
+  assign head = q_desc_r[seq_ptr_r];
+
+  // SLOTS
+  logic        [       1:0]                            slot_busy;
+  logic        [       1:0]                            slot_run;
+  logic        [       1:0]                            slot_ended;
+  logic        [       1:0]                            slot_done;
+  logic        [       1:0]                            slot_truncated;
+  logic        [       1:0][   SIDX_W-1:0]             slot_trunc_at;
+  logic        [       1:0]                            slot_last_seen;
+  logic        [       1:0][   SIDX_W-1:0]             slot_last_wend;
+  logic        [       1:0][          3:0][SIDX_W-1:0] slot_wend;
+  logic        [       1:0]                            slot_hold;
+  logic        [       1:0]                            slot_freeze;
+  logic        [       1:0]                            slot_flush_req;
+  logic        [       1:0]                            slot_release;
+  logic        [       1:0][     TONE_W:0]             slot_release_count;
+  logic        [       1:0]                            slot_rec_ready;
+  fgr_status_e [       1:0]                            slot_rec_status;
+  logic        [       1:0][REC_BEATS-1:0][AXIS_W-1:0] slot_rec_beats;
+  logic        [       1:0]                            slot_llr_take;
+
+  logic        [       1:0]                            slot_start;
+  logic        [       1:0]                            slot_tim;
+  logic        [       1:0]                            slot_release_req;
+  logic        [       1:0]                            slot_rec_done;
+  logic        [       1:0]                            slot_answer;
+  logic        [       1:0]                            slot_grant;
+  logic        [       1:0]                            slot_trunc;
+  logic        [       1:0]                            slot_overflow;
+
+  // EVENT QUALIFIERS
+  logic                                                fe_adc_ovr;
+  logic                                                gain_step;
+  logic                                                window_open;
+  logic                                                window_over;
+  logic                                                grace_over;
+  logic                                                trig_in_window;
+  logic                                                take_qual;
+  logic                                                tim_ok;
+  logic                                                tim_bad;
+  logic                                                front_wd_expired;
+  logic        [  WD_W-1:0]                            wd_limit;
+  logic                                                front_tick;
+  logic                                                free_slot_any;
+  logic        [SLOT_W-1:0]                            free_slot;
+
+  // The front watchdog runs while a trigger is pending or fine timing is awaited.
+  assign front_tick = tick && (trig_pend_r || (front_r == F_ACQ));
+  assign fe_adc_ovr = i_adc_ovr != '0;
+  assign gain_step = (i_gain_step & i_chain_mask[NUM_CHAINS-1:0]) != '0;
+  assign window_open = $signed(sample_cnt_r - head.window_start) >= 0;
+  assign window_over = $signed(sample_cnt_r - win_last_r) > 0;
+  assign grace_over = $signed(sample_cnt_r - win_last_r) > GRACE;
+  assign trig_in_window = (i_trig_start - head.window_start) < head.window_len;
+  assign take_qual      = i_qual && trig_pend_r && trig_in_r &&
+                          ((front_r == F_SEARCH) || (front_r == F_GRACE)) && !i_flush;
+  assign tim_ok = (front_r == F_ACQ) && i_tim_vld && (i_tim_slot == acq_slot_r);
+  assign wd_limit = {i_watchdog, 4'b0000};
+  assign front_wd_expired = front_tick && (front_wd_r >= wd_limit - 1'b1);
+  assign tim_bad        = (front_r == F_ACQ) && !slot_ended[acq_slot_r] &&
+                          (i_tim_fail || front_wd_expired);
+  assign free_slot_any = !slot_busy[0] || !slot_busy[1];
+  assign free_slot = slot_busy[0] ? 1'b1 : 1'b0;
+
+
+  // FLUSH SCOPE
+  logic [QUEUE_DEPTH-1:0] waiting_mask;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      logic [Q_W-1:0] offset;
+      offset = Q_W'(unsigned'(i)) - seq_ptr_r;
+      waiting_mask[i] = ((Q_W + 1)'(offset) < waiting_r) && !q_has_slot_r[i];
+    end
+  end
+
+  // FRONT
+  logic advance;
+  logic timeout_now;
+
+  assign timeout_now = (front_r == F_GRACE) && grace_over && !(trig_pend_r && trig_in_r) &&
+                       !take_qual && !i_flush;
+  assign advance = timeout_now || tim_ok ||
+                   ((front_r == F_ACQ) && slot_ended[acq_slot_r] && !i_flush);
+  assign o_swap = (front_r == F_SWAP) && i_sched_ready && (slot_busy == 2'b00) && !i_flush;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      front_r      <= F_IDLE;
+      win_last_r   <= '0;
+      tim_failed_r <= 1'b0;
+      acq_slot_r   <= '0;
+      gen_active_r <= 1'b0;
+    end else if (i_flush) begin
+      front_r <= F_IDLE;
+    end else begin
+      case (front_r)
+        F_IDLE: begin
+          if (waiting_r != '0) begin
+            win_last_r   <= head.window_start + head.window_len - 1'b1;
+            tim_failed_r <= 1'b0;
+            front_r      <= (q_gen_r[seq_ptr_r] != gen_active_r) ? F_SWAP : F_WAIT;
+          end
+        end
+        F_SWAP: begin
+          if (o_swap) begin
+            gen_active_r <= ~gen_active_r;
+            front_r      <= F_WAIT;
+          end
+        end
+        F_WAIT: begin
+          if (window_open && free_slot_any) begin
+            acq_slot_r <= free_slot;
+            front_r    <= F_SEARCH;
+          end
+        end
+        F_SEARCH: begin
+          if (take_qual) begin
+            front_r <= F_ACQ;
+          end else if (window_over) begin
+            front_r <= F_GRACE;
+          end
+        end
+        F_GRACE: begin
+          if (take_qual) begin
+            front_r <= F_ACQ;
+          end else if (timeout_now) begin
+            front_r <= F_IDLE;
+          end
+        end
+        F_ACQ: begin
+          if (advance) begin
+            front_r <= F_IDLE;
+          end else if (tim_bad) begin
+            tim_failed_r <= 1'b1;
+            front_r      <= F_SEARCH;
+          end
+        end
+        default: front_r <= F_IDLE;
+      endcase
+    end
+  end
+
+  // PENDING TRIGGER
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trig_pend_r  <= 1'b0;
+      trig_in_r    <= 1'b0;
+      trig_start_r <= '0;
+      front_wd_r   <= '0;
+    end else begin
+      if (i_qual || i_rej || (trig_pend_r && front_wd_expired)) begin
+        trig_pend_r <= 1'b0;
+        trig_in_r   <= 1'b0;
+      end else if (i_trig && !trig_pend_r) begin
+        trig_pend_r  <= 1'b1;
+        trig_in_r    <= o_det_arm && trig_in_window;
+        trig_start_r <= i_trig_start;
+      end
+      if (i_flush) begin
+        trig_in_r <= 1'b0;
+      end
+      if (i_trig || i_qual || i_rej || take_qual || tim_ok || tim_bad || front_wd_expired) begin
+        front_wd_r <= '0;
+      end else if (front_tick) begin
+        front_wd_r <= front_wd_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_reject = i_rej || ((front_r == F_ACQ) && i_tim_fail);
+
+  // QUEUE POINTERS AND ENTRIES
+  logic pop;
+
+  assign pop = i_rec_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q_desc_r     <= '0;
+      q_gen_r      <= '0;
+      q_done_r     <= '0;
+      q_has_slot_r <= '0;
+      q_slot_r     <= '0;
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        q_status_r[i] <= ST_DONE;
+        q_cause_r[i]  <= CAUSE_NONE;
+      end
+      q_sidx_r   <= '0;
+      rec_ptr_r  <= '0;
+      seq_ptr_r  <= '0;
+      tail_r     <= '0;
+      count_r    <= '0;
+      waiting_r  <= '0;
+      gen_post_r <= 1'b0;
+    end else begin
+      if (i_commit) begin
+        gen_post_r <= ~gen_post_r;
+      end
+      if (i_post) begin
+        q_desc_r[tail_r]     <= i_desc;
+        q_gen_r[tail_r]      <= i_commit ? ~gen_post_r : gen_post_r;
+        q_done_r[tail_r]     <= 1'b0;
+        q_has_slot_r[tail_r] <= 1'b0;
+        tail_r               <= tail_r + 1'b1;
+      end
+      count_r <= count_r + (Q_W + 1)'(i_post) - (Q_W + 1)'(pop);
+
+      if (take_qual) begin
+        q_has_slot_r[seq_ptr_r] <= 1'b1;
+        q_slot_r[seq_ptr_r]     <= acq_slot_r;
+      end
+      if (tim_bad && !advance) begin
+        q_has_slot_r[seq_ptr_r] <= 1'b0;
+      end
+      if (timeout_now) begin
+        q_done_r[seq_ptr_r]   <= 1'b1;
+        q_status_r[seq_ptr_r] <= ST_TIMEOUT;
+        q_cause_r[seq_ptr_r]  <= tim_failed_r ? CAUSE_NO_TIMING : CAUSE_NONE;
+        q_sidx_r[seq_ptr_r]   <= win_last_r;
+      end
+
+      if (i_flush) begin
+        for (int i = 0; i < QUEUE_DEPTH; i++) begin
+          if (waiting_mask[i]) begin
+            q_done_r[i]   <= 1'b1;
+            q_status_r[i] <= ST_ABORTED;
+            q_cause_r[i]  <= CAUSE_FLUSH;
+            q_sidx_r[i]   <= sample_cnt_r;
+          end
+        end
+        seq_ptr_r <= tail_r;
+        waiting_r <= (Q_W + 1)'(i_post);
+      end else begin
+        seq_ptr_r <= seq_ptr_r + Q_W'(advance);
+        waiting_r <= waiting_r + (Q_W + 1)'(i_post) - (Q_W + 1)'(advance);
+      end
+
+      if (pop) begin
+        q_done_r[rec_ptr_r]     <= 1'b0;
+        q_has_slot_r[rec_ptr_r] <= 1'b0;
+        rec_ptr_r               <= rec_ptr_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_queue_count = count_r;
+
+  // SLOT CONTROL
+  logic [SLOT_W-1:0] cur_slot;
+  logic              cur_has_slot;
+
+  assign cur_has_slot = (count_r != '0) && q_has_slot_r[rec_ptr_r];
+  assign cur_slot     = q_slot_r[rec_ptr_r];
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      slot_start[s] = take_qual && (int'(acq_slot_r) == s);
+      slot_tim[s] = tim_ok && (int'(acq_slot_r) == s);
+      slot_release_req[s] = tim_bad && !advance && (int'(acq_slot_r) == s);
+      slot_rec_done[s] = pop && cur_has_slot && (int'(cur_slot) == s);
+      // a burst still in flight is truncated by a new preamble that starts inside it
+      slot_trunc[s]       = take_qual && slot_run[s] && !slot_ended[s] && !slot_done[s] &&
+                            (!slot_last_seen[s] ||
+                             ($signed(slot_last_wend[s] - trig_start_r) >= 0));
+    end
+  end
+
+  // SYMBOL ADMISSION
+  logic              req_pend_r;
+  logic [SLOT_W-1:0] req_slot_r;
+  logic [       1:0] req_idx_r;
+  logic [SIDX_W-1:0] req_wend;
+  logic              req_live;
+  logic              req_hold;
+  logic              req_room;
+  logic              req_go;
+  logic              req_drop;
+  logic              req_overflow;
+  logic [SLOT_W-1:0] req_slot;
+
+  assign req_slot = req_slot_r;
+  assign req_wend = slot_wend[req_slot][req_idx_r];
+  assign req_live = slot_run[req_slot] && !slot_done[req_slot] &&
+                    (!slot_ended[req_slot] ||
+                     (slot_truncated[req_slot] &&
+                      ($signed(
+      req_wend - slot_trunc_at[req_slot]
+  ) < 0)));
+  assign req_hold = trig_pend_r && trig_in_r && ($signed(req_wend - trig_start_r) >= 0);
+  assign req_room = i_room >= (TONE_W + 2)'(i_data_tones);
+
+  assign req_go = req_pend_r && req_live && !req_hold && req_room && !slot_trunc[req_slot];
+  assign req_overflow = req_pend_r && req_live && !req_hold && !req_room && !slot_trunc[req_slot];
+  assign req_drop = req_pend_r && (!req_live || req_overflow);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_pend_r <= 1'b0;
+      req_slot_r <= '0;
+      req_idx_r  <= '0;
+      o_sym_go   <= 1'b0;
+      o_sym_drop <= 1'b0;
+    end else begin
+      o_sym_go   <= req_go;
+      o_sym_drop <= req_drop;
+      if (req_go || req_drop) begin
+        req_pend_r <= 1'b0;
+      end
+      if (i_sym_req_vld) begin
+        req_pend_r <= 1'b1;
+        req_slot_r <= i_sym_req_slot;
+        req_idx_r  <= i_sym_req_idx;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      slot_answer[s]   = (req_go || req_drop) && (int'(req_slot) == s);
+      slot_grant[s]    = req_go && (int'(req_slot) == s);
+      slot_overflow[s] = req_overflow && (int'(req_slot) == s);
+    end
+  end
+
+  assign o_reserve = req_go;
+
+  // MEASUREMENT ROUTING
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      newest_slot_r <= '0;
+    end else if (take_qual) begin
+      newest_slot_r <= acq_slot_r;
+    end
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_slot
+    localparam logic [SLOT_W-1:0] SLOT = SLOT_W'(s);
+
+    fgr_ctl_slot #(
+        .NUM_CHAINS(NUM_CHAINS),
+        .SLOT      (SLOT)
+    ) u_slot (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_chain_mask   (i_chain_mask),
+        .i_sat_limit    (i_sat_limit),
+        .i_watchdog     (i_watchdog),
+        .i_tick         (tick),
+        .i_sample_cnt   (sample_cnt_r),
+        .i_data_tones   (i_data_tones),
+        .i_start        (slot_start[s]),
+        .i_mod          (head.mod),
+        .i_n_train      (head.n_train),
+        .i_n_sym        (head.n_sym),
+        .i_tag          (head.tag),
+        .i_tim_vld      (slot_tim[s]),
+        .i_release      (slot_release_req[s]),
+        .i_rec_done     (slot_rec_done[s]),
+        .i_win_vld      (i_win_vld),
+        .i_win_slot     (i_win_slot),
+        .i_win_train    (i_win_train),
+        .i_win_idx      (i_win_idx),
+        .i_win_last     (i_win_last),
+        .i_win_wend     (i_win_wend),
+        .i_answer       (slot_answer[s]),
+        .i_grant        (slot_grant[s]),
+        .i_llr_vld      (i_llr_vld),
+        .i_llr_slot     (i_llr_slot),
+        .i_llr_last     (i_llr_last),
+        .o_llr_take     (slot_llr_take[s]),
+        .i_meas_noise   (i_noise_vld && (newest_slot_r == SLOT)),
+        .i_noise        (i_noise),
+        .i_ratio        (i_ratio),
+        .i_img_off      (i_img_off),
+        .i_meas_cfo     (i_cfo_vld && (newest_slot_r == SLOT)),
+        .i_cfo_inc      (i_cfo_inc),
+        .i_meas_evm     (i_evm_vld && (i_evm_slot == SLOT)),
+        .i_evm          (i_evm),
+        .i_iq_w         (i_iq_w),
+        .i_flush        (i_flush),
+        .i_fw_abort     (i_abort),
+        .i_adc_ovr      (fe_adc_ovr),
+        .i_buf_ovr      (i_fft_ovr),
+        .i_trunc        (slot_trunc[s]),
+        .i_trunc_at     (trig_start_r),
+        .i_overflow     (slot_overflow[s]),
+        .i_gain_step    (gain_step),
+        .i_sat_vld      (i_fe_vld && i_fe_sat),
+        .i_sat_sidx     (i_fe_sidx),
+        .o_busy         (slot_busy[s]),
+        .o_run          (slot_run[s]),
+        .o_ended        (slot_ended[s]),
+        .o_done         (slot_done[s]),
+        .o_truncated    (slot_truncated[s]),
+        .o_trunc_at     (slot_trunc_at[s]),
+        .o_last_seen    (slot_last_seen[s]),
+        .o_last_wend    (slot_last_wend[s]),
+        .o_wend_table   (slot_wend[s]),
+        .o_hold         (slot_hold[s]),
+        .o_freeze       (slot_freeze[s]),
+        .o_flush_req    (slot_flush_req[s]),
+        .o_release      (slot_release[s]),
+        .o_release_count(slot_release_count[s]),
+        .o_rec_ready    (slot_rec_ready[s]),
+        .o_rec_status   (slot_rec_status[s]),
+        .o_rec_beats    (slot_rec_beats[s])
+    );
+  end
+
+  assign o_llr_wr        = |slot_llr_take;
+  assign o_release       = |slot_release;
+  assign o_release_count = slot_release[0] ? slot_release_count[0] : slot_release_count[1];
+  assign o_slot_busy     = slot_busy;
+
+  // BURST CONTROL OUTPUTS
+  fgr_plan_t plan;
+
+  assign plan.slot    = acq_slot_r;
+  assign plan.mod     = fgr_mod_e'(head.mod);
+  assign plan.n_train = head.n_train;
+  assign plan.n_sym   = head.n_sym;
+  assign plan.tag     = head.tag;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_plan_vld  <= 1'b0;
+      o_plan      <= '0;
+      o_acq_vld   <= 1'b0;
+      o_acq       <= '0;
+      o_acq_start <= '0;
+      o_flush     <= '0;
+    end else begin
+      o_plan_vld <= take_qual;
+      o_acq_vld  <= take_qual;
+      if (take_qual) begin
+        o_plan      <= plan;
+        o_acq       <= plan;
+        o_acq_start <= trig_start_r;
+      end
+      for (int s = 0; s < 2; s++) begin
+        o_flush[s] <= slot_flush_req[s] || slot_release_req[s];
+      end
+    end
+  end
+
+  assign o_det_arm   = (front_r == F_SEARCH) || (front_r == F_GRACE);
+  assign o_trig_slot = acq_slot_r;
+  assign o_hold      = (|slot_hold) || (trig_pend_r && trig_in_r);
+  assign o_iq_freeze = (|slot_freeze) || (trig_pend_r && trig_in_r);
+  assign o_seq_state = STATUS_SEQ_W'(front_r);
+
+  // RECORD AT THE HEAD
+  logic [AXIS_W-1:0] plain_head;
+  logic [AXIS_W-1:0] plain_count;
+
+  always_comb begin
+    plain_head                       = '0;
+    plain_count                      = '0;
+    plain_head[REC_TAG_LSB+:TAG_W]   = q_desc_r[rec_ptr_r].tag;
+    plain_head[REC_STATUS_LSB+:3]    = q_status_r[rec_ptr_r];
+    plain_head[REC_CAUSE_LSB+:4]     = q_cause_r[rec_ptr_r];
+    plain_head[REC_SIDX_LSB+:SIDX_W] = q_sidx_r[rec_ptr_r];
+    plain_count[REC_MOD_LSB+:3]      = q_desc_r[rec_ptr_r].mod;
+    plain_count[REC_NTRAIN_LSB+:3]   = q_desc_r[rec_ptr_r].n_train;
+  end
+
+  assign o_cur_vld      = count_r != '0;
+  assign o_cur_has_slot = cur_has_slot;
+  assign o_cur_slot     = cur_slot;
+
+  always_comb begin
+    if (cur_has_slot) begin
+      o_rec_ready  = slot_rec_ready[cur_slot];
+      o_rec_status = slot_rec_status[cur_slot];
+      o_rec_beats  = slot_rec_beats[cur_slot];
+    end else begin
+      o_rec_ready = o_cur_vld && q_done_r[rec_ptr_r];
+      o_rec_status = q_status_r[rec_ptr_r];
+      o_rec_beats = '0;
+      o_rec_beats[REC_BEAT_HEAD] = plain_head;
+      o_rec_beats[REC_BEAT_COUNT] = plain_count;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_queue_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= QUEUE_DEPTH);
+
+  a_waiting_within_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) waiting_r <= count_r);
+
+  a_no_post_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_post |-> (int'(count_r) < QUEUE_DEPTH));
+
+  a_pop_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> o_rec_ready);
+
+  a_one_request_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sym_req_vld |-> (!req_pend_r || req_go || req_drop));
+
+  a_go_drop_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_sym_go && o_sym_drop));
+
+  a_request_is_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sym_req_vld |-> !i_sym_req_train);
+
+  a_slot_free_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_qual |-> !slot_busy[acq_slot_r]);
+
+  a_one_beat_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(slot_llr_take[0] && slot_llr_take[1]));
+
+  a_arm_only_in_search :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_det_arm |-> (front_r == F_SEARCH || front_r == F_GRACE));
+`endif
+
+endmodule
