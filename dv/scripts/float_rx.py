@@ -1,0 +1,429 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import sys
+import tempfile
+
+import numpy as np
+
+FS = 20e6
+STF_S = np.array([0, -1 - 1j, -1 - 1j, 1 + 1j, 1 + 1j, 1 + 1j, 1 + 1j, 0,
+                  0, 0, 1 + 1j, -1 - 1j, 1 + 1j, -1 - 1j, -1 - 1j, 1 + 1j])
+UNIT = np.array([1, -1, 1j, -1j])
+NULL, DATA, PILOT = 0, 1, 2
+BITS = {0: 1, 1: 2, 2: 4, 3: 6, 4: 8}
+
+
+class Burst:
+    def __init__(self):
+        self.taps = {}
+        self.alpha = {}
+        self.beta = {}
+        self.dc = {}
+        self.noise_var = {}
+        self.tx = {}
+        self.cfo_hz = None
+        self.txscale = None
+        self.backoff = None
+
+
+def read_dump(path):
+    burst = Burst()
+    tmap = []
+    rx = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields or fields[0].startswith("#"):
+                continue
+            key, values = fields[0], fields[1:]
+            if key == "rx":
+                rx.append([float(v) for v in values])
+            elif key == "tmap":
+                tmap.append([int(v) for v in values])
+            elif key == "tx":
+                burst.tx[(int(values[0]), int(values[1]))] = float(values[2]) + 1j * float(values[3])
+            elif key == "tap":
+                burst.taps.setdefault(int(values[0]), {})[int(values[1])] = float(values[2]) + 1j * float(values[3])
+            elif key in ("alpha", "beta", "dc"):
+                getattr(burst, key)[int(values[0])] = float(values[1]) + 1j * float(values[2])
+            elif key == "noise_var":
+                burst.noise_var[int(values[0])] = float(values[1])
+            elif key in ("cfo_hz", "txscale"):
+                setattr(burst, key, float(values[0]))
+            else:
+                setattr(burst, key, int(values[0]))
+    burst.n = 1 << burst.fft_log2
+    burst.chains = [c for c in range(4) if burst.chain_mask >> c & 1]
+    burst.kind = np.zeros(burst.n, int)
+    burst.pilot = np.zeros(burst.n, complex)
+    burst.ltf = np.zeros(burst.n, complex)
+    for k, kind, pilot, ltf in tmap:
+        if k < burst.n:
+            burst.kind[k], burst.pilot[k], burst.ltf[k] = kind, UNIT[pilot], UNIT[ltf]
+    samples = np.array(rx)
+    length = int(samples[:, 0].max()) + 1
+    burst.rx = np.zeros((4, length), complex)
+    burst.rx[samples[:, 1].astype(int), samples[:, 0].astype(int)] = samples[:, 2] + 1j * samples[:, 3]
+    if burst.backoff is None:
+        burst.backoff = burst.cp // 4
+    return burst
+
+
+# CONSTELLATION
+def axis_levels(bits):
+    return np.arange(-(1 << bits) + 1, 1 << bits, 2)
+
+
+def constellation(mod):
+    if mod == 0:
+        return np.array([-1.0, 1.0]) + 0j
+    levels = axis_levels(BITS[mod] // 2)
+    points = (levels[:, None] + 1j * levels[None, :]).ravel()
+    return points / np.sqrt(np.mean(np.abs(points) ** 2))
+
+
+def evm_db(est, ref):
+    return 10 * np.log10(np.sum(np.abs(est - ref) ** 2) / np.sum(np.abs(ref) ** 2))
+
+
+def decide(est, mod):
+    points = constellation(mod)
+    return points[np.argmin(np.abs(est[:, None] - points[None, :]), axis=1)]
+
+
+# TIME BASE
+def stf_len(burst):
+    return 16 * burst.stf_reps
+
+
+def window(signal, burst, symbol):
+    begin = burst.start + stf_len(burst) + symbol * (burst.n + burst.cp) + burst.cp - burst.backoff
+    return np.fft.fft(signal[..., begin:begin + burst.n], axis=-1)
+
+
+def cover(burst):
+    sign = np.ones(burst.n)
+    sign[burst.n // 2 + 1:] = -1
+    return sign
+
+
+def training(burst, t):
+    values = np.where(burst.kind != NULL, burst.ltf, 0)
+    return values * (cover(burst) ** t)
+
+
+# FLOATING-POINT REFERENCE RECEIVER
+def blind_iq(rx, span):
+    """Time-domain corrector from the second moments over the data, z = r - w conj(r)."""
+    power = np.mean(np.abs(rx[span]) ** 2)
+    rho = np.mean(rx[span] * rx[span]) / power
+    w = rho / (1 + np.sqrt(1 - np.abs(rho) ** 2))
+    return rx - w * np.conj(rx)
+
+
+def estimate_cfo(signal, burst):
+    stf = signal[:, burst.start + 32:burst.start + stf_len(burst)]
+    lagged = signal[:, burst.start + 16:burst.start + stf_len(burst) - 16]
+    coarse = np.angle(np.sum(stf * np.conj(lagged))) / (2 * np.pi * 16)
+    times = np.arange(signal.shape[1])
+    turned = signal * np.exp(-2j * np.pi * coarse * times)
+    corr = 0
+    for t in range(burst.n_train):
+        head = burst.start + stf_len(burst) + t * (burst.n + burst.cp)
+        skip = burst.cp // 2
+        corr += np.sum(turned[:, head + burst.n + skip:head + burst.n + burst.cp]
+                       * np.conj(turned[:, head + skip:head + burst.cp]))
+    return coarse + np.angle(corr) / (2 * np.pi * burst.n)
+
+
+def row_ls(obs, design):
+    """LS of one row of the pair model over the training symbols."""
+    if design.shape[0] < 2:
+        live = np.flatnonzero(design[0])
+        out = np.zeros(2, complex)
+        out[live[0]] = obs[0] / design[0, live[0]]
+        return out
+    solution, *_ = np.linalg.lstsq(design, obs, rcond=None)
+    return solution
+
+
+def train(signal, burst, true_cfo):
+    """CFO, noise and per-pair coefficients from the preamble of a corrected signal."""
+    n = burst.n
+    cfo = burst.cfo_hz / FS if true_cfo else estimate_cfo(signal, burst)
+    signal = signal * np.exp(-2j * np.pi * cfo * np.arange(signal.shape[1]))
+    train_y = [window(signal, burst, t) for t in range(burst.n_train)]
+    train_x = [training(burst, t) for t in range(burst.n_train)]
+
+    # noise from the null tones of the training symbols
+    nulls = burst.kind == NULL
+    noise = np.mean([np.mean(np.abs(y[:, nulls]) ** 2, axis=1) for y in train_y], axis=0)
+
+    # image rotation after the derotator, per symbol
+    period = n + burst.cp
+    theta = 4 * np.pi * cfo * period * np.arange(burst.n_train + burst.n_sym)
+
+    # per-pair 2x2 estimate per chain, image columns turned by theta
+    coef = {}
+    for k in range(n // 2 + 1):
+        mirror = (n - k) % n
+        if burst.kind[k] == NULL and burst.kind[mirror] == NULL:
+            continue
+        for idx in range(len(burst.chains)):
+            if k in (0, n // 2):
+                a = np.mean([y[idx, k] / x[k] for y, x in zip(train_y, train_x)])
+                coef[(k, idx)] = np.array([[a, 0], [0, np.conj(a)]])
+                continue
+            upper = np.array([[x[k], np.exp(-1j * theta[t]) * np.conj(x[mirror])]
+                              for t, x in enumerate(train_x)])
+            lower = np.array([[np.exp(1j * theta[t]) * x[k], np.conj(x[mirror])]
+                              for t, x in enumerate(train_x)])
+            if burst.kind[mirror] == NULL or burst.kind[k] == NULL or burst.n_train < 2:
+                upper[:, 1] = 0 if burst.kind[k] != NULL else upper[:, 1]
+                lower[:, 0] = 0 if burst.kind[mirror] != NULL else lower[:, 0]
+                upper[:, 0] = upper[:, 0] if burst.kind[k] != NULL else 0
+                lower[:, 1] = lower[:, 1] if burst.kind[mirror] != NULL else 0
+            coef[(k, idx)] = np.array([
+                row_ls(np.array([y[idx, k] for y in train_y]), upper) if burst.kind[k] != NULL else np.zeros(2),
+                row_ls(np.array([np.conj(y[idx, mirror]) for y in train_y]), lower)
+                if burst.kind[mirror] != NULL else np.zeros(2)])
+
+    return signal, cfo, noise, theta, coef
+
+
+def float_rx(burst, unbias=True, true_cfo=False):
+    n = burst.n
+    signal = burst.rx[burst.chains].copy()
+    head = max(burst.start - 8, 0)
+    if head >= 64:
+        signal -= signal[:, :head].mean(axis=1, keepdims=True)
+
+    # blind moments over everything but the preamble, which is not a proper signal
+    span = np.ones(signal.shape[1], bool)
+    span[burst.start:burst.start + stf_len(burst) + burst.n_train * (n + burst.cp)] = False
+    signal = np.array([blind_iq(chain, span) for chain in signal])
+    signal, cfo, noise, theta, coef = train(signal, burst, true_cfo)
+
+    est_all, ref_all, dd_all = [], [], []
+    pilots = np.flatnonzero(burst.kind == PILOT)
+    signed = np.where(np.arange(n) > n // 2, np.arange(n) - n, np.arange(n))
+    for s in range(burst.n_sym):
+        y = window(signal, burst, burst.n_train + s)
+        out = np.zeros(n, complex)
+        for k in range(n // 2 + 1):
+            mirror = (n - k) % n
+            if burst.kind[k] == NULL and burst.kind[mirror] == NULL:
+                continue
+            gram = np.eye(2, dtype=complex)
+            rhs = np.zeros(2, complex)
+            turn = np.array([[1, np.exp(-1j * theta[burst.n_train + s])],
+                             [np.exp(1j * theta[burst.n_train + s]), 1]])
+            for idx in range(len(burst.chains)):
+                a = coef[(k, idx)] * turn
+                b = np.array([y[idx, k], np.conj(y[idx, mirror])])
+                gram += a.conj().T @ a / noise[idx]
+                rhs += a.conj().T @ b / noise[idx]
+            inverse = np.linalg.inv(gram)
+            xhat = inverse @ rhs
+            if unbias:
+                gain = np.real(np.diag(inverse @ (gram - np.eye(2))))
+                xhat = np.where(gain > 1e-9, xhat / np.maximum(gain, 1e-9), 0)
+            out[k] = xhat[0]
+            if k not in (0, n // 2):
+                out[mirror] = np.conj(xhat[1])
+        if len(pilots):
+            ratio = out[pilots] * np.conj(burst.pilot[pilots])
+            phase = np.angle(np.sum(ratio))
+            resid = np.angle(ratio * np.exp(-1j * phase))
+            weight = np.abs(ratio)
+            slope = np.sum(weight * signed[pilots] * resid) / max(np.sum(weight * signed[pilots] ** 2), 1e-12)
+            out = out * np.exp(-1j * (phase + slope * signed))
+        data = np.flatnonzero(burst.kind == DATA)
+        est_all.append(out[data])
+        dd_all.append(decide(out[data], burst.mod))
+        if burst.tx:
+            ref_all.append(np.array([burst.tx[(s, k)] for k in data]))
+    est = np.concatenate(est_all)
+    result = {"cfo_hz": cfo * FS, "evm_dd_db": evm_db(est, np.concatenate(dd_all))}
+    if ref_all:
+        result["evm_db"] = evm_db(est, np.concatenate(ref_all))
+    return result
+
+
+# IDEAL-IQ, PERFECT-CHANNEL RECEIVER
+def ideal_rx(burst):
+    n = burst.n
+    chains = burst.chains
+    signal = burst.rx[chains].copy()
+    for idx, c in enumerate(chains):
+        signal[idx] -= burst.dc.get(c, 0)
+        alpha, beta = burst.alpha.get(c, 1), burst.beta.get(c, 0)
+        signal[idx] = (np.conj(alpha) * signal[idx] - beta * np.conj(signal[idx])) / (abs(alpha) ** 2 - abs(beta) ** 2)
+    signal = signal * np.exp(-2j * np.pi * burst.cfo_hz / FS * np.arange(signal.shape[1]))
+    tones = np.arange(n)
+    resp = np.zeros((len(chains), n), complex)
+    for idx, c in enumerate(chains):
+        for lag, tap in burst.taps[c].items():
+            resp[idx] += tap * np.exp(-2j * np.pi * tones * (lag + burst.backoff) / n)
+    resp *= burst.txscale
+    noise = np.array([burst.noise_var[c] * n for c in chains])
+    data = np.flatnonzero(burst.kind == DATA)
+    est_all, ref_all = [], []
+    for s in range(burst.n_sym):
+        y = window(signal, burst, burst.n_train + s)
+        num = np.sum(np.conj(resp) * y / noise[:, None], axis=0)
+        den = np.sum(np.abs(resp) ** 2 / noise[:, None], axis=0)
+        est_all.append(num[data] / den[data])
+        ref_all.append(np.array([burst.tx[(s, k)] for k in data]))
+    return {"evm_db": evm_db(np.concatenate(est_all), np.concatenate(ref_all))}
+
+
+# SELF-TEST BURSTS
+def synth_burst(rng, fft_log2, cp, chains, mod, n_train, n_sym, snr_db, cfo_hz, imbalance):
+    burst = Burst()
+    burst.fft_log2, burst.cp, burst.mod = fft_log2, cp, mod
+    burst.n_train, burst.n_sym, burst.stf_reps = n_train, n_sym, 10
+    burst.chain_mask = (1 << chains) - 1
+    burst.chains = list(range(chains))
+    n = burst.n = 1 << fft_log2
+    burst.backoff = cp // 4
+    burst.kind = np.full(n, DATA)
+    guard = n // 8
+    signed = np.where(np.arange(n) > n // 2, np.arange(n) - n, np.arange(n))
+    burst.kind[np.abs(signed) > n // 2 - guard] = NULL
+    burst.kind[0] = NULL
+    burst.kind[np.abs(signed) % 8 == 4] = PILOT
+    burst.kind[np.abs(signed) > n // 2 - guard] = NULL
+    burst.pilot = UNIT[rng.integers(0, 2, n)]
+    burst.ltf = UNIT[rng.integers(0, 4, n)]
+    used = np.sum(burst.kind != NULL)
+    burst.txscale = 400.0 * n / np.sqrt(used)
+    points = constellation(mod)
+
+    stf = np.fft.ifft(STF_S)
+    stf /= np.sqrt(np.mean(np.abs(stf) ** 2))
+    pieces = [np.tile(stf, burst.stf_reps) * burst.txscale / n * np.sqrt(used)]
+    for t in range(n_train):
+        body = np.fft.ifft(training(burst, t)) * burst.txscale
+        pieces.append(np.concatenate([body[-cp:], body]))
+    for s in range(n_sym):
+        freq = np.where(burst.kind == PILOT, burst.pilot, 0).astype(complex)
+        for k in np.flatnonzero(burst.kind == DATA):
+            freq[k] = points[rng.integers(len(points))]
+            burst.tx[(s, k)] = freq[k]
+        body = np.fft.ifft(freq) * burst.txscale
+        pieces.append(np.concatenate([body[-cp:], body]))
+    lead = 4000
+    tx = np.concatenate([np.zeros(lead), np.concatenate(pieces), np.zeros(64)])
+    burst.start = lead
+    burst.cfo_hz = cfo_hz
+    power = np.mean(np.abs(np.concatenate(pieces[1:])) ** 2)
+    burst.rx = np.zeros((4, len(tx)), complex)
+    for c in range(chains):
+        taps = (rng.normal(size=4) + 1j * rng.normal(size=4)) * np.sqrt([0.5, 0.25, 0.15, 0.1] / np.float64(2))
+        burst.taps[c] = dict(enumerate(taps))
+        faded = np.convolve(tx, taps)[:len(tx)]
+        faded = faded * np.exp(2j * np.pi * cfo_hz / FS * np.arange(len(tx)))
+        amp, phase = (10 ** (imbalance[0] / 20), np.radians(imbalance[1])) if imbalance else (1.0, 0.0)
+        amp, phase = (amp, phase) if c % 2 == 0 else (1 / amp, -phase)
+        alpha = (1 + amp * np.exp(-1j * phase)) / 2
+        beta = (1 - amp * np.exp(1j * phase)) / 2
+        burst.alpha[c], burst.beta[c] = alpha, beta
+        var = power * 10 ** (-snr_db / 10)
+        burst.noise_var[c] = var
+        noise = np.sqrt(var / 2) * (rng.normal(size=len(tx)) + 1j * rng.normal(size=len(tx)))
+        burst.rx[c] = alpha * (faded + noise) + beta * np.conj(faded + noise)
+        burst.rx[c] = np.round(burst.rx[c].real) + 1j * np.round(burst.rx[c].imag)
+    return burst
+
+
+def write_dump(burst, path):
+    codes = {1: 0, -1: 1, 1j: 2, -1j: 3}
+    with open(path, "w") as handle:
+        for key in ("fft_log2", "cp", "chain_mask", "stf_reps", "backoff", "mod", "n_train", "n_sym", "start"):
+            handle.write(f"{key} {getattr(burst, key)}\n")
+        handle.write(f"cfo_hz {burst.cfo_hz}\ntxscale {burst.txscale}\n")
+        for k in range(burst.n):
+            handle.write(f"tmap {k} {burst.kind[k]} {codes[complex(burst.pilot[k])]} {codes[complex(burst.ltf[k])]}\n")
+        for c in burst.chains:
+            for key in ("alpha", "beta"):
+                value = getattr(burst, key)[c]
+                handle.write(f"{key} {c} {float(value.real)!r} {float(value.imag)!r}\n")
+            handle.write(f"noise_var {c} {float(burst.noise_var[c])!r}\n")
+            for lag, tap in burst.taps[c].items():
+                handle.write(f"tap {c} {lag} {float(tap.real)!r} {float(tap.imag)!r}\n")
+        for (s, k), value in burst.tx.items():
+            handle.write(f"tx {s} {k} {float(value.real)!r} {float(value.imag)!r}\n")
+        for i in range(burst.rx.shape[1]):
+            for c in burst.chains:
+                handle.write(f"rx {i} {c} {burst.rx[c, i].real:.0f} {burst.rx[c, i].imag:.0f}\n")
+
+
+def selftest():
+    rng = np.random.default_rng(5)
+    failures = 0
+    cases = [(6, 16, 1, 2, 2, 20, 30.0, 0.0, None),
+             (6, 16, 2, 3, 2, 20, 25.0, 100e3, (1.0, 2.0)),
+             (7, 16, 4, 3, 2, 12, 20.0, -200e3, (1.0, 2.0)),
+             (9, 32, 4, 4, 4, 4, 35.0, 150e3, (1.0, 2.0))]
+    for fft_log2, cp, chains, mod, n_train, n_sym, snr, cfo, imb in cases:
+        burst = synth_burst(rng, fft_log2, cp, chains, mod, n_train, n_sym, snr, cfo, imb)
+        ref = float_rx(burst)
+        ideal = ideal_rx(burst)
+        gap = ref["evm_db"] - ideal["evm_db"]
+        ok = abs(ref["cfo_hz"] - cfo) < 3e3 and -0.3 <= gap < 6.0 and ideal["evm_db"] < -snr + 3
+        failures += not ok
+        print(f"N={1 << fft_log2} C={chains} mod={mod} snr={snr} cfo={cfo:.0f}: float {ref['evm_db']:.2f} dB"
+              f" (dd {ref['evm_dd_db']:.2f}), ideal {ideal['evm_db']:.2f} dB, cfo est {ref['cfo_hz']:.0f} Hz"
+              f" {'ok' if ok else 'BAD'}")
+    # the same burst through the dump file
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "burst.txt")
+        write_dump(burst, path)
+        again = read_dump(path)
+        same = abs(float_rx(again)["evm_db"] - ref["evm_db"]) < 0.01 and \
+            abs(ideal_rx(again)["evm_db"] - ideal["evm_db"]) < 0.01
+        failures += not same
+        print(f"dump round trip {'ok' if same else 'BAD'}")
+    print("RESULT PASS" if failures == 0 else f"RESULT FAIL {failures} self-test bursts out of range")
+    return failures == 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("dump", nargs="?")
+    parser.add_argument("--selftest", action="store_true")
+    parser.add_argument("--design-evm", type=int, help="EVM field of the DONE record, u0.16")
+    parser.add_argument("--limit-db", type=float, default=1.0)
+    parser.add_argument("--true-cfo", action="store_true", help="derotate by the dumped CFO")
+    parser.add_argument("--biased", action="store_true", help="keep the MMSE bias in the float receiver")
+    args = parser.parse_args()
+    if args.selftest:
+        return 0 if selftest() else 1
+    if not args.dump:
+        parser.error("a dump file is needed")
+    burst = read_dump(args.dump)
+    ref = float_rx(burst, unbias=not args.biased, true_cfo=args.true_cfo)
+    print(f"MEASURE float_evm {ref.get('evm_db', ref['evm_dd_db']):.2f} dB")
+    print(f"MEASURE float_evm_dd {ref['evm_dd_db']:.2f} dB")
+    print(f"MEASURE float_cfo {ref['cfo_hz']:.0f} Hz")
+    if burst.taps and burst.txscale and burst.cfo_hz is not None and burst.tx:
+        print(f"MEASURE ideal_evm {ideal_rx(burst)['evm_db']:.2f} dB")
+    if args.design_evm is None:
+        return 0
+
+    # the record's EVM is decision-directed, so it is compared with the same figure
+    design_db = 10 * np.log10(max(args.design_evm, 1) / 65536)
+    gap = design_db - ref["evm_dd_db"]
+    print(f"MEASURE design_evm {design_db:.2f} dB")
+    print(f"MEASURE design_minus_float_evm {gap:.2f} dB")
+    if abs(gap) <= args.limit_db:
+        print("RESULT PASS")
+        return 0
+    print(f"RESULT FAIL design EVM {design_db:.2f} dB against float reference {ref['evm_dd_db']:.2f} dB")
+    return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

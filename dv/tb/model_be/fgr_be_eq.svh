@@ -1,0 +1,194 @@
+`ifndef FGR_BE_EQ_SVH
+`define FGR_BE_EQ_SVH
+
+class fgr_be_eq;
+
+  typedef fgr_be_est::cplx_t cplx_t;
+  typedef fgr_be_est::amat_t amat_t;
+
+  typedef struct {
+    cplx_t w11;
+    cplx_t w12;
+    cplx_t w21;
+    cplx_t w22;
+  } wmat_t;
+
+  bit      chain_en[4];
+  longint  recip[4];
+  int      texp[4];
+  wmat_t   weight[$][4];
+  int      shift[$];
+  longint  scale0[$];
+  longint  scale1[$];
+
+  function new();
+  endfunction
+
+  static function cplx_t cmul(cplx_t a, cplx_t b);
+    cplx_t out;
+    out.re = a.re * b.re - a.im * b.im;
+    out.im = a.re * b.im + a.im * b.re;
+    return out;
+  endfunction
+
+  static function cplx_t cconj(cplx_t a);
+    cplx_t out;
+    out.re = a.re;
+    out.im = -a.im;
+    return out;
+  endfunction
+
+  static function cplx_t cadd(cplx_t a, cplx_t b);
+    cplx_t out;
+    out.re = a.re + b.re;
+    out.im = a.im + b.im;
+    return out;
+  endfunction
+
+  static function cplx_t cscale(cplx_t a, longint k);
+    cplx_t out;
+    out.re = a.re * k;
+    out.im = a.im * k;
+    return out;
+  endfunction
+
+  // SOLVE PASS
+  function void solve_burst(fgr_be_est est);
+    weight.delete();
+    shift.delete();
+    scale0.delete();
+    scale1.delete();
+
+    // noise reciprocal
+    for (int c = 0; c < 4; c++) begin
+      chain_en[c] = est.chain_en[c];
+      texp[c] = est.texp[c];
+      recip[c] = chain_en[c] ? fgr_be_lib::div(1, longint'(est.noise[c]) <<< 18, 44, 48) : 0;
+    end
+
+    foreach (est.coef[e]) begin
+      longint  g11 = 256;
+      longint  g22 = 256;
+      cplx_t   g12 = '{0, 0};
+      int      s;
+      longint  h11;
+      longint  h22;
+      cplx_t   h12;
+      longint  det;
+      longint  floor_det;
+      int      l;
+      longint  q;
+      cplx_t   resp[4][4];
+      int      nsh;
+      wmat_t   row[4];
+      longint  q0;
+      longint  q1;
+
+      // gram matrix
+      for (int c = 0; c < 4; c++) begin
+        amat_t a = est.coef[e][c];
+        longint t11;
+        longint t22;
+        cplx_t t12;
+        if (!chain_en[c]) continue;
+        t11 = a.a11.re * a.a11.re + a.a11.im * a.a11.im + a.a21.re * a.a21.re + a.a21.im * a.a21.im;
+        t22 = a.a12.re * a.a12.re + a.a12.im * a.a12.im + a.a22.re * a.a22.re + a.a22.im * a.a22.im;
+        t12 = cadd(cmul(cconj(a.a11), a.a12), cmul(cconj(a.a21), a.a22));
+        g11 += (t11 * recip[c]) >> 22;
+        g22 += (t22 * recip[c]) >> 22;
+        g12.re += (t12.re * recip[c]) >>> 22;
+        g12.im += (t12.im * recip[c]) >>> 22;
+      end
+
+      // inverse
+      s = fgr_be_lib::bitlen(g11 > g22 ? g11 : g22) - 15;
+      if (s < 0) s = 0;
+      h11 = g11 >> s;
+      h22 = g22 >> s;
+      h12.re = fgr_be_util::sat(g12.re >>> s, 16);
+      h12.im = fgr_be_util::sat(g12.im >>> s, 16);
+      det = h11 * h22 - h12.re * h12.re - h12.im * h12.im;
+      floor_det = s < 8 ? longint'(1) <<< (2 * (8 - s)) : 1;
+      if (det < floor_det) det = floor_det;
+      l = 29 - (fgr_be_lib::bitlen(det) - 1);
+      q = fgr_be_lib::div(1, det <<< l, 44, 48);
+
+      // combiner
+      nsh = 0;
+      for (int c = 0; c < 4; c++) begin
+        amat_t a = est.coef[e][c];
+        cplx_t m[4];
+        cplx_t neg_g12 = '{-h12.re, -h12.im};
+        cplx_t neg_g12c = '{-h12.re, h12.im};
+        if (!chain_en[c]) continue;
+        m[0] = cadd(cscale(cconj(a.a11), h22), cmul(neg_g12, cconj(a.a12)));
+        m[1] = cadd(cscale(cconj(a.a21), h22), cmul(neg_g12, cconj(a.a22)));
+        m[2] = cadd(cmul(neg_g12c, cconj(a.a11)), cscale(cconj(a.a12), h11));
+        m[3] = cadd(cmul(neg_g12c, cconj(a.a21)), cscale(cconj(a.a22), h11));
+        for (int j = 0; j < 4; j++) begin
+          resp[c][j].re = ((m[j].re * q) >>> 16) * recip[c];
+          resp[c][j].im = ((m[j].im * q) >>> 16) * recip[c];
+          if (fgr_be_lib::bitlen(resp[c][j].re) - 15 > nsh) nsh = fgr_be_lib::bitlen(resp[c][j].re) - 15;
+          if (fgr_be_lib::bitlen(resp[c][j].im) - 15 > nsh) nsh = fgr_be_lib::bitlen(resp[c][j].im) - 15;
+        end
+      end
+      for (int c = 0; c < 4; c++) begin
+        cplx_t w[4];
+        for (int j = 0; j < 4; j++) begin
+          w[j].re = chain_en[c] ? fgr_be_util::sat(fgr_be_util::rnd(resp[c][j].re, nsh), 16) : 0;
+          w[j].im = chain_en[c] ? fgr_be_util::sat(fgr_be_util::rnd(resp[c][j].im, nsh), 16) : 0;
+        end
+        row[c] = '{w[0], w[1], w[2], w[3]};
+      end
+      weight.push_back(row);
+      begin
+        int sh = 37 + s - l - nsh;
+        shift.push_back(sh < 0 ? 0 : (sh > 63 ? 63 : sh));
+      end
+
+      // scales, 1/[G^-1]_ii in u8.8
+      q0 = fgr_be_lib::div(det, h22, 8, 48);
+      q1 = fgr_be_lib::div(det, h11, 8, 48);
+      scale0.push_back(to_scale(q0, s));
+      scale1.push_back(to_scale(q1, s));
+    end
+  endfunction
+
+  // Saturates below s = 8 as well, where the specification gives a plain shift.
+  static function longint to_scale(longint value, int s);
+    longint out = s >= 8 ? value <<< (s - 8) : value >>> (8 - s);
+    return out > 65535 ? 65535 : out;
+  endfunction
+
+  // DATA PASS
+  // combined outputs of one entry
+  function void combine(int e, const ref longint b0_re[4], const ref longint b0_im[4],
+                        const ref longint b1_re[4], const ref longint b1_im[4],
+                        output cplx_t x_lo, output cplx_t x_hi);
+    cplx_t acc0 = '{0, 0};
+    cplx_t acc1 = '{0, 0};
+    int sh = shift[e];
+    for (int c = 0; c < 4; c++) begin
+      cplx_t b0;
+      cplx_t b1c;
+      if (!chain_en[c]) continue;
+      b0 = '{b0_re[c], b0_im[c]};
+      b1c = '{b1_re[c], -b1_im[c]};
+      acc0 = cadd(acc0, cadd(cmul(weight[e][c].w11, b0), cmul(weight[e][c].w12, b1c)));
+      acc1 = cadd(acc1, cadd(cmul(weight[e][c].w21, b0), cmul(weight[e][c].w22, b1c)));
+    end
+    x_lo.re = fgr_be_util::sat(fgr_be_util::rnd(acc0.re, sh), 16);
+    x_lo.im = fgr_be_util::sat(fgr_be_util::rnd(acc0.im, sh), 16);
+    x_hi.re = fgr_be_util::sat(fgr_be_util::rnd(acc1.re, sh), 16);
+    x_hi.im = fgr_be_est::neg(fgr_be_util::sat(fgr_be_util::rnd(acc1.im, sh), 16));
+  endfunction
+
+  // data tone at the training exponent
+  function longint align(longint value, int chain, int data_exp);
+    int d = fgr_be_est::clamp(data_exp - texp[chain], -15, 3);
+    return d >= 0 ? value <<< d : value >>> (-d);
+  endfunction
+
+endclass
+
+`endif

@@ -1,0 +1,222 @@
+`ifndef FGR_MODEL_BE_SVH
+`define FGR_MODEL_BE_SVH
+
+`include "dv/tb/model_be/fgr_be_util.svh"
+`include "dv/tb/model_be/fgr_be_lib.svh"
+`include "dv/tb/model_be/fgr_be_sched.svh"
+`include "dv/tb/model_be/fgr_be_fft.svh"
+`include "dv/tb/model_be/fgr_be_est.svh"
+`include "dv/tb/model_be/fgr_be_eq.svh"
+`include "dv/tb/model_be/fgr_be_pilot.svh"
+`include "dv/tb/model_be/fgr_be_demap.svh"
+`include "dv/tb/model_be/fgr_be_dump.svh"
+
+class fgr_model_be;
+
+  typedef fgr_be_est::cplx_t cplx_t;
+
+  int                  build_chains;
+  fgr_pkg::fgr_cfg_t   active_cfg;
+  fgr_pkg::fgr_plan_t  burst_plan;
+  int                  log2n;
+  int                  n;
+  bit                  chain_en[4];
+
+  fgr_be_fft           fft;
+  fgr_be_sched         sched;
+  fgr_be_est           est;
+  fgr_be_eq            eq;
+  fgr_be_pilot         pilot;
+  fgr_be_demap         demap;
+
+  int                  drops_pending;
+  bit                  solved;
+  int                  fft_sat_events;
+
+  // expected LLR beats in stream order
+  fgr_pkg::fgr_llr_t   llr_q[$];
+
+  // equalized data tones of the burst, for EVM figures of the testbench
+  cplx_t               eq_tone_q[$];
+  longint              eq_scale_q[$];
+
+  function new(int num_chains, int fft_log2_max);
+    build_chains = num_chains;
+    fft = new(fft_log2_max);
+    est = new();
+    eq = new();
+    pilot = new();
+    demap = new();
+  endfunction
+
+  // BURST START
+  function void start_burst(fgr_pkg::fgr_cfg_t cfg, fgr_pkg::fgr_tmap_t tmap[512],
+                            fgr_pkg::fgr_plan_t plan);
+    active_cfg = cfg;
+    burst_plan = plan;
+    log2n = int'(cfg.fft_log2);
+    n = 1 << log2n;
+    for (int c = 0; c < 4; c++) chain_en[c] = c < build_chains && cfg.chain_mask[c];
+    sched = new(tmap, log2n);
+    est.start(tmap, log2n, int'(plan.n_train), cfg.chain_mask, build_chains);
+    pilot.start(tmap, log2n);
+    demap.start();
+    drops_pending = 0;
+    solved = 1'b0;
+    fft_sat_events = 0;
+    llr_q.delete();
+    eq_tone_q.delete();
+    eq_scale_q.delete();
+  endfunction
+
+  function void drop_symbol();
+    drops_pending++;
+  endfunction
+
+  // SYMBOL WINDOW
+  function void push_window(fgr_pkg::fgr_win_t win, int re[4][512], int im[4][512], int tph,
+                            int nco_inc);
+    int               yre[4][512];
+    int               yim[4][512];
+    int               exponent[4];
+    fgr_pkg::fgr_tag_t tag = win.tag;
+
+    // FFT PER ENABLED CHAIN
+    for (int c = 0; c < 4; c++) begin
+      if (!chain_en[c]) continue;
+      fft.transform(log2n, int'(win.lead[c]), re[c], im[c], yre[c], yim[c], exponent[c]);
+      fft_sat_events += fft.sat_events;
+      tag.exp[c] = exponent[c][fgr_pkg::EXP_W-1:0];
+    end
+
+    // TRAINING
+    if (tag.train) begin
+      int t = int'(tag.idx);
+      if (tag.drop || t >= int'(burst_plan.n_train)) return;
+      for (int c = 0; c < 4; c++) begin
+        if (chain_en[c]) est.add_symbol(t, c, yre[c], yim[c], exponent[c], tph);
+      end
+      if (t == int'(burst_plan.n_train) - 1) begin
+        est.finish(sched, fgr_be_util::sign_extend(longint'(nco_inc), fgr_pkg::NCO_W),
+                   longint'(active_cfg.img_cfo_limit));
+        eq.solve_burst(est);
+        solved = 1'b1;
+      end
+      return;
+    end
+
+    // DATA
+    if (drops_pending > 0) begin
+      drops_pending--;
+      return;
+    end
+    if (tag.drop || !solved) return;
+    data_pass(tag, yre, yim, exponent);
+  endfunction
+
+  // both outputs of one entry
+  function void entry_outputs(int e, const ref int yre[4][512], const ref int yim[4][512],
+                              const ref int exponent[4], output cplx_t x_lo, output cplx_t x_hi);
+    fgr_pkg::fgr_sched_t item = sched.entry[e];
+    longint b0_re[4];
+    longint b0_im[4];
+    longint b1_re[4];
+    longint b1_im[4];
+    int k = int'(item.k);
+    for (int c = 0; c < 4; c++) begin
+      b0_re[c] = 0;
+      b0_im[c] = 0;
+      b1_re[c] = 0;
+      b1_im[c] = 0;
+      if (!chain_en[c]) continue;
+      b0_re[c] = eq.align(longint'(yre[c][k]), c, exponent[c]);
+      b0_im[c] = eq.align(longint'(yim[c][k]), c, exponent[c]);
+      if (item.kind == fgr_pkg::ENT_PAIR) begin
+        b1_re[c] = eq.align(longint'(yre[c][n-k]), c, exponent[c]);
+        b1_im[c] = eq.align(longint'(yim[c][n-k]), c, exponent[c]);
+      end
+    end
+    eq.combine(e, b0_re, b0_im, b1_re, b1_im, x_lo, x_hi);
+  endfunction
+
+  function void data_pass(fgr_pkg::fgr_tag_t tag, const ref int yre[4][512],
+                          const ref int yim[4][512], const ref int exponent[4]);
+    int      last_tone = -1;
+    longint  phase;
+    longint  slope;
+
+    // PILOT WALK
+    pilot.start_symbol();
+    for (int e = 0; e < sched.n_pilot_entries; e++) begin
+      fgr_pkg::fgr_sched_t item = sched.entry[e];
+      cplx_t x_lo;
+      cplx_t x_hi;
+      entry_outputs(e, yre, yim, exponent, x_lo, x_hi);
+      if (item.kind_lo == fgr_pkg::TONE_PILOT) pilot.add(int'(item.k), x_lo);
+      if (item.kind == fgr_pkg::ENT_PAIR && item.kind_hi == fgr_pkg::TONE_PILOT)
+        pilot.add(n - int'(item.k), x_hi);
+    end
+    pilot.finish_symbol(phase, slope);
+
+    // LAST DATA TONE OF THE SYMBOL
+    foreach (sched.entry[e]) begin
+      fgr_pkg::fgr_sched_t item = sched.entry[e];
+      if (item.kind_lo == fgr_pkg::TONE_DATA) last_tone = int'(item.k);
+      if (item.kind == fgr_pkg::ENT_PAIR && item.kind_hi == fgr_pkg::TONE_DATA)
+        last_tone = n - int'(item.k);
+    end
+
+    // DATA WALK
+    foreach (sched.entry[e]) begin
+      fgr_pkg::fgr_sched_t item = sched.entry[e];
+      cplx_t x_lo;
+      cplx_t x_hi;
+      bit data_lo = item.kind_lo == fgr_pkg::TONE_DATA;
+      bit data_hi = item.kind == fgr_pkg::ENT_PAIR && item.kind_hi == fgr_pkg::TONE_DATA;
+      if (!data_lo && !data_hi) continue;
+      entry_outputs(e, yre, yim, exponent, x_lo, x_hi);
+      if (data_lo) data_tone(tag, int'(item.k), x_lo, eq.scale0[e], phase, slope, last_tone);
+      if (data_hi) data_tone(tag, n - int'(item.k), x_hi, eq.scale1[e], phase, slope, last_tone);
+    end
+  endfunction
+
+  // rotation, demapping and beat of one data tone
+  function void data_tone(fgr_pkg::fgr_tag_t tag, int tone, cplx_t x, longint scale,
+                          longint phase, longint slope, int last_tone);
+    fgr_pkg::fgr_llr_t beat;
+    int       ks = tone <= n / 2 ? tone : tone - n;
+    longint   turn = -(phase + ((slope * longint'(ks)) >>> 4));
+    int       theta = int'(turn & longint'(16'hFFFF));
+    longint   xr;
+    longint   xi;
+    cplx_t    rotated;
+    int       llr[8];
+    fgr_be_lib::rotate(x.re, x.im, theta, xr, xi);
+    rotated.re = fgr_be_util::sat(xr, 16);
+    rotated.im = fgr_be_util::sat(xi, 16);
+    eq_tone_q.push_back(rotated);
+    eq_scale_q.push_back(scale);
+    demap.tone(burst_plan.mod, rotated, scale, llr);
+    beat = '0;
+    beat.tag = tag;
+    beat.tone = tone[fgr_pkg::TONE_W-1:0];
+    beat.last = tone == last_tone;
+    for (int j = 0; j < 8; j++) beat.llr[j] = llr[j][fgr_pkg::LLR_W-1:0];
+    llr_q.push_back(beat);
+  endfunction
+
+  // BURST END
+  function void finish_burst(output logic [15:0] evm, output logic [15:0] noise[4],
+                             output fgr_pkg::fgr_cplx_t ratio[4]);
+    evm = demap.evm();
+    for (int c = 0; c < 4; c++) begin
+      bit live = chain_en[c] && solved;
+      noise[c] = live ? 16'(est.noise[c]) : 16'd0;
+      ratio[c].re = live ? 16'(est.ratio_re[c]) : 16'd0;
+      ratio[c].im = live ? 16'(est.ratio_im[c]) : 16'd0;
+    end
+  endfunction
+
+endclass
+
+`endif
