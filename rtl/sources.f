@@ -6,6 +6,7 @@ rtl/lib/fgr_fifo.sv
 rtl/lib/fgr_cordic.sv
 rtl/lib/fgr_div.sv
 rtl/lib/fgr_cmult.sv
+rtl/fe/fgr_fe_align.sv
 rtl/fe/fgr_fe.sv
 rtl/det/fgr_det.sv
 rtl/cfo/fgr_cfo.sv

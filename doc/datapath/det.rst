@@ -1,0 +1,218 @@
+Burst detection (fgr_det)
+=========================
+
+The detector looks for the 16-sample periodicity of the short training field. For
+every sample time n it forms the lag-16 autocorrelation C(n) and the power P(n)
+over a 16-sample sliding window, summed over the enabled chains, and compares
+|C(n)| with a tracked noise floor and with the window powers. The first sample time
+above both thresholds while armed is the trigger. The detector then watches the
+next DET_Q = 48 sample times and either qualifies the trigger, handing R16 to the
+coarse CFO estimator, or rejects it. After a qualification it reports the end of
+the plateau as a later event.
+
+Every value below is an exact integer. x_c(n) is the 16-bit ``x`` of chain c at
+sample time n as delivered by fgr_fe, and a disabled or blanked chain contributes
+its zero sample. Shifts of signed values round towards minus infinity. The
+``sat`` and ``blank`` flags of the stream are not used.
+
+Ports
+-----
+
+=================  =========  ====================================================
+port               direction  use
+=================  =========  ====================================================
+i_cs_vld, i_cs     in         chain-sample stream from fgr_fe
+i_arm              in         triggers are allowed while high
+o_trig             out        trigger event
+o_trig_start       out        trigger sample time - DET_LAG (DET_LAG = 32)
+o_qual, o_rej      out        outcome, DET_Q = 48 sample times after the trigger
+o_r16_vld, o_r16   out        R16 with o_qual, signed 24-bit re and im
+o_stf_end_vld      out        plateau-end event after a qualification
+o_stf_end          out        estimated first sample time after the STF
+o_floor[c]         out        noise floor of chain c, unsigned 16 bits
+=================  =========  ====================================================
+
+Metric
+------
+
+Per chain and sample time:
+
+- ``c_c(n) = x_c(n)·conj(x_c(n-16))``, signed 33 bits per component
+- ``l_c(n) = x_c(n)·conj(x_c(n-1))``, signed 33 bits per component
+- ``p_c(n) = |x_c(n)|²``, unsigned 32 bits
+- ``P_c(n) = sum of p_c(m) for m = n-15 to n``, unsigned 36 bits
+
+Samples before reset count as zero, and P_c runs on every chain whether enabled or
+not. Summed over the chains whose beat of sample time n has ``en`` set:
+
+- ``cs(n)``, ``ls(n)``, ``ps(n)``: sums of c_c, l_c and p_c
+- ``C(n) = sum of cs(m) for m = n-15 to n``, signed 39 bits per component
+- ``P(n) = sum of P_c(n)``, unsigned 38 bits
+- ``Λ(n) = sum of F_c`` with the floors before the update at n (below)
+
+The magnitude is approximated by ``mag(v) = max(|re|, |im|) + (min(|re|, |im|) >> 1)``,
+which overestimates |v| by at most 11.8 %. Sample time n is above threshold when
+both hold:
+
+- ``32·mag(C(n)) > det_thresh·Λ(n)``, so |C| exceeds det_thresh (u4.4) times half the
+  summed floor
+- ``4·mag(C(n)) > P(n) + P(n-16)``, so at least half the mean power of the two
+  windows is periodic
+
+The second rule uses both windows that C pairs. With P(n) alone, the falling edge
+of a strong burst triggered: C(n) then pairs weak new samples with strong ones 16
+samples older, while P(n) holds only the weak ones. During the STF at an SNR of s
+the ratio |C| / P is s/(1+s), so the second rule needs about 0 dB. With the floor at
+about 0.6 of the noise window power (below), the default det_thresh of 3.0 puts the
+first rule near -0.5 dB, so a full STF window triggers from about 0 dB.
+
+Noise floor
+-----------
+
+Each chain has a floor F_c (unsigned 36 bits, reset to 2^36 - 1), kept in the units
+of P_c, that is 16 times the mean sample power. It is updated at sample time n,
+after Λ(n) has been formed, when the detector was in search after sample time n-1:
+
+- if ``P_c(n) < F_c``: ``F_c = F_c - ((F_c - P_c(n)) >> 4)``
+- otherwise: ``F_c = F_c + ((min(P_c(n), 4·F_c) - F_c) >> 12)``
+- then ``F_c = max(F_c, FLOOR_MIN)``, FLOOR_MIN = 4096
+
+The floor falls within tens of samples and rises by at most a factor of four in
+about 4096 samples, so it settles on a low quantile of the noise window power and a
+burst barely moves it. In white noise the unit test measures F_c at 0.55 to 0.65 of
+the mean window power. ``o_floor[c] = min(F_c >> 8, 65535)``, so one unit is 16
+units of mean |x|² per sample.
+
+States and events
+-----------------
+
+=======  ===================================================================
+state    behaviour at sample time n
+=======  ===================================================================
+SEARCH   if i_arm is high and n is above threshold, n is the trigger t:
+         pulse o_trig with ``o_trig_start = t - 32`` and go to QUAL
+QUAL     accumulate over n = t+1 to t+48, and at n = t+48 pulse o_qual (go to
+         PLATEAU) or o_rej (go to SEARCH)
+PLATEAU  at the first n that is not above threshold, or at n = t+48+256,
+         pulse o_stf_end_vld with ``o_stf_end = n - 8`` and go to SEARCH
+=======  ===================================================================
+
+i_arm is used only in SEARCH. A rejected trigger is back in search at t+49, so a new
+trigger can come one sample time after o_rej, well inside REARM_MAX = 64. Only one
+trigger is open at a time, and the floors hold from the trigger until the detector
+is back in search.
+
+Over the qualification stretch n = t+1 to t+48 the detector sums:
+
+- ``R = sum of cs(n)``, signed 40 bits
+- ``L = sum of ls(n)``, signed 40 bits
+- ``S = sum of ps(n)``, unsigned 40 bits
+- ``W = sum of det_cw·ps(n)``, unsigned 48 bits
+- ``A``, the number of sample times above threshold
+- ``K``, set when any enabled chain's beat has ``clip`` set
+
+The trigger qualifies when all four hold:
+
+- plateau: ``A >= det_plateau`` (a value above 48 never qualifies)
+- periodic: ``2·mag(R) > S``, so the lag-16 sum over the stretch holds at least half
+  of its power. The STF gives s/(1+s) at an SNR of s, while noise that held the
+  window metric up by chance gives about 0.15.
+- not CW: ``128·mag(L) <= W``, so |lag-1 correlation| / power is at most det_cw
+  (u1.7). A CW tone gives a ratio near 1 and the STF gives 0.15.
+- no clipping: K is clear
+
+We added the periodic rule after the single-chain build qualified one noise trigger
+in 4.8 million samples with the other three rules alone.
+
+R16 is R scaled to 24 bits by the smallest right shift that makes both components
+fit. With w the number of bits that the wider of the two needs as a signed value,
+``o_r16 = R >> max(0, w - 24)`` per component.
+
+Event timing
+------------
+
+Every event and the floors of sample time n appear on the outputs DET_LATENCY = 8
+clocks after the clock in which the last beat of n is on i_cs. Events therefore
+keep the spacing of their sample times. o_qual or o_rej come exactly 48 sample
+times after o_trig, and o_r16_vld is in the same clock as o_qual.
+
+Reset
+-----
+
+The reset is synchronous. It clears the delay lines, window sums and stretch sums,
+returns to SEARCH, sets every floor to its maximum and drops the events in flight,
+including the outcome of an open trigger. A beat in the first clock after the reset
+is taken. No trigger can come until the floors have fallen to the noise, which takes
+about 16·ln(2^36 / P_c) samples (about 190 for noise 40 dB below full scale). The
+unit test resets the block during a qualification and checks every event after it.
+
+Timeline for stf_reps = 8
+-------------------------
+
+Let s0 be the first STF sample, so the STF ends at s0+127. The lag-16 products lie
+wholly inside the STF from s0+16, and the window is full of them from s0+31. The
+figures are the range over the 2,000-burst runs at 6 dB and the default runs at 10
+and 30 dB in both builds, with CFO up to ±200 kHz.
+
+===========================  ==========================  ============================
+event                        sample time                 note
+===========================  ==========================  ============================
+trigger t                    s0+19 to s0+32              s0+21 at 30 dB
+estimated start t - 32       s0-13 to s0                 before the STF
+qualification and R16        t+48, at most s0+80         R16 spans t+1 to t+48
+NCO loaded by fgr_cfo        at most s0+104              24 sample times later
+last STF sample              s0+127
+o_stf_end                    s0+121 to s0+144            estimate of s0+128
+===========================  ==========================  ============================
+
+R16 therefore closes at least 47 sample times before the STF ends, and every product
+in it comes from two STF samples whenever the trigger lies between s0+16 and s0+79.
+The bound Q between a trigger and its outcome is DET_Q = 48 sample times.
+
+At low SNR the trigger can come early, because while the STF enters the window the
+signal-by-noise products make |C| fluctuate. In the single-chain build at 6 dB, one
+burst in the default run of 100 triggered at s0-4 and still qualified on the
+plateau that followed. Its R16 then holds 20 products with a noise sample in them,
+and its estimated start is 36 samples early.
+
+Results
+-------
+
+The testbench drives the stream directly, four clocks per sample time, and checks
+every event (clock, kind, o_trig_start, o_r16, o_stf_end) and every floor against
+a model written from this document. Bursts are 8 STF periods at 2000 LSB rms,
+400 samples of non-periodic signal and 700 samples of noise, with a random carrier
+phase per chain. A burst counts as detected when a trigger between s0-16 and s0+79
+qualifies.
+
+Figures from ``make test TEST=det`` (seed 1) for both builds:
+
+================================================  ==============  ==============
+check                                             large           small
+================================================  ==============  ==============
+detected at 30 dB                                 10 of 10        10 of 10
+detected at 10 dB                                 20 of 20        20 of 20
+detected at 6 dB                                  100 of 100      100 of 100
+trigger offset t - s0 at 6 dB                     20 to 25        -4 to 28
+o_stf_end - (s0+128) at 6 dB                      -5 to 1         -6 to 7
+CW, 20,000 samples: qualified                     0               0
+CW: rejection to next trigger                     1 sample        1 sample
+clipped bursts (18000 LSB rms): qualified         0 of 5          0 of 5
+reset during a qualification, next burst          qualified       qualified
+false detections in 240,000 samples               0               0
+================================================  ==============  ==============
+
+The false-detection run is 200,000 samples of noise, 20,000 of CW and 20,000 of
+noise clipped at the rails. Two longer runs were made once with plusargs. The
+requirement is at most one false detection in 4 million samples and at least 99 %
+of 2,000 bursts detected at 6 dB.
+
+====================================================  ==============  ==============
+run                                                   large           small
+====================================================  ==============  ==============
+``PLUSARGS=+fa_samples=4000000``: false detections    0 in 4.8 M      0 in 4.8 M
+``PLUSARGS=+bursts_6db=2000``: detected at 6 dB       2000 of 2000    2000 of 2000
+====================================================  ==============  ==============
+
+Before the periodic rule was added, the single-chain 4.8 M run had one false
+detection. Both long runs above were made with the rule in place.

@@ -1,0 +1,222 @@
+Front end (fgr_fe)
+==================
+
+The front end is one datapath shared by the chains. Each chain has a small
+alignment FIFO behind its ADC strobe, and once every enabled chain holds a sample,
+one sample time is issued as NUM_CHAINS beats on consecutive clocks. Each beat
+then passes a fixed pipeline that scales the code, removes DC, gates and updates
+the moment estimates, adapts the IQ coefficient w and applies it. Every piece of
+per-chain state is a register indexed by the beat's chain. Beats of one chain are
+at least four clocks apart, and every per-chain loop closes in at most two clocks.
+The FIFOs, the issue logic and the blanking counters are in ``fgr_fe_align``, and
+``fgr_fe`` holds the datapath.
+
+Ports
+-----
+
+=================  =========  =====================================================
+port               direction  use
+=================  =========  =====================================================
+i_adc_stb[c]       in         ADC strobe of chain c, one per 20 Msps sample
+i_adc_i/q[c]       in         12-bit two's complement codes, valid with the strobe
+i_agc_gain[c]      in         7-bit AGC gain of chain c, any change is a gain step
+i_hold             in         AGC hold request from ctl
+i_iq_freeze        in         hold the applied IQ coefficient
+o_agc_hold         out        i_hold registered once
+o_cs_vld, o_cs     out        chain-sample stream (``fgr_cs_t``)
+o_adc_ovr[c]       out        one-clock pulse per sample lost to an overrun
+o_gain_step[c]     out        one-clock pulse per gain change
+o_iq_w[c]          out        applied w of chain c, re and im in signed Q1.15
+=================  =========  =====================================================
+
+Alignment and issue
+-------------------
+
+Each chain of the build has an ALIGN_DEPTH = 4 entry FIFO. A strobe of an enabled
+chain pushes its I and Q codes. A push that finds the FIFO full, with no pop in the
+same clock, drops the sample and pulses ``o_adc_ovr[c]``. A chain outside
+``chain_mask`` never pushes and its FIFO is emptied every clock.
+
+A sample time is issued when every enabled chain's FIFO holds a sample and at least
+four clocks have passed since the previous issue. The beats follow on consecutive
+clocks, chain 0 first, and each enabled chain pops its FIFO on its own beat. A
+sample time therefore takes NUM_CHAINS clocks, and issues are four clocks apart at
+the steady 20 Msps rate. ``sidx`` starts at 0 after reset and counts issued sample
+times. Nothing is issued while ``chain_mask`` selects no chain of the build.
+
+Output format
+-------------
+
+The output stream leaves FE_LATENCY = 11 clocks after the beat is issued.
+
+==========  ==================================================================
+field       value
+==========  ==================================================================
+sidx        sample time, 32 bits, wraps
+chain       beat index c, 0 to NUM_CHAINS-1
+first       c = 0
+last        c = NUM_CHAINS-1
+en          chain_mask[c]
+sat         I or Q code is -2048 or 2047
+clip        abs(I) or abs(Q) is at least CLIP_CODE = 1792 (7/8 of full scale)
+blank       the beat is inside gain-step blanking
+x           corrected sample z, signed 16 bits, or 0 when blanked or not enabled
+==========  ==================================================================
+
+A beat with ``en`` clear has every flag and ``x`` zero. A blanked beat has
+``blank`` set and ``x`` zero, and still carries ``sat`` and ``clip`` from its
+codes.
+
+Arithmetic per beat
+-------------------
+
+The steps below run for each beat of an enabled chain. Shifts of signed values are
+arithmetic, so ``>>`` rounds towards minus infinity unless rounding is stated.
+State is read as it was after the previous beat of the same chain. Every register
+is reset to the value in the state table.
+
+1. Scaling. ``s = code << 3`` for I and Q, so s lies in [-16384, 16376].
+2. DC removal with the DC estimate before this sample:
+   ``y = s - ((dc + 2^14) >> 15)``, where dc has 15 fraction bits. The result
+   always fits 16 bits.
+3. DC update, skipped on a blanked beat:
+   ``dc = dc + (((s << 15) - dc) >> dc_shift)``.
+4. Sample power ``p = yI² + yQ²`` (unsigned 31 bits) and its short average
+   ``pw = pw + ((p - pw) >> 4)`` (unsigned 32 bits).
+5. Signal gate, using the floor before this sample: ``gate = pw > 8·fl``, where fl
+   has 16 fraction bits (so the test is ``pw << 16 > fl << 3``).
+6. Floor update with the new pw:
+
+   - if ``(pw << 16) < fl``: ``fl = fl - ((fl - (pw << 16)) >> 6)``
+   - otherwise: ``fl = fl + (((min(pw, 4·fl_int) << 16) - fl) >> 16)``, with
+     ``fl_int = fl >> 16``
+   - then ``fl = max(fl, FE_FLOOR_MIN << 16)``, FE_FLOOR_MIN = 256.
+
+7. Moments, only when gate is set and the beat is not blanked, with 8 fraction
+   bits: ``mII = mII + (((yI² << 8) - mII) >> 10)``, likewise mQQ from yQ² and
+   mIQ from yI·yQ. mII and mQQ are unsigned 40 bits, mIQ signed 40 bits.
+8. Normalization (no update when mII + mQQ is zero):
+   ``P = mII + mQQ``, ``M2r = mII - mQQ``, ``M2i = 2·mIQ``. With b the position of
+   the leading one of P (bit 0 is position 0), ``Pn = P >> (b - 15)`` and
+   ``M2n = M2 >> (b - 15)`` when b >= 15, or the same shifted left by 15 - b when
+   b < 15. Pn is then in [2^15, 2^16).
+9. Coefficient update. wa is the adapted coefficient, signed 32 bits with 30
+   fraction bits per component, and ``wq = wa >> 15`` (signed Q1.15).
+   ``g = (M2n << 15) + ((wq·Pn) << 1)`` per component (signed 35 bits, the
+   product being a real times complex multiply) and
+   ``wa = sat(wa - (g >> (iq_mu + 9)))``, where sat clamps each component to
+   [-2^30, 2^30 - 1].
+10. Applied coefficient. When i_iq_freeze was low in the clock the beat was issued,
+    ``wp = wa >> 15`` using wa after step 9. Otherwise wp keeps its value. wp is
+    ``o_iq_w[c]``.
+11. Correction with wp:
+    ``zI = sat16(yI + ((wpI·yI + wpQ·yQ + 2^14) >> 15))`` and
+    ``zQ = sat16(yQ + ((wpQ·yI - wpI·yQ + 2^14) >> 15))``, where sat16 clamps to
+    [-32768, 32767]. This is z = y + w·conj(y) rounded half up.
+
+The sample of step 11 therefore uses the coefficient updated with its own moments.
+The fixed point of step 9 is w = -M2/(2P) for the current moments, the first-order
+solution of E[z²] = 0. With the model y = αx + βx* of the reference thesis on IQ
+imbalance in OFDM receivers (section 3.2), the residual image left by that fixed
+point is β·|β|²/(|α|²+|β|²), which is about -73 dB at 1 dB and 2 degrees.
+
+The gate keeps the moments on signal only. A sample updates them when its short
+power average exceeds eight times (9 dB above) the tracked floor. The floor falls
+with a time constant of 64 samples and rises with a time constant of 65536 samples,
+at most a factor of four at a time, so a long gap of noise leaves the moments and
+the coefficient where the last signal put them. The coefficient keeps iterating on
+held moments, which does not move its fixed point. The floor is reset to its
+maximum, so the gate stays shut until the floor has settled on the input's noise.
+
+State per chain
+---------------
+
+==========  ===========================  =====================
+register    format                       reset
+==========  ===========================  =====================
+dc          signed 31 bits, 15 fraction  0
+pw          unsigned 32 bits             0
+fl          unsigned 48 bits, 16 frac.   2^48 - 1
+mII, mQQ    unsigned 40 bits, 8 frac.    0
+mIQ         signed 40 bits, 8 frac.      0
+wa          2 x signed 32, 30 fraction   0
+wp          2 x signed 16, Q1.15         0
+blank_cnt   unsigned 8 bits              0
+==========  ===========================  =====================
+
+Gain steps and blanking
+-----------------------
+
+``i_agc_gain[c]`` is compared every clock with its value in the previous clock. For
+an enabled chain a difference pulses ``o_gain_step[c]`` in the next clock and loads
+blank_cnt with ``blank_len``. The first clock after reset only captures the gain,
+and a disabled chain keeps blank_cnt at zero. A beat issued
+while blank_cnt is non-zero is blanked and decrements blank_cnt, so the
+``blank_len`` sample times issued after the clock in which the change is seen are
+blanked. A blanked beat
+holds dc, pw, fl and the moments, and the coefficient keeps iterating on the held
+moments. A second step during blanking restarts the count.
+
+Reset
+-----
+
+The reset is synchronous and returns every register to the state table. It empties
+the alignment FIFOs, drops the beats in flight and restarts ``sidx`` at 0, so the
+first sample time after a reset is aligned afresh. A strobe in the first clock
+after the reset is accepted. The corrector starts again from w = 0 and the floor
+from its maximum, so the gate stays shut until the floor has settled (about 900
+samples for noise 50 dB below full scale). The unit test resets the block in
+mid-traffic with strobes running and checks every beat after it.
+
+Convergence of the corrector
+----------------------------
+
+Near its fixed point the coefficient error decays by ``2·Pn·2^-(iq_mu+8)`` per
+sample, with Pn in [1/2, 1) depending on the signal power. From w = 0 the image at
+1 dB and 2 degrees starts at about 24.4 dB below the wanted tone, so 45 dB needs the
+error to fall by a factor of 10.7 (2.37 time constants). With iq_mu = 4 that is
+between 4,900 and 9,700 samples, plus about 1,000 samples for the moments to settle
+(time constant 1024). The unit test measures between 6,157 and 7,320 samples on a
+tone at -7 dBFS with iq_mu = 4 (results below).
+
+Timing
+------
+
+====================================  ======================
+path                                  clocks
+====================================  ======================
+issue to o_cs                         FE_LATENCY = 11
+i_iq_freeze sampled                   at issue
+i_agc_gain change to o_gain_step      1
+i_hold to o_agc_hold                  1
+strobe to issue (FIFO empty before)   1 at the least
+====================================  ======================
+
+Results
+-------
+
+The testbench drives every chain with skewed strobes (chain 2 a sample and a clock
+behind), DC offsets, a gain step per chain and, from sample 3000, a tone at bin 200
+of 4096 with 1 dB and 2 degrees of imbalance (signs differing per chain) and about
+40 dB SNR. A model written from this document checks every beat bit-exactly (x,
+flags and o_iq_w), including the freeze window, a disabled chain and an overrun.
+Image rejection is the ratio of the tone to its image in a Hann-windowed 4096-point
+FFT of the last 4096 output samples, computed in NumPy by ``check.py``.
+Convergence is the last sample after which the applied w keeps the image 45 dB
+down, computed from w and the known imbalance. The requirement is 45 dB per chain.
+
+Figures from ``make test BUILD=large TEST=fe`` (seed 1):
+
+=====  ===============  ===========  =================  ==================
+chain  imbalance        rejection    convergence        DC residual (I, Q)
+=====  ===============  ===========  =================  ==================
+0      +1 dB, +2 deg    82.0 dB      6,273 samples      -0.3, 2.2 LSB
+1      -1 dB, +2 deg    68.3 dB      7,238 samples      1.1, -0.6 LSB
+2      +1 dB, -2 deg    66.1 dB      6,157 samples      -0.1, -0.1 LSB
+3      -1 dB, -2 deg    68.6 dB      7,320 samples      -1.2, -1.1 LSB
+=====  ===============  ===========  =================  ==================
+
+The uncorrected image is 24.4 dB down on every chain. DC residuals are in 16-bit
+output LSBs against input offsets of 800 to 1520 LSBs. ``make test BUILD=small
+TEST=fe`` gives the chain 0 figures. Each chain blanked exactly 16 beats for its one
+gain step.

@@ -1,0 +1,1 @@
+rtl/det/fgr_det.sv

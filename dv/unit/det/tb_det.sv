@@ -1,0 +1,717 @@
+module tb_det #(
+    parameter int NUM_CHAINS   = 4,
+    parameter int FFT_LOG2_MAX = 9
+);
+  import fgr_pkg::*;
+
+  // PLAN
+  localparam int DET_LATENCY = 8;
+  localparam int STF_REPS = 8;
+  localparam int STF_LEN = 16 * STF_REPS;
+  localparam int BURST_TAIL = 400;
+  localparam int GAP = 700;
+  localparam real SIGNAL_RMS = 2000.0;
+  localparam real PI = 3.14159265358979;
+  localparam int CLIP_LEVEL = 14336;
+  localparam int THRESH = 8'h30;
+  localparam int PLATEAU = 16;
+  localparam int CW_LIMIT = 8'h60;
+
+  logic                             clk = 1'b0;
+  logic                             rst_n = 1'b0;
+  fgr_cfg_t                         cfg;
+  logic                             cs_vld;
+  fgr_cs_t                          cs;
+  logic                             arm;
+  logic                             trig;
+  logic      [    SIDX_W-1:0]       trig_start;
+  logic                             qual;
+  logic                             rej;
+  logic                             r16_vld;
+  fgr_corr_t                        r16;
+  logic                             stf_end_vld;
+  logic      [    SIDX_W-1:0]       stf_end;
+  logic      [NUM_CHAINS-1:0][15:0] floor_out;
+
+  always #5 clk = ~clk;
+
+  fgr_det #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_cfg        (cfg),
+      .i_cs_vld     (cs_vld),
+      .i_cs         (cs),
+      .i_arm        (arm),
+      .o_trig       (trig),
+      .o_trig_start (trig_start),
+      .o_qual       (qual),
+      .o_rej        (rej),
+      .o_r16_vld    (r16_vld),
+      .o_r16        (r16),
+      .o_stf_end_vld(stf_end_vld),
+      .o_stf_end    (stf_end),
+      .o_floor      (floor_out)
+  );
+
+  // STF, 16-point inverse DFT of the tabulated spectrum, unit average power
+  real stf_re[16], stf_im[16];
+
+  task automatic make_stf();
+    real spec_re[16];
+    real power;
+    spec_re = '{
+        0.0,
+        -1.0,
+        -1.0,
+        1.0,
+        1.0,
+        1.0,
+        1.0,
+        0.0,
+        0.0,
+        0.0,
+        1.0,
+        -1.0,
+        1.0,
+        -1.0,
+        -1.0,
+        1.0
+    };
+    power = 0.0;
+    for (int n = 0; n < 16; n++) begin
+      stf_re[n] = 0.0;
+      stf_im[n] = 0.0;
+      // S(k) = s (1 + j)
+      for (int k = 0; k < 16; k++) begin
+        stf_re[n] += spec_re[k] * ($cos(2.0 * PI * k * n / 16.0) - $sin(2.0 * PI * k * n / 16.0));
+        stf_im[n] += spec_re[k] * ($cos(2.0 * PI * k * n / 16.0) + $sin(2.0 * PI * k * n / 16.0));
+      end
+      power += stf_re[n] ** 2 + stf_im[n] ** 2;
+    end
+    power = power / 16.0;
+    for (int n = 0; n < 16; n++) begin
+      stf_re[n] /= $sqrt(power);
+      stf_im[n] /= $sqrt(power);
+    end
+  endtask
+
+  function automatic real gauss();
+    real u1, u2;
+    u1 = (real'($urandom) + 1.0) / 4294967297.0;
+    u2 = real'($urandom) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  // MODEL
+  typedef enum int {
+    EV_TRIG,
+    EV_QUAL,
+    EV_REJ,
+    EV_END
+  } event_e;
+
+  typedef struct {
+    event_e      kind;
+    int unsigned cyc;
+    longint      value;
+    longint      r16_re;
+    longint      r16_im;
+    longint      n;
+  } event_t;
+
+  event_t expected[$];
+
+  // floors after each sample time, checked in the clock of that sample's events
+  typedef struct {
+    int unsigned cyc;
+    longint      n;
+    longint      value[NUM_CHAINS];
+  } floor_t;
+
+  floor_t floor_queue[$];
+  longint hist_re[NUM_CHAINS][$];
+  longint hist_im[NUM_CHAINS][$];
+  longint cs_hist_re[$], cs_hist_im[$];
+  longint p_hist[$];
+  longint pc[NUM_CHAINS], floor_m[NUM_CHAINS];
+  longint c_re, c_im;
+  int state;  // 0 search, 1 qual, 2 plateau
+  int qcount, above_count, pcount;
+  longint r_re, r_im, l_re, l_im, w_sum, ps_sum;
+  logic   k_flag;
+  longint sidx = 0;
+
+  function automatic longint mag(longint re, longint im);
+    longint a, b;
+    a = (re < 0) ? -re : re;
+    b = (im < 0) ? -im : im;
+    return (a > b) ? a + (b >> 1) : b + (a >> 1);
+  endfunction
+
+  function automatic int width_of(longint value);
+    for (int w = 1; w < 63; w++) begin
+      if (value >= -(64'sd1 <<< (w - 1)) && value < (64'sd1 <<< (w - 1))) return w;
+    end
+    return 63;
+  endfunction
+
+  task automatic model_sample(longint x_re[NUM_CHAINS], longint x_im[NUM_CHAINS],
+                              logic clip[NUM_CHAINS], int unsigned last_cyc);
+    longint cs_re, cs_im, ls_re, ls_im, ps, p_total, level, x16_re, x16_im, x1_re, x1_im;
+    longint m, old_re, old_im, cap;
+    logic above, clip_any;
+    int width;
+    event_t ev;
+    cs_re = 0;
+    cs_im = 0;
+    ls_re = 0;
+    ls_im = 0;
+    ps = 0;
+    clip_any = 1'b0;
+    p_total = 0;
+    level = 0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      x16_re = hist_re[c][0];
+      x16_im = hist_im[c][0];
+      x1_re  = hist_re[c][15];
+      x1_im  = hist_im[c][15];
+      void'(hist_re[c].pop_front());
+      void'(hist_im[c].pop_front());
+      hist_re[c].push_back(x_re[c]);
+      hist_im[c].push_back(x_im[c]);
+      pc[c] = pc[c] + x_re[c] * x_re[c] + x_im[c] * x_im[c] - x16_re * x16_re - x16_im * x16_im;
+      if (cfg.chain_mask[c]) begin
+        cs_re += x_re[c] * x16_re + x_im[c] * x16_im;
+        cs_im += x_im[c] * x16_re - x_re[c] * x16_im;
+        ls_re += x_re[c] * x1_re + x_im[c] * x1_im;
+        ls_im += x_im[c] * x1_re - x_re[c] * x1_im;
+        ps += x_re[c] * x_re[c] + x_im[c] * x_im[c];
+        clip_any |= clip[c];
+        p_total += pc[c];
+        level += floor_m[c];
+      end
+    end
+    old_re = cs_hist_re.pop_front();
+    old_im = cs_hist_im.pop_front();
+    cs_hist_re.push_back(cs_re);
+    cs_hist_im.push_back(cs_im);
+    c_re = c_re + cs_re - old_re;
+    c_im = c_im + cs_im - old_im;
+    if (state == 0) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (pc[c] < floor_m[c]) begin
+          floor_m[c] = floor_m[c] - ((floor_m[c] - pc[c]) >> 4);
+        end else begin
+          cap = (pc[c] < 4 * floor_m[c]) ? pc[c] : 4 * floor_m[c];
+          floor_m[c] = floor_m[c] + ((cap - floor_m[c]) >> 12);
+        end
+        if (floor_m[c] < 4096) floor_m[c] = 4096;
+      end
+    end
+    begin
+      floor_t entry;
+      entry.cyc = last_cyc + DET_LATENCY;
+      entry.n   = sidx;
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        entry.value[c] = ((floor_m[c] >> 8) > 65535) ? 65535 : (floor_m[c] >> 8);
+      end
+      floor_queue.push_back(entry);
+    end
+    m = mag(c_re, c_im);
+    above = (32 * m > longint'(cfg.det_thresh) * level) && (4 * m > p_total + p_hist[0]);
+    void'(p_hist.pop_front());
+    p_hist.push_back(p_total);
+    ev.cyc = last_cyc + DET_LATENCY;
+    ev.n = sidx;
+    ev.value = 0;
+    ev.r16_re = 0;
+    ev.r16_im = 0;
+    case (state)
+      0: begin
+        if (arm && above) begin
+          state = 1;
+          qcount = 0;
+          above_count = 0;
+          ev.kind = EV_TRIG;
+          ev.value = (sidx - 32) & 64'hFFFF_FFFF;
+          expected.push_back(ev);
+        end
+      end
+      1: begin
+        if (qcount == 0) begin
+          r_re   = 0;
+          r_im   = 0;
+          l_re   = 0;
+          l_im   = 0;
+          w_sum  = 0;
+          ps_sum = 0;
+          k_flag = 1'b0;
+        end
+        qcount++;
+        r_re += cs_re;
+        r_im += cs_im;
+        l_re += ls_re;
+        l_im += ls_im;
+        w_sum += longint'(cfg.det_cw) * ps;
+        ps_sum += ps;
+        k_flag |= clip_any;
+        above_count += int'(above);
+        if (qcount == DET_Q) begin
+          if (above_count >= int'(cfg.det_plateau) && 2 * mag(
+                  r_re, r_im
+              ) > ps_sum && 128 * mag(
+                  l_re, l_im
+              ) <= w_sum && !k_flag) begin
+            width = (width_of(r_re) > width_of(r_im)) ? width_of(r_re) : width_of(r_im);
+            ev.kind = EV_QUAL;
+            ev.r16_re = (width > 24) ? (r_re >>> (width - 24)) : r_re;
+            ev.r16_im = (width > 24) ? (r_im >>> (width - 24)) : r_im;
+            state = 2;
+            pcount = 0;
+          end else begin
+            ev.kind = EV_REJ;
+            state   = 0;
+          end
+          expected.push_back(ev);
+        end
+      end
+      default: begin
+        pcount++;
+        if (!above || pcount == 256) begin
+          ev.kind  = EV_END;
+          ev.value = (sidx - 8) & 64'hFFFF_FFFF;
+          expected.push_back(ev);
+          state = 0;
+        end
+      end
+    endcase
+    sidx++;
+  endtask
+
+  // DRIVER
+  int unsigned cyc = 0;
+  int errors = 0;
+  int resets = 0;
+  int seed;
+  string outdir;
+
+  always_ff @(posedge clk) cyc <= cyc + 1;
+
+  task automatic drive_sample(real x_re[NUM_CHAINS], real x_im[NUM_CHAINS]);
+    longint q_re[NUM_CHAINS], q_im[NUM_CHAINS];
+    logic clip[NUM_CHAINS];
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      q_re[c] = longint'(x_re[c]);
+      q_im[c] = longint'(x_im[c]);
+      clip[c] = (q_re[c] >= CLIP_LEVEL || q_re[c] <= -CLIP_LEVEL || q_im[c] >= CLIP_LEVEL
+                 || q_im[c] <= -CLIP_LEVEL);
+      if (q_re[c] > 16383) q_re[c] = 16383;
+      if (q_re[c] < -16384) q_re[c] = -16384;
+      if (q_im[c] > 16383) q_im[c] = 16383;
+      if (q_im[c] < -16384) q_im[c] = -16384;
+      if (!cfg.chain_mask[c]) begin
+        q_re[c] = 0;
+        q_im[c] = 0;
+        clip[c] = 1'b0;
+      end
+    end
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      cs_vld <= 1'b1;
+      cs.sidx <= SIDX_W'(sidx);
+      cs.chain <= CHAIN_W'(c);
+      cs.first <= (c == 0);
+      cs.last <= (c == NUM_CHAINS - 1);
+      cs.en <= cfg.chain_mask[c];
+      cs.sat <= 1'b0;
+      cs.clip <= clip[c];
+      cs.blank <= 1'b0;
+      cs.x.re <= SAMPLE_W'(q_re[c]);
+      cs.x.im <= SAMPLE_W'(q_im[c]);
+      @(posedge clk);
+    end
+    // the last beat is sampled by the unit at this edge
+    model_sample(q_re, q_im, clip, cyc);
+    if (NUM_CHAINS < 4) begin
+      cs_vld <= 1'b0;
+      repeat (4 - NUM_CHAINS) @(posedge clk);
+    end
+  endtask
+
+  // SCENARIOS
+  real noise_sigma = 0.0;
+
+  task automatic noise_samples(int count);
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    repeat (count) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        x_re[c] = noise_sigma * gauss();
+        x_im[c] = noise_sigma * gauss();
+      end
+      drive_sample(x_re, x_im);
+    end
+  endtask
+
+  task automatic cw_samples(int count, real amplitude, real freq);
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    for (int n = 0; n < count; n++) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        x_re[c] = amplitude * $cos(2.0 * PI * freq * n + c) + noise_sigma * gauss();
+        x_im[c] = amplitude * $sin(2.0 * PI * freq * n + c) + noise_sigma * gauss();
+      end
+      drive_sample(x_re, x_im);
+    end
+  endtask
+
+  longint burst_start[$];
+
+  task automatic burst(real amplitude, real cfo, int reset_at = -1);
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    real phase[NUM_CHAINS];
+    real rot_re, rot_im, s_re, s_im;
+    for (int c = 0; c < NUM_CHAINS; c++) phase[c] = 2.0 * PI * (real'($urandom) / 4294967296.0);
+    burst_start.push_back(sidx);
+    for (int n = 0; n < STF_LEN + BURST_TAIL; n++) begin
+      if (n == reset_at) reset_unit();
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (n < STF_LEN) begin
+          s_re = stf_re[n%16];
+          s_im = stf_im[n%16];
+        end else begin
+          s_re = gauss() * 0.7071;
+          s_im = gauss() * 0.7071;
+        end
+        rot_re  = $cos(phase[c] + 2.0 * PI * cfo * n);
+        rot_im  = $sin(phase[c] + 2.0 * PI * cfo * n);
+        x_re[c] = amplitude * (s_re * rot_re - s_im * rot_im) + noise_sigma * gauss();
+        x_im[c] = amplitude * (s_re * rot_im + s_im * rot_re) + noise_sigma * gauss();
+      end
+      drive_sample(x_re, x_im);
+    end
+  endtask
+
+  // MONITOR
+  int n_trig = 0, n_qual = 0, n_rej = 0, n_end = 0;
+  event_t seen[$];
+  longint last_rej_n = -1;
+  longint rearm_max = 0;
+  logic measure_rearm = 1'b0;
+
+  function automatic longint to_long(logic [CORR_W-1:0] value);
+    longint result;
+    result = longint'({40'd0, value});
+    if (value[CORR_W-1]) result = result - (64'sd1 <<< CORR_W);
+    return result;
+  endfunction
+
+  task automatic check_event(event_e kind, longint value, longint r16_re, longint r16_im);
+    event_t ev;
+    if (expected.size() == 0) begin
+      $display("ERROR unexpected event %s at cycle %0d", kind.name(), cyc);
+      errors++;
+      return;
+    end
+    ev = expected.pop_front();
+    if (ev.kind != kind || ev.cyc != cyc || ev.value != value || ev.r16_re != r16_re
+        || ev.r16_im != r16_im) begin
+      if (errors < 20) begin
+        $display(
+            "ERROR event %s cycle %0d value %0d r16 (%0d,%0d), model %s n %0d cycle %0d value %0d r16 (%0d,%0d)",
+            kind.name(), cyc, value, r16_re, r16_im, ev.kind.name(), ev.n, ev.cyc, ev.value,
+            ev.r16_re, ev.r16_im);
+      end
+      errors++;
+    end
+    seen.push_back(ev);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (trig) begin
+        n_trig++;
+        check_event(EV_TRIG, longint'(trig_start), 0, 0);
+        if (last_rej_n >= 0 && seen[$].n - last_rej_n > rearm_max)
+          rearm_max = seen[$].n - last_rej_n;
+        last_rej_n = -1;
+      end
+      if (qual) begin
+        n_qual++;
+        check_event(EV_QUAL, 0, to_long(r16.re), to_long(r16.im));
+      end
+      if (rej) begin
+        n_rej++;
+        check_event(EV_REJ, 0, 0, 0);
+        if (measure_rearm) last_rej_n = seen[$].n;
+      end
+      if (stf_end_vld) begin
+        n_end++;
+        check_event(EV_END, longint'(stf_end), 0, 0);
+      end
+      if (floor_queue.size() > 0 && floor_queue[0].cyc == cyc) begin
+        floor_t entry;
+        entry = floor_queue.pop_front();
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          if (longint'(floor_out[c]) != entry.value[c]) begin
+            if (errors < 20) begin
+              $display("ERROR floor chain %0d sample %0d is %0d, model %0d", c, entry.n,
+                       floor_out[c], entry.value[c]);
+            end
+            errors++;
+          end
+        end
+      end
+      if (r16_vld != qual) begin
+        $display("ERROR o_r16_vld differs from o_qual");
+        errors++;
+      end
+      if (expected.size() > 0 && expected[0].cyc < cyc) begin
+        $display("ERROR missing event %s of sample %0d", expected[0].kind.name(), expected[0].n);
+        errors++;
+        void'(expected.pop_front());
+      end
+    end
+  end
+
+
+  // RESULTS PER BURST
+  int detected, missed;
+  longint offset_min, offset_max, end_err_min, end_err_max;
+
+  task automatic score_bursts(output int found, output int lost);
+    longint start;
+    logic   hit;
+    found = 0;
+    lost  = 0;
+    while (burst_start.size() > 0) begin
+      start = burst_start.pop_front();
+      hit   = 1'b0;
+      for (int k = 0; k < seen.size(); k++) begin
+        // a trigger from signal-by-noise products while the STF enters the window still counts
+        if (seen[k].kind == EV_QUAL && seen[k].n - DET_Q >= start - 16 && seen[k].n - DET_Q <= start + 79) begin
+          hit = 1'b1;
+          if (seen[k].n - DET_Q - start < offset_min) offset_min = seen[k].n - DET_Q - start;
+          if (seen[k].n - DET_Q - start > offset_max) offset_max = seen[k].n - DET_Q - start;
+          if (k + 1 < seen.size() && seen[k+1].kind == EV_END) begin
+            if (seen[k+1].value - (start + STF_LEN) < end_err_min)
+              end_err_min = seen[k+1].value - (start + STF_LEN);
+            if (seen[k+1].value - (start + STF_LEN) > end_err_max)
+              end_err_max = seen[k+1].value - (start + STF_LEN);
+          end
+        end
+      end
+      if (hit) begin
+        found++;
+      end else begin
+        lost++;
+        $display("NOTE burst at %0d missed, events nearby:", start);
+        for (int k = 0; k < seen.size(); k++) begin
+          if (seen[k].n > start - 100 && seen[k].n < start + 300) begin
+            $display("NOTE   %s at %0d", seen[k].kind.name(), seen[k].n);
+          end
+        end
+      end
+    end
+  endtask
+
+  // Reset between two sample times, so the next beat follows in the first clock after reset.
+  task automatic reset_unit();
+    cs_vld <= 1'b0;
+    rst_n  <= 1'b0;
+    repeat (3) @(posedge clk);
+    expected.delete();
+    floor_queue.delete();
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      pc[c] = 0;
+      floor_m[c] = (64'sd1 <<< 36) - 1;
+      for (int k = 0; k < 16; k++) begin
+        hist_re[c][k] = 0;
+        hist_im[c][k] = 0;
+      end
+    end
+    for (int k = 0; k < 16; k++) begin
+      cs_hist_re[k] = 0;
+      cs_hist_im[k] = 0;
+      p_hist[k] = 0;
+    end
+    c_re  = 0;
+    c_im  = 0;
+    state = 0;
+    resets++;
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic idle();
+    cs_vld <= 1'b0;
+    repeat (DET_LATENCY + 8) @(posedge clk);
+  endtask
+
+  task automatic snr_run(real snr_db, int bursts, int min_found);
+    int found, lost;
+    noise_sigma = SIGNAL_RMS / $sqrt(2.0 * (10.0 ** (snr_db / 10.0)));
+    offset_min  = 1000;
+    offset_max  = -1000;
+    end_err_min = 1000;
+    end_err_max = -1000;
+    noise_samples(2000);
+    seen.delete();
+    repeat (bursts) begin
+      // CFO up to 200 kHz either way, in cycles per sample at 20 Msps
+      burst(SIGNAL_RMS, (real'($urandom_range(0, 400)) - 200.0) / 20000.0);
+      noise_samples(GAP);
+    end
+    idle();
+    score_bursts(found, lost);
+    $display("MEASURE detect_%0ddB %0d/%0d trigger_offset %0d..%0d stf_end_error %0d..%0d",
+             int'(snr_db), found, found + lost, offset_min, offset_max, end_err_min, end_err_max);
+    if (found < min_found) begin
+      $display("ERROR %0d dB: %0d of %0d bursts detected, at least %0d needed", int'(snr_db),
+               found, found + lost, min_found);
+      errors++;
+    end
+  endtask
+
+  // SEQUENCE
+  initial begin
+    int count_qual;
+    int count_trig;
+    int fa_samples;
+    int bursts_6db;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
+    if (!$value$plusargs("fa_samples=%d", fa_samples)) fa_samples = 200000;
+    if (!$value$plusargs("bursts_6db=%d", bursts_6db)) bursts_6db = 100;
+    void'($urandom(seed));
+    make_stf();
+    cfg = '0;
+    cfg.fft_log2 = 4'd6;
+    cfg.cp = 8'd16;
+    cfg.chain_mask = MAX_CHAINS'((1 << NUM_CHAINS) - 1);
+    cfg.stf_reps = 5'(STF_REPS);
+    cfg.det_thresh = 8'(THRESH);
+    cfg.det_plateau = 8'(PLATEAU);
+    cfg.det_cw = 8'(CW_LIMIT);
+    cs_vld <= 1'b0;
+    cs <= '0;
+    arm = 1'b1;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      pc[c] = 0;
+      floor_m[c] = (64'sd1 <<< 36) - 1;
+      for (int k = 0; k < 16; k++) begin
+        hist_re[c].push_back(0);
+        hist_im[c].push_back(0);
+      end
+    end
+    for (int k = 0; k < 16; k++) begin
+      cs_hist_re.push_back(0);
+      cs_hist_im.push_back(0);
+      p_hist.push_back(0);
+    end
+    c_re  = 0;
+    c_im  = 0;
+    state = 0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // detection at several SNRs
+    snr_run(30.0, 10, 10);
+    snr_run(10.0, 20, 20);
+    snr_run(6.0, bursts_6db, (bursts_6db * 99 + 99) / 100);
+
+    // disarmed: a burst must not trigger
+    noise_sigma = SIGNAL_RMS / $sqrt(2.0 * 100.0);
+    noise_samples(1000);
+    arm = 1'b0;
+    count_qual = n_trig;
+    burst(SIGNAL_RMS, 0.0);
+    noise_samples(GAP);
+    idle();
+    if (n_trig != count_qual) begin
+      $display("ERROR trigger while disarmed");
+      errors++;
+    end
+    arm = 1'b1;
+
+    // reset during a qualification, then a burst after the floors have settled again
+    noise_samples(1000);
+    count_qual = n_qual;
+    count_trig = n_trig;
+    burst(SIGNAL_RMS, 0.0, 40);
+    noise_samples(2000);
+    burst(SIGNAL_RMS, 0.0);
+    noise_samples(GAP);
+    idle();
+    $display("MEASURE after_reset_triggers %0d qualified %0d", n_trig - count_trig,
+             n_qual - count_qual);
+    if (n_trig - count_trig < 2 || n_qual - count_qual != 1) begin
+      $display("ERROR reset in mid-traffic: %0d triggers, %0d qualified", n_trig - count_trig,
+               n_qual - count_qual);
+      errors++;
+    end
+
+    // CW interferer: triggers are rejected and rearm at once
+    count_qual = n_qual;
+    measure_rearm = 1'b1;
+    cw_samples(20000, SIGNAL_RMS, 0.0731);
+    measure_rearm = 1'b0;
+    noise_samples(GAP);
+    idle();
+    $display("MEASURE cw_triggers %0d rejects %0d qualified %0d rearm_max %0d", n_trig, n_rej,
+             n_qual - count_qual, rearm_max);
+    if (n_qual != count_qual) begin
+      $display("ERROR CW qualified");
+      errors++;
+    end
+    if (n_rej == 0 || rearm_max > REARM_MAX) begin
+      $display("ERROR CW rejects %0d, rearm %0d", n_rej, rearm_max);
+      errors++;
+    end
+
+    // clipped bursts are rejected
+    count_qual = n_qual;
+    count_trig = n_trig;
+    noise_samples(2000);
+    repeat (5) begin
+      // every STF period drives a component past the clipping level at any carrier phase
+      burst(18000.0, 0.0);
+      noise_samples(GAP);
+    end
+    idle();
+    $display("MEASURE clipped_bursts_triggered %0d qualified %0d of 5", n_trig - count_trig,
+             n_qual - count_qual);
+    if (n_qual != count_qual || n_trig - count_trig < 5) begin
+      $display("ERROR clipped burst qualified");
+      errors++;
+    end
+
+    // false alarms on noise, CW and clipped noise
+    count_qual  = n_qual;
+    noise_sigma = SIGNAL_RMS / $sqrt(2.0 * 100.0);
+    noise_samples(fa_samples);
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      $display("MEASURE floor_over_mean_chain%0d %.2f", c,
+               real'(floor_m[c]) / (32.0 * noise_sigma * noise_sigma));
+    end
+    cw_samples(fa_samples / 10, SIGNAL_RMS, 0.0377);
+    noise_sigma = 9000.0;
+    noise_samples(fa_samples / 10);
+    idle();
+    $display("MEASURE false_qualified %0d in %0d samples (noise, CW, clipped)",
+             n_qual - count_qual, fa_samples + fa_samples / 5);
+    if (n_qual != count_qual) begin
+      $display("ERROR false detection");
+      errors++;
+    end
+
+    $display("MEASURE events trig %0d qual %0d rej %0d stf_end %0d", n_trig, n_qual, n_rej, n_end);
+    if (expected.size() != 0) begin
+      $display("ERROR %0d model events never seen", expected.size());
+      errors++;
+    end
+    if (errors == 0) $display("RESULT PASS det events match the model");
+    else $display("RESULT FAIL det %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/fe/fgr_fe_align.sv
+rtl/fe/fgr_fe.sv

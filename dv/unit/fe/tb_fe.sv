@@ -1,0 +1,603 @@
+module tb_fe #(
+    parameter int NUM_CHAINS   = 4,
+    parameter int FFT_LOG2_MAX = 9
+);
+  import fgr_pkg::*;
+
+  // PLAN
+  localparam int NUM_SAMPLES = 24000;
+  localparam int TONE_START = 3000;
+  localparam int STEP_SAMPLE = 1000;
+  localparam int FREEZE_START = 16000;
+  localparam int FREEZE_END = 17000;
+  localparam int FFT_LEN = 4096;
+  localparam int TONE_BIN = 200;
+  localparam int FE_LATENCY = 11;
+  localparam int BLANK_LEN = 16;
+  localparam int IQ_MU = 4;
+  localparam int DC_SHIFT = 8;
+  localparam real PI = 3.14159265358979;
+
+  logic                                  clk = 1'b0;
+  logic                                  rst_n = 1'b0;
+  fgr_cfg_t                              cfg;
+  logic      [NUM_CHAINS-1:0]            adc_stb;
+  logic      [NUM_CHAINS-1:0][ADC_W-1:0] adc_i;
+  logic      [NUM_CHAINS-1:0][ADC_W-1:0] adc_q;
+  logic      [NUM_CHAINS-1:0][AGC_W-1:0] agc_gain;
+  logic                                  hold;
+  logic                                  iq_freeze;
+  logic                                  agc_hold;
+  logic                                  cs_vld;
+  fgr_cs_t                               cs;
+  logic      [NUM_CHAINS-1:0]            adc_ovr;
+  logic      [NUM_CHAINS-1:0]            gain_step;
+  fgr_cplx_t [NUM_CHAINS-1:0]            iq_w;
+  longint x_re, x_im;
+  longint w_re[NUM_CHAINS];
+  longint w_im[NUM_CHAINS];
+
+  // Sign-extend by arithmetic, so the checks do not depend on how the simulator widens struct members.
+  function automatic longint to_long(logic [SAMPLE_W-1:0] value);
+    longint result;
+    result = longint'({48'd0, value});
+    if (value[SAMPLE_W-1]) result = result - 65536;
+    return result;
+  endfunction
+
+  always_comb begin
+    x_re = to_long(cs[SAMPLE_W+:SAMPLE_W]);
+    x_im = to_long(cs[0+:SAMPLE_W]);
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      w_re[c] = to_long(iq_w[c][SAMPLE_W+:SAMPLE_W]);
+      w_im[c] = to_long(iq_w[c][0+:SAMPLE_W]);
+    end
+  end
+
+  always #5 clk = ~clk;
+
+  fgr_fe #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_dut (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_cfg      (cfg),
+      .i_adc_stb  (adc_stb),
+      .i_adc_i    (adc_i),
+      .i_adc_q    (adc_q),
+      .i_agc_gain (agc_gain),
+      .i_hold     (hold),
+      .i_iq_freeze(iq_freeze),
+      .o_agc_hold (agc_hold),
+      .o_cs_vld   (cs_vld),
+      .o_cs       (cs),
+      .o_adc_ovr  (adc_ovr),
+      .o_gain_step(gain_step),
+      .o_iq_w     (iq_w)
+  );
+
+  // STIMULUS
+  logic [ADC_W-1:0] code_i[NUM_CHAINS][NUM_SAMPLES];
+  logic [ADC_W-1:0] code_q[NUM_CHAINS][NUM_SAMPLES];
+  real alpha_re[NUM_CHAINS], alpha_im[NUM_CHAINS];
+  real beta_re[NUM_CHAINS], beta_im[NUM_CHAINS];
+  int seed;
+  string outdir;
+
+  function automatic real gauss();
+    real u1, u2;
+    u1 = (real'($urandom) + 1.0) / 4294967297.0;
+    u2 = real'($urandom) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  function automatic logic [ADC_W-1:0] quantize(real value);
+    int code;
+    code = int'(value);
+    if (code > 2047) code = 2047;
+    if (code < -2048) code = -2048;
+    return ADC_W'(code);
+  endfunction
+
+  task automatic make_stimulus();
+    real amp_db, phase_deg, gain, theta, phase, tone_re, tone_im, y_re, y_im;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      amp_db = (c % 2 == 0) ? 1.0 : -1.0;
+      phase_deg = (c < 2) ? 2.0 : -2.0;
+      gain = 10.0 ** (amp_db / 20.0);
+      theta = phase_deg * PI / 180.0;
+      // alpha = (1 + g e^-jt) / 2 and beta = (1 - g e^jt) / 2, after the reference thesis on IQ
+      // imbalance in OFDM receivers, section 3.2
+      alpha_re[c] = (1.0 + gain * $cos(theta)) / 2.0;
+      alpha_im[c] = -gain * $sin(theta) / 2.0;
+      beta_re[c] = (1.0 - gain * $cos(theta)) / 2.0;
+      beta_im[c] = -gain * $sin(theta) / 2.0;
+      for (int k = 0; k < NUM_SAMPLES; k++) begin
+        tone_re = 0.0;
+        tone_im = 0.0;
+        if (k >= TONE_START) begin
+          phase   = 2.0 * PI * real'(TONE_BIN) * real'(k) / real'(FFT_LEN) + 0.3 * c;
+          tone_re = 900.0 * $cos(phase);
+          tone_im = 900.0 * $sin(phase);
+        end
+        y_re = alpha_re[c] * tone_re - alpha_im[c] * tone_im
+             + beta_re[c] * tone_re + beta_im[c] * tone_im;
+        y_im = alpha_re[c] * tone_im + alpha_im[c] * tone_re
+             + beta_im[c] * tone_re - beta_re[c] * tone_im;
+        code_i[c][k] = quantize(y_re + 100.0 + 30.0 * c + 6.0 * gauss());
+        code_q[c][k] = quantize(y_im - 80.0 + 6.0 * gauss());
+      end
+    end
+  endtask
+
+  // STROBES
+  int unsigned cyc = 0;
+  int next_k[NUM_CHAINS];
+  int start_cyc[NUM_CHAINS];
+  int burst_left = 0;
+  int k_limit = NUM_SAMPLES;
+  logic [NUM_CHAINS-1:0] mask;
+  logic stim_on = 1'b0;
+
+  always_ff @(posedge clk) cyc <= cyc + 1;
+
+  function automatic logic all_done();
+    for (int c = 0; c < NUM_CHAINS; c++) if (next_k[c] < k_limit) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    adc_stb <= '0;
+    if (stim_on) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if ((int'(cyc) >= start_cyc[c]) && (next_k[c] < k_limit)
+            && ((((int'(cyc) - start_cyc[c]) % 4) == 0) || ((c == 0) && (burst_left > 0)))) begin
+          adc_stb[c] <= 1'b1;
+          adc_i[c]   <= code_i[c][next_k[c]];
+          adc_q[c]   <= code_q[c][next_k[c]];
+          next_k[c]  <= next_k[c] + 1;
+          if (next_k[c] == STEP_SAMPLE + 100 * c) agc_gain[c] <= agc_gain[c] + 7'd3;
+          if (c == 0 && next_k[c] == FREEZE_START) iq_freeze <= 1'b1;
+          if (c == 0 && next_k[c] == FREEZE_END) iq_freeze <= 1'b0;
+        end
+      end
+      if (burst_left > 0) burst_left <= burst_left - 1;
+    end
+  end
+
+  // MODEL STATE
+  typedef struct {
+    logic [ADC_W-1:0] i;
+    logic [ADC_W-1:0] q;
+  } sample_t;
+
+  sample_t queue_s[NUM_CHAINS][$];
+  longint dc_i[NUM_CHAINS], dc_q[NUM_CHAINS], pw[NUM_CHAINS], fl[NUM_CHAINS];
+  longint m_ii[NUM_CHAINS], m_qq[NUM_CHAINS], m_iq[NUM_CHAINS];
+  longint wa_re[NUM_CHAINS], wa_im[NUM_CHAINS], wp_re[NUM_CHAINS], wp_im[NUM_CHAINS];
+  int blank_cnt[NUM_CHAINS];
+  int unsigned step_cyc[NUM_CHAINS][$];
+  logic freeze_line[FE_LATENCY+2];
+  logic frozen_seen[NUM_CHAINS];
+  int frozen_beats[NUM_CHAINS];
+  logic [NUM_CHAINS-1:0] last_push;
+  logic [NUM_CHAINS-1:0][AGC_W-1:0] gain_prev;
+  logic gain_seen = 1'b0;
+  int errors = 0;
+  int beats = 0;
+  int ovr_count[NUM_CHAINS];
+  int step_count[NUM_CHAINS];
+  int blank_beats[NUM_CHAINS];
+  longint expect_sidx = 0;
+  int beat_index = 0;
+  longint sum_i[NUM_CHAINS], sum_q[NUM_CHAINS];
+  int dc_n[NUM_CHAINS];
+  int sample_n[NUM_CHAINS];
+  int w_file, z_file;
+  longint w_hold_re[NUM_CHAINS], w_hold_im[NUM_CHAINS];
+
+  function automatic longint asr(longint value, int shift);
+    return value >>> shift;
+  endfunction
+
+  function automatic longint sat(longint value, longint low, longint high);
+    if (value > high) return high;
+    if (value < low) return low;
+    return value;
+  endfunction
+
+  function automatic int msb(longint value);
+    int position;
+    position = -1;
+    for (int b = 0; b < 63; b++) if (value[b]) position = b;
+    return position;
+  endfunction
+
+  function automatic logic is_rail(logic [ADC_W-1:0] code);
+    return code == 12'h800 || code == 12'h7FF;
+  endfunction
+
+  function automatic logic is_clip(logic [ADC_W-1:0] code);
+    int value;
+    value = int'($signed(code));
+    return value >= 1792 || value <= -1792;
+  endfunction
+
+  int beats_before_reset = 0;
+
+  task automatic reset_model();
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      queue_s[c].delete();
+      step_cyc[c].delete();
+      dc_i[c] = 0;
+      dc_q[c] = 0;
+      pw[c] = 0;
+      fl[c] = (64'sd1 <<< 48) - 1;
+      m_ii[c] = 0;
+      m_qq[c] = 0;
+      m_iq[c] = 0;
+      wa_re[c] = 0;
+      wa_im[c] = 0;
+      wp_re[c] = 0;
+      wp_im[c] = 0;
+      blank_cnt[c] = 0;
+      frozen_seen[c] = 1'b0;
+    end
+    for (int k = 0; k <= FE_LATENCY + 1; k++) freeze_line[k] = 1'b0;
+    last_push   = '0;
+    expect_sidx = 0;
+    beat_index  = 0;
+  endtask
+
+  task automatic model_beat(int c, sample_t smp, logic blank, logic freeze, output longint z_re,
+                            output longint z_im);
+    longint s_i, s_q, y_i, y_q, p, floor_cap, target, pn, m2r, m2i, g_re, g_im, wq_re, wq_im;
+    longint prod_a, prod_b;
+    int   b;
+    logic gate;
+    s_i = longint'($signed(smp.i)) * 8;
+    s_q = longint'($signed(smp.q)) * 8;
+    y_i = s_i - asr(dc_i[c] + 16384, 15);
+    y_q = s_q - asr(dc_q[c] + 16384, 15);
+    if (!blank) begin
+      dc_i[c] = dc_i[c] + asr(s_i * 32768 - dc_i[c], DC_SHIFT);
+      dc_q[c] = dc_q[c] + asr(s_q * 32768 - dc_q[c], DC_SHIFT);
+      p = y_i * y_i + y_q * y_q;
+      pw[c] = pw[c] + asr(p - pw[c], 4);
+      gate = (pw[c] * 65536) > (fl[c] * 8);
+      if (pw[c] * 65536 < fl[c]) begin
+        fl[c] = fl[c] - ((fl[c] - pw[c] * 65536) >> 6);
+      end else begin
+        floor_cap = (fl[c] >> 16) * 4 * 65536;
+        target = (pw[c] * 65536 < floor_cap) ? pw[c] * 65536 : floor_cap;
+        fl[c] = fl[c] + ((target - fl[c]) >> 16);
+      end
+      if (fl[c] < 256 * 65536) fl[c] = 256 * 65536;
+      if (gate) begin
+        m_ii[c] = m_ii[c] + asr(y_i * y_i * 256 - m_ii[c], 10);
+        m_qq[c] = m_qq[c] + asr(y_q * y_q * 256 - m_qq[c], 10);
+        m_iq[c] = m_iq[c] + asr(y_i * y_q * 256 - m_iq[c], 10);
+      end
+    end
+    p = m_ii[c] + m_qq[c];
+    if (p != 0) begin
+      m2r = m_ii[c] - m_qq[c];
+      m2i = 2 * m_iq[c];
+      b   = msb(p);
+      if (b >= 15) begin
+        pn  = p >> (b - 15);
+        m2r = asr(m2r, b - 15);
+        m2i = asr(m2i, b - 15);
+      end else begin
+        pn  = p << (15 - b);
+        m2r = m2r <<< (15 - b);
+        m2i = m2i <<< (15 - b);
+      end
+      wq_re = asr(wa_re[c], 15);
+      wq_im = asr(wa_im[c], 15);
+      g_re = m2r * 32768 + wq_re * pn * 2;
+      g_im = m2i * 32768 + wq_im * pn * 2;
+      wa_re[c] = sat(wa_re[c] - asr(g_re, IQ_MU + 9), -(64'sd1 <<< 30), (64'sd1 <<< 30) - 1);
+      wa_im[c] = sat(wa_im[c] - asr(g_im, IQ_MU + 9), -(64'sd1 <<< 30), (64'sd1 <<< 30) - 1);
+    end
+    if (!freeze) begin
+      wp_re[c] = asr(wa_re[c], 15);
+      wp_im[c] = asr(wa_im[c], 15);
+    end
+    prod_a = wp_re[c] * y_i + wp_im[c] * y_q + 16384;
+    prod_b = wp_im[c] * y_i - wp_re[c] * y_q + 16384;
+    z_re   = sat(y_i + asr(prod_a, 15), -32768, 32767);
+    z_im   = sat(y_q + asr(prod_b, 15), -32768, 32767);
+    if (blank) begin
+      z_re = 0;
+      z_im = 0;
+    end
+  endtask
+
+  // MONITOR: PUSHES, OVERRUNS AND GAIN STEPS
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (!cfg.chain_mask[c]) queue_s[c].delete();
+        if (adc_ovr[c]) begin
+          ovr_count[c]++;
+          if (!last_push[c]) begin
+            $display("ERROR overrun pulse on chain %0d without a push", c);
+            errors++;
+          end else begin
+            void'(queue_s[c].pop_back());
+          end
+        end
+        if (adc_stb[c] && cfg.chain_mask[c]) begin
+          sample_t smp;
+          smp.i = adc_i[c];
+          smp.q = adc_q[c];
+          queue_s[c].push_back(smp);
+        end
+        last_push[c] = adc_stb[c] && cfg.chain_mask[c];
+        if (gain_seen && cfg.chain_mask[c] && agc_gain[c] != gain_prev[c])
+          step_cyc[c].push_back(cyc);
+        if (gain_step[c]) step_count[c]++;
+      end
+      gain_prev <= agc_gain;
+      gain_seen <= 1'b1;
+    end else begin
+      gain_seen <= 1'b0;
+    end
+  end
+
+  // MONITOR: OUTPUT BEATS
+  always @(posedge clk) begin
+    if (rst_n && cs_vld) begin
+      int c;
+      longint z_re, z_im;
+      logic blank, exp_sat, exp_clip;
+      sample_t smp;
+      int unsigned issue_cyc;
+      c = int'(cs.chain);
+      issue_cyc = cyc - (FE_LATENCY + 1);
+      beats++;
+      if (c != beat_index || cs.first != (c == 0) || cs.last != (c == NUM_CHAINS - 1)
+          || longint'(cs.sidx) != expect_sidx) begin
+        $display("ERROR beat order: chain %0d sidx %0d, expected chain %0d sidx %0d", c, cs.sidx,
+                 beat_index, expect_sidx);
+        errors++;
+      end
+      beat_index = (c + 1) % NUM_CHAINS;
+      if (cs.last) expect_sidx++;
+      if (!cfg.chain_mask[c]) begin
+        if (cs.en || cs.x != '0 || cs.sat || cs.clip || cs.blank) begin
+          $display("ERROR disabled chain %0d beat not zero", c);
+          errors++;
+        end
+      end else if (queue_s[c].size() == 0) begin
+        $display("ERROR chain %0d beat with no sample pushed", c);
+        errors++;
+      end else begin
+        smp = queue_s[c].pop_front();
+        while (step_cyc[c].size() > 0 && step_cyc[c][0] < issue_cyc) begin
+          void'(step_cyc[c].pop_front());
+          blank_cnt[c] = BLANK_LEN;
+        end
+        blank = (blank_cnt[c] != 0);
+        if (blank) begin
+          blank_cnt[c]--;
+          blank_beats[c]++;
+        end
+        exp_sat  = is_rail(smp.i) || is_rail(smp.q);
+        exp_clip = is_clip(smp.i) || is_clip(smp.q);
+        model_beat(c, smp, blank, freeze_line[FE_LATENCY+1], z_re, z_im);
+        if (!cs.en || cs.blank != blank || cs.sat != exp_sat || cs.clip != exp_clip
+            || longint'(x_re) != z_re || longint'(x_im) != z_im
+            || longint'(w_re[c]) != wp_re[c] || longint'(w_im[c]) != wp_im[c]) begin
+          if (errors < 20) begin
+            $display(
+                "ERROR sidx %0d chain %0d: got x=(%0d,%0d) blank %0b w=(%0d,%0d), model x=(%0d,%0d) blank %0b w=(%0d,%0d)",
+                cs.sidx, c, x_re, x_im, cs.blank, w_re[c], w_im[c], z_re, z_im, blank, wp_re[c],
+                wp_im[c]);
+          end
+          errors++;
+        end
+        if (sample_n[c] >= 2000 && sample_n[c] < TONE_START) begin
+          sum_i[c] += longint'(x_re);
+          sum_q[c] += longint'(x_im);
+          dc_n[c]++;
+        end
+        if (sample_n[c] < NUM_SAMPLES) begin
+          $fdisplay(w_file, "%0d %0d %0d %0d", c, sample_n[c], w_re[c], w_im[c]);
+          if (sample_n[c] >= NUM_SAMPLES - FFT_LEN) begin
+            $fdisplay(z_file, "%0d %0d %0d %0d", c, sample_n[c], x_re, x_im);
+          end
+        end
+        if (freeze_line[FE_LATENCY+1] && frozen_seen[c]
+            && (longint'(w_re[c]) != w_hold_re[c] || longint'(w_im[c]) != w_hold_im[c])) begin
+          $display("ERROR chain %0d applied w moved while frozen", c);
+          errors++;
+        end
+        frozen_seen[c] = freeze_line[FE_LATENCY+1];
+        w_hold_re[c]   = longint'(w_re[c]);
+        w_hold_im[c]   = longint'(w_im[c]);
+        if (freeze_line[FE_LATENCY+1]) frozen_beats[c]++;
+        sample_n[c]++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      #1;
+      for (int k = FE_LATENCY + 1; k > 0; k--) freeze_line[k] = freeze_line[k-1];
+      freeze_line[0] = iq_freeze;
+    end
+  end
+
+  // SEQUENCE
+  initial begin
+    int pushes_burst;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
+    void'($urandom(seed));
+    cfg = '0;
+    cfg.fft_log2 = 4'd6;
+    cfg.cp = 8'd16;
+    cfg.chain_mask = MAX_CHAINS'((1 << NUM_CHAINS) - 1);
+    cfg.stf_reps = 5'd10;
+    cfg.blank_len = 8'(BLANK_LEN);
+    cfg.iq_mu = 4'(IQ_MU);
+    cfg.dc_shift = 4'(DC_SHIFT);
+    adc_stb = '0;
+    adc_i = '0;
+    adc_q = '0;
+    agc_gain = '0;
+    hold = 1'b0;
+    iq_freeze = 1'b0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      dc_i[c] = 0;
+      dc_q[c] = 0;
+      pw[c] = 0;
+      fl[c] = (64'sd1 <<< 48) - 1;
+      m_ii[c] = 0;
+      m_qq[c] = 0;
+      m_iq[c] = 0;
+      wa_re[c] = 0;
+      wa_im[c] = 0;
+      wp_re[c] = 0;
+      wp_im[c] = 0;
+      blank_cnt[c] = 0;
+      ovr_count[c] = 0;
+      step_count[c] = 0;
+      blank_beats[c] = 0;
+      sum_i[c] = 0;
+      sum_q[c] = 0;
+      dc_n[c] = 0;
+      sample_n[c] = 0;
+      next_k[c] = 0;
+      // skewed strobes: clock phase c, and chain 2 a full sample later
+      start_cyc[c] = 40 + c + ((c == 2) ? 5 : 0);
+      w_hold_re[c] = 0;
+      w_hold_im[c] = 0;
+      frozen_seen[c] = 1'b0;
+      frozen_beats[c] = 0;
+    end
+    for (int k = 0; k <= FE_LATENCY + 1; k++) freeze_line[k] = 1'b0;
+    last_push = '0;
+    make_stimulus();
+    w_file = $fopen({outdir, "/fe_w.txt"}, "w");
+    z_file = $fopen({outdir, "/fe_z.txt"}, "w");
+    $fdisplay(w_file, "# chain sample w_re w_im");
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      $fdisplay(w_file, "# alpha %0d %.12f %.12f beta %.12f %.12f", c, alpha_re[c], alpha_im[c],
+                beta_re[c], beta_im[c]);
+    end
+    repeat (5) @(posedge clk);
+    rst_n   = 1'b1;
+    stim_on = 1'b1;
+
+    // hold path
+    @(posedge clk);
+    hold = 1'b1;
+    @(posedge clk);
+    #1
+    if (!agc_hold) begin
+      $display("ERROR o_agc_hold did not follow i_hold");
+      errors++;
+    end
+    hold = 1'b0;
+
+    while (!all_done()) @(posedge clk);
+    repeat (200) @(posedge clk);
+    $fclose(w_file);
+    $fclose(z_file);
+
+    // disabled chain, changed only while the stream is drained
+    stim_on = 1'b0;
+    if (NUM_CHAINS > 1) begin
+      for (int c = 0; c < NUM_CHAINS; c++) next_k[c] = 0;
+      k_limit = 400;
+      cfg.chain_mask[NUM_CHAINS-1] = 1'b0;
+      stim_on = 1'b1;
+      while (!all_done()) @(posedge clk);
+      stim_on = 1'b0;
+      repeat (100) @(posedge clk);
+      cfg.chain_mask[NUM_CHAINS-1] = 1'b1;
+    end
+
+    // overrun: chain 0 strobes every clock for 8 clocks
+    for (int c = 0; c < NUM_CHAINS; c++) next_k[c] = NUM_SAMPLES - 2000;
+    k_limit = NUM_SAMPLES - 1000;
+    stim_on = 1'b1;
+    repeat (400) @(posedge clk);
+    burst_left = 8;
+    while (!all_done()) @(posedge clk);
+    repeat (100) @(posedge clk);
+    stim_on = 1'b0;
+
+    // samples left behind by the overrun
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+    end
+
+    // reset in mid-traffic, strobes keep coming through it
+    for (int c = 0; c < NUM_CHAINS; c++) next_k[c] = NUM_SAMPLES - 3000;
+    k_limit = NUM_SAMPLES - 2000;
+    stim_on = 1'b1;
+    repeat (600) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    reset_model();
+    rst_n <= 1'b1;
+    beats_before_reset = beats;
+    while (!all_done()) @(posedge clk);
+    repeat (100) @(posedge clk);
+    stim_on = 1'b0;
+    repeat (50) @(posedge clk);
+    $display("MEASURE beats_after_reset %0d", beats - beats_before_reset);
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (queue_s[c].size() > 1) begin
+        $display("ERROR chain %0d has %0d samples left after the reset phase", c,
+                 queue_s[c].size());
+        errors++;
+      end
+    end
+    if (beats - beats_before_reset < 200 * NUM_CHAINS) begin
+      $display("ERROR only %0d beats after the reset", beats - beats_before_reset);
+      errors++;
+    end
+
+    // REPORT
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      real mean_i, mean_q;
+      mean_i = real'(sum_i[c]) / real'(dc_n[c]);
+      mean_q = real'(sum_q[c]) / real'(dc_n[c]);
+      $display("MEASURE dc_residual_chain%0d %.2f %.2f LSB16 (input DC %0d %0d)", c, mean_i,
+               mean_q, 8 * (100 + 30 * c), -640);
+      if (mean_i > 16.0 || mean_i < -16.0 || mean_q > 16.0 || mean_q < -16.0) begin
+        $display("ERROR chain %0d DC not removed", c);
+        errors++;
+      end
+      $display("MEASURE overruns_chain%0d %0d", c, ovr_count[c]);
+      $display("MEASURE gain_steps_chain%0d %0d blanked_beats %0d", c, step_count[c],
+               blank_beats[c]);
+      if (step_count[c] < 1 || blank_beats[c] != BLANK_LEN * step_count[c]) begin
+        $display("ERROR chain %0d blanking: %0d steps, %0d blanked beats", c, step_count[c],
+                 blank_beats[c]);
+        errors++;
+      end
+      $display("MEASURE frozen_beats_chain%0d %0d", c, frozen_beats[c]);
+    end
+    if (ovr_count[0] == 0) begin
+      $display("ERROR no overrun seen on chain 0");
+      errors++;
+    end
+    $display("MEASURE beats_checked %0d", beats);
+    if (errors == 0 && beats > NUM_SAMPLES * NUM_CHAINS) $display("RESULT PASS fe model match");
+    else $display("RESULT FAIL fe %0d errors, %0d beats", errors, beats);
+    $finish;
+  end
+
+  initial begin
+    #20ms;
+    $display("RESULT FAIL fe time-out");
+    $finish;
+  end
+
+endmodule
