@@ -314,9 +314,11 @@ module fgr_ram_1p #(
   end
 
   // ASSERTIONS
+  // The first clock edge is not checked, because the units' enables come from
+  // registers that a synchronous reset clears only at that edge.
 `ifndef SYNTHESIS
   a_addr_range :
-  assert property (@(posedge i_clk) i_en |-> int'(i_addr) < DEPTH)
+  assert property (@(posedge i_clk) (1'b1 ##1 i_en) |-> int'(i_addr) < DEPTH)
   else $error("fgr_ram_1p: address %0d beyond DEPTH %0d", i_addr, DEPTH);
 `endif
 

@@ -342,22 +342,24 @@ module fgr_ram_2p #(
   end
 
   // ASSERTIONS
+  // The first clock edge is not checked, because the units' enables come from
+  // registers that a synchronous reset clears only at that edge.
 `ifndef SYNTHESIS
   a_a_addr_range :
-  assert property (@(posedge i_clk) i_a_en |-> int'(i_a_addr) < DEPTH)
+  assert property (@(posedge i_clk) (1'b1 ##1 i_a_en) |-> int'(i_a_addr) < DEPTH)
   else $error("fgr_ram_2p: port A address %0d beyond DEPTH %0d", i_a_addr, DEPTH);
 
   a_b_addr_range :
-  assert property (@(posedge i_clk) i_b_en |-> int'(i_b_addr) < DEPTH)
+  assert property (@(posedge i_clk) (1'b1 ##1 i_b_en) |-> int'(i_b_addr) < DEPTH)
   else $error("fgr_ram_2p: port B address %0d beyond DEPTH %0d", i_b_addr, DEPTH);
 
   // The macros have no collision logic, so the flop model forbids the same cases.
   a_a_write_collision :
-  assert property (@(posedge i_clk) (i_a_en && i_a_we && i_b_en) |-> i_a_addr != i_b_addr)
+  assert property (@(posedge i_clk) (1'b1 ##1 (i_a_en && i_a_we && i_b_en)) |-> i_a_addr != i_b_addr)
   else $error("fgr_ram_2p: port A writes address %0d while port B accesses it", i_a_addr);
 
   a_b_write_collision :
-  assert property (@(posedge i_clk) (i_b_en && i_b_we && i_a_en) |-> i_a_addr != i_b_addr)
+  assert property (@(posedge i_clk) (1'b1 ##1 (i_b_en && i_b_we && i_a_en)) |-> i_a_addr != i_b_addr)
   else $error("fgr_ram_2p: port B writes address %0d while port A accesses it", i_b_addr);
 `endif
 
