@@ -21,11 +21,30 @@ saturates to N bits two's complement, ``bitlen(x)`` is the number of bits of
 |x| for x >= 0 and of -x-1 for x < 0, and ``div(n, d, F)`` is the library
 divider, sign(n)·floor(|n|·2^F / max(d, 1)) saturated to its Q_W.
 
-Ports beyond the top level
---------------------------
+Training exponent
+-----------------
 
-eq also has ``i_texp`` (per-chain training exponent, signed 5 bits), connected to
-est's ``o_texp`` and latched on ``i_noise_vld``.
+``i_texp`` (per-chain training exponent, signed 5 bits) comes from est's
+``o_texp`` and is latched on ``i_noise_vld``.
+
+Dividers
+--------
+
+Every division uses the library divider. One divider serves the noise
+reciprocals and the determinant reciprocals, tagged by use, and two more form
+the scales.
+
+===========  =====  =====  ===  ====  =========================================
+quotient     NUM_W  DEN_W  Q_W  FRAC  range of the result
+===========  =====  =====  ===  ====  =========================================
+r(c)         2      34     28   44    1 to 2^26
+q            2      34     28   44    2^14 + 1 to 2^15, kept as u16
+q0, q1       32     16     25   8     saturates at 2^24 - 1
+===========  =====  =====  ===  ====  =========================================
+
+The noise and determinant divisions share one input port. The noise
+reciprocals are issued in the clocks after ``i_noise_vld`` and always precede
+the first estimate beat, because ``o_eq_ready`` stays low until they are back.
 
 Noise reciprocal
 ----------------
@@ -68,7 +87,8 @@ Per entry:
 .. code-block:: text
 
    s    = max(0, bitlen(max(G11, G22)) - 15)
-   G11' = G11 >> s,  G22' = G22 >> s,  G12' = sat16(G12 >>> s) per component
+   G11' = max(1, G11 >> s),  G22' = max(1, G22 >> s)
+   G12' = sat16(G12 >>> s) per component, limited to -32767..32767
    D'   = G11'·G22' - G12'.re² - G12'.im²
    Dm   = max(D', 2^(2·(8-s))) for s < 8, max(D', 1) otherwise
    l    = 29 - (bitlen(Dm) - 1),  Dn = Dm << l          (2^29 <= Dn < 2^30)
@@ -78,6 +98,16 @@ The floor on Dm is the regularization. The true determinant of G is at least
 one because of the identity, and the floor keeps D' there after the
 truncations, so an entry whose chains are all deeply faded gets G close to I
 and bounded outputs.
+
+The floor of one on G11' and G22' keeps the identity alive once s reaches 9.
+Without it a data tone whose mirror is null (a11 = a21 = 0, so G11 = 256 and
+G12 = 0) loses its weights as soon as the other output's post-combining SNR
+passes about 45 dB, because G11' becomes zero and the column solve returns
+X = 0. With the floor, G11' cancels between adj(G') and D', so that output is
+exact to the divider's rounding. Its own scale (scale0 of a null tone k) is
+then too large, but it is never used. Note that when both tones are used and
+their diagonal terms differ by more than 2^15, the weaker output keeps only a
+few bits of G11' or G22'.
 
 Combiner
 --------
@@ -110,10 +140,12 @@ Per entry, for the two outputs,
 .. code-block:: text
 
    q0 = div(Dm, G22', 8),  q1 = div(Dm, G11', 8)
-   scale_i = min(65535, q_i << (s - 8)) for s >= 8, q_i >> (8 - s) otherwise
+   scale_i = min(65535, q_i << (s - 8))   for s >= 8
+   scale_i = min(65535, q_i >> (8 - s))   for s < 8
 
 scale0 belongs to tone k (and to DC and N/2), scale1 to tone h. Both are
-1/[G^-1]_ii in u8.8.
+1/[G^-1]_ii in u8.8 and saturate at 255.996 (65535) in every case, which a
+post-combining SNR above about 24 dB reaches.
 
 Solve timing
 ------------
@@ -134,6 +166,7 @@ W       W11, W12, W21, W22, 4 × 32 bits   1028 × 128, 1p          65 × 128, 1
 scale   scale1, scale0                    257 × 32, 1p            65 × 32, 1p
 shift   SH                                257 × 6, 1p             65 × 6, 1p
 beats   one estimate beat                 128 × 140, 2p           128 × 140, 2p
+output  tone, scale, last flag, X         32 × 58, flops          32 × 58, flops
 ======  ================================  ======================  ====================
 
 The W address is entry·NUM_CHAINS + chain. N = 512 can have 257 entries (255
@@ -144,20 +177,28 @@ change of the W word.
 Data pass
 ---------
 
-eq keeps a queue of two ``tb_done`` events. The head is handled in order:
+A ``tb_done`` with ``tag.drop`` set owns no half (fft kept it), so eq ignores it
+and never releases a half for it. Every other ``tb_done`` enters a two-deep queue.
+Two entries are enough, because fft has two halves and hands a half over only
+after eq has released it. The head is handled in order:
 
-1. A symbol with ``tag.drop`` set, or one whose slot is flushed while it waits,
-   is released at once with ``o_tb_rel`` and no request.
-2. Once W belongs to the head's slot, eq pulses ``o_sym_req_vld`` with the tag
-   and waits for ``i_sym_go`` or ``i_sym_drop`` (accepted from the request
-   clock on). On drop the half is released with no output.
-3. On go the pilot walk visits entries 0 to i_sc_pilots-1, then eq waits for
-   ``i_pc_vld``. With i_sc_pilots = 0 there is no pilot output and the phase
-   and slope are zero.
-4. The data walk visits entries 0 to i_sc_count-1 and skips, in one clock,
-   every entry without a data tone.
-5. The half is released when the last tone-buffer read of the data walk has
-   returned. A symbol that has entered is always finished.
+1. A head whose slot was flushed while it waited, or whose slot has been
+   flushed since that slot's last ``i_plan_vld``, is released with ``o_tb_rel``
+   and no request. Its W is gone.
+2. Once W belongs to the head's slot, eq pulses ``o_sym_req_vld`` with the tag,
+   in the clock after the head entered the queue at the earliest, and accepts
+   ``i_sym_go`` or ``i_sym_drop`` from the next clock on, however late it comes.
+   On drop the half is released with no output.
+3. On go one walk visits entries 0 to i_sc_count-1. Pilot outputs go to pilot
+   as they are made. Data outputs enter the output buffer, which holds them
+   until the phase and slope (``i_pc_vld``) of this symbol have arrived. With
+   i_sc_pilots = 0 the phase and slope are zero and nothing waits.
+4. The walk pauses while the phase is unknown and the buffer holds 20 or more
+   outputs, so the buffer never overflows for any tone map.
+5. The half is released, and the next head can request, in the clock after the
+   walk has ended, the buffer is empty and the last buffered output has entered
+   the rotation. A symbol that has entered the walk is always finished, also
+   when its slot is flushed in mid-pass.
 
 A visited entry takes max(C, 2) clocks. In its first C clocks eq reads the
 enabled chains in increasing order through ``o_tb_rd_*`` with k = 0 for DC and
@@ -178,20 +219,49 @@ d = x(c) - texp(c) limited to -15..3, and b = y << d or y >>> -d per component
 Outputs
 -------
 
-Within an entry tone k is sent before tone h. Pilot outputs go to pilot with
-z = X · conj(pilot value) (exact), first on the symbol's first pilot and last on
-the last pilot of entry i_sc_pilots-1. Data outputs are rotated by
+Within an entry tone k is sent before tone h, and every used tone of an entry
+is routed by its own type. Pilot outputs go to pilot with
+
+.. code-block:: text
+
+   z = X · conj(pilot value)
+
+where multiplying by a unit value swaps and negates components, and every
+negation saturates (-(-32768) gives 32767). ``first`` is set on the symbol's
+first pilot and ``last`` on the last pilot of entry i_sc_pilots-1.
+
+Data outputs leave in schedule order (so the data tones of pilot entries come
+first) and are rotated by
 
 .. code-block:: text
 
    theta = -(phase + ((slope·ks) >>> 4))  modulo 2^16
 
-with ks = k for k <= N/2 and k - N otherwise, through the library CORDIC
+with ks = t for a tone t <= N/2 and t - N otherwise, through the library CORDIC
 (rotation mode, DATA_W = 18, ITER = 14), and dt.x = sat16 of its outputs.
 dt.scale is scale0 for tone k and scale1 for tone h, dt.mod is the slot's plan
 modulation and dt.last marks the symbol's last data tone. For DC and N/2
 entries the tone type is taken from ``kind_lo``. The tone types are read from
 the schedule and the pilot values from the tone map.
+
+Timing
+------
+
+When the phase arrives before the walk ends, which it does whenever the pilot
+entries are few, the last data tone leaves 29 clocks after the last entry of
+the walk. ``make test TEST=eq`` (BUILD=large) measures the time from
+``i_tb_done_vld`` to the last ``o_dt_vld`` with ctl's shortest answer of two
+clocks:
+
+=========================================================  ======
+case                                                       clocks
+=========================================================  ======
+N = 64, four chains, every tone used (33 entries)          161
+N = 64, four chains, 26 entries                            133
+=========================================================  ======
+
+The 161 clocks contain the 132 clocks of the walk, the request and answer
+(3 clocks) and the pipeline (26 clocks, of which 18 are the CORDIC).
 
 Not built
 ---------

@@ -27,8 +27,17 @@ Burst plan and ports
 est keeps the last ``i_plan`` (slot and n_train). It starts a new accumulation
 when it is idle and a plan has arrived. A tone on ``i_tone`` is accepted when
 ``tag.train`` is set, ``tag.slot`` is the plan's slot, ``tag.idx < n_train``,
-``tag.drop`` is clear and the chain is enabled in ``chain_mask``. Tones that
-arrive while the previous estimate has not yet been sent are ignored.
+``tag.drop`` is clear and the chain is enabled in ``chain_mask``.
+
+Training that arrives while est is still busy with the previous burst (from the
+end of its training until its last beat is sent) is lost. est counts every such
+training symbol of the pending plan's slot in an internal saturating 8-bit
+counter, and when it next becomes idle it discards that plan instead of waiting
+for training that has already passed. eq then never gets W for the burst, and
+its symbols wait until ctl flushes the slot. A flush of the current slot
+returns est to idle from accumulation, drain or the wait for ``i_eq_ready``. A
+flush during the scan, the divisions or the stream is ignored, because they
+end within a few hundred clocks.
 
 =================  =====  ==========================================================
 port               dir    use
@@ -42,16 +51,17 @@ o_tm_addr/i_tm     out    tone map, read for every accepted tone
 o_sc_addr/i_sc     out    pair schedule, read once per entry during read-out
 i_eq_ready         in     eq can take an estimate
 o_est_vld/o_est    out    one beat per (entry, enabled chain)
-o_noise_vld        out    one-clock pulse, o_noise and o_texp are valid from then on
+o_noise_vld        out    one-clock pulse, o_noise, o_ratio, o_texp and o_img_off are
+                          valid in that clock and hold until the next pulse
 o_noise            out    per-chain noise variance, u16
 o_texp             out    per-chain training exponent, signed 5 bits
 o_ratio            out    per-chain residual IQ ratio, Q0.15 complex
 o_img_off          out    the image columns of the last estimate were zeroed
 =================  =====  ==========================================================
 
-``o_texp`` is not in the top-level port list yet. eq needs it to align data
-symbols with the training exponent, and the top level must connect it to eq's
-``i_texp``.
+eq needs ``o_texp`` to align data symbols with the training exponent, and ctl
+latches ``o_noise``, ``o_ratio`` and ``o_img_off`` for the status record on
+``o_noise_vld``.
 
 Residual phase
 --------------
@@ -89,6 +99,10 @@ training symbols, and sh(c) = min(E(c) - e0(c), 15).
 Noise
 -----
 
+The noise variance comes from the null tones of the burst's training symbols
+only. Null tones of data symbols are not used, so the minimum number of null
+tones must be met within the training symbols of one burst.
+
 Every accepted tone whose tone-map kind is null also adds its power to its
 chain's noise sum. The power is p = y.re² + y.im² of the FFT output before
 rotation, aligned as p << 2d for d >= 0 and p >> -2d otherwise, with the same
@@ -101,7 +115,9 @@ After the last training symbol, per enabled chain,
 
    noise(c) = max(1, min(65535, floor((S(c) >> (4 + 2·sh(c))) / max(M(c), 1))))
 
-through the library divider (FRAC = 15, the denominator given as M(c)·2^15).
+through the library divider (NUM_W = 50, DEN_W = 44, Q_W = 17, FRAC = 15, the
+denominator given as M(c)·2^15). A quotient above 65535 saturates in the divider
+at 65535.
 The variance in squared mantissa units at exponent E(c) is therefore
 noise(c)·16. A null tone whose mirror carries a signal also holds that tone's
 image, so at high SNR the estimate is biased upward by the image power.
@@ -177,30 +193,45 @@ noise variance is in the same scale, squared and divided by 16.
 Beat order and timing
 ---------------------
 
-After the last tone of training symbol n_train-1 of every enabled chain, est
-runs the noise divisions and pulses ``o_noise_vld``. From the second clock after
-that pulse it waits for ``i_eq_ready``, and in the clock after it sees the
-signal high it starts the stream. The stream has one beat per clock with no gap,
-entry 0 to i_sc_count-1 and within an entry the enabled chains in increasing
-order. ``o_est.last`` marks the final beat. ``o_img_off`` changes with
-``o_noise_vld`` and holds until the next one.
+After the last tone of training symbol n_train-1 of every enabled chain, and
+once the accumulation pipeline is empty, est decides img_off and sh(c) and
+scans the banks. The scan reads every (entry, enabled chain) in stream order,
+one per clock, and computes the beat values exactly as for the stream but sends
+nothing. It only feeds the residual-ratio moments below. In the tenth clock
+after the last scan read, est starts the divisions on consecutive clocks, first
+the noise of chains 0 to NUM_CHAINS-1, then the real and imaginary ratio of
+chain 0, chain 1 and so on. In the clock after the last quotient it pulses
+``o_noise_vld``.
+
+From the second clock after that pulse est waits for ``i_eq_ready``, and in the
+clock after it sees the signal high it starts the stream. The stream has one
+beat per clock with no gap, entry 0 to i_sc_count-1 and within an entry the
+enabled chains in increasing order. ``o_est.last`` marks the final beat.
+
+The scan adds i_sc_count·C clocks between the end of training and
+``o_noise_vld`` (1028 clocks for N = 512 and four chains). The first data
+symbol still meets its latency, because its tones reach eq one symbol period
+after the last training symbol.
 
 Residual ratio
 --------------
 
 When img_off is clear, est sums over every pair entry whose tones are both
-non-null, per chain and from the beat values,
+non-null, per chain and from the scanned beat values,
 
 .. code-block:: text
 
    num(c) += a12·conj(a22) + conj(a21)·a11      (44-bit signed per component)
    den(c) += |a22|² + |a11|²                    (44-bit unsigned)
 
-and after the last beat divides each component of num(c) by den(c) with the
-library divider (FRAC = 15), saturating to -32767..32767. The ratio estimates
-beta/conj(alpha) in Q0.15. When img_off is set, or a chain has no such pair,
-the ratio is zero. ``o_ratio`` updates within 200 clocks of the last beat and
-holds until the next estimate.
+and divides each component of num(c) by den(c) with the library divider
+(NUM_W = 50 with num sign-extended, DEN_W = 44, Q_W = 17, FRAC = 15),
+saturating the quotient to -32767..32767. The ratio estimates beta/conj(alpha)
+in Q0.15. When img_off is set, or a chain has no such pair, the ratio is zero.
+``o_ratio`` changes only during the divisions and is valid with
+``o_noise_vld``, so the DONE record carries the ratio of the same estimate as
+the noise. ``make test TEST=est`` checks it against a double-precision model
+of these moments to within 4 LSB.
 
 Memories
 --------
@@ -220,5 +251,8 @@ Not built
 ---------
 
 - Smoothing of the image ratio across neighbouring pairs (DR-9).
+- Noise from the null tones of data symbols (DR-11). The record would need a
+  second latch event in ctl to carry it.
+- A port for the count of lost training symbols, so that ctl can report it.
 - Compensation of the image rotation between training symbols (DR-1). Above
   ``img_cfo_limit`` the image columns are zeroed instead.

@@ -63,11 +63,8 @@ module fgr_eq
 
   typedef enum logic [2:0] {
     SY_IDLE,
-    SY_REQ,
     SY_WAIT,
-    SY_PIL,
-    SY_PC,
-    SY_DAT,
+    SY_WALK,
     SY_END,
     SY_REL
   } sym_e;
@@ -184,88 +181,105 @@ module fgr_eq
   sym_e                             sym_r;
   logic                             pass_active;
 
-  assign pass_active = (sym_r == SY_PIL) || (sym_r == SY_PC) || (sym_r == SY_DAT) ||
-      (sym_r == SY_END);
-  assign o_eq_ready = !solve_busy && !own_r && !pass_active && !i_noise_vld;
+  assign pass_active = (sym_r == SY_WALK) || (sym_r == SY_END);
+  assign o_eq_ready  = !solve_busy && !own_r && !pass_active && !i_noise_vld;
 
   // SYMBOL QUEUE
+  // A dropped symbol owns no half, so it is never queued. Owned halves are at most two.
   logic     [1:0] q_vld_r;
   logic     [1:0] q_pp_r;
+  logic     [1:0] q_flushed_r;
   fgr_tag_t [1:0] q_tag_r;
   logic           q_pop;
+  logic           q_push;
   fgr_tag_t       head;
+  logic     [1:0] q_flush_hit;
 
-  assign head = q_tag_r[0];
+  assign head   = q_tag_r[0];
+  assign q_push = i_tb_done_vld && !i_tb_done_tag.drop;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      q_flush_hit[i] = q_vld_r[i] && i_flush[q_tag_r[i].slot];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      q_vld_r <= '0;
-      q_pp_r  <= '0;
-      q_tag_r <= '0;
+      q_vld_r     <= '0;
+      q_pp_r      <= '0;
+      q_flushed_r <= '0;
+      q_tag_r     <= '0;
     end else begin
       if (q_pop) begin
-        q_vld_r <= {1'b0, q_vld_r[1]};
-        q_pp_r <= {1'b0, q_pp_r[1]};
-        q_tag_r[0] <= q_tag_r[1];
-        if (i_tb_done_vld) begin
+        q_vld_r     <= {1'b0, q_vld_r[1]};
+        q_pp_r      <= {1'b0, q_pp_r[1]};
+        q_flushed_r <= {1'b0, q_flushed_r[1] || q_flush_hit[1]};
+        q_tag_r[0]  <= q_tag_r[1];
+        if (q_push) begin
           if (q_vld_r[1]) begin
-            q_vld_r[1] <= 1'b1;
-            q_pp_r[1]  <= i_tb_done_pp;
-            q_tag_r[1] <= i_tb_done_tag;
+            q_vld_r[1]     <= 1'b1;
+            q_pp_r[1]      <= i_tb_done_pp;
+            q_flushed_r[1] <= 1'b0;
+            q_tag_r[1]     <= i_tb_done_tag;
           end else begin
-            q_vld_r[0] <= 1'b1;
-            q_pp_r[0]  <= i_tb_done_pp;
-            q_tag_r[0] <= i_tb_done_tag;
+            q_vld_r[0]     <= 1'b1;
+            q_pp_r[0]      <= i_tb_done_pp;
+            q_flushed_r[0] <= 1'b0;
+            q_tag_r[0]     <= i_tb_done_tag;
           end
         end
-      end else if (i_tb_done_vld) begin
-        if (q_vld_r[0]) begin
-          q_vld_r[1] <= 1'b1;
-          q_pp_r[1]  <= i_tb_done_pp;
-          q_tag_r[1] <= i_tb_done_tag;
-        end else begin
-          q_vld_r[0] <= 1'b1;
-          q_pp_r[0]  <= i_tb_done_pp;
-          q_tag_r[0] <= i_tb_done_tag;
+      end else begin
+        q_flushed_r <= q_flushed_r | q_flush_hit;
+        if (q_push) begin
+          if (q_vld_r[0]) begin
+            q_vld_r[1]     <= 1'b1;
+            q_pp_r[1]      <= i_tb_done_pp;
+            q_flushed_r[1] <= 1'b0;
+            q_tag_r[1]     <= i_tb_done_tag;
+          end else begin
+            q_vld_r[0]     <= 1'b1;
+            q_pp_r[0]      <= i_tb_done_pp;
+            q_flushed_r[0] <= 1'b0;
+            q_tag_r[0]     <= i_tb_done_tag;
+          end
         end
       end
     end
   end
 
   // WALK
+  localparam int FIFO_DEPTH = 32;
+  localparam int FIFO_AW = 5;
+  localparam int FIFO_MARGIN = 12;
+
   logic       [ENTRY_W:0] walk_e_r;
   logic       [CHAIN_W:0] walk_j_r;
-  logic                   walk_pil;
-  logic                   walk_dat;
-  logic                   walk_skip;
+  logic                   walk_on;
+  logic                   walk_stall;
   logic                   walk_entry_end;
   logic                   walk_read;
-  logic       [ENTRY_W:0] walk_limit;
   logic                   walk_done;
   fgr_pcorr_t             pc_r;
   logic                   pc_got_r;
-  logic       [      1:0] end_cnt_r;
+  logic       [FIFO_AW:0] fifo_count_r;
 
-  assign walk_pil = (sym_r == SY_PIL);
-  assign walk_dat = (sym_r == SY_DAT);
-  assign walk_limit = walk_pil ? i_sc_pilots : i_sc_count;
-  assign walk_skip = walk_dat && !has_kind(i_sc, TONE_DATA);
-  assign walk_read = (walk_pil || walk_dat) && !walk_skip && (walk_j_r < chain_count) &&
-      (walk_e_r < walk_limit);
-  assign walk_entry_end = walk_skip || (walk_j_r == entry_clocks - 1'b1);
-  assign walk_done = (walk_pil || walk_dat) &&
-      ((walk_e_r >= walk_limit) || (walk_entry_end && walk_e_r + 1'b1 == walk_limit));
+  // Hold the walk while the phase is unknown and the output buffer could fill.
+  assign walk_on = (sym_r == SY_WALK);
+  assign walk_stall = !pc_got_r && (32'(fifo_count_r) + FIFO_MARGIN >= FIFO_DEPTH);
+  assign walk_read = walk_on && !walk_stall && (walk_j_r < chain_count) && (walk_e_r < i_sc_count);
+  assign walk_entry_end = (walk_j_r == entry_clocks - 1'b1);
+  assign walk_done = walk_on && !walk_stall &&
+      ((walk_e_r >= i_sc_count) || (walk_entry_end && walk_e_r + 1'b1 == i_sc_count));
 
   logic solving_r;
 
-  assign o_sc_addr = (walk_pil || walk_dat) ? walk_e_r[ENTRY_W-1:0] : i_est.entry;
+  assign o_sc_addr = walk_on ? walk_e_r[ENTRY_W-1:0] : i_est.entry;
 
   // tone-buffer and memory reads
   logic [CHAIN_W-1:0] rd_chain;
-  logic [ TONE_W-1:0] rd_k;
 
   assign rd_chain = chain_list[walk_j_r[CHAIN_W-1:0]];
-  assign rd_k = (i_sc.kind == ENT_PAIR || i_sc.kind == ENT_DC) ? i_sc.k : '0;
   assign o_tb_rd_vld = walk_read;
   assign o_tb_rd_pp = q_pp_r[0];
   assign o_tb_rd_chain = rd_chain;
@@ -284,7 +298,7 @@ module fgr_eq
       .WIDTH(128)
   ) u_w (
       .i_clk  (i_clk),
-      .i_en   (sv_w_we || walk_read),
+      .i_en   (i_rst_n && (sv_w_we || walk_read)),
       .i_we   (sv_w_we),
       .i_addr (sv_w_we ? sv_w_addr : W_AW'(32'(walk_e_r) * NUM_CHAINS + 32'(rd_chain))),
       .i_wdata(sv_w_wdata),
@@ -296,7 +310,7 @@ module fgr_eq
       .WIDTH(6)
   ) u_sh (
       .i_clk  (i_clk),
-      .i_en   (sv_sh_we || ent_read),
+      .i_en   (i_rst_n && (sv_sh_we || ent_read)),
       .i_we   (sv_sh_we),
       .i_addr (sv_sh_we ? sv_sh_addr : E_AW'(walk_e_r)),
       .i_wdata(sv_sh_wdata),
@@ -308,7 +322,7 @@ module fgr_eq
       .WIDTH(32)
   ) u_scale (
       .i_clk  (i_clk),
-      .i_en   (sv_scale_we || ent_read),
+      .i_en   (i_rst_n && (sv_scale_we || ent_read)),
       .i_we   (sv_scale_we),
       .i_addr (sv_scale_we ? sv_scale_addr : E_AW'(walk_e_r)),
       .i_wdata(sv_scale_wdata),
@@ -320,7 +334,6 @@ module fgr_eq
     logic               vld;
     logic               first;
     logic               last;
-    logic               pil;
     logic [CHAIN_W-1:0] chain;
     logic [ENTRY_W-1:0] entry;
     fgr_sched_t         sc;
@@ -341,7 +354,6 @@ module fgr_eq
         vld: walk_read,
         first: walk_j_r == '0,
         last: walk_j_r == chain_count - 1'b1,
-        pil: walk_pil,
         chain: rd_chain,
         entry: walk_e_r[ENTRY_W-1:0],
         sc: i_sc,
@@ -503,12 +515,11 @@ module fgr_eq
   end
 
   // ENTRY RESULT
-  dctl_t                    d6;
-  fgr_cplx_t                x_lo;
-  fgr_cplx_t                x_hi;
-  logic        [      31:0] d6_scale;
-  logic signed [      25:0] slope_k;
-  logic        [TONE_W-1:0] tone_lo;
+  dctl_t                  d6;
+  fgr_cplx_t              x_lo;
+  fgr_cplx_t              x_hi;
+  logic      [      31:0] d6_scale;
+  logic      [TONE_W-1:0] tone_lo;
 
   assign tone_lo = (d5.sc.kind == ENT_NYQ) ? TONE_W'(n_tones >> 1) :
                    (d5.sc.kind == ENT_DC) ? '0 : d5.sc.k;
@@ -519,42 +530,33 @@ module fgr_eq
       x_lo <= '0;
       x_hi <= '0;
       d6_scale <= '0;
-      slope_k <= '0;
     end else begin
       d6 <= d5;
       x_lo <= '{re: round_sat16(acc0_re_r, d5_sh), im: round_sat16(acc0_im_r, d5_sh)};
       x_hi <= '{re: round_sat16(acc1_re_r, d5_sh), im: neg16(round_sat16(acc1_im_r, d5_sh))};
       d6_scale <= d5_scale;
-      slope_k <= 26'(pc_r.slope) * 26'(signed'({1'b0, tone_lo}));
       d6.sc.k <= tone_lo;
     end
   end
 
   // SERIALIZER
-  logic                      hi_pend_r;
-  dctl_t                     hi_ctl_r;
-  fgr_cplx_t                 hi_x_r;
-  logic        [       15:0] hi_scale_r;
-  logic signed [ANGLE_W-1:0] hi_angle_r;
+  logic                   hi_pend_r;
+  dctl_t                  hi_ctl_r;
+  fgr_cplx_t              hi_x_r;
+  logic      [      15:0] hi_scale_r;
 
-  logic                      ser_vld;
-  logic                      ser_hi;
-  dctl_t                     ser_ctl;
-  fgr_cplx_t                 ser_x;
-  logic        [       15:0] ser_scale;
-  logic        [ TONE_W-1:0] ser_tone;
-  logic signed [ANGLE_W-1:0] ser_angle;
-  logic                      ser_lo_use;
-  logic                      ser_hi_use;
-  fgr_tone_e                 want;
-  logic signed [ANGLE_W-1:0] angle_lo;
-  logic signed [ANGLE_W-1:0] angle_hi;
+  logic                   ser_vld;
+  logic                   ser_hi;
+  logic                   ser_pil;
+  dctl_t                  ser_ctl;
+  fgr_cplx_t              ser_x;
+  logic      [      15:0] ser_scale;
+  logic      [TONE_W-1:0] ser_tone;
+  logic                   ser_lo_use;
+  logic                   ser_hi_use;
 
-  assign want = d6.pil ? TONE_PILOT : TONE_DATA;
-  assign ser_lo_use = d6.vld && (d6.sc.kind_lo == want);
-  assign ser_hi_use = d6.vld && (d6.sc.kind == ENT_PAIR) && (d6.sc.kind_hi == want);
-  assign angle_lo = -(pc_r.phase + ANGLE_W'(slope_k >>> 4));
-  assign angle_hi = -(pc_r.phase + ANGLE_W'((-slope_k) >>> 4));
+  assign ser_lo_use = d6.vld && (d6.sc.kind_lo != TONE_NULL);
+  assign ser_hi_use = d6.vld && (d6.sc.kind == ENT_PAIR) && (d6.sc.kind_hi != TONE_NULL);
 
   always_comb begin
     ser_vld = 1'b0;
@@ -563,7 +565,6 @@ module fgr_eq
     ser_x = x_lo;
     ser_scale = d6_scale[15:0];
     ser_tone = d6.sc.k;
-    ser_angle = angle_lo;
     if (hi_pend_r) begin
       ser_vld = 1'b1;
       ser_hi = 1'b1;
@@ -571,7 +572,6 @@ module fgr_eq
       ser_x = hi_x_r;
       ser_scale = hi_scale_r;
       ser_tone = TONE_W'(n_tones - (TONE_W + 1)'(hi_ctl_r.sc.k));
-      ser_angle = hi_angle_r;
     end else if (ser_lo_use) begin
       ser_vld = 1'b1;
     end else if (ser_hi_use) begin
@@ -580,8 +580,8 @@ module fgr_eq
       ser_x = x_hi;
       ser_scale = d6_scale[31:16];
       ser_tone = TONE_W'(n_tones - (TONE_W + 1)'(d6.sc.k));
-      ser_angle = angle_hi;
     end
+    ser_pil = ser_hi ? (ser_ctl.sc.kind_hi == TONE_PILOT) : (ser_ctl.sc.kind_lo == TONE_PILOT);
   end
 
   always_ff @(posedge i_clk) begin
@@ -590,13 +590,11 @@ module fgr_eq
       hi_ctl_r <= '0;
       hi_x_r <= '0;
       hi_scale_r <= '0;
-      hi_angle_r <= '0;
     end else begin
       hi_pend_r <= !hi_pend_r && ser_lo_use && ser_hi_use;
       hi_ctl_r <= d6;
       hi_x_r <= x_hi;
       hi_scale_r <= d6_scale[31:16];
-      hi_angle_r <= angle_hi;
     end
   end
 
@@ -613,7 +611,7 @@ module fgr_eq
       o_pil_vld <= 1'b0;
       o_pil <= '0;
     end else begin
-      o_pil_vld <= ser_vld && ser_ctl.pil;
+      o_pil_vld <= ser_vld && ser_pil;
       o_pil.slot <= ser_ctl.tag.slot;
       o_pil.tone <= ser_tone;
       o_pil.first <= pil_first_r;
@@ -622,23 +620,84 @@ module fgr_eq
     end
   end
 
+  // DATA BUFFER
+  // Data outputs wait here until the symbol's pilot phase is known.
+  typedef struct packed {
+    logic [TONE_W-1:0]  tone;
+    logic [SCALE_W-1:0] scale;
+    logic               last;
+    fgr_cplx_t          x;
+  } dbuf_t;
+
+  dbuf_t               fifo_r       [FIFO_DEPTH];
+  logic  [FIFO_AW-1:0] fifo_wr_r;
+  logic  [FIFO_AW-1:0] fifo_rd_r;
+  logic                fifo_push;
+  logic                fifo_pop;
+  dbuf_t               fifo_in;
+  dbuf_t               fifo_out;
+  logic                ser_dat_last;
+
+  assign ser_dat_last = (ser_ctl.entry == last_entry_r) && (ser_hi == last_hi_r);
+  assign fifo_in = '{tone: ser_tone, scale: ser_scale, last: ser_dat_last, x: ser_x};
+  assign fifo_push = ser_vld && !ser_pil;
+  assign fifo_pop = pc_got_r && (fifo_count_r != '0);
+  assign fifo_out = fifo_r[fifo_rd_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fifo_wr_r <= '0;
+      fifo_rd_r <= '0;
+      fifo_count_r <= '0;
+      for (int i = 0; i < FIFO_DEPTH; i++) begin
+        fifo_r[i] <= '0;
+      end
+    end else begin
+      if (fifo_push) begin
+        fifo_r[fifo_wr_r] <= fifo_in;
+      end
+      fifo_wr_r <= fifo_wr_r + FIFO_AW'(fifo_push);
+      fifo_rd_r <= fifo_rd_r + FIFO_AW'(fifo_pop);
+      fifo_count_r <= fifo_count_r + (FIFO_AW + 1)'(fifo_push) - (FIFO_AW + 1)'(fifo_pop);
+    end
+  end
+
+  // PHASE RAMP
+  logic                   f1_vld;
+  dbuf_t                  f1;
+  logic signed [    25:0] f1_slope_k;
+  logic signed [TONE_W:0] out_ks;
+
+  assign out_ks = (fifo_out.tone <= TONE_W'(n_tones >> 1)) ?
+      signed'({1'b0, fifo_out.tone}) : signed'({1'b0, fifo_out.tone}) - signed'(n_tones);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      f1_vld <= 1'b0;
+      f1 <= '0;
+      f1_slope_k <= '0;
+    end else begin
+      f1_vld <= fifo_pop;
+      f1 <= fifo_out;
+      f1_slope_k <= 26'(pc_r.slope) * 26'(out_ks);
+    end
+  end
+
   // ROTATION
-  logic                        rot_in_vld;
-  logic        [ROT_TAG_W-1:0] rot_in_tag;
-  logic                        ser_dat_last;
   logic                        rot_vld;
   logic signed [    ROT_W-1:0] rot_x;
   logic signed [    ROT_W-1:0] rot_y;
   logic signed [  ANGLE_W-1:0] rot_z_unused;
+  logic        [ROT_TAG_W-1:0] rot_in_tag;
   logic        [ROT_TAG_W-1:0] rot_tag;
   fgr_tag_t                    rot_sym;
   logic        [   TONE_W-1:0] rot_tone;
   logic        [  SCALE_W-1:0] rot_scale;
   logic                        rot_last;
+  logic signed [  ANGLE_W-1:0] rot_angle;
 
-  assign rot_in_vld = ser_vld && !ser_ctl.pil;
-  assign ser_dat_last = (ser_ctl.entry == last_entry_r) && (ser_hi == last_hi_r);
-  assign rot_in_tag = {ser_ctl.tag, ser_tone, ser_scale, ser_dat_last};
+  assign rot_angle = -(pc_r.phase + ANGLE_W'(f1_slope_k >>> 4));
+  assign rot_in_tag = {head, f1.tone, f1.scale, f1.last};
   assign {rot_sym, rot_tone, rot_scale, rot_last} = rot_tag;
 
   fgr_cordic #(
@@ -649,11 +708,11 @@ module fgr_eq
   ) u_rot (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_vld   (rot_in_vld),
+      .i_vld   (f1_vld),
       .i_vector(1'b0),
-      .i_x     (ROT_W'(ser_x.re)),
-      .i_y     (ROT_W'(ser_x.im)),
-      .i_z     (ser_angle),
+      .i_x     (ROT_W'(f1.x.re)),
+      .i_y     (ROT_W'(f1.x.im)),
+      .i_z     (rot_angle),
       .i_tag   (rot_in_tag),
       .o_vld   (rot_vld),
       .o_x     (rot_x),
@@ -689,16 +748,33 @@ module fgr_eq
   // SYMBOL CONTROL
   logic head_ready;
   logic head_gone;
-  logic answer_go;
-  logic answer_drop;
+  logic pipe_busy;
+  logic [1:0] dead_r;  // slot flushed and not planned since
 
+  // A symbol announced after its slot's flush has no W left, so it is released unread.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dead_r <= '0;
+    end else begin
+      for (int i = 0; i < 2; i++) begin
+        if (i_plan_vld && 32'(i_plan.slot) == i) begin
+          dead_r[i] <= 1'b0;
+        end else if (i_flush[i]) begin
+          dead_r[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The head tag and phase feed the rotation input, so the pass ends only when both are used.
+  assign pipe_busy = d1.vld || d2.vld || d3.vld || d4.vld || d5.vld || d6.vld || hi_pend_r ||
+      (fifo_count_r != '0) || f1_vld;
   assign head_ready = q_vld_r[0] && own_r && (head.slot == own_slot_r);
-  assign head_gone = q_vld_r[0] && (head.drop || (i_flush[head.slot] && !head_ready));
-  assign answer_go = i_sym_go && ((sym_r == SY_REQ) || (sym_r == SY_WAIT));
-  assign answer_drop = i_sym_drop && ((sym_r == SY_REQ) || (sym_r == SY_WAIT));
-  assign o_sym_req_vld = (sym_r == SY_REQ);
+  assign head_gone = q_vld_r[0] &&
+      (q_flushed_r[0] || dead_r[head.slot] || (q_flush_hit[0] && !head_ready));
+  assign o_sym_req_vld = (sym_r == SY_IDLE) && !head_gone && head_ready;
   assign o_sym_req_tag = head;
-  assign q_pop = (sym_r == SY_REL) || (sym_r == SY_END && end_cnt_r == 2'd3);
+  assign q_pop = (sym_r == SY_REL) || (sym_r == SY_END && !pipe_busy && pc_got_r);
   assign o_tb_rel_vld = q_pop;
   assign o_tb_rel_pp = q_pp_r[0];
 
@@ -709,7 +785,6 @@ module fgr_eq
       walk_j_r <= '0;
       pc_r <= '0;
       pc_got_r <= 1'b0;
-      end_cnt_r <= '0;
       pil_first_r <= 1'b0;
       own_r <= 1'b0;
       own_slot_r <= '0;
@@ -745,11 +820,11 @@ module fgr_eq
         own_r <= 1'b0;
       end
 
-      if (i_pc_vld) begin
+      if (i_pc_vld && pass_active) begin
         pc_r <= i_pc;
         pc_got_r <= 1'b1;
       end
-      if (ser_vld && ser_ctl.pil) begin
+      if (ser_vld && ser_pil) begin
         pil_first_r <= 1'b0;
       end
 
@@ -757,48 +832,36 @@ module fgr_eq
         SY_IDLE: begin
           if (head_gone) begin
             sym_r <= SY_REL;
-          end else if (head_ready) begin
-            sym_r <= SY_REQ;
+          end else if (o_sym_req_vld) begin
+            sym_r <= SY_WAIT;
           end
         end
-        SY_REQ, SY_WAIT: begin
-          sym_r <= SY_WAIT;
-          if (answer_drop) begin
+        SY_WAIT: begin
+          if (i_sym_drop) begin
             sym_r <= SY_REL;
-          end else if (answer_go) begin
+          end else if (i_sym_go) begin
             walk_e_r <= '0;
             walk_j_r <= '0;
-            pc_got_r <= 1'b0;
             pil_first_r <= 1'b1;
-            if (i_sc_pilots == '0) begin
-              pc_r  <= '0;
-              sym_r <= SY_DAT;
+            pc_r <= '0;
+            pc_got_r <= (i_sc_pilots == '0);
+            sym_r <= SY_WALK;
+          end
+        end
+        SY_WALK: begin
+          if (walk_done) begin
+            sym_r <= SY_END;
+          end else if (!walk_stall) begin
+            if (walk_entry_end) begin
+              walk_e_r <= walk_e_r + 1'b1;
+              walk_j_r <= '0;
             end else begin
-              sym_r <= SY_PIL;
+              walk_j_r <= walk_j_r + 1'b1;
             end
           end
         end
-        SY_PIL, SY_DAT: begin
-          if (walk_done) begin
-            walk_e_r <= '0;
-            walk_j_r <= '0;
-            end_cnt_r <= '0;
-            sym_r <= walk_pil ? SY_PC : SY_END;
-          end else if (walk_entry_end) begin
-            walk_e_r <= walk_e_r + 1'b1;
-            walk_j_r <= '0;
-          end else begin
-            walk_j_r <= walk_j_r + 1'b1;
-          end
-        end
-        SY_PC: begin
-          if (pc_got_r || i_pc_vld) begin
-            sym_r <= SY_DAT;
-          end
-        end
         SY_END: begin
-          end_cnt_r <= end_cnt_r + 1'b1;
-          if (end_cnt_r == 2'd3) begin
+          if (!pipe_busy && pc_got_r) begin
             sym_r <= SY_IDLE;
           end
         end
@@ -808,15 +871,18 @@ module fgr_eq
   end
 
   logic unused_ok;
-  assign unused_ok = ^{i_nco_inc, i_cfg, i_plan, i_tm, rot_z_unused, rd_k, solving_r,
-                       i_est, ser_ctl};
+  assign unused_ok = ^{i_nco_inc, i_cfg, i_plan, i_tm, rot_z_unused, solving_r, i_est, ser_ctl,
+                       q_flushed_r};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_queue_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_tb_done_vld |-> !(q_vld_r[1] && !q_pop))
-  else $error("fgr_eq: third tone-buffer half announced");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_push |-> !(q_vld_r[1] && !q_pop))
+  else $error("fgr_eq: third owned tone-buffer half announced");
+
+  a_fifo_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fifo_count_r) <= FIFO_DEPTH)
+  else $error("fgr_eq: data buffer overflow");
 
   a_solve_outside_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sv_w_we |-> !pass_active)
@@ -824,7 +890,7 @@ module fgr_eq
 
   a_req_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_sym_go || i_sym_drop) |-> (sym_r == SY_REQ || sym_r == SY_WAIT))
+    (i_sym_go || i_sym_drop) |-> (sym_r == SY_WAIT))
   else $error("fgr_eq: symbol answer without a request");
 
   a_dt_known :

@@ -342,6 +342,12 @@ module fgr_eq_solve
     end
   end
 
+  // Keep the identity at one LSB or more, so that an output whose mirror is null or far
+  // stronger keeps its weights once the shift passes 8.
+  function automatic logic [14:0] floor_one(logic [14:0] value);
+    return (value == '0) ? 15'd1 : value;
+  endfunction
+
   rec_t e5;
   logic e5_vld;
 
@@ -353,8 +359,8 @@ module fgr_eq_solve
       e5_vld <= e4_vld;
       e5.last <= e4_last;
       e5.entry <= e4_entry;
-      e5.g11 <= 15'(e4_g11 >>> e4_s);
-      e5.g22 <= 15'(e4_g22 >>> e4_s);
+      e5.g11 <= floor_one(15'(e4_g11 >>> e4_s));
+      e5.g22 <= floor_one(15'(e4_g22 >>> e4_s));
       e5.g12_re <= sat16_g(e4_g12_re >>> e4_s);
       e5.g12_im <= sat16_g(e4_g12_im >>> e4_s);
       e5.l <= '0;

@@ -58,11 +58,11 @@ module fgr_est
     ST_IDLE,
     ST_ACC,
     ST_DRAIN,
-    ST_NOISE,
+    ST_SCAN,
+    ST_SETTLE,
+    ST_DIVIDE,
     ST_WAIT,
-    ST_STREAM,
-    ST_FLUSH,
-    ST_RATIO
+    ST_STREAM
   } state_e;
 
   typedef enum logic [1:0] {
@@ -149,9 +149,11 @@ module fgr_est
   logic                                 armed_r;
   logic   [     ENTRY_W:0]              entry_r;
   logic   [   CHAIN_W-1:0]              chain_r;
-  logic   [     CHAIN_W:0]              issue_r;
+  logic   [   CHAIN_W+1:0]              issue_r;
   logic   [   CHAIN_W+1:0]              back_r;
   logic   [           3:0]              drain_r;
+  logic                                 miss_pend_r;
+  logic   [           7:0]              missed_r;  // training symbols lost while busy
 
   logic   [NUM_CHAINS-1:0]              mask;
   logic   [   CHAIN_W-1:0]              first_chain;
@@ -462,29 +464,35 @@ module fgr_est
   assign div_out_chain = div_out_tag[CHAIN_W-1:0];
 
   // RATIO MOMENTS
-  logic signed [RAT_W-1:0] rat_num_re_r[NUM_CHAINS];
-  logic signed [RAT_W-1:0] rat_num_im_r[NUM_CHAINS];
-  logic        [RAT_W-1:0] rat_den_r   [NUM_CHAINS];
+  logic signed [  RAT_W-1:0] rat_num_re_r[NUM_CHAINS];
+  logic signed [  RAT_W-1:0] rat_num_im_r[NUM_CHAINS];
+  logic        [  RAT_W-1:0] rat_den_r   [NUM_CHAINS];
+
+  logic        [CHAIN_W+1:0] ratio_index;
+  logic        [CHAIN_W-1:0] ratio_chain;
+
+  assign ratio_index = issue_r - (CHAIN_W + 2)'(NUM_CHAINS);
+  assign ratio_chain = ratio_index[CHAIN_W:1];
 
   always_comb begin
     div_vld = 1'b0;
     div_num = '0;
     div_den = '0;
     div_tag = '0;
-    if (state_r == ST_NOISE && 32'(issue_r) < NUM_CHAINS) begin
+    if (state_r == ST_DIVIDE && 32'(issue_r) < NUM_CHAINS) begin
       div_vld = 1'b1;
       div_num = DIV_NUM_W'(nacc_r[issue_r[CHAIN_W-1:0]] >> (4 + 2 * shift_r[issue_r[CHAIN_W-1:0]]));
       div_den = DIV_DEN_W'(ncnt_r[issue_r[CHAIN_W-1:0]]) << 15;
       div_tag = {DIV_NOISE, issue_r[CHAIN_W-1:0]};
-    end else if (state_r == ST_RATIO && 32'(issue_r) < 2 * NUM_CHAINS) begin
+    end else if (state_r == ST_DIVIDE && 32'(issue_r) < 3 * NUM_CHAINS) begin
       div_vld = 1'b1;
-      div_den = rat_den_r[issue_r[CHAIN_W:1]];
-      if (issue_r[0]) begin
-        div_num = DIV_NUM_W'(rat_num_im_r[issue_r[CHAIN_W:1]]);
-        div_tag = {DIV_IM, issue_r[CHAIN_W:1]};
+      div_den = rat_den_r[ratio_chain];
+      if (ratio_index[0]) begin
+        div_num = DIV_NUM_W'(rat_num_im_r[ratio_chain]);
+        div_tag = {DIV_IM, ratio_chain};
       end else begin
-        div_num = DIV_NUM_W'(rat_num_re_r[issue_r[CHAIN_W:1]]);
-        div_tag = {DIV_RE, issue_r[CHAIN_W:1]};
+        div_num = DIV_NUM_W'(rat_num_re_r[ratio_chain]);
+        div_tag = {DIV_RE, ratio_chain};
       end
     end
   end
@@ -495,7 +503,7 @@ module fgr_est
   logic [CHAIN_W-1:0] next_chain;
 
   assign o_sc_addr  = entry_r[ENTRY_W-1:0];
-  assign out_issue  = (state_r == ST_STREAM);
+  assign out_issue  = (state_r == ST_STREAM) || (state_r == ST_SCAN);
   assign entry_done = (chain_r == last_chain);
   assign last_beat  = out_issue && entry_done && (entry_r + 1'b1 == i_sc_count);
 
@@ -522,6 +530,7 @@ module fgr_est
   // READ-OUT PIPELINE
   typedef struct packed {
     logic               vld;
+    logic               emit;     // stream beat, else a ratio scan
     logic               last;
     logic [ENTRY_W-1:0] entry;
     logic [CHAIN_W-1:0] chain;
@@ -626,6 +635,7 @@ module fgr_est
     end else begin
       r1_ctl <= '{
           vld: out_issue,
+          emit: state_r == ST_STREAM,
           last: last_beat,
           entry: entry_r[ENTRY_W-1:0],
           chain: chain_r,
@@ -692,13 +702,20 @@ module fgr_est
     end
   end
 
+  logic     scan_vld_r;
+  fgr_est_t scan_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_est_vld <= 1'b0;
       o_est <= '0;
+      scan_vld_r <= 1'b0;
+      scan_r <= '0;
     end else begin
-      o_est_vld <= r4_ctl.vld;
-      o_est <= r4_ctl.vld ? beat : '0;
+      o_est_vld <= r4_ctl.vld && r4_ctl.emit;
+      o_est <= (r4_ctl.vld && r4_ctl.emit) ? beat : '0;
+      scan_vld_r <= r4_ctl.vld && !r4_ctl.emit;
+      scan_r <= (r4_ctl.vld && !r4_ctl.emit) ? beat : '0;
     end
   end
 
@@ -713,7 +730,7 @@ module fgr_est
   fgr_tone_e                 r5_kind_lo;
   fgr_tone_e                 r5_kind_hi;
 
-  assign moment_use = o_est_vld && !img_off_r && (r5_kind == ENT_PAIR) &&
+  assign moment_use = scan_vld_r && !img_off_r && (r5_kind == ENT_PAIR) &&
       (r5_kind_lo != TONE_NULL) && (r5_kind_hi != TONE_NULL);
 
   always_ff @(posedge i_clk) begin
@@ -731,13 +748,13 @@ module fgr_est
       r5_kind_lo <= r4_ctl.kind_lo;
       r5_kind_hi <= r4_ctl.kind_hi;
       m_vld <= moment_use;
-      m_chain <= o_est.chain;
-      m_num_re <= 34'(o_est.a12.re * o_est.a22.re) + 34'(o_est.a12.im * o_est.a22.im) +
-          34'(o_est.a21.re * o_est.a11.re) + 34'(o_est.a21.im * o_est.a11.im);
-      m_num_im <= 34'(o_est.a12.im * o_est.a22.re) - 34'(o_est.a12.re * o_est.a22.im) +
-          34'(o_est.a21.re * o_est.a11.im) - 34'(o_est.a21.im * o_est.a11.re);
-      m_den <= 34'(o_est.a22.re * o_est.a22.re) + 34'(o_est.a22.im * o_est.a22.im) +
-          34'(o_est.a11.re * o_est.a11.re) + 34'(o_est.a11.im * o_est.a11.im);
+      m_chain <= scan_r.chain;
+      m_num_re <= 34'(scan_r.a12.re * scan_r.a22.re) + 34'(scan_r.a12.im * scan_r.a22.im) +
+          34'(scan_r.a21.re * scan_r.a11.re) + 34'(scan_r.a21.im * scan_r.a11.im);
+      m_num_im <= 34'(scan_r.a12.im * scan_r.a22.re) - 34'(scan_r.a12.re * scan_r.a22.im) +
+          34'(scan_r.a21.re * scan_r.a11.im) - 34'(scan_r.a21.im * scan_r.a11.re);
+      m_den <= 34'(scan_r.a22.re * scan_r.a22.re) + 34'(scan_r.a22.im * scan_r.a22.im) +
+          34'(scan_r.a11.re * scan_r.a11.re) + 34'(scan_r.a11.im * scan_r.a11.im);
     end
   end
 
@@ -748,7 +765,7 @@ module fgr_est
         rat_num_im_r[c] <= '0;
         rat_den_r[c] <= '0;
       end
-    end else if (state_r == ST_WAIT) begin
+    end else if (state_r == ST_DRAIN) begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
         rat_num_re_r[c] <= '0;
         rat_num_im_r[c] <= '0;
@@ -762,7 +779,20 @@ module fgr_est
   end
 
   // CONTROL
-  logic                  train_end;
+  logic train_end;
+  logic miss_tone;
+
+  assign miss_tone = i_tone_vld && i_tone.last && i_tone.tag.train && !i_tone.tag.drop &&
+      plan_pend_r && (i_tone.tag.slot == plan_slot_r) && (state_r != ST_ACC);
+
+  function automatic logic signed [15:0] sat_ratio(logic signed [DIV_Q_W-1:0] value);
+    if (value > 32767) begin
+      return 16'sd32767;
+    end else if (value < -32767) begin
+      return -16'sd32767;
+    end
+    return 16'(value);
+  endfunction
   logic [NUM_CHAINS-1:0] seen_nxt;
 
   always_comb begin
@@ -797,6 +827,8 @@ module fgr_est
       drain_r <= '0;
       nacc_r <= '0;
       ncnt_r <= '0;
+      miss_pend_r <= 1'b0;
+      missed_r <= '0;
       o_noise_vld <= 1'b0;
       o_noise <= '0;
       o_texp <= '0;
@@ -832,9 +864,20 @@ module fgr_est
         ncnt_r[p1_chain] <= ncnt_r[p1_chain] + 1'b1;
       end
 
+      // training lost while the previous estimate is still being sent
+      if (i_plan_vld) begin
+        miss_pend_r <= 1'b0;
+      end else if (miss_tone) begin
+        miss_pend_r <= 1'b1;
+        missed_r <= (missed_r == 8'hFF) ? missed_r : missed_r + 1'b1;
+      end
+
       case (state_r)
         ST_IDLE: begin
-          if (plan_pend_r && !i_plan_vld) begin
+          if (plan_pend_r && !i_plan_vld && miss_pend_r) begin
+            plan_pend_r <= 1'b0;
+            miss_pend_r <= 1'b0;
+          end else if (plan_pend_r && !i_plan_vld) begin
             state_r <= ST_ACC;
             plan_pend_r <= 1'b0;
             slot_r <= plan_slot_r;
@@ -853,10 +896,13 @@ module fgr_est
           end
         end
         ST_DRAIN: begin
-          if (inflight_r == '0 && !s0_vld && !p1_vld) begin
-            state_r <= ST_NOISE;
-            issue_r <= '0;
-            back_r <= '0;
+          if (flush_hit) begin
+            state_r <= ST_IDLE;
+          end else if (inflight_r == '0 && !s0_vld && !p1_vld) begin
+            state_r <= (i_sc_count == '0) ? ST_SETTLE : ST_SCAN;
+            entry_r <= '0;
+            chain_r <= first_chain;
+            drain_r <= '0;
             img_off_r <= (ntrain_r == 3'd1) ||
                 ((i_nco_inc[NCO_W-1] ? NCO_W'(-i_nco_inc) : NCO_W'(i_nco_inc)) >
                  NCO_W'(i_cfg.img_cfo_limit));
@@ -866,14 +912,32 @@ module fgr_est
             end
           end
         end
-        ST_NOISE: begin
-          if (32'(issue_r) < NUM_CHAINS) begin
+        ST_SCAN: begin
+          if (last_beat) begin
+            state_r <= ST_SETTLE;
+            drain_r <= '0;
+          end else if (entry_done) begin
+            chain_r <= first_chain;
+            entry_r <= entry_r + 1'b1;
+          end else begin
+            chain_r <= next_chain;
+          end
+        end
+        ST_SETTLE: begin
+          drain_r <= drain_r + 1'b1;
+          if (drain_r == 4'd8) begin
+            state_r <= ST_DIVIDE;
+            issue_r <= '0;
+            back_r  <= '0;
+          end
+        end
+        ST_DIVIDE: begin
+          if (32'(issue_r) < 3 * NUM_CHAINS) begin
             issue_r <= issue_r + 1'b1;
           end
-          if (div_out_vld && div_out_kind == DIV_NOISE) begin
-            o_noise[div_out_chain] <= (div_q < 17'sd1) ? 16'd1 : 16'(div_q);
+          if (div_out_vld) begin
             back_r <= back_r + 1'b1;
-            if (32'(back_r) == NUM_CHAINS - 1) begin
+            if (32'(back_r) == 3 * NUM_CHAINS - 1) begin
               o_noise_vld <= 1'b1;
               o_img_off   <= img_off_r;
               for (int c = 0; c < NUM_CHAINS; c++) begin
@@ -883,19 +947,29 @@ module fgr_est
               armed_r <= 1'b0;
             end
           end
+          if (div_out_vld && div_out_kind == DIV_NOISE) begin
+            o_noise[div_out_chain] <= (div_q < 17'sd1) ? 16'd1 : 16'(div_q);
+          end
+          if (div_out_vld && div_out_kind == DIV_RE) begin
+            o_ratio[div_out_chain].re <= sat_ratio(div_q);
+          end
+          if (div_out_vld && div_out_kind == DIV_IM) begin
+            o_ratio[div_out_chain].im <= sat_ratio(div_q);
+          end
         end
         ST_WAIT: begin
           armed_r <= 1'b1;
-          if (armed_r && i_eq_ready) begin
+          if (flush_hit) begin
+            state_r <= ST_IDLE;
+          end else if (armed_r && i_eq_ready) begin
             entry_r <= '0;
             chain_r <= first_chain;
-            state_r <= (i_sc_count == '0) ? ST_FLUSH : ST_STREAM;
+            state_r <= (i_sc_count == '0) ? ST_IDLE : ST_STREAM;
           end
         end
         ST_STREAM: begin
           if (last_beat) begin
-            state_r <= ST_FLUSH;
-            drain_r <= '0;
+            state_r <= ST_IDLE;
           end else if (entry_done) begin
             chain_r <= first_chain;
             entry_r <= entry_r + 1'b1;
@@ -903,42 +977,15 @@ module fgr_est
             chain_r <= next_chain;
           end
         end
-        ST_FLUSH: begin
-          drain_r <= drain_r + 1'b1;
-          if (drain_r == 4'd8) begin
-            state_r <= ST_RATIO;
-            issue_r <= '0;
-            back_r  <= '0;
-          end
-        end
-        ST_RATIO: begin
-          if (32'(issue_r) < 2 * NUM_CHAINS) begin
-            issue_r <= issue_r + 1'b1;
-          end
-          if (div_out_vld) begin
-            back_r <= back_r + 1'b1;
-            if (32'(back_r) == 2 * NUM_CHAINS - 1) begin
-              state_r <= ST_IDLE;
-            end
-          end
-        end
         default: state_r <= ST_IDLE;
       endcase
-
-      if (div_out_vld && div_out_kind == DIV_RE) begin
-        o_ratio[div_out_chain].re <= (div_q > 17'sd32767) ? 16'sd32767 :
-                                     (div_q < -17'sd32767) ? -16'sd32767 : 16'(div_q);
-      end
-      if (div_out_vld && div_out_kind == DIV_IM) begin
-        o_ratio[div_out_chain].im <= (div_q > 17'sd32767) ? 16'sd32767 :
-                                     (div_q < -17'sd32767) ? -16'sd32767 : 16'(div_q);
-      end
     end
   end
 
   logic unused_ok;
   assign unused_ok = ^{i_sc_pilots, rot_z_unused, div_sat_unused, i_cfg, i_plan, i_tph_idx, i_tm,
-                       rot_tag[0], wr_old.code, bank_lo_unused, bank_hi_unused};
+                       rot_tag[0], wr_old.code, bank_lo_unused, bank_hi_unused, missed_r,
+                       ratio_index[CHAIN_W+1], scan_r.slot, scan_r.entry, scan_r.last};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -17,6 +17,7 @@ module tb_eq
   // DUT SIGNALS
   fgr_cfg_t                               cfg;
   logic                                   plan_vld;
+  logic       [           1:0]            flush;
   fgr_plan_t                              plan;
   logic                                   est_vld;
   fgr_est_t                               est;
@@ -31,6 +32,7 @@ module tb_eq
   logic       [     ENTRY_W:0]            sc_count;
   logic       [     ENTRY_W:0]            sc_pilots;
   logic                                   tb_done_vld;
+  logic                                   tb_done_pp;
   fgr_tag_t                               tb_done_tag;
   logic                                   tb_rd_vld;
   logic                                   tb_rd_pp;
@@ -60,7 +62,7 @@ module tb_eq
       .i_cfg        (cfg),
       .i_plan_vld   (plan_vld),
       .i_plan       (plan),
-      .i_flush      (2'b00),
+      .i_flush      (flush),
       .i_est_vld    (est_vld),
       .i_est        (est),
       .i_noise_vld  (noise_vld),
@@ -75,7 +77,7 @@ module tb_eq
       .i_sc_count   (sc_count),
       .i_sc_pilots  (sc_pilots),
       .i_tb_done_vld(tb_done_vld),
-      .i_tb_done_pp (1'b0),
+      .i_tb_done_pp (tb_done_pp),
       .i_tb_done_tag(tb_done_tag),
       .o_tb_rd_vld  (tb_rd_vld),
       .o_tb_rd_pp   (tb_rd_pp),
@@ -106,8 +108,13 @@ module tb_eq
   assign tm = tmap[tm_addr];
   assign sc = sched[sc_addr];
 
+  // map 0: guard band, map 1: every tone used, map 2: guard band and tones 3 and 11 null
+  int map_mode;
+
   function automatic fgr_tone_e kind_of(int t);
+    if (map_mode == 1) return (t == 7 || t == 21 || t == 43 || t == 57) ? TONE_PILOT : TONE_DATA;
     if (t == 0 || t == 32 || (t >= 27 && t <= 38)) return TONE_NULL;
+    if (map_mode == 2 && (t == 3 || t == 11)) return TONE_NULL;
     if (t == 7 || t == 21 || t == 43 || t == 50) return TONE_PILOT;
     return TONE_DATA;
   endfunction
@@ -275,15 +282,20 @@ module tb_eq
   endtask
 
   // STIMULUS
+  int  noise_lo;
+  int  noise_hi;
+  bit  image_zero;
+  real pilot_gain;
+
   task automatic make_burst(bit [NUM_CHAINS-1:0] m, int faded_entry);
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      noise_val[c] = $urandom_range(40, 400);
+      noise_val[c] = $urandom_range(noise_lo, noise_hi);
       exp_train[c] = $urandom_range(0, 3) - 1;
       exp_data[c]  = exp_train[c] + $urandom_range(0, 2) - 1;
     end
     for (int t = 0; t < N; t++) begin
       if (tmap[t].kind == TONE_NULL) x_tx[t] = cx(0, 0);
-      else if (tmap[t].kind == TONE_PILOT) x_tx[t] = uv(tmap[t].pilot);
+      else if (tmap[t].kind == TONE_PILOT) x_tx[t] = cscale(uv(tmap[t].pilot), pilot_gain);
       else begin
         int lvl_re, lvl_im;
         lvl_re  = $urandom_range(0, 3);
@@ -300,6 +312,12 @@ module tb_eq
         for (int i = 0; i < 4; i++) begin
           a_re[e][c][i] = $rtoi(amp * gauss() * ((i == 1 || i == 2) ? 0.03 : 1.0));
           a_im[e][c][i] = $rtoi(amp * gauss() * ((i == 1 || i == 2) ? 0.03 : 1.0));
+        end
+        if (image_zero) begin
+          a_re[e][c][1] = 0;
+          a_im[e][c][1] = 0;
+          a_re[e][c][2] = 0;
+          a_im[e][c][2] = 0;
         end
         if (s.kind != ENT_PAIR || s.kind_hi == TONE_NULL) begin
           a_re[e][c][1] = 0;
@@ -358,8 +376,13 @@ module tb_eq
 
   // CHECKERS
   int pil_count, dt_count, pil_last_seen, dt_last_seen;
-  int exp_pil, exp_dt;
+  int exp_pil, exp_dt, exp_pil_sym;
   int pc_phase, pc_slope;
+  int pil_sat;
+  int go_delay;
+  int rel_count;
+  int last_dt_time;
+  int rel_pp_seen[2];
   real tol_abs;
 
   function automatic void check_x(string what, int tone, fgr_cplx_t got, cx_t want);
@@ -391,7 +414,15 @@ module tb_eq
       cx_t want;
       want = cscale(cmul(xhat[pil.tone], cconj(uv(tmap[pil.tone].pilot))), 8192.0);
       check_x("pilot", pil.tone, pil.z, want);
-      if (pil.first != (pil_count == 0)) begin
+      // a saturated X must give a saturated z of the right sign, never a wrapped one
+      if ((want.re > 32800 && int'(pil.z.re) < 32767) || (want.re < -32800 && int'(pil.z.re) > -32767)
+          || (want.im > 32800 && int'(pil.z.im) < 32767) ||
+          (want.im < -32800 && int'(pil.z.im) > -32767)) begin
+        errors++;
+        $display("MISMATCH pilot saturation tone %0d got (%0d,%0d)", pil.tone, pil.z.re, pil.z.im);
+      end
+      if (want.re > 32800 || want.re < -32800 || want.im > 32800 || want.im < -32800) pil_sat++;
+      if (pil.first != (pil_count % (exp_pil_sym == 0 ? 1 : exp_pil_sym) == 0)) begin
         errors++;
         $display("MISMATCH pilot first flag");
       end
@@ -424,7 +455,8 @@ module tb_eq
       dt_count++;
       if (dt.last) begin
         dt_last_seen++;
-        if (dt_count != exp_dt) begin
+        last_dt_time = cycle;
+        if (dt_count != exp_dt * dt_last_seen) begin
           errors++;
           $display("MISMATCH last after %0d of %0d tones", dt_count, exp_dt);
         end
@@ -433,11 +465,21 @@ module tb_eq
   end
 
   // PILOT AND CONTROL RESPONDER
+  int cycle = 0;
+  int go_queue[$];
+
   always @(posedge i_clk) begin
+    cycle++;
     sym_go <= 1'b0;
     pc_vld <= 1'b0;
-    if (sym_req_vld) begin
+    if (sym_req_vld) go_queue.push_back(cycle + go_delay - 1);
+    if (go_queue.size() > 0 && go_queue[0] <= cycle) begin
+      void'(go_queue.pop_front());
       sym_go <= 1'b1;
+    end
+    if (tb_rel_vld) begin
+      rel_count++;
+      rel_pp_seen[tb_rel_pp]++;
     end
     if (pil_vld && pil.last) begin
       pc_vld   <= 1'b1;
@@ -447,8 +489,19 @@ module tb_eq
   end
 
   // RUN ONE BURST
-  task automatic run_burst(bit [NUM_CHAINS-1:0] m, int faded_entry, string name);
-    int e, c, t0, lat;
+  task automatic announce(bit pp, bit last, bit drop);
+    tb_done_vld <= 1'b1;
+    tb_done_pp <= pp;
+    tb_done_tag <= '0;
+    tb_done_tag.last <= last;
+    tb_done_tag.drop <= drop;
+    for (int i = 0; i < NUM_CHAINS; i++) tb_done_tag.exp[i] <= EXP_W'(exp_data[i]);
+    @(posedge i_clk);
+    tb_done_vld <= 1'b0;
+  endtask
+
+  task automatic run_burst(bit [NUM_CHAINS-1:0] m, int faded_entry, string name, int mode = 0);
+    int e, c, t0, lat, n_sym;
     int base_err;
     base_err = errors;
     cfg.chain_mask = '0;
@@ -461,6 +514,7 @@ module tb_eq
       if (tmap[t].kind == TONE_PILOT) exp_pil++;
       if (tmap[t].kind == TONE_DATA) exp_dt++;
     end
+    exp_pil_sym = exp_pil;
     pil_count = 0;
     dt_count = 0;
     pil_last_seen = 0;
@@ -498,16 +552,30 @@ module tb_eq
     est <= '0;
     repeat (200) @(posedge i_clk);
 
-    // one data symbol
-    tb_done_vld <= 1'b1;
-    tb_done_tag <= '0;
-    tb_done_tag.last <= 1'b1;
-    for (int i = 0; i < NUM_CHAINS; i++) tb_done_tag.exp[i] <= EXP_W'(exp_data[i]);
-    @(posedge i_clk);
-    tb_done_vld <= 1'b0;
-    t0  = $time;
+    // data symbols: mode 0 one symbol, mode 1 a held answer with a queued and a dropped
+    // symbol behind it, mode 2 a flush of the slot in mid-pass
+    rel_count = 0;
+    rel_pp_seen = '{0, 0};
+    n_sym = (mode == 1) ? 2 : 1;
+    announce(1'b0, mode == 0, 1'b0);
+    t0 = cycle;
+    if (mode == 1) begin
+      repeat (20) @(posedge i_clk);
+      announce(1'b1, 1'b1, 1'b0);
+      repeat (10) @(posedge i_clk);
+      announce(1'b0, 1'b0, 1'b1);
+    end
+    if (mode == 2) begin
+      while (!tb_rd_vld) @(posedge i_clk);
+      repeat (10) @(posedge i_clk);
+      flush <= 2'b01;
+      @(posedge i_clk);
+      flush <= 2'b00;
+      repeat (5) @(posedge i_clk);
+      announce(1'b1, 1'b1, 1'b0);
+    end
     lat = 0;
-    while (!tb_rel_vld && lat < 5000) begin
+    while (rel_count < ((mode == 0) ? 1 : 2) && lat < 5000) begin
       @(posedge i_clk);
       lat++;
     end
@@ -516,20 +584,27 @@ module tb_eq
       errors++;
       $display("MISMATCH tone-buffer half never released");
     end
-    if (pil_count != exp_pil || pil_last_seen != 1) begin
+    if (rel_count != ((mode == 0) ? 1 : 2) || (mode != 0 && rel_pp_seen[1] != 1)) begin
+      errors++;
+      $display("MISMATCH %0d releases (pp1 %0d)", rel_count, rel_pp_seen[1]);
+    end
+    if (mode == 0) begin
+      $display("MEASURE eq_latency_%s %0d clocks tb_done to last data tone, chains=%0d entries=%0d",
+               name, last_dt_time - t0, $countones(m), n_entries);
+    end
+    exp_pil = exp_pil * n_sym;
+    if (pil_count != exp_pil || pil_last_seen != n_sym) begin
       errors++;
       $display("MISMATCH %0d pilots (%0d last) of %0d", pil_count, pil_last_seen, exp_pil);
     end
-    if (dt_count != exp_dt || dt_last_seen != 1) begin
+    if (dt_count != exp_dt * n_sym || dt_last_seen != n_sym) begin
       errors++;
-      $display("MISMATCH %0d data tones (%0d last) of %0d", dt_count, dt_last_seen, exp_dt);
+      $display("MISMATCH %0d data tones (%0d last) of %0d", dt_count, dt_last_seen, exp_dt * n_sym);
     end
     if (!eq_ready) begin
       errors++;
       $display("MISMATCH eq_ready low after the last symbol");
     end
-    $display("MEASURE eq_release_clocks_%s %0d chains=%0d entries=%0d", name, lat, $countones(m),
-             n_entries);
     $display("burst %s: %0d errors", name, errors - base_err);
   endtask
 
@@ -553,8 +628,19 @@ module tb_eq
     noise = '0;
     texp = '0;
     tb_done_vld = 1'b0;
+    tb_done_pp = 1'b0;
     tb_done_tag = '0;
     sym_drop = 1'b0;
+    flush = 2'b00;
+    map_mode = 0;
+    noise_lo = 40;
+    noise_hi = 400;
+    image_zero = 1'b0;
+    pilot_gain = 1.0;
+    go_delay = 2;
+    rel_count = 0;
+    last_dt_time = 0;
+    pil_sat = 0;
     sc_count = '0;
     sc_pilots = '0;
     build_tables(1'b0);
@@ -580,6 +666,47 @@ module tb_eq
     sc_count  = (ENTRY_W + 1)'(n_entries);
     sc_pilots = (ENTRY_W + 1)'(n_pilot_entries);
     run_burst(m, -1, "dc_data");
+
+    // pilots strong enough to saturate X, so z must saturate and not wrap
+    pilot_gain = 8.0;
+    run_burst(m, -1, "pilot_sat");
+    pilot_gain = 1.0;
+    if (pil_sat == 0) begin
+      errors++;
+      $display("MISMATCH pilot_sat burst saturated no pilot");
+    end
+
+    // held answer (DET_Q = 48 sample times) with a queued and a dropped symbol behind it
+    go_delay = 192;
+    run_burst(m, -1, "queue", 1);
+    go_delay = 2;
+
+    // flush of the slot while a granted symbol is in its pass
+    run_burst(m, -1, "flush", 2);
+    repeat (5) @(posedge i_clk);
+    plan_vld <= 1'b1;
+    @(posedge i_clk);
+    plan_vld <= 1'b0;
+
+    // data tones whose mirrors (3 and 11) are null, one training symbol, 4 chains, high SNR
+    map_mode = 2;
+    build_tables(1'b0);
+    sc_count  = (ENTRY_W + 1)'(n_entries);
+    sc_pilots = (ENTRY_W + 1)'(n_pilot_entries);
+    image_zero = 1'b1;
+    noise_lo = 4;
+    noise_hi = 8;
+    run_burst(m, -1, "null_mirror");
+    image_zero = 1'b0;
+    noise_lo = 40;
+    noise_hi = 400;
+
+    // latency at N = 64 with every tone used
+    map_mode = 1;
+    build_tables(1'b0);
+    sc_count  = (ENTRY_W + 1)'(n_entries);
+    sc_pilots = (ENTRY_W + 1)'(n_pilot_entries);
+    run_burst(m, -1, "full_map");
     $display("MEASURE eq_worst_abs_error %0.2f LSB of Q2.13 over %0d outputs", worst_err, checked);
     if (errors == 0 && checked > 0) $display("RESULT PASS");
     else $display("RESULT FAIL %0d mismatches", errors);

@@ -150,6 +150,7 @@ module tb_est
   int        phase      [         4];
   cx_t       amod       [         N] [MAX_CHAINS] [4];
   real       noise_model[MAX_CHAINS];
+  cx_t       ratio_model[MAX_CHAINS];
   int        errors;
   int        checked;
   real       worst;
@@ -203,6 +204,8 @@ module tb_est
   // model of the read-out from the same quantized inputs
   task automatic model(int n_train, bit wanted_only, bit [NUM_CHAINS-1:0] m);
     for (int c = 0; c < NUM_CHAINS; c++) begin
+      cx_t num;
+      real den;
       int emax;
       real npow;
       int ncount;
@@ -278,6 +281,19 @@ module tb_est
           end
         end
       end
+      // residual ratio from the moments over pairs with both tones used
+      num = cx(0, 0);
+      den = 0;
+      for (int e = 0; e < n_entries; e++) begin
+        if (wanted_only || sched[e].kind != ENT_PAIR || sched[e].kind_lo == TONE_NULL ||
+            sched[e].kind_hi == TONE_NULL)
+          continue;
+        num = cadd(num, cadd(cmul(amod[e][c][1], cconj(amod[e][c][3])),
+                             cmul(cconj(amod[e][c][2]), amod[e][c][0])));
+        den += amod[e][c][3].re ** 2 + amod[e][c][3].im ** 2 + amod[e][c][0].re ** 2 +
+            amod[e][c][0].im ** 2;
+      end
+      ratio_model[c] = (den > 0) ? cscale(num, 32768.0 / den) : cx(0, 0);
     end
   endtask
 
@@ -372,11 +388,25 @@ module tb_est
         end
         for (int c = 0; c < NUM_CHAINS; c++) begin
           real want;
+          int  ratio_re;
+          int  ratio_im;
           if (!m[c]) continue;
           want = noise_model[c] < 1.0 ? 1.0 : noise_model[c];
           if (noise[c] > want * 1.03 + 2 || noise[c] < want * 0.97 - 2) begin
             errors++;
             $display("MISMATCH noise chain %0d got %0d want %0.1f", c, noise[c], want);
+          end
+          ratio_re = int'(ratio[c].re);
+          ratio_im = int'(ratio[c].im);
+          if ((ratio_re - ratio_model[c].re) ** 2 + (ratio_im - ratio_model[c].im) ** 2 > 16.0)
+          begin
+            errors++;
+            $display("MISMATCH ratio chain %0d got (%0d,%0d) want (%0.1f,%0.1f)", c, ratio_re,
+                     ratio_im, ratio_model[c].re, ratio_model[c].im);
+          end
+          if (!wo && c == 0) begin
+            $display("MEASURE est_ratio_%s_chain0 %0d %0d want %0.1f %0.1f", name, ratio_re,
+                     ratio_im, ratio_model[c].re, ratio_model[c].im);
           end
           if (texp[c] != EXP_W'((c == 0 && n_train > 1) ? 1 : 0)) begin
             errors++;
