@@ -10,8 +10,10 @@ instance per burst, so two bursts in flight never share state.
 
 The model works on whole symbols. A window goes through the FFT of every enabled
 chain, training windows feed the estimator, and the solve runs when the last
-training window has arrived. Each data window then gives one LLR beat per data
-tone in stream order. Nothing in the model depends on clock timing, so the
+training window has arrived. Each data window is then walked once over the
+schedule. Pilot outputs go to the pilot fit as they are made, and the data
+outputs are held until the symbol's phase and slope are known, so the beats
+leave in schedule order with the data tones of the pilot entries first. Nothing in the model depends on clock timing, so the
 scoreboard compares beat contents and order, never cycles.
 
 Interface
@@ -52,13 +54,14 @@ class               work                                      written from
 ``fgr_be_eq``       noise reciprocal, Gram matrix, inverse,   Datapath, Equalizer
                     combiner weights, shift, scales, data
                     combiner and exponent alignment
-``fgr_be_pilot``    common phase and slope per data symbol    Datapath, Pilot
+``fgr_be_pilot``    pilot observation z, common phase and     Datapath, Pilot
+                    slope per data symbol
 ``fgr_be_demap``    max-log LLRs, scaling, 6-bit saturation,  Datapath, Demapper, and
                     Gray mapping, EVM                         Interface, Data
 ``fgr_be_lib``      CORDIC rotation and vectoring, divider    Datapath, Library modules
 ``fgr_be_dump``     writer of the burst dump for the          this document
                     floating-point receivers
-``fgr_model_be``    burst flow, pilot and data walks, beats   Architecture, Data pass
+``fgr_model_be``    burst flow, one schedule walk per data    Architecture, Data pass
 ==================  ========================================  ===========================
 
 Every arithmetic step is done on 64-bit integers and then rounded, shifted and
@@ -72,9 +75,9 @@ We check the model against an ideal transmitter before any RTL is compared with
 it. ``dv/tb/model_be/selftest/fgr_be_tx.svh`` builds unit-energy QAM on a tone
 map, training symbols with the cover, a flat complex gain per chain and optional
 image terms, and quantizes the windows to 16 bits as the rings would hold them.
-The testbench ``tb_model_be`` runs these bursts through the model and requires
-every LLR sign to match the transmitted bit and every beat count to be n_sym ×
-data tones:
+The testbench ``tb_model_be`` runs 128 such bursts per seed through the model
+and requires every LLR sign to match the transmitted bit and every beat count
+to be n_sym × data tones:
 
 - every modulation, one to four chains, N = 64 to 512, n_train from 1 to 4
 - image terms of -24 dB with n_train = 2, where the residual ratio of chain 0
@@ -95,17 +98,17 @@ y·2^exp with ``numpy.fft.fft`` of the ring samples. The requirement's 70 dB is
 applied to full-scale complex tones at random frequencies. Full-scale noise-like
 windows are reported as a second figure.
 
-Both self-tests are built by hand into ``build/verif_b`` (commands below).
+Both self-tests are built by hand into ``build/verif_b2`` (commands below).
 
 .. code-block:: text
 
    verilator --binary -O2 -CFLAGS -O1 -CFLAGS -march=x86-64 rtl/pkg/fgr_pkg.sv \
-     dv/tb/model_be/selftest/tb_model_be.sv --top-module tb_model_be -Mdir build/verif_b/model_obj
+     dv/tb/model_be/selftest/tb_model_be.sv --top-module tb_model_be -Mdir build/verif_b2/model_obj
    verilator --binary -O2 -CFLAGS -O1 -CFLAGS -march=x86-64 rtl/pkg/fgr_pkg.sv \
-     dv/tb/model_be/selftest/tb_fft_dump.sv --top-module tb_fft_dump -Mdir build/verif_b/fft_obj
-   build/verif_b/model_obj/Vtb_model_be +seed=1
-   build/verif_b/fft_obj/Vtb_fft_dump +out=build/verif_b/fft_dump.txt
-   python3 dv/scripts/fft_check.py build/verif_b/fft_dump.txt
+     dv/tb/model_be/selftest/tb_fft_dump.sv --top-module tb_fft_dump -Mdir build/verif_b2/fft_obj
+   build/verif_b2/model_obj/Vtb_model_be +seed=1
+   build/verif_b2/fft_obj/Vtb_fft_dump +out=build/verif_b2/fft_dump.txt
+   python3 dv/scripts/fft_check.py build/verif_b2/fft_dump.txt
 
 Floating-point receivers
 ------------------------
@@ -175,72 +178,85 @@ and that the reference stays within 6 dB of the ideal receiver.
 Self-test results
 -----------------
 
-Measured by the commands above (seeds 1 to 8 for the model, seed 1 for the
+Measured by the commands above (seeds 1 to 16 for the model, seed 1 for the
 FFT dump).
 
 ==============================================  ==========================================
 figure                                          value
 ==============================================  ==========================================
-bursts with every LLR sign and count right      117 to 118 of 128, seeds 1 to 8
-worst data-aided EVM of the passing noise-free  -60.0 to -62.2 dB
-bursts with n_train >= 2
-CORDIC rotation error against real arithmetic   1.46 to 1.50 angle LSB, worst of 4,000
+bursts with every LLR sign and count right      128 of 128 on every seed, 1 to 16
+worst data-aided EVM of the noise-free bursts   -59.1 to -62.2 dB
+with n_train >= 2
+CORDIC rotation error against real arithmetic   1.40 to 1.50 angle LSB, worst of 4,000
 FFT against NumPy, full-scale tones             70.84 dB worst (N = 512)
 FFT against NumPy, full-scale noise             67.51 dB worst (N = 512)
-record EVM field against data-aided EVM         within 1.7 dB at 40 and 45 dB SNR
-model EVM field against the float reference     -34.55 dB against -34.19 dB, ideal
-                                                receiver -37.76 dB (dumped 16-QAM burst,
-                                                N = 128, two chains, 35 dB, seed 1)
 residual ratio of chain 0 against β/conj(α)     within 33 LSB (Q0.15) on every burst
                                                 with image terms and n_train >= 2
 ==============================================  ==========================================
 
-Every failing burst has data tones with a null mirror, and every wrong LLR
-belongs to such a tone, whose equalized value is exactly zero. This follows from
-the inverse in the Equalizer section (first gap below). The failures appear
-without noise at N = 64 to 512 and at 40 dB SNR with four chains, and the test is
-kept as it is.
+The bursts with null mirrors, which failed before the floor of one on G11' and
+G22' entered the Equalizer section, now pass on every seed.
+
+The float reference was run again on the dump of seed 1 (16-QAM, N = 128, two
+chains, 35 dB). The model's EVM field gives -34.55 dB against -34.19 dB for the
+float reference and -37.76 dB for the ideal receiver.
 
 The float reference is run on the dump as
 
 .. code-block:: text
 
-   build/verif_b/model_obj/Vtb_model_be +seed=1 +dump=build/verif_b/burst_dump.txt
-   python3 dv/scripts/float_rx.py build/verif_b/burst_dump.txt --design-evm 23
+   build/verif_b2/model_obj/Vtb_model_be +seed=1 +dump=build/verif_b2/burst_dump.txt
+   python3 dv/scripts/float_rx.py build/verif_b2/burst_dump.txt --design-evm 23
+
+Top-level comparison
+--------------------
+
+The top-level tests compare every LLR beat and record field with this model
+through the top-level testbench. They were run on seed 1 with
+``make test BUILD=large TEST=<name>`` and ``BUILD=small``, each with ``OUT`` set
+to a private folder.
+
+============  =====  ======================================================
+test          build  mismatches against the model
+============  =====  ======================================================
+burst_qam16   large  68 (LLR beats, EVM 44 against 43, ratio of chain 0)
+burst_qam16   small  78 (LLR beats, EVM, w, ratio and noise of chain 0)
+burst_bpsk    large  EVM 42 against 40, ratio of chain 0, every LLR equal
+burst_bpsk    small  EVM, w, ratio and noise of chain 0, every LLR equal
+burst_qam64   large  15 (LLR beats, ratio of chain 0)
+burst_qam64   small  19 (LLR beats, w, ratio and noise of chain 0)
+burst_qam256  large  2 LLR beats, record equal
+burst_qam256  small  15 (LLR beats, EVM, w and ratio of chain 0)
+truncated     large  both records right, 7 LLR beats, w, ratio and noise
+                     of chain 3 in the second burst
+truncated     small  65 (LLR beats, EVM, w, ratio and noise of chain 0)
+============  =====  ======================================================
+
+Every test fails. The differences are small everywhere: one or two LSB in an
+LLR field, one or two LSB of EVM, and a few LSB of noise. The residual ratio
+moves most, by up to 29 LSB in the imaginary part. Beat counts, tone order,
+tags, status and CFO agree. Where the corrector's w or the noise already differ,
+the windows themselves differ, which is upstream of this model. Where they
+agree (burst_qam16 and burst_qam64 in the large build) the windows and leads in
+``+trace_events`` match as well, and the ratio of burst_qam16 is matched exactly
+when the model's training phase of symbol 1 is scaled to three quarters of what
+the front-end model hands over. The training phase and the ring samples at the
+back end's input are not visible at the top level, so a fault in the back-end
+RTL cannot yet be told from one upstream.
 
 Gaps in the specification
 -------------------------
 
-These are the places where the sections were silent, ambiguous or in conflict
-when the model was written. The model follows the reading given here.
+These are the places where the sections are silent, ambiguous or in conflict.
+The model follows the reading given here.
 
-- The inverse in the Equalizer section shifts G11 and G22 by s. When one output
-  of an entry is strong and the other weak, s reaches 9 or more and the weak
-  diagonal term (256 for a null tone) becomes zero, so the adjugate entry and the
-  combiner row of the strong output vanish. A data tone whose mirror is null then
-  equalizes to zero once its post-combining SNR passes about 45 dB (2^15). With
-  four chains at 40 dB this is within the test range. Case: N = 64, four chains,
-  n_train = 1, 64-QAM, tones 3 and 11 null, 40 dB SNR. Tones 53 and 61 give
-  X = 0 and every LLR 0. With G11' and G22' floored at 1 in a scratch copy of the
-  model, every self-test burst passed (seeds 1 to 4), because with G12 = 0 the
-  weak diagonal term cancels between the adjugate and the determinant.
-- The scale rule of the Equalizer section saturates at 65535 only for s >= 8. For
-  2 <= s < 8 the value q_i >> (8 - s) is about G_ii, which passes 65535 once the
-  post-combining SNR is above 24 dB, the normal operating range. The model
-  saturates in both cases.
-- The divider width Q_W is not given for r(c), q, q0 and q1 in the Equalizer
-  section or for the noise division in the Estimation section. q reaches 2^15
-  exactly when Dn = 2^29, which needs Q_W >= 17, and q0 and q1 reach 2^23. The
-  model does not saturate these quotients.
-- The pilot observation z = X·conj(pilot) is called exact, while the pilot
-  record carries 16-bit parts, and -(-32768) does not fit. The model keeps the
-  exact value.
-- The Estimation section says that est's ``o_texp`` is not yet wired to eq's
-  ``i_texp`` at the top level. The model assumes it is.
-- Noise comes from the null tones of the training symbols only. The architecture
-  takes it from null tones in training and data.
-- est ignores training tones that arrive while its previous estimate waits for
-  eq. The model cannot see that timing and assumes it never happens.
+- The Estimation section now says that training which arrives while est is busy
+  with the previous burst is lost and the plan discarded. The model works per
+  burst without timing, so it cannot predict that case and assumes it never
+  happens.
+- The butterfly of the FFT section outputs "their difference" of the stored
+  sample and the input. The model takes stored minus input, as in the usual
+  decimation-in-frequency stage.
 - Smoothing of the image ratio, the image rotation between symbols, the LMS and
   the MMSE bias removal are not in the sections yet, so they are not in the model.
 - The EVM field is the mean error power in u0.16. At -35 dB one LSB is 0.2 dB

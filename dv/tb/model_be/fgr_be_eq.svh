@@ -63,7 +63,7 @@ class fgr_be_eq;
     for (int c = 0; c < 4; c++) begin
       chain_en[c] = est.chain_en[c];
       texp[c] = est.texp[c];
-      recip[c] = chain_en[c] ? fgr_be_lib::div(1, longint'(est.noise[c]) <<< 18, 44, 48) : 0;
+      recip[c] = chain_en[c] ? fgr_be_lib::div(1, longint'(est.noise[c]) <<< 18, 44, 28) : 0;
     end
 
     foreach (est.coef[e]) begin
@@ -105,13 +105,15 @@ class fgr_be_eq;
       if (s < 0) s = 0;
       h11 = g11 >> s;
       h22 = g22 >> s;
-      h12.re = fgr_be_util::sat(g12.re >>> s, 16);
-      h12.im = fgr_be_util::sat(g12.im >>> s, 16);
+      if (h11 < 1) h11 = 1;
+      if (h22 < 1) h22 = 1;
+      h12.re = limit(g12.re >>> s);
+      h12.im = limit(g12.im >>> s);
       det = h11 * h22 - h12.re * h12.re - h12.im * h12.im;
       floor_det = s < 8 ? longint'(1) <<< (2 * (8 - s)) : 1;
       if (det < floor_det) det = floor_det;
       l = 29 - (fgr_be_lib::bitlen(det) - 1);
-      q = fgr_be_lib::div(1, det <<< l, 44, 48);
+      q = fgr_be_lib::div(1, det <<< l, 44, 28);
 
       // combiner
       nsh = 0;
@@ -147,14 +149,19 @@ class fgr_be_eq;
       end
 
       // scales, 1/[G^-1]_ii in u8.8
-      q0 = fgr_be_lib::div(det, h22, 8, 48);
-      q1 = fgr_be_lib::div(det, h11, 8, 48);
+      q0 = fgr_be_lib::div(det, h22, 8, 25);
+      q1 = fgr_be_lib::div(det, h11, 8, 25);
       scale0.push_back(to_scale(q0, s));
       scale1.push_back(to_scale(q1, s));
     end
   endfunction
 
-  // Saturates below s = 8 as well, where the specification gives a plain shift.
+  // G12' component, kept off -32768 so that its negation fits
+  static function longint limit(longint value);
+    longint out = fgr_be_util::sat(value, 16);
+    return out < -32767 ? -32767 : out;
+  endfunction
+
   static function longint to_scale(longint value, int s);
     longint out = s >= 8 ? value <<< (s - 8) : value >>> (8 - s);
     return out > 65535 ? 65535 : out;

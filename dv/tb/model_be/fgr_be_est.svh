@@ -178,12 +178,14 @@ class fgr_be_est;
     // noise and training exponent
     for (int c = 0; c < 4; c++) begin
       int      sh;
+      longint  count;
       longint  value;
       if (!chain_en[c]) continue;
       texp[c] = exp_max[c];
       sh = clamp(texp[c] - exp0[c], 0, 15);
-      value = (noise_sum[c] >> (4 + 2 * sh)) / (noise_count[c] > 0 ? longint'(noise_count[c]) : longint'(1));
-      noise[c] = int'(value > 65535 ? 65535 : (value < 1 ? 1 : value));
+      count = noise_count[c] > 0 ? longint'(noise_count[c]) : longint'(1);
+      value = fgr_be_lib::div(noise_sum[c] >> (4 + 2 * sh), count <<< 15, 15, 17);
+      noise[c] = int'(value < 1 ? 1 : value);
       num_re[c] = 0;
       num_im[c] = 0;
       den[c] = 0;
@@ -239,8 +241,8 @@ class fgr_be_est;
       ratio_re[c] = 0;
       ratio_im[c] = 0;
       if (!chain_en[c] || img_off || den[c] == 0) continue;
-      ratio_re[c] = fgr_be_util::sat(fgr_be_lib::div(num_re[c], den[c], 15, 48), 16);
-      ratio_im[c] = fgr_be_util::sat(fgr_be_lib::div(num_im[c], den[c], 15, 48), 16);
+      ratio_re[c] = fgr_be_util::sat(fgr_be_lib::div(num_re[c], den[c], 15, 17), 16);
+      ratio_im[c] = fgr_be_util::sat(fgr_be_lib::div(num_im[c], den[c], 15, 17), 16);
       if (ratio_re[c] < -32767) ratio_re[c] = -32767;
       if (ratio_im[c] < -32767) ratio_im[c] = -32767;
     end

@@ -25,14 +25,8 @@ class fgr_be_pilot;
 
   // equalized pilot, reference removed
   function void add(int tone, cplx_t x);
-    int vr;
-    int vi;
-    longint zr;
-    longint zi;
-    fgr_be_util::uv_to_cplx(tmap[tone].pilot, vr, vi);
-    zr = x.re * vr + x.im * vi;
-    zi = x.im * vr - x.re * vi;
-    theta.push_back(fgr_be_lib::vector_angle(zr, zi, 16, 13));
+    cplx_t z = fgr_be_est::uv_mul(x, fgr_be_est::uv_conj(tmap[tone].pilot));
+    theta.push_back(fgr_be_lib::vector_angle(z.re, z.im, 16, 13));
     signed_tone.push_back(tone <= n / 2 ? tone : tone - n);
   endfunction
 

@@ -4,7 +4,6 @@
 class fgr_be_sched;
 
   fgr_pkg::fgr_sched_t entry[$];
-  int                  n_pilot_entries;
   int                  n;
 
   function new(fgr_pkg::fgr_tmap_t tmap[512], int log2n);
@@ -37,7 +36,6 @@ class fgr_be_sched;
 
     // PILOT ENTRIES FIRST
     entry = {pilot_group, other_group};
-    n_pilot_entries = pilot_group.size();
   endfunction
 
 endclass

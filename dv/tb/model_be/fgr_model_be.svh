@@ -141,48 +141,44 @@ class fgr_model_be;
 
   function void data_pass(fgr_pkg::fgr_tag_t tag, const ref int yre[4][512],
                           const ref int yim[4][512], const ref int exponent[4]);
-    int      last_tone = -1;
+    cplx_t   data_x[$];
+    int      data_tone_index[$];
+    longint  data_scale[$];
     longint  phase;
     longint  slope;
 
-    // PILOT WALK
+    // ONE WALK OVER THE SCHEDULE
     pilot.start_symbol();
-    for (int e = 0; e < sched.n_pilot_entries; e++) begin
+    foreach (sched.entry[e]) begin
       fgr_pkg::fgr_sched_t item = sched.entry[e];
+      bit pair = item.kind == fgr_pkg::ENT_PAIR;
       cplx_t x_lo;
       cplx_t x_hi;
       entry_outputs(e, yre, yim, exponent, x_lo, x_hi);
       if (item.kind_lo == fgr_pkg::TONE_PILOT) pilot.add(int'(item.k), x_lo);
-      if (item.kind == fgr_pkg::ENT_PAIR && item.kind_hi == fgr_pkg::TONE_PILOT)
-        pilot.add(n - int'(item.k), x_hi);
+      if (item.kind_lo == fgr_pkg::TONE_DATA) begin
+        data_x.push_back(x_lo);
+        data_tone_index.push_back(int'(item.k));
+        data_scale.push_back(eq.scale0[e]);
+      end
+      if (pair && item.kind_hi == fgr_pkg::TONE_PILOT) pilot.add(n - int'(item.k), x_hi);
+      if (pair && item.kind_hi == fgr_pkg::TONE_DATA) begin
+        data_x.push_back(x_hi);
+        data_tone_index.push_back(n - int'(item.k));
+        data_scale.push_back(eq.scale1[e]);
+      end
     end
+
+    // DATA TONES AFTER THE PHASE IS KNOWN
     pilot.finish_symbol(phase, slope);
-
-    // LAST DATA TONE OF THE SYMBOL
-    foreach (sched.entry[e]) begin
-      fgr_pkg::fgr_sched_t item = sched.entry[e];
-      if (item.kind_lo == fgr_pkg::TONE_DATA) last_tone = int'(item.k);
-      if (item.kind == fgr_pkg::ENT_PAIR && item.kind_hi == fgr_pkg::TONE_DATA)
-        last_tone = n - int'(item.k);
-    end
-
-    // DATA WALK
-    foreach (sched.entry[e]) begin
-      fgr_pkg::fgr_sched_t item = sched.entry[e];
-      cplx_t x_lo;
-      cplx_t x_hi;
-      bit data_lo = item.kind_lo == fgr_pkg::TONE_DATA;
-      bit data_hi = item.kind == fgr_pkg::ENT_PAIR && item.kind_hi == fgr_pkg::TONE_DATA;
-      if (!data_lo && !data_hi) continue;
-      entry_outputs(e, yre, yim, exponent, x_lo, x_hi);
-      if (data_lo) data_tone(tag, int'(item.k), x_lo, eq.scale0[e], phase, slope, last_tone);
-      if (data_hi) data_tone(tag, n - int'(item.k), x_hi, eq.scale1[e], phase, slope, last_tone);
-    end
+    foreach (data_x[j])
+      data_tone(tag, data_tone_index[j], data_x[j], data_scale[j], phase, slope,
+                j == data_x.size() - 1);
   endfunction
 
   // rotation, demapping and beat of one data tone
   function void data_tone(fgr_pkg::fgr_tag_t tag, int tone, cplx_t x, longint scale,
-                          longint phase, longint slope, int last_tone);
+                          longint phase, longint slope, bit last);
     fgr_pkg::fgr_llr_t beat;
     int       ks = tone <= n / 2 ? tone : tone - n;
     longint   turn = -(phase + ((slope * longint'(ks)) >>> 4));
@@ -200,7 +196,7 @@ class fgr_model_be;
     beat = '0;
     beat.tag = tag;
     beat.tone = tone[fgr_pkg::TONE_W-1:0];
-    beat.last = tone == last_tone;
+    beat.last = last;
     for (int j = 0; j < 8; j++) beat.llr[j] = llr[j][fgr_pkg::LLR_W-1:0];
     llr_q.push_back(beat);
   endfunction
