@@ -280,9 +280,9 @@ is accepted.
 Measured results
 ----------------
 
-``make test BUILD=large TEST=fft`` (seed 1) compares every chain of 110 symbols
+``make test BUILD=large TEST=fft`` (seed 1) compares every chain of 116 symbols
 with NumPy's FFT of the same integer samples and with the rules above, which
-match bit for bit on all 310 chains. SQNR is Σ|X|² over Σ|X - y·2^exp|², and the
+match bit for bit on all 330 chains. SQNR is Σ|X|² over Σ|X - y·2^exp|², and the
 table gives the worst chain of each kind. Full-scale tones have an amplitude of
 32000 and tones 30 dB down 1012. Noise is a complex Gaussian-like signal at the
 same peak levels, standing in for an OFDM symbol.

@@ -666,6 +666,7 @@ module fgr_fft
   logic                     y_sat;
   logic                     tb_we_r;
   logic                     tb_hi_r;
+  logic                     tb_pp_r;
   logic        [ TB_AW-1:0] tb_addr_r;
   logic        [HALF_W-1:0] half_low;
   logic                     done_step_r;
@@ -702,6 +703,7 @@ module fgr_fft
       o_tone        <= '0;
       tb_we_r       <= 1'b0;
       tb_hi_r       <= 1'b0;
+      tb_pp_r       <= 1'b0;
       tb_addr_r     <= '0;
       done_step_r   <= 1'b0;
       o_tb_done_vld <= 1'b0;
@@ -717,6 +719,7 @@ module fgr_fft
       o_tone.y.im <= o1_vld_r ? y_im : 16'sd0;
       tb_we_r <= o1_vld_r && sym_write_r;
       tb_hi_r <= (o1_tone_r[IDX_W-1:0] & half_n) != '0;
+      tb_pp_r <= sym_pp_r;
       tb_addr_r     <= ((TB_AW'(sym_pp_r) * CHAINS_TB + TB_AW'(cur_chain_r)) << HALF_W)
                      + TB_AW'(half_low);
       done_step_r <= blk_done && cur_last_r && cur_data_r;
@@ -805,8 +808,10 @@ module fgr_fft
   assert property (@(posedge i_clk) disable iff (!i_rst_n) shift_push |-> shift_count_r < blk_count_r)
   else $error("fgr_fft: exponent without a block");
 
+  // The last tones of a symbol are written after the next symbol has taken its half, so the
+  // check uses the half of the write itself.
   a_write_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tb_we_r |-> !own[sym_pp_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tb_we_r |-> !own[tb_pp_r])
   else $error("fgr_fft: tone buffer write into a half owned by eq");
 
   a_size_stable :

@@ -208,6 +208,15 @@ module tb_eq
     return r;
   endfunction
 
+  // exponent alignment, a floor shift for a negative difference
+  function automatic cx_t align_tone(fgr_cplx_t y, int shift);
+    int y_re, y_im;
+    y_re = int'(y.re);
+    y_im = int'(y.im);
+    if (shift >= 0) return cx(real'(y_re <<< shift), real'(y_im <<< shift));
+    return cx(real'(y_re >>> -shift), real'(y_im >>> -shift));
+  endfunction
+
   // solve one entry in double precision
   task automatic model_entry(int e, bit [NUM_CHAINS-1:0] m);
     cx_t g11, g22, g12, det, w[MAX_CHAINS][4], acc0, acc1;
@@ -237,7 +246,7 @@ module tb_eq
     acc1 = cx(0, 0);
     for (int c = 0; c < NUM_CHAINS; c++) begin
       cx_t a11, a12, a21, a22, b0, b1;
-      real d;
+      int shift;
       if (!m[c]) continue;
       inv_s2 = 1.0 / (16.0 * noise_val[c]);
       a11 = cx(a_re[e][c][0], a_im[e][c][0]);
@@ -261,10 +270,12 @@ module tb_eq
           ),
           inv_s2 / det.re
       );
-      d = 2.0 ** (exp_data[c] - exp_train[c]);
-      if (s.kind == ENT_NYQ) b0 = cx(ybuf[c][N/2].re * d, ybuf[c][N/2].im * d);
-      else b0 = cx(ybuf[c][k].re * d, ybuf[c][k].im * d);
-      b1   = (s.kind == ENT_PAIR) ? cx(ybuf[c][h].re * d, -ybuf[c][h].im * d) : cx(0, 0);
+      shift = exp_data[c] - exp_train[c];
+      if (shift > 3) shift = 3;
+      if (shift < -15) shift = -15;
+      if (s.kind == ENT_NYQ) b0 = align_tone(ybuf[c][N/2], shift);
+      else b0 = align_tone(ybuf[c][k], shift);
+      b1 = (s.kind == ENT_PAIR) ? cconj(align_tone(ybuf[c][h], shift)) : cx(0, 0);
       acc0 = cadd(acc0, cadd(cmul(w[c][0], b0), cmul(w[c][1], b1)));
       acc1 = cadd(acc1, cadd(cmul(w[c][2], b0), cmul(w[c][3], b1)));
     end

@@ -611,6 +611,24 @@ module tb_fft;
     if (ovr_pulses - ovr_before != 2)
       fail($sformatf("%0d overrun pulses, expected 2", ovr_pulses - ovr_before));
 
+    // overrun with back-to-back symbols, so the last tones of a written symbol are still in
+    // flight when the next symbol finds its half owned
+    first = num_syms;
+    ovr_before = ovr_pulses;
+    hold_release = 1'b1;
+    for (int i = 0; i < 5; i++) make_symbol(6, all_mask, 1'b0, i + 3, 0);
+    sym_drop[first+2] = 1'b1;
+    sym_drop[first+3] = 1'b1;
+    for (int s = first; s < first + 4; s++) issue_after(s, 0);
+    repeat (6 * NMAX) @(posedge clk);
+    hold_release = 1'b0;
+    repeat (2 * NMAX) @(posedge clk);
+    issue(first + 4);
+    wait_idle();
+    check_complete(first, num_syms);
+    if (ovr_pulses - ovr_before != 2)
+      fail($sformatf("%0d back-to-back overrun pulses, expected 2", ovr_pulses - ovr_before));
+
     // saturation is counted, never silent
     if (sat_pulses != 0) fail($sformatf("%0d saturation pulses on clean input", sat_pulses));
     sat_before = sat_pulses;
