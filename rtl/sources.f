@@ -9,6 +9,7 @@ rtl/lib/fgr_cmult.sv
 rtl/fe/fgr_fe_align.sv
 rtl/fe/fgr_fe.sv
 rtl/det/fgr_det.sv
+rtl/cfo/fgr_cfo_bins.sv
 rtl/cfo/fgr_cfo.sv
 rtl/sync/fgr_sync_xcorr.sv
 rtl/sync/fgr_sync_cpc.sv

@@ -1,0 +1,260 @@
+CFO estimation and derotation (fgr_cfo)
+=======================================
+
+All chains share one local oscillator, so we keep one 24-bit NCO and turn every
+beat of a sample time by the same phase. The rotator is a pipelined fgr_cordic in
+rotation mode. A second fgr_cordic in vectoring mode gives the angles of R16 (coarse
+CFO, from det) and of the prefix correlation sum (fine CFO, from sync). The coarse
+load resets the NCO and hands it to the slot that det's trigger belongs to. The fine
+estimate is collected during the training symbols, reported at once for every
+training symbol, and applied to the NCO only when sync commits it at a prefix start,
+so every training and data window sees a constant increment.
+
+Every value below is an exact integer. Shifts of signed values round towards minus
+infinity unless ``round`` is written. Both CORDICs use the library defaults
+(DATA_W = 18, ANGLE_W = 16, ITER = 14, latency 17 clocks) and their arithmetic is
+the one given for fgr_cordic in the library section. An angle is signed 16 bits with
+a full turn of 2^16. NCO values are 24-bit two's complement and wrap.
+
+Ports
+-----
+
+====================  =========  ======================================================
+port                  direction  use
+====================  =========  ======================================================
+i_cs_vld, i_cs        in         chain-sample stream from fgr_fe
+i_r16_vld, i_r16      in         R16 from det, with its qualification
+i_trig_slot           in         slot that the coarse load hands the NCO to
+i_cpc_vld, i_cpc      in         prefix correlation of a training symbol, or a commit
+i_cpc_slot            in         slot of the correlation
+i_cpc_idx             in         training index 0 to 6, or CPC_COMMIT = 7
+i_ncorr_vld, i_ncorr  in         pilot loop phase step and increment trim
+o_cs_vld, o_cs        out        derotated stream, ROT_LAT = 19 clocks after i_cs
+o_load, o_load_slot   out        coarse load marker with the new owner slot
+o_cfo_vld, o_cfo_inc  out        fine estimate after every training symbol
+o_nco_inc             out        increment of the last sample time that reached the NCO
+o_tph_vld, o_tph_idx  out        residual phase of a training symbol, with o_cfo_vld
+o_tph                 out        that phase in angle units
+====================  =========  ======================================================
+
+i_trig_slot is read in the clock of i_r16_vld. o_load is asserted with the first
+beat on o_cs of the first sample time that the loaded NCO turns.
+
+NCO and derotation
+------------------
+
+The NCO holds a phase φ(s) and an increment inc(s) for each sample time s. Without
+an event, ``φ(s+1) = φ(s) + inc(s)`` and ``inc(s+1) = inc(s)``. A CFO of f Hz
+corresponds to ``inc = round(f / 20e6 · 2^24)``, so 625 kHz is 2^19.
+
+Every beat of sample time s is turned by minus the top 16 phase bits:
+
+1. ``z = -(φ(s) >> 8)``, taken modulo 2^16.
+2. fgr_cordic in rotation mode with ``i_x = x.re``, ``i_y = x.im`` (sign-extended to
+   18 bits) and ``i_z = z``.
+3. ``o_cs.x.re = sat_16(o_x)`` and ``o_cs.x.im = sat_16(o_y)``.
+
+Every other field of the beat is passed unchanged. Beats of disabled chains are
+rotated like the others (their zero sample stays zero). The output beat leaves
+ROT_LAT = 19 clocks after it arrived (one input register, 17 CORDIC clocks and one
+output register), so o_cs keeps the clock spacing of i_cs.
+
+Events reach the NCO at sample-time boundaries only. An event that is pending when
+the first beat of sample time s arrives takes effect at s as below, in this order:
+
+==================  ========================================================================
+event               effect at sample time s
+==================  ========================================================================
+coarse load         ``φ(s) = 0``, ``inc(s) = coarse``. Every pending trim, phase step and
+                    commit is dropped, the fine sums are cleared, and the owner slot
+                    becomes the slot read with i_r16_vld.
+commit              ``inc(s) = inc(s-1) + r``, with r the residual of the latest fine
+                    estimate (zero if none). Applied at the first sample time s with
+                    ``s - target >= 0`` (signed 32-bit difference).
+pilot correction    ``φ(s) = φ(s-1) + inc(s-1) + (dphase << 8)``, ``inc(s) += dinc``, with
+                    dphase and dinc summed over the corrections accepted since the last
+                    boundary
+==================  ========================================================================
+
+o_nco_inc shows inc of the last sample time whose first beat reached the NCO. It is
+zero after reset.
+
+Coarse CFO
+----------
+
+On i_r16_vld the increment is taken from the R16 angle, with the ±625 kHz ambiguity
+resolved from the empty bins of the short training spectrum (bins 0, 7, 8 and 9).
+
+Angle
+~~~~~
+
+R16 goes through the vectoring CORDIC after the normalization that we use for every
+vectoring input: with w the number of bits that the larger component needs as a
+signed value, both components are shifted right by
+``max(0, w - 16)``, which leaves them within 16 signed bits, and sign-extended to 18
+bits (``i_x = re``, ``i_y = im``). θ is o_z, the angle of R16.
+
+Because ``R16 = sum of x(n)·conj(x(n-16))``, θ is 16 times the phase step per
+sample, and in NCO units ``inc = 16·θ``. The NCO follows the signal and the rotator
+turns by minus its phase.
+
+Ambiguity
+~~~~~~~~~
+
+θ is in the ambiguity zone when ``θ >= AMB_ZONE`` or ``θ <= -AMB_ZONE`` with
+AMB_ZONE = 28672 (7/8 of a half turn, a CFO beyond ±546.875 kHz). In the zone the
+empty-bin test (below) decides between the two candidates, which differ by a full
+turn of θ:
+
+=========================  ======================  =========================
+θ                           test says               θx (signed 18 bits)
+=========================  ======================  =========================
+θ >= AMB_ZONE               negative                θ - 65536
+θ <= -AMB_ZONE              positive                θ + 65536
+anything else                                       θ
+=========================  ======================  =========================
+
+``coarse = 16·θx``, a 24-bit signed increment. The coarse range is therefore
+±(2^19 + 4096·16) = ±589824, about ±703 kHz.
+
+Empty-bin test
+~~~~~~~~~~~~~~
+
+The test (fgr_cfo_bins) runs on every aligned block of 16 sample times (sidx from
+16j to 16j+15) as the samples arrive, on the fe stream before derotation. It turns each block by
++625 kHz (half a bin of the 16-point spectrum) and evaluates four bins. If the CFO
+is near +625 kHz the empty bins of the block are 0, 7, 8 and 9. If it is near -625
+kHz the spectrum moves down one bin, and the empty bins are 15, 6, 7 and 8. Bins 7
+and 8 are empty in both, so only bins 0 and 9 are compared with bins 15 and 6.
+
+With n = sidx mod 16, W = e^(-j2π/32) and the twiddle table
+
+- ``C(m) = round(256·cos(2πm/32))``, ``S(m) = round(256·sin(2πm/32))``, m = 0 to 31
+  (the first quadrant is 256, 251, 237, 213, 181, 142, 98, 50, 0)
+- ``m1 = n`` and ``m13 = (13·n) mod 32``
+
+each beat with ``en`` set (a = x.re, b = x.im) gives the four terms:
+
+========  ============================  =======================  =======================
+bin       turn                          real part                imaginary part
+========  ============================  =======================  =======================
+Y0        x·W^n                         (a·C1 + b·S1) >> 8       (b·C1 - a·S1) >> 8
+Y15       x·W^-n                        (a·C1 - b·S1) >> 8       (b·C1 + a·S1) >> 8
+Y6        x·W^13n                       (a·C13 + b·S13) >> 8     (b·C13 - a·S13) >> 8
+Y9        x·W^-13n                      (a·C13 - b·S13) >> 8     (b·C13 + a·S13) >> 8
+========  ============================  =======================  =======================
+
+with C1 = C(m1), S1 = S(m1), C13 = C(m13) and S13 = S(m13). Per chain each bin sums
+its 16 terms (signed 22 bits, exact). Then, per chain and bin, ``y = Y >> 6`` (16
+bits) and ``e = y.re² + y.im²``. Over the enabled chains of the block:
+
+- ``Pe = sum of e(Y0) + e(Y9)``, empty if the CFO is near +625 kHz
+- ``Me = sum of e(Y15) + e(Y6)``, empty if the CFO is near -625 kHz
+
+The test says positive when ``Pe < Me``, negative when ``Pe > Me``, and nothing on a
+tie. A block's result is kept from BIN_LAT = 6 clocks after its last beat (sample
+time 16j+15, ``last`` set) until the next block replaces it, and i_r16_vld uses the
+result held in its clock. With det's event latency of 7 clocks this is the last
+block that ends at or before the qualification sample time t+48, which lies
+inside the STF.
+
+Load timing
+~~~~~~~~~~~
+
+i_r16_vld in clock k is registered, normalized in clock k+1 and vectored in clocks
+k+2 to k+18, and the coarse increment is computed in clock k+19. The load is pending
+from clock k+20, and it takes effect at the first sample time whose first beat
+reaches the NCO in clock k+20 or later. o_load and o_load_slot are asserted with
+o_cs_vld on that beat at the output 19 clocks later. With sample times four clocks
+apart o_load follows i_r16_vld by at most 42 clocks, 11 sample times, against the
+requirement of 24.
+
+For stf_reps = 8 and an STF starting at s0 the timeline is:
+
+=========================================  ===============================
+event                                      sample time
+=========================================  ===============================
+trigger t (det)                            s0+17 to s0+31
+qualification and R16, t+48                at most s0+79
+coarse load takes effect                   at most s0+90
+first LTF prefix sample                    s0+128
+=========================================  ===============================
+
+Fine CFO
+--------
+
+sync sends one prefix correlation per training symbol t (``cpc_t``, over samples
+derotated after the coarse load) and later one commit event. Only events whose slot
+equals the owner slot are used, and only after a coarse load.
+
+For each training event (i_cpc_idx = t, 0 to 6):
+
+1. ``Σ = Σ + cpc_t``, per component, signed 27 bits (cleared by the coarse load).
+2. φ = angle of Σ from the vectoring CORDIC, normalized as for R16.
+3. ``r = (256·φ + 2^(L-1)) >> L`` with L = fft_log2. r is the residual increment,
+   because φ is the phase that the residual turns the signal by in N samples.
+4. ``o_cfo_inc = coarse + r``.
+5. ``o_tph = ((t·(N+cp))·r + 128) >> 8``, modulo 2^16, with o_tph_idx = t.
+
+o_cfo_vld and o_tph_vld pulse together 21 clocks after i_cpc_vld (the sum register,
+the normalization register, 17 CORDIC clocks, one clock for r and one for o_tph). A
+training event that meets an R16 in the same clock waits one clock, because R16 is
+served first.
+
+o_tph is the phase that the residual r accumulates between the centre of training
+window 0 and the centre of training window t, whose centres are (N+cp)·t apart. The
+NCO increment does not change during the training symbols, so this is the common
+phase of training symbol t relative to training symbol 0 (o_tph is 0 for t = 0).
+est removes it by turning symbol t by -o_tph. Each o_tph uses the estimate
+available at its symbol, so the first symbols see a less averaged r than the last.
+
+The commit event (i_cpc_idx = CPC_COMMIT = 7, the correlation is ignored) sets
+``target = q + FINE_LAG`` with FINE_LAG = 16, where q is the sidx of the last beat
+with ``last`` set that cfo put on o_cs before the clock of the event. sync sends
+the commit in the clock after the end of sample time q (two clocks after that beat),
+so that the target is the first sample of a data symbol's prefix. The
+increment change of the commit (r of the latest training event) then takes effect
+there.
+
+Pilot corrections and ownership
+-------------------------------
+
+i_ncorr is taken only when ``i_ncorr.slot`` equals the owner slot and a coarse load
+has happened since reset. Corrections of another slot are dropped, so a burst
+that is still draining cannot move the NCO after the next burst has loaded it. The
+same rule applies to sync's events.
+
+Reset
+-----
+
+Reset clears the NCO (φ = 0, inc = 0), every pending event, the fine sums and the
+owner, and empties both CORDIC pipelines. Until the first coarse load the stream is
+turned by zero, so it passes unchanged apart from the 19-clock delay.
+
+Results
+-------
+
+The unit testbench (dv/unit/cfo) sends the short training sequence at a given CFO
+on every chain (each with its own gain and phase) and forms R16 as det does. It
+checks the load sample, the slot, the coarse increment against the angle of R16
+and against the true CFO, and every derotated beat against a floating-point
+rotation by the NCO phase of the specification. Expected values come from the
+testbench, never from the design.
+
+=========================================  ======================  ======================
+measured                                   make test BUILD=large   make test BUILD=small
+                                           TEST=cfo                TEST=cfo
+=========================================  ======================  ======================
+load after the qualification sample        8 sample times          7 sample times
+coarse error, 40 dB SNR, 12 CFOs           471 Hz at most          366 Hz at most
+derotation error over input magnitude      4.9e-4 at most          3.4e-4 at most
+right side at 6 dB, ±610 to ±640 kHz       16 of 16                16 of 16
+fine residual for φ = 300 at N = 64        1204 (1200 ideal)       1204 (1200 ideal)
+=========================================  ======================  ======================
+
+The twelve CFOs are 0, ±200, 480, -560, ±600, ±625, ±650 and 150 kHz. A commit sent
+with sync's timing took effect at exactly q + 16, and corrections and correlations
+of the slot that does not own the NCO were dropped, in both builds. The pilot
+corrections are exercised with injected events only. The fine estimate also runs
+from real prefix correlations in the sync testbench, which places fgr_cfo in front
+of fgr_sync (see the sync results).

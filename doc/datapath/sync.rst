@@ -1,0 +1,225 @@
+Fine timing and symbol windows (fgr_sync)
+=========================================
+
+sync writes every derotated beat into its chain's ring and runs three jobs on the
+stream. A 64-tap sign template correlator finds the first path of training symbol
+0 and sets the timing point T. A window generator per slot then announces every
+symbol window of the burst to fft once the window's last sample is in the rings.
+A prefix correlator reads each training symbol's prefix and tail back from the
+rings and hands the lag-N correlation to cfo, followed by a commit that tells cfo
+where to change the NCO increment.
+
+Every value below is an exact integer. Shifts of signed values round towards minus
+infinity. Sample times (sidx) are 32-bit and wrap, and every comparison of two
+sample times is the sign of their 32-bit difference. N = 2^fft_log2, and RING =
+2·2^FFT_LOG2_MAX. The end of sample time u is the clock after the beat of u with
+``last`` set. Every per-sample rule below is evaluated there.
+
+Ports
+-----
+
+====================  =========  =====================================================
+port                  direction  use
+====================  =========  =====================================================
+i_cs_vld, i_cs        in         derotated stream from cfo
+i_template            in         64 taps, bit 2t set for a negative real part of tap t,
+                                 bit 2t+1 for a negative imaginary part
+i_load, i_load_slot   in         coarse load of cfo; the slot becomes the owner
+i_acq_vld             in         start of a timing search with the plan i_acq
+i_acq, i_acq_start    in         plan and estimated preamble start A
+i_flush               in         one bit per slot, drops everything of that slot
+i_slip_vld, i_slip    in         move the owner slot's later windows by one sample
+o_tim_vld             out        timing found, o_tim = T, o_tim_slot
+o_tim_fail            out        no usable correlation peak
+o_win_vld, o_win      out        one symbol window
+i_rd_vld              in         ring read of fft (chain, address)
+o_rd_data             out        RING_RD_LAT = 2 clocks after i_rd_vld
+o_cpc_vld, o_cpc      out        prefix correlation or commit, with slot and index
+====================  =========  =====================================================
+
+Rings
+-----
+
+Each chain has a two-port ring of RING words of 32 bits (``x.re`` in the upper half).
+Every beat is written on port A at address ``sidx mod RING`` in the clock it arrives,
+disabled chains included. Port B serves fft: a read of chain c at address a in clock
+k gives the word on o_rd_data in clock k+2, and o_rd_data holds its value until the
+next read. Port A reads for the prefix correlator use only clocks in which the chain
+is not written. fft must not read the address that is being written in the same
+clock. The ring holds a sample for RING sample times, so every window and every
+prefix sample must be read within that time of its arrival.
+
+Template correlation
+--------------------
+
+Each beat is reduced to ``q = (x.re >> 6, x.im >> 6)``, signed 10 bits, and kept in a
+64-deep delay line per chain. The template tap t is ``p_t = sr_t + j·si_t`` with
+``sr_t = 1 - 2·i_template[2t]`` and ``si_t = 1 - 2·i_template[2t+1]``. For a start
+sample s and chain c:
+
+- ``R_c(s) = sum over t = 0..63 of q_c(s+t)·conj(p_t)``, with
+  ``q·conj(p) = (a·sr + b·si) + j(b·sr - a·si)``, signed 17 bits per component
+- ``m_c(s) = |Re R_c(s)| + |Im R_c(s)|``
+- ``M(s) = sum of m_c(s)`` over the chains whose beat at s+63 has ``en`` set,
+  unsigned 20 bits
+
+Samples before reset count as zero. M(s) is produced after sample time s+63 and kept
+in a history of the 128 latest values.
+
+Search
+------
+
+i_acq_vld starts a search for slot ``i_acq.slot`` with the expected start of training
+symbol 0's body ``E = A + 16·stf_reps + cp``. Because det places A up to 15 samples
+early, the body is expected in E to E+15. The search uses M(s) for s from E-96 to
+E+31, complete after sample time E+94:
+
+1. The peak P is the largest M(s) over s = E-32 to E+31, and sp is the earliest s that
+   reaches it.
+2. The search fails when ``64·P <= 3·ΣM``, with ΣM the sum of M(s) over the same 64
+   starts, so the peak must exceed three times the mean (TIM_RATIO = 3).
+3. The first path f is the earliest s in sp - fp_window to sp with
+   ``16·M(s) > fp_frac·P``. sp itself always qualifies.
+4. ``T = f - backoff``.
+
+The metric has sidelobes near the peak, highest for N > 64 where the template covers
+only part of the body. In our runs sidelobes 9 and 11 samples before the body passed
+6/16 of the peak, so we run with fp_frac of at least 6 and fp_window no larger than
+cp.
+
+o_tim_vld (with o_tim = T and o_tim_slot) or o_tim_fail pulses in the clock after
+the end of sample time U = E + 98, which is within 64 sample times of the end of the
+search window. M(E+31) is produced 2 clocks after the end of sample time E+94. If
+i_acq_vld comes later than the clock before that, the search fails at the next
+sample end. While the result is computed the history is frozen for 5 clocks, and
+the values produced meanwhile are dropped, so two searches must end at least 128
+sample times apart. A new i_acq_vld replaces a search in progress without a
+result, and a flush of the slot ends it without a result. Configuration must
+satisfy backoff < cp.
+
+Symbol windows
+--------------
+
+Symbol s of the burst (training symbols 0 to n_train-1, then data symbols) has its
+window at ``start_s = T + s·(N+cp)`` to ``wend_s = start_s + N - 1``, with one sample
+added or taken away for every slip accepted before the window is emitted. The window
+is emitted at the end of the first sample time u with:
+
+- u >= wend_s and u > U, so the last sample is in every ring and the timing is known
+- u later than the emission of the slot's previous window
+- no window of slot 0 emitted at the same u, when the window belongs to slot 1
+
+Late windows (window 0 always, and more for small N) are therefore emitted at one per
+sample time after U. o_win_vld pulses 2 clocks after the end of u with:
+
+============  ============================================================================
+field         value
+============  ============================================================================
+tag.slot      slot of the burst
+tag.train     s < n_train
+tag.idx       s for a training symbol, s - n_train for a data symbol
+tag.last      set on data symbol n_sym - 1
+tag.drop      0
+tag.exp       0
+wend          wend_s
+base          start_s mod RING
+lead[c]       see below, 0 for chains the build does not have
+============  ============================================================================
+
+The window lead is a block exponent for fft. Per sample and chain,
+``λ = 15 - bitlen(max(|re|, |im|))``, floored at 0, with ``|-32768| = 32768`` and
+``bitlen(0) = 0``. ``lead[c]`` is the smallest λ of chain c over the sample times from
+``16·floor(start_s/16)`` to ``min(u, 16·floor(wend_s/16) + 15)``, so the window is
+widened to 16-sample block boundaries, never narrowed, and never beyond u. The
+window's start must lie within 64 blocks (1024 sample times) of u.
+
+A slot emits n_train + n_sym windows and then stops. i_flush[slot] stops it at once.
+
+Slip
+----
+
+i_slip_vld with ``i_slip.slot`` equal to the owner slot (the slot of the last i_load)
+moves every window of that slot that has not been emitted by one sample, later when
+``i_slip.late`` is set and earlier otherwise. A slip of any other slot, or of a slot
+with no windows left, is dropped. The prefix correlation and the commit of a
+training stretch are not moved.
+
+Prefix correlation
+------------------
+
+For training symbol t the prefix starts at ``P_t = T + backoff - cp + t·(N+cp)`` and
+the symbol's last body sample is ``e_t = P_t + N + cp - 1``. The first D prefix
+samples are left out, because the paths between the first path and the peak carry
+the previous symbol into them. D is the distance from the first path to the peak,
+``D = min(sp - f, cp >> 1)``, fixed per burst. The correlation is
+
+``cpc_t = sum over enabled chains c and k = D..cp-1 of x_c(P_t+N+k)·conj(x_c(P_t+k))``
+
+with ``(a+jb)·conj(c+jd) = (ac+bd) + j(bc-ad)``, signed 42 bits per component and
+exact. The enabled chains are those in ``chain_mask``. o_cpc is cpc_t shifted right
+by ``max(0, w - 24)`` with w the number of bits that the larger component needs as
+a signed value, so both components fit 24 bits. Only the angle of o_cpc is used.
+
+The correlation of symbol t starts at the end of the first sample time u with
+u >= e_t and u > U, once the previous one has finished. Each chain reads its 2·cp
+samples on port A in the clocks in which it is not written, so one symbol takes at
+most cp sample times.
+o_cpc_vld pulses with o_cpc_slot and ``o_cpc_idx = t`` when it is done.
+
+Commit
+------
+
+After the last training symbol sync tells cfo where to apply the fine estimate. It
+is ready at ``R = max(e_{n-1}, U) + n_train·cp + 2`` with n = n_train, a bound on the
+time that the prefix correlations need. The commit goes out at the end of the first
+sample time q >= R with ``q = P_u - FINE_LAG`` for a data symbol u (prefix start
+P_u as above with u in place of t, FINE_LAG = 16). It is an o_cpc_vld with
+``o_cpc_idx = 7`` (CPC_COMMIT), o_cpc = 0 and the slot, in the clock after the end
+of q. cfo then changes the increment at sample time q + 16 = P_u, the first prefix
+sample of data symbol u - n_train, so that no window contains the change. If the
+burst has no such data symbol the commit is not sent.
+
+Ownership, flush and reset
+--------------------------
+
+The owner slot follows i_load and is used for slips only. i_flush[slot] ends the
+slot's search, windows, prefix correlations and commit within one clock. Reset
+clears every search, window generator and correlation, and the metric history and
+delay lines start from zero. The rings are not cleared, so fft must read only
+windows that sync has announced.
+
+Results
+-------
+
+The unit testbench (dv/unit/sync) drives bursts through a two-path channel (a first
+path at half amplitude, the main path 5 samples later) at about 37 dB SNR, with a
+different gain and phase per chain, fp_frac = 6, fp_window = min(cp, 16) and
+backoff = cp/2. Its integer model recomputes the metric, the peak, the first path,
+T, every window field including lead and its emission clock, every ring word that
+an fft-like reader gets back, every prefix correlation and the commit sample. All of
+them matched exactly in the runs below. The last three cases put fgr_cfo in front
+of sync with a CFO in the channel and det's R16, so the whole loop runs: coarse
+load, derotation, timing, prefix correlations, fine estimate, residual phases and
+the commit, which must move the NCO increment at exactly the prefix start P_u.
+
+=====================================  ===========================  ===========================
+measured                               make test BUILD=large        make test BUILD=small
+                                       TEST=sync                    TEST=sync
+=====================================  ===========================  ===========================
+numerologies (N/cp)                    64/16, 128/32, 64/8, 512/32  64/16, 128/32, 64/8
+first path found, samples from body    0, -9, 0, 0                  0, 0, 0
+peak to mean of the search window      5.5 to 7.9                   5.4 to 6.9
+peak to mean without long training     2.36 (fails as it should)    2.88 (fails as it should)
+late i_acq_vld                         fails                        fails
+slip later, earlier, foreign slot      +1, -1, 0                    +1, -1, 0
+flush after the third window           3 windows                    3 windows
+coarse and fine error at +200 kHz      -91 Hz, -76 Hz               291 Hz, 358 Hz
+coarse and fine error at -200 kHz      91 Hz, -76 Hz                510 Hz, 79 Hz
+coarse and fine error at +625 kHz      57 Hz, 62 Hz                 -57 Hz, 57 Hz
+=====================================  ===========================  ===========================
+
+Seeds 1 to 8 (small) and 1, 5 and 7 (large) pass. With N = 128 in the large build
+the first path lands on a sidelobe 9 samples before the body, and the timing point
+still falls inside the prefix. With one chain, N = 64 and only 22 prefix samples
+over two training symbols, the fine estimate has a standard deviation of about
+200 Hz at this SNR, so it is not always closer than the coarse one.

@@ -1,0 +1,7 @@
+rtl/lib/fgr_cordic.sv
+rtl/lib/fgr_ram_2p.sv
+rtl/cfo/fgr_cfo_bins.sv
+rtl/cfo/fgr_cfo.sv
+rtl/sync/fgr_sync_xcorr.sv
+rtl/sync/fgr_sync_cpc.sv
+rtl/sync/fgr_sync.sv

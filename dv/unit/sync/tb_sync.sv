@@ -1,0 +1,882 @@
+// Unit testbench of fgr_sync with an integer model of timing, windows and prefix correlation.
+module tb_sync
+  import fgr_pkg::*;
+#(
+    parameter int NUM_CHAINS   = 4,
+    parameter int FFT_LOG2_MAX = 9
+);
+
+  localparam real PI = 3.14159265358979323846;
+  localparam int MAX_S = 8192;
+  localparam int RING = 2 << FFT_LOG2_MAX;
+  localparam int STF_REPS = 8;
+
+  // DUT
+  logic                           clk;
+  logic                           rst_n;
+  fgr_cfg_t                       cfg;
+  logic          [TEMPLATE_W-1:0] template_taps;
+  logic                           cs_vld;
+  fgr_cs_t                        cs;
+  logic                           load;
+  logic          [    SLOT_W-1:0] load_slot;
+  logic                           acq_vld;
+  fgr_plan_t                      acq;
+  logic          [    SIDX_W-1:0] acq_start;
+  logic          [           1:0] flush;
+  logic                           slip_vld;
+  fgr_slip_t                      slip;
+  logic                           tim_vld;
+  logic          [    SLOT_W-1:0] tim_slot;
+  logic          [    SIDX_W-1:0] tim;
+  logic                           tim_fail;
+  logic                           win_vld;
+  fgr_win_t                       win;
+  logic                           rd_vld;
+  logic          [   CHAIN_W-1:0] rd_chain;
+  logic          [  LOG2_LIMIT:0] rd_addr;
+  fgr_cplx_t                      rd_data;
+  logic                           cpc_vld;
+  fgr_corr_t                      cpc;
+  logic          [    SLOT_W-1:0] cpc_slot;
+  logic          [  NTRAIN_W-1:0] cpc_idx;
+
+  // cfo in front of sync for the cases that run the whole CFO loop
+  bit                             via_cfo;
+  logic                           r16_vld;
+  fgr_corr_t                      r16;
+  logic                           rot_vld;
+  fgr_cs_t                        rot_cs;
+  logic                           cfo_load;
+  logic          [    SLOT_W-1:0] cfo_load_slot;
+  logic                           cfo_vld;
+  logic signed   [     NCO_W-1:0] cfo_inc;
+  logic signed   [     NCO_W-1:0] nco_inc;
+  logic                           tph_vld;
+  logic          [  NTRAIN_W-1:0] tph_idx;
+  logic signed   [   ANGLE_W-1:0] tph;
+  logic                           sync_vld;
+  fgr_cs_t                        sync_cs;
+  logic                           sync_load;
+  logic          [    SLOT_W-1:0] sync_load_slot;
+  fgr_nco_corr_t                  no_corr;
+
+  assign no_corr        = '0;
+  assign sync_vld       = via_cfo ? rot_vld : cs_vld;
+  assign sync_cs        = via_cfo ? rot_cs : cs;
+  assign sync_load      = via_cfo ? cfo_load : load;
+  assign sync_load_slot = via_cfo ? cfo_load_slot : load_slot;
+
+  fgr_cfo #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_cfo (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_cfg      (cfg),
+      .i_cs_vld   (cs_vld),
+      .i_cs       (cs),
+      .i_r16_vld  (r16_vld),
+      .i_r16      (r16),
+      .i_trig_slot(load_slot),
+      .i_cpc_vld  (cpc_vld),
+      .i_cpc      (cpc),
+      .i_cpc_slot (cpc_slot),
+      .i_cpc_idx  (cpc_idx),
+      .i_ncorr_vld(1'b0),
+      .i_ncorr    (no_corr),
+      .o_cs_vld   (rot_vld),
+      .o_cs       (rot_cs),
+      .o_load     (cfo_load),
+      .o_load_slot(cfo_load_slot),
+      .o_cfo_vld  (cfo_vld),
+      .o_cfo_inc  (cfo_inc),
+      .o_nco_inc  (nco_inc),
+      .o_tph_vld  (tph_vld),
+      .o_tph_idx  (tph_idx),
+      .o_tph      (tph)
+  );
+
+  fgr_sync #(
+      .NUM_CHAINS  (NUM_CHAINS),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_dut (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_cfg      (cfg),
+      .i_template (template_taps),
+      .i_cs_vld   (sync_vld),
+      .i_cs       (sync_cs),
+      .i_load     (sync_load),
+      .i_load_slot(sync_load_slot),
+      .i_acq_vld  (acq_vld),
+      .i_acq      (acq),
+      .i_acq_start(acq_start),
+      .i_flush    (flush),
+      .i_slip_vld (slip_vld),
+      .i_slip     (slip),
+      .o_tim_vld  (tim_vld),
+      .o_tim_slot (tim_slot),
+      .o_tim      (tim),
+      .o_tim_fail (tim_fail),
+      .o_win_vld  (win_vld),
+      .o_win      (win),
+      .i_rd_vld   (rd_vld),
+      .i_rd_chain (rd_chain),
+      .i_rd_addr  (rd_addr),
+      .o_rd_data  (rd_data),
+      .o_cpc_vld  (cpc_vld),
+      .o_cpc      (cpc),
+      .o_cpc_slot (cpc_slot),
+      .o_cpc_idx  (cpc_idx)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // STATE
+  int errors;
+  int seed;
+  int raw_re[MAX_S][NUM_CHAINS];
+  int raw_im[MAX_S][NUM_CHAINS];
+  int x_re[MAX_S][NUM_CHAINS];
+  int x_im[MAX_S][NUM_CHAINS];
+  int se_cycle[MAX_S];
+  int sidx;
+  int cycle;
+  bit run;
+  int n_fft;
+  int n_cp;
+  int n_train;
+  int n_sym;
+  real chan_cfo;
+  int burst_start;  // first STF sample
+  int body_start;  // first body sample of training symbol 0
+
+  // recorded events
+  int tim_count;
+  int tim_value;
+  int tim_ok;
+  int tim_cycle;
+  int tim_slot_seen;
+  int win_count;
+  fgr_win_t win_seen[64];
+  int win_cycle[64];
+  int cpc_count;
+  fgr_corr_t cpc_seen[16];
+  int cpc_idx_seen[16];
+  int cpc_slot_seen[16];
+  int cpc_cycle[16];
+  int read_errors;
+  int fine_count;
+  int fine_inc;
+  int tph_one;
+  int inc_one;
+  int inc_change_at;
+  int coarse_seen;
+  int coarse_inc;
+  logic signed [NCO_W-1:0] nco_prev;
+  int reads_done;
+
+  task automatic fail(string msg);
+    errors++;
+    $display("RESULT FAIL %s", msg);
+  endtask
+
+  function automatic real gauss();
+    real u1;
+    real u2;
+    u1 = ($urandom % 1000000 + 1) / 1000001.0;
+    u2 = ($urandom % 1000000) / 1000000.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  // BURST GENERATION
+  real sig_re[MAX_S];
+  real sig_im[MAX_S];
+
+  task automatic make_symbol(int at, int t, bit train, ref int ltf[]);
+    real f_re  [];
+    real f_im  [];
+    real scale;
+    int  used;
+    f_re = new[n_fft];
+    f_im = new[n_fft];
+    used = 0;
+    for (int k = 0; k < n_fft; k++) begin
+      f_re[k] = 0.0;
+      f_im[k] = 0.0;
+      if (k != 0 && k != n_fft / 2 && (k < n_fft / 2 - 3 || k > n_fft / 2 + 3)) begin
+        int v;
+        used++;
+        v = train ? ltf[k] : int'($urandom % 4);
+        if (train && t % 2 == 1 && k > n_fft / 2) v = v ^ 1;  // (-1)^t on the upper half
+        case (v)
+          0: f_re[k] = 1.0;
+          1: f_re[k] = -1.0;
+          2: f_im[k] = 1.0;
+          default: f_im[k] = -1.0;
+        endcase
+      end
+    end
+    scale = 3000.0 / $sqrt(real'(used));
+    for (int n = 0; n < n_fft; n++) begin
+      real re;
+      real im;
+      re = 0.0;
+      im = 0.0;
+      for (int k = 0; k < n_fft; k++) begin
+        real a;
+        a = 2.0 * PI * real'((k * n) % n_fft) / n_fft;
+        re += f_re[k] * $cos(a) - f_im[k] * $sin(a);
+        im += f_re[k] * $sin(a) + f_im[k] * $cos(a);
+      end
+      sig_re[at+n_cp+n] = re * scale;
+      sig_im[at+n_cp+n] = im * scale;
+    end
+    for (int n = 0; n < n_cp; n++) begin
+      sig_re[at+n] = sig_re[at+n_fft+n];
+      sig_im[at+n] = sig_im[at+n_fft+n];
+    end
+  endtask
+
+  // Two-path channel: first path 0.5 at delay 0, main path 1.0 at delay 5.
+  task automatic make_burst(bit with_ltf);
+    int ltf [];
+    int pos;
+    int s_re[16] = '{0, -1, -1, 1, 1, 1, 1, 0, 0, 0, 1, -1, 1, -1, -1, 1};
+    ltf = new[n_fft];
+    for (int k = 0; k < n_fft; k++) ltf[k] = int'($urandom % 4);
+    for (int s = 0; s < MAX_S; s++) begin
+      sig_re[s] = 0.0;
+      sig_im[s] = 0.0;
+    end
+    for (int n = 0; n < 16 * STF_REPS; n++) begin
+      for (int k = 0; k < 16; k++) begin
+        real a;
+        a = 2.0 * PI * k * (n % 16) / 16.0;
+        sig_re[burst_start+n] += s_re[k] * ($cos(a) - $sin(a)) * 3000.0 / $sqrt(24.0);
+        sig_im[burst_start+n] += s_re[k] * ($cos(a) + $sin(a)) * 3000.0 / $sqrt(24.0);
+      end
+    end
+    pos = burst_start + 16 * STF_REPS;
+    body_start = pos + n_cp;
+    if (with_ltf) begin
+      for (int t = 0; t < n_train; t++) begin
+        make_symbol(pos, t, 1'b1, ltf);
+        pos += n_fft + n_cp;
+      end
+      for (int d = 0; d < n_sym; d++) begin
+        make_symbol(pos, 0, 1'b0, ltf);
+        pos += n_fft + n_cp;
+      end
+    end
+    // template: sign bits of the first 64 body samples of training symbol 0
+    for (int t = 0; t < 64; t++) begin
+      template_taps[2*t]   = sig_re[body_start+t] < 0.0;
+      template_taps[2*t+1] = sig_im[body_start+t] < 0.0;
+    end
+    for (int s = 0; s < MAX_S; s++) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        real g;
+        real p;
+        real re;
+        real im;
+        real hr;
+        real hi;
+        g = 1.0 - 0.15 * c;
+        p = 1.1 * c + 2.0 * PI * chan_cfo * s / 20.0e6;
+        hr = 0.5 * sig_re[s] + (s >= 5 ? sig_re[s-5] : 0.0);
+        hi = 0.5 * sig_im[s] + (s >= 5 ? sig_im[s-5] : 0.0);
+        re = g * (hr * $cos(p) - hi * $sin(p)) + 30.0 * gauss();
+        im = g * (hr * $sin(p) + hi * $cos(p)) + 30.0 * gauss();
+        raw_re[s][c] = int'(re);
+        raw_im[s][c] = int'(im);
+      end
+    end
+  endtask
+
+  // STREAM
+  task automatic send_sample();
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      cs_vld   <= 1'b1;
+      cs.sidx  <= SIDX_W'(sidx);
+      cs.chain <= CHAIN_W'(c);
+      cs.first <= c == 0;
+      cs.last  <= c == NUM_CHAINS - 1;
+      cs.en    <= 1'b1;
+      cs.sat   <= 1'b0;
+      cs.clip  <= 1'b0;
+      cs.blank <= 1'b0;
+      cs.x.re  <= SAMPLE_W'(raw_re[sidx][c]);
+      cs.x.im  <= SAMPLE_W'(raw_im[sidx][c]);
+      @(posedge clk);
+    end
+    sidx++;
+    if (NUM_CHAINS < 4 || !run) begin
+      cs_vld <= 1'b0;
+      repeat (4 - NUM_CHAINS) @(posedge clk);
+    end
+  endtask
+
+  initial begin
+    run = 1'b0;
+    forever begin
+      if (run && sidx < MAX_S - 1) begin
+        send_sample();
+      end else begin
+        cs_vld <= 1'b0;
+        @(posedge clk);
+      end
+    end
+  end
+
+  task automatic wait_until(int sample);
+    while (sidx < sample) @(posedge clk);
+  endtask
+
+  // MONITORS
+  fgr_win_t rd_queue [$];
+  int       rd_exp_re[3];
+  int       rd_exp_im[3];
+  bit       rd_pend  [3];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (sync_vld && int'(sync_cs.sidx) < MAX_S) begin
+      x_re[sync_cs.sidx][sync_cs.chain] = int'(sync_cs.x.re);
+      x_im[sync_cs.sidx][sync_cs.chain] = int'(sync_cs.x.im);
+      if (sync_cs.last) se_cycle[sync_cs.sidx] <= cycle + 1;
+    end
+    if (rst_n && cfo_vld) begin
+      fine_count++;
+      fine_inc = int'(cfo_inc);
+      if (tph_idx == 3'd1) begin
+        tph_one = int'(tph);
+        inc_one = int'(cfo_inc);
+      end
+    end
+    if (rst_n && nco_inc != nco_prev) begin
+      if (coarse_seen < 0) coarse_inc = int'(nco_inc);
+      else inc_change_at = int'(u_cfo.rot_tag_r.sidx);
+      coarse_seen++;
+      nco_prev = nco_inc;
+    end
+    if (rst_n && tim_vld) begin
+      tim_count++;
+      tim_ok = 1;
+      tim_value = int'(tim);
+      tim_slot_seen = int'(tim_slot);
+      tim_cycle = cycle;
+    end
+    if (rst_n && tim_fail) begin
+      tim_count++;
+      tim_ok = 0;
+      tim_cycle = cycle;
+      tim_slot_seen = int'(tim_slot);
+    end
+    if (rst_n && win_vld) begin
+      if (win_count < 64) begin
+        win_seen[win_count]  = win;
+        win_cycle[win_count] = cycle;
+      end
+      win_count++;
+      rd_queue.push_back(win);
+    end
+    if (rst_n && cpc_vld) begin
+      if (cpc_count < 16) begin
+        cpc_seen[cpc_count] = cpc;
+        cpc_idx_seen[cpc_count] = int'(cpc_idx);
+        cpc_slot_seen[cpc_count] = int'(cpc_slot);
+        cpc_cycle[cpc_count] = cycle;
+      end
+      cpc_count++;
+    end
+  end
+
+  // fft-like reader: every chain of every window, one read per clock, data two clocks later
+  int rd_k;
+  int rd_c;
+  initial begin
+    rd_k   = 0;
+    rd_c   = 0;
+    rd_vld = 1'b0;
+    forever begin
+      @(posedge clk);
+      // a read presented in cycle k+1 has its data in cycle k+3
+      if (rd_pend[2]) begin
+        reads_done++;
+        if (int'(rd_data.re) != rd_exp_re[2] || int'(rd_data.im) != rd_exp_im[2]) begin
+          read_errors++;
+          if (read_errors < 5) begin
+            $display("RESULT FAIL ring read %0d,%0d expected %0d,%0d", rd_data.re, rd_data.im,
+                     rd_exp_re[2], rd_exp_im[2]);
+          end
+        end
+      end
+      rd_pend[2]   = rd_pend[1];
+      rd_exp_re[2] = rd_exp_re[1];
+      rd_exp_im[2] = rd_exp_im[1];
+      rd_pend[1]   = rd_pend[0];
+      rd_exp_re[1] = rd_exp_re[0];
+      rd_exp_im[1] = rd_exp_im[0];
+      rd_pend[0]   = 1'b0;
+      rd_vld <= 1'b0;
+      if (rd_queue.size() > 0 && rst_n) begin
+        fgr_win_t w;
+        int s;
+        w = rd_queue[0];
+        s = int'(w.wend) - n_fft + 1 + rd_k;
+        rd_vld   <= 1'b1;
+        rd_chain <= CHAIN_W'(rd_c);
+        rd_addr  <= (LOG2_LIMIT + 1)'((int'(w.base) + rd_k) % RING);
+        rd_pend[0]   = 1'b1;
+        rd_exp_re[0] = x_re[s][rd_c];
+        rd_exp_im[0] = x_im[s][rd_c];
+        rd_k++;
+        if (rd_k == n_fft) begin
+          rd_k = 0;
+          rd_c++;
+          if (rd_c == NUM_CHAINS) begin
+            rd_c = 0;
+            void'(rd_queue.pop_front());
+          end
+        end
+      end
+    end
+  end
+
+  // MODEL
+  function automatic fgr_corr_t r16_of(int t);
+    longint re;
+    longint im;
+    re = 0;
+    im = 0;
+    for (int n = t + 1; n <= t + 48; n++) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        re += longint'(raw_re[n][c]) * raw_re[n-16][c] + longint'(raw_im[n][c]) * raw_im[n-16][c];
+        im += longint'(raw_im[n][c]) * raw_re[n-16][c] - longint'(raw_re[n][c]) * raw_im[n-16][c];
+      end
+    end
+    return norm24(re, im);
+  endfunction
+
+  function automatic int metric(int s);
+    int m;
+    m = 0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      int re;
+      int im;
+      re = 0;
+      im = 0;
+      for (int t = 0; t < 64; t++) begin
+        int a;
+        int b;
+        int sr;
+        int si;
+        a  = (s + t >= 0) ? (x_re[s+t][c] >>> 6) : 0;
+        b  = (s + t >= 0) ? (x_im[s+t][c] >>> 6) : 0;
+        sr = template_taps[2*t] ? -1 : 1;
+        si = template_taps[2*t+1] ? -1 : 1;
+        re += a * sr + b * si;
+        im += b * sr - a * si;
+      end
+      m += (re < 0 ? -re : re) + (im < 0 ? -im : im);
+    end
+    return m;
+  endfunction
+
+  function automatic int sample_lead(int re, int im);
+    int m;
+    int bits;
+    m = (re < 0 ? -re : re);
+    if ((im < 0 ? -im : im) > m) m = (im < 0 ? -im : im);
+    bits = 0;
+    while ((m >> bits) != 0) bits++;
+    return bits >= 15 ? 0 : 15 - bits;
+  endfunction
+
+  function automatic fgr_corr_t norm24(longint re, longint im);
+    longint big;
+    int w;
+    fgr_corr_t r;
+    big = (re < 0 ? -re - 1 : re) > (im < 0 ? -im - 1 : im) ? re : im;
+    w   = 1;
+    while (!(big >= -(64'sd1 <<< (w - 1)) && big < (64'sd1 <<< (w - 1)))) w++;
+    r.re = CORR_W'(re >>> (w > 24 ? w - 24 : 0));
+    r.im = CORR_W'(im >>> (w > 24 ? w - 24 : 0));
+    return r;
+  endfunction
+
+  // One burst: load and acquisition as ctl would give them, then every check.
+  task automatic run_case(int log2n, int cp, int ntrain, int nsym, int slot, bit with_ltf,
+                          int acq_at, string label, int slip_at = -1, int slip_slot = 0,
+                          bit slip_late = 1'b1, int flush_at = -1, real cfo_hz = 0.0,
+                          bit through_cfo = 1'b0);
+    int e;
+    int a;
+    int peak;
+    int sp;
+    int total;
+    int fp;
+    int t_exp;
+    int u_tim;
+    bit pass_exp;
+    int sym_len;
+    int u_prev;
+    int slip_cycle;
+    int flush_cycle;
+    int shift;
+    int expect_wins;
+
+    n_fft          = 1 << log2n;
+    n_cp           = cp;
+    n_train        = ntrain;
+    n_sym          = nsym;
+    sym_len        = n_fft + n_cp;
+    burst_start    = 400;
+    cfg            = '0;
+    cfg.fft_log2   = 4'(log2n);
+    cfg.cp         = 8'(cp);
+    cfg.chain_mask = '1;
+    cfg.stf_reps   = 5'(STF_REPS);
+    cfg.fp_frac    = 4'd6;
+    cfg.fp_window  = 6'(cp < 16 ? cp : 16);
+    cfg.backoff    = 6'(cp / 2);
+    chan_cfo       = cfo_hz;
+    via_cfo        = through_cfo;
+    make_burst(with_ltf);
+
+    // reset, then stream
+    run = 1'b0;
+    repeat (6) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    sidx = 0;
+    tim_count = 0;
+    win_count = 0;
+    cpc_count = 0;
+    read_errors = 0;
+    reads_done = 0;
+    fine_count = 0;
+    fine_inc = 0;
+    tph_one = 0;
+    inc_change_at = -1;
+    coarse_seen = -1;
+    coarse_inc = 0;
+    nco_prev = '0;
+    rd_queue.delete();
+    run = 1'b1;
+
+    a   = burst_start - 8;
+    if (through_cfo) begin
+      // det's R16 over t+1 to t+48 with the trigger at t = burst start + 24
+      int t;
+      t = burst_start + 24;
+      load_slot <= SLOT_W'(slot);
+      wait_until(t + 49);
+      repeat (6) @(posedge clk);
+      r16_vld <= 1'b1;
+      r16     <= r16_of(t);
+      @(posedge clk);
+      r16_vld <= 1'b0;
+    end else begin
+      wait_until(burst_start + 100);
+      @(posedge clk);
+      load      <= 1'b1;
+      load_slot <= SLOT_W'(slot);
+      @(posedge clk);
+      load <= 1'b0;
+    end
+    wait_until(acq_at);
+    @(posedge clk);
+    acq_vld     <= 1'b1;
+    acq         <= '0;
+    acq.slot    <= SLOT_W'(slot);
+    acq.n_train <= NTRAIN_W'(ntrain);
+    acq.n_sym   <= NSYM_W'(nsym);
+    acq_start   <= SIDX_W'(a);
+    @(posedge clk);
+    acq_vld <= 1'b0;
+    slip_cycle  = -1;
+    flush_cycle = -1;
+    while (sidx < body_start + (ntrain + nsym + 2) * sym_len + 200) begin
+      @(posedge clk);
+      slip_vld <= 1'b0;
+      flush    <= '0;
+      if (slip_at >= 0 && slip_cycle < 0 && sidx >= slip_at) begin
+        slip_vld  <= 1'b1;
+        slip.slot <= SLOT_W'(slip_slot);
+        slip.late <= slip_late;
+        slip_cycle = cycle + 1;
+      end
+      if (flush_at >= 0 && flush_cycle < 0 && sidx >= flush_at) begin
+        flush[slot] <= 1'b1;
+        flush_cycle = cycle + 1;
+      end
+    end
+    while (rd_queue.size() > 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+
+    // timing model
+    e = a + 16 * STF_REPS + cp;
+    peak = -1;
+    sp = 0;
+    total = 0;
+    for (int s = e - 32; s <= e + 31; s++) begin
+      int m;
+      m = metric(s);
+      total += m;
+      if (m > peak) begin
+        peak = m;
+        sp   = s;
+      end
+    end
+    pass_exp = 64 * longint'(peak) > 3 * longint'(total);
+    fp = sp;
+    for (int s = sp - (cp < 16 ? cp : 16); s <= sp; s++) begin
+      if (16 * metric(s) > 6 * peak) begin
+        fp = s;
+        break;
+      end
+    end
+    t_exp = fp - cp / 2;
+    u_tim = e + 98;
+    if (acq_at > e + 94) begin
+      pass_exp = 1'b0;
+    end
+
+    if (tim_count != 1) fail($sformatf("%s: %0d timing results", label, tim_count));
+    if (tim_ok != int'(pass_exp))
+      fail($sformatf("%s: timing pass %0d, model %0d", label, tim_ok, pass_exp));
+    if (tim_slot_seen != slot) fail($sformatf("%s: timing slot %0d", label, tim_slot_seen));
+    if (!pass_exp) begin
+      if (win_count != 0 || cpc_count != 0)
+        fail($sformatf("%s: windows after a failed search", label));
+      $display("MEASURE %s_peak_to_mean %0.2f", label, 64.0 * peak / (total + 1));
+      return;
+    end
+    if (tim_value != t_exp) fail($sformatf("%s: T %0d, model %0d", label, tim_value, t_exp));
+    if (tim_cycle != se_cycle[u_tim] + 1)
+      fail($sformatf("%s: timing result off its sample time", label));
+    $display("MEASURE %s_first_path_offset %0d peak_offset %0d peak_to_mean %0.2f", label,
+             fp - body_start, sp - body_start, 64.0 * peak / total);
+    if (t_exp <= body_start - cp || t_exp > body_start) begin
+      fail($sformatf(
+           "%s: timing point %0d outside the prefix of the body at %0d", label, t_exp, body_start));
+    end
+
+    // windows, with a slip of the owner slot and a flush
+    expect_wins = ntrain + nsym;
+    u_prev = u_tim;
+    shift = 0;
+    for (int s = 0; s < ntrain + nsym; s++) begin
+      int u;
+      u = t_exp + shift + s * sym_len + n_fft - 1;
+      if (u < u_prev + 1) u = u_prev + 1;
+      if (slip_cycle >= 0 && slip_slot == slot && se_cycle[u] > slip_cycle && shift == 0) begin
+        shift = slip_late ? 1 : -1;
+        u = t_exp + shift + s * sym_len + n_fft - 1;
+        if (u < u_prev + 1) u = u_prev + 1;
+      end
+      if (flush_cycle >= 0 && se_cycle[u] > flush_cycle - 2 && expect_wins == ntrain + nsym) begin
+        expect_wins = s;
+      end
+      u_prev = u;
+    end
+    if (win_count != expect_wins)
+      fail($sformatf("%s: %0d windows, expected %0d", label, win_count, expect_wins));
+    u_prev = u_tim;
+    shift  = 0;
+    for (int s = 0; s < win_count && s < expect_wins; s++) begin
+      int start;
+      int wend;
+      int u;
+      fgr_win_t w;
+      start = t_exp + shift + s * sym_len;
+      u = start + n_fft - 1;
+      if (u < u_prev + 1) u = u_prev + 1;
+      if (slip_cycle >= 0 && slip_slot == slot && se_cycle[u] > slip_cycle && shift == 0) begin
+        shift = slip_late ? 1 : -1;
+        start = t_exp + shift + s * sym_len;
+        u = start + n_fft - 1;
+        if (u < u_prev + 1) u = u_prev + 1;
+      end
+      wend = start + n_fft - 1;
+      u_prev = u;
+      w = win_seen[s];
+      if (int'(w.wend) != wend)
+        fail($sformatf("%s: window %0d ends at %0d, model %0d", label, s, w.wend, wend));
+      if (int'(w.base) != start % RING)
+        fail($sformatf("%s: window %0d base %0d", label, s, w.base));
+      if (w.tag.slot != SLOT_W'(slot) || w.tag.train != (s < ntrain)
+          || int'(w.tag.idx) != (s < ntrain ? s : s - ntrain)
+          || w.tag.last != (s == ntrain + nsym - 1) || w.tag.drop || w.tag.exp != '0) begin
+        fail($sformatf("%s: window %0d tag", label, s));
+      end
+      if (win_cycle[s] != se_cycle[u] + 2)
+        fail($sformatf("%s: window %0d emitted off sample %0d", label, s, u));
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        int lead;
+        int hi;
+        lead = 15;
+        hi   = (wend / 16) * 16 + 15;
+        if (hi > u) hi = u;
+        for (int k = (start / 16) * 16; k <= hi; k++) begin
+          int l;
+          l = sample_lead(x_re[k][c], x_im[k][c]);
+          if (l < lead) lead = l;
+        end
+        if (int'(w.lead[c]) != lead)
+          fail($sformatf(
+               "%s: window %0d chain %0d lead %0d, model %0d", label, s, c, w.lead[c], lead));
+      end
+    end
+    if (slip_cycle >= 0) $display("MEASURE %s_slip_applied %0d", label, shift);
+    if (flush_cycle >= 0) begin
+      $display("MEASURE %s_windows_before_flush %0d", label, win_count);
+      return;
+    end
+    if (read_errors != 0 || reads_done != win_count * n_fft * NUM_CHAINS) begin
+      fail($sformatf("%s: %0d ring read errors in %0d reads", label, read_errors, reads_done));
+    end
+
+    // prefix correlation and commit
+    begin
+      int last_end;
+      int ready;
+      int q;
+      int got;
+      q = -1;
+      for (int t = 0; t < ntrain; t++) begin
+        longint re;
+        longint im;
+        int p;
+        fgr_corr_t exp_c;
+        p  = t_exp + cp / 2 - cp + t * sym_len;
+        re = 0;
+        im = 0;
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          for (int k = (sp - fp < cp / 2 ? sp - fp : cp / 2); k < cp; k++) begin
+            longint ar;
+            longint ai;
+            longint br;
+            longint bi;
+            ar = x_re[p+n_fft+k][c];
+            ai = x_im[p+n_fft+k][c];
+            br = x_re[p+k][c];
+            bi = x_im[p+k][c];
+            re += ar * br + ai * bi;
+            im += ai * br - ar * bi;
+          end
+        end
+        exp_c = norm24(re, im);
+        if (t >= cpc_count || cpc_idx_seen[t] != t || cpc_slot_seen[t] != slot || cpc_seen[t] != exp_c) begin
+          fail($sformatf(
+               "%s: prefix correlation %0d is %0d,%0d, model %0d,%0d",
+               label,
+               t,
+               cpc_seen[t].re,
+               cpc_seen[t].im,
+               exp_c.re,
+               exp_c.im
+               ));
+        end
+      end
+      last_end = t_exp + cp / 2 + (ntrain - 1) * sym_len + n_fft - 1;
+      ready = (last_end > u_tim ? last_end : u_tim) + ntrain * cp + 2;
+      for (int u = ntrain; u < ntrain + nsym && q < 0; u++) begin
+        int pu;
+        pu = t_exp + cp / 2 - cp + u * sym_len;
+        if (pu - 16 >= ready) q = pu - 16;
+      end
+      got = cpc_count - ntrain;
+      if (q >= 0) begin
+        if (got != 1 || cpc_idx_seen[ntrain] != 7 || cpc_slot_seen[ntrain] != slot
+            || cpc_cycle[ntrain] != se_cycle[q] + 1) begin
+          fail($sformatf("%s: commit missing or not after sample %0d", label, q));
+        end
+        $display("MEASURE %s_commit_prefix %0d", label, q + 16);
+        if (through_cfo && inc_change_at != q + 16) begin
+          fail($sformatf(
+               "%s: cfo changed the increment at %0d, commit prefix %0d",
+               label,
+               inc_change_at,
+               q + 16
+               ));
+        end
+      end else if (got != 0) begin
+        fail($sformatf("%s: commit sent with no data symbol to carry it", label));
+      end
+    end
+
+    // the CFO loop through cfo: fine estimate, residual phase and the committed increment
+    if (through_cfo) begin
+      int ideal;
+      ideal = int'($floor(cfo_hz / 20.0e6 * 16777216.0 + 0.5));
+      if (fine_count != ntrain) fail($sformatf("%s: %0d fine estimates", label, fine_count));
+      // about four standard deviations of the estimate for N = 64 at this SNR
+      if (fine_inc - ideal > 671 || ideal - fine_inc > 671) begin
+        fail($sformatf("%s: fine increment %0d, ideal %0d", label, fine_inc, ideal));
+      end
+      if (ntrain > 1 && tph_one != ((sym_len * (inc_one - coarse_inc) + 128) >>> 8)) begin
+        fail($sformatf("%s: residual phase %0d for r = %0d", label, tph_one, inc_one - coarse_inc));
+      end
+      if (int'(nco_inc) != fine_inc) fail($sformatf("%s: committed increment %0d", label, nco_inc));
+      $display("MEASURE %s_coarse_err_hz %0.1f fine_err_hz %0.1f", label,
+               real'(coarse_inc - ideal) * 20.0e6 / 16777216.0,
+               real'(fine_inc - ideal) * 20.0e6 / 16777216.0);
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    errors = 0;
+    cycle  = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n     <= 1'b0;
+    cs_vld    <= 1'b0;
+    cs        <= '0;
+    load      <= 1'b0;
+    load_slot <= '0;
+    acq_vld   <= 1'b0;
+    acq       <= '0;
+    acq_start <= '0;
+    flush     <= '0;
+    slip_vld  <= 1'b0;
+    slip      <= '0;
+    rd_chain  <= '0;
+    rd_addr   <= '0;
+    r16_vld   <= 1'b0;
+    r16       <= '0;
+    via_cfo  = 1'b0;
+    chan_cfo = 0.0;
+    for (int i = 0; i < 3; i++) rd_pend[i] = 1'b0;
+    repeat (5) @(posedge clk);
+
+    run_case(6, 16, 2, 3, 0, 1'b1, 505, "n64_cp16");
+    run_case(7, 32, 2, 2, 1, 1'b1, 505, "n128_cp32");
+    run_case(6, 8, 1, 4, 1, 1'b1, 505, "n64_cp8");
+    if (FFT_LOG2_MAX >= 9) run_case(9, 32, 1, 2, 0, 1'b1, 505, "n512_cp32");
+    run_case(6, 16, 2, 3, 0, 1'b0, 505, "no_ltf");
+    run_case(6, 16, 2, 3, 0, 1'b1, 700, "late_acq");
+    run_case(6, 16, 2, 4, 1, 1'b1, 505, "slip_owner", 700, 1, 1'b1);
+    run_case(6, 16, 2, 4, 1, 1'b1, 505, "slip_early", 700, 1, 1'b0);
+    run_case(6, 16, 2, 4, 1, 1'b1, 505, "slip_foreign", 700, 0, 1'b1);
+    run_case(6, 16, 2, 6, 0, 1'b1, 505, "flush", -1, 0, 1'b1, 820);
+    run_case(6, 16, 2, 4, 1, 1'b1, 505, "cfo_p200k", -1, 0, 1'b1, -1, 200.0e3, 1'b1);
+    run_case(7, 16, 3, 3, 0, 1'b1, 505, "cfo_m200k", -1, 0, 1'b1, -1, -200.0e3, 1'b1);
+    run_case(6, 16, 2, 4, 1, 1'b1, 505, "cfo_p625k", -1, 0, 1'b1, -1, 625.0e3, 1'b1);
+
+    if (errors == 0) $display("RESULT PASS sync");
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $display("RESULT FAIL time-out");
+    $finish;
+  end
+
+endmodule

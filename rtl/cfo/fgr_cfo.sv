@@ -1,0 +1,528 @@
+// Coarse and fine CFO estimation with a shared 24-bit NCO derotator.
+module fgr_cfo
+  import fgr_pkg::*;
+#(
+    parameter int NUM_CHAINS = 4
+) (
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input fgr_cfg_t i_cfg,
+
+    input logic    i_cs_vld,
+    input fgr_cs_t i_cs,
+
+    input logic                   i_r16_vld,
+    input fgr_corr_t              i_r16,
+    input logic      [SLOT_W-1:0] i_trig_slot,
+
+    input logic                     i_cpc_vld,
+    input fgr_corr_t                i_cpc,
+    input logic      [  SLOT_W-1:0] i_cpc_slot,
+    input logic      [NTRAIN_W-1:0] i_cpc_idx,
+
+    input logic          i_ncorr_vld,
+    input fgr_nco_corr_t i_ncorr,
+
+    output logic                       o_cs_vld,
+    output fgr_cs_t                    o_cs,
+    output logic                       o_load,
+    output logic        [  SLOT_W-1:0] o_load_slot,
+    output logic                       o_cfo_vld,
+    output logic signed [   NCO_W-1:0] o_cfo_inc,
+    output logic signed [   NCO_W-1:0] o_nco_inc,
+    output logic                       o_tph_vld,
+    output logic        [NTRAIN_W-1:0] o_tph_idx,
+    output logic signed [ ANGLE_W-1:0] o_tph
+);
+
+  // CONSTANTS
+  localparam int CORDIC_W = 18;
+  localparam int VEC_W = 16;  // significant bits into the vectoring CORDIC
+  localparam int SUM_W = CORR_W + 3;  // fine correlation sum
+  localparam int THETA_W = ANGLE_W + 2;
+  localparam int TNC_W = NTRAIN_W + 11;  // idx * (N + cp)
+  localparam int TPROD_W = TNC_W + NCO_W;
+  localparam int FINE_LAG = 16;
+  localparam logic [NTRAIN_W-1:0] CPC_COMMIT = 3'd7;
+  localparam logic signed [ANGLE_W-1:0] AMB_ZONE = 16'sd28672;
+  localparam int ROT_TAG_W = $bits(fgr_cs_t) - $bits(fgr_cplx_t) + 1 + SLOT_W;
+  localparam int VEC_TAG_W = 2 + NTRAIN_W;
+
+  localparam logic signed [TPROD_W-1:0] TPH_HALF = 128;
+  localparam logic [SIDX_W-1:0] FINE_LAG_S = FINE_LAG;
+
+  typedef struct packed {
+    logic [SIDX_W-1:0]  sidx;
+    logic [CHAIN_W-1:0] chain;
+    logic               first;
+    logic               last;
+    logic               en;
+    logic               sat;
+    logic               clip;
+    logic               blank;
+    logic               load;
+    logic [SLOT_W-1:0]  load_slot;
+  } rot_tag_t;
+
+  typedef struct packed {
+    logic                cpc;  // fine request, else R16
+    logic                gen;
+    logic [NTRAIN_W-1:0] idx;
+  } vec_tag_t;
+
+  // smallest right shift that leaves both components within VEC_W signed bits
+  function automatic logic [CORDIC_W*2-1:0] vec_norm(logic signed [SUM_W-1:0] re,
+                                                     logic signed [SUM_W-1:0] im);
+    logic signed [SUM_W-1:0] re_top;
+    logic signed [SUM_W-1:0] im_top;
+    int shift;
+    shift = 0;
+    for (int w = VEC_W; w < SUM_W; w++) begin
+      re_top = re >>> (w - 1);
+      im_top = im >>> (w - 1);
+      if ((re_top != 0 && re_top != -1) || (im_top != 0 && im_top != -1)) begin
+        shift = w - VEC_W + 1;
+      end
+    end
+    return {CORDIC_W'(re >>> shift), CORDIC_W'(im >>> shift)};
+  endfunction
+
+  function automatic logic signed [SAMPLE_W-1:0] sat16(logic signed [CORDIC_W-1:0] value);
+    if (value > CORDIC_W'(32767)) return 16'sh7fff;
+    if (value < -CORDIC_W'(32768)) return 16'sh8000;
+    return SAMPLE_W'(value);
+  endfunction
+
+  // EMPTY-BIN TEST
+  logic amb_pos_r;  // latest block says +625 kHz
+  logic amb_neg_r;  // latest block says -625 kHz
+
+  fgr_cfo_bins #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_bins (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_cs_vld(i_cs_vld),
+      .i_cs    (i_cs),
+      .o_pos   (amb_pos_r),
+      .o_neg   (amb_neg_r)
+  );
+
+  // VECTORING REQUESTS
+  logic                       owner_vld_r;
+  logic        [  SLOT_W-1:0] owner_r;
+  logic                       gen_r;
+  logic                       cpc_take;
+  logic                       commit_take;
+  logic                       r16_req_r;
+  logic signed [  CORR_W-1:0] r16_re_r;
+  logic signed [  CORR_W-1:0] r16_im_r;
+  logic        [  SLOT_W-1:0] r16_slot_r;
+  logic                       r16_pos_r;
+  logic                       r16_neg_r;
+  logic                       cpc_req_r;
+  logic        [NTRAIN_W-1:0] cpc_idx_r;
+  logic signed [   SUM_W-1:0] sum_re_r;
+  logic signed [   SUM_W-1:0] sum_im_r;
+  logic                       nco_load;  // coarse load taken by a first beat
+
+  assign cpc_take = i_cpc_vld && owner_vld_r && i_cpc_slot == owner_r && i_cpc_idx != CPC_COMMIT;
+  assign commit_take = i_cpc_vld && owner_vld_r && i_cpc_slot == owner_r && i_cpc_idx == CPC_COMMIT;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r16_req_r  <= 1'b0;
+      r16_re_r   <= '0;
+      r16_im_r   <= '0;
+      r16_slot_r <= '0;
+      r16_pos_r  <= 1'b0;
+      r16_neg_r  <= 1'b0;
+      cpc_req_r  <= 1'b0;
+      cpc_idx_r  <= '0;
+      sum_re_r   <= '0;
+      sum_im_r   <= '0;
+    end else begin
+      if (i_r16_vld) begin
+        r16_req_r  <= 1'b1;
+        r16_re_r   <= i_r16.re;
+        r16_im_r   <= i_r16.im;
+        r16_slot_r <= i_trig_slot;
+        r16_pos_r  <= amb_pos_r;
+        r16_neg_r  <= amb_neg_r;
+      end else if (r16_req_r) begin
+        r16_req_r <= 1'b0;
+      end
+
+      if (nco_load) begin
+        sum_re_r  <= '0;
+        sum_im_r  <= '0;
+        cpc_req_r <= 1'b0;
+      end else if (cpc_take) begin
+        sum_re_r  <= sum_re_r + SUM_W'(i_cpc.re);
+        sum_im_r  <= sum_im_r + SUM_W'(i_cpc.im);
+        cpc_req_r <= 1'b1;
+        cpc_idx_r <= i_cpc_idx;
+      end else if (cpc_req_r && !r16_req_r) begin
+        cpc_req_r <= 1'b0;
+      end
+    end
+  end
+
+  // normalization register, R16 first
+  logic                       vec_vld_r;
+  logic signed [CORDIC_W-1:0] vec_x_r;
+  logic signed [CORDIC_W-1:0] vec_y_r;
+  vec_tag_t                   vec_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vec_vld_r <= 1'b0;
+      vec_x_r   <= '0;
+      vec_y_r   <= '0;
+      vec_tag_r <= '0;
+    end else begin
+      vec_vld_r <= r16_req_r || cpc_req_r;
+      if (r16_req_r) begin
+        {vec_x_r, vec_y_r} <= vec_norm(SUM_W'(r16_re_r), SUM_W'(r16_im_r));
+        vec_tag_r <= '{cpc: 1'b0, gen: gen_r, idx: '0};
+      end else if (cpc_req_r) begin
+        {vec_x_r, vec_y_r} <= vec_norm(sum_re_r, sum_im_r);
+        vec_tag_r <= '{cpc: 1'b1, gen: gen_r, idx: cpc_idx_r};
+      end
+    end
+  end
+
+  logic                       vec_out_vld;
+  logic signed [CORDIC_W-1:0] vec_out_x;
+  logic signed [CORDIC_W-1:0] vec_out_y;
+  logic signed [ ANGLE_W-1:0] vec_out_z;
+  vec_tag_t                   vec_out_tag;
+
+  fgr_cordic #(
+      .DATA_W (CORDIC_W),
+      .ANGLE_W(ANGLE_W),
+      .ITER   (14),
+      .TAG_W  (VEC_TAG_W)
+  ) u_vector (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_vld   (vec_vld_r),
+      .i_vector(1'b1),
+      .i_x     (vec_x_r),
+      .i_y     (vec_y_r),
+      .i_z     ('0),
+      .i_tag   (vec_tag_r),
+      .o_vld   (vec_out_vld),
+      .o_x     (vec_out_x),
+      .o_y     (vec_out_y),
+      .o_z     (vec_out_z),
+      .o_tag   (vec_out_tag)
+  );
+
+  // COARSE INCREMENT
+  logic signed [THETA_W-1:0] theta_x;
+  logic                      load_pend_r;
+  logic signed [  NCO_W-1:0] load_inc_r;
+  logic        [ SLOT_W-1:0] load_slot_r;
+  logic signed [  NCO_W-1:0] coarse_r;
+
+  always_comb begin
+    theta_x = THETA_W'(vec_out_z);
+    if (vec_out_z >= AMB_ZONE && r16_neg_r) begin
+      theta_x = THETA_W'(vec_out_z) - THETA_W'(65536);
+    end else if (vec_out_z <= -AMB_ZONE && r16_pos_r) begin
+      theta_x = THETA_W'(vec_out_z) + THETA_W'(65536);
+    end
+  end
+
+  // FINE ESTIMATE
+  logic                       fine_vld_r;
+  logic        [NTRAIN_W-1:0] fine_idx_r;
+  logic signed [   NCO_W-1:0] fine_r;  // residual increment r
+  logic        [   TNC_W-1:0] fine_tnc_r;  // idx * (N + cp)
+  logic signed [   NCO_W-1:0] resid_r;  // r of the latest estimate, for the commit
+  logic signed [   NCO_W+8:0] phi_scaled;
+  logic        [        10:0] sym_len;
+
+  assign sym_len    = (11'd1 << i_cfg.fft_log2) + 11'(i_cfg.cp);
+  assign phi_scaled = ((NCO_W + 9)'(vec_out_z) <<< 8) + ((NCO_W + 9)'(1) <<< (i_cfg.fft_log2 - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fine_vld_r <= 1'b0;
+      fine_idx_r <= '0;
+      fine_r     <= '0;
+      fine_tnc_r <= '0;
+    end else begin
+      fine_vld_r <= vec_out_vld && vec_out_tag.cpc && vec_out_tag.gen == gen_r && !nco_load;
+      if (vec_out_vld && vec_out_tag.cpc) begin
+        fine_idx_r <= vec_out_tag.idx;
+        fine_r     <= NCO_W'(phi_scaled >>> i_cfg.fft_log2);
+        fine_tnc_r <= TNC_W'(vec_out_tag.idx) * TNC_W'(sym_len);
+      end
+    end
+  end
+
+  logic signed [TPROD_W-1:0] tph_prod;
+
+  assign tph_prod = TPROD_W'(signed'({1'b0, fine_tnc_r})) * TPROD_W'(fine_r) + TPH_HALF;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_cfo_vld <= 1'b0;
+      o_cfo_inc <= '0;
+      o_tph_vld <= 1'b0;
+      o_tph_idx <= '0;
+      o_tph     <= '0;
+    end else begin
+      o_cfo_vld <= fine_vld_r && !nco_load;
+      o_tph_vld <= fine_vld_r && !nco_load;
+      if (fine_vld_r && !nco_load) begin
+        o_cfo_inc <= coarse_r + fine_r;
+        o_tph_idx <= fine_idx_r;
+        o_tph     <= ANGLE_W'(tph_prod >>> 8);
+      end
+    end
+  end
+
+  // NCO EVENTS
+  logic                      commit_pend_r;
+  logic        [ SIDX_W-1:0] target_r;
+  logic        [ SIDX_W-1:0] last_done_r;  // sidx of the last beat on o_cs with last set
+  logic                      corr_pend_r;
+  logic signed [ANGLE_W-1:0] corr_phase_r;
+  logic signed [  NCO_W-1:0] corr_inc_r;
+  logic                      ncorr_take;
+  logic                      boundary;
+  logic                      commit_due;
+  logic signed [ SIDX_W-1:0] target_diff;
+
+  assign ncorr_take  = i_ncorr_vld && owner_vld_r && i_ncorr.slot == owner_r;
+  assign boundary    = i_cs_vld && i_cs.first;
+  assign nco_load    = boundary && load_pend_r;
+  assign target_diff = $signed(i_cs.sidx - target_r);
+  assign commit_due  = commit_pend_r && target_diff >= 0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_pend_r   <= 1'b0;
+      load_inc_r    <= '0;
+      load_slot_r   <= '0;
+      coarse_r      <= '0;
+      resid_r       <= '0;
+      owner_vld_r   <= 1'b0;
+      owner_r       <= '0;
+      gen_r         <= 1'b0;
+      commit_pend_r <= 1'b0;
+      target_r      <= '0;
+      corr_pend_r   <= 1'b0;
+      corr_phase_r  <= '0;
+      corr_inc_r    <= '0;
+    end else begin
+      // coarse result
+      if (vec_out_vld && !vec_out_tag.cpc) begin
+        load_pend_r <= 1'b1;
+        load_inc_r  <= NCO_W'(theta_x) <<< 4;
+        load_slot_r <= r16_slot_r;
+      end else if (nco_load) begin
+        load_pend_r <= 1'b0;
+      end
+
+      if (nco_load) begin
+        coarse_r    <= load_inc_r;
+        owner_r     <= load_slot_r;
+        owner_vld_r <= 1'b1;
+        gen_r       <= !gen_r;
+        resid_r     <= '0;
+      end else if (fine_vld_r) begin
+        resid_r <= fine_r;
+      end
+
+      // commit
+      if (nco_load || (boundary && commit_due)) begin
+        commit_pend_r <= 1'b0;
+      end
+      if (commit_take && !nco_load) begin
+        commit_pend_r <= 1'b1;
+        target_r      <= last_done_r + FINE_LAG_S;
+      end
+
+      // pilot corrections
+      if (nco_load) begin
+        corr_pend_r  <= 1'b0;
+        corr_phase_r <= '0;
+        corr_inc_r   <= '0;
+      end else if (boundary) begin
+        corr_pend_r  <= ncorr_take;
+        corr_phase_r <= ncorr_take ? i_ncorr.dphase : ANGLE_W'(0);
+        corr_inc_r   <= ncorr_take ? i_ncorr.dinc : NCO_W'(0);
+      end else if (ncorr_take) begin
+        corr_pend_r  <= 1'b1;
+        corr_phase_r <= corr_phase_r + i_ncorr.dphase;
+        corr_inc_r   <= corr_inc_r + i_ncorr.dinc;
+      end
+    end
+  end
+
+  // NCO
+  logic        [  NCO_W-1:0] phase_r;
+  logic signed [  NCO_W-1:0] inc_r;
+  logic        [  NCO_W-1:0] phase_nxt;
+  logic signed [  NCO_W-1:0] inc_nxt;
+  logic        [ANGLE_W-1:0] beat_angle;
+
+  always_comb begin
+    phase_nxt = phase_r + unsigned'(inc_r);
+    inc_nxt   = inc_r;
+    if (corr_pend_r) begin
+      phase_nxt = phase_nxt + {unsigned'(corr_phase_r), 8'h00};
+      inc_nxt   = inc_nxt + corr_inc_r;
+    end
+    if (commit_due) begin
+      inc_nxt = inc_nxt + resid_r;
+    end
+    if (load_pend_r) begin
+      phase_nxt = '0;
+      inc_nxt   = load_inc_r;
+    end
+    beat_angle = i_cs.first ? phase_nxt[NCO_W-1-:ANGLE_W] : phase_r[NCO_W-1-:ANGLE_W];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= '0;
+      inc_r   <= '0;
+    end else if (boundary) begin
+      phase_r <= phase_nxt;
+      inc_r   <= inc_nxt;
+    end
+  end
+
+  assign o_nco_inc = inc_r;
+
+  // ROTATOR
+  logic                       rot_vld_r;
+  logic signed [CORDIC_W-1:0] rot_x_r;
+  logic signed [CORDIC_W-1:0] rot_y_r;
+  logic signed [ ANGLE_W-1:0] rot_z_r;
+  rot_tag_t                   rot_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rot_vld_r <= 1'b0;
+      rot_x_r   <= '0;
+      rot_y_r   <= '0;
+      rot_z_r   <= '0;
+      rot_tag_r <= '0;
+    end else begin
+      rot_vld_r <= i_cs_vld;
+      rot_x_r <= CORDIC_W'(i_cs.x.re);
+      rot_y_r <= CORDIC_W'(i_cs.x.im);
+      rot_z_r <= -$signed(beat_angle);
+      rot_tag_r <= '{
+          sidx: i_cs.sidx,
+          chain: i_cs.chain,
+          first: i_cs.first,
+          last: i_cs.last,
+          en: i_cs.en,
+          sat: i_cs.sat,
+          clip: i_cs.clip,
+          blank: i_cs.blank,
+          load: nco_load,
+          load_slot: load_slot_r
+      };
+    end
+  end
+
+  logic                       rot_out_vld;
+  logic signed [CORDIC_W-1:0] rot_out_x;
+  logic signed [CORDIC_W-1:0] rot_out_y;
+  logic signed [ ANGLE_W-1:0] rot_out_z;
+  rot_tag_t                   rot_out_tag;
+
+  fgr_cordic #(
+      .DATA_W (CORDIC_W),
+      .ANGLE_W(ANGLE_W),
+      .ITER   (14),
+      .TAG_W  (ROT_TAG_W)
+  ) u_rotate (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_vld   (rot_vld_r),
+      .i_vector(1'b0),
+      .i_x     (rot_x_r),
+      .i_y     (rot_y_r),
+      .i_z     (rot_z_r),
+      .i_tag   (rot_tag_r),
+      .o_vld   (rot_out_vld),
+      .o_x     (rot_out_x),
+      .o_y     (rot_out_y),
+      .o_z     (rot_out_z),
+      .o_tag   (rot_out_tag)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_cs_vld    <= 1'b0;
+      o_cs        <= '0;
+      o_load      <= 1'b0;
+      o_load_slot <= '0;
+      last_done_r <= '0;
+    end else begin
+      o_cs_vld <= rot_out_vld;
+      o_load   <= rot_out_vld && rot_out_tag.load;
+      if (rot_out_vld) begin
+        o_cs.sidx  <= rot_out_tag.sidx;
+        o_cs.chain <= rot_out_tag.chain;
+        o_cs.first <= rot_out_tag.first;
+        o_cs.last  <= rot_out_tag.last;
+        o_cs.en    <= rot_out_tag.en;
+        o_cs.sat   <= rot_out_tag.sat;
+        o_cs.clip  <= rot_out_tag.clip;
+        o_cs.blank <= rot_out_tag.blank;
+        o_cs.x.re  <= sat16(rot_out_x);
+        o_cs.x.im  <= sat16(rot_out_y);
+      end
+      if (rot_out_vld && rot_out_tag.load) begin
+        o_load_slot <= rot_out_tag.load_slot;
+      end
+      if (o_cs_vld && o_cs.last) begin
+        last_done_r <= o_cs.sidx;
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_out_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_cs_vld, o_load, o_cfo_vld, o_tph_vld, o_nco_inc}
+  ))
+  else $error("fgr_cfo: unknown control output");
+
+  a_cs_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cs_vld |-> !$isunknown(o_cs))
+  else $error("fgr_cfo: unknown beat");
+
+  a_load_on_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load |-> o_cs_vld && o_cs.first)
+  else $error("fgr_cfo: load marker off a first beat");
+
+  a_rotator_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cs_vld |-> ##19 o_cs_vld)
+  else $error("fgr_cfo: beat lost in the rotator");
+
+  a_tph_with_cfo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tph_vld == o_cfo_vld)
+  else $error("fgr_cfo: residual phase without its estimate");
+
+  a_no_r16_overrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r16_vld |-> !r16_req_r)
+  else $error("fgr_cfo: R16 arrived while the previous one waits");
+`endif
+
+  // unused CORDIC outputs and configuration fields
+  logic unused;
+  assign unused = ^{vec_out_x, vec_out_y, rot_out_z, i_cfg};
+
+endmodule

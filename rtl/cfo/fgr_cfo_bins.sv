@@ -1,0 +1,315 @@
+// Empty-bin test of the short training sequence for the CFO ambiguity at 625 kHz.
+module fgr_cfo_bins
+  import fgr_pkg::*;
+#(
+    parameter int NUM_CHAINS = 4
+) (
+    input  logic    i_clk,
+    input  logic    i_rst_n,
+    input  logic    i_cs_vld,
+    input  fgr_cs_t i_cs,
+    output logic    o_pos,     // latest block says +625 kHz
+    output logic    o_neg      // latest block says -625 kHz
+);
+
+  // SIZES
+  localparam int TWID_W = 10;
+  localparam int PROD_W = SAMPLE_W + TWID_W;
+  localparam int TERM_W = PROD_W + 1 - 8;
+  localparam int BIN_W = TERM_W + 4;  // 16 terms
+  localparam int BIN_SHIFT = 6;
+  localparam int SQ_W = 2 * SAMPLE_W;
+  localparam int ENERGY_W = SQ_W + 4;
+  localparam int NUM_BINS = 4;  // Y0, Y15, Y6, Y9
+  localparam logic signed [SAMPLE_W-1:0] ZERO_SAMPLE = '0;
+
+  typedef logic signed [TWID_W-1:0] twid_t;
+  typedef logic signed [BIN_W-1:0] bin_t;
+
+  // cos(2 pi m / 32) scaled by 256, rounded
+  function automatic twid_t cos32(logic [4:0] m);
+    twid_t q;
+    logic [3:0] k;
+    if (m <= 5'd8) k = 4'(m);
+    else if (m <= 5'd16) k = 4'(5'd16 - m);
+    else if (m <= 5'd24) k = 4'(m - 5'd16);
+    else k = 4'(6'd32 - 6'(m));
+    case (k)
+      4'd0: q = 10'sd256;
+      4'd1: q = 10'sd251;
+      4'd2: q = 10'sd237;
+      4'd3: q = 10'sd213;
+      4'd4: q = 10'sd181;
+      4'd5: q = 10'sd142;
+      4'd6: q = 10'sd98;
+      4'd7: q = 10'sd50;
+      default: q = 10'sd0;
+    endcase
+    return (m > 5'd8 && m < 5'd24) ? -q : q;
+  endfunction
+
+  function automatic twid_t sin32(logic [4:0] m);
+    return cos32(m - 5'd8);
+  endfunction
+
+  // INPUT REGISTER
+  logic                       bin1_vld_r;
+  logic                       bin1_first_r;
+  logic                       bin1_last_r;
+  logic        [         3:0] bin1_n_r;
+  logic        [ CHAIN_W-1:0] bin1_chain_r;
+  logic signed [SAMPLE_W-1:0] bin1_a_r;
+  logic signed [SAMPLE_W-1:0] bin1_b_r;
+  twid_t                      bin1_c1_r;
+  twid_t                      bin1_s1_r;
+  twid_t                      bin1_c13_r;
+  twid_t                      bin1_s13_r;
+  logic        [         4:0] m13;
+
+  assign m13 = {1'b0, i_cs.sidx[3:0]} * 5'd13;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bin1_vld_r   <= 1'b0;
+      bin1_first_r <= 1'b0;
+      bin1_last_r  <= 1'b0;
+      bin1_n_r     <= '0;
+      bin1_chain_r <= '0;
+      bin1_a_r     <= '0;
+      bin1_b_r     <= '0;
+      bin1_c1_r    <= '0;
+      bin1_s1_r    <= '0;
+      bin1_c13_r   <= '0;
+      bin1_s13_r   <= '0;
+    end else begin
+      bin1_vld_r   <= i_cs_vld;
+      bin1_first_r <= i_cs.first;
+      bin1_last_r  <= i_cs.last;
+      bin1_n_r     <= i_cs.sidx[3:0];
+      bin1_chain_r <= i_cs.chain;
+      bin1_a_r     <= i_cs.en ? i_cs.x.re : ZERO_SAMPLE;
+      bin1_b_r     <= i_cs.en ? i_cs.x.im : ZERO_SAMPLE;
+      bin1_c1_r    <= cos32({1'b0, i_cs.sidx[3:0]});
+      bin1_s1_r    <= sin32({1'b0, i_cs.sidx[3:0]});
+      bin1_c13_r   <= cos32(m13);
+      bin1_s13_r   <= sin32(m13);
+    end
+  end
+
+  // products
+  logic                      bin2_vld_r;
+  logic                      bin2_first_r;
+  logic                      bin2_last_r;
+  logic        [        3:0] bin2_n_r;
+  logic        [CHAIN_W-1:0] bin2_chain_r;
+  logic signed [ PROD_W-1:0] ac1_r;
+  logic signed [ PROD_W-1:0] bs1_r;
+  logic signed [ PROD_W-1:0] bc1_r;
+  logic signed [ PROD_W-1:0] as1_r;
+  logic signed [ PROD_W-1:0] ac13_r;
+  logic signed [ PROD_W-1:0] bs13_r;
+  logic signed [ PROD_W-1:0] bc13_r;
+  logic signed [ PROD_W-1:0] as13_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bin2_vld_r   <= 1'b0;
+      bin2_first_r <= 1'b0;
+      bin2_last_r  <= 1'b0;
+      bin2_n_r     <= '0;
+      bin2_chain_r <= '0;
+      ac1_r        <= '0;
+      bs1_r        <= '0;
+      bc1_r        <= '0;
+      as1_r        <= '0;
+      ac13_r       <= '0;
+      bs13_r       <= '0;
+      bc13_r       <= '0;
+      as13_r       <= '0;
+    end else begin
+      bin2_vld_r   <= bin1_vld_r;
+      bin2_first_r <= bin1_first_r;
+      bin2_last_r  <= bin1_last_r;
+      bin2_n_r     <= bin1_n_r;
+      bin2_chain_r <= bin1_chain_r;
+      ac1_r        <= PROD_W'(bin1_a_r) * PROD_W'(bin1_c1_r);
+      bs1_r        <= PROD_W'(bin1_b_r) * PROD_W'(bin1_s1_r);
+      bc1_r        <= PROD_W'(bin1_b_r) * PROD_W'(bin1_c1_r);
+      as1_r        <= PROD_W'(bin1_a_r) * PROD_W'(bin1_s1_r);
+      ac13_r       <= PROD_W'(bin1_a_r) * PROD_W'(bin1_c13_r);
+      bs13_r       <= PROD_W'(bin1_b_r) * PROD_W'(bin1_s13_r);
+      bc13_r       <= PROD_W'(bin1_b_r) * PROD_W'(bin1_c13_r);
+      as13_r       <= PROD_W'(bin1_a_r) * PROD_W'(bin1_s13_r);
+    end
+  end
+
+  // bin sums per chain, order Y0, Y15, Y6, Y9
+  bin_t [  NUM_BINS-1:0]               term_re;
+  bin_t [  NUM_BINS-1:0]               term_im;
+  bin_t [NUM_CHAINS-1:0][NUM_BINS-1:0] acc_re_r;
+  bin_t [NUM_CHAINS-1:0][NUM_BINS-1:0] acc_im_r;
+  bin_t [  NUM_BINS-1:0]               acc_sel_re;
+  bin_t [  NUM_BINS-1:0]               acc_sel_im;
+  bin_t [  NUM_BINS-1:0]               sum_re;
+  bin_t [  NUM_BINS-1:0]               sum_im;
+  logic                                bin3_vld_r;
+  logic                                bin3_first_r;
+  logic                                bin3_last_r;
+  bin_t [  NUM_BINS-1:0]               bin3_re_r;
+  bin_t [  NUM_BINS-1:0]               bin3_im_r;
+
+  assign term_re[0] = BIN_W'(((PROD_W + 1)'(ac1_r) + (PROD_W + 1)'(bs1_r)) >>> 8);
+  assign term_im[0] = BIN_W'(((PROD_W + 1)'(bc1_r) - (PROD_W + 1)'(as1_r)) >>> 8);
+  assign term_re[1] = BIN_W'(((PROD_W + 1)'(ac1_r) - (PROD_W + 1)'(bs1_r)) >>> 8);
+  assign term_im[1] = BIN_W'(((PROD_W + 1)'(bc1_r) + (PROD_W + 1)'(as1_r)) >>> 8);
+  assign term_re[2] = BIN_W'(((PROD_W + 1)'(ac13_r) + (PROD_W + 1)'(bs13_r)) >>> 8);
+  assign term_im[2] = BIN_W'(((PROD_W + 1)'(bc13_r) - (PROD_W + 1)'(as13_r)) >>> 8);
+  assign term_re[3] = BIN_W'(((PROD_W + 1)'(ac13_r) - (PROD_W + 1)'(bs13_r)) >>> 8);
+  assign term_im[3] = BIN_W'(((PROD_W + 1)'(bc13_r) + (PROD_W + 1)'(as13_r)) >>> 8);
+
+  always_comb begin
+    acc_sel_re = acc_re_r[0];
+    acc_sel_im = acc_im_r[0];
+    for (int c = 1; c < NUM_CHAINS; c++) begin
+      if (int'(bin2_chain_r) == c) begin
+        acc_sel_re = acc_re_r[c];
+        acc_sel_im = acc_im_r[c];
+      end
+    end
+    for (int k = 0; k < NUM_BINS; k++) begin
+      sum_re[k] = (bin2_n_r == 4'd0 ? bin_t'(0) : acc_sel_re[k]) + term_re[k];
+      sum_im[k] = (bin2_n_r == 4'd0 ? bin_t'(0) : acc_sel_im[k]) + term_im[k];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_re_r     <= '0;
+      acc_im_r     <= '0;
+      bin3_vld_r   <= 1'b0;
+      bin3_first_r <= 1'b0;
+      bin3_last_r  <= 1'b0;
+      bin3_re_r    <= '0;
+      bin3_im_r    <= '0;
+    end else begin
+      if (bin2_vld_r) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          if (int'(bin2_chain_r) == c) begin
+            acc_re_r[c] <= sum_re;
+            acc_im_r[c] <= sum_im;
+          end
+        end
+      end
+      bin3_vld_r   <= bin2_vld_r && bin2_n_r == 4'd15;
+      bin3_first_r <= bin2_first_r;
+      bin3_last_r  <= bin2_last_r;
+      if (bin2_vld_r && bin2_n_r == 4'd15) begin
+        bin3_re_r <= sum_re;
+        bin3_im_r <= sum_im;
+      end
+    end
+  end
+
+  // energies
+  logic                                 bin4_vld_r;
+  logic                                 bin4_first_r;
+  logic                                 bin4_last_r;
+  logic        [NUM_BINS-1:0][SQ_W-1:0] sq_re_r;
+  logic        [NUM_BINS-1:0][SQ_W-1:0] sq_im_r;
+  logic signed [SAMPLE_W-1:0]           y_re         [NUM_BINS];
+  logic signed [SAMPLE_W-1:0]           y_im         [NUM_BINS];
+
+  always_comb begin
+    for (int k = 0; k < NUM_BINS; k++) begin
+      y_re[k] = SAMPLE_W'(bin3_re_r[k] >>> BIN_SHIFT);
+      y_im[k] = SAMPLE_W'(bin3_im_r[k] >>> BIN_SHIFT);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bin4_vld_r   <= 1'b0;
+      bin4_first_r <= 1'b0;
+      bin4_last_r  <= 1'b0;
+      sq_re_r      <= '0;
+      sq_im_r      <= '0;
+    end else begin
+      bin4_vld_r   <= bin3_vld_r;
+      bin4_first_r <= bin3_first_r;
+      bin4_last_r  <= bin3_last_r;
+      for (int k = 0; k < NUM_BINS; k++) begin
+        sq_re_r[k] <= unsigned'(SQ_W'(y_re[k] * y_re[k]));
+        sq_im_r[k] <= unsigned'(SQ_W'(y_im[k] * y_im[k]));
+      end
+    end
+  end
+
+  logic                bin5_vld_r;
+  logic                bin5_first_r;
+  logic                bin5_last_r;
+  logic [ENERGY_W-1:0] pos_e_r;  // Y0 and Y9, empty near +625 kHz
+  logic [ENERGY_W-1:0] neg_e_r;  // Y15 and Y6, empty near -625 kHz
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bin5_vld_r   <= 1'b0;
+      bin5_first_r <= 1'b0;
+      bin5_last_r  <= 1'b0;
+      pos_e_r      <= '0;
+      neg_e_r      <= '0;
+    end else begin
+      bin5_vld_r <= bin4_vld_r;
+      bin5_first_r <= bin4_first_r;
+      bin5_last_r <= bin4_last_r;
+      pos_e_r <= ENERGY_W'(sq_re_r[0]) + ENERGY_W'(sq_im_r[0])
+               + ENERGY_W'(sq_re_r[3]) + ENERGY_W'(sq_im_r[3]);
+      neg_e_r <= ENERGY_W'(sq_re_r[1]) + ENERGY_W'(sq_im_r[1])
+               + ENERGY_W'(sq_re_r[2]) + ENERGY_W'(sq_im_r[2]);
+    end
+  end
+
+  logic [ENERGY_W-1:0] pos_tot_r;
+  logic [ENERGY_W-1:0] neg_tot_r;
+  logic [ENERGY_W-1:0] pos_tot_nxt;
+  logic [ENERGY_W-1:0] neg_tot_nxt;
+  logic                amb_pos_r;
+  logic                amb_neg_r;
+
+  assign pos_tot_nxt = (bin5_first_r ? '0 : pos_tot_r) + pos_e_r;
+  assign neg_tot_nxt = (bin5_first_r ? '0 : neg_tot_r) + neg_e_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pos_tot_r <= '0;
+      neg_tot_r <= '0;
+      amb_pos_r <= 1'b0;
+      amb_neg_r <= 1'b0;
+    end else if (bin5_vld_r) begin
+      pos_tot_r <= pos_tot_nxt;
+      neg_tot_r <= neg_tot_nxt;
+      if (bin5_last_r) begin
+        amb_pos_r <= pos_tot_nxt < neg_tot_nxt;
+        amb_neg_r <= pos_tot_nxt > neg_tot_nxt;
+      end
+    end
+  end
+
+  assign o_pos = amb_pos_r;
+  assign o_neg = amb_neg_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_out_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_pos, o_neg}))
+  else $error("fgr_cfo_bins: unknown decision");
+
+  a_one_side :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_pos && o_neg))
+  else $error("fgr_cfo_bins: both sides at once");
+`endif
+
+  // fields that the test does not need
+  logic unused;
+  assign unused = ^{i_cs.sidx[SIDX_W-1:4], i_cs.sat, i_cs.clip, i_cs.blank};
+
+endmodule

@@ -1,0 +1,569 @@
+// Sample rings, fine timing, symbol windows and prefix correlation.
+module fgr_sync
+  import fgr_pkg::*;
+#(
+    parameter int NUM_CHAINS   = 4,
+    parameter int FFT_LOG2_MAX = 9
+) (
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input fgr_cfg_t                  i_cfg,
+    input logic     [TEMPLATE_W-1:0] i_template,
+
+    input logic                 i_cs_vld,
+    input fgr_cs_t              i_cs,
+    input logic                 i_load,
+    input logic    [SLOT_W-1:0] i_load_slot,
+
+    input logic                   i_acq_vld,
+    input fgr_plan_t              i_acq,
+    input logic      [SIDX_W-1:0] i_acq_start,
+    input logic      [       1:0] i_flush,
+    input logic                   i_slip_vld,
+    input fgr_slip_t              i_slip,
+
+    output logic                  o_tim_vld,
+    output logic     [SLOT_W-1:0] o_tim_slot,
+    output logic     [SIDX_W-1:0] o_tim,
+    output logic                  o_tim_fail,
+    output logic                  o_win_vld,
+    output fgr_win_t              o_win,
+
+    input  logic                     i_rd_vld,
+    input  logic      [ CHAIN_W-1:0] i_rd_chain,
+    input  logic      [LOG2_LIMIT:0] i_rd_addr,
+    output fgr_cplx_t                o_rd_data,
+
+    output logic                     o_cpc_vld,
+    output fgr_corr_t                o_cpc,
+    output logic      [  SLOT_W-1:0] o_cpc_slot,
+    output logic      [NTRAIN_W-1:0] o_cpc_idx
+);
+
+  // SIZES
+  localparam int RING_AW = FFT_LOG2_MAX + 1;
+  localparam int RING = 1 << RING_AW;
+  localparam int BLOCKS = 64;  // lead history, 16 samples each
+  localparam int BLOCK_AW = 6;
+  localparam logic [25:0] HISTORY_SPAN = 26'(BLOCKS);
+  localparam int NUM_SLOTS = 2;
+  localparam int WIDX_W = NSYM_W + 1;
+  localparam logic [SIDX_W-1:0] FINE_LAG = 16;
+  localparam logic [NTRAIN_W-1:0] CPC_COMMIT = 3'd7;
+
+  typedef logic [3:0] lead_t;
+
+  function automatic lead_t sample_lead(fgr_cplx_t x);
+    logic [SAMPLE_W:0] mag_re;
+    logic [SAMPLE_W:0] mag_im;
+    logic [SAMPLE_W:0] peak;
+    int bits;
+    mag_re = x.re[SAMPLE_W-1] ? unsigned'((SAMPLE_W + 1)'(-x.re)) : unsigned'((SAMPLE_W + 1)'(x.re));
+    mag_im = x.im[SAMPLE_W-1] ? unsigned'((SAMPLE_W + 1)'(-x.im)) : unsigned'((SAMPLE_W + 1)'(x.im));
+    peak = mag_re > mag_im ? mag_re : mag_im;
+    bits = 0;
+    for (int b = 0; b <= SAMPLE_W; b++) begin
+      if (peak[b]) bits = b + 1;
+    end
+    return bits >= 15 ? 4'd0 : 4'(unsigned'(15 - bits));
+  endfunction
+
+  // COMMON TERMS
+  logic [          10:0] sym_len;
+  logic [   RING_AW-1:0] fft_len;
+  logic [NUM_CHAINS-1:0] write;
+  logic                  se_r;  // end of sample time se_u_r
+  logic [    SIDX_W-1:0] se_u_r;
+
+  assign sym_len = (11'd1 << i_cfg.fft_log2) + 11'(i_cfg.cp);
+  assign fft_len = RING_AW'(1'b1) << i_cfg.fft_log2;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      se_r   <= 1'b0;
+      se_u_r <= '0;
+    end else begin
+      se_r <= i_cs_vld && i_cs.last;
+      if (i_cs_vld && i_cs.last) begin
+        se_u_r <= i_cs.sidx;
+      end
+    end
+  end
+
+  // RINGS
+  logic      [NUM_CHAINS-1:0]              cpc_rd_en;
+  logic      [NUM_CHAINS-1:0][RING_AW-1:0] cpc_rd_addr;
+  fgr_cplx_t [NUM_CHAINS-1:0]              ring_a_data;
+  fgr_cplx_t [NUM_CHAINS-1:0]              ring_b_data;
+  logic      [   CHAIN_W-1:0]              rd_chain_r;
+  logic                                    rd_vld_r;
+
+  for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_ring
+    logic [2*SAMPLE_W-1:0] a_rdata;
+    logic [2*SAMPLE_W-1:0] b_rdata;
+
+    assign write[c] = i_cs_vld && int'(i_cs.chain) == c;
+    assign ring_a_data[c] = a_rdata;
+    assign ring_b_data[c] = b_rdata;
+
+    fgr_ram_2p #(
+        .DEPTH(RING),
+        .WIDTH(2 * SAMPLE_W)
+    ) u_ring (
+        .i_clk    (i_clk),
+        .i_a_en   (write[c] || cpc_rd_en[c]),
+        .i_a_we   (write[c]),
+        .i_a_addr (write[c] ? i_cs.sidx[RING_AW-1:0] : cpc_rd_addr[c]),
+        .i_a_wdata(i_cs.x),
+        .o_a_rdata(a_rdata),
+        .i_b_en   (i_rd_vld && 32'(i_rd_chain) == c),
+        .i_b_we   (1'b0),
+        .i_b_addr (i_rd_addr[RING_AW-1:0]),
+        .i_b_wdata('0),
+        .o_b_rdata(b_rdata)
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_vld_r   <= 1'b0;
+      rd_chain_r <= '0;
+      o_rd_data  <= '0;
+    end else begin
+      rd_vld_r <= i_rd_vld;
+      if (i_rd_vld) begin
+        rd_chain_r <= i_rd_chain;
+      end
+      if (rd_vld_r) begin
+        o_rd_data <= ring_b_data[0];
+        for (int c = 1; c < NUM_CHAINS; c++) begin
+          if (int'(rd_chain_r) == c) begin
+            o_rd_data <= ring_b_data[c];
+          end
+        end
+      end
+    end
+  end
+
+  // TIMING SEARCH
+  logic              tim_vld;
+  logic              tim_fail;
+  logic [SLOT_W-1:0] tim_slot;
+  logic [SIDX_W-1:0] tim;
+  logic [SIDX_W-1:0] tim_end;
+  logic [       5:0] tim_spread;
+
+  fgr_sync_xcorr #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_xcorr (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cfg       (i_cfg),
+      .i_template  (i_template),
+      .i_cs_vld    (i_cs_vld),
+      .i_cs        (i_cs),
+      .i_acq_vld   (i_acq_vld),
+      .i_acq_slot  (i_acq.slot),
+      .i_acq_start (i_acq_start),
+      .i_flush     (i_flush),
+      .o_tim_vld   (tim_vld),
+      .o_tim_fail  (tim_fail),
+      .o_tim_slot  (tim_slot),
+      .o_tim       (tim),
+      .o_tim_end   (tim_end),
+      .o_tim_spread(tim_spread)
+  );
+
+  assign o_tim_vld  = tim_vld;
+  assign o_tim_fail = tim_fail;
+  assign o_tim_slot = tim_slot;
+  assign o_tim      = tim;
+
+  // LEAD HISTORY
+  lead_t [NUM_CHAINS-1:0][BLOCKS-1:0] blk_lead_r;
+  lead_t                              beat_lead;
+  logic  [  BLOCK_AW-1:0]             beat_blk;
+
+  assign beat_lead = sample_lead(i_cs.x);
+  assign beat_blk  = i_cs.sidx[4+:BLOCK_AW];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blk_lead_r <= '1;
+    end else if (i_cs_vld) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (int'(i_cs.chain) == c) begin
+          if (i_cs.sidx[3:0] == 4'd0 || beat_lead < blk_lead_r[c][beat_blk]) begin
+            blk_lead_r[c][beat_blk] <= beat_lead;
+          end
+        end
+      end
+    end
+  end
+
+  // SLOT STATE
+  logic [NUM_SLOTS-1:0]               plan_vld_r;
+  logic [NUM_SLOTS-1:0][NTRAIN_W-1:0] n_train_r;
+  logic [NUM_SLOTS-1:0][  NSYM_W-1:0] n_sym_r;
+  logic [NUM_SLOTS-1:0]               win_act_r;
+  logic [NUM_SLOTS-1:0][  SIDX_W-1:0] win_start_r;
+  logic [NUM_SLOTS-1:0][  WIDX_W-1:0] win_idx_r;
+  logic [NUM_SLOTS-1:0]               cpc_act_r;
+  logic [NUM_SLOTS-1:0][NTRAIN_W-1:0] cpc_idx_r;
+  logic [NUM_SLOTS-1:0][  SIDX_W-1:0] cpc_base_r;  // P_t
+  logic [NUM_SLOTS-1:0]               commit_act_r;
+  logic [NUM_SLOTS-1:0][  SIDX_W-1:0] commit_base_r;  // P_u of the candidate data symbol
+  logic [NUM_SLOTS-1:0][  WIDX_W-1:0] commit_sym_r;
+  logic [NUM_SLOTS-1:0][  SIDX_W-1:0] ready_r;  // R
+  logic [NUM_SLOTS-1:0]               ready_calc_r;
+  logic [NUM_SLOTS-1:0][  SIDX_W-1:0] last_end_r;  // e of the last training symbol
+  logic [NUM_SLOTS-1:0][  SIDX_W-1:0] tim_end_r;
+  logic [NUM_SLOTS-1:0][         7:0] cpc_skip_r;  // prefix samples left out
+  logic                               owner_vld_r;
+  logic [   SLOT_W-1:0]               owner_r;
+
+  // per-slot decisions at the end of a sample time
+  logic [NUM_SLOTS-1:0]               win_due;
+  logic [NUM_SLOTS-1:0]               win_take;
+  logic [NUM_SLOTS-1:0]               cpc_due;
+  logic [NUM_SLOTS-1:0]               cpc_take;
+  logic [NUM_SLOTS-1:0]               commit_hit;
+  logic [NUM_SLOTS-1:0]               commit_fire;
+  logic [NUM_SLOTS-1:0]               commit_skip;
+  logic [NUM_SLOTS-1:0]               slip_take;
+  logic                               cpc_busy;
+  logic [   SLOT_W-1:0]               cpc_busy_slot;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      logic [SIDX_W-1:0] wend;
+      logic [SIDX_W-1:0] win_diff;
+      logic [SIDX_W-1:0] cpc_diff;
+      logic [SIDX_W-1:0] commit_diff;
+      logic [SIDX_W-1:0] ready_diff;
+      wend = win_start_r[s] + SIDX_W'(fft_len) - SIDX_W'(1'b1);
+      win_diff = se_u_r - wend;
+      cpc_diff = se_u_r - (cpc_base_r[s] + SIDX_W'(sym_len) - SIDX_W'(1'b1));
+      commit_diff = se_u_r - (commit_base_r[s] - FINE_LAG);
+      ready_diff = se_u_r - ready_r[s];
+      win_due[s] = se_r && win_act_r[s] && !win_diff[SIDX_W-1];
+      cpc_due[s] = se_r && cpc_act_r[s] && !cpc_diff[SIDX_W-1];
+      commit_hit[s] = se_r && commit_act_r[s] && !ready_calc_r[s] && !commit_diff[SIDX_W-1];
+      commit_fire[s] = commit_hit[s] && commit_diff == '0 && !ready_diff[SIDX_W-1];
+      commit_skip[s] = commit_hit[s] && !commit_fire[s];
+      slip_take[s]   = i_slip_vld && owner_vld_r && i_slip.slot == owner_r
+                    && int'(owner_r) == s && win_act_r[s];
+    end
+    win_take    = '0;
+    win_take[0] = win_due[0];
+    win_take[1] = win_due[1] && !win_due[0];
+    cpc_take    = '0;
+    if (!cpc_busy) begin
+      cpc_take[0] = cpc_due[0];
+      cpc_take[1] = cpc_due[1] && !cpc_due[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      plan_vld_r    <= '0;
+      n_train_r     <= '0;
+      n_sym_r       <= '0;
+      win_act_r     <= '0;
+      win_start_r   <= '0;
+      win_idx_r     <= '0;
+      cpc_act_r     <= '0;
+      cpc_idx_r     <= '0;
+      cpc_base_r    <= '0;
+      commit_act_r  <= '0;
+      commit_base_r <= '0;
+      commit_sym_r  <= '0;
+      ready_r       <= '0;
+      ready_calc_r  <= '0;
+      last_end_r    <= '0;
+      tim_end_r     <= '0;
+      cpc_skip_r    <= '0;
+      owner_vld_r   <= 1'b0;
+      owner_r       <= '0;
+    end else begin
+      if (i_load) begin
+        owner_vld_r <= 1'b1;
+        owner_r     <= i_load_slot;
+      end
+
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        // windows
+        if (win_take[s] || slip_take[s]) begin
+          win_start_r[s] <= win_start_r[s]
+                          + (win_take[s] ? SIDX_W'(sym_len) : '0)
+                          + (slip_take[s] ? (i_slip.late ? SIDX_W'(1'b1) : '1) : '0);
+        end
+        if (win_take[s]) begin
+          win_idx_r[s] <= win_idx_r[s] + WIDX_W'(1'b1);
+          if (win_idx_r[s] + WIDX_W'(1'b1) == WIDX_W'(n_train_r[s]) + WIDX_W'(n_sym_r[s])) begin
+            win_act_r[s] <= 1'b0;
+          end
+        end
+
+        // prefix correlation jobs
+        if (cpc_take[s]) begin
+          cpc_idx_r[s]  <= cpc_idx_r[s] + NTRAIN_W'(1'b1);
+          cpc_base_r[s] <= cpc_base_r[s] + SIDX_W'(sym_len);
+          if (cpc_idx_r[s] + NTRAIN_W'(1'b1) == n_train_r[s]) begin
+            cpc_act_r[s] <= 1'b0;
+          end
+        end
+
+        // R = max(e_last, U) + n_train * cp + 2
+        if (ready_calc_r[s]) begin
+          logic [SIDX_W-1:0] later;
+          logic [SIDX_W-1:0] diff;
+          diff  = last_end_r[s] - tim_end_r[s];
+          later = diff[SIDX_W-1] ? tim_end_r[s] : last_end_r[s];
+          ready_r[s]      <= later + SIDX_W'(11'(n_train_r[s]) * 11'(i_cfg.cp)) + SIDX_W'(2'd2);
+          ready_calc_r[s] <= 1'b0;
+        end
+
+        // commit
+        if (commit_fire[s]) begin
+          commit_act_r[s] <= 1'b0;
+        end else if (commit_skip[s]) begin
+          commit_base_r[s] <= commit_base_r[s] + SIDX_W'(sym_len);
+          commit_sym_r[s]  <= commit_sym_r[s] + WIDX_W'(1'b1);
+          if (commit_sym_r[s] + WIDX_W'(1'b1) == WIDX_W'(n_train_r[s]) + WIDX_W'(n_sym_r[s])) begin
+            commit_act_r[s] <= 1'b0;
+          end
+        end
+
+        // new plan and timing
+        if (i_acq_vld && int'(i_acq.slot) == s) begin
+          plan_vld_r[s]   <= 1'b1;
+          n_train_r[s]    <= i_acq.n_train;
+          n_sym_r[s]      <= i_acq.n_sym;
+          win_act_r[s]    <= 1'b0;
+          cpc_act_r[s]    <= 1'b0;
+          commit_act_r[s] <= 1'b0;
+        end
+        if (tim_vld && int'(tim_slot) == s && plan_vld_r[s]) begin
+          logic [SIDX_W-1:0] body;
+          body = tim + SIDX_W'(i_cfg.backoff);
+          win_act_r[s] <= 1'b1;
+          win_start_r[s] <= tim;
+          win_idx_r[s] <= '0;
+          cpc_act_r[s] <= n_train_r[s] != '0;
+          cpc_idx_r[s] <= '0;
+          cpc_base_r[s] <= body - SIDX_W'(i_cfg.cp);
+          commit_act_r[s] <= n_sym_r[s] != '0 && n_train_r[s] != '0;
+          commit_base_r[s] <= body - SIDX_W'(i_cfg.cp) + SIDX_W'(14'(n_train_r[s]) * 14'(sym_len));
+          commit_sym_r[s] <= WIDX_W'(n_train_r[s]);
+          last_end_r[s]    <= body + SIDX_W'(fft_len) - SIDX_W'(1'b1)
+                            + SIDX_W'(14'(n_train_r[s] - NTRAIN_W'(1'b1)) * 14'(sym_len));
+          tim_end_r[s] <= tim_end;
+          cpc_skip_r[s] <= (8'(tim_spread) < (i_cfg.cp >> 1)) ? 8'(tim_spread) : (i_cfg.cp >> 1);
+          ready_calc_r[s] <= 1'b1;
+        end
+        if (i_flush[s]) begin
+          plan_vld_r[s]   <= 1'b0;
+          win_act_r[s]    <= 1'b0;
+          cpc_act_r[s]    <= 1'b0;
+          commit_act_r[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // PREFIX CORRELATION
+  logic                     cpc_start;
+  logic      [  SLOT_W-1:0] cpc_start_slot;
+  logic                     cpc_abort;
+  logic                     cpc_done;
+  logic      [  SLOT_W-1:0] cpc_done_slot;
+  logic      [NTRAIN_W-1:0] cpc_done_idx;
+  fgr_corr_t                cpc_value;
+
+  assign cpc_start      = |cpc_take;
+  assign cpc_start_slot = cpc_take[1];
+  assign cpc_abort      = cpc_busy && i_flush[cpc_busy_slot];
+
+  fgr_sync_cpc #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .RING_AW   (RING_AW)
+  ) u_cpc (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cfg      (i_cfg),
+      .i_start    (cpc_start),
+      .i_slot     (cpc_start_slot),
+      .i_idx      (cpc_idx_r[cpc_start_slot]),
+      .i_base     (cpc_base_r[cpc_start_slot] + SIDX_W'(cpc_skip_r[cpc_start_slot])),
+      .i_len      (i_cfg.cp - cpc_skip_r[cpc_start_slot]),
+      .i_abort    (cpc_abort),
+      .i_blocked  (write),
+      .o_rd_en    (cpc_rd_en),
+      .o_rd_addr  (cpc_rd_addr),
+      .i_rd_data  (ring_a_data),
+      .o_busy     (cpc_busy),
+      .o_busy_slot(cpc_busy_slot),
+      .o_done     (cpc_done),
+      .o_slot     (cpc_done_slot),
+      .o_idx      (cpc_done_idx),
+      .o_cpc      (cpc_value)
+  );
+
+  // CPC OUTPUT, commit first
+  logic                     res_pend_r;
+  logic      [  SLOT_W-1:0] res_slot_r;
+  logic      [NTRAIN_W-1:0] res_idx_r;
+  fgr_corr_t                res_value_r;
+  logic                     commit_out;
+  logic      [  SLOT_W-1:0] commit_slot;
+
+  assign commit_out  = |commit_fire;
+  assign commit_slot = !commit_fire[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_pend_r  <= 1'b0;
+      res_slot_r  <= '0;
+      res_idx_r   <= '0;
+      res_value_r <= '0;
+      o_cpc_vld   <= 1'b0;
+      o_cpc       <= '0;
+      o_cpc_slot  <= '0;
+      o_cpc_idx   <= '0;
+    end else begin
+      o_cpc_vld <= 1'b0;
+      if (cpc_done) begin
+        res_pend_r  <= 1'b1;
+        res_slot_r  <= cpc_done_slot;
+        res_idx_r   <= cpc_done_idx;
+        res_value_r <= cpc_value;
+      end
+      if (commit_out) begin
+        o_cpc_vld  <= 1'b1;
+        o_cpc      <= '0;
+        o_cpc_slot <= commit_slot;
+        o_cpc_idx  <= CPC_COMMIT;
+      end else if (res_pend_r) begin
+        o_cpc_vld  <= !i_flush[res_slot_r];
+        o_cpc      <= res_value_r;
+        o_cpc_slot <= res_slot_r;
+        o_cpc_idx  <= res_idx_r;
+        if (!cpc_done) begin
+          res_pend_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // WINDOW LEAD
+  logic                           lw_vld_r;
+  fgr_win_t                       lw_win_r;
+  lead_t    [NUM_CHAINS-1:0][7:0] lw_group_r;
+  logic     [    SLOT_W-1:0]      take_slot;
+  logic     [    SIDX_W-1:0]      take_start;
+  logic     [    SIDX_W-1:0]      take_wend;
+  logic     [    WIDX_W-1:0]      take_idx;
+  logic     [  BLOCK_AW-1:0]      blk_first;
+  logic     [  BLOCK_AW-1:0]      blk_span;
+  logic                           take_train;
+
+  assign take_slot  = win_take[1];
+  assign take_start = win_start_r[take_slot];
+  assign take_wend  = take_start + SIDX_W'(fft_len) - SIDX_W'(1'b1);
+  assign take_idx   = win_idx_r[take_slot];
+  assign take_train = take_idx < WIDX_W'(n_train_r[take_slot]);
+  assign blk_first  = take_start[4+:BLOCK_AW];
+  assign blk_span   = take_wend[4+:BLOCK_AW] - take_start[4+:BLOCK_AW];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lw_vld_r   <= 1'b0;
+      lw_win_r   <= '0;
+      lw_group_r <= '0;
+    end else begin
+      lw_vld_r <= |win_take && !i_flush[take_slot];
+      if (|win_take) begin
+        logic [WIDX_W-1:0] data_idx;
+        data_idx = take_idx - WIDX_W'(n_train_r[take_slot]);
+        lw_win_r <= '0;
+        lw_win_r.tag.slot <= take_slot;
+        lw_win_r.tag.train <= take_train;
+        lw_win_r.tag.idx <= take_train ? NSYM_W'(take_idx) : NSYM_W'(data_idx);
+        lw_win_r.tag.last <= !take_train && data_idx == WIDX_W'(n_sym_r[take_slot]) - WIDX_W'(1'b1);
+        lw_win_r.wend <= take_wend;
+        lw_win_r.base[RING_AW-1:0] <= take_start[RING_AW-1:0];
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          for (int g = 0; g < 8; g++) begin
+            lead_t best;
+            best = 4'd15;
+            for (int k = 0; k < 8; k++) begin
+              logic [BLOCK_AW-1:0] offset;
+              offset = BLOCK_AW'(unsigned'(8 * g + k)) - blk_first;
+              if (offset <= blk_span && blk_lead_r[c][8*g+k] < best) begin
+                best = blk_lead_r[c][8*g+k];
+              end
+            end
+            lw_group_r[c][g] <= best;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_win_vld <= 1'b0;
+      o_win     <= '0;
+    end else begin
+      o_win_vld <= lw_vld_r && !i_flush[lw_win_r.tag.slot];
+      if (lw_vld_r) begin
+        o_win <= lw_win_r;
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          lead_t best;
+          best = 4'd15;
+          for (int g = 0; g < 8; g++) begin
+            if (lw_group_r[c][g] < best) best = lw_group_r[c][g];
+          end
+          o_win.lead[c] <= best;
+        end
+      end
+    end
+  end
+
+  // plan fields that sync does not need
+  logic unused;
+  assign unused = ^{i_acq.mod, i_acq.tag, i_rd_addr};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_out_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_tim_vld, o_tim_fail, o_win_vld, o_cpc_vld}
+  ))
+  else $error("fgr_sync: unknown event output");
+
+  a_win_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_win_vld |-> !$isunknown(o_win))
+  else $error("fgr_sync: unknown window");
+
+  a_rd_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_rd_data))
+  else $error("fgr_sync: unknown ring read data");
+
+  a_window_in_history :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    |win_take |-> (se_u_r[4+:26] - take_start[4+:26]) < HISTORY_SPAN)
+  else $error("fgr_sync: window start older than the lead history");
+
+  a_commit_after_cpc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    |commit_fire |-> !(cpc_busy && cpc_busy_slot == commit_slot) && !cpc_act_r[commit_slot])
+  else $error("fgr_sync: commit before the prefix correlations finished");
+
+  a_one_cpc_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(commit_fire[0] && commit_fire[1]))
+  else $error("fgr_sync: two commits in one clock");
+`endif
+
+endmodule
