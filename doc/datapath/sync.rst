@@ -13,7 +13,8 @@ Every value below is an exact integer. Shifts of signed values round towards min
 infinity. Sample times (sidx) are 32-bit and wrap, and every comparison of two
 sample times is the sign of their 32-bit difference. N = 2^fft_log2, and RING =
 2·2^FFT_LOG2_MAX. The end of sample time u is the clock after the beat of u with
-``last`` set. Every per-sample rule below is evaluated there.
+``last`` set. Every per-sample rule below is evaluated there, and the rules that
+name a clock instead are evaluated in every clock.
 
 Ports
 -----
@@ -71,11 +72,13 @@ Search
 
 i_acq_vld starts a search for slot ``i_acq.slot`` with the expected start of training
 symbol 0's body ``E = A + 16·stf_reps + cp``. Because det places A up to 15 samples
-early, the body is expected in E to E+15. The search uses M(s) for s from E-96 to
-E+31, complete after sample time E+94:
+early, the body is expected in E to E+15. We take the strongest path to lie at most
+min(cp, 16) samples behind the first path, so the search window ends at
+``L = E + 15 + min(cp, 16)``. A longer window would only delay the result. The
+search uses M(s) for s from L-127 to L, complete after sample time L+63:
 
-1. The peak P is the largest M(s) over s = E-32 to E+31, and sp is the earliest s that
-   reaches it.
+1. The peak P is the largest M(s) over the 64 starts s = L-63 to L, and sp is the
+   earliest s that reaches it.
 2. The search fails when ``64·P <= 3·ΣM``, with ΣM the sum of M(s) over the same 64
    starts, so the peak must exceed three times the mean (TIM_RATIO = 3).
 3. The first path f is the earliest s in sp - fp_window to sp with
@@ -87,13 +90,14 @@ only part of the body. In our runs sidelobes 9 and 11 samples before the body pa
 6/16 of the peak, so we run with fp_frac of at least 6 and fp_window no larger than
 cp.
 
-o_tim_vld (with o_tim = T and o_tim_slot) or o_tim_fail pulses in the clock after
-the end of sample time U = E + 98, which is within 64 sample times of the end of the
-search window. M(E+31) is produced 2 clocks after the end of sample time E+94. If
-i_acq_vld comes later than the clock before that, the search fails at the next
-sample end. While the result is computed the history is frozen for 5 clocks, and
-the values produced meanwhile are dropped, so two searches must end at least 128
-sample times apart. A new i_acq_vld replaces a search in progress without a
+M(L) is produced 2 clocks after the end of sample time L+63. o_tim_vld (with
+o_tim = T and o_tim_slot) or o_tim_fail pulses exactly 8 clocks after the end of
+sample time L+63. With four clocks per sample time that is no later than the end of
+``U = L + 65``, and U is used below as the time at which the timing is known. If
+i_acq_vld comes later than the clock before M(L) is produced, the search fails at
+the next sample end. While the result is computed the history is frozen for 5
+clocks, and the values produced meanwhile are dropped, so two searches must end at
+least 128 sample times apart. A new i_acq_vld replaces a search in progress without a
 result, and a flush of the slot ends it without a result. Configuration must
 satisfy backoff < cp.
 
@@ -103,14 +107,17 @@ Symbol windows
 Symbol s of the burst (training symbols 0 to n_train-1, then data symbols) has its
 window at ``start_s = T + s·(N+cp)`` to ``wend_s = start_s + N - 1``, with one sample
 added or taken away for every slip accepted before the window is emitted. The window
-is emitted at the end of the first sample time u with:
+is taken in the first clock k with:
 
-- u >= wend_s and u > U, so the last sample is in every ring and the timing is known
-- u later than the emission of the slot's previous window
-- no window of slot 0 emitted at the same u, when the window belongs to slot 1
+- k at or after the end of sample time wend_s, so the last sample is in every ring
+- k after the clock of o_tim_vld, so the timing is known
+- k after the clock in which the slot's previous window was taken
+- no window of slot 0 taken in k, when the window belongs to slot 1
 
-Late windows (window 0 always, and more for small N) are therefore emitted at one per
-sample time after U. o_win_vld pulses 2 clocks after the end of u with:
+A window that is not overdue is therefore taken at the end of wend_s. Overdue windows
+(window 0 in practice) are taken one per clock from the clock after o_tim_vld, so
+window 0 is taken 9 clocks after the end of sample time L+63. Let u be the latest
+sample time that has ended by clock k. o_win_vld pulses in clock k+2 with:
 
 ============  ============================================================================
 field         value
@@ -130,8 +137,9 @@ The window lead is a block exponent for fft. Per sample and chain,
 ``λ = 15 - bitlen(max(|re|, |im|))``, floored at 0, with ``|-32768| = 32768`` and
 ``bitlen(0) = 0``. ``lead[c]`` is the smallest λ of chain c over the sample times from
 ``16·floor(start_s/16)`` to ``min(u, 16·floor(wend_s/16) + 15)``, so the window is
-widened to 16-sample block boundaries, never narrowed, and never beyond u. The
-window's start must lie within 64 blocks (1024 sample times) of u.
+widened to 16-sample block boundaries, never narrowed, and never beyond u. Beats of
+the sample time after u are not included, even when some of them have arrived by
+clock k. The window's start must lie within 63 blocks (1008 sample times) of u.
 
 A slot emits n_train + n_sym windows and then stops. i_flush[slot] stops it at once.
 
@@ -210,6 +218,9 @@ numerologies (N/cp)                    64/16, 128/32, 64/8, 512/32  64/16, 128/3
 first path found, samples from body    0, -9, 0, 0                  0, 0, 0
 peak to mean of the search window      5.5 to 7.9                   5.4 to 6.9
 peak to mean without long training     2.36 (fails as it should)    2.88 (fails as it should)
+window 0, end of its last sample to    135 clocks at 64/16,         135 clocks at 64/16,
+o_win_vld                              87 at 64/8, 2 for N >= 128   87 at 64/8, 2 at 128/32
+later windows, same delay              2 clocks                     2 clocks
 late i_acq_vld                         fails                        fails
 slip later, earlier, foreign slot      +1, -1, 0                    +1, -1, 0
 flush after the third window           3 windows                    3 windows

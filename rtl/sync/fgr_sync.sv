@@ -45,7 +45,7 @@ module fgr_sync
   localparam int RING = 1 << RING_AW;
   localparam int BLOCKS = 64;  // lead history, 16 samples each
   localparam int BLOCK_AW = 6;
-  localparam logic [25:0] HISTORY_SPAN = 26'(BLOCKS);
+  localparam logic [25:0] HISTORY_SPAN = 26'(BLOCKS - 1);
   localparam int NUM_SLOTS = 2;
   localparam int WIDX_W = NSYM_W + 1;
   localparam logic [SIDX_W-1:0] FINE_LAG = 16;
@@ -181,11 +181,15 @@ module fgr_sync
 
   // LEAD HISTORY
   lead_t [NUM_CHAINS-1:0][BLOCKS-1:0] blk_lead_r;
+  lead_t [NUM_CHAINS-1:0]             snap_lead_r;  // block of se_u_r, up to se_u_r
+  lead_t [NUM_CHAINS-1:0][BLOCKS-1:0] blk_view;
   lead_t                              beat_lead;
   logic  [  BLOCK_AW-1:0]             beat_blk;
+  logic  [  BLOCK_AW-1:0]             end_blk;
 
   assign beat_lead = sample_lead(i_cs.x);
   assign beat_blk  = i_cs.sidx[4+:BLOCK_AW];
+  assign end_blk   = se_u_r[4+:BLOCK_AW];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -198,6 +202,23 @@ module fgr_sync
           end
         end
       end
+    end
+  end
+
+  // A window taken between sample ends must not see beats of the sample time in
+  // progress, so the current block is read from its copy at the last sample end.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snap_lead_r <= '1;
+    end else if (se_r) begin
+      for (int c = 0; c < NUM_CHAINS; c++) snap_lead_r[c] <= blk_lead_r[c][end_blk];
+    end
+  end
+
+  always_comb begin
+    blk_view = blk_lead_r;
+    if (!se_r) begin
+      for (int c = 0; c < NUM_CHAINS; c++) blk_view[c][end_blk] = snap_lead_r[c];
     end
   end
 
@@ -217,7 +238,7 @@ module fgr_sync
   logic [NUM_SLOTS-1:0][  SIDX_W-1:0] ready_r;  // R
   logic [NUM_SLOTS-1:0]               ready_calc_r;
   logic [NUM_SLOTS-1:0][  SIDX_W-1:0] last_end_r;  // e of the last training symbol
-  logic [NUM_SLOTS-1:0][  SIDX_W-1:0] tim_end_r;
+  logic [NUM_SLOTS-1:0][  SIDX_W-1:0] tim_end_r;  // U
   logic [NUM_SLOTS-1:0][         7:0] cpc_skip_r;  // prefix samples left out
   logic                               owner_vld_r;
   logic [   SLOT_W-1:0]               owner_r;
@@ -241,13 +262,17 @@ module fgr_sync
       logic [SIDX_W-1:0] cpc_diff;
       logic [SIDX_W-1:0] commit_diff;
       logic [SIDX_W-1:0] ready_diff;
+      logic [SIDX_W-1:0] known_diff;
       wend = win_start_r[s] + SIDX_W'(fft_len) - SIDX_W'(1'b1);
       win_diff = se_u_r - wend;
       cpc_diff = se_u_r - (cpc_base_r[s] + SIDX_W'(sym_len) - SIDX_W'(1'b1));
       commit_diff = se_u_r - (commit_base_r[s] - FINE_LAG);
       ready_diff = se_u_r - ready_r[s];
-      win_due[s] = se_r && win_act_r[s] && !win_diff[SIDX_W-1];
-      cpc_due[s] = se_r && cpc_act_r[s] && !cpc_diff[SIDX_W-1];
+      known_diff = tim_end_r[s] - se_u_r;
+
+      // windows are checked every clock, so overdue ones leave back to back
+      win_due[s] = win_act_r[s] && !win_diff[SIDX_W-1];
+      cpc_due[s] = se_r && cpc_act_r[s] && !cpc_diff[SIDX_W-1] && known_diff[SIDX_W-1];
       commit_hit[s] = se_r && commit_act_r[s] && !ready_calc_r[s] && !commit_diff[SIDX_W-1];
       commit_fire[s] = commit_hit[s] && commit_diff == '0 && !ready_diff[SIDX_W-1];
       commit_skip[s] = commit_hit[s] && !commit_fire[s];
@@ -500,8 +525,8 @@ module fgr_sync
             for (int k = 0; k < 8; k++) begin
               logic [BLOCK_AW-1:0] offset;
               offset = BLOCK_AW'(unsigned'(8 * g + k)) - blk_first;
-              if (offset <= blk_span && blk_lead_r[c][8*g+k] < best) begin
-                best = blk_lead_r[c][8*g+k];
+              if (offset <= blk_span && blk_view[c][8*g+k] < best) begin
+                best = blk_view[c][8*g+k];
               end
             end
             lw_group_r[c][g] <= best;
@@ -537,6 +562,9 @@ module fgr_sync
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic [SIDX_W-1:0] known_now;
+  assign known_now = tim_end - se_u_r;
+
   a_out_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {o_tim_vld, o_tim_fail, o_win_vld, o_cpc_vld}
@@ -560,6 +588,10 @@ module fgr_sync
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     |commit_fire |-> !(cpc_busy && cpc_busy_slot == commit_slot) && !cpc_act_r[commit_slot])
   else $error("fgr_sync: commit before the prefix correlations finished");
+
+  a_result_before_u :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tim_vld |-> !known_now[SIDX_W-1])
+  else $error("fgr_sync: timing result after the end of sample time U");
 
   a_one_cpc_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(commit_fire[0] && commit_fire[1]))

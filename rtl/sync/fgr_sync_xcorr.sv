@@ -38,8 +38,9 @@ module fgr_sync_xcorr
   localparam int HIST_W = $clog2(HIST);
   localparam int SUM_W = METRIC_W + 6;
   localparam int THR_W = METRIC_W + 4;
-  localparam logic [SIDX_W-1:0] SEARCH_END = 94;  // E + 94 completes M(E + 31)
-  localparam logic [SIDX_W-1:0] RESULT_AT = 98;  // result at the end of E + 98
+  localparam logic [SIDX_W-1:0] SEARCH_END = 63;  // L + 63 completes M(L)
+  localparam logic [SIDX_W-1:0] RESULT_END = 65;  // U = L + 65
+  localparam logic [CP_W-1:0] SPREAD_MAX = 16;  // trailing margin limit
   localparam int TIM_RATIO = 3;
 
   localparam logic [SUM_W+1:0] RATIO = (SUM_W + 2)'(TIM_RATIO);
@@ -48,11 +49,10 @@ module fgr_sync_xcorr
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic [METRIC_W-1:0] metric_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     S_IDLE,
     S_WAIT,
     S_CALC,
-    S_HOLD,
     S_FAIL
   } state_e;
 
@@ -223,7 +223,7 @@ module fgr_sync_xcorr
   logic                 frozen_r;
   logic                 metric_evt;
   state_e               state_r;
-  logic    [SIDX_W-1:0] expect_r;  // E
+  logic    [SIDX_W-1:0] expect_r;  // L, the last start of the search window
   logic    [SLOT_W-1:0] slot_r;
   logic                 freeze_now;
 
@@ -360,16 +360,16 @@ module fgr_sync_xcorr
   // CONTROL
   logic              se_r;
   logic [SIDX_W-1:0] se_u_r;
-  logic              pass_hold_r;
-  logic [SIDX_W-1:0] tim_r;
-  logic [       5:0] spread_r;
+  logic [  CP_W-1:0] spread;
   logic [SIDX_W-1:0] late_diff;
-  logic [SIDX_W-1:0] result_diff;
   logic [SIDX_W-1:0] expect_nxt;
 
-  assign expect_nxt  = i_acq_start + (SIDX_W'(i_cfg.stf_reps) << 4) + SIDX_W'(i_cfg.cp);
-  assign late_diff   = hist_u_r - (expect_r + SEARCH_END);
-  assign result_diff = se_u_r - (expect_r + RESULT_AT);
+  // The search window ends min(cp, 16) samples after the latest expected body start.
+  // A strongest path further behind the first path than that is not looked for.
+  assign spread = (i_cfg.cp < SPREAD_MAX) ? i_cfg.cp : SPREAD_MAX;
+  assign expect_nxt = i_acq_start + (SIDX_W'(i_cfg.stf_reps) << 4) + SIDX_W'(i_cfg.cp)
+                    + SIDX_W'(spread) + SIDX_W'(5'd15);
+  assign late_diff = hist_u_r - (expect_r + SEARCH_END);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -390,9 +390,6 @@ module fgr_sync_xcorr
       slot_r       <= '0;
       frozen_r     <= 1'b0;
       calc_r       <= '0;
-      pass_hold_r  <= 1'b0;
-      tim_r        <= '0;
-      spread_r     <= '0;
       o_tim_vld    <= 1'b0;
       o_tim_fail   <= 1'b0;
       o_tim_slot   <= '0;
@@ -415,21 +412,13 @@ module fgr_sync_xcorr
         end
         S_CALC: begin
           if (calc_r[4]) begin
-            frozen_r <= 1'b0;
-            pass_hold_r <= pass_r;
-            tim_r <= expect_r + SIDX_W'(5'd31) - SIDX_W'(first_idx_r) - SIDX_W'(i_cfg.backoff);
-            spread_r <= 6'(first_idx_r - peak_idx_r);
-            state_r <= S_HOLD;
-          end
-        end
-        S_HOLD: begin
-          if (se_r && !result_diff[SIDX_W-1]) begin
-            o_tim_vld    <= pass_hold_r;
-            o_tim_fail   <= !pass_hold_r;
+            frozen_r     <= 1'b0;
+            o_tim_vld    <= pass_r;
+            o_tim_fail   <= !pass_r;
             o_tim_slot   <= slot_r;
-            o_tim        <= tim_r;
-            o_tim_spread <= spread_r;
-            o_tim_end    <= se_u_r;
+            o_tim        <= expect_r - SIDX_W'(first_idx_r) - SIDX_W'(i_cfg.backoff);
+            o_tim_spread <= 6'(first_idx_r - peak_idx_r);
+            o_tim_end    <= expect_r + RESULT_END;
             state_r      <= S_IDLE;
           end
         end

@@ -508,6 +508,15 @@ module tb_sync
   endfunction
 
   // One burst: load and acquisition as ctl would give them, then every check.
+  // Clock in which a window is taken: the end of its last sample time, at the earliest
+  // the clock after the timing result and after the previous window.
+  function automatic int emit_cycle(int wend, int previous);
+    int c;
+    c = se_cycle[wend];
+    if (c < previous + 1) c = previous + 1;
+    return c;
+  endfunction
+
   task automatic run_case(int log2n, int cp, int ntrain, int nsym, int slot, bit with_ltf,
                           int acq_at, string label, int slip_at = -1, int slip_slot = 0,
                           bit slip_late = 1'b1, int flush_at = -1, real cfo_hz = 0.0,
@@ -519,10 +528,11 @@ module tb_sync
     int total;
     int fp;
     int t_exp;
+    int last_start;
     int u_tim;
     bit pass_exp;
     int sym_len;
-    int u_prev;
+    int c_prev;
     int slip_cycle;
     int flush_cycle;
     int shift;
@@ -620,10 +630,11 @@ module tb_sync
 
     // timing model
     e = a + 16 * STF_REPS + cp;
+    last_start = e + 15 + (cp < 16 ? cp : 16);
     peak = -1;
     sp = 0;
     total = 0;
-    for (int s = e - 32; s <= e + 31; s++) begin
+    for (int s = last_start - 63; s <= last_start; s++) begin
       int m;
       m = metric(s);
       total += m;
@@ -641,8 +652,8 @@ module tb_sync
       end
     end
     t_exp = fp - cp / 2;
-    u_tim = e + 98;
-    if (acq_at > e + 94) begin
+    u_tim = last_start + 65;
+    if (acq_at > last_start + 63) begin
       pass_exp = 1'b0;
     end
 
@@ -657,8 +668,8 @@ module tb_sync
       return;
     end
     if (tim_value != t_exp) fail($sformatf("%s: T %0d, model %0d", label, tim_value, t_exp));
-    if (tim_cycle != se_cycle[u_tim] + 1)
-      fail($sformatf("%s: timing result off its sample time", label));
+    if (tim_cycle != se_cycle[last_start+63] + 8)
+      fail($sformatf("%s: timing result off its clock", label));
     $display("MEASURE %s_first_path_offset %0d peak_offset %0d peak_to_mean %0.2f", label,
              fp - body_start, sp - body_start, 64.0 * peak / total);
     if (t_exp <= body_start - cp || t_exp > body_start) begin
@@ -668,42 +679,40 @@ module tb_sync
 
     // windows, with a slip of the owner slot and a flush
     expect_wins = ntrain + nsym;
-    u_prev = u_tim;
+    c_prev = tim_cycle;
     shift = 0;
     for (int s = 0; s < ntrain + nsym; s++) begin
-      int u;
-      u = t_exp + shift + s * sym_len + n_fft - 1;
-      if (u < u_prev + 1) u = u_prev + 1;
-      if (slip_cycle >= 0 && slip_slot == slot && se_cycle[u] > slip_cycle && shift == 0) begin
+      int c;
+      c = emit_cycle(t_exp + shift + s * sym_len + n_fft - 1, c_prev);
+      if (slip_cycle >= 0 && slip_slot == slot && c > slip_cycle && shift == 0) begin
         shift = slip_late ? 1 : -1;
-        u = t_exp + shift + s * sym_len + n_fft - 1;
-        if (u < u_prev + 1) u = u_prev + 1;
+        c = emit_cycle(t_exp + shift + s * sym_len + n_fft - 1, c_prev);
       end
-      if (flush_cycle >= 0 && se_cycle[u] > flush_cycle - 2 && expect_wins == ntrain + nsym) begin
+      if (flush_cycle >= 0 && c > flush_cycle - 2 && expect_wins == ntrain + nsym) begin
         expect_wins = s;
       end
-      u_prev = u;
+      c_prev = c;
     end
     if (win_count != expect_wins)
       fail($sformatf("%s: %0d windows, expected %0d", label, win_count, expect_wins));
-    u_prev = u_tim;
+    c_prev = tim_cycle;
     shift  = 0;
     for (int s = 0; s < win_count && s < expect_wins; s++) begin
       int start;
       int wend;
+      int c;
       int u;
+      int delay;
       fgr_win_t w;
       start = t_exp + shift + s * sym_len;
-      u = start + n_fft - 1;
-      if (u < u_prev + 1) u = u_prev + 1;
-      if (slip_cycle >= 0 && slip_slot == slot && se_cycle[u] > slip_cycle && shift == 0) begin
+      c = emit_cycle(start + n_fft - 1, c_prev);
+      if (slip_cycle >= 0 && slip_slot == slot && c > slip_cycle && shift == 0) begin
         shift = slip_late ? 1 : -1;
         start = t_exp + shift + s * sym_len;
-        u = start + n_fft - 1;
-        if (u < u_prev + 1) u = u_prev + 1;
+        c = emit_cycle(start + n_fft - 1, c_prev);
       end
       wend = start + n_fft - 1;
-      u_prev = u;
+      c_prev = c;
       w = win_seen[s];
       if (int'(w.wend) != wend)
         fail($sformatf("%s: window %0d ends at %0d, model %0d", label, s, w.wend, wend));
@@ -714,9 +723,22 @@ module tb_sync
           || w.tag.last != (s == ntrain + nsym - 1) || w.tag.drop || w.tag.exp != '0) begin
         fail($sformatf("%s: window %0d tag", label, s));
       end
-      if (win_cycle[s] != se_cycle[u] + 2)
-        fail($sformatf("%s: window %0d emitted off sample %0d", label, s, u));
-      for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (win_cycle[s] != c + 2)
+        fail($sformatf("%s: window %0d at clock %0d, model %0d", label, s, win_cycle[s], c + 2));
+
+      // delay from the end of the last sample time to o_win_vld
+      delay = win_cycle[s] - se_cycle[wend];
+      if (s == 0) begin
+        $display("MEASURE %s_win0_delay %0d clocks (%0.2f sample times)", label, delay,
+                 delay / 4.0);
+      end else if (slip_cycle < 0 && flush_cycle < 0) begin
+        $display("MEASURE %s_win%0d_delay %0d clocks", label, s, delay);
+      end
+
+      // lead over the samples that had ended by the emission clock
+      u = wend;
+      while (se_cycle[u+1] != 0 && se_cycle[u+1] <= c) u++;
+      for (int ch = 0; ch < NUM_CHAINS; ch++) begin
         int lead;
         int hi;
         lead = 15;
@@ -724,12 +746,12 @@ module tb_sync
         if (hi > u) hi = u;
         for (int k = (start / 16) * 16; k <= hi; k++) begin
           int l;
-          l = sample_lead(x_re[k][c], x_im[k][c]);
+          l = sample_lead(x_re[k][ch], x_im[k][ch]);
           if (l < lead) lead = l;
         end
-        if (int'(w.lead[c]) != lead)
+        if (int'(w.lead[ch]) != lead)
           fail($sformatf(
-               "%s: window %0d chain %0d lead %0d, model %0d", label, s, c, w.lead[c], lead));
+               "%s: window %0d chain %0d lead %0d, model %0d", label, s, ch, w.lead[ch], lead));
       end
     end
     if (slip_cycle >= 0) $display("MEASURE %s_slip_applied %0d", label, shift);
