@@ -1,0 +1,337 @@
+Verification
+============
+
+The receiver is verified at the top level by one class-based SystemVerilog
+testbench (``dv/tb``) that drives ``fgr_top`` through its ports only and checks every
+beat of the output stream against a transaction-level model. The model and the tests
+are written from the interface and datapath documents, never from the RTL. Unit
+testbenches for the hardest units live in ``dv/unit`` and are described by their
+owners.
+
+Testbench
+---------
+
+``tb_top`` instantiates ``fgr_top`` with the build's NUM_CHAINS and FFT_LOG2_MAX,
+an 80 MHz clock and the synchronous active-low reset. The interfaces are four chains
+wide in both builds, and ``tb_top`` connects the chains that the build has. A cycle
+watchdog (``+max_cycles``, two million clocks by default) ends any test that hangs
+with ``RESULT FAIL``.
+
+=====================  ==========================================================
+class                  role
+=====================  ==========================================================
+``fgr_rng``            private random stream seeded from ``+seed``, so that a
+                       scene is the same on every simulator run
+``fgr_tb_cfg``         numerology, detector and tracking fields, tone map and
+                       template of one bank, with its register image
+``fgr_burst``          one descriptor and the burst sent for it (placement, CFO,
+                       SNR, four-tap channel, cut point)
+``fgr_tx``             STF, LTF with the cover, Gray QAM data and pilots
+``fgr_scene``          per-chain receiver impairments and the 12-bit ADC samples
+                       of the whole test
+``fgr_adc_drv``        one strobe per chain every four clocks, AGC gain changes
+                       between strobes
+``fgr_apb_drv``        APB4 transfers with PSLVERR checks
+``fgr_fw``             firmware sequences (bank, commit, descriptors, counters)
+``fgr_axis_sink``      TREADY (random, or held low) and stream protocol checks
+``fgr_scoreboard``     compares every LLR beat and record with the model
+``fgr_model``          front-end and control model, with one back-end model
+                       (``fgr_model_be``) per burst
+``fgr_env``            the tests
+=====================  ==========================================================
+
+The flow of a test is: reset, build the scene, run the model over the whole scene,
+load and commit the bank, post the descriptors, then play the ADC samples from
+sample time 0, 64 clocks after the last post, and wait for every expected record.
+The bank swap happens before the first strobe, so the model sees one configuration
+from sample 0 on. Every test
+ends with ``RESULT PASS`` only when the scoreboard, the APB driver and the stream
+checks found nothing.
+
+Stimulus
+~~~~~~~~
+
+The transmitter builds the air interface exactly as ``doc/interface.rst`` gives it.
+Every symbol has unit average power before scaling, and a burst is scaled to an RMS
+of 400 ADC steps. Three tone maps are used:
+
+- default: tones ±1 to ±26·N/64 used, pilots at ±7, ±21 and every 14 tones on;
+- full: every tone used except four null tones in four different pairs, which is the
+  largest legal schedule (31 pairs plus DC and N/2 at N = 64);
+- random: a random band with 8 % pilots and 6 % nulls on each side drawn
+  independently, so data tones meet pilot and null mirrors.
+
+The channel model applies, per chain and in this order: the four-tap channel, the
+CFO (one LO for every chain), noise at the burst's SNR, background noise of 4 ADC
+steps RMS, a CW interferer, the IQ imbalance y = αx + βx* with
+α = (1 + g·e^(-jφ))/2 and β = (1 - g·e^(jφ))/2 (the reference thesis on IQ
+imbalance in OFDM receivers, section 3.2), the AGC gain (1 dB per code), the DC
+offset, and rounding and clipping to 12 bits. A gain step is seen by the AGC input
+two clocks after the previous strobe of that chain. The four-tap Rayleigh channel, the CW
+interferer and deliberate clipping are in the classes, but no test in the lists uses
+them yet.
+
+Image rejection is measured from the w of the chain's DONE record and the true α
+and β as ``|α + w·conj(β)|² / |β + w·conj(α)|²``, which is the rejection of the
+time-domain corrector alone. The total figure then subtracts the residual ratio
+that est reports from the true residual β'/conj(α') of the corrected signal, which
+assumes that the mirror-tone stage removes exactly that ratio (flat channel, image
+columns on).
+
+Model
+~~~~~
+
+The front-end and control model steps once per sample time, in the order of the
+datapath: fe (scaling, DC, gate, floor, moments, corrector), det (metric, floors,
+trigger, qualification, R16), cfo (coarse angle with the empty-bin test, NCO,
+rotation through a bit-exact model of ``fgr_cordic``), sync (template metric,
+search, first path, windows with their leads, prefix correlation and commit) and the
+ctl rules of the interface document. Clock-level timing enters only where the
+documents tie it to sample times:
+
+- the coarse load takes effect ceil((NUM_CHAINS + 26)/4) sample times after the
+  qualification sample;
+- ``i_iq_freeze`` is seen per beat, from the beat issued 19 + NUM_CHAINS clocks after
+  the trigger's sample time was issued, until the same lag after the rejection, the
+  timing failure or two symbol periods after the burst's last window;
+- SAMPLE_CNT at a gain step is the sample after the step minus
+  ceil((13 + NUM_CHAINS)/4).
+
+Every window is handed to the burst's own ``fgr_model_be``, training windows with
+their residual phase, and a data window that ctl drops is announced with
+``drop_symbol``. The record takes w at the timing point, the CFO of the last
+training estimate, EVM, noise and ratio from ``finish_burst``, and img_off from
+the est rule.
+
+fgr_pilot's NCO corrections and window slips are not built (see its datapath
+section), and the agreed boundary to ``fgr_model_be`` has no path for them, so the
+model applies none.
+
+The model is checked without the design by ``dv/tb/selftest`` (see Self-test).
+
+Readings of the documents
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Where the documents leave a choice, the model takes the reading below. Each one is
+open until the documents settle it.
+
+- The clock from which ``i_iq_freeze`` is high after a taken trigger is not given.
+  The model assumes ctl registers the trigger once and drives the freeze from that
+  state, which gives the lag above.
+- "Sample counter at the gain step" does not say which clock of the step. The model
+  takes the clock of ``o_gain_step``.
+- The commit of the fine CFO takes effect at P_u in the sync section, while the cfo
+  section's rule (the last first beat before the event clock, plus FINE_LAG) gives
+  P_u + 1 in the large build. The model uses P_u.
+- The record's CFO is "the final NCO increment" in the interface document and the
+  last ``o_cfo_inc`` in the ctl section. The model uses the latter.
+- The clock of a data symbol's admission is not given in sample times. The model
+  admits a data window (24 + C·N + N + 40)/4 sample times after its end, the latency
+  budget's bound for the FFT of C enabled chains.
+- Slots are taken lowest first, and a slot is free again two symbol periods after
+  its burst's last window.
+- ``o_agc_hold`` is low in reset in the interface document but "i_hold registered
+  once" in the fe section, which leaves it high in the first clock of a reset.
+
+Tests
+-----
+
+Every test is run by ``make test BUILD=large|small TEST=<name> SEED=<n>`` and is
+listed in ``dv/tests/large.list`` and ``dv/tests/small.list``.
+
+================  ===========================================================  ===============================
+test              stimulus and checks                                          cover points
+================  ===========================================================  ===============================
+burst_bpsk        one chain (chain_mask = 1), N = 64, cp = 16, 6 data          each modulation, DONE record,
+burst_qpsk        symbols at 40 dB SNR, flat channel; every LLR beat and       record fields of chain 0
+burst_qam16       every record field equal to the model
+burst_qam64
+burst_qam256
+timeout           every chain, a 500-sample window with noise only; TIMEOUT    TIMEOUT, GRACE expiry
+                  with sample index window_start + window_len - 1
+backpressure      large: 64-QAM, every chain, TREADY high with probability     stalled beats held stable,
+                  0.4; small: N = 128, 256-QAM, TREADY held low from the       LLR buffer filled without
+                  first beat while the buffer fills to all but one symbol of   OVERFLOW
+                  its 512 beats; every beat equal to the model
+reset_mid         reset while LLR beats flow; no TVALID, PREADY, IRQ or AGC    reset in mid-traffic, access
+                  hold in reset; an APB read of ID with its access phase and   and strobe in the first clock
+                  an ADC strobe in the first clock after reset; then a full    after reset
+                  burst counted from that strobe as sample 0
+burst_rand        random numerology, cp, backoff, stf_reps, chain_mask, tone   random tone maps, n_train 1 to
+                  map, modulation, n_train, n_sym, windows, CFO up to          4, bursts in sequence
+                  ±200 kHz, imbalance up to 1 dB and 2°, DC; 2 to 4 bursts
+latency           N = 64, cp = 8, every chain, full tone map; clocks from the  ``MEASURE latency``
+                  strobe of each data symbol's last sample (window end plus
+                  backoff) to its last LLR beat, against 8·(N+cp)
+iq_sweep          1 dB and 2° by default (``+amp_db``, ``+phase_deg``,          ``MEASURE image_rejection_cN``
+                  ``+cfo_hz``), set differently on each chain; 12,800
+                  samples of OFDM without a descriptor let the corrector
+                  converge, then a 64-QAM burst; total rejection per chain
+                  against 45 dB when the imbalance is within 1 dB and 2°
+reg_access        ID, reset values, unmapped and read-only addresses,          PSLVERR cases, queue full,
+                  refused commits (illegal bank, pending commit), refused      flush of a full queue
+                  table write, malformed and full-queue posts, CNT_REFUSED,
+                  QSTAT, flush of eight queued descriptors (eight ABORTED
+                  FLUSH records)
+gain_step         AGC gain step on chain 0 inside the third of three training  ABORTED, cause GAIN_STEP
+                  symbols; ABORTED with cause GAIN_STEP at the documented
+                  sample count
+window_edge       preamble starting 195 samples into a 200-sample window,      GRACE, adjacent windows
+                  next descriptor's window adjacent with its own burst; both
+                  DONE
+back_to_back      a complete burst and the next preamble 24 samples after      two slots in flight
+                  its end; both DONE
+truncated         burst cut inside its last data symbol by the next            TRUNCATED, cause PREAMBLE,
+                  preamble (random offset); first TRUNCATED at the new         dropped symbols
+                  preamble's estimated start, second DONE
+first_burst_cfo   first burst after reset at 200 kHz, 1 dB and 2° on every     ``MEASURE image_rejection_cN``
+                  chain, corrector from cold; total rejection per chain
+                  against 45 dB
+cfo_edge          every chain, +625 kHz then -625 kHz at 30 dB; both DONE,     empty-bin decision, both signs
+                  CFO and every field equal to the model
+abort_mid         CTRL.abort while the fifth data symbol of a 20-symbol        FW_ABORT at a symbol boundary
+                  burst streams; ABORTED FW_ABORT, a whole number of
+                  symbols, each beat equal to the model's, LLR count equal
+                  to symbols × tones × bits, sample index within 2 of the
+                  estimate; the queued descriptor behind it times out
+flush_mid         as abort_mid with CTRL.flush; both descriptors ABORTED       FLUSH of a burst in flight and
+                  FLUSH                                                        of a queued descriptor
+================  ===========================================================  ===============================
+
+The review tests (gain_step, window_edge, back_to_back, truncated, first_burst_cfo,
+cfo_edge) also check the outcome that the requirement or the review case demands,
+independently of the model, so a model that shares a design fault cannot hide it.
+
+Diagnosis plusargs: ``+trace_events`` prints the top-level events (trigger,
+qualification, NCO load, timing, windows, CFO) next to the model's, ``+adc_gap=N``
+sets the clocks between the last post and the first strobe (64 by default), and the
+burst tests take ``+chain_mask``, ``+backoff`` and ``+fft_log2``. ``iq_sweep`` takes
+``+preroll_pilots=0`` to send the pre-roll without fixed pilot values.
+
+Required corner cases
+~~~~~~~~~~~~~~~~~~~~~
+
+=============================================  ======================================================
+corner case                                    covered by
+=============================================  ======================================================
+CFO at ±625 kHz                                ``cfo_edge``
+a gain step inside the long training           ``gain_step``
+a data tone whose mirror is a pilot or null    ``burst_rand`` (random tone map), every seed
+all chains deeply faded on one tone pair       not written
+a truncated burst with the next preamble       ``truncated``
+inside its last symbol
+=============================================  ======================================================
+
+Design-review cases
+~~~~~~~~~~~~~~~~~~~
+
+======  ===========================================================================
+case    top-level coverage
+======  ===========================================================================
+DR-1    ``iq_sweep`` with ``+cfo_hz`` at 0, ±100 and ±200 kHz (runs outside the list)
+DR-2    ``cfo_edge``
+DR-3    not written at the top level
+DR-4    ``latency``; ``abort_mid`` and ``flush_mid`` (count checks)
+DR-5    ``truncated``
+DR-6    not written at the top level
+DR-7    ``window_edge``
+DR-8    ``back_to_back`` covers two bursts in flight with a small residual only
+DR-9    not written
+DR-10   ``backpressure`` in the small build
+DR-11   ``reg_access`` (commit refusal); noise estimate with the minimum map not written
+DR-12   ``latency``
+R-2     ``first_burst_cfo``
+R-3     ``gain_step``
+R-4     ``window_edge``
+R-5     ``back_to_back``
+======  ===========================================================================
+
+Self-test
+---------
+
+``dv/tb/selftest`` checks the testbench classes without the design. It is built by
+hand:
+
+.. code-block:: text
+
+   verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -f dv/tb/selftest/files.f \
+     --top-module tb_selftest -Mdir build/verif_a/selftest
+   build/verif_a/selftest/Vtb_selftest
+
+It decodes the transmitter's own samples with an ideal floating-point receiver for
+N = 64 to 512 and every modulation, runs fe and det on a four-chain burst, and runs
+the whole model (front end and ``fgr_model_be``) on single bursts of every
+modulation at 45 dB SNR, one with 60 kHz CFO, requiring a DONE record, the full LLR
+count and no LLR of the wrong sign.
+
+Results
+-------
+
+The self-test passes: no bit error in the transmitter round trip, detection of the
+four-chain burst at s0+21, and DONE with every LLR sign right for the five
+modulations through the whole model.
+
+The table gives one run of each list, ``make test BUILD=large|small TEST=<name>
+SEED=1``, on the RTL as it stood when this plan was written. In every DONE record
+the timing point, the windows and their leads, the CFO and the noise equal the
+model, and so does w except for the one-LSB cases below, so fe, det, cfo and sync
+agree bit for bit with the model on these bursts. The causes are abbreviated:
+
+- freeze: w differs by one to four LSBs on the chain whose beat meets the first
+  frozen clock (chain 3 in the large build, chain 0 in the small build), see the
+  reading of ``i_iq_freeze`` above;
+- back end: LLR, EVM or ratio differences of a few LSBs in the back-end part of the
+  model.
+
+================  =====================================  =====================================
+test              large                                  small
+================  =====================================  =====================================
+burst_bpsk        fail: back end                         fail: freeze, back end
+burst_qpsk        fail: back end                         fail: freeze, back end
+burst_qam16       fail: back end                         fail: freeze, back end
+burst_qam64       fail: back end                         fail: freeze, back end
+burst_qam256      fail: back end                         fail: freeze, back end
+timeout           pass                                   pass
+backpressure      fail: freeze                           fail: freeze, back end; DONE after
+                                                         TREADY low for 2,592 clocks
+reset_mid         fail: AGC hold high in the first       fail: same
+                  clock of reset; back end
+burst_rand        fail: timing point one sample early    fail: freeze, back end (other draw)
+                  (N = 128, chain_mask = 2)
+latency           fail: ABORTED BUF_OVR after one        fail: freeze
+                  symbol
+iq_sweep          pass                                   fail: back end
+reg_access        pass                                   pass
+gain_step         fail: sample index 3336, model 3335    pass
+window_edge       fail: freeze; both DONE                fail: freeze, back end; both DONE
+back_to_back      fail: freeze; both DONE                fail: freeze, back end; both DONE
+truncated         fail: freeze; TRUNCATED then DONE      fail: freeze, back end
+first_burst_cfo   fail: 24.3 to 28.2 dB against 45 dB    fail: 24.3 dB, freeze, back end
+cfo_edge          fail: freeze; both DONE                fail: freeze, back end
+abort_mid         fail: back end; record as required     fail: back end; record as required
+flush_mid         fail: back end; records as required    fail: back end; records as required
+================  =====================================  =====================================
+
+Figures of that run:
+
+=====================================  ===========================  ===============================================
+figure                                 value                        make target
+=====================================  ===========================  ===============================================
+latency, N = 64, cp = 8, full map      266 clocks (limit 576)       ``make test BUILD=small TEST=latency``
+same, four chains                      not measured, ABORTED        ``make test BUILD=large TEST=latency``
+image rejection, corrector alone,      36.3, 37.2, 37.4, 37.5 dB    ``make test BUILD=large TEST=iq_sweep``
+1 dB and 2° per chain as above
+same, with the residual ratio          55.1, 55.5, 63.9, 56.2 dB    ``make test BUILD=large TEST=iq_sweep``
+removed (target 45 dB)
+first burst after reset at 200 kHz     24.3, 26.7, 28.2, 25.9 dB    ``make test BUILD=large TEST=first_burst_cfo``
+(image columns off)
+=====================================  ===========================  ===============================================
+
+An earlier run of the large build on older RTL measured the four-chain latency at
+622 clocks against 576.
+
+With ``+preroll_pilots=0`` the corrector alone reached 34.0 to 34.3 dB, so fixed
+pilot values are not what holds it near 37 dB. The fe unit test measures its
+rejection on a single tone, whose moments do not fluctuate. On OFDM the moments,
+averaged with a time constant of 1,024 samples, fluctuate enough to keep w about
+37 dB from its fixed point, and the mirror-tone stage has to remove the rest.

@@ -1,0 +1,9 @@
+interface fgr_axis_if (
+  input logic clk
+);
+  logic        tvalid;
+  logic        tready;
+  logic [63:0] tdata;
+  logic        tuser;
+  logic        tlast;
+endinterface

@@ -1,0 +1,682 @@
+class fgr_model_burst;
+  fgr_burst            desc;
+  fgr_expect           exp;
+  int                  slot;
+  longint              trig_start;        // estimated preamble start A
+  longint              qual_n;
+  longint              e_body;            // expected start of training body 0
+  longint              u_tim;             // sample time the timing result is out
+  longint              t_point;           // timing point T
+  bit                  ended;             // outcome decided
+  bit                  finished;          // record written
+  bit                  tim_failed;
+  int                  next_win;          // next window to emit
+  longint              last_emit;
+  int                  delivered;
+  longint              cut_at;            // windows ending at or after this are dropped
+  int                  sat_count;
+  // prefix correlation and fine CFO
+  int                  next_cpc;
+  longint              sum_re;
+  longint              sum_im;
+  int                  resid;
+  bit                  have_resid;
+  int                  tph[8];
+  longint              commit_at;
+  fgr_pkg::fgr_win_t   held_win[$];      // emitted windows waiting for their push
+  fgr_model_be         be;               // one back-end model per burst, so that two can overlap
+  int                  w_re[4];           // corrector w captured at the timing point
+  int                  w_im[4];
+  int                  cfo_inc;           // fine estimate of the last training symbol
+  int                  coarse;
+  int                  freeze_index;      // its interval in the model's freeze list
+endclass
+
+class fgr_model;
+  int                 num_chains;
+  int                 fft_log2_max;
+  fgr_model_fe        fe;
+  fgr_model_det       det;
+  fgr_pkg::fgr_cfg_t  pc;
+  fgr_tb_cfg          cfg;
+  fgr_pkg::fgr_tmap_t tmap[512];
+  longint             nn;
+  longint             sym;
+  longint             admit_delay;        // window end to the symbol's admission, sample times
+  longint             load_delay;
+
+  // SAMPLE HISTORY
+  longint             fe_re[4][];
+  longint             fe_im[4][];
+  longint             rot_re[4][];
+  longint             rot_im[4][];
+  longint             metric[];
+
+  // NCO
+  longint             phase;
+  longint             inc;
+  int                 owner;
+  bit                 loaded;
+  longint             load_at;
+  int                 load_slot;
+  longint             coarse;
+  longint             commit_target;
+  longint             commit_resid;
+  bit                 commit_pending;
+
+  // SEQUENCER
+  fgr_model_burst     queue[$];          // descriptors not yet timed, head first
+  fgr_model_burst     flight[$];         // bursts with a timing point, oldest first
+  fgr_model_burst     acq;               // accepted, waiting for timing
+  fgr_model_burst     all[$];
+  bit                 trig_taken;
+  longint             trig_taken_start;
+  bit                 slot_busy[2];
+  longint             slot_free_at[2];
+
+  // IQ FREEZE, in beat clocks 4·sidx + chain, because fe samples it per beat at issue
+  longint             freeze_on_q[$];
+  longint             freeze_off_q[$];
+  longint             freeze_lag;         // trigger event to the first frozen beat
+  longint             gain_lag;           // SAMPLE_CNT at a gain step, minus the sample after it
+  longint             gain_log[$];        // sample times after gain steps on enabled chains
+
+  bit                 trace;
+
+  function new(int num_chains_in, int fft_log2_max_in);
+    trace        = $test$plusargs("trace_events");
+    num_chains   = num_chains_in;
+    fft_log2_max = fft_log2_max_in;
+    fe           = new(num_chains);
+    det          = new(num_chains);
+    load_delay   = (num_chains + 26 + 3) / 4;
+    freeze_lag   = 19 + num_chains;
+    gain_lag     = -((13 + num_chains + 3) / 4);
+  endfunction
+
+  static function longint wrap24(longint value);
+    longint v;
+    v = value & 64'hFFFFFF;
+    return (v >= (1 << 23)) ? v - (1 << 24) : v;
+  endfunction
+
+  static function int bitlen(int value);
+    int count;
+    count = 0;
+    while (value > 0) begin
+      value = value >> 1;
+      count++;
+    end
+    return count;
+  endfunction
+
+  // PREDICTION
+  function void predict(fgr_tb_cfg cfg_in, fgr_burst desc[$], fgr_scene scene,
+                        ref fgr_expect exp_q[$]);
+    cfg = cfg_in;
+    pc  = cfg.packed_cfg();
+    nn  = cfg.n();
+    sym = nn + cfg.cp;
+    begin
+      int enabled;
+      enabled = 0;
+      for (int c = 0; c < num_chains; c++) if (pc.chain_mask[c]) enabled++;
+      admit_delay = (24 + enabled * nn + nn + 40 + 3) / 4;
+    end
+    for (int k = 0; k < 512; k++) tmap[k] = cfg.tmap_entry(k);
+    for (int c = 0; c < 4; c++) begin
+      fe_re[c]  = new[scene.length];
+      fe_im[c]  = new[scene.length];
+      rot_re[c] = new[scene.length];
+      rot_im[c] = new[scene.length];
+    end
+    metric  = new[scene.length];
+    phase   = 0;
+    inc     = 0;
+    owner   = 0;
+    loaded  = 0;
+    load_at = -1;
+    commit_pending = 0;
+    trig_taken = 0;
+    acq = null;
+    for (int s = 0; s < 2; s++) begin
+      slot_busy[s]    = 0;
+      slot_free_at[s] = 0;
+    end
+    foreach (desc[i]) begin
+      fgr_model_burst mb;
+      mb = new();
+      mb.desc  = desc[i];
+      mb.exp   = new(desc[i].tag);
+      mb.exp.num_chains = num_chains;
+      queue.push_back(mb);
+      all.push_back(mb);
+      exp_q.push_back(mb.exp);
+    end
+    for (longint n = 0; n < longint'(scene.length); n++) step(n, scene);
+    foreach (all[i]) if (!all[i].finished)
+      $display("model: tag %0d has no outcome by the end of the scene", all[i].desc.tag);
+  endfunction
+
+  function void step(longint n, fgr_scene scene);
+    int  code_i[4], code_q[4], gain[4];
+    bit  freeze[4];
+
+    // SLOTS
+    for (int s = 0; s < 2; s++) if (slot_busy[s] && slot_free_at[s] >= 0 && n >= slot_free_at[s])
+      slot_busy[s] = 0;
+
+    // HEAD OF THE QUEUE
+    if (acq == null && queue.size() > 0 && !trig_taken) begin
+      fgr_model_burst head;
+      longint wend;
+      head = queue[0];
+      wend = longint'(head.desc.window_start) + head.desc.window_len - 1;
+      if (n > wend + fgr_pkg::DET_LAG + fgr_pkg::DET_Q) begin
+        head.exp.rec.status = fgr_pkg::ST_TIMEOUT;
+        head.exp.rec.cause  = head.tim_failed ? fgr_pkg::CAUSE_NO_TIMING : fgr_pkg::CAUSE_NONE;
+        head.exp.rec.sidx   = wend;
+        head.exp.rec.mod    = head.desc.mod;
+        head.exp.rec.n_train = head.desc.n_train;
+        head.finished       = 1;
+        void'(queue.pop_front());
+      end
+    end
+
+    // FRONT END AND DETECTOR
+    for (int c = 0; c < 4; c++) begin
+      freeze[c] = 0;
+      foreach (freeze_on_q[i])
+        if (4 * n + c >= freeze_on_q[i] && (freeze_off_q[i] < 0 || 4 * n + c < freeze_off_q[i]))
+          freeze[c] = 1;
+    end
+    for (int c = 0; c < 4; c++) begin
+      code_i[c] = scene.adc_i[c][n];
+      code_q[c] = scene.adc_q[c][n];
+      gain[c]   = scene.agc[c][n];
+    end
+    fe.step(pc, code_i, code_q, gain, freeze);
+    for (int c = 0; c < 4; c++) begin
+      fe_re[c][n] = fe.x_re[c];
+      fe_im[c][n] = fe.x_im[c];
+      if (c < num_chains && pc.chain_mask[c] && fe.gain_step[c]) gain_log.push_back(n);
+    end
+    det.step(pc, fe, armed(n));
+    if (trace && det.ev_trig) $display("model %0d: trig start %0d", n, det.trig_start);
+    if (trace && det.ev_qual) $display("model %0d: qual r16 %0d %0d", n, det.r16_re, det.r16_im);
+    if (trace && det.ev_rej) $display("model %0d: rej", n);
+
+    // NCO EVENTS AND DEROTATION
+    if (load_at == n) begin
+      if (trace) $display("model %0d: nco load %0d slot %0d", n, coarse, load_slot);
+      phase   = 0;
+      inc     = coarse;
+      owner   = load_slot;
+      loaded  = 1;
+      load_at = -1;
+      commit_pending = 0;
+    end
+    if (commit_pending && n >= commit_target) begin
+      inc = wrap24(inc + commit_resid);
+      commit_pending = 0;
+    end
+    for (int c = 0; c < num_chains; c++) begin
+      int xo, yo;
+      fgr_model_cordic::rotate(fe.x_re[c], fe.x_im[c], int'(-(phase >>> 8)), xo, yo);
+      rot_re[c][n] = int'(fgr_model_fe::clamp(xo, -32768, 32767));
+      rot_im[c][n] = int'(fgr_model_fe::clamp(yo, -32768, 32767));
+    end
+    phase = wrap24(phase + inc);
+
+    // TEMPLATE METRIC
+    metric_at(n);
+
+    // SEQUENCER EVENTS
+    gain_and_saturation(n);
+    if (det.ev_trig) on_trigger(n);
+    if (det.ev_qual) on_qualify(n, scene);
+    if (det.ev_rej && trig_taken) begin
+      trig_taken = 0;
+      end_freeze(n);
+    end
+
+    // TIMING, WINDOWS, PREFIX CORRELATION
+    if (acq != null && n == acq.e_body + 98) timing(n);
+    foreach (flight[i]) windows(flight[i], n);
+    foreach (flight[i]) prefix(flight[i], n);
+    foreach (flight[i]) hand_over(flight[i], n);
+  endfunction
+
+  function bit armed(longint n);
+    fgr_model_burst head;
+    longint wend;
+    if (acq != null || queue.size() == 0) return 0;
+    if (slot_busy[0] && slot_busy[1]) return 0;
+    head = queue[0];
+    wend = longint'(head.desc.window_start) + head.desc.window_len - 1;
+    return n >= head.desc.window_start && n <= wend + fgr_pkg::DET_LAG + fgr_pkg::DET_Q;
+  endfunction
+
+  function void on_trigger(longint n);
+    fgr_model_burst head;
+    longint wend;
+    if (!armed(n)) return;
+    head = queue[0];
+    wend = longint'(head.desc.window_start) + head.desc.window_len - 1;
+    if (det.trig_start >= head.desc.window_start && det.trig_start <= wend) begin
+      trig_taken       = 1;
+      trig_taken_start = det.trig_start;
+      freeze_on_q.push_back(4 * n + freeze_lag);
+      freeze_off_q.push_back(-1);
+    end
+  endfunction
+
+  // The freeze opened by the latest taken trigger ends at beat clock 4·n + lag.
+  function void end_freeze(longint n);
+    if (freeze_off_q.size() > 0 && freeze_off_q[freeze_off_q.size()-1] < 0)
+      freeze_off_q[freeze_off_q.size()-1] = 4 * n + freeze_lag;
+  endfunction
+
+  function int free_slot();
+    return slot_busy[0] ? 1 : 0;
+  endfunction
+
+  function void on_qualify(longint n, fgr_scene scene);
+    fgr_model_burst head;
+    int             slot;
+    slot = free_slot();
+
+    // COARSE CFO, loaded whether or not the sequencer takes the detection
+    coarse_cfo(n);
+    load_at   = n + load_delay;
+    load_slot = slot;
+    if (!trig_taken) return;
+    trig_taken = 0;
+
+    // TRUNCATION OF BURSTS IN FLIGHT
+    foreach (flight[i]) begin
+      fgr_model_burst f;
+      f = flight[i];
+      if (f.ended) continue;
+      if (trig_taken_start <= last_wend(f)) begin
+        f.exp.rec.status = fgr_pkg::ST_TRUNCATED;
+        f.exp.rec.cause  = fgr_pkg::CAUSE_PREAMBLE;
+        f.exp.rec.sidx   = trig_taken_start;
+        f.cut_at         = trig_taken_start;
+        f.ended          = 1;
+      end
+    end
+
+    // ACCEPT
+    head = queue.pop_front();
+    head.slot       = slot;
+    head.trig_start = trig_taken_start;
+    head.qual_n     = n;
+    head.e_body     = trig_taken_start + 16 * cfg.stf_reps + cfg.cp;
+    head.cut_at     = -1;
+    head.freeze_index = freeze_off_q.size() - 1;
+    head.coarse       = int'(coarse);
+    head.cfo_inc      = int'(coarse);
+    slot_busy[slot]    = 1;
+    slot_free_at[slot] = -1;
+    acq = head;
+    head.be = new(num_chains, fft_log2_max);
+    head.be.start_burst(pc, tmap, head.desc.plan(slot));
+  endfunction
+
+  function longint last_wend(fgr_model_burst b);
+    return b.t_point + longint'(b.desc.n_train + b.desc.n_sym - 1) * sym + nn - 1;
+  endfunction
+
+  // Angle of R16 with the empty-bin test in the ambiguity zone.
+  function void coarse_cfo(longint n);
+    int x, y, theta;
+    longint theta_x;
+    fgr_model_cordic::normalize(det.r16_re, det.r16_im, x, y);
+    theta   = fgr_model_cordic::angle(x, y);
+    theta_x = theta;
+    if (theta >= 28672 || theta <= -28672) begin
+      int verdict;
+      verdict = empty_bins((n >= 15) ? (n - 15) / 16 : 0);
+      if (theta >= 28672 && verdict < 0) theta_x = theta - 65536;
+      if (theta <= -28672 && verdict > 0) theta_x = theta + 65536;
+    end
+    coarse = wrap24(16 * theta_x);
+  endfunction
+
+  // +1 positive, -1 negative, 0 tie, for the block of sample times 16j to 16j+15.
+  function int empty_bins(longint j);
+    longint pe, me;
+    int     cos_tab[32], sin_tab[32];
+    for (int m = 0; m < 32; m++) begin
+      cos_tab[m] = fgr_math::round_int(256.0 * $cos(2.0 * fgr_math::PI * m / 32.0));
+      sin_tab[m] = fgr_math::round_int(256.0 * $sin(2.0 * fgr_math::PI * m / 32.0));
+    end
+    pe = 0;
+    me = 0;
+    for (int c = 0; c < num_chains; c++) begin
+      longint y0r, y0i, y15r, y15i, y6r, y6i, y9r, y9i;
+      if (!pc.chain_mask[c]) continue;
+      y0r = 0; y0i = 0; y15r = 0; y15i = 0; y6r = 0; y6i = 0; y9r = 0; y9i = 0;
+      for (int k = 0; k < 16; k++) begin
+        longint a, b, c1, s1, c13, s13;
+        a   = fe_re[c][16*j+k];
+        b   = fe_im[c][16*j+k];
+        c1  = cos_tab[k];
+        s1  = sin_tab[k];
+        c13 = cos_tab[(13 * k) % 32];
+        s13 = sin_tab[(13 * k) % 32];
+        y0r  += (a * c1 + b * s1) >>> 8;
+        y0i  += (b * c1 - a * s1) >>> 8;
+        y15r += (a * c1 - b * s1) >>> 8;
+        y15i += (b * c1 + a * s1) >>> 8;
+        y6r  += (a * c13 + b * s13) >>> 8;
+        y6i  += (b * c13 - a * s13) >>> 8;
+        y9r  += (a * c13 - b * s13) >>> 8;
+        y9i  += (b * c13 + a * s13) >>> 8;
+      end
+      pe += ((y0r >>> 6) ** 2) + ((y0i >>> 6) ** 2) + ((y9r >>> 6) ** 2) + ((y9i >>> 6) ** 2);
+      me += ((y15r >>> 6) ** 2) + ((y15i >>> 6) ** 2) + ((y6r >>> 6) ** 2) + ((y6i >>> 6) ** 2);
+    end
+    return (pe < me) ? 1 : (pe > me) ? -1 : 0;
+  endfunction
+
+  // M(s) for s = n - 63 from the derotated stream.
+  function void metric_at(longint n);
+    longint s, total;
+    s = n - 63;
+    if (s < 0) return;
+    total = 0;
+    for (int c = 0; c < num_chains; c++) begin
+      longint r_re, r_im;
+      if (!pc.chain_mask[c]) continue;
+      r_re = 0;
+      r_im = 0;
+      for (int t = 0; t < 64; t++) begin
+        longint a, b, sr, si;
+        a  = rot_re[c][s+t] >>> 6;
+        b  = rot_im[c][s+t] >>> 6;
+        sr = cfg.tap_re_neg[t] ? -1 : 1;
+        si = cfg.tap_im_neg[t] ? -1 : 1;
+        r_re += a * sr + b * si;
+        r_im += b * sr - a * si;
+      end
+      total += ((r_re < 0) ? -r_re : r_re) + ((r_im < 0) ? -r_im : r_im);
+    end
+    metric[s] = total;
+  endfunction
+
+  // Peak, mean test and first path over the search window of the accepted burst.
+  function void timing(longint n);
+    longint e, peak, sum, sp, f;
+    e    = acq.e_body;
+    peak = -1;
+    sum  = 0;
+    sp   = e - 32;
+    for (longint s = e - 32; s <= e + 31; s++) begin
+      longint m;
+      m = (s >= 0) ? metric[s] : 0;
+      sum += m;
+      if (m > peak) begin
+        peak = m;
+        sp   = s;
+      end
+    end
+    if (trace) $display("model %0d: search E %0d peak %0d at %0d, sum %0d", n, e, peak, sp, sum);
+    if (64 * peak <= 3 * sum) begin
+      // Timing failed: the descriptor goes back to its window.
+      slot_busy[acq.slot] = 0;
+      acq.tim_failed = 1;
+      end_freeze(n);
+      queue.push_front(acq);
+      acq = null;
+      return;
+    end
+    f = sp;
+    for (longint s = sp - cfg.fp_window; s <= sp; s++) begin
+      if (s >= 0 && 16 * metric[s] > longint'(cfg.fp_frac) * peak) begin
+        f = s;
+        break;
+      end
+    end
+    for (int c = 0; c < 4; c++) begin
+      acq.w_re[c] = fe.wp_re[c];
+      acq.w_im[c] = fe.wp_im[c];
+    end
+    acq.t_point   = f - cfg.backoff;
+    if (trace) begin
+      $display("model %0d: timing %0d, first path %0d, peak at %0d", n, acq.t_point, f, sp);
+      for (longint s = f - 3; s <= sp + 1; s++)
+        if (s >= 0) $display("model %0d: M(%0d) = %0d, threshold %0d", n, s, metric[s],
+                             longint'(cfg.fp_frac) * peak / 16);
+    end
+
+    // Gain steps count from the timing point, also those before the timing was known.
+    foreach (gain_log[i]) begin
+      if (gain_log[i] >= acq.t_point && !acq.ended) begin
+        acq.exp.rec.status = fgr_pkg::ST_ABORTED;
+        acq.exp.rec.cause  = fgr_pkg::CAUSE_GAIN_STEP;
+        acq.exp.rec.sidx   = gain_log[i] + gain_lag;
+        acq.cut_at         = gain_log[i];
+        acq.ended          = 1;
+      end
+    end
+    acq.u_tim     = n;
+    acq.next_win  = 0;
+    acq.last_emit = n;
+    flight.push_back(acq);
+    acq = null;
+  endfunction
+
+  // Window emission and lead per chain.
+  function void windows(fgr_model_burst b, longint n);
+    fgr_pkg::fgr_win_t win;
+    longint start, wend, first, last;
+    int     total;
+    total = b.desc.n_train + b.desc.n_sym;
+    if (b.next_win >= total) return;
+    start = b.t_point + longint'(b.next_win) * sym;
+    wend  = start + nn - 1;
+    if (b.ended && wend >= b.cut_at) begin
+      b.next_win = total;
+      return;
+    end
+    if (n < wend || n <= b.u_tim || (n <= b.last_emit && b.next_win > 0)) return;
+    if (b.slot == 1) foreach (flight[i]) if (flight[i].slot == 0 && flight[i].last_emit == n &&
+                                              flight[i] != b) return;
+    win        = '0;
+    win.tag.slot  = 1'(b.slot);
+    win.tag.train = b.next_win < b.desc.n_train;
+    win.tag.idx   = 12'(win.tag.train ? b.next_win : b.next_win - b.desc.n_train);
+    win.tag.last  = b.next_win == total - 1;
+    win.wend      = 32'(wend);
+    win.base      = 10'(start % (2 << fft_log2_max));
+    first = (start >>> 4) <<< 4;
+    last  = ((wend >>> 4) <<< 4) + 15;
+    if (last > n) last = n;
+    for (int c = 0; c < 4; c++) begin
+      int lead;
+      lead = 15;
+      if (c < num_chains) begin
+        for (longint s = first; s <= last; s++) begin
+          int a, m, lambda;
+          a = rot_re[c][s] < 0 ? -rot_re[c][s] : rot_re[c][s];
+          m = rot_im[c][s] < 0 ? -rot_im[c][s] : rot_im[c][s];
+          if (a > m) m = a;
+          lambda = 15 - bitlen(m);
+          if (lambda < 0) lambda = 0;
+          if (lambda < lead) lead = lambda;
+        end
+      end else begin
+        lead = 0;
+      end
+      win.lead[c] = 4'(lead);
+    end
+    b.held_win.push_back(win);
+    if (trace) $display("model %0d: window wend %0d train %0d idx %0d lead %h", n, win.wend,
+                        win.tag.train, win.tag.idx, win.lead);
+    b.last_emit = n;
+    b.next_win++;
+  endfunction
+
+  // Prefix correlation per training symbol, fine CFO, residual phase and commit.
+  function void prefix(fgr_model_burst b, longint n);
+    longint p_t, e_t, re, im, l;
+    int     x, y, phi, w, shift;
+    if (b.next_cpc < b.desc.n_train && !b.finished) begin
+      p_t = b.t_point + cfg.backoff - cfg.cp + longint'(b.next_cpc) * sym;
+      e_t = p_t + sym - 1;
+      if (n < e_t || n < b.u_tim) return;
+      re = 0;
+      im = 0;
+      for (int c = 0; c < num_chains; c++) begin
+        if (!pc.chain_mask[c]) continue;
+        for (int k = 0; k < cfg.cp; k++) begin
+          longint a, bb, cc, d;
+          a  = rot_re[c][p_t+nn+k];
+          bb = rot_im[c][p_t+nn+k];
+          cc = rot_re[c][p_t+k];
+          d  = rot_im[c][p_t+k];
+          re += a * cc + bb * d;
+          im += bb * cc - a * d;
+        end
+      end
+      w = fgr_model_det::bits_needed(re);
+      if (fgr_model_det::bits_needed(im) > w) w = fgr_model_det::bits_needed(im);
+      shift = (w > 24) ? w - 24 : 0;
+      if (b.slot == owner && loaded) begin
+        b.sum_re += re >>> shift;
+        b.sum_im += im >>> shift;
+        fgr_model_cordic::normalize(b.sum_re, b.sum_im, x, y);
+        phi = fgr_model_cordic::angle(x, y);
+        l   = cfg.fft_log2;
+        b.resid = int'((256 * longint'(phi) + (longint'(1) << (l - 1))) >>> l);
+        b.have_resid = 1;
+        b.cfo_inc = int'(wrap24(longint'(b.coarse) + longint'(b.resid)));
+        b.tph[b.next_cpc] = int'(fgr_model_cordic::wrap(
+            ((longint'(b.next_cpc) * sym) * b.resid + 128) >>> 8, 16));
+      end else begin
+        b.tph[b.next_cpc] = 0;
+      end
+      if (trace) $display("model %0d: cpc idx %0d resid %0d tph %0d", n, b.next_cpc, b.resid,
+                          b.tph[b.next_cpc]);
+      b.next_cpc++;
+      if (b.next_cpc == b.desc.n_train) begin
+        longint r_time;
+        r_time = ((e_t > b.u_tim) ? e_t : b.u_tim) + b.desc.n_train * cfg.cp + 1;
+        b.commit_at = -1;
+        for (int u = b.desc.n_train; u < b.desc.n_train + b.desc.n_sym; u++) begin
+          longint p_u;
+          p_u = b.t_point + cfg.backoff - cfg.cp + longint'(u) * sym;
+          if (p_u - 16 >= r_time) begin
+            b.commit_at = p_u;
+            break;
+          end
+        end
+        if (b.commit_at >= 0 && b.slot == owner && loaded) begin
+          commit_pending = 1;
+          commit_target  = b.commit_at;
+          commit_resid   = b.have_resid ? b.resid : 0;
+        end
+      end
+    end
+  endfunction
+
+  // Hands emitted windows to the back-end model once nothing holds them.
+  function void hand_over(fgr_model_burst b, longint n);
+    while (b.held_win.size() > 0) begin
+      fgr_pkg::fgr_win_t win;
+      int re[4][512], im[4][512];
+      longint start;
+      win = b.held_win[0];
+      if (win.tag.train && b.next_cpc <= win.tag.idx) return;
+      if (!win.tag.train && n < longint'(win.wend) + admit_delay) return;
+      if (!win.tag.train && trig_taken && longint'(win.wend) >= trig_taken_start) return;
+      void'(b.held_win.pop_front());
+      start = longint'(win.wend) - nn + 1;
+      for (int c = 0; c < 4; c++)
+        for (int i = 0; i < 512; i++) begin
+          re[c][i] = (c < num_chains && i < nn) ? rot_re[c][start+i] : 0;
+          im[c][i] = (c < num_chains && i < nn) ? rot_im[c][start+i] : 0;
+        end
+      if (!win.tag.train && b.ended && longint'(win.wend) >= b.cut_at) begin
+        b.be.drop_symbol();
+      end else if (!win.tag.train) begin
+        b.delivered++;
+        b.exp.wend.push_back(win.wend);
+      end
+      b.be.push_window(win, re, im, win.tag.train ? b.tph[win.tag.idx[2:0]] : 0, int'(inc));
+    end
+    if (!b.finished && b.next_win >= b.desc.n_train + b.desc.n_sym &&
+        (b.ended || b.next_cpc >= b.desc.n_train))
+      close(b, n);
+  endfunction
+
+  // Record of a burst whose last window has been handed over.
+  function void close(fgr_model_burst b, longint n);
+    logic [15:0]        evm;
+    logic [15:0]        noise[4];
+    fgr_pkg::fgr_cplx_t ratio[4];
+    if (b.finished) return;
+    b.be.finish_burst(evm, noise, ratio);
+    while (b.be.llr_q.size() > 0) b.exp.llr.push_back(b.be.llr_q.pop_front());
+    if (!b.ended) begin
+      b.exp.rec.status = fgr_pkg::ST_DONE;
+      b.exp.rec.cause  = fgr_pkg::CAUSE_NONE;
+      b.exp.rec.sidx   = last_wend(b);
+    end
+    b.exp.rec.delivered = b.delivered;
+    b.exp.rec.mod       = b.desc.mod;
+    b.exp.rec.n_train   = b.desc.n_train;
+    b.exp.rec.llr_count = b.delivered * cfg.data_tones() * fgr_pkg::bits_per_tone(b.desc.mod);
+    if (b.exp.rec.status == fgr_pkg::ST_DONE) begin
+      b.exp.rec.cfo     = b.cfo_inc;
+      b.exp.rec.evm     = evm;
+      b.exp.rec.img_off = b.desc.n_train == 1 || (inc < 0 ? -inc : inc) > cfg.img_cfo_limit;
+      for (int c = 0; c < 4; c++) begin
+        bit on;
+        on = c < num_chains && pc.chain_mask[c];
+        b.exp.rec.w[c].re  = on ? 16'(b.w_re[c]) : 16'h0;
+        b.exp.rec.w[c].im  = on ? 16'(b.w_im[c]) : 16'h0;
+        b.exp.rec.ratio[c] = on ? ratio[c] : '0;
+        b.exp.rec.noise[c] = on ? noise[c] : '0;
+      end
+    end
+    b.finished = 1;
+    slot_free_at[b.slot] = n + 4 * sym;
+
+    // The record is ready about two symbol periods after the last window.
+    foreach (freeze_off_q[i]) if (freeze_off_q[i] < 0 && i == b.freeze_index)
+      freeze_off_q[i] = 4 * (n + 2 * sym) + freeze_lag;
+  endfunction
+
+  // Gain steps and saturation between the timing point and the last data window.
+  function void gain_and_saturation(longint n);
+    foreach (flight[i]) begin
+      fgr_model_burst b;
+      b = flight[i];
+      if (b.ended || n < b.t_point || n > last_wend(b)) continue;
+      for (int c = 0; c < num_chains; c++) begin
+        if (!pc.chain_mask[c]) continue;
+        if (fe.gain_step[c]) begin
+          b.exp.rec.status = fgr_pkg::ST_ABORTED;
+          b.exp.rec.cause  = fgr_pkg::CAUSE_GAIN_STEP;
+          b.exp.rec.sidx   = n + gain_lag;
+          b.cut_at         = n;
+          b.ended          = 1;
+          break;
+        end
+      end
+      if (b.ended) continue;
+      if ((n - b.t_point) % sym == 0) b.sat_count = 0;
+      for (int c = 0; c < num_chains; c++) if (pc.chain_mask[c] && fe.sat[c]) b.sat_count++;
+      if (b.sat_count > cfg.sat_limit) begin
+        b.exp.rec.status = fgr_pkg::ST_SATURATED;
+        b.exp.rec.cause  = fgr_pkg::CAUSE_NONE;
+        b.exp.rec.sidx   = n;
+        b.cut_at         = n;
+        b.ended          = 1;
+      end
+    end
+  endfunction
+endclass

@@ -1,0 +1,356 @@
+class fgr_model_fe;
+  int      num_chains;
+
+  // PER-CHAIN STATE
+  longint  dc_i[4];
+  longint  dc_q[4];
+  longint  pw[4];
+  longint  fl[4];
+  longint  m_ii[4];
+  longint  m_qq[4];
+  longint  m_iq[4];
+  longint  wa_re[4];
+  longint  wa_im[4];
+  int      wp_re[4];
+  int      wp_im[4];
+  int      blank_cnt[4];
+  int      last_gain[4];
+
+  // OUTPUT OF THE LAST SAMPLE TIME
+  int      x_re[4];
+  int      x_im[4];
+  bit      sat[4];
+  bit      clip[4];
+  bit      blank[4];
+  bit      gain_step[4];   // a gain change arrived before this sample time
+
+  function new(int num_chains_in);
+    num_chains = num_chains_in;
+    reset();
+  endfunction
+
+  function void reset();
+    for (int c = 0; c < 4; c++) begin
+      dc_i[c]      = 0;
+      dc_q[c]      = 0;
+      pw[c]        = 0;
+      fl[c]        = (longint'(1) << 48) - 1;
+      m_ii[c]      = 0;
+      m_qq[c]      = 0;
+      m_iq[c]      = 0;
+      wa_re[c]     = 0;
+      wa_im[c]     = 0;
+      wp_re[c]     = 0;
+      wp_im[c]     = 0;
+      blank_cnt[c] = 0;
+      last_gain[c] = -1;
+    end
+  endfunction
+
+  static function int lead_one(longint value);
+    for (int b = 62; b >= 0; b--) if (value[b]) return b;
+    return -1;
+  endfunction
+
+  static function longint shift_signed(longint value, int amount);
+    return (amount >= 0) ? (value >>> amount) : (value <<< (-amount));
+  endfunction
+
+  static function longint clamp(longint value, longint lo, longint hi);
+    return (value < lo) ? lo : (value > hi) ? hi : value;
+  endfunction
+
+  // One sample time: codes and gain of every chain, freeze as each beat sampled it at issue.
+  function void step(fgr_pkg::fgr_cfg_t cfg, int code_i[4], int code_q[4], int gain[4],
+                    bit freeze[4]);
+    for (int c = 0; c < num_chains; c++) begin
+      longint s_i, s_q, y_i, y_q, p, total, m2_re, m2_im, pn, m2n_re, m2n_im, wq_re, wq_im;
+      longint g_re, g_im, z_i, z_q;
+      bit     enabled, blanked, gate;
+      int     b;
+
+      // GAIN STEPS
+      gain_step[c] = 0;
+      if (last_gain[c] >= 0 && gain[c] != last_gain[c] && cfg.chain_mask[c]) begin
+        blank_cnt[c] = int'(cfg.blank_len);
+        gain_step[c] = 1;
+      end
+      last_gain[c] = gain[c];
+
+      enabled  = cfg.chain_mask[c];
+      x_re[c]  = 0;
+      x_im[c]  = 0;
+      sat[c]   = 0;
+      clip[c]  = 0;
+      blank[c] = 0;
+      if (!enabled) continue;
+
+      sat[c]  = code_i[c] == -2048 || code_i[c] == 2047 || code_q[c] == -2048 || code_q[c] == 2047;
+      clip[c] = code_i[c] >= 1792 || code_i[c] <= -1792 || code_q[c] >= 1792 || code_q[c] <= -1792;
+      blanked = blank_cnt[c] != 0;
+      if (blanked) blank_cnt[c]--;
+      blank[c] = blanked;
+
+      // SCALING AND DC
+      s_i = longint'(code_i[c]) <<< 3;
+      s_q = longint'(code_q[c]) <<< 3;
+      y_i = s_i - ((dc_i[c] + (1 << 14)) >>> 15);
+      y_q = s_q - ((dc_q[c] + (1 << 14)) >>> 15);
+      if (!blanked) begin
+        dc_i[c] = dc_i[c] + (((s_i <<< 15) - dc_i[c]) >>> cfg.dc_shift);
+        dc_q[c] = dc_q[c] + (((s_q <<< 15) - dc_q[c]) >>> cfg.dc_shift);
+      end
+
+      // POWER, GATE AND FLOOR
+      if (!blanked) begin
+        longint fl_int;
+        p     = y_i * y_i + y_q * y_q;
+        pw[c] = pw[c] + ((p - pw[c]) >>> 4);
+        gate  = (pw[c] <<< 16) > (fl[c] <<< 3);
+        if ((pw[c] <<< 16) < fl[c]) begin
+          fl[c] = fl[c] - ((fl[c] - (pw[c] <<< 16)) >>> 6);
+        end else begin
+          fl_int = fl[c] >>> 16;
+          fl[c]  = fl[c] + ((((pw[c] < 4 * fl_int ? pw[c] : 4 * fl_int) <<< 16) - fl[c]) >>> 16);
+        end
+        if (fl[c] < (longint'(256) <<< 16)) fl[c] = longint'(256) <<< 16;
+
+        // MOMENTS
+        if (gate) begin
+          m_ii[c] = m_ii[c] + ((((y_i * y_i) <<< 8) - m_ii[c]) >>> 10);
+          m_qq[c] = m_qq[c] + ((((y_q * y_q) <<< 8) - m_qq[c]) >>> 10);
+          m_iq[c] = m_iq[c] + ((((y_i * y_q) <<< 8) - m_iq[c]) >>> 10);
+        end
+      end
+
+      // COEFFICIENT
+      total = m_ii[c] + m_qq[c];
+      if (total != 0) begin
+        m2_re  = m_ii[c] - m_qq[c];
+        m2_im  = 2 * m_iq[c];
+        b      = lead_one(total);
+        pn     = shift_signed(total, b - 15);
+        m2n_re = shift_signed(m2_re, b - 15);
+        m2n_im = shift_signed(m2_im, b - 15);
+        wq_re  = wa_re[c] >>> 15;
+        wq_im  = wa_im[c] >>> 15;
+        g_re   = (m2n_re <<< 15) + ((wq_re * pn) <<< 1);
+        g_im   = (m2n_im <<< 15) + ((wq_im * pn) <<< 1);
+        wa_re[c] = clamp(wa_re[c] - (g_re >>> (cfg.iq_mu + 9)), -(longint'(1) << 30),
+                         (longint'(1) << 30) - 1);
+        wa_im[c] = clamp(wa_im[c] - (g_im >>> (cfg.iq_mu + 9)), -(longint'(1) << 30),
+                         (longint'(1) << 30) - 1);
+      end
+      if (!freeze[c]) begin
+        wp_re[c] = int'(wa_re[c] >>> 15);
+        wp_im[c] = int'(wa_im[c] >>> 15);
+      end
+
+      // CORRECTION
+      z_i = y_i + ((longint'(wp_re[c]) * y_i + longint'(wp_im[c]) * y_q + (1 << 14)) >>> 15);
+      z_q = y_q + ((longint'(wp_im[c]) * y_i - longint'(wp_re[c]) * y_q + (1 << 14)) >>> 15);
+      if (!blanked) begin
+        x_re[c] = int'(clamp(z_i, -32768, 32767));
+        x_im[c] = int'(clamp(z_q, -32768, 32767));
+      end
+    end
+  endfunction
+
+endclass
+
+// Lag-16 detector: metric, floors, trigger, qualification and plateau end.
+class fgr_model_det;
+  typedef enum {
+    SEARCH,
+    QUAL,
+    PLATEAU
+  } state_e;
+
+  int      num_chains;
+  state_e  state;
+  longint  n;                         // sample time of the last step
+  int      hist_re[4][17];            // x(n-16) .. x(n), oldest first
+  int      hist_im[4][17];
+  longint  p_win[4][16];              // p_c over the last 16 sample times
+  longint  cs_re[16];
+  longint  cs_im[16];
+  longint  p_hist[17];                // P(n-16) .. P(n), oldest first
+  longint  floor_c[4];
+  int      pos;
+
+  // OPEN TRIGGER
+  longint  trig_n;
+  longint  r_re, r_im, l_re, l_im, w_sum, s_sum;
+  int      above_count;
+  bit      clipped;
+
+  // EVENTS OF THE LAST STEP
+  bit      ev_trig;
+  bit      ev_qual;
+  bit      ev_rej;
+  bit      ev_stf_end;
+  longint  trig_start;
+  longint  stf_end;
+  int      r16_re;
+  int      r16_im;
+
+  function new(int num_chains_in);
+    num_chains = num_chains_in;
+    reset();
+  endfunction
+
+  function void reset();
+    state = SEARCH;
+    n     = -1;
+    pos   = 0;
+    for (int c = 0; c < 4; c++) begin
+      floor_c[c] = (longint'(1) << 36) - 1;
+      for (int i = 0; i < 17; i++) begin
+        hist_re[c][i] = 0;
+        hist_im[c][i] = 0;
+      end
+      for (int i = 0; i < 16; i++) p_win[c][i] = 0;
+    end
+    for (int i = 0; i < 16; i++) begin
+      cs_re[i] = 0;
+      cs_im[i] = 0;
+    end
+    for (int i = 0; i < 17; i++) p_hist[i] = 0;
+  endfunction
+
+  static function longint mag(longint re, longint im);
+    longint a, b;
+    a = (re < 0) ? -re : re;
+    b = (im < 0) ? -im : im;
+    return (a > b) ? a + (b >>> 1) : b + (a >>> 1);
+  endfunction
+
+  static function int bits_needed(longint value);
+    for (int w = 1; w < 63; w++)
+      if (value >= -(longint'(1) << (w - 1)) && value < (longint'(1) << (w - 1))) return w;
+    return 63;
+  endfunction
+
+  function void step(fgr_pkg::fgr_cfg_t cfg, fgr_model_fe fe, bit arm);
+    longint c_sum_re, c_sum_im, l_sum_re, l_sum_im, p_sum, cap_c_re, cap_c_im, cap_p, lambda;
+    longint pc[4];
+    bit     above;
+    n++;
+    ev_trig    = 0;
+    ev_qual    = 0;
+    ev_rej     = 0;
+    ev_stf_end = 0;
+
+    // PRODUCTS
+    c_sum_re = 0;
+    c_sum_im = 0;
+    l_sum_re = 0;
+    l_sum_im = 0;
+    p_sum    = 0;
+    cap_p    = 0;
+    lambda   = 0;
+    for (int c = 0; c < num_chains; c++) begin
+      longint xr, xi, dr, di, er, ei, p;
+      for (int i = 0; i < 16; i++) begin
+        hist_re[c][i] = hist_re[c][i+1];
+        hist_im[c][i] = hist_im[c][i+1];
+      end
+      hist_re[c][16] = fe.x_re[c];
+      hist_im[c][16] = fe.x_im[c];
+      xr = longint'(fe.x_re[c]);
+      xi = longint'(fe.x_im[c]);
+      dr = longint'(hist_re[c][0]);
+      di = longint'(hist_im[c][0]);
+      er = longint'(hist_re[c][15]);
+      ei = longint'(hist_im[c][15]);
+      p  = xr * xr + xi * xi;
+      p_win[c][pos] = p;
+      pc[c] = 0;
+      for (int i = 0; i < 16; i++) pc[c] += p_win[c][i];
+      if (cfg.chain_mask[c]) begin
+        c_sum_re += xr * dr + xi * di;
+        c_sum_im += xi * dr - xr * di;
+        l_sum_re += xr * er + xi * ei;
+        l_sum_im += xi * er - xr * ei;
+        p_sum    += p;
+        cap_p    += pc[c];
+        lambda   += floor_c[c];
+      end
+    end
+    cs_re[pos] = c_sum_re;
+    cs_im[pos] = c_sum_im;
+    pos = (pos + 1) % 16;
+    cap_c_re = 0;
+    cap_c_im = 0;
+    for (int i = 0; i < 16; i++) begin
+      cap_c_re += cs_re[i];
+      cap_c_im += cs_im[i];
+    end
+    for (int i = 0; i < 16; i++) p_hist[i] = p_hist[i+1];
+    p_hist[16] = cap_p;
+    above = 32 * mag(cap_c_re, cap_c_im) > longint'(cfg.det_thresh) * lambda &&
+            4 * mag(cap_c_re, cap_c_im) > cap_p + p_hist[0];
+
+    // FLOORS
+    if (state == SEARCH) begin
+      for (int c = 0; c < num_chains; c++) begin
+        if (pc[c] < floor_c[c]) floor_c[c] = floor_c[c] - ((floor_c[c] - pc[c]) >>> 4);
+        else floor_c[c] = floor_c[c] + (((pc[c] < 4 * floor_c[c] ? pc[c] : 4 * floor_c[c])
+                                         - floor_c[c]) >>> 12);
+        if (floor_c[c] < 4096) floor_c[c] = 4096;
+      end
+    end
+
+    // STATES
+    case (state)
+      SEARCH: begin
+        if (arm && above) begin
+          trig_n      = n;
+          trig_start  = n - longint'(fgr_pkg::DET_LAG);
+          ev_trig     = 1;
+          r_re        = 0;
+          r_im        = 0;
+          l_re        = 0;
+          l_im        = 0;
+          w_sum       = 0;
+          s_sum       = 0;
+          above_count = 0;
+          clipped     = 0;
+          state       = QUAL;
+        end
+      end
+      QUAL: begin
+        r_re  += c_sum_re;
+        r_im  += c_sum_im;
+        l_re  += l_sum_re;
+        l_im  += l_sum_im;
+        w_sum += longint'(cfg.det_cw) * p_sum;
+        s_sum += p_sum;
+        if (above) above_count++;
+        for (int c = 0; c < num_chains; c++) if (cfg.chain_mask[c] && fe.clip[c]) clipped = 1;
+        if (n == trig_n + longint'(fgr_pkg::DET_Q)) begin
+          if (above_count >= cfg.det_plateau && 2 * mag(r_re, r_im) > s_sum &&
+              128 * mag(l_re, l_im) <= w_sum && !clipped) begin
+            int shift;
+            shift   = bits_needed(r_re) > bits_needed(r_im) ? bits_needed(r_re) : bits_needed(r_im);
+            shift   = (shift > 24) ? shift - 24 : 0;
+            r16_re  = int'(r_re >>> shift);
+            r16_im  = int'(r_im >>> shift);
+            ev_qual = 1;
+            state   = PLATEAU;
+          end else begin
+            ev_rej = 1;
+            state  = SEARCH;
+          end
+        end
+      end
+      default: begin
+        if (!above || n == trig_n + longint'(fgr_pkg::DET_Q) + 256) begin
+          ev_stf_end = 1;
+          stf_end    = n - 8;
+          state      = SEARCH;
+        end
+      end
+    endcase
+  endfunction
+endclass
