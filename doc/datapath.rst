@@ -26,25 +26,26 @@ Short-training timeline
 -----------------------
 
 The timeline below is for stf_reps = 8, a 128-sample STF whose first sample is
-sample time s. The trigger and its estimated start are tied by
-``DET_LAG``, and qualification follows the trigger by exactly ``DET_Q``
-sample times, so the bound Q is 48 sample times.
+sample time s. The trigger and its estimated start are tied by ``DET_LAG`` = 32,
+and qualification or rejection follows the trigger by exactly ``DET_Q`` sample
+times, so the bound Q is 48 sample times.
 
 =========================================  ==============================
 event                                      sample time
 =========================================  ==============================
 STF starts                                 s
-lag-16 metric sees full repetition         s + 31
-trigger, estimated start = trigger - 32    about s + 32
-qualification or rejection, R16 closed     trigger + 48, about s + 80
-coarse NCO load                            at most 24 later, about s + 104
+lag-16 window full of STF products         s + 31
+trigger t, estimated start t - 32          s + 19 to s + 32
+qualification or rejection, R16 closed     t + 48, at most s + 80
+coarse NCO load takes effect               at most s + 90
 first LTF prefix sample                    s + 128
 =========================================  ==============================
 
-R16 is summed over the 48 sample times from the trigger, so it closes inside the
-STF, and the NCO is loaded before the first LTF prefix sample reaches the
-derotator (DR-3). The trigger can come later than s + 32 at low SNR. The load
-stays inside the STF as long as the trigger comes no later than s + 56.
+R16 is summed over the 48 sample times after the trigger, so it closes inside the
+STF, and the NCO is loaded at least 38 sample times before the first LTF prefix
+sample reaches the derotator (DR-3). The trigger range and the load bound come
+from the detector and CFO sections and were measured by ``make test TEST=det``
+and ``make test TEST=cfo``.
 
 Latency budget
 --------------
