@@ -36,8 +36,9 @@ counter, and when it next becomes idle it discards that plan instead of waiting
 for training that has already passed. eq then never gets W for the burst, and
 its symbols wait until ctl flushes the slot. A flush of the current slot
 returns est to idle from accumulation, drain or the wait for ``i_eq_ready``. A
-flush during the scan, the divisions or the stream is ignored, because they
-end within a few hundred clocks.
+flush during the divisions or the stream is ignored, because they end within a
+few hundred clocks. Tones, noise powers, moments and quotients of a flushed
+burst that are still in flight when the next burst starts are discarded.
 
 =================  =====  ==========================================================
 port               dir    use
@@ -190,34 +191,11 @@ the tone onto itself is not removed.
 The A terms are in mantissa units at exponent E(c) for a unit-modulus X. The
 noise variance is in the same scale, squared and divided by 16.
 
-Beat order and timing
----------------------
-
-After the last tone of training symbol n_train-1 of every enabled chain, and
-once the accumulation pipeline is empty, est decides img_off and sh(c) and
-scans the banks. The scan reads every (entry, enabled chain) in stream order,
-one per clock, and computes the beat values exactly as for the stream but sends
-nothing. It only feeds the residual-ratio moments below. In the tenth clock
-after the last scan read, est starts the divisions on consecutive clocks, first
-the noise of chains 0 to NUM_CHAINS-1, then the real and imaginary ratio of
-chain 0, chain 1 and so on. In the clock after the last quotient it pulses
-``o_noise_vld``.
-
-From the second clock after that pulse est waits for ``i_eq_ready``, and in the
-clock after it sees the signal high it starts the stream. The stream has one
-beat per clock with no gap, entry 0 to i_sc_count-1 and within an entry the
-enabled chains in increasing order. ``o_est.last`` marks the final beat.
-
-The scan adds i_sc_count·C clocks between the end of training and
-``o_noise_vld`` (1028 clocks for N = 512 and four chains). The first data
-symbol still meets its latency, because its tones reach eq one symbol period
-after the last training symbol.
-
 Residual ratio
 --------------
 
 When img_off is clear, est sums over every pair entry whose tones are both
-non-null, per chain and from the scanned beat values,
+non-null, per chain, using the beat values of the LS rows,
 
 .. code-block:: text
 
@@ -228,10 +206,62 @@ and divides each component of num(c) by den(c) with the library divider
 (NUM_W = 50 with num sign-extended, DEN_W = 44, Q_W = 17, FRAC = 15),
 saturating the quotient to -32767..32767. The ratio estimates beta/conj(alpha)
 in Q0.15. When img_off is set, or a chain has no such pair, the ratio is zero.
-``o_ratio`` changes only during the divisions and is valid with
-``o_noise_vld``, so the DONE record carries the ratio of the same estimate as
-the noise. ``make test TEST=est`` checks it against a double-precision model
-of these moments to within 4 LSB.
+``o_ratio`` is valid with ``o_noise_vld``, so the DONE record carries the ratio
+of the same estimate as the noise. ``make test TEST=est`` checks it against a
+double-precision model of these moments to within 4 LSB.
+
+The moments are taken while the last training symbol is accumulated, not from
+the stream. A pair (k, N-k) is complete when the second of its two tones of
+that symbol is written, and est then reads the first one back from the other
+bank and forms the pair's terms. The pairs are found from the tone map (both
+tones non-null, k from 1 to N/2-1), which gives the same set as the schedule's
+pair entries, and the sums are exact, so their order does not matter. The
+order of the tones inside a chain's symbol is free, but its N tones must
+arrive as one run closed by ``last`` and carry one exponent. The FFT's
+bit-reversed stream meets both.
+
+Sequence after training
+-----------------------
+
+Clock 0 is the clock in which the last tone of training symbol n_train-1 of the
+last enabled chain is on ``i_tone``. Every chain goes through the same steps
+after its own last tone, and the table gives them for the last chain.
+
+=====  ======================================================================
+clock  step
+=====  ======================================================================
+1      training complete, est waits for the accumulation pipeline to empty
+3      noise division of the chain issued
+19     last accumulator write, last pair moment formed
+20     img_off and sh(c) decided
+24     real part of the chain's ratio issued to the divider
+25     imaginary part issued
+44     last quotient back
+45     ``o_noise_vld`` pulse with ``o_noise``, ``o_ratio``, ``o_texp`` and
+       ``o_img_off``
+46     first clock in which ``i_eq_ready`` is sampled
+51     first ``o_est`` beat, if ``i_eq_ready`` was high in clock 46
+=====  ======================================================================
+
+The divider takes one operand per clock and is shared by all chains. A pending
+noise division goes first, then the ratio, each from the lowest chain up. The
+chains' runs are at least N clocks apart, so only the last chain's divisions
+set the figures above. For disabled chains no division is made, and their
+``o_noise`` is 1 and their ``o_ratio`` zero.
+
+From the clock after the pulse est samples ``i_eq_ready``. In the clock it
+sees the signal high it reads the first beat's accumulators, and the beat
+leaves ``o_est`` five clocks later. The stream then has one beat per clock with
+no gap, entry 0 to i_sc_count-1 and within an entry the enabled chains in
+increasing order. ``o_est.last`` marks the final beat. With i_sc_count = 0 est
+returns to idle when it sees ``i_eq_ready`` and sends no beat.
+
+eq lowers ``i_eq_ready`` on the pulse and keeps it low until its noise
+reciprocals are back, so at the top level the first beat comes later than
+clock 51. ``make test BUILD=large TEST=est`` measures 45 clocks to the pulse
+and 51 to the first beat for N = 64, four chains and 33 entries with an eq that
+is ready in the clock after the pulse (``MEASURE est_last_tone_to_noise_vld``
+and ``MEASURE est_last_tone_to_first_beat``).
 
 Memories
 --------
@@ -245,7 +275,11 @@ high tone bank     fgr_ram_2p, 1024 × 90            fgr_ram_2p, 64 × 90
 
 A word holds Ev (2 × 22 bits), Od (2 × 22 bits) and the 2-bit training code.
 Port A reads and port B writes, and a tone's read and write are one clock
-apart, so the two ports never touch one address in the same clock.
+apart. In the last training symbol port A of the other bank also reads the
+first tone of a pair that the current tone completes. When the two tones are
+adjacent in the stream, that word is written in the clock it would be read, so
+the read is skipped and the written word is forwarded instead. The two ports
+therefore never touch one address in the same clock.
 
 Not built
 ---------

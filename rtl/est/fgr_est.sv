@@ -35,6 +35,7 @@ module fgr_est
 
   // SIZES
   localparam int HALF = 2 ** (FFT_LOG2_MAX - 1);
+  localparam int PAIR_W = FFT_LOG2_MAX - 1;
   localparam int BANK_DEPTH = NUM_CHAINS * HALF;
   localparam int BANK_AW = $clog2(BANK_DEPTH);
   localparam int ACC_W = 22;
@@ -48,9 +49,9 @@ module fgr_est
   localparam int DIV_NUM_W = 50;
   localparam int DIV_DEN_W = 44;
   localparam int DIV_Q_W = 17;
-  localparam int CTAG_W = CHAIN_W + TONE_W + 2 + 5 + 2 + 1;
+  localparam int CTAG_W = CHAIN_W + TONE_W + 2 + 5 + 2 + 3;
   localparam int CORDIC_W = 18;
-  localparam int DTAG_W = 2 + CHAIN_W;
+  localparam int DTAG_W = 3 + CHAIN_W;
   localparam logic [16:0] K_ONE = 17'd65536;
   localparam logic [16:0] K_THIRD = 17'd21845;
 
@@ -58,9 +59,7 @@ module fgr_est
     ST_IDLE,
     ST_ACC,
     ST_DRAIN,
-    ST_SCAN,
-    ST_SETTLE,
-    ST_DIVIDE,
+    ST_FINISH,
     ST_WAIT,
     ST_STREAM
   } state_e;
@@ -118,22 +117,75 @@ module fgr_est
     endcase
   endfunction
 
+  function automatic logic signed [15:0] sat16(logic signed [PROD_W:0] value);
+    if (value > 32767) begin
+      return 16'sd32767;
+    end else if (value < -32768) begin
+      return -16'sd32768;
+    end
+    return 16'(value);
+  endfunction
+
   function automatic logic signed [15:0] round_sat16(logic signed [PROD_W-1:0] value,
                                                      logic [5:0] shift);
     logic signed [PROD_W:0] biased;
-    logic signed [PROD_W:0] shifted;
-    biased  = (PROD_W + 1)'(value) + ((PROD_W + 1)'(1) <<< (shift - 6'd1));
-    shifted = biased >>> shift;
-    if (shifted > 32767) begin
-      return 16'sd32767;
-    end else if (shifted < -32768) begin
-      return -16'sd32768;
+    biased = (PROD_W + 1)'(value) + ((PROD_W + 1)'(1) <<< (shift - 6'd1));
+    return sat16(biased >>> shift);
+  endfunction
+
+  // Equal to round_sat16(value * 65536, 16 + shift), because K = 65536 only moves the
+  // rounding point. The pair moments use it to spare the K multiply.
+  function automatic logic signed [15:0] round_sat16_unit(logic signed [SUM_W-1:0] value,
+                                                          logic [4:0] shift);
+    logic signed [PROD_W:0] biased;
+    biased = (PROD_W + 1)'(value);
+    if (shift != '0) begin
+      biased = biased + ((PROD_W + 1)'(1) <<< (shift - 5'd1));
     end
-    return 16'(shifted);
+    return sat16(biased >>> shift);
+  endfunction
+
+  function automatic sum_t sum_p(acc_t even, acc_t odd, logic doubled);
+    sum_t result;
+    result.re = SUM_W'(even.re) + (SUM_W'(odd.re) <<< doubled);
+    result.im = SUM_W'(even.im) + (SUM_W'(odd.im) <<< doubled);
+    return result;
+  endfunction
+
+  function automatic sum_t sum_q(acc_t even, acc_t odd, logic doubled);
+    sum_t result;
+    result.re = SUM_W'(even.re) - (SUM_W'(odd.re) <<< doubled);
+    result.im = SUM_W'(even.im) - (SUM_W'(odd.im) <<< doubled);
+    return result;
+  endfunction
+
+  function automatic prod_t scale_k(sum_t value, logic [16:0] k);
+    prod_t result;
+    result.re = PROD_W'(value.re) * PROD_W'(signed'({1'b0, k}));
+    result.im = PROD_W'(value.im) * PROD_W'(signed'({1'b0, k}));
+    return result;
+  endfunction
+
+  function automatic fgr_cplx_t round_c(prod_t value, logic [5:0] shift);
+    return '{re: round_sat16(value.re, shift), im: round_sat16(value.im, shift)};
+  endfunction
+
+  function automatic fgr_cplx_t round_unit_c(sum_t value, logic [4:0] shift);
+    return '{re: round_sat16_unit(value.re, shift), im: round_sat16_unit(value.im, shift)};
+  endfunction
+
+  function automatic logic signed [15:0] sat_ratio(logic signed [DIV_Q_W-1:0] value);
+    if (value > 32767) begin
+      return 16'sd32767;
+    end else if (value < -32767) begin
+      return -16'sd32767;
+    end
+    return 16'(value);
   endfunction
 
   // STATE
   state_e                               state_r;
+  logic                                 epoch_r;  // toggles per burst, tags work in flight
   logic                                 plan_pend_r;
   logic   [    SLOT_W-1:0]              plan_slot_r;
   logic   [  NTRAIN_W-1:0]              plan_ntrain_r;
@@ -149,9 +201,6 @@ module fgr_est
   logic                                 armed_r;
   logic   [     ENTRY_W:0]              entry_r;
   logic   [   CHAIN_W-1:0]              chain_r;
-  logic   [   CHAIN_W+1:0]              issue_r;
-  logic   [   CHAIN_W+1:0]              back_r;
-  logic   [           3:0]              drain_r;
   logic                                 miss_pend_r;
   logic   [           7:0]              missed_r;  // training symbols lost while busy
 
@@ -160,6 +209,8 @@ module fgr_est
   logic   [   CHAIN_W-1:0]              last_chain;
   logic   [    TONE_W-1:0]              half_n;
   logic                                 flush_hit;
+  logic                                 burst_start;
+  logic   [NUM_CHAINS-1:0][        3:0] shift_now;
 
   always_comb begin
     mask = i_cfg.chain_mask[NUM_CHAINS-1:0];
@@ -179,6 +230,15 @@ module fgr_est
 
   assign half_n = TONE_W'(1) << (i_cfg.fft_log2 - 4'd1);
   assign flush_hit = i_flush[slot_r];
+  assign burst_start = (state_r == ST_IDLE) && plan_pend_r && !i_plan_vld && !miss_pend_r;
+
+  // A chain's exponents are final once the first tone of its last symbol is in.
+  always_comb begin
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      shift_now[c] = ((6'(signed'(emax_r[c])) - 6'(signed'(e0_r[c]))) > 6'sd15) ? 4'd15 :
+          4'(emax_r[c] - e0_r[c]);
+    end
+  end
 
   // TONE ACCEPT
   logic                      accept;
@@ -187,6 +247,7 @@ module fgr_est
   logic signed [        4:0] dlim;
   logic        [CHAIN_W-1:0] tchain;
   logic signed [  EXP_W-1:0] texp_in;
+  logic                      last_sym;
 
   assign tchain = i_tone.chain;
   assign tidx = i_tone.tag.idx[1:0];
@@ -194,6 +255,7 @@ module fgr_est
   assign accept = (state_r == ST_ACC) && i_tone_vld && i_tone.tag.train &&
       (i_tone.tag.slot == slot_r) && (i_tone.tag.idx < NSYM_W'(ntrain_r)) &&
       !i_tone.tag.drop && (32'(tchain) < NUM_CHAINS) && mask[tchain];
+  assign last_sym = (i_tone.tag.idx == NSYM_W'(ntrain_r - 3'd1));
   assign o_tm_addr = i_tone.tone;
 
   always_comb begin
@@ -207,6 +269,33 @@ module fgr_est
     end
   end
 
+  // PAIR COMPLETION
+  // One bit per pair index marks a pair whose first non-null tone of the last symbol
+  // has passed. The tone that finds its bit set completes the pair, whatever the order.
+  logic [  HALF-1:0] pair_seen_r;
+  logic              pair_tone;
+  logic              pair_second;
+  logic              chain_end;
+  logic [TONE_W-1:0] pair_k;
+  logic [PAIR_W-1:0] pair_index;
+
+  assign pair_k = (i_tone.tone < half_n) ? i_tone.tone : TONE_W'((half_n << 1) - i_tone.tone);
+  assign pair_index = PAIR_W'(pair_k);
+  assign pair_tone = accept && last_sym && (i_tm.kind != TONE_NULL) && (i_tone.tone != '0) &&
+      (i_tone.tone != half_n);
+  assign pair_second = pair_tone && pair_seen_r[pair_index];
+  assign chain_end = accept && last_sym && i_tone.last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_seen_r <= '0;
+    end else if (burst_start || chain_end) begin
+      pair_seen_r <= '0;
+    end else if (pair_tone) begin
+      pair_seen_r[pair_index] <= !pair_seen_r[pair_index];
+    end
+  end
+
   // STAGE 0
   logic                      s0_vld;
   logic        [CHAIN_W-1:0] s0_chain;
@@ -215,6 +304,9 @@ module fgr_est
   logic signed [        4:0] s0_d;
   fgr_uv_e                   s0_code;
   logic                      s0_null;
+  logic                      s0_pair;
+  logic                      s0_end;
+  logic                      s0_epoch;
   fgr_cplx_t                 s0_y;
   logic signed [ANGLE_W-1:0] s0_phase;
   logic signed [ANGLE_W-1:0] phase_sel;
@@ -230,6 +322,9 @@ module fgr_est
       s0_d <= '0;
       s0_code <= UV_P1;
       s0_null <= 1'b0;
+      s0_pair <= 1'b0;
+      s0_end <= 1'b0;
+      s0_epoch <= 1'b0;
       s0_y <= '0;
       s0_phase <= '0;
     end else begin
@@ -240,6 +335,9 @@ module fgr_est
       s0_d <= dlim;
       s0_code <= i_tm.ltf;
       s0_null <= (i_tm.kind == TONE_NULL);
+      s0_pair <= pair_second;
+      s0_end <= chain_end;
+      s0_epoch <= epoch_r;
       s0_y <= i_tone.y;
       s0_phase <= phase_sel;
     end
@@ -247,6 +345,8 @@ module fgr_est
 
   // NOISE POWER
   logic                                     p1_vld;
+  logic                                     p1_end;
+  logic                                     p1_epoch;
   logic        [   CHAIN_W-1:0]             p1_chain;
   logic signed [           4:0]             p1_d;
   logic        [     POW_W-1:0]             p1_pow;
@@ -257,11 +357,15 @@ module fgr_est
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p1_vld <= 1'b0;
+      p1_end <= 1'b0;
+      p1_epoch <= 1'b0;
       p1_chain <= '0;
       p1_d <= '0;
       p1_pow <= '0;
     end else begin
       p1_vld <= s0_vld && s0_null;
+      p1_end <= s0_vld && s0_end;
+      p1_epoch <= s0_epoch;
       p1_chain <= s0_chain;
       p1_d <= s0_d;
       p1_pow <= POW_W'(32'(s0_y.re) * 32'(s0_y.re)) + POW_W'(32'(s0_y.im) * 32'(s0_y.im));
@@ -278,7 +382,7 @@ module fgr_est
   logic signed [ ANGLE_W-1:0] rot_z_unused;
   logic        [  CTAG_W-1:0] rot_tag;
 
-  assign rot_tag_in = {s0_chain, s0_tone, s0_idx, s0_d, s0_code, 1'b0};
+  assign rot_tag_in = {s0_chain, s0_tone, s0_idx, s0_d, s0_code, s0_pair, s0_end, s0_epoch};
 
   fgr_cordic #(
       .DATA_W (CORDIC_W),
@@ -307,13 +411,20 @@ module fgr_est
   logic        [        1:0] rt_idx;
   logic signed [        4:0] rt_d;
   fgr_uv_e                   rt_code;
+  logic                      rt_pair;
+  logic                      rt_end;
+  logic                      rt_epoch;
   logic                      rt_high;
+  logic        [ TONE_W-1:0] rt_offset;
   logic        [BANK_AW-1:0] rt_addr;
+  logic        [BANK_AW-1:0] rt_mirror_addr;
   acc_t                      rt_term;
 
-  assign {rt_chain, rt_tone, rt_idx, rt_d, rt_code} = rot_tag[CTAG_W-1:1];
+  assign {rt_chain, rt_tone, rt_idx, rt_d, rt_code, rt_pair, rt_end, rt_epoch} = rot_tag;
   assign rt_high = (rt_tone >= half_n);
-  assign rt_addr = BANK_AW'(32'(rt_chain) * HALF + 32'(rt_high ? TONE_W'(rt_tone - half_n) : rt_tone));
+  assign rt_offset = rt_high ? TONE_W'(rt_tone - half_n) : rt_tone;
+  assign rt_addr = BANK_AW'(32'(rt_chain) * HALF + 32'(rt_offset));
+  assign rt_mirror_addr = BANK_AW'(32'(rt_chain) * HALF + 32'(TONE_W'(half_n - rt_offset)));
 
   always_comb begin
     if (rt_d >= 0) begin
@@ -328,27 +439,52 @@ module fgr_est
   logic                  wr_vld;
   logic                  wr_high;
   logic    [BANK_AW-1:0] wr_addr;
+  logic    [CHAIN_W-1:0] wr_chain;
   logic    [        1:0] wr_idx;
   fgr_uv_e               wr_code;
+  logic                  wr_pair;
+  logic                  wr_end;
+  logic                  wr_epoch;
   acc_t                  wr_term;
   word_t                 wr_old;
   word_t                 wr_word;
+  logic                  mirror_hit;
+  logic                  wr_bypass;
+  word_t                 wr_bypass_word;
+
+  // The mirror may be written in the clock it is read, when the two tones of a pair
+  // are adjacent in the stream. The macros have no collision logic, so the read is
+  // suppressed and the word being written is forwarded instead.
+  assign mirror_hit = rot_vld && rt_pair && wr_vld && (wr_high != rt_high) &&
+      (wr_addr == rt_mirror_addr);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_vld  <= 1'b0;
+      wr_vld <= 1'b0;
       wr_high <= 1'b0;
       wr_addr <= '0;
-      wr_idx  <= '0;
+      wr_chain <= '0;
+      wr_idx <= '0;
       wr_code <= UV_P1;
+      wr_pair <= 1'b0;
+      wr_end <= 1'b0;
+      wr_epoch <= 1'b0;
       wr_term <= '0;
+      wr_bypass <= 1'b0;
+      wr_bypass_word <= '0;
     end else begin
-      wr_vld  <= rot_vld;
+      wr_vld <= rot_vld;
       wr_high <= rt_high;
       wr_addr <= rt_addr;
-      wr_idx  <= rt_idx;
+      wr_chain <= rt_chain;
+      wr_idx <= rt_idx;
       wr_code <= rt_code;
+      wr_pair <= rot_vld && rt_pair;
+      wr_end <= rot_vld && rt_end;
+      wr_epoch <= rt_epoch;
       wr_term <= rt_term;
+      wr_bypass <= mirror_hit;
+      wr_bypass_word <= wr_word;
     end
   end
 
@@ -384,11 +520,13 @@ module fgr_est
   logic  [BANK_AW-1:0] out_addr_lo;
   logic  [BANK_AW-1:0] out_addr_hi;
   logic                out_issue;
+  logic                mirror_rd;
 
-  assign rd_en_lo = (rot_vld && !rt_high) || out_issue;
-  assign rd_en_hi = (rot_vld && rt_high) || out_issue;
-  assign rd_addr_lo = out_issue ? out_addr_lo : rt_addr;
-  assign rd_addr_hi = out_issue ? out_addr_hi : rt_addr;
+  assign mirror_rd = rot_vld && rt_pair && !mirror_hit;
+  assign rd_en_lo = (rot_vld && !rt_high) || (mirror_rd && rt_high) || out_issue;
+  assign rd_en_hi = (rot_vld && rt_high) || (mirror_rd && !rt_high) || out_issue;
+  assign rd_addr_lo = out_issue ? out_addr_lo : rt_high ? rt_mirror_addr : rt_addr;
+  assign rd_addr_hi = out_issue ? out_addr_hi : rt_high ? rt_addr : rt_mirror_addr;
   assign wr_old = wr_high ? rd_hi : rd_lo;
 
   word_t bank_lo_unused;
@@ -428,17 +566,241 @@ module fgr_est
       .o_b_rdata(bank_hi_unused)
   );
 
+  // PAIR MOMENTS
+  word_t       mirror_word;
+  word_t       pair_lo;
+  word_t       pair_hi;
+  logic        ls_doubled;
+  logic  [4:0] ls_shift;
+
+  assign mirror_word = wr_bypass ? wr_bypass_word : wr_high ? rd_lo : rd_hi;
+  assign pair_lo = wr_high ? mirror_word : wr_word;
+  assign pair_hi = wr_high ? wr_word : mirror_word;
+  assign ls_doubled = (ntrain_r == 3'd3);
+
+  always_comb begin
+    case (ntrain_r)
+      3'd2:    ls_shift = 5'd1;
+      3'd3:    ls_shift = 5'd2;
+      3'd4:    ls_shift = 5'd2;
+      default: ls_shift = 5'd0;
+    endcase
+  end
+
+  logic                      ma_vld;
+  logic                      ma_end;
+  logic                      ma_epoch;
+  logic        [CHAIN_W-1:0] ma_chain;
+  sum_t                      ma_sp_lo;
+  sum_t                      ma_sq_lo;
+  sum_t                      ma_sp_hi;
+  sum_t                      ma_sq_hi;
+  fgr_uv_e                   ma_code_lo;
+  fgr_uv_e                   ma_code_hi;
+  logic        [        4:0] ma_shift;
+  logic                      mb_vld;
+  logic                      mb_end;
+  logic                      mb_epoch;
+  logic        [CHAIN_W-1:0] mb_chain;
+  fgr_cplx_t                 mb_pk;
+  fgr_cplx_t                 mb_qk;
+  fgr_cplx_t                 mb_ph;
+  fgr_cplx_t                 mb_qh;
+  fgr_uv_e                   mb_code_lo;
+  fgr_uv_e                   mb_code_hi;
+  logic                      mc_vld;
+  logic                      mc_end;
+  logic                      mc_epoch;
+  logic        [CHAIN_W-1:0] mc_chain;
+  fgr_cplx_t                 mc_a11;
+  fgr_cplx_t                 mc_a12;
+  fgr_cplx_t                 mc_a21;
+  fgr_cplx_t                 mc_a22;
+  logic                      m_vld;
+  logic                      m_end;
+  logic                      m_epoch;
+  logic        [CHAIN_W-1:0] m_chain;
+  logic signed [       33:0] m_num_re;
+  logic signed [       33:0] m_num_im;
+  logic        [       33:0] m_den;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ma_vld <= 1'b0;
+      ma_end <= 1'b0;
+      ma_epoch <= 1'b0;
+      ma_chain <= '0;
+      ma_sp_lo <= '0;
+      ma_sq_lo <= '0;
+      ma_sp_hi <= '0;
+      ma_sq_hi <= '0;
+      ma_code_lo <= UV_P1;
+      ma_code_hi <= UV_P1;
+      ma_shift <= '0;
+      mb_vld <= 1'b0;
+      mb_end <= 1'b0;
+      mb_epoch <= 1'b0;
+      mb_chain <= '0;
+      mb_pk <= '0;
+      mb_qk <= '0;
+      mb_ph <= '0;
+      mb_qh <= '0;
+      mb_code_lo <= UV_P1;
+      mb_code_hi <= UV_P1;
+      mc_vld <= 1'b0;
+      mc_end <= 1'b0;
+      mc_epoch <= 1'b0;
+      mc_chain <= '0;
+      mc_a11 <= '0;
+      mc_a12 <= '0;
+      mc_a21 <= '0;
+      mc_a22 <= '0;
+      m_vld <= 1'b0;
+      m_end <= 1'b0;
+      m_epoch <= 1'b0;
+      m_chain <= '0;
+      m_num_re <= '0;
+      m_num_im <= '0;
+      m_den <= '0;
+    end else begin
+      // LS sums
+      ma_vld <= wr_pair;
+      ma_end <= wr_end;
+      ma_epoch <= wr_epoch;
+      ma_chain <= wr_chain;
+      ma_sp_lo <= sum_p(pair_lo.even, pair_lo.odd, ls_doubled);
+      ma_sq_lo <= sum_q(pair_lo.even, pair_lo.odd, ls_doubled);
+      ma_sp_hi <= sum_p(pair_hi.even, pair_hi.odd, ls_doubled);
+      ma_sq_hi <= sum_q(pair_hi.even, pair_hi.odd, ls_doubled);
+      ma_code_lo <= pair_lo.code;
+      ma_code_hi <= pair_hi.code;
+      ma_shift <= ls_shift + 5'(shift_now[wr_chain]);
+
+      // rounding
+      mb_vld <= ma_vld;
+      mb_end <= ma_end;
+      mb_epoch <= ma_epoch;
+      mb_chain <= ma_chain;
+      mb_pk <= round_unit_c(ma_sp_lo, ma_shift);
+      mb_qk <= round_unit_c(ma_sq_lo, ma_shift);
+      mb_ph <= round_unit_c(ma_sp_hi, ma_shift);
+      mb_qh <= round_unit_c(ma_sq_hi, ma_shift);
+      mb_code_lo <= ma_code_lo;
+      mb_code_hi <= ma_code_hi;
+
+      // beat terms
+      mc_vld <= mb_vld;
+      mc_end <= mb_end;
+      mc_epoch <= mb_epoch;
+      mc_chain <= mb_chain;
+      mc_a11 <= unit_mul(mb_pk, unit_conj(mb_code_lo));
+      mc_a12 <= unit_mul(mb_qk, mb_code_hi);
+      mc_a21 <= conj16(unit_mul(mb_ph, mb_code_lo));
+      mc_a22 <= conj16(unit_mul(mb_qh, unit_conj(mb_code_hi)));
+
+      // products
+      m_vld <= mc_vld;
+      m_end <= mc_end;
+      m_epoch <= mc_epoch;
+      m_chain <= mc_chain;
+      m_num_re <= 34'(mc_a12.re * mc_a22.re) + 34'(mc_a12.im * mc_a22.im) +
+          34'(mc_a21.re * mc_a11.re) + 34'(mc_a21.im * mc_a11.im);
+      m_num_im <= 34'(mc_a12.im * mc_a22.re) - 34'(mc_a12.re * mc_a22.im) +
+          34'(mc_a21.re * mc_a11.im) - 34'(mc_a21.im * mc_a11.re);
+      m_den <= 34'(mc_a22.re * mc_a22.re) + 34'(mc_a22.im * mc_a22.im) +
+          34'(mc_a11.re * mc_a11.re) + 34'(mc_a11.im * mc_a11.im);
+    end
+  end
+
+  logic signed [RAT_W-1:0] rat_num_re_r[NUM_CHAINS];
+  logic signed [RAT_W-1:0] rat_num_im_r[NUM_CHAINS];
+  logic        [RAT_W-1:0] rat_den_r   [NUM_CHAINS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        rat_num_re_r[c] <= '0;
+        rat_num_im_r[c] <= '0;
+        rat_den_r[c] <= '0;
+      end
+    end else if (burst_start) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        rat_num_re_r[c] <= '0;
+        rat_num_im_r[c] <= '0;
+        rat_den_r[c] <= '0;
+      end
+    end else if (m_vld && m_epoch == epoch_r) begin
+      rat_num_re_r[m_chain] <= rat_num_re_r[m_chain] + RAT_W'(m_num_re);
+      rat_num_im_r[m_chain] <= rat_num_im_r[m_chain] + RAT_W'(m_num_im);
+      rat_den_r[m_chain] <= rat_den_r[m_chain] + RAT_W'(m_den);
+    end
+  end
+
   // DIVIDER
-  logic                        div_vld;
-  logic signed [DIV_NUM_W-1:0] div_num;
-  logic        [DIV_DEN_W-1:0] div_den;
-  logic        [   DTAG_W-1:0] div_tag;
-  logic                        div_out_vld;
-  logic signed [  DIV_Q_W-1:0] div_q;
-  logic                        div_sat_unused;
-  logic        [   DTAG_W-1:0] div_out_tag;
-  div_kind_e                   div_out_kind;
-  logic        [  CHAIN_W-1:0] div_out_chain;
+  logic        [NUM_CHAINS-1:0] pend_noise_r;
+  logic        [NUM_CHAINS-1:0] pend_re_r;
+  logic        [NUM_CHAINS-1:0] pend_im_r;
+  logic                         div_vld;
+  div_kind_e                    div_kind;
+  logic        [   CHAIN_W-1:0] div_chain;
+  logic signed [ DIV_NUM_W-1:0] div_num;
+  logic        [ DIV_DEN_W-1:0] div_den;
+  logic        [    DTAG_W-1:0] div_tag;
+  logic                         div_out_vld;
+  logic signed [   DIV_Q_W-1:0] div_q;
+  logic                         div_sat_unused;
+  logic        [    DTAG_W-1:0] div_out_tag;
+  logic                         div_back;
+  div_kind_e                    div_out_kind;
+  logic        [   CHAIN_W-1:0] div_out_chain;
+
+  // lowest chain first, noise before the ratio
+  always_comb begin
+    div_vld   = 1'b0;
+    div_kind  = DIV_NOISE;
+    div_chain = '0;
+    if (state_r == ST_ACC || state_r == ST_DRAIN || state_r == ST_FINISH) begin
+      for (int c = NUM_CHAINS - 1; c >= 0; c--) begin
+        if (pend_im_r[c]) begin
+          div_vld   = 1'b1;
+          div_kind  = DIV_IM;
+          div_chain = CHAIN_W'(c);
+        end
+      end
+      for (int c = NUM_CHAINS - 1; c >= 0; c--) begin
+        if (pend_re_r[c]) begin
+          div_vld   = 1'b1;
+          div_kind  = DIV_RE;
+          div_chain = CHAIN_W'(c);
+        end
+      end
+      for (int c = NUM_CHAINS - 1; c >= 0; c--) begin
+        if (pend_noise_r[c]) begin
+          div_vld   = 1'b1;
+          div_kind  = DIV_NOISE;
+          div_chain = CHAIN_W'(c);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    case (div_kind)
+      DIV_NOISE: begin
+        div_num = DIV_NUM_W'(nacc_r[div_chain] >> (4 + 2 * shift_now[div_chain]));
+        div_den = DIV_DEN_W'(ncnt_r[div_chain]) << 15;
+      end
+      DIV_RE: begin
+        div_num = DIV_NUM_W'(rat_num_re_r[div_chain]);
+        div_den = rat_den_r[div_chain];
+      end
+      default: begin
+        div_num = DIV_NUM_W'(rat_num_im_r[div_chain]);
+        div_den = rat_den_r[div_chain];
+      end
+    endcase
+    div_tag = {epoch_r, div_kind, div_chain};
+  end
 
   fgr_div #(
       .NUM_W(DIV_NUM_W),
@@ -460,39 +822,89 @@ module fgr_est
       .o_tag    (div_out_tag)
   );
 
-  assign div_out_kind  = div_kind_e'(div_out_tag[DTAG_W-1-:2]);
+  assign div_back = div_out_vld && (div_out_tag[DTAG_W-1] == epoch_r);
+  assign div_out_kind = div_kind_e'(div_out_tag[DTAG_W-2-:2]);
   assign div_out_chain = div_out_tag[CHAIN_W-1:0];
 
-  // RATIO MOMENTS
-  logic signed [  RAT_W-1:0] rat_num_re_r[NUM_CHAINS];
-  logic signed [  RAT_W-1:0] rat_num_im_r[NUM_CHAINS];
-  logic        [  RAT_W-1:0] rat_den_r   [NUM_CHAINS];
-
-  logic        [CHAIN_W+1:0] ratio_index;
-  logic        [CHAIN_W-1:0] ratio_chain;
-
-  assign ratio_index = issue_r - (CHAIN_W + 2)'(NUM_CHAINS);
-  assign ratio_chain = ratio_index[CHAIN_W:1];
+  // QUOTIENTS
+  logic      [NUM_CHAINS-1:0]       got_noise_r;
+  logic      [NUM_CHAINS-1:0]       got_re_r;
+  logic      [NUM_CHAINS-1:0]       got_im_r;
+  logic      [NUM_CHAINS-1:0][15:0] noise_q_r;
+  fgr_cplx_t [NUM_CHAINS-1:0]       ratio_q_r;
+  logic      [NUM_CHAINS-1:0]       got_noise_nxt;
+  logic      [NUM_CHAINS-1:0]       got_re_nxt;
+  logic      [NUM_CHAINS-1:0]       got_im_nxt;
+  logic      [NUM_CHAINS-1:0][15:0] noise_q_nxt;
+  fgr_cplx_t [NUM_CHAINS-1:0]       ratio_q_nxt;
+  logic                             quotients_done;
 
   always_comb begin
-    div_vld = 1'b0;
-    div_num = '0;
-    div_den = '0;
-    div_tag = '0;
-    if (state_r == ST_DIVIDE && 32'(issue_r) < NUM_CHAINS) begin
-      div_vld = 1'b1;
-      div_num = DIV_NUM_W'(nacc_r[issue_r[CHAIN_W-1:0]] >> (4 + 2 * shift_r[issue_r[CHAIN_W-1:0]]));
-      div_den = DIV_DEN_W'(ncnt_r[issue_r[CHAIN_W-1:0]]) << 15;
-      div_tag = {DIV_NOISE, issue_r[CHAIN_W-1:0]};
-    end else if (state_r == ST_DIVIDE && 32'(issue_r) < 3 * NUM_CHAINS) begin
-      div_vld = 1'b1;
-      div_den = rat_den_r[ratio_chain];
-      if (ratio_index[0]) begin
-        div_num = DIV_NUM_W'(rat_num_im_r[ratio_chain]);
-        div_tag = {DIV_IM, ratio_chain};
-      end else begin
-        div_num = DIV_NUM_W'(rat_num_re_r[ratio_chain]);
-        div_tag = {DIV_RE, ratio_chain};
+    got_noise_nxt = got_noise_r;
+    got_re_nxt = got_re_r;
+    got_im_nxt = got_im_r;
+    noise_q_nxt = noise_q_r;
+    ratio_q_nxt = ratio_q_r;
+    if (div_back) begin
+      case (div_out_kind)
+        DIV_NOISE: begin
+          got_noise_nxt[div_out_chain] = 1'b1;
+          noise_q_nxt[div_out_chain]   = (div_q < 17'sd1) ? 16'd1 : 16'(div_q);
+        end
+        DIV_RE: begin
+          got_re_nxt[div_out_chain] = 1'b1;
+          ratio_q_nxt[div_out_chain].re = sat_ratio(div_q);
+        end
+        default: begin
+          got_im_nxt[div_out_chain] = 1'b1;
+          ratio_q_nxt[div_out_chain].im = sat_ratio(div_q);
+        end
+      endcase
+    end
+  end
+
+  assign quotients_done = ((got_noise_nxt & got_re_nxt & got_im_nxt & mask) == mask);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_noise_r <= '0;
+      pend_re_r <= '0;
+      pend_im_r <= '0;
+      got_noise_r <= '0;
+      got_re_r <= '0;
+      got_im_r <= '0;
+      noise_q_r <= '0;
+      ratio_q_r <= '0;
+    end else if (burst_start) begin
+      pend_noise_r <= '0;
+      pend_re_r <= '0;
+      pend_im_r <= '0;
+      got_noise_r <= '0;
+      got_re_r <= '0;
+      got_im_r <= '0;
+    end else begin
+      got_noise_r <= got_noise_nxt;
+      got_re_r <= got_re_nxt;
+      got_im_r <= got_im_nxt;
+      noise_q_r <= noise_q_nxt;
+      ratio_q_r <= ratio_q_nxt;
+      if (div_vld && div_kind == DIV_NOISE) begin
+        pend_noise_r[div_chain] <= 1'b0;
+      end
+      if (div_vld && div_kind == DIV_RE) begin
+        pend_re_r[div_chain] <= 1'b0;
+      end
+      if (div_vld && div_kind == DIV_IM) begin
+        pend_im_r[div_chain] <= 1'b0;
+      end
+      // a chain's noise sum is final with its last tone's power, its moments with
+      // the last pair behind that tone
+      if (p1_end && p1_epoch == epoch_r) begin
+        pend_noise_r[p1_chain] <= 1'b1;
+      end
+      if (m_end && m_epoch == epoch_r) begin
+        pend_re_r[m_chain] <= 1'b1;
+        pend_im_r[m_chain] <= 1'b1;
       end
     end
   end
@@ -500,12 +912,15 @@ module fgr_est
   // READ-OUT ISSUE
   logic               last_beat;
   logic               entry_done;
+  logic               stream_go;
   logic [CHAIN_W-1:0] next_chain;
 
-  assign o_sc_addr  = entry_r[ENTRY_W-1:0];
-  assign out_issue  = (state_r == ST_STREAM) || (state_r == ST_SCAN);
+  assign o_sc_addr = entry_r[ENTRY_W-1:0];
+  assign stream_go = (state_r == ST_WAIT) && armed_r && i_eq_ready && !flush_hit &&
+      (i_sc_count != '0);
+  assign out_issue = (state_r == ST_STREAM) || stream_go;
   assign entry_done = (chain_r == last_chain);
-  assign last_beat  = out_issue && entry_done && (entry_r + 1'b1 == i_sc_count);
+  assign last_beat = out_issue && entry_done && (entry_r + 1'b1 == i_sc_count);
 
   always_comb begin
     next_chain = chain_r;
@@ -530,7 +945,6 @@ module fgr_est
   // READ-OUT PIPELINE
   typedef struct packed {
     logic               vld;
-    logic               emit;     // stream beat, else a ratio scan
     logic               last;
     logic [ENTRY_W-1:0] entry;
     logic [CHAIN_W-1:0] chain;
@@ -580,31 +994,6 @@ module fgr_est
     endcase
   end
 
-  function automatic sum_t sum_p(acc_t even, acc_t odd, logic doubled);
-    sum_t result;
-    result.re = SUM_W'(even.re) + (SUM_W'(odd.re) <<< doubled);
-    result.im = SUM_W'(even.im) + (SUM_W'(odd.im) <<< doubled);
-    return result;
-  endfunction
-
-  function automatic sum_t sum_q(acc_t even, acc_t odd, logic doubled);
-    sum_t result;
-    result.re = SUM_W'(even.re) - (SUM_W'(odd.re) <<< doubled);
-    result.im = SUM_W'(even.im) - (SUM_W'(odd.im) <<< doubled);
-    return result;
-  endfunction
-
-  function automatic prod_t scale_k(sum_t value, logic [16:0] k);
-    prod_t result;
-    result.re = PROD_W'(value.re) * PROD_W'(signed'({1'b0, k}));
-    result.im = PROD_W'(value.im) * PROD_W'(signed'({1'b0, k}));
-    return result;
-  endfunction
-
-  function automatic fgr_cplx_t round_c(prod_t value, logic [5:0] shift);
-    return '{re: round_sat16(value.re, shift), im: round_sat16(value.im, shift)};
-  endfunction
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       r1_ctl <= '0;
@@ -635,7 +1024,6 @@ module fgr_est
     end else begin
       r1_ctl <= '{
           vld: out_issue,
-          emit: state_r == ST_STREAM,
           last: last_beat,
           entry: entry_r[ENTRY_W-1:0],
           chain: chain_r,
@@ -702,102 +1090,27 @@ module fgr_est
     end
   end
 
-  logic     scan_vld_r;
-  fgr_est_t scan_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_est_vld <= 1'b0;
       o_est <= '0;
-      scan_vld_r <= 1'b0;
-      scan_r <= '0;
     end else begin
-      o_est_vld <= r4_ctl.vld && r4_ctl.emit;
-      o_est <= (r4_ctl.vld && r4_ctl.emit) ? beat : '0;
-      scan_vld_r <= r4_ctl.vld && !r4_ctl.emit;
-      scan_r <= (r4_ctl.vld && !r4_ctl.emit) ? beat : '0;
-    end
-  end
-
-  // RATIO ACCUMULATION
-  logic                      m_vld;
-  logic        [CHAIN_W-1:0] m_chain;
-  logic signed [       33:0] m_num_re;
-  logic signed [       33:0] m_num_im;
-  logic        [       33:0] m_den;
-  logic                      moment_use;
-  fgr_entry_e                r5_kind;
-  fgr_tone_e                 r5_kind_lo;
-  fgr_tone_e                 r5_kind_hi;
-
-  assign moment_use = scan_vld_r && !img_off_r && (r5_kind == ENT_PAIR) &&
-      (r5_kind_lo != TONE_NULL) && (r5_kind_hi != TONE_NULL);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      r5_kind <= ENT_PAIR;
-      r5_kind_lo <= TONE_NULL;
-      r5_kind_hi <= TONE_NULL;
-      m_vld <= 1'b0;
-      m_chain <= '0;
-      m_num_re <= '0;
-      m_num_im <= '0;
-      m_den <= '0;
-    end else begin
-      r5_kind <= r4_ctl.kind;
-      r5_kind_lo <= r4_ctl.kind_lo;
-      r5_kind_hi <= r4_ctl.kind_hi;
-      m_vld <= moment_use;
-      m_chain <= scan_r.chain;
-      m_num_re <= 34'(scan_r.a12.re * scan_r.a22.re) + 34'(scan_r.a12.im * scan_r.a22.im) +
-          34'(scan_r.a21.re * scan_r.a11.re) + 34'(scan_r.a21.im * scan_r.a11.im);
-      m_num_im <= 34'(scan_r.a12.im * scan_r.a22.re) - 34'(scan_r.a12.re * scan_r.a22.im) +
-          34'(scan_r.a21.re * scan_r.a11.im) - 34'(scan_r.a21.im * scan_r.a11.re);
-      m_den <= 34'(scan_r.a22.re * scan_r.a22.re) + 34'(scan_r.a22.im * scan_r.a22.im) +
-          34'(scan_r.a11.re * scan_r.a11.re) + 34'(scan_r.a11.im * scan_r.a11.im);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CHAINS; c++) begin
-        rat_num_re_r[c] <= '0;
-        rat_num_im_r[c] <= '0;
-        rat_den_r[c] <= '0;
-      end
-    end else if (state_r == ST_DRAIN) begin
-      for (int c = 0; c < NUM_CHAINS; c++) begin
-        rat_num_re_r[c] <= '0;
-        rat_num_im_r[c] <= '0;
-        rat_den_r[c] <= '0;
-      end
-    end else if (m_vld) begin
-      rat_num_re_r[m_chain] <= rat_num_re_r[m_chain] + RAT_W'(m_num_re);
-      rat_num_im_r[m_chain] <= rat_num_im_r[m_chain] + RAT_W'(m_num_im);
-      rat_den_r[m_chain] <= rat_den_r[m_chain] + RAT_W'(m_den);
+      o_est_vld <= r4_ctl.vld;
+      o_est <= r4_ctl.vld ? beat : '0;
     end
   end
 
   // CONTROL
-  logic train_end;
-  logic miss_tone;
+  logic                  train_end;
+  logic                  miss_tone;
+  logic [NUM_CHAINS-1:0] seen_nxt;
 
   assign miss_tone = i_tone_vld && i_tone.last && i_tone.tag.train && !i_tone.tag.drop &&
       plan_pend_r && (i_tone.tag.slot == plan_slot_r) && (state_r != ST_ACC);
 
-  function automatic logic signed [15:0] sat_ratio(logic signed [DIV_Q_W-1:0] value);
-    if (value > 32767) begin
-      return 16'sd32767;
-    end else if (value < -32767) begin
-      return -16'sd32767;
-    end
-    return 16'(value);
-  endfunction
-  logic [NUM_CHAINS-1:0] seen_nxt;
-
   always_comb begin
     seen_nxt = seen_last_r;
-    if (accept && i_tone.last && (i_tone.tag.idx == NSYM_W'(ntrain_r - 3'd1))) begin
+    if (accept && i_tone.last && last_sym) begin
       seen_nxt[tchain] = 1'b1;
     end
   end
@@ -807,6 +1120,7 @@ module fgr_est
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
+      epoch_r <= 1'b0;
       plan_pend_r <= 1'b0;
       plan_slot_r <= '0;
       plan_ntrain_r <= 3'd1;
@@ -822,9 +1136,6 @@ module fgr_est
       armed_r <= 1'b0;
       entry_r <= '0;
       chain_r <= '0;
-      issue_r <= '0;
-      back_r <= '0;
-      drain_r <= '0;
       nacc_r <= '0;
       ncnt_r <= '0;
       miss_pend_r <= 1'b0;
@@ -859,7 +1170,7 @@ module fgr_est
           emax_r[tchain] <= texp_in;
         end
       end
-      if (p1_vld) begin
+      if (p1_vld && p1_epoch == epoch_r) begin
         nacc_r[p1_chain] <= nacc_r[p1_chain] + p_aligned;
         ncnt_r[p1_chain] <= ncnt_r[p1_chain] + 1'b1;
       end
@@ -877,8 +1188,9 @@ module fgr_est
           if (plan_pend_r && !i_plan_vld && miss_pend_r) begin
             plan_pend_r <= 1'b0;
             miss_pend_r <= 1'b0;
-          end else if (plan_pend_r && !i_plan_vld) begin
+          end else if (burst_start) begin
             state_r <= ST_ACC;
+            epoch_r <= !epoch_r;
             plan_pend_r <= 1'b0;
             slot_r <= plan_slot_r;
             ntrain_r <= plan_ntrain_r;
@@ -899,72 +1211,42 @@ module fgr_est
           if (flush_hit) begin
             state_r <= ST_IDLE;
           end else if (inflight_r == '0 && !s0_vld && !p1_vld) begin
-            state_r <= (i_sc_count == '0) ? ST_SETTLE : ST_SCAN;
-            entry_r <= '0;
-            chain_r <= first_chain;
-            drain_r <= '0;
+            state_r <= ST_FINISH;
             img_off_r <= (ntrain_r == 3'd1) ||
                 ((i_nco_inc[NCO_W-1] ? NCO_W'(-i_nco_inc) : NCO_W'(i_nco_inc)) >
                  NCO_W'(i_cfg.img_cfo_limit));
+            shift_r <= shift_now;
+          end
+        end
+        ST_FINISH: begin
+          if (quotients_done) begin
+            o_noise_vld <= 1'b1;
+            o_img_off   <= img_off_r;
             for (int c = 0; c < NUM_CHAINS; c++) begin
-              shift_r[c] <= ((6'(signed'(emax_r[c])) - 6'(signed'(e0_r[c]))) > 6'sd15) ? 4'd15 :
-                  4'(emax_r[c] - e0_r[c]);
+              o_texp[c]  <= emax_r[c];
+              o_noise[c] <= mask[c] ? noise_q_nxt[c] : 16'd1;
+              o_ratio[c] <= (mask[c] && !img_off_r) ? ratio_q_nxt[c] : '0;
             end
-          end
-        end
-        ST_SCAN: begin
-          if (last_beat) begin
-            state_r <= ST_SETTLE;
-            drain_r <= '0;
-          end else if (entry_done) begin
+            state_r <= ST_WAIT;
+            armed_r <= 1'b0;
+            entry_r <= '0;
             chain_r <= first_chain;
-            entry_r <= entry_r + 1'b1;
-          end else begin
-            chain_r <= next_chain;
-          end
-        end
-        ST_SETTLE: begin
-          drain_r <= drain_r + 1'b1;
-          if (drain_r == 4'd8) begin
-            state_r <= ST_DIVIDE;
-            issue_r <= '0;
-            back_r  <= '0;
-          end
-        end
-        ST_DIVIDE: begin
-          if (32'(issue_r) < 3 * NUM_CHAINS) begin
-            issue_r <= issue_r + 1'b1;
-          end
-          if (div_out_vld) begin
-            back_r <= back_r + 1'b1;
-            if (32'(back_r) == 3 * NUM_CHAINS - 1) begin
-              o_noise_vld <= 1'b1;
-              o_img_off   <= img_off_r;
-              for (int c = 0; c < NUM_CHAINS; c++) begin
-                o_texp[c] <= emax_r[c];
-              end
-              state_r <= ST_WAIT;
-              armed_r <= 1'b0;
-            end
-          end
-          if (div_out_vld && div_out_kind == DIV_NOISE) begin
-            o_noise[div_out_chain] <= (div_q < 17'sd1) ? 16'd1 : 16'(div_q);
-          end
-          if (div_out_vld && div_out_kind == DIV_RE) begin
-            o_ratio[div_out_chain].re <= sat_ratio(div_q);
-          end
-          if (div_out_vld && div_out_kind == DIV_IM) begin
-            o_ratio[div_out_chain].im <= sat_ratio(div_q);
           end
         end
         ST_WAIT: begin
           armed_r <= 1'b1;
           if (flush_hit) begin
             state_r <= ST_IDLE;
-          end else if (armed_r && i_eq_ready) begin
-            entry_r <= '0;
-            chain_r <= first_chain;
-            state_r <= (i_sc_count == '0) ? ST_IDLE : ST_STREAM;
+          end else if (armed_r && i_eq_ready && i_sc_count == '0) begin
+            state_r <= ST_IDLE;
+          end else if (stream_go) begin
+            state_r <= last_beat ? ST_IDLE : ST_STREAM;
+            if (entry_done) begin
+              chain_r <= first_chain;
+              entry_r <= entry_r + 1'b1;
+            end else begin
+              chain_r <= next_chain;
+            end
           end
         end
         ST_STREAM: begin
@@ -984,8 +1266,7 @@ module fgr_est
 
   logic unused_ok;
   assign unused_ok = ^{i_sc_pilots, rot_z_unused, div_sat_unused, i_cfg, i_plan, i_tph_idx, i_tm,
-                       rot_tag[0], wr_old.code, bank_lo_unused, bank_hi_unused, missed_r,
-                       ratio_index[CHAIN_W+1], scan_r.slot, scan_r.entry, scan_r.last};
+                       wr_old.code, bank_lo_unused, bank_hi_unused, missed_r, pair_k};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -996,6 +1277,16 @@ module fgr_est
   a_inflight_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r < 6'd40)
   else $error("fgr_est: accumulation pipeline overfilled");
+
+  a_mirror_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_pair && wr_epoch == epoch_r |-> (wr_idx == 2'(ntrain_r - 3'd1)))
+  else $error("fgr_est: pair moment taken outside the last training symbol");
+
+  a_noise_after_quotients :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_noise_vld |-> ((got_noise_r & got_re_r & got_im_r & mask) == mask))
+  else $error("fgr_est: noise pulse before every quotient is back");
 
   a_out_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

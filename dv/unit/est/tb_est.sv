@@ -29,6 +29,8 @@ module tb_est
   fgr_sched_t                              sc;
   logic        [     ENTRY_W:0]            sc_count;
   logic                                    eq_ready;
+  logic                                    eq_ready_drv;
+  bit                                      eq_follow;
   logic                                    est_vld;
   fgr_est_t                                est;
   logic                                    noise_vld;
@@ -69,6 +71,9 @@ module tb_est
       .o_img_off  (img_off)
   );
 
+  // An eq that takes the estimate at once lowers its ready only during the noise pulse.
+  assign eq_ready = eq_follow ? !noise_vld : eq_ready_drv;
+
   // TABLES
   fgr_tmap_t  tmap      [N];
   fgr_sched_t sched     [N];
@@ -77,16 +82,18 @@ module tb_est
   assign tm = tmap[tm_addr];
   assign sc = sched[sc_addr];
 
-  function automatic fgr_tone_e kind_of(int t);
-    if (t == 0 || t == 32 || (t >= 27 && t <= 38)) return TONE_NULL;
+  // the full map nulls only tones 27 to 31, so every k has an entry
+  function automatic fgr_tone_e kind_of(int t, bit full);
+    if (full && t >= 27 && t <= 31) return TONE_NULL;
+    if (!full && (t == 0 || t == 32 || (t >= 27 && t <= 38))) return TONE_NULL;
     if (t == 7 || t == 21 || t == 43 || t == 50) return TONE_PILOT;
     return TONE_DATA;
   endfunction
 
-  task automatic build_tables();
+  task automatic build_tables(bit full);
     int e;
     for (int t = 0; t < N; t++) begin
-      tmap[t].kind  = kind_of(t);
+      tmap[t].kind  = kind_of(t, full);
       tmap[t].pilot = UV_P1;
       tmap[t].ltf   = fgr_uv_e'($urandom_range(0, 3));
     end
@@ -103,7 +110,21 @@ module tb_est
       e++;
     end
     n_entries = e;
+    sc_count  = (ENTRY_W + 1)'(n_entries);
   endtask
+
+  // TIMING MONITOR
+  longint clk_count = 0;
+  longint last_tone_clk;
+  longint noise_clk;
+  longint first_beat_clk;
+
+  always @(posedge i_clk) begin
+    clk_count <= clk_count + 1;
+    if (tone_vld && tone.tag.train && tone.last) last_tone_clk = clk_count;
+    if (noise_vld && noise_clk < 0) noise_clk = clk_count;
+    if (est_vld && first_beat_clk < 0) first_beat_clk = clk_count;
+  end
 
   // COMPLEX HELPERS
   typedef struct {
@@ -288,8 +309,15 @@ module tb_est
         if (wanted_only || sched[e].kind != ENT_PAIR || sched[e].kind_lo == TONE_NULL ||
             sched[e].kind_hi == TONE_NULL)
           continue;
-        num = cadd(num, cadd(cmul(amod[e][c][1], cconj(amod[e][c][3])),
-                             cmul(cconj(amod[e][c][2]), amod[e][c][0])));
+        num = cadd(
+            num,
+            cadd(
+                cmul(
+                    amod[e][c][1], cconj(amod[e][c][3])
+                ),
+                cmul(
+                    cconj(amod[e][c][2]), amod[e][c][0]))
+        );
         den += amod[e][c][3].re ** 2 + amod[e][c][3].im ** 2 + amod[e][c][0].re ** 2 +
             amod[e][c][0].im ** 2;
       end
@@ -322,10 +350,14 @@ module tb_est
   endfunction
 
   // RUN ONE BURST
-  task automatic run_burst(int n_train, int inc, bit [NUM_CHAINS-1:0] m, string name);
+  task automatic run_burst(int n_train, int inc, bit [NUM_CHAINS-1:0] m, string name,
+                           bit shuffle = 0);
     int beats, expect_beats, base, cyc;
+    int order[N];
     bit wo, got_noise;
     base = errors;
+    noise_clk = -1;
+    first_beat_clk = -1;
     cfg.chain_mask = '0;
     cfg.chain_mask[NUM_CHAINS-1:0] = m;
     nco_inc = NCO_W'(inc);
@@ -347,10 +379,23 @@ module tb_est
       tph_vld <= 1'b0;
       for (int c = 0; c < NUM_CHAINS; c++) begin
         if (!m[c]) continue;
+        // bit-reversed like the FFT, or a random order that the pair logic must also take
+        for (int i = 0; i < N; i++) begin
+          order[i] = 0;
+          for (int b = 0; b < 6; b++) order[i] |= ((i >> b) & 1) << (5 - b);
+        end
+        if (shuffle) begin
+          for (int i = N - 1; i > 0; i--) begin
+            int j, swap;
+            j = $urandom_range(0, i);
+            swap = order[i];
+            order[i] = order[j];
+            order[j] = swap;
+          end
+        end
         for (int i = 0; i < N; i++) begin
           int tn;
-          tn = 0;
-          for (int b = 0; b < 6; b++) tn |= ((i >> b) & 1) << (5 - b);
+          tn = order[i];
           tone_vld <= 1'b1;
           tone.tag <= '0;
           tone.tag.train <= 1'b1;
@@ -371,11 +416,11 @@ module tb_est
     beats = 0;
     got_noise = 0;
     cyc = 0;
-    eq_ready <= 1'b0;
+    eq_ready_drv <= 1'b0;
     while (beats < expect_beats && cyc < 4000) begin
       @(posedge i_clk);
       cyc++;
-      if (cyc == 100) eq_ready <= 1'b1;
+      if (cyc == 100) eq_ready_drv <= 1'b1;
       if (noise_vld) begin
         got_noise = 1;
         if (beats != 0) begin
@@ -434,7 +479,7 @@ module tb_est
         beats++;
       end
     end
-    eq_ready <= 1'b0;
+    eq_ready_drv <= 1'b0;
     if (!got_noise) begin
       errors++;
       $display("MISMATCH no noise pulse");
@@ -466,9 +511,9 @@ module tb_est
     tph_idx = '0;
     tph = '0;
     nco_inc = '0;
-    eq_ready = 1'b0;
-    build_tables();
-    sc_count = (ENTRY_W + 1)'(n_entries);
+    eq_ready_drv = 1'b0;
+    eq_follow = 1'b0;
+    build_tables(1'b0);
     repeat (5) @(posedge i_clk);
     i_rst_n = 1'b1;
     repeat (5) @(posedge i_clk);
@@ -481,7 +526,23 @@ module tb_est
       if (nt > 1) begin
         run_burst(nt, 52429, m, $sformatf("ntrain%0d_62k5", nt));
         run_burst(nt, -157286, m, $sformatf("ntrain%0d_m187k5", nt));
+        run_burst(nt, 0, m, $sformatf("ntrain%0d_shuffled", nt), 1'b1);
       end
+    end
+
+    // latency after training, N = 64, every chain, 33 entries
+    build_tables(1'b1);
+    m = '1;
+    eq_follow = 1'b1;
+    run_burst(2, 0, m, "timing");
+    eq_follow = 1'b0;
+    $display("MEASURE est_last_tone_to_noise_vld %0d clocks N=%0d chains=%0d entries=%0d",
+             noise_clk - last_tone_clk, N, NUM_CHAINS, n_entries);
+    $display("MEASURE est_last_tone_to_first_beat %0d clocks N=%0d chains=%0d entries=%0d",
+             first_beat_clk - last_tone_clk, N, NUM_CHAINS, n_entries);
+    if (noise_clk - last_tone_clk != 45 || first_beat_clk - last_tone_clk != 51) begin
+      errors++;
+      $display("MISMATCH latency after training, want 45 and 51 clocks");
     end
     $display("MEASURE est_worst_abs_error %0.2f LSB over %0d terms", worst, checked);
     if (errors == 0 && checked > 0) $display("RESULT PASS");
