@@ -69,9 +69,8 @@ port                   behaviour
 ``o_flush[s]``         one clock, two clocks after slot s ends other than DONE (for
                        TRUNCATED, once its early symbols are answered), or the clock
                        after its timing search fails
-``o_hold``             slot in acquisition, or running until its last data window, or a
-                       trigger taken for the head is pending
-``o_iq_freeze``        as ``o_hold``, but held until the burst's record is ready
+``o_hold``             see below
+``o_iq_freeze``        see below
 ``o_sym_go``           one clock, admits the requested symbol
 ``o_sym_drop``         one clock, refuses it
 =====================  ==================================================================
@@ -80,6 +79,30 @@ A trigger is taken when it arrives while ``o_det_arm`` is high and its estimated
 start lies inside the head's window. Only one trigger is pending at a time, and a
 trigger that arrives while another is pending is ignored. ``i_qual`` or ``i_rej``
 always ends the pending trigger.
+
+``o_hold`` and ``o_iq_freeze`` rise in the clock after the ``i_trig`` that is
+taken. They stay high while that trigger is pending, and a qualified trigger hands
+over to its slot without a gap, because the slot enters acquisition in the clock
+after ``i_qual``. A slot holds ``o_hold`` through acquisition and while it runs,
+and releases it in the clock after the clock in which its last data window
+arrives, the burst ends or the burst is done. It holds ``o_iq_freeze`` through
+acquisition and while it runs, and releases it in the first clock in which its
+record is ready. A rejected trigger, or one that the
+watchdog counts as rejected, lowers both in the clock after ``i_rej`` (or the
+expiry) unless a slot still holds them.
+
+fe samples ``i_iq_freeze`` in the clock in which it issues a beat. Counting from the
+clock t0 in which fe issues the first beat of the trigger sample, its last beat is
+on ``o_cs`` at t0 + NUM_CHAINS + 11, det pulses ``o_trig`` 8 clocks later, and the
+first beat issued with the applied w frozen is the first beat fe issues in clock
+t0 + NUM_CHAINS + 20 or later.
+
+A burst that ends as ABORTED with cause GAIN_STEP reports SAMPLE_CNT in the clock
+in which ``i_gain_step`` is high for an enabled chain. fe raises ``o_gain_step`` one
+clock after the clock G in which the new gain is first on ``i_agc_gain``, and
+SAMPLE_CNT then holds the sidx of the latest beat on ``o_cs`` in clock G or before,
+which is the latest sample time whose first beat fe issued in clock G - 12 or
+before.
 
 ``i_tim_vld`` is taken only while the front waits for timing and only with
 ``i_tim_slot`` equal to the acquiring slot. ``i_tim_fail`` in that state frees the

@@ -32,22 +32,33 @@ o_iq_w[c]          out        applied w of chain c, re and im in signed Q1.15
 Alignment and issue
 -------------------
 
-Each chain of the build has an ALIGN_DEPTH = 4 entry FIFO. A strobe of an enabled
-chain pushes its I and Q codes. A push that finds the FIFO full, with no pop in the
-same clock, drops the sample and pulses ``o_adc_ovr[c]``. A chain outside
-``chain_mask`` never pushes and its FIFO is emptied every clock.
+Each chain of the build has an ALIGN_DEPTH = 4 entry FIFO. The FIFOs and the issue
+logic use an active mask, a registered copy of ``chain_mask``, and a chain is
+enabled when its bit in the active mask is set. A strobe of an enabled chain pushes
+its I and Q codes. A push that finds the FIFO full, with no pop in the same clock,
+drops the sample and pulses ``o_adc_ovr[c]``. A chain outside the active mask never
+pushes and its FIFO is emptied every clock.
 
-A sample time is issued when every enabled chain's FIFO holds a sample and at least
-four clocks have passed since the previous issue. The beats follow on consecutive
+A new ``chain_mask`` is taken in the first clock in which it differs from the active
+mask and no sample time is in issue (no beat is issued in that clock). In that
+clock every FIFO is emptied, a strobe of a chain enabled in the new mask is pushed
+into its empty FIFO, no overrun is reported and no sample time starts. The chains
+are therefore aligned afresh after every mask change, as after reset, and a sample
+time always completes with the mask it started with. The active mask is reset to
+zero, so the first clock after reset takes the configured mask in this way.
+
+A sample time is issued when every enabled chain's FIFO holds a sample, at least
+four clocks have passed since the previous issue and no mask change is taken in
+that clock. The beats follow on consecutive
 clocks, chain 0 first, and each enabled chain pops its FIFO on its own beat. A
 sample time therefore takes NUM_CHAINS clocks, and issues are four clocks apart at
 the steady 20 Msps rate. ``sidx`` starts at 0 after reset and counts issued sample
-times. Nothing is issued while ``chain_mask`` selects no chain of the build.
+times. Nothing is issued while the active mask selects no chain of the build.
 
 Output format
 -------------
 
-The output stream leaves FE_LATENCY = 11 clocks after the beat is issued.
+A beat issued in clock t is on ``o_cs`` in clock t + 12.
 
 ==========  ==================================================================
 field       value
@@ -56,7 +67,7 @@ sidx        sample time, 32 bits, wraps
 chain       beat index c, 0 to NUM_CHAINS-1
 first       c = 0
 last        c = NUM_CHAINS-1
-en          chain_mask[c]
+en          bit c of the active mask
 sat         I or Q code is -2048 or 2047
 clip        abs(I) or abs(Q) is at least CLIP_CODE = 1792 (7/8 of full scale)
 blank       the beat is inside gain-step blanking
@@ -92,9 +103,9 @@ is reset to the value in the state table.
      ``fl_int = fl >> 16``
    - then ``fl = max(fl, FE_FLOOR_MIN << 16)``, FE_FLOOR_MIN = 256.
 
-7. Moments, only when gate is set and the beat is not blanked, with 8 fraction
-   bits: ``mII = mII + (((yI² << 8) - mII) >> 10)``, likewise mQQ from yQ² and
-   mIQ from yI·yQ. mII and mQQ are unsigned 40 bits, mIQ signed 40 bits.
+7. Moments, only when gate is set and the beat is not blanked, with 14 fraction
+   bits: ``mII = mII + (((yI² << 14) - mII) >> 18)``, likewise mQQ from yQ² and
+   mIQ from yI·yQ. mII and mQQ are unsigned 46 bits, mIQ signed 46 bits.
 8. Normalization (no update when mII + mQQ is zero):
    ``P = mII + mQQ``, ``M2r = mII - mQQ``, ``M2i = 2·mIQ``. With b the position of
    the leading one of P (bit 0 is position 0), ``Pn = P >> (b - 15)`` and
@@ -137,8 +148,8 @@ register    format                       reset
 dc          signed 31 bits, 15 fraction  0
 pw          unsigned 32 bits             0
 fl          unsigned 48 bits, 16 frac.   2^48 - 1
-mII, mQQ    unsigned 40 bits, 8 frac.    0
-mIQ         signed 40 bits, 8 frac.      0
+mII, mQQ    unsigned 46 bits, 14 frac.   0
+mIQ         signed 46 bits, 14 frac.     0
 wa          2 x signed 32, 30 fraction   0
 wp          2 x signed 16, Q1.15         0
 blank_cnt   unsigned 8 bits              0
@@ -153,7 +164,8 @@ blank_cnt with ``blank_len``. The first clock after reset only captures the gain
 and a disabled chain keeps blank_cnt at zero. A beat issued
 while blank_cnt is non-zero is blanked and decrements blank_cnt, so the
 ``blank_len`` sample times issued after the clock in which the change is seen are
-blanked. A blanked beat
+blanked. Gain steps and the clearing of blank_cnt use ``chain_mask`` as configured,
+not the active mask. A blanked beat
 holds dc, pw, fl and the moments, and the coefficient keeps iterating on the held
 moments. A second step during blanking restarts the count.
 
@@ -163,7 +175,9 @@ Reset
 The reset is synchronous and returns every register to the state table. It empties
 the alignment FIFOs, drops the beats in flight and restarts ``sidx`` at 0, so the
 first sample time after a reset is aligned afresh. A strobe in the first clock
-after the reset is accepted. The corrector starts again from w = 0 and the floor
+after the reset is accepted. ``o_agc_hold`` is the registered ``i_hold`` gated with
+``i_rst_n``, so it is low in every clock in which ``i_rst_n`` is low, including the
+first. The corrector starts again from w = 0 and the floor
 from its maximum, so the gate stays shut until the floor has settled (about 900
 samples for noise 50 dB below full scale). The unit test resets the block in
 mid-traffic with strobes running and checks every beat after it.
@@ -171,13 +185,29 @@ mid-traffic with strobes running and checks every beat after it.
 Convergence of the corrector
 ----------------------------
 
-Near its fixed point the coefficient error decays by ``2·Pn·2^-(iq_mu+8)`` per
-sample, with Pn in [1/2, 1) depending on the signal power. From w = 0 the image at
-1 dB and 2 degrees starts at about 24.4 dB below the wanted tone, so 45 dB needs the
-error to fall by a factor of 10.7 (2.37 time constants). With iq_mu = 4 that is
-between 4,900 and 9,700 samples, plus about 1,000 samples for the moments to settle
-(time constant 1024). The unit test measures between 6,157 and 7,320 samples on a
-tone at -7 dBFS with iq_mu = 4 (results below).
+The moments average over 2^18 gated samples. They start from zero, and P and M2
+carry the same weights, so M2/P is a plain running mean from the first gated
+sample and the coefficient does not wait for the moments to fill. Near its fixed
+point the coefficient error decays by ``2·Pn·2^-(iq_mu+8)`` per sample, with Pn in
+[1/2, 1) depending on the signal power, which is a time constant of 2,048 to 4,096
+samples at iq_mu = 4.
+
+On a tone the moments hardly fluctuate, so convergence is set by the coefficient
+loop. From w = 0 the image at 1 dB and 2 degrees starts 24.4 dB below the wanted
+tone, and 45 dB needs the error to fall by a factor of 10.7 (2.37 time constants).
+
+On OFDM-like input the moments fluctuate. For a complex Gaussian signal averaged
+over M samples the error of w has a variance of about 1/(2M), so the image
+rejection is about 2M and changes slowly, with the time constant of the averaging.
+After reset the rejection therefore grows with the number of gated samples, and
+45 dB needs about 16,000 of them on average and several times that on an unlucky
+chain. We expect about 60 dB once the moments have settled (after about 2^18 gated
+samples, 13 ms of signal at 20 Msps). The averaging was lengthened from 2^10 to
+2^18 samples because 2^10 left 36 to 38 dB on OFDM input.
+
+``iq_mu`` keeps its reset value of 4. The update uses the Q1.15 copy of wa, so it
+stops moving when the error is below about 2^(iq_mu-22). Values of iq_mu above 10
+can therefore leave a residual image above -70 dB.
 
 Timing
 ------
@@ -185,8 +215,8 @@ Timing
 ====================================  ======================
 path                                  clocks
 ====================================  ======================
-issue to o_cs                         FE_LATENCY = 11
-i_iq_freeze sampled                   at issue
+issue clock to the clock on o_cs       12
+i_iq_freeze sampled                   in the issue clock
 i_agc_gain change to o_gain_step      1
 i_hold to o_agc_hold                  1
 strobe to issue (FIFO empty before)   1 at the least
@@ -198,25 +228,37 @@ Results
 The testbench drives every chain with skewed strobes (chain 2 a sample and a clock
 behind), DC offsets, a gain step per chain and, from sample 3000, a tone at bin 200
 of 4096 with 1 dB and 2 degrees of imbalance (signs differing per chain) and about
-40 dB SNR. A model written from this document checks every beat bit-exactly (x,
-flags and o_iq_w), including the freeze window, a disabled chain and an overrun.
-Image rejection is the ratio of the tone to its image in a Hann-windowed 4096-point
-FFT of the last 4096 output samples, computed in NumPy by ``check.py``.
-Convergence is the last sample after which the applied w keeps the image 45 dB
-down, computed from w and the known imbalance. The requirement is 45 dB per chain.
+40 dB SNR. A model written from this document, including the alignment and issue
+rules clock by clock, checks every beat bit-exactly (x, flags, issue-to-output
+clocks and o_iq_w). The run covers the freeze window, a disabled chain, an
+overrun, 16 changes from one chain to all chains at every clock phase, 80 random
+mask changes, a reset in mid-traffic and ``o_agc_hold`` in every reset clock.
+
+After a second reset the chains get OFDM-like input for 200,000 sample times:
+complex Gaussian bursts of 4,000 samples at 400 codes rms with 400-sample noise
+gaps, the same imbalance, 40 dB SNR and DC offsets, after 2,000 samples of noise.
+
+Image rejection on the tone is the ratio of the tone to its image in a
+Hann-windowed 4096-point FFT of the last 4096 output samples. Elsewhere it is
+computed from the applied w and the known imbalance as
+``|α + w·conj(β)|² / |β + w·conj(α)|²``. Convergence is the last sample, counted
+from the start of the signal, after which that rejection stays at 45 dB or more.
+On OFDM-like input the minimum and the mean are taken over sample times 120,000 to
+200,000. ``check.py`` computes all of them in NumPy. The requirement is 45 dB per
+chain.
 
 Figures from ``make test BUILD=large TEST=fe`` (seed 1):
 
-=====  ===============  ===========  =================  ==================
-chain  imbalance        rejection    convergence        DC residual (I, Q)
-=====  ===============  ===========  =================  ==================
-0      +1 dB, +2 deg    82.0 dB      6,273 samples      -0.3, 2.2 LSB
-1      -1 dB, +2 deg    68.3 dB      7,238 samples      1.1, -0.6 LSB
-2      +1 dB, -2 deg    66.1 dB      6,157 samples      -0.1, -0.1 LSB
-3      -1 dB, -2 deg    68.6 dB      7,320 samples      -1.2, -1.1 LSB
-=====  ===============  ===========  =================  ==================
+=====  ===============  =========  ===========  =================  ===========  ==============
+chain  imbalance        tone IRR   tone conv.   OFDM IRR min/mean  OFDM conv.   DC residual
+=====  ===============  =========  ===========  =================  ===========  ==============
+0      +1 dB, +2 deg    70.3 dB    7,167        51.0 / 52.1 dB     12,613       -0.3, 2.2 LSB
+1      -1 dB, +2 deg    68.9 dB    6,904        61.0 / 65.9 dB     8,209        1.1, -0.6 LSB
+2      +1 dB, -2 deg    64.6 dB    6,867        48.4 / 55.7 dB     104,245      -0.1, -0.1 LSB
+3      -1 dB, -2 deg    68.8 dB    6,993        53.9 / 57.9 dB     13,417       -1.2, -1.1 LSB
+=====  ===============  =========  ===========  =================  ===========  ==============
 
-The uncorrected image is 24.4 dB down on every chain. DC residuals are in 16-bit
-output LSBs against input offsets of 800 to 1520 LSBs. ``make test BUILD=small
-TEST=fe`` gives the chain 0 figures. Each chain blanked exactly 16 beats for its one
-gain step.
+Convergence is in samples. The uncorrected image is 24.4 dB down on every chain. DC
+residuals are in 16-bit output LSBs against input offsets of 800 to 1520 LSBs.
+``make test BUILD=small TEST=fe`` gives the chain 0 figures. Each chain blanked
+exactly 16 beats for its one gain step.

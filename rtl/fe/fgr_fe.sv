@@ -34,9 +34,9 @@ module fgr_fe
   localparam int FLOOR_UP = 16;
   localparam int GATE_SHIFT = 3;
   localparam logic [FLOOR_W-1:0] FLOOR_MIN = FLOOR_W'(256) << FLOOR_FRAC;
-  localparam int MOM_FRAC = 8;
-  localparam int MOM_SHIFT = 10;
-  localparam int MOM_W = 40;
+  localparam int MOM_FRAC = 14;
+  localparam int MOM_SHIFT = 18;
+  localparam int MOM_W = SQ_W + MOM_FRAC + 2;
   localparam int NORM_W = 16;  // normalized power, [2^15, 2^16)
   localparam logic [5:0] NORM_TOP = 6'd15;
   localparam int M2N_W = 18;
@@ -148,7 +148,9 @@ module fgr_fe
     else hold_r <= i_hold;
   end
 
-  assign o_agc_hold = hold_r;
+  // The register still holds its old value in the first clock of reset, so it is gated to keep
+  // the output low in every reset clock.
+  assign o_agc_hold = hold_r && i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) freeze_pipe_r <= '0;

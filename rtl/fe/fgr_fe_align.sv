@@ -36,43 +36,56 @@ module fgr_fe_align
   typedef logic [ADC_W-1:0] code_t;
 
   // ALIGNMENT FIFOS
-  code_t                  fifo_i      [NUM_CHAINS] [ALIGN_DEPTH];
-  code_t                  fifo_q      [NUM_CHAINS] [ALIGN_DEPTH];
-  logic  [     PTR_W-1:0] wr_ptr_r    [NUM_CHAINS];
-  logic  [     PTR_W-1:0] rd_ptr_r    [NUM_CHAINS];
-  logic  [   COUNT_W-1:0] count_r     [NUM_CHAINS];
-  logic  [NUM_CHAINS-1:0] chain_en;
-  logic  [NUM_CHAINS-1:0] push;
-  logic  [NUM_CHAINS-1:0] pop;
-  logic  [NUM_CHAINS-1:0] ovr_nxt;
-  logic                   all_ready;
+  code_t fifo_i[NUM_CHAINS][ALIGN_DEPTH];
+  code_t fifo_q[NUM_CHAINS][ALIGN_DEPTH];
+  logic [PTR_W-1:0] wr_ptr_r[NUM_CHAINS];
+  logic [PTR_W-1:0] rd_ptr_r[NUM_CHAINS];
+  logic [COUNT_W-1:0] count_r[NUM_CHAINS];
+  logic [NUM_CHAINS-1:0] chain_en;  // mask the FIFOs and the issue run with
+  logic [NUM_CHAINS-1:0] mask_r;
+  logic mask_take;
+  logic [NUM_CHAINS-1:0] push;
+  logic [NUM_CHAINS-1:0] pop;
+  logic [NUM_CHAINS-1:0] ovr_nxt;
+  logic all_ready;
 
   // ISSUE
-  logic                   busy_r;
-  logic  [   CHAIN_W-1:0] beat_r;
-  logic  [           1:0] gap_r;
-  logic  [    SIDX_W-1:0] sidx_r;
-  logic                   start;
-  logic                   issue;
-  logic  [   CHAIN_W-1:0] issue_chain;
-  code_t                  issue_i;
-  code_t                  issue_q;
-  logic                   issue_blank;
-  logic                   issue_en;
+  logic busy_r;
+  logic [CHAIN_W-1:0] beat_r;
+  logic [1:0] gap_r;
+  logic [SIDX_W-1:0] sidx_r;
+  logic start;
+  logic issue;
+  logic [CHAIN_W-1:0] issue_chain;
+  code_t issue_i;
+  code_t issue_q;
+  logic issue_blank;
+  logic issue_en;
 
   // GAIN STEPS
-  logic  [     AGC_W-1:0] gain_r      [NUM_CHAINS];
-  logic                   gain_vld_r;
-  logic  [NUM_CHAINS-1:0] step_nxt;
-  logic  [           7:0] blank_cnt_r [NUM_CHAINS];
+  logic [AGC_W-1:0] gain_r[NUM_CHAINS];
+  logic gain_vld_r;
+  logic [NUM_CHAINS-1:0] step_nxt;
+  logic [7:0] blank_cnt_r[NUM_CHAINS];
+
+  // MASK CHANGE
+  // A new chain_mask is taken only between sample times, and every FIFO is emptied when it is,
+  // so a sample time never pops a chain that was enabled after its start and the chains are
+  // aligned afresh.
+  assign mask_take = (i_chain_mask != mask_r) && !busy_r;
+  assign chain_en  = mask_take ? i_chain_mask : mask_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) mask_r <= '0;
+    else if (mask_take) mask_r <= i_chain_mask;
+  end
 
   // ALIGNMENT
   always_comb begin
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      chain_en[c] = i_chain_mask[c];
       push[c] = i_adc_stb[c] && chain_en[c];
       pop[c] = issue && (issue_chain == c[CHAIN_W-1:0]) && chain_en[c];
-      ovr_nxt[c] = push[c] && (count_r[c] == FULL_COUNT) && !pop[c];
+      ovr_nxt[c] = push[c] && !mask_take && (count_r[c] == FULL_COUNT) && !pop[c];
     end
   end
 
@@ -96,6 +109,10 @@ module fgr_fe_align
           wr_ptr_r[c] <= '0;
           rd_ptr_r[c] <= '0;
           count_r[c]  <= '0;
+        end else if (mask_take) begin
+          wr_ptr_r[c] <= push[c] ? PTR_W'(1) : '0;
+          rd_ptr_r[c] <= '0;
+          count_r[c]  <= push[c] ? COUNT_W'(1) : '0;
         end else begin
           if (push[c] && !ovr_nxt[c]) wr_ptr_r[c] <= wr_ptr_r[c] + 1'b1;
           if (pop[c]) rd_ptr_r[c] <= rd_ptr_r[c] + 1'b1;
@@ -108,7 +125,10 @@ module fgr_fe_align
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      if (push[c] && !ovr_nxt[c]) begin
+      if (push[c] && mask_take) begin
+        fifo_i[c][0] <= i_adc_i[c];
+        fifo_q[c][0] <= i_adc_q[c];
+      end else if (push[c] && !ovr_nxt[c]) begin
         fifo_i[c][wr_ptr_r[c]] <= i_adc_i[c];
         fifo_q[c][wr_ptr_r[c]] <= i_adc_q[c];
       end
@@ -116,7 +136,7 @@ module fgr_fe_align
   end
 
   // ISSUE
-  assign start = !busy_r && (gap_r == 2'd3) && all_ready;
+  assign start = !busy_r && !mask_take && (gap_r == 2'd3) && all_ready;
   assign issue = start || busy_r;
   assign issue_chain = busy_r ? beat_r : '0;
 
@@ -163,7 +183,7 @@ module fgr_fe_align
   // GAIN STEPS AND BLANKING
   always_comb begin
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      step_nxt[c] = gain_vld_r && chain_en[c] && (i_agc_gain[c] != gain_r[c]);
+      step_nxt[c] = gain_vld_r && i_chain_mask[c] && (i_agc_gain[c] != gain_r[c]);
     end
   end
 
@@ -184,7 +204,7 @@ module fgr_fe_align
         gain_r[c] <= i_agc_gain[c];
         if (step_nxt[c]) begin
           blank_cnt_r[c] <= i_blank_len;
-        end else if (!chain_en[c]) begin
+        end else if (!i_chain_mask[c]) begin
           blank_cnt_r[c] <= '0;
         end else if (issue && (issue_chain == c[CHAIN_W-1:0]) && (blank_cnt_r[c] != '0)) begin
           blank_cnt_r[c] <= blank_cnt_r[c] - 1'b1;
@@ -227,6 +247,8 @@ module fgr_fe_align
     assert property (@(posedge i_clk) disable iff (!i_rst_n) pop[c] |-> count_r[c] != '0);
     a_disabled_empty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !chain_en[c] |=> count_r[c] == '0);
+    a_mask_steady :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> $stable(mask_r));
   end
 
   a_sample_spacing :

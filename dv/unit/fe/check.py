@@ -61,9 +61,39 @@ for chain in sorted(alpha):
         print(f"RESULT FAIL fe chain {chain}: image rejection {irr_db:.1f} dB, convergence {converge}")
         failed = True
 
+# OFDM-like input: image rejection of the applied w against the known imbalance
+GAUSS_LEAD = 2000
+GAUSS_STEADY = 120000
+gauss_path = run / "fe_gauss_w.txt"
+if not gauss_path.exists():
+    print("RESULT FAIL fe check: fe_gauss_w.txt missing")
+    failed = True
+else:
+    g_data = np.loadtxt(gauss_path, comments="#", dtype=np.int64)
+    for chain in sorted(alpha):
+        rows = g_data[g_data[:, 0] == chain]
+        rows = rows[np.argsort(rows[:, 1])]
+        if len(rows) == 0 or rows[-1, 1] < GAUSS_STEADY:
+            print(f"RESULT FAIL fe chain {chain}: OFDM-like run too short")
+            failed = True
+            continue
+        w = (rows[:, 2] + 1j * rows[:, 3]) / 32768.0
+        a, b = alpha[chain], beta[chain]
+        irr_w = 20.0 * np.log10(np.abs(a + w * np.conj(b)) / np.maximum(np.abs(b + w * np.conj(a)), 1e-30))
+        steady = irr_w[rows[:, 1] >= GAUSS_STEADY]
+        steady_min = steady.min()
+        steady_mean = -10.0 * np.log10(np.mean(10.0 ** (-steady / 10.0)))
+        below = np.nonzero((rows[:, 1] >= GAUSS_LEAD) & (irr_w < TARGET_DB))[0]
+        converge = int(rows[below[-1], 1] + 1 - GAUSS_LEAD) if len(below) else 0
+        print(f"MEASURE ofdm_image_rejection_chain{chain} min {steady_min:.1f} dB mean {steady_mean:.1f} dB")
+        print(f"MEASURE ofdm_converge_45dB_chain{chain} {converge} samples")
+        if steady_min < TARGET_DB or below.size and below[-1] == len(rows) - 1:
+            print(f"RESULT FAIL fe chain {chain}: OFDM-like image rejection {steady_min:.1f} dB")
+            failed = True
+
 if not alpha:
     print("RESULT FAIL fe check: no chains found")
     failed = True
 if not failed:
-    print("RESULT PASS fe image rejection above 45 dB on every chain")
+    print("RESULT PASS fe image rejection above 45 dB on every chain, tone and OFDM-like")
 sys.exit(1 if failed else 0)

@@ -16,6 +16,12 @@ module tb_fe #(
   localparam int BLANK_LEN = 16;
   localparam int IQ_MU = 4;
   localparam int DC_SHIFT = 8;
+  localparam int GAUSS_SAMPLES = 200000;
+  localparam int GAUSS_LEAD = 2000;  // noise only, so the floor settles
+  localparam int GAUSS_PERIOD = 4400;
+  localparam int GAUSS_GAP = 400;
+  localparam real GAUSS_RMS = 400.0;  // complex rms in ADC codes, 40 dB above the noise
+  localparam int GAUSS_LOG_STEP = 4;
   localparam real PI = 3.14159265358979;
 
   logic                                  clk = 1'b0;
@@ -136,8 +142,25 @@ module tb_fe #(
   int start_cyc[NUM_CHAINS];
   int burst_left = 0;
   int k_limit = NUM_SAMPLES;
-  logic [NUM_CHAINS-1:0] mask;
   logic stim_on = 1'b0;
+  logic gauss_on = 1'b0;
+
+  // OFDM-like input: complex Gaussian bursts with noise gaps, imbalance as in the tone plan
+  task automatic gauss_code(int c, int k, output logic [ADC_W-1:0] code_re,
+                            output logic [ADC_W-1:0] code_im);
+    real x_re_v, x_im_v, y_re, y_im, scale;
+    x_re_v = 0.0;
+    x_im_v = 0.0;
+    if (k >= GAUSS_LEAD && ((k - GAUSS_LEAD) % GAUSS_PERIOD) >= GAUSS_GAP) begin
+      scale  = GAUSS_RMS / $sqrt(2.0);
+      x_re_v = scale * gauss();
+      x_im_v = scale * gauss();
+    end
+    y_re = alpha_re[c] * x_re_v - alpha_im[c] * x_im_v + beta_re[c] * x_re_v + beta_im[c] * x_im_v;
+    y_im = alpha_re[c] * x_im_v + alpha_im[c] * x_re_v + beta_im[c] * x_re_v - beta_re[c] * x_im_v;
+    code_re = quantize(y_re + 60.0 - 20.0 * c + 2.83 * gauss());
+    code_im = quantize(y_im + 40.0 + 2.83 * gauss());
+  endtask
 
   always_ff @(posedge clk) cyc <= cyc + 1;
 
@@ -153,12 +176,19 @@ module tb_fe #(
         if ((int'(cyc) >= start_cyc[c]) && (next_k[c] < k_limit)
             && ((((int'(cyc) - start_cyc[c]) % 4) == 0) || ((c == 0) && (burst_left > 0)))) begin
           adc_stb[c] <= 1'b1;
-          adc_i[c]   <= code_i[c][next_k[c]];
-          adc_q[c]   <= code_q[c][next_k[c]];
-          next_k[c]  <= next_k[c] + 1;
-          if (next_k[c] == STEP_SAMPLE + 100 * c) agc_gain[c] <= agc_gain[c] + 7'd3;
-          if (c == 0 && next_k[c] == FREEZE_START) iq_freeze <= 1'b1;
-          if (c == 0 && next_k[c] == FREEZE_END) iq_freeze <= 1'b0;
+          if (gauss_on) begin
+            logic [ADC_W-1:0] g_re, g_im;
+            gauss_code(c, next_k[c], g_re, g_im);
+            adc_i[c] <= g_re;
+            adc_q[c] <= g_im;
+          end else begin
+            adc_i[c] <= code_i[c][next_k[c]];
+            adc_q[c] <= code_q[c][next_k[c]];
+          end
+          next_k[c] <= next_k[c] + 1;
+          if (!gauss_on && next_k[c] == STEP_SAMPLE + 100 * c) agc_gain[c] <= agc_gain[c] + 7'd3;
+          if (!gauss_on && c == 0 && next_k[c] == FREEZE_START) iq_freeze <= 1'b1;
+          if (!gauss_on && c == 0 && next_k[c] == FREEZE_END) iq_freeze <= 1'b0;
         end
       end
       if (burst_left > 0) burst_left <= burst_left - 1;
@@ -171,16 +201,34 @@ module tb_fe #(
     logic [ADC_W-1:0] q;
   } sample_t;
 
-  sample_t queue_s[NUM_CHAINS][$];
+  typedef struct {
+    int          chain;
+    longint      sidx;
+    logic        en;
+    logic        blank;
+    logic        freeze;
+    sample_t     smp;
+    int unsigned issue_cyc;
+  } beat_rec_t;
+
+  sample_t queue_s[NUM_CHAINS][$];  // pushed, not yet issued
+  beat_rec_t beat_q[$];  // issued, not yet on o_cs
+  logic [NUM_CHAINS-1:0] act_mask;
+  int issue_next;  // chain of the next beat of a sample time in progress, 0 when idle
+  int issue_gap;
+  longint issue_sidx;
+  logic [NUM_CHAINS-1:0] ovr_expect;
+  int mask_takes = 0;
+  longint expect_issue_sidx = 0;
+  logic [NUM_CHAINS-1:0] ovr_check;
+  int gauss_file;
+  logic gauss_log = 1'b0;
   longint dc_i[NUM_CHAINS], dc_q[NUM_CHAINS], pw[NUM_CHAINS], fl[NUM_CHAINS];
   longint m_ii[NUM_CHAINS], m_qq[NUM_CHAINS], m_iq[NUM_CHAINS];
   longint wa_re[NUM_CHAINS], wa_im[NUM_CHAINS], wp_re[NUM_CHAINS], wp_im[NUM_CHAINS];
   int blank_cnt[NUM_CHAINS];
-  int unsigned step_cyc[NUM_CHAINS][$];
-  logic freeze_line[FE_LATENCY+2];
   logic frozen_seen[NUM_CHAINS];
   int frozen_beats[NUM_CHAINS];
-  logic [NUM_CHAINS-1:0] last_push;
   logic [NUM_CHAINS-1:0][AGC_W-1:0] gain_prev;
   logic gain_seen = 1'b0;
   int errors = 0;
@@ -228,7 +276,6 @@ module tb_fe #(
   task automatic reset_model();
     for (int c = 0; c < NUM_CHAINS; c++) begin
       queue_s[c].delete();
-      step_cyc[c].delete();
       dc_i[c] = 0;
       dc_q[c] = 0;
       pw[c] = 0;
@@ -243,8 +290,12 @@ module tb_fe #(
       blank_cnt[c] = 0;
       frozen_seen[c] = 1'b0;
     end
-    for (int k = 0; k <= FE_LATENCY + 1; k++) freeze_line[k] = 1'b0;
-    last_push   = '0;
+    beat_q.delete();
+    act_mask    = '0;
+    issue_next  = 0;
+    issue_gap   = 3;
+    issue_sidx  = 0;
+    ovr_expect  = '0;
     expect_sidx = 0;
     beat_index  = 0;
   endtask
@@ -274,9 +325,9 @@ module tb_fe #(
       end
       if (fl[c] < 256 * 65536) fl[c] = 256 * 65536;
       if (gate) begin
-        m_ii[c] = m_ii[c] + asr(y_i * y_i * 256 - m_ii[c], 10);
-        m_qq[c] = m_qq[c] + asr(y_q * y_q * 256 - m_qq[c], 10);
-        m_iq[c] = m_iq[c] + asr(y_i * y_q * 256 - m_iq[c], 10);
+        m_ii[c] = m_ii[c] + asr(y_i * y_i * 16384 - m_ii[c], 18);
+        m_qq[c] = m_qq[c] + asr(y_q * y_q * 16384 - m_qq[c], 18);
+        m_iq[c] = m_iq[c] + asr(y_i * y_q * 16384 - m_iq[c], 18);
       end
     end
     p = m_ii[c] + m_qq[c];
@@ -314,34 +365,99 @@ module tb_fe #(
     end
   endtask
 
-  // MONITOR: PUSHES, OVERRUNS AND GAIN STEPS
+  // MODEL: ALIGNMENT AND ISSUE, ONE CALL PER CLOCK
+  // Written from the alignment rules, with the inputs as they were in the clock just ended.
+  function automatic void align_clock();
+    logic busy, take, start, issue;
+    logic [NUM_CHAINS-1:0] en;
+    logic [NUM_CHAINS-1:0] step;
+    int chain;
+    logic all_ready;
+    busy = (issue_next != 0);
+    take = (cfg.chain_mask[NUM_CHAINS-1:0] != act_mask) && !busy;
+    en = take ? cfg.chain_mask[NUM_CHAINS-1:0] : act_mask;
+    all_ready = (en != '0);
+    for (int c = 0; c < NUM_CHAINS; c++) if (en[c] && queue_s[c].size() == 0) all_ready = 1'b0;
+    start = !busy && !take && (issue_gap == 3) && all_ready;
+    issue = start || busy;
+    chain = busy ? issue_next : 0;
+
+    // gain steps against the configured mask
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      step[c] = gain_seen && cfg.chain_mask[c] && (agc_gain[c] != gain_prev[c]);
+    end
+
+    // issue one beat
+    if (issue) begin
+      beat_rec_t rec;
+      if (start) issue_sidx = expect_issue_sidx;
+      rec.chain = chain;
+      rec.sidx = issue_sidx;
+      rec.en = en[chain];
+      rec.blank = rec.en && (blank_cnt[chain] != 0);
+      rec.freeze = iq_freeze;
+      rec.issue_cyc = cyc;
+      rec.smp.i = '0;
+      rec.smp.q = '0;
+      if (en[chain]) rec.smp = queue_s[chain].pop_front();
+      beat_q.push_back(rec);
+    end
+
+    // blanking counters
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (step[c]) blank_cnt[c] = BLANK_LEN;
+      else if (!cfg.chain_mask[c]) blank_cnt[c] = 0;
+      else if (issue && chain == c && blank_cnt[c] != 0) blank_cnt[c]--;
+    end
+
+    // pushes, overruns and mask changes
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      sample_t smp;
+      logic push, popped;
+      smp.i = adc_i[c];
+      smp.q = adc_q[c];
+      push = adc_stb[c] && en[c];
+      popped = issue && chain == c && en[c];
+      ovr_expect[c] = 1'b0;
+      if (take || !en[c]) queue_s[c].delete();
+      if (push) begin
+        if (!take && (queue_s[c].size() + (popped ? 1 : 0) == 4) && !popped) ovr_expect[c] = 1'b1;
+        else queue_s[c].push_back(smp);
+      end
+    end
+    if (take) begin
+      act_mask = cfg.chain_mask[NUM_CHAINS-1:0];
+      mask_takes++;
+    end
+
+    // sample-time spacing
+    if (start) begin
+      issue_gap = 0;
+      expect_issue_sidx++;
+    end else if (issue_gap != 3) begin
+      issue_gap++;
+    end
+    if (issue) issue_next = (chain == NUM_CHAINS - 1) ? 0 : chain + 1;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
-        if (!cfg.chain_mask[c]) queue_s[c].delete();
-        if (adc_ovr[c]) begin
-          ovr_count[c]++;
-          if (!last_push[c]) begin
-            $display("ERROR overrun pulse on chain %0d without a push", c);
-            errors++;
-          end else begin
-            void'(queue_s[c].pop_back());
-          end
+        if (adc_ovr[c] !== ovr_check[c]) begin
+          $display("ERROR chain %0d overrun pulse %0b, model %0b", c, adc_ovr[c], ovr_check[c]);
+          errors++;
         end
-        if (adc_stb[c] && cfg.chain_mask[c]) begin
-          sample_t smp;
-          smp.i = adc_i[c];
-          smp.q = adc_q[c];
-          queue_s[c].push_back(smp);
-        end
-        last_push[c] = adc_stb[c] && cfg.chain_mask[c];
-        if (gain_seen && cfg.chain_mask[c] && agc_gain[c] != gain_prev[c])
-          step_cyc[c].push_back(cyc);
+        if (adc_ovr[c]) ovr_count[c]++;
         if (gain_step[c]) step_count[c]++;
       end
+      align_clock();
+      ovr_check = ovr_expect;
       gain_prev <= agc_gain;
       gain_seen <= 1'b1;
     end else begin
+      reset_model();
+      expect_issue_sidx = 0;
+      ovr_check = '0;
       gain_seen <= 1'b0;
     end
   end
@@ -351,83 +467,87 @@ module tb_fe #(
     if (rst_n && cs_vld) begin
       int c;
       longint z_re, z_im;
-      logic blank, exp_sat, exp_clip;
-      sample_t smp;
-      int unsigned issue_cyc;
+      logic exp_sat, exp_clip;
+      beat_rec_t rec;
       c = int'(cs.chain);
-      issue_cyc = cyc - (FE_LATENCY + 1);
       beats++;
-      if (c != beat_index || cs.first != (c == 0) || cs.last != (c == NUM_CHAINS - 1)
-          || longint'(cs.sidx) != expect_sidx) begin
-        $display("ERROR beat order: chain %0d sidx %0d, expected chain %0d sidx %0d", c, cs.sidx,
-                 beat_index, expect_sidx);
-        errors++;
-      end
-      beat_index = (c + 1) % NUM_CHAINS;
-      if (cs.last) expect_sidx++;
-      if (!cfg.chain_mask[c]) begin
-        if (cs.en || cs.x != '0 || cs.sat || cs.clip || cs.blank) begin
-          $display("ERROR disabled chain %0d beat not zero", c);
-          errors++;
-        end
-      end else if (queue_s[c].size() == 0) begin
-        $display("ERROR chain %0d beat with no sample pushed", c);
+      if (beat_q.size() == 0) begin
+        $display("ERROR beat on o_cs with none issued by the model");
         errors++;
       end else begin
-        smp = queue_s[c].pop_front();
-        while (step_cyc[c].size() > 0 && step_cyc[c][0] < issue_cyc) begin
-          void'(step_cyc[c].pop_front());
-          blank_cnt[c] = BLANK_LEN;
-        end
-        blank = (blank_cnt[c] != 0);
-        if (blank) begin
-          blank_cnt[c]--;
-          blank_beats[c]++;
-        end
-        exp_sat  = is_rail(smp.i) || is_rail(smp.q);
-        exp_clip = is_clip(smp.i) || is_clip(smp.q);
-        model_beat(c, smp, blank, freeze_line[FE_LATENCY+1], z_re, z_im);
-        if (!cs.en || cs.blank != blank || cs.sat != exp_sat || cs.clip != exp_clip
-            || longint'(x_re) != z_re || longint'(x_im) != z_im
-            || longint'(w_re[c]) != wp_re[c] || longint'(w_im[c]) != wp_im[c]) begin
-          if (errors < 20) begin
-            $display(
-                "ERROR sidx %0d chain %0d: got x=(%0d,%0d) blank %0b w=(%0d,%0d), model x=(%0d,%0d) blank %0b w=(%0d,%0d)",
-                cs.sidx, c, x_re, x_im, cs.blank, w_re[c], w_im[c], z_re, z_im, blank, wp_re[c],
-                wp_im[c]);
-          end
+        rec = beat_q.pop_front();
+        if (cyc - rec.issue_cyc != FE_LATENCY + 1) begin
+          $display("ERROR beat issued at %0d left at %0d", rec.issue_cyc, cyc);
           errors++;
         end
-        if (sample_n[c] >= 2000 && sample_n[c] < TONE_START) begin
-          sum_i[c] += longint'(x_re);
-          sum_q[c] += longint'(x_im);
-          dc_n[c]++;
-        end
-        if (sample_n[c] < NUM_SAMPLES) begin
-          $fdisplay(w_file, "%0d %0d %0d %0d", c, sample_n[c], w_re[c], w_im[c]);
-          if (sample_n[c] >= NUM_SAMPLES - FFT_LEN) begin
-            $fdisplay(z_file, "%0d %0d %0d %0d", c, sample_n[c], x_re, x_im);
-          end
-        end
-        if (freeze_line[FE_LATENCY+1] && frozen_seen[c]
-            && (longint'(w_re[c]) != w_hold_re[c] || longint'(w_im[c]) != w_hold_im[c])) begin
-          $display("ERROR chain %0d applied w moved while frozen", c);
+        if (c != rec.chain || cs.first != (c == 0) || cs.last != (c == NUM_CHAINS - 1)
+            || longint'(cs.sidx) != rec.sidx || cs.en != rec.en) begin
+          $display(
+              "ERROR beat order: chain %0d sidx %0d en %0b, expected chain %0d sidx %0d en %0b", c,
+              cs.sidx, cs.en, rec.chain, rec.sidx, rec.en);
           errors++;
         end
-        frozen_seen[c] = freeze_line[FE_LATENCY+1];
-        w_hold_re[c]   = longint'(w_re[c]);
-        w_hold_im[c]   = longint'(w_im[c]);
-        if (freeze_line[FE_LATENCY+1]) frozen_beats[c]++;
-        sample_n[c]++;
+        if (!rec.en) begin
+          if (cs.en || cs.x != '0 || cs.sat || cs.clip || cs.blank) begin
+            $display("ERROR disabled chain %0d beat not zero", c);
+            errors++;
+          end
+        end else begin
+          if (rec.blank) blank_beats[c]++;
+          exp_sat  = is_rail(rec.smp.i) || is_rail(rec.smp.q);
+          exp_clip = is_clip(rec.smp.i) || is_clip(rec.smp.q);
+          model_beat(c, rec.smp, rec.blank, rec.freeze, z_re, z_im);
+          if (!cs.en || cs.blank != rec.blank || cs.sat != exp_sat || cs.clip != exp_clip
+              || longint'(x_re) != z_re || longint'(x_im) != z_im
+              || longint'(w_re[c]) != wp_re[c] || longint'(w_im[c]) != wp_im[c]) begin
+            if (errors < 20) begin
+              $display(
+                  "ERROR sidx %0d chain %0d: got x=(%0d,%0d) blank %0b w=(%0d,%0d), model x=(%0d,%0d) blank %0b w=(%0d,%0d)",
+                  cs.sidx, c, x_re, x_im, cs.blank, w_re[c], w_im[c], z_re, z_im, rec.blank,
+                  wp_re[c], wp_im[c]);
+            end
+            errors++;
+          end
+          if (sample_n[c] >= 2000 && sample_n[c] < TONE_START) begin
+            sum_i[c] += longint'(x_re);
+            sum_q[c] += longint'(x_im);
+            dc_n[c]++;
+          end
+          if (sample_n[c] < NUM_SAMPLES) begin
+            $fdisplay(w_file, "%0d %0d %0d %0d", c, sample_n[c], w_re[c], w_im[c]);
+            if (sample_n[c] >= NUM_SAMPLES - FFT_LEN) begin
+              $fdisplay(z_file, "%0d %0d %0d %0d", c, sample_n[c], x_re, x_im);
+            end
+          end
+          if (gauss_log && (longint'(cs.sidx) % GAUSS_LOG_STEP == 0)) begin
+            $fdisplay(gauss_file, "%0d %0d %0d %0d", c, cs.sidx, w_re[c], w_im[c]);
+          end
+          if (rec.freeze && frozen_seen[c]
+              && (longint'(w_re[c]) != w_hold_re[c] || longint'(w_im[c]) != w_hold_im[c])) begin
+            $display("ERROR chain %0d applied w moved while frozen", c);
+            errors++;
+          end
+          frozen_seen[c] = rec.freeze;
+          w_hold_re[c]   = longint'(w_re[c]);
+          w_hold_im[c]   = longint'(w_im[c]);
+          if (rec.freeze) frozen_beats[c]++;
+          sample_n[c]++;
+        end
       end
     end
   end
 
+  // agc hold is low in every reset clock
   always @(posedge clk) begin
-    if (rst_n) begin
-      #1;
-      for (int k = FE_LATENCY + 1; k > 0; k--) freeze_line[k] = freeze_line[k-1];
-      freeze_line[0] = iq_freeze;
+    if (!rst_n && agc_hold !== 1'b0) begin
+      $display("ERROR o_agc_hold %b during reset", agc_hold);
+      errors++;
+    end
+  end
+  always @(negedge clk) begin
+    if (!rst_n && agc_hold !== 1'b0) begin
+      $display("ERROR o_agc_hold %b during reset", agc_hold);
+      errors++;
     end
   end
 
@@ -479,8 +599,7 @@ module tb_fe #(
       frozen_seen[c] = 1'b0;
       frozen_beats[c] = 0;
     end
-    for (int k = 0; k <= FE_LATENCY + 1; k++) freeze_line[k] = 1'b0;
-    last_push = '0;
+    reset_model();
     make_stimulus();
     w_file = $fopen({outdir, "/fe_w.txt"}, "w");
     z_file = $fopen({outdir, "/fe_z.txt"}, "w");
@@ -514,11 +633,13 @@ module tb_fe #(
     if (NUM_CHAINS > 1) begin
       for (int c = 0; c < NUM_CHAINS; c++) next_k[c] = 0;
       k_limit = 400;
+      @(negedge clk);
       cfg.chain_mask[NUM_CHAINS-1] = 1'b0;
       stim_on = 1'b1;
       while (!all_done()) @(posedge clk);
       stim_on = 1'b0;
       repeat (100) @(posedge clk);
+      @(negedge clk);
       cfg.chain_mask[NUM_CHAINS-1] = 1'b1;
     end
 
@@ -532,8 +653,29 @@ module tb_fe #(
     repeat (100) @(posedge clk);
     stim_on = 1'b0;
 
-    // samples left behind by the overrun
-    for (int c = 0; c < NUM_CHAINS; c++) begin
+    // mask changes at every clock phase, while FIFOs hold samples and sample times issue
+    for (int c = 0; c < NUM_CHAINS; c++) next_k[c] = NUM_SAMPLES - 1000;
+    k_limit = NUM_SAMPLES;
+    stim_on = 1'b1;
+    for (int phase = 0; phase < 16; phase++) begin
+      @(negedge clk);
+      cfg.chain_mask = (NUM_CHAINS > 1) ? MAX_CHAINS'(1) : '0;
+      repeat (30 + phase) @(negedge clk);
+      cfg.chain_mask = MAX_CHAINS'((1 << NUM_CHAINS) - 1);
+      repeat (30) @(negedge clk);
+    end
+    repeat (80) begin
+      cfg.chain_mask = MAX_CHAINS'($urandom_range((1 << NUM_CHAINS) - 1, 0));
+      repeat ($urandom_range(12, 1)) @(negedge clk);
+    end
+    cfg.chain_mask = MAX_CHAINS'((1 << NUM_CHAINS) - 1);
+    repeat (100) @(posedge clk);
+    stim_on = 1'b0;
+    repeat (50) @(posedge clk);
+    $display("MEASURE mask_changes_taken %0d", mask_takes);
+    if (mask_takes < 32) begin
+      $display("ERROR only %0d mask changes taken", mask_takes);
+      errors++;
     end
 
     // reset in mid-traffic, strobes keep coming through it
@@ -562,6 +704,25 @@ module tb_fe #(
       $display("ERROR only %0d beats after the reset", beats - beats_before_reset);
       errors++;
     end
+
+    // OFDM-like input from reset
+    repeat (20) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    for (int c = 0; c < NUM_CHAINS; c++) next_k[c] = 0;
+    k_limit = GAUSS_SAMPLES;
+    gauss_file = $fopen({outdir, "/fe_gauss_w.txt"}, "w");
+    $fdisplay(gauss_file, "# chain sample w_re w_im, signal from sample %0d, period %0d, gap %0d",
+              GAUSS_LEAD, GAUSS_PERIOD, GAUSS_GAP);
+    gauss_on  = 1'b1;
+    gauss_log = 1'b1;
+    stim_on   = 1'b1;
+    while (!all_done()) @(posedge clk);
+    repeat (100) @(posedge clk);
+    stim_on   = 1'b0;
+    gauss_log = 1'b0;
+    $fclose(gauss_file);
 
     // REPORT
     for (int c = 0; c < NUM_CHAINS; c++) begin
