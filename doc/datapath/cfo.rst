@@ -70,7 +70,9 @@ coarse load         ``φ(s) = 0``, ``inc(s) = coarse``. Every pending trim, phas
                     becomes the slot read with i_r16_vld.
 commit              ``inc(s) = inc(s-1) + r``, with r the residual of the latest fine
                     estimate (zero if none). Applied at the first sample time s with
-                    ``s - target >= 0`` (signed 32-bit difference).
+                    ``s - target >= 0`` (signed 32-bit difference). φ(s) still
+                    advances by inc(s-1), so s + 1 is the first sample turned by
+                    the new step.
 pilot correction    ``φ(s) = φ(s-1) + inc(s-1) + (dphase << 8)``, ``inc(s) += dinc``, with
                     dphase and dinc summed over the corrections accepted since the last
                     boundary
@@ -209,12 +211,14 @@ est removes it by turning symbol t by -o_tph. Each o_tph uses the estimate
 available at its symbol, so the first symbols see a less averaged r than the last.
 
 The commit event (i_cpc_idx = CPC_COMMIT = 7, the correlation is ignored) sets
-``target = q + FINE_LAG`` with FINE_LAG = 16, where q is the sidx of the last beat
-with ``last`` set that cfo put on o_cs before the clock of the event. sync sends
-the commit in the clock after the end of sample time q (two clocks after that beat),
-so that the target is the first sample of a data symbol's prefix. The
-increment change of the commit (r of the latest training event) then takes effect
-there.
+``target = q + FINE_LAG`` with FINE_LAG = 16, where q is the sidx of the beat with
+``last`` set that was on o_cs two clocks before i_cpc_vld. sync sends the commit in
+exactly that clock (the clock after the end of sample time q), and beats with
+``last`` set are at least four clocks apart, so q is the same sample time in both
+builds. The target is then the first prefix sample P_u of a data symbol, and
+inc(P_u) is the first increment that contains r of the latest training event.
+The NCO input runs 19 clocks ahead of o_cs, so the commit is pending well before
+the first beat of P_u arrives.
 
 Pilot corrections and ownership
 -------------------------------

@@ -183,9 +183,11 @@ time that the prefix correlations need. The commit goes out at the end of the fi
 sample time q >= R with ``q = P_u - FINE_LAG`` for a data symbol u (prefix start
 P_u as above with u in place of t, FINE_LAG = 16). It is an o_cpc_vld with
 ``o_cpc_idx = 7`` (CPC_COMMIT), o_cpc = 0 and the slot, in the clock after the end
-of q. cfo then changes the increment at sample time q + 16 = P_u, the first prefix
-sample of data symbol u - n_train, so that no window contains the change. If the
-burst has no such data symbol the commit is not sent.
+of q, which is two clocks after the beat of q with ``last`` set in both builds. cfo
+then applies the new increment from sample time P_u = q + 16, the first prefix
+sample of data symbol u - n_train, by the commit rule of the cfo section. P_u and
+P_u + 1 both lie in the prefix, so no window contains the change. If the burst has
+no such data symbol the commit is not sent.
 
 Ownership, flush and reset
 --------------------------
@@ -209,6 +211,8 @@ them matched exactly in the runs below. The last three cases put fgr_cfo in fron
 of sync with a CFO in the channel and det's R16, so the whole loop runs: coarse
 load, derotation, timing, prefix correlations, fine estimate, residual phases and
 the commit, which must move the NCO increment at exactly the prefix start P_u.
+The NCO phase is also checked to advance by the old increment into P_u and by the
+new one from P_u to P_u + 1.
 
 =====================================  ===========================  ===========================
 measured                               make test BUILD=large        make test BUILD=small
@@ -229,7 +233,27 @@ coarse and fine error at -200 kHz      91 Hz, -76 Hz                510 Hz, 79 H
 coarse and fine error at +625 kHz      57 Hz, 62 Hz                 -57 Hz, 57 Hz
 =====================================  ===========================  ===========================
 
-Seeds 1 to 8 (small) and 1, 5 and 7 (large) pass. With N = 128 in the large build
+In the large build (make test BUILD=large TEST=sync, seed 1) five further cases
+run with chain_mask other than 1, and the
+disabled chains carry signal and noise with ``en`` clear, which sync must ignore.
+Every checked value matched the integer model in all five.
+
+==================  =====  ======================================  ======================
+case                mask   first path, samples from body            timing in the prefix
+==================  =====  ======================================  ======================
+N = 128, cp = 32    2      0                                        yes
+N = 128, cp = 16    9      -10                                      no (T = body - 18)
+N = 512, cp = 32    2      0                                        yes
+N = 512, cp = 16    9      0                                        yes
+N = 128, -200 kHz   6      0, fine error 45 Hz                      yes
+==================  =====  ======================================  ======================
+
+The N = 128, cp = 16 case fails the requirement that timing falls inside the
+prefix. The first path is taken on a sidelobe 10 samples before the body, and the
+backoff of 8 puts T outside the 16-sample prefix. This is a weakness of the
+first-path rule for N > 64, not of the chain mask, and it is open.
+
+Seeds 1 to 8 (small) and 1, 5 and 7 (large) passed the cases of the first table. With N = 128 in the large build
 the first path lands on a sidelobe 9 samples before the body, and the timing point
 still falls inside the prefix. With one chain, N = 64 and only 22 prefix samples
 over two training symbols, the fine estimate has a standard deviation of about

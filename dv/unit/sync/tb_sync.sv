@@ -151,6 +151,8 @@ module tb_sync
   real chan_cfo;
   int burst_start;  // first STF sample
   int body_start;  // first body sample of training symbol 0
+  logic [NUM_CHAINS-1:0] mask;
+  int phase_at[MAX_S];  // NCO phase of every sample time that reached cfo
 
   // recorded events
   int tim_count;
@@ -303,7 +305,7 @@ module tb_sync
       cs.chain <= CHAIN_W'(c);
       cs.first <= c == 0;
       cs.last  <= c == NUM_CHAINS - 1;
-      cs.en    <= 1'b1;
+      cs.en    <= mask[c];
       cs.sat   <= 1'b0;
       cs.clip  <= 1'b0;
       cs.blank <= 1'b0;
@@ -346,6 +348,9 @@ module tb_sync
       x_re[sync_cs.sidx][sync_cs.chain] = int'(sync_cs.x.re);
       x_im[sync_cs.sidx][sync_cs.chain] = int'(sync_cs.x.im);
       if (sync_cs.last) se_cycle[sync_cs.sidx] <= cycle + 1;
+    end
+    if (rst_n && u_cfo.boundary && int'(u_cfo.i_cs.sidx) < MAX_S) begin
+      phase_at[u_cfo.i_cs.sidx] = int'(u_cfo.phase_nxt);
     end
     if (rst_n && cfo_vld) begin
       fine_count++;
@@ -453,6 +458,7 @@ module tb_sync
     im = 0;
     for (int n = t + 1; n <= t + 48; n++) begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (!mask[c]) continue;
         re += longint'(raw_re[n][c]) * raw_re[n-16][c] + longint'(raw_im[n][c]) * raw_im[n-16][c];
         im += longint'(raw_im[n][c]) * raw_re[n-16][c] - longint'(raw_re[n][c]) * raw_im[n-16][c];
       end
@@ -466,6 +472,7 @@ module tb_sync
     for (int c = 0; c < NUM_CHAINS; c++) begin
       int re;
       int im;
+      if (!mask[c]) continue;
       re = 0;
       im = 0;
       for (int t = 0; t < 64; t++) begin
@@ -520,7 +527,7 @@ module tb_sync
   task automatic run_case(int log2n, int cp, int ntrain, int nsym, int slot, bit with_ltf,
                           int acq_at, string label, int slip_at = -1, int slip_slot = 0,
                           bit slip_late = 1'b1, int flush_at = -1, real cfo_hz = 0.0,
-                          bit through_cfo = 1'b0);
+                          bit through_cfo = 1'b0, int chains = -1);
     int e;
     int a;
     int peak;
@@ -547,7 +554,8 @@ module tb_sync
     cfg            = '0;
     cfg.fft_log2   = 4'(log2n);
     cfg.cp         = 8'(cp);
-    cfg.chain_mask = '1;
+    mask           = (chains < 0) ? '1 : NUM_CHAINS'(chains);
+    cfg.chain_mask = 4'(mask);
     cfg.stf_reps   = 5'(STF_REPS);
     cfg.fp_frac    = 4'd6;
     cfg.fp_window  = 6'(cp < 16 ? cp : 16);
@@ -779,6 +787,7 @@ module tb_sync
         re = 0;
         im = 0;
         for (int c = 0; c < NUM_CHAINS; c++) begin
+          if (!mask[c]) continue;
           for (int k = (sp - fp < cp / 2 ? sp - fp : cp / 2); k < cp; k++) begin
             longint ar;
             longint ai;
@@ -826,6 +835,23 @@ module tb_sync
                inc_change_at,
                q + 16
                ));
+        end
+        // P_u is still turned by the old step, P_u + 1 is the first sample with the new one
+        if (through_cfo) begin
+          int step_in;
+          int step_out;
+          step_in  = (phase_at[q+16] - phase_at[q+15]) & 24'hffffff;
+          step_out = (phase_at[q+17] - phase_at[q+16]) & 24'hffffff;
+          if (step_in != (coarse_inc & 24'hffffff) || step_out != (fine_inc & 24'hffffff)) begin
+            fail($sformatf(
+                 "%s: phase steps %0d into and %0d out of P_u, increments %0d and %0d",
+                 label,
+                 step_in,
+                 step_out,
+                 coarse_inc,
+                 fine_inc
+                 ));
+          end
         end
       end else if (got != 0) begin
         fail($sformatf("%s: commit sent with no data symbol to carry it", label));
@@ -890,6 +916,13 @@ module tb_sync
     run_case(6, 16, 2, 4, 1, 1'b1, 505, "cfo_p200k", -1, 0, 1'b1, -1, 200.0e3, 1'b1);
     run_case(7, 16, 3, 3, 0, 1'b1, 505, "cfo_m200k", -1, 0, 1'b1, -1, -200.0e3, 1'b1);
     run_case(6, 16, 2, 4, 1, 1'b1, 505, "cfo_p625k", -1, 0, 1'b1, -1, 625.0e3, 1'b1);
+    if (NUM_CHAINS >= 4) begin
+      run_case(7, 32, 2, 2, 0, 1'b1, 505, "n128_mask2", -1, 0, 1'b1, -1, 0.0, 1'b0, 2);
+      run_case(7, 16, 2, 2, 1, 1'b1, 505, "n128_mask9", -1, 0, 1'b1, -1, 0.0, 1'b0, 9);
+      run_case(9, 32, 2, 2, 0, 1'b1, 505, "n512_mask2", -1, 0, 1'b1, -1, 0.0, 1'b0, 2);
+      run_case(9, 16, 1, 2, 1, 1'b1, 505, "n512_mask9", -1, 0, 1'b1, -1, 0.0, 1'b0, 9);
+      run_case(7, 16, 3, 3, 0, 1'b1, 505, "cfo_m200k_mask6", -1, 0, 1'b1, -1, -200.0e3, 1'b1, 6);
+    end
 
     if (errors == 0) $display("RESULT PASS sync");
     $finish;
