@@ -27,15 +27,15 @@ First review
      - The time-domain corrector before the derotator carries the image rejection
        at any CFO. est zeroes the image columns above ``img_cfo_limit``. Advancing
        the image terms by the known rotation is not built.
-     - ``fe`` unit test (rejection per chain); ``iq_sweep`` at 0, ±100 and
-       ±200 kHz
+     - ``fe`` unit test (rejection per chain); ``iq_sweep`` with ``+cfo_hz`` at
+       0, ±100 and ±200 kHz, run outside the test lists
    * - DR-2
      - Coarse CFO is ambiguous at ±625 kHz, because R16 has angle ±π for both
        signs. About half of the bursts are derotated 1.25 MHz off and time out.
      - high
      - cfo compares the energy in the STF's empty bins under the two candidates
        before the NCO load.
-     - ``cfo`` unit test at +625 and -625 kHz
+     - ``cfo`` unit test at +625 and -625 kHz; ``cfo_edge``
    * - DR-3
      - The coarse CFO reached the NCO after the STF, so the first LTF prefix
        samples were not derotated. That biases the fine CFO by 9 to 21 kHz and
@@ -53,7 +53,7 @@ First review
      - high
      - Cut-through streaming with room for the whole symbol reserved when it enters
        the eq pass. A symbol that has entered is always finished.
-     - ``latency``; abort and flush mid-symbol with count checks not written
+     - ``latency``; ``abort_mid`` and ``flush_mid`` (count checks)
    * - DR-5
      - Truncation was decided after the symbols it should drop had left. With B's
        preamble 8 samples before A's last window closes, A reported DONE with B's
@@ -62,8 +62,8 @@ First review
      - det reports a trigger at once and resolves it within Q. While a trigger is
        pending no symbol whose window ends after its estimated start enters the eq
        pass.
-     - truncated-burst test with the next preamble inside the last symbol not
-       written
+     - ``truncated``; ``ctl`` unit test (preamble 8 samples inside the last
+       window)
    * - DR-6
      - A commit was not ordered against the queue, so a descriptor queued before
        it could run with the new numerology.
@@ -71,7 +71,8 @@ First review
      - Two banks. The commit builds the inactive bank's schedule in the background
        and the banks swap when the first descriptor posted after it reaches the
        head and the previous burst has drained.
-     - ``ctl`` unit test (commit and bank swap with queued descriptors)
+     - ``ctl`` unit test (commit and bank swap with queued descriptors); no
+       top-level test written
    * - DR-7
      - A window that closes during qualification lost its burst or gave it to the
        next descriptor.
@@ -85,7 +86,8 @@ First review
      - high
      - NCO corrections and slips carry the burst slot. The coarse load takes
        ownership and cfo and sync drop requests from other slots.
-     - ``cfo`` unit test (slot ownership); back-to-back top-level test not written
+     - ``cfo`` and ``sync`` unit tests (slot ownership); ``back_to_back`` with a
+       small residual only; the large-residual case is not written
    * - DR-9
      - Smoothing per-pair image ratios let a faded tone spoil its neighbours.
      - high
@@ -103,8 +105,8 @@ First review
      - medium
      - Noise from every null tone, DC and N/2 included. A commit with fewer than
        four null tones is refused with PSLVERR.
-     - ``ctl`` unit test (commit refusal); ``est`` unit test (noise with the
-       minimum map)
+     - ``ctl`` unit test and ``reg_access`` (commit refusal); noise with the
+       minimum map is not written
    * - DR-12
      - The latency table counted 32 eq entries at N = 64 instead of 33.
      - low
@@ -140,7 +142,7 @@ Second review
      - high
      - Moments are updated only on signal above the tracked floor. An estimate of
        each chain's imbalance from the training symbols is not built.
-     - ``iq_first_burst`` (listed as a known issue)
+     - ``first_burst_cfo`` (listed as a known issue)
    * - R-3
      - A 6 dB AGC step between training symbols gives LS a wrong wanted term and a
        false image term, and the burst ended DONE with wrong LLRs.
@@ -164,4 +166,5 @@ Second review
      - medium
      - TRUNCATED only when the new preamble's estimated start precedes the end of
        the burst's last data window. Otherwise the burst ends DONE.
-     - ``close_follow``
+     - ``back_to_back``; ``ctl`` unit test (preamble right after the last
+       window gives DONE)
