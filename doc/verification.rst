@@ -42,9 +42,12 @@ class                  role
 
 The flow of a test is: reset, build the scene, run the model over the whole scene,
 load and commit the bank, post the descriptors, then play the ADC samples from
-sample time 0, 64 clocks after the last post, and wait for every expected record.
-The bank swap happens before the first strobe, so the model sees one configuration
-from sample 0 on. Every test
+sample time 0 and wait for every expected record. The first strobe comes 64 clocks
+after the last post, and later when STATUS still shows the commit pending. The swap
+waits for the pair schedule, which takes N + 2 clocks, so without the poll a chain
+mask change could reach fe after sample 0 for N >= 128. The bank swap therefore
+happens before the first strobe, and the model sees one configuration from sample 0
+on. Every test
 ends with ``RESULT PASS`` only when the scoreboard, the APB driver and the stream
 checks found nothing.
 
@@ -91,11 +94,19 @@ documents tie it to sample times:
 
 - the coarse load takes effect ceil((NUM_CHAINS + 26)/4) sample times after the
   qualification sample;
-- ``i_iq_freeze`` is seen per beat, from the beat issued 19 + NUM_CHAINS clocks after
-  the trigger's sample time was issued, until the same lag after the rejection, the
-  timing failure or two symbol periods after the burst's last window;
-- SAMPLE_CNT at a gain step is the sample after the step minus
-  ceil((13 + NUM_CHAINS)/4).
+- ``i_iq_freeze`` is seen per beat, from the first beat issued NUM_CHAINS + 20
+  clocks or more after the first beat of the trigger sample (the ctl section), until
+  the same lag after a rejection, NUM_CHAINS + 32 clocks after the first beat of
+  sample time U when the timing fails, or two symbol periods after the burst's last
+  window;
+- SAMPLE_CNT at a gain step is the sample after the step minus 4, because the ADC
+  driver changes the gain two clocks after a strobe and fe issues a sample one clock
+  after its strobe;
+- the timing result is known at U = L + 65, and window s is taken in the first clock
+  at or after the end of wend_s, after the timing clock and after the slot's previous
+  window, with slot 1 giving way to slot 0. The model counts four clocks per sample
+  time from the end of each sample time, so overdue windows are taken one per clock
+  and their leads stop at the sample time that has ended by that clock.
 
 Every window is handed to the burst's own ``fgr_model_be``, training windows with
 their residual phase, and a data window that ctl drops is announced with
@@ -115,14 +126,16 @@ Readings of the documents
 Where the documents leave a choice, the model takes the reading below. Each one is
 open until the documents settle it.
 
-- The clock from which ``i_iq_freeze`` is high after a taken trigger is not given.
-  The model assumes ctl registers the trigger once and drives the freeze from that
-  state, which gives the lag above.
-- "Sample counter at the gain step" does not say which clock of the step. The model
-  takes the clock of ``o_gain_step``.
-- The commit of the fine CFO takes effect at P_u in the sync section, while the cfo
-  section's rule (the last first beat before the event clock, plus FINE_LAG) gives
-  P_u + 1 in the large build. The model uses P_u.
+- A timing failure frees the slot without a record, and the ctl section does not
+  say when the freeze falls then. The model lowers it in the clock after
+  ``o_tim_fail``, as for a rejection.
+- The freeze of a burst falls when its record is ready, and that clock is not given
+  in sample times. The model takes two symbol periods after the end of the last
+  window, the latency bound, or after the sample at which an ended burst is
+  closed. It only matters for the w of a later burst whose trigger comes within
+  about that time.
+- The ctl section counts the gain-step sample from the strobe-to-issue delay, which
+  fe gives only as at least one clock. The model takes one clock.
 - The record's CFO is "the final NCO increment" in the interface document and the
   last ``o_cfo_inc`` in the ctl section. The model uses the latter.
 - The clock of a data symbol's admission is not given in sample times. The model
@@ -130,8 +143,6 @@ open until the documents settle it.
   budget's bound for the FFT of C enabled chains.
 - Slots are taken lowest first, and a slot is free again two symbol periods after
   its burst's last window.
-- ``o_agc_hold`` is low in reset in the interface document but "i_hold registered
-  once" in the fe section, which leaves it high in the first clock of a reset.
 
 Tests
 -----
@@ -203,7 +214,11 @@ cfo_edge) also check the outcome that the requirement or the review case demands
 independently of the model, so a model that shares a design fault cannot hide it.
 
 Diagnosis plusargs: ``+trace_events`` prints the top-level events (trigger,
-qualification, NCO load, timing, windows, CFO) next to the model's, ``+adc_gap=N``
+qualification, NCO load, timing, windows with their base, CFO, prefix correlations,
+training phases, and the first and last tone of every training symbol with its
+clock) next to the model's, ``+trace_tones`` prints every training tone,
+``+diag_late_tph=K`` makes the back-end model rotate the first K tones of every
+later training symbol by zero (see the back-end model note), ``+adc_gap=N``
 sets the clocks between the last post and the first strobe (64 by default), and the
 burst tests take ``+chain_mask``, ``+backoff`` and ``+fft_log2``. ``iq_sweep`` takes
 ``+preroll_pilots=0`` to send the pre-roll without fixed pilot values.
@@ -255,8 +270,8 @@ hand:
 .. code-block:: text
 
    verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -f dv/tb/selftest/files.f \
-     --top-module tb_selftest -Mdir build/verif_a/selftest
-   build/verif_a/selftest/Vtb_selftest
+     --top-module tb_selftest -Mdir build/verif_a2_large/selftest
+   build/verif_a2_large/selftest/Vtb_selftest
 
 It decodes the transmitter's own samples with an ideal floating-point receiver for
 N = 64 to 512 and every modulation, runs fe and det on a four-chain burst, and runs
@@ -267,50 +282,64 @@ count and no LLR of the wrong sign.
 Results
 -------
 
-The self-test passes: no bit error in the transmitter round trip, detection of the
-four-chain burst at s0+21, and DONE with every LLR sign right for the five
-modulations through the whole model.
+The table gives one run of each list, ``make test BUILD=large PAR=4`` and
+``make test BUILD=small PAR=4`` with seed 1 and ``OUT`` set to a private folder, on
+the RTL as it stood at the end of this round. In every test the trigger, the
+qualification, the timing point, the windows with their base and leads, w, the CFO
+and the noise equal the model, so fe, det, cfo, sync and ctl agree bit for bit with
+it on these bursts. The causes are abbreviated:
 
-The table gives one run of each list, ``make test BUILD=large|small TEST=<name>
-SEED=1``, on the RTL as it stood when this plan was written. In every DONE record
-the timing point, the windows and their leads, the CFO and the noise equal the
-model, and so does w except for the one-LSB cases below, so fe, det, cfo and sync
-agree bit for bit with the model on these bursts. The causes are abbreviated:
+- late phase: the phase of a training symbol after the first reaches est after that
+  symbol's first tones, which gives LLR, EVM and ratio differences of a few LSBs
+  (see the back-end model note). In every test marked so, ``+diag_late_tph=18``
+  removes every scoreboard mismatch, which shows that nothing else differs;
+- R-2: the review case's own check of 45 dB total rejection fails, whatever the
+  model says.
 
-- freeze: w differs by one to four LSBs on the chain whose beat meets the first
-  frozen clock (chain 3 in the large build, chain 0 in the small build), see the
-  reading of ``i_iq_freeze`` above;
-- back end: LLR, EVM or ratio differences of a few LSBs in the back-end part of the
-  model.
+================  ==============================  ==============================
+test              large                           small
+================  ==============================  ==============================
+burst_bpsk        fail: late phase                fail: late phase
+burst_qpsk        fail: late phase                fail: late phase
+burst_qam16       fail: late phase                fail: late phase
+burst_qam64       fail: late phase                fail: late phase
+burst_qam256      fail: late phase                fail: late phase
+timeout           pass                            pass
+backpressure      pass                            pass
+reset_mid         fail: late phase                fail: late phase
+burst_rand        pass                            pass
+latency           pass                            pass
+iq_sweep          pass                            fail: late phase
+reg_access        pass                            pass
+gain_step         pass                            pass
+window_edge       pass                            fail: late phase
+back_to_back      pass                            fail: late phase
+truncated         pass                            fail: late phase
+first_burst_cfo   fail: R-2, 24.3 to 28.3 dB      fail: R-2, 24.3 dB; late phase
+cfo_edge          pass                            fail: late phase
+abort_mid         pass                            fail: late phase
+flush_mid         pass                            fail: late phase
+================  ==============================  ==============================
 
-================  =====================================  =====================================
-test              large                                  small
-================  =====================================  =====================================
-burst_bpsk        fail: back end                         fail: freeze, back end
-burst_qpsk        fail: back end                         fail: freeze, back end
-burst_qam16       fail: back end                         fail: freeze, back end
-burst_qam64       fail: back end                         fail: freeze, back end
-burst_qam256      fail: back end                         fail: freeze, back end
-timeout           pass                                   pass
-backpressure      fail: freeze                           fail: freeze, back end; DONE after
-                                                         TREADY low for 2,592 clocks
-reset_mid         fail: AGC hold high in the first       fail: same
-                  clock of reset; back end
-burst_rand        fail: timing point one sample early    fail: freeze, back end (other draw)
-                  (N = 128, chain_mask = 2)
-latency           fail: ABORTED BUF_OVR after one        fail: freeze
-                  symbol
-iq_sweep          pass                                   fail: back end
-reg_access        pass                                   pass
-gain_step         fail: sample index 3336, model 3335    pass
-window_edge       fail: freeze; both DONE                fail: freeze, back end; both DONE
-back_to_back      fail: freeze; both DONE                fail: freeze, back end; both DONE
-truncated         fail: freeze; TRUNCATED then DONE      fail: freeze, back end
-first_burst_cfo   fail: 24.3 to 28.2 dB against 45 dB    fail: 24.3 dB, freeze, back end
-cfo_edge          fail: freeze; both DONE                fail: freeze, back end
-abort_mid         fail: back end; record as required     fail: back end; record as required
-flush_mid         fail: back end; records as required    fail: back end; records as required
-================  =====================================  =====================================
+Whether the fault shows depends on how long fft is still busy with the previous
+training symbol. In ``burst_qam16`` (N = 64, cp = 16) with four enabled chains the
+phase of symbol 1 arrives 38 clocks before that symbol's first tone, and the test
+passes. With one enabled chain it arrives 18 or 19 clocks after the first tone,
+and with ``+chain_mask=3`` or ``7`` it arrives during chain 0's first 19 tones, so
+those runs fail. ``+diag_late_tph`` models the single-chain case only.
+
+The self-test passes after the model changes of this round: no bit error in the
+transmitter round trip, and DONE with every LLR sign right for the five modulations
+through the whole model.
+
+``burst_rand`` was also run outside the lists with seeds 2 to 7 in both builds.
+Seeds 3, 4, 5 and 7 pass in both, and seed 2 passes in the small build. Seed 6
+(N = 128, cp = 32, n_train = 4) fails in both builds by the late phase, which
+reaches est 9 clocks after the first tone of each later training symbol in the
+small build. Seed 2 in the large build (N = 512, cp = 34, chain_mask = 0xA,
+n_train = 4, then a second burst with n_train = 2) ends both bursts ABORTED with
+cause BUF_OVR after the second data window and before any LLR, where the model
+expects DONE with 6 and 10 symbols.
 
 Figures of that run:
 
@@ -318,20 +347,15 @@ Figures of that run:
 figure                                 value                        make target
 =====================================  ===========================  ===============================================
 latency, N = 64, cp = 8, full map      266 clocks (limit 576)       ``make test BUILD=small TEST=latency``
-same, four chains                      not measured, ABORTED        ``make test BUILD=large TEST=latency``
-image rejection, corrector alone,      36.3, 37.2, 37.4, 37.5 dB    ``make test BUILD=large TEST=iq_sweep``
+same, four chains                      548 clocks (limit 576)       ``make test BUILD=large TEST=latency``
+image rejection, corrector alone,      40.9, 39.9, 40.4, 39.9 dB    ``make test BUILD=large TEST=iq_sweep``
 1 dB and 2° per chain as above
-same, with the residual ratio          55.1, 55.5, 63.9, 56.2 dB    ``make test BUILD=large TEST=iq_sweep``
+same, with the residual ratio          55.0, 55.2, 64.0, 56.1 dB    ``make test BUILD=large TEST=iq_sweep``
 removed (target 45 dB)
-first burst after reset at 200 kHz     24.3, 26.7, 28.2, 25.9 dB    ``make test BUILD=large TEST=first_burst_cfo``
-(image columns off)
+first burst after reset at 200 kHz     24.3, 26.7, 28.3, 25.9 dB    ``make test BUILD=large TEST=first_burst_cfo``
+(image columns off, target 45 dB)
 =====================================  ===========================  ===============================================
 
-An earlier run of the large build on older RTL measured the four-chain latency at
-622 clocks against 576.
-
-With ``+preroll_pilots=0`` the corrector alone reached 34.0 to 34.3 dB, so fixed
-pilot values are not what holds it near 37 dB. The fe unit test measures its
-rejection on a single tone, whose moments do not fluctuate. On OFDM the moments,
-averaged with a time constant of 1,024 samples, fluctuate enough to keep w about
-37 dB from its fixed point, and the mirror-tone stage has to remove the rest.
+The first burst after reset meets the corrector after fewer gated samples than the
+fe section gives for 45 dB (about 16,000 on average), and at 200 kHz the image
+columns are off, so nothing removes the rest.

@@ -212,37 +212,23 @@ Top-level comparison
 --------------------
 
 The top-level tests compare every LLR beat and record field with this model
-through the top-level testbench. They were run on seed 1 with
-``make test BUILD=large TEST=<name>`` and ``BUILD=small``, each with ``OUT`` set
-to a private folder.
+through the top-level testbench. With ``+trace_events`` the testbench also prints
+cfo's ``o_tph`` events and the first and last tone of every training symbol on
+fft's tone stream, each with its clock, and ``+trace_tones`` prints every training
+tone. These lines probe the design's internal signals for diagnosis only, and no
+expected value is taken from them.
 
-============  =====  ======================================================
-test          build  mismatches against the model
-============  =====  ======================================================
-burst_qam16   large  68 (LLR beats, EVM 44 against 43, ratio of chain 0)
-burst_qam16   small  78 (LLR beats, EVM, w, ratio and noise of chain 0)
-burst_bpsk    large  EVM 42 against 40, ratio of chain 0, every LLR equal
-burst_bpsk    small  EVM, w, ratio and noise of chain 0, every LLR equal
-burst_qam64   large  15 (LLR beats, ratio of chain 0)
-burst_qam64   small  19 (LLR beats, w, ratio and noise of chain 0)
-burst_qam256  large  2 LLR beats, record equal
-burst_qam256  small  15 (LLR beats, EVM, w and ratio of chain 0)
-truncated     large  both records right, 7 LLR beats, w, ratio and noise
-                     of chain 3 in the second burst
-truncated     small  65 (LLR beats, EVM, w, ratio and noise of chain 0)
-============  =====  ======================================================
-
-Every test fails. The differences are small everywhere: one or two LSB in an
-LLR field, one or two LSB of EVM, and a few LSB of noise. The residual ratio
-moves most, by up to 29 LSB in the imaginary part. Beat counts, tone order,
-tags, status and CFO agree. Where the corrector's w or the noise already differ,
-the windows themselves differ, which is upstream of this model. Where they
-agree (burst_qam16 and burst_qam64 in the large build) the windows and leads in
-``+trace_events`` match as well, and the ratio of burst_qam16 is matched exactly
-when the model's training phase of symbol 1 is scaled to three quarters of what
-the front-end model hands over. The training phase and the ring samples at the
-back end's input are not visible at the top level, so a fault in the back-end
-RTL cannot yet be told from one upstream.
+In ``burst_qam16`` (N = 64, cp = 16, n_train = 2, seed 1) the trace shows that the
+phase of training symbol 1 reaches est 18 clocks after that symbol's first tone, in
+both builds. The first 18 tones of fft's bit-reversed stream (the multiples of 4,
+then tones 2 and 34) are therefore rotated by the cleared phase of zero, while the
+Estimation section requires the phase to be in place before the symbol's first tone.
+This is why the most mismatched tones were multiples of 4. The diagnosis plusarg
+``+diag_late_tph=K`` makes the model rotate the first K tones of every later
+training symbol by zero. With K = 18 every LLR beat and record field of
+``burst_qam16`` in the large build equals the design, and in the small build only
+the beats and fields that follow from a one-LSB difference in w remain. The model
+itself follows the sections, so the plusarg is never set in the lists.
 
 Gaps in the specification
 -------------------------

@@ -130,10 +130,18 @@ class fgr_env;
   endfunction
 
   // The first strobe comes adc_gap clocks after the last post (+adc_gap, 64 by default).
+  // The swap also waits for the pair schedule (N + 2 clocks), which can outlast the gap
+  // for N >= 128, so STATUS is polled until the commit is no longer pending.
   task start_adc();
-    int gap;
+    int          gap;
+    logic [31:0] status;
     if (!$value$plusargs("adc_gap=%d", gap)) gap = 64;
     repeat (gap) @(posedge sys.clk);
+    for (int poll = 0; poll < 2000; poll++) begin
+      fw.read_status(status);
+      if (!status[fgr_regs_pkg::STATUS_COMMIT_PEND]) break;
+    end
+    if (status[fgr_regs_pkg::STATUS_COMMIT_PEND]) fail("banks not swapped before the first strobe");
     adc.scene       = scene;
     adc.next_sample = 0;
     adc_start_cycle = sys.cycle + 1;

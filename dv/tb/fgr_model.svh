@@ -5,13 +5,16 @@ class fgr_model_burst;
   longint              trig_start;        // estimated preamble start A
   longint              qual_n;
   longint              e_body;            // expected start of training body 0
+  longint              l_end;             // last start of the search window
   longint              u_tim;             // sample time the timing result is out
+  longint              tim_clock;         // clock of the timing result, 4 per sample time
+  int                  skip;              // leading prefix samples left out of the correlation
   longint              t_point;           // timing point T
   bit                  ended;             // outcome decided
   bit                  finished;          // record written
   bit                  tim_failed;
   int                  next_win;          // next window to emit
-  longint              last_emit;
+  longint              last_clock;        // clock in which the previous window was taken
   int                  delivered;
   longint              cut_at;            // windows ending at or after this are dropped
   int                  sat_count;
@@ -72,12 +75,14 @@ class fgr_model;
   bit                 trig_taken;
   longint             trig_taken_start;
   bit                 slot_busy[2];
+  longint             slot0_clocks[$];    // clocks in which slot 0 took a window
   longint             slot_free_at[2];
 
   // IQ FREEZE, in beat clocks 4·sidx + chain, because fe samples it per beat at issue
   longint             freeze_on_q[$];
   longint             freeze_off_q[$];
   longint             freeze_lag;         // trigger event to the first frozen beat
+  longint             fail_lag;           // timing failure to the first beat no longer frozen
   longint             gain_lag;           // SAMPLE_CNT at a gain step, minus the sample after it
   longint             gain_log[$];        // sample times after gain steps on enabled chains
 
@@ -90,8 +95,9 @@ class fgr_model;
     fe           = new(num_chains);
     det          = new(num_chains);
     load_delay   = (num_chains + 26 + 3) / 4;
-    freeze_lag   = 19 + num_chains;
-    gain_lag     = -((13 + num_chains + 3) / 4);
+    freeze_lag   = 20 + num_chains;
+    fail_lag     = 32 + num_chains;
+    gain_lag     = -4;
   endfunction
 
   static function longint wrap24(longint value);
@@ -237,12 +243,14 @@ class fgr_model;
     if (det.ev_qual) on_qualify(n, scene);
     if (det.ev_rej && trig_taken) begin
       trig_taken = 0;
-      end_freeze(n);
+      end_freeze(n, freeze_lag);
     end
 
     // TIMING, WINDOWS, PREFIX CORRELATION
-    if (acq != null && n == acq.e_body + 98) timing(n);
-    foreach (flight[i]) windows(flight[i], n);
+    if (acq != null && n == acq.l_end + 65) timing(n);
+    foreach (flight[i]) if (flight[i].slot == 0) windows(flight[i], n);
+    foreach (flight[i]) if (flight[i].slot == 1) windows(flight[i], n);
+    while (slot0_clocks.size() > 0 && slot0_clocks[0] < 4 * n) void'(slot0_clocks.pop_front());
     foreach (flight[i]) prefix(flight[i], n);
     foreach (flight[i]) hand_over(flight[i], n);
   endfunction
@@ -272,9 +280,9 @@ class fgr_model;
   endfunction
 
   // The freeze opened by the latest taken trigger ends at beat clock 4·n + lag.
-  function void end_freeze(longint n);
+  function void end_freeze(longint n, longint lag);
     if (freeze_off_q.size() > 0 && freeze_off_q[freeze_off_q.size()-1] < 0)
-      freeze_off_q[freeze_off_q.size()-1] = 4 * n + freeze_lag;
+      freeze_off_q[freeze_off_q.size()-1] = 4 * n + lag;
   endfunction
 
   function int free_slot();
@@ -313,6 +321,7 @@ class fgr_model;
     head.trig_start = trig_taken_start;
     head.qual_n     = n;
     head.e_body     = trig_taken_start + 16 * cfg.stf_reps + cfg.cp;
+    head.l_end      = head.e_body + 15 + ((cfg.cp < 16) ? cfg.cp : 16);
     head.cut_at     = -1;
     head.freeze_index = freeze_off_q.size() - 1;
     head.coarse       = int'(coarse);
@@ -412,8 +421,8 @@ class fgr_model;
     e    = acq.e_body;
     peak = -1;
     sum  = 0;
-    sp   = e - 32;
-    for (longint s = e - 32; s <= e + 31; s++) begin
+    sp   = acq.l_end - 63;
+    for (longint s = acq.l_end - 63; s <= acq.l_end; s++) begin
       longint m;
       m = (s >= 0) ? metric[s] : 0;
       sum += m;
@@ -422,12 +431,13 @@ class fgr_model;
         sp   = s;
       end
     end
-    if (trace) $display("model %0d: search E %0d peak %0d at %0d, sum %0d", n, e, peak, sp, sum);
+    if (trace) $display("model %0d: search E %0d L %0d peak %0d at %0d, sum %0d", n, e, acq.l_end,
+                        peak, sp, sum);
     if (64 * peak <= 3 * sum) begin
       // Timing failed: the descriptor goes back to its window.
       slot_busy[acq.slot] = 0;
       acq.tim_failed = 1;
-      end_freeze(n);
+      end_freeze(n, fail_lag);
       queue.push_front(acq);
       acq = null;
       return;
@@ -444,6 +454,7 @@ class fgr_model;
       acq.w_im[c] = fe.wp_im[c];
     end
     acq.t_point   = f - cfg.backoff;
+    acq.skip      = int'((sp - f < (cfg.cp >> 1)) ? sp - f : (cfg.cp >> 1));
     if (trace) begin
       $display("model %0d: timing %0d, first path %0d, peak at %0d", n, acq.t_point, f, sp);
       for (longint s = f - 3; s <= sp + 1; s++)
@@ -461,62 +472,73 @@ class fgr_model;
         acq.ended          = 1;
       end
     end
-    acq.u_tim     = n;
-    acq.next_win  = 0;
-    acq.last_emit = n;
+    acq.u_tim      = n;
+    acq.tim_clock  = 4 * n;
+    acq.next_win   = 0;
+    acq.last_clock = 4 * n;
     flight.push_back(acq);
     acq = null;
   endfunction
 
-  // Window emission and lead per chain.
+  // Windows taken in the clocks 4n to 4n+3, with the end of sample time n at clock 4n.
   function void windows(fgr_model_burst b, longint n);
-    fgr_pkg::fgr_win_t win;
-    longint start, wend, first, last;
-    int     total;
+    int total;
     total = b.desc.n_train + b.desc.n_sym;
-    if (b.next_win >= total) return;
-    start = b.t_point + longint'(b.next_win) * sym;
-    wend  = start + nn - 1;
-    if (b.ended && wend >= b.cut_at) begin
-      b.next_win = total;
-      return;
-    end
-    if (n < wend || n <= b.u_tim || (n <= b.last_emit && b.next_win > 0)) return;
-    if (b.slot == 1) foreach (flight[i]) if (flight[i].slot == 0 && flight[i].last_emit == n &&
-                                              flight[i] != b) return;
-    win        = '0;
-    win.tag.slot  = 1'(b.slot);
-    win.tag.train = b.next_win < b.desc.n_train;
-    win.tag.idx   = 12'(win.tag.train ? b.next_win : b.next_win - b.desc.n_train);
-    win.tag.last  = b.next_win == total - 1;
-    win.wend      = 32'(wend);
-    win.base      = 10'(start % (2 << fft_log2_max));
-    first = (start >>> 4) <<< 4;
-    last  = ((wend >>> 4) <<< 4) + 15;
-    if (last > n) last = n;
-    for (int c = 0; c < 4; c++) begin
-      int lead;
-      lead = 15;
-      if (c < num_chains) begin
-        for (longint s = first; s <= last; s++) begin
-          int a, m, lambda;
-          a = rot_re[c][s] < 0 ? -rot_re[c][s] : rot_re[c][s];
-          m = rot_im[c][s] < 0 ? -rot_im[c][s] : rot_im[c][s];
-          if (a > m) m = a;
-          lambda = 15 - bitlen(m);
-          if (lambda < 0) lambda = 0;
-          if (lambda < lead) lead = lambda;
-        end
-      end else begin
-        lead = 0;
+    while (b.next_win < total) begin
+      fgr_pkg::fgr_win_t win;
+      longint start, wend, first, last, k, u;
+      start = b.t_point + longint'(b.next_win) * sym;
+      wend  = start + nn - 1;
+      if (b.ended && wend >= b.cut_at) begin
+        b.next_win = total;
+        return;
       end
-      win.lead[c] = 4'(lead);
+
+      // TAKING CLOCK
+      k = 4 * wend;
+      if (k < b.tim_clock + 1) k = b.tim_clock + 1;
+      if (k < b.last_clock + 1) k = b.last_clock + 1;
+      if (b.slot == 1) foreach (slot0_clocks[i]) if (slot0_clocks[i] == k) k++;
+      if (k >= 4 * (n + 1)) return;
+      u = k / 4;
+
+      win           = '0;
+      win.tag.slot  = 1'(b.slot);
+      win.tag.train = b.next_win < b.desc.n_train;
+      win.tag.idx   = 12'(win.tag.train ? b.next_win : b.next_win - b.desc.n_train);
+      win.tag.last  = b.next_win == total - 1;
+      win.wend      = 32'(wend);
+      win.base      = 10'(start % (2 << fft_log2_max));
+
+      // LEAD PER CHAIN
+      first = (start >>> 4) <<< 4;
+      last  = ((wend >>> 4) <<< 4) + 15;
+      if (last > u) last = u;
+      for (int c = 0; c < 4; c++) begin
+        int lead;
+        lead = 15;
+        if (c < num_chains) begin
+          for (longint s = first; s <= last; s++) begin
+            int a, m, lambda;
+            a = rot_re[c][s] < 0 ? -rot_re[c][s] : rot_re[c][s];
+            m = rot_im[c][s] < 0 ? -rot_im[c][s] : rot_im[c][s];
+            if (a > m) m = a;
+            lambda = 15 - bitlen(m);
+            if (lambda < 0) lambda = 0;
+            if (lambda < lead) lead = lambda;
+          end
+        end else begin
+          lead = 0;
+        end
+        win.lead[c] = 4'(lead);
+      end
+      b.held_win.push_back(win);
+      if (trace) $display("model %0d: window wend %0d train %0d idx %0d lead %h base %0d clock 4n+%0d",
+                          n, win.wend, win.tag.train, win.tag.idx, win.lead, win.base, k - 4 * n);
+      b.last_clock = k;
+      if (b.slot == 0) slot0_clocks.push_back(k);
+      b.next_win++;
     end
-    b.held_win.push_back(win);
-    if (trace) $display("model %0d: window wend %0d train %0d idx %0d lead %h", n, win.wend,
-                        win.tag.train, win.tag.idx, win.lead);
-    b.last_emit = n;
-    b.next_win++;
   endfunction
 
   // Prefix correlation per training symbol, fine CFO, residual phase and commit.
@@ -526,12 +548,12 @@ class fgr_model;
     if (b.next_cpc < b.desc.n_train && !b.finished) begin
       p_t = b.t_point + cfg.backoff - cfg.cp + longint'(b.next_cpc) * sym;
       e_t = p_t + sym - 1;
-      if (n < e_t || n < b.u_tim) return;
+      if (n < e_t || n <= b.u_tim) return;
       re = 0;
       im = 0;
       for (int c = 0; c < num_chains; c++) begin
         if (!pc.chain_mask[c]) continue;
-        for (int k = 0; k < cfg.cp; k++) begin
+        for (int k = b.skip; k < cfg.cp; k++) begin
           longint a, bb, cc, d;
           a  = rot_re[c][p_t+nn+k];
           bb = rot_im[c][p_t+nn+k];
@@ -563,7 +585,7 @@ class fgr_model;
       b.next_cpc++;
       if (b.next_cpc == b.desc.n_train) begin
         longint r_time;
-        r_time = ((e_t > b.u_tim) ? e_t : b.u_tim) + b.desc.n_train * cfg.cp + 1;
+        r_time = ((e_t > b.u_tim) ? e_t : b.u_tim) + b.desc.n_train * cfg.cp + 2;
         b.commit_at = -1;
         for (int u = b.desc.n_train; u < b.desc.n_train + b.desc.n_sym; u++) begin
           longint p_u;
@@ -646,8 +668,15 @@ class fgr_model;
     slot_free_at[b.slot] = n + 4 * sym;
 
     // The record is ready about two symbol periods after the last window.
-    foreach (freeze_off_q[i]) if (freeze_off_q[i] < 0 && i == b.freeze_index)
-      freeze_off_q[i] = 4 * (n + 2 * sym) + freeze_lag;
+    begin
+      longint ready;
+      ready = (!b.ended && last_wend(b) < n) ? last_wend(b) : n;
+      foreach (freeze_off_q[i]) if (freeze_off_q[i] < 0 && i == b.freeze_index)
+        freeze_off_q[i] = 4 * (ready + 2 * sym) + freeze_lag;
+    end
+    if (trace) $display("model %0d: record of tag %0d, freeze %0d from beat clock %0d to %0d", n,
+                        b.desc.tag, b.freeze_index, freeze_on_q[b.freeze_index],
+                        freeze_off_q[b.freeze_index]);
   endfunction
 
   // Gain steps and saturation between the timing point and the last data window.

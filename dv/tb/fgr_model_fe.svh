@@ -117,9 +117,9 @@ class fgr_model_fe;
 
         // MOMENTS
         if (gate) begin
-          m_ii[c] = m_ii[c] + ((((y_i * y_i) <<< 8) - m_ii[c]) >>> 10);
-          m_qq[c] = m_qq[c] + ((((y_q * y_q) <<< 8) - m_qq[c]) >>> 10);
-          m_iq[c] = m_iq[c] + ((((y_i * y_q) <<< 8) - m_iq[c]) >>> 10);
+          m_ii[c] = m_ii[c] + ((((y_i * y_i) <<< 14) - m_ii[c]) >>> 18);
+          m_qq[c] = m_qq[c] + ((((y_q * y_q) <<< 14) - m_qq[c]) >>> 18);
+          m_iq[c] = m_iq[c] + ((((y_i * y_q) <<< 14) - m_iq[c]) >>> 18);
         end
       end
 

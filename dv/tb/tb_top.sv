@@ -120,11 +120,35 @@ module tb_top #(
       if (u_dut.acq_vld) $display("trace %0d: acq start %0d", last_sidx, u_dut.acq_start);
       if (u_dut.tim_vld) $display("trace %0d: timing %0d slot %0d", last_sidx, u_dut.tim, u_dut.tim_slot);
       if (u_dut.tim_fail) $display("trace %0d: timing failed", last_sidx);
-      if (u_dut.win_vld) $display("trace %0d: window wend %0d train %0d idx %0d lead %h", last_sidx,
-                                  u_dut.win.wend, u_dut.win.tag.train, u_dut.win.tag.idx, u_dut.win.lead);
+      if (u_dut.win_vld) $display("trace %0d: window wend %0d train %0d idx %0d lead %h base %0d",
+                                  last_sidx, u_dut.win.wend, u_dut.win.tag.train, u_dut.win.tag.idx,
+                                  u_dut.win.lead, u_dut.win.base);
       if (u_dut.cfo_vld) $display("trace %0d: cfo %0d", last_sidx, u_dut.cfo_inc);
       if (u_dut.cpc_vld) $display("trace %0d: cpc idx %0d", last_sidx, u_dut.cpc_idx);
+      if (u_dut.tph_vld) $display("trace %0d: tph idx %0d phase %0d clock %0d", last_sidx,
+                                  u_dut.tph_idx, $signed(u_dut.tph), cycle);
+      if (u_dut.tone_vld && u_dut.tone.tag.train && (tone_count == 0 || u_dut.tone.last))
+        $display("trace %0d: train tone idx %0d chain %0d tone %0d count %0d exp %h clock %0d",
+                 last_sidx, u_dut.tone.tag.idx, u_dut.tone.chain, u_dut.tone.tone, tone_count,
+                 u_dut.tone.tag.exp, cycle);
+      if (u_dut.tone_vld && u_dut.tone.tag.train && trace_tones)
+        $display("trace %0d: tone idx %0d chain %0d tone %0d y %0d %0d", last_sidx,
+                 u_dut.tone.tag.idx, u_dut.tone.chain, u_dut.tone.tone, tone_re, tone_im);
     end
+  end
+
+  // Position of the current tone within its chain's training symbol
+  int                         tone_count;
+  bit                         trace_tones;
+  logic signed [15:0]         tone_re;
+  logic signed [15:0]         tone_im;
+  assign tone_re = u_dut.tone.y.re;
+  assign tone_im = u_dut.tone.y.im;
+  initial trace_tones = $test$plusargs("trace_tones");
+
+  always @(posedge clk) begin
+    if (!rst_n) tone_count <= 0;
+    else if (u_dut.tone_vld) tone_count <= u_dut.tone.last ? 0 : tone_count + 1;
   end
 
   // TEST

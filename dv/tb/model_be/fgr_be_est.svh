@@ -36,7 +36,22 @@ class fgr_be_est;
   longint              ratio_re[4];
   longint              ratio_im[4];
 
+  // Diagnosis only: +diag_late_tph=K rotates the first K tones of the FFT's bit-reversed
+  // stream of every training symbol after symbol 0 by zero, as if the phase came late.
+  int                  late_tones;
+
   function new();
+    if (!$value$plusargs("diag_late_tph=%d", late_tones)) late_tones = 0;
+  endfunction
+
+  function bit late_tone(int t, int m);
+    int position;
+    int bits;
+    if (t == 0 || late_tones == 0) return 0;
+    bits = $clog2(n);
+    position = 0;
+    for (int i = 0; i < bits; i++) if (m[i]) position |= 1 << (bits - 1 - i);
+    return position < late_tones;
   endfunction
 
   function void start(fgr_pkg::fgr_tmap_t tmap_in[512], int log2n, int n_train_in,
@@ -107,7 +122,8 @@ class fgr_be_est;
       longint zi;
       cplx_t term;
       longint power;
-      fgr_be_lib::rotate(longint'(yre[m]), longint'(yim[m]), (-tph) & int'(16'hFFFF), zr, zi);
+      fgr_be_lib::rotate(longint'(yre[m]), longint'(yim[m]),
+                         late_tone(t, m) ? 0 : (-tph) & int'(16'hFFFF), zr, zi);
       term.re = offset >= 0 ? zr <<< offset : zr >>> (-offset);
       term.im = offset >= 0 ? zi <<< offset : zi >>> (-offset);
       if (t == 0) begin
