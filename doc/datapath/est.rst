@@ -38,7 +38,9 @@ its symbols wait until ctl flushes the slot. A flush of the current slot
 returns est to idle from accumulation, drain or the wait for ``i_eq_ready``. A
 flush during the divisions or the stream is ignored, because they end within a
 few hundred clocks. Tones, noise powers, moments and quotients of a flushed
-burst that are still in flight when the next burst starts are discarded.
+burst that are still in flight when the next burst starts are discarded. Tones
+still in the phase hold queue when est leaves the accumulation are discarded at
+one per clock, and the next burst starts only once the queue is empty.
 
 =================  =====  ==========================================================
 port               dir    use
@@ -69,8 +71,30 @@ Residual phase
 
 est holds one phase per training index. ``i_tph_vld`` writes ``i_tph`` into the
 entry ``i_tph_idx``, and the entries are cleared to zero by ``i_plan_vld``. The
-phase of symbol t must be written before that symbol's first tone reaches est,
-or in the same clock. It must not change while the symbol's tones stream in.
+phase of symbol 0 counts as known from the plan on. The phase of symbol t >= 1
+is known from the clock in which it is written. It must not change while the
+symbol's tones are accumulated.
+
+A phase can reach est after its symbol's tones have started, because sync and
+cfo need up to cp sample times and 21 clocks after the symbol to produce it.
+Every accepted tone therefore passes a hold queue of 128 tones in front of the
+accumulation. A tone is taken into the accumulation in the first clock, at or
+after the clock in which it is on ``i_tone``, in which every earlier accepted
+tone has been taken and its symbol's phase is known (written in an earlier
+clock or in that clock). The queue passes at most one tone per clock. When it
+is empty and the phase is known, a tone is taken in the clock it arrives, so an
+on-time phase adds no latency.
+
+Two cases release a symbol with the phase that est holds at that time, which is
+zero if nothing was written since the plan:
+
+- the queue holds 128 tones and another accepted tone arrives,
+- the head of the queue has waited 255 clocks.
+
+From then on every tone of that symbol is taken without waiting, and each tone
+taken before its phase was written is counted in an internal saturating 16-bit
+counter and sets an internal flag that is cleared at the start of the next
+burst. Neither has a port.
 
 Accumulation
 ------------
@@ -224,7 +248,10 @@ Sequence after training
 -----------------------
 
 Clock 0 is the clock in which the last tone of training symbol n_train-1 of the
-last enabled chain is on ``i_tone``. Every chain goes through the same steps
+last enabled chain is taken from the hold queue into the accumulation. With an
+on-time phase this is the clock in which that tone is on ``i_tone``, and with a
+late phase it is the later of that clock and the clock in which the queue has
+passed every tone before it, as given under "Residual phase". Every chain goes through the same steps
 after its own last tone, and the table gives them for the last chain.
 
 =====  ======================================================================
@@ -261,7 +288,11 @@ reciprocals are back, so at the top level the first beat comes later than
 clock 51. ``make test BUILD=large TEST=est`` measures 45 clocks to the pulse
 and 51 to the first beat for N = 64, four chains and 33 entries with an eq that
 is ready in the clock after the pulse (``MEASURE est_last_tone_to_noise_vld``
-and ``MEASURE est_last_tone_to_first_beat``).
+and ``MEASURE est_last_tone_to_first_beat``), with on-time phases. The same target
+runs bursts whose phases of symbols t >= 1 arrive 20 and 60 clocks after the
+symbol's first tone, and bursts whose phase arrives only after the burst, with
+one chain and with every chain. Their estimates are compared with the model,
+which removes zero for a phase that arrived after the burst.
 
 Memories
 --------
@@ -271,6 +302,7 @@ memory             large build                      small build
 =================  ===============================  ==========================
 low tone bank      fgr_ram_2p, 1024 × 90            fgr_ram_2p, 64 × 90
 high tone bank     fgr_ram_2p, 1024 × 90            fgr_ram_2p, 64 × 90
+phase hold queue   fgr_fifo, 128 tones              fgr_fifo, 128 tones
 =================  ===============================  ==========================
 
 A word holds Ev (2 × 22 bits), Od (2 × 22 bits) and the 2-bit training code.
@@ -288,5 +320,6 @@ Not built
 - Noise from the null tones of data symbols (DR-11). The record would need a
   second latch event in ctl to carry it.
 - A port for the count of lost training symbols, so that ctl can report it.
+  The count of tones taken before their phase has no port either.
 - Compensation of the image rotation between training symbols (DR-1). Above
   ``img_cfo_limit`` the image columns are zeroed instead.

@@ -54,6 +54,10 @@ module fgr_est
   localparam int DTAG_W = 3 + CHAIN_W;
   localparam logic [16:0] K_ONE = 17'd65536;
   localparam logic [16:0] K_THIRD = 17'd21845;
+  localparam int HOLD_DEPTH = 128;
+  localparam int HOLD_W = $bits(fgr_tone_t);
+  localparam int HOLD_CW = $clog2(HOLD_DEPTH + 1);
+  localparam logic [7:0] HOLD_WAIT_MAX = 8'd255;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -209,6 +213,7 @@ module fgr_est
   logic   [   CHAIN_W-1:0]              last_chain;
   logic   [    TONE_W-1:0]              half_n;
   logic                                 flush_hit;
+  logic                                 hold_idle;
   logic                                 burst_start;
   logic   [NUM_CHAINS-1:0][        3:0] shift_now;
 
@@ -230,13 +235,115 @@ module fgr_est
 
   assign half_n = TONE_W'(1) << (i_cfg.fft_log2 - 4'd1);
   assign flush_hit = i_flush[slot_r];
-  assign burst_start = (state_r == ST_IDLE) && plan_pend_r && !i_plan_vld && !miss_pend_r;
+  assign burst_start = (state_r == ST_IDLE) && plan_pend_r && !i_plan_vld && !miss_pend_r &&
+      hold_idle;
 
   // A chain's exponents are final once the first tone of its last symbol is in.
   always_comb begin
     for (int c = 0; c < NUM_CHAINS; c++) begin
       shift_now[c] = ((6'(signed'(emax_r[c])) - 6'(signed'(e0_r[c]))) > 6'sd15) ? 4'd15 :
           4'(emax_r[c] - e0_r[c]);
+    end
+  end
+
+  // PHASE HOLD
+  // A training tone whose symbol phase is not yet written waits here, and the queue then
+  // passes tones in order, one per clock, as soon as the head's phase is known. When the
+  // queue would overflow, or its head has waited HOLD_WAIT_MAX clocks, the head's symbol
+  // is released with the phase it has, so that a missing phase cannot stall the burst.
+  logic      [        3:0] tph_seen_r;  // phase written since the plan
+  logic      [        3:0] tph_free_r;  // released without its phase
+  logic      [        3:0] tph_known;
+  logic                    in_take;
+  logic                    in_direct;
+  logic                    hold_push;
+  logic                    hold_pop;
+  logic                    hold_full;
+  logic                    hold_empty;
+  logic      [HOLD_CW-1:0] hold_count;
+  logic      [ HOLD_W-1:0] hold_rdata;
+  fgr_tone_t               hold_head;
+  logic      [        1:0] head_idx;
+  logic                    head_known;
+  logic                    hold_release;
+  logic      [        7:0] hold_wait_r;
+  logic      [       15:0] late_tones_r;  // tones accumulated before their phase
+  logic                    late_r;
+  logic                    tn_vld;
+  fgr_tone_t               tn;
+
+  always_comb begin
+    tph_known = tph_seen_r | tph_free_r;
+    if (i_tph_vld) begin
+      tph_known[i_tph_idx[1:0]] = 1'b1;
+    end
+  end
+
+  assign in_take = (state_r == ST_ACC) && i_tone_vld && i_tone.tag.train &&
+      (i_tone.tag.slot == slot_r) && (i_tone.tag.idx < NSYM_W'(ntrain_r)) &&
+      !i_tone.tag.drop && (32'(i_tone.chain) < NUM_CHAINS) && mask[i_tone.chain];
+  assign in_direct = (hold_count == '0) && tph_known[i_tone.tag.idx[1:0]];
+  assign hold_push = in_take && !in_direct;
+  assign hold_idle = (hold_count == '0);
+
+  assign hold_head = fgr_tone_t'(hold_rdata);
+  assign head_idx = hold_head.tag.idx[1:0];
+  assign head_known = tph_known[head_idx];
+  assign hold_release = (state_r == ST_ACC) && !hold_empty && !head_known &&
+      ((hold_full && hold_push) || (hold_wait_r == HOLD_WAIT_MAX));
+  assign hold_pop = !hold_empty && ((state_r != ST_ACC) || head_known || hold_release);
+
+  assign tn_vld = (state_r == ST_ACC) && (hold_pop || (in_take && in_direct));
+  assign tn = hold_pop ? hold_head : i_tone;
+
+  fgr_fifo #(
+      .WIDTH(HOLD_W),
+      .DEPTH(HOLD_DEPTH)
+  ) u_hold (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (hold_push),
+      .i_wdata(HOLD_W'(i_tone)),
+      .i_pop  (hold_pop),
+      .o_rdata(hold_rdata),
+      .o_full (hold_full),
+      .o_empty(hold_empty),
+      .o_count(hold_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tph_seen_r <= 4'b0001;
+      tph_free_r <= '0;
+      hold_wait_r <= '0;
+      late_tones_r <= '0;
+      late_r <= 1'b0;
+    end else begin
+      if (i_plan_vld) begin
+        tph_seen_r <= 4'b0001;
+        tph_free_r <= '0;
+      end else begin
+        if (i_tph_vld) begin
+          tph_seen_r[i_tph_idx[1:0]] <= 1'b1;
+        end
+        if (hold_release) begin
+          tph_free_r[head_idx] <= 1'b1;
+        end
+      end
+
+      if (hold_pop || hold_idle) begin
+        hold_wait_r <= '0;
+      end else if (hold_wait_r != HOLD_WAIT_MAX) begin
+        hold_wait_r <= hold_wait_r + 1'b1;
+      end
+
+      if (burst_start) begin
+        late_r <= 1'b0;
+      end else if (tn_vld && hold_pop && !tph_seen_r[head_idx] &&
+                   !(i_tph_vld && i_tph_idx[1:0] == head_idx)) begin
+        late_r <= 1'b1;
+        late_tones_r <= (late_tones_r == 16'hFFFF) ? late_tones_r : late_tones_r + 1'b1;
+      end
     end
   end
 
@@ -249,14 +356,12 @@ module fgr_est
   logic signed [  EXP_W-1:0] texp_in;
   logic                      last_sym;
 
-  assign tchain = i_tone.chain;
-  assign tidx = i_tone.tag.idx[1:0];
-  assign texp_in = i_tone.tag.exp[tchain];
-  assign accept = (state_r == ST_ACC) && i_tone_vld && i_tone.tag.train &&
-      (i_tone.tag.slot == slot_r) && (i_tone.tag.idx < NSYM_W'(ntrain_r)) &&
-      !i_tone.tag.drop && (32'(tchain) < NUM_CHAINS) && mask[tchain];
-  assign last_sym = (i_tone.tag.idx == NSYM_W'(ntrain_r - 3'd1));
-  assign o_tm_addr = i_tone.tone;
+  assign tchain = tn.chain;
+  assign tidx = tn.tag.idx[1:0];
+  assign texp_in = tn.tag.exp[tchain];
+  assign accept = tn_vld;
+  assign last_sym = (tn.tag.idx == NSYM_W'(ntrain_r - 3'd1));
+  assign o_tm_addr = tn.tone;
 
   always_comb begin
     exp_diff = (tidx == 2'd0) ? 6'sd0 : 6'(texp_in) - 6'(signed'(e0_r[tchain]));
@@ -279,12 +384,12 @@ module fgr_est
   logic [TONE_W-1:0] pair_k;
   logic [PAIR_W-1:0] pair_index;
 
-  assign pair_k = (i_tone.tone < half_n) ? i_tone.tone : TONE_W'((half_n << 1) - i_tone.tone);
+  assign pair_k = (tn.tone < half_n) ? tn.tone : TONE_W'((half_n << 1) - tn.tone);
   assign pair_index = PAIR_W'(pair_k);
-  assign pair_tone = accept && last_sym && (i_tm.kind != TONE_NULL) && (i_tone.tone != '0) &&
-      (i_tone.tone != half_n);
+  assign pair_tone = accept && last_sym && (i_tm.kind != TONE_NULL) && (tn.tone != '0) &&
+      (tn.tone != half_n);
   assign pair_second = pair_tone && pair_seen_r[pair_index];
-  assign chain_end = accept && last_sym && i_tone.last;
+  assign chain_end = accept && last_sym && tn.last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -330,7 +435,7 @@ module fgr_est
     end else begin
       s0_vld <= accept;
       s0_chain <= tchain;
-      s0_tone <= i_tone.tone;
+      s0_tone <= tn.tone;
       s0_idx <= tidx;
       s0_d <= dlim;
       s0_code <= i_tm.ltf;
@@ -338,7 +443,7 @@ module fgr_est
       s0_pair <= pair_second;
       s0_end <= chain_end;
       s0_epoch <= epoch_r;
-      s0_y <= i_tone.y;
+      s0_y <= tn.y;
       s0_phase <= phase_sel;
     end
   end
@@ -1110,7 +1215,7 @@ module fgr_est
 
   always_comb begin
     seen_nxt = seen_last_r;
-    if (accept && i_tone.last && last_sym) begin
+    if (accept && tn.last && last_sym) begin
       seen_nxt[tchain] = 1'b1;
     end
   end
@@ -1266,7 +1371,8 @@ module fgr_est
 
   logic unused_ok;
   assign unused_ok = ^{i_sc_pilots, rot_z_unused, div_sat_unused, i_cfg, i_plan, i_tph_idx, i_tm,
-                       wr_old.code, bank_lo_unused, bank_hi_unused, missed_r, pair_k};
+                       wr_old.code, bank_lo_unused, bank_hi_unused, missed_r, pair_k, late_tones_r,
+                       late_r};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -1287,6 +1393,14 @@ module fgr_est
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_noise_vld |-> ((got_noise_r & got_re_r & got_im_r & mask) == mask))
   else $error("fgr_est: noise pulse before every quotient is back");
+
+  a_hold_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (in_take && !hold_push) |-> hold_idle)
+  else $error("fgr_est: training tone passed the phase hold queue");
+
+  a_hold_head_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_full |-> !hold_empty)
+  else $error("fgr_est: phase hold queue full without a readable head");
 
   a_out_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

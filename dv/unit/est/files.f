@@ -1,4 +1,5 @@
 rtl/lib/fgr_ram_2p.sv
+rtl/lib/fgr_fifo.sv
 rtl/lib/fgr_div.sv
 rtl/lib/fgr_cordic.sv
 rtl/est/fgr_est.sv

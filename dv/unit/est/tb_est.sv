@@ -166,10 +166,11 @@ module tb_est
   endfunction
 
   // STIMULUS AND MODEL
-  fgr_cplx_t y          [         4] [MAX_CHAINS] [N];
-  int        sym_exp    [         4] [MAX_CHAINS];
+  fgr_cplx_t y          [         4]                                            [MAX_CHAINS] [N];
+  int        sym_exp    [         4]                                            [MAX_CHAINS];
   int        phase      [         4];
-  cx_t       amod       [         N] [MAX_CHAINS] [4];
+  int        mphase     [         4];  // phase the design is expected to remove
+  cx_t       amod       [         N]                                            [MAX_CHAINS] [4];
   real       noise_model[MAX_CHAINS];
   cx_t       ratio_model[MAX_CHAINS];
   int        errors;
@@ -179,6 +180,7 @@ module tb_est
   task automatic make_training(int n_train);
     cx_t a[N][MAX_CHAINS][4];
     for (int t = 0; t < n_train; t++) phase[t] = $urandom_range(0, 65535) - 32768;
+    for (int t = 0; t < n_train; t++) mphase[t] = phase[t];
     for (int c = 0; c < NUM_CHAINS; c++) begin
       for (int t = 0; t < n_train; t++) sym_exp[t][c] = (t == 1 && c == 0) ? 1 : 0;
       for (int k = 0; k <= N / 2; k++) begin
@@ -241,7 +243,7 @@ module tb_est
           real s;
           s = 2.0 ** (sym_exp[t][c] - emax);
           v = cx(y[t][c][tn].re * s, y[t][c][tn].im * s);
-          rot = cx($cos(phase[t] * 2.0 * PI / 65536.0), -$sin(phase[t] * 2.0 * PI / 65536.0));
+          rot = cx($cos(mphase[t] * 2.0 * PI / 65536.0), -$sin(mphase[t] * 2.0 * PI / 65536.0));
           z[t][tn] = cmul(v, rot);
           if (tmap[tn].kind == TONE_NULL) begin
             npow += v.re * v.re + v.im * v.im;
@@ -349,10 +351,27 @@ module tb_est
     end
   endfunction
 
+  localparam int LATE_NEVER = 100000;
+  localparam int HOLD_DEPTH = 128;
+
+  task automatic drive_late_phase(int t, int late, int since, ref bit sent);
+    if (!sent && since == late) begin
+      tph_vld <= 1'b1;
+      tph_idx <= NTRAIN_W'(t);
+      tph <= 16'(phase[t]);
+      sent = 1'b1;
+    end else begin
+      tph_vld <= 1'b0;
+    end
+  endtask
+
   // RUN ONE BURST
+  // late: clocks from the first tone of symbol t >= 1 to its phase, -1 for a phase
+  // written ahead of the symbol, LATE_NEVER for one that arrives only after the burst
   task automatic run_burst(int n_train, int inc, bit [NUM_CHAINS-1:0] m, string name,
-                           bit shuffle = 0);
-    int beats, expect_beats, base, cyc;
+                           bit shuffle = 0, int late = -1);
+    int beats, expect_beats, base, cyc, since, late_before;
+    bit sent;
     int order[N];
     bit wo, got_noise;
     base = errors;
@@ -363,7 +382,11 @@ module tb_est
     nco_inc = NCO_W'(inc);
     wo = (n_train == 1) || (inc > int'(cfg.img_cfo_limit)) || (-inc > int'(cfg.img_cfo_limit));
     make_training(n_train);
+    if (late == LATE_NEVER) begin
+      for (int t = 1; t < n_train; t++) mphase[t] = 0;
+    end
     model(n_train, wo, m);
+    late_before = int'(u_dut.late_tones_r);
     @(posedge i_clk);
     plan_vld <= 1'b1;
     plan.slot <= 1'b1;
@@ -372,11 +395,16 @@ module tb_est
     plan_vld <= 1'b0;
     repeat (4) @(posedge i_clk);
     for (int t = 0; t < n_train; t++) begin
-      tph_vld <= 1'b1;
-      tph_idx <= NTRAIN_W'(t);
-      tph <= 16'(phase[t]);
-      @(posedge i_clk);
-      tph_vld <= 1'b0;
+      sent  = 1'b0;
+      since = 0;
+      if (t == 0 || late < 0) begin
+        tph_vld <= 1'b1;
+        tph_idx <= NTRAIN_W'(t);
+        tph <= 16'(phase[t]);
+        @(posedge i_clk);
+        tph_vld <= 1'b0;
+        sent = 1'b1;
+      end
       for (int c = 0; c < NUM_CHAINS; c++) begin
         if (!m[c]) continue;
         // bit-reversed like the FFT, or a random order that the pair logic must also take
@@ -406,12 +434,19 @@ module tb_est
           tone.tone <= TONE_W'(tn);
           tone.last <= (i == N - 1);
           tone.y <= y[t][c][tn];
+          drive_late_phase(t, late, since, sent);
           @(posedge i_clk);
+          since++;
         end
       end
       tone_vld <= 1'b0;
-      repeat (30) @(posedge i_clk);
+      for (int i = 0; i < 30 || (!sent && late != LATE_NEVER); i++) begin
+        drive_late_phase(t, late, since, sent);
+        @(posedge i_clk);
+        since++;
+      end
     end
+    tph_vld <= 1'b0;
     expect_beats = n_entries * $countones(m);
     beats = 0;
     got_noise = 0;
@@ -443,7 +478,9 @@ module tb_est
           end
           ratio_re = int'(ratio[c].re);
           ratio_im = int'(ratio[c].im);
-          if ((ratio_re - ratio_model[c].re) ** 2 + (ratio_im - ratio_model[c].im) ** 2 > 16.0)
+          // a missed phase leaves a ratio far beyond the double model's 4 LSB reach
+          if (late != LATE_NEVER &&
+              (ratio_re - ratio_model[c].re) ** 2 + (ratio_im - ratio_model[c].im) ** 2 > 16.0)
           begin
             errors++;
             $display("MISMATCH ratio chain %0d got (%0d,%0d) want (%0.1f,%0.1f)", c, ratio_re,
@@ -489,6 +526,15 @@ module tb_est
       $display("MISMATCH %0d beats of %0d", beats, expect_beats);
     end
     repeat (200) @(posedge i_clk);
+    if (late >= HOLD_DEPTH && int'(u_dut.late_tones_r) == late_before) begin
+      errors++;
+      $display("MISMATCH no late tone counted");
+    end
+    if (late >= 0 && late < HOLD_DEPTH && int'(u_dut.late_tones_r) != late_before) begin
+      errors++;
+      $display("MISMATCH %0d tones taken before their phase",
+               int'(u_dut.late_tones_r) - late_before);
+    end
     $display("burst %s: %0d errors, img_off %0d", name, errors - base, wo);
   endtask
 
@@ -521,20 +567,29 @@ module tb_est
       for (int nc = 1; nc <= NUM_CHAINS; nc += (NUM_CHAINS > 1 ? NUM_CHAINS - 1 : 1)) begin
         m = '0;
         for (int c = 0; c < nc; c++) m[c] = 1'b1;
-        run_burst(nt, 0, m, $sformatf("ntrain%0d_chains%0d", nt, nc));
+        run_burst(nt, 0, m, $sformatf("ntrain%0d_chains%0d", nt, nc), 1'b0, -1);
       end
       if (nt > 1) begin
-        run_burst(nt, 52429, m, $sformatf("ntrain%0d_62k5", nt));
-        run_burst(nt, -157286, m, $sformatf("ntrain%0d_m187k5", nt));
-        run_burst(nt, 0, m, $sformatf("ntrain%0d_shuffled", nt), 1'b1);
+        run_burst(nt, 52429, m, $sformatf("ntrain%0d_62k5", nt), 1'b0, -1);
+        run_burst(nt, -157286, m, $sformatf("ntrain%0d_m187k5", nt), 1'b0, -1);
+        run_burst(nt, 0, m, $sformatf("ntrain%0d_shuffled", nt), 1'b1, -1);
       end
+    end
+
+    // phase of symbols t >= 1 after their first tone, held and overflow or time-out
+    for (int nc = 1; nc <= NUM_CHAINS; nc += (NUM_CHAINS > 1 ? NUM_CHAINS - 1 : 1)) begin
+      m = '0;
+      for (int c = 0; c < nc; c++) m[c] = 1'b1;
+      run_burst(2, 0, m, $sformatf("late20_chains%0d", nc), 1'b0, 20);
+      run_burst(4, 0, m, $sformatf("late60_chains%0d", nc), 1'b0, 60);
+      run_burst(2, 0, m, $sformatf("late_never_chains%0d", nc), 1'b0, LATE_NEVER);
     end
 
     // latency after training, N = 64, every chain, 33 entries
     build_tables(1'b1);
     m = '1;
     eq_follow = 1'b1;
-    run_burst(2, 0, m, "timing");
+    run_burst(2, 0, m, "timing", 1'b0, -1);
     eq_follow = 1'b0;
     $display("MEASURE est_last_tone_to_noise_vld %0d clocks N=%0d chains=%0d entries=%0d",
              noise_clk - last_tone_clk, N, NUM_CHAINS, n_entries);
