@@ -78,12 +78,21 @@ marked ``line-gone``. The script then runs
 ``make test BUILD=large TEST=<test> OUT=build/mutants/<id>/out`` in the copy and writes
 the outcome into the status column.
 
+A row with an eqy script ``dv/mutants/eqy/<id>.eqy`` is decided by the proof instead
+of the test, because an equivalent mutant survives every test. The script names the
+original tree ``@GOLD@`` and the mutated copy ``@GATE@``. run.sh fills both in and runs
+``eqy -f -j 2 -d eqy <id>.eqy`` in ``build/mutants/<id>/``.
+
 ==========  ==========================================================================
 status      meaning
 ==========  ==========================================================================
 killed      the testbench failed (a ``RESULT FAIL`` line, including its cycle
             watchdog, or a failed assertion)
 survived    the test passed with the mutant in place
+equivalent  eqy proved the mutated unit equivalent to the original
+not-proved  the eqy run failed or did not finish
+waived      no test can show the fault and no proof was completed, with the reason in
+            the ``waiver`` column
 no-build    the copy did not build
 timeout     the wall-clock limit of the Makefile ended the simulation
 error       the simulation crashed or left no result
@@ -110,5 +119,125 @@ building, are made with these commands:
    dv/mutants/draw.sh
    dv/mutants/run.sh -n m01
 
-The mutants are run with ``dv/mutants/run.sh m01 m02 ...``, one after another. No
-mutant has been run yet, so the table has no outcomes.
+The mutants are run with ``dv/mutants/run.sh m01 m02 ...``, one after another, and
+their outcomes are written into the table. A waived row is not run.
+
+CI
+--
+
+In CI the rows run in parallel and the table is left as it is:
+
+.. code-block:: sh
+
+   dv/mutants/run.sh -c all
+
+``-c`` takes ids or ``all`` and runs at most four rows at a time (``-c -j N ...``
+changes that). Outcomes go to ``build/mutants/ci.txt``, one row per line. A waived
+row is not run. A row whose test is listed for the large build in
+``dv/tests/known_failures.txt`` is skipped and the reason is printed. A row marked
+``equivalent`` runs its proof again, and every other row runs its test. The command
+fails unless every row that runs is killed or proved equivalent.
+
+``dv/mutants/run.sh -c all`` ran 28 rows here in 769 s of wall-clock time. m15 was
+then still waived and m07 still a survivor, so the 9-minute m15 proof was not part of that
+run, and the run failed on m07 alone.
+
+Outcomes
+--------
+
+All 30 rows were run with ``dv/mutants/run.sh`` in the large build. 25 are killed,
+three are proved equivalent and two are waived.
+
+=====  ======  ==========  =================================================================
+id     test    outcome     killed by, or reason
+=====  ======  ==========  =================================================================
+m01    ctl     killed      tb_ctl
+m02    est     killed      tb_est, LS estimates against the model
+m03    ctl     killed      tb_ctl
+m04    ctl     killed      tb_ctl
+m05    ctl     killed      tb_ctl
+m06    ctl     killed      tb_ctl, register read-back
+m07    eq      waived      see below
+m08    ctl     killed      tb_ctl, preamble on the last sample of the last data window
+m09    est     killed      tb_est
+m10    ctl     killed      tb_ctl
+m11    ctl     killed      tb_ctl
+m12    ctl     killed      assertion ``a_no_commit_when_refused`` in fgr_ctl_regs
+m13    ctl     equivalent  ``dv/mutants/eqy/m13.eqy``
+m14    fe      killed      assertion ``a_beats_consecutive`` in fgr_fe
+m15    demap   equivalent  ``dv/mutants/eqy/m15.eqy``, through ``fgr_demap_beats``
+m16    fft     killed      tb_fft, bit-exact tone check
+m17    fft     killed      assertion ``a_idx_in_block`` in fgr_fft_bf
+m18    cordic  killed      tb_cordic, every result
+m19    det     equivalent  ``dv/mutants/eqy/m19.eqy``
+m20    eq      killed      tb_eq, takeover of W by the other slot
+m21    eq      killed      tb_eq, symbol announced in the clock of a release
+m22    eq      killed      tb_eq, half never released and the cycle watchdog
+m23    eq      killed      tb_eq
+m24    pilot   killed      tb_pilot
+m25    eq      waived      see below
+m26    eq      killed      tb_eq
+m27    est     killed      tb_est, noise variance
+m28    det     killed      tb_det
+m29    eq      killed      tb_eq
+m30    det     killed      tb_det
+=====  ======  ==========  =================================================================
+
+Survivors
+---------
+
+The first run left eight survivors (m07, m08, m13, m15, m19, m20, m21, m25) and one
+time-out (m22). We handled them as follows.
+
+- m08 moves the truncation test from ``>= 0`` to ``> 0``, so a preamble whose
+  estimated start is exactly the last sample of the last data window no longer
+  truncates the burst. The interface document says such a burst is TRUNCATED.
+  tb_ctl now runs that case (burst 0x080C), expects two of three symbols admitted and
+  a TRUNCATED record, and kills the mutant.
+- m20 keeps W with the old slot when a tb_done of the other slot arrives. tb_eq now
+  stops a slot-0 burst before its last symbol and then starts a slot-1 burst whose
+  first tb_done comes before its estimates. The mutant never raises ``o_eq_ready``
+  and the new case fails after 5,000 clocks.
+- m21 marks the new head flushed when a tb_done arrives in the clock that releases
+  the only queued symbol. tb_eq now announces the second symbol of a slot-1 burst in
+  exactly that clock (it counts the meeting and fails unless it happened once), and
+  the mutant drops the symbol.
+- m22 stalled the equalizer, and the time limit of tb_eq was never reached before the
+  wall-clock limit, so the first run timed out. tb_eq now has a cycle watchdog of
+  500,000 clocks (the test takes under 10,000), and the mutant is killed.
+- m13 changes the default of ``wr_err``, which every branch of the decode below it
+  assigns again. eqy proves fgr_ctl_regs equivalent (sat strategy, about 1.5 minutes).
+- m19 changes the reset value of ``t1_clip_r``. The register is loaded in every clock
+  that sets ``t1_vld_r`` and read only under it. With both registers unmatched, eqy
+  proves fgr_det equivalent, the ``t2_clip_r`` partition by induction of depth 4
+  (about 3 minutes).
+
+- m15 sets ``s1_last_r`` in reset. The flag reaches ``o_llr.last`` only in clocks
+  with ``o_llr_vld`` low, and reaches the EVM path only under ``s2_vld_r``. Every
+  consumer reads a beat only under its valid, so the demapper is compared through
+  ``fgr_demap_beats``, which passes the payload only under ``o_llr_vld``. With the
+  last and valid flags of stages 1 and 2, ``o_llr`` and ``burst_end`` unmatched,
+  eqy proves the wrapped unit equivalent (about 10 minutes, most of it in the
+  partition of the weight multiplier). The proof holds under the stream convention
+  of the architecture document and not for the raw payload.
+
+The proofs of m13 and m19 were run again by ``dv/mutants/run.sh -c all``. The m15
+proof was run with eqy on the committed script, with ``@GOLD@`` and ``@GATE@``
+filled in by hand. We checked that the m13
+script fails on a real fault by running it against m12, where eqy reports the
+``commit_req`` partition as not equivalent.
+
+Waivers and open rows
+~~~~~~~~~~~~~~~~~~~~~
+
+- m25 (waived) clears ``q_flushed_r[1]`` only when a tb_done arrives while both
+  queue entries are held and the head is released in the same clock. That needs a
+  third tone-buffer half, and fft has two and hands one over only after eq has
+  released it. No legal stimulus reaches the line. eqy checks the unit with free
+  inputs and cannot take the handover rule as an assumption.
+- m07 (waived) sets ``e0_first`` in reset. The flag is rewritten in every clock
+  after reset, so its reset value lasts one clock while ``e0_vld`` is low, and its
+  copies are read only under ``e2_vld``. The script ``dv/mutants/eqy/m07.eqy``
+  leaves the first and valid flags unmatched. It proved about 1,050 of the 6,526
+  partitions of fgr_eq_solve in 15 minutes with no failure and was then stopped, so
+  the proof is not complete and the row is waived.

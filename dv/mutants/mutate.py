@@ -266,7 +266,7 @@ def set_status(table, mutant_id, status):
     for index, line in enumerate(text):
         fields = line.rstrip("\n").split("\t")
         if not line.startswith("#") and fields[0] == mutant_id:
-            fields = (fields + [""] * 8)[:8]
+            fields += [""] * (8 - len(fields))
             fields[7] = status
             text[index] = "\t".join(fields) + "\n"
     Path(table).write_text("".join(text))

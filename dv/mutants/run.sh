@@ -1,47 +1,79 @@
 #!/usr/bin/env bash
-# Usage: dv/mutants/run.sh [-n] ID...   (-n applies the mutant and prints its diff only)
+# Usage: dv/mutants/run.sh [-n] ID...          run rows one after another and record their status
+#        dv/mutants/run.sh -c [-j N] ID...|all  run rows in parallel for CI, the table untouched
+# -n applies the mutant and prints its diff only.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 dir=dv/mutants
 table=$dir/table.tsv
-dry=0
-if [ "${1:-}" = "-n" ]; then
-  dry=1
-  shift
-fi
-[ $# -gt 0 ] || { echo "usage: $0 [-n] ID..."; exit 2; }
+known=dv/tests/known_failures.txt
+out=$PWD/build/mutants
+mode=record
+jobs=4
+case "${1:-}" in
+  -n)
+    mode=dry
+    shift
+    ;;
+  -c)
+    mode=ci
+    shift
+    if [ "${1:-}" = "-j" ]; then
+      jobs=$2
+      shift 2
+    fi
+    ;;
+  --one)
+    mode=one
+    shift
+    ;;
+esac
+[ $# -gt 0 ] || { echo "usage: $0 [-n] ID... | $0 -c [-j N] ID...|all"; exit 2; }
 
-status=0
-for id in "$@"; do
-  row=$(grep -v '^#' "$table" | awk -F'\t' -v id="$id" '$1 == id')
-  if [ -z "$row" ]; then
-    echo "mutant $id: not in the table"
-    status=1
-    continue
-  fi
-  test=$(printf '%s\n' "$row" | cut -f7)
-  scratch=$PWD/build/mutants/$id
+field() {
+  grep -v '^#' "$table" | awk -F'\t' -v id="$1" -v n="$2" '$1 == id {print $n}'
+}
+
+# ONE MUTANT
+# Prints the outcome and leaves it in build/mutants/<id>/outcome. A row with a committed eqy
+# script is decided by its proof, because an equivalent mutant survives every test.
+run_one() {
+  local id=$1 test scratch result log outcome
+  test=$(field "$id" 7)
+  scratch=$out/$id
+  rm -rf "$scratch"
+  mkdir -p "$scratch"
 
   # COPY AND APPLY
   # The Makefile includes syn/flow.mk, so syn/ is copied with rtl/ and dv/.
-  rm -rf "$scratch"
-  mkdir -p "$scratch"
   cp -r rtl dv syn Makefile "$scratch"/
-  python3 $dir/mutate.py apply "$table" "$id" "$scratch"
+  python3 $dir/mutate.py apply "$table" "$id" "$scratch" > "$scratch/diff.txt"
   case $? in
     0) ;;
-    3)
-      [ $dry -eq 1 ] || python3 $dir/mutate.py status "$table" "$id" line-gone
-      status=1
-      continue
-      ;;
-    *)
-      status=1
-      continue
-      ;;
+    3) outcome=line-gone ;;
+    *) outcome=error ;;
   esac
-  [ $dry -eq 1 ] && continue
+  if [ -n "${outcome:-}" ]; then
+    echo "$outcome" > "$scratch/outcome"
+    echo "$outcome"
+    return
+  fi
+
+  # PROOF
+  # CI runs the proof only once it has passed, so an unfinished proof never holds CI up.
+  if [ -f "$dir/eqy/$id.eqy" ] && { [ $mode != one ] || [ "$(field "$id" 8)" = equivalent ]; }; then
+    sed -e "s#@GOLD@#$PWD#g" -e "s#@GATE@#$scratch#g" "$dir/eqy/$id.eqy" > "$scratch/$id.eqy"
+    if (cd "$scratch" && eqy -f -j 2 -d eqy "$id.eqy") > "$scratch/eqy.log" 2>&1 \
+      && grep -q 'DONE (PASS' "$scratch/eqy.log"; then
+      outcome=equivalent
+    else
+      outcome=not-proved
+    fi
+    echo "$outcome" > "$scratch/outcome"
+    echo "$outcome"
+    return
+  fi
 
   # RUN THE TEST
   (cd "$scratch" && make --no-print-directory test BUILD=large TEST="$test" OUT="$scratch/out") \
@@ -65,7 +97,89 @@ for id in "$@"; do
   else
     outcome=error
   fi
-  python3 $dir/mutate.py status "$table" "$id" "$outcome"
-  echo "mutant $id ($test): $outcome"
+  echo "$outcome" > "$scratch/outcome"
+  echo "$outcome"
+}
+
+check_id() {
+  [ -n "$(field "$1" 1)" ] || { echo "mutant $1: not in the table"; return 1; }
+}
+
+case $mode in
+  one)
+    run_one "$1" > /dev/null
+    exit 0
+    ;;
+
+  dry)
+    status=0
+    for id in "$@"; do
+      check_id "$id" || { status=1; continue; }
+      scratch=$out/$id
+      rm -rf "$scratch"
+      mkdir -p "$scratch"
+      cp -r rtl dv syn Makefile "$scratch"/
+      python3 $dir/mutate.py apply "$table" "$id" "$scratch" || status=1
+    done
+    exit $status
+    ;;
+
+  record)
+    status=0
+    for id in "$@"; do
+      check_id "$id" || { status=1; continue; }
+      if [ "$(field "$id" 8)" = waived ]; then
+        echo "mutant $id: waived, $(field "$id" 9)"
+        continue
+      fi
+      outcome=$(run_one "$id")
+      python3 $dir/mutate.py status "$table" "$id" "$outcome"
+      echo "mutant $id ($(field "$id" 7)): $outcome"
+      case $outcome in killed | equivalent) ;; *) status=1 ;; esac
+    done
+    exit $status
+    ;;
+esac
+
+# CI
+# Waived rows and rows whose unit test is a known failure of the large build are not run.
+# Every other row must be killed, or proved equivalent by its committed eqy script.
+if [ "$*" = all ]; then
+  set -- $(grep -v '^#' "$table" | cut -f1)
+fi
+mkdir -p "$out"
+ci=$out/ci.txt
+: > "$ci"
+run=()
+status=0
+for id in "$@"; do
+  if ! check_id "$id"; then
+    echo "$id	missing	not in the table" >> "$ci"
+    status=1
+    continue
+  fi
+  test=$(field "$id" 7)
+  reason=$(awk -v t="$test" '!/^#/ && $1 == "large" && $2 == t {$1 = $2 = ""; sub(/^ +/, ""); print; exit}' \
+    "$known" 2>/dev/null)
+  if [ "$(field "$id" 8)" = waived ]; then
+    echo "$id	waived	$(field "$id" 9)" >> "$ci"
+  elif [ -n "$reason" ]; then
+    echo "$id	skipped	$test is a known failure of the large build: $reason" >> "$ci"
+  else
+    run+=("$id")
+  fi
 done
-exit $status
+
+start=$SECONDS
+printf '%s\n' "${run[@]}" | xargs -r -P "$jobs" -I{} "$PWD/$dir/run.sh" --one {}
+for id in "${run[@]}"; do
+  outcome=$(cat "$out/$id/outcome" 2>/dev/null || echo error)
+  echo "$id	$outcome	$(field "$id" 7)" >> "$ci"
+done
+
+sort -o "$ci" "$ci"
+cat "$ci"
+bad=$(awk -F'\t' '$2 != "killed" && $2 != "equivalent" && $2 != "waived" && $2 != "skipped"' "$ci" \
+  | wc -l)
+echo "mutants: ${#run[@]} run in $((SECONDS - start)) s, $bad not killed or proved, outcomes in $ci"
+[ "$bad" -eq 0 ] && [ $status -eq 0 ]

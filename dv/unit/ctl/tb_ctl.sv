@@ -1227,6 +1227,28 @@ module tb_ctl
     wait_drained(8000);
     check_eq("late preamble leaves DONE", bursts[16'h0806].gos, 3);
     rd_check(REG_CNT_ABORT, 2);
+
+    // the next preamble starts on the last sample of the last data window: TRUNCATED
+    ws = sidx_now + 100;
+    wend_a = burst_last_wend(ws + 10, 1, 3);
+    bursts[16'h080C] = new_burst(MOD_QPSK, 1, 3);
+    bursts[16'h080C].trunc = 1;
+    bursts[16'h080C].trunc_at = wend_a;
+    bursts[16'h080C].status = ST_TRUNCATED;
+    bursts[16'h080C].cause = CAUSE_PREAMBLE;
+    bursts[16'h080C].sidx = wend_a;
+    bursts[16'h080D] = new_burst(MOD_QPSK, 1, 2);
+    bursts[16'h080D].sidx = burst_last_wend(wend_a, 1, 2);
+    post(ws, 100, MOD_QPSK, 1, 3, 16'h080C);
+    post(wend_a - 100, 200, MOD_QPSK, 1, 2, 16'h080D);
+    fork
+      run_burst(ws + 10, 16'h080C, 1, 3, wend_b);
+      run_burst(wend_a, 16'h080D, 1, 2, wend_b);
+    join
+    wait_record(16'h080D, 8000);
+    wait_drained(8000);
+    check_eq("edge truncated record sent", bursts[16'h080C].record_pushed, 1);
+    check_eq("edge truncated burst delivered", bursts[16'h080C].gos, 2);
     $display("INFO event table checks done, %0d errors", errors);
 
     // saturation in the third data symbol

@@ -500,10 +500,18 @@ module tb_eq
   end
 
   // RUN ONE BURST
+  int burst_slot = 0;
+  int collisions = 0;
+
+  always @(posedge i_clk) begin
+    if (tb_rel_vld && tb_done_vld && !tb_done_tag.drop) collisions++;
+  end
+
   task automatic announce(bit pp, bit last, bit drop);
     tb_done_vld <= 1'b1;
     tb_done_pp <= pp;
     tb_done_tag <= '0;
+    tb_done_tag.slot <= SLOT_W'(burst_slot);
     tb_done_tag.last <= last;
     tb_done_tag.drop <= drop;
     for (int i = 0; i < NUM_CHAINS; i++) tb_done_tag.exp[i] <= EXP_W'(exp_data[i]);
@@ -514,7 +522,11 @@ module tb_eq
   task automatic run_burst(bit [NUM_CHAINS-1:0] m, int faded_entry, string name, int mode = 0);
     int e, c, t0, lat, n_sym;
     int base_err;
+    int n_rel;
     base_err = errors;
+    n_rel = (mode == 0 || mode == 3 || mode == 4) ? 1 : 2;
+    rel_count = 0;
+    rel_pp_seen = '{0, 0};
     cfg.chain_mask = '0;
     cfg.chain_mask[NUM_CHAINS-1:0] = m;
     make_burst(m, faded_entry);
@@ -543,12 +555,34 @@ module tb_eq
     @(posedge i_clk);
     noise_vld <= 1'b0;
     @(posedge i_clk);
+
+    // takeover: W still belongs to the other slot until this slot's first tb_done arrives
+    if (mode == 4) begin
+      repeat (50) @(posedge i_clk);
+      if (eq_ready) begin
+        errors++;
+        $display("MISMATCH eq_ready high while the other slot owns W");
+      end
+      announce(1'b0, 1'b1, 1'b0);
+      t0 = cycle;
+      lat = 0;
+      while (!eq_ready && lat < 5000) begin
+        @(posedge i_clk);
+        lat++;
+      end
+      if (!eq_ready) begin
+        errors++;
+        $display("MISMATCH W not given up on a tb_done of the other slot");
+        $display("RESULT FAIL %0d mismatches, eq stalled", errors);
+        $finish;
+      end
+    end
     while (!eq_ready) @(posedge i_clk);
     for (e = 0; e < n_entries; e++) begin
       for (c = 0; c < NUM_CHAINS; c++) begin
         if (!m[c]) continue;
         est_vld   <= 1'b1;
-        est.slot  <= '0;
+        est.slot  <= SLOT_W'(burst_slot);
         est.entry <= ENTRY_W'(e);
         est.chain <= CHAIN_W'(c);
         est.a11   <= '{re: 16'(a_re[e][c][0]), im: 16'(a_im[e][c][0])};
@@ -564,12 +598,27 @@ module tb_eq
     repeat (200) @(posedge i_clk);
 
     // data symbols: mode 0 one symbol, mode 1 a held answer with a queued and a dropped
-    // symbol behind it, mode 2 a flush of the slot in mid-pass
-    rel_count = 0;
-    rel_pp_seen = '{0, 0};
-    n_sym = (mode == 1) ? 2 : 1;
-    announce(1'b0, mode == 0, 1'b0);
-    t0 = cycle;
+    // symbol behind it, mode 2 a flush of the slot in mid-pass, mode 3 a burst that stops
+    // before its last symbol, mode 4 a symbol announced before its slot's estimates, mode 5
+    // the second symbol announced in the clock that releases the first
+    n_sym = (mode == 1 || mode == 5) ? 2 : 1;
+    if (mode != 4) begin
+      announce(1'b0, mode == 0, 1'b0);
+      t0 = cycle;
+    end
+    if (mode == 5) begin
+      collisions = 0;
+      @(negedge i_clk);
+      while (!tb_rel_vld) @(negedge i_clk);
+      tb_done_vld = 1'b1;
+      tb_done_pp = 1'b1;
+      tb_done_tag = '0;
+      tb_done_tag.slot = SLOT_W'(burst_slot);
+      tb_done_tag.last = 1'b1;
+      for (int i = 0; i < NUM_CHAINS; i++) tb_done_tag.exp[i] = EXP_W'(exp_data[i]);
+      @(posedge i_clk);
+      tb_done_vld <= 1'b0;
+    end
     if (mode == 1) begin
       repeat (20) @(posedge i_clk);
       announce(1'b1, 1'b1, 1'b0);
@@ -586,7 +635,7 @@ module tb_eq
       announce(1'b1, 1'b1, 1'b0);
     end
     lat = 0;
-    while (rel_count < ((mode == 0) ? 1 : 2) && lat < 5000) begin
+    while (rel_count < n_rel && lat < 5000) begin
       @(posedge i_clk);
       lat++;
     end
@@ -595,7 +644,7 @@ module tb_eq
       errors++;
       $display("MISMATCH tone-buffer half never released");
     end
-    if (rel_count != ((mode == 0) ? 1 : 2) || (mode != 0 && rel_pp_seen[1] != 1)) begin
+    if (rel_count != n_rel || (n_rel == 2 && rel_pp_seen[1] != 1)) begin
       errors++;
       $display("MISMATCH %0d releases (pp1 %0d)", rel_count, rel_pp_seen[1]);
     end
@@ -612,9 +661,17 @@ module tb_eq
       errors++;
       $display("MISMATCH %0d data tones (%0d last) of %0d", dt_count, dt_last_seen, exp_dt * n_sym);
     end
-    if (!eq_ready) begin
+    if (mode == 3 && eq_ready) begin
+      errors++;
+      $display("MISMATCH eq_ready high while the stopped burst owns W");
+    end
+    if (mode != 3 && !eq_ready) begin
       errors++;
       $display("MISMATCH eq_ready low after the last symbol");
+    end
+    if (mode == 5 && collisions != 1) begin
+      errors++;
+      $display("MISMATCH tb_done and release met in %0d clocks, not 1", collisions);
     end
     $display("burst %s: %0d errors", name, errors - base_err);
   endtask
@@ -699,6 +756,19 @@ module tb_eq
     @(posedge i_clk);
     plan_vld <= 1'b0;
 
+    // slot 0 stops before its last symbol and keeps W, slot 1 takes W over with its first
+    // tb_done, then slot 1 announces a symbol in the clock that releases the previous one
+    run_burst(m, -1, "stopped", 3);
+    burst_slot = 1;
+    plan_vld <= 1'b1;
+    plan.slot <= 1'b1;
+    @(posedge i_clk);
+    plan_vld <= 1'b0;
+    plan.slot <= 1'b0;
+    run_burst(m, -1, "takeover", 4);
+    run_burst(m, -1, "release_push", 5);
+    burst_slot = 0;
+
     // data tones whose mirrors (3 and 11) are null, one training symbol, 4 chains, high SNR
     map_mode = 2;
     build_tables(1'b0);
@@ -727,6 +797,15 @@ module tb_eq
   initial begin
     #20ms;
     $display("RESULT FAIL timeout");
+    $finish;
+  end
+
+  // CYCLE WATCHDOG
+  // The whole test takes under 10,000 clocks, and the time limit above is never reached in
+  // the wall-clock limit of a run, so a stalled unit is caught here.
+  initial begin
+    repeat (500_000) @(posedge i_clk);
+    $display("RESULT FAIL cycle watchdog");
     $finish;
   end
 
