@@ -8,8 +8,9 @@ STD_LIB    = $(FLOW_HOME)/platforms/ihp-sg13g2/lib
 
 include $(ROOT)/syn/sram.mk
 
-# The flow runs on a copy of the RTL, because a long layout must not pick up
-# edits made to the tree while it runs.
+# Synthesis reads a copy of the RTL, because a long layout must not pick up
+# edits made to the tree while it runs. The copy keeps the file times, so the
+# flow skips synthesis when nothing has changed.
 define snapshot_rtl
 	@mkdir -p $(1)/src
 	@rm -rf $(1)/src/rtl
@@ -19,14 +20,13 @@ endef
 define run_orfs
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(1) \
-	  FGR_VERILOG_FILES="$(addprefix $(1)/src/,$(SYN_FILES))" \
+	  FGR_VERILOG_FILES="$(addprefix $(SYN_DIR)/src/,$(SYN_FILES))" \
 	  FGR_NUM_CHAINS=$(NUM_CHAINS) FGR_FFT_LOG2_MAX=$(FFT_LOG2_MAX) \
 	  NUM_CORES=$(JOBS) $(2)
 endef
 
 ORFS_RESULTS = $(1)/results/ihp-sg13g2/fgr_top/base
 ORFS_REPORTS = $(1)/reports/ihp-sg13g2/fgr_top/base
-ORFS_LOGS    = $(1)/logs/ihp-sg13g2/fgr_top/base
 
 # SYNTHESIS
 synth:
@@ -46,13 +46,16 @@ synth:
 	  sed 's/^ */make synth BUILD=$(BUILD): yosys /' | tee -a $(SYN_DIR)/summary.txt
 
 # LAYOUT
-pnr:
-	$(call snapshot_rtl,$(PNR_DIR))
-	@$(call run_orfs,$(PNR_DIR),route) > $(PNR_DIR)/orfs.log 2>&1 \
+# The layout starts from the netlist of make synth, so both report on the same
+# gates and the synthesis is not run twice.
+pnr: synth
+	@mkdir -p $(PNR_DIR)
+	@$(call run_orfs,$(PNR_DIR),route SYNTH_NETLIST_FILES=$(call ORFS_RESULTS,$(SYN_DIR))/1_2_yosys.v) \
+	  > $(PNR_DIR)/orfs.log 2>&1 \
 	  || { tail -40 $(PNR_DIR)/orfs.log; echo "pnr $(BUILD) FAIL (see $(PNR_DIR)/orfs.log)"; exit 1; }
 	@rm -f $(PNR_DIR)/pnr_report.txt
-	@$(call run_orfs,$(PNR_DIR),FGR_REPORT=$(PNR_DIR)/pnr_report.txt \
-	  run RUN_SCRIPT=$(ROOT)/syn/report_pnr.tcl) > $(PNR_DIR)/report.log 2>&1; \
+	@$(call run_orfs,$(PNR_DIR),run RUN_SCRIPT=$(ROOT)/syn/report_pnr.tcl FGR_REPORT=$(PNR_DIR)/pnr_report.txt) \
+	  > $(PNR_DIR)/report.log 2>&1; \
 	  test -s $(PNR_DIR)/pnr_report.txt \
 	  || { tail -40 $(PNR_DIR)/report.log; echo "pnr $(BUILD) FAIL report"; exit 1; }
 	@sed 's/^/make pnr BUILD=$(BUILD): /' $(PNR_DIR)/pnr_report.txt | tee $(PNR_DIR)/summary.txt

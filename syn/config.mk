@@ -1,0 +1,37 @@
+# DESIGN
+export DESIGN_NAME     = fgr_top
+export DESIGN_NICKNAME = fgr_top
+export PLATFORM        = ihp-sg13g2
+
+export VERILOG_FILES      = $(FGR_VERILOG_FILES)
+export VERILOG_TOP_PARAMS = NUM_CHAINS $(FGR_NUM_CHAINS) FFT_LOG2_MAX $(FGR_FFT_LOG2_MAX)
+export VERILOG_DEFINES    = -D FGR_SRAM_MACROS
+export SDC_FILE           = $(DESIGN_DIR)/constraint.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# SRAM MACROS
+include $(dir $(DESIGN_CONFIG))sram.mk
+
+export ADDITIONAL_LEFS      = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS      = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_TYP_LIBS  = $(ADDITIONAL_LIBS)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_GDS       = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+
+# TIMING
+export CORNERS           = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+
+# FLOORPLAN
+# The core is sized from the cell and macro area, and it sits 20 um inside the
+# die because the IHP power ring needs that margin.
+export CORE_UTILIZATION = 40
+export CORE_MARGIN      = 20
+export PDN_TCL          = $(DESIGN_DIR)/pdn.tcl
+export MACRO_PLACE_HALO = 20 20
+export PLACE_DENSITY    = 0.60
+export TNS_END_PERCENT  = 100

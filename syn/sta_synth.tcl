@@ -1,0 +1,34 @@
+# SLOW CORNER SETUP
+foreach lib $::env(FGR_SLOW_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(FGR_NETLIST)
+link_design fgr_top
+read_sdc $::env(FGR_SDC)
+
+# REPORTS
+set report $::env(FGR_REPORT)
+report_checks -path_delay max -group_path_count 5 -fields {fanout slew cap} -digits 3 > $report
+report_tns -digits 3 >> $report
+
+# The reset net and the enables of wide registers are not buffered until
+# placement, so register-to-register paths are reported apart from the paths
+# that begin at the reset port.
+set data_from [all_registers -clock_pins]
+foreach port [all_inputs -no_clocks] {
+  if {[get_property $port name] ne "i_rst_n"} {
+    lappend data_from $port
+  }
+}
+report_checks -path_delay max -from $data_from -group_path_count 5 -digits 3 >> $report
+
+set all_slack  [worst_slack -max]
+set data_paths [find_timing_paths -path_delay max -from $data_from -group_path_count 1]
+set data_slack [get_property [lindex $data_paths 0] slack]
+set cells      [llength [get_cells *]]
+set macros     [llength [get_cells -filter "ref_name =~ RM_IHPSG13_*" *]]
+
+puts [format "SLACK_ALL %.3f" $all_slack]
+puts [format "SLACK_DATA %.3f" $data_slack]
+puts "CELLS $cells"
+puts "MACROS $macros"
