@@ -21,3 +21,4 @@ rtl/lib/sram/fgr_sram_2p_core.sv
 rtl/lib/fgr_ram_1p.sv
 rtl/lib/fgr_ram_2p.sv
 dv/unit/ram/ram_bench.sv
+dv/unit/ram/tb_ram.sv
