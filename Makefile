@@ -24,13 +24,17 @@ RTL_F     := $(ROOT)/rtl/$(BUILD).f
 PYTHON    ?= python3
 VERILATOR ?= verilator
 
+# Simulation builds leave lint warnings to make lint. UNOPTFLAT only reports a
+# slower evaluation order of split vectors.
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
           -Wno-UNOPTFLAT --x-assign unique --x-initial unique \
           -O2 -CFLAGS -O1 -CFLAGS -march=x86-64
 
-
+ifeq ($(wildcard dv/tests/$(BUILD).list),)
+  $(error dv/tests/$(BUILD).list is missing)
+endif
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
-TOP_TESTS  := $(shell cat dv/tests/$(BUILD).list 2>/dev/null)
+TOP_TESTS  := $(shell cat dv/tests/$(BUILD).list)
 
 .PHONY: lint test elab synth pnr clean unit-% top-%
 
