@@ -189,12 +189,18 @@ after eq has released it. The head is handled in order:
    in the clock after the head entered the queue at the earliest, and accepts
    ``i_sym_go`` or ``i_sym_drop`` from the next clock on, however late it comes.
    On drop the half is released with no output.
-3. On go one walk visits entries 0 to i_sc_count-1. Pilot outputs go to pilot
-   as they are made. Data outputs enter the output buffer, which holds them
-   until the phase and slope (``i_pc_vld``) of this symbol have arrived. With
-   i_sc_pilots = 0 the phase and slope are zero and nothing waits.
-4. The walk pauses while the phase is unknown and the buffer holds 20 or more
-   outputs, so the buffer never overflows for any tone map.
+3. On go a pilot pass visits entries 0 to i_sc_pilots-1 and sends their pilot
+   outputs to pilot as they are made, and nothing else. A data pass then visits
+   entries 0 to i_sc_count-1, so the pilot entries are visited twice, and its
+   data outputs enter the output buffer, which holds them until the phase and
+   slope (``i_pc_vld``) of this symbol have arrived. Pilot tones of the data pass
+   produce no output. With i_sc_pilots = 0 there is no pilot pass, the phase and
+   slope are zero and nothing waits.
+4. The data pass pauses while the phase is unknown and the buffer holds 20 or
+   more outputs, so the buffer never overflows. Every pilot has been sent before
+   the data pass starts, so the phase always comes and the pause always ends. A
+   single walk that also buffered the data tones of pilot entries stalled for
+   good on a tone map with more than 20 data tones in its pilot entries.
 5. The half is released, and the next head can request, in the clock after the
    walk has ended, the buffer is empty and the last buffered output has entered
    the rotation. A symbol that has entered the walk is always finished, also
@@ -247,21 +253,22 @@ the schedule and the pilot values from the tone map.
 Timing
 ------
 
-When the phase arrives before the walk ends, which it does whenever the pilot
-entries are few, the last data tone leaves 29 clocks after the last entry of
-the walk. ``make test TEST=eq`` (BUILD=large) measures the time from
+When the phase arrives before the data pass ends, which it does whenever the
+pilot entries are few, the last data tone leaves 29 clocks after the last entry
+of the data pass. ``make test TEST=eq`` (BUILD=large) measures the time from
 ``i_tb_done_vld`` to the last ``o_dt_vld`` with ctl's shortest answer of two
 clocks:
 
 =========================================================  ======
 case                                                       clocks
 =========================================================  ======
-N = 64, four chains, every tone used (33 entries)          161
-N = 64, four chains, 26 entries                            133
+N = 64, four chains, every tone used (33 entries)          169
+N = 64, four chains, 26 entries                            145
 =========================================================  ======
 
-The 161 clocks contain the 132 clocks of the walk, the request and answer
-(3 clocks) and the pipeline (26 clocks, of which 18 are the CORDIC).
+The 169 clocks contain the 132 clocks of the data pass, the pilot pass over the
+two pilot entries (8 clocks), the request and answer (3 clocks) and the
+pipeline (26 clocks, of which 18 are the CORDIC).
 
 Not built
 ---------

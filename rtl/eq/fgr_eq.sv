@@ -263,14 +263,19 @@ module fgr_eq
   fgr_pcorr_t             pc_r;
   logic                   pc_got_r;
   logic       [FIFO_AW:0] fifo_count_r;
+  logic                   walk_pil_r;  // pilot pass
+  logic       [ENTRY_W:0] walk_count;
 
-  // Hold the walk while the phase is unknown and the output buffer could fill.
+  // The pilot entries are walked twice, first for their pilots alone and then with the data
+  // entries for their data tones. A single walk could fill the output buffer with data tones of
+  // pilot entries before the last pilot is sent, and the phase it waits for would never come.
   assign walk_on = (sym_r == SY_WALK);
-  assign walk_stall = !pc_got_r && (32'(fifo_count_r) + FIFO_MARGIN >= FIFO_DEPTH);
-  assign walk_read = walk_on && !walk_stall && (walk_j_r < chain_count) && (walk_e_r < i_sc_count);
+  assign walk_count = walk_pil_r ? i_sc_pilots : i_sc_count;
+  assign walk_stall = !walk_pil_r && !pc_got_r && (32'(fifo_count_r) + FIFO_MARGIN >= FIFO_DEPTH);
+  assign walk_read = walk_on && !walk_stall && (walk_j_r < chain_count) && (walk_e_r < walk_count);
   assign walk_entry_end = (walk_j_r == entry_clocks - 1'b1);
   assign walk_done = walk_on && !walk_stall &&
-      ((walk_e_r >= i_sc_count) || (walk_entry_end && walk_e_r + 1'b1 == i_sc_count));
+      ((walk_e_r >= walk_count) || (walk_entry_end && walk_e_r + 1'b1 == walk_count));
 
   logic solving_r;
 
@@ -332,6 +337,7 @@ module fgr_eq
   // READ PIPELINE CONTROL
   typedef struct packed {
     logic               vld;
+    logic               pil_pass;
     logic               first;
     logic               last;
     logic [CHAIN_W-1:0] chain;
@@ -352,6 +358,7 @@ module fgr_eq
   always_comb begin
     d0 = '{
         vld: walk_read,
+        pil_pass: walk_pil_r,
         first: walk_j_r == '0,
         last: walk_j_r == chain_count - 1'b1,
         chain: rd_chain,
@@ -582,6 +589,9 @@ module fgr_eq
       ser_tone = TONE_W'(n_tones - (TONE_W + 1)'(d6.sc.k));
     end
     ser_pil = ser_hi ? (ser_ctl.sc.kind_hi == TONE_PILOT) : (ser_ctl.sc.kind_lo == TONE_PILOT);
+
+    // The pilot pass sends pilots only, and the data pass data tones only.
+    ser_vld = ser_vld && (ser_pil == ser_ctl.pil_pass);
   end
 
   always_ff @(posedge i_clk) begin
@@ -783,6 +793,7 @@ module fgr_eq
       sym_r <= SY_IDLE;
       walk_e_r <= '0;
       walk_j_r <= '0;
+      walk_pil_r <= 1'b0;
       pc_r <= '0;
       pc_got_r <= 1'b0;
       pil_first_r <= 1'b0;
@@ -842,6 +853,7 @@ module fgr_eq
           end else if (i_sym_go) begin
             walk_e_r <= '0;
             walk_j_r <= '0;
+            walk_pil_r <= (i_sc_pilots != '0);
             pil_first_r <= 1'b1;
             pc_r <= '0;
             pc_got_r <= (i_sc_pilots == '0);
@@ -849,7 +861,11 @@ module fgr_eq
           end
         end
         SY_WALK: begin
-          if (walk_done) begin
+          if (walk_done && walk_pil_r) begin
+            walk_e_r   <= '0;
+            walk_j_r   <= '0;
+            walk_pil_r <= 1'b0;
+          end else if (walk_done) begin
             sym_r <= SY_END;
           end else if (!walk_stall) begin
             if (walk_entry_end) begin

@@ -110,9 +110,12 @@ found by a test or by reasoning.
 - `eq` unit test (small build) fails in cases flush, stopped, takeover and
   full_map: with one chain single tones are 35 to 250 LSB off the testbench
   model. The cause is not found.
-- `burst_rand` with seeds 2 and 6, outside the test lists, failed before the
-  last est change. Seed 2 (large build, N = 512) ended both bursts ABORTED with
-  cause BUF_OVR, which is not diagnosed.
+- `burst_rand SEED=2` (large build, outside the test lists) fails on its third
+  burst: the record's corrector w, noise and EVM differ from the model (chain 1
+  w 0x0414ff53 against 0xffe50021). Not diagnosed. Its first two bursts, N = 512
+  with 38 pilot entries, stalled the equalizer before the pilot pass was split
+  from the data pass and now end DONE as expected. No unit test has such a map
+  yet.
 - Not built: the decision-directed LMS, smoothing of the image ratio (DR-9), the
   image rotation between symbols in the LS weights and the data pass (DR-1), the
   pilot loop filter to the NCO and the drift and slip outputs (their valids stay
