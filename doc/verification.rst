@@ -283,79 +283,44 @@ Results
 -------
 
 The table gives one run of each list, ``make test BUILD=large PAR=4`` and
-``make test BUILD=small PAR=4`` with seed 1 and ``OUT`` set to a private folder, on
-the RTL as it stood at the end of this round. In every test the trigger, the
-qualification, the timing point, the windows with their base and leads, w, the CFO
-and the noise equal the model, so fe, det, cfo, sync and ctl agree bit for bit with
-it on these bursts. The causes are abbreviated:
-
-- late phase: the phase of a training symbol after the first reaches est after that
-  symbol's first tones, which gives LLR, EVM and ratio differences of a few LSBs
-  (see the back-end model note). In every test marked so, ``+diag_late_tph=18``
-  removes every scoreboard mismatch, which shows that nothing else differs;
-- R-2: the review case's own check of 45 dB total rejection fails, whatever the
-  model says.
+``make test BUILD=small PAR=4`` with seed 1, after est was changed to hold training
+tones until their symbol's phase is known. Before that change the phase of a
+training symbol after the first could reach est after the symbol's first tones,
+and most tests differed from the model by a few LSBs (``+diag_late_tph`` imitates
+that fault in the model and is never set in the lists). In every passing test the
+trigger, the qualification, the timing point, the windows with their base and
+leads, w, the CFO, the noise, every LLR and every record field equal the model.
 
 ================  ==============================  ==============================
 test              large                           small
 ================  ==============================  ==============================
-burst_bpsk        fail: late phase                fail: late phase
-burst_qpsk        fail: late phase                fail: late phase
-burst_qam16       fail: late phase                fail: late phase
-burst_qam64       fail: late phase                fail: late phase
-burst_qam256      fail: late phase                fail: late phase
+burst_bpsk        pass                            pass
+burst_qpsk        pass                            pass
+burst_qam16       pass                            pass
+burst_qam64       pass                            pass
+burst_qam256      pass                            pass
 timeout           pass                            pass
 backpressure      pass                            pass
-reset_mid         fail: late phase                fail: late phase
+reset_mid         pass                            pass
 burst_rand        pass                            pass
 latency           pass                            pass
-iq_sweep          pass                            fail: late phase
+iq_sweep          pass                            pass
 reg_access        pass                            pass
 gain_step         pass                            pass
-window_edge       pass                            fail: late phase
-back_to_back      pass                            fail: late phase
-truncated         pass                            fail: late phase
-first_burst_cfo   fail: R-2, 24.3 to 28.3 dB      fail: R-2, 24.3 dB; late phase
-cfo_edge          pass                            fail: late phase
-abort_mid         pass                            fail: late phase
-flush_mid         pass                            fail: late phase
+window_edge       pass                            pass
+back_to_back      pass                            pass
+truncated         pass                            pass
+first_burst_cfo   fail: R-2, 24.3 to 28.3 dB      fail: R-2, 24.3 dB
+cfo_edge          pass                            pass
+abort_mid         pass                            pass
+flush_mid         pass                            pass
 ================  ==============================  ==============================
 
-Whether the fault shows depends on how long fft is still busy with the previous
-training symbol. In ``burst_qam16`` (N = 64, cp = 16) with four enabled chains the
-phase of symbol 1 arrives 38 clocks before that symbol's first tone, and the test
-passes. With one enabled chain it arrives 18 or 19 clocks after the first tone,
-and with ``+chain_mask=3`` or ``7`` it arrives during chain 0's first 19 tones, so
-those runs fail. ``+diag_late_tph`` models the single-chain case only.
+``first_burst_cfo`` fails on the review case's own check of 45 dB total image
+rejection, and is listed in ``dv/tests/known_failures.txt``. Outside the lists,
+``burst_rand`` passed with seeds 3, 4, 5 and 7 in both builds before the est
+change and with seed 6 in the large build after it. With seed 2 (large build) the
+third burst differs from the model in the corrector w, the noise and the EVM.
 
-The self-test passes after the model changes of this round: no bit error in the
-transmitter round trip, and DONE with every LLR sign right for the five modulations
-through the whole model.
-
-``burst_rand`` was also run outside the lists with seeds 2 to 7 in both builds.
-Seeds 3, 4, 5 and 7 pass in both, and seed 2 passes in the small build. Seed 6
-(N = 128, cp = 32, n_train = 4) fails in both builds by the late phase, which
-reaches est 9 clocks after the first tone of each later training symbol in the
-small build. Seed 2 in the large build (N = 512, cp = 34, chain_mask = 0xA,
-n_train = 4, then a second burst with n_train = 2) ends both bursts ABORTED with
-cause BUF_OVR after the second data window and before any LLR, where the model
-expects DONE with 6 and 10 symbols.
-
-Figures of that run:
-
-=====================================  ===========================  ===============================================
-figure                                 value                        make target
-=====================================  ===========================  ===============================================
-latency, N = 64, cp = 8, full map      266 clocks (limit 576)       ``make test BUILD=small TEST=latency``
-same, four chains                      548 clocks (limit 576)       ``make test BUILD=large TEST=latency``
-image rejection, corrector alone,      40.9, 39.9, 40.4, 39.9 dB    ``make test BUILD=large TEST=iq_sweep``
-1 dB and 2° per chain as above
-same, with the residual ratio          55.0, 55.2, 64.0, 56.1 dB    ``make test BUILD=large TEST=iq_sweep``
-removed (target 45 dB)
-first burst after reset at 200 kHz     24.3, 26.7, 28.3, 25.9 dB    ``make test BUILD=large TEST=first_burst_cfo``
-(image columns off, target 45 dB)
-=====================================  ===========================  ===============================================
-
-The first burst after reset meets the corrector after fewer gated samples than the
-fe section gives for 45 dB (about 16,000 on average), and at 200 kHz the image
-columns are off, so nothing removes the rest.
+The self-test passes: no bit error in the transmitter round trip, and DONE with
+every LLR sign right for the five modulations through the whole model.
