@@ -52,7 +52,7 @@ Each figure names the make target that measured it (seed 1).
 
 | figure | result | target | make target |
 | --- | --- | --- | --- |
-| latency, last sample of a symbol to its last LLR, N 64, cp 8, four chains, full map | 548 clocks | 576 | `make test BUILD=large TEST=latency` |
+| latency, last sample of a symbol to its last LLR, N 64, cp 8, four chains, full map | 556 clocks | 576 | `make test BUILD=large TEST=latency` |
 | same, small build, one chain | 266 clocks | 576 | `make test BUILD=small TEST=latency` |
 | FFT SQNR, full-scale tones, N 64 to 512, worst | 70.6 dB | 70 dB | `make test BUILD=large TEST=fft` |
 | detection at 6 dB, 2,000 STF bursts | 2,000 of 2,000 | 99% | `make test TEST=det PLUSARGS=+bursts_6db=2000` |
