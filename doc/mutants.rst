@@ -241,3 +241,8 @@ Waivers and open rows
   leaves the first and valid flags unmatched. It proved about 1,050 of the 6,526
   partitions of fgr_eq_solve in 15 minutes with no failure and was then stopped, so
   the proof is not complete and the row is waived.
+- m09 survived the CI run after est was changed to form its moments during
+  training, because the drain condition then only sets the clock at which est
+  decides img_off and the shift. The case ``ntrain*_inc_late`` of ``tb_est``
+  changes the NCO increment ten clocks after the last training tone, before the
+  documented decision clock, and kills it.

@@ -352,6 +352,7 @@ module tb_est
   endfunction
 
   localparam int LATE_NEVER = 100000;
+  localparam int NO_INC_LATE = 32'h7fff_ffff;
   localparam int HOLD_DEPTH = 128;
 
   task automatic drive_late_phase(int t, int late, int since, ref bit sent);
@@ -368,8 +369,10 @@ module tb_est
   // RUN ONE BURST
   // late: clocks from the first tone of symbol t >= 1 to its phase, -1 for a phase
   // written ahead of the symbol, LATE_NEVER for one that arrives only after the burst
+  // inc_late, when set, replaces inc ten clocks after the last training tone, before the
+  // clock in which est decides img_off
   task automatic run_burst(int n_train, int inc, bit [NUM_CHAINS-1:0] m, string name,
-                           bit shuffle = 0, int late = -1);
+                           bit shuffle = 0, int late = -1, int inc_late = NO_INC_LATE);
     int beats, expect_beats, base, cyc, since, late_before;
     bit sent;
     int order[N];
@@ -380,6 +383,7 @@ module tb_est
     cfg.chain_mask = '0;
     cfg.chain_mask[NUM_CHAINS-1:0] = m;
     nco_inc = NCO_W'(inc);
+    if (inc_late != NO_INC_LATE) inc = inc_late;
     wo = (n_train == 1) || (inc > int'(cfg.img_cfo_limit)) || (-inc > int'(cfg.img_cfo_limit));
     make_training(n_train);
     if (late == LATE_NEVER) begin
@@ -441,6 +445,7 @@ module tb_est
       end
       tone_vld <= 1'b0;
       for (int i = 0; i < 30 || (!sent && late != LATE_NEVER); i++) begin
+        if (i == 10 && t == n_train - 1 && inc_late != NO_INC_LATE) nco_inc = NCO_W'(inc_late);
         drive_late_phase(t, late, since, sent);
         @(posedge i_clk);
         since++;
@@ -572,6 +577,7 @@ module tb_est
       if (nt > 1) begin
         run_burst(nt, 52429, m, $sformatf("ntrain%0d_62k5", nt), 1'b0, -1);
         run_burst(nt, -157286, m, $sformatf("ntrain%0d_m187k5", nt), 1'b0, -1);
+        run_burst(nt, 0, m, $sformatf("ntrain%0d_inc_late", nt), 1'b0, -1, 52429);
         run_burst(nt, 0, m, $sformatf("ntrain%0d_shuffled", nt), 1'b1, -1);
       end
     end
