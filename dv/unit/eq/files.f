@@ -1,3 +1,4 @@
+dv/lib/fgr_tb_math_pkg.sv
 rtl/lib/fgr_ram_1p.sv
 rtl/lib/fgr_ram_2p.sv
 rtl/lib/fgr_div.sv

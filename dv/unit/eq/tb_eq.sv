@@ -1,13 +1,13 @@
 // Unit testbench of fgr_eq against a double-precision MMSE model.
 module tb_eq
   import fgr_pkg::*;
+  import fgr_tb_math_pkg::*;
 #(
     parameter int NUM_CHAINS   = 4,
     parameter int FFT_LOG2_MAX = 9
 );
 
   localparam int N = 64;
-  localparam real PI = 3.14159265358979323846;
 
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
@@ -148,44 +148,6 @@ module tb_eq
   endtask
 
   // MODEL STATE
-  typedef struct {
-    real re;
-    real im;
-  } cx_t;
-
-  function automatic cx_t cx(real re, real im);
-    cx_t r;
-    r.re = re;
-    r.im = im;
-    return r;
-  endfunction
-  function automatic cx_t cadd(cx_t a, cx_t b);
-    return cx(a.re + b.re, a.im + b.im);
-  endfunction
-  function automatic cx_t cmul(cx_t a, cx_t b);
-    return cx(a.re * b.re - a.im * b.im, a.re * b.im + a.im * b.re);
-  endfunction
-  function automatic cx_t cconj(cx_t a);
-    return cx(a.re, -a.im);
-  endfunction
-  function automatic cx_t cscale(cx_t a, real s);
-    return cx(a.re * s, a.im * s);
-  endfunction
-  function automatic cx_t uv(fgr_uv_e code);
-    case (code)
-      UV_P1:   return cx(1, 0);
-      UV_M1:   return cx(-1, 0);
-      UV_PJ:   return cx(0, 1);
-      default: return cx(0, -1);
-    endcase
-  endfunction
-  function automatic real gauss();
-    real u1, u2;
-    u1 = ($urandom_range(1, 1000000)) / 1000001.0;
-    u2 = ($urandom_range(0, 1000000)) / 1000001.0;
-    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
-  endfunction
-
   // A per (entry, chain): a[0]=a11, a[1]=a12, a[2]=a21, a[3]=a22, as sent (integers)
   int        a_re      [         N] [MAX_CHAINS] [4];
   int        a_im      [         N] [MAX_CHAINS] [4];
