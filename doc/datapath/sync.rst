@@ -81,14 +81,24 @@ search uses M(s) for s from L-127 to L, complete after sample time L+63:
    earliest s that reaches it.
 2. The search fails when ``64·P <= 3·ΣM``, with ΣM the sum of M(s) over the same 64
    starts, so the peak must exceed three times the mean (TIM_RATIO = 3).
-3. The first path f is the earliest s in sp - fp_window to sp with
+3. The candidate f1 is the earliest s in sp - fp_window to sp with
    ``16·M(s) > fp_frac·P``. sp itself always qualifies.
-4. ``T = f - backoff``.
+4. The first path is ``f = max(f1, sp - cp + 1 + backoff)``.
+5. ``T = f - backoff``.
 
-The metric has sidelobes near the peak, highest for N > 64 where the template covers
-only part of the body. In our runs sidelobes 9 and 11 samples before the body passed
-6/16 of the peak, so we run with fp_frac of at least 6 and fp_window no larger than
-cp.
+Step 4 keeps T inside the prefix of the strongest path (``T >= sp - cp + 1``)
+whatever passes step 3, so a sidelobe can move T only as far as the start of that
+prefix. The metric has sidelobes near the peak, highest for N > 64 where the
+template covers only part of the body, and they can pass step 3 at any fp_frac
+that still finds a weak first path. T is no later than the body start b of the
+first path as long as two conditions hold:
+
+- the strongest path is less than cp samples behind b (``sp - b < cp``)
+- f1 is at most backoff samples behind b, which is true when the first path passes
+  step 3 or when the strongest path is at most backoff samples behind b
+
+Firmware should therefore set backoff to at least the delay spread it expects
+between the first and the strongest path. fp_window may exceed cp.
 
 M(L) is produced 2 clocks after the end of sample time L+63. o_tim_vld (with
 o_tim = T and o_tim_slot) or o_tim_fail pulses exactly 8 clocks after the end of
