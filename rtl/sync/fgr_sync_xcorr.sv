@@ -326,9 +326,12 @@ module fgr_sync_xcorr
 
   logic [THR_W-1:0] threshold;
   logic [ HIST_W:0] fp_last;
+  logic [   CP_W:0] fp_limit;  // index of sp - cp + 1 + backoff
 
   assign threshold = THR_W'(i_cfg.fp_frac) * THR_W'(peak_r);
-  assign fp_last   = {1'b0, peak_idx_r} + (HIST_W + 1)'(i_cfg.fp_window);
+  assign fp_last = {1'b0, peak_idx_r} + (HIST_W + 1)'(i_cfg.fp_window);
+  assign fp_limit  = (CP_W + 1)'(peak_idx_r) + (CP_W + 1)'(i_cfg.cp)
+                   - (CP_W + 1)'(i_cfg.backoff) - (CP_W + 1)'(1'b1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -353,7 +356,9 @@ module fgr_sync_xcorr
       for (int j = 0; j < HIST; j++) begin
         if (qual_r[j]) idx = HIST_W'(unsigned'(j));
       end
-      first_idx_r <= idx;
+
+      // a candidate further back than the prefix of the strongest path allows is held there
+      first_idx_r <= ((CP_W + 1)'(idx) > fp_limit) ? HIST_W'(fp_limit) : idx;
     end
   end
 

@@ -153,6 +153,16 @@ module tb_sync
   int body_start;  // first body sample of training symbol 0
   logic [NUM_CHAINS-1:0] mask;
   int phase_at[MAX_S];  // NCO phase of every sample time that reached cfo
+  bit four_tap;  // random four-tap channel instead of the two-path one
+  int clamped;  // first paths held at the prefix of the strongest path
+  int sweep_cases;
+  int into_prefix_min;  // body start minus T over the sweep
+  int into_prefix_max;
+  int stream_delay_max;  // o_cpc_vld after the symbol, timing known before its tail
+  int late_delay_max;  // the same after the timing result, less four clocks per product
+  int backoff;
+  int fp_frac;
+  int fp_window;
 
   // recorded events
   int tim_count;
@@ -193,6 +203,12 @@ module tb_sync
   endfunction
 
   // BURST GENERATION
+  function automatic int saturate(real value);
+    if (value > 32767.0) return 32767;
+    if (value < -32768.0) return -32768;
+    return int'(value);
+  endfunction
+
   real sig_re[MAX_S];
   real sig_im[MAX_S];
 
@@ -241,11 +257,17 @@ module tb_sync
     end
   endtask
 
-  // Two-path channel: first path 0.5 at delay 0, main path 1.0 at delay 5.
+  // Two-path channel: first path 0.5 at delay 0, main path 1.0 at delay 5. The four-tap
+  // channel draws Rayleigh taps at delays 0 to 3 with powers 0.5, 0.25, 0.15 and 0.1 per chain.
   task automatic make_burst(bit with_ltf);
-    int ltf [];
+    int ltf[];
     int pos;
     int s_re[16] = '{0, -1, -1, 1, 1, 1, 1, 0, 0, 0, 1, -1, 1, -1, -1, 1};
+
+    real power[4] = '{0.5, 0.25, 0.15, 0.1};
+    real tap_re[NUM_CHAINS][4];
+    real tap_im[NUM_CHAINS][4];
+
     ltf = new[n_fft];
     for (int k = 0; k < n_fft; k++) ltf[k] = int'($urandom % 4);
     for (int s = 0; s < MAX_S; s++) begin
@@ -277,6 +299,12 @@ module tb_sync
       template_taps[2*t]   = sig_re[body_start+t] < 0.0;
       template_taps[2*t+1] = sig_im[body_start+t] < 0.0;
     end
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      for (int l = 0; l < 4; l++) begin
+        tap_re[c][l] = four_tap ? gauss() * $sqrt(power[l] / 2.0) : 0.0;
+        tap_im[c][l] = four_tap ? gauss() * $sqrt(power[l] / 2.0) : 0.0;
+      end
+    end
     for (int s = 0; s < MAX_S; s++) begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
         real g;
@@ -287,12 +315,22 @@ module tb_sync
         real hi;
         g = 1.0 - 0.15 * c;
         p = 1.1 * c + 2.0 * PI * chan_cfo * s / 20.0e6;
-        hr = 0.5 * sig_re[s] + (s >= 5 ? sig_re[s-5] : 0.0);
-        hi = 0.5 * sig_im[s] + (s >= 5 ? sig_im[s-5] : 0.0);
+        if (four_tap) begin
+          g  = 1.0;
+          hr = 0.0;
+          hi = 0.0;
+          for (int l = 0; l < 4 && l <= s; l++) begin
+            hr += tap_re[c][l] * sig_re[s-l] - tap_im[c][l] * sig_im[s-l];
+            hi += tap_re[c][l] * sig_im[s-l] + tap_im[c][l] * sig_re[s-l];
+          end
+        end else begin
+          hr = 0.5 * sig_re[s] + (s >= 5 ? sig_re[s-5] : 0.0);
+          hi = 0.5 * sig_im[s] + (s >= 5 ? sig_im[s-5] : 0.0);
+        end
         re = g * (hr * $cos(p) - hi * $sin(p)) + 30.0 * gauss();
         im = g * (hr * $sin(p) + hi * $cos(p)) + 30.0 * gauss();
-        raw_re[s][c] = int'(re);
-        raw_im[s][c] = int'(im);
+        raw_re[s][c] = saturate(re);
+        raw_im[s][c] = saturate(im);
       end
     end
   endtask
@@ -527,13 +565,14 @@ module tb_sync
   task automatic run_case(int log2n, int cp, int ntrain, int nsym, int slot, bit with_ltf,
                           int acq_at, string label, int slip_at = -1, int slip_slot = 0,
                           bit slip_late = 1'b1, int flush_at = -1, real cfo_hz = 0.0,
-                          bit through_cfo = 1'b0, int chains = -1);
+                          bit through_cfo = 1'b0, int chains = -1, bit random_channel = 1'b0);
     int e;
     int a;
     int peak;
     int sp;
     int total;
     int fp;
+    int candidate;
     int t_exp;
     int last_start;
     int u_tim;
@@ -544,6 +583,14 @@ module tb_sync
     int flush_cycle;
     int shift;
     int expect_wins;
+
+    // the sweep sets backoff, fp_frac and fp_window itself
+    four_tap = random_channel;
+    if (!random_channel) begin
+      backoff   = cp / 2;
+      fp_frac   = 6;
+      fp_window = cp < 16 ? cp : 16;
+    end
 
     n_fft          = 1 << log2n;
     n_cp           = cp;
@@ -557,9 +604,9 @@ module tb_sync
     mask           = (chains < 0) ? '1 : NUM_CHAINS'(chains);
     cfg.chain_mask = 4'(mask);
     cfg.stf_reps   = 5'(STF_REPS);
-    cfg.fp_frac    = 4'd6;
-    cfg.fp_window  = 6'(cp < 16 ? cp : 16);
-    cfg.backoff    = 6'(cp / 2);
+    cfg.fp_frac    = 4'(fp_frac);
+    cfg.fp_window  = 6'(fp_window);
+    cfg.backoff    = 6'(backoff);
     chan_cfo       = cfo_hz;
     via_cfo        = through_cfo;
     make_burst(with_ltf);
@@ -653,13 +700,18 @@ module tb_sync
     end
     pass_exp = 64 * longint'(peak) > 3 * longint'(total);
     fp = sp;
-    for (int s = sp - (cp < 16 ? cp : 16); s <= sp; s++) begin
-      if (16 * metric(s) > 6 * peak) begin
+    for (int s = sp - fp_window; s <= sp; s++) begin
+      if (16 * metric(s) > fp_frac * peak) begin
         fp = s;
         break;
       end
     end
-    t_exp = fp - cp / 2;
+    candidate = fp;
+    if (fp < sp - cp + 1 + backoff) begin
+      fp = sp - cp + 1 + backoff;
+      clamped++;
+    end
+    t_exp = fp - backoff;
     u_tim = last_start + 65;
     if (acq_at > last_start + 63) begin
       pass_exp = 1'b0;
@@ -669,6 +721,7 @@ module tb_sync
     if (tim_ok != int'(pass_exp))
       fail($sformatf("%s: timing pass %0d, model %0d", label, tim_ok, pass_exp));
     if (tim_slot_seen != slot) fail($sformatf("%s: timing slot %0d", label, tim_slot_seen));
+    if (!pass_exp && random_channel) fail($sformatf("%s: no timing peak in the model", label));
     if (!pass_exp) begin
       if (win_count != 0 || cpc_count != 0)
         fail($sformatf("%s: windows after a failed search", label));
@@ -678,8 +731,15 @@ module tb_sync
     if (tim_value != t_exp) fail($sformatf("%s: T %0d, model %0d", label, tim_value, t_exp));
     if (tim_cycle != se_cycle[last_start+63] + 8)
       fail($sformatf("%s: timing result off its clock", label));
-    $display("MEASURE %s_first_path_offset %0d peak_offset %0d peak_to_mean %0.2f", label,
-             fp - body_start, sp - body_start, 64.0 * peak / total);
+    $display(
+        "MEASURE %s_first_path_offset %0d candidate_offset %0d peak_offset %0d timing_offset %0d peak_to_mean %0.2f",
+        label, fp - body_start, candidate - body_start, sp - body_start, t_exp - body_start,
+        64.0 * peak / total);
+    if (random_channel) begin
+      into_prefix_min = (body_start - t_exp < into_prefix_min) ? body_start - t_exp : into_prefix_min;
+      into_prefix_max = (body_start - t_exp > into_prefix_max) ? body_start - t_exp : into_prefix_max;
+      sweep_cases++;
+    end
     if (t_exp <= body_start - cp || t_exp > body_start) begin
       fail($sformatf(
            "%s: timing point %0d outside the prefix of the body at %0d", label, t_exp, body_start));
@@ -736,7 +796,8 @@ module tb_sync
 
       // delay from the end of the last sample time to o_win_vld
       delay = win_cycle[s] - se_cycle[wend];
-      if (s == 0) begin
+      if (random_channel) begin
+      end else if (s == 0) begin
         $display("MEASURE %s_win0_delay %0d clocks (%0.2f sample times)", label, delay,
                  delay / 4.0);
       end else if (slip_cycle < 0 && flush_cycle < 0) begin
@@ -777,18 +838,20 @@ module tb_sync
       int ready;
       int q;
       int got;
-      q = -1;
+      int skip;
+      q    = -1;
+      skip = sp - fp < cp / 2 ? sp - fp : cp / 2;
       for (int t = 0; t < ntrain; t++) begin
         longint re;
         longint im;
         int p;
         fgr_corr_t exp_c;
-        p  = t_exp + cp / 2 - cp + t * sym_len;
+        p  = t_exp + backoff - cp + t * sym_len;
         re = 0;
         im = 0;
         for (int c = 0; c < NUM_CHAINS; c++) begin
           if (!mask[c]) continue;
-          for (int k = (sp - fp < cp / 2 ? sp - fp : cp / 2); k < cp; k++) begin
+          for (int k = skip; k < cp; k++) begin
             longint ar;
             longint ai;
             longint br;
@@ -813,12 +876,27 @@ module tb_sync
                exp_c.im
                ));
         end
+
+        // o_cpc_vld after the end of the symbol, or after the timing result if that is later
+        if (t < cpc_count) begin
+          int from;
+          int delay;
+          from  = se_cycle[p+n_fft+cp-1] > tim_cycle ? se_cycle[p+n_fft+cp-1] : tim_cycle;
+          delay = cpc_cycle[t] - from;
+          if (tim_cycle < se_cycle[p+n_fft+skip]) begin
+            if (delay > stream_delay_max) stream_delay_max = delay;
+          end else if (delay - 4 * (cp - skip) > late_delay_max) begin
+            late_delay_max = delay - 4 * (cp - skip);
+          end
+          $display("MEASURE %s_cpc%0d_delay %0d clocks, %0d products per chain", label, t, delay,
+                   cp - skip);
+        end
       end
-      last_end = t_exp + cp / 2 + (ntrain - 1) * sym_len + n_fft - 1;
+      last_end = t_exp + backoff + (ntrain - 1) * sym_len + n_fft - 1;
       ready = (last_end > u_tim ? last_end : u_tim) + ntrain * cp + 2;
       for (int u = ntrain; u < ntrain + nsym && q < 0; u++) begin
         int pu;
-        pu = t_exp + cp / 2 - cp + u * sym_len;
+        pu = t_exp + backoff - cp + u * sym_len;
         if (pu - 16 >= ready) q = pu - 16;
       end
       got = cpc_count - ntrain;
@@ -880,7 +958,9 @@ module tb_sync
   // MAIN
   initial begin
     errors = 0;
-    cycle  = 0;
+    cycle = 0;
+    stream_delay_max = -1000;
+    late_delay_max = -1000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     rst_n     <= 1'b0;
@@ -923,6 +1003,39 @@ module tb_sync
       run_case(9, 16, 1, 2, 1, 1'b1, 505, "n512_mask9", -1, 0, 1'b1, -1, 0.0, 1'b0, 9);
       run_case(7, 16, 3, 3, 0, 1'b1, 505, "cfo_m200k_mask6", -1, 0, 1'b1, -1, -200.0e3, 1'b1, 6);
     end
+
+    // SWEEP
+    // Every N of the build at the smallest and largest cp, every chain mask, a random
+    // four-tap channel and random n_train, backoff, fp_frac and fp_window. backoff is at
+    // least 3, the delay spread of the channel.
+    clamped = 0;
+    sweep_cases = 0;
+    into_prefix_min = 1 << 30;
+    into_prefix_max = -(1 << 30);
+    for (int log2n = 6; log2n <= FFT_LOG2_MAX; log2n++) begin
+      for (int wide = 0; wide < 2; wide++) begin
+        for (int chains = 1; chains < (1 << NUM_CHAINS); chains++) begin
+          int cp;
+          int most;
+          int ntrain;
+          cp        = wide ? (1 << log2n) / 4 : 8;
+          most      = (cp - 1 < 63) ? cp - 1 : 63;
+          backoff   = 3 + int'($urandom % unsigned'(most - 2));
+          fp_frac   = 4 + int'($urandom % 7);
+          fp_window = int'($urandom % 64);
+          ntrain    = 1 + int'($urandom % 4);
+          run_case(log2n, cp, ntrain, 2, chains % 2, 1'b1, 505, $sformatf(
+                   "n%0d_cp%0d_mask%0d", 1 << log2n, cp, chains), -1, 0, 1'b1, -1, 0.0, 1'b0,
+                   chains, 1'b1);
+        end
+      end
+    end
+    $display(
+        "MEASURE cpc_delay %0d clocks after the symbol, %0d after the timing less 4 per product",
+        stream_delay_max, late_delay_max);
+    $display(
+        "MEASURE sweep %0d cases, %0d first paths held, T from %0d to %0d samples before the body",
+        sweep_cases, clamped, into_prefix_min, into_prefix_max);
 
     if (errors == 0) $display("RESULT PASS sync");
     $finish;
