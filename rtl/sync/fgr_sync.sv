@@ -237,7 +237,6 @@ module fgr_sync
   logic [NUM_SLOTS-1:0][  WIDX_W-1:0] commit_sym_r;
   logic [NUM_SLOTS-1:0][  SIDX_W-1:0] ready_r;  // R
   logic [NUM_SLOTS-1:0]               ready_calc_r;
-  logic [NUM_SLOTS-1:0][  SIDX_W-1:0] last_end_r;  // e of the last training symbol
   logic [NUM_SLOTS-1:0][  SIDX_W-1:0] tim_end_r;  // U
   logic [NUM_SLOTS-1:0][         7:0] cpc_skip_r;  // prefix samples left out
   logic                               owner_vld_r;
@@ -254,6 +253,16 @@ module fgr_sync
   logic [NUM_SLOTS-1:0]               slip_take;
   logic                               cpc_busy;
   logic [   SLOT_W-1:0]               cpc_busy_slot;
+
+  // training span of the slot that gets its timing, n_train·(N+cp), and n_train·cp
+  logic [ NTRAIN_W-1:0]               tim_train;
+  logic [         13:0]               train_span;
+  logic [         10:0]               train_cp;
+  logic [         10:0]               train_cp_r;
+
+  assign tim_train  = n_train_r[tim_slot];
+  assign train_span = 14'(tim_train) * 14'(sym_len);
+  assign train_cp   = 11'(train_span - (14'(tim_train) << i_cfg.fft_log2));
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -305,12 +314,16 @@ module fgr_sync
       commit_sym_r  <= '0;
       ready_r       <= '0;
       ready_calc_r  <= '0;
-      last_end_r    <= '0;
       tim_end_r     <= '0;
       cpc_skip_r    <= '0;
       owner_vld_r   <= 1'b0;
       owner_r       <= '0;
+      train_cp_r    <= '0;
     end else begin
+      if (tim_vld) begin
+        train_cp_r <= train_cp;
+      end
+
       if (i_load) begin
         owner_vld_r <= 1'b1;
         owner_r     <= i_load_slot;
@@ -339,13 +352,15 @@ module fgr_sync
           end
         end
 
-        // R = max(e_last, U) + n_train * cp + 2
+        // R = max(e_last, U) + n_train * cp + 2, where e_last = P_n - 1
         if (ready_calc_r[s]) begin
+          logic [SIDX_W-1:0] last_end;
           logic [SIDX_W-1:0] later;
           logic [SIDX_W-1:0] diff;
-          diff  = last_end_r[s] - tim_end_r[s];
-          later = diff[SIDX_W-1] ? tim_end_r[s] : last_end_r[s];
-          ready_r[s]      <= later + SIDX_W'(11'(n_train_r[s]) * 11'(i_cfg.cp)) + SIDX_W'(2'd2);
+          last_end = commit_base_r[s] - SIDX_W'(1'b1);
+          diff     = last_end - tim_end_r[s];
+          later    = diff[SIDX_W-1] ? tim_end_r[s] : last_end;
+          ready_r[s]      <= later + SIDX_W'(train_cp_r) + SIDX_W'(2'd2);
           ready_calc_r[s] <= 1'b0;
         end
 
@@ -379,10 +394,8 @@ module fgr_sync
           cpc_idx_r[s] <= '0;
           cpc_base_r[s] <= body - SIDX_W'(i_cfg.cp);
           commit_act_r[s] <= n_sym_r[s] != '0 && n_train_r[s] != '0;
-          commit_base_r[s] <= body - SIDX_W'(i_cfg.cp) + SIDX_W'(14'(n_train_r[s]) * 14'(sym_len));
+          commit_base_r[s] <= body - SIDX_W'(i_cfg.cp) + SIDX_W'(train_span);
           commit_sym_r[s] <= WIDX_W'(n_train_r[s]);
-          last_end_r[s]    <= body + SIDX_W'(fft_len) - SIDX_W'(1'b1)
-                            + SIDX_W'(14'(n_train_r[s] - NTRAIN_W'(1'b1)) * 14'(sym_len));
           tim_end_r[s] <= tim_end;
           cpc_skip_r[s] <= (8'(tim_spread) < (i_cfg.cp >> 1)) ? 8'(tim_spread) : (i_cfg.cp >> 1);
           ready_calc_r[s] <= 1'b1;
