@@ -178,11 +178,26 @@ exact. The enabled chains are those in ``chain_mask``. o_cpc is cpc_t shifted ri
 by ``max(0, w - 24)`` with w the number of bits that the larger component needs as
 a signed value, so both components fit 24 bits. Only the angle of o_cpc is used.
 
-The correlation of symbol t starts at the end of the first sample time u with
-u >= e_t and u > U, once the previous one has finished. Each chain reads its 2·cp
-samples on port A in the clocks in which it is not written, so one symbol takes at
-most cp sample times.
-o_cpc_vld pulses with o_cpc_slot and ``o_cpc_idx = t`` when it is done.
+The correlation of training symbol 0 starts in the clock after o_tim_vld, and that
+of symbol t > 0 in the clock after symbol t-1 has finished. Each enabled chain reads
+the prefix and tail sample of each k in turn on port A, in the clocks in which the
+chain is not written, and reads neither before the end of sample time P_t+N+k. The
+pairs of all chains go to one shared complex multiplier, made of four real
+multipliers in the large build and of one in the small build. It forms one product
+per clock in the large build and one every four clocks in the small build, which is
+the rate at which the stream delivers samples. This gives two cases:
+
+- The timing is known before the first tail sample P_t+N+D ends. This holds for
+  every t > 0, and in practice for t = 0 when N >= 128. o_cpc_vld then pulses at most
+  10 clocks after the end of sample time e_t.
+- Otherwise (training symbol 0 at N = 64) the pairs that have already arrived are
+  worked off at that rate, and o_cpc_vld pulses at most ``4·(cp - D) + 7`` clocks
+  after o_tim_vld. Because o_tim_vld comes no later than the end of U, this is
+  before the commit even when ``q = R``.
+
+o_cpc_vld carries o_cpc_slot and ``o_cpc_idx = t``. A result that meets a commit in
+the same clock follows it in the next clock. A flush of the slot, or a new
+i_acq_vld for it, stops a correlation in progress without a result.
 
 Commit
 ------
@@ -214,26 +229,26 @@ Results
 The unit testbench (dv/unit/sync) drives bursts through a two-path channel (a first
 path at half amplitude, the main path 5 samples later) at about 37 dB SNR, with a
 different gain and phase per chain, fp_frac = 6, fp_window = min(cp, 16) and
-backoff = cp/2. Its integer model recomputes the metric, the peak, the first path,
-T, every window field including lead and its emission clock, every ring word that
-an fft-like reader gets back, every prefix correlation and the commit sample. All of
-them matched exactly in the runs below. The last three cases put fgr_cfo in front
-of sync with a CFO in the channel and det's R16, so the whole loop runs: coarse
-load, derotation, timing, prefix correlations, fine estimate, residual phases and
-the commit, which must move the NCO increment at exactly the prefix start P_u.
-The NCO phase is also checked to advance by the old increment into P_u and by the
-new one from P_u to P_u + 1.
+backoff = cp/2. Its integer model recomputes the metric, the peak, the first path
+and its hold, T, every window field including lead and its emission clock, every
+ring word that an fft-like reader gets back, every prefix correlation and the
+commit sample. All of them matched exactly in the runs below. Three cases put
+fgr_cfo in front of sync with a CFO in the channel and det's R16, so the whole loop
+runs: coarse load, derotation, timing, prefix correlations, fine estimate, residual
+phases and the commit, which must move the NCO increment at exactly the prefix
+start P_u. The NCO phase is also checked to advance by the old increment into P_u
+and by the new one from P_u to P_u + 1.
 
 =====================================  ===========================  ===========================
 measured                               make test BUILD=large        make test BUILD=small
                                        TEST=sync                    TEST=sync
 =====================================  ===========================  ===========================
 numerologies (N/cp)                    64/16, 128/32, 64/8, 512/32  64/16, 128/32, 64/8
-first path found, samples from body    0, -9, 0, 0                  0, 0, 0
+first path found, samples from body    0, -9, 2, 0                  0, 0, 2
 peak to mean of the search window      5.5 to 7.9                   5.4 to 6.9
 peak to mean without long training     2.36 (fails as it should)    2.88 (fails as it should)
 window 0, end of its last sample to    135 clocks at 64/16,         135 clocks at 64/16,
-o_win_vld                              87 at 64/8, 2 for N >= 128   87 at 64/8, 2 at 128/32
+o_win_vld                              79 at 64/8, 2 for N >= 128   79 at 64/8, 2 at 128/32
 later windows, same delay              2 clocks                     2 clocks
 late i_acq_vld                         fails                        fails
 slip later, earlier, foreign slot      +1, -1, 0                    +1, -1, 0
@@ -243,28 +258,62 @@ coarse and fine error at -200 kHz      91 Hz, -76 Hz                510 Hz, 79 H
 coarse and fine error at +625 kHz      57 Hz, 62 Hz                 -57 Hz, 57 Hz
 =====================================  ===========================  ===========================
 
-In the large build (make test BUILD=large TEST=sync, seed 1) five further cases
-run with chain_mask other than 1, and the
-disabled chains carry signal and noise with ``en`` clear, which sync must ignore.
-Every checked value matched the integer model in all five.
+At 64/8 the first path at the body start passes step 3, and step 4 holds it 2
+samples later at sp - cp + 1 + backoff, so T is 2 samples before the body. With one
+chain, N = 64 and only 22 prefix samples over two training symbols, the fine
+estimate has a standard deviation of about 200 Hz at this SNR, so it is not always
+closer than the coarse one.
+
+In the large build (make test BUILD=large TEST=sync, seed 1) five further cases run
+with chain_mask other than 1, and the disabled chains carry signal and noise with
+``en`` clear, which sync must ignore. Every checked value matched the integer model
+in all five.
 
 ==================  =====  ======================================  ======================
-case                mask   first path, samples from body            timing in the prefix
+case                mask   first path, samples from body           timing in the prefix
 ==================  =====  ======================================  ======================
-N = 128, cp = 32    2      0                                        yes
-N = 128, cp = 16    9      -10                                      no (T = body - 18)
-N = 512, cp = 32    2      0                                        yes
-N = 512, cp = 16    9      0                                        yes
-N = 128, -200 kHz   6      0, fine error 45 Hz                      yes
+N = 128, cp = 32    2      0                                       yes
+N = 128, cp = 16    9      -2 (candidate -10, held)                yes (T = body - 10)
+N = 512, cp = 32    2      5 (the main path)                       yes
+N = 512, cp = 16    9      0                                       yes
+N = 128, -200 kHz   6      0, fine error 45 Hz                     yes
 ==================  =====  ======================================  ======================
 
-The N = 128, cp = 16 case fails the requirement that timing falls inside the
-prefix. The first path is taken on a sidelobe 10 samples before the body, and the
-backoff of 8 puts T outside the 16-sample prefix. This is a weakness of the
-first-path rule for N > 64, not of the chain mask, and it is open.
+In the N = 128, cp = 16 case a sidelobe 10 samples before the body passes step 3.
+Without step 4 it put T 18 samples before the body, outside the 16-sample prefix.
 
-Seeds 1 to 8 (small) and 1, 5 and 7 (large) passed the cases of the first table. With N = 128 in the large build
-the first path lands on a sidelobe 9 samples before the body, and the timing point
-still falls inside the prefix. With one chain, N = 64 and only 22 prefix samples
-over two training symbols, the fine estimate has a standard deviation of about
-200 Hz at this SNR, so it is not always closer than the coarse one.
+The testbench then sweeps every N of the build at cp = 8 and cp = N/4, with every
+chain mask of the build, each case through its own four-tap Rayleigh channel
+(delays 0 to 3 with powers 0.5, 0.25, 0.15 and 0.1, drawn per chain). n_train is
+drawn from 1 to 4, backoff from 3 to min(cp - 1, 63), fp_frac from 4 to 10 and
+fp_window from 0 to 63. Every case runs all the checks above and checks that T lies
+in the prefix of the body start at delay 0. The large build runs 15 masks per
+numerology and the small build one. The table gives seed 1 of make test
+BUILD=large TEST=sync, with make test BUILD=small TEST=sync in parentheses.
+
+=======  =====  =====================  =====================  ==========================
+N        cp     cases                  first paths held       T before the body, samples
+=======  =====  =====================  =====================  ==========================
+64       8      15 (1)                 7 (0)                  3 to 7 (2)
+64       16     15 (1)                 2 (1)                  3 to 15 (15)
+128      8      15 (1)                 7 (0)                  3 to 7 (3)
+128      32     15 (1)                 2 (0)                  4 to 31 (4)
+256      8      15                     6                      3 to 7
+256      64     15                     2                      9 to 63
+512      8      15, one failed         6                      3 to 7
+512      128    15                     0                      17 to 85
+=======  =====  =====================  =====================  ==========================
+
+One case of the large sweep fails (seed 1, make test BUILD=large TEST=sync). At
+N = 512, cp = 8 with mask 10 the peak to mean of the search window is 2.60, so the
+search fails at about 37 dB SNR. The template covers an eighth of the body at
+N = 512, and the channel spreads the peak over four lags, so the peak does not
+reach three times the mean. This weakness of the peak test is open. The other 14
+cases of that row found their timing point.
+
+The prefix correlations were timed over every case of the large build (make test
+BUILD=large TEST=sync, seed 1). The longest delays were:
+
+- 10 clocks from the end of e_t to o_cpc_vld, where the timing was known before
+  the tail
+- 7 clocks from o_tim_vld to o_cpc_vld beyond ``4·(cp - D)``, where it was not

@@ -268,20 +268,16 @@ module fgr_sync
     for (int s = 0; s < NUM_SLOTS; s++) begin
       logic [SIDX_W-1:0] wend;
       logic [SIDX_W-1:0] win_diff;
-      logic [SIDX_W-1:0] cpc_diff;
       logic [SIDX_W-1:0] commit_diff;
       logic [SIDX_W-1:0] ready_diff;
-      logic [SIDX_W-1:0] known_diff;
       wend = win_start_r[s] + SIDX_W'(fft_len) - SIDX_W'(1'b1);
       win_diff = se_u_r - wend;
-      cpc_diff = se_u_r - (cpc_base_r[s] + SIDX_W'(sym_len) - SIDX_W'(1'b1));
       commit_diff = se_u_r - (commit_base_r[s] - FINE_LAG);
       ready_diff = se_u_r - ready_r[s];
-      known_diff = tim_end_r[s] - se_u_r;
 
       // windows are checked every clock, so overdue ones leave back to back
       win_due[s] = win_act_r[s] && !win_diff[SIDX_W-1];
-      cpc_due[s] = se_r && cpc_act_r[s] && !cpc_diff[SIDX_W-1] && known_diff[SIDX_W-1];
+      cpc_due[s] = cpc_act_r[s];
       commit_hit[s] = se_r && commit_act_r[s] && !ready_calc_r[s] && !commit_diff[SIDX_W-1];
       commit_fire[s] = commit_hit[s] && commit_diff == '0 && !ready_diff[SIDX_W-1];
       commit_skip[s] = commit_hit[s] && !commit_fire[s];
@@ -411,6 +407,7 @@ module fgr_sync
   end
 
   // PREFIX CORRELATION
+  logic                     cpc_replan;
   logic                     cpc_start;
   logic      [  SLOT_W-1:0] cpc_start_slot;
   logic                     cpc_abort;
@@ -419,9 +416,10 @@ module fgr_sync
   logic      [NTRAIN_W-1:0] cpc_done_idx;
   fgr_corr_t                cpc_value;
 
+  assign cpc_replan     = i_acq_vld && i_acq.slot == cpc_busy_slot;
   assign cpc_start      = |cpc_take;
   assign cpc_start_slot = cpc_take[1];
-  assign cpc_abort      = cpc_busy && i_flush[cpc_busy_slot];
+  assign cpc_abort      = cpc_busy && (i_flush[cpc_busy_slot] || cpc_replan);
 
   fgr_sync_cpc #(
       .NUM_CHAINS(NUM_CHAINS),
@@ -435,6 +433,7 @@ module fgr_sync
       .i_idx      (cpc_idx_r[cpc_start_slot]),
       .i_base     (cpc_base_r[cpc_start_slot] + SIDX_W'(cpc_skip_r[cpc_start_slot])),
       .i_len      (i_cfg.cp - cpc_skip_r[cpc_start_slot]),
+      .i_end      (se_u_r),
       .i_abort    (cpc_abort),
       .i_blocked  (write),
       .o_rd_en    (cpc_rd_en),
@@ -471,12 +470,7 @@ module fgr_sync
       o_cpc_idx   <= '0;
     end else begin
       o_cpc_vld <= 1'b0;
-      if (cpc_done) begin
-        res_pend_r  <= 1'b1;
-        res_slot_r  <= cpc_done_slot;
-        res_idx_r   <= cpc_done_idx;
-        res_value_r <= cpc_value;
-      end
+      // a result that meets a commit waits one clock
       if (commit_out) begin
         o_cpc_vld  <= 1'b1;
         o_cpc      <= '0;
@@ -487,9 +481,20 @@ module fgr_sync
         o_cpc      <= res_value_r;
         o_cpc_slot <= res_slot_r;
         o_cpc_idx  <= res_idx_r;
-        if (!cpc_done) begin
-          res_pend_r <= 1'b0;
-        end
+      end else if (cpc_done) begin
+        o_cpc_vld  <= !i_flush[cpc_done_slot];
+        o_cpc      <= cpc_value;
+        o_cpc_slot <= cpc_done_slot;
+        o_cpc_idx  <= cpc_done_idx;
+      end
+
+      if (cpc_done && (commit_out || res_pend_r)) begin
+        res_pend_r  <= 1'b1;
+        res_slot_r  <= cpc_done_slot;
+        res_idx_r   <= cpc_done_idx;
+        res_value_r <= cpc_value;
+      end else if (!commit_out) begin
+        res_pend_r <= 1'b0;
       end
     end
   end

@@ -41,9 +41,6 @@ module fgr_sync_xcorr
   localparam logic [SIDX_W-1:0] SEARCH_END = 63;  // L + 63 completes M(L)
   localparam logic [SIDX_W-1:0] RESULT_END = 65;  // U = L + 65
   localparam logic [CP_W-1:0] SPREAD_MAX = 16;  // trailing margin limit
-  localparam int TIM_RATIO = 3;
-
-  localparam logic [SUM_W+1:0] RATIO = (SUM_W + 2)'(TIM_RATIO);
 
   typedef logic signed [Q_W-1:0] q_t;
   typedef logic signed [PART_W-1:0] part_t;
@@ -324,11 +321,13 @@ module fgr_sync_xcorr
     end
   end
 
-  logic [THR_W-1:0] threshold;
+  logic [  THR_W-1:0] threshold;
+  logic [SUM_W+1:0] ratio_total;  // three times the sum, TIM_RATIO = 3
   logic [ HIST_W:0] fp_last;
   logic [   CP_W:0] fp_limit;  // index of sp - cp + 1 + backoff
 
   assign threshold = THR_W'(i_cfg.fp_frac) * THR_W'(peak_r);
+  assign ratio_total = ((SUM_W + 2)'(total_r) << 1) + (SUM_W + 2)'(total_r);
   assign fp_last = {1'b0, peak_idx_r} + (HIST_W + 1)'(i_cfg.fp_window);
   assign fp_limit  = (CP_W + 1)'(peak_idx_r) + (CP_W + 1)'(i_cfg.cp)
                    - (CP_W + 1)'(i_cfg.backoff) - (CP_W + 1)'(1'b1);
@@ -343,7 +342,7 @@ module fgr_sync_xcorr
                   && HIST_W'(unsigned'(j)) >= peak_idx_r
                   && (HIST_W + 1)'(unsigned'(j)) <= fp_last;
       end
-      pass_r <= ((SUM_W + 2)'(peak_r) << 6) > RATIO * (SUM_W + 2)'(total_r);
+      pass_r <= ((SUM_W + 2)'(peak_r) << 6) > ratio_total;
     end
   end
 
