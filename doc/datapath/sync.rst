@@ -191,7 +191,7 @@ the rate at which the stream delivers samples. This gives two cases:
   every t > 0, and in practice for t = 0 when N >= 128. o_cpc_vld then pulses at most
   10 clocks after the end of sample time e_t.
 - Otherwise (training symbol 0 at N = 64) the pairs that have already arrived are
-  worked off at that rate, and o_cpc_vld pulses at most ``4·(cp - D) + 7`` clocks
+  worked off at that rate, and o_cpc_vld pulses at most ``4·(cp - D) + 8`` clocks
   after o_tim_vld. Because o_tim_vld comes no later than the end of U, this is
   before the commit even when ``q = R``.
 
@@ -311,9 +311,15 @@ N = 512, and the channel spreads the peak over four lags, so the peak does not
 reach three times the mean. This weakness of the peak test is open. The other 14
 cases of that row found their timing point.
 
-The prefix correlations were timed over every case of the large build (make test
-BUILD=large TEST=sync, seed 1). The longest delays were:
+The prefix correlations were timed over every case of both builds (seed 1).
 
-- 10 clocks from the end of e_t to o_cpc_vld, where the timing was known before
-  the tail
-- 7 clocks from o_tim_vld to o_cpc_vld beyond ``4·(cp - D)``, where it was not
+================================================  ==================  ==================
+longest delay                                     make test           make test
+                                                  BUILD=large         BUILD=small
+                                                  TEST=sync           TEST=sync
+================================================  ==================  ==================
+end of e_t to o_cpc_vld, timing known before      10 clocks           10 clocks
+the tail
+o_tim_vld to o_cpc_vld beyond ``4·(cp - D)``,     7 clocks            8 clocks
+timing known later
+================================================  ==================  ==================
