@@ -83,7 +83,8 @@ search uses M(s) for s from L-127 to L, complete after sample time L+63:
    starts, so the peak must exceed three times the mean (TIM_RATIO = 3).
 3. The candidate f1 is the earliest s in sp - fp_window to sp with
    ``16·M(s) > fp_frac·P``. sp itself always qualifies.
-4. The first path is ``f = max(f1, sp - cp + 1 + backoff)``.
+4. The first path is ``f = max(f1, sp - cp + 1 + backoff)`` when backoff < cp, and
+   ``f = f1`` otherwise.
 5. ``T = f - backoff``.
 
 Step 4 keeps T inside the prefix of the strongest path (``T >= sp - cp + 1``)
@@ -108,8 +109,9 @@ i_acq_vld comes later than the clock before M(L) is produced, the search fails a
 the next sample end. While the result is computed the history is frozen for 5
 clocks, and the values produced meanwhile are dropped, so two searches must end at
 least 128 sample times apart. A new i_acq_vld replaces a search in progress without a
-result, and a flush of the slot ends it without a result. Configuration must
-satisfy backoff < cp.
+result, and a flush of the slot ends it without a result. Step 4 needs backoff < cp.
+The reset value of backoff is 8, so cp = 8 with that backoff is legal and runs
+without the hold.
 
 Symbol windows
 --------------

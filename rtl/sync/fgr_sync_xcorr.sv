@@ -321,16 +321,18 @@ module fgr_sync_xcorr
     end
   end
 
-  logic [  THR_W-1:0] threshold;
+  logic [THR_W-1:0] threshold;
   logic [SUM_W+1:0] ratio_total;  // three times the sum, TIM_RATIO = 3
   logic [ HIST_W:0] fp_last;
   logic [   CP_W:0] fp_limit;  // index of sp - cp + 1 + backoff
+  logic             fp_hold;
 
   assign threshold = THR_W'(i_cfg.fp_frac) * THR_W'(peak_r);
   assign ratio_total = ((SUM_W + 2)'(total_r) << 1) + (SUM_W + 2)'(total_r);
   assign fp_last = {1'b0, peak_idx_r} + (HIST_W + 1)'(i_cfg.fp_window);
   assign fp_limit  = (CP_W + 1)'(peak_idx_r) + (CP_W + 1)'(i_cfg.cp)
                    - (CP_W + 1)'(i_cfg.backoff) - (CP_W + 1)'(1'b1);
+  assign fp_hold = CP_W'(i_cfg.backoff) < i_cfg.cp;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -357,7 +359,7 @@ module fgr_sync_xcorr
       end
 
       // a candidate further back than the prefix of the strongest path allows is held there
-      first_idx_r <= ((CP_W + 1)'(idx) > fp_limit) ? HIST_W'(fp_limit) : idx;
+      first_idx_r <= (fp_hold && (CP_W + 1)'(idx) > fp_limit) ? HIST_W'(fp_limit) : idx;
     end
   end
 

@@ -707,7 +707,7 @@ module tb_sync
       end
     end
     candidate = fp;
-    if (fp < sp - cp + 1 + backoff) begin
+    if (backoff < cp && fp < sp - cp + 1 + backoff) begin
       fp = sp - cp + 1 + backoff;
       clamped++;
     end
