@@ -106,7 +106,33 @@ documents tie it to sample times:
   at or after the end of wend_s, after the timing clock and after the slot's previous
   window, with slot 1 giving way to slot 0. The model counts four clocks per sample
   time from the end of each sample time, so overdue windows are taken one per clock
-  and their leads stop at the sample time that has ended by that clock.
+  and their leads stop at the sample time that has ended by that clock;
+- the signal-loss decision of data window s falls at sample time wend_s + 16, or in
+  the fourth clock after an overdue window is taken.
+
+The first path is ``f = max(f1, sp - cp + 1 + backoff)``, with f1 the earliest start
+in the first-path window that passes fp_frac, as the sync section now gives it.
+
+Signal loss follows the ctl section exactly. The block energies are summed from the
+fe output of the enabled chains (``q = x >>> 4``), Θ is 16 times the sum of the
+enabled chains' det floors (``F_c >> 8``, at most 65535) held at the qualification
+that started the burst, and the first data window with E below Θ ends a burst that
+has no outcome yet as TRUNCATED with cause LOST at wend_s - N + 1. Windows ending
+before that sample time are delivered, and later windows are dropped as for a
+preamble truncation.
+
+Each descriptor carries the bank it was posted with. When the head holds a bank
+other than the active one, the model keeps the detector disarmed and swaps banks
+at the first sample time with both slots free, then takes the new numerology, tone
+map, template and chain_mask from there. A swap never changes the sample count. A
+chain enabled by a swap resumes its DC tracker and corrector from the state it held
+when it was disabled, as the fe section gives it.
+
+The front watchdog is modelled for the two states that wait on det and sync. A taken
+trigger still pending W sample times after its trigger sample counts as rejected,
+and an acquisition still without a timing result W sample times after its
+qualification counts as a timing failure. The watchdog of a burst in flight is not
+modelled, because its events are clock-level events of units inside the design.
 
 Every window is handed to the burst's own ``fgr_model_be``, training windows with
 their residual phase, and a data window that ctl drops is announced with
@@ -143,6 +169,18 @@ open until the documents settle it.
   budget's bound for the FFT of C enabled chains.
 - Slots are taken lowest first, and a slot is free again two symbol periods after
   its burst's last window.
+- The watchdog count of an acquisition starts at its qualification sample time, and
+  the model places the expiry exactly W sample times later. The interface document
+  only says that each waiting state restarts its count at every event it receives.
+- A burst in acquisition is in flight (the interface document says so for two
+  bursts in flight), so ``abort_to_search`` expects CTRL.abort in ACQ to end it as
+  ABORTED with cause FW_ABORT and no symbol, and the head to move on.
+- With backoff of cp or more the sync rule puts f after sp, and ``D = min(sp - f,
+  cp >> 1)`` turns negative. The sync section does not bound backoff against cp, so
+  the model follows the formula and no test sets such a backoff.
+- The bank swap is placed at the model's own slot-free estimate. Only the bursts after
+  the swap see its sample time, through the state that a newly enabled chain resumes,
+  and ``mask_swap`` puts the swap in a gap of more than 2,000 samples of noise.
 
 Tests
 -----
@@ -209,6 +247,60 @@ flush_mid         as abort_mid with CTRL.flush; both descriptors ABORTED       F
                   FLUSH                                                        of a queued descriptor
 ================  ===========================================================  ===============================
 
+Control tests
+~~~~~~~~~~~~~
+
+These tests live in ``dv/tb/fgr_env_ctl.svh``. Each record is compared with the
+model, and the test also requires the outcome that the interface document demands.
+
+==================  ==========================================================  ===============================
+test                stimulus and checks                                         cover points
+==================  ==========================================================  ===============================
+truncated_lost      every chain, N = 64, eight 16-QAM data symbols, the         TRUNCATED with cause LOST,
+                    transmitter stops at the prefix of data symbol 3; the       symbols before the loss
+                    record equal to the model, TRUNCATED LOST, 3 or 4 symbols   delivered, next head armed
+                    delivered (the stretches allow no other count), LLR count
+                    equal to symbols × tones × bits; the next descriptor's
+                    window is open through the loss and its burst ends DONE
+mask_swap           three banks with chain_mask 1, every chain, then the even   chain_mask change at a swap,
+                    chains (the same mask in the small build), one or two       sample count across swaps
+                    bursts per bank; record sample indexes and LLRs equal to
+                    the model, which drops no sample time, and SAMPLE_CNT read
+                    in a fixed phase of the strobes keeps its offset to the
+                    strobed sample times across both swaps
+commit_queued       DR-6: two back-to-back bursts posted at N = 64, a commit    DR-6, commit pending behind
+                    of N = 2^FFT_LOG2_MAX with cp 32 and another tone map       queued descriptors, bank swap
+                    behind them, two more back-to-back bursts posted after it;  in the gap before the next
+                    STATUS shows the commit pending, every record and LLR       window
+                    equal to the model, all four DONE, the other bank active
+                    at the end
+reset_backpressure  reset while a 16-QAM burst is stalled with TREADY high      reset under backpressure,
+                    with probability 0.3; TREADY toggles every clock through    access, strobe and TREADY
+                    reset; in the first clock after reset a write of            change in the first clock
+                    IRQ_ENABLE completes without PSLVERR, chain 0 strobes       after reset
+                    sample 0 and TREADY changes; the write reads back, a
+                    burst counted from that strobe equals the model under the
+                    toggling TREADY, and the record raises ``o_irq``
+abort_to_search     W = 64 sample times (watchdog 4), stf_reps 8; CTRL.abort    ``MEASURE abort_to_search``,
+                    in ACQ, an acquisition that the watchdog ends, CTRL.flush   FW_ABORT and FLUSH in ACQ,
+                    in ACQ followed by a post, then a second bank with the      TIMEOUT with cause NO_TIMING
+                    reset watchdog and a burst that loses its signal; the       after a watchdog expiry
+                    sample times from each event to STATUS showing the head
+                    back in SEARCH, judged against 64
+burst_rand_s2 to    ``test_burst_rand`` on the fixed seeds 2 to 9, the same     random numerology, tone maps
+burst_rand_s9       scenes as ``TEST=burst_rand SEED=n``                        and burst sequences
+==================  ==========================================================  ===============================
+
+``abort_to_search`` observes the sequencer through STATUS.seq only, reading STATUS
+back to back (one read every two clocks), so no internal signal is used. The
+figure is counted in sample times, rounded up, from the clock of the CTRL write for
+an abort or a flush, from W after the last read that still showed the acquisition
+not started for the watchdog, and from the clock in which SAMPLE_CNT first shows the
+model's decision sample time for the signal loss. After the flush the next head
+waits for its window, so there the first read showing IDLE, WAIT or SEARCH ends the
+count. The truncation of a burst by a preamble is not in the figure, because the
+sequencer then goes on to acquire the new burst and never leaves its work.
+
 The review tests (gain_step, window_edge, back_to_back, truncated, first_burst_cfo,
 cfo_edge) also check the outcome that the requirement or the review case demands,
 independently of the model, so a model that shares a design fault cannot hide it.
@@ -248,7 +340,7 @@ DR-2    ``cfo_edge``
 DR-3    not written at the top level
 DR-4    ``latency``; ``abort_mid`` and ``flush_mid`` (count checks)
 DR-5    ``truncated``
-DR-6    not written at the top level
+DR-6    ``commit_queued``
 DR-7    ``window_edge``
 DR-8    ``back_to_back`` covers two bursts in flight with a small residual only
 DR-9    not written

@@ -16,6 +16,8 @@ class fgr_axis_sink;
   longint             count;
   longint             stall_max;         // longest TVALID wait seen
   bit                 in_reset;          // set by the environment around a reset
+  bit                 toggle;            // TREADY alternates every clock, also in reset
+  bit                 toggle_level;
 
   function new(virtual fgr_axis_if vif_in, fgr_rng rng_in);
     vif    = vif_in;
@@ -25,6 +27,8 @@ class fgr_axis_sink;
     cycle  = 0;
     count  = 0;
     in_reset = 0;
+    toggle   = 0;
+    toggle_level = 0;
     stall_max  = 0;
   endfunction
 
@@ -48,9 +52,10 @@ class fgr_axis_sink;
       @(posedge vif.clk);
       cycle++;
 
+      toggle_level = !toggle_level;
       if (in_reset) begin
         held_valid = 0;
-        vif.tready <= 1'b0;
+        vif.tready <= toggle ? toggle_level : 1'b0;
         continue;
       end
 
@@ -91,6 +96,8 @@ class fgr_axis_sink;
       if (hold_low > 0) begin
         hold_low--;
         ready = 0;
+      end else if (toggle) begin
+        ready = toggle_level;
       end else begin
         ready = (ready_prob >= 1.0) ? 1'b1 : rng.chance(ready_prob);
       end

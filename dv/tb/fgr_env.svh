@@ -224,6 +224,19 @@ class fgr_env;
       "cfo_edge":       test_cfo_edge();
       "abort_mid":      test_abort_mid(0);
       "flush_mid":      test_abort_mid(1);
+      "reset_backpressure": test_reset_backpressure();
+      "commit_queued":  test_commit_queued();
+      "abort_to_search": test_abort_to_search();
+      "truncated_lost": test_truncated_lost();
+      "mask_swap":      test_mask_swap();
+      "burst_rand_s2":  test_burst_rand_seed(2);
+      "burst_rand_s3":  test_burst_rand_seed(3);
+      "burst_rand_s4":  test_burst_rand_seed(4);
+      "burst_rand_s5":  test_burst_rand_seed(5);
+      "burst_rand_s6":  test_burst_rand_seed(6);
+      "burst_rand_s7":  test_burst_rand_seed(7);
+      "burst_rand_s8":  test_burst_rand_seed(8);
+      "burst_rand_s9":  test_burst_rand_seed(9);
       default:          fail("unknown test");
     endcase
     finish();
@@ -696,4 +709,6 @@ class fgr_env;
     apb.read(fgr_regs_pkg::REG_QSTAT, word);
     if (word !== 32'h20) fail($sformatf("QSTAT after flush is 0x%08h", word));
   endtask
+
+  `include "dv/tb/fgr_env_ctl.svh"
 endclass

@@ -2,6 +2,8 @@ class fgr_model_burst;
   fgr_burst            desc;
   fgr_expect           exp;
   int                  slot;
+  longint              nn;                // N and symbol length of the burst's bank
+  longint              sym;
   longint              trig_start;        // estimated preamble start A
   longint              qual_n;
   longint              e_body;            // expected start of training body 0
@@ -30,12 +32,18 @@ class fgr_model_burst;
   fgr_model_be         be;               // one back-end model per burst, so that two can overlap
   int                  w_re[4];           // corrector w captured at the timing point
   int                  w_im[4];
+  longint              theta;             // signal-loss threshold from the floors at qualification
+  longint              loss_wend[$];      // data windows waiting for their loss decision
+  longint              loss_at[$];        // sample time of each decision
+  longint              loss_n = -1;       // sample time of the decision that ended the burst
   int                  cfo_inc;           // fine estimate of the last training symbol
   int                  coarse;
   int                  freeze_index;      // its interval in the model's freeze list
 endclass
 
 class fgr_model;
+  localparam longint  LOSS_LAG = 16;      // window end to the signal-loss decision, sample times
+
   int                 num_chains;
   int                 fft_log2_max;
   fgr_model_fe        fe;
@@ -74,6 +82,7 @@ class fgr_model;
   fgr_model_burst     all[$];
   bit                 trig_taken;
   longint             trig_taken_start;
+  longint             trig_taken_n;
   bit                 slot_busy[2];
   longint             slot0_clocks[$];    // clocks in which slot 0 took a window
   longint             slot_free_at[2];
@@ -116,20 +125,28 @@ class fgr_model;
     return count;
   endfunction
 
-  // PREDICTION
-  function void predict(fgr_tb_cfg cfg_in, fgr_burst desc[$], fgr_scene scene,
-                        ref fgr_expect exp_q[$]);
-    cfg = cfg_in;
+  // Makes a bank the active configuration. A descriptor whose burst holds another bank
+  // than the active one was posted after a commit.
+  function void activate(fgr_tb_cfg bank);
+    int enabled;
+    cfg = bank;
     pc  = cfg.packed_cfg();
     nn  = cfg.n();
     sym = nn + cfg.cp;
-    begin
-      int enabled;
-      enabled = 0;
-      for (int c = 0; c < num_chains; c++) if (pc.chain_mask[c]) enabled++;
-      admit_delay = (24 + enabled * nn + nn + 40 + 3) / 4;
-    end
+    enabled = 0;
+    for (int c = 0; c < num_chains; c++) if (pc.chain_mask[c]) enabled++;
+    admit_delay = (24 + enabled * nn + nn + 40 + 3) / 4;
     for (int k = 0; k < 512; k++) tmap[k] = cfg.tmap_entry(k);
+  endfunction
+
+  function bit needs_swap(fgr_model_burst head);
+    return head.desc.cfg != cfg;
+  endfunction
+
+  // PREDICTION
+  function void predict(fgr_tb_cfg cfg_in, fgr_burst desc[$], fgr_scene scene,
+                        ref fgr_expect exp_q[$]);
+    activate(cfg_in);
     for (int c = 0; c < 4; c++) begin
       fe_re[c]  = new[scene.length];
       fe_im[c]  = new[scene.length];
@@ -172,8 +189,15 @@ class fgr_model;
     for (int s = 0; s < 2; s++) if (slot_busy[s] && slot_free_at[s] >= 0 && n >= slot_free_at[s])
       slot_busy[s] = 0;
 
+    // BANK SWAP
+    if (acq == null && queue.size() > 0 && !trig_taken && needs_swap(queue[0]) &&
+        !slot_busy[0] && !slot_busy[1]) begin
+      if (trace) $display("model %0d: bank swap for tag %0d", n, queue[0].desc.tag);
+      activate(queue[0].desc.cfg);
+    end
+
     // HEAD OF THE QUEUE
-    if (acq == null && queue.size() > 0 && !trig_taken) begin
+    if (acq == null && queue.size() > 0 && !trig_taken && !needs_swap(queue[0])) begin
       fgr_model_burst head;
       longint wend;
       head = queue[0];
@@ -246,19 +270,38 @@ class fgr_model;
       end_freeze(n, freeze_lag);
     end
 
+    // FRONT WATCHDOG
+    // A trigger or an acquisition that outlasts W counts as rejected or as a failed timing
+    // search. The model places the expiry W sample times after the event that opened it.
+    if (trig_taken && n == trig_taken_n + watchdog_period()) begin
+      if (trace) $display("model %0d: pending trigger expired", n);
+      trig_taken = 0;
+      end_freeze(n, freeze_lag);
+    end
+    if (acq != null && n == acq.qual_n + watchdog_period() && n < acq.l_end + 65) begin
+      if (trace) $display("model %0d: acquisition expired", n);
+      timing_failed(n);
+    end
+
     // TIMING, WINDOWS, PREFIX CORRELATION
     if (acq != null && n == acq.l_end + 65) timing(n);
     foreach (flight[i]) if (flight[i].slot == 0) windows(flight[i], n);
     foreach (flight[i]) if (flight[i].slot == 1) windows(flight[i], n);
     while (slot0_clocks.size() > 0 && slot0_clocks[0] < 4 * n) void'(slot0_clocks.pop_front());
     foreach (flight[i]) prefix(flight[i], n);
+    foreach (flight[i]) signal_loss(flight[i], n);
     foreach (flight[i]) hand_over(flight[i], n);
+  endfunction
+
+  function longint watchdog_period();
+    return 16 * longint'(pc.watchdog);
   endfunction
 
   function bit armed(longint n);
     fgr_model_burst head;
     longint wend;
     if (acq != null || queue.size() == 0) return 0;
+    if (needs_swap(queue[0])) return 0;
     if (slot_busy[0] && slot_busy[1]) return 0;
     head = queue[0];
     wend = longint'(head.desc.window_start) + head.desc.window_len - 1;
@@ -274,6 +317,7 @@ class fgr_model;
     if (det.trig_start >= head.desc.window_start && det.trig_start <= wend) begin
       trig_taken       = 1;
       trig_taken_start = det.trig_start;
+      trig_taken_n     = n;
       freeze_on_q.push_back(4 * n + freeze_lag);
       freeze_off_q.push_back(-1);
     end
@@ -318,12 +362,17 @@ class fgr_model;
     // ACCEPT
     head = queue.pop_front();
     head.slot       = slot;
+    head.nn         = nn;
+    head.sym        = sym;
     head.trig_start = trig_taken_start;
     head.qual_n     = n;
     head.e_body     = trig_taken_start + 16 * cfg.stf_reps + cfg.cp;
     head.l_end      = head.e_body + 15 + ((cfg.cp < 16) ? cfg.cp : 16);
     head.cut_at     = -1;
     head.freeze_index = freeze_off_q.size() - 1;
+    head.theta        = 0;
+    for (int c = 0; c < num_chains; c++)
+      if (pc.chain_mask[c]) head.theta += 16 * ((det.floor_c[c] >> 8 > 65535) ? 65535 : det.floor_c[c] >> 8);
     head.coarse       = int'(coarse);
     head.cfo_inc      = int'(coarse);
     slot_busy[slot]    = 1;
@@ -334,7 +383,7 @@ class fgr_model;
   endfunction
 
   function longint last_wend(fgr_model_burst b);
-    return b.t_point + longint'(b.desc.n_train + b.desc.n_sym - 1) * sym + nn - 1;
+    return b.t_point + longint'(b.desc.n_train + b.desc.n_sym - 1) * b.sym + b.nn - 1;
   endfunction
 
   // Angle of R16 with the empty-bin test in the ambiguity zone.
@@ -434,12 +483,7 @@ class fgr_model;
     if (trace) $display("model %0d: search E %0d L %0d peak %0d at %0d, sum %0d", n, e, acq.l_end,
                         peak, sp, sum);
     if (64 * peak <= 3 * sum) begin
-      // Timing failed: the descriptor goes back to its window.
-      slot_busy[acq.slot] = 0;
-      acq.tim_failed = 1;
-      end_freeze(n, fail_lag);
-      queue.push_front(acq);
-      acq = null;
+      timing_failed(n);
       return;
     end
     f = sp;
@@ -449,6 +493,7 @@ class fgr_model;
         break;
       end
     end
+    if (f < sp - cfg.cp + 1 + cfg.backoff) f = sp - cfg.cp + 1 + cfg.backoff;
     for (int c = 0; c < 4; c++) begin
       acq.w_re[c] = fe.wp_re[c];
       acq.w_im[c] = fe.wp_im[c];
@@ -477,6 +522,15 @@ class fgr_model;
     acq.next_win   = 0;
     acq.last_clock = 4 * n;
     flight.push_back(acq);
+    acq = null;
+  endfunction
+
+  // The descriptor goes back to its window without a record.
+  function void timing_failed(longint n);
+    slot_busy[acq.slot] = 0;
+    acq.tim_failed = 1;
+    end_freeze(n, fail_lag);
+    queue.push_front(acq);
     acq = null;
   endfunction
 
@@ -533,6 +587,10 @@ class fgr_model;
         win.lead[c] = 4'(lead);
       end
       b.held_win.push_back(win);
+      if (!win.tag.train) begin
+        b.loss_wend.push_back(wend);
+        b.loss_at.push_back((wend + LOSS_LAG > (k + 4) / 4) ? wend + LOSS_LAG : (k + 4) / 4);
+      end
       if (trace) $display("model %0d: window wend %0d train %0d idx %0d lead %h base %0d clock 4n+%0d",
                           n, win.wend, win.tag.train, win.tag.idx, win.lead, win.base, k - 4 * n);
       b.last_clock = k;
@@ -677,6 +735,46 @@ class fgr_model;
     if (trace) $display("model %0d: record of tag %0d, freeze %0d from beat clock %0d to %0d", n,
                         b.desc.tag, b.freeze_index, freeze_on_q[b.freeze_index],
                         freeze_off_q[b.freeze_index]);
+  endfunction
+
+  // SIGNAL LOSS
+  // Energy of the blocks 16j to 16j+15 of the front end's output, over the enabled chains.
+  function longint block_energy(longint j);
+    longint total;
+    total = 0;
+    if (j < 0) return 0;
+    for (longint n = 16 * j; n < 16 * j + 16; n++)
+      for (int c = 0; c < num_chains; c++) begin
+        longint q_re, q_im;
+        if (!pc.chain_mask[c]) continue;
+        q_re = fe_re[c][n] >>> 4;
+        q_im = fe_im[c][n] >>> 4;
+        total += q_re * q_re + q_im * q_im;
+      end
+    return total;
+  endfunction
+
+  // Each data window is checked once, at its decision time, while its burst has no outcome.
+  function void signal_loss(fgr_model_burst b, longint n);
+    while (b.loss_at.size() > 0 && b.loss_at[0] <= n) begin
+      longint wend, j, energy;
+      wend = b.loss_wend.pop_front();
+      void'(b.loss_at.pop_front());
+      if (b.ended || b.finished) continue;
+      j = (wend + 1) / 16 - 1;
+      energy = 0;
+      for (longint i = j - 3; i <= j; i++) energy += block_energy(i);
+      if (trace) $display("model %0d: loss check wend %0d energy %0d threshold %0d", n, wend, energy,
+                          b.theta);
+      if (energy < b.theta) begin
+        b.exp.rec.status = fgr_pkg::ST_TRUNCATED;
+        b.exp.rec.cause  = fgr_pkg::CAUSE_LOST;
+        b.exp.rec.sidx   = wend - b.nn + 1;
+        b.cut_at         = wend - b.nn + 1;
+        b.ended          = 1;
+        b.loss_n         = n;
+      end
+    end
   endfunction
 
   // Gain steps and saturation between the timing point and the last data window.
