@@ -725,12 +725,14 @@ class fgr_model;
     b.finished = 1;
     slot_free_at[b.slot] = n + 4 * sym;
 
-    // The record is ready about two symbol periods after the last window.
+    // The record of a complete burst is ready when its last symbol has passed the latency
+    // budget's steps. An ended burst is closed about two symbol periods after its end.
     begin
-      longint ready;
-      ready = (!b.ended && last_wend(b) < n) ? last_wend(b) : n;
+      longint ready_clock;
+      if (!b.ended && last_wend(b) < n) ready_clock = 4 * last_wend(b) + latency_clocks(b);
+      else ready_clock = 4 * (n + 2 * b.sym);
       foreach (freeze_off_q[i]) if (freeze_off_q[i] < 0 && i == b.freeze_index)
-        freeze_off_q[i] = 4 * (ready + 2 * sym) + freeze_lag;
+        freeze_off_q[i] = ready_clock + freeze_lag;
     end
     if (trace) $display("model %0d: record of tag %0d, freeze %0d from beat clock %0d to %0d", n,
                         b.desc.tag, b.freeze_index, freeze_on_q[b.freeze_index],
@@ -775,6 +777,21 @@ class fgr_model;
         b.loss_n         = n;
       end
     end
+  endfunction
+
+  // Sum of the latency budget's steps for the burst's numerology and schedule.
+  function longint latency_clocks(fgr_model_burst b);
+    longint enabled, entries;
+    enabled = 0;
+    for (int c = 0; c < num_chains; c++) if (pc.chain_mask[c]) enabled++;
+    entries = 0;
+    for (int k = 0; k <= b.nn / 2; k++) begin
+      bit used;
+      used = tmap[k].kind != fgr_pkg::TONE_NULL;
+      if (k > 0 && k < b.nn / 2 && tmap[b.nn - k].kind != fgr_pkg::TONE_NULL) used = 1;
+      if (used) entries++;
+    end
+    return 24 + enabled * b.nn + b.nn + 40 + entries * ((enabled > 2) ? enabled : 2) + 40;
   endfunction
 
   // Gain steps and saturation between the timing point and the last data window.
