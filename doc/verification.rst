@@ -97,8 +97,8 @@ documents tie it to sample times:
 - ``i_iq_freeze`` is seen per beat, from the first beat issued NUM_CHAINS + 20
   clocks or more after the first beat of the trigger sample (the ctl section), until
   the same lag after a rejection, NUM_CHAINS + 32 clocks after the first beat of
-  sample time U when the timing fails, or two symbol periods after the burst's last
-  window;
+  sample time U when the timing fails, or until the burst's record is ready (see
+  the readings below);
 - SAMPLE_CNT at a gain step is the sample after the step minus 4, because the ADC
   driver changes the gain two clocks after a strobe and fe issues a sample one clock
   after its strobe;
@@ -156,10 +156,16 @@ open until the documents settle it.
   say when the freeze falls then. The model lowers it in the clock after
   ``o_tim_fail``, as for a rejection.
 - The freeze of a burst falls when its record is ready, and that clock is not given
-  in sample times. The model takes two symbol periods after the end of the last
-  window, the latency bound, or after the sample at which an ended burst is
-  closed. It only matters for the w of a later burst whose trigger comes within
-  about that time.
+  in sample times. For a complete burst the model takes the sum of the latency
+  budget's steps (24 + C·N + N + 40 + entries·max(C, 2) + 40 clocks, with C the
+  enabled chains) after the end of the last window, and for an ended burst two
+  symbol periods after the sample at which it is closed. It only matters for the w
+  of a later burst whose trigger comes before the design's record is ready. With
+  two symbol periods for complete bursts as well, ``burst_rand`` seeds 2 and 8 of
+  the large build failed on exactly this (the trigger of the third and of the fourth
+  burst came inside that time at N = 512 and N = 256), and both pass with the
+  budget. A release clock fixed in sample times, as ``o_hold`` has, would make the
+  model exact here.
 - The ctl section counts the gain-step sample from the strobe-to-issue delay, which
   fe gives only as at least one clock. The model takes one clock.
 - The record's CFO is "the final NCO increment" in the interface document and the

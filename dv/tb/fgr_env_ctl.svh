@@ -328,7 +328,7 @@
     end
     samples = (seen - event_clock + 3) / 4;
     if (samples < 0) samples = 0;
-    $display("abort_to_search: %s at clock %0d, SEARCH read at clock %0d, %0d samples", what,
+    $display("abort_to_search: %s at clock %0d, head back at clock %0d, %0d samples", what,
              event_clock, seen, samples);
     if (samples > worst) worst = samples;
   endfunction
