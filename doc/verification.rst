@@ -182,8 +182,11 @@ open until the documents settle it.
   bursts in flight), so ``abort_to_search`` expects CTRL.abort in ACQ to end it as
   ABORTED with cause FW_ABORT and no symbol, and the head to move on.
 - With backoff of cp or more the sync rule puts f after sp, and ``D = min(sp - f,
-  cp >> 1)`` turns negative. The sync section does not bound backoff against cp, so
-  the model follows the formula and no test sets such a backoff.
+  cp >> 1)`` turns negative. The sync section does not bound backoff against cp and
+  does not say what a negative D leaves out, so the model follows the formula and
+  correlates from k = D. ``latency`` runs with cp = 8 and the default backoff of 8,
+  which gives f = sp + 1 and D = -1, and there the fine CFO of the design differs
+  from the model's (2188 against 640 with the sync RTL, seed 1).
 - The bank swap is placed at the model's own slot-free estimate. Only the bursts after
   the swap see its sample time, through the state that a newly enabled chain resumes,
   and ``mask_swap`` puts the swap in a gap of more than 2,000 samples of noise.
