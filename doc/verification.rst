@@ -423,5 +423,55 @@ rejection, and is listed in ``dv/tests/known_failures.txt``. Outside the lists,
 change and with seed 6 in the large build after it. With seed 2 (large build) the
 third burst differs from the model in the corrector w, the noise and the EVM.
 
+Control test results
+~~~~~~~~~~~~~~~~~~~~
+
+The control tests were run with seed 1 (the ``burst_rand_sN`` tests fix their own
+seed) in two trees: this branch with the main line's RTL, and a scratch merge with
+the sync and ctl branches, whose RTL has the new first-path rule, signal loss and
+the unchanged sample count at a swap. The merged runs are one
+``make test BUILD=<build> TEST=<name>`` per test of the list.
+
+==================  ==============================  ==============================
+test                main line's RTL                 merged with sync and ctl
+==================  ==============================  ==============================
+truncated_lost      fail in both builds: DONE with  pass in both builds, 3
+                    all 8 symbols, as that RTL      symbols delivered
+                    detects no loss
+mask_swap           large fails: sample indexes 1   pass in both builds, SAMPLE_CNT
+                    and 2 below the model after     offset equal across the swaps
+                    the swaps, SAMPLE_CNT one
+                    behind after the second; small
+                    passes
+commit_queued       pass in both builds             pass in both builds
+reset_backpressure  pass in both builds             pass in both builds
+abort_to_search     fail in both builds: the burst  pass in both builds,
+                    that loses its signal ends      ``MEASURE abort_to_search 1
+                    DONE                            samples``
+burst_rand_s2..s9   pass in both builds             pass in both builds
+==================  ==============================  ==============================
+
+``burst_rand_s2`` (the old seed 2 failure of the large build) and ``burst_rand_s8``
+failed until the model released a complete burst's freeze at the latency budget
+(see the readings above), and the design was right in both. In the merged tree
+``latency`` fails in the large build on the negative prefix offset of the first-path
+rule (same readings), and ``first_burst_cfo`` keeps its known failure. On this branch
+``latency`` also fails in the large build, because the main line's sync still has
+the old first-path rule (sample index one below the model).
+
+Two observations from these runs, where the design and the model agree:
+
+- The signal-loss threshold sits close to the noise. A noise-only window gave
+  E = 3856 against Θ = 4848 in ``truncated_lost`` and E = 4761 against Θ = 4864 in
+  ``abort_to_search`` (large build, four chains, bursts 3,000 and 8,800 samples
+  after reset). Θ is therefore 1.0 to 1.3 times the noise energy and not the 2.4
+  that the ctl section expects, which puts det's floor near 0.25 to 0.3 of the mean
+  window power instead of the 0.55 to 0.65 measured by det's unit test. A symbol
+  sent after the transmitter stops can then pass the check, and the burst goes on
+  with noise.
+- In ``abort_to_search`` of the small build a trigger on noise right after a burst
+  qualified (trigger sample 9438, the transmitter stopped at 9328) and then failed
+  its timing search, so the open window ended TIMEOUT with cause NO_TIMING.
+
 The self-test passes: no bit error in the transmitter round trip, and DONE with
 every LLR sign right for the five modulations through the whole model.
