@@ -134,6 +134,10 @@ and an acquisition still without a timing result W sample times after its
 qualification counts as a timing failure. The watchdog of a burst in flight is not
 modelled, because its events are clock-level events of units inside the design.
 
+A test can give the model CTRL.abort and CTRL.flush at a sample time, and a
+descriptor posted at a sample time while samples flow. The records of the ended
+bursts then carry that sample time, and the head moves on in the next one.
+
 Every window is handed to the burst's own ``fgr_model_be``, training windows with
 their residual phase, and a data window that ctl drops is announced with
 ``drop_symbol``. The record takes w at the timing point, the CFO of the last
@@ -305,9 +309,13 @@ back to back (one read every two clocks), so no internal signal is used. The
 figure is counted in sample times, rounded up, from the clock of the CTRL write for
 an abort or a flush, from W after the last read that still showed the acquisition
 not started for the watchdog, and from the clock in which SAMPLE_CNT first shows the
-model's decision sample time for the signal loss. After the flush the next head
-waits for its window, so there the first read showing IDLE, WAIT or SEARCH ends the
-count. The truncation of a burst by a preamble is not in the figure, because the
+model's decision sample time for the signal loss. The abort and the flush are
+written eight sample times after the model's qualification of their burst, in the
+clock in which SAMPLE_CNT shows that sample time, after a STATUS read has shown ACQ.
+The model takes both as firmware events at that sample time (CTRL.abort ends the
+bursts in flight, the one in acquisition included, and CTRL.flush also every
+descriptor posted before it), together with the post that follows the flush, so
+every later record is predicted exactly. The truncation of a burst by a preamble is not in the figure, because the
 sequencer then goes on to acquire the new burst and never leaves its work.
 
 The review tests (gain_step, window_edge, back_to_back, truncated, first_burst_cfo,

@@ -205,6 +205,7 @@
     fgr_burst  burst[8];
     fgr_tb_cfg relaxed;
     longint    worst, seen, prior, acq_seen, acq_prior, event_clock, period;
+    longint    abort_sample, flush_sample;
     cfg = new_cfg(6, 16, all_chains());
     cfg.stf_reps = 8;
     cfg.watchdog = 4;
@@ -223,9 +224,9 @@
     burst[3] = new_burst(cfg, fgr_pkg::MOD_QPSK, 4, 7000);
     burst[4] = new_burst(cfg, fgr_pkg::MOD_QPSK, 4, 7600);
     burst[4].present      = 0;
-    burst[5] = new_burst(cfg, fgr_pkg::MOD_QPSK, 4, 7950);
+    burst[5] = new_burst(cfg, fgr_pkg::MOD_QPSK, 4, 7150);
     burst[5].present      = 0;
-    burst[5].window_len   = 400;
+    burst[5].window_len   = 1000;
     burst[6] = new_burst(relaxed, fgr_pkg::MOD_QPSK, 8, 8800);
     burst[6].cut = 16 * cfg.stf_reps + (burst[6].n_train + 3) * (cfg.n() + cfg.cp);
     burst[7] = new_burst(relaxed, fgr_pkg::MOD_QPSK, 4, 10000);
@@ -235,7 +236,20 @@
     foreach (burst[i]) desc.push_back(burst[i]);
     build_scene(11200);
     scene.convert(rng);
-    predict();
+
+    // FIRMWARE EVENTS FROM THE MODEL
+    // The abort and the flush come eight sample times after the model's qualification of
+    // their burst, so the model knows them as well. Each placement takes a model run with
+    // the events decided so far.
+    abort_sample = probe_qualification(0, -1, -1);
+    flush_sample = probe_qualification(3, abort_sample, -1);
+    model = new(num_chains, fft_log2_max);
+    model.abort_at   = abort_sample;
+    model.flush_at   = flush_sample;
+    for (int i = 5; i < 8; i++) model.post_at[i] = flush_sample + 1;
+    model.predict(cfg, desc, scene, expects);
+    foreach (expects[i]) sb.add(expects[i]);
+    $display("abort_to_search: abort at sample time %0d, flush at %0d", abort_sample, flush_sample);
     fw.check_id();
     fw.load_bank(cfg);
     fw.commit();
@@ -244,16 +258,10 @@
     worst = -1;
 
     // ABORT IN ACQUISITION
-    wait_seq(1 << fgr_regs_pkg::SEQ_ACQ, 4 * 4000, acq_seen, acq_prior);
-    if (acq_seen < 0) begin
-      fail("first burst never reached ACQ");
-    end else begin
-      fw.ctrl(fgr_regs_pkg::CTRL_ABORT);
-      event_clock = sys.cycle;
-      expect_aborted(0, fgr_pkg::CAUSE_FW_ABORT, event_clock);
-      wait_seq(1 << fgr_regs_pkg::SEQ_SEARCH, 4 * 1000, seen, prior);
-      note_search("abort", event_clock, seen, worst);
-    end
+    ctrl_at(abort_sample, fgr_regs_pkg::CTRL_ABORT, event_clock);
+    expect_aborted(0, fgr_pkg::CAUSE_FW_ABORT, event_clock);
+    wait_seq(1 << fgr_regs_pkg::SEQ_SEARCH, 4 * 1000, seen, prior);
+    note_search("abort", event_clock, seen, worst);
 
     // WATCHDOG IN ACQUISITION
     // The expiry is placed W after the last read that did not show ACQ, which can only
@@ -266,28 +274,17 @@
       note_search("watchdog", acq_prior + 4 * period, seen, worst);
     end
 
-    // FLUSH IN ACQUISITION, THEN A POST
-    // The descriptor posted after the flush opens its window only after the fourth burst
-    // has ended. The model does not see the flush, so with an earlier window its head would
-    // differ from the design's while the burst's tail can still trigger. The head then
-    // waits for its window, so WAIT ends the measurement here.
+    // FLUSH IN ACQUISITION, THEN A POST WITH ITS WINDOW OPEN
     apb.write(fgr_regs_pkg::REG_DESC0, 32'(burst[5].window_start));
     apb.write(fgr_regs_pkg::REG_DESC1, 32'(burst[5].window_len));
     apb.write(fgr_regs_pkg::REG_DESC2, burst[5].desc_word2());
     apb.write(fgr_regs_pkg::REG_DESC3, 32'(burst[5].tag));
-    wait_seq(1 << fgr_regs_pkg::SEQ_ACQ, 4 * 3000, acq_seen, acq_prior);
-    if (acq_seen < 0) begin
-      fail("fourth burst never reached ACQ");
-    end else begin
-      fw.ctrl(fgr_regs_pkg::CTRL_FLUSH);
-      event_clock = sys.cycle;
-      apb.write(fgr_regs_pkg::REG_PUSH, 32'h1);
-      expect_aborted(3, fgr_pkg::CAUSE_FLUSH, event_clock);
-      expect_aborted(4, fgr_pkg::CAUSE_FLUSH, event_clock);
-      wait_seq(1 << fgr_regs_pkg::SEQ_IDLE | 1 << fgr_regs_pkg::SEQ_WAIT | 1 << fgr_regs_pkg::SEQ_SEARCH,
-               4 * 1000, seen, prior);
-      note_search("flush", event_clock, seen, worst);
-    end
+    ctrl_at(flush_sample, fgr_regs_pkg::CTRL_FLUSH, event_clock);
+    apb.write(fgr_regs_pkg::REG_PUSH, 32'h1);
+    expect_aborted(3, fgr_pkg::CAUSE_FLUSH, event_clock);
+    expect_aborted(4, fgr_pkg::CAUSE_FLUSH, event_clock);
+    wait_seq(1 << fgr_regs_pkg::SEQ_SEARCH, 4 * 1000, seen, prior);
+    note_search("flush", event_clock, seen, worst);
 
     // SIGNAL LOSS WITH THE NEXT WINDOW OPEN
     // The decision is placed at the end of the model's decision sample time, in the clock
@@ -327,6 +324,34 @@
     else
       require(index, fgr_pkg::ST_TIMEOUT, fgr_pkg::CAUSE_NONE);
   endfunction
+
+  // Qualification sample time of a descriptor's burst, plus eight, in a model run with the
+  // firmware events given so far.
+  function longint probe_qualification(int index, longint abort_sample, longint flush_sample);
+    fgr_model  probe;
+    fgr_expect scratch[$];
+    probe = new(num_chains, fft_log2_max);
+    probe.abort_at = abort_sample;
+    probe.flush_at = flush_sample;
+    probe.predict(cfg, desc, scene, scratch);
+    return probe.all[index].qual_n + 8;
+  endfunction
+
+  // Writes CTRL in the clock in which SAMPLE_CNT first shows sample time target, after
+  // checking that the head is in ACQ. Returns the clock of the access phase.
+  task ctrl_at(longint target, int bit_index, output longint clock);
+    int     state;
+    longint read_clock;
+    while (sys.cycle < adc_start_cycle + 4 * target + 13 + longint'(num_chains) - 6)
+      @(posedge sys.clk);
+    read_seq(state, read_clock);
+    if (state != fgr_regs_pkg::SEQ_ACQ)
+      fail($sformatf("head in state %0d, not ACQ, at sample time %0d", state, target));
+    while (sys.cycle < adc_start_cycle + 4 * target + 13 + longint'(num_chains) - 2)
+      @(posedge sys.clk);
+    fw.ctrl(bit_index);
+    clock = sys.cycle;
+  endtask
 
   // One event of abort_to_search, in whole sample times rounded up.
   function void note_search(string what, longint event_clock, longint seen, ref longint worst);

@@ -36,6 +36,7 @@ class fgr_model_burst;
   longint              loss_wend[$];      // data windows waiting for their loss decision
   longint              loss_at[$];        // sample time of each decision
   longint              loss_n = -1;       // sample time of the decision that ended the burst
+  longint              posted_at = -1;    // sample time of a post made while samples flow
   int                  cfo_inc;           // fine estimate of the last training symbol
   int                  coarse;
   int                  freeze_index;      // its interval in the model's freeze list
@@ -94,6 +95,11 @@ class fgr_model;
   longint             fail_lag;           // timing failure to the first beat no longer frozen
   longint             gain_lag;           // SAMPLE_CNT at a gain step, minus the sample after it
   longint             gain_log[$];        // sample times after gain steps on enabled chains
+
+  // FIRMWARE EVENTS, in sample times, -1 for none
+  longint             abort_at = -1;
+  longint             flush_at = -1;
+  longint             post_at[int];       // descriptor index to the sample time of its post
 
   bit                 trace;
 
@@ -172,6 +178,7 @@ class fgr_model;
       mb.desc  = desc[i];
       mb.exp   = new(desc[i].tag);
       mb.exp.num_chains = num_chains;
+      if (post_at.exists(i)) mb.posted_at = post_at[i];
       queue.push_back(mb);
       all.push_back(mb);
       exp_q.push_back(mb.exp);
@@ -189,15 +196,19 @@ class fgr_model;
     for (int s = 0; s < 2; s++) if (slot_busy[s] && slot_free_at[s] >= 0 && n >= slot_free_at[s])
       slot_busy[s] = 0;
 
+    // FIRMWARE
+    if (n == abort_at) firmware_end(n, fgr_pkg::CAUSE_FW_ABORT);
+    if (n == flush_at) firmware_end(n, fgr_pkg::CAUSE_FLUSH);
+
     // BANK SWAP
-    if (acq == null && queue.size() > 0 && !trig_taken && needs_swap(queue[0]) &&
+    if (acq == null && has_head(n) && !trig_taken && needs_swap(queue[0]) &&
         !slot_busy[0] && !slot_busy[1]) begin
       if (trace) $display("model %0d: bank swap for tag %0d", n, queue[0].desc.tag);
       activate(queue[0].desc.cfg);
     end
 
     // HEAD OF THE QUEUE
-    if (acq == null && queue.size() > 0 && !trig_taken && !needs_swap(queue[0])) begin
+    if (acq == null && has_head(n) && !trig_taken && !needs_swap(queue[0])) begin
       fgr_model_burst head;
       longint wend;
       head = queue[0];
@@ -297,10 +308,58 @@ class fgr_model;
     return 16 * longint'(pc.watchdog);
   endfunction
 
+  function bit has_head(longint n);
+    return queue.size() > 0 && queue[0].posted_at <= n;
+  endfunction
+
+  // CTRL.abort ends the bursts in flight, the one in acquisition included. CTRL.flush
+  // also ends every descriptor posted before it. The sample index is n, and a burst
+  // with data symbols ends at a symbol boundary that the model does not place.
+  function void firmware_end(longint n, fgr_pkg::fgr_cause_e cause);
+    fgr_model_burst kept[$];
+    if (trace) $display("model %0d: firmware %s", n, cause.name());
+    if (acq != null) begin
+      fw_record(acq, n, cause);
+      acq.finished = 1;
+      slot_free_at[acq.slot] = n + 1;
+      foreach (freeze_off_q[i]) if (i == acq.freeze_index && freeze_off_q[i] < 0)
+        freeze_off_q[i] = 4 * n + freeze_lag;
+      acq = null;
+    end
+    foreach (flight[i]) begin
+      if (flight[i].ended || flight[i].finished) continue;
+      fw_record(flight[i], n, cause);
+      flight[i].cut_at = n;
+      flight[i].ended  = 1;
+    end
+    if (cause != fgr_pkg::CAUSE_FLUSH) return;
+    if (trig_taken) begin
+      trig_taken = 0;
+      end_freeze(n, freeze_lag);
+    end
+    foreach (queue[i]) begin
+      if (queue[i].posted_at > n) begin
+        kept.push_back(queue[i]);
+      end else begin
+        fw_record(queue[i], n, cause);
+        queue[i].finished = 1;
+      end
+    end
+    queue = kept;
+  endfunction
+
+  function void fw_record(fgr_model_burst b, longint n, fgr_pkg::fgr_cause_e cause);
+    b.exp.rec.status  = fgr_pkg::ST_ABORTED;
+    b.exp.rec.cause   = cause;
+    b.exp.rec.sidx    = n;
+    b.exp.rec.mod     = b.desc.mod;
+    b.exp.rec.n_train = b.desc.n_train;
+  endfunction
+
   function bit armed(longint n);
     fgr_model_burst head;
     longint wend;
-    if (acq != null || queue.size() == 0) return 0;
+    if (acq != null || !has_head(n)) return 0;
     if (needs_swap(queue[0])) return 0;
     if (slot_busy[0] && slot_busy[1]) return 0;
     head = queue[0];
