@@ -454,18 +454,23 @@ mask_swap           large fails: sample indexes 1   pass in both builds, SAMPLE_
 commit_queued       pass in both builds             pass in both builds
 reset_backpressure  pass in both builds             pass in both builds
 abort_to_search     fail in both builds: the burst  pass in both builds,
-                    that loses its signal ends      ``MEASURE abort_to_search 1
-                    DONE                            samples``
+                    that loses its signal ends      ``MEASURE abort_to_search 2
+                    DONE                            samples`` (flush; 1 for the
+                                                    abort, the watchdog and the
+                                                    signal loss)
 burst_rand_s2..s9   pass in both builds             pass in both builds
 ==================  ==============================  ==============================
 
 ``burst_rand_s2`` (the old seed 2 failure of the large build) and ``burst_rand_s8``
 failed until the model released a complete burst's freeze at the latency budget
-(see the readings above), and the design was right in both. In the merged tree
-``latency`` fails in the large build on the negative prefix offset of the first-path
-rule (same readings), and ``first_burst_cfo`` keeps its known failure. On this branch
-``latency`` also fails in the large build, because the main line's sync still has
-the old first-path rule (sample index one below the model).
+(see the readings above), and the design was right in both. The whole top-level
+list was also run in the merged tree in both builds. Every test passes there except
+``first_burst_cfo`` (its known failure) and ``latency``, which fails in both builds
+on the negative prefix offset of the first-path rule (same readings): fine CFO 2188
+against the model's 640 in the large build and 1960 against 596 in the small build.
+On this branch ``make test`` in both builds fails ``latency`` as well, because the
+main line's sync still has the old first-path rule (sample index one below the
+model), besides the control tests above and the known failures.
 
 Two observations from these runs, where the design and the model agree:
 
