@@ -31,7 +31,7 @@
         seen = clock;
         return;
       end
-      prior  = clock;
+      prior = clock;
     end
   endtask
 
