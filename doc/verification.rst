@@ -315,8 +315,9 @@ clock in which SAMPLE_CNT shows that sample time, after a STATUS read has shown 
 The model takes both as firmware events at that sample time (CTRL.abort ends the
 bursts in flight, the one in acquisition included, and CTRL.flush also every
 descriptor posted before it), together with the post that follows the flush, so
-every later record is predicted exactly. The truncation of a burst by a preamble is not in the figure, because the
-sequencer then goes on to acquire the new burst and never leaves its work.
+every later record is predicted exactly. The truncation of a burst by a preamble
+is not in the figure, because the sequencer then goes on to acquire the new burst
+and never leaves its work.
 
 The review tests (gain_step, window_edge, back_to_back, truncated, first_burst_cfo,
 cfo_edge) also check the outcome that the requirement or the review case demands,
