@@ -552,7 +552,9 @@ class fgr_model;
         break;
       end
     end
-    if (f < sp - cfg.cp + 1 + cfg.backoff) f = sp - cfg.cp + 1 + cfg.backoff;
+    // First path held at the strongest path's prefix only while backoff < cp
+    if (cfg.backoff < cfg.cp && f < sp - cfg.cp + 1 + cfg.backoff)
+      f = sp - cfg.cp + 1 + cfg.backoff;
     for (int c = 0; c < 4; c++) begin
       acq.w_re[c] = fe.wp_re[c];
       acq.w_im[c] = fe.wp_im[c];
