@@ -97,8 +97,8 @@ documents tie it to sample times:
 - ``i_iq_freeze`` is seen per beat, from the first beat issued NUM_CHAINS + 20
   clocks or more after the first beat of the trigger sample (the ctl section), until
   the same lag after a rejection, NUM_CHAINS + 32 clocks after the first beat of
-  sample time U when the timing fails, or two symbol periods after the burst's last
-  window;
+  sample time U when the timing fails, or until the burst's record is ready (see
+  the readings below);
 - SAMPLE_CNT at a gain step is the sample after the step minus 4, because the ADC
   driver changes the gain two clocks after a strobe and fe issues a sample one clock
   after its strobe;
@@ -106,7 +106,37 @@ documents tie it to sample times:
   at or after the end of wend_s, after the timing clock and after the slot's previous
   window, with slot 1 giving way to slot 0. The model counts four clocks per sample
   time from the end of each sample time, so overdue windows are taken one per clock
-  and their leads stop at the sample time that has ended by that clock.
+  and their leads stop at the sample time that has ended by that clock;
+- the signal-loss decision of data window s falls at sample time wend_s + 16, or in
+  the fourth clock after an overdue window is taken.
+
+The first path is ``f = max(f1, sp - cp + 1 + backoff)``, with f1 the earliest start
+in the first-path window that passes fp_frac, as the sync section now gives it.
+
+Signal loss follows the ctl section exactly. The block energies are summed from the
+fe output of the enabled chains (``q = x >>> 4``), Θ is 16 times the sum of the
+enabled chains' det floors (``F_c >> 8``, at most 65535) held at the qualification
+that started the burst, and the first data window with E below Θ ends a burst that
+has no outcome yet as TRUNCATED with cause LOST at wend_s - N + 1. Windows ending
+before that sample time are delivered, and later windows are dropped as for a
+preamble truncation.
+
+Each descriptor carries the bank it was posted with. When the head holds a bank
+other than the active one, the model keeps the detector disarmed and swaps banks
+at the first sample time with both slots free, then takes the new numerology, tone
+map, template and chain_mask from there. A swap never changes the sample count. A
+chain enabled by a swap resumes its DC tracker and corrector from the state it held
+when it was disabled, as the fe section gives it.
+
+The front watchdog is modelled for the two states that wait on det and sync. A taken
+trigger still pending W sample times after its trigger sample counts as rejected,
+and an acquisition still without a timing result W sample times after its
+qualification counts as a timing failure. The watchdog of a burst in flight is not
+modelled, because its events are clock-level events of units inside the design.
+
+A test can give the model CTRL.abort and CTRL.flush at a sample time, and a
+descriptor posted at a sample time while samples flow. The records of the ended
+bursts then carry that sample time, and the head moves on in the next one.
 
 Every window is handed to the burst's own ``fgr_model_be``, training windows with
 their residual phase, and a data window that ctl drops is announced with
@@ -130,10 +160,16 @@ open until the documents settle it.
   say when the freeze falls then. The model lowers it in the clock after
   ``o_tim_fail``, as for a rejection.
 - The freeze of a burst falls when its record is ready, and that clock is not given
-  in sample times. The model takes two symbol periods after the end of the last
-  window, the latency bound, or after the sample at which an ended burst is
-  closed. It only matters for the w of a later burst whose trigger comes within
-  about that time.
+  in sample times. For a complete burst the model takes the sum of the latency
+  budget's steps (24 + C·N + N + 40 + entries·max(C, 2) + 40 clocks, with C the
+  enabled chains) after the end of the last window, and for an ended burst two
+  symbol periods after the sample at which it is closed. It only matters for the w
+  of a later burst whose trigger comes before the design's record is ready. With
+  two symbol periods for complete bursts as well, ``burst_rand`` seeds 2 and 8 of
+  the large build failed on exactly this (the trigger of the third and of the fourth
+  burst came inside that time at N = 512 and N = 256), and both pass with the
+  budget. A release clock fixed in sample times, as ``o_hold`` has, would make the
+  model exact here.
 - The ctl section counts the gain-step sample from the strobe-to-issue delay, which
   fe gives only as at least one clock. The model takes one clock.
 - The record's CFO is "the final NCO increment" in the interface document and the
@@ -143,6 +179,21 @@ open until the documents settle it.
   budget's bound for the FFT of C enabled chains.
 - Slots are taken lowest first, and a slot is free again two symbol periods after
   its burst's last window.
+- The watchdog count of an acquisition starts at its qualification sample time, and
+  the model places the expiry exactly W sample times later. The interface document
+  only says that each waiting state restarts its count at every event it receives.
+- A burst in acquisition is in flight (the interface document says so for two
+  bursts in flight), so ``abort_to_search`` expects CTRL.abort in ACQ to end it as
+  ABORTED with cause FW_ABORT and no symbol, and the head to move on.
+- With backoff of cp or more the sync rule puts f after sp, and ``D = min(sp - f,
+  cp >> 1)`` turns negative. The sync section does not bound backoff against cp and
+  does not say what a negative D leaves out, so the model follows the formula and
+  correlates from k = D. ``latency`` runs with cp = 8 and the default backoff of 8,
+  which gives f = sp + 1 and D = -1, and there the fine CFO of the design differs
+  from the model's (2188 against 640 with the sync RTL, seed 1).
+- The bank swap is placed at the model's own slot-free estimate. Only the bursts after
+  the swap see its sample time, through the state that a newly enabled chain resumes,
+  and ``mask_swap`` puts the swap in a gap of more than 2,000 samples of noise.
 
 Tests
 -----
@@ -209,6 +260,65 @@ flush_mid         as abort_mid with CTRL.flush; both descriptors ABORTED       F
                   FLUSH                                                        of a queued descriptor
 ================  ===========================================================  ===============================
 
+Control tests
+~~~~~~~~~~~~~
+
+These tests live in ``dv/tb/fgr_env_ctl.svh``. Each record is compared with the
+model, and the test also requires the outcome that the interface document demands.
+
+==================  ==========================================================  ===============================
+test                stimulus and checks                                         cover points
+==================  ==========================================================  ===============================
+truncated_lost      every chain, N = 64, eight 16-QAM data symbols, the         TRUNCATED with cause LOST,
+                    transmitter stops at the prefix of data symbol 3; the       symbols before the loss
+                    record equal to the model, TRUNCATED LOST, 3 or 4 symbols   delivered, next head armed
+                    delivered (the stretches allow no other count), LLR count
+                    equal to symbols × tones × bits; the next descriptor's
+                    window is open through the loss and its burst ends DONE
+mask_swap           three banks with chain_mask 1, every chain, then the even   chain_mask change at a swap,
+                    chains (the same mask in the small build), one or two       sample count across swaps
+                    bursts per bank; record sample indexes and LLRs equal to
+                    the model, which drops no sample time, and SAMPLE_CNT read
+                    in a fixed phase of the strobes keeps its offset to the
+                    strobed sample times across both swaps
+commit_queued       DR-6: two back-to-back bursts posted at N = 64, a commit    DR-6, commit pending behind
+                    of N = 2^FFT_LOG2_MAX with cp 32 and another tone map       queued descriptors, bank swap
+                    behind them, two more back-to-back bursts posted after it;  in the gap before the next
+                    STATUS shows the commit pending, every record and LLR       window
+                    equal to the model, all four DONE, the other bank active
+                    at the end
+reset_backpressure  reset while a 16-QAM burst is stalled with TREADY high      reset under backpressure,
+                    with probability 0.3; TREADY toggles every clock through    access, strobe and TREADY
+                    reset; in the first clock after reset a write of            change in the first clock
+                    IRQ_ENABLE completes without PSLVERR, chain 0 strobes       after reset
+                    sample 0 and TREADY changes; the write reads back, a
+                    burst counted from that strobe equals the model under the
+                    toggling TREADY, and the record raises ``o_irq``
+abort_to_search     W = 64 sample times (watchdog 4), stf_reps 8; CTRL.abort    ``MEASURE abort_to_search``,
+                    in ACQ, an acquisition that the watchdog ends, CTRL.flush   FW_ABORT and FLUSH in ACQ,
+                    in ACQ followed by a post, then a second bank with the      TIMEOUT with cause NO_TIMING
+                    reset watchdog and a burst that loses its signal; the       after a watchdog expiry
+                    sample times from each event to STATUS showing the head
+                    back in SEARCH, judged against 64
+burst_rand_s2 to    ``test_burst_rand`` on the fixed seeds 2 to 9, the same     random numerology, tone maps
+burst_rand_s9       scenes as ``TEST=burst_rand SEED=n``                        and burst sequences
+==================  ==========================================================  ===============================
+
+``abort_to_search`` observes the sequencer through STATUS.seq only, reading STATUS
+back to back (one read every two clocks), so no internal signal is used. The
+figure is counted in sample times, rounded up, from the clock of the CTRL write for
+an abort or a flush, from W after the last read that still showed the acquisition
+not started for the watchdog, and from the clock in which SAMPLE_CNT first shows the
+model's decision sample time for the signal loss. The abort and the flush are
+written eight sample times after the model's qualification of their burst, in the
+clock in which SAMPLE_CNT shows that sample time, after a STATUS read has shown ACQ.
+The model takes both as firmware events at that sample time (CTRL.abort ends the
+bursts in flight, the one in acquisition included, and CTRL.flush also every
+descriptor posted before it), together with the post that follows the flush, so
+every later record is predicted exactly. The truncation of a burst by a preamble
+is not in the figure, because the sequencer then goes on to acquire the new burst
+and never leaves its work.
+
 The review tests (gain_step, window_edge, back_to_back, truncated, first_burst_cfo,
 cfo_edge) also check the outcome that the requirement or the review case demands,
 independently of the model, so a model that shares a design fault cannot hide it.
@@ -248,7 +358,7 @@ DR-2    ``cfo_edge``
 DR-3    not written at the top level
 DR-4    ``latency``; ``abort_mid`` and ``flush_mid`` (count checks)
 DR-5    ``truncated``
-DR-6    not written at the top level
+DR-6    ``commit_queued``
 DR-7    ``window_edge``
 DR-8    ``back_to_back`` covers two bursts in flight with a small residual only
 DR-9    not written
@@ -321,6 +431,61 @@ rejection, and is listed in ``dv/tests/known_failures.txt``. Outside the lists,
 ``burst_rand`` passed with seeds 3, 4, 5 and 7 in both builds before the est
 change and with seed 6 in the large build after it. With seed 2 (large build) the
 third burst differs from the model in the corrector w, the noise and the EVM.
+
+Control test results
+~~~~~~~~~~~~~~~~~~~~
+
+The control tests were run with seed 1 (the ``burst_rand_sN`` tests fix their own
+seed) in two trees: this branch with the main line's RTL, and a scratch merge with
+the sync and ctl branches, whose RTL has the new first-path rule, signal loss and
+the unchanged sample count at a swap. The merged runs are one
+``make test BUILD=<build> TEST=<name>`` per test of the list.
+
+==================  ==============================  ==============================
+test                main line's RTL                 merged with sync and ctl
+==================  ==============================  ==============================
+truncated_lost      fail in both builds: DONE with  pass in both builds, 3
+                    all 8 symbols, as that RTL      symbols delivered
+                    detects no loss
+mask_swap           large fails: sample indexes 1   pass in both builds, SAMPLE_CNT
+                    and 2 below the model after     offset equal across the swaps
+                    the swaps, SAMPLE_CNT one
+                    behind after the second; small
+                    passes
+commit_queued       pass in both builds             pass in both builds
+reset_backpressure  pass in both builds             pass in both builds
+abort_to_search     fail in both builds: the burst  pass in both builds,
+                    that loses its signal ends      ``MEASURE abort_to_search 2
+                    DONE                            samples`` (flush; 1 for the
+                                                    abort, the watchdog and the
+                                                    signal loss)
+burst_rand_s2..s9   pass in both builds             pass in both builds
+==================  ==============================  ==============================
+
+``burst_rand_s2`` (the old seed 2 failure of the large build) and ``burst_rand_s8``
+failed until the model released a complete burst's freeze at the latency budget
+(see the readings above), and the design was right in both. The whole top-level
+list was also run in the merged tree in both builds. Every test passes there except
+``first_burst_cfo`` (its known failure) and ``latency``, which fails in both builds
+on the negative prefix offset of the first-path rule (same readings): fine CFO 2188
+against the model's 640 in the large build and 1960 against 596 in the small build.
+On this branch ``make test`` in both builds fails ``latency`` as well, because the
+main line's sync still has the old first-path rule (sample index one below the
+model), besides the control tests above and the known failures.
+
+Two observations from these runs, where the design and the model agree:
+
+- The signal-loss threshold sits close to the noise. A noise-only window gave
+  E = 3856 against Θ = 4848 in ``truncated_lost`` and E = 4761 against Θ = 4864 in
+  ``abort_to_search`` (large build, four chains, bursts 3,000 and 8,800 samples
+  after reset). Θ is therefore 1.0 to 1.3 times the noise energy and not the 2.4
+  that the ctl section expects, which puts det's floor near 0.25 to 0.3 of the mean
+  window power instead of the 0.55 to 0.65 measured by det's unit test. A symbol
+  sent after the transmitter stops can then pass the check, and the burst goes on
+  with noise.
+- In ``abort_to_search`` of the small build a trigger on noise right after a burst
+  qualified (trigger sample 9438, the transmitter stopped at 9328) and then failed
+  its timing search, so the open window ended TIMEOUT with cause NO_TIMING.
 
 The self-test passes: no bit error in the transmitter round trip, and DONE with
 every LLR sign right for the five modulations through the whole model.
