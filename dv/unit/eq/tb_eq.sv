@@ -179,38 +179,84 @@ module tb_eq
     return cx(real'(y_re >>> -shift), real'(y_im >>> -shift));
   endfunction
 
-  // solve one entry in double precision
+  function automatic int bitlen(longint value);
+    int n;
+    n = 0;
+    while (value > 0) begin
+      n++;
+      value = value >>> 1;
+    end
+    return n;
+  endfunction
+
+  // noise reciprocal r(c) = floor(2^26 / noise(c)), so 1/sigma^2 = r(c) * 2^-30
+  function automatic real inv_sigma2(int c);
+    return real'((longint'(1) <<< 26) / noise_val[c]) / real'(longint'(1) <<< 30);
+  endfunction
+
+  // Solve one entry in double precision from the normalized Gram matrix G'. G' is the one
+  // step of the specified solve that loses precision by design: an entry whose two diagonal
+  // terms differ strongly keeps few bits of the weaker one, which a plain MMSE model misses.
   task automatic model_entry(int e, bit [NUM_CHAINS-1:0] m);
     cx_t g11, g22, g12, det, w[MAX_CHAINS][4], acc0, acc1;
+    longint big11, big22, big12_re, big12_im, r;
+    longint n11, n22, n12_re, n12_im;
+    int gs, s_bits;
+    real unit;
     fgr_sched_t s;
     int k, h;
     real inv_s2;
     s   = sched[e];
     k   = s.k;
     h   = (s.kind == ENT_PAIR) ? N - k : k;
-    g11 = cx(1, 0);
-    g22 = cx(1, 0);
-    g12 = cx(0, 0);
+    big11 = 256;
+    big22 = 256;
+    big12_re = 0;
+    big12_im = 0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      cx_t a11, a12, a21, a22;
+      longint t11, t22, t12_re, t12_im;
       if (!m[c]) continue;
-      inv_s2 = 1.0 / (16.0 * noise_val[c]);
-      a11 = cx(a_re[e][c][0], a_im[e][c][0]);
-      a12 = cx(a_re[e][c][1], a_im[e][c][1]);
-      a21 = cx(a_re[e][c][2], a_im[e][c][2]);
-      a22 = cx(a_re[e][c][3], a_im[e][c][3]);
-      g11.re += (a11.re ** 2 + a11.im ** 2 + a21.re ** 2 + a21.im ** 2) * inv_s2;
-      g22.re += (a12.re ** 2 + a12.im ** 2 + a22.re ** 2 + a22.im ** 2) * inv_s2;
-      g12 = cadd(g12, cscale(cadd(cmul(cconj(a11), a12), cmul(cconj(a21), a22)), inv_s2));
+      r = (longint'(1) <<< 26) / noise_val[c];
+      t11 = longint'(a_re[e][c][0]) * a_re[e][c][0] + longint'(a_im[e][c][0]) * a_im[e][c][0] +
+          longint'(a_re[e][c][2]) * a_re[e][c][2] + longint'(a_im[e][c][2]) * a_im[e][c][2];
+      t22 = longint'(a_re[e][c][1]) * a_re[e][c][1] + longint'(a_im[e][c][1]) * a_im[e][c][1] +
+          longint'(a_re[e][c][3]) * a_re[e][c][3] + longint'(a_im[e][c][3]) * a_im[e][c][3];
+      t12_re = longint'(a_re[e][c][0]) * a_re[e][c][1] + longint'(a_im[e][c][0]) * a_im[e][c][1] +
+          longint'(a_re[e][c][2]) * a_re[e][c][3] + longint'(a_im[e][c][2]) * a_im[e][c][3];
+      t12_im = longint'(a_re[e][c][0]) * a_im[e][c][1] - longint'(a_im[e][c][0]) * a_re[e][c][1] +
+          longint'(a_re[e][c][2]) * a_im[e][c][3] - longint'(a_im[e][c][2]) * a_re[e][c][3];
+      big11 += (t11 * r) >>> 22;
+      big22 += (t22 * r) >>> 22;
+      big12_re += (t12_re * r) >>> 22;
+      big12_im += (t12_im * r) >>> 22;
     end
-    det  = cx(g11.re * g22.re - (g12.re ** 2 + g12.im ** 2), 0);
+
+    // normalization to 15 bits
+    s_bits = bitlen((big11 > big22) ? big11 : big22);
+    gs = (s_bits > 15) ? s_bits - 15 : 0;
+    n11 = big11 >>> gs;
+    n22 = big22 >>> gs;
+    n12_re = big12_re >>> gs;
+    n12_im = big12_im >>> gs;
+    if (n11 < 1) n11 = 1;
+    if (n22 < 1) n22 = 1;
+    if (n12_re > 32767) n12_re = 32767;
+    if (n12_re < -32767) n12_re = -32767;
+    if (n12_im > 32767) n12_im = 32767;
+    if (n12_im < -32767) n12_im = -32767;
+    unit = 2.0 ** (gs - 8);
+    g11 = cx(n11 * unit, 0);
+    g22 = cx(n22 * unit, 0);
+    g12 = cx(n12_re * unit, n12_im * unit);
+    det = cx(g11.re * g22.re - (g12.re ** 2 + g12.im ** 2), 0);
+    if (det.re < ((gs < 8) ? 1.0 : unit * unit)) det.re = (gs < 8) ? 1.0 : unit * unit;
     acc0 = cx(0, 0);
     acc1 = cx(0, 0);
     for (int c = 0; c < NUM_CHAINS; c++) begin
       cx_t a11, a12, a21, a22, b0, b1;
       int shift;
       if (!m[c]) continue;
-      inv_s2 = 1.0 / (16.0 * noise_val[c]);
+      inv_s2 = inv_sigma2(c);
       a11 = cx(a_re[e][c][0], a_im[e][c][0]);
       a12 = cx(a_re[e][c][1], a_im[e][c][1]);
       a21 = cx(a_re[e][c][2], a_im[e][c][2]);
