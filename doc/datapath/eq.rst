@@ -105,9 +105,15 @@ G12 = 0) loses its weights as soon as the other output's post-combining SNR
 passes about 45 dB, because G11' becomes zero and the column solve returns
 X = 0. With the floor, G11' cancels between adj(G') and D', so that output is
 exact to the divider's rounding. Its own scale (scale0 of a null tone k) is
-then too large, but it is never used. Note that when both tones are used and
-their diagonal terms differ by more than 2^15, the weaker output keeps only a
-few bits of G11' or G22'.
+then too large, but it is never used.
+
+G' keeps 15 bits of the larger diagonal term only. An output whose own diagonal
+term is a factor F below the other keeps about 15 - log2(F) bits of it, and its
+relative error against an exact MMSE combiner grows to about 1/G11' for tone k
+and 1/G22' for tone h (1.3% at G11' = 76). With one chain this is common,
+because the two tones of a pair fade independently. A model that checks X
+against a floating-point combiner must therefore form G' exactly as above and
+may take the rest in floating point.
 
 Combiner
 --------

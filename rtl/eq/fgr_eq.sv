@@ -55,8 +55,6 @@ module fgr_eq
   localparam int B_W = 20;
   localparam int P_W = 37;
   localparam int A_W = 42;
-  localparam int ROT_W = 18;
-  localparam int ROT_TAG_W = $bits(fgr_tag_t) + TONE_W + SCALE_W + 1;
 
   typedef logic signed [B_W-1:0] b_t;
   typedef logic signed [A_W-1:0] a_t;
@@ -72,15 +70,6 @@ module fgr_eq
   // HELPERS
   function automatic logic signed [15:0] neg16(logic signed [15:0] value);
     return (value == -16'sd32768) ? 16'sd32767 : -value;
-  endfunction
-
-  function automatic fgr_cplx_t unit_conj_mul(fgr_cplx_t value, fgr_uv_e code);
-    case (code)
-      UV_P1:   return value;
-      UV_M1:   return '{re: neg16(value.re), im: neg16(value.im)};
-      UV_PJ:   return '{re: value.im, im: neg16(value.re)};
-      default: return '{re: neg16(value.im), im: value.re};
-    endcase
   endfunction
 
   function automatic logic signed [15:0] round_sat16(a_t value, logic [5:0] shift);
@@ -262,16 +251,17 @@ module fgr_eq
   logic                   walk_done;
   fgr_pcorr_t             pc_r;
   logic                   pc_got_r;
-  logic       [FIFO_AW:0] fifo_count_r;
   logic                   walk_pil_r;  // pilot pass
   logic       [ENTRY_W:0] walk_count;
+  logic       [FIFO_AW:0] out_count;
+  logic                   out_busy;
 
   // The pilot entries are walked twice, first for their pilots alone and then with the data
   // entries for their data tones. A single walk could fill the output buffer with data tones of
   // pilot entries before the last pilot is sent, and the phase it waits for would never come.
   assign walk_on = (sym_r == SY_WALK);
   assign walk_count = walk_pil_r ? i_sc_pilots : i_sc_count;
-  assign walk_stall = !walk_pil_r && !pc_got_r && (32'(fifo_count_r) + FIFO_MARGIN >= FIFO_DEPTH);
+  assign walk_stall = !walk_pil_r && !pc_got_r && (32'(out_count) + FIFO_MARGIN >= FIFO_DEPTH);
   assign walk_read = walk_on && !walk_stall && (walk_j_r < chain_count) && (walk_e_r < walk_count);
   assign walk_entry_end = (walk_j_r == entry_clocks - 1'b1);
   assign walk_done = walk_on && !walk_stall &&
@@ -546,214 +536,42 @@ module fgr_eq
     end
   end
 
-  // SERIALIZER
-  logic                   hi_pend_r;
-  dctl_t                  hi_ctl_r;
-  fgr_cplx_t              hi_x_r;
-  logic      [      15:0] hi_scale_r;
+  // OUTPUT SIDE
+  logic out_start;
 
-  logic                   ser_vld;
-  logic                   ser_hi;
-  logic                   ser_pil;
-  dctl_t                  ser_ctl;
-  fgr_cplx_t              ser_x;
-  logic      [      15:0] ser_scale;
-  logic      [TONE_W-1:0] ser_tone;
-  logic                   ser_lo_use;
-  logic                   ser_hi_use;
+  assign out_start = (sym_r == SY_WAIT) && !i_sym_drop && i_sym_go;
 
-  assign ser_lo_use = d6.vld && (d6.sc.kind_lo != TONE_NULL);
-  assign ser_hi_use = d6.vld && (d6.sc.kind == ENT_PAIR) && (d6.sc.kind_hi != TONE_NULL);
-
-  always_comb begin
-    ser_vld = 1'b0;
-    ser_hi = 1'b0;
-    ser_ctl = d6;
-    ser_x = x_lo;
-    ser_scale = d6_scale[15:0];
-    ser_tone = d6.sc.k;
-    if (hi_pend_r) begin
-      ser_vld = 1'b1;
-      ser_hi = 1'b1;
-      ser_ctl = hi_ctl_r;
-      ser_x = hi_x_r;
-      ser_scale = hi_scale_r;
-      ser_tone = TONE_W'(n_tones - (TONE_W + 1)'(hi_ctl_r.sc.k));
-    end else if (ser_lo_use) begin
-      ser_vld = 1'b1;
-    end else if (ser_hi_use) begin
-      ser_vld = 1'b1;
-      ser_hi = 1'b1;
-      ser_x = x_hi;
-      ser_scale = d6_scale[31:16];
-      ser_tone = TONE_W'(n_tones - (TONE_W + 1)'(d6.sc.k));
-    end
-    ser_pil = ser_hi ? (ser_ctl.sc.kind_hi == TONE_PILOT) : (ser_ctl.sc.kind_lo == TONE_PILOT);
-
-    // The pilot pass sends pilots only, and the data pass data tones only.
-    ser_vld = ser_vld && (ser_pil == ser_ctl.pil_pass);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hi_pend_r <= 1'b0;
-      hi_ctl_r <= '0;
-      hi_x_r <= '0;
-      hi_scale_r <= '0;
-    end else begin
-      hi_pend_r <= !hi_pend_r && ser_lo_use && ser_hi_use;
-      hi_ctl_r <= d6;
-      hi_x_r <= x_hi;
-      hi_scale_r <= d6_scale[31:16];
-    end
-  end
-
-  // PILOT OUTPUT
-  logic pil_first_r;
-  logic ser_pil_last;
-
-  assign o_tm_addr = ser_tone;
-  assign ser_pil_last = (32'(ser_ctl.entry) + 1 == 32'(i_sc_pilots)) &&
-      (ser_hi || !(ser_ctl.sc.kind == ENT_PAIR && ser_ctl.sc.kind_hi == TONE_PILOT));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_pil_vld <= 1'b0;
-      o_pil <= '0;
-    end else begin
-      o_pil_vld <= ser_vld && ser_pil;
-      o_pil.slot <= ser_ctl.tag.slot;
-      o_pil.tone <= ser_tone;
-      o_pil.first <= pil_first_r;
-      o_pil.last <= ser_pil_last;
-      o_pil.z <= unit_conj_mul(ser_x, i_tm.pilot);
-    end
-  end
-
-  // DATA BUFFER
-  // Data outputs wait here until the symbol's pilot phase is known.
-  typedef struct packed {
-    logic [TONE_W-1:0]  tone;
-    logic [SCALE_W-1:0] scale;
-    logic               last;
-    fgr_cplx_t          x;
-  } dbuf_t;
-
-  dbuf_t               fifo_r       [FIFO_DEPTH];
-  logic  [FIFO_AW-1:0] fifo_wr_r;
-  logic  [FIFO_AW-1:0] fifo_rd_r;
-  logic                fifo_push;
-  logic                fifo_pop;
-  dbuf_t               fifo_in;
-  dbuf_t               fifo_out;
-  logic                ser_dat_last;
-
-  assign ser_dat_last = (ser_ctl.entry == last_entry_r) && (ser_hi == last_hi_r);
-  assign fifo_in = '{tone: ser_tone, scale: ser_scale, last: ser_dat_last, x: ser_x};
-  assign fifo_push = ser_vld && !ser_pil;
-  assign fifo_pop = pc_got_r && (fifo_count_r != '0);
-  assign fifo_out = fifo_r[fifo_rd_r];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fifo_wr_r <= '0;
-      fifo_rd_r <= '0;
-      fifo_count_r <= '0;
-      for (int i = 0; i < FIFO_DEPTH; i++) begin
-        fifo_r[i] <= '0;
-      end
-    end else begin
-      if (fifo_push) begin
-        fifo_r[fifo_wr_r] <= fifo_in;
-      end
-      fifo_wr_r <= fifo_wr_r + FIFO_AW'(fifo_push);
-      fifo_rd_r <= fifo_rd_r + FIFO_AW'(fifo_pop);
-      fifo_count_r <= fifo_count_r + (FIFO_AW + 1)'(fifo_push) - (FIFO_AW + 1)'(fifo_pop);
-    end
-  end
-
-  // PHASE RAMP
-  logic                   f1_vld;
-  dbuf_t                  f1;
-  logic signed [    25:0] f1_slope_k;
-  logic signed [TONE_W:0] out_ks;
-
-  assign out_ks = (fifo_out.tone <= TONE_W'(n_tones >> 1)) ?
-      signed'({1'b0, fifo_out.tone}) : signed'({1'b0, fifo_out.tone}) - signed'(n_tones);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      f1_vld <= 1'b0;
-      f1 <= '0;
-      f1_slope_k <= '0;
-    end else begin
-      f1_vld <= fifo_pop;
-      f1 <= fifo_out;
-      f1_slope_k <= 26'(pc_r.slope) * 26'(out_ks);
-    end
-  end
-
-  // ROTATION
-  logic                        rot_vld;
-  logic signed [    ROT_W-1:0] rot_x;
-  logic signed [    ROT_W-1:0] rot_y;
-  logic signed [  ANGLE_W-1:0] rot_z_unused;
-  logic        [ROT_TAG_W-1:0] rot_in_tag;
-  logic        [ROT_TAG_W-1:0] rot_tag;
-  fgr_tag_t                    rot_sym;
-  logic        [   TONE_W-1:0] rot_tone;
-  logic        [  SCALE_W-1:0] rot_scale;
-  logic                        rot_last;
-  logic signed [  ANGLE_W-1:0] rot_angle;
-
-  assign rot_angle = -(pc_r.phase + ANGLE_W'(f1_slope_k >>> 4));
-  assign rot_in_tag = {head, f1.tone, f1.scale, f1.last};
-  assign {rot_sym, rot_tone, rot_scale, rot_last} = rot_tag;
-
-  fgr_cordic #(
-      .DATA_W (ROT_W),
-      .ANGLE_W(ANGLE_W),
-      .ITER   (14),
-      .TAG_W  (ROT_TAG_W)
-  ) u_rot (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_vld   (f1_vld),
-      .i_vector(1'b0),
-      .i_x     (ROT_W'(f1.x.re)),
-      .i_y     (ROT_W'(f1.x.im)),
-      .i_z     (rot_angle),
-      .i_tag   (rot_in_tag),
-      .o_vld   (rot_vld),
-      .o_x     (rot_x),
-      .o_y     (rot_y),
-      .o_z     (rot_z_unused),
-      .o_tag   (rot_tag)
+  fgr_eq_out #(
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_out (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_n_tones   (n_tones),
+      .i_sc_pilots (i_sc_pilots),
+      .i_last_entry(last_entry_r),
+      .i_last_hi   (last_hi_r),
+      .i_start     (out_start),
+      .i_vld       (d6.vld),
+      .i_pil_pass  (d6.pil_pass),
+      .i_entry     (d6.entry),
+      .i_sc        (d6.sc),
+      .i_slot      (d6.tag.slot),
+      .i_x_lo      (x_lo),
+      .i_x_hi      (x_hi),
+      .i_scale     (d6_scale),
+      .i_head      (head),
+      .i_mod       (mod_r),
+      .i_pc_got    (pc_got_r),
+      .i_pc        (pc_r),
+      .o_tm_addr   (o_tm_addr),
+      .i_tm        (i_tm),
+      .o_count     (out_count),
+      .o_busy      (out_busy),
+      .o_pil_vld   (o_pil_vld),
+      .o_pil       (o_pil),
+      .o_dt_vld    (o_dt_vld),
+      .o_dt        (o_dt)
   );
-
-  function automatic logic signed [15:0] sat16_rot(logic signed [ROT_W-1:0] value);
-    if (value > 32767) begin
-      return 16'sd32767;
-    end else if (value < -32768) begin
-      return -16'sd32768;
-    end
-    return 16'(value);
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_dt_vld <= 1'b0;
-      o_dt <= '0;
-    end else begin
-      o_dt_vld <= rot_vld;
-      o_dt.tag <= rot_sym;
-      o_dt.mod <= mod_r[rot_sym.slot];
-      o_dt.tone <= rot_tone;
-      o_dt.last <= rot_last;
-      o_dt.scale <= rot_scale;
-      o_dt.x <= '{re: sat16_rot(rot_x), im: sat16_rot(rot_y)};
-    end
-  end
 
   // SYMBOL CONTROL
   logic head_ready;
@@ -777,8 +595,7 @@ module fgr_eq
   end
 
   // The head tag and phase feed the rotation input, so the pass ends only when both are used.
-  assign pipe_busy = d1.vld || d2.vld || d3.vld || d4.vld || d5.vld || d6.vld || hi_pend_r ||
-      (fifo_count_r != '0) || f1_vld;
+  assign pipe_busy = d1.vld || d2.vld || d3.vld || d4.vld || d5.vld || d6.vld || out_busy;
   assign head_ready = q_vld_r[0] && own_r && (head.slot == own_slot_r);
   assign head_gone = q_vld_r[0] &&
       (q_flushed_r[0] || dead_r[head.slot] || (q_flush_hit[0] && !head_ready));
@@ -796,7 +613,6 @@ module fgr_eq
       walk_pil_r <= 1'b0;
       pc_r <= '0;
       pc_got_r <= 1'b0;
-      pil_first_r <= 1'b0;
       own_r <= 1'b0;
       own_slot_r <= '0;
       solve_slot_r <= '0;
@@ -835,9 +651,6 @@ module fgr_eq
         pc_r <= i_pc;
         pc_got_r <= 1'b1;
       end
-      if (ser_vld && ser_pil) begin
-        pil_first_r <= 1'b0;
-      end
 
       case (sym_r)
         SY_IDLE: begin
@@ -854,7 +667,6 @@ module fgr_eq
             walk_e_r <= '0;
             walk_j_r <= '0;
             walk_pil_r <= (i_sc_pilots != '0);
-            pil_first_r <= 1'b1;
             pc_r <= '0;
             pc_got_r <= (i_sc_pilots == '0);
             sym_r <= SY_WALK;
@@ -887,18 +699,13 @@ module fgr_eq
   end
 
   logic unused_ok;
-  assign unused_ok = ^{i_nco_inc, i_cfg, i_plan, i_tm, rot_z_unused, solving_r, i_est, ser_ctl,
-                       q_flushed_r};
+  assign unused_ok = ^{i_nco_inc, i_cfg, i_plan, solving_r, i_est, q_flushed_r, d6};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_queue_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) q_push |-> !(q_vld_r[1] && !q_pop))
   else $error("fgr_eq: third owned tone-buffer half announced");
-
-  a_fifo_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fifo_count_r) <= FIFO_DEPTH)
-  else $error("fgr_eq: data buffer overflow");
 
   a_solve_outside_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sv_w_we |-> !pass_active)
@@ -908,10 +715,6 @@ module fgr_eq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_sym_go || i_sym_drop) |-> (sym_r == SY_WAIT))
   else $error("fgr_eq: symbol answer without a request");
-
-  a_dt_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dt_vld |-> !$isunknown(o_dt))
-  else $error("fgr_eq: unknown data tone");
 `endif
 
 endmodule

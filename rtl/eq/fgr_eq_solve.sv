@@ -28,21 +28,25 @@ module fgr_eq_solve
 );
 
   // FORMATS
+  // With four chains at N = 64 the est stream leaves no slack before the first data symbol, so
+  // a multi-chain build takes one beat per clock. One chain leaves four clocks per beat.
+  localparam int BEAT_CLOCKS = (NUM_CHAINS > 1) ? 1 : 4;
+  localparam int GRAM_LANES = 4 / BEAT_CLOCKS;
+  localparam int PHASE_W = (BEAT_CLOCKS > 1) ? $clog2(BEAT_CLOCKS) : 1;
+  localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(BEAT_CLOCKS - 1);
   localparam int T_W = 34;
   localparam int R_W = 27;
   localparam int G_W = 41;
-  localparam int M_W = 34;
-  localparam int WR_W = 62;
-  localparam int BEAT_W = 8 * COEF_W + ENTRY_W + CHAIN_W + 1;
+  localparam int TR_W = T_W + R_W + 1;
+  localparam int BEAT_W = 8 * COEF_W + ENTRY_W + CHAIN_W + 2;
   localparam int FIFO_DEPTH = 128;
   localparam int FIFO_AW = 7;
   localparam int INV_TAG_W = 1 + 1 + ENTRY_W + 15 + 15 + 16 + 16 + 5 + 5;
+  localparam int REC_W = INV_TAG_W - 1;
   localparam int SC_TAG_W = 1 + ENTRY_W + 5;
 
   typedef logic signed [T_W-1:0] t_t;
   typedef logic signed [G_W-1:0] g_t;
-  typedef logic signed [M_W-1:0] m_t;
-  typedef logic signed [WR_W-1:0] wr_t;
 
   typedef struct packed {
     logic               last;    // last beat of the burst
@@ -54,6 +58,17 @@ module fgr_eq_solve
     logic [4:0]         l;
     logic [4:0]         s;
   } rec_t;
+
+  typedef struct packed {
+    fgr_cplx_t          a11;
+    fgr_cplx_t          a12;
+    fgr_cplx_t          a21;
+    fgr_cplx_t          a22;
+    logic [ENTRY_W-1:0] entry;
+    logic [CHAIN_W-1:0] chain;
+    logic               last;
+    logic               first;   // first beat of its entry
+  } beat_t;
 
   // HELPERS
   function automatic logic [5:0] bitlen_u(logic [G_W-1:0] value);
@@ -67,19 +82,6 @@ module fgr_eq_solve
     return n;
   endfunction
 
-  function automatic logic [5:0] bitlen_s(wr_t value);
-    logic [WR_W-1:0] mag;
-    logic [5:0] n;
-    mag = value[WR_W-1] ? ~value : value;
-    n   = '0;
-    for (int i = 0; i < WR_W; i++) begin
-      if (mag[i]) begin
-        n = 6'(i + 1);
-      end
-    end
-    return n;
-  endfunction
-
   function automatic logic signed [15:0] sat16_g(g_t value);
     if (value > 32767) begin
       return 16'sd32767;
@@ -87,19 +89,6 @@ module fgr_eq_solve
       return -16'sd32767;
     end
     return 16'(value);
-  endfunction
-
-  function automatic logic signed [15:0] round_w(wr_t value, logic [5:0] n);
-    logic signed [WR_W:0] biased;
-    logic signed [WR_W:0] shifted;
-    biased  = (n == '0) ? (WR_W + 1)'(value) : (WR_W + 1)'(value) + ((WR_W + 1)'(1) <<< (n - 6'd1));
-    shifted = biased >>> n;
-    if (shifted > 32767) begin
-      return 16'sd32767;
-    end else if (shifted < -32768) begin
-      return -16'sd32768;
-    end
-    return 16'(shifted);
   endfunction
 
   // CHAINS
@@ -149,13 +138,34 @@ module fgr_eq_solve
     end
   end
 
-  // BEAT FIFO
-  logic [FIFO_AW-1:0] fifo_wr_r;
-  logic [FIFO_AW-1:0] fifo_rd_r;
-  logic [  FIFO_AW:0] fifo_count_r;
-  logic               pop;
-  logic [ BEAT_W-1:0] fifo_rdata;
-  logic [ BEAT_W-1:0] beats_unused;
+  // BEAT BUFFER
+  // Beats wait here for the combiner until their entry's reciprocal is known. With more than
+  // one clock per beat the Gram terms read them here too, in phase 0 of the beat clock, and
+  // the combiner reads in phase BEAT_CLOCKS/2, so the two never meet on the read port.
+  logic [  FIFO_AW-1:0] fifo_wr_r;
+  logic [  FIFO_AW-1:0] fifo_rd_r;
+  logic [  FIFO_AW-1:0] gram_rd_r;
+  logic [    FIFO_AW:0] fifo_count_r;
+  logic [  PHASE_W-1:0] phase_r;
+  logic                 pop;
+  logic                 gram_read;
+  logic                 pop_slot;
+  beat_t                fifo_in;
+  logic [   BEAT_W-1:0] fifo_rdata;
+  logic [   BEAT_W-1:0] beats_unused;
+
+  assign fifo_in = '{
+          a11: e0.a11,
+          a12: e0.a12,
+          a21: e0.a21,
+          a22: e0.a22,
+          entry: e0.entry,
+          chain: e0.chain,
+          last: e0.last,
+          first: e0_first
+      };
+  assign gram_read = (BEAT_CLOCKS > 1) && (phase_r == '0) && (gram_rd_r != fifo_wr_r);
+  assign pop_slot = (BEAT_CLOCKS == 1) || (32'(phase_r) == BEAT_CLOCKS / 2);
 
   fgr_ram_2p #(
       .DEPTH(FIFO_DEPTH),
@@ -165,11 +175,11 @@ module fgr_eq_solve
       .i_a_en   (e0_vld),
       .i_a_we   (1'b1),
       .i_a_addr (fifo_wr_r),
-      .i_a_wdata({e0.a11, e0.a12, e0.a21, e0.a22, e0.entry, e0.chain, e0.last}),
+      .i_a_wdata(fifo_in),
       .o_a_rdata(beats_unused),
-      .i_b_en   (pop),
+      .i_b_en   (pop || gram_read),
       .i_b_we   (1'b0),
-      .i_b_addr (fifo_rd_r),
+      .i_b_addr (pop ? fifo_rd_r : gram_rd_r),
       .i_b_wdata('0),
       .o_b_rdata(fifo_rdata)
   );
@@ -178,25 +188,112 @@ module fgr_eq_solve
     if (!i_rst_n) begin
       fifo_wr_r <= '0;
       fifo_rd_r <= '0;
+      gram_rd_r <= '0;
       fifo_count_r <= '0;
+      phase_r <= '0;
     end else begin
       fifo_wr_r <= fifo_wr_r + FIFO_AW'(e0_vld);
       fifo_rd_r <= fifo_rd_r + FIFO_AW'(pop);
+      gram_rd_r <= gram_rd_r + FIFO_AW'(gram_read);
       fifo_count_r <= fifo_count_r + (FIFO_AW + 1)'(e0_vld) - (FIFO_AW + 1)'(pop);
+      phase_r <= (phase_r == LAST_PHASE) ? '0 : phase_r + 1'b1;
+    end
+  end
+
+  // GRAM SLOTS
+  // Each beat takes BEAT_CLOCKS slots, and slot p forms Gram terms p*GRAM_LANES and up.
+  logic                 s0_vld;
+  logic [  PHASE_W-1:0] s0_phase;
+  beat_t                s0;
+  beat_t                gram_held_r;
+  logic                 gram_got_r;
+  logic [  PHASE_W-1:0] gram_phase_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gram_got_r <= 1'b0;
+      gram_phase_r <= '0;
+      gram_held_r <= '0;
+    end else begin
+      if (gram_read) begin
+        gram_got_r   <= 1'b1;
+        gram_phase_r <= '0;
+      end else if (gram_got_r && gram_phase_r != LAST_PHASE) begin
+        gram_phase_r <= gram_phase_r + 1'b1;
+      end else begin
+        gram_got_r <= 1'b0;
+      end
+      if (gram_got_r && gram_phase_r == '0) begin
+        gram_held_r <= fifo_rdata;
+      end
+    end
+  end
+
+  always_comb begin
+    if (BEAT_CLOCKS == 1) begin
+      s0_vld   = e0_vld;
+      s0_phase = '0;
+      s0       = fifo_in;
+    end else begin
+      s0_vld   = gram_got_r;
+      s0_phase = gram_phase_r;
+      s0       = (gram_phase_r == '0) ? fifo_rdata : gram_held_r;
     end
   end
 
   // GRAM TERMS
-  logic               e1_vld;
-  logic               e1_first;
-  logic               e1_end;
-  logic               e1_last;
-  logic [ENTRY_W-1:0] e1_entry;
-  logic [CHAIN_W-1:0] e1_chain;
-  t_t                 t11;
-  t_t                 t22;
-  t_t                 t12_re;
-  t_t                 t12_im;
+  // Term 0 is t11, 1 is t22, 2 and 3 are the real and imaginary parts of t12.
+  typedef struct packed {
+    logic signed [15:0] x3;
+    logic signed [15:0] y3;
+    logic signed [15:0] x2;
+    logic signed [15:0] y2;
+    logic signed [15:0] x1;
+    logic signed [15:0] y1;
+    logic signed [15:0] x0;
+    logic signed [15:0] y0;
+  } gram_ops_t;
+
+  function automatic gram_ops_t gram_terms(int j, fgr_cplx_t a11, fgr_cplx_t a12,
+                                           fgr_cplx_t a21, fgr_cplx_t a22);
+    case (j)
+      0: return '{x3: a11.re, y3: a11.re, x2: a11.im, y2: a11.im,
+                  x1: a21.re, y1: a21.re, x0: a21.im, y0: a21.im};
+      1: return '{x3: a12.re, y3: a12.re, x2: a12.im, y2: a12.im,
+                  x1: a22.re, y1: a22.re, x0: a22.im, y0: a22.im};
+      2: return '{x3: a11.re, y3: a12.re, x2: a11.im, y2: a12.im,
+                  x1: a21.re, y1: a22.re, x0: a21.im, y0: a22.im};
+      default: return '{x3: a11.re, y3: a12.im, x2: a11.im, y2: a12.re,
+                        x1: a21.re, y1: a22.im, x0: a21.im, y0: a22.re};
+    endcase
+  endfunction
+
+  logic                      e1_vld;
+  logic                      e1_first;
+  logic                      e1_end;
+  logic                      e1_last;
+  logic        [  PHASE_W-1:0] e1_phase;
+  logic        [  ENTRY_W-1:0] e1_entry;
+  logic        [  CHAIN_W-1:0] e1_chain;
+  t_t                        e1_t       [GRAM_LANES];
+  gram_ops_t                 gram_ops   [GRAM_LANES];
+  logic signed [         31:0] gp3      [GRAM_LANES];
+  logic signed [         31:0] gp2      [GRAM_LANES];
+  logic signed [         31:0] gp1      [GRAM_LANES];
+  logic signed [         31:0] gp0      [GRAM_LANES];
+  logic                        gram_sub [GRAM_LANES];
+
+  always_comb begin
+    for (int lane = 0; lane < GRAM_LANES; lane++) begin
+      gram_ops[lane] = gram_terms(32'(s0_phase) * GRAM_LANES + lane, s0.a11, s0.a12, s0.a21,
+                                  s0.a22);
+      gram_sub[lane] = (32'(s0_phase) * GRAM_LANES + lane == 3);
+      gp3[lane] = gram_ops[lane].x3 * gram_ops[lane].y3;
+      gp2[lane] = gram_ops[lane].x2 * gram_ops[lane].y2;
+      gp1[lane] = gram_ops[lane].x1 * gram_ops[lane].y1;
+      gp0[lane] = gram_ops[lane].x0 * gram_ops[lane].y0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -204,43 +301,48 @@ module fgr_eq_solve
       e1_first <= 1'b0;
       e1_end <= 1'b0;
       e1_last <= 1'b0;
+      e1_phase <= '0;
       e1_entry <= '0;
       e1_chain <= '0;
-      t11 <= '0;
-      t22 <= '0;
-      t12_re <= '0;
-      t12_im <= '0;
+      for (int lane = 0; lane < GRAM_LANES; lane++) begin
+        e1_t[lane] <= '0;
+      end
     end else begin
-      e1_vld <= e0_vld;
-      e1_first <= e0_first;
-      e1_end <= (e0.chain == last_chain);
-      e1_last <= e0.last;
-      e1_entry <= e0.entry;
-      e1_chain <= e0.chain;
-      t11 <= T_W'(e0.a11.re * e0.a11.re) + T_W'(e0.a11.im * e0.a11.im) +
-          T_W'(e0.a21.re * e0.a21.re) + T_W'(e0.a21.im * e0.a21.im);
-      t22 <= T_W'(e0.a12.re * e0.a12.re) + T_W'(e0.a12.im * e0.a12.im) +
-          T_W'(e0.a22.re * e0.a22.re) + T_W'(e0.a22.im * e0.a22.im);
-      t12_re <= T_W'(e0.a11.re * e0.a12.re) + T_W'(e0.a11.im * e0.a12.im) +
-          T_W'(e0.a21.re * e0.a22.re) + T_W'(e0.a21.im * e0.a22.im);
-      t12_im <= T_W'(e0.a11.re * e0.a12.im) - T_W'(e0.a11.im * e0.a12.re) +
-          T_W'(e0.a21.re * e0.a22.im) - T_W'(e0.a21.im * e0.a22.re);
+      e1_vld <= s0_vld;
+      e1_first <= s0.first;
+      e1_end <= (s0.chain == last_chain);
+      e1_last <= s0.last;
+      e1_phase <= s0_phase;
+      e1_entry <= s0.entry;
+      e1_chain <= s0.chain;
+      for (int lane = 0; lane < GRAM_LANES; lane++) begin
+        if (gram_sub[lane]) begin
+          e1_t[lane] <= T_W'(gp3[lane]) - T_W'(gp2[lane]) + T_W'(gp1[lane]) - T_W'(gp0[lane]);
+        end else begin
+          e1_t[lane] <= T_W'(gp3[lane]) + T_W'(gp2[lane]) + T_W'(gp1[lane]) + T_W'(gp0[lane]);
+        end
+      end
     end
   end
 
   // NOISE WEIGHTING
-  logic                      e2_vld;
-  logic                      e2_first;
-  logic                      e2_end;
-  logic                      e2_last;
-  logic        [ENTRY_W-1:0] e2_entry;
-  g_t                        c11;
-  g_t                        c22;
-  g_t                        c12_re;
-  g_t                        c12_im;
-  logic signed [      R_W:0] recip_s;
+  logic                          e2_vld;
+  logic                          e2_first;
+  logic                          e2_end;
+  logic                          e2_last;
+  logic        [  PHASE_W-1:0]   e2_phase;
+  logic        [  ENTRY_W-1:0]   e2_entry;
+  g_t                            e2_c       [GRAM_LANES];
+  logic signed [       TR_W-1:0] tr         [GRAM_LANES];
+  logic signed [          R_W:0] recip_s;
 
   assign recip_s = signed'({1'b0, recip_r[e1_chain]});
+
+  always_comb begin
+    for (int lane = 0; lane < GRAM_LANES; lane++) begin
+      tr[lane] = TR_W'(e1_t[lane]) * TR_W'(recip_s);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -248,38 +350,29 @@ module fgr_eq_solve
       e2_first <= 1'b0;
       e2_end <= 1'b0;
       e2_last <= 1'b0;
+      e2_phase <= '0;
       e2_entry <= '0;
-      c11 <= '0;
-      c22 <= '0;
-      c12_re <= '0;
-      c12_im <= '0;
+      for (int lane = 0; lane < GRAM_LANES; lane++) begin
+        e2_c[lane] <= '0;
+      end
     end else begin
       e2_vld <= e1_vld;
       e2_first <= e1_first;
       e2_end <= e1_end;
       e2_last <= e1_last;
+      e2_phase <= e1_phase;
       e2_entry <= e1_entry;
-      c11 <= G_W'((64'(t11) * 64'(recip_s)) >>> 22);
-      c22 <= G_W'((64'(t22) * 64'(recip_s)) >>> 22);
-      c12_re <= G_W'((64'(t12_re) * 64'(recip_s)) >>> 22);
-      c12_im <= G_W'((64'(t12_im) * 64'(recip_s)) >>> 22);
+      for (int lane = 0; lane < GRAM_LANES; lane++) begin
+        e2_c[lane] <= G_W'(tr[lane] >>> 22);
+      end
     end
   end
 
   // CHAIN SUM
-  g_t acc11_r;
-  g_t acc22_r;
-  g_t acc12_re_r;
-  g_t acc12_im_r;
-  g_t sum11;
-  g_t sum22;
-  g_t sum12_re;
-  g_t sum12_im;
+  g_t   acc_r [4];
+  logic e2_done;
 
-  assign sum11 = (e2_first ? G_W'(256) : acc11_r) + c11;
-  assign sum22 = (e2_first ? G_W'(256) : acc22_r) + c22;
-  assign sum12_re = (e2_first ? '0 : acc12_re_r) + c12_re;
-  assign sum12_im = (e2_first ? '0 : acc12_im_r) + c12_im;
+  assign e2_done = e2_vld && e2_end && (e2_phase == LAST_PHASE);
 
   logic               e3_vld;
   logic               e3_last;
@@ -287,21 +380,23 @@ module fgr_eq_solve
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      acc11_r <= '0;
-      acc22_r <= '0;
-      acc12_re_r <= '0;
-      acc12_im_r <= '0;
+      for (int j = 0; j < 4; j++) begin
+        acc_r[j] <= '0;
+      end
       e3_vld <= 1'b0;
       e3_last <= 1'b0;
       e3_entry <= '0;
     end else begin
       if (e2_vld) begin
-        acc11_r <= sum11;
-        acc22_r <= sum22;
-        acc12_re_r <= sum12_re;
-        acc12_im_r <= sum12_im;
+        for (int lane = 0; lane < GRAM_LANES; lane++) begin
+          for (int j = 0; j < 4; j++) begin
+            if (j == 32'(e2_phase) * GRAM_LANES + lane) begin
+              acc_r[j] <= (e2_first ? ((j < 2) ? G_W'(256) : '0) : acc_r[j]) + e2_c[lane];
+            end
+          end
+        end
       end
-      e3_vld   <= e2_vld && e2_end;
+      e3_vld   <= e2_done;
       e3_last  <= e2_last;
       e3_entry <= e2_entry;
     end
@@ -318,7 +413,7 @@ module fgr_eq_solve
   g_t                 e4_g12_im;
   logic [        5:0] g_bits;
 
-  assign g_bits = bitlen_u((acc11_r > acc22_r) ? acc11_r : acc22_r);
+  assign g_bits = bitlen_u((acc_r[0] > acc_r[1]) ? acc_r[0] : acc_r[1]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -335,10 +430,10 @@ module fgr_eq_solve
       e4_last <= e3_last;
       e4_entry <= e3_entry;
       e4_s <= (g_bits > 6'd15) ? 5'(g_bits - 6'd15) : 5'd0;
-      e4_g11 <= acc11_r;
-      e4_g22 <= acc22_r;
-      e4_g12_re <= acc12_re_r;
-      e4_g12_im <= acc12_im_r;
+      e4_g11 <= acc_r[0];
+      e4_g22 <= acc_r[1];
+      e4_g12_re <= acc_r[2];
+      e4_g12_im <= acc_r[3];
     end
   end
 
@@ -372,8 +467,15 @@ module fgr_eq_solve
   rec_t        e6;
   logic        e6_vld;
   logic [29:0] p_diag;
-  logic [29:0] p_re;
-  logic [29:0] p_im;
+  logic signed [31:0] p_re;
+  logic signed [31:0] p_im;
+  logic [29:0] diag_prod;
+  logic signed [31:0] re_square;
+  logic signed [31:0] im_square;
+
+  assign diag_prod = e5.g11 * e5.g22;
+  assign re_square = e5.g12_re * e5.g12_re;
+  assign im_square = e5.g12_im * e5.g12_im;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -385,9 +487,9 @@ module fgr_eq_solve
     end else begin
       e6_vld <= e5_vld;
       e6 <= e5;
-      p_diag <= 30'(e5.g11) * 30'(e5.g22);
-      p_re <= 30'(32'(e5.g12_re * e5.g12_re));
-      p_im <= 30'(32'(e5.g12_im * e5.g12_im));
+      p_diag <= diag_prod;
+      p_re <= re_square;
+      p_im <= im_square;
     end
   end
 
@@ -397,7 +499,7 @@ module fgr_eq_solve
   logic signed [31:0] det;
   logic        [29:0] det_floor;
 
-  assign det = 32'(p_diag) - 32'(p_re) - 32'(p_im);
+  assign det = 32'(p_diag) - p_re - p_im;
   assign det_floor = (e6.s < 5'd8) ? 30'(1) << (2 * (8 - e6.s)) : 30'(1);
 
   always_ff @(posedge i_clk) begin
@@ -546,269 +648,45 @@ module fgr_eq_solve
 
   assign {sc_last, sc_entry, sc_s} = sc_out_tag;
 
-  // COMBINER START
-  rec_t             cur_r;
-  logic [     15:0] cur_q_r;
-  logic [CHAIN_W:0] pop_left_r;
+  // COMBINER
   logic             inv_solve;
   rec_t             inv_out_rec;
+  logic             w_last;
+  beat_t            pop_beat;
 
-  assign inv_solve = inv_out_vld && inv_out_tag[INV_TAG_W-1];
+  assign inv_solve   = inv_out_vld && inv_out_tag[INV_TAG_W-1];
   assign inv_out_rec = inv_out_tag[INV_TAG_W-2:0];
-  assign pop = (pop_left_r != '0);
+  assign pop_beat    = fifo_rdata;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cur_r <= '0;
-      cur_q_r <= '0;
-      pop_left_r <= '0;
-    end else begin
-      if (inv_solve) begin
-        cur_r <= inv_out_rec;
-        cur_q_r <= 16'(inv_q);
-        pop_left_r <= chain_count;
-      end else if (pop) begin
-        pop_left_r <= pop_left_r - 1'b1;
-      end
-    end
-  end
-
-  // COMBINER PRODUCTS
-  logic        w1_vld;
-  logic        w1_first;
-  rec_t        w1_rec;
-  logic [15:0] w1_q;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      w1_vld <= 1'b0;
-      w1_first <= 1'b0;
-      w1_rec <= '0;
-      w1_q <= '0;
-    end else begin
-      w1_vld <= pop;
-      w1_first <= (pop_left_r == chain_count);
-      w1_rec <= cur_r;
-      w1_q <= cur_q_r;
-    end
-  end
-
-  fgr_cplx_t               b11;
-  fgr_cplx_t               b12;
-  fgr_cplx_t               b21;
-  fgr_cplx_t               b22;
-  logic      [ENTRY_W-1:0] b_entry;
-  logic      [CHAIN_W-1:0] b_chain;
-  logic                    b_last;
-
-  assign {b11, b12, b21, b22, b_entry, b_chain, b_last} = fifo_rdata;
-
-  // M = adj(G') A^H, as (re, im) pairs
-  logic signed [16:0] ga;
-  logic signed [16:0] gd;
-  logic signed [16:0] gr;
-  logic signed [16:0] gi;
-
-  assign ga = signed'({2'b00, w1_rec.g11});
-  assign gd = signed'({2'b00, w1_rec.g22});
-  assign gr = 17'(w1_rec.g12_re);
-  assign gi = 17'(w1_rec.g12_im);
-
-  // gd * conj(x) - g12 * conj(y)
-  function automatic logic [2*M_W-1:0] row0(logic signed [16:0] d, logic signed [16:0] pr,
-                                            logic signed [16:0] pi, fgr_cplx_t x, fgr_cplx_t y);
-    m_t re;
-    m_t im;
-    re = M_W'(d * x.re) - (M_W'(pr * y.re) + M_W'(pi * y.im));
-    im = -M_W'(d * x.im) - (M_W'(pi * y.re) - M_W'(pr * y.im));
-    return {re, im};
-  endfunction
-
-  // -conj(g12) * conj(x) + ga * conj(y)
-  function automatic logic [2*M_W-1:0] row1(logic signed [16:0] a, logic signed [16:0] pr,
-                                            logic signed [16:0] pi, fgr_cplx_t x, fgr_cplx_t y);
-    m_t re;
-    m_t im;
-    re = -(M_W'(pr * x.re) - M_W'(pi * x.im)) + M_W'(a * y.re);
-    im = -(-M_W'(pr * x.im) - M_W'(pi * x.re)) - M_W'(a * y.im);
-    return {re, im};
-  endfunction
-
-  logic                        w2_vld;
-  logic                        w2_first;
-  rec_t                        w2_rec;
-  logic [       15:0]          w2_q;
-  logic [CHAIN_W-1:0]          w2_chain;
-  logic [        7:0][M_W-1:0] w2_m;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      w2_vld <= 1'b0;
-      w2_first <= 1'b0;
-      w2_rec <= '0;
-      w2_q <= '0;
-      w2_chain <= '0;
-      w2_m <= '0;
-    end else begin
-      w2_vld <= w1_vld;
-      w2_first <= w1_first;
-      w2_rec <= w1_rec;
-      w2_q <= w1_q;
-      w2_chain <= b_chain;
-      {w2_m[7], w2_m[6]} <= row0(gd, gr, gi, b11, b12);
-      {w2_m[5], w2_m[4]} <= row0(gd, gr, gi, b21, b22);
-      {w2_m[3], w2_m[2]} <= row1(ga, gr, gi, b11, b12);
-      {w2_m[1], w2_m[0]} <= row1(ga, gr, gi, b21, b22);
-    end
-  end
-
-  // RECIPROCAL OF THE DETERMINANT
-  logic                        w3_vld;
-  logic                        w3_first;
-  rec_t                        w3_rec;
-  logic [CHAIN_W-1:0]          w3_chain;
-  logic [        7:0][M_W-1:0] w3_p;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      w3_vld <= 1'b0;
-      w3_first <= 1'b0;
-      w3_rec <= '0;
-      w3_chain <= '0;
-      w3_p <= '0;
-    end else begin
-      w3_vld   <= w2_vld;
-      w3_first <= w2_first;
-      w3_rec   <= w2_rec;
-      w3_chain <= w2_chain;
-      for (int i = 0; i < 8; i++) begin
-        w3_p[i] <= M_W'((64'(signed'(w2_m[i])) * 64'(signed'({1'b0, w2_q}))) >>> 16);
-      end
-    end
-  end
-
-  // NOISE RECIPROCAL PRODUCT
-  logic               w4_vld;
-  logic               w4_first;
-  logic               w4_end;
-  rec_t               w4_rec;
-  logic [CHAIN_W-1:0] w4_chain;
-  wr_t  [        7:0] w4_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      w4_vld <= 1'b0;
-      w4_first <= 1'b0;
-      w4_end <= 1'b0;
-      w4_rec <= '0;
-      w4_chain <= '0;
-      w4_r <= '0;
-    end else begin
-      w4_vld   <= w3_vld;
-      w4_first <= w3_first;
-      w4_end   <= (w3_chain == last_chain);
-      w4_rec   <= w3_rec;
-      w4_chain <= w3_chain;
-      for (int i = 0; i < 8; i++) begin
-        w4_r[i] <= WR_W'(signed'(w3_p[i]) * signed'({1'b0, recip_r[w3_chain]}));
-      end
-    end
-  end
-
-  // ENTRY EXPONENT
-  logic [5:0] beat_bits;
-  logic [5:0] run_bits;
-  logic [5:0] max_r;
-  logic [5:0] nsh_r;
-
-  always_comb begin
-    beat_bits = '0;
-    for (int i = 0; i < 8; i++) begin
-      if (bitlen_s(w4_r[i]) > beat_bits) begin
-        beat_bits = bitlen_s(w4_r[i]);
-      end
-    end
-    run_bits = (w4_first || beat_bits > max_r) ? beat_bits : max_r;
-  end
-
-  logic [6:0] sh_full;
-  logic [5:0] nsh_nxt;
-
-  assign nsh_nxt = (run_bits > 6'd15) ? run_bits - 6'd15 : 6'd0;
-  assign sh_full = 7'd37 + 7'(w4_rec.s) - 7'(w4_rec.l) - 7'(nsh_nxt);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      max_r <= '0;
-      nsh_r <= '0;
-      o_sh_we <= 1'b0;
-      o_sh_addr <= '0;
-      o_sh_wdata <= '0;
-    end else begin
-      o_sh_we <= 1'b0;
-      if (w4_vld) begin
-        max_r <= run_bits;
-      end
-      if (w4_vld && w4_end) begin
-        nsh_r <= nsh_nxt;
-        o_sh_we <= 1'b1;
-        o_sh_addr <= E_AW'(w4_rec.entry);
-        o_sh_wdata <= sh_full[6] ? 6'd0 : sh_full[5:0];
-      end
-    end
-  end
-
-  // NORMALIZATION DELAY
-  typedef struct packed {
-    logic               vld;
-    logic               last;
-    logic [ENTRY_W-1:0] entry;
-    logic [CHAIN_W-1:0] chain;
-    wr_t [7:0]          r;
-  } dly_t;
-
-  dly_t [NUM_CHAINS-1:0] dly_r;
-  dly_t                  dly_out;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dly_r <= '0;
-    end else begin
-      dly_r[0] <= '{
-          vld: w4_vld,
-          last: w4_rec.last && w4_end,
-          entry: w4_rec.entry,
-          chain: w4_chain,
-          r: w4_r
-      };
-      for (int i = 1; i < NUM_CHAINS; i++) begin
-        dly_r[i] <= dly_r[i-1];
-      end
-    end
-  end
-
-  assign dly_out = dly_r[chain_count-1'b1];
-
-  // W WRITE
-  logic w_last_r;
-  logic w_done_r;
-  logic sc_done_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_w_we <= 1'b0;
-      o_w_addr <= '0;
-      o_w_wdata <= '0;
-      w_last_r <= 1'b0;
-    end else begin
-      o_w_we   <= dly_out.vld;
-      o_w_addr <= W_AW'(32'(dly_out.entry) * NUM_CHAINS + 32'(dly_out.chain));
-      for (int i = 0; i < 8; i++) begin
-        o_w_wdata[i*COEF_W+:COEF_W] <= round_w(dly_out.r[i], nsh_r);
-      end
-      w_last_r <= dly_out.vld && dly_out.last;
-    end
-  end
+  fgr_eq_comb #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .ENTRIES    (ENTRIES),
+      .BEAT_CLOCKS(BEAT_CLOCKS),
+      .REC_W      (REC_W)
+  ) u_comb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_chain_count(chain_count),
+      .i_last_chain (last_chain),
+      .i_recip      (recip_r),
+      .i_inv_vld    (inv_solve),
+      .i_inv_rec    (inv_out_rec),
+      .i_inv_q      (16'(inv_q)),
+      .i_pop_slot   (pop_slot),
+      .o_pop        (pop),
+      .i_a11        (pop_beat.a11),
+      .i_a12        (pop_beat.a12),
+      .i_a21        (pop_beat.a21),
+      .i_a22        (pop_beat.a22),
+      .i_chain      (pop_beat.chain),
+      .o_w_we       (o_w_we),
+      .o_w_addr     (o_w_addr),
+      .o_w_wdata    (o_w_wdata),
+      .o_w_last     (w_last),
+      .o_sh_we      (o_sh_we),
+      .o_sh_addr    (o_sh_addr),
+      .o_sh_wdata   (o_sh_wdata)
+  );
 
   // SCALE WRITE
   always_ff @(posedge i_clk) begin
@@ -825,7 +703,8 @@ module fgr_eq_solve
 
   // SOLVE STATE
   logic solve_r;
-
+  logic w_done_r;
+  logic sc_done_r;
   logic sc_last_r;
 
   always_ff @(posedge i_clk) begin
@@ -846,7 +725,7 @@ module fgr_eq_solve
         w_done_r  <= 1'b0;
         sc_done_r <= 1'b0;
       end
-      if (w_last_r) begin
+      if (w_last) begin
         w_done_r <= 1'b1;
       end
       if (o_scale_we && sc_last_r) begin
@@ -894,8 +773,8 @@ module fgr_eq_solve
 
   logic unused_ok;
   assign unused_ok = ^{inv_sat_unused, sc0_sat_unused, sc1_sat_unused, sc1_out_vld_unused,
-                       sc1_out_tag_unused, b_entry, b_last, inv_q[27], noise_r, beats_unused,
-                       e0.slot, w4_rec};
+                       sc1_out_tag_unused, pop_beat.entry, pop_beat.last, pop_beat.first,
+                       inv_q[27:16], noise_r, beats_unused, e0.slot};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -908,9 +787,9 @@ module fgr_eq_solve
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> fifo_count_r != '0)
   else $error("fgr_eq_solve: beat buffer underflow");
 
-  a_entry_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_solve |-> (pop_left_r <= 1))
-  else $error("fgr_eq_solve: entry reciprocal arrived before the previous entry was read");
+  a_read_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pop && gram_read))
+  else $error("fgr_eq_solve: Gram read and combiner pop in one clock");
 
   a_noise_before_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_est_vld |-> !noise_busy_r)
