@@ -126,6 +126,7 @@ module fgr_eq
   // SOLVE
   logic            solve_busy;
   logic            solve_done;
+  logic            solve_entry_done;
   logic            sv_w_we;
   logic [W_AW-1:0] sv_w_addr;
   logic [   127:0] sv_w_wdata;
@@ -149,6 +150,7 @@ module fgr_eq
       .i_est        (i_est),
       .o_busy       (solve_busy),
       .o_done       (solve_done),
+      .o_entry_done (solve_entry_done),
       .o_w_we       (sv_w_we),
       .o_w_addr     (sv_w_addr),
       .o_w_wdata    (sv_w_wdata),
@@ -255,19 +257,21 @@ module fgr_eq
   logic       [ENTRY_W:0] walk_count;
   logic       [FIFO_AW:0] out_count;
   logic                   out_busy;
+  logic                   solving_r;
+  logic                   streamed_r;  // est stream of the running solve complete
+  logic       [ENTRY_W:0] solved_r;    // entries whose W, SH and scale are written
 
   // The pilot entries are walked twice, first for their pilots alone and then with the data
   // entries for their data tones. A single walk could fill the output buffer with data tones of
   // pilot entries before the last pilot is sent, and the phase it waits for would never come.
   assign walk_on = (sym_r == SY_WALK);
   assign walk_count = walk_pil_r ? i_sc_pilots : i_sc_count;
-  assign walk_stall = !walk_pil_r && !pc_got_r && (32'(out_count) + FIFO_MARGIN >= FIFO_DEPTH);
+  assign walk_stall = (!walk_pil_r && !pc_got_r && (32'(out_count) + FIFO_MARGIN >= FIFO_DEPTH)) ||
+      (solving_r && walk_e_r >= solved_r);
   assign walk_read = walk_on && !walk_stall && (walk_j_r < chain_count) && (walk_e_r < walk_count);
   assign walk_entry_end = (walk_j_r == entry_clocks - 1'b1);
   assign walk_done = walk_on && !walk_stall &&
       ((walk_e_r >= walk_count) || (walk_entry_end && walk_e_r + 1'b1 == walk_count));
-
-  logic solving_r;
 
   assign o_sc_addr = walk_on ? walk_e_r[ENTRY_W-1:0] : i_est.entry;
 
@@ -284,44 +288,64 @@ module fgr_eq
   logic [127:0] w_rdata;
   logic [  5:0] sh_rdata;
   logic [ 31:0] scale_rdata;
+  logic [127:0] w_unused;
+  logic [  5:0] sh_unused;
+  logic [ 31:0] scale_unused;
   logic         ent_read;
 
   assign ent_read = walk_read && (walk_j_r == chain_count - 1'b1);
 
-  fgr_ram_1p #(
+  // The solve writes on port A while a data pass of the same burst reads the entries already
+  // solved on port B.
+  fgr_ram_2p #(
       .DEPTH(W_DEPTH),
       .WIDTH(128)
   ) u_w (
-      .i_clk  (i_clk),
-      .i_en   (i_rst_n && (sv_w_we || walk_read)),
-      .i_we   (sv_w_we),
-      .i_addr (sv_w_we ? sv_w_addr : W_AW'(32'(walk_e_r) * NUM_CHAINS + 32'(rd_chain))),
-      .i_wdata(sv_w_wdata),
-      .o_rdata(w_rdata)
+      .i_clk    (i_clk),
+      .i_a_en   (i_rst_n && sv_w_we),
+      .i_a_we   (1'b1),
+      .i_a_addr (sv_w_addr),
+      .i_a_wdata(sv_w_wdata),
+      .o_a_rdata(w_unused),
+      .i_b_en   (i_rst_n && walk_read),
+      .i_b_we   (1'b0),
+      .i_b_addr (W_AW'(32'(walk_e_r) * NUM_CHAINS + 32'(rd_chain))),
+      .i_b_wdata('0),
+      .o_b_rdata(w_rdata)
   );
 
-  fgr_ram_1p #(
+  fgr_ram_2p #(
       .DEPTH(ENTRIES),
       .WIDTH(6)
   ) u_sh (
-      .i_clk  (i_clk),
-      .i_en   (i_rst_n && (sv_sh_we || ent_read)),
-      .i_we   (sv_sh_we),
-      .i_addr (sv_sh_we ? sv_sh_addr : E_AW'(walk_e_r)),
-      .i_wdata(sv_sh_wdata),
-      .o_rdata(sh_rdata)
+      .i_clk    (i_clk),
+      .i_a_en   (i_rst_n && sv_sh_we),
+      .i_a_we   (1'b1),
+      .i_a_addr (sv_sh_addr),
+      .i_a_wdata(sv_sh_wdata),
+      .o_a_rdata(sh_unused),
+      .i_b_en   (i_rst_n && ent_read),
+      .i_b_we   (1'b0),
+      .i_b_addr (E_AW'(walk_e_r)),
+      .i_b_wdata('0),
+      .o_b_rdata(sh_rdata)
   );
 
-  fgr_ram_1p #(
+  fgr_ram_2p #(
       .DEPTH(ENTRIES),
       .WIDTH(32)
   ) u_scale (
-      .i_clk  (i_clk),
-      .i_en   (i_rst_n && (sv_scale_we || ent_read)),
-      .i_we   (sv_scale_we),
-      .i_addr (sv_scale_we ? sv_scale_addr : E_AW'(walk_e_r)),
-      .i_wdata(sv_scale_wdata),
-      .o_rdata(scale_rdata)
+      .i_clk    (i_clk),
+      .i_a_en   (i_rst_n && sv_scale_we),
+      .i_a_we   (1'b1),
+      .i_a_addr (sv_scale_addr),
+      .i_a_wdata(sv_scale_wdata),
+      .o_a_rdata(scale_unused),
+      .i_b_en   (i_rst_n && ent_read),
+      .i_b_we   (1'b0),
+      .i_b_addr (E_AW'(walk_e_r)),
+      .i_b_wdata('0),
+      .o_b_rdata(scale_rdata)
   );
 
   // READ PIPELINE CONTROL
@@ -596,7 +620,10 @@ module fgr_eq
 
   // The head tag and phase feed the rotation input, so the pass ends only when both are used.
   assign pipe_busy = d1.vld || d2.vld || d3.vld || d4.vld || d5.vld || d6.vld || out_busy;
-  assign head_ready = q_vld_r[0] && own_r && (head.slot == own_slot_r);
+  // A symbol of the burst being solved may enter once est's stream is complete, and its walk
+  // then waits entry by entry for the solve.
+  assign head_ready = q_vld_r[0] && ((own_r && head.slot == own_slot_r) ||
+                                     (solving_r && streamed_r && head.slot == solve_slot_r));
   assign head_gone = q_vld_r[0] &&
       (q_flushed_r[0] || dead_r[head.slot] || (q_flush_hit[0] && !head_ready));
   assign o_sym_req_vld = (sym_r == SY_IDLE) && !head_gone && head_ready;
@@ -620,12 +647,23 @@ module fgr_eq
       last_entry_r <= '0;
       last_hi_r <= 1'b0;
       solving_r <= 1'b0;
+      streamed_r <= 1'b0;
+      solved_r <= '0;
     end else begin
       // solve bookkeeping
       if (i_noise_vld) begin
         for (int c = 0; c < NUM_CHAINS; c++) begin
           texp_r[c] <= i_texp[c];
         end
+      end
+      if (i_est_vld && !solving_r) begin
+        streamed_r <= 1'b0;
+        solved_r <= '0;
+      end else if (solve_entry_done) begin
+        solved_r <= solved_r + 1'b1;
+      end
+      if (i_est_vld && i_est.last) begin
+        streamed_r <= 1'b1;
       end
       if (i_est_vld) begin
         solve_slot_r <= i_est.slot;
@@ -699,7 +737,8 @@ module fgr_eq
   end
 
   logic unused_ok;
-  assign unused_ok = ^{i_nco_inc, i_cfg, i_plan, solving_r, i_est, q_flushed_r, d6};
+  assign unused_ok = ^{i_nco_inc, i_cfg, i_plan, i_est, q_flushed_r, d6, w_unused, sh_unused,
+                       scale_unused};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -708,8 +747,19 @@ module fgr_eq
   else $error("fgr_eq: third owned tone-buffer half announced");
 
   a_solve_outside_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sv_w_we |-> !pass_active)
-  else $error("fgr_eq: W written during a data pass");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sv_w_we |-> !pass_active || (solving_r && head.slot == solve_slot_r))
+  else $error("fgr_eq: W written during a data pass of another burst");
+
+  a_entry_solved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    walk_read && solving_r |-> walk_e_r < solved_r)
+  else $error("fgr_eq: entry read before its solve is written");
+
+  a_pass_after_solve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (sym_r == SY_END && q_pop) |-> !solving_r)
+  else $error("fgr_eq: symbol released before the solve of its burst ended");
 
   a_req_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -29,6 +29,7 @@ module fgr_eq_comb
     output logic     [      W_AW-1:0]           o_w_addr,
     output logic     [4*2*COEF_W-1:0]           o_w_wdata,
     output logic                                o_w_last,
+    output logic                                o_w_entry,
     output logic                                o_sh_we,
     output logic     [      E_AW-1:0]           o_sh_addr,
     output logic     [           5:0]           o_sh_wdata
@@ -393,6 +394,7 @@ module fgr_eq_comb
   typedef struct packed {
     logic               vld;
     logic               last;
+    logic               entry_end;
     logic [ENTRY_W-1:0] entry;
     logic [CHAIN_W-1:0] chain;
     wr_t [7:0]          r;
@@ -408,6 +410,7 @@ module fgr_eq_comb
       dly_r[0] <= '{
           vld: beat_done,
           last: w4_rec.last && w4_end,
+          entry_end: w4_end,
           entry: w4_rec.entry,
           chain: w4_chain,
           r: beat_r
@@ -427,6 +430,7 @@ module fgr_eq_comb
       o_w_addr <= '0;
       o_w_wdata <= '0;
       o_w_last <= 1'b0;
+      o_w_entry <= 1'b0;
     end else begin
       o_w_we   <= dly_out.vld;
       o_w_addr <= W_AW'(32'(dly_out.entry) * NUM_CHAINS + 32'(dly_out.chain));
@@ -434,6 +438,7 @@ module fgr_eq_comb
         o_w_wdata[i*COEF_W+:COEF_W] <= round_w(dly_out.r[i], nsh_r);
       end
       o_w_last <= dly_out.vld && dly_out.last;
+      o_w_entry <= dly_out.vld && dly_out.entry_end;
     end
   end
 

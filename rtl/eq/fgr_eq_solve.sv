@@ -16,6 +16,7 @@ module fgr_eq_solve
     input  fgr_est_t                        i_est,
     output logic                            o_busy,
     output logic                            o_done,
+    output logic                            o_entry_done,
     output logic                            o_w_we,
     output logic     [      W_AW-1:0]       o_w_addr,
     output logic     [4*2*COEF_W-1:0]       o_w_wdata,
@@ -28,9 +29,9 @@ module fgr_eq_solve
 );
 
   // FORMATS
-  // With four chains at N = 64 the est stream leaves no slack before the first data symbol, so
-  // a multi-chain build takes one beat per clock. One chain leaves four clocks per beat.
-  localparam int BEAT_CLOCKS = (NUM_CHAINS > 1) ? 1 : 4;
+  // Four chains at N = 64 allow two clocks per beat, and only because the data pass may start
+  // on the entries already solved. One chain allows four.
+  localparam int BEAT_CLOCKS = (NUM_CHAINS > 1) ? 2 : 4;
   localparam int GRAM_LANES = 4 / BEAT_CLOCKS;
   localparam int PHASE_W = (BEAT_CLOCKS > 1) ? $clog2(BEAT_CLOCKS) : 1;
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(BEAT_CLOCKS - 1);
@@ -39,8 +40,8 @@ module fgr_eq_solve
   localparam int G_W = 41;
   localparam int TR_W = T_W + R_W + 1;
   localparam int BEAT_W = 8 * COEF_W + ENTRY_W + CHAIN_W + 2;
-  localparam int FIFO_DEPTH = 128;
-  localparam int FIFO_AW = 7;
+  localparam int FIFO_DEPTH = 2 ** $clog2(ENTRIES * NUM_CHAINS / 2 + 64);  // backlog of a burst
+  localparam int FIFO_AW = $clog2(FIFO_DEPTH);
   localparam int INV_TAG_W = 1 + 1 + ENTRY_W + 15 + 15 + 16 + 16 + 5 + 5;
   localparam int REC_W = INV_TAG_W - 1;
   localparam int SC_TAG_W = 1 + ENTRY_W + 5;
@@ -139,9 +140,9 @@ module fgr_eq_solve
   end
 
   // BEAT BUFFER
-  // Beats wait here for the combiner until their entry's reciprocal is known. With more than
-  // one clock per beat the Gram terms read them here too, in phase 0 of the beat clock, and
-  // the combiner reads in phase BEAT_CLOCKS/2, so the two never meet on the read port.
+  // Beats wait here for the Gram terms and again for the combiner. The Gram terms read in
+  // phase 0 of the beat clock, and only once the noise reciprocals are known, and the combiner
+  // reads in phase BEAT_CLOCKS/2, so the two never meet on the read port.
   logic [  FIFO_AW-1:0] fifo_wr_r;
   logic [  FIFO_AW-1:0] fifo_rd_r;
   logic [  FIFO_AW-1:0] gram_rd_r;
@@ -164,7 +165,7 @@ module fgr_eq_solve
           last: e0.last,
           first: e0_first
       };
-  assign gram_read = (BEAT_CLOCKS > 1) && (phase_r == '0) && (gram_rd_r != fifo_wr_r);
+  assign gram_read = (BEAT_CLOCKS > 1) && (phase_r == '0) && (gram_rd_r != fifo_wr_r) && !noise_busy_r;
   assign pop_slot = (BEAT_CLOCKS == 1) || (32'(phase_r) == BEAT_CLOCKS / 2);
 
   fgr_ram_2p #(
@@ -683,6 +684,7 @@ module fgr_eq_solve
       .o_w_addr     (o_w_addr),
       .o_w_wdata    (o_w_wdata),
       .o_w_last     (w_last),
+      .o_w_entry    (o_entry_done),
       .o_sh_we      (o_sh_we),
       .o_sh_addr    (o_sh_addr),
       .o_sh_wdata   (o_sh_wdata)
@@ -769,7 +771,7 @@ module fgr_eq_solve
     end
   end
 
-  assign o_busy = solve_r || noise_busy_r || i_est_vld;
+  assign o_busy = solve_r || i_est_vld;
 
   logic unused_ok;
   assign unused_ok = ^{inv_sat_unused, sc0_sat_unused, sc1_sat_unused, sc1_out_vld_unused,
@@ -791,9 +793,9 @@ module fgr_eq_solve
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pop && gram_read))
   else $error("fgr_eq_solve: Gram read and combiner pop in one clock");
 
-  a_noise_before_beats :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_est_vld |-> !noise_busy_r)
-  else $error("fgr_eq_solve: estimate beat while the noise reciprocals are computed");
+  a_noise_before_gram :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) e1_vld |-> !noise_busy_r)
+  else $error("fgr_eq_solve: Gram term weighted before its noise reciprocal is known");
 
   a_det_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) e7_vld |-> e7_dm != '0)

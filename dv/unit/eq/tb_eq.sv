@@ -532,7 +532,7 @@ module tb_eq
     int base_err;
     int n_rel;
     base_err = errors;
-    n_rel = (mode == 0 || mode == 3 || mode == 4) ? 1 : 2;
+    n_rel = (mode == 0 || mode == 3 || mode == 4 || mode == 6) ? 1 : 2;
     rel_count = 0;
     rel_pp_seen = '{0, 0};
     cfg.chain_mask = '0;
@@ -603,15 +603,16 @@ module tb_eq
     end
     est_vld <= 1'b0;
     est <= '0;
-    repeat (200) @(posedge i_clk);
+    if (mode != 6) repeat (200) @(posedge i_clk);
 
     // data symbols: mode 0 one symbol, mode 1 a held answer with a queued and a dropped
     // symbol behind it, mode 2 a flush of the slot in mid-pass, mode 3 a burst that stops
     // before its last symbol, mode 4 a symbol announced before its slot's estimates, mode 5
-    // the second symbol announced in the clock that releases the first
+    // the second symbol announced in the clock that releases the first, mode 6 one symbol
+    // announced right after the last estimate beat, so its pass meets the running solve
     n_sym = (mode == 1 || mode == 5) ? 2 : 1;
     if (mode != 4) begin
-      announce(1'b0, mode == 0, 1'b0);
+      announce(1'b0, mode == 0 || mode == 6, 1'b0);
       t0 = cycle;
     end
     if (mode == 5) begin
@@ -656,7 +657,7 @@ module tb_eq
       errors++;
       $display("MISMATCH %0d releases (pp1 %0d)", rel_count, rel_pp_seen[1]);
     end
-    if (mode == 0) begin
+    if (mode == 0 || mode == 6) begin
       $display("MEASURE eq_latency_%s %0d clocks tb_done to last data tone, chains=%0d entries=%0d",
                name, last_dt_time - t0, $countones(m), n_entries);
     end
@@ -796,6 +797,9 @@ module tb_eq
     sc_count  = (ENTRY_W + 1)'(n_entries);
     sc_pilots = (ENTRY_W + 1)'(n_pilot_entries);
     run_burst(m, -1, "full_map");
+
+    // the same map with the symbol announced while the solve is still running
+    run_burst(m, -1, "full_map_overlap", 6);
     $display("MEASURE eq_worst_abs_error %0.2f LSB of Q2.13 over %0d outputs", worst_err, checked);
     if (errors == 0 && checked > 0) $display("RESULT PASS");
     else $display("RESULT FAIL %0d mismatches", errors);
