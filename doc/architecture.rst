@@ -182,3 +182,16 @@ the enabled chains in turn, N clocks each, so it is busy C·N of every 4·(N+cp)
 clocks. The eq pass starts once the last chain has drained, and takes one chain's
 tone pair per clock, so a schedule entry takes max(C, 2) clocks. The latency
 budget per step is given in the datapath document.
+
+The solve runs once per burst, between est's stream of estimate beats and the
+first data symbols. est streams one beat per (entry, chain) per clock, starting
+a few clocks after its noise pulse. The solve shares its products over two
+clocks per beat in the large build and four in the small build, so it trails the
+stream and a beat buffer in eq holds the difference. The first data symbol does
+not wait for the whole solve. It may enter the eq pass once est's last beat is
+in, and its walk waits at an entry only while that entry's W is not yet
+written. At N = 64, cp = 8, four chains and a full tone map, W is complete 148
+clocks after the first data symbol is ready, the walk waits 7 clocks, and that
+symbol's latency is 551 clocks against 576 (``make test BUILD=large
+TEST=latency``). At N = 512 the solve of 1,028 beats takes about one symbol
+period and ends well before the walk reaches its last entries.

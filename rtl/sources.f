@@ -20,8 +20,10 @@ rtl/fft/fgr_fft_bf.sv
 rtl/fft/fgr_fft_tbuf.sv
 rtl/fft/fgr_fft.sv
 rtl/est/fgr_est.sv
+rtl/eq/fgr_eq_inv.sv
 rtl/eq/fgr_eq_comb.sv
 rtl/eq/fgr_eq_solve.sv
+rtl/eq/fgr_eq_mem.sv
 rtl/eq/fgr_eq_out.sv
 rtl/eq/fgr_eq.sv
 rtl/pilot/fgr_pilot.sv

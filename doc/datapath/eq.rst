@@ -156,11 +156,60 @@ post-combining SNR above about 24 dB reaches.
 Solve timing
 ------------
 
-The solve pass takes the est beats at one per clock. The beats wait in a
-128-deep buffer until their entry's reciprocal is known. eq keeps ``o_eq_ready``
-low from the first beat until the last W, SH and scale words are written. W is
-then owned by the burst's slot until that slot's symbol with ``tag.last`` is
-released, the slot is flushed, or a tb_done of the other slot arrives.
+The solve takes est's beats in schedule order and shares its products over a
+fixed number of clocks per beat. A beat waits in the beat buffer twice, first
+for the Gram stage and then, once its entry's reciprocal is known, for the
+combiner, which writes its W word. The normalization, determinant and dividers
+run once per entry.
+
+==========  ===============  ================  =====================  ========================
+build       clocks per beat  clocks per entry  Gram stage per clock   combiner per clock
+==========  ===============  ================  =====================  ========================
+large       2                2·C               two t terms, each of   four W components, each
+                                               four products, two     of three products, one
+                                               products with r(c)     with q and one with r(c)
+small       4                4                 one t term, one        two W components
+                                               product with r(c)
+==========  ===============  ================  =====================  ========================
+
+Four chains at N = 64 leave no more than two clocks per beat, and only because
+a data symbol does not wait for the whole solve:
+
+- eq keeps ``o_eq_ready`` high while the noise reciprocals are computed, so est
+  streams from the clock after ``i_noise_vld`` on. The Gram stage starts on the
+  buffered beats once every r(c) is known.
+- A symbol of the burst being solved may request its pass as soon as est's last
+  beat has arrived. Its walk then waits at each entry until that entry's W, SH
+  and scale words are written. W, SH and scale are two-port memories, so the
+  solve writes while the walk reads.
+
+In the large build the first entry's words are written 96 clocks after est's
+first beat, of which about 33 are the wait for the noise reciprocals, and one
+more entry follows every 2·C clocks. ``make test BUILD=large TEST=latency``
+(N = 64, cp = 8, four chains, 33 entries) gives this schedule, in clocks after
+the first data symbol's ``tb_done``:
+
+=======================================  ======
+event                                    clocks
+=======================================  ======
+est's first beat                         -206
+est's last beat                          -75
+first entry solved                       -110
+request of the first data symbol         1
+walk waits for entries 31 and 32         7 in all
+W complete                               148
+=======================================  ======
+
+That symbol's last LLR leaves 551 clocks after its last sample, the largest of
+the burst, against 576. At N = 512 with four chains the 1,028 beats take 2,056
+clocks, about the symbol period of 2,080 clocks at cp = 8, while the walk needs
+4 clocks per entry. The walk therefore trails the solve by most of a symbol and
+never waits. This follows from the clocks above and was not measured.
+
+eq keeps ``o_eq_ready`` low from the first beat until the last W, SH and scale
+words are written. W is then owned by the burst's slot until that slot's symbol
+with ``tag.last`` is released, the slot is flushed, or a tb_done of the other
+slot arrives.
 
 Memories
 --------
@@ -168,15 +217,18 @@ Memories
 ======  ================================  ======================  ====================
 memory  word                              large build             small build
 ======  ================================  ======================  ====================
-W       W11, W12, W21, W22, 4 × 32 bits   1028 × 128, 1p          65 × 128, 1p
-scale   scale1, scale0                    257 × 32, 1p            65 × 32, 1p
-shift   SH                                257 × 6, 1p             65 × 6, 1p
-beats   one estimate beat                 128 × 140, 2p           128 × 140, 2p
+W       W11, W12, W21, W22, 4 × 32 bits   1028 × 128, 2p          65 × 128, 2p
+scale   scale1, scale0                    257 × 32, 2p            65 × 32, 2p
+shift   SH                                257 × 6, 2p             65 × 6, 2p
+beats   one estimate beat                 1024 × 141, 2p          128 × 141, 2p
 output  tone, scale, last flag, X         32 × 58, flops          32 × 58, flops
 ======  ================================  ======================  ====================
 
 The W address is entry·NUM_CHAINS + chain. N = 512 can have 257 entries (255
-pairs, DC and N/2), so the depths are one entry above a power of two. The
+pairs, DC and N/2), so the depths are one entry above a power of two. The beat
+buffer holds the backlog of a burst, at most half of its beats plus the Gram
+and reciprocal latency, so its depth is the power of two above
+ENTRIES·NUM_CHAINS/2 + 64. The
 decision-directed LMS update can later keep its state beside W without a
 change of the W word.
 
@@ -191,7 +243,8 @@ after eq has released it. The head is handled in order:
 1. A head whose slot was flushed while it waited, or whose slot has been
    flushed since that slot's last ``i_plan_vld``, is released with ``o_tb_rel``
    and no request. Its W is gone.
-2. Once W belongs to the head's slot, eq pulses ``o_sym_req_vld`` with the tag,
+2. Once W belongs to the head's slot, or the head's slot is being solved and
+   est's last beat has arrived, eq pulses ``o_sym_req_vld`` with the tag,
    in the clock after the head entered the queue at the earliest, and accepts
    ``i_sym_go`` or ``i_sym_drop`` from the next clock on, however late it comes.
    On drop the half is released with no output.
@@ -214,7 +267,9 @@ after eq has released it. The head is handled in order:
 
 A visited entry takes max(C, 2) clocks. In its first C clocks eq reads the
 enabled chains in increasing order through ``o_tb_rd_*`` with k = 0 for DC and
-for N/2 (the tone buffer then gives tone N/2 on the high bank).
+for N/2 (the tone buffer then gives tone N/2 on the high bank). While the
+burst's solve runs, the walk waits at an entry whose W, SH and scale words are
+not yet written.
 
 Per chain, with the data exponent x(c) from the tb_done tag,
 d = x(c) - texp(c) limited to -15..3, and b = y << d or y >>> -d per component
@@ -270,11 +325,13 @@ case                                                       clocks
 =========================================================  ======
 N = 64, four chains, every tone used (33 entries)          169
 N = 64, four chains, 26 entries                            145
+every tone used, symbol right after est's last beat        254
 =========================================================  ======
 
 The 169 clocks contain the 132 clocks of the data pass, the pilot pass over the
 two pilot entries (8 clocks), the request and answer (3 clocks) and the
-pipeline (26 clocks, of which 18 are the CORDIC).
+pipeline (26 clocks, of which 18 are the CORDIC). In the last case the walk
+also waits for the solve.
 
 Not built
 ---------

@@ -1,4 +1,4 @@
-// Joint equalizer: per-burst solve, W memory and the per-symbol data pass.
+// Joint equalizer with its per-burst solve, W memory and per-symbol data pass.
 module fgr_eq
   import fgr_pkg::*;
 #(
@@ -288,64 +288,32 @@ module fgr_eq
   logic [127:0] w_rdata;
   logic [  5:0] sh_rdata;
   logic [ 31:0] scale_rdata;
-  logic [127:0] w_unused;
-  logic [  5:0] sh_unused;
-  logic [ 31:0] scale_unused;
   logic         ent_read;
 
   assign ent_read = walk_read && (walk_j_r == chain_count - 1'b1);
 
-  // The solve writes on port A while a data pass of the same burst reads the entries already
-  // solved on port B.
-  fgr_ram_2p #(
-      .DEPTH(W_DEPTH),
-      .WIDTH(128)
-  ) u_w (
-      .i_clk    (i_clk),
-      .i_a_en   (i_rst_n && sv_w_we),
-      .i_a_we   (1'b1),
-      .i_a_addr (sv_w_addr),
-      .i_a_wdata(sv_w_wdata),
-      .o_a_rdata(w_unused),
-      .i_b_en   (i_rst_n && walk_read),
-      .i_b_we   (1'b0),
-      .i_b_addr (W_AW'(32'(walk_e_r) * NUM_CHAINS + 32'(rd_chain))),
-      .i_b_wdata('0),
-      .o_b_rdata(w_rdata)
-  );
-
-  fgr_ram_2p #(
-      .DEPTH(ENTRIES),
-      .WIDTH(6)
-  ) u_sh (
-      .i_clk    (i_clk),
-      .i_a_en   (i_rst_n && sv_sh_we),
-      .i_a_we   (1'b1),
-      .i_a_addr (sv_sh_addr),
-      .i_a_wdata(sv_sh_wdata),
-      .o_a_rdata(sh_unused),
-      .i_b_en   (i_rst_n && ent_read),
-      .i_b_we   (1'b0),
-      .i_b_addr (E_AW'(walk_e_r)),
-      .i_b_wdata('0),
-      .o_b_rdata(sh_rdata)
-  );
-
-  fgr_ram_2p #(
-      .DEPTH(ENTRIES),
-      .WIDTH(32)
-  ) u_scale (
-      .i_clk    (i_clk),
-      .i_a_en   (i_rst_n && sv_scale_we),
-      .i_a_we   (1'b1),
-      .i_a_addr (sv_scale_addr),
-      .i_a_wdata(sv_scale_wdata),
-      .o_a_rdata(scale_unused),
-      .i_b_en   (i_rst_n && ent_read),
-      .i_b_we   (1'b0),
-      .i_b_addr (E_AW'(walk_e_r)),
-      .i_b_wdata('0),
-      .o_b_rdata(scale_rdata)
+  fgr_eq_mem #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .ENTRIES   (ENTRIES)
+  ) u_mem (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_w_we        (sv_w_we),
+      .i_w_waddr     (sv_w_addr),
+      .i_w_wdata     (sv_w_wdata),
+      .i_sh_we       (sv_sh_we),
+      .i_sh_waddr    (sv_sh_addr),
+      .i_sh_wdata    (sv_sh_wdata),
+      .i_scale_we    (sv_scale_we),
+      .i_scale_waddr (sv_scale_addr),
+      .i_scale_wdata (sv_scale_wdata),
+      .i_w_re        (walk_read),
+      .i_w_raddr     (W_AW'(32'(walk_e_r) * NUM_CHAINS + 32'(rd_chain))),
+      .i_entry_re    (ent_read),
+      .i_entry_raddr (E_AW'(walk_e_r)),
+      .o_w_rdata     (w_rdata),
+      .o_sh_rdata    (sh_rdata),
+      .o_scale_rdata (scale_rdata)
   );
 
   // READ PIPELINE CONTROL
@@ -737,8 +705,7 @@ module fgr_eq
   end
 
   logic unused_ok;
-  assign unused_ok = ^{i_nco_inc, i_cfg, i_plan, i_est, q_flushed_r, d6, w_unused, sh_unused,
-                       scale_unused};
+  assign unused_ok = ^{i_nco_inc, i_cfg, i_plan, i_est, q_flushed_r, d6};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -1,4 +1,4 @@
-// Output side of the data pass: tone order, pilot outputs, phase wait and rotation.
+// Output side of the data pass, from entry results to pilot outputs and rotated data tones.
 module fgr_eq_out
   import fgr_pkg::*;
 #(

@@ -42,23 +42,10 @@ module fgr_eq_solve
   localparam int BEAT_W = 8 * COEF_W + ENTRY_W + CHAIN_W + 2;
   localparam int FIFO_DEPTH = 2 ** $clog2(ENTRIES * NUM_CHAINS / 2 + 64);  // backlog of a burst
   localparam int FIFO_AW = $clog2(FIFO_DEPTH);
-  localparam int INV_TAG_W = 1 + 1 + ENTRY_W + 15 + 15 + 16 + 16 + 5 + 5;
-  localparam int REC_W = INV_TAG_W - 1;
-  localparam int SC_TAG_W = 1 + ENTRY_W + 5;
+  localparam int REC_W = 1 + ENTRY_W + 15 + 15 + 16 + 16 + 5 + 5;
 
   typedef logic signed [T_W-1:0] t_t;
   typedef logic signed [G_W-1:0] g_t;
-
-  typedef struct packed {
-    logic               last;    // last beat of the burst
-    logic [ENTRY_W-1:0] entry;
-    logic [14:0]        g11;
-    logic [14:0]        g22;
-    logic signed [15:0] g12_re;
-    logic signed [15:0] g12_im;
-    logic [4:0]         l;
-    logic [4:0]         s;
-  } rec_t;
 
   typedef struct packed {
     fgr_cplx_t          a11;
@@ -70,27 +57,6 @@ module fgr_eq_solve
     logic               last;
     logic               first;   // first beat of its entry
   } beat_t;
-
-  // HELPERS
-  function automatic logic [5:0] bitlen_u(logic [G_W-1:0] value);
-    logic [5:0] n;
-    n = '0;
-    for (int i = 0; i < G_W; i++) begin
-      if (value[i]) begin
-        n = 6'(i + 1);
-      end
-    end
-    return n;
-  endfunction
-
-  function automatic logic signed [15:0] sat16_g(g_t value);
-    if (value > 32767) begin
-      return 16'sd32767;
-    end else if (value < -32767) begin
-      return -16'sd32767;
-    end
-    return 16'(value);
-  endfunction
 
   // CHAINS
   logic [CHAIN_W-1:0] last_chain;
@@ -403,261 +369,51 @@ module fgr_eq_solve
     end
   end
 
-  // NORMALIZATION
-  logic               e4_vld;
-  logic               e4_last;
-  logic [ENTRY_W-1:0] e4_entry;
-  logic [        4:0] e4_s;
-  g_t                 e4_g11;
-  g_t                 e4_g22;
-  g_t                 e4_g12_re;
-  g_t                 e4_g12_im;
-  logic [        5:0] g_bits;
+  // INVERSE
+  logic               noise_req;
+  logic               recip_vld;
+  logic [CHAIN_W-1:0] recip_chain;
+  logic [    R_W-1:0] recip;
+  logic               inv_solve;
+  logic [  REC_W-1:0] inv_out_rec;
+  logic [       15:0] inv_q;
+  logic               scale_last;
 
-  assign g_bits = bitlen_u((acc_r[0] > acc_r[1]) ? acc_r[0] : acc_r[1]);
+  assign noise_req = noise_busy_r && 32'(noise_issue_r) < NUM_CHAINS;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      e4_vld <= 1'b0;
-      e4_last <= 1'b0;
-      e4_entry <= '0;
-      e4_s <= '0;
-      e4_g11 <= '0;
-      e4_g22 <= '0;
-      e4_g12_re <= '0;
-      e4_g12_im <= '0;
-    end else begin
-      e4_vld <= e3_vld;
-      e4_last <= e3_last;
-      e4_entry <= e3_entry;
-      e4_s <= (g_bits > 6'd15) ? 5'(g_bits - 6'd15) : 5'd0;
-      e4_g11 <= acc_r[0];
-      e4_g22 <= acc_r[1];
-      e4_g12_re <= acc_r[2];
-      e4_g12_im <= acc_r[3];
-    end
-  end
-
-  // Keep the identity at one LSB or more, so that an output whose mirror is null or far
-  // stronger keeps its weights once the shift passes 8.
-  function automatic logic [14:0] floor_one(logic [14:0] value);
-    return (value == '0) ? 15'd1 : value;
-  endfunction
-
-  rec_t e5;
-  logic e5_vld;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      e5_vld <= 1'b0;
-      e5 <= '0;
-    end else begin
-      e5_vld <= e4_vld;
-      e5.last <= e4_last;
-      e5.entry <= e4_entry;
-      e5.g11 <= floor_one(15'(e4_g11 >>> e4_s));
-      e5.g22 <= floor_one(15'(e4_g22 >>> e4_s));
-      e5.g12_re <= sat16_g(e4_g12_re >>> e4_s);
-      e5.g12_im <= sat16_g(e4_g12_im >>> e4_s);
-      e5.l <= '0;
-      e5.s <= e4_s;
-    end
-  end
-
-  // DETERMINANT
-  rec_t        e6;
-  logic        e6_vld;
-  logic [29:0] p_diag;
-  logic signed [31:0] p_re;
-  logic signed [31:0] p_im;
-  logic [29:0] diag_prod;
-  logic signed [31:0] re_square;
-  logic signed [31:0] im_square;
-
-  assign diag_prod = e5.g11 * e5.g22;
-  assign re_square = e5.g12_re * e5.g12_re;
-  assign im_square = e5.g12_im * e5.g12_im;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      e6_vld <= 1'b0;
-      e6 <= '0;
-      p_diag <= '0;
-      p_re <= '0;
-      p_im <= '0;
-    end else begin
-      e6_vld <= e5_vld;
-      e6 <= e5;
-      p_diag <= diag_prod;
-      p_re <= re_square;
-      p_im <= im_square;
-    end
-  end
-
-  rec_t               e7;
-  logic               e7_vld;
-  logic        [29:0] e7_dm;
-  logic signed [31:0] det;
-  logic        [29:0] det_floor;
-
-  assign det = 32'(p_diag) - p_re - p_im;
-  assign det_floor = (e6.s < 5'd8) ? 30'(1) << (2 * (8 - e6.s)) : 30'(1);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      e7_vld <= 1'b0;
-      e7 <= '0;
-      e7_dm <= 30'(1);
-    end else begin
-      e7_vld <= e6_vld;
-      e7 <= e6;
-      e7_dm <= (det < signed'(32'(det_floor))) ? det_floor : 30'(det);
-    end
-  end
-
-  // RECIPROCAL AND SCALES
-  logic [ 5:0] dm_bits;
-  logic [ 4:0] l_shift;
-  logic [29:0] dn;
-  rec_t        inv_rec;
-
-  always_comb begin
-    dm_bits = '0;
-    for (int i = 0; i < 30; i++) begin
-      if (e7_dm[i]) begin
-        dm_bits = 6'(i + 1);
-      end
-    end
-  end
-
-  assign l_shift = 5'(6'd30 - dm_bits);
-  assign dn = e7_dm << l_shift;
-
-  always_comb begin
-    inv_rec   = e7;
-    inv_rec.l = l_shift;
-  end
-
-  logic                        inv_vld;
-  logic signed [          1:0] inv_num;
-  logic        [         33:0] inv_den;
-  logic        [INV_TAG_W-1:0] inv_tag;
-  logic                        inv_out_vld;
-  logic signed [         27:0] inv_q;
-  logic        [INV_TAG_W-1:0] inv_out_tag;
-  logic                        inv_sat_unused;
-
-  always_comb begin
-    inv_vld = 1'b0;
-    inv_num = 2'sd1;
-    inv_den = 34'(dn);
-    inv_tag = {1'b1, inv_rec};
-    if (noise_busy_r && 32'(noise_issue_r) < NUM_CHAINS) begin
-      inv_vld = 1'b1;
-      inv_den = 34'(noise_r[noise_issue_r[CHAIN_W-1:0]]) << 18;
-      inv_tag = {1'b0, (INV_TAG_W - 1 - CHAIN_W)'(0), noise_issue_r[CHAIN_W-1:0]};
-    end else if (e7_vld) begin
-      inv_vld = 1'b1;
-    end
-  end
-
-  fgr_div #(
-      .NUM_W(2),
-      .DEN_W(34),
-      .Q_W  (28),
-      .FRAC (44),
-      .TAG_W(INV_TAG_W)
+  fgr_eq_inv #(
+      .ENTRIES(ENTRIES),
+      .REC_W  (REC_W)
   ) u_inv (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_vld    (inv_vld),
-      .i_num    (inv_num),
-      .i_den    (inv_den),
-      .i_den_min(34'd1),
-      .i_tag    (inv_tag),
-      .o_vld    (inv_out_vld),
-      .o_q      (inv_q),
-      .o_sat    (inv_sat_unused),
-      .o_tag    (inv_out_tag)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_vld        (e3_vld),
+      .i_last       (e3_last),
+      .i_entry      (e3_entry),
+      .i_g11        (acc_r[0]),
+      .i_g22        (acc_r[1]),
+      .i_g12_re     (acc_r[2]),
+      .i_g12_im     (acc_r[3]),
+      .i_noise_req  (noise_req),
+      .i_noise_chain(noise_issue_r[CHAIN_W-1:0]),
+      .i_noise      (noise_r[noise_issue_r[CHAIN_W-1:0]]),
+      .o_recip_vld  (recip_vld),
+      .o_recip_chain(recip_chain),
+      .o_recip      (recip),
+      .o_inv_vld    (inv_solve),
+      .o_inv_rec    (inv_out_rec),
+      .o_inv_q      (inv_q),
+      .o_scale_we   (o_scale_we),
+      .o_scale_addr (o_scale_addr),
+      .o_scale_wdata(o_scale_wdata),
+      .o_scale_last (scale_last)
   );
-
-  logic        [SC_TAG_W-1:0] sc_tag;
-  logic                       sc_out_vld;
-  logic                       sc1_out_vld_unused;
-  logic signed [        24:0] sc0_q;
-  logic signed [        24:0] sc1_q;
-  logic        [SC_TAG_W-1:0] sc_out_tag;
-  logic        [SC_TAG_W-1:0] sc1_out_tag_unused;
-  logic                       sc0_sat_unused;
-  logic                       sc1_sat_unused;
-
-  assign sc_tag = {e7.last, e7.entry, e7.s};
-
-  fgr_div #(
-      .NUM_W(32),
-      .DEN_W(16),
-      .Q_W  (25),
-      .FRAC (8),
-      .TAG_W(SC_TAG_W)
-  ) u_scale0 (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_vld    (e7_vld),
-      .i_num    (32'(e7_dm)),
-      .i_den    (16'(e7.g22)),
-      .i_den_min(16'd1),
-      .i_tag    (sc_tag),
-      .o_vld    (sc_out_vld),
-      .o_q      (sc0_q),
-      .o_sat    (sc0_sat_unused),
-      .o_tag    (sc_out_tag)
-  );
-
-  fgr_div #(
-      .NUM_W(32),
-      .DEN_W(16),
-      .Q_W  (25),
-      .FRAC (8),
-      .TAG_W(SC_TAG_W)
-  ) u_scale1 (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_vld    (e7_vld),
-      .i_num    (32'(e7_dm)),
-      .i_den    (16'(e7.g11)),
-      .i_den_min(16'd1),
-      .i_tag    (sc_tag),
-      .o_vld    (sc1_out_vld_unused),
-      .o_q      (sc1_q),
-      .o_sat    (sc1_sat_unused),
-      .o_tag    (sc1_out_tag_unused)
-  );
-
-  function automatic logic [15:0] to_scale(logic signed [24:0] q, logic [4:0] s);
-    logic [39:0] wide;
-    if (s >= 5'd8) begin
-      wide = 40'(q) << (s - 5'd8);
-    end else begin
-      wide = 40'(q) >> (5'd8 - s);
-    end
-    return (wide > 40'd65535) ? 16'hFFFF : 16'(wide);
-  endfunction
-
-  logic               sc_last;
-  logic [ENTRY_W-1:0] sc_entry;
-  logic [        4:0] sc_s;
-
-  assign {sc_last, sc_entry, sc_s} = sc_out_tag;
 
   // COMBINER
-  logic             inv_solve;
-  rec_t             inv_out_rec;
-  logic             w_last;
-  beat_t            pop_beat;
+  logic  w_last;
+  beat_t pop_beat;
 
-  assign inv_solve   = inv_out_vld && inv_out_tag[INV_TAG_W-1];
-  assign inv_out_rec = inv_out_tag[INV_TAG_W-2:0];
-  assign pop_beat    = fifo_rdata;
+  assign pop_beat = fifo_rdata;
 
   fgr_eq_comb #(
       .NUM_CHAINS (NUM_CHAINS),
@@ -672,7 +428,7 @@ module fgr_eq_solve
       .i_recip      (recip_r),
       .i_inv_vld    (inv_solve),
       .i_inv_rec    (inv_out_rec),
-      .i_inv_q      (16'(inv_q)),
+      .i_inv_q      (inv_q),
       .i_pop_slot   (pop_slot),
       .o_pop        (pop),
       .i_a11        (pop_beat.a11),
@@ -690,24 +446,10 @@ module fgr_eq_solve
       .o_sh_wdata   (o_sh_wdata)
   );
 
-  // SCALE WRITE
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_scale_we <= 1'b0;
-      o_scale_addr <= '0;
-      o_scale_wdata <= '0;
-    end else begin
-      o_scale_we <= sc_out_vld;
-      o_scale_addr <= E_AW'(sc_entry);
-      o_scale_wdata <= {to_scale(sc1_q, sc_s), to_scale(sc0_q, sc_s)};
-    end
-  end
-
   // SOLVE STATE
   logic solve_r;
   logic w_done_r;
   logic sc_done_r;
-  logic sc_last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -730,7 +472,7 @@ module fgr_eq_solve
       if (w_last) begin
         w_done_r <= 1'b1;
       end
-      if (o_scale_we && sc_last_r) begin
+      if (o_scale_we && scale_last) begin
         sc_done_r <= 1'b1;
       end
       if (solve_r && w_done_r && sc_done_r) begin
@@ -751,8 +493,8 @@ module fgr_eq_solve
         if (32'(noise_issue_r) < NUM_CHAINS) begin
           noise_issue_r <= noise_issue_r + 1'b1;
         end
-        if (inv_out_vld && !inv_out_tag[INV_TAG_W-1]) begin
-          recip_r[inv_out_tag[CHAIN_W-1:0]] <= R_W'(inv_q);
+        if (recip_vld) begin
+          recip_r[recip_chain] <= recip;
           noise_back_r <= noise_back_r + 1'b1;
           if (32'(noise_back_r) == NUM_CHAINS - 1) begin
             noise_busy_r <= 1'b0;
@@ -762,21 +504,10 @@ module fgr_eq_solve
     end
   end
 
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sc_last_r <= 1'b0;
-    end else begin
-      sc_last_r <= sc_out_vld && sc_last;
-    end
-  end
-
   assign o_busy = solve_r || i_est_vld;
 
   logic unused_ok;
-  assign unused_ok = ^{inv_sat_unused, sc0_sat_unused, sc1_sat_unused, sc1_out_vld_unused,
-                       sc1_out_tag_unused, pop_beat.entry, pop_beat.last, pop_beat.first,
-                       inv_q[27:16], noise_r, beats_unused, e0.slot};
+  assign unused_ok = ^{pop_beat.entry, pop_beat.last, pop_beat.first, beats_unused, e0.slot};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -796,10 +527,6 @@ module fgr_eq_solve
   a_noise_before_gram :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) e1_vld |-> !noise_busy_r)
   else $error("fgr_eq_solve: Gram term weighted before its noise reciprocal is known");
-
-  a_det_positive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) e7_vld |-> e7_dm != '0)
-  else $error("fgr_eq_solve: determinant floor missing");
 `endif
 
 endmodule
