@@ -44,20 +44,21 @@ q0, q1       32     16     25   8     saturates at 2^24 - 1
 
 The noise and determinant divisions share one input port. The noise
 reciprocals are issued in the clocks after ``i_noise_vld`` and always precede
-the first estimate beat, because ``o_eq_ready`` stays low until they are back.
+the first determinant, because the Gram stage takes no beat until they are
+back.
 
 Noise reciprocal
 ----------------
 
-On ``i_noise_vld`` eq latches ``i_noise`` and ``i_texp``, lowers ``o_eq_ready``
-and computes per chain
+On ``i_noise_vld`` eq latches ``i_noise`` and ``i_texp`` and computes per chain
 
 .. code-block:: text
 
    r(c) = div(1, noise(c)·2^18, 44) = floor(2^26 / noise(c))      (u27)
 
-so 1/sigma² = r(c)·2^-30, since sigma² = 16·noise(c). ``o_eq_ready`` rises
-again once every r(c) is known and no data pass holds W.
+so 1/sigma² = r(c)·2^-30, since sigma² = 16·noise(c). ``o_eq_ready`` is low
+only in the clock of ``i_noise_vld`` and while a solve runs or a data pass holds
+W, so est's beats wait in the beat buffer for the reciprocals.
 
 Gram matrix
 -----------
