@@ -186,9 +186,10 @@ a data symbol does not wait for the whole solve:
 
 In the large build the first entry's words are written 96 clocks after est's
 first beat, of which about 33 are the wait for the noise reciprocals, and one
-more entry follows every 2·C clocks. ``make test BUILD=large TEST=latency``
-(N = 64, cp = 8, four chains, 33 entries) gives this schedule, in clocks after
-the first data symbol's ``tb_done``:
+more entry follows every 2·C clocks. We traced the burst of ``make test
+BUILD=large TEST=latency`` (N = 64, cp = 8, four chains, 33 entries) for the
+events below, in clocks after the first data symbol's ``tb_done``. The target
+itself prints only the latency.
 
 =======================================  ======
 event                                    clocks
@@ -203,9 +204,10 @@ W complete                               148
 
 That symbol's last LLR leaves 551 clocks after its last sample, the largest of
 the burst, against 576. At N = 512 with four chains the 1,028 beats take 2,056
-clocks, about the symbol period of 2,080 clocks at cp = 8, while the walk needs
-4 clocks per entry. The walk therefore trails the solve by most of a symbol and
-never waits. This follows from the clocks above and was not measured.
+clocks, close to the symbol period of 2,080 clocks at cp = 8, so W is complete
+shortly after the first data symbol is ready. The walk needs 4 clocks per entry
+against the solve's 8 and starts about a symbol period behind it, so it never
+waits. This follows from the clocks above and was not measured.
 
 eq keeps ``o_eq_ready`` low from the first beat until the last W, SH and scale
 words are written. W is then owned by the burst's slot until that slot's symbol
