@@ -18,8 +18,8 @@ pilot, rotates the data outputs by the pilot phase and sends them to demap.
 Notation follows the estimation section: ``>>>`` is a floor shift,
 ``rnd(x, s) = (x + 2^(s-1)) >>> s`` for s > 0 and x for s = 0, ``satN``
 saturates to N bits two's complement, ``bitlen(x)`` is the number of bits of
-|x| for x >= 0 and of -x-1 for x < 0, and ``div(n, d, F)`` is the library
-divider, sign(n)·floor(|n|·2^F / max(d, 1)) saturated to its Q_W.
+``|x|`` for x >= 0 and of -x-1 for x < 0, and ``div(n, d, F)`` is the library
+divider, ``sign(n)·floor(|n|·2^F / max(d, 1))`` saturated to its Q_W.
 
 Training exponent
 -----------------
