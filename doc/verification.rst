@@ -70,9 +70,81 @@ steps RMS, a CW interferer, the IQ imbalance y = αx + βx* with
 α = (1 + g·e^(-jφ))/2 and β = (1 - g·e^(jφ))/2 (the reference thesis on IQ
 imbalance in OFDM receivers, section 3.2), the AGC gain (1 dB per code), the DC
 offset, and rounding and clipping to 12 bits. A gain step is seen by the AGC input
-two clocks after the previous strobe of that chain. The four-tap Rayleigh channel, the CW
-interferer and deliberate clipping are in the classes, but no test in the lists uses
-them yet.
+two clocks after the previous strobe of that chain.
+
+Channel scenarios
+~~~~~~~~~~~~~~~~~
+
+The per-modulation bursts and ``burst_rand`` draw a full channel for every burst:
+
+- a four-tap Rayleigh channel per chain with an exponential power profile
+  (e^-t for tap t, unit total power);
+- CFO uniform over ±200 kHz;
+- SNR from 25 to 35 dB for the per-modulation bursts and from 15 to 35 dB in
+  ``burst_rand``;
+- an imbalance of 0.8 to 1.0 dB and 1.6 to 2.0° on every chain, each with its own
+  signs, and a DC offset of up to ±120 ADC steps per component;
+- sometimes a CW interferer 20 to 26 dB below the burst at 0.3 to 6 MHz either
+  side, from 200 samples before the burst to its end (25 % of the per-modulation
+  bursts, 20 % of the bursts in ``burst_rand``);
+- sometimes clipping, with the burst sent at 900 to 1,600 ADC steps RMS (15 %);
+- gain steps of one to three codes either way, placed only where the interface
+  document gives the outcome. A step in the gap before a burst, at least 300
+  samples from any burst, only blanks. A step inside the data of a burst ends it
+  ABORTED with cause GAIN_STEP when the chain is enabled and does nothing when it
+  is not. ``burst_rand`` draws the first kind for 30 % of the bursts and the second
+  for 25 %, and the per-modulation bursts draw only the first, for half of the seeds.
+
+The model predicts every LLR and record of these scenes, whatever the outcome
+(DONE, TIMEOUT after a rejected clipped plateau, SATURATED, ABORTED), and the
+scoreboard checks them all bit-exactly. Each test prints its draws as ``scene:``
+lines. Each per-modulation test draws its own channel from the seed.
+
+The directed scenario tests check the outcome that the documents give
+independently of the model:
+
+- A CW alone triggers the detector and fails the lag-1 rule of the qualification,
+  so ``cw_only`` must end with TIMEOUT and with every trigger rejected
+  (``CNT_TRIG`` equal to ``CNT_REJECT``, which is not zero).
+- A plateau with a clipped sample is never qualified, so ``clip_only`` requires the
+  same for a clipped burst and for clipped OFDM data without short training.
+- In ``cw_burst`` a tone 20 dB below the burst changes the lag-1 ratio of the
+  qualification stretch by at most 0.2 (cross terms included), well under
+  det_cw = 0.75, so the burst must end DONE. A tone 20 dB above the burst keeps
+  the ratio above 0.79, so every trigger is rejected and the window ends in
+  TIMEOUT. The burst is sent at 100 ADC steps RMS, so the tone of 1,000 steps stays
+  below CLIP_CODE and the clipping rule plays no part.
+- A gain step counts from the timing point to the last data window. ``gain_step``
+  (third training symbol), ``gain_step_ltf0`` (24 samples into the body of training
+  symbol 0, after the timing point but before fine timing announces it) and
+  ``gain_step_data`` (third data symbol) must end ABORTED with cause GAIN_STEP and
+  a sample index at most 8 sample times before the step. ``gain_step_prefix``
+  steps in the first sample of the LTF prefix after the first, 7 sample times
+  before the timing point, and must not end ABORTED.
+
+Fine CFO at 6 dB
+~~~~~~~~~~~~~~~~
+
+``stf8_cfo`` sends two bursts with stf_reps = 8 at 6 dB SNR, +200 kHz and then
+-200 kHz, with four training symbols, and requires DONE and a bounded error of
+the record's CFO. The fine estimate is the angle of the prefix correlation over
+M = (cp - D)·n_train·C sample pairs, with D at most cp/2 and C enabled chains.
+With a per-sample SNR ρ, the angle has a standard deviation of
+√((1/ρ + 1/(2ρ²))/M) rad, which is divided by 2π·N/fs to give Hz. The bound is
+four standard deviations plus 200 Hz for the CORDIC and the NCO step:
+
+=============  =====  ==========  ==========
+build          M      deviation   bound
+=============  =====  ==========  ==========
+large          128    2.34 kHz    9.6 kHz
+small          32     4.68 kHz    18.9 kHz
+=============  =====  ==========  ==========
+
+A coarse load after the first LTF prefix sample biases the estimate by 9 to
+21 kHz at 100 kHz in the review case, and the bias grows with the CFO. The test also requires
+the coarse load before s0 + 128. The load is not seen at a port, so this reads the
+model's load sample, which the design must then match for the record's CFO and
+every training tone to agree.
 
 Image rejection is measured from the w of the chain's DONE record and the true α
 and β as ``|α + w·conj(β)|² / |β + w·conj(α)|²``, which is the rejection of the

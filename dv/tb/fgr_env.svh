@@ -224,16 +224,28 @@ class fgr_env;
       "cfo_edge":       test_cfo_edge();
       "abort_mid":      test_abort_mid(0);
       "flush_mid":      test_abort_mid(1);
+      "cw_only":        test_cw_only();
+      "clip_only":      test_clip_only();
+      "cw_burst":       test_cw_burst();
+      "stf8_cfo":       test_stf8_cfo();
+      "gain_step_data": test_gain_step_data();
+      "gain_step_ltf0": test_gain_step_ltf0();
+      "gain_step_prefix": test_gain_step_prefix();
       default:          fail("unknown test");
     endcase
     finish();
   endtask
 
+  `include "dv/tb/fgr_env_scen.svh"
+
   // TESTS
   // +chain_mask, +backoff and +fft_log2 override the defaults for diagnosis.
   task test_burst(fgr_pkg::fgr_mod_e mod);
     int value;
-    cfg = new_cfg(6, 16, 1);
+
+    // Each modulation draws its own channel, still from +seed alone.
+    rng = new(longint'(seed) * 8 + longint'(mod));
+    cfg = new_cfg(6, 16, all_chains());
     if ($value$plusargs("chain_mask=%d", value)) cfg.chain_mask = value;
     if ($value$plusargs("backoff=%d", value)) cfg.backoff = value;
     if ($value$plusargs("fft_log2=%d", value)) begin
@@ -241,8 +253,14 @@ class fgr_env;
       cfg.default_map(rng);
     end
     desc.push_back(new_burst(cfg, mod, 6, 3000));
-    build_scene(4400);
+    draw_channel(desc[0], 25.0, 35.0);
+    draw_clipping(desc[0], 0.15);
+    build_scene(3000 + desc[0].length() + 800);
+    draw_imbalance();
+    draw_cw(desc[0], 0.25);
+    draw_gain_steps(0.5, 0.0);
     scene.convert(rng);
+    show_scene();
     run_scenario();
   endtask
 
@@ -360,23 +378,21 @@ class fgr_env;
       fgr_burst b;
       b = new_burst(cfg, fgr_pkg::fgr_mod_e'(rng.range(0, 4)), rng.range(1, 10), start);
       b.n_train = rng.range(1, 4);
-      b.snr_db  = 28.0 + 10.0 * rng.uniform();
-      b.cfo_hz  = 200.0e3 * (2.0 * rng.uniform() - 1.0);
+      draw_channel(b, 15.0, 35.0);
+      draw_clipping(b, 0.15);
       b.window_start = start - rng.range(20, 200);
       b.window_len   = start - b.window_start + rng.range(40, 200);
       desc.push_back(b);
       start += b.length() + rng.range(200, 1500);
     end
     build_scene(start + 1000);
-    for (int c = 0; c < 4; c++) begin
-      scene.amp_db[c]    = 2.0 * rng.uniform() - 1.0;
-      scene.phase_deg[c] = 4.0 * rng.uniform() - 2.0;
-      scene.dc_re[c]     = rng.range(-40, 40);
-      scene.dc_im[c]     = rng.range(-40, 40);
-    end
+    draw_imbalance();
+    foreach (desc[i]) draw_cw(desc[i], 0.2);
+    draw_gain_steps(0.3, 0.25);
     scene.convert(rng);
     $display("burst_rand: N %0d cp %0d mask %0h stf_reps %0d backoff %0d, %0d bursts", cfg.n(),
              cfg.cp, cfg.chain_mask, cfg.stf_reps, cfg.backoff, count);
+    show_scene();
     run_scenario();
   endtask
 

@@ -10,11 +10,12 @@ class fgr_scene;
   real agc_step_db = 1.0;            // RF gain per AGC code step
   int  agc_code0   = 64;
 
-  // CW INTERFERER
-  real cw_amp      = 0.0;
-  real cw_hz       = 1.0e6;
-  int  cw_start    = 0;
-  int  cw_stop     = 0;
+  // CW INTERFERERS
+  real cw_amp[$];                    // amplitude in ADC steps before the AGC gain
+  real cw_hz[$];
+  int  cw_start[$];
+  int  cw_stop[$];                   // first sample without the tone
+  real cw_phase[$];                  // start phase, four chains per tone
 
   // baseband before the receiver's own impairments
   real sig_re[4][];
@@ -101,6 +102,20 @@ class fgr_scene;
     for (int i = n; i < length; i++) agc[c][i] = code;
   endfunction
 
+  // The same step, by delta codes from the gain held at sample n.
+  function void gain_step_by(int c, int n, int delta);
+    gain_step(c, n, agc[c][n] + delta);
+  endfunction
+
+  // A tone over samples start to stop - 1, on every chain with its own phase.
+  function void add_cw(real amp, real hz, int start, int stop, fgr_rng rng);
+    cw_amp.push_back(amp);
+    cw_hz.push_back(hz);
+    cw_start.push_back(start);
+    cw_stop.push_back(stop);
+    for (int c = 0; c < 4; c++) cw_phase.push_back(2.0 * fgr_math::PI * rng.uniform());
+  endfunction
+
   // Noise, interferer, imbalance, AGC gain, DC offset, then 12-bit rounding and clipping.
   function void convert(fgr_rng rng);
     real a_re, a_im, b_re, b_im, xr, xi, yr, yi, g;
@@ -110,9 +125,10 @@ class fgr_scene;
       for (int n = 0; n < length; n++) begin
         xr = sig_re[c][n] + noise_rms * rng.gauss();
         xi = sig_im[c][n] + noise_rms * rng.gauss();
-        if (n >= cw_start && n < cw_stop) begin
-          xr += cw_amp * $cos(2.0 * fgr_math::PI * cw_hz * n / FS);
-          xi += cw_amp * $sin(2.0 * fgr_math::PI * cw_hz * n / FS);
+        foreach (cw_amp[i]) begin
+          if (n < cw_start[i] || n >= cw_stop[i]) continue;
+          xr += cw_amp[i] * $cos(2.0 * fgr_math::PI * cw_hz[i] * n / FS + cw_phase[4*i+c]);
+          xi += cw_amp[i] * $sin(2.0 * fgr_math::PI * cw_hz[i] * n / FS + cw_phase[4*i+c]);
         end
         yr = a_re * xr - a_im * xi + b_re * xr + b_im * xi;
         yi = a_re * xi + a_im * xr + b_im * xr - b_re * xi;
