@@ -225,9 +225,9 @@ listed in ``dv/tests/large.list`` and ``dv/tests/small.list``.
 ================  ===========================================================  ===============================
 test              stimulus and checks                                          cover points
 ================  ===========================================================  ===============================
-burst_bpsk        one chain (chain_mask = 1), N = 64, cp = 16, 6 data          each modulation, DONE record,
-burst_qpsk        symbols at 40 dB SNR, flat channel; every LLR beat and       record fields of chain 0
-burst_qam16       every record field equal to the model
+burst_bpsk        every chain, N = 64, cp = 16, 6 data symbols through a       each modulation, DONE record,
+burst_qpsk        drawn channel (Channel scenarios); every LLR beat and        record fields of every chain,
+burst_qam16       every record field equal to the model                        Rayleigh channel, CW, clipping
 burst_qam64
 burst_qam256
 timeout           every chain, a 500-sample window with noise only; TIMEOUT    TIMEOUT, GRACE expiry
@@ -241,8 +241,8 @@ reset_mid         reset while LLR beats flow; no TVALID, PREADY, IRQ or AGC    r
                   an ADC strobe in the first clock after reset; then a full    after reset
                   burst counted from that strobe as sample 0
 burst_rand        random numerology, cp, backoff, stf_reps, chain_mask, tone   random tone maps, n_train 1 to
-                  map, modulation, n_train, n_sym, windows, CFO up to          4, bursts in sequence
-                  ±200 kHz, imbalance up to 1 dB and 2°, DC; 2 to 4 bursts
+                  map, modulation, n_train, n_sym and windows, with a drawn    4, bursts in sequence, gain
+                  channel per burst (Channel scenarios); 2 to 4 bursts         steps in gaps and in data
 latency           N = 64, cp = 8, every chain, full tone map; clocks from the  ``MEASURE latency``
                   strobe of each data symbol's last sample (window end plus
                   backoff) to its last LLR beat, against 8·(N+cp)
@@ -279,10 +279,29 @@ abort_mid         CTRL.abort while the fifth data symbol of a 20-symbol        F
                   estimate; the queued descriptor behind it times out
 flush_mid         as abort_mid with CTRL.flush; both descriptors ABORTED       FLUSH of a burst in flight and
                   FLUSH                                                        of a queued descriptor
+cw_only           every chain, two 600-sample windows, each under a CW         CW rejection, CNT_TRIG,
+                  alone (400 and 1,200 steps); both TIMEOUT, CNT_REJECT        CNT_REJECT, CNT_TIMEOUT
+                  not zero and equal to CNT_TRIG
+clip_only         every chain, clipped OFDM data without STF at 3,000 steps    clipped-plateau rejection
+                  RMS in one window, a whole burst at 3,000 steps RMS in
+                  the next; both TIMEOUT, counters as in cw_only
+cw_burst          a 16-QAM burst under a tone 20 dB below it (DONE), then a    CW rule both ways
+                  burst at 100 steps RMS under a tone 20 dB above it
+                  (TIMEOUT); one more trigger than rejections
+stf8_cfo          stf_reps = 8, 6 dB SNR, +200 kHz then -200 kHz, n_train      ``MEASURE fine_cfo_error_tagN``,
+                  4, every chain; both DONE, record CFO within the bound of    ``MEASURE nco_load_tagN``
+                  Fine CFO at 6 dB, coarse load before s0 + 128
+gain_step_data    gain step on chain 0 in the third data symbol; ABORTED       GAIN_STEP in data
+                  GAIN_STEP with the sample index at most 8 before the step
+gain_step_ltf0    gain step on chain 0, 24 samples into training symbol 0;     GAIN_STEP between the timing
+                  ABORTED GAIN_STEP as above                                   point and its announcement
+gain_step_prefix  gain step on chain 0 in the first LTF prefix, before the     step before the timing point
+                  timing point; not ABORTED
 ================  ===========================================================  ===============================
 
 The review tests (gain_step, window_edge, back_to_back, truncated, first_burst_cfo,
-cfo_edge) also check the outcome that the requirement or the review case demands,
+cfo_edge) and the scenario tests (cw_only, clip_only, cw_burst, stf8_cfo and the
+three gain-step tests) also check the outcome that the requirement or the review case demands,
 independently of the model, so a model that shares a design fault cannot hide it.
 
 Diagnosis plusargs: ``+trace_events`` prints the top-level events (trigger,
@@ -292,7 +311,9 @@ clock) next to the model's, ``+trace_tones`` prints every training tone,
 ``+diag_late_tph=K`` makes the back-end model rotate the first K tones of every
 later training symbol by zero (see the back-end model note), ``+adc_gap=N``
 sets the clocks between the last post and the first strobe (64 by default), and the
-burst tests take ``+chain_mask``, ``+backoff`` and ``+fft_log2``. ``iq_sweep`` takes
+burst tests take ``+chain_mask``, ``+backoff`` and ``+fft_log2``. The burst tests and
+``burst_rand`` take ``+drop_cw`` and ``+drop_steps``, which remove the drawn tones or
+gain steps and leave the rest of the scene as it was. ``iq_sweep`` takes
 ``+preroll_pilots=0`` to send the pre-roll without fixed pilot values.
 
 Required corner cases
@@ -302,7 +323,7 @@ Required corner cases
 corner case                                    covered by
 =============================================  ======================================================
 CFO at ±625 kHz                                ``cfo_edge``
-a gain step inside the long training           ``gain_step``
+a gain step inside the long training           ``gain_step``, ``gain_step_ltf0``, ``gain_step_prefix``
 a data tone whose mirror is a pilot or null    ``burst_rand`` (random tone map), every seed
 all chains deeply faded on one tone pair       not written
 a truncated burst with the next preamble       ``truncated``
@@ -317,7 +338,7 @@ case    top-level coverage
 ======  ===========================================================================
 DR-1    ``iq_sweep`` with ``+cfo_hz`` at 0, ±100 and ±200 kHz (runs outside the list)
 DR-2    ``cfo_edge``
-DR-3    not written at the top level
+DR-3    ``stf8_cfo``
 DR-4    ``latency``; ``abort_mid`` and ``flush_mid`` (count checks)
 DR-5    ``truncated``
 DR-6    not written at the top level

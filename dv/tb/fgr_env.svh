@@ -259,6 +259,7 @@ class fgr_env;
     draw_imbalance();
     draw_cw(desc[0], 0.25);
     draw_gain_steps(0.5, 0.0);
+    apply_drops();
     scene.convert(rng);
     show_scene();
     run_scenario();
@@ -389,6 +390,7 @@ class fgr_env;
     draw_imbalance();
     foreach (desc[i]) draw_cw(desc[i], 0.2);
     draw_gain_steps(0.3, 0.25);
+    apply_drops();
     scene.convert(rng);
     $display("burst_rand: N %0d cp %0d mask %0h stf_reps %0d backoff %0d, %0d bursts", cfg.n(),
              cfg.cp, cfg.chain_mask, cfg.stf_reps, cfg.backoff, count);

@@ -51,6 +51,20 @@
     end
   endfunction
 
+  // +drop_cw and +drop_steps remove the drawn tones or gain steps after the draw, so the
+  // rest of the scene stays the same for diagnosis.
+  function void apply_drops();
+    if ($test$plusargs("drop_cw")) begin
+      scene.cw_amp.delete();
+      scene.cw_hz.delete();
+      scene.cw_start.delete();
+      scene.cw_stop.delete();
+      scene.cw_phase.delete();
+    end
+    if ($test$plusargs("drop_steps"))
+      for (int c = 0; c < 4; c++) foreach (scene.agc[c][n]) scene.agc[c][n] = scene.agc_code0;
+  endfunction
+
   function void show_scene();
     foreach (desc[i])
       $display("scene: tag %0h at %0d, %s, n_train %0d, n_sym %0d, %0.1f dB SNR, %0.0f Hz, rms %0.0f",
