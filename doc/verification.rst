@@ -389,9 +389,9 @@ test              large                           small
 ================  ==============================  ==============================
 burst_bpsk        pass                            pass
 burst_qpsk        pass                            pass
-burst_qam16       pass                            pass
+burst_qam16       pass                            fail: w one LSB off after CW
 burst_qam64       pass                            pass
-burst_qam256      pass                            pass
+burst_qam256      fail: noise one LSB off          pass
 timeout           pass                            pass
 backpressure      pass                            pass
 reset_mid         pass                            pass
@@ -407,13 +407,75 @@ first_burst_cfo   fail: R-2, 24.3 to 28.3 dB      fail: R-2, 24.3 dB
 cfo_edge          pass                            pass
 abort_mid         pass                            pass
 flush_mid         pass                            pass
+cw_only           pass                            pass
+clip_only         pass                            pass
+cw_burst          pass                            pass
+stf8_cfo          pass                            pass
+gain_step_data    fail: one symbol fewer           pass
+gain_step_ltf0    fail: DONE, step not counted     fail: DONE, step not counted
+gain_step_prefix  pass                            pass
 ================  ==============================  ==============================
+
+The channel draws and the scenario tests were added after the run above, and
+their rows come from ``make test BUILD=large`` and ``make test BUILD=small`` with
+seed 1 on the same design. The other rows did not change in that run.
+
+==============================  ==========================  ==========================
+measurement (``stf8_cfo``)      large                       small
+==============================  ==========================  ==========================
+fine CFO error, +200 kHz        911 Hz (bound 9.6 kHz)      3,981 Hz (bound 18.9 kHz)
+fine CFO error, -200 kHz        -3,261 Hz                   744 Hz
+coarse load (model)             s0+77 and s0+78             s0+76 and s0+77
+==============================  ==========================  ==========================
+
+==============  ============================  ============================
+counters        large                         small
+==============  ============================  ============================
+cw_only         28 triggers, 28 rejected      28 triggers, 28 rejected
+clip_only       11 triggers, 11 rejected      12 triggers, 12 rejected
+cw_burst        11 triggers, 10 rejected      11 triggers, 10 rejected
+==============  ============================  ============================
+
+The failures fall into four groups:
+
+- ``gain_step_ltf0``: a step 24 samples into the body of training symbol 0 lies
+  after the timing point but before fine timing reports it. The design ignores it
+  and ends the burst DONE with every symbol, where the interface document counts
+  gain steps from the timing point and the model gives ABORTED GAIN_STEP.
+- ``gain_step_data`` (large build) and ``burst_rand`` with seed 3 (small build):
+  the record is ABORTED GAIN_STEP at the right sample, but the design delivers one
+  data symbol fewer than the model. The symbol it drops has its window end before
+  the step and is admitted to the equalizer only after it. The model delivers every
+  symbol whose window ends before the step, while the interface document finishes
+  only the symbols that have entered the equalizer. The documents do not give the
+  admission clock in sample times, so the two readings are not yet settled.
+- ``burst_qam16`` (small build) and ``burst_rand`` with seed 6 (both builds) and
+  seed 2 (small build): with a CW in front of the burst the detector triggers and
+  rejects several times before the preamble, and the corrector's w at the timing
+  point then differs from the model by one or two LSBs on some chains. The CFO,
+  noise and every later LLR follow from it. Without the CW (``+drop_cw``) the
+  small-build ``burst_qam16`` passes. With seed 5 in the large build the same kind
+  of scene ends in a timing failure in the model and DONE in the design, and with
+  seed 2 in the large build the w of bursts that follow a CW of 5,800 samples
+  differs by far more (chain 1 0x064efd8b against 0x00abffdc).
+- ``burst_qam256`` (large build): the noise of chain 3 is 0x04cd against 0x04ce
+  after a gain step on that chain 550 samples before the burst. Without the step
+  (``+drop_steps``) it passes.
+
+The CW draws also show a weakness that design and model share. A tone 26 dB below
+the burst, starting 200 samples before it, triggers the detector every
+49 sample times. When one of these triggers falls just before the short training,
+its qualification stretch holds mostly the STF and it qualifies, with an estimated
+start 34 samples early. Fine timing then searches before the body of training
+symbol 0. In ``burst_qam16`` with seed 1 the fine timing of the large build fails
+and the burst returns no LLRs, and the small build takes a timing point 86 samples
+early and reports DONE with EVM at its maximum.
 
 ``first_burst_cfo`` fails on the review case's own check of 45 dB total image
 rejection, and is listed in ``dv/tests/known_failures.txt``. Outside the lists,
-``burst_rand`` passed with seeds 3, 4, 5 and 7 in both builds before the est
-change and with seed 6 in the large build after it. With seed 2 (large build) the
-third burst differs from the model in the corrector w, the noise and the EVM.
+``burst_rand`` with the drawn channels passed with seeds 3 and 4 in the large
+build and 4 and 5 in the small build, and failed with seeds 2, 5 and 6 (large)
+and 2, 3 and 6 (small) for the reasons above.
 
 The self-test passes: no bit error in the transmitter round trip, and DONE with
 every LLR sign right for the five modulations through the whole model.

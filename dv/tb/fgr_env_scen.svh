@@ -152,7 +152,7 @@
   // Clipped OFDM data with no short training in the first window, and a whole burst
   // clipped at the rails in the second, whose plateau carries the clip flag.
   task test_clip_only();
-    fgr_burst first, second, noise;
+    fgr_burst first, second, data_only;
     cfg = new_cfg(6, 16, all_chains());
     first = new_burst(cfg, fgr_pkg::MOD_QPSK, 4, 2600);
     first.present      = 0;
@@ -166,19 +166,20 @@
     desc.push_back(second);
     build_scene(4800);
 
-    noise = new(cfg.copy());
-    noise.present = 0;
-    noise.mod     = fgr_pkg::MOD_QAM64;
-    noise.n_train = 1;
-    noise.n_sym   = 6;
-    noise.start   = 2100 - 16 * cfg.stf_reps - cfg.n() - cfg.cp;
-    noise.rms     = 3000.0;
-    fgr_tx::build(noise, rng);
+    // DATA SYMBOLS WITHOUT TRAINING
+    data_only = new(cfg.copy());
+    data_only.present = 0;
+    data_only.mod     = fgr_pkg::MOD_QAM64;
+    data_only.n_train = 1;
+    data_only.n_sym   = 6;
+    data_only.start   = 2100 - 16 * cfg.stf_reps - cfg.n() - cfg.cp;
+    data_only.rms     = 3000.0;
+    fgr_tx::build(data_only, rng);
     for (int i = 0; i < 16 * cfg.stf_reps + cfg.n() + cfg.cp; i++) begin
-      noise.tx_re[i] = 0.0;
-      noise.tx_im[i] = 0.0;
+      data_only.tx_re[i] = 0.0;
+      data_only.tx_im[i] = 0.0;
     end
-    scene.add_burst(noise, rng);
+    scene.add_burst(data_only, rng);
 
     scene.convert(rng);
     show_scene();
