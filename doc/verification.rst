@@ -66,11 +66,18 @@ of 400 ADC steps. Three tone maps are used:
 
 The channel model applies, per chain and in this order: the four-tap channel, the
 CFO (one LO for every chain), noise at the burst's SNR, background noise of 4 ADC
-steps RMS, a CW interferer, the IQ imbalance y = αx + βx* with
-α = (1 + g·e^(-jφ))/2 and β = (1 - g·e^(jφ))/2 (the reference thesis on IQ
-imbalance in OFDM receivers, section 3.2), the AGC gain (1 dB per code), the DC
+steps RMS, CW interferers (each with its own phase on every chain), the IQ
+imbalance y = αx + βx* with α = (1 + g·e^(-jφ))/2 and β = (1 - g·e^(jφ))/2 (the
+reference thesis on IQ imbalance in OFDM receivers, section 3.2), the AGC gain (1 dB per code), the DC
 offset, and rounding and clipping to 12 bits. A gain step is seen by the AGC input
 two clocks after the previous strobe of that chain.
+
+Image rejection is measured from the w of the chain's DONE record and the true α
+and β as ``|α + w·conj(β)|² / |β + w·conj(α)|²``, which is the rejection of the
+time-domain corrector alone. The total figure then subtracts the residual ratio
+that est reports from the true residual β'/conj(α') of the corrected signal, which
+assumes that the mirror-tone stage removes exactly that ratio (flat channel, image
+columns on).
 
 Channel scenarios
 ~~~~~~~~~~~~~~~~~
@@ -93,7 +100,7 @@ The per-modulation bursts and ``burst_rand`` draw a full channel for every burst
   samples from any burst, only blanks. A step inside the data of a burst ends it
   ABORTED with cause GAIN_STEP when the chain is enabled and does nothing when it
   is not. ``burst_rand`` draws the first kind for 30 % of the bursts and the second
-  for 25 %, and the per-modulation bursts draw only the first, for half of the seeds.
+  for 25 %, and the per-modulation bursts draw only the first, for about half of the seeds.
 
 The model predicts every LLR and record of these scenes, whatever the outcome
 (DONE, TIMEOUT after a rejected clipped plateau, SATURATED, ABORTED), and the
@@ -108,8 +115,9 @@ independently of the model:
   (``CNT_TRIG`` equal to ``CNT_REJECT``, which is not zero).
 - A plateau with a clipped sample is never qualified, so ``clip_only`` requires the
   same for a clipped burst and for clipped OFDM data without short training.
-- In ``cw_burst`` a tone 20 dB below the burst changes the lag-1 ratio of the
-  qualification stretch by at most 0.2 (cross terms included), well under
+- In ``cw_burst`` a tone 20 dB below the burst leaves the lag-1 ratio of the
+  qualification stretch below 0.41. The STF gives 0.15, the tone 0.01 and the
+  cross terms at most 0.2, and mag() adds at most 11.8 %. This is well under
   det_cw = 0.75, so the burst must end DONE. A tone 20 dB above the burst keeps
   the ratio above 0.79, so every trigger is rejected and the window ends in
   TIMEOUT. The burst is sent at 100 ADC steps RMS, so the tone of 1,000 steps stays
@@ -119,8 +127,8 @@ independently of the model:
   symbol 0, after the timing point but before fine timing announces it) and
   ``gain_step_data`` (third data symbol) must end ABORTED with cause GAIN_STEP and
   a sample index at most 8 sample times before the step. ``gain_step_prefix``
-  steps in the first sample of the LTF prefix after the first, 7 sample times
-  before the timing point, and must not end ABORTED.
+  steps at the second sample of the prefix of training symbol 0, 7 sample times
+  before the timing point of a flat channel, and must not end ABORTED.
 
 Fine CFO at 6 dB
 ~~~~~~~~~~~~~~~~
@@ -141,17 +149,10 @@ small          32     4.68 kHz    18.9 kHz
 =============  =====  ==========  ==========
 
 A coarse load after the first LTF prefix sample biases the estimate by 9 to
-21 kHz at 100 kHz in the review case, and the bias grows with the CFO. The test also requires
-the coarse load before s0 + 128. The load is not seen at a port, so this reads the
+21 kHz at 100 kHz in the review case, and the bias grows with the CFO. The test
+also requires the coarse load before s0 + 128. The load is not seen at a port, so this reads the
 model's load sample, which the design must then match for the record's CFO and
 every training tone to agree.
-
-Image rejection is measured from the w of the chain's DONE record and the true α
-and β as ``|α + w·conj(β)|² / |β + w·conj(α)|²``, which is the rejection of the
-time-domain corrector alone. The total figure then subtracts the residual ratio
-that est reports from the true residual β'/conj(α') of the corrected signal, which
-assumes that the mirror-tone stage removes exactly that ratio (flat channel, image
-columns on).
 
 Model
 ~~~~~
