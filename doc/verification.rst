@@ -66,11 +66,11 @@ of 400 ADC steps. Three tone maps are used:
 
 The channel model applies, per chain and in this order: the four-tap channel, the
 CFO (one LO for every chain), noise at the burst's SNR, background noise of 4 ADC
-steps RMS, CW interferers (each with its own phase on every chain), the IQ
-imbalance y = αx + βx* with α = (1 + g·e^(-jφ))/2 and β = (1 - g·e^(jφ))/2 (the
-reference thesis on IQ imbalance in OFDM receivers, section 3.2), the AGC gain (1 dB per code), the DC
-offset, and rounding and clipping to 12 bits. A gain step is seen by the AGC input
-two clocks after the previous strobe of that chain.
+steps RMS, CW interferers (each with its own phase on every chain), the IQ imbalance
+y = αx + βx* with α = (1 + g·e^(-jφ))/2 and β = (1 - g·e^(jφ))/2 (the reference
+thesis on IQ imbalance in OFDM receivers, section 3.2), the AGC gain (1 dB per
+code), the DC offset, and rounding and clipping to 12 bits. A gain step is seen by
+the AGC input two clocks after the previous strobe of that chain.
 
 Image rejection is measured from the w of the chain's DONE record and the true α
 and β as ``|α + w·conj(β)|² / |β + w·conj(α)|²``, which is the rejection of the
