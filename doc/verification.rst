@@ -453,7 +453,11 @@ The failures fall into four groups:
 - ``burst_qam16`` (small build) and ``burst_rand`` with seed 6 (both builds) and
   seed 2 (small build): with a CW in front of the burst the detector triggers and
   rejects several times before the preamble, and the corrector's w at the timing
-  point then differs from the model by one or two LSBs on some chains. The CFO,
+  point then differs from the model by one or two LSBs on some chains. With the
+  tone already present when the window opens, the design's first trigger comes
+  one sample time (small build) or two (large build) before window_start, where
+  the model arms the detector, so every later trigger, rejection and freeze
+  interval is shifted by the same amount (``+trace_events``). The CFO,
   noise and every later LLR follow from it. Without the CW (``+drop_cw``) the
   small-build ``burst_qam16`` passes. With seed 5 in the large build the same kind
   of scene ends in a timing failure in the model and DONE in the design, and with
