@@ -66,13 +66,11 @@ of 400 ADC steps. Three tone maps are used:
 
 The channel model applies, per chain and in this order: the four-tap channel, the
 CFO (one LO for every chain), noise at the burst's SNR, background noise of 4 ADC
-steps RMS, a CW interferer, the IQ imbalance y = αx + βx* with
-α = (1 + g·e^(-jφ))/2 and β = (1 - g·e^(jφ))/2 (the reference thesis on IQ
-imbalance in OFDM receivers, section 3.2), the AGC gain (1 dB per code), the DC
-offset, and rounding and clipping to 12 bits. A gain step is seen by the AGC input
-two clocks after the previous strobe of that chain. The four-tap Rayleigh channel, the CW
-interferer and deliberate clipping are in the classes, but no test in the lists uses
-them yet.
+steps RMS, CW interferers (each with its own phase on every chain), the IQ imbalance
+y = αx + βx* with α = (1 + g·e^(-jφ))/2 and β = (1 - g·e^(jφ))/2 (the reference
+thesis on IQ imbalance in OFDM receivers, section 3.2), the AGC gain (1 dB per
+code), the DC offset, and rounding and clipping to 12 bits. A gain step is seen by
+the AGC input two clocks after the previous strobe of that chain.
 
 Image rejection is measured from the w of the chain's DONE record and the true α
 and β as ``|α + w·conj(β)|² / |β + w·conj(α)|²``, which is the rejection of the
@@ -80,6 +78,81 @@ time-domain corrector alone. The total figure then subtracts the residual ratio
 that est reports from the true residual β'/conj(α') of the corrected signal, which
 assumes that the mirror-tone stage removes exactly that ratio (flat channel, image
 columns on).
+
+Channel scenarios
+~~~~~~~~~~~~~~~~~
+
+The per-modulation bursts and ``burst_rand`` draw a full channel for every burst:
+
+- a four-tap Rayleigh channel per chain with an exponential power profile
+  (e^-t for tap t, unit total power);
+- CFO uniform over ±200 kHz;
+- SNR from 25 to 35 dB for the per-modulation bursts and from 15 to 35 dB in
+  ``burst_rand``;
+- an imbalance of 0.8 to 1.0 dB and 1.6 to 2.0° on every chain, each with its own
+  signs, and a DC offset of up to ±120 ADC steps per component;
+- sometimes a CW interferer 20 to 26 dB below the burst at 0.3 to 6 MHz either
+  side, from 200 samples before the burst to its end (25 % of the per-modulation
+  bursts, 20 % of the bursts in ``burst_rand``);
+- sometimes clipping, with the burst sent at 900 to 1,600 ADC steps RMS (15 %);
+- gain steps of one to three codes either way, placed only where the interface
+  document gives the outcome. A step in the gap before a burst, at least 300
+  samples from any burst, only blanks. A step inside the data of a burst ends it
+  ABORTED with cause GAIN_STEP when the chain is enabled and does nothing when it
+  is not. ``burst_rand`` draws the first kind for 30 % of the bursts and the second
+  for 25 %, and the per-modulation bursts draw only the first, for about half of the seeds.
+
+The model predicts every LLR and record of these scenes, whatever the outcome
+(DONE, TIMEOUT after a rejected clipped plateau, SATURATED, ABORTED), and the
+scoreboard checks them all bit-exactly. Each test prints its draws as ``scene:``
+lines. Each per-modulation test draws its own channel from the seed.
+
+The directed scenario tests check the outcome that the documents give
+independently of the model:
+
+- A CW alone triggers the detector and fails the lag-1 rule of the qualification,
+  so ``cw_only`` must end with TIMEOUT and with every trigger rejected
+  (``CNT_TRIG`` equal to ``CNT_REJECT``, which is not zero).
+- A plateau with a clipped sample is never qualified, so ``clip_only`` requires the
+  same for a clipped burst and for clipped OFDM data without short training.
+- In ``cw_burst`` a tone 20 dB below the burst leaves the lag-1 ratio of the
+  qualification stretch below 0.41. The STF gives 0.15, the tone 0.01 and the
+  cross terms at most 0.2, and mag() adds at most 11.8 %. This is well under
+  det_cw = 0.75, so the burst must end DONE. A tone 20 dB above the burst keeps
+  the ratio above 0.79, so every trigger is rejected and the window ends in
+  TIMEOUT. The burst is sent at 100 ADC steps RMS, so the tone of 1,000 steps stays
+  below CLIP_CODE and the clipping rule plays no part.
+- A gain step counts from the timing point to the last data window. ``gain_step``
+  (third training symbol), ``gain_step_ltf0`` (24 samples into the body of training
+  symbol 0, after the timing point but before fine timing announces it) and
+  ``gain_step_data`` (third data symbol) must end ABORTED with cause GAIN_STEP and
+  a sample index at most 8 sample times before the step. ``gain_step_prefix``
+  steps at the second sample of the prefix of training symbol 0, 7 sample times
+  before the timing point of a flat channel, and must not end ABORTED.
+
+Fine CFO at 6 dB
+~~~~~~~~~~~~~~~~
+
+``stf8_cfo`` sends two bursts with stf_reps = 8 at 6 dB SNR, +200 kHz and then
+-200 kHz, with four training symbols, and requires DONE and a bounded error of
+the record's CFO. The fine estimate is the angle of the prefix correlation over
+M = (cp - D)·n_train·C sample pairs, with D at most cp/2 and C enabled chains.
+With a per-sample SNR ρ, the angle has a standard deviation of
+√((1/ρ + 1/(2ρ²))/M) rad, which is divided by 2π·N/fs to give Hz. The bound is
+four standard deviations plus 200 Hz for the CORDIC and the NCO step:
+
+=============  =====  ==========  ==========
+build          M      deviation   bound
+=============  =====  ==========  ==========
+large          128    2.34 kHz    9.6 kHz
+small          32     4.68 kHz    18.9 kHz
+=============  =====  ==========  ==========
+
+A coarse load after the first LTF prefix sample biases the estimate by 9 to
+21 kHz at 100 kHz in the review case, and the bias grows with the CFO. The test
+also requires the coarse load before s0 + 128. The load is not seen at a port, so this reads the
+model's load sample, which the design must then match for the record's CFO and
+every training tone to agree.
 
 Model
 ~~~~~
@@ -204,9 +277,9 @@ listed in ``dv/tests/large.list`` and ``dv/tests/small.list``.
 ================  ===========================================================  ===============================
 test              stimulus and checks                                          cover points
 ================  ===========================================================  ===============================
-burst_bpsk        one chain (chain_mask = 1), N = 64, cp = 16, 6 data          each modulation, DONE record,
-burst_qpsk        symbols at 40 dB SNR, flat channel; every LLR beat and       record fields of chain 0
-burst_qam16       every record field equal to the model
+burst_bpsk        every chain, N = 64, cp = 16, 6 data symbols through a       each modulation, DONE record,
+burst_qpsk        drawn channel (Channel scenarios); every LLR beat and        record fields of every chain,
+burst_qam16       every record field equal to the model                        Rayleigh channel, CW, clipping
 burst_qam64
 burst_qam256
 timeout           every chain, a 500-sample window with noise only; TIMEOUT    TIMEOUT, GRACE expiry
@@ -220,8 +293,8 @@ reset_mid         reset while LLR beats flow; no TVALID, PREADY, IRQ or AGC    r
                   an ADC strobe in the first clock after reset; then a full    after reset
                   burst counted from that strobe as sample 0
 burst_rand        random numerology, cp, backoff, stf_reps, chain_mask, tone   random tone maps, n_train 1 to
-                  map, modulation, n_train, n_sym, windows, CFO up to          4, bursts in sequence
-                  ±200 kHz, imbalance up to 1 dB and 2°, DC; 2 to 4 bursts
+                  map, modulation, n_train, n_sym and windows, with a drawn    4, bursts in sequence, gain
+                  channel per burst (Channel scenarios); 2 to 4 bursts         steps in gaps and in data
 latency           N = 64, cp = 8, every chain, full tone map; clocks from the  ``MEASURE latency``
                   strobe of each data symbol's last sample (window end plus
                   backoff) to its last LLR beat, against 8·(N+cp)
@@ -258,6 +331,24 @@ abort_mid         CTRL.abort while the fifth data symbol of a 20-symbol        F
                   estimate; the queued descriptor behind it times out
 flush_mid         as abort_mid with CTRL.flush; both descriptors ABORTED       FLUSH of a burst in flight and
                   FLUSH                                                        of a queued descriptor
+cw_only           every chain, two 600-sample windows, each under a CW         CW rejection, CNT_TRIG,
+                  alone (400 and 1,200 steps); both TIMEOUT, CNT_REJECT        CNT_REJECT, CNT_TIMEOUT
+                  not zero and equal to CNT_TRIG
+clip_only         every chain, clipped OFDM data without STF at 3,000 steps    clipped-plateau rejection
+                  RMS in one window, a whole burst at 3,000 steps RMS in
+                  the next; both TIMEOUT, counters as in cw_only
+cw_burst          a 16-QAM burst under a tone 20 dB below it (DONE), then a    CW rule both ways
+                  burst at 100 steps RMS under a tone 20 dB above it
+                  (TIMEOUT); one more trigger than rejections
+stf8_cfo          stf_reps = 8, 6 dB SNR, +200 kHz then -200 kHz, n_train      ``MEASURE fine_cfo_error_tagN``,
+                  4, every chain; both DONE, record CFO within the bound of    ``MEASURE nco_load_tagN``
+                  Fine CFO at 6 dB, coarse load before s0 + 128
+gain_step_data    gain step on chain 0 in the third data symbol; ABORTED       GAIN_STEP in data
+                  GAIN_STEP with the sample index at most 8 before the step
+gain_step_ltf0    gain step on chain 0, 24 samples into training symbol 0;     GAIN_STEP between the timing
+                  ABORTED GAIN_STEP as above                                   point and its announcement
+gain_step_prefix  gain step on chain 0 in the first LTF prefix, before the     step before the timing point
+                  timing point; not ABORTED
 ================  ===========================================================  ===============================
 
 Control tests
@@ -320,7 +411,8 @@ is not in the figure, because the sequencer then goes on to acquire the new burs
 and never leaves its work.
 
 The review tests (gain_step, window_edge, back_to_back, truncated, first_burst_cfo,
-cfo_edge) also check the outcome that the requirement or the review case demands,
+cfo_edge) and the scenario tests (cw_only, clip_only, cw_burst, stf8_cfo and the
+three gain-step tests) also check the outcome that the requirement or the review case demands,
 independently of the model, so a model that shares a design fault cannot hide it.
 
 Diagnosis plusargs: ``+trace_events`` prints the top-level events (trigger,
@@ -330,7 +422,9 @@ clock) next to the model's, ``+trace_tones`` prints every training tone,
 ``+diag_late_tph=K`` makes the back-end model rotate the first K tones of every
 later training symbol by zero (see the back-end model note), ``+adc_gap=N``
 sets the clocks between the last post and the first strobe (64 by default), and the
-burst tests take ``+chain_mask``, ``+backoff`` and ``+fft_log2``. ``iq_sweep`` takes
+burst tests take ``+chain_mask``, ``+backoff`` and ``+fft_log2``. The burst tests and
+``burst_rand`` take ``+drop_cw`` and ``+drop_steps``, which remove the drawn tones or
+gain steps and leave the rest of the scene as it was. ``iq_sweep`` takes
 ``+preroll_pilots=0`` to send the pre-roll without fixed pilot values.
 
 Required corner cases
@@ -340,7 +434,7 @@ Required corner cases
 corner case                                    covered by
 =============================================  ======================================================
 CFO at ±625 kHz                                ``cfo_edge``
-a gain step inside the long training           ``gain_step``
+a gain step inside the long training           ``gain_step``, ``gain_step_ltf0``, ``gain_step_prefix``
 a data tone whose mirror is a pilot or null    ``burst_rand`` (random tone map), every seed
 all chains deeply faded on one tone pair       not written
 a truncated burst with the next preamble       ``truncated``
@@ -355,7 +449,7 @@ case    top-level coverage
 ======  ===========================================================================
 DR-1    ``iq_sweep`` with ``+cfo_hz`` at 0, ±100 and ±200 kHz (runs outside the list)
 DR-2    ``cfo_edge``
-DR-3    not written at the top level
+DR-3    ``stf8_cfo``
 DR-4    ``latency``; ``abort_mid`` and ``flush_mid`` (count checks)
 DR-5    ``truncated``
 DR-6    ``commit_queued``
@@ -406,9 +500,9 @@ test              large                           small
 ================  ==============================  ==============================
 burst_bpsk        pass                            pass
 burst_qpsk        pass                            pass
-burst_qam16       pass                            pass
+burst_qam16       pass                            fail: w one LSB off after CW
 burst_qam64       pass                            pass
-burst_qam256      pass                            pass
+burst_qam256      fail: noise one LSB off          pass
 timeout           pass                            pass
 backpressure      pass                            pass
 reset_mid         pass                            pass
@@ -424,13 +518,79 @@ first_burst_cfo   fail: R-2, 24.3 to 28.3 dB      fail: R-2, 24.3 dB
 cfo_edge          pass                            pass
 abort_mid         pass                            pass
 flush_mid         pass                            pass
+cw_only           pass                            pass
+clip_only         pass                            pass
+cw_burst          pass                            pass
+stf8_cfo          pass                            pass
+gain_step_data    fail: one symbol fewer           pass
+gain_step_ltf0    fail: DONE, step not counted     fail: DONE, step not counted
+gain_step_prefix  pass                            pass
 ================  ==============================  ==============================
+
+The channel draws and the scenario tests were added after the run above, and
+their rows come from ``make test BUILD=large`` and ``make test BUILD=small`` with
+seed 1 on the same design. The other rows did not change in that run.
+
+==============================  ==========================  ==========================
+measurement (``stf8_cfo``)      large                       small
+==============================  ==========================  ==========================
+fine CFO error, +200 kHz        911 Hz (bound 9.6 kHz)      3,981 Hz (bound 18.9 kHz)
+fine CFO error, -200 kHz        -3,261 Hz                   744 Hz
+coarse load (model)             s0+77 and s0+78             s0+76 and s0+77
+==============================  ==========================  ==========================
+
+==============  ============================  ============================
+counters        large                         small
+==============  ============================  ============================
+cw_only         28 triggers, 28 rejected      28 triggers, 28 rejected
+clip_only       11 triggers, 11 rejected      12 triggers, 12 rejected
+cw_burst        11 triggers, 10 rejected      11 triggers, 10 rejected
+==============  ============================  ============================
+
+The failures fall into four groups:
+
+- ``gain_step_ltf0``: a step 24 samples into the body of training symbol 0 lies
+  after the timing point but before fine timing reports it. The design ignores it
+  and ends the burst DONE with every symbol, where the interface document counts
+  gain steps from the timing point and the model gives ABORTED GAIN_STEP.
+- ``gain_step_data`` (large build) and ``burst_rand`` with seed 3 (small build):
+  the record is ABORTED GAIN_STEP at the right sample, but the design delivers one
+  data symbol fewer than the model. The symbol it drops has its window end before
+  the step and is admitted to the equalizer only after it. The model delivers every
+  symbol whose window ends before the step, while the interface document finishes
+  only the symbols that have entered the equalizer. The documents do not give the
+  admission clock in sample times, so the two readings are not yet settled.
+- ``burst_qam16`` (small build) and ``burst_rand`` with seed 6 (both builds) and
+  seed 2 (small build): with a CW in front of the burst the detector triggers and
+  rejects several times before the preamble, and the corrector's w at the timing
+  point then differs from the model by one or two LSBs on some chains. With the
+  tone already present when the window opens, the design's first trigger comes
+  one sample time (small build) or two (large build) before window_start, where
+  the model arms the detector, so every later trigger, rejection and freeze
+  interval is shifted by the same amount (``+trace_events``). The CFO,
+  noise and every later LLR follow from it. Without the CW (``+drop_cw``) the
+  small-build ``burst_qam16`` passes. With seed 5 in the large build the same kind
+  of scene ends in a timing failure in the model and DONE in the design, and with
+  seed 2 in the large build the w of bursts that follow a CW of 5,800 samples
+  differs by far more (chain 1 0x064efd8b against 0x00abffdc).
+- ``burst_qam256`` (large build): the noise of chain 3 is 0x04cd against 0x04ce
+  after a gain step on that chain 550 samples before the burst. Without the step
+  (``+drop_steps``) it passes.
+
+The CW draws also show a weakness that design and model share. A tone 26 dB below
+the burst, starting 200 samples before it, triggers the detector every
+49 sample times. When one of these triggers falls just before the short training,
+its qualification stretch holds mostly the STF and it qualifies, with an estimated
+start 34 samples early. Fine timing then searches before the body of training
+symbol 0. In ``burst_qam16`` with seed 1 the fine timing of the large build fails
+and the burst returns no LLRs, and the small build takes a timing point 86 samples
+early and reports DONE with EVM at its maximum.
 
 ``first_burst_cfo`` fails on the review case's own check of 45 dB total image
 rejection, and is listed in ``dv/tests/known_failures.txt``. Outside the lists,
-``burst_rand`` passed with seeds 3, 4, 5 and 7 in both builds before the est
-change and with seed 6 in the large build after it. With seed 2 (large build) the
-third burst differs from the model in the corrector w, the noise and the EVM.
+``burst_rand`` with the drawn channels passed with seeds 3 and 4 in the large
+build and 4 and 5 in the small build, and failed with seeds 2, 5 and 6 (large)
+and 2, 3 and 6 (small) for the reasons above.
 
 Control test results
 ~~~~~~~~~~~~~~~~~~~~
