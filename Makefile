@@ -75,7 +75,9 @@ unit-%:
 	    echo "unit-$* PASS" | tee -a $(RESULTS); \
 	  else echo "unit-$* FAIL (rc=$$rc)" | tee -a $(RESULTS); tail -30 sim.log; exit 1; fi
 
-# one top-level test: the shared testbench with +TEST=NAME
+# one top-level test: the shared testbench with +TEST=NAME, then TOP_CHECK_NAME if it is set
+TOP_CHECK_evm_float := dv/scripts/float_rx.py --frames .
+
 $(OUT)/top/obj/Vtb_top: $(shell find rtl dv/tb -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 	@mkdir -p $(OUT)/top
 	@$(VERILATOR) $(VFLAGS) -f $(RTL_F) -f dv/tb/files.f --top-module tb_top -Mdir $(OUT)/top/obj \
@@ -85,6 +87,8 @@ top-%: $(OUT)/top/obj/Vtb_top
 	@mkdir -p $(OUT)/top/$*
 	@cd $(OUT)/top/$* && timeout 1800 ../obj/Vtb_top +TEST=$* +seed=$(SEED) +verilator+seed+$(SEED) \
 	  +verilator+rand+reset+2 $(PLUSARGS) > sim.log 2>&1; rc=$$?; \
+	  if [ -n "$(TOP_CHECK_$*)" ] && [ $$rc -eq 0 ]; then \
+	    $(PYTHON) $(ROOT)/$(TOP_CHECK_$*) >> sim.log 2>&1; rc=$$?; fi; \
 	  grep -E '^(RESULT|MEASURE)' sim.log || true; \
 	  if [ $$rc -eq 0 ] && grep -q '^RESULT PASS' sim.log && ! grep -q '^RESULT FAIL' sim.log; then \
 	    echo "top-$* PASS" | tee -a $(RESULTS); \

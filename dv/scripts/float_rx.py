@@ -25,6 +25,7 @@ class Burst:
         self.cfo_hz = None
         self.txscale = None
         self.backoff = None
+        self.img_cfo_limit = 0x1000
 
 
 def read_dump(path):
@@ -164,6 +165,9 @@ def train(signal, burst, true_cfo):
     period = n + burst.cp
     theta = 4 * np.pi * cfo * period * np.arange(burst.n_train + burst.n_sym)
 
+    # image columns off as est decides it, from the CFO in NCO units (2^24 per turn a sample)
+    image_off = burst.n_train < 2 or abs(cfo) * (1 << 24) > burst.img_cfo_limit
+
     # per-pair 2x2 estimate per chain, image columns turned by theta
     coef = {}
     for k in range(n // 2 + 1):
@@ -184,6 +188,9 @@ def train(signal, burst, true_cfo):
                 lower[:, 0] = 0 if burst.kind[mirror] != NULL else lower[:, 0]
                 upper[:, 0] = upper[:, 0] if burst.kind[k] != NULL else 0
                 lower[:, 1] = lower[:, 1] if burst.kind[mirror] != NULL else 0
+            if image_off:
+                upper[:, 1] = 0
+                lower[:, 0] = 0
             coef[(k, idx)] = np.array([
                 row_ls(np.array([y[idx, k] for y in train_y]), upper) if burst.kind[k] != NULL else np.zeros(2),
                 row_ls(np.array([np.conj(y[idx, mirror]) for y in train_y]), lower)
@@ -390,10 +397,69 @@ def selftest():
     return failures == 0
 
 
+# DESIGN AGAINST REFERENCE, FRAME BY FRAME
+MOD_NAMES = {0: "BPSK", 1: "QPSK", 2: "16-QAM", 3: "64-QAM", 4: "256-QAM"}
+
+
+def read_frames(folder):
+    frames = []
+    with open(os.path.join(folder, "frames.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields:
+                continue
+            name, tag, status, evm, mod, snr, cfo, mask = fields
+            frames.append({"path": os.path.join(folder, name), "tag": int(tag), "status": status,
+                           "evm": int(evm), "mod": int(mod), "snr": float(snr), "cfo": float(cfo),
+                           "chains": bin(int(mask)).count("1")})
+    return frames
+
+
+def compare_frames(folder, limit_db, unbias):
+    """The record's decision-directed EVM of every frame against the reference's on the same dump."""
+    try:
+        frames = read_frames(folder)
+    except (OSError, ValueError) as error:
+        print(f"RESULT FAIL frames.txt not read: {error}")
+        return False
+    if not frames:
+        print("RESULT FAIL no frames in frames.txt")
+        return False
+    failures = 0
+    worst = None
+    for frame in frames:
+        label = (f"tag {frame['tag']}, {MOD_NAMES[frame['mod']]}, {frame['chains']} chains, "
+                 f"{frame['snr']:.0f} dB, {frame['cfo'] / 1e3:.0f} kHz")
+        if frame["status"] != "ST_DONE":
+            print(f"RESULT FAIL {label}: record {frame['status']}, no EVM")
+            failures += 1
+            continue
+        burst = read_dump(frame["path"])
+        ref = float_rx(burst, unbias=unbias)
+        ideal = ideal_rx(burst)
+        design_db = 10 * np.log10(max(frame["evm"], 1) / 65536)
+        gap = design_db - ref["evm_dd_db"]
+        print(f"MEASURE evm_tag{frame['tag']} {design_db:.2f} dB against {ref['evm_dd_db']:.2f} dB, "
+              f"gap {gap:.2f} dB ({label}; reference data-aided {ref['evm_db']:.2f} dB, "
+              f"ideal {ideal['evm_db']:.2f} dB)")
+        if worst is None or abs(gap) > abs(worst):
+            worst = gap
+        if abs(gap) > limit_db:
+            failures += 1
+    if worst is not None:
+        print(f"MEASURE evm_gap_worst {worst:.2f} dB (limit {limit_db:.1f} dB, {len(frames)} frames)")
+    if failures:
+        print(f"RESULT FAIL {failures} of {len(frames)} frames outside {limit_db:.1f} dB of the reference")
+        return False
+    print("RESULT PASS")
+    return True
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("dump", nargs="?")
     parser.add_argument("--selftest", action="store_true")
+    parser.add_argument("--frames", metavar="FOLDER", help="compare every frame listed in FOLDER/frames.txt")
     parser.add_argument("--design-evm", type=int, help="EVM field of the DONE record, u0.16")
     parser.add_argument("--limit-db", type=float, default=1.0)
     parser.add_argument("--true-cfo", action="store_true", help="derotate by the dumped CFO")
@@ -401,6 +467,8 @@ def main():
     args = parser.parse_args()
     if args.selftest:
         return 0 if selftest() else 1
+    if args.frames:
+        return 0 if compare_frames(args.frames, args.limit_db, not args.biased) else 1
     if not args.dump:
         parser.error("a dump file is needed")
     burst = read_dump(args.dump)

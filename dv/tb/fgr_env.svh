@@ -224,6 +224,10 @@ class fgr_env;
       "cfo_edge":       test_cfo_edge();
       "abort_mid":      test_abort_mid(0);
       "flush_mid":      test_abort_mid(1);
+      "detect_6db":     test_detect_6db();
+      "false_detect":   test_false_detect();
+      "evm_float":      test_evm_float();
+      "corrector_runin": test_corrector_runin();
       default:          fail("unknown test");
     endcase
     finish();
@@ -696,4 +700,6 @@ class fgr_env;
     apb.read(fgr_regs_pkg::REG_QSTAT, word);
     if (word !== 32'h20) fail($sformatf("QSTAT after flush is 0x%08h", word));
   endtask
+
+`include "dv/tb/fgr_env_meas.svh"
 endclass
