@@ -117,14 +117,32 @@
     return longint'(r.sidx) - longint'(b.n_train + b.n_sym - 1) * b.sym_len() - b.cfg.n() + 1;
   endfunction
 
+  function void unit_energy(fgr_burst b);
+    for (int c = 0; c < 4; c++) begin
+      real energy;
+      energy = 0.0;
+      for (int t = 0; t < 4; t++) energy += b.h_re[c][t] ** 2 + b.h_im[c][t] ** 2;
+      for (int t = 0; t < 4; t++) begin
+        b.h_re[c][t] /= $sqrt(energy);
+        b.h_im[c][t] /= $sqrt(energy);
+      end
+    end
+  endfunction
+
   // DETECTION AT 6 DB
-  // +bursts sets the number of bursts. The noise is the scene's background, so the
-  // detector sees the same noise floor before, during and after every burst.
+  // The noise is the scene's background, so the detector sees the same floor before,
+  // during and after every burst. Each chain's channel draw is scaled to unit energy, so
+  // every burst arrives at 6 dB on every chain and the draw sets only its multipath.
+  // +snr_average=1 keeps the drawn energy, which makes 6 dB the mean over the fading.
+  // +bursts sets the number of bursts.
   task test_detect_6db();
     int     count, start, found, in_prefix, clean, offset_min, offset_max;
     int     status_count[8];
     real    snr_db;
+    bit     snr_average;
+    string  snr_text;
     if (!$value$plusargs("bursts=%d", count)) count = 40;
+    snr_average = $test$plusargs("snr_average=1");
     snr_db = 6.0;
     cfg    = new_cfg(6, 16, all_chains());
     start  = 3000;
@@ -134,6 +152,7 @@
       b.snr_db = 300.0;
       b.cfo_hz = 625.0e3 * (2.0 * rng.uniform() - 1.0);
       b.rayleigh(rng);
+      if (!snr_average) unit_energy(b);
       desc.push_back(b);
       start += b.length() + rng.range(400, 800);
     end
@@ -183,8 +202,9 @@
       if (status_count[s] != 0)
         $display("detect_6db: %0d records %s", status_count[s], fgr_pkg::fgr_status_e'(s));
 
-    $display("MEASURE detect_found %0d of %0d bursts (%0.2f %%, 6 dB, four-tap Rayleigh)", found,
-             count, 100.0 * found / count);
+    snr_text = snr_average ? "mean over the fading" : "on every burst";
+    $display("MEASURE detect_found %0d of %0d bursts (%0.2f %%, 6 dB %s, four-tap Rayleigh)", found,
+             count, 100.0 * found / count, snr_text);
     $display("MEASURE detect_timing_inside %0d of %0d found (offset %0d to %0d samples from the body, cp %0d)",
              in_prefix, found, offset_min, offset_max, cfg.cp);
     $display("MEASURE detect_timing_isi_free %0d of %0d found", clean, found);
