@@ -103,8 +103,10 @@
       if (i >= desc.size()) break;
       r     = meas_records[i];
       beats = r.delivered * desc[i].cfg.data_tones();
-      if (r.tag != desc[i].tag)
-        fail($sformatf("record %0d has tag %0d, expected %0d", i, r.tag, desc[i].tag));
+      if (r.tag != desc[i].tag || r.mod != int'(desc[i].mod) || r.n_train != desc[i].n_train)
+        fail($sformatf("record %0d is {%s}, descriptor tag %0d", i, r.sprint(), desc[i].tag));
+      if (r.status == fgr_pkg::ST_DONE && r.delivered != desc[i].n_sym)
+        fail($sformatf("tag %0d: DONE with %0d of %0d symbols", r.tag, r.delivered, desc[i].n_sym));
       if (meas_beats[i] != beats ||
           r.llr_count != longint'(beats) * fgr_pkg::bits_per_tone(desc[i].mod))
         fail($sformatf("tag %0d: %0d LLR beats, %0d symbols delivered, LLR count %0d", r.tag,
