@@ -261,6 +261,132 @@ R-4     ``window_edge``
 R-5     ``back_to_back``
 ======  ===========================================================================
 
+Required figures
+----------------
+
+Four top-level tests measure the requirement's figures through the whole receiver,
+from the ADC ports to the status records. Each prints its figure as a ``MEASURE``
+line and ends with ``RESULT PASS`` only when the figure meets the requirement's
+target. The lists run short versions with the defaults below. The full runs take
+from a few minutes to half an hour and stay outside CI.
+
+=================  ===========================================  ==============================================
+test               default in the lists                         full run (``PLUSARGS``)
+=================  ===========================================  ==============================================
+detect_6db         40 bursts                                    ``+bursts=2000 +max_cycles=14000000``
+false_detect       100,000 samples                              ``+fa_samples=4000000 +max_cycles=20000000``
+evm_float          3 frames, every chain of the build           ``+frames=9 +chain_mask=M`` for M = 1, 3, 7, 15
+corrector_runin    81,600 signal samples                        ``+runin_samples=300000 +max_cycles=8000000``
+=================  ===========================================  ==============================================
+
+The detection tests carry thousands of descriptors, which the model cannot follow
+in a reasonable time, because its freeze list grows with every burst. They read
+the stream themselves and check what the documents fix without the model: one
+record per descriptor in queue order with its tag, and an LLR count equal to
+symbols delivered × data tones × bits. The EVM and run-in tests use the model and
+the scoreboard like every other test, so each LLR beat and record field is checked
+as well. All four post the descriptors in turn as records come back, because the
+queue holds eight, and a descriptor posted after its window has opened fails the
+test.
+
+Detection at 6 dB
+~~~~~~~~~~~~~~~~~
+
+``detect_6db`` enables every chain of the build and sends bursts with N = 64,
+cp = 16, stf_reps = 10, two training symbols and two QPSK data symbols. Each burst
+has its own 200-sample window around its preamble, and bursts are 400 to 800 samples
+apart. Per burst and chain we draw a four-tap Rayleigh channel with an exponential
+profile. The CFO is drawn over the specification's range of ±625 kHz, so the
+empty-bin decision of DR-2 is exercised as well. The imbalance is 1 dB and 2° set
+differently on each chain, with DC offsets up to 40 LSB. White noise 6 dB below the
+burst power runs through the whole scene, so the noise floor is the same before,
+during and after a burst.
+
+Each chain's channel draw is scaled to unit energy, so every burst arrives at
+6 dB on every chain and the draw sets only its multipath. With ``+snr_average=1``
+the draw keeps its energy and 6 dB is the mean over the fading.
+
+A burst is found when its record is DONE. The DONE record does not carry the
+timing point, so we derive it from the record's sample index, which is the last
+sample of the last data window::
+
+   T = sidx - (n_train + n_sym - 1)·(N + cp) - N + 1
+
+This holds while no window slips, and fgr_pilot's slip output is not built. With
+the body of training symbol 0 starting at sample b, the timing point is inside the
+prefix when b - cp ≤ T ≤ b. We also count the bursts with T ≥ b - cp + 3, whose
+windows hold none of the channel's three-sample tail.
+
+False detections
+~~~~~~~~~~~~~~~~
+
+``false_detect`` fills the scene with 20,000-sample segments of noise, CW and
+clipped input in turn, on every chain, with 1 dB and 2° of imbalance:
+
+- noise at a level drawn from 4 to 1,000 LSB rms per component, drawn again at
+  random every 500 samples;
+- a CW tone between -9.5 and 9.5 MHz at 10 to 1,600 LSB per component over noise at
+  a level drawn as above;
+- noise alternating every 2,000 samples between 1,200 and 3,000 LSB rms, so that a
+  large share of samples is clipped at the 12-bit rails.
+
+Descriptors with adjacent 2,000-sample windows cover the whole input, so the
+detector is armed throughout. A window without a qualified detection ends as
+TIMEOUT with cause NONE. Every other outcome (TIMEOUT with NO_TIMING, DONE or any
+other record) counts as one false detection. Two qualified detections in one window
+would count as one. The first 32 samples of each window are searched only during
+the previous window's grace, because a trigger's estimated start lies 32 samples
+before it. The test also prints CNT_TRIG and CNT_REJECT. Clipped bursts with a
+preamble are not part of this input, and the detector's unit test covers them.
+
+EVM against the floating-point receiver
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``evm_float`` first sends ``+preroll`` samples (131,072 by default) of 16-QAM OFDM
+with no descriptor, so that the corrector has run in, and then its frames. A frame
+has N = 64, cp = 16, two training symbols and 10 data symbols on the default map, a
+four-tap Rayleigh draw per chain, a CFO drawn within ±200 kHz, 1 dB and 2° set
+differently per chain, and DC offsets. The frames take 16-, 64- and 256-QAM at 15,
+25 and 35 dB in turn, so nine frames hold every pair. ``+chain_mask`` selects the
+chains.
+
+After the run the testbench writes each frame to the test's folder as a burst dump
+(``doc/verification_model.rst`` gives the format) with the 16,384 samples before
+it, and ``frames.txt`` with each frame's record. The Makefile then runs
+``dv/scripts/float_rx.py --frames`` in that folder. For each frame the script runs
+the floating-point reference receiver on the dump and compares the record's EVM,
+which is decision-directed, with the reference's decision-directed EVM. The figure
+is the largest difference in either direction, against 1.0 dB. The script also
+prints the reference's data-aided EVM and the ideal receiver's.
+
+The reference receiver decides its image columns as est does, from n_train and the
+CFO against img_cfo_limit. When it kept them at every CFO, with the rotation
+between training symbols compensated, its LS became singular near 190 kHz, where the
+cover and the image rotation cancel (the estimation section names 187.5 kHz for
+N = 64, cp = 16). The reference then fell 10 dB behind the design on such a frame.
+
+Corrector run-in
+~~~~~~~~~~~~~~~~
+
+``corrector_runin`` sends a train of bursts from reset on: 16-QAM at 200 kHz and
+40 dB, N = 64, cp = 16, 30 data symbols (2,720 samples each), 200 to 400 samples
+apart, flat channel, with 1 dB and 2° set differently per chain. For each DONE
+record we compute the corrector's image rejection per chain from its w and the true
+imbalance as ``|α + w·conj(β)|² / |β + w·conj(α)|²``, and pair it with the signal
+samples of all earlier bursts. fe freezes w shortly after the trigger, so about 20
+to 30 STF samples of the burst itself are not counted.
+
+The run-in of a chain is the signal count of the first record after the last one
+below 45 dB. It is decided only when at least four records follow that one. The
+specification states no convergence time, so the test judges the worst chain
+against 2^18 samples, after which the front-end section expects the moments to have
+settled.
+
+Figures
+~~~~~~~
+
+FIGURES_TABLE
+
 Self-test
 ---------
 

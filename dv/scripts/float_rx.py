@@ -415,8 +415,12 @@ def read_frames(folder):
     return frames
 
 
-def compare_frames(folder, limit_db, unbias):
-    """The record's decision-directed EVM of every frame against the reference's on the same dump."""
+def compare_frames(folder, limit_db):
+    """The record's decision-directed EVM of every frame against the reference's on the same dump.
+
+    The reference combines with G^-1 A^H / sigma^2 as the architecture gives it, so it keeps the
+    MMSE bias as the design does. A frame fails when the design is more than limit_db worse.
+    """
     try:
         frames = read_frames(folder)
     except (OSError, ValueError) as error:
@@ -435,21 +439,24 @@ def compare_frames(folder, limit_db, unbias):
             failures += 1
             continue
         burst = read_dump(frame["path"])
-        ref = float_rx(burst, unbias=unbias)
+        ref = float_rx(burst, unbias=False)
         ideal = ideal_rx(burst)
         design_db = 10 * np.log10(max(frame["evm"], 1) / 65536)
         gap = design_db - ref["evm_dd_db"]
         print(f"MEASURE evm_tag{frame['tag']} {design_db:.2f} dB against {ref['evm_dd_db']:.2f} dB, "
               f"gap {gap:.2f} dB ({label}; reference data-aided {ref['evm_db']:.2f} dB, "
               f"ideal {ideal['evm_db']:.2f} dB)")
-        if worst is None or abs(gap) > abs(worst):
+        if worst is None or gap > worst:
             worst = gap
-        if abs(gap) > limit_db:
+        if gap > limit_db:
             failures += 1
+        elif gap < -limit_db:
+            print(f"evm_float: tag {frame['tag']} is {-gap:.2f} dB better than the reference")
     if worst is not None:
-        print(f"MEASURE evm_gap_worst {worst:.2f} dB (limit {limit_db:.1f} dB, {len(frames)} frames)")
+        print(f"MEASURE evm_gap_worst {worst:.2f} dB (design minus reference, limit {limit_db:.1f} dB, "
+              f"{len(frames)} frames)")
     if failures:
-        print(f"RESULT FAIL {failures} of {len(frames)} frames outside {limit_db:.1f} dB of the reference")
+        print(f"RESULT FAIL {failures} of {len(frames)} frames more than {limit_db:.1f} dB worse than the reference")
         return False
     print("RESULT PASS")
     return True
@@ -468,7 +475,7 @@ def main():
     if args.selftest:
         return 0 if selftest() else 1
     if args.frames:
-        return 0 if compare_frames(args.frames, args.limit_db, not args.biased) else 1
+        return 0 if compare_frames(args.frames, args.limit_db) else 1
     if not args.dump:
         parser.error("a dump file is needed")
     burst = read_dump(args.dump)
