@@ -275,15 +275,17 @@ test               default in the lists                         full run (``PLUS
 =================  ===========================================  ==============================================
 detect_6db         40 bursts                                    ``+bursts=2000 +max_cycles=14000000``
 false_detect       100,000 samples                              ``+fa_samples=4000000 +max_cycles=20000000``
-evm_float          3 frames, every chain of the build           ``+frames=9 +chain_mask=M`` for M = 1, 3, 7, 15
+evm_float          3 frames, every chain of the build           ``+frames=9 +chain_mask=M`` for M = 1, 3, 7, 15,
+                                                                ``+frames=18`` in the small build
 corrector_runin    81,600 signal samples                        ``+runin_samples=300000 +max_cycles=8000000``
 =================  ===========================================  ==============================================
 
 The detection tests carry thousands of descriptors, which the model cannot follow
 in a reasonable time, because its freeze list grows with every burst. They read
 the stream themselves and check what the documents fix without the model: one
-record per descriptor in queue order with its tag, and an LLR count equal to
-symbols delivered × data tones × bits. The EVM and run-in tests use the model and
+record per descriptor in queue order with its tag, mod and n_train, every data
+symbol delivered in a DONE record, and an LLR count equal to symbols delivered ×
+data tones × bits. The EVM and run-in tests use the model and
 the scoreboard like every other test, so each LLR beat and record field is checked
 as well. All four post the descriptors in turn as records come back, because the
 queue holds eight, and a descriptor posted after its window has opened fails the
@@ -356,14 +358,23 @@ it, and ``frames.txt`` with each frame's record. The Makefile then runs
 ``dv/scripts/float_rx.py --frames`` in that folder. For each frame the script runs
 the floating-point reference receiver on the dump and compares the record's EVM,
 which is decision-directed, with the reference's decision-directed EVM. The figure
-is the largest difference in either direction, against 1.0 dB. The script also
-prints the reference's data-aided EVM and the ideal receiver's.
+is the largest amount by which the design is worse than the reference, against
+1.0 dB. A frame on which the design is more than 1.0 dB better is printed but does
+not fail, because it shows the reference falling short rather than the design. The
+script also prints the reference's data-aided EVM and the ideal receiver's.
 
-The reference receiver decides its image columns as est does, from n_train and the
-CFO against img_cfo_limit. When it kept them at every CFO, with the rotation
-between training symbols compensated, its LS became singular near 190 kHz, where the
-cover and the image rotation cancel (the estimation section names 187.5 kHz for
-N = 64, cp = 16). The reference then fell 10 dB behind the design on such a frame.
+The reference follows the architecture where the design and the script could
+differ:
+
+- It decides its image columns as est does, from n_train and the CFO against
+  img_cfo_limit. When it kept them at every CFO, with the rotation between training
+  symbols compensated, its LS became singular near 190 kHz, where the cover and the
+  image rotation cancel (the estimation section names 187.5 kHz for N = 64,
+  cp = 16), and it fell 10 dB behind the design on such a frame.
+- It combines with W = G^-1 A^H / σ² as the architecture gives it, so it keeps the
+  MMSE bias, as the design does. With the bias removed, faded tones of a single
+  chain are scaled up, the decision-directed EVM grows, and the reference fell up to
+  14 dB behind the design on the same frames.
 
 Corrector run-in
 ~~~~~~~~~~~~~~~~
@@ -385,7 +396,46 @@ settled.
 Figures
 ~~~~~~~
 
-FIGURES_TABLE
+The full runs below used seed 1 and the ``PLUSARGS`` of the first table, with
+``make test BUILD=large|small TEST=<test> SEED=1 PLUSARGS="..."``.
+
+=================================================  =====================  =====================  ==================
+figure (test)                                      large                  small                  target
+=================================================  =====================  =====================  ==================
+bursts found at 6 dB (``detect_6db``)              1,998 of 2,000         1,983 of 2,000         99 %
+timing point inside the prefix (``detect_6db``)    1,998 of 1,998         1,981 of 1,983         every burst found
+T - b over the found bursts (``detect_6db``)       -8 to -7               -49 to -5              -cp to 0
+false detections (``false_detect``)                FALSE_LARGE            FALSE_SMALL            at most 1 in 4 M
+EVM, design minus reference, worst frame           3.55 dB                1.91 dB                1.0 dB
+(``evm_float``)
+corrector run-in to 45 dB, worst chain             27,200 samples         24,480 samples         2^18 (see above)
+(``corrector_runin``)
+=================================================  =====================  =====================  ==================
+
+In the large build the EVM runs gave 2.13, 3.55, 2.07 and 2.93 dB for one to four
+chains (chain_mask 1, 3, 7 and 15). The worst frame is the same in every run,
+256-QAM at 35 dB and 190 kHz, where the design is 1.9 to 3.6 dB behind the
+reference. With four chains, 16-QAM at 25 dB and -122 kHz (1.36 dB) and 64-QAM at
+35 dB and 40 kHz (1.84 dB) also miss. Every other frame lies within 1.0 dB, and on
+two single-chain frames the design is 2.0 to 2.6 dB better than the reference. The
+run-in of the large build is 24,480 samples on chains 0 and 2 and 27,200 on chains
+1 and 3. The run-in resolution is one burst, 2,720 samples.
+
+These runs also found the following, which stay open:
+
+- ``detect_6db``, small build: 17 bursts qualified but ended TIMEOUT with cause
+  NO_TIMING, 9 of them with a CFO beyond 540 kHz, where the empty-bin decision of
+  DR-2 applies. Two found bursts had their timing point 22 and 49 samples before the
+  body, outside the 16-sample prefix.
+- With 6 dB as the mean over the fading (the stimulus of ``+snr_average=1``), the
+  large build found 1,994 of 2,000 bursts, and one found burst had its timing point 72 samples after the body, on
+  training symbol 1. The short small-build run in that mode showed the same at 71
+  samples. The DONE records of these bursts look normal.
+- ``evm_float``: on one frame in each of the small-build run and the large build
+  with chain_mask 3 (tag 261, 256-QAM at 15 dB, true CFO -3 kHz) the record's
+  image-column flag is clear, while its CFO field (-7,220 and -6,056) lies beyond
+  img_cfo_limit (4,096), so the model expects it set. The scoreboard reports this,
+  and the figure is still computed.
 
 Self-test
 ---------

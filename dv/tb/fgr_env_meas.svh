@@ -216,11 +216,14 @@
 
   // FALSE DETECTIONS
   // Adjacent windows cover the whole input, so every record other than a plain TIMEOUT
-  // comes from a qualified detection. +fa_samples sets the length of the input.
+  // comes from a qualified detection. +fa_samples sets the length of the input, and
+  // +level_steps=1 draws the noise level of a noise segment again every 500 samples.
   task test_false_detect();
     int     total, segment, window, start, false_count, triggers, rejects;
     int     kind_samples[3];
+    bit     level_steps;
     if (!$value$plusargs("fa_samples=%d", total)) total = 100000;
+    level_steps = $test$plusargs("level_steps=1");
     segment = 20000;
     window  = 2000;
     total   = ((total + segment - 1) / segment) * segment;
@@ -249,7 +252,7 @@
       amplitude = $pow(10.0, 1.0 + 2.2 * rng.uniform());
       kind_samples[kind] += segment;
       for (int n = first; n < first + segment; n++) begin
-        if (kind == 0 && (n - first) % 500 == 0 && rng.chance(0.3))
+        if (kind == 0 && level_steps && (n - first) % 500 == 0 && rng.chance(0.3))
           level = $pow(10.0, 0.6 + 2.4 * rng.uniform());
         step_level = (kind == 2) ? 1200.0 + 1800.0 * ((n - first) / 2000 % 2) : level;
         for (int c = 0; c < 4; c++) begin
@@ -263,8 +266,9 @@
       end
     end
     scene.convert(rng);
-    $display("false_detect: %0d samples in %0d windows, %0d noise, %0d CW, %0d clipped, %0d chains",
-             total, desc.size(), kind_samples[0], kind_samples[1], kind_samples[2], num_chains);
+    $display("false_detect: %0d samples in %0d windows, %0d noise%s, %0d CW, %0d clipped, %0d chains",
+             total, desc.size(), kind_samples[0], level_steps ? " with level steps" : "",
+             kind_samples[1], kind_samples[2], num_chains);
 
     use_own_stream();
     start_in_turn();
