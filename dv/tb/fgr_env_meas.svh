@@ -222,6 +222,7 @@
     int     total, segment, window, start, false_count, triggers, rejects;
     int     kind_samples[3];
     bit     level_steps;
+    string  noise_text;
     if (!$value$plusargs("fa_samples=%d", total)) total = 100000;
     level_steps = $test$plusargs("level_steps=1");
     segment = 20000;
@@ -266,9 +267,10 @@
       end
     end
     scene.convert(rng);
-    $display("false_detect: %0d samples in %0d windows, %0d noise%s, %0d CW, %0d clipped, %0d chains",
-             total, desc.size(), kind_samples[0], level_steps ? " with level steps" : "",
-             kind_samples[1], kind_samples[2], num_chains);
+    noise_text = level_steps ? "noise with level steps" : "noise";
+    $display("false_detect: %0d samples in %0d windows, %0d %s, %0d CW, %0d clipped, %0d chains",
+             total, desc.size(), kind_samples[0], noise_text, kind_samples[1], kind_samples[2],
+             num_chains);
 
     use_own_stream();
     start_in_turn();
