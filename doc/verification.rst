@@ -325,10 +325,9 @@ False detections
 ``false_detect`` fills the scene with 20,000-sample segments of noise, CW and
 clipped input in turn, on every chain, with 1 dB and 2° of imbalance:
 
-- noise at a level drawn from 4 to 1,000 LSB rms per component, drawn again at
-  random every 500 samples;
+- white noise at a level drawn per segment from 4 to 1,000 LSB rms per component;
 - a CW tone between -9.5 and 9.5 MHz at 10 to 1,600 LSB per component over noise at
-  a level drawn as above;
+  a level drawn in the same way;
 - noise alternating every 2,000 samples between 1,200 and 3,000 LSB rms, so that a
   large share of samples is clipped at the 12-bit rails.
 
@@ -340,6 +339,10 @@ would count as one. The first 32 samples of each window are searched only during
 the previous window's grace, because a trigger's estimated start lies 32 samples
 before it. The test also prints CNT_TRIG and CNT_REJECT. Clipped bursts with a
 preamble are not part of this input, and the detector's unit test covers them.
+
+With ``+level_steps=1`` the noise segments draw their level again with a chance of
+0.3 every 500 samples, so the noise steps up and down by up to 48 dB, as it does
+when a strong interferer starts or stops.
 
 EVM against the floating-point receiver
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -397,7 +400,9 @@ Figures
 ~~~~~~~
 
 The full runs below used seed 1 and the ``PLUSARGS`` of the first table, with
-``make test BUILD=large|small TEST=<test> SEED=1 PLUSARGS="..."``.
+``make test BUILD=large|small TEST=<test> SEED=1 PLUSARGS="..."``. The EVM gap is
+the design's EVM minus the reference's on the worst frame, and the run-in is that of
+the worst chain.
 
 =================================================  =====================  =====================  ==================
 figure (test)                                      large                  small                  target
@@ -405,11 +410,10 @@ figure (test)                                      large                  small 
 bursts found at 6 dB (``detect_6db``)              1,998 of 2,000         1,983 of 2,000         99 %
 timing point inside the prefix (``detect_6db``)    1,998 of 1,998         1,981 of 1,983         every burst found
 T - b over the found bursts (``detect_6db``)       -8 to -7               -49 to -5              -cp to 0
-false detections (``false_detect``)                FALSE_LARGE            FALSE_SMALL            at most 1 in 4 M
-EVM, design minus reference, worst frame           3.55 dB                1.91 dB                1.0 dB
-(``evm_float``)
-corrector run-in to 45 dB, worst chain             27,200 samples         24,480 samples         2^18 (see above)
-(``corrector_runin``)
+false detections in 4 M (``false_detect``)         49                     105                    at most 1
+same with ``+level_steps=1``                       85                     125                    at most 1
+EVM gap to the reference, worst (``evm_float``)    3.55 dB                1.91 dB                1.0 dB
+run-in to 45 dB (``corrector_runin``)              27,200 samples         24,480 samples         2^18 (see above)
 =================================================  =====================  =====================  ==================
 
 In the large build the EVM runs gave 2.13, 3.55, 2.07 and 2.93 dB for one to four
@@ -417,7 +421,7 @@ chains (chain_mask 1, 3, 7 and 15). The worst frame is the same in every run,
 256-QAM at 35 dB and 190 kHz, where the design is 1.9 to 3.6 dB behind the
 reference. With four chains, 16-QAM at 25 dB and -122 kHz (1.36 dB) and 64-QAM at
 35 dB and 40 kHz (1.84 dB) also miss. Every other frame lies within 1.0 dB, and on
-two single-chain frames the design is 2.0 to 2.6 dB better than the reference. The
+three single-chain frames the design is 2.0 to 2.6 dB better than the reference. The
 run-in of the large build is 24,480 samples on chains 0 and 2 and 27,200 on chains
 1 and 3. The run-in resolution is one burst, 2,720 samples.
 
@@ -428,9 +432,18 @@ These runs also found the following, which stay open:
   DR-2 applies. Two found bursts had their timing point 22 and 49 samples before the
   body, outside the 16-sample prefix.
 - With 6 dB as the mean over the fading (the stimulus of ``+snr_average=1``), the
-  large build found 1,994 of 2,000 bursts, and one found burst had its timing point 72 samples after the body, on
-  training symbol 1. The short small-build run in that mode showed the same at 71
-  samples. The DONE records of these bursts look normal.
+  large build found 1,994 of 2,000 bursts, and one found burst had its timing point
+  72 samples after the body, on training symbol 1. A 40-burst small-build run in
+  that mode showed the same at 71 samples. Both bursts still ended DONE.
+- ``false_detect``: nearly every false detection lies in a CW segment. A CW tone
+  over noise gives lag-16 and lag-1 correlations of about C/(C+N) times its power,
+  so a tone between about 0 and 5 dB above the noise passes the periodic rule
+  (above 0.5) and the CW rule (at most det_cw = 0.75) alike. Most of these end as
+  TIMEOUT with cause NO_TIMING, and in the small build three (steady levels) and
+  two (level steps) ended DONE. In the large build 48 of 49 lie in CW segments and
+  in the small build 103 of 105. The rest lie in noise segments, 1 (large) and 2
+  (small) with steady levels, and 15 (large) and 21 (small) with
+  ``+level_steps=1``.
 - ``evm_float``: on one frame in each of the small-build run and the large build
   with chain_mask 3 (tag 261, 256-QAM at 15 dB, true CFO -3 kHz) the record's
   image-column flag is clear, while its CFO field (-7,220 and -6,056) lies beyond
