@@ -425,6 +425,20 @@ three single-chain frames the design is 2.0 to 2.6 dB better than the reference.
 run-in of the large build is 24,480 samples on chains 0 and 2 and 27,200 on chains
 1 and 3. The run-in resolution is one burst, 2,720 samples.
 
+The short versions ran in ``make test BUILD=large PAR=1`` and ``make test
+BUILD=small PAR=1`` (seed 1). Both lists gave 38 passed and 1 failed, with the two
+known failures of each build.
+
+=================  ==========================================  ==========================================
+test               large                                       small
+=================  ==========================================  ==========================================
+detect_6db         pass, 40 of 40, T - b = -8                  fail, 39 of 40, the miss a TIMEOUT with
+                                                               NO_TIMING at 562 kHz
+false_detect       pass, 0 in 100,000 samples                  pass, 0 in 100,000 samples
+evm_float          fail, 3.88 dB on 256-QAM at 35 dB, 190 kHz  pass, 0.43 dB
+corrector_runin    pass, 27,200 samples                        pass, 27,200 samples
+=================  ==========================================  ==========================================
+
 These runs also found the following, which stay open:
 
 - ``detect_6db``, small build: 17 bursts qualified but ended TIMEOUT with cause
