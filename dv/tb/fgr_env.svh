@@ -244,6 +244,10 @@ class fgr_env;
       "gain_step_data": test_gain_step_data();
       "gain_step_ltf0": test_gain_step_ltf0();
       "gain_step_prefix": test_gain_step_prefix();
+      "detect_6db":     test_detect_6db();
+      "false_detect":   test_false_detect();
+      "evm_float":      test_evm_float();
+      "corrector_runin": test_corrector_runin();
       default:          fail("unknown test");
     endcase
     finish();
@@ -729,4 +733,5 @@ class fgr_env;
   endtask
 
   `include "dv/tb/fgr_env_ctl.svh"
+`include "dv/tb/fgr_env_meas.svh"
 endclass
