@@ -1,5 +1,6 @@
 rtl/pkg/fgr_pkg.sv
 rtl/pkg/fgr_regs_pkg.sv
+rtl/est/fgr_est_pkg.sv
 rtl/lib/fgr_ram_1p.sv
 rtl/lib/fgr_ram_2p.sv
 rtl/lib/fgr_fifo.sv
@@ -19,6 +20,11 @@ rtl/fft/fgr_fft_tw.sv
 rtl/fft/fgr_fft_bf.sv
 rtl/fft/fgr_fft_tbuf.sv
 rtl/fft/fgr_fft.sv
+rtl/est/fgr_est_hold.sv
+rtl/est/fgr_est_acc.sv
+rtl/est/fgr_est_moment.sv
+rtl/est/fgr_est_div.sv
+rtl/est/fgr_est_read.sv
 rtl/est/fgr_est.sv
 rtl/eq/fgr_eq_solve.sv
 rtl/eq/fgr_eq.sv

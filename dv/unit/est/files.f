@@ -3,4 +3,10 @@ rtl/lib/fgr_ram_2p.sv
 rtl/lib/fgr_fifo.sv
 rtl/lib/fgr_div.sv
 rtl/lib/fgr_cordic.sv
+rtl/est/fgr_est_pkg.sv
+rtl/est/fgr_est_hold.sv
+rtl/est/fgr_est_acc.sv
+rtl/est/fgr_est_moment.sv
+rtl/est/fgr_est_div.sv
+rtl/est/fgr_est_read.sv
 rtl/est/fgr_est.sv

@@ -351,7 +351,7 @@ module tb_est
       for (int t = 1; t < n_train; t++) mphase[t] = 0;
     end
     model(n_train, wo, m);
-    late_before = int'(u_dut.late_tones_r);
+    late_before = int'(u_dut.u_hold.late_tones_r);
     @(posedge i_clk);
     plan_vld <= 1'b1;
     plan.slot <= 1'b1;
@@ -492,14 +492,14 @@ module tb_est
       $display("MISMATCH %0d beats of %0d", beats, expect_beats);
     end
     repeat (200) @(posedge i_clk);
-    if (late >= HOLD_DEPTH && int'(u_dut.late_tones_r) == late_before) begin
+    if (late >= HOLD_DEPTH && int'(u_dut.u_hold.late_tones_r) == late_before) begin
       errors++;
       $display("MISMATCH no late tone counted");
     end
-    if (late >= 0 && late < HOLD_DEPTH && int'(u_dut.late_tones_r) != late_before) begin
+    if (late >= 0 && late < HOLD_DEPTH && int'(u_dut.u_hold.late_tones_r) != late_before) begin
       errors++;
       $display("MISMATCH %0d tones taken before their phase",
-               int'(u_dut.late_tones_r) - late_before);
+               int'(u_dut.u_hold.late_tones_r) - late_before);
     end
     $display("burst %s: %0d errors, img_off %0d", name, errors - base, wo);
   endtask

@@ -1,0 +1,239 @@
+// Noise variance and residual ratio quotients of every chain through one shared divider.
+module fgr_est_div
+  import fgr_pkg::*;
+  import fgr_est_pkg::*;
+#(
+    parameter int NUM_CHAINS = 4,
+    parameter int NOISE_W    = 50,
+    parameter int COUNT_W    = 12
+) (
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_active,
+    input  logic                                      i_burst_start,
+    input  logic                                      i_epoch,
+    input  logic        [NUM_CHAINS-1:0]              i_mask,
+    input  logic        [NUM_CHAINS-1:0][        3:0] i_shift,
+    input  logic                                      i_noise_end,
+    input  logic        [   CHAIN_W-1:0]              i_noise_chain,
+    input  logic        [NUM_CHAINS-1:0][NOISE_W-1:0] i_noise_sum,
+    input  logic        [NUM_CHAINS-1:0][COUNT_W-1:0] i_noise_count,
+    input  logic                                      i_moment_end,
+    input  logic        [   CHAIN_W-1:0]              i_moment_chain,
+    input  logic signed [NUM_CHAINS-1:0][RATIO_W-1:0] i_num_re,
+    input  logic signed [NUM_CHAINS-1:0][RATIO_W-1:0] i_num_im,
+    input  logic        [NUM_CHAINS-1:0][RATIO_W-1:0] i_den,
+    input  logic                                      i_taken,
+    output logic                                      o_done,
+    output logic        [NUM_CHAINS-1:0][       15:0] o_noise,
+    output fgr_cplx_t   [NUM_CHAINS-1:0]              o_ratio
+);
+
+  localparam int DIV_NUM_W = 50;
+  localparam int DIV_DEN_W = 44;
+  localparam int DIV_Q_W = 17;
+  localparam int INDEX_W = (NUM_CHAINS > 1) ? $clog2(NUM_CHAINS) : 1;
+  localparam int DTAG_W = 3 + INDEX_W;
+
+  typedef enum logic [1:0] {
+    DIV_NOISE,
+    DIV_RE,
+    DIV_IM
+  } div_kind_e;
+
+  function automatic logic signed [15:0] sat_ratio(logic signed [DIV_Q_W-1:0] value);
+    if (value > 32767) begin
+      return 16'sd32767;
+    end else if (value < -32767) begin
+      return -16'sd32767;
+    end
+    return 16'(value);
+  endfunction
+
+  // ISSUE
+  logic        [NUM_CHAINS-1:0] pend_noise_r;
+  logic        [NUM_CHAINS-1:0] pend_re_r;
+  logic        [NUM_CHAINS-1:0] pend_im_r;
+  logic                         div_vld;
+  div_kind_e                    div_kind;
+  logic        [   INDEX_W-1:0] div_chain;
+  logic signed [ DIV_NUM_W-1:0] div_num;
+  logic        [ DIV_DEN_W-1:0] div_den;
+  logic        [    DTAG_W-1:0] div_tag;
+  logic                         div_out_vld;
+  logic signed [   DIV_Q_W-1:0] div_q;
+  logic                         div_sat_unused;
+  logic        [    DTAG_W-1:0] div_out_tag;
+  logic                         div_back;
+  div_kind_e                    div_out_kind;
+  logic        [   INDEX_W-1:0] div_out_chain;
+  logic        [   INDEX_W-1:0] noise_index;
+  logic        [   INDEX_W-1:0] moment_index;
+
+  assign noise_index = INDEX_W'(i_noise_chain);
+  assign moment_index = INDEX_W'(i_moment_chain);
+
+  // lowest chain first, noise before the ratio
+  always_comb begin
+    div_vld   = 1'b0;
+    div_kind  = DIV_NOISE;
+    div_chain = '0;
+    if (i_active) begin
+      for (int c = NUM_CHAINS - 1; c >= 0; c--) begin
+        if (pend_im_r[c]) begin
+          div_vld   = 1'b1;
+          div_kind  = DIV_IM;
+          div_chain = INDEX_W'(c);
+        end
+      end
+      for (int c = NUM_CHAINS - 1; c >= 0; c--) begin
+        if (pend_re_r[c]) begin
+          div_vld   = 1'b1;
+          div_kind  = DIV_RE;
+          div_chain = INDEX_W'(c);
+        end
+      end
+      for (int c = NUM_CHAINS - 1; c >= 0; c--) begin
+        if (pend_noise_r[c]) begin
+          div_vld   = 1'b1;
+          div_kind  = DIV_NOISE;
+          div_chain = INDEX_W'(c);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    case (div_kind)
+      DIV_NOISE: begin
+        div_num = DIV_NUM_W'(i_noise_sum[div_chain] >> (4 + 2 * i_shift[div_chain]));
+        div_den = DIV_DEN_W'(i_noise_count[div_chain]) << 15;
+      end
+      DIV_RE: begin
+        div_num = DIV_NUM_W'(signed'(i_num_re[div_chain]));
+        div_den = i_den[div_chain];
+      end
+      default: begin
+        div_num = DIV_NUM_W'(signed'(i_num_im[div_chain]));
+        div_den = i_den[div_chain];
+      end
+    endcase
+    div_tag = {i_epoch, div_kind, div_chain};
+  end
+
+  fgr_div #(
+      .NUM_W(DIV_NUM_W),
+      .DEN_W(DIV_DEN_W),
+      .Q_W  (DIV_Q_W),
+      .FRAC (15),
+      .TAG_W(DTAG_W)
+  ) u_div (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_vld    (div_vld),
+      .i_num    (div_num),
+      .i_den    (div_den),
+      .i_den_min(DIV_DEN_W'(1)),
+      .i_tag    (div_tag),
+      .o_vld    (div_out_vld),
+      .o_q      (div_q),
+      .o_sat    (div_sat_unused),
+      .o_tag    (div_out_tag)
+  );
+
+  assign div_back = div_out_vld && (div_out_tag[DTAG_W-1] == i_epoch);
+  assign div_out_kind = div_kind_e'(div_out_tag[DTAG_W-2-:2]);
+  assign div_out_chain = div_out_tag[INDEX_W-1:0];
+
+  // QUOTIENTS
+  logic      [NUM_CHAINS-1:0]       got_noise_r;
+  logic      [NUM_CHAINS-1:0]       got_re_r;
+  logic      [NUM_CHAINS-1:0]       got_im_r;
+  logic      [NUM_CHAINS-1:0][15:0] noise_q_r;
+  fgr_cplx_t [NUM_CHAINS-1:0]       ratio_q_r;
+  logic      [NUM_CHAINS-1:0]       got_noise_nxt;
+  logic      [NUM_CHAINS-1:0]       got_re_nxt;
+  logic      [NUM_CHAINS-1:0]       got_im_nxt;
+
+  always_comb begin
+    got_noise_nxt = got_noise_r;
+    got_re_nxt = got_re_r;
+    got_im_nxt = got_im_r;
+    o_noise = noise_q_r;
+    o_ratio = ratio_q_r;
+    if (div_back) begin
+      case (div_out_kind)
+        DIV_NOISE: begin
+          got_noise_nxt[div_out_chain] = 1'b1;
+          o_noise[div_out_chain] = (div_q < 17'sd1) ? 16'd1 : 16'(div_q);
+        end
+        DIV_RE: begin
+          got_re_nxt[div_out_chain] = 1'b1;
+          o_ratio[div_out_chain].re = sat_ratio(div_q);
+        end
+        default: begin
+          got_im_nxt[div_out_chain] = 1'b1;
+          o_ratio[div_out_chain].im = sat_ratio(div_q);
+        end
+      endcase
+    end
+  end
+
+  assign o_done = ((got_noise_nxt & got_re_nxt & got_im_nxt & i_mask) == i_mask);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_noise_r <= '0;
+      pend_re_r <= '0;
+      pend_im_r <= '0;
+      got_noise_r <= '0;
+      got_re_r <= '0;
+      got_im_r <= '0;
+      noise_q_r <= '0;
+      ratio_q_r <= '0;
+    end else if (i_burst_start) begin
+      pend_noise_r <= '0;
+      pend_re_r <= '0;
+      pend_im_r <= '0;
+      got_noise_r <= '0;
+      got_re_r <= '0;
+      got_im_r <= '0;
+    end else begin
+      got_noise_r <= got_noise_nxt;
+      got_re_r <= got_re_nxt;
+      got_im_r <= got_im_nxt;
+      noise_q_r <= o_noise;
+      ratio_q_r <= o_ratio;
+      if (div_vld && div_kind == DIV_NOISE) begin
+        pend_noise_r[div_chain] <= 1'b0;
+      end
+      if (div_vld && div_kind == DIV_RE) begin
+        pend_re_r[div_chain] <= 1'b0;
+      end
+      if (div_vld && div_kind == DIV_IM) begin
+        pend_im_r[div_chain] <= 1'b0;
+      end
+      // a chain's noise sum is final with its last tone's power, its moments with
+      // the last pair behind that tone
+      if (i_noise_end) begin
+        pend_noise_r[noise_index] <= 1'b1;
+      end
+      if (i_moment_end) begin
+        pend_re_r[moment_index] <= 1'b1;
+        pend_im_r[moment_index] <= 1'b1;
+      end
+    end
+  end
+
+  logic unused_ok;
+  assign unused_ok = ^{div_sat_unused, i_noise_chain, i_moment_chain};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_noise_after_quotients :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_taken |-> ((got_noise_r & got_re_r & got_im_r & i_mask) == i_mask))
+  else $error("fgr_est_div: noise pulse before every quotient is back");
+`endif
+
+endmodule
