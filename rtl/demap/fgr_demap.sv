@@ -149,19 +149,44 @@ module fgr_demap
     return metrics[0][L_W-1] ? -level : level;
   endfunction
 
-  fgr_tag_t                        s1_tag_r;
-  logic        [       TONE_W-1:0] s1_tone_r;
-  logic                            s1_last_r;
-  fgr_mod_e                        s1_mod_r;
-  logic                            s1_vld_r;
-  metric_t     [    AXIS_BITS-1:0] s1_re_r;
-  metric_t     [    AXIS_BITS-1:0] s1_im_r;
-  logic        [     WEIGHT_W-1:0] s1_weight_r;
-  logic signed [        ERR_W-1:0] s1_err_re_r;
-  logic signed [        ERR_W-1:0] s1_err_im_r;
-  logic        [SCALE_W+AMP_W-1:0] weight_full;
-  logic signed [            X_W:0] slice_re;
-  logic signed [            X_W:0] slice_im;
+  // Thresholds above T_1 differ from T_1 shifted by at most two LSB, so T_k W is formed
+  // from the one product T_1 W and a small multiple of W.
+  typedef logic signed [2:0] correction_t;
+  typedef correction_t [4:0][AXIS_BITS-1:0] correction_table_t;
+
+  function automatic correction_table_t correction_table();
+    correction_table_t values;
+    values = '0;
+    for (int m = 0; m < 5; m++) begin
+      for (int k = 2; k < AXIS_BITS; k++) begin
+        if (k < axis_bits(fgr_mod_e'(m))) begin
+          values[m][k] = 3'(int'(THRESHOLD[m][k]) - (int'(THRESHOLD[m][1]) << (k - 1)));
+        end
+      end
+    end
+    return values;
+  endfunction
+
+  localparam correction_table_t CORRECTION = correction_table();
+
+  // STAGE 1 REGISTERS
+  fgr_tag_t                            s1_tag_r;
+  logic        [           TONE_W-1:0] s1_tone_r;
+  logic                                s1_last_r;
+  fgr_mod_e                            s1_mod_r;
+  logic                                s1_vld_r;
+  fgr_cplx_t                           s1_x_r;
+  logic        [        AXIS_BITS-2:0] s1_neg_re_r;  // signs of M_0 to M_(b-2)
+  logic        [        AXIS_BITS-2:0] s1_neg_im_r;
+  logic        [         WEIGHT_W-1:0] s1_weight_r;
+  logic        [             X_W-1:0] s1_t1_r;
+  logic signed [            ERR_W-1:0] s1_err_re_r;
+  logic signed [            ERR_W-1:0] s1_err_im_r;
+  logic        [    SCALE_W+AMP_W-1:0] weight_full;
+  logic signed [                X_W:0] slice_re;
+  logic signed [                X_W:0] slice_im;
+  logic        [        AXIS_BITS-2:0] neg_re;
+  logic        [        AXIS_BITS-2:0] neg_im;
 
   assign weight_full = i_dt.scale * AMP[mod_index];
   assign slice_re = sliced(metric_re, bits_axis, mod_index);
@@ -171,6 +196,13 @@ module fgr_demap
       metric_im, bits_axis, mod_index
   );
 
+  always_comb begin
+    for (int j = 0; j < AXIS_BITS - 1; j++) begin
+      neg_re[j] = metric_re[j][L_W-1];
+      neg_im[j] = metric_im[j][L_W-1];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_vld_r <= 1'b0;
@@ -178,9 +210,11 @@ module fgr_demap
       s1_tone_r <= '0;
       s1_last_r <= 1'b0;
       s1_mod_r <= MOD_BPSK;
-      s1_re_r <= '0;
-      s1_im_r <= '0;
+      s1_x_r <= '0;
+      s1_neg_re_r <= '0;
+      s1_neg_im_r <= '0;
       s1_weight_r <= '0;
+      s1_t1_r <= '0;
       s1_err_re_r <= '0;
       s1_err_im_r <= '0;
     end else begin
@@ -189,66 +223,104 @@ module fgr_demap
       s1_tone_r <= i_dt.tone;
       s1_last_r <= i_dt.last;
       s1_mod_r <= i_dt.mod;
-      s1_re_r <= metric_re;
-      s1_im_r <= metric_im;
+      s1_x_r <= i_dt.x;
+      s1_neg_re_r <= neg_re;
+      s1_neg_im_r <= neg_im;
       s1_weight_r <= WEIGHT_W'((weight_full + (1 << 14)) >> 15);
+      s1_t1_r <= THRESHOLD[mod_index][1];
       s1_err_re_r <= ERR_W'(i_dt.x.re) - ERR_W'(slice_re);
       s1_err_im_r <= ERR_W'(i_dt.x.im) - ERR_W'(slice_im);
     end
   end
 
   // STAGE 2: PRODUCTS
-  metric_t [LLR_PER_BEAT-1:0] s1_metric;
-  int                         s1_bits_axis;
-  int                         s1_mod_index;
-
-  assign s1_mod_index = (s1_mod_r > MOD_QAM256) ? int'(MOD_QAM256) : int'(s1_mod_r);
-  assign s1_bits_axis = axis_bits(fgr_mod_e'(s1_mod_index));
-
-  // I metrics first, then Q, in bit order
-  always_comb begin
-    s1_metric = '0;
-    for (int j = 0; j < AXIS_BITS; j++) begin
-      if (j < s1_bits_axis) begin
-        s1_metric[j] = s1_re_r[j];
-        if (s1_mod_index != int'(MOD_BPSK)) begin
-          s1_metric[s1_bits_axis+j] = s1_im_r[j];
-        end
-      end
-    end
-  end
-
+  // Every metric is x, |x| or a threshold combined by sums and magnitudes, so its product
+  // with W follows from x W and T_1 W.
+  logic signed [   WEIGHT_W:0] s1_weight_signed;
+  logic        [   PROD_W-2:0] threshold_product;
   fgr_tag_t                    s2_tag_r;
-  logic     [      TONE_W-1:0] s2_tone_r;
+  logic        [   TONE_W-1:0] s2_tone_r;
   logic                        s2_last_r;
+  fgr_mod_e                    s2_mod_r;
   logic                        s2_vld_r;
-  prod_t    [LLR_PER_BEAT-1:0] s2_prod_r;
-  logic     [     POWER_W-1:0] s2_power_r;
+  prod_t                       s2_xw_re_r;
+  prod_t                       s2_xw_im_r;
+  prod_t                       s2_tw_r;
+  logic        [ WEIGHT_W-1:0] s2_weight_r;
+  logic        [AXIS_BITS-2:0] s2_neg_re_r;
+  logic        [AXIS_BITS-2:0] s2_neg_im_r;
+  logic        [  POWER_W-1:0] s2_power_r;
+  logic signed [  POWER_W-1:0] square_re;
+  logic signed [  POWER_W-1:0] square_im;
+
+  assign s1_weight_signed = $signed({1'b0, s1_weight_r});
+  assign threshold_product = s1_t1_r * s1_weight_r;
+  assign square_re = s1_err_re_r * s1_err_re_r;
+  assign square_im = s1_err_im_r * s1_err_im_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s2_vld_r   <= 1'b0;
-      s2_tag_r   <= '0;
-      s2_tone_r  <= '0;
-      s2_last_r  <= 1'b0;
-      s2_prod_r  <= '0;
+      s2_vld_r <= 1'b0;
+      s2_tag_r <= '0;
+      s2_tone_r <= '0;
+      s2_last_r <= 1'b0;
+      s2_mod_r <= MOD_BPSK;
+      s2_xw_re_r <= '0;
+      s2_xw_im_r <= '0;
+      s2_tw_r <= '0;
+      s2_weight_r <= '0;
+      s2_neg_re_r <= '0;
+      s2_neg_im_r <= '0;
       s2_power_r <= '0;
     end else begin
-      s2_vld_r  <= s1_vld_r;
-      s2_tag_r  <= s1_tag_r;
+      s2_vld_r <= s1_vld_r;
+      s2_tag_r <= s1_tag_r;
       s2_tone_r <= s1_tone_r;
       s2_last_r <= s1_last_r;
-      for (int j = 0; j < LLR_PER_BEAT; j++) begin
-        s2_prod_r[j] <= PROD_W'($signed(s1_metric[j])) * PROD_W'($signed({1'b0, s1_weight_r}));
-      end
-      s2_power_r <= $unsigned(
-          POWER_W'(s1_err_re_r) * POWER_W'(s1_err_re_r)
-                              + POWER_W'(s1_err_im_r) * POWER_W'(s1_err_im_r)
-      );
+      s2_mod_r <= s1_mod_r;
+      s2_xw_re_r <= s1_x_r.re * s1_weight_signed;
+      s2_xw_im_r <= s1_x_r.im * s1_weight_signed;
+      s2_tw_r <= $signed({1'b0, threshold_product});
+      s2_weight_r <= s1_weight_r;
+      s2_neg_re_r <= s1_neg_re_r;
+      s2_neg_im_r <= s1_neg_im_r;
+      s2_power_r <= $unsigned(square_re) + $unsigned(square_im);
     end
   end
 
-  // STAGE 3: ROUNDING AND SATURATION
+  // STAGE 3: METRIC PRODUCTS, ROUNDING AND SATURATION
+  function automatic prod_t negate_if(prod_t value, logic negate);
+    return negate ? -value : value;
+  endfunction
+
+  function automatic prod_t times_correction(logic [WEIGHT_W-1:0] weight, correction_t c);
+    prod_t weight_wide;
+    weight_wide = PROD_W'(weight);
+    case (c)
+      -3'sd1:  return -weight_wide;
+      -3'sd2:  return -(weight_wide <<< 1);
+      3'sd1:   return weight_wide;
+      3'sd2:   return weight_wide <<< 1;
+      default: return '0;
+    endcase
+  endfunction
+
+  // M_0 W, then T_(b-1) W - |x| W, then |M_(j-1) W| - T_(b-j) W
+  function automatic prod_t [AXIS_BITS-1:0] axis_products(prod_t xw, prod_t [AXIS_BITS-1:1] tw,
+                                                          logic [AXIS_BITS-2:0] neg, int bits);
+    prod_t [AXIS_BITS-1:0] products;
+    products = '0;
+    products[0] = xw;
+    for (int j = 1; j < AXIS_BITS; j++) begin
+      if (j == 1 && bits > 1) begin
+        products[1] = tw[bits-1] - negate_if(xw, neg[0]);
+      end else if (j < bits) begin
+        products[j] = negate_if(products[j-1], neg[j-1]) - tw[bits-j];
+      end
+    end
+    return products;
+  endfunction
+
   function automatic logic [LLR_W-1:0] llr_of(prod_t product);
     logic signed [PROD_W-1:0] rounded;
     rounded = (product + (PROD_W'(1) <<< (PROD_SHIFT - 1))) >>> PROD_SHIFT;
@@ -259,6 +331,39 @@ module fgr_demap
     end
     return LLR_W'($unsigned(rounded));
   endfunction
+
+  int                               s2_mod_index;
+  int                               s2_bits_axis;
+  prod_t   [      AXIS_BITS-1:1]    tw;
+  prod_t   [      AXIS_BITS-1:0]    products_re;
+  prod_t   [      AXIS_BITS-1:0]    products_im;
+  prod_t   [   LLR_PER_BEAT-1:0]    products;
+
+  assign s2_mod_index = (s2_mod_r > MOD_QAM256) ? int'(MOD_QAM256) : int'(s2_mod_r);
+  assign s2_bits_axis = axis_bits(fgr_mod_e'(s2_mod_index));
+
+  always_comb begin
+    tw[1] = s2_tw_r;
+    for (int k = 2; k < AXIS_BITS; k++) begin
+      tw[k] = (s2_tw_r <<< (k - 1)) + times_correction(s2_weight_r, CORRECTION[s2_mod_index][k]);
+    end
+  end
+
+  assign products_re = axis_products(s2_xw_re_r, tw, s2_neg_re_r, s2_bits_axis);
+  assign products_im = axis_products(s2_xw_im_r, tw, s2_neg_im_r, s2_bits_axis);
+
+  // I products first, then Q, in bit order
+  always_comb begin
+    products = '0;
+    for (int j = 0; j < AXIS_BITS; j++) begin
+      if (j < s2_bits_axis) begin
+        products[j] = products_re[j];
+        if (s2_mod_index != int'(MOD_BPSK)) begin
+          products[s2_bits_axis+j] = products_im[j];
+        end
+      end
+    end
+  end
 
   logic [EPOWER_W-1:0] tone_power;
   assign tone_power = (s2_power_r >> POWER_SHIFT) > POWER_W'({EPOWER_W{1'b1}})
@@ -274,7 +379,7 @@ module fgr_demap
       o_llr.tone <= s2_tone_r;
       o_llr.last <= s2_last_r;
       for (int j = 0; j < LLR_PER_BEAT; j++) begin
-        o_llr.llr[j] <= llr_of(s2_prod_r[j]);
+        o_llr.llr[j] <= llr_of(products[j]);
       end
     end
   end
@@ -362,6 +467,17 @@ module fgr_demap
   a_mean_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mean_vld |-> !mean_q[16])
   else $error("fgr_demap: negative mean error power");
+
+  initial begin
+    for (int m = 0; m < 5; m++) begin
+      for (int k = 2; k < axis_bits(fgr_mod_e'(m)); k++) begin
+        a_correction_exact :
+        assert (int'(THRESHOLD[m][k]) - (int'(THRESHOLD[m][1]) << (k - 1)) ==
+                int'(CORRECTION[m][k]) && CORRECTION[m][k] >= -3'sd2 && CORRECTION[m][k] <= 3'sd2)
+        else $fatal(1, "fgr_demap: threshold %0d of modulation %0d is off T_1 shifted", k, m);
+      end
+    end
+  end
 
   a_count_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_vld_r |-> acc_count_r != '1)
