@@ -287,13 +287,20 @@ module fgr_pilot
   assign sum_d_nxt = rel_first_r ? SD_W'(rel_r) : sum_d_r + SD_W'(rel_r);
   assign sum_kd_nxt = rel_first_r ? SKD_W'(rel_k_r) : sum_kd_r + SKD_W'(rel_k_r);
 
+  // Only symbols with two or more pilots load the totals. Their last pilots are at least two
+  // clocks apart, so the totals hold for both numerator clocks, and a single-pilot symbol
+  // needs no products because its D is zero.
   logic                      tot_vld_r;
+  logic                      tot_multi_r;
   logic        [  CNT_W-1:0] tot_count_r;
   logic signed [   SK_W-1:0] tot_k_r;
   logic        [  SKK_W-1:0] tot_kk_r;
   logic signed [   SD_W-1:0] tot_d_r;
   logic signed [  SKD_W-1:0] tot_kd_r;
   logic signed [ANGLE_W-1:0] tot_base_r;
+  logic                      multi_nxt;
+
+  assign multi_nxt = sum_count_nxt > CNT_W'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -303,6 +310,7 @@ module fgr_pilot
       sum_d_r <= '0;
       sum_kd_r <= '0;
       tot_vld_r <= 1'b0;
+      tot_multi_r <= 1'b0;
       tot_count_r <= '0;
       tot_k_r <= '0;
       tot_kk_r <= '0;
@@ -319,87 +327,98 @@ module fgr_pilot
       end
       tot_vld_r <= rel_vld_r && rel_last_r;
       if (rel_vld_r && rel_last_r) begin
+        tot_multi_r <= multi_nxt;
+        tot_base_r  <= rel_base_r;
+      end
+      if (rel_vld_r && rel_last_r && multi_nxt) begin
         tot_count_r <= sum_count_nxt;
         tot_k_r <= sum_k_nxt;
         tot_kk_r <= sum_kk_nxt;
         tot_d_r <= sum_d_nxt;
         tot_kd_r <= sum_kd_nxt;
-        tot_base_r <= rel_base_r;
       end
     end
   end
 
   // NUMERATOR PRODUCTS
-  logic                      prod_vld_r;
-  logic signed [   NS_W-1:0] prod_count_kd_r;
-  logic signed [   NS_W-1:0] prod_k_d_r;
-  logic signed [   NC_W-1:0] prod_kk_d_r;
-  logic signed [   NC_W-1:0] prod_k_kd_r;
-  logic signed [ANGLE_W-1:0] prod_base_r;
+  // Two multipliers take S1 Skd and Sk Sd in the first clock, then Sk Skd and Skk Sd.
+  localparam int KD_PROD_W = SK_W + SKD_W;
+  localparam int D_PROD_W = SKK_W + 1 + SD_W;
+
+  logic                       ns_vld_r;
+  logic                       ns_multi_r;
+  logic signed [    NS_W-1:0] ns_r;
+  logic signed [ANGLE_W-1:0] ns_base_r;
+  logic                       second;
+  logic signed [    SK_W-1:0] kd_factor;
+  logic signed [   SKK_W:0] d_factor;
+  logic signed [KD_PROD_W-1:0] kd_prod;
+  logic signed [ D_PROD_W-1:0] d_prod;
+
+  assign second = ns_vld_r && ns_multi_r;
+  assign kd_factor = second ? tot_k_r : SK_W'($signed({1'b0, tot_count_r}));
+  assign d_factor = second ? (SKK_W + 1)'(tot_kk_r) : (SKK_W + 1)'(tot_k_r);
+  assign kd_prod = kd_factor * tot_kd_r;
+  assign d_prod = d_factor * tot_d_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      prod_vld_r <= 1'b0;
-      prod_count_kd_r <= '0;
-      prod_k_d_r <= '0;
-      prod_kk_d_r <= '0;
-      prod_k_kd_r <= '0;
-      prod_base_r <= '0;
+      ns_vld_r   <= 1'b0;
+      ns_multi_r <= 1'b0;
+      ns_r       <= '0;
+      ns_base_r  <= '0;
     end else begin
-      prod_vld_r <= tot_vld_r;
-      prod_count_kd_r <= NS_W'($signed({1'b0, tot_count_r})) * NS_W'(tot_kd_r);
-      prod_k_d_r <= NS_W'(tot_k_r) * NS_W'(tot_d_r);
-      prod_kk_d_r <= NC_W'($signed({1'b0, tot_kk_r})) * NC_W'(tot_d_r);
-      prod_k_kd_r <= NC_W'(tot_k_r) * NC_W'(tot_kd_r);
-      prod_base_r <= tot_base_r;
+      ns_vld_r   <= tot_vld_r;
+      ns_multi_r <= tot_vld_r && tot_multi_r;
+      ns_r       <= NS_W'(kd_prod - KD_PROD_W'(d_prod));
+      ns_base_r  <= tot_base_r;
     end
   end
 
-  // NUMERATORS
-  logic                      num_vld_r;
-  logic signed [   NS_W-1:0] num_slope_r;
-  logic signed [   NC_W-1:0] num_phase_r;
-  logic signed [ANGLE_W-1:0] num_base_r;
+  // SCALING
+  // One multiplier takes Ns R while the reciprocal leaves the divider, then Nc R.
+  localparam int SS_W = NS_W + RECIP_W + 1;
+  localparam int SC_W = NC_W + RECIP_W + 1;
+
+  logic                      nc_vld_r;
+  logic                      nc_multi_r;
+  logic signed [   NC_W-1:0] nc_r;
+  logic signed [   SS_W-1:0] nc_slope_r;
+  logic        [RECIP_W-1:0] recip_r;
+  logic        [  LEN_W-1:0] recip_len_r;
+  logic                      recip_zero_r;
+  logic signed [ANGLE_W-1:0] nc_base_r;
+  logic signed [   NC_W-1:0] scale_factor;
+  logic        [RECIP_W-1:0] scale_recip;
+  logic signed [   SC_W-1:0] scale_prod;
+
+  assign scale_factor = nc_multi_r ? nc_r : NC_W'(ns_r);
+  assign scale_recip = nc_multi_r ? recip_r : $unsigned(recip_q);
+  assign scale_prod = scale_factor * $signed({1'b0, scale_recip});
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      num_vld_r   <= 1'b0;
-      num_slope_r <= '0;
-      num_phase_r <= '0;
-      num_base_r  <= '0;
-    end else begin
-      num_vld_r   <= prod_vld_r;
-      num_slope_r <= prod_count_kd_r - prod_k_d_r;
-      num_phase_r <= prod_kk_d_r - prod_k_kd_r;
-      num_base_r  <= prod_base_r;
-    end
-  end
-
-  // RECIPROCAL ALIGNMENT
-  logic               recip_vld_r;
-  logic [RECIP_W-1:0] recip_r;
-  logic [  LEN_W-1:0] recip_len_r;
-  logic               recip_zero_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      recip_vld_r <= 1'b0;
+      nc_vld_r <= 1'b0;
+      nc_multi_r <= 1'b0;
+      nc_r <= '0;
+      nc_slope_r <= '0;
       recip_r <= '0;
       recip_len_r <= '0;
       recip_zero_r <= 1'b1;
+      nc_base_r <= '0;
     end else begin
-      recip_vld_r <= recip_vld;
+      nc_vld_r <= ns_vld_r;
+      nc_multi_r <= second;
+      nc_r <= NC_W'(D_PROD_W'(d_prod) - D_PROD_W'(kd_prod));
+      nc_slope_r <= SS_W'(scale_prod);
       if (recip_vld) begin
         recip_r <= $unsigned(recip_q);
         recip_len_r <= recip_tag[LEN_W-1:0];
         recip_zero_r <= recip_tag[LEN_W];
       end
+      nc_base_r <= ns_base_r;
     end
   end
-
-  // SCALING
-  localparam int SS_W = NS_W + RECIP_W + 1;
-  localparam int SC_W = NC_W + RECIP_W + 1;
 
   logic                      scale_vld_r;
   logic signed [   SS_W-1:0] scale_slope_r;
@@ -417,12 +436,12 @@ module fgr_pilot
       scale_zero_r  <= 1'b1;
       scale_base_r  <= '0;
     end else begin
-      scale_vld_r   <= num_vld_r;
-      scale_slope_r <= SS_W'(num_slope_r) * SS_W'($signed({1'b0, recip_r}));
-      scale_phase_r <= SC_W'(num_phase_r) * SC_W'($signed({1'b0, recip_r}));
+      scale_vld_r   <= nc_vld_r;
+      scale_slope_r <= nc_slope_r;
+      scale_phase_r <= scale_prod;
       scale_len_r   <= recip_len_r;
       scale_zero_r  <= recip_zero_r;
-      scale_base_r  <= num_base_r;
+      scale_base_r  <= nc_base_r;
     end
   end
 
@@ -473,8 +492,12 @@ module fgr_pilot
   else $error("fgr_pilot: reciprocal saturated");
 
   a_alignment :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) num_vld_r == recip_vld_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ns_vld_r == recip_vld)
   else $error("fgr_pilot: reciprocal and numerators out of step");
+
+  a_numerator_shared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tot_vld_r && tot_multi_r && second))
+  else $error("fgr_pilot: two symbols on the numerator multipliers");
 
   a_first_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_pil_vld && i_pil.first) |-> !in_symbol_r)

@@ -8,6 +8,7 @@ module tb_pilot
 
   localparam int SYMBOLS = 3000;
   localparam int LATENCY_LIMIT = 24;
+  localparam int GAPLESS_SYMBOLS = 300;
   localparam int ITER = 13;
   localparam real PI = 3.14159265358979323846;
 
@@ -199,7 +200,7 @@ module tb_pilot
   end
 
   // STIMULUS
-  task automatic send_symbol(int log2, bit cut_by_reset);
+  task automatic send_symbol(int log2, bit cut_by_reset, bit gapless);
     int      fft_size;
     int      count;
     longint  tones    [$];
@@ -215,7 +216,7 @@ module tb_pilot
     fft_size = 1 << log2;
     cfg.fft_log2 = 4'(log2);
     // pilot pairs in ascending k, tone k before N-k, sometimes one tone of a pair
-    count = $urandom_range(1, 8);
+    count = gapless ? 1 : $urandom_range(1, 8);
     for (int i = 0; i < count; i++) begin
       longint k;
       bit     fresh;
@@ -264,8 +265,10 @@ module tb_pilot
       end
       pil_vld = 1'b0;
       pil = '0;
-      repeat ($urandom_range(2)) @(posedge i_clk);
-      #1;
+      if (!gapless) begin
+        repeat ($urandom_range(2)) @(posedge i_clk);
+        #1;
+      end
     end
   endtask
 
@@ -301,9 +304,13 @@ module tb_pilot
         repeat (40) @(posedge i_clk);
         #1;
       end
-      send_symbol($urandom_range(6, FFT_LOG2_MAX), cut);
+      send_symbol($urandom_range(6, FFT_LOG2_MAX), cut, 1'b0);
       repeat ((s % 7 == 0) ? 1 : $urandom_range(2, 40)) @(posedge i_clk);
       #1;
+    end
+    // one- and two-pilot symbols with no clock between them
+    for (int s = 0; s < GAPLESS_SYMBOLS; s++) begin
+      send_symbol($urandom_range(6, FFT_LOG2_MAX), 1'b0, 1'b1);
     end
     repeat (60) @(posedge i_clk);
     if (expected.size() != 0) begin
@@ -314,7 +321,7 @@ module tb_pilot
     $display("MEASURE pilot_phase_err_max %0.2f angle LSB, noise-free, 4 or more pilots",
              phase_err_max);
     $display("MEASURE pilot_slope_err_max %0.2f of 1/16 angle LSB per tone", slope_err_max);
-    if (errors == 0 && checks > SYMBOLS - 10 && latency_max <= LATENCY_LIMIT) begin
+    if (errors == 0 && checks > SYMBOLS + GAPLESS_SYMBOLS - 10 && latency_max <= LATENCY_LIMIT) begin
       $display("RESULT PASS %0d symbols bit-exact", checks);
     end else begin
       $display("RESULT FAIL %0d mismatches in %0d symbols, latency %0d", errors, checks,
