@@ -54,6 +54,18 @@ units, a quarter of the max-log LLR. A 16-QAM tone at 20 dB (``scale`` = 25600)
 gets ±10 per unit of distance and reaches ±30 at its outer points. Fields above
 the tone's bit count are zero.
 
+We do not form the eight products m · W one by one. W is never negative, and every
+metric is x, a threshold minus |x| or a magnitude minus a threshold, so
+M_j · W follows exactly from three products:
+
+- x.re · W and x.im · W, with |M · W| taken from the sign of M,
+- T_1 · W, from which T_k · W = 2^(k-1) · T_1 · W + c_k · W for k = 2 and 3.
+
+The corrections c_k = T_k - 2^(k-1) · T_1 are -1 and -2 for 256-QAM and 0 for
+64-QAM. The demapper stops at elaboration if a table entry needs a correction
+outside -2 to 2. Stage 1 forms W and the metric signs, stage 2 the three products
+and stage 3 the sums, rounding and saturation.
+
 EVM
 ---
 

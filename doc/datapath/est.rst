@@ -21,6 +21,23 @@ Notation in this section: ``sat16`` saturates to -32768..32767, ``>>>`` is an
 arithmetic (floor) shift, ``rnd(x, s)`` is ``(x + 2^(s-1)) >>> s`` for s > 0
 and x for s = 0, and ``neg(x)`` is -x except that neg(-32768) = 32767.
 
+Modules
+-------
+
+==================  ==========================================================
+module              contents
+==================  ==========================================================
+fgr_est             burst plan, tone accept, pair completion, noise sums,
+                    state machine, read-out issue and estimate beats
+fgr_est_hold        residual phases and the phase hold queue
+fgr_est_acc         noise power, CORDIC rotation, tone banks and the pair
+                    words of the last training symbol
+fgr_est_moment      pair moments and their sums per chain
+fgr_est_div         noise and ratio quotients through the shared divider
+fgr_est_read        read-out weights
+fgr_est_pkg         accumulator types, unit values and rounding helpers
+==================  ==========================================================
+
 Burst plan and ports
 --------------------
 
@@ -190,6 +207,9 @@ The LS rows are used when img_off is clear, the wanted-only rows when it is
 set. With n_train = 1 both sums equal Ev. DC and N/2 always use the
 wanted-only rows.
 
+No multiplier forms S·K. K = 65536 is a shift by 16, and K = 21845 is
+5 · 17 · 257, which takes three shifted adds.
+
 Estimate beats
 --------------
 
@@ -233,6 +253,13 @@ in Q0.15. When img_off is set, or a chain has no such pair, the ratio is zero.
 ``o_ratio`` is valid with ``o_noise_vld``, so the DONE record carries the ratio
 of the same estimate as the noise. ``make test TEST=est`` checks it against a
 double-precision model of these moments to within 4 LSB.
+
+The twelve products of a pair's moments stay in one pipeline stage, one
+16 × 16 multiplier each. In the FFT's bit-reversed order a pair can complete
+in every clock (tone N/4 is followed by tone 3N/4, and so on), so sharing them
+over two clocks would need a queue of N/8 pairs. The two squares of the noise
+power are not shared with them either, because they are taken about 20 clocks
+earlier in the pipeline than the moments of the same tone.
 
 The moments are taken while the last training symbol is accumulated, not from
 the stream. A pair (k, N-k) is complete when the second of its two tones of

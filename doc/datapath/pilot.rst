@@ -79,21 +79,33 @@ The geometry sums (P, Sk, Skk) are formed as the pilots arrive, so the reciproca
 of D runs while the CORDIC works on the last pilots. Counting from the clock in
 which the beat with ``last`` is on ``i_pil``:
 
-===================================================  ========
-step                                                 clock
-===================================================  ========
-geometry sums complete                               1
-D formed, normalized                                 3, 4
-R from fgr_div (LATENCY 15)                          19
+====================================================  ======
+step                                                  clock
+====================================================  ======
+geometry sums complete                                1
+D formed, normalized                                  3, 4
 angle of the last pilot from fgr_cordic (LATENCY 16)  16
 relative phase and k · d, phase sums complete         17, 18
-numerator products, Ns and Nc                          19, 20
-scaling by R                                           21
-rounding, ``o_pc_vld``                                  22
-===================================================  ========
+Ns from S1 · Skd and Sk · Sd                          19
+R from fgr_div (LATENCY 15)                           19
+Nc from Skk · Sd and Sk · Skd, and Ns · R             20
+Nc · R                                                21
+rounding, ``o_pc_vld``                                22
+====================================================  ======
 
-The budget is 24 clocks. The next symbol's pilots can follow at once, because
-every stage is pipelined.
+The budget is 24 clocks. The next symbol's pilots can follow at once.
+
+Only a symbol with two or more pilots needs the numerator and scaling products,
+because a single pilot gives D = 0. The last pilots of two such symbols are at
+least two clocks apart, so we share the multipliers over two clocks:
+
+- two multipliers form S1 · Skd and Sk · Sd in the first clock and Sk · Skd and
+  Skk · Sd in the second,
+- one multiplier forms Ns · R in the clock in which R leaves the divider and
+  Nc · R in the next.
+
+The phase totals are loaded only for symbols with two or more pilots, so they
+hold for both clocks even when a single-pilot symbol follows at once.
 
 Results
 -------
@@ -101,7 +113,8 @@ Results
 ``make test TEST=pilot`` sends 3,000 symbols with 1 to 16 pilots, N from 64 to
 2^FFT_LOG2_MAX, any common phase and slopes up to a third of a turn across the band,
 and checks every result against a model of the steps above. It also drops one
-symbol with a reset in the middle of its pilots.
+symbol with a reset in the middle of its pilots, and ends with 300 symbols of one
+or two pilots sent with no clock between them.
 
 =======================================================  =========  =========
 measured (seed 1)                                         large      small
