@@ -149,6 +149,7 @@ module fgr_demap
     return metrics[0][L_W-1] ? -level : level;
   endfunction
 
+  // THRESHOLD CORRECTIONS
   // Thresholds above T_1 differ from T_1 shifted by at most two LSB, so T_k W is formed
   // from the one product T_1 W and a small multiple of W.
   typedef logic signed [2:0] correction_t;
