@@ -307,19 +307,19 @@ module fgr_demap
   endfunction
 
   // M_0 W, then T_(b-1) W - |x| W, then |M_(j-1) W| - T_(b-j) W
-  function automatic prod_t [AXIS_BITS-1:0] axis_products(prod_t xw, prod_t [AXIS_BITS-1:1] tw,
-                                                          logic [AXIS_BITS-2:0] neg, int bits);
-    prod_t [AXIS_BITS-1:0] products;
-    products = '0;
-    products[0] = xw;
+  function automatic prod_t [AXIS_BITS-1:0] axis_products(
+      prod_t xw, prod_t [AXIS_BITS-1:1] threshold_products, logic [AXIS_BITS-2:0] neg, int bits);
+    prod_t [AXIS_BITS-1:0] result;
+    result = '0;
+    result[0] = xw;
     for (int j = 1; j < AXIS_BITS; j++) begin
       if (j == 1 && bits > 1) begin
-        products[1] = tw[bits-1] - negate_if(xw, neg[0]);
+        result[1] = threshold_products[bits-1] - negate_if(xw, neg[0]);
       end else if (j < bits) begin
-        products[j] = negate_if(products[j-1], neg[j-1]) - tw[bits-j];
+        result[j] = negate_if(result[j-1], neg[j-1]) - threshold_products[bits-j];
       end
     end
-    return products;
+    return result;
   endfunction
 
   function automatic logic [LLR_W-1:0] llr_of(prod_t product);
