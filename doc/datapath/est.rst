@@ -255,8 +255,8 @@ of the same estimate as the noise. ``make test TEST=est`` checks it against a
 double-precision model of these moments to within 4 LSB.
 
 The twelve products of a pair's moments stay in one pipeline stage, one
-16 × 16 multiplier each. In the FFT's bit-reversed order a pair can complete
-in every clock (tone N/4 is followed by tone 3N/4, and so on), so sharing them
+16 × 16 multiplier each. In the FFT's bit-reversed order pairs complete in
+consecutive clocks (tones 3N/8 and 7N/8 follow N/8 and 5N/8), so sharing them
 over two clocks would need a queue of N/8 pairs. The two squares of the noise
 power are not shared with them either, because they are taken about 20 clocks
 earlier in the pipeline than the moments of the same tone.
