@@ -733,5 +733,5 @@ class fgr_env;
   endtask
 
   `include "dv/tb/fgr_env_ctl.svh"
-`include "dv/tb/fgr_env_meas.svh"
+  `include "dv/tb/fgr_env_meas.svh"
 endclass
