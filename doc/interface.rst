@@ -343,6 +343,22 @@ bits 31:16 and imaginary part in bits 15:0, both signed Q1.15. CHAIN_NF(c) holds
 detector's noise floor of chain c in bits 15:0. Both follow the units' outputs
 with one clock of delay.
 
+Sample counter
+~~~~~~~~~~~~~~
+
+Every ADC sample time is issued by the front end exactly once and numbered in
+order from 0 after reset, so sample time n is the n-th sample period that the
+chains strobed. SAMPLE_CNT shows the number of the latest sample time that has
+reached fgr_ctl. Window starts, record sample indexes and the watchdog all use
+this numbering.
+
+A bank swap never changes the count, also when it changes chain_mask. The new
+mask applies from the first sample time whose first beat fe issues in or after
+the clock after the swap, and no sample time is dropped or repeated.
+A chain enabled by the swap contributes its own sample of that sample time, and
+a chain disabled by it contributes zero samples from then on. This relies on
+every chain of the build strobing in step with the others, enabled or not.
+
 Banks and commit
 ~~~~~~~~~~~~~~~~
 
@@ -358,6 +374,7 @@ sequencer, the schedule is built and no burst slot is busy, that is, every earli
 burst's record has been accepted by the stream. IRQ_STATUS.commit is set and
 STATUS.commit_pend clears in that clock. Until then the inactive bank cannot be
 written and a second commit is refused. A commit with no later post stays pending.
+The swap leaves the sample count as it is (see Sample counter).
 
 Both banks reset to the CFG reset values, an all-null tone map and a zero
 template, so firmware must commit a legal bank before the first post. Descriptors
@@ -451,6 +468,7 @@ TIMEOUT        NONE              window_start + window_len - 1
 TIMEOUT        NO_TIMING         same, after a fine-timing search failed in the
                                  window
 TRUNCATED      PREAMBLE          estimated start of the new preamble
+TRUNCATED      LOST              first sample time of the lost data symbol's window
 SATURATED      NONE              sample time of the saturated sample over the limit
 ABORTED        FW_ABORT, FLUSH   sample counter in the clock of the CTRL write
 ABORTED        WATCHDOG          sample counter when the watchdog expired
@@ -492,6 +510,8 @@ trigger rejected, or fine timing fails    back in search in the same window, the
 qualified preamble of the next burst      TRUNCATED if the estimated start is not
 while a burst is in flight                after the last sample of that burst's
                                           last data window, else no effect
+data symbol energy below the noise        TRUNCATED, cause LOST, that symbol and
+floor threshold (signal loss)             the later ones dropped
 saturated samples over sat_limit in one   SATURATED, remaining symbols dropped
 symbol period
 gain step on an enabled chain             ABORTED, cause GAIN_STEP
@@ -507,8 +527,36 @@ watchdog                                  ABORTED, cause WATCHDOG
 no room in the LLR buffer for a symbol    ABORTED, cause OVERFLOW
 ========================================  =========================================
 
-Signal loss (cause LOST) is reserved in ``fgr_cause_e``. This version does not
-detect it, so no record carries it.
+Signal loss
+~~~~~~~~~~~
+
+We check every data symbol of a burst for signal, so that a burst whose
+transmitter stops early ends at once instead of filling the stream with noise.
+fgr_ctl measures the energy of the front end's output at the end of each data
+window and compares it with the detector's noise floor, held from the burst's
+own qualification. The arithmetic and the clock of the decision are given in the
+control unit's datapath section. In short:
+
+- the energy of data symbol s is the sum of |x|² over the 64 sample times of the
+  four complete 16-sample blocks that end last at or before its window end
+  wend_s, over the chains in chain_mask;
+- the threshold is 16 times the sum of the chains' floors (CHAIN_NF units), about
+  2.4 times the mean noise energy over those 64 sample times;
+- a symbol below the threshold is lost, and the burst ends as TRUNCATED with cause
+  LOST and sample index wend_s - N + 1, the first sample time of that window;
+- the data symbols before it are delivered, and it and every later symbol are
+  dropped, so symbols delivered is the number of data symbols before the lost
+  one whose LLRs were all sent;
+- training windows are not checked.
+
+The check holds nothing in the sequencer. The head descriptor keeps its own
+window and search, and the detector stays armed for it while the truncated burst
+drains. The truncated burst releases ``o_agc_hold`` in the clock after the
+decision. Its record is ready once the requests of the symbols before the lost
+one have been answered and their beats written, which takes at most two symbol
+periods after the decision, or 2·W if a unit drops a symbol without a request
+(see Watchdog). Its slot and queue entry are free when the record has been
+accepted.
 
 The rules below decide the cases where events meet.
 
@@ -540,10 +588,12 @@ The rules below decide the cases where events meet.
 - A data symbol enters the equalizer only with room for all of its LLR beats
   (its data tones) reserved in the 512-beat LLR buffer. When the room is missing
   the symbol is dropped and the burst ends as ABORTED with cause OVERFLOW.
+- Signal loss of data symbol s is decided after every event of sample times up to
+  wend_s + 16, so a saturation or gain step in those sample times stands over it.
 - When several outcomes are decided for one burst in the same clock, the first in
-  this order stands: DONE, FLUSH, FW_ABORT, ADC_OVR, BUF_OVR, TRUNCATED,
-  SATURATED, GAIN_STEP, OVERFLOW, WATCHDOG. An outcome decided earlier is never
-  replaced.
+  this order stands: DONE, FLUSH, FW_ABORT, ADC_OVR, BUF_OVR, TRUNCATED
+  (PREAMBLE), TRUNCATED (LOST), SATURATED, GAIN_STEP, OVERFLOW, WATCHDOG. An
+  outcome decided earlier is never replaced.
 
 Watchdog
 ~~~~~~~~

@@ -148,6 +148,70 @@ sync can still emit the slot's later windows, and their requests are dropped. Th
 record follows the flush. A unit that drops an early symbol without a request
 delays the record until the watchdog closes it.
 
+Signal loss
+-----------
+
+The loss check runs on the front end's stream as ctl receives it. Each beat with
+``en`` set gives ``q = x >>> 4`` per component (signed 12 bits, rounded towards
+minus infinity) and ``e = q.re² + q.im²`` (unsigned 24 bits). Beats with ``en``
+clear give e = 0. The block energy ``B(j)`` is the sum of e over every beat of the
+sample times 16j to 16j+15, unsigned 30 bits. We square at this reduced width
+because the check compares energies about 4 dB apart, and one multiply per
+pipeline stage is enough (q.re² in the first stage, q.im² in the second).
+
+For a data window s of a running slot, with window end wend_s:
+
+- ``j = floor((wend_s + 1) / 16) - 1``, the last block that ends at or before
+  wend_s;
+- ``E = B(j-3) + B(j-2) + B(j-1) + B(j)``, unsigned 32 bits, the 64 sample times
+  from 16(j-3) to 16j+15;
+- ``Θ = 16 · sum of f_c`` over the chains c below NUM_CHAINS with bit c of
+  chain_mask set, where f_c is ``i_noise_floor[c]`` in the clock of the
+  ``i_qual`` that started the slot (the floors of the trigger's sample time,
+  which det holds through qualification);
+- the symbol is lost when ``E < Θ``.
+
+A floor unit is 16 units of mean |x|² per sample, and E counts |x|²/256 over 64
+sample times. Noise alone therefore gives E of about 6.7 floor units per chain
+when the floor sits at 0.6 of the noise power, and Θ lies 2.4 times (3.8 dB)
+above that. A burst at 6 dB SNR sits about 3.2 dB above Θ.
+
+The window's E and Θ are registered two clocks after its ``i_win_vld``. The loss
+is then decided in the clock at the end of sample time wend_s + LOSS_LAG, with
+LOSS_LAG = 16, where the end of sample time u is the clock after the beat of u
+with ``last`` set on ``i_fe_cs``. sync takes a data window at the end of its last
+sample, and 16 sample times cover the derotator and ring latency with room to
+spare, so the decision is fixed in sample time. Events of sample times up to
+wend_s + 16 are decided before it, and an event in the same clock yields to it
+by the priority order. Exactly, the loss is decided in the later of two clocks,
+the end of sample time wend_s + 16 and the fourth clock after the window's
+``i_win_vld``. The second is later only for a window that sync emits overdue.
+
+The block history holds the 16 latest blocks, so a data window may arrive at most
+12 blocks (192 sample times) after its last block ends. An assertion checks this
+bound and that the last block is complete when the window arrives.
+
+When the symbol is lost, the slot ends with TRUNCATED, cause LOST and sample index
+``X = wend_s - 2^fft_log2 + 1`` unless an outcome was decided earlier, and from
+there it behaves as a preamble truncation at X. Windows ending before X (exactly
+the data windows before s) are still admitted when requested, ``o_flush`` for the
+slot is held back until each of those requests is answered, and the requests of
+window s and later are dropped. Only the first lost symbol of a burst counts.
+
+The energy is measured in every burst state, but only data windows of a slot that
+is running and has no outcome are checked, so training windows, a burst after its
+outcome and a burst of the other slot are never affected.
+
+Bank swap and sample count
+--------------------------
+
+``o_cfg`` shows the new bank from the clock after the swap. fe takes a new
+chain_mask between sample times without emptying its alignment FIFOs, because
+every chain of the build keeps capturing its strobes while disabled, so the swap
+drops no sample time and the sample counter stays equal to the number of ADC
+sample periods since reset. ctl itself does nothing at the swap that touches the
+sample counter.
+
 LLR buffer
 ----------
 
@@ -232,6 +296,11 @@ from the interface document. It covers:
 In the event tests the testbench decides every symbol request itself, from the time
 of the request against the injected event and the window end against the preamble,
 and then expects the admitted symbols' beats and the record.
+
+The signal-loss case transmits a burst at a fixed energy through the sample
+stream, stops it in the middle of a data symbol and expects TRUNCATED with cause
+LOST, the first sample time of the first window whose energy stretch holds no
+signal, the symbols before it delivered and a matching LLR count.
 
 ``make test TEST=regs`` checks every constant of the software header against
 ``fgr_regs_pkg`` and ``fgr_pkg`` through DPI-C.

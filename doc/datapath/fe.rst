@@ -32,25 +32,26 @@ o_iq_w[c]          out        applied w of chain c, re and im in signed Q1.15
 Alignment and issue
 -------------------
 
-Each chain of the build has an ALIGN_DEPTH = 4 entry FIFO. The FIFOs and the issue
-logic use an active mask, a registered copy of ``chain_mask``, and a chain is
-enabled when its bit in the active mask is set. A strobe of an enabled chain pushes
-its I and Q codes. A push that finds the FIFO full, with no pop in the same clock,
-drops the sample and pulses ``o_adc_ovr[c]``. A chain outside the active mask never
-pushes and its FIFO is emptied every clock.
+Each chain of the build has an ALIGN_DEPTH = 4 entry FIFO, and every strobe of
+the chain pushes its I and Q codes, whether the chain is enabled or not. The issue
+logic uses an active mask, a registered copy of ``chain_mask``, and a chain is
+enabled when its bit in the active mask is set. A push of an enabled chain that
+finds the FIFO full, with no pop in the same clock, drops the sample and pulses
+``o_adc_ovr[c]``. A disabled chain drops such a sample without a pulse.
 
-A new ``chain_mask`` is taken in the first clock in which it differs from the active
-mask and no sample time is in issue (no beat is issued in that clock). In that
-clock every FIFO is emptied, a strobe of a chain enabled in the new mask is pushed
-into its empty FIFO, no overrun is reported and no sample time starts. The chains
-are therefore aligned afresh after every mask change, as after reset, and a sample
-time always completes with the mask it started with. The active mask is reset to
-zero, so the first clock after reset takes the configured mask in this way.
+A new ``chain_mask`` is taken in the first clock in which it differs from the
+active mask and no sample time is in issue. The FIFOs are not emptied, and a
+sample time may start in that clock with the new mask. Because every chain keeps
+capturing in step with the others, a mask change drops no sample time, ``sidx``
+keeps counting ADC sample periods, and a newly enabled chain issues its own sample
+of the first sample time that starts with it. The active mask is reset to zero,
+so the first clock after reset takes the configured mask in this way.
 
-A sample time is issued when every enabled chain's FIFO holds a sample, at least
-four clocks have passed since the previous issue and no mask change is taken in
-that clock. The beats follow on consecutive
-clocks, chain 0 first, and each enabled chain pops its FIFO on its own beat. A
+A sample time is issued when every enabled chain's FIFO holds a sample and at
+least four clocks have passed since the previous issue. It always completes with
+the mask it started with. The beats follow on consecutive
+clocks, chain 0 first, and each chain pops its FIFO on its own beat, a disabled
+chain only when its FIFO holds a sample. A
 sample time therefore takes NUM_CHAINS clocks, and issues are four clocks apart at
 the steady 20 Msps rate. ``sidx`` starts at 0 after reset and counts issued sample
 times. Nothing is issued while the active mask selects no chain of the build.
