@@ -45,6 +45,7 @@ module fgr_fe_align
   logic [NUM_CHAINS-1:0] mask_r;
   logic mask_take;
   logic [NUM_CHAINS-1:0] push;
+  logic [NUM_CHAINS-1:0] keep;
   logic [NUM_CHAINS-1:0] pop;
   logic [NUM_CHAINS-1:0] ovr_nxt;
   logic all_ready;
@@ -69,9 +70,9 @@ module fgr_fe_align
   logic [7:0] blank_cnt_r[NUM_CHAINS];
 
   // MASK CHANGE
-  // A new chain_mask is taken only between sample times, and every FIFO is emptied when it is,
-  // so a sample time never pops a chain that was enabled after its start and the chains are
-  // aligned afresh.
+  // A new chain_mask is taken only between sample times and the FIFOs are left as they are.
+  // Disabled chains keep capturing in step with the others, so a mask change loses no sample
+  // time and sidx stays equal to the ADC sample count.
   assign mask_take = (i_chain_mask != mask_r) && !busy_r;
   assign chain_en  = mask_take ? i_chain_mask : mask_r;
 
@@ -83,9 +84,10 @@ module fgr_fe_align
   // ALIGNMENT
   always_comb begin
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      push[c] = i_adc_stb[c] && chain_en[c];
-      pop[c] = issue && (issue_chain == c[CHAIN_W-1:0]) && chain_en[c];
-      ovr_nxt[c] = push[c] && !mask_take && (count_r[c] == FULL_COUNT) && !pop[c];
+      push[c] = i_adc_stb[c];
+      pop[c] = issue && (issue_chain == c[CHAIN_W-1:0]) && (chain_en[c] || (count_r[c] != '0));
+      keep[c] = push[c] && ((count_r[c] != FULL_COUNT) || pop[c]);
+      ovr_nxt[c] = push[c] && !keep[c] && chain_en[c];
     end
   end
 
@@ -105,30 +107,17 @@ module fgr_fe_align
       end
     end else begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
-        if (!chain_en[c]) begin
-          wr_ptr_r[c] <= '0;
-          rd_ptr_r[c] <= '0;
-          count_r[c]  <= '0;
-        end else if (mask_take) begin
-          wr_ptr_r[c] <= push[c] ? PTR_W'(1) : '0;
-          rd_ptr_r[c] <= '0;
-          count_r[c]  <= push[c] ? COUNT_W'(1) : '0;
-        end else begin
-          if (push[c] && !ovr_nxt[c]) wr_ptr_r[c] <= wr_ptr_r[c] + 1'b1;
-          if (pop[c]) rd_ptr_r[c] <= rd_ptr_r[c] + 1'b1;
-          if (push[c] && !ovr_nxt[c] && !pop[c]) count_r[c] <= count_r[c] + 1'b1;
-          else if (pop[c] && !(push[c] && !ovr_nxt[c])) count_r[c] <= count_r[c] - 1'b1;
-        end
+        if (keep[c]) wr_ptr_r[c] <= wr_ptr_r[c] + 1'b1;
+        if (pop[c]) rd_ptr_r[c] <= rd_ptr_r[c] + 1'b1;
+        if (keep[c] && !pop[c]) count_r[c] <= count_r[c] + 1'b1;
+        else if (pop[c] && !keep[c]) count_r[c] <= count_r[c] - 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      if (push[c] && mask_take) begin
-        fifo_i[c][0] <= i_adc_i[c];
-        fifo_q[c][0] <= i_adc_q[c];
-      end else if (push[c] && !ovr_nxt[c]) begin
+      if (keep[c]) begin
         fifo_i[c][wr_ptr_r[c]] <= i_adc_i[c];
         fifo_q[c][wr_ptr_r[c]] <= i_adc_q[c];
       end
@@ -136,7 +125,7 @@ module fgr_fe_align
   end
 
   // ISSUE
-  assign start = !busy_r && !mask_take && (gap_r == 2'd3) && all_ready;
+  assign start = !busy_r && (gap_r == 2'd3) && all_ready;
   assign issue = start || busy_r;
   assign issue_chain = busy_r ? beat_r : '0;
 
@@ -245,10 +234,10 @@ module fgr_fe_align
     assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r[c] <= FULL_COUNT);
     a_pop_not_empty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) pop[c] |-> count_r[c] != '0);
-    a_disabled_empty :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !chain_en[c] |=> count_r[c] == '0);
+    a_overrun_enabled_only :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ovr_nxt[c] |-> chain_en[c]);
     a_mask_steady :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> $stable(mask_r));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |=> $stable(mask_r));
   end
 
   a_sample_spacing :

@@ -378,7 +378,7 @@ module tb_fe #(
     en = take ? cfg.chain_mask[NUM_CHAINS-1:0] : act_mask;
     all_ready = (en != '0);
     for (int c = 0; c < NUM_CHAINS; c++) if (en[c] && queue_s[c].size() == 0) all_ready = 1'b0;
-    start = !busy && !take && (issue_gap == 3) && all_ready;
+    start = !busy && (issue_gap == 3) && all_ready;
     issue = start || busy;
     chain = busy ? issue_next : 0;
 
@@ -400,6 +400,7 @@ module tb_fe #(
       rec.smp.i = '0;
       rec.smp.q = '0;
       if (en[chain]) rec.smp = queue_s[chain].pop_front();
+      else if (queue_s[chain].size() != 0) void'(queue_s[chain].pop_front());
       beat_q.push_back(rec);
     end
 
@@ -416,12 +417,11 @@ module tb_fe #(
       logic push, popped;
       smp.i = adc_i[c];
       smp.q = adc_q[c];
-      push = adc_stb[c] && en[c];
+      push = adc_stb[c];
       popped = issue && chain == c && en[c];
       ovr_expect[c] = 1'b0;
-      if (take || !en[c]) queue_s[c].delete();
       if (push) begin
-        if (!take && (queue_s[c].size() + (popped ? 1 : 0) == 4) && !popped) ovr_expect[c] = 1'b1;
+        if ((queue_s[c].size() == 4) && !popped) ovr_expect[c] = en[c];
         else queue_s[c].push_back(smp);
       end
     end
