@@ -26,6 +26,7 @@ rtl/pilot/fgr_pilot.sv
 rtl/demap/fgr_demap.sv
 rtl/ctl/fgr_ctl_regs.sv
 rtl/ctl/fgr_ctl_tables.sv
+rtl/ctl/fgr_ctl_loss.sv
 rtl/ctl/fgr_ctl_slot.sv
 rtl/ctl/fgr_ctl_seq.sv
 rtl/ctl/fgr_ctl_out.sv

@@ -176,7 +176,9 @@ sample times. Noise alone therefore gives E of about 6.7 floor units per chain
 when the floor sits at 0.6 of the noise power, and Θ lies 2.4 times (3.8 dB)
 above that. A burst at 6 dB SNR sits about 3.2 dB above Θ.
 
-The window's E and Θ are registered two clocks after its ``i_win_vld``. The loss
+The history is read three clocks after the window's ``i_win_vld``, so that a window
+arriving right after its last beat finds that beat's block complete, and E and Θ
+are registered two clocks later. The loss
 is then decided in the clock at the end of sample time wend_s + LOSS_LAG, with
 LOSS_LAG = 16, where the end of sample time u is the clock after the beat of u
 with ``last`` set on ``i_fe_cs``. sync takes a data window at the end of its last
@@ -184,7 +186,7 @@ sample, and 16 sample times cover the derotator and ring latency with room to
 spare, so the decision is fixed in sample time. Events of sample times up to
 wend_s + 16 are decided before it, and an event in the same clock yields to it
 by the priority order. Exactly, the loss is decided in the later of two clocks,
-the end of sample time wend_s + 16 and the fourth clock after the window's
+the end of sample time wend_s + 16 and the seventh clock after the window's
 ``i_win_vld``. The second is later only for a window that sync emits overdue.
 
 The block history holds the 16 latest blocks, so a data window may arrive at most

@@ -105,7 +105,7 @@ module fgr_ctl
   // Inputs and fields of the port contract that the control unit does not need.
   logic unused_inputs;
   assign unused_inputs = ^{i_pprot, i_stf_end_vld, i_stf_end, i_nco_load, i_tim, i_fe_cs.chain,
-                           i_fe_cs.first, i_fe_cs.clip, i_fe_cs.blank, i_fe_cs.x, i_win.base,
+                           i_fe_cs.first, i_fe_cs.clip, i_fe_cs.blank, i_win.base,
                            i_win.lead, i_win.tag.idx[NSYM_W-1:2], i_win.tag.drop, i_win.tag.exp,
                            i_sym_req_tag.idx[NSYM_W-1:2], i_sym_req_tag.last, i_sym_req_tag.drop,
                            i_sym_req_tag.exp, i_llr.tag.train, i_llr.tag.idx, i_llr.tag.last,
@@ -250,6 +250,7 @@ module fgr_ctl
       .i_rst_n        (i_rst_n),
       .i_chain_mask   (o_cfg.chain_mask),
       .i_sat_limit    (o_cfg.sat_limit),
+      .i_fft_log2     (o_cfg.fft_log2),
       .i_watchdog     (o_cfg.watchdog),
       .i_data_tones   (data_tones),
       .i_post         (post),
@@ -278,6 +279,9 @@ module fgr_ctl
       .i_fe_sidx      (i_fe_cs.sidx),
       .i_fe_last      (i_fe_cs.last),
       .i_fe_sat       (i_fe_cs.en && i_fe_cs.sat),
+      .i_fe_en        (i_fe_cs.en),
+      .i_fe_x         (i_fe_cs.x),
+      .i_noise_floor  (i_noise_floor),
       .i_adc_ovr      (i_adc_ovr),
       .i_gain_step    (i_gain_step),
       .i_iq_w         (i_iq_w),

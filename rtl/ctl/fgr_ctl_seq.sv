@@ -9,6 +9,7 @@ module fgr_ctl_seq
     input logic                  i_rst_n,
     input logic [MAX_CHAINS-1:0] i_chain_mask,
     input logic [           7:0] i_sat_limit,
+    input logic [           3:0] i_fft_log2,
     input logic [          15:0] i_watchdog,
     input logic [      TONE_W:0] i_data_tones,
 
@@ -45,6 +46,9 @@ module fgr_ctl_seq
     input  logic        [    SIDX_W-1:0]       i_fe_sidx,
     input  logic                               i_fe_last,
     input  logic                               i_fe_sat,
+    input  logic                               i_fe_en,
+    input  fgr_cplx_t                          i_fe_x,
+    input  logic        [NUM_CHAINS-1:0][15:0] i_noise_floor,
     input  logic        [NUM_CHAINS-1:0]       i_adc_ovr,
     input  logic        [NUM_CHAINS-1:0]       i_gain_step,
     input  fgr_cplx_t   [NUM_CHAINS-1:0]       i_iq_w,
@@ -185,6 +189,9 @@ module fgr_ctl_seq
   logic        [       1:0]                            slot_grant;
   logic        [       1:0]                            slot_trunc;
   logic        [       1:0]                            slot_overflow;
+  logic        [       1:0]                            slot_open;
+  logic        [       1:0]                            slot_lost;
+  logic        [       1:0][   SIDX_W-1:0]             slot_lost_at;
 
   // EVENT QUALIFIERS
   logic                                                fe_adc_ovr;
@@ -448,8 +455,10 @@ module fgr_ctl_seq
   assign req_hold = trig_pend_r && trig_in_r && ($signed(req_wend - trig_start_r) >= 0);
   assign req_room = i_room >= (TONE_W + 2)'(i_data_tones);
 
-  assign req_go = req_pend_r && req_live && !req_hold && req_room && !slot_trunc[req_slot];
-  assign req_overflow = req_pend_r && req_live && !req_hold && !req_room && !slot_trunc[req_slot];
+  assign req_go       = req_pend_r && req_live && !req_hold && req_room &&
+                        !slot_trunc[req_slot] && !slot_lost[req_slot];
+  assign req_overflow = req_pend_r && req_live && !req_hold && !req_room &&
+                        !slot_trunc[req_slot] && !slot_lost[req_slot];
   assign req_drop = req_pend_r && (!req_live || req_overflow);
 
   always_ff @(posedge i_clk) begin
@@ -482,6 +491,38 @@ module fgr_ctl_seq
   end
 
   assign o_reserve = req_go;
+
+  // SIGNAL LOSS
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      slot_open[s] = slot_run[s] && !slot_ended[s] && !slot_done[s];
+    end
+  end
+
+  fgr_ctl_loss #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_loss (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_fe_vld      (i_fe_vld),
+      .i_fe_sidx     (i_fe_sidx),
+      .i_fe_last     (i_fe_last),
+      .i_fe_en       (i_fe_en),
+      .i_fe_x        (i_fe_x),
+      .i_chain_mask  (i_chain_mask),
+      .i_noise_floor (i_noise_floor),
+      .i_capture     (take_qual),
+      .i_capture_slot(acq_slot_r),
+      .i_fft_log2    (i_fft_log2),
+      .i_win_vld     (i_win_vld),
+      .i_win_slot    (i_win_slot),
+      .i_win_train   (i_win_train),
+      .i_win_wend    (i_win_wend),
+      .i_slot_open   (slot_open),
+      .i_slot_start  (slot_start),
+      .o_lost        (slot_lost),
+      .o_lost_at     (slot_lost_at)
+  );
 
   // MEASUREMENT ROUTING
   always_ff @(posedge i_clk) begin
@@ -542,6 +583,8 @@ module fgr_ctl_seq
         .i_buf_ovr      (i_fft_ovr),
         .i_trunc        (slot_trunc[s]),
         .i_trunc_at     (trig_start_r),
+        .i_lost         (slot_lost[s]),
+        .i_lost_at      (slot_lost_at[s]),
         .i_overflow     (slot_overflow[s]),
         .i_gain_step    (gain_step),
         .i_sat_vld      (i_fe_vld && i_fe_sat),

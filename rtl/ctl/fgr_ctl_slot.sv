@@ -57,6 +57,8 @@ module fgr_ctl_slot
     input logic              i_buf_ovr,
     input logic              i_trunc,
     input logic [SIDX_W-1:0] i_trunc_at,
+    input logic              i_lost,
+    input logic [SIDX_W-1:0] i_lost_at,
     input logic              i_overflow,
     input logic              i_gain_step,
     input logic              i_sat_vld,
@@ -163,16 +165,19 @@ module fgr_ctl_slot
   assign open_end = (phase_r != PH_FREE) && !ended_r && !done_r;
 
   // TRUNCATION NEED
-  // Windows that end before the new preamble are still delivered, so the record waits
-  // until each of them has had its request answered.
+  // Windows that end before the new preamble or the lost symbol are still delivered, so the
+  // record waits until each of them has had its request answered.
   logic [NSYM_W-1:0] need;
+  logic [SIDX_W-1:0] cut_at;
+
+  assign cut_at = (i_trunc && (phase_r == PH_RUN)) ? i_trunc_at : i_lost_at;
 
   always_comb begin
     need = answered_r;
     for (int unsigned i = 0; i < 4; i++) begin
       logic [NSYM_W-1:0] index;
       index = answered_r + NSYM_W'(i);
-      if ((index < windows_r) && ($signed(wend_r[index[1:0]] - i_trunc_at) < 0)) begin
+      if ((index < windows_r) && ($signed(wend_r[index[1:0]] - cut_at) < 0)) begin
         need = index + 1'b1;
       end
     end
@@ -203,6 +208,10 @@ module fgr_ctl_slot
       end_status = ST_TRUNCATED;
       end_cause  = CAUSE_PREAMBLE;
       end_sidx   = i_trunc_at;
+    end else if (i_lost && (phase_r == PH_RUN)) begin
+      end_status = ST_TRUNCATED;
+      end_cause  = CAUSE_LOST;
+      end_sidx   = i_lost_at;
     end else if (sat_hit) begin
       end_status = ST_SATURATED;
       end_sidx   = i_sat_sidx;
@@ -331,7 +340,7 @@ module fgr_ctl_slot
         cause_r      <= end_cause;
         sidx_r       <= end_sidx;
         range_r      <= 1'b0;
-        trunc_at_r   <= i_trunc_at;
+        trunc_at_r   <= cut_at;
         trunc_need_r <= (end_status == ST_TRUNCATED) ? need : '0;
       end else if (ended_r && wd_expired) begin
         forced_r <= 1'b1;

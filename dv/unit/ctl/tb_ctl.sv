@@ -169,11 +169,13 @@ module tb_ctl
   );
 
   // CONSTANT MEASUREMENTS
+  bit floor_raised = 0;
+
   always_comb begin
     for (int c = 0; c < NUM_CHAINS; c++) begin
       iq_w[c].re     = 16'(16'h0100 + c);
       iq_w[c].im     = 16'(16'hFF00 - c);
-      noise_floor[c] = 16'(16'h0040 + c);
+      noise_floor[c] = floor_raised ? 16'hFFFF : 16'(16'h0040 + c);
     end
     for (int c = 0; c < MAX_CHAINS; c++) begin
       noise[c]    = 16'(16'h0200 + c);
@@ -210,6 +212,11 @@ module tb_ctl
 
   // FRONT-END SAMPLE STREAM
   // One sample time every four clocks, NUM_CHAINS beats, with the chain mask of the active bank.
+  // Enabled beats carry a constant sample, except from quiet_from up to quiet_to.
+  localparam logic signed [15:0] SIGNAL_RE = 16'sh0100;
+  localparam int SIGNAL_ENERGY = 256;  // (0x100 >>> 4) squared
+  logic   [31:0] quiet_from = 0;
+  logic   [31:0] quiet_to = 0;
   int            sat_burst = 0;
   int            sat_seen = 0;
   longint        sat_end_cycle = 0;
@@ -231,6 +238,7 @@ module tb_ctl
           fe_cs.first = (c == 0);
           fe_cs.last = (c == NUM_CHAINS - 1);
           fe_cs.en = cfg.chain_mask[c];
+          if (fe_cs.en && !in_quiet(sidx_now)) fe_cs.x.re = SIGNAL_RE;
           fe_cs.sat = (sat_burst > 0) && (c == 0);
           if (fe_cs.sat) begin
             sat_seen++;
@@ -259,6 +267,32 @@ module tb_ctl
     if (!rst_n) model_sample_cnt <= 0;
     else if (fe_vld) model_sample_cnt <= fe_cs.sidx;
   end
+
+  function automatic bit in_quiet(input logic [31:0] n);
+    return ($signed(n - quiet_from) >= 0) && ($signed(n - quiet_to) < 0);
+  endfunction
+
+  // Stretch energy of a window and the loss threshold, from the stream sent above.
+  function automatic longint window_energy(input logic [31:0] wend);
+    logic [31:0] first;
+    int enabled;
+    longint energy;
+    first = (((wend + 1) >> 4) - 4) << 4;
+    enabled = 0;
+    for (int c = 0; c < NUM_CHAINS; c++) if (cfg.chain_mask[c]) enabled++;
+    energy = 0;
+    for (int i = 0; i < 64; i++) begin
+      if (!in_quiet(first + 32'(i))) energy += longint'(enabled * SIGNAL_ENERGY);
+    end
+    return energy;
+  endfunction
+
+  function automatic longint loss_threshold();
+    longint sum;
+    sum = 0;
+    for (int c = 0; c < NUM_CHAINS; c++) if (cfg.chain_mask[c]) sum += longint'(16'h0040 + c);
+    return 16 * sum;
+  endfunction
 
   task automatic wait_sample(input logic [SIDX_W-1:0] s);
     while ($signed(sidx_now - s) < 0) @(negedge clk);
@@ -1291,6 +1325,64 @@ module tb_ctl
     // gain step, firmware abort and watchdog since the counters were cleared
     rd_check(REG_CNT_ABORT, 3);
     $display("INFO more event checks done, %0d errors", errors);
+
+    // SIGNAL LOSS
+    // The stream goes quiet four samples into the energy stretch of the third data window, and
+    // later in the middle of the second data window's body. The floor input is raised after
+    // each qualification, so only the floors held from it may set the threshold.
+    for (int k = 0; k < 2; k++) begin
+      logic [31:0] t0;
+      logic [31:0] wend;
+      logic [31:0] lost_wend;
+      int ntrain;
+      int nsym;
+      int lost;
+      int tag;
+      tag = 16'h0810 + k;
+      ntrain = k + 1;
+      nsym = 5;
+      ws = sidx_now + 100;
+      t0 = ws + 10 + 32'(16 * 10 + cur_cp);
+      wend = t0 + 32'((ntrain + 2 - k) * (cur_n + cur_cp) + cur_n - 1);
+      quiet_from = (k == 0) ? ((((wend + 1) >> 4) - 4) << 4) + 4 : wend - 32'(cur_n / 2);
+      quiet_to = quiet_from + 32'(8 * (cur_n + cur_cp));
+      lost = -1;
+      for (int d = 0; d < nsym && lost < 0; d++) begin
+        wend = t0 + 32'((ntrain + d) * (cur_n + cur_cp) + cur_n - 1);
+        if (window_energy(wend) < loss_threshold()) begin
+          lost = d;
+          lost_wend = wend;
+        end
+      end
+      check_eq("a data window below the threshold", lost >= 0, 1);
+      bursts[tag] = new_burst(MOD_QPSK, ntrain, nsym);
+      bursts[tag].trunc = 1;
+      bursts[tag].trunc_at = lost_wend - 32'(cur_n) + 1;
+      bursts[tag].status = ST_TRUNCATED;
+      bursts[tag].cause = CAUSE_LOST;
+      bursts[tag].sidx = lost_wend - 32'(cur_n) + 1;
+      post(ws, 100, MOD_QPSK, ntrain, nsym, tag);
+      fork
+        run_burst(ws + 10, tag, ntrain, nsym, wend_a);
+        begin
+          while (!acq_vld) @(negedge clk);
+          floor_raised = 1;
+          // decided at the end of sample time wend + 16
+          wait_sample(lost_wend + 17);
+          bursts[tag].trunc_seen = 1;
+          maybe_push_record(tag);
+          repeat (4) @(negedge clk);
+          check_eq("hold released after the loss", hold, 0);
+        end
+      join
+      wait_record(tag, 8000);
+      wait_drained(8000);
+      floor_raised = 0;
+      quiet_to = quiet_from;
+      check_eq("lost burst record sent", bursts[tag].record_pushed, 1);
+      check_eq("lost burst delivered", bursts[tag].gos, lost);
+    end
+    $display("INFO signal loss checks done, %0d errors", errors);
 
     // RESET IN MID-TRAFFIC
     ws = sidx_now + 100;
