@@ -59,6 +59,19 @@ module fgr_ctl_tables
     CFG4_RESET, CFG3_RESET, CFG2_RESET, CFG1_RESET, CFG0_RESET
   };
 
+  // BANK SELECT COPIES
+  localparam int SEL_CFG = 0;
+  localparam int SEL_TEMPLATE = 1;
+  localparam int SEL_EST_TM = 2;
+  localparam int SEL_EQ_TM = 3;
+  localparam int SEL_EST_SC = 4;
+  localparam int SEL_EQ_SC = 5;
+  localparam int SEL_COUNTS = 6;
+  localparam int SEL_CHECK = 7;
+  localparam int SEL_BUILD = 8;
+  localparam int SEL_WRITE = 9;
+  localparam int SELECTS = 10;
+
   typedef enum logic [1:0] {
     BUILD_IDLE   = 2'd0,
     BUILD_PILOTS = 2'd1,
@@ -77,14 +90,19 @@ module fgr_ctl_tables
   logic       [       1:0][BUCKETS-1:0][COUNT_W-1:0] data_count_r;
 
   logic                                              bank_r;
-  logic                                              inactive;
+  logic       [SELECTS-1:0]                          select_r;
+  logic                                              idle_check;
+  logic                                              idle_build;
+  logic                                              idle_write;
   logic                                              commit_pend_r;
   build_e                                            build_r;
   logic       [TONE_W-1:0]                           build_k_r;
   logic       [ ENTRY_W:0]                           build_idx_r;
   logic       [ ENTRY_W:0]                           build_pilots_r;
 
-  assign inactive = ~bank_r;
+  assign idle_check = ~select_r[SEL_CHECK];
+  assign idle_build = ~select_r[SEL_BUILD];
+  assign idle_write = ~select_r[SEL_WRITE];
 
   // CONFIGURATION UNPACK
   function automatic fgr_cfg_t unpack_cfg(input logic [4:0][DATA_W-1:0] words);
@@ -128,11 +146,11 @@ module fgr_ctl_tables
   logic [   COUNT_W+1:0] next_data;
   logic [      TONE_W:0] next_n;
 
-  assign next_log2     = cfg_words_r[inactive][0][CFG0_FFT_LOG2_LSB+:4];
-  assign next_cp       = cfg_words_r[inactive][0][CFG0_CP_LSB+:CP_W];
-  assign next_mask     = cfg_words_r[inactive][0][CFG0_CHAIN_MASK_LSB+:MAX_CHAINS];
-  assign next_reps     = cfg_words_r[inactive][0][CFG0_STF_REPS_LSB+:5];
-  assign next_watchdog = cfg_words_r[inactive][4][CFG4_WATCHDOG_LSB+:16];
+  assign next_log2     = cfg_words_r[idle_check][0][CFG0_FFT_LOG2_LSB+:4];
+  assign next_cp       = cfg_words_r[idle_check][0][CFG0_CP_LSB+:CP_W];
+  assign next_mask     = cfg_words_r[idle_check][0][CFG0_CHAIN_MASK_LSB+:MAX_CHAINS];
+  assign next_reps     = cfg_words_r[idle_check][0][CFG0_STF_REPS_LSB+:5];
+  assign next_watchdog = cfg_words_r[idle_check][4][CFG4_WATCHDOG_LSB+:16];
   assign next_n        = {{TONE_W{1'b0}}, 1'b1} << next_log2;
 
   always_comb begin
@@ -140,8 +158,8 @@ module fgr_ctl_tables
     next_data  = '0;
     for (int b = 0; b < BUCKETS; b++) begin
       if (int'(next_log2) > b + 5) begin
-        next_nulls = next_nulls + (COUNT_W + 2)'(null_count_r[inactive][b]);
-        next_data  = next_data + (COUNT_W + 2)'(data_count_r[inactive][b]);
+        next_nulls = next_nulls + (COUNT_W + 2)'(null_count_r[idle_check][b]);
+        next_data  = next_data + (COUNT_W + 2)'(data_count_r[idle_check][b]);
       end
     end
   end
@@ -173,7 +191,7 @@ module fgr_ctl_tables
 
   assign half_n   = TONE_W'(next_n >> 1);
   assign mirror_k = TONE_IDX_W'(next_n - (TONE_W + 1)'(build_k_r));
-  assign kind_lo  = tmap_r[inactive][build_k_r[TONE_IDX_W-1:0]].kind;
+  assign kind_lo  = tmap_r[idle_build][build_k_r[TONE_IDX_W-1:0]].kind;
 
   always_comb begin
     kind_hi    = TONE_NULL;
@@ -183,7 +201,7 @@ module fgr_ctl_tables
     end else if (build_k_r == half_n) begin
       entry.kind = ENT_NYQ;
     end else begin
-      kind_hi = tmap_r[inactive][mirror_k].kind;
+      kind_hi = tmap_r[idle_build][mirror_k].kind;
     end
     entry.k       = build_k_r;
     entry.kind_lo = kind_lo;
@@ -224,9 +242,13 @@ module fgr_ctl_tables
   end
 
   // BANK STATE
+  // The bank select fans out to every table read and write. Each group of loads has its own
+  // copy in select_r, and every copy toggles on its own output rather than loading bank_r, so
+  // synthesis keeps them apart and placement can put each near its loads.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bank_r        <= 1'b0;
+      select_r      <= '0;
       commit_pend_r <= 1'b0;
     end else begin
       if (i_commit) begin
@@ -234,6 +256,7 @@ module fgr_ctl_tables
       end else if (i_swap) begin
         commit_pend_r <= 1'b0;
         bank_r        <= ~bank_r;
+        select_r      <= ~select_r;
       end
     end
   end
@@ -248,7 +271,7 @@ module fgr_ctl_tables
   logic      [1:0] tmap_bucket;
 
   assign tmap_new    = i_wdata[5:0];
-  assign old_kind    = tmap_r[inactive][i_tone[TONE_IDX_W-1:0]].kind;
+  assign old_kind    = tmap_r[idle_write][i_tone[TONE_IDX_W-1:0]].kind;
   assign tmap_bucket = bucket_of(i_tone[TONE_W-1:TONE_W-3]);
 
   always_ff @(posedge i_clk) begin
@@ -278,35 +301,35 @@ module fgr_ctl_tables
       end
     end else begin
       if (i_cfg_wr) begin
-        cfg_words_r[inactive][i_cfg_idx] <= i_wdata & CFG_MASK[i_cfg_idx];
+        cfg_words_r[idle_write][i_cfg_idx] <= i_wdata & CFG_MASK[i_cfg_idx];
       end
       if (i_tmpl_wr) begin
-        tmpl_words_r[inactive][i_tmpl_idx] <= i_wdata;
+        tmpl_words_r[idle_write][i_tmpl_idx] <= i_wdata;
       end
       if (i_tmap_wr) begin
-        tmap_r[inactive][i_tone[TONE_IDX_W-1:0]] <= tmap_new;
-        null_count_r[inactive][tmap_bucket] <= null_count_r[inactive][tmap_bucket]
+        tmap_r[idle_write][i_tone[TONE_IDX_W-1:0]] <= tmap_new;
+        null_count_r[idle_write][tmap_bucket] <= null_count_r[idle_write][tmap_bucket]
             + COUNT_W'(tmap_new.kind == TONE_NULL) - COUNT_W'(old_kind == TONE_NULL);
-        data_count_r[inactive][tmap_bucket] <= data_count_r[inactive][tmap_bucket]
+        data_count_r[idle_write][tmap_bucket] <= data_count_r[idle_write][tmap_bucket]
             + COUNT_W'(tmap_new.kind == TONE_DATA) - COUNT_W'(old_kind == TONE_DATA);
       end
       if (i_commit) begin
-        data_tones_r[inactive] <= (TONE_W + 1)'(next_data);
+        data_tones_r[idle_check] <= (TONE_W + 1)'(next_data);
       end
       if (take) begin
-        sched_r[inactive][build_idx_r[ENTRY_W-1:0]] <= entry;
+        sched_r[idle_build][build_idx_r[ENTRY_W-1:0]] <= entry;
       end
       if ((build_r == BUILD_OTHERS) && last_k) begin
-        sc_count_r[inactive]  <= build_idx_r + (ENTRY_W + 1)'(take);
-        sc_pilots_r[inactive] <= build_pilots_r;
+        sc_count_r[idle_build]  <= build_idx_r + (ENTRY_W + 1)'(take);
+        sc_pilots_r[idle_build] <= build_pilots_r;
       end
     end
   end
 
   // FIRMWARE READBACK
-  assign o_cfg_words  = cfg_words_r[inactive];
-  assign o_tmpl_words = tmpl_words_r[inactive];
-  assign o_tmap_word  = DATA_W'(tmap_r[inactive][i_tone[TONE_IDX_W-1:0]]);
+  assign o_cfg_words  = cfg_words_r[idle_write];
+  assign o_tmpl_words = tmpl_words_r[idle_write];
+  assign o_tmap_word  = DATA_W'(tmap_r[idle_write][i_tone[TONE_IDX_W-1:0]]);
 
   // ACTIVE READ PORTS
   function automatic fgr_sched_t sched_at(input logic [ENTRY_W-1:0] addr, input logic bank);
@@ -323,20 +346,20 @@ module fgr_ctl_tables
     return '0;
   endfunction
 
-  assign o_cfg = unpack_cfg(cfg_words_r[bank_r]);
+  assign o_cfg = unpack_cfg(cfg_words_r[select_r[SEL_CFG]]);
   assign o_template = {
-    tmpl_words_r[bank_r][3],
-    tmpl_words_r[bank_r][2],
-    tmpl_words_r[bank_r][1],
-    tmpl_words_r[bank_r][0]
+    tmpl_words_r[select_r[SEL_TEMPLATE]][3],
+    tmpl_words_r[select_r[SEL_TEMPLATE]][2],
+    tmpl_words_r[select_r[SEL_TEMPLATE]][1],
+    tmpl_words_r[select_r[SEL_TEMPLATE]][0]
   };
-  assign o_est_tm = tmap_at(i_est_tm_addr, bank_r);
-  assign o_eq_tm = tmap_at(i_eq_tm_addr, bank_r);
-  assign o_est_sc = sched_at(i_est_sc_addr, bank_r);
-  assign o_eq_sc = sched_at(i_eq_sc_addr, bank_r);
-  assign o_sc_count = sc_count_r[bank_r];
-  assign o_sc_pilots = sc_pilots_r[bank_r];
-  assign o_data_tones = data_tones_r[bank_r];
+  assign o_est_tm = tmap_at(i_est_tm_addr, select_r[SEL_EST_TM]);
+  assign o_eq_tm = tmap_at(i_eq_tm_addr, select_r[SEL_EQ_TM]);
+  assign o_est_sc = sched_at(i_est_sc_addr, select_r[SEL_EST_SC]);
+  assign o_eq_sc = sched_at(i_eq_sc_addr, select_r[SEL_EQ_SC]);
+  assign o_sc_count = sc_count_r[select_r[SEL_COUNTS]];
+  assign o_sc_pilots = sc_pilots_r[select_r[SEL_COUNTS]];
+  assign o_data_tones = data_tones_r[select_r[SEL_COUNTS]];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -353,6 +376,9 @@ module fgr_ctl_tables
 
   a_tmap_kind_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tmap_wr |-> i_wdata[1:0] != 2'b11);
+
+  a_select_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) select_r == {SELECTS{bank_r}});
 
   a_tone_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tmap_wr |-> int'(i_tone) < TONES);
