@@ -537,9 +537,10 @@ window and compares it with the detector's noise floor, held from the burst's
 own qualification. The arithmetic and the clock of the decision are given in the
 control unit's datapath section. In short:
 
-- the energy of data symbol s is the sum of |x|² over the 64 sample times of the
-  four complete 16-sample blocks that end last at or before its window end
-  wend_s, over the chains in chain_mask;
+- the energy of data symbol s sums the squared samples, each component shifted
+  right by four bits first, over the 64 sample times of the four complete
+  16-sample blocks that end last at or before its window end wend_s, and over the
+  chains in chain_mask;
 - the threshold is 16 times the sum of the chains' floors (CHAIN_NF units), about
   2.4 times the mean noise energy over those 64 sample times;
 - a symbol below the threshold is lost, and the burst ends as TRUNCATED with cause
@@ -549,9 +550,10 @@ control unit's datapath section. In short:
   one whose LLRs were all sent;
 - training windows are not checked.
 
-The check holds nothing in the sequencer. The head descriptor keeps its own
-window and search, and the detector stays armed for it while the truncated burst
-drains. The truncated burst releases ``o_agc_hold`` in the clock after the
+The check holds nothing in the sequencer. The descriptor at the head keeps its own
+window and search, and its detector is armed as soon as its window is open and a
+burst slot is free, so with the other slot free the truncated burst delays no
+search. The truncated burst stops asking for the AGC hold in the clock after the
 decision. Its record is ready once the requests of the symbols before the lost
 one have been answered and their beats written, which takes at most two symbol
 periods after the decision, or 2·W if a unit drops a symbol without a request

@@ -8,10 +8,11 @@ AXI4-Stream. The register-level behaviour is specified in the interface document
 timing at the unit's own ports, which the transaction-level model needs to place
 events, and the buffer arithmetic.
 
-The unit is split into five modules: ``fgr_ctl_regs`` (APB decode, counters,
+The unit is split into six modules: ``fgr_ctl_regs`` (APB decode, counters,
 interrupts), ``fgr_ctl_tables`` (banks, commit check, schedule builder),
 ``fgr_ctl_seq`` (queue, sequencer front, symbol admission), ``fgr_ctl_slot`` (one
-per burst slot) and ``fgr_ctl_out`` (LLR buffer and stream).
+per burst slot), ``fgr_ctl_loss`` (signal-loss check) and ``fgr_ctl_out`` (LLR
+buffer and stream).
 
 Sample counter
 --------------
@@ -27,7 +28,12 @@ Comparisons are signed differences modulo 2^32: a ≥ b means
 Tables
 ------
 
-The read ports are combinational and always show the active bank.
+The read ports are combinational and always show the active bank. The bank
+select is held in ten flops, one for each read port group (CFG, template, the two
+tone-map ports, the two schedule ports, the counts) and one each for the commit
+check, the schedule builder and the firmware side. All of them toggle in the
+clock of the swap, so the ports see one select, but no single flop drives every
+table.
 
 ===================  ================================================================
 port                 content
