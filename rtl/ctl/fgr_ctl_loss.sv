@@ -8,18 +8,18 @@ module fgr_ctl_loss
     input logic i_rst_n,
 
     // SAMPLE STREAM
-    input logic              i_fe_vld,
-    input logic [SIDX_W-1:0] i_fe_sidx,
-    input logic              i_fe_last,
-    input logic              i_fe_en,
-    input fgr_cplx_t         i_fe_x,
+    input logic                   i_fe_vld,
+    input logic      [SIDX_W-1:0] i_fe_sidx,
+    input logic                   i_fe_last,
+    input logic                   i_fe_en,
+    input fgr_cplx_t              i_fe_x,
 
     // THRESHOLD
-    input logic [  MAX_CHAINS-1:0]       i_chain_mask,
-    input logic [  NUM_CHAINS-1:0][15:0] i_noise_floor,
-    input logic                          i_capture,
-    input logic [      SLOT_W-1:0]       i_capture_slot,
-    input logic [             3:0]       i_fft_log2,
+    input logic [MAX_CHAINS-1:0]       i_chain_mask,
+    input logic [NUM_CHAINS-1:0][15:0] i_noise_floor,
+    input logic                        i_capture,
+    input logic [    SLOT_W-1:0]       i_capture_slot,
+    input logic [           3:0]       i_fft_log2,
 
     // DATA WINDOWS
     input logic              i_win_vld,
@@ -48,16 +48,16 @@ module fgr_ctl_loss
   localparam int READ_DELAY = 3;  // clocks from a window to its history read
 
   // SQUARES
-  logic signed [ Q_W-1:0] q_re;
-  logic signed [ Q_W-1:0] q_im;
-  logic                   sq_vld_r;
-  logic                   sq_close_r;
-  logic        [SQ_W-1:0] sq_re_r;
-  logic signed [ Q_W-1:0] sq_im_r;
+  logic signed [   Q_W-1:0] q_re;
+  logic signed [   Q_W-1:0] q_im;
+  logic                     sq_vld_r;
+  logic                     sq_close_r;
+  logic        [  SQ_W-1:0] sq_re_r;
+  logic signed [   Q_W-1:0] sq_im_r;
   logic        [BIDX_W-1:0] sq_block_r;
-  logic                   e_vld_r;
-  logic                   e_close_r;
-  logic        [ E_W-1:0] e_r;
+  logic                     e_vld_r;
+  logic                     e_close_r;
+  logic        [   E_W-1:0] e_r;
   logic        [BIDX_W-1:0] e_block_r;
 
   assign q_re = Q_W'(i_fe_x.re >>> 4);
@@ -89,11 +89,11 @@ module fgr_ctl_loss
   end
 
   // BLOCK ENERGIES
-  logic [ BLOCK_W-1:0] acc_r;
-  logic [ BLOCK_W-1:0] acc_sum;
-  logic [ BLOCK_W-1:0] history_r [HISTORY];
-  logic [  BIDX_W-1:0] last_block_r;
-  logic                block_seen_r;
+  logic [BLOCK_W-1:0] acc_r;
+  logic [BLOCK_W-1:0] acc_sum;
+  logic [BLOCK_W-1:0] history_r    [HISTORY];
+  logic [ BIDX_W-1:0] last_block_r;
+  logic               block_seen_r;
 
   assign acc_sum = acc_r + BLOCK_W'(e_r);
 
@@ -143,8 +143,8 @@ module fgr_ctl_loss
   // WINDOW DELAY
   // The history is read three clocks after the window, because the last block of a window
   // that arrives right after its last beat is still in the squaring pipeline.
-  logic                          arrive;
-  logic [READ_DELAY-1:0]         delay_vld_r;
+  logic                              arrive;
+  logic [READ_DELAY-1:0]             delay_vld_r;
   logic [READ_DELAY-1:0][SLOT_W-1:0] delay_slot_r;
   logic [READ_DELAY-1:0][SIDX_W-1:0] delay_wend_r;
 
@@ -163,20 +163,20 @@ module fgr_ctl_loss
   end
 
   // WINDOW ENERGY
-  logic                check;
-  logic [  SLOT_W-1:0] check_slot;
-  logic [SIDX_W-1:0]   check_wend;
-  logic [  BIDX_W-1:0] last_block;
-  logic [  HIST_W-1:0] newest_entry;
-  logic [ BLOCK_W:0]   pair_early;
-  logic [ BLOCK_W:0]   pair_late;
-  logic [SIDX_W-1:0]   window_len;
-  logic                check_vld_r;
-  logic [  SLOT_W-1:0] check_slot_r;
-  logic [SIDX_W-1:0]   check_at_r;
-  logic [SIDX_W-1:0]   check_due_r;
-  logic [ BLOCK_W:0]   early_r;
-  logic [ BLOCK_W:0]   late_r;
+  logic              check;
+  logic [SLOT_W-1:0] check_slot;
+  logic [SIDX_W-1:0] check_wend;
+  logic [BIDX_W-1:0] last_block;
+  logic [HIST_W-1:0] newest_entry;
+  logic [ BLOCK_W:0] pair_early;
+  logic [ BLOCK_W:0] pair_late;
+  logic [SIDX_W-1:0] window_len;
+  logic              check_vld_r;
+  logic [SLOT_W-1:0] check_slot_r;
+  logic [SIDX_W-1:0] check_at_r;
+  logic [SIDX_W-1:0] check_due_r;
+  logic [ BLOCK_W:0] early_r;
+  logic [ BLOCK_W:0] late_r;
 
   assign check = delay_vld_r[READ_DELAY-1];
   assign check_slot = delay_slot_r[READ_DELAY-1];
@@ -214,8 +214,8 @@ module fgr_ctl_loss
   logic                verdict_vld_r;
   logic                verdict_lost_r;
   logic [  SLOT_W-1:0] verdict_slot_r;
-  logic [SIDX_W-1:0]   verdict_at_r;
-  logic [SIDX_W-1:0]   verdict_due_r;
+  logic [  SIDX_W-1:0] verdict_at_r;
+  logic [  SIDX_W-1:0] verdict_due_r;
 
   assign energy = ENERGY_W'(early_r) + ENERGY_W'(late_r);
 
@@ -286,12 +286,16 @@ module fgr_ctl_loss
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_last_block_complete :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    check |-> block_seen_r && ($signed(last_block_r - last_block) >= 0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check |-> block_seen_r && ($signed(
+      last_block_r - last_block
+  ) >= 0));
 
   a_history_holds_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    check |-> ($signed(last_block_r - last_block) <= $signed(BIDX_W'(LAG_MAX))));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check |-> ($signed(
+      last_block_r - last_block
+  ) <= $signed(
+      BIDX_W'(LAG_MAX)
+  )));
 `endif
 
 endmodule

@@ -79,26 +79,26 @@ module fgr_ctl_tables
   } build_e;
 
   // BANK STORAGE
-  logic       [       1:0][        4:0][ DATA_W-1:0] cfg_words_r;
-  logic       [       1:0][        3:0][ DATA_W-1:0] tmpl_words_r;
-  fgr_tmap_t  [       1:0][  TONES-1:0]              tmap_r;
-  fgr_sched_t [       1:0][ENTRIES-1:0]              sched_r;
-  logic       [       1:0][  ENTRY_W:0]              sc_count_r;
-  logic       [       1:0][  ENTRY_W:0]              sc_pilots_r;
-  logic       [       1:0][   TONE_W:0]              data_tones_r;
-  logic       [       1:0][BUCKETS-1:0][COUNT_W-1:0] null_count_r;
-  logic       [       1:0][BUCKETS-1:0][COUNT_W-1:0] data_count_r;
+  logic       [        1:0][        4:0][ DATA_W-1:0] cfg_words_r;
+  logic       [        1:0][        3:0][ DATA_W-1:0] tmpl_words_r;
+  fgr_tmap_t  [        1:0][  TONES-1:0]              tmap_r;
+  fgr_sched_t [        1:0][ENTRIES-1:0]              sched_r;
+  logic       [        1:0][  ENTRY_W:0]              sc_count_r;
+  logic       [        1:0][  ENTRY_W:0]              sc_pilots_r;
+  logic       [        1:0][   TONE_W:0]              data_tones_r;
+  logic       [        1:0][BUCKETS-1:0][COUNT_W-1:0] null_count_r;
+  logic       [        1:0][BUCKETS-1:0][COUNT_W-1:0] data_count_r;
 
-  logic                                              bank_r;
-  logic       [SELECTS-1:0]                          select_r;
-  logic                                              idle_check;
-  logic                                              idle_build;
-  logic                                              idle_write;
-  logic                                              commit_pend_r;
-  build_e                                            build_r;
-  logic       [TONE_W-1:0]                           build_k_r;
-  logic       [ ENTRY_W:0]                           build_idx_r;
-  logic       [ ENTRY_W:0]                           build_pilots_r;
+  logic                                               bank_r;
+  logic       [SELECTS-1:0]                           select_r;
+  logic                                               idle_check;
+  logic                                               idle_build;
+  logic                                               idle_write;
+  logic                                               commit_pend_r;
+  build_e                                             build_r;
+  logic       [ TONE_W-1:0]                           build_k_r;
+  logic       [  ENTRY_W:0]                           build_idx_r;
+  logic       [  ENTRY_W:0]                           build_pilots_r;
 
   assign idle_check = ~select_r[SEL_CHECK];
   assign idle_build = ~select_r[SEL_BUILD];
