@@ -25,38 +25,48 @@ module fgr_cmult #(
   localparam int LATENCY = 2;
 
   localparam int PROD_W = A_W + B_W;
+  localparam int PART_W = PROD_W + 1;  // one operand carries a pre-add bit
   localparam int SUM_W = PROD_W + 1;
   localparam int SHIFTED_W = SUM_W - SHIFT;
   localparam logic signed [SUM_W-1:0] BIAS = (SHIFT > 0) ? (SUM_W'(1) <<< (SHIFT - 1)) : '0;
   localparam logic signed [SHIFTED_W-1:0] OUT_MAX = SHIFTED_W'((64'sd1 <<< (OUT_W - 1)) - 1);
   localparam logic signed [SHIFTED_W-1:0] OUT_MIN = -SHIFTED_W'(64'sd1 <<< (OUT_W - 1));
 
+  // PRE-ADDS
+  // Three products replace four: k = a_re (b_re +- b_im), m1 = b_im (a_re + a_im) and
+  // m2 = b_re (a_im - a_re), so that Re p = k -+ m1 and Im p = k + m2 exactly.
+  logic signed [B_W:0] b_pair;
+  logic signed [A_W:0] a_sum;
+  logic signed [A_W:0] a_diff;
+
+  assign b_pair = i_conj_b ? (B_W + 1)'(i_b_re) - (B_W + 1)'(i_b_im)
+                           : (B_W + 1)'(i_b_re) + (B_W + 1)'(i_b_im);
+  assign a_sum  = (A_W + 1)'(i_a_re) + (A_W + 1)'(i_a_im);
+  assign a_diff = (A_W + 1)'(i_a_im) - (A_W + 1)'(i_a_re);
+
   // PRODUCTS
-  logic signed [PROD_W-1:0] re_re_r;
-  logic signed [PROD_W-1:0] im_im_r;
-  logic signed [PROD_W-1:0] im_re_r;
-  logic signed [PROD_W-1:0] re_im_r;
+  logic signed [PART_W-1:0] k_r;
+  logic signed [PART_W-1:0] m1_r;
+  logic signed [PART_W-1:0] m2_r;
   logic                     conj_r;
   logic                     vld_r;
   logic        [ TAG_W-1:0] tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      re_re_r <= '0;
-      im_im_r <= '0;
-      im_re_r <= '0;
-      re_im_r <= '0;
-      conj_r  <= 1'b0;
-      vld_r   <= 1'b0;
-      tag_r   <= '0;
+      k_r    <= '0;
+      m1_r   <= '0;
+      m2_r   <= '0;
+      conj_r <= 1'b0;
+      vld_r  <= 1'b0;
+      tag_r  <= '0;
     end else begin
-      re_re_r <= PROD_W'(i_a_re) * PROD_W'(i_b_re);
-      im_im_r <= PROD_W'(i_a_im) * PROD_W'(i_b_im);
-      im_re_r <= PROD_W'(i_a_im) * PROD_W'(i_b_re);
-      re_im_r <= PROD_W'(i_a_re) * PROD_W'(i_b_im);
-      conj_r  <= i_conj_b;
-      vld_r   <= i_vld;
-      tag_r   <= i_tag;
+      k_r    <= PART_W'(i_a_re) * PART_W'(b_pair);
+      m1_r   <= PART_W'(i_b_im) * PART_W'(a_sum);
+      m2_r   <= PART_W'(i_b_re) * PART_W'(a_diff);
+      conj_r <= i_conj_b;
+      vld_r  <= i_vld;
+      tag_r  <= i_tag;
     end
   end
 
@@ -68,8 +78,8 @@ module fgr_cmult #(
   logic                        over_re;
   logic                        over_im;
 
-  assign sum_re = conj_r ? SUM_W'(re_re_r) + SUM_W'(im_im_r) : SUM_W'(re_re_r) - SUM_W'(im_im_r);
-  assign sum_im = conj_r ? SUM_W'(im_re_r) - SUM_W'(re_im_r) : SUM_W'(im_re_r) + SUM_W'(re_im_r);
+  assign sum_re = conj_r ? SUM_W'(k_r) + SUM_W'(m1_r) : SUM_W'(k_r) - SUM_W'(m1_r);
+  assign sum_im = SUM_W'(k_r) + SUM_W'(m2_r);
   assign shifted_re = SHIFTED_W'((sum_re + BIAS) >>> SHIFT);
   assign shifted_im = SHIFTED_W'((sum_im + BIAS) >>> SHIFT);
   assign over_re = shifted_re > OUT_MAX || shifted_re < OUT_MIN;

@@ -57,8 +57,26 @@ module fgr_cordic #(
     return int'($floor(gain * (2.0 ** GAIN_F) + 0.5));
   endfunction
 
+  // Signed digits of the gain, 2^k weighted, with no two neighbours non-zero.
+  function automatic logic [GAIN_W:0] gain_digits(int value, bit negative);
+    logic [GAIN_W:0] digits;
+    int rest;
+    int digit;
+    digits = '0;
+    rest = value;
+    for (int k = 0; k <= GAIN_W; k++) begin
+      digit = 0;
+      if (rest % 2 != 0) digit = 2 - (rest % 4);
+      if (negative) digits[k] = (digit < 0);
+      else digits[k] = (digit > 0);
+      rest = (rest - digit) / 2;
+    end
+    return digits;
+  endfunction
+
   localparam table_t ATAN = atan_table();
-  localparam logic signed [GAIN_W-1:0] GAIN_INV = GAIN_W'(inverse_gain());
+  localparam logic [GAIN_W:0] GAIN_ADD = gain_digits(inverse_gain(), 1'b0);
+  localparam logic [GAIN_W:0] GAIN_SUB = gain_digits(inverse_gain(), 1'b1);
   localparam angle_t QUARTER = angle_t'(1) <<< (ZW - 2);
 
   // QUADRANT PRE-ROTATION
@@ -166,6 +184,20 @@ module fgr_cordic #(
   end
 
   // GAIN COMPENSATION
+  // The constant gain is applied as a sum of shifted copies, one per signed digit (seven for
+  // KINV = 79594), so no multiplier is built for it.
+  function automatic logic signed [PROD_W-1:0] scale(data_t value);
+    logic signed [PROD_W-1:0] added;
+    logic signed [PROD_W-1:0] taken;
+    added = '0;
+    taken = '0;
+    for (int k = 0; k <= GAIN_W; k++) begin
+      if (GAIN_ADD[k]) added = added + (PROD_W'(value) <<< k);
+      if (GAIN_SUB[k]) taken = taken + (PROD_W'(value) <<< k);
+    end
+    return added - taken;
+  endfunction
+
   logic signed [PROD_W-1:0] x_prod_r;
   logic signed [PROD_W-1:0] y_prod_r;
   angle_t                   z_prod_r;
@@ -180,8 +212,8 @@ module fgr_cordic #(
       vld_prod_r <= 1'b0;
       tag_prod_r <= '0;
     end else begin
-      x_prod_r   <= PROD_W'(x_r[ITER]) * PROD_W'(GAIN_INV);
-      y_prod_r   <= PROD_W'(y_r[ITER]) * PROD_W'(GAIN_INV);
+      x_prod_r   <= scale(x_r[ITER]);
+      y_prod_r   <= scale(y_r[ITER]);
       z_prod_r   <= z_r[ITER];
       vld_prod_r <= vld_r[ITER];
       tag_prod_r <= tag_r[ITER];

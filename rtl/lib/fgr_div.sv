@@ -26,10 +26,13 @@ module fgr_div #(
   localparam int DIVIDEND_W = NUM_W + FRAC;
   localparam int LIMIT_W = DEN_W + BITS;
   localparam int REM_W = ((DIVIDEND_W > LIMIT_W) ? DIVIDEND_W : LIMIT_W) + 1;
+  localparam int PART_W = DEN_W + 1;  // partial remainder, below twice the divisor
+  localparam int LOW_N = (BITS > 1) ? BITS - 1 : 1;
   localparam logic [BITS-1:0] Q_MAX = '1;
   localparam logic [DEN_W-1:0] DEN_ONE = {{(DEN_W - 1) {1'b0}}, 1'b1};
 
   typedef logic [REM_W-1:0] rem_t;
+  typedef logic [PART_W-1:0] part_t;
 
   // OPERANDS
   logic [NUM_W-1:0] magnitude;
@@ -69,42 +72,45 @@ module fgr_div #(
   assign dividend = rem_t'(magnitude_r) << FRAC;
   assign limit = rem_t'(den_in_r) << BITS;
 
-  rem_t [BITS-1:0]            rem_r;
-  logic [BITS-1:0][DEN_W-1:0] den_r;
-  logic [  BITS:0][ BITS-1:0] q_r;
-  logic [  BITS:0]            neg_r;
-  logic [  BITS:0]            sat_r;
-  logic [  BITS:0]            vld_r;
-  logic [  BITS:0][TAG_W-1:0] tag_r;
+  part_t [BITS-1:0]            part_r;
+  logic  [LOW_N-1:0][BITS-1:0] low_r;  // dividend bits still to come, next one on top
+  logic  [BITS-1:0][DEN_W-1:0] den_r;
+  logic  [  BITS:0][ BITS-1:0] q_r;
+  logic  [  BITS:0]            neg_r;
+  logic  [  BITS:0]            sat_r;
+  logic  [  BITS:0]            vld_r;
+  logic  [  BITS:0][TAG_W-1:0] tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rem_r[0] <= '0;
-      den_r[0] <= DEN_ONE;
-      q_r[0]   <= '0;
-      neg_r[0] <= 1'b0;
-      sat_r[0] <= 1'b0;
-      vld_r[0] <= 1'b0;
-      tag_r[0] <= '0;
+      part_r[0] <= '0;
+      low_r[0]  <= '0;
+      den_r[0]  <= DEN_ONE;
+      q_r[0]    <= '0;
+      neg_r[0]  <= 1'b0;
+      sat_r[0]  <= 1'b0;
+      vld_r[0]  <= 1'b0;
+      tag_r[0]  <= '0;
     end else begin
-      rem_r[0] <= dividend;
-      den_r[0] <= den_in_r;
-      q_r[0]   <= '0;
-      neg_r[0] <= neg_in_r;
-      sat_r[0] <= dividend >= limit;
-      vld_r[0] <= vld_in_r;
-      tag_r[0] <= tag_in_r;
+      part_r[0] <= part_t'(dividend >> (BITS - 1));
+      low_r[0]  <= BITS'(dividend << 1);
+      den_r[0]  <= den_in_r;
+      q_r[0]    <= '0;
+      neg_r[0]  <= neg_in_r;
+      sat_r[0]  <= dividend >= limit;
+      vld_r[0]  <= vld_in_r;
+      tag_r[0]  <= tag_in_r;
     end
   end
 
   // RESTORING STAGES
+  // Stage s decides quotient bit BITS-1-s from the remainder above that bit alone, which is below
+  // twice the divisor unless the quotient saturates, and then the bits are replaced anyway.
   for (genvar s = 0; s < BITS; s++) begin : g_stage
     localparam int J = BITS - 1 - s;  // quotient bit of this stage
-    rem_t trial;
     logic take;
 
-    assign trial = rem_t'(den_r[s]) << J;
-    assign take  = rem_r[s] >= trial;
+    assign take = part_r[s] >= PART_W'(den_r[s]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -123,13 +129,27 @@ module fgr_div #(
     end
 
     if (s + 1 < BITS) begin : g_carry
+      logic [DEN_W-1:0] rest;
+
+      assign rest = take ? DEN_W'(part_r[s] - PART_W'(den_r[s])) : DEN_W'(part_r[s]);
+
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
-          rem_r[s+1] <= '0;
-          den_r[s+1] <= DEN_ONE;
+          part_r[s+1] <= '0;
+          den_r[s+1]  <= DEN_ONE;
         end else begin
-          rem_r[s+1] <= take ? rem_r[s] - trial : rem_r[s];
-          den_r[s+1] <= den_r[s];
+          part_r[s+1] <= {rest, low_r[s][BITS-1]};
+          den_r[s+1]  <= den_r[s];
+        end
+      end
+    end
+
+    if (s + 2 < BITS) begin : g_low
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          low_r[s+1] <= '0;
+        end else begin
+          low_r[s+1] <= low_r[s] << 1;
         end
       end
     end

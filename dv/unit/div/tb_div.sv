@@ -1,4 +1,4 @@
-// Divider test in the default shape and a second one.
+// Divider test in the default shape and three others.
 module tb_div #(
     parameter int NUM_CHAINS   = 4,
     parameter int FFT_LOG2_MAX = 9
@@ -7,10 +7,12 @@ module tb_div #(
   logic i_clk = 1'b0;
   always #5 i_clk = !i_clk;
 
-  int errors[2];
-  int checks[2];
-  int sats[2];
-  logic [1:0] done;
+  localparam int BENCHES = 4;
+
+  int errors[BENCHES];
+  int checks[BENCHES];
+  int sats[BENCHES];
+  logic [BENCHES-1:0] done;
 
   div_bench #(
       .NUM_W(32),
@@ -37,8 +39,40 @@ module tb_div #(
       .o_done(done[1])
   );
 
+  // divisor far narrower than the dividend
+  div_bench #(
+      .NUM_W(32),
+      .DEN_W(16),
+      .Q_W  (25),
+      .FRAC (8)
+  ) u_narrow (
+      .i_clk(i_clk),
+      .o_errors(errors[2]),
+      .o_checks(checks[2]),
+      .o_sats(sats[2]),
+      .o_done(done[2])
+  );
+
+  // reciprocal of a wide divisor
+  div_bench #(
+      .NUM_W(2),
+      .DEN_W(34),
+      .Q_W  (28),
+      .FRAC (44)
+  ) u_reciprocal (
+      .i_clk(i_clk),
+      .o_errors(errors[3]),
+      .o_checks(checks[3]),
+      .o_sats(sats[3]),
+      .o_done(done[3])
+  );
+
   initial begin
-    int seed;
+    int   seed;
+    int   total_errors;
+    int   total_checks;
+    int   total_sats;
+    logic enough;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
@@ -54,12 +88,21 @@ module tb_div #(
         $finish;
       end
     join_any
-    $display("MEASURE div_saturated %0d of %0d", sats[0] + sats[1], checks[0] + checks[1]);
-    if (errors[0] + errors[1] == 0 && checks[0] > 10000 && checks[1] > 10000) begin
-      $display("RESULT PASS %0d quotients exact", checks[0] + checks[1]);
+    total_errors = 0;
+    total_checks = 0;
+    total_sats   = 0;
+    enough       = 1'b1;
+    for (int i = 0; i < BENCHES; i++) begin
+      total_errors += errors[i];
+      total_checks += checks[i];
+      total_sats += sats[i];
+      if (checks[i] <= 10000) enough = 1'b0;
+    end
+    $display("MEASURE div_saturated %0d of %0d", total_sats, total_checks);
+    if (total_errors == 0 && enough) begin
+      $display("RESULT PASS %0d quotients exact", total_checks);
     end else begin
-      $display("RESULT FAIL %0d mismatches in %0d quotients", errors[0] + errors[1],
-               checks[0] + checks[1]);
+      $display("RESULT FAIL %0d mismatches in %0d quotients", total_errors, total_checks);
     end
     $finish;
   end
