@@ -18,8 +18,7 @@ module fgr_cfo_bins
   localparam int TERM_W = PROD_W + 1 - 8;
   localparam int BIN_W = TERM_W + 4;  // 16 terms
   localparam int BIN_SHIFT = 6;
-  localparam int SQ_W = 2 * SAMPLE_W;
-  localparam int ENERGY_W = SQ_W + 4;
+  localparam int ENERGY_W = 2 * SAMPLE_W + 4;
   localparam int NUM_BINS = 4;  // Y0, Y15, Y6, Y9
   localparam logic signed [SAMPLE_W-1:0] ZERO_SAMPLE = '0;
 
@@ -210,20 +209,40 @@ module fgr_cfo_bins
     end
   end
 
-  // energies
-  logic                                 bin4_vld_r;
-  logic                                 bin4_first_r;
-  logic                                 bin4_last_r;
-  logic        [NUM_BINS-1:0][SQ_W-1:0] sq_re_r;
-  logic        [NUM_BINS-1:0][SQ_W-1:0] sq_im_r;
-  logic signed [SAMPLE_W-1:0]           y_re         [NUM_BINS];
-  logic signed [SAMPLE_W-1:0]           y_im         [NUM_BINS];
+  // ENERGY DIFFERENCE
+  // Only the sign of Pe - Me is needed, so each pair of bins gives a difference of squares,
+  // |u|^2 - |v|^2 = (u.re + v.re)(u.re - v.re) + (u.im + v.im)(u.im - v.im), with four multiplies
+  // per chain in place of eight squares.
+  localparam int PAIR_W = SAMPLE_W + 1;
+  localparam int DIFF_W = 2 * PAIR_W;
+
+  logic                                   bin4_vld_r;
+  logic                                   bin4_first_r;
+  logic                                   bin4_last_r;
+  logic signed [SAMPLE_W-1:0]             y_re          [NUM_BINS];
+  logic signed [SAMPLE_W-1:0]             y_im          [NUM_BINS];
+  logic signed [  PAIR_W-1:0]             sum_pair_re   [       2];
+  logic signed [  PAIR_W-1:0]             sum_pair_im   [       2];
+  logic signed [  PAIR_W-1:0]             diff_pair_re  [       2];
+  logic signed [  PAIR_W-1:0]             diff_pair_im  [       2];
+  logic signed [  DIFF_W-1:0]             part_re_r     [       2];
+  logic signed [  DIFF_W-1:0]             part_im_r     [       2];
 
   always_comb begin
     for (int k = 0; k < NUM_BINS; k++) begin
       y_re[k] = SAMPLE_W'(bin3_re_r[k] >>> BIN_SHIFT);
       y_im[k] = SAMPLE_W'(bin3_im_r[k] >>> BIN_SHIFT);
     end
+
+    // Y0 against Y15, then Y9 against Y6
+    sum_pair_re[0]  = PAIR_W'(y_re[0]) + PAIR_W'(y_re[1]);
+    diff_pair_re[0] = PAIR_W'(y_re[0]) - PAIR_W'(y_re[1]);
+    sum_pair_im[0]  = PAIR_W'(y_im[0]) + PAIR_W'(y_im[1]);
+    diff_pair_im[0] = PAIR_W'(y_im[0]) - PAIR_W'(y_im[1]);
+    sum_pair_re[1]  = PAIR_W'(y_re[3]) + PAIR_W'(y_re[2]);
+    diff_pair_re[1] = PAIR_W'(y_re[3]) - PAIR_W'(y_re[2]);
+    sum_pair_im[1]  = PAIR_W'(y_im[3]) + PAIR_W'(y_im[2]);
+    diff_pair_im[1] = PAIR_W'(y_im[3]) - PAIR_W'(y_im[2]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -231,65 +250,58 @@ module fgr_cfo_bins
       bin4_vld_r   <= 1'b0;
       bin4_first_r <= 1'b0;
       bin4_last_r  <= 1'b0;
-      sq_re_r      <= '0;
-      sq_im_r      <= '0;
+      for (int k = 0; k < 2; k++) begin
+        part_re_r[k] <= '0;
+        part_im_r[k] <= '0;
+      end
     end else begin
       bin4_vld_r   <= bin3_vld_r;
       bin4_first_r <= bin3_first_r;
       bin4_last_r  <= bin3_last_r;
-      for (int k = 0; k < NUM_BINS; k++) begin
-        sq_re_r[k] <= unsigned'(SQ_W'(y_re[k] * y_re[k]));
-        sq_im_r[k] <= unsigned'(SQ_W'(y_im[k] * y_im[k]));
+      for (int k = 0; k < 2; k++) begin
+        part_re_r[k] <= DIFF_W'(sum_pair_re[k]) * DIFF_W'(diff_pair_re[k]);
+        part_im_r[k] <= DIFF_W'(sum_pair_im[k]) * DIFF_W'(diff_pair_im[k]);
       end
     end
   end
 
-  logic                bin5_vld_r;
-  logic                bin5_first_r;
-  logic                bin5_last_r;
-  logic [ENERGY_W-1:0] pos_e_r;  // Y0 and Y9, empty near +625 kHz
-  logic [ENERGY_W-1:0] neg_e_r;  // Y15 and Y6, empty near -625 kHz
+  logic                       bin5_vld_r;
+  logic                       bin5_first_r;
+  logic                       bin5_last_r;
+  logic signed [ENERGY_W:0]   excess_r;  // Pe - Me of one chain
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bin5_vld_r   <= 1'b0;
       bin5_first_r <= 1'b0;
       bin5_last_r  <= 1'b0;
-      pos_e_r      <= '0;
-      neg_e_r      <= '0;
+      excess_r     <= '0;
     end else begin
       bin5_vld_r <= bin4_vld_r;
       bin5_first_r <= bin4_first_r;
       bin5_last_r <= bin4_last_r;
-      pos_e_r <= ENERGY_W'(sq_re_r[0]) + ENERGY_W'(sq_im_r[0])
-               + ENERGY_W'(sq_re_r[3]) + ENERGY_W'(sq_im_r[3]);
-      neg_e_r <= ENERGY_W'(sq_re_r[1]) + ENERGY_W'(sq_im_r[1])
-               + ENERGY_W'(sq_re_r[2]) + ENERGY_W'(sq_im_r[2]);
+      excess_r <= (ENERGY_W + 1)'(part_re_r[0]) + (ENERGY_W + 1)'(part_im_r[0])
+                + (ENERGY_W + 1)'(part_re_r[1]) + (ENERGY_W + 1)'(part_im_r[1]);
     end
   end
 
-  logic [ENERGY_W-1:0] pos_tot_r;
-  logic [ENERGY_W-1:0] neg_tot_r;
-  logic [ENERGY_W-1:0] pos_tot_nxt;
-  logic [ENERGY_W-1:0] neg_tot_nxt;
-  logic                amb_pos_r;
-  logic                amb_neg_r;
+  logic signed [ENERGY_W:0] excess_tot_r;
+  logic signed [ENERGY_W:0] excess_tot_nxt;
+  logic                     amb_pos_r;
+  logic                     amb_neg_r;
 
-  assign pos_tot_nxt = (bin5_first_r ? '0 : pos_tot_r) + pos_e_r;
-  assign neg_tot_nxt = (bin5_first_r ? '0 : neg_tot_r) + neg_e_r;
+  assign excess_tot_nxt = (bin5_first_r ? '0 : excess_tot_r) + excess_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pos_tot_r <= '0;
-      neg_tot_r <= '0;
-      amb_pos_r <= 1'b0;
-      amb_neg_r <= 1'b0;
+      excess_tot_r <= '0;
+      amb_pos_r    <= 1'b0;
+      amb_neg_r    <= 1'b0;
     end else if (bin5_vld_r) begin
-      pos_tot_r <= pos_tot_nxt;
-      neg_tot_r <= neg_tot_nxt;
+      excess_tot_r <= excess_tot_nxt;
       if (bin5_last_r) begin
-        amb_pos_r <= pos_tot_nxt < neg_tot_nxt;
-        amb_neg_r <= pos_tot_nxt > neg_tot_nxt;
+        amb_pos_r <= excess_tot_nxt < 0;
+        amb_neg_r <= excess_tot_nxt > 0;
       end
     end
   end

@@ -34,7 +34,6 @@ module fgr_det
   localparam int MAG_W = 41;
   localparam int THR_W = PTOT_W + 8;
   localparam int ACC_W = 40;  // R and L over the qualification stretch
-  localparam int CWT_W = PSUM_W + 8;
   localparam int WACC_W = 48;
   localparam int FLOOR_DOWN = 4;
   localparam int FLOOR_UP = 12;
@@ -115,7 +114,6 @@ module fgr_det
   logic [  PTOT_W:0] t2_p_r;
   logic [PTOT_W-1:0] t2_level_r;
   sum_t t2_cs_re_r, t2_cs_im_r, t2_ls_re_r, t2_ls_im_r;
-  logic [ CWT_W-1:0] t2_cwt_r;
   logic [PSUM_W-1:0] t2_ps_r;
   logic              t2_clip_r;
 
@@ -123,7 +121,6 @@ module fgr_det
   logic              t3_vld_r;
   logic [SIDX_W-1:0] t3_sidx_r;
   logic [ MAG_W-1:0] t3_mag_r;
-  logic [ THR_W-1:0] t3_thr_r;
   logic [  PTOT_W:0] t3_p_r;
   acc_t r_re_r, r_im_r, l_re_r, l_im_r;
   logic      [WACC_W-1:0] w_r;
@@ -139,7 +136,7 @@ module fgr_det
   logic      [   ACC_W:0] t4_mag_r_r;
   logic      [ ACC_W-1:0] t4_ps_r;
   logic                   t4_k_r;
-  fgr_corr_t              t4_r16_r;
+  logic      [       5:0] t4_shift_r;
 
   // CONTROL
   state_e                 state_r;
@@ -191,6 +188,24 @@ module fgr_det
   end
 
   // BEAT 2: PRODUCTS
+  // Each lag product x·conj(v) takes three multiplies. With k = x.re (v.re - v.im),
+  // Re = k + v.im (x.re + x.im) and Im = k + v.re (x.im - x.re).
+  logic signed [SAMPLE_W:0] x_sum, x_diff, x16_pair, x1_pair;
+  prod_t c_common, c_by_im, c_by_re, l_common, l_by_im, l_by_re;
+
+  always_comb begin
+    x_sum    = (SAMPLE_W + 1)'(b1_r.x.re) + (SAMPLE_W + 1)'(b1_r.x.im);
+    x_diff   = (SAMPLE_W + 1)'(b1_r.x.im) - (SAMPLE_W + 1)'(b1_r.x.re);
+    x16_pair = (SAMPLE_W + 1)'(b1_x16_r.re) - (SAMPLE_W + 1)'(b1_x16_r.im);
+    x1_pair  = (SAMPLE_W + 1)'(b1_x1_r.re) - (SAMPLE_W + 1)'(b1_x1_r.im);
+    c_common = prod_t'(b1_r.x.re) * prod_t'(x16_pair);
+    c_by_im  = prod_t'(b1_x16_r.im) * prod_t'(x_sum);
+    c_by_re  = prod_t'(b1_x16_r.re) * prod_t'(x_diff);
+    l_common = prod_t'(b1_r.x.re) * prod_t'(x1_pair);
+    l_by_im  = prod_t'(b1_x1_r.im) * prod_t'(x_sum);
+    l_by_re  = prod_t'(b1_x1_r.re) * prod_t'(x_diff);
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b2_vld_r   <= 1'b0;
@@ -214,10 +229,10 @@ module fgr_det
       b2_en_r <= b1_r.en;
       b2_clip_r <= b1_r.en && b1_r.clip;
       b2_sidx_r <= b1_r.sidx;
-      b2_c_re_r <= prod_t'(b1_r.x.re * b1_x16_r.re) + prod_t'(b1_r.x.im * b1_x16_r.im);
-      b2_c_im_r <= prod_t'(b1_r.x.im * b1_x16_r.re) - prod_t'(b1_r.x.re * b1_x16_r.im);
-      b2_l_re_r <= prod_t'(b1_r.x.re * b1_x1_r.re) + prod_t'(b1_r.x.im * b1_x1_r.im);
-      b2_l_im_r <= prod_t'(b1_r.x.im * b1_x1_r.re) - prod_t'(b1_r.x.re * b1_x1_r.im);
+      b2_c_re_r <= c_common + c_by_im;
+      b2_c_im_r <= c_common + c_by_re;
+      b2_l_re_r <= l_common + l_by_im;
+      b2_l_im_r <= l_common + l_by_re;
       b2_p_r <= $unsigned(PWR_W'(prod_t'(b1_r.x.re * b1_r.x.re) + prod_t'(b1_r.x.im * b1_r.x.im)));
       b2_p16_r <= $unsigned(
           PWR_W'(prod_t'(b1_x16_r.re * b1_x16_r.re) + prod_t'(b1_x16_r.im * b1_x16_r.im))
@@ -343,7 +358,6 @@ module fgr_det
       t2_cs_im_r <= '0;
       t2_ls_re_r <= '0;
       t2_ls_im_r <= '0;
-      t2_cwt_r   <= '0;
       t2_ps_r    <= '0;
       t2_clip_r  <= 1'b0;
       for (int k = 0; k < WIN; k++) begin
@@ -379,10 +393,27 @@ module fgr_det
         t2_cs_im_r <= t1_cs_im_r;
         t2_ls_re_r <= t1_ls_re_r;
         t2_ls_im_r <= t1_ls_im_r;
-        t2_cwt_r   <= CWT_W'(t1_ps_r) * CWT_W'(i_cfg.det_cw);
         t2_ps_r    <= t1_ps_r;
         t2_clip_r  <= t1_clip_r;
       end
+    end
+  end
+
+  // CONFIGURATION PRODUCTS
+  // det_cw·ps(n) is used in the clock after t1 and det_thresh·Λ(n) in the clock after t2. Sample
+  // times are at least four clocks apart, so one multiplier and one register serve both.
+  logic [PTOT_W-1:0] scale_operand;
+  logic [       7:0] scale_factor;
+  logic [ THR_W-1:0] scaled_r;
+
+  assign scale_operand = t1_vld_r ? PTOT_W'(t1_ps_r) : t2_level_r;
+  assign scale_factor  = t1_vld_r ? i_cfg.det_cw : i_cfg.det_thresh;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scaled_r <= '0;
+    end else if (t1_vld_r || t2_vld_r) begin
+      scaled_r <= THR_W'(scale_operand) * THR_W'(scale_factor);
     end
   end
 
@@ -410,7 +441,6 @@ module fgr_det
       t3_vld_r  <= 1'b0;
       t3_sidx_r <= '0;
       t3_mag_r  <= '0;
-      t3_thr_r  <= '0;
       t3_p_r    <= '0;
       r_re_r    <= '0;
       r_im_r    <= '0;
@@ -424,14 +454,13 @@ module fgr_det
       if (t2_vld_r) begin
         t3_sidx_r <= t2_sidx_r;
         t3_mag_r  <= t2_mag;
-        t3_thr_r  <= THR_W'(t2_level_r) * THR_W'(i_cfg.det_thresh);
         t3_p_r    <= t2_p_r;
         if (in_qual) begin
           r_re_r <= (qual_first ? acc_t'(0) : r_re_r) + acc_t'(t2_cs_re_r);
           r_im_r <= (qual_first ? acc_t'(0) : r_im_r) + acc_t'(t2_cs_im_r);
           l_re_r <= (qual_first ? acc_t'(0) : l_re_r) + acc_t'(t2_ls_re_r);
           l_im_r <= (qual_first ? acc_t'(0) : l_im_r) + acc_t'(t2_ls_im_r);
-          w_r    <= (qual_first ? '0 : w_r) + WACC_W'(t2_cwt_r);
+          w_r    <= (qual_first ? '0 : w_r) + WACC_W'(scaled_r);
           ps_acc_r <= (qual_first ? '0 : ps_acc_r) + ACC_W'(t2_ps_r);
           k_r    <= (!qual_first && k_r) || t2_clip_r;
         end
@@ -457,7 +486,7 @@ module fgr_det
   endfunction
 
   always_comb begin
-    t3_above = ({t3_mag_r, 5'b00000} > t3_thr_r) && ({t3_mag_r, 2'b00} > (MAG_W + 2)'(t3_p_r));
+    t3_above = ({t3_mag_r, 5'b00000} > scaled_r) && ({t3_mag_r, 2'b00} > (MAG_W + 2)'(t3_p_r));
     t3_fold_re = r_re_r;
     t3_fold_im = r_im_r;
     t3_width = (signed_width(t3_fold_re) > signed_width(t3_fold_im)) ? signed_width(t3_fold_re) :
@@ -475,7 +504,7 @@ module fgr_det
       t4_mag_r_r <= '0;
       t4_ps_r    <= '0;
       t4_k_r     <= 1'b0;
-      t4_r16_r   <= '0;
+      t4_shift_r <= '0;
     end else begin
       t4_vld_r <= t3_vld_r;
       if (t3_vld_r) begin
@@ -486,13 +515,15 @@ module fgr_det
         t4_mag_r_r  <= approx_mag((ACC_W + 1)'(r_re_r), (ACC_W + 1)'(r_im_r));
         t4_ps_r     <= ps_acc_r;
         t4_k_r      <= k_r;
-        t4_r16_r.re <= CORR_W'(r_re_r >>> t3_shift);
-        t4_r16_r.im <= CORR_W'(r_im_r >>> t3_shift);
+        t4_shift_r  <= t3_shift;
       end
     end
   end
 
   // SAMPLE 4: STATE AND EVENTS
+  // R is not written again until the next sample time reaches t2, so the shift found at t3 is
+  // applied to the held R here, which keeps the width search and the shift in separate clocks.
+  fgr_corr_t r16_scaled;
   logic [6:0] above_total;
   logic plateau_ok;
   logic cw_ok;
@@ -500,6 +531,8 @@ module fgr_det
   logic decide;
 
   always_comb begin
+    r16_scaled.re = CORR_W'(r_re_r >>> t4_shift_r);
+    r16_scaled.im = CORR_W'(r_im_r >>> t4_shift_r);
     above_total = 7'(above_cnt_r) + 7'(t4_above_r);
     plateau_ok = (8'(above_total) >= i_cfg.det_plateau);
     cw_ok = ({t4_mag_l_r, 7'b0} <= t4_w_r);
@@ -547,7 +580,7 @@ module fgr_det
                 pcnt_r    <= '0;
                 o_qual    <= 1'b1;
                 o_r16_vld <= 1'b1;
-                o_r16     <= t4_r16_r;
+                o_r16     <= r16_scaled;
               end else begin
                 state_r <= SEARCH;
                 o_rej   <= 1'b1;
@@ -588,6 +621,10 @@ module fgr_det
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_r16_vld == o_qual);
   a_trig_in_search :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trig |-> $past(state_r) == SEARCH);
+  a_sample_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(t1_vld_r && t2_vld_r));
+  a_r16_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) t4_vld_r |-> $stable({r_re_r, r_im_r}));
   a_qcnt_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) qcnt_r <= LAST_QUAL);
   a_state_legal :
