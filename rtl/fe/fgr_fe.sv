@@ -84,15 +84,18 @@ module fgr_fe
   logic [SQ_W:0] s5_ii_r, s5_qq_r;
   logic signed [ SQ_W:0] s5_iq_r;
   logic                  s5_gate_r;
+  logic        [MOM_W:0] s6_p_r;
+  logic signed [MOM_W:0] s6_m2r_r, s6_m2i_r;
   logic        [MOM_W:0] s7_p_r;
   logic signed [MOM_W:0] s7_m2r_r, s7_m2i_r;
+  logic        [    5:0] s7_lead_r;
   logic [NORM_W-1:0] s8_pn_r;
   logic signed [M2N_W-1:0] s8_m2r_r, s8_m2i_r;
   logic s8_zero_r;
   logic signed [NORM_W+SAMPLE_W:0] s9_wpr_r, s9_wpi_r;
   logic signed [M2N_W-1:0] s9_m2r_r, s9_m2i_r;
   logic s9_zero_r;
-  logic signed [PROD_W-1:0] s11_a_r, s11_b_r, s11_c_r, s11_d_r;
+  logic signed [PROD_W:0] s11_common_r, s11_by_q_r, s11_by_i_r;
   beat_t s11_r;
   logic  s11_vld_r;
   smp_t s11_yi_r, s11_yq_r;
@@ -340,11 +343,13 @@ module fgr_fe
     end
   end
 
-  // STAGE 6: MOMENTS
+  // STAGE 6: MOMENTS AND THEIR COMBINATION
   logic [MOM_W-1:0] s5_ii_old, s5_qq_old;
   logic signed [MOM_W-1:0] s5_iq_old;
   logic signed [MOM_W:0] s5_ii_diff, s5_qq_diff, s5_iq_diff;
   logic s5_update;
+  logic [MOM_W-1:0] s5_ii_new, s5_qq_new;
+  logic signed [MOM_W-1:0] s5_iq_new;
 
   always_comb begin
     s5_ii_old = '0;
@@ -361,6 +366,14 @@ module fgr_fe
     s5_qq_diff = $signed({1'b0, MOM_W'(s5_qq_r) << MOM_FRAC}) - $signed({1'b0, s5_qq_old});
     s5_iq_diff = ((MOM_W + 1)'(s5_iq_r) <<< MOM_FRAC) - (MOM_W + 1)'(s5_iq_old);
     s5_update  = s5_vld_r && s5_r.en && !s5_r.blank && s5_gate_r;
+    s5_ii_new  = s5_ii_old;
+    s5_qq_new  = s5_qq_old;
+    s5_iq_new  = s5_iq_old;
+    if (s5_update) begin
+      s5_ii_new = s5_ii_old + $unsigned(MOM_W'(s5_ii_diff >>> MOM_SHIFT));
+      s5_qq_new = s5_qq_old + $unsigned(MOM_W'(s5_qq_diff >>> MOM_SHIFT));
+      s5_iq_new = s5_iq_old + MOM_W'(s5_iq_diff >>> MOM_SHIFT);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -369,6 +382,9 @@ module fgr_fe
       s6_r     <= '0;
       s6_yi_r  <= '0;
       s6_yq_r  <= '0;
+      s6_p_r   <= '0;
+      s6_m2r_r <= '0;
+      s6_m2i_r <= '0;
       for (int c = 0; c < NUM_CHAINS; c++) begin
         m_ii_r[c] <= '0;
         m_qq_r[c] <= '0;
@@ -379,71 +395,64 @@ module fgr_fe
       s6_r     <= s5_r;
       s6_yi_r  <= s5_yi_r;
       s6_yq_r  <= s5_yq_r;
+      s6_p_r   <= (MOM_W + 1)'(s5_ii_new) + (MOM_W + 1)'(s5_qq_new);
+      s6_m2r_r <= $signed({1'b0, s5_ii_new}) - $signed({1'b0, s5_qq_new});
+      s6_m2i_r <= (MOM_W + 1)'(s5_iq_new) <<< 1;
       for (int c = 0; c < NUM_CHAINS; c++) begin
         if (s5_update && (s5_r.chain == c[CHAIN_W-1:0])) begin
-          m_ii_r[c] <= s5_ii_old + $unsigned(MOM_W'(s5_ii_diff >>> MOM_SHIFT));
-          m_qq_r[c] <= s5_qq_old + $unsigned(MOM_W'(s5_qq_diff >>> MOM_SHIFT));
-          m_iq_r[c] <= s5_iq_old + MOM_W'(s5_iq_diff >>> MOM_SHIFT);
+          m_ii_r[c] <= s5_ii_new;
+          m_qq_r[c] <= s5_qq_new;
+          m_iq_r[c] <= s5_iq_new;
         end
       end
     end
   end
 
-  // STAGE 7: MOMENT COMBINATION
-  logic [MOM_W-1:0] s6_ii, s6_qq;
-  logic signed [MOM_W-1:0] s6_iq;
+  // STAGE 7: LEADING ONE
+  logic [5:0] s6_lead;
 
   always_comb begin
-    s6_ii = '0;
-    s6_qq = '0;
-    s6_iq = '0;
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      if (s6_r.chain == c[CHAIN_W-1:0]) begin
-        s6_ii = m_ii_r[c];
-        s6_qq = m_qq_r[c];
-        s6_iq = m_iq_r[c];
-      end
+    s6_lead = '0;
+    for (int b = 0; b <= MOM_W; b++) begin
+      if (s6_p_r[b]) s6_lead = b[5:0];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s7_vld_r <= 1'b0;
-      s7_r     <= '0;
-      s7_yi_r  <= '0;
-      s7_yq_r  <= '0;
-      s7_p_r   <= '0;
-      s7_m2r_r <= '0;
-      s7_m2i_r <= '0;
+      s7_vld_r  <= 1'b0;
+      s7_r      <= '0;
+      s7_yi_r   <= '0;
+      s7_yq_r   <= '0;
+      s7_p_r    <= '0;
+      s7_m2r_r  <= '0;
+      s7_m2i_r  <= '0;
+      s7_lead_r <= '0;
     end else begin
-      s7_vld_r <= s6_vld_r;
-      s7_r     <= s6_r;
-      s7_yi_r  <= s6_yi_r;
-      s7_yq_r  <= s6_yq_r;
-      s7_p_r   <= (MOM_W + 1)'(s6_ii) + (MOM_W + 1)'(s6_qq);
-      s7_m2r_r <= $signed({1'b0, s6_ii}) - $signed({1'b0, s6_qq});
-      s7_m2i_r <= (MOM_W + 1)'(s6_iq) <<< 1;
+      s7_vld_r  <= s6_vld_r;
+      s7_r      <= s6_r;
+      s7_yi_r   <= s6_yi_r;
+      s7_yq_r   <= s6_yq_r;
+      s7_p_r    <= s6_p_r;
+      s7_m2r_r  <= s6_m2r_r;
+      s7_m2i_r  <= s6_m2i_r;
+      s7_lead_r <= s6_lead;
     end
   end
 
   // STAGE 8: NORMALIZATION
-  logic [5:0] s7_lead;
   logic [NORM_W-1:0] s7_pn;
   logic signed [M2N_W-1:0] s7_m2r, s7_m2i;
 
   always_comb begin
-    s7_lead = '0;
-    for (int b = 0; b <= MOM_W; b++) begin
-      if (s7_p_r[b]) s7_lead = b[5:0];
-    end
-    if (s7_lead >= NORM_TOP) begin
-      s7_pn  = NORM_W'(s7_p_r >> (s7_lead - NORM_TOP));
-      s7_m2r = M2N_W'(s7_m2r_r >>> (s7_lead - NORM_TOP));
-      s7_m2i = M2N_W'(s7_m2i_r >>> (s7_lead - NORM_TOP));
+    if (s7_lead_r >= NORM_TOP) begin
+      s7_pn  = NORM_W'(s7_p_r >> (s7_lead_r - NORM_TOP));
+      s7_m2r = M2N_W'(s7_m2r_r >>> (s7_lead_r - NORM_TOP));
+      s7_m2i = M2N_W'(s7_m2i_r >>> (s7_lead_r - NORM_TOP));
     end else begin
-      s7_pn  = NORM_W'(s7_p_r << (NORM_TOP - s7_lead));
-      s7_m2r = M2N_W'(s7_m2r_r <<< (NORM_TOP - s7_lead));
-      s7_m2i = M2N_W'(s7_m2i_r <<< (NORM_TOP - s7_lead));
+      s7_pn  = NORM_W'(s7_p_r << (NORM_TOP - s7_lead_r));
+      s7_m2r = M2N_W'(s7_m2r_r <<< (NORM_TOP - s7_lead_r));
+      s7_m2i = M2N_W'(s7_m2i_r <<< (NORM_TOP - s7_lead_r));
     end
   end
 
@@ -575,7 +584,10 @@ module fgr_fe
   // STAGE 11: CORRECTION PRODUCTS
   // The correction sits after the coefficient update, so every sample uses the coefficient of its
   // own moments. An earlier tap would make the result depend on the strobe spacing.
+  // Three multiplies give w·conj(y). With k = wpI (yI - yQ), the real part is k + yQ (wpI + wpQ)
+  // and the imaginary part is k + yI (wpQ - wpI).
   smp_t s10_wp_re, s10_wp_im;
+  logic signed [SAMPLE_W:0] s10_w_sum, s10_w_diff, s10_y_diff;
 
   always_comb begin
     s10_wp_re = '0;
@@ -586,6 +598,9 @@ module fgr_fe
         s10_wp_im = wp_im_r[c];
       end
     end
+    s10_w_sum  = (SAMPLE_W + 1)'(s10_wp_re) + (SAMPLE_W + 1)'(s10_wp_im);
+    s10_w_diff = (SAMPLE_W + 1)'(s10_wp_im) - (SAMPLE_W + 1)'(s10_wp_re);
+    s10_y_diff = (SAMPLE_W + 1)'(s10_yi_r) - (SAMPLE_W + 1)'(s10_yq_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -594,19 +609,17 @@ module fgr_fe
       s11_r     <= '0;
       s11_yi_r  <= '0;
       s11_yq_r  <= '0;
-      s11_a_r   <= '0;
-      s11_b_r   <= '0;
-      s11_c_r   <= '0;
-      s11_d_r   <= '0;
+      s11_common_r <= '0;
+      s11_by_q_r   <= '0;
+      s11_by_i_r   <= '0;
     end else begin
       s11_vld_r <= s10_vld_r;
       s11_r     <= s10_r;
       s11_yi_r  <= s10_yi_r;
       s11_yq_r  <= s10_yq_r;
-      s11_a_r   <= s10_wp_re * s10_yi_r;
-      s11_b_r   <= s10_wp_im * s10_yq_r;
-      s11_c_r   <= s10_wp_im * s10_yi_r;
-      s11_d_r   <= s10_wp_re * s10_yq_r;
+      s11_common_r <= (PROD_W + 1)'(s10_wp_re) * (PROD_W + 1)'(s10_y_diff);
+      s11_by_q_r   <= (PROD_W + 1)'(s10_yq_r) * (PROD_W + 1)'(s10_w_sum);
+      s11_by_i_r   <= (PROD_W + 1)'(s10_yi_r) * (PROD_W + 1)'(s10_w_diff);
     end
   end
 
@@ -621,8 +634,8 @@ module fgr_fe
   endfunction
 
   always_comb begin
-    s11_sum_re = (PROD_W + 1)'(s11_a_r) + (PROD_W + 1)'(s11_b_r) + (PROD_W + 1)'(1 << 14);
-    s11_sum_im = (PROD_W + 1)'(s11_c_r) - (PROD_W + 1)'(s11_d_r) + (PROD_W + 1)'(1 << 14);
+    s11_sum_re = s11_common_r + s11_by_q_r + (PROD_W + 1)'(1 << 14);
+    s11_sum_im = s11_common_r + s11_by_i_r + (PROD_W + 1)'(1 << 14);
     s11_z_re   = (SAMPLE_W + 3)'(s11_yi_r) + (SAMPLE_W + 3)'(s11_sum_re >>> 15);
     s11_z_im   = (SAMPLE_W + 3)'(s11_yq_r) + (SAMPLE_W + 3)'(s11_sum_im >>> 15);
   end
