@@ -139,7 +139,9 @@ Steps
    x' = x + (y >>> i), y' = y - (x >>> i), z' = z + A(i). x and y never overflow
    XW bits.
 
-3. Gain (one clock). px = x · KINV and py = y · KINV, exact.
+3. Gain (one clock). px = x · KINV and py = y · KINV, exact. KINV is a constant, so
+   each product is built as a sum of shifted copies of x, one per digit of its
+   signed-digit form (seven digits for 79594), and no multiplier is needed.
 
 4. Output (one clock). o_x = sat_DATA_W((px + 2^20) >>> 21), and the same for
    o_y from py, which rounds half up. o_z = ((z + 8) >>> 4) modulo 2^ANGLE_W.
@@ -182,9 +184,17 @@ never produced.
 The pipeline is one input clock (|num| and d), one clock that compares
 |num| · 2^FRAC with d · 2^(Q_W-1) for saturation, Q_W-1 restoring stages that each
 decide one quotient bit from the most significant down, and one clock that applies
-the sign and the saturation. ``make test TEST=div`` checks every quotient against
-integer division in the testbench, for the default shape and for NUM_W 40,
-DEN_W 24, Q_W 18, FRAC 14.
+the sign and the saturation.
+
+A stage that decides bit j only needs the part of the remainder above bit j, which is
+below 2·d whenever the quotient does not saturate. Each stage therefore compares and
+subtracts DEN_W + 1 bits, and the dividend bits below j wait in a shift register
+until their stage. When the quotient saturates the stages may lose high bits, but
+their result is replaced by the saturated value.
+
+``make test TEST=div`` checks every quotient against integer division in the
+testbench, for the default shape and for three more given
+as (NUM_W, DEN_W, Q_W, FRAC): (40, 24, 18, 14), (32, 16, 25, 8) and (2, 34, 28, 44).
 
 Complex multiplier
 ------------------
@@ -195,8 +205,17 @@ returns
    o_re = sat_OUT_W((Re p + 2^(SHIFT-1)) >>> SHIFT)
 
 and the same for o_im, which rounds half up. With SHIFT = 0 no rounding term is
-added. ``o_sat`` is set when either part was clamped. The four real products are
-formed in the first clock from the input ports and registered, so the caller
-should drive the inputs from registers. The sums, rounding and clamp take the
-second clock. ``make test TEST=cmult`` checks every product for the default shape
-and for (18, 12, 20, 10) and (8, 8, 12, 0) as (A_W, B_W, OUT_W, SHIFT).
+added. ``o_sat`` is set when either part was clamped. The products are formed in
+the first clock from the input ports and registered, so the caller should drive
+the inputs from registers. The sums, rounding and clamp take the second clock.
+
+Three multiplies are used instead of four. With c = conj(b) when ``i_conj_b`` is
+set and c = b otherwise, the first clock forms
+
+   k = a_re · (c_re + c_im), m1 = c_im · (a_re + a_im), m2 = c_re · (a_im - a_re)
+
+and the second takes Re p = k - m1 and Im p = k + m2. Each pre-add widens one
+operand by a bit, and the results are exact.
+
+``make test TEST=cmult`` checks every product for the default shape and for
+(18, 12, 20, 10) and (8, 8, 12, 0) as (A_W, B_W, OUT_W, SHIFT).
