@@ -154,8 +154,13 @@ bits) and ``e = y.re² + y.im²``. Over the enabled chains of the block:
 - ``Me = sum of e(Y15) + e(Y6)``, empty if the CFO is near -625 kHz
 
 The test says positive when ``Pe < Me``, negative when ``Pe > Me``, and nothing on a
-tie. A block's result is kept from BIN_LAT = 6 clocks after its last beat (sample
-time 16j+15, ``last`` set) until the next block replaces it, and i_r16_vld uses the
+tie. Only the sign of Pe - Me is used, so the RTL forms it per chain from
+differences of squares, e(Y0) - e(Y15) = (y0.re + y15.re)(y0.re - y15.re) +
+(y0.im + y15.im)(y0.im - y15.im) and likewise for Y9 against Y6. The decision is the
+same, with four multiplies per chain in place of eight.
+
+A block's result is kept from BIN_LAT = 6 clocks after its last beat (sample time
+16j+15, ``last`` set) until the next block replaces it, and i_r16_vld uses the
 result held in its clock. With det's event latency of 7 clocks this is the last
 block that ends at or before the qualification sample time t+48, which lies
 inside the STF.
