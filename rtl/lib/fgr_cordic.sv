@@ -147,14 +147,25 @@ module fgr_cordic #(
   end
 
   for (genvar i = 0; i < ITER; i++) begin : g_stage
-    logic  up;
-    data_t x_shift;
-    data_t y_shift;
+    logic          up;
+    data_t         x_shift;
+    data_t         y_shift;
+    logic [XW-1:0] x_term;
+    logic [XW-1:0] y_term;
+    data_t         x_next;
+    data_t         y_next;
 
     // Counter-clockwise when the residual angle is positive or y is negative
-    assign up = vector_r[i] ? (y_r[i] < 0) : (z_r[i] >= 0);
+    assign up = vector_r[i] ? y_r[i][XW-1] : !z_r[i][ZW-1];
     assign x_shift = x_r[i] >>> i;
     assign y_shift = y_r[i] >>> i;
+
+    // One adder each for x and y. A subtraction adds the inverted term, and its carry-in rides
+    // in an extra low bit that is set on both operands and dropped from the sum.
+    assign x_term = up ? ~y_shift : y_shift;
+    assign y_term = up ? x_shift : ~x_shift;
+    assign x_next = XW'(({x_r[i], 1'b1} + {x_term, up}) >> 1);
+    assign y_next = XW'(({y_r[i], 1'b1} + {y_term, !up}) >> 1);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -164,8 +175,8 @@ module fgr_cordic #(
         vld_r[i+1] <= 1'b0;
         tag_r[i+1] <= '0;
       end else begin
-        x_r[i+1]   <= up ? x_r[i] - y_shift : x_r[i] + y_shift;
-        y_r[i+1]   <= up ? y_r[i] + x_shift : y_r[i] - x_shift;
+        x_r[i+1]   <= x_next;
+        y_r[i+1]   <= y_next;
         z_r[i+1]   <= up ? z_r[i] - angle_t'(ATAN[i]) : z_r[i] + angle_t'(ATAN[i]);
         vld_r[i+1] <= vld_r[i];
         tag_r[i+1] <= tag_r[i];

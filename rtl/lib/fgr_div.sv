@@ -108,9 +108,12 @@ module fgr_div #(
   // twice the divisor unless the quotient saturates, and then the bits are replaced anyway.
   for (genvar s = 0; s < BITS; s++) begin : g_stage
     localparam int J = BITS - 1 - s;  // quotient bit of this stage
-    logic take;
+    logic [PART_W:0] trial;
+    logic            take;
 
-    assign take = part_r[s] >= PART_W'(den_r[s]);
+    // The borrow of the trial subtraction is the comparison, so no comparator is built.
+    assign trial = {1'b0, part_r[s]} - (PART_W + 1)'(den_r[s]);
+    assign take  = !trial[PART_W];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -131,7 +134,7 @@ module fgr_div #(
     if (s + 1 < BITS) begin : g_carry
       logic [DEN_W-1:0] rest;
 
-      assign rest = take ? DEN_W'(part_r[s] - PART_W'(den_r[s])) : DEN_W'(part_r[s]);
+      assign rest = take ? trial[DEN_W-1:0] : part_r[s][DEN_W-1:0];
 
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
