@@ -97,8 +97,12 @@ PLATEAU  at the first n that is not above threshold, or at n = t+48+256,
          pulse o_stf_end_vld with ``o_stf_end = n - 8`` and go to SEARCH
 =======  ===================================================================
 
-i_arm is used only in SEARCH. A rejected trigger is back in search at t+49, so a new
-trigger can come one sample time after o_rej, well inside REARM_MAX = 64. Only one
+i_arm is used only in SEARCH. The value that applies to sample time n is the one in
+the clock two clocks after the first beat of n is on i_cs. fgr_ctl opens and closes
+its window from the sample index of the same beats, two clocks after the beat, so
+the detector is armed for exactly the sample times of the window and its grace.
+A rejected trigger is back in search at t+49, so a new trigger can come one sample
+time after o_rej, well inside REARM_MAX = 64. Only one
 trigger is open at a time, and the floors hold from the trigger until the detector
 is back in search.
 
@@ -197,10 +201,16 @@ trigger offset t - s0 at 6 dB                     20 to 25        -4 to 28
 o_stf_end - (s0+128) at 6 dB                      -5 to 1         -6 to 7
 CW, 20,000 samples: qualified                     0               0
 CW: rejection to next trigger                     1 sample        1 sample
+CW, i_arm rising at each clock phase: triggers    8 of 8          8 of 8
 clipped bursts (18000 LSB rms): qualified         0 of 5          0 of 5
 reset during a qualification, next burst          qualified       qualified
 false detections in 240,000 samples               0               0
 ================================================  ==============  ==============
+
+The i_arm case raises i_arm under a CW eight times, each round one clock later
+against the sample times, so every clock of the four-clock sample period is met
+twice. The model places each trigger at the first sample time that is armed by the
+i_arm rule given with the states.
 
 The false-detection run is 200,000 samples of noise, 20,000 of CW and 20,000 of
 noise clipped at the rails. Two longer runs were made once with plusargs. The

@@ -85,6 +85,7 @@ module fgr_det
   logic [SIDX_W-1:0] b2_sidx_r;
   prod_t b2_c_re_r, b2_c_im_r, b2_l_re_r, b2_l_im_r;
   logic [PWR_W-1:0] b2_p_r, b2_p16_r;
+  logic b2_arm_r;  // i_arm taken with the first beat
 
   // BEAT ACCUMULATION
   logic [PC_W-1:0] pc_r[NUM_CHAINS];
@@ -100,6 +101,7 @@ module fgr_det
   logic [    PSUM_W-1:0] t1_ps_r;
   logic                  t1_clip_r;
   logic [NUM_CHAINS-1:0] t1_en_r;
+  logic                  t1_arm_r;
   logic [      PC_W-1:0] t1_pc_r     [NUM_CHAINS];
   sum_t                  cs_line_re_r[       WIN];
   sum_t                  cs_line_im_r[       WIN];
@@ -116,12 +118,14 @@ module fgr_det
   sum_t t2_cs_re_r, t2_cs_im_r, t2_ls_re_r, t2_ls_im_r;
   logic [PSUM_W-1:0] t2_ps_r;
   logic              t2_clip_r;
+  logic              t2_arm_r;
 
   // SAMPLE STAGE 3
   logic              t3_vld_r;
   logic [SIDX_W-1:0] t3_sidx_r;
   logic [ MAG_W-1:0] t3_mag_r;
   logic [  PTOT_W:0] t3_p_r;
+  logic              t3_arm_r;
   acc_t r_re_r, r_im_r, l_re_r, l_im_r;
   logic      [WACC_W-1:0] w_r;
   logic      [ ACC_W-1:0] ps_acc_r;
@@ -136,6 +140,7 @@ module fgr_det
   logic      [   ACC_W:0] t4_mag_r_r;
   logic      [ ACC_W-1:0] t4_ps_r;
   logic                   t4_k_r;
+  logic                   t4_arm_r;
   logic      [       5:0] t4_shift_r;
 
   // CONTROL
@@ -221,6 +226,7 @@ module fgr_det
       b2_l_im_r  <= '0;
       b2_p_r     <= '0;
       b2_p16_r   <= '0;
+      b2_arm_r   <= 1'b0;
     end else begin
       b2_vld_r <= b1_vld_r;
       b2_chain_r <= b1_r.chain;
@@ -237,6 +243,10 @@ module fgr_det
       b2_p16_r <= $unsigned(
           PWR_W'(prod_t'(b1_x16_r.re * b1_x16_r.re) + prod_t'(b1_x16_r.im * b1_x16_r.im))
       );
+
+      // The window in fgr_ctl follows the beats on i_cs by two clocks, so i_arm is taken here,
+      // two clocks after the first beat of a sample time, and carried with that sample.
+      if (b1_vld_r && b1_r.first) b2_arm_r <= i_arm;
     end
   end
 
@@ -283,6 +293,7 @@ module fgr_det
       t1_ps_r    <= '0;
       t1_clip_r  <= 1'b0;
       t1_en_r    <= '0;
+      t1_arm_r   <= 1'b0;
       for (int c = 0; c < NUM_CHAINS; c++) begin
         pc_r[c]    <= '0;
         t1_pc_r[c] <= '0;
@@ -310,6 +321,7 @@ module fgr_det
         t1_ps_r    <= b2_ps;
         t1_clip_r  <= b2_clip_any;
         t1_en_r    <= b2_en_mask;
+        t1_arm_r   <= b2_arm_r;
         for (int c = 0; c < NUM_CHAINS; c++) begin
           t1_pc_r[c] <= (b2_chain_r == c[CHAIN_W-1:0]) ? b2_pc_new : pc_r[c];
         end
@@ -360,6 +372,7 @@ module fgr_det
       t2_ls_im_r <= '0;
       t2_ps_r    <= '0;
       t2_clip_r  <= 1'b0;
+      t2_arm_r   <= 1'b0;
       for (int k = 0; k < WIN; k++) begin
         cs_line_re_r[k] <= '0;
         cs_line_im_r[k] <= '0;
@@ -395,6 +408,7 @@ module fgr_det
         t2_ls_im_r <= t1_ls_im_r;
         t2_ps_r    <= t1_ps_r;
         t2_clip_r  <= t1_clip_r;
+        t2_arm_r   <= t1_arm_r;
       end
     end
   end
@@ -442,6 +456,7 @@ module fgr_det
       t3_sidx_r <= '0;
       t3_mag_r  <= '0;
       t3_p_r    <= '0;
+      t3_arm_r  <= 1'b0;
       r_re_r    <= '0;
       r_im_r    <= '0;
       l_re_r    <= '0;
@@ -455,6 +470,7 @@ module fgr_det
         t3_sidx_r <= t2_sidx_r;
         t3_mag_r  <= t2_mag;
         t3_p_r    <= t2_p_r;
+        t3_arm_r  <= t2_arm_r;
         if (in_qual) begin
           r_re_r <= (qual_first ? acc_t'(0) : r_re_r) + acc_t'(t2_cs_re_r);
           r_im_r <= (qual_first ? acc_t'(0) : r_im_r) + acc_t'(t2_cs_im_r);
@@ -505,6 +521,7 @@ module fgr_det
       t4_ps_r    <= '0;
       t4_k_r     <= 1'b0;
       t4_shift_r <= '0;
+      t4_arm_r   <= 1'b0;
     end else begin
       t4_vld_r <= t3_vld_r;
       if (t3_vld_r) begin
@@ -516,6 +533,7 @@ module fgr_det
         t4_ps_r     <= ps_acc_r;
         t4_k_r      <= k_r;
         t4_shift_r  <= t3_shift;
+        t4_arm_r    <= t3_arm_r;
       end
     end
   end
@@ -563,7 +581,7 @@ module fgr_det
       if (t4_vld_r) begin
         case (state_r)
           SEARCH: begin
-            if (i_arm && t4_above_r) begin
+            if (t4_arm_r && t4_above_r) begin
               state_r      <= QUAL;
               qcnt_r       <= '0;
               above_cnt_r  <= '0;

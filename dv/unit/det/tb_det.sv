@@ -143,6 +143,15 @@ module tb_det #(
   logic   k_flag;
   longint sidx = 0;
 
+  // arm of a sample time, as in the clock two clocks after its first beat
+  logic first_d1 = 1'b0, first_d2 = 1'b0, arm_taken = 1'b0;
+
+  always @(posedge clk) begin
+    first_d1 <= cs_vld && cs.first;
+    first_d2 <= first_d1;
+    if (first_d2) arm_taken <= arm;
+  end
+
   function automatic longint mag(longint re, longint im);
     longint a, b;
     a = (re < 0) ? -re : re;
@@ -230,7 +239,7 @@ module tb_det #(
     ev.r16_im = 0;
     case (state)
       0: begin
-        if (arm && above) begin
+        if (arm_taken && above) begin
           state = 1;
           qcount = 0;
           above_count = 0;
@@ -302,6 +311,7 @@ module tb_det #(
   task automatic drive_sample(real x_re[NUM_CHAINS], real x_im[NUM_CHAINS]);
     longint q_re[NUM_CHAINS], q_im[NUM_CHAINS];
     logic clip[NUM_CHAINS];
+    int unsigned last_cyc;
     for (int c = 0; c < NUM_CHAINS; c++) begin
       q_re[c] = longint'(x_re[c]);
       q_im[c] = longint'(x_im[c]);
@@ -332,11 +342,12 @@ module tb_det #(
       @(posedge clk);
     end
     // the last beat is sampled by the unit at this edge
-    model_sample(q_re, q_im, clip, cyc);
+    last_cyc = cyc;
     if (NUM_CHAINS < 4) begin
       cs_vld <= 1'b0;
       repeat (4 - NUM_CHAINS) @(posedge clk);
     end
+    model_sample(q_re, q_im, clip, last_cyc);
   endtask
 
   // SCENARIOS
@@ -665,6 +676,31 @@ module tb_det #(
     end
     if (n_rej == 0 || rearm_max > REARM_MAX) begin
       $display("ERROR CW rejects %0d, rearm %0d", n_rej, rearm_max);
+      errors++;
+    end
+
+    // arm rising at every clock of a sample time, under a CW that stays above threshold
+    // The arm edges fall on the negative clock edge, and each round is 273 clocks long, so the
+    // rise moves one clock against the sample times per round.
+    count_trig = n_trig;
+    fork
+      begin
+        @(negedge clk) arm = 1'b0;
+        repeat (8) begin
+          repeat (241) @(posedge clk);
+          @(negedge clk) arm = 1'b1;
+          repeat (32) @(posedge clk);
+          @(negedge clk) arm = 1'b0;
+        end
+      end
+    join_none
+    cw_samples(8 * 69, SIGNAL_RMS, 0.0731);
+    noise_samples(GAP);
+    idle();
+    arm = 1'b1;
+    $display("MEASURE arm_edge_triggers %0d of 8", n_trig - count_trig);
+    if (n_trig - count_trig != 8) begin
+      $display("ERROR arm edges gave %0d triggers", n_trig - count_trig);
       errors++;
     end
 
