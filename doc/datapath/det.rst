@@ -128,6 +128,16 @@ The trigger qualifies when all four hold:
 We added the periodic rule after the single-chain build qualified one noise trigger
 in 4.8 million samples with the other three rules alone.
 
+A tone that holds both threshold rules true on its own triggers the detector every
+49 sample times, and the CW rule rejects each of these triggers. When a burst starts
+under such a tone, the stretch that reaches into the STF holds mostly STF power, so
+it passes the plateau and CW rules although its trigger came from the tone. Only
+the periodic rule then limits how early the trigger can be. It needs more than
+about 32 STF samples in the stretch, so the trigger can come up to about 16 sample
+times before the STF and its estimated start up to about 48 sample times before it.
+The CW rule looks only at the stretch after the trigger and does not reject this
+case.
+
 R16 is R scaled to 24 bits by the smallest right shift that makes both components
 fit. With w the number of bits that the wider of the two needs as a signed value,
 ``o_r16 = R >> max(0, w - 24)`` per component.
