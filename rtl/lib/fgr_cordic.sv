@@ -57,8 +57,26 @@ module fgr_cordic #(
     return int'($floor(gain * (2.0 ** GAIN_F) + 0.5));
   endfunction
 
+  // Signed digits of the gain, 2^k weighted, with no two neighbours non-zero.
+  function automatic logic [GAIN_W:0] gain_digits(int value, bit negative);
+    logic [GAIN_W:0] digits;
+    int rest;
+    int digit;
+    digits = '0;
+    rest = value;
+    for (int k = 0; k <= GAIN_W; k++) begin
+      digit = 0;
+      if (rest % 2 != 0) digit = 2 - (rest % 4);
+      if (negative) digits[k] = (digit < 0);
+      else digits[k] = (digit > 0);
+      rest = (rest - digit) / 2;
+    end
+    return digits;
+  endfunction
+
   localparam table_t ATAN = atan_table();
-  localparam logic signed [GAIN_W-1:0] GAIN_INV = GAIN_W'(inverse_gain());
+  localparam logic [GAIN_W:0] GAIN_ADD = gain_digits(inverse_gain(), 1'b0);
+  localparam logic [GAIN_W:0] GAIN_SUB = gain_digits(inverse_gain(), 1'b1);
   localparam angle_t QUARTER = angle_t'(1) <<< (ZW - 2);
 
   // QUADRANT PRE-ROTATION
@@ -129,14 +147,25 @@ module fgr_cordic #(
   end
 
   for (genvar i = 0; i < ITER; i++) begin : g_stage
-    logic  up;
-    data_t x_shift;
-    data_t y_shift;
+    logic          up;
+    data_t         x_shift;
+    data_t         y_shift;
+    logic [XW-1:0] x_term;
+    logic [XW-1:0] y_term;
+    data_t         x_next;
+    data_t         y_next;
 
     // Counter-clockwise when the residual angle is positive or y is negative
-    assign up = vector_r[i] ? (y_r[i] < 0) : (z_r[i] >= 0);
+    assign up = vector_r[i] ? y_r[i][XW-1] : !z_r[i][ZW-1];
     assign x_shift = x_r[i] >>> i;
     assign y_shift = y_r[i] >>> i;
+
+    // One adder each for x and y. A subtraction adds the inverted term, and its carry-in rides
+    // in an extra low bit that is set on both operands and dropped from the sum.
+    assign x_term = up ? ~y_shift : y_shift;
+    assign y_term = up ? x_shift : ~x_shift;
+    assign x_next = XW'(({x_r[i], 1'b1} + {x_term, up}) >> 1);
+    assign y_next = XW'(({y_r[i], 1'b1} + {y_term, !up}) >> 1);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -146,8 +175,8 @@ module fgr_cordic #(
         vld_r[i+1] <= 1'b0;
         tag_r[i+1] <= '0;
       end else begin
-        x_r[i+1]   <= up ? x_r[i] - y_shift : x_r[i] + y_shift;
-        y_r[i+1]   <= up ? y_r[i] + x_shift : y_r[i] - x_shift;
+        x_r[i+1]   <= x_next;
+        y_r[i+1]   <= y_next;
         z_r[i+1]   <= up ? z_r[i] - angle_t'(ATAN[i]) : z_r[i] + angle_t'(ATAN[i]);
         vld_r[i+1] <= vld_r[i];
         tag_r[i+1] <= tag_r[i];
@@ -166,6 +195,20 @@ module fgr_cordic #(
   end
 
   // GAIN COMPENSATION
+  // The constant gain is applied as a sum of shifted copies, one per signed digit (seven for
+  // KINV = 79594), so no multiplier is built for it.
+  function automatic logic signed [PROD_W-1:0] scale(data_t value);
+    logic signed [PROD_W-1:0] added;
+    logic signed [PROD_W-1:0] taken;
+    added = '0;
+    taken = '0;
+    for (int k = 0; k <= GAIN_W; k++) begin
+      if (GAIN_ADD[k]) added = added + (PROD_W'(value) <<< k);
+      if (GAIN_SUB[k]) taken = taken + (PROD_W'(value) <<< k);
+    end
+    return added - taken;
+  endfunction
+
   logic signed [PROD_W-1:0] x_prod_r;
   logic signed [PROD_W-1:0] y_prod_r;
   angle_t                   z_prod_r;
@@ -180,8 +223,8 @@ module fgr_cordic #(
       vld_prod_r <= 1'b0;
       tag_prod_r <= '0;
     end else begin
-      x_prod_r   <= PROD_W'(x_r[ITER]) * PROD_W'(GAIN_INV);
-      y_prod_r   <= PROD_W'(y_r[ITER]) * PROD_W'(GAIN_INV);
+      x_prod_r   <= scale(x_r[ITER]);
+      y_prod_r   <= scale(y_r[ITER]);
       z_prod_r   <= z_r[ITER];
       vld_prod_r <= vld_r[ITER];
       tag_prod_r <= tag_r[ITER];
