@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Usage: dv/mutants/draw.sh [PER_CLASS]
+# Usage: dv/mutants/draw.sh [PER_CLASS [CLASS]]
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -7,6 +7,7 @@ dir=dv/mutants
 table=$dir/table.tsv
 source=$dir/random_source.bin
 per_class=${1:-15}
+classes=${2:-control datapath}
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
@@ -41,7 +42,7 @@ awk -F'\t' 'FILENAME == ARGV[1] { drawn[$1 "\t" $2] = 1; next } !(($2 "\t" $4) i
 
 # DRAW
 last=$(awk -F'\t' '!/^#/ {sub(/^m/, "", $1); if ($1 + 0 > n) n = $1 + 0} END {print n + 0}' "$table")
-for class in control datapath; do
+for class in $classes; do
   awk -F'\t' -v class=$class '$1 == class' "$work/open.tsv" \
     | shuf -n "$per_class" --random-source="$source"
 done | while IFS=$'\t' read -r class file line old new test; do

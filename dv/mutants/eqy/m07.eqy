@@ -2,12 +2,12 @@
 # e2_first are read only under e2_vld, so the first and valid flags are left unmatched and
 # the accumulator partitions are proved by induction
 [gold]
-read_slang @GOLD@/rtl/pkg/fgr_pkg.sv @GOLD@/rtl/lib/sram/*.sv @GOLD@/rtl/lib/fgr_ram_2p.sv @GOLD@/rtl/lib/fgr_div.sv @GOLD@/rtl/eq/fgr_eq_solve.sv --top fgr_eq_solve -D SYNTHESIS
+read_slang @GOLD@/rtl/pkg/fgr_pkg.sv @GOLD@/rtl/lib/sram/*.sv @GOLD@/rtl/lib/fgr_ram_2p.sv @GOLD@/rtl/lib/fgr_div.sv @GOLD@/rtl/eq/fgr_eq_inv.sv @GOLD@/rtl/eq/fgr_eq_comb.sv @GOLD@/rtl/eq/fgr_eq_solve.sv --top fgr_eq_solve -D SYNTHESIS
 prep -flatten -top fgr_eq_solve
 memory_map
 
 [gate]
-read_slang @GATE@/rtl/pkg/fgr_pkg.sv @GATE@/rtl/lib/sram/*.sv @GATE@/rtl/lib/fgr_ram_2p.sv @GATE@/rtl/lib/fgr_div.sv @GATE@/rtl/eq/fgr_eq_solve.sv --top fgr_eq_solve -D SYNTHESIS
+read_slang @GATE@/rtl/pkg/fgr_pkg.sv @GATE@/rtl/lib/sram/*.sv @GATE@/rtl/lib/fgr_ram_2p.sv @GATE@/rtl/lib/fgr_div.sv @GATE@/rtl/eq/fgr_eq_inv.sv @GATE@/rtl/eq/fgr_eq_comb.sv @GATE@/rtl/eq/fgr_eq_solve.sv --top fgr_eq_solve -D SYNTHESIS
 prep -flatten -top fgr_eq_solve
 memory_map
 
