@@ -145,8 +145,12 @@ run, and the run failed on m07 alone.
 Outcomes
 --------
 
-All 30 rows were run with ``dv/mutants/run.sh`` in the large build. 25 are killed,
-three are proved equivalent and two are waived.
+The table holds 30 rows. 24 are killed, four are proved equivalent and two are waived,
+each from a run of ``dv/mutants/run.sh`` in the large build. m29 left the table when
+the solve was split, because its line (a Gram product of fgr_eq_solve) is gone, and m31
+was drawn in its place with ``dv/mutants/draw.sh 1 datapath``. The split also moved the
+lines of m22 to ``fgr_eq_out.sv`` and of m23 to ``fgr_eq_comb.sv``. The table follows
+them there, and both are killed again by tb_eq.
 
 =====  ======  ==========  =================================================================
 id     test    outcome     killed by, or reason
@@ -179,8 +183,8 @@ m25    eq      waived      see below
 m26    eq      killed      tb_eq
 m27    est     killed      tb_est, noise variance
 m28    det     killed      tb_det
-m29    eq      killed      tb_eq
 m30    det     killed      tb_det
+m31    eq      equivalent  ``dv/mutants/eqy/m31.eqy``
 =====  ======  ==========  =================================================================
 
 Survivors
@@ -211,6 +215,9 @@ time-out (m22). We handled them as follows.
   that sets ``t1_vld_r`` and read only under it. With both registers unmatched, eqy
   proves fgr_det equivalent, the ``t2_clip_r`` partition by induction of depth 4
   (about 3 minutes).
+- m31 makes the test ``slot_bits > max_r`` in fgr_eq_comb inclusive. On a tie both
+  arms of the select give the same value, so eqy proves fgr_eq_comb equivalent with
+  the sat strategy (well under a minute).
 
 - m15 sets ``s1_last_r`` in reset. The flag reaches ``o_llr.last`` only in clocks
   with ``o_llr_vld`` low, and reaches the EVM path only under ``s2_vld_r``. Every
