@@ -217,7 +217,7 @@ time-out (m22). We handled them as follows.
   (about 3 minutes).
 - m31 makes the test ``slot_bits > max_r`` in fgr_eq_comb inclusive. On a tie both
   arms of the select give the same value, so eqy proves fgr_eq_comb equivalent with
-  the sat strategy (well under a minute).
+  the sat strategy (about 3.5 minutes under load).
 
 - m15 sets ``s1_last_r`` in reset. The flag reaches ``o_llr.last`` only in clocks
   with ``o_llr_vld`` low, and reaches the EVM path only under ``s2_vld_r``. Every
