@@ -163,24 +163,51 @@ the RTL as it stood during integration.
 placed and routed in the time we had, so the floorplan, power grid and report
 scripts are untried on this design.
 
-Known problems
---------------
+Products
+--------
 
-The netlist is much larger than the flow was set up for, and most of it does
-not scale with the number of chains, so the small build is nearly as big
-as the large one. The bulk is in the number of multipliers, each pipelined on
-its own, and in the pipelined dividers:
+The figures above come from the RTL before est, eq and its solve, pilot, demap,
+sync's prefix correlator, det, cfo's bin test, fe and the library arithmetic were
+rebuilt to share their multipliers and to keep their operands at the widths of
+the datapath document. ``make synth`` has not been run on the rebuilt RTL.
 
-* ``fgr_eq_solve`` holds the largest share of the multipliers, among them the
-  eight products of ``rtl/eq/fgr_eq_solve.sv`` lines 685 and 713 and the
-  products of the ``row1`` helper (line 633). The small build has the same
-  solve datapath as the large one.
-* ``fgr_est``, ``fgr_cfo``, ``fgr_eq``, ``fgr_det``, ``fgr_demap`` and
-  ``fgr_pilot`` follow.
-* The six ``fgr_div`` instances carry a full partial remainder through every
-  stage.
+We count what the RTL asks for with a quick Yosys pass rather than a synthesis:
+``read_slang`` with the build's parameters and ``rtl/sources.f``, then
+``hierarchy -top fgr_top; proc; opt -fast; wreduce; opt_clean``, and for every
+``$mul`` cell the product of its two operand widths (its bit-products). read_slang
+flattens the design, so each product is given to the file of its ``src``
+attribute, and every instance of ``fgr_cmult`` counts under that file. The pass
+takes about two minutes.
 
-These units have to shrink, by sharing multipliers where the schedule leaves
-them idle and by narrowing operands to the widths of the datapath
-specification, before synthesis and layout can finish in the time the flow
-allows.
+============================  ==============  ==============  ==============
+file                          large, before   large, now      small, now
+============================  ==============  ==============  ==============
+fgr_eq_solve (solve)          27,025          3,952           1,976
+fgr_eq_comb (solve)                           9,384           4,692
+fgr_eq_inv (solve)                            737             737
+fgr_eq and fgr_eq_out         5,280           5,280           5,280
+fgr_est (all files)           7,040           3,584           3,584
+fgr_pilot                     4,986           3,398           2,516
+fgr_demap                     3,496           1,752           1,752
+fgr_cmult (all instances)     5,376           4,244           3,036
+fgr_sync (all files)          4,650           1,137           369
+fgr_det                       3,648           2,960           2,960
+fgr_cfo_bins                  3,344           2,452           2,452
+fgr_cordic (all instances)    2,448           0               0
+fgr_fe                        2,336           2,128           2,128
+fgr_fft, fgr_cfo, fgr_ctl     905             1,193           1,193
+whole design                  70,534          42,201          32,675
+============================  ==============  ==============  ==============
+
+The back end (est, eq with its solve, pilot and demap, without their fgr_cmult
+instances) went from 47,827 to 28,087 bit-products in the large build, against
+the 15,000 that it must reach. The solve runs at two clocks per estimate beat
+with four chains and four with one. It cannot take longer with four chains,
+because est streams its beats without a gap and the first data symbol at N = 64,
+cp = 8 with a full map follows the last beat by about 75 clocks. The twelve
+products of est's pair moments stay in one stage, because pairs complete on
+consecutive clocks in the FFT's bit-reversed order.
+
+The same pass gives 72,309 flop bits in the large build (73,779 before) and
+818,828 bits in arrays (691,442 before). The increase is the solve's 1024 x 141
+beat buffer, which holds est's stream while the solve runs behind it.

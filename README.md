@@ -33,8 +33,9 @@ testbench under `dv/unit/`, and all of them run together in the top-level tests.
 - CFO: coarse estimate from R16 with the ±625 kHz ambiguity resolved from the
   STF's empty bins, 24-bit NCO and CORDIC derotator, fine estimate from the prefix
   correlation, per-training-symbol residual phase, slot ownership of the NCO.
-- Timing: template cross-correlation over chains, first-path search and backoff,
-  symbol windows with their block-exponent lead, ring buffers in 2-port RAM.
+- Timing: template cross-correlation over chains, first-path search held inside
+  the strongest path's prefix, backoff, symbol windows with their block-exponent
+  lead, ring buffers in 2-port RAM.
 - FFT: radix-2² SDF, 64 to 512 points at run time, block exponents, ping-pong
   tone buffer with two tone-half banks.
 - Estimation and solve: LS over one to four training symbols with the cover,
@@ -43,23 +44,35 @@ testbench under `dv/unit/`, and all of them run together in the top-level tests.
   max-log demapping of BPSK to 256-QAM to 6 bits, EVM.
 - Control: APB4 registers with PSLVERR, two configuration banks with a background
   pair-schedule build, eight-deep descriptor queue, burst sequencer with DONE,
-  TIMEOUT, TRUNCATED, SATURATED and ABORTED records, 512 × 48 LLR buffer and
+  TIMEOUT, TRUNCATED (a new preamble or signal loss), SATURATED and ABORTED
+  records, a sample count that a bank swap never changes, 512 × 48 LLR buffer and
   AXI4-Stream output with backpressure. `sw/fgr_regs.h` is the register header.
 
 ## Measured results
 
-Each figure names the make target that measured it (seed 1).
+Each figure names the make target that measured it (seed 1 unless given).
 
 | figure | result | target | make target |
 | --- | --- | --- | --- |
-| latency, last sample of a symbol to its last LLR, N 64, cp 8, four chains, full map | 556 clocks | 576 | `make test BUILD=large TEST=latency` |
+| latency, last sample of a symbol to its last LLR, N 64, cp 8, four chains, full map | 551 clocks | 576 | `make test BUILD=large TEST=latency` |
 | same, small build, one chain | 266 clocks | 576 | `make test BUILD=small TEST=latency` |
 | FFT SQNR, full-scale tones, N 64 to 512, worst | 70.6 dB | 70 dB | `make test BUILD=large TEST=fft` |
-| detection at 6 dB, 2,000 STF bursts | 2,000 of 2,000 | 99% | `make test TEST=det PLUSARGS=+bursts_6db=2000` |
-| false detections in 4.8 million samples of noise, CW and clipped input | 0 | at most 1 in 4 million | `make test TEST=det PLUSARGS=+fa_samples=4000000` |
+| detection at 6 dB through the whole receiver, four-tap Rayleigh, CFO and imbalance, 2,000 bursts | 1,998 (large), 1,983 (small) | 99% | `make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"` |
+| timing point inside the prefix, bursts found in that run | 1,998 of 1,998 (large), 1,981 of 1,983 (small) | every burst | same |
+| false detections in 4 million samples of noise, CW and clipped input, whole receiver | 49 (large), 105 (small) | at most 1 | `make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
+| abort, flush, watchdog or signal loss to search, largest | 2 samples | 64 | `make test TEST=abort_to_search` |
+| EVM behind the floating-point receiver, worst frame, four chains | 3.88 dB | 1.0 dB | `make test BUILD=large TEST=evm_float` |
+| corrector run-in to 45 dB at 200 kHz, worst chain | 27,200 samples | not specified | `make test TEST=corrector_runin` |
 | corrector image rejection on OFDM-like input, steady state, worst chain | 48.4 dB | 45 dB | `make test BUILD=large TEST=fe` |
 | image rejection, corrector and mirror stage, 1 dB and 2° per chain | 55.0 to 64.0 dB | 45 dB | `make test BUILD=large TEST=iq_sweep` |
+| multiplier bit-products, whole design | 42,201 (large), 32,675 (small) | | Yosys count, `doc/implementation.rst` |
 | mutants killed or proved equivalent | 28 of 30, 2 waived | 30, at most 2 waived | `dv/mutants/run.sh -c all` |
+
+The long detection, false-detection and EVM runs sit outside CI, and their short
+versions are in the test lists. The two long detection runs were made before the
+detector was changed to take its arm with the sample time it applies to, and were
+not repeated after it. `doc/verification.rst` gives every figure with its
+options.
 
 ## Running
 
@@ -98,52 +111,66 @@ run. `synth` and `pnr` use the OpenROAD flow on IHP SG13G2 and run outside CI
 ## Known issues
 
 Each line is a failing test, a missed target, a feature not built or a weakness
-found by a test or by reasoning.
+found by a test or by reasoning. The failing tests are also listed in
+`dv/tests/known_failures.txt`.
 
 - `first_burst_cfo` (both builds) fails: the first burst after reset at 200 kHz
   reaches 24 to 28 dB of image rejection against 45 dB. The blind corrector
   starts from w = 0, and an estimate of the imbalance from the training symbols
   is not built.
-- `sync` unit test (large build) fails in case n128_mask9: at N = 128, cp = 16
-  the first-path rule takes a correlation sidelobe 10 samples before the body,
-  and backoff 8 then puts the timing point outside the prefix.
-- `eq` unit test (small build) fails in cases flush, stopped, takeover and
-  full_map: with one chain single tones are 35 to 250 LSB off the testbench
-  model. The cause is not found.
-- `burst_rand SEED=2` (large build, outside the test lists) fails on its third
-  burst: the record's corrector w, noise and EVM differ from the model (chain 1
-  w 0x0414ff53 against 0xffe50021). Not diagnosed. Its first two bursts, N = 512
-  with 38 pilot entries, stalled the equalizer before the pilot pass was split
-  from the data pass and now end DONE as expected. No unit test has such a map
-  yet.
+- `sync` unit test (large build) fails in case n512_cp8_mask10: at N = 512, cp = 8
+  with a four-tap channel the peak-to-mean of the search window is 2.60, below the
+  ratio of 3 that the search needs, so fine timing fails.
+- `gain_step_ltf0` (both builds) fails: a gain step inside training symbol 0,
+  after the timing point but before fine timing reports it, is ignored, and the
+  burst ends DONE instead of ABORTED GAIN_STEP.
+- `gain_step_data` (large build) and `burst_rand_s3` (small build) fail: after a
+  gain step in data the design delivers one data symbol fewer than the model. The
+  documents do not give in sample times when a symbol enters the equalizer.
+- `burst_qam256` (large build) fails on a noise one LSB above the model after a
+  gain step before the burst, `burst_rand_s7` (large build) on the corrector w and
+  noise of one chain, and `burst_qam16` (small build) on the record's img_off at
+  -107.8 kHz under a CW interferer. Their causes are not found.
+- `evm_float` (large build) fails: 256-QAM at 35 dB and 190 kHz is 3.88 dB behind
+  the floating-point receiver. The long runs show 1.9 to 3.6 dB at that point in
+  every chain count.
+- `detect_6db` (small build) fails with 39 of 40 bursts found. The long run finds
+  1,983 of 2,000 (17 misses, all TIMEOUT with NO_TIMING, nine beyond 540 kHz), and
+  two of the found bursts have their timing point 22 and 49 samples before the
+  body.
+- False detections miss the target by far (49 and 105 in 4 million samples).
+  Almost all come from a CW 0 to 5 dB above the noise, which passes both the
+  periodic and the CW rule of the detector. A weak CW before a burst can also make
+  a trigger qualify on the STF with its estimated start up to about 48 samples
+  early, so that fine timing fails. A change of the detector's rule is proposed in
+  `doc/datapath/det.rst` and not made.
+- The signal-loss threshold sits close to the noise: the detector's floor is only
+  0.25 to 0.3 of the mean window power a few thousand samples after reset, so a
+  symbol sent after the transmitter stops can pass the check.
 - Not built: the decision-directed LMS, smoothing of the image ratio (DR-9), the
   image rotation between symbols in the LS weights and the data pass (DR-1), the
   pilot loop filter to the NCO and the drift and slip outputs (their valids stay
-  low), TRUNCATED on signal loss, noise from the null tones of data symbols, and
-  a port for est's count of late training tones.
-- The blind corrector needs about 100,000 signal samples to settle. Short
-  top-level tests see 40 dB from it alone, and 45 dB is met there only together
-  with the mirror stage.
+  low), noise from the null tones of data symbols, and a port for est's count of
+  late training tones. The all-chains faded pair corner case is not tested.
+- The specification gives no convergence time for the blind corrector. The
+  run-in is measured against 2^18 samples.
 - FFT SQNR on noise-like full-scale input is 66.2 dB at N = 512 and 69.5 dB at
   N = 256 (`make test BUILD=large TEST=fft`). Tones meet 70 dB.
-- `make synth BUILD=small` gives 1.65 million cells and 16 SRAM macros. Its
-  pre-placement slack (-296 ns away from the reset) comes from unbuffered nets
-  and says nothing about the 80 MHz target. `make synth BUILD=large` did not
-  finish in 80 minutes and `make pnr BUILD=small` was not run. The design must
-  shrink first: eq's solve alone has 63 multipliers, and most multipliers do not
-  scale with the number of chains.
-- Several memories differ from the architecture's table: W is 1028 × 128, the
-  scale memory 257 × 32, eq keeps a 128 × 140 buffer of solve beats and est a
-  128-tone phase hold queue.
-- A change of chain_mask at a bank swap empties the alignment FIFOs, so one sample
-  time is not issued and the sample counter falls one behind the ADC samples.
-- Stages that may miss 80 MHz have not been timed: fe's normalization, det's R16
-  scaling and the path from eq's ready to est's RAM read.
-- Coverage and formal targets are not set up. Top-level tests for DR-3, DR-6,
-  DR-8 with a large residual, DR-9, the minimum tone map's noise and the
-  all-chains deep fade are not written, and no top-level test uses the four-tap
-  Rayleigh channel, a CW interferer or clipping yet.
-- The EVM requirement against the floating-point receiver
-  (`dv/scripts/float_rx.py`) is not checked by a make target.
+- The back end has 28,087 multiplier bit-products in the large build against
+  15,000: the solve's combiner, the data pass and est's pair moments are not
+  shared further (`doc/implementation.rst`).
+- `make synth` has not been run on the current RTL. The last run, `make synth
+  BUILD=small` before the units were made smaller, gave 1.65 million cells.
+  `make synth BUILD=large` and `make pnr BUILD=small` have not finished, and no
+  figure says anything about 80 MHz yet. Stages that may miss 80 MHz have not been
+  timed: fe's moments stage, the three-multiply pre-adds, the CORDIC gain sum,
+  demap's third stage and pilot's multiply-and-subtract stages.
+- Several memories differ from the architecture's table: W is 1028 × 128 and the
+  scale memory 257 × 32, both 2-port, eq keeps a 1024 × 141 buffer of estimate
+  beats (128 × 141 in the small build) and est a 128-tone phase hold queue.
+- The model releases a finished burst's corrector freeze at the latency budget
+  after its last window rather than at the clock its record is ready, which the
+  control section gives. Every test in the lists agrees with it.
+- Coverage and formal targets are not set up.
 - Mutants m07 and m25 are waived and m15 is equivalent only for beats qualified
   by their valid (`doc/mutants.rst`).
