@@ -629,9 +629,8 @@ three single-chain frames the design is 2.0 to 2.6 dB better than the reference.
 run-in of the large build is 24,480 samples on chains 0 and 2 and 27,200 on chains
 1 and 3. The run-in resolution is one burst, 2,720 samples.
 
-The short versions ran in ``make test BUILD=large PAR=1`` and ``make test
-BUILD=small PAR=1`` (seed 1). Both lists gave 38 passed and 1 failed, with the two
-known failures of each build.
+The short versions run in the test lists. The table gives their outcome in the
+list runs of the Results section below.
 
 =================  ==========================================  ==========================================
 test               large                                       small
@@ -690,165 +689,60 @@ Results
 -------
 
 The table gives one run of each list, ``make test BUILD=large PAR=4`` and
-``make test BUILD=small PAR=4`` with seed 1, after est was changed to hold training
-tones until their symbol's phase is known. Before that change the phase of a
-training symbol after the first could reach est after the symbol's first tones,
-and most tests differed from the model by a few LSBs (``+diag_late_tph`` imitates
-that fault in the model and is never set in the lists). In every passing test the
-trigger, the qualification, the timing point, the windows with their base and
-leads, w, the CFO, the noise, every LLR and every record field equal the model.
+``make test BUILD=small PAR=3`` with seed 1 (the ``burst_rand_sN`` tests fix their
+own seed). In every passing test the trigger, the qualification, the timing point,
+the windows with their base and leads, w, the CFO, the noise, every LLR and every
+record field equal the model. The large list gave 54 passed and 7 failed and the
+small list 56 passed and 5 failed, and every failure is listed in
+``dv/tests/known_failures.txt``.
 
-================  ==============================  ==============================
-test              large                           small
-================  ==============================  ==============================
-burst_bpsk        pass                            pass
-burst_qpsk        pass                            pass
-burst_qam16       pass                            fail: w one LSB off after CW
-burst_qam64       pass                            pass
-burst_qam256      fail: noise one LSB off          pass
-timeout           pass                            pass
-backpressure      pass                            pass
-reset_mid         pass                            pass
-burst_rand        pass                            pass
-latency           pass                            pass
-iq_sweep          pass                            pass
-reg_access        pass                            pass
-gain_step         pass                            pass
-window_edge       pass                            pass
-back_to_back      pass                            pass
-truncated         pass                            pass
-first_burst_cfo   fail: R-2, 24.3 to 28.3 dB      fail: R-2, 24.3 dB
-cfo_edge          pass                            pass
-abort_mid         pass                            pass
-flush_mid         pass                            pass
-cw_only           pass                            pass
-clip_only         pass                            pass
-cw_burst          pass                            pass
-stf8_cfo          pass                            pass
-gain_step_data    fail: one symbol fewer           pass
-gain_step_ltf0    fail: DONE, step not counted     fail: DONE, step not counted
-gain_step_prefix  pass                            pass
-================  ==============================  ==============================
+==================  ===========================================  ===========================================
+test                large                                        small
+==================  ===========================================  ===========================================
+burst_bpsk          pass                                         pass
+burst_qpsk          pass                                         pass
+burst_qam16         pass                                         fail: img_off 0 against 1 at -107.8 kHz
+                                                                 under a CW, every LLR equal
+burst_qam64         pass                                         pass
+burst_qam256        fail: chain 3 noise one LSB above the        pass
+                    model after a gain step, two LLRs follow
+burst_rand          pass                                         pass
+burst_rand_s2..s9   pass except s7: chain 2 w and noise of the   pass except s3: one data symbol fewer
+                    fourth burst                                 after a gain step in data
+latency             pass, 551 clocks                             pass, 266 clocks
+first_burst_cfo     fail: R-2, 24.3 to 28.3 dB                   fail: R-2, 24.3 dB
+gain_step_data      fail: one data symbol fewer than the model   pass
+gain_step_ltf0      fail: DONE, step not counted                 fail: DONE, step not counted
+truncated_lost      pass, 3 symbols delivered                    pass
+mask_swap           pass                                         pass
+commit_queued       pass                                         pass
+reset_backpressure  pass                                         pass
+abort_to_search     pass, 2 samples                              pass, 2 samples
+detect_6db          pass, 40 of 40                               fail: 39 of 40
+evm_float           fail: 3.88 dB                                pass, 0.43 dB
+every other test    pass                                         pass
+==================  ===========================================  ===========================================
 
-The channel draws and the scenario tests were added after the run above, and
-their rows come from ``make test BUILD=large`` and ``make test BUILD=small`` with
-seed 1 on the same design. The other rows did not change in that run.
+Observations from these runs and the figure runs that stay open:
 
-==============================  ==========================  ==========================
-measurement (``stf8_cfo``)      large                       small
-==============================  ==========================  ==========================
-fine CFO error, +200 kHz        911 Hz (bound 9.6 kHz)      3,981 Hz (bound 18.9 kHz)
-fine CFO error, -200 kHz        -3,261 Hz                   744 Hz
-coarse load (model)             s0+77 and s0+78             s0+76 and s0+77
-==============================  ==========================  ==========================
-
-==============  ============================  ============================
-counters        large                         small
-==============  ============================  ============================
-cw_only         28 triggers, 28 rejected      28 triggers, 28 rejected
-clip_only       11 triggers, 11 rejected      12 triggers, 12 rejected
-cw_burst        11 triggers, 10 rejected      11 triggers, 10 rejected
-==============  ============================  ============================
-
-The failures fall into four groups:
-
-- ``gain_step_ltf0``: a step 24 samples into the body of training symbol 0 lies
-  after the timing point but before fine timing reports it. The design ignores it
-  and ends the burst DONE with every symbol, where the interface document counts
-  gain steps from the timing point and the model gives ABORTED GAIN_STEP.
-- ``gain_step_data`` (large build) and ``burst_rand`` with seed 3 (small build):
-  the record is ABORTED GAIN_STEP at the right sample, but the design delivers one
-  data symbol fewer than the model. The symbol it drops has its window end before
-  the step and is admitted to the equalizer only after it. The model delivers every
-  symbol whose window ends before the step, while the interface document finishes
-  only the symbols that have entered the equalizer. The documents do not give the
-  admission clock in sample times, so the two readings are not yet settled.
-- ``burst_qam16`` (small build) and ``burst_rand`` with seed 6 (both builds) and
-  seed 2 (small build): with a CW in front of the burst the detector triggers and
-  rejects several times before the preamble, and the corrector's w at the timing
-  point then differs from the model by one or two LSBs on some chains. With the
-  tone already present when the window opens, the design's first trigger comes
-  one sample time (small build) or two (large build) before window_start, where
-  the model arms the detector, so every later trigger, rejection and freeze
-  interval is shifted by the same amount (``+trace_events``). The CFO,
-  noise and every later LLR follow from it. Without the CW (``+drop_cw``) the
-  small-build ``burst_qam16`` passes. With seed 5 in the large build the same kind
-  of scene ends in a timing failure in the model and DONE in the design, and with
-  seed 2 in the large build the w of bursts that follow a CW of 5,800 samples
-  differs by far more (chain 1 0x064efd8b against 0x00abffdc).
-- ``burst_qam256`` (large build): the noise of chain 3 is 0x04cd against 0x04ce
-  after a gain step on that chain 550 samples before the burst. Without the step
-  (``+drop_steps``) it passes.
-
-The CW draws also show a weakness that design and model share. A tone 26 dB below
-the burst, starting 200 samples before it, triggers the detector every
-49 sample times. When one of these triggers falls just before the short training,
-its qualification stretch holds mostly the STF and it qualifies, with an estimated
-start 34 samples early. Fine timing then searches before the body of training
-symbol 0. In ``burst_qam16`` with seed 1 the fine timing of the large build fails
-and the burst returns no LLRs, and the small build takes a timing point 86 samples
-early and reports DONE with EVM at its maximum.
-
-``first_burst_cfo`` fails on the review case's own check of 45 dB total image
-rejection, and is listed in ``dv/tests/known_failures.txt``. Outside the lists,
-``burst_rand`` with the drawn channels passed with seeds 3 and 4 in the large
-build and 4 and 5 in the small build, and failed with seeds 2, 5 and 6 (large)
-and 2, 3 and 6 (small) for the reasons above.
-
-Control test results
-~~~~~~~~~~~~~~~~~~~~
-
-The control tests were run with seed 1 (the ``burst_rand_sN`` tests fix their own
-seed) in two trees: this branch with the main line's RTL, and a scratch merge with
-the sync and ctl branches, whose RTL has the new first-path rule, signal loss and
-the unchanged sample count at a swap. The merged runs are one
-``make test BUILD=<build> TEST=<name>`` per test of the list.
-
-==================  ==============================  ==============================
-test                main line's RTL                 merged with sync and ctl
-==================  ==============================  ==============================
-truncated_lost      fail in both builds: DONE with  pass in both builds, 3
-                    all 8 symbols, as that RTL      symbols delivered
-                    detects no loss
-mask_swap           large fails: sample indexes 1   pass in both builds, SAMPLE_CNT
-                    and 2 below the model after     offset equal across the swaps
-                    the swaps, SAMPLE_CNT one
-                    behind after the second; small
-                    passes
-commit_queued       pass in both builds             pass in both builds
-reset_backpressure  pass in both builds             pass in both builds
-abort_to_search     fail in both builds: the burst  pass in both builds,
-                    that loses its signal ends      ``MEASURE abort_to_search 2
-                    DONE                            samples`` (flush; 1 for the
-                                                    abort, the watchdog and the
-                                                    signal loss)
-burst_rand_s2..s9   pass in both builds             pass in both builds
-==================  ==============================  ==============================
-
-``burst_rand_s2`` (the old seed 2 failure of the large build) and ``burst_rand_s8``
-failed until the model released a complete burst's freeze at the latency budget
-(see the readings above), and the design was right in both. The whole top-level
-list was also run in the merged tree in both builds. Every test passes there except
-``first_burst_cfo`` (its known failure) and ``latency``, which fails in both builds
-on the negative prefix offset of the first-path rule (same readings): fine CFO 2188
-against the model's 640 in the large build and 1960 against 596 in the small build.
-On this branch ``make test`` in both builds fails ``latency`` as well, because the
-main line's sync still has the old first-path rule (sample index one below the
-model), besides the control tests above and the known failures.
-
-Two observations from these runs, where the design and the model agree:
-
+- ``gain_step_data`` and ``burst_rand_s3``: the record is ABORTED GAIN_STEP at the
+  right sample, but the design drops a symbol whose window ended before the step
+  and that entered the equalizer only after it. The model delivers every symbol
+  whose window ends before the step, while the interface document finishes only
+  the symbols that have entered the equalizer. The documents do not give that
+  clock in sample times.
+- ``gain_step_ltf0``: the interface document counts gain steps from the timing
+  point, and the design counts them from the clock of the timing event, about 100
+  sample times later.
+- The model releases a finished burst's corrector freeze at the latency budget
+  after its last window, while the control section releases it when the record
+  is ready. Both fall before the next trigger in every test of the lists.
 - The signal-loss threshold sits close to the noise. A noise-only window gave
-  E = 3856 against Θ = 4848 in ``truncated_lost`` and E = 4761 against Θ = 4864 in
-  ``abort_to_search`` (large build, four chains, bursts 3,000 and 8,800 samples
-  after reset). Θ is therefore 1.0 to 1.3 times the noise energy and not the 2.4
-  that the ctl section expects, which puts det's floor near 0.25 to 0.3 of the mean
-  window power instead of the 0.55 to 0.65 measured by det's unit test. A symbol
-  sent after the transmitter stops can then pass the check, and the burst goes on
-  with noise.
-- In ``abort_to_search`` of the small build a trigger on noise right after a burst
-  qualified (trigger sample 9438, the transmitter stopped at 9328) and then failed
-  its timing search, so the open window ended TIMEOUT with cause NO_TIMING.
-
-The self-test passes: no bit error in the transmitter round trip, and DONE with
-every LLR sign right for the five modulations through the whole model.
+  E = 3856 against a threshold of 4848 in ``truncated_lost`` (large build), so the
+  threshold is 1.0 to 1.3 times the noise energy and not the 2.4 that the control
+  section expects. det's floor a few thousand samples after reset is 0.25 to 0.3
+  of the mean window power.
+- A CW 26 dB below a burst, starting 200 samples before it, triggers the detector
+  every 49 sample times, and a trigger just before the STF can qualify with its
+  estimated start 34 samples early. Fine timing then searches before the body of
+  training symbol 0. Design and model agree on this.
