@@ -165,8 +165,9 @@ SDF delay lines                                 fft     256 and 128      flops
 tone buffer, ping-pong, two tone-half banks     fft     2 × 2048 × 32    2 × 128 × 32
 training accumulators, two tone-half banks      est     4 × 512 × 2      128 × 2
                                                         complex          complex
-W and LLR scale per (pair, chain)               eq      1024 × 128 and   64 × 128 and
-                                                        256 × 32         64 × 32
+W and LLR scale per (pair, chain), 2-port       eq      1028 × 128 and   65 × 128 and
+                                                        257 × 32         65 × 32
+estimate beats waiting for the solve, 2-port    eq      1024 × 141       128 × 141
 tone map, template and pair schedule, 2 banks   ctl     flops            flops
 LLR elastic buffer                              ctl     512 × 48         512 × 48
 =============================================  ======  ===============  ===============

@@ -310,9 +310,8 @@ no gap, entry 0 to i_sc_count-1 and within an entry the enabled chains in
 increasing order. ``o_est.last`` marks the final beat. With i_sc_count = 0 est
 returns to idle when it sees ``i_eq_ready`` and sends no beat.
 
-eq lowers ``i_eq_ready`` on the pulse and keeps it low until its noise
-reciprocals are back, so at the top level the first beat comes later than
-clock 51. ``make test BUILD=large TEST=est`` measures 45 clocks to the pulse
+eq keeps ``i_eq_ready`` high while it forms its noise reciprocals, so at the
+top level the first beat follows the pulse by 6 clocks. ``make test BUILD=large TEST=est`` measures 45 clocks to the pulse
 and 51 to the first beat for N = 64, four chains and 33 entries with an eq that
 is ready in the clock after the pulse (``MEASURE est_last_tone_to_noise_vld``
 and ``MEASURE est_last_tone_to_first_beat``), with on-time phases. The same target
