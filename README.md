@@ -165,9 +165,9 @@ found by a test or by reasoning. The failing tests are also listed in
   figure says anything about 80 MHz yet. Stages that may miss 80 MHz have not been
   timed: fe's moments stage, the three-multiply pre-adds, the CORDIC gain sum,
   demap's third stage and pilot's multiply-and-subtract stages.
-- Several memories differ from the architecture's table: W is 1028 × 128 and the
-  scale memory 257 × 32, both 2-port, eq keeps a 1024 × 141 buffer of estimate
-  beats (128 × 141 in the small build) and est a 128-tone phase hold queue.
+- est keeps a 128-tone phase hold queue that the architecture's memory table does
+  not list, and eq's 1024 × 141 buffer of estimate beats adds 144 kbit to the
+  large build.
 - The model releases a finished burst's corrector freeze at the latency budget
   after its last window rather than at the clock its record is ready, which the
   control section gives. Every test in the lists agrees with it.
