@@ -68,10 +68,6 @@ module fgr_eq
   } sym_e;
 
   // HELPERS
-  function automatic logic signed [15:0] neg16(logic signed [15:0] value);
-    return (value == -16'sd32768) ? 16'sd32767 : -value;
-  endfunction
-
   function automatic logic signed [15:0] round_sat16(a_t value, logic [5:0] shift);
     logic signed [A_W:0] biased;
     logic signed [A_W:0] shifted;

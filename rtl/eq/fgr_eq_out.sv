@@ -45,20 +45,6 @@ module fgr_eq_out
     logic [SLOT_W-1:0]  slot;
   } octl_t;
 
-  // HELPERS
-  function automatic logic signed [15:0] neg16(logic signed [15:0] value);
-    return (value == -16'sd32768) ? 16'sd32767 : -value;
-  endfunction
-
-  function automatic fgr_cplx_t unit_conj_mul(fgr_cplx_t value, fgr_uv_e code);
-    case (code)
-      UV_P1:   return value;
-      UV_M1:   return '{re: neg16(value.re), im: neg16(value.im)};
-      UV_PJ:   return '{re: value.im, im: neg16(value.re)};
-      default: return '{re: neg16(value.im), im: value.re};
-    endcase
-  endfunction
-
   octl_t d6;
 
   assign d6 = '{pil_pass: i_pil_pass, entry: i_entry, sc: i_sc, slot: i_slot};
@@ -153,7 +139,7 @@ module fgr_eq_out
       o_pil.tone <= ser_tone;
       o_pil.first <= pil_first_r;
       o_pil.last <= ser_pil_last;
-      o_pil.z <= unit_conj_mul(ser_x, i_tm.pilot);
+      o_pil.z <= unit_mul(ser_x, unit_conj(i_tm.pilot));
     end
   end
 

@@ -43,32 +43,6 @@ package fgr_est_pkg;
     fgr_tone_e          kind_hi;
   } read_ctl_t;
 
-  // UNIT VALUES
-  function automatic logic signed [15:0] neg16(logic signed [15:0] value);
-    return (value == -16'sd32768) ? 16'sd32767 : -value;
-  endfunction
-
-  function automatic fgr_cplx_t conj16(fgr_cplx_t value);
-    return '{re: value.re, im: neg16(value.im)};
-  endfunction
-
-  function automatic fgr_cplx_t unit_mul(fgr_cplx_t value, fgr_uv_e code);
-    case (code)
-      UV_P1:   return value;
-      UV_M1:   return '{re: neg16(value.re), im: neg16(value.im)};
-      UV_PJ:   return '{re: neg16(value.im), im: value.re};
-      default: return '{re: value.im, im: neg16(value.re)};
-    endcase
-  endfunction
-
-  function automatic fgr_uv_e unit_conj(fgr_uv_e code);
-    case (code)
-      UV_PJ:   return UV_MJ;
-      UV_MJ:   return UV_PJ;
-      default: return code;
-    endcase
-  endfunction
-
   // LS SUMS
   function automatic sum_t sum_p(acc_t even, acc_t odd, logic doubled);
     sum_t result;
