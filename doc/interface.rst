@@ -152,7 +152,7 @@ read-write register and counts as zero in CTRL and IRQ_STATUS. A write to PUSH
 posts whatever its data and strobes. Reads of write-only registers return zero
 without an error. Unused bits read as zero and are ignored on writes.
 
-CFG0 to CFG4, TEMPLATE0 to TEMPLATE3 and the tone map exist twice, as two banks.
+CFG0 to CFG5, TEMPLATE0 to TEMPLATE3 and the tone map exist twice, as two banks.
 The datapath uses the active bank. Firmware reads and writes the inactive bank,
 and a commit makes it active for the descriptors posted after the commit (see
 Banks and commit below).
@@ -172,6 +172,7 @@ offset   register         access  reset           content
 0x018    CFG2             RW      0x0C10_0008     saturation limit, image CFO limit, first path
 0x01C    CFG3             RW      0x0284_0820     first path, backoff, LMS, smoothing
 0x020    CFG4             RW      0x0400_0084     IQ corrector, DC tracker, watchdog
+0x024    CFG5             RW      0x0003_0362     carrier loop, drift, slip
 0x030    TEMPLATE0..3     RW      0               fine-timing template, 16 taps per word
 0x040    DESC0            RW      0               window_start
 0x044    DESC1            RW      0               window_len
@@ -296,6 +297,11 @@ CFG3      26:24  smooth           smoothing half-width, pairs
 CFG4      3:0    iq_mu            IQ corrector step 2^-(iq_mu+8)
 CFG4      7:4    dc_shift         DC tracker time constant 2^dc_shift samples
 CFG4      31:16  watchdog         sequencer bound, units of 16 sample times
+CFG5      3:0    loop_kp          carrier loop proportional gain 2^-loop_kp
+CFG5      7:4    loop_ki          carrier loop integral gain 2^-loop_ki
+CFG5      11:8   drift_shift      drift filter 2^-drift_shift per symbol
+CFG5      16     loop_en          carrier loop corrections reach the NCO
+CFG5      17     slip_en          drift slips the symbol windows
 ========  =====  ===============  =============================================
 
 TEMPLATE word w holds taps 16·w to 16·w+15. Tap t of the word is at bits 2t

@@ -11,6 +11,7 @@
 #define FGR_REG_CFG2                 0x018u
 #define FGR_REG_CFG3                 0x01Cu
 #define FGR_REG_CFG4                 0x020u
+#define FGR_REG_CFG5                 0x024u
 #define FGR_REG_TEMPLATE0            0x030u
 #define FGR_REG_DESC0                0x040u
 #define FGR_REG_DESC1                0x044u
@@ -122,6 +123,17 @@
 #define FGR_CFG4_WATCHDOG_LSB        16u
 #define FGR_CFG4_WATCHDOG_W          16u
 
+/* CFG5 */
+#define FGR_CFG5_LOOP_KP_LSB         0u
+#define FGR_CFG5_LOOP_KP_W           4u
+#define FGR_CFG5_LOOP_KI_LSB         4u
+#define FGR_CFG5_LOOP_KI_W           4u
+#define FGR_CFG5_DRIFT_SHIFT_LSB     8u
+#define FGR_CFG5_DRIFT_SHIFT_W       4u
+#define FGR_CFG5_LOOP_EN             16u
+#define FGR_CFG5_SLIP_EN             17u
+#define FGR_CFG_WORDS                6u
+
 /* DESC2 */
 #define FGR_DESC2_MOD_LSB            0u
 #define FGR_DESC2_MOD_W              3u
@@ -186,6 +198,7 @@
 #define FGR_CFG2_RESET               0x0C100008u
 #define FGR_CFG3_RESET               0x02840820u
 #define FGR_CFG4_RESET               0x04000084u
+#define FGR_CFG5_RESET               0x00030362u
 
 #define FGR_MIN_NULL_TONES           4u
 

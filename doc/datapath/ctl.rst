@@ -38,7 +38,7 @@ table.
 ===================  ================================================================
 port                 content
 ===================  ================================================================
-``o_cfg``            active CFG0 to CFG4 unpacked into ``fgr_cfg_t``
+``o_cfg``            active CFG0 to CFG5 unpacked into ``fgr_cfg_t``
 ``o_template``       active TEMPLATE3..TEMPLATE0, word w in bits 32w+31:32w
 ``o_*_tm``           tone map entry at ``i_*_tm_addr``, zero above 2^FFT_LOG2_MAX - 1
 ``o_*_sc``           schedule entry at ``i_*_sc_addr``, zero above N_max/2

@@ -18,6 +18,11 @@ class fgr_tb_cfg;
   int iq_mu         = 4;
   int dc_shift      = 8;
   int watchdog      = 1024;
+  int loop_kp       = 2;
+  int loop_ki       = 6;
+  int drift_shift   = 3;
+  int loop_en       = 1;
+  int slip_en       = 1;
 
   // TONE MAP
   fgr_pkg::fgr_tone_e kind[512];
@@ -53,11 +58,16 @@ class fgr_tb_cfg;
     c.iq_mu         = 4'(iq_mu);
     c.dc_shift      = 4'(dc_shift);
     c.watchdog      = 16'(watchdog);
+    c.loop_kp       = 4'(loop_kp);
+    c.loop_ki       = 4'(loop_ki);
+    c.drift_shift   = 4'(drift_shift);
+    c.loop_en       = 1'(loop_en);
+    c.slip_en       = 1'(slip_en);
     return c;
   endfunction
 
   // REGISTER IMAGE
-  function void cfg_words(output logic [31:0] word[5]);
+  function void cfg_words(output logic [31:0] word[fgr_regs_pkg::CFG_WORDS]);
     word[0] = (32'(fft_log2) << fgr_regs_pkg::CFG0_FFT_LOG2_LSB) |
               (32'(cp) << fgr_regs_pkg::CFG0_CP_LSB) |
               (32'(chain_mask) << fgr_regs_pkg::CFG0_CHAIN_MASK_LSB) |
@@ -77,6 +87,11 @@ class fgr_tb_cfg;
     word[4] = (32'(iq_mu) << fgr_regs_pkg::CFG4_IQ_MU_LSB) |
               (32'(dc_shift) << fgr_regs_pkg::CFG4_DC_SHIFT_LSB) |
               (32'(watchdog) << fgr_regs_pkg::CFG4_WATCHDOG_LSB);
+    word[5] = (32'(loop_kp) << fgr_regs_pkg::CFG5_LOOP_KP_LSB) |
+              (32'(loop_ki) << fgr_regs_pkg::CFG5_LOOP_KI_LSB) |
+              (32'(drift_shift) << fgr_regs_pkg::CFG5_DRIFT_SHIFT_LSB) |
+              (32'(loop_en) << fgr_regs_pkg::CFG5_LOOP_EN) |
+              (32'(slip_en) << fgr_regs_pkg::CFG5_SLIP_EN);
   endfunction
 
   function logic [31:0] tmap_word(int k);

@@ -21,9 +21,9 @@ class fgr_fw;
 
   // Inactive bank: CFG, template and the whole tone map of the build.
   task load_bank(fgr_tb_cfg cfg);
-    logic [31:0] word[5];
+    logic [31:0] word[fgr_regs_pkg::CFG_WORDS];
     cfg.cfg_words(word);
-    for (int i = 0; i < 5; i++) apb.write(fgr_regs_pkg::REG_CFG0 + 12'(4 * i), word[i]);
+    for (int i = 0; i < fgr_regs_pkg::CFG_WORDS; i++) apb.write(fgr_regs_pkg::REG_CFG0 + 12'(4 * i), word[i]);
     for (int w = 0; w < 4; w++) apb.write(fgr_regs_pkg::REG_TEMPLATE0 + 12'(4 * w), cfg.template_word(w));
     for (int k = 0; k < (1 << fft_log2_max); k++)
       apb.write(fgr_regs_pkg::REG_TMAP0 + 12'(4 * k), (k < cfg.n()) ? cfg.tmap_word(k) : 32'h0);

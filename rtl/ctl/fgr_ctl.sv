@@ -119,7 +119,7 @@ module fgr_ctl
   logic                                        tmap_wr;
   logic        [       TONE_W-1:0]             tone;
   logic        [             31:0]             wdata;
-  logic        [              4:0][      31:0] cfg_words;
+  logic        [    CFG_WORDS-1:0][      31:0] cfg_words;
   logic        [              3:0][      31:0] tmpl_words;
   logic        [             31:0]             tmap_word;
   logic                                        commit;

@@ -28,7 +28,7 @@ module fgr_ctl_regs
     output logic                          o_tmap_wr,
     output logic [TONE_W-1:0]             o_tone,
     output logic [DATA_W-1:0]             o_wdata,
-    input  logic [       4:0][DATA_W-1:0] i_cfg_words,
+    input  logic [CFG_WORDS-1:0][DATA_W-1:0] i_cfg_words,
     input  logic [       3:0][DATA_W-1:0] i_tmpl_words,
     input  logic [DATA_W-1:0]             i_tmap_word,
     input  logic                          i_commit_ok,
@@ -108,7 +108,7 @@ module fgr_ctl_regs
 
   assign tone = TONE_W'(addr[ADDR_W-2:2]);
   assign hit_tmap = addr[ADDR_W-1] && (addr[1:0] == 2'b00) && (int'(tone) < TONES);
-  assign hit_cfg = (addr >= REG_CFG0) && (addr <= REG_CFG4) && (addr[1:0] == 2'b00);
+  assign hit_cfg = (addr >= REG_CFG0) && (addr <= REG_CFG5) && (addr[1:0] == 2'b00);
   assign cfg_idx = 3'((addr - REG_CFG0) >> 2);
   assign hit_tmpl  = (addr >= REG_TEMPLATE0) && (addr < REG_TEMPLATE0 + 12'h010) &&
                      (addr[1:0] == 2'b00);

@@ -17,7 +17,7 @@ module fgr_ctl_tables
     input  logic                          i_tmap_wr,
     input  logic [TONE_W-1:0]             i_tone,
     input  logic [DATA_W-1:0]             i_wdata,
-    output logic [       4:0][DATA_W-1:0] o_cfg_words,
+    output logic [CFG_WORDS-1:0][DATA_W-1:0] o_cfg_words,
     output logic [       3:0][DATA_W-1:0] o_tmpl_words,
     output logic [DATA_W-1:0]             o_tmap_word,
 
@@ -52,11 +52,11 @@ module fgr_ctl_tables
   localparam int TONE_IDX_W = FFT_LOG2_MAX;
 
   // Writable bits of CFG0..CFG4
-  localparam logic [4:0][DATA_W-1:0] CFG_MASK = {
-    32'hFFFF_00FF, 32'h07FF_3F3F, 32'h0FFF_FFFF, 32'hFFFF_FFFF, 32'h001F_FFFF
+  localparam logic [CFG_WORDS-1:0][DATA_W-1:0] CFG_MASK = {
+    32'h0003_0FFF, 32'hFFFF_00FF, 32'h07FF_3F3F, 32'h0FFF_FFFF, 32'hFFFF_FFFF, 32'h001F_FFFF
   };
-  localparam logic [4:0][DATA_W-1:0] CFG_RESETS = {
-    CFG4_RESET, CFG3_RESET, CFG2_RESET, CFG1_RESET, CFG0_RESET
+  localparam logic [CFG_WORDS-1:0][DATA_W-1:0] CFG_RESETS = {
+    CFG5_RESET, CFG4_RESET, CFG3_RESET, CFG2_RESET, CFG1_RESET, CFG0_RESET
   };
 
   // BANK SELECT COPIES
@@ -79,7 +79,7 @@ module fgr_ctl_tables
   } build_e;
 
   // BANK STORAGE
-  logic       [        1:0][        4:0][ DATA_W-1:0] cfg_words_r;
+  logic       [        1:0][CFG_WORDS-1:0][ DATA_W-1:0] cfg_words_r;
   logic       [        1:0][        3:0][ DATA_W-1:0] tmpl_words_r;
   fgr_tmap_t  [        1:0][  TONES-1:0]              tmap_r;
   fgr_sched_t [        1:0][ENTRIES-1:0]              sched_r;
@@ -105,7 +105,7 @@ module fgr_ctl_tables
   assign idle_write = ~select_r[SEL_WRITE];
 
   // CONFIGURATION UNPACK
-  function automatic fgr_cfg_t unpack_cfg(input logic [4:0][DATA_W-1:0] words);
+  function automatic fgr_cfg_t unpack_cfg(input logic [CFG_WORDS-1:0][DATA_W-1:0] words);
     fgr_cfg_t cfg;
     cfg.fft_log2      = words[0][CFG0_FFT_LOG2_LSB+:4];
     cfg.cp            = words[0][CFG0_CP_LSB+:CP_W];
@@ -126,6 +126,11 @@ module fgr_ctl_tables
     cfg.iq_mu         = words[4][CFG4_IQ_MU_LSB+:4];
     cfg.dc_shift      = words[4][CFG4_DC_SHIFT_LSB+:4];
     cfg.watchdog      = words[4][CFG4_WATCHDOG_LSB+:16];
+    cfg.loop_kp       = words[5][CFG5_LOOP_KP_LSB+:4];
+    cfg.loop_ki       = words[5][CFG5_LOOP_KI_LSB+:4];
+    cfg.drift_shift   = words[5][CFG5_DRIFT_SHIFT_LSB+:4];
+    cfg.loop_en       = words[5][CFG5_LOOP_EN];
+    cfg.slip_en       = words[5][CFG5_SLIP_EN];
     return cfg;
   endfunction
 

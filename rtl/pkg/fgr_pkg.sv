@@ -132,6 +132,11 @@ package fgr_pkg;
     logic [3:0]          iq_mu;          // blind corrector step, 2^-(mu+8)
     logic [3:0]          dc_shift;       // DC tracker time constant, 2^dc_shift samples
     logic [15:0]         watchdog;       // sequencer bound, in sample times x 16
+    logic [3:0]          loop_kp;        // carrier loop proportional gain, 2^-kp
+    logic [3:0]          loop_ki;        // carrier loop integral gain, 2^-ki
+    logic [3:0]          drift_shift;    // drift filter, 2^-drift_shift
+    logic                loop_en;        // carrier loop corrections to the NCO
+    logic                slip_en;        // window slips from the drift estimate
   } fgr_cfg_t;
 
   // BURST PLAN (per slot, from the descriptor)

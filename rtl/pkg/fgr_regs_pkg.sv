@@ -14,6 +14,7 @@ package fgr_regs_pkg;
   localparam logic [ADDR_W-1:0] REG_CFG2 = 12'h018;
   localparam logic [ADDR_W-1:0] REG_CFG3 = 12'h01C;
   localparam logic [ADDR_W-1:0] REG_CFG4 = 12'h020;
+  localparam logic [ADDR_W-1:0] REG_CFG5 = 12'h024;
   localparam logic [ADDR_W-1:0] REG_TEMPLATE0 = 12'h030;  // four words, 16 taps each
   localparam logic [ADDR_W-1:0] REG_DESC0 = 12'h040;  // window_start
   localparam logic [ADDR_W-1:0] REG_DESC1 = 12'h044;  // window_len
@@ -124,6 +125,17 @@ package fgr_regs_pkg;
   localparam int CFG4_WATCHDOG_LSB = 16;
   localparam int CFG4_WATCHDOG_W = 16;
 
+  // CFG5
+  localparam int CFG5_LOOP_KP_LSB = 0;
+  localparam int CFG5_LOOP_KP_W = 4;
+  localparam int CFG5_LOOP_KI_LSB = 4;
+  localparam int CFG5_LOOP_KI_W = 4;
+  localparam int CFG5_DRIFT_SHIFT_LSB = 8;
+  localparam int CFG5_DRIFT_SHIFT_W = 4;
+  localparam int CFG5_LOOP_EN = 16;
+  localparam int CFG5_SLIP_EN = 17;
+  localparam int CFG_WORDS = 6;
+
   // DESC2
   localparam int DESC2_MOD_LSB = 0;
   localparam int DESC2_MOD_W = 3;
@@ -188,6 +200,7 @@ package fgr_regs_pkg;
   localparam logic [DATA_W-1:0] CFG2_RESET = 32'h0C10_0008;  // sat 8, img limit 0x1000, frac 12/16
   localparam logic [DATA_W-1:0] CFG3_RESET = 32'h0284_0820;   // window 32, backoff 8, mu 4, leak 8, smooth 2
   localparam logic [DATA_W-1:0] CFG4_RESET = 32'h0400_0084;  // iq_mu 4, dc_shift 8, watchdog 1024
+  localparam logic [DATA_W-1:0] CFG5_RESET = 32'h0003_0362;  // kp 2, ki 6, drift 3, loop and slip on
 
   // RULES
   localparam int MIN_NULL_TONES = 4;  // DC and N/2 count when null

@@ -1000,13 +1000,14 @@ module tb_ctl
     rd_check(REG_CFG2, CFG2_RESET);
     rd_check(REG_CFG3, CFG3_RESET);
     rd_check(REG_CFG4, CFG4_RESET);
+    rd_check(REG_CFG5, CFG5_RESET);
     rd_check(REG_QSTAT, 32'h20);
     rd_check(REG_STATUS, 0);
     rd_check(REG_IRQ_STATUS, 0);
     rd_check(REG_CNT_REFUSED, 0);
     rd_check(REG_CHAIN_W0, {16'h0100, 16'hFF00});
     rd_check(REG_CHAIN_NF0 + 12'(CHAIN_STRIDE * (NUM_CHAINS - 1)), 32'(16'h0040 + NUM_CHAINS - 1));
-    rd(12'h024, data, 1);
+    rd(12'h028, data, 1);
     rd(12'h7FC, data, 1);
     rd(12'h002, data, 1);
     if (FFT_LOG2_MAX < 9) rd(REG_TMAP0 + 12'(4 * MAX_TONES), data, 1);

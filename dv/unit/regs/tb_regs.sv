@@ -35,6 +35,7 @@ module tb_regs #(
     check("REG_CFG2", longint'(fgr_regs_pkg::REG_CFG2));
     check("REG_CFG3", longint'(fgr_regs_pkg::REG_CFG3));
     check("REG_CFG4", longint'(fgr_regs_pkg::REG_CFG4));
+    check("REG_CFG5", longint'(fgr_regs_pkg::REG_CFG5));
     check("REG_TEMPLATE0", longint'(fgr_regs_pkg::REG_TEMPLATE0));
     check("REG_DESC0", longint'(fgr_regs_pkg::REG_DESC0));
     check("REG_DESC1", longint'(fgr_regs_pkg::REG_DESC1));
@@ -125,6 +126,15 @@ module tb_regs #(
     check("CFG4_DC_SHIFT_W", longint'(fgr_regs_pkg::CFG4_DC_SHIFT_W));
     check("CFG4_WATCHDOG_LSB", longint'(fgr_regs_pkg::CFG4_WATCHDOG_LSB));
     check("CFG4_WATCHDOG_W", longint'(fgr_regs_pkg::CFG4_WATCHDOG_W));
+    check("CFG5_LOOP_KP_LSB", longint'(fgr_regs_pkg::CFG5_LOOP_KP_LSB));
+    check("CFG5_LOOP_KP_W", longint'(fgr_regs_pkg::CFG5_LOOP_KP_W));
+    check("CFG5_LOOP_KI_LSB", longint'(fgr_regs_pkg::CFG5_LOOP_KI_LSB));
+    check("CFG5_LOOP_KI_W", longint'(fgr_regs_pkg::CFG5_LOOP_KI_W));
+    check("CFG5_DRIFT_SHIFT_LSB", longint'(fgr_regs_pkg::CFG5_DRIFT_SHIFT_LSB));
+    check("CFG5_DRIFT_SHIFT_W", longint'(fgr_regs_pkg::CFG5_DRIFT_SHIFT_W));
+    check("CFG5_LOOP_EN", longint'(fgr_regs_pkg::CFG5_LOOP_EN));
+    check("CFG5_SLIP_EN", longint'(fgr_regs_pkg::CFG5_SLIP_EN));
+    check("CFG_WORDS", longint'(fgr_regs_pkg::CFG_WORDS));
     check("DESC2_MOD_LSB", longint'(fgr_regs_pkg::DESC2_MOD_LSB));
     check("DESC2_MOD_W", longint'(fgr_regs_pkg::DESC2_MOD_W));
     check("DESC2_NTRAIN_LSB", longint'(fgr_regs_pkg::DESC2_NTRAIN_LSB));
@@ -176,6 +186,7 @@ module tb_regs #(
     check("CFG2_RESET", longint'(fgr_regs_pkg::CFG2_RESET));
     check("CFG3_RESET", longint'(fgr_regs_pkg::CFG3_RESET));
     check("CFG4_RESET", longint'(fgr_regs_pkg::CFG4_RESET));
+    check("CFG5_RESET", longint'(fgr_regs_pkg::CFG5_RESET));
     check("MIN_NULL_TONES", longint'(fgr_regs_pkg::MIN_NULL_TONES));
     check("ST_DONE", longint'(longint'(fgr_pkg::ST_DONE)));
     check("ST_TIMEOUT", longint'(longint'(fgr_pkg::ST_TIMEOUT)));
