@@ -29,9 +29,11 @@ i_cpc_vld, i_cpc      in         prefix correlation of a training symbol, or a c
 i_cpc_slot            in         slot of the correlation
 i_cpc_idx             in         training index 0 to 6, or CPC_COMMIT = 7
 i_ncorr_vld, i_ncorr  in         pilot loop phase step and increment trim
+i_win_vld, i_win      in         symbol windows of sync, for the correction sample
 o_cs_vld, o_cs        out        derotated stream, ROT_LAT = 19 clocks after i_cs
 o_load, o_load_slot   out        coarse load marker with the new owner slot
-o_cfo_vld, o_cfo_inc  out        fine estimate after every training symbol
+o_cfo_vld, o_cfo_inc  out        fine estimate after every training symbol, and the
+                                 increment after every pilot correction
 o_nco_inc             out        increment of the last sample time that reached the NCO
 o_tph_vld, o_tph_idx  out        residual phase of a training symbol, with o_cfo_vld
 o_tph                 out        that phase in angle units
@@ -73,9 +75,10 @@ commit              ``inc(s) = inc(s-1) + r``, with r the residual of the latest
                     ``s - target >= 0`` (signed 32-bit difference). φ(s) still
                     advances by inc(s-1), so s + 1 is the first sample turned by
                     the new step.
-pilot correction    ``φ(s) = φ(s-1) + inc(s-1) + (dphase << 8)``, ``inc(s) += dinc``, with
-                    dphase and dinc summed over the corrections accepted since the last
-                    boundary
+pilot correction    ``φ(s) = φ(s-1) + inc(s-1) + (dphase << 8)`` and ``inc(s) += dinc``.
+                    Applied at the first sample time s with ``s - target >= 0``, so s
+                    is the first sample turned by the new phase and s + 1 the first
+                    that also advances by the new increment.
 ==================  ========================================================================
 
 o_nco_inc shows inc of the last sample time whose first beat reached the NCO. It is
@@ -228,16 +231,39 @@ the first beat of P_u arrives.
 Pilot corrections and ownership
 -------------------------------
 
-i_ncorr is taken only when ``i_ncorr.slot`` equals the owner slot and a coarse load
-has happened since reset. Corrections of another slot are dropped, so a burst
-that is still draining cannot move the NCO after the next burst has loaded it. The
-same rule applies to sync's events.
+cfo keeps the wend of the latest window that sync has taken for each slot
+(``i_win_vld``). i_ncorr is taken only when all of these hold:
+
+- ``i_ncorr.slot`` equals the owner slot, and a coarse load has happened since reset
+- no coarse load is in progress, which is the stretch from the clock of i_r16_vld
+  until the load takes effect
+
+A taken correction gets ``target = wend + LOOP_LAG`` with LOOP_LAG = 8, where wend
+is the latest window of its slot. fgr_pilot sends it in the clock after that
+window, so the target is 8 sample times after the window's last sample. The NCO
+input runs 19 clocks ahead of o_cs, so the correction is pending well before the
+first beat of the target arrives. cp is at least 8, so the target lies in the gap
+before the next window or at its first sample, and no window contains the change.
+At most one correction is pending, because windows of a slot are at least N + cp
+sample times apart. A correction and a commit that meet at one sample time both
+apply, the increment then being ``inc(s-1) + r + dinc``.
+
+When a correction takes effect at sample time s, o_cfo_vld pulses with
+``o_cfo_inc = inc(s)``, without o_tph_vld. ctl keeps the latest o_cfo_inc of a
+burst for its record, so a DONE record carries coarse + r plus every trim that
+the burst's loop applied. A coarse load drops a pending correction.
+
+Corrections of another slot are dropped, so a burst that is still draining cannot
+move the NCO after the next burst has loaded it. Corrections that arrive while a
+load is in progress are dropped as well, because the load would clear them and
+the drained burst has no window left that they could reach. The same ownership
+rule applies to sync's events.
 
 Reset
 -----
 
-Reset clears the NCO (φ = 0, inc = 0), every pending event, the fine sums and the
-owner, and empties both CORDIC pipelines. Until the first coarse load the stream is
+Reset clears the NCO (φ = 0, inc = 0), every pending event, the fine sums, the
+window ends and the owner, and empties both CORDIC pipelines. Until the first coarse load the stream is
 turned by zero, so it passes unchanged apart from the 19-clock delay.
 
 Results

@@ -29,7 +29,8 @@ i_load, i_load_slot   in         coarse load of cfo; the slot becomes the owner
 i_acq_vld             in         start of a timing search with the plan i_acq
 i_acq, i_acq_start    in         plan and estimated preamble start A
 i_flush               in         one bit per slot, drops everything of that slot
-i_slip_vld, i_slip    in         move the owner slot's later windows by one sample
+i_slip_vld, i_slip    in         move the owner slot's later windows by one sample,
+                                 within the bound below
 o_tim_vld             out        timing found, o_tim = T, o_tim_slot
 o_tim_fail            out        no usable correlation peak
 o_win_vld, o_win      out        one symbol window
@@ -158,11 +159,28 @@ A slot emits n_train + n_sym windows and then stops. i_flush[slot] stops it at o
 Slip
 ----
 
-i_slip_vld with ``i_slip.slot`` equal to the owner slot (the slot of the last i_load)
-moves every window of that slot that has not been emitted by one sample, later when
-``i_slip.late`` is set and earlier otherwise. A slip of any other slot, or of a slot
-with no windows left, is dropped. The prefix correlation and the commit of a
+fgr_pilot sends a slip when its drift estimate passes half a sample. A slip is
+taken when all of these hold:
+
+- ``i_slip.slot`` equals the owner slot (the slot of the last i_load)
+- the slot still has windows to emit
+- the net offset n of the slot stays within ``backoff - cp <= n <= backoff`` after
+  the slip, where n counts the slips taken since the slot's i_acq_vld (late +1,
+  early -1)
+
+A taken slip moves every window of the slot that has not been emitted by one
+sample, later when ``i_slip.late`` is set and earlier otherwise, so
+``start_s = T + s·(N+cp) + n``. Every other slip is dropped. The bound keeps the
+start of every window between the prefix start ``T + backoff - cp + s·(N+cp)``
+and the body start ``T + backoff + s·(N+cp)`` of the training grid, so a slip never
+moves a window outside the prefix or into the next symbol. fgr_pilot applies the
+same bound before it sends a slip. The prefix correlation and the commit of a
 training stretch are not moved.
+
+fgr_pilot sends the slip decided on data symbol d in the clock after the window of
+data symbol d + 3 is taken, so the window of data symbol d + 4 is the first that
+moves. A slip that arrives in the clock in which a window of its slot is taken
+moves the windows after that one.
 
 Prefix correlation
 ------------------
