@@ -289,7 +289,12 @@ fine residual for φ = 300 at N = 64        1204 (1200 ideal)       1204 (1200 i
 
 The twelve CFOs are 0, ±200, 480, -560, ±600, ±625, ±650 and 150 kHz. A commit sent
 with sync's timing took effect at exactly q + 16, and corrections and correlations
-of the slot that does not own the NCO were dropped, in both builds. The pilot
-corrections are exercised with injected events only. The fine estimate also runs
+of the slot that does not own the NCO were dropped, in both builds. A pilot
+correction sent in the clock after a window of the owner slot took effect at
+exactly wend + 8, with one o_cfo_vld carrying the new increment, and every beat
+from the load on matched the rotation with the commit, the phase step and the trim
+at their samples. A correction sent in the clock after i_r16_vld, with its target
+already passed, was dropped. The pilot corrections come from injected events
+here, and the pilot testbench checks the side that sends them. The fine estimate also runs
 from real prefix correlations in the sync testbench, which places fgr_cfo in front
 of fgr_sync (see the sync results).

@@ -234,24 +234,44 @@ of a new burst, and the filter, the integrator and the slip state are cleared
 when that symbol's pilots are handled. The state is shared by the two slots,
 because a burst's first data symbol always follows the previous burst's last
 one. Releases carry the slot, so a window of one burst never releases the
-correction of another.
+correction of another. ``i_plan_vld`` for a slot also drops every release that
+the slot still holds from its previous burst.
 
 Results
 -------
 
-``make test TEST=pilot`` sends 3,000 symbols with 1 to 16 pilots, N from 64 to
-2^FFT_LOG2_MAX, any common phase and slopes up to a third of a turn across the band,
-and checks every result against a model of the steps above. It also drops one
-symbol with a reset in the middle of its pilots, and ends with 300 symbols of one
-or two pilots sent with no clock between them.
+``make test TEST=pilot`` checks every ``o_pc``, every correction and every slip
+against a model of the steps above, and checks that each release leaves in the
+clock after its window and nowhere else. The testbench closes the loop itself.
+Corrections and slips that it has released turn and shift the pilots of the later
+symbols as cfo and sync would, at the same symbols. It runs:
+
+- 60 bursts over every N of the build with random cp, backoff, pilot sets (1 to
+  16 pilots), carrier spin, timing offset and drift, some with noise, with windows
+  of the other slot mixed in, which must release nothing
+- a reset in the middle of a symbol's pilots, then a new burst
+- a sampling-clock offset of +40 ppm and of -40 ppm at the largest N with
+  cp = N/4 over 100 data symbols
+- a drift of 0.05 sample per symbol with backoff = 1, which allows one late slip,
+  after which the estimate saturates
+- a carrier that turns by 300 angle LSB per symbol, which the loop must pull back
+- loop_ki = 0 with a fast carrier, which must saturate the integrator
+- loop_en and slip_en clear, which must send nothing
+- 200 symbols of one or two pilots at the shortest allowed spacing
 
 =======================================================  =========  =========
 measured (seed 1)                                         large      small
 =======================================================  =========  =========
-``o_pc_vld`` after the last pilot, clocks                 22         22
-phase error, angle LSB (noise-free, 4 or more pilots)     5.00       4.00
-slope error, 1/16 angle LSB per tone (same symbols)       4.96       5.01
+symbols checked bit-exact                                 1929       2079
+releases checked                                          1673       1823
+``o_pc_vld`` after the last pilot, clocks                 24         24
+slips at +40 ppm and at -40 ppm (N = 512 and 128)         2 and 2    1 and 1
+ramp error over the last 20 symbols at 40 ppm, sample     0.002      0.000
+slips with backoff = 1, largest tau                       1, 65535   1, 65535
+common phase over the last 20 symbols after the spin,     12         12
+angle LSB
+largest integrator value with loop_ki = 0                 4194303    4194303
 =======================================================  =========  =========
 
-The results above were measured before the carrier loop and the drift filter
-were added, with the per-symbol slope on o_pc.
+The small build runs at N = 128, where 40 ppm moves the timing by 0.64 sample in
+100 symbols, so one slip of each sign is all there is to see.

@@ -272,11 +272,18 @@ o_win_vld                              79 at 64/8, 2 for N >= 128   79 at 64/8, 
 later windows, same delay              2 clocks                     2 clocks
 late i_acq_vld                         fails                        fails
 slip later, earlier, foreign slot      +1, -1, 0                    +1, -1, 0
+12 slips later, 12 earlier at          +8, -8                       +8, -8
+cp = 16 and backoff = 8
 flush after the third window           3 windows                    3 windows
 coarse and fine error at +200 kHz      -91 Hz, -76 Hz               291 Hz, 358 Hz
 coarse and fine error at -200 kHz      91 Hz, -76 Hz                510 Hz, 79 Hz
 coarse and fine error at +625 kHz      57 Hz, 62 Hz                 -57 Hz, 57 Hz
 =====================================  ===========================  ===========================
+
+The twelve slips are sent in consecutive clocks, and the window moves stop at the
+bound of the Slip section (backoff later, cp - backoff earlier). Every window of
+every case is checked to start within that bound of its training grid, and the
+sync assertion checks the same for every window it emits.
 
 At 64/8 the first path at the body start passes step 3, and step 4 holds it 2
 samples later at sp - cp + 1 + backoff, so T is 2 samples before the body. With one
