@@ -32,6 +32,7 @@ rtl/eq/fgr_eq_solve.sv
 rtl/eq/fgr_eq_mem.sv
 rtl/eq/fgr_eq_out.sv
 rtl/eq/fgr_eq.sv
+rtl/pilot/fgr_pilot_track.sv
 rtl/pilot/fgr_pilot.sv
 rtl/demap/fgr_demap.sv
 rtl/ctl/fgr_ctl_regs.sv

@@ -23,6 +23,9 @@ module fgr_cfo
     input logic          i_ncorr_vld,
     input fgr_nco_corr_t i_ncorr,
 
+    input logic     i_win_vld,
+    input fgr_win_t i_win,
+
     output logic                       o_cs_vld,
     output fgr_cs_t                    o_cs,
     output logic                       o_load,
@@ -43,6 +46,7 @@ module fgr_cfo
   localparam int TNC_W = NTRAIN_W + 11;  // idx * (N + cp)
   localparam int TPROD_W = TNC_W + NCO_W;
   localparam int FINE_LAG = 16;
+  localparam int LOOP_LAG = 8;  // window end to the pilot correction
   localparam logic [NTRAIN_W-1:0] CPC_COMMIT = 3'd7;
   localparam logic signed [ANGLE_W-1:0] AMB_ZONE = 16'sd28672;
   localparam int ROT_TAG_W = $bits(fgr_cs_t) - $bits(fgr_cplx_t) + 1 + SLOT_W;
@@ -50,6 +54,7 @@ module fgr_cfo
 
   localparam logic signed [TPROD_W-1:0] TPH_HALF = 128;
   localparam logic [SIDX_W-1:0] FINE_LAG_S = FINE_LAG;
+  localparam logic [SIDX_W-1:0] LOOP_LAG_S = LOOP_LAG;
 
   typedef struct packed {
     logic [SIDX_W-1:0]  sidx;
@@ -264,6 +269,8 @@ module fgr_cfo
   end
 
   logic signed [TPROD_W-1:0] tph_prod;
+  logic                      corr_done_r;  // a pilot correction reached the NCO
+  logic signed [  NCO_W-1:0] inc_r;
 
   assign tph_prod = TPROD_W'(signed'({1'b0, fine_tnc_r})) * TPROD_W'(fine_r) + TPH_HALF;
 
@@ -275,12 +282,14 @@ module fgr_cfo
       o_tph_idx <= '0;
       o_tph     <= '0;
     end else begin
-      o_cfo_vld <= fine_vld_r && !nco_load;
+      o_cfo_vld <= (fine_vld_r && !nco_load) || corr_done_r;
       o_tph_vld <= fine_vld_r && !nco_load;
       if (fine_vld_r && !nco_load) begin
         o_cfo_inc <= coarse_r + fine_r;
         o_tph_idx <= fine_idx_r;
         o_tph     <= ANGLE_W'(tph_prod >>> 8);
+      end else if (corr_done_r) begin
+        o_cfo_inc <= inc_r;
       end
     end
   end
@@ -289,19 +298,27 @@ module fgr_cfo
   logic                      commit_pend_r;
   logic        [ SIDX_W-1:0] target_r;
   logic        [ SIDX_W-1:0] last_done_r;  // sidx of the last beat on o_cs with last set
+  logic                      load_busy_r;  // from R16 until its load
+  logic        [ SIDX_W-1:0] win_end_r     [2**SLOT_W];
   logic                      corr_pend_r;
+  logic        [ SIDX_W-1:0] corr_target_r;
   logic signed [ANGLE_W-1:0] corr_phase_r;
   logic signed [  NCO_W-1:0] corr_inc_r;
   logic                      ncorr_take;
   logic                      boundary;
   logic                      commit_due;
+  logic                      corr_due;
   logic signed [ SIDX_W-1:0] target_diff;
+  logic signed [ SIDX_W-1:0] corr_diff;
 
-  assign ncorr_take  = i_ncorr_vld && owner_vld_r && i_ncorr.slot == owner_r;
+  assign ncorr_take  = i_ncorr_vld && owner_vld_r && i_ncorr.slot == owner_r
+                    && !i_r16_vld && !load_busy_r;
   assign boundary    = i_cs_vld && i_cs.first;
   assign nco_load    = boundary && load_pend_r;
   assign target_diff = $signed(i_cs.sidx - target_r);
   assign commit_due  = commit_pend_r && target_diff >= 0;
+  assign corr_diff   = $signed(i_cs.sidx - corr_target_r);
+  assign corr_due    = corr_pend_r && corr_diff >= 0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -315,9 +332,13 @@ module fgr_cfo
       gen_r         <= 1'b0;
       commit_pend_r <= 1'b0;
       target_r      <= '0;
+      load_busy_r   <= 1'b0;
+      win_end_r     <= '{default: '0};
       corr_pend_r   <= 1'b0;
+      corr_target_r <= '0;
       corr_phase_r  <= '0;
       corr_inc_r    <= '0;
+      corr_done_r   <= 1'b0;
     end else begin
       // coarse result
       if (vec_out_vld && !vec_out_tag.cpc) begin
@@ -347,26 +368,31 @@ module fgr_cfo
         target_r      <= last_done_r + FINE_LAG_S;
       end
 
+      if (i_r16_vld) begin
+        load_busy_r <= 1'b1;
+      end else if (nco_load) begin
+        load_busy_r <= 1'b0;
+      end
+
       // pilot corrections
-      if (nco_load) begin
-        corr_pend_r  <= 1'b0;
-        corr_phase_r <= '0;
-        corr_inc_r   <= '0;
-      end else if (boundary) begin
-        corr_pend_r  <= ncorr_take;
-        corr_phase_r <= ncorr_take ? i_ncorr.dphase : ANGLE_W'(0);
-        corr_inc_r   <= ncorr_take ? i_ncorr.dinc : NCO_W'(0);
-      end else if (ncorr_take) begin
-        corr_pend_r  <= 1'b1;
-        corr_phase_r <= corr_phase_r + i_ncorr.dphase;
-        corr_inc_r   <= corr_inc_r + i_ncorr.dinc;
+      if (i_win_vld) begin
+        win_end_r[i_win.tag.slot] <= i_win.wend;
+      end
+      corr_done_r <= boundary && corr_due && !load_pend_r;
+      if (nco_load || (boundary && corr_due)) begin
+        corr_pend_r <= 1'b0;
+      end
+      if (ncorr_take) begin
+        corr_pend_r   <= 1'b1;
+        corr_target_r <= win_end_r[i_ncorr.slot] + LOOP_LAG_S;
+        corr_phase_r  <= i_ncorr.dphase;
+        corr_inc_r    <= i_ncorr.dinc;
       end
     end
   end
 
   // NCO
   logic        [  NCO_W-1:0] phase_r;
-  logic signed [  NCO_W-1:0] inc_r;
   logic        [  NCO_W-1:0] phase_nxt;
   logic signed [  NCO_W-1:0] inc_nxt;
   logic        [ANGLE_W-1:0] beat_angle;
@@ -374,7 +400,7 @@ module fgr_cfo
   always_comb begin
     phase_nxt = phase_r + unsigned'(inc_r);
     inc_nxt   = inc_r;
-    if (corr_pend_r) begin
+    if (corr_due) begin
       phase_nxt = phase_nxt + {unsigned'(corr_phase_r), 8'h00};
       inc_nxt   = inc_nxt + corr_inc_r;
     end
@@ -513,16 +539,29 @@ module fgr_cfo
   else $error("fgr_cfo: beat lost in the rotator");
 
   a_tph_with_cfo :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tph_vld == o_cfo_vld)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tph_vld |-> o_cfo_vld)
   else $error("fgr_cfo: residual phase without its estimate");
+
+  a_one_correction :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ncorr_take |-> !corr_pend_r)
+  else $error("fgr_cfo: pilot correction while another is pending");
+
+  a_correction_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fine_vld_r && corr_done_r))
+  else $error("fgr_cfo: pilot correction and fine estimate in one clock");
+
+  a_correction_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (boundary && corr_due && !load_pend_r) |-> owner_vld_r)
+  else $error("fgr_cfo: pilot correction without an owner");
 
   a_no_r16_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r16_vld |-> !r16_req_r)
   else $error("fgr_cfo: R16 arrived while the previous one waits");
 `endif
 
-  // unused CORDIC outputs and configuration fields
+  // unused CORDIC outputs, configuration and window fields
   logic unused;
-  assign unused = ^{vec_out_x, vec_out_y, rot_out_z, i_cfg};
+  assign unused = ^{vec_out_x, vec_out_y, rot_out_z, i_cfg, i_win};
 
 endmodule

@@ -11,6 +11,8 @@ module fgr_pilot
     input  fgr_plan_t     i_plan,
     input  logic          i_pil_vld,
     input  fgr_pil_t      i_pil,
+    input  logic          i_win_vld,
+    input  fgr_win_t      i_win,
     output logic          o_pc_vld,
     output fgr_pcorr_t    o_pc,
     output logic          o_ncorr_vld,
@@ -35,7 +37,8 @@ module fgr_pilot
   localparam int RECIP_W = 13;
   localparam int CORDIC_W = SAMPLE_W;
   localparam int CORDIC_ITER = 13;
-  localparam int CORDIC_TAG_W = K_W + 2;
+  localparam int CORDIC_TAG_W = K_W + 2 + SLOT_W;
+  localparam int RAMP_W = ANGLE_W + K_W;
 
   typedef logic signed [K_W-1:0] tone_t;
 
@@ -212,7 +215,7 @@ module fgr_pilot
       .i_x     (i_pil.z.re),
       .i_y     (i_pil.z.im),
       .i_z     ('0),
-      .i_tag   ({i_pil.first, i_pil.last, tone_in}),
+      .i_tag   ({i_pil.slot, i_pil.first, i_pil.last, tone_in}),
       .o_vld   (ang_vld),
       .o_x     (ang_x_unused),
       .o_y     (ang_y_unused),
@@ -220,20 +223,56 @@ module fgr_pilot
       .o_tag   (ang_tag)
   );
 
-  logic  ang_first;
-  logic  ang_last;
-  tone_t ang_tone;
+  logic              ang_first;
+  logic              ang_last;
+  tone_t             ang_tone;
+  logic [SLOT_W-1:0] ang_slot;
 
-  assign ang_first = ang_tag[CORDIC_TAG_W-1];
-  assign ang_last  = ang_tag[CORDIC_TAG_W-2];
+  assign ang_slot  = ang_tag[CORDIC_TAG_W-1-:SLOT_W];
+  assign ang_first = ang_tag[K_W+1];
+  assign ang_last  = ang_tag[K_W];
   assign ang_tone  = $signed(ang_tag[K_W-1:0]);
+
+  // PREDICTED RAMP
+  // The drift filter's ramp comes off before the fit, so only its error can wrap the phases.
+  logic signed [ANGLE_W-1:0] ramp;
+  logic signed [ RAMP_W-1:0] ramp_prod;
+
+  assign ramp_prod = RAMP_W'(ramp) * RAMP_W'(ang_tone);
+
+  logic                      dr_vld_r;
+  logic                      dr_first_r;
+  logic                      dr_last_r;
+  tone_t                     dr_tone_r;
+  logic signed [ANGLE_W-1:0] dr_ang_r;
+  logic signed [ANGLE_W-1:0] dr_ramp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dr_vld_r   <= 1'b0;
+      dr_first_r <= 1'b0;
+      dr_last_r  <= 1'b0;
+      dr_tone_r  <= '0;
+      dr_ang_r   <= '0;
+      dr_ramp_r  <= '0;
+    end else begin
+      dr_vld_r   <= ang_vld;
+      dr_first_r <= ang_first;
+      dr_last_r  <= ang_last;
+      dr_tone_r  <= ang_tone;
+      dr_ang_r   <= ang;
+      dr_ramp_r  <= ANGLE_W'(ramp_prod >>> 4);
+    end
+  end
 
   // RELATIVE PHASE
   // Phases are taken against the first pilot, so that only the spread across the band can wrap.
   logic signed [ANGLE_W-1:0] base_r;
+  logic signed [ANGLE_W-1:0] unramped;
   logic signed [ANGLE_W-1:0] rel;
 
-  assign rel = ang_first ? $signed(ANGLE_W'(0)) : ang - base_r;
+  assign unramped = dr_ang_r - dr_ramp_r;
+  assign rel = dr_first_r ? $signed(ANGLE_W'(0)) : unramped - base_r;
 
   logic                          rel_vld_r;
   logic                          rel_first_r;
@@ -254,16 +293,16 @@ module fgr_pilot
       rel_k_r <= '0;
       rel_base_r <= '0;
     end else begin
-      if (ang_vld && ang_first) begin
-        base_r <= ang;
+      if (dr_vld_r && dr_first_r) begin
+        base_r <= unramped;
       end
-      rel_vld_r <= ang_vld;
-      rel_first_r <= ang_first;
-      rel_last_r <= ang_last;
-      rel_tone_r <= ang_tone;
+      rel_vld_r <= dr_vld_r;
+      rel_first_r <= dr_first_r;
+      rel_last_r <= dr_last_r;
+      rel_tone_r <= dr_tone_r;
       rel_r <= rel;
-      rel_k_r <= (K_W + ANGLE_W)'(ang_tone) * (K_W + ANGLE_W)'(rel);
-      rel_base_r <= ang_first ? ang : base_r;
+      rel_k_r <= (K_W + ANGLE_W)'(dr_tone_r) * (K_W + ANGLE_W)'(rel);
+      rel_base_r <= dr_first_r ? unramped : base_r;
     end
   end
 
@@ -376,7 +415,7 @@ module fgr_pilot
   end
 
   // SCALING
-  // One multiplier takes Ns R while the reciprocal leaves the divider, then Nc R.
+  // One multiplier takes Ns R in the clock after the reciprocal leaves the divider, then Nc R.
   localparam int SS_W = NS_W + RECIP_W + 1;
   localparam int SC_W = NC_W + RECIP_W + 1;
 
@@ -393,7 +432,7 @@ module fgr_pilot
   logic signed [   SC_W-1:0] scale_prod;
 
   assign scale_factor = nc_multi_r ? nc_r : NC_W'(ns_r);
-  assign scale_recip = nc_multi_r ? recip_r : $unsigned(recip_q);
+  assign scale_recip = recip_r;
   assign scale_prod = scale_factor * $signed({1'b0, scale_recip});
 
   always_ff @(posedge i_clk) begin
@@ -459,27 +498,34 @@ module fgr_pilot
   assign slope_sat = (slope_round > SLOPE_MAX) ? ANGLE_W'(SLOPE_MAX)
                    : (slope_round < -SLOPE_MAX) ? ANGLE_W'(-SLOPE_MAX) : ANGLE_W'(slope_round);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_pc_vld <= 1'b0;
-      o_pc <= '0;
-    end else begin
-      o_pc_vld <= scale_vld_r;
-      if (scale_vld_r) begin
-        o_pc.slope <= scale_zero_r ? $signed(ANGLE_W'(0)) : slope_sat;
-        o_pc.phase <= scale_zero_r ? scale_base_r : scale_base_r + phase_round;
-      end
-    end
-  end
+  logic signed [ANGLE_W-1:0] fit_slope;
+  logic signed [ANGLE_W-1:0] fit_phase;
 
-  // LOOP FILTER AND SLIP
-  assign o_ncorr_vld = 1'b0;
-  assign o_ncorr = '0;
-  assign o_slip_vld = 1'b0;
-  assign o_slip = '0;
+  assign fit_slope = scale_zero_r ? $signed(ANGLE_W'(0)) : slope_sat;
+  assign fit_phase = scale_zero_r ? scale_base_r : scale_base_r + phase_round;
 
-  logic plan_unused;
-  assign plan_unused = ^{i_plan_vld, i_plan, i_pil.slot, i_cfg};
+  // DRIFT, LOOP AND SLIP
+  fgr_pilot_track u_track (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cfg       (i_cfg),
+      .i_plan_vld  (i_plan_vld),
+      .i_plan      (i_plan),
+      .i_start     (ang_vld && ang_first),
+      .i_start_slot(ang_slot),
+      .o_ramp      (ramp),
+      .i_fit_vld   (scale_vld_r),
+      .i_fit_slope (fit_slope),
+      .i_fit_phase (fit_phase),
+      .i_win_vld   (i_win_vld),
+      .i_win       (i_win),
+      .o_pc_vld    (o_pc_vld),
+      .o_pc        (o_pc),
+      .o_ncorr_vld (o_ncorr_vld),
+      .o_ncorr     (o_ncorr),
+      .o_slip_vld  (o_slip_vld),
+      .o_slip      (o_slip)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -492,7 +538,7 @@ module fgr_pilot
   else $error("fgr_pilot: reciprocal saturated");
 
   a_alignment :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ns_vld_r == recip_vld)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ns_vld_r == $past(recip_vld))
   else $error("fgr_pilot: reciprocal and numerators out of step");
 
   a_numerator_shared :

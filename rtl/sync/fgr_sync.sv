@@ -47,6 +47,7 @@ module fgr_sync
   localparam int BLOCK_AW = 6;
   localparam logic [25:0] HISTORY_SPAN = 26'(BLOCKS - 1);
   localparam int NUM_SLOTS = 2;
+  localparam int SHIFT_W = 10;  // net slips, signed
   localparam int WIDX_W = NSYM_W + 1;
   localparam logic [SIDX_W-1:0] FINE_LAG = 16;
   localparam logic [NTRAIN_W-1:0] CPC_COMMIT = 3'd7;
@@ -241,6 +242,7 @@ module fgr_sync
   logic [NUM_SLOTS-1:0][         7:0] cpc_skip_r;  // prefix samples left out
   logic                               owner_vld_r;
   logic [   SLOT_W-1:0]               owner_r;
+  logic [NUM_SLOTS-1:0][  SHIFT_W-1:0] shift_r;  // net slips of the slot
 
   // per-slot decisions at the end of a sample time
   logic [NUM_SLOTS-1:0]               win_due;
@@ -251,6 +253,12 @@ module fgr_sync
   logic [NUM_SLOTS-1:0]               commit_fire;
   logic [NUM_SLOTS-1:0]               commit_skip;
   logic [NUM_SLOTS-1:0]               slip_take;
+  logic signed [SHIFT_W-1:0]          shift_late_max;
+  logic signed [SHIFT_W-1:0]          shift_early_min;
+
+  // slips keep every window start between the prefix start and the body start
+  assign shift_late_max  = SHIFT_W'(i_cfg.backoff);
+  assign shift_early_min = SHIFT_W'(i_cfg.backoff) - SHIFT_W'(i_cfg.cp);
   logic                               cpc_busy;
   logic [   SLOT_W-1:0]               cpc_busy_slot;
 
@@ -282,7 +290,9 @@ module fgr_sync
       commit_fire[s] = commit_hit[s] && commit_diff == '0 && !ready_diff[SIDX_W-1];
       commit_skip[s] = commit_hit[s] && !commit_fire[s];
       slip_take[s]   = i_slip_vld && owner_vld_r && i_slip.slot == owner_r
-                    && int'(owner_r) == s && win_act_r[s];
+                    && int'(owner_r) == s && win_act_r[s]
+                    && (i_slip.late ? $signed(shift_r[s]) < shift_late_max
+                                    : $signed(shift_r[s]) > shift_early_min);
     end
     win_take    = '0;
     win_take[0] = win_due[0];
@@ -314,6 +324,7 @@ module fgr_sync
       cpc_skip_r    <= '0;
       owner_vld_r   <= 1'b0;
       owner_r       <= '0;
+      shift_r       <= '0;
       train_cp_r    <= '0;
     end else begin
       if (tim_vld) begin
@@ -331,6 +342,9 @@ module fgr_sync
           win_start_r[s] <= win_start_r[s]
                           + (win_take[s] ? SIDX_W'(sym_len) : '0)
                           + (slip_take[s] ? (i_slip.late ? SIDX_W'(1'b1) : '1) : '0);
+        end
+        if (slip_take[s]) begin
+          shift_r[s] <= shift_r[s] + (i_slip.late ? SHIFT_W'(1'b1) : '1);
         end
         if (win_take[s]) begin
           win_idx_r[s] <= win_idx_r[s] + WIDX_W'(1'b1);
@@ -379,6 +393,7 @@ module fgr_sync
           win_act_r[s]    <= 1'b0;
           cpc_act_r[s]    <= 1'b0;
           commit_act_r[s] <= 1'b0;
+          shift_r[s]      <= '0;
         end
         if (tim_vld && int'(tim_slot) == s && plan_vld_r[s]) begin
           logic [SIDX_W-1:0] body;
@@ -386,6 +401,7 @@ module fgr_sync
           win_act_r[s] <= 1'b1;
           win_start_r[s] <= tim;
           win_idx_r[s] <= '0;
+          shift_r[s] <= '0;
           cpc_act_r[s] <= n_train_r[s] != '0;
           cpc_idx_r[s] <= '0;
           cpc_base_r[s] <= body - SIDX_W'(i_cfg.cp);
@@ -580,6 +596,38 @@ module fgr_sync
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // training grid of each slot, T + s·(N+cp), for the window bound
+  logic [NUM_SLOTS-1:0][SIDX_W-1:0] grid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grid_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (tim_vld && int'(tim_slot) == s && plan_vld_r[s]) begin
+          grid_r[s] <= tim;
+        end else if (win_take[s]) begin
+          grid_r[s] <= grid_r[s] + SIDX_W'(sym_len);
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slip_check
+    logic signed [SIDX_W-1:0] offset;
+    assign offset = $signed(win_start_r[s] - grid_r[s]);
+
+    a_window_in_prefix :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        win_take[s] |-> offset >= SIDX_W'(shift_early_min) && offset <= SIDX_W'(shift_late_max))
+    else $error("fgr_sync: window of slot %0d moved outside its prefix", s);
+
+    a_slip_owner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        slip_take[s] |-> owner_vld_r && int'(owner_r) == s && int'(i_slip.slot) == s)
+    else $error("fgr_sync: slip taken for a slot that does not own the windows");
+  end
+
   logic [SIDX_W-1:0] known_now;
   assign known_now = tim_end - se_u_r;
 

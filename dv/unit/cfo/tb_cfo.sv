@@ -26,6 +26,8 @@ module tb_cfo
   logic          [NTRAIN_W-1:0] cpc_idx;
   logic                         ncorr_vld;
   fgr_nco_corr_t                ncorr;
+  logic                         win_vld;
+  fgr_win_t                     win;
   logic                         out_vld;
   fgr_cs_t                      out_cs;
   logic                         load;
@@ -54,6 +56,8 @@ module tb_cfo
       .i_cpc_idx  (cpc_idx),
       .i_ncorr_vld(ncorr_vld),
       .i_ncorr    (ncorr),
+      .i_win_vld  (win_vld),
+      .i_win      (win),
       .o_cs_vld   (out_vld),
       .o_cs       (out_cs),
       .o_load     (load),
@@ -230,6 +234,8 @@ module tb_cfo
     cpc_idx   <= '0;
     ncorr_vld <= 1'b0;
     ncorr     <= '0;
+    win_vld   <= 1'b0;
+    win       <= '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     sidx = 0;
@@ -244,12 +250,14 @@ module tb_cfo
   // Derotation check over sample times from..to with the NCO model of the specification:
   // phase 0 at the load, then phase(s+1) = phase(s) + inc(s).
   task automatic check_rotation(int from, int to, int inc_before, int change_at, int inc_after,
-                                string label);
+                                string label, int step_at = -1, int step = 0,
+                                int inc_step = 0);
     longint phase;
     real worst;
     phase = 0;
     worst = 0.0;
     for (int s = load_sidx; s <= to; s++) begin
+      if (s == step_at) phase = (phase + (longint'(step) <<< 8)) & (NCO_TURN - 1);
       if (s >= from) begin
         for (int c = 0; c < NUM_CHAINS; c++) begin
           real ang;
@@ -266,7 +274,8 @@ module tb_cfo
           if (mag > 500.0 && err > worst) worst = err;
         end
       end
-      phase = (phase + ((s >= change_at) ? inc_after : inc_before)) & (NCO_TURN - 1);
+      phase = (phase + ((s >= change_at) ? inc_after : inc_before)
+               + ((step_at >= 0 && s >= step_at) ? inc_step : 0)) & (NCO_TURN - 1);
     end
     if (worst > worst_rot_err) worst_rot_err = worst;
     if (worst > 1.0e-3) fail($sformatf("%s: derotation error %0.2e above 1e-3", label, worst));
@@ -462,13 +471,13 @@ module tb_cfo
       if (int'(nco_inc) != coarse + got_r) fail("committed increment differs from the estimate");
       check_rotation(load_sidx, sidx - 8, coarse, target, coarse + got_r, "commit");
 
-      // slot ownership: slot 0 is dropped, slot 1 taken
+      // pilot corrections: a foreign slot is dropped, the owner's applies at wend + 8
       inc_old = int'(nco_inc);
       @(posedge clk);
       ncorr_vld <= 1'b1;
       ncorr.slot <= 1'b0;
       ncorr.dinc <= 24'sd1000;
-      ncorr.dphase <= '0;
+      ncorr.dphase <= 16'sd4000;
       @(posedge clk);
       ncorr_vld <= 1'b0;
       cpc_vld <= 1'b1;
@@ -478,15 +487,73 @@ module tb_cfo
       cpc.im <= 24'sd0;
       @(posedge clk);
       cpc_vld <= 1'b0;
-      wait_samples(3);
+      wait_samples(12);
       if (int'(nco_inc) != inc_old) fail("correction of a foreign slot was taken");
-      @(posedge clk);
-      ncorr_vld  <= 1'b1;
-      ncorr.slot <= 1'b1;
-      @(posedge clk);
-      ncorr_vld <= 1'b0;
-      wait_samples(3);
-      if (int'(nco_inc) != inc_old + 1000) fail("correction of the owner slot was not taken");
+
+      begin
+        int q;
+        int applied_at;
+        int cfo_seen;
+        // a window of slot 1 ends at q; the correction follows one clock after the window
+        forever begin
+          @(posedge clk);
+          if (out_vld && out_cs.last) break;
+        end
+        q = int'(out_cs.sidx);
+        @(posedge clk);
+        @(posedge clk);
+        win_vld <= 1'b1;
+        win <= '0;
+        win.tag.slot <= 1'b1;
+        win.wend <= SIDX_W'(q);
+        @(posedge clk);
+        win_vld <= 1'b0;
+        ncorr_vld <= 1'b1;
+        ncorr.slot <= 1'b1;
+        @(posedge clk);
+        ncorr_vld <= 1'b0;
+        applied_at = -1;
+        cfo_seen = 0;
+        for (int k = 0; k < 80; k++) begin
+          @(posedge clk);
+          if (applied_at < 0 && int'(nco_inc) != inc_old) begin
+            applied_at = int'(u_dut.rot_tag_r.sidx);
+          end
+          if (cfo_vld) begin
+            cfo_seen++;
+            if (int'(cfo_inc) != inc_old + 1000) fail("record increment after the correction");
+          end
+        end
+        if (applied_at != q + 8) begin
+          fail($sformatf("correction took effect at %0d, expected %0d", applied_at, q + 8));
+        end
+        if (cfo_seen != 1) fail($sformatf("%0d estimates for one correction", cfo_seen));
+        if (int'(nco_inc) != inc_old + 1000) fail("correction of the owner slot was not taken");
+        $display("MEASURE correction_sample wend+%0d", applied_at - q);
+        check_rotation(load_sidx, sidx - 8, coarse, target, coarse + got_r, "correction", q + 8,
+                       4000, 1000);
+      end
+
+      // a correction during a coarse load in progress is dropped, even with its target passed
+      begin
+        int cfo_seen;
+        @(posedge clk);
+        r16_vld <= 1'b1;
+        r16 <= r16_of(40);
+        trig_slot <= 1'b1;
+        @(posedge clk);
+        r16_vld <= 1'b0;
+        ncorr_vld <= 1'b1;
+        ncorr.slot <= 1'b1;
+        @(posedge clk);
+        ncorr_vld <= 1'b0;
+        cfo_seen = 0;
+        for (int k = 0; k < 80; k++) begin
+          @(posedge clk);
+          if (cfo_vld) cfo_seen++;
+        end
+        if (cfo_seen != 0) fail("correction taken while a load was in progress");
+      end
     end
 
     // reset in mid-traffic, then traffic in the first clock after reset

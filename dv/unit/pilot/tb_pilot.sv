@@ -1,4 +1,4 @@
-// Pilot phase and slope test against a bit-exact model and the true phase ramp.
+// Pilot fit, drift filter, carrier loop and releases against a bit-exact model.
 module tb_pilot
   import fgr_pkg::*;
 #(
@@ -6,19 +6,26 @@ module tb_pilot
     parameter int FFT_LOG2_MAX = 9
 );
 
-  localparam int SYMBOLS = 3000;
   localparam int LATENCY_LIMIT = 24;
-  localparam int GAPLESS_SYMBOLS = 300;
+  localparam int MIN_SPACING = 16;  // last pilot to the next first pilot
   localparam int ITER = 13;
   localparam real PI = 3.14159265358979323846;
+
+  localparam longint TAU_MAX = (64'sd1 <<< 16) - 1;
+  localparam longint RATE_MAX = (64'sd1 <<< 21) - 1;
+  localparam longint INT_MAX = (64'sd1 <<< 22) - 1;
 
   logic i_clk = 1'b0;
   always #5 i_clk = !i_clk;
 
   logic          rst_n;
   fgr_cfg_t      cfg;
+  logic          plan_vld;
+  fgr_plan_t     plan;
   logic          pil_vld;
   fgr_pil_t      pil;
+  logic          win_vld;
+  fgr_win_t      win;
   logic          pc_vld;
   fgr_pcorr_t    pc;
   logic          ncorr_vld;
@@ -32,10 +39,12 @@ module tb_pilot
       .i_clk      (i_clk),
       .i_rst_n    (rst_n),
       .i_cfg      (cfg),
-      .i_plan_vld (1'b0),
-      .i_plan     ('0),
+      .i_plan_vld (plan_vld),
+      .i_plan     (plan),
       .i_pil_vld  (pil_vld),
       .i_pil      (pil),
+      .i_win_vld  (win_vld),
+      .i_win      (win),
       .o_pc_vld   (pc_vld),
       .o_pc       (pc),
       .o_ncorr_vld(ncorr_vld),
@@ -44,13 +53,17 @@ module tb_pilot
       .o_slip     (slip)
   );
 
-  // MODEL
+  // FIT MODEL
   longint atan_steps[ITER];
 
   function automatic longint wrap(longint value, int bits);
     longint m;
     m = value & ((64'sd1 <<< bits) - 1);
     return (m >= (64'sd1 <<< (bits - 1))) ? m - (64'sd1 <<< bits) : m;
+  endfunction
+
+  function automatic longint clamp(longint value, longint limit);
+    return (value > limit) ? limit : (value < -limit) ? -limit : value;
   endfunction
 
   // vectoring angle of the library CORDIC with DATA_W 16, ANGLE_W 16
@@ -90,9 +103,9 @@ module tb_pilot
     return (value + (wide_t'(1) <<< (shift - 1))) >>> shift;
   endfunction
 
-  function automatic void model(input longint tones[$], input longint re[$], input longint im[$],
-                                output longint phase, output longint slope);
-    longint theta0;
+  function automatic void fit(input longint tones[$], input longint re[$], input longint im[$],
+                              input longint ramp, output longint phase, output longint slope);
+    longint u0;
     wide_t  count;
     wide_t  sum_k;
     wide_t  sum_kk;
@@ -110,13 +123,13 @@ module tb_pilot
     sum_kk = 0;
     sum_d  = 0;
     sum_kd = 0;
-    theta0 = 0;
+    u0     = 0;
     foreach (tones[p]) begin
-      longint theta;
+      longint u;
       longint d;
-      theta = cordic_angle(re[p], im[p]);
-      if (p == 0) theta0 = theta;
-      d = (p == 0) ? 0 : wrap(theta - theta0, 16);
+      u = wrap(cordic_angle(re[p], im[p]) - ((ramp * tones[p]) >>> 4), 16);
+      if (p == 0) u0 = u;
+      d = (p == 0) ? 0 : wrap(u - u0, 16);
       count += 1;
       sum_k += tones[p];
       sum_kk += tones[p] * tones[p];
@@ -127,7 +140,7 @@ module tb_pilot
     num_slope = count * sum_kd - sum_k * sum_d;
     num_phase = sum_kk * sum_d - sum_k * sum_kd;
     if (den == 0) begin
-      phase = theta0;
+      phase = u0;
       slope = 0;
       return;
     end
@@ -140,83 +153,270 @@ module tb_pilot
     value = round_shift(num_slope * recip, len + 6);
     slope = (value > 32767) ? 32767 : (value < -32767) ? -32767 : longint'(value);
     value = round_shift(num_phase * recip, len + 10);
-    phase = wrap(theta0 + longint'(value[63:0]), 16);
+    phase = wrap(u0 + longint'(value[63:0]), 16);
+  endfunction
+
+  // TRACKING MODEL
+  typedef struct {
+    bit     vld;
+    int     slot;
+    int     idx;
+    bit     corr;
+    longint dphase;
+    longint dinc;
+    bit     slip;
+    bit     late;
+  } hold_t;
+
+  bit     m_fresh    [2];
+  int     m_n_sym    [2];
+  longint m_tau;
+  longint m_rate;
+  longint m_int;
+  longint m_net;
+  bit     m_pend;
+  bit     m_late;
+  int     m_target;
+  longint m_pred;
+  longint m_ramp;
+  int     m_idx;
+  hold_t  m_hold     [4];
+  longint m_int_peak;
+  longint m_tau_peak;
+
+  function automatic void model_reset();
+    m_fresh  = '{0, 0};
+    m_n_sym  = '{0, 0};
+    m_tau    = 0;
+    m_rate   = 0;
+    m_int    = 0;
+    m_net    = 0;
+    m_pend   = 0;
+    m_late   = 0;
+    m_target = 0;
+    m_pred   = 0;
+    m_ramp   = 0;
+    m_idx    = 0;
+    foreach (m_hold[i]) m_hold[i] = '{default: 0};
+  endfunction
+
+  function automatic void model_plan(int slot, int n_sym);
+    m_fresh[slot] = 1;
+    m_n_sym[slot] = n_sym;
+    foreach (m_hold[i]) if (m_hold[i].slot == slot) m_hold[i].vld = 0;
+  endfunction
+
+  // one data symbol: returns o_pc and records the held correction
+  function automatic void model_symbol(input int slot, input longint tones[$], input longint re[$],
+                                       input longint im[$], output longint phase,
+                                       output longint ramp_out);
+    longint g;
+    longint pred;
+    longint slope;
+    longint meas;
+    longint err;
+    longint tau;
+    longint dphase;
+    longint dinc;
+    longint next_int;
+    longint base;
+    bit     pend_now;
+    bit     room;
+    bit     go_late;
+    bit     go_early;
+    bit     adj_late;
+    bit     adj_early;
+    int     l4;
+    l4 = int'(cfg.fft_log2) - 4;
+    if (m_fresh[slot]) begin
+      m_fresh[slot] = 0;
+      m_tau = 0;
+      m_rate = 0;
+      m_int = 0;
+      m_net = 0;
+      m_pend = 0;
+      m_pred = 0;
+      m_ramp = 0;
+      m_idx = 0;
+    end else begin
+      m_idx = (m_idx + 1) % (1 << NSYM_W);
+    end
+    g = m_ramp;
+    pred = m_pred;
+    fit(tones, re, im, g, phase, slope);
+
+    // drift filter
+    meas = -((slope + g) <<< l4);
+    err = meas - pred;
+    tau = clamp(pred + (err >>> cfg.drift_shift), TAU_MAX);
+    m_rate = clamp(m_rate + ((err <<< 8) >>> (2 * int'(cfg.drift_shift) + 1)), RATE_MAX);
+    m_tau = tau;
+    if (tau > m_tau_peak) m_tau_peak = tau;
+    ramp_out = wrap((-tau) >>> l4, 16);
+
+    // carrier loop
+    dphase = phase >>> cfg.loop_kp;
+    dinc = 0;
+    if (cfg.loop_en) begin
+      next_int = clamp(m_int + ((phase <<< 16) >>> (int'(cfg.fft_log2) + int'(cfg.loop_ki))),
+                       INT_MAX);
+      dinc = (next_int >>> 8) - (m_int >>> 8);
+      m_int = next_int;
+      if (next_int > m_int_peak) m_int_peak = next_int;
+      if (-next_int > m_int_peak) m_int_peak = -next_int;
+    end
+
+    // slip decision and next prediction
+    pend_now = m_pend && m_target != m_idx;
+    room = m_idx + 4 < m_n_sym[slot];
+    go_late = cfg.slip_en && !pend_now && room && m_tau > (1 << 15)
+            && m_net < longint'(cfg.backoff);
+    go_early = cfg.slip_en && !pend_now && room && m_tau < -(1 << 15)
+             && m_net > longint'(cfg.backoff) - longint'(cfg.cp);
+    adj_late = m_pend && m_late && m_target == (m_idx + 1) % (1 << NSYM_W);
+    adj_early = m_pend && !m_late && m_target == (m_idx + 1) % (1 << NSYM_W);
+    base = clamp(m_tau - (adj_late ? 65536 : 0) + (adj_early ? 65536 : 0), TAU_MAX);
+    m_pred = base + (m_rate >>> 8);
+    m_ramp = wrap((-m_pred) >>> l4, 16);
+    if (m_pend && !pend_now) m_pend = 0;
+    if (go_late || go_early) begin
+      m_pend = 1;
+      m_late = go_late;
+      m_target = (m_idx + 4) % (1 << NSYM_W);
+      m_net += go_late ? 1 : -1;
+    end
+    m_hold[m_idx%4] = '{
+        vld: 1,
+        slot: slot,
+        idx: m_idx,
+        corr: cfg.loop_en,
+        dphase: dphase,
+        dinc: dinc,
+        slip: go_late || go_early,
+        late: go_late
+    };
   endfunction
 
   // SCOREBOARD
   typedef struct {
     longint phase;
     longint slope;
-    real    true_phase;
-    real    true_slope;
-    bit     clean;
     int     last_cycle;
   } expect_t;
 
-  expect_t expected      [$];
+  expect_t expected   [$];
   int      cycle;
   int      errors;
   int      checks;
+  int      releases;
   int      latency_max;
-  real     phase_err_max;
-  real     slope_err_max;
+  bit      release_due;
+  hold_t   release_exp;
 
   always @(posedge i_clk) cycle <= cycle + 1;
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors < 12) $display("pilot: %s", text);
+  endfunction
 
   always @(posedge i_clk) begin
     if (rst_n && pc_vld) begin
       expect_t e;
-      real     diff;
       checks++;
       if (expected.size() == 0) begin
-        errors++;
-        $display("pilot: correction with no symbol");
+        fail("correction with no symbol");
       end else begin
         e = expected.pop_front();
         if (cycle - e.last_cycle > latency_max) latency_max = cycle - e.last_cycle;
         if (longint'(pc.phase) != e.phase || longint'(pc.slope) != e.slope) begin
-          errors++;
-          if (errors < 10) begin
-            $display("pilot: got phase %0d slope %0d expected %0d %0d", pc.phase, pc.slope,
-                     e.phase, e.slope);
-          end
-        end
-        if (e.clean) begin
-          diff = real'(pc.phase) - e.true_phase;
-          while (diff > 32768.0) diff -= 65536.0;
-          while (diff < -32768.0) diff += 65536.0;
-          if (diff < 0.0) diff = -diff;
-          if (diff > phase_err_max) phase_err_max = diff;
-          diff = real'(pc.slope) - e.true_slope;
-          if (diff < 0.0) diff = -diff;
-          if (diff > slope_err_max) slope_err_max = diff;
+          fail($sformatf("got phase %0d slope %0d expected %0d %0d", pc.phase, pc.slope, e.phase,
+                         e.slope));
         end
       end
     end
-    if (rst_n && (ncorr_vld || slip_vld)) begin
-      errors++;
-      $display("pilot: loop output while the loop is not built");
+    if (rst_n) begin
+      bit want_corr;
+      bit want_slip;
+      want_corr = release_due && release_exp.vld && release_exp.corr;
+      want_slip = release_due && release_exp.vld && release_exp.slip;
+      if (ncorr_vld != want_corr || slip_vld != want_slip) begin
+        fail($sformatf("release ncorr %0b slip %0b expected %0b %0b", ncorr_vld, slip_vld,
+                       want_corr, want_slip));
+      end
+      if (ncorr_vld && want_corr && (int'(ncorr.slot) != release_exp.slot
+          || longint'(ncorr.dphase) != release_exp.dphase
+          || longint'(ncorr.dinc) != release_exp.dinc)) begin
+        fail($sformatf("correction %0d %0d expected %0d %0d", ncorr.dphase, ncorr.dinc,
+                       release_exp.dphase, release_exp.dinc));
+      end
+      if (slip_vld && want_slip && (int'(slip.slot) != release_exp.slot
+          || slip.late != release_exp.late)) begin
+        fail("slip fields");
+      end
+      if (ncorr_vld || slip_vld) releases++;
     end
   end
 
   // STIMULUS
-  task automatic send_symbol(int log2, bit cut_by_reset, bit gapless);
+  // Corrections and slips that the testbench has applied, as seen by later symbols.
+  typedef struct {
+    int  from;
+    real dphase;
+    real dinc;
+  } applied_t;
+
+  applied_t applied    [$];
+  int       slips_from [$];
+  bit       slips_late [$];
+
+  int       sym_len;
+
+  // one window of data symbol idx, checked for its release in the next clock
+  task automatic send_window(int slot, int idx);
+    int pick;
+    win = '0;
+    win.tag.slot = SLOT_W'(slot);
+    win.tag.idx = NSYM_W'(idx);
+    win_vld = 1'b1;
+    pick = (idx - 3) % 4;
+    release_exp = '{default: 0};
+    if (idx >= 3 && m_hold[pick].vld && m_hold[pick].slot == slot && m_hold[pick].idx == idx - 3)
+    begin
+      release_exp = m_hold[pick];
+      m_hold[pick].vld = 0;
+      if (release_exp.corr) begin
+        applied.push_back('{from: idx + 1, dphase: real'(release_exp.dphase),
+                            dinc: real'(release_exp.dinc)});
+      end
+      if (release_exp.slip) begin
+        slips_from.push_back(idx + 1);
+        slips_late.push_back(release_exp.late);
+      end
+    end
+    @(posedge i_clk);
+    #1;
+    win_vld = 1'b0;
+    release_due = 1'b1;
+    @(posedge i_clk);
+    #1;
+    release_due = 1'b0;
+  endtask
+
+  // pilots of one symbol with a carrier phase and a timing offset, in angle units and samples
+  task automatic send_pilots(int slot, int idx, real carrier, real timing, int count, int noise,
+                             bit cut_by_reset, output longint phase_out, output longint slope_out);
     int      fft_size;
-    int      count;
     longint  tones    [$];
     longint  re       [$];
     longint  im       [$];
     longint  lower    [$];
-    real     phase;
-    real     slope;
     real     amp;
     real     angle;
-    int      noise;
+    real     seen_carrier;
+    real     seen_timing;
     expect_t e;
-    fft_size = 1 << log2;
-    cfg.fft_log2 = 4'(log2);
-    // pilot pairs in ascending k, tone k before N-k, sometimes one tone of a pair
-    count = gapless ? 1 : $urandom_range(1, 8);
+    fft_size = 1 << cfg.fft_log2;
     for (int i = 0; i < count; i++) begin
       longint k;
       bit     fresh;
@@ -230,24 +430,37 @@ module tb_pilot
       if ($urandom_range(5) != 0) tones.push_back(lower[j]);
       if ($urandom_range(5) != 0 || tones.size() == 0) tones.push_back(-lower[j]);
     end
-    phase = (real'($urandom_range(65535)) / 65536.0 - 0.5) * 2.0 * PI;
-    slope = (real'($urandom_range(2000)) / 1000.0 - 1.0) * PI / 3.0 / real'(fft_size / 2);
-    amp   = 4096.0 + real'($urandom_range(6000));
-    noise = ($urandom_range(1) == 0) ? 0 : 40;
-    foreach (tones[p]) begin
-      angle = phase + slope * real'(tones[p]);
-      re.push_back(longint'($rtoi(amp * $cos(angle) + 16384.5)) - 16384 + longint'($urandom_range(
-                   2 * noise)) - noise);
-      im.push_back(longint'($rtoi(amp * $sin(angle) + 16384.5)) - 16384 + longint'($urandom_range(
-                   2 * noise)) - noise);
+
+    // what the symbol sees after the corrections and slips before it
+    seen_carrier = carrier;
+    foreach (applied[i]) begin
+      if (idx >= applied[i].from) begin
+        seen_carrier -= applied[i].dphase
+            + applied[i].dinc * (real'((idx - applied[i].from) * sym_len) + real'(fft_size) / 2.0)
+            / 256.0;
+      end
     end
-    model(tones, re, im, e.phase, e.slope);
-    e.true_phase = phase / (2.0 * PI) * 65536.0;
-    e.true_slope = slope / (2.0 * PI) * 65536.0 * 16.0;
-    e.clean = noise == 0 && tones.size() >= 4;
+    seen_timing = timing;
+    foreach (slips_from[i]) begin
+      if (idx >= slips_from[i]) seen_timing += slips_late[i] ? -1.0 : 1.0;
+    end
+
+    amp = 4096.0 + real'($urandom_range(6000));
+    foreach (tones[p]) begin
+      angle = 2.0 * PI * (seen_carrier / 65536.0 - real'(tones[p]) * seen_timing / real'(fft_size));
+      re.push_back(longint'($rtoi(amp * $cos(angle) + 16384.5)) - 16384
+                   + longint'($urandom_range(2 * noise)) - noise);
+      im.push_back(longint'($rtoi(amp * $sin(angle) + 16384.5)) - 16384
+                   + longint'($urandom_range(2 * noise)) - noise);
+    end
+    if (!cut_by_reset) begin
+      model_symbol(slot, tones, re, im, e.phase, e.slope);
+      phase_out = e.phase;
+      slope_out = e.slope;
+    end
     foreach (tones[p]) begin
       pil_vld   = 1'b1;
-      pil.slot  = 1'($urandom_range(1));
+      pil.slot  = SLOT_W'(slot);
       pil.tone  = TONE_W'((tones[p] < 0) ? tones[p] + fft_size : tones[p]);
       pil.first = p == 0;
       pil.last  = p == tones.size() - 1;
@@ -265,16 +478,80 @@ module tb_pilot
       end
       pil_vld = 1'b0;
       pil = '0;
-      if (!gapless) begin
+      if (count > 2) begin
         repeat ($urandom_range(2)) @(posedge i_clk);
         #1;
       end
     end
   endtask
 
+  task automatic send_plan(int slot, int n_sym);
+    plan = '0;
+    plan.slot = SLOT_W'(slot);
+    plan.n_sym = NSYM_W'(n_sym);
+    plan_vld = 1'b1;
+    model_plan(slot, n_sym);
+    @(posedge i_clk);
+    #1;
+    plan_vld = 1'b0;
+  endtask
+
+  // one burst: the timing drifts by drift samples and the carrier turns by spin angle units
+  // per symbol, both from their start values
+  int  burst_slips;
+  real burst_residual;
+  real burst_timing_err;
+
+  task automatic run_burst(int slot, int n_sym, real carrier0, real spin, real timing0,
+                           real drift, int pilots, int noise, int gap, bit foreign_windows);
+    longint phase;
+    longint slope;
+    applied.delete();
+    slips_from.delete();
+    slips_late.delete();
+    sym_len = (1 << cfg.fft_log2) + int'(cfg.cp);
+    burst_slips = 0;
+    burst_residual = 0.0;
+    burst_timing_err = 0.0;
+    send_plan(slot, n_sym);
+    for (int d = 0; d < n_sym; d++) begin
+      real timing;
+      real seen;
+      send_window(slot, d);
+      if (foreign_windows && $urandom_range(3) == 0) send_window(1 - slot, d);
+      timing = timing0 + drift * real'(d);
+      send_pilots(slot, d, carrier0 + spin * real'(d), timing, pilots, noise, 1'b0, phase, slope);
+      repeat (gap) @(posedge i_clk);
+      #1;
+      if (d >= n_sym - 20) begin
+        real p;
+        p = real'(phase);
+        if (p < 0.0) p = -p;
+        if (p > burst_residual) burst_residual = p;
+        seen = timing;
+        foreach (slips_from[i]) if (d >= slips_from[i]) seen += slips_late[i] ? -1.0 : 1.0;
+        seen = seen - real'(-slope) * real'(1 << cfg.fft_log2) / 1048576.0;
+        if (seen < 0.0) seen = -seen;
+        if (seen > burst_timing_err) burst_timing_err = seen;
+      end
+    end
+    burst_slips = slips_from.size();
+    repeat (40) @(posedge i_clk);
+    #1;
+  endtask
+
+  task automatic set_loop(int kp, int ki, int shift, bit loop_en, bit slip_en);
+    cfg.loop_kp = 4'(kp);
+    cfg.loop_ki = 4'(ki);
+    cfg.drift_shift = 4'(shift);
+    cfg.loop_en = loop_en;
+    cfg.slip_en = slip_en;
+  endtask
+
   initial begin
     int  seed;
-    real gain;
+    int  slip_count;
+    real ppm;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
@@ -285,44 +562,114 @@ module tb_pilot
     cycle = 0;
     errors = 0;
     checks = 0;
+    releases = 0;
     latency_max = 0;
-    phase_err_max = 0.0;
-    slope_err_max = 0.0;
+    release_due = 1'b0;
+    release_exp = '{default: 0};
+    model_reset();
     cfg = '0;
     cfg.fft_log2 = 4'(FFT_LOG2_MAX);
+    cfg.cp = 8'(1 << (FFT_LOG2_MAX - 2));
+    cfg.backoff = 6'(8);
+    set_loop(2, 6, 3, 1'b1, 1'b1);
+    plan_vld = 1'b0;
+    plan = '0;
     pil_vld = 1'b0;
     pil = '0;
+    win_vld = 1'b0;
+    win = '0;
     rst_n = 1'b0;
     repeat (3) @(posedge i_clk);
     #1;
     rst_n = 1'b1;
-    for (int s = 0; s < SYMBOLS; s++) begin
-      bit cut;
-      cut = (s % 1000) == 500;
-      if (cut) begin
-        // let the symbols in flight finish, then cut one with a reset
-        repeat (40) @(posedge i_clk);
-        #1;
-      end
-      send_symbol($urandom_range(6, FFT_LOG2_MAX), cut, 1'b0);
-      repeat ((s % 7 == 0) ? 1 : $urandom_range(2, 40)) @(posedge i_clk);
+
+    // random bursts over every N, with the reset values of the loop
+    for (int b = 0; b < 60; b++) begin
+      cfg.fft_log2 = 4'($urandom_range(6, FFT_LOG2_MAX));
+      cfg.cp = 8'((1 << cfg.fft_log2) >> $urandom_range(2, 3));
+      cfg.backoff = 6'($urandom_range(1, (int'(cfg.cp) > 64) ? 63 : int'(cfg.cp) - 1));
+      run_burst(b % 2, $urandom_range(1, 40), real'($urandom_range(65535)) - 32768.0,
+                real'($urandom_range(400)) - 200.0, (real'($urandom_range(400)) - 200.0) / 1000.0,
+                (real'($urandom_range(100)) - 50.0) / 1000.0, $urandom_range(1, 8),
+                $urandom_range(1) ? 0 : 40, $urandom_range(MIN_SPACING, 40), b % 3 == 0);
+    end
+
+    // a reset in the middle of a symbol's pilots, then a new burst
+    begin
+      longint phase;
+      longint slope;
+      cfg.fft_log2 = 4'(6);
+      cfg.cp = 8'(16);
+      cfg.backoff = 6'(8);
+      send_plan(0, 10);
+      send_pilots(0, 0, 0.0, 0.0, 6, 0, 1'b1, phase, slope);
+      model_reset();
+      repeat (40) @(posedge i_clk);
       #1;
+      run_burst(1, 12, 1000.0, 50.0, 0.1, 0.0, 4, 0, MIN_SPACING, 1'b0);
     end
-    // one- and two-pilot symbols with no clock between them
-    for (int s = 0; s < GAPLESS_SYMBOLS; s++) begin
-      send_symbol($urandom_range(6, FFT_LOG2_MAX), 1'b0, 1'b1);
+
+    // sampling-clock offset of 40 ppm at the largest N, both signs
+    cfg.fft_log2 = 4'(FFT_LOG2_MAX);
+    cfg.cp = 8'(1 << (FFT_LOG2_MAX - 2));
+    cfg.backoff = 6'(8);
+    set_loop(2, 6, 3, 1'b1, 1'b1);
+    slip_count = 0;
+    ppm = 40.0e-6 * real'((1 << FFT_LOG2_MAX) + (1 << (FFT_LOG2_MAX - 2)));
+    run_burst(0, 100, 0.0, 0.0, 0.0, ppm, 8, 20, MIN_SPACING, 1'b0);
+    $display("MEASURE pilot_drift_late_slips %0d, timing error of the last 20 %0.3f sample",
+             burst_slips, burst_timing_err);
+    slip_count += burst_slips;
+    run_burst(1, 100, 0.0, 0.0, 0.0, -ppm, 8, 20, MIN_SPACING, 1'b0);
+    $display("MEASURE pilot_drift_early_slips %0d, timing error of the last 20 %0.3f sample",
+             burst_slips, burst_timing_err);
+    slip_count += burst_slips;
+    if (slip_count < 2 * int'($floor(ppm * 90.0 + 0.5))) begin
+      fail($sformatf("only %0d slips at 40 ppm", slip_count));
     end
+
+    // drift at the bound: one late slip allowed, then the estimate saturates
+    cfg.backoff = 6'(1);
+    m_tau_peak = 0;
+    run_burst(0, 80, 0.0, 0.0, 0.0, 0.05, 8, 0, MIN_SPACING, 1'b0);
+    $display("MEASURE pilot_bound_slips %0d, largest tau %0d of %0d", burst_slips, m_tau_peak,
+             TAU_MAX);
+    if (burst_slips != 1 || m_tau_peak != TAU_MAX) begin
+      fail("slip bound or drift saturation not reached");
+    end
+    cfg.backoff = 6'(8);
+
+    // a carrier step: the loop pulls the common phase back
+    run_burst(1, 100, 0.0, 300.0, 0.0, 0.0, 8, 20, MIN_SPACING, 1'b0);
+    $display("MEASURE pilot_loop_residual %0.0f angle LSB over the last 20 symbols",
+             burst_residual);
+    if (burst_residual > 600.0) fail("carrier loop did not settle");
+
+    // integrator saturation: ki = 0 and a fast carrier
+    set_loop(15, 0, 3, 1'b1, 1'b1);
+    m_int_peak = 0;
+    run_burst(0, 30, 0.0, 9000.0, 0.0, 0.0, 4, 0, MIN_SPACING, 1'b0);
+    $display("MEASURE pilot_integrator_peak %0d of %0d", m_int_peak, INT_MAX);
+    if (m_int_peak != INT_MAX) fail("integrator did not saturate");
+
+    // loop and slips off
+    set_loop(2, 6, 3, 1'b0, 1'b0);
+    run_burst(1, 60, 0.0, 200.0, 0.0, 0.05, 6, 0, MIN_SPACING, 1'b1);
+    if (burst_slips != 0 || applied.size() != 0) fail("correction or slip while disabled");
+    set_loop(2, 6, 3, 1'b1, 1'b1);
+
+    // one- and two-pilot symbols at the shortest spacing
+    // (the window and the clocks around it take three of the MIN_SPACING clocks)
+    run_burst(0, 200, 0.0, 100.0, 0.0, 0.01, 1, 0, MIN_SPACING - 3, 1'b0);
+
     repeat (60) @(posedge i_clk);
     if (expected.size() != 0) begin
-      errors++;
-      $display("pilot: %0d corrections missing", expected.size());
+      fail($sformatf("%0d corrections missing", expected.size()));
     end
     $display("MEASURE pilot_latency_max %0d clocks", latency_max);
-    $display("MEASURE pilot_phase_err_max %0.2f angle LSB, noise-free, 4 or more pilots",
-             phase_err_max);
-    $display("MEASURE pilot_slope_err_max %0.2f of 1/16 angle LSB per tone", slope_err_max);
-    if (errors == 0 && checks > SYMBOLS + GAPLESS_SYMBOLS - 10 && latency_max <= LATENCY_LIMIT) begin
-      $display("RESULT PASS %0d symbols bit-exact", checks);
+    $display("MEASURE pilot_releases %0d", releases);
+    if (errors == 0 && checks > 1000 && latency_max <= LATENCY_LIMIT) begin
+      $display("RESULT PASS %0d symbols bit-exact, %0d releases", checks, releases);
     end else begin
       $display("RESULT FAIL %0d mismatches in %0d symbols, latency %0d", errors, checks,
                latency_max);

@@ -84,6 +84,8 @@ module tb_sync
       .i_cpc_idx  (cpc_idx),
       .i_ncorr_vld(1'b0),
       .i_ncorr    (no_corr),
+      .i_win_vld  (win_vld),
+      .i_win      (win),
       .o_cs_vld   (rot_vld),
       .o_cs       (rot_cs),
       .o_load     (cfo_load),
@@ -562,10 +564,24 @@ module tb_sync
     return c;
   endfunction
 
+  // net window move of the slips taken before clock c, each within the prefix bound
+  function automatic int slip_shift(int cycles[$], int c, bit late);
+    int shift;
+    shift = 0;
+    foreach (cycles[i]) begin
+      if (cycles[i] < c) begin
+        if (late && shift < backoff) shift++;
+        if (!late && shift > backoff - n_cp) shift--;
+      end
+    end
+    return shift;
+  endfunction
+
   task automatic run_case(int log2n, int cp, int ntrain, int nsym, int slot, bit with_ltf,
                           int acq_at, string label, int slip_at = -1, int slip_slot = 0,
                           bit slip_late = 1'b1, int flush_at = -1, real cfo_hz = 0.0,
-                          bit through_cfo = 1'b0, int chains = -1, bit random_channel = 1'b0);
+                          bit through_cfo = 1'b0, int chains = -1, bit random_channel = 1'b0,
+                          int slip_count = 1);
     int e;
     int a;
     int peak;
@@ -580,6 +596,7 @@ module tb_sync
     int sym_len;
     int c_prev;
     int slip_cycle;
+    int slip_cycles[$];
     int flush_cycle;
     int shift;
     int expect_wins;
@@ -664,16 +681,18 @@ module tb_sync
     @(posedge clk);
     acq_vld <= 1'b0;
     slip_cycle  = -1;
+    slip_cycles.delete();
     flush_cycle = -1;
     while (sidx < body_start + (ntrain + nsym + 2) * sym_len + 200) begin
       @(posedge clk);
       slip_vld <= 1'b0;
       flush    <= '0;
-      if (slip_at >= 0 && slip_cycle < 0 && sidx >= slip_at) begin
+      if (slip_at >= 0 && slip_cycles.size() < slip_count && sidx >= slip_at) begin
         slip_vld  <= 1'b1;
         slip.slot <= SLOT_W'(slip_slot);
         slip.late <= slip_late;
         slip_cycle = cycle + 1;
+        slip_cycles.push_back(cycle + 1);
       end
       if (flush_at >= 0 && flush_cycle < 0 && sidx >= flush_at) begin
         flush[slot] <= 1'b1;
@@ -752,8 +771,8 @@ module tb_sync
     for (int s = 0; s < ntrain + nsym; s++) begin
       int c;
       c = emit_cycle(t_exp + shift + s * sym_len + n_fft - 1, c_prev);
-      if (slip_cycle >= 0 && slip_slot == slot && c > slip_cycle && shift == 0) begin
-        shift = slip_late ? 1 : -1;
+      if (slip_slot == slot && slip_shift(slip_cycles, c, slip_late) != shift) begin
+        shift = slip_shift(slip_cycles, c, slip_late);
         c = emit_cycle(t_exp + shift + s * sym_len + n_fft - 1, c_prev);
       end
       if (flush_cycle >= 0 && c > flush_cycle - 2 && expect_wins == ntrain + nsym) begin
@@ -774,10 +793,13 @@ module tb_sync
       fgr_win_t w;
       start = t_exp + shift + s * sym_len;
       c = emit_cycle(start + n_fft - 1, c_prev);
-      if (slip_cycle >= 0 && slip_slot == slot && c > slip_cycle && shift == 0) begin
-        shift = slip_late ? 1 : -1;
+      if (slip_slot == slot && slip_shift(slip_cycles, c, slip_late) != shift) begin
+        shift = slip_shift(slip_cycles, c, slip_late);
         start = t_exp + shift + s * sym_len;
         c = emit_cycle(start + n_fft - 1, c_prev);
+      end
+      if (start - t_exp - s * sym_len < backoff - cp || start - t_exp - s * sym_len > backoff) begin
+        fail($sformatf("%s: window %0d moved outside the prefix", label, s));
       end
       wend = start + n_fft - 1;
       c_prev = c;
@@ -1036,6 +1058,12 @@ module tb_sync
     $display(
         "MEASURE sweep %0d cases, %0d first paths held, T from %0d to %0d samples before the body",
         sweep_cases, clamped, into_prefix_min, into_prefix_max);
+
+    // slips up to the prefix bound, after the sweep so that its draws stay as they were
+    run_case(6, 16, 2, 4, 1, 1'b1, 505, "slip_late_bound", 700, 1, 1'b1, -1, 0.0, 1'b0, -1, 1'b0,
+             12);
+    run_case(6, 16, 2, 4, 0, 1'b1, 505, "slip_early_bound", 700, 0, 1'b0, -1, 0.0, 1'b0, -1, 1'b0,
+             12);
 
     if (errors == 0) $display("RESULT PASS sync");
     $finish;
