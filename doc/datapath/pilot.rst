@@ -16,8 +16,8 @@ symbol's first pilot, so a common phase anywhere on the circle does not wrap the
 fit. Only the spread of the residual across the band must stay within half a
 turn. The pilots are weighted equally.
 
-A timing error of τ samples turns tone k by -2π·k·τ/N, so the slope gives the
-timing. A filter across symbols turns the noisy per-symbol slopes into a drift
+A symbol that arrives τ samples later than at training has tone k turned by
+-2π·k·τ/N, so the slope gives the timing. A filter across symbols turns the noisy per-symbol slopes into a drift
 estimate, and its ramp, not the raw slope, goes to eq. When the estimate passes
 half a sample we ask fgr_sync to move the later windows by one sample and take
 one whole sample out of the estimate at the symbol whose window moved.
