@@ -204,6 +204,8 @@ class fgr_tb_cfg;
     c.fp_frac = fp_frac; c.fp_window = fp_window; c.backoff = backoff; c.lms_mu = lms_mu;
     c.lms_leak = lms_leak; c.smooth = smooth; c.iq_mu = iq_mu; c.dc_shift = dc_shift;
     c.watchdog = watchdog;
+    c.loop_kp = loop_kp; c.loop_ki = loop_ki; c.drift_shift = drift_shift;
+    c.loop_en = loop_en; c.slip_en = slip_en;
     c.kind = kind; c.pilot = pilot; c.ltf = ltf;
     c.tap_re_neg = tap_re_neg; c.tap_im_neg = tap_im_neg;
     return c;
@@ -290,5 +292,15 @@ class fgr_burst;
         h_re[c][t] = rng.gauss() * $sqrt(power[t] / total / 2.0);
         h_im[c][t] = rng.gauss() * $sqrt(power[t] / total / 2.0);
       end
+  endfunction
+
+  // CARRIER STEP AND SAMPLING OFFSET
+  real              step_hz   = 0.0;  // carrier step from sample step_at of the burst on
+  int               step_at   = -1;
+  real              clock_ppm = 0.0;  // transmitter sample clock against the receiver's
+
+  // first prefix sample of data symbol s, counted from the burst start
+  function int data_prefix(int s);
+    return 16 * cfg.stf_reps + (n_train + s) * sym_len();
   endfunction
 endclass

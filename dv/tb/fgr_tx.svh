@@ -142,4 +142,123 @@ class fgr_tx;
       symbol(b, sre, sim, scale);
     end
   endfunction
+  // SAMPLING OFFSET
+  // The received sample m is the transmitted signal at 1 + clock_ppm·1e-6 times m
+  // transmitter samples after the burst start, read with a Kaiser-windowed sinc (the
+  // windowed design in "Splitting the unit delay"). With 64 taps and beta 8.6 the kernel
+  // is exact to below -80 dB up to 0.45 of the sample rate, and the used band ends at
+  // 0.41. Samples outside the burst are zero.
+  localparam int  RESAMPLE_TAPS = 64;
+  localparam real KAISER_BETA   = 8.6;
+  static real     i0_beta       = 0.0;    // bessel_i0(KAISER_BETA), formed once
+
+  static function real bessel_i0(real x);
+    real total, term;
+    total = 1.0;
+    term  = 1.0;
+    for (int k = 1; k < 40; k++) begin
+      term  = term * (x / (2.0 * k)) * (x / (2.0 * k));
+      total += term;
+      if (term < 1.0e-17 * total) break;
+    end
+    return total;
+  endfunction
+
+  // kernel weight at distance d from the sample point, for a kernel of taps samples
+  static function real kernel(real d, int taps);
+    real half, r, sinc;
+    half = taps / 2.0;
+    if (d <= -half || d > half) return 0.0;
+    r    = d / half;
+    sinc = (d == 0.0) ? 1.0 : $sin(fgr_math::PI * d) / (fgr_math::PI * d);
+    if (i0_beta == 0.0) i0_beta = bessel_i0(KAISER_BETA);
+    return sinc * bessel_i0(KAISER_BETA * $sqrt(1.0 - r * r)) / i0_beta;
+  endfunction
+
+  static function void interpolate(const ref real re[], const ref real im[], input real t,
+                                   input int taps, output real yr, output real yi);
+    int  base;
+    real w;
+    base = int'($floor(t));
+    yr   = 0.0;
+    yi   = 0.0;
+    for (int i = base - taps / 2 + 1; i <= base + taps / 2; i++) begin
+      if (i < 0 || i >= re.size()) continue;
+      w  = kernel(t - i, taps);
+      yr += w * re[i];
+      yi += w * im[i];
+    end
+  endfunction
+
+  // Resamples the burst and returns the error of the kernel in dB against one of 512
+  // taps, over a stretch of up to 4096 samples inside the burst. The error lies almost
+  // wholly between the used band and half the sample rate, where only null tones sit,
+  // so in_band_db counts the used band (26/64 of the sample rate either side) alone.
+  static function real resample(fgr_burst b, output real in_band_db);
+    real ratio, src_re[], src_im[], yr, yi, rr, ri;
+    real err_re[], err_im[], ref_re[], ref_im[], err_all, ref_all, err_in, ref_in;
+    int  count, span, first;
+    ratio  = 1.0 + b.clock_ppm * 1.0e-6;
+    src_re = b.tx_re;
+    src_im = b.tx_im;
+    count  = int'($floor((src_re.size() - 1) / ratio)) + 1;
+    b.tx_re = new[count];
+    b.tx_im = new[count];
+    for (int m = 0; m < count; m++) begin
+      interpolate(src_re, src_im, m * ratio, RESAMPLE_TAPS, yr, yi);
+      b.tx_re[m] = yr;
+      b.tx_im[m] = yi;
+    end
+
+    // KERNEL ERROR
+    span = 4096;
+    while (span > 64 && span + 1024 > count) span = span / 2;
+    first  = (count - span) / 2;
+    err_re = new[span];
+    err_im = new[span];
+    ref_re = new[span];
+    ref_im = new[span];
+    for (int m = 0; m < span; m++) begin
+      interpolate(src_re, src_im, (first + m) * ratio, 512, rr, ri);
+      err_re[m] = b.tx_re[first + m] - rr;
+      err_im[m] = b.tx_im[first + m] - ri;
+      ref_re[m] = rr;
+      ref_im[m] = ri;
+    end
+    fgr_math::fft(err_re, err_im, span, -1);
+    fgr_math::fft(ref_re, ref_im, span, -1);
+    err_all = 0.0;
+    ref_all = 0.0;
+    err_in  = 0.0;
+    ref_in  = 0.0;
+    for (int f = 0; f < span; f++) begin
+      real e2, r2;
+      e2 = err_re[f] ** 2 + err_im[f] ** 2;
+      r2 = ref_re[f] ** 2 + ref_im[f] ** 2;
+      err_all += e2;
+      ref_all += r2;
+      if (f * 64 <= 26 * span || (span - f) * 64 <= 26 * span) begin
+        err_in += e2;
+        ref_in += r2;
+      end
+    end
+    in_band_db = fgr_math::db10(err_in / ref_in);
+    return fgr_math::db10(err_all / ref_all);
+  endfunction
+
+  // CARRIER STEP
+  // Turns the burst from sample step_at on, with the phase continuous at the step.
+  static function void carrier_step(fgr_burst b);
+    real ph, cr, ci, xr, xi;
+    if (b.step_at < 0) return;
+    for (int i = b.step_at; i < b.tx_re.size(); i++) begin
+      ph = 2.0 * fgr_math::PI * b.step_hz * (i - b.step_at) / 20.0e6;
+      cr = $cos(ph);
+      ci = $sin(ph);
+      xr = b.tx_re[i];
+      xi = b.tx_im[i];
+      b.tx_re[i] = xr * cr - xi * ci;
+      b.tx_im[i] = xr * ci + xi * cr;
+    end
+  endfunction
 endclass
