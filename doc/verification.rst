@@ -79,6 +79,27 @@ that est reports from the true residual β'/conj(α') of the corrected signal, w
 assumes that the mirror-tone stage removes exactly that ratio (flat channel, image
 columns on).
 
+Two impairments act on the transmitted burst before its channel, for the loop
+tests:
+
+- A carrier step turns the burst by 2π·Δf·(i - i_step)/fs from sample i_step on,
+  with the phase continuous at the step.
+- A sampling offset resamples the burst, so that received sample m is the
+  transmitted signal at m·(1 + ε) transmitter samples from the burst start, with
+  ε = clock_ppm·10^-6. Positive ε is a transmitter clock that runs fast against
+  the receiver's, so the symbols arrive early and the windows must slip earlier.
+  The samples between are read with a Kaiser-windowed sinc of 64 taps and
+  β = 8.6, the windowed design of fractional delay in "Splitting the unit delay".
+  Its frequency response is within -87 dB of the ideal delay up to 0.41·fs, where
+  the used band ends, and within -82 dB up to 0.45·fs.
+
+The resampler checks itself on every burst it resamples: over up to 4,096 samples
+in the middle of the burst it compares its output with a kernel of 512 taps and
+prints the error in the used band and over the whole band as ``MEASURE
+resample_error_tagN``. The error lies almost wholly between the used band and
+half the sample rate, where only null tones sit. The test fails when the error in
+the used band is above -60 dB.
+
 Channel scenarios
 ~~~~~~~~~~~~~~~~~
 
@@ -217,9 +238,14 @@ their residual phase, and a data window that ctl drops is announced with
 training estimate, EVM, noise and ratio from ``finish_burst``, and img_off from
 the est rule.
 
-fgr_pilot's NCO corrections and window slips are not built (see its datapath
-section), and the agreed boundary to ``fgr_model_be`` has no path for them, so the
-model applies none.
+The carrier loop runs in the back end's pilot class, and the front model applies
+its results (``doc/verification_model.rst``, Carrier loop and drift). The
+corrections and slips of data symbol d are read when the window of data symbol
+d + 3 is taken. A correction that cfo takes lands at wend + 8 of that window, with
+its phase step on that sample time and its trim from there on, and the record's
+CFO follows the increment after each correction. A slip that sync takes moves the
+windows from data symbol d + 4 on, and every later window, the record's sample
+index and the latency figure follow the moved windows.
 
 The model is checked without the design by ``dv/tb/selftest`` (see Self-test).
 
@@ -264,6 +290,14 @@ open until the documents settle it.
   correlates from k = D. ``latency`` runs with cp = 8 and the default backoff of 8,
   which gives f = sp + 1 and D = -1, and there the fine CFO of the design differs
   from the model's (2188 against 640 with the sync RTL, seed 1).
+- cfo refuses a loop correction while a coarse load is in progress, from the clock
+  of i_r16_vld. The model counts that stretch from the qualification sample time
+  until the load takes effect, and a window taken in the qualification's own sample
+  time already falls inside it.
+- A result of fgr_pilot that is late for its release is never released, and the
+  clock of a result is not given in sample times. The model takes a result as
+  ready once its symbol has been admitted (see above), which is at least a
+  symbol period before the window that releases it in every test of the lists.
 - The bank swap is placed at the model's own slot-free estimate. Only the bursts after
   the swap see its sample time, through the state that a newly enabled chain resumes,
   and ``mask_swap`` puts the swap in a gap of more than 2,000 samples of noise.
@@ -427,6 +461,47 @@ burst tests take ``+chain_mask``, ``+backoff`` and ``+fft_log2``. The burst test
 gain steps and leave the rest of the scene as it was. ``iq_sweep`` takes
 ``+preroll_pilots=0`` to send the pre-roll without fixed pilot values.
 
+Carrier loop tests
+~~~~~~~~~~~~~~~~~~
+
+These tests live in ``dv/tb/fgr_env_loop.svh``. Every chain of the build is enabled,
+with N = 2^FFT_LOG2_MAX, 16-QAM, 30 dB SNR, a flat channel and no imbalance, and
+every LLR and record field is compared with the model. The EVM of a stretch of
+symbols is data-aided, from the model's equalized tones of that stretch against the
+transmitted points, with one real gain fitted over the stretch. The LLRs of those
+symbols are the design's, so the figure is the design's as far as the LLRs show
+it. Slips are not seen at a port, so a slip count is the model's. A slip at another
+symbol moves the design's windows and then changes the LLRs and the record's
+sample index, which the scoreboard catches.
+
+============  ================================================================  ===============================
+test          stimulus and checks                                               cover points
+============  ================================================================  ===============================
+cfo_step      a burst at 150 kHz whose carrier steps by 2 kHz at the prefix of  loop pull-in of a step, record
+              data symbol 4, then the same burst without the step;              CFO with the loop's trims
+              ``+loop_syms`` data symbols each (100); both DONE; the EVM of
+              the last 20 symbols of the stepped burst within 1 dB of the
+              same symbols without the step
+clock_ppm     a burst at +40 ppm, then one at -40 ppm, at 60 and -90 kHz, with  slips both ways, drift filter
+              enough data symbols for two slips (110 at N = 512, 312 at         over a long burst
+              N = 128, ``+loop_syms``); both DONE; at least two slips each,
+              all early at +40 ppm and all late at -40 ppm; the EVM of the
+              last 20 symbols within 1 dB of the first 20
+dr8_residual  DR-8: burst A at 100 kHz with a 5 kHz step at data symbol 1 and   corrections held at a burst's
+              200 ppm, 24 data symbols; burst B 24 samples after A, so that     end, two slots, a slot taken
+              A's last results come out during B's training; the samples of     again by a longer burst
+              B then sent again, far from A, as B alone, which takes A's slot
+              and has four more data symbols than A; all three DONE; B's
+              timing point equal to B alone's, B's CFO within 64 NCO units of
+              B alone's; at least three of A's results never released
+============  ================================================================  ===============================
+
+The cfo section gives no path for a result of a burst to reach the NCO after the
+burst's last window, so in ``dr8_residual`` A's last three corrections never
+apply and none falls into B's training. The test therefore also covers the next
+burst on A's slot: B alone has windows with the data indexes of A's held results,
+which would release them if the slot kept them.
+
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -454,7 +529,7 @@ DR-4    ``latency``; ``abort_mid`` and ``flush_mid`` (count checks)
 DR-5    ``truncated``
 DR-6    ``commit_queued``
 DR-7    ``window_edge``
-DR-8    ``back_to_back`` covers two bursts in flight with a small residual only
+DR-8    ``dr8_residual``; ``back_to_back`` with a small residual
 DR-9    not written
 DR-10   ``backpressure`` in the small build
 DR-11   ``reg_access`` (commit refusal); noise estimate with the minimum map not written

@@ -208,6 +208,46 @@ The float reference is run on the dump as
    build/verif_b2/model_obj/Vtb_model_be +seed=1 +dump=build/verif_b2/burst_dump.txt
    python3 dv/scripts/float_rx.py build/verif_b2/burst_dump.txt --design-evm 23
 
+Carrier loop and drift
+----------------------
+
+``fgr_be_pilot`` follows the Pilot section with its drift filter, slip decision
+and carrier loop. Each data symbol with pilots is handled in the order of the
+section: the prediction from the state of the previous symbol (with a whole
+sample taken out at the symbol where a slip takes effect), the phase fit of the
+pilots after the predicted ramp, the update of tau and rate, the slip decision and
+the loop update. ``finish_symbol`` returns o_pc, the phase and the ramp of the
+updated tau, which eq applies to the symbol's data tones. A symbol without pilots
+leaves the state untouched and counts no symbol, as fgr_pilot sees no beat of it.
+
+``configure(cfg, n_sym)`` takes CFG5, backoff, cp and the burst's n_sym. Until it
+is called the loop and the slips are off and the filter runs with drift_shift 3,
+so the self-tests above run the filter alone. The top-level model calls it for
+every burst it accepts. The state starts at zero with every burst, because the
+model keeps one back end per burst.
+
+Every handled symbol d leaves one result: the correction (dphase and dinc, when
+loop_en is set) and the slip decision. The front model reads them when it takes
+the window of data symbol d + 3 and applies them as the cfo and sync sections
+give it:
+
+- The correction is taken when the burst's slot owns the NCO, a coarse load has
+  happened and none is in progress (from the qualification until the load takes
+  effect). It applies at the first sample time at or after wend + LOOP_LAG
+  (8) of that window: the phase step turns that sample, and the trim reaches the
+  increment from that sample on. A coarse load drops a pending correction. The
+  record's CFO then becomes the increment after the correction.
+- The slip is taken when the slot is the owner, still has windows and the net
+  offset stays within backoff - cp to backoff. It moves the windows from data
+  symbol d + 4 on by one sample, and the model keeps the offset with the burst,
+  so the record's sample index and every later window follow it.
+- A result that the back end has not produced when the window of d + 3 is taken
+  is never released. The results of the last three data symbols have no such
+  window and are never released either.
+
+The model keeps, per burst, the data symbols at which slips took effect and the
+count of corrections applied, refused and late, for the loop tests.
+
 Top-level comparison
 --------------------
 
@@ -245,6 +285,9 @@ The model follows the reading given here.
   decimation-in-frequency stage.
 - Smoothing of the image ratio, the image rotation between symbols, the LMS and
   the MMSE bias removal are not in the sections yet, so they are not in the model.
+- The Pilot section keeps a slip pending "until that symbol has been handled".
+  The model clears it at the prediction of that symbol, so the decision after the
+  same symbol's update may slip again.
 - The EVM field is the mean error power in u0.16. At -35 dB one LSB is 0.2 dB
   and at -40 dB it is 0.7 dB, which uses much of the requirement's 1.0 dB margin
   against the reference at the high end of the SNR range.

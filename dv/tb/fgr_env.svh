@@ -248,6 +248,9 @@ class fgr_env;
       "false_detect":   test_false_detect();
       "evm_float":      test_evm_float();
       "corrector_runin": test_corrector_runin();
+      "cfo_step":       test_cfo_step();
+      "clock_ppm":      test_clock_ppm();
+      "dr8_residual":   test_dr8_residual();
       default:          fail("unknown test");
     endcase
     finish();
@@ -734,4 +737,5 @@ class fgr_env;
 
   `include "dv/tb/fgr_env_ctl.svh"
   `include "dv/tb/fgr_env_meas.svh"
+  `include "dv/tb/fgr_env_loop.svh"
 endclass

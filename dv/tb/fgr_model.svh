@@ -40,10 +40,19 @@ class fgr_model_burst;
   int                  cfo_inc;           // fine estimate of the last training symbol
   int                  coarse;
   int                  freeze_index;      // its interval in the model's freeze list
+  // carrier loop and drift
+  int                  slip_sym[$];       // data symbol of the first window each slip moved
+  bit                  slip_late[$];
+  int                  slip_n;            // net window offset of the slips taken
+  int                  corr_taken;
+  int                  corr_dropped;      // released but refused by cfo (owner or load)
+  int                  slip_dropped;      // released but refused by sync
+  int                  late_results;          // results late for their release
 endclass
 
 class fgr_model;
   localparam longint  LOSS_LAG = 16;      // window end to the signal-loss decision, sample times
+  localparam longint  LOOP_LAG = 8;       // window end to a loop correction at the NCO
 
   int                 num_chains;
   int                 fft_log2_max;
@@ -75,6 +84,10 @@ class fgr_model;
   longint             commit_target;
   longint             commit_resid;
   bit                 commit_pending;
+  longint             corr_target[$];     // pilot corrections taken and not yet applied
+  int                 corr_dphase[$];
+  int                 corr_dinc[$];
+  fgr_model_burst     corr_burst[$];
 
   // SEQUENCER
   fgr_model_burst     queue[$];          // descriptors not yet timed, head first
@@ -166,6 +179,10 @@ class fgr_model;
     loaded  = 0;
     load_at = -1;
     commit_pending = 0;
+    corr_target.delete();
+    corr_dphase.delete();
+    corr_dinc.delete();
+    corr_burst.delete();
     trig_taken = 0;
     acq = null;
     for (int s = 0; s < 2; s++) begin
@@ -256,10 +273,27 @@ class fgr_model;
       loaded  = 1;
       load_at = -1;
       commit_pending = 0;
+      corr_target.delete();
+      corr_dphase.delete();
+      corr_dinc.delete();
+      corr_burst.delete();
     end
     if (commit_pending && n >= commit_target) begin
       inc = wrap24(inc + commit_resid);
       commit_pending = 0;
+    end
+    while (corr_target.size() > 0 && n >= corr_target[0]) begin
+      fgr_model_burst owner_burst;
+      phase = wrap24(phase + (longint'(corr_dphase[0]) <<< 8));
+      inc   = wrap24(inc + longint'(corr_dinc[0]));
+      owner_burst = corr_burst[0];
+      owner_burst.cfo_inc = int'(inc);
+      if (trace) $display("model %0d: loop correction dphase %0d dinc %0d inc %0d", n, corr_dphase[0],
+                          corr_dinc[0], inc);
+      void'(corr_target.pop_front());
+      void'(corr_dphase.pop_front());
+      void'(corr_dinc.pop_front());
+      void'(corr_burst.pop_front());
     end
     for (int c = 0; c < num_chains; c++) begin
       int xo, yo;
@@ -439,10 +473,11 @@ class fgr_model;
     acq = head;
     head.be = new(num_chains, fft_log2_max);
     head.be.start_burst(pc, tmap, head.desc.plan(slot));
+    head.be.pilot.configure(pc, head.desc.n_sym);
   endfunction
 
   function longint last_wend(fgr_model_burst b);
-    return b.t_point + longint'(b.desc.n_train + b.desc.n_sym - 1) * b.sym + b.nn - 1;
+    return b.t_point + longint'(b.desc.n_train + b.desc.n_sym - 1) * b.sym + b.nn - 1 + b.slip_n;
   endfunction
 
   // Angle of R16 with the empty-bin test in the ambiguity zone.
@@ -602,7 +637,7 @@ class fgr_model;
     while (b.next_win < total) begin
       fgr_pkg::fgr_win_t win;
       longint start, wend, first, last, k, u;
-      start = b.t_point + longint'(b.next_win) * sym;
+      start = b.t_point + longint'(b.next_win) * sym + b.slip_n;
       wend  = start + nn - 1;
       if (b.ended && wend >= b.cut_at) begin
         b.next_win = total;
@@ -657,6 +692,51 @@ class fgr_model;
       b.last_clock = k;
       if (b.slot == 0) slot0_clocks.push_back(k);
       b.next_win++;
+      if (!win.tag.train && win.tag.idx >= 3) release_results(b, int'(win.tag.idx) - 3, wend, n);
+    end
+  endfunction
+
+  // CARRIER LOOP AND SLIPS
+  // The results of data symbol d leave with the window of data symbol d + 3. A result the
+  // back end has not produced by then is never released.
+  function void release_results(fgr_model_burst b, int d, longint wend, longint n);
+    fgr_be_pilot pilot;
+    pilot = b.be.pilot;
+    if (d >= pilot.corr_vld.size()) begin
+      b.late_results++;
+      if (trace) $display("model %0d: result of data symbol %0d late, not released", n, d);
+      return;
+    end
+
+    // CORRECTION AT THE NCO
+    if (pilot.corr_vld[d]) begin
+      if (b.slot == owner && loaded && load_at < 0) begin
+        corr_target.push_back(wend + LOOP_LAG);
+        corr_dphase.push_back(pilot.corr_dphase[d]);
+        corr_dinc.push_back(pilot.corr_dinc[d]);
+        corr_burst.push_back(b);
+        b.corr_taken++;
+      end else begin
+        b.corr_dropped++;
+        if (trace) $display("model %0d: correction of data symbol %0d dropped", n, d);
+      end
+    end
+
+    // SLIP AT SYNC
+    if (pilot.slip_vld[d]) begin
+      int next_n;
+      next_n = b.slip_n + (pilot.slip_late[d] ? 1 : -1);
+      if (b.slot == owner && b.next_win < b.desc.n_train + b.desc.n_sym &&
+          next_n <= cfg.backoff && next_n >= cfg.backoff - cfg.cp) begin
+        b.slip_n = next_n;
+        b.slip_sym.push_back(d + 4);
+        b.slip_late.push_back(pilot.slip_late[d]);
+        if (trace) $display("model %0d: slip %s from data symbol %0d, offset %0d", n,
+                            pilot.slip_late[d] ? "late" : "early", d + 4, b.slip_n);
+      end else begin
+        b.slip_dropped++;
+        if (trace) $display("model %0d: slip of data symbol %0d dropped", n, d);
+      end
     end
   endfunction
 
