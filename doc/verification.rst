@@ -502,6 +502,41 @@ apply and none falls into B's training. The test therefore also covers the next
 burst on A's slot: B alone has windows with the data indexes of A's held results,
 which would release them if the slot kept them.
 
+The figures below come from ``make test BUILD=large|small TEST=<test>`` with seed 1
+(N = 512 and cp = 32 in the large build, N = 128 and cp = 16 or 32 in the small
+build). Every test passed in both builds, with every LLR and record field equal to
+the model. Slips name the data symbol of the first window they moved.
+
+==============================================  ==========================  ==========================
+figure                                          large                       small
+==============================================  ==========================  ==========================
+``cfo_step``: EVM of the last 20 symbols,       -20.36 dB against           -24.37 dB against
+with the step against without                   -20.42 dB                   -24.55 dB
+``clock_ppm`` at +40 ppm: slips                 early at 29 and 72          early at 90 and 264
+same, EVM of the last 20 against the first 20   -27.37 dB against           -27.26 dB against
+                                                -17.56 dB                   -24.83 dB
+``clock_ppm`` at -40 ppm: slips                 late at 29 and 72           late at 89 and 263
+same, EVM of the last 20 against the first 20   -26.23 dB against           -25.88 dB against
+                                                -17.30 dB                   -23.44 dB
+resampler error in the used band, 40 ppm        -88.3 and -85.6 dB          -82.2 and -81.9 dB
+``dr8_residual``: A's corrections applied,      21, 0, 3                    21, 0, 3
+refused, never released
+same, A's slips                                 early at 12 and 21          early at 22
+same, B's CFO against B alone's (NCO units)     -67116 against -67114       -67092 against -67092
+same, B's last window end from its start        16471, equal to B alone's   4951, equal to B alone's
+==============================================  ==========================  ==========================
+
+These runs also show the following, which the tests do not judge:
+
+- At 40 ppm and N = 512 the first 20 data symbols are about 10 dB worse than the
+  last 20. The drift filter starts each burst with tau and rate at zero, and its
+  ramp lags the drift until the rate has settled. At N = 128 the gap is about
+  2.4 dB.
+- Burst A of ``dr8_residual`` ends with a record EVM of -11.0 dB in the large
+  build and -14.8 dB in the small build. Until the loop has pulled the 5 kHz step
+  in, its inter-carrier interference alone is about -12.7 dB at N = 512, and the
+  drift filter lags at 200 ppm as well. We have not separated the two.
+
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -593,7 +628,8 @@ sample of the last data window::
 
    T = sidx - (n_train + n_sym - 1)·(N + cp) - N + 1
 
-This holds while no window slips, and fgr_pilot's slip output is not built. With
+This holds while no window slips, and a burst of two data symbols never slips,
+because a slip needs four more data symbols after the one that decides it. With
 the body of training symbol 0 starting at sample b, the timing point is inside the
 prefix when b - cp ≤ T ≤ b. We also count the bursts with T ≥ b - cp + 3, whose
 windows hold none of the channel's three-sample tail.

@@ -44,10 +44,10 @@ class fgr_model_burst;
   int                  slip_sym[$];       // data symbol of the first window each slip moved
   bit                  slip_late[$];
   int                  slip_n;            // net window offset of the slips taken
-  int                  corr_taken;
+  int                  corr_taken;        // taken by cfo
   int                  corr_dropped;      // released but refused by cfo (owner or load)
   int                  slip_dropped;      // released but refused by sync
-  int                  late_results;          // results late for their release
+  int                  late_results;      // results late for their release
 endclass
 
 class fgr_model;
