@@ -526,6 +526,12 @@ same, B's CFO against B alone's (NCO units)     -67116 against -67114       -670
 same, B's last window end from its start        16471, equal to B alone's   4951, equal to B alone's
 ==============================================  ==========================  ==========================
 
+With the loop on at its reset values, every other top-level test of both lists was
+run on the same RTL with seed 1. The tests that failed are exactly those of
+``dv/tests/known_failures.txt``, with the causes given there, and every other test
+passed. The gap of ``evm_float`` in the large build is 3.31 dB with the loop. The
+unit testbenches were not part of these runs.
+
 These runs also show the following, which the tests do not judge:
 
 - At 40 ppm and N = 512 the first 20 data symbols are about 10 dB worse than the
