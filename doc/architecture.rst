@@ -165,6 +165,7 @@ SDF delay lines                                 fft     256 and 128      flops
 tone buffer, ping-pong, two tone-half banks     fft     2 × 2048 × 32    2 × 128 × 32
 training accumulators, two tone-half banks      est     4 × 512 × 2      128 × 2
                                                         complex          complex
+pair moments and their prefix sums, 2-port      est     1024 × 132       64 × 132
 W and LLR scale per (pair, chain), 2-port       eq      1028 × 128 and   65 × 128 and
                                                         257 × 32         65 × 32
 estimate beats waiting for the solve, 2-port    eq      1024 × 141       128 × 141

@@ -7,7 +7,10 @@ IQ ratio per chain. Every training tone is derotated by its symbol's residual
 phase and added into one of two accumulators, one for even and one for odd
 training symbols. The LS weights are applied only when the estimate is read
 out, so the choice between the full LS solve and the wanted-only weights can be
-made after the last training symbol.
+made after the last training symbol. The channel terms of A come from the
+weights alone, and the image terms from a ratio that is smoothed over
+neighbouring pairs. est also measures the noise of every null tone of the burst
+for the status record.
 
 We follow the mirror-tone model of the reference thesis on IQ imbalance in OFDM
 receivers (sections 3.2 to 3.3 and 4.2). For tone k, its mirror h = N - k and
@@ -63,25 +66,31 @@ one per clock, and the next burst starts only once the queue is empty.
 port               dir    use
 =================  =====  ==========================================================
 i_plan_vld/i_plan  in     slot and n_train of the next burst
-i_flush            in     a set bit of the current slot returns est to idle
+i_flush            in     a set bit returns est to idle if it is the current slot,
+                          and closes that slot's whole-burst noise
 i_tone_vld/i_tone  in     FFT output of every symbol, one tone per clock at most
 i_tph_vld/idx/tph  in     residual phase of training symbol idx, ANGLE units
 i_nco_inc          in     NCO increment, compared with ``img_cfo_limit``
-o_tm_addr/i_tm     out    tone map, read for every accepted tone
+o_tm_addr/i_tm     out    tone map, read for every tone on ``i_tone``
 o_sc_addr/i_sc     out    pair schedule, read once per entry during read-out
 i_eq_ready         in     eq can take an estimate
 o_est_vld/o_est    out    one beat per (entry, enabled chain)
 o_noise_vld        out    one-clock pulse, o_noise, o_ratio, o_texp and o_img_off are
                           valid in that clock and hold until the next pulse
-o_noise            out    per-chain noise variance, u16
+o_noise            out    per-chain noise variance from the training nulls, u16
 o_texp             out    per-chain training exponent, signed 5 bits
 o_ratio            out    per-chain residual IQ ratio, Q0.15 complex
 o_img_off          out    the image columns of the last estimate were zeroed
+o_bnoise_vld       out    one-clock pulse, whole-burst noise of one slot
+o_bnoise_slot      out    slot of that burst, valid with o_bnoise_vld
+o_bnoise           out    per-chain noise variance from every null tone of the
+                          burst, u16, valid with o_bnoise_vld
 =================  =====  ==========================================================
 
 eq needs ``o_texp`` to align data symbols with the training exponent, and ctl
-latches ``o_noise``, ``o_ratio`` and ``o_img_off`` for the status record on
-``o_noise_vld``.
+latches ``o_ratio`` and ``o_img_off`` for the status record on ``o_noise_vld``.
+The record's noise field comes from ``o_bnoise`` of the burst's slot (see
+"Whole-burst noise"). ``o_noise`` goes to eq for the solve only.
 
 Residual phase
 --------------
@@ -133,7 +142,8 @@ Accumulators are 22-bit signed per component and never overflow, because at
 most two terms of at most 2^17·2^3 magnitude are summed. Tone m < N/2 is kept
 in the low bank at chain·2^(FFT_LOG2_MAX-1) + m and tone m >= N/2 in the high
 bank at chain·2^(FFT_LOG2_MAX-1) + m - N/2. Each word also keeps the training
-value code v(m) of the tone, read from the tone map on every write.
+value code v(m) of the tone and whether the tone is null, both read from the tone
+map.
 
 The training exponent of chain c is E(c), the largest tag.exp[c] of the burst's
 training symbols, and sh(c) = min(E(c) - e0(c), 15).
@@ -141,17 +151,32 @@ training symbols, and sh(c) = min(E(c) - e0(c), 15).
 Noise
 -----
 
-The noise variance comes from the null tones of the burst's training symbols
-only. Null tones of data symbols are not used, so the minimum number of null
-tones must be met within the training symbols of one burst.
+We keep two noise estimates per chain. The solve needs its noise before the
+first data symbol, so the estimate sent on ``o_noise`` comes from the null tones
+of the burst's training symbols alone. The status record gets a second estimate
+from every null tone of the burst, training and data, DC and N/2 included, sent
+on ``o_bnoise`` after the burst's last data symbol.
 
-Every accepted tone whose tone-map kind is null also adds its power to its
-chain's noise sum. The power is p = y.re² + y.im² of the FFT output before
-rotation, aligned as p << 2d for d >= 0 and p >> -2d otherwise, with the same
-limited d as above. The sum is 50 bits unsigned and a counter per chain counts
-the null tones added (M(c)).
+The power of a tone is taken on ``i_tone`` itself, before the phase hold queue,
+because the power does not depend on the residual phase. A tone counts as a
+noise tone of chain c when its tone-map kind is null, ``tag.drop`` is clear,
+the chain is enabled, and either
 
-After the last training symbol, per enabled chain,
+- it is a training tone that est accepts (see "Burst plan and ports"), or
+- it is a data tone (``tag.train`` clear) of a slot whose whole-burst noise is
+  open (see "Whole-burst noise").
+
+Its power is p = y.re² + y.im² of the FFT output, aligned as p << 2d for d >= 0
+and p >> -2d otherwise. Here d = tag.exp[c] - e0(c) limited to -15..3, and e0(c)
+is chain c's exponent in training symbol 0 of the same burst (d = 0 for the tones
+of training symbol 0 themselves).
+
+Training noise
+~~~~~~~~~~~~~~
+
+The training sum S(c) is 50 bits unsigned and M(c) counts the null tones added.
+Both are cleared when a burst starts. After the last training symbol, per enabled
+chain,
 
 .. code-block:: text
 
@@ -164,6 +189,41 @@ The variance in squared mantissa units at exponent E(c) is therefore
 noise(c)·16. A null tone whose mirror carries a signal also holds that tone's
 image, so at high SNR the estimate is biased upward by the image power.
 
+Whole-burst noise
+~~~~~~~~~~~~~~~~~
+
+est keeps, for each of the two slots s, a sum SB(s, c) of 60 bits unsigned, a
+count MB(s, c) of 22 bits, the burst's e0(c) and sh(c), and an open flag. When a
+burst starts on slot s, SB and MB of s are cleared and s is opened. Every noise
+tone of that burst, training and data, adds its aligned power to SB(s, c) and one
+to MB(s, c). Two bursts can be in flight, so the data of the burst in slot A
+keeps counting while est accumulates the training of the burst in slot B.
+
+A slot is closed by ``i_flush`` of that slot and by its ``o_bnoise_vld``. Data
+tones of a closed slot are ignored.
+
+When the last tone (``last``) of every enabled chain of the data symbol with
+``tag.last`` set and ``tag.drop`` clear has arrived for an open slot s, and the
+training of that burst has ended, est forms per enabled chain
+
+.. code-block:: text
+
+   nb(c) = max(1, min(65535, floor(min(SB(s,c) >> (4 + 2·sh(c)), 2^49 - 1)
+                                   / max(MB(s,c), 1))))
+
+through the same divider and denominator format as the training noise, and
+pulses ``o_bnoise_vld`` with ``o_bnoise_slot = s`` and ``o_bnoise = nb``. The
+limit on the numerator never changes the result, because a numerator of 2^49 or
+more gives a quotient above 65535 for any count below 2^22. Disabled chains give
+1. The divider serves the training divisions first, so the pulse follows the last
+tone of that symbol within 64 clocks. A dropped last symbol, or a burst without
+data symbols, gives no pulse, and the slot stays open until its flush or its next
+burst.
+
+With the smallest tone map that a commit accepts (MIN_NULL_TONES = 4 null tones,
+DC and N/2 count) a burst that ends DONE has M(c) = 4·n_train and
+MB(s, c) = 4·(n_train + n_sym).
+
 Image switch
 ------------
 
@@ -174,12 +234,72 @@ At the clock after the last training tone is written, est decides
    img_off = (n_train == 1) or (|i_nco_inc| > img_cfo_limit)
 
 with |i_nco_inc| as a 24-bit unsigned value and img_cfo_limit zero-extended.
-The image rotation between training symbols is not compensated yet, so the
-mirror stage is only correct below the limit, where the image stays on its
-mirror. At N = 64 and cp = 16 the cover and that rotation make the LS system
-singular near 187.5 kHz, and at 62.5 kHz the image is 0.4 tone off its mirror.
-The limit must therefore lie well below both. The default 0x1000 corresponds to
-about 4.9 kHz.
+The image rotation between training symbols is not compensated yet (see "Image
+rotation"), so the mirror stage is only correct below the limit, where the image
+stays on its mirror. At N = 64 and cp = 16 the cover and that rotation make the
+LS system singular near 187.5 kHz, and at 62.5 kHz the image is 0.4 tone off its
+mirror. The limit must therefore lie well below both. The default 0x1000
+corresponds to about 4.9 kHz.
+
+Image rotation
+--------------
+
+The derotator turns every sample by minus the NCO phase phi (NCO units, a full
+turn is 2^24). The image term, which the imbalance forms before the derotator,
+is turned by -phi as well instead of +phi, so after derotation it has turned by
+psi = -2·phi against the wanted term. A symbol at image phase psi sees
+a12·e^(j·psi) and a21·e^(-j·psi), and psi changes by -2·inc·(N + cp) from one
+symbol to the next.
+
+Reference of the delivered A
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The A that est delivers belongs to data symbol 0 of the burst. eq keeps the image
+phase of data symbol d as a 24-bit value that wraps,
+
+.. code-block:: text
+
+   psi(0)   = 0
+   psi(d+1) = (psi(d) - 2·inc(d)·(N + cp)) mod 2^24
+   theta(d) = psi(d) >> 8                       (ANGLE units, full turn 2^16)
+
+with inc(d) the NCO increment that eq takes for data symbol d, and applies
+a12·e^(j·theta(d)) and a21·e^(-j·theta(d)) in data symbol d. The shift takes the
+top 16 bits, as the derotator does with the NCO phase. eq's section gives inc(d)
+and the rotation arithmetic.
+
+Rotation between training symbols
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The weights of the next section do not yet include the rotation between
+training symbols, so the image terms that est delivers are an average over the
+training symbols rather than the terms of data symbol 0. The design for the
+rotation is as follows. Training symbol t lies n_train - t symbols before data
+symbol 0, so with the burst's coarse increment inc_b (taken from i_nco_inc when
+cfo loads the NCO for the burst's slot)
+
+.. code-block:: text
+
+   psi_t = (2·inc_b·(N + cp)·(n_train - t)) mod 2^24,   a_t = psi_t >> 8
+   u_t   = s_t·e^(j·a_t),   s_t = +1 for even t and -1 for odd t
+   S     = sum of u_t,      D = n_train² - |S|²
+
+For the low tone k the training observations are z_t = p + q·u_t with
+p = a11·v(k) and q = a12·conj(v(h)), and the LS solution over the symbols is
+
+.. code-block:: text
+
+   p = sum of wp_t·z_t,   wp_t = (n_train - S·conj(u_t)) / D
+   q = sum of wq_t·z_t,   wq_t = (n_train·conj(u_t) - conj(S)) / D
+
+The high tone uses s_t·wq_t for its image term and s_t·wp_t for its channel
+term. The weights depend on the burst only, so they come from one 2x2 inverse per
+burst, and because |u_t| = 1 no per-tone divide is needed. |wq_t| = |wp_t| for
+every t, so each weight is a rotation of the tone by the library CORDIC (which
+already turns it by the residual phase) and one real gain per symbol. The gains
+can be normalized to one in the last training symbol, in which the pair moments
+take the shared multipliers, and the common gain applied at read-out together
+with rho. With inc_b = 0 the weights are those of the table below.
 
 Read-out weights
 ----------------
@@ -218,58 +338,116 @@ V of SP and SQ of tone k, and Ph and Qh those of tone h. A unit value u is
 applied to a complex value as a swap and sign change (u·x for +1, -1, +j, -j)
 with neg for every negation, and conj negates the imaginary part with neg.
 
-=====  ==========================================  ======================================
-term   value                                       zeroed when
-=====  ==========================================  ======================================
-a11    Pk · conj(v(k))                             tone k is null
-a12    Qk · v(h)                                   img_off, or tone h is null
-a21    conj(Ph · v(k))                             img_off, or tone k is null
-a22    conj(Qh · conj(v(h)))                       tone h is null
-=====  ==========================================  ======================================
+The channel terms come from the weights alone. The image terms are the channel
+terms turned by the pair's smoothed image ratio rho (next section), so that the
+image columns of one pair borrow the image estimate of its neighbours.
+
+=====  ==============================================  ==================================
+term   value                                           zero when
+=====  ==============================================  ==================================
+a11    Pk · conj(v(k))                                 tone k is null
+a22    conj(Qh · conj(v(h)))                           tone h is null
+a12    cmul(rho, a22)                                  img_off, or tone h is null
+a21    cmul(conj(rho), a11)                            img_off, or tone k is null
+=====  ==============================================  ==================================
+
+with, for complex r and a,
+
+.. code-block:: text
+
+   cmul(r, a).re = sat16(rnd(r.re·a.re - r.im·a.im, 15))
+   cmul(r, a).im = sat16(rnd(r.re·a.im + r.im·a.re, 15))
 
 Tones 0 and N/2 are their own mirrors. For a DC entry est reads the low bank at
 tone 0, for an N/2 entry the high bank at tone N/2, and sends a11 = P · conj(v)
 of that tone with the wanted-only weights and a12 = a21 = a22 = 0. The image of
-the tone onto itself is not removed.
+the tone onto itself is not removed, and these entries have no ratio.
 
 The A terms are in mantissa units at exponent E(c) for a unit-modulus X. The
 noise variance is in the same scale, squared and divided by 16.
 
-Residual ratio
---------------
+Image ratio
+-----------
 
-When img_off is clear, est sums over every pair entry whose tones are both
-non-null, per chain, using the beat values of the LS rows,
+The mirror model gives a12 = rho·a22 and a21 = conj(rho)·a11 with
+rho = beta/conj(alpha) of the chain. rho changes slowly across the band, while a
+deep fade makes one pair's own estimate of it worthless, so we estimate rho from
+moments that are summed over neighbouring pairs and divide once.
+
+Pair moments
+~~~~~~~~~~~~
+
+For every pair index p = k from 1 to N/2-1 and every enabled chain, est forms
+the moment terms from the LS rows, whatever img_off is. With Pk, Qk, Ph, Qh as
+above but always from the LS rows, and every term of a null tone taken as zero,
 
 .. code-block:: text
 
-   num(c) += a12·conj(a22) + conj(a21)·a11      (44-bit signed per component)
-   den(c) += |a22|² + |a11|²                    (44-bit unsigned)
+   b11 = Pk · conj(v(k)),  b12 = Qk · v(h)
+   b21 = conj(Ph · v(k)),  b22 = conj(Qh · conj(v(h)))
+   num(p) = b12·conj(b22) + conj(b21)·b11               (34-bit signed per component)
+   den(p) = |b22|² + |b11|²                             (34-bit unsigned)
 
-and divides each component of num(c) by den(c) with the library divider
-(NUM_W = 50 with num sign-extended, DEN_W = 44, Q_W = 17, FRAC = 15),
-saturating the quotient to -32767..32767. The ratio estimates beta/conj(alpha)
-in Q0.15. When img_off is set, or a chain has no such pair, the ratio is zero.
-``o_ratio`` is valid with ``o_noise_vld``, so the DONE record carries the ratio
-of the same estimate as the noise. ``make test TEST=est`` checks it against a
-double-precision model of these moments to within 4 LSB.
+b11 and b21 are zero when tone k is null, b12 and b22 when tone h is null. A pair
+with both tones null therefore has zero moments, and a pair with one null tone
+keeps the moments of its other row, which are a valid estimate of rho on their
+own. Pilot tones count like data tones, because their training values are as
+well known.
 
-The twelve products of a pair's moments stay in one pipeline stage, one
-16 × 16 multiplier each. In the FFT's bit-reversed order pairs complete in
-consecutive clocks (tones 3N/8 and 7N/8 follow N/8 and 5N/8), so sharing them
-over two clocks would need a queue of N/8 pairs. The two squares of the noise
-power are not shared with them either, because they are taken about 20 clocks
-earlier in the pipeline than the moments of the same tone.
+Smoothing
+~~~~~~~~~
 
-The moments are taken while the last training symbol is accumulated, not from
-the stream. A pair (k, N-k) is complete when the second of its two tones of
-that symbol is written, and est then reads the first one back from the other
-bank and forms the pair's terms. The pairs are found from the tone map (both
-tones non-null, k from 1 to N/2-1), which gives the same set as the schedule's
-pair entries, and the sums are exact, so their order does not matter. The
-order of the tones inside a chain's symbol is free, but its N tones must
-arrive as one run closed by ``last`` and carry one exponent. The FFT's
-bit-reversed stream meets both.
+With W = ``smooth`` (0 to 7, 0 is the pair alone) and the window of pair p
+limited to the pairs that exist,
+
+.. code-block:: text
+
+   lo(p) = max(1, p - W),  hi(p) = min(N/2 - 1, p + W)
+   NUM(p) = sum of num(q) for q = lo(p) .. hi(p)        (44-bit signed per component)
+   DEN(p) = sum of den(q) for q = lo(p) .. hi(p)        (44-bit unsigned)
+   rho.re = satr(div(NUM.re, DEN, 15)),  rho.im = satr(div(NUM.im, DEN, 15))
+
+where ``div`` is the library divider (NUM_W = 50 with the sum sign-extended,
+DEN_W = 44, Q_W = 17, FRAC = 15, den_min = 1) and satr limits the quotient to
+-32767..32767, so rho is Q0.15 with ``|rho.re|, |rho.im| < 1``. A window whose
+moments are all zero gives rho = 0.
+
+The rules at the edges follow from the window:
+
+- at the band edges (p near 1 or N/2-1) the window is cut, not wrapped or
+  mirrored, so it holds fewer pairs,
+- DC and N/2 are not pairs, contribute nothing and get no ratio,
+- a null tone removes its own row from the pair's moments, and a pair of two
+  null tones contributes nothing but still gets rho from its neighbours (it has
+  no schedule entry, so rho is not used),
+- a pilot tone is treated as a data tone,
+- W = 0 gives each pair its own ratio. Then a12 and a21 equal the LS image
+  terms up to the rounding of rho, so the mirror stage behaves as without
+  smoothing.
+
+A pair whose chains are all deeply faded has small a11 and a22, and so small
+moments. It adds almost nothing to its neighbours' sums, and its own image terms,
+being rho times its small channel terms, stay small whatever its own moments say.
+The saturation of rho bounds every image term by the magnitude of its channel
+term.
+
+Residual ratio
+--------------
+
+When img_off is clear, est sums the pair moments over every pair p = 1 to N/2-1
+of the chain,
+
+.. code-block:: text
+
+   num(c) = sum of num(p)      (44-bit signed per component)
+   den(c) = sum of den(p)      (44-bit unsigned)
+
+and divides each component of num(c) by den(c) with the library divider as for
+rho. The ratio estimates beta/conj(alpha) in Q0.15. When img_off is set, or the
+sums are zero, the ratio is zero. ``o_ratio`` is valid with ``o_noise_vld``, so
+the DONE record carries the ratio of the same estimate as the noise.
+``make test TEST=est`` checks it against a double-precision model of these
+moments to within 4 LSB.
 
 Sequence after training
 -----------------------
@@ -278,47 +456,30 @@ Clock 0 is the clock in which the last tone of training symbol n_train-1 of the
 last enabled chain is taken from the hold queue into the accumulation. With an
 on-time phase this is the clock in which that tone is on ``i_tone``, and with a
 late phase it is the later of that clock and the clock in which the queue has
-passed every tone before it, as given under "Residual phase". Every chain goes through the same steps
-after its own last tone, and the table gives them for the last chain.
+passed every tone before it, as given under "Residual phase". Every chain goes
+through the same steps after its own last tone.
 
-=====  ======================================================================
-clock  step
-=====  ======================================================================
-1      training complete, est waits for the accumulation pipeline to empty
-3      noise division of the chain issued
-19     last accumulator write, last pair moment formed
-20     img_off and sh(c) decided
-24     real part of the chain's ratio issued to the divider
-25     imaginary part issued
-44     last quotient back
-45     ``o_noise_vld`` pulse with ``o_noise``, ``o_ratio``, ``o_texp`` and
-       ``o_img_off``
-46     first clock in which ``i_eq_ready`` is sampled
-51     first ``o_est`` beat, if ``i_eq_ready`` was high in clock 46
-=====  ======================================================================
+1. The accumulation pipeline empties, the chain's last pair moment is formed,
+   and the training noise and the chain's residual ratio go to the shared
+   divider.
+2. A prefix pass walks the chain's pairs p = 1 to N/2-1 in order, one per clock,
+   and replaces each pair's moments by the sums over pairs 1 to p. The pass of a
+   chain runs while the next chain is accumulated, and it waits in a clock in
+   which that chain writes a pair moment. The pass of the last chain runs alone.
+3. When every quotient of step 1 is back, est pulses ``o_noise_vld`` and from
+   the next clock samples ``i_eq_ready``.
+4. Once ``i_eq_ready`` has been seen high and the last pass has ended, est
+   issues the stream, one beat per clock with no gap, entry 0 to i_sc_count-1
+   and within an entry the enabled chains in increasing order. Each beat reads
+   two prefix sums, forms NUM and DEN, divides (one divider for the real and
+   one for the imaginary part) and turns the channel terms by rho.
+   ``o_est.last`` marks the final beat. With i_sc_count = 0 est returns to idle
+   when it sees ``i_eq_ready`` and sends no beat.
 
-The divider takes one operand per clock and is shared by all chains. A pending
-noise division goes first, then the ratio, each from the lowest chain up. The
-chains' runs are at least N clocks apart, so only the last chain's divisions
-set the figures above. For disabled chains no division is made, and their
+The shared divider takes one operand per clock. A pending training noise
+division goes first, then the residual ratio, each from the lowest chain up, and
+last the whole-burst noise. For disabled chains no division is made, and their
 ``o_noise`` is 1 and their ``o_ratio`` zero.
-
-From the clock after the pulse est samples ``i_eq_ready``. In the clock it
-sees the signal high it reads the first beat's accumulators, and the beat
-leaves ``o_est`` five clocks later. The stream then has one beat per clock with
-no gap, entry 0 to i_sc_count-1 and within an entry the enabled chains in
-increasing order. ``o_est.last`` marks the final beat. With i_sc_count = 0 est
-returns to idle when it sees ``i_eq_ready`` and sends no beat.
-
-eq keeps ``i_eq_ready`` high while it forms its noise reciprocals, so at the
-top level the first beat follows the pulse by 6 clocks. ``make test BUILD=large TEST=est`` measures 45 clocks to the pulse
-and 51 to the first beat for N = 64, four chains and 33 entries with an eq that
-is ready in the clock after the pulse (``MEASURE est_last_tone_to_noise_vld``
-and ``MEASURE est_last_tone_to_first_beat``), with on-time phases. The same target
-runs bursts whose phases of symbols t >= 1 arrive 20 and 60 clocks after the
-symbol's first tone, and bursts whose phase arrives only after the burst, with
-one chain and with every chain. Their estimates are compared with the model,
-which removes zero for a phase that arrived after the burst.
 
 Memories
 --------
@@ -326,12 +487,14 @@ Memories
 =================  ===============================  ==========================
 memory             large build                      small build
 =================  ===============================  ==========================
-low tone bank      fgr_ram_2p, 1024 × 90            fgr_ram_2p, 64 × 90
-high tone bank     fgr_ram_2p, 1024 × 90            fgr_ram_2p, 64 × 90
+low tone bank      fgr_ram_2p, 1024 × 91            fgr_ram_2p, 64 × 91
+high tone bank     fgr_ram_2p, 1024 × 91            fgr_ram_2p, 64 × 91
+pair moments       fgr_ram_2p, 1024 × 132           fgr_ram_2p, 64 × 132
 phase hold queue   fgr_fifo, 128 tones              fgr_fifo, 128 tones
 =================  ===============================  ==========================
 
-A word holds Ev (2 × 22 bits), Od (2 × 22 bits) and the 2-bit training code.
+A tone-bank word holds Ev (2 × 22 bits), Od (2 × 22 bits), the 2-bit training
+code and a flag for a null tone.
 Port A reads and port B writes, and a tone's read and write are one clock
 apart. In the last training symbol port A of the other bank also reads the
 first tone of a pair that the current tone completes. When the two tones are
@@ -339,13 +502,16 @@ adjacent in the stream, that word is written in the clock it would be read, so
 the read is skipped and the written word is forwarded instead. The two ports
 therefore never touch one address in the same clock.
 
+A pair-moment word holds num (2 × 44 bits) and den (44 bits) of one chain and
+pair, at chain·2^(FFT_LOG2_MAX-1) + p. Port B writes the moments, and port A
+reads for the prefix pass, which writes its sums back through port B. The stream
+reads two sums per beat, one on each port.
+
 Not built
 ---------
 
-- Smoothing of the image ratio across neighbouring pairs (DR-9).
-- Noise from the null tones of data symbols (DR-11). The record would need a
-  second latch event in ctl to carry it.
+- The rotation of the image between training symbols in the LS weights, as
+  designed under "Image rotation". The image switch still uses ``i_nco_inc``
+  after the last training symbol.
 - A port for the count of lost training symbols, so that ctl can report it.
   The count of tones taken before their phase has no port either.
-- Compensation of the image rotation between training symbols (DR-1). Above
-  ``img_cfo_limit`` the image columns are zeroed instead.
