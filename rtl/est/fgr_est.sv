@@ -31,7 +31,10 @@ module fgr_est
     output logic        [MAX_CHAINS-1:0][     15:0] o_noise,
     output logic        [MAX_CHAINS-1:0][EXP_W-1:0] o_texp,
     output fgr_cplx_t   [MAX_CHAINS-1:0]            o_ratio,
-    output logic                                    o_img_off
+    output logic                                    o_img_off,
+    output logic                                    o_bnoise_vld,
+    output logic        [    SLOT_W-1:0]            o_bnoise_slot,
+    output logic        [MAX_CHAINS-1:0][     15:0] o_bnoise
 );
 
 
@@ -42,6 +45,8 @@ module fgr_est
   localparam int BANK_AW = $clog2(BANK_DEPTH);
   localparam int NACC_W = 50;
   localparam int CNT_W = 12;
+  localparam int BSUM_W = 60;
+  localparam int BCNT_W = 22;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -114,6 +119,7 @@ module fgr_est
   logic                      in_take;
   logic                      tn_vld;
   fgr_tone_t                 tn;
+  fgr_tmap_t                 tn_tm;
   logic signed [ANGLE_W-1:0] phase_sel;
 
   assign in_take = (state_r == ST_ACC) && i_tone_vld && i_tone.tag.train &&
@@ -128,12 +134,14 @@ module fgr_est
       .i_burst_start(burst_start),
       .i_take       (in_take),
       .i_tone       (i_tone),
+      .i_tm         (i_tm),
       .i_tph_vld    (i_tph_vld),
       .i_tph_idx    (i_tph_idx),
       .i_tph        (i_tph),
       .o_idle       (hold_idle),
       .o_tone_vld   (tn_vld),
       .o_tone       (tn),
+      .o_tm         (tn_tm),
       .o_phase      (phase_sel)
   );
 
@@ -151,7 +159,7 @@ module fgr_est
   assign texp_in = tn.tag.exp[tchain];
   assign accept = tn_vld;
   assign last_sym = (tn.tag.idx == NSYM_W'(ntrain_r - 3'd1));
-  assign o_tm_addr = tn.tone;
+  assign o_tm_addr = i_tone.tone;
 
   always_comb begin
     exp_diff = (tidx == 2'd0) ? 6'sd0 : 6'(texp_in) - 6'(signed'(e0_r[tchain]));
@@ -176,7 +184,7 @@ module fgr_est
 
   assign pair_k = (tn.tone < half_n) ? tn.tone : TONE_W'((half_n << 1) - tn.tone);
   assign pair_index = PAIR_W'(pair_k);
-  assign pair_tone = accept && last_sym && (i_tm.kind != TONE_NULL) && (tn.tone != '0) &&
+  assign pair_tone = accept && last_sym && (tn_tm.kind != TONE_NULL) && (tn.tone != '0) &&
       (tn.tone != half_n);
   assign pair_second = pair_tone && pair_seen_r[pair_index];
   assign chain_end = accept && last_sym && tn.last;
@@ -194,11 +202,6 @@ module fgr_est
   // ACCUMULATION
   logic                      s0_vld;
   logic                      wr_vld;
-  logic                      p1_vld;
-  logic                      p1_end;
-  logic                      p1_epoch;
-  logic        [CHAIN_W-1:0] p1_chain;
-  logic        [ NACC_W-1:0] p_aligned;
   logic                      out_issue;
   logic        [BANK_AW-1:0] out_addr_lo;
   logic        [BANK_AW-1:0] out_addr_hi;
@@ -214,8 +217,7 @@ module fgr_est
   fgr_est_acc #(
       .NUM_CHAINS  (NUM_CHAINS),
       .FFT_LOG2_MAX(FFT_LOG2_MAX),
-      .BANK_AW     (BANK_AW),
-      .NOISE_W     (NACC_W)
+      .BANK_AW     (BANK_AW)
   ) u_acc (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -226,7 +228,7 @@ module fgr_est
       .i_tone       (tn),
       .i_phase      (phase_sel),
       .i_d          (dlim),
-      .i_tm         (i_tm),
+      .i_tm         (tn_tm),
       .i_pair       (pair_second),
       .i_end        (chain_end),
       .i_out_issue  (out_issue),
@@ -234,11 +236,6 @@ module fgr_est
       .i_out_addr_hi(out_addr_hi),
       .o_s0_vld     (s0_vld),
       .o_wr_vld     (wr_vld),
-      .o_pow_vld    (p1_vld),
-      .o_pow_end    (p1_end),
-      .o_pow_epoch  (p1_epoch),
-      .o_pow_chain  (p1_chain),
-      .o_pow        (p_aligned),
       .o_rd_lo      (rd_lo),
       .o_rd_hi      (rd_hi),
       .o_pair_vld   (wr_pair),
@@ -278,9 +275,76 @@ module fgr_est
       .o_den        (rat_den)
   );
 
+  // NOISE
+  logic                                    noise_end;
+  logic      [   CHAIN_W-1:0]              noise_chain;
+  logic      [NUM_CHAINS-1:0][ NACC_W-1:0] nacc;
+  logic      [NUM_CHAINS-1:0][  CNT_W-1:0] ncnt;
+  logic                                    trained;
+  logic                                    job_vld;
+  logic      [    SLOT_W-1:0]              job_slot;
+  logic      [NUM_CHAINS-1:0][ BSUM_W-1:0] job_sum;
+  logic      [NUM_CHAINS-1:0][ BCNT_W-1:0] job_count;
+  logic      [NUM_CHAINS-1:0][        3:0] job_shift;
+  logic                                    job_cancel;
+  logic                                    job_done;
+  logic      [NUM_CHAINS-1:0][       15:0] bnoise_q;
+
+  assign trained = (state_r == ST_DRAIN) && !flush_hit && (inflight_r == '0) && !s0_vld;
+
+  // A chain's training noise sum is complete two clocks after its last tone is taken.
+  logic [1:0]              noise_end_r;
+  logic [1:0]              noise_epoch_r;
+  logic [1:0][CHAIN_W-1:0] noise_chain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      noise_end_r <= '0;
+      noise_epoch_r <= '0;
+      noise_chain_r <= '0;
+    end else begin
+      noise_end_r <= {noise_end_r[0], chain_end};
+      noise_epoch_r <= {noise_epoch_r[0], epoch_r};
+      noise_chain_r <= {noise_chain_r[0], tchain};
+    end
+  end
+
+  assign noise_end = noise_end_r[1] && (noise_epoch_r[1] == epoch_r);
+  assign noise_chain = noise_chain_r[1];
+
+  fgr_est_noise #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .NOISE_W   (NACC_W),
+      .COUNT_W   (CNT_W),
+      .BSUM_W    (BSUM_W),
+      .BCOUNT_W  (BCNT_W)
+  ) u_noise (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_mask       (mask),
+      .i_epoch      (epoch_r),
+      .i_burst_start(burst_start),
+      .i_start_slot (plan_slot_r),
+      .i_slot       (slot_r),
+      .i_take       (in_take),
+      .i_tone_vld   (i_tone_vld),
+      .i_tone       (i_tone),
+      .i_tm         (i_tm),
+      .i_flush      (i_flush),
+      .i_trained    (trained),
+      .i_shift      (shift_now),
+      .i_job_done   (job_done),
+      .o_sum        (nacc),
+      .o_count      (ncnt),
+      .o_job_vld    (job_vld),
+      .o_job_slot   (job_slot),
+      .o_job_sum    (job_sum),
+      .o_job_count  (job_count),
+      .o_job_shift  (job_shift),
+      .o_job_cancel (job_cancel)
+  );
+
   // QUOTIENTS
-  logic      [NUM_CHAINS-1:0][NACC_W-1:0] nacc_r;
-  logic      [NUM_CHAINS-1:0][ CNT_W-1:0] ncnt_r;
   logic                                   quotients_done;
   logic      [NUM_CHAINS-1:0][      15:0] noise_q_nxt;
   fgr_cplx_t [NUM_CHAINS-1:0]             ratio_q_nxt;
@@ -288,7 +352,9 @@ module fgr_est
   fgr_est_div #(
       .NUM_CHAINS(NUM_CHAINS),
       .NOISE_W   (NACC_W),
-      .COUNT_W   (CNT_W)
+      .COUNT_W   (CNT_W),
+      .BSUM_W    (BSUM_W),
+      .BCOUNT_W  (BCNT_W)
   ) u_div (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -297,20 +363,44 @@ module fgr_est
       .i_epoch       (epoch_r),
       .i_mask        (mask),
       .i_shift       (shift_now),
-      .i_noise_end   (p1_end && p1_epoch == epoch_r),
-      .i_noise_chain (p1_chain),
-      .i_noise_sum   (nacc_r),
-      .i_noise_count (ncnt_r),
+      .i_noise_end   (noise_end),
+      .i_noise_chain (noise_chain),
+      .i_noise_sum   (nacc),
+      .i_noise_count (ncnt),
       .i_moment_end  (m_end),
       .i_moment_chain(m_chain),
       .i_num_re      (rat_num_re),
       .i_num_im      (rat_num_im),
       .i_den         (rat_den),
       .i_taken       (o_noise_vld),
+      .i_job_vld     (job_vld),
+      .i_job_sum     (job_sum),
+      .i_job_count   (job_count),
+      .i_job_shift   (job_shift),
+      .i_job_cancel  (job_cancel),
       .o_done        (quotients_done),
       .o_noise       (noise_q_nxt),
-      .o_ratio       (ratio_q_nxt)
+      .o_ratio       (ratio_q_nxt),
+      .o_job_done    (job_done),
+      .o_bnoise_vld  (o_bnoise_vld),
+      .o_bnoise      (bnoise_q)
   );
+
+  always_comb begin
+    o_bnoise = '0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      o_bnoise[c] = bnoise_q[c];
+    end
+  end
+
+  // The slot holds past the job, so it is still valid in the clock of the pulse.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_bnoise_slot <= '0;
+    end else if (job_done) begin
+      o_bnoise_slot <= job_slot;
+    end
+  end
 
   // READ-OUT ISSUE
   logic               last_beat;
@@ -459,8 +549,6 @@ module fgr_est
       armed_r <= 1'b0;
       entry_r <= '0;
       chain_r <= '0;
-      nacc_r <= '0;
-      ncnt_r <= '0;
       miss_pend_r <= 1'b0;
       missed_r <= '0;
       o_noise_vld <= 1'b0;
@@ -489,10 +577,6 @@ module fgr_est
           emax_r[tchain] <= texp_in;
         end
       end
-      if (p1_vld && p1_epoch == epoch_r) begin
-        nacc_r[p1_chain] <= nacc_r[p1_chain] + p_aligned;
-        ncnt_r[p1_chain] <= ncnt_r[p1_chain] + 1'b1;
-      end
 
       // training lost while the previous estimate is still being sent
       if (i_plan_vld) begin
@@ -514,8 +598,6 @@ module fgr_est
             slot_r <= plan_slot_r;
             ntrain_r <= plan_ntrain_r;
             seen_last_r <= '0;
-            nacc_r <= '0;
-            ncnt_r <= '0;
           end
         end
         ST_ACC: begin
@@ -529,7 +611,7 @@ module fgr_est
         ST_DRAIN: begin
           if (flush_hit) begin
             state_r <= ST_IDLE;
-          end else if (inflight_r == '0 && !s0_vld && !p1_vld) begin
+          end else if (trained) begin
             state_r <= ST_FINISH;
             img_off_r <= (ntrain_r == 3'd1) ||
                 ((i_nco_inc[NCO_W-1] ? NCO_W'(-i_nco_inc) : NCO_W'(i_nco_inc)) >

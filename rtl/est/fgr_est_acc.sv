@@ -5,8 +5,7 @@ module fgr_est_acc
 #(
     parameter int NUM_CHAINS   = 4,
     parameter int FFT_LOG2_MAX = 9,
-    parameter int BANK_AW      = 11,
-    parameter int NOISE_W      = 50
+    parameter int BANK_AW      = 11
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -25,11 +24,6 @@ module fgr_est_acc
     input  logic        [BANK_AW-1:0] i_out_addr_hi,
     output logic                      o_s0_vld,
     output logic                      o_wr_vld,
-    output logic                      o_pow_vld,
-    output logic                      o_pow_end,
-    output logic                      o_pow_epoch,
-    output logic        [CHAIN_W-1:0] o_pow_chain,
-    output logic        [NOISE_W-1:0] o_pow,
     output word_t                     o_rd_lo,
     output word_t                     o_rd_hi,
     output logic                      o_pair_vld,
@@ -42,7 +36,6 @@ module fgr_est_acc
 
   localparam int HALF = 2 ** (FFT_LOG2_MAX - 1);
   localparam int BANK_DEPTH = NUM_CHAINS * HALF;
-  localparam int POW_W = 32;
   localparam int CORDIC_W = 18;
   localparam int CTAG_W = CHAIN_W + TONE_W + 2 + 5 + 2 + 3;
 
@@ -53,7 +46,6 @@ module fgr_est_acc
   logic        [        1:0] s0_idx;
   logic signed [        4:0] s0_d;
   fgr_uv_e                   s0_code;
-  logic                      s0_null;
   logic                      s0_pair;
   logic                      s0_end;
   logic                      s0_epoch;
@@ -68,7 +60,6 @@ module fgr_est_acc
       s0_idx <= '0;
       s0_d <= '0;
       s0_code <= UV_P1;
-      s0_null <= 1'b0;
       s0_pair <= 1'b0;
       s0_end <= 1'b0;
       s0_epoch <= 1'b0;
@@ -81,7 +72,6 @@ module fgr_est_acc
       s0_idx <= i_tone.tag.idx[1:0];
       s0_d <= i_d;
       s0_code <= i_tm.ltf;
-      s0_null <= (i_tm.kind == TONE_NULL);
       s0_pair <= i_pair;
       s0_end <= i_end;
       s0_epoch <= i_epoch;
@@ -91,35 +81,6 @@ module fgr_est_acc
   end
 
   assign o_s0_vld = s0_vld;
-
-  // NOISE POWER
-  logic signed [            31:0] square_re;
-  logic signed [            31:0] square_im;
-  logic        [       POW_W-1:0] pow_r;
-  logic signed [             4:0] pow_d;
-
-  assign square_re = s0_y.re * s0_y.re;
-  assign square_im = s0_y.im * s0_y.im;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_pow_vld <= 1'b0;
-      o_pow_end <= 1'b0;
-      o_pow_epoch <= 1'b0;
-      o_pow_chain <= '0;
-      pow_d <= '0;
-      pow_r <= '0;
-    end else begin
-      o_pow_vld <= s0_vld && s0_null;
-      o_pow_end <= s0_vld && s0_end;
-      o_pow_epoch <= s0_epoch;
-      o_pow_chain <= s0_chain;
-      pow_d <= s0_d;
-      pow_r <= $unsigned(square_re) + $unsigned(square_im);
-    end
-  end
-
-  assign o_pow = (pow_d >= 0) ? NOISE_W'(pow_r) << (2 * pow_d) : NOISE_W'(pow_r) >> (-2 * pow_d);
 
   // ROTATION
   logic        [  CTAG_W-1:0] rot_tag_in;

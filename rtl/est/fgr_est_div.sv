@@ -5,7 +5,9 @@ module fgr_est_div
 #(
     parameter int NUM_CHAINS = 4,
     parameter int NOISE_W    = 50,
-    parameter int COUNT_W    = 12
+    parameter int COUNT_W    = 12,
+    parameter int BSUM_W     = 60,
+    parameter int BCOUNT_W   = 22
 ) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
@@ -24,9 +26,17 @@ module fgr_est_div
     input  logic signed [NUM_CHAINS-1:0][RATIO_W-1:0] i_num_im,
     input  logic        [NUM_CHAINS-1:0][RATIO_W-1:0] i_den,
     input  logic                                      i_taken,
+    input  logic                                      i_job_vld,
+    input  logic        [NUM_CHAINS-1:0][ BSUM_W-1:0] i_job_sum,
+    input  logic        [NUM_CHAINS-1:0][BCOUNT_W-1:0] i_job_count,
+    input  logic        [NUM_CHAINS-1:0][        3:0] i_job_shift,
+    input  logic                                      i_job_cancel,
     output logic                                      o_done,
     output logic        [NUM_CHAINS-1:0][       15:0] o_noise,
-    output fgr_cplx_t   [NUM_CHAINS-1:0]              o_ratio
+    output fgr_cplx_t   [NUM_CHAINS-1:0]              o_ratio,
+    output logic                                      o_job_done,
+    output logic                                      o_bnoise_vld,
+    output logic        [NUM_CHAINS-1:0][       15:0] o_bnoise
 );
 
   localparam int DIV_NUM_W = 50;
@@ -38,8 +48,13 @@ module fgr_est_div
   typedef enum logic [1:0] {
     DIV_NOISE,
     DIV_RE,
-    DIV_IM
+    DIV_IM,
+    DIV_BURST
   } div_kind_e;
+
+  // A whole-burst numerator of 2^49 or more saturates the quotient for any count, so it
+  // is limited to the divider's width without changing the result.
+  localparam logic [BSUM_W-1:0] BNUM_MAX = BSUM_W'((64'(1) << (DIV_NUM_W - 1)) - 1);
 
   function automatic logic signed [15:0] sat_ratio(logic signed [DIV_Q_W-1:0] value);
     if (value > 32767) begin
@@ -50,7 +65,15 @@ module fgr_est_div
     return 16'(value);
   endfunction
 
+  function automatic logic signed [DIV_NUM_W-1:0] burst_num(logic [BSUM_W-1:0] sum,
+                                                            logic [3:0] shift);
+    logic [BSUM_W-1:0] scaled;
+    scaled = sum >> (4 + 2 * shift);
+    return (scaled > BNUM_MAX) ? DIV_NUM_W'(BNUM_MAX) : DIV_NUM_W'(scaled);
+  endfunction
+
   // ISSUE
+  logic        [NUM_CHAINS-1:0] pend_burst_r;
   logic        [NUM_CHAINS-1:0] pend_noise_r;
   logic        [NUM_CHAINS-1:0] pend_re_r;
   logic        [NUM_CHAINS-1:0] pend_im_r;
@@ -78,6 +101,13 @@ module fgr_est_div
     div_vld   = 1'b0;
     div_kind  = DIV_NOISE;
     div_chain = '0;
+    for (int c = NUM_CHAINS - 1; c >= 0; c--) begin
+      if (pend_burst_r[c]) begin
+        div_vld   = 1'b1;
+        div_kind  = DIV_BURST;
+        div_chain = INDEX_W'(c);
+      end
+    end
     if (i_active) begin
       for (int c = NUM_CHAINS - 1; c >= 0; c--) begin
         if (pend_im_r[c]) begin
@@ -113,6 +143,10 @@ module fgr_est_div
         div_num = DIV_NUM_W'(signed'(i_num_re[div_chain]));
         div_den = i_den[div_chain];
       end
+      DIV_BURST: begin
+        div_num = burst_num(i_job_sum[div_chain], i_job_shift[div_chain]);
+        div_den = DIV_DEN_W'(i_job_count[div_chain]) << 15;
+      end
       default: begin
         div_num = DIV_NUM_W'(signed'(i_num_im[div_chain]));
         div_den = i_den[div_chain];
@@ -141,8 +175,9 @@ module fgr_est_div
       .o_tag    (div_out_tag)
   );
 
-  assign div_back = div_out_vld && (div_out_tag[DTAG_W-1] == i_epoch);
   assign div_out_kind = div_kind_e'(div_out_tag[DTAG_W-2-:2]);
+  assign div_back = div_out_vld && (div_out_tag[DTAG_W-1] == i_epoch) &&
+      (div_out_kind != DIV_BURST);
   assign div_out_chain = div_out_tag[INDEX_W-1:0];
 
   // QUOTIENTS
@@ -221,6 +256,50 @@ module fgr_est_div
       if (i_moment_end) begin
         pend_re_r[moment_index] <= 1'b1;
         pend_im_r[moment_index] <= 1'b1;
+      end
+    end
+  end
+
+  // WHOLE-BURST QUOTIENTS
+  logic                        job_started_r;
+  logic [NUM_CHAINS-1:0]       got_burst_r;
+  logic [NUM_CHAINS-1:0][15:0] burst_q_r;
+  logic                        burst_back;
+  logic                        job_done;
+
+  assign burst_back = div_out_vld && (div_out_kind == DIV_BURST);
+  assign job_done = job_started_r && ((got_burst_r & i_mask) == i_mask);
+  assign o_job_done = job_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_started_r <= 1'b0;
+      pend_burst_r <= '0;
+      got_burst_r <= '0;
+      burst_q_r <= '0;
+      o_bnoise_vld <= 1'b0;
+      o_bnoise <= '0;
+    end else begin
+      o_bnoise_vld <= job_done && !i_job_cancel;
+      if (job_done) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          o_bnoise[c] <= i_mask[c] ? burst_q_r[c] : 16'd1;
+        end
+      end
+
+      if (job_done) begin
+        job_started_r <= 1'b0;
+      end else if (i_job_vld && !job_started_r) begin
+        job_started_r <= 1'b1;
+        pend_burst_r <= i_mask;
+        got_burst_r <= '0;
+      end
+      if (div_vld && div_kind == DIV_BURST) begin
+        pend_burst_r[div_chain] <= 1'b0;
+      end
+      if (burst_back) begin
+        got_burst_r[div_out_chain] <= 1'b1;
+        burst_q_r[div_out_chain] <= (div_q < 17'sd1) ? 16'd1 : 16'(div_q);
       end
     end
   end

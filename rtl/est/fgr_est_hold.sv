@@ -9,17 +9,19 @@ module fgr_est_hold
     input  logic                      i_burst_start,
     input  logic                      i_take,
     input  fgr_tone_t                 i_tone,
+    input  fgr_tmap_t                 i_tm,
     input  logic                      i_tph_vld,
     input  logic        [NTRAIN_W-1:0] i_tph_idx,
     input  logic signed [ ANGLE_W-1:0] i_tph,
     output logic                      o_idle,
     output logic                      o_tone_vld,
     output fgr_tone_t                 o_tone,
+    output fgr_tmap_t                 o_tm,
     output logic signed [ ANGLE_W-1:0] o_phase
 );
 
   localparam int HOLD_DEPTH = 128;
-  localparam int HOLD_W = $bits(fgr_tone_t);
+  localparam int HOLD_W = $bits(fgr_tone_t) + $bits(fgr_tmap_t);
   localparam int HOLD_CW = $clog2(HOLD_DEPTH + 1);
   localparam logic [7:0] HOLD_WAIT_MAX = 8'd255;
 
@@ -47,6 +49,7 @@ module fgr_est_hold
   logic      [HOLD_CW-1:0] hold_count;
   logic      [ HOLD_W-1:0] hold_rdata;
   fgr_tone_t               hold_head;
+  fgr_tmap_t               hold_head_tm;
   logic      [        1:0] head_idx;
   logic                    head_known;
   logic                    hold_release;
@@ -59,7 +62,7 @@ module fgr_est_hold
   assign hold_push = i_take && !direct;
   assign o_idle = (hold_count == '0);
 
-  assign hold_head = fgr_tone_t'(hold_rdata);
+  assign {hold_head, hold_head_tm} = hold_rdata;
   assign head_idx = hold_head.tag.idx[1:0];
   assign head_known = tph_known[head_idx];
   assign hold_release = i_active && !hold_empty && !head_known &&
@@ -68,6 +71,7 @@ module fgr_est_hold
 
   assign o_tone_vld = i_active && (hold_pop || (i_take && direct));
   assign o_tone = hold_pop ? hold_head : i_tone;
+  assign o_tm = hold_pop ? hold_head_tm : i_tm;
   assign out_idx = o_tone.tag.idx[1:0];
   assign o_phase = (i_tph_vld && (i_tph_idx[1:0] == out_idx)) ? i_tph : tph_r[out_idx];
 
@@ -78,7 +82,7 @@ module fgr_est_hold
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (hold_push),
-      .i_wdata(HOLD_W'(i_tone)),
+      .i_wdata({i_tone, i_tm}),
       .i_pop  (hold_pop),
       .o_rdata(hold_rdata),
       .o_full (hold_full),

@@ -134,6 +134,12 @@ module fgr_top
   fgr_est_t                          est;
   logic                              noise_vld;
   logic [MAX_CHAINS-1:0][15:0]       noise;
+  logic                              bnoise_vld;
+  logic [SLOT_W-1:0]                 bnoise_slot;
+  logic [MAX_CHAINS-1:0][15:0]       bnoise;
+  logic                              bnoise_unused;  // until ctl takes the whole-burst noise
+
+  assign bnoise_unused = ^{bnoise_vld, bnoise_slot, bnoise};
   fgr_cplx_t [MAX_CHAINS-1:0]        ratio;
   logic [MAX_CHAINS-1:0][EXP_W-1:0]  texp;
   logic                              img_off;
@@ -321,7 +327,10 @@ module fgr_top
     .o_noise      (noise),
     .o_ratio      (ratio),
     .o_texp       (texp),
-    .o_img_off    (img_off)
+    .o_img_off    (img_off),
+    .o_bnoise_vld (bnoise_vld),
+    .o_bnoise_slot(bnoise_slot),
+    .o_bnoise     (bnoise)
   );
 
   fgr_eq #(

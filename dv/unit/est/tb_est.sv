@@ -38,6 +38,10 @@ module tb_est
   logic        [MAX_CHAINS-1:0][EXP_W-1:0] texp;
   fgr_cplx_t   [MAX_CHAINS-1:0]            ratio;
   logic                                    img_off;
+  logic        [                1:0]            flush;
+  logic                                    bnoise_vld;
+  logic        [     SLOT_W-1:0]            bnoise_slot;
+  logic        [MAX_CHAINS-1:0][     15:0] bnoise;
 
   fgr_est #(
       .NUM_CHAINS  (NUM_CHAINS),
@@ -48,7 +52,7 @@ module tb_est
       .i_cfg      (cfg),
       .i_plan_vld (plan_vld),
       .i_plan     (plan),
-      .i_flush    (2'b00),
+      .i_flush    (flush),
       .i_tone_vld (tone_vld),
       .i_tone     (tone),
       .i_tph_vld  (tph_vld),
@@ -68,7 +72,10 @@ module tb_est
       .o_noise    (noise),
       .o_texp     (texp),
       .o_ratio    (ratio),
-      .o_img_off  (img_off)
+      .o_img_off  (img_off),
+      .o_bnoise_vld (bnoise_vld),
+      .o_bnoise_slot(bnoise_slot),
+      .o_bnoise     (bnoise)
   );
 
   // An eq that takes the estimate at once lowers its ready only during the noise pulse.
@@ -83,7 +90,15 @@ module tb_est
   assign sc = sched[sc_addr];
 
   // the full map nulls only tones 27 to 31, so every k has an entry
+  // the minimum map nulls DC, N/2 and tones 10 and 40, so tones 54 and 24 face a null
+  bit min_map = 1'b0;
+
   function automatic fgr_tone_e kind_of(int t, bit full);
+    if (min_map) begin
+      if (t == 0 || t == 32 || t == 10 || t == 40) return TONE_NULL;
+      if (t == 7 || t == 21 || t == 43 || t == 57) return TONE_PILOT;
+      return TONE_DATA;
+    end
     if (full && t >= 27 && t <= 31) return TONE_NULL;
     if (!full && (t == 0 || t == 32 || (t >= 27 && t <= 38))) return TONE_NULL;
     if (t == 7 || t == 21 || t == 43 || t == 50) return TONE_PILOT;
@@ -97,7 +112,7 @@ module tb_est
       tmap[t].pilot = UV_P1;
       tmap[t].ltf   = fgr_uv_e'($urandom_range(0, 3));
     end
-    tmap[0].kind = TONE_DATA;
+    if (!min_map) tmap[0].kind = TONE_DATA;
     e = 0;
     for (int k = 0; k <= N / 2; k++) begin
       fgr_sched_t s;
@@ -327,13 +342,155 @@ module tb_est
     end
   endtask
 
+  // WHOLE-BURST NOISE
+  // Bit-exact integer model of the spec's whole-burst noise, kept per slot.
+  longint bs_sum  [2][MAX_CHAINS];
+  longint bs_cnt  [2][MAX_CHAINS];
+  int     bs_e0   [2][MAX_CHAINS];
+  int     bs_sh   [2][MAX_CHAINS];
+  int     bs_idx  [2];
+  int     bs_mask [2];
+  typedef struct {
+    longint clk;
+    int slot;
+    logic [MAX_CHAINS-1:0][15:0] value;
+  } bnoise_t;
+  bnoise_t bnoise_q[$];
+  longint  last_data_clk;
+
+  always @(posedge i_clk) begin
+    if (bnoise_vld) bnoise_q.push_back('{clk: clk_count, slot: int'(bnoise_slot), value: bnoise});
+  end
+
+  function automatic void add_power(int slot, int c, fgr_cplx_t v, int d);
+    longint p;
+    if (d > 3) d = 3;
+    if (d < -15) d = -15;
+    p = longint'($signed(v.re)) * longint'($signed(v.re)) +
+        longint'($signed(v.im)) * longint'($signed(v.im));
+    bs_sum[slot][c] += (d >= 0) ? (p << (2 * d)) : (p >> (-2 * d));
+    bs_cnt[slot][c]++;
+  endfunction
+
+  task automatic account_training(int slot, int n_train, bit [NUM_CHAINS-1:0] m);
+    bs_idx[slot]  = 0;
+    bs_mask[slot] = int'(m);
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      int emax;
+      bs_sum[slot][c] = 0;
+      bs_cnt[slot][c] = 0;
+      bs_e0[slot][c]  = sym_exp[0][c];
+      emax = sym_exp[0][c];
+      for (int t = 0; t < n_train; t++) begin
+        if (sym_exp[t][c] > emax) emax = sym_exp[t][c];
+        for (int tn = 0; tn < N; tn++) begin
+          if (tmap[tn].kind == TONE_NULL) add_power(slot, c, y[t][c][tn], sym_exp[t][c] - sym_exp[0][c]);
+        end
+      end
+      bs_sh[slot][c] = (emax - bs_e0[slot][c] > 15) ? 15 : emax - bs_e0[slot][c];
+    end
+  endtask
+
+  function automatic int bnoise_model(int slot, int c);
+    longint num;
+    longint q;
+    num = bs_sum[slot][c] >>> (4 + 2 * bs_sh[slot][c]);
+    if (num > (longint'(1) << 49) - 1) num = (longint'(1) << 49) - 1;
+    q = num / ((bs_cnt[slot][c] > 0) ? bs_cnt[slot][c] : 1);
+    if (q > 65535) q = 65535;
+    if (q < 1) q = 1;
+    return int'(q);
+  endfunction
+
+  // one data symbol of a slot, every enabled chain, with its exponent moved by -1 to +2
+  task automatic send_data(int slot, bit last, bit [NUM_CHAINS-1:0] m, bit drop = 0);
+    int ex[MAX_CHAINS];
+    for (int c = 0; c < NUM_CHAINS; c++) ex[c] = bs_e0[slot][c] + (bs_idx[slot] % 4) - 1;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (!m[c]) continue;
+      for (int i = 0; i < N; i++) begin
+        int tn;
+        fgr_cplx_t v;
+        tn = 0;
+        for (int b = 0; b < 6; b++) tn |= ((i >> b) & 1) << (5 - b);
+        if (tmap[tn].kind == TONE_NULL) begin
+          v = '{re: 16'($rtoi(40.0 * gauss())), im: 16'($rtoi(40.0 * gauss()))};
+          if (!drop) add_power(slot, c, v, ex[c] - bs_e0[slot][c]);
+        end else begin
+          v = '{re: 16'($urandom_range(0, 1) ? 3000 : -3000),
+                im: 16'($urandom_range(0, 1) ? 3000 : -3000)};
+        end
+        tone_vld <= 1'b1;
+        tone.tag <= '0;
+        tone.tag.train <= 1'b0;
+        tone.tag.slot <= SLOT_W'(slot);
+        tone.tag.idx <= NSYM_W'(bs_idx[slot]);
+        tone.tag.last <= last;
+        tone.tag.drop <= drop;
+        for (int cc = 0; cc < NUM_CHAINS; cc++) tone.tag.exp[cc] <= EXP_W'(ex[cc]);
+        tone.chain <= CHAIN_W'(c);
+        tone.tone <= TONE_W'(tn);
+        tone.last <= (i == N - 1);
+        tone.y <= v;
+        @(posedge i_clk);
+      end
+    end
+    tone_vld <= 1'b0;
+    last_data_clk = clk_count;
+    bs_idx[slot]++;
+    repeat (16) @(posedge i_clk);
+  endtask
+
+  // The pulse of a slot's last data symbol, bit-exact, or no pulse when none is due.
+  task automatic check_bnoise(int slot, bit due, string name);
+    repeat (80) @(posedge i_clk);
+    if (!due) begin
+      if (bnoise_q.size() != 0) begin
+        errors++;
+        $display("MISMATCH %s: whole-burst noise pulse where none is due", name);
+      end
+      bnoise_q.delete();
+      return;
+    end
+    if (bnoise_q.size() != 1) begin
+      errors++;
+      $display("MISMATCH %s: %0d whole-burst noise pulses", name, bnoise_q.size());
+      bnoise_q.delete();
+      return;
+    end
+    if (bnoise_q[0].slot != slot) begin
+      errors++;
+      $display("MISMATCH %s: whole-burst noise of slot %0d, want %0d", name, bnoise_q[0].slot,
+               slot);
+    end
+    if (bnoise_q[0].clk - last_data_clk > 64) begin
+      errors++;
+      $display("MISMATCH %s: whole-burst noise %0d clocks after the last tone", name,
+               bnoise_q[0].clk - last_data_clk);
+    end
+    $display("MEASURE est_bnoise_%s %0d clocks after the last tone", name,
+             bnoise_q[0].clk - last_data_clk);
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      int want;
+      want = bs_mask[slot][c] ? bnoise_model(slot, c) : 1;
+      checked++;
+      if (int'(bnoise_q[0].value[c]) != want) begin
+        errors++;
+        $display("MISMATCH %s: whole-burst noise chain %0d got %0d want %0d (sum %0d count %0d)",
+                 name, c, bnoise_q[0].value[c], want, bs_sum[slot][c], bs_cnt[slot][c]);
+      end
+    end
+    bnoise_q.delete();
+  endtask
+
   // RUN ONE BURST
   // late: clocks from the first tone of symbol t >= 1 to its phase, -1 for a phase
   // written ahead of the symbol, LATE_NEVER for one that arrives only after the burst
   // inc_late, when set, replaces inc ten clocks after the last training tone, before the
   // clock in which est decides img_off
   task automatic run_burst(int n_train, int inc, bit [NUM_CHAINS-1:0] m, string name,
-                           bit shuffle = 0, int late = -1, int inc_late = NO_INC_LATE);
+                           bit shuffle = 0, int late = -1, int inc_late = NO_INC_LATE,
+                           int slot = 1, int inter_slot = -1, int inter_last = -1);
     int beats, expect_beats, base, cyc, since, late_before;
     bit sent;
     int order[N];
@@ -354,7 +511,7 @@ module tb_est
     late_before = int'(u_dut.u_hold.late_tones_r);
     @(posedge i_clk);
     plan_vld <= 1'b1;
-    plan.slot <= 1'b1;
+    plan.slot <= SLOT_W'(slot);
     plan.n_train <= NTRAIN_W'(n_train);
     @(posedge i_clk);
     plan_vld <= 1'b0;
@@ -392,7 +549,7 @@ module tb_est
           tone_vld <= 1'b1;
           tone.tag <= '0;
           tone.tag.train <= 1'b1;
-          tone.tag.slot <= 1'b1;
+          tone.tag.slot <= SLOT_W'(slot);
           tone.tag.idx <= NSYM_W'(t);
           for (int cc = 0; cc < NUM_CHAINS; cc++) tone.tag.exp[cc] <= EXP_W'(sym_exp[t][cc]);
           tone.chain <= CHAIN_W'(c);
@@ -411,8 +568,11 @@ module tb_est
         @(posedge i_clk);
         since++;
       end
+      // data of the other slot between this burst's training symbols
+      if (inter_slot >= 0 && t < n_train - 1) send_data(inter_slot, t == inter_last, m);
     end
     tph_vld <= 1'b0;
+    account_training(slot, n_train, m);
     expect_beats = n_entries * $countones(m);
     beats = 0;
     got_noise = 0;
@@ -471,7 +631,7 @@ module tb_est
         check_term(est.entry, est.chain, 1, est.a12);
         check_term(est.entry, est.chain, 2, est.a21);
         check_term(est.entry, est.chain, 3, est.a22);
-        if (est.slot != 1'b1) begin
+        if (est.slot != SLOT_W'(slot)) begin
           errors++;
           $display("MISMATCH slot");
         end
@@ -522,6 +682,7 @@ module tb_est
     tph_vld = 1'b0;
     tph_idx = '0;
     tph = '0;
+    flush = '0;
     nco_inc = '0;
     eq_ready_drv = 1'b0;
     eq_follow = 1'b0;
@@ -551,6 +712,46 @@ module tb_est
       run_burst(4, 0, m, $sformatf("late60_chains%0d", nc), 1'b0, 60);
       run_burst(2, 0, m, $sformatf("late_never_chains%0d", nc), 1'b0, LATE_NEVER);
     end
+
+    // whole-burst noise: one burst, then two bursts whose data and training overlap
+    m = '1;
+    run_burst(2, 0, m, "bnoise_single");
+    for (int d = 0; d < 5; d++) send_data(1, d == 4, m);
+    check_bnoise(1, 1, "single");
+    run_burst(3, 0, m, "bnoise_a", 1'b0, -1, NO_INC_LATE, 1);
+    for (int d = 0; d < 3; d++) send_data(1, 0, m);
+    run_burst(3, 0, m, "bnoise_b", 1'b0, -1, NO_INC_LATE, 0, 1, 1);
+    check_bnoise(1, 1, "overlap_a");
+    for (int d = 0; d < 4; d++) send_data(0, d == 3, m);
+    check_bnoise(0, 1, "overlap_b");
+
+    // a flushed slot and a dropped last symbol give no pulse
+    run_burst(2, 0, m, "bnoise_flush");
+    send_data(1, 0, m);
+    @(posedge i_clk);
+    flush <= 2'b10;
+    @(posedge i_clk);
+    flush <= 2'b00;
+    send_data(1, 1, m);
+    check_bnoise(1, 0, "flushed");
+    run_burst(2, 0, m, "bnoise_drop");
+    send_data(1, 0, m);
+    send_data(1, 1, m, 1);
+    check_bnoise(1, 0, "dropped");
+    send_data(1, 1, m);
+    check_bnoise(1, 1, "after_drop");
+
+    // the smallest tone map a commit accepts, every chain count
+    min_map = 1'b1;
+    build_tables(1'b0);
+    for (int nc = 1; nc <= NUM_CHAINS; nc += (NUM_CHAINS > 1 ? NUM_CHAINS - 1 : 1)) begin
+      m = '0;
+      for (int c = 0; c < nc; c++) m[c] = 1'b1;
+      run_burst(2, 0, m, $sformatf("min_map_chains%0d", nc));
+      for (int d = 0; d < 3; d++) send_data(1, d == 2, m);
+      check_bnoise(1, 1, $sformatf("min_map_chains%0d", nc));
+    end
+    min_map = 1'b0;
 
     // latency after training, N = 64, every chain, 33 entries
     build_tables(1'b1);
