@@ -26,6 +26,8 @@ rtl/est/fgr_est_moment.sv
 rtl/est/fgr_est_noise.sv
 rtl/est/fgr_est_div.sv
 rtl/est/fgr_est_read.sv
+rtl/est/fgr_est_smooth.sv
+rtl/est/fgr_est_out.sv
 rtl/est/fgr_est.sv
 rtl/eq/fgr_eq_inv.sv
 rtl/eq/fgr_eq_comb.sv

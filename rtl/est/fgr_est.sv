@@ -54,7 +54,8 @@ module fgr_est
     ST_DRAIN,
     ST_FINISH,
     ST_WAIT,
-    ST_STREAM
+    ST_STREAM,
+    ST_TAIL
   } state_e;
 
   // STATE
@@ -173,8 +174,9 @@ module fgr_est
   end
 
   // PAIR COMPLETION
-  // One bit per pair index marks a pair whose first non-null tone of the last symbol
-  // has passed. The tone that finds its bit set completes the pair, whatever the order.
+  // One bit per pair index marks a pair whose first tone of the last symbol has passed.
+  // The tone that finds its bit set completes the pair, whatever the order, and null
+  // tones take part so that every pair gets its moments.
   logic [  HALF-1:0] pair_seen_r;
   logic              pair_tone;
   logic              pair_second;
@@ -184,7 +186,7 @@ module fgr_est
 
   assign pair_k = (tn.tone < half_n) ? tn.tone : TONE_W'((half_n << 1) - tn.tone);
   assign pair_index = PAIR_W'(pair_k);
-  assign pair_tone = accept && last_sym && (tn_tm.kind != TONE_NULL) && (tn.tone != '0) &&
+  assign pair_tone = accept && last_sym && (tn.tone != '0) &&
       (tn.tone != half_n);
   assign pair_second = pair_tone && pair_seen_r[pair_index];
   assign chain_end = accept && last_sym && tn.last;
@@ -203,6 +205,7 @@ module fgr_est
   logic                      s0_vld;
   logic                      wr_vld;
   logic                      out_issue;
+  logic                      bank_issue;
   logic        [BANK_AW-1:0] out_addr_lo;
   logic        [BANK_AW-1:0] out_addr_hi;
   word_t                     rd_lo;
@@ -211,13 +214,15 @@ module fgr_est
   logic                      wr_end;
   logic                      wr_epoch;
   logic        [CHAIN_W-1:0] wr_chain;
+  logic        [ PAIR_W-1:0] wr_index;
   word_t                     pair_lo;
   word_t                     pair_hi;
 
   fgr_est_acc #(
       .NUM_CHAINS  (NUM_CHAINS),
       .FFT_LOG2_MAX(FFT_LOG2_MAX),
-      .BANK_AW     (BANK_AW)
+      .BANK_AW     (BANK_AW),
+      .PAIR_W      (PAIR_W)
   ) u_acc (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -230,8 +235,9 @@ module fgr_est
       .i_d          (dlim),
       .i_tm         (tn_tm),
       .i_pair       (pair_second),
+      .i_pair_index (pair_index),
       .i_end        (chain_end),
-      .i_out_issue  (out_issue),
+      .i_out_issue  (bank_issue),
       .i_out_addr_lo(out_addr_lo),
       .i_out_addr_hi(out_addr_hi),
       .o_s0_vld     (s0_vld),
@@ -242,6 +248,7 @@ module fgr_est
       .o_pair_end   (wr_end),
       .o_pair_epoch (wr_epoch),
       .o_pair_chain (wr_chain),
+      .o_pair_index (wr_index),
       .o_pair_lo    (pair_lo),
       .o_pair_hi    (pair_hi)
   );
@@ -252,9 +259,24 @@ module fgr_est
   logic signed [NUM_CHAINS-1:0][ RATIO_W-1:0] rat_num_re;
   logic signed [NUM_CHAINS-1:0][ RATIO_W-1:0] rat_num_im;
   logic        [NUM_CHAINS-1:0][ RATIO_W-1:0] rat_den;
+  logic                                       share;
+  fgr_cplx_t                                  share_rho;
+  fgr_cplx_t                                  share_a11;
+  fgr_cplx_t                                  share_a22;
+  fgr_cplx_t                                  image_a12;
+  fgr_cplx_t                                  image_a21;
+  logic                                       pm_vld;
+  logic        [   CHAIN_W-1:0]               pm_chain;
+  logic        [    PAIR_W-1:0]               pm_index;
+  logic signed [  MOMENT_W-1:0]               pm_num_re;
+  logic signed [  MOMENT_W-1:0]               pm_num_im;
+  logic        [  MOMENT_W-1:0]               pm_den;
+
+  assign share = (state_r == ST_WAIT) || (state_r == ST_STREAM) || (state_r == ST_TAIL);
 
   fgr_est_moment #(
-      .NUM_CHAINS(NUM_CHAINS)
+      .NUM_CHAINS(NUM_CHAINS),
+      .PAIR_W    (PAIR_W)
   ) u_moment (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -266,13 +288,59 @@ module fgr_est
       .i_pair_end   (wr_end),
       .i_pair_epoch (wr_epoch),
       .i_pair_chain (wr_chain),
+      .i_pair_index (wr_index),
       .i_pair_lo    (pair_lo),
       .i_pair_hi    (pair_hi),
+      .i_share      (share),
+      .i_rho        (share_rho),
+      .i_a11        (share_a11),
+      .i_a22        (share_a22),
+      .o_a12        (image_a12),
+      .o_a21        (image_a21),
       .o_end_vld    (m_end),
       .o_end_chain  (m_chain),
+      .o_pair_vld   (pm_vld),
+      .o_pair_chain (pm_chain),
+      .o_pair_index (pm_index),
+      .o_pair_num_re(pm_num_re),
+      .o_pair_num_im(pm_num_im),
+      .o_pair_den   (pm_den),
       .o_num_re     (rat_num_re),
       .o_num_im     (rat_num_im),
       .o_den        (rat_den)
+  );
+
+  // SMOOTHING
+  logic      smooth_ready;
+  logic      rho_vld;
+  fgr_cplx_t rho;
+  read_ctl_t read_ctl;
+
+  fgr_est_smooth #(
+      .NUM_CHAINS  (NUM_CHAINS),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_smooth (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_half_n     (half_n),
+      .i_smooth     (i_cfg.smooth),
+      .i_mask       (mask),
+      .i_burst_start(burst_start),
+      .i_pair_vld   (pm_vld),
+      .i_pair_chain (pm_chain),
+      .i_pair_index (pm_index),
+      .i_num_re     (pm_num_re),
+      .i_num_im     (pm_num_im),
+      .i_den        (pm_den),
+      .i_end_vld    (m_end),
+      .i_end_chain  (m_chain),
+      .i_req_vld    (read_ctl.vld),
+      .i_req_pair   (read_ctl.kind == ENT_PAIR),
+      .i_req_chain  (read_ctl.chain),
+      .i_req_k      (read_ctl.k),
+      .o_ready      (smooth_ready),
+      .o_rho_vld    (rho_vld),
+      .o_rho        (rho)
   );
 
   // NOISE
@@ -410,7 +478,7 @@ module fgr_est
 
   assign o_sc_addr = entry_r[ENTRY_W-1:0];
   assign stream_go = (state_r == ST_WAIT) && armed_r && i_eq_ready && !flush_hit &&
-      (i_sc_count != '0);
+      (i_sc_count != '0) && smooth_ready;
   assign out_issue = (state_r == ST_STREAM) || stream_go;
   assign entry_done = (chain_r == last_chain);
   assign last_beat = out_issue && entry_done && (entry_r + 1'b1 == i_sc_count);
@@ -424,95 +492,49 @@ module fgr_est
     end
   end
 
-  always_comb begin
-    out_addr_lo = BANK_AW'(32'(chain_r) * HALF);
-    out_addr_hi = BANK_AW'(32'(chain_r) * HALF);
-    if (i_sc.kind == ENT_PAIR || i_sc.kind == ENT_DC) begin
-      out_addr_lo = BANK_AW'(32'(chain_r) * HALF + 32'(i_sc.k));
-    end
-    if (i_sc.kind == ENT_PAIR) begin
-      out_addr_hi = BANK_AW'(32'(chain_r) * HALF + 32'(half_n - i_sc.k));
-    end
-  end
-
-  // READ-OUT WEIGHTS
-  read_ctl_t read_ctl;
-  read_ctl_t r4_ctl;
-  fgr_cplx_t r4_pk;
-  fgr_cplx_t r4_qk;
-  fgr_cplx_t r4_ph;
-  fgr_cplx_t r4_qh;
-  fgr_uv_e   r4_code_lo;
-  fgr_uv_e   r4_code_hi;
+  // ESTIMATE BEATS
+  logic out_busy;
 
   assign read_ctl = '{
           vld: out_issue,
           last: last_beat,
           entry: entry_r[ENTRY_W-1:0],
           chain: chain_r,
+          k: i_sc.k,
           kind: i_sc.kind,
           kind_lo: i_sc.kind_lo,
           kind_hi: i_sc.kind_hi
       };
 
-  fgr_est_read #(
-      .NUM_CHAINS(NUM_CHAINS)
-  ) u_read (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_img_off(img_off_r),
-      .i_ntrain (ntrain_r),
-      .i_shift  (shift_r),
-      .i_ctl    (read_ctl),
-      .i_rd_lo  (rd_lo),
-      .i_rd_hi  (rd_hi),
-      .o_ctl    (r4_ctl),
-      .o_pk     (r4_pk),
-      .o_qk     (r4_qk),
-      .o_ph     (r4_ph),
-      .o_qh     (r4_qh),
-      .o_code_lo(r4_code_lo),
-      .o_code_hi(r4_code_hi)
+  fgr_est_out #(
+      .NUM_CHAINS  (NUM_CHAINS),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX),
+      .BANK_AW     (BANK_AW)
+  ) u_out (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_half_n    (half_n),
+      .i_img_off   (img_off_r),
+      .i_ntrain    (ntrain_r),
+      .i_shift     (shift_r),
+      .i_slot      (slot_r),
+      .i_ctl       (read_ctl),
+      .o_bank_issue(bank_issue),
+      .o_addr_lo   (out_addr_lo),
+      .o_addr_hi   (out_addr_hi),
+      .i_rd_lo     (rd_lo),
+      .i_rd_hi     (rd_hi),
+      .i_rho_vld   (rho_vld),
+      .i_rho       (rho),
+      .o_rho       (share_rho),
+      .o_a11       (share_a11),
+      .o_a22       (share_a22),
+      .i_a12       (image_a12),
+      .i_a21       (image_a21),
+      .o_busy      (out_busy),
+      .o_est_vld   (o_est_vld),
+      .o_est       (o_est)
   );
-
-  // ESTIMATE BEAT
-  fgr_est_t beat;
-
-  always_comb begin
-    beat = '0;
-    beat.slot = slot_r;
-    beat.entry = r4_ctl.entry;
-    beat.chain = r4_ctl.chain;
-    beat.last = r4_ctl.last;
-    if (r4_ctl.kind == ENT_PAIR) begin
-      if (r4_ctl.kind_lo != TONE_NULL) begin
-        beat.a11 = unit_mul(r4_pk, unit_conj(r4_code_lo));
-        if (!img_off_r) begin
-          beat.a21 = conj16(unit_mul(r4_ph, r4_code_lo));
-        end
-      end
-      if (r4_ctl.kind_hi != TONE_NULL) begin
-        beat.a22 = conj16(unit_mul(r4_qh, unit_conj(r4_code_hi)));
-        if (!img_off_r) begin
-          beat.a12 = unit_mul(r4_qk, r4_code_hi);
-        end
-      end
-    end else if (r4_ctl.kind == ENT_DC) begin
-      beat.a11 = unit_mul(r4_pk, unit_conj(r4_code_lo));
-    end else begin
-      beat.a11 = unit_mul(r4_ph, unit_conj(r4_code_hi));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_est_vld <= 1'b0;
-      o_est <= '0;
-    end else begin
-      o_est_vld <= r4_ctl.vld;
-      o_est <= r4_ctl.vld ? beat : '0;
-    end
-  end
 
   // CONTROL
   logic                  train_end;
@@ -641,7 +663,7 @@ module fgr_est
           end else if (armed_r && i_eq_ready && i_sc_count == '0) begin
             state_r <= ST_IDLE;
           end else if (stream_go) begin
-            state_r <= last_beat ? ST_IDLE : ST_STREAM;
+            state_r <= last_beat ? ST_TAIL : ST_STREAM;
             if (entry_done) begin
               chain_r <= first_chain;
               entry_r <= entry_r + 1'b1;
@@ -650,9 +672,14 @@ module fgr_est
             end
           end
         end
+        ST_TAIL: begin
+          if (!out_busy) begin
+            state_r <= ST_IDLE;
+          end
+        end
         ST_STREAM: begin
           if (last_beat) begin
-            state_r <= ST_IDLE;
+            state_r <= ST_TAIL;
           end else if (entry_done) begin
             chain_r <= first_chain;
             entry_r <= entry_r + 1'b1;
@@ -670,10 +697,6 @@ module fgr_est
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_beat_gapless :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_est_vld && !o_est.last |=> o_est_vld)
-  else $error("fgr_est: gap inside the estimate stream");
-
   a_inflight_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r < 6'd40)
   else $error("fgr_est: accumulation pipeline overfilled");

@@ -5,7 +5,8 @@ module fgr_est_acc
 #(
     parameter int NUM_CHAINS   = 4,
     parameter int FFT_LOG2_MAX = 9,
-    parameter int BANK_AW      = 11
+    parameter int BANK_AW      = 11,
+    parameter int PAIR_W       = 8
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -18,6 +19,7 @@ module fgr_est_acc
     input  logic signed [        4:0] i_d,
     input  fgr_tmap_t                 i_tm,
     input  logic                      i_pair,
+    input  logic        [ PAIR_W-1:0] i_pair_index,
     input  logic                      i_end,
     input  logic                      i_out_issue,
     input  logic        [BANK_AW-1:0] i_out_addr_lo,
@@ -30,6 +32,7 @@ module fgr_est_acc
     output logic                      o_pair_end,
     output logic                      o_pair_epoch,
     output logic        [CHAIN_W-1:0] o_pair_chain,
+    output logic        [ PAIR_W-1:0] o_pair_index,
     output word_t                     o_pair_lo,
     output word_t                     o_pair_hi
 );
@@ -37,7 +40,7 @@ module fgr_est_acc
   localparam int HALF = 2 ** (FFT_LOG2_MAX - 1);
   localparam int BANK_DEPTH = NUM_CHAINS * HALF;
   localparam int CORDIC_W = 18;
-  localparam int CTAG_W = CHAIN_W + TONE_W + 2 + 5 + 2 + 3;
+  localparam int CTAG_W = CHAIN_W + TONE_W + 2 + 5 + 3 + 3 + PAIR_W;
 
   // STAGE 0
   logic                      s0_vld;
@@ -46,7 +49,9 @@ module fgr_est_acc
   logic        [        1:0] s0_idx;
   logic signed [        4:0] s0_d;
   fgr_uv_e                   s0_code;
+  logic                      s0_null;
   logic                      s0_pair;
+  logic        [ PAIR_W-1:0] s0_index;
   logic                      s0_end;
   logic                      s0_epoch;
   fgr_cplx_t                 s0_y;
@@ -60,7 +65,9 @@ module fgr_est_acc
       s0_idx <= '0;
       s0_d <= '0;
       s0_code <= UV_P1;
+      s0_null <= 1'b0;
       s0_pair <= 1'b0;
+      s0_index <= '0;
       s0_end <= 1'b0;
       s0_epoch <= 1'b0;
       s0_y <= '0;
@@ -72,7 +79,9 @@ module fgr_est_acc
       s0_idx <= i_tone.tag.idx[1:0];
       s0_d <= i_d;
       s0_code <= i_tm.ltf;
+      s0_null <= (i_tm.kind == TONE_NULL);
       s0_pair <= i_pair;
+      s0_index <= i_pair_index;
       s0_end <= i_end;
       s0_epoch <= i_epoch;
       s0_y <= i_tone.y;
@@ -90,7 +99,9 @@ module fgr_est_acc
   logic signed [ ANGLE_W-1:0] rot_z_unused;
   logic        [  CTAG_W-1:0] rot_tag;
 
-  assign rot_tag_in = {s0_chain, s0_tone, s0_idx, s0_d, s0_code, s0_pair, s0_end, s0_epoch};
+  assign rot_tag_in = {
+    s0_chain, s0_tone, s0_idx, s0_d, s0_code, s0_null, s0_pair, s0_end, s0_epoch, s0_index
+  };
 
   fgr_cordic #(
       .DATA_W (CORDIC_W),
@@ -119,7 +130,9 @@ module fgr_est_acc
   logic        [        1:0] rt_idx;
   logic signed [        4:0] rt_d;
   fgr_uv_e                   rt_code;
+  logic                      rt_null;
   logic                      rt_pair;
+  logic        [ PAIR_W-1:0] rt_index;
   logic                      rt_end;
   logic                      rt_epoch;
   logic                      rt_high;
@@ -128,7 +141,8 @@ module fgr_est_acc
   logic        [BANK_AW-1:0] rt_mirror_addr;
   acc_t                      rt_term;
 
-  assign {rt_chain, rt_tone, rt_idx, rt_d, rt_code, rt_pair, rt_end, rt_epoch} = rot_tag;
+  assign {rt_chain, rt_tone, rt_idx, rt_d, rt_code, rt_null, rt_pair, rt_end, rt_epoch,
+          rt_index} = rot_tag;
   assign rt_high = (rt_tone >= i_half_n);
   assign rt_offset = rt_high ? TONE_W'(rt_tone - i_half_n) : rt_tone;
   assign rt_addr = BANK_AW'(32'(rt_chain) * HALF + 32'(rt_offset));
@@ -150,6 +164,7 @@ module fgr_est_acc
   logic    [CHAIN_W-1:0] wr_chain;
   logic    [        1:0] wr_idx;
   fgr_uv_e               wr_code;
+  logic                  wr_null;
   logic                  wr_pair;
   logic                  wr_end;
   logic                  wr_epoch;
@@ -174,7 +189,9 @@ module fgr_est_acc
       wr_chain <= '0;
       wr_idx <= '0;
       wr_code <= UV_P1;
+      wr_null <= 1'b0;
       wr_pair <= 1'b0;
+      o_pair_index <= '0;
       wr_end <= 1'b0;
       wr_epoch <= 1'b0;
       wr_term <= '0;
@@ -187,7 +204,9 @@ module fgr_est_acc
       wr_chain <= rt_chain;
       wr_idx <= rt_idx;
       wr_code <= rt_code;
+      wr_null <= rt_null;
       wr_pair <= rot_vld && rt_pair;
+      o_pair_index <= rt_index;
       wr_end <= rot_vld && rt_end;
       wr_epoch <= rt_epoch;
       wr_term <= rt_term;
@@ -200,6 +219,7 @@ module fgr_est_acc
 
   // ACCUMULATOR UPDATE
   always_comb begin
+    wr_word.null_tone = wr_null;
     wr_word.code = wr_code;
     wr_word.even = wr_old.even;
     wr_word.odd  = wr_old.odd;
@@ -282,7 +302,9 @@ module fgr_est_acc
   assign o_pair_chain = wr_chain;
 
   logic unused_ok;
-  assign unused_ok = ^{i_tone, i_tm, rot_z_unused, wr_old.code, bank_lo_unused, bank_hi_unused};
+  assign unused_ok = ^{
+    i_tone, i_tm, rot_z_unused, wr_old.code, wr_old.null_tone, bank_lo_unused, bank_hi_unused
+  };
 
   // ASSERTIONS
 `ifndef SYNTHESIS

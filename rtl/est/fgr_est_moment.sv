@@ -1,9 +1,10 @@
-// Image moments of each complete tone pair in the last training symbol, summed per chain.
+// Image moments of each complete tone pair, and the image terms of the stream, on one set of products.
 module fgr_est_moment
   import fgr_pkg::*;
   import fgr_est_pkg::*;
 #(
-    parameter int NUM_CHAINS = 4
+    parameter int NUM_CHAINS = 4,
+    parameter int PAIR_W     = 8
 ) (
     input  logic                                       i_clk,
     input  logic                                       i_rst_n,
@@ -15,20 +16,31 @@ module fgr_est_moment
     input  logic                                       i_pair_end,
     input  logic                                       i_pair_epoch,
     input  logic        [   CHAIN_W-1:0]               i_pair_chain,
+    input  logic        [    PAIR_W-1:0]               i_pair_index,
     input  word_t                                      i_pair_lo,
     input  word_t                                      i_pair_hi,
+    input  logic                                       i_share,
+    input  fgr_cplx_t                                  i_rho,
+    input  fgr_cplx_t                                  i_a11,
+    input  fgr_cplx_t                                  i_a22,
+    output fgr_cplx_t                                  o_a12,
+    output fgr_cplx_t                                  o_a21,
     output logic                                       o_end_vld,
     output logic        [   CHAIN_W-1:0]               o_end_chain,
+    output logic                                       o_pair_vld,
+    output logic        [   CHAIN_W-1:0]               o_pair_chain,
+    output logic        [    PAIR_W-1:0]               o_pair_index,
+    output logic signed [  MOMENT_W-1:0]               o_pair_num_re,
+    output logic signed [  MOMENT_W-1:0]               o_pair_num_im,
+    output logic        [  MOMENT_W-1:0]               o_pair_den,
     output logic signed [NUM_CHAINS-1:0][ RATIO_W-1:0] o_num_re,
     output logic signed [NUM_CHAINS-1:0][ RATIO_W-1:0] o_num_im,
     output logic        [NUM_CHAINS-1:0][ RATIO_W-1:0] o_den
 );
 
-  typedef logic signed [31:0] square_t;
+  typedef logic signed [31:0] product_t;
 
-  function automatic square_t mul16(logic signed [15:0] a, logic signed [15:0] b);
-    return a * b;
-  endfunction
+  localparam int PRODUCTS = 12;
 
   // LS WEIGHTS
   logic       ls_doubled;
@@ -50,38 +62,38 @@ module fgr_est_moment
   logic                      ma_end;
   logic                      ma_epoch;
   logic        [CHAIN_W-1:0] ma_chain;
+  logic        [ PAIR_W-1:0] ma_index;
   sum_t                      ma_sp_lo;
   sum_t                      ma_sq_lo;
   sum_t                      ma_sp_hi;
   sum_t                      ma_sq_hi;
   fgr_uv_e                   ma_code_lo;
   fgr_uv_e                   ma_code_hi;
+  logic                      ma_null_lo;
+  logic                      ma_null_hi;
   logic        [        4:0] ma_shift;
   logic                      mb_vld;
   logic                      mb_end;
   logic                      mb_epoch;
   logic        [CHAIN_W-1:0] mb_chain;
+  logic        [ PAIR_W-1:0] mb_index;
   fgr_cplx_t                 mb_pk;
   fgr_cplx_t                 mb_qk;
   fgr_cplx_t                 mb_ph;
   fgr_cplx_t                 mb_qh;
   fgr_uv_e                   mb_code_lo;
   fgr_uv_e                   mb_code_hi;
+  logic                      mb_null_lo;
+  logic                      mb_null_hi;
   logic                      mc_vld;
   logic                      mc_end;
   logic                      mc_epoch;
   logic        [CHAIN_W-1:0] mc_chain;
+  logic        [ PAIR_W-1:0] mc_index;
   fgr_cplx_t                 mc_a11;
   fgr_cplx_t                 mc_a12;
   fgr_cplx_t                 mc_a21;
   fgr_cplx_t                 mc_a22;
-  logic                      m_vld;
-  logic                      m_end;
-  logic                      m_epoch;
-  logic        [CHAIN_W-1:0] m_chain;
-  logic signed [MOMENT_W-1:0] m_num_re;
-  logic signed [MOMENT_W-1:0] m_num_im;
-  logic        [MOMENT_W-1:0] m_den;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -89,50 +101,53 @@ module fgr_est_moment
       ma_end <= 1'b0;
       ma_epoch <= 1'b0;
       ma_chain <= '0;
+      ma_index <= '0;
       ma_sp_lo <= '0;
       ma_sq_lo <= '0;
       ma_sp_hi <= '0;
       ma_sq_hi <= '0;
       ma_code_lo <= UV_P1;
       ma_code_hi <= UV_P1;
+      ma_null_lo <= 1'b0;
+      ma_null_hi <= 1'b0;
       ma_shift <= '0;
       mb_vld <= 1'b0;
       mb_end <= 1'b0;
       mb_epoch <= 1'b0;
       mb_chain <= '0;
+      mb_index <= '0;
       mb_pk <= '0;
       mb_qk <= '0;
       mb_ph <= '0;
       mb_qh <= '0;
       mb_code_lo <= UV_P1;
       mb_code_hi <= UV_P1;
+      mb_null_lo <= 1'b0;
+      mb_null_hi <= 1'b0;
       mc_vld <= 1'b0;
       mc_end <= 1'b0;
       mc_epoch <= 1'b0;
       mc_chain <= '0;
+      mc_index <= '0;
       mc_a11 <= '0;
       mc_a12 <= '0;
       mc_a21 <= '0;
       mc_a22 <= '0;
-      m_vld <= 1'b0;
-      m_end <= 1'b0;
-      m_epoch <= 1'b0;
-      m_chain <= '0;
-      m_num_re <= '0;
-      m_num_im <= '0;
-      m_den <= '0;
     end else begin
       // LS sums
       ma_vld <= i_pair_vld;
       ma_end <= i_pair_end;
       ma_epoch <= i_pair_epoch;
       ma_chain <= i_pair_chain;
+      ma_index <= i_pair_index;
       ma_sp_lo <= sum_p(i_pair_lo.even, i_pair_lo.odd, ls_doubled);
       ma_sq_lo <= sum_q(i_pair_lo.even, i_pair_lo.odd, ls_doubled);
       ma_sp_hi <= sum_p(i_pair_hi.even, i_pair_hi.odd, ls_doubled);
       ma_sq_hi <= sum_q(i_pair_hi.even, i_pair_hi.odd, ls_doubled);
       ma_code_lo <= i_pair_lo.code;
       ma_code_hi <= i_pair_hi.code;
+      ma_null_lo <= i_pair_lo.null_tone;
+      ma_null_hi <= i_pair_hi.null_tone;
       ma_shift <= ls_shift + 5'(i_shift[i_pair_chain]);
 
       // rounding
@@ -140,38 +155,158 @@ module fgr_est_moment
       mb_end <= ma_end;
       mb_epoch <= ma_epoch;
       mb_chain <= ma_chain;
+      mb_index <= ma_index;
       mb_pk <= round_unit_c(ma_sp_lo, ma_shift);
       mb_qk <= round_unit_c(ma_sq_lo, ma_shift);
       mb_ph <= round_unit_c(ma_sp_hi, ma_shift);
       mb_qh <= round_unit_c(ma_sq_hi, ma_shift);
       mb_code_lo <= ma_code_lo;
       mb_code_hi <= ma_code_hi;
+      mb_null_lo <= ma_null_lo;
+      mb_null_hi <= ma_null_hi;
 
-      // beat terms
+      // beat terms, with the row of a null tone removed
       mc_vld <= mb_vld;
       mc_end <= mb_end;
       mc_epoch <= mb_epoch;
       mc_chain <= mb_chain;
-      mc_a11 <= unit_mul(mb_pk, unit_conj(mb_code_lo));
-      mc_a12 <= unit_mul(mb_qk, mb_code_hi);
-      mc_a21 <= conj16(unit_mul(mb_ph, mb_code_lo));
-      mc_a22 <= conj16(unit_mul(mb_qh, unit_conj(mb_code_hi)));
-
-      // products
-      m_vld <= mc_vld;
-      m_end <= mc_end;
-      m_epoch <= mc_epoch;
-      m_chain <= mc_chain;
-      m_num_re <= MOMENT_W'(mul16(mc_a12.re, mc_a22.re)) + MOMENT_W'(mul16(mc_a12.im, mc_a22.im)) +
-          MOMENT_W'(mul16(mc_a21.re, mc_a11.re)) + MOMENT_W'(mul16(mc_a21.im, mc_a11.im));
-      m_num_im <= MOMENT_W'(mul16(mc_a12.im, mc_a22.re)) - MOMENT_W'(mul16(mc_a12.re, mc_a22.im)) +
-          MOMENT_W'(mul16(mc_a21.re, mc_a11.im)) - MOMENT_W'(mul16(mc_a21.im, mc_a11.re));
-      m_den <= MOMENT_W'($unsigned(mul16(mc_a22.re, mc_a22.re))) +
-          MOMENT_W'($unsigned(mul16(mc_a22.im, mc_a22.im))) +
-          MOMENT_W'($unsigned(mul16(mc_a11.re, mc_a11.re))) +
-          MOMENT_W'($unsigned(mul16(mc_a11.im, mc_a11.im)));
+      mc_index <= mb_index;
+      mc_a11 <= mb_null_lo ? '0 : unit_mul(mb_pk, unit_conj(mb_code_lo));
+      mc_a12 <= mb_null_hi ? '0 : unit_mul(mb_qk, mb_code_hi);
+      mc_a21 <= mb_null_lo ? '0 : conj16(unit_mul(mb_ph, mb_code_lo));
+      mc_a22 <= mb_null_hi ? '0 : conj16(unit_mul(mb_qh, unit_conj(mb_code_hi)));
     end
   end
+
+  // SHARED PRODUCTS
+  // The moments use them in the last training symbol and the stream's image terms after
+  // it, never both, so one set serves both. In the stream rho takes the place of a12
+  // and a21, which lines the products up for rho a22 and conj(rho) a11.
+  fgr_cplx_t                         op_a11;
+  fgr_cplx_t                         op_a12;
+  fgr_cplx_t                         op_a21;
+  fgr_cplx_t                         op_a22;
+  logic signed [PRODUCTS-1:0][15:0]  op_x;
+  logic signed [PRODUCTS-1:0][15:0]  op_y;
+  product_t    [PRODUCTS-1:0]        prod_r;
+  logic                              p_vld;
+  logic                              p_end;
+  logic                              p_epoch;
+  logic                              p_share;
+  logic        [     CHAIN_W-1:0]    p_chain;
+  logic        [      PAIR_W-1:0]    p_index;
+
+  assign op_a11 = i_share ? i_a11 : mc_a11;
+  assign op_a12 = i_share ? i_rho : mc_a12;
+  assign op_a21 = i_share ? i_rho : mc_a21;
+  assign op_a22 = i_share ? i_a22 : mc_a22;
+
+  always_comb begin
+    op_x[0]  = op_a12.re;
+    op_y[0]  = op_a22.re;
+    op_x[1]  = op_a12.im;
+    op_y[1]  = op_a22.im;
+    op_x[2]  = op_a21.re;
+    op_y[2]  = op_a11.re;
+    op_x[3]  = op_a21.im;
+    op_y[3]  = op_a11.im;
+    op_x[4]  = op_a12.im;
+    op_y[4]  = op_a22.re;
+    op_x[5]  = op_a12.re;
+    op_y[5]  = op_a22.im;
+    op_x[6]  = op_a21.re;
+    op_y[6]  = op_a11.im;
+    op_x[7]  = op_a21.im;
+    op_y[7]  = op_a11.re;
+    op_x[8]  = op_a22.re;
+    op_y[8]  = op_a22.re;
+    op_x[9]  = op_a22.im;
+    op_y[9]  = op_a22.im;
+    op_x[10] = op_a11.re;
+    op_y[10] = op_a11.re;
+    op_x[11] = op_a11.im;
+    op_y[11] = op_a11.im;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prod_r <= '0;
+      p_vld <= 1'b0;
+      p_end <= 1'b0;
+      p_epoch <= 1'b0;
+      p_share <= 1'b0;
+      p_chain <= '0;
+      p_index <= '0;
+    end else begin
+      for (int i = 0; i < PRODUCTS; i++) begin
+        prod_r[i] <= $signed(op_x[i]) * $signed(op_y[i]);
+      end
+      p_vld <= mc_vld && !i_share;
+      p_end <= mc_end && !i_share;
+      p_epoch <= mc_epoch;
+      p_share <= i_share;
+      p_chain <= mc_chain;
+      p_index <= mc_index;
+    end
+  end
+
+  // STREAM IMAGE TERMS
+  function automatic logic signed [15:0] round15(logic signed [32:0] value);
+    logic signed [33:0] biased;
+    biased = 34'(value) + 34'sd16384;
+    biased = biased >>> 15;
+    if (biased > 32767) begin
+      return 16'sd32767;
+    end else if (biased < -32768) begin
+      return -16'sd32768;
+    end
+    return 16'(biased);
+  endfunction
+
+  assign o_a12.re = round15(33'(prod_r[0]) - 33'(prod_r[1]));
+  assign o_a12.im = round15(33'(prod_r[4]) + 33'(prod_r[5]));
+  assign o_a21.re = round15(33'(prod_r[2]) + 33'(prod_r[3]));
+  assign o_a21.im = round15(33'(prod_r[6]) - 33'(prod_r[7]));
+
+  // PAIR MOMENTS
+  logic                       m_vld;
+  logic                       m_end;
+  logic                       m_epoch;
+  logic        [ CHAIN_W-1:0] m_chain;
+  logic signed [MOMENT_W-1:0] m_num_re;
+  logic signed [MOMENT_W-1:0] m_num_im;
+  logic        [MOMENT_W-1:0] m_den;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      m_vld <= 1'b0;
+      m_end <= 1'b0;
+      m_epoch <= 1'b0;
+      m_chain <= '0;
+      o_pair_index <= '0;
+      m_num_re <= '0;
+      m_num_im <= '0;
+      m_den <= '0;
+    end else begin
+      m_vld <= p_vld;
+      m_end <= p_end;
+      m_epoch <= p_epoch;
+      m_chain <= p_chain;
+      o_pair_index <= p_index;
+      m_num_re <= MOMENT_W'(prod_r[0]) + MOMENT_W'(prod_r[1]) + MOMENT_W'(prod_r[2]) +
+          MOMENT_W'(prod_r[3]);
+      m_num_im <= MOMENT_W'(prod_r[4]) - MOMENT_W'(prod_r[5]) + MOMENT_W'(prod_r[6]) -
+          MOMENT_W'(prod_r[7]);
+      m_den <= MOMENT_W'($unsigned(prod_r[8])) + MOMENT_W'($unsigned(prod_r[9])) +
+          MOMENT_W'($unsigned(prod_r[10])) + MOMENT_W'($unsigned(prod_r[11]));
+    end
+  end
+
+  assign o_pair_vld = m_vld && (m_epoch == i_epoch);
+  assign o_pair_chain = m_chain;
+  assign o_pair_num_re = m_num_re;
+  assign o_pair_num_im = m_num_im;
+  assign o_pair_den = m_den;
 
   // CHAIN SUMS
   always_ff @(posedge i_clk) begin
@@ -192,5 +327,15 @@ module fgr_est_moment
 
   assign o_end_vld = m_end && (m_epoch == i_epoch);
   assign o_end_chain = m_chain;
+
+  logic unused_ok;
+  assign unused_ok = p_share;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_share_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_share |-> !mc_vld)
+  else $error("fgr_est_moment: stream products while a pair moment is formed");
+`endif
 
 endmodule

@@ -6,9 +6,10 @@ package fgr_est_pkg;
   localparam int ACC_W = 22;  // even and odd accumulators
   localparam int SUM_W = 24;  // Ev + c Od
   localparam int PROD_W = SUM_W + 18;  // S K before rounding
-  localparam int WORD_W = 4 * ACC_W + 2;
+  localparam int WORD_W = 4 * ACC_W + 3;
   localparam int MOMENT_W = 34;  // one pair's moment terms
-  localparam int RATIO_W = 44;  // moment sums per chain
+  localparam int RATIO_W = 44;  // moment sums per chain and window
+  localparam int RHO_LAT = 22;  // stream request to its image ratio
 
   // TYPES
   typedef struct packed {
@@ -17,6 +18,7 @@ package fgr_est_pkg;
   } acc_t;
 
   typedef struct packed {
+    logic    null_tone;
     fgr_uv_e code;
     acc_t    even;
     acc_t    odd;
@@ -38,6 +40,7 @@ package fgr_est_pkg;
     logic               last;
     logic [ENTRY_W-1:0] entry;
     logic [CHAIN_W-1:0] chain;
+    logic [TONE_W-1:0]  k;
     fgr_entry_e         kind;
     fgr_tone_e          kind_lo;
     fgr_tone_e          kind_hi;

@@ -137,4 +137,7 @@ module fgr_est_read
     end
   end
 
+  logic unused_ok;
+  assign unused_ok = ^{i_rd_lo.null_tone, i_rd_hi.null_tone};
+
 endmodule

@@ -149,9 +149,15 @@ module tb_est
   cx_t       amod       [         N]                                            [MAX_CHAINS] [4];
   real       noise_model[MAX_CHAINS];
   cx_t       ratio_model[MAX_CHAINS];
+  cx_t       pnum       [MAX_CHAINS]                                              [N / 2];
+  real       pden       [MAX_CHAINS]                                              [N / 2];
+  cx_t       rho_model  [N]                                                       [MAX_CHAINS];
   int        errors;
   int        checked;
   real       worst;
+
+  int  fade_k = -1;  // pair whose channel is 30 dB down on every chain
+  cx_t rho_true;
 
   task automatic make_training(int n_train);
     cx_t a[N][MAX_CHAINS][4];
@@ -165,8 +171,13 @@ module tb_est
         h = (k == 0) ? 0 : N - k;
         hk = cx(3000.0 * gauss(), 3000.0 * gauss());
         hh = cx(3000.0 * gauss(), 3000.0 * gauss());
+        if (k == fade_k) begin
+          hk = cscale(hk, 0.0316);
+          hh = cscale(hh, 0.0316);
+        end
         alpha = cx(1.0, 0.01);
         beta = cx(0.02, -0.015);
+        rho_true = cscale(cmul(beta, alpha), 1.0 / (alpha.re ** 2 + alpha.im ** 2));
         a[k][c][0] = cmul(alpha, hk);
         a[k][c][1] = cmul(beta, cconj(hh));
         a[k][c][2] = cmul(cconj(beta), hk);
@@ -270,34 +281,81 @@ module tb_est
         if (s.kind != ENT_PAIR) begin
           amod[e][c][0] = cmul(p_k, cconj(uv(tmap[k].ltf)));
         end else begin
-          if (s.kind_lo != TONE_NULL) begin
-            amod[e][c][0] = cmul(p_k, cconj(uv(tmap[k].ltf)));
-            if (!wo) amod[e][c][2] = cconj(cmul(p_h, uv(tmap[k].ltf)));
-          end
-          if (s.kind_hi != TONE_NULL) begin
+          if (s.kind_lo != TONE_NULL) amod[e][c][0] = cmul(p_k, cconj(uv(tmap[k].ltf)));
+          if (s.kind_hi != TONE_NULL)
             amod[e][c][3] = cconj(cmul(q_h, cconj(uv(tmap[h].ltf))));
-            if (!wo) amod[e][c][1] = cmul(q_k, uv(tmap[h].ltf));
-          end
         end
       end
-      // residual ratio from the moments over pairs with both tones used
+      // moments of every pair from the LS rows, a null tone's row removed
+      for (int k = 1; k < N / 2; k++) begin
+        int h;
+        cx_t b11, b12, b21, b22, pk, qk, ph, qh;
+        real wl[4], wi[4];
+        h = N - k;
+        for (int t = 0; t < 4; t++) begin
+          real sg;
+          sg = (t % 2 == 0) ? 1.0 : -1.0;
+          wl[t] = (n_train == 3) ? ((t == 1) ? 0.5 : 0.25) : 1.0 / n_train;
+          wi[t] = sg * wl[t];
+        end
+        pk = cx(0, 0);
+        qk = cx(0, 0);
+        ph = cx(0, 0);
+        qh = cx(0, 0);
+        for (int t = 0; t < n_train; t++) begin
+          pk = cadd(pk, cscale(z[t][k], wl[t]));
+          qk = cadd(qk, cscale(z[t][k], wi[t]));
+          ph = cadd(ph, cscale(z[t][h], wl[t]));
+          qh = cadd(qh, cscale(z[t][h], wi[t]));
+        end
+        b11 = cmul(pk, cconj(uv(tmap[k].ltf)));
+        b12 = cmul(qk, uv(tmap[h].ltf));
+        b21 = cconj(cmul(ph, uv(tmap[k].ltf)));
+        b22 = cconj(cmul(qh, cconj(uv(tmap[h].ltf))));
+        if (tmap[k].kind == TONE_NULL) begin
+          b11 = cx(0, 0);
+          b21 = cx(0, 0);
+        end
+        if (tmap[h].kind == TONE_NULL) begin
+          b12 = cx(0, 0);
+          b22 = cx(0, 0);
+        end
+        pnum[c][k] = cadd(cmul(b12, cconj(b22)), cmul(cconj(b21), b11));
+        pden[c][k] = b22.re ** 2 + b22.im ** 2 + b11.re ** 2 + b11.im ** 2;
+      end
+      // image terms from the ratio smoothed over the window
+      for (int e = 0; e < n_entries; e++) begin
+        cx_t wnum, rho;
+        real wden;
+        int k;
+        if (wanted_only || sched[e].kind != ENT_PAIR) continue;
+        k = sched[e].k;
+        wnum = cx(0, 0);
+        wden = 0;
+        for (int q = k - int'(cfg.smooth); q <= k + int'(cfg.smooth); q++) begin
+          if (q < 1 || q > N / 2 - 1) continue;
+          wnum = cadd(wnum, pnum[c][q]);
+          wden += pden[c][q];
+        end
+        rho = (wden > 0) ? cscale(wnum, 1.0 / wden) : cx(0, 0);
+        if (rho.re > 32767.0 / 32768.0) rho.re = 32767.0 / 32768.0;
+        if (rho.re < -32767.0 / 32768.0) rho.re = -32767.0 / 32768.0;
+        if (rho.im > 32767.0 / 32768.0) rho.im = 32767.0 / 32768.0;
+        if (rho.im < -32767.0 / 32768.0) rho.im = -32767.0 / 32768.0;
+        rho_model[e][c] = rho;
+        amod[e][c][1] = cmul(rho, amod[e][c][3]);
+        amod[e][c][2] = cmul(cconj(rho), amod[e][c][0]);
+      end
+      // residual ratio from the moments of every pair
       num = cx(0, 0);
       den = 0;
-      for (int e = 0; e < n_entries; e++) begin
-        if (wanted_only || sched[e].kind != ENT_PAIR || sched[e].kind_lo == TONE_NULL ||
-            sched[e].kind_hi == TONE_NULL)
-          continue;
-        num = cadd(
-            num,
-            cadd(
-                cmul(
-                    amod[e][c][1], cconj(amod[e][c][3])
-                ),
-                cmul(
-                    cconj(amod[e][c][2]), amod[e][c][0]))
-        );
-        den += amod[e][c][3].re ** 2 + amod[e][c][3].im ** 2 + amod[e][c][0].re ** 2 +
-            amod[e][c][0].im ** 2;
+      for (int k = 1; k < N / 2; k++) begin
+        num = cadd(num, pnum[c][k]);
+        den += pden[c][k];
+      end
+      if (wanted_only) begin
+        num = cx(0, 0);
+        den = 0;
       end
       ratio_model[c] = (den > 0) ? cscale(num, 32768.0 / den) : cx(0, 0);
     end
@@ -623,6 +681,21 @@ module tb_est
         end
       end
       if (est_vld) begin
+        if ($isunknown(est)) begin
+          errors++;
+          $display("MISMATCH unknown bits in a beat");
+        end
+        if (fade_k >= 0 && sched[est.entry].k == TONE_W'(fade_k) && !wo) begin
+          real m12, m22, m21, m11;
+          m12 = $sqrt(real'($signed(est.a12.re)) ** 2 + real'($signed(est.a12.im)) ** 2);
+          m22 = $sqrt(real'($signed(est.a22.re)) ** 2 + real'($signed(est.a22.im)) ** 2);
+          m21 = $sqrt(real'($signed(est.a21.re)) ** 2 + real'($signed(est.a21.im)) ** 2);
+          m11 = $sqrt(real'($signed(est.a11.re)) ** 2 + real'($signed(est.a11.im)) ** 2);
+          if (m12 > m22 * 1.5 + 1 || m21 > m11 * 1.5 + 1) begin
+            errors++;
+            $display("MISMATCH faded pair image terms above their channel terms");
+          end
+        end
         if (!eq_ready && cyc < 100) begin
           errors++;
           $display("MISMATCH beat before eq_ready");
@@ -643,6 +716,26 @@ module tb_est
       end
     end
     eq_ready_drv <= 1'b0;
+    if (fade_k >= 0 && !wo) begin
+      real err, pw;
+      int  cnt;
+      err = 0;
+      pw  = 0;
+      cnt = 0;
+      for (int e = 0; e < n_entries; e++) begin
+        int k;
+        k = sched[e].k;
+        if (sched[e].kind != ENT_PAIR || k == fade_k || k < fade_k - 2 || k > fade_k + 2) continue;
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          if (!m[c]) continue;
+          err += (rho_model[e][c].re - rho_true.re) ** 2 + (rho_model[e][c].im - rho_true.im) ** 2;
+          pw += rho_true.re ** 2 + rho_true.im ** 2;
+          cnt++;
+        end
+      end
+      $display("MEASURE est_model_neighbour_ratio_error_%s %0.1f dB over %0d ratios", name,
+               10.0 * $log10(err / pw), cnt);
+    end
     if (!got_noise) begin
       errors++;
       $display("MISMATCH no noise pulse");
@@ -675,6 +768,7 @@ module tb_est
     cfg = '0;
     cfg.fft_log2 = 4'd6;
     cfg.img_cfo_limit = 16'h1000;
+    cfg.smooth = 3'd2;
     plan_vld = 1'b0;
     plan = '0;
     tone_vld = 1'b0;
@@ -712,6 +806,23 @@ module tb_est
       run_burst(4, 0, m, $sformatf("late60_chains%0d", nc), 1'b0, 60);
       run_burst(2, 0, m, $sformatf("late_never_chains%0d", nc), 1'b0, LATE_NEVER);
     end
+
+    // smoothing off, widest, and a pair faded 30 dB on every chain
+    m = '1;
+    for (int w = 0; w <= 7; w += 7) begin
+      cfg.smooth = 3'(w);
+      run_burst(2, 0, m, $sformatf("smooth%0d", w));
+      run_burst(4, 0, m, $sformatf("smooth%0d_ntrain4", w), 1'b1);
+    end
+    for (int w = 0; w <= 2; w += 2) begin
+      cfg.smooth = 3'(w);
+      fade_k = 12;
+      run_burst(2, 0, m, $sformatf("faded_smooth%0d", w));
+      fade_k = 1;
+      run_burst(2, 0, m, $sformatf("faded_edge_smooth%0d", w));
+      fade_k = -1;
+    end
+    cfg.smooth = 3'd2;
 
     // whole-burst noise: one burst, then two bursts whose data and training overlap
     m = '1;
@@ -763,9 +874,9 @@ module tb_est
              noise_clk - last_tone_clk, N, NUM_CHAINS, n_entries);
     $display("MEASURE est_last_tone_to_first_beat %0d clocks N=%0d chains=%0d entries=%0d",
              first_beat_clk - last_tone_clk, N, NUM_CHAINS, n_entries);
-    if (noise_clk - last_tone_clk != 45 || first_beat_clk - last_tone_clk != 51) begin
+    if (noise_clk - last_tone_clk != 46 || first_beat_clk - last_tone_clk != 82) begin
       errors++;
-      $display("MISMATCH latency after training, want 45 and 51 clocks");
+      $display("MISMATCH latency after training, want 46 and 82 clocks");
     end
     $display("MEASURE est_worst_abs_error %0.2f LSB over %0d terms", worst, checked);
     if (errors == 0 && checked > 0) $display("RESULT PASS");
