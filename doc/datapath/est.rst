@@ -30,14 +30,20 @@ Modules
 ==================  ==========================================================
 module              contents
 ==================  ==========================================================
-fgr_est             burst plan, tone accept, pair completion, noise sums,
-                    state machine, read-out issue and estimate beats
+fgr_est             burst plan, tone accept, pair completion, state machine
+                    and read-out issue
 fgr_est_hold        residual phases and the phase hold queue
-fgr_est_acc         noise power, CORDIC rotation, tone banks and the pair
-                    words of the last training symbol
-fgr_est_moment      pair moments and their sums per chain
-fgr_est_div         noise and ratio quotients through the shared divider
+fgr_est_acc         CORDIC rotation, tone banks and the pair words of the
+                    last training symbol
+fgr_est_noise       null-tone powers, training noise sums and the
+                    whole-burst sums of both slots
+fgr_est_moment      pair moments, their sums per chain, and the image terms
+                    of the stream on the same products
+fgr_est_smooth      pair-moment memory, prefix pass, window sums and rho
+fgr_est_div         noise and residual ratio quotients through the shared
+                    divider
 fgr_est_read        read-out weights
+fgr_est_out         bank reads of the stream and the estimate beats
 fgr_est_pkg         accumulator types, unit values and rounding helpers
 ==================  ==========================================================
 
@@ -431,6 +437,25 @@ being rho times its small channel terms, stay small whatever its own moments say
 The saturation of rho bounds every image term by the magnitude of its channel
 term.
 
+Moment hardware
+~~~~~~~~~~~~~~~
+
+The moments are taken while the last training symbol is accumulated, not from
+the stream. A pair (k, N-k) is complete when the second of its two tones of
+that symbol is written, and est then reads the first one back from the other
+bank and forms the pair's terms. Every pair from 1 to N/2-1 completes, null
+tones included, so every pair-moment word of an enabled chain is written in
+each burst and the memory is never cleared. The order of the tones inside a
+chain's symbol is free, but its N tones must arrive as one run closed by
+``last`` and carry one exponent. The FFT's bit-reversed stream meets both.
+
+The twelve products of a pair's moments sit in one pipeline stage, one 16 × 16
+multiplier each. In the FFT's bit-reversed order pairs complete in consecutive
+clocks, so they are not shared over two clocks. The stream needs eight of them
+per beat for cmul(rho, a22) and cmul(conj(rho), a11), and it runs only after the
+moments are done, so the stream uses the same twelve multipliers. The two
+squares of the noise power are taken on the input and are not shared.
+
 Residual ratio
 --------------
 
@@ -480,6 +505,23 @@ The shared divider takes one operand per clock. A pending training noise
 division goes first, then the residual ratio, each from the lowest chain up, and
 last the whole-burst noise. For disabled chains no division is made, and their
 ``o_noise`` is 1 and their ``o_ratio`` zero.
+
+Within the stream the tone banks are read 18 clocks after the prefix sums of the
+same beat, so that rho, which takes 22 clocks from the prefix read, meets the
+channel terms at the products. A beat leaves ``o_est`` 24 clocks after its
+prefix read. est returns to idle only when its last beat is out.
+
+``make test BUILD=large TEST=est`` measures, for N = 64, four chains, 33 entries,
+smooth = 2, on-time phases and an eq that is ready in the clock after the pulse,
+46 clocks from clock 0 to ``o_noise_vld`` and 82 to the first beat
+(``MEASURE est_last_tone_to_noise_vld`` and ``est_last_tone_to_first_beat``). The
+prefix pass of the last chain takes N/2 - 1 clocks of these. eq computes its
+noise reciprocals for about 33 clocks after the pulse, so the first beat arrives
+about when eq can take it. The same target measures the whole-burst pulse 25 to 28
+clocks after the last tone of the burst (``MEASURE est_bnoise_*``), runs bursts
+whose phases of symbols t >= 1 arrive 20 and 60 clocks after the symbol's first
+tone or only after the burst, with one chain and with every chain, and compares
+every estimate with a double-precision model.
 
 Memories
 --------
