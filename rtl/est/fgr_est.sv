@@ -31,7 +31,10 @@ module fgr_est
     output logic        [MAX_CHAINS-1:0][     15:0] o_noise,
     output logic        [MAX_CHAINS-1:0][EXP_W-1:0] o_texp,
     output fgr_cplx_t   [MAX_CHAINS-1:0]            o_ratio,
-    output logic                                    o_img_off
+    output logic                                    o_img_off,
+    output logic                                    o_bnoise_vld,
+    output logic        [    SLOT_W-1:0]            o_bnoise_slot,
+    output logic        [MAX_CHAINS-1:0][     15:0] o_bnoise
 );
 
 
@@ -42,6 +45,8 @@ module fgr_est
   localparam int BANK_AW = $clog2(BANK_DEPTH);
   localparam int NACC_W = 50;
   localparam int CNT_W = 12;
+  localparam int BSUM_W = 60;
+  localparam int BCNT_W = 22;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -49,7 +54,8 @@ module fgr_est
     ST_DRAIN,
     ST_FINISH,
     ST_WAIT,
-    ST_STREAM
+    ST_STREAM,
+    ST_TAIL
   } state_e;
 
   // STATE
@@ -114,6 +120,7 @@ module fgr_est
   logic                      in_take;
   logic                      tn_vld;
   fgr_tone_t                 tn;
+  fgr_tmap_t                 tn_tm;
   logic signed [ANGLE_W-1:0] phase_sel;
 
   assign in_take = (state_r == ST_ACC) && i_tone_vld && i_tone.tag.train &&
@@ -128,12 +135,14 @@ module fgr_est
       .i_burst_start(burst_start),
       .i_take       (in_take),
       .i_tone       (i_tone),
+      .i_tm         (i_tm),
       .i_tph_vld    (i_tph_vld),
       .i_tph_idx    (i_tph_idx),
       .i_tph        (i_tph),
       .o_idle       (hold_idle),
       .o_tone_vld   (tn_vld),
       .o_tone       (tn),
+      .o_tm         (tn_tm),
       .o_phase      (phase_sel)
   );
 
@@ -151,7 +160,7 @@ module fgr_est
   assign texp_in = tn.tag.exp[tchain];
   assign accept = tn_vld;
   assign last_sym = (tn.tag.idx == NSYM_W'(ntrain_r - 3'd1));
-  assign o_tm_addr = tn.tone;
+  assign o_tm_addr = i_tone.tone;
 
   always_comb begin
     exp_diff = (tidx == 2'd0) ? 6'sd0 : 6'(texp_in) - 6'(signed'(e0_r[tchain]));
@@ -165,8 +174,9 @@ module fgr_est
   end
 
   // PAIR COMPLETION
-  // One bit per pair index marks a pair whose first non-null tone of the last symbol
-  // has passed. The tone that finds its bit set completes the pair, whatever the order.
+  // One bit per pair index marks a pair whose first tone of the last symbol has passed.
+  // The tone that finds its bit set completes the pair, whatever the order, and null
+  // tones take part so that every pair gets its moments.
   logic [  HALF-1:0] pair_seen_r;
   logic              pair_tone;
   logic              pair_second;
@@ -176,7 +186,7 @@ module fgr_est
 
   assign pair_k = (tn.tone < half_n) ? tn.tone : TONE_W'((half_n << 1) - tn.tone);
   assign pair_index = PAIR_W'(pair_k);
-  assign pair_tone = accept && last_sym && (i_tm.kind != TONE_NULL) && (tn.tone != '0) &&
+  assign pair_tone = accept && last_sym && (tn.tone != '0) &&
       (tn.tone != half_n);
   assign pair_second = pair_tone && pair_seen_r[pair_index];
   assign chain_end = accept && last_sym && tn.last;
@@ -194,12 +204,8 @@ module fgr_est
   // ACCUMULATION
   logic                      s0_vld;
   logic                      wr_vld;
-  logic                      p1_vld;
-  logic                      p1_end;
-  logic                      p1_epoch;
-  logic        [CHAIN_W-1:0] p1_chain;
-  logic        [ NACC_W-1:0] p_aligned;
   logic                      out_issue;
+  logic                      bank_issue;
   logic        [BANK_AW-1:0] out_addr_lo;
   logic        [BANK_AW-1:0] out_addr_hi;
   word_t                     rd_lo;
@@ -208,6 +214,7 @@ module fgr_est
   logic                      wr_end;
   logic                      wr_epoch;
   logic        [CHAIN_W-1:0] wr_chain;
+  logic        [ PAIR_W-1:0] wr_index;
   word_t                     pair_lo;
   word_t                     pair_hi;
 
@@ -215,7 +222,7 @@ module fgr_est
       .NUM_CHAINS  (NUM_CHAINS),
       .FFT_LOG2_MAX(FFT_LOG2_MAX),
       .BANK_AW     (BANK_AW),
-      .NOISE_W     (NACC_W)
+      .PAIR_W      (PAIR_W)
   ) u_acc (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -226,25 +233,22 @@ module fgr_est
       .i_tone       (tn),
       .i_phase      (phase_sel),
       .i_d          (dlim),
-      .i_tm         (i_tm),
+      .i_tm         (tn_tm),
       .i_pair       (pair_second),
+      .i_pair_index (pair_index),
       .i_end        (chain_end),
-      .i_out_issue  (out_issue),
+      .i_out_issue  (bank_issue),
       .i_out_addr_lo(out_addr_lo),
       .i_out_addr_hi(out_addr_hi),
       .o_s0_vld     (s0_vld),
       .o_wr_vld     (wr_vld),
-      .o_pow_vld    (p1_vld),
-      .o_pow_end    (p1_end),
-      .o_pow_epoch  (p1_epoch),
-      .o_pow_chain  (p1_chain),
-      .o_pow        (p_aligned),
       .o_rd_lo      (rd_lo),
       .o_rd_hi      (rd_hi),
       .o_pair_vld   (wr_pair),
       .o_pair_end   (wr_end),
       .o_pair_epoch (wr_epoch),
       .o_pair_chain (wr_chain),
+      .o_pair_index (wr_index),
       .o_pair_lo    (pair_lo),
       .o_pair_hi    (pair_hi)
   );
@@ -255,9 +259,24 @@ module fgr_est
   logic signed [NUM_CHAINS-1:0][ RATIO_W-1:0] rat_num_re;
   logic signed [NUM_CHAINS-1:0][ RATIO_W-1:0] rat_num_im;
   logic        [NUM_CHAINS-1:0][ RATIO_W-1:0] rat_den;
+  logic                                       share;
+  fgr_cplx_t                                  share_rho;
+  fgr_cplx_t                                  share_a11;
+  fgr_cplx_t                                  share_a22;
+  fgr_cplx_t                                  image_a12;
+  fgr_cplx_t                                  image_a21;
+  logic                                       pm_vld;
+  logic        [   CHAIN_W-1:0]               pm_chain;
+  logic        [    PAIR_W-1:0]               pm_index;
+  logic signed [  MOMENT_W-1:0]               pm_num_re;
+  logic signed [  MOMENT_W-1:0]               pm_num_im;
+  logic        [  MOMENT_W-1:0]               pm_den;
+
+  assign share = (state_r == ST_WAIT) || (state_r == ST_STREAM) || (state_r == ST_TAIL);
 
   fgr_est_moment #(
-      .NUM_CHAINS(NUM_CHAINS)
+      .NUM_CHAINS(NUM_CHAINS),
+      .PAIR_W    (PAIR_W)
   ) u_moment (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -269,18 +288,131 @@ module fgr_est
       .i_pair_end   (wr_end),
       .i_pair_epoch (wr_epoch),
       .i_pair_chain (wr_chain),
+      .i_pair_index (wr_index),
       .i_pair_lo    (pair_lo),
       .i_pair_hi    (pair_hi),
+      .i_share      (share),
+      .i_rho        (share_rho),
+      .i_a11        (share_a11),
+      .i_a22        (share_a22),
+      .o_a12        (image_a12),
+      .o_a21        (image_a21),
       .o_end_vld    (m_end),
       .o_end_chain  (m_chain),
+      .o_pair_vld   (pm_vld),
+      .o_pair_chain (pm_chain),
+      .o_pair_index (pm_index),
+      .o_pair_num_re(pm_num_re),
+      .o_pair_num_im(pm_num_im),
+      .o_pair_den   (pm_den),
       .o_num_re     (rat_num_re),
       .o_num_im     (rat_num_im),
       .o_den        (rat_den)
   );
 
+  // SMOOTHING
+  logic      smooth_ready;
+  logic      rho_vld;
+  fgr_cplx_t rho;
+  read_ctl_t read_ctl;
+
+  fgr_est_smooth #(
+      .NUM_CHAINS  (NUM_CHAINS),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
+  ) u_smooth (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_half_n     (half_n),
+      .i_smooth     (i_cfg.smooth),
+      .i_mask       (mask),
+      .i_burst_start(burst_start),
+      .i_pair_vld   (pm_vld),
+      .i_pair_chain (pm_chain),
+      .i_pair_index (pm_index),
+      .i_num_re     (pm_num_re),
+      .i_num_im     (pm_num_im),
+      .i_den        (pm_den),
+      .i_end_vld    (m_end),
+      .i_end_chain  (m_chain),
+      .i_req_vld    (read_ctl.vld),
+      .i_req_pair   (read_ctl.kind == ENT_PAIR),
+      .i_req_chain  (read_ctl.chain),
+      .i_req_k      (read_ctl.k),
+      .o_ready      (smooth_ready),
+      .o_rho_vld    (rho_vld),
+      .o_rho        (rho)
+  );
+
+  // NOISE
+  logic                                    noise_end;
+  logic      [   CHAIN_W-1:0]              noise_chain;
+  logic      [NUM_CHAINS-1:0][ NACC_W-1:0] nacc;
+  logic      [NUM_CHAINS-1:0][  CNT_W-1:0] ncnt;
+  logic                                    trained;
+  logic                                    job_vld;
+  logic      [    SLOT_W-1:0]              job_slot;
+  logic      [NUM_CHAINS-1:0][ BSUM_W-1:0] job_sum;
+  logic      [NUM_CHAINS-1:0][ BCNT_W-1:0] job_count;
+  logic      [NUM_CHAINS-1:0][        3:0] job_shift;
+  logic                                    job_cancel;
+  logic                                    job_done;
+  logic      [NUM_CHAINS-1:0][       15:0] bnoise_q;
+
+  assign trained = (state_r == ST_DRAIN) && !flush_hit && (inflight_r == '0) && !s0_vld;
+
+  // A chain's training noise sum is complete two clocks after its last tone is taken.
+  logic [1:0]              noise_end_r;
+  logic [1:0]              noise_epoch_r;
+  logic [1:0][CHAIN_W-1:0] noise_chain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      noise_end_r <= '0;
+      noise_epoch_r <= '0;
+      noise_chain_r <= '0;
+    end else begin
+      noise_end_r <= {noise_end_r[0], chain_end};
+      noise_epoch_r <= {noise_epoch_r[0], epoch_r};
+      noise_chain_r <= {noise_chain_r[0], tchain};
+    end
+  end
+
+  assign noise_end = noise_end_r[1] && (noise_epoch_r[1] == epoch_r);
+  assign noise_chain = noise_chain_r[1];
+
+  fgr_est_noise #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .NOISE_W   (NACC_W),
+      .COUNT_W   (CNT_W),
+      .BSUM_W    (BSUM_W),
+      .BCOUNT_W  (BCNT_W)
+  ) u_noise (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_mask       (mask),
+      .i_epoch      (epoch_r),
+      .i_burst_start(burst_start),
+      .i_start_slot (plan_slot_r),
+      .i_slot       (slot_r),
+      .i_take       (in_take),
+      .i_tone_vld   (i_tone_vld),
+      .i_tone       (i_tone),
+      .i_tm         (i_tm),
+      .i_flush      (i_flush),
+      .i_trained    (trained),
+      .i_shift      (shift_now),
+      .i_job_done   (job_done),
+      .o_sum        (nacc),
+      .o_count      (ncnt),
+      .o_job_vld    (job_vld),
+      .o_job_slot   (job_slot),
+      .o_job_sum    (job_sum),
+      .o_job_count  (job_count),
+      .o_job_shift  (job_shift),
+      .o_job_cancel (job_cancel)
+  );
+
   // QUOTIENTS
-  logic      [NUM_CHAINS-1:0][NACC_W-1:0] nacc_r;
-  logic      [NUM_CHAINS-1:0][ CNT_W-1:0] ncnt_r;
   logic                                   quotients_done;
   logic      [NUM_CHAINS-1:0][      15:0] noise_q_nxt;
   fgr_cplx_t [NUM_CHAINS-1:0]             ratio_q_nxt;
@@ -288,7 +420,9 @@ module fgr_est
   fgr_est_div #(
       .NUM_CHAINS(NUM_CHAINS),
       .NOISE_W   (NACC_W),
-      .COUNT_W   (CNT_W)
+      .COUNT_W   (CNT_W),
+      .BSUM_W    (BSUM_W),
+      .BCOUNT_W  (BCNT_W)
   ) u_div (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -297,20 +431,44 @@ module fgr_est
       .i_epoch       (epoch_r),
       .i_mask        (mask),
       .i_shift       (shift_now),
-      .i_noise_end   (p1_end && p1_epoch == epoch_r),
-      .i_noise_chain (p1_chain),
-      .i_noise_sum   (nacc_r),
-      .i_noise_count (ncnt_r),
+      .i_noise_end   (noise_end),
+      .i_noise_chain (noise_chain),
+      .i_noise_sum   (nacc),
+      .i_noise_count (ncnt),
       .i_moment_end  (m_end),
       .i_moment_chain(m_chain),
       .i_num_re      (rat_num_re),
       .i_num_im      (rat_num_im),
       .i_den         (rat_den),
       .i_taken       (o_noise_vld),
+      .i_job_vld     (job_vld),
+      .i_job_sum     (job_sum),
+      .i_job_count   (job_count),
+      .i_job_shift   (job_shift),
+      .i_job_cancel  (job_cancel),
       .o_done        (quotients_done),
       .o_noise       (noise_q_nxt),
-      .o_ratio       (ratio_q_nxt)
+      .o_ratio       (ratio_q_nxt),
+      .o_job_done    (job_done),
+      .o_bnoise_vld  (o_bnoise_vld),
+      .o_bnoise      (bnoise_q)
   );
+
+  always_comb begin
+    o_bnoise = '0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      o_bnoise[c] = bnoise_q[c];
+    end
+  end
+
+  // The slot holds past the job, so it is still valid in the clock of the pulse.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_bnoise_slot <= '0;
+    end else if (job_done) begin
+      o_bnoise_slot <= job_slot;
+    end
+  end
 
   // READ-OUT ISSUE
   logic               last_beat;
@@ -320,7 +478,7 @@ module fgr_est
 
   assign o_sc_addr = entry_r[ENTRY_W-1:0];
   assign stream_go = (state_r == ST_WAIT) && armed_r && i_eq_ready && !flush_hit &&
-      (i_sc_count != '0);
+      (i_sc_count != '0) && smooth_ready;
   assign out_issue = (state_r == ST_STREAM) || stream_go;
   assign entry_done = (chain_r == last_chain);
   assign last_beat = out_issue && entry_done && (entry_r + 1'b1 == i_sc_count);
@@ -334,95 +492,49 @@ module fgr_est
     end
   end
 
-  always_comb begin
-    out_addr_lo = BANK_AW'(32'(chain_r) * HALF);
-    out_addr_hi = BANK_AW'(32'(chain_r) * HALF);
-    if (i_sc.kind == ENT_PAIR || i_sc.kind == ENT_DC) begin
-      out_addr_lo = BANK_AW'(32'(chain_r) * HALF + 32'(i_sc.k));
-    end
-    if (i_sc.kind == ENT_PAIR) begin
-      out_addr_hi = BANK_AW'(32'(chain_r) * HALF + 32'(half_n - i_sc.k));
-    end
-  end
-
-  // READ-OUT WEIGHTS
-  read_ctl_t read_ctl;
-  read_ctl_t r4_ctl;
-  fgr_cplx_t r4_pk;
-  fgr_cplx_t r4_qk;
-  fgr_cplx_t r4_ph;
-  fgr_cplx_t r4_qh;
-  fgr_uv_e   r4_code_lo;
-  fgr_uv_e   r4_code_hi;
+  // ESTIMATE BEATS
+  logic out_busy;
 
   assign read_ctl = '{
           vld: out_issue,
           last: last_beat,
           entry: entry_r[ENTRY_W-1:0],
           chain: chain_r,
+          k: i_sc.k,
           kind: i_sc.kind,
           kind_lo: i_sc.kind_lo,
           kind_hi: i_sc.kind_hi
       };
 
-  fgr_est_read #(
-      .NUM_CHAINS(NUM_CHAINS)
-  ) u_read (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_img_off(img_off_r),
-      .i_ntrain (ntrain_r),
-      .i_shift  (shift_r),
-      .i_ctl    (read_ctl),
-      .i_rd_lo  (rd_lo),
-      .i_rd_hi  (rd_hi),
-      .o_ctl    (r4_ctl),
-      .o_pk     (r4_pk),
-      .o_qk     (r4_qk),
-      .o_ph     (r4_ph),
-      .o_qh     (r4_qh),
-      .o_code_lo(r4_code_lo),
-      .o_code_hi(r4_code_hi)
+  fgr_est_out #(
+      .NUM_CHAINS  (NUM_CHAINS),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX),
+      .BANK_AW     (BANK_AW)
+  ) u_out (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_half_n    (half_n),
+      .i_img_off   (img_off_r),
+      .i_ntrain    (ntrain_r),
+      .i_shift     (shift_r),
+      .i_slot      (slot_r),
+      .i_ctl       (read_ctl),
+      .o_bank_issue(bank_issue),
+      .o_addr_lo   (out_addr_lo),
+      .o_addr_hi   (out_addr_hi),
+      .i_rd_lo     (rd_lo),
+      .i_rd_hi     (rd_hi),
+      .i_rho_vld   (rho_vld),
+      .i_rho       (rho),
+      .o_rho       (share_rho),
+      .o_a11       (share_a11),
+      .o_a22       (share_a22),
+      .i_a12       (image_a12),
+      .i_a21       (image_a21),
+      .o_busy      (out_busy),
+      .o_est_vld   (o_est_vld),
+      .o_est       (o_est)
   );
-
-  // ESTIMATE BEAT
-  fgr_est_t beat;
-
-  always_comb begin
-    beat = '0;
-    beat.slot = slot_r;
-    beat.entry = r4_ctl.entry;
-    beat.chain = r4_ctl.chain;
-    beat.last = r4_ctl.last;
-    if (r4_ctl.kind == ENT_PAIR) begin
-      if (r4_ctl.kind_lo != TONE_NULL) begin
-        beat.a11 = unit_mul(r4_pk, unit_conj(r4_code_lo));
-        if (!img_off_r) begin
-          beat.a21 = conj16(unit_mul(r4_ph, r4_code_lo));
-        end
-      end
-      if (r4_ctl.kind_hi != TONE_NULL) begin
-        beat.a22 = conj16(unit_mul(r4_qh, unit_conj(r4_code_hi)));
-        if (!img_off_r) begin
-          beat.a12 = unit_mul(r4_qk, r4_code_hi);
-        end
-      end
-    end else if (r4_ctl.kind == ENT_DC) begin
-      beat.a11 = unit_mul(r4_pk, unit_conj(r4_code_lo));
-    end else begin
-      beat.a11 = unit_mul(r4_ph, unit_conj(r4_code_hi));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_est_vld <= 1'b0;
-      o_est <= '0;
-    end else begin
-      o_est_vld <= r4_ctl.vld;
-      o_est <= r4_ctl.vld ? beat : '0;
-    end
-  end
 
   // CONTROL
   logic                  train_end;
@@ -459,8 +571,6 @@ module fgr_est
       armed_r <= 1'b0;
       entry_r <= '0;
       chain_r <= '0;
-      nacc_r <= '0;
-      ncnt_r <= '0;
       miss_pend_r <= 1'b0;
       missed_r <= '0;
       o_noise_vld <= 1'b0;
@@ -489,10 +599,6 @@ module fgr_est
           emax_r[tchain] <= texp_in;
         end
       end
-      if (p1_vld && p1_epoch == epoch_r) begin
-        nacc_r[p1_chain] <= nacc_r[p1_chain] + p_aligned;
-        ncnt_r[p1_chain] <= ncnt_r[p1_chain] + 1'b1;
-      end
 
       // training lost while the previous estimate is still being sent
       if (i_plan_vld) begin
@@ -514,8 +620,6 @@ module fgr_est
             slot_r <= plan_slot_r;
             ntrain_r <= plan_ntrain_r;
             seen_last_r <= '0;
-            nacc_r <= '0;
-            ncnt_r <= '0;
           end
         end
         ST_ACC: begin
@@ -529,7 +633,7 @@ module fgr_est
         ST_DRAIN: begin
           if (flush_hit) begin
             state_r <= ST_IDLE;
-          end else if (inflight_r == '0 && !s0_vld && !p1_vld) begin
+          end else if (trained) begin
             state_r <= ST_FINISH;
             img_off_r <= (ntrain_r == 3'd1) ||
                 ((i_nco_inc[NCO_W-1] ? NCO_W'(-i_nco_inc) : NCO_W'(i_nco_inc)) >
@@ -559,7 +663,7 @@ module fgr_est
           end else if (armed_r && i_eq_ready && i_sc_count == '0) begin
             state_r <= ST_IDLE;
           end else if (stream_go) begin
-            state_r <= last_beat ? ST_IDLE : ST_STREAM;
+            state_r <= last_beat ? ST_TAIL : ST_STREAM;
             if (entry_done) begin
               chain_r <= first_chain;
               entry_r <= entry_r + 1'b1;
@@ -568,9 +672,14 @@ module fgr_est
             end
           end
         end
+        ST_TAIL: begin
+          if (!out_busy) begin
+            state_r <= ST_IDLE;
+          end
+        end
         ST_STREAM: begin
           if (last_beat) begin
-            state_r <= ST_IDLE;
+            state_r <= ST_TAIL;
           end else if (entry_done) begin
             chain_r <= first_chain;
             entry_r <= entry_r + 1'b1;
@@ -588,10 +697,6 @@ module fgr_est
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_beat_gapless :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_est_vld && !o_est.last |=> o_est_vld)
-  else $error("fgr_est: gap inside the estimate stream");
-
   a_inflight_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r < 6'd40)
   else $error("fgr_est: accumulation pipeline overfilled");

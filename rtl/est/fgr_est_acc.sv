@@ -6,7 +6,7 @@ module fgr_est_acc
     parameter int NUM_CHAINS   = 4,
     parameter int FFT_LOG2_MAX = 9,
     parameter int BANK_AW      = 11,
-    parameter int NOISE_W      = 50
+    parameter int PAIR_W       = 8
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -19,32 +19,28 @@ module fgr_est_acc
     input  logic signed [        4:0] i_d,
     input  fgr_tmap_t                 i_tm,
     input  logic                      i_pair,
+    input  logic        [ PAIR_W-1:0] i_pair_index,
     input  logic                      i_end,
     input  logic                      i_out_issue,
     input  logic        [BANK_AW-1:0] i_out_addr_lo,
     input  logic        [BANK_AW-1:0] i_out_addr_hi,
     output logic                      o_s0_vld,
     output logic                      o_wr_vld,
-    output logic                      o_pow_vld,
-    output logic                      o_pow_end,
-    output logic                      o_pow_epoch,
-    output logic        [CHAIN_W-1:0] o_pow_chain,
-    output logic        [NOISE_W-1:0] o_pow,
     output word_t                     o_rd_lo,
     output word_t                     o_rd_hi,
     output logic                      o_pair_vld,
     output logic                      o_pair_end,
     output logic                      o_pair_epoch,
     output logic        [CHAIN_W-1:0] o_pair_chain,
+    output logic        [ PAIR_W-1:0] o_pair_index,
     output word_t                     o_pair_lo,
     output word_t                     o_pair_hi
 );
 
   localparam int HALF = 2 ** (FFT_LOG2_MAX - 1);
   localparam int BANK_DEPTH = NUM_CHAINS * HALF;
-  localparam int POW_W = 32;
   localparam int CORDIC_W = 18;
-  localparam int CTAG_W = CHAIN_W + TONE_W + 2 + 5 + 2 + 3;
+  localparam int CTAG_W = CHAIN_W + TONE_W + 2 + 5 + 3 + 3 + PAIR_W;
 
   // STAGE 0
   logic                      s0_vld;
@@ -55,6 +51,7 @@ module fgr_est_acc
   fgr_uv_e                   s0_code;
   logic                      s0_null;
   logic                      s0_pair;
+  logic        [ PAIR_W-1:0] s0_index;
   logic                      s0_end;
   logic                      s0_epoch;
   fgr_cplx_t                 s0_y;
@@ -70,6 +67,7 @@ module fgr_est_acc
       s0_code <= UV_P1;
       s0_null <= 1'b0;
       s0_pair <= 1'b0;
+      s0_index <= '0;
       s0_end <= 1'b0;
       s0_epoch <= 1'b0;
       s0_y <= '0;
@@ -83,6 +81,7 @@ module fgr_est_acc
       s0_code <= i_tm.ltf;
       s0_null <= (i_tm.kind == TONE_NULL);
       s0_pair <= i_pair;
+      s0_index <= i_pair_index;
       s0_end <= i_end;
       s0_epoch <= i_epoch;
       s0_y <= i_tone.y;
@@ -92,35 +91,6 @@ module fgr_est_acc
 
   assign o_s0_vld = s0_vld;
 
-  // NOISE POWER
-  logic signed [            31:0] square_re;
-  logic signed [            31:0] square_im;
-  logic        [       POW_W-1:0] pow_r;
-  logic signed [             4:0] pow_d;
-
-  assign square_re = s0_y.re * s0_y.re;
-  assign square_im = s0_y.im * s0_y.im;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_pow_vld <= 1'b0;
-      o_pow_end <= 1'b0;
-      o_pow_epoch <= 1'b0;
-      o_pow_chain <= '0;
-      pow_d <= '0;
-      pow_r <= '0;
-    end else begin
-      o_pow_vld <= s0_vld && s0_null;
-      o_pow_end <= s0_vld && s0_end;
-      o_pow_epoch <= s0_epoch;
-      o_pow_chain <= s0_chain;
-      pow_d <= s0_d;
-      pow_r <= $unsigned(square_re) + $unsigned(square_im);
-    end
-  end
-
-  assign o_pow = (pow_d >= 0) ? NOISE_W'(pow_r) << (2 * pow_d) : NOISE_W'(pow_r) >> (-2 * pow_d);
-
   // ROTATION
   logic        [  CTAG_W-1:0] rot_tag_in;
   logic                       rot_vld;
@@ -129,7 +99,9 @@ module fgr_est_acc
   logic signed [ ANGLE_W-1:0] rot_z_unused;
   logic        [  CTAG_W-1:0] rot_tag;
 
-  assign rot_tag_in = {s0_chain, s0_tone, s0_idx, s0_d, s0_code, s0_pair, s0_end, s0_epoch};
+  assign rot_tag_in = {
+    s0_chain, s0_tone, s0_idx, s0_d, s0_code, s0_null, s0_pair, s0_end, s0_epoch, s0_index
+  };
 
   fgr_cordic #(
       .DATA_W (CORDIC_W),
@@ -158,7 +130,9 @@ module fgr_est_acc
   logic        [        1:0] rt_idx;
   logic signed [        4:0] rt_d;
   fgr_uv_e                   rt_code;
+  logic                      rt_null;
   logic                      rt_pair;
+  logic        [ PAIR_W-1:0] rt_index;
   logic                      rt_end;
   logic                      rt_epoch;
   logic                      rt_high;
@@ -167,7 +141,8 @@ module fgr_est_acc
   logic        [BANK_AW-1:0] rt_mirror_addr;
   acc_t                      rt_term;
 
-  assign {rt_chain, rt_tone, rt_idx, rt_d, rt_code, rt_pair, rt_end, rt_epoch} = rot_tag;
+  assign {rt_chain, rt_tone, rt_idx, rt_d, rt_code, rt_null, rt_pair, rt_end, rt_epoch,
+          rt_index} = rot_tag;
   assign rt_high = (rt_tone >= i_half_n);
   assign rt_offset = rt_high ? TONE_W'(rt_tone - i_half_n) : rt_tone;
   assign rt_addr = BANK_AW'(32'(rt_chain) * HALF + 32'(rt_offset));
@@ -189,6 +164,7 @@ module fgr_est_acc
   logic    [CHAIN_W-1:0] wr_chain;
   logic    [        1:0] wr_idx;
   fgr_uv_e               wr_code;
+  logic                  wr_null;
   logic                  wr_pair;
   logic                  wr_end;
   logic                  wr_epoch;
@@ -213,7 +189,9 @@ module fgr_est_acc
       wr_chain <= '0;
       wr_idx <= '0;
       wr_code <= UV_P1;
+      wr_null <= 1'b0;
       wr_pair <= 1'b0;
+      o_pair_index <= '0;
       wr_end <= 1'b0;
       wr_epoch <= 1'b0;
       wr_term <= '0;
@@ -226,7 +204,9 @@ module fgr_est_acc
       wr_chain <= rt_chain;
       wr_idx <= rt_idx;
       wr_code <= rt_code;
+      wr_null <= rt_null;
       wr_pair <= rot_vld && rt_pair;
+      o_pair_index <= rt_index;
       wr_end <= rot_vld && rt_end;
       wr_epoch <= rt_epoch;
       wr_term <= rt_term;
@@ -239,6 +219,7 @@ module fgr_est_acc
 
   // ACCUMULATOR UPDATE
   always_comb begin
+    wr_word.null_tone = wr_null;
     wr_word.code = wr_code;
     wr_word.even = wr_old.even;
     wr_word.odd  = wr_old.odd;
@@ -321,7 +302,9 @@ module fgr_est_acc
   assign o_pair_chain = wr_chain;
 
   logic unused_ok;
-  assign unused_ok = ^{i_tone, i_tm, rot_z_unused, wr_old.code, bank_lo_unused, bank_hi_unused};
+  assign unused_ok = ^{
+    i_tone, i_tm, rot_z_unused, wr_old.code, wr_old.null_tone, bank_lo_unused, bank_hi_unused
+  };
 
   // ASSERTIONS
 `ifndef SYNTHESIS
