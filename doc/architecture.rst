@@ -132,8 +132,11 @@ Estimation and solve
 est accumulates the training symbols of a slot. After the last one it waits for
 ``eq_ready``, then streams one ``est`` beat per (schedule entry, enabled chain) in
 schedule order, one per clock, and the noise variance of every chain. eq raises
-``eq_ready`` only while no data pass uses the W memory, because a second burst's
-training can finish while the first burst's data is still in eq.
+``eq_ready`` only while no data pass or LMS update uses the W memory, because a
+second burst's training can finish while the first burst's data is still in eq.
+The A that est sends refers to the burst's first data symbol, and W stays in
+that frame. When est's image columns are on, eq turns the image terms W12 and
+W21 of every later symbol by the image rotation that the NCO increment predicts.
 
 Data pass
 ~~~~~~~~~
@@ -143,7 +146,11 @@ answers ``sym_go`` once the symbol is clear of a pending trigger and LLR buffer
 room for the whole symbol is reserved, or ``sym_drop``. A symbol that has entered
 is always finished. eq sends its pilot observations to pilot first, waits for the
 phase and slope (``pc``), then equalizes the data tones in schedule order and
-hands them to demap, which emits one LLR beat per data tone.
+hands them to demap, which emits one LLR beat per data tone. From the second data
+symbol on, eq slices its own outputs with demap's decision rule, compares pilots
+with their known values and updates W by a leaky, bounded LMS. A delay memory
+keeps each read's W word and observations until the error of its entry is back.
+The update of one symbol is written before the next symbol reads W.
 
 Tables
 ~~~~~~
@@ -168,6 +175,7 @@ training accumulators, two tone-half banks      est     4 × 512 × 2      128 �
 W and LLR scale per (pair, chain), 2-port       eq      1028 × 128 and   65 × 128 and
                                                         257 × 32         65 × 32
 estimate beats waiting for the solve, 2-port    eq      1024 × 141       128 × 141
+LMS delay of W words and observations, 2-port   eq      128 × 208        128 × 208
 tone map, template and pair schedule, 2 banks   ctl     flops            flops
 LLR elastic buffer                              ctl     512 × 48         512 × 48
 =============================================  ======  ===============  ===============

@@ -291,8 +291,8 @@ CFG2      23:8   img_cfo_limit    NCO increment above which image columns are of
 CFG2      27:24  fp_frac          first-path fraction of the peak, u0.4
 CFG3      5:0    fp_window        first-path search, samples before the peak
 CFG3      13:8   backoff          window backoff into the prefix, samples
-CFG3      19:16  lms_mu           LMS step 2^-lms_mu
-CFG3      23:20  lms_leak         LMS leakage 2^-lms_leak
+CFG3      19:16  lms_mu           LMS step 2^-lms_mu, 0 turns the LMS off
+CFG3      23:20  lms_leak         LMS leakage 2^-lms_leak, 0 for none
 CFG3      26:24  smooth           smoothing half-width, pairs
 CFG4      3:0    iq_mu            IQ corrector step 2^-(iq_mu+8)
 CFG4      7:4    dc_shift         DC tracker time constant 2^dc_shift samples

@@ -66,13 +66,18 @@ The corrections c_k = T_k - 2^(k-1) · T_1 are -1 and -2 for 256-QAM and 0 for
 outside -2 to 2. Stage 1 forms W and the metric signs, stage 2 the three products
 and stage 3 the sums, rounding and saturation.
 
-EVM
----
+Hard decision
+-------------
 
 The slice of each axis follows from the metric signs. The sign is negative when
 M_0 < 0, the Gray index g has the bits (M_1 < 0, ..., M_(b-1) < 0) from the most
 significant down, and i is g converted from Gray to binary. The sliced value is
-±V_i. For BPSK the Q slice is zero.
+±V_i in Q2.13. For BPSK the Q slice is zero. The EVM below and eq's LMS update
+both use this decision, eq on its own output y with the slot's modulation, and
+both take it from one slicer module (fgr_demap_slice).
+
+EVM
+---
 
 The tone's error power is
 

@@ -12,8 +12,11 @@ the estimate beats from est into the MMSE combiner
    X^  = sum_c W_c [Y_c(k); Y_c*(h)],    h = N - k
 
 and a post-combining SNR per output, 1/[G^-1]_ii. The data pass reads each
-chain's tone pair from the tone buffer, applies W, hands the pilot outputs to
-pilot, rotates the data outputs by the pilot phase and sends them to demap.
+chain's tone pair from the tone buffer, applies W with its image terms turned by
+the known image rotation of the symbol, hands the pilot outputs to pilot, rotates
+the data outputs by the pilot phase and sends them to demap. From the second data
+symbol of a burst on, a decision-directed LMS then updates W from the errors of
+that symbol's outputs, before the next symbol reads it.
 
 Notation follows the estimation section: ``>>>`` is a floor shift,
 ``rnd(x, s) = (x + 2^(s-1)) >>> s`` for s > 0 and x for s = 0, ``satN``
@@ -224,16 +227,16 @@ W       W11, W12, W21, W22, 4 × 32 bits   1028 × 128, 2p          65 × 128, 2
 scale   scale1, scale0                    257 × 32, 2p            65 × 32, 2p
 shift   SH                                257 × 6, 2p             65 × 6, 2p
 beats   one estimate beat                 1024 × 141, 2p          128 × 141, 2p
-output  tone, scale, last flag, X         32 × 58, flops          32 × 58, flops
+output  tone, scale, flags, angle, X      32 × 70, flops          32 × 70, flops
+delay   W word, b0 and b1 (4 × 20 bits)   128 × 208, 2p           128 × 208, 2p
+update  per entry m, SH, types            64 × 16, flops          64 × 16, flops
 ======  ================================  ======================  ====================
 
 The W address is entry·NUM_CHAINS + chain. N = 512 can have 257 entries (255
 pairs, DC and N/2), so the depths are one entry above a power of two. The beat
 buffer holds the backlog of a burst, at most half of its beats plus the Gram
 and reciprocal latency, so its depth is the power of two above
-ENTRIES·NUM_CHAINS/2 + 64. The
-decision-directed LMS update can later keep its state beside W without a
-change of the W word.
+ENTRIES·NUM_CHAINS/2 + 64.
 
 Data pass
 ---------
@@ -247,7 +250,8 @@ after eq has released it. The head is handled in order:
    flushed since that slot's last ``i_plan_vld``, is released with ``o_tb_rel``
    and no request. Its W is gone.
 2. Once W belongs to the head's slot, or the head's slot is being solved and
-   est's last beat has arrived, eq pulses ``o_sym_req_vld`` with the tag,
+   est's last beat has arrived, and the LMS update of the previous symbol has
+   written its last W word, eq pulses ``o_sym_req_vld`` with the tag,
    in the clock after the head entered the queue at the earliest, and accepts
    ``i_sym_go`` or ``i_sym_drop`` from the next clock on, however late it comes.
    On drop the half is released with no output.
@@ -256,17 +260,19 @@ after eq has released it. The head is handled in order:
    entries 0 to i_sc_count-1, so the pilot entries are visited twice, and its
    data outputs enter the output buffer, which holds them until the phase and
    slope (``i_pc_vld``) of this symbol have arrived. Pilot tones of the data pass
-   produce no output. With i_sc_pilots = 0 there is no pilot pass, the phase and
-   slope are zero and nothing waits.
+   are not sent to demap. In a symbol that updates W they pass the output buffer
+   and the rotation like data tones, because the update needs their error. With
+   i_sc_pilots = 0 there is no pilot pass, the phase and slope are zero and
+   nothing waits.
 4. The data pass pauses while the phase is unknown and the buffer holds 20 or
    more outputs, so the buffer never overflows. Every pilot has been sent before
    the data pass starts, so the phase always comes and the pause always ends. A
    single walk that also buffered the data tones of pilot entries stalled for
    good on a tone map with more than 20 data tones in its pilot entries.
-5. The half is released, and the next head can request, in the clock after the
-   walk has ended, the buffer is empty and the last buffered output has entered
-   the rotation. A symbol that has entered the walk is always finished, also
-   when its slot is flushed in mid-pass.
+5. The half is released in the clock after the walk has ended, the buffer is
+   empty and the last buffered output has entered the rotation. A symbol that
+   has entered the walk is always finished, also when its slot is flushed in
+   mid-pass, and so is its LMS update.
 
 A visited entry takes max(C, 2) clocks. In its first C clocks eq reads the
 enabled chains in increasing order through ``o_tb_rd_*`` with k = 0 for DC and
@@ -281,10 +287,82 @@ d = x(c) - texp(c) limited to -15..3, and b = y << d or y >>> -d per component
 
 .. code-block:: text
 
-   acc0 = sum_c W11·b0 + W12·conj(b1)           (42 bits per component)
-   acc1 = sum_c W21·b0 + W22·conj(b1)
+   acc0 = sum_c W11·b0 + W12s·conj(b1)          (42 bits per component)
+   acc1 = sum_c W21s·b0 + W22·conj(b1)
    X(k) = sat16(rnd(acc0, SH)) per component
    X(h) = conj(sat16(rnd(acc1, SH))), the negation saturating at 32767
+
+W12s and W21s are the image terms turned by the symbol's image rotation (below).
+While the image terms of the burst are off they equal W12 and W21.
+
+Image rotation
+--------------
+
+After the derotator the image term of a pair turns against the wanted term by
+psi = -2·phi, with phi the NCO phase. For data symbol s the pair model is
+A(s) = D A D^H with D = diag(1, e^(-j·psi_s)), and the MMSE weights follow as
+W(s) = D W D^H, so only W12 and W21 turn. est delivers A for data symbol 0 of
+the burst, so psi_0 = 0, and W holds the weights of that reference symbol. The
+solve and the LMS update both work in that frame, and the data pass turns the
+image terms as it reads them.
+
+psi is kept in NCO phase units (24 bits, a full turn is 2^24). eq sets psi to
+zero at the ``i_sym_go`` of a data symbol with ``tag.idx`` = 0. At the go of
+every data symbol it uses the current psi and forms the value of the next
+symbol,
+
+.. code-block:: text
+
+   psi_next = (psi - 2·inc·(N + cp)) modulo 2^24
+
+with inc the value of ``i_nco_inc`` in the clock of that go. A data symbol
+that is dropped or released unread ends its burst in eq, so the walked data
+symbols of a burst are consecutive and psi_s belongs to data symbol s. The
+product is formed by shifts and adds.
+
+The angle is rounded to 128 steps per turn, j_psi = ((psi + 2^16) >> 17)
+modulo 128, and the cosine and sine come from one quarter-wave table,
+
+.. code-block:: text
+
+   T(i) = round(128·sin(2·pi·i/128)),  i = 0..32
+        = 0, 6, 13, 19, 25, 31, 37, 43, 49, 55, 60, 66, 71, 76, 81, 86, 91,
+          95, 99, 103, 106, 110, 113, 116, 118, 121, 122, 124, 126, 127,
+          127, 128, 128
+
+For a 7-bit index j with quadrant j[6:5] and r = j[4:0]:
+
+=========  ==========  ==========
+quadrant   C(j)        S(j)
+=========  ==========  ==========
+0          T(32-r)     T(r)
+1          -T(r)       T(32-r)
+2          -T(32-r)    -T(r)
+3          T(r)        -T(32-r)
+=========  ==========  ==========
+
+A complex value is turned by index j as
+
+.. code-block:: text
+
+   rot(v, j).re = rnd(v.re·C(j) - v.im·S(j), 7)
+   rot(v, j).im = rnd(v.re·S(j) + v.im·C(j), 7)
+
+which is the identity for j = 0. With jn = (128 - j_psi) modulo 128,
+
+.. code-block:: text
+
+   W12s = sat16(rot(W12, j_psi)) per component
+   W21s = sat16(rot(W21, jn)) per component
+
+The image terms of a burst are on when at least one of its estimate beats has
+a non-zero component in a12 or a21. est sends both as zero on every beat when
+its image columns are off (n_train = 1 or the CFO above ``img_cfo_limit``), and
+the solve then gives W12 = W21 = 0 exactly. With the image terms off nothing
+turns and the LMS update leaves W12 and W21 at zero.
+
+The table steps are 2.8 degrees, so the turned image term is off by at most
+1.4 degrees, which leaves a residual about 32 dB below the image term itself.
 
 Outputs
 -------
@@ -314,6 +392,112 @@ modulation and dt.last marks the symbol's last data tone. For DC and N/2
 entries the tone type is taken from ``kind_lo``. The tone types are read from
 the schedule and the pilot values from the tone map.
 
+LMS tracking
+------------
+
+The update is a decision-directed, power-normalized LMS with leakage on every
+component of W, per (entry, chain). Its step is 2^-S with S = ``lms_mu`` and its
+leakage 2^-L with L = ``lms_leak``, both from the active configuration. As
+usual for a leaky LMS the leakage is taken per unit step, so each update scales
+W by 1 - 2^-(S+L). A leakage of 2^-L alone per update would shrink W by about
+2^-(L-S-1) against the solved weights, 11% at the default S = 4 and L = 8,
+which puts 64- and 256-QAM outputs off their decision levels.
+
+- S = 0 turns the update off, and W keeps the solved values.
+- L = 0 means no leakage.
+- Data symbol 0 of a burst (``tag.idx`` = 0) never updates W, because its pass
+  can overlap the solve, which writes W through the same port. Every later
+  data symbol that enters the walk updates W once, so data symbol 1 uses the
+  solved W and symbol s + 1 uses W as symbol s left it, for s >= 1.
+
+Error
+~~~~~
+
+Every used tone of the data pass of an updating symbol gives one error, data
+tones and pilot tones alike. Let y be its rotated output (dt.x for a data tone,
+formed the same way for a pilot) and phi = (phase + ((slope·ks) >>> 4)) modulo
+2^16, which is minus the angle it was rotated by.
+
+.. code-block:: text
+
+   d  = hard decision of y (demap section), slot's plan modulation, data tone
+      = 8192 · pilot value (Q2.13), pilot tone
+   q  = sat8(rnd(d - y, 5)) per component
+   j  = ((phi + 2^8) >> 9) modulo 128
+
+The error is taken back into the combiner's frame with the table above. For
+the low tone (tone k, or the tone of a DC or N/2 entry) and the high tone (h),
+
+.. code-block:: text
+
+   g0  = rot(q_k, j_k)                  g1  = conj(rot(q_h, j_h))
+   g0i = rot(q_k, j_k - j_psi)          g1i = conj(rot(q_h, j_h - j_psi))
+
+with index differences modulo 128. Every component of g is within -182..182.
+g of an unused tone (null, or the high tone of a DC or N/2 entry) is zero, and
+g0i and g1i are zero while the image terms of the burst are off.
+
+Observation
+~~~~~~~~~~~
+
+The update uses the top bits of the aligned observations b0 and b1 of the data
+pass (20 bits, b1 before its conjugation). Over the enabled chains of the entry,
+
+.. code-block:: text
+
+   m  = max over chains and the four components of b0 and b1 of bitlen
+   k  = max(0, m - 7)
+   v0 = b0 >>> k,  v1 = b1 >>> k          (8 bits per component)
+
+Update
+~~~~~~
+
+Per chain of the entry, with the W word as the data pass read it (W12 and W21
+not turned) and the entry's SH,
+
+.. code-block:: text
+
+   D11 = g0 · conj(v0)       D12 = g0i · v1
+   D21 = g1i · conj(v0)      D22 = g1 · v1          (exact, 17 bits)
+   t   = S + 2·m - k - SH - 5
+   w   = sat18(rnd(D, t)) for t > 0,  sat18(D · 2^-t) for t <= 0
+   W'  = satB(W - rnd(W, S + L) + w) for L > 0,  satB(W + w) for L = 0
+
+per real component of the four terms, where satB limits to the bound
+-32767..32767. The step is normalized by 2^(2m), the power of the strongest
+observation component, so the change of an output per update is at most
+4·C·2^-S times its error and typically C·2^-(S+1). S >= 2 + log2(C) keeps it
+below one. W' is written back to the W memory at the same address. Every
+component that the update writes lies within the bound. The solve can write
+-32768, and the first update of that word brings it inside.
+
+Order of reads and writes
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The pilot pass and the data pass of a symbol read W before the update of that
+  symbol writes it. The update writes (entry, chain) after the data pass has
+  read it, in schedule order, one word per clock at most.
+- The next symbol requests its pass only after the update of the previous
+  symbol has written its last word, so every word it reads is updated.
+- A data-pass read and an update write therefore never meet on one W address
+  in one clock. The update and the solve never write in one clock, because the
+  solve ends before data symbol 1 is released (an assertion checks both), and
+  ``o_eq_ready`` stays low while an update runs.
+- The delay memory is written on port A as the data pass reads and read on port
+  B as the update runs. Its two pointers meet only when it is empty or full, so
+  a word is never read in the clock it is written.
+
+Delay memory
+~~~~~~~~~~~~
+
+Each data-pass read of an updating symbol puts its W word, b0 and b1 into the
+delay memory (128 words), and each visited entry puts m, SH and its tone types
+into the update queue (64 entries). The update takes an entry once the errors of
+its used tones have arrived and then one chain per clock. The data pass pauses
+while the delay memory holds more than 120 words or the update queue more than
+56 entries, so neither overflows. The errors that drain them need only the
+phase, which the pilot pass has already requested, so the pause always ends.
+
 Timing
 ------
 
@@ -339,8 +523,5 @@ also waits for the solve.
 Not built
 ---------
 
-- The decision-directed LMS update with leakage and bounds.
-- Advancing the image terms by the per-symbol image rotation (DR-1), which
-  would use ``i_nco_inc``.
 - MMSE bias removal. X^ is shrunk by SNR/(1+SNR), which matters only at the
   lowest SNR.
