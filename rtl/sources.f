@@ -1,6 +1,8 @@
 rtl/pkg/fgr_pkg.sv
 rtl/pkg/fgr_regs_pkg.sv
 rtl/est/fgr_est_pkg.sv
+rtl/eq/fgr_eq_pkg.sv
+rtl/demap/fgr_demap_pkg.sv
 rtl/lib/fgr_ram_1p.sv
 rtl/lib/fgr_ram_2p.sv
 rtl/lib/fgr_fifo.sv
@@ -31,8 +33,11 @@ rtl/eq/fgr_eq_comb.sv
 rtl/eq/fgr_eq_solve.sv
 rtl/eq/fgr_eq_mem.sv
 rtl/eq/fgr_eq_out.sv
+rtl/eq/fgr_eq_err.sv
+rtl/eq/fgr_eq_lms.sv
 rtl/eq/fgr_eq.sv
 rtl/pilot/fgr_pilot.sv
+rtl/demap/fgr_demap_slice.sv
 rtl/demap/fgr_demap.sv
 rtl/ctl/fgr_ctl_regs.sv
 rtl/ctl/fgr_ctl_tables.sv

@@ -1,6 +1,7 @@
 // Joint equalizer with its per-burst solve, W memory and per-symbol data pass.
 module fgr_eq
   import fgr_pkg::*;
+  import fgr_eq_pkg::*;
 #(
     parameter int NUM_CHAINS   = 4,
     parameter int FFT_LOG2_MAX = 9
@@ -158,6 +159,53 @@ module fgr_eq
       .o_scale_wdata(sv_scale_wdata)
   );
 
+  // LMS AND IMAGE STATE
+  // Both are fixed at a symbol's go and hold until its update has written its last word,
+  // because the next go waits for that.
+  localparam int DLY_DEPTH = 128;
+  localparam int ENT_DEPTH = 64;
+  localparam int DLY_AW = $clog2(DLY_DEPTH);
+  localparam int ENT_CW = $clog2(ENT_DEPTH + 1);
+  localparam int STALL_MARGIN = 8;
+
+  logic                     lms_busy;
+  logic                     lms_on_r;
+  logic        [       3:0] mu_r;
+  logic        [       3:0] leak_r;
+  logic                     img_on_r;
+  logic        [ NCO_W-1:0] psi_r;
+  logic        [ NCO_W-1:0] psi_next_r;
+  logic        [TURN_W-1:0] psi_turn;
+  turn_t                    turn_fwd_r;
+  turn_t                    turn_back_r;
+  logic        [  DLY_AW:0] obs_count;
+  logic        [ENT_CW-1:0] ent_count;
+
+  // 2 inc (N + cp) by shifts and adds
+  function automatic logic [NCO_W-1:0] psi_step(logic signed [NCO_W-1:0] inc,
+                                                logic [3:0] fft_log2, logic [CP_W-1:0] cp);
+    logic [NCO_W-1:0] sum;
+    sum = NCO_W'(inc) << fft_log2;
+    for (int i = 0; i < CP_W; i++) begin
+      if (cp[i]) begin
+        sum = sum + (NCO_W'(inc) << i);
+      end
+    end
+    return sum << 1;
+  endfunction
+
+  assign psi_turn = img_on_r ? TURN_W'((psi_r + NCO_W'(1 << 16)) >> 17) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_fwd_r  <= '0;
+      turn_back_r <= '0;
+    end else begin
+      turn_fwd_r  <= turn_of(psi_turn);
+      turn_back_r <= turn_of(-psi_turn);
+    end
+  end
+
   // BURST OWNERSHIP
   logic                             own_r;
   logic [    SLOT_W-1:0]            own_slot_r;
@@ -169,7 +217,7 @@ module fgr_eq
   logic                             pass_active;
 
   assign pass_active = (sym_r == SY_WALK) || (sym_r == SY_END);
-  assign o_eq_ready  = !solve_busy && !own_r && !pass_active && !i_noise_vld;
+  assign o_eq_ready  = !solve_busy && !own_r && !pass_active && !i_noise_vld && !lms_busy;
 
   // SYMBOL QUEUE
   // A dropped symbol owns no half, so it is never queued. Owned halves are at most two.
@@ -263,7 +311,9 @@ module fgr_eq
   assign walk_on = (sym_r == SY_WALK);
   assign walk_count = walk_pil_r ? i_sc_pilots : i_sc_count;
   assign walk_stall = (!walk_pil_r && !pc_got_r && (32'(out_count) + FIFO_MARGIN >= FIFO_DEPTH)) ||
-      (solving_r && walk_e_r >= solved_r);
+      (solving_r && walk_e_r >= solved_r) ||
+      (lms_on_r && !walk_pil_r && (32'(obs_count) + STALL_MARGIN >= DLY_DEPTH ||
+                                   32'(ent_count) + STALL_MARGIN >= ENT_DEPTH));
   assign walk_read = walk_on && !walk_stall && (walk_j_r < chain_count) && (walk_e_r < walk_count);
   assign walk_entry_end = (walk_j_r == entry_clocks - 1'b1);
   assign walk_done = walk_on && !walk_stall &&
@@ -281,12 +331,17 @@ module fgr_eq
   assign o_tb_rd_k = (i_sc.kind == ENT_PAIR) ? i_sc.k : '0;
 
   // MEMORIES
+  logic            lms_w_we;
+  logic [W_AW-1:0] lms_w_addr;
+  logic [   127:0] lms_w_wdata;
+  logic [W_AW-1:0] walk_w_addr;
   logic [127:0] w_rdata;
   logic [  5:0] sh_rdata;
   logic [ 31:0] scale_rdata;
   logic         ent_read;
 
   assign ent_read = walk_read && (walk_j_r == chain_count - 1'b1);
+  assign walk_w_addr = W_AW'(32'(walk_e_r) * NUM_CHAINS + 32'(rd_chain));
 
   fgr_eq_mem #(
       .NUM_CHAINS(NUM_CHAINS),
@@ -294,9 +349,9 @@ module fgr_eq
   ) u_mem (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_w_we        (sv_w_we),
-      .i_w_waddr     (sv_w_addr),
-      .i_w_wdata     (sv_w_wdata),
+      .i_w_we        (sv_w_we || lms_w_we),
+      .i_w_waddr     (lms_w_we ? lms_w_addr : sv_w_addr),
+      .i_w_wdata     (lms_w_we ? lms_w_wdata : sv_w_wdata),
       .i_sh_we       (sv_sh_we),
       .i_sh_waddr    (sv_sh_addr),
       .i_sh_wdata    (sv_sh_wdata),
@@ -304,7 +359,7 @@ module fgr_eq
       .i_scale_waddr (sv_scale_addr),
       .i_scale_wdata (sv_scale_wdata),
       .i_w_re        (walk_read),
-      .i_w_raddr     (W_AW'(32'(walk_e_r) * NUM_CHAINS + 32'(rd_chain))),
+      .i_w_raddr     (walk_w_addr),
       .i_entry_re    (ent_read),
       .i_entry_raddr (E_AW'(walk_e_r)),
       .o_w_rdata     (w_rdata),
@@ -384,6 +439,7 @@ module fgr_eq
   b_t           b0_im;
   b_t           b1_re;
   b_t           b1_im;
+  b_t           b1_neg_im;
   logic [127:0] d3_w;
   logic [  5:0] d3_sh;
   logic [ 31:0] d3_scale;
@@ -395,6 +451,7 @@ module fgr_eq
       b0_im <= '0;
       b1_re <= '0;
       b1_im <= '0;
+      b1_neg_im <= '0;
       d3_w <= '0;
       d3_sh <= '0;
       d3_scale <= '0;
@@ -404,9 +461,88 @@ module fgr_eq
       b0_im <= align(obs_lo.im, d_lim);
       b1_re <= align(obs_hi.re, d_lim);
       b1_im <= -align(obs_hi.im, d_lim);
+      b1_neg_im <= align(obs_hi.im, d_lim);
       d3_w <= d2_w;
       d3_sh <= d2_sh;
       d3_scale <= d2_scale;
+    end
+  end
+
+  // IMAGE TERMS
+  // W12 turns by +psi and W21 by -psi. The products are taken while b is aligned, and the
+  // turned terms feed the combiner products of the next stage.
+  localparam int TP_W = COEF_W + TRIG_W;
+
+  logic signed [15:0] w12_raw_re;
+  logic signed [15:0] w12_raw_im;
+  logic signed [15:0] w21_raw_re;
+  logic signed [15:0] w21_raw_im;
+  logic signed [TP_W-1:0] tp [8];
+
+  assign {w12_raw_re, w12_raw_im, w21_raw_re, w21_raw_im} = d2_w[95:32];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < 8; i++) begin
+        tp[i] <= '0;
+      end
+    end else begin
+      tp[0] <= w12_raw_re * turn_fwd_r.cos;
+      tp[1] <= w12_raw_im * turn_fwd_r.sin;
+      tp[2] <= w12_raw_re * turn_fwd_r.sin;
+      tp[3] <= w12_raw_im * turn_fwd_r.cos;
+      tp[4] <= w21_raw_re * turn_back_r.cos;
+      tp[5] <= w21_raw_im * turn_back_r.sin;
+      tp[6] <= w21_raw_re * turn_back_r.sin;
+      tp[7] <= w21_raw_im * turn_back_r.cos;
+    end
+  end
+
+  function automatic logic signed [15:0] turned(logic signed [TP_W-1:0] first,
+                                                logic signed [TP_W-1:0] second, logic subtract);
+    logic signed [25:0] sum;
+    sum = subtract ? 26'(first) - 26'(second) : 26'(first) + 26'(second);
+    return sat16_wide(round7(sum));
+  endfunction
+
+  // LMS OBSERVATIONS
+  // Each data-pass read of an updating symbol keeps its W word and observations, and each
+  // entry its largest observation bit length and SH, until the errors of the entry are back.
+  function automatic logic [4:0] bitlen_b(b_t value);
+    logic [B_W-1:0] magnitude;
+    logic [4:0] n;
+    magnitude = value[B_W-1] ? ~value : value;
+    n = '0;
+    for (int i = 0; i < B_W; i++) begin
+      if (magnitude[i]) begin
+        n = 5'(i + 1);
+      end
+    end
+    return n;
+  endfunction
+
+  logic       obs_push;
+  logic       ent_push;
+  logic [4:0] obs_bits;
+  logic [4:0] ent_bits;
+  logic [4:0] bits_run_r;
+
+  always_comb begin
+    obs_bits = bitlen_b(b0_re);
+    if (bitlen_b(b0_im) > obs_bits) obs_bits = bitlen_b(b0_im);
+    if (bitlen_b(b1_re) > obs_bits) obs_bits = bitlen_b(b1_re);
+    if (bitlen_b(b1_neg_im) > obs_bits) obs_bits = bitlen_b(b1_neg_im);
+  end
+
+  assign obs_push = d3.vld && !d3.pil_pass && lms_on_r;
+  assign ent_push = obs_push && d3.last;
+  assign ent_bits = (d3.first || obs_bits > bits_run_r) ? obs_bits : bits_run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bits_run_r <= '0;
+    end else if (obs_push) begin
+      bits_run_r <= ent_bits;
     end
   end
 
@@ -420,7 +556,14 @@ module fgr_eq
   logic signed [15:0] w22_re;
   logic signed [15:0] w22_im;
 
-  assign {w11_re, w11_im, w12_re, w12_im, w21_re, w21_im, w22_re, w22_im} = d3_w;
+  assign w11_re = d3_w[127:112];
+  assign w11_im = d3_w[111:96];
+  assign w22_re = d3_w[31:16];
+  assign w22_im = d3_w[15:0];
+  assign w12_re = turned(tp[0], tp[1], 1'b1);
+  assign w12_im = turned(tp[2], tp[3], 1'b0);
+  assign w21_re = turned(tp[4], tp[5], 1'b1);
+  assign w21_im = turned(tp[6], tp[7], 1'b0);
 
   logic signed [P_W-1:0] pr       [16];
   logic        [    5:0] d4_sh;
@@ -525,7 +668,15 @@ module fgr_eq
   end
 
   // OUTPUT SIDE
-  logic out_start;
+  logic                    out_start;
+  logic                    out_lms_vld;
+  fgr_cplx_t               out_lms_y;
+  fgr_mod_e                out_lms_mod;
+  logic                    out_lms_pilot;
+  fgr_uv_e                 out_lms_pilot_value;
+  logic                    out_lms_hi;
+  logic                    out_lms_end;
+  logic       [TURN_W-1:0] out_lms_turn;
 
   assign out_start = (sym_r == SY_WAIT) && !i_sym_drop && i_sym_go;
 
@@ -539,6 +690,7 @@ module fgr_eq
       .i_last_entry(last_entry_r),
       .i_last_hi   (last_hi_r),
       .i_start     (out_start),
+      .i_lms_on    (lms_on_r),
       .i_vld       (d6.vld),
       .i_pil_pass  (d6.pil_pass),
       .i_entry     (d6.entry),
@@ -558,7 +710,76 @@ module fgr_eq
       .o_pil_vld   (o_pil_vld),
       .o_pil       (o_pil),
       .o_dt_vld    (o_dt_vld),
-      .o_dt        (o_dt)
+      .o_dt        (o_dt),
+      .o_lms_vld        (out_lms_vld),
+      .o_lms_y          (out_lms_y),
+      .o_lms_mod        (out_lms_mod),
+      .o_lms_pilot      (out_lms_pilot),
+      .o_lms_pilot_value(out_lms_pilot_value),
+      .o_lms_hi         (out_lms_hi),
+      .o_lms_end        (out_lms_end),
+      .o_lms_turn       (out_lms_turn)
+  );
+
+  // LMS UPDATE
+  logic       err_vld;
+  logic       err_hi;
+  logic       err_end;
+  grad_t      err_g;
+  grad_t      err_gi;
+
+  fgr_eq_err u_err (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_vld        (out_lms_vld),
+      .i_y          (out_lms_y),
+      .i_mod        (out_lms_mod),
+      .i_pilot      (out_lms_pilot),
+      .i_pilot_value(out_lms_pilot_value),
+      .i_hi         (out_lms_hi),
+      .i_end        (out_lms_end),
+      .i_turn       (out_lms_turn),
+      .i_img_on     (img_on_r),
+      .i_psi_turn   (psi_turn),
+      .o_vld        (err_vld),
+      .o_hi         (err_hi),
+      .o_end        (err_end),
+      .o_g          (err_g),
+      .o_gi         (err_gi)
+  );
+
+  fgr_eq_lms #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .ENTRIES   (ENTRIES),
+      .DLY_DEPTH (DLY_DEPTH),
+      .ENT_DEPTH (ENT_DEPTH)
+  ) u_lms (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_mu         (mu_r),
+      .i_leak       (leak_r),
+      .i_chain_count(chain_count),
+      .i_obs_vld    (obs_push),
+      .i_obs_addr   (W_AW'(32'(d3.entry) * NUM_CHAINS + 32'(d3.chain))),
+      .i_obs_w      (d3_w),
+      .i_obs_b0_re  (b0_re),
+      .i_obs_b0_im  (b0_im),
+      .i_obs_b1_re  (b1_re),
+      .i_obs_b1_im  (b1_neg_im),
+      .i_ent_vld    (ent_push),
+      .i_ent_m      (ent_bits),
+      .i_ent_sh     (d3_sh),
+      .i_err_vld    (err_vld),
+      .i_err_hi     (err_hi),
+      .i_err_end    (err_end),
+      .i_err_g      (err_g),
+      .i_err_gi     (err_gi),
+      .o_w_we       (lms_w_we),
+      .o_w_addr     (lms_w_addr),
+      .o_w_wdata    (lms_w_wdata),
+      .o_obs_count  (obs_count),
+      .o_ent_count  (ent_count),
+      .o_busy       (lms_busy)
   );
 
   // SYMBOL CONTROL
@@ -590,7 +811,7 @@ module fgr_eq
                                      (solving_r && streamed_r && head.slot == solve_slot_r));
   assign head_gone = q_vld_r[0] &&
       (q_flushed_r[0] || dead_r[head.slot] || (q_flush_hit[0] && !head_ready));
-  assign o_sym_req_vld = (sym_r == SY_IDLE) && !head_gone && head_ready;
+  assign o_sym_req_vld = (sym_r == SY_IDLE) && !head_gone && head_ready && !lms_busy;
   assign o_sym_req_tag = head;
   assign q_pop = (sym_r == SY_REL) || (sym_r == SY_END && !pipe_busy && pc_got_r);
   assign o_tb_rel_vld = q_pop;
@@ -613,6 +834,12 @@ module fgr_eq
       solving_r <= 1'b0;
       streamed_r <= 1'b0;
       solved_r <= '0;
+      lms_on_r <= 1'b0;
+      mu_r <= '0;
+      leak_r <= '0;
+      img_on_r <= 1'b0;
+      psi_r <= '0;
+      psi_next_r <= '0;
     end else begin
       // solve bookkeeping
       if (i_noise_vld) begin
@@ -630,6 +857,8 @@ module fgr_eq
         streamed_r <= 1'b1;
       end
       if (i_est_vld) begin
+        img_on_r <= ((!solving_r) ? 1'b0 : img_on_r) ||
+            (i_est.a12 != '0) || (i_est.a21 != '0);
         solve_slot_r <= i_est.slot;
         solving_r <= 1'b1;
         if (has_kind(i_sc, TONE_DATA) && i_est.chain == chain_list[0]) begin
@@ -666,6 +895,12 @@ module fgr_eq
           if (i_sym_drop) begin
             sym_r <= SY_REL;
           end else if (i_sym_go) begin
+            lms_on_r <= (i_cfg.lms_mu != '0) && (head.idx != '0);
+            mu_r <= i_cfg.lms_mu;
+            leak_r <= i_cfg.lms_leak;
+            psi_r <= (head.idx == '0) ? '0 : psi_next_r;
+            psi_next_r <= ((head.idx == '0) ? '0 : psi_next_r) -
+                psi_step(i_nco_inc, i_cfg.fft_log2, i_cfg.cp);
             walk_e_r <= '0;
             walk_j_r <= '0;
             walk_pil_r <= (i_sc_pilots != '0);
@@ -701,7 +936,7 @@ module fgr_eq
   end
 
   logic unused_ok;
-  assign unused_ok = ^{i_nco_inc, i_cfg, i_plan, i_est, q_flushed_r, d6};
+  assign unused_ok = ^{i_cfg, i_plan, i_est, q_flushed_r, d6};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -723,6 +958,19 @@ module fgr_eq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (sym_r == SY_END && q_pop) |-> !solving_r)
   else $error("fgr_eq: symbol released before the solve of its burst ended");
+
+  a_lms_after_solve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lms_w_we |-> !sv_w_we && !solving_r)
+  else $error("fgr_eq: LMS write while the solve owns the W write port");
+
+  a_lms_read_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (lms_w_we && walk_read) |-> lms_w_addr != walk_w_addr)
+  else $error("fgr_eq: LMS write and data-pass read of one W word in one clock");
+
+  a_lms_before_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sym_req_vld |-> !lms_busy)
+  else $error("fgr_eq: symbol requested before the previous update ended");
 
   a_req_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,6 +1,7 @@
 // Output side of the data pass, from entry results to pilot outputs and rotated data tones.
 module fgr_eq_out
   import fgr_pkg::*;
+  import fgr_eq_pkg::*;
 #(
     parameter  int FIFO_DEPTH = 32,
     localparam int FIFO_AW    = $clog2(FIFO_DEPTH)
@@ -12,6 +13,7 @@ module fgr_eq_out
     input  logic       [  ENTRY_W-1:0]     i_last_entry,
     input  logic                           i_last_hi,
     input  logic                           i_start,
+    input  logic                           i_lms_on,
     input  logic                           i_vld,
     input  logic                           i_pil_pass,
     input  logic       [  ENTRY_W-1:0]     i_entry,
@@ -31,12 +33,20 @@ module fgr_eq_out
     output logic                           o_pil_vld,
     output fgr_pil_t                       o_pil,
     output logic                           o_dt_vld,
-    output fgr_dtone_t                     o_dt
+    output fgr_dtone_t                     o_dt,
+    output logic                           o_lms_vld,
+    output fgr_cplx_t                      o_lms_y,
+    output fgr_mod_e                       o_lms_mod,
+    output logic                           o_lms_pilot,
+    output fgr_uv_e                        o_lms_pilot_value,
+    output logic                           o_lms_hi,
+    output logic                           o_lms_end,
+    output logic       [     TURN_W-1:0]   o_lms_turn
 );
 
   // FORMATS
   localparam int ROT_W = 18;
-  localparam int ROT_TAG_W = $bits(fgr_tag_t) + TONE_W + SCALE_W + 1;
+  localparam int ROT_TAG_W = $bits(fgr_tag_t) + TONE_W + SCALE_W + 6 + TURN_W;
 
   typedef struct packed {
     logic               pil_pass;
@@ -92,10 +102,17 @@ module fgr_eq_out
       ser_tone = TONE_W'(i_n_tones - (TONE_W + 1)'(d6.sc.k));
     end
     ser_pil = ser_hi ? (ser_ctl.sc.kind_hi == TONE_PILOT) : (ser_ctl.sc.kind_lo == TONE_PILOT);
-
-    // The pilot pass sends pilots only, and the data pass data tones only.
-    ser_vld = ser_vld && (ser_pil == ser_ctl.pil_pass);
   end
+
+  // The pilot pass sends pilots only. The data pass buffers data tones, and also pilots when
+  // the symbol updates W, because the update needs their error.
+  logic ser_to_pilot;
+  logic ser_to_buffer;
+  logic ser_end;
+
+  assign ser_to_pilot = ser_vld && ser_pil && ser_ctl.pil_pass;
+  assign ser_to_buffer = ser_vld && !ser_ctl.pil_pass && (!ser_pil || i_lms_on);
+  assign ser_end = ser_hi || !(ser_ctl.sc.kind == ENT_PAIR && ser_ctl.sc.kind_hi != TONE_NULL);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -119,7 +136,7 @@ module fgr_eq_out
       pil_first_r <= 1'b0;
     end else if (i_start) begin
       pil_first_r <= 1'b1;
-    end else if (ser_vld && ser_pil) begin
+    end else if (ser_to_pilot) begin
       pil_first_r <= 1'b0;
     end
   end
@@ -134,7 +151,7 @@ module fgr_eq_out
       o_pil_vld <= 1'b0;
       o_pil <= '0;
     end else begin
-      o_pil_vld <= ser_vld && ser_pil;
+      o_pil_vld <= ser_to_pilot;
       o_pil.slot <= ser_ctl.slot;
       o_pil.tone <= ser_tone;
       o_pil.first <= pil_first_r;
@@ -149,6 +166,10 @@ module fgr_eq_out
     logic [TONE_W-1:0]  tone;
     logic [SCALE_W-1:0] scale;
     logic               last;
+    logic               pilot;
+    fgr_uv_e            pilot_value;
+    logic               hi;
+    logic               entry_end;
     fgr_cplx_t          x;
   } dbuf_t;
 
@@ -163,8 +184,17 @@ module fgr_eq_out
   logic                ser_dat_last;
 
   assign ser_dat_last = (ser_ctl.entry == i_last_entry) && (ser_hi == i_last_hi);
-  assign fifo_in = '{tone: ser_tone, scale: ser_scale, last: ser_dat_last, x: ser_x};
-  assign fifo_push = ser_vld && !ser_pil;
+  assign fifo_in = '{
+          tone: ser_tone,
+          scale: ser_scale,
+          last: ser_dat_last && !ser_pil,
+          pilot: ser_pil,
+          pilot_value: i_tm.pilot,
+          hi: ser_hi,
+          entry_end: ser_end,
+          x: ser_x
+      };
+  assign fifo_push = ser_to_buffer;
   assign fifo_pop = i_pc_got && (fifo_count_r != '0);
   assign fifo_out = fifo_r[fifo_rd_r];
 
@@ -218,11 +248,32 @@ module fgr_eq_out
   logic        [   TONE_W-1:0] rot_tone;
   logic        [  SCALE_W-1:0] rot_scale;
   logic                        rot_last;
+  logic                        rot_pilot;
+  fgr_uv_e                     rot_pilot_value;
+  logic                        rot_hi;
+  logic                        rot_end;
+  logic        [   TURN_W-1:0] rot_turn;
+  logic signed [  ANGLE_W-1:0] out_phase;
   logic signed [  ANGLE_W-1:0] rot_angle;
+  logic        [   TURN_W-1:0] out_turn;
 
-  assign rot_angle = -(i_pc.phase + ANGLE_W'(f1_slope_k >>> 4));
-  assign rot_in_tag = {i_head, f1.tone, f1.scale, f1.last};
-  assign {rot_sym, rot_tone, rot_scale, rot_last} = rot_tag;
+  // The LMS error turns back by the output's phase, rounded to 128 steps per turn.
+  assign out_phase = i_pc.phase + ANGLE_W'(f1_slope_k >>> 4);
+  assign rot_angle = -out_phase;
+  assign out_turn = TURN_W'(ANGLE_W'(out_phase + ANGLE_W'(256)) >> (ANGLE_W - TURN_W));
+  assign rot_in_tag = {
+    i_head,
+    f1.tone,
+    f1.scale,
+    f1.last,
+    f1.pilot,
+    f1.pilot_value,
+    f1.hi,
+    f1.entry_end,
+    out_turn
+  };
+  assign {rot_sym, rot_tone, rot_scale, rot_last, rot_pilot, rot_pilot_value, rot_hi, rot_end,
+          rot_turn} = rot_tag;
 
   fgr_cordic #(
       .DATA_W (ROT_W),
@@ -259,13 +310,36 @@ module fgr_eq_out
       o_dt_vld <= 1'b0;
       o_dt <= '0;
     end else begin
-      o_dt_vld <= rot_vld;
+      o_dt_vld <= rot_vld && !rot_pilot;
       o_dt.tag <= rot_sym;
       o_dt.mod <= i_mod[rot_sym.slot];
       o_dt.tone <= rot_tone;
       o_dt.last <= rot_last;
       o_dt.scale <= rot_scale;
       o_dt.x <= '{re: sat16_rot(rot_x), im: sat16_rot(rot_y)};
+    end
+  end
+
+  // LMS OUTPUT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_lms_vld <= 1'b0;
+      o_lms_y <= '0;
+      o_lms_mod <= MOD_BPSK;
+      o_lms_pilot <= 1'b0;
+      o_lms_pilot_value <= UV_P1;
+      o_lms_hi <= 1'b0;
+      o_lms_end <= 1'b0;
+      o_lms_turn <= '0;
+    end else begin
+      o_lms_vld <= rot_vld && i_lms_on;
+      o_lms_y <= '{re: sat16_rot(rot_x), im: sat16_rot(rot_y)};
+      o_lms_mod <= i_mod[rot_sym.slot];
+      o_lms_pilot <= rot_pilot;
+      o_lms_pilot_value <= rot_pilot_value;
+      o_lms_hi <= rot_hi;
+      o_lms_end <= rot_end;
+      o_lms_turn <= rot_turn;
     end
   end
 

@@ -1,0 +1,439 @@
+// Decision-directed LMS update of the W memory, one (entry, chain) per clock.
+module fgr_eq_lms
+  import fgr_pkg::*;
+  import fgr_eq_pkg::*;
+#(
+    parameter  int NUM_CHAINS = 4,
+    parameter  int ENTRIES    = 257,
+    parameter  int DLY_DEPTH  = 128,
+    parameter  int ENT_DEPTH  = 64,
+    localparam int W_AW       = $clog2(ENTRIES * NUM_CHAINS),
+    localparam int B_W        = 20,
+    localparam int DLY_AW     = $clog2(DLY_DEPTH),
+    localparam int ENT_CW     = $clog2(ENT_DEPTH + 1)
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic        [          3:0] i_mu,
+    input  logic        [          3:0] i_leak,
+    input  logic        [    CHAIN_W:0] i_chain_count,
+    input  logic                        i_obs_vld,
+    input  logic        [     W_AW-1:0] i_obs_addr,
+    input  logic        [4*2*COEF_W-1:0] i_obs_w,
+    input  logic signed [      B_W-1:0] i_obs_b0_re,
+    input  logic signed [      B_W-1:0] i_obs_b0_im,
+    input  logic signed [      B_W-1:0] i_obs_b1_re,
+    input  logic signed [      B_W-1:0] i_obs_b1_im,
+    input  logic                        i_ent_vld,
+    input  logic        [          4:0] i_ent_m,
+    input  logic        [          5:0] i_ent_sh,
+    input  logic                        i_err_vld,
+    input  logic                        i_err_hi,
+    input  logic                        i_err_end,
+    input  grad_t                       i_err_g,
+    input  grad_t                       i_err_gi,
+    output logic                        o_w_we,
+    output logic        [     W_AW-1:0] o_w_addr,
+    output logic        [4*2*COEF_W-1:0] o_w_wdata,
+    output logic        [     DLY_AW:0] o_obs_count,
+    output logic        [   ENT_CW-1:0] o_ent_count,
+    output logic                        o_busy
+);
+
+  // FORMATS
+  localparam int WORD_W = 4 * 2 * COEF_W;
+  localparam int DLY_W = WORD_W + W_AW + 4 * B_W;
+  localparam int ENT_W = 5 + 6;
+  localparam int ERR_REC_W = 4 * 2 * GRAD_W;
+  localparam int ERR_DEPTH = 64;
+  localparam int ERR_CW = $clog2(ERR_DEPTH + 1);
+  localparam int D_W = GRAD_W + OBS_W + 1;  // exact sum of two products
+
+  typedef logic signed [OBS_W-1:0] obs_t;
+  typedef logic signed [D_W-1:0] d_t;
+  typedef logic signed [STEP_W-1:0] step_t;
+
+  typedef struct packed {
+    logic [WORD_W-1:0]  w;
+    logic [W_AW-1:0]    addr;
+    logic signed [B_W-1:0] b0_re;
+    logic signed [B_W-1:0] b0_im;
+    logic signed [B_W-1:0] b1_re;
+    logic signed [B_W-1:0] b1_im;
+  } dly_t;
+
+  typedef struct packed {
+    logic [4:0] m;
+    logic [5:0] sh;
+  } ent_t;
+
+  typedef struct packed {
+    grad_t g0;
+    grad_t g0i;
+    grad_t g1;
+    grad_t g1i;
+  } err_rec_t;
+
+  // DELAY MEMORY
+  logic [DLY_AW-1:0] dly_wr_r;
+  logic [DLY_AW-1:0] dly_rd_r;
+  logic [  DLY_AW:0] dly_count_r;
+  logic              dly_read;
+  dly_t              dly_in;
+  logic [ DLY_W-1:0] dly_rdata;
+  logic [ DLY_W-1:0] dly_unused;
+
+  assign dly_in = '{
+          w: i_obs_w,
+          addr: i_obs_addr,
+          b0_re: i_obs_b0_re,
+          b0_im: i_obs_b0_im,
+          b1_re: i_obs_b1_re,
+          b1_im: i_obs_b1_im
+      };
+
+  fgr_ram_2p #(
+      .DEPTH(DLY_DEPTH),
+      .WIDTH(DLY_W)
+  ) u_dly (
+      .i_clk    (i_clk),
+      .i_a_en   (i_rst_n && i_obs_vld),
+      .i_a_we   (1'b1),
+      .i_a_addr (dly_wr_r),
+      .i_a_wdata(dly_in),
+      .o_a_rdata(dly_unused),
+      .i_b_en   (i_rst_n && dly_read),
+      .i_b_we   (1'b0),
+      .i_b_addr (dly_rd_r),
+      .i_b_wdata('0),
+      .o_b_rdata(dly_rdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dly_wr_r <= '0;
+      dly_rd_r <= '0;
+      dly_count_r <= '0;
+    end else begin
+      dly_wr_r <= dly_wr_r + DLY_AW'(i_obs_vld);
+      dly_rd_r <= dly_rd_r + DLY_AW'(dly_read);
+      dly_count_r <= dly_count_r + (DLY_AW + 1)'(i_obs_vld) - (DLY_AW + 1)'(dly_read);
+    end
+  end
+
+  // ENTRY QUEUE
+  logic              ent_pop;
+  logic [ENT_W-1:0]  ent_rdata;
+  logic              ent_full;
+  logic              ent_empty;
+  ent_t              ent_head;
+
+  fgr_fifo #(
+      .WIDTH(ENT_W),
+      .DEPTH(ENT_DEPTH)
+  ) u_ent (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_ent_vld),
+      .i_wdata({i_ent_m, i_ent_sh}),
+      .i_pop  (ent_pop),
+      .o_rdata(ent_rdata),
+      .o_full (ent_full),
+      .o_empty(ent_empty),
+      .o_count(o_ent_count)
+  );
+
+  assign ent_head = ent_rdata;
+
+  // ERROR ASSEMBLY
+  // The errors of an entry arrive low tone first, and the last one carries the end flag.
+  grad_t    lo_g_r;
+  grad_t    lo_gi_r;
+  logic     lo_set_r;
+  logic     rec_push;
+  err_rec_t rec_in;
+
+  assign rec_push = i_err_vld && i_err_end;
+
+  always_comb begin
+    rec_in = '0;
+    if (i_err_hi) begin
+      rec_in.g0 = lo_set_r ? lo_g_r : '0;
+      rec_in.g0i = lo_set_r ? lo_gi_r : '0;
+      rec_in.g1 = i_err_g;
+      rec_in.g1i = i_err_gi;
+    end else begin
+      rec_in.g0 = i_err_g;
+      rec_in.g0i = i_err_gi;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lo_g_r <= '0;
+      lo_gi_r <= '0;
+      lo_set_r <= 1'b0;
+    end else if (i_err_vld) begin
+      lo_g_r <= i_err_g;
+      lo_gi_r <= i_err_gi;
+      lo_set_r <= !i_err_end && !i_err_hi;
+    end
+  end
+
+  logic                 err_pop;
+  logic [ERR_REC_W-1:0] err_rdata;
+  logic                 err_full;
+  logic                 err_empty;
+  logic [   ERR_CW-1:0] err_count;
+
+  fgr_fifo #(
+      .WIDTH(ERR_REC_W),
+      .DEPTH(ERR_DEPTH)
+  ) u_err (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (rec_push),
+      .i_wdata(rec_in),
+      .i_pop  (err_pop),
+      .o_rdata(err_rdata),
+      .o_full (err_full),
+      .o_empty(err_empty),
+      .o_count(err_count)
+  );
+
+  // ENTRY ISSUE
+  // Every entry has at least one used tone, so the head error record belongs to the head
+  // entry. Its chains are then read one per clock, and the next entry starts in the clock of
+  // the last read.
+  logic               run_r;
+  logic [CHAIN_W:0]   chain_r;
+  err_rec_t           cur_err_r;
+  logic [3:0]         cur_k_r;
+  logic signed [7:0]  cur_t_r;
+  logic               last_read;
+  logic               start;
+  logic [3:0]         head_k;
+  logic signed [7:0]  head_t;
+
+  assign last_read = run_r && (chain_r == i_chain_count - 1'b1);
+  assign start = !ent_empty && !err_empty && (!run_r || last_read);
+  assign ent_pop = start;
+  assign err_pop = start;
+  assign dly_read = run_r;
+  assign head_k = (ent_head.m > 5'd7) ? 4'(ent_head.m - 5'd7) : 4'd0;
+  assign head_t = 8'(signed'({4'd0, i_mu})) + 8'(signed'({2'd0, ent_head.m, 1'b0})) -
+      8'(signed'({4'd0, head_k})) - 8'(signed'({2'd0, ent_head.sh})) - 8'sd5;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+      chain_r <= '0;
+      cur_err_r <= '0;
+      cur_k_r <= '0;
+      cur_t_r <= '0;
+    end else begin
+      if (start) begin
+        run_r <= 1'b1;
+        chain_r <= '0;
+        cur_err_r <= err_rdata;
+        cur_k_r <= head_k;
+        cur_t_r <= head_t;
+      end else if (last_read) begin
+        run_r <= 1'b0;
+      end else if (run_r) begin
+        chain_r <= chain_r + 1'b1;
+      end
+    end
+  end
+
+  // UPDATE PRODUCTS
+  logic               u1_vld_r;
+  err_rec_t           u1_err_r;
+  logic [3:0]         u1_k_r;
+  logic signed [7:0]  u1_t_r;
+  dly_t               u1_word;
+  obs_t               v0_re;
+  obs_t               v0_im;
+  obs_t               v1_re;
+  obs_t               v1_im;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      u1_vld_r <= 1'b0;
+      u1_err_r <= '0;
+      u1_k_r <= '0;
+      u1_t_r <= '0;
+    end else begin
+      u1_vld_r <= dly_read;
+      u1_err_r <= cur_err_r;
+      u1_k_r <= cur_k_r;
+      u1_t_r <= cur_t_r;
+    end
+  end
+
+  assign u1_word = dly_rdata;
+  assign v0_re = OBS_W'(u1_word.b0_re >>> u1_k_r);
+  assign v0_im = OBS_W'(u1_word.b0_im >>> u1_k_r);
+  assign v1_re = OBS_W'(u1_word.b1_re >>> u1_k_r);
+  assign v1_im = OBS_W'(u1_word.b1_im >>> u1_k_r);
+
+  function automatic d_t product_pair(logic signed [GRAD_W-1:0] a, obs_t b, logic signed [GRAD_W-1:0] c,
+                               obs_t d, logic subtract);
+    logic signed [GRAD_W+OBS_W-1:0] p;
+    logic signed [GRAD_W+OBS_W-1:0] q;
+    p = a * b;
+    q = c * d;
+    return subtract ? D_W'(p) - D_W'(q) : D_W'(p) + D_W'(q);
+  endfunction
+
+  logic               u2_vld_r;
+  logic [WORD_W-1:0]  u2_w_r;
+  logic [W_AW-1:0]    u2_addr_r;
+  logic signed [7:0]  u2_t_r;
+  d_t   [7:0]         u2_d_r;  // D11, D12, D21, D22, real before imaginary
+  err_rec_t           e;
+
+  assign e = u1_err_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      u2_vld_r <= 1'b0;
+      u2_w_r <= '0;
+      u2_addr_r <= '0;
+      u2_t_r <= '0;
+      u2_d_r <= '0;
+    end else begin
+      u2_vld_r <= u1_vld_r;
+      u2_w_r <= u1_word.w;
+      u2_addr_r <= u1_word.addr;
+      u2_t_r <= u1_t_r;
+      // g0 conj(v0), g0i v1, g1i conj(v0), g1 v1
+      u2_d_r[7] <= product_pair(e.g0.re, v0_re, e.g0.im, v0_im, 1'b0);
+      u2_d_r[6] <= product_pair(e.g0.im, v0_re, e.g0.re, v0_im, 1'b1);
+      u2_d_r[5] <= product_pair(e.g0i.re, v1_re, e.g0i.im, v1_im, 1'b1);
+      u2_d_r[4] <= product_pair(e.g0i.re, v1_im, e.g0i.im, v1_re, 1'b0);
+      u2_d_r[3] <= product_pair(e.g1i.re, v0_re, e.g1i.im, v0_im, 1'b0);
+      u2_d_r[2] <= product_pair(e.g1i.im, v0_re, e.g1i.re, v0_im, 1'b1);
+      u2_d_r[1] <= product_pair(e.g1.re, v1_re, e.g1.im, v1_im, 1'b1);
+      u2_d_r[0] <= product_pair(e.g1.re, v1_im, e.g1.im, v1_re, 1'b0);
+    end
+  end
+
+  // STEP, LEAKAGE AND BOUND
+  function automatic step_t sat_step(logic signed [39:0] value);
+    if (value > 40'sd131071) begin
+      return 18'sd131071;
+    end else if (value < -40'sd131072) begin
+      return -18'sd131072;
+    end
+    return STEP_W'(value);
+  endfunction
+
+  function automatic step_t scale_step(d_t value, logic signed [7:0] t);
+    logic signed [39:0] wide;
+    logic [4:0] right;
+    logic [5:0] left;
+    wide = 40'(value);
+    if (t > 0) begin
+      right = (t > 8'sd31) ? 5'd31 : 5'(t);
+      return sat_step((wide + (40'sd1 <<< (right - 5'd1))) >>> right);
+    end
+    left = 6'(-t);
+    if (left >= 6'd20) begin
+      return (value == '0) ? '0 : (value < 0) ? -18'sd131072 : 18'sd131071;
+    end
+    return sat_step(wide <<< left);
+  endfunction
+
+  function automatic logic signed [COEF_W-1:0] leak_of(logic signed [COEF_W-1:0] w,
+                                                       logic [3:0] mu, logic [3:0] leak);
+    logic [5:0] n;
+    logic signed [COEF_W+1:0] wide;
+    if (leak == '0) begin
+      return '0;
+    end
+    n = 6'(mu) + 6'(leak);
+    if (n > 6'd17) begin
+      n = 6'd17;
+    end
+    wide = (COEF_W + 2)'(w) + ((COEF_W + 2)'(1) <<< (n - 6'd1));
+    return COEF_W'(wide >>> n);
+  endfunction
+
+  function automatic logic signed [COEF_W-1:0] bound(logic signed [STEP_W+1:0] value);
+    if (value > (STEP_W + 2)'(W_BOUND)) begin
+      return COEF_W'(W_BOUND);
+    end else if (value < -(STEP_W + 2)'(W_BOUND)) begin
+      return COEF_W'(-W_BOUND);
+    end
+    return COEF_W'(value);
+  endfunction
+
+  logic [WORD_W-1:0] w_next;
+
+  always_comb begin
+    for (int i = 0; i < 8; i++) begin
+      logic signed [COEF_W-1:0] w_old;
+      logic signed [STEP_W+1:0] sum;
+      w_old = u2_w_r[i*COEF_W+:COEF_W];
+      sum = (STEP_W + 2)'(w_old) - (STEP_W + 2)'(leak_of(w_old, i_mu, i_leak)) +
+          (STEP_W + 2)'(scale_step(u2_d_r[i], u2_t_r));
+      w_next[i*COEF_W+:COEF_W] = bound(sum);
+    end
+  end
+
+  // W WRITE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_w_we <= 1'b0;
+      o_w_addr <= '0;
+      o_w_wdata <= '0;
+    end else begin
+      o_w_we <= u2_vld_r;
+      o_w_addr <= u2_addr_r;
+      o_w_wdata <= w_next;
+    end
+  end
+
+  assign o_obs_count = dly_count_r;
+  assign o_busy = !ent_empty || run_r || u1_vld_r || u2_vld_r || o_w_we;
+
+  logic unused_ok;
+  assign unused_ok = ^{dly_unused, ent_full, err_full, err_count};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_dly_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_obs_vld |-> (dly_count_r < (DLY_AW + 1)'(DLY_DEPTH) || dly_read))
+  else $error("fgr_eq_lms: delay memory overflow");
+
+  a_dly_filled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dly_read |-> dly_count_r != '0)
+  else $error("fgr_eq_lms: delay memory read while empty");
+
+  a_dly_ports :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_obs_vld && dly_read) |-> dly_wr_r != dly_rd_r)
+  else $error("fgr_eq_lms: delay word read in the clock it is written");
+
+  a_queues :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_ent_vld && ent_full && !ent_pop) && !(rec_push && err_full && !err_pop))
+  else $error("fgr_eq_lms: entry or error queue overflow");
+
+  a_error_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_push |-> !ent_empty || i_ent_vld)
+  else $error("fgr_eq_lms: error of an entry that was never read");
+
+  // -32768 is the only 16-bit value outside the bound
+  a_w_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_w_we |-> (o_w_wdata[127:112] != 16'h8000 && o_w_wdata[111:96] != 16'h8000 &&
+                o_w_wdata[95:80] != 16'h8000 && o_w_wdata[79:64] != 16'h8000 &&
+                o_w_wdata[63:48] != 16'h8000 && o_w_wdata[47:32] != 16'h8000 &&
+                o_w_wdata[31:16] != 16'h8000 && o_w_wdata[15:0] != 16'h8000))
+  else $error("fgr_eq_lms: coefficient written outside its bound");
+`endif
+
+endmodule
