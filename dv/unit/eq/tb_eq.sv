@@ -52,6 +52,7 @@ module tb_eq
   fgr_pcorr_t                             pc;
   logic                                   dt_vld;
   fgr_dtone_t                             dt;
+  logic signed [    NCO_W-1:0]            nco_inc;
 
   fgr_eq #(
       .NUM_CHAINS  (NUM_CHAINS),
@@ -69,7 +70,7 @@ module tb_eq
       .i_noise      (noise),
       .i_texp       (texp),
       .o_eq_ready   (eq_ready),
-      .i_nco_inc    ('0),
+      .i_nco_inc    (nco_inc),
       .o_tm_addr    (tm_addr),
       .i_tm         (tm),
       .o_sc_addr    (sc_addr),
@@ -108,11 +109,14 @@ module tb_eq
   assign tm = tmap[tm_addr];
   assign sc = sched[sc_addr];
 
-  // map 0: guard band, map 1: every tone used, map 2: guard band and tones 3 and 11 null
+  // map 0: guard band, map 1: every tone used, map 2: guard band and tones 3 and 11 null,
+  // map 3: every tone used with pilots on tones 1 to 22 (22 pilot entries), map 4: no pilots
   int map_mode;
 
   function automatic fgr_tone_e kind_of(int t);
     if (map_mode == 1) return (t == 7 || t == 21 || t == 43 || t == 57) ? TONE_PILOT : TONE_DATA;
+    if (map_mode == 3) return (t >= 1 && t <= 22) ? TONE_PILOT : TONE_DATA;
+    if (map_mode == 4) return (t == 0 || t == 32 || (t >= 27 && t <= 38)) ? TONE_NULL : TONE_DATA;
     if (t == 0 || t == 32 || (t >= 27 && t <= 38)) return TONE_NULL;
     if (map_mode == 2 && (t == 3 || t == 11)) return TONE_NULL;
     if (t == 7 || t == 21 || t == 43 || t == 50) return TONE_PILOT;
@@ -394,6 +398,7 @@ module tb_eq
   end
 
   // CHECKERS
+  bit lms_mode;
   int pil_count, dt_count, pil_last_seen, dt_last_seen;
   int exp_pil, exp_dt, exp_pil_sym;
   int pc_phase, pc_slope;
@@ -429,7 +434,7 @@ module tb_eq
   endfunction
 
   always @(posedge i_clk) begin
-    if (i_rst_n && pil_vld) begin
+    if (i_rst_n && pil_vld && !lms_mode) begin
       cx_t want;
       want = cscale(cmul(xhat[pil.tone], cconj(uv(tmap[pil.tone].pilot))), 8192.0);
       check_x("pilot", pil.tone, pil.z, want);
@@ -452,7 +457,7 @@ module tb_eq
         $display("MISMATCH pilot on tone %0d", pil.tone);
       end
     end
-    if (i_rst_n && dt_vld) begin
+    if (i_rst_n && dt_vld && !lms_mode) begin
       cx_t want;
       int  ks;
       real theta, sw;
@@ -685,6 +690,494 @@ module tb_eq
     $display("burst %s: %0d errors", name, errors - base_err);
   endtask
 
+  // LMS MODEL
+  // Bit-exact model of the data pass, the image rotation and the LMS update as the datapath
+  // document gives them. It starts from the W and SH words found in the memories at each
+  // symbol's go and predicts every output and the words found at the next go.
+  typedef struct {
+    int re;
+    int im;
+  } ci_t;
+
+  localparam int QSIN[33] = '{
+      0, 6, 13, 19, 25, 31, 37, 43, 49, 55, 60, 66, 71, 76, 81, 86, 91, 95, 99, 103, 106, 110,
+      113, 116, 118, 121, 122, 124, 126, 127, 127, 128, 128
+  };
+  localparam int CORDIC_A[14] = '{
+      131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20
+  };
+
+  function automatic longint clampl(longint v, longint lo, longint hi);
+    return (v < lo) ? lo : (v > hi) ? hi : v;
+  endfunction
+
+  function automatic longint rnd_l(longint v, int sh);
+    if (sh <= 0) return v;
+    return (v + (longint'(1) <<< (sh - 1))) >>> sh;
+  endfunction
+
+  function automatic int bitlen_s(longint v);
+    return (v < 0) ? bitlen(-v - 1) : bitlen(v);
+  endfunction
+
+  function automatic void trig(int j, output int c, output int s);
+    int q, r;
+    j = j & 127;
+    q = j >> 5;
+    r = j & 31;
+    case (q)
+      0: begin c = QSIN[32-r]; s = QSIN[r]; end
+      1: begin c = -QSIN[r]; s = QSIN[32-r]; end
+      2: begin c = -QSIN[32-r]; s = -QSIN[r]; end
+      default: begin c = QSIN[r]; s = -QSIN[32-r]; end
+    endcase
+  endfunction
+
+  function automatic ci_t turn_model(ci_t v, int j);
+    int c, sn;
+    ci_t r;
+    trig(j, c, sn);
+    r.re = int'(rnd_l(longint'(v.re) * c - longint'(v.im) * sn, 7));
+    r.im = int'(rnd_l(longint'(v.re) * sn + longint'(v.im) * c, 7));
+    return r;
+  endfunction
+
+  function automatic int neg_sat(int v);
+    return (v == -32768) ? 32767 : -v;
+  endfunction
+
+  // library CORDIC in rotation mode, DATA_W 18, ITER 14, then sat16
+  function automatic ci_t cordic_model(ci_t v, int angle);
+    longint x, y, z, t, px, py;
+    int top;
+    ci_t r;
+    x = longint'(v.re) <<< 4;
+    y = longint'(v.im) <<< 4;
+    angle = angle & 16'hFFFF;
+    z = longint'(angle) <<< 4;
+    if (z >= (longint'(1) <<< 19)) z -= (longint'(1) <<< 20);
+    top = (angle >> 14) & 3;
+    if (top == 1) begin
+      t = x; x = -y; y = t; z -= (longint'(1) <<< 18);
+    end else if (top == 2) begin
+      t = x; x = y; y = -t; z += (longint'(1) <<< 18);
+    end
+    for (int i = 0; i < 14; i++) begin
+      longint xs, ys;
+      xs = x >>> i;
+      ys = y >>> i;
+      if (z >= 0) begin
+        x = x - ys; y = y + xs; z = z - CORDIC_A[i];
+      end else begin
+        x = x + ys; y = y - xs; z = z + CORDIC_A[i];
+      end
+    end
+    px = x * 79594;
+    py = y * 79594;
+    r.re = int'(clampl(clampl((px + (longint'(1) <<< 20)) >>> 21, -131072, 131071), -32768, 32767));
+    r.im = int'(clampl(clampl((py + (longint'(1) <<< 20)) >>> 21, -131072, 131071), -32768, 32767));
+    return r;
+  endfunction
+
+  // hard decision of the demap section
+  function automatic int axis_level(int x, fgr_mod_e mod);
+    real a;
+    int b, nrm, t[4], lv, mt[4], g, idx;
+    case (mod)
+      MOD_BPSK: begin nrm = 1; b = 1; end
+      MOD_QPSK: begin nrm = 2; b = 1; end
+      MOD_QAM16: begin nrm = 10; b = 2; end
+      MOD_QAM64: begin nrm = 42; b = 3; end
+      default: begin nrm = 170; b = 4; end
+    endcase
+    a = 1.0 / $sqrt(real'(nrm));
+    for (int k = 0; k < 4; k++) t[k] = int'($floor((2.0 ** k) * a * 8192.0 + 0.5));
+    mt[0] = x;
+    if (b >= 2) mt[1] = t[b-1] - ((x < 0) ? -x : x);
+    for (int j = 2; j < b; j++) mt[j] = ((mt[j-1] < 0) ? -mt[j-1] : mt[j-1]) - t[b-j];
+    g = 0;
+    for (int j = 1; j < b; j++) g = (g << 1) | (mt[j] < 0);
+    idx = 0;
+    for (int i = b - 2; i >= 0; i--) idx = idx | ((((idx >> (i + 1)) & 1) ^ ((g >> i) & 1)) << i);
+    lv = int'($floor((2.0 * idx + 1.0) * a * 8192.0 + 0.5));
+    return (x < 0) ? -lv : lv;
+  endfunction
+
+  function automatic ci_t decision(ci_t y, fgr_mod_e mod);
+    ci_t d;
+    d.re = axis_level(y.re, mod);
+    d.im = (mod == MOD_BPSK) ? 0 : axis_level(y.im, mod);
+    return d;
+  endfunction
+
+  int  wm      [N*MAX_CHAINS][8];  // W words at the last go: W11, W12, W21, W22, re before im
+  int  shm     [N];
+  int  lms_s;
+  int  lms_l;
+  int  psi;
+  int  psi_turn;
+  bit  img_on;
+  int  lms_errors;
+  int  lms_words;
+  int  bound_hits;
+  ci_t y_out   [N];   // rotated outputs of the symbol, pilots included
+  ci_t x_out   [N];
+  ci_t b_obs   [N/2+1][MAX_CHAINS][2];
+
+  function automatic ci_t align_i(fgr_cplx_t y, int shift);
+    ci_t r;
+    if (shift >= 0) begin
+      r.re = int'(y.re) <<< shift;
+      r.im = int'(y.im) <<< shift;
+    end else begin
+      r.re = int'(y.re) >>> -shift;
+      r.im = int'(y.im) >>> -shift;
+    end
+    return r;
+  endfunction
+
+  task automatic snapshot(bit [NUM_CHAINS-1:0] m);
+    for (int e = 0; e < n_entries; e++) begin
+      shm[e] = int'(u_dut.u_mem.u_sh.g_flop.mem[e]);
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        logic [127:0] word;
+        word = u_dut.u_mem.u_w.g_flop.mem[e*NUM_CHAINS+c];
+        for (int i = 0; i < 8; i++) wm[e*NUM_CHAINS+c][i] = int'($signed(word[(7-i)*16+:16]));
+      end
+    end
+  endtask
+
+  // outputs of one symbol from the W words at its go
+  task automatic model_outputs(bit [NUM_CHAINS-1:0] m);
+    int jn;
+    jn = (128 - psi_turn) & 127;
+    for (int e = 0; e < n_entries; e++) begin
+      fgr_sched_t sc;
+      longint acc0_re, acc0_im, acc1_re, acc1_im;
+      int k, h;
+      sc = sched[e];
+      k = (sc.kind == ENT_NYQ) ? N / 2 : int'(sc.k);
+      h = N - k;
+      acc0_re = 0; acc0_im = 0; acc1_re = 0; acc1_im = 0;
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        ci_t b0, b1, w11, w12, w21, w22;
+        int shift, a;
+        if (!m[c]) continue;
+        shift = exp_data[c] - exp_train[c];
+        if (shift > 3) shift = 3;
+        if (shift < -15) shift = -15;
+        b0 = align_i(ybuf[c][k], shift);
+        b1 = (sc.kind == ENT_PAIR) ? align_i(ybuf[c][h], shift) : '{0, 0};
+        b_obs[e][c][0] = b0;
+        b_obs[e][c][1] = b1;
+        a = e * NUM_CHAINS + c;
+        w11 = '{wm[a][0], wm[a][1]};
+        w12 = turn_model('{wm[a][2], wm[a][3]}, psi_turn);
+        w21 = turn_model('{wm[a][4], wm[a][5]}, jn);
+        w12 = '{int'(clampl(w12.re, -32768, 32767)), int'(clampl(w12.im, -32768, 32767))};
+        w21 = '{int'(clampl(w21.re, -32768, 32767)), int'(clampl(w21.im, -32768, 32767))};
+        w22 = '{wm[a][6], wm[a][7]};
+        // W12 and W22 multiply conj(b1)
+        acc0_re += longint'(w11.re) * b0.re - longint'(w11.im) * b0.im +
+            longint'(w12.re) * b1.re + longint'(w12.im) * b1.im;
+        acc0_im += longint'(w11.re) * b0.im + longint'(w11.im) * b0.re -
+            longint'(w12.re) * b1.im + longint'(w12.im) * b1.re;
+        acc1_re += longint'(w21.re) * b0.re - longint'(w21.im) * b0.im +
+            longint'(w22.re) * b1.re + longint'(w22.im) * b1.im;
+        acc1_im += longint'(w21.re) * b0.im + longint'(w21.im) * b0.re -
+            longint'(w22.re) * b1.im + longint'(w22.im) * b1.re;
+      end
+      x_out[k].re = int'(clampl(rnd_l(acc0_re, shm[e]), -32768, 32767));
+      x_out[k].im = int'(clampl(rnd_l(acc0_im, shm[e]), -32768, 32767));
+      if (sc.kind == ENT_PAIR) begin
+        x_out[h].re = int'(clampl(rnd_l(acc1_re, shm[e]), -32768, 32767));
+        x_out[h].im = neg_sat(int'(clampl(rnd_l(acc1_im, shm[e]), -32768, 32767)));
+      end
+    end
+    for (int t = 0; t < N; t++) begin
+      int ks, theta;
+      ks = (t <= N / 2) ? t : t - N;
+      theta = -(pc_phase + ((pc_slope * ks) >>> 4));
+      y_out[t] = cordic_model(x_out[t], theta);
+    end
+  endtask
+
+  function automatic ci_t tone_grad(int t, bit hi, bit image);
+    ci_t d, q, g;
+    int ks, phi, j;
+    if (tmap[t].kind == TONE_PILOT) begin
+      ci_t u;
+      u = '{1, 0};
+      case (tmap[t].pilot)
+        UV_M1: u = '{-1, 0};
+        UV_PJ: u = '{0, 1};
+        UV_MJ: u = '{0, -1};
+        default: u = '{1, 0};
+      endcase
+      d = '{u.re * 8192, u.im * 8192};
+    end else begin
+      d = decision(y_out[t], plan_mod);
+    end
+    q.re = int'(clampl(rnd_l(longint'(d.re - y_out[t].re), 5), -128, 127));
+    q.im = int'(clampl(rnd_l(longint'(d.im - y_out[t].im), 5), -128, 127));
+    ks = (t <= N / 2) ? t : t - N;
+    phi = (pc_phase + ((pc_slope * ks) >>> 4)) & 16'hFFFF;
+    j = ((phi + 256) >> 9) & 127;
+    if (image) j = (j - psi_turn) & 127;
+    g = turn_model(q, j);
+    if (hi) g.im = -g.im;
+    return g;
+  endfunction
+
+  function automatic int scale_step(longint dv, int t);
+    longint w;
+    if (t > 0) w = rnd_l(dv, t);
+    else if (-t >= 40) w = (dv == 0) ? 0 : (dv < 0) ? -131072 : 131071;
+    else w = dv <<< -t;
+    return int'(clampl(w, -131072, 131071));
+  endfunction
+
+  // one symbol's update of the model W words
+  task automatic model_update(bit [NUM_CHAINS-1:0] m);
+    for (int e = 0; e < n_entries; e++) begin
+      fgr_sched_t sc;
+      ci_t g0, g0i, g1, g1i;
+      int k, h, mb, kk, t;
+      bit lo_used, hi_used;
+      sc = sched[e];
+      k = (sc.kind == ENT_NYQ) ? N / 2 : int'(sc.k);
+      h = N - k;
+      lo_used = sc.kind_lo != TONE_NULL;
+      hi_used = (sc.kind == ENT_PAIR) && (sc.kind_hi != TONE_NULL);
+      g0 = '{0, 0}; g0i = '{0, 0}; g1 = '{0, 0}; g1i = '{0, 0};
+      if (lo_used) begin
+        g0 = tone_grad(k, 0, 0);
+        if (img_on) g0i = tone_grad(k, 0, 1);
+      end
+      if (hi_used) begin
+        g1 = tone_grad(h, 1, 0);
+        if (img_on) g1i = tone_grad(h, 1, 1);
+      end
+      mb = 0;
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (!m[c]) continue;
+        for (int i = 0; i < 2; i++) begin
+          if (bitlen_s(b_obs[e][c][i].re) > mb) mb = bitlen_s(b_obs[e][c][i].re);
+          if (bitlen_s(b_obs[e][c][i].im) > mb) mb = bitlen_s(b_obs[e][c][i].im);
+        end
+      end
+      kk = (mb > 7) ? mb - 7 : 0;
+      t = lms_s + 2 * mb - kk - shm[e] - 5;
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        ci_t v0, v1;
+        longint dd[8];
+        int a;
+        if (!m[c]) continue;
+        a = e * NUM_CHAINS + c;
+        v0 = '{b_obs[e][c][0].re >>> kk, b_obs[e][c][0].im >>> kk};
+        v1 = '{b_obs[e][c][1].re >>> kk, b_obs[e][c][1].im >>> kk};
+        // D11 = g0 conj(v0), D12 = g0i v1, D21 = g1i conj(v0), D22 = g1 v1
+        dd[0] = longint'(g0.re) * v0.re + longint'(g0.im) * v0.im;
+        dd[1] = longint'(g0.im) * v0.re - longint'(g0.re) * v0.im;
+        dd[2] = longint'(g0i.re) * v1.re - longint'(g0i.im) * v1.im;
+        dd[3] = longint'(g0i.re) * v1.im + longint'(g0i.im) * v1.re;
+        dd[4] = longint'(g1i.re) * v0.re + longint'(g1i.im) * v0.im;
+        dd[5] = longint'(g1i.im) * v0.re - longint'(g1i.re) * v0.im;
+        dd[6] = longint'(g1.re) * v1.re - longint'(g1.im) * v1.im;
+        dd[7] = longint'(g1.re) * v1.im + longint'(g1.im) * v1.re;
+        for (int i = 0; i < 8; i++) begin
+          longint w, leak;
+          w = wm[a][i];
+          leak = (lms_l == 0) ? 0 : rnd_l(w, lms_s + lms_l);
+          wm[a][i] = int'(clampl(w - leak + scale_step(dd[i], t), -32767, 32767));
+        end
+      end
+    end
+  endtask
+
+  // STIMULUS OF THE LMS BURSTS
+  fgr_mod_e plan_mod;
+  ci_t      dt_seen [N];
+  ci_t      pil_seen [N];
+  bit       dt_got [N];
+  bit       pil_got [N];
+  bit       go_seen;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && lms_mode && dt_vld) begin
+      dt_seen[dt.tone] = '{int'(dt.x.re), int'(dt.x.im)};
+      dt_got[dt.tone] = 1'b1;
+    end
+    if (i_rst_n && lms_mode && pil_vld) begin
+      pil_seen[pil.tone] = '{int'(pil.z.re), int'(pil.z.im)};
+      pil_got[pil.tone] = 1'b1;
+    end
+    if (i_rst_n && sym_go) go_seen = 1'b1;
+  end
+
+  function automatic ci_t pilot_z(ci_t x, fgr_uv_e p);
+    case (p)
+      UV_M1: return '{neg_sat(x.re), neg_sat(x.im)};
+      UV_PJ: return '{x.im, neg_sat(x.re)};        // X times -j
+      UV_MJ: return '{neg_sat(x.im), x.re};        // X times +j
+      default: return x;
+    endcase
+  endfunction
+
+  task automatic check_symbol_outputs(int sym);
+    for (int t = 0; t < N; t++) begin
+      if (tmap[t].kind == TONE_DATA) begin
+        if (!dt_got[t] || dt_seen[t] != y_out[t]) begin
+          lms_errors++;
+          if (lms_errors < 20)
+            $display("MISMATCH lms symbol %0d data tone %0d got (%0d,%0d) want (%0d,%0d)", sym, t,
+                     dt_seen[t].re, dt_seen[t].im, y_out[t].re, y_out[t].im);
+        end
+      end else if (tmap[t].kind == TONE_PILOT) begin
+        ci_t want;
+        want = pilot_z(x_out[t], tmap[t].pilot);
+        if (!pil_got[t] || pil_seen[t] != want) begin
+          lms_errors++;
+          if (lms_errors < 20)
+            $display("MISMATCH lms symbol %0d pilot tone %0d got (%0d,%0d) want (%0d,%0d)", sym, t,
+                     pil_seen[t].re, pil_seen[t].im, want.re, want.im);
+        end
+      end
+      dt_got[t] = 1'b0;
+      pil_got[t] = 1'b0;
+    end
+  endtask
+
+  task automatic compare_words(int sym, bit [NUM_CHAINS-1:0] m);
+    for (int e = 0; e < n_entries; e++) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        logic [127:0] word;
+        if (!m[c]) continue;
+        word = u_dut.u_mem.u_w.g_flop.mem[e*NUM_CHAINS+c];
+        for (int i = 0; i < 8; i++) begin
+          int got;
+          got = int'($signed(word[(7-i)*16+:16]));
+          lms_words++;
+          if (got == 32767 || got == -32767) bound_hits++;
+          if (got != wm[e*NUM_CHAINS+c][i]) begin
+            lms_errors++;
+            if (lms_errors < 20)
+              $display("MISMATCH lms after symbol %0d entry %0d chain %0d term %0d got %0d want %0d",
+                       sym, e, c, i, got, wm[e*NUM_CHAINS+c][i]);
+          end
+        end
+      end
+    end
+  endtask
+
+  // A burst of n_sym data symbols with the update on. The received tones repeat every symbol.
+  task automatic run_lms_burst(bit [NUM_CHAINS-1:0] m, string name, int mu, int leak, int n_sym,
+                               int inc, real noise_scale);
+    int base_err, lat;
+    base_err = lms_errors;
+    lms_mode = 1'b1;
+    cfg.chain_mask = '0;
+    cfg.chain_mask[NUM_CHAINS-1:0] = m;
+    cfg.lms_mu = 4'(mu);
+    cfg.lms_leak = 4'(leak);
+    lms_s = mu;
+    lms_l = leak;
+    nco_inc = NCO_W'(inc);
+    noise_lo = int'(40 * noise_scale);
+    noise_hi = int'(400 * noise_scale);
+    make_burst(m, -1);
+    noise_lo = 40;
+    noise_hi = 400;
+    img_on = !image_zero;
+    pc_phase = $urandom_range(0, 65535) - 32768;
+    pc_slope = $urandom_range(0, 400) - 200;
+    if (n_pilot_entries == 0) begin
+      pc_phase = 0;
+      pc_slope = 0;
+    end
+    for (int t = 0; t < N; t++) begin
+      dt_got[t] = 1'b0;
+      pil_got[t] = 1'b0;
+    end
+
+    @(posedge i_clk);
+    noise_vld <= 1'b1;
+    for (int i = 0; i < MAX_CHAINS; i++) begin
+      noise[i] <= 16'(noise_val[i]);
+      texp[i]  <= EXP_W'(exp_train[i]);
+    end
+    @(posedge i_clk);
+    noise_vld <= 1'b0;
+    @(posedge i_clk);
+    while (!eq_ready) @(posedge i_clk);
+    for (int e = 0; e < n_entries; e++) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (!m[c]) continue;
+        est_vld   <= 1'b1;
+        est.slot  <= SLOT_W'(burst_slot);
+        est.entry <= ENTRY_W'(e);
+        est.chain <= CHAIN_W'(c);
+        est.a11   <= '{re: 16'(a_re[e][c][0]), im: 16'(a_im[e][c][0])};
+        est.a12   <= '{re: 16'(a_re[e][c][1]), im: 16'(a_im[e][c][1])};
+        est.a21   <= '{re: 16'(a_re[e][c][2]), im: 16'(a_im[e][c][2])};
+        est.a22   <= '{re: 16'(a_re[e][c][3]), im: 16'(a_im[e][c][3])};
+        est.last  <= (e == n_entries - 1) && (32'(c) == $clog2(32'(m) + 1) - 1);
+        @(posedge i_clk);
+      end
+    end
+    est_vld <= 1'b0;
+    est <= '0;
+    // the solve ends before the first go, so the words taken at that go are final
+    repeat (600) @(posedge i_clk);
+
+    psi = 0;
+    for (int sym = 0; sym < n_sym; sym++) begin
+      // announce, then take the W words in the clock of the go
+      tb_done_vld <= 1'b1;
+      tb_done_pp <= 1'(sym % 2);
+      tb_done_tag <= '0;
+      tb_done_tag.slot <= SLOT_W'(burst_slot);
+      tb_done_tag.idx <= NSYM_W'(sym);
+      tb_done_tag.last <= (sym == n_sym - 1);
+      for (int i = 0; i < NUM_CHAINS; i++) tb_done_tag.exp[i] <= EXP_W'(exp_data[i]);
+      @(posedge i_clk);
+      tb_done_vld <= 1'b0;
+      go_seen = 1'b0;
+      lat = 0;
+      while (!go_seen && lat < 5000) begin
+        @(posedge i_clk);
+        lat++;
+      end
+      if (sym > 0) compare_words(sym - 1, m);
+      snapshot(m);
+      if (sym == 0) psi = 0;
+      psi_turn = img_on ? (((psi + (1 << 16)) >> 17) & 127) : 0;
+      model_outputs(m);
+      // wait for the release of this symbol
+      rel_count = 0;
+      lat = 0;
+      while (rel_count < 1 && lat < 5000) begin
+        @(posedge i_clk);
+        lat++;
+      end
+      repeat (30) @(posedge i_clk);
+      check_symbol_outputs(sym);
+      if (sym > 0 && mu != 0) model_update(m);
+      psi = (psi - 2 * inc * (N + int'(cfg.cp))) & 24'hFFFFFF;
+    end
+    lat = 0;
+    while (!eq_ready && lat < 5000) begin
+      @(posedge i_clk);
+      lat++;
+    end
+    compare_words(n_sym - 1, m);
+    lms_mode = 1'b0;
+    cfg.lms_mu = '0;
+    cfg.lms_leak = '0;
+    nco_inc = '0;
+    $display("burst %s: %0d LMS mismatches", name, lms_errors - base_err);
+  endtask
+
   initial begin
     int seed;
     bit [NUM_CHAINS-1:0] m;
@@ -715,6 +1208,12 @@ module tb_eq
     image_zero = 1'b0;
     pilot_gain = 1.0;
     go_delay = 2;
+    plan_mod = MOD_QAM16;
+    lms_mode = 1'b0;
+    lms_errors = 0;
+    lms_words = 0;
+    bound_hits = 0;
+    nco_inc = '0;
     rel_count = 0;
     last_dt_time = 0;
     pil_sat = 0;
@@ -800,6 +1299,40 @@ module tb_eq
 
     // the same map with the symbol announced while the solve is still running
     run_burst(m, -1, "full_map_overlap", 6);
+
+    // LMS bursts: image terms on and turning, image terms off, an update driven into the
+    // bound, 22 pilot entries, and a map without pilots
+    map_mode = 0;
+    build_tables(1'b0);
+    sc_count  = (ENTRY_W + 1)'(n_entries);
+    sc_pilots = (ENTRY_W + 1)'(n_pilot_entries);
+    run_lms_burst(m, "lms_image", 3, 6, 5, 3000, 1.0);
+    image_zero = 1'b1;
+    run_lms_burst(m, "lms_no_image", 4, 8, 4, -20000, 1.0);
+    image_zero = 1'b0;
+    bound_hits = 0;
+    run_lms_burst(m, "lms_bound", 1, 0, 8, 1000, 60.0);
+    $display("MEASURE eq_lms_bound_hits %0d of %0d words", bound_hits, lms_words);
+    if (bound_hits == 0) begin
+      lms_errors++;
+      $display("MISMATCH lms_bound burst reached no bound");
+    end
+    map_mode = 3;
+    build_tables(1'b0);
+    sc_count  = (ENTRY_W + 1)'(n_entries);
+    sc_pilots = (ENTRY_W + 1)'(n_pilot_entries);
+    if (n_pilot_entries <= 20) begin
+      lms_errors++;
+      $display("MISMATCH only %0d pilot entries", n_pilot_entries);
+    end
+    run_lms_burst(m, "lms_pilots22", 4, 8, 3, 500, 1.0);
+    map_mode = 4;
+    build_tables(1'b0);
+    sc_count  = (ENTRY_W + 1)'(n_entries);
+    sc_pilots = (ENTRY_W + 1)'(n_pilot_entries);
+    run_lms_burst(m, "lms_no_pilots", 2, 4, 3, 0, 1.0);
+    $display("MEASURE eq_lms_words_checked %0d", lms_words);
+    errors += lms_errors;
     $display("MEASURE eq_worst_abs_error %0.2f LSB of Q2.13 over %0d outputs", worst_err, checked);
     if (errors == 0 && checked > 0) $display("RESULT PASS");
     else $display("RESULT FAIL %0d mismatches", errors);
