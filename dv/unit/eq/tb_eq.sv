@@ -820,6 +820,7 @@ module tb_eq
   int  lms_errors;
   int  lms_words;
   int  bound_hits;
+  int  bound_base;
   ci_t y_out   [N];   // rotated outputs of the symbol, pilots included
   ci_t x_out   [N];
   ci_t b_obs   [N/2+1][MAX_CHAINS][2];
@@ -1310,13 +1311,6 @@ module tb_eq
     image_zero = 1'b1;
     run_lms_burst(m, "lms_no_image", 4, 8, 4, -20000, 1.0);
     image_zero = 1'b0;
-    bound_hits = 0;
-    run_lms_burst(m, "lms_bound", 1, 0, 8, 1000, 60.0);
-    $display("MEASURE eq_lms_bound_hits %0d of %0d words", bound_hits, lms_words);
-    if (bound_hits == 0) begin
-      lms_errors++;
-      $display("MISMATCH lms_bound burst reached no bound");
-    end
     map_mode = 3;
     build_tables(1'b0);
     sc_count  = (ENTRY_W + 1)'(n_entries);
@@ -1326,6 +1320,18 @@ module tb_eq
       $display("MISMATCH only %0d pilot entries", n_pilot_entries);
     end
     run_lms_burst(m, "lms_pilots22", 4, 8, 3, 500, 1.0);
+
+    // pilots sent at a quarter of their value, so the update keeps raising their weights
+    pilot_gain = 0.25;
+    bound_hits = 0;
+    bound_base = lms_words;
+    run_lms_burst(m, "lms_bound", 1, 0, 8, 1000, 1.0);
+    pilot_gain = 1.0;
+    $display("MEASURE eq_lms_bound_hits %0d of %0d words", bound_hits, lms_words - bound_base);
+    if (bound_hits == 0) begin
+      lms_errors++;
+      $display("MISMATCH lms_bound burst reached no bound");
+    end
     map_mode = 4;
     build_tables(1'b0);
     sc_count  = (ENTRY_W + 1)'(n_entries);
