@@ -1,5 +1,6 @@
 // Turn table and fixed-point helpers of the equalizer's image rotation and LMS update.
 package fgr_eq_pkg;
+  import fgr_pkg::*;
 
   // FORMATS
   localparam int TURN_W = 7;   // 128 steps per turn
@@ -21,6 +22,18 @@ package fgr_eq_pkg;
     logic signed [GRAD_W-1:0] re;
     logic signed [GRAD_W-1:0] im;
   } grad_t;
+
+  // DATA-PASS CONTROL, one tone-buffer read
+  typedef struct packed {
+    logic               vld;
+    logic               pil_pass;
+    logic               first;
+    logic               last;
+    logic [CHAIN_W-1:0] chain;
+    logic [ENTRY_W-1:0] entry;
+    fgr_sched_t         sc;
+    fgr_tag_t           tag;
+  } dctl_t;
 
   // QUARTER-WAVE TABLE
   // round(128 * sin(2 pi i / 128)) for i = 0 to 32
