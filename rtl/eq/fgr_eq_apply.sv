@@ -235,38 +235,58 @@ module fgr_eq_apply
   assign w21_re = turned(tp[4], tp[5], 1'b1);
   assign w21_im = turned(tp[6], tp[7], 1'b0);
 
-  logic signed [P_W-1:0] pr       [16];
+  // Each complex product takes three multiplies, x.re (w.re + w.im), w.re (x.im - x.re) and
+  // w.im (x.re + x.im), whose sums give the real and imaginary parts exactly.
+  typedef struct packed {
+    logic signed [B_W-1:0] re;
+    logic signed [B_W:0]   diff;  // im - re
+    logic signed [B_W:0]   sum;   // re + im
+  } obs_pre_t;
+
+  function automatic obs_pre_t obs_pre(b_t re, b_t im);
+    return '{re: re, diff: (B_W + 1)'(im) - (B_W + 1)'(re), sum: (B_W + 1)'(re) + (B_W + 1)'(im)};
+  endfunction
+
+  obs_pre_t          x0;
+  obs_pre_t          x1;
+  logic signed [P_W-1:0] pr [12];
   logic        [    5:0] d4_sh;
   logic        [   31:0] d4_scale;
+
+  assign x0 = obs_pre(b0_re, b0_im);
+  assign x1 = obs_pre(b1_re, b1_im);
+
+  function automatic logic signed [P_W-1:0] gauss_first(b_t x_re, logic signed [15:0] w_re,
+                                                        logic signed [15:0] w_im);
+    logic signed [16:0] w_sum;
+    w_sum = 17'(w_re) + 17'(w_im);
+    return P_W'(x_re * w_sum);
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       d4 <= '0;
       d4_sh <= '0;
       d4_scale <= '0;
-      for (int i = 0; i < 16; i++) begin
+      for (int i = 0; i < 12; i++) begin
         pr[i] <= '0;
       end
     end else begin
       d4 <= d3;
       d4_sh <= d3_sh;
       d4_scale <= d3_scale;
-      pr[0] <= P_W'(w11_re * b0_re);
-      pr[1] <= P_W'(w11_im * b0_im);
-      pr[2] <= P_W'(w11_re * b0_im);
-      pr[3] <= P_W'(w11_im * b0_re);
-      pr[4] <= P_W'(w12_re * b1_re);
-      pr[5] <= P_W'(w12_im * b1_im);
-      pr[6] <= P_W'(w12_re * b1_im);
-      pr[7] <= P_W'(w12_im * b1_re);
-      pr[8] <= P_W'(w21_re * b0_re);
-      pr[9] <= P_W'(w21_im * b0_im);
-      pr[10] <= P_W'(w21_re * b0_im);
-      pr[11] <= P_W'(w21_im * b0_re);
-      pr[12] <= P_W'(w22_re * b1_re);
-      pr[13] <= P_W'(w22_im * b1_im);
-      pr[14] <= P_W'(w22_re * b1_im);
-      pr[15] <= P_W'(w22_im * b1_re);
+      pr[0] <= gauss_first(x0.re, w11_re, w11_im);
+      pr[1] <= P_W'(w11_re * x0.diff);
+      pr[2] <= P_W'(w11_im * x0.sum);
+      pr[3] <= gauss_first(x1.re, w12_re, w12_im);
+      pr[4] <= P_W'(w12_re * x1.diff);
+      pr[5] <= P_W'(w12_im * x1.sum);
+      pr[6] <= gauss_first(x0.re, w21_re, w21_im);
+      pr[7] <= P_W'(w21_re * x0.diff);
+      pr[8] <= P_W'(w21_im * x0.sum);
+      pr[9] <= gauss_first(x1.re, w22_re, w22_im);
+      pr[10] <= P_W'(w22_re * x1.diff);
+      pr[11] <= P_W'(w22_im * x1.sum);
     end
   end
 
@@ -280,10 +300,10 @@ module fgr_eq_apply
   a_t acc1_re_r;
   a_t acc1_im_r;
 
-  assign row0_re = A_W'(pr[0]) - A_W'(pr[1]) + A_W'(pr[4]) - A_W'(pr[5]);
-  assign row0_im = A_W'(pr[2]) + A_W'(pr[3]) + A_W'(pr[6]) + A_W'(pr[7]);
-  assign row1_re = A_W'(pr[8]) - A_W'(pr[9]) + A_W'(pr[12]) - A_W'(pr[13]);
-  assign row1_im = A_W'(pr[10]) + A_W'(pr[11]) + A_W'(pr[14]) + A_W'(pr[15]);
+  assign row0_re = A_W'(pr[0]) - A_W'(pr[2]) + A_W'(pr[3]) - A_W'(pr[5]);
+  assign row0_im = A_W'(pr[0]) + A_W'(pr[1]) + A_W'(pr[3]) + A_W'(pr[4]);
+  assign row1_re = A_W'(pr[6]) - A_W'(pr[8]) + A_W'(pr[9]) - A_W'(pr[11]);
+  assign row1_im = A_W'(pr[6]) + A_W'(pr[7]) + A_W'(pr[9]) + A_W'(pr[10]);
 
   dctl_t        d5;
   logic  [ 5:0] d5_sh;
