@@ -36,6 +36,7 @@ rtl/eq/fgr_eq_out.sv
 rtl/eq/fgr_eq_err.sv
 rtl/eq/fgr_eq_lms.sv
 rtl/eq/fgr_eq_apply.sv
+rtl/eq/fgr_eq_queue.sv
 rtl/eq/fgr_eq.sv
 rtl/pilot/fgr_pilot.sv
 rtl/demap/fgr_demap_slice.sv

@@ -204,67 +204,30 @@ module fgr_eq
 
   // SYMBOL QUEUE
   // A dropped symbol owns no half, so it is never queued. Owned halves are at most two.
-  logic     [1:0] q_vld_r;
-  logic     [1:0] q_pp_r;
-  logic     [1:0] q_flushed_r;
-  fgr_tag_t [1:0] q_tag_r;
-  logic           q_pop;
-  logic           q_push;
-  fgr_tag_t       head;
-  logic     [1:0] q_flush_hit;
+  logic     head_vld;
+  logic     head_pp;
+  logic     head_flushed;
+  logic     head_flush_hit;
+  logic     q_pop;
+  logic     q_push;
+  fgr_tag_t head;
 
-  assign head   = q_tag_r[0];
   assign q_push = i_tb_done_vld && !i_tb_done_tag.drop;
 
-  always_comb begin
-    for (int i = 0; i < 2; i++) begin
-      q_flush_hit[i] = q_vld_r[i] && i_flush[q_tag_r[i].slot];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      q_vld_r     <= '0;
-      q_pp_r      <= '0;
-      q_flushed_r <= '0;
-      q_tag_r     <= '0;
-    end else begin
-      if (q_pop) begin
-        q_vld_r     <= {1'b0, q_vld_r[1]};
-        q_pp_r      <= {1'b0, q_pp_r[1]};
-        q_flushed_r <= {1'b0, q_flushed_r[1] || q_flush_hit[1]};
-        q_tag_r[0]  <= q_tag_r[1];
-        if (q_push) begin
-          if (q_vld_r[1]) begin
-            q_vld_r[1]     <= 1'b1;
-            q_pp_r[1]      <= i_tb_done_pp;
-            q_flushed_r[1] <= 1'b0;
-            q_tag_r[1]     <= i_tb_done_tag;
-          end else begin
-            q_vld_r[0]     <= 1'b1;
-            q_pp_r[0]      <= i_tb_done_pp;
-            q_flushed_r[0] <= 1'b0;
-            q_tag_r[0]     <= i_tb_done_tag;
-          end
-        end
-      end else begin
-        q_flushed_r <= q_flushed_r | q_flush_hit;
-        if (q_push) begin
-          if (q_vld_r[0]) begin
-            q_vld_r[1]     <= 1'b1;
-            q_pp_r[1]      <= i_tb_done_pp;
-            q_flushed_r[1] <= 1'b0;
-            q_tag_r[1]     <= i_tb_done_tag;
-          end else begin
-            q_vld_r[0]     <= 1'b1;
-            q_pp_r[0]      <= i_tb_done_pp;
-            q_flushed_r[0] <= 1'b0;
-            q_tag_r[0]     <= i_tb_done_tag;
-          end
-        end
-      end
-    end
-  end
+  fgr_eq_queue u_queue (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_push     (q_push),
+      .i_pp       (i_tb_done_pp),
+      .i_tag      (i_tb_done_tag),
+      .i_pop      (q_pop),
+      .o_vld      (head_vld),
+      .o_pp       (head_pp),
+      .o_flushed  (head_flushed),
+      .o_tag      (head),
+      .o_flush_hit(head_flush_hit)
+  );
 
   // WALK
   localparam int FIFO_DEPTH = 32;
@@ -309,7 +272,7 @@ module fgr_eq
 
   assign rd_chain = chain_list[walk_j_r[CHAIN_W-1:0]];
   assign o_tb_rd_vld = walk_read;
-  assign o_tb_rd_pp = q_pp_r[0];
+  assign o_tb_rd_pp = head_pp;
   assign o_tb_rd_chain = rd_chain;
   assign o_tb_rd_k = (i_sc.kind == ENT_PAIR) ? i_sc.k : '0;
 
@@ -555,15 +518,15 @@ module fgr_eq
   assign pipe_busy = apply_busy || out_busy;
   // A symbol of the burst being solved may enter once est's stream is complete, and its walk
   // then waits entry by entry for the solve.
-  assign head_ready = q_vld_r[0] && ((own_r && head.slot == own_slot_r) ||
+  assign head_ready = head_vld && ((own_r && head.slot == own_slot_r) ||
                                      (solving_r && streamed_r && head.slot == solve_slot_r));
-  assign head_gone = q_vld_r[0] &&
-      (q_flushed_r[0] || dead_r[head.slot] || (q_flush_hit[0] && !head_ready));
+  assign head_gone = head_vld &&
+      (head_flushed || dead_r[head.slot] || (head_flush_hit && !head_ready));
   assign o_sym_req_vld = (sym_r == SY_IDLE) && !head_gone && head_ready && !lms_busy;
   assign o_sym_req_tag = head;
   assign q_pop = (sym_r == SY_REL) || (sym_r == SY_END && !pipe_busy && pc_got_r);
   assign o_tb_rel_vld = q_pop;
-  assign o_tb_rel_pp = q_pp_r[0];
+  assign o_tb_rel_pp = head_pp;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -620,7 +583,7 @@ module fgr_eq
         solving_r <= 1'b0;
       end else if (own_r && i_flush[own_slot_r]) begin
         own_r <= 1'b0;
-      end else if (own_r && q_vld_r[0] && head.slot != own_slot_r && !pass_active) begin
+      end else if (own_r && head_vld && head.slot != own_slot_r && !pass_active) begin
         own_r <= 1'b0;
       end else if (own_r && q_pop && head.last && head.slot == own_slot_r) begin
         own_r <= 1'b0;
@@ -684,14 +647,10 @@ module fgr_eq
   end
 
   logic unused_ok;
-  assign unused_ok = ^{i_cfg, i_plan, i_est, q_flushed_r, d6};
+  assign unused_ok = ^{i_cfg, i_plan, i_est, d6};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_queue_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_push |-> !(q_vld_r[1] && !q_pop))
-  else $error("fgr_eq: third owned tone-buffer half announced");
-
   a_solve_outside_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sv_w_we |-> !pass_active || (solving_r && head.slot == solve_slot_r))

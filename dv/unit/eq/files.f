@@ -15,4 +15,5 @@ rtl/eq/fgr_eq_out.sv
 rtl/eq/fgr_eq_err.sv
 rtl/eq/fgr_eq_lms.sv
 rtl/eq/fgr_eq_apply.sv
+rtl/eq/fgr_eq_queue.sv
 rtl/eq/fgr_eq.sv
