@@ -227,9 +227,10 @@ W       W11, W12, W21, W22, 4 × 32 bits   1028 × 128, 2p          65 × 128, 2
 scale   scale1, scale0                    257 × 32, 2p            65 × 32, 2p
 shift   SH                                257 × 6, 2p             65 × 6, 2p
 beats   one estimate beat                 1024 × 141, 2p          128 × 141, 2p
-output  tone, scale, flags, angle, X      32 × 70, flops          32 × 70, flops
-delay   W word, b0 and b1 (4 × 20 bits)   128 × 208, 2p           128 × 208, 2p
-update  per entry m, SH, types            64 × 16, flops          64 × 16, flops
+output  tone, scale, flags, X             32 × 63, flops          32 × 63, flops
+delay   W word, W address, b0 and b1      128 × 219, 2p           128 × 215, 2p
+update  m and SH per entry                64 × 11, flops          64 × 11, flops
+errors  g0, g0i, g1, g1i per entry        64 × 72, 2p             64 × 72, 2p
 ======  ================================  ======================  ====================
 
 The W address is entry·NUM_CHAINS + chain. N = 512 can have 257 entries (255
@@ -265,7 +266,8 @@ after eq has released it. The head is handled in order:
    i_sc_pilots = 0 there is no pilot pass, the phase and slope are zero and
    nothing waits.
 4. The data pass pauses while the phase is unknown and the buffer holds 20 or
-   more outputs, so the buffer never overflows. Every pilot has been sent before
+   more outputs, so the buffer never overflows. It also pauses while the LMS
+   delay memory or update queue is nearly full (below). Every pilot has been sent before
    the data pass starts, so the phase always comes and the pause always ends. A
    single walk that also buffered the data tones of pilot entries stalled for
    good on a tone map with more than 20 data tones in its pilot entries.
@@ -321,7 +323,8 @@ symbols of a burst are consecutive and psi_s belongs to data symbol s. The
 product is formed by shifts and adds.
 
 The angle is rounded to 128 steps per turn, j_psi = ((psi + 2^16) >> 17)
-modulo 128, and the cosine and sine come from one quarter-wave table,
+modulo 128, which is theta = psi >> 8 of the estimation section rounded to the
+nearest step. The cosine and sine come from one quarter-wave table,
 
 .. code-block:: text
 
@@ -490,13 +493,23 @@ Order of reads and writes
 Delay memory
 ~~~~~~~~~~~~
 
-Each data-pass read of an updating symbol puts its W word, b0 and b1 into the
-delay memory (128 words), and each visited entry puts m, SH and its tone types
-into the update queue (64 entries). The update takes an entry once the errors of
-its used tones have arrived and then one chain per clock. The data pass pauses
-while the delay memory holds more than 120 words or the update queue more than
-56 entries, so neither overflows. The errors that drain them need only the
-phase, which the pilot pass has already requested, so the pause always ends.
+Each data-pass read of an updating symbol puts its W word, its W address, b0
+and b1 into the delay memory (128 words), and each visited entry puts m and SH
+into the update queue (64 entries). The errors of an entry are gathered into one
+record of the error queue (64 records) when its last used tone has its error.
+Every entry has a used tone, so the head records of the two queues belong to one
+entry. The update then reads the entry's chains from the delay memory, one per
+clock, and the next entry starts in the clock of the last read, so it keeps up
+with the walk. The data pass pauses while the delay memory holds 120 words or
+more or the update queue 56 entries or more, so neither overflows. The errors
+that drain them need only the phase, which the pilot pass has already requested,
+so the pause always ends.
+
+The update is pipelined over three clocks after the delay-memory read (products,
+then step, leakage and bound, then the W write), and the errors take four
+clocks after the CORDIC. The last W word of a symbol is therefore written a few
+clocks after its last error, which leaves most of the symbol period before the
+next symbol's request at every numerology.
 
 Timing
 ------
@@ -518,7 +531,17 @@ every tone used, symbol right after est's last beat        254
 The 169 clocks contain the 132 clocks of the data pass, the pilot pass over the
 two pilot entries (8 clocks), the request and answer (3 clocks) and the
 pipeline (26 clocks, of which 18 are the CORDIC). In the last case the walk
-also waits for the solve.
+also waits for the solve. These cases run with the update off. The image terms
+are turned and the update is prepared without a clock of their own, and
+``make test BUILD=large TEST=latency`` measured 551 clocks from the last sample
+of a symbol to its last LLR with the update on (lms_mu = 4).
+
+The same unit test runs five bursts of three to eight data symbols with the
+update on: image terms on and turning (inc = 3000), image terms off, a map with
+22 pilot entries, a map without pilots, and pilots sent at a quarter of their
+value with S = 1 and no leakage, which drives weights into the bound. It takes
+the W and SH words at every go and checks every data output, every pilot output
+and every W word of the next go bit-exactly against a model of the steps above.
 
 Not built
 ---------
