@@ -147,24 +147,43 @@ module fgr_eq_apply
   logic signed [15:0] w12_raw_im;
   logic signed [15:0] w21_raw_re;
   logic signed [15:0] w21_raw_im;
-  logic signed [TP_W-1:0] tp [8];
+  logic signed [TP_W-1:0] tp [6];
 
   assign {w12_raw_re, w12_raw_im, w21_raw_re, w21_raw_im} = d2_w[95:32];
 
+  // Three multiplies per term, C (w.re + w.im), w.re (S - C) and w.im (C + S). The first
+  // less the third is the real part and the first plus the second the imaginary part.
+  function automatic logic signed [TP_W-1:0] turn_first(trig_t cos, logic signed [15:0] re,
+                                                        logic signed [15:0] im);
+    logic signed [16:0] sum;
+    sum = 17'(re) + 17'(im);
+    return TP_W'(cos * sum);
+  endfunction
+
+  function automatic logic signed [TP_W-1:0] turn_second(turn_t turn, logic signed [15:0] re);
+    logic signed [TRIG_W:0] diff;
+    diff = (TRIG_W + 1)'(turn.sin) - (TRIG_W + 1)'(turn.cos);
+    return TP_W'(re * diff);
+  endfunction
+
+  function automatic logic signed [TP_W-1:0] turn_third(turn_t turn, logic signed [15:0] im);
+    logic signed [TRIG_W:0] sum;
+    sum = (TRIG_W + 1)'(turn.cos) + (TRIG_W + 1)'(turn.sin);
+    return TP_W'(im * sum);
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int i = 0; i < 8; i++) begin
+      for (int i = 0; i < 6; i++) begin
         tp[i] <= '0;
       end
     end else begin
-      tp[0] <= w12_raw_re * i_turn_fwd.cos;
-      tp[1] <= w12_raw_im * i_turn_fwd.sin;
-      tp[2] <= w12_raw_re * i_turn_fwd.sin;
-      tp[3] <= w12_raw_im * i_turn_fwd.cos;
-      tp[4] <= w21_raw_re * i_turn_back.cos;
-      tp[5] <= w21_raw_im * i_turn_back.sin;
-      tp[6] <= w21_raw_re * i_turn_back.sin;
-      tp[7] <= w21_raw_im * i_turn_back.cos;
+      tp[0] <= turn_first(i_turn_fwd.cos, w12_raw_re, w12_raw_im);
+      tp[1] <= turn_second(i_turn_fwd, w12_raw_re);
+      tp[2] <= turn_third(i_turn_fwd, w12_raw_im);
+      tp[3] <= turn_first(i_turn_back.cos, w21_raw_re, w21_raw_im);
+      tp[4] <= turn_second(i_turn_back, w21_raw_re);
+      tp[5] <= turn_third(i_turn_back, w21_raw_im);
     end
   end
 
@@ -230,10 +249,10 @@ module fgr_eq_apply
   assign w11_im = d3_w[111:96];
   assign w22_re = d3_w[31:16];
   assign w22_im = d3_w[15:0];
-  assign w12_re = turned(tp[0], tp[1], 1'b1);
-  assign w12_im = turned(tp[2], tp[3], 1'b0);
-  assign w21_re = turned(tp[4], tp[5], 1'b1);
-  assign w21_im = turned(tp[6], tp[7], 1'b0);
+  assign w12_re = turned(tp[0], tp[2], 1'b1);
+  assign w12_im = turned(tp[0], tp[1], 1'b0);
+  assign w21_re = turned(tp[3], tp[5], 1'b1);
+  assign w21_im = turned(tp[3], tp[4], 1'b0);
 
   // Each complex product takes three multiplies, x.re (w.re + w.im), w.re (x.im - x.re) and
   // w.im (x.re + x.im), whose sums give the real and imaginary parts exactly.

@@ -113,20 +113,26 @@ module fgr_eq_err
   end
 
   // TURN INTO THE COMBINER'S FRAME
+  // Three multiplies, C (q.re + q.im), q.re (S - C) and q.im (C + S), give the real part as
+  // the first less the third and the imaginary part as the first plus the second.
   function automatic grad_t turn_error(err_t re, err_t im, turn_t turn, logic conj);
-    logic signed [ERR_W+TRIG_W:0] sum_re;
-    logic signed [ERR_W+TRIG_W:0] sum_im;
-    logic signed [ERR_W+TRIG_W-1:0] p_rc;
-    logic signed [ERR_W+TRIG_W-1:0] p_is;
-    logic signed [ERR_W+TRIG_W-1:0] p_rs;
-    logic signed [ERR_W+TRIG_W-1:0] p_ic;
+    logic signed [ERR_W:0] q_sum;
+    logic signed [TRIG_W:0] t_diff;
+    logic signed [TRIG_W:0] t_sum;
+    logic signed [ERR_W+TRIG_W:0] first;
+    logic signed [ERR_W+TRIG_W:0] second;
+    logic signed [ERR_W+TRIG_W:0] third;
+    logic signed [ERR_W+TRIG_W+1:0] sum_re;
+    logic signed [ERR_W+TRIG_W+1:0] sum_im;
     grad_t result;
-    p_rc = re * turn.cos;
-    p_is = im * turn.sin;
-    p_rs = re * turn.sin;
-    p_ic = im * turn.cos;
-    sum_re = (ERR_W + TRIG_W + 1)'(p_rc) - (ERR_W + TRIG_W + 1)'(p_is) + 18'sd64;
-    sum_im = (ERR_W + TRIG_W + 1)'(p_rs) + (ERR_W + TRIG_W + 1)'(p_ic) + 18'sd64;
+    q_sum = (ERR_W + 1)'(re) + (ERR_W + 1)'(im);
+    t_diff = (TRIG_W + 1)'(turn.sin) - (TRIG_W + 1)'(turn.cos);
+    t_sum = (TRIG_W + 1)'(turn.cos) + (TRIG_W + 1)'(turn.sin);
+    first = turn.cos * q_sum;
+    second = re * t_diff;
+    third = im * t_sum;
+    sum_re = (ERR_W + TRIG_W + 2)'(first) - (ERR_W + TRIG_W + 2)'(third) + 19'sd64;
+    sum_im = (ERR_W + TRIG_W + 2)'(first) + (ERR_W + TRIG_W + 2)'(second) + 19'sd64;
     result.re = GRAD_W'(sum_re >>> 7);
     result.im = GRAD_W'(sum_im >>> 7);
     if (conj) begin

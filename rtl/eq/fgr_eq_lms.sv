@@ -277,20 +277,51 @@ module fgr_eq_lms
   assign v1_re = OBS_W'(u1_word.b1_re >>> u1_k_r);
   assign v1_im = OBS_W'(u1_word.b1_im >>> u1_k_r);
 
-  function automatic d_t product_pair(logic signed [GRAD_W-1:0] a, obs_t b, logic signed [GRAD_W-1:0] c,
-                               obs_t d, logic subtract);
-    logic signed [GRAD_W+OBS_W-1:0] p;
-    logic signed [GRAD_W+OBS_W-1:0] q;
-    p = a * b;
-    q = c * d;
-    return subtract ? D_W'(p) - D_W'(q) : D_W'(p) + D_W'(q);
+  // Each complex product g x takes three multiplies, x.re (g.re + g.im), g.re (x.im - x.re)
+  // and g.im (x.re + x.im), whose sums give the real and imaginary parts exactly. The sums of x
+  // are shared by the two terms that use each observation.
+  typedef struct packed {
+    obs_t                    re;
+    logic signed [OBS_W+1:0] diff;  // im - re, 256 for conj(v0) of (-128, -128)
+    logic signed [OBS_W+1:0] sum;   // re + im
+  } obs_pre_t;
+
+  typedef struct packed {
+    d_t re;
+    d_t im;
+  } prod_t;
+
+  function automatic prod_t gauss(grad_t g, obs_pre_t x);
+    logic signed [GRAD_W:0] g_sum;
+    logic signed [GRAD_W+OBS_W:0] first;
+    logic signed [GRAD_W+OBS_W:0] second;
+    logic signed [GRAD_W+OBS_W:0] third;
+    g_sum = (GRAD_W + 1)'(g.re) + (GRAD_W + 1)'(g.im);
+    first = x.re * g_sum;
+    second = g.re * x.diff;
+    third = g.im * x.sum;
+    return '{re: D_W'(first) - D_W'(third), im: D_W'(first) + D_W'(second)};
   endfunction
+
+  obs_pre_t x0;  // conj(v0)
+  obs_pre_t x1;  // v1
+
+  assign x0 = '{
+          re: v0_re,
+          diff: -(OBS_W + 2)'(v0_im) - (OBS_W + 2)'(v0_re),
+          sum: (OBS_W + 2)'(v0_re) - (OBS_W + 2)'(v0_im)
+      };
+  assign x1 = '{
+          re: v1_re,
+          diff: (OBS_W + 2)'(v1_im) - (OBS_W + 2)'(v1_re),
+          sum: (OBS_W + 2)'(v1_re) + (OBS_W + 2)'(v1_im)
+      };
 
   logic               u2_vld_r;
   logic [WORD_W-1:0]  u2_w_r;
   logic [W_AW-1:0]    u2_addr_r;
   logic signed [7:0]  u2_t_r;
-  d_t   [7:0]         u2_d_r;  // D11, D12, D21, D22, real before imaginary
+  prod_t [3:0]        u2_d_r;  // D11, D12, D21, D22
   err_rec_t           e;
 
   assign e = u1_err_r;
@@ -307,15 +338,10 @@ module fgr_eq_lms
       u2_w_r <= u1_word.w;
       u2_addr_r <= u1_word.addr;
       u2_t_r <= u1_t_r;
-      // g0 conj(v0), g0i v1, g1i conj(v0), g1 v1
-      u2_d_r[7] <= product_pair(e.g0.re, v0_re, e.g0.im, v0_im, 1'b0);
-      u2_d_r[6] <= product_pair(e.g0.im, v0_re, e.g0.re, v0_im, 1'b1);
-      u2_d_r[5] <= product_pair(e.g0i.re, v1_re, e.g0i.im, v1_im, 1'b1);
-      u2_d_r[4] <= product_pair(e.g0i.re, v1_im, e.g0i.im, v1_re, 1'b0);
-      u2_d_r[3] <= product_pair(e.g1i.re, v0_re, e.g1i.im, v0_im, 1'b0);
-      u2_d_r[2] <= product_pair(e.g1i.im, v0_re, e.g1i.re, v0_im, 1'b1);
-      u2_d_r[1] <= product_pair(e.g1.re, v1_re, e.g1.im, v1_im, 1'b1);
-      u2_d_r[0] <= product_pair(e.g1.re, v1_im, e.g1.im, v1_re, 1'b0);
+      u2_d_r[3] <= gauss(e.g0, x0);
+      u2_d_r[2] <= gauss(e.g0i, x1);
+      u2_d_r[1] <= gauss(e.g1i, x0);
+      u2_d_r[0] <= gauss(e.g1, x1);
     end
   end
 
@@ -369,6 +395,10 @@ module fgr_eq_lms
     return COEF_W'(value);
   endfunction
 
+  function automatic d_t component(prod_t value, logic imaginary);
+    return imaginary ? value.im : value.re;
+  endfunction
+
   logic [WORD_W-1:0] w_next;
 
   always_comb begin
@@ -377,7 +407,7 @@ module fgr_eq_lms
       logic signed [STEP_W+1:0] sum;
       w_old = u2_w_r[i*COEF_W+:COEF_W];
       sum = (STEP_W + 2)'(w_old) - (STEP_W + 2)'(leak_of(w_old, i_mu, i_leak)) +
-          (STEP_W + 2)'(scale_step(u2_d_r[i], u2_t_r));
+          (STEP_W + 2)'(scale_step(component(u2_d_r[i/2], i % 2 == 0), u2_t_r));
       w_next[i*COEF_W+:COEF_W] = bound(sum);
     end
   end
