@@ -1,6 +1,7 @@
 // Joint equalizer with its per-burst solve, W memory and per-symbol data pass.
 module fgr_eq
   import fgr_pkg::*;
+  import fgr_eq_pkg::*;
 #(
     parameter int NUM_CHAINS   = 4,
     parameter int FFT_LOG2_MAX = 9
@@ -53,11 +54,8 @@ module fgr_eq
   localparam int W_AW = $clog2(W_DEPTH);
   localparam int E_AW = $clog2(ENTRIES);
   localparam int B_W = 20;
-  localparam int P_W = 37;
-  localparam int A_W = 42;
 
   typedef logic signed [B_W-1:0] b_t;
-  typedef logic signed [A_W-1:0] a_t;
 
   typedef enum logic [2:0] {
     SY_IDLE,
@@ -68,20 +66,6 @@ module fgr_eq
   } sym_e;
 
   // HELPERS
-  function automatic logic signed [15:0] round_sat16(a_t value, logic [5:0] shift);
-    logic signed [A_W:0] biased;
-    logic signed [A_W:0] shifted;
-    biased = (shift == '0) ? (A_W + 1)'(value) :
-        (A_W + 1)'(value) + ((A_W + 1)'(1) <<< (shift - 6'd1));
-    shifted = biased >>> shift;
-    if (shifted > 32767) begin
-      return 16'sd32767;
-    end else if (shifted < -32768) begin
-      return -16'sd32768;
-    end
-    return 16'(shifted);
-  endfunction
-
   function automatic logic has_kind(fgr_sched_t entry, fgr_tone_e kind);
     return (entry.kind_lo == kind) || (entry.kind == ENT_PAIR && entry.kind_hi == kind);
   endfunction
@@ -158,6 +142,53 @@ module fgr_eq
       .o_scale_wdata(sv_scale_wdata)
   );
 
+  // LMS AND IMAGE STATE
+  // Both are fixed at a symbol's go and hold until its update has written its last word,
+  // because the next go waits for that.
+  localparam int DLY_DEPTH = 128;
+  localparam int ENT_DEPTH = 64;
+  localparam int DLY_AW = $clog2(DLY_DEPTH);
+  localparam int ENT_CW = $clog2(ENT_DEPTH + 1);
+  localparam int STALL_MARGIN = 8;
+
+  logic                     lms_busy;
+  logic                     lms_on_r;
+  logic        [       3:0] mu_r;
+  logic        [       3:0] leak_r;
+  logic                     img_on_r;
+  logic        [ NCO_W-1:0] psi_r;
+  logic        [ NCO_W-1:0] psi_next_r;
+  logic        [TURN_W-1:0] psi_turn;
+  turn_t                    turn_fwd_r;
+  turn_t                    turn_back_r;
+  logic        [  DLY_AW:0] obs_count;
+  logic        [ENT_CW-1:0] ent_count;
+
+  // 2 inc (N + cp) by shifts and adds
+  function automatic logic [NCO_W-1:0] psi_step(logic signed [NCO_W-1:0] inc,
+                                                logic [3:0] fft_log2, logic [CP_W-1:0] cp);
+    logic [NCO_W-1:0] sum;
+    sum = NCO_W'(inc) << fft_log2;
+    for (int i = 0; i < CP_W; i++) begin
+      if (cp[i]) begin
+        sum = sum + (NCO_W'(inc) << i);
+      end
+    end
+    return sum << 1;
+  endfunction
+
+  assign psi_turn = img_on_r ? TURN_W'((psi_r + NCO_W'(1 << 16)) >> 17) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_fwd_r  <= '0;
+      turn_back_r <= '0;
+    end else begin
+      turn_fwd_r  <= turn_of(psi_turn);
+      turn_back_r <= turn_of(-psi_turn);
+    end
+  end
+
   // BURST OWNERSHIP
   logic                             own_r;
   logic [    SLOT_W-1:0]            own_slot_r;
@@ -169,71 +200,34 @@ module fgr_eq
   logic                             pass_active;
 
   assign pass_active = (sym_r == SY_WALK) || (sym_r == SY_END);
-  assign o_eq_ready  = !solve_busy && !own_r && !pass_active && !i_noise_vld;
+  assign o_eq_ready  = !solve_busy && !own_r && !pass_active && !i_noise_vld && !lms_busy;
 
   // SYMBOL QUEUE
   // A dropped symbol owns no half, so it is never queued. Owned halves are at most two.
-  logic     [1:0] q_vld_r;
-  logic     [1:0] q_pp_r;
-  logic     [1:0] q_flushed_r;
-  fgr_tag_t [1:0] q_tag_r;
-  logic           q_pop;
-  logic           q_push;
-  fgr_tag_t       head;
-  logic     [1:0] q_flush_hit;
+  logic     head_vld;
+  logic     head_pp;
+  logic     head_flushed;
+  logic     head_flush_hit;
+  logic     q_pop;
+  logic     q_push;
+  fgr_tag_t head;
 
-  assign head   = q_tag_r[0];
   assign q_push = i_tb_done_vld && !i_tb_done_tag.drop;
 
-  always_comb begin
-    for (int i = 0; i < 2; i++) begin
-      q_flush_hit[i] = q_vld_r[i] && i_flush[q_tag_r[i].slot];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      q_vld_r     <= '0;
-      q_pp_r      <= '0;
-      q_flushed_r <= '0;
-      q_tag_r     <= '0;
-    end else begin
-      if (q_pop) begin
-        q_vld_r     <= {1'b0, q_vld_r[1]};
-        q_pp_r      <= {1'b0, q_pp_r[1]};
-        q_flushed_r <= {1'b0, q_flushed_r[1] || q_flush_hit[1]};
-        q_tag_r[0]  <= q_tag_r[1];
-        if (q_push) begin
-          if (q_vld_r[1]) begin
-            q_vld_r[1]     <= 1'b1;
-            q_pp_r[1]      <= i_tb_done_pp;
-            q_flushed_r[1] <= 1'b0;
-            q_tag_r[1]     <= i_tb_done_tag;
-          end else begin
-            q_vld_r[0]     <= 1'b1;
-            q_pp_r[0]      <= i_tb_done_pp;
-            q_flushed_r[0] <= 1'b0;
-            q_tag_r[0]     <= i_tb_done_tag;
-          end
-        end
-      end else begin
-        q_flushed_r <= q_flushed_r | q_flush_hit;
-        if (q_push) begin
-          if (q_vld_r[0]) begin
-            q_vld_r[1]     <= 1'b1;
-            q_pp_r[1]      <= i_tb_done_pp;
-            q_flushed_r[1] <= 1'b0;
-            q_tag_r[1]     <= i_tb_done_tag;
-          end else begin
-            q_vld_r[0]     <= 1'b1;
-            q_pp_r[0]      <= i_tb_done_pp;
-            q_flushed_r[0] <= 1'b0;
-            q_tag_r[0]     <= i_tb_done_tag;
-          end
-        end
-      end
-    end
-  end
+  fgr_eq_queue u_queue (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_push     (q_push),
+      .i_pp       (i_tb_done_pp),
+      .i_tag      (i_tb_done_tag),
+      .i_pop      (q_pop),
+      .o_vld      (head_vld),
+      .o_pp       (head_pp),
+      .o_flushed  (head_flushed),
+      .o_tag      (head),
+      .o_flush_hit(head_flush_hit)
+  );
 
   // WALK
   localparam int FIFO_DEPTH = 32;
@@ -263,7 +257,9 @@ module fgr_eq
   assign walk_on = (sym_r == SY_WALK);
   assign walk_count = walk_pil_r ? i_sc_pilots : i_sc_count;
   assign walk_stall = (!walk_pil_r && !pc_got_r && (32'(out_count) + FIFO_MARGIN >= FIFO_DEPTH)) ||
-      (solving_r && walk_e_r >= solved_r);
+      (solving_r && walk_e_r >= solved_r) ||
+      (lms_on_r && !walk_pil_r && (32'(obs_count) + STALL_MARGIN >= DLY_DEPTH ||
+                                   32'(ent_count) + STALL_MARGIN >= ENT_DEPTH));
   assign walk_read = walk_on && !walk_stall && (walk_j_r < chain_count) && (walk_e_r < walk_count);
   assign walk_entry_end = (walk_j_r == entry_clocks - 1'b1);
   assign walk_done = walk_on && !walk_stall &&
@@ -276,17 +272,22 @@ module fgr_eq
 
   assign rd_chain = chain_list[walk_j_r[CHAIN_W-1:0]];
   assign o_tb_rd_vld = walk_read;
-  assign o_tb_rd_pp = q_pp_r[0];
+  assign o_tb_rd_pp = head_pp;
   assign o_tb_rd_chain = rd_chain;
   assign o_tb_rd_k = (i_sc.kind == ENT_PAIR) ? i_sc.k : '0;
 
   // MEMORIES
+  logic            lms_w_we;
+  logic [W_AW-1:0] lms_w_addr;
+  logic [   127:0] lms_w_wdata;
+  logic [W_AW-1:0] walk_w_addr;
   logic [127:0] w_rdata;
   logic [  5:0] sh_rdata;
   logic [ 31:0] scale_rdata;
   logic         ent_read;
 
   assign ent_read = walk_read && (walk_j_r == chain_count - 1'b1);
+  assign walk_w_addr = W_AW'(32'(walk_e_r) * NUM_CHAINS + 32'(rd_chain));
 
   fgr_eq_mem #(
       .NUM_CHAINS(NUM_CHAINS),
@@ -294,9 +295,9 @@ module fgr_eq
   ) u_mem (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_w_we        (sv_w_we),
-      .i_w_waddr     (sv_w_addr),
-      .i_w_wdata     (sv_w_wdata),
+      .i_w_we        (sv_w_we || lms_w_we),
+      .i_w_waddr     (lms_w_we ? lms_w_addr : sv_w_addr),
+      .i_w_wdata     (lms_w_we ? lms_w_wdata : sv_w_wdata),
       .i_sh_we       (sv_sh_we),
       .i_sh_waddr    (sv_sh_addr),
       .i_sh_wdata    (sv_sh_wdata),
@@ -304,7 +305,7 @@ module fgr_eq
       .i_scale_waddr (sv_scale_addr),
       .i_scale_wdata (sv_scale_wdata),
       .i_w_re        (walk_read),
-      .i_w_raddr     (W_AW'(32'(walk_e_r) * NUM_CHAINS + 32'(rd_chain))),
+      .i_w_raddr     (walk_w_addr),
       .i_entry_re    (ent_read),
       .i_entry_raddr (E_AW'(walk_e_r)),
       .o_w_rdata     (w_rdata),
@@ -313,25 +314,22 @@ module fgr_eq
   );
 
   // READ PIPELINE CONTROL
-  typedef struct packed {
-    logic               vld;
-    logic               pil_pass;
-    logic               first;
-    logic               last;
-    logic [CHAIN_W-1:0] chain;
-    logic [ENTRY_W-1:0] entry;
-    fgr_sched_t         sc;
-    fgr_tag_t           tag;
-  } dctl_t;
-
-  dctl_t         d0;
-  dctl_t         d1;
-  dctl_t         d2;
-  dctl_t         d3;
-  dctl_t         d4;
-  logic  [127:0] d2_w;
-  logic  [  5:0] d2_sh;
-  logic  [ 31:0] d2_scale;
+  dctl_t            d0;
+  dctl_t            d6;
+  fgr_cplx_t        x_lo;
+  fgr_cplx_t        x_hi;
+  logic [     31:0] d6_scale;
+  logic             apply_busy;
+  logic             obs_push;
+  logic [ W_AW-1:0] obs_addr;
+  logic [    127:0] obs_w;
+  b_t               obs_b0_re;
+  b_t               obs_b0_im;
+  b_t               obs_b1_re;
+  b_t               obs_b1_im;
+  logic             ent_push;
+  logic [      4:0] ent_bits;
+  logic [      5:0] ent_sh;
 
   always_comb begin
     d0 = '{
@@ -346,186 +344,50 @@ module fgr_eq
     };
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      d1 <= '0;
-      d2 <= '0;
-      d2_w <= '0;
-      d2_sh <= '0;
-      d2_scale <= '0;
-    end else begin
-      d1 <= d0;
-      d2 <= d1;
-      d2_w <= w_rdata;
-      d2_sh <= sh_rdata;
-      d2_scale <= scale_rdata;
-    end
-  end
-
-  // EXPONENT ALIGNMENT
-  function automatic b_t align(logic signed [15:0] value, logic signed [5:0] d);
-    if (d >= 0) begin
-      return B_W'(value) <<< d;
-    end
-    return B_W'(value) >>> (-d);
-  endfunction
-
-  logic signed [5:0] d_raw;
-  logic signed [5:0] d_lim;
-  fgr_cplx_t         obs_lo;
-  fgr_cplx_t         obs_hi;
-
-  assign d_raw  = 6'(signed'(d2.tag.exp[d2.chain])) - 6'(signed'(texp_r[d2.chain]));
-  assign d_lim  = (d_raw > 6'sd3) ? 6'sd3 : (d_raw < -6'sd15) ? -6'sd15 : d_raw;
-  assign obs_lo = (d2.sc.kind == ENT_NYQ) ? i_tb_hi : i_tb_lo;
-  assign obs_hi = (d2.sc.kind == ENT_PAIR) ? i_tb_hi : '0;
-
-  b_t           b0_re;
-  b_t           b0_im;
-  b_t           b1_re;
-  b_t           b1_im;
-  logic [127:0] d3_w;
-  logic [  5:0] d3_sh;
-  logic [ 31:0] d3_scale;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      d3 <= '0;
-      b0_re <= '0;
-      b0_im <= '0;
-      b1_re <= '0;
-      b1_im <= '0;
-      d3_w <= '0;
-      d3_sh <= '0;
-      d3_scale <= '0;
-    end else begin
-      d3 <= d2;
-      b0_re <= align(obs_lo.re, d_lim);
-      b0_im <= align(obs_lo.im, d_lim);
-      b1_re <= align(obs_hi.re, d_lim);
-      b1_im <= -align(obs_hi.im, d_lim);
-      d3_w <= d2_w;
-      d3_sh <= d2_sh;
-      d3_scale <= d2_scale;
-    end
-  end
-
-  // COMBINER PRODUCTS
-  logic signed [15:0] w11_re;
-  logic signed [15:0] w11_im;
-  logic signed [15:0] w12_re;
-  logic signed [15:0] w12_im;
-  logic signed [15:0] w21_re;
-  logic signed [15:0] w21_im;
-  logic signed [15:0] w22_re;
-  logic signed [15:0] w22_im;
-
-  assign {w11_re, w11_im, w12_re, w12_im, w21_re, w21_im, w22_re, w22_im} = d3_w;
-
-  logic signed [P_W-1:0] pr       [16];
-  logic        [    5:0] d4_sh;
-  logic        [   31:0] d4_scale;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      d4 <= '0;
-      d4_sh <= '0;
-      d4_scale <= '0;
-      for (int i = 0; i < 16; i++) begin
-        pr[i] <= '0;
-      end
-    end else begin
-      d4 <= d3;
-      d4_sh <= d3_sh;
-      d4_scale <= d3_scale;
-      pr[0] <= P_W'(w11_re * b0_re);
-      pr[1] <= P_W'(w11_im * b0_im);
-      pr[2] <= P_W'(w11_re * b0_im);
-      pr[3] <= P_W'(w11_im * b0_re);
-      pr[4] <= P_W'(w12_re * b1_re);
-      pr[5] <= P_W'(w12_im * b1_im);
-      pr[6] <= P_W'(w12_re * b1_im);
-      pr[7] <= P_W'(w12_im * b1_re);
-      pr[8] <= P_W'(w21_re * b0_re);
-      pr[9] <= P_W'(w21_im * b0_im);
-      pr[10] <= P_W'(w21_re * b0_im);
-      pr[11] <= P_W'(w21_im * b0_re);
-      pr[12] <= P_W'(w22_re * b1_re);
-      pr[13] <= P_W'(w22_im * b1_im);
-      pr[14] <= P_W'(w22_re * b1_im);
-      pr[15] <= P_W'(w22_im * b1_re);
-    end
-  end
-
-  // CHAIN SUM
-  a_t row0_re;
-  a_t row0_im;
-  a_t row1_re;
-  a_t row1_im;
-  a_t acc0_re_r;
-  a_t acc0_im_r;
-  a_t acc1_re_r;
-  a_t acc1_im_r;
-
-  assign row0_re = A_W'(pr[0]) - A_W'(pr[1]) + A_W'(pr[4]) - A_W'(pr[5]);
-  assign row0_im = A_W'(pr[2]) + A_W'(pr[3]) + A_W'(pr[6]) + A_W'(pr[7]);
-  assign row1_re = A_W'(pr[8]) - A_W'(pr[9]) + A_W'(pr[12]) - A_W'(pr[13]);
-  assign row1_im = A_W'(pr[10]) + A_W'(pr[11]) + A_W'(pr[14]) + A_W'(pr[15]);
-
-  dctl_t        d5;
-  logic  [ 5:0] d5_sh;
-  logic  [31:0] d5_scale;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      acc0_re_r <= '0;
-      acc0_im_r <= '0;
-      acc1_re_r <= '0;
-      acc1_im_r <= '0;
-      d5 <= '0;
-      d5_sh <= '0;
-      d5_scale <= '0;
-    end else begin
-      if (d4.vld) begin
-        acc0_re_r <= (d4.first ? '0 : acc0_re_r) + row0_re;
-        acc0_im_r <= (d4.first ? '0 : acc0_im_r) + row0_im;
-        acc1_re_r <= (d4.first ? '0 : acc1_re_r) + row1_re;
-        acc1_im_r <= (d4.first ? '0 : acc1_im_r) + row1_im;
-      end
-      d5 <= d4;
-      d5.vld <= d4.vld && d4.last;
-      d5_sh <= d4_sh;
-      d5_scale <= d4_scale;
-    end
-  end
-
-  // ENTRY RESULT
-  dctl_t                  d6;
-  fgr_cplx_t              x_lo;
-  fgr_cplx_t              x_hi;
-  logic      [      31:0] d6_scale;
-  logic      [TONE_W-1:0] tone_lo;
-
-  assign tone_lo = (d5.sc.kind == ENT_NYQ) ? TONE_W'(n_tones >> 1) :
-                   (d5.sc.kind == ENT_DC) ? '0 : d5.sc.k;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      d6 <= '0;
-      x_lo <= '0;
-      x_hi <= '0;
-      d6_scale <= '0;
-    end else begin
-      d6 <= d5;
-      x_lo <= '{re: round_sat16(acc0_re_r, d5_sh), im: round_sat16(acc0_im_r, d5_sh)};
-      x_hi <= '{re: round_sat16(acc1_re_r, d5_sh), im: neg16(round_sat16(acc1_im_r, d5_sh))};
-      d6_scale <= d5_scale;
-      d6.sc.k <= tone_lo;
-    end
-  end
+  fgr_eq_apply #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .ENTRIES   (ENTRIES)
+  ) u_apply (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_n_tones    (n_tones),
+      .i_texp       (texp_r),
+      .i_turn_fwd   (turn_fwd_r),
+      .i_turn_back  (turn_back_r),
+      .i_lms_on     (lms_on_r),
+      .i_d0         (d0),
+      .i_w_rdata    (w_rdata),
+      .i_sh_rdata   (sh_rdata),
+      .i_scale_rdata(scale_rdata),
+      .i_tb_lo      (i_tb_lo),
+      .i_tb_hi      (i_tb_hi),
+      .o_d6         (d6),
+      .o_x_lo       (x_lo),
+      .o_x_hi       (x_hi),
+      .o_scale      (d6_scale),
+      .o_busy       (apply_busy),
+      .o_obs_vld    (obs_push),
+      .o_obs_addr   (obs_addr),
+      .o_obs_w      (obs_w),
+      .o_obs_b0_re  (obs_b0_re),
+      .o_obs_b0_im  (obs_b0_im),
+      .o_obs_b1_re  (obs_b1_re),
+      .o_obs_b1_im  (obs_b1_im),
+      .o_ent_vld    (ent_push),
+      .o_ent_m      (ent_bits),
+      .o_ent_sh     (ent_sh)
+  );
 
   // OUTPUT SIDE
-  logic out_start;
+  logic                    out_start;
+  logic                    out_lms_vld;
+  fgr_cplx_t               out_lms_y;
+  fgr_mod_e                out_lms_mod;
+  logic                    out_lms_pilot;
+  fgr_uv_e                 out_lms_pilot_value;
+  logic                    out_lms_hi;
+  logic                    out_lms_end;
+  logic       [TURN_W-1:0] out_lms_turn;
 
   assign out_start = (sym_r == SY_WAIT) && !i_sym_drop && i_sym_go;
 
@@ -539,6 +401,7 @@ module fgr_eq
       .i_last_entry(last_entry_r),
       .i_last_hi   (last_hi_r),
       .i_start     (out_start),
+      .i_lms_on    (lms_on_r),
       .i_vld       (d6.vld),
       .i_pil_pass  (d6.pil_pass),
       .i_entry     (d6.entry),
@@ -558,7 +421,76 @@ module fgr_eq
       .o_pil_vld   (o_pil_vld),
       .o_pil       (o_pil),
       .o_dt_vld    (o_dt_vld),
-      .o_dt        (o_dt)
+      .o_dt        (o_dt),
+      .o_lms_vld        (out_lms_vld),
+      .o_lms_y          (out_lms_y),
+      .o_lms_mod        (out_lms_mod),
+      .o_lms_pilot      (out_lms_pilot),
+      .o_lms_pilot_value(out_lms_pilot_value),
+      .o_lms_hi         (out_lms_hi),
+      .o_lms_end        (out_lms_end),
+      .o_lms_turn       (out_lms_turn)
+  );
+
+  // LMS UPDATE
+  logic       err_vld;
+  logic       err_hi;
+  logic       err_end;
+  grad_t      err_g;
+  grad_t      err_gi;
+
+  fgr_eq_err u_err (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_vld        (out_lms_vld),
+      .i_y          (out_lms_y),
+      .i_mod        (out_lms_mod),
+      .i_pilot      (out_lms_pilot),
+      .i_pilot_value(out_lms_pilot_value),
+      .i_hi         (out_lms_hi),
+      .i_end        (out_lms_end),
+      .i_turn       (out_lms_turn),
+      .i_img_on     (img_on_r),
+      .i_psi_turn   (psi_turn),
+      .o_vld        (err_vld),
+      .o_hi         (err_hi),
+      .o_end        (err_end),
+      .o_g          (err_g),
+      .o_gi         (err_gi)
+  );
+
+  fgr_eq_lms #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .ENTRIES   (ENTRIES),
+      .DLY_DEPTH (DLY_DEPTH),
+      .ENT_DEPTH (ENT_DEPTH)
+  ) u_lms (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_mu         (mu_r),
+      .i_leak       (leak_r),
+      .i_chain_count(chain_count),
+      .i_obs_vld    (obs_push),
+      .i_obs_addr   (obs_addr),
+      .i_obs_w      (obs_w),
+      .i_obs_b0_re  (obs_b0_re),
+      .i_obs_b0_im  (obs_b0_im),
+      .i_obs_b1_re  (obs_b1_re),
+      .i_obs_b1_im  (obs_b1_im),
+      .i_ent_vld    (ent_push),
+      .i_ent_m      (ent_bits),
+      .i_ent_sh     (ent_sh),
+      .i_err_vld    (err_vld),
+      .i_err_hi     (err_hi),
+      .i_err_end    (err_end),
+      .i_err_g      (err_g),
+      .i_err_gi     (err_gi),
+      .o_w_we       (lms_w_we),
+      .o_w_addr     (lms_w_addr),
+      .o_w_wdata    (lms_w_wdata),
+      .o_obs_count  (obs_count),
+      .o_ent_count  (ent_count),
+      .o_busy       (lms_busy)
   );
 
   // SYMBOL CONTROL
@@ -583,18 +515,18 @@ module fgr_eq
   end
 
   // The head tag and phase feed the rotation input, so the pass ends only when both are used.
-  assign pipe_busy = d1.vld || d2.vld || d3.vld || d4.vld || d5.vld || d6.vld || out_busy;
+  assign pipe_busy = apply_busy || out_busy;
   // A symbol of the burst being solved may enter once est's stream is complete, and its walk
   // then waits entry by entry for the solve.
-  assign head_ready = q_vld_r[0] && ((own_r && head.slot == own_slot_r) ||
+  assign head_ready = head_vld && ((own_r && head.slot == own_slot_r) ||
                                      (solving_r && streamed_r && head.slot == solve_slot_r));
-  assign head_gone = q_vld_r[0] &&
-      (q_flushed_r[0] || dead_r[head.slot] || (q_flush_hit[0] && !head_ready));
-  assign o_sym_req_vld = (sym_r == SY_IDLE) && !head_gone && head_ready;
+  assign head_gone = head_vld &&
+      (head_flushed || dead_r[head.slot] || (head_flush_hit && !head_ready));
+  assign o_sym_req_vld = (sym_r == SY_IDLE) && !head_gone && head_ready && !lms_busy;
   assign o_sym_req_tag = head;
   assign q_pop = (sym_r == SY_REL) || (sym_r == SY_END && !pipe_busy && pc_got_r);
   assign o_tb_rel_vld = q_pop;
-  assign o_tb_rel_pp = q_pp_r[0];
+  assign o_tb_rel_pp = head_pp;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -613,6 +545,12 @@ module fgr_eq
       solving_r <= 1'b0;
       streamed_r <= 1'b0;
       solved_r <= '0;
+      lms_on_r <= 1'b0;
+      mu_r <= '0;
+      leak_r <= '0;
+      img_on_r <= 1'b0;
+      psi_r <= '0;
+      psi_next_r <= '0;
     end else begin
       // solve bookkeeping
       if (i_noise_vld) begin
@@ -630,6 +568,8 @@ module fgr_eq
         streamed_r <= 1'b1;
       end
       if (i_est_vld) begin
+        img_on_r <= ((!solving_r) ? 1'b0 : img_on_r) ||
+            (i_est.a12 != '0) || (i_est.a21 != '0);
         solve_slot_r <= i_est.slot;
         solving_r <= 1'b1;
         if (has_kind(i_sc, TONE_DATA) && i_est.chain == chain_list[0]) begin
@@ -643,7 +583,7 @@ module fgr_eq
         solving_r <= 1'b0;
       end else if (own_r && i_flush[own_slot_r]) begin
         own_r <= 1'b0;
-      end else if (own_r && q_vld_r[0] && head.slot != own_slot_r && !pass_active) begin
+      end else if (own_r && head_vld && head.slot != own_slot_r && !pass_active) begin
         own_r <= 1'b0;
       end else if (own_r && q_pop && head.last && head.slot == own_slot_r) begin
         own_r <= 1'b0;
@@ -666,6 +606,12 @@ module fgr_eq
           if (i_sym_drop) begin
             sym_r <= SY_REL;
           end else if (i_sym_go) begin
+            lms_on_r <= (i_cfg.lms_mu != '0) && (head.idx != '0);
+            mu_r <= i_cfg.lms_mu;
+            leak_r <= i_cfg.lms_leak;
+            psi_r <= (head.idx == '0) ? '0 : psi_next_r;
+            psi_next_r <= ((head.idx == '0) ? '0 : psi_next_r) -
+                psi_step(i_nco_inc, i_cfg.fft_log2, i_cfg.cp);
             walk_e_r <= '0;
             walk_j_r <= '0;
             walk_pil_r <= (i_sc_pilots != '0);
@@ -701,14 +647,10 @@ module fgr_eq
   end
 
   logic unused_ok;
-  assign unused_ok = ^{i_nco_inc, i_cfg, i_plan, i_est, q_flushed_r, d6};
+  assign unused_ok = ^{i_cfg, i_plan, i_est, d6};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_queue_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_push |-> !(q_vld_r[1] && !q_pop))
-  else $error("fgr_eq: third owned tone-buffer half announced");
-
   a_solve_outside_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sv_w_we |-> !pass_active || (solving_r && head.slot == solve_slot_r))
@@ -723,6 +665,19 @@ module fgr_eq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (sym_r == SY_END && q_pop) |-> !solving_r)
   else $error("fgr_eq: symbol released before the solve of its burst ended");
+
+  a_lms_after_solve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lms_w_we |-> !sv_w_we && !solving_r)
+  else $error("fgr_eq: LMS write while the solve owns the W write port");
+
+  a_lms_read_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (lms_w_we && walk_read) |-> lms_w_addr != walk_w_addr)
+  else $error("fgr_eq: LMS write and data-pass read of one W word in one clock");
+
+  a_lms_before_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sym_req_vld |-> !lms_busy)
+  else $error("fgr_eq: symbol requested before the previous update ended");
 
   a_req_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
