@@ -230,6 +230,18 @@ class fgr_burst;
   real              h_re[4][4];       // four-tap channel per chain
   real              h_im[4][4];
 
+  // DRIFT AND FADE
+  // From sample drift_from of the burst on, the taps turn from h towards h_end, reaching
+  // h cos(drift_rad) + h_end sin(drift_rad) at the last sample, or after drift_len samples.
+  // With an independent draw for h_end the mean power stays the same.
+  real              h_end_re[4][4];
+  real              h_end_im[4][4];
+  int               drift_from = -1;  // -1 for fixed taps
+  real              drift_rad  = 0.0;
+  int               drift_len  = 0;   // samples of the turn, 0 for the rest of the burst
+  int               fade_tone  = -1;  // tones fade_tone and N - fade_tone sent fade_db down
+  real              fade_db    = 0.0;
+
   // TRANSMITTED CONTENT
   int               bits[][];         // [data symbol][bit] in stream order
   real              tx_re[];
@@ -275,6 +287,37 @@ class fgr_burst;
     p.n_sym   = 12'(n_sym);
     p.tag     = 16'(tag);
     return p;
+  endfunction
+
+  // Taps at sample i of the burst.
+  function void taps_at(int i, output real tap_re[4][4], output real tap_im[4][4]);
+    real turn, weight_h, weight_end;
+    turn = 0.0;
+    if (drift_from >= 0 && i > drift_from)
+      turn = drift_rad * real'(i - drift_from) / real'(length() - 1 - drift_from);
+    if (drift_from >= 0 && drift_len > 0)
+      turn = i <= drift_from ? 0.0 :
+             (i >= drift_from + drift_len ? drift_rad : drift_rad * real'(i - drift_from) / drift_len);
+    weight_h   = $cos(turn);
+    weight_end = $sin(turn);
+    for (int c = 0; c < 4; c++)
+      for (int t = 0; t < 4; t++) begin
+        tap_re[c][t] = h_re[c][t] * weight_h + (drift_from >= 0 ? h_end_re[c][t] * weight_end : 0.0);
+        tap_im[c][t] = h_im[c][t] * weight_h + (drift_from >= 0 ? h_end_im[c][t] * weight_end : 0.0);
+      end
+  endfunction
+
+  // Response of chain c's first taps on tone k, power relative to a unit-energy channel.
+  function real tone_power(int c, int k);
+    real re, im, angle;
+    re = 0.0;
+    im = 0.0;
+    for (int t = 0; t < 4; t++) begin
+      angle = -2.0 * fgr_math::PI * k * t / cfg.n();
+      re += h_re[c][t] * $cos(angle) - h_im[c][t] * $sin(angle);
+      im += h_re[c][t] * $sin(angle) + h_im[c][t] * $cos(angle);
+    end
+    return re * re + im * im;
   endfunction
 
   // Rayleigh four-tap channel with an exponential profile, unit average power.

@@ -97,6 +97,40 @@ class fgr_scene;
     end
   endfunction
 
+  // As add_burst, with the taps of each sample from the burst's drift.
+  function void add_drifting_burst(fgr_burst b, fgr_rng rng);
+    int  len;
+    real ph, cr, ci, xr, xi, nstd;
+    real tap_re[4][4];
+    real tap_im[4][4];
+    len  = (b.cut < 0) ? b.tx_re.size() : b.cut;
+    nstd = b.rms * $pow(10.0, -b.snr_db / 20.0) / $sqrt(2.0);
+    for (int i = 0; i < len; i++) begin
+      int n;
+      n = b.start + i;
+      if (n >= length) break;
+      b.taps_at(i, tap_re, tap_im);
+      ph = 2.0 * fgr_math::PI * b.cfo_hz * n / FS;
+      cr = $cos(ph);
+      ci = $sin(ph);
+      for (int c = 0; c < 4; c++) begin
+        xr = 0.0;
+        xi = 0.0;
+        for (int t = 0; t < 4; t++) begin
+          if (i - t < 0) continue;
+          xr += b.tx_re[i-t] * tap_re[c][t] - b.tx_im[i-t] * tap_im[c][t];
+          xi += b.tx_re[i-t] * tap_im[c][t] + b.tx_im[i-t] * tap_re[c][t];
+        end
+        sig_re[c][n] += b.rms * (xr * cr - xi * ci);
+        sig_im[c][n] += b.rms * (xr * ci + xi * cr);
+        if (b.snr_db < 200.0) begin
+          sig_re[c][n] += nstd * rng.gauss();
+          sig_im[c][n] += nstd * rng.gauss();
+        end
+      end
+    end
+  endfunction
+
   // A gain step on one chain from sample n on.
   function void gain_step(int c, int n, int code);
     for (int i = n; i < length; i++) agc[c][i] = code;

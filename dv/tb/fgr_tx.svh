@@ -44,11 +44,22 @@ class fgr_tx;
     im = (mod == fgr_pkg::MOD_BPSK) ? 0.0 : axis_level(bits, first + b, b) * norm(mod);
   endfunction
 
+  // Both tones of the faded pair, fade_db down.
+  static function void fade(fgr_burst b, ref real spec_re[], ref real spec_im[]);
+    real gain;
+    gain = $pow(10.0, -b.fade_db / 20.0);
+    spec_re[b.fade_tone] *= gain;
+    spec_im[b.fade_tone] *= gain;
+    spec_re[b.cfg.n() - b.fade_tone] *= gain;
+    spec_im[b.cfg.n() - b.fade_tone] *= gain;
+  endfunction
+
   // One OFDM symbol from its spectrum, prefix first.
   static function void symbol(fgr_burst b, ref real spec_re[], ref real spec_im[], input real scale);
     int nn, cp, base;
     nn = b.cfg.n();
     cp = b.cfg.cp;
+    if (b.fade_tone >= 0) fade(b, spec_re, spec_im);
     fgr_math::fft(spec_re, spec_im, nn, 1);
     base = b.tx_re.size();
     b.tx_re = new[base + nn + cp](b.tx_re);
