@@ -21,6 +21,18 @@ class fgr_be_eq;
   longint  scale0[$];
   longint  scale1[$];
 
+  // IMAGE ROTATION AND LMS
+  bit      image_on;
+  longint  psi;                // NCO phase units, a turn is 2^24
+  int      lms_step;           // S, 0 for no update
+  int      lms_leak;           // L, 0 for no leakage
+  longint  bound_hits;         // components that the update limited to the bound
+  longint  updates;            // words written by the update
+
+  static int quarter[33] = '{0, 6, 13, 19, 25, 31, 37, 43, 49, 55, 60, 66, 71, 76, 81, 86, 91,
+                             95, 99, 103, 106, 110, 113, 116, 118, 121, 122, 124, 126, 127,
+                             127, 128, 128};
+
   function new();
   endfunction
 
@@ -58,6 +70,13 @@ class fgr_be_eq;
     shift.delete();
     scale0.delete();
     scale1.delete();
+    image_on = 1'b0;
+    psi = 0;
+    foreach (est.coef[e])
+      for (int c = 0; c < 4; c++)
+        if (est.chain_en[c] && (est.coef[e][c].a12.re != 0 || est.coef[e][c].a12.im != 0 ||
+                                est.coef[e][c].a21.re != 0 || est.coef[e][c].a21.im != 0))
+          image_on = 1'b1;
 
     // noise reciprocal
     for (int c = 0; c < 4; c++) begin
@@ -167,6 +186,48 @@ class fgr_be_eq;
     return out > 65535 ? 65535 : out;
   endfunction
 
+  // TABLE ROTATION
+  // cosine and sine of 7-bit index j, 128 = 1.0
+  static function void cos_sin(int j, output longint cosine, output longint sine);
+    int r = j % 32;
+    case ((j / 32) % 4)
+      0: begin cosine = quarter[32-r];  sine = quarter[r];     end
+      1: begin cosine = -quarter[r];    sine = quarter[32-r];  end
+      2: begin cosine = -quarter[32-r]; sine = -quarter[r];    end
+      default: begin cosine = quarter[r]; sine = -quarter[32-r]; end
+    endcase
+  endfunction
+
+  static function cplx_t rot(cplx_t v, int j);
+    cplx_t  out;
+    longint cosine;
+    longint sine;
+    cos_sin(((j % 128) + 128) % 128, cosine, sine);
+    out.re = fgr_be_util::rnd(v.re * cosine - v.im * sine, 7);
+    out.im = fgr_be_util::rnd(v.re * sine + v.im * cosine, 7);
+    return out;
+  endfunction
+
+  static function cplx_t sat_cplx(cplx_t v, int width);
+    cplx_t out;
+    out.re = fgr_be_util::sat(v.re, width);
+    out.im = fgr_be_util::sat(v.im, width);
+    return out;
+  endfunction
+
+  function int psi_index();
+    return int'(((psi + 65536) >> 17) % 128);
+  endfunction
+
+  // psi at the go of a data symbol, and its value for the next one
+  function void start_symbol(int index);
+    if (index == 0) psi = 0;
+  endfunction
+
+  function void end_symbol(longint inc, int symbol_len);
+    psi = (psi - 2 * inc * longint'(symbol_len)) & longint'(24'hFFFFFF);
+  endfunction
+
   // DATA PASS
   // combined outputs of one entry
   function void combine(int e, const ref longint b0_re[4], const ref longint b0_im[4],
@@ -175,19 +236,77 @@ class fgr_be_eq;
     cplx_t acc0 = '{0, 0};
     cplx_t acc1 = '{0, 0};
     int sh = shift[e];
+    int j_psi = psi_index();
     for (int c = 0; c < 4; c++) begin
       cplx_t b0;
       cplx_t b1c;
+      cplx_t w12s;
+      cplx_t w21s;
       if (!chain_en[c]) continue;
       b0 = '{b0_re[c], b0_im[c]};
       b1c = '{b1_re[c], -b1_im[c]};
-      acc0 = cadd(acc0, cadd(cmul(weight[e][c].w11, b0), cmul(weight[e][c].w12, b1c)));
-      acc1 = cadd(acc1, cadd(cmul(weight[e][c].w21, b0), cmul(weight[e][c].w22, b1c)));
+      w12s = sat_cplx(rot(weight[e][c].w12, j_psi), 16);
+      w21s = sat_cplx(rot(weight[e][c].w21, (128 - j_psi) % 128), 16);
+      acc0 = cadd(acc0, cadd(cmul(weight[e][c].w11, b0), cmul(w12s, b1c)));
+      acc1 = cadd(acc1, cadd(cmul(w21s, b0), cmul(weight[e][c].w22, b1c)));
     end
     x_lo.re = fgr_be_util::sat(fgr_be_util::rnd(acc0.re, sh), 16);
     x_lo.im = fgr_be_util::sat(fgr_be_util::rnd(acc0.im, sh), 16);
     x_hi.re = fgr_be_util::sat(fgr_be_util::rnd(acc1.re, sh), 16);
     x_hi.im = fgr_be_est::neg(fgr_be_util::sat(fgr_be_util::rnd(acc1.im, sh), 16));
+  endfunction
+
+  // LMS UPDATE OF ONE ENTRY
+  // g0, g1, g0i, g1i are the errors in the combiner's frame, zero for unused tones.
+  function void update_entry(int e, const ref longint b0_re[4], const ref longint b0_im[4],
+                             const ref longint b1_re[4], const ref longint b1_im[4],
+                             cplx_t g0, cplx_t g1, cplx_t g0i, cplx_t g1i);
+    int     m = 0;
+    int     k;
+    int     t;
+    if (lms_step == 0) return;
+
+    // observation size over the chains
+    for (int c = 0; c < 4; c++) begin
+      if (!chain_en[c]) continue;
+      if (fgr_be_lib::bitlen(b0_re[c]) > m) m = fgr_be_lib::bitlen(b0_re[c]);
+      if (fgr_be_lib::bitlen(b0_im[c]) > m) m = fgr_be_lib::bitlen(b0_im[c]);
+      if (fgr_be_lib::bitlen(b1_re[c]) > m) m = fgr_be_lib::bitlen(b1_re[c]);
+      if (fgr_be_lib::bitlen(b1_im[c]) > m) m = fgr_be_lib::bitlen(b1_im[c]);
+    end
+    k = m > 7 ? m - 7 : 0;
+    t = lms_step + 2 * m - k - shift[e] - 5;
+
+    for (int c = 0; c < 4; c++) begin
+      cplx_t v0;
+      cplx_t v1;
+      cplx_t step[4];
+      cplx_t word[4];
+      if (!chain_en[c]) continue;
+      v0 = '{b0_re[c] >>> k, b0_im[c] >>> k};
+      v1 = '{b1_re[c] >>> k, b1_im[c] >>> k};
+      step[0] = cmul(g0, cconj(v0));
+      step[1] = cmul(g0i, v1);
+      step[2] = cmul(g1i, cconj(v0));
+      step[3] = cmul(g1, v1);
+      word = '{weight[e][c].w11, weight[e][c].w12, weight[e][c].w21, weight[e][c].w22};
+      for (int i = 0; i < 4; i++) begin
+        word[i].re = lms_component(word[i].re, step[i].re, t);
+        word[i].im = lms_component(word[i].im, step[i].im, t);
+      end
+      weight[e][c] = '{word[0], word[1], word[2], word[3]};
+      updates++;
+    end
+  endfunction
+
+  function longint lms_component(longint value, longint product, int t);
+    longint w;
+    longint next;
+    w = t > 0 ? fgr_be_util::sat(fgr_be_util::rnd(product, t), 18)
+              : fgr_be_util::sat(product <<< (-t), 18);
+    next = lms_leak > 0 ? value - fgr_be_util::rnd(value, lms_step + lms_leak) + w : value + w;
+    if (next > 32767 || next < -32767) bound_hits++;
+    return next > 32767 ? 32767 : (next < -32767 ? -32767 : next);
   endfunction
 
   // data tone at the training exponent

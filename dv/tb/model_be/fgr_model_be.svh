@@ -61,6 +61,10 @@ class fgr_model_be;
     est.start(tmap, log2n, int'(plan.n_train), cfg.chain_mask, build_chains);
     pilot.start(tmap, log2n);
     demap.start();
+    eq.lms_step = int'(cfg.lms_mu);
+    eq.lms_leak = int'(cfg.lms_leak);
+    eq.bound_hits = 0;
+    eq.updates = 0;
     drops_pending = 0;
     solved = 1'b0;
     fft_sat_events = 0;
@@ -111,17 +115,15 @@ class fgr_model_be;
       return;
     end
     if (tag.drop || !solved) return;
-    data_pass(tag, yre, yim, exponent);
+    data_pass(tag, yre, yim, exponent, fgr_be_util::sign_extend(longint'(nco_inc), fgr_pkg::NCO_W));
   endfunction
 
-  // both outputs of one entry
-  function void entry_outputs(int e, const ref int yre[4][512], const ref int yim[4][512],
-                              const ref int exponent[4], output cplx_t x_lo, output cplx_t x_hi);
+  // aligned observations of one entry
+  function void entry_observations(int e, const ref int yre[4][512], const ref int yim[4][512],
+                                   const ref int exponent[4], output longint b0_re[4],
+                                   output longint b0_im[4], output longint b1_re[4],
+                                   output longint b1_im[4]);
     fgr_pkg::fgr_sched_t item = sched.entry[e];
-    longint b0_re[4];
-    longint b0_im[4];
-    longint b1_re[4];
-    longint b1_im[4];
     int k = int'(item.k);
     for (int c = 0; c < 4; c++) begin
       b0_re[c] = 0;
@@ -136,18 +138,85 @@ class fgr_model_be;
         b1_im[c] = eq.align(longint'(yim[c][n-k]), c, exponent[c]);
       end
     end
+  endfunction
+
+  // both outputs of one entry
+  function void entry_outputs(int e, const ref int yre[4][512], const ref int yim[4][512],
+                              const ref int exponent[4], output cplx_t x_lo, output cplx_t x_hi);
+    longint b0_re[4];
+    longint b0_im[4];
+    longint b1_re[4];
+    longint b1_im[4];
+    entry_observations(e, yre, yim, exponent, b0_re, b0_im, b1_re, b1_im);
     eq.combine(e, b0_re, b0_im, b1_re, b1_im, x_lo, x_hi);
   endfunction
 
+  // output of tone rotated by the pilot phase and slope, and its index into the table
+  function cplx_t rotated(int tone, cplx_t x, longint phase, longint slope, output int index);
+    int       ks = tone <= n / 2 ? tone : tone - n;
+    longint   turn = phase + ((slope * longint'(ks)) >>> 4);
+    int       theta = int'((-turn) & longint'(16'hFFFF));
+    longint   xr;
+    longint   xi;
+    cplx_t    out;
+    fgr_be_lib::rotate(x.re, x.im, theta, xr, xi);
+    out.re = fgr_be_util::sat(xr, 16);
+    out.im = fgr_be_util::sat(xi, 16);
+    index = int'((((turn & longint'(16'hFFFF)) + 256) >> 9) % 128);
+    return out;
+  endfunction
+
+  // LMS error of one used tone in the combiner's frame, and its image-frame copy
+  function void tone_error(fgr_pkg::fgr_tone_e kind, int tone, cplx_t x, longint phase,
+                           longint slope, output cplx_t g, output cplx_t g_image);
+    cplx_t   y;
+    cplx_t   decided;
+    cplx_t   q;
+    int      index;
+    g = '{0, 0};
+    g_image = '{0, 0};
+    if (kind == fgr_pkg::TONE_NULL) return;
+    y = rotated(tone, x, phase, slope, index);
+    if (kind == fgr_pkg::TONE_PILOT) begin
+      int pre;
+      int pim;
+      fgr_be_util::uv_to_cplx(pilot.tmap[tone].pilot, pre, pim);
+      decided = '{8192 * longint'(pre), 8192 * longint'(pim)};
+    end else begin
+      decided = hard_decision(y);
+    end
+    q.re = fgr_be_util::sat(fgr_be_util::rnd(decided.re - y.re, 5), 8);
+    q.im = fgr_be_util::sat(fgr_be_util::rnd(decided.im - y.im, 5), 8);
+    g = fgr_be_eq::rot(q, index);
+    if (eq.image_on) g_image = fgr_be_eq::rot(q, index - eq.psi_index());
+  endfunction
+
+  function cplx_t hard_decision(cplx_t y);
+    int      bits = fgr_be_util::axis_bit_count(burst_plan.mod);
+    longint  metric_i[$];
+    longint  metric_q[$];
+    cplx_t   out = '{0, 0};
+    fgr_be_demap::metrics(burst_plan.mod, bits, y.re, metric_i);
+    out.re = fgr_be_demap::slice(burst_plan.mod, metric_i);
+    if (burst_plan.mod != fgr_pkg::MOD_BPSK) begin
+      fgr_be_demap::metrics(burst_plan.mod, bits, y.im, metric_q);
+      out.im = fgr_be_demap::slice(burst_plan.mod, metric_q);
+    end
+    return out;
+  endfunction
+
   function void data_pass(fgr_pkg::fgr_tag_t tag, const ref int yre[4][512],
-                          const ref int yim[4][512], const ref int exponent[4]);
+                          const ref int yim[4][512], const ref int exponent[4], input longint nco_inc);
     cplx_t   data_x[$];
     int      data_tone_index[$];
     longint  data_scale[$];
+    cplx_t   out_lo[$];
+    cplx_t   out_hi[$];
     longint  phase;
     longint  slope;
 
     // ONE WALK OVER THE SCHEDULE
+    eq.start_symbol(int'(tag.idx));
     pilot.start_symbol();
     foreach (sched.entry[e]) begin
       fgr_pkg::fgr_sched_t item = sched.entry[e];
@@ -155,6 +224,8 @@ class fgr_model_be;
       cplx_t x_lo;
       cplx_t x_hi;
       entry_outputs(e, yre, yim, exponent, x_lo, x_hi);
+      out_lo.push_back(x_lo);
+      out_hi.push_back(x_hi);
       if (item.kind_lo == fgr_pkg::TONE_PILOT) pilot.add(int'(item.k), x_lo);
       if (item.kind_lo == fgr_pkg::TONE_DATA) begin
         data_x.push_back(x_lo);
@@ -174,25 +245,43 @@ class fgr_model_be;
     foreach (data_x[j])
       data_tone(tag, data_tone_index[j], data_x[j], data_scale[j], phase, slope,
                 j == data_x.size() - 1);
+
+    // LMS UPDATE FROM THE SECOND DATA SYMBOL ON
+    if (tag.idx != 0 && eq.lms_step != 0) begin
+      foreach (sched.entry[e]) begin
+        fgr_pkg::fgr_sched_t item = sched.entry[e];
+        int      k = int'(item.k);
+        longint  b0_re[4];
+        longint  b0_im[4];
+        longint  b1_re[4];
+        longint  b1_im[4];
+        cplx_t   g0;
+        cplx_t   g0i;
+        cplx_t   g1 = '{0, 0};
+        cplx_t   g1i = '{0, 0};
+        entry_observations(e, yre, yim, exponent, b0_re, b0_im, b1_re, b1_im);
+        tone_error(item.kind_lo, k, out_lo[e], phase, slope, g0, g0i);
+        if (item.kind == fgr_pkg::ENT_PAIR) begin
+          tone_error(item.kind_hi, n - k, out_hi[e], phase, slope, g1, g1i);
+          g1 = fgr_be_eq::cconj(g1);
+          g1i = fgr_be_eq::cconj(g1i);
+        end
+        eq.update_entry(e, b0_re, b0_im, b1_re, b1_im, g0, g1, g0i, g1i);
+      end
+    end
+    eq.end_symbol(nco_inc, n + int'(active_cfg.cp));
   endfunction
 
   // rotation, demapping and beat of one data tone
   function void data_tone(fgr_pkg::fgr_tag_t tag, int tone, cplx_t x, longint scale,
                           longint phase, longint slope, bit last);
     fgr_pkg::fgr_llr_t beat;
-    int       ks = tone <= n / 2 ? tone : tone - n;
-    longint   turn = -(phase + ((slope * longint'(ks)) >>> 4));
-    int       theta = int'(turn & longint'(16'hFFFF));
-    longint   xr;
-    longint   xi;
-    cplx_t    rotated;
+    int       index;
+    cplx_t    y = rotated(tone, x, phase, slope, index);
     int       llr[8];
-    fgr_be_lib::rotate(x.re, x.im, theta, xr, xi);
-    rotated.re = fgr_be_util::sat(xr, 16);
-    rotated.im = fgr_be_util::sat(xi, 16);
-    eq_tone_q.push_back(rotated);
+    eq_tone_q.push_back(y);
     eq_scale_q.push_back(scale);
-    demap.tone(burst_plan.mod, rotated, scale, llr);
+    demap.tone(burst_plan.mod, y, scale, llr);
     beat = '0;
     beat.tag = tag;
     beat.tone = tone[fgr_pkg::TONE_W-1:0];
