@@ -248,6 +248,14 @@ class fgr_env;
       "false_detect":   test_false_detect();
       "evm_float":      test_evm_float();
       "corrector_runin": test_corrector_runin();
+      "mirror_pilot":   test_mirror(1);
+      "mirror_null":    test_mirror(0);
+      "pilots_many":    test_pilots_many();
+      "noise_minmap":   test_noise_minmap();
+      "fade_pair":      test_fade_pair();
+      "iq_cfo":         test_iq_cfo();
+      "lms_drift":      test_lms_drift();
+      "lms_bound":      test_lms_bound();
       default:          fail("unknown test");
     endcase
     finish();
@@ -734,4 +742,5 @@ class fgr_env;
 
   `include "dv/tb/fgr_env_ctl.svh"
   `include "dv/tb/fgr_env_meas.svh"
+  `include "dv/tb/fgr_env_be.svh"
 endclass
