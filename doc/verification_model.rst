@@ -13,8 +13,11 @@ chain, training windows feed the estimator, and the solve runs when the last
 training window has arrived. Each data window is then walked once over the
 schedule. Pilot outputs go to the pilot fit as they are made, and the data
 outputs are held until the symbol's phase and slope are known, so the beats
-leave in schedule order with the data tones of the pilot entries first. Nothing in the model depends on clock timing, so the
-scoreboard compares beat contents and order, never cycles.
+leave in schedule order with the data tones of the pilot entries first. From
+data symbol 1 on, the LMS update of the symbol is applied to W once its beats are
+out and before the next data window, which is the order the equalizer section
+gives. Nothing in the model depends on clock timing, so the scoreboard compares
+beat contents and order, never cycles.
 
 Interface
 ---------
@@ -26,10 +29,13 @@ method                                    use
 ``start_burst(cfg, tmap, plan)``          active bank and the burst plan, clears all state
 ``push_window(win, re, im, tph, inc)``    one window as the rings hold it, for every enabled
                                           chain, with the training residual phase (angle
-                                          units) and the NCO increment at that window
+                                          units) and the NCO increment at that window, which
+                                          sets the image switch after the last training
+                                          window and the image rotation of each data window
 ``drop_symbol()``                         the next data window is dropped by ctl
 ``llr_q``                                 expected beats in stream order, tag exponents filled
-``finish_burst(evm, noise, ratio)``       DONE-record fields at the end of the burst
+``finish_burst(evm, noise, ratio)``       DONE-record fields at the end of the burst, the
+                                          noise being the whole-burst estimate
 ``fft_sat_events``                        saturation events of the burst's FFTs, as counted
                                           on fft's ``o_sat``
 ``eq_tone_q``, ``eq_scale_q``             equalized data tones and their scales, for figures
@@ -49,15 +55,18 @@ class               work                                      written from
 ``fgr_be_fft``      radix-2² SDF stages, twiddle ROM, lead,   Datapath, FFT
                     output shift and exponent
 ``fgr_be_est``      rotation by the residual phase, even and  Datapath, Estimation
-                    odd accumulators, LS read-out, A terms,
-                    noise, image switch, residual ratio
+                    odd accumulators, LS read-out, pair
+                    moments, smoothed image ratio, A terms,
+                    training and whole-burst noise, image
+                    switch, residual ratio
 ``fgr_be_eq``       noise reciprocal, Gram matrix, inverse,   Datapath, Equalizer
                     combiner weights, shift, scales, data
-                    combiner and exponent alignment
+                    combiner and exponent alignment, image
+                    rotation of W12 and W21, LMS update
 ``fgr_be_pilot``    pilot observation z, common phase and     Datapath, Pilot
                     slope per data symbol
 ``fgr_be_demap``    max-log LLRs, scaling, 6-bit saturation,  Datapath, Demapper, and
-                    Gray mapping, EVM                         Interface, Data
+                    Gray mapping, hard decision, EVM          Interface, Data
 ``fgr_be_lib``      CORDIC rotation and vectoring, divider    Datapath, Library modules
 ``fgr_be_dump``     writer of the burst dump for the          this document
                     floating-point receivers
@@ -243,8 +252,16 @@ The model follows the reading given here.
 - The butterfly of the FFT section outputs "their difference" of the stored
   sample and the input. The model takes stored minus input, as in the usual
   decimation-in-frequency stage.
-- Smoothing of the image ratio, the image rotation between symbols, the LMS and
-  the MMSE bias removal are not in the sections yet, so they are not in the model.
+- The rotation of the image between training symbols in est's LS weights and the
+  MMSE bias removal are not built, so the model has neither.
+- The equalizer takes the NCO increment for the image rotation in the clock of a
+  data symbol's go. The model takes the increment that its own NCO holds at the
+  sample time at which it admits the window. The two differ only when a pilot
+  correction or a fine-CFO commit lands between those times.
+- est takes the null tones of every data window that sync hands over into the
+  whole-burst noise, also of a window that ctl then drops at the equalizer, and
+  the model does the same. The record compares noise only for DONE, which has no
+  dropped window.
 - The EVM field is the mean error power in u0.16. At -35 dB one LSB is 0.2 dB
   and at -40 dB it is 0.7 dB, which uses much of the requirement's 1.0 dB margin
   against the reference at the high end of the SNR range.
