@@ -27,10 +27,13 @@ class fgr_be_est;
   int                  exp_max[4];
   longint              noise_sum[4];
   int                  noise_count[4];
+  longint              burst_sum[4];      // whole-burst noise, training and data nulls
+  longint              burst_count[4];
 
   // results
   bit                  img_off;
   int                  noise[4];
+  int                  burst_noise[4];
   int                  texp[4];
   amat_t               coef[$][4];     // per schedule entry and chain
   longint              ratio_re[4];
@@ -65,6 +68,9 @@ class fgr_be_est;
       noise_sum[c] = 0;
       noise_count[c] = 0;
       noise[c] = 0;
+      burst_sum[c] = 0;
+      burst_count[c] = 0;
+      burst_noise[c] = 0;
       texp[c] = 0;
       ratio_re[c] = 0;
       ratio_im[c] = 0;
@@ -141,9 +147,42 @@ class fgr_be_est;
       // noise from null tones, before the rotation
       if (tmap[m].kind == fgr_pkg::TONE_NULL) begin
         power = longint'(yre[m]) * yre[m] + longint'(yim[m]) * yim[m];
-        noise_sum[chain] += offset >= 0 ? power <<< (2 * offset) : power >>> (-2 * offset);
+        power = offset >= 0 ? power <<< (2 * offset) : power >>> (-2 * offset);
+        noise_sum[chain] += power;
         noise_count[chain]++;
+        burst_sum[chain] += power;
+        burst_count[chain]++;
       end
+    end
+  endfunction
+
+  // null tones of one data window of one chain, for the whole-burst noise
+  function void add_data_noise(int chain, input int yre[512], input int yim[512], int exponent);
+    int offset;
+    if (!chain_en[chain]) return;
+    offset = clamp(exponent - exp0[chain], -15, 3);
+    for (int m = 0; m < n; m++) begin
+      longint power;
+      if (tmap[m].kind != fgr_pkg::TONE_NULL) continue;
+      power = longint'(yre[m]) * yre[m] + longint'(yim[m]) * yim[m];
+      burst_sum[chain] += offset >= 0 ? power <<< (2 * offset) : power >>> (-2 * offset);
+      burst_count[chain]++;
+    end
+  endfunction
+
+  // whole-burst noise after the last data symbol
+  function void finish_burst_noise();
+    for (int c = 0; c < 4; c++) begin
+      int      sh;
+      longint  num;
+      longint  value;
+      burst_noise[c] = 1;
+      if (!chain_en[c]) continue;
+      sh = clamp(texp[c] - exp0[c], 0, 15);
+      num = burst_sum[c] >> (4 + 2 * sh);
+      if (num > (longint'(1) <<< 49) - 1) num = (longint'(1) <<< 49) - 1;
+      value = fgr_be_lib::div(num, (burst_count[c] > 0 ? burst_count[c] : 1) <<< 15, 15, 17);
+      burst_noise[c] = int'(value < 1 ? 1 : value);
     end
   endfunction
 

@@ -110,6 +110,11 @@ class fgr_model_be;
     end
 
     // DATA
+    // est takes the null tones of every data window that sync does not mark as dropped,
+    // also of a window that ctl drops at the equalizer
+    if (!tag.drop && solved)
+      for (int c = 0; c < 4; c++)
+        if (chain_en[c]) est.add_data_noise(c, yre[c], yim[c], exponent[c]);
     if (drops_pending > 0) begin
       drops_pending--;
       return;
@@ -293,7 +298,10 @@ class fgr_model_be;
   // BURST END
   function void finish_burst(output logic [15:0] evm, output logic [15:0] noise[4],
                              output fgr_pkg::fgr_cplx_t ratio[4]);
+    // The record takes the training noise, which ctl latches at o_noise_vld. The
+    // whole-burst noise of est's o_bnoise is formed as well but has no path to the record.
     evm = demap.evm();
+    est.finish_burst_noise();
     for (int c = 0; c < 4; c++) begin
       bit live = chain_en[c] && solved;
       noise[c] = live ? 16'(est.noise[c]) : 16'd0;
