@@ -243,6 +243,24 @@
     end
   endfunction
 
+  // Four-tap channel per chain with a direct path of random phase holding 10/11 of the power
+  // and Rayleigh taps of exponential profile holding the rest, so no tone fades deeply.
+  function void be_rician(output real tap_re[4][4], output real tap_im[4][4]);
+    fgr_burst scatter;
+    scatter = new(cfg);
+    scatter.rayleigh(rng);
+    for (int c = 0; c < 4; c++) begin
+      real turn;
+      turn = 2.0 * fgr_math::PI * rng.uniform();
+      for (int t = 0; t < 4; t++) begin
+        tap_re[c][t] = scatter.h_re[c][t] * $sqrt(1.0 / 11.0);
+        tap_im[c][t] = scatter.h_im[c][t] * $sqrt(1.0 / 11.0);
+      end
+      tap_re[c][0] += $sqrt(10.0 / 11.0) * $cos(turn);
+      tap_im[c][0] += $sqrt(10.0 / 11.0) * $sin(turn);
+    end
+  endfunction
+
   // TWO BANKS
   // The first bank and its bursts, then the second bank committed behind them, as in
   // test_mask_swap. The model swaps the banks in the gap between the bursts.
@@ -328,9 +346,9 @@
   endtask
 
   // MANY PILOT ENTRIES
-  // N = 2^FFT_LOG2_MAX with a pilot every sixth tone below N/2 and every ninth above, each
-  // with a data mirror, so that far more than 20 schedule entries hold a pilot and each also
-  // holds a data tone.
+  // N = 2^FFT_LOG2_MAX with a pilot on every third tone below N/2 (from 1) and every seventh
+  // above (from N-3), most of them with a data mirror, so that more than 20 schedule entries
+  // hold a pilot and most of them also a data tone.
   task test_pilots_many();
     int start, entries, nn, edge_k;
     cfg = new_cfg(fft_log2_max, 16, all_chains());
@@ -338,8 +356,8 @@
     edge_k = (nn * 26) / 64;
     for (int k = 0; k < 512; k++) cfg.kind[k] = fgr_pkg::TONE_NULL;
     for (int f = 1; f <= edge_k; f++) begin
-      cfg.kind[f]      = (f % 6 == 3) ? fgr_pkg::TONE_PILOT : fgr_pkg::TONE_DATA;
-      cfg.kind[nn - f] = (f % 9 == 4) ? fgr_pkg::TONE_PILOT : fgr_pkg::TONE_DATA;
+      cfg.kind[f]      = (f % 3 == 1) ? fgr_pkg::TONE_PILOT : fgr_pkg::TONE_DATA;
+      cfg.kind[nn - f] = (f % 7 == 3) ? fgr_pkg::TONE_PILOT : fgr_pkg::TONE_DATA;
       cfg.pilot[f]      = fgr_pkg::fgr_uv_e'(rng.range(0, 3));
       cfg.pilot[nn - f] = fgr_pkg::fgr_uv_e'(rng.range(0, 3));
     end
@@ -368,8 +386,9 @@
   // Null only at DC, N/2 and two tones whose mirrors carry data (MIN_NULL_TONES), every other
   // tone used. After 24,576 samples of OFDM, so that the image of the two nulls' data mirrors
   // is down to the corrector's rejection, two 16-QAM bursts of 30 data symbols at 20 and
-  // 30 dB on a flat channel with no DC offset. Noise is checked against the model, and the
-  // noise field of the 20 dB burst must lie above that of the 30 dB burst. Their ratio is
+  // 30 dB on a flat channel with no DC offset. The record's noise (ctl latches est's training
+  // noise) is checked against the model, and the noise field of the 20 dB burst must lie
+  // above that of the 30 dB burst. The model's whole-burst noise is printed beside it. Their ratio is
   // printed next to the ratio of the known noise powers. It falls short at 30 dB, because
   // the DC null also holds the ripple of fe's DC tracker.
   task test_noise_minmap();
@@ -429,6 +448,8 @@
         fail($sformatf("chain %0d noise field at a limit", c));
         continue;
       end
+      $display("MEASURE noise_minmap_burst_c%0d %0d and %0d (model's whole-burst noise, not in the record)",
+               c, model.all[0].be.est.burst_noise[c], model.all[1].be.est.burst_noise[c]);
       field_db = fgr_math::db10(real'(sb.got_q[0].noise[c]) / real'(sb.got_q[1].noise[c]));
       $display("MEASURE noise_minmap_ratio_c%0d %0.2f dB (noise powers %0.2f dB apart)", c, field_db,
                true_db);
@@ -616,19 +637,46 @@
     end
   endtask
 
+  // Channel power on tone k at sample i of the burst, summed over the enabled chains and
+  // divided by their number.
+  function void be_combined_power(fgr_burst b, int k, int i, output real power);
+    real tap_re[4][4];
+    real tap_im[4][4];
+    int  count;
+    b.taps_at(i, tap_re, tap_im);
+    power = 0.0;
+    count = 0;
+    for (int c = 0; c < num_chains; c++) begin
+      real re, im;
+      if (!b.cfg.chain_mask[c]) continue;
+      re = 0.0;
+      im = 0.0;
+      for (int t = 0; t < 4; t++) begin
+        real angle;
+        angle = -2.0 * fgr_math::PI * k * t / b.cfg.n();
+        re += tap_re[c][t] * $cos(angle) - tap_im[c][t] * $sin(angle);
+        im += tap_re[c][t] * $sin(angle) + tap_im[c][t] * $cos(angle);
+      end
+      power += re * re + im * im;
+      count++;
+    end
+    power = power / count;
+  endfunction
+
   // LMS UNDER A DRIFTING CHANNEL
   // After 24,576 samples of OFDM for the corrector's run-in, two 16-QAM bursts of
   // +lms_symbols (200 by default) data symbols at N = 64, 20 kHz and 25 dB on
-  // a four-tap Rayleigh draw whose taps turn by +drift_rad (0.3 by default) towards a second
-  // draw from the first data symbol to the end. The first bank has the default lms_mu, the
+  // a four-tap draw with a 10 dB direct path (be_rician) whose taps turn by +drift_rad (0.3
+  // by default) towards a second such draw from the first data symbol to the end. The first bank has the default lms_mu, the
   // second lms_mu = 0 (LMS off), and the second burst has the first one's bits, taps and
   // burst noise. With LMS on, the EVM of the last 20 symbols must be within 1 dB of the
   // first 20. With LMS off, the last 20 symbols must be at least 3 dB worse than with it.
+  // The EVM leaves out tones in a deep fade at either end of the drift.
   task test_lms_drift();
     fgr_tb_cfg off_bank;
     fgr_burst  tracked, fixed;
     bit        all_data[512];
-    int        symbols, last;
+    int        symbols, last, kept;
     real       drift, evm_first, evm_last, evm_off_first, evm_off_last;
     if (!$value$plusargs("lms_symbols=%d", symbols)) symbols = 200;
     if (!$value$plusargs("drift_rad=%f", drift)) drift = 0.3;
@@ -638,14 +686,8 @@
     tracked = new_burst(cfg, fgr_pkg::MOD_QAM16, symbols, 2000 + 24576 + 600);
     tracked.snr_db = 25.0;
     tracked.cfo_hz = 20.0e3;
-    tracked.rayleigh(rng);
-    begin
-      fgr_burst other;
-      other = new(cfg);
-      other.rayleigh(rng);
-      tracked.h_end_re = other.h_re;
-      tracked.h_end_im = other.h_im;
-    end
+    be_rician(tracked.h_re, tracked.h_im);
+    be_rician(tracked.h_end_re, tracked.h_end_im);
     tracked.drift_from = 16 * cfg.stf_reps + tracked.n_train * tracked.sym_len();
     tracked.drift_rad  = drift;
     fixed = be_twin(tracked, off_bank, tracked.start + tracked.length() + 3000);
@@ -666,7 +708,21 @@
     foreach (desc[i]) require(i, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
     if (sb.got_q.size() < 2) return;
 
+    // TONES WITHOUT A DEEP FADE
+    // A tone whose combined channel power is 6 dB or more below the mean at the start or at
+    // the end of the drift is left out, because its error is noise enhancement and not
+    // tracking (fade_pair covers a faded pair).
     be_all_data(cfg, all_data);
+    kept = 0;
+    for (int k = 0; k < cfg.n(); k++) begin
+      real start_power, end_power;
+      if (!all_data[k]) continue;
+      be_combined_power(tracked, k, 0, start_power);
+      be_combined_power(tracked, k, tracked.length() - 1, end_power);
+      if (start_power < 0.25 || end_power < 0.25) all_data[k] = 0;
+      else kept++;
+    end
+    $display("lms_drift: EVM over %0d of %0d data tones", kept, cfg.data_tones());
     last = symbols - 1;
     evm_first     = be_evm(0, 0, 19, all_data);
     evm_last      = be_evm(0, last - 19, last, all_data);
