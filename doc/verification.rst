@@ -410,6 +410,80 @@ every later record is predicted exactly. The truncation of a burst by a preamble
 is not in the figure, because the sequencer then goes on to acquire the new burst
 and never leaves its work.
 
+Back-end tests
+~~~~~~~~~~~~~~
+
+These tests live in ``dv/tb/fgr_env_be.svh``. Every LLR beat and record field is
+compared with the model, and each test also checks a property that follows from the
+documents or from the sent bits, without the model. Where a figure is taken from
+equalized tones, it uses the model's equalized data tones (``eq_tone_q``), which
+the design matches through every LLR and the record's EVM field. The checks on
+LLR signs and sizes read the beats at the design's AXI4-Stream port.
+
+============  =============================================================  ===============================
+test          stimulus and checks                                            cover points
+============  =============================================================  ===============================
+lms_drift     24,576 samples of OFDM for the corrector, then two 16-QAM      LMS tracking, lms_mu = 0,
+              bursts of 200 data symbols at N = 64, 20 kHz and 25 dB on a    bank swap between bursts
+              four-tap draw with a direct path of 10 dB over the Rayleigh
+              taps, whose taps turn by 0.3 rad towards a second such draw
+              from the first data symbol to the end; the first bank has
+              lms_mu = 4, the second lms_mu = 0, and the second burst has
+              the first one's bits, taps and burst noise; with the LMS on
+              the data-aided EVM of the last 20 symbols within 1.0 dB of
+              the first 20, with it off the last 20 at least 3.0 dB worse
+              than with it on (tones 6 dB or more below the mean channel
+              at either end are left out)
+lms_bound     a QPSK burst of 40 data symbols at 35 dB, flat channel per     W components at ±32767,
+              chain, whose gain falls 12 dB within the first data symbol;    update saturation
+              the model's update must reach the bound (satB) and every W
+              component stay inside it, and every LLR of data symbols 10
+              to 39 must carry the sign of its sent bit
+fade_pair     16-QAM, 40 data symbols, 30 dB, four-tap Rayleigh, tones 5     DR-9, all chains faded on one
+              and N-5 sent 40 dB down (at least 30 dB below the mean         pair
+              channel on every chain), after 24,576 samples of OFDM; then
+              a reset and the same scene without the fade; the pair's LLRs
+              at most 8 in size and never ±31 with the wrong sign, the EVM
+              of the data tones within two tones of the pair not more than
+              0.5 dB worse than in the run without the fade
+mirror_pilot  five bursts, BPSK to 256-QAM, 6 data symbols, 35 dB, CFO 0,    data tone with a pilot
+              flat channel; pilots at 3, 10, 17, 24, 7 and 21 whose          mirror, every modulation
+              mirrors carry data; every LLR on those six data tones with
+              the sign of its sent bit
+mirror_null   as mirror_pilot, with tones N-3, 12, N-17 and N-24 null and    data tone with a null mirror,
+              their mirrors data                                             every modulation
+iq_cfo        32,768 samples of OFDM for the corrector, a 64-QAM burst of    DR-1, ``MEASURE iq_cfo_cN``
+              40 data symbols at 40 dB on every chain, then on one chain
+              at a time (the others get noise only, so no bank swap stops
+              a corrector) at CFO 0, ±20 and ±50 kHz, 1 dB and 2° set
+              differently per chain; per burst and symbol the model's
+              equalized tones are fitted as g·X(k) + e·conj(X(N-k)), and
+              the rejection Σ|g|²/Σ(|e|² - noise share) over the last ten
+              symbols is judged against 45 dB for every one-chain burst
+noise_minmap  the smallest accepted map (null only at DC, N/2, 5 and N-11),  DR-11, MIN_NULL_TONES
+              24,576 samples of OFDM, then two 16-QAM bursts of 30 data
+              symbols at 20 and 30 dB; the record noise equal to the
+              model, and the 20 dB burst's noise field above the 30 dB
+              burst's; the model's whole-burst noise is printed
+pilots_many   N = 2^FFT_LOG2_MAX, a pilot every sixth tone below N/2 and     more than 20 pilot entries,
+              every ninth above, each with a data mirror (36 pilot entries   each with a data tone
+              at N = 512, 8 at N = 128); a 64-QAM and a QPSK burst through
+              a drawn channel, both DONE
+============  =============================================================  ===============================
+
+The neighbours of a faded pair may come out better than without the fade, because
+a faded tone also stops leaking into them through the residual CFO, so
+``fade_pair`` only bounds the loss. The record's noise field is still the training noise, which ctl latches at
+``o_noise_vld`` as the control section gives it, while the estimation section
+sends the whole-burst noise on ``o_bnoise`` for the record. ctl has no input for
+it, so the whole-burst noise cannot be seen at the ports and ``noise_minmap``
+checks the training noise only. A Rayleigh draw with one chain leaves many tones
+of N = 64 in deep fades, so ``lms_drift`` uses a direct path to judge tracking
+rather than noise enhancement. In ``iq_cfo`` the noise share of |e|² at
+40 dB alone would read as about 50 dB of rejection, which is why it is taken off.
+The bursts at CFO 0 keep the image columns on, and at ±20 and ±50 kHz they are off
+(img_cfo_limit is 4.9 kHz), so those figures are the corrector's with the LMS.
+
 The review tests (gain_step, window_edge, back_to_back, truncated, first_burst_cfo,
 cfo_edge) and the scenario tests (cw_only, clip_only, cw_burst, stf8_cfo and the
 three gain-step tests) also check the outcome that the requirement or the review case demands,
@@ -435,8 +509,9 @@ corner case                                    covered by
 =============================================  ======================================================
 CFO at ±625 kHz                                ``cfo_edge``
 a gain step inside the long training           ``gain_step``, ``gain_step_ltf0``, ``gain_step_prefix``
-a data tone whose mirror is a pilot or null    ``burst_rand`` (random tone map), every seed
-all chains deeply faded on one tone pair       not written
+a data tone whose mirror is a pilot or null    ``mirror_pilot``, ``mirror_null``, and ``burst_rand``
+                                               (random tone map) on every seed
+all chains deeply faded on one tone pair       ``fade_pair``
 a truncated burst with the next preamble       ``truncated``
 inside its last symbol
 =============================================  ======================================================
@@ -447,7 +522,8 @@ Design-review cases
 ======  ===========================================================================
 case    top-level coverage
 ======  ===========================================================================
-DR-1    ``iq_sweep`` with ``+cfo_hz`` at 0, ±100 and ±200 kHz (runs outside the list)
+DR-1    ``iq_cfo`` at 0, ±20 and ±50 kHz per chain; ``iq_sweep`` with ``+cfo_hz`` at 0,
+        ±100 and ±200 kHz (runs outside the list)
 DR-2    ``cfo_edge``
 DR-3    ``stf8_cfo``
 DR-4    ``latency``; ``abort_mid`` and ``flush_mid`` (count checks)
@@ -455,9 +531,9 @@ DR-5    ``truncated``
 DR-6    ``commit_queued``
 DR-7    ``window_edge``
 DR-8    ``back_to_back`` covers two bursts in flight with a small residual only
-DR-9    not written
+DR-9    ``fade_pair``
 DR-10   ``backpressure`` in the small build
-DR-11   ``reg_access`` (commit refusal); noise estimate with the minimum map not written
+DR-11   ``reg_access`` (commit refusal); ``noise_minmap``
 DR-12   ``latency``
 R-2     ``first_burst_cfo``
 R-3     ``gain_step``

@@ -34,8 +34,7 @@ method                                    use
                                           window and the image rotation of each data window
 ``drop_symbol()``                         the next data window is dropped by ctl
 ``llr_q``                                 expected beats in stream order, tag exponents filled
-``finish_burst(evm, noise, ratio)``       DONE-record fields at the end of the burst, the
-                                          noise being the whole-burst estimate
+``finish_burst(evm, noise, ratio)``       DONE-record fields at the end of the burst
 ``fft_sat_events``                        saturation events of the burst's FFTs, as counted
                                           on fft's ``o_sat``
 ``eq_tone_q``, ``eq_scale_q``             equalized data tones and their scales, for figures
@@ -258,10 +257,12 @@ The model follows the reading given here.
   data symbol's go. The model takes the increment that its own NCO holds at the
   sample time at which it admits the window. The two differ only when a pilot
   correction or a fine-CFO commit lands between those times.
-- est takes the null tones of every data window that sync hands over into the
-  whole-burst noise, also of a window that ctl then drops at the equalizer, and
-  the model does the same. The record compares noise only for DONE, which has no
-  dropped window.
+- The estimation section puts the whole-burst noise (``o_bnoise``) into the
+  record, while the control section latches ``i_noise`` at ``i_noise_vld`` and has
+  no input for it. The model follows the control section for the record and forms
+  the whole-burst noise beside it (``est.burst_noise``). est takes the null tones
+  of every data window that sync hands over into that sum, also of a window that
+  ctl then drops at the equalizer, and the model does the same.
 - The EVM field is the mean error power in u0.16. At -35 dB one LSB is 0.2 dB
   and at -40 dB it is 0.7 dB, which uses much of the requirement's 1.0 dB margin
   against the reference at the high end of the SNR range.
