@@ -458,31 +458,76 @@ iq_cfo        32,768 samples of OFDM for the corrector, a 64-QAM burst of    DR-
               a corrector) at CFO 0, ±20 and ±50 kHz, 1 dB and 2° set
               differently per chain; per burst and symbol the model's
               equalized tones are fitted as g·X(k) + e·conj(X(N-k)), and
-              the rejection Σ|g|²/Σ(|e|² - noise share) over the last ten
-              symbols is judged against 45 dB for every one-chain burst
+              the power of g over that of e less its noise share, summed
+              over the last ten symbols, is judged against 45 dB for
+              every one-chain burst
 noise_minmap  the smallest accepted map (null only at DC, N/2, 5 and N-11),  DR-11, MIN_NULL_TONES
               24,576 samples of OFDM, then two 16-QAM bursts of 30 data
               symbols at 20 and 30 dB; the record noise equal to the
               model, and the 20 dB burst's noise field above the 30 dB
               burst's; the model's whole-burst noise is printed
-pilots_many   N = 2^FFT_LOG2_MAX, a pilot every sixth tone below N/2 and     more than 20 pilot entries,
-              every ninth above, each with a data mirror (36 pilot entries   each with a data tone
-              at N = 512, 8 at N = 128); a 64-QAM and a QPSK burst through
-              a drawn channel, both DONE
+pilots_many   N = 2^FFT_LOG2_MAX, a pilot on every third tone below N/2      more than 20 pilot entries,
+              and every seventh above, most with a data mirror (90 pilot     most with a data tone
+              entries at N = 512, 23 at N = 128); a 64-QAM and a QPSK
+              burst through a drawn channel, both DONE
 ============  =============================================================  ===============================
 
 The neighbours of a faded pair may come out better than without the fade, because
 a faded tone also stops leaking into them through the residual CFO, so
-``fade_pair`` only bounds the loss. The record's noise field is still the training noise, which ctl latches at
+``fade_pair`` only bounds the loss.
+
+The record's noise field is still the training noise, which ctl latches at
 ``o_noise_vld`` as the control section gives it, while the estimation section
 sends the whole-burst noise on ``o_bnoise`` for the record. ctl has no input for
 it, so the whole-burst noise cannot be seen at the ports and ``noise_minmap``
-checks the training noise only. A Rayleigh draw with one chain leaves many tones
-of N = 64 in deep fades, so ``lms_drift`` uses a direct path to judge tracking
-rather than noise enhancement. In ``iq_cfo`` the noise share of |e|² at
-40 dB alone would read as about 50 dB of rejection, which is why it is taken off.
+checks the training noise only.
+
+A Rayleigh draw with one chain leaves many tones of N = 64 in deep fades, so
+``lms_drift`` uses a direct path to judge tracking rather than noise enhancement.
+
+In ``iq_cfo`` the noise share of the image term at 40 dB alone would read as about
+50 dB of rejection, which is why it is taken off.
 The bursts at CFO 0 keep the image columns on, and at ±20 and ±50 kHz they are off
 (img_cfo_limit is 4.9 kHz), so those figures are the corrector's with the LMS.
+
+We ran each back-end test once in each build with seed 1
+(``make test BUILD=large|small TEST=<name>``). Every LLR beat and record field
+equalled the model in all sixteen runs.
+
+=============================  ==============================  ==============================
+figure (test)                  large                           small
+=============================  ==============================  ==============================
+EVM, LMS on, first and last    -30.39 and -31.20 dB, pass      -24.48 and -25.94 dB, pass
+20 symbols (``lms_drift``)
+EVM, LMS off, last 20          -23.43 dB, 7.8 dB worse         -13.06 dB, 12.9 dB worse
+symbols (``lms_drift``)
+updates limited to the bound   11,793, no LLR of the wrong     2,783, 12 of 2,877 LLRs of
+(``lms_bound``)                sign, pass                      the wrong sign, fail
+faded pair, largest LLR        2, none ±31 with the wrong      0, pass
+(``fade_pair``)                sign, pass
+neighbour EVM, faded and not   -28.31 and -26.87 dB            -11.65 and -11.68 dB
+(``fade_pair``)
+wrong signs on mirror tones    0, both tests pass              0, both tests pass
+(``mirror_pilot``,
+``mirror_null``)
+image rejection, worst         45.6 dB (chain 2, +20 kHz)      51.2 dB (CFO 0)
+one-chain burst (``iq_cfo``)
+noise fields 20 dB over 30 dB  4.37 to 6.11 dB, noise powers   5.97 dB
+(``noise_minmap``)             9.29 dB apart
+pilot entries                  90, pass                        23, pass
+(``pilots_many``)
+=============================  ==============================  ==============================
+
+``lms_bound`` fails in the small build, where 12 LLRs of data symbols 10 to 39 come
+out with the wrong sign. The design equals the model here, so this is the update as
+specified. A likely cause is that each component of W stops at the bound on its
+own, which turns the word as well as limiting it. We have not traced it to the
+tones. In the large build the four chains share the gain and no LLR is wrong.
+
+The noise ratio of ``noise_minmap`` falls short of the 9.29 dB between the two
+noise powers because the DC null holds the ripple of fe's DC tracker, which
+depends on the signal and not on the SNR. At 30 dB the DC tone held about ten
+times the power of the other three nulls in the model's training symbols.
 
 The review tests (gain_step, window_edge, back_to_back, truncated, first_burst_cfo,
 cfo_edge) and the scenario tests (cw_only, clip_only, cw_burst, stf8_cfo and the
