@@ -519,10 +519,12 @@ pilot entries                  90, pass                        23, pass
 =============================  ==============================  ==============================
 
 ``lms_bound`` fails in the small build, where 12 LLRs of data symbols 10 to 39 come
-out with the wrong sign. The design equals the model here, so this is the update as
-specified. A likely cause is that each component of W stops at the bound on its
-own, which turns the word as well as limiting it. We have not traced it to the
-tones. In the large build the four chains share the gain and no LLR is wrong.
+out with the wrong sign, all on tones 2 and 62 and from symbol 21 on. The design
+equals the model here, so this is the update as specified. Once the wanted terms
+sit at the bound the error stays at about three quarters of the signal, and we
+expect the image terms W12 and W21 of that pair, which this error drives without a
+mean, to wander with it. This reading was not traced further. In the large build
+the four chains share the gain and no LLR is wrong.
 
 The noise ratio of ``noise_minmap`` falls short of the 9.29 dB between the two
 noise powers because the DC null holds the ripple of fe's DC tracker, which

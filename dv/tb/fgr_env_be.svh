@@ -5,6 +5,7 @@
   // checks on faded and mirrored tones read the design's own output.
   logic [63:0]  be_beat[$];
   int           be_beat_record[$];
+  int           be_show_wrong;     // wrong-sign LLRs to print, for diagnosis
 
   task be_monitor();
     int records;
@@ -86,6 +87,9 @@
         if ((value < 0 ? -value : value) > largest) largest = value < 0 ? -value : value;
         if ((value < 0) != (b.bits[s][first + j] != 0)) begin
           wrong++;
+          if (wrong <= be_show_wrong)
+            $display("%s: symbol %0d tone %0d bit %0d LLR %0d against sent bit %0d", test, s, k, j,
+                     value, b.bits[s][first + j]);
           if (value == 31 || value == -31) wrong_full++;
         end
       end
@@ -793,6 +797,7 @@
 
     // SIGNS AT THE PORT, symbols 10 to 39
     be_all_data(cfg, all_data);
+    be_show_wrong = 12;
     be_llr_signs_from(0, 10, all_data, nonzero, wrong, wrong_full, largest);
     $display("MEASURE lms_bound_signs %0d of %0d LLRs of data symbols 10 to 39 with the wrong sign",
              wrong, nonzero);
