@@ -343,7 +343,7 @@
       require(i, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
       be_llr_signs(i, watched, nonzero, wrong, wrong_full, largest);
       $display("MEASURE mirror_signs_%s %0d of %0d LLRs with the wrong sign on the %s-mirror tones",
-               desc[i].mod.name(), wrong, nonzero, pilot_mirror ? "pilot" : "null");
+               desc[i].mod.name(), wrong, nonzero, pilot_mirror ? string'("pilot") : string'("null"));
       if (nonzero == 0) fail($sformatf("%s: no LLR on the watched tones", desc[i].mod.name()));
       if (wrong != 0) fail($sformatf("%s: %0d LLRs with the wrong sign", desc[i].mod.name(), wrong));
     end
@@ -607,7 +607,8 @@
 
     // REJECTION ON THE LAST TEN SYMBOLS
     foreach (desc[i]) begin
-      real sum_gain, sum_image, sum_noise, rejection, raw_db, floor_db;
+      real   sum_gain, sum_image, sum_noise, rejection, raw_db, floor_db;
+      string columns, detail;
       int  chain;
       require(i, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
       if (i >= sb.got_q.size() || sb.got_q[i].status != fgr_pkg::ST_DONE) continue;
@@ -623,16 +624,21 @@
       end
       raw_db    = fgr_math::db10(sum_gain / sum_image);
       floor_db  = fgr_math::db10(sum_gain / sum_noise);
+
       // An image below the noise share is reported as the noise share itself.
-      rejection = sum_image > sum_noise ? fgr_math::db10(sum_gain / (sum_image - sum_noise)) : floor_db;
+      rejection = sum_image > sum_noise ? fgr_math::db10(sum_gain / (sum_image - sum_noise))
+                                        : floor_db;
+      columns = sb.got_q[i].img_off ? string'("off") : string'("on");
+      detail  = $sformatf("%0.1f dB before the noise share of %0.1f dB, image columns %s", raw_db,
+                          floor_db, columns);
       chain = chain_of[i];
       if (chain < 0) begin
-        $display("MEASURE iq_cfo_all %0.1f dB at %0.0f Hz, every chain combined (%0.1f dB before the noise share of %0.1f dB, image columns %s)",
-                 rejection, desc[i].cfo_hz, raw_db, floor_db, sb.got_q[i].img_off ? "off" : "on");
+        $display("MEASURE iq_cfo_all %0.1f dB at %0.0f Hz, every chain combined (%s)", rejection,
+                 desc[i].cfo_hz, detail);
         continue;
       end
-      $display("MEASURE iq_cfo_c%0d %0.1f dB at %0.0f Hz (%0.1f dB before the noise share of %0.1f dB, image columns %s, corrector alone %0.1f dB)",
-               chain, rejection, desc[i].cfo_hz, raw_db, floor_db, sb.got_q[i].img_off ? "off" : "on",
+      $display("MEASURE iq_cfo_c%0d %0.1f dB at %0.0f Hz (%s, corrector alone %0.1f dB)", chain,
+               rejection, desc[i].cfo_hz, detail,
                scene.image_rejection(chain, sb.got_q[i].w[chain].re / 32768.0,
                                      sb.got_q[i].w[chain].im / 32768.0));
       if (rejection < 45.0)
