@@ -29,6 +29,7 @@ class fgr_be_est;
   int                  noise_count[4];
   longint              burst_sum[4];      // whole-burst noise, training and data nulls
   longint              burst_count[4];
+  int                  smooth;
 
   // results
   bit                  img_off;
@@ -58,9 +59,10 @@ class fgr_be_est;
   endfunction
 
   function void start(fgr_pkg::fgr_tmap_t tmap_in[512], int log2n, int n_train_in,
-                      logic [3:0] chain_mask, int num_chains);
+                      logic [3:0] chain_mask, int num_chains, int smooth_in);
     n = 1 << log2n;
     n_train = n_train_in;
+    smooth = smooth_in;
     tmap = tmap_in;
     coef.delete();
     for (int c = 0; c < 4; c++) begin
@@ -246,6 +248,43 @@ class fgr_be_est;
       den[c] = 0;
     end
 
+    // PAIR MOMENTS FROM THE LS ROWS, PER CHAIN
+    for (int c = 0; c < 4; c++) begin
+      for (int p = 0; p < 256; p++) begin
+        pair_num_re[c][p] = 0;
+        pair_num_im[c][p] = 0;
+        pair_den[c][p] = 0;
+      end
+      if (!chain_en[c]) continue;
+      for (int p = 1; p < n / 2; p++) begin
+        cplx_t pk;
+        cplx_t qk;
+        cplx_t ph;
+        cplx_t qh;
+        cplx_t b11 = '{0, 0};
+        cplx_t b12 = '{0, 0};
+        cplx_t b21 = '{0, 0};
+        cplx_t b22 = '{0, 0};
+        int h = n - p;
+        pq(c, p, 1'b0, pk, qk);
+        pq(c, h, 1'b0, ph, qh);
+        if (tmap[p].kind != fgr_pkg::TONE_NULL) begin
+          b11 = uv_mul(pk, uv_conj(tmap[p].ltf));
+          b21 = conj(uv_mul(ph, tmap[p].ltf));
+        end
+        if (tmap[h].kind != fgr_pkg::TONE_NULL) begin
+          b12 = uv_mul(qk, tmap[h].ltf);
+          b22 = conj(uv_mul(qh, uv_conj(tmap[h].ltf)));
+        end
+        pair_num_re[c][p] = b12.re * b22.re + b12.im * b22.im + b21.re * b11.re + b21.im * b11.im;
+        pair_num_im[c][p] = b12.im * b22.re - b12.re * b22.im + b21.re * b11.im - b21.im * b11.re;
+        pair_den[c][p] = b22.re * b22.re + b22.im * b22.im + b11.re * b11.re + b11.im * b11.im;
+        num_re[c] += pair_num_re[c][p];
+        num_im[c] += pair_num_im[c][p];
+        den[c] += pair_den[c][p];
+      end
+    end
+
     // estimate per entry and chain
     foreach (sched.entry[e]) begin
       fgr_pkg::fgr_sched_t item = sched.entry[e];
@@ -264,6 +303,7 @@ class fgr_be_est;
             cplx_t qk;
             cplx_t ph;
             cplx_t qh;
+            cplx_t rho;
             int k = int'(item.k);
             int h = n - k;
             bit null_k = tmap[k].kind == fgr_pkg::TONE_NULL;
@@ -271,19 +311,10 @@ class fgr_be_est;
             pq(c, k, img_off, pk, qk);
             pq(c, h, img_off, ph, qh);
             if (!null_k) a.a11 = uv_mul(pk, uv_conj(tmap[k].ltf));
-            if (!img_off && !null_h) a.a12 = uv_mul(qk, tmap[h].ltf);
-            if (!img_off && !null_k) a.a21 = conj(uv_mul(ph, tmap[k].ltf));
             if (!null_h) a.a22 = conj(uv_mul(qh, uv_conj(tmap[h].ltf)));
-
-            // residual ratio moments
-            if (!img_off && !null_k && !null_h) begin
-              num_re[c] += a.a12.re * a.a22.re + a.a12.im * a.a22.im
-                         + a.a21.re * a.a11.re + a.a21.im * a.a11.im;
-              num_im[c] += a.a12.im * a.a22.re - a.a12.re * a.a22.im
-                         + a.a21.re * a.a11.im - a.a21.im * a.a11.re;
-              den[c] += a.a22.re * a.a22.re + a.a22.im * a.a22.im
-                      + a.a11.re * a.a11.re + a.a11.im * a.a11.im;
-            end
+            rho = smoothed_ratio(c, k);
+            if (!img_off && !null_h) a.a12 = ratio_mul(rho, a.a22);
+            if (!img_off && !null_k) a.a21 = ratio_mul(conj_plain(rho), a.a11);
           end
         end
         row[c] = a;
@@ -295,13 +326,54 @@ class fgr_be_est;
     for (int c = 0; c < 4; c++) begin
       ratio_re[c] = 0;
       ratio_im[c] = 0;
-      if (!chain_en[c] || img_off || den[c] == 0) continue;
-      ratio_re[c] = fgr_be_util::sat(fgr_be_lib::div(num_re[c], den[c], 15, 17), 16);
-      ratio_im[c] = fgr_be_util::sat(fgr_be_lib::div(num_im[c], den[c], 15, 17), 16);
-      if (ratio_re[c] < -32767) ratio_re[c] = -32767;
-      if (ratio_im[c] < -32767) ratio_im[c] = -32767;
+      if (!chain_en[c] || img_off) continue;
+      ratio_re[c] = ratio_div(num_re[c], den[c]);
+      ratio_im[c] = ratio_div(num_im[c], den[c]);
     end
   endfunction
+
+  // SMOOTHED IMAGE RATIO
+  longint pair_num_re[4][256];
+  longint pair_num_im[4][256];
+  longint pair_den[4][256];
+
+  static function longint ratio_div(longint num, longint den);
+    longint value = fgr_be_util::sat(fgr_be_lib::div(num, den, 15, 17), 17);
+    return value > 32767 ? 32767 : (value < -32767 ? -32767 : value);
+  endfunction
+
+  function cplx_t smoothed_ratio(int chain, int p);
+    longint sum_re = 0;
+    longint sum_im = 0;
+    longint sum_den = 0;
+    int low = p - smooth < 1 ? 1 : p - smooth;
+    int high = p + smooth > n / 2 - 1 ? n / 2 - 1 : p + smooth;
+    cplx_t rho;
+    for (int q = low; q <= high; q++) begin
+      sum_re += pair_num_re[chain][q];
+      sum_im += pair_num_im[chain][q];
+      sum_den += pair_den[chain][q];
+    end
+    rho.re = ratio_div(sum_re, sum_den);
+    rho.im = ratio_div(sum_im, sum_den);
+    return rho;
+  endfunction
+
+  // image term from a ratio in Q0.15 and a channel term
+  static function cplx_t ratio_mul(cplx_t r, cplx_t a);
+    cplx_t out;
+    out.re = fgr_be_util::sat(fgr_be_util::rnd(r.re * a.re - r.im * a.im, 15), 16);
+    out.im = fgr_be_util::sat(fgr_be_util::rnd(r.re * a.im + r.im * a.re, 15), 16);
+    return out;
+  endfunction
+
+  static function cplx_t conj_plain(cplx_t x);
+    cplx_t out;
+    out.re = x.re;
+    out.im = -x.im;
+    return out;
+  endfunction
+
 
 endclass
 
