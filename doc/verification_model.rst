@@ -84,8 +84,9 @@ it. ``dv/tb/model_be/selftest/fgr_be_tx.svh`` builds unit-energy QAM on a tone
 map, training symbols with the cover, a flat complex gain per chain and optional
 image terms, and quantizes the windows to 16 bits as the rings would hold them.
 The testbench ``tb_model_be`` runs 128 such bursts per seed through the model
-and requires every LLR sign to match the transmitted bit and every beat count
-to be n_sym × data tones:
+with the reset values of CFG3 (lms_mu = 4, lms_leak = 8, smooth = 2), so the LMS
+update and the smoothed image ratio take part, and requires every LLR sign to
+match the transmitted bit and every beat count to be n_sym × data tones:
 
 - every modulation, one to four chains, N = 64 to 512, n_train from 1 to 4
 - image terms of -24 dB with n_train = 2, where the residual ratio of chain 0
@@ -187,13 +188,15 @@ Self-test results
 -----------------
 
 Measured by the commands above (seeds 1 to 16 for the model, seed 1 for the
-FFT dump).
+FFT dump). The model rows were measured again once the LMS, the image rotation
+and the smoothed ratio were in the model. The FFT and CORDIC rows were not run
+again, because neither class changed.
 
 ==============================================  ==========================================
 figure                                          value
 ==============================================  ==========================================
 bursts with every LLR sign and count right      128 of 128 on every seed, 1 to 16
-worst data-aided EVM of the noise-free bursts   -59.1 to -62.2 dB
+worst data-aided EVM of the noise-free bursts   -59.9 to -63.6 dB
 with n_train >= 2
 CORDIC rotation error against real arithmetic   1.40 to 1.50 angle LSB, worst of 4,000
 FFT against NumPy, full-scale tones             70.84 dB worst (N = 512)
