@@ -491,8 +491,9 @@ The bursts at CFO 0 keep the image columns on, and at ±20 and ±50 kHz they are
 (img_cfo_limit is 4.9 kHz), so those figures are the corrector's with the LMS.
 
 We ran each back-end test once in each build with seed 1
-(``make test BUILD=large|small TEST=<name>``). Every LLR beat and record field
-equalled the model in all sixteen runs.
+(``make test BUILD=large|small TEST=<name>``), on the design with the LMS, the
+image rotation, the smoothed image ratio and the whole-burst noise. Every LLR beat
+and record field equalled the model in all sixteen runs.
 
 =============================  ==============================  ==============================
 figure (test)                  large                           small
@@ -501,11 +502,11 @@ EVM, LMS on, first and last    -30.39 and -31.20 dB, pass      -24.48 and -25.94
 20 symbols (``lms_drift``)
 EVM, LMS off, last 20          -23.43 dB, 7.8 dB worse         -13.06 dB, 12.9 dB worse
 symbols (``lms_drift``)
-updates limited to the bound   11,793, no LLR of the wrong     2,783, 12 of 2,877 LLRs of
+updates limited to the bound   11,801, no LLR of the wrong     2,781, 12 of 2,877 LLRs of
 (``lms_bound``)                sign, pass                      the wrong sign, fail
-faded pair, largest LLR        2, none ±31 with the wrong      0, pass
+faded pair, largest LLR        1, none ±31 with the wrong      0, pass
 (``fade_pair``)                sign, pass
-neighbour EVM, faded and not   -28.31 and -26.87 dB            -11.65 and -11.68 dB
+neighbour EVM, faded and not   -30.21 and -28.99 dB            -13.12 and -13.15 dB
 (``fade_pair``)
 wrong signs on mirror tones    0, both tests pass              0, both tests pass
 (``mirror_pilot``,
@@ -519,17 +520,27 @@ pilot entries                  90, pass                        23, pass
 =============================  ==============================  ==============================
 
 ``lms_bound`` fails in the small build, where 12 LLRs of data symbols 10 to 39 come
-out with the wrong sign, all on tones 2 and 62 and from symbol 21 on. The design
+out with the wrong sign, on tones 2, 14 and 62 and from symbol 21 on. The design
 equals the model here, so this is the update as specified. Once the wanted terms
 sit at the bound the error stays at about three quarters of the signal, and we
-expect the image terms W12 and W21 of that pair, which this error drives without a
-mean, to wander with it. This reading was not traced further. In the large build
+expect the image terms W12 and W21 of those pairs, which this error drives without
+a mean, to wander with it. This reading was not traced further. In the large build
 the four chains share the gain and no LLR is wrong.
 
 The noise ratio of ``noise_minmap`` falls short of the 9.29 dB between the two
 noise powers because the DC null holds the ripple of fe's DC tracker, which
 depends on the signal and not on the SNR. At 30 dB the DC tone held about ten
 times the power of the other three nulls in the model's training symbols.
+
+With the LMS and the image rotation in the model, ``commit_queued`` fails in the
+large build with 20 LLRs one LSB off in data symbol 2 of its third burst
+(N = 512). The fourth burst's coarse load comes at sample time 9785, between the
+design's go of the third burst's data symbol 1 and the model's admission of it at
+9787, so the two take different NCO increments for the image rotation of symbol 2.
+With the burst's own increment of data symbol 0 in the model the test passes. The
+equalizer section takes ``i_nco_inc`` in the clock of each go, so a burst's last
+symbols can be turned by the increment of the next burst once its coarse load has
+come.
 
 The review tests (gain_step, window_edge, back_to_back, truncated, first_burst_cfo,
 cfo_edge) and the scenario tests (cw_only, clip_only, cw_burst, stf8_cfo and the

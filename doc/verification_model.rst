@@ -258,8 +258,9 @@ The model follows the reading given here.
   MMSE bias removal are not built, so the model has neither.
 - The equalizer takes the NCO increment for the image rotation in the clock of a
   data symbol's go. The model takes the increment that its own NCO holds at the
-  sample time at which it admits the window. The two differ only when a pilot
-  correction or a fine-CFO commit lands between those times.
+  sample time at which it admits the window. The two differ when a pilot
+  correction, a fine-CFO commit or the next burst's coarse load lands between
+  those times, which happens in ``commit_queued`` (large build).
 - The estimation section puts the whole-burst noise (``o_bnoise``) into the
   record, while the control section latches ``i_noise`` at ``i_noise_vld`` and has
   no input for it. The model follows the control section for the record and forms
