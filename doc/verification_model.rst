@@ -13,8 +13,11 @@ chain, training windows feed the estimator, and the solve runs when the last
 training window has arrived. Each data window is then walked once over the
 schedule. Pilot outputs go to the pilot fit as they are made, and the data
 outputs are held until the symbol's phase and slope are known, so the beats
-leave in schedule order with the data tones of the pilot entries first. Nothing in the model depends on clock timing, so the
-scoreboard compares beat contents and order, never cycles.
+leave in schedule order with the data tones of the pilot entries first. From
+data symbol 1 on, the LMS update of the symbol is applied to W once its beats are
+out and before the next data window, which is the order the equalizer section
+gives. Nothing in the model depends on clock timing, so the scoreboard compares
+beat contents and order, never cycles.
 
 Interface
 ---------
@@ -26,7 +29,9 @@ method                                    use
 ``start_burst(cfg, tmap, plan)``          active bank and the burst plan, clears all state
 ``push_window(win, re, im, tph, inc)``    one window as the rings hold it, for every enabled
                                           chain, with the training residual phase (angle
-                                          units) and the NCO increment at that window
+                                          units) and the NCO increment at that window, which
+                                          sets the image switch after the last training
+                                          window and the image rotation of each data window
 ``drop_symbol()``                         the next data window is dropped by ctl
 ``llr_q``                                 expected beats in stream order, tag exponents filled
 ``finish_burst(evm, noise, ratio)``       DONE-record fields at the end of the burst
@@ -49,15 +54,18 @@ class               work                                      written from
 ``fgr_be_fft``      radix-2² SDF stages, twiddle ROM, lead,   Datapath, FFT
                     output shift and exponent
 ``fgr_be_est``      rotation by the residual phase, even and  Datapath, Estimation
-                    odd accumulators, LS read-out, A terms,
-                    noise, image switch, residual ratio
+                    odd accumulators, LS read-out, pair
+                    moments, smoothed image ratio, A terms,
+                    training and whole-burst noise, image
+                    switch, residual ratio
 ``fgr_be_eq``       noise reciprocal, Gram matrix, inverse,   Datapath, Equalizer
                     combiner weights, shift, scales, data
-                    combiner and exponent alignment
+                    combiner and exponent alignment, image
+                    rotation of W12 and W21, LMS update
 ``fgr_be_pilot``    pilot observation z, common phase and     Datapath, Pilot
                     slope per data symbol
 ``fgr_be_demap``    max-log LLRs, scaling, 6-bit saturation,  Datapath, Demapper, and
-                    Gray mapping, EVM                         Interface, Data
+                    Gray mapping, hard decision, EVM          Interface, Data
 ``fgr_be_lib``      CORDIC rotation and vectoring, divider    Datapath, Library modules
 ``fgr_be_dump``     writer of the burst dump for the          this document
                     floating-point receivers
@@ -76,8 +84,9 @@ it. ``dv/tb/model_be/selftest/fgr_be_tx.svh`` builds unit-energy QAM on a tone
 map, training symbols with the cover, a flat complex gain per chain and optional
 image terms, and quantizes the windows to 16 bits as the rings would hold them.
 The testbench ``tb_model_be`` runs 128 such bursts per seed through the model
-and requires every LLR sign to match the transmitted bit and every beat count
-to be n_sym × data tones:
+with the reset values of CFG3 (lms_mu = 4, lms_leak = 8, smooth = 2), so the LMS
+update and the smoothed image ratio take part, and requires every LLR sign to
+match the transmitted bit and every beat count to be n_sym × data tones:
 
 - every modulation, one to four chains, N = 64 to 512, n_train from 1 to 4
 - image terms of -24 dB with n_train = 2, where the residual ratio of chain 0
@@ -179,13 +188,15 @@ Self-test results
 -----------------
 
 Measured by the commands above (seeds 1 to 16 for the model, seed 1 for the
-FFT dump).
+FFT dump). The model rows were measured again once the LMS, the image rotation
+and the smoothed ratio were in the model. The FFT and CORDIC rows were not run
+again, because neither class changed.
 
 ==============================================  ==========================================
 figure                                          value
 ==============================================  ==========================================
 bursts with every LLR sign and count right      128 of 128 on every seed, 1 to 16
-worst data-aided EVM of the noise-free bursts   -59.1 to -62.2 dB
+worst data-aided EVM of the noise-free bursts   -59.9 to -63.6 dB
 with n_train >= 2
 CORDIC rotation error against real arithmetic   1.40 to 1.50 angle LSB, worst of 4,000
 FFT against NumPy, full-scale tones             70.84 dB worst (N = 512)
@@ -283,8 +294,19 @@ The model follows the reading given here.
 - The butterfly of the FFT section outputs "their difference" of the stored
   sample and the input. The model takes stored minus input, as in the usual
   decimation-in-frequency stage.
-- Smoothing of the image ratio, the image rotation between symbols, the LMS and
-  the MMSE bias removal are not in the sections yet, so they are not in the model.
+- The rotation of the image between training symbols in est's LS weights and the
+  MMSE bias removal are not built, so the model has neither.
+- The equalizer takes the NCO increment for the image rotation in the clock of a
+  data symbol's go. The model takes the increment that its own NCO holds at the
+  sample time at which it admits the window. The two differ when a pilot
+  correction, a fine-CFO commit or the next burst's coarse load lands between
+  those times, which happens in ``commit_queued`` (large build).
+- The estimation section puts the whole-burst noise (``o_bnoise``) into the
+  record, while the control section latches ``i_noise`` at ``i_noise_vld`` and has
+  no input for it. The model follows the control section for the record and forms
+  the whole-burst noise beside it (``est.burst_noise``). est takes the null tones
+  of every data window that sync hands over into that sum, also of a window that
+  ctl then drops at the equalizer, and the model does the same.
 - The Pilot section keeps a slip pending "until that symbol has been handled".
   The model clears it at the prediction of that symbol, so the decision after the
   same symbol's update may slip again.
