@@ -284,7 +284,7 @@ CFG0      15:12  chain_mask       enabled chains
 CFG0      20:16  stf_reps         STF repetitions
 CFG1      7:0    det_thresh       trigger ratio, u4.4
 CFG1      15:8   det_plateau      samples above threshold to qualify
-CFG1      23:16  det_cw           lag-1 CW ratio, u1.7
+CFG1      23:16  det_cw           weight of the lag-8 CW term, u1.7
 CFG1      31:24  blank_len        samples blanked after a gain step
 CFG2      7:0    sat_limit        saturated samples allowed per symbol
 CFG2      23:8   img_cfo_limit    NCO increment above which image columns are off
@@ -539,16 +539,24 @@ Signal loss
 We check every data symbol of a burst for signal, so that a burst whose
 transmitter stops early ends at once instead of filling the stream with noise.
 fgr_ctl measures the energy of the front end's output at the end of each data
-window and compares it with the detector's noise floor, held from the burst's
-own qualification. The arithmetic and the clock of the decision are given in the
-control unit's datapath section. In short:
+window and compares it with a threshold taken at the burst's own qualification.
+The arithmetic and the clock of the decision are given in the control unit's
+datapath section. In short:
 
 - the energy of data symbol s sums the squared samples, each component shifted
   right by four bits first, over the 64 sample times of the four complete
   16-sample blocks that end last at or before its window end wend_s, and over the
   chains in chain_mask;
-- the threshold is 16 times the sum of the chains' floors (CHAIN_NF units), about
-  2.4 times the mean noise energy over those 64 sample times;
+- the threshold is the larger of two terms, both held from the qualification: 16
+  times the sum of the chains' floors (CHAIN_NF units), and the detector's energy
+  of the qualification stretch shifted right by 9 bits;
+- the second term lies 4.3 dB below the energy that the STF's power gives over 64
+  sample times, so a symbol at the STF's level passes with that margin at any SNR,
+  and noise alone falls below it when the burst's SNR is above 2.2 dB (at 6 dB
+  the noise lies 2.7 dB below it);
+- the first term is about 2.4 times the mean noise energy once the floors have
+  settled, but it can fall to about the noise energy itself in the first few
+  thousand samples after reset, which is why the second term is there;
 - a symbol below the threshold is lost, and the burst ends as TRUNCATED with cause
   LOST and sample index wend_s - N + 1, the first sample time of that window;
 - the data symbols before it are delivered, and it and every later symbol are
@@ -561,7 +569,7 @@ window and search, and its detector is armed as soon as its window is open and a
 burst slot is free, so with the other slot free the truncated burst delays no
 search. The truncated burst stops asking for the AGC hold in the clock after the
 decision. Its record is ready once the requests of the symbols before the lost
-one have been answered and their beats written, which takes at most two symbol
+one have been answered and their beats written (as for every outcome with a cut), which takes at most two symbol
 periods after the decision, or 2·W if a unit drops a symbol without a request
 (see Watchdog). Its slot and queue entry are free when the record has been
 accepted.
@@ -584,14 +592,25 @@ The rules below decide the cases where events meet.
   before the last sample of its last data window. A burst whose last data window
   ended before the estimated start finishes as DONE, however late its record is.
 - Gain steps count from the burst's timing point up to its last data window, on
-  chains in chain_mask.
+  chains in chain_mask. The sample time of a step is the record's sample index plus
+  4. A step counts when its sample time is at or after the timing point, also when
+  fine timing reports that point only later. Of the steps between the
+  qualification and the timing report only the latest is kept, and the burst ends
+  at it when it counts. From the report on, the first step ends the burst.
 - Saturated samples (``sat`` on an enabled chain's sample) are counted from the
   timing point up to the last data window. The count restarts at every symbol
   window of the burst, and the sample that makes it exceed sat_limit ends the
   burst.
-- An abort of any kind takes effect at the next symbol boundary. A data symbol
-  that has entered the equalizer is always finished and counted, and later
-  symbols of the burst are dropped. The sample index is that of the event.
+- Every outcome other than DONE has a cut sample C. A data symbol whose window
+  ends before C (``$signed(wend_s - C) < 0``) is delivered, however late its
+  request reaches the controller, and every data symbol whose window ends at or
+  after C is dropped. C is the record's sample index, with three exceptions: for
+  GAIN_STEP it is the step's sample time (the index plus 4), for OVERFLOW it is the
+  window end of the symbol that found no room, and a burst closed by the watchdog
+  (below) delivers only the symbols whose LLRs were all sent by then.
+- A data symbol that has entered the equalizer is always finished and counted, so
+  the stream stops only at symbol boundaries. Any symbol that entered it before the
+  outcome ended before C.
 - A burst holds its slot, and its queue entry, until its record has been accepted.
 - A data symbol enters the equalizer only with room for all of its LLR beats
   (its data tones) reserved in the 512-beat LLR buffer. When the room is missing

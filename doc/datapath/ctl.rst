@@ -104,7 +104,11 @@ first beat issued with the applied w frozen is the first beat fe issues in clock
 t0 + NUM_CHAINS + 20 or later.
 
 A burst that ends as ABORTED with cause GAIN_STEP reports SAMPLE_CNT in the clock
-in which ``i_gain_step`` is high for an enabled chain. fe raises ``o_gain_step`` one
+in which ``i_gain_step`` is high for an enabled chain. While a slot waits for its
+timing point it keeps SAMPLE_CNT of the latest such step. When ``i_tim_vld`` brings
+the timing point T, the slot ends as ABORTED GAIN_STEP with the kept index X if
+``$signed(X + 4 - T) >= 0``, and in that clock a step on ``i_gain_step`` counts
+as the latest. fe raises ``o_gain_step`` one
 clock after the clock G in which the new gain is first on ``i_agc_gain``, and
 SAMPLE_CNT then holds the sidx of the latest beat on ``o_cs`` in clock G or before,
 which is the latest sample time whose first beat fe issued in clock G - 12 or
@@ -140,16 +144,16 @@ the fourth later data window of its burst arrives.
 
 The decision, for a symbol of slot s with window end e:
 
-1. drop when slot s is not running, is DONE, or has ended, except that a TRUNCATED
-   slot admits a symbol with e before the truncation's estimated start;
+1. drop when slot s is not running or is DONE, or has ended and e is not before
+   its cut sample C (``$signed(e - C) >= 0``);
 2. wait while the pending trigger rule holds;
 3. drop when the room is below the data-tone count, and end the burst as
    ABORTED with cause OVERFLOW;
 4. otherwise admit and reserve the data-tone count.
 
-A TRUNCATED burst keeps admitting the symbols whose windows end before the new
-preamble. Its ``o_flush`` is held back until each of those requests has been
-answered, because eq drops a flushed slot's symbols without a request. Until then
+An ended burst keeps admitting the symbols whose windows end before its cut
+sample, whatever its outcome. Its ``o_flush`` is held back until each of those
+requests has been answered, because eq drops a flushed slot's symbols without a request. Until then
 sync can still emit the slot's later windows, and their requests are dropped. The
 record follows the flush. A unit that drops an early symbol without a request
 delays the record until the watchdog closes it.
@@ -175,12 +179,18 @@ For a data window s of a running slot, with window end wend_s:
   chain_mask set, where f_c is ``i_noise_floor[c]`` in the clock of the
   ``i_qual`` that started the slot (the floors of the trigger's sample time,
   which det holds through qualification);
-- the symbol is lost when ``E < Θ``.
+- ``Θr = i_qual_energy >> 9``, unsigned 31 bits, with ``i_qual_energy`` taken in
+  the same clock;
+- the symbol is lost when ``E < max(Θ, Θr)``.
 
 A floor unit is 16 units of mean |x|² per sample, and E counts |x|²/256 over 64
 sample times. Noise alone therefore gives E of about 6.7 floor units per chain
 when the floor sits at 0.6 of the noise power, and Θ lies 2.4 times (3.8 dB)
-above that. A burst at 6 dB SNR sits about 3.2 dB above Θ.
+above that. A burst at 6 dB SNR sits about 3.2 dB above Θ. In the first few
+thousand samples after reset the floor can sit at 0.25 of the noise power, which
+puts Θ on the noise itself. Θr does not depend on the floor. The qualification
+stretch holds 48 sample times of full-width power and E holds 64 of power / 256,
+so a symbol at the STF's power gives E = 2.67·Θr.
 
 The history is read three clocks after the window's ``i_win_vld``, so that a window
 arriving right after its last beat finds that beat's block complete, and E and Θ

@@ -29,6 +29,8 @@ o_qual, o_rej      out        outcome, DET_Q = 48 sample times after the trigger
 o_r16_vld, o_r16   out        R16 with o_qual, signed 24-bit re and im
 o_stf_end_vld      out        plateau-end event after a qualification
 o_stf_end          out        estimated first sample time after the STF
+o_qual_energy      out        S of the qualified stretch, unsigned 40 bits, with
+                              o_qual
 o_floor[c]         out        noise floor of chain c, unsigned 16 bits
 =================  =========  ====================================================
 
@@ -38,7 +40,7 @@ Metric
 Per chain and sample time:
 
 - ``c_c(n) = x_c(n)·conj(x_c(n-16))``, signed 33 bits per component
-- ``l_c(n) = x_c(n)·conj(x_c(n-1))``, signed 33 bits per component
+- ``l_c(n) = x_c(n)·conj(x_c(n-8))``, signed 33 bits per component
 - ``p_c(n) = |x_c(n)|²``, unsigned 32 bits
 - ``P_c(n) = sum of p_c(m) for m = n-15 to n``, unsigned 36 bits
 
@@ -111,32 +113,46 @@ Over the qualification stretch n = t+1 to t+48 the detector sums:
 - ``R = sum of cs(n)``, signed 40 bits
 - ``L = sum of ls(n)``, signed 40 bits
 - ``S = sum of ps(n)``, unsigned 40 bits
-- ``W = sum of det_cw·ps(n)``, unsigned 48 bits
 - ``A``, the number of sample times above threshold
 - ``K``, set when any enabled chain's beat has ``clip`` set
 
-The trigger qualifies when all four hold:
+The trigger qualifies when all three hold:
 
 - plateau: ``A >= det_plateau`` (a value above 48 never qualifies)
-- periodic: ``2·mag(R) > S``, so the lag-16 sum over the stretch holds at least half
-  of its power. The STF gives s/(1+s) at an SNR of s, while noise that held the
-  window metric up by chance gives about 0.15.
-- not CW: ``128·mag(L) <= W``, so |lag-1 correlation| / power is at most det_cw
-  (u1.7). A CW tone gives a ratio near 1 and the STF gives 0.15.
+- periodic and not CW: ``256·mag(R) > 128·S + 2·det_cw·mag(L)``, with det_cw
+  (u1.7) the weight of the lag-8 term
 - no clipping: K is clear
 
-We added the periodic rule after the single-chain build qualified one noise trigger
-in 4.8 million samples with the other three rules alone.
+Without the lag-8 term the second rule asks that the lag-16 sum over the stretch
+holds at least half of its power. The STF gives s/(1+s) at an SNR of s, while
+noise that held the window metric up by chance gives about 0.15. A tone is
+periodic at every lag, so its lag-8 and lag-16 sums have the same magnitude, and
+with the default det_cw of 0.75 the rule then needs 2·|R| > S + 1.5·|R|, which no
+tone meets at any level. The STF has no lag-8 periodicity (its 16-point spectrum
+puts equal energy on even and odd bins), and a four-tap channel leaves its lag-8
+ratio small, so the term costs the STF little.
+
+We use lag 8 rather than lag 1 because a channel with taps one sample apart
+raises the lag-1 ratio of the STF from 0.15 to as much as 0.75, while the lag-8
+ratio only mixes in the STF's lag-5 to lag-11 values, which are all below 0.16.
+A ratio test on its own (|L| against |R| or S) cannot tell a tone 0 to 5 dB above
+the noise from a faded STF over a 48-sample stretch of one chain, and such tones
+passed the earlier lag-1 rule. Weighting |L| against the margin of |R| over S/2
+rejects them, because the noise that lets a weak tone pass the periodic part
+leaves its lag-8 sum as large as its lag-16 sum.
 
 A tone that holds both threshold rules true on its own triggers the detector every
-49 sample times, and the CW rule rejects each of these triggers. When a burst starts
+49 sample times, and the second rule rejects each of these triggers. When a burst starts
 under such a tone, the stretch that reaches into the STF holds mostly STF power, so
-it passes the plateau and CW rules although its trigger came from the tone. Only
-the periodic rule then limits how early the trigger can be. It needs more than
-about 32 STF samples in the stretch, so the trigger can come up to about 16 sample
+it passes the plateau rule and the lag-8 term although its trigger came from the
+tone. Only the lag-16 part of the rule then limits how early the trigger can be.
+It needs more than about 32 STF samples in the stretch, so the trigger can come up to about 16 sample
 times before the STF and its estimated start up to about 48 sample times before it.
-The CW rule looks only at the stretch after the trigger and does not reject this
+The rule looks only at the stretch after the trigger and does not reject this
 case.
+
+``o_qual_energy`` is S of the stretch, in the clock of o_qual. fgr_ctl uses it as the
+burst's reference energy for the signal-loss check.
 
 R16 is R scaled to 24 bits by the smallest right shift that makes both components
 fit. With w the number of bits that the wider of the two needs as a signed value,
