@@ -72,9 +72,10 @@ port                   behaviour
 ``o_plan_vld``         one clock, the clock after the ``i_qual`` that is taken
 ``o_acq_vld``          same clock as ``o_plan_vld``, same plan
 ``o_acq_start``        estimated start of the taken trigger
-``o_flush[s]``         one clock, two clocks after slot s ends other than DONE (for
-                       TRUNCATED, once its early symbols are answered), or the clock
-                       after its timing search fails
+``o_flush[s]``         one clock, two clocks after slot s has ended other than DONE,
+                       every request of a window before its cut C has been answered
+                       and SAMPLE_CNT has reached C + 16, or the clock after its
+                       timing search fails
 ``o_hold``             see below
 ``o_iq_freeze``        see below
 ``o_sym_go``           one clock, admits the requested symbol
@@ -152,8 +153,10 @@ The decision, for a symbol of slot s with window end e:
 4. otherwise admit and reserve the data-tone count.
 
 An ended burst keeps admitting the symbols whose windows end before its cut
-sample, whatever its outcome. Its ``o_flush`` is held back until each of those
-requests has been answered, because eq drops a flushed slot's symbols without a request. Until then
+sample, whatever its outcome. A window that ends just before the cut can reach
+ctl up to 16 sample times after it, so the slot keeps counting such windows
+until SAMPLE_CNT reaches C + 16. Its ``o_flush`` is held back until then and
+until each of those requests has been answered, because eq drops a flushed slot's symbols without a request. Until then
 sync can still emit the slot's later windows, and their requests are dropped. The
 record follows the flush. A unit that drops an early symbol without a request
 delays the record until the watchdog closes it.
@@ -306,7 +309,10 @@ from the interface document. It covers:
 - a commit ordered against queued descriptors, with the bank swap at the first
   marked descriptor;
 - random TREADY backpressure, a full stall, and the OVERFLOW abort;
-- flush, firmware abort, a gain step, saturation and the watchdog in mid-burst;
+- flush, firmware abort, a gain step, saturation and the watchdog in mid-burst,
+  each admitting exactly the symbols whose windows end before the cut;
+- gain steps between the timing point and the timing report at t0 + 2, t0 - 4
+  (both ABORTED) and t0 - 5, t0 - 12 (both DONE), where t0 is the timing point;
 - a preamble inside the last data window (TRUNCATED), one right after it (DONE),
   and a rejected trigger inside the last data window (DONE);
 - reset in mid-traffic and an APB access in the first clock after reset.
@@ -315,9 +321,10 @@ In the event tests the testbench decides every symbol request itself, from the t
 of the request against the injected event and the window end against the preamble,
 and then expects the admitted symbols' beats and the record.
 
-The signal-loss case transmits a burst at a fixed energy through the sample
-stream, stops it in the middle of a data symbol and expects TRUNCATED with cause
-LOST, the first sample time of the first window whose energy stretch holds no
+The signal-loss cases transmit a burst at a fixed energy through the sample
+stream, stop it in the middle of a data symbol (or, in the third case, drop it
+to a level above the floor term and below the qualification-energy term) and
+expect TRUNCATED with cause LOST, the first sample time of the first window whose energy stretch holds no
 signal, the symbols before it delivered and a matching LLR count.
 
 ``make test TEST=regs`` checks every constant of the software header against

@@ -4,7 +4,8 @@ module fgr_ctl
   import fgr_regs_pkg::*;
 #(
     parameter int NUM_CHAINS   = 4,
-    parameter int FFT_LOG2_MAX = 9
+    parameter int FFT_LOG2_MAX = 9,
+    parameter int QEN_W        = 40   // detector's qualification energy
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -70,6 +71,7 @@ module fgr_ctl
     input logic                        i_stf_end_vld,
     input logic [    SIDX_W-1:0]       i_stf_end,
     input logic [NUM_CHAINS-1:0][15:0] i_noise_floor,
+    input logic [     QEN_W-1:0]       i_qual_energy,
 
     // CFO AND TIMING
     input logic                     i_nco_load,
@@ -104,7 +106,7 @@ module fgr_ctl
 
   // Inputs and fields of the port contract that the control unit does not need.
   logic unused_inputs;
-  assign unused_inputs = ^{i_pprot, i_stf_end_vld, i_stf_end, i_nco_load, i_tim, i_fe_cs.chain,
+  assign unused_inputs = ^{i_pprot, i_stf_end_vld, i_stf_end, i_nco_load, i_fe_cs.chain,
                            i_fe_cs.first, i_fe_cs.clip, i_fe_cs.blank, i_win.base,
                            i_win.lead, i_win.tag.idx[NSYM_W-1:2], i_win.tag.drop, i_win.tag.exp,
                            i_sym_req_tag.idx[NSYM_W-1:2], i_sym_req_tag.last, i_sym_req_tag.drop,
@@ -244,7 +246,8 @@ module fgr_ctl
   );
 
   fgr_ctl_seq #(
-      .NUM_CHAINS(NUM_CHAINS)
+      .NUM_CHAINS(NUM_CHAINS),
+      .QEN_W     (QEN_W)
   ) u_seq (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -282,6 +285,7 @@ module fgr_ctl
       .i_fe_en        (i_fe_cs.en),
       .i_fe_x         (i_fe_cs.x),
       .i_noise_floor  (i_noise_floor),
+      .i_qual_energy  (i_qual_energy),
       .i_adc_ovr      (i_adc_ovr),
       .i_gain_step    (i_gain_step),
       .i_iq_w         (i_iq_w),
@@ -292,6 +296,7 @@ module fgr_ctl
       .i_cfo_vld      (i_cfo_vld),
       .i_cfo_inc      (i_cfo_inc),
       .i_tim_vld      (i_tim_vld),
+      .i_tim          (i_tim),
       .i_tim_slot     (i_tim_slot),
       .i_tim_fail     (i_tim_fail),
       .i_win_vld      (i_win_vld),

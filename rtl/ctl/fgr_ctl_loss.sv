@@ -1,8 +1,9 @@
-// Signal-loss check of data symbols against the noise floor held from qualification.
+// Signal-loss check of data symbols against a threshold held from qualification.
 module fgr_ctl_loss
   import fgr_pkg::*;
 #(
-    parameter int NUM_CHAINS = 4
+    parameter int NUM_CHAINS = 4,
+    parameter int QEN_W      = 40   // qualification energy
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -17,6 +18,7 @@ module fgr_ctl_loss
     // THRESHOLD
     input logic [MAX_CHAINS-1:0]       i_chain_mask,
     input logic [NUM_CHAINS-1:0][15:0] i_noise_floor,
+    input logic [     QEN_W-1:0]       i_qual_energy,
     input logic                        i_capture,
     input logic [    SLOT_W-1:0]       i_capture_slot,
     input logic [           3:0]       i_fft_log2,
@@ -39,7 +41,9 @@ module fgr_ctl_loss
   localparam int E_W = SQ_W + 1;
   localparam int BLOCK_W = 30;
   localparam int ENERGY_W = 32;
-  localparam int THRESH_W = 22;
+  localparam int FLOOR_SUM_W = 22;
+  localparam int THRESH_W = 32;
+  localparam int QEN_SHIFT = 9;  // reference term: 4.3 dB below the STF's power
   localparam int HISTORY = 16;
   localparam int HIST_W = $clog2(HISTORY);
   localparam int BIDX_W = SIDX_W - 4;
@@ -122,21 +126,25 @@ module fgr_ctl_loss
   end
 
   // THRESHOLD PER SLOT
-  logic [THRESH_W-1:0] floor_sum;
+  logic [FLOOR_SUM_W-1:0] floor_sum;
+  logic [   THRESH_W-1:0] floor_term;
+  logic [   THRESH_W-1:0] energy_term;
   logic [1:0][THRESH_W-1:0] thresh_r;
 
   always_comb begin
     floor_sum = '0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      if (i_chain_mask[c]) floor_sum = floor_sum + THRESH_W'(i_noise_floor[c]);
+      if (i_chain_mask[c]) floor_sum = floor_sum + FLOOR_SUM_W'(i_noise_floor[c]);
     end
+    floor_term  = THRESH_W'(floor_sum) << 4;
+    energy_term = THRESH_W'(i_qual_energy >> QEN_SHIFT);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       thresh_r <= '0;
     end else if (i_capture) begin
-      thresh_r[i_capture_slot] <= floor_sum << 4;
+      thresh_r[i_capture_slot] <= (energy_term > floor_term) ? energy_term : floor_term;
     end
   end
 

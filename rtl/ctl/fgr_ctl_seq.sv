@@ -3,7 +3,8 @@ module fgr_ctl_seq
   import fgr_pkg::*;
   import fgr_regs_pkg::*;
 #(
-    parameter int NUM_CHAINS = 4
+    parameter int NUM_CHAINS = 4,
+    parameter int QEN_W      = 40   // detector's qualification energy
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
@@ -49,6 +50,7 @@ module fgr_ctl_seq
     input  logic                               i_fe_en,
     input  fgr_cplx_t                          i_fe_x,
     input  logic        [NUM_CHAINS-1:0][15:0] i_noise_floor,
+    input  logic        [     QEN_W-1:0]       i_qual_energy,
     input  logic        [NUM_CHAINS-1:0]       i_adc_ovr,
     input  logic        [NUM_CHAINS-1:0]       i_gain_step,
     input  fgr_cplx_t   [NUM_CHAINS-1:0]       i_iq_w,
@@ -59,6 +61,7 @@ module fgr_ctl_seq
     input  logic                               i_cfo_vld,
     input  logic signed [     NCO_W-1:0]       i_cfo_inc,
     input  logic                               i_tim_vld,
+    input  logic        [    SIDX_W-1:0]       i_tim,
     input  logic        [    SLOT_W-1:0]       i_tim_slot,
     input  logic                               i_tim_fail,
     input  logic                               i_win_vld,
@@ -166,8 +169,7 @@ module fgr_ctl_seq
   logic        [       1:0]                            slot_run;
   logic        [       1:0]                            slot_ended;
   logic        [       1:0]                            slot_done;
-  logic        [       1:0]                            slot_truncated;
-  logic        [       1:0][   SIDX_W-1:0]             slot_trunc_at;
+  logic        [       1:0][   SIDX_W-1:0]             slot_cut;
   logic        [       1:0]                            slot_last_seen;
   logic        [       1:0][   SIDX_W-1:0]             slot_last_wend;
   logic        [       1:0][          3:0][SIDX_W-1:0] slot_wend;
@@ -447,11 +449,7 @@ module fgr_ctl_seq
   assign req_slot = req_slot_r;
   assign req_wend = slot_wend[req_slot][req_idx_r];
   assign req_live = slot_run[req_slot] && !slot_done[req_slot] &&
-                    (!slot_ended[req_slot] ||
-                     (slot_truncated[req_slot] &&
-                      ($signed(
-      req_wend - slot_trunc_at[req_slot]
-  ) < 0)));
+                    (!slot_ended[req_slot] || ($signed(req_wend - slot_cut[req_slot]) < 0));
   assign req_hold = trig_pend_r && trig_in_r && ($signed(req_wend - trig_start_r) >= 0);
   assign req_room = i_room >= (TONE_W + 2)'(i_data_tones);
 
@@ -500,7 +498,8 @@ module fgr_ctl_seq
   end
 
   fgr_ctl_loss #(
-      .NUM_CHAINS(NUM_CHAINS)
+      .NUM_CHAINS(NUM_CHAINS),
+      .QEN_W     (QEN_W)
   ) u_loss (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -511,6 +510,7 @@ module fgr_ctl_seq
       .i_fe_x        (i_fe_x),
       .i_chain_mask  (i_chain_mask),
       .i_noise_floor (i_noise_floor),
+      .i_qual_energy (i_qual_energy),
       .i_capture     (take_qual),
       .i_capture_slot(acq_slot_r),
       .i_fft_log2    (i_fft_log2),
@@ -554,6 +554,7 @@ module fgr_ctl_seq
         .i_n_sym        (head.n_sym),
         .i_tag          (head.tag),
         .i_tim_vld      (slot_tim[s]),
+        .i_tim          (i_tim),
         .i_release      (slot_release_req[s]),
         .i_rec_done     (slot_rec_done[s]),
         .i_win_vld      (i_win_vld),
@@ -586,6 +587,7 @@ module fgr_ctl_seq
         .i_lost         (slot_lost[s]),
         .i_lost_at      (slot_lost_at[s]),
         .i_overflow     (slot_overflow[s]),
+        .i_overflow_at  (req_wend),
         .i_gain_step    (gain_step),
         .i_sat_vld      (i_fe_vld && i_fe_sat),
         .i_sat_sidx     (i_fe_sidx),
@@ -593,8 +595,7 @@ module fgr_ctl_seq
         .o_run          (slot_run[s]),
         .o_ended        (slot_ended[s]),
         .o_done         (slot_done[s]),
-        .o_truncated    (slot_truncated[s]),
-        .o_trunc_at     (slot_trunc_at[s]),
+        .o_cut          (slot_cut[s]),
         .o_last_seen    (slot_last_seen[s]),
         .o_last_wend    (slot_last_wend[s]),
         .o_wend_table   (slot_wend[s]),

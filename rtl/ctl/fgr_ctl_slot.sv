@@ -22,6 +22,7 @@ module fgr_ctl_slot
     input logic [  NSYM_W-1:0] i_n_sym,
     input logic [   TAG_W-1:0] i_tag,
     input logic                i_tim_vld,
+    input logic [  SIDX_W-1:0] i_tim,
     input logic                i_release,
     input logic                i_rec_done,
 
@@ -60,6 +61,7 @@ module fgr_ctl_slot
     input logic              i_lost,
     input logic [SIDX_W-1:0] i_lost_at,
     input logic              i_overflow,
+    input logic [SIDX_W-1:0] i_overflow_at,
     input logic              i_gain_step,
     input logic              i_sat_vld,
     input logic [SIDX_W-1:0] i_sat_sidx,
@@ -69,8 +71,7 @@ module fgr_ctl_slot
     output logic                          o_run,
     output logic                          o_ended,
     output logic                          o_done,
-    output logic                          o_truncated,
-    output logic [SIDX_W-1:0]             o_trunc_at,
+    output logic [SIDX_W-1:0]             o_cut,
     output logic                          o_last_seen,
     output logic [SIDX_W-1:0]             o_last_wend,
     output logic [       3:0][SIDX_W-1:0] o_wend_table,
@@ -87,6 +88,8 @@ module fgr_ctl_slot
 );
 
   localparam int WD_W = 20;
+  localparam logic [SIDX_W-1:0] STEP_LAG = SIDX_W'(4);  // SAMPLE_CNT at a step to its sample
+  localparam logic [SIDX_W-1:0] WIN_SETTLE = SIDX_W'(16);  // window end to its arrival, at most
   localparam logic [MAX_CHAINS-1:0] BUILD_CHAINS = MAX_CHAINS'((1 << NUM_CHAINS) - 1);
 
   typedef enum logic [1:0] {
@@ -111,13 +114,15 @@ module fgr_ctl_slot
   logic        [    NSYM_W-1:0]             delivered_r;
   logic        [    NSYM_W-1:0]             windows_r;
   logic        [    NSYM_W-1:0]             answered_r;
-  logic        [    NSYM_W-1:0]             trunc_need_r;
+  logic        [    NSYM_W-1:0]             cut_need_r;
   logic        [          31:0]             llr_bits_r;
   logic        [      TONE_W:0]             reserved_r;
   logic        [           3:0][SIDX_W-1:0] wend_r;
   logic                                     last_seen_r;
   logic        [    SIDX_W-1:0]             last_wend_r;
-  logic        [    SIDX_W-1:0]             trunc_at_r;
+  logic        [    SIDX_W-1:0]             cut_r;
+  logic                                     step_seen_r;
+  logic        [    SIDX_W-1:0]             step_sidx_r;
   logic        [           8:0]             sat_count_r;
   logic                                     range_r;
   logic        [      WD_W-1:0]             watchdog_r;
@@ -136,6 +141,9 @@ module fgr_ctl_slot
   logic                                     wd_expired;
   logic                                     sat_hit;
   logic                                     gain_hit;
+  logic                                     early_step;
+  logic        [    SIDX_W-1:0]             early_step_sidx;
+  logic                                     early_gain_hit;
   logic                                     done_cond;
   logic                                     open_end;
   logic        [      WD_W-1:0]             wd_limit;
@@ -160,40 +168,47 @@ module fgr_ctl_slot
   assign sat_hit = range_r && i_sat_vld && ({1'b0, sat_count_r} + 10'd1 > {2'b00, i_sat_limit});
   assign gain_hit = range_r && i_gain_step;
 
+  // GAIN STEP BEFORE THE TIMING REPORT
+  // Only the latest step of the acquisition is kept, and it ends the burst when it lies at or
+  // after the timing point that fine timing reports later.
+  assign early_step = i_gain_step || step_seen_r;
+  assign early_step_sidx = i_gain_step ? i_sample_cnt : step_sidx_r;
+  assign early_gain_hit = i_tim_vld && (phase_r == PH_ACQ) && early_step &&
+                          ($signed(early_step_sidx + STEP_LAG - i_tim) >= 0);
+
   assign done_cond = (phase_r == PH_RUN) && (delivered_r == n_sym_r) &&
                      (granted_r == delivered_r) && evm_seen_r;
   assign open_end = (phase_r != PH_FREE) && !ended_r && !done_r;
 
-  // TRUNCATION NEED
-  // Windows that end before the new preamble or the lost symbol are still delivered, so the
-  // record waits until each of them has had its request answered.
-  logic [NSYM_W-1:0] need;
-  logic [SIDX_W-1:0] cut_at;
+  // OUTCOME
+  fgr_status_e              end_status;
+  fgr_cause_e               end_cause;
+  logic        [SIDX_W-1:0] end_sidx;
+  logic        [SIDX_W-1:0] end_cut;
+  logic                     end_now;
 
-  assign cut_at = (i_trunc && (phase_r == PH_RUN)) ? i_trunc_at : i_lost_at;
+  // CUT NEED
+  // Windows that end before the cut sample are still delivered, so the record waits until each
+  // of them has had its request answered.
+  logic [NSYM_W-1:0] need;
 
   always_comb begin
     need = answered_r;
     for (int unsigned i = 0; i < 4; i++) begin
       logic [NSYM_W-1:0] index;
       index = answered_r + NSYM_W'(i);
-      if ((index < windows_r) && ($signed(wend_r[index[1:0]] - cut_at) < 0)) begin
+      if ((index < windows_r) && ($signed(wend_r[index[1:0]] - end_cut) < 0)) begin
         need = index + 1'b1;
       end
     end
   end
-
-  // OUTCOME
-  fgr_status_e              end_status;
-  fgr_cause_e               end_cause;
-  logic        [SIDX_W-1:0] end_sidx;
-  logic                     end_now;
 
   always_comb begin
     end_now    = open_end;
     end_status = ST_ABORTED;
     end_cause  = CAUSE_NONE;
     end_sidx   = i_sample_cnt;
+    end_cut    = i_sample_cnt;
     if (done_cond) begin
       end_now = 1'b0;
     end else if (i_flush) begin
@@ -208,17 +223,26 @@ module fgr_ctl_slot
       end_status = ST_TRUNCATED;
       end_cause  = CAUSE_PREAMBLE;
       end_sidx   = i_trunc_at;
+      end_cut    = i_trunc_at;
     end else if (i_lost && (phase_r == PH_RUN)) begin
       end_status = ST_TRUNCATED;
       end_cause  = CAUSE_LOST;
       end_sidx   = i_lost_at;
+      end_cut    = i_lost_at;
     end else if (sat_hit) begin
       end_status = ST_SATURATED;
       end_sidx   = i_sat_sidx;
+      end_cut    = i_sat_sidx;
     end else if (gain_hit) begin
       end_cause = CAUSE_GAIN_STEP;
+      end_cut   = i_sample_cnt + STEP_LAG;
+    end else if (early_gain_hit) begin
+      end_cause = CAUSE_GAIN_STEP;
+      end_sidx  = early_step_sidx;
+      end_cut   = early_step_sidx + STEP_LAG;
     end else if (i_overflow) begin
       end_cause = CAUSE_OVERFLOW;
+      end_cut   = i_overflow_at;
     end else if (wd_expired) begin
       end_cause = CAUSE_WATCHDOG;
     end else begin
@@ -244,13 +268,15 @@ module fgr_ctl_slot
       delivered_r  <= '0;
       windows_r    <= '0;
       answered_r   <= '0;
-      trunc_need_r <= '0;
+      cut_need_r <= '0;
       llr_bits_r   <= '0;
       reserved_r   <= '0;
       wend_r       <= '0;
       last_seen_r  <= 1'b0;
       last_wend_r  <= '0;
-      trunc_at_r   <= '0;
+      cut_r        <= '0;
+      step_seen_r  <= 1'b0;
+      step_sidx_r  <= '0;
       sat_count_r  <= '0;
       range_r      <= 1'b0;
       watchdog_r   <= '0;
@@ -270,12 +296,14 @@ module fgr_ctl_slot
       delivered_r  <= '0;
       windows_r    <= '0;
       answered_r   <= '0;
-      trunc_need_r <= '0;
+      cut_need_r <= '0;
       llr_bits_r   <= '0;
       reserved_r   <= '0;
       last_seen_r  <= 1'b0;
       last_wend_r  <= '0;
-      trunc_at_r   <= '0;
+      cut_r        <= '0;
+      step_seen_r  <= 1'b0;
+      step_sidx_r  <= '0;
       sat_count_r  <= '0;
       range_r      <= 1'b0;
       watchdog_r   <= '0;
@@ -288,6 +316,10 @@ module fgr_ctl_slot
         phase_r <= PH_RUN;
         range_r <= 1'b1;
       end
+      if (i_gain_step && (phase_r == PH_ACQ)) begin
+        step_seen_r <= 1'b1;
+        step_sidx_r <= i_sample_cnt;
+      end
 
       // windows and saturation count
       if (my_win) begin
@@ -295,6 +327,10 @@ module fgr_ctl_slot
         if (!i_win_train) begin
           wend_r[i_win_idx] <= i_win_wend;
           windows_r <= windows_r + 1'b1;
+          // a window that ends before the cut can arrive after the outcome
+          if (ended_r && ($signed(i_win_wend - cut_r) < 0)) begin
+            cut_need_r <= windows_r + 1'b1;
+          end
           if (i_win_last) begin
             last_seen_r <= 1'b1;
             last_wend_r <= i_win_wend;
@@ -340,8 +376,9 @@ module fgr_ctl_slot
         cause_r      <= end_cause;
         sidx_r       <= end_sidx;
         range_r      <= 1'b0;
-        trunc_at_r   <= cut_at;
-        trunc_need_r <= (end_status == ST_TRUNCATED) ? need : '0;
+        cut_r        <= end_cut;
+        cut_need_r <= (my_win && !i_win_train && ($signed(i_win_wend - end_cut) < 0)) ?
+            windows_r + 1'b1 : need;
       end else if (ended_r && wd_expired) begin
         forced_r <= 1'b1;
       end
@@ -386,8 +423,12 @@ module fgr_ctl_slot
   logic flushed_r;
   logic flush_due;
 
+  // The flush also waits until every window that ends before the cut has arrived.
+  logic cut_settled;
+
+  assign cut_settled = $signed(i_sample_cnt - (cut_r + WIN_SETTLE)) >= 0;
   assign flush_due = ended_r && !flushed_r && (phase_r != PH_FREE) &&
-                     ((status_r != ST_TRUNCATED) || (answered_r >= trunc_need_r) || forced_r);
+                     (((answered_r >= cut_need_r) && cut_settled) || forced_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -415,7 +456,7 @@ module fgr_ctl_slot
   logic [    AXIS_W-1:0] meas_beat;
   logic [    AXIS_W-1:0] noise_beat;
 
-  assign answered_all = (status_r != ST_TRUNCATED) || (answered_r >= trunc_need_r);
+  assign answered_all = (answered_r >= cut_need_r) && cut_settled;
   assign o_rec_ready  = (phase_r == PH_RUN || phase_r == PH_ACQ) &&
                         (done_r || (ended_r && (forced_r ||
                           ((granted_r == delivered_r) && answered_all))));
@@ -458,8 +499,7 @@ module fgr_ctl_slot
   assign o_run = phase_r == PH_RUN;
   assign o_ended = ended_r;
   assign o_done = done_r;
-  assign o_truncated = ended_r && (status_r == ST_TRUNCATED);
-  assign o_trunc_at = trunc_at_r;
+  assign o_cut = cut_r;
   assign o_last_seen = last_seen_r;
   assign o_last_wend = last_wend_r;
   assign o_wend_table = wend_r;

@@ -2,7 +2,8 @@
 module fgr_det
   import fgr_pkg::*;
 #(
-    parameter int NUM_CHAINS = 4
+    parameter int NUM_CHAINS = 4,
+    parameter int QEN_W      = 40   // qualification energy
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
@@ -18,11 +19,13 @@ module fgr_det
     output fgr_corr_t                        o_r16,
     output logic                             o_stf_end_vld,
     output logic      [    SIDX_W-1:0]       o_stf_end,
+    output logic      [     QEN_W-1:0]       o_qual_energy,
     output logic      [NUM_CHAINS-1:0][15:0] o_floor
 );
 
   // CONSTANTS
   localparam int LAG = 16;
+  localparam int CW_LAG = 8;  // lag of the CW term
   localparam int WIN = 16;
   localparam int PROD_W = 33;  // x * conj(y) component
   localparam int PWR_W = 32;  // |x|^2
@@ -34,7 +37,7 @@ module fgr_det
   localparam int MAG_W = 41;
   localparam int THR_W = PTOT_W + 8;
   localparam int ACC_W = 40;  // R and L over the qualification stretch
-  localparam int WACC_W = 48;
+  localparam int RULE_W = ACC_W + 10;  // qualification rule, in units of S / 64
   localparam int FLOOR_DOWN = 4;
   localparam int FLOOR_UP = 12;
   localparam logic [PC_W-1:0] FLOOR_MIN = PC_W'(4096);
@@ -76,7 +79,7 @@ module fgr_det
   logic                    b1_vld_r;
   beat_t                   b1_r;
   fgr_cplx_t               b1_x16_r;
-  fgr_cplx_t               b1_x1_r;
+  fgr_cplx_t               b1_x8_r;
 
   // BEAT STAGE 2
   logic                    b2_vld_r;
@@ -127,7 +130,6 @@ module fgr_det
   logic [  PTOT_W:0] t3_p_r;
   logic              t3_arm_r;
   acc_t r_re_r, r_im_r, l_re_r, l_im_r;
-  logic      [WACC_W-1:0] w_r;
   logic      [ ACC_W-1:0] ps_acc_r;
   logic                   k_r;
 
@@ -136,7 +138,6 @@ module fgr_det
   logic      [SIDX_W-1:0] t4_sidx_r;
   logic                   t4_above_r;
   logic      [   ACC_W:0] t4_mag_l_r;
-  logic      [WACC_W-1:0] t4_w_r;
   logic      [   ACC_W:0] t4_mag_r_r;
   logic      [ ACC_W-1:0] t4_ps_r;
   logic                   t4_k_r;
@@ -172,7 +173,7 @@ module fgr_det
       b1_vld_r <= 1'b0;
       b1_r     <= '0;
       b1_x16_r <= '0;
-      b1_x1_r  <= '0;
+      b1_x8_r  <= '0;
       for (int c = 0; c < NUM_CHAINS; c++) begin
         for (int k = 0; k < LAG; k++) line_r[c][k] <= '0;
       end
@@ -182,7 +183,7 @@ module fgr_det
       for (int c = 0; c < NUM_CHAINS; c++) begin
         if (in_r.chain == c[CHAIN_W-1:0]) begin
           b1_x16_r <= line_r[c][LAG-1];
-          b1_x1_r  <= line_r[c][0];
+          b1_x8_r  <= line_r[c][CW_LAG-1];
         end
         if (in_vld_r && (in_r.chain == c[CHAIN_W-1:0])) begin
           line_r[c][0] <= in_r.x;
@@ -195,20 +196,20 @@ module fgr_det
   // BEAT 2: PRODUCTS
   // Each lag product x·conj(v) takes three multiplies. With k = x.re (v.re - v.im),
   // Re = k + v.im (x.re + x.im) and Im = k + v.re (x.im - x.re).
-  logic signed [SAMPLE_W:0] x_sum, x_diff, x16_pair, x1_pair;
+  logic signed [SAMPLE_W:0] x_sum, x_diff, x16_pair, x8_pair;
   prod_t c_common, c_by_im, c_by_re, l_common, l_by_im, l_by_re;
 
   always_comb begin
     x_sum    = (SAMPLE_W + 1)'(b1_r.x.re) + (SAMPLE_W + 1)'(b1_r.x.im);
     x_diff   = (SAMPLE_W + 1)'(b1_r.x.im) - (SAMPLE_W + 1)'(b1_r.x.re);
     x16_pair = (SAMPLE_W + 1)'(b1_x16_r.re) - (SAMPLE_W + 1)'(b1_x16_r.im);
-    x1_pair  = (SAMPLE_W + 1)'(b1_x1_r.re) - (SAMPLE_W + 1)'(b1_x1_r.im);
+    x8_pair  = (SAMPLE_W + 1)'(b1_x8_r.re) - (SAMPLE_W + 1)'(b1_x8_r.im);
     c_common = prod_t'(b1_r.x.re) * prod_t'(x16_pair);
     c_by_im  = prod_t'(b1_x16_r.im) * prod_t'(x_sum);
     c_by_re  = prod_t'(b1_x16_r.re) * prod_t'(x_diff);
-    l_common = prod_t'(b1_r.x.re) * prod_t'(x1_pair);
-    l_by_im  = prod_t'(b1_x1_r.im) * prod_t'(x_sum);
-    l_by_re  = prod_t'(b1_x1_r.re) * prod_t'(x_diff);
+    l_common = prod_t'(b1_r.x.re) * prod_t'(x8_pair);
+    l_by_im  = prod_t'(b1_x8_r.im) * prod_t'(x_sum);
+    l_by_re  = prod_t'(b1_x8_r.re) * prod_t'(x_diff);
   end
 
   always_ff @(posedge i_clk) begin
@@ -413,21 +414,14 @@ module fgr_det
     end
   end
 
-  // CONFIGURATION PRODUCTS
-  // det_cw·ps(n) is used in the clock after t1 and det_thresh·Λ(n) in the clock after t2. Sample
-  // times are at least four clocks apart, so one multiplier and one register serve both.
-  logic [PTOT_W-1:0] scale_operand;
-  logic [       7:0] scale_factor;
-  logic [ THR_W-1:0] scaled_r;
-
-  assign scale_operand = t1_vld_r ? PTOT_W'(t1_ps_r) : t2_level_r;
-  assign scale_factor  = t1_vld_r ? i_cfg.det_cw : i_cfg.det_thresh;
+  // THRESHOLD PRODUCT
+  logic [THR_W-1:0] scaled_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scaled_r <= '0;
-    end else if (t1_vld_r || t2_vld_r) begin
-      scaled_r <= THR_W'(scale_operand) * THR_W'(scale_factor);
+    end else if (t2_vld_r) begin
+      scaled_r <= THR_W'(t2_level_r) * THR_W'(i_cfg.det_thresh);
     end
   end
 
@@ -461,7 +455,6 @@ module fgr_det
       r_im_r    <= '0;
       l_re_r    <= '0;
       l_im_r    <= '0;
-      w_r       <= '0;
       ps_acc_r  <= '0;
       k_r       <= 1'b0;
     end else begin
@@ -476,7 +469,6 @@ module fgr_det
           r_im_r <= (qual_first ? acc_t'(0) : r_im_r) + acc_t'(t2_cs_im_r);
           l_re_r <= (qual_first ? acc_t'(0) : l_re_r) + acc_t'(t2_ls_re_r);
           l_im_r <= (qual_first ? acc_t'(0) : l_im_r) + acc_t'(t2_ls_im_r);
-          w_r    <= (qual_first ? '0 : w_r) + WACC_W'(scaled_r);
           ps_acc_r <= (qual_first ? '0 : ps_acc_r) + ACC_W'(t2_ps_r);
           k_r    <= (!qual_first && k_r) || t2_clip_r;
         end
@@ -516,7 +508,6 @@ module fgr_det
       t4_sidx_r  <= '0;
       t4_above_r <= 1'b0;
       t4_mag_l_r <= '0;
-      t4_w_r     <= '0;
       t4_mag_r_r <= '0;
       t4_ps_r    <= '0;
       t4_k_r     <= 1'b0;
@@ -528,7 +519,6 @@ module fgr_det
         t4_sidx_r   <= t3_sidx_r;
         t4_above_r  <= t3_above;
         t4_mag_l_r  <= approx_mag((ACC_W + 1)'(l_re_r), (ACC_W + 1)'(l_im_r));
-        t4_w_r      <= w_r;
         t4_mag_r_r  <= approx_mag((ACC_W + 1)'(r_re_r), (ACC_W + 1)'(r_im_r));
         t4_ps_r     <= ps_acc_r;
         t4_k_r      <= k_r;
@@ -544,8 +534,10 @@ module fgr_det
   fgr_corr_t r16_scaled;
   logic [6:0] above_total;
   logic plateau_ok;
-  logic cw_ok;
   logic periodic_ok;
+  logic [RULE_W-1:0] rule_lhs;
+  logic [RULE_W-1:0] rule_rhs;
+  logic [ACC_W+8:0] cw_term;
   logic decide;
 
   always_comb begin
@@ -553,8 +545,10 @@ module fgr_det
     r16_scaled.im = CORR_W'(r_im_r >>> t4_shift_r);
     above_total = 7'(above_cnt_r) + 7'(t4_above_r);
     plateau_ok = (8'(above_total) >= i_cfg.det_plateau);
-    cw_ok = ({t4_mag_l_r, 7'b0} <= t4_w_r);
-    periodic_ok = ({t4_mag_r_r, 1'b0} > {2'b00, t4_ps_r});
+    rule_lhs = RULE_W'({t4_mag_r_r, 7'b0});
+    cw_term = t4_mag_l_r * i_cfg.det_cw;
+    rule_rhs = RULE_W'({t4_ps_r, 6'b0}) + RULE_W'(cw_term);
+    periodic_ok = (rule_lhs > rule_rhs);
     decide = (state_r == QUAL) && (qcnt_r == LAST_QUAL);
   end
 
@@ -572,6 +566,7 @@ module fgr_det
       o_r16         <= '0;
       o_stf_end_vld <= 1'b0;
       o_stf_end     <= '0;
+      o_qual_energy <= '0;
     end else begin
       o_trig        <= 1'b0;
       o_qual        <= 1'b0;
@@ -593,12 +588,13 @@ module fgr_det
             qcnt_r      <= decide ? '0 : qcnt_r + 1'b1;
             above_cnt_r <= 6'(above_total);
             if (decide) begin
-              if (plateau_ok && periodic_ok && cw_ok && !t4_k_r) begin
+              if (plateau_ok && periodic_ok && !t4_k_r) begin
                 state_r   <= PLATEAU;
                 pcnt_r    <= '0;
                 o_qual    <= 1'b1;
                 o_r16_vld <= 1'b1;
                 o_r16     <= r16_scaled;
+                o_qual_energy <= QEN_W'(t4_ps_r);
               end else begin
                 state_r <= SEARCH;
                 o_rej   <= 1'b1;
@@ -649,7 +645,8 @@ module fgr_det
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r inside {SEARCH, QUAL, PLATEAU});
   a_no_x :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {o_trig, o_qual, o_rej, o_r16_vld, o_stf_end_vld, o_trig_start, o_r16, o_stf_end, o_floor}
+      {o_trig, o_qual, o_rej, o_r16_vld, o_stf_end_vld, o_trig_start, o_r16, o_stf_end, o_floor,
+       o_qual_energy}
   ));
   for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_assert
     a_floor_min :

@@ -82,6 +82,7 @@ module fgr_top
   logic                              stf_end_vld;
   logic [SIDX_W-1:0]                 stf_end;
   logic [NUM_CHAINS-1:0][15:0]       noise_floor;
+  logic [                39:0]       qual_energy;  // det's default QEN_W
 
   // CFO
   logic                              rot_vld;
@@ -196,6 +197,7 @@ module fgr_top
     .o_r16         (r16),
     .o_stf_end_vld (stf_end_vld),
     .o_stf_end     (stf_end),
+    .o_qual_energy (qual_energy),
     .o_floor       (noise_floor)
   );
 
@@ -456,6 +458,7 @@ module fgr_top
     .i_stf_end_vld  (stf_end_vld),
     .i_stf_end      (stf_end),
     .i_noise_floor  (noise_floor),
+    .i_qual_energy  (qual_energy),
     .i_nco_load     (nco_load),
     .i_cfo_vld      (cfo_vld),
     .i_cfo_inc      (cfo_inc),

@@ -12,6 +12,8 @@ module tb_ctl
   localparam int CLK_HALF = 6;
   localparam int MAX_TONES = 1 << FFT_LOG2_MAX;
   localparam int CHAIN_MASK = (1 << NUM_CHAINS) - 1;
+  localparam int NO_STEP = -1000;
+  localparam int ACQ_STEPS[4] = '{2, -4, -5, -12};  // step sample times against t0
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -65,6 +67,7 @@ module tb_ctl
   logic                               qual = 0;
   logic                               rej = 0;
   logic        [NUM_CHAINS-1:0][15:0] noise_floor;
+  logic        [                39:0] qual_energy = '0;
   logic                               cfo_vld = 0;
   logic signed [     NCO_W-1:0]       cfo_inc = 0;
   logic                               tim_vld = 0;
@@ -142,6 +145,7 @@ module tb_ctl
       .i_stf_end_vld(1'b0),
       .i_stf_end    ('0),
       .i_noise_floor(noise_floor),
+      .i_qual_energy(qual_energy),
       .i_nco_load   (1'b0),
       .i_cfo_vld    (cfo_vld),
       .i_cfo_inc    (cfo_inc),
@@ -217,6 +221,7 @@ module tb_ctl
   localparam int SIGNAL_ENERGY = 256;  // (0x100 >>> 4) squared
   logic   [31:0] quiet_from = 0;
   logic   [31:0] quiet_to = 0;
+  logic signed [15:0] quiet_re = 0;  // level of the quiet stretch
   int            sat_burst = 0;
   int            sat_seen = 0;
   longint        sat_end_cycle = 0;
@@ -238,7 +243,7 @@ module tb_ctl
           fe_cs.first = (c == 0);
           fe_cs.last = (c == NUM_CHAINS - 1);
           fe_cs.en = cfg.chain_mask[c];
-          if (fe_cs.en && !in_quiet(sidx_now)) fe_cs.x.re = SIGNAL_RE;
+          if (fe_cs.en) fe_cs.x.re = in_quiet(sidx_now) ? quiet_re : SIGNAL_RE;
           fe_cs.sat = (sat_burst > 0) && (c == 0);
           if (fe_cs.sat) begin
             sat_seen++;
@@ -283,6 +288,7 @@ module tb_ctl
     energy = 0;
     for (int i = 0; i < 64; i++) begin
       if (!in_quiet(first + 32'(i))) energy += longint'(enabled * SIGNAL_ENERGY);
+      else energy += longint'(enabled) * longint'(quiet_re >>> 4) * longint'(quiet_re >>> 4);
     end
     return energy;
   endfunction
@@ -291,7 +297,7 @@ module tb_ctl
     longint sum;
     sum = 0;
     for (int c = 0; c < NUM_CHAINS; c++) if (cfg.chain_mask[c]) sum += longint'(16'h0040 + c);
-    return 16 * sum;
+    return (16 * sum > longint'(qual_energy >> 9)) ? 16 * sum : longint'(qual_energy >> 9);
   endfunction
 
   task automatic wait_sample(input logic [SIDX_W-1:0] s);
@@ -687,7 +693,7 @@ module tb_ctl
     if (!bursts.exists(tag) || !bursts[tag].dynamic || bursts[tag].record_pushed) return;
     settled = bursts[tag].emitted && (bursts[tag].answered == bursts[tag].pushed);
     // after an abort the record does not wait for later requests, which are all dropped
-    if (cycle > bursts[tag].end_cycle &&
+    if (!bursts[tag].trunc_seen && cycle > bursts[tag].end_cycle &&
         !(inflight_tag == tag && inflight_cycle < bursts[tag].end_cycle)) begin
       settled = 1;
     end
@@ -728,8 +734,9 @@ module tb_ctl
       inflight_tag = -1;
       if (epoch == my_epoch && bursts.exists(r.tag) && bursts[r.tag].dynamic) begin
         bit want_go;
-        want_go = (req_cycle < bursts[r.tag].end_cycle) &&
-            !(bursts[r.tag].trunc && $signed(r.wend - bursts[r.tag].trunc_at) >= 0);
+        // an ended burst admits exactly the symbols whose windows end before its cut sample
+        want_go = bursts[r.tag].trunc ? ($signed(r.wend - bursts[r.tag].trunc_at) < 0) :
+            (req_cycle < bursts[r.tag].end_cycle);
         check_eq($sformatf("burst 0x%0h symbol %0d admitted", r.tag, r.t.idx), got_go, want_go);
         bursts[r.tag].answered++;
         if (bursts[r.tag].trunc && $signed(r.wend - bursts[r.tag].trunc_at) < 0) begin
@@ -770,10 +777,20 @@ module tb_ctl
     end
   end
 
+  // An ended burst keeps the symbols whose windows end before its cut. Every window pushed so
+  // far ends before the cut in these tests.
+  task automatic end_at_cut(input int tag, input logic [31:0] cut);
+    bursts[tag].trunc = 1;
+    bursts[tag].trunc_at = cut;
+    bursts[tag].trunc_seen = 1;
+    bursts[tag].early_pushed = bursts[tag].pushed;
+    bursts[tag].early_answered = bursts[tag].answered;
+  endtask
+
   // One burst: trigger, qualification, timing, windows and measurements.
   task automatic run_burst(input logic [31:0] start, input int tag, input int ntrain,
                            input int nsym, output logic [31:0] last_wend, input bit fail_timing = 0,
-                           input bit reject = 0);
+                           input bit reject = 0, input int acq_step = NO_STEP);
     logic [31:0] t0;
     int slot;
     int my_epoch;
@@ -811,6 +828,23 @@ module tb_ctl
     @(negedge clk);
     cfo_vld = 0;
     t0 = start + 32'(16 * 10 + cur_cp);
+
+    // gain step while fine timing has not yet reported t0
+    if (acq_step != NO_STEP) begin
+      while ($signed(model_sample_cnt - (t0 + 32'(acq_step))) < 0) @(negedge clk);
+      gain_step = NUM_CHAINS'(1);
+      if ($signed(model_sample_cnt + 32'd4 - t0) >= 0) begin
+        bursts[tag].status = ST_ABORTED;
+        bursts[tag].cause = CAUSE_GAIN_STEP;
+        bursts[tag].sidx = model_sample_cnt;
+        bursts[tag].end_cycle = cycle;
+        end_at_cut(tag, model_sample_cnt + 4);
+      end
+      @(negedge clk);
+      gain_step = '0;
+      maybe_push_record(tag);
+    end
+
     wait_sample(t0 + 20);
     @(negedge clk);
     if (fail_timing) begin
@@ -867,6 +901,7 @@ module tb_ctl
         gain_step = NUM_CHAINS'(1);
         bursts[tag].end_cycle = cycle;
         bursts[tag].sidx = model_sample_cnt;
+        end_at_cut(tag, model_sample_cnt + 4);
         @(negedge clk);
         gain_step = '0;
         maybe_push_record(tag);
@@ -879,6 +914,7 @@ module tb_ctl
         while (sat_end_cycle == 0) @(negedge clk);
         bursts[tag].end_cycle = sat_end_cycle;
         bursts[tag].sidx = sat_end_sidx;
+        end_at_cut(tag, sat_end_sidx);
         @(negedge clk);
         maybe_push_record(tag);
       end
@@ -888,6 +924,7 @@ module tb_ctl
         wr(REG_CTRL, 32'h2);
         bursts[tag].end_cycle = apb_cycle;
         bursts[tag].sidx = apb_sample_cnt;
+        end_at_cut(tag, apb_sample_cnt);
         maybe_push_record(tag);
       end
     end
@@ -1284,6 +1321,22 @@ module tb_ctl
     wait_drained(8000);
     check_eq("edge truncated record sent", bursts[16'h080C].record_pushed, 1);
     check_eq("edge truncated burst delivered", bursts[16'h080C].gos, 2);
+
+    // gain steps between the timing point and its report, at both edges of the rule
+    foreach (ACQ_STEPS[i]) begin
+      int tag;
+      tag = 16'h0820 + i;
+      ws = sidx_now + 100;
+      bursts[tag] = new_burst(MOD_QPSK, 2, 3);
+      bursts[tag].sidx = burst_last_wend(ws + 10, 2, 3);
+      post(ws, 100, MOD_QPSK, 2, 3, 16'(tag));
+      run_burst(ws + 10, tag, 2, 3, wend_a, 0, 0, ACQ_STEPS[i]);
+      wait_record(tag, 8000);
+      wait_drained(8000);
+      check_eq($sformatf("step at t0%0d: record sent", ACQ_STEPS[i]), bursts[tag].record_pushed, 1);
+      check_eq($sformatf("step at t0%0d: aborted", ACQ_STEPS[i]),
+               bursts[tag].status == ST_ABORTED, ACQ_STEPS[i] >= -4);
+    end
     $display("INFO event table checks done, %0d errors", errors);
 
     // saturation in the third data symbol
@@ -1323,15 +1376,17 @@ module tb_ctl
     run_burst(ws + 10, 16'h080B, 1, 4, wend_a);
     wait_record(16'h080B, 20000);
     wait_drained(20000);
-    // gain step, firmware abort and watchdog since the counters were cleared
-    rd_check(REG_CNT_ABORT, 3);
+    // gain steps, firmware abort and watchdog since the counters were cleared
+    rd_check(REG_CNT_ABORT, 5);
     $display("INFO more event checks done, %0d errors", errors);
 
     // SIGNAL LOSS
     // The stream goes quiet four samples into the energy stretch of the third data window, and
     // later in the middle of the second data window's body. The floor input is raised after
-    // each qualification, so only the floors held from it may set the threshold.
-    for (int k = 0; k < 2; k++) begin
+    // each qualification, so only the floors held from it may set the threshold. The third case
+    // drops the stream to a level above the floor term, and the qualification energy, held from
+    // the qualification and changed after it, sets the threshold between the two levels.
+    for (int k = 0; k < 3; k++) begin
       logic [31:0] t0;
       logic [31:0] wend;
       logic [31:0] lost_wend;
@@ -1340,12 +1395,14 @@ module tb_ctl
       int lost;
       int tag;
       tag = 16'h0810 + k;
-      ntrain = k + 1;
+      ntrain = (k == 1) ? 2 : 1;
+      quiet_re = (k == 2) ? 16'sh0060 : 16'sh0000;
+      qual_energy = (k == 2) ? 40'(64 * 256 / 2 * NUM_CHAINS) << 9 : '0;
       nsym = 5;
       ws = sidx_now + 100;
       t0 = ws + 10 + 32'(16 * 10 + cur_cp);
-      wend = t0 + 32'((ntrain + 2 - k) * (cur_n + cur_cp) + cur_n - 1);
-      quiet_from = (k == 0) ? ((((wend + 1) >> 4) - 4) << 4) + 4 : wend - 32'(cur_n / 2);
+      wend = t0 + 32'((ntrain + ((k == 1) ? 1 : 2)) * (cur_n + cur_cp) + cur_n - 1);
+      quiet_from = (k != 1) ? ((((wend + 1) >> 4) - 4) << 4) + 4 : wend - 32'(cur_n / 2);
       quiet_to = quiet_from + 32'(8 * (cur_n + cur_cp));
       lost = -1;
       for (int d = 0; d < nsym && lost < 0; d++) begin
@@ -1368,6 +1425,7 @@ module tb_ctl
         begin
           while (!acq_vld) @(negedge clk);
           floor_raised = 1;
+          qual_energy = '1;
           // decided at the end of sample time wend + 16
           wait_sample(lost_wend + 17);
           bursts[tag].trunc_seen = 1;
@@ -1380,6 +1438,8 @@ module tb_ctl
       wait_drained(8000);
       floor_raised = 0;
       quiet_to = quiet_from;
+      quiet_re = 0;
+      qual_energy = '0;
       check_eq("lost burst record sent", bursts[tag].record_pushed, 1);
       check_eq("lost burst delivered", bursts[tag].gos, lost);
     end

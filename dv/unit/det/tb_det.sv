@@ -15,7 +15,9 @@ module tb_det #(
   localparam int CLIP_LEVEL = 14336;
   localparam int THRESH = 8'h30;
   localparam int PLATEAU = 16;
-  localparam int CW_LIMIT = 8'h60;
+  localparam int CW_WEIGHT = 8'h60;
+  localparam real TONE_FREQ = 0.0419;  // cycles per sample
+  localparam int WEAK_CW_SAMPLES = 20000;
 
   logic                             clk = 1'b0;
   logic                             rst_n = 1'b0;
@@ -32,6 +34,7 @@ module tb_det #(
   logic                             stf_end_vld;
   logic      [    SIDX_W-1:0]       stf_end;
   logic      [NUM_CHAINS-1:0][15:0] floor_out;
+  logic      [                39:0] qual_energy;
 
   always #5 clk = ~clk;
 
@@ -52,6 +55,7 @@ module tb_det #(
       .o_r16        (r16),
       .o_stf_end_vld(stf_end_vld),
       .o_stf_end    (stf_end),
+      .o_qual_energy(qual_energy),
       .o_floor      (floor_out)
   );
 
@@ -139,7 +143,7 @@ module tb_det #(
   longint c_re, c_im;
   int state;  // 0 search, 1 qual, 2 plateau
   int qcount, above_count, pcount;
-  longint r_re, r_im, l_re, l_im, w_sum, ps_sum;
+  longint r_re, r_im, l_re, l_im, ps_sum;
   logic   k_flag;
   longint sidx = 0;
 
@@ -168,7 +172,7 @@ module tb_det #(
 
   task automatic model_sample(longint x_re[NUM_CHAINS], longint x_im[NUM_CHAINS],
                               logic clip[NUM_CHAINS], int unsigned last_cyc);
-    longint cs_re, cs_im, ls_re, ls_im, ps, p_total, level, x16_re, x16_im, x1_re, x1_im;
+    longint cs_re, cs_im, ls_re, ls_im, ps, p_total, level, x16_re, x16_im, x8_re, x8_im;
     longint m, old_re, old_im, cap;
     logic above, clip_any;
     int width;
@@ -184,8 +188,8 @@ module tb_det #(
     for (int c = 0; c < NUM_CHAINS; c++) begin
       x16_re = hist_re[c][0];
       x16_im = hist_im[c][0];
-      x1_re  = hist_re[c][15];
-      x1_im  = hist_im[c][15];
+      x8_re  = hist_re[c][8];
+      x8_im  = hist_im[c][8];
       void'(hist_re[c].pop_front());
       void'(hist_im[c].pop_front());
       hist_re[c].push_back(x_re[c]);
@@ -194,8 +198,8 @@ module tb_det #(
       if (cfg.chain_mask[c]) begin
         cs_re += x_re[c] * x16_re + x_im[c] * x16_im;
         cs_im += x_im[c] * x16_re - x_re[c] * x16_im;
-        ls_re += x_re[c] * x1_re + x_im[c] * x1_im;
-        ls_im += x_im[c] * x1_re - x_re[c] * x1_im;
+        ls_re += x_re[c] * x8_re + x_im[c] * x8_im;
+        ls_im += x_im[c] * x8_re - x_re[c] * x8_im;
         ps += x_re[c] * x_re[c] + x_im[c] * x_im[c];
         clip_any |= clip[c];
         p_total += pc[c];
@@ -254,7 +258,6 @@ module tb_det #(
           r_im   = 0;
           l_re   = 0;
           l_im   = 0;
-          w_sum  = 0;
           ps_sum = 0;
           k_flag = 1'b0;
         end
@@ -263,18 +266,16 @@ module tb_det #(
         r_im += cs_im;
         l_re += ls_re;
         l_im += ls_im;
-        w_sum += longint'(cfg.det_cw) * ps;
         ps_sum += ps;
         k_flag |= clip_any;
         above_count += int'(above);
         if (qcount == DET_Q) begin
-          if (above_count >= int'(cfg.det_plateau) && 2 * mag(
-                  r_re, r_im
-              ) > ps_sum && 128 * mag(
-                  l_re, l_im
-              ) <= w_sum && !k_flag) begin
+          if (above_count >= int'(cfg.det_plateau) &&
+              256 * mag(r_re, r_im) > 128 * ps_sum + 2 * longint'(cfg.det_cw) * mag(l_re, l_im) &&
+              !k_flag) begin
             width = (width_of(r_re) > width_of(r_im)) ? width_of(r_re) : width_of(r_im);
             ev.kind = EV_QUAL;
+            ev.value = ps_sum;
             ev.r16_re = (width > 24) ? (r_re >>> (width - 24)) : r_re;
             ev.r16_im = (width > 24) ? (r_im >>> (width - 24)) : r_im;
             state = 2;
@@ -377,7 +378,7 @@ module tb_det #(
 
   longint burst_start[$];
 
-  task automatic burst(real amplitude, real cfo, int reset_at = -1);
+  task automatic burst(real amplitude, real cfo, int reset_at = -1, real tone = 0.0);
     real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
     real phase[NUM_CHAINS];
     real rot_re, rot_im, s_re, s_im;
@@ -395,10 +396,63 @@ module tb_det #(
         end
         rot_re  = $cos(phase[c] + 2.0 * PI * cfo * n);
         rot_im  = $sin(phase[c] + 2.0 * PI * cfo * n);
-        x_re[c] = amplitude * (s_re * rot_re - s_im * rot_im) + noise_sigma * gauss();
-        x_im[c] = amplitude * (s_re * rot_im + s_im * rot_re) + noise_sigma * gauss();
+        x_re[c] = amplitude * (s_re * rot_re - s_im * rot_im) + noise_sigma * gauss() +
+            tone * $cos(2.0 * PI * TONE_FREQ * n + c);
+        x_im[c] = amplitude * (s_re * rot_im + s_im * rot_re) + noise_sigma * gauss() +
+            tone * $sin(2.0 * PI * TONE_FREQ * n + c);
       end
       drive_sample(x_re, x_im);
+    end
+  endtask
+
+  // Tone SNR sweep over the range where a tone holds the lag-16 rule on its own.
+  task automatic weak_cw_sweep();
+    int count_qual, count_trig;
+    real tone;
+    count_qual  = n_qual;
+    count_trig  = n_trig;
+    noise_sigma = SIGNAL_RMS / $sqrt(2.0);
+    noise_samples(2000);
+    for (int db = -3; db <= 6; db++) begin
+      tone = SIGNAL_RMS * $sqrt(10.0 ** (real'(db) / 10.0));
+      cw_samples(WEAK_CW_SAMPLES, tone, 0.0731 + 0.0113 * db);
+    end
+    noise_samples(GAP);
+    idle();
+    $display("MEASURE weak_cw_triggers %0d qualified %0d in %0d samples", n_trig - count_trig,
+             n_qual - count_qual, 10 * WEAK_CW_SAMPLES);
+    if (n_qual != count_qual) begin
+      $display("ERROR weak CW qualified %0d times", n_qual - count_qual);
+      errors++;
+    end
+  endtask
+
+  // Bursts under a tone: 20 dB below must qualify, 10 dB above must not.
+  task automatic tone_under_burst();
+    int count_qual;
+    noise_sigma = SIGNAL_RMS / $sqrt(2.0 * 1000.0);
+    noise_samples(2000);
+    count_qual = n_qual;
+    repeat (5) begin
+      burst(SIGNAL_RMS, 0.0, -1, SIGNAL_RMS / 10.0);
+      noise_samples(GAP);
+    end
+    idle();
+    $display("MEASURE tone_20db_below_qualified %0d of 5", n_qual - count_qual);
+    if (n_qual - count_qual != 5) begin
+      $display("ERROR burst with a tone 20 dB below: %0d of 5 qualified", n_qual - count_qual);
+      errors++;
+    end
+    count_qual = n_qual;
+    repeat (5) begin
+      burst(SIGNAL_RMS, 0.0, -1, SIGNAL_RMS * 3.1623);
+      noise_samples(GAP);
+    end
+    idle();
+    $display("MEASURE tone_10db_above_qualified %0d of 5", n_qual - count_qual);
+    if (n_qual != count_qual) begin
+      $display("ERROR burst under a tone 10 dB above qualified");
+      errors++;
     end
   endtask
 
@@ -448,7 +502,7 @@ module tb_det #(
       end
       if (qual) begin
         n_qual++;
-        check_event(EV_QUAL, 0, to_long(r16.re), to_long(r16.im));
+        check_event(EV_QUAL, longint'(qual_energy), to_long(r16.re), to_long(r16.im));
       end
       if (rej) begin
         n_rej++;
@@ -601,7 +655,7 @@ module tb_det #(
     cfg.stf_reps = 5'(STF_REPS);
     cfg.det_thresh = 8'(THRESH);
     cfg.det_plateau = 8'(PLATEAU);
-    cfg.det_cw = 8'(CW_LIMIT);
+    cfg.det_cw = 8'(CW_WEIGHT);
     cs_vld <= 1'b0;
     cs <= '0;
     arm = 1'b1;
@@ -719,6 +773,26 @@ module tb_det #(
     if (n_qual != count_qual || n_trig - count_trig < 5) begin
       $display("ERROR clipped burst qualified");
       errors++;
+    end
+
+    // tones at the edge of the rule
+    weak_cw_sweep();
+    tone_under_burst();
+    begin
+      int found, lost;
+      cfg.det_cw = 8'hFF;
+      noise_sigma = SIGNAL_RMS / $sqrt(2.0 * (10.0 ** 0.6));
+      noise_samples(2000);
+      seen.delete();
+      burst_start.delete();
+      repeat (20) begin
+        burst(SIGNAL_RMS, (real'($urandom_range(0, 400)) - 200.0) / 20000.0);
+        noise_samples(GAP);
+      end
+      idle();
+      score_bursts(found, lost);
+      $display("MEASURE detect_6dB_cw_weight_max %0d/%0d", found, found + lost);
+      cfg.det_cw = 8'(CW_WEIGHT);
     end
 
     // false alarms on noise, CW and clipped noise
