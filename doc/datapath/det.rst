@@ -200,10 +200,13 @@ in it comes from two STF samples whenever the trigger lies between s0+16 and s0+
 The bound Q between a trigger and its outcome is DET_Q = 48 sample times.
 
 At low SNR the trigger can come early, because while the STF enters the window the
-signal-by-noise products make |C| fluctuate. In the single-chain build at 6 dB, one
-burst in the default run of 100 triggered at s0-4 and still qualified on the
-plateau that followed. Its R16 then holds 20 products with a noise sample in them,
-and its estimated start is 36 samples early.
+signal-by-noise products make |C| fluctuate. With the lag-1 rule, one burst of the
+single-chain default run at 6 dB triggered at s0-4 and qualified, with its
+estimated start 36 samples early. With the lag-8 term the qualifying triggers of
+that run lie between s0+12 and s0+45. A trigger as late as s0+45 qualifies at s0+93,
+later than the s0+80 of the table, and its NCO load at s0+117 still precedes the
+end of an 8-period STF. We did not trace which earlier triggers of those bursts
+were rejected.
 
 Results
 -------
@@ -223,15 +226,22 @@ check                                             large           small
 detected at 30 dB                                 10 of 10        10 of 10
 detected at 10 dB                                 20 of 20        20 of 20
 detected at 6 dB                                  100 of 100      100 of 100
-trigger offset t - s0 at 6 dB                     20 to 25        -4 to 28
+trigger offset t - s0 at 6 dB                     20 to 25        12 to 45
 o_stf_end - (s0+128) at 6 dB                      -5 to 1         -6 to 7
 CW, 20,000 samples: qualified                     0               0
 CW: rejection to next trigger                     1 sample        1 sample
 CW, i_arm rising at each clock phase: triggers    8 of 8          8 of 8
 clipped bursts (18000 LSB rms): qualified         0 of 5          0 of 5
 reset during a qualification, next burst          qualified       qualified
+tones -3 to 6 dB over noise: qualified            0               0
+burst with a tone 20 dB below: qualified          5 of 5          5 of 5
+burst under a tone 10 dB above: qualified         0 of 5          0 of 5
 false detections in 240,000 samples               0               0
 ================================================  ==============  ==============
+
+The tone sweep steps a tone from 3 dB below to 6 dB above the noise in 1 dB
+steps of 20,000 samples each, the range where a tone holds the lag-16 part of the
+qualification rule by itself and where the earlier lag-1 rule let it through.
 
 The i_arm case raises i_arm under a CW eight times, each round one clock later
 against the sample times, so every clock of the four-clock sample period is met

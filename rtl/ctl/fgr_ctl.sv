@@ -5,7 +5,7 @@ module fgr_ctl
 #(
     parameter int NUM_CHAINS   = 4,
     parameter int FFT_LOG2_MAX = 9,
-    parameter int QEN_W        = 40   // detector's qualification energy
+    parameter int QEN_W        = 40  // detector's qualification energy
 ) (
     input logic i_clk,
     input logic i_rst_n,

@@ -3,7 +3,7 @@ module fgr_ctl_loss
   import fgr_pkg::*;
 #(
     parameter int NUM_CHAINS = 4,
-    parameter int QEN_W      = 40   // qualification energy
+    parameter int QEN_W      = 40  // qualification energy
 ) (
     input logic i_clk,
     input logic i_rst_n,

@@ -4,7 +4,7 @@ module fgr_ctl_seq
   import fgr_regs_pkg::*;
 #(
     parameter int NUM_CHAINS = 4,
-    parameter int QEN_W      = 40   // detector's qualification energy
+    parameter int QEN_W      = 40  // detector's qualification energy
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
@@ -449,7 +449,9 @@ module fgr_ctl_seq
   assign req_slot = req_slot_r;
   assign req_wend = slot_wend[req_slot][req_idx_r];
   assign req_live = slot_run[req_slot] && !slot_done[req_slot] &&
-                    (!slot_ended[req_slot] || ($signed(req_wend - slot_cut[req_slot]) < 0));
+                    (!slot_ended[req_slot] || ($signed(
+      req_wend - slot_cut[req_slot]
+  ) < 0));
   assign req_hold = trig_pend_r && trig_in_r && ($signed(req_wend - trig_start_r) >= 0);
   assign req_room = i_room >= (TONE_W + 2)'(i_data_tones);
 

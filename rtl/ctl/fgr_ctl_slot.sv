@@ -173,8 +173,9 @@ module fgr_ctl_slot
   // after the timing point that fine timing reports later.
   assign early_step = i_gain_step || step_seen_r;
   assign early_step_sidx = i_gain_step ? i_sample_cnt : step_sidx_r;
-  assign early_gain_hit = i_tim_vld && (phase_r == PH_ACQ) && early_step &&
-                          ($signed(early_step_sidx + STEP_LAG - i_tim) >= 0);
+  assign early_gain_hit = i_tim_vld && (phase_r == PH_ACQ) && early_step && ($signed(
+      early_step_sidx + STEP_LAG - i_tim
+  ) >= 0);
 
   assign done_cond = (phase_r == PH_RUN) && (delivered_r == n_sym_r) &&
                      (granted_r == delivered_r) && evm_seen_r;
@@ -190,7 +191,7 @@ module fgr_ctl_slot
   // CUT NEED
   // Windows that end before the cut sample are still delivered, so the record waits until each
   // of them has had its request answered.
-  logic [NSYM_W-1:0] need;
+  logic        [NSYM_W-1:0] need;
 
   always_comb begin
     need = answered_r;
@@ -253,60 +254,60 @@ module fgr_ctl_slot
   // SLOT STATE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase_r      <= PH_FREE;
-      ended_r      <= 1'b0;
-      done_r       <= 1'b0;
-      forced_r     <= 1'b0;
-      status_r     <= ST_DONE;
-      cause_r      <= CAUSE_NONE;
-      sidx_r       <= '0;
-      mod_r        <= '0;
-      n_train_r    <= '0;
-      n_sym_r      <= '0;
-      tag_r        <= '0;
-      granted_r    <= '0;
-      delivered_r  <= '0;
-      windows_r    <= '0;
-      answered_r   <= '0;
-      cut_need_r <= '0;
-      llr_bits_r   <= '0;
-      reserved_r   <= '0;
-      wend_r       <= '0;
-      last_seen_r  <= 1'b0;
-      last_wend_r  <= '0;
-      cut_r        <= '0;
-      step_seen_r  <= 1'b0;
-      step_sidx_r  <= '0;
-      sat_count_r  <= '0;
-      range_r      <= 1'b0;
-      watchdog_r   <= '0;
+      phase_r     <= PH_FREE;
+      ended_r     <= 1'b0;
+      done_r      <= 1'b0;
+      forced_r    <= 1'b0;
+      status_r    <= ST_DONE;
+      cause_r     <= CAUSE_NONE;
+      sidx_r      <= '0;
+      mod_r       <= '0;
+      n_train_r   <= '0;
+      n_sym_r     <= '0;
+      tag_r       <= '0;
+      granted_r   <= '0;
+      delivered_r <= '0;
+      windows_r   <= '0;
+      answered_r  <= '0;
+      cut_need_r  <= '0;
+      llr_bits_r  <= '0;
+      reserved_r  <= '0;
+      wend_r      <= '0;
+      last_seen_r <= 1'b0;
+      last_wend_r <= '0;
+      cut_r       <= '0;
+      step_seen_r <= 1'b0;
+      step_sidx_r <= '0;
+      sat_count_r <= '0;
+      range_r     <= 1'b0;
+      watchdog_r  <= '0;
     end else if (i_start) begin
-      phase_r      <= PH_ACQ;
-      ended_r      <= 1'b0;
-      done_r       <= 1'b0;
-      forced_r     <= 1'b0;
-      status_r     <= ST_DONE;
-      cause_r      <= CAUSE_NONE;
-      sidx_r       <= '0;
-      mod_r        <= i_mod;
-      n_train_r    <= i_n_train;
-      n_sym_r      <= i_n_sym;
-      tag_r        <= i_tag;
-      granted_r    <= '0;
-      delivered_r  <= '0;
-      windows_r    <= '0;
-      answered_r   <= '0;
-      cut_need_r <= '0;
-      llr_bits_r   <= '0;
-      reserved_r   <= '0;
-      last_seen_r  <= 1'b0;
-      last_wend_r  <= '0;
-      cut_r        <= '0;
-      step_seen_r  <= 1'b0;
-      step_sidx_r  <= '0;
-      sat_count_r  <= '0;
-      range_r      <= 1'b0;
-      watchdog_r   <= '0;
+      phase_r     <= PH_ACQ;
+      ended_r     <= 1'b0;
+      done_r      <= 1'b0;
+      forced_r    <= 1'b0;
+      status_r    <= ST_DONE;
+      cause_r     <= CAUSE_NONE;
+      sidx_r      <= '0;
+      mod_r       <= i_mod;
+      n_train_r   <= i_n_train;
+      n_sym_r     <= i_n_sym;
+      tag_r       <= i_tag;
+      granted_r   <= '0;
+      delivered_r <= '0;
+      windows_r   <= '0;
+      answered_r  <= '0;
+      cut_need_r  <= '0;
+      llr_bits_r  <= '0;
+      reserved_r  <= '0;
+      last_seen_r <= 1'b0;
+      last_wend_r <= '0;
+      cut_r       <= '0;
+      step_seen_r <= 1'b0;
+      step_sidx_r <= '0;
+      sat_count_r <= '0;
+      range_r     <= 1'b0;
+      watchdog_r  <= '0;
     end else if (i_release || i_rec_done) begin
       phase_r <= PH_FREE;
       range_r <= 1'b0;
@@ -371,14 +372,15 @@ module fgr_ctl_slot
         sidx_r   <= last_wend_r;
         range_r  <= 1'b0;
       end else if (end_now) begin
-        ended_r      <= 1'b1;
-        status_r     <= end_status;
-        cause_r      <= end_cause;
-        sidx_r       <= end_sidx;
-        range_r      <= 1'b0;
-        cut_r        <= end_cut;
-        cut_need_r <= (my_win && !i_win_train && ($signed(i_win_wend - end_cut) < 0)) ?
-            windows_r + 1'b1 : need;
+        ended_r <= 1'b1;
+        status_r <= end_status;
+        cause_r <= end_cause;
+        sidx_r <= end_sidx;
+        range_r <= 1'b0;
+        cut_r <= end_cut;
+        cut_need_r <= (my_win && !i_win_train && ($signed(
+            i_win_wend - end_cut
+        ) < 0)) ? windows_r + 1'b1 : need;
       end else if (ended_r && wd_expired) begin
         forced_r <= 1'b1;
       end
