@@ -516,8 +516,8 @@ trigger rejected, or fine timing fails    back in search in the same window, the
 qualified preamble of the next burst      TRUNCATED if the estimated start is not
 while a burst is in flight                after the last sample of that burst's
                                           last data window, else no effect
-data symbol energy below the noise        TRUNCATED, cause LOST, that symbol and
-floor threshold (signal loss)             the later ones dropped
+data symbol energy below the loss         TRUNCATED, cause LOST, that symbol and
+threshold (signal loss)                   the later ones dropped
 saturated samples over sat_limit in one   SATURATED, remaining symbols dropped
 symbol period
 gain step on an enabled chain             ABORTED, cause GAIN_STEP

@@ -261,4 +261,5 @@ run                                                   large           small
 ====================================================  ==============  ==============
 
 Before the periodic rule was added, the single-chain 4.8 M run had one false
-detection. Both long runs above were made with the rule in place.
+detection. Both long runs above were made with the lag-1 rule and have not been
+repeated with the lag-8 term.
