@@ -263,3 +263,18 @@ run                                                   large           small
 Before the periodic rule was added, the single-chain 4.8 M run had one false
 detection. Both long runs above were made with the lag-1 rule and have not been
 repeated with the lag-8 term.
+
+The whole receiver was run with the lag-8 term through the top-level tests, seed 1:
+
+===================================================================================  ==============  ==============
+run                                                                                  large           small
+===================================================================================  ==============  ==============
+``make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"``  0 in 4 M        0 in 4 M
+``make test TEST=detect_6db PLUSARGS="+bursts=200 +max_cycles=2000000"``             200 of 200      198 of 200
+===================================================================================  ==============  ==============
+
+The lag-1 rule had given 49 (large) and 105 (small) false detections in the same
+4-million-sample run, nearly all in CW segments. Both misses of the small build's
+200-burst run ended TIMEOUT with cause NO_TIMING, at CFOs of -7.8 kHz and
+-564 kHz, so the detector qualified them and fine timing failed. Every found burst
+had its timing point inside the prefix.
