@@ -105,15 +105,16 @@ first beat issued with the applied w frozen is the first beat fe issues in clock
 t0 + NUM_CHAINS + 20 or later.
 
 A burst that ends as ABORTED with cause GAIN_STEP reports SAMPLE_CNT in the clock
-in which ``i_gain_step`` is high for an enabled chain. While a slot waits for its
-timing point it keeps SAMPLE_CNT of the latest such step. When ``i_tim_vld`` brings
-the timing point T, the slot ends as ABORTED GAIN_STEP with the kept index X if
-``$signed(X + 4 - T) >= 0``, and in that clock a step on ``i_gain_step`` counts
-as the latest. fe raises ``o_gain_step`` one
-clock after the clock G in which the new gain is first on ``i_agc_gain``, and
+in which ``i_gain_step`` is high for an enabled chain. fe raises ``o_gain_step``
+one clock after the clock G in which the new gain is first on ``i_agc_gain``, and
 SAMPLE_CNT then holds the sidx of the latest beat on ``o_cs`` in clock G or before,
 which is the latest sample time whose first beat fe issued in clock G - 12 or
 before.
+
+While a slot waits for its timing point it keeps SAMPLE_CNT of the latest such
+step. When ``i_tim_vld`` brings the timing point T (``i_tim``), the slot ends as
+ABORTED GAIN_STEP with the kept index X if ``$signed(X + 4 - T) >= 0``. A step on
+``i_gain_step`` in the clock of ``i_tim_vld`` counts as the latest.
 
 ``i_tim_vld`` is taken only while the front waits for timing and only with
 ``i_tim_slot`` equal to the acquiring slot. ``i_tim_fail`` in that state frees the
