@@ -236,6 +236,7 @@ reset during a qualification, next burst          qualified       qualified
 tones -3 to 6 dB over noise: qualified            0               0
 burst with a tone 20 dB below: qualified          5 of 5          5 of 5
 burst under a tone 10 dB above: qualified         0 of 5          0 of 5
+detected at 6 dB with det_cw = 0xFF               20 of 20        20 of 20
 false detections in 240,000 samples               0               0
 ================================================  ==============  ==============
 
