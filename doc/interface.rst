@@ -569,7 +569,7 @@ window and search, and its detector is armed as soon as its window is open and a
 burst slot is free, so with the other slot free the truncated burst delays no
 search. The truncated burst stops asking for the AGC hold in the clock after the
 decision. Its record is ready once the requests of the symbols before the lost
-one have been answered and their beats written (as for every outcome with a cut), which takes at most two symbol
+one have been answered and their beats written, which takes at most two symbol
 periods after the decision, or 2·W if a unit drops a symbol without a request
 (see Watchdog). Its slot and queue entry are free when the record has been
 accepted.
@@ -607,7 +607,9 @@ The rules below decide the cases where events meet.
   after C is dropped. C is the record's sample index, with three exceptions: for
   GAIN_STEP it is the step's sample time (the index plus 4), for OVERFLOW it is the
   window end of the symbol that found no room, and a burst closed by the watchdog
-  (below) delivers only the symbols whose LLRs were all sent by then.
+  (below) delivers only the symbols whose LLRs were all sent by then. The record
+  is ready once SAMPLE_CNT has reached C + 16, every request of a symbol before C
+  has been answered and their beats are written.
 - A data symbol that has entered the equalizer is always finished and counted, so
   the stream stops only at symbol boundaries. Any symbol that entered it before the
   outcome ended before C.
