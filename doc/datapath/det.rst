@@ -272,14 +272,15 @@ run                                                                             
 ====================================================================================  ==============  ==============
 ``make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"``   0 in 4 M        0 in 4 M
 ``make test TEST=detect_6db PLUSARGS="+bursts=200 +max_cycles=2000000"``              200 of 200      198 of 200
-``make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``            not finished    1,986 of 2,000
-``make test TEST=detect_6db`` (40 bursts)                                             not run         39 of 40
+``make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``            1,998 of 2,000  1,986 of 2,000
+``make test TEST=detect_6db`` (40 bursts)                                             40 of 40        39 of 40
 ====================================================================================  ==============  ==============
 
 The lag-1 rule had given 49 (large) and 105 (small) false detections in the same
-4-million-sample run, nearly all in CW segments, and 1,983 of 2,000 bursts in the
-small build's long detection run. Every miss in the small build's runs above ended
-TIMEOUT with cause NO_TIMING, so the detector qualified the burst and fine timing
-failed. In the 2,000-burst run, 9 of the 14 misses had a CFO beyond 400 kHz, and
-2 of the found bursts had their timing point outside the prefix (26 samples
-before and 14 after the body).
+4-million-sample run, nearly all in CW segments, and 1,998 (large) and 1,983
+(small) of 2,000 bursts in the long detection run. Every miss in the runs above
+ended TIMEOUT with cause NO_TIMING, so the detector qualified the burst and fine timing
+failed. In the small build's 2,000-burst run, 9 of the 14 misses had a CFO beyond
+400 kHz, and 2 of the found bursts had their timing point outside the prefix (26
+samples before and 14 after the body), so that run fails the test. Every burst
+that the large build found had its timing point inside the prefix.
