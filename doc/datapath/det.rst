@@ -203,10 +203,11 @@ At low SNR the trigger can come early, because while the STF enters the window t
 signal-by-noise products make |C| fluctuate. With the lag-1 rule, one burst of the
 single-chain default run at 6 dB triggered at s0-4 and qualified, with its
 estimated start 36 samples early. With the lag-8 term the qualifying triggers of
-that run lie between s0+12 and s0+45. A trigger as late as s0+45 qualifies at s0+93,
-later than the s0+80 of the table, and its NCO load at s0+117 still precedes the
-end of an 8-period STF. We did not trace which earlier triggers of those bursts
-were rejected.
+the single-chain 2,000-burst run at 6 dB lie between s0+2 and s0+52. A trigger as
+late as s0+52 qualifies at s0+100, later than the s0+80 of the table, and its NCO
+load at s0+124 still precedes the end of an 8-period STF by 3 sample times. We did
+not trace which earlier triggers of those bursts were rejected, and the table
+above still gives the lag-1 ranges.
 
 Results
 -------
@@ -254,16 +255,16 @@ noise clipped at the rails. Two longer runs were made once with plusargs. The
 requirement is at most one false detection in 4 million samples and at least 99 %
 of 2,000 bursts detected at 6 dB.
 
-====================================================  ==============  ==============
-run                                                   large           small
-====================================================  ==============  ==============
-``PLUSARGS=+fa_samples=4000000``: false detections    0 in 4.8 M      0 in 4.8 M
-``PLUSARGS=+bursts_6db=2000``: detected at 6 dB       2000 of 2000    2000 of 2000
-====================================================  ==============  ==============
+======================================================================  ==============  ==============
+run, ``make test TEST=det`` with                                        large           small
+======================================================================  ==============  ==============
+``PLUSARGS="+fa_samples=4000000 +bursts_6db=2000"``: false detections   0 in 4.8 M      0 in 4.8 M
+same run: detected at 6 dB                                              2000 of 2000    2000 of 2000
+same run: trigger offset t - s0 at 6 dB                                 19 to 27        2 to 52
+======================================================================  ==============  ==============
 
-Before the periodic rule was added, the single-chain 4.8 M run had one false
-detection. Both long runs above were made with the lag-1 rule and have not been
-repeated with the lag-8 term.
+Both builds also had no false detection and every burst detected in these runs
+with the earlier lag-1 rule.
 
 The whole receiver was run with the lag-8 term through the top-level tests, seed 1:
 
