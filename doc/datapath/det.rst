@@ -29,6 +29,8 @@ o_qual, o_rej      out        outcome, DET_Q = 48 sample times after the trigger
 o_r16_vld, o_r16   out        R16 with o_qual, signed 24-bit re and im
 o_stf_end_vld      out        plateau-end event after a qualification
 o_stf_end          out        estimated first sample time after the STF
+o_qual_energy      out        S of the qualified stretch, unsigned 40 bits, with
+                              o_qual
 o_floor[c]         out        noise floor of chain c, unsigned 16 bits
 =================  =========  ====================================================
 
@@ -38,7 +40,7 @@ Metric
 Per chain and sample time:
 
 - ``c_c(n) = x_c(n)·conj(x_c(n-16))``, signed 33 bits per component
-- ``l_c(n) = x_c(n)·conj(x_c(n-1))``, signed 33 bits per component
+- ``l_c(n) = x_c(n)·conj(x_c(n-8))``, signed 33 bits per component
 - ``p_c(n) = |x_c(n)|²``, unsigned 32 bits
 - ``P_c(n) = sum of p_c(m) for m = n-15 to n``, unsigned 36 bits
 
@@ -111,32 +113,46 @@ Over the qualification stretch n = t+1 to t+48 the detector sums:
 - ``R = sum of cs(n)``, signed 40 bits
 - ``L = sum of ls(n)``, signed 40 bits
 - ``S = sum of ps(n)``, unsigned 40 bits
-- ``W = sum of det_cw·ps(n)``, unsigned 48 bits
 - ``A``, the number of sample times above threshold
 - ``K``, set when any enabled chain's beat has ``clip`` set
 
-The trigger qualifies when all four hold:
+The trigger qualifies when all three hold:
 
 - plateau: ``A >= det_plateau`` (a value above 48 never qualifies)
-- periodic: ``2·mag(R) > S``, so the lag-16 sum over the stretch holds at least half
-  of its power. The STF gives s/(1+s) at an SNR of s, while noise that held the
-  window metric up by chance gives about 0.15.
-- not CW: ``128·mag(L) <= W``, so |lag-1 correlation| / power is at most det_cw
-  (u1.7). A CW tone gives a ratio near 1 and the STF gives 0.15.
+- periodic and not CW: ``256·mag(R) > 128·S + 2·det_cw·mag(L)``, with det_cw
+  (u1.7) the weight of the lag-8 term
 - no clipping: K is clear
 
-We added the periodic rule after the single-chain build qualified one noise trigger
-in 4.8 million samples with the other three rules alone.
+Without the lag-8 term the second rule asks that the lag-16 sum over the stretch
+holds at least half of its power. The STF gives s/(1+s) at an SNR of s, while
+noise that held the window metric up by chance gives about 0.15. A tone is
+periodic at every lag, so its lag-8 and lag-16 sums have the same magnitude, and
+with the default det_cw of 0.75 the rule then needs 2·|R| > S + 1.5·|R|, which no
+tone meets at any level. The STF has no lag-8 periodicity (its 16-point spectrum
+puts equal energy on even and odd bins), and a four-tap channel leaves its lag-8
+ratio small, so the term costs the STF little.
+
+We use lag 8 rather than lag 1 because a channel with taps one sample apart
+raises the lag-1 ratio of the STF from 0.15 to as much as 0.75, while the lag-8
+ratio only mixes in the STF's lag-5 to lag-11 values, which are all below 0.16.
+A ratio test on its own (|L| against |R| or S) cannot tell a tone 0 to 5 dB above
+the noise from a faded STF over a 48-sample stretch of one chain, and such tones
+passed the earlier lag-1 rule. Weighting |L| against the margin of |R| over S/2
+rejects them, because the noise that lets a weak tone pass the periodic part
+leaves its lag-8 sum as large as its lag-16 sum.
 
 A tone that holds both threshold rules true on its own triggers the detector every
-49 sample times, and the CW rule rejects each of these triggers. When a burst starts
+49 sample times, and the second rule rejects each of these triggers. When a burst starts
 under such a tone, the stretch that reaches into the STF holds mostly STF power, so
-it passes the plateau and CW rules although its trigger came from the tone. Only
-the periodic rule then limits how early the trigger can be. It needs more than
-about 32 STF samples in the stretch, so the trigger can come up to about 16 sample
+it passes the plateau rule and the lag-8 term although its trigger came from the
+tone. Only the lag-16 part of the rule then limits how early the trigger can be.
+It needs more than about 32 STF samples in the stretch, so the trigger can come up to about 16 sample
 times before the STF and its estimated start up to about 48 sample times before it.
-The CW rule looks only at the stretch after the trigger and does not reject this
+The rule looks only at the stretch after the trigger and does not reject this
 case.
+
+``o_qual_energy`` is S of the stretch, in the clock of o_qual. fgr_ctl uses it as the
+burst's reference energy for the signal-loss check.
 
 R16 is R scaled to 24 bits by the smallest right shift that makes both components
 fit. With w the number of bits that the wider of the two needs as a signed value,
@@ -184,10 +200,14 @@ in it comes from two STF samples whenever the trigger lies between s0+16 and s0+
 The bound Q between a trigger and its outcome is DET_Q = 48 sample times.
 
 At low SNR the trigger can come early, because while the STF enters the window the
-signal-by-noise products make |C| fluctuate. In the single-chain build at 6 dB, one
-burst in the default run of 100 triggered at s0-4 and still qualified on the
-plateau that followed. Its R16 then holds 20 products with a noise sample in them,
-and its estimated start is 36 samples early.
+signal-by-noise products make |C| fluctuate. With the lag-1 rule, one burst of the
+single-chain default run at 6 dB triggered at s0-4 and qualified, with its
+estimated start 36 samples early. With the lag-8 term the qualifying triggers of
+the single-chain 2,000-burst run at 6 dB lie between s0+2 and s0+52. A trigger as
+late as s0+52 qualifies at s0+100, later than the s0+80 of the table, and its NCO
+load at s0+124 still precedes the end of an 8-period STF by 3 sample times. We did
+not trace which earlier triggers of those bursts were rejected, and the table
+above still gives the lag-1 ranges.
 
 Results
 -------
@@ -207,15 +227,23 @@ check                                             large           small
 detected at 30 dB                                 10 of 10        10 of 10
 detected at 10 dB                                 20 of 20        20 of 20
 detected at 6 dB                                  100 of 100      100 of 100
-trigger offset t - s0 at 6 dB                     20 to 25        -4 to 28
+trigger offset t - s0 at 6 dB                     20 to 25        12 to 45
 o_stf_end - (s0+128) at 6 dB                      -5 to 1         -6 to 7
 CW, 20,000 samples: qualified                     0               0
 CW: rejection to next trigger                     1 sample        1 sample
 CW, i_arm rising at each clock phase: triggers    8 of 8          8 of 8
 clipped bursts (18000 LSB rms): qualified         0 of 5          0 of 5
 reset during a qualification, next burst          qualified       qualified
+tones -3 to 6 dB over noise: qualified            0               0
+burst with a tone 20 dB below: qualified          5 of 5          5 of 5
+burst under a tone 10 dB above: qualified         0 of 5          0 of 5
+detected at 6 dB with det_cw = 0xFF               20 of 20        20 of 20
 false detections in 240,000 samples               0               0
 ================================================  ==============  ==============
+
+The tone sweep steps a tone from 3 dB below to 6 dB above the noise in 1 dB
+steps of 20,000 samples each, the range where a tone holds the lag-16 part of the
+qualification rule by itself and where the earlier lag-1 rule let it through.
 
 The i_arm case raises i_arm under a CW eight times, each round one clock later
 against the sample times, so every clock of the four-clock sample period is met
@@ -227,12 +255,33 @@ noise clipped at the rails. Two longer runs were made once with plusargs. The
 requirement is at most one false detection in 4 million samples and at least 99 %
 of 2,000 bursts detected at 6 dB.
 
-====================================================  ==============  ==============
-run                                                   large           small
-====================================================  ==============  ==============
-``PLUSARGS=+fa_samples=4000000``: false detections    0 in 4.8 M      0 in 4.8 M
-``PLUSARGS=+bursts_6db=2000``: detected at 6 dB       2000 of 2000    2000 of 2000
-====================================================  ==============  ==============
+======================================================================  ==============  ==============
+run, ``make test TEST=det`` with                                        large           small
+======================================================================  ==============  ==============
+``PLUSARGS="+fa_samples=4000000 +bursts_6db=2000"``: false detections   0 in 4.8 M      0 in 4.8 M
+same run: detected at 6 dB                                              2000 of 2000    2000 of 2000
+same run: trigger offset t - s0 at 6 dB                                 19 to 27        2 to 52
+======================================================================  ==============  ==============
 
-Before the periodic rule was added, the single-chain 4.8 M run had one false
-detection. Both long runs above were made with the rule in place.
+Both builds also had no false detection and every burst detected in these runs
+with the earlier lag-1 rule.
+
+The whole receiver was run with the lag-8 term through the top-level tests, seed 1:
+
+====================================================================================  ==============  ==============
+run                                                                                   large           small
+====================================================================================  ==============  ==============
+``make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"``   0 in 4 M        0 in 4 M
+``make test TEST=detect_6db PLUSARGS="+bursts=200 +max_cycles=2000000"``              200 of 200      198 of 200
+``make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``            1,998 of 2,000  1,986 of 2,000
+``make test TEST=detect_6db`` (40 bursts)                                             40 of 40        39 of 40
+====================================================================================  ==============  ==============
+
+The lag-1 rule had given 49 (large) and 105 (small) false detections in the same
+4-million-sample run, nearly all in CW segments, and 1,998 (large) and 1,983
+(small) of 2,000 bursts in the long detection run. Every miss in the runs above
+ended TIMEOUT with cause NO_TIMING, so the detector qualified the burst and fine timing
+failed. In the small build's 2,000-burst run, 9 of the 14 misses had a CFO beyond
+400 kHz, and 2 of the found bursts had their timing point outside the prefix (26
+samples before and 14 after the body), so that run fails the test. Every burst
+that the large build found had its timing point inside the prefix.
