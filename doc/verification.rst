@@ -582,6 +582,15 @@ differ:
   MMSE bias, as the design does. With the bias removed, faded tones of a single
   chain are scaled up, the decision-directed EVM grows, and the reference fell up to
   14 dB behind the design on the same frames.
+- It removes DC with fe's tracker, dc += (y - dc)·2^-dc_shift after each sample,
+  which keeps running through the burst. The dump carries dc_shift, and the tracker
+  starts from the mean of the samples before the burst. With a constant DC estimate
+  instead, the reference was 3.9 dB ahead of the design on 256-QAM at 35 dB and
+  190 kHz. At dc_shift = 8 the tracker is a high-pass filter with its corner near
+  12 kHz, and the CFO moves the tones next to DC close enough to it that they lose
+  about -30 dB of their power to errors. The same frame with the tracker in the
+  reference gives -30.54 dB against the design's -30.61 dB, so the loss is the
+  algorithm's and not a fixed-point one (see the open items under Figures).
 
 Corrector run-in
 ~~~~~~~~~~~~~~~~

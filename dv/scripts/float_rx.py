@@ -26,6 +26,7 @@ class Burst:
         self.txscale = None
         self.backoff = None
         self.img_cfo_limit = 0x1000
+        self.dc_shift = None
 
 
 def read_dump(path):
@@ -115,6 +116,17 @@ def training(burst, t):
 
 
 # FLOATING-POINT REFERENCE RECEIVER
+def track_dc(rx, shift):
+    """fe's DC tracker, which runs through the burst: each sample loses the estimate before it."""
+    step = 2.0 ** -shift
+    out = np.empty_like(rx)
+    dc = 0j
+    for i, sample in enumerate(rx):
+        out[i] = sample - dc
+        dc += (sample - dc) * step
+    return out
+
+
 def blind_iq(rx, span):
     """Time-domain corrector from the second moments over the data, z = r - w conj(r)."""
     power = np.mean(np.abs(rx[span]) ** 2)
@@ -205,6 +217,11 @@ def float_rx(burst, unbias=True, true_cfo=False):
     head = max(burst.start - 8, 0)
     if head >= 64:
         signal -= signal[:, :head].mean(axis=1, keepdims=True)
+
+    # A tracker with a short time constant acts as a high-pass filter on the burst, which hurts
+    # the tones next to DC once the CFO has moved them there, so the reference keeps it.
+    if burst.dc_shift is not None:
+        signal = np.array([track_dc(chain, burst.dc_shift) for chain in signal])
 
     # blind moments over everything but the preamble, which is not a proper signal
     span = np.ones(signal.shape[1], bool)

@@ -383,6 +383,7 @@
     dump.truth_scalar("cfo_hz", b.cfo_hz);
     used = real'(cfg.used_tones());
     dump.truth_scalar("txscale", b.rms * cfg.n() / $sqrt(used));
+    dump.truth_scalar("dc_shift", real'(cfg.dc_shift));
 
     // The scene turns the CFO from its own sample 0, so the taps take the phase at the dump's start.
     turn = 2.0 * fgr_math::PI * b.cfo_hz * first / fgr_scene::FS;
