@@ -1,4 +1,9 @@
 class fgr_model_fe;
+  // The ADC driver changes a chain's gain two clocks after its strobe, and fe loads blank_cnt
+  // in the clock after that, so chains 2 and 3 issue the beat of the sample before the step
+  // with blank_cnt already loaded.
+  localparam int EARLY_CHAIN = 2;
+
   int      num_chains;
 
   // PER-CHAIN STATE
@@ -15,6 +20,8 @@ class fgr_model_fe;
   int      wp_im[4];
   int      blank_cnt[4];
   int      last_gain[4];
+  int      gain_next[4];      // gain of the next sample time, set by the caller, -1 unknown
+  bit      blank_early[4];    // blank_cnt already loaded for this step
 
   // OUTPUT OF THE LAST SAMPLE TIME
   int      x_re[4];
@@ -44,6 +51,8 @@ class fgr_model_fe;
       wp_im[c]     = 0;
       blank_cnt[c] = 0;
       last_gain[c] = -1;
+      gain_next[c] = -1;
+      blank_early[c] = 0;
     end
   endfunction
 
@@ -72,10 +81,17 @@ class fgr_model_fe;
       // GAIN STEPS
       gain_step[c] = 0;
       if (last_gain[c] >= 0 && gain[c] != last_gain[c] && cfg.chain_mask[c]) begin
-        blank_cnt[c] = int'(cfg.blank_len);
+        if (!blank_early[c]) blank_cnt[c] = int'(cfg.blank_len);
         gain_step[c] = 1;
       end
+      blank_early[c] = 0;
+      if (c >= EARLY_CHAIN && gain_next[c] >= 0 && gain_next[c] != gain[c] && last_gain[c] >= 0 &&
+          cfg.chain_mask[c]) begin
+        blank_cnt[c]   = int'(cfg.blank_len);
+        blank_early[c] = 1;
+      end
       last_gain[c] = gain[c];
+      gain_next[c] = -1;
 
       enabled  = cfg.chain_mask[c];
       x_re[c]  = 0;
