@@ -561,14 +561,19 @@ chains.
 
 After the run the testbench writes each frame to the test's folder as a burst dump
 (``doc/verification_model.rst`` gives the format) with the 16,384 samples before
-it, and ``frames.txt`` with each frame's record. The Makefile then runs
-``dv/scripts/float_rx.py --frames`` in that folder. For each frame the script runs
-the floating-point reference receiver on the dump and compares the record's EVM,
-which is decision-directed, with the reference's decision-directed EVM. The figure
-is the largest amount by which the design is worse than the reference, against
-1.0 dB. A frame on which the design is more than 1.0 dB better is printed but does
-not fail, because it shows the reference falling short rather than the design. The
-script also prints the reference's data-aided EVM and the ideal receiver's.
+it, ``scene.txt`` with every enabled chain's ADC samples from sample time 0, and
+``frames.txt`` with each frame's record. A line of ``frames.txt`` holds the dump's
+name, the tag, status, EVM field, modulation, SNR and true CFO in Hz, the chain
+mask, the record's CFO field and the record's timing point counted from the body of
+training symbol 0. The Makefile then runs ``dv/scripts/float_rx.py --frames`` in
+that folder. For each frame the script runs the floating-point reference receiver
+on the dump and compares the record's EVM, which is decision-directed, with the
+reference's decision-directed EVM. The figure is the largest amount by which the
+design is worse than the reference, against 1.0 dB. A frame on which the design is
+more than 1.0 dB better is printed but does not fail, because it shows the
+reference falling short rather than the design. The script also prints the
+reference's data-aided EVM, the ideal receiver's, and the record's CFO and timing
+next to the reference's.
 
 The reference follows the architecture where the design and the script could
 differ:
@@ -582,15 +587,17 @@ differ:
   MMSE bias, as the design does. With the bias removed, faded tones of a single
   chain are scaled up, the decision-directed EVM grows, and the reference fell up to
   14 dB behind the design on the same frames.
-- It removes DC with fe's tracker, dc += (y - dc)·2^-dc_shift after each sample,
-  which keeps running through the burst. The dump carries dc_shift, and the tracker
-  starts from the mean of the samples before the burst. With a constant DC estimate
-  instead, the reference was 3.9 dB ahead of the design on 256-QAM at 35 dB and
-  190 kHz. At dc_shift = 8 the tracker is a high-pass filter with its corner near
-  12 kHz, and the CFO moves the tones next to DC close enough to it that they lose
-  about -30 dB of their power to errors. The same frame with the tracker in the
-  reference gives -30.54 dB against the design's -30.61 dB, so the loss is the
-  algorithm's and not a fixed-point one (see the open items under Figures).
+- Its front end is fe's in double precision, run over ``scene.txt`` from sample
+  time 0: the DC tracker (``dc += (y - dc)·2^-dc_shift``, which keeps running
+  through the burst), the signal gate against the tracked floor, and the moments
+  averaged over 2^18 gated samples. The corrector's w is frozen at the burst's first
+  sample. Two earlier versions fell short of the design. With a constant DC taken
+  from the samples before the burst, the reference was 3.9 dB ahead on 256-QAM at
+  35 dB and 190 kHz, because at dc_shift = 8 the tracker is a high-pass filter with
+  its corner near 12 kHz and the CFO moves the tones next to DC close to it. With its
+  moments taken over the 16,384 samples of the dump only, the reference's corrector
+  reached 35 to 47 dB of image rejection where fe's reached 52 to 70 dB, and the
+  reference lost up to 1.3 dB at 35 dB SNR.
 
 Corrector run-in
 ~~~~~~~~~~~~~~~~

@@ -27,6 +27,8 @@ class Burst:
         self.backoff = None
         self.img_cfo_limit = 0x1000
         self.dc_shift = None
+        self.scene_first = None
+        self.scene = None
 
 
 def read_dump(path):
@@ -127,6 +129,57 @@ def track_dc(rx, shift):
     return out
 
 
+class SceneFront:
+    """fe in floating point over the whole input from reset: DC tracker, signal gate and the
+    corrector's moments, averaged over 2^18 gated samples as fe averages them."""
+
+    def __init__(self, path, dc_shift):
+        table = np.loadtxt(path, ndmin=2)
+        self.codes = table[:, 1::2] + 1j * table[:, 2::2]
+        count, chains = self.codes.shape
+        self.y = np.empty_like(self.codes)
+        self.power = np.zeros((chains, count))
+        self.m2 = np.zeros((chains, count), complex)
+        step = 2.0 ** -dc_shift
+        for idx in range(chains):
+            dc, pw, floor, power, m2 = 0j, 0.0, 2.0 ** 26, 0.0, 0j
+            for i, code in enumerate(self.codes[:, idx]):
+                y = code - dc
+                dc += (code - dc) * step
+                pw += (abs(y) ** 2 - pw) / 16
+                gate = pw > 8 * floor
+                if pw < floor:
+                    floor -= (floor - pw) / 64
+                else:
+                    floor += (min(pw, 4 * floor) - floor) / 65536
+                floor = max(floor, 4.0)
+                if gate:
+                    power += (abs(y) ** 2 - power) * 2.0 ** -18
+                    m2 += (y * y - m2) * 2.0 ** -18
+                self.y[i, idx] = y
+                self.power[idx, i] = power
+                self.m2[idx, i] = m2
+
+    def corrected(self, first, length, freeze):
+        """Samples first to first + length - 1 with w frozen at sample freeze."""
+        out = []
+        for idx in range(self.codes.shape[1]):
+            y = self.y[first:first + length, idx]
+            rho = self.m2[idx, freeze] / max(self.power[idx, freeze], 1e-30)
+            w = rho / (1 + np.sqrt(1 - abs(rho) ** 2))
+            out.append(y - w * np.conj(y))
+        return np.array(out)
+
+
+SCENES = {}
+
+
+def scene_front(path, dc_shift):
+    if path not in SCENES:
+        SCENES[path] = SceneFront(path, dc_shift)
+    return SCENES[path]
+
+
 def blind_iq(rx, span):
     """Time-domain corrector from the second moments over the data, z = r - w conj(r)."""
     power = np.mean(np.abs(rx[span]) ** 2)
@@ -213,20 +266,25 @@ def train(signal, burst, true_cfo):
 
 def float_rx(burst, unbias=True, true_cfo=False):
     n = burst.n
-    signal = burst.rx[burst.chains].copy()
-    head = max(burst.start - 8, 0)
-    if head >= 64:
-        signal -= signal[:, :head].mean(axis=1, keepdims=True)
+    if burst.scene is not None:
+        # fe's own front end over the input since reset, w frozen at the burst's start
+        length = burst.rx.shape[1]
+        signal = burst.scene.corrected(burst.scene_first, length, burst.scene_first + burst.start)
+    else:
+        signal = burst.rx[burst.chains].copy()
+        head = max(burst.start - 8, 0)
+        if head >= 64:
+            signal -= signal[:, :head].mean(axis=1, keepdims=True)
 
-    # A tracker with a short time constant acts as a high-pass filter on the burst, which hurts
-    # the tones next to DC once the CFO has moved them there, so the reference keeps it.
-    if burst.dc_shift is not None:
-        signal = np.array([track_dc(chain, burst.dc_shift) for chain in signal])
+        # A tracker with a short time constant acts as a high-pass filter on the burst, which
+        # hurts the tones next to DC once the CFO has moved them there, so the reference keeps it.
+        if burst.dc_shift is not None:
+            signal = np.array([track_dc(chain, burst.dc_shift) for chain in signal])
 
-    # blind moments over everything but the preamble, which is not a proper signal
-    span = np.ones(signal.shape[1], bool)
-    span[burst.start:burst.start + stf_len(burst) + burst.n_train * (n + burst.cp)] = False
-    signal = np.array([blind_iq(chain, span) for chain in signal])
+        # blind moments over everything but the preamble, which is not a proper signal
+        span = np.ones(signal.shape[1], bool)
+        span[burst.start:burst.start + stf_len(burst) + burst.n_train * (n + burst.cp)] = False
+        signal = np.array([blind_iq(chain, span) for chain in signal])
     signal, cfo, noise, theta, coef = train(signal, burst, true_cfo)
 
     est_all, ref_all, dd_all = [], [], []
@@ -425,10 +483,11 @@ def read_frames(folder):
             fields = line.split()
             if not fields:
                 continue
-            name, tag, status, evm, mod, snr, cfo, mask = fields
+            name, tag, status, evm, mod, snr, cfo, mask, design_inc, offset = fields
             frames.append({"path": os.path.join(folder, name), "tag": int(tag), "status": status,
                            "evm": int(evm), "mod": int(mod), "snr": float(snr), "cfo": float(cfo),
-                           "chains": bin(int(mask)).count("1")})
+                           "chains": bin(int(mask)).count("1"),
+                           "design_cfo": int(design_inc) * FS / (1 << 24), "offset": int(offset)})
     return frames
 
 
@@ -456,6 +515,12 @@ def compare_frames(folder, limit_db):
             failures += 1
             continue
         burst = read_dump(frame["path"])
+        if burst.scene_first is not None:
+            scene_path = os.path.join(folder, "scene.txt")
+            if not os.path.exists(scene_path):
+                print(f"RESULT FAIL {scene_path} is missing")
+                return False
+            burst.scene = scene_front(scene_path, burst.dc_shift)
         ref = float_rx(burst, unbias=False)
         ideal = ideal_rx(burst)
         design_db = 10 * np.log10(max(frame["evm"], 1) / 65536)
@@ -463,6 +528,9 @@ def compare_frames(folder, limit_db):
         print(f"MEASURE evm_tag{frame['tag']} {design_db:.2f} dB against {ref['evm_dd_db']:.2f} dB, "
               f"gap {gap:.2f} dB ({label}; reference data-aided {ref['evm_db']:.2f} dB, "
               f"ideal {ideal['evm_db']:.2f} dB)")
+        print(f"evm_float: tag {frame['tag']} CFO {frame['design_cfo']:.0f} Hz in the record, "
+              f"{ref['cfo_hz']:.0f} Hz in the reference, timing point {frame['offset']} samples "
+              f"from the body, reference {-burst.backoff}")
         if worst is None or gap > worst:
             worst = gap
         if gap > limit_db:

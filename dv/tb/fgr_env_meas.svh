@@ -357,16 +357,41 @@
         $display("%s dB, image columns %s", line, sb.got_q[i].img_off ? "off" : "on");
       end
       write_frame(desc[i], name, history);
-      if (i < sb.got_q.size())
-        $fdisplay(list, "%s %0d %s %0d %0d %0.1f %0.0f %0d", name, sb.got_q[i].tag,
+      // The last two fields are the record's CFO (NCO units) and its timing point against the
+      // sent start of training symbol 0's body, both zero without a DONE record.
+      if (i < sb.got_q.size()) begin
+        longint offset;
+        offset = 0;
+        if (sb.got_q[i].status == fgr_pkg::ST_DONE)
+          offset = timing_point(desc[i], sb.got_q[i]) - longint'(desc[i].ltf_body());
+        $fdisplay(list, "%s %0d %s %0d %0d %0.1f %0.0f %0d %0d %0d", name, sb.got_q[i].tag,
                   sb.got_q[i].status.name(), sb.got_q[i].evm, int'(desc[i].mod), desc[i].snr_db,
-                  desc[i].cfo_hz, mask);
-      else
-        $fdisplay(list, "%s %0d MISSING 0 %0d %0.1f %0.0f %0d", name, desc[i].tag, int'(desc[i].mod),
-                  desc[i].snr_db, desc[i].cfo_hz, mask);
+                  desc[i].cfo_hz, mask, sb.got_q[i].cfo, offset);
+      end else
+        $fdisplay(list, "%s %0d MISSING 0 %0d %0.1f %0.0f %0d 0 0", name, desc[i].tag,
+                  int'(desc[i].mod), desc[i].snr_db, desc[i].cfo_hz, mask);
     end
     $fclose(list);
+    write_scene("scene.txt");
   endtask
+
+  // Every enabled chain's ADC samples from sample time 0, for the reference's own front end.
+  function void write_scene(string name);
+    int fd;
+    fd = $fopen(name, "w");
+    if (fd == 0) begin
+      fail($sformatf("cannot write %s", name));
+      return;
+    end
+    for (int n = 0; n < scene.length; n++) begin
+      string line;
+      line = $sformatf("%0d", n);
+      for (int c = 0; c < num_chains; c++)
+        if (cfg.chain_mask[c]) line = {line, $sformatf(" %0d %0d", scene.adc_i[c][n], scene.adc_q[c][n])};
+      $fdisplay(fd, "%s", line);
+    end
+    $fclose(fd);
+  endfunction
 
   // One frame as ADC samples with its true channel, imbalance and sent points.
   function void write_frame(fgr_burst b, string name, int history);
@@ -384,6 +409,7 @@
     used = real'(cfg.used_tones());
     dump.truth_scalar("txscale", b.rms * cfg.n() / $sqrt(used));
     dump.truth_scalar("dc_shift", real'(cfg.dc_shift));
+    dump.truth_scalar("scene_first", real'(first));
 
     // The scene turns the CFO from its own sample 0, so the taps take the phase at the dump's start.
     turn = 2.0 * fgr_math::PI * b.cfo_hz * first / fgr_scene::FS;
