@@ -110,23 +110,29 @@ lines. Each per-modulation test draws its own channel from the seed.
 The directed scenario tests check the outcome that the documents give
 independently of the model:
 
-- A CW alone triggers the detector and fails the lag-1 rule of the qualification,
-  so ``cw_only`` must end with TIMEOUT and with every trigger rejected
+- A CW alone triggers the detector and fails the second rule of the qualification,
+  because its lag-16 and lag-8 sums have the same magnitude, so ``cw_only`` must end
+  with TIMEOUT and with every trigger rejected
   (``CNT_TRIG`` equal to ``CNT_REJECT``, which is not zero).
 - A plateau with a clipped sample is never qualified, so ``clip_only`` requires the
   same for a clipped burst and for clipped OFDM data without short training.
-- In ``cw_burst`` a tone 20 dB below the burst leaves the lag-1 ratio of the
-  qualification stretch below 0.41. The STF gives 0.15, the tone 0.01 and the
-  cross terms at most 0.2, and mag() adds at most 11.8 %. This is well under
-  det_cw = 0.75, so the burst must end DONE. A tone 20 dB above the burst keeps
-  the ratio above 0.79, so every trigger is rejected and the window ends in
-  TIMEOUT. The burst is sent at 100 ADC steps RMS, so the tone of 1,000 steps stays
-  below CLIP_CODE and the clipping rule plays no part.
+- ``cw_burst`` checks the rule 256·mag(R) > 128·S + 2·det_cw·mag(L) both ways. A
+  tone 20 dB below the burst gives mag(R) of at least 0.78·S (the STF, less the
+  tone's 0.01 and cross terms of at most 0.2). The STF's lag-8 sum is zero on the
+  flat channel of this burst, so mag(L) is at most 0.24·S (the tone, the cross terms
+  and the 11.8 % that mag() adds), the right side is at most 0.68·S, and the burst
+  must end DONE. A tone 20 dB above the burst has lag-16 and lag-8 sums of nearly the
+  same magnitude, so the rule rejects every trigger and the window must end in
+  TIMEOUT. Here the bound of 0.2 on the cross terms is too coarse to decide the rule
+  on paper, and the test's run decides it. The burst is sent at 100 ADC steps RMS, so
+  the tone of 1,000 steps stays below CLIP_CODE and the clipping rule plays no part.
 - A gain step counts from the timing point to the last data window. ``gain_step``
   (third training symbol), ``gain_step_ltf0`` (24 samples into the body of training
   symbol 0, after the timing point but before fine timing announces it) and
-  ``gain_step_data`` (third data symbol) must end ABORTED with cause GAIN_STEP and
-  a sample index at most 8 sample times before the step. ``gain_step_prefix``
+  ``gain_step_data`` (third data symbol) must end ABORTED with cause GAIN_STEP.
+  ``gain_step_ltf0`` and ``gain_step_data`` also require the step's sample time
+  minus 4 as the sample index and exactly the data symbols whose windows end before
+  the step delivered (none and two). ``gain_step_prefix``
   steps at the second sample of the prefix of training symbol 0, 7 sample times
   before the timing point of a flat channel, and must not end ABORTED.
 
@@ -344,7 +350,8 @@ stf8_cfo          stf_reps = 8, 6 dB SNR, +200 kHz then -200 kHz, n_train      `
                   4, every chain; both DONE, record CFO within the bound of    ``MEASURE nco_load_tagN``
                   Fine CFO at 6 dB, coarse load before s0 + 128
 gain_step_data    gain step on chain 0 in the third data symbol; ABORTED       GAIN_STEP in data
-                  GAIN_STEP with the sample index at most 8 before the step
+                  GAIN_STEP with the step's sample time minus 4 and the
+                  two data symbols that end before the step
 gain_step_ltf0    gain step on chain 0, 24 samples into training symbol 0;     GAIN_STEP between the timing
                   ABORTED GAIN_STEP as above                                   point and its announcement
 gain_step_prefix  gain step on chain 0 in the first LTF prefix, before the     step before the timing point
@@ -479,7 +486,7 @@ test               default in the lists                         full run (``PLUS
 =================  ===========================================  ==============================================
 detect_6db         40 bursts                                    ``+bursts=2000 +max_cycles=14000000``
 false_detect       100,000 samples                              ``+fa_samples=4000000 +max_cycles=20000000``
-evm_float          3 frames, every chain of the build           ``+frames=9 +chain_mask=M`` for M = 1, 3, 7, 15,
+evm_float          3 frames, every chain of the build           ``+frames=18 +chain_mask=M`` for M = 1, 3, 7, 15,
                                                                 ``+frames=18`` in the small build
 corrector_runin    81,600 signal samples                        ``+runin_samples=300000 +max_cycles=8000000``
 =================  ===========================================  ==============================================
@@ -622,28 +629,46 @@ Figures
 The full runs below used seed 1 and the ``PLUSARGS`` of the first table, with
 ``make test BUILD=large|small TEST=<test> SEED=1 PLUSARGS="..."``. The EVM gap is
 the design's EVM minus the reference's on the worst frame, and the run-in is that of
-the worst chain.
+the worst chain. The detection and EVM rows were measured on the RTL of this
+revision. The false-detection and run-in rows come from the runs of the previous
+revision and were not repeated.
 
 =================================================  =====================  =====================  ==================
 figure (test)                                      large                  small                  target
 =================================================  =====================  =====================  ==================
 bursts found at 6 dB (``detect_6db``)              1,998 of 2,000         1,983 of 2,000         99 %
-timing point inside the prefix (``detect_6db``)    1,998 of 1,998         1,981 of 1,983         every burst found
-T - b over the found bursts (``detect_6db``)       -8 to -7               -49 to -5              -cp to 0
+timing point inside the prefix (``detect_6db``)    1,998 of 1,998         1,982 of 1,983         every burst found
+T - b over the found bursts (``detect_6db``)       -8 to -7               -26 to -5              -cp to 0
 false detections in 4 M (``false_detect``)         49                     105                    at most 1
 same with ``+level_steps=1``                       85                     125                    at most 1
-EVM gap to the reference, worst (``evm_float``)    3.55 dB                1.91 dB                1.0 dB
+EVM gap to the reference, worst (``evm_float``)    2.86 dB                1.65 dB                1.0 dB
 run-in to 45 dB (``corrector_runin``)              27,200 samples         24,480 samples         2^18 (see above)
 =================================================  =====================  =====================  ==================
 
-In the large build the EVM runs gave 2.13, 3.55, 2.07 and 2.93 dB for one to four
-chains (chain_mask 1, 3, 7 and 15). The worst frame is the same in every run,
-256-QAM at 35 dB and 190 kHz, where the design is 1.9 to 3.6 dB behind the
-reference. With four chains, 16-QAM at 25 dB and -122 kHz (1.36 dB) and 64-QAM at
-35 dB and 40 kHz (1.84 dB) also miss. Every other frame lies within 1.0 dB, and on
-three single-chain frames the design is 2.0 to 2.6 dB better than the reference. The
-run-in of the large build is 24,480 samples on chains 0 and 2 and 27,200 on chains
-1 and 3. The run-in resolution is one burst, 2,720 samples.
+The large build missed two bursts, both TIMEOUT with cause NO_TIMING (40 kHz and
+280 kHz). The small build missed 17, all TIMEOUT with cause NO_TIMING, 9 of them
+with a CFO beyond 540 kHz, and one found burst had its timing point 26 samples
+before the body.
+
+In the large build the EVM runs gave 1.63, 1.43, 2.86 and 2.70 dB for one to four
+chains (chain_mask 1, 3, 7 and 15), and the small build gave 1.65 dB. Each run has
+exactly one frame beyond 1.0 dB, a 256-QAM frame at 35 dB: at -12 kHz (tag 267)
+with three and four chains and at 190 kHz (tag 258) with one and two chains. On
+each of them the record's CFO is 2.4 to 7.1 kHz off the true CFO, while the
+reference's is within 0.5 kHz. Every other frame lies between -0.85 and +0.83 dB.
+The CFO error comes from the prefix correlation, which starts at D = 0 whenever the
+timing peak is the first path, so that the first prefix samples still carry the
+previous symbol through the later taps. The reference skips cp/2 samples. With
+D = 0 it reproduces the record's error (-6.5 kHz against -7.1 kHz on tag 258 with
+one chain, -2.3 kHz against -2.4 kHz on tag 267 with four), and with three samples
+skipped, one per later tap, its error stays within 0.83 kHz on every 35 dB frame of
+the four large-build runs. The record's error of 1.3 to 1.9 kHz on 64-QAM at 40 kHz
+(tag 260) is not reproduced by D = 0, and its cause is open. The 21 frames of the
+five runs whose record CFO is within 0.8 kHz of the true CFO are at most 0.19 dB
+behind the reference, so the fixed-point steps after the NCO lose no more than
+that. The run-in of the large
+build is 24,480 samples on chains 0 and 2 and 27,200 on chains 1 and 3. The run-in
+resolution is one burst, 2,720 samples.
 
 The short versions run in the test lists. The table gives their outcome in the
 list runs of the Results section below.

@@ -108,13 +108,28 @@
     return count;
   endfunction
 
-  // The sample index of a gain-step abort lies a few sample times before the step.
+  // A gain-step abort carries the step's sample time minus 4, and exactly the data windows
+  // that end before the step are delivered. The windows follow from the timing point of a
+  // flat channel, the body of training symbol 0 minus backoff, and lie far enough from the
+  // step that a sample of timing error does not change the count.
   function void require_step(int index, int step_at);
+    fgr_burst b;
+    longint   first_end;
+    int       delivered;
     require(index, fgr_pkg::ST_ABORTED, fgr_pkg::CAUSE_GAIN_STEP);
-    if (index < sb.got_q.size() &&
-        (longint'(sb.got_q[index].sidx) > step_at || longint'(sb.got_q[index].sidx) < step_at - 8))
-      fail($sformatf("record %0d sample index %0d for a step at %0d", index, sb.got_q[index].sidx,
-                     step_at));
+    if (index >= sb.got_q.size()) return;
+    b = desc[index];
+    first_end = longint'(b.ltf_body()) - b.cfg.backoff + longint'(b.n_train) * b.sym_len() +
+                b.cfg.n() - 1;
+    delivered = 0;
+    for (int s = 0; s < b.n_sym; s++)
+      if (first_end + longint'(s) * b.sym_len() < longint'(step_at)) delivered++;
+    if (longint'(sb.got_q[index].sidx) != longint'(step_at) - 4)
+      fail($sformatf("record %0d sample index %0d for a step at %0d, %0d expected", index,
+                     sb.got_q[index].sidx, step_at, step_at - 4));
+    if (sb.got_q[index].delivered != delivered)
+      fail($sformatf("record %0d delivered %0d data symbols, %0d end before the step at %0d", index,
+                     sb.got_q[index].delivered, delivered, step_at));
   endfunction
 
   function void require_not(int index, fgr_pkg::fgr_status_e status);

@@ -196,7 +196,7 @@ class fgr_model_det;
 
   // OPEN TRIGGER
   longint  trig_n;
-  longint  r_re, r_im, l_re, l_im, w_sum, s_sum;
+  longint  r_re, r_im, l_re, l_im, s_sum;
   int      above_count;
   bit      clipped;
 
@@ -277,8 +277,8 @@ class fgr_model_det;
       xi = longint'(fe.x_im[c]);
       dr = longint'(hist_re[c][0]);
       di = longint'(hist_im[c][0]);
-      er = longint'(hist_re[c][15]);
-      ei = longint'(hist_im[c][15]);
+      er = longint'(hist_re[c][8]);
+      ei = longint'(hist_im[c][8]);
       p  = xr * xr + xi * xi;
       p_win[c][pos] = p;
       pc[c] = 0;
@@ -328,7 +328,6 @@ class fgr_model_det;
           r_im        = 0;
           l_re        = 0;
           l_im        = 0;
-          w_sum       = 0;
           s_sum       = 0;
           above_count = 0;
           clipped     = 0;
@@ -340,13 +339,13 @@ class fgr_model_det;
         r_im  += c_sum_im;
         l_re  += l_sum_re;
         l_im  += l_sum_im;
-        w_sum += longint'(cfg.det_cw) * p_sum;
         s_sum += p_sum;
         if (above) above_count++;
         for (int c = 0; c < num_chains; c++) if (cfg.chain_mask[c] && fe.clip[c]) clipped = 1;
         if (n == trig_n + longint'(fgr_pkg::DET_Q)) begin
-          if (above_count >= cfg.det_plateau && 2 * mag(r_re, r_im) > s_sum &&
-              128 * mag(l_re, l_im) <= w_sum && !clipped) begin
+          if (above_count >= cfg.det_plateau &&
+              256 * mag(r_re, r_im) > 128 * s_sum + 2 * longint'(cfg.det_cw) * mag(l_re, l_im) &&
+              !clipped) begin
             int shift;
             shift   = bits_needed(r_re) > bits_needed(r_im) ? bits_needed(r_re) : bits_needed(r_im);
             shift   = (shift > 24) ? shift - 24 : 0;
