@@ -646,9 +646,7 @@ run-in to 45 dB (``corrector_runin``)              27,200 samples         24,480
 =================================================  =====================  =====================  ==================
 
 The large build missed two bursts, both TIMEOUT with cause NO_TIMING (40 kHz and
-280 kHz). The small build missed 17, all TIMEOUT with cause NO_TIMING, 9 of them
-with a CFO beyond 540 kHz, and one found burst had its timing point 26 samples
-before the body.
+280 kHz).
 
 In the large build the EVM runs gave 1.63, 1.43, 2.86 and 2.70 dB for one to four
 chains (chain_mask 1, 3, 7 and 15), and the small build gave 1.65 dB. Each run has
@@ -687,10 +685,11 @@ These runs also found the following, which stay open:
 
 - ``detect_6db``, small build: 17 bursts qualified but ended TIMEOUT with cause
   NO_TIMING, 9 of them with a CFO beyond 540 kHz, where the empty-bin decision of
-  DR-2 applies. Two found bursts had their timing point 22 and 49 samples before the
-  body, outside the 16-sample prefix.
+  DR-2 applies. One found burst had its timing point 26 samples before the body,
+  outside the 16-sample prefix. The run of the previous revision had two, at 22 and
+  49 samples.
 - With 6 dB as the mean over the fading (the stimulus of ``+snr_average=1``), the
-  large build found 1,994 of 2,000 bursts, and one found burst had its timing point
+  previous revision's large build found 1,994 of 2,000 bursts, and one found burst had its timing point
   72 samples after the body, on training symbol 1. A 40-burst small-build run in
   that mode showed the same at 71 samples. Both bursts still ended DONE.
 - ``false_detect``: nearly every false detection lies in a CW segment. A CW tone
@@ -702,11 +701,16 @@ These runs also found the following, which stay open:
   in the small build 103 of 105. The rest lie in noise segments, 1 (large) and 2
   (small) with steady levels, and 15 (large) and 21 (small) with
   ``+level_steps=1``.
-- ``evm_float``: on one frame in each of the small-build run and the large build
-  with chain_mask 3 (tag 261, 256-QAM at 15 dB, true CFO -3 kHz) the record's
-  image-column flag is clear, while its CFO field (-7,220 and -6,056) lies beyond
-  img_cfo_limit (4,096), so the model expects it set. The scoreboard reports this,
-  and the figure is still computed.
+- ``evm_float``: on tag 261 (256-QAM at 15 dB, true CFO -3 kHz) of the runs with
+  one and two chains and of the small build, the record's image-column flag is
+  clear while its CFO field (-7,220 and -6,248) lies beyond img_cfo_limit (4,096).
+  ``burst_qam16`` of the small build shows the same with a CFO field of -107,768.
+  est decides the flag with the increment that the NCO holds at its decision, which
+  is still the coarse one because the fine estimate is committed only at the first
+  data prefix (3,632 in ``burst_qam16``), and the record carries est's decision.
+  The model's back end decides the same way, so every LLR and the EVM agree, but
+  the model's record recomputes the flag from the committed increment. The
+  scoreboard reports this, and the figure is still computed.
 
 Self-test
 ---------
