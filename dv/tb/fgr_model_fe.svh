@@ -1,7 +1,7 @@
 class fgr_model_fe;
-  // The ADC driver changes a chain's gain two clocks after its strobe, and fe loads blank_cnt
-  // in the clock after that, so chains 2 and 3 issue the beat of the sample before the step
-  // with blank_cnt already loaded.
+  // The ADC driver changes a chain's gain two clocks after the strobe of the sample before
+  // the step, and fe loads blank_cnt in the clock after that, so chains 2 and 3 issue their
+  // beat of that sample with blank_cnt already loaded and blank it.
   localparam int EARLY_CHAIN = 2;
 
   int      num_chains;
