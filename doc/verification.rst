@@ -629,16 +629,17 @@ Figures
 The full runs below used seed 1 and the ``PLUSARGS`` of the first table, with
 ``make test BUILD=large|small TEST=<test> SEED=1 PLUSARGS="..."``. The EVM gap is
 the design's EVM minus the reference's on the worst frame, and the run-in is that of
-the worst chain. The detection and EVM rows were measured on the RTL of this
-revision. The false-detection and run-in rows come from the runs of the previous
-revision and were not repeated.
+the worst chain. The detection rows were measured on the RTL with the lag-8
+qualification rule, and the EVM rows on the RTL just before it, which differs only
+in detection and control. The false-detection and run-in rows come from the runs of
+the previous revision and were not repeated.
 
 =================================================  =====================  =====================  ==================
 figure (test)                                      large                  small                  target
 =================================================  =====================  =====================  ==================
-bursts found at 6 dB (``detect_6db``)              1,998 of 2,000         1,983 of 2,000         99 %
-timing point inside the prefix (``detect_6db``)    1,998 of 1,998         1,982 of 1,983         every burst found
-T - b over the found bursts (``detect_6db``)       -8 to -7               -26 to -5              -cp to 0
+bursts found at 6 dB (``detect_6db``)              1,998 of 2,000         1,986 of 2,000         99 %
+timing point inside the prefix (``detect_6db``)    1,998 of 1,998         1,984 of 1,986         every burst found
+T - b over the found bursts (``detect_6db``)       -8 to -7               -26 to 14              -cp to 0
 false detections in 4 M (``false_detect``)         49                     105                    at most 1
 same with ``+level_steps=1``                       85                     125                    at most 1
 EVM gap to the reference, worst (``evm_float``)    2.86 dB                1.65 dB                1.0 dB
@@ -683,11 +684,12 @@ corrector_runin    pass, 27,200 samples                        pass, 27,200 samp
 
 These runs also found the following, which stay open:
 
-- ``detect_6db``, small build: 17 bursts qualified but ended TIMEOUT with cause
-  NO_TIMING, 9 of them with a CFO beyond 540 kHz, where the empty-bin decision of
-  DR-2 applies. One found burst had its timing point 26 samples before the body,
-  outside the 16-sample prefix. The run of the previous revision had two, at 22 and
-  49 samples.
+- ``detect_6db``, small build: 14 bursts qualified but ended TIMEOUT with cause
+  NO_TIMING, 7 of them with a CFO beyond 540 kHz, where the empty-bin decision of
+  DR-2 applies. Two found bursts had their timing point outside the 16-sample
+  prefix, 26 samples before the body and 14 samples after it. The same run on the
+  RTL before the lag-8 rule found 1,983 with one timing point outside (26 samples
+  before), and the previous revision found 1,983 with two (22 and 49 before).
 - With 6 dB as the mean over the fading (the stimulus of ``+snr_average=1``), the
   previous revision's large build found 1,994 of 2,000 bursts, and one found burst had its timing point
   72 samples after the body, on training symbol 1. A 40-burst small-build run in
