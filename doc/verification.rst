@@ -629,10 +629,10 @@ Figures
 The full runs below used seed 1 and the ``PLUSARGS`` of the first table, with
 ``make test BUILD=large|small TEST=<test> SEED=1 PLUSARGS="..."``. The EVM gap is
 the design's EVM minus the reference's on the worst frame, and the run-in is that of
-the worst chain. The detection rows were measured on the RTL with the lag-8
-qualification rule, and the EVM rows on the RTL just before it, which differs only
-in detection and control. The false-detection and run-in rows come from the runs of
-the previous revision and were not repeated.
+the worst chain. The detection and false-detection rows were measured on the RTL
+with the lag-8 qualification rule, and the EVM rows on the RTL just before it, which
+differs only in detection and control. The rows with ``+level_steps=1`` and the
+run-in come from the runs of the previous revision and were not repeated.
 
 =================================================  =====================  =====================  ==================
 figure (test)                                      large                  small                  target
@@ -640,7 +640,7 @@ figure (test)                                      large                  small 
 bursts found at 6 dB (``detect_6db``)              1,998 of 2,000         1,986 of 2,000         99 %
 timing point inside the prefix (``detect_6db``)    1,998 of 1,998         1,984 of 1,986         every burst found
 T - b over the found bursts (``detect_6db``)       -8 to -7               -26 to 14              -cp to 0
-false detections in 4 M (``false_detect``)         49                     105                    at most 1
+false detections in 4 M (``false_detect``)         0                      0                      at most 1
 same with ``+level_steps=1``                       85                     125                    at most 1
 EVM gap to the reference, worst (``evm_float``)    2.86 dB                1.65 dB                1.0 dB
 run-in to 45 dB (``corrector_runin``)              27,200 samples         24,480 samples         2^18 (see above)
@@ -669,8 +669,9 @@ that. The run-in of the large
 build is 24,480 samples on chains 0 and 2 and 27,200 on chains 1 and 3. The run-in
 resolution is one burst, 2,720 samples.
 
-The short versions run in the test lists. The table gives their outcome in the
-list runs of the Results section below.
+The short versions run in the test lists. The table gives their outcome with seed 1
+on the RTL with the lag-8 rule, each run alone with ``make test BUILD=large|small
+TEST=<test>``.
 
 =================  ==========================================  ==========================================
 test               large                                       small
@@ -678,7 +679,8 @@ test               large                                       small
 detect_6db         pass, 40 of 40, T - b = -8                  fail, 39 of 40, the miss a TIMEOUT with
                                                                NO_TIMING at 562 kHz
 false_detect       pass, 0 in 100,000 samples                  pass, 0 in 100,000 samples
-evm_float          fail, 3.88 dB on 256-QAM at 35 dB, 190 kHz  pass, 0.43 dB
+evm_float          pass, 0.04 dB                               fail, 1.91 dB on 256-QAM at 35 dB, 190 kHz,
+                                                               record CFO 7.6 kHz off
 corrector_runin    pass, 27,200 samples                        pass, 27,200 samples
 =================  ==========================================  ==========================================
 
@@ -694,15 +696,13 @@ These runs also found the following, which stay open:
   previous revision's large build found 1,994 of 2,000 bursts, and one found burst had its timing point
   72 samples after the body, on training symbol 1. A 40-burst small-build run in
   that mode showed the same at 71 samples. Both bursts still ended DONE.
-- ``false_detect``: nearly every false detection lies in a CW segment. A CW tone
-  over noise gives lag-16 and lag-1 correlations of about C/(C+N) times its power,
-  so a tone between about 0 and 5 dB above the noise passes the periodic rule
-  (above 0.5) and the CW rule (at most det_cw = 0.75) alike. Most of these end as
-  TIMEOUT with cause NO_TIMING, and in the small build three (steady levels) and
-  two (level steps) ended DONE. In the large build 48 of 49 lie in CW segments and
-  in the small build 103 of 105. The rest lie in noise segments, 1 (large) and 2
-  (small) with steady levels, and 15 (large) and 21 (small) with
-  ``+level_steps=1``.
+- ``false_detect``: with the lag-1 CW rule of the previous revision nearly every
+  false detection lay in a CW segment (48 of 49 in the large build and 103 of 105 in
+  the small build), because a tone 0 to 5 dB above the noise passed the periodic
+  and the CW rule alike. With the lag-8 rule the 4 M samples gave none in either
+  build, and every trigger was rejected (12,288 in the large build and 19,831 in the
+  small build). The runs with ``+level_steps=1``, which gave 85 and 125 with the
+  lag-1 rule, were not repeated.
 - ``evm_float``: on tag 261 (256-QAM at 15 dB, true CFO -3 kHz) of the runs with
   one and two chains and of the small build, the record's image-column flag is
   clear while its CFO field (-7,220 and -6,248) lies beyond img_cfo_limit (4,096).
