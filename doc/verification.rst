@@ -665,9 +665,8 @@ the four large-build runs. The record's error of 1.3 to 1.9 kHz on 64-QAM at 40 
 (tag 260) is not reproduced by D = 0, and its cause is open. The 21 frames of the
 five runs whose record CFO is within 0.8 kHz of the true CFO are at most 0.19 dB
 behind the reference, so the fixed-point steps after the NCO lose no more than
-that. The run-in of the large
-build is 24,480 samples on chains 0 and 2 and 27,200 on chains 1 and 3. The run-in
-resolution is one burst, 2,720 samples.
+that. The run-in of the large build is 24,480 samples on chains 0 and 2 and 27,200
+on chains 1 and 3. The run-in resolution is one burst, 2,720 samples.
 
 The short versions run in the test lists. The table gives their outcome with seed 1
 on the RTL with the lag-8 rule, each run alone with ``make test BUILD=large|small
@@ -712,7 +711,20 @@ These runs also found the following, which stay open:
   data prefix (3,632 in ``burst_qam16``), and the record carries est's decision.
   The model's back end decides the same way, so every LLR and the EVM agree, but
   the model's record recomputes the flag from the committed increment. The
-  scoreboard reports this, and the figure is still computed.
+  scoreboard reports this, and the figure is still computed. ``burst_rand_s4`` of
+  the large build shows the same with a CFO field of 4,608.
+- ``burst_qam16``, small build: a CW 22.5 dB below the burst, from 200 samples before
+  it, gives a trigger whose estimated start lies 34 samples before the STF. The
+  timing point then lies 61 samples before the body of training symbol 0, the
+  record's CFO is 134 kHz off the true 5.2 kHz, and the burst still ends DONE, with
+  an EVM field of -7.6 dB. Design and model agree on every LLR of it.
+- fe's DC tracker runs through the burst. At the reset value dc_shift = 8 it costs
+  the design up to 4.8 dB of EVM against a constant DC estimate on the same frames
+  (16-QAM at 35 dB and 149 kHz with four chains, 4.1 dB on 256-QAM at 35 dB and
+  190 kHz). We measured this with the reference run both ways, in its earlier form
+  that took the corrector's moments from the dump alone. The reference keeps the
+  tracker, so ``evm_float`` does not show this loss. With dc_shift = 12 the loss on
+  the 190 kHz frame falls to 0.7 dB.
 
 Self-test
 ---------
