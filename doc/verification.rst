@@ -631,8 +631,8 @@ The full runs below used seed 1 and the ``PLUSARGS`` of the first table, with
 the design's EVM minus the reference's on the worst frame, and the run-in is that of
 the worst chain. The detection and false-detection rows were measured on the RTL
 with the lag-8 qualification rule, and the EVM rows on the RTL just before it, which
-differs only in detection and control. The rows with ``+level_steps=1`` and the
-run-in come from the runs of the previous revision and were not repeated.
+differs only in detection and control. The run-in row comes from the runs of the
+previous revision and was not repeated.
 
 =================================================  =====================  =====================  ==================
 figure (test)                                      large                  small                  target
@@ -641,7 +641,7 @@ bursts found at 6 dB (``detect_6db``)              1,998 of 2,000         1,986 
 timing point inside the prefix (``detect_6db``)    1,998 of 1,998         1,984 of 1,986         every burst found
 T - b over the found bursts (``detect_6db``)       -8 to -7               -26 to 14              -cp to 0
 false detections in 4 M (``false_detect``)         0                      0                      at most 1
-same with ``+level_steps=1``                       85                     125                    at most 1
+same with ``+level_steps=1``                       0                      0                      at most 1
 EVM gap to the reference, worst (``evm_float``)    2.86 dB                1.65 dB                1.0 dB
 run-in to 45 dB (``corrector_runin``)              27,200 samples         24,480 samples         2^18 (see above)
 =================================================  =====================  =====================  ==================
@@ -700,8 +700,8 @@ These runs also found the following, which stay open:
   the small build), because a tone 0 to 5 dB above the noise passed the periodic
   and the CW rule alike. With the lag-8 rule the 4 M samples gave none in either
   build, and every trigger was rejected (12,288 in the large build and 19,831 in the
-  small build). The runs with ``+level_steps=1``, which gave 85 and 125 with the
-  lag-1 rule, were not repeated.
+  small build). With ``+level_steps=1``, which gave 85 and 125 with the lag-1 rule,
+  the lag-8 rule also gave none (15,579 and 28,018 triggers, all rejected).
 - ``evm_float``: on tag 261 (256-QAM at 15 dB, true CFO -3 kHz) of the runs with
   one and two chains and of the small build, the record's image-column flag is
   clear while its CFO field (-7,220 and -6,248) lies beyond img_cfo_limit (4,096).
