@@ -131,23 +131,29 @@ lines. Each per-modulation test draws its own channel from the seed.
 The directed scenario tests check the outcome that the documents give
 independently of the model:
 
-- A CW alone triggers the detector and fails the lag-1 rule of the qualification,
-  so ``cw_only`` must end with TIMEOUT and with every trigger rejected
+- A CW alone triggers the detector and fails the second rule of the qualification,
+  because its lag-16 and lag-8 sums have the same magnitude, so ``cw_only`` must end
+  with TIMEOUT and with every trigger rejected
   (``CNT_TRIG`` equal to ``CNT_REJECT``, which is not zero).
 - A plateau with a clipped sample is never qualified, so ``clip_only`` requires the
   same for a clipped burst and for clipped OFDM data without short training.
-- In ``cw_burst`` a tone 20 dB below the burst leaves the lag-1 ratio of the
-  qualification stretch below 0.41. The STF gives 0.15, the tone 0.01 and the
-  cross terms at most 0.2, and mag() adds at most 11.8 %. This is well under
-  det_cw = 0.75, so the burst must end DONE. A tone 20 dB above the burst keeps
-  the ratio above 0.79, so every trigger is rejected and the window ends in
-  TIMEOUT. The burst is sent at 100 ADC steps RMS, so the tone of 1,000 steps stays
-  below CLIP_CODE and the clipping rule plays no part.
+- ``cw_burst`` checks the rule 256·mag(R) > 128·S + 2·det_cw·mag(L) both ways. A
+  tone 20 dB below the burst gives mag(R) of at least 0.78·S (the STF, less the
+  tone's 0.01 and cross terms of at most 0.2). The STF's lag-8 sum is zero on the
+  flat channel of this burst, so mag(L) is at most 0.24·S (the tone, the cross terms
+  and the 11.8 % that mag() adds), the right side is at most 0.68·S, and the burst
+  must end DONE. A tone 20 dB above the burst has lag-16 and lag-8 sums of nearly the
+  same magnitude, so the rule rejects every trigger and the window must end in
+  TIMEOUT. Here the bound of 0.2 on the cross terms is too coarse to decide the rule
+  on paper, and the test's run decides it. The burst is sent at 100 ADC steps RMS, so
+  the tone of 1,000 steps stays below CLIP_CODE and the clipping rule plays no part.
 - A gain step counts from the timing point to the last data window. ``gain_step``
   (third training symbol), ``gain_step_ltf0`` (24 samples into the body of training
   symbol 0, after the timing point but before fine timing announces it) and
-  ``gain_step_data`` (third data symbol) must end ABORTED with cause GAIN_STEP and
-  a sample index at most 8 sample times before the step. ``gain_step_prefix``
+  ``gain_step_data`` (third data symbol) must end ABORTED with cause GAIN_STEP.
+  ``gain_step_ltf0`` and ``gain_step_data`` also require the step's sample time
+  minus 4 as the sample index and exactly the data symbols whose windows end before
+  the step delivered (none and two). ``gain_step_prefix``
   steps at the second sample of the prefix of training symbol 0, 7 sample times
   before the timing point of a flat channel, and must not end ABORTED.
 
@@ -378,7 +384,8 @@ stf8_cfo          stf_reps = 8, 6 dB SNR, +200 kHz then -200 kHz, n_train      `
                   4, every chain; both DONE, record CFO within the bound of    ``MEASURE nco_load_tagN``
                   Fine CFO at 6 dB, coarse load before s0 + 128
 gain_step_data    gain step on chain 0 in the third data symbol; ABORTED       GAIN_STEP in data
-                  GAIN_STEP with the sample index at most 8 before the step
+                  GAIN_STEP with the step's sample time minus 4 and the
+                  two data symbols that end before the step
 gain_step_ltf0    gain step on chain 0, 24 samples into training symbol 0;     GAIN_STEP between the timing
                   ABORTED GAIN_STEP as above                                   point and its announcement
 gain_step_prefix  gain step on chain 0 in the first LTF prefix, before the     step before the timing point
@@ -729,7 +736,7 @@ test               default in the lists                         full run (``PLUS
 =================  ===========================================  ==============================================
 detect_6db         40 bursts                                    ``+bursts=2000 +max_cycles=14000000``
 false_detect       100,000 samples                              ``+fa_samples=4000000 +max_cycles=20000000``
-evm_float          3 frames, every chain of the build           ``+frames=9 +chain_mask=M`` for M = 1, 3, 7, 15,
+evm_float          3 frames, every chain of the build           ``+frames=18 +chain_mask=M`` for M = 1, 3, 7, 15,
                                                                 ``+frames=18`` in the small build
 corrector_runin    81,600 signal samples                        ``+runin_samples=300000 +max_cycles=8000000``
 =================  ===========================================  ==============================================
@@ -812,14 +819,19 @@ chains.
 
 After the run the testbench writes each frame to the test's folder as a burst dump
 (``doc/verification_model.rst`` gives the format) with the 16,384 samples before
-it, and ``frames.txt`` with each frame's record. The Makefile then runs
-``dv/scripts/float_rx.py --frames`` in that folder. For each frame the script runs
-the floating-point reference receiver on the dump and compares the record's EVM,
-which is decision-directed, with the reference's decision-directed EVM. The figure
-is the largest amount by which the design is worse than the reference, against
-1.0 dB. A frame on which the design is more than 1.0 dB better is printed but does
-not fail, because it shows the reference falling short rather than the design. The
-script also prints the reference's data-aided EVM and the ideal receiver's.
+it, ``scene.txt`` with every enabled chain's ADC samples from sample time 0, and
+``frames.txt`` with each frame's record. A line of ``frames.txt`` holds the dump's
+name, the tag, status, EVM field, modulation, SNR and true CFO in Hz, the chain
+mask, the record's CFO field and the record's timing point counted from the body of
+training symbol 0. The Makefile then runs ``dv/scripts/float_rx.py --frames`` in
+that folder. For each frame the script runs the floating-point reference receiver
+on the dump and compares the record's EVM, which is decision-directed, with the
+reference's decision-directed EVM. The figure is the largest amount by which the
+design is worse than the reference, against 1.0 dB. A frame on which the design is
+more than 1.0 dB better is printed but does not fail, because it shows the
+reference falling short rather than the design. The script also prints the
+reference's data-aided EVM, the ideal receiver's, and the record's CFO and timing
+next to the reference's.
 
 The reference follows the architecture where the design and the script could
 differ:
@@ -833,6 +845,17 @@ differ:
   MMSE bias, as the design does. With the bias removed, faded tones of a single
   chain are scaled up, the decision-directed EVM grows, and the reference fell up to
   14 dB behind the design on the same frames.
+- Its front end is fe's in double precision, run over ``scene.txt`` from sample
+  time 0: the DC tracker (``dc += (y - dc)·2^-dc_shift``, which keeps running
+  through the burst), the signal gate against the tracked floor, and the moments
+  averaged over 2^18 gated samples. The corrector's w is frozen at the burst's first
+  sample. Two earlier versions fell short of the design. With a constant DC taken
+  from the samples before the burst, the reference was 3.9 dB ahead on 256-QAM at
+  35 dB and 190 kHz, because at dc_shift = 8 the tracker is a high-pass filter with
+  its corner near 12 kHz and the CFO moves the tones next to DC close to it. With its
+  moments taken over the 16,384 samples of the dump only, the reference's corrector
+  reached 35 to 47 dB of image rejection where fe's reached 52 to 70 dB, and the
+  reference lost up to 1.3 dB at 35 dB SNR.
 
 Corrector run-in
 ~~~~~~~~~~~~~~~~
@@ -857,31 +880,48 @@ Figures
 The full runs below used seed 1 and the ``PLUSARGS`` of the first table, with
 ``make test BUILD=large|small TEST=<test> SEED=1 PLUSARGS="..."``. The EVM gap is
 the design's EVM minus the reference's on the worst frame, and the run-in is that of
-the worst chain.
+the worst chain. The detection and false-detection rows were measured on the RTL
+with the lag-8 qualification rule, and the EVM rows on the RTL just before it, which
+differs only in detection and control. The run-in row comes from the runs of the
+previous revision and was not repeated.
 
 =================================================  =====================  =====================  ==================
 figure (test)                                      large                  small                  target
 =================================================  =====================  =====================  ==================
-bursts found at 6 dB (``detect_6db``)              1,998 of 2,000         1,983 of 2,000         99 %
-timing point inside the prefix (``detect_6db``)    1,998 of 1,998         1,981 of 1,983         every burst found
-T - b over the found bursts (``detect_6db``)       -8 to -7               -49 to -5              -cp to 0
-false detections in 4 M (``false_detect``)         49                     105                    at most 1
-same with ``+level_steps=1``                       85                     125                    at most 1
-EVM gap to the reference, worst (``evm_float``)    3.55 dB                1.91 dB                1.0 dB
+bursts found at 6 dB (``detect_6db``)              1,998 of 2,000         1,986 of 2,000         99 %
+timing point inside the prefix (``detect_6db``)    1,998 of 1,998         1,984 of 1,986         every burst found
+T - b over the found bursts (``detect_6db``)       -8 to -7               -26 to 14              -cp to 0
+false detections in 4 M (``false_detect``)         0                      0                      at most 1
+same with ``+level_steps=1``                       0                      0                      at most 1
+EVM gap to the reference, worst (``evm_float``)    2.86 dB                1.65 dB                1.0 dB
 run-in to 45 dB (``corrector_runin``)              27,200 samples         24,480 samples         2^18 (see above)
 =================================================  =====================  =====================  ==================
 
-In the large build the EVM runs gave 2.13, 3.55, 2.07 and 2.93 dB for one to four
-chains (chain_mask 1, 3, 7 and 15). The worst frame is the same in every run,
-256-QAM at 35 dB and 190 kHz, where the design is 1.9 to 3.6 dB behind the
-reference. With four chains, 16-QAM at 25 dB and -122 kHz (1.36 dB) and 64-QAM at
-35 dB and 40 kHz (1.84 dB) also miss. Every other frame lies within 1.0 dB, and on
-three single-chain frames the design is 2.0 to 2.6 dB better than the reference. The
-run-in of the large build is 24,480 samples on chains 0 and 2 and 27,200 on chains
-1 and 3. The run-in resolution is one burst, 2,720 samples.
+The large build missed two bursts, both TIMEOUT with cause NO_TIMING (40 kHz and
+280 kHz).
 
-The short versions run in the test lists. The table gives their outcome in the
-list runs of the Results section below.
+In the large build the EVM runs gave 1.63, 1.43, 2.86 and 2.70 dB for one to four
+chains (chain_mask 1, 3, 7 and 15), and the small build gave 1.65 dB. Each run has
+exactly one frame beyond 1.0 dB, a 256-QAM frame at 35 dB: at -12 kHz (tag 267)
+with three and four chains and at 190 kHz (tag 258) with one and two chains. On
+each of them the record's CFO is 2.4 to 7.1 kHz off the true CFO, while the
+reference's is within 0.5 kHz. Every other frame lies between -0.85 and +0.83 dB.
+The CFO error comes from the prefix correlation, which starts at D = 0 whenever the
+timing peak is the first path, so that the first prefix samples still carry the
+previous symbol through the later taps. The reference skips cp/2 samples. With
+D = 0 it reproduces the record's error (-6.5 kHz against -7.1 kHz on tag 258 with
+one chain, -2.3 kHz against -2.4 kHz on tag 267 with four), and with three samples
+skipped, one per later tap, its error stays within 0.83 kHz on every 35 dB frame of
+the four large-build runs. The record's error of 1.3 to 1.9 kHz on 64-QAM at 40 kHz
+(tag 260) is not reproduced by D = 0, and its cause is open. The 21 frames of the
+five runs whose record CFO is within 0.8 kHz of the true CFO are at most 0.19 dB
+behind the reference, so the fixed-point steps after the NCO lose no more than
+that. The run-in of the large build is 24,480 samples on chains 0 and 2 and 27,200
+on chains 1 and 3. The run-in resolution is one burst, 2,720 samples.
+
+The short versions run in the test lists. The table gives their outcome with seed 1
+on the RTL with the lag-8 rule, each run alone with ``make test BUILD=large|small
+TEST=<test>``.
 
 =================  ==========================================  ==========================================
 test               large                                       small
@@ -889,34 +929,53 @@ test               large                                       small
 detect_6db         pass, 40 of 40, T - b = -8                  fail, 39 of 40, the miss a TIMEOUT with
                                                                NO_TIMING at 562 kHz
 false_detect       pass, 0 in 100,000 samples                  pass, 0 in 100,000 samples
-evm_float          fail, 3.88 dB on 256-QAM at 35 dB, 190 kHz  pass, 0.43 dB
+evm_float          pass, 0.04 dB                               fail, 1.91 dB on 256-QAM at 35 dB, 190 kHz,
+                                                               record CFO 7.6 kHz off
 corrector_runin    pass, 27,200 samples                        pass, 27,200 samples
 =================  ==========================================  ==========================================
 
 These runs also found the following, which stay open:
 
-- ``detect_6db``, small build: 17 bursts qualified but ended TIMEOUT with cause
-  NO_TIMING, 9 of them with a CFO beyond 540 kHz, where the empty-bin decision of
-  DR-2 applies. Two found bursts had their timing point 22 and 49 samples before the
-  body, outside the 16-sample prefix.
+- ``detect_6db``, small build: 14 bursts qualified but ended TIMEOUT with cause
+  NO_TIMING, 7 of them with a CFO beyond 540 kHz, where the empty-bin decision of
+  DR-2 applies. Two found bursts had their timing point outside the 16-sample
+  prefix, 26 samples before the body and 14 samples after it. The same run on the
+  RTL before the lag-8 rule found 1,983 with one timing point outside (26 samples
+  before), and the previous revision found 1,983 with two (22 and 49 before).
 - With 6 dB as the mean over the fading (the stimulus of ``+snr_average=1``), the
-  large build found 1,994 of 2,000 bursts, and one found burst had its timing point
+  previous revision's large build found 1,994 of 2,000 bursts, and one found burst had its timing point
   72 samples after the body, on training symbol 1. A 40-burst small-build run in
   that mode showed the same at 71 samples. Both bursts still ended DONE.
-- ``false_detect``: nearly every false detection lies in a CW segment. A CW tone
-  over noise gives lag-16 and lag-1 correlations of about C/(C+N) times its power,
-  so a tone between about 0 and 5 dB above the noise passes the periodic rule
-  (above 0.5) and the CW rule (at most det_cw = 0.75) alike. Most of these end as
-  TIMEOUT with cause NO_TIMING, and in the small build three (steady levels) and
-  two (level steps) ended DONE. In the large build 48 of 49 lie in CW segments and
-  in the small build 103 of 105. The rest lie in noise segments, 1 (large) and 2
-  (small) with steady levels, and 15 (large) and 21 (small) with
-  ``+level_steps=1``.
-- ``evm_float``: on one frame in each of the small-build run and the large build
-  with chain_mask 3 (tag 261, 256-QAM at 15 dB, true CFO -3 kHz) the record's
-  image-column flag is clear, while its CFO field (-7,220 and -6,056) lies beyond
-  img_cfo_limit (4,096), so the model expects it set. The scoreboard reports this,
-  and the figure is still computed.
+- ``false_detect``: with the lag-1 CW rule of the previous revision nearly every
+  false detection lay in a CW segment (48 of 49 in the large build and 103 of 105 in
+  the small build), because a tone 0 to 5 dB above the noise passed the periodic
+  and the CW rule alike. With the lag-8 rule the 4 M samples gave none in either
+  build, and every trigger was rejected (12,288 in the large build and 19,831 in the
+  small build). With ``+level_steps=1``, which gave 85 and 125 with the lag-1 rule,
+  the lag-8 rule also gave none (15,579 and 28,018 triggers, all rejected).
+- ``evm_float``: on tag 261 (256-QAM at 15 dB, true CFO -3 kHz) of the runs with
+  one and two chains and of the small build, the record's image-column flag is
+  clear while its CFO field (-7,220 and -6,248) lies beyond img_cfo_limit (4,096).
+  ``burst_qam16`` of the small build shows the same with a CFO field of -107,768.
+  est decides the flag with the increment that the NCO holds at its decision, which
+  is still the coarse one because the fine estimate is committed only at the first
+  data prefix (3,632 in ``burst_qam16``), and the record carries est's decision.
+  The model's back end decides the same way, so every LLR and the EVM agree, but
+  the model's record recomputes the flag from the committed increment. The
+  scoreboard reports this, and the figure is still computed. ``burst_rand_s4`` of
+  the large build shows the same with a CFO field of 4,608.
+- ``burst_qam16``, small build: a CW 22.5 dB below the burst, from 200 samples before
+  it, gives a trigger whose estimated start lies 34 samples before the STF. The
+  timing point then lies 61 samples before the body of training symbol 0, the
+  record's CFO is 134 kHz off the true 5.2 kHz, and the burst still ends DONE, with
+  an EVM field of -7.6 dB. Design and model agree on every LLR of it.
+- fe's DC tracker runs through the burst. At the reset value dc_shift = 8 it costs
+  the design up to 4.8 dB of EVM against a constant DC estimate on the same frames
+  (16-QAM at 35 dB and 149 kHz with four chains, 4.1 dB on 256-QAM at 35 dB and
+  190 kHz). We measured this with the reference run both ways, in its earlier form
+  that took the corrector's moments from the dump alone. The reference keeps the
+  tracker, so ``evm_float`` does not show this loss. With dc_shift = 12 the loss on
+  the 190 kHz frame falls to 0.7 dB.
 
 Self-test
 ---------

@@ -1,4 +1,9 @@
 class fgr_model_fe;
+  // The ADC driver changes a chain's gain two clocks after the strobe of the sample before
+  // the step, and fe loads blank_cnt in the clock after that, so chains 2 and 3 issue their
+  // beat of that sample with blank_cnt already loaded and blank it.
+  localparam int EARLY_CHAIN = 2;
+
   int      num_chains;
 
   // PER-CHAIN STATE
@@ -15,6 +20,8 @@ class fgr_model_fe;
   int      wp_im[4];
   int      blank_cnt[4];
   int      last_gain[4];
+  int      gain_next[4];      // gain of the next sample time, set by the caller, -1 unknown
+  bit      blank_early[4];    // blank_cnt already loaded for this step
 
   // OUTPUT OF THE LAST SAMPLE TIME
   int      x_re[4];
@@ -44,6 +51,8 @@ class fgr_model_fe;
       wp_im[c]     = 0;
       blank_cnt[c] = 0;
       last_gain[c] = -1;
+      gain_next[c] = -1;
+      blank_early[c] = 0;
     end
   endfunction
 
@@ -72,10 +81,17 @@ class fgr_model_fe;
       // GAIN STEPS
       gain_step[c] = 0;
       if (last_gain[c] >= 0 && gain[c] != last_gain[c] && cfg.chain_mask[c]) begin
-        blank_cnt[c] = int'(cfg.blank_len);
+        if (!blank_early[c]) blank_cnt[c] = int'(cfg.blank_len);
         gain_step[c] = 1;
       end
+      blank_early[c] = 0;
+      if (c >= EARLY_CHAIN && gain_next[c] >= 0 && gain_next[c] != gain[c] && last_gain[c] >= 0 &&
+          cfg.chain_mask[c]) begin
+        blank_cnt[c]   = int'(cfg.blank_len);
+        blank_early[c] = 1;
+      end
       last_gain[c] = gain[c];
+      gain_next[c] = -1;
 
       enabled  = cfg.chain_mask[c];
       x_re[c]  = 0;
@@ -180,7 +196,7 @@ class fgr_model_det;
 
   // OPEN TRIGGER
   longint  trig_n;
-  longint  r_re, r_im, l_re, l_im, w_sum, s_sum;
+  longint  r_re, r_im, l_re, l_im, s_sum;
   int      above_count;
   bit      clipped;
 
@@ -261,8 +277,8 @@ class fgr_model_det;
       xi = longint'(fe.x_im[c]);
       dr = longint'(hist_re[c][0]);
       di = longint'(hist_im[c][0]);
-      er = longint'(hist_re[c][15]);
-      ei = longint'(hist_im[c][15]);
+      er = longint'(hist_re[c][8]);
+      ei = longint'(hist_im[c][8]);
       p  = xr * xr + xi * xi;
       p_win[c][pos] = p;
       pc[c] = 0;
@@ -312,7 +328,6 @@ class fgr_model_det;
           r_im        = 0;
           l_re        = 0;
           l_im        = 0;
-          w_sum       = 0;
           s_sum       = 0;
           above_count = 0;
           clipped     = 0;
@@ -324,13 +339,13 @@ class fgr_model_det;
         r_im  += c_sum_im;
         l_re  += l_sum_re;
         l_im  += l_sum_im;
-        w_sum += longint'(cfg.det_cw) * p_sum;
         s_sum += p_sum;
         if (above) above_count++;
         for (int c = 0; c < num_chains; c++) if (cfg.chain_mask[c] && fe.clip[c]) clipped = 1;
         if (n == trig_n + longint'(fgr_pkg::DET_Q)) begin
-          if (above_count >= cfg.det_plateau && 2 * mag(r_re, r_im) > s_sum &&
-              128 * mag(l_re, l_im) <= w_sum && !clipped) begin
+          if (above_count >= cfg.det_plateau &&
+              256 * mag(r_re, r_im) > 128 * s_sum + 2 * longint'(cfg.det_cw) * mag(l_re, l_im) &&
+              !clipped) begin
             int shift;
             shift   = bits_needed(r_re) > bits_needed(r_im) ? bits_needed(r_re) : bits_needed(r_im);
             shift   = (shift > 24) ? shift - 24 : 0;
