@@ -252,6 +252,7 @@ class fgr_model;
       code_i[c] = scene.adc_i[c][n];
       code_q[c] = scene.adc_q[c][n];
       gain[c]   = scene.agc[c][n];
+      fe.gain_next[c] = (n + 1 < longint'(scene.length)) ? scene.agc[c][n+1] : scene.agc[c][n];
     end
     fe.step(pc, code_i, code_q, gain, freeze);
     for (int c = 0; c < 4; c++) begin
@@ -853,7 +854,7 @@ class fgr_model;
     if (b.exp.rec.status == fgr_pkg::ST_DONE) begin
       b.exp.rec.cfo     = b.cfo_inc;
       b.exp.rec.evm     = evm;
-      b.exp.rec.img_off = b.desc.n_train == 1 || (inc < 0 ? -inc : inc) > cfg.img_cfo_limit;
+      b.exp.rec.img_off = b.be.est.img_off;
       for (int c = 0; c < 4; c++) begin
         bit on;
         on = c < num_chains && pc.chain_mask[c];
