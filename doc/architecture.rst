@@ -86,7 +86,9 @@ plan (slot, modulation, n_train, n_sym, tag) to est, eq and pilot, and ``acq_vld
 with the same plan and the estimated preamble start to sync. ``trig_slot`` names
 the slot that the next qualified detection will take, and cfo tags its coarse
 load with it. ``flush`` is a one-clock slot mask. A unit that sees its slot's bit
-drops that slot's work at the next symbol boundary and frees its resources.
+drops that slot's remaining work and frees its resources. A data symbol that has
+entered the equalizer is always finished, and ctl holds the flush back until the
+symbols before the burst's cut sample have been answered (``doc/datapath/ctl.rst``).
 
 Detection to timing
 ~~~~~~~~~~~~~~~~~~~

@@ -25,9 +25,12 @@ First review
        mirror stage makes rejection 2.2 dB worse than no mirror stage.
      - high
      - The time-domain corrector before the derotator carries the image rejection
-       at any CFO. est zeroes the image columns above ``img_cfo_limit``. Advancing
-       the image terms by the known rotation is not built.
-     - ``fe`` unit test (rejection per chain); ``iq_sweep`` with ``+cfo_hz`` at
+       at any CFO. est zeroes the image columns above ``img_cfo_limit``. eq turns
+       the image terms by the known rotation on every data symbol. The rotation
+       between training symbols in est's LS weights is designed in the
+       estimation section and not built.
+     - ``fe`` unit test (rejection per chain); ``eq`` unit test (turned image
+       terms); ``iq_cfo`` at 0, ±20 and ±50 kHz; ``iq_sweep`` with ``+cfo_hz`` at
        0, ±100 and ±200 kHz, run outside the test lists
    * - DR-2
      - Coarse CFO is ambiguous at ±625 kHz, because R16 has angle ±π for both
@@ -44,8 +47,7 @@ First review
      - R16 is summed over the 48 sample times after the trigger and the NCO is
        loaded within 24 more, before the STF ends for stf_reps = 8. The fine
        estimate uses only samples derotated after the load.
-     - ``cfo`` unit test (load time); top-level test at stf_reps = 8, 6 dB and
-       ±200 kHz not written
+     - ``cfo`` unit test (load time); ``stf8_cfo``
    * - DR-4
      - Holding a symbol's LLRs until it was complete added the beat drain to the
        latency (611 clocks against 576), while streaming early let an abort leave
@@ -71,8 +73,8 @@ First review
      - Two banks. The commit builds the inactive bank's schedule in the background
        and the banks swap when the first descriptor posted after it reaches the
        head and the previous burst has drained.
-     - ``ctl`` unit test (commit and bank swap with queued descriptors); no
-       top-level test written
+     - ``ctl`` unit test (commit and bank swap with queued descriptors);
+       ``commit_queued``
    * - DR-7
      - A window that closes during qualification lost its burst or gave it to the
        next descriptor.
@@ -86,14 +88,14 @@ First review
      - high
      - NCO corrections and slips carry the burst slot. The coarse load takes
        ownership and cfo and sync drop requests from other slots.
-     - ``cfo`` and ``sync`` unit tests (slot ownership); ``back_to_back`` with a
-       small residual only; the large-residual case is not written
+     - ``cfo`` and ``sync`` unit tests (slot ownership); ``back_to_back``;
+       ``dr8_residual`` (5 kHz residual and a clock offset on A)
    * - DR-9
      - Smoothing per-pair image ratios let a faded tone spoil its neighbours.
      - high
      - Smooth the numerator and denominator moments, then one saturating divide.
-       Smoothing is not built yet.
-     - not written
+     - ``est`` unit test (a pair faded on every chain, at pair 12 and pair 1);
+       ``fade_pair``
    * - DR-10
      - The small build's LLR buffer was below one 512-point 256-QAM symbol, so
        backpressure of 600 clocks aborted a 128-point burst.
@@ -105,8 +107,8 @@ First review
      - medium
      - Noise from every null tone, DC and N/2 included. A commit with fewer than
        four null tones is refused with PSLVERR.
-     - ``ctl`` unit test and ``reg_access`` (commit refusal); noise with the
-       minimum map is not written
+     - ``ctl`` unit test and ``reg_access`` (commit refusal); ``est`` unit test
+       and ``noise_minmap`` (the smallest map)
    * - DR-12
      - The latency table counted 32 eq entries at N = 64 instead of 33.
      - low

@@ -709,6 +709,10 @@ module fgr_ctl_seq
   a_go_drop_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_sym_go && o_sym_drop));
 
+  a_answer_to_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_sym_go || o_sym_drop) |-> $past(req_pend_r));
+
   a_request_is_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sym_req_vld |-> !i_sym_req_train);
 
