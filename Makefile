@@ -36,7 +36,7 @@ endif
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS  := $(shell cat dv/tests/$(BUILD).list)
 
-.PHONY: lint test elab synth pnr clean unit-% top-%
+.PHONY: lint test elab synth place pnr clean unit-% top-%
 
 # LINT
 # Width casts are written for parameter-dependent widths, so in one build they are

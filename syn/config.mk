@@ -9,8 +9,17 @@ export VERILOG_DEFINES    = -D FGR_SRAM_MACROS
 export SDC_FILE           = $(DESIGN_DIR)/constraint.sdc
 
 # SYNTHESIS
+# The hierarchy is kept so that the cell report gives every unit. Yosys 0.69
+# extracts FSMs again in the second coarse pass of a hierarchical run, leaves a
+# flop without an output (fe's leading-one register) and then crashes in
+# opt_clean, so that pass runs with -nofsm. The first pass still extracts them.
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_ARGS         = -noabc -nofsm
+
+# ABC's speed script filled the netlist with buffers that placement removes and
+# sizes again, so the area script is used. The clock is met in placement.
+export ABC_AREA = 1
 
 # SRAM MACROS
 include $(dir $(DESIGN_CONFIG))sram.mk

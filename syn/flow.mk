@@ -2,7 +2,6 @@
 FLOW_HOME ?= $(error FLOW_HOME must point to the OpenROAD flow)
 PDK_ROOT  ?= $(error PDK_ROOT must point to the PDK installation)
 SYN_DIR   := $(OUT)/syn
-PNR_DIR   := $(OUT)/pnr
 SYN_FILES  = $(shell grep -v '^[[:space:]]*$$' $(ROOT)/rtl/sources.f)
 STD_LIB    = $(FLOW_HOME)/platforms/ihp-sg13g2/lib
 
@@ -33,29 +32,43 @@ synth:
 	$(call snapshot_rtl,$(SYN_DIR))
 	@$(call run_orfs,$(SYN_DIR),synth) > $(SYN_DIR)/orfs.log 2>&1 \
 	  || { tail -40 $(SYN_DIR)/orfs.log; echo "synth $(BUILD) FAIL (see $(SYN_DIR)/orfs.log)"; exit 1; }
+	@$(PYTHON) $(ROOT)/syn/synth_units.py $(call ORFS_REPORTS,$(SYN_DIR))/synth_stat.txt \
+	  > $(SYN_DIR)/units.txt || { echo "synth $(BUILD) FAIL cell report"; exit 1; }
 	@FGR_SLOW_LIBS="$(STD_LIB)/sg13g2_stdcell_slow_1p08V_125C.lib $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)" \
 	  FGR_NETLIST=$(call ORFS_RESULTS,$(SYN_DIR))/1_2_yosys.v FGR_SDC=$(ROOT)/syn/constraint.sdc \
 	  FGR_REPORT=$(SYN_DIR)/timing_slow.rpt \
 	  sta -no_init -exit $(ROOT)/syn/sta_synth.tcl > $(SYN_DIR)/sta.log 2>&1 \
 	  || { tail -20 $(SYN_DIR)/sta.log; echo "synth $(BUILD) FAIL timing"; exit 1; }
+	@grep -q '^SLACK_DATA' $(SYN_DIR)/sta.log || { echo "synth $(BUILD) FAIL timing report"; exit 1; }
+	@sed 's/^/make synth BUILD=$(BUILD): /' $(SYN_DIR)/units.txt | tee $(SYN_DIR)/summary.txt
 	@awk -v b=$(BUILD) '/^SLACK_ALL/ {print "make synth BUILD=" b ": worst setup slack, slow corner, all paths: " $$2 " ns"} \
 	  /^SLACK_DATA/ {print "make synth BUILD=" b ": worst setup slack, slow corner, paths not from i_rst_n: " $$2 " ns"} \
-	  /^CELLS/ {print "make synth BUILD=" b ": cells " $$2} \
-	  /^MACROS/ {print "make synth BUILD=" b ": SRAM macros " $$2}' $(SYN_DIR)/sta.log | tee $(SYN_DIR)/summary.txt
-	@grep -E 'Chip area|cells$$' $(call ORFS_REPORTS,$(SYN_DIR))/synth_stat.txt | tail -2 | \
-	  sed 's/^ */make synth BUILD=$(BUILD): yosys /' | tee -a $(SYN_DIR)/summary.txt
+	  /^MACROS/ {print "make synth BUILD=" b ": SRAM macros " $$2}' $(SYN_DIR)/sta.log | tee -a $(SYN_DIR)/summary.txt
+
+# PLACEMENT
+# The flow continues in the work area of make synth, so placement and layout
+# start from its netlist and the synthesis is not run twice.
+PLACE_CORNER    ?= slow
+PLACE_ENDPOINTS ?= 20
+
+place: synth
+	@$(call run_orfs,$(SYN_DIR),3_4_place_resized) > $(SYN_DIR)/place.log 2>&1 \
+	  || { tail -40 $(SYN_DIR)/place.log; echo "place $(BUILD) FAIL (see $(SYN_DIR)/place.log)"; exit 1; }
+	@rm -f $(SYN_DIR)/place_report.txt
+	@$(call run_orfs,$(SYN_DIR),run RUN_SCRIPT=$(ROOT)/syn/report_place.tcl RUN_LOG_NAME_STEM=fgr_place_report \
+	  FGR_REPORT=$(SYN_DIR)/place_report.txt FGR_CORNER=$(PLACE_CORNER) FGR_ENDPOINTS=$(PLACE_ENDPOINTS)) \
+	  > $(SYN_DIR)/place_report.log 2>&1; \
+	  grep -q 'register-to-register setup slack' $(SYN_DIR)/place_report.txt 2>/dev/null \
+	  || { tail -40 $(SYN_DIR)/place_report.log; echo "place $(BUILD) FAIL report"; exit 1; }
+	@sed 's/^/make place BUILD=$(BUILD): /' $(SYN_DIR)/place_report.txt
 
 # LAYOUT
-# The layout starts from the netlist of make synth, so both report on the same
-# gates and the synthesis is not run twice.
 pnr: synth
-	@mkdir -p $(PNR_DIR)
-	@$(call run_orfs,$(PNR_DIR),route SYNTH_NETLIST_FILES=$(call ORFS_RESULTS,$(SYN_DIR))/1_2_yosys.v) \
-	  > $(PNR_DIR)/orfs.log 2>&1 \
-	  || { tail -40 $(PNR_DIR)/orfs.log; echo "pnr $(BUILD) FAIL (see $(PNR_DIR)/orfs.log)"; exit 1; }
-	@rm -f $(PNR_DIR)/pnr_report.txt
-	@$(call run_orfs,$(PNR_DIR),run RUN_SCRIPT=$(ROOT)/syn/report_pnr.tcl FGR_REPORT=$(PNR_DIR)/pnr_report.txt) \
-	  > $(PNR_DIR)/report.log 2>&1; \
-	  test -s $(PNR_DIR)/pnr_report.txt \
-	  || { tail -40 $(PNR_DIR)/report.log; echo "pnr $(BUILD) FAIL report"; exit 1; }
-	@sed 's/^/make pnr BUILD=$(BUILD): /' $(PNR_DIR)/pnr_report.txt | tee $(PNR_DIR)/summary.txt
+	@$(call run_orfs,$(SYN_DIR),route) > $(SYN_DIR)/pnr.log 2>&1 \
+	  || { tail -40 $(SYN_DIR)/pnr.log; echo "pnr $(BUILD) FAIL (see $(SYN_DIR)/pnr.log)"; exit 1; }
+	@rm -f $(SYN_DIR)/pnr_report.txt
+	@$(call run_orfs,$(SYN_DIR),run RUN_SCRIPT=$(ROOT)/syn/report_pnr.tcl RUN_LOG_NAME_STEM=fgr_pnr_report \
+	  FGR_REPORT=$(SYN_DIR)/pnr_report.txt) > $(SYN_DIR)/pnr_report.log 2>&1; \
+	  test -s $(SYN_DIR)/pnr_report.txt \
+	  || { tail -40 $(SYN_DIR)/pnr_report.log; echo "pnr $(BUILD) FAIL report"; exit 1; }
+	@sed 's/^/make pnr BUILD=$(BUILD): /' $(SYN_DIR)/pnr_report.txt | tee $(SYN_DIR)/pnr_summary.txt

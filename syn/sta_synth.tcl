@@ -25,10 +25,8 @@ report_checks -path_delay max -from $data_from -group_path_count 5 -digits 3 >> 
 set all_slack  [worst_slack -max]
 set data_paths [find_timing_paths -path_delay max -from $data_from -group_path_count 1]
 set data_slack [get_property [lindex $data_paths 0] slack]
-set cells      [llength [get_cells *]]
-set macros     [llength [get_cells -filter "ref_name =~ RM_IHPSG13_*" *]]
+set macros     [llength [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13_*" *]]
 
 puts [format "SLACK_ALL %.3f" $all_slack]
 puts [format "SLACK_DATA %.3f" $data_slack]
-puts "CELLS $cells"
 puts "MACROS $macros"

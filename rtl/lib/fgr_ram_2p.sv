@@ -28,12 +28,21 @@ module fgr_ram_2p #(
 `endif
 
   // MACRO SHAPE
+  // A few words past a whole number of macros go into a flop tail row, because
+  // a row of macros for them would cost far more area than the flops.
+  localparam int TAIL_BITS = 1024;
   localparam int MACRO_W = (WIDTH > 16) ? 32 : 16;
-  localparam int MACRO_D = (DEPTH <= 256) ? 256 : (DEPTH <= 512) ? 512 : 1024;
+  localparam int FIT_D = (DEPTH <= 256) ? 256 : (DEPTH <= 512) ? 512 : 1024;
+  localparam int BASE_D = (DEPTH >= 1024) ? 1024 : (DEPTH >= 512) ? 512 : 256;
+  localparam int TAIL = (DEPTH > BASE_D) ? DEPTH % BASE_D : 0;
+  localparam bit FLOP_TAIL = TAIL > 0 && TAIL * WIDTH <= TAIL_BITS;
+  localparam int MACRO_D = FLOP_TAIL ? BASE_D : FIT_D;
   localparam int MACRO_AW = $clog2(MACRO_D);
-  localparam int ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
+  localparam int MACRO_ROWS = FLOP_TAIL ? DEPTH / MACRO_D : (DEPTH + MACRO_D - 1) / MACRO_D;
+  localparam int ROWS = MACRO_ROWS + (FLOP_TAIL ? 1 : 0);
   localparam int COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int TAIL_AW = (TAIL > 1) ? $clog2(TAIL) : 1;
 
   if (!USE_MACRO) begin : g_flop
 
@@ -98,8 +107,43 @@ module fgr_ram_2p #(
     assign o_a_rdata = a_rdata_wide[a_row_r][WIDTH-1:0];
     assign o_b_rdata = b_rdata_wide[b_row_r][WIDTH-1:0];
 
+    // FLOP TAIL
+    if (FLOP_TAIL) begin : g_tail
+      logic [WIDTH-1:0] tail_mem[TAIL];
+      logic [WIDTH-1:0] a_tail_r;
+      logic [WIDTH-1:0] b_tail_r;
+      logic [TAIL_AW-1:0] a_index;
+      logic [TAIL_AW-1:0] b_index;
+      logic a_hit;
+      logic b_hit;
+
+      assign a_index = TAIL_AW'(a_macro_addr);
+      assign b_index = TAIL_AW'(b_macro_addr);
+      assign a_hit   = i_a_en && (int'(a_row) == MACRO_ROWS);
+      assign b_hit   = i_b_en && (int'(b_row) == MACRO_ROWS);
+
+      // Like a macro port, a tail port holds its read data on a write.
+      always_ff @(posedge i_clk) begin
+        if (a_hit && i_a_we) begin
+          tail_mem[a_index] <= i_a_wdata;
+        end
+        if (b_hit && i_b_we) begin
+          tail_mem[b_index] <= i_b_wdata;
+        end
+        if (a_hit && !i_a_we) begin
+          a_tail_r <= tail_mem[a_index];
+        end
+        if (b_hit && !i_b_we) begin
+          b_tail_r <= tail_mem[b_index];
+        end
+      end
+
+      assign a_rdata_wide[MACRO_ROWS] = (COLS * MACRO_W)'(a_tail_r);
+      assign b_rdata_wide[MACRO_ROWS] = (COLS * MACRO_W)'(b_tail_r);
+    end
+
     // MACRO ARRAY
-    for (genvar r = 0; r < ROWS; r++) begin : g_row
+    for (genvar r = 0; r < MACRO_ROWS; r++) begin : g_row
       logic a_men;
       logic b_men;
       assign a_men = i_a_en && (int'(a_row) == r);

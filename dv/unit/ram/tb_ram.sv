@@ -4,7 +4,7 @@ module tb_ram #(
     parameter int FFT_LOG2_MAX = 9
 );
 
-  localparam int BENCHES = 12;
+  localparam int BENCHES = 14;
 
   logic i_clk = 1'b0;
   always #5 i_clk = !i_clk;
@@ -132,6 +132,28 @@ module tb_ram #(
       .o_errors(errors[11]),
       .o_checks(checks[11]),
       .o_done(done[11])
+  );
+
+  // FLOP TAIL PAST WHOLE MACROS
+  ram_bench #(
+      .DEPTH(1028),
+      .WIDTH(128),
+      .TWO_PORT(1)
+  ) u_b12 (
+      .i_clk(i_clk),
+      .o_errors(errors[12]),
+      .o_checks(checks[12]),
+      .o_done(done[12])
+  );
+  ram_bench #(
+      .DEPTH(257),
+      .WIDTH(32),
+      .TWO_PORT(1)
+  ) u_b13 (
+      .i_clk(i_clk),
+      .o_errors(errors[13]),
+      .o_checks(checks[13]),
+      .o_done(done[13])
   );
 
   initial begin
