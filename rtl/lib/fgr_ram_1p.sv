@@ -13,7 +13,7 @@ module fgr_ram_1p #(
 );
 
 `ifdef FGR_SRAM_MACROS
-  localparam bit USE_MACRO = DEPTH * WIDTH > 4096;
+  localparam bit USE_MACRO = DEPTH * WIDTH >= 4096;
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif

@@ -13,7 +13,7 @@ module ram_bench #(
 
   localparam int ADDR_W = $clog2(DEPTH);
 `ifdef FGR_SRAM_MACROS
-  localparam bit HOLD_ON_WRITE = DEPTH * WIDTH > 4096;
+  localparam bit HOLD_ON_WRITE = DEPTH * WIDTH >= 4096;
 `else
   localparam bit HOLD_ON_WRITE = 1'b0;
 `endif

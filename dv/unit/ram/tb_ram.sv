@@ -4,7 +4,7 @@ module tb_ram #(
     parameter int FFT_LOG2_MAX = 9
 );
 
-  localparam int BENCHES = 14;
+  localparam int BENCHES = 15;
 
   logic i_clk = 1'b0;
   always #5 i_clk = !i_clk;
@@ -154,6 +154,18 @@ module tb_ram #(
       .o_errors(errors[13]),
       .o_checks(checks[13]),
       .o_done(done[13])
+  );
+
+  // AT THE MACRO THRESHOLD
+  ram_bench #(
+      .DEPTH(128),
+      .WIDTH(32),
+      .TWO_PORT(1)
+  ) u_b14 (
+      .i_clk(i_clk),
+      .o_errors(errors[14]),
+      .o_checks(checks[14]),
+      .o_done(done[14])
   );
 
   initial begin
