@@ -41,9 +41,9 @@ the same address on the other port, because the SRAM macros have no collision
 logic. An assertion stops the simulation when it happens, so the outcome is never
 defined. Addresses at or above DEPTH are also caught by an assertion.
 
-Arrays of 4,096 bits or fewer are always flops. When the define
-``FGR_SRAM_MACROS`` is set (synthesis and the ``ram_macro`` test) an array over
-4,096 bits is built from IHP SG13G2 SRAM macros, tiled by depth and width. The
+Arrays of fewer than 4,096 bits are always flops. When the define
+``FGR_SRAM_MACROS`` is set (synthesis and the ``ram_macro`` test) an array of
+4,096 bits or more is built from IHP SG13G2 SRAM macros, tiled by depth and width. The
 macro is chosen as follows, and depth tiles use the top address bits with a
 registered select on the read data.
 
@@ -58,7 +58,10 @@ wrapper     data width     macro
 ==========  =============  ===================================================
 
 The smallest macro depth that holds DEPTH is used, and deeper arrays use several
-macros of the largest depth. The ``*_DLY`` pins are tied to 1 as the datasheet
+macros of the largest depth. In the 2-port wrapper, a few words past a whole
+number of macro rows (at most 1,024 bits, for example 1028 × 128 or 257 × 32) are
+kept in a flop row instead of a further row of macros. That row behaves like a
+macro port and also holds its read data on a write. The ``*_DLY`` pins are tied to 1 as the datasheet
 requires, the bit masks are all ones and the BIST pins are tied inactive.
 
 Note that a macro cannot return the old word on a write. On the macro path the
