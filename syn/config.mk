@@ -36,6 +36,11 @@ export CORNERS           = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
 # FLOORPLAN
+# Before placement the reset and the wide enables are not buffered, so their
+# slack is hundreds of nanoseconds negative. The floorplan therefore removes the
+# ABC buffers instead of repairing timing, and placement buffers and resizes.
+export REMOVE_ABC_BUFFERS = 1
+
 # The core is sized from the cell and macro area, and it sits 20 um inside the
 # die because the IHP power ring needs that margin.
 export CORE_UTILIZATION = 40
