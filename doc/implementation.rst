@@ -2,85 +2,129 @@ Implementation
 ==============
 
 The receiver is synthesized and laid out with the stock OpenROAD flow on IHP
-SG13G2, at one clock (``i_clk``) of 80 MHz. Memories over 4,096 bits are the
-PDK's SRAM macros, and everything else is standard cells. We keep only the
-design configuration, the constraints and two short report scripts in
+SG13G2, at one clock (``i_clk``) of 80 MHz. Memories of 4,096 bits and more are
+the PDK's SRAM macros, and everything else is standard cells. We keep only the
+design configuration, the constraints and a few short report scripts in
 ``syn/``. The flow itself, its platform files and the PDK are used where they
 are installed.
 
 Running the flow
 ----------------
 
-Two make targets drive the flow. ``FLOW_HOME`` must point to the OpenROAD flow
-and ``PDK_ROOT`` to the PDK installation.
+Three make targets drive the flow. ``FLOW_HOME`` must point to the OpenROAD flow
+and ``PDK_ROOT`` to the PDK installation. The flow uses ``JOBS`` threads (two by
+default).
 
 .. code-block:: text
 
    make synth BUILD=large
    make synth BUILD=small
+   make place BUILD=small
    make pnr BUILD=small
 
-``make synth`` copies ``rtl/`` to ``build/<BUILD>/syn/src`` and synthesizes
-the files of ``rtl/sources.f`` from that copy with the slang front end, the
-top-level parameters of the build and the define ``FGR_SRAM_MACROS``. The
-copy keeps the file times, so an unchanged tree is not synthesized again.
-OpenSTA then times the netlist at the slow corner, and the target prints the
-worst setup slack and the cell count, each line starting with the make target
-that produced it.
+``make synth`` copies ``rtl/`` to ``build/<BUILD>/syn/src`` and synthesizes the
+files of ``rtl/sources.f`` from that copy with the slang front end, the
+top-level parameters of the build and the define ``FGR_SRAM_MACROS``. The copy
+keeps the file times, so an unchanged tree is not synthesized again. The target
+prints the cells and area of every unit, and OpenSTA then times the netlist at
+the slow corner with ideal wires.
 
-``make pnr`` runs ``make synth`` first and then takes its netlist through
-floorplan, placement, clock tree synthesis and routing in
-``build/<BUILD>/pnr``. After routing, the parasitics are extracted with
-OpenRCX, and the target prints the routed nets, the router DRC count and the
-worst setup and hold slack at the slow and fast corners. The flow uses
-``JOBS`` threads (two by default).
+``make place`` and ``make pnr`` continue in the same work area from the netlist
+of ``make synth``, so synthesis is never run twice. ``make place`` stops after
+the flow's placement with resizing (``3_4_place_resized``), the step that
+buffers the high-fanout nets and resizes the cells. It estimates the wires from
+the placement and prints the worst register-to-register setup slack at the slow
+corner and the twenty worst register-to-register endpoints, each with its unit,
+its start point and the number of cells on the path. ``PLACE_CORNER`` and
+``PLACE_ENDPOINTS`` change the corner and the count. ``make pnr`` takes the
+design on through clock tree synthesis and routing, extracts the parasitics
+with OpenRCX, and prints the routed nets, the router DRC count and the worst
+setup and hold slack at the slow and fast corners. Every printed line starts
+with the make target that produced it.
 
 ================  ==================================================================
 file              content
 ================  ==================================================================
-flow.mk           the ``synth`` and ``pnr`` targets, included by the Makefile
+flow.mk           the ``synth``, ``place`` and ``pnr`` targets, included by the
+                  Makefile
 config.mk         design configuration for the flow
 sram.mk           the SRAM macros that the RAM wrappers can instantiate
 constraint.sdc    clock, input and output delays, drive and load
 pdn.tcl           power grid, standard cells and SRAM macros
+synth_units.py    cells, buffers, macros and area per unit from the Yosys report
 sta_synth.tcl     slow-corner timing of the synthesized netlist
+report_place.tcl  register-to-register slack and worst endpoints after placement
 report_pnr.tcl    routed nets, DRC count and slack per corner after routing
 ================  ==================================================================
+
+Synthesis settings
+------------------
+
+The flow synthesizes with the hierarchy kept (``SYNTH_HIERARCHICAL``), so that
+Yosys reports every module and ``synth_units.py`` can add them up per unit. The
+layout tools flatten the netlist when they read it, and the instance names keep
+the unit as their first level.
+
+In a hierarchical run the flow passes the design through Yosys's coarse script
+twice. With Yosys 0.69 the second FSM extraction takes fe's leading-one register
+(``s7_lead_r``), which the first pass had already mapped as a state register,
+and leaves a flop whose output has no bits. ``opt_clean`` then stops with a
+segmentation fault. We pass ``-nofsm`` in ``SYNTH_ARGS``, which applies only to
+the second pass, so the crash is gone and the first pass still extracts the
+FSMs. The RTL itself needs no change.
+
+Technology mapping uses ABC's area script (``ABC_AREA``). The speed script
+mapped an earlier small build to 1,654,464 cells in 111 minutes, 738,911 of them
+``sg13g2_buf_1``, and the flow removes such buffers again before placement. A
+flat synthesis of the current small build with the area script was stopped by
+the machine in ABC at 11.7 GB, while the hierarchical run maps one module at a
+time. The floorplan removes the remaining ABC buffers (``REMOVE_ABC_BUFFERS``)
+instead of repairing timing, because the reset and the wide enables are not
+buffered before placement and their slack is then hundreds of nanoseconds
+negative.
 
 SRAM macros
 -----------
 
 ``fgr_ram_1p`` and ``fgr_ram_2p`` choose the macro shape from the width and
 depth of the array and tile wider or deeper arrays from several macros. With
-``FGR_SRAM_MACROS`` defined, an array of more than 4,096 bits is built from
-macros and a smaller one from flops. ``syn/sram.mk`` lists every macro that
-the wrappers can instantiate, and the flow gets the LEF, the GDS and the
-Liberty views at the slow (1.08 V, 125 C), typical (1.2 V, 25 C) and fast
-(1.32 V, -55 C) corners of each. The typical views are also given to
-synthesis, so the macros are black boxes there.
+``FGR_SRAM_MACROS`` defined, an array of 4,096 bits or more is built from
+macros and a smaller one from flops. A few words past a whole number of macro
+rows (1,024 bits at most) go into a row of flops in the 2-port wrapper, so eq's
+W memory of 1028 words takes four macros instead of eight. ``syn/sram.mk``
+lists every macro that the wrappers can instantiate, and the flow gets the LEF,
+the GDS and the Liberty views at the slow (1.08 V, 125 C), typical (1.2 V,
+25 C) and fast (1.32 V, -55 C) corners of each. The typical views are also
+given to synthesis, so the macros are black boxes there.
 
 The wrappers map the memories of the two builds onto the macros below. The
-counts come from elaborating ``rtl/sources.f`` with ``FGR_SRAM_MACROS`` in
-Yosys through the slang front end, as ``make synth`` does. Smaller arrays,
-such as the small build's tone buffer (two banks of exactly 4,096 bits), are
-flops.
+counts come from elaborating ``rtl/sources.f`` with ``FGR_SRAM_MACROS`` in Yosys
+through the slang front end, as ``make synth`` does, and they match the macro
+count that ``make synth BUILD=small`` prints.
 
-======================  ================================  =====  =====
-memory                  macro                             large  small
-======================  ================================  =====  =====
-sample ring (sync)      RM_IHPSG13_2P_1024x32_c2_bm_bist  4
-sample ring (sync)      RM_IHPSG13_2P_256x32_c2_bm_bist          1
-SDF delay lines (fft)   RM_IHPSG13_2P_256x32_c2_bm_bist   4
-tone buffer (fft)       RM_IHPSG13_2P_1024x32_c2_bm_bist  4
-training sums (est)     RM_IHPSG13_2P_1024x32_c2_bm_bist  6
-training sums (est)     RM_IHPSG13_2P_256x32_c2_bm_bist          6
-solve beats (eq)        RM_IHPSG13_2P_256x32_c2_bm_bist   5      5
-weights W (eq)          RM_IHPSG13_1P_2048x64_c2_bm_bist  2
-weights W (eq)          RM_IHPSG13_1P_256x64_c2_bm_bist          2
-LLR scale (eq)          RM_IHPSG13_1P_512x32_c2_bm_bist   1
-LLR buffer (ctl)        RM_IHPSG13_2P_512x32_c2_bm_bist   2      2
-total                                                     28     16
-======================  ================================  =====  =====
+=======================  ================================  =====  =====
+memory                   macro                             large  small
+=======================  ================================  =====  =====
+sample ring (sync)       RM_IHPSG13_2P_1024x32_c2_bm_bist  4
+sample ring (sync)       RM_IHPSG13_2P_256x32_c2_bm_bist          1
+SDF delay lines (fft)    RM_IHPSG13_2P_256x32_c2_bm_bist   4
+tone buffer (fft)        RM_IHPSG13_2P_1024x32_c2_bm_bist  4
+tone buffer (fft)        RM_IHPSG13_2P_256x32_c2_bm_bist          2
+training sums (est)      RM_IHPSG13_2P_1024x32_c2_bm_bist  6
+training sums (est)      RM_IHPSG13_2P_256x32_c2_bm_bist          6
+tone hold FIFO (est)     RM_IHPSG13_2P_256x32_c2_bm_bist   3      3
+solve beats (eq)         RM_IHPSG13_2P_1024x32_c2_bm_bist  5
+solve beats (eq)         RM_IHPSG13_2P_256x32_c2_bm_bist          5
+weights W (eq)           RM_IHPSG13_2P_1024x32_c2_bm_bist  4
+weights W (eq)           RM_IHPSG13_2P_256x32_c2_bm_bist          4
+LLR scale (eq)           RM_IHPSG13_2P_256x32_c2_bm_bist   1
+LLR buffer (ctl)         RM_IHPSG13_2P_512x32_c2_bm_bist   2      2
+total                                                      33     23
+=======================  ================================  =====  =====
+
+The small build's LLR scale (65 × 32) and every delay line of its FFT are
+flops. The small build's tone buffer holds exactly 4,096 bits per bank, half of
+a 256 × 32 macro, which is still far smaller than the flops it replaces.
 
 The macros bring ``VDD!``, ``VDDARRAY!`` and ``VSS!`` out as vertical Metal4
 bars. ``pdn.tcl`` joins ``VDD!`` and ``VDDARRAY!`` to ``VDD`` and ``VSS!`` to
@@ -131,45 +175,58 @@ density of 0.60.
 Results
 -------
 
-``make synth BUILD=small`` finished in 111 minutes, 72 of them in the flow's
-ABC technology mapping. The slow-corner figures below are from the netlist
-before placement, with ideal wires and no buffering of high-fanout nets. The
-worst path from ``i_rst_n`` and the worst register path (from the bank select
-of ``fgr_ctl_tables``, whose unbuffered inverter alone takes 238 ns)
-are both set by such nets, so they do not show the logic depth that placement
-will leave.
+``make synth BUILD=small`` ran to the end on the RTL of this document. Yosys
+took 59 minutes, 22 of them in ABC. The table gives every unit with the library
+blocks that it instantiates. Cells are every standard cell and macro except the
+``sg13g2_buf_*`` buffers that the mapping inserts, which are counted apart. The
+area is that of the Yosys report, with the buffers and the macros.
 
-====================================================  ======================  ============
-figure                                                target                  result
-====================================================  ======================  ============
-cells, including buffers inserted by ABC              make synth BUILD=small  1,654,464
-cell area, including 16 SRAM macros                   make synth BUILD=small  19.15 mm2
-SRAM macros                                           make synth BUILD=small  16
-worst setup slack, slow corner, all paths             make synth BUILD=small  -585.3 ns
-worst setup slack, slow corner, not from ``i_rst_n``  make synth BUILD=small  -296.2 ns
-worst setup slack and cells, large build              make synth BUILD=large  not finished
-routed nets, DRC count, slack per corner              make pnr BUILD=small    not run
-====================================================  ======================  ============
+=========  =========  =========  ======  ===========
+unit       cells      buffers    macros  area (mm2)
+=========  =========  =========  ======  ===========
+eq         236,813    113,902    9       5.38
+est        110,302    41,064     9       2.81
+sync       85,576     66,571     1       1.68
+ctl        72,883     14,497     2       1.42
+det        53,008     50,316     0       1.34
+fe         40,761     35,413     0       1.07
+fft        63,074     3,317      2       1.07
+cfo        69,393     10,783     0       0.93
+pilot      44,214     8,520      0       0.60
+demap      26,592     1,348      0       0.32
+total      802,616    345,731    23      16.61
+=========  =========  =========  ======  ===========
 
-Of the 1,654,464 cells, 738,911 are ``sg13g2_buf_1`` and 90,747 are
-``sg13g2_buf_2`` (``make synth BUILD=small``). The flow removes such buffers
-at the floorplan and inserts its own during placement.
+The small build has 62,617 flops, which take 18% of the area. The library
+blocks inside the units add up as follows in the same run.
 
-``make synth BUILD=large`` was still in ABC after 80 minutes, with 1,110,267
-generic gates handed to it against 959,242 in the small build. Both runs used
-the RTL as it stood during integration.
+=============  ==========  =========  ===========
+module         instances   cells      area (mm2)
+=============  ==========  =========  ===========
+fgr_cordic     5           76,748     1.01
+fgr_div        6           72,605     1.08
+fgr_cmult      3           35,821     0.37
+=============  ==========  =========  ===========
 
-``make pnr BUILD=small`` has not been run. A netlist of this size cannot be
-placed and routed in the time we had, so the floorplan, power grid and report
-scripts are untried on this design.
+The netlist misses the specification's limit of 250,000 cells in the small build
+by a factor of 3.2. A multiplier costs about nine cells per bit-product here,
+because the library has no full-adder cell, so the 32,675 bit-products of the
+small build alone come to about 290,000 cells. Of the settings we tried on fe
+alone, Booth encoding in Yosys saved 15% of the cells, but the flow can only
+apply it in a flat run, and a flat run does not finish in ABC on this machine.
+
+=========================================================  ======================  ==============
+figure                                                     target                  result
+=========================================================  ======================  ==============
+cells without mapping buffers, small build, limit 250,000  make synth BUILD=small  802,616
+SRAM macros, small build                                   make synth BUILD=small  23
+cells without mapping buffers, large build, limit 400,000  make synth BUILD=large  not run
+register-to-register setup slack after resizing, small     make place BUILD=small  not finished
+routed nets, DRC count, slack per corner                   make pnr BUILD=small    not run
+=========================================================  ======================  ==============
 
 Products
 --------
-
-The figures above come from the RTL before est, eq and its solve, pilot, demap,
-sync's prefix correlator, det, cfo's bin test, fe and the library arithmetic were
-rebuilt to share their multipliers and to keep their operands at the widths of
-the datapath document. ``make synth`` has not been run on the rebuilt RTL.
 
 We count what the RTL asks for with a quick Yosys pass rather than a synthesis:
 ``read_slang`` with the build's parameters and ``rtl/sources.f``, then
