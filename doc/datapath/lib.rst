@@ -176,16 +176,16 @@ Divider
 
 ``fgr_div`` computes
 
-   q = sign(num) · floor(|num| · 2^FRAC / d), d = max(den, den_min, 1)
+   q = sign(num) · floor(abs(num) · 2^FRAC / d), d = max(den, den_min, 1)
 
 and saturates it to ±(2^(Q_W-1) - 1). ``i_num`` is signed, ``i_den`` and
 ``i_den_min`` are unsigned. The quotient is truncated toward zero, so
 -7 / 2 gives -3 with FRAC = 0. ``o_sat`` is set exactly when
-floor(|num| · 2^FRAC / d) > 2^(Q_W-1) - 1. The most negative Q_W-bit value is
+floor(abs(num) · 2^FRAC / d) > 2^(Q_W-1) - 1. The most negative Q_W-bit value is
 never produced.
 
-The pipeline is one input clock (|num| and d), one clock that compares
-|num| · 2^FRAC with d · 2^(Q_W-1) for saturation, Q_W-1 restoring stages that each
+The pipeline is one input clock (abs(num) and d), one clock that compares
+abs(num) · 2^FRAC with d · 2^(Q_W-1) for saturation, Q_W-1 restoring stages that each
 decide one quotient bit from the most significant down, and one clock that applies
 the sign and the saturation.
 
