@@ -78,10 +78,10 @@ mapped an earlier small build to 1,654,464 cells in 111 minutes, 738,911 of them
 ``sg13g2_buf_1``, and the flow removes such buffers again before placement. A
 flat synthesis of the current small build with the area script was stopped by
 the machine in ABC at 11.7 GB, while the hierarchical run maps one module at a
-time. The floorplan removes the remaining ABC buffers (``REMOVE_ABC_BUFFERS``)
-instead of repairing timing, because the reset and the wide enables are not
-buffered before placement and their slack is then hundreds of nanoseconds
-negative.
+time. The area script still puts a buffer behind most gates, which doubles the
+depth of the netlist's long paths. The floorplan removes these buffers
+(``REMOVE_ABC_BUFFERS``) instead of repairing timing on ideal wires, and the
+placement buffers and resizes the nets again.
 
 SRAM macros
 -----------

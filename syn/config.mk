@@ -36,9 +36,9 @@ export CORNERS           = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
 # FLOORPLAN
-# Before placement the reset and the wide enables are not buffered, so their
-# slack is hundreds of nanoseconds negative. The floorplan therefore removes the
-# ABC buffers instead of repairing timing, and placement buffers and resizes.
+# ABC's area script still puts a buffer behind most gates. The floorplan removes
+# them instead of repairing timing on ideal wires over a million cells, and
+# placement buffers and resizes the nets again.
 export REMOVE_ABC_BUFFERS = 1
 
 # The core is sized from the cell and macro area, and it sits 20 um inside the
