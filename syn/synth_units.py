@@ -58,6 +58,8 @@ def main():
     print(f"{'unit':10s} {'cells':>9s} {'buffers':>9s} {'macros':>6s} {'area (um2)':>12s}")
     for unit in sorted(units, key=lambda u: -units[u]["area"]):
         u = units[unit]
+        if u["cells"] + u["buffers"] == 0:
+            continue
         print(f"{unit:10s} {u['cells']:9d} {u['buffers']:9d} {u['macros']:6d} {u['area']:12.0f}")
     print(f"{'total':10s} {total['cells']:9d} {total['buffers']:9d} {total['macros']:6d} {total['area']:12.0f}")
 
