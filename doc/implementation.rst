@@ -76,9 +76,9 @@ FSMs. The RTL itself needs no change.
 Technology mapping uses ABC's area script (``ABC_AREA``). The speed script
 mapped an earlier small build to 1,654,464 cells in 111 minutes, 738,911 of them
 ``sg13g2_buf_1``, and the flow removes such buffers again before placement. A
-flat synthesis of the current small build with the area script was stopped by
-the machine in ABC at 11.7 GB, while the hierarchical run maps one module at a
-time. The area script still puts a buffer behind most gates, which doubles the
+flat synthesis of the small build with the area script failed in ABC (status 9)
+after 38 minutes at a peak of 11.7 GB, while the hierarchical run maps one module
+at a time and stayed below 2.6 GB. The area script still puts a buffer behind most gates, which doubles the
 depth of the netlist's long paths. The floorplan removes these buffers
 (``REMOVE_ABC_BUFFERS``) instead of repairing timing on ideal wires, and the
 placement buffers and resizes the nets again.
@@ -124,7 +124,8 @@ total                                                      33     23
 
 The small build's LLR scale (65 × 32) and every delay line of its FFT are
 flops. The small build's tone buffer holds exactly 4,096 bits per bank, half of
-a 256 × 32 macro, which is still far smaller than the flops it replaces.
+a 256 × 32 macro. In a synthesis of fft alone with the flow's script, one bank
+in flops took about 39,000 cells and 0.57 mm2, against 0.096 mm2 for the macro.
 
 The macros bring ``VDD!``, ``VDDARRAY!`` and ``VSS!`` out as vertical Metal4
 bars. ``pdn.tcl`` joins ``VDD!`` and ``VDDARRAY!`` to ``VDD`` and ``VSS!`` to
@@ -224,6 +225,36 @@ cells without mapping buffers, large build, limit 400,000  make synth BUILD=larg
 register-to-register setup slack after resizing, small     make place BUILD=small  not finished
 routed nets, DRC count, slack per corner                   make pnr BUILD=small    not run
 =========================================================  ======================  ==============
+
+``make synth BUILD=small`` also times the netlist at the slow corner, with ideal
+wires and with the ABC buffers still in place, which makes every long path
+slower than it will be after placement. The worst setup slack is -6.126 ns, and
+it is a register path, not one from ``i_rst_n``. We grouped the endpoints with
+OpenSTA on the same netlist. Only 755 register endpoints have less than 2 ns of
+slack, and they lie in eq (301), det (265), est (141), sync (34), ctl (12) and fe
+(2). The worst of each failing group is below, with the cells on the path other
+than buffers.
+
+=======================================  ===========================================  ========  =====
+endpoint                                 start point                                  slack     cells
+=======================================  ===========================================  ========  =====
+``u_eq/u_solve/u_comb/w2_m[0][32]``      ``u_eq/u_solve/u_beats`` macro, ``B_DOUT``   -6.126    54
+``u_est/u_moment/ma_sp_lo[21]``          ``u_est/u_acc/u_bank_hi`` macro, ``A_DOUT``  -2.146    54
+``u_det/b2_c_im_r[31]``                  ``u_det/b1_x16_r[17]``                       -1.857    52
+``u_eq/u_solve/e1_t[0][30]``             ``u_eq/u_solve/u_beats`` macro, ``B_DOUT``   -1.297    48
+``u_sync/lw_group_r[25]``                ``u_ctl/u_tables/select_r[0]``               -0.110    82
+=======================================  ===========================================  ========  =====
+
+The FFT and the library blocks have at least 5.3 ns of slack in the same run:
+fft 5.950 ns (the product stage of the stage-6 twiddle multiplier, 38 cells),
+the dividers 5.322 ns and the CORDICs 7.509 ns.
+
+``make place BUILD=small`` was started on this netlist with the timing-driven
+and routability-driven modes of global placement turned off
+(``GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0``) to save time. The floorplan
+alone took @FLOORPLAN@ on 1,148,347 cells with two threads, and the run had
+reached @REACHED@ when we stopped reporting, so it gives no slack after
+resizing yet.
 
 Products
 --------
