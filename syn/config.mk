@@ -35,6 +35,11 @@ export ADDITIONAL_GDS       = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gd
 export CORNERS           = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
+# The flow's own metric reports time the whole design at every stage, which
+# takes many minutes on a million cells. make place and make pnr print their
+# figures from their own scripts.
+export SKIP_REPORT_METRICS = 1
+
 # FLOORPLAN
 # ABC's area script still puts a buffer behind most gates. The floorplan removes
 # them instead of repairing timing on ideal wires over a million cells, and
