@@ -251,10 +251,13 @@ the dividers 5.322 ns and the CORDICs 7.509 ns.
 
 ``make place BUILD=small`` was started on this netlist with the timing-driven
 and routability-driven modes of global placement turned off
-(``GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0``) to save time. The floorplan
-alone took @FLOORPLAN@ on 1,148,347 cells with two threads, and the run had
-reached @REACHED@ when we stopped reporting, so it gives no slack after
-resizing yet.
+(``GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0``) to save time. Its floorplan
+removed 344,630 ABC buffers and inserted 62,420 tie-high and 5,571 tie-low
+cells, one tie-high for the reset pin of almost every flop, because the library
+has no flop without a reset pin. The run was still in the floorplan step, in the
+flow's metric report, when this document was written, so it gives no slack after
+resizing. The configuration now skips those metric reports
+(``SKIP_REPORT_METRICS``).
 
 Products
 --------
