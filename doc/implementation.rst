@@ -254,10 +254,14 @@ and routability-driven modes of global placement turned off
 (``GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0``) to save time. Its floorplan
 removed 344,630 ABC buffers and inserted 62,420 tie-high and 5,571 tie-low
 cells, one tie-high for the reset pin of almost every flop, because the library
-has no flop without a reset pin. The run was still in the floorplan step, in the
-flow's metric report, when this document was written, so it gives no slack after
-resizing. The configuration now skips those metric reports
-(``SKIP_REPORT_METRICS``).
+has no flop without a reset pin. After 20 minutes the run was still in the floorplan
+step, in the flow's metric report, and we stopped it to free its cores for the
+large build's synthesis, so it gives no slack after resizing. The configuration
+now skips those metric reports (``SKIP_REPORT_METRICS``).
+
+``make synth BUILD=large`` was started on the same RTL after that. After 21
+minutes it had passed both coarse passes and was mapping the third of its 82
+modules in ABC when this document was written, so it gives no figure yet.
 
 Products
 --------
