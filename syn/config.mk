@@ -9,8 +9,17 @@ export VERILOG_DEFINES    = -D FGR_SRAM_MACROS
 export SDC_FILE           = $(DESIGN_DIR)/constraint.sdc
 
 # SYNTHESIS
+# The hierarchy is kept so that the cell report gives every unit. Yosys 0.69
+# extracts FSMs again in the second coarse pass of a hierarchical run, leaves a
+# flop without an output (fe's leading-one register) and then crashes in
+# opt_clean, so that pass runs with -nofsm. The first pass still extracts them.
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_ARGS         = -noabc -nofsm
+
+# ABC's speed script filled the netlist with buffers that placement removes and
+# sizes again, so the area script is used. The clock is met in placement.
+export ABC_AREA = 1
 
 # SRAM MACROS
 include $(dir $(DESIGN_CONFIG))sram.mk
@@ -26,7 +35,17 @@ export ADDITIONAL_GDS       = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gd
 export CORNERS           = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
+# The flow's own metric reports time the whole design at every stage, which
+# takes many minutes on a million cells. make place and make pnr print their
+# figures from their own scripts.
+export SKIP_REPORT_METRICS = 1
+
 # FLOORPLAN
+# ABC's area script still puts a buffer behind most gates. The floorplan removes
+# them instead of repairing timing on ideal wires over a million cells, and
+# placement buffers and resizes the nets again.
+export REMOVE_ABC_BUFFERS = 1
+
 # The core is sized from the cell and macro area, and it sits 20 um inside the
 # die because the IHP power ring needs that margin.
 export CORE_UTILIZATION = 40
