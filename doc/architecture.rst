@@ -183,7 +183,7 @@ tone map, template and pair schedule, 2 banks   ctl     flops            flops
 LLR elastic buffer                              ctl     512 × 48         512 × 48
 =============================================  ======  ===============  ===============
 
-Arrays over 4,096 bits map to IHP SG13G2 SRAM macros through the wrappers and
+Arrays of 4,096 bits or more map to IHP SG13G2 SRAM macros through the wrappers and
 smaller ones to flops.
 
 Symbol schedule

@@ -152,6 +152,16 @@ was drawn in its place with ``dv/mutants/draw.sh 1 datapath``. The split also mo
 lines of m22 to ``fgr_eq_out.sv`` and of m23 to ``fgr_eq_comb.sv``. The table follows
 them there, and both are killed again by tb_eq.
 
+The LMS, smoothing and noise changes removed three more lines. m09 (est's drain
+test), m22 (the output FIFO's push in eq) and m27 (est's noise accumulation) left
+the table, and m32 to m34 were drawn in their place with ``dv/mutants/draw.sh 1
+control`` and ``dv/mutants/draw.sh 2 datapath``. The lines of m02 (now in
+``fgr_est_out.sv``) and of m21 and m25 (now in ``fgr_eq_queue.sv``) moved with
+their statements, and the table follows them. m32 survived tb_ctl at first. It
+sets ``o_sym_drop`` during reset, which eq ignores because it has no request
+pending then. The assertion ``a_answer_to_request`` in fgr_ctl_seq now requires
+every go or drop to answer a pending request, and it kills m32.
+
 =====  ======  ==========  =================================================================
 id     test    outcome     killed by, or reason
 =====  ======  ==========  =================================================================
@@ -163,7 +173,6 @@ m05    ctl     killed      tb_ctl
 m06    ctl     killed      tb_ctl, register read-back
 m07    eq      waived      see below
 m08    ctl     killed      tb_ctl, preamble on the last sample of the last data window
-m09    est     killed      tb_est
 m10    ctl     killed      tb_ctl
 m11    ctl     killed      tb_ctl
 m12    ctl     killed      assertion ``a_no_commit_when_refused`` in fgr_ctl_regs
@@ -176,15 +185,16 @@ m18    cordic  killed      tb_cordic, every result
 m19    det     equivalent  ``dv/mutants/eqy/m19.eqy``
 m20    eq      killed      tb_eq, takeover of W by the other slot
 m21    eq      killed      tb_eq, symbol announced in the clock of a release
-m22    eq      killed      tb_eq, half never released and the cycle watchdog
 m23    eq      killed      tb_eq
 m24    pilot   killed      tb_pilot
 m25    eq      waived      see below
 m26    eq      killed      tb_eq
-m27    est     killed      tb_est, noise variance
 m28    det     killed      tb_det
 m30    det     killed      tb_det
 m31    eq      equivalent  ``dv/mutants/eqy/m31.eqy``
+m32    ctl     killed      assertion ``a_answer_to_request`` in fgr_ctl_seq
+m33    demap   killed      tb_demap
+m34    eq      killed      tb_eq
 =====  ======  ==========  =================================================================
 
 Survivors

@@ -870,9 +870,8 @@ to 30 STF samples of the burst itself are not counted.
 
 The run-in of a chain is the signal count of the first record after the last one
 below 45 dB. It is decided only when at least four records follow that one. The
-specification states no convergence time, so the test judges the worst chain
-against 2^18 samples, after which the front-end section expects the moments to have
-settled.
+test judges the worst chain against the convergence time that the front-end
+section states, 2^17 signal samples.
 
 Figures
 ~~~~~~~
@@ -894,7 +893,7 @@ T - b over the found bursts (``detect_6db``)       -8 to -7               -26 to
 false detections in 4 M (``false_detect``)         0                      0                      at most 1
 same with ``+level_steps=1``                       0                      0                      at most 1
 EVM gap to the reference, worst (``evm_float``)    2.86 dB                1.65 dB                1.0 dB
-run-in to 45 dB (``corrector_runin``)              27,200 samples         24,480 samples         2^18 (see above)
+run-in to 45 dB (``corrector_runin``)              27,200 samples         24,480 samples         2^17 (see above)
 =================================================  =====================  =====================  ==================
 
 The large build missed two bursts, both TIMEOUT with cause NO_TIMING (40 kHz and

@@ -206,6 +206,12 @@ chain. We expect about 60 dB once the moments have settled (after about 2^18 gat
 samples, 13 ms of signal at 20 Msps). The averaging was lengthened from 2^10 to
 2^18 samples because 2^10 left 36 to 38 dB on OFDM input.
 
+The corrector's convergence time is 2^17 signal samples after reset. From then
+on it holds 45 dB of image rejection on every chain at 1 dB and 2 degrees of
+imbalance, at any CFO, on OFDM input at 40 dB SNR. The worst chain of the
+OFDM-like run below converges after 104,245 samples, and ``corrector_runin`` gives
+27,200 at 200 kHz (both from seed 1).
+
 ``iq_mu`` keeps its reset value of 4. The update uses the Q1.15 copy of wa, so it
 stops moving when the error is below about 2^(iq_mu-22). Values of iq_mu above 10
 can therefore leave a residual image above -70 dB.

@@ -458,7 +458,7 @@
     int  last_below[4];
     bit  decided;
     if (!$value$plusargs("runin_samples=%d", budget)) budget = 80000;
-    limit  = 1 << 18;
+    limit  = 1 << 17;
     cfg    = new_cfg(6, 16, all_chains());
     start  = 2000;
     signal = 0;

@@ -32,7 +32,7 @@ class fgr_model_burst;
   fgr_model_be         be;               // one back-end model per burst, so that two can overlap
   int                  w_re[4];           // corrector w captured at the timing point
   int                  w_im[4];
-  longint              theta;             // signal-loss threshold from the floors at qualification
+  longint              theta;             // signal-loss threshold from the floors and the energy at qualification
   longint              loss_wend[$];      // data windows waiting for their loss decision
   longint              loss_at[$];        // sample time of each decision
   longint              loss_n = -1;       // sample time of the decision that ended the burst
@@ -467,6 +467,7 @@ class fgr_model;
     head.theta        = 0;
     for (int c = 0; c < num_chains; c++)
       if (pc.chain_mask[c]) head.theta += 16 * ((det.floor_c[c] >> 8 > 65535) ? 65535 : det.floor_c[c] >> 8);
+    if ((det.s_sum >> 9) > head.theta) head.theta = det.s_sum >> 9;
     head.coarse       = int'(coarse);
     head.cfo_inc      = int'(coarse);
     slot_busy[slot]    = 1;

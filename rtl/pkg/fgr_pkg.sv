@@ -119,7 +119,7 @@ package fgr_pkg;
     logic [4:0]          stf_reps;
     logic [7:0]          det_thresh;     // trigger ratio, u4.4
     logic [7:0]          det_plateau;    // samples above threshold to qualify
-    logic [7:0]          det_cw;         // lag-1 CW ratio, u1.7
+    logic [7:0]          det_cw;         // weight of the lag-8 CW term, u1.7
     logic [7:0]          blank_len;      // samples blanked after a gain step
     logic [7:0]          sat_limit;      // saturated samples per symbol
     logic [15:0]         img_cfo_limit;  // |NCO increment| above which image columns are zeroed

@@ -29,23 +29,34 @@ testbench under `dv/unit/`, and all of them run together in the top-level tests.
   blanking, AGC hold and the blind IQ corrector with moments updated on signal
   only.
 - Detection: lag-16 autocorrelation over the enabled chains, tracked noise floor,
-  plateau qualification at exactly 48 sample times, CW and clipping rejection.
+  plateau qualification at exactly 48 sample times with a lag-8 CW term, clipping
+  rejection.
 - CFO: coarse estimate from R16 with the ±625 kHz ambiguity resolved from the
   STF's empty bins, 24-bit NCO and CORDIC derotator, fine estimate from the prefix
-  correlation, per-training-symbol residual phase, slot ownership of the NCO.
+  correlation, per-training-symbol residual phase, slot ownership of the NCO,
+  carrier-loop corrections of the owning slot at a fixed sample after a window.
 - Timing: template cross-correlation over chains, first-path search held inside
   the strongest path's prefix, backoff, symbol windows with their block-exponent
-  lead, ring buffers in 2-port RAM.
+  lead, window slips of one sample from the drift estimate within the prefix,
+  ring buffers in 2-port RAM.
 - FFT: radix-2² SDF, 64 to 512 points at run time, block exponents, ping-pong
   tone buffer with two tone-half banks.
 - Estimation and solve: LS over one to four training symbols with the cover,
-  wanted-only weights when the image columns are off, noise per chain, joint 2x2
-  MMSE solve over the chains with a regularized divider, pilot phase and slope,
-  max-log demapping of BPSK to 256-QAM to 6 bits, EVM.
+  wanted-only weights when the image columns are off, image ratio smoothed over
+  neighbouring pairs as moments (DR-9), noise per chain from the training nulls
+  and a whole-burst noise from every null tone (DR-11), joint 2x2 MMSE solve over
+  the chains with a regularized divider, image terms turned by the known rotation
+  on every data symbol (DR-1, eq side), decision-directed LMS with leakage and
+  bounds from data symbol 1 on, max-log demapping of BPSK to 256-QAM to 6 bits,
+  EVM.
+- Pilots: common phase and slope per data symbol, an alpha-beta drift filter
+  whose ramp corrects every data symbol, slip requests, and a proportional-integral
+  carrier loop to the NCO, all tagged with the burst slot (DR-8).
 - Control: APB4 registers with PSLVERR, two configuration banks with a background
   pair-schedule build, eight-deep descriptor queue, burst sequencer with DONE,
   TIMEOUT, TRUNCATED (a new preamble or signal loss), SATURATED and ABORTED
-  records, a sample count that a bank swap never changes, 512 × 48 LLR buffer and
+  records, a cut sample for every ended burst that decides exactly which data
+  symbols are delivered, a sample count that a bank swap never changes, 512 × 48 LLR buffer and
   AXI4-Stream output with backpressure. `sw/fgr_regs.h` is the register header.
 
 ## Measured results
@@ -54,25 +65,33 @@ Each figure names the make target that measured it (seed 1 unless given).
 
 | figure | result | target | make target |
 | --- | --- | --- | --- |
-| latency, last sample of a symbol to its last LLR, N 64, cp 8, four chains, full map | 551 clocks | 576 | `make test BUILD=large TEST=latency` |
-| same, small build, one chain | 266 clocks | 576 | `make test BUILD=small TEST=latency` |
+| latency, last sample of a symbol to its last LLR, N 64, cp 8, four chains, full map, LMS on | 555 clocks | 576 | `make test BUILD=large TEST=latency` |
+| same, small build, one chain | 272 clocks | 576 | `make test BUILD=small TEST=latency` |
 | FFT SQNR, full-scale tones, N 64 to 512, worst | 70.6 dB | 70 dB | `make test BUILD=large TEST=fft` |
-| detection at 6 dB through the whole receiver, four-tap Rayleigh, CFO and imbalance, 2,000 bursts | 1,998 (large), 1,983 (small) | 99% | `make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"` |
-| timing point inside the prefix, bursts found in that run | 1,998 of 1,998 (large), 1,981 of 1,983 (small) | every burst | same |
-| false detections in 4 million samples of noise, CW and clipped input, whole receiver | 49 (large), 105 (small) | at most 1 | `make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
+| detection at 6 dB through the whole receiver, four-tap Rayleigh, CFO and imbalance, 2,000 bursts | 1,998 (large), 1,986 (small) | 99% | `make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"` |
+| timing point inside the prefix, bursts found in that run | 1,998 of 1,998 (large), 1,984 of 1,986 (small) | every burst | same |
+| false detections in 4 million samples of noise, CW and clipped input, whole receiver | 0 (large), 0 (small) | at most 1 | `make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
 | abort, flush, watchdog or signal loss to search, largest | 2 samples | 64 | `make test TEST=abort_to_search` |
-| EVM behind the floating-point receiver, worst frame, four chains | 3.88 dB | 1.0 dB | `make test BUILD=large TEST=evm_float` |
-| corrector run-in to 45 dB at 200 kHz, worst chain | 27,200 samples | not specified | `make test TEST=corrector_runin` |
+| EVM behind the floating-point receiver, worst frame of the list run | -0.50 dB (large), 1.56 dB (small) | 1.0 dB | `make test TEST=evm_float` |
+| same, 18 frames per chain count, worst | 2.86 dB (large, three chains), 1.65 dB (small) | 1.0 dB | `make test TEST=evm_float PLUSARGS="+frames=18 +chain_mask=M"` |
+| corrector run-in to 45 dB at 200 kHz, worst chain | 27,200 samples | 2^17 (front-end section) | `make test TEST=corrector_runin` |
 | corrector image rejection on OFDM-like input, steady state, worst chain | 48.4 dB | 45 dB | `make test BUILD=large TEST=fe` |
 | image rejection, corrector and mirror stage, 1 dB and 2° per chain | 55.0 to 64.0 dB | 45 dB | `make test BUILD=large TEST=iq_sweep` |
-| multiplier bit-products, whole design | 42,201 (large), 32,675 (small) | | Yosys count, `doc/implementation.rst` |
+| image rejection per chain at 0, ±20, ±50 kHz, last ten of 40 data symbols, worst | 45.6 dB (large), 53.7 dB (small) | 45 dB | `make test TEST=iq_cfo` |
+| LMS on a drifting four-tap channel, EVM last 20 against first 20 of 200 symbols | -31.99 against -30.95 dB (large), -26.13 against -24.78 dB (small) | within 1 dB | `make test TEST=lms_drift` |
+| same with LMS off, last 20 symbols | -23.57 dB (large), -13.09 dB (small) | worse | same |
+| carrier step of 2 kHz after training, EVM of the last 20 of 100 symbols | -24.08 dB against -23.64 dB without the step (large) | within 1 dB | `make test TEST=cfo_step` |
+| ±40 ppm sampling offset at N 512, slips and EVM last 20 against first 20 | 2 slips each way, -28.64 and -27.77 dB against -20.28 and -19.93 dB | within 1 dB | `make test BUILD=large TEST=clock_ppm` |
+| multiplier bit-products, whole design | 44,031 (large), see `doc/implementation.rst` (small) | | Yosys count, `doc/implementation.rst` |
+| multiplier bit-products, est, eq, solve, pilot and demap | 29,589 (large) | 15,000 | same |
+| cells without mapping buffers, small build, RTL before this revision's back end | 802,616 | 250,000 | `make synth BUILD=small` |
 | mutants killed or proved equivalent | 28 of 30, 2 waived | 30, at most 2 waived | `dv/mutants/run.sh -c all` |
 
 The long detection, false-detection and EVM runs sit outside CI, and their short
-versions are in the test lists. The two long detection runs were made before the
-detector was changed to take its arm with the sample time it applies to, and were
-not repeated after it. `doc/verification.rst` gives every figure with its
-options.
+versions are in the test lists. The long detection and false-detection runs were
+made with the lag-8 detector rule of this revision, the long EVM runs before the
+LMS and the carrier loop were merged. `doc/verification.rst` gives every figure
+with its options.
 
 ## Running
 
@@ -83,7 +102,8 @@ dv/mutants/run.sh -c all
 make test BUILD=large TEST=fft
 make test BUILD=large TEST=burst_rand SEED=17
 make test BUILD=large TEST=iq_sweep PLUSARGS=+amp_db=1.0+phase_deg=2.0
-make synth BUILD=large
+make synth BUILD=small
+make place BUILD=small
 make pnr BUILD=small
 ```
 
@@ -92,8 +112,8 @@ slang, Yosys with read_slang, eqy and Python 3 with NumPy. `make test` runs ever
 unit testbench under `dv/unit/` and every top-level test in
 `dv/tests/<build>.list`, and ends with a line of the form `N passed, N failed`.
 Tests listed in `dv/tests/known_failures.txt` are reported but do not fail the
-run. `synth` and `pnr` use the OpenROAD flow on IHP SG13G2 and run outside CI
-(`doc/implementation.rst`).
+run. `synth`, `place` and `pnr` use the OpenROAD flow on IHP SG13G2 and run
+outside CI (`doc/implementation.rst`).
 
 ## Documents
 
@@ -117,57 +137,72 @@ found by a test or by reasoning. The failing tests are also listed in
 - `first_burst_cfo` (both builds) fails: the first burst after reset at 200 kHz
   reaches 24 to 28 dB of image rejection against 45 dB. The blind corrector
   starts from w = 0, and an estimate of the imbalance from the training symbols
-  is not built.
+  is not built. The corrector's stated convergence time is 2^17 signal samples.
 - `sync` unit test (large build) fails in case n512_cp8_mask10: at N = 512, cp = 8
   with a four-tap channel the peak-to-mean of the search window is 2.60, below the
   ratio of 3 that the search needs, so fine timing fails.
-- `gain_step_ltf0` (both builds) fails: a gain step inside training symbol 0,
-  after the timing point but before fine timing reports it, is ignored, and the
-  burst ends DONE instead of ABORTED GAIN_STEP.
-- `gain_step_data` (large build) and `burst_rand_s3` (small build) fail: after a
-  gain step in data the design delivers one data symbol fewer than the model. The
-  documents do not give in sample times when a symbol enters the equalizer.
-- `burst_qam256` (large build) fails on a noise one LSB above the model after a
-  gain step before the burst, `burst_rand_s7` (large build) on the corrector w and
-  noise of one chain, and `burst_qam16` (small build) on the record's img_off at
-  -107.8 kHz under a CW interferer. Their causes are not found.
-- `evm_float` (large build) fails: 256-QAM at 35 dB and 190 kHz is 3.88 dB behind
-  the floating-point receiver. The long runs show 1.9 to 3.6 dB at that point in
-  every chain count.
+- `lms_bound` (both builds) fails: the test drops the channel 12 dB after the
+  training to drive the LMS into its bound, and the signal-loss threshold held
+  from the qualification energy ends the burst TRUNCATED LOST after its first data
+  symbol. The test needs another way to reach the bound. Before the loss rule
+  changed, the small build showed 12 of 2,877 LLRs with the wrong sign once the
+  wanted weights of its one chain sat at the bound.
+- The signal-loss rule ends a burst whenever a data symbol's energy falls 4.3 dB
+  below the STF's level, so a fade of that depth inside a burst truncates it.
+- `commit_queued` (large build) fails on 20 LLRs one LSB off: eq turns the image
+  terms with the NCO increment of the clock in which a data symbol is admitted,
+  and here the next burst's coarse load lands between a symbol's window and its
+  admission, so that symbol is turned by the next burst's increment. The rule
+  should use the increment that derotated the symbol.
+- `evm_float` (small build) fails at 1.56 dB behind the floating-point receiver
+  (256-QAM, 35 dB, 190 kHz), and the 18-frame runs give 2.70 to 2.86 dB with three
+  and four chains. The frames that miss have a record CFO 2.4 to 7.1 kHz off,
+  because the prefix correlation starts at D = 0 whenever the strongest path is
+  the first path, so its first samples carry the previous symbol through the
+  channel's later taps. Frames with the CFO within 0.8 kHz are at most 0.19 dB
+  behind the reference.
 - `detect_6db` (small build) fails with 39 of 40 bursts found. The long run finds
-  1,983 of 2,000 (17 misses, all TIMEOUT with NO_TIMING, nine beyond 540 kHz), and
-  two of the found bursts have their timing point 22 and 49 samples before the
-  body.
-- False detections miss the target by far (49 and 105 in 4 million samples).
-  Almost all come from a CW 0 to 5 dB above the noise, which passes both the
-  periodic and the CW rule of the detector. A weak CW before a burst can also make
-  a trigger qualify on the STF with its estimated start up to about 48 samples
-  early, so that fine timing fails. A change of the detector's rule is proposed in
-  `doc/datapath/det.rst` and not made.
-- The signal-loss threshold sits close to the noise: the detector's floor is only
-  0.25 to 0.3 of the mean window power a few thousand samples after reset, so a
-  symbol sent after the transmitter stops can pass the check.
-- Not built: the decision-directed LMS, smoothing of the image ratio (DR-9), the
-  image rotation between symbols in the LS weights and the data pass (DR-1), the
-  pilot loop filter to the NCO and the drift and slip outputs (their valids stay
-  low), noise from the null tones of data symbols, and a port for est's count of
-  late training tones. The all-chains faded pair corner case is not tested.
-- The specification gives no convergence time for the blind corrector. The
-  run-in is measured against 2^18 samples.
+  1,986 of 2,000 (14 misses, all TIMEOUT with NO_TIMING, nine beyond 400 kHz), and
+  two of the found bursts have their timing point 26 samples before and 14 after
+  the body's start.
+- The back end has 29,589 multiplier bit-products in the large build against
+  15,000, LMS included. The solve's combiner (9,384) and the data pass (4,994)
+  hold half of it at the widths that the datapath section gives.
+- `make synth BUILD=small` gives 802,616 cells without mapping buffers against
+  250,000, on the RTL before the LMS, smoothing and carrier loop were merged. A
+  multiplier costs about nine cells per bit-product in this library. The slack
+  with ideal wires is -6.126 ns, in eq's solve after its beat buffer.
+  `make synth BUILD=large` and `make place BUILD=small` have not finished here,
+  and `make pnr BUILD=small` has not run, so no figure says anything about 80 MHz
+  after placement.
+- The rotation of the image between training symbols in est's LS weights (DR-1,
+  est side) is designed in the estimation section but not built. The image
+  columns are therefore only on below `img_cfo_limit` (about 4.9 kHz by default),
+  and at ±20 and ±50 kHz the corrector alone carries the rejection, 45.6 dB on the
+  worst chain.
+- The carrier loop's phase steps turn the image by twice the step, which eq's
+  image rotation does not include.
+- est's whole-burst noise (DR-11) leaves est on its own port, but ctl does not
+  take it into the record yet, so the record carries the training noise. With the
+  smallest tone map the DC null holds about ten times the noise power at 30 dB
+  (the DC tracker's ripple), so that noise is about 4 dB high.
+- The carrier loop's corrections of a burst's last three data symbols are never
+  applied, so the record's CFO leaves them out. The loop is stable only for
+  loop_kp of 2 or more and loop_ki of 5 or more. At ±40 ppm and N = 512 the first
+  20 data symbols are about 8 dB worse than the last 20, while the drift filter
+  settles from zero.
+- The DC tracker keeps adapting during a burst and notches the tone at minus the
+  CFO after derotation. At N = 512 and 150 kHz that tone's error is 3.3 dB above
+  its signal, and at 35 dB and 149 to 190 kHz it costs up to 4.8 dB of EVM
+  against a constant DC estimate (0.7 dB with dc_shift = 12).
+- A CW 22.5 dB below a burst, arriving before it, can put the timing point 61
+  samples early. Such a burst ends DONE with its CFO 134 kHz off and an EVM of
+  -7.6 dB.
 - FFT SQNR on noise-like full-scale input is 66.2 dB at N = 512 and 69.5 dB at
   N = 256 (`make test BUILD=large TEST=fft`). Tones meet 70 dB.
-- The back end has 28,087 multiplier bit-products in the large build against
-  15,000: the solve's combiner, the data pass and est's pair moments are not
-  shared further (`doc/implementation.rst`).
-- `make synth` has not been run on the current RTL. The last run, `make synth
-  BUILD=small` before the units were made smaller, gave 1.65 million cells.
-  `make synth BUILD=large` and `make pnr BUILD=small` have not finished, and no
-  figure says anything about 80 MHz yet. Stages that may miss 80 MHz have not been
-  timed: fe's moments stage, the three-multiply pre-adds, the CORDIC gain sum,
-  demap's third stage and pilot's multiply-and-subtract stages.
-- est keeps a 128-tone phase hold queue that the architecture's memory table does
-  not list, and eq's 1024 × 141 buffer of estimate beats adds 144 kbit to the
-  large build.
+- est keeps a 128-tone phase hold queue (three macros) that the architecture's
+  memory table does not list. In the small build eq's LLR scale and shift memories
+  are flops (about 24,800 cells).
 - The model releases a finished burst's corrector freeze at the latency budget
   after its last window rather than at the clock its record is ready, which the
   control section gives. Every test in the lists agrees with it.
