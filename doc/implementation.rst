@@ -176,8 +176,10 @@ density of 0.60.
 Results
 -------
 
-``make synth BUILD=small`` ran to the end on the RTL of this document. Yosys
-took 59 minutes, 22 of them in ABC. The table gives every unit with the library
+``make synth BUILD=small`` ran to the end on the RTL before the LMS, the image
+smoothing, the whole-burst noise, the carrier loop and the lag-8 detector rule
+were merged, and it was not repeated on the merged RTL. Yosys took 59 minutes, 22
+of them in ABC. The table gives every unit with the library
 blocks that it instantiates. Cells are every standard cell and macro except the
 ``sg13g2_buf_*`` buffers that the mapping inserts, which are counted apart. The
 area is that of the Yosys report, with the buffers and the macros.
@@ -261,7 +263,9 @@ now skips those metric reports (``SKIP_REPORT_METRICS``).
 
 ``make synth BUILD=large`` was started on the same RTL after that. After 21
 minutes it had passed both coarse passes and was mapping the third of its 82
-modules in ABC when this document was written, so it gives no figure yet.
+modules in ABC, and it was stopped there, so it gives no figure. ``make place
+BUILD=small`` was then started on the merged RTL, synthesis included, and had not
+reached placement when this revision was made.
 
 Products
 --------

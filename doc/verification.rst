@@ -998,59 +998,43 @@ Results
 -------
 
 The table gives one run of each list, ``make test BUILD=large PAR=4`` and
-``make test BUILD=small PAR=3`` with seed 1 (the ``burst_rand_sN`` tests fix their
-own seed). In every passing test the trigger, the qualification, the timing point,
-the windows with their base and leads, w, the CFO, the noise, every LLR and every
-record field equal the model. The large list gave 54 passed and 7 failed and the
-small list 56 passed and 5 failed, and every failure is listed in
-``dv/tests/known_failures.txt``.
+``make test BUILD=small PAR=4`` with seed 1 (the ``burst_rand_sN`` tests fix their
+own seed), on the merged design with LMS, smoothing, the carrier loop and the
+lag-8 detector rule. ``truncated_lost``, ``lms_bound``, ``corrector_runin``,
+``burst_rand``, ``cw_burst`` and ``abort_to_search`` were run again in both builds
+after the model took the loss threshold from the qualification energy, with the
+same outcomes. In every passing test the trigger, the qualification, the timing
+point, the windows with their base and leads, w, the CFO, the noise, every LLR and
+every record field equal the model. Each list gave 68 passed and 4 failed, and
+every failure is listed in ``dv/tests/known_failures.txt``.
 
 ==================  ===========================================  ===========================================
 test                large                                        small
 ==================  ===========================================  ===========================================
-burst_bpsk          pass                                         pass
-burst_qpsk          pass                                         pass
-burst_qam16         pass                                         fail: img_off 0 against 1 at -107.8 kHz
-                                                                 under a CW, every LLR equal
-burst_qam64         pass                                         pass
-burst_qam256        fail: chain 3 noise one LSB above the        pass
-                    model after a gain step, two LLRs follow
-burst_rand          pass                                         pass
-burst_rand_s2..s9   pass except s7: chain 2 w and noise of the   pass except s3: one data symbol fewer
-                    fourth burst                                 after a gain step in data
-latency             pass, 551 clocks                             pass, 266 clocks
+sync (unit)         fail: n512_cp8_mask10                        pass
+latency             pass, 555 clocks                             pass, 272 clocks
 first_burst_cfo     fail: R-2, 24.3 to 28.3 dB                   fail: R-2, 24.3 dB
-gain_step_data      fail: one data symbol fewer than the model   pass
-gain_step_ltf0      fail: DONE, step not counted                 fail: DONE, step not counted
-truncated_lost      pass, 3 symbols delivered                    pass
-mask_swap           pass                                         pass
-commit_queued       pass                                         pass
-reset_backpressure  pass                                         pass
-abort_to_search     pass, 2 samples                              pass, 2 samples
+commit_queued       fail: 20 LLRs one LSB off, image rotation    pass
+                    with the next burst's increment
+lms_bound           fail: TRUNCATED LOST after one data symbol   fail: TRUNCATED LOST after one data symbol
 detect_6db          pass, 40 of 40                               fail: 39 of 40
-evm_float           fail: 3.88 dB                                pass, 0.43 dB
+evm_float           pass, worst gap -0.50 dB                     fail: 1.56 dB
+abort_to_search     pass, 2 samples                              pass, 2 samples
 every other test    pass                                         pass
 ==================  ===========================================  ===========================================
 
 Observations from these runs and the figure runs that stay open:
 
-- ``gain_step_data`` and ``burst_rand_s3``: the record is ABORTED GAIN_STEP at the
-  right sample, but the design drops a symbol whose window ended before the step
-  and that entered the equalizer only after it. The model delivers every symbol
-  whose window ends before the step, while the interface document finishes only
-  the symbols that have entered the equalizer. The documents do not give that
-  clock in sample times.
-- ``gain_step_ltf0``: the interface document counts gain steps from the timing
-  point, and the design counts them from the clock of the timing event, about 100
-  sample times later.
+- ``lms_bound`` drops the channel 12 dB after the training. The loss threshold is
+  held from the qualification energy and lies 4.3 dB below the STF's level, so the
+  burst ends TRUNCATED LOST, as the control section requires, and the update never
+  reaches its bound. The test needs another way to drive the bound.
+- ``commit_queued``: eq takes ``i_nco_inc`` in the clock of a data symbol's go, and
+  the model takes the increment of its NCO at the sample time at which it admits
+  the window. The next burst's coarse load falls between the two in this test.
 - The model releases a finished burst's corrector freeze at the latency budget
   after its last window, while the control section releases it when the record
   is ready. Both fall before the next trigger in every test of the lists.
-- The signal-loss threshold sits close to the noise. A noise-only window gave
-  E = 3856 against a threshold of 4848 in ``truncated_lost`` (large build), so the
-  threshold is 1.0 to 1.3 times the noise energy and not the 2.4 that the control
-  section expects. det's floor a few thousand samples after reset is 0.25 to 0.3
-  of the mean window power.
 - A CW 26 dB below a burst, starting 200 samples before it, triggers the detector
   every 49 sample times, and a trigger just before the STF can qualify with its
   estimated start 34 samples early. Fine timing then searches before the body of
