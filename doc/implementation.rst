@@ -278,34 +278,44 @@ flattens the design, so each product is given to the file of its ``src``
 attribute, and every instance of ``fgr_cmult`` counts under that file. The pass
 takes about two minutes.
 
-============================  ==============  ==============  ==============
-file                          large, before   large, now      small, now
-============================  ==============  ==============  ==============
-fgr_eq_solve (solve)          27,025          3,952           1,976
-fgr_eq_comb (solve)                           9,384           4,692
-fgr_eq_inv (solve)                            737             737
-fgr_eq and fgr_eq_out         5,280           5,280           5,280
-fgr_est (all files)           7,040           3,584           3,584
-fgr_pilot                     4,986           3,398           2,516
-fgr_demap                     3,496           1,752           1,752
-fgr_cmult (all instances)     5,376           4,244           3,036
-fgr_sync (all files)          4,650           1,137           369
-fgr_det                       3,648           2,960           2,960
-fgr_cfo_bins                  3,344           2,452           2,452
-fgr_cordic (all instances)    2,448           0               0
-fgr_fe                        2,336           2,128           2,128
-fgr_fft, fgr_cfo, fgr_ctl     905             1,193           1,193
-whole design                  70,534          42,201          32,675
-============================  ==============  ==============  ==============
+The first column is the count before the units were made smaller, the second the
+count before the LMS, smoothing and carrier loop were added, and the last two
+are this revision.
+
+============================  ==============  ==============  ==============  ==============
+file                          large, first    large, before   large, now      small, now
+============================  ==============  ==============  ==============  ==============
+fgr_eq_solve (solve)          27,025          3,952           3,952           1,976
+fgr_eq_comb (solve)                           9,384           9,384           4,692
+fgr_eq_inv (solve)                            737             737             737
+fgr_eq_apply (data pass)      5,280           5,280           4,994           4,994
+fgr_eq_lms and fgr_eq_err                                     1,468           1,468
+fgr_eq_out                                                    160             160
+fgr_est (all files)           7,040           3,584           3,584           3,584
+fgr_pilot                     4,986           3,398           3,558           2,644
+fgr_demap                     3,496           1,752           1,752           1,752
+fgr_cmult (all instances)     5,376           4,244           4,244           3,036
+fgr_sync (all files)          4,650           1,137           1,137           369
+fgr_det                       3,648           2,960           3,288           3,288
+fgr_cfo_bins                  3,344           2,452           2,452           2,452
+fgr_cordic (all instances)    2,448           0               0               0
+fgr_fe                        2,336           2,128           2,128           2,128
+fgr_fft, fgr_cfo, fgr_ctl     905             1,193           1,193           1,193
+whole design                  70,534          42,201          44,031          34,473
+============================  ==============  ==============  ==============  ==============
 
 The back end (est, eq with its solve, pilot and demap, without their fgr_cmult
-instances) went from 47,827 to 28,087 bit-products in the large build, against
-the 15,000 that it must reach. The solve runs at two clocks per estimate beat
+instances) went from 47,827 to 28,087 bit-products in the large build, and the
+LMS, the image rotation and the drift ramp bring it to 29,589, against the 15,000
+that it must reach. The LMS update and its error take 1,468, and forming the data
+pass and the turned terms from three multiplies per complex product saved 1,278.
+The solve runs at two clocks per estimate beat
 with four chains and four with one. It cannot take longer with four chains,
 because est streams its beats without a gap and the first data symbol at N = 64,
 cp = 8 with a full map follows the last beat by about 75 clocks. The twelve
 products of est's pair moments stay in one stage, because pairs complete on
-consecutive clocks in the FFT's bit-reversed order.
+consecutive clocks in the FFT's bit-reversed order, and they also form the
+smoothed ratio's products, since the two never run at once.
 
 The same pass gives 72,309 flop bits in the large build (73,779 before) and
 818,828 bits in arrays (691,442 before). The increase is the solve's 1024 x 141

@@ -82,7 +82,7 @@ Each figure names the make target that measured it (seed 1 unless given).
 | same with LMS off, last 20 symbols | -23.57 dB (large), -13.09 dB (small) | worse | same |
 | carrier step of 2 kHz after training, EVM of the last 20 of 100 symbols | -24.08 dB against -23.64 dB without the step (large) | within 1 dB | `make test TEST=cfo_step` |
 | ±40 ppm sampling offset at N 512, slips and EVM last 20 against first 20 | 2 slips each way, -28.64 and -27.77 dB against -20.28 and -19.93 dB | within 1 dB | `make test BUILD=large TEST=clock_ppm` |
-| multiplier bit-products, whole design | 44,031 (large), see `doc/implementation.rst` (small) | | Yosys count, `doc/implementation.rst` |
+| multiplier bit-products, whole design | 44,031 (large), 34,473 (small) | | Yosys count, `doc/implementation.rst` |
 | multiplier bit-products, est, eq, solve, pilot and demap | 29,589 (large) | 15,000 | same |
 | cells without mapping buffers, small build, RTL before this revision's back end | 802,616 | 250,000 | `make synth BUILD=small` |
 | mutants killed or proved equivalent | 28 of 30, 2 waived | 30, at most 2 waived | `dv/mutants/run.sh -c all` |
