@@ -221,8 +221,8 @@ apply it in a flat run, and a flat run does not finish in ABC on this machine.
 =========================================================  ======================  ==============
 figure                                                     target                  result
 =========================================================  ======================  ==============
-cells without mapping buffers, small build, limit 250,000  make synth BUILD=small  802,616
-SRAM macros, small build                                   make synth BUILD=small  23
+cells without mapping buffers, small build, limit 250,000  make synth BUILD=small  907,616
+SRAM macros, small build                                   make synth BUILD=small  38
 cells without mapping buffers, large build, limit 400,000  make synth BUILD=large  not run
 register-to-register setup slack after resizing, small     make place BUILD=small  not finished
 routed nets, DRC count, slack per corner                   make pnr BUILD=small    not run
@@ -265,7 +265,10 @@ now skips those metric reports (``SKIP_REPORT_METRICS``).
 minutes it had passed both coarse passes and was mapping the third of its 82
 modules in ABC, and it was stopped there, so it gives no figure. ``make place
 BUILD=small`` was then started on the merged RTL, synthesis included, and had not
-reached placement when this revision was made.
+reached placement when this revision was made. Its synthesis on the merged RTL
+gave 907,616 cells without the 364,797 mapping buffers, 38 macros, 19.46 mm2
+and the same worst slack of -6.126 ns, with eq at 280,882 cells, est at 156,494
+and pilot at 52,279. The table above is that of the earlier run.
 
 Products
 --------

@@ -84,7 +84,7 @@ Each figure names the make target that measured it (seed 1 unless given).
 | ±40 ppm sampling offset at N 512, slips and EVM last 20 against first 20 | 2 slips each way, -28.64 and -27.77 dB against -20.28 and -19.93 dB | within 1 dB | `make test BUILD=large TEST=clock_ppm` |
 | multiplier bit-products, whole design | 44,031 (large), 34,473 (small) | | Yosys count, `doc/implementation.rst` |
 | multiplier bit-products, est, eq, solve, pilot and demap | 29,589 (large) | 15,000 | same |
-| cells without mapping buffers, small build, RTL before this revision's back end | 802,616 | 250,000 | `make synth BUILD=small` |
+| cells without mapping buffers, small build | 907,616 | 250,000 | `make synth BUILD=small` |
 | mutants killed or proved equivalent | 28 of 30, 2 waived | 30, at most 2 waived | `dv/mutants/run.sh -c all` |
 
 The long detection, false-detection and EVM runs sit outside CI, and their short
@@ -168,10 +168,12 @@ found by a test or by reasoning. The failing tests are also listed in
 - The back end has 29,589 multiplier bit-products in the large build against
   15,000, LMS included. The solve's combiner (9,384) and the data pass (4,994)
   hold half of it at the widths that the datapath section gives.
-- `make synth BUILD=small` gives 802,616 cells without mapping buffers against
-  250,000, on the RTL before the LMS, smoothing and carrier loop were merged. A
+- `make synth BUILD=small` gives 907,616 cells without mapping buffers against
+  250,000 (802,616 before the LMS, smoothing and carrier loop were merged). A
   multiplier costs about nine cells per bit-product in this library. The slack
-  with ideal wires is -6.126 ns, in eq's solve after its beat buffer.
+  with ideal wires is -6.126 ns, in eq's solve after its beat buffer, and the
+  paths below 2 ns of slack lie in eq, det, est, sync, ctl and fe. None of them
+  is pipelined yet.
   `make synth BUILD=large` and `make place BUILD=small` have not finished here,
   and `make pnr BUILD=small` has not run, so no figure says anything about 80 MHz
   after placement.
