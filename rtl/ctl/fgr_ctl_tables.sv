@@ -51,7 +51,7 @@ module fgr_ctl_tables
   localparam int COUNT_W = 9;
   localparam int TONE_IDX_W = FFT_LOG2_MAX;
 
-  // Writable bits of CFG0..CFG4
+  // Writable bits of CFG0..CFG5
   localparam logic [CFG_WORDS-1:0][DATA_W-1:0] CFG_MASK = {
     32'h0003_0FFF, 32'hFFFF_00FF, 32'h07FF_3F3F, 32'h0FFF_FFFF, 32'hFFFF_FFFF, 32'h001F_FFFF
   };
