@@ -16,6 +16,12 @@ sample times is the sign of their 32-bit difference. N = 2^fft_log2, and RING =
 ``last`` set. Every per-sample rule below is evaluated there, and the rules that
 name a clock instead are evaluated in every clock.
 
+sync registers i_cfg and i_template at its input and works only from those copies,
+so a bank swap in ctl reaches sync one clock after ``o_cfg`` changes. This delay is
+harmless because ctl swaps only while no burst is in flight, and its next
+i_acq_vld comes no earlier than three clocks after the swap. The template is used
+only for metric values of a search, which are produced long after the swap.
+
 Ports
 -----
 
@@ -185,11 +191,31 @@ moves the windows after that one.
 Prefix correlation
 ------------------
 
-For training symbol t the prefix starts at ``P_t = T + backoff - cp + t·(N+cp)`` and
-the symbol's last body sample is ``e_t = P_t + N + cp - 1``. The first D prefix
-samples are left out, because the paths between the first path and the peak carry
-the previous symbol into them. D is the distance from the first path to the peak,
-``D = min(sp - f, cp >> 1)``, fixed per burst. The correlation is
+For training symbol t the prefix starts at ``P_t = T + backoff - cp + t·(N+cp)``,
+cp samples before the body start f of the first path, and the symbol's last body
+sample is ``e_t = P_t + N + cp - 1``.
+
+A path d samples behind f (0 <= d <= cp) delivers prefix sample
+``k - d`` of symbol t at ``P_t + k`` and the matching body sample at ``P_t + N + k``.
+For k < d the prefix sample belongs to the previous symbol (the short training for
+t = 0), so that pair adds noise and no signal. The tail samples always belong to
+symbol t. The first D prefix samples are therefore left out, where D reaches the
+last path that the search sees and has a floor for the paths it cannot see:
+
+- The last path l is the latest s from sp to L with ``16·M(s) > fp_frac·P``, with M,
+  P and sp of the search. sp itself always qualifies.
+- ``D = min(max(l - f, cp >> 1), cp - 4)``, fixed per burst.
+
+The floor is needed because a path too weak to pass the threshold still spoils its
+samples at high SNR, and a strongest first path would otherwise give D = 0. The
+pairs spoiled by any path up to cp/2 behind f are therefore left out, whichever
+path is strongest. The limit keeps at least four pairs per symbol and chain. At
+cp = 8 both bounds give D = 4. Because f <= sp <= l, D is never negative. Note
+that a path ahead of f (a first path that step 3 missed or that step 4 held back)
+spoils the last prefix samples instead, because its tail sample then lies in the
+next symbol. D does not cover that case.
+
+The correlation is
 
 ``cpc_t = sum over enabled chains c and k = D..cp-1 of x_c(P_t+N+k)·conj(x_c(P_t+k))``
 
