@@ -507,6 +507,7 @@ def compare_frames(folder, limit_db):
         return False
     failures = 0
     worst = None
+    worst_cfo = None
     for frame in frames:
         label = (f"tag {frame['tag']}, {MOD_NAMES[frame['mod']]}, {frame['chains']} chains, "
                  f"{frame['snr']:.0f} dB, {frame['cfo'] / 1e3:.0f} kHz")
@@ -528,11 +529,15 @@ def compare_frames(folder, limit_db):
         print(f"MEASURE evm_tag{frame['tag']} {design_db:.2f} dB against {ref['evm_dd_db']:.2f} dB, "
               f"gap {gap:.2f} dB ({label}; reference data-aided {ref['evm_db']:.2f} dB, "
               f"ideal {ideal['evm_db']:.2f} dB)")
-        print(f"evm_float: tag {frame['tag']} CFO {frame['design_cfo']:.0f} Hz in the record, "
-              f"{ref['cfo_hz']:.0f} Hz in the reference, timing point {frame['offset']} samples "
-              f"from the body, reference {-burst.backoff}")
+        cfo_error = frame["design_cfo"] - frame["cfo"]
+        print(f"evm_float: tag {frame['tag']} CFO {frame['design_cfo']:.0f} Hz in the record "
+              f"(error {cfo_error:.0f} Hz), {ref['cfo_hz']:.0f} Hz in the reference "
+              f"(error {ref['cfo_hz'] - frame['cfo']:.0f} Hz), timing point {frame['offset']} "
+              f"samples from the body, reference {-burst.backoff}")
         if worst is None or gap > worst:
             worst = gap
+        if worst_cfo is None or abs(cfo_error) > abs(worst_cfo[0]):
+            worst_cfo = (cfo_error, frame["tag"])
         if gap > limit_db:
             failures += 1
         elif gap < -limit_db:
@@ -540,6 +545,9 @@ def compare_frames(folder, limit_db):
     if worst is not None:
         print(f"MEASURE evm_gap_worst {worst:.2f} dB (design minus reference, limit {limit_db:.1f} dB, "
               f"{len(frames)} frames)")
+    if worst_cfo is not None:
+        print(f"MEASURE cfo_error_worst {worst_cfo[0]:.0f} Hz (record against the true CFO, "
+              f"tag {worst_cfo[1]})")
     if failures:
         print(f"RESULT FAIL {failures} of {len(frames)} frames more than {limit_db:.1f} dB worse than the reference")
         return False

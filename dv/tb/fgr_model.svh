@@ -562,7 +562,7 @@ class fgr_model;
 
   // Peak, mean test and first path over the search window of the accepted burst.
   function void timing(longint n);
-    longint e, peak, sum, sp, f;
+    longint e, peak, sum, sp, f, last_path, skip;
     e    = acq.e_body;
     peak = -1;
     sum  = 0;
@@ -597,9 +597,22 @@ class fgr_model;
       acq.w_im[c] = fe.wp_im[c];
     end
     acq.t_point   = f - cfg.backoff;
-    acq.skip      = int'((sp - f < (cfg.cp >> 1)) ? sp - f : (cfg.cp >> 1));
+
+    // PREFIX PAIRS LEFT OUT
+    last_path = sp;
+    for (longint s = acq.l_end; s > sp; s--) begin
+      if (16 * metric[s] > longint'(cfg.fp_frac) * peak) begin
+        last_path = s;
+        break;
+      end
+    end
+    skip = last_path - f;
+    if (skip < (cfg.cp >> 1)) skip = cfg.cp >> 1;
+    if (skip > cfg.cp - 4) skip = cfg.cp - 4;
+    acq.skip = int'(skip);
     if (trace) begin
-      $display("model %0d: timing %0d, first path %0d, peak at %0d", n, acq.t_point, f, sp);
+      $display("model %0d: timing %0d, first path %0d, peak at %0d, last path %0d, D %0d", n,
+               acq.t_point, f, sp, last_path, acq.skip);
       for (longint s = f - 3; s <= sp + 1; s++)
         if (s >= 0) $display("model %0d: M(%0d) = %0d, threshold %0d", n, s, metric[s],
                              longint'(cfg.fp_frac) * peak / 16);
