@@ -212,6 +212,9 @@ documents tie it to sample times:
 
 The first path is ``f = max(f1, sp - cp + 1 + backoff)``, with f1 the earliest start
 in the first-path window that passes fp_frac, as the sync section now gives it.
+The prefix correlation leaves out the first D pairs of every training prefix, with
+D taken from the last start between sp and L that passes fp_frac and bounded by
+cp/2 and cp - 4, also as the sync section gives it.
 
 Signal loss follows the ctl section exactly. The block energies are summed from the
 fe output of the enabled chains (``q = x >>> 4``), Θ is 16 times the sum of the
@@ -290,12 +293,6 @@ open until the documents settle it.
 - A burst in acquisition is in flight (the interface document says so for two
   bursts in flight), so ``abort_to_search`` expects CTRL.abort in ACQ to end it as
   ABORTED with cause FW_ABORT and no symbol, and the head to move on.
-- With backoff of cp or more the sync rule puts f after sp, and ``D = min(sp - f,
-  cp >> 1)`` turns negative. The sync section does not bound backoff against cp and
-  does not say what a negative D leaves out, so the model follows the formula and
-  correlates from k = D. ``latency`` runs with cp = 8 and the default backoff of 8,
-  which gives f = sp + 1 and D = -1, and there the fine CFO of the design differs
-  from the model's (2188 against 640 with the sync RTL, seed 1).
 - cfo refuses a loop correction while a coarse load is in progress, from the clock
   of i_r16_vld. The model counts that stretch from the qualification sample time
   until the load takes effect, and a window taken in the qualification's own sample

@@ -250,6 +250,7 @@ class fgr_env;
       "corrector_runin": test_corrector_runin();
       "cfo_step":       test_cfo_step();
       "clock_ppm":      test_clock_ppm();
+      "prefix_skip":    test_prefix_skip();
       "dr8_residual":   test_dr8_residual();
       "mirror_pilot":   test_mirror(1);
       "mirror_null":    test_mirror(0);

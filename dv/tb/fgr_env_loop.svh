@@ -256,3 +256,63 @@
       if (cfo_diff > 64 || cfo_diff < -64) fail("B's CFO differs from B alone by more than 64");
     end
   endtask
+
+  // PREFIX PAIRS LEFT OUT
+  // Each burst has a flat main path and one echo, a copy of the burst sent delay samples
+  // later without noise, with its own phase per chain. At fp_frac = 6 an echo of 0.6 passes
+  // the last-path threshold and one of 0.15 does not, so the three bursts reach D = l - f,
+  // the cp - 4 limit and the cp/2 floor. backoff = 2 keeps every echo out of the windows.
+  task test_prefix_skip();
+    int  delay[3]     = '{10, 14, 3};
+    real amplitude[3] = '{0.6, 0.6, 0.15};
+    int  expect_d[3]  = '{10, 12, 8};
+    int  start;
+    cfg = new_cfg(6, 16, all_chains());
+    cfg.fp_frac = 6;
+    cfg.backoff = 2;
+    start = 3000;
+    for (int i = 0; i < 3; i++) begin
+      fgr_burst b;
+      b = new_burst(cfg, fgr_pkg::MOD_QAM64, 10, start);
+      b.cfo_hz = (i == 1) ? -170.0e3 : 150.0e3;
+      b.snr_db = 35.0;
+      fgr_tx::build(b, rng);
+      desc.push_back(b);
+      start += b.length() + 3000;
+    end
+    build_loop_scene(start);
+
+    // ECHOES
+    foreach (desc[i]) begin
+      fgr_burst echo;
+      echo = same_burst(desc[i], desc[i].start + delay[i]);
+      echo.snr_db = 300.0;
+      for (int c = 0; c < 4; c++) begin
+        real turn;
+        turn = 2.0 * fgr_math::PI * (0.2 + 0.3 * c + 0.1 * i);
+        echo.h_re[c][0] = amplitude[i] * $cos(turn);
+        echo.h_im[c][0] = amplitude[i] * $sin(turn);
+      end
+      scene.add_burst(echo, rng);
+    end
+    imbalance(1.0, 2.0);
+    scene.convert(rng);
+    $display("prefix_skip: N %0d, cp %0d, backoff %0d, fp_frac %0d, echoes at 10, 14 and 3 samples",
+             cfg.n(), cfg.cp, cfg.backoff, cfg.fp_frac);
+    show_scene();
+    run_scenario();
+
+    // D AND THE RECORD'S CFO
+    foreach (desc[i]) begin
+      real error_hz;
+      require(i, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
+      if (i >= model.all.size()) continue;
+      if (model.all[i].skip != expect_d[i])
+        fail($sformatf("tag %0h: the model leaves out %0d prefix pairs, the echo should give %0d",
+                       desc[i].tag, model.all[i].skip, expect_d[i]));
+      if (i >= sb.got_q.size()) continue;
+      error_hz = real'(sb.got_q[i].cfo) * fgr_scene::FS / 16777216.0 - desc[i].cfo_hz;
+      $display("MEASURE prefix_skip_tag%0h D %0d, record CFO error %0.0f Hz (echo %0.2f at %0d samples)",
+               desc[i].tag, model.all[i].skip, error_hz, amplitude[i], delay[i]);
+    end
+  endtask
