@@ -69,6 +69,23 @@ module fgr_sync
     return bits >= 15 ? 4'd0 : 4'(unsigned'(15 - bits));
   endfunction
 
+  // CONFIGURATION COPY
+  // ctl's bank select reaches every table read port, so sync takes CFG and the
+  // template one clock late. A swap never meets a burst in sync, and i_acq_vld
+  // follows it by at least three clocks.
+  fgr_cfg_t                  cfg_r;
+  logic     [TEMPLATE_W-1:0] template_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_r      <= '0;
+      template_r <= '0;
+    end else begin
+      cfg_r      <= i_cfg;
+      template_r <= i_template;
+    end
+  end
+
   // COMMON TERMS
   logic [          10:0] sym_len;
   logic [   RING_AW-1:0] fft_len;
@@ -76,8 +93,8 @@ module fgr_sync
   logic                  se_r;  // end of sample time se_u_r
   logic [    SIDX_W-1:0] se_u_r;
 
-  assign sym_len = (11'd1 << i_cfg.fft_log2) + 11'(i_cfg.cp);
-  assign fft_len = RING_AW'(1'b1) << i_cfg.fft_log2;
+  assign sym_len = (11'd1 << cfg_r.fft_log2) + 11'(cfg_r.cp);
+  assign fft_len = RING_AW'(1'b1) << cfg_r.fft_log2;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -152,15 +169,15 @@ module fgr_sync
   logic [SLOT_W-1:0] tim_slot;
   logic [SIDX_W-1:0] tim;
   logic [SIDX_W-1:0] tim_end;
-  logic [       5:0] tim_spread;
+  logic [       6:0] tim_spread;
 
   fgr_sync_xcorr #(
       .NUM_CHAINS(NUM_CHAINS)
   ) u_xcorr (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_cfg       (i_cfg),
-      .i_template  (i_template),
+      .i_cfg       (cfg_r),
+      .i_template  (template_r),
       .i_cs_vld    (i_cs_vld),
       .i_cs        (i_cs),
       .i_acq_vld   (i_acq_vld),
@@ -257,8 +274,8 @@ module fgr_sync
   logic signed [SHIFT_W-1:0]          shift_early_min;
 
   // slips keep every window start between the prefix start and the body start
-  assign shift_late_max  = SHIFT_W'(i_cfg.backoff);
-  assign shift_early_min = SHIFT_W'(i_cfg.backoff) - SHIFT_W'(i_cfg.cp);
+  assign shift_late_max  = SHIFT_W'(cfg_r.backoff);
+  assign shift_early_min = SHIFT_W'(cfg_r.backoff) - SHIFT_W'(cfg_r.cp);
   logic                               cpc_busy;
   logic [   SLOT_W-1:0]               cpc_busy_slot;
 
@@ -270,7 +287,18 @@ module fgr_sync
 
   assign tim_train  = n_train_r[tim_slot];
   assign train_span = 14'(tim_train) * 14'(sym_len);
-  assign train_cp   = 11'(train_span - (14'(tim_train) << i_cfg.fft_log2));
+  assign train_cp   = 11'(train_span - (14'(tim_train) << cfg_r.fft_log2));
+
+  // prefix samples left out
+  logic [7:0] skip_floor;
+  logic [7:0] skip_limit;
+  logic [7:0] skip_spread;
+  logic [7:0] cpc_skip;
+
+  assign skip_floor  = cfg_r.cp >> 1;
+  assign skip_limit  = cfg_r.cp - 8'd4;
+  assign skip_spread = (8'(tim_spread) > skip_floor) ? 8'(tim_spread) : skip_floor;
+  assign cpc_skip    = (skip_spread < skip_limit) ? skip_spread : skip_limit;
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -397,19 +425,19 @@ module fgr_sync
         end
         if (tim_vld && int'(tim_slot) == s && plan_vld_r[s]) begin
           logic [SIDX_W-1:0] body;
-          body = tim + SIDX_W'(i_cfg.backoff);
+          body = tim + SIDX_W'(cfg_r.backoff);
           win_act_r[s] <= 1'b1;
           win_start_r[s] <= tim;
           win_idx_r[s] <= '0;
           shift_r[s] <= '0;
           cpc_act_r[s] <= n_train_r[s] != '0;
           cpc_idx_r[s] <= '0;
-          cpc_base_r[s] <= body - SIDX_W'(i_cfg.cp);
+          cpc_base_r[s] <= body - SIDX_W'(cfg_r.cp);
           commit_act_r[s] <= n_sym_r[s] != '0 && n_train_r[s] != '0;
-          commit_base_r[s] <= body - SIDX_W'(i_cfg.cp) + SIDX_W'(train_span);
+          commit_base_r[s] <= body - SIDX_W'(cfg_r.cp) + SIDX_W'(train_span);
           commit_sym_r[s] <= WIDX_W'(n_train_r[s]);
           tim_end_r[s] <= tim_end;
-          cpc_skip_r[s] <= (8'(tim_spread) < (i_cfg.cp >> 1)) ? 8'(tim_spread) : (i_cfg.cp >> 1);
+          cpc_skip_r[s] <= cpc_skip;
           ready_calc_r[s] <= 1'b1;
         end
         if (i_flush[s]) begin
@@ -443,12 +471,12 @@ module fgr_sync
   ) u_cpc (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_cfg      (i_cfg),
+      .i_cfg      (cfg_r),
       .i_start    (cpc_start),
       .i_slot     (cpc_start_slot),
       .i_idx      (cpc_idx_r[cpc_start_slot]),
       .i_base     (cpc_base_r[cpc_start_slot] + SIDX_W'(cpc_skip_r[cpc_start_slot])),
-      .i_len      (i_cfg.cp - cpc_skip_r[cpc_start_slot]),
+      .i_len      (cfg_r.cp - cpc_skip_r[cpc_start_slot]),
       .i_end      (se_u_r),
       .i_abort    (cpc_abort),
       .i_blocked  (write),

@@ -22,7 +22,7 @@ module fgr_sync_xcorr
     output logic [SLOT_W-1:0] o_tim_slot,
     output logic [SIDX_W-1:0] o_tim,
     output logic [SIDX_W-1:0] o_tim_end,    // sample time U of the result
-    output logic [       5:0] o_tim_spread  // samples from the first path to the peak
+    output logic [       6:0] o_tim_spread  // samples from the first path to the last path
 );
 
   // SIZES
@@ -254,8 +254,10 @@ module fgr_sync_xcorr
   logic    [HIST_W-1:0]             peak_idx_r;
   logic    [ SUM_W-1:0]             total_r;
   logic    [  HIST-1:0]             qual_r;
+  logic    [  TAPS-1:0]             late_r;  // paths at or after the peak
   logic                             pass_r;
   logic    [HIST_W-1:0]             first_idx_r;
+  logic    [HIST_W-1:0]             last_idx_r;
   logic    [       4:0]             calc_r;  // one-hot stage marker
 
   // Both stages reduce eight candidates as a three-level tree. On equal metrics the
@@ -337,12 +339,16 @@ module fgr_sync_xcorr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       qual_r <= '0;
+      late_r <= '0;
       pass_r <= 1'b0;
     end else begin
       for (int j = 0; j < HIST; j++) begin
         qual_r[j] <= ({hist_r[j], 4'b0000} > threshold)
                   && HIST_W'(unsigned'(j)) >= peak_idx_r
                   && (HIST_W + 1)'(unsigned'(j)) <= fp_last;
+      end
+      for (int j = 0; j < TAPS; j++) begin
+        late_r[j] <= ({hist_r[j], 4'b0000} > threshold) && HIST_W'(unsigned'(j)) <= peak_idx_r;
       end
       pass_r <= ((SUM_W + 2)'(peak_r) << 6) > ratio_total;
     end
@@ -351,8 +357,10 @@ module fgr_sync_xcorr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       first_idx_r <= '0;
+      last_idx_r  <= '0;
     end else begin
       logic [HIST_W-1:0] idx;
+      logic [HIST_W-1:0] last;
       idx = '0;
       for (int j = 0; j < HIST; j++) begin
         if (qual_r[j]) idx = HIST_W'(unsigned'(j));
@@ -360,6 +368,13 @@ module fgr_sync_xcorr
 
       // a candidate further back than the prefix of the strongest path allows is held there
       first_idx_r <= (fp_hold && (CP_W + 1)'(idx) > fp_limit) ? HIST_W'(fp_limit) : idx;
+
+      // latest start is the lowest index
+      last = peak_idx_r;
+      for (int j = TAPS - 1; j >= 0; j--) begin
+        if (late_r[j]) last = HIST_W'(unsigned'(j));
+      end
+      last_idx_r <= last;
     end
   end
 
@@ -423,7 +438,7 @@ module fgr_sync_xcorr
             o_tim_fail   <= !pass_r;
             o_tim_slot   <= slot_r;
             o_tim        <= expect_r - SIDX_W'(first_idx_r) - SIDX_W'(i_cfg.backoff);
-            o_tim_spread <= 6'(first_idx_r - peak_idx_r);
+            o_tim_spread <= 7'(first_idx_r - last_idx_r);
             o_tim_end    <= expect_r + RESULT_END;
             state_r      <= S_IDLE;
           end

@@ -11,6 +11,13 @@ module tb_sync
   localparam int RING = 2 << FFT_LOG2_MAX;
   localparam int STF_REPS = 8;
 
+  // fixed channels
+  localparam int PATHS_TWO = 0;
+  localparam int PATHS_FIRST = 1;
+  localparam int PATHS_LATER = 2;
+  localparam int PATHS_SINGLE = 3;
+  localparam int PATHS_WIDE = 4;
+
   // DUT
   logic                           clk;
   logic                           rst_n;
@@ -155,7 +162,8 @@ module tb_sync
   int body_start;  // first body sample of training symbol 0
   logic [NUM_CHAINS-1:0] mask;
   int phase_at[MAX_S];  // NCO phase of every sample time that reached cfo
-  bit four_tap;  // random four-tap channel instead of the two-path one
+  bit four_tap;  // random four-tap channel instead of the fixed one
+  real path_amp[16];  // fixed channel, amplitude per delay
   int clamped;  // first paths held at the prefix of the strongest path
   int sweep_cases;
   int into_prefix_min;  // body start minus T over the sweep
@@ -259,8 +267,9 @@ module tb_sync
     end
   endtask
 
-  // Two-path channel: first path 0.5 at delay 0, main path 1.0 at delay 5. The four-tap
-  // channel draws Rayleigh taps at delays 0 to 3 with powers 0.5, 0.25, 0.15 and 0.1 per chain.
+  // The fixed channel takes path_amp, a first path 0.5 at delay 0 and the main path 1.0 at
+  // delay 5 unless a case sets other paths. The four-tap channel draws Rayleigh taps at delays
+  // 0 to 3 with powers 0.5, 0.25, 0.15 and 0.1 per chain.
   task automatic make_burst(bit with_ltf);
     int ltf[];
     int pos;
@@ -326,8 +335,12 @@ module tb_sync
             hi += tap_re[c][l] * sig_im[s-l] + tap_im[c][l] * sig_re[s-l];
           end
         end else begin
-          hr = 0.5 * sig_re[s] + (s >= 5 ? sig_re[s-5] : 0.0);
-          hi = 0.5 * sig_im[s] + (s >= 5 ? sig_im[s-5] : 0.0);
+          hr = 0.0;
+          hi = 0.0;
+          for (int l = 0; l < 16 && l <= s; l++) begin
+            hr += path_amp[l] * sig_re[s-l];
+            hi += path_amp[l] * sig_im[s-l];
+          end
         end
         re = g * (hr * $cos(p) - hi * $sin(p)) + 30.0 * gauss();
         im = g * (hr * $sin(p) + hi * $cos(p)) + 30.0 * gauss();
@@ -581,7 +594,7 @@ module tb_sync
                           int acq_at, string label, int slip_at = -1, int slip_slot = 0,
                           bit slip_late = 1'b1, int flush_at = -1, real cfo_hz = 0.0,
                           bit through_cfo = 1'b0, int chains = -1, bit random_channel = 1'b0,
-                          int slip_count = 1);
+                          int slip_count = 1, int paths = PATHS_TWO);
     int e;
     int a;
     int peak;
@@ -600,6 +613,7 @@ module tb_sync
     int flush_cycle;
     int shift;
     int expect_wins;
+    int lp;
 
     // the sweep sets backoff, fp_frac and fp_window itself
     four_tap = random_channel;
@@ -608,6 +622,28 @@ module tb_sync
       fp_frac   = 6;
       fp_window = cp < 16 ? cp : 16;
     end
+    for (int l = 0; l < 16; l++) path_amp[l] = 0.0;
+    case (paths)
+      PATHS_FIRST: begin
+        path_amp[0]  = 1.0;
+        path_amp[10] = 0.6;
+      end
+      PATHS_LATER: begin
+        // backoff below cp - 10 keeps the first path free of the hold
+        path_amp[0]  = 0.6;
+        path_amp[10] = 1.0;
+        backoff      = 5;
+      end
+      PATHS_SINGLE: path_amp[0] = 1.0;
+      PATHS_WIDE: begin
+        path_amp[0]  = 1.0;
+        path_amp[14] = 0.8;
+      end
+      default: begin
+        path_amp[0] = 0.5;
+        path_amp[5] = 1.0;
+      end
+    endcase
 
     n_fft          = 1 << log2n;
     n_cp           = cp;
@@ -726,6 +762,10 @@ module tb_sync
       end
     end
     candidate = fp;
+    lp = sp;
+    for (int s = sp; s <= last_start; s++) begin
+      if (16 * metric(s) > fp_frac * peak) lp = s;
+    end
     if (backoff < cp && fp < sp - cp + 1 + backoff) begin
       fp = sp - cp + 1 + backoff;
       clamped++;
@@ -862,7 +902,10 @@ module tb_sync
       int got;
       int skip;
       q    = -1;
-      skip = sp - fp < cp / 2 ? sp - fp : cp / 2;
+      skip = lp - fp > cp / 2 ? lp - fp : cp / 2;
+      if (skip > cp - 4) skip = cp - 4;
+      $display("MEASURE %s_prefix_skip %0d first_path_offset %0d last_path_offset %0d", label, skip,
+               fp - body_start, lp - body_start);
       for (int t = 0; t < ntrain; t++) begin
         longint re;
         longint im;
@@ -1064,6 +1107,20 @@ module tb_sync
              12);
     run_case(6, 16, 2, 4, 0, 1'b1, 505, "slip_early_bound", 700, 0, 1'b0, -1, 0.0, 1'b0, -1, 1'b0,
              12);
+
+    // PREFIX SKIP
+    // Paths 10 samples apart at cp = 16 put l - f above the floor of 8, with either path the
+    // strongest. Paths 14 apart reach the limit of 12 and a single path the floor.
+    run_case(6, 16, 2, 4, 1, 1'b1, 505, "paths_first_strongest", -1, 0, 1'b1, -1, 100.0e3, 1'b1,
+             -1, 1'b0, 1, PATHS_FIRST);
+    run_case(6, 16, 2, 4, 1, 1'b1, 505, "paths_later_strongest", -1, 0, 1'b1, -1, 100.0e3, 1'b1,
+             -1, 1'b0, 1, PATHS_LATER);
+    run_case(6, 16, 2, 4, 1, 1'b1, 505, "paths_single", -1, 0, 1'b1, -1, 100.0e3, 1'b1, -1, 1'b0,
+             1, PATHS_SINGLE);
+    run_case(6, 16, 2, 3, 0, 1'b1, 505, "paths_wide", -1, 0, 1'b1, -1, 0.0, 1'b0, -1, 1'b0, 1,
+             PATHS_WIDE);
+    run_case(6, 8, 2, 3, 0, 1'b1, 505, "paths_first_strongest_cp8", -1, 0, 1'b1, -1, 0.0, 1'b0, -1,
+             1'b0, 1, PATHS_FIRST);
 
     if (errors == 0) $display("RESULT PASS sync");
     $finish;
