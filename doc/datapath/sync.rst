@@ -301,9 +301,9 @@ slip later, earlier, foreign slot      +1, -1, 0                    +1, -1, 0
 12 slips later, 12 earlier at          +8, -8                       +8, -8
 cp = 16 and backoff = 8
 flush after the third window           3 windows                    3 windows
-coarse and fine error at +200 kHz      -91 Hz, -76 Hz               291 Hz, 358 Hz
-coarse and fine error at -200 kHz      91 Hz, -76 Hz                510 Hz, 79 Hz
-coarse and fine error at +625 kHz      57 Hz, 62 Hz                 -57 Hz, 57 Hz
+coarse and fine error at +200 kHz      -91 Hz, 119 Hz               291 Hz, 391 Hz
+coarse and fine error at -200 kHz      91 Hz, -45 Hz                510 Hz, 79 Hz
+coarse and fine error at +625 kHz      57 Hz, 95 Hz                 -57 Hz, 43 Hz
 =====================================  ===========================  ===========================
 
 The twelve slips are sent in consecutive clocks, and the window moves stop at the
@@ -312,10 +312,14 @@ every case is checked to start within that bound of its training grid, and the
 sync assertion checks the same for every window it emits.
 
 At 64/8 the first path at the body start passes step 3, and step 4 holds it 2
-samples later at sp - cp + 1 + backoff, so T is 2 samples before the body. With one
-chain, N = 64 and only 22 prefix samples over two training symbols, the fine
-estimate has a standard deviation of about 200 Hz at this SNR, so it is not always
-closer than the coarse one.
+samples later at sp - cp + 1 + backoff, so T is 2 samples before the body.
+
+In the two-path cases D is the floor cp/2, except in two cases of the large build
+(+200 kHz, and N = 128 with mask 9). There a sidelobe 15 and 17 samples after the
+peak passes the threshold, and D is held at the limit of 12. A sidelobe can only
+remove pairs in this way and adds no bias. With one chain, N = 64 and 16 pairs
+over two training symbols, the fine estimate is not always closer than the coarse
+one.
 
 In the large build (make test BUILD=large TEST=sync, seed 1) five further cases run
 with chain_mask other than 1, and the disabled chains carry signal and noise with
@@ -329,7 +333,7 @@ N = 128, cp = 32    2      0                                       yes
 N = 128, cp = 16    9      -2 (candidate -10, held)                yes (T = body - 10)
 N = 512, cp = 32    2      5 (the main path)                       yes
 N = 512, cp = 16    9      0                                       yes
-N = 128, -200 kHz   6      0, fine error 45 Hz                     yes
+N = 128, -200 kHz   6      0, fine error 41 Hz                     yes
 ==================  =====  ======================================  ======================
 
 In the N = 128, cp = 16 case a sidelobe 10 samples before the body passes step 3.
@@ -363,6 +367,29 @@ search fails at about 37 dB SNR. The template covers an eighth of the body at
 N = 512, and the channel spreads the peak over four lags, so the peak does not
 reach three times the mean. This weakness of the peak test is open. The other 14
 cases of that row found their timing point.
+
+Five fixed channels check the prefix skip D. All of them use N = 64, n_train = 2,
+fp_frac = 6 and fp_window = 16, and the first three also run through fgr_cfo at
++100 kHz. Every prefix correlation matched the integer model in both builds.
+
+=================================  ====  ========  ==  ==  ==  =================  =================
+paths (delay: amplitude)           cp    backoff   f   l   D   fine error, make   fine error, make
+                                                               test BUILD=large   test BUILD=small
+                                                               TEST=sync          TEST=sync
+=================================  ====  ========  ==  ==  ==  =================  =================
+0: 1.0, 10: 0.6 (first strongest)  16    8         0   10  10  7 Hz               -12 Hz
+0: 0.6, 10: 1.0 (later strongest)  16    5         0   10  10  212 Hz             -7 Hz
+0: 1.0 (single path)               16    8         0   0   8   -60 Hz             26 Hz
+0: 1.0, 14: 0.8                    16    8         0   14  12  not run            not run
+0: 1.0, 10: 0.6                    8     4         0   10  4   not run            not run
+=================================  ====  ========  ==  ==  ==  =================  =================
+
+f and l are given in samples from the body start. In the sweep of make test
+BUILD=large TEST=sync (seed 1) D was the floor cp/2 in every case at cp = 8 and
+in 50 of the 60 cases at cp = N/4. In the other ten a metric sidelobe passed the
+threshold, up to 23 samples after the body start (the last tap is at 3) or up to 44
+samples before it, so l - f went above the floor. In four of them D was held at
+the limit cp - 4.
 
 The prefix correlations were timed over every case of both builds (seed 1).
 
