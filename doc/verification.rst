@@ -679,6 +679,47 @@ These runs also show the following, which the tests do not judge:
   in, its inter-carrier interference alone is about -12.7 dB at N = 512, and the
   drift filter lags at 200 ppm as well. We have not separated the two.
 
+Prefix skip
+~~~~~~~~~~~
+
+The four-tap channels of the other tests put every path within three samples of
+the first, so D stays at its floor of cp/2 there (in ``burst_rand`` seeds 1 to 9
+of the large build every burst had D = cp/2 in the model). ``prefix_skip``, also in
+``dv/tb/fgr_env_loop.svh``, reaches the other two terms of the rule. It sends three
+64-QAM bursts with N = 64, cp = 16, backoff = 2, fp_frac = 6, two training symbols
+and 10 data symbols at 35 dB SNR, on every chain of the build with 1 dB and 2° of
+imbalance. Each burst has a flat main path and one echo, a copy of the burst sent
+a few samples later without noise and with its own phase per chain.
+
+=====  ==================  ========  ===========================
+burst  echo                CFO       D the model must reach
+=====  ==================  ========  ===========================
+1      0.6 at 10 samples   150 kHz   10, the last path l - f
+2      0.6 at 14 samples   -170 kHz  12, the limit cp - 4
+3      0.15 at 3 samples   150 kHz   8, the floor cp/2
+=====  ==================  ========  ===========================
+
+Every burst must end DONE, and the model's D must equal the last column, so a
+stimulus that misses its term fails the test. backoff = 2 keeps every echo out of
+the symbol windows. Every LLR and record field is compared with the model.
+
+With seed 1 the test passed in both builds (``make test BUILD=large|small
+TEST=prefix_skip``), with these errors of the record's CFO:
+
+=====  ======================  ======================
+burst  large                   small
+=====  ======================  ======================
+1      -223 Hz                 -43 Hz
+2      -4,994 Hz               -40,775 Hz
+3      -10 Hz                  -357 Hz
+=====  ======================  ======================
+
+Burst 2 shows what the limit costs. The echo spoils pairs 0 to 13, and the limit
+keeps pairs 12 and 13 in the correlation, so half of the pairs carry the previous
+symbol. With one chain the record's CFO is then 41 kHz off and its EVM field is
+-13.6 dB. The requirement's channel has four taps, so no EVM target covers this
+case.
+
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -828,7 +869,8 @@ design is worse than the reference, against 1.0 dB. A frame on which the design 
 more than 1.0 dB better is printed but does not fail, because it shows the
 reference falling short rather than the design. The script also prints the
 reference's data-aided EVM, the ideal receiver's, and the record's CFO and timing
-next to the reference's.
+next to the reference's. Both CFOs are given with their error against the true
+CFO, and ``MEASURE cfo_error_worst`` gives the record's largest error of the run.
 
 The reference follows the architecture where the design and the script could
 differ:
@@ -877,9 +919,9 @@ The full runs below used seed 1 and the ``PLUSARGS`` of the first table, with
 ``make test BUILD=large|small TEST=<test> SEED=1 PLUSARGS="..."``. The EVM gap is
 the design's EVM minus the reference's on the worst frame, and the run-in is that of
 the worst chain. The detection and false-detection rows were measured on the RTL
-with the lag-8 qualification rule, and the EVM rows on the RTL just before it, which
-differs only in detection and control. The run-in row comes from the runs of the
-previous revision and was not repeated.
+with the lag-8 qualification rule, and the EVM rows on the RTL with the prefix skip
+D of the sync section. The run-in row comes from the runs of the previous revision
+and was not repeated.
 
 =================================================  =====================  =====================  ==================
 figure (test)                                      large                  small                  target
@@ -889,35 +931,45 @@ timing point inside the prefix (``detect_6db``)    1,998 of 1,998         1,984 
 T - b over the found bursts (``detect_6db``)       -8 to -7               -26 to 14              -cp to 0
 false detections in 4 M (``false_detect``)         0                      0                      at most 1
 same with ``+level_steps=1``                       0                      0                      at most 1
-EVM gap to the reference, worst (``evm_float``)    2.86 dB                1.65 dB                1.0 dB
+EVM gap to the reference, worst (``evm_float``)    -0.09 dB               -0.09 dB               1.0 dB
 run-in to 45 dB (``corrector_runin``)              27,200 samples         24,480 samples         2^17 (see above)
 =================================================  =====================  =====================  ==================
 
 The large build missed two bursts, both TIMEOUT with cause NO_TIMING (40 kHz and
 280 kHz).
 
-In the large build the EVM runs gave 1.63, 1.43, 2.86 and 2.70 dB for one to four
-chains (chain_mask 1, 3, 7 and 15), and the small build gave 1.65 dB. Each run has
-exactly one frame beyond 1.0 dB, a 256-QAM frame at 35 dB: at -12 kHz (tag 267)
-with three and four chains and at 190 kHz (tag 258) with one and two chains. On
-each of them the record's CFO is 2.4 to 7.1 kHz off the true CFO, while the
-reference's is within 0.5 kHz. Every other frame lies between -0.85 and +0.83 dB.
-The CFO error comes from the prefix correlation, which starts at D = 0 whenever the
-timing peak is the first path, so that the first prefix samples still carry the
-previous symbol through the later taps. The reference skips cp/2 samples. With
-D = 0 it reproduces the record's error (-6.5 kHz against -7.1 kHz on tag 258 with
-one chain, -2.3 kHz against -2.4 kHz on tag 267 with four), and with three samples
-skipped, one per later tap, its error stays within 0.83 kHz on every 35 dB frame of
-the four large-build runs. The record's error of 1.3 to 1.9 kHz on 64-QAM at 40 kHz
-(tag 260) is not reproduced by D = 0, and its cause is open. The 21 frames of the
-five runs whose record CFO is within 0.8 kHz of the true CFO are at most 0.19 dB
-behind the reference, so the fixed-point steps after the NCO lose no more than
-that. The run-in of the large build is 24,480 samples on chains 0 and 2 and 27,200
+In the large build the EVM runs gave -0.09, -0.36, -0.36 and -0.36 dB for one to
+four chains (chain_mask 1, 3, 7 and 15), and the small build gave -0.09 dB, so the
+design was ahead of the reference on every frame of the five runs, by 0.09 to
+2.31 dB. Twelve frames of the five runs were more than 1.0 dB ahead, each of them
+at 35 dB or with 256-QAM.
+
+==================  ==========  ==========================  ==========================
+run                 worst gap   record CFO error, worst     same, frames at 35 dB
+==================  ==========  ==========================  ==========================
+large, mask 1       -0.09 dB    3,898 Hz (tag 265, 15 dB)   570 Hz
+large, mask 3       -0.36 dB    3,272 Hz (tag 265, 15 dB)   397 Hz
+large, mask 7       -0.36 dB    -1,526 Hz (tag 272, 15 dB)  308 Hz
+large, mask 15      -0.36 dB    1,439 Hz (tag 261, 15 dB)   313 Hz
+small               -0.09 dB    3,898 Hz (tag 265, 15 dB)   571 Hz
+==================  ==========  ==========================  ==========================
+
+On tag 265 the reference is 5.5 kHz off with one chain, so that error is the noise
+of the estimate at 15 dB. Before the prefix skip reached the last path with a floor
+of cp/2, the same runs gave 1.63, 1.43, 2.86, 2.70 and 1.65 dB. Each had one
+256-QAM frame at 35 dB beyond 1.0 dB (tag 258 at 190 kHz or tag 267 at -12 kHz),
+on which the record's CFO was 2.4 to 7.1 kHz off, because the correlation started
+at D = 0 whenever the timing peak was the first path. Those two frames are now
+within 0.3 kHz in every run, and the error of 1.3 to 1.9 kHz that tag 260 (64-QAM
+at 40 kHz) showed then is now at most 36 Hz.
+
+The run-in of the large build is 24,480 samples on chains 0 and 2 and 27,200
 on chains 1 and 3. The run-in resolution is one burst, 2,720 samples.
 
-The short versions run in the test lists. The table gives their outcome with seed 1
-on the RTL with the lag-8 rule, each run alone with ``make test BUILD=large|small
-TEST=<test>``.
+The short versions run in the test lists. The table gives their outcome with seed 1,
+each run alone with ``make test BUILD=large|small TEST=<test>``. The rows of
+``detect_6db``, ``false_detect`` and ``evm_float`` come from the RTL with the prefix
+skip, and the ``corrector_runin`` row from the RTL with the lag-8 rule before it.
 
 =================  ==========================================  ==========================================
 test               large                                       small
@@ -925,8 +977,7 @@ test               large                                       small
 detect_6db         pass, 40 of 40, T - b = -8                  fail, 39 of 40, the miss a TIMEOUT with
                                                                NO_TIMING at 562 kHz
 false_detect       pass, 0 in 100,000 samples                  pass, 0 in 100,000 samples
-evm_float          pass, 0.04 dB                               fail, 1.91 dB on 256-QAM at 35 dB, 190 kHz,
-                                                               record CFO 7.6 kHz off
+evm_float          pass, -0.51 dB, record CFO within 0.8 kHz   pass, -0.38 dB, record CFO within 1.4 kHz
 corrector_runin    pass, 27,200 samples                        pass, 27,200 samples
 =================  ==========================================  ==========================================
 
@@ -1018,6 +1069,25 @@ detect_6db          pass, 40 of 40                               fail: 39 of 40
 evm_float           pass, worst gap -0.50 dB                     fail: 1.56 dB
 abort_to_search     pass, 2 samples                              pass, 2 samples
 every other test    pass                                         pass
+==================  ===========================================  ===========================================
+
+The full lists were not run again after the prefix skip of the sync section
+changed. The tests it affects most were run alone in both builds with seed 1
+(``make test BUILD=large|small TEST=<test>``), and in every passing one each LLR
+and record field equalled the model.
+
+==================  ===========================================  ===========================================
+test                large                                        small
+==================  ===========================================  ===========================================
+prefix_skip         pass, D = 10, 12 and 8                       pass, D = 10, 12 and 8
+evm_float           pass, worst gap -0.51 dB                     pass, worst gap -0.38 dB
+detect_6db          pass, 40 of 40                               fail: 39 of 40, the miss a TIMEOUT with
+                                                                 NO_TIMING at 562 kHz
+false_detect        pass, 0 in 100,000 samples                   pass, 0 in 100,000 samples
+cfo_step            pass, -24.08 dB against -23.64 dB            pass, -24.83 dB against -25.30 dB
+clock_ppm           pass, slips at 35 and 83, 36 and 84          pass, slips at 93 and 267, 92 and 266
+latency             pass, 555 clocks                             pass, 272 clocks
+burst_rand          pass, seeds 1 to 9                           pass, seeds 1 to 9
 ==================  ===========================================  ===========================================
 
 Observations from these runs and the figure runs that stay open:
