@@ -716,9 +716,11 @@ burst  large                   small
 
 Burst 2 shows what the limit costs. The echo spoils pairs 0 to 13, and the limit
 keeps pairs 12 and 13 in the correlation, so half of the pairs carry the previous
-symbol. With one chain the record's CFO is then 41 kHz off and its EVM field is
--13.6 dB. The requirement's channel has four taps, so no EVM target covers this
-case.
+symbol. With one chain and seed 1 the record's CFO is then 41 kHz off and its EVM
+field is -13.6 dB. Seeds 2 to 4 gave errors of -4.4, 2.6 and -8.7 kHz on the same
+burst in the small build and -0.2, -1.6 and -3.9 kHz in the large build, and the
+test passed with every one of them. The requirement's channel has four taps, so no
+EVM target covers this case.
 
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~
