@@ -991,6 +991,13 @@ These runs also found the following, which stay open:
   prefix, 26 samples before the body and 14 samples after it. The same run on the
   RTL before the lag-8 rule found 1,983 with one timing point outside (26 samples
   before), and the previous revision found 1,983 with two (22 and 49 before).
+  On the RTL with the prefix skip the run gave the same 1,986 bursts, the same 14
+  misses and the same two timing points. The misses lie at 30.6 and -23.3 kHz,
+  three between 200 and 300 kHz, and nine beyond 400 kHz. The test draws the CFO
+  uniformly over the ±625 kHz range of the cfo section, so about two thirds of the
+  bursts lie beyond the ±200 kHz of the EVM target. The found share of 99.3 %
+  meets the 99 %, and the run fails on the two timing points alone. The 40-burst
+  list version fails with any miss, because 39 of 40 is below 99 %.
 - With 6 dB as the mean over the fading (the stimulus of ``+snr_average=1``), the
   previous revision's large build found 1,994 of 2,000 bursts, and one found burst had its timing point
   72 samples after the body, on training symbol 1. A 40-burst small-build run in
