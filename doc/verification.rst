@@ -163,7 +163,8 @@ Fine CFO at 6 dB
 ``stf8_cfo`` sends two bursts with stf_reps = 8 at 6 dB SNR, +200 kHz and then
 -200 kHz, with four training symbols, and requires DONE and a bounded error of
 the record's CFO. The fine estimate is the angle of the prefix correlation over
-M = (cp - D)·n_train·C sample pairs, with D at most cp/2 and C enabled chains.
+M = (cp - D)·n_train·C sample pairs, with C enabled chains and D = cp/2, the
+floor of the sync section's rule, which the flat channel of this test gives.
 With a per-sample SNR ρ, the angle has a standard deviation of
 √((1/ρ + 1/(2ρ²))/M) rad, which is divided by 2π·N/fs to give Hz. The bound is
 four standard deviations plus 200 Hz for the CORDIC and the NCO step:
@@ -180,6 +181,13 @@ A coarse load after the first LTF prefix sample biases the estimate by 9 to
 also requires the coarse load before s0 + 128. The load is not seen at a port, so this reads the
 model's load sample, which the design must then match for the record's CFO and
 every training tone to agree.
+
+With the prefix skip, the -200 kHz burst of seed 1 in the small build is 25.2 kHz
+off (5.4 deviations, model D = 8), so ``make test BUILD=small TEST=stf8_cfo`` fails,
+while design and model agree on every LLR and record field. Before the skip the
+correlation took all 16 pairs per symbol (D = 0), and the model with D = 0 gives
+0.8 kHz on the same samples. Seeds 2 to 8 stay within 6.5 kHz in the small build,
+and the large build passes with -3.5 and -3.6 kHz.
 
 Model
 ~~~~~
@@ -1080,15 +1088,20 @@ abort_to_search     pass, 2 samples                              pass, 2 samples
 every other test    pass                                         pass
 ==================  ===========================================  ===========================================
 
-The full lists were not run again after the prefix skip of the sync section
-changed. The tests it affects most were run alone in both builds with seed 1
-(``make test BUILD=large|small TEST=<test>``), and in every passing one each LLR
-and record field equalled the model.
+After the prefix skip of the sync section changed, every top-level test of both
+lists was run again alone with seed 1 (``make test BUILD=large|small TEST=<test>``),
+and the unit testbenches were not. In every passing test each LLR and record field
+equalled the model. The failures were those of ``dv/tests/known_failures.txt``
+except two changes. ``evm_float`` now passes in the small build, and ``stf8_cfo``
+fails in the small build (see Fine CFO at 6 dB). ``commit_queued`` of the large
+build still fails with LLRs of its third burst off the model, now 27 instead of 20.
+The table gives the tests that depend most on the skip.
 
 ==================  ===========================================  ===========================================
 test                large                                        small
 ==================  ===========================================  ===========================================
 prefix_skip         pass, D = 10, 12 and 8                       pass, D = 10, 12 and 8
+stf8_cfo            pass, -3.5 and -3.6 kHz                      fail: 25.2 kHz against 18.9 kHz
 evm_float           pass, worst gap -0.51 dB                     pass, worst gap -0.38 dB
 detect_6db          pass, 40 of 40                               fail: 39 of 40, the miss a TIMEOUT with
                                                                  NO_TIMING at 562 kHz
