@@ -365,8 +365,12 @@ One case of the large sweep fails (seed 1, make test BUILD=large TEST=sync). At
 N = 512, cp = 8 with mask 10 the peak to mean of the search window is 2.60, so the
 search fails at about 37 dB SNR. The template covers an eighth of the body at
 N = 512, and the channel spreads the peak over four lags, so the peak does not
-reach three times the mean. This weakness of the peak test is open. The other 14
-cases of that row found their timing point.
+reach three times the mean. In that draw the four taps reach 0.71 to 1.0 of the
+peak in M. The peak is 2.84 times the mean of the other 60 starts, so leaving the
+paths out of the mean would not pass it either. No single TIM_RATIO accepts 2.60
+and still rejects the small build's window without long training (2.88). This
+weakness of the peak test is open. The other 14 cases of that row found their
+timing point.
 
 Five fixed channels check the prefix skip D. All of them use N = 64, n_train = 2,
 fp_frac = 6 and fp_window = 16, and the first three also run through fgr_cfo at
