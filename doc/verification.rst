@@ -163,7 +163,7 @@ Fine CFO at 6 dB
 ``stf8_cfo`` sends two bursts with stf_reps = 8 at 6 dB SNR, +200 kHz and then
 -200 kHz, with four training symbols, and requires DONE and a bounded error of
 the record's CFO. The fine estimate is the angle of the prefix correlation over
-M = (cp - D)·n_train·C sample pairs, with C enabled chains and D = cp/2, the
+M = (cp - D)·n_train·C sample pairs, with C enabled chains and D = cp/4, the
 floor of the sync section's rule, which the flat channel of this test gives.
 With a per-sample SNR ρ, the angle has a standard deviation of
 √((1/ρ + 1/(2ρ²))/M) rad, which is divided by 2π·N/fs to give Hz. The bound is
@@ -172,8 +172,8 @@ four standard deviations plus 200 Hz for the CORDIC and the NCO step:
 =============  =====  ==========  ==========
 build          M      deviation   bound
 =============  =====  ==========  ==========
-large          128    2.34 kHz    9.6 kHz
-small          32     4.68 kHz    18.9 kHz
+large          192    1.91 kHz    7.8 kHz
+small          48     3.82 kHz    15.5 kHz
 =============  =====  ==========  ==========
 
 A coarse load after the first LTF prefix sample biases the estimate by 9 to
@@ -182,12 +182,10 @@ also requires the coarse load before s0 + 128. The load is not seen at a port, s
 model's load sample, which the design must then match for the record's CFO and
 every training tone to agree.
 
-With the prefix skip, the -200 kHz burst of seed 1 in the small build is 25.2 kHz
-off (5.4 deviations, model D = 8), so ``make test BUILD=small TEST=stf8_cfo`` fails,
-while design and model agree on every LLR and record field. Before the skip the
-correlation took all 16 pairs per symbol (D = 0), and the model with D = 0 gives
-0.8 kHz on the same samples. Seeds 2 to 8 stay within 6.5 kHz in the small build,
-and the large build passes with -3.5 and -3.6 kHz.
+With the floor of cp/4, seed 1 gives -1,074 and -1,457 Hz (large) and -700 and
+1,167 Hz (small). A floor of cp/2 put the -200 kHz burst of the small build 25.2 kHz
+off (5.4 deviations), while the model with D = 0 gave 0.8 kHz on the same samples,
+which is why the sync section keeps the floor at cp/4.
 
 Model
 ~~~~~
@@ -222,7 +220,7 @@ The first path is ``f = max(f1, sp - cp + 1 + backoff)``, with f1 the earliest s
 in the first-path window that passes fp_frac, as the sync section now gives it.
 The prefix correlation leaves out the first D pairs of every training prefix, with
 D taken from the last start between sp and L that passes fp_frac and bounded by
-cp/2 and cp - 4, also as the sync section gives it.
+cp/4 and cp - 4, also as the sync section gives it.
 
 Signal loss follows the ctl section exactly. The block energies are summed from the
 fe output of the enabled chains (``q = x >>> 4``), Θ is 16 times the sum of the
@@ -691,8 +689,8 @@ Prefix skip
 ~~~~~~~~~~~
 
 The four-tap channels of the other tests put every path within three samples of
-the first, so D stays at its floor of cp/2 there (in ``burst_rand`` seeds 1 to 9
-of the large build every burst had D = cp/2 in the model). ``prefix_skip``, also in
+the first, so by the rule D is the larger of l - f and the floor cp/4 there, at most
+4 at cp = 16. ``prefix_skip``, also in
 ``dv/tb/fgr_env_loop.svh``, reaches the other two terms of the rule. It sends three
 64-QAM bursts with N = 64, cp = 16, backoff = 2, fp_frac = 6, two training symbols
 and 10 data symbols at 35 dB SNR, on every chain of the build with 1 dB and 2° of
@@ -704,7 +702,7 @@ burst  echo                CFO       D the model must reach
 =====  ==================  ========  ===========================
 1      0.6 at 10 samples   150 kHz   10, the last path l - f
 2      0.6 at 14 samples   -170 kHz  12, the limit cp - 4
-3      0.15 at 3 samples   150 kHz   8, the floor cp/2
+3      0.15 at 3 samples   150 kHz   4, the floor cp/4
 =====  ==================  ========  ===========================
 
 Every burst must end DONE, and the model's D must equal the last column, so a

@@ -204,13 +204,17 @@ last path that the search sees and has a floor for the paths it cannot see:
 
 - The last path l is the latest s from sp to L with ``16·M(s) > fp_frac·P``, with M,
   P and sp of the search. sp itself always qualifies.
-- ``D = min(max(l - f, cp >> 1), cp - 4)``, fixed per burst.
+- ``D = min(max(l - f, cp >> 2), cp - 4)``, fixed per burst.
 
 The floor is needed because a path too weak to pass the threshold still spoils its
 samples at high SNR, and a strongest first path would otherwise give D = 0. The
-pairs spoiled by any path up to cp/2 behind f are therefore left out, whichever
-path is strongest. The limit keeps at least four pairs per symbol and chain. At
-cp = 8 both bounds give D = 4. Because f <= sp <= l, D is never negative. Note
+pairs spoiled by any path up to cp/4 behind f are therefore left out, whichever
+path is strongest. The floor stays at cp/4 rather than cp/2 because a timing point
+that lands a few samples late at low SNR spoils the last pairs instead, and a
+larger floor leaves too few clean pairs to outweigh them (a floor of cp/2 put the
+fine CFO of ``stf8_cfo`` 5.4 deviations off in the small build). The limit keeps at
+least four pairs per symbol and chain. At cp = 8 the rule gives D from 2 to 4.
+Because f <= sp <= l, D is never negative. Note
 that a path ahead of f (a first path that step 3 missed or that step 4 held back)
 spoils the last prefix samples instead, because its tail sample then lies in the
 next symbol. D does not cover that case.
@@ -314,7 +318,7 @@ sync assertion checks the same for every window it emits.
 At 64/8 the first path at the body start passes step 3, and step 4 holds it 2
 samples later at sp - cp + 1 + backoff, so T is 2 samples before the body.
 
-In the two-path cases D is the floor cp/2, except in two cases of the large build
+In the two-path cases D is l - f or the floor, except in two cases of the large build
 (+200 kHz, and N = 128 with mask 9). There a sidelobe 15 and 17 samples after the
 peak passes the threshold, and D is held at the limit of 12. A sidelobe can only
 remove pairs in this way and adds no bias. With one chain, N = 64 and 16 pairs
@@ -383,17 +387,16 @@ paths (delay: amplitude)           cp    backoff   f   l   D   fine error, make 
 =================================  ====  ========  ==  ==  ==  =================  =================
 0: 1.0, 10: 0.6 (first strongest)  16    8         0   10  10  7 Hz               -12 Hz
 0: 0.6, 10: 1.0 (later strongest)  16    5         0   10  10  212 Hz             -7 Hz
-0: 1.0 (single path)               16    8         0   0   8   -60 Hz             26 Hz
+0: 1.0 (single path)               16    8         0   0   4   -50 Hz             -50 Hz
 0: 1.0, 14: 0.8                    16    8         0   14  12  not run            not run
 0: 1.0, 10: 0.6                    8     4         0   10  4   not run            not run
 =================================  ====  ========  ==  ==  ==  =================  =================
 
-f and l are given in samples from the body start. In the sweep of make test
-BUILD=large TEST=sync (seed 1) D was the floor cp/2 in every case at cp = 8 and
-in 50 of the 60 cases at cp = N/4. In the other ten a metric sidelobe passed the
-threshold, up to 23 samples after the body start (the last tap is at 3) or up to 44
-samples before it, so l - f went above the floor. In four of them D was held at
-the limit cp - 4.
+f and l are given in samples from the body start. Over the other cases of make
+test BUILD=large TEST=sync (seed 1), D was the floor in 62 of 136, l - f in 48 and
+the limit cp - 4 in 26. Where l - f went above the floor, a path or a metric
+sidelobe passed the threshold, up to 23 samples after the body start (the last tap
+is at 3) or up to 44 samples before it.
 
 The prefix correlations were timed over every case of both builds (seed 1).
 

@@ -261,11 +261,11 @@
   // Each burst has a flat main path and one echo, a copy of the burst sent delay samples
   // later without noise, with its own phase per chain. At fp_frac = 6 an echo of 0.6 passes
   // the last-path threshold and one of 0.15 does not, so the three bursts reach D = l - f,
-  // the cp - 4 limit and the cp/2 floor. backoff = 2 keeps every echo out of the windows.
+  // the cp - 4 limit and the cp/4 floor. backoff = 2 keeps every echo out of the windows.
   task test_prefix_skip();
     int  delay[3]     = '{10, 14, 3};
     real amplitude[3] = '{0.6, 0.6, 0.15};
-    int  expect_d[3]  = '{10, 12, 8};
+    int  expect_d[3]  = '{10, 12, 4};
     int  start;
     cfg = new_cfg(6, 16, all_chains());
     cfg.fp_frac = 6;

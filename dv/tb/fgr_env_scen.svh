@@ -231,7 +231,7 @@
 
   // SHORT TRAINING OF EIGHT REPETITIONS AT 6 DB
   // The fine estimate is the angle of the prefix correlation over (cp - D) sample pairs per
-  // training symbol and enabled chain, with D at most cp/2. For M pairs at a per-sample SNR
+  // training symbol and enabled chain, with D = cp/4 on a flat channel. For M pairs at a per-sample SNR
   // rho its standard deviation is sqrt((1/rho + 1/(2 rho^2)) / M) rad, and N samples of lag
   // turn that into Hz. The bound is four of these plus 200 Hz for the CORDIC and NCO steps.
   task test_stf8_cfo();
@@ -258,7 +258,7 @@
     enabled = 0;
     for (int c = 0; c < num_chains; c++) if (cfg.chain_mask[c]) enabled++;
     rho      = $pow(10.0, 6.0 / 10.0);
-    pairs    = real'((cfg.cp - cfg.cp / 2) * 4 * enabled);
+    pairs    = real'((cfg.cp - cfg.cp / 4) * 4 * enabled);
     sigma_hz = $sqrt((1.0 / rho + 1.0 / (2.0 * rho * rho)) / pairs) * fgr_scene::FS /
                (2.0 * fgr_math::PI * cfg.n());
     bound    = 4.0 * sigma_hz + 200.0;

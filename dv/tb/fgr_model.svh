@@ -607,7 +607,7 @@ class fgr_model;
       end
     end
     skip = last_path - f;
-    if (skip < (cfg.cp >> 1)) skip = cfg.cp >> 1;
+    if (skip < (cfg.cp >> 2)) skip = cfg.cp >> 2;
     if (skip > cfg.cp - 4) skip = cfg.cp - 4;
     acq.skip = int'(skip);
     if (trace) begin

@@ -295,7 +295,7 @@ module fgr_sync
   logic [7:0] skip_spread;
   logic [7:0] cpc_skip;
 
-  assign skip_floor  = cfg_r.cp >> 1;
+  assign skip_floor  = cfg_r.cp >> 2;
   assign skip_limit  = cfg_r.cp - 8'd4;
   assign skip_spread = (8'(tim_spread) > skip_floor) ? 8'(tim_spread) : skip_floor;
   assign cpc_skip    = (skip_spread < skip_limit) ? skip_spread : skip_limit;

@@ -902,7 +902,7 @@ module tb_sync
       int got;
       int skip;
       q    = -1;
-      skip = lp - fp > cp / 2 ? lp - fp : cp / 2;
+      skip = lp - fp > cp / 4 ? lp - fp : cp / 4;
       if (skip > cp - 4) skip = cp - 4;
       $display("MEASURE %s_prefix_skip %0d first_path_offset %0d last_path_offset %0d", label, skip,
                fp - body_start, lp - body_start);
@@ -1109,7 +1109,7 @@ module tb_sync
              12);
 
     // PREFIX SKIP
-    // Paths 10 samples apart at cp = 16 put l - f above the floor of 8, with either path the
+    // Paths 10 samples apart at cp = 16 put l - f above the floor of 4, with either path the
     // strongest. Paths 14 apart reach the limit of 12 and a single path the floor.
     run_case(6, 16, 2, 4, 1, 1'b1, 505, "paths_first_strongest", -1, 0, 1'b1, -1, 100.0e3, 1'b1,
              -1, 1'b0, 1, PATHS_FIRST);
