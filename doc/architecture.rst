@@ -172,8 +172,7 @@ sample ring, one per chain, 2-port              sync    4 × 1024 × 32    256 �
 SDF delay lines                                 fft     256 and 128      flops
                                                         words as RAM
 tone buffer, ping-pong, two tone-half banks     fft     2 × 2048 × 32    2 × 128 × 32
-training accumulators, two tone-half banks      est     4 × 512 × 2      128 × 2
-                                                        complex          complex
+training accumulators, two banks, 2-port        est     2 × 1024 × 107   2 × 64 × 107
 pair moments and their prefix sums, 2-port      est     1024 × 132       64 × 132
 W and LLR scale per (pair, chain), 2-port       eq      1028 × 128 and   65 × 128 and
                                                         257 × 32         65 × 32

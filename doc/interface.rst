@@ -287,7 +287,8 @@ CFG1      15:8   det_plateau      samples above threshold to qualify
 CFG1      23:16  det_cw           weight of the lag-8 CW term, u1.7
 CFG1      31:24  blank_len        samples blanked after a gain step
 CFG2      7:0    sat_limit        saturated samples allowed per symbol
-CFG2      23:8   img_cfo_limit    NCO increment above which image columns are off
+CFG2      23:8   img_cfo_limit    image columns off when the training LS system's
+                                  D/n_train² is below img_cfo_limit/2^16
 CFG2      27:24  fp_frac          first-path fraction of the peak, u0.4
 CFG3      5:0    fp_window        first-path search, samples before the peak
 CFG3      13:8   backoff          window backoff into the prefix, samples

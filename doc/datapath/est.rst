@@ -3,14 +3,15 @@ Estimation (fgr_est)
 
 fgr_est turns the long training symbols of one burst into a 2x2 matrix A per
 schedule entry and enabled chain, a noise variance per chain and a residual
-IQ ratio per chain. Every training tone is derotated by its symbol's residual
-phase and added into one of two accumulators, one for even and one for odd
-training symbols. The LS weights are applied only when the estimate is read
-out, so the choice between the full LS solve and the wanted-only weights can be
-made after the last training symbol. The channel terms of A come from the
-weights alone, and the image terms from a ratio that is smoothed over
-neighbouring pairs. est also measures the noise of every null tone of the burst
-for the status record.
+IQ ratio per chain. Once per burst it solves the LS system of the training
+symbols, including the rotation of the image from one symbol to the next, and
+keeps one rotation angle pair and one real gain per training symbol. Every
+training tone is derotated by its symbol's residual phase, turned and scaled by
+its symbol's weights and added into two accumulators, the channel sum and the
+image sum. The gain common to all symbols is applied when the estimate is read
+out. The channel terms of A come from the accumulators alone, and the image
+terms from a ratio that is smoothed over neighbouring pairs. est also measures
+the noise of every null tone of the burst for the status record.
 
 We follow the mirror-tone model of the reference thesis on IQ imbalance in OFDM
 receivers (sections 3.2 to 3.3 and 4.2). For tone k, its mirror h = N - k and
@@ -24,6 +25,7 @@ Notation in this section: ``sat16`` saturates to -32768..32767, ``>>>`` is an
 arithmetic (floor) shift, ``rnd(x, s)`` is ``(x + 2^(s-1)) >>> s`` for s > 0
 and x for s = 0, and ``neg(x)`` is -x except that neg(-32768) = 32767.
 
+
 Modules
 -------
 
@@ -33,12 +35,14 @@ module              contents
 fgr_est             burst plan, tone accept, pair completion, state machine
                     and read-out issue
 fgr_est_hold        residual phases and the phase hold queue
-fgr_est_acc         CORDIC rotation, tone banks and the pair words of the
-                    last training symbol
+fgr_est_weight      burst increment, image angles, conditioning and symbol
+                    gains
+fgr_est_acc         CORDIC rotations, symbol gains, tone banks and the pair
+                    words of the last training symbol
 fgr_est_noise       null-tone powers, training noise sums and the
                     whole-burst sums of both slots
-fgr_est_moment      pair moments, their sums per chain, and the image terms
-                    of the stream on the same products
+fgr_est_moment      shared products for the pair moments, the symbol gains
+                    and the stream, and the moment sums per chain
 fgr_est_smooth      pair-moment memory, prefix pass, window sums and rho
 fgr_est_div         noise and residual ratio quotients through the shared
                     divider
@@ -76,7 +80,8 @@ i_flush            in     a set bit returns est to idle if it is the current slo
                           and closes that slot's whole-burst noise
 i_tone_vld/i_tone  in     FFT output of every symbol, one tone per clock at most
 i_tph_vld/idx/tph  in     residual phase of training symbol idx, ANGLE units
-i_nco_inc          in     NCO increment, compared with ``img_cfo_limit``
+i_nco_load/slot    in     coarse load of the NCO and the slot that owns it
+i_nco_inc          in     NCO increment, stored with ``i_nco_load``
 o_tm_addr/i_tm     out    tone map, read for every tone on ``i_tone``
 o_sc_addr/i_sc     out    pair schedule, read once per entry during read-out
 i_eq_ready         in     eq can take an estimate
@@ -129,28 +134,167 @@ taken before its phase was written is counted in an internal saturating 16-bit
 counter and sets an internal flag that is cleared at the start of the next
 burst. Neither has a port.
 
+A tone is also taken only once the burst weights are ready (see "Burst
+weights"). Those are computed from the first accepted tone on, so the tones of
+training symbol 0 normally wait in the queue for that time and the queue drains
+in the gaps between symbols. Neither release case applies to the weights, and
+none is needed, because the weights are ready before the queue can fill or its
+head can wait 255 clocks.
+
+Image rotation
+--------------
+
+The derotator turns every sample by minus the NCO phase phi (NCO units, a full
+turn is 2^24). The image term, which the imbalance forms before the derotator,
+is turned by -phi as well instead of +phi, so after derotation it has turned by
+psi = -2·phi against the wanted term. A symbol at image phase psi sees
+a12·e^(j·psi) and a21·e^(-j·psi), and psi changes by -2·inc·(N + cp) from one
+symbol to the next.
+
+Reference of the delivered A
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The A that est delivers belongs to data symbol 0 of the burst. eq keeps the image
+phase of data symbol d as a 24-bit value that wraps,
+
+.. code-block:: text
+
+   psi(0)   = 0
+   psi(d+1) = (psi(d) - 2·inc(d)·(N + cp)) mod 2^24
+   theta(d) = psi(d) >> 8                       (ANGLE units, full turn 2^16)
+
+with inc(d) the NCO increment that eq takes for data symbol d, and applies
+a12·e^(j·theta(d)) and a21·e^(-j·theta(d)) in data symbol d. The shift takes the
+top 16 bits, as the derotator does with the NCO phase. eq's section gives inc(d)
+and the rotation arithmetic.
+
+LS system
+~~~~~~~~~
+
+Training symbol t lies n_train - t symbols before data symbol 0, so its image
+phase against that symbol is a_t, which "Burst weights" gives from the burst's
+increment inc_b. With the cover sign s_t (+1 for even t, -1 for odd t) and
+
+.. code-block:: text
+
+   u_t = s_t·e^(j·a_t),   S = sum of u_t,   D = n_train² - |S|²
+
+the training observations of the low tone k are z_t = p + q·u_t with
+p = a11·v(k) and q = a12·conj(v(h)). The high tone h, multiplied by s_t, gives the
+same system with p = conj(a22)·v(h) and q = conj(a21)·conj(v(k)). The LS solution
+is
+
+.. code-block:: text
+
+   p = sum of wp_t·z_t,   wp_t = (n_train - S·conj(u_t)) / D
+   q = sum of wq_t·z_t,   wq_t = (n_train·conj(u_t) - conj(S)) / D
+
+With v_t = n_train - S·conj(u_t) = G_t·e^(j·b_t) we have wp_t = G_t·e^(j·b_t)/D
+and wq_t = s_t·G_t·e^(-j·(a_t + b_t))/D, so both weights of a symbol are a
+rotation and the same real gain. We split that gain as G_t/D = g_t·Gc with
+g_t = G_t/G_(n_train-1) and Gc = G_(n_train-1)/D. The last training symbol then
+needs no product, which leaves the shared multipliers to the pair moments in that
+symbol, and Gc is applied at read-out. Because a_t grows linearly with
+n_train - t, g_t stays between about 0.1 and 2.
+
+Burst weights
+-------------
+
+est keeps one NCO increment per slot. In every clock in which ``i_nco_load`` is
+set it stores ``i_nco_inc`` for slot ``i_nco_load_slot``, and both values are
+zero after reset. The burst's increment inc_b is the value stored for its slot at
+the start of the clock in which the burst's first training tone is accepted.
+fgr_est_weight starts in that clock and computes the following. Training tones
+wait in the phase hold queue until it is done (see "Residual phase").
+
+1. Angles, for t = 0 to n_train-1:
+
+   .. code-block:: text
+
+      step = (2·inc_b·(N + cp)) mod 2^24
+      psi_t = (step·(n_train - t)) mod 2^24
+      a_t = psi_t >> 8                         (16 bits, ANGLE units)
+
+2. Unit values. For every ordered pair t != tau of training indices, e(t, tau)
+   is the library CORDIC's rotation (DATA_W = 18, ANGLE_W = 16, ITER = 14) of
+   x = 16384, y = 0 by (a_tau - a_t) mod 2^16, taken as (o_x, o_y). When that
+   angle is zero, e(t, tau) = (16384, 0) and the CORDIC is not used.
+
+   .. code-block:: text
+
+      sigma(t, tau) = +1 when t and tau have the same parity, else -1
+      v_t.re = sum over tau != t of (16384 - sigma·e(t, tau).re)   (18-bit signed)
+      v_t.im = sum over tau != t of (-sigma·e(t, tau).im)          (18-bit signed)
+      D      = sum over t of v_t.re                                 (20-bit signed)
+
+   v_t and D are the v_t and D of "LS system" in units of 2^-14.
+
+3. Conditioning. With L = ``img_cfo_limit`` (16 bits, unsigned),
+
+   .. code-block:: text
+
+      img_off = (n_train == 1) or (D <= 0) or (4·D < L·n_train²)
+
+   The image columns are therefore on exactly when D/n_train² is at least
+   L/2^16 (in the units of "LS system"). The reset value 0x1000 turns them off
+   below 1/16, where the noise on q is 12 dB above that of a well-conditioned
+   system. For n_train = 2, N = 64 and cp = 16 this is the case within about
+   10 kHz of every odd multiple of 62.5 kHz, where u_t is nearly constant.
+
+4. Gains, when img_off is clear. (G_t, b_t) is the library CORDIC's vectoring of
+   x = v_t.re, y = v_t.im, taken as (o_x, o_z). When v_t.im = 0 and v_t.re > 0,
+   G_t = v_t.re and b_t = 0, and the CORDIC is not used. Then
+
+   .. code-block:: text
+
+      g_t = min(65535, div(G_t, G_(n_train-1)))      for t < n_train - 1
+      g_(n_train-1) = 16384
+      Gq  = div(G_(n_train-1)·2^s, D)
+
+   where ``div`` is the library divider (NUM_W = 21, DEN_W = 20, Q_W = 18,
+   FRAC = 14, den_min = 1) and s is the LS shift of the read-out table. g_t is
+   unsigned Q2.14, and Gq = Gc·2^(s+14) is unsigned, at most 131071 by the
+   divider's saturation.
+
+When img_off is set, est uses a_t = b_t = 0 and g_t = 16384 for every t instead,
+which are the wanted-only weights, and Gq is not used. With inc_b = 0 every a_t
+and b_t is zero, g_t is (1, 2, 1) for n_train = 3 and 1 otherwise, and
+Gq = 16384, so the sums and read-out values equal those of the even and odd
+accumulators of the fixed table that est used before the rotation was built.
+
+The weights are ready at most 120 clocks after the first training tone, so the
+128-tone hold queue never fills while it waits for them. A flush that returns est
+to idle drops weights in progress, and the next burst computes its own.
+
 Accumulation
 ------------
 
 For an accepted tone m of training symbol t on chain c:
 
-1. The tone is rotated by -tph(t) in the library CORDIC (rotation mode,
-   DATA_W = 18, ANGLE_W = 16, ITER = 14), with x = y.re, y = y.im and
-   z = -tph(t) taken modulo 2^16. The outputs form the 18-bit complex z.
-2. The exponent offset d = tag.exp[c] - e0(c) is limited to -15..3, where e0(c)
-   is the exponent of chain c in training symbol 0. The term is z << d for
-   d >= 0 and z >>> -d otherwise, per component.
-3. The term is added to the even accumulator Ev(c, m) when t is even and to the
-   odd one Od(c, m) when t is odd. The first symbol of each parity (t = 0 and
-   t = 1) overwrites the accumulator instead of adding to it. Symbol 0 also
-   clears Od, so with n_train = 1 the odd accumulator is zero.
+1. Angles, modulo 2^16. A low tone (0 < m < N/2) uses
+   alphaP = b_t - tph(t) and alphaQ = -a_t - b_t - tph(t). A high tone
+   (N/2 < m < N) uses alphaP = -a_t - b_t - tph(t) and alphaQ = b_t - tph(t).
+   Tones 0 and N/2 use alphaP = alphaQ = -tph(t).
+2. The tone is rotated by alphaP and by alphaQ in two library CORDICs
+   (rotation mode, DATA_W = 18, ANGLE_W = 16, ITER = 14), with x = y.re and
+   y = y.im, giving the 18-bit complex zP and zQ.
+3. The exponent offset d = tag.exp[c] - e0(c) is limited to -15..3, where e0(c)
+   is the exponent of chain c in training symbol 0. xP = zP << d for d >= 0 and
+   zP >>> -d otherwise, per component, and xQ likewise from zQ.
+4. tP = rnd(xP·g_t, 14) and tQ = rnd(xQ·g_t, 14) per component, with
+   g_t = 16384 for tones 0 and N/2.
+5. Symbol 0 sets AP = tP and AQ = s_0·tQ. Every later symbol adds tP to AP and
+   s_t·tQ to AQ.
 
-Accumulators are 22-bit signed per component and never overflow, because at
-most two terms of at most 2^17·2^3 magnitude are summed. Tone m < N/2 is kept
-in the low bank at chain·2^(FFT_LOG2_MAX-1) + m and tone m >= N/2 in the high
-bank at chain·2^(FFT_LOG2_MAX-1) + m - N/2. Each word also keeps the training
-value code v(m) of the tone and whether the tone is null, both read from the tone
-map.
+AP and AQ are 26-bit signed per component and never overflow, because each of at
+most four terms is below 2^20·4 in magnitude. Tone m < N/2 is kept in the low bank
+at chain·2^(FFT_LOG2_MAX-1) + m and tone m >= N/2 in the high bank at
+chain·2^(FFT_LOG2_MAX-1) + m - N/2. Each word also keeps the training value code
+v(m) of the tone and whether the tone is null, both read from the tone map.
+
+For a low tone AP is the channel sum (weights wp_t) and AQ the image sum (weights
+wq_t). For a high tone the roles swap, AP carries s_t·wq_t and AQ carries s_t·wp_t.
+In both cases only the per-symbol part g_t of the gain is applied here.
 
 The training exponent of chain c is E(c), the largest tag.exp[c] of the burst's
 training symbols, and sh(c) = min(E(c) - e0(c), 15).
@@ -232,121 +376,56 @@ With the smallest tone map that a commit accepts (MIN_NULL_TONES = 4 null tones,
 DC and N/2 count) a burst that ends DONE has M(c) = 4·n_train and
 MB(s, c) = 4·(n_train + n_sym).
 
-Image switch
-------------
-
-At the clock after the last training tone is written, est decides
-
-.. code-block:: text
-
-   img_off = (n_train == 1) or (|i_nco_inc| > img_cfo_limit)
-
-with |i_nco_inc| as a 24-bit unsigned value and img_cfo_limit zero-extended.
-The image rotation between training symbols is not compensated yet (see "Image
-rotation"), so the mirror stage is only correct below the limit, where the image
-stays on its mirror. At N = 64 and cp = 16 the cover and that rotation make the
-LS system singular near 187.5 kHz, and at 62.5 kHz the image is 0.4 tone off its
-mirror. The limit must therefore lie well below both. The default 0x1000
-corresponds to about 4.9 kHz.
-
-Image rotation
---------------
-
-The derotator turns every sample by minus the NCO phase phi (NCO units, a full
-turn is 2^24). The image term, which the imbalance forms before the derotator,
-is turned by -phi as well instead of +phi, so after derotation it has turned by
-psi = -2·phi against the wanted term. A symbol at image phase psi sees
-a12·e^(j·psi) and a21·e^(-j·psi), and psi changes by -2·inc·(N + cp) from one
-symbol to the next.
-
-Reference of the delivered A
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The A that est delivers belongs to data symbol 0 of the burst. eq keeps the image
-phase of data symbol d as a 24-bit value that wraps,
-
-.. code-block:: text
-
-   psi(0)   = 0
-   psi(d+1) = (psi(d) - 2·inc(d)·(N + cp)) mod 2^24
-   theta(d) = psi(d) >> 8                       (ANGLE units, full turn 2^16)
-
-with inc(d) the NCO increment that eq takes for data symbol d, and applies
-a12·e^(j·theta(d)) and a21·e^(-j·theta(d)) in data symbol d. The shift takes the
-top 16 bits, as the derotator does with the NCO phase. eq's section gives inc(d)
-and the rotation arithmetic.
-
-Rotation between training symbols
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The weights of the next section do not yet include the rotation between
-training symbols, so the image terms that est delivers are an average over the
-training symbols rather than the terms of data symbol 0. The design for the
-rotation is as follows. Training symbol t lies n_train - t symbols before data
-symbol 0, so with the burst's coarse increment inc_b (taken from i_nco_inc when
-cfo loads the NCO for the burst's slot)
-
-.. code-block:: text
-
-   psi_t = (2·inc_b·(N + cp)·(n_train - t)) mod 2^24,   a_t = psi_t >> 8
-   u_t   = s_t·e^(j·a_t),   s_t = +1 for even t and -1 for odd t
-   S     = sum of u_t,      D = n_train² - |S|²
-
-For the low tone k the training observations are z_t = p + q·u_t with
-p = a11·v(k) and q = a12·conj(v(h)), and the LS solution over the symbols is
-
-.. code-block:: text
-
-   p = sum of wp_t·z_t,   wp_t = (n_train - S·conj(u_t)) / D
-   q = sum of wq_t·z_t,   wq_t = (n_train·conj(u_t) - conj(S)) / D
-
-The high tone uses s_t·wq_t for its image term and s_t·wp_t for its channel
-term. The weights depend on the burst only, so they come from one 2x2 inverse per
-burst, and because |u_t| = 1 no per-tone divide is needed. |wq_t| = |wp_t| for
-every t, so each weight is a rotation of the tone by the library CORDIC (which
-already turns it by the residual phase) and one real gain per symbol. The gains
-can be normalized to one in the last training symbol, in which the pair moments
-take the shared multipliers, and the common gain applied at read-out together
-with rho. With inc_b = 0 the weights are those of the table below.
-
 Read-out weights
 ----------------
 
-Read-out combines the two accumulators of a tone into the sums SP = Ev + c·Od
-and SQ = Ev - c·Od (24 bits) and scales them as
+Read-out turns an accumulator A (AP or AQ of one tone) into a 16-bit value V.
+Pair entries with img_off clear use the LS form with the burst's common gain,
 
 .. code-block:: text
 
-   V = sat16(rnd(S·K, 16 + s + sh(c)))
+   T = sat20(A >>> (s + sh(c) - 2))
+   V = sat16(rnd(T·Gq, 16))
 
-=========  ===========  ===  =======  ===  ==========================================
-n_train    weights      c    K        s    resulting weights
-=========  ===========  ===  =======  ===  ==========================================
-1          any          0    65536    0    wanted 1
-2          LS           1    65536    1    (1/2, 1/2) and (1/2, -1/2)
-3          LS           2    65536    2    (1/4, 1/2, 1/4) and (1/4, -1/2, 1/4)
-4          LS           1    65536    2    1/4 each, alternating for the image
-2          wanted-only  1    65536    1    1/2 each
-3          wanted-only  1    21845    0    1/3 each (21845/65536)
-4          wanted-only  1    65536    2    1/4 each
-=========  ===========  ===  =======  ===  ==========================================
+where sat20 saturates to -524288..524287 and s is the LS shift of the table
+below. s + sh(c) is at least 1, and for s + sh(c) = 1 the shift is A << 1.
+Because the first step truncates and Gq = 16384 is a shift, this equals
+sat16(rnd(A, s + sh(c))) at inc_b = 0. Every other estimate (img_off set, DC and
+N/2 entries) uses the wanted-only form,
 
-The LS rows are used when img_off is clear, the wanted-only rows when it is
-set. With n_train = 1 both sums equal Ev. DC and N/2 always use the
-wanted-only rows.
+.. code-block:: text
 
-No multiplier forms S·K. K = 65536 is a shift by 16, and K = 21845 is
-5 · 17 · 257, which takes three shifted adds.
+   V = sat16(rnd(A·K, 16 + s + sh(c)))
+
+with K and s of the wanted-only row. The pair moments use
+V = sat16(rnd(A, s + sh(c))) with the LS shift, whatever img_off is.
+
+=========  ========  =======  ===  ===========================
+n_train    weights   K        s    resulting weights at inc_b 0
+=========  ========  =======  ===  ===========================
+1          LS        none     0    not used (img_off)
+2          LS        Gq       1    (1/2, 1/2), image alternating
+3          LS        Gq       2    (1/4, 1/2, 1/4), image alternating
+4          LS        Gq       2    1/4 each, image alternating
+1          wanted    65536    0    wanted 1
+2          wanted    65536    1    1/2 each
+3          wanted    21845    0    1/3 each (21845/65536)
+4          wanted    65536    2    1/4 each
+=========  ========  =======  ===  ===========================
+
+In the wanted-only form no multiplier forms A·K. K = 65536 is a shift by 16, and
+K = 21845 is 5 · 17 · 257, which takes three shifted adds. T·Gq takes four of the
+shared multipliers.
 
 Estimate beats
 --------------
 
 For a pair entry with tone k (low bank) and h = N - k (high bank), Pk and Qk are
-V of SP and SQ of tone k, and Ph and Qh those of tone h. A unit value u is
+V of AP and AQ of tone k, and Ph and Qh those of tone h. A unit value u is
 applied to a complex value as a swap and sign change (u·x for +1, -1, +j, -j)
 with neg for every negation, and conj negates the imaginary part with neg.
 
-The channel terms come from the weights alone. The image terms are the channel
+The channel terms come from the accumulators alone. The image terms are the channel
 terms turned by the pair's smoothed image ratio rho (next section), so that the
 image columns of one pair borrow the image estimate of its neighbours.
 
@@ -368,7 +447,7 @@ with, for complex r and a,
 
 Tones 0 and N/2 are their own mirrors. For a DC entry est reads the low bank at
 tone 0, for an N/2 entry the high bank at tone N/2, and sends a11 = P · conj(v)
-of that tone with the wanted-only weights and a12 = a21 = a22 = 0. The image of
+of that tone with the wanted-only form and a12 = a21 = a22 = 0. The image of
 the tone onto itself is not removed, and these entries have no ratio.
 
 The A terms are in mantissa units at exponent E(c) for a unit-modulus X. The
@@ -386,8 +465,9 @@ Pair moments
 ~~~~~~~~~~~~
 
 For every pair index p = k from 1 to N/2-1 and every enabled chain, est forms
-the moment terms from the LS rows, whatever img_off is. With Pk, Qk, Ph, Qh as
-above but always from the LS rows, and every term of a null tone taken as zero,
+the moment terms from the accumulators, whatever img_off is. With Pk, Qk, Ph, Qh
+in the moment form of "Read-out weights", and every term of a null tone taken as
+zero,
 
 .. code-block:: text
 
@@ -401,6 +481,12 @@ with both tones null therefore has zero moments, and a pair with one null tone
 keeps the moments of its other row, which are a valid estimate of rho on their
 own. Pilot tones count like data tones, because their training values are as
 well known.
+
+The moments use the rotated weights of the LS system, so they estimate rho at
+data symbol 0 like the channel terms. They leave out the common gain Gc, which
+scales num and den alike and so drops out of every ratio. When img_off is set
+the accumulators hold the wanted-only sums, and the moments are formed but not
+used.
 
 Smoothing
 ~~~~~~~~~
@@ -451,12 +537,19 @@ each burst and the memory is never cleared. The order of the tones inside a
 chain's symbol is free, but its N tones must arrive as one run closed by
 ``last`` and carry one exponent. The FFT's bit-reversed stream meets both.
 
-The twelve products of a pair's moments sit in one pipeline stage, one 16 × 16
+The twelve products of a pair's moments sit in one pipeline stage, one
 multiplier each. In the FFT's bit-reversed order pairs complete in consecutive
-clocks, so they are not shared over two clocks. The stream needs eight of them
-per beat for cmul(rho, a22) and cmul(conj(rho), a11), and it runs only after the
-moments are done, so the stream uses the same twelve multipliers. The two
-squares of the noise power are taken on the input and are not shared.
+clocks, so they are not shared over two clocks. The same twelve serve two more
+users that never meet the moments:
+
+- the symbol gains, xP·g_t and xQ·g_t, of training symbols 0 to n_train-2,
+  which come before every tone of the last symbol,
+- the stream, which runs after the moments, with cmul(rho, a22) and
+  cmul(conj(rho), a11) on eight of them and T·Gq of Pk and Qh on the other four.
+
+The eight for the cross terms are 16 × 16 and the four for the squares of den are
+21 × 18, wide enough for xP (21 bits) times g_t and for T (20 bits) times Gq.
+The two squares of the noise power are taken on the input and are not shared.
 
 Residual ratio
 --------------
@@ -508,11 +601,16 @@ division goes first, then the residual ratio, each from the lowest chain up, and
 last the whole-burst noise. For disabled chains no division is made, and their
 ``o_noise`` is 1 and their ``o_ratio`` zero.
 
-Within the stream the tone banks are read 18 clocks after the prefix sums of the
+Within the stream the tone banks are read 17 clocks after the prefix sums of the
 same beat, so that rho, which takes 22 clocks from the prefix read, meets the
-channel terms at the products. A beat leaves ``o_est`` 24 clocks after its
-prefix read. est returns to idle only when its last beat is out.
+channel terms at the products. The bank read is registered before the read-out
+arithmetic, and T·Gq takes a clock of the shared multipliers, so the read-out
+takes five clocks. A beat leaves ``o_est`` 24 clocks after its prefix read, as
+before the rotation was built. est returns to idle only when its last beat is
+out.
 
+The registered bank read and the symbol gains make the accumulation pipeline
+two clocks longer than before the rotation was built.
 ``make test BUILD=large TEST=est`` measures, for N = 64, four chains, 33 entries,
 smooth = 2, on-time phases and an eq that is ready in the clock after the pulse,
 46 clocks from clock 0 to ``o_noise_vld`` and 82 to the first beat
@@ -531,20 +629,21 @@ Memories
 =================  ===============================  ==========================
 memory             large build                      small build
 =================  ===============================  ==========================
-low tone bank      fgr_ram_2p, 1024 × 91            fgr_ram_2p, 64 × 91
-high tone bank     fgr_ram_2p, 1024 × 91            fgr_ram_2p, 64 × 91
+low tone bank      fgr_ram_2p, 1024 × 107           fgr_ram_2p, 64 × 107
+high tone bank     fgr_ram_2p, 1024 × 107           fgr_ram_2p, 64 × 107
 pair moments       fgr_ram_2p, 1024 × 132           fgr_ram_2p, 64 × 132
 phase hold queue   fgr_fifo, 128 tones              fgr_fifo, 128 tones
 =================  ===============================  ==========================
 
-A tone-bank word holds Ev (2 × 22 bits), Od (2 × 22 bits), the 2-bit training
+A tone-bank word holds AP (2 × 26 bits), AQ (2 × 26 bits), the 2-bit training
 code and a flag for a null tone.
-Port A reads and port B writes, and a tone's read and write are one clock
-apart. In the last training symbol port A of the other bank also reads the
-first tone of a pair that the current tone completes. When the two tones are
-adjacent in the stream, that word is written in the clock it would be read, so
-the read is skipped and the written word is forwarded instead. The two ports
-therefore never touch one address in the same clock.
+Port A reads and port B writes. The read data is registered before any
+arithmetic uses it, so a tone's read and write are two clocks apart. In the last
+training symbol port A of the other bank also reads the first tone of a pair
+that the current tone completes. When that tone is one or two places ahead in
+the stream, its word is written after the read or in the clock of the read, so
+the read is skipped and the word written one or two clocks before is forwarded
+instead. The two ports therefore never touch one address in the same clock.
 
 A pair-moment word holds num (2 × 44 bits) and den (44 bits) of one chain and
 pair, at chain·2^(FFT_LOG2_MAX-1) + p. Port B writes the moments, and port A
@@ -554,8 +653,5 @@ reads two sums per beat, one on each port.
 Not built
 ---------
 
-- The rotation of the image between training symbols in the LS weights, as
-  designed under "Image rotation". The image switch still uses ``i_nco_inc``
-  after the last training symbol.
 - A port for the count of lost training symbols, so that ctl can report it.
   The count of tones taken before their phase has no port either.
