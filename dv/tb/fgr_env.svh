@@ -257,6 +257,7 @@ class fgr_env;
       "noise_minmap":   test_noise_minmap();
       "fade_pair":      test_fade_pair();
       "iq_cfo":         test_iq_cfo();
+      "iq_cfo_wide":    test_iq_cfo_wide();
       "lms_drift":      test_lms_drift();
       "lms_bound":      test_lms_bound();
       default:          fail("unknown test");
@@ -546,9 +547,11 @@ class fgr_env;
     desc[0].cfo_hz = 200.0e3;
     build_scene(4200);
     imbalance(1.0, 2.0);
+    img_keep_rng();
     scene.convert(rng);
     run_scenario();
     measure_rejection(45.0, 1);
+    img_report_first();
   endtask
 
   // Gain step on chain 0 inside the third of three training symbols.
@@ -747,4 +750,5 @@ class fgr_env;
   `include "dv/tb/fgr_env_meas.svh"
   `include "dv/tb/fgr_env_loop.svh"
   `include "dv/tb/fgr_env_be.svh"
+  `include "dv/tb/fgr_env_img.svh"
 endclass

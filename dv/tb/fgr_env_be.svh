@@ -601,9 +601,11 @@
     build_scene(start + 500);
     add_preroll(2000, preroll);
     imbalance(1.0, 2.0);
+    img_keep_rng();
     scene.convert(rng);
     show_scene();
     run_in_turn();
+    img_report_iq_cfo(chain_of);
 
     // REJECTION ON THE LAST TEN SYMBOLS
     foreach (desc[i]) begin
