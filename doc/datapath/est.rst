@@ -135,11 +135,9 @@ counter and sets an internal flag that is cleared at the start of the next
 burst. Neither has a port.
 
 A tone is also taken only once the burst weights are ready (see "Burst
-weights"). Those are computed from the first accepted tone on, so the tones of
-training symbol 0 normally wait in the queue for that time and the queue drains
-in the gaps between symbols. Neither release case applies to the weights, and
-none is needed, because the weights are ready before the queue can fill or its
-head can wait 255 clocks.
+weights"). Neither release case applies to the weights, and none is needed,
+because the weights are ready before the queue can fill or its head can wait 255
+clocks.
 
 Image rotation
 --------------
@@ -202,10 +200,12 @@ Burst weights
 
 est keeps one NCO increment per slot. In every clock in which ``i_nco_load`` is
 set it stores ``i_nco_inc`` for slot ``i_nco_load_slot``, and both values are
-zero after reset. The burst's increment inc_b is the value stored for its slot at
-the start of the clock in which the burst's first training tone is accepted.
-fgr_est_weight starts in that clock and computes the following. Training tones
-wait in the phase hold queue until it is done (see "Residual phase").
+zero after reset. The burst's increment inc_b is the last value stored for its
+slot up to and including the clock in which the burst's first training tone is
+accepted. fgr_est_weight starts when the burst starts, with the value stored for
+the slot, and starts again from the new value whenever the slot's increment is
+stored before that first tone. Training tones wait in the phase hold queue until
+it is done (see "Residual phase").
 
 1. Angles, for t = 0 to n_train-1:
 
@@ -262,9 +262,12 @@ and b_t is zero, g_t is (1, 2, 1) for n_train = 3 and 1 otherwise, and
 Gq = 16384, so the sums and read-out values equal those of the even and odd
 accumulators of the fixed table that est used before the rotation was built.
 
-The weights are ready at most 120 clocks after the first training tone, so the
-128-tone hold queue never fills while it waits for them. A flush that returns est
-to idle drops weights in progress, and the next burst computes its own.
+The weights are ready at most 120 clocks after their last start. In operation
+the plan and the coarse load come several hundred clocks before the first
+training tone, so no tone waits for them. When est starts a burst late, because
+it was still sending the previous estimate, the tones of symbol 0 wait in the
+128-tone hold queue, which cannot fill in 120 clocks. A flush that returns est to
+idle drops weights in progress, and the next burst computes its own.
 
 Accumulation
 ------------
@@ -567,7 +570,9 @@ rho. The ratio estimates beta/conj(alpha) in Q0.15. When img_off is set, or the
 sums are zero, the ratio is zero. ``o_ratio`` is valid with ``o_noise_vld``, so
 the DONE record carries the ratio of the same estimate as the noise.
 ``make test TEST=est`` checks it against a double-precision model of these
-moments to within 4 LSB.
+moments to within 4 LSB, times the largest n_train·|wp_t| of the burst where
+that exceeds one. The moments leave out Gc, so an ill-conditioned burst has
+smaller moment values and a coarser ratio.
 
 Sequence after training
 -----------------------
@@ -613,7 +618,7 @@ The registered bank read and the symbol gains make the accumulation pipeline
 two clocks longer than before the rotation was built.
 ``make test BUILD=large TEST=est`` measures, for N = 64, four chains, 33 entries,
 smooth = 2, on-time phases and an eq that is ready in the clock after the pulse,
-46 clocks from clock 0 to ``o_noise_vld`` and 82 to the first beat
+48 clocks from clock 0 to ``o_noise_vld`` and 84 to the first beat
 (``MEASURE est_last_tone_to_noise_vld`` and ``est_last_tone_to_first_beat``). The
 prefix pass of the last chain takes N/2 - 1 clocks of these. eq computes its
 noise reciprocals for about 33 clocks after the pulse, so the first beat arrives
@@ -621,7 +626,11 @@ about when eq can take it. The same target measures the whole-burst pulse 25 to 
 clocks after the last tone of the burst (``MEASURE est_bnoise_*``), runs bursts
 whose phases of symbols t >= 1 arrive 20 and 60 clocks after the symbol's first
 tone or only after the burst, with one chain and with every chain, and compares
-every estimate with a double-precision model.
+every estimate with a double-precision model. It also runs the rotation at 0,
++20, -50 and +200 kHz for n_train 2, 3 and 4 at N = 64 and at the build's
+largest N, and the increments of 62.5 and -187.5 kHz, at which u_t is constant
+and the image columns must be off. The weights are ready 90 clocks after the
+burst starts (``MEASURE est_weights_ready``).
 
 Memories
 --------

@@ -17,6 +17,8 @@ module fgr_est
     input  logic                                    i_tph_vld,
     input  logic        [  NTRAIN_W-1:0]            i_tph_idx,
     input  logic signed [   ANGLE_W-1:0]            i_tph,
+    input  logic                                    i_nco_load,
+    input  logic        [    SLOT_W-1:0]            i_nco_load_slot,
     input  logic signed [     NCO_W-1:0]            i_nco_inc,
     output logic        [    TONE_W-1:0]            o_tm_addr,
     input  fgr_tmap_t                               i_tm,
@@ -77,6 +79,7 @@ module fgr_est
   logic   [   CHAIN_W-1:0]              chain_r;
   logic                                 miss_pend_r;
   logic   [           7:0]              missed_r;  // training symbols lost while busy
+  logic                                 frozen_r;  // first training tone of the burst taken
 
   logic   [NUM_CHAINS-1:0]              mask;
   logic   [   CHAIN_W-1:0]              first_chain;
@@ -127,6 +130,35 @@ module fgr_est
       (i_tone.tag.slot == slot_r) && (i_tone.tag.idx < NSYM_W'(ntrain_r)) &&
       !i_tone.tag.drop && (32'(i_tone.chain) < NUM_CHAINS) && mask[i_tone.chain];
 
+  // BURST WEIGHTS
+  logic                              weight_ready;
+  logic                              weight_img_off;
+  logic signed [3:0][ ANGLE_W-1:0]   weight_a;
+  logic signed [3:0][ ANGLE_W-1:0]   weight_b;
+  logic        [3:0][  GAIN_W-1:0]   weight_gain;
+  logic        [       GQ_W-1:0]     weight_gq;
+
+  fgr_est_weight u_weight (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_load     (i_nco_load),
+      .i_load_slot(i_nco_load_slot),
+      .i_nco_inc  (i_nco_inc),
+      .i_start    (burst_start),
+      .i_frozen   (frozen_r),
+      .i_slot     (burst_start ? plan_slot_r : slot_r),
+      .i_ntrain   (burst_start ? plan_ntrain_r : ntrain_r),
+      .i_fft_log2 (i_cfg.fft_log2),
+      .i_cp       (i_cfg.cp),
+      .i_limit    (i_cfg.img_cfo_limit),
+      .o_ready    (weight_ready),
+      .o_img_off  (weight_img_off),
+      .o_a        (weight_a),
+      .o_b        (weight_b),
+      .o_gain     (weight_gain),
+      .o_gq       (weight_gq)
+  );
+
   fgr_est_hold u_hold (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -134,6 +166,7 @@ module fgr_est
       .i_plan_vld   (i_plan_vld),
       .i_burst_start(burst_start),
       .i_take       (in_take),
+      .i_ready      (weight_ready),
       .i_tone       (i_tone),
       .i_tm         (i_tm),
       .i_tph_vld    (i_tph_vld),
@@ -217,6 +250,11 @@ module fgr_est
   logic        [ PAIR_W-1:0] wr_index;
   word_t                     pair_lo;
   word_t                     pair_hi;
+  logic                      acc_wide_vld;
+  term_t                     acc_wide_p;
+  term_t                     acc_wide_q;
+  logic        [ GAIN_W-1:0] acc_wide_gain;
+  logic signed [3:0][WIDE_P_W-1:0] wide_prod;
 
   fgr_est_acc #(
       .NUM_CHAINS  (NUM_CHAINS),
@@ -237,6 +275,14 @@ module fgr_est
       .i_pair       (pair_second),
       .i_pair_index (pair_index),
       .i_end        (chain_end),
+      .i_a          (weight_a),
+      .i_b          (weight_b),
+      .i_gain       (weight_gain),
+      .o_wide_vld   (acc_wide_vld),
+      .o_wide_p     (acc_wide_p),
+      .o_wide_q     (acc_wide_q),
+      .o_wide_gain  (acc_wide_gain),
+      .i_wide_prod  (wide_prod),
       .i_out_issue  (bank_issue),
       .i_out_addr_lo(out_addr_lo),
       .i_out_addr_hi(out_addr_hi),
@@ -274,6 +320,29 @@ module fgr_est
 
   assign share = (state_r == ST_WAIT) || (state_r == ST_STREAM) || (state_r == ST_TAIL);
 
+  // WIDE PRODUCTS
+  logic                                read_wide_vld;
+  logic signed [3:0][WIDE_X_W-1:0]     read_wide_x;
+  logic signed [WIDE_Y_W-1:0]          read_wide_y;
+  logic                                wide_vld;
+  logic signed [3:0][WIDE_X_W-1:0]     wide_x;
+  logic signed [WIDE_Y_W-1:0]          wide_y;
+
+  always_comb begin
+    if (share) begin
+      wide_vld = read_wide_vld;
+      wide_x = read_wide_x;
+      wide_y = read_wide_y;
+    end else begin
+      wide_vld = acc_wide_vld;
+      wide_x[0] = acc_wide_p.re;
+      wide_x[1] = acc_wide_p.im;
+      wide_x[2] = acc_wide_q.re;
+      wide_x[3] = acc_wide_q.im;
+      wide_y = WIDE_Y_W'(acc_wide_gain);
+    end
+  end
+
   fgr_est_moment #(
       .NUM_CHAINS(NUM_CHAINS),
       .PAIR_W    (PAIR_W)
@@ -295,6 +364,10 @@ module fgr_est
       .i_rho        (share_rho),
       .i_a11        (share_a11),
       .i_a22        (share_a22),
+      .i_wide_vld   (wide_vld),
+      .i_wide_x     (wide_x),
+      .i_wide_y     (wide_y),
+      .o_wide_prod  (wide_prod),
       .o_a12        (image_a12),
       .o_a21        (image_a21),
       .o_end_vld    (m_end),
@@ -517,6 +590,7 @@ module fgr_est
       .i_img_off   (img_off_r),
       .i_ntrain    (ntrain_r),
       .i_shift     (shift_r),
+      .i_gq        (weight_gq),
       .i_slot      (slot_r),
       .i_ctl       (read_ctl),
       .o_bank_issue(bank_issue),
@@ -524,6 +598,10 @@ module fgr_est
       .o_addr_hi   (out_addr_hi),
       .i_rd_lo     (rd_lo),
       .i_rd_hi     (rd_hi),
+      .o_wide_vld  (read_wide_vld),
+      .o_wide_x    (read_wide_x),
+      .o_wide_y    (read_wide_y),
+      .i_wide_prod (wide_prod),
       .i_rho_vld   (rho_vld),
       .i_rho       (rho),
       .o_rho       (share_rho),
@@ -573,6 +651,7 @@ module fgr_est
       chain_r <= '0;
       miss_pend_r <= 1'b0;
       missed_r <= '0;
+      frozen_r <= 1'b0;
       o_noise_vld <= 1'b0;
       o_noise <= '0;
       o_texp <= '0;
@@ -588,6 +667,12 @@ module fgr_est
         plan_slot_r <= i_plan.slot;
         plan_ntrain_r <= (i_plan.n_train == '0) ? 3'd1 :
                          (i_plan.n_train > 3'd4) ? 3'd4 : i_plan.n_train;
+      end
+
+      if (burst_start) begin
+        frozen_r <= 1'b0;
+      end else if (in_take) begin
+        frozen_r <= 1'b1;
       end
 
       // exponents and noise
@@ -635,9 +720,7 @@ module fgr_est
             state_r <= ST_IDLE;
           end else if (trained) begin
             state_r <= ST_FINISH;
-            img_off_r <= (ntrain_r == 3'd1) ||
-                ((i_nco_inc[NCO_W-1] ? NCO_W'(-i_nco_inc) : NCO_W'(i_nco_inc)) >
-                 NCO_W'(i_cfg.img_cfo_limit));
+            img_off_r <= weight_img_off;
             shift_r <= shift_now;
           end
         end

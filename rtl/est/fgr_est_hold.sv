@@ -8,6 +8,7 @@ module fgr_est_hold
     input  logic                      i_plan_vld,
     input  logic                      i_burst_start,
     input  logic                      i_take,
+    input  logic                      i_ready,
     input  fgr_tone_t                 i_tone,
     input  fgr_tmap_t                 i_tm,
     input  logic                      i_tph_vld,
@@ -58,7 +59,7 @@ module fgr_est_hold
   logic                    late_r;
   logic      [        1:0] out_idx;
 
-  assign direct = (hold_count == '0) && tph_known[i_tone.tag.idx[1:0]];
+  assign direct = (hold_count == '0) && tph_known[i_tone.tag.idx[1:0]] && i_ready;
   assign hold_push = i_take && !direct;
   assign o_idle = (hold_count == '0);
 
@@ -67,7 +68,8 @@ module fgr_est_hold
   assign head_known = tph_known[head_idx];
   assign hold_release = i_active && !hold_empty && !head_known &&
       ((hold_full && hold_push) || (hold_wait_r == HOLD_WAIT_MAX));
-  assign hold_pop = !hold_empty && (!i_active || head_known || hold_release);
+  // A missing phase may be released, missing weights are always waited for.
+  assign hold_pop = !hold_empty && (!i_active || ((head_known || hold_release) && i_ready));
 
   assign o_tone_vld = i_active && (hold_pop || (i_take && direct));
   assign o_tone = hold_pop ? hold_head : i_tone;
@@ -142,6 +144,10 @@ module fgr_est_hold
   a_hold_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_take && !hold_push) |-> o_idle)
   else $error("fgr_est_hold: training tone passed the phase hold queue");
+
+  a_hold_weights :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_active && !i_ready |-> !hold_full)
+  else $error("fgr_est_hold: queue filled while the burst weights were computed");
 
   a_hold_head_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_full |-> !hold_empty)

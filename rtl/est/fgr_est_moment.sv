@@ -23,6 +23,10 @@ module fgr_est_moment
     input  fgr_cplx_t                                  i_rho,
     input  fgr_cplx_t                                  i_a11,
     input  fgr_cplx_t                                  i_a22,
+    input  logic                                       i_wide_vld,
+    input  logic signed [           3:0][WIDE_X_W-1:0] i_wide_x,
+    input  logic signed [  WIDE_Y_W-1:0]               i_wide_y,
+    output logic signed [           3:0][WIDE_P_W-1:0] o_wide_prod,
     output fgr_cplx_t                                  o_a12,
     output fgr_cplx_t                                  o_a21,
     output logic                                       o_end_vld,
@@ -40,13 +44,11 @@ module fgr_est_moment
 
   typedef logic signed [31:0] product_t;
 
-  localparam int PRODUCTS = 12;
+  localparam int PRODUCTS = 8;
+  localparam int WIDE = 4;
 
-  // LS WEIGHTS
-  logic       ls_doubled;
+  // LS SHIFT
   logic [4:0] ls_shift;
-
-  assign ls_doubled = (i_ntrain == 3'd3);
 
   always_comb begin
     case (i_ntrain)
@@ -63,14 +65,8 @@ module fgr_est_moment
   logic                      ma_epoch;
   logic        [CHAIN_W-1:0] ma_chain;
   logic        [ PAIR_W-1:0] ma_index;
-  sum_t                      ma_sp_lo;
-  sum_t                      ma_sq_lo;
-  sum_t                      ma_sp_hi;
-  sum_t                      ma_sq_hi;
-  fgr_uv_e                   ma_code_lo;
-  fgr_uv_e                   ma_code_hi;
-  logic                      ma_null_lo;
-  logic                      ma_null_hi;
+  word_t                     ma_lo;
+  word_t                     ma_hi;
   logic        [        4:0] ma_shift;
   logic                      mb_vld;
   logic                      mb_end;
@@ -102,14 +98,8 @@ module fgr_est_moment
       ma_epoch <= 1'b0;
       ma_chain <= '0;
       ma_index <= '0;
-      ma_sp_lo <= '0;
-      ma_sq_lo <= '0;
-      ma_sp_hi <= '0;
-      ma_sq_hi <= '0;
-      ma_code_lo <= UV_P1;
-      ma_code_hi <= UV_P1;
-      ma_null_lo <= 1'b0;
-      ma_null_hi <= 1'b0;
+      ma_lo <= '0;
+      ma_hi <= '0;
       ma_shift <= '0;
       mb_vld <= 1'b0;
       mb_end <= 1'b0;
@@ -134,20 +124,14 @@ module fgr_est_moment
       mc_a21 <= '0;
       mc_a22 <= '0;
     end else begin
-      // LS sums
+      // pair words, registered ahead of any arithmetic
       ma_vld <= i_pair_vld;
       ma_end <= i_pair_end;
       ma_epoch <= i_pair_epoch;
       ma_chain <= i_pair_chain;
       ma_index <= i_pair_index;
-      ma_sp_lo <= sum_p(i_pair_lo.even, i_pair_lo.odd, ls_doubled);
-      ma_sq_lo <= sum_q(i_pair_lo.even, i_pair_lo.odd, ls_doubled);
-      ma_sp_hi <= sum_p(i_pair_hi.even, i_pair_hi.odd, ls_doubled);
-      ma_sq_hi <= sum_q(i_pair_hi.even, i_pair_hi.odd, ls_doubled);
-      ma_code_lo <= i_pair_lo.code;
-      ma_code_hi <= i_pair_hi.code;
-      ma_null_lo <= i_pair_lo.null_tone;
-      ma_null_hi <= i_pair_hi.null_tone;
+      ma_lo <= i_pair_lo;
+      ma_hi <= i_pair_hi;
       ma_shift <= ls_shift + 5'(i_shift[i_pair_chain]);
 
       // rounding
@@ -156,14 +140,14 @@ module fgr_est_moment
       mb_epoch <= ma_epoch;
       mb_chain <= ma_chain;
       mb_index <= ma_index;
-      mb_pk <= round_unit_c(ma_sp_lo, ma_shift);
-      mb_qk <= round_unit_c(ma_sq_lo, ma_shift);
-      mb_ph <= round_unit_c(ma_sp_hi, ma_shift);
-      mb_qh <= round_unit_c(ma_sq_hi, ma_shift);
-      mb_code_lo <= ma_code_lo;
-      mb_code_hi <= ma_code_hi;
-      mb_null_lo <= ma_null_lo;
-      mb_null_hi <= ma_null_hi;
+      mb_pk <= round_acc_c(ma_lo.ap, 6'(ma_shift));
+      mb_qk <= round_acc_c(ma_lo.aq, 6'(ma_shift));
+      mb_ph <= round_acc_c(ma_hi.ap, 6'(ma_shift));
+      mb_qh <= round_acc_c(ma_hi.aq, 6'(ma_shift));
+      mb_code_lo <= ma_lo.code;
+      mb_code_hi <= ma_hi.code;
+      mb_null_lo <= ma_lo.null_tone;
+      mb_null_hi <= ma_hi.null_tone;
 
       // beat terms, with the row of a null tone removed
       mc_vld <= mb_vld;
@@ -179,9 +163,10 @@ module fgr_est_moment
   end
 
   // SHARED PRODUCTS
-  // The moments use them in the last training symbol and the stream's image terms after
-  // it, never both, so one set serves both. In the stream rho takes the place of a12
-  // and a21, which lines the products up for rho a22 and conj(rho) a11.
+  // The moments use them in the last training symbol, the symbol gains before it and the
+  // stream after it, so one set serves all three. In the stream rho takes the place of
+  // a12 and a21, which lines the products up for rho a22 and conj(rho) a11, and the four
+  // wide products scale the channel terms of a later beat by the common gain.
   fgr_cplx_t                         op_a11;
   fgr_cplx_t                         op_a12;
   fgr_cplx_t                         op_a21;
@@ -189,6 +174,9 @@ module fgr_est_moment
   logic signed [PRODUCTS-1:0][15:0]  op_x;
   logic signed [PRODUCTS-1:0][15:0]  op_y;
   product_t    [PRODUCTS-1:0]        prod_r;
+  logic signed [    WIDE-1:0][WIDE_X_W-1:0] wide_x;
+  logic signed [    WIDE-1:0][WIDE_Y_W-1:0] wide_y;
+  logic signed [    WIDE-1:0][WIDE_P_W-1:0] wide_r;
   logic                              p_vld;
   logic                              p_end;
   logic                              p_epoch;
@@ -218,19 +206,27 @@ module fgr_est_moment
     op_y[6]  = op_a11.im;
     op_x[7]  = op_a21.im;
     op_y[7]  = op_a11.re;
-    op_x[8]  = op_a22.re;
-    op_y[8]  = op_a22.re;
-    op_x[9]  = op_a22.im;
-    op_y[9]  = op_a22.im;
-    op_x[10] = op_a11.re;
-    op_y[10] = op_a11.re;
-    op_x[11] = op_a11.im;
-    op_y[11] = op_a11.im;
+    if (i_wide_vld) begin
+      for (int i = 0; i < WIDE; i++) begin
+        wide_x[i] = i_wide_x[i];
+        wide_y[i] = i_wide_y;
+      end
+    end else begin
+      wide_x[0] = WIDE_X_W'(mc_a22.re);
+      wide_y[0] = WIDE_Y_W'(mc_a22.re);
+      wide_x[1] = WIDE_X_W'(mc_a22.im);
+      wide_y[1] = WIDE_Y_W'(mc_a22.im);
+      wide_x[2] = WIDE_X_W'(mc_a11.re);
+      wide_y[2] = WIDE_Y_W'(mc_a11.re);
+      wide_x[3] = WIDE_X_W'(mc_a11.im);
+      wide_y[3] = WIDE_Y_W'(mc_a11.im);
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prod_r <= '0;
+      wide_r <= '0;
       p_vld <= 1'b0;
       p_end <= 1'b0;
       p_epoch <= 1'b0;
@@ -240,6 +236,9 @@ module fgr_est_moment
     end else begin
       for (int i = 0; i < PRODUCTS; i++) begin
         prod_r[i] <= $signed(op_x[i]) * $signed(op_y[i]);
+      end
+      for (int i = 0; i < WIDE; i++) begin
+        wide_r[i] <= $signed(wide_x[i]) * $signed(wide_y[i]);
       end
       p_vld <= mc_vld && !i_share;
       p_end <= mc_end && !i_share;
@@ -297,8 +296,8 @@ module fgr_est_moment
           MOMENT_W'(prod_r[3]);
       m_num_im <= MOMENT_W'(prod_r[4]) - MOMENT_W'(prod_r[5]) + MOMENT_W'(prod_r[6]) -
           MOMENT_W'(prod_r[7]);
-      m_den <= MOMENT_W'($unsigned(prod_r[8])) + MOMENT_W'($unsigned(prod_r[9])) +
-          MOMENT_W'($unsigned(prod_r[10])) + MOMENT_W'($unsigned(prod_r[11]));
+      m_den <= MOMENT_W'($unsigned(wide_r[0])) + MOMENT_W'($unsigned(wide_r[1])) +
+          MOMENT_W'($unsigned(wide_r[2])) + MOMENT_W'($unsigned(wide_r[3]));
     end
   end
 
@@ -326,6 +325,7 @@ module fgr_est_moment
   end
 
   assign o_end_vld = m_end && (m_epoch == i_epoch);
+  assign o_wide_prod = wide_r;
   assign o_end_chain = m_chain;
 
   logic unused_ok;
@@ -336,6 +336,10 @@ module fgr_est_moment
   a_share_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_share |-> !mc_vld)
   else $error("fgr_est_moment: stream products while a pair moment is formed");
+
+  a_wide_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wide_vld |-> !mc_vld)
+  else $error("fgr_est_moment: symbol gain or common gain while a pair moment is formed");
 `endif
 
 endmodule

@@ -13,6 +13,7 @@ module fgr_est_out
     input  logic                                 i_img_off,
     input  logic      [  NTRAIN_W-1:0]           i_ntrain,
     input  logic      [NUM_CHAINS-1:0][     3:0] i_shift,
+    input  logic      [      GQ_W-1:0]           i_gq,
     input  logic      [    SLOT_W-1:0]           i_slot,
     input  read_ctl_t                            i_ctl,
     output logic                                 o_bank_issue,
@@ -20,6 +21,10 @@ module fgr_est_out
     output logic      [   BANK_AW-1:0]           o_addr_hi,
     input  word_t                                i_rd_lo,
     input  word_t                                i_rd_hi,
+    output logic                                 o_wide_vld,
+    output logic signed [3:0][WIDE_X_W-1:0]      o_wide_x,
+    output logic signed [WIDE_Y_W-1:0]           o_wide_y,
+    input  logic signed [3:0][WIDE_P_W-1:0]      i_wide_prod,
     input  logic                                 i_rho_vld,
     input  fgr_cplx_t                            i_rho,
     output fgr_cplx_t                            o_rho,
@@ -33,7 +38,7 @@ module fgr_est_out
 );
 
   localparam int HALF = 2 ** (FFT_LOG2_MAX - 1);
-  localparam int READ_LAT = 4;  // bank issue to the read-out weights
+  localparam int READ_LAT = 5;  // bank issue to the read-out weights
   localparam int DELAY = RHO_LAT - READ_LAT;  // rho request to bank issue
 
   // BANK ISSUE
@@ -70,7 +75,6 @@ module fgr_est_out
   // READ-OUT WEIGHTS
   read_ctl_t r4_ctl;
   fgr_cplx_t r4_pk;
-  fgr_cplx_t r4_qk_unused;
   fgr_cplx_t r4_ph;
   fgr_cplx_t r4_qh;
   fgr_uv_e   r4_code_lo;
@@ -84,12 +88,16 @@ module fgr_est_out
       .i_img_off(i_img_off),
       .i_ntrain (i_ntrain),
       .i_shift  (i_shift),
+      .i_gq     (i_gq),
       .i_ctl    (bank_ctl),
       .i_rd_lo  (i_rd_lo),
       .i_rd_hi  (i_rd_hi),
+      .o_wide_vld (o_wide_vld),
+      .o_wide_x   (o_wide_x),
+      .o_wide_y   (o_wide_y),
+      .i_wide_prod(i_wide_prod),
       .o_ctl    (r4_ctl),
       .o_pk     (r4_pk),
-      .o_qk     (r4_qk_unused),
       .o_ph     (r4_ph),
       .o_qh     (r4_qh),
       .o_code_lo(r4_code_lo),
@@ -173,7 +181,7 @@ module fgr_est_out
   assign o_busy = (|delay_vld) || (|read_vld_r) || r5_ctl.vld || o_est_vld;
 
   logic unused_ok;
-  assign unused_ok = ^{r4_qk_unused, i_rho_vld, r5_ctl};
+  assign unused_ok = ^{i_rho_vld, r5_ctl};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -317,6 +317,8 @@ module fgr_top
     .i_tph_vld    (tph_vld),
     .i_tph_idx    (tph_idx),
     .i_tph        (tph),
+    .i_nco_load   (nco_load),
+    .i_nco_load_slot(nco_load_slot),
     .i_nco_inc    (nco_inc),
     .o_tm_addr    (est_tm_addr),
     .i_tm         (est_tm),

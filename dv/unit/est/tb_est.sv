@@ -7,7 +7,10 @@ module tb_est
     parameter int FFT_LOG2_MAX = 9
 );
 
-  localparam int N = 64;
+  localparam int NMAX = 2 ** FFT_LOG2_MAX;
+
+  int N = 64;
+  int n_log2 = 6;
 
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
@@ -23,6 +26,8 @@ module tb_est
   logic        [  NTRAIN_W-1:0]            tph_idx;
   logic signed [   ANGLE_W-1:0]            tph;
   logic signed [     NCO_W-1:0]            nco_inc;
+  logic                                    nco_load;
+  logic        [     SLOT_W-1:0]            nco_load_slot;
   logic        [    TONE_W-1:0]            tm_addr;
   fgr_tmap_t                               tm;
   logic        [   ENTRY_W-1:0]            sc_addr;
@@ -58,6 +63,8 @@ module tb_est
       .i_tph_vld  (tph_vld),
       .i_tph_idx  (tph_idx),
       .i_tph      (tph),
+      .i_nco_load (nco_load),
+      .i_nco_load_slot(nco_load_slot),
       .i_nco_inc  (nco_inc),
       .o_tm_addr  (tm_addr),
       .i_tm       (tm),
@@ -82,8 +89,8 @@ module tb_est
   assign eq_ready = eq_follow ? !noise_vld : eq_ready_drv;
 
   // TABLES
-  fgr_tmap_t  tmap      [N];
-  fgr_sched_t sched     [N];
+  fgr_tmap_t  tmap      [NMAX];
+  fgr_sched_t sched     [NMAX];
   int         n_entries;
 
   assign tm = tmap[tm_addr];
@@ -95,13 +102,13 @@ module tb_est
 
   function automatic fgr_tone_e kind_of(int t, bit full);
     if (min_map) begin
-      if (t == 0 || t == 32 || t == 10 || t == 40) return TONE_NULL;
-      if (t == 7 || t == 21 || t == 43 || t == 57) return TONE_PILOT;
+      if (t == 0 || t == N / 2 || t == 10 || t == N - 24) return TONE_NULL;
+      if (t == 7 || t == 21 || t == N - 21 || t == N - 7) return TONE_PILOT;
       return TONE_DATA;
     end
-    if (full && t >= 27 && t <= 31) return TONE_NULL;
-    if (!full && (t == 0 || t == 32 || (t >= 27 && t <= 38))) return TONE_NULL;
-    if (t == 7 || t == 21 || t == 43 || t == 50) return TONE_PILOT;
+    if (full && t >= N / 2 - 5 && t <= N / 2 - 1) return TONE_NULL;
+    if (!full && (t == 0 || t == N / 2 || (t >= N / 2 - 5 && t <= N / 2 + 6))) return TONE_NULL;
+    if (t == 7 || t == 21 || t == N - 21 || t == N - 14) return TONE_PILOT;
     return TONE_DATA;
   endfunction
 
@@ -142,16 +149,16 @@ module tb_est
   end
 
   // STIMULUS AND MODEL
-  fgr_cplx_t y          [         4]                                            [MAX_CHAINS] [N];
+  fgr_cplx_t y          [         4]                                            [MAX_CHAINS] [NMAX];
   int        sym_exp    [         4]                                            [MAX_CHAINS];
   int        phase      [         4];
   int        mphase     [         4];  // phase the design is expected to remove
-  cx_t       amod       [         N]                                            [MAX_CHAINS] [4];
+  cx_t       amod       [      NMAX]                                            [MAX_CHAINS] [4];
   real       noise_model[MAX_CHAINS];
   cx_t       ratio_model[MAX_CHAINS];
-  cx_t       pnum       [MAX_CHAINS]                                              [N / 2];
-  real       pden       [MAX_CHAINS]                                              [N / 2];
-  cx_t       rho_model  [N]                                                       [MAX_CHAINS];
+  cx_t       pnum       [MAX_CHAINS]                                              [NMAX / 2];
+  real       pden       [MAX_CHAINS]                                              [NMAX / 2];
+  cx_t       rho_model  [NMAX]                                                     [MAX_CHAINS];
   int        errors;
   int        checked;
   real       worst;
@@ -159,8 +166,55 @@ module tb_est
   int  fade_k = -1;  // pair whose channel is 30 dB down on every chain
   cx_t rho_true;
 
+  // IMAGE ROTATION
+  // Image phase of each training symbol against data symbol 0, and the LS weights of a low
+  // tone in double precision from the same angles.
+  int  rot_a   [4];
+  bit  rot_wo;
+  real rot_cond;
+  real rot_gain;  // largest n_train |wp_t|, at least 1
+  cx_t w_p     [4];
+  cx_t w_q     [4];
+
+  function automatic void weights(int n_train, int inc);
+    longint step, psi;
+    cx_t u[4], sum;
+    real d;
+    step = (2 * longint'(inc) * longint'(N + int'(cfg.cp))) & 64'hFF_FFFF;
+    sum  = cx(0, 0);
+    for (int t = 0; t < n_train; t++) begin
+      real sg;
+      psi = (step * longint'(n_train - t)) & 64'hFF_FFFF;
+      rot_a[t] = int'(psi >> 8);
+      sg = (t % 2 == 0) ? 1.0 : -1.0;
+      u[t] = cx(sg * $cos(rot_a[t] * 2.0 * PI / 65536.0), sg * $sin(rot_a[t] * 2.0 * PI / 65536.0));
+      sum = cadd(sum, u[t]);
+    end
+    d = n_train * n_train - (sum.re ** 2 + sum.im ** 2);
+    rot_cond = d / (n_train * n_train);
+    rot_wo = (n_train == 1) || (rot_cond < real'(cfg.img_cfo_limit) / 65536.0);
+    for (int t = 0; t < 4; t++) begin
+      w_p[t] = cx(0, 0);
+      w_q[t] = cx(0, 0);
+    end
+    rot_gain = 1.0;
+    for (int t = 0; t < n_train; t++) begin
+      real sg;
+      sg = (t % 2 == 0) ? 1.0 : -1.0;
+      if (rot_wo) begin
+        w_p[t] = cx(1.0 / n_train, 0);
+        w_q[t] = cx(sg / n_train, 0);
+      end else begin
+        w_p[t] = cscale(cadd(cx(n_train, 0), cscale(cmul(sum, cconj(u[t])), -1.0)), 1.0 / d);
+        w_q[t] = cscale(cadd(cscale(cconj(u[t]), n_train), cscale(cconj(sum), -1.0)), 1.0 / d);
+      end
+      if (n_train * $sqrt(w_p[t].re ** 2 + w_p[t].im ** 2) > rot_gain)
+        rot_gain = n_train * $sqrt(w_p[t].re ** 2 + w_p[t].im ** 2);
+    end
+  endfunction
+
   task automatic make_training(int n_train);
-    cx_t a[N][MAX_CHAINS][4];
+    cx_t a[NMAX][MAX_CHAINS][4];
     for (int t = 0; t < n_train; t++) phase[t] = $urandom_range(0, 65535) - 32768;
     for (int t = 0; t < n_train; t++) mphase[t] = phase[t];
     for (int c = 0; c < NUM_CHAINS; c++) begin
@@ -184,6 +238,8 @@ module tb_est
         a[k][c][3] = cmul(cconj(alpha), cconj(hh));
       end
       for (int t = 0; t < n_train; t++) begin
+        cx_t img;
+        img = cx($cos(rot_a[t] * 2.0 * PI / 65536.0), $sin(rot_a[t] * 2.0 * PI / 65536.0));
         for (int m = 0; m < N; m++) begin
           int k, mir;
           cx_t x_m, x_mir, yv, rot;
@@ -195,10 +251,11 @@ module tb_est
           if (mir > N / 2 && t % 2 == 1) x_mir = cscale(x_mir, -1);
           if (m <= N / 2) begin
             k  = m;
-            yv = cadd(cmul(a[k][c][0], x_m), cmul(a[k][c][1], cconj(x_mir)));
+            yv = cadd(cmul(a[k][c][0], x_m), cmul(cmul(a[k][c][1], img), cconj(x_mir)));
           end else begin
             k  = N - m;
-            yv = cconj(cadd(cmul(a[k][c][2], x_mir), cmul(a[k][c][3], cconj(x_m))));
+            yv = cconj(cadd(cmul(cmul(a[k][c][2], cconj(img)), x_mir),
+                            cmul(a[k][c][3], cconj(x_m))));
           end
           sd = 20.0;
           yv = cadd(yv, cx(sd * gauss(), sd * gauss()));
@@ -219,7 +276,7 @@ module tb_est
       int emax;
       real npow;
       int ncount;
-      cx_t z[4][N];
+      cx_t z[4][NMAX];
       emax = 0;
       for (int t = 0; t < n_train; t++) if (sym_exp[t][c] > emax) emax = sym_exp[t][c];
       npow   = 0;
@@ -243,39 +300,29 @@ module tb_est
         fgr_sched_t s;
         cx_t p_k, q_k, p_h, q_h;
         int k, h;
-        real wp[4], wq[4];
+        cx_t wp[4], wq[4];
         bit wo;
         s  = sched[e];
         k  = (s.kind == ENT_NYQ) ? N / 2 : s.k;
         h  = (s.kind == ENT_PAIR) ? N - k : k;
         wo = wanted_only || s.kind != ENT_PAIR;
         for (int t = 0; t < 4; t++) begin
-          wp[t] = 0;
-          wq[t] = 0;
-        end
-        for (int t = 0; t < n_train; t++) begin
           real sg;
           sg = (t % 2 == 0) ? 1.0 : -1.0;
-          if (wo) begin
-            wp[t] = 1.0 / n_train;
-            wq[t] = sg / n_train;
-          end else if (n_train == 3) begin
-            wp[t] = (t == 1) ? 0.5 : 0.25;
-            wq[t] = sg * wp[t];
-          end else begin
-            wp[t] = 1.0 / n_train;
-            wq[t] = sg / n_train;
-          end
+          wp[t] = wo ? cx(1.0 / n_train, 0) : w_p[t];
+          wq[t] = wo ? cx(sg / n_train, 0) : w_q[t];
         end
         p_k = cx(0, 0);
         q_k = cx(0, 0);
         p_h = cx(0, 0);
         q_h = cx(0, 0);
         for (int t = 0; t < n_train; t++) begin
-          p_k = cadd(p_k, cscale(z[t][k], wp[t]));
-          q_k = cadd(q_k, cscale(z[t][k], wq[t]));
-          p_h = cadd(p_h, cscale(z[t][h], wp[t]));
-          q_h = cadd(q_h, cscale(z[t][h], wq[t]));
+          real sg;
+          sg  = (t % 2 == 0) ? 1.0 : -1.0;
+          p_k = cadd(p_k, cmul(z[t][k], wp[t]));
+          q_k = cadd(q_k, cmul(z[t][k], wq[t]));
+          p_h = cadd(p_h, cscale(cmul(z[t][h], wq[t]), sg));
+          q_h = cadd(q_h, cscale(cmul(z[t][h], wp[t]), sg));
         end
         for (int i = 0; i < 4; i++) amod[e][c][i] = cx(0, 0);
         if (s.kind != ENT_PAIR) begin
@@ -286,27 +333,22 @@ module tb_est
             amod[e][c][3] = cconj(cmul(q_h, cconj(uv(tmap[h].ltf))));
         end
       end
-      // moments of every pair from the LS rows, a null tone's row removed
+      // moments of every pair from the accumulated weights, a null tone's row removed
       for (int k = 1; k < N / 2; k++) begin
         int h;
         cx_t b11, b12, b21, b22, pk, qk, ph, qh;
-        real wl[4], wi[4];
         h = N - k;
-        for (int t = 0; t < 4; t++) begin
-          real sg;
-          sg = (t % 2 == 0) ? 1.0 : -1.0;
-          wl[t] = (n_train == 3) ? ((t == 1) ? 0.5 : 0.25) : 1.0 / n_train;
-          wi[t] = sg * wl[t];
-        end
         pk = cx(0, 0);
         qk = cx(0, 0);
         ph = cx(0, 0);
         qh = cx(0, 0);
         for (int t = 0; t < n_train; t++) begin
-          pk = cadd(pk, cscale(z[t][k], wl[t]));
-          qk = cadd(qk, cscale(z[t][k], wi[t]));
-          ph = cadd(ph, cscale(z[t][h], wl[t]));
-          qh = cadd(qh, cscale(z[t][h], wi[t]));
+          real sg;
+          sg = (t % 2 == 0) ? 1.0 : -1.0;
+          pk = cadd(pk, cmul(z[t][k], w_p[t]));
+          qk = cadd(qk, cmul(z[t][k], w_q[t]));
+          ph = cadd(ph, cscale(cmul(z[t][h], w_q[t]), sg));
+          qh = cadd(qh, cscale(cmul(z[t][h], w_p[t]), sg));
         end
         b11 = cmul(pk, cconj(uv(tmap[k].ltf)));
         b12 = cmul(qk, uv(tmap[h].ltf));
@@ -384,6 +426,8 @@ module tb_est
         );
     end
   endfunction
+
+  int weights_worst = 0;
 
   localparam int LATE_NEVER = 100000;
   localparam int NO_INC_LATE = 32'h7fff_ffff;
@@ -470,7 +514,7 @@ module tb_est
         int tn;
         fgr_cplx_t v;
         tn = 0;
-        for (int b = 0; b < 6; b++) tn |= ((i >> b) & 1) << (5 - b);
+        for (int b = 0; b < n_log2; b++) tn |= ((i >> b) & 1) << (n_log2 - 1 - b);
         if (tmap[tn].kind == TONE_NULL) begin
           v = '{re: 16'($rtoi(40.0 * gauss())), im: 16'($rtoi(40.0 * gauss()))};
           if (!drop) add_power(slot, c, v, ex[c] - bs_e0[slot][c]);
@@ -549,9 +593,9 @@ module tb_est
   task automatic run_burst(int n_train, int inc, bit [NUM_CHAINS-1:0] m, string name,
                            bit shuffle = 0, int late = -1, int inc_late = NO_INC_LATE,
                            int slot = 1, int inter_slot = -1, int inter_last = -1);
-    int beats, expect_beats, base, cyc, since, late_before;
+    int beats, expect_beats, base, cyc, since, late_before, ready_wait;
     bit sent;
-    int order[N];
+    int order[NMAX];
     bit wo, got_noise;
     base = errors;
     noise_clk = -1;
@@ -559,8 +603,8 @@ module tb_est
     cfg.chain_mask = '0;
     cfg.chain_mask[NUM_CHAINS-1:0] = m;
     nco_inc = NCO_W'(inc);
-    if (inc_late != NO_INC_LATE) inc = inc_late;
-    wo = (n_train == 1) || (inc > int'(cfg.img_cfo_limit)) || (-inc > int'(cfg.img_cfo_limit));
+    weights(n_train, inc);
+    wo = rot_wo;
     make_training(n_train);
     if (late == LATE_NEVER) begin
       for (int t = 1; t < n_train; t++) mphase[t] = 0;
@@ -568,12 +612,24 @@ module tb_est
     model(n_train, wo, m);
     late_before = int'(u_dut.u_hold.late_tones_r);
     @(posedge i_clk);
+    nco_load <= 1'b1;
+    nco_load_slot <= SLOT_W'(slot);
+    @(posedge i_clk);
+    nco_load <= 1'b0;
     plan_vld <= 1'b1;
     plan.slot <= SLOT_W'(slot);
     plan.n_train <= NTRAIN_W'(n_train);
     @(posedge i_clk);
     plan_vld <= 1'b0;
-    repeat (4) @(posedge i_clk);
+    // the plan and the coarse load come well ahead of the first training tone
+    ready_wait = 0;
+    @(posedge i_clk);
+    while (!u_dut.weight_ready && ready_wait < 200) begin
+      @(posedge i_clk);
+      ready_wait++;
+    end
+    if (ready_wait > weights_worst) weights_worst = ready_wait;
+    repeat (130 - ready_wait) @(posedge i_clk);
     for (int t = 0; t < n_train; t++) begin
       sent  = 1'b0;
       since = 0;
@@ -590,7 +646,7 @@ module tb_est
         // bit-reversed like the FFT, or a random order that the pair logic must also take
         for (int i = 0; i < N; i++) begin
           order[i] = 0;
-          for (int b = 0; b < 6; b++) order[i] |= ((i >> b) & 1) << (5 - b);
+          for (int b = 0; b < n_log2; b++) order[i] |= ((i >> b) & 1) << (n_log2 - 1 - b);
         end
         if (shuffle) begin
           for (int i = N - 1; i > 0; i--) begin
@@ -664,7 +720,8 @@ module tb_est
           ratio_im = int'(ratio[c].im);
           // a missed phase leaves a ratio far beyond the double model's 4 LSB reach
           if (late != LATE_NEVER &&
-              (ratio_re - ratio_model[c].re) ** 2 + (ratio_im - ratio_model[c].im) ** 2 > 16.0)
+              (ratio_re - ratio_model[c].re) ** 2 + (ratio_im - ratio_model[c].im) ** 2 >
+              (4.0 * rot_gain) ** 2)
           begin
             errors++;
             $display("MISMATCH ratio chain %0d got (%0d,%0d) want (%0.1f,%0.1f)", c, ratio_re,
@@ -754,7 +811,8 @@ module tb_est
       $display("MISMATCH %0d tones taken before their phase",
                int'(u_dut.u_hold.late_tones_r) - late_before);
     end
-    $display("burst %s: %0d errors, img_off %0d", name, errors - base, wo);
+    $display("burst %s: %0d errors, img_off %0d, D/n_train^2 %0.3f", name, errors - base, wo,
+             rot_cond);
   endtask
 
   initial begin
@@ -767,6 +825,7 @@ module tb_est
     worst = 0;
     cfg = '0;
     cfg.fft_log2 = 4'd6;
+    cfg.cp = 8'd16;
     cfg.img_cfo_limit = 16'h1000;
     cfg.smooth = 3'd2;
     plan_vld = 1'b0;
@@ -778,6 +837,8 @@ module tb_est
     tph = '0;
     flush = '0;
     nco_inc = '0;
+    nco_load = 1'b0;
+    nco_load_slot = '0;
     eq_ready_drv = 1'b0;
     eq_follow = 1'b0;
     build_tables(1'b0);
@@ -791,12 +852,35 @@ module tb_est
         run_burst(nt, 0, m, $sformatf("ntrain%0d_chains%0d", nt, nc), 1'b0, -1);
       end
       if (nt > 1) begin
+        // u_t is constant at these increments, so the image columns must be off
         run_burst(nt, 52429, m, $sformatf("ntrain%0d_62k5", nt), 1'b0, -1);
         run_burst(nt, -157286, m, $sformatf("ntrain%0d_m187k5", nt), 1'b0, -1);
         run_burst(nt, 0, m, $sformatf("ntrain%0d_inc_late", nt), 1'b0, -1, 52429);
         run_burst(nt, 0, m, $sformatf("ntrain%0d_shuffled", nt), 1'b1, -1);
       end
     end
+
+    // image rotation between training symbols at 0, +20, -50 and +200 kHz, at N = 64 and
+    // at the build's largest N
+    m = '1;
+    for (int size = 0; size < 2; size++) begin
+      n_log2 = (size == 0) ? 6 : FFT_LOG2_MAX;
+      N = 1 << n_log2;
+      cfg.fft_log2 = 4'(n_log2);
+      cfg.cp = 8'((size == 0) ? 16 : N / 8);
+      build_tables(1'b0);
+      for (int nt = 2; nt <= 4; nt++) begin
+        run_burst(nt, 0, m, $sformatf("rot_n%0d_ntrain%0d_0k", N, nt));
+        run_burst(nt, 16777, m, $sformatf("rot_n%0d_ntrain%0d_20k", N, nt));
+        run_burst(nt, -41943, m, $sformatf("rot_n%0d_ntrain%0d_m50k", N, nt));
+        run_burst(nt, 167772, m, $sformatf("rot_n%0d_ntrain%0d_200k", N, nt));
+      end
+    end
+    n_log2 = 6;
+    N = 64;
+    cfg.fft_log2 = 4'd6;
+    cfg.cp = 8'd16;
+    build_tables(1'b0);
 
     // phase of symbols t >= 1 after their first tone, held and overflow or time-out
     for (int nc = 1; nc <= NUM_CHAINS; nc += (NUM_CHAINS > 1 ? NUM_CHAINS - 1 : 1)) begin
@@ -874,10 +958,15 @@ module tb_est
              noise_clk - last_tone_clk, N, NUM_CHAINS, n_entries);
     $display("MEASURE est_last_tone_to_first_beat %0d clocks N=%0d chains=%0d entries=%0d",
              first_beat_clk - last_tone_clk, N, NUM_CHAINS, n_entries);
-    if (noise_clk - last_tone_clk != 46 || first_beat_clk - last_tone_clk != 82) begin
+    if (noise_clk - last_tone_clk != 48 || first_beat_clk - last_tone_clk != 84) begin
       errors++;
-      $display("MISMATCH latency after training, want 46 and 82 clocks");
+      $display("MISMATCH latency after training, want 48 and 84 clocks");
     end
+    if (weights_worst > 120) begin
+      errors++;
+      $display("MISMATCH burst weights ready after %0d clocks, want at most 120", weights_worst);
+    end
+    $display("MEASURE est_weights_ready %0d clocks after the plan at most", weights_worst);
     $display("MEASURE est_worst_abs_error %0.2f LSB over %0d terms", worst, checked);
     if (errors == 0 && checked > 0) $display("RESULT PASS");
     else $display("RESULT FAIL %0d mismatches", errors);
