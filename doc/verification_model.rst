@@ -30,8 +30,7 @@ method                                    use
 ``push_window(win, re, im, tph, inc)``    one window as the rings hold it, for every enabled
                                           chain, with the training residual phase (angle
                                           units) and the NCO increment at that window, which
-                                          sets the image switch after the last training
-                                          window and the image rotation of each data window
+                                          sets the image rotation of each data window
 ``drop_symbol()``                         the next data window is dropped by ctl
 ``llr_q``                                 expected beats in stream order, tag exponents filled
 ``finish_burst(evm, noise, ratio)``       DONE-record fields at the end of the burst
@@ -53,11 +52,12 @@ class               work                                      written from
                                                               Banks and commit
 ``fgr_be_fft``      radix-2² SDF stages, twiddle ROM, lead,   Datapath, FFT
                     output shift and exponent
-``fgr_be_est``      rotation by the residual phase, even and  Datapath, Estimation
-                    odd accumulators, LS read-out, pair
+``fgr_be_est``      burst weights and conditioning, two       Datapath, Estimation
+                    rotations per training tone, channel
+                    and image sums, read-out forms, pair
                     moments, smoothed image ratio, A terms,
-                    training and whole-burst noise, image
-                    switch, residual ratio
+                    training and whole-burst noise,
+                    residual ratio
 ``fgr_be_eq``       noise reciprocal, Gram matrix, inverse,   Datapath, Equalizer
                     combiner weights, shift, scales, data
                     combiner and exponent alignment, image
@@ -259,6 +259,31 @@ give it:
 The model keeps, per burst, the data symbols at which slips took effect and the
 count of corrections applied, refused and late, for the loop tests.
 
+Burst weights
+-------------
+
+``fgr_be_est`` computes the burst weights when the first training window of a
+burst reaches it, before that window is accumulated. ``configure(len, limit)``
+gives it N + cp and img_cfo_limit of the active bank, and ``start_burst`` calls
+it after ``start``. The increment inc_b comes from the front model, which keeps
+the increment of every coarse load per slot as est stores it, zero from reset, and
+sets ``est.burst_inc`` to the value of the burst's slot when it hands over training
+window 0. The image switch then follows from D and img_cfo_limit, and the
+increment and limit that ``finish`` still receives are not used.
+
+The Estimation section takes inc_b in the clock of the first accepted training
+tone, which the model cannot see. A coarse load between the hand-over of window 0
+and that tone would change the value only if it were for the burst's own slot,
+which needs a second burst on that slot, so the model ignores it.
+
+Every unit value, gain and angle is formed as the section gives it, with the CORDIC
+vectoring (magnitude and angle) written out in ``fgr_be_est`` next to the library's
+rotation. The algebra of the weights was checked apart from the model with a
+short NumPy script, not committed: for n_train of 2 to 4 and CFOs from -200 to
+200 kHz the section's split into g_t·Gc, b_t and a_t gives the LS weights
+(n_train - S·conj(u_t))/D and (n_train·conj(u_t) - conj(S))/D to within
+3·10^-15, and D vanishes at 62.5 and 187.5 kHz for N = 64 and cp = 16.
+
 Top-level comparison
 --------------------
 
@@ -294,8 +319,7 @@ The model follows the reading given here.
 - The butterfly of the FFT section outputs "their difference" of the stored
   sample and the input. The model takes stored minus input, as in the usual
   decimation-in-frequency stage.
-- The rotation of the image between training symbols in est's LS weights and the
-  MMSE bias removal are not built, so the model has neither.
+- The MMSE bias removal is not built, so the model does not have it.
 - The equalizer takes the NCO increment for the image rotation in the clock of a
   data symbol's go. The model takes the increment that its own NCO holds at the
   sample time at which it admits the window. The two differ when a pilot

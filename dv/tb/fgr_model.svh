@@ -81,6 +81,7 @@ class fgr_model;
   longint             load_at;
   int                 load_slot;
   longint             coarse;
+  longint             est_slot_inc[2];    // increment that est stores per slot at each coarse load
   longint             commit_target;
   longint             commit_resid;
   bit                 commit_pending;
@@ -270,6 +271,7 @@ class fgr_model;
       if (trace) $display("model %0d: nco load %0d slot %0d", n, coarse, load_slot);
       phase   = 0;
       inc     = coarse;
+      est_slot_inc[load_slot] = coarse;
       owner   = load_slot;
       loaded  = 1;
       load_at = -1;
@@ -828,6 +830,7 @@ class fgr_model;
         b.delivered++;
         b.exp.wend.push_back(win.wend);
       end
+      if (win.tag.train && win.tag.idx == 0) b.be.est.burst_inc = est_slot_inc[b.slot];
       b.be.push_window(win, re, im, win.tag.train ? b.tph[win.tag.idx[2:0]] : 0, int'(inc));
     end
     if (!b.finished && b.next_win >= b.desc.n_train + b.desc.n_sym &&

@@ -20,9 +20,20 @@ class fgr_be_est;
   fgr_pkg::fgr_tmap_t  tmap[512];
   bit                  chain_en[4];
 
+  // burst weights
+  int                  symbol_len;        // N + cp
+  longint              cond_limit;        // img_cfo_limit
+  longint              burst_inc;         // increment stored for the burst's slot at its coarse load
+  bit                  weights_ready;
+  int                  angle_a[4];        // image phase against data symbol 0, ANGLE units
+  int                  angle_b[4];
+  longint              gain[4];           // per-symbol gain, u2.14
+  longint              gain_q;            // common gain at read-out
+  longint              det_d;
+
   // accumulators per chain and tone
-  cplx_t               even_acc[4][512];
-  cplx_t               odd_acc[4][512];
+  cplx_t               acc_p[4][512];
+  cplx_t               acc_q[4][512];
   int                  exp0[4];
   int                  exp_max[4];
   longint              noise_sum[4];
@@ -40,8 +51,9 @@ class fgr_be_est;
   longint              ratio_re[4];
   longint              ratio_im[4];
 
-  // Diagnosis only: +diag_late_tph=K rotates the first K tones of the FFT's bit-reversed
-  // stream of every training symbol after symbol 0 by zero, as if the phase came late.
+  // Diagnosis only: +diag_late_tph=K takes the residual phase as zero for the first K tones
+  // of the FFT's bit-reversed stream of every training symbol after symbol 0, as if the
+  // phase came late.
   int                  late_tones;
 
   function new();
@@ -65,6 +77,11 @@ class fgr_be_est;
     smooth = smooth_in;
     tmap = tmap_in;
     coef.delete();
+    symbol_len = n;
+    cond_limit = 0;
+    burst_inc = 0;
+    weights_ready = 1'b0;
+    img_off = 1'b1;
     for (int c = 0; c < 4; c++) begin
       chain_en[c] = c < num_chains && chain_mask[c];
       noise_sum[c] = 0;
@@ -114,36 +131,170 @@ class fgr_be_est;
     return out;
   endfunction
 
+  // CN and the image-column threshold of the active bank
+  function void configure(int symbol_len_in, longint cond_limit_in);
+    symbol_len = symbol_len_in;
+    cond_limit = cond_limit_in;
+  endfunction
+
+  // BURST WEIGHTS
+  // CORDIC vectoring with DATA_W 18, ANGLE_W 16, ITER 14: magnitude and angle
+  static function void vector(longint x_in, longint y_in, output longint magnitude,
+                              output int angle);
+    localparam int ZW = 20;
+    localparam longint QUARTER = longint'(1) <<< (ZW - 2);
+    localparam longint KINV = 79594;
+    longint atan_table[14] = '{131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326,
+                               163, 81, 41, 20};
+    longint x = fgr_be_util::sign_extend(x_in, 18) <<< 4;
+    longint y = fgr_be_util::sign_extend(y_in, 18) <<< 4;
+    longint z = 0;
+    longint tmp;
+    if (x < 0 && y >= 0) begin
+      tmp = x;
+      x = y;
+      y = -tmp;
+      z = QUARTER;
+    end else if (x < 0) begin
+      tmp = x;
+      x = -y;
+      y = tmp;
+      z = -QUARTER;
+    end
+    for (int i = 0; i < 14; i++) begin
+      longint xs = x >>> i;
+      longint ys = y >>> i;
+      if (y < 0) begin
+        x = x - ys;
+        y = y + xs;
+        z = fgr_be_util::sign_extend(z - atan_table[i], ZW);
+      end else begin
+        x = x + ys;
+        y = y - xs;
+        z = fgr_be_util::sign_extend(z + atan_table[i], ZW);
+      end
+    end
+    magnitude = fgr_be_util::sat((x * KINV + (longint'(1) <<< 20)) >>> 21, 18);
+    angle = int'(((z + 8) >>> 4) & longint'(16'hFFFF));
+  endfunction
+
+  // LS shift of the read-out table
+  function int ls_shift();
+    return n_train == 1 ? 0 : (n_train == 2 ? 1 : 2);
+  endfunction
+
+  function void burst_weights();
+    longint step;
+    longint v_re[4];
+    longint v_im[4];
+    longint mag[4];
+    weights_ready = 1'b1;
+
+    // angles
+    step = (2 * burst_inc * longint'(symbol_len)) & longint'(24'hFFFFFF);
+    for (int t = 0; t < n_train; t++)
+      angle_a[t] = int'((((step * longint'(n_train - t)) & longint'(24'hFFFFFF)) >> 8) & 16'hFFFF);
+
+    // unit values and D
+    det_d = 0;
+    for (int t = 0; t < n_train; t++) begin
+      v_re[t] = 0;
+      v_im[t] = 0;
+      for (int tau = 0; tau < n_train; tau++) begin
+        longint e_re = 16384;
+        longint e_im = 0;
+        longint sigma = (t % 2) == (tau % 2) ? 1 : -1;
+        int turn = (angle_a[tau] - angle_a[t]) & 16'hFFFF;
+        if (tau == t) continue;
+        if (turn != 0) fgr_be_lib::rotate(16384, 0, turn, e_re, e_im);
+        v_re[t] += 16384 - sigma * e_re;
+        v_im[t] += -sigma * e_im;
+      end
+      det_d += v_re[t];
+    end
+
+    // conditioning
+    img_off = n_train == 1 || det_d <= 0 ||
+              4 * det_d < cond_limit * longint'(n_train) * longint'(n_train);
+
+    // gains
+    gain_q = 16384;
+    for (int t = 0; t < n_train; t++) begin
+      angle_b[t] = 0;
+      gain[t] = 16384;
+    end
+    if (img_off) begin
+      for (int t = 0; t < n_train; t++) angle_a[t] = 0;
+      return;
+    end
+    for (int t = 0; t < n_train; t++) begin
+      if (v_im[t] == 0 && v_re[t] > 0) begin
+        mag[t] = v_re[t];
+        angle_b[t] = 0;
+      end else vector(v_re[t], v_im[t], mag[t], angle_b[t]);
+    end
+    for (int t = 0; t < n_train - 1; t++) begin
+      longint ratio = fgr_be_lib::div(mag[t], mag[n_train - 1], 14, 18);
+      gain[t] = ratio > 65535 ? 65535 : ratio;
+    end
+    gain_q = fgr_be_lib::div(mag[n_train - 1] <<< ls_shift(), det_d, 14, 18);
+  endfunction
+
   // ACCUMULATION
   // one training window of one chain
   function void add_symbol(int t, int chain, input int yre[512], input int yim[512],
                            int exponent, int tph);
     int offset;
     if (!chain_en[chain] || t >= n_train) return;
+    if (!weights_ready) burst_weights();
     if (t == 0) begin
       exp0[chain] = exponent;
       exp_max[chain] = exponent;
     end else if (exponent > exp_max[chain]) exp_max[chain] = exponent;
     offset = clamp(exponent - exp0[chain], -15, 3);
     for (int m = 0; m < n; m++) begin
-      longint zr;
-      longint zi;
-      cplx_t term;
-      longint power;
-      fgr_be_lib::rotate(longint'(yre[m]), longint'(yim[m]),
-                         late_tone(t, m) ? 0 : (-tph) & int'(16'hFFFF), zr, zi);
-      term.re = offset >= 0 ? zr <<< offset : zr >>> (-offset);
-      term.im = offset >= 0 ? zi <<< offset : zi >>> (-offset);
-      if (t == 0) begin
-        even_acc[chain][m] = term;
-        odd_acc[chain][m] = '{0, 0};
-      end else if (t == 1) odd_acc[chain][m] = term;
-      else if (t % 2 == 0) begin
-        even_acc[chain][m].re += term.re;
-        even_acc[chain][m].im += term.im;
+      int      phase = late_tone(t, m) ? 0 : tph;
+      int      turn_p;
+      int      turn_q;
+      longint  g = gain[t];
+      longint  zr;
+      longint  zi;
+      cplx_t   term_p;
+      cplx_t   term_q;
+      longint  power;
+
+      // angles of the two weights
+      if (m == 0 || m == n / 2) begin
+        turn_p = -phase;
+        turn_q = -phase;
+        g = 16384;
+      end else if (m < n / 2) begin
+        turn_p = angle_b[t] - phase;
+        turn_q = -angle_a[t] - angle_b[t] - phase;
       end else begin
-        odd_acc[chain][m].re += term.re;
-        odd_acc[chain][m].im += term.im;
+        turn_p = -angle_a[t] - angle_b[t] - phase;
+        turn_q = angle_b[t] - phase;
+      end
+
+      // rotation, alignment and symbol gain
+      fgr_be_lib::rotate(longint'(yre[m]), longint'(yim[m]), turn_p & int'(16'hFFFF), zr, zi);
+      term_p.re = fgr_be_util::rnd(shift_offset(zr, offset) * g, 14);
+      term_p.im = fgr_be_util::rnd(shift_offset(zi, offset) * g, 14);
+      fgr_be_lib::rotate(longint'(yre[m]), longint'(yim[m]), turn_q & int'(16'hFFFF), zr, zi);
+      term_q.re = fgr_be_util::rnd(shift_offset(zr, offset) * g, 14);
+      term_q.im = fgr_be_util::rnd(shift_offset(zi, offset) * g, 14);
+      if (t % 2 == 1) begin
+        term_q.re = -term_q.re;
+        term_q.im = -term_q.im;
+      end
+      if (t == 0) begin
+        acc_p[chain][m] = term_p;
+        acc_q[chain][m] = term_q;
+      end else begin
+        acc_p[chain][m].re += term_p.re;
+        acc_p[chain][m].im += term_p.im;
+        acc_q[chain][m].re += term_q.re;
+        acc_q[chain][m].im += term_q.im;
       end
 
       // noise from null tones, before the rotation
@@ -156,6 +307,10 @@ class fgr_be_est;
         burst_count[chain]++;
       end
     end
+  endfunction
+
+  static function longint shift_offset(longint value, int offset);
+    return offset >= 0 ? value <<< offset : value >>> (-offset);
   endfunction
 
   // null tones of one data window of one chain, for the whole-burst noise
@@ -188,49 +343,48 @@ class fgr_be_est;
     end
   endfunction
 
-  // READ-OUT WEIGHTS
-  function void weights(bit wanted_only, output int c, output longint k, output int s);
-    c = 1;
-    k = 65536;
-    s = 0;
-    case (n_train)
-      1: c = 0;
-      2: s = 1;
-      3: begin
-        if (wanted_only) k = 21845;
-        else begin
-          c = 2;
-          s = 2;
-        end
+  // READ-OUT
+  typedef enum {FORM_LS, FORM_WANTED, FORM_MOMENT} form_e;
+
+  function longint read_value(longint sum, form_e form, int sh);
+    int      s = ls_shift();
+    longint  k = 65536;
+    longint  value;
+    case (form)
+      FORM_LS: begin
+        int shift = s + sh - 2;
+        value = shift >= 0 ? sum >>> shift : sum <<< (-shift);
+        value = fgr_be_util::sat(value, 20);
+        return fgr_be_util::sat(fgr_be_util::rnd(value * gain_q, 16), 16);
       end
-      default: s = 2;
+      FORM_WANTED: begin
+        if (n_train == 3) begin
+          k = 21845;
+          s = 0;
+        end
+        return fgr_be_util::sat(fgr_be_util::rnd(sum * k, 16 + s + sh), 16);
+      end
+      default: return fgr_be_util::sat(fgr_be_util::rnd(sum, s + sh), 16);
     endcase
   endfunction
 
-  function longint scale_sum(longint sum, longint k, int s, int sh);
-    return fgr_be_util::sat(fgr_be_util::rnd(sum * k, 16 + s + sh), 16);
-  endfunction
-
   // P and Q of one tone
-  function void pq(int chain, int tone, bit wanted_only, output cplx_t p, output cplx_t q);
-    int      c;
-    longint  k;
-    int      s;
-    int      sh = texp[chain] - exp0[chain] > 15 ? 15 : texp[chain] - exp0[chain];
-    weights(wanted_only, c, k, s);
-    p.re = scale_sum(even_acc[chain][tone].re + c * odd_acc[chain][tone].re, k, s, sh);
-    p.im = scale_sum(even_acc[chain][tone].im + c * odd_acc[chain][tone].im, k, s, sh);
-    q.re = scale_sum(even_acc[chain][tone].re - c * odd_acc[chain][tone].re, k, s, sh);
-    q.im = scale_sum(even_acc[chain][tone].im - c * odd_acc[chain][tone].im, k, s, sh);
+  function void pq(int chain, int tone, form_e form, output cplx_t p, output cplx_t q);
+    int sh = texp[chain] - exp0[chain] > 15 ? 15 : texp[chain] - exp0[chain];
+    p.re = read_value(acc_p[chain][tone].re, form, sh);
+    p.im = read_value(acc_p[chain][tone].im, form, sh);
+    q.re = read_value(acc_q[chain][tone].re, form, sh);
+    q.im = read_value(acc_q[chain][tone].im, form, sh);
   endfunction
 
   // END OF TRAINING
+  // The image switch comes from the burst weights, so the increment and the limit that the
+  // caller passes are not used.
   function void finish(fgr_be_sched sched, longint nco_inc, longint img_cfo_limit);
-    longint inc_abs = nco_inc < 0 ? -nco_inc : nco_inc;
     longint num_re[4];
     longint num_im[4];
     longint den[4];
-    img_off = n_train == 1 || inc_abs > img_cfo_limit;
+    form_e  entry_form = img_off ? FORM_WANTED : FORM_LS;
 
     // noise and training exponent
     for (int c = 0; c < 4; c++) begin
@@ -266,8 +420,8 @@ class fgr_be_est;
         cplx_t b21 = '{0, 0};
         cplx_t b22 = '{0, 0};
         int h = n - p;
-        pq(c, p, 1'b0, pk, qk);
-        pq(c, h, 1'b0, ph, qh);
+        pq(c, p, FORM_MOMENT, pk, qk);
+        pq(c, h, FORM_MOMENT, ph, qh);
         if (tmap[p].kind != fgr_pkg::TONE_NULL) begin
           b11 = uv_mul(pk, uv_conj(tmap[p].ltf));
           b21 = conj(uv_mul(ph, tmap[p].ltf));
@@ -296,7 +450,7 @@ class fgr_be_est;
             cplx_t p;
             cplx_t unused_q;
             int tone = int'(item.k);
-            pq(c, tone, 1'b1, p, unused_q);
+            pq(c, tone, FORM_WANTED, p, unused_q);
             if (tmap[tone].kind != fgr_pkg::TONE_NULL) a.a11 = uv_mul(p, uv_conj(tmap[tone].ltf));
           end else begin
             cplx_t pk;
@@ -308,8 +462,8 @@ class fgr_be_est;
             int h = n - k;
             bit null_k = tmap[k].kind == fgr_pkg::TONE_NULL;
             bit null_h = tmap[h].kind == fgr_pkg::TONE_NULL;
-            pq(c, k, img_off, pk, qk);
-            pq(c, h, img_off, ph, qh);
+            pq(c, k, entry_form, pk, qk);
+            pq(c, h, entry_form, ph, qh);
             if (!null_k) a.a11 = uv_mul(pk, uv_conj(tmap[k].ltf));
             if (!null_h) a.a22 = conj(uv_mul(qh, uv_conj(tmap[h].ltf)));
             rho = smoothed_ratio(c, k);

@@ -59,6 +59,7 @@ class fgr_model_be;
     for (int c = 0; c < 4; c++) chain_en[c] = c < build_chains && cfg.chain_mask[c];
     sched = new(tmap, log2n);
     est.start(tmap, log2n, int'(plan.n_train), cfg.chain_mask, build_chains, int'(cfg.smooth));
+    est.configure(n + int'(cfg.cp), longint'(cfg.img_cfo_limit));
     pilot.start(tmap, log2n);
     demap.start();
     eq.lms_step = int'(cfg.lms_mu);
