@@ -547,7 +547,6 @@ class fgr_env;
     desc[0].cfo_hz = 200.0e3;
     build_scene(4200);
     imbalance(1.0, 2.0);
-    img_keep_rng();
     scene.convert(rng);
     run_scenario();
     measure_rejection(45.0, 1);

@@ -601,7 +601,6 @@
     build_scene(start + 500);
     add_preroll(2000, preroll);
     imbalance(1.0, 2.0);
-    img_keep_rng();
     scene.convert(rng);
     show_scene();
     run_in_turn();
