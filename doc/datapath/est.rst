@@ -44,6 +44,8 @@ fgr_est_noise       null-tone powers, training noise sums and the
 fgr_est_moment      shared products for the pair moments, the symbol gains
                     and the stream, and the moment sums per chain
 fgr_est_smooth      pair-moment memory, prefix pass, window sums and rho
+fgr_est_stat        noise sums and quotients of the burst, around
+                    fgr_est_noise and fgr_est_div
 fgr_est_div         noise and residual ratio quotients through the shared
                     divider
 fgr_est_read        read-out weights

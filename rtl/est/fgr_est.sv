@@ -45,10 +45,6 @@ module fgr_est
   localparam int PAIR_W = FFT_LOG2_MAX - 1;
   localparam int BANK_DEPTH = NUM_CHAINS * HALF;
   localparam int BANK_AW = $clog2(BANK_DEPTH);
-  localparam int NACC_W = 50;
-  localparam int CNT_W = 12;
-  localparam int BSUM_W = 60;
-  localparam int BCNT_W = 22;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -319,29 +315,9 @@ module fgr_est
   logic        [  MOMENT_W-1:0]               pm_den;
 
   assign share = (state_r == ST_WAIT) || (state_r == ST_STREAM) || (state_r == ST_TAIL);
-
-  // WIDE PRODUCTS
   logic                                read_wide_vld;
   logic signed [3:0][WIDE_X_W-1:0]     read_wide_x;
   logic signed [WIDE_Y_W-1:0]          read_wide_y;
-  logic                                wide_vld;
-  logic signed [3:0][WIDE_X_W-1:0]     wide_x;
-  logic signed [WIDE_Y_W-1:0]          wide_y;
-
-  always_comb begin
-    if (share) begin
-      wide_vld = read_wide_vld;
-      wide_x = read_wide_x;
-      wide_y = read_wide_y;
-    end else begin
-      wide_vld = acc_wide_vld;
-      wide_x[0] = acc_wide_p.re;
-      wide_x[1] = acc_wide_p.im;
-      wide_x[2] = acc_wide_q.re;
-      wide_x[3] = acc_wide_q.im;
-      wide_y = WIDE_Y_W'(acc_wide_gain);
-    end
-  end
 
   fgr_est_moment #(
       .NUM_CHAINS(NUM_CHAINS),
@@ -364,9 +340,13 @@ module fgr_est
       .i_rho        (share_rho),
       .i_a11        (share_a11),
       .i_a22        (share_a22),
-      .i_wide_vld   (wide_vld),
-      .i_wide_x     (wide_x),
-      .i_wide_y     (wide_y),
+      .i_acc_vld    (acc_wide_vld),
+      .i_acc_p      (acc_wide_p),
+      .i_acc_q      (acc_wide_q),
+      .i_acc_gain   (acc_wide_gain),
+      .i_read_vld   (read_wide_vld),
+      .i_read_x     (read_wide_x),
+      .i_read_y     (read_wide_y),
       .o_wide_prod  (wide_prod),
       .o_a12        (image_a12),
       .o_a21        (image_a21),
@@ -416,132 +396,47 @@ module fgr_est
       .o_rho        (rho)
   );
 
-  // NOISE
-  logic                                    noise_end;
-  logic      [   CHAIN_W-1:0]              noise_chain;
-  logic      [NUM_CHAINS-1:0][ NACC_W-1:0] nacc;
-  logic      [NUM_CHAINS-1:0][  CNT_W-1:0] ncnt;
-  logic                                    trained;
-  logic                                    job_vld;
-  logic      [    SLOT_W-1:0]              job_slot;
-  logic      [NUM_CHAINS-1:0][ BSUM_W-1:0] job_sum;
-  logic      [NUM_CHAINS-1:0][ BCNT_W-1:0] job_count;
-  logic      [NUM_CHAINS-1:0][        3:0] job_shift;
-  logic                                    job_cancel;
-  logic                                    job_done;
-  logic      [NUM_CHAINS-1:0][       15:0] bnoise_q;
-
-  assign trained = (state_r == ST_DRAIN) && !flush_hit && (inflight_r == '0) && !s0_vld;
-
-  // A chain's training noise sum is complete two clocks after its last tone is taken.
-  logic [1:0]              noise_end_r;
-  logic [1:0]              noise_epoch_r;
-  logic [1:0][CHAIN_W-1:0] noise_chain_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      noise_end_r <= '0;
-      noise_epoch_r <= '0;
-      noise_chain_r <= '0;
-    end else begin
-      noise_end_r <= {noise_end_r[0], chain_end};
-      noise_epoch_r <= {noise_epoch_r[0], epoch_r};
-      noise_chain_r <= {noise_chain_r[0], tchain};
-    end
-  end
-
-  assign noise_end = noise_end_r[1] && (noise_epoch_r[1] == epoch_r);
-  assign noise_chain = noise_chain_r[1];
-
-  fgr_est_noise #(
-      .NUM_CHAINS(NUM_CHAINS),
-      .NOISE_W   (NACC_W),
-      .COUNT_W   (CNT_W),
-      .BSUM_W    (BSUM_W),
-      .BCOUNT_W  (BCNT_W)
-  ) u_noise (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_mask       (mask),
-      .i_epoch      (epoch_r),
-      .i_burst_start(burst_start),
-      .i_start_slot (plan_slot_r),
-      .i_slot       (slot_r),
-      .i_take       (in_take),
-      .i_tone_vld   (i_tone_vld),
-      .i_tone       (i_tone),
-      .i_tm         (i_tm),
-      .i_flush      (i_flush),
-      .i_trained    (trained),
-      .i_shift      (shift_now),
-      .i_job_done   (job_done),
-      .o_sum        (nacc),
-      .o_count      (ncnt),
-      .o_job_vld    (job_vld),
-      .o_job_slot   (job_slot),
-      .o_job_sum    (job_sum),
-      .o_job_count  (job_count),
-      .o_job_shift  (job_shift),
-      .o_job_cancel (job_cancel)
-  );
-
-  // QUOTIENTS
+  // NOISE AND QUOTIENTS
+  logic                                   trained;
   logic                                   quotients_done;
   logic      [NUM_CHAINS-1:0][      15:0] noise_q_nxt;
   fgr_cplx_t [NUM_CHAINS-1:0]             ratio_q_nxt;
 
-  fgr_est_div #(
-      .NUM_CHAINS(NUM_CHAINS),
-      .NOISE_W   (NACC_W),
-      .COUNT_W   (CNT_W),
-      .BSUM_W    (BSUM_W),
-      .BCOUNT_W  (BCNT_W)
-  ) u_div (
+  assign trained = (state_r == ST_DRAIN) && !flush_hit && (inflight_r == '0) && !s0_vld;
+
+  fgr_est_stat #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_stat (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_active      (state_r == ST_ACC || state_r == ST_DRAIN || state_r == ST_FINISH),
-      .i_burst_start (burst_start),
-      .i_epoch       (epoch_r),
       .i_mask        (mask),
+      .i_epoch       (epoch_r),
+      .i_burst_start (burst_start),
+      .i_start_slot  (plan_slot_r),
+      .i_slot        (slot_r),
+      .i_active      (state_r == ST_ACC || state_r == ST_DRAIN || state_r == ST_FINISH),
+      .i_take        (in_take),
+      .i_tone_vld    (i_tone_vld),
+      .i_tone        (i_tone),
+      .i_tm          (i_tm),
+      .i_flush       (i_flush),
+      .i_trained     (trained),
       .i_shift       (shift_now),
-      .i_noise_end   (noise_end),
-      .i_noise_chain (noise_chain),
-      .i_noise_sum   (nacc),
-      .i_noise_count (ncnt),
+      .i_chain_end   (chain_end),
+      .i_chain       (tchain),
       .i_moment_end  (m_end),
       .i_moment_chain(m_chain),
       .i_num_re      (rat_num_re),
       .i_num_im      (rat_num_im),
       .i_den         (rat_den),
       .i_taken       (o_noise_vld),
-      .i_job_vld     (job_vld),
-      .i_job_sum     (job_sum),
-      .i_job_count   (job_count),
-      .i_job_shift   (job_shift),
-      .i_job_cancel  (job_cancel),
       .o_done        (quotients_done),
       .o_noise       (noise_q_nxt),
       .o_ratio       (ratio_q_nxt),
-      .o_job_done    (job_done),
       .o_bnoise_vld  (o_bnoise_vld),
-      .o_bnoise      (bnoise_q)
+      .o_bnoise_slot (o_bnoise_slot),
+      .o_bnoise      (o_bnoise)
   );
-
-  always_comb begin
-    o_bnoise = '0;
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      o_bnoise[c] = bnoise_q[c];
-    end
-  end
-
-  // The slot holds past the job, so it is still valid in the clock of the pulse.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_bnoise_slot <= '0;
-    end else if (job_done) begin
-      o_bnoise_slot <= job_slot;
-    end
-  end
 
   // READ-OUT ISSUE
   logic               last_beat;

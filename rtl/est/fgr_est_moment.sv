@@ -23,9 +23,13 @@ module fgr_est_moment
     input  fgr_cplx_t                                  i_rho,
     input  fgr_cplx_t                                  i_a11,
     input  fgr_cplx_t                                  i_a22,
-    input  logic                                       i_wide_vld,
-    input  logic signed [           3:0][WIDE_X_W-1:0] i_wide_x,
-    input  logic signed [  WIDE_Y_W-1:0]               i_wide_y,
+    input  logic                                       i_acc_vld,
+    input  term_t                                      i_acc_p,
+    input  term_t                                      i_acc_q,
+    input  logic        [    GAIN_W-1:0]               i_acc_gain,
+    input  logic                                       i_read_vld,
+    input  logic signed [           3:0][WIDE_X_W-1:0] i_read_x,
+    input  logic signed [  WIDE_Y_W-1:0]               i_read_y,
     output logic signed [           3:0][WIDE_P_W-1:0] o_wide_prod,
     output fgr_cplx_t                                  o_a12,
     output fgr_cplx_t                                  o_a21,
@@ -177,6 +181,9 @@ module fgr_est_moment
   logic signed [    WIDE-1:0][WIDE_X_W-1:0] wide_x;
   logic signed [    WIDE-1:0][WIDE_Y_W-1:0] wide_y;
   logic signed [    WIDE-1:0][WIDE_P_W-1:0] wide_r;
+  logic                                     wide_ext;
+
+  assign wide_ext = i_share ? i_read_vld : i_acc_vld;
   logic                              p_vld;
   logic                              p_end;
   logic                              p_epoch;
@@ -206,10 +213,18 @@ module fgr_est_moment
     op_y[6]  = op_a11.im;
     op_x[7]  = op_a21.im;
     op_y[7]  = op_a11.re;
-    if (i_wide_vld) begin
+    if (i_share) begin
       for (int i = 0; i < WIDE; i++) begin
-        wide_x[i] = i_wide_x[i];
-        wide_y[i] = i_wide_y;
+        wide_x[i] = i_read_x[i];
+        wide_y[i] = i_read_y;
+      end
+    end else if (i_acc_vld) begin
+      wide_x[0] = i_acc_p.re;
+      wide_x[1] = i_acc_p.im;
+      wide_x[2] = i_acc_q.re;
+      wide_x[3] = i_acc_q.im;
+      for (int i = 0; i < WIDE; i++) begin
+        wide_y[i] = WIDE_Y_W'(i_acc_gain);
       end
     end else begin
       wide_x[0] = WIDE_X_W'(mc_a22.re);
@@ -338,7 +353,7 @@ module fgr_est_moment
   else $error("fgr_est_moment: stream products while a pair moment is formed");
 
   a_wide_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wide_vld |-> !mc_vld)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wide_ext |-> !mc_vld)
   else $error("fgr_est_moment: symbol gain or common gain while a pair moment is formed");
 `endif
 

@@ -29,7 +29,7 @@ module fgr_est_weight
   localparam int MULT_W = 10;  // N + cp
   localparam int DIV_NUM_W = 21;
   localparam int DIV_Q_W = 18;
-  localparam int WTAG_W = 6;
+  localparam int WTAG_W = 7;
 
   typedef enum logic [2:0] {
     WS_IDLE,
@@ -61,6 +61,8 @@ module fgr_est_weight
 
   // STATE
   wstate_e                          state_r;
+  logic                             gen_r;  // tags the results of the current start
+  logic        [           5:0]     flight_r;  // CORDIC and divider results still due
   logic signed [     NCO_W-1:0]     inc_b_r;
   logic        [    MULT_W-1:0]     mult_r;
   logic        [     NCO_W-1:0]     step_r;
@@ -121,7 +123,7 @@ module fgr_est_weight
     cor_y = '0;
     cor_z = issue_angle;
     cor_tag = {
-      (issue_angle == '0), (issue_t[0] == issue_tau[0]), 2'(issue_t), 2'(issue_tau)
+      gen_r, (issue_angle == '0), (issue_t[0] == issue_tau[0]), 2'(issue_t), 2'(issue_tau)
     };
     if (state_r == WS_ROT) begin
       cor_vld = !issue_r[4] && issue_ok;
@@ -132,7 +134,8 @@ module fgr_est_weight
       cor_y = vim_r[issue_r[1:0]];
       cor_z = '0;
       cor_tag = {
-        (vim_r[issue_r[1:0]] == '0) && (vre_r[issue_r[1:0]] > 0), 1'b0, 2'd0, issue_r[1:0]
+        gen_r, (vim_r[issue_r[1:0]] == '0) && (vre_r[issue_r[1:0]] > 0), 1'b0, 2'd0,
+        issue_r[1:0]
       };
     end
   end
@@ -159,6 +162,9 @@ module fgr_est_weight
   );
 
   // UNIT VALUE TERMS
+  // A restart leaves results of the old start in the pipelines, which are dropped by gen.
+  logic                  out_gen;
+  logic                  out_cur;
   logic                  out_exact;
   logic                  out_same;
   logic        [    1:0] out_t;
@@ -168,7 +174,8 @@ module fgr_est_weight
   logic signed [V_W-1:0] term_re;
   logic signed [V_W-1:0] term_im;
 
-  assign {out_exact, out_same, out_t, out_tau} = cor_out_tag;
+  assign {out_gen, out_exact, out_same, out_t, out_tau} = cor_out_tag;
+  assign out_cur = cor_out_vld && (out_gen == gen_r);
   assign e_re = out_exact ? V_W'(UNIT) : cor_out_x;
   assign e_im = out_exact ? '0 : cor_out_y;
   assign term_re = out_same ? V_W'(UNIT) - e_re : V_W'(UNIT) + e_re;
@@ -183,7 +190,8 @@ module fgr_est_weight
   logic                           div_out_vld;
   logic signed [   DIV_Q_W-1:0]   div_q;
   logic                           div_sat_unused;
-  logic        [           2:0]   div_out_tag;
+  logic        [           3:0]   div_out_tag;
+  logic                           div_cur;
 
   // Issue r covers the gains of t = 0 .. n_train-2, then Gq with the tag of the last symbol.
   assign div_last = (issue_r[1:0] == 2'(ntrain_r - 3'd1));
@@ -192,13 +200,14 @@ module fgr_est_weight
       DIV_NUM_W'(mag_r[issue_r[1:0]]);
   assign div_den = div_last ? D_W'(d_sum) : D_W'(mag_r[ntrain_r-3'd1]);
   assign div_tag = issue_r[1:0];
+  assign div_cur = div_out_vld && (div_out_tag[3] == gen_r);
 
   fgr_div #(
       .NUM_W(DIV_NUM_W),
       .DEN_W(D_W),
       .Q_W  (DIV_Q_W),
       .FRAC (14),
-      .TAG_W(3)
+      .TAG_W(4)
   ) u_div (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -206,7 +215,7 @@ module fgr_est_weight
       .i_num    (div_num),
       .i_den    (div_den),
       .i_den_min(D_W'(1)),
-      .i_tag    ({div_last, div_tag}),
+      .i_tag    ({gen_r, div_last, div_tag}),
       .o_vld    (div_out_vld),
       .o_q      (div_q),
       .o_sat    (div_sat_unused),
@@ -234,9 +243,19 @@ module fgr_est_weight
     endcase
   end
 
+  // The angles wait for every result of an earlier start to leave the pipelines.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flight_r <= '0;
+    end else begin
+      flight_r <= flight_r + 6'(cor_vld) + 6'(div_vld) - 6'(cor_out_vld) - 6'(div_out_vld);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= WS_IDLE;
+      gen_r <= 1'b0;
       inc_b_r <= '0;
       mult_r <= '0;
       step_r <= '0;
@@ -254,6 +273,9 @@ module fgr_est_weight
       gq_r <= '0;
       img_off_r <= 1'b1;
     end else if (restart) begin
+      gen_r <= !gen_r;
+      issue_r <= '0;
+      pending_r <= '0;
       inc_b_r <= inc_now;
       mult_r <= MULT_W'((MULT_W'(1) << i_fft_log2) + MULT_W'(i_cp));
       step_r <= '0;
@@ -283,23 +305,25 @@ module fgr_est_weight
           end
         end
         WS_ANGLE: begin
+          if (flight_r == '0) begin
+            state_r <= WS_ROT;
+          end
           for (int t = 0; t < 4; t++) begin
             a_r[t] <= ANGLE_W'(times_small(step_r, ntrain_r - 3'(t)) >> 8);
           end
           issue_r <= '0;
           pending_r <= '0;
-          state_r <= WS_ROT;
         end
         WS_ROT: begin
           if (!issue_r[4]) begin
             issue_r <= issue_r + 1'b1;
           end
-          pending_r <= pending_r + 5'(cor_vld) - 5'(cor_out_vld);
-          if (cor_out_vld) begin
+          pending_r <= pending_r + 5'(cor_vld) - 5'(out_cur);
+          if (out_cur) begin
             vre_r[out_t] <= vre_r[out_t] + term_re;
             vim_r[out_t] <= vim_r[out_t] + term_im;
           end
-          if (issue_r[4] && pending_r == 5'(cor_out_vld)) begin
+          if (issue_r[4] && pending_r == 5'(out_cur)) begin
             state_r <= WS_COND;
           end
         end
@@ -318,12 +342,12 @@ module fgr_est_weight
           if (!issue_r[4]) begin
             issue_r <= (issue_r[1:0] == 2'd3) ? 5'h10 : issue_r + 1'b1;
           end
-          pending_r <= pending_r + 5'(cor_vld) - 5'(cor_out_vld);
-          if (cor_out_vld) begin
+          pending_r <= pending_r + 5'(cor_vld) - 5'(out_cur);
+          if (out_cur) begin
             mag_r[out_tau] <= out_exact ? vre_r[out_tau] : cor_out_x;
             b_r[out_tau] <= out_exact ? '0 : cor_out_z;
           end
-          if (issue_r[4] && pending_r == 5'(cor_out_vld)) begin
+          if (issue_r[4] && pending_r == 5'(out_cur)) begin
             issue_r <= '0;
             pending_r <= '0;
             state_r <= WS_DIV;
@@ -333,15 +357,15 @@ module fgr_est_weight
           if (!issue_r[4]) begin
             issue_r <= (issue_r[1:0] == 2'd3) ? 5'h10 : issue_r + 1'b1;
           end
-          pending_r <= pending_r + 5'(div_vld) - 5'(div_out_vld);
-          if (div_out_vld) begin
+          pending_r <= pending_r + 5'(div_vld) - 5'(div_cur);
+          if (div_cur) begin
             if (div_out_tag[2]) begin
               gq_r <= GQ_W'(div_q);
             end else begin
               gain_r[div_out_tag[1:0]] <= (div_q > 18'sd65535) ? GAIN_W'(65535) : GAIN_W'(div_q);
             end
           end
-          if (issue_r[4] && pending_r == 5'(div_out_vld)) begin
+          if (issue_r[4] && pending_r == 5'(div_cur)) begin
             state_r <= WS_DONE;
           end
         end
@@ -363,6 +387,10 @@ module fgr_est_weight
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_flight_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r <= 6'd40)
+  else $error("fgr_est_weight: more results in flight than the pipelines hold");
+
   a_pending_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= 5'd16)
   else $error("fgr_est_weight: more results pending than issued");

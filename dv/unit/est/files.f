@@ -10,6 +10,7 @@ rtl/est/fgr_est_acc.sv
 rtl/est/fgr_est_moment.sv
 rtl/est/fgr_est_noise.sv
 rtl/est/fgr_est_div.sv
+rtl/est/fgr_est_stat.sv
 rtl/est/fgr_est_read.sv
 rtl/est/fgr_est_smooth.sv
 rtl/est/fgr_est_out.sv

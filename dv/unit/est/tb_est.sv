@@ -428,6 +428,7 @@ module tb_est
   endfunction
 
   int weights_worst = 0;
+  localparam int LOAD_AFTER[4] = '{3, 20, 45, 70};
 
   localparam int LATE_NEVER = 100000;
   localparam int NO_INC_LATE = 32'h7fff_ffff;
@@ -592,7 +593,8 @@ module tb_est
   // clock in which est decides img_off
   task automatic run_burst(int n_train, int inc, bit [NUM_CHAINS-1:0] m, string name,
                            bit shuffle = 0, int late = -1, int inc_late = NO_INC_LATE,
-                           int slot = 1, int inter_slot = -1, int inter_last = -1);
+                           int slot = 1, int inter_slot = -1, int inter_last = -1,
+                           int load_after = -1);
     int beats, expect_beats, base, cyc, since, late_before, ready_wait;
     bit sent;
     int order[NMAX];
@@ -614,13 +616,22 @@ module tb_est
     @(posedge i_clk);
     nco_load <= 1'b1;
     nco_load_slot <= SLOT_W'(slot);
+    // a load after the plan replaces the increment of an earlier one
+    if (load_after >= 0) nco_inc <= NCO_W'(inc + 30000);
     @(posedge i_clk);
     nco_load <= 1'b0;
+    nco_inc <= NCO_W'(inc);
     plan_vld <= 1'b1;
     plan.slot <= SLOT_W'(slot);
     plan.n_train <= NTRAIN_W'(n_train);
     @(posedge i_clk);
     plan_vld <= 1'b0;
+    if (load_after >= 0) begin
+      repeat (load_after) @(posedge i_clk);
+      nco_load <= 1'b1;
+      @(posedge i_clk);
+      nco_load <= 1'b0;
+    end
     // the plan and the coarse load come well ahead of the first training tone
     ready_wait = 0;
     @(posedge i_clk);
@@ -881,6 +892,12 @@ module tb_est
     cfg.fft_log2 = 4'd6;
     cfg.cp = 8'd16;
     build_tables(1'b0);
+
+    // the slot's coarse load after the plan, in the angles, the rotations and the divisions
+    foreach (LOAD_AFTER[i]) begin
+      run_burst(3, -41943, m, $sformatf("load_after%0d", LOAD_AFTER[i]), 1'b0, -1, NO_INC_LATE,
+                1, -1, -1, LOAD_AFTER[i]);
+    end
 
     // phase of symbols t >= 1 after their first tone, held and overflow or time-out
     for (int nc = 1; nc <= NUM_CHAINS; nc += (NUM_CHAINS > 1 ? NUM_CHAINS - 1 : 1)) begin
