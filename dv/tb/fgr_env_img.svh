@@ -27,13 +27,20 @@
     end
   endfunction
 
-  // Solves the complex system a·x = r in place, by elimination with partial pivoting.
+  // Solves the complex system a·x = r in place by Gauss-Jordan elimination with partial
+  // pivoting, and leaves the inverse of a in inv, whose diagonal gives the noise of each x.
   static function bit img_solve(ref real a_re[IMG_TERMS][IMG_TERMS],
                                 ref real a_im[IMG_TERMS][IMG_TERMS], ref real r_re[IMG_TERMS],
-                                ref real r_im[IMG_TERMS]);
+                                ref real r_im[IMG_TERMS], ref real inv_re[IMG_TERMS][IMG_TERMS],
+                                ref real inv_im[IMG_TERMS][IMG_TERMS]);
+    for (int i = 0; i < IMG_TERMS; i++)
+      for (int j = 0; j < IMG_TERMS; j++) begin
+        inv_re[i][j] = i == j ? 1.0 : 0.0;
+        inv_im[i][j] = 0.0;
+      end
     for (int col = 0; col < IMG_TERMS; col++) begin
       int  pivot;
-      real best, inv_re, inv_im, swap;
+      real best, p_re, p_im, swap;
       pivot = col;
       best  = 0.0;
       for (int row = col; row < IMG_TERMS; row++)
@@ -45,33 +52,36 @@
       for (int j = 0; j < IMG_TERMS; j++) begin
         swap = a_re[col][j]; a_re[col][j] = a_re[pivot][j]; a_re[pivot][j] = swap;
         swap = a_im[col][j]; a_im[col][j] = a_im[pivot][j]; a_im[pivot][j] = swap;
+        swap = inv_re[col][j]; inv_re[col][j] = inv_re[pivot][j]; inv_re[pivot][j] = swap;
+        swap = inv_im[col][j]; inv_im[col][j] = inv_im[pivot][j]; inv_im[pivot][j] = swap;
       end
       swap = r_re[col]; r_re[col] = r_re[pivot]; r_re[pivot] = swap;
       swap = r_im[col]; r_im[col] = r_im[pivot]; r_im[pivot] = swap;
 
       // normalize the pivot row, then clear the column elsewhere
-      inv_re = a_re[col][col] / best;
-      inv_im = -a_im[col][col] / best;
-      for (int j = col; j < IMG_TERMS; j++) begin
-        real re;
-        re           = a_re[col][j] * inv_re - a_im[col][j] * inv_im;
-        a_im[col][j] = a_re[col][j] * inv_im + a_im[col][j] * inv_re;
-        a_re[col][j] = re;
+      p_re = a_re[col][col] / best;
+      p_im = -a_im[col][col] / best;
+      for (int j = 0; j < IMG_TERMS; j++) begin
+        swap         = a_re[col][j] * p_re - a_im[col][j] * p_im;
+        a_im[col][j] = a_re[col][j] * p_im + a_im[col][j] * p_re;
+        a_re[col][j] = swap;
+        swap           = inv_re[col][j] * p_re - inv_im[col][j] * p_im;
+        inv_im[col][j] = inv_re[col][j] * p_im + inv_im[col][j] * p_re;
+        inv_re[col][j] = swap;
       end
-      begin
-        real re;
-        re        = r_re[col] * inv_re - r_im[col] * inv_im;
-        r_im[col] = r_re[col] * inv_im + r_im[col] * inv_re;
-        r_re[col] = re;
-      end
+      swap      = r_re[col] * p_re - r_im[col] * p_im;
+      r_im[col] = r_re[col] * p_im + r_im[col] * p_re;
+      r_re[col] = swap;
       for (int row = 0; row < IMG_TERMS; row++) begin
         real f_re, f_im;
         if (row == col) continue;
         f_re = a_re[row][col];
         f_im = a_im[row][col];
-        for (int j = col; j < IMG_TERMS; j++) begin
-          a_re[row][j] -= f_re * a_re[col][j] - f_im * a_im[col][j];
-          a_im[row][j] -= f_re * a_im[col][j] + f_im * a_re[col][j];
+        for (int j = 0; j < IMG_TERMS; j++) begin
+          a_re[row][j]   -= f_re * a_re[col][j] - f_im * a_im[col][j];
+          a_im[row][j]   -= f_re * a_im[col][j] + f_im * a_re[col][j];
+          inv_re[row][j] -= f_re * inv_re[col][j] - f_im * inv_im[col][j];
+          inv_im[row][j] -= f_re * inv_im[col][j] + f_im * inv_re[col][j];
         end
         r_re[row] -= f_re * r_re[col] - f_im * r_im[col];
         r_im[row] -= f_re * r_im[col] + f_im * r_re[col];
@@ -80,21 +90,21 @@
     return 1;
   endfunction
 
-  // Image of data symbol s of burst index in the model's equalized tones. The derotator
-  // shifts the image by 2f against its mirror, so under a CFO most of it lands on the
-  // neighbouring mirror tones, and the fit is
+  // Image of data symbol s of burst index in the model's equalized tones (Q2.13). The
+  // derotator shifts the image by 2f against its mirror, so under a CFO most of it lands on
+  // the neighbouring mirror tones, and the fit is
   //   x(k) = g·X(k) + sum of e_j·conj(X(N-k+j)),  j = -IMG_SPREAD .. IMG_SPREAD,
   // over every data tone. At 200 kHz and N = 64 these seven terms hold 96 % of the image.
-  // Returns |g|², the sum of |e_j|², |e_0|² alone, and the noise share of each of the two.
+  // Returns |g|², the sum of |e_j|² and its noise share.
   function void img_fit(int index, int s, output real gain_power, output real image_power,
-                        output real mirror_power, output real noise_part,
-                        output real mirror_noise);
+                        output real noise_part);
     fgr_burst b;
     int       tones, nn, count;
     real      x_re[512], x_im[512], y_re[512], y_im[512];
     bit       have[512];
     real      a_re[IMG_TERMS][IMG_TERMS], a_im[IMG_TERMS][IMG_TERMS];
-    real      r_re[IMG_TERMS], r_im[IMG_TERMS], column_power[IMG_TERMS];
+    real      inv_re[IMG_TERMS][IMG_TERMS], inv_im[IMG_TERMS][IMG_TERMS];
+    real      r_re[IMG_TERMS], r_im[IMG_TERMS];
     real      resid, variance;
     b     = desc[index];
     tones = b.cfg.data_tones();
@@ -114,14 +124,12 @@
     a_im = '{default: 0.0};
     r_re = '{default: 0.0};
     r_im = '{default: 0.0};
-    column_power = '{default: 0.0};
     count = 0;
     for (int k = 1; k < nn; k++) begin
       real u_re[IMG_TERMS], u_im[IMG_TERMS];
       if (!have[k]) continue;
       img_regressors(nn, k, x_re, x_im, u_re, u_im);
       for (int i = 0; i < IMG_TERMS; i++) begin
-        column_power[i] += u_re[i] ** 2 + u_im[i] ** 2;
         r_re[i] += u_re[i] * y_re[k] + u_im[i] * y_im[k];
         r_im[i] += u_re[i] * y_im[k] - u_im[i] * y_re[k];
         for (int j = 0; j < IMG_TERMS; j++) begin
@@ -131,12 +139,10 @@
       end
       count++;
     end
-    gain_power   = 0.0;
-    image_power  = 0.0;
-    mirror_power = 0.0;
-    noise_part   = 0.0;
-    mirror_noise = 0.0;
-    if (count < 4 * IMG_TERMS || !img_solve(a_re, a_im, r_re, r_im)) return;
+    gain_power  = 0.0;
+    image_power = 0.0;
+    noise_part  = 0.0;
+    if (count < 4 * IMG_TERMS || !img_solve(a_re, a_im, r_re, r_im, inv_re, inv_im)) return;
 
     // RESIDUAL AND NOISE SHARES
     resid = 0.0;
@@ -152,46 +158,73 @@
       end
       resid += e_re ** 2 + e_im ** 2;
     end
-    variance     = resid / real'(count - IMG_TERMS);
-    gain_power   = r_re[0] ** 2 + r_im[0] ** 2;
-    mirror_power = r_re[IMG_SPREAD + 1] ** 2 + r_im[IMG_SPREAD + 1] ** 2;
-    mirror_noise = variance / column_power[IMG_SPREAD + 1];
+    variance   = resid / real'(count - IMG_TERMS);
+    gain_power = r_re[0] ** 2 + r_im[0] ** 2;
     for (int i = 1; i < IMG_TERMS; i++) begin
       image_power += r_re[i] ** 2 + r_im[i] ** 2;
-      noise_part  += variance / column_power[i];
+      noise_part  += variance * inv_re[i][i];
     end
   endfunction
 
-  // Rejection of burst index over data symbols first to last: the whole image and its part
-  // on the mirror tone, each less its noise share, and that share of the whole image. An
-  // image below its noise share is reported as the noise share.
-  function void img_rejection(int index, int first, int last, output real total_db,
-                              output real mirror_db, output real floor_db);
-    real sum_gain, sum_image, sum_mirror, sum_noise, sum_mirror_noise;
-    sum_gain         = 0.0;
-    sum_image        = 0.0;
-    sum_mirror       = 0.0;
-    sum_noise        = 0.0;
-    sum_mirror_noise = 0.0;
+  // Rejection of burst index over data symbols first to last. The fit above sees the image
+  // that is the same on every tone. The mirror stage adds one of its own wherever its
+  // estimate is off, which differs from pair to pair, so for a burst on one chain the
+  // spread of est's smoothed ratio over the pair entries is added to the fitted image, which
+  // is taken less its noise share. Returns the rejection, the fitted part alone, the spread
+  // alone and the noise share of the fit, all in dB.
+  function void img_rejection(int index, int chain, int first, int last, output real total_db,
+                              output real fitted_db, output real spread_db,
+                              output real floor_db);
+    real sum_gain, sum_image, sum_noise, spread, resolution;
+    sum_gain  = 0.0;
+    sum_image = 0.0;
+    sum_noise = 0.0;
     for (int s = first; s <= last; s++) begin
-      real gain_power, image_power, mirror_power, noise_part, mirror_noise;
-      img_fit(index, s, gain_power, image_power, mirror_power, noise_part, mirror_noise);
-      sum_gain         += gain_power;
-      sum_image        += image_power;
-      sum_mirror       += mirror_power;
-      sum_noise        += noise_part;
-      sum_mirror_noise += mirror_noise;
+      real gain_power, image_power, noise_part;
+      img_fit(index, s, gain_power, image_power, noise_part);
+      sum_gain  += gain_power;
+      sum_image += image_power;
+      sum_noise += noise_part;
     end
+    // The noise share is itself an estimate, good to about 2/sqrt(terms) of its value, and
+    // the fitted image is never taken below that.
+    resolution = 2.0 * sum_noise / $sqrt(real'((last - first + 1) * (IMG_TERMS - 1)));
+    spread    = chain >= 0 ? img_ratio_spread(index, chain) : 0.0;
+    sum_image = sum_image - sum_noise > resolution ? sum_image - sum_noise : resolution;
     floor_db  = fgr_math::db10(sum_gain / (sum_noise + 1.0e-30));
-    total_db  = sum_image > sum_noise ? fgr_math::db10(sum_gain / (sum_image - sum_noise))
-                                      : floor_db;
-    mirror_db = fgr_math::db10(sum_gain / (sum_mirror > sum_mirror_noise ?
-                                           sum_mirror - sum_mirror_noise : sum_mirror_noise));
+    fitted_db = fgr_math::db10(sum_gain / (sum_image + 1.0e-30));
+    spread_db = fgr_math::db10(1.0 / (spread + 1.0e-30));
+    total_db  = fgr_math::db10(sum_gain / (sum_image + spread * sum_gain + 1.0e-30));
   endfunction
 
-  // Best rejection that any mirror-tone stage can reach on chain c at CFO f. Only the share
-  // |D(2f/Δf)|² of the Dirichlet kernel stays on the mirror tone, and the corrector's image
-  // less that share remains.
+  // Mean |rho(p) - mean rho|² of est's smoothed ratio of chain over the pair entries of the
+  // burst, zero when the image columns are off.
+  function real img_ratio_spread(int index, int chain);
+    fgr_model_be be;
+    real         sum_re, sum_im, sum_power;
+    int          count;
+    be = model.all[index].be;
+    if (be.est.img_off || !be.chain_en[chain]) return 0.0;
+    sum_re    = 0.0;
+    sum_im    = 0.0;
+    sum_power = 0.0;
+    count     = 0;
+    foreach (be.sched.entry[e]) begin
+      fgr_be_est::cplx_t rho;
+      if (be.sched.entry[e].kind != fgr_pkg::ENT_PAIR) continue;
+      rho = be.est.smoothed_ratio(chain, int'(be.sched.entry[e].k));
+      sum_re    += real'(rho.re) / 32768.0;
+      sum_im    += real'(rho.im) / 32768.0;
+      sum_power += (real'(rho.re) / 32768.0) ** 2 + (real'(rho.im) / 32768.0) ** 2;
+      count++;
+    end
+    if (count < 2) return 0.0;
+    return (sum_power - (sum_re ** 2 + sum_im ** 2) / real'(count)) / real'(count);
+  endfunction
+
+  // Best rejection that any mirror-tone stage can reach on chain c at CFO f. The derotator
+  // shifts the image by 2f, so only the share |D(2f/Δf)|² of the Dirichlet kernel stays on
+  // the mirror tone, and the corrector's image less that share remains.
   function real img_mirror_bound(int c, real w_re, real w_im, real cfo_hz);
     real shift, on_re, on_im, share;
     shift = 2.0 * cfo_hz * real'(cfg.n()) / fgr_scene::FS;
@@ -216,16 +249,16 @@
   endfunction
 
   // FIRST BURST AND IQ_CFO FIGURES
-  // first_burst_cfo has every chain in one burst, so its fitted figure is the combined one,
-  // and each chain gets the bound of its own corrector at that CFO.
+  // first_burst_cfo has every chain in one burst, so its measured figure is the combined
+  // one, and each chain gets the bound of its own corrector at that CFO.
   function void img_report_first();
     fgr_record r;
-    real       total_db, mirror_db, floor_db;
+    real       total_db, fitted_db, spread_db, floor_db;
     if (sb.got_q.size() == 0 || sb.got_q[0].status != fgr_pkg::ST_DONE) return;
     r = sb.got_q[0];
-    img_rejection(0, 0, desc[0].n_sym - 1, total_db, mirror_db, floor_db);
-    $display("MEASURE first_burst_image %0.1f dB every chain combined (on the mirror tone %0.1f dB, noise share %0.1f dB, image columns %s)",
-             total_db, mirror_db, floor_db, r.img_off ? string'("off") : string'("on"));
+    img_rejection(0, -1, 0, desc[0].n_sym - 1, total_db, fitted_db, spread_db, floor_db);
+    $display("MEASURE first_burst_image %0.1f dB every chain combined, the same image on every tone (noise share %0.1f dB, image columns %s)",
+             total_db, floor_db, r.img_off ? string'("off") : string'("on"));
     for (int c = 0; c < num_chains; c++) begin
       if (!cfg.chain_mask[c]) continue;
       $display("MEASURE first_burst_bound_c%0d %0.1f dB at most with a mirror-tone stage (corrector alone %0.1f dB)",
@@ -236,12 +269,13 @@
 
   function void img_report_iq_cfo(int chain_of[$]);
     foreach (desc[i]) begin
-      real total_db, mirror_db, floor_db;
+      real total_db, fitted_db, spread_db, floor_db;
       if (i >= sb.got_q.size() || sb.got_q[i].status != fgr_pkg::ST_DONE) continue;
-      img_rejection(i, desc[i].n_sym - 10, desc[i].n_sym - 1, total_db, mirror_db, floor_db);
-      $display("MEASURE iq_cfo_full_%s %0.1f dB at %0.0f Hz with the image off the mirror tone (on it %0.1f dB, noise share %0.1f dB)",
+      img_rejection(i, chain_of[i], desc[i].n_sym - 10, desc[i].n_sym - 1, total_db, fitted_db,
+                    spread_db, floor_db);
+      $display("MEASURE iq_cfo_full_%s %0.1f dB at %0.0f Hz, last ten symbols (fitted %0.1f dB, ratio spread %0.1f dB, noise share %0.1f dB)",
                chain_of[i] < 0 ? "all" : $sformatf("c%0d", chain_of[i]), total_db,
-               desc[i].cfo_hz, mirror_db, floor_db);
+               desc[i].cfo_hz, fitted_db, spread_db, floor_db);
     end
   endfunction
 
@@ -285,18 +319,18 @@
     run_in_turn();
 
     foreach (desc[i]) begin
-      real total_db, mirror_db, floor_db, corrector_db;
+      real total_db, fitted_db, spread_db, floor_db, corrector_db;
       bit  ill;
       int  chain;
       require(i, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
       if (i >= sb.got_q.size() || sb.got_q[i].status != fgr_pkg::ST_DONE) continue;
       chain = chain_of[i];
       ill   = i % IMG_CFOS >= IMG_CFOS - 2;
-      img_rejection(i, 0, desc[i].n_sym - 1, total_db, mirror_db, floor_db);
+      img_rejection(i, chain, 0, desc[i].n_sym - 1, total_db, fitted_db, spread_db, floor_db);
       corrector_db = scene.image_rejection(chain, sb.got_q[i].w[chain].re / 32768.0,
                                            sb.got_q[i].w[chain].im / 32768.0);
-      $display("MEASURE iq_cfo_wide_c%0d %0.1f dB at %0.0f Hz (on the mirror tone %0.1f dB, noise share %0.1f dB, corrector alone %0.1f dB, image columns %s)",
-               chain, total_db, desc[i].cfo_hz, mirror_db, floor_db, corrector_db,
+      $display("MEASURE iq_cfo_wide_c%0d %0.1f dB at %0.0f Hz (fitted %0.1f dB, ratio spread %0.1f dB, noise share %0.1f dB, corrector alone %0.1f dB, image columns %s)",
+               chain, total_db, desc[i].cfo_hz, fitted_db, spread_db, floor_db, corrector_db,
                sb.got_q[i].img_off ? string'("off") : string'("on"));
       if (sb.got_q[i].img_off != ill)
         fail($sformatf("chain %0d at %0.0f Hz: image columns %s", chain, desc[i].cfo_hz,
