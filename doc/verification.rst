@@ -77,7 +77,10 @@ and β as ``|α + w·conj(β)|² / |β + w·conj(α)|²``, which is the rejectio
 time-domain corrector alone. The total figure then subtracts the residual ratio
 that est reports from the true residual β'/conj(α') of the corrected signal, which
 assumes that the mirror-tone stage removes exactly that ratio (flat channel, image
-columns on).
+columns on). With the rotated LS weights that ratio belongs to the image phase of
+data symbol 0, which turns with the CFO, so the total only holds near CFO 0. The
+image tests (see "Image rejection tests") measure the image in the equalized tones
+instead.
 
 Two impairments act on the transmitted burst before its channel, for the loop
 tests:
@@ -359,9 +362,11 @@ back_to_back      a complete burst and the next preamble 24 samples after      t
 truncated         burst cut inside its last data symbol by the next            TRUNCATED, cause PREAMBLE,
                   preamble (random offset); first TRUNCATED at the new         dropped symbols
                   preamble's estimated start, second DONE
-first_burst_cfo   first burst after reset at 200 kHz, 1 dB and 2° on every     ``MEASURE image_rejection_cN``
-                  chain, corrector from cold; total rejection per chain
-                  against 45 dB
+first_burst_cfo   first burst after reset at 200 kHz, 1 dB and 2° on every     ``MEASURE image_rejection_cN``,
+                  chain, corrector from cold; total rejection per chain        ``MEASURE first_burst_bound_cN``
+                  against 45 dB; the image fitted in the equalized tones of
+                  every chain together and, per chain, the best rejection
+                  that any mirror-tone stage can reach are printed
 cfo_edge          every chain, +625 kHz then -625 kHz at 30 dB; both DONE,     empty-bin decision, both signs
                   CFO and every field equal to the model
 abort_mid         CTRL.abort while the fifth data symbol of a 20-symbol        FW_ABORT at a symbol boundary
@@ -501,7 +506,8 @@ iq_cfo        32,768 samples of OFDM for the corrector, a 64-QAM burst of    DR-
               equalized tones are fitted as g·X(k) + e·conj(X(N-k)), and
               the power of g over that of e less its noise share, summed
               over the last ten symbols, is judged against 45 dB for
-              every one-chain burst
+              every one-chain burst; the figure of "Image rejection
+              tests" is printed beside it (``iq_cfo_full``), not judged
 noise_minmap  the smallest accepted map (null only at DC, N/2, 5 and N-11),  DR-11, MIN_NULL_TONES
               24,576 samples of OFDM, then two 16-QAM bursts of 30 data
               symbols at 20 and 30 dB; the record noise equal to the
@@ -528,13 +534,18 @@ A Rayleigh draw with one chain leaves many tones of N = 64 in deep fades, so
 
 In ``iq_cfo`` the noise share of the image term at 40 dB alone would read as about
 50 dB of rejection, which is why it is taken off.
-The bursts at CFO 0 keep the image columns on, and at ±20 and ±50 kHz they are off
-(img_cfo_limit is 4.9 kHz), so those figures are the corrector's with the LMS.
+Under the conditioning rule the image columns are on in every burst of
+``iq_cfo``. At ±50 kHz D/n_train² is 0.095, as at ±200 kHz, just above the reset
+limit of 1/16, and at ±20 kHz it is 0.77.
 
 We ran each back-end test once in each build with seed 1
 (``make test BUILD=large|small TEST=<name>``), on the design with the LMS, the
 image rotation, the smoothed image ratio and the whole-burst noise. Every LLR beat
-and record field equalled the model in all sixteen runs.
+and record field equalled the model in all sixteen runs. With the rotated LS weights
+in est we ran ``fade_pair``, ``mirror_pilot``, ``mirror_null`` and ``iq_cfo`` again
+in both builds, and every beat and field equalled the model. The rows of those four
+tests below come from these runs, and the ``lms_drift``, ``lms_bound``,
+``noise_minmap`` and ``pilots_many`` rows were not run again.
 
 =============================  ==============================  ==============================
 figure (test)                  large                           small
@@ -547,13 +558,13 @@ updates limited to the bound   11,801, no LLR of the wrong     2,781, 12 of 2,87
 (``lms_bound``)                sign, pass                      the wrong sign, fail
 faded pair, largest LLR        1, none ±31 with the wrong      0, pass
 (``fade_pair``)                sign, pass
-neighbour EVM, faded and not   -30.21 and -28.99 dB            -13.12 and -13.15 dB
+neighbour EVM, faded and not   -31.03 and -30.96 dB            -12.12 and -12.21 dB
 (``fade_pair``)
 wrong signs on mirror tones    0, both tests pass              0, both tests pass
 (``mirror_pilot``,
 ``mirror_null``)
-image rejection, worst         45.6 dB (chain 2, +20 kHz)      51.2 dB (CFO 0)
-one-chain burst (``iq_cfo``)
+image rejection, worst         31.3 dB (chain 3, +50 kHz),     51.9 dB (+20 kHz), pass
+one-chain burst (``iq_cfo``)   fail
 noise fields 20 dB over 30 dB  4.37 to 6.11 dB, noise powers   5.97 dB
 (``noise_minmap``)             9.29 dB apart
 pilot entries                  90, pass                        23, pass
@@ -599,6 +610,104 @@ burst tests take ``+chain_mask``, ``+backoff`` and ``+fft_log2``. The burst test
 ``burst_rand`` take ``+drop_cw`` and ``+drop_steps``, which remove the drawn tones or
 gain steps and leave the rest of the scene as it was. ``iq_sweep`` takes
 ``+preroll_pilots=0`` to send the pre-roll without fixed pilot values.
+
+Image rejection tests
+~~~~~~~~~~~~~~~~~~~~~
+
+``iq_cfo_wide`` lives in ``dv/tb/fgr_env_img.svh`` together with the image figures
+that ``first_burst_cfo`` and ``iq_cfo`` print. Every LLR beat and record field is
+compared with the model as in the other tests.
+
+============  ==========================================================  =============================
+test          stimulus and checks                                         cover points
+============  ==========================================================  =============================
+iq_cfo_wide   32,768 samples of OFDM for the corrector, then 64-QAM       DR-1, image columns switched
+              bursts of 20 data symbols at 40 dB on a flat channel, on    by the conditioning rule,
+              one chain at a time (the others get noise only), at CFO     ``MEASURE iq_cfo_wide_cN``
+              ±100, ±150 and ±200 kHz and at 187.5 and -62.5 kHz, with
+              1 dB and 2° on every chain in four sign combinations;
+              img_off of the record set at 187.5 and -62.5 kHz and
+              clear at the others, and the rejection of every burst
+              over its data symbols at least 45 dB
+============  ==========================================================  =============================
+
+The derotator shifts the image by 2f against its mirror tone, 0.64 tone at 100 kHz
+and 1.28 tones at 200 kHz for N = 64. Only the share |D(2f/Δf)|² of it stays on the
+mirror tone, where D is the FFT's Dirichlet kernel (20 % at 100 kHz, 0.2 % at
+150 kHz, 4 % at 200 kHz), so the mirror-tone fit of ``iq_cfo`` counts the rest as
+noise and subtracts it. The image figure of these tests therefore has two parts:
+
+- Per data symbol, the model's equalized tones are fitted as
+  g·X(k) + Σ e_j·conj(X(N-k+j)) for j = -3 to 3, which holds at least 96 % of a
+  shifted image up to 200 kHz. The power of the e_j less their noise share (the
+  diagonal of the inverse normal matrix times the residual variance) is the image
+  that is the same on every tone.
+- The mirror stage adds an image of its own wherever its estimate is off. That one
+  differs from pair to pair and looks like noise to the fit, so for a burst on one
+  chain we add the spread of est's smoothed ratio over the pair entries,
+  mean |ρ(p) - mean ρ|², which is zero with the image columns off. It is taken
+  before the LMS, which can reduce it during the burst.
+
+Each figure is printed with the noise share of the fit, which lies at 24 to 43 dB
+at 40 dB SNR. The share is itself known only to about 2/sqrt(7·symbols) of its
+value, and a fitted image smaller than that is taken at that size, so the figure is
+then a bound and not a measurement. ``first_burst_cfo`` has every chain in one burst, so its fitted figure is for
+every chain together. Per chain it prints the best rejection that any mirror-tone
+stage can reach at its CFO, the corrector's image less its share on the mirror tone.
+
+We ran the three tests once in each build with seed 1 (``make test BUILD=large|small
+TEST=<name>``) on the design with the rotated LS weights. Every LLR beat and record
+field equalled the model, and img_off was set exactly at 187.5 and -62.5 kHz. The
+figures are the worst and best burst of each group, over the chains of the build.
+
+=====================================  ==============================  ==============================
+figure (test)                          large                           small
+=====================================  ==============================  ==============================
+±100 and ±150 kHz, image columns on    40.5 to 44.6 dB, fail           40.5 to 45.1 dB, fail
+(``iq_cfo_wide``)
+±200 kHz, image columns on             29.8 to 33.6 dB, fail           33.5 and 36.1 dB, fail
+(``iq_cfo_wide``)
+187.5 and -62.5 kHz, image columns     42.8 to 47.3 dB, fail           44.5 and 49.1 dB, fail
+off (``iq_cfo_wide``)
+corrector alone in the same bursts     47.3 to 58.7 dB                 45.1 to 48.0 dB
+(``iq_cfo_wide``)
+0 and ±20 kHz, image over the          42.9 to 46.0 dB                 44.0 to 45.4 dB
+neighbouring mirror tones and ratio
+spread (``iq_cfo_full``)
+±50 kHz, same (``iq_cfo_full``)        28.4 to 31.6 dB                 37.1 and 37.8 dB
+first burst after reset, 200 kHz,      24.4 to 28.4 dB                 24.4 dB
+best any mirror-tone stage can reach
+per chain (``first_burst_bound``)
+first burst after reset, fitted,       38.8 dB                         25.4 dB
+every chain together
+(``first_burst_image``)
+=====================================  ==============================  ==============================
+
+These runs show the following:
+
+- With the image columns on, the mirror stage adds an image of its own, the spread
+  of est's ratio over the pairs: 42.1 to 50.5 dB below the signal at ±100 and
+  ±150 kHz, about as large as the corrector's residual (47.1 to 53.5 dB), and 32.6
+  to 44.5 dB at ±200 kHz, well above it. This is the noise on the image columns of
+  two training symbols at 40 dB. At ±200 and ±50 kHz D/n_train² is 0.095, only
+  just above the reset limit of 1/16, so that noise is about 10 dB above that of a
+  well-conditioned system. The requirement's 45 dB per chain is not met at any CFO
+  of the test, and the architecture's rule that the stage never makes rejection
+  worse does not hold at ±200 kHz.
+- ``iq_cfo`` now fails in the large build at ±50 kHz with 31.3 to 36.3 dB on its
+  own mirror-tone figure (46.0 to 56.1 dB before the rotated weights, with the
+  columns off). In the small build it passes, worst 51.9 dB, but the image over
+  the neighbouring tones and the ratio spread come to 37.1 and 37.8 dB at ±50 kHz.
+- At 187.5 and -62.5 kHz, with the columns off, the figure is bounded by the
+  resolution of the fit (noise share 35 to 42 dB) and not by the design.
+- In ``first_burst_cfo`` the derotator moves 96 % of the image at 200 kHz off the
+  mirror tone, so with the corrector from cold (24.3 to 28.3 dB) no mirror-tone
+  stage can reach more than 24.4 to 28.4 dB per chain. The 45 dB of the first
+  burst needs an estimate of the imbalance that is applied before the derotator.
+  The combined figure of the large build is higher because the four chains'
+  images partly cancel in the combiner, and it says nothing about one chain. The
+  record-based total of ``image_rejection_total_cN`` (22.2 to 27.9 dB) does not
+  hold under CFO, as given under "Stimulus".
 
 Carrier loop tests
 ~~~~~~~~~~~~~~~~~~
@@ -703,8 +812,9 @@ Design-review cases
 ======  ===========================================================================
 case    top-level coverage
 ======  ===========================================================================
-DR-1    ``iq_cfo`` at 0, ±20 and ±50 kHz per chain; ``iq_sweep`` with ``+cfo_hz`` at 0,
-        ±100 and ±200 kHz (runs outside the list)
+DR-1    ``iq_cfo`` at 0, ±20 and ±50 kHz per chain; ``iq_cfo_wide`` at ±100, ±150 and
+        ±200 kHz and at 187.5 and -62.5 kHz, where the image columns must be off;
+        ``iq_sweep`` with ``+cfo_hz`` at 0, ±100 and ±200 kHz (runs outside the list)
 DR-2    ``cfo_edge``
 DR-3    ``stf8_cfo``
 DR-4    ``latency``; ``abort_mid`` and ``flush_mid`` (count checks)
