@@ -632,28 +632,29 @@ iq_cfo_wide   32,768 samples of OFDM for the corrector, then 64-QAM       DR-1, 
 ============  ==========================================================  =============================
 
 The derotator shifts the image by 2f against its mirror tone, 0.64 tone at 100 kHz
-and 1.28 tones at 200 kHz for N = 64. Only the share |D(2f/Δf)|² of it stays on the
-mirror tone, where D is the FFT's Dirichlet kernel (20 % at 100 kHz, 0.2 % at
+and 1.28 tones at 200 kHz for N = 64. Only the share ``|D(2f/Δf)|²`` of it stays
+on the mirror tone, where D is the FFT's Dirichlet kernel (20 % at 100 kHz, 0.2 % at
 150 kHz, 4 % at 200 kHz), so the mirror-tone fit of ``iq_cfo`` counts the rest as
 noise and subtracts it. The image figure of these tests therefore has two parts:
 
 - Per data symbol, the model's equalized tones are fitted as
-  g·X(k) + Σ e_j·conj(X(N-k+j)) for j = -3 to 3, which holds at least 96 % of a
+  g·X(k) + Σ e_j·conj(X(N-k+j)) for j = -3 to 3, which holds at least 95 % of a
   shifted image up to 200 kHz. The power of the e_j less their noise share (the
   diagonal of the inverse normal matrix times the residual variance) is the image
   that is the same on every tone.
 - The mirror stage adds an image of its own wherever its estimate is off. That one
   differs from pair to pair and looks like noise to the fit, so for a burst on one
   chain we add the spread of est's smoothed ratio over the pair entries,
-  mean |ρ(p) - mean ρ|², which is zero with the image columns off. It is taken
+  ``mean |ρ(p) - mean ρ|²``, which is zero with the image columns off. It is taken
   before the LMS, which can reduce it during the burst.
 
 Each figure is printed with the noise share of the fit, which lies at 24 to 43 dB
 at 40 dB SNR. The share is itself known only to about 2/sqrt(7·symbols) of its
 value, and a fitted image smaller than that is taken at that size, so the figure is
-then a bound and not a measurement. ``first_burst_cfo`` has every chain in one burst, so its fitted figure is for
-every chain together. Per chain it prints the best rejection that any mirror-tone
-stage can reach at its CFO, the corrector's image less its share on the mirror tone.
+then a bound and not a measurement. ``first_burst_cfo`` has every chain in one
+burst, so its fitted figure is for every chain together. Per chain it prints the
+best rejection that any mirror-tone stage can reach at its CFO, the corrector's
+image less its share on the mirror tone.
 
 We ran the three tests once in each build with seed 1 (``make test BUILD=large|small
 TEST=<name>``) on the design with the rotated LS weights. Every LLR beat and record
