@@ -284,6 +284,12 @@ short NumPy script, not committed: for n_train of 2 to 4 and CFOs from -200 to
 (n_train - S·conj(u_t))/D and (n_train·conj(u_t) - conj(S))/D to within
 3·10^-15, and D vanishes at 62.5 and 187.5 kHz for N = 64 and cp = 16.
 
+With these weights the model self-test passed again on seeds 1 to 16 (128 of 128
+bursts each). Its bursts have no CFO, so inc_b is zero there and only the fixed
+table is exercised. The rotation itself is checked at the top level, where
+``iq_cfo``, ``iq_cfo_wide`` and ``burst_rand`` match the design bit for bit at
+CFOs up to ±200 kHz.
+
 Top-level comparison
 --------------------
 
