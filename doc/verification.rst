@@ -709,6 +709,12 @@ These runs show the following:
   images partly cancel in the combiner, and it says nothing about one chain. The
   record-based total of ``image_rejection_total_cN`` (22.2 to 27.9 dB) does not
   hold under CFO, as given under "Stimulus".
+- We also ran every other test of both lists once on this design. Every beat and
+  field equalled the model except in ``commit_queued`` (large build, 23 mismatches
+  in its third burst, the case given above). ``evm_float`` now fails in both builds
+  (gap 3.50 dB large and 3.48 dB small, against 1.0 dB) and ``cfo_step`` in the
+  large build (1.11 dB against 1.0 dB). We have not traced these two further. The
+  Estimation section notes that a low conditioning limit costs channel noise.
 
 Carrier loop tests
 ~~~~~~~~~~~~~~~~~~
