@@ -604,6 +604,7 @@
     scene.convert(rng);
     show_scene();
     run_in_turn();
+    img_report_iq_cfo(chain_of);
 
     // REJECTION ON THE LAST TEN SYMBOLS
     foreach (desc[i]) begin

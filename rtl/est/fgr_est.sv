@@ -17,6 +17,8 @@ module fgr_est
     input  logic                                    i_tph_vld,
     input  logic        [  NTRAIN_W-1:0]            i_tph_idx,
     input  logic signed [   ANGLE_W-1:0]            i_tph,
+    input  logic                                    i_nco_load,
+    input  logic        [    SLOT_W-1:0]            i_nco_load_slot,
     input  logic signed [     NCO_W-1:0]            i_nco_inc,
     output logic        [    TONE_W-1:0]            o_tm_addr,
     input  fgr_tmap_t                               i_tm,
@@ -43,10 +45,6 @@ module fgr_est
   localparam int PAIR_W = FFT_LOG2_MAX - 1;
   localparam int BANK_DEPTH = NUM_CHAINS * HALF;
   localparam int BANK_AW = $clog2(BANK_DEPTH);
-  localparam int NACC_W = 50;
-  localparam int CNT_W = 12;
-  localparam int BSUM_W = 60;
-  localparam int BCNT_W = 22;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -77,6 +75,7 @@ module fgr_est
   logic   [   CHAIN_W-1:0]              chain_r;
   logic                                 miss_pend_r;
   logic   [           7:0]              missed_r;  // training symbols lost while busy
+  logic                                 frozen_r;  // first training tone of the burst taken
 
   logic   [NUM_CHAINS-1:0]              mask;
   logic   [   CHAIN_W-1:0]              first_chain;
@@ -127,6 +126,35 @@ module fgr_est
       (i_tone.tag.slot == slot_r) && (i_tone.tag.idx < NSYM_W'(ntrain_r)) &&
       !i_tone.tag.drop && (32'(i_tone.chain) < NUM_CHAINS) && mask[i_tone.chain];
 
+  // BURST WEIGHTS
+  logic                              weight_ready;
+  logic                              weight_img_off;
+  logic signed [3:0][ ANGLE_W-1:0]   weight_a;
+  logic signed [3:0][ ANGLE_W-1:0]   weight_b;
+  logic        [3:0][  GAIN_W-1:0]   weight_gain;
+  logic        [       GQ_W-1:0]     weight_gq;
+
+  fgr_est_weight u_weight (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_load     (i_nco_load),
+      .i_load_slot(i_nco_load_slot),
+      .i_nco_inc  (i_nco_inc),
+      .i_start    (burst_start),
+      .i_frozen   (frozen_r),
+      .i_slot     (burst_start ? plan_slot_r : slot_r),
+      .i_ntrain   (burst_start ? plan_ntrain_r : ntrain_r),
+      .i_fft_log2 (i_cfg.fft_log2),
+      .i_cp       (i_cfg.cp),
+      .i_limit    (i_cfg.img_cfo_limit),
+      .o_ready    (weight_ready),
+      .o_img_off  (weight_img_off),
+      .o_a        (weight_a),
+      .o_b        (weight_b),
+      .o_gain     (weight_gain),
+      .o_gq       (weight_gq)
+  );
+
   fgr_est_hold u_hold (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -134,6 +162,7 @@ module fgr_est
       .i_plan_vld   (i_plan_vld),
       .i_burst_start(burst_start),
       .i_take       (in_take),
+      .i_ready      (weight_ready),
       .i_tone       (i_tone),
       .i_tm         (i_tm),
       .i_tph_vld    (i_tph_vld),
@@ -217,6 +246,11 @@ module fgr_est
   logic        [ PAIR_W-1:0] wr_index;
   word_t                     pair_lo;
   word_t                     pair_hi;
+  logic                      acc_wide_vld;
+  term_t                     acc_wide_p;
+  term_t                     acc_wide_q;
+  logic        [ GAIN_W-1:0] acc_wide_gain;
+  logic signed [3:0][WIDE_P_W-1:0] wide_prod;
 
   fgr_est_acc #(
       .NUM_CHAINS  (NUM_CHAINS),
@@ -237,6 +271,14 @@ module fgr_est
       .i_pair       (pair_second),
       .i_pair_index (pair_index),
       .i_end        (chain_end),
+      .i_a          (weight_a),
+      .i_b          (weight_b),
+      .i_gain       (weight_gain),
+      .o_wide_vld   (acc_wide_vld),
+      .o_wide_p     (acc_wide_p),
+      .o_wide_q     (acc_wide_q),
+      .o_wide_gain  (acc_wide_gain),
+      .i_wide_prod  (wide_prod),
       .i_out_issue  (bank_issue),
       .i_out_addr_lo(out_addr_lo),
       .i_out_addr_hi(out_addr_hi),
@@ -273,6 +315,9 @@ module fgr_est
   logic        [  MOMENT_W-1:0]               pm_den;
 
   assign share = (state_r == ST_WAIT) || (state_r == ST_STREAM) || (state_r == ST_TAIL);
+  logic                                read_wide_vld;
+  logic signed [3:0][WIDE_X_W-1:0]     read_wide_x;
+  logic signed [WIDE_Y_W-1:0]          read_wide_y;
 
   fgr_est_moment #(
       .NUM_CHAINS(NUM_CHAINS),
@@ -295,6 +340,14 @@ module fgr_est
       .i_rho        (share_rho),
       .i_a11        (share_a11),
       .i_a22        (share_a22),
+      .i_acc_vld    (acc_wide_vld),
+      .i_acc_p      (acc_wide_p),
+      .i_acc_q      (acc_wide_q),
+      .i_acc_gain   (acc_wide_gain),
+      .i_read_vld   (read_wide_vld),
+      .i_read_x     (read_wide_x),
+      .i_read_y     (read_wide_y),
+      .o_wide_prod  (wide_prod),
       .o_a12        (image_a12),
       .o_a21        (image_a21),
       .o_end_vld    (m_end),
@@ -343,132 +396,47 @@ module fgr_est
       .o_rho        (rho)
   );
 
-  // NOISE
-  logic                                    noise_end;
-  logic      [   CHAIN_W-1:0]              noise_chain;
-  logic      [NUM_CHAINS-1:0][ NACC_W-1:0] nacc;
-  logic      [NUM_CHAINS-1:0][  CNT_W-1:0] ncnt;
-  logic                                    trained;
-  logic                                    job_vld;
-  logic      [    SLOT_W-1:0]              job_slot;
-  logic      [NUM_CHAINS-1:0][ BSUM_W-1:0] job_sum;
-  logic      [NUM_CHAINS-1:0][ BCNT_W-1:0] job_count;
-  logic      [NUM_CHAINS-1:0][        3:0] job_shift;
-  logic                                    job_cancel;
-  logic                                    job_done;
-  logic      [NUM_CHAINS-1:0][       15:0] bnoise_q;
-
-  assign trained = (state_r == ST_DRAIN) && !flush_hit && (inflight_r == '0) && !s0_vld;
-
-  // A chain's training noise sum is complete two clocks after its last tone is taken.
-  logic [1:0]              noise_end_r;
-  logic [1:0]              noise_epoch_r;
-  logic [1:0][CHAIN_W-1:0] noise_chain_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      noise_end_r <= '0;
-      noise_epoch_r <= '0;
-      noise_chain_r <= '0;
-    end else begin
-      noise_end_r <= {noise_end_r[0], chain_end};
-      noise_epoch_r <= {noise_epoch_r[0], epoch_r};
-      noise_chain_r <= {noise_chain_r[0], tchain};
-    end
-  end
-
-  assign noise_end = noise_end_r[1] && (noise_epoch_r[1] == epoch_r);
-  assign noise_chain = noise_chain_r[1];
-
-  fgr_est_noise #(
-      .NUM_CHAINS(NUM_CHAINS),
-      .NOISE_W   (NACC_W),
-      .COUNT_W   (CNT_W),
-      .BSUM_W    (BSUM_W),
-      .BCOUNT_W  (BCNT_W)
-  ) u_noise (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_mask       (mask),
-      .i_epoch      (epoch_r),
-      .i_burst_start(burst_start),
-      .i_start_slot (plan_slot_r),
-      .i_slot       (slot_r),
-      .i_take       (in_take),
-      .i_tone_vld   (i_tone_vld),
-      .i_tone       (i_tone),
-      .i_tm         (i_tm),
-      .i_flush      (i_flush),
-      .i_trained    (trained),
-      .i_shift      (shift_now),
-      .i_job_done   (job_done),
-      .o_sum        (nacc),
-      .o_count      (ncnt),
-      .o_job_vld    (job_vld),
-      .o_job_slot   (job_slot),
-      .o_job_sum    (job_sum),
-      .o_job_count  (job_count),
-      .o_job_shift  (job_shift),
-      .o_job_cancel (job_cancel)
-  );
-
-  // QUOTIENTS
+  // NOISE AND QUOTIENTS
+  logic                                   trained;
   logic                                   quotients_done;
   logic      [NUM_CHAINS-1:0][      15:0] noise_q_nxt;
   fgr_cplx_t [NUM_CHAINS-1:0]             ratio_q_nxt;
 
-  fgr_est_div #(
-      .NUM_CHAINS(NUM_CHAINS),
-      .NOISE_W   (NACC_W),
-      .COUNT_W   (CNT_W),
-      .BSUM_W    (BSUM_W),
-      .BCOUNT_W  (BCNT_W)
-  ) u_div (
+  assign trained = (state_r == ST_DRAIN) && !flush_hit && (inflight_r == '0) && !s0_vld;
+
+  fgr_est_stat #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_stat (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_active      (state_r == ST_ACC || state_r == ST_DRAIN || state_r == ST_FINISH),
-      .i_burst_start (burst_start),
-      .i_epoch       (epoch_r),
       .i_mask        (mask),
+      .i_epoch       (epoch_r),
+      .i_burst_start (burst_start),
+      .i_start_slot  (plan_slot_r),
+      .i_slot        (slot_r),
+      .i_active      (state_r == ST_ACC || state_r == ST_DRAIN || state_r == ST_FINISH),
+      .i_take        (in_take),
+      .i_tone_vld    (i_tone_vld),
+      .i_tone        (i_tone),
+      .i_tm          (i_tm),
+      .i_flush       (i_flush),
+      .i_trained     (trained),
       .i_shift       (shift_now),
-      .i_noise_end   (noise_end),
-      .i_noise_chain (noise_chain),
-      .i_noise_sum   (nacc),
-      .i_noise_count (ncnt),
+      .i_chain_end   (chain_end),
+      .i_chain       (tchain),
       .i_moment_end  (m_end),
       .i_moment_chain(m_chain),
       .i_num_re      (rat_num_re),
       .i_num_im      (rat_num_im),
       .i_den         (rat_den),
       .i_taken       (o_noise_vld),
-      .i_job_vld     (job_vld),
-      .i_job_sum     (job_sum),
-      .i_job_count   (job_count),
-      .i_job_shift   (job_shift),
-      .i_job_cancel  (job_cancel),
       .o_done        (quotients_done),
       .o_noise       (noise_q_nxt),
       .o_ratio       (ratio_q_nxt),
-      .o_job_done    (job_done),
       .o_bnoise_vld  (o_bnoise_vld),
-      .o_bnoise      (bnoise_q)
+      .o_bnoise_slot (o_bnoise_slot),
+      .o_bnoise      (o_bnoise)
   );
-
-  always_comb begin
-    o_bnoise = '0;
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      o_bnoise[c] = bnoise_q[c];
-    end
-  end
-
-  // The slot holds past the job, so it is still valid in the clock of the pulse.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_bnoise_slot <= '0;
-    end else if (job_done) begin
-      o_bnoise_slot <= job_slot;
-    end
-  end
 
   // READ-OUT ISSUE
   logic               last_beat;
@@ -517,6 +485,7 @@ module fgr_est
       .i_img_off   (img_off_r),
       .i_ntrain    (ntrain_r),
       .i_shift     (shift_r),
+      .i_gq        (weight_gq),
       .i_slot      (slot_r),
       .i_ctl       (read_ctl),
       .o_bank_issue(bank_issue),
@@ -524,6 +493,10 @@ module fgr_est
       .o_addr_hi   (out_addr_hi),
       .i_rd_lo     (rd_lo),
       .i_rd_hi     (rd_hi),
+      .o_wide_vld  (read_wide_vld),
+      .o_wide_x    (read_wide_x),
+      .o_wide_y    (read_wide_y),
+      .i_wide_prod (wide_prod),
       .i_rho_vld   (rho_vld),
       .i_rho       (rho),
       .o_rho       (share_rho),
@@ -573,6 +546,7 @@ module fgr_est
       chain_r <= '0;
       miss_pend_r <= 1'b0;
       missed_r <= '0;
+      frozen_r <= 1'b0;
       o_noise_vld <= 1'b0;
       o_noise <= '0;
       o_texp <= '0;
@@ -588,6 +562,12 @@ module fgr_est
         plan_slot_r <= i_plan.slot;
         plan_ntrain_r <= (i_plan.n_train == '0) ? 3'd1 :
                          (i_plan.n_train > 3'd4) ? 3'd4 : i_plan.n_train;
+      end
+
+      if (burst_start) begin
+        frozen_r <= 1'b0;
+      end else if (in_take) begin
+        frozen_r <= 1'b1;
       end
 
       // exponents and noise
@@ -635,9 +615,7 @@ module fgr_est
             state_r <= ST_IDLE;
           end else if (trained) begin
             state_r <= ST_FINISH;
-            img_off_r <= (ntrain_r == 3'd1) ||
-                ((i_nco_inc[NCO_W-1] ? NCO_W'(-i_nco_inc) : NCO_W'(i_nco_inc)) >
-                 NCO_W'(i_cfg.img_cfo_limit));
+            img_off_r <= weight_img_off;
             shift_r <= shift_now;
           end
         end
