@@ -239,9 +239,15 @@ it is done (see "Residual phase").
 
    The image columns are therefore on exactly when D/n_train² is at least
    L/2^16 (in the units of "LS system"). The reset value 0x1000 turns them off
-   below 1/16, where the noise on q is 12 dB above that of a well-conditioned
-   system. For n_train = 2, N = 64 and cp = 16 this is the case within about
+   below 1/16. For n_train = 2, N = 64 and cp = 16 this is the case within about
    10 kHz of every odd multiple of 62.5 kHz, where u_t is nearly constant.
+
+   The LS channel term p carries n_train²/D times the noise of the wanted-only
+   mean, so the rule also bounds that penalty, to 12 dB at 1/16. Note that the
+   channel noise can dominate the EVM of a burst whose image the time-domain
+   corrector has already removed. A limit of 0xC000 (D/n_train² of 3/4 or more)
+   keeps the penalty below 1.3 dB and still admits every row of the fixed table
+   at inc_b = 0 (D/n_train² is 1 or 8/9 there).
 
 4. Gains, when img_off is clear. (G_t, b_t) is the library CORDIC's vectoring of
    x = v_t.re, y = v_t.im, taken as (o_x, o_z). When v_t.im = 0 and v_t.re > 0,
@@ -572,7 +578,7 @@ rho. The ratio estimates beta/conj(alpha) in Q0.15. When img_off is set, or the
 sums are zero, the ratio is zero. ``o_ratio`` is valid with ``o_noise_vld``, so
 the DONE record carries the ratio of the same estimate as the noise.
 ``make test TEST=est`` checks it against a double-precision model of these
-moments to within 4 LSB, times the largest n_train·|wp_t| of the burst where
+moments to within 4 LSB, times the largest n_train·abs(wp_t) of the burst where
 that exceeds one. The moments leave out Gc, so an ill-conditioned burst has
 smaller moment values and a coarser ratio.
 
