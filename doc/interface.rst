@@ -169,7 +169,7 @@ offset   register         access  reset           content
 0x00C    SAMPLE_CNT       RO      0               sample counter
 0x010    CFG0             RW      0x000A_1106     numerology, chains, STF repetitions
 0x014    CFG1             RW      0x1060_1030     detection, blanking
-0x018    CFG2             RW      0x0C10_0008     saturation limit, image CFO limit, first path
+0x018    CFG2             RW      0x0CFC_0008     saturation limit, image CFO limit, first path
 0x01C    CFG3             RW      0x0284_0820     first path, backoff, LMS, smoothing
 0x020    CFG4             RW      0x0400_0084     IQ corrector, DC tracker, watchdog
 0x024    CFG5             RW      0x0003_0362     carrier loop, drift, slip
@@ -288,7 +288,8 @@ CFG1      23:16  det_cw           weight of the lag-8 CW term, u1.7
 CFG1      31:24  blank_len        samples blanked after a gain step
 CFG2      7:0    sat_limit        saturated samples allowed per symbol
 CFG2      23:8   img_cfo_limit    image columns off when the training LS system's
-                                  D/n_train² is below img_cfo_limit/2^16
+                                  D is below img_cfo_limit/2^16 of its value at
+                                  zero CFO
 CFG2      27:24  fp_frac          first-path fraction of the peak, u0.4
 CFG3      5:0    fp_window        first-path search, samples before the peak
 CFG3      13:8   backoff          window backoff into the prefix, samples

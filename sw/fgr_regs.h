@@ -195,7 +195,7 @@
 /* RESET VALUES OF THE CONFIGURATION */
 #define FGR_CFG0_RESET               0x000A1106u
 #define FGR_CFG1_RESET               0x10601030u
-#define FGR_CFG2_RESET               0x0C100008u
+#define FGR_CFG2_RESET               0x0CFC0008u
 #define FGR_CFG3_RESET               0x02840820u
 #define FGR_CFG4_RESET               0x04000084u
 #define FGR_CFG5_RESET               0x00030362u

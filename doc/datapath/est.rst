@@ -231,23 +231,28 @@ it is done (see "Residual phase").
 
    v_t and D are the v_t and D of "LS system" in units of 2^-14.
 
-3. Conditioning. With L = ``img_cfo_limit`` (16 bits, unsigned),
+3. Conditioning. With L = ``img_cfo_limit`` (16 bits, unsigned) and D0 the D of
+   the same n_train at inc_b = 0 (4, 8 and 16 for n_train = 2, 3 and 4, that is
+   n_train² less one for odd n_train, in the units of "LS system"),
 
    .. code-block:: text
 
-      img_off = (n_train == 1) or (D <= 0) or (4·D < L·n_train²)
+      img_off = (n_train == 1) or (D <= 0) or (4·D < L·D0)
 
-   The image columns are therefore on exactly when D/n_train² is at least
-   L/2^16 (in the units of "LS system"). The reset value 0x1000 turns them off
-   below 1/16. For n_train = 2, N = 64 and cp = 16 this is the case within about
-   10 kHz of every odd multiple of 62.5 kHz, where u_t is nearly constant.
+   The image columns are therefore on exactly when D/D0 is at least L/2^16. The
+   reset value 0xFC00 keeps them on only while D/D0 >= 63/64. For n_train = 2 this
+   is an image turn of at most 0.25 rad per symbol, about 5 kHz of CFO at N = 64,
+   cp = 16 and 0.7 kHz at N = 512, cp = 64, and the LS noise penalty on the
+   channel terms stays below 0.1 dB.
 
-   The LS channel term p carries n_train²/D times the noise of the wanted-only
-   mean, so the rule also bounds that penalty, to 12 dB at 1/16. Note that the
-   channel noise can dominate the EVM of a burst whose image the time-domain
-   corrector has already removed. A limit of 0xC000 (D/n_train² of 3/4 or more)
-   keeps the penalty below 1.3 dB and still admits every row of the fixed table
-   at inc_b = 0 (D/n_train² is 1 or 8/9 there).
+   We keep the default this tight for two reasons. The LS channel term p carries
+   D0/D times the noise of the wanted-only mean, so a burst whose image the
+   time-domain corrector has already removed loses EVM to the image columns. Also,
+   the derotator moves the image 2·CFO·N/fs tones off its mirror, which the pair
+   model does not hold. With L = 0x1000, ``make test TEST=iq_cfo_wide`` and
+   ``TEST=iq_cfo`` gave 29.8 to 33.6 dB of image rejection at ±200 kHz (the
+   corrector alone 47.3 to 58.7 dB) and 31.3 dB at +50 kHz in the large build.
+   A lower L can be set for bursts whose corrector has not converged.
 
 4. Gains, when img_off is clear. (G_t, b_t) is the library CORDIC's vectoring of
    x = v_t.re, y = v_t.im, taken as (o_x, o_z). When v_t.im = 0 and v_t.re > 0,

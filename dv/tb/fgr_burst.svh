@@ -8,7 +8,7 @@ class fgr_tb_cfg;
   int det_cw        = 'h60;
   int blank_len     = 16;
   int sat_limit     = 8;
-  int img_cfo_limit = 'h1000;
+  int img_cfo_limit = 'hFC00;
   int fp_frac       = 12;
   int fp_window     = 32;
   int backoff       = 8;

@@ -282,12 +282,12 @@
   // WIDE CFO
   // After +preroll samples of OFDM (32,768 by default) for the corrector, a 64-QAM burst of
   // 20 data symbols at 40 dB on a flat channel, on one chain at a time (the others get noise
-  // only), at each CFO of the list, with 1 dB and 2° on every chain. The image columns must
-  // be on at every CFO but the ill-conditioned ones, and per burst the image over the data
-  // symbols must lie 45 dB below the signal.
+  // only), at each CFO of the list, with 1 dB and 2° on every chain. With the reset
+  // img_cfo_limit the image columns must be off at every CFO of the list, and per burst the
+  // image over the data symbols must lie 45 dB below the signal.
   task test_iq_cfo_wide();
     // The last two are odd multiples of 62.5 kHz, where the training LS system of N = 64,
-    // cp = 16 and n_train = 2 is singular and the image columns must be off.
+    // cp = 16 and n_train = 2 is singular.
     real cfos[IMG_CFOS] = '{100.0e3, -100.0e3, 150.0e3, -150.0e3, 200.0e3, -200.0e3, 187.5e3,
                             -62.5e3};
     int  chain_of[$];
@@ -320,19 +320,19 @@
 
     foreach (desc[i]) begin
       real total_db, fitted_db, spread_db, floor_db, corrector_db;
-      bit  ill;
+      bit  want_off;
       int  chain;
       require(i, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
       if (i >= sb.got_q.size() || sb.got_q[i].status != fgr_pkg::ST_DONE) continue;
       chain = chain_of[i];
-      ill   = i % IMG_CFOS >= IMG_CFOS - 2;
+      want_off   = 1'b1;
       img_rejection(i, chain, 0, desc[i].n_sym - 1, total_db, fitted_db, spread_db, floor_db);
       corrector_db = scene.image_rejection(chain, sb.got_q[i].w[chain].re / 32768.0,
                                            sb.got_q[i].w[chain].im / 32768.0);
       $display("MEASURE iq_cfo_wide_c%0d %0.1f dB at %0.0f Hz (fitted %0.1f dB, ratio spread %0.1f dB, noise share %0.1f dB, corrector alone %0.1f dB, image columns %s)",
                chain, total_db, desc[i].cfo_hz, fitted_db, spread_db, floor_db, corrector_db,
                sb.got_q[i].img_off ? string'("off") : string'("on"));
-      if (sb.got_q[i].img_off != ill)
+      if (sb.got_q[i].img_off != want_off)
         fail($sformatf("chain %0d at %0.0f Hz: image columns %s", chain, desc[i].cfo_hz,
                        sb.got_q[i].img_off ? string'("off") : string'("on")));
       if (total_db < 45.0)

@@ -238,7 +238,7 @@ module fgr_est_weight
   always_comb begin
     case (ntrain_r)
       3'd2: cond_rhs = 22'(limit_r) << 2;
-      3'd3: cond_rhs = (22'(limit_r) << 3) + 22'(limit_r);
+      3'd3: cond_rhs = 22'(limit_r) << 3;
       default: cond_rhs = 22'(limit_r) << 4;
     endcase
   end

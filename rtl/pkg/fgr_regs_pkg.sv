@@ -197,7 +197,7 @@ package fgr_regs_pkg;
   // RESET VALUES OF THE CONFIGURATION
   localparam logic [DATA_W-1:0] CFG0_RESET = 32'h000A_1106;   // fft_log2 6, cp 16, chain 0, stf_reps 10
   localparam logic [DATA_W-1:0] CFG1_RESET = 32'h1060_1030;   // thresh 3.0, plateau 16, cw 0.75, blank 16
-  localparam logic [DATA_W-1:0] CFG2_RESET = 32'h0C10_0008;  // sat 8, img limit 0x1000, frac 12/16
+  localparam logic [DATA_W-1:0] CFG2_RESET = 32'h0CFC_0008;  // sat 8, img limit 0xFC00, frac 12/16
   localparam logic [DATA_W-1:0] CFG3_RESET = 32'h0284_0820;   // window 32, backoff 8, mu 4, leak 8, smooth 2
   localparam logic [DATA_W-1:0] CFG4_RESET = 32'h0400_0084;  // iq_mu 4, dc_shift 8, watchdog 1024
   localparam logic [DATA_W-1:0] CFG5_RESET = 32'h0003_0362;  // kp 2, ki 6, drift 3, loop and slip on

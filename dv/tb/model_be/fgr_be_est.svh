@@ -215,7 +215,7 @@ class fgr_be_est;
 
     // conditioning
     img_off = n_train == 1 || det_d <= 0 ||
-              4 * det_d < cond_limit * longint'(n_train) * longint'(n_train);
+              4 * det_d < cond_limit * (longint'(n_train) * longint'(n_train) - longint'(n_train % 2));
 
     // gains
     gain_q = 16384;

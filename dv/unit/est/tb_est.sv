@@ -191,7 +191,7 @@ module tb_est
       sum = cadd(sum, u[t]);
     end
     d = n_train * n_train - (sum.re ** 2 + sum.im ** 2);
-    rot_cond = d / (n_train * n_train);
+    rot_cond = d / (n_train * n_train - n_train % 2);
     rot_wo = (n_train == 1) || (rot_cond < real'(cfg.img_cfo_limit) / 65536.0);
     for (int t = 0; t < 4; t++) begin
       w_p[t] = cx(0, 0);

@@ -60,7 +60,7 @@ module tb_model_be;
     cfg.fft_log2 = 4'(log2n);
     cfg.cp = 8'(cp > 128 ? 128 : cp);
     cfg.chain_mask = 4'((1 << chains) - 1);
-    cfg.img_cfo_limit = 16'h1000;
+    cfg.img_cfo_limit = 16'hFC00;
     cfg.lms_mu = 4'd4;
     cfg.lms_leak = 4'd8;
     cfg.smooth = 3'd2;
