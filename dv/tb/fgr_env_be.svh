@@ -750,15 +750,30 @@
 
   // LMS AT ITS BOUND
   // A QPSK burst of 40 data symbols at 35 dB on a flat channel per chain whose gain falls
-  // 12 dB within the first data symbol (the taps turn to a quarter of themselves), so the
-  // update wants every W four times larger than the solve left it. Every LLR is checked
-  // against the model, and the model must have limited components to the bound. QPSK keeps
-  // the decisions right at any output scale, so every LLR of the last 30 symbols must also
-  // carry the sign of its sent bit, which a wrapped coefficient would break.
+  // +bound_fade_db (2.5 by default) within the first data symbol, so every data symbol
+  // stays above the signal-loss threshold. The block exponents leave the largest solved W
+  // component anywhere in its top octave, so the burst level is taken from sixteen steps
+  // over one octave as the one whose solve in the model comes closest to the bound, and the
+  // update then wants that component past it. Every LLR is checked against the model, and
+  // the model must have limited components to the bound. QPSK keeps the decisions right at
+  // any output scale, so every LLR of the last 30 symbols must also carry the sign of its
+  // sent bit, which a wrapped coefficient would break.
+  function void be_bound_scene(fgr_burst b);
+    rng   = new(longint'(seed) * 8 + 6);
+    scene = new(b.start + b.length() + 800);
+    be_add_seeded(b, 3, 1);
+    draw_imbalance();
+    scene.convert(rng);
+  endfunction
+
   task test_lms_bound();
     fgr_burst b;
     bit       all_data[512];
     int       nonzero, wrong, wrong_full, largest, extreme;
+    real      fade_db, fall, best_rms, margin_db;
+    longint   best_peak;
+    if (!$value$plusargs("bound_fade_db=%f", fade_db)) fade_db = 2.5;
+    fall = $pow(10.0, -fade_db / 20.0);
     cfg = new_cfg(6, 16, all_chains());
     b = new_burst(cfg, fgr_pkg::MOD_QPSK, 40, 3000);
     b.snr_db = 35.0;
@@ -766,17 +781,37 @@
     for (int c = 0; c < 4; c++) begin
       b.h_end_re[c] = '{default: 0.0};
       b.h_end_im[c] = '{default: 0.0};
-      b.h_end_re[c][0] = 0.25 * b.h_re[c][0];
-      b.h_end_im[c][0] = 0.25 * b.h_im[c][0];
+      b.h_end_re[c][0] = fall * b.h_re[c][0];
+      b.h_end_im[c][0] = fall * b.h_im[c][0];
     end
     b.drift_from = 16 * cfg.stf_reps + b.n_train * b.sym_len();
     b.drift_rad  = fgr_math::PI / 2.0;
     b.drift_len  = b.sym_len();
     desc.push_back(b);
-    scene = new(b.start + b.length() + 800);
-    be_add_seeded(b, 3, 1);
-    draw_imbalance();
-    scene.convert(rng);
+
+    // LEVEL OF THE BURST
+    best_peak = -1;
+    best_rms  = b.rms;
+    for (int step = 0; step < 16; step++) begin
+      fgr_model  trial;
+      fgr_expect trial_exp[$];
+      b.rms = 400.0 * $pow(2.0, real'(step) / 16.0);
+      be_bound_scene(b);
+      trial = new(num_chains, fft_log2_max);
+      trial.predict(cfg, desc, scene, trial_exp);
+      if (trial.all[0].be == null) continue;
+      if (trial.all[0].be.eq.solved_peak > best_peak) begin
+        best_peak = trial.all[0].be.eq.solved_peak;
+        best_rms  = b.rms;
+      end
+    end
+    b.rms = best_rms;
+    be_bound_scene(b);
+    $display("MEASURE lms_bound_level rms %0.0f, largest solved W component %0d, %0.1f dB fade",
+             best_rms, best_peak, fade_db);
+    if (real'(best_peak) / fall < 32767.0 * $pow(10.0, 0.5 / 20.0))
+      fail($sformatf("largest solved W component %0d is not 0.5 dB past the bound after the fade",
+                     best_peak));
     show_scene();
     be_start_monitor();
     run_scenario();
@@ -800,6 +835,19 @@
     $display("MEASURE lms_bound %0d limited updates of %0d words, %0d components at the bound after the burst",
              model.all[0].be.eq.bound_hits, model.all[0].be.eq.updates, extreme);
     if (model.all[0].be.eq.bound_hits == 0) fail("the update never reached the bound");
+
+    // LOSS MARGIN OF THE DATA SYMBOLS
+    margin_db = 100.0;
+    foreach (model.all[0].exp.wend[i]) begin
+      longint j, energy;
+      j = (model.all[0].exp.wend[i] + 1) / 16 - 1;
+      energy = 0;
+      for (longint t = j - 3; t <= j; t++) energy += model.block_energy(t);
+      if (fgr_math::db10(real'(energy) / real'(model.all[0].theta)) < margin_db)
+        margin_db = fgr_math::db10(real'(energy) / real'(model.all[0].theta));
+    end
+    $display("MEASURE lms_bound_loss_margin %0.2f dB, lowest data-symbol energy over the loss threshold",
+             margin_db);
 
     // SIGNS AT THE PORT, symbols 10 to 39
     be_all_data(cfg, all_data);

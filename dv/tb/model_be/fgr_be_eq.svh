@@ -28,6 +28,7 @@ class fgr_be_eq;
   int      lms_leak;           // L, 0 for no leakage
   longint  bound_hits;         // components that the update limited to the bound
   longint  updates;            // words written by the update
+  longint  solved_peak;        // largest W component size the solve wrote
 
   static int quarter[33] = '{0, 6, 13, 19, 25, 31, 37, 43, 49, 55, 60, 66, 71, 76, 81, 86, 91,
                              95, 99, 103, 106, 110, 113, 116, 118, 121, 122, 124, 126, 127,
@@ -72,6 +73,7 @@ class fgr_be_eq;
     scale1.delete();
     image_on = 1'b0;
     psi = 0;
+    solved_peak = 0;
     foreach (est.coef[e])
       for (int c = 0; c < 4; c++)
         if (est.chain_en[c] && (est.coef[e][c].a12.re != 0 || est.coef[e][c].a12.im != 0 ||
@@ -160,6 +162,12 @@ class fgr_be_eq;
           w[j].im = chain_en[c] ? fgr_be_util::sat(fgr_be_util::rnd(resp[c][j].im, nsh), 16) : 0;
         end
         row[c] = '{w[0], w[1], w[2], w[3]};
+        for (int j = 0; j < 4; j++) begin
+          if (w[j].re > solved_peak) solved_peak = w[j].re;
+          if (-w[j].re > solved_peak) solved_peak = -w[j].re;
+          if (w[j].im > solved_peak) solved_peak = w[j].im;
+          if (-w[j].im > solved_peak) solved_peak = -w[j].im;
+        end
       end
       weight.push_back(row);
       begin
