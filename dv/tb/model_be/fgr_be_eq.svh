@@ -30,7 +30,7 @@ class fgr_be_eq;
   longint  updates;            // words written by the update
   longint  solved_peak;        // largest W component size the solve wrote
 
-  static int quarter[33] = '{0, 6, 13, 19, 25, 31, 37, 43, 49, 55, 60, 66, 71, 76, 81, 86, 91,
+  static longint quarter[33] = '{0, 6, 13, 19, 25, 31, 37, 43, 49, 55, 60, 66, 71, 76, 81, 86, 91,
                              95, 99, 103, 106, 110, 113, 116, 118, 121, 122, 124, 126, 127,
                              127, 128, 128};
 
