@@ -456,7 +456,7 @@ beat   bits         field
 3+c    31:0         w of chain c, real part in 31:16, imaginary part in 15:0 (DONE)
 3+c    63:32        residual image ratio of chain c, real in 63:48, imaginary in 47:32
                     (DONE)
-7      16c+15:16c   noise of chain c (DONE)
+7      16c+15:16c   whole-burst noise of chain c (DONE)
 =====  ===========  =====================================================================
 
 Bits not listed are zero. The fields marked DONE are zero in every other record,
@@ -465,6 +465,12 @@ delivered are the data symbols whose LLRs were all sent. The LLR count is the
 number of LLRs in the burst's beats, which is always symbols delivered × data
 tones × bits per tone. The formats of CFO, EVM, w, ratio and noise are those of
 the units that measure them (cfo, demap, fe and est).
+
+The noise of a DONE record is the noise variance of each chain measured on every
+null tone of the burst, in its training and its data symbols. est delivers it
+after the burst's last data symbol, and a DONE record is not sent before it has
+arrived. Only a DONE record that the watchdog closes first (see Watchdog) carries
+zero noise.
 
 =============  ================  =================================================
 status         cause             sample index
@@ -638,7 +644,9 @@ it receives:
 - a burst in flight that W passes without its timing point, a window, an answered
   symbol request, an LLR beat or its EVM ends as ABORTED with cause WATCHDOG;
 - a burst whose end is decided and that W passes with symbols still in the
-  equalizer is closed, and its record is sent with the symbols delivered so far.
+  equalizer is closed, and its record is sent with the symbols delivered so far;
+- a DONE burst that W passes after its last event without its whole-burst noise
+  sends its record with zero noise in every chain.
 
 The sequencer is therefore back in search for its head within W + 64 sample times
 of any event that fails to arrive, and a burst in flight has its record ready

@@ -94,7 +94,8 @@ after ``i_qual``. A slot holds ``o_hold`` through acquisition and while it runs,
 and releases it in the clock after the clock in which its last data window
 arrives, the burst ends or the burst is done. It holds ``o_iq_freeze`` through
 acquisition and while it runs, and releases it in the first clock in which its
-record is ready. A rejected trigger, or one that the
+record is ready, not counting the wait of a DONE record for its whole-burst noise
+(below). A rejected trigger, or one that the
 watchdog counts as rejected, lowers both in the clock after ``i_rej`` (or the
 expiry) unless a slot still holds them.
 
@@ -124,9 +125,75 @@ detector armed in the next clock.
 Measurements are routed as follows:
 
 - ``i_iq_w`` is captured per chain at the burst's timing point;
-- ``i_noise``, ``i_ratio`` and ``i_img_off`` at ``i_noise_vld``, and ``i_cfo_inc``
-  at ``i_cfo_vld``, go to the slot that most recently took a trigger;
-- ``i_evm`` goes to the slot named by ``i_evm_slot``.
+- ``i_ratio`` and ``i_img_off`` at ``i_noise_vld``, and ``i_cfo_inc`` at
+  ``i_cfo_vld``, go to the slot that most recently took a trigger;
+- ``i_evm`` goes to the slot named by ``i_evm_slot``;
+- ``i_bnoise`` goes to the slot named by ``i_bnoise_slot`` (below).
+
+Whole-burst noise
+-----------------
+
+The noise field of a DONE record is est's whole-burst noise of every chain, taken
+from every null tone of the burst, training and data. est sends it once per burst
+with a one-clock pulse on ``i_bnoise_vld``, together with ``i_bnoise_slot`` and
+``i_bnoise`` (u16 per chain), after the last tone of the burst's last data symbol
+has reached it.
+
+A slot takes a pulse whose ``i_bnoise_slot`` is its own index while it runs (from
+its timing point until its record has been accepted) and once its last data window
+has arrived. The pulse always comes later than that window, because est needs the
+window's tones from fft first. The slot keeps ``i_bnoise`` and sets a flag. Both are cleared when the slot starts its next burst, and at most
+one pulse is taken per burst.
+
+The record of a DONE burst is ready from the first clock in which the burst is
+DONE and the flag is set. The flag is set in the clock after the pulse, so the
+record is ready in the clock after the DONE decision when the pulse came earlier,
+and in the clock after the pulse otherwise. The noise of chain c in the record is
+``i_bnoise[c]`` for chains in chain_mask and zero for the others.
+
+==============================  ==================================================
+case                            record
+==============================  ==================================================
+DONE, pulse before the DONE     ready as without the wait
+decision
+DONE, pulse after the decision  ready in the clock after the pulse
+DONE, W passes with no pulse    ready when the watchdog expires, noise zero in
+                                every chain
+TRUNCATED, SATURATED, ABORTED   never waits, noise zero; a pulse that reaches the
+                                slot first is taken and not used
+TIMEOUT                         never waits, noise zero; no slot ran, so no pulse
+                                belongs to it
+failed timing search            no record; the slot is flushed before any data
+==============================  ==================================================
+
+est sends the pulse for every burst that ends DONE. Such a burst has delivered
+every data symbol, so its last symbol reached est from every enabled chain with
+``tag.drop`` clear, after est had ended that burst's training. ctl flushes only
+slots that end otherwise, so est's slot for the burst is still open, and the
+chain mask cannot change in between, because the banks swap only while both slots
+are free. A burst without data symbols cannot occur, because a descriptor with
+n_sym = 0 is refused at the post. est closes a slot at its flush and sends no pulse
+for it after the clock of the flush. The flush leaves ctl at most two clocks after
+the record is ready, and the eight record beats take longer than that, so no pulse
+can reach the slot's next burst.
+
+est's pulse follows the last tone of the last symbol within 64 clocks. The LLRs
+and the EVM of that symbol follow the same tones through eq and demap, so in most
+bursts the pulse comes first and the record is not delayed. The wait holds the
+record, its slot and the stream's head. The detector, the symbol admission and
+the LLR stream of the burst do not depend on it, so neither the return to search
+after an abort nor the latency to the last LLR changes. A later descriptor that
+needs the slot, or a bank swap, waits for the record as it waits for any other.
+
+While a DONE record waits, the slot's watchdog keeps counting from the burst's
+last event. If W passes without the pulse, the record is released with zero noise,
+so a fault in est cannot stall the stream. A pulse that comes after the release
+is not taken, and the slot's next burst cannot take it before its own last data
+window.
+
+Two assertions in ``fgr_ctl_slot`` check the rule. A DONE record is accepted only
+with its pulse taken or its watchdog expired, and every pulse finds its slot
+running with no pulse taken yet, so none is lost.
 
 Symbol admission
 ----------------

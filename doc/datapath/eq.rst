@@ -310,17 +310,48 @@ image terms as it reads them.
 
 psi is kept in NCO phase units (24 bits, a full turn is 2^24). eq sets psi to
 zero at the ``i_sym_go`` of a data symbol with ``tag.idx`` = 0. At the go of
-every data symbol it uses the current psi and forms the value of the next
-symbol,
+data symbol s it uses the current psi and forms the value of the next symbol,
 
 .. code-block:: text
 
-   psi_next = (psi - 2·inc·(N + cp)) modulo 2^24
+   psi_next = (psi - 2·inc_s·(N + cp)) modulo 2^24
 
-with inc the value of ``i_nco_inc`` in the clock of that go. A data symbol
-that is dropped or released unread ends its burst in eq, so the walked data
-symbols of a burst are consecutive and psi_s belongs to data symbol s. The
-product is formed by shifts and adds.
+with inc_s the increment that derotated data symbol s, which is inc(wend_s) of
+the CFO section, the NCO increment of the last sample time of data window s. A
+data symbol that is dropped or released unread ends its burst in eq, so the
+walked data symbols of a burst are consecutive and psi_s belongs to data symbol
+s. The product is formed by shifts and adds.
+
+Data symbol increment
+~~~~~~~~~~~~~~~~~~~~~
+
+cfo changes the increment only outside the windows of its owner (the commit at a
+prefix start, pilot corrections in the gap after a window) and at the coarse load
+of the next burst, so inc_s is the increment of every sample of window s. The
+coarse load of the next burst can land between a window and its go, which is
+why eq takes the increment per window and not at the go.
+
+eq follows the NCO in sample time on the front end's stream, which is also
+cfo's input. In the clock after a beat with ``first`` set and sample time u,
+``i_nco_inc`` shows inc(u). eq keeps the current increment, the one before it
+and the first sample time of the current one, updated in every such clock in
+which ``i_nco_inc`` differs from the current increment. A data window on
+``i_win`` (``tag.train`` clear) takes the current increment when wend is at or
+after that sample time (``$signed(wend - u_change) >= 0``) and the one before it
+otherwise, and writes it into a four-entry table of its slot at
+``tag.idx[1:0]``. A ``tb_done`` that enters the queue reads the entry of its
+slot and data index and carries the increment to its go. Until the first change
+after reset the increment is zero.
+
+Two conditions make the lookup exact, and eq asserts both:
+
+- a data window reaches eq before the increment has changed twice after its last
+  sample. sync sends a data window two clocks after the end of its last sample,
+  about six sample times after that sample reached the NCO, and two changes are at
+  least seven sample times apart (a commit at wend + 1 and the next pilot
+  correction at wend + 8);
+- a data symbol's ``tb_done`` arrives before the fourth later data window of its
+  slot, which the control unit's window table requires of the request as well.
 
 The angle is rounded to 128 steps per turn, j_psi = ((psi + 2^16) >> 17)
 modulo 128, which is theta = psi >> 8 of the estimation section rounded to the
