@@ -42,7 +42,8 @@ module fgr_ctl_slot
 
     // MEASUREMENTS
     input logic                               i_meas_noise,
-    input logic        [MAX_CHAINS-1:0][15:0] i_noise,
+    input logic                               i_bnoise_vld,
+    input logic        [MAX_CHAINS-1:0][15:0] i_bnoise,
     input fgr_cplx_t   [MAX_CHAINS-1:0]       i_ratio,
     input logic                               i_img_off,
     input logic                               i_meas_cfo,
@@ -130,6 +131,8 @@ module fgr_ctl_slot
   logic        [          15:0]             evm_r;
   logic signed [     NCO_W-1:0]             cfo_r;
   logic        [MAX_CHAINS-1:0][      15:0] noise_r;
+  logic                                     noise_seen_r;
+  logic                                     noise_lapsed_r;  // watchdog gave up on the noise
   fgr_cplx_t   [MAX_CHAINS-1:0]             ratio_r;
   fgr_cplx_t   [MAX_CHAINS-1:0]             w_r;
   logic                                     img_off_r;
@@ -139,6 +142,8 @@ module fgr_ctl_slot
   logic                                     live;
   logic                                     progress;
   logic                                     wd_expired;
+  logic                                     wd_noise_expired;
+  logic                                     noise_take;
   logic                                     sat_hit;
   logic                                     gain_hit;
   logic                                     early_step;
@@ -163,6 +168,8 @@ module fgr_ctl_slot
   end
   assign wd_limit = {i_watchdog, 4'b0000};
   assign wd_expired = (phase_r == PH_RUN) && !done_r && i_tick && (watchdog_r >= wd_limit - 1'b1);
+  assign wd_noise_expired = (phase_r == PH_RUN) && done_r && !noise_seen_r && !noise_lapsed_r &&
+                            i_tick && (watchdog_r >= wd_limit - 1'b1);
   assign progress = i_tim_vld || my_win || i_answer || o_llr_take || i_meas_evm;
 
   assign sat_hit = range_r && i_sat_vld && ({1'b0, sat_count_r} + 10'd1 > {2'b00, i_sat_limit});
@@ -176,6 +183,12 @@ module fgr_ctl_slot
   assign early_gain_hit = i_tim_vld && (phase_r == PH_ACQ) && early_step && ($signed(
       early_step_sidx + STEP_LAG - i_tim
   ) >= 0);
+
+  // WHOLE-BURST NOISE
+  // The pulse is taken only after the burst's last data window, so a late pulse of a burst
+  // that the watchdog closed cannot land in the next burst of this slot.
+  assign noise_take = i_bnoise_vld && (phase_r == PH_RUN) && last_seen_r && !noise_seen_r &&
+                      !noise_lapsed_r;
 
   assign done_cond = (phase_r == PH_RUN) && (delivered_r == n_sym_r) &&
                      (granted_r == delivered_r) && evm_seen_r;
@@ -390,13 +403,15 @@ module fgr_ctl_slot
   // MEASUREMENTS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
-      evm_seen_r <= 1'b0;
-      evm_r      <= '0;
-      cfo_r      <= '0;
-      noise_r    <= '0;
-      ratio_r    <= '0;
-      w_r        <= '0;
-      img_off_r  <= 1'b0;
+      evm_seen_r     <= 1'b0;
+      evm_r          <= '0;
+      cfo_r          <= '0;
+      noise_r        <= '0;
+      noise_seen_r   <= 1'b0;
+      noise_lapsed_r <= 1'b0;
+      ratio_r        <= '0;
+      w_r            <= '0;
+      img_off_r      <= 1'b0;
     end else if (phase_r != PH_FREE) begin
       if (i_meas_evm && (phase_r == PH_RUN)) begin
         evm_seen_r <= 1'b1;
@@ -406,9 +421,15 @@ module fgr_ctl_slot
         cfo_r <= i_cfo_inc;
       end
       if (i_meas_noise) begin
-        noise_r   <= i_noise;
         ratio_r   <= i_ratio;
         img_off_r <= i_img_off;
+      end
+      if (noise_take) begin
+        noise_r      <= i_bnoise;
+        noise_seen_r <= 1'b1;
+      end
+      if (wd_noise_expired) begin
+        noise_lapsed_r <= 1'b1;
       end
       if (i_tim_vld && (phase_r == PH_ACQ)) begin
         for (int c = 0; c < MAX_CHAINS; c++) begin
@@ -452,6 +473,7 @@ module fgr_ctl_slot
 
   // RECORD
   logic                  answered_all;
+  logic                  outcome_ready;
   logic [MAX_CHAINS-1:0] chain_on;
   logic [    AXIS_W-1:0] head_beat;
   logic [    AXIS_W-1:0] count_beat;
@@ -459,9 +481,10 @@ module fgr_ctl_slot
   logic [    AXIS_W-1:0] noise_beat;
 
   assign answered_all = (answered_r >= cut_need_r) && cut_settled;
-  assign o_rec_ready  = (phase_r == PH_RUN || phase_r == PH_ACQ) &&
-                        (done_r || (ended_r && (forced_r ||
-                          ((granted_r == delivered_r) && answered_all))));
+  assign outcome_ready = (phase_r == PH_RUN || phase_r == PH_ACQ) &&
+                         (done_r || (ended_r && (forced_r ||
+                           ((granted_r == delivered_r) && answered_all))));
+  assign o_rec_ready = outcome_ready && (!done_r || noise_seen_r || noise_lapsed_r);
   assign o_rec_status = status_r;
   assign chain_on = i_chain_mask & BUILD_CHAINS;
 
@@ -507,7 +530,7 @@ module fgr_ctl_slot
   assign o_wend_table = wend_r;
   assign o_hold          = (phase_r == PH_ACQ) ||
                            ((phase_r == PH_RUN) && !last_seen_r && !ended_r && !done_r);
-  assign o_freeze = (phase_r == PH_ACQ) || ((phase_r == PH_RUN) && !o_rec_ready);
+  assign o_freeze = (phase_r == PH_ACQ) || ((phase_r == PH_RUN) && !outcome_ready);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -528,6 +551,15 @@ module fgr_ctl_slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_rec_ready && !forced_r) |->
       llr_bits_r == 32'(delivered_r) * 32'(i_data_tones) * 32'(bits));
+
+  a_done_record_noise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rec_done && done_r) |-> (noise_seen_r || noise_lapsed_r))
+  else $error("fgr_ctl_slot: DONE record without its whole-burst noise");
+
+  a_noise_pulse_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bnoise_vld |-> noise_take)
+  else $error("fgr_ctl_slot: whole-burst noise pulse lost");
 
   a_record_done_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_done |-> o_rec_ready);

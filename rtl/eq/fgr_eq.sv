@@ -19,6 +19,10 @@ module fgr_eq
     input  logic        [MAX_CHAINS-1:0][EXP_W-1:0] i_texp,
     output logic                                    o_eq_ready,
     input  logic signed [     NCO_W-1:0]            i_nco_inc,
+    input  logic                                    i_fe_first,
+    input  logic        [    SIDX_W-1:0]            i_fe_sidx,
+    input  logic                                    i_win_vld,
+    input  fgr_win_t                                i_win,
     output logic        [    TONE_W-1:0]            o_tm_addr,
     input  fgr_tmap_t                               i_tm,
     output logic        [   ENTRY_W-1:0]            o_sc_addr,
@@ -211,6 +215,7 @@ module fgr_eq
   logic     q_pop;
   logic     q_push;
   fgr_tag_t head;
+  logic signed [NCO_W-1:0] head_inc;  // increment that derotated the head symbol
 
   assign q_push = i_tb_done_vld && !i_tb_done_tag.drop;
 
@@ -218,6 +223,13 @@ module fgr_eq
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_flush    (i_flush),
+      .i_fe_first (i_fe_first),
+      .i_fe_sidx  (i_fe_sidx),
+      .i_nco_inc  (i_nco_inc),
+      .i_win_data (i_win_vld && !i_win.tag.train),
+      .i_win_slot (i_win.tag.slot),
+      .i_win_idx  (i_win.tag.idx),
+      .i_win_wend (i_win.wend),
       .i_push     (q_push),
       .i_pp       (i_tb_done_pp),
       .i_tag      (i_tb_done_tag),
@@ -226,6 +238,7 @@ module fgr_eq
       .o_pp       (head_pp),
       .o_flushed  (head_flushed),
       .o_tag      (head),
+      .o_inc      (head_inc),
       .o_flush_hit(head_flush_hit)
   );
 
@@ -611,7 +624,7 @@ module fgr_eq
             leak_r <= i_cfg.lms_leak;
             psi_r <= (head.idx == '0) ? '0 : psi_next_r;
             psi_next_r <= ((head.idx == '0) ? '0 : psi_next_r) -
-                psi_step(i_nco_inc, i_cfg.fft_log2, i_cfg.cp);
+                psi_step(head_inc, i_cfg.fft_log2, i_cfg.cp);
             walk_e_r <= '0;
             walk_j_r <= '0;
             walk_pil_r <= (i_sc_pilots != '0);
@@ -647,7 +660,8 @@ module fgr_eq
   end
 
   logic unused_ok;
-  assign unused_ok = ^{i_cfg, i_plan, i_est, d6};
+  assign unused_ok = ^{i_cfg, i_plan, i_est, d6, i_win.base, i_win.lead, i_win.tag.last,
+                       i_win.tag.drop, i_win.tag.exp};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

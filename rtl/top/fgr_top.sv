@@ -138,9 +138,6 @@ module fgr_top
   logic                              bnoise_vld;
   logic [SLOT_W-1:0]                 bnoise_slot;
   logic [MAX_CHAINS-1:0][15:0]       bnoise;
-  logic                              bnoise_unused;  // until ctl takes the whole-burst noise
-
-  assign bnoise_unused = ^{bnoise_vld, bnoise_slot, bnoise};
   fgr_cplx_t [MAX_CHAINS-1:0]        ratio;
   logic [MAX_CHAINS-1:0][EXP_W-1:0]  texp;
   logic                              img_off;
@@ -354,6 +351,10 @@ module fgr_top
     .i_texp         (texp),
     .o_eq_ready     (eq_ready),
     .i_nco_inc      (nco_inc),
+    .i_fe_first     (fe_vld && fe_cs.first),
+    .i_fe_sidx      (fe_cs.sidx),
+    .i_win_vld      (win_vld),
+    .i_win          (win),
     .o_tm_addr      (eq_tm_addr),
     .i_tm           (eq_tm),
     .o_sc_addr      (eq_sc_addr),
@@ -484,8 +485,10 @@ module fgr_top
     .i_fft_ovr      (fft_ovr),
     .i_fft_sat      (fft_sat),
     .i_noise_vld    (noise_vld),
-    .i_noise        (noise),
     .i_ratio        (ratio),
+    .i_bnoise_vld   (bnoise_vld),
+    .i_bnoise_slot  (bnoise_slot),
+    .i_bnoise       (bnoise),
     .i_img_off      (img_off),
     .i_sym_req_vld  (sym_req_vld),
     .i_sym_req_tag  (sym_req_tag),

@@ -77,8 +77,10 @@ module tb_ctl
   logic                               win_vld = 0;
   fgr_win_t                           win = '0;
   logic                               noise_vld = 0;
-  logic        [MAX_CHAINS-1:0][15:0] noise;
   fgr_cplx_t   [MAX_CHAINS-1:0]       ratio;
+  logic                               bnoise_vld = 0;
+  logic        [    SLOT_W-1:0]       bnoise_slot = 0;
+  logic        [MAX_CHAINS-1:0][15:0] bnoise = '0;
   logic                               sym_req_vld = 0;
   fgr_tag_t                           sym_req_tag = '0;
   logic                               sym_go;
@@ -158,9 +160,11 @@ module tb_ctl
       .i_fft_ovr    (1'b0),
       .i_fft_sat    (1'b0),
       .i_noise_vld  (noise_vld),
-      .i_noise      (noise),
       .i_ratio      (ratio),
       .i_img_off    (1'b0),
+      .i_bnoise_vld (bnoise_vld),
+      .i_bnoise_slot(bnoise_slot),
+      .i_bnoise     (bnoise),
       .i_sym_req_vld(sym_req_vld),
       .i_sym_req_tag(sym_req_tag),
       .o_sym_go     (sym_go),
@@ -182,7 +186,6 @@ module tb_ctl
       noise_floor[c] = floor_raised ? 16'hFFFF : 16'(16'h0040 + c);
     end
     for (int c = 0; c < MAX_CHAINS; c++) begin
-      noise[c]    = 16'(16'h0200 + c);
       ratio[c].re = 16'(16'h0010 + c);
       ratio[c].im = 16'(16'h0020 + c);
     end
@@ -557,9 +560,15 @@ module tb_ctl
     dont_care.delete();
   endtask
 
+  // Whole-burst noise that the estimation model sends for a burst.
+  function automatic logic [15:0] bnoise_of(input int tag, input int c);
+    return 16'(tag * 37 + c * 5 + 16'h0100);
+  endfunction
+
   task automatic expect_record(
       input int tag, input int status, input int cause, input logic [31:0] sidx, input int nsym,
-      input int mod, input int ntrain, input int llr_count, input bit done, input bit any_sidx = 0);
+      input int mod, input int ntrain, input int llr_count, input bit done, input bit any_sidx = 0,
+      input bit noise_lapsed = 0);
     beat_t b;
     for (int i = 0; i < REC_BEATS; i++) begin
       b.user = 1;
@@ -585,8 +594,8 @@ module tb_ctl
           end
         end
         REC_BEAT_NOISE: begin
-          if (done) begin
-            for (int c = 0; c < NUM_CHAINS; c++) b.data[16*c+:16] = 16'(16'h0200 + c);
+          if (done && !noise_lapsed) begin
+            for (int c = 0; c < NUM_CHAINS; c++) b.data[16*c+:16] = bnoise_of(tag, c);
           end
         end
         default: begin
@@ -667,6 +676,47 @@ module tb_ctl
     if (acq_vld) flush_seen[acq.slot] <= 1'b0;
   end
 
+  // ESTIMATION MODEL
+  // The whole-burst noise follows the last data window by the FFT time and est's divisions,
+  // unless the slot was flushed first. Tests move or suppress it through these settings.
+  typedef struct {
+    int     slot;
+    int     tag;
+    longint due;
+  } bnoise_t;
+
+  bnoise_t bnoise_q[$];
+  int      bnoise_delay = -1;  // clocks after the last window, -1 for the FFT time
+  bit      bnoise_skip = 0;
+  int      bnoise_tag = -1;  // tag of the latest pulse
+  longint  bnoise_cycle = 0;
+
+  task automatic schedule_bnoise(input int slot, input int tag);
+    bnoise_t n;
+    if (bnoise_skip) return;
+    n.slot = slot;
+    n.tag = tag;
+    n.due = cycle + ((bnoise_delay < 0) ? longint'((NUM_CHAINS + 1) * cur_n + 65) :
+                     longint'(bnoise_delay));
+    bnoise_q.push_back(n);
+  endtask
+
+  always begin
+    @(negedge clk);
+    bnoise_vld = 0;
+    if (bnoise_q.size() != 0 && rst_n && cycle >= bnoise_q[0].due) begin
+      bnoise_t n;
+      n = bnoise_q.pop_front();
+      if (!flush_seen[n.slot] && !flush[n.slot]) begin
+        bnoise_vld = 1;
+        bnoise_slot = SLOT_W'(n.slot);
+        for (int c = 0; c < MAX_CHAINS; c++) bnoise[c] = bnoise_of(n.tag, c);
+        bnoise_tag = n.tag;
+        bnoise_cycle = cycle;
+      end
+    end
+  end
+
   function automatic burst_t new_burst(input int mod, input int ntrain, input int nsym);
     burst_t b;
     b = '{default: 0};
@@ -687,6 +737,7 @@ module tb_ctl
   // The request the equalizer model waits on, so a record is not expected before its answer.
   int     inflight_tag = -1;
   longint inflight_cycle = 0;
+  longint evm_cycle = 0;
 
   task automatic maybe_push_record(input int tag);
     bit settled;
@@ -765,6 +816,7 @@ module tb_ctl
           llr.last = (i == ref_tones.size() - 1);
           llr.llr = llr_payload(r.tag, int'(r.t.idx), ref_tones[i]);
           if (llr.last && r.t.last) begin
+            evm_cycle = cycle;
             evm_vld = 1;
             evm_slot = r.t.slot;
             evm = 16'(r.tag + 5);
@@ -877,6 +929,7 @@ module tb_ctl
       w.wend = wend;
       win_q.push_back(w);
       last_wend = wend;
+      if (w.tag.last) schedule_bnoise(slot, tag);
       if (s >= ntrain) begin
         r.t = w.tag;
         r.tag = tag;
@@ -948,7 +1001,7 @@ module tb_ctl
   endfunction
 
   task automatic expect_burst(input int tag, input int mod, input int ntrain, input int nsym,
-                              input logic [31:0] last_wend);
+                              input logic [31:0] last_wend, input bit noise_lapsed = 0);
     beat_t b;
     for (int s = 0; s < nsym; s++) begin
       foreach (ref_tones[i]) begin
@@ -961,7 +1014,7 @@ module tb_ctl
       end
     end
     expect_record(tag, ST_DONE, CAUSE_NONE, last_wend, nsym, mod, ntrain,
-                  nsym * ref_data_tones * bits_of(mod), 1);
+                  nsym * ref_data_tones * bits_of(mod), 1, 0, noise_lapsed);
   endtask
 
   function automatic logic [31:0] burst_last_wend(input logic [31:0] start, input int ntrain,
@@ -1019,6 +1072,7 @@ module tb_ctl
   logic [31:0] wend_b;
   int          t_start;
   int          t_end;
+  int          records_before;
 
   initial begin
     void'($value$plusargs("seed=%d", seed));
@@ -1445,6 +1499,53 @@ module tb_ctl
     end
     $display("INFO signal loss checks done, %0d errors", errors);
 
+    // WHOLE-BURST NOISE
+    // A pulse long after the EVM holds the DONE record, but not the IQ freeze.
+    ws = sidx_now + 100;
+    bnoise_delay = (NUM_CHAINS + 1) * cur_n + 2000;
+    post(ws, 100, MOD_QPSK, 1, 2, 16'h0901);
+    expect_burst(16'h0901, MOD_QPSK, 1, 2, burst_last_wend(ws + 10, 1, 2));
+    records_before = records_seen;
+    run_burst(ws + 10, 16'h0901, 1, 2, wend_a);
+    while (bnoise_tag != 16'h0901) @(negedge clk);
+    check_eq("DONE record held until its noise", records_seen, records_before);
+    check_eq("IQ freeze released while the record waits", iq_freeze, 0);
+    check_eq("EVM before the late noise", 64'(evm_cycle < bnoise_cycle), 1);
+    while (!(tvalid && tuser)) @(negedge clk);
+    $display("MEASURE ctl_bnoise_to_record_clocks %0d", cycle - bnoise_cycle);
+    wait_drained(4000);
+    check_eq("late noise record sent", records_seen, records_before + 1);
+
+    // without a pulse the watchdog releases the record with zero noise
+    ws = sidx_now + 100;
+    bnoise_delay = -1;
+    bnoise_skip = 1;
+    post(ws, 100, MOD_QPSK, 1, 2, 16'h0902);
+    expect_burst(16'h0902, MOD_QPSK, 1, 2, burst_last_wend(ws + 10, 1, 2), 1);
+    records_before = records_seen;
+    run_burst(ws + 10, 16'h0902, 1, 2, wend_a);
+    while (records_seen == records_before && !(tvalid && tuser)) @(negedge clk);
+    $display("MEASURE ctl_missing_noise_record_clocks %0d", cycle - evm_cycle);
+    check_eq("record held for the watchdog period", 64'(cycle - evm_cycle >= 64'd4000), 1);
+    wait_drained(4000);
+    bnoise_skip = 0;
+
+    // a pulse that reaches an aborted burst is taken and not used
+    ws = sidx_now + 100;
+    bnoise_delay = 24;
+    bursts[16'h0903] = new_burst(MOD_QPSK, 1, 2);
+    bursts[16'h0903].abort_at = 1;
+    bursts[16'h0903].status = ST_ABORTED;
+    bursts[16'h0903].cause = CAUSE_FW_ABORT;
+    post(ws, 100, MOD_QPSK, 1, 2, 16'h0903);
+    run_burst(ws + 10, 16'h0903, 1, 2, wend_a);
+    wait_record(16'h0903, 8000);
+    wait_drained(8000);
+    check_eq("pulse of the aborted burst sent", bnoise_tag, 16'h0903);
+    check_eq("aborted burst delivered", bursts[16'h0903].gos, 2);
+    bnoise_delay = -1;
+    $display("INFO whole-burst noise checks done, %0d errors", errors);
+
     // RESET IN MID-TRAFFIC
     ws = sidx_now + 100;
     post(ws, 100, MOD_QAM16, 1, 4, 16'h0601);
@@ -1460,6 +1561,7 @@ module tb_ctl
     clear_expected();
     win_q.delete();
     req_q.delete();
+    bnoise_q.delete();
     repeat (2) @(negedge clk);
     check_eq("pready low in reset", pready, 0);
     check_eq("tvalid low in reset", tvalid, 0);

@@ -52,7 +52,11 @@ module tb_eq
   fgr_pcorr_t                             pc;
   logic                                   dt_vld;
   fgr_dtone_t                             dt;
-  logic signed [    NCO_W-1:0]            nco_inc;
+  logic signed [    NCO_W-1:0]            nco_inc = '0;
+  logic                                   fe_first = 1'b0;
+  logic        [   SIDX_W-1:0]            fe_sidx = '0;
+  logic                                   win_vld = 1'b0;
+  fgr_win_t                               win = '0;
 
   fgr_eq #(
       .NUM_CHAINS  (NUM_CHAINS),
@@ -71,6 +75,10 @@ module tb_eq
       .i_texp       (texp),
       .o_eq_ready   (eq_ready),
       .i_nco_inc    (nco_inc),
+      .i_fe_first   (fe_first),
+      .i_fe_sidx    (fe_sidx),
+      .i_win_vld    (win_vld),
+      .i_win        (win),
       .o_tm_addr    (tm_addr),
       .i_tm         (tm),
       .o_sc_addr    (sc_addr),
@@ -99,6 +107,50 @@ module tb_eq
       .o_dt_vld     (dt_vld),
       .o_dt         (dt)
   );
+
+  // NCO AND WINDOW MODEL
+  // One sample time every four clocks, with i_nco_inc showing inc(u) from the clock after the
+  // first beat of u, as cfo drives it. Changes are scheduled by sample time, in order.
+  int sidx_now = 0;
+  int phase4 = 0;
+  int inc_change_at[$];
+  int inc_change_to[$];
+
+  function automatic int inc_of(int u);
+    int v;
+    v = 0;
+    foreach (inc_change_at[i]) if (u >= inc_change_at[i]) v = inc_change_to[i];
+    return v;
+  endfunction
+
+  task automatic nco_change(int at, int inc);
+    inc_change_at.push_back(at);
+    inc_change_to.push_back(inc);
+  endtask
+
+  always @(posedge i_clk) begin
+    phase4 <= (phase4 + 1) % 4;
+    fe_first <= (phase4 == 3);
+    if (phase4 == 3) begin
+      fe_sidx  <= SIDX_W'(sidx_now + 1);
+      sidx_now <= sidx_now + 1;
+    end
+    if (fe_first) nco_inc <= NCO_W'(inc_of(int'(fe_sidx)));
+  end
+
+  task automatic wait_sample(int u);
+    while (sidx_now < u) @(posedge i_clk);
+  endtask
+
+  task automatic send_window(int slot, int idx, int wend);
+    win <= '0;
+    win.tag.slot <= SLOT_W'(slot);
+    win.tag.idx <= NSYM_W'(idx);
+    win.wend <= SIDX_W'(wend);
+    win_vld <= 1'b1;
+    @(posedge i_clk);
+    win_vld <= 1'b0;
+  endtask
 
   // TONE MAP AND SCHEDULE
   fgr_tmap_t  tmap            [N];
@@ -544,6 +596,7 @@ module tb_eq
     cfg.chain_mask[NUM_CHAINS-1:0] = m;
     make_burst(m, faded_entry);
     for (int i = 0; i < n_entries; i++) model_entry(i, m);
+    send_window(burst_slot, 0, sidx_now - 6);
     exp_pil = 0;
     exp_dt  = 0;
     for (int t = 0; t < N; t++) begin
@@ -1073,8 +1126,9 @@ module tb_eq
 
   // A burst of n_sym data symbols with the update on. The received tones repeat every symbol.
   task automatic run_lms_burst(bit [NUM_CHAINS-1:0] m, string name, int mu, int leak, int n_sym,
-                               int inc, real noise_scale);
+                               int inc, real noise_scale, bit vary_inc = 0);
     int base_err, lat;
+    int inc_sym, x, load_at;
     base_err = lms_errors;
     lms_mode = 1'b1;
     cfg.chain_mask = '0;
@@ -1083,7 +1137,7 @@ module tb_eq
     cfg.lms_leak = 4'(leak);
     lms_s = mu;
     lms_l = leak;
-    nco_inc = NCO_W'(inc);
+    nco_change(sidx_now + 2, inc);
     noise_lo = int'(40 * noise_scale);
     noise_hi = int'(400 * noise_scale);
     make_burst(m, -1);
@@ -1133,6 +1187,25 @@ module tb_eq
 
     psi = 0;
     for (int sym = 0; sym < n_sym; sym++) begin
+      // The varied case gives every window its own increment, moves the NCO again at wend + 1
+      // as a commit does, before the window is reported, and loads a next burst's increment
+      // between the window and the go.
+      if (vary_inc) begin
+        x = sidx_now;
+        inc_sym = inc + 1500 * sym;
+        nco_change(x + 3, inc_sym);
+        nco_change(x + 9, inc_sym + 777);
+        wait_sample(x + 14);
+        send_window(burst_slot, sym, x + 8);
+        load_at = sidx_now + 2;
+        nco_change(load_at, -4 * inc_sym - 12345);
+        wait_sample(load_at + 2);
+      end else begin
+        x = sidx_now - 6;
+        send_window(burst_slot, sym, x);
+        inc_sym = inc_of(x);
+      end
+
       // announce, then take the W words in the clock of the go
       tb_done_vld <= 1'b1;
       tb_done_pp <= 1'(sym % 2);
@@ -1164,7 +1237,7 @@ module tb_eq
       repeat (30) @(posedge i_clk);
       check_symbol_outputs(sym);
       if (sym > 0 && mu != 0) model_update(m);
-      psi = (psi - 2 * inc * (N + int'(cfg.cp))) & 24'hFFFFFF;
+      psi = (psi - 2 * inc_sym * (N + int'(cfg.cp))) & 24'hFFFFFF;
     end
     lat = 0;
     while (!eq_ready && lat < 5000) begin
@@ -1175,7 +1248,6 @@ module tb_eq
     lms_mode = 1'b0;
     cfg.lms_mu = '0;
     cfg.lms_leak = '0;
-    nco_inc = '0;
     $display("burst %s: %0d LMS mismatches", name, lms_errors - base_err);
   endtask
 
@@ -1214,7 +1286,6 @@ module tb_eq
     lms_errors = 0;
     lms_words = 0;
     bound_hits = 0;
-    nco_inc = '0;
     rel_count = 0;
     last_dt_time = 0;
     pil_sat = 0;
@@ -1308,6 +1379,7 @@ module tb_eq
     sc_count  = (ENTRY_W + 1)'(n_entries);
     sc_pilots = (ENTRY_W + 1)'(n_pilot_entries);
     run_lms_burst(m, "lms_image", 3, 6, 5, 3000, 1.0);
+    run_lms_burst(m, "lms_inc_window", 3, 6, 5, 3000, 1.0, 1);
     image_zero = 1'b1;
     run_lms_burst(m, "lms_no_image", 4, 8, 4, -20000, 1.0);
     image_zero = 1'b0;
