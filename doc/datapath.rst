@@ -60,11 +60,17 @@ fe, derotator and ring write                    24 at most
 FFT input of C chains                           C·N
 drain of the last chain, tone-buffer write      N + 40 at most
 eq pass, pilot entries first                    schedule entries · max(C, 2)
-rotation, slicing, demap, LLR buffer, stream    40 at most
+rotation, slicing, demap, LLR buffer, stream    41 at most
 ==============================================  ===============================
 
 Two symbol periods are 8·(N+cp) clocks. The worst legal case is N = 64, cp = 8,
 four chains and a full tone map (31 pairs plus DC and N/2, 33 entries), which
-gives 24 + 256 + 104 + 132 + 40 = 556 clocks against 576. The fixed overhead must
-therefore stay within 104 clocks. The pilot wait inside the eq pass counts against
-the last row. In the small build the sum is at most 3·N + 104.
+gives 24 + 256 + 104 + 132 + 41 = 557 clocks against 576. The fixed overhead must
+therefore stay within 105 clocks. The pilot wait inside the eq pass counts against
+the last row. In the small build the sum is at most 3·N + 105.
+
+The first data symbol of a burst can also wait in its walk for the last entries
+of the solve, which the table leaves out. At N = 64 with four chains a trace
+gave 7 clocks before the solve's four registers after the beat buffer were added,
+and they lengthen it by four. The measured total is given with the equalizer's
+solve timing.

@@ -187,12 +187,22 @@ a data symbol does not wait for the whole solve:
   and scale words are written. W, SH and scale are two-port memories, so the
   solve writes while the walk reads.
 
-In the large build the first entry's words are written 96 clocks after est's
+Read data of the beat buffer is registered before any arithmetic, both for the
+Gram stage and for the combiner, because the buffer is an SRAM macro whose read
+data arrives late in the clock. The Gram products and the combiner's adjoint
+products are each registered before they are summed, so that every stage holds
+one multiply and nothing after it. These four registers put each entry's words
+four clocks later than a solve without them, and the data pass is unchanged by
+them.
+
+In the large build the first entry's words are written 100 clocks after est's
 first beat, of which about 33 are the wait for the noise reciprocals, and one
 more entry follows every 2·C clocks. We traced the burst of ``make test
 BUILD=large TEST=latency`` (N = 64, cp = 8, four chains, 33 entries) for the
-events below, in clocks after the first data symbol's ``tb_done``. The target
-itself prints only the latency.
+events below, in clocks after the first data symbol's ``tb_done``, before the
+four registers were added. Each solve event after the beat buffer now comes four
+clocks later, and the walk waits four clocks longer at entries 31 and 32. The
+target itself prints only the latency.
 
 =======================================  ======
 event                                    clocks
@@ -205,7 +215,7 @@ walk waits for entries 31 and 32         7 in all
 W complete                               148
 =======================================  ======
 
-That symbol's last LLR leaves 551 clocks after its last sample, the largest of
+That symbol's last LLR leaves 560 clocks after its last sample, the largest of
 the burst, against 576. At N = 512 with four chains the 1,028 beats take 2,056
 clocks, close to the symbol period of 2,080 clocks at cp = 8, so W is complete
 shortly after the first data symbol is ready. The walk needs 4 clocks per entry
@@ -505,35 +515,38 @@ more or the update queue 56 entries or more, so neither overflows. The errors
 that drain them need only the phase, which the pilot pass has already requested,
 so the pause always ends.
 
-The update is pipelined over three clocks after the delay-memory read (products,
-then step, leakage and bound, then the W write), and the errors take four
-clocks after the CORDIC. The last W word of a symbol is therefore written a few
+The update is pipelined over five clocks after the delay-memory read. The read
+data is registered first, because the delay memory is an SRAM macro, and the
+observation shift and the operand sums, the products, the step, leakage and bound
+and the W write follow one clock each. The errors take four clocks after the
+CORDIC. The last W word of a symbol is therefore written a few
 clocks after its last error, which leaves most of the symbol period before the
 next symbol's request at every numerology.
 
 Timing
 ------
 
-When the phase arrives before the data pass ends, which it does whenever the
-pilot entries are few, the last data tone leaves 29 clocks after the last entry
-of the data pass. ``make test TEST=eq`` (BUILD=large) measures the time from
+eq registers the tone-buffer words before it aligns them, because they come
+straight from fft's SRAM macros. When the phase arrives before the data pass
+ends, which it does whenever the pilot entries are few, the last data tone
+leaves 30 clocks after the last entry of the data pass. ``make test TEST=eq`` (BUILD=large) measures the time from
 ``i_tb_done_vld`` to the last ``o_dt_vld`` with ctl's shortest answer of two
 clocks:
 
 =========================================================  ======
 case                                                       clocks
 =========================================================  ======
-N = 64, four chains, every tone used (33 entries)          169
-N = 64, four chains, 26 entries                            145
-every tone used, symbol right after est's last beat        254
+N = 64, four chains, every tone used (33 entries)          170
+N = 64, four chains, 26 entries                            146
+every tone used, symbol right after est's last beat        259
 =========================================================  ======
 
-The 169 clocks contain the 132 clocks of the data pass, the pilot pass over the
+The 170 clocks contain the 132 clocks of the data pass, the pilot pass over the
 two pilot entries (8 clocks), the request and answer (3 clocks) and the
-pipeline (26 clocks, of which 18 are the CORDIC). In the last case the walk
+pipeline (27 clocks, of which 18 are the CORDIC). In the last case the walk
 also waits for the solve. These cases run with the update off. The image terms
 are turned and the update is prepared without a clock of their own, and
-``make test BUILD=large TEST=latency`` measured 551 clocks from the last sample
+``make test BUILD=large TEST=latency`` measured 560 clocks from the last sample
 of a symbol to its last LLR with the update on (lms_mu = 4).
 
 The same unit test runs five bursts of three to eight data symbols with the
