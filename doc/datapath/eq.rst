@@ -538,7 +538,7 @@ case                                                       clocks
 =========================================================  ======
 N = 64, four chains, every tone used (33 entries)          170
 N = 64, four chains, 26 entries                            146
-every tone used, symbol right after est's last beat        259
+every tone used, symbol right after est's last beat        258
 =========================================================  ======
 
 The 170 clocks contain the 132 clocks of the data pass, the pilot pass over the

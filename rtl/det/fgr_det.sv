@@ -80,14 +80,16 @@ module fgr_det
   beat_t                   b1_r;
   fgr_cplx_t               b1_x16_r;
   fgr_cplx_t               b1_x8_r;
+  logic signed [SAMPLE_W:0] b1_x_sum_r, b1_x_diff_r, b1_x16_pair_r, b1_x8_pair_r;
 
   // BEAT STAGE 2
   logic                    b2_vld_r;
   logic      [CHAIN_W-1:0] b2_chain_r;
   logic b2_first_r, b2_last_r, b2_en_r, b2_clip_r;
   logic [SIDX_W-1:0] b2_sidx_r;
-  prod_t b2_c_re_r, b2_c_im_r, b2_l_re_r, b2_l_im_r;
-  logic [PWR_W-1:0] b2_p_r, b2_p16_r;
+  prod_t b2_c_common_r, b2_c_by_im_r, b2_c_by_re_r;
+  prod_t b2_l_common_r, b2_l_by_im_r, b2_l_by_re_r;
+  prod_t b2_sq_re_r, b2_sq_im_r, b2_sq16_re_r, b2_sq16_im_r;
   logic b2_arm_r;  // i_arm taken with the first beat
 
   // BEAT ACCUMULATION
@@ -167,23 +169,36 @@ module fgr_det
     end
   end
 
-  // BEAT 1: DELAY LINES
+  // BEAT 1: DELAY LINES AND OPERAND SUMS
+  // Each lag product x·conj(v) takes three multiplies. With k = x.re (v.re - v.im),
+  // Re = k + v.im (x.re + x.im) and Im = k + v.re (x.im - x.re). The operand sums are
+  // registered here, so that the product stage holds the multiplies alone.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b1_vld_r <= 1'b0;
       b1_r     <= '0;
       b1_x16_r <= '0;
       b1_x8_r  <= '0;
+      b1_x_sum_r <= '0;
+      b1_x_diff_r <= '0;
+      b1_x16_pair_r <= '0;
+      b1_x8_pair_r <= '0;
       for (int c = 0; c < NUM_CHAINS; c++) begin
         for (int k = 0; k < LAG; k++) line_r[c][k] <= '0;
       end
     end else begin
       b1_vld_r <= in_vld_r;
       b1_r     <= in_r;
+      b1_x_sum_r <= (SAMPLE_W + 1)'(in_r.x.re) + (SAMPLE_W + 1)'(in_r.x.im);
+      b1_x_diff_r <= (SAMPLE_W + 1)'(in_r.x.im) - (SAMPLE_W + 1)'(in_r.x.re);
       for (int c = 0; c < NUM_CHAINS; c++) begin
         if (in_r.chain == c[CHAIN_W-1:0]) begin
           b1_x16_r <= line_r[c][LAG-1];
           b1_x8_r  <= line_r[c][CW_LAG-1];
+          b1_x16_pair_r <= (SAMPLE_W + 1)'(line_r[c][LAG-1].re) -
+              (SAMPLE_W + 1)'(line_r[c][LAG-1].im);
+          b1_x8_pair_r <= (SAMPLE_W + 1)'(line_r[c][CW_LAG-1].re) -
+              (SAMPLE_W + 1)'(line_r[c][CW_LAG-1].im);
         end
         if (in_vld_r && (in_r.chain == c[CHAIN_W-1:0])) begin
           line_r[c][0] <= in_r.x;
@@ -194,24 +209,6 @@ module fgr_det
   end
 
   // BEAT 2: PRODUCTS
-  // Each lag product x·conj(v) takes three multiplies. With k = x.re (v.re - v.im),
-  // Re = k + v.im (x.re + x.im) and Im = k + v.re (x.im - x.re).
-  logic signed [SAMPLE_W:0] x_sum, x_diff, x16_pair, x8_pair;
-  prod_t c_common, c_by_im, c_by_re, l_common, l_by_im, l_by_re;
-
-  always_comb begin
-    x_sum    = (SAMPLE_W + 1)'(b1_r.x.re) + (SAMPLE_W + 1)'(b1_r.x.im);
-    x_diff   = (SAMPLE_W + 1)'(b1_r.x.im) - (SAMPLE_W + 1)'(b1_r.x.re);
-    x16_pair = (SAMPLE_W + 1)'(b1_x16_r.re) - (SAMPLE_W + 1)'(b1_x16_r.im);
-    x8_pair  = (SAMPLE_W + 1)'(b1_x8_r.re) - (SAMPLE_W + 1)'(b1_x8_r.im);
-    c_common = prod_t'(b1_r.x.re) * prod_t'(x16_pair);
-    c_by_im  = prod_t'(b1_x16_r.im) * prod_t'(x_sum);
-    c_by_re  = prod_t'(b1_x16_r.re) * prod_t'(x_diff);
-    l_common = prod_t'(b1_r.x.re) * prod_t'(x8_pair);
-    l_by_im  = prod_t'(b1_x8_r.im) * prod_t'(x_sum);
-    l_by_re  = prod_t'(b1_x8_r.re) * prod_t'(x_diff);
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b2_vld_r   <= 1'b0;
@@ -221,12 +218,16 @@ module fgr_det
       b2_en_r    <= 1'b0;
       b2_clip_r  <= 1'b0;
       b2_sidx_r  <= '0;
-      b2_c_re_r  <= '0;
-      b2_c_im_r  <= '0;
-      b2_l_re_r  <= '0;
-      b2_l_im_r  <= '0;
-      b2_p_r     <= '0;
-      b2_p16_r   <= '0;
+      b2_c_common_r <= '0;
+      b2_c_by_im_r  <= '0;
+      b2_c_by_re_r  <= '0;
+      b2_l_common_r <= '0;
+      b2_l_by_im_r  <= '0;
+      b2_l_by_re_r  <= '0;
+      b2_sq_re_r    <= '0;
+      b2_sq_im_r    <= '0;
+      b2_sq16_re_r  <= '0;
+      b2_sq16_im_r  <= '0;
       b2_arm_r   <= 1'b0;
     end else begin
       b2_vld_r <= b1_vld_r;
@@ -236,14 +237,16 @@ module fgr_det
       b2_en_r <= b1_r.en;
       b2_clip_r <= b1_r.en && b1_r.clip;
       b2_sidx_r <= b1_r.sidx;
-      b2_c_re_r <= c_common + c_by_im;
-      b2_c_im_r <= c_common + c_by_re;
-      b2_l_re_r <= l_common + l_by_im;
-      b2_l_im_r <= l_common + l_by_re;
-      b2_p_r <= $unsigned(PWR_W'(prod_t'(b1_r.x.re * b1_r.x.re) + prod_t'(b1_r.x.im * b1_r.x.im)));
-      b2_p16_r <= $unsigned(
-          PWR_W'(prod_t'(b1_x16_r.re * b1_x16_r.re) + prod_t'(b1_x16_r.im * b1_x16_r.im))
-      );
+      b2_c_common_r <= prod_t'(b1_r.x.re) * prod_t'(b1_x16_pair_r);
+      b2_c_by_im_r  <= prod_t'(b1_x16_r.im) * prod_t'(b1_x_sum_r);
+      b2_c_by_re_r  <= prod_t'(b1_x16_r.re) * prod_t'(b1_x_diff_r);
+      b2_l_common_r <= prod_t'(b1_r.x.re) * prod_t'(b1_x8_pair_r);
+      b2_l_by_im_r  <= prod_t'(b1_x8_r.im) * prod_t'(b1_x_sum_r);
+      b2_l_by_re_r  <= prod_t'(b1_x8_r.re) * prod_t'(b1_x_diff_r);
+      b2_sq_re_r    <= prod_t'(b1_r.x.re * b1_r.x.re);
+      b2_sq_im_r    <= prod_t'(b1_r.x.im * b1_r.x.im);
+      b2_sq16_re_r  <= prod_t'(b1_x16_r.re * b1_x16_r.re);
+      b2_sq16_im_r  <= prod_t'(b1_x16_r.im * b1_x16_r.im);
 
       // The window in fgr_ctl follows the beats on i_cs by two clocks, so i_arm is taken here,
       // two clocks after the first beat of a sample time, and carried with that sample.
@@ -252,6 +255,8 @@ module fgr_det
   end
 
   // BEAT 3: WINDOW POWER AND CHAIN SUMS
+  prod_t b2_c_re, b2_c_im, b2_l_re, b2_l_im;
+  logic [PWR_W-1:0] b2_p, b2_p16;
   logic [PC_W-1:0] b2_pc_old, b2_pc_new;
   sum_t b2_cs_re, b2_cs_im, b2_ls_re, b2_ls_im;
   logic [PSUM_W-1:0] b2_ps;
@@ -259,16 +264,22 @@ module fgr_det
   logic [NUM_CHAINS-1:0] b2_en_mask;
 
   always_comb begin
+    b2_c_re = b2_c_common_r + b2_c_by_im_r;
+    b2_c_im = b2_c_common_r + b2_c_by_re_r;
+    b2_l_re = b2_l_common_r + b2_l_by_im_r;
+    b2_l_im = b2_l_common_r + b2_l_by_re_r;
+    b2_p = $unsigned(PWR_W'(b2_sq_re_r + b2_sq_im_r));
+    b2_p16 = $unsigned(PWR_W'(b2_sq16_re_r + b2_sq16_im_r));
     b2_pc_old = '0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
       if (b2_chain_r == c[CHAIN_W-1:0]) b2_pc_old = pc_r[c];
     end
-    b2_pc_new = b2_pc_old + PC_W'(b2_p_r) - PC_W'(b2_p16_r);
-    b2_cs_re = (b2_first_r ? sum_t'(0) : cs_re_r) + (b2_en_r ? sum_t'(b2_c_re_r) : sum_t'(0));
-    b2_cs_im = (b2_first_r ? sum_t'(0) : cs_im_r) + (b2_en_r ? sum_t'(b2_c_im_r) : sum_t'(0));
-    b2_ls_re = (b2_first_r ? sum_t'(0) : ls_re_r) + (b2_en_r ? sum_t'(b2_l_re_r) : sum_t'(0));
-    b2_ls_im = (b2_first_r ? sum_t'(0) : ls_im_r) + (b2_en_r ? sum_t'(b2_l_im_r) : sum_t'(0));
-    b2_ps = (b2_first_r ? '0 : ps_r) + (b2_en_r ? PSUM_W'(b2_p_r) : '0);
+    b2_pc_new = b2_pc_old + PC_W'(b2_p) - PC_W'(b2_p16);
+    b2_cs_re = (b2_first_r ? sum_t'(0) : cs_re_r) + (b2_en_r ? sum_t'(b2_c_re) : sum_t'(0));
+    b2_cs_im = (b2_first_r ? sum_t'(0) : cs_im_r) + (b2_en_r ? sum_t'(b2_c_im) : sum_t'(0));
+    b2_ls_re = (b2_first_r ? sum_t'(0) : ls_re_r) + (b2_en_r ? sum_t'(b2_l_re) : sum_t'(0));
+    b2_ls_im = (b2_first_r ? sum_t'(0) : ls_im_r) + (b2_en_r ? sum_t'(b2_l_im) : sum_t'(0));
+    b2_ps = (b2_first_r ? '0 : ps_r) + (b2_en_r ? PSUM_W'(b2_p) : '0);
     b2_clip_any = (!b2_first_r && clip_r) || b2_clip_r;
     b2_en_mask = b2_first_r ? '0 : en_r;
     for (int c = 0; c < NUM_CHAINS; c++) begin

@@ -60,7 +60,6 @@ module fgr_eq_apply
   endfunction
 
   // READ PIPELINE
-
   dctl_t         d0;
   dctl_t         d1;
   dctl_t         d2;
@@ -69,7 +68,6 @@ module fgr_eq_apply
   logic  [127:0] d2_w;
   logic  [  5:0] d2_sh;
   logic  [ 31:0] d2_scale;
-
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -87,6 +85,33 @@ module fgr_eq_apply
     end
   end
 
+  // TONE-BUFFER REGISTER
+  // The tone-buffer words come straight from fft's macros, so they are registered before the
+  // alignment shift.
+  fgr_cplx_t    tb_lo_r;
+  fgr_cplx_t    tb_hi_r;
+  logic [127:0] d3_w;
+  logic [  5:0] d3_sh;
+  logic [ 31:0] d3_scale;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d3 <= '0;
+      tb_lo_r <= '0;
+      tb_hi_r <= '0;
+      d3_w <= '0;
+      d3_sh <= '0;
+      d3_scale <= '0;
+    end else begin
+      d3 <= d2;
+      tb_lo_r <= i_tb_lo;
+      tb_hi_r <= i_tb_hi;
+      d3_w <= d2_w;
+      d3_sh <= d2_sh;
+      d3_scale <= d2_scale;
+    end
+  end
+
   // EXPONENT ALIGNMENT
   function automatic b_t align(logic signed [15:0] value, logic signed [5:0] d);
     if (d >= 0) begin
@@ -95,52 +120,76 @@ module fgr_eq_apply
     return B_W'(value) >>> (-d);
   endfunction
 
+  // Each complex product takes three multiplies, x.re (w.re + w.im), w.re (x.im - x.re) and
+  // w.im (x.re + x.im), whose sums give the real and imaginary parts exactly. The operand
+  // sums are registered with the operands, so the product stage holds the multiplies alone.
+  typedef struct packed {
+    logic signed [B_W-1:0] re;
+    logic signed [B_W:0]   diff;  // im - re
+    logic signed [B_W:0]   sum;   // re + im
+  } obs_pre_t;
+
+  function automatic obs_pre_t obs_pre(b_t re, b_t im);
+    return '{re: re, diff: (B_W + 1)'(im) - (B_W + 1)'(re), sum: (B_W + 1)'(re) + (B_W + 1)'(im)};
+  endfunction
+
   logic signed [5:0] d_raw;
   logic signed [5:0] d_lim;
   fgr_cplx_t         obs_lo;
   fgr_cplx_t         obs_hi;
+  b_t                a0_re;
+  b_t                a0_im;
+  b_t                a1_re;
+  b_t                a1_im;
 
-  assign d_raw  = 6'(signed'(d2.tag.exp[d2.chain])) - 6'(signed'(i_texp[d2.chain]));
+  assign d_raw  = 6'(signed'(d3.tag.exp[d3.chain])) - 6'(signed'(i_texp[d3.chain]));
   assign d_lim  = (d_raw > 6'sd3) ? 6'sd3 : (d_raw < -6'sd15) ? -6'sd15 : d_raw;
-  assign obs_lo = (d2.sc.kind == ENT_NYQ) ? i_tb_hi : i_tb_lo;
-  assign obs_hi = (d2.sc.kind == ENT_PAIR) ? i_tb_hi : '0;
+  assign obs_lo = (d3.sc.kind == ENT_NYQ) ? tb_hi_r : tb_lo_r;
+  assign obs_hi = (d3.sc.kind == ENT_PAIR) ? tb_hi_r : '0;
+  assign a0_re  = align(obs_lo.re, d_lim);
+  assign a0_im  = align(obs_lo.im, d_lim);
+  assign a1_re  = align(obs_hi.re, d_lim);
+  assign a1_im  = align(obs_hi.im, d_lim);
 
   b_t           b0_re;
   b_t           b0_im;
   b_t           b1_re;
-  b_t           b1_im;
   b_t           b1_neg_im;
-  logic [127:0] d3_w;
-  logic [  5:0] d3_sh;
-  logic [ 31:0] d3_scale;
+  obs_pre_t     x0;
+  obs_pre_t     x1;
+  logic [127:0] d4_w;
+  logic [  5:0] d4_sh;
+  logic [ 31:0] d4_scale;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      d3 <= '0;
+      d4 <= '0;
       b0_re <= '0;
       b0_im <= '0;
       b1_re <= '0;
-      b1_im <= '0;
       b1_neg_im <= '0;
-      d3_w <= '0;
-      d3_sh <= '0;
-      d3_scale <= '0;
+      x0 <= '0;
+      x1 <= '0;
+      d4_w <= '0;
+      d4_sh <= '0;
+      d4_scale <= '0;
     end else begin
-      d3 <= d2;
-      b0_re <= align(obs_lo.re, d_lim);
-      b0_im <= align(obs_lo.im, d_lim);
-      b1_re <= align(obs_hi.re, d_lim);
-      b1_im <= -align(obs_hi.im, d_lim);
-      b1_neg_im <= align(obs_hi.im, d_lim);
-      d3_w <= d2_w;
-      d3_sh <= d2_sh;
-      d3_scale <= d2_scale;
+      d4 <= d3;
+      b0_re <= a0_re;
+      b0_im <= a0_im;
+      b1_re <= a1_re;
+      b1_neg_im <= a1_im;
+      x0 <= obs_pre(a0_re, a0_im);
+      x1 <= obs_pre(a1_re, -a1_im);
+      d4_w <= d3_w;
+      d4_sh <= d3_sh;
+      d4_scale <= d3_scale;
     end
   end
 
   // IMAGE TERMS
-  // W12 turns by +psi and W21 by -psi. The products are taken while b is aligned, and the
-  // turned terms feed the combiner products of the next stage.
+  // W12 turns by +psi and W21 by -psi. The products are taken while the tone-buffer words are
+  // registered, and the turned terms are registered with the aligned observations.
   localparam int TP_W = COEF_W + TRIG_W;
 
   logic signed [15:0] w12_raw_re;
@@ -194,6 +243,36 @@ module fgr_eq_apply
     return sat16_wide(round7(sum));
   endfunction
 
+  // COMBINER OPERANDS
+  typedef struct packed {
+    logic signed [15:0] re;
+    logic signed [15:0] im;
+    logic signed [16:0] sum;  // re + im
+  } w_pre_t;
+
+  function automatic w_pre_t w_pre(logic signed [15:0] re, logic signed [15:0] im);
+    return '{re: re, im: im, sum: 17'(re) + 17'(im)};
+  endfunction
+
+  w_pre_t w11;
+  w_pre_t w12;
+  w_pre_t w21;
+  w_pre_t w22;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w11 <= '0;
+      w12 <= '0;
+      w21 <= '0;
+      w22 <= '0;
+    end else begin
+      w11 <= w_pre(d3_w[127:112], d3_w[111:96]);
+      w12 <= w_pre(turned(tp[0], tp[2], 1'b1), turned(tp[0], tp[1], 1'b0));
+      w21 <= w_pre(turned(tp[3], tp[5], 1'b1), turned(tp[3], tp[4], 1'b0));
+      w22 <= w_pre(d3_w[31:16], d3_w[15:0]);
+    end
+  end
+
   // LMS OBSERVATIONS
   // Each data-pass read of an updating symbol keeps its W word and observations, and each
   // entry its largest observation bit length and SH, until the errors of the entry are back.
@@ -223,9 +302,9 @@ module fgr_eq_apply
     if (bitlen_b(b1_neg_im) > obs_bits) obs_bits = bitlen_b(b1_neg_im);
   end
 
-  assign obs_push = d3.vld && !d3.pil_pass && i_lms_on;
-  assign ent_push = obs_push && d3.last;
-  assign ent_bits = (d3.first || obs_bits > bits_run_r) ? obs_bits : bits_run_r;
+  assign obs_push = d4.vld && !d4.pil_pass && i_lms_on;
+  assign ent_push = obs_push && d4.last;
+  assign ent_bits = (d4.first || obs_bits > bits_run_r) ? obs_bits : bits_run_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -236,76 +315,35 @@ module fgr_eq_apply
   end
 
   // COMBINER PRODUCTS
-  logic signed [15:0] w11_re;
-  logic signed [15:0] w11_im;
-  logic signed [15:0] w12_re;
-  logic signed [15:0] w12_im;
-  logic signed [15:0] w21_re;
-  logic signed [15:0] w21_im;
-  logic signed [15:0] w22_re;
-  logic signed [15:0] w22_im;
-
-  assign w11_re = d3_w[127:112];
-  assign w11_im = d3_w[111:96];
-  assign w22_re = d3_w[31:16];
-  assign w22_im = d3_w[15:0];
-  assign w12_re = turned(tp[0], tp[2], 1'b1);
-  assign w12_im = turned(tp[0], tp[1], 1'b0);
-  assign w21_re = turned(tp[3], tp[5], 1'b1);
-  assign w21_im = turned(tp[3], tp[4], 1'b0);
-
-  // Each complex product takes three multiplies, x.re (w.re + w.im), w.re (x.im - x.re) and
-  // w.im (x.re + x.im), whose sums give the real and imaginary parts exactly.
-  typedef struct packed {
-    logic signed [B_W-1:0] re;
-    logic signed [B_W:0]   diff;  // im - re
-    logic signed [B_W:0]   sum;   // re + im
-  } obs_pre_t;
-
-  function automatic obs_pre_t obs_pre(b_t re, b_t im);
-    return '{re: re, diff: (B_W + 1)'(im) - (B_W + 1)'(re), sum: (B_W + 1)'(re) + (B_W + 1)'(im)};
-  endfunction
-
-  obs_pre_t          x0;
-  obs_pre_t          x1;
   logic signed [P_W-1:0] pr [12];
-  logic        [    5:0] d4_sh;
-  logic        [   31:0] d4_scale;
-
-  assign x0 = obs_pre(b0_re, b0_im);
-  assign x1 = obs_pre(b1_re, b1_im);
-
-  function automatic logic signed [P_W-1:0] gauss_first(b_t x_re, logic signed [15:0] w_re,
-                                                        logic signed [15:0] w_im);
-    logic signed [16:0] w_sum;
-    w_sum = 17'(w_re) + 17'(w_im);
-    return P_W'(x_re * w_sum);
-  endfunction
+  dctl_t                 d5;
+  logic        [    5:0] d5_sh;
+  logic        [   31:0] d5_scale;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      d4 <= '0;
-      d4_sh <= '0;
-      d4_scale <= '0;
+      d5 <= '0;
+      d5_sh <= '0;
+      d5_scale <= '0;
       for (int i = 0; i < 12; i++) begin
         pr[i] <= '0;
       end
     end else begin
-      d4 <= d3;
-      d4_sh <= d3_sh;
-      d4_scale <= d3_scale;
-      pr[0] <= gauss_first(x0.re, w11_re, w11_im);
-      pr[1] <= P_W'(w11_re * x0.diff);
-      pr[2] <= P_W'(w11_im * x0.sum);
-      pr[3] <= gauss_first(x1.re, w12_re, w12_im);
-      pr[4] <= P_W'(w12_re * x1.diff);
-      pr[5] <= P_W'(w12_im * x1.sum);
-      pr[6] <= gauss_first(x0.re, w21_re, w21_im);
-      pr[7] <= P_W'(w21_re * x0.diff);
-      pr[8] <= P_W'(w21_im * x0.sum);
-      pr[9] <= gauss_first(x1.re, w22_re, w22_im);
-      pr[10] <= P_W'(w22_re * x1.diff);
-      pr[11] <= P_W'(w22_im * x1.sum);
+      d5 <= d4;
+      d5_sh <= d4_sh;
+      d5_scale <= d4_scale;
+      pr[0] <= P_W'(x0.re * w11.sum);
+      pr[1] <= P_W'(w11.re * x0.diff);
+      pr[2] <= P_W'(w11.im * x0.sum);
+      pr[3] <= P_W'(x1.re * w12.sum);
+      pr[4] <= P_W'(w12.re * x1.diff);
+      pr[5] <= P_W'(w12.im * x1.sum);
+      pr[6] <= P_W'(x0.re * w21.sum);
+      pr[7] <= P_W'(w21.re * x0.diff);
+      pr[8] <= P_W'(w21.im * x0.sum);
+      pr[9] <= P_W'(x1.re * w22.sum);
+      pr[10] <= P_W'(w22.re * x1.diff);
+      pr[11] <= P_W'(w22.im * x1.sum);
     end
   end
 
@@ -324,9 +362,9 @@ module fgr_eq_apply
   assign row1_re = A_W'(pr[6]) - A_W'(pr[8]) + A_W'(pr[9]) - A_W'(pr[11]);
   assign row1_im = A_W'(pr[6]) + A_W'(pr[7]) + A_W'(pr[9]) + A_W'(pr[10]);
 
-  dctl_t        d5;
-  logic  [ 5:0] d5_sh;
-  logic  [31:0] d5_scale;
+  dctl_t        d6;
+  logic  [ 5:0] d6_sh;
+  logic  [31:0] d6_scale;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -334,63 +372,63 @@ module fgr_eq_apply
       acc0_im_r <= '0;
       acc1_re_r <= '0;
       acc1_im_r <= '0;
-      d5 <= '0;
-      d5_sh <= '0;
-      d5_scale <= '0;
+      d6 <= '0;
+      d6_sh <= '0;
+      d6_scale <= '0;
     end else begin
-      if (d4.vld) begin
-        acc0_re_r <= (d4.first ? '0 : acc0_re_r) + row0_re;
-        acc0_im_r <= (d4.first ? '0 : acc0_im_r) + row0_im;
-        acc1_re_r <= (d4.first ? '0 : acc1_re_r) + row1_re;
-        acc1_im_r <= (d4.first ? '0 : acc1_im_r) + row1_im;
+      if (d5.vld) begin
+        acc0_re_r <= (d5.first ? '0 : acc0_re_r) + row0_re;
+        acc0_im_r <= (d5.first ? '0 : acc0_im_r) + row0_im;
+        acc1_re_r <= (d5.first ? '0 : acc1_re_r) + row1_re;
+        acc1_im_r <= (d5.first ? '0 : acc1_im_r) + row1_im;
       end
-      d5 <= d4;
-      d5.vld <= d4.vld && d4.last;
-      d5_sh <= d4_sh;
-      d5_scale <= d4_scale;
+      d6 <= d5;
+      d6.vld <= d5.vld && d5.last;
+      d6_sh <= d5_sh;
+      d6_scale <= d5_scale;
     end
   end
 
   // ENTRY RESULT
-  dctl_t                  d6;
+  dctl_t                  d7;
   fgr_cplx_t              x_lo;
   fgr_cplx_t              x_hi;
-  logic      [      31:0] d6_scale;
+  logic      [      31:0] d7_scale;
   logic      [TONE_W-1:0] tone_lo;
 
-  assign tone_lo = (d5.sc.kind == ENT_NYQ) ? TONE_W'(i_n_tones >> 1) :
-                   (d5.sc.kind == ENT_DC) ? '0 : d5.sc.k;
+  assign tone_lo = (d6.sc.kind == ENT_NYQ) ? TONE_W'(i_n_tones >> 1) :
+                   (d6.sc.kind == ENT_DC) ? '0 : d6.sc.k;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      d6 <= '0;
+      d7 <= '0;
       x_lo <= '0;
       x_hi <= '0;
-      d6_scale <= '0;
+      d7_scale <= '0;
     end else begin
-      d6 <= d5;
-      x_lo <= '{re: round_sat16(acc0_re_r, d5_sh), im: round_sat16(acc0_im_r, d5_sh)};
-      x_hi <= '{re: round_sat16(acc1_re_r, d5_sh), im: neg16(round_sat16(acc1_im_r, d5_sh))};
-      d6_scale <= d5_scale;
-      d6.sc.k <= tone_lo;
+      d7 <= d6;
+      x_lo <= '{re: round_sat16(acc0_re_r, d6_sh), im: round_sat16(acc0_im_r, d6_sh)};
+      x_hi <= '{re: round_sat16(acc1_re_r, d6_sh), im: neg16(round_sat16(acc1_im_r, d6_sh))};
+      d7_scale <= d6_scale;
+      d7.sc.k <= tone_lo;
     end
   end
 
   assign d0 = i_d0;
-  assign o_d6 = d6;
+  assign o_d6 = d7;
   assign o_x_lo = x_lo;
   assign o_x_hi = x_hi;
-  assign o_scale = d6_scale;
-  assign o_busy = d1.vld || d2.vld || d3.vld || d4.vld || d5.vld || d6.vld;
+  assign o_scale = d7_scale;
+  assign o_busy = d1.vld || d2.vld || d3.vld || d4.vld || d5.vld || d6.vld || d7.vld;
   assign o_obs_vld = obs_push;
-  assign o_obs_addr = W_AW'(32'(d3.entry) * NUM_CHAINS + 32'(d3.chain));
-  assign o_obs_w = d3_w;
+  assign o_obs_addr = W_AW'(32'(d4.entry) * NUM_CHAINS + 32'(d4.chain));
+  assign o_obs_w = d4_w;
   assign o_obs_b0_re = b0_re;
   assign o_obs_b0_im = b0_im;
   assign o_obs_b1_re = b1_re;
   assign o_obs_b1_im = b1_neg_im;
   assign o_ent_vld = ent_push;
   assign o_ent_m = ent_bits;
-  assign o_ent_sh = d3_sh;
+  assign o_ent_sh = d4_sh;
 
 endmodule

@@ -107,18 +107,68 @@ module fgr_eq_comb
     end
   end
 
+  // BEAT READ
+  logic                 rd_vld;
+  logic                 rd_first;
+  rec_t                 rd_rec;
+  logic [         15:0] rd_q;
+  logic [  PHASE_W-1:0] rd_phase;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_vld <= 1'b0;
+      rd_first <= 1'b0;
+      rd_rec <= '0;
+      rd_q <= '0;
+      rd_phase <= '0;
+    end else begin
+      if (o_pop) begin
+        rd_vld   <= 1'b1;
+        rd_first <= (pop_left_r == i_chain_count);
+        rd_phase <= '0;
+        rd_rec   <= cur_r;
+        rd_q     <= cur_q_r;
+      end else if (rd_vld && rd_phase != LAST_PHASE) begin
+        rd_phase <= rd_phase + 1'b1;
+      end else begin
+        rd_vld <= 1'b0;
+      end
+    end
+  end
+
   // BEAT HOLD
-  // The buffer's read data is taken in the clock after the pop and held here for the later
-  // phases, because the read port also serves the Gram reads between pops.
+  // The buffer's read data is taken into the hold register in the clock after the pop, and
+  // every phase works from the register. The macro output is too late in the clock to feed a
+  // multiplier, and the read port serves the Gram reads between pops.
+  typedef struct packed {
+    logic signed [16:0] a;
+    logic signed [16:0] d;
+    logic signed [16:0] r;
+    logic signed [16:0] i;
+    logic signed [16:0] neg_a;
+    logic signed [16:0] neg_d;
+    logic signed [16:0] neg_r;
+    logic signed [16:0] neg_i;
+  } adj_g_t;
+
   logic                 w1_vld;
   logic                 w1_first;
   rec_t                 w1_rec;
   logic [         15:0] w1_q;
   logic [  PHASE_W-1:0] w1_phase;
+  adj_g_t               w1_g;
   fgr_cplx_t [3:0]      held_r;
   logic [  CHAIN_W-1:0] held_chain_r;
-  fgr_cplx_t [3:0]      beat;
-  logic [  CHAIN_W-1:0] beat_chain;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+      held_chain_r <= '0;
+    end else if (rd_vld && rd_phase == '0) begin
+      held_r <= {i_a11, i_a12, i_a21, i_a22};
+      held_chain_r <= i_chain;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -127,47 +177,27 @@ module fgr_eq_comb
       w1_rec <= '0;
       w1_q <= '0;
       w1_phase <= '0;
+      w1_g <= '0;
     end else begin
-      if (o_pop) begin
-        w1_vld   <= 1'b1;
-        w1_first <= (pop_left_r == i_chain_count);
-        w1_phase <= '0;
-        w1_rec   <= cur_r;
-        w1_q     <= cur_q_r;
-      end else if (w1_vld && w1_phase != LAST_PHASE) begin
-        w1_phase <= w1_phase + 1'b1;
-      end else begin
-        w1_vld <= 1'b0;
-      end
+      w1_vld <= rd_vld;
+      w1_first <= rd_first;
+      w1_rec <= rd_rec;
+      w1_q <= rd_q;
+      w1_phase <= rd_phase;
+      w1_g.a <= signed'({2'b00, rd_rec.g11});
+      w1_g.d <= signed'({2'b00, rd_rec.g22});
+      w1_g.r <= 17'(rd_rec.g12_re);
+      w1_g.i <= 17'(rd_rec.g12_im);
+      w1_g.neg_a <= -signed'({2'b00, rd_rec.g11});
+      w1_g.neg_d <= -signed'({2'b00, rd_rec.g22});
+      w1_g.neg_r <= -17'(rd_rec.g12_re);
+      w1_g.neg_i <= -17'(rd_rec.g12_im);
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_r <= '0;
-      held_chain_r <= '0;
-    end else if (w1_vld && w1_phase == '0) begin
-      held_r <= {i_a11, i_a12, i_a21, i_a22};
-      held_chain_r <= i_chain;
-    end
-  end
-
-  assign beat = (w1_phase == '0) ? {i_a11, i_a12, i_a21, i_a22} : held_r;
-  assign beat_chain = (w1_phase == '0) ? i_chain : held_chain_r;
 
   // ADJOINT PRODUCTS
   // Component c of the beat is M = x0*y0 + x1*y1 + x2*y2, with the signs of adj(G') folded
   // into the G' operands. Components 7 to 0 are W11, W12, W21 and W22, real before imaginary.
-  logic signed [16:0] ga;
-  logic signed [16:0] gd;
-  logic signed [16:0] gr;
-  logic signed [16:0] gi;
-
-  assign ga = signed'({2'b00, w1_rec.g11});
-  assign gd = signed'({2'b00, w1_rec.g22});
-  assign gr = 17'(w1_rec.g12_re);
-  assign gi = 17'(w1_rec.g12_im);
-
   typedef struct packed {
     logic signed [16:0] x2;
     logic signed [16:0] x1;
@@ -177,19 +207,17 @@ module fgr_eq_comb
     logic signed [15:0] y0;
   } adj_t;
 
-  function automatic adj_t adj_terms(int c, fgr_cplx_t [3:0] a, logic signed [16:0] g_a,
-                                     logic signed [16:0] g_d, logic signed [16:0] g_r,
-                                     logic signed [16:0] g_i);
+  function automatic adj_t adj_terms(int c, fgr_cplx_t [3:0] a, adj_g_t g);
     fgr_cplx_t x;
     fgr_cplx_t y;
     // rows of W11 and W21 read a11 and a12, rows of W12 and W22 read a21 and a22
     x = (c == 7 || c == 6 || c == 3 || c == 2) ? a[3] : a[1];
     y = (c == 7 || c == 6 || c == 3 || c == 2) ? a[2] : a[0];
     case (c)
-      7, 5: return '{x2: g_d, x1: -g_r, x0: -g_i, y2: x.re, y1: y.re, y0: y.im};
-      6, 4: return '{x2: -g_d, x1: -g_i, x0: g_r, y2: x.im, y1: y.re, y0: y.im};
-      3, 1: return '{x2: -g_r, x1: g_i, x0: g_a, y2: x.re, y1: x.im, y0: y.re};
-      default: return '{x2: g_r, x1: g_i, x0: -g_a, y2: x.im, y1: x.re, y0: y.im};
+      7, 5: return '{x2: g.d, x1: g.neg_r, x0: g.neg_i, y2: x.re, y1: y.re, y0: y.im};
+      6, 4: return '{x2: g.neg_d, x1: g.neg_i, x0: g.r, y2: x.im, y1: y.re, y0: y.im};
+      3, 1: return '{x2: g.neg_r, x1: g.i, x0: g.a, y2: x.re, y1: x.im, y0: y.re};
+      default: return '{x2: g.r, x1: g.i, x0: g.neg_a, y2: x.im, y1: x.re, y0: y.im};
     endcase
   endfunction
 
@@ -200,7 +228,6 @@ module fgr_eq_comb
   logic        [       15:0] w2_q;
   logic        [CHAIN_W-1:0] w2_chain;
   logic        [PHASE_W-1:0] w2_phase;
-  m_t                        w2_m      [LANES];
   adj_t                      terms     [LANES];
   logic signed [       32:0] prod2     [LANES];
   logic signed [       32:0] prod1     [LANES];
@@ -208,10 +235,7 @@ module fgr_eq_comb
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      terms[lane] = adj_terms(7 - (32'(w1_phase) * LANES + lane), beat, ga, gd, gr, gi);
-      prod2[lane] = terms[lane].x2 * terms[lane].y2;
-      prod1[lane] = terms[lane].x1 * terms[lane].y1;
-      prod0[lane] = terms[lane].x0 * terms[lane].y0;
+      terms[lane] = adj_terms(7 - (32'(w1_phase) * LANES + lane), held_r, w1_g);
     end
   end
 
@@ -225,39 +249,35 @@ module fgr_eq_comb
       w2_chain <= '0;
       w2_phase <= '0;
       for (int lane = 0; lane < LANES; lane++) begin
-        w2_m[lane] <= '0;
+        prod2[lane] <= '0;
+        prod1[lane] <= '0;
+        prod0[lane] <= '0;
       end
     end else begin
       w2_vld   <= w1_vld;
       w2_first <= w1_first;
-      w2_end   <= (beat_chain == i_last_chain);
+      w2_end   <= (held_chain_r == i_last_chain);
       w2_rec   <= w1_rec;
       w2_q     <= w1_q;
-      w2_chain <= beat_chain;
+      w2_chain <= held_chain_r;
       w2_phase <= w1_phase;
       for (int lane = 0; lane < LANES; lane++) begin
-        w2_m[lane] <= M_W'(prod2[lane]) + M_W'(prod1[lane]) + M_W'(prod0[lane]);
+        prod2[lane] <= terms[lane].x2 * terms[lane].y2;
+        prod1[lane] <= terms[lane].x1 * terms[lane].y1;
+        prod0[lane] <= terms[lane].x0 * terms[lane].y0;
       end
     end
   end
 
-  // RECIPROCAL OF THE DETERMINANT
-  localparam int MQ_W = M_W + 17;
-
-  logic                        w3_vld;
-  logic                        w3_first;
-  logic                        w3_end;
-  rec_t                        w3_rec;
-  logic [  CHAIN_W-1:0]        w3_chain;
-  logic [  PHASE_W-1:0]        w3_phase;
-  m_t                          w3_p         [LANES];
-  logic signed [MQ_W-1:0]      mq           [LANES];
-
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      mq[lane] = MQ_W'(w2_m[lane]) * MQ_W'(signed'({1'b0, w2_q}));
-    end
-  end
+  // ADJOINT SUMS
+  logic                      w3_vld;
+  logic                      w3_first;
+  logic                      w3_end;
+  rec_t                      w3_rec;
+  logic        [       15:0] w3_q;
+  logic        [CHAIN_W-1:0] w3_chain;
+  logic        [PHASE_W-1:0] w3_phase;
+  m_t                        w3_m      [LANES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -265,35 +285,44 @@ module fgr_eq_comb
       w3_first <= 1'b0;
       w3_end <= 1'b0;
       w3_rec <= '0;
+      w3_q <= '0;
       w3_chain <= '0;
       w3_phase <= '0;
       for (int lane = 0; lane < LANES; lane++) begin
-        w3_p[lane] <= '0;
+        w3_m[lane] <= '0;
       end
     end else begin
       w3_vld   <= w2_vld;
       w3_first <= w2_first;
       w3_end   <= w2_end;
       w3_rec   <= w2_rec;
+      w3_q     <= w2_q;
       w3_chain <= w2_chain;
       w3_phase <= w2_phase;
       for (int lane = 0; lane < LANES; lane++) begin
-        w3_p[lane] <= M_W'(mq[lane] >>> 16);
+        w3_m[lane] <= M_W'(prod2[lane]) + M_W'(prod1[lane]) + M_W'(prod0[lane]);
       end
     end
   end
 
-  // NOISE RECIPROCAL PRODUCT
+  // RECIPROCAL OF THE DETERMINANT
+  localparam int MQ_W = M_W + 17;
+
   logic                        w4_vld;
   logic                        w4_first;
   logic                        w4_end;
   rec_t                        w4_rec;
   logic [  CHAIN_W-1:0]        w4_chain;
   logic [  PHASE_W-1:0]        w4_phase;
-  wr_t                         w4_r         [LANES];
-  logic signed [     R_W:0]    recip_s;
+  logic [      R_W-1:0]        w4_recip;
+  m_t                          w4_p         [LANES];
+  logic signed [MQ_W-1:0]      mq           [LANES];
 
-  assign recip_s = signed'({1'b0, i_recip[w3_chain]});
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      mq[lane] = MQ_W'(w3_m[lane]) * MQ_W'(signed'({1'b0, w3_q}));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -303,8 +332,9 @@ module fgr_eq_comb
       w4_rec <= '0;
       w4_chain <= '0;
       w4_phase <= '0;
+      w4_recip <= '0;
       for (int lane = 0; lane < LANES; lane++) begin
-        w4_r[lane] <= '0;
+        w4_p[lane] <= '0;
       end
     end else begin
       w4_vld   <= w3_vld;
@@ -313,8 +343,45 @@ module fgr_eq_comb
       w4_rec   <= w3_rec;
       w4_chain <= w3_chain;
       w4_phase <= w3_phase;
+      w4_recip <= i_recip[w3_chain];
       for (int lane = 0; lane < LANES; lane++) begin
-        w4_r[lane] <= WR_W'(w3_p[lane]) * WR_W'(recip_s);
+        w4_p[lane] <= M_W'(mq[lane] >>> 16);
+      end
+    end
+  end
+
+  // NOISE RECIPROCAL PRODUCT
+  logic                        w5_vld;
+  logic                        w5_first;
+  logic                        w5_end;
+  rec_t                        w5_rec;
+  logic [  CHAIN_W-1:0]        w5_chain;
+  logic [  PHASE_W-1:0]        w5_phase;
+  wr_t                         w5_r         [LANES];
+  logic signed [     R_W:0]    recip_s;
+
+  assign recip_s = signed'({1'b0, w4_recip});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w5_vld <= 1'b0;
+      w5_first <= 1'b0;
+      w5_end <= 1'b0;
+      w5_rec <= '0;
+      w5_chain <= '0;
+      w5_phase <= '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        w5_r[lane] <= '0;
+      end
+    end else begin
+      w5_vld   <= w4_vld;
+      w5_first <= w4_first;
+      w5_end   <= w4_end;
+      w5_rec   <= w4_rec;
+      w5_chain <= w4_chain;
+      w5_phase <= w4_phase;
+      for (int lane = 0; lane < LANES; lane++) begin
+        w5_r[lane] <= WR_W'(w4_p[lane]) * WR_W'(recip_s);
       end
     end
   end
@@ -327,14 +394,14 @@ module fgr_eq_comb
   logic [5:0] max_r;
   logic [5:0] nsh_r;
 
-  assign beat_done   = w4_vld && (w4_phase == LAST_PHASE);
-  assign entry_start = w4_first && (w4_phase == '0);
+  assign beat_done   = w5_vld && (w5_phase == LAST_PHASE);
+  assign entry_start = w5_first && (w5_phase == '0);
 
   always_comb begin
     slot_bits = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (bitlen_s(w4_r[lane]) > slot_bits) begin
-        slot_bits = bitlen_s(w4_r[lane]);
+      if (bitlen_s(w5_r[lane]) > slot_bits) begin
+        slot_bits = bitlen_s(w5_r[lane]);
       end
     end
     run_bits = (entry_start || slot_bits > max_r) ? slot_bits : max_r;
@@ -344,7 +411,7 @@ module fgr_eq_comb
   logic [5:0] nsh_nxt;
 
   assign nsh_nxt = (run_bits > 6'd15) ? run_bits - 6'd15 : 6'd0;
-  assign sh_full = 7'd37 + 7'(w4_rec.s) - 7'(w4_rec.l) - 7'(nsh_nxt);
+  assign sh_full = 7'd37 + 7'(w5_rec.s) - 7'(w5_rec.l) - 7'(nsh_nxt);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -355,13 +422,13 @@ module fgr_eq_comb
       o_sh_wdata <= '0;
     end else begin
       o_sh_we <= 1'b0;
-      if (w4_vld) begin
+      if (w5_vld) begin
         max_r <= run_bits;
       end
-      if (beat_done && w4_end) begin
+      if (beat_done && w5_end) begin
         nsh_r <= nsh_nxt;
         o_sh_we <= 1'b1;
-        o_sh_addr <= E_AW'(w4_rec.entry);
+        o_sh_addr <= E_AW'(w5_rec.entry);
         o_sh_wdata <= sh_full[6] ? 6'd0 : sh_full[5:0];
       end
     end
@@ -374,9 +441,9 @@ module fgr_eq_comb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       parts_r <= '0;
-    end else if (w4_vld) begin
+    end else if (w5_vld) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        parts_r[7-(32'(w4_phase)*LANES+lane)] <= w4_r[lane];
+        parts_r[7-(32'(w5_phase)*LANES+lane)] <= w5_r[lane];
       end
     end
   end
@@ -384,7 +451,7 @@ module fgr_eq_comb
   always_comb begin
     beat_r = parts_r;
     for (int lane = 0; lane < LANES; lane++) begin
-      beat_r[7-((BEAT_CLOCKS-1)*LANES+lane)] = w4_r[lane];
+      beat_r[7-((BEAT_CLOCKS-1)*LANES+lane)] = w5_r[lane];
     end
   end
 
@@ -409,10 +476,10 @@ module fgr_eq_comb
     end else begin
       dly_r[0] <= '{
           vld: beat_done,
-          last: w4_rec.last && w4_end,
-          entry_end: w4_end,
-          entry: w4_rec.entry,
-          chain: w4_chain,
+          last: w5_rec.last && w5_end,
+          entry_end: w5_end,
+          entry: w5_rec.entry,
+          chain: w5_chain,
           r: beat_r
       };
       for (int i = 1; i < DLY_DEPTH; i++) begin
@@ -443,7 +510,7 @@ module fgr_eq_comb
   end
 
   logic unused_ok;
-  assign unused_ok = ^{w4_rec};
+  assign unused_ok = ^{w5_rec};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -453,7 +520,7 @@ module fgr_eq_comb
 
   a_beat_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pop |-> !(w1_vld && w1_phase != LAST_PHASE))
+    o_pop |-> !(rd_vld && rd_phase != LAST_PHASE))
   else $error("fgr_eq_comb: beat popped before the previous beat used every phase");
 `endif
 

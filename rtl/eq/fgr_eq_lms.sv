@@ -246,16 +246,17 @@ module fgr_eq_lms
     end
   end
 
-  // UPDATE PRODUCTS
+  // READ REGISTER
+  // The delay memory is a macro, so its read data is registered before the observation shift.
   logic               u1_vld_r;
   err_rec_t           u1_err_r;
   logic [3:0]         u1_k_r;
   logic signed [7:0]  u1_t_r;
-  dly_t               u1_word;
-  obs_t               v0_re;
-  obs_t               v0_im;
-  obs_t               v1_re;
-  obs_t               v1_im;
+  logic               u2_vld_r;
+  err_rec_t           u2_err_r;
+  logic [3:0]         u2_k_r;
+  logic signed [7:0]  u2_t_r;
+  dly_t               u2_word_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -263,20 +264,25 @@ module fgr_eq_lms
       u1_err_r <= '0;
       u1_k_r <= '0;
       u1_t_r <= '0;
+      u2_vld_r <= 1'b0;
+      u2_err_r <= '0;
+      u2_k_r <= '0;
+      u2_t_r <= '0;
+      u2_word_r <= '0;
     end else begin
       u1_vld_r <= dly_read;
       u1_err_r <= cur_err_r;
       u1_k_r <= cur_k_r;
       u1_t_r <= cur_t_r;
+      u2_vld_r <= u1_vld_r;
+      u2_err_r <= u1_err_r;
+      u2_k_r <= u1_k_r;
+      u2_t_r <= u1_t_r;
+      u2_word_r <= dly_rdata;
     end
   end
 
-  assign u1_word = dly_rdata;
-  assign v0_re = OBS_W'(u1_word.b0_re >>> u1_k_r);
-  assign v0_im = OBS_W'(u1_word.b0_im >>> u1_k_r);
-  assign v1_re = OBS_W'(u1_word.b1_re >>> u1_k_r);
-  assign v1_im = OBS_W'(u1_word.b1_im >>> u1_k_r);
-
+  // OBSERVATION SHIFT AND OPERAND SUMS
   // Each complex product g x takes three multiplies, x.re (g.re + g.im), g.re (x.im - x.re)
   // and g.im (x.re + x.im), whose sums give the real and imaginary parts exactly. The sums of x
   // are shared by the two terms that use each observation.
@@ -287,61 +293,101 @@ module fgr_eq_lms
   } obs_pre_t;
 
   typedef struct packed {
+    grad_t                  g;
+    logic signed [GRAD_W:0] sum;  // g.re + g.im
+  } grad_pre_t;
+
+  typedef struct packed {
     d_t re;
     d_t im;
   } prod_t;
 
-  function automatic prod_t gauss(grad_t g, obs_pre_t x);
-    logic signed [GRAD_W:0] g_sum;
+  function automatic grad_pre_t grad_pre(grad_t g);
+    return '{g: g, sum: (GRAD_W + 1)'(g.re) + (GRAD_W + 1)'(g.im)};
+  endfunction
+
+  function automatic prod_t gauss(grad_pre_t g, obs_pre_t x);
     logic signed [GRAD_W+OBS_W:0] first;
     logic signed [GRAD_W+OBS_W:0] second;
     logic signed [GRAD_W+OBS_W:0] third;
-    g_sum = (GRAD_W + 1)'(g.re) + (GRAD_W + 1)'(g.im);
-    first = x.re * g_sum;
-    second = g.re * x.diff;
-    third = g.im * x.sum;
+    first = x.re * g.sum;
+    second = g.g.re * x.diff;
+    third = g.g.im * x.sum;
     return '{re: D_W'(first) - D_W'(third), im: D_W'(first) + D_W'(second)};
   endfunction
 
-  obs_pre_t x0;  // conj(v0)
-  obs_pre_t x1;  // v1
+  obs_t v0_re;
+  obs_t v0_im;
+  obs_t v1_re;
+  obs_t v1_im;
 
-  assign x0 = '{
+  assign v0_re = OBS_W'(u2_word_r.b0_re >>> u2_k_r);
+  assign v0_im = OBS_W'(u2_word_r.b0_im >>> u2_k_r);
+  assign v1_re = OBS_W'(u2_word_r.b1_re >>> u2_k_r);
+  assign v1_im = OBS_W'(u2_word_r.b1_im >>> u2_k_r);
+
+  logic               u3_vld_r;
+  logic [WORD_W-1:0]  u3_w_r;
+  logic [W_AW-1:0]    u3_addr_r;
+  logic signed [7:0]  u3_t_r;
+  obs_pre_t           x0;  // conj(v0)
+  obs_pre_t           x1;  // v1
+  grad_pre_t [3:0]    grad;  // g0, g0i, g1i, g1
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      u3_vld_r <= 1'b0;
+      u3_w_r <= '0;
+      u3_addr_r <= '0;
+      u3_t_r <= '0;
+      x0 <= '0;
+      x1 <= '0;
+      grad <= '0;
+    end else begin
+      u3_vld_r <= u2_vld_r;
+      u3_w_r <= u2_word_r.w;
+      u3_addr_r <= u2_word_r.addr;
+      u3_t_r <= u2_t_r;
+      x0 <= '{
           re: v0_re,
           diff: -(OBS_W + 2)'(v0_im) - (OBS_W + 2)'(v0_re),
           sum: (OBS_W + 2)'(v0_re) - (OBS_W + 2)'(v0_im)
       };
-  assign x1 = '{
+      x1 <= '{
           re: v1_re,
           diff: (OBS_W + 2)'(v1_im) - (OBS_W + 2)'(v1_re),
           sum: (OBS_W + 2)'(v1_re) + (OBS_W + 2)'(v1_im)
       };
+      grad[3] <= grad_pre(u2_err_r.g0);
+      grad[2] <= grad_pre(u2_err_r.g0i);
+      grad[1] <= grad_pre(u2_err_r.g1i);
+      grad[0] <= grad_pre(u2_err_r.g1);
+    end
+  end
 
-  logic               u2_vld_r;
-  logic [WORD_W-1:0]  u2_w_r;
-  logic [W_AW-1:0]    u2_addr_r;
-  logic signed [7:0]  u2_t_r;
-  prod_t [3:0]        u2_d_r;  // D11, D12, D21, D22
-  err_rec_t           e;
-
-  assign e = u1_err_r;
+  // UPDATE PRODUCTS
+  logic               u4_vld_r;
+  logic [WORD_W-1:0]  u4_w_r;
+  logic [W_AW-1:0]    u4_addr_r;
+  logic signed [7:0]  u4_t_r;
+  prod_t [3:0]        u4_d_r;  // D11, D12, D21, D22
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      u2_vld_r <= 1'b0;
-      u2_w_r <= '0;
-      u2_addr_r <= '0;
-      u2_t_r <= '0;
-      u2_d_r <= '0;
+      u4_vld_r <= 1'b0;
+      u4_w_r <= '0;
+      u4_addr_r <= '0;
+      u4_t_r <= '0;
+      u4_d_r <= '0;
     end else begin
-      u2_vld_r <= u1_vld_r;
-      u2_w_r <= u1_word.w;
-      u2_addr_r <= u1_word.addr;
-      u2_t_r <= u1_t_r;
-      u2_d_r[3] <= gauss(e.g0, x0);
-      u2_d_r[2] <= gauss(e.g0i, x1);
-      u2_d_r[1] <= gauss(e.g1i, x0);
-      u2_d_r[0] <= gauss(e.g1, x1);
+      u4_vld_r <= u3_vld_r;
+      u4_w_r <= u3_w_r;
+      u4_addr_r <= u3_addr_r;
+      u4_t_r <= u3_t_r;
+      u4_d_r[3] <= gauss(grad[3], x0);
+      u4_d_r[2] <= gauss(grad[2], x1);
+      u4_d_r[1] <= gauss(grad[1], x0);
+      u4_d_r[0] <= gauss(grad[0], x1);
     end
   end
 
@@ -405,9 +451,9 @@ module fgr_eq_lms
     for (int i = 0; i < 8; i++) begin
       logic signed [COEF_W-1:0] w_old;
       logic signed [STEP_W+1:0] sum;
-      w_old = u2_w_r[i*COEF_W+:COEF_W];
+      w_old = u4_w_r[i*COEF_W+:COEF_W];
       sum = (STEP_W + 2)'(w_old) - (STEP_W + 2)'(leak_of(w_old, i_mu, i_leak)) +
-          (STEP_W + 2)'(scale_step(component(u2_d_r[i/2], i % 2 == 0), u2_t_r));
+          (STEP_W + 2)'(scale_step(component(u4_d_r[i/2], i % 2 == 0), u4_t_r));
       w_next[i*COEF_W+:COEF_W] = bound(sum);
     end
   end
@@ -419,14 +465,14 @@ module fgr_eq_lms
       o_w_addr <= '0;
       o_w_wdata <= '0;
     end else begin
-      o_w_we <= u2_vld_r;
-      o_w_addr <= u2_addr_r;
+      o_w_we <= u4_vld_r;
+      o_w_addr <= u4_addr_r;
       o_w_wdata <= w_next;
     end
   end
 
   assign o_obs_count = dly_count_r;
-  assign o_busy = !ent_empty || run_r || u1_vld_r || u2_vld_r || o_w_we;
+  assign o_busy = !ent_empty || run_r || u1_vld_r || u2_vld_r || u3_vld_r || u4_vld_r || o_w_we;
 
   logic unused_ok;
   assign unused_ok = ^{dly_unused, ent_full, err_full, err_count};

@@ -168,20 +168,28 @@ module fgr_eq_solve
   end
 
   // GRAM SLOTS
-  // Each beat takes BEAT_CLOCKS slots, and slot p forms Gram terms p*GRAM_LANES and up.
+  // Each beat takes BEAT_CLOCKS slots, and slot p forms Gram terms p*GRAM_LANES and up. The
+  // beat is used from its hold register only, one clock after the read data arrives, because
+  // the buffer's macro output is too late in the clock to feed a multiplier.
   logic                 s0_vld;
   logic [  PHASE_W-1:0] s0_phase;
   beat_t                s0;
   beat_t                gram_held_r;
   logic                 gram_got_r;
   logic [  PHASE_W-1:0] gram_phase_r;
+  logic                 held_vld_r;
+  logic [  PHASE_W-1:0] held_phase_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       gram_got_r <= 1'b0;
       gram_phase_r <= '0;
       gram_held_r <= '0;
+      held_vld_r <= 1'b0;
+      held_phase_r <= '0;
     end else begin
+      held_vld_r <= gram_got_r;
+      held_phase_r <= gram_phase_r;
       if (gram_read) begin
         gram_got_r   <= 1'b1;
         gram_phase_r <= '0;
@@ -202,9 +210,9 @@ module fgr_eq_solve
       s0_phase = '0;
       s0       = fifo_in;
     end else begin
-      s0_vld   = gram_got_r;
-      s0_phase = gram_phase_r;
-      s0       = (gram_phase_r == '0) ? fifo_rdata : gram_held_r;
+      s0_vld   = held_vld_r;
+      s0_phase = held_phase_r;
+      s0       = gram_held_r;
     end
   end
 
@@ -235,15 +243,14 @@ module fgr_eq_solve
     endcase
   endfunction
 
-  logic                      e1_vld;
-  logic                      e1_first;
-  logic                      e1_end;
-  logic                      e1_last;
-  logic        [  PHASE_W-1:0] e1_phase;
-  logic        [  ENTRY_W-1:0] e1_entry;
-  logic        [  CHAIN_W-1:0] e1_chain;
-  t_t                        e1_t       [GRAM_LANES];
-  gram_ops_t                 gram_ops   [GRAM_LANES];
+  logic                        p1_vld;
+  logic                        p1_first;
+  logic                        p1_end;
+  logic                        p1_last;
+  logic        [  PHASE_W-1:0] p1_phase;
+  logic        [  ENTRY_W-1:0] p1_entry;
+  logic        [      R_W-1:0] p1_recip;
+  gram_ops_t                   gram_ops [GRAM_LANES];
   logic signed [         31:0] gp3      [GRAM_LANES];
   logic signed [         31:0] gp2      [GRAM_LANES];
   logic signed [         31:0] gp1      [GRAM_LANES];
@@ -254,13 +261,52 @@ module fgr_eq_solve
     for (int lane = 0; lane < GRAM_LANES; lane++) begin
       gram_ops[lane] = gram_terms(32'(s0_phase) * GRAM_LANES + lane, s0.a11, s0.a12, s0.a21,
                                   s0.a22);
-      gram_sub[lane] = (32'(s0_phase) * GRAM_LANES + lane == 3);
-      gp3[lane] = gram_ops[lane].x3 * gram_ops[lane].y3;
-      gp2[lane] = gram_ops[lane].x2 * gram_ops[lane].y2;
-      gp1[lane] = gram_ops[lane].x1 * gram_ops[lane].y1;
-      gp0[lane] = gram_ops[lane].x0 * gram_ops[lane].y0;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_vld <= 1'b0;
+      p1_first <= 1'b0;
+      p1_end <= 1'b0;
+      p1_last <= 1'b0;
+      p1_phase <= '0;
+      p1_entry <= '0;
+      p1_recip <= '0;
+      for (int lane = 0; lane < GRAM_LANES; lane++) begin
+        gram_sub[lane] <= 1'b0;
+        gp3[lane] <= '0;
+        gp2[lane] <= '0;
+        gp1[lane] <= '0;
+        gp0[lane] <= '0;
+      end
+    end else begin
+      p1_vld <= s0_vld;
+      p1_first <= s0.first;
+      p1_end <= (s0.chain == last_chain);
+      p1_last <= s0.last;
+      p1_phase <= s0_phase;
+      p1_entry <= s0.entry;
+      p1_recip <= recip_r[s0.chain];
+      for (int lane = 0; lane < GRAM_LANES; lane++) begin
+        gram_sub[lane] <= (32'(s0_phase) * GRAM_LANES + lane == 3);
+        gp3[lane] <= gram_ops[lane].x3 * gram_ops[lane].y3;
+        gp2[lane] <= gram_ops[lane].x2 * gram_ops[lane].y2;
+        gp1[lane] <= gram_ops[lane].x1 * gram_ops[lane].y1;
+        gp0[lane] <= gram_ops[lane].x0 * gram_ops[lane].y0;
+      end
+    end
+  end
+
+  // GRAM SUMS
+  logic                      e1_vld;
+  logic                      e1_first;
+  logic                      e1_end;
+  logic                      e1_last;
+  logic        [PHASE_W-1:0] e1_phase;
+  logic        [ENTRY_W-1:0] e1_entry;
+  logic        [    R_W-1:0] e1_recip;
+  t_t                        e1_t     [GRAM_LANES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -270,18 +316,18 @@ module fgr_eq_solve
       e1_last <= 1'b0;
       e1_phase <= '0;
       e1_entry <= '0;
-      e1_chain <= '0;
+      e1_recip <= '0;
       for (int lane = 0; lane < GRAM_LANES; lane++) begin
         e1_t[lane] <= '0;
       end
     end else begin
-      e1_vld <= s0_vld;
-      e1_first <= s0.first;
-      e1_end <= (s0.chain == last_chain);
-      e1_last <= s0.last;
-      e1_phase <= s0_phase;
-      e1_entry <= s0.entry;
-      e1_chain <= s0.chain;
+      e1_vld <= p1_vld;
+      e1_first <= p1_first;
+      e1_end <= p1_end;
+      e1_last <= p1_last;
+      e1_phase <= p1_phase;
+      e1_entry <= p1_entry;
+      e1_recip <= p1_recip;
       for (int lane = 0; lane < GRAM_LANES; lane++) begin
         if (gram_sub[lane]) begin
           e1_t[lane] <= T_W'(gp3[lane]) - T_W'(gp2[lane]) + T_W'(gp1[lane]) - T_W'(gp0[lane]);
@@ -303,7 +349,7 @@ module fgr_eq_solve
   logic signed [       TR_W-1:0] tr         [GRAM_LANES];
   logic signed [          R_W:0] recip_s;
 
-  assign recip_s = signed'({1'b0, recip_r[e1_chain]});
+  assign recip_s = signed'({1'b0, e1_recip});
 
   always_comb begin
     for (int lane = 0; lane < GRAM_LANES; lane++) begin
@@ -525,7 +571,7 @@ module fgr_eq_solve
   else $error("fgr_eq_solve: Gram read and combiner pop in one clock");
 
   a_noise_before_gram :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) e1_vld |-> !noise_busy_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_vld |-> !noise_busy_r)
   else $error("fgr_eq_solve: Gram term weighted before its noise reciprocal is known");
 `endif
 
