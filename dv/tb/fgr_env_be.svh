@@ -390,11 +390,12 @@
   // Null only at DC, N/2 and two tones whose mirrors carry data (MIN_NULL_TONES), every other
   // tone used. After 24,576 samples of OFDM, so that the image of the two nulls' data mirrors
   // is down to the corrector's rejection, two 16-QAM bursts of 30 data symbols at 20 and
-  // 30 dB on a flat channel with no DC offset. The record's noise (ctl latches est's training
-  // noise) is checked against the model, and the noise field of the 20 dB burst must lie
-  // above that of the 30 dB burst. The model's whole-burst noise is printed beside it. Their ratio is
-  // printed next to the ratio of the known noise powers. It falls short at 30 dB, because
-  // the DC null also holds the ripple of fe's DC tracker.
+  // 30 dB on a flat channel with no DC offset. The record's noise, est's whole-burst noise
+  // over 4·(n_train + n_sym) null tones per chain, must equal the model's, and the noise
+  // field of the 20 dB burst must lie above that of the 30 dB burst. The model's training
+  // noise is printed beside it, and the ratio of the fields next to the ratio of the known
+  // noise powers. It falls short at 30 dB, because the DC null also holds the ripple of
+  // fe's DC tracker.
   task test_noise_minmap();
     int  start, nulls, nn;
     real snrs[2] = '{20.0, 30.0};
@@ -452,8 +453,16 @@
         fail($sformatf("chain %0d noise field at a limit", c));
         continue;
       end
-      $display("MEASURE noise_minmap_burst_c%0d %0d and %0d (model's whole-burst noise, not in the record)",
-               c, model.all[0].be.est.burst_noise[c], model.all[1].be.est.burst_noise[c]);
+      $display("MEASURE noise_minmap_train_c%0d %0d and %0d (model's training noise, not in the record)",
+               c, model.all[0].be.est.noise[c], model.all[1].be.est.noise[c]);
+      for (int i = 0; i < 2; i++) begin
+        if (model.all[i].be.est.burst_count[c] != nulls * (desc[i].n_train + desc[i].n_sym))
+          fail($sformatf("burst %0d chain %0d: the model's whole-burst noise counts %0d null tones", i,
+                         c, model.all[i].be.est.burst_count[c]));
+        if (int'(sb.got_q[i].noise[c]) != model.all[i].be.est.burst_noise[c])
+          fail($sformatf("burst %0d chain %0d noise field %0d, whole-burst noise of the model %0d", i,
+                         c, sb.got_q[i].noise[c], model.all[i].be.est.burst_noise[c]));
+      end
       field_db = fgr_math::db10(real'(sb.got_q[0].noise[c]) / real'(sb.got_q[1].noise[c]));
       $display("MEASURE noise_minmap_ratio_c%0d %0.2f dB (noise powers %0.2f dB apart)", c, field_db,
                true_db);

@@ -76,6 +76,7 @@ class fgr_model;
   // NCO
   longint             phase;
   longint             inc;
+  longint             inc_at[];           // increment that derotated each sample time
   int                 owner;
   bit                 loaded;
   longint             load_at;
@@ -173,6 +174,7 @@ class fgr_model;
       rot_im[c] = new[scene.length];
     end
     metric  = new[scene.length];
+    inc_at  = new[scene.length];
     phase   = 0;
     inc     = 0;
     owner   = 0;
@@ -296,6 +298,7 @@ class fgr_model;
       void'(corr_dinc.pop_front());
       void'(corr_burst.pop_front());
     end
+    inc_at[n] = inc;
     for (int c = 0; c < num_chains; c++) begin
       int xo, yo;
       fgr_model_cordic::rotate(fe.x_re[c], fe.x_im[c], int'(-(phase >>> 8)), xo, yo);
@@ -828,6 +831,7 @@ class fgr_model;
         b.delivered++;
         b.exp.wend.push_back(win.wend);
       end
+      if (!win.tag.train) b.be.data_increment(int'(inc_at[win.wend]));
       b.be.push_window(win, re, im, win.tag.train ? b.tph[win.tag.idx[2:0]] : 0, int'(inc));
     end
     if (!b.finished && b.next_win >= b.desc.n_train + b.desc.n_sym &&

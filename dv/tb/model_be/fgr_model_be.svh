@@ -32,6 +32,8 @@ class fgr_model_be;
   int                  drops_pending;
   bit                  solved;
   int                  fft_sat_events;
+  int                  window_inc;        // increment that derotated the next data window
+  bit                  window_inc_set;
 
   // expected LLR beats in stream order
   fgr_pkg::fgr_llr_t   llr_q[$];
@@ -67,6 +69,7 @@ class fgr_model_be;
     eq.updates = 0;
     drops_pending = 0;
     solved = 1'b0;
+    window_inc_set = 1'b0;
     fft_sat_events = 0;
     llr_q.delete();
     eq_tone_q.delete();
@@ -75,6 +78,13 @@ class fgr_model_be;
 
   function void drop_symbol();
     drops_pending++;
+  endfunction
+
+  // The front model gives inc(wend) of a data window before its push_window, and eq turns
+  // the image terms with it. Without it the increment of push_window is taken.
+  function void data_increment(int inc);
+    window_inc = inc;
+    window_inc_set = 1'b1;
   endfunction
 
   // SYMBOL WINDOW
@@ -110,6 +120,9 @@ class fgr_model_be;
     end
 
     // DATA
+    if (window_inc_set) nco_inc = window_inc;
+    window_inc_set = 1'b0;
+
     // est takes the null tones of every data window that sync does not mark as dropped,
     // also of a window that ctl drops at the equalizer
     if (!tag.drop && solved)
@@ -296,15 +309,14 @@ class fgr_model_be;
   endfunction
 
   // BURST END
+  // The noise field of a DONE record is est's whole-burst noise.
   function void finish_burst(output logic [15:0] evm, output logic [15:0] noise[4],
                              output fgr_pkg::fgr_cplx_t ratio[4]);
-    // The record takes the training noise, which ctl latches at o_noise_vld. The
-    // whole-burst noise of est's o_bnoise is formed as well but has no path to the record.
     evm = demap.evm();
     est.finish_burst_noise();
     for (int c = 0; c < 4; c++) begin
       bit live = chain_en[c] && solved;
-      noise[c] = live ? 16'(est.noise[c]) : 16'd0;
+      noise[c] = live ? 16'(est.burst_noise[c]) : 16'd0;
       ratio[c].re = live ? 16'(est.ratio_re[c]) : 16'd0;
       ratio[c].im = live ? 16'(est.ratio_im[c]) : 16'd0;
     end
