@@ -476,10 +476,16 @@ lms_drift     24,576 samples of OFDM for the corrector, then two 16-QAM      LMS
               than with it on (tones 6 dB or more below the mean channel
               at either end are left out)
 lms_bound     a QPSK burst of 40 data symbols at 35 dB, flat channel per     W components at ±32767,
-              chain, whose gain falls 12 dB within the first data symbol;    update saturation
-              the model's update must reach the bound (satB) and every W
-              component stay inside it, and every LLR of data symbols 10
-              to 39 must carry the sign of its sent bit
+              chain, whose gain falls 2.5 dB (``+bound_fade_db``) within     update saturation, no
+              the first data symbol, so every data symbol stays above the    signal loss
+              signal-loss threshold; the burst level is the one of sixteen
+              steps over an octave (RMS 400 to 766) whose solve in the
+              model leaves the largest W component closest to the bound,
+              and that component must lie 0.5 dB or more past the bound
+              after the fade; the model's update must reach the bound
+              (satB) and every W component stay inside it, the burst ends
+              DONE, and every LLR of data symbols 10 to 39 must carry the
+              sign of its sent bit
 fade_pair     16-QAM, 40 data symbols, 30 dB, four-tap Rayleigh, tones 5     DR-9, all chains faded on one
               and N-5 sent 40 dB down (at least 30 dB below the mean         pair
               channel on every chain), after 24,576 samples of OFDM; then
@@ -502,11 +508,13 @@ iq_cfo        32,768 samples of OFDM for the corrector, a 64-QAM burst of    DR-
               the power of g over that of e less its noise share, summed
               over the last ten symbols, is judged against 45 dB for
               every one-chain burst
-noise_minmap  the smallest accepted map (null only at DC, N/2, 5 and N-11),  DR-11, MIN_NULL_TONES
-              24,576 samples of OFDM, then two 16-QAM bursts of 30 data
-              symbols at 20 and 30 dB; the record noise equal to the
-              model, and the 20 dB burst's noise field above the 30 dB
-              burst's; the model's whole-burst noise is printed
+noise_minmap  the smallest accepted map (null only at DC, N/2, 5 and N-11),  DR-11, MIN_NULL_TONES,
+              24,576 samples of OFDM, then two 16-QAM bursts of 30 data      whole-burst noise in the
+              symbols at 20 and 30 dB; the record noise equal to the         DONE record
+              model's whole-burst noise, which counts 4·(n_train + n_sym)
+              null tones per chain, and the 20 dB burst's noise field
+              above the 30 dB burst's; the model's training noise is
+              printed
 pilots_many   N = 2^FFT_LOG2_MAX, a pilot on every third tone below N/2      more than 20 pilot entries,
               and every seventh above, most with a data mirror (90 pilot     most with a data tone
               entries at N = 512, 23 at N = 128); a 64-QAM and a QPSK
@@ -517,11 +525,17 @@ The neighbours of a faded pair may come out better than without the fade, becaus
 a faded tone also stops leaking into them through the residual CFO, so
 ``fade_pair`` only bounds the loss.
 
-The record's noise field is still the training noise, which ctl latches at
-``o_noise_vld`` as the control section gives it, while the estimation section
-sends the whole-burst noise on ``o_bnoise`` for the record. ctl has no input for
-it, so the whole-burst noise cannot be seen at the ports and ``noise_minmap``
-checks the training noise only.
+The noise field of a DONE record is est's whole-burst noise, which ctl waits for
+before it sends the record. Every test compares it with the model, and a record
+released by the watchdog with zero noise fails the comparison.
+
+The gain of the burst in ``lms_bound`` cannot fall more than about 4 dB after the
+training, because the signal-loss threshold lies 4.3 dB below the STF's level. The
+solve scales W so that its largest component lies in the top octave below the
+bound, and where in that octave depends on the burst level through the block
+exponents. The test therefore picks the level from a model run of each step
+before the scene is played, and the fade only has to carry that component past
+the bound.
 
 A Rayleigh draw with one chain leaves many tones of N = 64 in deep fades, so
 ``lms_drift`` uses a direct path to judge tracking rather than noise enhancement.
@@ -532,56 +546,62 @@ The bursts at CFO 0 keep the image columns on, and at ±20 and ±50 kHz they are
 (img_cfo_limit is 4.9 kHz), so those figures are the corrector's with the LMS.
 
 We ran each back-end test once in each build with seed 1
-(``make test BUILD=large|small TEST=<name>``), on the design with the LMS, the
-image rotation, the smoothed image ratio and the whole-burst noise. Every LLR beat
-and record field equalled the model in all sixteen runs.
+(``make test BUILD=large|small TEST=<name>``), on the design with the whole-burst
+noise in the DONE record and the image rotation by each data window's increment.
+Every LLR beat and record field equalled the model in all sixteen runs.
 
 =============================  ==============================  ==============================
 figure (test)                  large                           small
 =============================  ==============================  ==============================
-EVM, LMS on, first and last    -30.39 and -31.20 dB, pass      -24.48 and -25.94 dB, pass
+EVM, LMS on, first and last    -30.95 and -31.99 dB, pass      -24.78 and -26.13 dB, pass
 20 symbols (``lms_drift``)
-EVM, LMS off, last 20          -23.43 dB, 7.8 dB worse         -13.06 dB, 12.9 dB worse
+EVM, LMS off, last 20          -23.57 dB, 8.4 dB worse         -13.09 dB, 13.0 dB worse
 symbols (``lms_drift``)
-updates limited to the bound   11,801, no LLR of the wrong     2,781, 12 of 2,877 LLRs of
-(``lms_bound``)                sign, pass                      the wrong sign, fail
+largest solved W component,    32,425 at RMS 436               32,763 at RMS 766
+burst level (``lms_bound``)
+updates limited to the bound   4,576, 155 components at the    738, 20 components at the
+(``lms_bound``)                bound after the burst, pass     bound after the burst, pass
+LLRs of data symbols 10 to 39  0 of 2,880                      0 of 2,880
+with the wrong sign
+(``lms_bound``)
+lowest data-symbol energy      1.72 dB                         1.65 dB
+over the loss threshold
+(``lms_bound``)
 faded pair, largest LLR        1, none ±31 with the wrong      0, pass
 (``fade_pair``)                sign, pass
-neighbour EVM, faded and not   -30.21 and -28.99 dB            -13.12 and -13.15 dB
+neighbour EVM, faded and not   -30.81 and -30.94 dB            -12.05 and -12.19 dB
 (``fade_pair``)
 wrong signs on mirror tones    0, both tests pass              0, both tests pass
 (``mirror_pilot``,
 ``mirror_null``)
-image rejection, worst         45.6 dB (chain 2, +20 kHz)      51.2 dB (CFO 0)
+image rejection, worst         45.6 dB (chain 2, +20 kHz)      52.0 dB (CFO 0)
 one-chain burst (``iq_cfo``)
-noise fields 20 dB over 30 dB  4.37 to 6.11 dB, noise powers   5.97 dB
+noise fields 20 dB over 30 dB  4.39 to 5.17 dB, noise powers   5.16 dB
 (``noise_minmap``)             9.29 dB apart
 pilot entries                  90, pass                        23, pass
 (``pilots_many``)
 =============================  ==============================  ==============================
 
-``lms_bound`` fails in the small build, where 12 LLRs of data symbols 10 to 39 come
-out with the wrong sign, on tones 2, 14 and 62 and from symbol 21 on. The design
-equals the model here, so this is the update as specified. Once the wanted terms
-sit at the bound the error stays at about three quarters of the signal, and we
-expect the image terms W12 and W21 of those pairs, which this error drives without
-a mean, to wander with it. This reading was not traced further. In the large build
-the four chains share the gain and no LLR is wrong.
+``lms_bound`` passes in both builds with the 2.5 dB fade. The seeds 2 to 5 also
+pass in both builds, with 77 to 4,078 limited updates and at least 1.59 dB between
+the lowest data symbol and the loss threshold. The earlier stimulus fell 12 dB,
+which the loss rule now ends as TRUNCATED LOST. With it the small build gave 12
+wrong LLR signs of 2,877 once the wanted terms of its one chain sat at the bound,
+with the design equal to the model, so that case is the update as specified and
+is no longer exercised.
 
 The noise ratio of ``noise_minmap`` falls short of the 9.29 dB between the two
 noise powers because the DC null holds the ripple of fe's DC tracker, which
 depends on the signal and not on the SNR. At 30 dB the DC tone held about ten
-times the power of the other three nulls in the model's training symbols.
+times the power of the other three nulls in the model's training symbols. The
+whole-burst noise in the record lies
+1.1 to 3.6 dB above the model's training noise of the same burst, in both bursts
+and builds. We did not trace which of the four nulls carries the difference.
 
-With the LMS and the image rotation in the model, ``commit_queued`` fails in the
-large build with 20 LLRs one LSB off in data symbol 2 of its third burst
-(N = 512). The fourth burst's coarse load comes at sample time 9785, between the
-design's go of the third burst's data symbol 1 and the model's admission of it at
-9787, so the two take different NCO increments for the image rotation of symbol 2.
-With the burst's own increment of data symbol 0 in the model the test passes. The
-equalizer section takes ``i_nco_inc`` in the clock of each go, so a burst's last
-symbols can be turned by the increment of the next burst once its coarse load has
-come.
+``commit_queued`` passes in both builds. In the large build the fourth burst's
+coarse load comes between the window of the third burst's data symbol 1 and the
+go of that symbol, and eq now takes the increment of the window's last sample for
+its image rotation, as the model does.
 
 The review tests (gain_step, window_edge, back_to_back, truncated, first_burst_cfo,
 cfo_edge) and the scenario tests (cw_only, clip_only, cw_burst, stf8_cfo and the

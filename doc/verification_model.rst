@@ -31,10 +31,15 @@ method                                    use
                                           chain, with the training residual phase (angle
                                           units) and the NCO increment at that window, which
                                           sets the image switch after the last training
-                                          window and the image rotation of each data window
+                                          window
+``data_increment(inc)``                   inc(wend) of the next data window, the increment
+                                          that derotated it, for the image rotation of that
+                                          symbol (without it the increment of
+                                          ``push_window`` is taken, as in the self-test)
 ``drop_symbol()``                         the next data window is dropped by ctl
 ``llr_q``                                 expected beats in stream order, tag exponents filled
-``finish_burst(evm, noise, ratio)``       DONE-record fields at the end of the burst
+``finish_burst(evm, noise, ratio)``       DONE-record fields at the end of the burst, with
+                                          est's whole-burst noise as the noise
 ``fft_sat_events``                        saturation events of the burst's FFTs, as counted
                                           on fft's ``o_sat``
 ``eq_tone_q``, ``eq_scale_q``             equalized data tones and their scales, for figures
@@ -259,6 +264,27 @@ give it:
 The model keeps, per burst, the data symbols at which slips took effect and the
 count of corrections applied, refused and late, for the loop tests.
 
+Increment and noise of the record
+---------------------------------
+
+The front model keeps the increment of every sample time, inc(s) of the CFO
+section, and gives each data window inc(wend) through ``data_increment`` before
+its ``push_window``. eq turns the image terms of data symbol s with that
+increment, so the symbol keeps the increment that derotated it even when the next
+burst's coarse load, a commit or a pilot correction comes before its admission.
+Training windows still bring the increment at their hand-over, which sets est's
+image switch.
+
+The noise field of a DONE record is est's whole-burst noise from ``finish_burst``,
+and chains outside chain_mask carry zero. ctl holds a DONE record until est's
+pulse has arrived, and releases it with zero noise only when the watchdog expires
+first. The model places no record in time, so the wait shows only in the noise
+value. The front model frees a slot four symbol periods after it admits the
+burst's last window, at the latency budget's bound for the FFT. est's pulse comes
+at most 64 clocks (16 sample times) after that bound, so the wait never moves a
+bank swap of the model. A DONE record with zero noise always differs from the
+model.
+
 Top-level comparison
 --------------------
 
@@ -296,17 +322,10 @@ The model follows the reading given here.
   decimation-in-frequency stage.
 - The rotation of the image between training symbols in est's LS weights and the
   MMSE bias removal are not built, so the model has neither.
-- The equalizer takes the NCO increment for the image rotation in the clock of a
-  data symbol's go. The model takes the increment that its own NCO holds at the
-  sample time at which it admits the window. The two differ when a pilot
-  correction, a fine-CFO commit or the next burst's coarse load lands between
-  those times, which happens in ``commit_queued`` (large build).
-- The estimation section puts the whole-burst noise (``o_bnoise``) into the
-  record, while the control section latches ``i_noise`` at ``i_noise_vld`` and has
-  no input for it. The model follows the control section for the record and forms
-  the whole-burst noise beside it (``est.burst_noise``). est takes the null tones
-  of every data window that sync hands over into that sum, also of a window that
-  ctl then drops at the equalizer, and the model does the same.
+- est takes the null tones of every data window that sync hands over into the
+  whole-burst noise, also of a window that ctl then drops at the equalizer, and the
+  model does the same. Only a DONE record carries that noise, and a DONE burst has
+  every data window admitted, so the reading shows in no record.
 - The Pilot section keeps a slip pending "until that symbol has been handled".
   The model clears it at the prediction of that symbol, so the decision after the
   same symbol's update may slip again.
