@@ -192,8 +192,9 @@ is not taken, and the slot's next burst cannot take it before its own last data
 window.
 
 Two assertions in ``fgr_ctl_slot`` check the rule. A DONE record is accepted only
-with its pulse taken or its watchdog expired, and every pulse finds its slot
-running with no pulse taken yet, so none is lost.
+with its pulse taken or its watchdog expired, and every pulse is taken, which
+means it finds its slot running, past its last data window and with no pulse
+taken yet.
 
 Symbol admission
 ----------------
@@ -383,7 +384,17 @@ from the interface document. It covers:
   (both ABORTED) and t0 - 5, t0 - 12 (both DONE), where t0 is the timing point;
 - a preamble inside the last data window (TRUNCATED), one right after it (DONE),
   and a rejected trigger inside the last data window (DONE);
+- the whole-burst noise of a DONE burst arriving 2,000 clocks after its EVM (the
+  record waits for it and ``o_iq_freeze`` does not), never arriving (the record
+  follows W sample times after the EVM with zero noise), and arriving at a burst
+  aborted after its last window (taken, record noise zero);
 - reset in mid-traffic and an APB access in the first clock after reset.
+
+Its estimation model sends the whole-burst noise of every burst whose last data
+window was emitted, (NUM_CHAINS + 1)·N + 65 clocks after that window unless the
+slot has been flushed, and every DONE record is expected to carry it. With the
+stream idle, the record of a DONE burst whose noise came late is offered 2 clocks
+after the pulse in both builds (``ctl_bnoise_to_record_clocks``).
 
 In the event tests the testbench decides every symbol request itself, from the time
 of the request against the injected event and the window end against the preamble,

@@ -353,6 +353,12 @@ Two conditions make the lookup exact, and eq asserts both:
 - a data symbol's ``tb_done`` arrives before the fourth later data window of its
   slot, which the control unit's window table requires of the request as well.
 
+``make test TEST=eq`` checks this with an LMS burst of five data symbols with the
+image terms on (``lms_inc_window``). Each window has its own increment, the NCO
+moves again at wend + 1 before the window is reported, and an unrelated increment
+is loaded between the window and the go. The outputs and W words must match the
+model bit-exactly.
+
 The angle is rounded to 128 steps per turn, j_psi = ((psi + 2^16) >> 17)
 modulo 128, which is theta = psi >> 8 of the estimation section rounded to the
 nearest step. The cosine and sine come from one quarter-wave table,

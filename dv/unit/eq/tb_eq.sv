@@ -596,7 +596,6 @@ module tb_eq
     cfg.chain_mask[NUM_CHAINS-1:0] = m;
     make_burst(m, faded_entry);
     for (int i = 0; i < n_entries; i++) model_entry(i, m);
-    send_window(burst_slot, 0, sidx_now - 6);
     exp_pil = 0;
     exp_dt  = 0;
     for (int t = 0; t < N; t++) begin
@@ -611,15 +610,20 @@ module tb_eq
     pc_phase = $urandom_range(0, 65535) - 32768;
     pc_slope = $urandom_range(0, 400) - 200;
 
-    // noise, then estimate beats
+    // noise, then estimate beats, with the window of data symbol 0 alongside
     @(posedge i_clk);
     noise_vld <= 1'b1;
     for (int i = 0; i < MAX_CHAINS; i++) begin
       noise[i] <= 16'(noise_val[i]);
       texp[i]  <= EXP_W'(exp_train[i]);
     end
+    win <= '0;
+    win.tag.slot <= SLOT_W'(burst_slot);
+    win.wend <= SIDX_W'(sidx_now - 6);
+    win_vld <= 1'b1;
     @(posedge i_clk);
     noise_vld <= 1'b0;
+    win_vld <= 1'b0;
     @(posedge i_clk);
 
     // takeover: W still belongs to the other slot until this slot's first tb_done arrives
