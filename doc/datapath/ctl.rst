@@ -142,8 +142,9 @@ has reached it.
 A slot takes a pulse whose ``i_bnoise_slot`` is its own index while it runs (from
 its timing point until its record has been accepted) and once its last data window
 has arrived. The pulse always comes later than that window, because est needs the
-window's tones from fft first. The slot keeps ``i_bnoise`` and sets a flag. Both are cleared when the slot starts its next burst, and at most
-one pulse is taken per burst.
+window's tones from fft first. The slot keeps ``i_bnoise`` and sets a flag. Both
+are cleared when the slot starts its next burst, and at most one pulse is taken
+per burst.
 
 The record of a DONE burst is ready from the first clock in which the burst is
 DONE and the flag is set. The flag is set in the clock after the pulse, so the
@@ -159,11 +160,11 @@ decision
 DONE, pulse after the decision  ready in the clock after the pulse
 DONE, W passes with no pulse    ready when the watchdog expires, noise zero in
                                 every chain
-TRUNCATED, SATURATED, ABORTED   never waits, noise zero; a pulse that reaches the
-                                slot first is taken and not used
-TIMEOUT                         never waits, noise zero; no slot ran, so no pulse
-                                belongs to it
-failed timing search            no record; the slot is flushed before any data
+TRUNCATED, SATURATED, ABORTED   never waits and carries zero noise. A pulse that
+                                reaches the slot first is taken and not used.
+TIMEOUT                         never waits and carries zero noise. No slot ran, so
+                                no pulse belongs to it.
+failed timing search            no record. The slot is flushed before any data.
 ==============================  ==================================================
 
 est sends the pulse for every burst that ends DONE. Such a burst has delivered

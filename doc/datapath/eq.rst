@@ -334,12 +334,12 @@ why eq takes the increment per window and not at the go.
 eq follows the NCO in sample time on the front end's stream, which is also
 cfo's input. In the clock after a beat with ``first`` set and sample time u,
 ``i_nco_inc`` shows inc(u). eq keeps the current increment, the one before it
-and the first sample time of the current one, updated in every such clock in
+and the first sample time u_c of the current one, updated in every such clock in
 which ``i_nco_inc`` differs from the current increment. A data window on
-``i_win`` (``tag.train`` clear) takes the current increment when wend is at or
-after that sample time (``$signed(wend - u_change) >= 0``) and the one before it
-otherwise, and writes it into a four-entry table of its slot at
-``tag.idx[1:0]``. A ``tb_done`` that enters the queue reads the entry of its
+``i_win`` (``tag.train`` clear) takes the current increment when
+``$signed(wend - u_c) >= 0`` and the one before it otherwise, and writes it into
+a four-entry table of its slot at ``tag.idx[1:0]``. A change in the clock of the
+window counts when wend is at or after its sample time. A ``tb_done`` that enters the queue reads the entry of its
 slot and data index and carries the increment to its go. Until the first change
 after reset the increment is zero.
 
