@@ -128,7 +128,7 @@ module fgr_det
   // SAMPLE STAGE 3
   logic              t3_vld_r;
   logic [SIDX_W-1:0] t3_sidx_r;
-  logic [ MAG_W-1:0] t3_mag_r;
+  logic [ MAG_W-1:0] t3_larger_r, t3_smaller_r;
   logic [  PTOT_W:0] t3_p_r;
   logic              t3_arm_r;
   acc_t r_re_r, r_im_r, l_re_r, l_im_r;
@@ -437,29 +437,47 @@ module fgr_det
   end
 
   // SAMPLE 2: MAGNITUDE, LEVEL AND STRETCH SUMS
+  // Both sums are formed beside the compare, so that the compare only selects one of them.
   function automatic logic [ACC_W:0] approx_mag(logic signed [ACC_W:0] re,
                                                 logic signed [ACC_W:0] im);
-    logic [ACC_W:0] abs_re, abs_im, larger, smaller;
-    abs_re  = $unsigned(re[ACC_W] ? -re : re);
-    abs_im  = $unsigned(im[ACC_W] ? -im : im);
-    larger  = (abs_re > abs_im) ? abs_re : abs_im;
-    smaller = (abs_re > abs_im) ? abs_im : abs_re;
-    return larger + (smaller >> 1);
+    logic [ACC_W:0] abs_re, abs_im, re_larger, im_larger;
+    abs_re    = $unsigned(re[ACC_W] ? -re : re);
+    abs_im    = $unsigned(im[ACC_W] ? -im : im);
+    re_larger = abs_re + (abs_im >> 1);
+    im_larger = abs_im + (abs_re >> 1);
+    return (abs_re > abs_im) ? re_larger : im_larger;
+  endfunction
+
+  // The magnitude of C is split over two clocks, the absolute values and their order here and
+  // the sum with the threshold compares, because the three carry chains in series do not fit.
+  typedef struct packed {
+    logic [ACC_W:0] larger;
+    logic [ACC_W:0] smaller;
+  } mag_parts_t;
+
+  function automatic mag_parts_t approx_mag_parts(logic signed [ACC_W:0] re,
+                                                  logic signed [ACC_W:0] im);
+    logic [ACC_W:0] abs_re, abs_im;
+    abs_re = $unsigned(re[ACC_W] ? -re : re);
+    abs_im = $unsigned(im[ACC_W] ? -im : im);
+    return (abs_re > abs_im) ? '{larger: abs_re, smaller: abs_im} :
+        '{larger: abs_im, smaller: abs_re};
   endfunction
 
   logic in_qual;
   logic qual_first;
-  logic [ACC_W:0] t2_mag;
+  mag_parts_t t2_parts;
 
   assign in_qual = (state_r == QUAL);
   assign qual_first = (qcnt_r == '0);
-  assign t2_mag = approx_mag((ACC_W + 1)'(t2_c_re_r), (ACC_W + 1)'(t2_c_im_r));
+  assign t2_parts = approx_mag_parts((ACC_W + 1)'(t2_c_re_r), (ACC_W + 1)'(t2_c_im_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       t3_vld_r  <= 1'b0;
       t3_sidx_r <= '0;
-      t3_mag_r  <= '0;
+      t3_larger_r <= '0;
+      t3_smaller_r <= '0;
       t3_p_r    <= '0;
       t3_arm_r  <= 1'b0;
       r_re_r    <= '0;
@@ -472,7 +490,8 @@ module fgr_det
       t3_vld_r <= t2_vld_r;
       if (t2_vld_r) begin
         t3_sidx_r <= t2_sidx_r;
-        t3_mag_r  <= t2_mag;
+        t3_larger_r <= t2_parts.larger;
+        t3_smaller_r <= t2_parts.smaller;
         t3_p_r    <= t2_p_r;
         t3_arm_r  <= t2_arm_r;
         if (in_qual) begin
@@ -489,6 +508,7 @@ module fgr_det
 
   // SAMPLE 3: THRESHOLD AND R16 SCALING
   logic t3_above;
+  logic [MAG_W-1:0] t3_mag;
   logic [5:0] t3_width;
   logic [5:0] t3_shift;
   acc_t t3_fold_re, t3_fold_im;
@@ -505,7 +525,8 @@ module fgr_det
   endfunction
 
   always_comb begin
-    t3_above = ({t3_mag_r, 5'b00000} > scaled_r) && ({t3_mag_r, 2'b00} > (MAG_W + 2)'(t3_p_r));
+    t3_mag = t3_larger_r + (t3_smaller_r >> 1);
+    t3_above = ({t3_mag, 5'b00000} > scaled_r) && ({t3_mag, 2'b00} > (MAG_W + 2)'(t3_p_r));
     t3_fold_re = r_re_r;
     t3_fold_im = r_im_r;
     t3_width = (signed_width(t3_fold_re) > signed_width(t3_fold_im)) ? signed_width(t3_fold_re) :
