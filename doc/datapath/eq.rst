@@ -187,12 +187,22 @@ a data symbol does not wait for the whole solve:
   and scale words are written. W, SH and scale are two-port memories, so the
   solve writes while the walk reads.
 
-In the large build the first entry's words are written 96 clocks after est's
+Read data of the beat buffer is registered before any arithmetic, both for the
+Gram stage and for the combiner, because the buffer is an SRAM macro whose read
+data arrives late in the clock. The Gram products and the combiner's adjoint
+products are each registered before they are summed, so that every stage holds
+one multiply and nothing after it. These four registers put each entry's words
+four clocks later than a solve without them, and the data pass is unchanged by
+them.
+
+In the large build the first entry's words are written 100 clocks after est's
 first beat, of which about 33 are the wait for the noise reciprocals, and one
 more entry follows every 2·C clocks. We traced the burst of ``make test
 BUILD=large TEST=latency`` (N = 64, cp = 8, four chains, 33 entries) for the
-events below, in clocks after the first data symbol's ``tb_done``. The target
-itself prints only the latency.
+events below, in clocks after the first data symbol's ``tb_done``, before the
+four registers were added. Each solve event after the beat buffer now comes four
+clocks later, and the walk waits four clocks longer at entries 31 and 32. The
+target itself prints only the latency.
 
 =======================================  ======
 event                                    clocks
@@ -205,7 +215,7 @@ walk waits for entries 31 and 32         7 in all
 W complete                               148
 =======================================  ======
 
-That symbol's last LLR leaves 551 clocks after its last sample, the largest of
+That symbol's last LLR leaves 560 clocks after its last sample, the largest of
 the burst, against 576. At N = 512 with four chains the 1,028 beats take 2,056
 clocks, close to the symbol period of 2,080 clocks at cp = 8, so W is complete
 shortly after the first data symbol is ready. The walk needs 4 clocks per entry
@@ -310,17 +320,54 @@ image terms as it reads them.
 
 psi is kept in NCO phase units (24 bits, a full turn is 2^24). eq sets psi to
 zero at the ``i_sym_go`` of a data symbol with ``tag.idx`` = 0. At the go of
-every data symbol it uses the current psi and forms the value of the next
-symbol,
+data symbol s it uses the current psi and forms the value of the next symbol,
 
 .. code-block:: text
 
-   psi_next = (psi - 2·inc·(N + cp)) modulo 2^24
+   psi_next = (psi - 2·inc_s·(N + cp)) modulo 2^24
 
-with inc the value of ``i_nco_inc`` in the clock of that go. A data symbol
-that is dropped or released unread ends its burst in eq, so the walked data
-symbols of a burst are consecutive and psi_s belongs to data symbol s. The
-product is formed by shifts and adds.
+with inc_s the increment that derotated data symbol s, which is inc(wend_s) of
+the CFO section, the NCO increment of the last sample time of data window s. A
+data symbol that is dropped or released unread ends its burst in eq, so the
+walked data symbols of a burst are consecutive and psi_s belongs to data symbol
+s. The product is formed by shifts and adds.
+
+Data symbol increment
+~~~~~~~~~~~~~~~~~~~~~
+
+cfo changes the increment only outside the windows of its owner (the commit at a
+prefix start, pilot corrections in the gap after a window) and at the coarse load
+of the next burst, so inc_s is the increment of every sample of window s. The
+coarse load of the next burst can land between a window and its go, which is
+why eq takes the increment per window and not at the go.
+
+eq follows the NCO in sample time on the front end's stream, which is also
+cfo's input. In the clock after a beat with ``first`` set and sample time u,
+``i_nco_inc`` shows inc(u). eq keeps the current increment, the one before it
+and the first sample time u_c of the current one, updated in every such clock in
+which ``i_nco_inc`` differs from the current increment. A data window on
+``i_win`` (``tag.train`` clear) takes the current increment when
+``$signed(wend - u_c) >= 0`` and the one before it otherwise, and writes it into
+a four-entry table of its slot at ``tag.idx[1:0]``. A change in the clock of the
+window counts when wend is at or after its sample time. A ``tb_done`` that enters the queue reads the entry of its
+slot and data index and carries the increment to its go. Until the first change
+after reset the increment is zero.
+
+Two conditions make the lookup exact, and eq asserts both:
+
+- a data window reaches eq before the increment has changed twice after its last
+  sample. sync sends a data window two clocks after the end of its last sample,
+  about six sample times after that sample reached the NCO, and two changes are at
+  least seven sample times apart (a commit at wend + 1 and the next pilot
+  correction at wend + 8);
+- a data symbol's ``tb_done`` arrives before the fourth later data window of its
+  slot, which the control unit's window table requires of the request as well.
+
+``make test TEST=eq`` checks this with an LMS burst of five data symbols with the
+image terms on (``lms_inc_window``). Each window has its own increment, the NCO
+moves again at wend + 1 before the window is reported, and an unrelated increment
+is loaded between the window and the go. The outputs and W words must match the
+model bit-exactly.
 
 The angle is rounded to 128 steps per turn, j_psi = ((psi + 2^16) >> 17)
 modulo 128, which is theta = psi >> 8 of the estimation section rounded to the
@@ -505,35 +552,38 @@ more or the update queue 56 entries or more, so neither overflows. The errors
 that drain them need only the phase, which the pilot pass has already requested,
 so the pause always ends.
 
-The update is pipelined over three clocks after the delay-memory read (products,
-then step, leakage and bound, then the W write), and the errors take four
-clocks after the CORDIC. The last W word of a symbol is therefore written a few
+The update is pipelined over five clocks after the delay-memory read. The read
+data is registered first, because the delay memory is an SRAM macro, and the
+observation shift and the operand sums, the products, the step, leakage and bound
+and the W write follow one clock each. The errors take four clocks after the
+CORDIC. The last W word of a symbol is therefore written a few
 clocks after its last error, which leaves most of the symbol period before the
 next symbol's request at every numerology.
 
 Timing
 ------
 
-When the phase arrives before the data pass ends, which it does whenever the
-pilot entries are few, the last data tone leaves 29 clocks after the last entry
-of the data pass. ``make test TEST=eq`` (BUILD=large) measures the time from
+eq registers the tone-buffer words before it aligns them, because they come
+straight from fft's SRAM macros. When the phase arrives before the data pass
+ends, which it does whenever the pilot entries are few, the last data tone
+leaves 30 clocks after the last entry of the data pass. ``make test TEST=eq`` (BUILD=large) measures the time from
 ``i_tb_done_vld`` to the last ``o_dt_vld`` with ctl's shortest answer of two
 clocks:
 
 =========================================================  ======
 case                                                       clocks
 =========================================================  ======
-N = 64, four chains, every tone used (33 entries)          169
-N = 64, four chains, 26 entries                            145
-every tone used, symbol right after est's last beat        254
+N = 64, four chains, every tone used (33 entries)          170
+N = 64, four chains, 26 entries                            146
+every tone used, symbol right after est's last beat        258
 =========================================================  ======
 
-The 169 clocks contain the 132 clocks of the data pass, the pilot pass over the
+The 170 clocks contain the 132 clocks of the data pass, the pilot pass over the
 two pilot entries (8 clocks), the request and answer (3 clocks) and the
-pipeline (26 clocks, of which 18 are the CORDIC). In the last case the walk
+pipeline (27 clocks, of which 18 are the CORDIC). In the last case the walk
 also waits for the solve. These cases run with the update off. The image terms
 are turned and the update is prepared without a clock of their own, and
-``make test BUILD=large TEST=latency`` measured 551 clocks from the last sample
+``make test BUILD=large TEST=latency`` measured 560 clocks from the last sample
 of a symbol to its last LLR with the update on (lms_mu = 4).
 
 The same unit test runs five bursts of three to eight data symbols with the
