@@ -386,9 +386,10 @@ from the interface document. It covers:
 - a preamble inside the last data window (TRUNCATED), one right after it (DONE),
   and a rejected trigger inside the last data window (DONE);
 - the whole-burst noise of a DONE burst arriving 2,000 clocks after its EVM (the
-  record waits for it and ``o_iq_freeze`` does not), never arriving (the record
-  follows W sample times after the EVM with zero noise), and arriving at a burst
-  aborted after its last window (taken, record noise zero);
+  record waits for it and ``o_iq_freeze`` does not), the same with a firmware
+  abort during the wait (the record stays DONE), the noise never arriving (the
+  record follows W sample times after the EVM with zero noise), and the noise
+  arriving at a burst aborted after its last window (taken, record noise zero);
 - reset in mid-traffic and an APB access in the first clock after reset.
 
 Its estimation model sends the whole-burst noise of every burst whose last data

@@ -1516,6 +1516,21 @@ module tb_ctl
     wait_drained(4000);
     check_eq("late noise record sent", records_seen, records_before + 1);
 
+    // a firmware abort while the DONE record waits for its noise leaves it DONE
+    ws = sidx_now + 100;
+    post(ws, 100, MOD_QPSK, 1, 2, 16'h0904);
+    expect_burst(16'h0904, MOD_QPSK, 1, 2, burst_last_wend(ws + 10, 1, 2));
+    records_before = records_seen;
+    evm_cycle = 0;
+    run_burst(ws + 10, 16'h0904, 1, 2, wend_a);
+    while (evm_cycle == 0) @(negedge clk);
+    repeat (20) @(negedge clk);
+    wr(REG_CTRL, 32'h2);
+    check_eq("abort before the late noise", 64'(bnoise_tag != 16'h0904), 1);
+    while (bnoise_tag != 16'h0904) @(negedge clk);
+    wait_drained(4000);
+    check_eq("aborted-while-waiting record sent", records_seen, records_before + 1);
+
     // without a pulse the watchdog releases the record with zero noise
     ws = sidx_now + 100;
     bnoise_delay = -1;
