@@ -196,8 +196,9 @@ four clocks later than a solve without them, and the data pass is unchanged by
 them.
 
 In the large build the first entry's words are written 100 clocks after est's
-first beat, of which about 33 are the wait for the noise reciprocals, and one
-more entry follows every 2·C clocks. We traced the burst of ``make test
+first beat (96 in the trace below, plus the four registers), of which about 33
+are the wait for the noise reciprocals, and one more entry follows every 2·C
+clocks. We traced the burst of ``make test
 BUILD=large TEST=latency`` (N = 64, cp = 8, four chains, 33 entries) for the
 events below, in clocks after the first data symbol's ``tb_done``, before the
 four registers were added. Each solve event after the beat buffer now comes four
@@ -519,9 +520,9 @@ The update is pipelined over five clocks after the delay-memory read. The read
 data is registered first, because the delay memory is an SRAM macro, and the
 observation shift and the operand sums, the products, the step, leakage and bound
 and the W write follow one clock each. The errors take four clocks after the
-CORDIC. The last W word of a symbol is therefore written a few
-clocks after its last error, which leaves most of the symbol period before the
-next symbol's request at every numerology.
+CORDIC. The last W word of a symbol is therefore written a few clocks after its
+last error, which leaves most of the symbol period before the next symbol's
+request at every numerology.
 
 Timing
 ------
@@ -529,9 +530,9 @@ Timing
 eq registers the tone-buffer words before it aligns them, because they come
 straight from fft's SRAM macros. When the phase arrives before the data pass
 ends, which it does whenever the pilot entries are few, the last data tone
-leaves 30 clocks after the last entry of the data pass. ``make test TEST=eq`` (BUILD=large) measures the time from
-``i_tb_done_vld`` to the last ``o_dt_vld`` with ctl's shortest answer of two
-clocks:
+leaves 30 clocks after the last entry of the data pass. ``make test TEST=eq``
+(BUILD=large) measures the time from ``i_tb_done_vld`` to the last ``o_dt_vld``
+with ctl's shortest answer of two clocks:
 
 =========================================================  ======
 case                                                       clocks
