@@ -45,11 +45,17 @@ module fgr_eq_apply
   typedef logic signed [B_W-1:0] b_t;
   typedef logic signed [A_W-1:0] a_t;
 
-  function automatic logic signed [15:0] round_sat16(a_t value, logic [5:0] shift);
-    logic signed [A_W:0] biased;
-    logic signed [A_W:0] shifted;
-    biased = (shift == '0) ? (A_W + 1)'(value) :
-        (A_W + 1)'(value) + ((A_W + 1)'(1) <<< (shift - 6'd1));
+  typedef logic signed [A_W:0] biased_t;
+
+  // The rounding bias of the entry's shift is added with the last chain's row, so that the
+  // result stage holds only the shift and the saturation. SH is read with the last chain, so
+  // an earlier row would take the previous entry's bias.
+  function automatic biased_t round_bias(logic [5:0] shift);
+    return (shift == '0) ? '0 : ((A_W + 1)'(1) <<< (shift - 6'd1));
+  endfunction
+
+  function automatic logic signed [15:0] shift_sat16(biased_t biased, logic [5:0] shift);
+    biased_t shifted;
     shifted = biased >>> shift;
     if (shifted > 32767) begin
       return 16'sd32767;
@@ -352,15 +358,17 @@ module fgr_eq_apply
   a_t row0_im;
   a_t row1_re;
   a_t row1_im;
-  a_t acc0_re_r;
-  a_t acc0_im_r;
-  a_t acc1_re_r;
-  a_t acc1_im_r;
+  biased_t acc0_re_r;
+  biased_t acc0_im_r;
+  biased_t acc1_re_r;
+  biased_t acc1_im_r;
+  biased_t bias;
 
   assign row0_re = A_W'(pr[0]) - A_W'(pr[2]) + A_W'(pr[3]) - A_W'(pr[5]);
   assign row0_im = A_W'(pr[0]) + A_W'(pr[1]) + A_W'(pr[3]) + A_W'(pr[4]);
   assign row1_re = A_W'(pr[6]) - A_W'(pr[8]) + A_W'(pr[9]) - A_W'(pr[11]);
   assign row1_im = A_W'(pr[6]) + A_W'(pr[7]) + A_W'(pr[9]) + A_W'(pr[10]);
+  assign bias = d5.last ? round_bias(d5_sh) : biased_t'(0);
 
   dctl_t        d6;
   logic  [ 5:0] d6_sh;
@@ -377,10 +385,10 @@ module fgr_eq_apply
       d6_scale <= '0;
     end else begin
       if (d5.vld) begin
-        acc0_re_r <= (d5.first ? '0 : acc0_re_r) + row0_re;
-        acc0_im_r <= (d5.first ? '0 : acc0_im_r) + row0_im;
-        acc1_re_r <= (d5.first ? '0 : acc1_re_r) + row1_re;
-        acc1_im_r <= (d5.first ? '0 : acc1_im_r) + row1_im;
+        acc0_re_r <= (d5.first ? biased_t'(0) : acc0_re_r) + biased_t'(row0_re) + bias;
+        acc0_im_r <= (d5.first ? biased_t'(0) : acc0_im_r) + biased_t'(row0_im) + bias;
+        acc1_re_r <= (d5.first ? biased_t'(0) : acc1_re_r) + biased_t'(row1_re) + bias;
+        acc1_im_r <= (d5.first ? biased_t'(0) : acc1_im_r) + biased_t'(row1_im) + bias;
       end
       d6 <= d5;
       d6.vld <= d5.vld && d5.last;
@@ -407,8 +415,8 @@ module fgr_eq_apply
       d7_scale <= '0;
     end else begin
       d7 <= d6;
-      x_lo <= '{re: round_sat16(acc0_re_r, d6_sh), im: round_sat16(acc0_im_r, d6_sh)};
-      x_hi <= '{re: round_sat16(acc1_re_r, d6_sh), im: neg16(round_sat16(acc1_im_r, d6_sh))};
+      x_lo <= '{re: shift_sat16(acc0_re_r, d6_sh), im: shift_sat16(acc0_im_r, d6_sh)};
+      x_hi <= '{re: shift_sat16(acc1_re_r, d6_sh), im: neg16(shift_sat16(acc1_im_r, d6_sh))};
       d7_scale <= d6_scale;
       d7.sc.k <= tone_lo;
     end

@@ -71,17 +71,27 @@ module fgr_eq_comb
     return n;
   endfunction
 
+  // rnd(R, n) is formed as ((R >>> (n - 1)) + 1) >>> 1, which is the same value for n >= 1 and
+  // needs an 18-bit adder in place of a full-width one after the shift. n stays below 48.
   function automatic logic signed [15:0] round_w(wr_t value, logic [5:0] n);
-    logic signed [WR_W:0] biased;
-    logic signed [WR_W:0] shifted;
-    biased  = (n == '0) ? (WR_W + 1)'(value) : (WR_W + 1)'(value) + ((WR_W + 1)'(1) <<< (n - 6'd1));
-    shifted = biased >>> n;
-    if (shifted > 32767) begin
+    wr_t                half;
+    logic signed [16:0] near;
+    if (n == '0) begin
+      if (value > 32767) begin
+        return 16'sd32767;
+      end else if (value < -32768) begin
+        return -16'sd32768;
+      end
+      return 16'(value);
+    end
+    half = value >>> (n - 6'd1);
+    if (half >= 65535) begin
       return 16'sd32767;
-    end else if (shifted < -32768) begin
+    end else if (half < -65537) begin
       return -16'sd32768;
     end
-    return 16'(shifted);
+    near = 17'(half) + 17'sd1;
+    return 16'(near >>> 1);
   endfunction
 
   // ENTRY START
