@@ -102,9 +102,8 @@ o_bnoise           out    per-chain noise variance from every null tone of the
 
 eq needs ``o_texp`` to align data symbols with the training exponent, and ctl
 latches ``o_ratio`` and ``o_img_off`` for the status record on ``o_noise_vld``.
-ctl also latches ``o_noise`` for the record's noise field. ``o_bnoise`` (see
-"Whole-burst noise") is meant for that field, but ctl does not take it yet, so
-it ends at the top level unused.
+The record's noise field of a DONE burst comes from ``o_bnoise`` (see
+"Whole-burst noise"), which ctl takes per slot.
 
 Residual phase
 --------------
@@ -322,8 +321,8 @@ We keep two noise estimates per chain. The solve needs its noise before the
 first data symbol, so the estimate sent on ``o_noise`` comes from the null tones
 of the burst's training symbols alone. The status record gets a second estimate
 from every null tone of the burst, training and data, DC and N/2 included, sent
-on ``o_bnoise`` after the burst's last data symbol. Until ctl takes it into the
-record, the record carries the training estimate.
+on ``o_bnoise`` after the burst's last data symbol, and ctl puts it into the
+DONE record.
 
 The power of a tone is taken on ``i_tone`` itself, before the phase hold queue,
 because the power does not depend on the residual phase. A tone counts as a
