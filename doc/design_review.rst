@@ -25,10 +25,11 @@ First review
        mirror stage makes rejection 2.2 dB worse than no mirror stage.
      - high
      - The time-domain corrector before the derotator carries the image rejection
-       at any CFO. est zeroes the image columns above ``img_cfo_limit``. eq turns
-       the image terms by the known rotation on every data symbol. The rotation
-       between training symbols in est's LS weights is designed in the
-       estimation section and not built.
+       at any CFO. est's LS weights include the rotation between training
+       symbols, and est zeroes the image columns unless the training system is
+       as well conditioned as ``img_cfo_limit`` asks (about 5 kHz at N = 64 by
+       default). eq turns the image terms by the known rotation on every data
+       symbol.
      - ``fe`` unit test (rejection per chain); ``eq`` unit test (turned image
        terms); ``iq_cfo`` at 0, ±20 and ±50 kHz; ``iq_sweep`` with ``+cfo_hz`` at
        0, ±100 and ±200 kHz, run outside the test lists
@@ -112,7 +113,8 @@ First review
    * - DR-12
      - The latency table counted 32 eq entries at N = 64 instead of 33.
      - low
-     - Budget corrected to 556 against 576 clocks.
+     - Budget corrected to 556 against 576 clocks, now 557 with the register after
+       eq's tone buffer.
      - ``latency``
 
 Second review

@@ -294,7 +294,7 @@ fgr_eq_inv (solve)                            737             737             73
 fgr_eq_apply (data pass)      5,280           5,280           4,994           4,994
 fgr_eq_lms and fgr_eq_err                                     1,468           1,468
 fgr_eq_out                                                    160             160
-fgr_est (all files)           7,040           3,584           3,584           3,584
+fgr_est (all files)           7,040           3,584           4,072           4,072
 fgr_pilot                     4,986           3,398           3,558           2,644
 fgr_demap                     3,496           1,752           1,752           1,752
 fgr_cmult (all instances)     5,376           4,244           4,244           3,036
@@ -304,13 +304,14 @@ fgr_cfo_bins                  3,344           2,452           2,452           2,
 fgr_cordic (all instances)    2,448           0               0               0
 fgr_fe                        2,336           2,128           2,128           2,128
 fgr_fft, fgr_cfo, fgr_ctl     905             1,193           1,193           1,193
-whole design                  70,534          42,201          44,031          34,473
+whole design                  70,534          42,201          44,519          34,961
 ============================  ==============  ==============  ==============  ==============
 
 The back end (est, eq with its solve, pilot and demap, without their fgr_cmult
 instances) went from 47,827 to 28,087 bit-products in the large build, and the
-LMS, the image rotation and the drift ramp bring it to 29,589, against the 15,000
-that it must reach. The LMS update and its error take 1,468, and forming the data
+LMS, the image rotation and the drift ramp bring it to 29,589, and the rotated LS
+weights of est (its four shared products widened to 21 x 18) to 30,077, against the
+15,000 that it must reach. This is a miss, listed in the README. The LMS update and its error take 1,468, and forming the data
 pass and the turned terms from three multiplies per complex product saved 1,278.
 The solve runs at two clocks per estimate beat
 with four chains and four with one. It cannot take longer with four chains,

@@ -162,6 +162,18 @@ sets ``o_sym_drop`` during reset, which eq ignores because it has no request
 pending then. The assertion ``a_answer_to_request`` in fgr_ctl_seq now requires
 every go or drop to answer a pending request, and it kills m32.
 
+The pipeline stages added to det and eq's data pass removed the lines of m30 (a sum
+of det's second stage) and m34 (an accumulation of fgr_eq_apply). Both left the
+table, and ``dv/mutants/draw.sh 2 datapath`` drew two rows in their place. The
+script numbers a new row after the highest id in the table, which would have
+given m34 again, so the two rows were renumbered m35 and m36 by hand. Both are
+killed by their unit testbenches. The proofs of m19 (det) and m31 (eq's
+combiner) were run again on the pipelined files and still pass. Other rows whose
+statements moved (m01 to m05, m08, m10, m11, m19 to m21, m23, m25, m26, m28, m31
+and m32) have their line numbers updated to the same statement, found by its
+surrounding lines. m20's statement occurs four times in ``fgr_eq.sv``, and its
+number now points at the other-slot branch that the row was drawn on.
+
 =====  ======  ==========  =================================================================
 id     test    outcome     killed by, or reason
 =====  ======  ==========  =================================================================
@@ -190,11 +202,11 @@ m24    pilot   killed      tb_pilot
 m25    eq      waived      see below
 m26    eq      killed      tb_eq
 m28    det     killed      tb_det
-m30    det     killed      tb_det
 m31    eq      equivalent  ``dv/mutants/eqy/m31.eqy``
 m32    ctl     killed      assertion ``a_answer_to_request`` in fgr_ctl_seq
 m33    demap   killed      tb_demap
-m34    eq      killed      tb_eq
+m35    det     killed      tb_det
+m36    eq      killed      tb_eq
 =====  ======  ==========  =================================================================
 
 Survivors

@@ -1017,8 +1017,8 @@ CFO, and ``MEASURE cfo_error_worst`` gives the record's largest error of the run
 The reference follows the architecture where the design and the script could
 differ:
 
-- It decides its image columns as est does, from n_train and the CFO against
-  img_cfo_limit. When it kept them at every CFO, with the rotation between training
+- It decides its image columns as est does, from n_train and the conditioning of
+  the training LS system against img_cfo_limit, in floating point. When it kept them at every CFO, with the rotation between training
   symbols compensated, its LS became singular near 190 kHz, where the cover and the
   image rotation cancel (the estimation section names 187.5 kHz for N = 64,
   cp = 16), and it fell 10 dB behind the design on such a frame.
@@ -1149,17 +1149,6 @@ These runs also found the following, which stay open:
   build, and every trigger was rejected (12,288 in the large build and 19,831 in the
   small build). With ``+level_steps=1``, which gave 85 and 125 with the lag-1 rule,
   the lag-8 rule also gave none (15,579 and 28,018 triggers, all rejected).
-- ``evm_float``: on tag 261 (256-QAM at 15 dB, true CFO -3 kHz) of the runs with
-  one and two chains and of the small build, the record's image-column flag is
-  clear while its CFO field (-7,220 and -6,248) lies beyond img_cfo_limit (4,096).
-  ``burst_qam16`` of the small build shows the same with a CFO field of -107,768.
-  est decides the flag with the increment that the NCO holds at its decision, which
-  is still the coarse one because the fine estimate is committed only at the first
-  data prefix (3,632 in ``burst_qam16``), and the record carries est's decision.
-  The model's back end decides the same way, so every LLR and the EVM agree, but
-  the model's record recomputes the flag from the committed increment. The
-  scoreboard reports this, and the figure is still computed. ``burst_rand_s4`` of
-  the large build shows the same with a CFO field of 4,608.
 - ``burst_qam16``, small build: a CW 22.5 dB below the burst, from 200 samples before
   it, gives a trigger whose estimated start lies 34 samples before the STF. The
   timing point then lies 61 samples before the body of training symbol 0, the

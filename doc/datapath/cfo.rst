@@ -164,7 +164,7 @@ same, with four multiplies per chain in place of eight.
 
 A block's result is kept from BIN_LAT = 6 clocks after its last beat (sample time
 16j+15, ``last`` set) until the next block replaces it, and i_r16_vld uses the
-result held in its clock. With det's event latency of 7 clocks this is the last
+result held in its clock. With det's event latency of 8 clocks this is the last
 block that ends at or before the qualification sample time t+48, which lies
 inside the STF.
 

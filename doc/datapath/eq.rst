@@ -408,7 +408,7 @@ which is the identity for j = 0. With jn = (128 - j_psi) modulo 128,
 
 The image terms of a burst are on when at least one of its estimate beats has
 a non-zero component in a12 or a21. est sends both as zero on every beat when
-its image columns are off (n_train = 1 or the CFO above ``img_cfo_limit``), and
+its image columns are off (n_train = 1 or the conditioning rule of est), and
 the solve then gives W12 = W21 = 0 exactly. With the image terms off nothing
 turns and the LMS update leaves W12 and W21 at zero.
 

@@ -25,7 +25,7 @@ class Burst:
         self.cfo_hz = None
         self.txscale = None
         self.backoff = None
-        self.img_cfo_limit = 0x1000
+        self.img_cfo_limit = 0xFC00
         self.dc_shift = None
         self.scene_first = None
         self.scene = None
@@ -230,8 +230,13 @@ def train(signal, burst, true_cfo):
     period = n + burst.cp
     theta = 4 * np.pi * cfo * period * np.arange(burst.n_train + burst.n_sym)
 
-    # image columns off as est decides it, from the CFO in NCO units (2^24 per turn a sample)
-    image_off = burst.n_train < 2 or abs(cfo) * (1 << 24) > burst.img_cfo_limit
+    # image columns off as est decides it, from the conditioning of the training LS system
+    steps = np.arange(burst.n_train, 0, -1)
+    covers = np.where(np.arange(burst.n_train) % 2 == 0, 1.0, -1.0)
+    total = np.sum(covers * np.exp(1j * 4 * np.pi * cfo * period * steps))
+    det = burst.n_train ** 2 - abs(total) ** 2
+    det_zero = burst.n_train ** 2 - burst.n_train % 2
+    image_off = burst.n_train < 2 or det < burst.img_cfo_limit / 65536.0 * det_zero
 
     # per-pair 2x2 estimate per chain, image columns turned by theta
     coef = {}

@@ -36,17 +36,20 @@ testbench under `dv/unit/`, and all of them run together in the top-level tests.
   correlation, per-training-symbol residual phase, slot ownership of the NCO,
   carrier-loop corrections of the owning slot at a fixed sample after a window.
 - Timing: template cross-correlation over chains, first-path search held inside
-  the strongest path's prefix, backoff, symbol windows with their block-exponent
+  the strongest path's prefix, backoff, a prefix correlation that leaves out the
+  samples up to the last path it sees, symbol windows with their block-exponent
   lead, window slips of one sample from the drift estimate within the prefix,
   ring buffers in 2-port RAM.
 - FFT: radix-2² SDF, 64 to 512 points at run time, block exponents, ping-pong
   tone buffer with two tone-half banks.
-- Estimation and solve: LS over one to four training symbols with the cover,
-  wanted-only weights when the image columns are off, image ratio smoothed over
+- Estimation and solve: LS over one to four training symbols with the cover and
+  the image's rotation between them (DR-1, est side), image columns kept off
+  unless the training system is well conditioned, wanted-only weights when they
+  are off, image ratio smoothed over
   neighbouring pairs as moments (DR-9), noise per chain from the training nulls
-  and a whole-burst noise from every null tone (DR-11), joint 2x2 MMSE solve over
+  for the solve and from every null tone of the burst for the record (DR-11), joint 2x2 MMSE solve over
   the chains with a regularized divider, image terms turned by the known rotation
-  on every data symbol (DR-1, eq side), decision-directed LMS with leakage and
+  on every data symbol with the increment that derotated it (DR-1, eq side), decision-directed LMS with leakage and
   bounds from data symbol 1 on, max-log demapping of BPSK to 256-QAM to 6 bits,
   EVM.
 - Pilots: common phase and slope per data symbol, an alpha-beta drift filter
