@@ -31,8 +31,10 @@ First review
        default). eq turns the image terms by the known rotation on every data
        symbol.
      - ``fe`` unit test (rejection per chain); ``eq`` unit test (turned image
-       terms); ``iq_cfo`` at 0, ±20 and ±50 kHz; ``iq_sweep`` with ``+cfo_hz`` at
-       0, ±100 and ±200 kHz, run outside the test lists
+       terms); ``est`` unit test (rotated weights, ill-conditioned increments);
+       ``iq_cfo`` at 0, ±20 and ±50 kHz; ``iq_cfo_wide`` at ±100 to ±200 kHz;
+       ``iq_sweep`` with ``+cfo_hz`` at 0, ±100 and ±200 kHz, run outside the
+       test lists
    * - DR-2
      - Coarse CFO is ambiguous at ±625 kHz, because R16 has angle ±π for both
        signs. About half of the bursts are derotated 1.25 MHz off and time out.

@@ -677,9 +677,11 @@ best rejection that any mirror-tone stage can reach at its CFO, the corrector's
 image less its share on the mirror tone.
 
 We ran the three tests once in each build with seed 1 (``make test BUILD=large|small
-TEST=<name>``) on the design with the rotated LS weights. Every LLR beat and record
-field equalled the model, and img_off was set exactly at 187.5 and -62.5 kHz. The
-figures are the worst and best burst of each group, over the chains of the build.
+TEST=<name>``) on the design with the rotated LS weights and ``img_cfo_limit`` at
+0x1000, with the conditioning taken against n_train² (the image columns on while
+D/n_train² is at least 1/16). Every LLR beat and record field equalled the model,
+and img_off was set exactly at 187.5 and -62.5 kHz. The figures are the worst and
+best burst of each group, over the chains of the build.
 
 =====================================  ==============================  ==============================
 figure (test)                          large                           small
@@ -735,6 +737,15 @@ These runs show the following:
   (gap 3.50 dB large and 3.48 dB small, against 1.0 dB) and ``cfo_step`` in the
   large build (1.11 dB against 1.0 dB). We have not traced these two further. The
   Estimation section notes that a low conditioning limit costs channel noise.
+
+These results led to the conditioning rule of the Estimation section, D against
+its value at zero CFO, with the reset value 0xFC00, which keeps the image columns
+on only within about 5 kHz at N = 64. With it, the list runs of "Results" give
+``iq_cfo`` worst 45.6 dB (large) and 52.0 dB (small), both passing, and
+``evm_float`` and ``cfo_step`` pass again in both builds. ``iq_cfo_wide`` has the
+columns off at every CFO of its list, as it now requires, and still fails with
+40.7 to 48.1 dB (large) and 41.1 to 49.1 dB (small), below the resolution of its
+fit at ±200 and 187.5 kHz. ``first_burst_cfo`` is unchanged.
 
 Carrier loop tests
 ~~~~~~~~~~~~~~~~~~
@@ -1080,30 +1091,27 @@ run-in to 45 dB (``corrector_runin``)              27,200 samples         24,480
 The large build missed two bursts, both TIMEOUT with cause NO_TIMING (40 kHz and
 280 kHz).
 
-In the large build the EVM runs gave -0.09, -0.36, -0.36 and -0.36 dB for one to
-four chains (chain_mask 1, 3, 7 and 15), and the small build gave -0.09 dB, so the
-design was ahead of the reference on every frame of the five runs, by 0.09 to
-2.31 dB. Twelve frames of the five runs were more than 1.0 dB ahead, each of them
-at 35 dB or with 256-QAM.
+The 18-frame EVM runs below were made with the prefix skip's floor of cp/4, on the
+design before est's rotated LS weights, the whole-burst noise and the pipeline
+stages were merged. The design was ahead of the reference on every frame of the
+five runs, by 0.09 to 2.27 dB.
 
-==================  ==========  ==========================  ==========================
-run                 worst gap   record CFO error, worst     same, frames at 35 dB
-==================  ==========  ==========================  ==========================
-large, mask 1       -0.09 dB    3,898 Hz (tag 265, 15 dB)   570 Hz
-large, mask 3       -0.36 dB    3,272 Hz (tag 265, 15 dB)   397 Hz
-large, mask 7       -0.36 dB    -1,526 Hz (tag 272, 15 dB)  308 Hz
-large, mask 15      -0.36 dB    1,439 Hz (tag 261, 15 dB)   313 Hz
-small               -0.09 dB    3,898 Hz (tag 265, 15 dB)   571 Hz
-==================  ==========  ==========================  ==========================
+==================  ==========  ==========================
+run                 worst gap   record CFO error, worst
+==================  ==========  ==========================
+large, mask 1       -0.09 dB    2,497 Hz (tag 268)
+large, mask 3       -0.34 dB    1,528 Hz (tag 268)
+large, mask 7       -0.36 dB    994 Hz (tag 273)
+large, mask 15      -0.36 dB    794 Hz (tag 268)
+small               -0.10 dB    2,495 Hz (tag 268)
+==================  ==========  ==========================
 
-On tag 265 the reference is 5.5 kHz off with one chain, so that error is the noise
-of the estimate at 15 dB. Before the prefix skip reached the last path with a floor
-of cp/2, the same runs gave 1.63, 1.43, 2.86, 2.70 and 1.65 dB. Each had one
+With a floor of cp/2 the same runs gave -0.09, -0.36, -0.36, -0.36 and -0.09 dB,
+with the record's CFO up to 3,898 Hz off (tag 265, 15 dB). Before the prefix skip
+reached the last path, they gave 1.63, 1.43, 2.86, 2.70 and 1.65 dB. Each had one
 256-QAM frame at 35 dB beyond 1.0 dB (tag 258 at 190 kHz or tag 267 at -12 kHz),
 on which the record's CFO was 2.4 to 7.1 kHz off, because the correlation started
-at D = 0 whenever the timing peak was the first path. Those two frames are now
-within 0.3 kHz in every run, and the error of 1.3 to 1.9 kHz that tag 260 (64-QAM
-at 40 kHz) showed then is now at most 36 Hz.
+at D = 0 whenever the timing peak was the first path.
 
 The run-in of the large build is 24,480 samples on chains 0 and 2 and 27,200
 on chains 1 and 3. The run-in resolution is one burst, 2,720 samples.
@@ -1183,65 +1191,37 @@ count and no LLR of the wrong sign.
 Results
 -------
 
-The table gives one run of each list, ``make test BUILD=large PAR=4`` and
-``make test BUILD=small PAR=4`` with seed 1 (the ``burst_rand_sN`` tests fix their
-own seed), on the merged design with LMS, smoothing, the carrier loop and the
-lag-8 detector rule. ``truncated_lost``, ``lms_bound``, ``corrector_runin``,
-``burst_rand``, ``cw_burst`` and ``abort_to_search`` were run again in both builds
-after the model took the loss threshold from the qualification energy, with the
-same outcomes. In every passing test the trigger, the qualification, the timing
-point, the windows with their base and leads, w, the CFO, the noise, every LLR and
-every record field equal the model. Each list gave 68 passed and 4 failed, and
-every failure is listed in ``dv/tests/known_failures.txt``.
+The table gives one run of each list, ``make test BUILD=large`` and ``make test
+BUILD=small PAR=3`` with seed 1 (the ``burst_rand_sN`` tests fix their own seed),
+on the merged design with the prefix skip's floor of cp/4, est's rotated LS weights
+with the conditioning rule at the reset ``img_cfo_limit``, the whole-burst noise in
+the DONE record, eq's increment per data window and the pipeline stages in eq and
+det. In every passing test the trigger, the qualification, the timing point, the
+windows with their base and leads, w, the CFO, the noise, every LLR and every
+record field equal the model. The large list gave 71 passed and 3 listed failures,
+the small list 71 passed and 3 listed failures, and every failure is listed in
+``dv/tests/known_failures.txt``.
 
 ==================  ===========================================  ===========================================
 test                large                                        small
 ==================  ===========================================  ===========================================
 sync (unit)         fail: n512_cp8_mask10                        pass
-latency             pass, 555 clocks                             pass, 272 clocks
-first_burst_cfo     fail: R-2, 24.3 to 28.3 dB                   fail: R-2, 24.3 dB
-commit_queued       fail: 20 LLRs one LSB off, image rotation    pass
-                    with the next burst's increment
-lms_bound           fail: TRUNCATED LOST after one data symbol   fail: TRUNCATED LOST after one data symbol
+latency             pass, 562 clocks                             pass, 273 clocks
+first_burst_cfo     fail: 24.3 to 28.3 dB                        fail: 24.3 dB
+iq_cfo_wide         fail: 40.7 to 48.1 dB                        fail: 41.1 to 49.1 dB
+iq_cfo              pass, worst 45.6 dB                          pass, worst 52.0 dB
 detect_6db          pass, 40 of 40                               fail: 39 of 40
-evm_float           pass, worst gap -0.50 dB                     fail: 1.56 dB
+evm_float           pass, worst gap -0.47 dB                     pass, worst gap -0.38 dB
+stf8_cfo            pass, -1,074 and -1,457 Hz                   pass, -828 and 1,167 Hz
+prefix_skip         pass, D = 10, 12 and 4                       pass, D = 10, 12 and 4
+commit_queued       pass                                         pass
+lms_bound           pass, 4,635 limited updates, no wrong sign   pass, 586 limited updates, no wrong sign
 abort_to_search     pass, 2 samples                              pass, 2 samples
 every other test    pass                                         pass
 ==================  ===========================================  ===========================================
 
-After the prefix skip of the sync section changed, every top-level test of both
-lists was run again alone with seed 1 (``make test BUILD=large|small TEST=<test>``),
-and the unit testbenches were not. In every passing test each LLR and record field
-equalled the model. The failures were those of ``dv/tests/known_failures.txt``
-except two changes. ``evm_float`` now passes in the small build, and ``stf8_cfo``
-fails in the small build (see Fine CFO at 6 dB). ``commit_queued`` of the large
-build still fails with LLRs of its third burst off the model, now 27 instead of 20.
-The table gives the tests that depend most on the skip.
-
-==================  ===========================================  ===========================================
-test                large                                        small
-==================  ===========================================  ===========================================
-prefix_skip         pass, D = 10, 12 and 8                       pass, D = 10, 12 and 8
-stf8_cfo            pass, -3.5 and -3.6 kHz                      fail: 25.2 kHz against 18.9 kHz
-evm_float           pass, worst gap -0.51 dB                     pass, worst gap -0.38 dB
-detect_6db          pass, 40 of 40                               fail: 39 of 40, the miss a TIMEOUT with
-                                                                 NO_TIMING at 562 kHz
-false_detect        pass, 0 in 100,000 samples                   pass, 0 in 100,000 samples
-cfo_step            pass, -24.08 dB against -23.64 dB            pass, -24.83 dB against -25.30 dB
-clock_ppm           pass, slips at 35 and 83, 36 and 84          pass, slips at 93 and 267, 92 and 266
-latency             pass, 555 clocks                             pass, 272 clocks
-burst_rand          pass, seeds 1 to 9                           pass, seeds 1 to 9
-==================  ===========================================  ===========================================
-
 Observations from these runs and the figure runs that stay open:
 
-- ``lms_bound`` drops the channel 12 dB after the training. The loss threshold is
-  held from the qualification energy and lies 4.3 dB below the STF's level, so the
-  burst ends TRUNCATED LOST, as the control section requires, and the update never
-  reaches its bound. The test needs another way to drive the bound.
-- ``commit_queued``: eq takes ``i_nco_inc`` in the clock of a data symbol's go, and
-  the model takes the increment of its NCO at the sample time at which it admits
-  the window. The next burst's coarse load falls between the two in this test.
 - The model releases a finished burst's corrector freeze at the latency budget
   after its last window, while the control section releases it when the record
   is ready. Both fall before the next trigger in every test of the lists.

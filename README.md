@@ -68,33 +68,37 @@ Each figure names the make target that measured it (seed 1 unless given).
 
 | figure | result | target | make target |
 | --- | --- | --- | --- |
-| latency, last sample of a symbol to its last LLR, N 64, cp 8, four chains, full map, LMS on | 555 clocks | 576 | `make test BUILD=large TEST=latency` |
-| same, small build, one chain | 272 clocks | 576 | `make test BUILD=small TEST=latency` |
+| latency, last sample of a symbol to its last LLR, N 64, cp 8, four chains, full map, LMS on | 562 clocks | 576 | `make test BUILD=large TEST=latency` |
+| same, small build, one chain | 273 clocks | 576 | `make test BUILD=small TEST=latency` |
 | FFT SQNR, full-scale tones, N 64 to 512, worst | 70.6 dB | 70 dB | `make test BUILD=large TEST=fft` |
 | detection at 6 dB through the whole receiver, four-tap Rayleigh, CFO and imbalance, 2,000 bursts | 1,998 (large), 1,986 (small) | 99% | `make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"` |
 | timing point inside the prefix, bursts found in that run | 1,998 of 1,998 (large), 1,984 of 1,986 (small) | every burst | same |
 | false detections in 4 million samples of noise, CW and clipped input, whole receiver | 0 (large), 0 (small) | at most 1 | `make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
 | abort, flush, watchdog or signal loss to search, largest | 2 samples | 64 | `make test TEST=abort_to_search` |
-| EVM behind the floating-point receiver, worst frame of the list run | -0.50 dB (large), 1.56 dB (small) | 1.0 dB | `make test TEST=evm_float` |
-| same, 18 frames per chain count, worst | 2.86 dB (large, three chains), 1.65 dB (small) | 1.0 dB | `make test TEST=evm_float PLUSARGS="+frames=18 +chain_mask=M"` |
+| EVM behind the floating-point receiver, worst frame of the list run | -0.47 dB (large), -0.38 dB (small) | 1.0 dB | `make test TEST=evm_float` |
+| same, 18 frames per chain count, worst | -0.09 to -0.36 dB (large, one to four chains), -0.10 dB (small) | 1.0 dB | `make test TEST=evm_float PLUSARGS="+frames=18 +chain_mask=M"` |
 | corrector run-in to 45 dB at 200 kHz, worst chain | 27,200 samples | 2^17 (front-end section) | `make test TEST=corrector_runin` |
 | corrector image rejection on OFDM-like input, steady state, worst chain | 48.4 dB | 45 dB | `make test BUILD=large TEST=fe` |
 | image rejection, corrector and mirror stage, 1 dB and 2° per chain | 55.0 to 64.0 dB | 45 dB | `make test BUILD=large TEST=iq_sweep` |
-| image rejection per chain at 0, ±20, ±50 kHz, last ten of 40 data symbols, worst | 45.6 dB (large), 53.7 dB (small) | 45 dB | `make test TEST=iq_cfo` |
-| LMS on a drifting four-tap channel, EVM last 20 against first 20 of 200 symbols | -31.99 against -30.95 dB (large), -26.13 against -24.78 dB (small) | within 1 dB | `make test TEST=lms_drift` |
+| image rejection per chain at 0, ±20, ±50 kHz, last ten of 40 data symbols, worst | 45.6 dB (large), 52.0 dB (small) | 45 dB | `make test TEST=iq_cfo` |
+| same at ±100, ±150, ±200 kHz and 187.5, -62.5 kHz after 20 data symbols, worst | 40.7 dB (large), 41.1 dB (small) | 45 dB | `make test TEST=iq_cfo_wide` |
+| LMS on a drifting four-tap channel, EVM last 20 against first 20 of 200 symbols | -31.99 against -31.03 dB (large), -26.12 against -24.80 dB (small) | within 1 dB | `make test TEST=lms_drift` |
 | same with LMS off, last 20 symbols | -23.57 dB (large), -13.09 dB (small) | worse | same |
-| carrier step of 2 kHz after training, EVM of the last 20 of 100 symbols | -24.08 dB against -23.64 dB without the step (large) | within 1 dB | `make test TEST=cfo_step` |
-| ±40 ppm sampling offset at N 512, slips and EVM last 20 against first 20 | 2 slips each way, -28.64 and -27.77 dB against -20.28 and -19.93 dB | within 1 dB | `make test BUILD=large TEST=clock_ppm` |
-| multiplier bit-products, whole design | 44,031 (large), 34,473 (small) | | Yosys count, `doc/implementation.rst` |
-| multiplier bit-products, est, eq, solve, pilot and demap | 29,589 (large) | 15,000 | same |
+| carrier step of 2 kHz after training, EVM of the last 20 of 100 symbols | -24.08 dB against -23.66 dB without the step (large) | within 1 dB | `make test TEST=cfo_step` |
+| ±40 ppm sampling offset at N 512, slips and EVM last 20 against first 20 | 2 slips each way, -28.64 and -27.82 dB against -20.26 and -19.93 dB | within 1 dB | `make test BUILD=large TEST=clock_ppm` |
+| multiplier bit-products, whole design | 44,519 (large), 34,961 (small) | | Yosys count, `doc/implementation.rst` |
+| multiplier bit-products, est, eq, solve, pilot and demap | 30,077 (large) | 15,000 | same |
 | cells without mapping buffers, small build | 907,616 | 250,000 | `make synth BUILD=small` |
 | mutants killed or proved equivalent | 28 of 30, 2 waived | 30, at most 2 waived | `dv/mutants/run.sh -c all` |
 
 The long detection, false-detection and EVM runs sit outside CI, and their short
 versions are in the test lists. The long detection and false-detection runs were
-made with the lag-8 detector rule of this revision, the long EVM runs before the
-LMS and the carrier loop were merged. `doc/verification.rst` gives every figure
-with its options.
+made with the lag-8 detector rule of this revision, and the small build's long
+detection run was repeated with the prefix skip of the timing section, with the
+same result. The 18-frame EVM runs were made with the prefix skip's floor of cp/4,
+before the rotated LS weights in est, the whole-burst noise in the record and the
+pipeline stages in eq and det were merged. `doc/verification.rst` gives every
+figure with its options.
 
 ## Running
 
@@ -139,58 +143,63 @@ found by a test or by reasoning. The failing tests are also listed in
 
 - `first_burst_cfo` (both builds) fails: the first burst after reset at 200 kHz
   reaches 24 to 28 dB of image rejection against 45 dB. The blind corrector
-  starts from w = 0, and an estimate of the imbalance from the training symbols
-  is not built. The corrector's stated convergence time is 2^17 signal samples.
+  starts from w = 0, and its stated convergence time is 2^17 signal samples. The
+  mirror-tone stage cannot help at that CFO, because after the derotator the image
+  lies 2·CFO·N/fs tones off its mirror (1.28 tones at N = 64), which the pair
+  model does not hold. An imbalance estimate from the training symbols applied
+  before the derotator is not built.
+- `iq_cfo_wide` (both builds) fails: at ±100 to ±200 kHz, 187.5 and -62.5 kHz the
+  rejection per chain after 20 data symbols is 40.7 to 48.1 dB (large) and
+  41.1 to 49.1 dB (small) against 45 dB, with the image columns off as the reset
+  `img_cfo_limit` decides. The corrector's own w gives 45.1 to 58.7 dB on these
+  bursts, and the fit over 20 symbols at 40 dB resolves the image only to a noise
+  share of 33 to 41 dB, so the test cannot tell an image near 45 dB from its own
+  noise. With the columns on at these CFOs (`img_cfo_limit` of 0x1000) the
+  rejection fell to 29.8 to 36.1 dB, worse than the corrector alone, which is why
+  the reset value keeps them off beyond about 5 kHz at N = 64.
 - `sync` unit test (large build) fails in case n512_cp8_mask10: at N = 512, cp = 8
   with a four-tap channel the peak-to-mean of the search window is 2.60, below the
   ratio of 3 that the search needs, so fine timing fails.
-- `lms_bound` (both builds) fails: the test drops the channel 12 dB after the
-  training to drive the LMS into its bound, and the signal-loss threshold held
-  from the qualification energy ends the burst TRUNCATED LOST after its first data
-  symbol. The test needs another way to reach the bound. Before the loss rule
-  changed, the small build showed 12 of 2,877 LLRs with the wrong sign once the
-  wanted weights of its one chain sat at the bound.
+- `detect_6db` (small build) fails with 39 of 40 bursts found. The long run finds
+  1,986 of 2,000 (14 misses, all TIMEOUT with NO_TIMING, nine beyond 400 kHz and
+  two within ±200 kHz; the test draws the CFO over ±625 kHz), and two of the found
+  bursts have their timing point 26 samples before and 14 after the body's start.
 - The signal-loss rule ends a burst whenever a data symbol's energy falls 4.3 dB
   below the STF's level, so a fade of that depth inside a burst truncates it.
-- `commit_queued` (large build) fails on 20 LLRs one LSB off: eq turns the image
-  terms with the NCO increment of the clock in which a data symbol is admitted,
-  and here the next burst's coarse load lands between a symbol's window and its
-  admission, so that symbol is turned by the next burst's increment. The rule
-  should use the increment that derotated the symbol.
-- `evm_float` (small build) fails at 1.56 dB behind the floating-point receiver
-  (256-QAM, 35 dB, 190 kHz), and the 18-frame runs give 2.70 to 2.86 dB with three
-  and four chains. The frames that miss have a record CFO 2.4 to 7.1 kHz off,
-  because the prefix correlation starts at D = 0 whenever the strongest path is
-  the first path, so its first samples carry the previous symbol through the
-  channel's later taps. Frames with the CFO within 0.8 kHz are at most 0.19 dB
-  behind the reference.
-- `detect_6db` (small build) fails with 39 of 40 bursts found. The long run finds
-  1,986 of 2,000 (14 misses, all TIMEOUT with NO_TIMING, nine beyond 400 kHz), and
-  two of the found bursts have their timing point 26 samples before and 14 after
-  the body's start.
-- The back end has 29,589 multiplier bit-products in the large build against
+  `lms_bound` therefore reaches the LMS bound with a fade of 2.5 dB from a burst
+  level whose solved weights already sit near the bound.
+- The prefix correlation leaves out the samples up to the last path that the
+  timing search sees, and at least cp/4 of them. A weaker path further behind, or a
+  path ahead of the first path that a late timing point leaves, still spoils pairs.
+  In `prefix_skip` an echo of 0.6 at 14 samples with cp = 16 (D held at the limit
+  of 12) leaves the record's CFO 5.0 kHz off in the large build and 41 kHz off in
+  the small build, outside the four-tap channel of the EVM target.
+- The floating-point reference trails the design on every `evm_float` frame, by
+  0.09 to 2.27 dB in the 18-frame runs, so the 1.0 dB check has that much slack. The reference has not been improved.
+- The back end has 30,077 multiplier bit-products in the large build against
   15,000, LMS included. The solve's combiner (9,384) and the data pass (4,994)
-  hold half of it at the widths that the datapath section gives.
-- `make synth BUILD=small` gives 907,616 cells without mapping buffers against
-  250,000 (802,616 before the LMS, smoothing and carrier loop were merged). A
-  multiplier costs about nine cells per bit-product in this library. The slack
-  with ideal wires is -6.126 ns, in eq's solve after its beat buffer, and the
-  paths below 2 ns of slack lie in eq, det, est, sync, ctl and fe. None of them
-  is pipelined yet.
-  `make synth BUILD=large` and `make place BUILD=small` have not finished here,
-  and `make pnr BUILD=small` has not run, so no figure says anything about 80 MHz
-  after placement.
-- The rotation of the image between training symbols in est's LS weights (DR-1,
-  est side) is designed in the estimation section but not built. The image
-  columns are therefore only on below `img_cfo_limit` (about 4.9 kHz by default),
-  and at ±20 and ±50 kHz the corrector alone carries the rejection, 45.6 dB on the
-  worst chain.
+  hold half of it at the widths that the datapath section gives. The last two
+  rebuilds of est, eq and the solve did not reach the figure.
+- `make synth BUILD=small` gave 907,616 cells without mapping buffers against
+  250,000, on the RTL before this revision's pipeline stages and est's rotated
+  weights (802,616 before the LMS, smoothing and carrier loop were merged). A
+  multiplier costs about nine cells per bit-product in this library. Its slack
+  with ideal wires was -6.126 ns, in eq's solve after its beat buffer. The paths
+  it named in eq, det, est and sync are now pipelined, but the design has not been
+  synthesized again. `make synth BUILD=large` did not finish in two attempts (80
+  minutes on an older RTL, and stopped in ABC after 21 minutes), so no large-build
+  cell count exists. PLACE_LINE
+- The wait of a DONE record for est's whole-burst noise is covered only by ctl's
+  unit test and its assertions, because est's pulse reaches ctl before the last
+  LLRs in every top-level test. In `noise_minmap` the whole-burst noise is 1.1 to
+  3.6 dB above the training noise, and with the smallest tone map the DC null holds
+  about ten times the noise power at 30 dB (the DC tracker's ripple). Which null
+  carries the rest has not been traced.
+- eq's lookup of the increment of a data window is exact only while the NCO
+  increment changes at most once between the window's last sample and its arrival
+  at eq. Two assertions check this, and neither fired in any run.
 - The carrier loop's phase steps turn the image by twice the step, which eq's
   image rotation does not include.
-- est's whole-burst noise (DR-11) leaves est on its own port, but ctl does not
-  take it into the record yet, so the record carries the training noise. With the
-  smallest tone map the DC null holds about ten times the noise power at 30 dB
-  (the DC tracker's ripple), so that noise is about 4 dB high.
 - The carrier loop's corrections of a burst's last three data symbols are never
   applied, so the record's CFO leaves them out. The loop is stable only for
   loop_kp of 2 or more and loop_ki of 5 or more. At ±40 ppm and N = 512 the first
@@ -211,6 +220,8 @@ found by a test or by reasoning. The failing tests are also listed in
 - The model releases a finished burst's corrector freeze at the latency budget
   after its last window rather than at the clock its record is ready, which the
   control section gives. Every test in the lists agrees with it.
+- `fgr_est.sv` (618 lines of logic) and `fgr_sync.sv` (695 lines) are past the
+  600-line guideline for splitting a file.
 - Coverage and formal targets are not set up.
 - Mutants m07 and m25 are waived and m15 is equivalent only for beats qualified
   by their valid (`doc/mutants.rst`).
