@@ -188,7 +188,12 @@ found by a test or by reasoning. The failing tests are also listed in
   it named in eq, det, est and sync are now pipelined, but the design has not been
   synthesized again. `make synth BUILD=large` did not finish in two attempts (80
   minutes on an older RTL, and stopped in ABC after 21 minutes), so no large-build
-  cell count exists. PLACE_LINE
+  cell count exists. `make place BUILD=small` ran a second time on the merged
+  RTL of the previous revision (before the pipeline stages). Its floorplan took a
+  6.96 mm square die at 40% utilization, and its global placement was still in
+  the first timing-driven repair of 964,172 nets after 90 minutes when this
+  revision was made, so no slack after placement and resizing exists and `make
+  pnr BUILD=small` has not run.
 - The wait of a DONE record for est's whole-burst noise is covered only by ctl's
   unit test and its assertions, because est's pulse reaches ctl before the last
   LLRs in every top-level test. In `noise_minmap` the whole-burst noise is 1.1 to
