@@ -223,7 +223,7 @@ figure                                                     target               
 =========================================================  ======================  ==============
 cells without mapping buffers, small build, limit 250,000  make synth BUILD=small  907,616
 SRAM macros, small build                                   make synth BUILD=small  38
-cells without mapping buffers, large build, limit 400,000  make synth BUILD=large  not run
+cells without mapping buffers, large build, limit 400,000  make synth BUILD=large  not finished
 register-to-register setup slack after resizing, small     make place BUILD=small  not finished
 routed nets, DRC count, slack per corner                   make pnr BUILD=small    not run
 =========================================================  ======================  ==============
@@ -269,6 +269,22 @@ reached placement when this revision was made. Its synthesis on the merged RTL
 gave 907,616 cells without the 364,797 mapping buffers, 38 macros, 19.46 mm2
 and the same worst slack of -6.126 ns, with eq at 280,882 cells, est at 156,494
 and pilot at 52,279. The table above is that of the earlier run.
+
+These figures are from the RTL before the pipeline stages of eq, det, est and
+sync and before est's rotated LS weights. The stages take the register after
+every macro read that fed arithmetic in eq's solve, its data pass and its LMS
+update, and in est's moments, split det's products from their sums and its
+magnitude of C over two clocks, and register the configuration and template in
+sync, which covers the five failing paths of the table. The design has not been
+synthesized again since, so no slack says whether they now pass.
+
+``make place BUILD=small`` was started a second time on the merged RTL of the
+synthesis above, continuing from its netlist. The floorplan removed 363,399 ABC
+buffers and 27,274 unused instances, inserted 71,253 tie-high and 8,633 tie-low
+cells, and took a die of 6,956 um square at 40% utilization. The global placement
+without the I/O pins took about 30 minutes. The full global placement then entered
+its first timing-driven repair of 964,172 nets and was still in it after 90
+minutes when this revision was made, so the run gives no slack.
 
 Products
 --------
