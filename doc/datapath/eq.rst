@@ -216,7 +216,7 @@ walk waits for entries 31 and 32         7 in all
 W complete                               148
 =======================================  ======
 
-That symbol's last LLR leaves 560 clocks after its last sample, the largest of
+That symbol's last LLR leaves 562 clocks after its last sample, the largest of
 the burst, against 576. At N = 512 with four chains the 1,028 beats take 2,056
 clocks, close to the symbol period of 2,080 clocks at cp = 8, so W is complete
 shortly after the first data symbol is ready. The walk needs 4 clocks per entry
@@ -584,7 +584,7 @@ two pilot entries (8 clocks), the request and answer (3 clocks) and the
 pipeline (27 clocks, of which 18 are the CORDIC). In the last case the walk
 also waits for the solve. These cases run with the update off. The image terms
 are turned and the update is prepared without a clock of their own, and
-``make test BUILD=large TEST=latency`` measured 560 clocks from the last sample
+``make test BUILD=large TEST=latency`` measured 562 clocks from the last sample
 of a symbol to its last LLR with the update on (lms_mu = 4).
 
 The same unit test runs five bursts of three to eight data symbols with the
