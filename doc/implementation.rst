@@ -283,7 +283,7 @@ synthesis above, continuing from its netlist. The floorplan removed 363,399 ABC
 buffers and 27,274 unused instances, inserted 71,253 tie-high and 8,633 tie-low
 cells, and took a die of 6,956 um square at 40% utilization. The global placement
 without the I/O pins took about 30 minutes. The full global placement then entered
-its first timing-driven repair of 964,172 nets and was still in it after 90
+its first timing-driven repair of 964,172 nets and was still in it after 95
 minutes when this revision was made, so the run gives no slack.
 
 Products

@@ -191,7 +191,7 @@ found by a test or by reasoning. The failing tests are also listed in
   cell count exists. `make place BUILD=small` ran a second time on the merged
   RTL of the previous revision (before the pipeline stages). Its floorplan took a
   6.96 mm square die at 40% utilization, and its global placement was still in
-  the first timing-driven repair of 964,172 nets after 90 minutes when this
+  the first timing-driven repair of 964,172 nets after 95 minutes when this
   revision was made, so no slack after placement and resizing exists and `make
   pnr BUILD=small` has not run.
 - The wait of a DONE record for est's whole-burst noise is covered only by ctl's
