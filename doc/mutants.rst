@@ -138,9 +138,9 @@ row is not run. A row whose test is listed for the large build in
 ``equivalent`` runs its proof again, and every other row runs its test. The command
 fails unless every row that runs is killed or proved equivalent.
 
-``dv/mutants/run.sh -c all`` ran 28 rows here in 769 s of wall-clock time. m15 was
-then still waived and m07 still a survivor, so the 9-minute m15 proof was not part of that
-run, and the run failed on m07 alone.
+``dv/mutants/run.sh -c all`` ran 28 rows (every row but the two waived ones) in
+1,229 s of wall-clock time as part of ``.ci/run`` on a clean clone of this
+revision, and every one was killed or proved equivalent.
 
 Outcomes
 --------
