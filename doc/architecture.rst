@@ -205,3 +205,62 @@ written. At N = 64, cp = 8, four chains and a full tone map the walk waits for
 the solve's last entries, and that symbol's latency is 562 clocks against 576
 (``make test BUILD=large TEST=latency``). At N = 512 the solve of 1,028 beats takes about one symbol
 period and ends well before the walk reaches its last entries.
+
+Area and sharing
+----------------
+
+The first synthesis of the small build gave 907,616 cells without mapping
+buffers (``make synth BUILD=small``), and the large build did not finish. The
+excess is structural: fully pipelined dividers and CORDICs where a result is
+needed once per burst or symbol, products wider than the data they carry, and
+tables in flops with combinational read ports. We size every unit from its rate
+instead.
+
+- The front end (fe, det, cfo, sync) passes one chain-sample per clock in the
+  large build and one every four clocks in the small build. It is the same
+  hardware in both builds. est takes the FFT's tone stream at one tone per clock
+  in both builds, because that stream has no ready.
+- The back end is shared by build. In the large build the data pass takes one
+  (entry, chain) beat per clock, as the symbol schedule needs, and the LMS
+  update has its own multipliers beside it. The small build runs the same
+  structure at four clocks per beat, set by a parameter derived from
+  ``NUM_CHAINS``, so its eq, pilot and demap have about a quarter of the large
+  build's multipliers. Its latency is then at most
+  24 + N + (N + 40) + 4·(N/2 + 1) + 40 = 4N + 108 clocks against 8·(N + cp).
+  After the pilot entries the W multiply and chain sum go straight on with the
+  data entries. A short queue ahead of rotate-and-slice absorbs the wait for the
+  pilot phase and slope, so the pilots cost no throughput.
+- Quotients needed up to once per clock (est's smoothed ratio per pair and
+  chain, eq's determinant and per-output scale per entry) come from a pipelined
+  reciprocal: a normalizing shift, a table seed, one Newton step on 18-bit
+  products and a saturating multiply. Quotients needed once per burst or once
+  per many clocks use an iterative divider of a few quotient bits per clock,
+  one per unit and shared by tag. No unit has a divider with a stage per
+  quotient bit.
+- Only the derotator rotates a sample every clock. Its CORDIC has a register
+  after every second or third micro-rotation, as 12.5 ns allows. Angles needed
+  once per burst or symbol (coarse and fine CFO, residual phase per training
+  symbol, pilot phase and slope, est's rotations) come from one iterative CORDIC
+  per unit. Per-tone phasors (the pilot phase ramp, eq's image rotation) come
+  from a phase accumulator and a quarter-wave sine table, or from stepping a
+  phasor on the shared multipliers.
+- The tone map and the pair schedule of both banks are RAM behind the wrappers,
+  with registered reads and one reader each. est reads the tone map, and eq
+  reads the schedule, whose entry carries k, its mirror, both kinds and both
+  pilot values. The template stays in flops, because sync's correlator uses
+  every tap in every clock.
+- No product has an operand wider than 18 bits. Where a value needs more range,
+  a block exponent or a normalizing shift comes first, as in the FFT.
+
+A multiplier costs about nine cells per bit-product in this library, which has
+no full-adder cell. The limits below are cells without mapping buffers from
+``make synth BUILD=small``. The large build's limit is 400,000 cells. While a
+unit is being built, a quick Yosys count (products and flops before mapping)
+must stay within 28,000 bit-products and 40,000 flop bits in the large build
+and 14,000 and 22,000 in the small build.
+
+=======  ======  ======  ======  ======  ======  ======  ======  ======  ======  =======
+fe       det     cfo     sync    fft     est     eq      pilot   demap   ctl     total
+=======  ======  ======  ======  ======  ======  ======  ======  ======  ======  =======
+15,000   18,000  20,000  25,000  32,000  35,000  45,000  10,000  10,000  30,000  250,000
+=======  ======  ======  ======  ======  ======  ======  ======  ======  ======  =======

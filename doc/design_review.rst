@@ -174,3 +174,75 @@ Second review
        the burst's last data window. Otherwise the burst ends DONE.
      - ``back_to_back``; ``ctl`` unit test (preamble right after the last
        window gives DONE)
+
+Review of the area rebuild
+--------------------------
+
+The area rules (the architecture's section on area and sharing) changed the
+architecture after the first synthesis, so they were reviewed in the same way
+against the budgets and the rest of the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 7 30 19
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-13
+     - Sharing the back end at two clocks per beat in the large build, data pass
+       and LMS on the same multipliers, stretches the data pass to about 4N
+       clocks. The latency becomes 9N + 112 clocks (688 against 576 at N = 64,
+       4,720 against 4,160 at N = 512), and at cp = 8 eq still reads a
+       tone-buffer half when the FFT starts writing it.
+     - high
+     - The large build keeps one beat per clock in the data pass with the LMS on
+       its own multipliers. Only the small build shares, at four clocks per beat
+       (4N + 108 against 8(N + cp)). A queue ahead of rotate-and-slice absorbs
+       the pilot turnaround.
+     - ``latency_sweep`` (every N, cp of 8 and N/4, one and four chains, both
+       builds, and a long burst at cp = 8 with no overrun): not written
+   * - DR-14
+     - est's smoothed image ratio needs 4(N/2 - 1) quotients per burst after
+       training (1,240 at N = 64). An iterative divider of 2 bits per clock takes
+       about 10 clocks each, far beyond the 784 clocks from the last training
+       tone to the first data pass at N = 64, cp = 8. eq's determinant and scale
+       reciprocals fail in the same way (about 950 clocks against 460).
+     - high
+     - A pipelined reciprocal (normalizing shift, table seed, one Newton step on
+       18-bit products) in est and eq at one quotient per clock. Iterative
+       dividers only for per-burst quotients.
+     - ``latency_sweep`` (the first data symbol at N = 64 and N = 512, cp = 8,
+       four chains, full map, with exact LLRs): not written
+   * - DR-15
+     - Per-tone pilot and image rotation on an iterative CORDIC needs two angles
+       per entry, 16 to 20 clocks, against 1 to 4 clocks per entry in the data
+       pass.
+     - high
+     - The iterative CORDIC gives only the phase and slope once per symbol.
+       Per-tone phasors come from a phase accumulator and a quarter-wave sine
+       table, or from stepping a phasor on the shared multipliers.
+     - ``clock_ppm`` and ``cfo_step`` at N = 512; ``eq`` unit test with pilots at
+       both band edges: not written
+   * - DR-16
+     - With est's multipliers shared four ways in the small build, est would take
+       a quarter of the FFT's tone stream, which arrives at one tone per clock
+       with no ready (about 1,024 products in 128 clocks at N = 128).
+     - high
+     - est's per-tone input stays at one tone per clock in both builds. Only the
+       work after training (smoothing, ratio, noise) is shared.
+     - the small build's top-level training tests with exact estimates
+       (``burst_rand``, ``iq_sweep``, ``noise_minmap``)
+   * - DR-17
+     - A template behind one registered read port breaks sync's correlator, which
+       uses all 64 taps every clock. At N = 512 est's tone-map reads for burst B's
+       training and eq's reads for burst A's last data pass can also meet in one
+       clock.
+     - high
+     - The template (two banks of 64 two-bit taps) stays in flops. The tone map
+       has one reader (est) and the pair schedule one (eq), whose entry carries
+       k, its mirror, both kinds and both pilot values.
+     - ``back_to_back_512`` (B's training during A's last data symbols at
+       N = 512, exact LLRs and estimates): not written
