@@ -8,6 +8,8 @@ rtl/lib/fgr_ram_2p.sv
 rtl/lib/fgr_fifo.sv
 rtl/lib/fgr_cordic.sv
 rtl/lib/fgr_div.sv
+rtl/lib/fgr_recip.sv
+rtl/lib/fgr_recip_mul.sv
 rtl/lib/fgr_cmult.sv
 rtl/fe/fgr_fe_align.sv
 rtl/fe/fgr_fe.sv

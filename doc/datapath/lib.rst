@@ -18,6 +18,9 @@ fgr_cordic     ITER + 3 (17 by default)             DATA_W 18, ANGLE_W 16,
                                                     ITER 14
 fgr_div        Q_W + 2 (18 by default)              NUM_W 32, DEN_W 32,
                                                     Q_W 16, FRAC 12
+fgr_recip      4                                    DEN_W 32
+fgr_recip_mul  3                                    NUM_W 32, Q_W 16,
+                                                    FRAC 12, SHIFT_W 5
 fgr_cmult      2                                    A_W 16, B_W 16, OUT_W 16,
                                                     SHIFT 15
 =============  ===================================  =========================
@@ -198,6 +201,103 @@ their result is replaced by the saturated value.
 ``make test TEST=div`` checks every quotient against integer division in the
 testbench, for the default shape and for three more given
 as (NUM_W, DEN_W, Q_W, FRAC): (40, 24, 18, 14), (32, 16, 25, 8) and (2, 34, 28, 44).
+
+Reciprocal
+----------
+
+``fgr_recip`` gives the reciprocal of an unsigned divisor as an 18-bit mantissa
+and an exponent, at one input per clock. ``fgr_recip_mul`` multiplies a signed
+numerator by that reciprocal and returns a saturated quotient. Together they
+replace ``fgr_div`` wherever a quotient is needed every clock or every few
+clocks. The results are not those of ``fgr_div``, which is exact.
+
+=============  =========  ==================================================
+port           width      meaning
+=============  =========  ==================================================
+i_vld          1          input valid
+i_den          DEN_W      divisor, unsigned
+i_den_min      DEN_W      divisor floor, unsigned (tie to zero when unused)
+i_tag          TAG_W      passed to ``o_tag`` with the result
+o_vld          1          result valid, 4 clocks after ``i_vld``
+o_mant         18         reciprocal mantissa M, unsigned, 2^17 <= M < 2^18
+o_shift        SHIFT_W    exponent E, so that 1/d is about M · 2^-(E+18)
+o_zero         1          max(den, den_min) was zero, and d = 1 was used
+o_tag          TAG_W      tag of the input
+=============  =========  ==================================================
+
+SHIFT_W defaults to ceil(log2(DEN_W)). ``fgr_recip_mul`` takes ``i_num``
+(signed, NUM_W), ``i_mant`` and ``i_shift`` from ``fgr_recip`` and ``i_tag``,
+and returns ``o_q`` (signed, Q_W), ``o_sat`` and ``o_tag`` 3 clocks later. Its
+SHIFT_W must match the reciprocal's, and Q_W must not exceed 35. The caller
+delays the numerator by the 4 clocks of ``fgr_recip``, so a quotient takes 7
+clocks from the divisor.
+
+Reciprocal steps
+~~~~~~~~~~~~~~~~
+
+All values are integers. ``floor(log2 v)`` is the position of the leading one of v.
+
+1. Floor and normalize (clock 1). d = max(den, den_min), and d = 1 when that is
+   zero. E = floor(log2 d). The normalized divisor is D = d >> (E - 17) when
+   E >= 17 and D = d << (17 - E) otherwise, so 2^17 <= D < 2^18 and bits below
+   the top 18 are dropped.
+2. Seed (clock 1). i = (D >> 10) mod 128, the seven bits below the leading one.
+   The seed is S = round(2^20 / (257 + 2i)), computed as
+   (floor(2^21 / (257 + 2i)) + 1) >> 1, so S(0) = 4080, S(1) = 4049,
+   S(126) = 2060 and S(127) = 2052. S is the reciprocal of the middle of the
+   interval of D, with 12 fraction bits.
+3. Error term (clock 2). P = D · S (18 × 12 bits, unsigned). T = (2^29 - P) >>> 5,
+   which always fits 18 bits signed (-66,498 to 65,536).
+4. Correction (clock 3). C = S · T (13 × 18 bits, signed).
+5. Mantissa (clock 4). M = S · 2^6 + ((C + 2^17) >>> 18). M always lies in
+   2^17 to 2^18 - 1, so it needs no saturation.
+
+Steps 3 to 5 are the Newton step x1 = x0 · (2 - D · x0) written as
+x0 + x0 · (1 - D · x0), with the small term 1 - D · x0 kept at 24 fraction bits
+to fit an 18-bit operand.
+
+Quotient steps
+~~~~~~~~~~~~~~
+
+The quotient follows the formula of ``fgr_div``, with the reciprocal in place of
+the division:
+
+   q ≈ sign(num) · abs(num) · 2^FRAC / d
+
+1. Normalize (clock 1). a = abs(num), which is exact also for the most negative
+   num. When a = 0 the result is q = 0 with ``o_sat`` low. Otherwise
+   L = floor(log2 a) and the 18-bit mantissa A is formed from a as D is formed
+   from d in step 1 above. R = 35 - FRAC + E - L.
+2. Product (clock 2). Z = A · M (18 × 18 bits, unsigned, below 2^36).
+3. Shift, round and saturate (clock 3). With Qmax = 2^(Q_W-1) - 1:
+
+   - R < 1 gives the saturated magnitude Qmax.
+   - 1 <= R <= 36 gives m = (Z + 2^(R-1)) >> R, the magnitude rounded half up.
+     When m > Qmax the magnitude is Qmax.
+   - R > 36 gives m = 0.
+
+   ``o_sat`` is set when the magnitude was replaced by Qmax. o_q is m, or -m for
+   a negative num, so the most negative Q_W-bit value is never produced.
+
+Accuracy
+~~~~~~~~
+
+``make test TEST=recip`` checks every reciprocal and quotient against a model of
+the steps above, for (NUM_W, DEN_W, Q_W, FRAC) of (32, 32, 16, 12), (40, 40, 18, 14),
+(24, 12, 20, 8) and (2, 34, 28, 44), and the first shape passes every 18-bit
+mantissa of the divisor once. It also measures the error against real division
+and fails above the bounds in the last column.
+
+=====================================================  ==========  ===========
+measured on 208,896 results (seed 1)                   worst       bound
+=====================================================  ==========  ===========
+reciprocal, abs(M · 2^-(E+18) · d - 1)                  1.73e-5     1.86e-5
+quotient, (abs(q - x) - 0.5) / abs(x), abs(x) >= 1     2.0e-5      3.05e-5
+=====================================================  ==========  ===========
+
+Here x is the real quotient abs(num) · 2^FRAC / d clamped to ±Qmax. The Newton
+step leaves the reciprocal low by up to the square of the seed error, about
+2^-16, and the truncation of d to 18 bits can push it up by at most 2^-17.
 
 Complex multiplier
 ------------------

@@ -1,0 +1,3 @@
+rtl/lib/fgr_recip.sv
+rtl/lib/fgr_recip_mul.sv
+dv/unit/recip/recip_bench.sv
