@@ -1,12 +1,13 @@
 Library modules
 ===============
 
-The library holds the RAM wrappers, the FIFO and the three arithmetic blocks that
-the units share. Every module resets its control state with the synchronous
+The library holds the RAM wrappers, the FIFO and the arithmetic blocks that the
+units share. Every module resets its control state with the synchronous
 active-low ``i_rst_n`` (the RAM wrappers have no reset). The arithmetic blocks
 also reset their pipeline data, so every output is known from the first clock
-after reset. All of them accept one input per clock, and each result leaves
-exactly ``LATENCY`` clocks after its input with its ``i_tag`` unchanged.
+after reset. Each result leaves exactly ``LATENCY`` clocks after its input with
+its ``i_tag`` unchanged. All of them accept one input per clock, except the
+iterative divider and CORDIC, which hold one input at a time behind ``o_ready``.
 
 =============  ===================================  =========================
 module         LATENCY (clocks, input to output)    default parameters
@@ -18,6 +19,9 @@ fgr_cordic     ITER + 3 (17 by default)             DATA_W 18, ANGLE_W 16,
                                                     ITER 14
 fgr_div        Q_W + 2 (18 by default)              NUM_W 32, DEN_W 32,
                                                     Q_W 16, FRAC 12
+fgr_div_iter   R + 2 (10 by default), R below       NUM_W 32, DEN_W 32,
+                                                    Q_W 16, FRAC 12,
+                                                    BITS_PER_CLOCK 2
 fgr_recip      4                                    DEN_W 32
 fgr_recip_mul  3                                    NUM_W 32, Q_W 16,
                                                     FRAC 12, SHIFT_W 5
@@ -200,7 +204,40 @@ their result is replaced by the saturated value.
 
 ``make test TEST=div`` checks every quotient against integer division in the
 testbench, for the default shape and for three more given
-as (NUM_W, DEN_W, Q_W, FRAC): (40, 24, 18, 14), (32, 16, 25, 8) and (2, 34, 28, 44).
+as (NUM_W, DEN_W, Q_W, FRAC): (40, 24, 18, 14), (32, 16, 25, 8) and (2, 34, 28, 44). It repeats the four shapes
+with ``fgr_div_iter`` at 2, 3, 2 and 4 bits per clock, with random gaps between
+inputs and a reset in mid-traffic.
+
+Iterative divider
+~~~~~~~~~~~~~~~~~
+
+``fgr_div_iter`` gives exactly the quotient and ``o_sat`` of ``fgr_div`` for the
+same parameters, deciding BITS_PER_CLOCK quotient bits per clock. It holds one
+division at a time. An input is taken in a clock where both ``i_vld`` and
+``o_ready`` are high, and ``o_ready`` is low from the clock after that until the
+clock in which ``o_vld`` is high, when the next input can be taken. ``o_ready``
+is also low while ``i_rst_n`` is low and in the first clock after it.
+
+=============  =========  ==================================================
+port           width      meaning
+=============  =========  ==================================================
+i_vld          1          input valid, taken when ``o_ready`` is high
+o_ready        1          no division in progress
+i_num          NUM_W      numerator, signed
+i_den          DEN_W      divisor, unsigned
+i_den_min      DEN_W      divisor floor, unsigned
+i_tag          TAG_W      passed to ``o_tag`` with the result
+o_vld          1          result valid for one clock
+o_q, o_sat     Q_W, 1     quotient and saturation flag as for ``fgr_div``
+o_tag          TAG_W      tag of the input
+=============  =========  ==================================================
+
+With R = ceil((Q_W - 1) / BITS_PER_CLOCK) rounds, one clock registers abs(num)
+and d, one clock forms the saturation test and the first partial remainder, R
+clocks each make BITS_PER_CLOCK restoring steps of the same kind as the stages
+of ``fgr_div``, and the sign is applied as the last round is registered. When
+Q_W - 1 is not a multiple of BITS_PER_CLOCK the first round also decides
+quotient bits above Q_W - 2, which are zero unless the quotient saturates.
 
 Reciprocal
 ----------

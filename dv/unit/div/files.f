@@ -1,2 +1,3 @@
 rtl/lib/fgr_div.sv
 dv/unit/div/div_bench.sv
+rtl/lib/fgr_div_iter.sv

@@ -1,4 +1,4 @@
-// Divider test in the default shape and three others.
+// Pipelined and iterative dividers in the default shape and three others.
 module tb_div #(
     parameter int NUM_CHAINS   = 4,
     parameter int FFT_LOG2_MAX = 9
@@ -7,7 +7,7 @@ module tb_div #(
   logic i_clk = 1'b0;
   always #5 i_clk = !i_clk;
 
-  localparam int BENCHES = 4;
+  localparam int BENCHES = 8;
 
   int errors[BENCHES];
   int checks[BENCHES];
@@ -67,6 +67,64 @@ module tb_div #(
       .o_done(done[3])
   );
 
+  // ITERATIVE DIVIDER
+  div_bench #(
+      .NUM_W         (32),
+      .DEN_W         (32),
+      .Q_W           (16),
+      .FRAC          (12),
+      .CYCLES        (170000),
+      .BITS_PER_CLOCK(2)
+  ) u_iter_default (
+      .i_clk(i_clk),
+      .o_errors(errors[4]),
+      .o_checks(checks[4]),
+      .o_sats(sats[4]),
+      .o_done(done[4])
+  );
+  div_bench #(
+      .NUM_W         (40),
+      .DEN_W         (24),
+      .Q_W           (18),
+      .FRAC          (14),
+      .CYCLES        (170000),
+      .BITS_PER_CLOCK(3)
+  ) u_iter_other (
+      .i_clk(i_clk),
+      .o_errors(errors[5]),
+      .o_checks(checks[5]),
+      .o_sats(sats[5]),
+      .o_done(done[5])
+  );
+  div_bench #(
+      .NUM_W         (32),
+      .DEN_W         (16),
+      .Q_W           (25),
+      .FRAC          (8),
+      .CYCLES        (170000),
+      .BITS_PER_CLOCK(2)
+  ) u_iter_narrow (
+      .i_clk(i_clk),
+      .o_errors(errors[6]),
+      .o_checks(checks[6]),
+      .o_sats(sats[6]),
+      .o_done(done[6])
+  );
+  div_bench #(
+      .NUM_W         (2),
+      .DEN_W         (34),
+      .Q_W           (28),
+      .FRAC          (44),
+      .CYCLES        (170000),
+      .BITS_PER_CLOCK(4)
+  ) u_iter_reciprocal (
+      .i_clk(i_clk),
+      .o_errors(errors[7]),
+      .o_checks(checks[7]),
+      .o_sats(sats[7]),
+      .o_done(done[7])
+  );
+
   initial begin
     int   seed;
     int   total_errors;
@@ -83,7 +141,7 @@ module tb_div #(
         wait (&done);
       end
       begin
-        repeat (200000) @(posedge i_clk);
+        repeat (400000) @(posedge i_clk);
         $display("RESULT FAIL time-out");
         $finish;
       end
