@@ -7,6 +7,7 @@ rtl/lib/fgr_ram_1p.sv
 rtl/lib/fgr_ram_2p.sv
 rtl/lib/fgr_fifo.sv
 rtl/lib/fgr_cordic.sv
+rtl/lib/fgr_cordic_iter.sv
 rtl/lib/fgr_div.sv
 rtl/lib/fgr_div_iter.sv
 rtl/lib/fgr_recip.sv

@@ -9,25 +9,28 @@ after reset. Each result leaves exactly ``LATENCY`` clocks after its input with
 its ``i_tag`` unchanged. All of them accept one input per clock, except the
 iterative divider and CORDIC, which hold one input at a time behind ``o_ready``.
 
-=============  ===================================  =========================
-module         LATENCY (clocks, input to output)    default parameters
-=============  ===================================  =========================
-fgr_ram_1p     1 (address to read data)             DEPTH 256, WIDTH 32
-fgr_ram_2p     1 on each port                       DEPTH 256, WIDTH 32
-fgr_fifo       see below                            WIDTH 32, DEPTH 8
-fgr_cordic     ITER + 3 (17 by default)             DATA_W 18, ANGLE_W 16,
-                                                    ITER 14
-fgr_div        Q_W + 2 (18 by default)              NUM_W 32, DEN_W 32,
-                                                    Q_W 16, FRAC 12
-fgr_div_iter   R + 2 (10 by default), R below       NUM_W 32, DEN_W 32,
-                                                    Q_W 16, FRAC 12,
-                                                    BITS_PER_CLOCK 2
-fgr_recip      4                                    DEN_W 32
-fgr_recip_mul  3                                    NUM_W 32, Q_W 16,
-                                                    FRAC 12, SHIFT_W 5
-fgr_cmult      2                                    A_W 16, B_W 16, OUT_W 16,
-                                                    SHIFT 15
-=============  ===================================  =========================
+===============  ===================================  =========================
+module           LATENCY (clocks, input to output)    default parameters
+===============  ===================================  =========================
+fgr_ram_1p       1 (address to read data)             DEPTH 256, WIDTH 32
+fgr_ram_2p       1 on each port                       DEPTH 256, WIDTH 32
+fgr_fifo         see below                            WIDTH 32, DEPTH 8
+fgr_cordic       G + 3 (17 by default), G below       DATA_W 18, ANGLE_W 16,
+                                                      ITER 14,
+                                                      ROTATIONS_PER_STAGE 1
+fgr_cordic_iter  ITER + 3 (17 by default)             DATA_W 18, ANGLE_W 16,
+                                                      ITER 14
+fgr_div          Q_W + 2 (18 by default)              NUM_W 32, DEN_W 32,
+                                                      Q_W 16, FRAC 12
+fgr_div_iter     R + 2 (10 by default), R below       NUM_W 32, DEN_W 32,
+                                                      Q_W 16, FRAC 12,
+                                                      BITS_PER_CLOCK 2
+fgr_recip        4                                    DEN_W 32
+fgr_recip_mul    3                                    NUM_W 32, Q_W 16,
+                                                      FRAC 12, SHIFT_W 5
+fgr_cmult        2                                    A_W 16, B_W 16, OUT_W 16,
+                                                      SHIFT 15
+===============  ===================================  =========================
 
 In the formulas below, ``>>>`` is an arithmetic right shift, which rounds toward
 minus infinity, and ``sat_W(v)`` clamps v to the range of a W-bit signed number,
@@ -167,16 +170,42 @@ Accuracy
 
 ``make test TEST=cordic`` compares every result with a bit-exact model of the
 steps above and measures the error against real arithmetic for inputs of at
-least 2^(DATA_W-3) in magnitude.
+least 2^(DATA_W-3) in magnitude. The figures below come from the two benches
+with one micro-rotation per stage, about 17,500 results each.
 
 ==========================================  ===============  ===============
-measured on 35,000 results (seed 1)         DATA_W 18,       DATA_W 24,
+measured with seed 1                        DATA_W 18,       DATA_W 24,
                                             ITER 14          ITER 16
 ==========================================  ===============  ===============
-vectoring angle error, angle LSB            1.89             0.92
-vectoring magnitude error, LSB              0.90             not measured
-rotation error as an angle, angle LSB       1.48             0.48
+vectoring angle error, angle LSB            1.83             0.93
+vectoring magnitude error, LSB              0.93             not measured
+rotation error as an angle, angle LSB       1.51             0.44
 ==========================================  ===============  ===============
+
+The same test runs (18, 14) with two micro-rotations per stage, (24, 16) with
+three, and both shapes on ``fgr_cordic_iter``, each against the same model and
+with a reset in mid-traffic.
+
+Micro-rotations per stage
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ROTATIONS_PER_STAGE = r (1, 2 or 3), a register follows every r-th
+micro-rotation and the last one, so step 2 takes G = ceil(ITER / r) clocks and
+LATENCY is G + 3. The arithmetic is unchanged, and so are the results. At r = 2
+and the defaults, LATENCY is 10.
+
+Iterative CORDIC
+~~~~~~~~~~~~~~~~
+
+``fgr_cordic_iter`` has the ports of ``fgr_cordic`` and an ``o_ready`` output,
+and gives the same results for the same DATA_W, ANGLE_W and ITER. It applies one
+micro-rotation per clock to one input at a time, with one shifter and one
+adder each for x and y. An input is taken in a clock where ``i_vld`` and
+``o_ready`` are both high. Its result appears ITER + 3 clocks later, as in the
+pipelined block. ``o_ready`` is low from the clock after the input until ITER
+clocks later, so the next input can be taken ITER + 1 clocks after the previous
+one, while the gain and output steps of the previous one finish. ``o_ready`` is
+also low while ``i_rst_n`` is low and in the first clock after it.
 
 Divider
 -------

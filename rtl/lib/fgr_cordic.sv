@@ -1,9 +1,10 @@
 // Pipelined CORDIC for rotation and full-circle vectoring with gain compensation.
 module fgr_cordic #(
-    parameter int DATA_W  = 18,
-    parameter int ANGLE_W = 16,
-    parameter int ITER    = 14,
-    parameter int TAG_W   = 1
+    parameter int DATA_W              = 18,
+    parameter int ANGLE_W             = 16,
+    parameter int ITER                = 14,
+    parameter int ROTATIONS_PER_STAGE = 1,   // micro-rotations between registers, 1 to 3
+    parameter int TAG_W               = 1
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -20,7 +21,8 @@ module fgr_cordic #(
     output logic        [  TAG_W-1:0] o_tag
 );
 
-  localparam int LATENCY = ITER + 3;
+  localparam int GROUPS = (ITER + ROTATIONS_PER_STAGE - 1) / ROTATIONS_PER_STAGE;
+  localparam int LATENCY = GROUPS + 3;
 
   // INTERNAL FORMATS
   localparam int GUARD = 4;  // fraction bits below the x/y LSB
@@ -63,7 +65,7 @@ module fgr_cordic #(
     int rest;
     int digit;
     digits = '0;
-    rest = value;
+    rest   = value;
     for (int k = 0; k <= GAIN_W; k++) begin
       digit = 0;
       if (rest % 2 != 0) digit = 2 - (rest % 4);
@@ -121,12 +123,21 @@ module fgr_cordic #(
   end
 
   // MICRO-ROTATION PIPELINE
-  data_t [ITER:0] x_r;
-  data_t [ITER:0] y_r;
-  angle_t [ITER:0] z_r;
-  logic [ITER-1:0] vector_r;
-  logic [ITER:0] vld_r;
-  logic [ITER:0][TAG_W-1:0] tag_r;
+  // Register g holds the values before micro-rotation g * ROTATIONS_PER_STAGE. The rotations in
+  // between chain combinationally, which changes only the latency.
+  data_t [GROUPS:0] x_r;
+  data_t [GROUPS:0] y_r;
+  angle_t [GROUPS:0] z_r;
+  logic [GROUPS-1:0] vector_r;
+  logic [GROUPS:0] vld_r;
+  logic [GROUPS:0][TAG_W-1:0] tag_r;
+
+  data_t [ITER-1:0] x_cur;
+  data_t [ITER-1:0] y_cur;
+  angle_t [ITER-1:0] z_cur;
+  data_t [ITER-1:0] x_next;
+  data_t [ITER-1:0] y_next;
+  angle_t [ITER-1:0] z_next;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -147,48 +158,62 @@ module fgr_cordic #(
   end
 
   for (genvar i = 0; i < ITER; i++) begin : g_stage
-    logic          up;
-    data_t         x_shift;
-    data_t         y_shift;
-    logic [XW-1:0] x_term;
-    logic [XW-1:0] y_term;
-    data_t         x_next;
-    data_t         y_next;
+    logic           up;
+    data_t          x_shift;
+    data_t          y_shift;
+    logic  [XW-1:0] x_term;
+    logic  [XW-1:0] y_term;
+
+    if (i % ROTATIONS_PER_STAGE == 0) begin : g_from_reg
+      assign x_cur[i] = x_r[i/ROTATIONS_PER_STAGE];
+      assign y_cur[i] = y_r[i/ROTATIONS_PER_STAGE];
+      assign z_cur[i] = z_r[i/ROTATIONS_PER_STAGE];
+    end else begin : g_chained
+      assign x_cur[i] = x_next[i-1];
+      assign y_cur[i] = y_next[i-1];
+      assign z_cur[i] = z_next[i-1];
+    end
 
     // Counter-clockwise when the residual angle is positive or y is negative
-    assign up = vector_r[i] ? y_r[i][XW-1] : !z_r[i][ZW-1];
-    assign x_shift = x_r[i] >>> i;
-    assign y_shift = y_r[i] >>> i;
+    assign up = vector_r[i/ROTATIONS_PER_STAGE] ? y_cur[i][XW-1] : !z_cur[i][ZW-1];
+    assign x_shift = x_cur[i] >>> i;
+    assign y_shift = y_cur[i] >>> i;
 
     // One adder each for x and y. A subtraction adds the inverted term, and its carry-in rides
     // in an extra low bit that is set on both operands and dropped from the sum.
     assign x_term = up ? ~y_shift : y_shift;
     assign y_term = up ? x_shift : ~x_shift;
-    assign x_next = XW'(({x_r[i], 1'b1} + {x_term, up}) >> 1);
-    assign y_next = XW'(({y_r[i], 1'b1} + {y_term, !up}) >> 1);
+    assign x_next[i] = XW'(({x_cur[i], 1'b1} + {x_term, up}) >> 1);
+    assign y_next[i] = XW'(({y_cur[i], 1'b1} + {y_term, !up}) >> 1);
+    assign z_next[i] = up ? z_cur[i] - angle_t'(ATAN[i]) : z_cur[i] + angle_t'(ATAN[i]);
+  end
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    localparam int END = (g + 1) * ROTATIONS_PER_STAGE;
+    localparam int LAST = (END < ITER) ? END - 1 : ITER - 1;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        x_r[i+1]   <= '0;
-        y_r[i+1]   <= '0;
-        z_r[i+1]   <= '0;
-        vld_r[i+1] <= 1'b0;
-        tag_r[i+1] <= '0;
+        x_r[g+1]   <= '0;
+        y_r[g+1]   <= '0;
+        z_r[g+1]   <= '0;
+        vld_r[g+1] <= 1'b0;
+        tag_r[g+1] <= '0;
       end else begin
-        x_r[i+1]   <= x_next;
-        y_r[i+1]   <= y_next;
-        z_r[i+1]   <= up ? z_r[i] - angle_t'(ATAN[i]) : z_r[i] + angle_t'(ATAN[i]);
-        vld_r[i+1] <= vld_r[i];
-        tag_r[i+1] <= tag_r[i];
+        x_r[g+1]   <= x_next[LAST];
+        y_r[g+1]   <= y_next[LAST];
+        z_r[g+1]   <= z_next[LAST];
+        vld_r[g+1] <= vld_r[g];
+        tag_r[g+1] <= tag_r[g];
       end
     end
 
-    if (i + 1 < ITER) begin : g_mode
+    if (g + 1 < GROUPS) begin : g_mode
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
-          vector_r[i+1] <= 1'b0;
+          vector_r[g+1] <= 1'b0;
         end else begin
-          vector_r[i+1] <= vector_r[i];
+          vector_r[g+1] <= vector_r[g];
         end
       end
     end
@@ -223,11 +248,11 @@ module fgr_cordic #(
       vld_prod_r <= 1'b0;
       tag_prod_r <= '0;
     end else begin
-      x_prod_r   <= scale(x_r[ITER]);
-      y_prod_r   <= scale(y_r[ITER]);
-      z_prod_r   <= z_r[ITER];
-      vld_prod_r <= vld_r[ITER];
-      tag_prod_r <= tag_r[ITER];
+      x_prod_r   <= scale(x_r[GROUPS]);
+      y_prod_r   <= scale(y_r[GROUPS]);
+      z_prod_r   <= z_r[GROUPS];
+      vld_prod_r <= vld_r[GROUPS];
+      tag_prod_r <= tag_r[GROUPS];
     end
   end
 

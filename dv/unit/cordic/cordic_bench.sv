@@ -1,9 +1,11 @@
 // Random and corner traffic on one CORDIC against a bit-exact model and real arithmetic.
 module cordic_bench #(
-    parameter int DATA_W  = 18,
-    parameter int ANGLE_W = 16,
-    parameter int ITER    = 14,
-    parameter int CYCLES  = 20000
+    parameter int DATA_W              = 18,
+    parameter int ANGLE_W             = 16,
+    parameter int ITER                = 14,
+    parameter int CYCLES              = 20000,
+    parameter int ROTATIONS_PER_STAGE = 1,
+    parameter bit ITERATIVE           = 1'b0
 ) (
     input  logic i_clk,
     output int   o_errors,
@@ -15,7 +17,8 @@ module cordic_bench #(
 );
 
   localparam int TAG_W = 16;
-  localparam int LATENCY = ITER + 3;
+  localparam int LATENCY = ITERATIVE ? ITER + 3 :
+      (ITER + ROTATIONS_PER_STAGE - 1) / ROTATIONS_PER_STAGE + 3;
   localparam int GUARD = 4;
   localparam int ZG = 4;
   localparam int ZW = ANGLE_W + ZG;
@@ -24,6 +27,7 @@ module cordic_bench #(
 
   logic                      rst_n;
   logic                      vld;
+  logic                      ready;
   logic                      vector;
   logic signed [ DATA_W-1:0] x;
   logic signed [ DATA_W-1:0] y;
@@ -35,26 +39,53 @@ module cordic_bench #(
   logic signed [ANGLE_W-1:0] out_z;
   logic        [  TAG_W-1:0] out_tag;
 
-  fgr_cordic #(
-      .DATA_W (DATA_W),
-      .ANGLE_W(ANGLE_W),
-      .ITER   (ITER),
-      .TAG_W  (TAG_W)
-  ) u_dut (
-      .i_clk   (i_clk),
-      .i_rst_n (rst_n),
-      .i_vld   (vld),
-      .i_vector(vector),
-      .i_x     (x),
-      .i_y     (y),
-      .i_z     (z),
-      .i_tag   (tag),
-      .o_vld   (out_vld),
-      .o_x     (out_x),
-      .o_y     (out_y),
-      .o_z     (out_z),
-      .o_tag   (out_tag)
-  );
+  if (ITERATIVE) begin : g_iterative
+    fgr_cordic_iter #(
+        .DATA_W (DATA_W),
+        .ANGLE_W(ANGLE_W),
+        .ITER   (ITER),
+        .TAG_W  (TAG_W)
+    ) u_dut (
+        .i_clk   (i_clk),
+        .i_rst_n (rst_n),
+        .i_vld   (vld),
+        .o_ready (ready),
+        .i_vector(vector),
+        .i_x     (x),
+        .i_y     (y),
+        .i_z     (z),
+        .i_tag   (tag),
+        .o_vld   (out_vld),
+        .o_x     (out_x),
+        .o_y     (out_y),
+        .o_z     (out_z),
+        .o_tag   (out_tag)
+    );
+  end else begin : g_pipelined
+    assign ready = 1'b1;
+
+    fgr_cordic #(
+        .DATA_W             (DATA_W),
+        .ANGLE_W            (ANGLE_W),
+        .ITER               (ITER),
+        .ROTATIONS_PER_STAGE(ROTATIONS_PER_STAGE),
+        .TAG_W              (TAG_W)
+    ) u_dut (
+        .i_clk   (i_clk),
+        .i_rst_n (rst_n),
+        .i_vld   (vld),
+        .i_vector(vector),
+        .i_x     (x),
+        .i_y     (y),
+        .i_z     (z),
+        .i_tag   (tag),
+        .o_vld   (out_vld),
+        .o_x     (out_x),
+        .o_y     (out_y),
+        .o_z     (out_z),
+        .o_tag   (out_tag)
+    );
+  end
 
   // BIT-EXACT MODEL
   longint atan_steps[ITER];
@@ -133,7 +164,8 @@ module cordic_bench #(
   task automatic fail(string what);
     o_errors++;
     if (o_errors < 10) begin
-      $display("cordic %0d/%0d/%0d: %s", DATA_W, ANGLE_W, ITER, what);
+      $display("cordic %0d/%0d/%0d/%0d/%0d: %s", DATA_W, ANGLE_W, ITER, ROTATIONS_PER_STAGE,
+               ITERATIVE, what);
     end
   endtask
 
@@ -262,7 +294,7 @@ module cordic_bench #(
         z = ANGLE_W'(($urandom_range(3) << (ANGLE_W - 2)) + $urandom_range(2) - 1);
       end
       tag = TAG_W'(cycle);
-      if (vld) begin
+      if (vld && ready) begin
         e.vec = vector;
         e.xi  = longint'(x);
         e.yi  = longint'(y);

@@ -1,2 +1,3 @@
 rtl/lib/fgr_cordic.sv
 dv/unit/cordic/cordic_bench.sv
+rtl/lib/fgr_cordic_iter.sv
