@@ -18,8 +18,9 @@ fgr_fifo         see below                            WIDTH 32, DEPTH 8
 fgr_cordic       G + 3 (17 by default), G below       DATA_W 18, ANGLE_W 16,
                                                       ITER 14,
                                                       ROTATIONS_PER_STAGE 1
-fgr_cordic_iter  ITER + 3 (17 by default)             DATA_W 18, ANGLE_W 16,
-                                                      ITER 14
+fgr_cordic_iter  G + 3 (17 by default), G below       DATA_W 18, ANGLE_W 16,
+                                                      ITER 14,
+                                                      ROTATIONS_PER_CLOCK 1
 fgr_div          Q_W + 2 (18 by default)              NUM_W 32, DEN_W 32,
                                                       Q_W 16, FRAC 12
 fgr_div_iter     R + 2 (10 by default), R below       NUM_W 32, DEN_W 32,
@@ -182,9 +183,10 @@ vectoring magnitude error, LSB              0.93             not measured
 rotation error as an angle, angle LSB       1.51             0.44
 ==========================================  ===============  ===============
 
-The same test runs (18, 14) with two micro-rotations per stage, (24, 16) with
-three, and both shapes on ``fgr_cordic_iter``, each against the same model and
-with a reset in mid-traffic.
+The same test runs (18, 14) with two micro-rotations per stage and (24, 16) with
+three, and ``fgr_cordic_iter`` at (18, 14) with one and two rotations per clock
+and at (24, 16) with three, each against the same model and with a reset in
+mid-traffic.
 
 Micro-rotations per stage
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -198,14 +200,18 @@ Iterative CORDIC
 ~~~~~~~~~~~~~~~~
 
 ``fgr_cordic_iter`` has the ports of ``fgr_cordic`` and an ``o_ready`` output,
-and gives the same results for the same DATA_W, ANGLE_W and ITER. It applies one
-micro-rotation per clock to one input at a time, with one shifter and one
-adder each for x and y. An input is taken in a clock where ``i_vld`` and
-``o_ready`` are both high. Its result appears ITER + 3 clocks later, as in the
-pipelined block. ``o_ready`` is low from the clock after the input until ITER
-clocks later, so the next input can be taken ITER + 1 clocks after the previous
-one, while the gain and output steps of the previous one finish. ``o_ready`` is
-also low while ``i_rst_n`` is low and in the first clock after it.
+and gives the same results for the same DATA_W, ANGLE_W and ITER. It holds one
+input at a time and applies ROTATIONS_PER_CLOCK = r micro-rotations to it per
+clock (1 by default), with one shifter and one adder each for x and y per
+rotation. Step 2 then takes G = ceil(ITER / r) clocks, and a last round with
+fewer rotations left passes the spare steps through unchanged.
+
+An input is taken in a clock where ``i_vld`` and ``o_ready`` are both high. Its
+result appears G + 3 clocks later, which is ITER + 3 at r = 1, as in the
+pipelined block. ``o_ready`` is low from the clock after the input until G
+clocks later, so the next input can be taken G + 1 clocks after the previous one
+while the gain and output steps of the previous one finish. ``o_ready`` is also
+low while ``i_rst_n`` is low and in the first clock after it.
 
 Divider
 -------

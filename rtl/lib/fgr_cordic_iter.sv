@@ -1,9 +1,10 @@
-// Iterative CORDIC with the results of fgr_cordic, one micro-rotation per clock.
+// Iterative CORDIC with the results of fgr_cordic.
 module fgr_cordic_iter #(
-    parameter int DATA_W  = 18,
-    parameter int ANGLE_W = 16,
-    parameter int ITER    = 14,
-    parameter int TAG_W   = 1
+    parameter int DATA_W              = 18,
+    parameter int ANGLE_W             = 16,
+    parameter int ITER                = 14,
+    parameter int ROTATIONS_PER_CLOCK = 1,
+    parameter int TAG_W               = 1
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -21,7 +22,8 @@ module fgr_cordic_iter #(
     output logic        [  TAG_W-1:0] o_tag
 );
 
-  localparam int LATENCY = ITER + 3;
+  localparam int ROUNDS = (ITER + ROTATIONS_PER_CLOCK - 1) / ROTATIONS_PER_CLOCK;
+  localparam int LATENCY = ROUNDS + 3;
 
   // INTERNAL FORMATS
   localparam int GUARD = 4;  // fraction bits below the x/y LSB
@@ -33,7 +35,7 @@ module fgr_cordic_iter #(
   localparam int PROD_W = XW + GAIN_W;
   localparam int OUT_SHIFT = GAIN_F + GUARD;
   localparam int ROUND_W = PROD_W - OUT_SHIFT;
-  localparam int COUNT_W = $clog2(ITER + 1);
+  localparam int COUNT_W = $clog2(ROUNDS + 1);
 
   typedef logic signed [XW-1:0] data_t;
   typedef logic signed [ZW-1:0] angle_t;
@@ -137,24 +139,48 @@ module fgr_cordic_iter #(
   assign take_in = i_vld && ready_r;
   assign o_ready = ready_r;
 
-  logic            up;
-  data_t           x_shift;
-  data_t           y_shift;
-  logic   [XW-1:0] x_term;
-  logic   [XW-1:0] y_term;
-  data_t           x_next;
-  data_t           y_next;
-  angle_t          atan_step;
+  // Rotation i = count * ROTATIONS_PER_CLOCK + j. A last round with fewer rotations left passes
+  // the spare steps through.
+  localparam int INDEX_W = $clog2(ROUNDS * ROTATIONS_PER_CLOCK + 1);
 
-  assign up = vector_r ? y_r[XW-1] : !z_r[ZW-1];
-  assign x_shift = x_r >>> count_r;
-  assign y_shift = y_r >>> count_r;
-  assign atan_step = angle_t'(ATAN[count_r]);
+  data_t [ROTATIONS_PER_CLOCK:0] x_step;
+  data_t [ROTATIONS_PER_CLOCK:0] y_step;
+  angle_t [ROTATIONS_PER_CLOCK:0] z_step;
+  logic [INDEX_W-1:0] first_index;
 
-  assign x_term = up ? ~y_shift : y_shift;
-  assign y_term = up ? x_shift : ~x_shift;
-  assign x_next = XW'(({x_r, 1'b1} + {x_term, up}) >> 1);
-  assign y_next = XW'(({y_r, 1'b1} + {y_term, !up}) >> 1);
+  assign x_step[0]   = x_r;
+  assign y_step[0]   = y_r;
+  assign z_step[0]   = z_r;
+  assign first_index = INDEX_W'(count_r) * INDEX_W'(ROTATIONS_PER_CLOCK);
+
+  for (genvar j = 0; j < ROTATIONS_PER_CLOCK; j++) begin : g_rotation
+    logic   [INDEX_W-1:0] index;
+    logic                 active;
+    logic                 up;
+    data_t                x_shift;
+    data_t                y_shift;
+    logic   [     XW-1:0] x_term;
+    logic   [     XW-1:0] y_term;
+    data_t                x_next;
+    data_t                y_next;
+    angle_t               atan_step;
+
+    assign index = first_index + INDEX_W'(j);
+    assign active = index < INDEX_W'(ITER);
+    assign up = vector_r ? y_step[j][XW-1] : !z_step[j][ZW-1];
+    assign x_shift = x_step[j] >>> index;
+    assign y_shift = y_step[j] >>> index;
+    assign atan_step = active ? angle_t'(ATAN[index]) : '0;
+
+    assign x_term = up ? ~y_shift : y_shift;
+    assign y_term = up ? x_shift : ~x_shift;
+    assign x_next = XW'(({x_step[j], 1'b1} + {x_term, up}) >> 1);
+    assign y_next = XW'(({y_step[j], 1'b1} + {y_term, !up}) >> 1);
+
+    assign x_step[j+1] = active ? x_next : x_step[j];
+    assign y_step[j+1] = active ? y_next : y_step[j];
+    assign z_step[j+1] = up ? z_step[j] - atan_step : z_step[j] + atan_step;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -179,11 +205,11 @@ module fgr_cordic_iter #(
         busy_r   <= 1'b1;
         ready_r  <= 1'b0;
       end else if (busy_r) begin
-        x_r     <= x_next;
-        y_r     <= y_next;
-        z_r     <= up ? z_r - atan_step : z_r + atan_step;
+        x_r     <= x_step[ROTATIONS_PER_CLOCK];
+        y_r     <= y_step[ROTATIONS_PER_CLOCK];
+        z_r     <= z_step[ROTATIONS_PER_CLOCK];
         count_r <= count_r + 1'b1;
-        if (count_r == COUNT_W'(ITER - 1)) begin
+        if (count_r == COUNT_W'(ROUNDS - 1)) begin
           busy_r  <= 1'b0;
           ready_r <= 1'b1;
           last_r  <= 1'b1;

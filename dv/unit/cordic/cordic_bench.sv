@@ -17,8 +17,8 @@ module cordic_bench #(
 );
 
   localparam int TAG_W = 16;
-  localparam int LATENCY = ITERATIVE ? ITER + 3 :
-      (ITER + ROTATIONS_PER_STAGE - 1) / ROTATIONS_PER_STAGE + 3;
+  // ROTATIONS_PER_STAGE is the iterative block's rotations per clock when ITERATIVE is set.
+  localparam int LATENCY = (ITER + ROTATIONS_PER_STAGE - 1) / ROTATIONS_PER_STAGE + 3;
   localparam int GUARD = 4;
   localparam int ZG = 4;
   localparam int ZW = ANGLE_W + ZG;
@@ -41,10 +41,11 @@ module cordic_bench #(
 
   if (ITERATIVE) begin : g_iterative
     fgr_cordic_iter #(
-        .DATA_W (DATA_W),
-        .ANGLE_W(ANGLE_W),
-        .ITER   (ITER),
-        .TAG_W  (TAG_W)
+        .DATA_W             (DATA_W),
+        .ANGLE_W            (ANGLE_W),
+        .ITER               (ITER),
+        .ROTATIONS_PER_CLOCK(ROTATIONS_PER_STAGE),
+        .TAG_W              (TAG_W)
     ) u_dut (
         .i_clk   (i_clk),
         .i_rst_n (rst_n),

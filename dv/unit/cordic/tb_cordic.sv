@@ -7,7 +7,7 @@ module tb_cordic #(
   logic i_clk = 1'b0;
   always #5 i_clk = !i_clk;
 
-  localparam int BENCHES = 6;
+  localparam int BENCHES = 7;
 
   int errors[BENCHES];
   int checks[BENCHES];
@@ -92,6 +92,7 @@ module tb_cordic #(
       .ANGLE_W(16),
       .ITER(16),
       .CYCLES(190000),
+      .ROTATIONS_PER_STAGE(3),
       .ITERATIVE(1'b1)
   ) u_iter_wide (
       .i_clk(i_clk),
@@ -101,6 +102,23 @@ module tb_cordic #(
       .o_mag_err(mag_err[5]),
       .o_rot_err(rot_err[5]),
       .o_done(done[5])
+  );
+
+  cordic_bench #(
+      .DATA_W(18),
+      .ANGLE_W(16),
+      .ITER(14),
+      .CYCLES(190000),
+      .ROTATIONS_PER_STAGE(2),
+      .ITERATIVE(1'b1)
+  ) u_iter_pairs (
+      .i_clk(i_clk),
+      .o_errors(errors[6]),
+      .o_checks(checks[6]),
+      .o_angle_err(angle_err[6]),
+      .o_mag_err(mag_err[6]),
+      .o_rot_err(rot_err[6]),
+      .o_done(done[6])
   );
 
   // Residual angle of the last micro-rotation plus one LSB for rounding and truncation
