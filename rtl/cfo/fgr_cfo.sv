@@ -49,24 +49,27 @@ module fgr_cfo
   localparam int LOOP_LAG = 8;  // window end to the pilot correction
   localparam logic [NTRAIN_W-1:0] CPC_COMMIT = 3'd7;
   localparam logic signed [ANGLE_W-1:0] AMB_ZONE = 16'sd28672;
-  localparam int ROT_TAG_W = $bits(fgr_cs_t) - $bits(fgr_cplx_t) + 1 + SLOT_W;
+  localparam int SIDX_LOW_W = 5;  // sidx bits carried through the rotator
+  localparam int ROT_TAG_W = $bits(fgr_cs_t) - $bits(fgr_cplx_t) - SIDX_W + SIDX_LOW_W + 1 + SLOT_W;
   localparam int VEC_TAG_W = 2 + NTRAIN_W;
+  localparam int VEC_LAT = 17;  // request to angle, as with a pipelined CORDIC
+  localparam int ROT_PAD = 7;  // registers after the rotator that keep ROT_LAT at 19
 
   localparam logic signed [TPROD_W-1:0] TPH_HALF = 128;
   localparam logic [SIDX_W-1:0] FINE_LAG_S = FINE_LAG;
   localparam logic [SIDX_W-1:0] LOOP_LAG_S = LOOP_LAG;
 
   typedef struct packed {
-    logic [SIDX_W-1:0]  sidx;
-    logic [CHAIN_W-1:0] chain;
-    logic               first;
-    logic               last;
-    logic               en;
-    logic               sat;
-    logic               clip;
-    logic               blank;
-    logic               load;
-    logic [SLOT_W-1:0]  load_slot;
+    logic [SIDX_LOW_W-1:0] sidx_low;
+    logic [CHAIN_W-1:0]    chain;
+    logic                  first;
+    logic                  last;
+    logic                  en;
+    logic                  sat;
+    logic                  clip;
+    logic                  blank;
+    logic                  load;
+    logic [SLOT_W-1:0]     load_slot;
   } rot_tag_t;
 
   typedef struct packed {
@@ -197,32 +200,81 @@ module fgr_cfo
     end
   end
 
+  // VECTORING
+  // The iterative CORDIC makes two micro-rotations per clock, so an R16 and a training event in
+  // consecutive clocks both finish within VEC_LAT clocks. Each angle is read from its output
+  // register exactly VEC_LAT clocks after the request, as the pipelined CORDIC gave it, which
+  // keeps the load and the fine estimate on their clocks.
+  logic                       hold_vld_r;
+  logic signed [CORDIC_W-1:0] hold_x_r;
+  logic signed [CORDIC_W-1:0] hold_y_r;
+  vec_tag_t                   hold_tag_r;
+  logic                       cordic_ready;
+  logic                       cordic_take;
+  logic        [ VEC_LAT-1:0] release_r;
+  logic                       angle_fresh_r;
+
+  assign cordic_take = (hold_vld_r || vec_vld_r) && cordic_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_vld_r <= 1'b0;
+      hold_x_r   <= '0;
+      hold_y_r   <= '0;
+      hold_tag_r <= '0;
+    end else begin
+      if (vec_vld_r && (hold_vld_r || !cordic_ready)) begin
+        hold_vld_r <= 1'b1;
+        hold_x_r   <= vec_x_r;
+        hold_y_r   <= vec_y_r;
+        hold_tag_r <= vec_tag_r;
+      end else if (cordic_take) begin
+        hold_vld_r <= 1'b0;
+      end
+    end
+  end
+
+  logic                       vec_cordic_vld;
   logic                       vec_out_vld;
   logic signed [CORDIC_W-1:0] vec_out_x;
   logic signed [CORDIC_W-1:0] vec_out_y;
   logic signed [ ANGLE_W-1:0] vec_out_z;
   vec_tag_t                   vec_out_tag;
 
-  fgr_cordic #(
-      .DATA_W (CORDIC_W),
-      .ANGLE_W(ANGLE_W),
-      .ITER   (14),
-      .TAG_W  (VEC_TAG_W)
+  fgr_cordic_iter #(
+      .DATA_W             (CORDIC_W),
+      .ANGLE_W            (ANGLE_W),
+      .ITER               (14),
+      .ROTATIONS_PER_CLOCK(2),
+      .TAG_W              (VEC_TAG_W)
   ) u_vector (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_vld   (vec_vld_r),
+      .i_vld   (hold_vld_r || vec_vld_r),
+      .o_ready (cordic_ready),
       .i_vector(1'b1),
-      .i_x     (vec_x_r),
-      .i_y     (vec_y_r),
+      .i_x     (hold_vld_r ? hold_x_r : vec_x_r),
+      .i_y     (hold_vld_r ? hold_y_r : vec_y_r),
       .i_z     ('0),
-      .i_tag   (vec_tag_r),
-      .o_vld   (vec_out_vld),
+      .i_tag   (hold_vld_r ? hold_tag_r : vec_tag_r),
+      .o_vld   (vec_cordic_vld),
       .o_x     (vec_out_x),
       .o_y     (vec_out_y),
       .o_z     (vec_out_z),
       .o_tag   (vec_out_tag)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_r     <= '0;
+      angle_fresh_r <= 1'b0;
+    end else begin
+      release_r     <= {release_r[VEC_LAT-2:0], vec_vld_r};
+      angle_fresh_r <= (angle_fresh_r || vec_cordic_vld) && !vec_out_vld;
+    end
+  end
+
+  assign vec_out_vld = release_r[VEC_LAT-1];
 
   // COARSE INCREMENT
   logic signed [THETA_W-1:0] theta_x;
@@ -295,30 +347,30 @@ module fgr_cfo
   end
 
   // NCO EVENTS
-  logic                      commit_pend_r;
-  logic        [ SIDX_W-1:0] target_r;
-  logic        [ SIDX_W-1:0] last_done_r;  // sidx of the last beat on o_cs with last set
-  logic                      load_busy_r;  // from R16 until its load
-  logic        [ SIDX_W-1:0] win_end_r     [2**SLOT_W];
-  logic                      corr_pend_r;
-  logic        [ SIDX_W-1:0] corr_target_r;
+  logic commit_pend_r;
+  logic [SIDX_W-1:0] target_r;
+  logic [SIDX_W-1:0] last_done_r;  // sidx of the last beat on o_cs with last set
+  logic load_busy_r;  // from R16 until its load
+  logic [SIDX_W-1:0] win_end_r[2**SLOT_W];
+  logic corr_pend_r;
+  logic [SIDX_W-1:0] corr_target_r;
   logic signed [ANGLE_W-1:0] corr_phase_r;
-  logic signed [  NCO_W-1:0] corr_inc_r;
-  logic                      ncorr_take;
-  logic                      boundary;
-  logic                      commit_due;
-  logic                      corr_due;
-  logic signed [ SIDX_W-1:0] target_diff;
-  logic signed [ SIDX_W-1:0] corr_diff;
+  logic signed [NCO_W-1:0] corr_inc_r;
+  logic ncorr_take;
+  logic boundary;
+  logic commit_due;
+  logic corr_due;
+  logic signed [SIDX_W-1:0] target_diff;
+  logic signed [SIDX_W-1:0] corr_diff;
 
   assign ncorr_take  = i_ncorr_vld && owner_vld_r && i_ncorr.slot == owner_r
                     && !i_r16_vld && !load_busy_r;
-  assign boundary    = i_cs_vld && i_cs.first;
-  assign nco_load    = boundary && load_pend_r;
+  assign boundary = i_cs_vld && i_cs.first;
+  assign nco_load = boundary && load_pend_r;
   assign target_diff = $signed(i_cs.sidx - target_r);
-  assign commit_due  = commit_pend_r && target_diff >= 0;
-  assign corr_diff   = $signed(i_cs.sidx - corr_target_r);
-  assign corr_due    = corr_pend_r && corr_diff >= 0;
+  assign commit_due = commit_pend_r && target_diff >= 0;
+  assign corr_diff = $signed(i_cs.sidx - corr_target_r);
+  assign corr_due = corr_pend_r && corr_diff >= 0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -446,7 +498,7 @@ module fgr_cfo
       rot_y_r <= CORDIC_W'(i_cs.x.im);
       rot_z_r <= -$signed(beat_angle);
       rot_tag_r <= '{
-          sidx: i_cs.sidx,
+          sidx_low: i_cs.sidx[SIDX_LOW_W-1:0],
           chain: i_cs.chain,
           first: i_cs.first,
           last: i_cs.last,
@@ -467,10 +519,11 @@ module fgr_cfo
   rot_tag_t                   rot_out_tag;
 
   fgr_cordic #(
-      .DATA_W (CORDIC_W),
-      .ANGLE_W(ANGLE_W),
-      .ITER   (14),
-      .TAG_W  (ROT_TAG_W)
+      .DATA_W             (CORDIC_W),
+      .ANGLE_W            (ANGLE_W),
+      .ITER               (14),
+      .ROTATIONS_PER_STAGE(2),
+      .TAG_W              (ROT_TAG_W)
   ) u_rotate (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -487,6 +540,47 @@ module fgr_cfo
       .o_tag   (rot_out_tag)
   );
 
+  // LATENCY PAD
+  // The rotator is registered after every second micro-rotation. These registers restore the
+  // 19 clocks from i_cs to o_cs, on which sync and the reference timeline rely.
+  logic     [ROT_PAD-1:0]               pad_vld_r;
+  logic     [ROT_PAD-1:0][SAMPLE_W-1:0] pad_re_r;
+  logic     [ROT_PAD-1:0][SAMPLE_W-1:0] pad_im_r;
+  rot_tag_t [ROT_PAD-1:0]               pad_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pad_vld_r <= '0;
+      pad_re_r  <= '0;
+      pad_im_r  <= '0;
+      pad_tag_r <= '0;
+    end else begin
+      pad_vld_r <= {pad_vld_r[ROT_PAD-2:0], rot_out_vld};
+      pad_re_r  <= {pad_re_r[ROT_PAD-2:0], sat16(rot_out_x)};
+      pad_im_r  <= {pad_im_r[ROT_PAD-2:0], sat16(rot_out_y)};
+      pad_tag_r <= {pad_tag_r[ROT_PAD-2:0], rot_out_tag};
+    end
+  end
+
+  // SAMPLE TIME OF THE OUTPUT BEAT
+  // Only the low sidx bits travel through the rotator. Consecutive input beats differ in sidx by
+  // 0 or 1, so the beat leaving now lies 0 to 19 sample times behind the latest input beat, and
+  // its low bits place it exactly.
+  logic     [    SIDX_W-1:0] in_sidx_r;
+  logic     [SIDX_LOW_W-1:0] sidx_back;
+  rot_tag_t                  pad_out_tag;
+
+  assign pad_out_tag = pad_tag_r[ROT_PAD-1];
+  assign sidx_back   = in_sidx_r[SIDX_LOW_W-1:0] - pad_out_tag.sidx_low;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_sidx_r <= '0;
+    end else if (i_cs_vld) begin
+      in_sidx_r <= i_cs.sidx;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_cs_vld    <= 1'b0;
@@ -495,22 +589,22 @@ module fgr_cfo
       o_load_slot <= '0;
       last_done_r <= '0;
     end else begin
-      o_cs_vld <= rot_out_vld;
-      o_load   <= rot_out_vld && rot_out_tag.load;
-      if (rot_out_vld) begin
-        o_cs.sidx  <= rot_out_tag.sidx;
-        o_cs.chain <= rot_out_tag.chain;
-        o_cs.first <= rot_out_tag.first;
-        o_cs.last  <= rot_out_tag.last;
-        o_cs.en    <= rot_out_tag.en;
-        o_cs.sat   <= rot_out_tag.sat;
-        o_cs.clip  <= rot_out_tag.clip;
-        o_cs.blank <= rot_out_tag.blank;
-        o_cs.x.re  <= sat16(rot_out_x);
-        o_cs.x.im  <= sat16(rot_out_y);
+      o_cs_vld <= pad_vld_r[ROT_PAD-1];
+      o_load   <= pad_vld_r[ROT_PAD-1] && pad_out_tag.load;
+      if (pad_vld_r[ROT_PAD-1]) begin
+        o_cs.sidx  <= in_sidx_r - SIDX_W'(sidx_back);
+        o_cs.chain <= pad_out_tag.chain;
+        o_cs.first <= pad_out_tag.first;
+        o_cs.last  <= pad_out_tag.last;
+        o_cs.en    <= pad_out_tag.en;
+        o_cs.sat   <= pad_out_tag.sat;
+        o_cs.clip  <= pad_out_tag.clip;
+        o_cs.blank <= pad_out_tag.blank;
+        o_cs.x.re  <= pad_re_r[ROT_PAD-1];
+        o_cs.x.im  <= pad_im_r[ROT_PAD-1];
       end
-      if (rot_out_vld && rot_out_tag.load) begin
-        o_load_slot <= rot_out_tag.load_slot;
+      if (pad_vld_r[ROT_PAD-1] && pad_out_tag.load) begin
+        o_load_slot <= pad_out_tag.load_slot;
       end
       if (o_cs_vld && o_cs.last) begin
         last_done_r <= o_cs.sidx;
@@ -535,7 +629,7 @@ module fgr_cfo
   else $error("fgr_cfo: load marker off a first beat");
 
   a_rotator_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cs_vld |-> ##19 o_cs_vld)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cs_vld |-> ##(ROT_PAD+12) o_cs_vld)
   else $error("fgr_cfo: beat lost in the rotator");
 
   a_tph_with_cfo :
@@ -554,6 +648,26 @@ module fgr_cfo
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (boundary && corr_due && !load_pend_r) |-> owner_vld_r)
   else $error("fgr_cfo: pilot correction without an owner");
+
+  a_sidx_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cs_vld && $past(
+      i_cs_vld
+  ) |-> (i_cs.sidx - $past(
+      i_cs.sidx
+  )) <= SIDX_W'(1))
+  else $error("fgr_cfo: input sample times not consecutive");
+
+  a_angle_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vec_out_vld |-> angle_fresh_r || vec_cordic_vld)
+  else $error("fgr_cfo: angle not ready %0d clocks after its request", VEC_LAT);
+
+  a_angle_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vec_cordic_vld |-> !angle_fresh_r)
+  else $error("fgr_cfo: angle overwritten before it was used");
+
+  a_hold_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (vec_vld_r && hold_vld_r) |-> cordic_take)
+  else $error("fgr_cfo: third vectoring request while two wait");
 
   a_no_r16_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r16_vld |-> !r16_req_r)

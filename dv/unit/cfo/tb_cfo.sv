@@ -464,7 +464,7 @@ module tb_cfo
       inc_old = int'(nco_inc);
       for (int k = 0; k < 120; k++) begin
         @(posedge clk);
-        if (change_at < 0 && int'(nco_inc) != inc_old) change_at = int'(u_dut.rot_tag_r.sidx);
+        if (change_at < 0 && int'(nco_inc) != inc_old) change_at = int'(u_dut.in_sidx_r);
       end
       if (change_at != target)
         fail($sformatf("commit took effect at %0d, expected %0d", change_at, target));
@@ -517,7 +517,7 @@ module tb_cfo
         for (int k = 0; k < 80; k++) begin
           @(posedge clk);
           if (applied_at < 0 && int'(nco_inc) != inc_old) begin
-            applied_at = int'(u_dut.rot_tag_r.sidx);
+            applied_at = int'(u_dut.in_sidx_r);
           end
           if (cfo_vld) begin
             cfo_seen++;
