@@ -85,10 +85,16 @@ The tone's error power is
 
 which is u4.16 relative to unit energy. The power and a count of tones are summed
 over the burst, and at the burst's last tone (``tag.last`` and ``last`` both set)
-fgr_div returns the mean floor(Σe / count). ``o_evm`` is that mean in u0.16,
+the divider returns the mean floor(Σe / count). ``o_evm`` is that mean in u0.16,
 65535 when it is 1.0 or more. It appears with ``o_evm_vld`` and the burst's
 ``o_evm_slot`` 22 clocks after the last tone. The EVM in dB is
 10 · log10(o_evm / 65536).
+
+The divider is fgr_div_iter (Q_W 17, FRAC 0) at one quotient bit per clock. It
+takes 18 clocks and one register after it keeps the 22 clocks. It holds one
+division at a time, so the last tones of two bursts must be at least 18 clocks
+apart. At the top level the training symbols of the later burst always separate
+them, and an assertion checks the rule.
 
 A burst's sums start at its first tone, which is the first tone of data symbol 0
 (``tag.idx`` = 0 after a symbol boundary) or the first tone whose slot differs
@@ -98,8 +104,9 @@ Results
 -------
 
 ``make test TEST=demap`` sends 400 bursts of 1 to 4 symbols with random
-modulation, scale and noise, resets the unit once every 100 bursts with beats and
-an EVM value in flight, and checks every beat and EVM value against a model of the
+modulation, scale and noise, with the last tones of two bursts at least 18
+clocks apart. It resets the unit once every 100 bursts with beats and an EVM
+value in flight, and checks every beat and EVM value against a model of the
 formulas above. On the noise-free bursts it also checks the sign of every non-zero
 LLR against the bits that were mapped by the Gray rule of doc/interface.rst.
 

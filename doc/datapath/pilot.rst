@@ -89,7 +89,9 @@ For a symbol with P pilots, p = 0 being the one with ``first``:
 7. Otherwise, B is the bit length of D (2^(B-1) <= D < 2^B) and the mantissa
    m = D >> (B - 16) when B >= 16, or m = D << (16 - B) when B < 16, so that
    2^15 <= m < 2^16.
-8. R = floor(2^26 / m) from fgr_div (NUM_W 2, DEN_W 16, Q_W 13, FRAC 26).
+8. R = floor(2^26 / m), the quotient of fgr_div with NUM_W 2, DEN_W 16, Q_W 13 and
+   FRAC 26. It comes from fgr_div_iter with the same parameters at one quotient
+   bit per clock, which gives the same result.
 9. slope = sat((Ns · R + 2^(B+5)) >>> (B + 6)) to ±32767, which is
    16 · Ns / D in 1/16 angle LSB per tone, rounded half up.
 10. c = (Nc · R + 2^(B+9)) >>> (B + 10), which is Nc / D in angle LSB, and
@@ -195,11 +197,11 @@ step                                                  clock
 ====================================================  ======
 geometry sums complete                                1
 D formed, normalized                                  3, 4
-angle of the last pilot from fgr_cordic (LATENCY 16)  16
+angle of the last pilot from fgr_cordic               16
 ramp product g · k                                    17
 relative phase and k · d                              18
 phase sums complete                                   19
-R from fgr_div (LATENCY 15), held                     19
+R from fgr_div_iter and one register, held            19
 Ns from S1 · Skd and Sk · Sd                          20
 Nc from Skk · Sd and Sk · Skd, and Ns · R             21
 Nc · R                                                22
@@ -208,10 +210,18 @@ drift update, ``o_pc_vld``                            24
 loop update, correction and slip held                 25
 ====================================================  ======
 
+Pilots can arrive every second clock, too often for an iterative CORDIC, so the
+angles come from the pipelined fgr_cordic registered after every second
+micro-rotation (ROTATIONS_PER_STAGE 2, LATENCY 10), followed by six registers
+that restore the 16 clocks above. fgr_div_iter takes 14 clocks at one bit per
+clock, and one register after it restores the 15 clocks of the pipelined divider.
+
 The prediction g of a symbol is formed from the previous symbol's update, so the
 first pilot of a symbol must reach ``i_pil`` no earlier than 8 clocks before the
 previous symbol's ``o_pc_vld``. eq sends a symbol's pilots only after the phase
-of the previous symbol has arrived, so this always holds at the top level.
+of the previous symbol has arrived, so this always holds at the top level. The
+same rule puts the last pilots of two symbols at least 16 clocks apart, so the
+divider is free whenever a new D is ready.
 
 Only a symbol with two or more pilots needs the numerator and scaling products,
 because a single pilot gives D = 0. The last pilots of two such symbols are at

@@ -61,23 +61,23 @@ module fgr_demap
   localparam correction_table_t CORRECTION = correction_table();
 
   // STAGE 1 REGISTERS
-  fgr_tag_t                            s1_tag_r;
-  logic        [           TONE_W-1:0] s1_tone_r;
-  logic                                s1_last_r;
-  fgr_mod_e                            s1_mod_r;
-  logic                                s1_vld_r;
-  fgr_cplx_t                           s1_x_r;
-  logic        [        AXIS_BITS-2:0] s1_neg_re_r;  // signs of M_0 to M_(b-2)
-  logic        [        AXIS_BITS-2:0] s1_neg_im_r;
-  logic        [         WEIGHT_W-1:0] s1_weight_r;
-  logic        [             X_W-1:0] s1_t1_r;
-  logic signed [            ERR_W-1:0] s1_err_re_r;
-  logic signed [            ERR_W-1:0] s1_err_im_r;
-  logic        [    SCALE_W+AMP_W-1:0] weight_full;
-  logic signed [                X_W:0] slice_re;
-  logic signed [                X_W:0] slice_im;
-  logic        [        AXIS_BITS-2:0] neg_re;
-  logic        [        AXIS_BITS-2:0] neg_im;
+  fgr_tag_t                        s1_tag_r;
+  logic        [       TONE_W-1:0] s1_tone_r;
+  logic                            s1_last_r;
+  fgr_mod_e                        s1_mod_r;
+  logic                            s1_vld_r;
+  fgr_cplx_t                       s1_x_r;
+  logic        [    AXIS_BITS-2:0] s1_neg_re_r;  // signs of M_0 to M_(b-2)
+  logic        [    AXIS_BITS-2:0] s1_neg_im_r;
+  logic        [     WEIGHT_W-1:0] s1_weight_r;
+  logic        [          X_W-1:0] s1_t1_r;
+  logic signed [        ERR_W-1:0] s1_err_re_r;
+  logic signed [        ERR_W-1:0] s1_err_im_r;
+  logic        [SCALE_W+AMP_W-1:0] weight_full;
+  logic signed [            X_W:0] slice_re;
+  logic signed [            X_W:0] slice_im;
+  logic        [    AXIS_BITS-2:0] neg_re;
+  logic        [    AXIS_BITS-2:0] neg_im;
 
   assign weight_full = i_dt.scale * AMP[mod_index];
 
@@ -224,12 +224,12 @@ module fgr_demap
     return LLR_W'($unsigned(rounded));
   endfunction
 
-  int                               s2_mod_index;
-  int                               s2_bits_axis;
-  prod_t   [      AXIS_BITS-1:1]    tw;
-  prod_t   [      AXIS_BITS-1:0]    products_re;
-  prod_t   [      AXIS_BITS-1:0]    products_im;
-  prod_t   [   LLR_PER_BEAT-1:0]    products;
+  int                       s2_mod_index;
+  int                       s2_bits_axis;
+  prod_t [   AXIS_BITS-1:1] tw;
+  prod_t [   AXIS_BITS-1:0] products_re;
+  prod_t [   AXIS_BITS-1:0] products_im;
+  prod_t [LLR_PER_BEAT-1:0] products;
 
   assign s2_mod_index = (s2_mod_r > MOD_QAM256) ? int'(MOD_QAM256) : int'(s2_mod_r);
   assign s2_bits_axis = axis_bits(fgr_mod_e'(s2_mod_index));
@@ -307,30 +307,55 @@ module fgr_demap
   end
 
   // MEAN ERROR POWER
+  // One quotient bit per clock takes 18 clocks, and the register after the divider keeps the 19
+  // clocks of the pipelined divider, so o_evm keeps its clock.
+  logic                     div_ready;
+  logic                     div_vld;
+  logic signed [      16:0] div_q;
+  logic                     div_sat;
+  logic        [SLOT_W-1:0] div_slot;
   logic                     mean_vld;
-  logic signed [      16:0] mean_q;
+  logic        [      16:0] mean_q;
   logic                     mean_sat;
   logic        [SLOT_W-1:0] mean_slot;
 
-  fgr_div #(
-      .NUM_W(ACC_W + 1),
-      .DEN_W(COUNT_W),
-      .Q_W  (17),
-      .FRAC (0),
-      .TAG_W(SLOT_W)
+  fgr_div_iter #(
+      .NUM_W         (ACC_W + 1),
+      .DEN_W         (COUNT_W),
+      .Q_W           (17),
+      .FRAC          (0),
+      .BITS_PER_CLOCK(1),
+      .TAG_W         (SLOT_W)
   ) u_mean (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_vld    (s2_vld_r && burst_end),
+      .o_ready  (div_ready),
       .i_num    ($signed({1'b0, acc_power_nxt})),
       .i_den    (acc_count_nxt),
       .i_den_min('0),
       .i_tag    (s2_tag_r.slot),
-      .o_vld    (mean_vld),
-      .o_q      (mean_q),
-      .o_sat    (mean_sat),
-      .o_tag    (mean_slot)
+      .o_vld    (div_vld),
+      .o_q      (div_q),
+      .o_sat    (div_sat),
+      .o_tag    (div_slot)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mean_vld  <= 1'b0;
+      mean_q    <= '0;
+      mean_sat  <= 1'b0;
+      mean_slot <= '0;
+    end else begin
+      mean_vld <= div_vld;
+      if (div_vld) begin
+        mean_q    <= $unsigned(div_q);
+        mean_sat  <= div_sat;
+        mean_slot <= div_slot;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -355,6 +380,10 @@ module fgr_demap
   a_llr_symmetric :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_llr_vld |-> !$isunknown(o_llr))
   else $error("fgr_demap: unknown LLR beat");
+
+  a_divider_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s2_vld_r && burst_end) |-> div_ready)
+  else $error("fgr_demap: burst ended while the EVM divider is busy");
 
   a_mean_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mean_vld |-> !mean_q[16])

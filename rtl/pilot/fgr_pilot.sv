@@ -38,6 +38,7 @@ module fgr_pilot
   localparam int CORDIC_W = SAMPLE_W;
   localparam int CORDIC_ITER = 13;
   localparam int CORDIC_TAG_W = K_W + 2 + SLOT_W;
+  localparam int ANGLE_PAD = 6;  // registers after the CORDIC that keep its 16 clocks
   localparam int RAMP_W = ANGLE_W + K_W;
 
   typedef logic signed [K_W-1:0] tone_t;
@@ -170,43 +171,71 @@ module fgr_pilot
   end
 
   // RECIPROCAL
+  // One quotient bit per clock takes 14 clocks, and one register after the divider keeps the 15
+  // clocks of the pipelined divider that the numerator path is aligned to.
+  logic                      div_ready;
+  logic                      div_vld;
+  logic signed [RECIP_W-1:0] div_q;
+  logic                      div_sat;
+  logic        [    LEN_W:0] div_tag;
   logic                      recip_vld;
   logic signed [RECIP_W-1:0] recip_q;
   logic                      recip_sat_unused;
   logic        [    LEN_W:0] recip_tag;
 
-  fgr_div #(
-      .NUM_W(2),
-      .DEN_W(MANT_W),
-      .Q_W  (RECIP_W),
-      .FRAC (RECIP_F),
-      .TAG_W(LEN_W + 1)
+  fgr_div_iter #(
+      .NUM_W         (2),
+      .DEN_W         (MANT_W),
+      .Q_W           (RECIP_W),
+      .FRAC          (RECIP_F),
+      .BITS_PER_CLOCK(1),
+      .TAG_W         (LEN_W + 1)
   ) u_recip (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_vld    (norm_vld_r),
+      .o_ready  (div_ready),
       .i_num    (2'sd1),
       .i_den    (norm_mant_r),
       .i_den_min('0),
       .i_tag    ({norm_zero_r, norm_len_r}),
-      .o_vld    (recip_vld),
-      .o_q      (recip_q),
-      .o_sat    (recip_sat_unused),
-      .o_tag    (recip_tag)
+      .o_vld    (div_vld),
+      .o_q      (div_q),
+      .o_sat    (div_sat),
+      .o_tag    (div_tag)
   );
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recip_vld        <= 1'b0;
+      recip_q          <= '0;
+      recip_sat_unused <= 1'b0;
+      recip_tag        <= '0;
+    end else begin
+      recip_vld <= div_vld;
+      if (div_vld) begin
+        recip_q          <= div_q;
+        recip_sat_unused <= div_sat;
+        recip_tag        <= div_tag;
+      end
+    end
+  end
+
   // PILOT ANGLES
-  logic                           ang_vld;
-  logic signed [     ANGLE_W-1:0] ang;
-  logic        [CORDIC_TAG_W-1:0] ang_tag;
+  // A pilot can arrive every second clock, which is too often for an iterative CORDIC, so the
+  // pipelined one is registered after every second micro-rotation and padded back to 16 clocks.
+  logic                           cordic_vld;
+  logic signed [     ANGLE_W-1:0] cordic_z;
+  logic        [CORDIC_TAG_W-1:0] cordic_tag;
   logic signed [    CORDIC_W-1:0] ang_x_unused;
   logic signed [    CORDIC_W-1:0] ang_y_unused;
 
   fgr_cordic #(
-      .DATA_W (CORDIC_W),
-      .ANGLE_W(ANGLE_W),
-      .ITER   (CORDIC_ITER),
-      .TAG_W  (CORDIC_TAG_W)
+      .DATA_W             (CORDIC_W),
+      .ANGLE_W            (ANGLE_W),
+      .ITER               (CORDIC_ITER),
+      .ROTATIONS_PER_STAGE(2),
+      .TAG_W              (CORDIC_TAG_W)
   ) u_cordic (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -216,17 +245,41 @@ module fgr_pilot
       .i_y     (i_pil.z.im),
       .i_z     ('0),
       .i_tag   ({i_pil.slot, i_pil.first, i_pil.last, tone_in}),
-      .o_vld   (ang_vld),
+      .o_vld   (cordic_vld),
       .o_x     (ang_x_unused),
       .o_y     (ang_y_unused),
-      .o_z     (ang),
-      .o_tag   (ang_tag)
+      .o_z     (cordic_z),
+      .o_tag   (cordic_tag)
   );
 
-  logic              ang_first;
-  logic              ang_last;
-  tone_t             ang_tone;
-  logic [SLOT_W-1:0] ang_slot;
+  logic [ANGLE_PAD-1:0]                   pad_vld_r;
+  logic [ANGLE_PAD-1:0][     ANGLE_W-1:0] pad_z_r;
+  logic [ANGLE_PAD-1:0][CORDIC_TAG_W-1:0] pad_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pad_vld_r <= '0;
+      pad_z_r   <= '0;
+      pad_tag_r <= '0;
+    end else begin
+      pad_vld_r <= {pad_vld_r[ANGLE_PAD-2:0], cordic_vld};
+      pad_z_r   <= {pad_z_r[ANGLE_PAD-2:0], cordic_z};
+      pad_tag_r <= {pad_tag_r[ANGLE_PAD-2:0], cordic_tag};
+    end
+  end
+
+  logic                           ang_vld;
+  logic signed [     ANGLE_W-1:0] ang;
+  logic        [CORDIC_TAG_W-1:0] ang_tag;
+
+  assign ang_vld = pad_vld_r[ANGLE_PAD-1];
+  assign ang     = $signed(pad_z_r[ANGLE_PAD-1]);
+  assign ang_tag = pad_tag_r[ANGLE_PAD-1];
+
+  logic               ang_first;
+  logic               ang_last;
+  tone_t              ang_tone;
+  logic  [SLOT_W-1:0] ang_slot;
 
   assign ang_slot  = ang_tag[CORDIC_TAG_W-1-:SLOT_W];
   assign ang_first = ang_tag[K_W+1];
@@ -384,13 +437,13 @@ module fgr_pilot
   localparam int KD_PROD_W = SK_W + SKD_W;
   localparam int D_PROD_W = SKK_W + 1 + SD_W;
 
-  logic                       ns_vld_r;
-  logic                       ns_multi_r;
-  logic signed [    NS_W-1:0] ns_r;
-  logic signed [ANGLE_W-1:0] ns_base_r;
-  logic                       second;
-  logic signed [    SK_W-1:0] kd_factor;
-  logic signed [   SKK_W:0] d_factor;
+  logic                        ns_vld_r;
+  logic                        ns_multi_r;
+  logic signed [     NS_W-1:0] ns_r;
+  logic signed [  ANGLE_W-1:0] ns_base_r;
+  logic                        second;
+  logic signed [     SK_W-1:0] kd_factor;
+  logic signed [      SKK_W:0] d_factor;
   logic signed [KD_PROD_W-1:0] kd_prod;
   logic signed [ D_PROD_W-1:0] d_prod;
 
@@ -432,8 +485,8 @@ module fgr_pilot
   logic signed [   SC_W-1:0] scale_prod;
 
   assign scale_factor = nc_multi_r ? nc_r : NC_W'(ns_r);
-  assign scale_recip = recip_r;
-  assign scale_prod = scale_factor * $signed({1'b0, scale_recip});
+  assign scale_recip  = recip_r;
+  assign scale_prod   = scale_factor * $signed({1'b0, scale_recip});
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -536,6 +589,10 @@ module fgr_pilot
   a_reciprocal_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (recip_vld && !recip_tag[LEN_W]) |-> !recip_sat_unused)
   else $error("fgr_pilot: reciprocal saturated");
+
+  a_divider_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) norm_vld_r |-> div_ready)
+  else $error("fgr_pilot: reciprocal requested while the divider is busy");
 
   a_alignment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ns_vld_r == $past(recip_vld))

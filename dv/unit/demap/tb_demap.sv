@@ -131,6 +131,7 @@ module tb_demap
   int    evm_expected[$];
   int    evm_slots   [$];
   int    cycle;
+  int    end_cycle;  // clock in which the last burst's last tone was driven
   int    errors;
   int    beats;
   int    sign_checks;
@@ -251,6 +252,14 @@ module tb_demap
         if (lr < -32768) lr = -32768;
         if (li > 32767) li = 32767;
         if (li < -32768) li = -32768;
+        // burst ends at least 18 clocks apart, the EVM divider's interval
+        if (s == n_sym - 1 && t == tones - 1) begin
+          while (cycle - end_cycle < 18) begin
+            @(posedge i_clk);
+            #1;
+          end
+          end_cycle = cycle;
+        end
         dt_vld = 1'b1;
         dt = '0;
         dt.tag.slot = SLOT_W'(slot);
@@ -301,6 +310,7 @@ module tb_demap
     end
     void'($urandom(seed));
     cycle = 0;
+    end_cycle = -100;
     errors = 0;
     beats = 0;
     sign_checks = 0;
