@@ -3,17 +3,17 @@ CFO estimation and derotation (fgr_cfo)
 
 All chains share one local oscillator, so we keep one 24-bit NCO and turn every
 beat of a sample time by the same phase. The rotator is a pipelined fgr_cordic in
-rotation mode. A second fgr_cordic in vectoring mode gives the angles of R16 (coarse
-CFO, from det) and of the prefix correlation sum (fine CFO, from sync). The coarse
+rotation mode. An iterative fgr_cordic_iter in vectoring mode gives the angles of
+R16 (coarse CFO, from det) and of the prefix correlation sum (fine CFO, from sync). The coarse
 load resets the NCO and hands it to the slot that det's trigger belongs to. The fine
 estimate is collected during the training symbols, reported at once for every
 training symbol, and applied to the NCO only when sync commits it at a prefix start,
 so every training and data window sees a constant increment.
 
 Every value below is an exact integer. Shifts of signed values round towards minus
-infinity unless ``round`` is written. Both CORDICs use the library defaults
-(DATA_W = 18, ANGLE_W = 16, ITER = 14, latency 17 clocks) and their arithmetic is
-the one given for fgr_cordic in the library section. An angle is signed 16 bits with
+infinity unless ``round`` is written. Both CORDICs use DATA_W = 18, ANGLE_W = 16
+and ITER = 14, and their arithmetic is the one given for fgr_cordic in the library
+section. An angle is signed 16 bits with
 a full turn of 2^16. NCO values are 24-bit two's complement and wrap.
 
 Ports
@@ -58,8 +58,22 @@ Every beat of sample time s is turned by minus the top 16 phase bits:
 
 Every other field of the beat is passed unchanged. Beats of disabled chains are
 rotated like the others (their zero sample stays zero). The output beat leaves
-ROT_LAT = 19 clocks after it arrived (one input register, 17 CORDIC clocks and one
-output register), so o_cs keeps the clock spacing of i_cs.
+ROT_LAT = 19 clocks after it arrived (one input register, 10 CORDIC clocks, 7
+delay registers and one output register), so o_cs keeps the clock spacing of
+i_cs.
+
+The rotator is the only CORDIC here that takes a beat every clock, so it stays
+pipelined. We register it after every second micro-rotation
+(ROTATIONS_PER_STAGE = 2). In rotation mode a micro-rotation is a 20-bit angle
+add, whose sign selects add or subtract in two 24-bit adders with fixed shifts.
+With ripple carries at the slow corner we estimate about 4 ns for one
+micro-rotation, so two fit the 12.5 ns clock with room for the register, and
+three would not. The delay registers sit on the 16-bit output and keep ROT_LAT
+at 19, because sync's timing and the reference model's clock rules count from
+it. Only the low 5 bits of sidx pass through the rotator. Consecutive input beats
+differ in sidx by 0 or 1, so the output beat is 0 to 19 sample times behind the
+latest input beat, and sidx is rebuilt exactly from the latest input sidx and
+those bits.
 
 Events reach the NCO at sample-time boundaries only. An event that is pending when
 the first beat of sample time s arrives takes effect at s as below, in this order:
@@ -170,6 +184,17 @@ inside the STF.
 
 Load timing
 ~~~~~~~~~~~
+
+R16 and the prefix correlations share one vectoring CORDIC, fgr_cordic_iter
+with two micro-rotations per clock (10 clocks from input to angle, a new input
+every 8 clocks). A request is the normalized pair registered for the CORDIC, and
+its angle is used exactly 17 clocks later, as with a pipelined CORDIC. When the
+CORDIC is busy the request waits in one holding register, so an R16 and a
+training event in consecutive clocks give their angles in clocks 17 and 18 after
+the first, each from the CORDIC's output register. No other pair of requests
+comes closer than a symbol, and assertions check that every angle is ready and
+still held when it is used. The empty-bin test and the residual phase need no
+angle, so they do not use the CORDIC.
 
 i_r16_vld in clock k is registered, normalized in clock k+1 and vectored in clocks
 k+2 to k+18, and the coarse increment is computed in clock k+19. The load is pending
