@@ -66,9 +66,10 @@ The rotator is the only CORDIC here that takes a beat every clock, so it stays
 pipelined. We register it after every second micro-rotation
 (ROTATIONS_PER_STAGE = 2). In rotation mode a micro-rotation is a 20-bit angle
 add, whose sign selects add or subtract in two 24-bit adders with fixed shifts.
-With ripple carries at the slow corner we estimate about 4 ns for one
-micro-rotation, so two fit the 12.5 ns clock with room for the register, and
-three would not. The delay registers sit on the 16-bit output and keep ROT_LAT
+With one micro-rotation per stage, ``make synth BUILD=small`` left 7.5 ns of
+slack on the CORDIC paths (doc/implementation.rst), so a micro-rotation with its
+register takes at most 5 ns. Two in series fit the 12.5 ns clock, and three
+would not. The delay registers sit on the 16-bit output and keep ROT_LAT
 at 19, because sync's timing and the reference model's clock rules count from
 it. Only the low 5 bits of sidx pass through the rotator. Consecutive input beats
 differ in sidx by 0 or 1, so the output beat is 0 to 19 sample times behind the

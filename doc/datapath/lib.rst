@@ -274,6 +274,12 @@ of ``fgr_div``, and the sign is applied as the last round is registered. When
 Q_W - 1 is not a multiple of BITS_PER_CLOCK the first round also decides
 quotient bits above Q_W - 2, which are zero unless the quotient saturates.
 
+The restoring steps of one clock are in series, each a DEN_W + 1-bit trial
+subtraction whose borrow selects the next remainder. The stage of ``fgr_div``,
+with one such step, left 5.3 ns of slack at 12.5 ns in ``make synth BUILD=small``
+(doc/implementation.rst), so two steps per clock are safe only for narrow
+divisors. The pilot and EVM dividers use one.
+
 Reciprocal
 ----------
 

@@ -649,12 +649,16 @@ module fgr_cfo
       (boundary && corr_due && !load_pend_r) |-> owner_vld_r)
   else $error("fgr_cfo: pilot correction without an owner");
 
+  logic sidx_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sidx_seen_r <= 1'b0;
+    else if (i_cs_vld) sidx_seen_r <= 1'b1;
+  end
+
   a_sidx_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cs_vld && $past(
-      i_cs_vld
-  ) |-> (i_cs.sidx - $past(
-      i_cs.sidx
-  )) <= SIDX_W'(1))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cs_vld && sidx_seen_r |-> (i_cs.sidx - in_sidx_r) <= SIDX_W'(1))
   else $error("fgr_cfo: input sample times not consecutive");
 
   a_angle_ready :
