@@ -320,7 +320,10 @@ correction sent in the clock after a window of the owner slot took effect at
 exactly wend + 8, with one o_cfo_vld carrying the new increment, and every beat
 from the load on matched the rotation with the commit, the phase step and the trim
 at their samples. A correction sent in the clock after i_r16_vld, with its target
-already passed, was dropped. The pilot corrections come from injected events
+already passed, was dropped. A training event sent alone, in the same clock as an
+R16, and one clock before an R16 gave its estimate in the clocks that the Fine CFO
+section states (the second one clock later, the third on time), in both builds.
+The pilot corrections come from injected events
 here, and the pilot testbench checks the side that sends them. The fine estimate also runs
 from real prefix correlations in the sync testbench, which places fgr_cfo in front
 of fgr_sync (see the sync results).

@@ -250,8 +250,7 @@ module tb_cfo
   // Derotation check over sample times from..to with the NCO model of the specification:
   // phase 0 at the load, then phase(s+1) = phase(s) + inc(s).
   task automatic check_rotation(int from, int to, int inc_before, int change_at, int inc_after,
-                                string label, int step_at = -1, int step = 0,
-                                int inc_step = 0);
+                                string label, int step_at = -1, int step = 0, int inc_step = 0);
     longint phase;
     real worst;
     phase = 0;
@@ -513,7 +512,7 @@ module tb_cfo
         @(posedge clk);
         ncorr_vld <= 1'b0;
         applied_at = -1;
-        cfo_seen = 0;
+        cfo_seen   = 0;
         for (int k = 0; k < 80; k++) begin
           @(posedge clk);
           if (applied_at < 0 && int'(nco_inc) != inc_old) begin
@@ -554,6 +553,51 @@ module tb_cfo
         end
         if (cfo_seen != 0) fail("correction taken while a load was in progress");
       end
+    end
+
+    // training events that meet an R16 on the shared vectoring CORDIC: in the same clock the
+    // estimate comes one clock later than alone, an R16 one clock later leaves it on its clock
+    begin
+      int seen_at[3];
+      int loads_before;
+      for (int c = 0; c < 3; c++) begin
+        wait_samples(40);
+        loads_before = load_count;
+        @(posedge clk);
+        cpc_vld  <= 1'b1;
+        cpc_slot <= 1'b1;
+        cpc_idx  <= 3'd0;
+        cpc.re   <= CORR_W'(3000000);
+        cpc.im   <= CORR_W'(20000);
+        if (c == 1) begin
+          r16_vld   <= 1'b1;
+          r16       <= r16_of(40);
+          trig_slot <= 1'b1;
+        end
+        @(posedge clk);
+        cpc_vld <= 1'b0;
+        r16_vld <= 1'b0;
+        if (c == 2) begin
+          r16_vld   <= 1'b1;
+          r16       <= r16_of(40);
+          trig_slot <= 1'b1;
+        end
+        seen_at[c] = -1;
+        for (int n = 2; n < 60; n++) begin
+          @(posedge clk);
+          r16_vld <= 1'b0;
+          if (cfo_vld && seen_at[c] < 0) seen_at[c] = n;
+        end
+        if (c > 0 && load_count != loads_before + 1) fail("no load after the meeting R16");
+      end
+      $display(
+          "MEASURE fine_estimate_clock alone %0d, R16 in the same clock %0d, R16 one clock later %0d",
+          seen_at[0], seen_at[1], seen_at[2]);
+      if (seen_at[0] < 0) fail("no fine estimate without an R16");
+      // an estimate may be dropped by the load it meets, but never moved to another clock
+      if (seen_at[1] >= 0 && seen_at[1] != seen_at[0] + 1)
+        fail("estimate meeting an R16 off its clock");
+      if (seen_at[2] >= 0 && seen_at[2] != seen_at[0]) fail("estimate before an R16 off its clock");
     end
 
     // reset in mid-traffic, then traffic in the first clock after reset
