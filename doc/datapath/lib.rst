@@ -274,11 +274,16 @@ of ``fgr_div``, and the sign is applied as the last round is registered. When
 Q_W - 1 is not a multiple of BITS_PER_CLOCK the first round also decides
 quotient bits above Q_W - 2, which are zero unless the quotient saturates.
 
-The restoring steps of one clock are in series, each a DEN_W + 1-bit trial
-subtraction whose borrow selects the next remainder. The stage of ``fgr_div``,
-with one such step, left 5.3 ns of slack at 12.5 ns in ``make synth BUILD=small``
-(doc/implementation.rst), so two steps per clock are safe only for narrow
-divisors. The pilot and EVM dividers use one.
+A round makes its BITS_PER_CLOCK = b restoring steps at once. The partial
+remainder with the round's other b - 1 dividend bits appended is below 2^b · d,
+and it is compared with every multiple m · d, m = 1 to 2^b - 1, in parallel. The
+largest m that fits is the round's b quotient bits and its difference is the new
+remainder, which is exactly what b serial steps give. The multiples are formed
+from shifted copies of d in the clock before the first round. One
+(DEN_W + b)-bit subtraction and a select are then in series per clock. The stage
+of ``fgr_div``, with one DEN_W + 1-bit subtraction, left 5.3 ns of slack at
+12.5 ns in ``make synth BUILD=small`` (doc/implementation.rst). The cost of more
+bits per clock is 2^b - 1 subtractors. The pilot and EVM dividers use b = 1.
 
 Reciprocal
 ----------

@@ -84,51 +84,108 @@ module fgr_div_iter #(
 
   // RESTORING ROUNDS
   // As in fgr_div, the remainder above the next quotient bit is below twice the divisor unless
-  // the quotient saturates, and a saturated quotient is replaced at the end.
-  part_t                               part_r;
-  logic  [       LOW_W-1:0]            low_r;  // dividend bits still to come, next one on top
-  logic  [       TOTAL-1:0]            q_r;
-  logic                                sat_r;
+  // the quotient saturates, and a saturated quotient is replaced at the end. A round makes the
+  // BITS_PER_CLOCK restoring steps at once: the partial remainder with the round's other dividend
+  // bits appended is compared with every multiple m * d below 2^BITS_PER_CLOCK * d in parallel,
+  // and the largest m that fits is the round's quotient digit. This gives exactly the serial
+  // steps, with one subtraction and a select in series instead of one per step.
+  localparam int STEP = BITS_PER_CLOCK;
+  localparam int MULTIPLES = (1 << STEP) - 1;
+  localparam int X_W = DEN_W + STEP;  // partial remainder with the round's bits, below 2^STEP d
 
-  part_t [BITS_PER_CLOCK:0]            part_step;
-  logic  [BITS_PER_CLOCK:0][LOW_W-1:0] low_step;
-  logic  [BITS_PER_CLOCK:0][TOTAL-1:0] q_step;
+  typedef logic [X_W-1:0] wide_t;
 
-  assign part_step[0] = part_r;
-  assign low_step[0]  = low_r;
-  assign q_step[0]    = q_r;
+  part_t                  part_r;
+  logic  [     LOW_W-1:0] low_r;  // dividend bits still to come, next one on top
+  logic                   sat_r;
+  wide_t [   MULTIPLES:1] multiple_r;  // m * d
 
-  for (genvar s = 0; s < BITS_PER_CLOCK; s++) begin : g_step
-    logic [ PART_W:0] trial;
-    logic             take;
-    logic [DEN_W-1:0] rest;
+  wide_t                  x_round;
+  logic  [   MULTIPLES:1] fits;
+  wide_t [   MULTIPLES:0] rest_of;
+  logic  [      STEP-1:0] digit;
+  logic  [     DEN_W-1:0] rest;
 
-    assign trial = {1'b0, part_step[s]} - (PART_W + 1)'(den_r);
-    assign take = !trial[PART_W];
-    assign rest = take ? trial[DEN_W-1:0] : part_step[s][DEN_W-1:0];
-    assign part_step[s+1] = {rest, low_step[s][LOW_W-1]};
-    assign low_step[s+1] = low_step[s] << 1;
-    assign q_step[s+1] = {q_step[s][TOTAL-2:0], take};
+  logic  [LOW_W+STEP-1:0] low_ext;
+
+  assign low_ext = {low_r, STEP'(0)};
+
+  if (STEP > 1) begin : g_wide
+    assign x_round = {part_r, low_ext[LOW_W+STEP-1-:STEP-1]};
+  end else begin : g_narrow
+    assign x_round = part_r;
   end
 
+  assign rest_of[0] = x_round;
+
+  for (genvar m = 1; m <= MULTIPLES; m++) begin : g_multiple
+    logic [X_W:0] trial;
+
+    assign trial = {1'b0, x_round} - {1'b0, multiple_r[m]};
+    assign fits[m] = !trial[X_W];
+    assign rest_of[m] = trial[X_W-1:0];
+  end
+
+  always_comb begin
+    digit = '0;
+    for (int m = 1; m <= MULTIPLES; m++) begin
+      if (fits[m]) digit = STEP'(m);
+    end
+  end
+
+  assign rest = DEN_W'(rest_of[digit]);
+
+  // Only the low BITS quotient bits are kept, because the padding bits above them are zero
+  // unless the quotient saturates.
   logic [BITS-1:0] q_mag;
-  assign q_mag = sat_r ? Q_MAX : q_step[BITS_PER_CLOCK][BITS-1:0];
+  logic [BITS-1:0] q_round;
+
+  if (BITS > STEP) begin : g_more_rounds
+    logic [BITS-STEP-1:0] q_r;
+
+    assign q_round = {q_r, digit};
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        q_r <= '0;
+      end else if (state_r == LOAD) begin
+        q_r <= '0;
+      end else if (state_r == RUN) begin
+        q_r <= q_round[BITS-STEP-1:0];
+      end
+    end
+  end else begin : g_one_round
+    assign q_round = BITS'(digit);
+  end
+
+  assign q_mag = sat_r ? Q_MAX : q_round;
+
+  // Multiples of the divisor as sums of shifted copies, so no multiplier is built.
+  function automatic wide_t times(logic [DEN_W-1:0] value, int m);
+    wide_t sum;
+    sum = '0;
+    for (int b = 0; b < STEP; b++) begin
+      if (m[b]) sum = sum + (wide_t'(value) << b);
+    end
+    return sum;
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      part_r <= '0;
-      low_r  <= '0;
-      q_r    <= '0;
-      sat_r  <= 1'b0;
+      part_r     <= '0;
+      low_r      <= '0;
+      sat_r      <= 1'b0;
+      multiple_r <= '0;
     end else if (state_r == LOAD) begin
       part_r <= part_t'(dividend >> (TOTAL - 1));
       low_r  <= LOW_W'(dividend << (LOW_W - (TOTAL - 1)));
-      q_r    <= '0;
       sat_r  <= dividend >= limit;
+      for (int m = 1; m <= MULTIPLES; m++) begin
+        multiple_r[m] <= times(den_r, m);
+      end
     end else if (state_r == RUN) begin
-      part_r <= part_step[BITS_PER_CLOCK];
-      low_r  <= low_step[BITS_PER_CLOCK];
-      q_r    <= q_step[BITS_PER_CLOCK];
+      part_r <= {rest[DEN_W-1:0], low_ext[LOW_W]};
+      low_r  <= low_r << STEP;
     end
   end
 
