@@ -98,7 +98,7 @@ module fgr_div_iter #(
   part_t                  part_r;
   logic  [     LOW_W-1:0] low_r;  // dividend bits still to come, next one on top
   logic                   sat_r;
-  wide_t [   MULTIPLES:1] multiple_r;  // m * d
+  wide_t [   MULTIPLES:1] multiple;  // m * d, registered for m > 1
 
   wide_t                  x_round;
   logic  [   MULTIPLES:1] fits;
@@ -121,7 +121,7 @@ module fgr_div_iter #(
   for (genvar m = 1; m <= MULTIPLES; m++) begin : g_multiple
     logic [X_W:0] trial;
 
-    assign trial = {1'b0, x_round} - {1'b0, multiple_r[m]};
+    assign trial = {1'b0, x_round} - {1'b0, multiple[m]};
     assign fits[m] = !trial[X_W];
     assign rest_of[m] = trial[X_W-1:0];
   end
@@ -170,19 +170,28 @@ module fgr_div_iter #(
     return sum;
   endfunction
 
+  // d itself is held in den_r, so only the larger multiples get registers.
+  assign multiple[1] = wide_t'(den_r);
+
+  for (genvar m = 2; m <= MULTIPLES; m++) begin : g_multiple_reg
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        multiple[m] <= '0;
+      end else if (state_r == LOAD) begin
+        multiple[m] <= times(den_r, m);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      part_r     <= '0;
-      low_r      <= '0;
-      sat_r      <= 1'b0;
-      multiple_r <= '0;
+      part_r <= '0;
+      low_r  <= '0;
+      sat_r  <= 1'b0;
     end else if (state_r == LOAD) begin
       part_r <= part_t'(dividend >> (TOTAL - 1));
       low_r  <= LOW_W'(dividend << (LOW_W - (TOTAL - 1)));
       sat_r  <= dividend >= limit;
-      for (int m = 1; m <= MULTIPLES; m++) begin
-        multiple_r[m] <= times(den_r, m);
-      end
     end else if (state_r == RUN) begin
       part_r <= {rest[DEN_W-1:0], low_ext[LOW_W]};
       low_r  <= low_r << STEP;
