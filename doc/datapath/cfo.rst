@@ -3,17 +3,17 @@ CFO estimation and derotation (fgr_cfo)
 
 All chains share one local oscillator, so we keep one 24-bit NCO and turn every
 beat of a sample time by the same phase. The rotator is a pipelined fgr_cordic in
-rotation mode. A second fgr_cordic in vectoring mode gives the angles of R16 (coarse
-CFO, from det) and of the prefix correlation sum (fine CFO, from sync). The coarse
+rotation mode. An iterative fgr_cordic_iter in vectoring mode gives the angles of
+R16 (coarse CFO, from det) and of the prefix correlation sum (fine CFO, from sync). The coarse
 load resets the NCO and hands it to the slot that det's trigger belongs to. The fine
 estimate is collected during the training symbols, reported at once for every
 training symbol, and applied to the NCO only when sync commits it at a prefix start,
 so every training and data window sees a constant increment.
 
 Every value below is an exact integer. Shifts of signed values round towards minus
-infinity unless ``round`` is written. Both CORDICs use the library defaults
-(DATA_W = 18, ANGLE_W = 16, ITER = 14, latency 17 clocks) and their arithmetic is
-the one given for fgr_cordic in the library section. An angle is signed 16 bits with
+infinity unless ``round`` is written. Both CORDICs use DATA_W = 18, ANGLE_W = 16
+and ITER = 14, and their arithmetic is the one given for fgr_cordic in the library
+section. An angle is signed 16 bits with
 a full turn of 2^16. NCO values are 24-bit two's complement and wrap.
 
 Ports
@@ -58,8 +58,23 @@ Every beat of sample time s is turned by minus the top 16 phase bits:
 
 Every other field of the beat is passed unchanged. Beats of disabled chains are
 rotated like the others (their zero sample stays zero). The output beat leaves
-ROT_LAT = 19 clocks after it arrived (one input register, 17 CORDIC clocks and one
-output register), so o_cs keeps the clock spacing of i_cs.
+ROT_LAT = 19 clocks after it arrived (one input register, 10 CORDIC clocks, 7
+delay registers and one output register), so o_cs keeps the clock spacing of
+i_cs.
+
+The rotator is the only CORDIC here that takes a beat every clock, so it stays
+pipelined. We register it after every second micro-rotation
+(ROTATIONS_PER_STAGE = 2). In rotation mode a micro-rotation is a 20-bit angle
+add, whose sign selects add or subtract in two 24-bit adders with fixed shifts.
+With one micro-rotation per stage, ``make synth BUILD=small`` left 7.5 ns of
+slack on the CORDIC paths (doc/implementation.rst), so a micro-rotation with its
+register takes at most 5 ns. Two in series fit the 12.5 ns clock, and three
+would not. The delay registers sit on the 16-bit output and keep ROT_LAT
+at 19, because sync's timing and the reference model's clock rules count from
+it. Only the low 5 bits of sidx pass through the rotator. Consecutive input beats
+differ in sidx by 0 or 1, so the output beat is 0 to 19 sample times behind the
+latest input beat, and sidx is rebuilt exactly from the latest input sidx and
+those bits.
 
 Events reach the NCO at sample-time boundaries only. An event that is pending when
 the first beat of sample time s arrives takes effect at s as below, in this order:
@@ -170,6 +185,17 @@ inside the STF.
 
 Load timing
 ~~~~~~~~~~~
+
+R16 and the prefix correlations share one vectoring CORDIC, fgr_cordic_iter
+with two micro-rotations per clock (10 clocks from input to angle, a new input
+every 8 clocks). A request is the normalized pair registered for the CORDIC, and
+its angle is used exactly 17 clocks later, as with a pipelined CORDIC. When the
+CORDIC is busy the request waits in one holding register, so an R16 and a
+training event in consecutive clocks give their angles in clocks 17 and 18 after
+the first, each from the CORDIC's output register. No other pair of requests
+comes closer than a symbol, and assertions check that every angle is ready and
+still held when it is used. The empty-bin test and the residual phase need no
+angle, so they do not use the CORDIC.
 
 i_r16_vld in clock k is registered, normalized in clock k+1 and vectored in clocks
 k+2 to k+18, and the coarse increment is computed in clock k+19. The load is pending
@@ -294,7 +320,10 @@ correction sent in the clock after a window of the owner slot took effect at
 exactly wend + 8, with one o_cfo_vld carrying the new increment, and every beat
 from the load on matched the rotation with the commit, the phase step and the trim
 at their samples. A correction sent in the clock after i_r16_vld, with its target
-already passed, was dropped. The pilot corrections come from injected events
+already passed, was dropped. A training event sent alone, in the same clock as an
+R16, and one clock before an R16 gave its estimate in the clocks that the Fine CFO
+section states (the second one clock later, the third on time), in both builds.
+The pilot corrections come from injected events
 here, and the pilot testbench checks the side that sends them. The fine estimate also runs
 from real prefix correlations in the sync testbench, which places fgr_cfo in front
 of fgr_sync (see the sync results).
