@@ -16,6 +16,7 @@ rtl/cfo/fgr_cfo_bins.sv
 rtl/cfo/fgr_cfo.sv
 rtl/sync/fgr_sync_xcorr.sv
 rtl/sync/fgr_sync_cpc.sv
+rtl/sync/fgr_sync_lead.sv
 rtl/sync/fgr_sync.sv
 rtl/fft/fgr_fft_twiddle.sv
 rtl/fft/fgr_fft_tw.sv

@@ -43,31 +43,11 @@ module fgr_sync
   // SIZES
   localparam int RING_AW = FFT_LOG2_MAX + 1;
   localparam int RING = 1 << RING_AW;
-  localparam int BLOCKS = 64;  // lead history, 16 samples each
-  localparam int BLOCK_AW = 6;
-  localparam logic [25:0] HISTORY_SPAN = 26'(BLOCKS - 1);
+  localparam logic [25:0] HISTORY_SPAN = 26'd63;  // lead history, blocks of 16 samples
   localparam int NUM_SLOTS = 2;
   localparam int SHIFT_W = 10;  // net slips, signed
   localparam int WIDX_W = NSYM_W + 1;
   localparam logic [SIDX_W-1:0] FINE_LAG = 16;
-  localparam logic [NTRAIN_W-1:0] CPC_COMMIT = 3'd7;
-
-  typedef logic [3:0] lead_t;
-
-  function automatic lead_t sample_lead(fgr_cplx_t x);
-    logic [SAMPLE_W:0] mag_re;
-    logic [SAMPLE_W:0] mag_im;
-    logic [SAMPLE_W:0] peak;
-    int bits;
-    mag_re = x.re[SAMPLE_W-1] ? unsigned'((SAMPLE_W + 1)'(-x.re)) : unsigned'((SAMPLE_W + 1)'(x.re));
-    mag_im = x.im[SAMPLE_W-1] ? unsigned'((SAMPLE_W + 1)'(-x.im)) : unsigned'((SAMPLE_W + 1)'(x.im));
-    peak = mag_re > mag_im ? mag_re : mag_im;
-    bits = 0;
-    for (int b = 0; b <= SAMPLE_W; b++) begin
-      if (peak[b]) bits = b + 1;
-    end
-    return bits >= 15 ? 4'd0 : 4'(unsigned'(15 - bits));
-  endfunction
 
   // CONFIGURATION COPY
   // ctl's bank select reaches every table read port, so sync takes CFG and the
@@ -197,93 +177,51 @@ module fgr_sync
   assign o_tim_slot = tim_slot;
   assign o_tim      = tim;
 
-  // LEAD HISTORY
-  lead_t [NUM_CHAINS-1:0][BLOCKS-1:0] blk_lead_r;
-  lead_t [NUM_CHAINS-1:0]             snap_lead_r;  // block of se_u_r, up to se_u_r
-  lead_t [NUM_CHAINS-1:0][BLOCKS-1:0] blk_view;
-  lead_t                              beat_lead;
-  logic  [  BLOCK_AW-1:0]             beat_blk;
-  logic  [  BLOCK_AW-1:0]             end_blk;
-
-  assign beat_lead = sample_lead(i_cs.x);
-  assign beat_blk  = i_cs.sidx[4+:BLOCK_AW];
-  assign end_blk   = se_u_r[4+:BLOCK_AW];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      blk_lead_r <= '1;
-    end else if (i_cs_vld) begin
-      for (int c = 0; c < NUM_CHAINS; c++) begin
-        if (int'(i_cs.chain) == c) begin
-          if (i_cs.sidx[3:0] == 4'd0 || beat_lead < blk_lead_r[c][beat_blk]) begin
-            blk_lead_r[c][beat_blk] <= beat_lead;
-          end
-        end
-      end
-    end
-  end
-
-  // A window taken between sample ends must not see beats of the sample time in
-  // progress, so the current block is read from its copy at the last sample end.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      snap_lead_r <= '1;
-    end else if (se_r) begin
-      for (int c = 0; c < NUM_CHAINS; c++) snap_lead_r[c] <= blk_lead_r[c][end_blk];
-    end
-  end
-
-  always_comb begin
-    blk_view = blk_lead_r;
-    if (!se_r) begin
-      for (int c = 0; c < NUM_CHAINS; c++) blk_view[c][end_blk] = snap_lead_r[c];
-    end
-  end
-
   // SLOT STATE
-  logic [NUM_SLOTS-1:0]               plan_vld_r;
-  logic [NUM_SLOTS-1:0][NTRAIN_W-1:0] n_train_r;
-  logic [NUM_SLOTS-1:0][  NSYM_W-1:0] n_sym_r;
-  logic [NUM_SLOTS-1:0]               win_act_r;
-  logic [NUM_SLOTS-1:0][  SIDX_W-1:0] win_start_r;
-  logic [NUM_SLOTS-1:0][  WIDX_W-1:0] win_idx_r;
-  logic [NUM_SLOTS-1:0]               cpc_act_r;
-  logic [NUM_SLOTS-1:0][NTRAIN_W-1:0] cpc_idx_r;
-  logic [NUM_SLOTS-1:0][  SIDX_W-1:0] cpc_base_r;  // P_t
-  logic [NUM_SLOTS-1:0]               commit_act_r;
-  logic [NUM_SLOTS-1:0][  SIDX_W-1:0] commit_base_r;  // P_u of the candidate data symbol
-  logic [NUM_SLOTS-1:0][  WIDX_W-1:0] commit_sym_r;
-  logic [NUM_SLOTS-1:0][  SIDX_W-1:0] ready_r;  // R
-  logic [NUM_SLOTS-1:0]               ready_calc_r;
-  logic [NUM_SLOTS-1:0][  SIDX_W-1:0] tim_end_r;  // U
-  logic [NUM_SLOTS-1:0][         7:0] cpc_skip_r;  // prefix samples left out
-  logic                               owner_vld_r;
-  logic [   SLOT_W-1:0]               owner_r;
-  logic [NUM_SLOTS-1:0][  SHIFT_W-1:0] shift_r;  // net slips of the slot
+  logic        [NUM_SLOTS-1:0]               plan_vld_r;
+  logic        [NUM_SLOTS-1:0][NTRAIN_W-1:0] n_train_r;
+  logic        [NUM_SLOTS-1:0][  NSYM_W-1:0] n_sym_r;
+  logic        [NUM_SLOTS-1:0]               win_act_r;
+  logic        [NUM_SLOTS-1:0][  SIDX_W-1:0] win_start_r;
+  logic        [NUM_SLOTS-1:0][  WIDX_W-1:0] win_idx_r;
+  logic        [NUM_SLOTS-1:0]               cpc_act_r;
+  logic        [NUM_SLOTS-1:0][NTRAIN_W-1:0] cpc_idx_r;
+  logic        [NUM_SLOTS-1:0][  SIDX_W-1:0] cpc_base_r;  // P_t
+  logic        [NUM_SLOTS-1:0]               commit_act_r;
+  logic        [NUM_SLOTS-1:0][  SIDX_W-1:0] commit_base_r;  // P_u of the candidate data symbol
+  logic        [NUM_SLOTS-1:0][  WIDX_W-1:0] commit_sym_r;
+  logic        [NUM_SLOTS-1:0][  SIDX_W-1:0] ready_r;  // R
+  logic        [NUM_SLOTS-1:0]               ready_calc_r;
+  logic        [NUM_SLOTS-1:0][  SIDX_W-1:0] tim_end_r;  // U
+  logic        [NUM_SLOTS-1:0][         7:0] cpc_skip_r;  // prefix samples left out
+  logic                                      owner_vld_r;
+  logic        [   SLOT_W-1:0]               owner_r;
+  logic        [NUM_SLOTS-1:0][ SHIFT_W-1:0] shift_r;  // net slips of the slot
 
   // per-slot decisions at the end of a sample time
-  logic [NUM_SLOTS-1:0]               win_due;
-  logic [NUM_SLOTS-1:0]               win_take;
-  logic [NUM_SLOTS-1:0]               cpc_due;
-  logic [NUM_SLOTS-1:0]               cpc_take;
-  logic [NUM_SLOTS-1:0]               commit_hit;
-  logic [NUM_SLOTS-1:0]               commit_fire;
-  logic [NUM_SLOTS-1:0]               commit_skip;
-  logic [NUM_SLOTS-1:0]               slip_take;
-  logic signed [SHIFT_W-1:0]          shift_late_max;
-  logic signed [SHIFT_W-1:0]          shift_early_min;
+  logic        [NUM_SLOTS-1:0]               win_due;
+  logic        [NUM_SLOTS-1:0]               win_take;
+  logic        [NUM_SLOTS-1:0]               cpc_due;
+  logic        [NUM_SLOTS-1:0]               cpc_take;
+  logic        [NUM_SLOTS-1:0]               commit_hit;
+  logic        [NUM_SLOTS-1:0]               commit_fire;
+  logic        [NUM_SLOTS-1:0]               commit_skip;
+  logic        [NUM_SLOTS-1:0]               slip_take;
+  logic signed [  SHIFT_W-1:0]               shift_late_max;
+  logic signed [  SHIFT_W-1:0]               shift_early_min;
 
   // slips keep every window start between the prefix start and the body start
   assign shift_late_max  = SHIFT_W'(cfg_r.backoff);
   assign shift_early_min = SHIFT_W'(cfg_r.backoff) - SHIFT_W'(cfg_r.cp);
-  logic                               cpc_busy;
-  logic [   SLOT_W-1:0]               cpc_busy_slot;
+  logic                cpc_busy;
+  logic [  SLOT_W-1:0] cpc_busy_slot;
+  logic [  SLOT_W-1:0] commit_slot;
 
   // training span of the slot that gets its timing, n_train·(N+cp), and n_train·cp
-  logic [ NTRAIN_W-1:0]               tim_train;
-  logic [         13:0]               train_span;
-  logic [         10:0]               train_cp;
-  logic [         10:0]               train_cp_r;
+  logic [NTRAIN_W-1:0] tim_train;
+  logic [        13:0] train_span;
+  logic [        10:0] train_cp;
+  logic [        10:0] train_cp_r;
 
   assign tim_train  = n_train_r[tim_slot];
   assign train_span = 14'(tim_train) * 14'(sym_len);
@@ -319,8 +257,8 @@ module fgr_sync
       commit_skip[s] = commit_hit[s] && !commit_fire[s];
       slip_take[s]   = i_slip_vld && owner_vld_r && i_slip.slot == owner_r
                     && int'(owner_r) == s && win_act_r[s]
-                    && (i_slip.late ? $signed(shift_r[s]) < shift_late_max
-                                    : $signed(shift_r[s]) > shift_early_min);
+                    && (i_slip.late ? $signed(shift_r[s]) < shift_late_max :
+          $signed(shift_r[s]) > shift_early_min);
     end
     win_take    = '0;
     win_take[0] = win_due[0];
@@ -451,172 +389,86 @@ module fgr_sync
   end
 
   // PREFIX CORRELATION
-  logic                     cpc_replan;
-  logic                     cpc_start;
-  logic      [  SLOT_W-1:0] cpc_start_slot;
-  logic                     cpc_abort;
-  logic                     cpc_done;
-  logic      [  SLOT_W-1:0] cpc_done_slot;
-  logic      [NTRAIN_W-1:0] cpc_done_idx;
-  fgr_corr_t                cpc_value;
+  logic cpc_replan;
+  logic cpc_start;
+  logic [SLOT_W-1:0] cpc_start_slot;
+  logic cpc_abort;
 
   assign cpc_replan     = i_acq_vld && i_acq.slot == cpc_busy_slot;
   assign cpc_start      = |cpc_take;
   assign cpc_start_slot = cpc_take[1];
   assign cpc_abort      = cpc_busy && (i_flush[cpc_busy_slot] || cpc_replan);
+  assign commit_slot    = !commit_fire[0];
 
   fgr_sync_cpc #(
       .NUM_CHAINS(NUM_CHAINS),
       .RING_AW   (RING_AW)
   ) u_cpc (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_cfg      (cfg_r),
-      .i_start    (cpc_start),
-      .i_slot     (cpc_start_slot),
-      .i_idx      (cpc_idx_r[cpc_start_slot]),
-      .i_base     (cpc_base_r[cpc_start_slot] + SIDX_W'(cpc_skip_r[cpc_start_slot])),
-      .i_len      (cfg_r.cp - cpc_skip_r[cpc_start_slot]),
-      .i_end      (se_u_r),
-      .i_abort    (cpc_abort),
-      .i_blocked  (write),
-      .o_rd_en    (cpc_rd_en),
-      .o_rd_addr  (cpc_rd_addr),
-      .i_rd_data  (ring_a_data),
-      .o_busy     (cpc_busy),
-      .o_busy_slot(cpc_busy_slot),
-      .o_done     (cpc_done),
-      .o_slot     (cpc_done_slot),
-      .o_idx      (cpc_done_idx),
-      .o_cpc      (cpc_value)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (cfg_r),
+      .i_start      (cpc_start),
+      .i_slot       (cpc_start_slot),
+      .i_idx        (cpc_idx_r[cpc_start_slot]),
+      .i_base       (cpc_base_r[cpc_start_slot] + SIDX_W'(cpc_skip_r[cpc_start_slot])),
+      .i_len        (cfg_r.cp - cpc_skip_r[cpc_start_slot]),
+      .i_end        (se_u_r),
+      .i_abort      (cpc_abort),
+      .i_blocked    (write),
+      .o_rd_en      (cpc_rd_en),
+      .o_rd_addr    (cpc_rd_addr),
+      .i_rd_data    (ring_a_data),
+      .i_commit     (|commit_fire),
+      .i_commit_slot(commit_slot),
+      .i_flush      (i_flush),
+      .o_busy       (cpc_busy),
+      .o_busy_slot  (cpc_busy_slot),
+      .o_cpc_vld    (o_cpc_vld),
+      .o_cpc        (o_cpc),
+      .o_cpc_slot   (o_cpc_slot),
+      .o_cpc_idx    (o_cpc_idx)
   );
 
-  // CPC OUTPUT, commit first
-  logic                     res_pend_r;
-  logic      [  SLOT_W-1:0] res_slot_r;
-  logic      [NTRAIN_W-1:0] res_idx_r;
-  fgr_corr_t                res_value_r;
-  logic                     commit_out;
-  logic      [  SLOT_W-1:0] commit_slot;
-
-  assign commit_out  = |commit_fire;
-  assign commit_slot = !commit_fire[0];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      res_pend_r  <= 1'b0;
-      res_slot_r  <= '0;
-      res_idx_r   <= '0;
-      res_value_r <= '0;
-      o_cpc_vld   <= 1'b0;
-      o_cpc       <= '0;
-      o_cpc_slot  <= '0;
-      o_cpc_idx   <= '0;
-    end else begin
-      o_cpc_vld <= 1'b0;
-      // a result that meets a commit waits one clock
-      if (commit_out) begin
-        o_cpc_vld  <= 1'b1;
-        o_cpc      <= '0;
-        o_cpc_slot <= commit_slot;
-        o_cpc_idx  <= CPC_COMMIT;
-      end else if (res_pend_r) begin
-        o_cpc_vld  <= !i_flush[res_slot_r];
-        o_cpc      <= res_value_r;
-        o_cpc_slot <= res_slot_r;
-        o_cpc_idx  <= res_idx_r;
-      end else if (cpc_done) begin
-        o_cpc_vld  <= !i_flush[cpc_done_slot];
-        o_cpc      <= cpc_value;
-        o_cpc_slot <= cpc_done_slot;
-        o_cpc_idx  <= cpc_done_idx;
-      end
-
-      if (cpc_done && (commit_out || res_pend_r)) begin
-        res_pend_r  <= 1'b1;
-        res_slot_r  <= cpc_done_slot;
-        res_idx_r   <= cpc_done_idx;
-        res_value_r <= cpc_value;
-      end else if (!commit_out) begin
-        res_pend_r <= 1'b0;
-      end
-    end
-  end
-
   // WINDOW LEAD
-  logic                           lw_vld_r;
-  fgr_win_t                       lw_win_r;
-  lead_t    [NUM_CHAINS-1:0][7:0] lw_group_r;
-  logic     [    SLOT_W-1:0]      take_slot;
-  logic     [    SIDX_W-1:0]      take_start;
-  logic     [    SIDX_W-1:0]      take_wend;
-  logic     [    WIDX_W-1:0]      take_idx;
-  logic     [  BLOCK_AW-1:0]      blk_first;
-  logic     [  BLOCK_AW-1:0]      blk_span;
-  logic                           take_train;
+  logic     [SLOT_W-1:0] take_slot;
+  logic     [SIDX_W-1:0] take_start;
+  logic     [WIDX_W-1:0] take_idx;
+  logic     [WIDX_W-1:0] take_data_idx;
+  logic                  take_train;
+  fgr_win_t              take_win;
 
-  assign take_slot  = win_take[1];
-  assign take_start = win_start_r[take_slot];
-  assign take_wend  = take_start + SIDX_W'(fft_len) - SIDX_W'(1'b1);
-  assign take_idx   = win_idx_r[take_slot];
-  assign take_train = take_idx < WIDX_W'(n_train_r[take_slot]);
-  assign blk_first  = take_start[4+:BLOCK_AW];
-  assign blk_span   = take_wend[4+:BLOCK_AW] - take_start[4+:BLOCK_AW];
+  assign take_slot     = win_take[1];
+  assign take_start    = win_start_r[take_slot];
+  assign take_idx      = win_idx_r[take_slot];
+  assign take_data_idx = take_idx - WIDX_W'(n_train_r[take_slot]);
+  assign take_train    = take_idx < WIDX_W'(n_train_r[take_slot]);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lw_vld_r   <= 1'b0;
-      lw_win_r   <= '0;
-      lw_group_r <= '0;
-    end else begin
-      lw_vld_r <= |win_take && !i_flush[take_slot];
-      if (|win_take) begin
-        logic [WIDX_W-1:0] data_idx;
-        data_idx = take_idx - WIDX_W'(n_train_r[take_slot]);
-        lw_win_r <= '0;
-        lw_win_r.tag.slot <= take_slot;
-        lw_win_r.tag.train <= take_train;
-        lw_win_r.tag.idx <= take_train ? NSYM_W'(take_idx) : NSYM_W'(data_idx);
-        lw_win_r.tag.last <= !take_train && data_idx == WIDX_W'(n_sym_r[take_slot]) - WIDX_W'(1'b1);
-        lw_win_r.wend <= take_wend;
-        lw_win_r.base[RING_AW-1:0] <= take_start[RING_AW-1:0];
-        for (int c = 0; c < NUM_CHAINS; c++) begin
-          for (int g = 0; g < 8; g++) begin
-            lead_t best;
-            best = 4'd15;
-            for (int k = 0; k < 8; k++) begin
-              logic [BLOCK_AW-1:0] offset;
-              offset = BLOCK_AW'(unsigned'(8 * g + k)) - blk_first;
-              if (offset <= blk_span && blk_view[c][8*g+k] < best) begin
-                best = blk_view[c][8*g+k];
-              end
-            end
-            lw_group_r[c][g] <= best;
-          end
-        end
-      end
-    end
+  always_comb begin
+    take_win = '0;
+    take_win.tag.slot = take_slot;
+    take_win.tag.train = take_train;
+    take_win.tag.idx = take_train ? NSYM_W'(take_idx) : NSYM_W'(take_data_idx);
+    take_win.tag.last = !take_train && take_data_idx == WIDX_W'(n_sym_r[take_slot]) - WIDX_W'(1'b1);
+    take_win.wend = take_start + SIDX_W'(fft_len) - SIDX_W'(1'b1);
+    take_win.base[RING_AW-1:0] = take_start[RING_AW-1:0];
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_win_vld <= 1'b0;
-      o_win     <= '0;
-    end else begin
-      o_win_vld <= lw_vld_r && !i_flush[lw_win_r.tag.slot];
-      if (lw_vld_r) begin
-        o_win <= lw_win_r;
-        for (int c = 0; c < NUM_CHAINS; c++) begin
-          lead_t best;
-          best = 4'd15;
-          for (int g = 0; g < 8; g++) begin
-            if (lw_group_r[c][g] < best) best = lw_group_r[c][g];
-          end
-          o_win.lead[c] <= best;
-        end
-      end
-    end
-  end
+  fgr_sync_lead #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_lead (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_cs_vld  (i_cs_vld),
+      .i_cs      (i_cs),
+      .i_se      (se_r),
+      .i_end_blk (se_u_r[9:4]),
+      .i_flush   (i_flush),
+      .i_take    (|win_take),
+      .i_take_win(take_win),
+      .i_take_blk(take_start[9:4]),
+      .o_win_vld (o_win_vld),
+      .o_win     (o_win)
+  );
 
   // plan fields that sync does not need
   logic unused;

@@ -23,12 +23,16 @@ module fgr_sync_cpc
     output logic      [NUM_CHAINS-1:0][RING_AW-1:0] o_rd_addr,
     input  fgr_cplx_t [NUM_CHAINS-1:0]              i_rd_data,
 
+    input logic              i_commit,
+    input logic [SLOT_W-1:0] i_commit_slot,
+    input logic [       1:0] i_flush,
+
     output logic                     o_busy,
     output logic      [  SLOT_W-1:0] o_busy_slot,
-    output logic                     o_done,
-    output logic      [  SLOT_W-1:0] o_slot,
-    output logic      [NTRAIN_W-1:0] o_idx,
-    output fgr_corr_t                o_cpc
+    output logic                     o_cpc_vld,
+    output fgr_corr_t                o_cpc,
+    output logic      [  SLOT_W-1:0] o_cpc_slot,
+    output logic      [NTRAIN_W-1:0] o_cpc_idx
 );
 
   // SIZES
@@ -41,6 +45,7 @@ module fgr_sync_cpc
   localparam int TERM_W = PROD_W + 1;
   localparam int TOTAL_W = TERM_W + 9;  // four chains of up to 128 products
   localparam logic [7:0] ENDED_MAX = 8'd255;
+  localparam logic [NTRAIN_W-1:0] CPC_COMMIT = 3'd7;
 
   typedef logic signed [TOTAL_W-1:0] total_t;
   typedef logic signed [SAMPLE_W-1:0] operand_t;
@@ -362,18 +367,70 @@ module fgr_sync_cpc
   assign o_busy      = busy_r;
   assign o_busy_slot = slot_r;
 
+  logic                     done_r;
+  logic      [  SLOT_W-1:0] done_slot_r;
+  logic      [NTRAIN_W-1:0] done_idx_r;
+  fgr_corr_t                done_value_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_done <= 1'b0;
-      o_slot <= '0;
-      o_idx  <= '0;
-      o_cpc  <= '0;
+      done_r       <= 1'b0;
+      done_slot_r  <= '0;
+      done_idx_r   <= '0;
+      done_value_r <= '0;
     end else begin
-      o_done <= finish && !i_abort;
+      done_r <= finish && !i_abort;
       if (finish) begin
-        o_slot <= slot_r;
-        o_idx  <= idx_r;
-        o_cpc  <= corr_norm(acc_re_r, acc_im_r);
+        done_slot_r  <= slot_r;
+        done_idx_r   <= idx_r;
+        done_value_r <= corr_norm(acc_re_r, acc_im_r);
+      end
+    end
+  end
+
+  // OUTPUT, commit first
+  logic                     res_pend_r;
+  logic      [  SLOT_W-1:0] res_slot_r;
+  logic      [NTRAIN_W-1:0] res_idx_r;
+  fgr_corr_t                res_value_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_pend_r  <= 1'b0;
+      res_slot_r  <= '0;
+      res_idx_r   <= '0;
+      res_value_r <= '0;
+      o_cpc_vld   <= 1'b0;
+      o_cpc       <= '0;
+      o_cpc_slot  <= '0;
+      o_cpc_idx   <= '0;
+    end else begin
+      o_cpc_vld <= 1'b0;
+      // a result that meets a commit waits one clock
+      if (i_commit) begin
+        o_cpc_vld  <= 1'b1;
+        o_cpc      <= '0;
+        o_cpc_slot <= i_commit_slot;
+        o_cpc_idx  <= CPC_COMMIT;
+      end else if (res_pend_r) begin
+        o_cpc_vld  <= !i_flush[res_slot_r];
+        o_cpc      <= res_value_r;
+        o_cpc_slot <= res_slot_r;
+        o_cpc_idx  <= res_idx_r;
+      end else if (done_r) begin
+        o_cpc_vld  <= !i_flush[done_slot_r];
+        o_cpc      <= done_value_r;
+        o_cpc_slot <= done_slot_r;
+        o_cpc_idx  <= done_idx_r;
+      end
+
+      if (done_r && (i_commit || res_pend_r)) begin
+        res_pend_r  <= 1'b1;
+        res_slot_r  <= done_slot_r;
+        res_idx_r   <= done_idx_r;
+        res_value_r <= done_value_r;
+      end else if (!i_commit) begin
+        res_pend_r <= 1'b0;
       end
     end
   end
@@ -389,7 +446,9 @@ module fgr_sync_cpc
   else $error("fgr_sync_cpc: start while busy");
 
   a_out_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_done, o_busy, o_rd_en}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_cpc_vld, o_busy, o_rd_en}
+  ))
   else $error("fgr_sync_cpc: unknown control output");
 
   a_read_free :

@@ -225,8 +225,8 @@ found by a test or by reasoning. The failing tests are also listed in
 - The model releases a finished burst's corrector freeze at the latency budget
   after its last window rather than at the clock its record is ready, which the
   control section gives. Every test in the lists agrees with it.
-- `fgr_est.sv` (618 lines of logic) and `fgr_sync.sv` (695 lines) are past the
-  600-line guideline for splitting a file.
+- `fgr_est.sv` (618 lines of logic) is past the 600-line guideline for
+  splitting a file.
 - Coverage and formal targets are not set up.
 - Mutants m07 and m25 are waived and m15 is equivalent only for beats qualified
   by their valid (`doc/mutants.rst`).
