@@ -71,8 +71,18 @@ sample s and chain c:
 - ``M(s) = sum of m_c(s)`` over the chains whose beat at s+63 has ``en`` set,
   unsigned 20 bits
 
-Samples before reset count as zero. M(s) is produced after sample time s+63 and kept
-in a history of the 128 latest values.
+M(s) is produced after sample time s+63 and kept in a history of the 128 latest
+values. The delay lines and the history are not cleared by reset, so M(s) is exact
+only for starts s at or after r, the first sample time after reset. A search reads
+M(s) from L-127 on (below), and L-127 >= A+32, so it reads exact values whenever
+A >= r-32. Every start that det reports meets this, because det's lag-16 product is
+zero before r+16.
+
+The correlator keeps ``u = a + b`` and ``v = a - b`` of every reduced sample
+``q = (a, b)``. A tap then adds ±u to one component and ±v to the other, so each tap
+costs a select and a conditional complement, and the complement's missing one is
+added per group of eight taps. The sums are those of the formula above, including
+its wrap to 17 bits.
 
 Search
 ------
@@ -111,9 +121,14 @@ between the first and the strongest path. fp_window may exceed cp.
 M(L) is produced 2 clocks after the end of sample time L+63. o_tim_vld (with
 o_tim = T and o_tim_slot) or o_tim_fail pulses exactly 8 clocks after the end of
 sample time L+63. With four clocks per sample time that is no later than the end of
-``U = L + 65``, and U is used below as the time at which the timing is known. If
-i_acq_vld comes later than the clock before M(L) is produced, the search fails at
-the next sample end. While the result is computed the history is frozen for 5
+``U = L + 65``, and U is used below as the time at which the timing is known.
+
+P, sp, ΣM and the last path l (see Prefix correlation) are formed while the 64
+metrics of steps 1 and 2 arrive, and only step 3 reads the history. i_acq_vld must
+therefore come no later than the clock before M(L-63) is produced, 2 clocks after
+the end of sample time L. If it comes later, the search fails at the next sample
+end. ctl starts a search at the qualification, about 80 sample times after A, while
+L-63 is at least A+96. While the result is computed the history is frozen for 5
 clocks, and the values produced meanwhile are dropped, so two searches must end at
 least 128 sample times apart. A new i_acq_vld replaces a search in progress without a
 result, and a flush of the slot ends it without a result. Step 4 needs backoff < cp.
@@ -269,9 +284,9 @@ Ownership, flush and reset
 
 The owner slot follows i_load and is used for slips only. i_flush[slot] ends the
 slot's search, windows, prefix correlations and commit within one clock. Reset
-clears every search, window generator and correlation, and the metric history and
-delay lines start from zero. The rings are not cleared, so fft must read only
-windows that sync has announced.
+clears every search, window generator and correlation. The metric history and the
+correlator's delay lines keep their contents (see Template correlation). The rings
+are not cleared, so fft must read only windows that sync has announced.
 
 Results
 -------

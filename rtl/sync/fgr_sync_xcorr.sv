@@ -29,6 +29,7 @@ module fgr_sync_xcorr
   localparam int TAPS = 64;
   localparam int Q_W = 10;
   localparam int Q_SHIFT = SAMPLE_W - Q_W;
+  localparam int U_W = Q_W + 1;
   localparam int GROUPS = 8;
   localparam int PART_W = Q_W + 1 + 3;
   localparam int R_W = Q_W + 1 + 6;
@@ -36,15 +37,23 @@ module fgr_sync_xcorr
   localparam int METRIC_W = 20;
   localparam int HIST = 128;
   localparam int HIST_W = $clog2(HIST);
+  localparam int CNT_W = HIST_W - 1;  // position in the peak window
   localparam int SUM_W = METRIC_W + 6;
   localparam int THR_W = METRIC_W + 4;
   localparam logic [SIDX_W-1:0] SEARCH_END = 63;  // L + 63 completes M(L)
   localparam logic [SIDX_W-1:0] RESULT_END = 65;  // U = L + 65
   localparam logic [CP_W-1:0] SPREAD_MAX = 16;  // trailing margin limit
 
-  typedef logic signed [Q_W-1:0] q_t;
+  typedef logic signed [U_W-1:0] pair_t;
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic [METRIC_W-1:0] metric_t;
+
+  // A tap keeps u = a + b and v = a - b of the reduced sample (a, b). Both have the
+  // same parity, so the LSB of v is not stored.
+  typedef struct packed {
+    pair_t          u;
+    logic [U_W-2:0] v_hi;
+  } tap_t;
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -54,19 +63,35 @@ module fgr_sync_xcorr
   } state_e;
 
   // DELAY LINES
-  q_t   [NUM_CHAINS-1:0][TAPS-1:0] line_re_r;
-  q_t   [NUM_CHAINS-1:0][TAPS-1:0] line_im_r;
-  logic                            b_vld_r;
-  logic                            b_first_r;
-  logic                            b_last_r;
-  logic                            b_en_r;
-  logic [   CHAIN_W-1:0]           b_chain_r;
-  logic [    SIDX_W-1:0]           b_sidx_r;
+  // Not reset. A search reads only metrics of samples that arrived after reset.
+  tap_t  [NUM_CHAINS-1:0][TAPS-1:0] line_r;
+  pair_t                            in_a;
+  pair_t                            in_b;
+  tap_t                             in_tap;
+  logic                             b_vld_r;
+  logic                             b_first_r;
+  logic                             b_last_r;
+  logic                             b_en_r;
+  logic  [   CHAIN_W-1:0]           b_chain_r;
+  logic  [    SIDX_W-1:0]           b_sidx_r;
+
+  assign in_a        = U_W'(i_cs.x.re >>> Q_SHIFT);
+  assign in_b        = U_W'(i_cs.x.im >>> Q_SHIFT);
+  assign in_tap.u    = in_a + in_b;
+  assign in_tap.v_hi = (U_W - 1)'((in_a - in_b) >>> 1);
+
+  always_ff @(posedge i_clk) begin
+    if (i_cs_vld) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (int'(i_cs.chain) == c) begin
+          line_r[c] <= {line_r[c][TAPS-2:0], in_tap};
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      line_re_r <= '0;
-      line_im_r <= '0;
       b_vld_r   <= 1'b0;
       b_first_r <= 1'b0;
       b_last_r  <= 1'b0;
@@ -76,14 +101,6 @@ module fgr_sync_xcorr
     end else begin
       b_vld_r <= i_cs_vld;
       if (i_cs_vld) begin
-        for (int c = 0; c < NUM_CHAINS; c++) begin
-          if (int'(i_cs.chain) == c) begin
-            line_re_r[c][0] <= Q_W'(i_cs.x.re >>> Q_SHIFT);
-            for (int k = 1; k < TAPS; k++) line_re_r[c][k] <= line_re_r[c][k-1];
-            line_im_r[c][0] <= Q_W'(i_cs.x.im >>> Q_SHIFT);
-            for (int k = 1; k < TAPS; k++) line_im_r[c][k] <= line_im_r[c][k-1];
-          end
-        end
         b_first_r <= i_cs.first;
         b_last_r  <= i_cs.last;
         b_en_r    <= i_cs.en;
@@ -94,42 +111,40 @@ module fgr_sync_xcorr
   end
 
   // TAP SUMS
-  q_t    [  TAPS-1:0] sel_re;
-  q_t    [  TAPS-1:0] sel_im;
+  // With tap signs sr, si the real term a·sr + b·si is ±u when sr = si and ±v
+  // otherwise, and the imaginary term is the other one. A negative term is taken as
+  // its complement, and the group adds one for each.
+  tap_t  [  TAPS-1:0] sel_line;
   part_t [GROUPS-1:0] part_re;
   part_t [GROUPS-1:0] part_im;
 
   always_comb begin
-    sel_re = line_re_r[0];
-    sel_im = line_im_r[0];
+    sel_line = line_r[0];
     for (int c = 1; c < NUM_CHAINS; c++) begin
-      if (int'(b_chain_r) == c) begin
-        sel_re = line_re_r[c];
-        sel_im = line_im_r[c];
-      end
+      if (int'(b_chain_r) == c) sel_line = line_r[c];
     end
     for (int g = 0; g < GROUPS; g++) begin
-      part_t [7:0] level_re;
-      part_t [7:0] level_im;
+      part_re[g] = '0;
+      part_im[g] = '0;
       for (int k = 0; k < 8; k++) begin
         // line entry 63 - t holds sample s + t of the start s = sidx - 63
-        part_t a;
-        part_t b;
         int    t;
+        logic  neg_re;
+        logic  neg_im;
+        logic  same;
+        pair_t u;
+        pair_t v;
         t = 8 * g + k;
-        a = PART_W'(sel_re[TAPS-1-t]);
-        b = PART_W'(sel_im[TAPS-1-t]);
-        level_re[k] = (i_template[2*t] ? -a : a) + (i_template[2*t+1] ? -b : b);
-        level_im[k] = (i_template[2*t] ? -b : b) - (i_template[2*t+1] ? -a : a);
+        neg_re = i_template[2*t];
+        neg_im = !i_template[2*t+1];
+        same = i_template[2*t] == i_template[2*t+1];
+        u = sel_line[TAPS-1-t].u;
+        v = {sel_line[TAPS-1-t].v_hi, u[0]};
+        part_re[g] = part_re[g] + PART_W'(pair_t'((same ? u : v) ^ {U_W{neg_re}}))
+                   + PART_W'(neg_re);
+        part_im[g] = part_im[g] + PART_W'(pair_t'((same ? v : u) ^ {U_W{neg_im}}))
+                   + PART_W'(neg_im);
       end
-      for (int width = 4; width >= 1; width = width / 2) begin
-        for (int i = 0; i < width; i++) begin
-          level_re[i] = level_re[2*i] + level_re[2*i+1];
-          level_im[i] = level_im[2*i] + level_im[2*i+1];
-        end
-      end
-      part_re[g] = level_re[0];
-      part_im[g] = level_im[0];
     end
   end
 
@@ -215,166 +230,158 @@ module fgr_sync_xcorr
   // METRIC HISTORY
   metric_t              macc_r;
   metric_t              macc_nxt;
-  metric_t [  HIST-1:0] hist_r;  // entry j holds M(hist_u - 63 - j)
+  metric_t [  HIST-1:0] hist_r;  // entry j holds M(hist_u - 63 - j), not reset
   logic    [SIDX_W-1:0] hist_u_r;
   logic                 frozen_r;
   logic                 metric_evt;
   state_e               state_r;
   logic    [SIDX_W-1:0] expect_r;  // L, the last start of the search window
   logic    [SLOT_W-1:0] slot_r;
+  logic                 started_r;  // M(L-63) has been taken
+  logic                 window_first;
+  logic                 window_next;
   logic                 freeze_now;
 
   assign macc_nxt = (m_first_r ? '0 : macc_r) + (m_en_r ? METRIC_W'(mag) : '0);
-  assign metric_evt = m_vld_r && m_last_r;
-  assign freeze_now = metric_evt && state_r == S_WAIT && !frozen_r
-                   && m_sidx_r == expect_r + SEARCH_END;
+  assign metric_evt = m_vld_r && m_last_r && state_r == S_WAIT && !frozen_r;
+  assign window_first = metric_evt && !started_r && m_sidx_r == expect_r;
+  assign window_next = metric_evt && started_r;
+  assign freeze_now = window_next && m_sidx_r == expect_r + SEARCH_END;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       macc_r   <= '0;
-      hist_r   <= '0;
       hist_u_r <= '0;
     end else begin
       if (m_vld_r) begin
         macc_r <= macc_nxt;
       end
-      if (metric_evt && !frozen_r) begin
-        hist_r[0] <= macc_nxt;
-        for (int j = 1; j < HIST; j++) hist_r[j] <= hist_r[j-1];
+      if (m_vld_r && m_last_r && !frozen_r) begin
         hist_u_r <= m_sidx_r;
       end
     end
   end
 
-  // SEARCH PIPELINE
-  metric_t [GROUPS-1:0]             gmax_r;
-  logic    [GROUPS-1:0][HIST_W-1:0] gidx_r;
-  logic    [GROUPS-1:0][ SUM_W-1:0] gsum_r;
-  metric_t                          peak_r;
+  always_ff @(posedge i_clk) begin
+    if (m_vld_r && m_last_r && !frozen_r) begin
+      hist_r <= {hist_r[HIST-2:0], macc_nxt};
+    end
+  end
+
+  // PEAK WINDOW
+  // The peak, its sum and the last path are followed as the 64 metrics of the window
+  // arrive. After the strongest path has arrived the peak no longer changes, so a
+  // later start is compared with the final threshold.
+  logic                win_vld_r;
+  logic                win_first_r;
+  metric_t             win_value_r;
+  metric_t             peak_r;
+  logic    [SUM_W-1:0] total_r;
+  logic    [CNT_W-1:0] count_r;  // starts of the window taken so far
+  logic    [CNT_W-1:0] peak_pos_r;
+  logic    [CNT_W-1:0] last_pos_r;
+  logic    [CNT_W-1:0] win_pos;
+  logic    [THR_W-1:0] scaled_peak;
+  metric_t             threshold;  // 16·M > fp_frac·P exactly when M > threshold
+
+  assign scaled_peak = THR_W'(i_cfg.fp_frac) * THR_W'(peak_r);
+  assign threshold   = METRIC_W'(scaled_peak >> 4);
+  assign win_pos     = win_first_r ? '0 : count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      win_vld_r   <= 1'b0;
+      win_first_r <= 1'b0;
+      win_value_r <= '0;
+      peak_r      <= '0;
+      total_r     <= '0;
+      count_r     <= '0;
+      peak_pos_r  <= '0;
+      last_pos_r  <= '0;
+    end else begin
+      win_vld_r   <= window_first || window_next;
+      win_first_r <= window_first;
+      if (window_first || window_next) begin
+        win_value_r <= macc_nxt;
+      end
+
+      if (win_vld_r) begin
+        count_r <= win_pos + CNT_W'(1'b1);
+        total_r <= (win_first_r ? '0 : total_r) + SUM_W'(win_value_r);
+        if (win_first_r || win_value_r > peak_r) begin
+          peak_r     <= win_value_r;
+          peak_pos_r <= win_pos;
+          last_pos_r <= win_pos;
+        end else if (win_value_r > threshold) begin
+          last_pos_r <= win_pos;
+        end
+      end
+    end
+  end
+
+  // FIRST PATH
+  metric_t                          first_thr_r;
   logic    [HIST_W-1:0]             peak_idx_r;
-  logic    [ SUM_W-1:0]             total_r;
-  logic    [  HIST-1:0]             qual_r;
-  logic    [  TAPS-1:0]             late_r;  // paths at or after the peak
-  logic                             pass_r;
-  logic    [HIST_W-1:0]             first_idx_r;
   logic    [HIST_W-1:0]             last_idx_r;
-  logic    [       4:0]             calc_r;  // one-hot stage marker
+  logic    [  HIST_W:0]             fp_last_r;
+  logic                             pass_r;
+  logic    [  HIST-1:0]             qual_r;
+  logic    [HIST_W-1:0]             first_idx_r;
+  logic    [HIST_W-1:0]             peak_idx;
+  logic    [ SUM_W+1:0]             ratio_total;  // three times the sum, TIM_RATIO = 3
+  logic    [    CP_W:0]             fp_limit;  // index of sp - cp + 1 + backoff
+  logic                             fp_hold;
+  logic    [HIST_W-1:0]             qual_idx;
+  logic    [  HIST-1:0][HIST_W-1:0] qual_index;
+  logic    [  HIST-1:0]             qual_found;
 
-  // Both stages reduce eight candidates as a three-level tree. On equal metrics the
-  // higher index wins, which is the earlier start.
-  function automatic logic [METRIC_W+HIST_W-1:0] best_of_8(metric_t [7:0] value,
-                                                           logic [7:0][HIST_W-1:0] index);
-    metric_t [7:0] level_value;
-    logic [7:0][HIST_W-1:0] level_index;
-    level_value = value;
-    level_index = index;
-    for (int width = 4; width >= 1; width = width / 2) begin
-      for (int i = 0; i < width; i++) begin
-        if (level_value[2*i+1] >= level_value[2*i]) begin
-          level_value[i] = level_value[2*i+1];
-          level_index[i] = level_index[2*i+1];
-        end else begin
-          level_value[i] = level_value[2*i];
-          level_index[i] = level_index[2*i];
-        end
-      end
-    end
-    return {level_value[0], level_index[0]};
-  endfunction
-
-  function automatic logic [SUM_W-1:0] sum_of_8(logic [7:0][SUM_W-1:0] value);
-    logic [7:0][SUM_W-1:0] level;
-    level = value;
-    for (int width = 4; width >= 1; width = width / 2) begin
-      for (int i = 0; i < width; i++) level[i] = level[2*i] + level[2*i+1];
-    end
-    return level[0];
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gmax_r <= '0;
-      gidx_r <= '0;
-      gsum_r <= '0;
-    end else begin
-      for (int g = 0; g < GROUPS; g++) begin
-        metric_t [7:0]             value;
-        logic    [7:0][HIST_W-1:0] index;
-        logic    [7:0][ SUM_W-1:0] wide;
-        for (int k = 0; k < 8; k++) begin
-          value[k] = hist_r[8*g+k];
-          index[k] = HIST_W'(unsigned'(8 * g + k));
-          wide[k]  = SUM_W'(hist_r[8*g+k]);
-        end
-        {gmax_r[g], gidx_r[g]} <= best_of_8(value, index);
-        gsum_r[g] <= sum_of_8(wide);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      peak_r     <= '0;
-      peak_idx_r <= '0;
-      total_r    <= '0;
-    end else begin
-      {peak_r, peak_idx_r} <= best_of_8(gmax_r, gidx_r);
-      total_r <= sum_of_8(gsum_r);
-    end
-  end
-
-  logic [THR_W-1:0] threshold;
-  logic [SUM_W+1:0] ratio_total;  // three times the sum, TIM_RATIO = 3
-  logic [ HIST_W:0] fp_last;
-  logic [   CP_W:0] fp_limit;  // index of sp - cp + 1 + backoff
-  logic             fp_hold;
-
-  assign threshold = THR_W'(i_cfg.fp_frac) * THR_W'(peak_r);
+  assign peak_idx = HIST_W'(CNT_W'(TAPS - 1) - peak_pos_r);
   assign ratio_total = ((SUM_W + 2)'(total_r) << 1) + (SUM_W + 2)'(total_r);
-  assign fp_last = {1'b0, peak_idx_r} + (HIST_W + 1)'(i_cfg.fp_window);
-  assign fp_limit  = (CP_W + 1)'(peak_idx_r) + (CP_W + 1)'(i_cfg.cp)
-                   - (CP_W + 1)'(i_cfg.backoff) - (CP_W + 1)'(1'b1);
+  assign fp_limit    = (CP_W + 1)'(peak_idx_r) + (CP_W + 1)'(i_cfg.cp)
+                     - (CP_W + 1)'(i_cfg.backoff) - (CP_W + 1)'(1'b1);
   assign fp_hold = CP_W'(i_cfg.backoff) < i_cfg.cp;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      qual_r <= '0;
-      late_r <= '0;
-      pass_r <= 1'b0;
+      first_thr_r <= '0;
+      peak_idx_r  <= '0;
+      last_idx_r  <= '0;
+      fp_last_r   <= '0;
+      pass_r      <= 1'b0;
+      qual_r      <= '0;
     end else begin
+      first_thr_r <= threshold;
+      peak_idx_r  <= peak_idx;
+      last_idx_r  <= HIST_W'(CNT_W'(TAPS - 1) - last_pos_r);
+      fp_last_r   <= {1'b0, peak_idx} + (HIST_W + 1)'(i_cfg.fp_window);
+      pass_r      <= ((SUM_W + 2)'(peak_r) << 6) > ratio_total;
       for (int j = 0; j < HIST; j++) begin
-        qual_r[j] <= ({hist_r[j], 4'b0000} > threshold)
+        qual_r[j] <= hist_r[j] > first_thr_r
                   && HIST_W'(unsigned'(j)) >= peak_idx_r
-                  && (HIST_W + 1)'(unsigned'(j)) <= fp_last;
+                  && (HIST_W + 1)'(unsigned'(j)) <= fp_last_r;
       end
-      for (int j = 0; j < TAPS; j++) begin
-        late_r[j] <= ({hist_r[j], 4'b0000} > threshold) && HIST_W'(unsigned'(j)) <= peak_idx_r;
-      end
-      pass_r <= ((SUM_W + 2)'(peak_r) << 6) > ratio_total;
     end
+  end
+
+  // highest qualifying index, the earliest start, as a tree of pairs
+  always_comb begin
+    qual_found = qual_r;
+    for (int j = 0; j < HIST; j++) qual_index[j] = HIST_W'(unsigned'(j));
+    for (int width = HIST / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        qual_index[i] = qual_found[2*i+1] ? qual_index[2*i+1] : qual_index[2*i];
+        qual_found[i] = qual_found[2*i+1] || qual_found[2*i];
+      end
+    end
+    qual_idx = qual_found[0] ? qual_index[0] : '0;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       first_idx_r <= '0;
-      last_idx_r  <= '0;
     end else begin
-      logic [HIST_W-1:0] idx;
-      logic [HIST_W-1:0] last;
-      idx = '0;
-      for (int j = 0; j < HIST; j++) begin
-        if (qual_r[j]) idx = HIST_W'(unsigned'(j));
-      end
-
       // a candidate further back than the prefix of the strongest path allows is held there
-      first_idx_r <= (fp_hold && (CP_W + 1)'(idx) > fp_limit) ? HIST_W'(fp_limit) : idx;
-
-      // latest start is the lowest index
-      last = peak_idx_r;
-      for (int j = TAPS - 1; j >= 0; j--) begin
-        if (late_r[j]) last = HIST_W'(unsigned'(j));
-      end
-      last_idx_r <= last;
+      first_idx_r <= (fp_hold && (CP_W + 1)'(qual_idx) > fp_limit) ? HIST_W'(fp_limit) : qual_idx;
     end
   end
 
@@ -383,6 +390,8 @@ module fgr_sync_xcorr
   logic [SIDX_W-1:0] se_u_r;
   logic [  CP_W-1:0] spread;
   logic [SIDX_W-1:0] late_diff;
+  logic [SIDX_W-1:0] start_diff;
+  logic [       4:0] calc_r;  // one-hot stage marker
   logic [SIDX_W-1:0] expect_nxt;
 
   // The search window ends min(cp, 16) samples after the latest expected body start.
@@ -391,6 +400,7 @@ module fgr_sync_xcorr
   assign expect_nxt = i_acq_start + (SIDX_W'(i_cfg.stf_reps) << 4) + SIDX_W'(i_cfg.cp)
                     + SIDX_W'(spread) + SIDX_W'(5'd15);
   assign late_diff = hist_u_r - (expect_r + SEARCH_END);
+  assign start_diff = hist_u_r - expect_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -407,6 +417,7 @@ module fgr_sync_xcorr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r      <= S_IDLE;
+      started_r    <= 1'b0;
       expect_r     <= '0;
       slot_r       <= '0;
       frozen_r     <= 1'b0;
@@ -424,10 +435,14 @@ module fgr_sync_xcorr
 
       case (state_r)
         S_WAIT: begin
+          // the whole peak window must arrive after i_acq_vld
+          if (window_first) begin
+            started_r <= 1'b1;
+          end
           if (freeze_now) begin
             frozen_r <= 1'b1;
             state_r  <= S_CALC;
-          end else if (!late_diff[SIDX_W-1]) begin
+          end else if (!late_diff[SIDX_W-1] || (!started_r && !start_diff[SIDX_W-1])) begin
             state_r <= S_FAIL;
           end
         end
@@ -463,9 +478,10 @@ module fgr_sync_xcorr
       end
 
       if (i_acq_vld) begin
-        state_r  <= S_WAIT;
+        state_r <= S_WAIT;
+        started_r <= 1'b0;
         expect_r <= expect_nxt;
-        slot_r   <= i_acq_slot;
+        slot_r <= i_acq_slot;
         frozen_r <= 1'b0;
       end
     end
