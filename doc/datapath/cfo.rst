@@ -150,7 +150,7 @@ Y9        x·W^-13n                      (a·C13 - b·S13) >> 8     (b·C13 + a�
 ========  ============================  =======================  =======================
 
 with C1 = C(m1), S1 = S(m1), C13 = C(m13) and S13 = S(m13). Per chain each bin sums
-its 16 terms (signed 22 bits, exact). Then, per chain and bin, ``y = Y >> 6`` (16
+its 16 terms (signed 21 bits, exact). Then, per chain and bin, ``y = Y >> 6`` (15
 bits) and ``e = y.re² + y.im²``. Over the enabled chains of the block:
 
 - ``Pe = sum of e(Y0) + e(Y9)``, empty if the CFO is near +625 kHz
@@ -161,6 +161,17 @@ tie. Only the sign of Pe - Me is used, so the RTL forms it per chain from
 differences of squares, e(Y0) - e(Y15) = (y0.re + y15.re)(y0.re - y15.re) +
 (y0.im + y15.im)(y0.im - y15.im) and likewise for Y9 against Y6. The decision is the
 same, with four multiplies per chain in place of eight.
+
+The widths follow from the ranges. With 16-bit a and b the largest ``|a·C ± b·S|``
+over the table is 32768·(181 + 181) = 11,862,016, so every term lies within
+±46,336, a bin within ±741,376 and y within ±11,584. A sum or difference of two y
+values therefore fits 16 bits, and each multiply of the energy test is 16 by 16
+bits.
+
+The turns need no multiplier. The table has eight non-zero magnitudes, so each beat
+forms the eight multiples of a and of b from 3a, 5a and 7a with 13 adders per
+operand, selects one multiple for each of the eight products and applies the
+twiddle's sign. The products are the exact ``a·C`` and ``b·S`` of the table above.
 
 A block's result is kept from BIN_LAT = 6 clocks after its last beat (sample time
 16j+15, ``last`` set) until the next block replaces it, and i_r16_vld uses the

@@ -15,40 +15,66 @@ module fgr_cfo_bins
   // SIZES
   localparam int TWID_W = 10;
   localparam int PROD_W = SAMPLE_W + TWID_W;
-  localparam int TERM_W = PROD_W + 1 - 8;
-  localparam int BIN_W = TERM_W + 4;  // 16 terms
+  localparam int BIN_W = 21;  // 16 terms of at most 46,336 in magnitude
   localparam int BIN_SHIFT = 6;
+  localparam int Y_W = BIN_W - BIN_SHIFT;
   localparam int ENERGY_W = 2 * SAMPLE_W + 4;
   localparam int NUM_BINS = 4;  // Y0, Y15, Y6, Y9
+  localparam int LEVELS = 9;  // 256, 251, 237, 213, 181, 142, 98, 50, 0
   localparam logic signed [SAMPLE_W-1:0] ZERO_SAMPLE = '0;
 
-  typedef logic signed [TWID_W-1:0] twid_t;
   typedef logic signed [BIN_W-1:0] bin_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+
+  // A twiddle is a sign and the index of its magnitude in the first quadrant.
+  typedef struct packed {
+    logic       neg;
+    logic [3:0] level;
+  } twid_t;
 
   // cos(2 pi m / 32) scaled by 256, rounded
   function automatic twid_t cos32(logic [4:0] m);
     twid_t q;
-    logic [3:0] k;
-    if (m <= 5'd8) k = 4'(m);
-    else if (m <= 5'd16) k = 4'(5'd16 - m);
-    else if (m <= 5'd24) k = 4'(m - 5'd16);
-    else k = 4'(6'd32 - 6'(m));
-    case (k)
-      4'd0: q = 10'sd256;
-      4'd1: q = 10'sd251;
-      4'd2: q = 10'sd237;
-      4'd3: q = 10'sd213;
-      4'd4: q = 10'sd181;
-      4'd5: q = 10'sd142;
-      4'd6: q = 10'sd98;
-      4'd7: q = 10'sd50;
-      default: q = 10'sd0;
-    endcase
-    return (m > 5'd8 && m < 5'd24) ? -q : q;
+    if (m <= 5'd8) q.level = 4'(m);
+    else if (m <= 5'd16) q.level = 4'(5'd16 - m);
+    else if (m <= 5'd24) q.level = 4'(m - 5'd16);
+    else q.level = 4'(6'd32 - 6'(m));
+    q.neg = m > 5'd8 && m < 5'd24;
+    return q;
   endfunction
 
   function automatic twid_t sin32(logic [4:0] m);
     return cos32(m - 5'd8);
+  endfunction
+
+  // The table holds eight non-zero magnitudes, so a product is a selected sum of
+  // shifted operands. The chain below needs 13 adders per operand.
+  function automatic prod_t [LEVELS-1:0] multiples(logic signed [SAMPLE_W-1:0] sample);
+    prod_t s;
+    prod_t x3;
+    prod_t x5;
+    prod_t x7;
+    prod_t [LEVELS-1:0] level;
+    s        = PROD_W'(sample);
+    x3       = (s <<< 1) + s;
+    x5       = (s <<< 2) + s;
+    x7       = (s <<< 3) - s;
+    level[0] = s <<< 8;
+    level[1] = (s <<< 8) - x5;
+    level[2] = (s <<< 8) - ((s <<< 4) + x3);
+    level[3] = (s <<< 8) - ((x5 <<< 3) + x3);
+    level[4] = (s <<< 7) + ((x3 <<< 4) + x5);
+    level[5] = ((s <<< 6) + x7) <<< 1;
+    level[6] = ((x3 <<< 4) + s) <<< 1;
+    level[7] = ((x5 <<< 2) + x5) <<< 1;
+    level[8] = '0;
+    return level;
+  endfunction
+
+  function automatic prod_t times(prod_t [LEVELS-1:0] level, twid_t w);
+    prod_t magnitude;
+    magnitude = level[w.level];
+    return w.neg ? -magnitude : magnitude;
   endfunction
 
   // INPUT REGISTER
@@ -65,7 +91,7 @@ module fgr_cfo_bins
   twid_t                      bin1_s13_r;
   logic        [         4:0] m13;
 
-  assign m13 = {1'b0, i_cs.sidx[3:0]} * 5'd13;
+  assign m13 = 5'({i_cs.sidx[3:0], 3'b000} + {i_cs.sidx[3:0], 2'b00} + 7'(i_cs.sidx[3:0]));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -95,20 +121,25 @@ module fgr_cfo_bins
     end
   end
 
-  // products
-  logic                      bin2_vld_r;
-  logic                      bin2_first_r;
-  logic                      bin2_last_r;
-  logic        [        3:0] bin2_n_r;
-  logic        [CHAIN_W-1:0] bin2_chain_r;
-  logic signed [ PROD_W-1:0] ac1_r;
-  logic signed [ PROD_W-1:0] bs1_r;
-  logic signed [ PROD_W-1:0] bc1_r;
-  logic signed [ PROD_W-1:0] as1_r;
-  logic signed [ PROD_W-1:0] ac13_r;
-  logic signed [ PROD_W-1:0] bs13_r;
-  logic signed [ PROD_W-1:0] bc13_r;
-  logic signed [ PROD_W-1:0] as13_r;
+  // PRODUCTS
+  logic                bin2_vld_r;
+  logic                bin2_first_r;
+  logic                bin2_last_r;
+  logic  [        3:0] bin2_n_r;
+  logic  [CHAIN_W-1:0] bin2_chain_r;
+  prod_t [ LEVELS-1:0] a_level;
+  prod_t [ LEVELS-1:0] b_level;
+  prod_t               ac1_r;
+  prod_t               bs1_r;
+  prod_t               bc1_r;
+  prod_t               as1_r;
+  prod_t               ac13_r;
+  prod_t               bs13_r;
+  prod_t               bc13_r;
+  prod_t               as13_r;
+
+  assign a_level = multiples(bin1_a_r);
+  assign b_level = multiples(bin1_b_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -131,14 +162,14 @@ module fgr_cfo_bins
       bin2_last_r  <= bin1_last_r;
       bin2_n_r     <= bin1_n_r;
       bin2_chain_r <= bin1_chain_r;
-      ac1_r        <= PROD_W'(bin1_a_r) * PROD_W'(bin1_c1_r);
-      bs1_r        <= PROD_W'(bin1_b_r) * PROD_W'(bin1_s1_r);
-      bc1_r        <= PROD_W'(bin1_b_r) * PROD_W'(bin1_c1_r);
-      as1_r        <= PROD_W'(bin1_a_r) * PROD_W'(bin1_s1_r);
-      ac13_r       <= PROD_W'(bin1_a_r) * PROD_W'(bin1_c13_r);
-      bs13_r       <= PROD_W'(bin1_b_r) * PROD_W'(bin1_s13_r);
-      bc13_r       <= PROD_W'(bin1_b_r) * PROD_W'(bin1_c13_r);
-      as13_r       <= PROD_W'(bin1_a_r) * PROD_W'(bin1_s13_r);
+      ac1_r        <= times(a_level, bin1_c1_r);
+      bs1_r        <= times(b_level, bin1_s1_r);
+      bc1_r        <= times(b_level, bin1_c1_r);
+      as1_r        <= times(a_level, bin1_s1_r);
+      ac13_r       <= times(a_level, bin1_c13_r);
+      bs13_r       <= times(b_level, bin1_s13_r);
+      bc13_r       <= times(b_level, bin1_c13_r);
+      as13_r       <= times(a_level, bin1_s13_r);
     end
   end
 
@@ -213,25 +244,26 @@ module fgr_cfo_bins
   // Only the sign of Pe - Me is needed, so each pair of bins gives a difference of squares,
   // |u|^2 - |v|^2 = (u.re + v.re)(u.re - v.re) + (u.im + v.im)(u.im - v.im), with four multiplies
   // per chain in place of eight squares.
-  localparam int PAIR_W = SAMPLE_W + 1;
+  // |y| stays below 2^14, so a sum or difference of two fits 16 bits.
+  localparam int PAIR_W = Y_W + 1;
   localparam int DIFF_W = 2 * PAIR_W;
 
-  logic                                   bin4_vld_r;
-  logic                                   bin4_first_r;
-  logic                                   bin4_last_r;
-  logic signed [SAMPLE_W-1:0]             y_re          [NUM_BINS];
-  logic signed [SAMPLE_W-1:0]             y_im          [NUM_BINS];
-  logic signed [  PAIR_W-1:0]             sum_pair_re   [       2];
-  logic signed [  PAIR_W-1:0]             sum_pair_im   [       2];
-  logic signed [  PAIR_W-1:0]             diff_pair_re  [       2];
-  logic signed [  PAIR_W-1:0]             diff_pair_im  [       2];
-  logic signed [  DIFF_W-1:0]             part_re_r     [       2];
-  logic signed [  DIFF_W-1:0]             part_im_r     [       2];
+  logic                     bin4_vld_r;
+  logic                     bin4_first_r;
+  logic                     bin4_last_r;
+  logic signed [   Y_W-1:0] y_re         [NUM_BINS];
+  logic signed [   Y_W-1:0] y_im         [NUM_BINS];
+  logic signed [PAIR_W-1:0] sum_pair_re  [       2];
+  logic signed [PAIR_W-1:0] sum_pair_im  [       2];
+  logic signed [PAIR_W-1:0] diff_pair_re [       2];
+  logic signed [PAIR_W-1:0] diff_pair_im [       2];
+  logic signed [DIFF_W-1:0] part_re_r    [       2];
+  logic signed [DIFF_W-1:0] part_im_r    [       2];
 
   always_comb begin
     for (int k = 0; k < NUM_BINS; k++) begin
-      y_re[k] = SAMPLE_W'(bin3_re_r[k] >>> BIN_SHIFT);
-      y_im[k] = SAMPLE_W'(bin3_im_r[k] >>> BIN_SHIFT);
+      y_re[k] = Y_W'(bin3_re_r[k] >>> BIN_SHIFT);
+      y_im[k] = Y_W'(bin3_im_r[k] >>> BIN_SHIFT);
     end
 
     // Y0 against Y15, then Y9 against Y6
@@ -265,10 +297,10 @@ module fgr_cfo_bins
     end
   end
 
-  logic                       bin5_vld_r;
-  logic                       bin5_first_r;
-  logic                       bin5_last_r;
-  logic signed [ENERGY_W:0]   excess_r;  // Pe - Me of one chain
+  logic                     bin5_vld_r;
+  logic                     bin5_first_r;
+  logic                     bin5_last_r;
+  logic signed [ENERGY_W:0] excess_r;  // Pe - Me of one chain
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
