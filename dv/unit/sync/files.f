@@ -1,4 +1,5 @@
 rtl/lib/fgr_cordic.sv
+rtl/lib/fgr_cordic_iter.sv
 rtl/lib/fgr_ram_2p.sv
 rtl/cfo/fgr_cfo_bins.sv
 rtl/cfo/fgr_cfo.sv

@@ -415,7 +415,7 @@ module tb_sync
     end
     if (rst_n && nco_inc != nco_prev) begin
       if (coarse_seen < 0) coarse_inc = int'(nco_inc);
-      else inc_change_at = int'(u_cfo.rot_tag_r.sidx);
+      else inc_change_at = int'(u_cfo.in_sidx_r);
       coarse_seen++;
       nco_prev = nco_inc;
     end
