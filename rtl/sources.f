@@ -23,6 +23,7 @@ rtl/fft/fgr_fft_bf.sv
 rtl/fft/fgr_fft_tbuf.sv
 rtl/fft/fgr_fft.sv
 rtl/est/fgr_est_hold.sv
+rtl/est/fgr_est_track.sv
 rtl/est/fgr_est_weight.sv
 rtl/est/fgr_est_acc.sv
 rtl/est/fgr_est_moment.sv

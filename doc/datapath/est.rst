@@ -32,9 +32,10 @@ Modules
 ==================  ==========================================================
 module              contents
 ==================  ==========================================================
-fgr_est             burst plan, tone accept, pair completion, state machine
-                    and read-out issue
+fgr_est             burst plan, tone accept, state machine, tone-map and
+                    schedule reads, read-out issue
 fgr_est_hold        residual phases and the phase hold queue
+fgr_est_track       training exponents and pair completion
 fgr_est_weight      burst increment, image angles, conditioning and symbol
                     gains
 fgr_est_acc         CORDIC rotations, symbol gains, tone banks and the pair

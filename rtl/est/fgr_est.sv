@@ -57,34 +57,33 @@ module fgr_est
   } state_e;
 
   // STATE
-  state_e                               state_r;
-  logic                                 epoch_r;  // toggles per burst, tags work in flight
-  logic                                 plan_pend_r;
-  logic   [    SLOT_W-1:0]              plan_slot_r;
-  logic   [  NTRAIN_W-1:0]              plan_ntrain_r;
-  logic   [    SLOT_W-1:0]              slot_r;
-  logic   [  NTRAIN_W-1:0]              ntrain_r;
-  logic   [NUM_CHAINS-1:0]              seen_last_r;
-  logic   [NUM_CHAINS-1:0][  EXP_W-1:0] e0_r;
-  logic   [NUM_CHAINS-1:0][  EXP_W-1:0] emax_r;
-  logic   [NUM_CHAINS-1:0][        3:0] shift_r;
-  logic                                 img_off_r;
-  logic   [           5:0]              inflight_r;
-  logic                                 armed_r;
-  logic   [     ENTRY_W:0]              entry_r;
-  logic   [   CHAIN_W-1:0]              chain_r;
-  logic                                 miss_pend_r;
-  logic   [           7:0]              missed_r;  // training symbols lost while busy
-  logic                                 frozen_r;  // first training tone of the burst taken
+  state_e                             state_r;
+  logic                               epoch_r;  // toggles per burst, tags work in flight
+  logic                               plan_pend_r;
+  logic   [    SLOT_W-1:0]            plan_slot_r;
+  logic   [  NTRAIN_W-1:0]            plan_ntrain_r;
+  logic   [    SLOT_W-1:0]            slot_r;
+  logic   [  NTRAIN_W-1:0]            ntrain_r;
+  logic   [NUM_CHAINS-1:0]            seen_last_r;
+  logic   [NUM_CHAINS-1:0][      3:0] shift_r;
+  logic                               img_off_r;
+  logic   [           5:0]            inflight_r;
+  logic                               armed_r;
+  logic   [     ENTRY_W:0]            entry_r;
+  logic   [   CHAIN_W-1:0]            chain_r;
+  logic                               miss_pend_r;
+  logic   [           7:0]            missed_r;  // training symbols lost while busy
+  logic                               frozen_r;  // first training tone of the burst taken
 
-  logic   [NUM_CHAINS-1:0]              mask;
-  logic   [   CHAIN_W-1:0]              first_chain;
-  logic   [   CHAIN_W-1:0]              last_chain;
-  logic   [    TONE_W-1:0]              half_n;
-  logic                                 flush_hit;
-  logic                                 hold_idle;
-  logic                                 burst_start;
-  logic   [NUM_CHAINS-1:0][        3:0] shift_now;
+  logic   [NUM_CHAINS-1:0]            mask;
+  logic   [   CHAIN_W-1:0]            first_chain;
+  logic   [   CHAIN_W-1:0]            last_chain;
+  logic   [    TONE_W-1:0]            half_n;
+  logic                               flush_hit;
+  logic                               hold_idle;
+  logic                               burst_start;
+  logic   [NUM_CHAINS-1:0][      3:0] shift_now;
+  logic   [NUM_CHAINS-1:0][EXP_W-1:0] emax;
 
   always_comb begin
     mask = i_cfg.chain_mask[NUM_CHAINS-1:0];
@@ -107,14 +106,6 @@ module fgr_est
   assign burst_start = (state_r == ST_IDLE) && plan_pend_r && !i_plan_vld && !miss_pend_r &&
       hold_idle;
 
-  // A chain's exponents are final once the first tone of its last symbol is in.
-  always_comb begin
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      shift_now[c] = ((6'(signed'(emax_r[c])) - 6'(signed'(e0_r[c]))) > 6'sd15) ? 4'd15 :
-          4'(emax_r[c] - e0_r[c]);
-    end
-  end
-
   // PHASE HOLD
   logic                      in_take;
   logic                      tn_vld;
@@ -127,12 +118,12 @@ module fgr_est
       !i_tone.tag.drop && (32'(i_tone.chain) < NUM_CHAINS) && mask[i_tone.chain];
 
   // BURST WEIGHTS
-  logic                              weight_ready;
-  logic                              weight_img_off;
-  logic signed [3:0][ ANGLE_W-1:0]   weight_a;
-  logic signed [3:0][ ANGLE_W-1:0]   weight_b;
-  logic        [3:0][  GAIN_W-1:0]   weight_gain;
-  logic        [       GQ_W-1:0]     weight_gq;
+  logic                                weight_ready;
+  logic                                weight_img_off;
+  logic signed [     3:0][ANGLE_W-1:0] weight_a;
+  logic signed [     3:0][ANGLE_W-1:0] weight_b;
+  logic        [     3:0][ GAIN_W-1:0] weight_gain;
+  logic        [GQ_W-1:0]              weight_gq;
 
   fgr_est_weight u_weight (
       .i_clk      (i_clk),
@@ -177,80 +168,59 @@ module fgr_est
 
   // TONE ACCEPT
   logic                      accept;
-  logic        [        1:0] tidx;
-  logic signed [        5:0] exp_diff;
   logic signed [        4:0] dlim;
   logic        [CHAIN_W-1:0] tchain;
-  logic signed [  EXP_W-1:0] texp_in;
   logic                      last_sym;
+  logic                      pair_second;
+  logic                      chain_end;
+  logic        [ PAIR_W-1:0] pair_index;
 
   assign tchain = tn.chain;
-  assign tidx = tn.tag.idx[1:0];
-  assign texp_in = tn.tag.exp[tchain];
   assign accept = tn_vld;
-  assign last_sym = (tn.tag.idx == NSYM_W'(ntrain_r - 3'd1));
   assign o_tm_addr = i_tone.tone;
 
-  always_comb begin
-    exp_diff = (tidx == 2'd0) ? 6'sd0 : 6'(texp_in) - 6'(signed'(e0_r[tchain]));
-    if (exp_diff > 6'sd3) begin
-      dlim = 5'sd3;
-    end else if (exp_diff < -6'sd15) begin
-      dlim = -5'sd15;
-    end else begin
-      dlim = 5'(exp_diff);
-    end
-  end
-
-  // PAIR COMPLETION
-  // One bit per pair index marks a pair whose first tone of the last symbol has passed.
-  // The tone that finds its bit set completes the pair, whatever the order, and null
-  // tones take part so that every pair gets its moments.
-  logic [  HALF-1:0] pair_seen_r;
-  logic              pair_tone;
-  logic              pair_second;
-  logic              chain_end;
-  logic [TONE_W-1:0] pair_k;
-  logic [PAIR_W-1:0] pair_index;
-
-  assign pair_k = (tn.tone < half_n) ? tn.tone : TONE_W'((half_n << 1) - tn.tone);
-  assign pair_index = PAIR_W'(pair_k);
-  assign pair_tone = accept && last_sym && (tn.tone != '0) &&
-      (tn.tone != half_n);
-  assign pair_second = pair_tone && pair_seen_r[pair_index];
-  assign chain_end = accept && last_sym && tn.last;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pair_seen_r <= '0;
-    end else if (burst_start || chain_end) begin
-      pair_seen_r <= '0;
-    end else if (pair_tone) begin
-      pair_seen_r[pair_index] <= !pair_seen_r[pair_index];
-    end
-  end
+  fgr_est_track #(
+      .NUM_CHAINS  (NUM_CHAINS),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX),
+      .PAIR_W      (PAIR_W)
+  ) u_track (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_half_n     (half_n),
+      .i_ntrain     (ntrain_r),
+      .i_burst_start(burst_start),
+      .i_accept     (accept),
+      .i_tone       (tn),
+      .o_last_sym   (last_sym),
+      .o_d          (dlim),
+      .o_shift      (shift_now),
+      .o_emax       (emax),
+      .o_pair_second(pair_second),
+      .o_pair_index (pair_index),
+      .o_chain_end  (chain_end)
+  );
 
   // ACCUMULATION
-  logic                      s0_vld;
-  logic                      wr_vld;
-  logic                      out_issue;
-  logic                      bank_issue;
-  logic        [BANK_AW-1:0] out_addr_lo;
-  logic        [BANK_AW-1:0] out_addr_hi;
-  word_t                     rd_lo;
-  word_t                     rd_hi;
-  logic                      wr_pair;
-  logic                      wr_end;
-  logic                      wr_epoch;
-  logic        [CHAIN_W-1:0] wr_chain;
-  logic        [ PAIR_W-1:0] wr_index;
-  word_t                     pair_lo;
-  word_t                     pair_hi;
-  logic                      acc_wide_vld;
-  term_t                     acc_wide_p;
-  term_t                     acc_wide_q;
-  logic        [ GAIN_W-1:0] acc_wide_gain;
-  logic signed [3:0][WIDE_P_W-1:0] wide_prod;
+  logic                                    s0_vld;
+  logic                                    wr_vld;
+  logic                                    out_issue;
+  logic                                    bank_issue;
+  logic        [BANK_AW-1:0]               out_addr_lo;
+  logic        [BANK_AW-1:0]               out_addr_hi;
+  word_t                                   rd_lo;
+  word_t                                   rd_hi;
+  logic                                    wr_pair;
+  logic                                    wr_end;
+  logic                                    wr_epoch;
+  logic        [CHAIN_W-1:0]               wr_chain;
+  logic        [ PAIR_W-1:0]               wr_index;
+  word_t                                   pair_lo;
+  word_t                                   pair_hi;
+  logic                                    acc_wide_vld;
+  term_t                                   acc_wide_p;
+  term_t                                   acc_wide_q;
+  logic        [ GAIN_W-1:0]               acc_wide_gain;
+  logic signed [        3:0][WIDE_P_W-1:0] wide_prod;
 
   fgr_est_acc #(
       .NUM_CHAINS  (NUM_CHAINS),
@@ -296,28 +266,28 @@ module fgr_est
   );
 
   // PAIR MOMENTS
-  logic                                       m_end;
-  logic        [   CHAIN_W-1:0]               m_chain;
-  logic signed [NUM_CHAINS-1:0][ RATIO_W-1:0] rat_num_re;
-  logic signed [NUM_CHAINS-1:0][ RATIO_W-1:0] rat_num_im;
-  logic        [NUM_CHAINS-1:0][ RATIO_W-1:0] rat_den;
-  logic                                       share;
-  fgr_cplx_t                                  share_rho;
-  fgr_cplx_t                                  share_a11;
-  fgr_cplx_t                                  share_a22;
-  fgr_cplx_t                                  image_a12;
-  fgr_cplx_t                                  image_a21;
-  logic                                       pm_vld;
-  logic        [   CHAIN_W-1:0]               pm_chain;
-  logic        [    PAIR_W-1:0]               pm_index;
-  logic signed [  MOMENT_W-1:0]               pm_num_re;
-  logic signed [  MOMENT_W-1:0]               pm_num_im;
-  logic        [  MOMENT_W-1:0]               pm_den;
+  logic                                      m_end;
+  logic        [   CHAIN_W-1:0]              m_chain;
+  logic signed [NUM_CHAINS-1:0][RATIO_W-1:0] rat_num_re;
+  logic signed [NUM_CHAINS-1:0][RATIO_W-1:0] rat_num_im;
+  logic        [NUM_CHAINS-1:0][RATIO_W-1:0] rat_den;
+  logic                                      share;
+  fgr_cplx_t                                 share_rho;
+  fgr_cplx_t                                 share_a11;
+  fgr_cplx_t                                 share_a22;
+  fgr_cplx_t                                 image_a12;
+  fgr_cplx_t                                 image_a21;
+  logic                                      pm_vld;
+  logic        [   CHAIN_W-1:0]              pm_chain;
+  logic        [    PAIR_W-1:0]              pm_index;
+  logic signed [  MOMENT_W-1:0]              pm_num_re;
+  logic signed [  MOMENT_W-1:0]              pm_num_im;
+  logic        [  MOMENT_W-1:0]              pm_den;
 
   assign share = (state_r == ST_WAIT) || (state_r == ST_STREAM) || (state_r == ST_TAIL);
-  logic                                read_wide_vld;
-  logic signed [3:0][WIDE_X_W-1:0]     read_wide_x;
-  logic signed [WIDE_Y_W-1:0]          read_wide_y;
+  logic                                     read_wide_vld;
+  logic signed [         3:0][WIDE_X_W-1:0] read_wide_x;
+  logic signed [WIDE_Y_W-1:0]               read_wide_y;
 
   fgr_est_moment #(
       .NUM_CHAINS(NUM_CHAINS),
@@ -397,10 +367,10 @@ module fgr_est
   );
 
   // NOISE AND QUOTIENTS
-  logic                                   trained;
-  logic                                   quotients_done;
-  logic      [NUM_CHAINS-1:0][      15:0] noise_q_nxt;
-  fgr_cplx_t [NUM_CHAINS-1:0]             ratio_q_nxt;
+  logic                             trained;
+  logic                             quotients_done;
+  logic      [NUM_CHAINS-1:0][15:0] noise_q_nxt;
+  fgr_cplx_t [NUM_CHAINS-1:0]       ratio_q_nxt;
 
   assign trained = (state_r == ST_DRAIN) && !flush_hit && (inflight_r == '0) && !s0_vld;
 
@@ -536,8 +506,6 @@ module fgr_est
       slot_r <= '0;
       ntrain_r <= 3'd1;
       seen_last_r <= '0;
-      e0_r <= '0;
-      emax_r <= '0;
       shift_r <= '0;
       img_off_r <= 1'b0;
       inflight_r <= '0;
@@ -568,16 +536,6 @@ module fgr_est
         frozen_r <= 1'b0;
       end else if (in_take) begin
         frozen_r <= 1'b1;
-      end
-
-      // exponents and noise
-      if (accept) begin
-        if (tidx == 2'd0) begin
-          e0_r[tchain]   <= texp_in;
-          emax_r[tchain] <= texp_in;
-        end else if (texp_in > signed'(emax_r[tchain])) begin
-          emax_r[tchain] <= texp_in;
-        end
       end
 
       // training lost while the previous estimate is still being sent
@@ -614,9 +572,9 @@ module fgr_est
           if (flush_hit) begin
             state_r <= ST_IDLE;
           end else if (trained) begin
-            state_r <= ST_FINISH;
+            state_r   <= ST_FINISH;
             img_off_r <= weight_img_off;
-            shift_r <= shift_now;
+            shift_r   <= shift_now;
           end
         end
         ST_FINISH: begin
@@ -624,7 +582,7 @@ module fgr_est
             o_noise_vld <= 1'b1;
             o_img_off   <= img_off_r;
             for (int c = 0; c < NUM_CHAINS; c++) begin
-              o_texp[c]  <= emax_r[c];
+              o_texp[c]  <= emax[c];
               o_noise[c] <= mask[c] ? noise_q_nxt[c] : 16'd1;
               o_ratio[c] <= (mask[c] && !img_off_r) ? ratio_q_nxt[c] : '0;
             end
@@ -671,7 +629,7 @@ module fgr_est
   end
 
   logic unused_ok;
-  assign unused_ok = ^{i_sc_pilots, i_cfg, i_plan, i_tm, missed_r, pair_k};
+  assign unused_ok = ^{i_sc_pilots, i_cfg, i_plan, i_tm, missed_r};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -5,6 +5,7 @@ rtl/lib/fgr_div.sv
 rtl/lib/fgr_cordic.sv
 rtl/est/fgr_est_pkg.sv
 rtl/est/fgr_est_hold.sv
+rtl/est/fgr_est_track.sv
 rtl/est/fgr_est_weight.sv
 rtl/est/fgr_est_acc.sv
 rtl/est/fgr_est_moment.sv
