@@ -275,12 +275,34 @@ and b_t is zero, g_t is (1, 2, 1) for n_train = 3 and 1 otherwise, and
 Gq = 16384, so the sums and read-out values equal those of the even and odd
 accumulators of the fixed table that est used before the rotation was built.
 
-The weights are ready at most 120 clocks after their last start. In operation
-the plan and the coarse load come several hundred clocks before the first
-training tone, so no tone waits for them. When est starts a burst late, because
-it was still sending the previous estimate, the tones of symbol 0 wait in the
-128-tone hold queue, which cannot fill in 120 clocks. A flush that returns est to
-idle drops weights in progress, and the next burst computes its own.
+Shared divider and CORDIC
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every per-burst quotient of est comes from one iterative divider,
+``fgr_div_iter`` (NUM_W = 50, DEN_W = 44, Q_W = 18, FRAC = 15, two quotient bits
+per clock), which takes one division every 11 clocks. These are the symbol gains
+and Gq above, the training noise, the residual ratio and the whole-burst noise.
+A weight division is given with its divisor doubled and a divisor floor of 2,
+which yields exactly the quotient of the FRAC = 14 divider in step 4. Noise
+quotients are limited to 65535 and ratio quotients to -32767..32767 after the
+divider, so every result is the one that the formulas of this section give. The
+divider serves the weights first, then the training noise, then the residual
+ratio from the lowest chain up, and the whole-burst noise last.
+
+The rotations and vectorings of steps 2 and 4 use one ``fgr_cordic_iter``
+(DATA_W = 18, ANGLE_W = 16, ITER = 14), which takes one input every 15 clocks and
+gives the results of the pipelined CORDIC. A unit value of angle zero and a
+vector with v_t.im = 0 and v_t.re > 0 do not go through it. The two CORDICs of
+the accumulation turn one tone per clock, so they stay pipelined, with two
+micro-rotations per stage.
+
+The weights are ready at most 330 clocks after their last start. The worst case
+is n_train = 4 with no zero angle: 16 CORDIC inputs, four divisions and one
+division of another burst still in the divider. In operation the plan and the
+coarse load come several hundred clocks before the first training tone (at
+least 4·(N + cp) clocks of the first training symbol and its FFT), and tones that
+arrive earlier wait in the 128-tone hold queue. A flush that returns est to idle
+drops weights in progress, and the next burst computes its own.
 
 Accumulation
 ------------
@@ -298,7 +320,8 @@ For an accepted tone m of training symbol t on chain c:
    is the exponent of chain c in training symbol 0. xP = zP << d for d >= 0 and
    zP >>> -d otherwise, per component, and xQ likewise from zQ.
 4. tP = rnd(xP·g_t, 14) and tQ = rnd(xQ·g_t, 14) per component, with
-   g_t = 16384 for tones 0 and N/2.
+   g_t = 16384 for tones 0 and N/2. For d > 0 the product is formed on zP and
+   shifted left by d afterwards, which gives the same value.
 5. Symbol 0 sets AP = tP and AQ = s_0·tQ. Every later symbol adds tP to AP and
    s_t·tQ to AQ.
 
@@ -350,9 +373,7 @@ chain,
 
    noise(c) = max(1, min(65535, floor((S(c) >> (4 + 2·sh(c))) / max(M(c), 1))))
 
-through the library divider (NUM_W = 50, DEN_W = 44, Q_W = 17, FRAC = 15, the
-denominator given as M(c)·2^15). A quotient above 65535 saturates in the divider
-at 65535.
+through the shared divider, with the denominator given as M(c)·2^15.
 The variance in squared mantissa units at exponent E(c) is therefore
 noise(c)·16. A null tone whose mirror carries a signal also holds that tone's
 image, so at high SNR the estimate is biased upward by the image power.
@@ -400,14 +421,18 @@ Pair entries with img_off clear use the LS form with the burst's common gain,
 
 .. code-block:: text
 
-   T = sat20(A >>> (s + sh(c) - 2))
+   T = sat18(A >>> (s + sh(c) - 2))
    V = sat16(rnd(T·Gq, 16))
 
-where sat20 saturates to -524288..524287 and s is the LS shift of the table
+where sat18 saturates to -131072..131071 and s is the LS shift of the table
 below. s + sh(c) is at least 1, and for s + sh(c) = 1 the shift is A << 1.
 Because the first step truncates and Gq = 16384 is a shift, this equals
-sat16(rnd(A, s + sh(c))) at inc_b = 0. Every other estimate (img_off set, DC and
-N/2 entries) uses the wanted-only form,
+sat16(rnd(A, s + sh(c))) at inc_b = 0. T is limited to 18 bits to keep the
+product within 18 × 18 bits. Whenever Gq >= 16384 a T beyond 18 bits saturates V
+anyway, so the limit can change V only for a burst with Gq below 16384.
+
+Every other estimate (img_off set, DC and N/2 entries) uses the wanted-only
+form,
 
 .. code-block:: text
 
@@ -515,12 +540,19 @@ limited to the pairs that exist,
    lo(p) = max(1, p - W),  hi(p) = min(N/2 - 1, p + W)
    NUM(p) = sum of num(q) for q = lo(p) .. hi(p)        (44-bit signed per component)
    DEN(p) = sum of den(q) for q = lo(p) .. hi(p)        (44-bit unsigned)
-   rho.re = satr(div(NUM.re, DEN, 15)),  rho.im = satr(div(NUM.im, DEN, 15))
+   rho.re = satr(qr(NUM.re, DEN)),  rho.im = satr(qr(NUM.im, DEN))
 
-where ``div`` is the library divider (NUM_W = 50 with the sum sign-extended,
-DEN_W = 44, Q_W = 17, FRAC = 15, den_min = 1) and satr limits the quotient to
--32767..32767, so rho is Q0.15 with ``|rho.re|, |rho.im| < 1``. A window whose
-moments are all zero gives rho = 0.
+where ``qr`` is the library's reciprocal quotient, ``fgr_recip`` (DEN_W = 44,
+den_min = 1) followed by ``fgr_recip_mul`` (NUM_W = 44, Q_W = 17, FRAC = 15),
+exactly as the library section "Reciprocal" gives its steps. One reciprocal of
+DEN serves both components. satr limits the quotient to -32767..32767, so rho
+is Q0.15 with ``|rho.re|, |rho.im| < 1``. A window whose moments are all zero
+gives rho = 0.
+
+The quotient is rounded half up on its magnitude and carries the reciprocal's
+relative error of at most 2^-15.6, so rho differs from the truncated quotient of
+an exact divider by at most two LSB in each component. We take it from the
+reciprocal because the stream needs one ratio per clock.
 
 The rules at the edges follow from the window:
 
@@ -564,7 +596,8 @@ users that never meet the moments:
   cmul(conj(rho), a11) on eight of them and T·Gq of Pk and Qh on the other four.
 
 The eight for the cross terms are 16 × 16 and the four for the squares of den are
-21 × 18, wide enough for xP (21 bits) times g_t and for T (20 bits) times Gq.
+18 × 18. These four take zP before its left shift (18 bits) times g_t, and T
+(18 bits) times Gq.
 The two squares of the noise power are taken on the input and are not shared.
 
 Residual ratio
@@ -578,8 +611,8 @@ of the chain,
    num(c) = sum of num(p)      (44-bit signed per component)
    den(c) = sum of den(p)      (44-bit unsigned)
 
-and divides each component of num(c) by den(c) with the library divider as for
-rho. The ratio estimates beta/conj(alpha) in Q0.15. When img_off is set, or the
+and divides each component of num(c) by den(c) on the shared divider, as
+sign(num)·floor(abs(num)·2^15 / max(den, 1)) limited by satr. The ratio estimates beta/conj(alpha) in Q0.15. When img_off is set, or the
 sums are zero, the ratio is zero. ``o_ratio`` is valid with ``o_noise_vld``, so
 the DONE record carries the ratio of the same estimate as the noise.
 ``make test TEST=est`` checks it against a double-precision model of these
@@ -609,41 +642,38 @@ through the same steps after its own last tone.
 4. Once ``i_eq_ready`` has been seen high and the last pass has ended, est
    issues the stream, one beat per clock with no gap, entry 0 to i_sc_count-1
    and within an entry the enabled chains in increasing order. Each beat reads
-   two prefix sums, forms NUM and DEN, divides (one divider for the real and
-   one for the imaginary part) and turns the channel terms by rho.
+   two prefix sums, forms NUM and DEN, takes the reciprocal of DEN and the two
+   quotients, and turns the channel terms by rho.
    ``o_est.last`` marks the final beat. With i_sc_count = 0 est returns to idle
    when it sees ``i_eq_ready`` and sends no beat.
 
-The shared divider takes one operand per clock. A pending training noise
-division goes first, then the residual ratio, each from the lowest chain up, and
-last the whole-burst noise. For disabled chains no division is made, and their
+The shared divider takes one division every 11 clocks, in the order given under
+"Shared divider and CORDIC". For disabled chains no division is made, and their
 ``o_noise`` is 1 and their ``o_ratio`` zero.
 
-Within the stream the tone banks are read 17 clocks after the prefix sums of the
-same beat, so that rho, which takes 22 clocks from the prefix read, meets the
+Within the stream the tone banks are read 5 clocks after the prefix sums of the
+same beat, so that rho, which takes 10 clocks from the prefix read, meets the
 channel terms at the products. The bank read is registered before the read-out
 arithmetic, and T·Gq takes a clock of the shared multipliers, so the read-out
-takes five clocks. A beat leaves ``o_est`` 24 clocks after its prefix read, as
-before the rotation was built. est returns to idle only when its last beat is
-out.
+takes five clocks. A beat leaves ``o_est`` 12 clocks after its prefix read. est
+returns to idle only when its last beat is out.
 
-The registered bank read and the symbol gains make the accumulation pipeline
-two clocks longer than before the rotation was built.
 ``make test BUILD=large TEST=est`` measures, for N = 64, four chains, 33 entries,
 smooth = 2, on-time phases and an eq that is ready in the clock after the pulse,
-48 clocks from clock 0 to ``o_noise_vld`` and 84 to the first beat
+43 clocks from clock 0 to ``o_noise_vld`` and 65 to the first beat
 (``MEASURE est_last_tone_to_noise_vld`` and ``est_last_tone_to_first_beat``). The
 prefix pass of the last chain takes N/2 - 1 clocks of these. eq computes its
 noise reciprocals for about 33 clocks after the pulse, so the first beat arrives
-about when eq can take it. The same target measures the whole-burst pulse 25 to 28
-clocks after the last tone of the burst (``MEASURE est_bnoise_*``), runs bursts
+about when eq can take it. The same target measures the whole-burst pulse 17
+clocks after the last tone of the burst with one chain and 50 with four (``MEASURE est_bnoise_*``), runs bursts
 whose phases of symbols t >= 1 arrive 20 and 60 clocks after the symbol's first
 tone or only after the burst, with one chain and with every chain, and compares
 every estimate with a double-precision model. It also runs the rotation at 0,
 +20, -50 and +200 kHz for n_train 2, 3 and 4 at N = 64 and at the build's
 largest N, and the increments of 62.5 and -187.5 kHz, at which u_t is constant
-and the image columns must be off. The weights are ready 90 clocks after the
-burst starts (``MEASURE est_weights_ready``).
+and the image columns must be off. The weights are ready at most 305 clocks
+after the burst starts (``MEASURE est_weights_ready``), and the test fails above
+the bound of 330.
 
 Memories
 --------

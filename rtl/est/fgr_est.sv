@@ -124,6 +124,9 @@ module fgr_est
   logic signed [     3:0][ANGLE_W-1:0] weight_b;
   logic        [     3:0][ GAIN_W-1:0] weight_gain;
   logic        [GQ_W-1:0]              weight_gq;
+  wdiv_req_t                           weight_div;
+  logic                                weight_div_take;
+  wdiv_rsp_t                           weight_div_back;
 
   fgr_est_weight u_weight (
       .i_clk      (i_clk),
@@ -143,7 +146,10 @@ module fgr_est
       .o_a        (weight_a),
       .o_b        (weight_b),
       .o_gain     (weight_gain),
-      .o_gq       (weight_gq)
+      .o_gq       (weight_gq),
+      .o_div      (weight_div),
+      .i_div_take (weight_div_take),
+      .i_div      (weight_div_back)
   );
 
   fgr_est_hold u_hold (
@@ -217,8 +223,8 @@ module fgr_est
   word_t                                   pair_lo;
   word_t                                   pair_hi;
   logic                                    acc_wide_vld;
-  term_t                                   acc_wide_p;
-  term_t                                   acc_wide_q;
+  wide_t                                   acc_wide_p;
+  wide_t                                   acc_wide_q;
   logic        [ GAIN_W-1:0]               acc_wide_gain;
   logic signed [        3:0][WIDE_P_W-1:0] wide_prod;
 
@@ -400,6 +406,9 @@ module fgr_est
       .i_num_im      (rat_num_im),
       .i_den         (rat_den),
       .i_taken       (o_noise_vld),
+      .i_wdiv        (weight_div),
+      .o_wdiv_take   (weight_div_take),
+      .o_wdiv        (weight_div_back),
       .o_done        (quotients_done),
       .o_noise       (noise_q_nxt),
       .o_ratio       (ratio_q_nxt),

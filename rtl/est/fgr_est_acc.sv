@@ -8,41 +8,41 @@ module fgr_est_acc
     parameter int BANK_AW      = 11,
     parameter int PAIR_W       = 8
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic        [ TONE_W-1:0] i_half_n,
-    input  logic        [NTRAIN_W-1:0] i_ntrain,
-    input  logic                      i_epoch,
-    input  logic                      i_accept,
-    input  fgr_tone_t                 i_tone,
-    input  logic signed [ANGLE_W-1:0] i_phase,
-    input  logic signed [        4:0] i_d,
-    input  fgr_tmap_t                 i_tm,
-    input  logic                      i_pair,
-    input  logic        [ PAIR_W-1:0] i_pair_index,
-    input  logic                      i_end,
-    input  logic signed [3:0][ANGLE_W-1:0] i_a,
-    input  logic signed [3:0][ANGLE_W-1:0] i_b,
-    input  logic        [3:0][ GAIN_W-1:0] i_gain,
-    output logic                      o_wide_vld,
-    output term_t                     o_wide_p,
-    output term_t                     o_wide_q,
-    output logic        [ GAIN_W-1:0] o_wide_gain,
-    input  logic signed [3:0][WIDE_P_W-1:0] i_wide_prod,
-    input  logic                      i_out_issue,
-    input  logic        [BANK_AW-1:0] i_out_addr_lo,
-    input  logic        [BANK_AW-1:0] i_out_addr_hi,
-    output logic                      o_s0_vld,
-    output logic                      o_wr_vld,
-    output word_t                     o_rd_lo,
-    output word_t                     o_rd_hi,
-    output logic                      o_pair_vld,
-    output logic                      o_pair_end,
-    output logic                      o_pair_epoch,
-    output logic        [CHAIN_W-1:0] o_pair_chain,
-    output logic        [ PAIR_W-1:0] o_pair_index,
-    output word_t                     o_pair_lo,
-    output word_t                     o_pair_hi
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic        [  TONE_W-1:0]               i_half_n,
+    input  logic        [NTRAIN_W-1:0]               i_ntrain,
+    input  logic                                     i_epoch,
+    input  logic                                     i_accept,
+    input  fgr_tone_t                                i_tone,
+    input  logic signed [ ANGLE_W-1:0]               i_phase,
+    input  logic signed [         4:0]               i_d,
+    input  fgr_tmap_t                                i_tm,
+    input  logic                                     i_pair,
+    input  logic        [  PAIR_W-1:0]               i_pair_index,
+    input  logic                                     i_end,
+    input  logic signed [         3:0][ ANGLE_W-1:0] i_a,
+    input  logic signed [         3:0][ ANGLE_W-1:0] i_b,
+    input  logic        [         3:0][  GAIN_W-1:0] i_gain,
+    output logic                                     o_wide_vld,
+    output wide_t                                    o_wide_p,
+    output wide_t                                    o_wide_q,
+    output logic        [  GAIN_W-1:0]               o_wide_gain,
+    input  logic signed [         3:0][WIDE_P_W-1:0] i_wide_prod,
+    input  logic                                     i_out_issue,
+    input  logic        [ BANK_AW-1:0]               i_out_addr_lo,
+    input  logic        [ BANK_AW-1:0]               i_out_addr_hi,
+    output logic                                     o_s0_vld,
+    output logic                                     o_wr_vld,
+    output word_t                                    o_rd_lo,
+    output word_t                                    o_rd_hi,
+    output logic                                     o_pair_vld,
+    output logic                                     o_pair_end,
+    output logic                                     o_pair_epoch,
+    output logic        [ CHAIN_W-1:0]               o_pair_chain,
+    output logic        [  PAIR_W-1:0]               o_pair_index,
+    output word_t                                    o_pair_lo,
+    output word_t                                    o_pair_hi
 );
 
   localparam int HALF = 2 ** (FFT_LOG2_MAX - 1);
@@ -141,15 +141,15 @@ module fgr_est_acc
   logic                       rot_q_tag_unused;
 
   assign rot_tag_in = {
-    s0_chain, s0_tone, s0_idx, s0_d, s0_code, s0_null, s0_pair, s0_end, s0_epoch, s0_index,
-    s0_self
+    s0_chain, s0_tone, s0_idx, s0_d, s0_code, s0_null, s0_pair, s0_end, s0_epoch, s0_index, s0_self
   };
 
   fgr_cordic #(
-      .DATA_W (CORDIC_W),
-      .ANGLE_W(ANGLE_W),
-      .ITER   (14),
-      .TAG_W  (CTAG_W)
+      .DATA_W             (CORDIC_W),
+      .ANGLE_W            (ANGLE_W),
+      .ITER               (14),
+      .ROTATIONS_PER_STAGE(2),
+      .TAG_W              (CTAG_W)
   ) u_rot (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -167,10 +167,11 @@ module fgr_est_acc
   );
 
   fgr_cordic #(
-      .DATA_W (CORDIC_W),
-      .ANGLE_W(ANGLE_W),
-      .ITER   (14),
-      .TAG_W  (1)
+      .DATA_W             (CORDIC_W),
+      .ANGLE_W            (ANGLE_W),
+      .ITER               (14),
+      .ROTATIONS_PER_STAGE(2),
+      .TAG_W              (1)
   ) u_rot_q (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -199,47 +200,49 @@ module fgr_est_acc
   logic                      rt_end;
   logic                      rt_epoch;
   logic                      rt_self;
-  term_t                     rt_xp;
-  term_t                     rt_xq;
+  logic        [        1:0] rt_left;
+  wide_t                     rt_xp;
+  wide_t                     rt_xq;
 
   assign {rt_chain, rt_tone, rt_idx, rt_d, rt_code, rt_null, rt_pair, rt_end, rt_epoch,
           rt_index, rt_self} = rot_tag;
 
+  // A left shift is applied after the gain product, which keeps its operand at 18 bits
+  // and gives exactly the same sum.
   always_comb begin
     if (rt_d >= 0) begin
-      rt_xp.re = TERM_W'(rot_x) <<< rt_d;
-      rt_xp.im = TERM_W'(rot_y) <<< rt_d;
-      rt_xq.re = TERM_W'(rot_q_x) <<< rt_d;
-      rt_xq.im = TERM_W'(rot_q_y) <<< rt_d;
+      rt_left = 2'(rt_d);
+      rt_xp   = '{re: rot_x, im: rot_y};
+      rt_xq   = '{re: rot_q_x, im: rot_q_y};
     end else begin
-      rt_xp.re = TERM_W'(rot_x) >>> (-rt_d);
-      rt_xp.im = TERM_W'(rot_y) >>> (-rt_d);
-      rt_xq.re = TERM_W'(rot_q_x) >>> (-rt_d);
-      rt_xq.im = TERM_W'(rot_q_y) >>> (-rt_d);
+      rt_left = 2'd0;
+      rt_xp   = '{re: rot_x >>> (-rt_d), im: rot_y >>> (-rt_d)};
+      rt_xq   = '{re: rot_q_x >>> (-rt_d), im: rot_q_y >>> (-rt_d)};
     end
   end
 
   // GAIN STAGE
   // Symbols before the last take their gain on the shared products, the last one needs
   // none because its gain is one.
-  logic                      g0_vld;
-  logic        [CHAIN_W-1:0] g0_chain;
-  logic        [ TONE_W-1:0] g0_tone;
-  logic        [        1:0] g0_idx;
-  fgr_uv_e                   g0_code;
-  logic                      g0_null;
-  logic                      g0_pair;
-  logic        [ PAIR_W-1:0] g0_index;
-  logic                      g0_end;
-  logic                      g0_epoch;
-  logic                      g0_scale;
-  logic        [ GAIN_W-1:0] g0_gain;
-  term_t                     g0_xp;
-  term_t                     g0_xq;
-  logic                      g0_high;
-  logic        [ TONE_W-1:0] g0_offset;
-  logic        [BANK_AW-1:0] g0_addr;
-  logic        [BANK_AW-1:0] g0_mirror_addr;
+  logic                  g0_vld;
+  logic    [CHAIN_W-1:0] g0_chain;
+  logic    [ TONE_W-1:0] g0_tone;
+  logic    [        1:0] g0_idx;
+  fgr_uv_e               g0_code;
+  logic                  g0_null;
+  logic                  g0_pair;
+  logic    [ PAIR_W-1:0] g0_index;
+  logic                  g0_end;
+  logic                  g0_epoch;
+  logic                  g0_scale;
+  logic    [ GAIN_W-1:0] g0_gain;
+  logic    [        1:0] g0_left;
+  wide_t                 g0_xp;
+  wide_t                 g0_xq;
+  logic                  g0_high;
+  logic    [ TONE_W-1:0] g0_offset;
+  logic    [BANK_AW-1:0] g0_addr;
+  logic    [BANK_AW-1:0] g0_mirror_addr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -255,6 +258,7 @@ module fgr_est_acc
       g0_epoch <= 1'b0;
       g0_scale <= 1'b0;
       g0_gain <= '0;
+      g0_left <= '0;
       g0_xp <= '0;
       g0_xq <= '0;
     end else begin
@@ -270,6 +274,7 @@ module fgr_est_acc
       g0_epoch <= rt_epoch;
       g0_scale <= rot_vld && (rt_idx != 2'(i_ntrain - 3'd1));
       g0_gain <= rt_self ? GAIN_W'(16384) : i_gain[rt_idx];
+      g0_left <= rt_left;
       g0_xp <= rt_xp;
       g0_xq <= rt_xq;
     end
@@ -285,29 +290,35 @@ module fgr_est_acc
   assign o_wide_q = g0_xq;
   assign o_wide_gain = g0_gain;
 
-  // rnd(x g, 14)
-  function automatic logic signed [ACC_W-1:0] gain_round(logic signed [WIDE_P_W-1:0] value);
-    logic signed [WIDE_P_W:0] biased;
-    biased = (WIDE_P_W + 1)'(value) + (WIDE_P_W + 1)'(8192);
+  // rnd((x g) << left, 14)
+  function automatic logic signed [ACC_W-1:0] gain_round(logic signed [WIDE_P_W-1:0] value,
+                                                         logic [1:0] left);
+    logic signed [WIDE_P_W+3:0] biased;
+    biased = ((WIDE_P_W + 4)'(value) <<< left) + (WIDE_P_W + 4)'(8192);
     return ACC_W'(biased >>> 14);
   endfunction
 
-  logic                      g1_vld;
-  logic        [CHAIN_W-1:0] g1_chain;
-  logic        [        1:0] g1_idx;
-  fgr_uv_e                   g1_code;
-  logic                      g1_null;
-  logic                      g1_pair;
-  logic        [ PAIR_W-1:0] g1_index;
-  logic                      g1_end;
-  logic                      g1_epoch;
-  logic                      g1_scale;
-  logic                      g1_high;
-  logic        [BANK_AW-1:0] g1_addr;
-  term_t                     g1_xp;
-  term_t                     g1_xq;
-  acc_t                      g1_tp;
-  acc_t                      g1_tq;
+  function automatic term_t align(wide_t value, logic [1:0] left);
+    return '{re: TERM_W'(value.re) <<< left, im: TERM_W'(value.im) <<< left};
+  endfunction
+
+  logic                  g1_vld;
+  logic    [CHAIN_W-1:0] g1_chain;
+  logic    [        1:0] g1_idx;
+  fgr_uv_e               g1_code;
+  logic                  g1_null;
+  logic                  g1_pair;
+  logic    [ PAIR_W-1:0] g1_index;
+  logic                  g1_end;
+  logic                  g1_epoch;
+  logic                  g1_scale;
+  logic                  g1_high;
+  logic    [BANK_AW-1:0] g1_addr;
+  logic    [        1:0] g1_left;
+  term_t                 g1_xp;
+  term_t                 g1_xq;
+  acc_t                  g1_tp;
+  acc_t                  g1_tq;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -323,6 +334,7 @@ module fgr_est_acc
       g1_scale <= 1'b0;
       g1_high <= 1'b0;
       g1_addr <= '0;
+      g1_left <= '0;
       g1_xp <= '0;
       g1_xq <= '0;
     end else begin
@@ -338,17 +350,18 @@ module fgr_est_acc
       g1_scale <= g0_scale;
       g1_high <= g0_high;
       g1_addr <= g0_addr;
-      g1_xp <= g0_xp;
-      g1_xq <= g0_xq;
+      g1_left <= g0_left;
+      g1_xp <= align(g0_xp, g0_left);
+      g1_xq <= align(g0_xq, g0_left);
     end
   end
 
   always_comb begin
     if (g1_scale) begin
-      g1_tp.re = gain_round(i_wide_prod[0]);
-      g1_tp.im = gain_round(i_wide_prod[1]);
-      g1_tq.re = gain_round(i_wide_prod[2]);
-      g1_tq.im = gain_round(i_wide_prod[3]);
+      g1_tp.re = gain_round(i_wide_prod[0], g1_left);
+      g1_tp.im = gain_round(i_wide_prod[1], g1_left);
+      g1_tq.re = gain_round(i_wide_prod[2], g1_left);
+      g1_tq.im = gain_round(i_wide_prod[3], g1_left);
     end else begin
       g1_tp.re = ACC_W'(g1_xp.re);
       g1_tp.im = ACC_W'(g1_xp.im);
@@ -418,9 +431,9 @@ module fgr_est_acc
   end
 
   assign o_wr_vld = wr_vld;
-  assign o_rd_lo = rd_lo_r;
-  assign o_rd_hi = rd_hi_r;
-  assign wr_old = wr_high ? rd_hi_r : rd_lo_r;
+  assign o_rd_lo  = rd_lo_r;
+  assign o_rd_hi  = rd_hi_r;
+  assign wr_old   = wr_high ? rd_hi_r : rd_lo_r;
 
   always_comb begin
     wr_word.null_tone = wr_null;
@@ -482,9 +495,9 @@ module fgr_est_acc
   word_t               bank_lo_unused;
   word_t               bank_hi_unused;
 
-  assign mirror_rd = g0_vld && g0_pair && !hit_near_now && !hit_far_now;
-  assign rd_en_lo = (g0_vld && !g0_high) || (mirror_rd && g0_high) || i_out_issue;
-  assign rd_en_hi = (g0_vld && g0_high) || (mirror_rd && !g0_high) || i_out_issue;
+  assign mirror_rd  = g0_vld && g0_pair && !hit_near_now && !hit_far_now;
+  assign rd_en_lo   = (g0_vld && !g0_high) || (mirror_rd && g0_high) || i_out_issue;
+  assign rd_en_hi   = (g0_vld && g0_high) || (mirror_rd && !g0_high) || i_out_issue;
   assign rd_addr_lo = i_out_issue ? i_out_addr_lo : g0_high ? g0_mirror_addr : g0_addr;
   assign rd_addr_hi = i_out_issue ? i_out_addr_hi : g0_high ? g0_addr : g0_mirror_addr;
 
@@ -525,8 +538,7 @@ module fgr_est_acc
   // PAIR WORDS
   word_t mirror_word;
 
-  assign mirror_word = wr_hit_near ? word_d1 : wr_hit_far ? word_d2 :
-      wr_high ? rd_lo_r : rd_hi_r;
+  assign mirror_word = wr_hit_near ? word_d1 : wr_hit_far ? word_d2 : wr_high ? rd_lo_r : rd_hi_r;
   assign o_pair_lo = wr_high ? mirror_word : wr_word;
   assign o_pair_hi = wr_high ? wr_word : mirror_word;
   assign o_pair_vld = wr_pair;

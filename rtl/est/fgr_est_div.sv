@@ -9,47 +9,52 @@ module fgr_est_div
     parameter int BSUM_W     = 60,
     parameter int BCOUNT_W   = 22
 ) (
-    input  logic                                      i_clk,
-    input  logic                                      i_rst_n,
-    input  logic                                      i_active,
-    input  logic                                      i_burst_start,
-    input  logic                                      i_epoch,
-    input  logic        [NUM_CHAINS-1:0]              i_mask,
-    input  logic        [NUM_CHAINS-1:0][        3:0] i_shift,
-    input  logic                                      i_noise_end,
-    input  logic        [   CHAIN_W-1:0]              i_noise_chain,
-    input  logic        [NUM_CHAINS-1:0][NOISE_W-1:0] i_noise_sum,
-    input  logic        [NUM_CHAINS-1:0][COUNT_W-1:0] i_noise_count,
-    input  logic                                      i_moment_end,
-    input  logic        [   CHAIN_W-1:0]              i_moment_chain,
-    input  logic signed [NUM_CHAINS-1:0][RATIO_W-1:0] i_num_re,
-    input  logic signed [NUM_CHAINS-1:0][RATIO_W-1:0] i_num_im,
-    input  logic        [NUM_CHAINS-1:0][RATIO_W-1:0] i_den,
-    input  logic                                      i_taken,
-    input  logic                                      i_job_vld,
-    input  logic        [NUM_CHAINS-1:0][ BSUM_W-1:0] i_job_sum,
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic                                       i_active,
+    input  logic                                       i_burst_start,
+    input  logic                                       i_epoch,
+    input  logic        [NUM_CHAINS-1:0]               i_mask,
+    input  logic        [NUM_CHAINS-1:0][         3:0] i_shift,
+    input  logic                                       i_noise_end,
+    input  logic        [   CHAIN_W-1:0]               i_noise_chain,
+    input  logic        [NUM_CHAINS-1:0][ NOISE_W-1:0] i_noise_sum,
+    input  logic        [NUM_CHAINS-1:0][ COUNT_W-1:0] i_noise_count,
+    input  logic                                       i_moment_end,
+    input  logic        [   CHAIN_W-1:0]               i_moment_chain,
+    input  logic signed [NUM_CHAINS-1:0][ RATIO_W-1:0] i_num_re,
+    input  logic signed [NUM_CHAINS-1:0][ RATIO_W-1:0] i_num_im,
+    input  logic        [NUM_CHAINS-1:0][ RATIO_W-1:0] i_den,
+    input  logic                                       i_taken,
+    input  logic                                       i_job_vld,
+    input  logic        [NUM_CHAINS-1:0][  BSUM_W-1:0] i_job_sum,
     input  logic        [NUM_CHAINS-1:0][BCOUNT_W-1:0] i_job_count,
-    input  logic        [NUM_CHAINS-1:0][        3:0] i_job_shift,
-    input  logic                                      i_job_cancel,
-    output logic                                      o_done,
-    output logic        [NUM_CHAINS-1:0][       15:0] o_noise,
-    output fgr_cplx_t   [NUM_CHAINS-1:0]              o_ratio,
-    output logic                                      o_job_done,
-    output logic                                      o_bnoise_vld,
-    output logic        [NUM_CHAINS-1:0][       15:0] o_bnoise
+    input  logic        [NUM_CHAINS-1:0][         3:0] i_job_shift,
+    input  logic                                       i_job_cancel,
+    input  wdiv_req_t                                  i_wdiv,
+    output logic                                       o_wdiv_take,
+    output wdiv_rsp_t                                  o_wdiv,
+    output logic                                       o_done,
+    output logic        [NUM_CHAINS-1:0][        15:0] o_noise,
+    output fgr_cplx_t   [NUM_CHAINS-1:0]               o_ratio,
+    output logic                                       o_job_done,
+    output logic                                       o_bnoise_vld,
+    output logic        [NUM_CHAINS-1:0][        15:0] o_bnoise
 );
 
   localparam int DIV_NUM_W = 50;
   localparam int DIV_DEN_W = 44;
-  localparam int DIV_Q_W = 17;
+  localparam int DIV_Q_W = 18;
   localparam int INDEX_W = (NUM_CHAINS > 1) ? $clog2(NUM_CHAINS) : 1;
-  localparam int DTAG_W = 3 + INDEX_W;
+  localparam int ITEM_W = (INDEX_W > WDIV_TAG_W) ? INDEX_W : WDIV_TAG_W;
+  localparam int DTAG_W = 4 + ITEM_W;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     DIV_NOISE,
     DIV_RE,
     DIV_IM,
-    DIV_BURST
+    DIV_BURST,
+    DIV_WEIGHT
   } div_kind_e;
 
   // A whole-burst numerator of 2^49 or more saturates the quotient for any count, so it
@@ -61,6 +66,16 @@ module fgr_est_div
       return 16'sd32767;
     end else if (value < -32767) begin
       return -16'sd32767;
+    end
+    return 16'(value);
+  endfunction
+
+  // The quotient has one bit more than a noise value needs, because the weights share it.
+  function automatic logic [15:0] noise_value(logic signed [DIV_Q_W-1:0] value);
+    if (value < 18'sd1) begin
+      return 16'd1;
+    end else if (value > 18'sd65535) begin
+      return 16'd65535;
     end
     return 16'(value);
   endfunction
@@ -83,6 +98,9 @@ module fgr_est_div
   logic signed [ DIV_NUM_W-1:0] div_num;
   logic        [ DIV_DEN_W-1:0] div_den;
   logic        [    DTAG_W-1:0] div_tag;
+  logic        [ DIV_DEN_W-1:0] div_den_min;
+  logic                         div_ready;
+  logic                         div_take;
   logic                         div_out_vld;
   logic signed [   DIV_Q_W-1:0] div_q;
   logic                         div_sat_unused;
@@ -93,10 +111,10 @@ module fgr_est_div
   logic        [   INDEX_W-1:0] noise_index;
   logic        [   INDEX_W-1:0] moment_index;
 
-  assign noise_index = INDEX_W'(i_noise_chain);
+  assign noise_index  = INDEX_W'(i_noise_chain);
   assign moment_index = INDEX_W'(i_moment_chain);
 
-  // lowest chain first, noise before the ratio
+  // weights first, then the lowest chain's noise before its ratio, the whole burst last
   always_comb begin
     div_vld   = 1'b0;
     div_kind  = DIV_NOISE;
@@ -131,10 +149,27 @@ module fgr_est_div
         end
       end
     end
+    if (i_wdiv.vld) begin
+      div_vld  = 1'b1;
+      div_kind = DIV_WEIGHT;
+    end
   end
 
+  assign div_take = div_vld && div_ready;
+  assign o_wdiv_take = div_take && (div_kind == DIV_WEIGHT);
+
+  // A weight quotient has FRAC 14, so its divisor is doubled, and its floor of 2 stands for
+  // a floor of 1.
   always_comb begin
+    div_den_min = DIV_DEN_W'(1);
+    div_tag = {i_epoch, div_kind, ITEM_W'(div_chain)};
     case (div_kind)
+      DIV_WEIGHT: begin
+        div_num = DIV_NUM_W'(i_wdiv.num);
+        div_den = DIV_DEN_W'(i_wdiv.den) << 1;
+        div_den_min = DIV_DEN_W'(2);
+        div_tag = {1'b0, div_kind, ITEM_W'(i_wdiv.tag)};
+      end
       DIV_NOISE: begin
         div_num = DIV_NUM_W'(i_noise_sum[div_chain] >> (4 + 2 * i_shift[div_chain]));
         div_den = DIV_DEN_W'(i_noise_count[div_chain]) << 15;
@@ -152,22 +187,23 @@ module fgr_est_div
         div_den = i_den[div_chain];
       end
     endcase
-    div_tag = {i_epoch, div_kind, div_chain};
   end
 
-  fgr_div #(
-      .NUM_W(DIV_NUM_W),
-      .DEN_W(DIV_DEN_W),
-      .Q_W  (DIV_Q_W),
-      .FRAC (15),
-      .TAG_W(DTAG_W)
+  fgr_div_iter #(
+      .NUM_W         (DIV_NUM_W),
+      .DEN_W         (DIV_DEN_W),
+      .Q_W           (DIV_Q_W),
+      .FRAC          (15),
+      .BITS_PER_CLOCK(2),
+      .TAG_W         (DTAG_W)
   ) u_div (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_vld    (div_vld),
+      .o_ready  (div_ready),
       .i_num    (div_num),
       .i_den    (div_den),
-      .i_den_min(DIV_DEN_W'(1)),
+      .i_den_min(div_den_min),
       .i_tag    (div_tag),
       .o_vld    (div_out_vld),
       .o_q      (div_q),
@@ -175,10 +211,15 @@ module fgr_est_div
       .o_tag    (div_out_tag)
   );
 
-  assign div_out_kind = div_kind_e'(div_out_tag[DTAG_W-2-:2]);
+  assign div_out_kind = div_kind_e'(div_out_tag[DTAG_W-2-:3]);
   assign div_back = div_out_vld && (div_out_tag[DTAG_W-1] == i_epoch) &&
-      (div_out_kind != DIV_BURST);
+      (div_out_kind != DIV_BURST) && (div_out_kind != DIV_WEIGHT);
   assign div_out_chain = div_out_tag[INDEX_W-1:0];
+  assign o_wdiv = '{
+          vld: div_out_vld && (div_out_kind == DIV_WEIGHT),
+          q: div_q,
+          tag: div_out_tag[WDIV_TAG_W-1:0]
+      };
 
   // QUOTIENTS
   logic      [NUM_CHAINS-1:0]       got_noise_r;
@@ -200,7 +241,7 @@ module fgr_est_div
       case (div_out_kind)
         DIV_NOISE: begin
           got_noise_nxt[div_out_chain] = 1'b1;
-          o_noise[div_out_chain] = (div_q < 17'sd1) ? 16'd1 : 16'(div_q);
+          o_noise[div_out_chain] = noise_value(div_q);
         end
         DIV_RE: begin
           got_re_nxt[div_out_chain] = 1'b1;
@@ -239,13 +280,13 @@ module fgr_est_div
       got_im_r <= got_im_nxt;
       noise_q_r <= o_noise;
       ratio_q_r <= o_ratio;
-      if (div_vld && div_kind == DIV_NOISE) begin
+      if (div_take && div_kind == DIV_NOISE) begin
         pend_noise_r[div_chain] <= 1'b0;
       end
-      if (div_vld && div_kind == DIV_RE) begin
+      if (div_take && div_kind == DIV_RE) begin
         pend_re_r[div_chain] <= 1'b0;
       end
-      if (div_vld && div_kind == DIV_IM) begin
+      if (div_take && div_kind == DIV_IM) begin
         pend_im_r[div_chain] <= 1'b0;
       end
       // a chain's noise sum is final with its last tone's power, its moments with
@@ -268,7 +309,7 @@ module fgr_est_div
   logic                        job_done;
 
   assign burst_back = div_out_vld && (div_out_kind == DIV_BURST);
-  assign job_done = job_started_r && ((got_burst_r & i_mask) == i_mask);
+  assign job_done   = job_started_r && ((got_burst_r & i_mask) == i_mask);
   assign o_job_done = job_done;
 
   always_ff @(posedge i_clk) begin
@@ -291,15 +332,15 @@ module fgr_est_div
         job_started_r <= 1'b0;
       end else if (i_job_vld && !job_started_r) begin
         job_started_r <= 1'b1;
-        pend_burst_r <= i_mask;
-        got_burst_r <= '0;
+        pend_burst_r  <= i_mask;
+        got_burst_r   <= '0;
       end
-      if (div_vld && div_kind == DIV_BURST) begin
+      if (div_take && div_kind == DIV_BURST) begin
         pend_burst_r[div_chain] <= 1'b0;
       end
       if (burst_back) begin
         got_burst_r[div_out_chain] <= 1'b1;
-        burst_q_r[div_out_chain] <= (div_q < 17'sd1) ? 16'd1 : 16'(div_q);
+        burst_q_r[div_out_chain]   <= noise_value(div_q);
       end
     end
   end

@@ -24,8 +24,8 @@ module fgr_est_moment
     input  fgr_cplx_t                                  i_a11,
     input  fgr_cplx_t                                  i_a22,
     input  logic                                       i_acc_vld,
-    input  term_t                                      i_acc_p,
-    input  term_t                                      i_acc_q,
+    input  wide_t                                      i_acc_p,
+    input  wide_t                                      i_acc_q,
     input  logic        [    GAIN_W-1:0]               i_acc_gain,
     input  logic                                       i_read_vld,
     input  logic signed [           3:0][WIDE_X_W-1:0] i_read_x,
@@ -64,36 +64,36 @@ module fgr_est_moment
   end
 
   // PIPELINE
-  logic                      ma_vld;
-  logic                      ma_end;
-  logic                      ma_epoch;
-  logic        [CHAIN_W-1:0] ma_chain;
-  logic        [ PAIR_W-1:0] ma_index;
-  word_t                     ma_lo;
-  word_t                     ma_hi;
-  logic        [        4:0] ma_shift;
-  logic                      mb_vld;
-  logic                      mb_end;
-  logic                      mb_epoch;
-  logic        [CHAIN_W-1:0] mb_chain;
-  logic        [ PAIR_W-1:0] mb_index;
-  fgr_cplx_t                 mb_pk;
-  fgr_cplx_t                 mb_qk;
-  fgr_cplx_t                 mb_ph;
-  fgr_cplx_t                 mb_qh;
-  fgr_uv_e                   mb_code_lo;
-  fgr_uv_e                   mb_code_hi;
-  logic                      mb_null_lo;
-  logic                      mb_null_hi;
-  logic                      mc_vld;
-  logic                      mc_end;
-  logic                      mc_epoch;
-  logic        [CHAIN_W-1:0] mc_chain;
-  logic        [ PAIR_W-1:0] mc_index;
-  fgr_cplx_t                 mc_a11;
-  fgr_cplx_t                 mc_a12;
-  fgr_cplx_t                 mc_a21;
-  fgr_cplx_t                 mc_a22;
+  logic                    ma_vld;
+  logic                    ma_end;
+  logic                    ma_epoch;
+  logic      [CHAIN_W-1:0] ma_chain;
+  logic      [ PAIR_W-1:0] ma_index;
+  word_t                   ma_lo;
+  word_t                   ma_hi;
+  logic      [        4:0] ma_shift;
+  logic                    mb_vld;
+  logic                    mb_end;
+  logic                    mb_epoch;
+  logic      [CHAIN_W-1:0] mb_chain;
+  logic      [ PAIR_W-1:0] mb_index;
+  fgr_cplx_t               mb_pk;
+  fgr_cplx_t               mb_qk;
+  fgr_cplx_t               mb_ph;
+  fgr_cplx_t               mb_qh;
+  fgr_uv_e                 mb_code_lo;
+  fgr_uv_e                 mb_code_hi;
+  logic                    mb_null_lo;
+  logic                    mb_null_hi;
+  logic                    mc_vld;
+  logic                    mc_end;
+  logic                    mc_epoch;
+  logic      [CHAIN_W-1:0] mc_chain;
+  logic      [ PAIR_W-1:0] mc_index;
+  fgr_cplx_t               mc_a11;
+  fgr_cplx_t               mc_a12;
+  fgr_cplx_t               mc_a21;
+  fgr_cplx_t               mc_a22;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -171,25 +171,25 @@ module fgr_est_moment
   // stream after it, so one set serves all three. In the stream rho takes the place of
   // a12 and a21, which lines the products up for rho a22 and conj(rho) a11, and the four
   // wide products scale the channel terms of a later beat by the common gain.
-  fgr_cplx_t                         op_a11;
-  fgr_cplx_t                         op_a12;
-  fgr_cplx_t                         op_a21;
-  fgr_cplx_t                         op_a22;
-  logic signed [PRODUCTS-1:0][15:0]  op_x;
-  logic signed [PRODUCTS-1:0][15:0]  op_y;
-  product_t    [PRODUCTS-1:0]        prod_r;
+  fgr_cplx_t                                op_a11;
+  fgr_cplx_t                                op_a12;
+  fgr_cplx_t                                op_a21;
+  fgr_cplx_t                                op_a22;
+  logic signed [PRODUCTS-1:0][        15:0] op_x;
+  logic signed [PRODUCTS-1:0][        15:0] op_y;
+  product_t    [PRODUCTS-1:0]               prod_r;
   logic signed [    WIDE-1:0][WIDE_X_W-1:0] wide_x;
   logic signed [    WIDE-1:0][WIDE_Y_W-1:0] wide_y;
   logic signed [    WIDE-1:0][WIDE_P_W-1:0] wide_r;
   logic                                     wide_ext;
 
   assign wide_ext = i_share ? i_read_vld : i_acc_vld;
-  logic                              p_vld;
-  logic                              p_end;
-  logic                              p_epoch;
-  logic                              p_share;
-  logic        [     CHAIN_W-1:0]    p_chain;
-  logic        [      PAIR_W-1:0]    p_index;
+  logic               p_vld;
+  logic               p_end;
+  logic               p_epoch;
+  logic               p_share;
+  logic [CHAIN_W-1:0] p_chain;
+  logic [ PAIR_W-1:0] p_index;
 
   assign op_a11 = i_share ? i_a11 : mc_a11;
   assign op_a12 = i_share ? i_rho : mc_a12;
@@ -197,22 +197,22 @@ module fgr_est_moment
   assign op_a22 = i_share ? i_a22 : mc_a22;
 
   always_comb begin
-    op_x[0]  = op_a12.re;
-    op_y[0]  = op_a22.re;
-    op_x[1]  = op_a12.im;
-    op_y[1]  = op_a22.im;
-    op_x[2]  = op_a21.re;
-    op_y[2]  = op_a11.re;
-    op_x[3]  = op_a21.im;
-    op_y[3]  = op_a11.im;
-    op_x[4]  = op_a12.im;
-    op_y[4]  = op_a22.re;
-    op_x[5]  = op_a12.re;
-    op_y[5]  = op_a22.im;
-    op_x[6]  = op_a21.re;
-    op_y[6]  = op_a11.im;
-    op_x[7]  = op_a21.im;
-    op_y[7]  = op_a11.re;
+    op_x[0] = op_a12.re;
+    op_y[0] = op_a22.re;
+    op_x[1] = op_a12.im;
+    op_y[1] = op_a22.im;
+    op_x[2] = op_a21.re;
+    op_y[2] = op_a11.re;
+    op_x[3] = op_a21.im;
+    op_y[3] = op_a11.im;
+    op_x[4] = op_a12.im;
+    op_y[4] = op_a22.re;
+    op_x[5] = op_a12.re;
+    op_y[5] = op_a22.im;
+    op_x[6] = op_a21.re;
+    op_y[6] = op_a11.im;
+    op_x[7] = op_a21.im;
+    op_y[7] = op_a11.re;
     if (i_share) begin
       for (int i = 0; i < WIDE; i++) begin
         wide_x[i] = i_read_x[i];
@@ -240,10 +240,10 @@ module fgr_est_moment
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      prod_r <= '0;
-      wide_r <= '0;
-      p_vld <= 1'b0;
-      p_end <= 1'b0;
+      prod_r  <= '0;
+      wide_r  <= '0;
+      p_vld   <= 1'b0;
+      p_end   <= 1'b0;
       p_epoch <= 1'b0;
       p_share <= 1'b0;
       p_chain <= '0;
@@ -255,8 +255,8 @@ module fgr_est_moment
       for (int i = 0; i < WIDE; i++) begin
         wide_r[i] <= $signed(wide_x[i]) * $signed(wide_y[i]);
       end
-      p_vld <= mc_vld && !i_share;
-      p_end <= mc_end && !i_share;
+      p_vld   <= mc_vld && !i_share;
+      p_end   <= mc_end && !i_share;
       p_epoch <= mc_epoch;
       p_share <= i_share;
       p_chain <= mc_chain;
@@ -311,8 +311,15 @@ module fgr_est_moment
           MOMENT_W'(prod_r[3]);
       m_num_im <= MOMENT_W'(prod_r[4]) - MOMENT_W'(prod_r[5]) + MOMENT_W'(prod_r[6]) -
           MOMENT_W'(prod_r[7]);
-      m_den <= MOMENT_W'($unsigned(wide_r[0])) + MOMENT_W'($unsigned(wide_r[1])) +
-          MOMENT_W'($unsigned(wide_r[2])) + MOMENT_W'($unsigned(wide_r[3]));
+      m_den <= MOMENT_W'($unsigned(
+          wide_r[0]
+      )) + MOMENT_W'($unsigned(
+          wide_r[1]
+      )) + MOMENT_W'($unsigned(
+          wide_r[2]
+      )) + MOMENT_W'($unsigned(
+          wide_r[3]
+      ));
     end
   end
 
@@ -339,7 +346,7 @@ module fgr_est_moment
     end
   end
 
-  assign o_end_vld = m_end && (m_epoch == i_epoch);
+  assign o_end_vld   = m_end && (m_epoch == i_epoch);
   assign o_wide_prod = wide_r;
   assign o_end_chain = m_chain;
 

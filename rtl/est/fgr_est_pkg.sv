@@ -9,13 +9,13 @@ package fgr_est_pkg;
   localparam int GAIN_W = 16;  // symbol gain, u2.14
   localparam int GQ_W = 17;  // common gain, u3.14
   localparam int TERM_W = 21;  // aligned CORDIC output
-  localparam int LS_T_W = 20;  // read-out value before the common gain
-  localparam int WIDE_X_W = 21;  // wide shared products, x operand
+  localparam int LS_T_W = 18;  // read-out value before the common gain
+  localparam int WIDE_X_W = 18;  // wide shared products, x operand
   localparam int WIDE_Y_W = 18;  // wide shared products, y operand
   localparam int WIDE_P_W = WIDE_X_W + WIDE_Y_W;
   localparam int MOMENT_W = 34;  // one pair's moment terms
   localparam int RATIO_W = 44;  // moment sums per chain and window
-  localparam int RHO_LAT = 22;  // stream request to its image ratio
+  localparam int RHO_LAT = 10;  // stream request to its image ratio
 
   // TYPES
   typedef struct packed {
@@ -34,6 +34,30 @@ package fgr_est_pkg;
     logic signed [TERM_W-1:0] re;
     logic signed [TERM_W-1:0] im;
   } term_t;
+
+  typedef struct packed {
+    logic signed [WIDE_X_W-1:0] re;
+    logic signed [WIDE_X_W-1:0] im;
+  } wide_t;
+
+  // WEIGHT DIVISIONS ON THE SHARED DIVIDER
+  localparam int WDIV_NUM_W = 21;
+  localparam int WDIV_DEN_W = 20;
+  localparam int WDIV_Q_W = 18;
+  localparam int WDIV_TAG_W = 4;
+
+  typedef struct packed {
+    logic                         vld;
+    logic signed [WDIV_NUM_W-1:0] num;
+    logic [WDIV_DEN_W-1:0]        den;
+    logic [WDIV_TAG_W-1:0]        tag;
+  } wdiv_req_t;
+
+  typedef struct packed {
+    logic                       vld;
+    logic signed [WDIV_Q_W-1:0] q;
+    logic [WDIV_TAG_W-1:0]      tag;
+  } wdiv_rsp_t;
 
   // READ-OUT BEAT CONTROL
   typedef struct packed {
@@ -69,10 +93,9 @@ package fgr_est_pkg;
   endfunction
 
   function automatic fgr_cplx_t round_acc_c(acc_t value, logic [5:0] shift);
-    return '{
-        re: round_sat16(KPROD_W'(value.re), shift),
-        im: round_sat16(KPROD_W'(value.im), shift)
-    };
+    return
+    '{re: round_sat16(KPROD_W'(value.re), shift), im: round_sat16(KPROD_W'(value.im), shift)}
+    ;
   endfunction
 
 endpackage

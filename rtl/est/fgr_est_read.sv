@@ -5,25 +5,25 @@ module fgr_est_read
 #(
     parameter int NUM_CHAINS = 4
 ) (
-    input  logic                                           i_clk,
-    input  logic                                           i_rst_n,
-    input  logic                                           i_img_off,
-    input  logic        [  NTRAIN_W-1:0]                   i_ntrain,
-    input  logic        [NUM_CHAINS-1:0][           3:0]   i_shift,
-    input  logic        [      GQ_W-1:0]                   i_gq,
-    input  read_ctl_t                                      i_ctl,
-    input  word_t                                          i_rd_lo,
-    input  word_t                                          i_rd_hi,
-    output logic                                           o_wide_vld,
-    output logic signed [           3:0][WIDE_X_W-1:0]     o_wide_x,
-    output logic signed [  WIDE_Y_W-1:0]                   o_wide_y,
-    input  logic signed [           3:0][WIDE_P_W-1:0]     i_wide_prod,
-    output read_ctl_t                                      o_ctl,
-    output fgr_cplx_t                                      o_pk,
-    output fgr_cplx_t                                      o_ph,
-    output fgr_cplx_t                                      o_qh,
-    output fgr_uv_e                                        o_code_lo,
-    output fgr_uv_e                                        o_code_hi
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic                                       i_img_off,
+    input  logic        [  NTRAIN_W-1:0]               i_ntrain,
+    input  logic        [NUM_CHAINS-1:0][         3:0] i_shift,
+    input  logic        [      GQ_W-1:0]               i_gq,
+    input  read_ctl_t                                  i_ctl,
+    input  word_t                                      i_rd_lo,
+    input  word_t                                      i_rd_hi,
+    output logic                                       o_wide_vld,
+    output logic signed [           3:0][WIDE_X_W-1:0] o_wide_x,
+    output logic signed [  WIDE_Y_W-1:0]               o_wide_y,
+    input  logic signed [           3:0][WIDE_P_W-1:0] i_wide_prod,
+    output read_ctl_t                                  o_ctl,
+    output fgr_cplx_t                                  o_pk,
+    output fgr_cplx_t                                  o_ph,
+    output fgr_cplx_t                                  o_qh,
+    output fgr_uv_e                                    o_code_lo,
+    output fgr_uv_e                                    o_code_hi
 );
 
   typedef struct packed {
@@ -44,7 +44,7 @@ module fgr_est_read
     if (!third) begin
       return KPROD_W'(value) <<< 16;
     end
-    times5 = KPROD_W'(value) + (KPROD_W'(value) <<< 2);
+    times5  = KPROD_W'(value) + (KPROD_W'(value) <<< 2);
     times85 = times5 + (times5 <<< 4);
     return times85 + (times85 <<< 8);
   endfunction
@@ -57,7 +57,7 @@ module fgr_est_read
     return '{re: round_sat16(value.re, shift), im: round_sat16(value.im, shift)};
   endfunction
 
-  // sat20(A >>> (m - 2)), or A << 1 for m = 1
+  // sat18(A >>> (m - 2)), or A << 1 for m = 1
   function automatic logic signed [LS_T_W-1:0] ls_value(logic signed [ACC_W-1:0] value,
                                                         logic [4:0] m);
     logic signed [ACC_W:0] shifted;
@@ -66,10 +66,10 @@ module fgr_est_read
     end else begin
       shifted = (ACC_W + 1)'(value) >>> (m - 5'd2);
     end
-    if (shifted > (ACC_W + 1)'(524287)) begin
-      return LS_T_W'(524287);
-    end else if (shifted < -(ACC_W + 1)'(524288)) begin
-      return LS_T_W'(-524288);
+    if (shifted > (ACC_W + 1)'(131071)) begin
+      return LS_T_W'(131071);
+    end else if (shifted < -(ACC_W + 1)'(131072)) begin
+      return LS_T_W'(-131072);
     end
     return LS_T_W'(shifted);
   endfunction
@@ -141,25 +141,25 @@ module fgr_est_read
 
   // PIPELINE
   // The bank data of stage 2 is already registered, so both forms start from a flop.
-  read_ctl_t        r3_ctl;
-  read_ctl_t        r4_ctl;
-  logic             r3_ls;
-  logic             r4_ls;
-  ls_t              r3_t_pk;
-  ls_t              r3_t_qh;
-  kprod_t           r3_k_pk;
-  kprod_t           r3_k_ph;
-  kprod_t           r3_k_qh;
-  logic      [ 5:0] r3_k_shift;
-  fgr_cplx_t        r4_w_pk;
-  fgr_cplx_t        r4_w_ph;
-  fgr_cplx_t        r4_w_qh;
-  fgr_uv_e          r3_code_lo;
-  fgr_uv_e          r3_code_hi;
-  fgr_uv_e          r4_code_lo;
-  fgr_uv_e          r4_code_hi;
-  fgr_cplx_t        ls_pk;
-  fgr_cplx_t        ls_qh;
+  read_ctl_t       r3_ctl;
+  read_ctl_t       r4_ctl;
+  logic            r3_ls;
+  logic            r4_ls;
+  ls_t             r3_t_pk;
+  ls_t             r3_t_qh;
+  kprod_t          r3_k_pk;
+  kprod_t          r3_k_ph;
+  kprod_t          r3_k_qh;
+  logic      [5:0] r3_k_shift;
+  fgr_cplx_t       r4_w_pk;
+  fgr_cplx_t       r4_w_ph;
+  fgr_cplx_t       r4_w_qh;
+  fgr_uv_e         r3_code_lo;
+  fgr_uv_e         r3_code_hi;
+  fgr_uv_e         r4_code_lo;
+  fgr_uv_e         r4_code_hi;
+  fgr_cplx_t       ls_pk;
+  fgr_cplx_t       ls_qh;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -6,46 +6,46 @@ module fgr_est_smooth
     parameter int NUM_CHAINS   = 4,
     parameter int FFT_LOG2_MAX = 9
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  logic        [    TONE_W-1:0]       i_half_n,
-    input  logic        [             2:0]     i_smooth,
-    input  logic        [NUM_CHAINS-1:0]       i_mask,
-    input  logic                               i_burst_start,
-    input  logic                               i_pair_vld,
-    input  logic        [   CHAIN_W-1:0]       i_pair_chain,
-    input  logic        [FFT_LOG2_MAX-2:0]     i_pair_index,
-    input  logic signed [  MOMENT_W-1:0]       i_num_re,
-    input  logic signed [  MOMENT_W-1:0]       i_num_im,
-    input  logic        [  MOMENT_W-1:0]       i_den,
-    input  logic                               i_end_vld,
-    input  logic        [   CHAIN_W-1:0]       i_end_chain,
-    input  logic                               i_req_vld,
-    input  logic                               i_req_pair,
-    input  logic        [   CHAIN_W-1:0]       i_req_chain,
-    input  logic        [    TONE_W-1:0]       i_req_k,
-    output logic                               o_ready,
-    output logic                               o_rho_vld,
-    output fgr_cplx_t                          o_rho
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic        [      TONE_W-1:0] i_half_n,
+    input  logic        [             2:0] i_smooth,
+    input  logic        [  NUM_CHAINS-1:0] i_mask,
+    input  logic                           i_burst_start,
+    input  logic                           i_pair_vld,
+    input  logic        [     CHAIN_W-1:0] i_pair_chain,
+    input  logic        [FFT_LOG2_MAX-2:0] i_pair_index,
+    input  logic signed [    MOMENT_W-1:0] i_num_re,
+    input  logic signed [    MOMENT_W-1:0] i_num_im,
+    input  logic        [    MOMENT_W-1:0] i_den,
+    input  logic                           i_end_vld,
+    input  logic        [     CHAIN_W-1:0] i_end_chain,
+    input  logic                           i_req_vld,
+    input  logic                           i_req_pair,
+    input  logic        [     CHAIN_W-1:0] i_req_chain,
+    input  logic        [      TONE_W-1:0] i_req_k,
+    output logic                           o_ready,
+    output logic                           o_rho_vld,
+    output fgr_cplx_t                      o_rho
 );
 
   localparam int HALF = 2 ** (FFT_LOG2_MAX - 1);
   localparam int DEPTH = NUM_CHAINS * HALF;
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int INDEX_W = (NUM_CHAINS > 1) ? $clog2(NUM_CHAINS) : 1;
-  localparam int DIV_NUM_W = 50;
   localparam int DIV_Q_W = 17;
+  localparam int RECIP_LAT = 4;
+  localparam int RECIP_SHIFT_W = $clog2(RATIO_W);
 
   typedef struct packed {
     logic signed [RATIO_W-1:0] num_re;
     logic signed [RATIO_W-1:0] num_im;
-    logic        [RATIO_W-1:0] den;
+    logic [RATIO_W-1:0]        den;
   } sums_t;
 
   localparam int SUMS_W = $bits(sums_t);
 
-  function automatic logic [ADDR_W-1:0] address(logic [CHAIN_W-1:0] chain,
-                                                logic [TONE_W-1:0] pair);
+  function automatic logic [ADDR_W-1:0] address(logic [CHAIN_W-1:0] chain, logic [TONE_W-1:0] pair);
     return ADDR_W'(32'(chain) * HALF + 32'(pair));
   endfunction
 
@@ -57,25 +57,25 @@ module fgr_est_smooth
   // After a chain's last moment the pass replaces each pair's moments by the sums over
   // pairs 1 to p, in place. Moment writes of the next chain keep port B, so the pass
   // holds its write and its next read in such a clock.
-  logic [NUM_CHAINS-1:0] pend_r;
-  logic [NUM_CHAINS-1:0] done_r;
-  logic                  pass_r;
-  logic [   CHAIN_W-1:0] pass_chain_r;
-  logic [    TONE_W-1:0] pass_p_r;
-  logic                  rd_back_r;  // a pass read returns this clock
-  logic                  held_r;  // its sum waits for port B
-  logic [    ADDR_W-1:0] held_addr_r;
-  logic [    TONE_W-1:0] held_p_r;
-  sums_t                 prefix_r;
-  sums_t                 ram_a_rdata;
-  sums_t                 ram_b_rdata;
-  sums_t                 prefix_nxt;
-  logic                  want_wr;
-  logic                  pass_wr;
-  logic                  pass_rd;
-  logic                  pass_last;
-  logic [   INDEX_W-1:0] end_index;
-  logic [   INDEX_W-1:0] pass_index;
+  logic  [NUM_CHAINS-1:0] pend_r;
+  logic  [NUM_CHAINS-1:0] done_r;
+  logic                   pass_r;
+  logic  [   CHAIN_W-1:0] pass_chain_r;
+  logic  [    TONE_W-1:0] pass_p_r;
+  logic                   rd_back_r;  // a pass read returns this clock
+  logic                   held_r;  // its sum waits for port B
+  logic  [    ADDR_W-1:0] held_addr_r;
+  logic  [    TONE_W-1:0] held_p_r;
+  sums_t                  prefix_r;
+  sums_t                  ram_a_rdata;
+  sums_t                  ram_b_rdata;
+  sums_t                  prefix_nxt;
+  logic                   want_wr;
+  logic                   pass_wr;
+  logic                   pass_rd;
+  logic                   pass_last;
+  logic  [   INDEX_W-1:0] end_index;
+  logic  [   INDEX_W-1:0] pass_index;
 
   assign end_index = INDEX_W'(i_end_chain);
   assign pass_index = INDEX_W'(pass_chain_r);
@@ -116,7 +116,7 @@ module fgr_est_smooth
       end
 
       if (pass_wr) begin
-        held_r <= 1'b0;
+        held_r   <= 1'b0;
         prefix_r <= prefix_nxt;
         if (pass_last) begin
           pass_r <= 1'b0;
@@ -157,13 +157,13 @@ module fgr_est_smooth
   assign req_base = i_req_pair && (req_lo > TONE_W'(1));
 
   // RAM PORTS
-  logic              a_en;
-  logic [ADDR_W-1:0] a_addr;
-  logic              b_en;
-  logic              b_we;
-  logic [ADDR_W-1:0] b_addr;
-  sums_t             b_wdata;
-  sums_t             pair_word;
+  logic               a_en;
+  logic  [ADDR_W-1:0] a_addr;
+  logic               b_en;
+  logic               b_we;
+  logic  [ADDR_W-1:0] b_addr;
+  sums_t              b_wdata;
+  sums_t              pair_word;
 
   assign pair_word = '{
           num_re: RATIO_W'(i_num_re),
@@ -179,9 +179,9 @@ module fgr_est_smooth
     b_addr = held_addr_r;
     b_wdata = prefix_nxt;
     if (i_req_vld && i_req_pair) begin
-      a_en = 1'b1;
+      a_en   = 1'b1;
       a_addr = address(i_req_chain, req_hi);
-      b_en = req_base;
+      b_en   = req_base;
       b_addr = address(i_req_chain, req_lo - 1'b1);
     end else begin
       a_en = pass_rd;
@@ -215,14 +215,14 @@ module fgr_est_smooth
   );
 
   // RATIO
-  logic                     s1_vld;
-  logic                     s1_pair;
-  logic                     s1_base;
-  logic                     s2_vld;
+  logic                      s1_vld;
+  logic                      s1_pair;
+  logic                      s1_base;
+  logic                      s2_vld;
   logic signed [RATIO_W-1:0] s2_num_re;
   logic signed [RATIO_W-1:0] s2_num_im;
   logic        [RATIO_W-1:0] s2_den;
-  sums_t                    s1_low;
+  sums_t                     s1_low;
 
   assign s1_low = s1_base ? ram_b_rdata : '0;
 
@@ -256,6 +256,44 @@ module fgr_est_smooth
     return 16'(value);
   endfunction
 
+  // RECIPROCAL
+  logic signed [    RECIP_LAT-1:0][RATIO_W-1:0] num_re_r;  // numerators wait for the reciprocal
+  logic signed [    RECIP_LAT-1:0][RATIO_W-1:0] num_im_r;
+  logic                                         recip_vld;
+  logic        [             17:0]              recip_mant;
+  logic        [RECIP_SHIFT_W-1:0]              recip_shift;
+  logic                                         recip_zero_unused;
+  logic                                         recip_tag_unused;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      num_re_r <= '0;
+      num_im_r <= '0;
+    end else begin
+      num_re_r <= {num_re_r[RECIP_LAT-2:0], s2_num_re};
+      num_im_r <= {num_im_r[RECIP_LAT-2:0], s2_num_im};
+    end
+  end
+
+  fgr_recip #(
+      .DEN_W  (RATIO_W),
+      .TAG_W  (1),
+      .SHIFT_W(RECIP_SHIFT_W)
+  ) u_recip (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_vld    (s2_vld),
+      .i_den    (s2_den),
+      .i_den_min(RATIO_W'(1)),
+      .i_tag    (1'b0),
+      .o_vld    (recip_vld),
+      .o_mant   (recip_mant),
+      .o_shift  (recip_shift),
+      .o_zero   (recip_zero_unused),
+      .o_tag    (recip_tag_unused)
+  );
+
+  // QUOTIENTS
   logic                      re_vld;
   logic                      im_vld_unused;
   logic signed [DIV_Q_W-1:0] re_q;
@@ -265,44 +303,44 @@ module fgr_est_smooth
   logic                      re_tag_unused;
   logic                      im_tag_unused;
 
-  fgr_div #(
-      .NUM_W(DIV_NUM_W),
-      .DEN_W(RATIO_W),
-      .Q_W  (DIV_Q_W),
-      .FRAC (15),
-      .TAG_W(1)
-  ) u_div_re (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_vld    (s2_vld),
-      .i_num    (DIV_NUM_W'(s2_num_re)),
-      .i_den    (s2_den),
-      .i_den_min(RATIO_W'(1)),
-      .i_tag    (1'b0),
-      .o_vld    (re_vld),
-      .o_q      (re_q),
-      .o_sat    (re_sat_unused),
-      .o_tag    (re_tag_unused)
+  fgr_recip_mul #(
+      .NUM_W  (RATIO_W),
+      .Q_W    (DIV_Q_W),
+      .FRAC   (15),
+      .SHIFT_W(RECIP_SHIFT_W),
+      .TAG_W  (1)
+  ) u_mul_re (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_vld  (recip_vld),
+      .i_num  (num_re_r[RECIP_LAT-1]),
+      .i_mant (recip_mant),
+      .i_shift(recip_shift),
+      .i_tag  (1'b0),
+      .o_vld  (re_vld),
+      .o_q    (re_q),
+      .o_sat  (re_sat_unused),
+      .o_tag  (re_tag_unused)
   );
 
-  fgr_div #(
-      .NUM_W(DIV_NUM_W),
-      .DEN_W(RATIO_W),
-      .Q_W  (DIV_Q_W),
-      .FRAC (15),
-      .TAG_W(1)
-  ) u_div_im (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_vld    (s2_vld),
-      .i_num    (DIV_NUM_W'(s2_num_im)),
-      .i_den    (s2_den),
-      .i_den_min(RATIO_W'(1)),
-      .i_tag    (1'b0),
-      .o_vld    (im_vld_unused),
-      .o_q      (im_q),
-      .o_sat    (im_sat_unused),
-      .o_tag    (im_tag_unused)
+  fgr_recip_mul #(
+      .NUM_W  (RATIO_W),
+      .Q_W    (DIV_Q_W),
+      .FRAC   (15),
+      .SHIFT_W(RECIP_SHIFT_W),
+      .TAG_W  (1)
+  ) u_mul_im (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_vld  (recip_vld),
+      .i_num  (num_im_r[RECIP_LAT-1]),
+      .i_mant (recip_mant),
+      .i_shift(recip_shift),
+      .i_tag  (1'b0),
+      .o_vld  (im_vld_unused),
+      .o_q    (im_q),
+      .o_sat  (im_sat_unused),
+      .o_tag  (im_tag_unused)
   );
 
   always_ff @(posedge i_clk) begin
@@ -322,6 +360,8 @@ module fgr_est_smooth
     im_sat_unused,
     re_tag_unused,
     im_tag_unused,
+    recip_zero_unused,
+    recip_tag_unused,
     lo_wide,
     hi_wide,
     i_end_chain

@@ -32,6 +32,9 @@ module fgr_est_stat
     input  logic signed [NUM_CHAINS-1:0][RATIO_W-1:0] i_num_im,
     input  logic        [NUM_CHAINS-1:0][RATIO_W-1:0] i_den,
     input  logic                                      i_taken,
+    input  wdiv_req_t                                 i_wdiv,
+    output logic                                      o_wdiv_take,
+    output wdiv_rsp_t                                 o_wdiv,
     output logic                                      o_done,
     output logic        [NUM_CHAINS-1:0][       15:0] o_noise,
     output fgr_cplx_t   [NUM_CHAINS-1:0]              o_ratio,
@@ -41,37 +44,37 @@ module fgr_est_stat
 );
 
   // SUMS
-  logic                                    noise_end;
-  logic      [   CHAIN_W-1:0]              noise_chain;
-  logic      [NUM_CHAINS-1:0][ NACC_W-1:0] nacc;
-  logic      [NUM_CHAINS-1:0][  CNT_W-1:0] ncnt;
-  logic                                    job_vld;
-  logic      [    SLOT_W-1:0]              job_slot;
-  logic      [NUM_CHAINS-1:0][ BSUM_W-1:0] job_sum;
-  logic      [NUM_CHAINS-1:0][ BCNT_W-1:0] job_count;
-  logic      [NUM_CHAINS-1:0][        3:0] job_shift;
-  logic                                    job_cancel;
-  logic                                    job_done;
-  logic      [NUM_CHAINS-1:0][       15:0] bnoise_q;
+  logic                               noise_end;
+  logic [   CHAIN_W-1:0]              noise_chain;
+  logic [NUM_CHAINS-1:0][ NACC_W-1:0] nacc;
+  logic [NUM_CHAINS-1:0][  CNT_W-1:0] ncnt;
+  logic                               job_vld;
+  logic [    SLOT_W-1:0]              job_slot;
+  logic [NUM_CHAINS-1:0][ BSUM_W-1:0] job_sum;
+  logic [NUM_CHAINS-1:0][ BCNT_W-1:0] job_count;
+  logic [NUM_CHAINS-1:0][        3:0] job_shift;
+  logic                               job_cancel;
+  logic                               job_done;
+  logic [NUM_CHAINS-1:0][       15:0] bnoise_q;
 
   // A chain's training noise sum is complete two clocks after its last tone is taken.
-  logic [1:0]              noise_end_r;
-  logic [1:0]              noise_epoch_r;
-  logic [1:0][CHAIN_W-1:0] noise_chain_r;
+  logic [           1:0]              noise_end_r;
+  logic [           1:0]              noise_epoch_r;
+  logic [           1:0][CHAIN_W-1:0] noise_chain_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      noise_end_r <= '0;
+      noise_end_r   <= '0;
       noise_epoch_r <= '0;
       noise_chain_r <= '0;
     end else begin
-      noise_end_r <= {noise_end_r[0], i_chain_end};
+      noise_end_r   <= {noise_end_r[0], i_chain_end};
       noise_epoch_r <= {noise_epoch_r[0], i_epoch};
       noise_chain_r <= {noise_chain_r[0], i_chain};
     end
   end
 
-  assign noise_end = noise_end_r[1] && (noise_epoch_r[1] == i_epoch);
+  assign noise_end   = noise_end_r[1] && (noise_epoch_r[1] == i_epoch);
   assign noise_chain = noise_chain_r[1];
 
   fgr_est_noise #(
@@ -136,6 +139,9 @@ module fgr_est_stat
       .i_job_count   (job_count),
       .i_job_shift   (job_shift),
       .i_job_cancel  (job_cancel),
+      .i_wdiv        (i_wdiv),
+      .o_wdiv_take   (o_wdiv_take),
+      .o_wdiv        (o_wdiv),
       .o_done        (o_done),
       .o_noise       (o_noise),
       .o_ratio       (o_ratio),

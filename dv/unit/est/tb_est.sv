@@ -635,7 +635,7 @@ module tb_est
     // the plan and the coarse load come well ahead of the first training tone
     ready_wait = 0;
     @(posedge i_clk);
-    while (!u_dut.weight_ready && ready_wait < 200) begin
+    while (!u_dut.weight_ready && ready_wait < 400) begin
       @(posedge i_clk);
       ready_wait++;
     end
@@ -975,13 +975,13 @@ module tb_est
              noise_clk - last_tone_clk, N, NUM_CHAINS, n_entries);
     $display("MEASURE est_last_tone_to_first_beat %0d clocks N=%0d chains=%0d entries=%0d",
              first_beat_clk - last_tone_clk, N, NUM_CHAINS, n_entries);
-    if (noise_clk - last_tone_clk != 48 || first_beat_clk - last_tone_clk != 84) begin
+    if (noise_clk - last_tone_clk != 43 || first_beat_clk - last_tone_clk != 65) begin
       errors++;
-      $display("MISMATCH latency after training, want 48 and 84 clocks");
+      $display("MISMATCH latency after training, want 43 and 65 clocks");
     end
-    if (weights_worst > 120) begin
+    if (weights_worst > 330) begin
       errors++;
-      $display("MISMATCH burst weights ready after %0d clocks, want at most 120", weights_worst);
+      $display("MISMATCH burst weights ready after %0d clocks, want at most 330", weights_worst);
     end
     $display("MEASURE est_weights_ready %0d clocks after the plan at most", weights_worst);
     $display("MEASURE est_worst_abs_error %0.2f LSB over %0d terms", worst, checked);
