@@ -157,10 +157,33 @@ The update of one symbol is written before the next symbol reads W.
 Tables
 ~~~~~~
 
-ctl holds two banks of configuration, tone map, template and pair schedule. est
-and eq each have a combinational read port into the active bank's tone map and
-pair schedule. ``sc_count`` is the number of schedule entries and ``sc_pilots``
-the number of leading entries that hold a pilot.
+ctl holds two banks of configuration, template, tone map and pair schedule.
+Firmware writes only the inactive bank, and a commit builds that bank's schedule
+in the background. The configuration and the template stay in flops, because
+sync's correlator uses all 64 template taps in every clock. The tone maps and the
+schedules of both banks sit in two RAMs with registered reads, and each has one
+reader in the datapath:
+
+- est reads the tone map, one tone per clock as fft's tones arrive, and sees the
+  entry one clock after the address;
+- eq reads the schedule, and an entry carries everything that eq needs about its
+  pair: k, the mirror N-k, the kinds of both tones and their pilot values. eq
+  therefore has no tone-map port.
+
+est still streams its estimate beats in schedule order, because eq's solve writes
+W, shift and scale at the entry index and the walk of the first data symbol
+follows the solve entry by entry. eq lends its schedule port to est for this
+stream. Outside a data walk the port's address comes from est, and est reads
+the entry one clock after presenting its index. The two uses cannot meet. est
+starts its stream only while ``eq_ready`` is high, which excludes a walk in that
+clock and the clock before, and a walk of the burst being solved starts only after
+est's last beat has reached eq. eq marks the clocks in which the port's data
+belongs to est (``sc_lent``), and assertions in est and eq check both sides.
+
+``sc_count`` is the number of schedule entries, ``sc_pilots`` the number of
+leading entries that hold a pilot, and ``sc_last`` the entry that holds the last
+data tone of a symbol, with a flag for its upper tone. ctl fixes all three at the
+commit, so eq takes them from ctl rather than from its own schedule reads.
 
 Memories
 --------
@@ -178,7 +201,8 @@ W and LLR scale per (pair, chain), 2-port       eq      1028 × 128 and   65 × 
                                                         257 × 32         65 × 32
 estimate beats waiting for the solve, 2-port    eq      1024 × 141       128 × 141
 LMS delay of W words and observations, 2-port   eq      128 × 219        128 × 215
-tone map, template and pair schedule, 2 banks   ctl     flops            flops
+tone map, both banks, 2-port                    ctl     256 × 24         64 × 24
+pair schedule, both banks, 2-port               ctl     514 × 28         130 × 28
 LLR elastic buffer                              ctl     512 × 48         512 × 48
 =============================================  ======  ===============  ===============
 

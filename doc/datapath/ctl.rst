@@ -28,38 +28,105 @@ Comparisons are signed differences modulo 2^32: a ≥ b means
 Tables
 ------
 
-The read ports are combinational and always show the active bank. The bank
-select is held in ten flops, one for each read port group (CFG, template, the two
-tone-map ports, the two schedule ports, the counts) and one each for the commit
-check, the schedule builder and the firmware side. All of them toggle in the
-clock of the swap, so the ports see one select, but no single flop drives every
-table.
+CFG and TEMPLATE of both banks are flops. The tone maps of both banks share one
+``fgr_ram_2p``, and the schedules of both banks share another. Every read port
+of the datapath is registered: an address presented in clock t gives its entry in
+clock t+1, from the bank that is active in clock t. The bank select is one flop,
+``bank``, which toggles in the clock of the swap.
 
 ===================  ================================================================
 port                 content
 ===================  ================================================================
 ``o_cfg``            active CFG0 to CFG5 unpacked into ``fgr_cfg_t``
 ``o_template``       active TEMPLATE3..TEMPLATE0, word w in bits 32w+31:32w
-``o_*_tm``           tone map entry at ``i_*_tm_addr``, zero above 2^FFT_LOG2_MAX - 1
-``o_*_sc``           schedule entry at ``i_*_sc_addr``, zero above N_max/2
+``o_est_tm``         tone-map entry of ``i_est_tm_addr``, registered
+``o_eq_sc``          schedule entry ``i_eq_sc_addr``, registered
 ``o_sc_count``       entries in the active schedule
 ``o_sc_pilots``      leading entries that hold a pilot
+``o_sc_last``        the entry that holds the last data tone of a symbol
+``o_sc_last_hi``     that tone is the entry's upper tone N-k
 ===================  ================================================================
 
-A schedule entry (``fgr_sched_t``) has ``kind`` ENT_PAIR, ENT_DC or ENT_NYQ and
-``k`` its lower tone. For a pair, ``kind_lo`` is the type of tone k and ``kind_hi``
-the type of tone N-k. For DC and N/2, ``kind_lo`` is the type of the tone itself
-and ``kind_hi`` is TONE_NULL. Entries at or above ``o_sc_count`` hold stale values
-and must not be used.
+A schedule entry (``fgr_sched_t``) has ``kind`` ENT_PAIR, ENT_DC or ENT_NYQ, ``k``
+its lower tone and ``mirror`` its upper tone. For a pair, ``mirror`` is N-k,
+``kind_lo`` and ``pilot_lo`` are the type and pilot value of tone k, and
+``kind_hi`` and ``pilot_hi`` those of tone N-k. For DC and N/2, ``mirror`` is k,
+the ``_lo`` fields describe the tone itself, ``kind_hi`` is TONE_NULL and
+``pilot_hi`` is UV_P1. The pilot values are copied from the tone map whatever the
+kind. Entries at or above ``o_sc_count`` hold stale values and must not be used.
 
-The builder starts in the clock after the commit write. It walks k = 0 to N/2 twice,
-one k per clock, writing the entries that hold a pilot in the first pass and the
-other non-null entries in the second, so the schedule is ready N + 2 clocks after
-the commit. It works on the inactive bank only, which firmware cannot write while
-the commit is pending.
+Tone-map RAM
+~~~~~~~~~~~~
+
+A word holds four tones, tone 4w+i in bits 6i+5:6i, and bank b uses words
+b·2^FFT_LOG2_MAX/4 upwards. Each word of each bank has a valid flop, cleared by
+reset and set by the first firmware write to the word. A read of a word whose
+flop is clear returns zero, so both banks read as all-null after reset without a
+clearing pass.
+
+- Port B belongs to est. It reads the active bank.
+- Port A belongs to firmware and the schedule builder, and works on the inactive
+  bank only.
+
+An APB access to TMAP reads its word in the setup phase, so the old entry is
+ready in the access phase for PRDATA, for the merge of a strobed write and for
+the null and data counts of the commit check. The setup read uses the bank that
+will be inactive in the next clock, so a swap in the setup clock is taken into
+account. A write stores the merged word in the access phase. A write that will be
+refused because a commit is pending does not read. TMAP accesses therefore keep
+their single access phase with no wait state.
+
+Schedule build
+~~~~~~~~~~~~~~
+
+The builder walks k = 0 to N/2 once, in ascending order, and reads for each k the
+words that hold tone k and, for a pair, tone N-k. It keeps the last word read for
+each side, so a new word is read about once every four values of k, and an entry
+is formed in the clock in which both of its words are present. The first read is
+issued in the clock of the commit write. An entry that holds a pilot is written
+at the next free place from the bottom of the bank, any other non-null entry at
+the next free place from the top, and a null pair is skipped. Entry e of the
+schedule is then found at e for e below ``sc_pilots`` and at
+ENTRIES - 1 - (e - ``sc_pilots``) above, with ENTRIES = 2^FFT_LOG2_MAX/2 + 1,
+and ctl applies this mapping to ``i_eq_sc_addr``. The schedule order seen at the
+port is unchanged: entries holding a pilot first, then the others, each group in
+ascending k.
+
+A TMAP read in the setup phase takes port A from the builder for one clock. Setup
+phases are at least two clocks apart and the builder needs at most N/4 + 1 reads,
+so it is done within N + 1 clocks after the commit even when firmware reads TMAP
+in every transfer. The schedule is declared ready N + 2 clocks after the commit,
+as before, and an assertion checks that the builder has finished by then. It
+works on the inactive bank only, which firmware cannot write while the commit is
+pending.
 
 The data-tone count of a bank (tones 0 to N-1 of kind data) is fixed at the commit
-and used for every LLR reservation of bursts in that bank.
+and used for every LLR reservation of bursts in that bank. ``o_sc_last`` and
+``o_sc_last_hi`` are fixed when the build ends: the last entry whenever there is a
+non-pilot entry, otherwise the last pilot entry that holds a data tone. Its upper
+tone holds the last data tone when the entry is a pair whose ``kind_hi`` is data.
+
+Readers
+~~~~~~~
+
+est presents the tone of every tone it receives from fft on ``i_est_tm_addr`` in
+the clock of arrival and uses the entry one clock later, so est's own processing
+starts one clock after the tone.
+
+eq addresses the schedule for its data walk and lends the port to est's estimate
+stream. ``o_sc_addr`` of eq is the walk's next entry during a walk and in the
+clock of ``sym_go``, and est's ``o_sc_addr`` otherwise. ``sc_lent`` is high in the
+clock after one in which est's address was selected, that is while the port shows
+an entry that est asked for. est presents the next-state value of its entry
+counter, so the entry of the beat it issues is on the port in the clock of the
+issue. eq does the same for the walk.
+
+The two users never need the port in the same clock. est issues its first beat
+only in a clock in which ``eq_ready`` and ``sc_lent`` are high, and keeps
+streaming without a gap. eq cannot start a walk while est streams, because a walk
+needs either a solved burst that eq owns (``eq_ready`` requires that there is
+none) or a burst whose last estimate beat has reached eq. Assertions check that
+every beat est issues finds ``sc_lent`` high and that ``eq_ready`` implies it.
 
 Burst control
 -------------
