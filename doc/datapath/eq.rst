@@ -293,6 +293,13 @@ for N/2 (the tone buffer then gives tone N/2 on the high bank). While the
 burst's solve runs, the walk waits at an entry whose W, SH and scale words are
 not yet written.
 
+The schedule is read through a registered port (``o_sc_addr``, ``i_sc``), so the
+walk presents the entry that it visits in the next clock, in the clock of go and
+throughout the walk. In every other clock the port carries est's address
+(``i_est_sc_addr``) for est's estimate stream, and ``o_sc_lent`` is high in the
+clock after each such clock. The last data tone of a symbol is the entry
+``i_sc_last`` from ctl, its upper tone when ``i_sc_last_hi`` is set.
+
 Per chain, with the data exponent x(c) from the tb_done tag,
 d = x(c) - texp(c) limited to -15..3, and b = y << d or y >>> -d per component
 (20 bits) for the low tone b0 and the high tone b1. For a DC entry b0 is tone
@@ -440,8 +447,9 @@ with ks = t for a tone t <= N/2 and t - N otherwise, through the library CORDIC
 (rotation mode, DATA_W = 18, ITER = 14), and dt.x = sat16 of its outputs.
 dt.scale is scale0 for tone k and scale1 for tone h, dt.mod is the slot's plan
 modulation and dt.last marks the symbol's last data tone. For DC and N/2
-entries the tone type is taken from ``kind_lo``. The tone types are read from
-the schedule and the pilot values from the tone map.
+entries the tone type is taken from ``kind_lo``. The tone types, the pilot values
+and the index N-k of the upper tone (``mirror``) are read from the schedule
+entry, so eq has no tone-map port.
 
 LMS tracking
 ------------

@@ -84,8 +84,11 @@ i_tone_vld/i_tone  in     FFT output of every symbol, one tone per clock at most
 i_tph_vld/idx/tph  in     residual phase of training symbol idx, ANGLE units
 i_nco_load/slot    in     coarse load of the NCO and the slot that owns it
 i_nco_inc          in     NCO increment, stored with ``i_nco_load``
-o_tm_addr/i_tm     out    tone map, read for every tone on ``i_tone``
-o_sc_addr/i_sc     out    pair schedule, read once per entry during read-out
+o_tm_addr/i_tm     out    tone map, read for every tone on ``i_tone``, entry one
+                          clock after the address
+o_sc_addr/i_sc     out    pair schedule through eq's port, read once per entry
+                          during read-out, entry one clock after the address
+i_sc_lent          in     eq's schedule port shows the entry est asked for
 i_eq_ready         in     eq can take an estimate
 o_est_vld/o_est    out    one beat per (entry, enabled chain)
 o_noise_vld        out    one-clock pulse, o_noise, o_ratio, o_texp and o_img_off are
@@ -627,14 +630,16 @@ before the rotation was built. est returns to idle only when its last beat is
 out.
 
 The registered bank read and the symbol gains make the accumulation pipeline
-two clocks longer than before the rotation was built.
+two clocks longer than before the rotation was built. Every tone from fft waits
+one clock in an input register for its tone-map entry, which adds one clock to
+each figure below.
 ``make test BUILD=large TEST=est`` measures, for N = 64, four chains, 33 entries,
 smooth = 2, on-time phases and an eq that is ready in the clock after the pulse,
-48 clocks from clock 0 to ``o_noise_vld`` and 84 to the first beat
+49 clocks from clock 0 to ``o_noise_vld`` and 85 to the first beat
 (``MEASURE est_last_tone_to_noise_vld`` and ``est_last_tone_to_first_beat``). The
 prefix pass of the last chain takes N/2 - 1 clocks of these. eq computes its
 noise reciprocals for about 33 clocks after the pulse, so the first beat arrives
-about when eq can take it. The same target measures the whole-burst pulse 25 to 28
+about when eq can take it. The same target measures the whole-burst pulse 26 to 29
 clocks after the last tone of the burst (``MEASURE est_bnoise_*``), runs bursts
 whose phases of symbols t >= 1 arrive 20 and 60 clocks after the symbol's first
 tone or only after the burst, with one chain and with every chain, and compares

@@ -35,14 +35,12 @@ module fgr_ctl
     output logic       [TEMPLATE_W-1:0] o_template,
     input  logic       [    TONE_W-1:0] i_est_tm_addr,
     output fgr_tmap_t                   o_est_tm,
-    input  logic       [    TONE_W-1:0] i_eq_tm_addr,
-    output fgr_tmap_t                   o_eq_tm,
-    input  logic       [   ENTRY_W-1:0] i_est_sc_addr,
-    output fgr_sched_t                  o_est_sc,
     input  logic       [   ENTRY_W-1:0] i_eq_sc_addr,
     output fgr_sched_t                  o_eq_sc,
     output logic       [     ENTRY_W:0] o_sc_count,
     output logic       [     ENTRY_W:0] o_sc_pilots,
+    output logic       [   ENTRY_W-1:0] o_sc_last,
+    output logic                        o_sc_last_hi,
 
     // BURST CONTROL
     output logic                   o_plan_vld,
@@ -121,6 +119,7 @@ module fgr_ctl
   logic                                        tmpl_wr;
   logic        [              1:0]             tmpl_idx;
   logic                                        tmap_wr;
+  logic                                        tmap_setup;
   logic        [       TONE_W-1:0]             tone;
   logic        [             31:0]             wdata;
   logic        [    CFG_WORDS-1:0][      31:0] cfg_words;
@@ -210,6 +209,11 @@ module fgr_ctl
       .o_irq        (o_irq)
   );
 
+  // A TMAP access reads its entry in the setup phase, so that the RAM's registered read is
+  // ready in the access phase.
+  assign tmap_setup = i_psel && !i_penable && i_paddr[11] && (i_paddr[1:0] == 2'b00) &&
+                      (int'(i_paddr[10:2]) < (1 << FFT_LOG2_MAX));
+
   fgr_ctl_tables #(
       .NUM_CHAINS  (NUM_CHAINS),
       .FFT_LOG2_MAX(FFT_LOG2_MAX)
@@ -220,6 +224,8 @@ module fgr_ctl
       .i_cfg_idx    (cfg_idx),
       .i_tmpl_wr    (tmpl_wr),
       .i_tmpl_idx   (tmpl_idx),
+      .i_tmap_setup   (tmap_setup),
+      .i_tmap_setup_wr(i_pwrite),
       .i_tmap_wr    (tmap_wr),
       .i_tone       (tone),
       .i_wdata      (wdata),
@@ -236,14 +242,12 @@ module fgr_ctl
       .o_template   (o_template),
       .i_est_tm_addr(i_est_tm_addr),
       .o_est_tm     (o_est_tm),
-      .i_eq_tm_addr (i_eq_tm_addr),
-      .o_eq_tm      (o_eq_tm),
-      .i_est_sc_addr(i_est_sc_addr),
-      .o_est_sc     (o_est_sc),
       .i_eq_sc_addr (i_eq_sc_addr),
       .o_eq_sc      (o_eq_sc),
       .o_sc_count   (o_sc_count),
       .o_sc_pilots  (o_sc_pilots),
+      .o_sc_last    (o_sc_last),
+      .o_sc_last_hi (o_sc_last_hi),
       .o_data_tones (data_tones)
   );
 

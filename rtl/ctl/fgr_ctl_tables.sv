@@ -10,16 +10,18 @@ module fgr_ctl_tables
     input logic i_rst_n,
 
     // FIRMWARE ACCESS TO THE INACTIVE BANK
-    input  logic                          i_cfg_wr,
-    input  logic [       2:0]             i_cfg_idx,
-    input  logic                          i_tmpl_wr,
-    input  logic [       1:0]             i_tmpl_idx,
-    input  logic                          i_tmap_wr,
-    input  logic [TONE_W-1:0]             i_tone,
-    input  logic [DATA_W-1:0]             i_wdata,
+    input  logic                             i_cfg_wr,
+    input  logic [          2:0]             i_cfg_idx,
+    input  logic                             i_tmpl_wr,
+    input  logic [          1:0]             i_tmpl_idx,
+    input  logic                             i_tmap_setup,     // TMAP access in its setup phase
+    input  logic                             i_tmap_setup_wr,  // that access is a write
+    input  logic                             i_tmap_wr,
+    input  logic [   TONE_W-1:0]             i_tone,
+    input  logic [   DATA_W-1:0]             i_wdata,
     output logic [CFG_WORDS-1:0][DATA_W-1:0] o_cfg_words,
-    output logic [       3:0][DATA_W-1:0] o_tmpl_words,
-    output logic [DATA_W-1:0]             o_tmap_word,
+    output logic [          3:0][DATA_W-1:0] o_tmpl_words,
+    output logic [   DATA_W-1:0]             o_tmap_word,
 
     // COMMIT AND SWAP
     input  logic i_commit,
@@ -34,14 +36,12 @@ module fgr_ctl_tables
     output logic       [TEMPLATE_W-1:0] o_template,
     input  logic       [    TONE_W-1:0] i_est_tm_addr,
     output fgr_tmap_t                   o_est_tm,
-    input  logic       [    TONE_W-1:0] i_eq_tm_addr,
-    output fgr_tmap_t                   o_eq_tm,
-    input  logic       [   ENTRY_W-1:0] i_est_sc_addr,
-    output fgr_sched_t                  o_est_sc,
     input  logic       [   ENTRY_W-1:0] i_eq_sc_addr,
     output fgr_sched_t                  o_eq_sc,
     output logic       [     ENTRY_W:0] o_sc_count,
     output logic       [     ENTRY_W:0] o_sc_pilots,
+    output logic       [   ENTRY_W-1:0] o_sc_last,
+    output logic                        o_sc_last_hi,
     output logic       [      TONE_W:0] o_data_tones
 );
 
@@ -50,6 +50,16 @@ module fgr_ctl_tables
   localparam int BUCKETS = 4;
   localparam int COUNT_W = 9;
   localparam int TONE_IDX_W = FFT_LOG2_MAX;
+  localparam int TMAP_BITS = $bits(fgr_tmap_t);
+  localparam int LANES = 4;  // tones per tone-map word
+  localparam int LANE_W = 2;
+  localparam int WORDS = TONES / LANES;
+  localparam int WORD_AW = TONE_IDX_W - LANE_W;
+  localparam int TM_WIDTH = LANES * TMAP_BITS;
+  localparam int TM_AW = WORD_AW + 1;
+  localparam int SC_DEPTH = 2 * ENTRIES;
+  localparam int SC_AW = $clog2(SC_DEPTH);
+  localparam int SC_WIDTH = $bits(fgr_sched_t);
 
   // Writable bits of CFG0..CFG5
   localparam logic [CFG_WORDS-1:0][DATA_W-1:0] CFG_MASK = {
@@ -59,50 +69,41 @@ module fgr_ctl_tables
     CFG5_RESET, CFG4_RESET, CFG3_RESET, CFG2_RESET, CFG1_RESET, CFG0_RESET
   };
 
-  // BANK SELECT COPIES
-  localparam int SEL_CFG = 0;
-  localparam int SEL_TEMPLATE = 1;
-  localparam int SEL_EST_TM = 2;
-  localparam int SEL_EQ_TM = 3;
-  localparam int SEL_EST_SC = 4;
-  localparam int SEL_EQ_SC = 5;
-  localparam int SEL_COUNTS = 6;
-  localparam int SEL_CHECK = 7;
-  localparam int SEL_BUILD = 8;
-  localparam int SEL_WRITE = 9;
-  localparam int SELECTS = 10;
+  typedef logic [TM_WIDTH-1:0] tm_word_t;
 
-  typedef enum logic [1:0] {
-    BUILD_IDLE   = 2'd0,
-    BUILD_PILOTS = 2'd1,
-    BUILD_OTHERS = 2'd2
-  } build_e;
+  // BANK STATE
+  logic bank_r;
+  logic idle;
+  logic commit_pend_r;
 
-  // BANK STORAGE
-  logic       [        1:0][CFG_WORDS-1:0][ DATA_W-1:0] cfg_words_r;
-  logic       [        1:0][        3:0][ DATA_W-1:0] tmpl_words_r;
-  fgr_tmap_t  [        1:0][  TONES-1:0]              tmap_r;
-  fgr_sched_t [        1:0][ENTRIES-1:0]              sched_r;
-  logic       [        1:0][  ENTRY_W:0]              sc_count_r;
-  logic       [        1:0][  ENTRY_W:0]              sc_pilots_r;
-  logic       [        1:0][   TONE_W:0]              data_tones_r;
-  logic       [        1:0][BUCKETS-1:0][COUNT_W-1:0] null_count_r;
-  logic       [        1:0][BUCKETS-1:0][COUNT_W-1:0] data_count_r;
+  assign idle = ~bank_r;
 
-  logic                                               bank_r;
-  logic       [SELECTS-1:0]                           select_r;
-  logic                                               idle_check;
-  logic                                               idle_build;
-  logic                                               idle_write;
-  logic                                               commit_pend_r;
-  build_e                                             build_r;
-  logic       [ TONE_W-1:0]                           build_k_r;
-  logic       [  ENTRY_W:0]                           build_idx_r;
-  logic       [  ENTRY_W:0]                           build_pilots_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_r        <= 1'b0;
+      commit_pend_r <= 1'b0;
+    end else if (i_commit) begin
+      commit_pend_r <= 1'b1;
+    end else if (i_swap) begin
+      commit_pend_r <= 1'b0;
+      bank_r        <= ~bank_r;
+    end
+  end
 
-  assign idle_check = ~select_r[SEL_CHECK];
-  assign idle_build = ~select_r[SEL_BUILD];
-  assign idle_write = ~select_r[SEL_WRITE];
+  assign o_commit_pend = commit_pend_r;
+  assign o_bank        = bank_r;
+
+  // FLOP STORAGE
+  logic [1:0][CFG_WORDS-1:0][ DATA_W-1:0] cfg_words_r;
+  logic [1:0][        3:0][ DATA_W-1:0] tmpl_words_r;
+  logic [1:0][    WORDS-1:0]            tm_valid_r;  // word written since reset
+  logic [1:0][  ENTRY_W:0]              sc_count_r;
+  logic [1:0][  ENTRY_W:0]              sc_pilots_r;
+  logic [1:0][ENTRY_W-1:0]              sc_last_r;
+  logic [1:0]                           sc_last_hi_r;
+  logic [1:0][   TONE_W:0]              data_tones_r;
+  logic [1:0][BUCKETS-1:0][COUNT_W-1:0] null_count_r;
+  logic [1:0][BUCKETS-1:0][COUNT_W-1:0] data_count_r;
 
   // CONFIGURATION UNPACK
   function automatic fgr_cfg_t unpack_cfg(input logic [CFG_WORDS-1:0][DATA_W-1:0] words);
@@ -151,11 +152,11 @@ module fgr_ctl_tables
   logic [   COUNT_W+1:0] next_data;
   logic [      TONE_W:0] next_n;
 
-  assign next_log2     = cfg_words_r[idle_check][0][CFG0_FFT_LOG2_LSB+:4];
-  assign next_cp       = cfg_words_r[idle_check][0][CFG0_CP_LSB+:CP_W];
-  assign next_mask     = cfg_words_r[idle_check][0][CFG0_CHAIN_MASK_LSB+:MAX_CHAINS];
-  assign next_reps     = cfg_words_r[idle_check][0][CFG0_STF_REPS_LSB+:5];
-  assign next_watchdog = cfg_words_r[idle_check][4][CFG4_WATCHDOG_LSB+:16];
+  assign next_log2     = cfg_words_r[idle][0][CFG0_FFT_LOG2_LSB+:4];
+  assign next_cp       = cfg_words_r[idle][0][CFG0_CP_LSB+:CP_W];
+  assign next_mask     = cfg_words_r[idle][0][CFG0_CHAIN_MASK_LSB+:MAX_CHAINS];
+  assign next_reps     = cfg_words_r[idle][0][CFG0_STF_REPS_LSB+:5];
+  assign next_watchdog = cfg_words_r[idle][4][CFG4_WATCHDOG_LSB+:16];
   assign next_n        = {{TONE_W{1'b0}}, 1'b1} << next_log2;
 
   always_comb begin
@@ -163,8 +164,8 @@ module fgr_ctl_tables
     next_data  = '0;
     for (int b = 0; b < BUCKETS; b++) begin
       if (int'(next_log2) > b + 5) begin
-        next_nulls = next_nulls + (COUNT_W + 2)'(null_count_r[idle_check][b]);
-        next_data  = next_data + (COUNT_W + 2)'(data_count_r[idle_check][b]);
+        next_nulls = next_nulls + (COUNT_W + 2)'(null_count_r[idle][b]);
+        next_data  = next_data + (COUNT_W + 2)'(data_count_r[idle][b]);
       end
     end
   end
@@ -183,115 +184,326 @@ module fgr_ctl_tables
                        (next_watchdog != '0) &&
                        (int'(next_nulls) >= MIN_NULL_TONES) && (next_data != '0);
 
-  // SCHEDULE BUILDER
-  logic       [    TONE_W-1:0] half_n;
-  logic       [TONE_IDX_W-1:0] mirror_k;
-  fgr_tone_e                   kind_lo;
-  fgr_tone_e                   kind_hi;
-  fgr_sched_t                  entry;
-  logic                        has_pilot;
-  logic                        non_null;
-  logic                        take;
-  logic                        last_k;
+  function automatic fgr_tmap_t lane_of(input tm_word_t word, input logic [LANE_W-1:0] lane);
+    return word[TMAP_BITS*lane+:TMAP_BITS];
+  endfunction
 
-  assign half_n   = TONE_W'(next_n >> 1);
-  assign mirror_k = TONE_IDX_W'(next_n - (TONE_W + 1)'(build_k_r));
-  assign kind_lo  = tmap_r[idle_build][build_k_r[TONE_IDX_W-1:0]].kind;
+  // TONE-MAP RAM
+  // Port A serves firmware and the schedule builder on the inactive bank, port B serves est
+  // on the active bank. A firmware access reads in its setup phase, ahead of the builder, so
+  // the old entry is there in the access phase.
+  logic                   fw_read;
+  logic                   fw_bank;
+  logic                   build_read;
+  logic [    WORD_AW-1:0] build_word;
+  logic                   a_en;
+  logic [      TM_AW-1:0] a_addr;
+  tm_word_t               a_wdata;
+  tm_word_t               a_rdata;
+  logic [    WORD_AW-1:0] fw_word;
+  logic                   fw_valid_r;
+  logic [     LANE_W-1:0] fw_lane_r;
+  tm_word_t               fw_old_word;
+  fgr_tmap_t              fw_old;
+  logic [    WORD_AW-1:0] est_word;
+  logic                   est_valid_r;
+  logic [     LANE_W-1:0] est_lane_r;
+  tm_word_t               b_rdata;
+
+  assign fw_word = WORD_AW'(i_tone[TONE_IDX_W-1:LANE_W]);
+  // The bank that is inactive in the access phase, also across a swap in the setup clock.
+  assign fw_bank = i_swap ? bank_r : idle;
+  // A write that will be refused for a pending commit needs no old entry.
+  assign fw_read = i_tmap_setup && (!i_tmap_setup_wr || !(commit_pend_r && !i_swap));
+
+  assign fw_old_word = fw_valid_r ? a_rdata : '0;
+  assign fw_old = lane_of(fw_old_word, fw_lane_r);
 
   always_comb begin
-    kind_hi    = TONE_NULL;
-    entry.kind = ENT_PAIR;
+    a_wdata = fw_old_word;
+    a_wdata[TMAP_BITS*i_tone[LANE_W-1:0]+:TMAP_BITS] = i_wdata[TMAP_BITS-1:0];
+  end
+
+  assign a_en = i_tmap_wr || fw_read || build_read;
+  always_comb begin
+    if (i_tmap_wr) begin
+      a_addr = {idle, fw_word};
+    end else if (fw_read) begin
+      a_addr = {fw_bank, fw_word};
+    end else begin
+      a_addr = {idle, build_word};
+    end
+  end
+
+  assign est_word = WORD_AW'(i_est_tm_addr[TONE_IDX_W-1:LANE_W]);
+
+  fgr_ram_2p #(
+      .DEPTH(2 * WORDS),
+      .WIDTH(TM_WIDTH)
+  ) u_tone_map (
+      .i_clk    (i_clk),
+      .i_a_en   (a_en),
+      .i_a_we   (i_tmap_wr),
+      .i_a_addr (a_addr),
+      .i_a_wdata(a_wdata),
+      .o_a_rdata(a_rdata),
+      .i_b_en   (1'b1),
+      .i_b_we   (1'b0),
+      .i_b_addr ({bank_r, est_word}),
+      .i_b_wdata('0),
+      .o_b_rdata(b_rdata)
+  );
+
+  // These follow the reads and need no reset, because a read is always issued before its data
+  // is used, also in the first access after reset.
+  always_ff @(posedge i_clk) begin
+    if (fw_read) begin
+      fw_valid_r <= tm_valid_r[fw_bank][fw_word];
+      fw_lane_r  <= i_tone[LANE_W-1:0];
+    end
+    est_valid_r <= tm_valid_r[bank_r][est_word] && (int'(i_est_tm_addr) < TONES);
+    est_lane_r  <= i_est_tm_addr[LANE_W-1:0];
+  end
+
+  assign o_est_tm = est_valid_r ? lane_of(b_rdata, est_lane_r) : '0;
+
+  // SCHEDULE BUILDER
+  // One pass over k = 0..N/2. An entry is formed in the clock in which the words of both its
+  // tones are present, either kept from an earlier read or on the RAM output.
+  logic                  build_on_r;
+  logic [  TONE_IDX_W:0] build_clocks_r;
+  logic                  walk_on_r;
+  logic [    TONE_W-1:0] build_k_r;
+  tm_word_t              lo_word_r;
+  logic [   WORD_AW-1:0] lo_tag_r;
+  logic                  lo_ok_r;
+  tm_word_t              hi_word_r;
+  logic [   WORD_AW-1:0] hi_tag_r;
+  logic                  hi_ok_r;
+  logic                  ret_r;  // a builder read returns in this clock
+  logic                  ret_hi_r;
+  logic [   WORD_AW-1:0] ret_tag_r;
+  logic                  ret_valid_r;
+  logic [     ENTRY_W:0] pilot_idx_r;
+  logic [     ENTRY_W:0] other_idx_r;
+  logic [   ENTRY_W-1:0] pilot_last_r;  // last pilot entry holding a data tone
+  logic                  pilot_last_hi_r;
+  logic                  other_last_hi_r;
+
+  logic [      TONE_W:0] build_n;
+  logic [  TONE_IDX_W:0] build_limit;  // the schedule is ready N + 2 clocks after the commit
+  logic [    TONE_W-1:0] half_n;
+  logic [    TONE_W-1:0] mirror_k;
+  logic [   WORD_AW-1:0] lo_need;
+  logic [   WORD_AW-1:0] hi_need;
+  tm_word_t              ret_word;
+  logic                  lo_here;
+  logic                  hi_here;
+  tm_word_t              lo_word;
+  tm_word_t              hi_word;
+  logic                  pair;
+  logic                  step;
+  logic                  last_k;
+  fgr_tmap_t             tone_lo;
+  fgr_tmap_t             tone_hi;
+  fgr_sched_t            entry;
+  logic                  has_pilot;
+  logic                  has_data;
+  logic                  non_null;
+  logic                  hi_data;
+
+  assign build_n  = {{TONE_W{1'b0}}, 1'b1} << next_log2;
+  assign build_limit = (TONE_IDX_W + 1)'(build_n);
+  assign half_n   = TONE_W'(build_n >> 1);
+  assign mirror_k = TONE_W'(build_n - (TONE_W + 1)'(build_k_r));
+  assign pair     = (build_k_r != '0) && (build_k_r != half_n);
+  assign last_k   = build_k_r == half_n;
+  assign lo_need  = WORD_AW'(build_k_r[TONE_IDX_W-1:LANE_W]);
+  assign hi_need  = WORD_AW'(mirror_k[TONE_IDX_W-1:LANE_W]);
+
+  assign ret_word = ret_valid_r ? a_rdata : '0;
+  assign lo_here  = (ret_r && !ret_hi_r && ret_tag_r == lo_need) || (lo_ok_r && lo_tag_r == lo_need);
+  assign hi_here  = (ret_r && ret_hi_r && ret_tag_r == hi_need) || (hi_ok_r && hi_tag_r == hi_need);
+  assign lo_word  = (ret_r && !ret_hi_r) ? ret_word : lo_word_r;
+  assign hi_word  = (ret_r && ret_hi_r) ? ret_word : hi_word_r;
+  assign step     = walk_on_r && lo_here && (!pair || hi_here);
+
+  // the first read goes out with the commit
+  assign build_read = i_commit || (walk_on_r && !fw_read && !(lo_here && (!pair || hi_here)));
+  assign build_word = (i_commit || !lo_here) ? (i_commit ? '0 : lo_need) : hi_need;
+
+  assign tone_lo = lane_of(lo_word, build_k_r[LANE_W-1:0]);
+  assign tone_hi = lane_of(hi_word, mirror_k[LANE_W-1:0]);
+
+  always_comb begin
+    entry          = '0;
+    entry.kind     = ENT_PAIR;
+    entry.k        = build_k_r;
+    entry.mirror   = build_k_r;
+    entry.kind_lo  = tone_lo.kind;
+    entry.pilot_lo = tone_lo.pilot;
+    entry.kind_hi  = TONE_NULL;
+    entry.pilot_hi = UV_P1;
     if (build_k_r == '0) begin
       entry.kind = ENT_DC;
-    end else if (build_k_r == half_n) begin
+    end else if (last_k) begin
       entry.kind = ENT_NYQ;
     end else begin
-      kind_hi = tmap_r[idle_build][mirror_k].kind;
-    end
-    entry.k       = build_k_r;
-    entry.kind_lo = kind_lo;
-    entry.kind_hi = kind_hi;
-  end
-
-  assign has_pilot = (kind_lo == TONE_PILOT) || (kind_hi == TONE_PILOT);
-  assign non_null = (kind_lo != TONE_NULL) || (kind_hi != TONE_NULL);
-  assign take      = (build_r == BUILD_PILOTS) ? has_pilot :
-                     (build_r == BUILD_OTHERS) ? (non_null && !has_pilot) : 1'b0;
-  assign last_k = build_k_r == half_n;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      build_r        <= BUILD_IDLE;
-      build_k_r      <= '0;
-      build_idx_r    <= '0;
-      build_pilots_r <= '0;
-    end else if (i_commit) begin
-      build_r        <= BUILD_PILOTS;
-      build_k_r      <= '0;
-      build_idx_r    <= '0;
-      build_pilots_r <= '0;
-    end else if (build_r != BUILD_IDLE) begin
-      build_idx_r <= build_idx_r + (ENTRY_W + 1)'(take);
-      if (last_k) begin
-        build_k_r <= '0;
-        if (build_r == BUILD_PILOTS) begin
-          build_r        <= BUILD_OTHERS;
-          build_pilots_r <= build_idx_r + (ENTRY_W + 1)'(take);
-        end else begin
-          build_r <= BUILD_IDLE;
-        end
-      end else begin
-        build_k_r <= build_k_r + 1'b1;
-      end
+      entry.mirror   = mirror_k;
+      entry.kind_hi  = tone_hi.kind;
+      entry.pilot_hi = tone_hi.pilot;
     end
   end
 
-  // BANK STATE
-  // The bank select fans out to every table read and write. Each group of loads has its own
-  // copy in select_r, and every copy toggles on its own output rather than loading bank_r, so
-  // synthesis keeps them apart and placement can put each near its loads.
+  assign has_pilot = (entry.kind_lo == TONE_PILOT) || (entry.kind_hi == TONE_PILOT);
+  assign has_data  = (entry.kind_lo == TONE_DATA) || (entry.kind_hi == TONE_DATA);
+  assign non_null  = (entry.kind_lo != TONE_NULL) || (entry.kind_hi != TONE_NULL);
+  assign hi_data   = entry.kind_hi == TONE_DATA;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bank_r        <= 1'b0;
-      select_r      <= '0;
-      commit_pend_r <= 1'b0;
+      build_on_r      <= 1'b0;
+      build_clocks_r  <= '0;
+      walk_on_r       <= 1'b0;
+      build_k_r       <= '0;
+      lo_word_r       <= '0;
+      lo_tag_r        <= '0;
+      lo_ok_r         <= 1'b0;
+      hi_word_r       <= '0;
+      hi_tag_r        <= '0;
+      hi_ok_r         <= 1'b0;
+      ret_r           <= 1'b0;
+      ret_hi_r        <= 1'b0;
+      ret_tag_r       <= '0;
+      ret_valid_r     <= 1'b0;
+      pilot_idx_r     <= '0;
+      other_idx_r     <= '0;
+      pilot_last_r    <= '0;
+      pilot_last_hi_r <= 1'b0;
+      other_last_hi_r <= 1'b0;
     end else begin
+      ret_r       <= build_read;
+      ret_hi_r    <= !i_commit && lo_here;
+      ret_tag_r   <= build_word;
+      ret_valid_r <= tm_valid_r[idle][build_word];
+
       if (i_commit) begin
-        commit_pend_r <= 1'b1;
-      end else if (i_swap) begin
-        commit_pend_r <= 1'b0;
-        bank_r        <= ~bank_r;
-        select_r      <= ~select_r;
+        build_on_r     <= 1'b1;
+        build_clocks_r <= '0;
+        walk_on_r      <= 1'b1;
+        build_k_r      <= '0;
+        lo_ok_r        <= 1'b0;
+        hi_ok_r        <= 1'b0;
+        pilot_idx_r    <= '0;
+        other_idx_r    <= '0;
+        pilot_last_r   <= '0;
+      end else if (build_on_r) begin
+        build_clocks_r <= build_clocks_r + 1'b1;
+        if (!walk_on_r && (build_clocks_r > build_limit)) begin
+          build_on_r <= 1'b0;
+        end
+      end
+
+      // keep the returned word
+      if (ret_r && !ret_hi_r) begin
+        lo_word_r <= ret_word;
+        lo_tag_r  <= ret_tag_r;
+        lo_ok_r   <= 1'b1;
+      end
+      if (ret_r && ret_hi_r) begin
+        hi_word_r <= ret_word;
+        hi_tag_r  <= ret_tag_r;
+        hi_ok_r   <= 1'b1;
+      end
+
+      if (step) begin
+        build_k_r <= build_k_r + 1'b1;
+        if (last_k) begin
+          walk_on_r <= 1'b0;
+        end
+        if (has_pilot) begin
+          pilot_idx_r <= pilot_idx_r + 1'b1;
+          if (has_data) begin
+            pilot_last_r    <= ENTRY_W'(pilot_idx_r);
+            pilot_last_hi_r <= hi_data;
+          end
+        end else if (non_null) begin
+          other_idx_r     <= other_idx_r + 1'b1;
+          other_last_hi_r <= hi_data;
+        end
       end
     end
   end
 
-  assign o_commit_pend = commit_pend_r;
-  assign o_sched_ready = commit_pend_r && (build_r == BUILD_IDLE);
-  assign o_bank        = bank_r;
+  assign o_sched_ready = commit_pend_r && !build_on_r;
+
+  // SCHEDULE RAM
+  // Entries that hold a pilot fill the bank from the bottom and the others from the top, so
+  // that one pass builds both groups. Entry e beyond the pilots sits at ENTRIES - 1 - (e -
+  // pilots).
+  logic                        sc_write;
+  logic [    SC_AW-1:0]        sc_waddr;
+  logic [    SC_AW-1:0]        sc_raddr;
+  logic [  ENTRY_W:0]          sc_place;
+  logic [  ENTRY_W:0]          sc_read_place;
+  logic                        sc_range_r;
+  logic [SC_WIDTH-1:0]         sc_rdata;
+  logic [SC_WIDTH-1:0]         sc_write_rdata;  // port A only writes
+
+  assign sc_write = step && non_null;
+  assign sc_place = has_pilot ? pilot_idx_r : (ENTRY_W + 1)'(ENTRIES - 1) - other_idx_r;
+  assign sc_waddr = SC_AW'(32'(sc_place) + (idle ? ENTRIES : 0));
+
+  always_comb begin
+    sc_read_place = (ENTRY_W + 1)'(i_eq_sc_addr);
+    if ((ENTRY_W + 1)'(i_eq_sc_addr) >= sc_pilots_r[bank_r]) begin
+      sc_read_place = (ENTRY_W + 1)'(ENTRIES - 1) + sc_pilots_r[bank_r] -
+          (ENTRY_W + 1)'(i_eq_sc_addr);
+    end
+  end
+
+  assign sc_raddr = SC_AW'(32'(sc_read_place) + (bank_r ? ENTRIES : 0));
+
+  always_ff @(posedge i_clk) begin
+    sc_range_r <= int'(i_eq_sc_addr) < ENTRIES;
+  end
+
+  fgr_ram_2p #(
+      .DEPTH(SC_DEPTH),
+      .WIDTH(SC_WIDTH)
+  ) u_schedule (
+      .i_clk    (i_clk),
+      .i_a_en   (sc_write),
+      .i_a_we   (1'b1),
+      .i_a_addr (sc_waddr),
+      .i_a_wdata(entry),
+      .o_a_rdata(sc_write_rdata),
+      .i_b_en   (1'b1),
+      .i_b_we   (1'b0),
+      .i_b_addr (sc_raddr),
+      .i_b_wdata('0),
+      .o_b_rdata(sc_rdata)
+  );
+
+  assign o_eq_sc = sc_range_r ? fgr_sched_t'(sc_rdata) : '0;
 
   // BANK WRITES
-  fgr_tmap_t       tmap_new;
-  fgr_tone_e       old_kind;
-  logic      [1:0] tmap_bucket;
+  logic [1:0] tmap_bucket;
+  logic [ENTRY_W:0] build_count;
 
-  assign tmap_new    = i_wdata[5:0];
-  assign old_kind    = tmap_r[idle_write][i_tone[TONE_IDX_W-1:0]].kind;
   assign tmap_bucket = bucket_of(i_tone[TONE_W-1:TONE_W-3]);
+  assign build_count = pilot_idx_r + other_idx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int b = 0; b < 2; b++) begin
         cfg_words_r[b]  <= CFG_RESETS;
         tmpl_words_r[b] <= '0;
-        for (int t = 0; t < TONES; t++) begin
-          tmap_r[b][t] <= '0;
-        end
-        for (int e = 0; e < ENTRIES; e++) begin
-          sched_r[b][e] <= '0;
-        end
+        tm_valid_r[b]   <= '0;
         sc_count_r[b]   <= '0;
         sc_pilots_r[b]  <= '0;
+        sc_last_r[b]    <= '0;
+        sc_last_hi_r[b] <= 1'b0;
         data_tones_r[b] <= '0;
         for (int u = 0; u < BUCKETS; u++) begin
           null_count_r[b][u] <= (u < 2) ? 9'd64 : (u == 2) ? 9'd128 : 9'd256;
@@ -306,65 +518,56 @@ module fgr_ctl_tables
       end
     end else begin
       if (i_cfg_wr) begin
-        cfg_words_r[idle_write][i_cfg_idx] <= i_wdata & CFG_MASK[i_cfg_idx];
+        cfg_words_r[idle][i_cfg_idx] <= i_wdata & CFG_MASK[i_cfg_idx];
       end
       if (i_tmpl_wr) begin
-        tmpl_words_r[idle_write][i_tmpl_idx] <= i_wdata;
+        tmpl_words_r[idle][i_tmpl_idx] <= i_wdata;
       end
       if (i_tmap_wr) begin
-        tmap_r[idle_write][i_tone[TONE_IDX_W-1:0]] <= tmap_new;
-        null_count_r[idle_write][tmap_bucket] <= null_count_r[idle_write][tmap_bucket]
-            + COUNT_W'(tmap_new.kind == TONE_NULL) - COUNT_W'(old_kind == TONE_NULL);
-        data_count_r[idle_write][tmap_bucket] <= data_count_r[idle_write][tmap_bucket]
-            + COUNT_W'(tmap_new.kind == TONE_DATA) - COUNT_W'(old_kind == TONE_DATA);
+        tm_valid_r[idle][fw_word] <= 1'b1;
+        null_count_r[idle][tmap_bucket] <= null_count_r[idle][tmap_bucket] +
+            COUNT_W'(i_wdata[1:0] == TONE_NULL) - COUNT_W'(fw_old.kind == TONE_NULL);
+        data_count_r[idle][tmap_bucket] <= data_count_r[idle][tmap_bucket] +
+            COUNT_W'(i_wdata[1:0] == TONE_DATA) - COUNT_W'(fw_old.kind == TONE_DATA);
       end
       if (i_commit) begin
-        data_tones_r[idle_check] <= (TONE_W + 1)'(next_data);
+        data_tones_r[idle] <= (TONE_W + 1)'(next_data);
       end
-      if (take) begin
-        sched_r[idle_build][build_idx_r[ENTRY_W-1:0]] <= entry;
-      end
-      if ((build_r == BUILD_OTHERS) && last_k) begin
-        sc_count_r[idle_build]  <= build_idx_r + (ENTRY_W + 1)'(take);
-        sc_pilots_r[idle_build] <= build_pilots_r;
+      if (step && last_k) begin
+        sc_count_r[idle]  <= build_count + (ENTRY_W + 1)'(non_null);
+        sc_pilots_r[idle] <= pilot_idx_r + (ENTRY_W + 1)'(has_pilot);
+        if (other_idx_r != '0 || (non_null && !has_pilot)) begin
+          sc_last_r[idle]    <= ENTRY_W'(build_count + (ENTRY_W + 1)'(non_null) - 1'b1);
+          sc_last_hi_r[idle] <= (non_null && !has_pilot) ? hi_data : other_last_hi_r;
+        end else if (has_pilot && has_data) begin
+          sc_last_r[idle]    <= ENTRY_W'(pilot_idx_r);
+          sc_last_hi_r[idle] <= hi_data;
+        end else begin
+          sc_last_r[idle]    <= pilot_last_r;
+          sc_last_hi_r[idle] <= pilot_last_hi_r;
+        end
       end
     end
   end
 
   // FIRMWARE READBACK
-  assign o_cfg_words  = cfg_words_r[idle_write];
-  assign o_tmpl_words = tmpl_words_r[idle_write];
-  assign o_tmap_word  = DATA_W'(tmap_r[idle_write][i_tone[TONE_IDX_W-1:0]]);
+  assign o_cfg_words  = cfg_words_r[idle];
+  assign o_tmpl_words = tmpl_words_r[idle];
+  assign o_tmap_word  = DATA_W'(fw_old);
 
-  // ACTIVE READ PORTS
-  function automatic fgr_sched_t sched_at(input logic [ENTRY_W-1:0] addr, input logic bank);
-    if (int'(addr) < ENTRIES) begin
-      return sched_r[bank][addr];
-    end
-    return '0;
-  endfunction
-
-  function automatic fgr_tmap_t tmap_at(input logic [TONE_W-1:0] addr, input logic bank);
-    if (int'(addr) < TONES) begin
-      return tmap_r[bank][addr[TONE_IDX_W-1:0]];
-    end
-    return '0;
-  endfunction
-
-  assign o_cfg = unpack_cfg(cfg_words_r[select_r[SEL_CFG]]);
+  // ACTIVE BANK
+  assign o_cfg = unpack_cfg(cfg_words_r[bank_r]);
   assign o_template = {
-    tmpl_words_r[select_r[SEL_TEMPLATE]][3],
-    tmpl_words_r[select_r[SEL_TEMPLATE]][2],
-    tmpl_words_r[select_r[SEL_TEMPLATE]][1],
-    tmpl_words_r[select_r[SEL_TEMPLATE]][0]
+    tmpl_words_r[bank_r][3], tmpl_words_r[bank_r][2], tmpl_words_r[bank_r][1], tmpl_words_r[bank_r][0]
   };
-  assign o_est_tm = tmap_at(i_est_tm_addr, select_r[SEL_EST_TM]);
-  assign o_eq_tm = tmap_at(i_eq_tm_addr, select_r[SEL_EQ_TM]);
-  assign o_est_sc = sched_at(i_est_sc_addr, select_r[SEL_EST_SC]);
-  assign o_eq_sc = sched_at(i_eq_sc_addr, select_r[SEL_EQ_SC]);
-  assign o_sc_count = sc_count_r[select_r[SEL_COUNTS]];
-  assign o_sc_pilots = sc_pilots_r[select_r[SEL_COUNTS]];
-  assign o_data_tones = data_tones_r[select_r[SEL_COUNTS]];
+  assign o_sc_count   = sc_count_r[bank_r];
+  assign o_sc_pilots  = sc_pilots_r[bank_r];
+  assign o_sc_last    = sc_last_r[bank_r];
+  assign o_sc_last_hi = sc_last_hi_r[bank_r];
+  assign o_data_tones = data_tones_r[bank_r];
+
+  logic unused_ok;
+  assign unused_ok = ^{sc_write_rdata, tone_lo.ltf, tone_hi.ltf};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -374,16 +577,26 @@ module fgr_ctl_tables
 
   a_swap_needs_schedule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_swap |-> (commit_pend_r && build_r == BUILD_IDLE));
+    i_swap |-> (commit_pend_r && !build_on_r));
+
+  a_build_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (build_on_r && build_clocks_r == build_limit + 1'b1) |-> !walk_on_r)
+  else $error("fgr_ctl_tables: schedule build overran N + 2 clocks");
+
+  a_build_while_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_on_r |-> commit_pend_r);
 
   a_schedule_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> int'(build_idx_r) < ENTRIES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sc_write |-> (int'(pilot_idx_r) + int'(other_idx_r) < ENTRIES));
+
+  a_tone_map_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tmap_wr |-> !fw_read && !walk_on_r && $past(fw_read));
 
   a_tmap_kind_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tmap_wr |-> i_wdata[1:0] != 2'b11);
-
-  a_select_copies :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) select_r == {SELECTS{bank_r}});
 
   a_tone_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tmap_wr |-> int'(i_tone) < TONES);

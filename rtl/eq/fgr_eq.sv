@@ -23,12 +23,14 @@ module fgr_eq
     input  logic        [    SIDX_W-1:0]            i_fe_sidx,
     input  logic                                    i_win_vld,
     input  fgr_win_t                                i_win,
-    output logic        [    TONE_W-1:0]            o_tm_addr,
-    input  fgr_tmap_t                               i_tm,
     output logic        [   ENTRY_W-1:0]            o_sc_addr,
     input  fgr_sched_t                              i_sc,
     input  logic        [     ENTRY_W:0]            i_sc_count,
     input  logic        [     ENTRY_W:0]            i_sc_pilots,
+    input  logic        [   ENTRY_W-1:0]            i_sc_last,
+    input  logic                                    i_sc_last_hi,
+    input  logic        [   ENTRY_W-1:0]            i_est_sc_addr,
+    output logic                                    o_sc_lent,
     input  logic                                    i_tb_done_vld,
     input  logic                                    i_tb_done_pp,
     input  fgr_tag_t                                i_tb_done_tag,
@@ -68,11 +70,6 @@ module fgr_eq
     SY_END,
     SY_REL
   } sym_e;
-
-  // HELPERS
-  function automatic logic has_kind(fgr_sched_t entry, fgr_tone_e kind);
-    return (entry.kind_lo == kind) || (entry.kind == ENT_PAIR && entry.kind_hi == kind);
-  endfunction
 
   // CHAINS
   logic [NUM_CHAINS-1:0]              mask;
@@ -198,8 +195,6 @@ module fgr_eq
   logic [    SLOT_W-1:0]            own_slot_r;
   logic [    SLOT_W-1:0]            solve_slot_r;
   logic [NUM_CHAINS-1:0][EXP_W-1:0] texp_r;
-  logic [   ENTRY_W-1:0]            last_entry_r;
-  logic                             last_hi_r;
   sym_e                             sym_r;
   logic                             pass_active;
 
@@ -278,7 +273,40 @@ module fgr_eq
   assign walk_done = walk_on && !walk_stall &&
       ((walk_e_r >= walk_count) || (walk_entry_end && walk_e_r + 1'b1 == walk_count));
 
-  assign o_sc_addr = walk_on ? walk_e_r[ENTRY_W-1:0] : i_est.entry;
+  // SCHEDULE PORT
+  // The read is registered, so the walk presents the entry it reads in the next clock. Between
+  // walks the port follows est's read-out stream, and o_sc_lent marks the clocks whose entry
+  // est asked for.
+  logic             walk_go;
+  logic             walk_sel;
+  logic [ENTRY_W:0] walk_e_nxt;
+  logic [ENTRY_W:0] walk_e_prev_r;
+
+  assign walk_go  = (sym_r == SY_WAIT) && !i_sym_drop && i_sym_go;
+  assign walk_sel = walk_on || walk_go;
+
+  always_comb begin
+    walk_e_nxt = walk_e_r;
+    if (walk_go) begin
+      walk_e_nxt = '0;
+    end else if (walk_on && walk_done && walk_pil_r) begin
+      walk_e_nxt = '0;
+    end else if (walk_on && !walk_done && !walk_stall && walk_entry_end) begin
+      walk_e_nxt = walk_e_r + 1'b1;
+    end
+  end
+
+  assign o_sc_addr = walk_sel ? walk_e_nxt[ENTRY_W-1:0] : i_est_sc_addr;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_sc_lent     <= 1'b1;
+      walk_e_prev_r <= '0;
+    end else begin
+      o_sc_lent     <= !walk_sel;
+      walk_e_prev_r <= walk_e_nxt;
+    end
+  end
 
   // tone-buffer and memory reads
   logic [CHAIN_W-1:0] rd_chain;
@@ -411,8 +439,8 @@ module fgr_eq
       .i_rst_n     (i_rst_n),
       .i_n_tones   (n_tones),
       .i_sc_pilots (i_sc_pilots),
-      .i_last_entry(last_entry_r),
-      .i_last_hi   (last_hi_r),
+      .i_last_entry(i_sc_last),
+      .i_last_hi   (i_sc_last_hi),
       .i_start     (out_start),
       .i_lms_on    (lms_on_r),
       .i_vld       (d6.vld),
@@ -427,8 +455,6 @@ module fgr_eq
       .i_mod       (mod_r),
       .i_pc_got    (pc_got_r),
       .i_pc        (pc_r),
-      .o_tm_addr   (o_tm_addr),
-      .i_tm        (i_tm),
       .o_count     (out_count),
       .o_busy      (out_busy),
       .o_pil_vld   (o_pil_vld),
@@ -553,8 +579,6 @@ module fgr_eq
       own_slot_r <= '0;
       solve_slot_r <= '0;
       texp_r <= '0;
-      last_entry_r <= '0;
-      last_hi_r <= 1'b0;
       solving_r <= 1'b0;
       streamed_r <= 1'b0;
       solved_r <= '0;
@@ -585,10 +609,6 @@ module fgr_eq
             (i_est.a12 != '0) || (i_est.a21 != '0);
         solve_slot_r <= i_est.slot;
         solving_r <= 1'b1;
-        if (has_kind(i_sc, TONE_DATA) && i_est.chain == chain_list[0]) begin
-          last_entry_r <= i_est.entry;
-          last_hi_r <= (i_sc.kind == ENT_PAIR) && (i_sc.kind_hi == TONE_DATA);
-        end
       end
       if (solve_done) begin
         own_r <= 1'b1;
@@ -692,6 +712,15 @@ module fgr_eq
   a_lms_before_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sym_req_vld |-> !lms_busy)
   else $error("fgr_eq: symbol requested before the previous update ended");
+
+  a_sc_walk_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    walk_read |-> (!o_sc_lent && walk_e_r == walk_e_prev_r))
+  else $error("fgr_eq: schedule entry does not belong to the walk");
+
+  a_sc_lent_when_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_eq_ready |-> o_sc_lent)
+  else $error("fgr_eq: est may start its stream while the walk holds the schedule");
 
   a_req_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -26,8 +26,6 @@ module fgr_eq_out
     input  fgr_mod_e   [          1:0]     i_mod,
     input  logic                           i_pc_got,
     input  fgr_pcorr_t                     i_pc,
-    output logic       [   TONE_W-1:0]     o_tm_addr,
-    input  fgr_tmap_t                      i_tm,
     output logic       [    FIFO_AW:0]     o_count,
     output logic                           o_busy,
     output logic                           o_pil_vld,
@@ -73,6 +71,7 @@ module fgr_eq_out
   logic      [      15:0] ser_scale;
   logic      [TONE_W-1:0] ser_tone;
   logic                   ser_lo_use;
+  fgr_uv_e                ser_pilot_value;
   logic                   ser_hi_use;
 
   assign ser_lo_use = i_vld && (d6.sc.kind_lo != TONE_NULL);
@@ -91,7 +90,7 @@ module fgr_eq_out
       ser_ctl = hi_ctl_r;
       ser_x = hi_x_r;
       ser_scale = hi_scale_r;
-      ser_tone = TONE_W'(i_n_tones - (TONE_W + 1)'(hi_ctl_r.sc.k));
+      ser_tone = hi_ctl_r.sc.mirror;
     end else if (ser_lo_use) begin
       ser_vld = 1'b1;
     end else if (ser_hi_use) begin
@@ -99,9 +98,10 @@ module fgr_eq_out
       ser_hi = 1'b1;
       ser_x = i_x_hi;
       ser_scale = i_scale[31:16];
-      ser_tone = TONE_W'(i_n_tones - (TONE_W + 1)'(d6.sc.k));
+      ser_tone = d6.sc.mirror;
     end
     ser_pil = ser_hi ? (ser_ctl.sc.kind_hi == TONE_PILOT) : (ser_ctl.sc.kind_lo == TONE_PILOT);
+    ser_pilot_value = ser_hi ? ser_ctl.sc.pilot_hi : ser_ctl.sc.pilot_lo;
   end
 
   // The pilot pass sends pilots only. The data pass buffers data tones, and also pilots when
@@ -142,7 +142,6 @@ module fgr_eq_out
   end
   logic ser_pil_last;
 
-  assign o_tm_addr = ser_tone;
   assign ser_pil_last = (32'(ser_ctl.entry) + 1 == 32'(i_sc_pilots)) &&
       (ser_hi || !(ser_ctl.sc.kind == ENT_PAIR && ser_ctl.sc.kind_hi == TONE_PILOT));
 
@@ -156,7 +155,7 @@ module fgr_eq_out
       o_pil.tone <= ser_tone;
       o_pil.first <= pil_first_r;
       o_pil.last <= ser_pil_last;
-      o_pil.z <= unit_mul(ser_x, unit_conj(i_tm.pilot));
+      o_pil.z <= unit_mul(ser_x, unit_conj(ser_pilot_value));
     end
   end
 
@@ -189,7 +188,7 @@ module fgr_eq_out
           scale: ser_scale,
           last: ser_dat_last && !ser_pil,
           pilot: ser_pil,
-          pilot_value: i_tm.pilot,
+          pilot_value: ser_pilot_value,
           hi: ser_hi,
           entry_end: ser_end,
           x: ser_x
@@ -344,7 +343,7 @@ module fgr_eq_out
   end
 
   logic unused_ok;
-  assign unused_ok = ^{rot_z_unused, ser_ctl, i_tm};
+  assign unused_ok = ^{rot_z_unused, ser_ctl};
 
   assign o_count = fifo_count_r;
   assign o_busy  = hi_pend_r || (fifo_count_r != '0) || f1_vld;

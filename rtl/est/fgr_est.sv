@@ -24,6 +24,7 @@ module fgr_est
     input  fgr_tmap_t                               i_tm,
     output logic        [   ENTRY_W-1:0]            o_sc_addr,
     input  fgr_sched_t                              i_sc,
+    input  logic                                    i_sc_lent,
     input  logic        [     ENTRY_W:0]            i_sc_count,
     input  logic        [     ENTRY_W:0]            i_sc_pilots,
     input  logic                                    i_eq_ready,
@@ -115,6 +116,23 @@ module fgr_est
     end
   end
 
+  // TONE INPUT
+  // The tone map answers one clock after the address, so every tone waits here for its entry.
+  logic      tone_vld_r;
+  fgr_tone_t tone_r;
+
+  assign o_tm_addr = i_tone.tone;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tone_vld_r <= 1'b0;
+      tone_r     <= '0;
+    end else begin
+      tone_vld_r <= i_tone_vld;
+      tone_r     <= i_tone;
+    end
+  end
+
   // PHASE HOLD
   logic                      in_take;
   logic                      tn_vld;
@@ -122,9 +140,9 @@ module fgr_est
   fgr_tmap_t                 tn_tm;
   logic signed [ANGLE_W-1:0] phase_sel;
 
-  assign in_take = (state_r == ST_ACC) && i_tone_vld && i_tone.tag.train &&
-      (i_tone.tag.slot == slot_r) && (i_tone.tag.idx < NSYM_W'(ntrain_r)) &&
-      !i_tone.tag.drop && (32'(i_tone.chain) < NUM_CHAINS) && mask[i_tone.chain];
+  assign in_take = (state_r == ST_ACC) && tone_vld_r && tone_r.tag.train &&
+      (tone_r.tag.slot == slot_r) && (tone_r.tag.idx < NSYM_W'(ntrain_r)) &&
+      !tone_r.tag.drop && (32'(tone_r.chain) < NUM_CHAINS) && mask[tone_r.chain];
 
   // BURST WEIGHTS
   logic                              weight_ready;
@@ -163,7 +181,7 @@ module fgr_est
       .i_burst_start(burst_start),
       .i_take       (in_take),
       .i_ready      (weight_ready),
-      .i_tone       (i_tone),
+      .i_tone       (tone_r),
       .i_tm         (i_tm),
       .i_tph_vld    (i_tph_vld),
       .i_tph_idx    (i_tph_idx),
@@ -189,7 +207,6 @@ module fgr_est
   assign texp_in = tn.tag.exp[tchain];
   assign accept = tn_vld;
   assign last_sym = (tn.tag.idx == NSYM_W'(ntrain_r - 3'd1));
-  assign o_tm_addr = i_tone.tone;
 
   always_comb begin
     exp_diff = (tidx == 2'd0) ? 6'sd0 : 6'(texp_in) - 6'(signed'(e0_r[tchain]));
@@ -416,8 +433,8 @@ module fgr_est
       .i_slot        (slot_r),
       .i_active      (state_r == ST_ACC || state_r == ST_DRAIN || state_r == ST_FINISH),
       .i_take        (in_take),
-      .i_tone_vld    (i_tone_vld),
-      .i_tone        (i_tone),
+      .i_tone_vld    (tone_vld_r),
+      .i_tone        (tone_r),
       .i_tm          (i_tm),
       .i_flush       (i_flush),
       .i_trained     (trained),
@@ -444,8 +461,10 @@ module fgr_est
   logic               stream_go;
   logic [CHAIN_W-1:0] next_chain;
 
-  assign o_sc_addr = entry_r[ENTRY_W-1:0];
-  assign stream_go = (state_r == ST_WAIT) && armed_r && i_eq_ready && !flush_hit &&
+  // eq lends its schedule port to this stream. The read is registered, so the port is given
+  // the entry that the next clock issues.
+  assign o_sc_addr = ENTRY_W'(entry_r + (ENTRY_W + 1)'(out_issue && entry_done));
+  assign stream_go = (state_r == ST_WAIT) && armed_r && i_eq_ready && i_sc_lent && !flush_hit &&
       (i_sc_count != '0) && smooth_ready;
   assign out_issue = (state_r == ST_STREAM) || stream_go;
   assign entry_done = (chain_r == last_chain);
@@ -514,8 +533,8 @@ module fgr_est
   logic                  miss_tone;
   logic [NUM_CHAINS-1:0] seen_nxt;
 
-  assign miss_tone = i_tone_vld && i_tone.last && i_tone.tag.train && !i_tone.tag.drop &&
-      plan_pend_r && (i_tone.tag.slot == plan_slot_r) && (state_r != ST_ACC);
+  assign miss_tone = tone_vld_r && tone_r.last && tone_r.tag.train && !tone_r.tag.drop &&
+      plan_pend_r && (tone_r.tag.slot == plan_slot_r) && (state_r != ST_ACC);
 
   always_comb begin
     seen_nxt = seen_last_r;
@@ -671,13 +690,23 @@ module fgr_est
   end
 
   logic unused_ok;
-  assign unused_ok = ^{i_sc_pilots, i_cfg, i_plan, i_tm, missed_r, pair_k};
+  assign unused_ok = ^{i_sc_pilots, i_cfg, i_plan, i_tm, missed_r, pair_k, i_sc.mirror,
+                       i_sc.pilot_lo, i_sc.pilot_hi};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_inflight_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r < 6'd40)
   else $error("fgr_est: accumulation pipeline overfilled");
+
+  a_schedule_lent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_issue |-> i_sc_lent)
+  else $error("fgr_est: estimate beat issued while eq's walk holds the schedule port");
+
+  a_schedule_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_issue |-> entry_r[ENTRY_W-1:0] == $past(o_sc_addr))
+  else $error("fgr_est: estimate beat issued with the entry of another index");
 
   a_out_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

@@ -106,9 +106,12 @@ package fgr_pkg;
   // PAIR SCHEDULE ENTRY
   typedef struct packed {
     fgr_entry_e          kind;
-    logic [TONE_W-1:0]   k;        // lower tone, 1..N/2-1 for a pair
-    fgr_tone_e           kind_lo;  // type of tone k
-    fgr_tone_e           kind_hi;  // type of tone N-k
+    logic [TONE_W-1:0]   k;         // lower tone, 1..N/2-1 for a pair
+    logic [TONE_W-1:0]   mirror;    // N-k for a pair, k for DC and N/2
+    fgr_tone_e           kind_lo;   // type of tone k
+    fgr_tone_e           kind_hi;   // type of tone N-k
+    fgr_uv_e             pilot_lo;  // pilot value of tone k
+    fgr_uv_e             pilot_hi;  // pilot value of tone N-k
   } fgr_sched_t;
 
   // ACTIVE CONFIGURATION (one bank)

@@ -42,14 +42,14 @@ module fgr_top
   logic [TEMPLATE_W-1:0]             template_taps;
   logic [TONE_W-1:0]                 est_tm_addr;
   fgr_tmap_t                         est_tm;
-  logic [TONE_W-1:0]                 eq_tm_addr;
-  fgr_tmap_t                         eq_tm;
   logic [ENTRY_W-1:0]                est_sc_addr;
-  fgr_sched_t                        est_sc;
   logic [ENTRY_W-1:0]                eq_sc_addr;
-  fgr_sched_t                        eq_sc;
+  fgr_sched_t                        sc;
+  logic                              sc_lent;
   logic [ENTRY_W:0]                  sc_count;
   logic [ENTRY_W:0]                  sc_pilots;
+  logic [ENTRY_W-1:0]                sc_last;
+  logic                              sc_last_hi;
 
   // BURST CONTROL
   logic                              plan_vld;
@@ -320,7 +320,8 @@ module fgr_top
     .o_tm_addr    (est_tm_addr),
     .i_tm         (est_tm),
     .o_sc_addr    (est_sc_addr),
-    .i_sc         (est_sc),
+    .i_sc         (sc),
+    .i_sc_lent    (sc_lent),
     .i_sc_count   (sc_count),
     .i_sc_pilots  (sc_pilots),
     .i_eq_ready   (eq_ready),
@@ -357,12 +358,14 @@ module fgr_top
     .i_fe_sidx      (fe_cs.sidx),
     .i_win_vld      (win_vld),
     .i_win          (win),
-    .o_tm_addr      (eq_tm_addr),
-    .i_tm           (eq_tm),
     .o_sc_addr      (eq_sc_addr),
-    .i_sc           (eq_sc),
+    .i_sc           (sc),
     .i_sc_count     (sc_count),
     .i_sc_pilots    (sc_pilots),
+    .i_sc_last      (sc_last),
+    .i_sc_last_hi   (sc_last_hi),
+    .i_est_sc_addr  (est_sc_addr),
+    .o_sc_lent      (sc_lent),
     .i_tb_done_vld  (tb_done_vld),
     .i_tb_done_pp   (tb_done_pp),
     .i_tb_done_tag  (tb_done_tag),
@@ -444,14 +447,12 @@ module fgr_top
     .o_template     (template_taps),
     .i_est_tm_addr  (est_tm_addr),
     .o_est_tm       (est_tm),
-    .i_eq_tm_addr   (eq_tm_addr),
-    .o_eq_tm        (eq_tm),
-    .i_est_sc_addr  (est_sc_addr),
-    .o_est_sc       (est_sc),
     .i_eq_sc_addr   (eq_sc_addr),
-    .o_eq_sc        (eq_sc),
+    .o_eq_sc        (sc),
     .o_sc_count     (sc_count),
     .o_sc_pilots    (sc_pilots),
+    .o_sc_last      (sc_last),
+    .o_sc_last_hi   (sc_last_hi),
     .o_plan_vld     (plan_vld),
     .o_plan         (plan),
     .o_det_arm      (det_arm),

@@ -41,12 +41,12 @@ module tb_ctl
   logic        [TEMPLATE_W-1:0]       template_taps;
   logic        [    TONE_W-1:0]       tm_addr = 0;
   fgr_tmap_t                          est_tm;
-  fgr_tmap_t                          eq_tm;
   logic        [   ENTRY_W-1:0]       sc_addr = 0;
-  fgr_sched_t                         est_sc;
   fgr_sched_t                         eq_sc;
   logic        [     ENTRY_W:0]       sc_count;
   logic        [     ENTRY_W:0]       sc_pilots;
+  logic        [   ENTRY_W-1:0]       sc_last;
+  logic                               sc_last_hi;
   logic                               plan_vld;
   fgr_plan_t                          plan;
   logic                               det_arm;
@@ -117,14 +117,12 @@ module tb_ctl
       .o_template   (template_taps),
       .i_est_tm_addr(tm_addr),
       .o_est_tm     (est_tm),
-      .i_eq_tm_addr (tm_addr),
-      .o_eq_tm      (eq_tm),
-      .i_est_sc_addr(sc_addr),
-      .o_est_sc     (est_sc),
       .i_eq_sc_addr (sc_addr),
       .o_eq_sc      (eq_sc),
       .o_sc_count   (sc_count),
       .o_sc_pilots  (sc_pilots),
+      .o_sc_last    (sc_last),
+      .o_sc_last_hi (sc_last_hi),
       .o_plan_vld   (plan_vld),
       .o_plan       (plan),
       .o_det_arm    (det_arm),
@@ -403,6 +401,8 @@ module tb_ctl
 
   fgr_sched_t ref_sched      [$];
   int         ref_pilots;
+  int         ref_last;
+  bit         ref_last_hi;
   int         ref_tones      [$];  // data tones in stream order
   int         ref_data_tones;
 
@@ -415,13 +415,18 @@ module tb_ctl
       fgr_sched_t e;
       e = '0;
       e.k = TONE_W'(k);
+      e.mirror = TONE_W'(k);
       e.kind_lo = kind_at(k);
+      e.pilot_lo = tmap[k].pilot;
       e.kind_hi = TONE_NULL;
+      e.pilot_hi = UV_P1;
       if (k == 0) e.kind = ENT_DC;
       else if (k == n / 2) e.kind = ENT_NYQ;
       else begin
         e.kind = ENT_PAIR;
+        e.mirror = TONE_W'(n - k);
         e.kind_hi = kind_at(n - k);
+        e.pilot_hi = tmap[n-k].pilot;
       end
       if (e.kind_lo == TONE_PILOT || e.kind_hi == TONE_PILOT) pilot_entries.push_back(e);
       else if (e.kind_lo != TONE_NULL || e.kind_hi != TONE_NULL) other_entries.push_back(e);
@@ -429,10 +434,18 @@ module tb_ctl
     ref_pilots = pilot_entries.size();
     foreach (pilot_entries[i]) ref_sched.push_back(pilot_entries[i]);
     foreach (other_entries[i]) ref_sched.push_back(other_entries[i]);
+    ref_last = 0;
+    ref_last_hi = 0;
     foreach (ref_sched[i]) begin
-      if (ref_sched[i].kind_lo == TONE_DATA) ref_tones.push_back(int'(ref_sched[i].k));
+      if (ref_sched[i].kind_lo == TONE_DATA) begin
+        ref_tones.push_back(int'(ref_sched[i].k));
+        ref_last = i;
+        ref_last_hi = 0;
+      end
       if (ref_sched[i].kind == ENT_PAIR && ref_sched[i].kind_hi == TONE_DATA) begin
         ref_tones.push_back(n - int'(ref_sched[i].k));
+        ref_last = i;
+        ref_last_hi = 1;
       end
     end
     ref_data_tones = ref_tones.size();
@@ -458,17 +471,18 @@ module tb_ctl
     @(negedge clk);
     check_eq({name, " sc_count"}, sc_count, ref_sched.size());
     check_eq({name, " sc_pilots"}, sc_pilots, ref_pilots);
+    check_eq({name, " sc_last"}, sc_last, ref_last);
+    check_eq({name, " sc_last_hi"}, sc_last_hi, ref_last_hi);
+    // both reads are registered, so an address set now is answered after the next edge
     for (int e = 0; e < ref_sched.size(); e++) begin
       sc_addr = ENTRY_W'(e);
-      #1;
-      check_eq($sformatf("%s est_sc[%0d]", name, e), est_sc, ref_sched[e]);
+      @(negedge clk);
       check_eq($sformatf("%s eq_sc[%0d]", name, e), eq_sc, ref_sched[e]);
     end
     for (int t = 0; t < n; t++) begin
       tm_addr = TONE_W'(t);
-      #1;
+      @(negedge clk);
       check_eq($sformatf("%s est_tm[%0d]", name, t), est_tm, tmap[t]);
-      check_eq($sformatf("%s eq_tm[%0d]", name, t), eq_tm, tmap[t]);
     end
   endtask
 
@@ -1049,6 +1063,9 @@ module tb_ctl
     load_bank(log2n, cp, variant);
     build_reference(1 << log2n);
     wr(REG_CTRL, 32'h1);
+    // firmware reads of the pending bank share the builder's port
+    for (int t = 0; t < 24; t++) rd_check(REG_TMAP0 + 12'(4 * (t * 5 % (1 << log2n))),
+                                          32'(tmap[t * 5 % (1 << log2n)]));
     rd(REG_STATUS, status);
     check_eq({name, " commit pending"}, status[STATUS_COMMIT_PEND], 1);
     wr(REG_TMAP0, 32'h1, 1);
@@ -1092,6 +1109,15 @@ module tb_ctl
     rd_check(REG_CFG3, CFG3_RESET);
     rd_check(REG_CFG4, CFG4_RESET);
     rd_check(REG_CFG5, CFG5_RESET);
+    // the tone map reads null after reset, also around the first tone written in a word
+    rd_check(REG_TMAP0, 0);
+    rd_check(REG_TMAP0 + 12'(4 * (MAX_TONES - 1)), 0);
+    wr(REG_TMAP0 + 12'd20, 32'h39);
+    rd_check(REG_TMAP0 + 12'd20, 32'h39);
+    rd_check(REG_TMAP0 + 12'd16, 0);
+    rd_check(REG_TMAP0 + 12'd24, 0);
+    wr(REG_TMAP0 + 12'd20, 0);
+    rd_check(REG_TMAP0 + 12'd20, 0);
     rd_check(REG_QSTAT, 32'h20);
     rd_check(REG_STATUS, 0);
     rd_check(REG_IRQ_STATUS, 0);

@@ -25,12 +25,13 @@ module tb_eq
   logic       [MAX_CHAINS-1:0][     15:0] noise;
   logic       [MAX_CHAINS-1:0][EXP_W-1:0] texp;
   logic                                   eq_ready;
-  logic       [    TONE_W-1:0]            tm_addr;
-  fgr_tmap_t                              tm;
   logic       [   ENTRY_W-1:0]            sc_addr;
   fgr_sched_t                             sc;
   logic       [     ENTRY_W:0]            sc_count;
   logic       [     ENTRY_W:0]            sc_pilots;
+  logic       [   ENTRY_W-1:0]            sc_last;
+  logic                                   sc_last_hi;
+  logic                                   sc_lent;
   logic                                   tb_done_vld;
   logic                                   tb_done_pp;
   fgr_tag_t                               tb_done_tag;
@@ -79,12 +80,14 @@ module tb_eq
       .i_fe_sidx    (fe_sidx),
       .i_win_vld    (win_vld),
       .i_win        (win),
-      .o_tm_addr    (tm_addr),
-      .i_tm         (tm),
       .o_sc_addr    (sc_addr),
       .i_sc         (sc),
       .i_sc_count   (sc_count),
       .i_sc_pilots  (sc_pilots),
+      .i_sc_last    (sc_last),
+      .i_sc_last_hi (sc_last_hi),
+      .i_est_sc_addr('0),
+      .o_sc_lent    (sc_lent),
       .i_tb_done_vld(tb_done_vld),
       .i_tb_done_pp (tb_done_pp),
       .i_tb_done_tag(tb_done_tag),
@@ -158,8 +161,8 @@ module tb_eq
   int         n_entries;
   int         n_pilot_entries;
 
-  assign tm = tmap[tm_addr];
-  assign sc = sched[sc_addr];
+  // the schedule answers one clock after the address, as ctl's RAM does
+  always_ff @(posedge i_clk) sc <= sched[sc_addr];
 
   // map 0: guard band, map 1: every tone used, map 2: guard band and tones 3 and 11 null,
   // map 3: every tone used with pilots on tones 1 to 22 (22 pilot entries), map 4: no pilots
@@ -190,8 +193,11 @@ module tb_eq
         bit pil;
         s.k = TONE_W'(k);
         s.kind = (k == 0) ? ENT_DC : (k == N / 2) ? ENT_NYQ : ENT_PAIR;
+        s.mirror = (s.kind == ENT_PAIR) ? TONE_W'(N - k) : TONE_W'(k);
         s.kind_lo = tmap[k].kind;
         s.kind_hi = (k == 0 || k == N / 2) ? tmap[k].kind : tmap[N-k].kind;
+        s.pilot_lo = tmap[k].pilot;
+        s.pilot_hi = (s.kind == ENT_PAIR) ? tmap[N-k].pilot : UV_P1;
         if (s.kind_lo == TONE_NULL && s.kind_hi == TONE_NULL) continue;
         pil = (s.kind_lo == TONE_PILOT) || (s.kind_hi == TONE_PILOT);
         if (pil != (pass == 0)) continue;
@@ -201,6 +207,13 @@ module tb_eq
       if (pass == 0) n_pilot_entries = e;
     end
     n_entries = e;
+    for (int i = 0; i < n_entries; i++) begin
+      if (sched[i].kind_lo == TONE_DATA ||
+          (sched[i].kind == ENT_PAIR && sched[i].kind_hi == TONE_DATA)) begin
+        sc_last    = ENTRY_W'(i);
+        sc_last_hi = (sched[i].kind == ENT_PAIR) && (sched[i].kind_hi == TONE_DATA);
+      end
+    end
   endtask
 
   // MODEL STATE

@@ -70,6 +70,7 @@ module tb_est
       .i_tm       (tm),
       .o_sc_addr  (sc_addr),
       .i_sc       (sc),
+      .i_sc_lent  (1'b1),
       .i_sc_count (sc_count),
       .i_sc_pilots('0),
       .i_eq_ready (eq_ready),
@@ -93,8 +94,11 @@ module tb_est
   fgr_sched_t sched     [NMAX];
   int         n_entries;
 
-  assign tm = tmap[tm_addr];
-  assign sc = sched[sc_addr];
+  // both tables answer one clock after the address, as ctl's RAMs do
+  always_ff @(posedge i_clk) begin
+    tm <= tmap[tm_addr];
+    sc <= sched[sc_addr];
+  end
 
   // the full map nulls only tones 27 to 31, so every k has an entry
   // the minimum map nulls DC, N/2 and tones 10 and 40, so tones 54 and 24 face a null
@@ -125,8 +129,11 @@ module tb_est
       fgr_sched_t s;
       s.k = TONE_W'(k);
       s.kind = (k == 0) ? ENT_DC : (k == N / 2) ? ENT_NYQ : ENT_PAIR;
+      s.mirror = (s.kind == ENT_PAIR) ? TONE_W'(N - k) : TONE_W'(k);
       s.kind_lo = tmap[k].kind;
       s.kind_hi = (k == 0 || k == N / 2) ? tmap[k].kind : tmap[N-k].kind;
+      s.pilot_lo = tmap[k].pilot;
+      s.pilot_hi = UV_P1;
       if (s.kind_lo == TONE_NULL && s.kind_hi == TONE_NULL) continue;
       sched[e] = s;
       e++;
@@ -975,9 +982,9 @@ module tb_est
              noise_clk - last_tone_clk, N, NUM_CHAINS, n_entries);
     $display("MEASURE est_last_tone_to_first_beat %0d clocks N=%0d chains=%0d entries=%0d",
              first_beat_clk - last_tone_clk, N, NUM_CHAINS, n_entries);
-    if (noise_clk - last_tone_clk != 48 || first_beat_clk - last_tone_clk != 84) begin
+    if (noise_clk - last_tone_clk != 49 || first_beat_clk - last_tone_clk != 85) begin
       errors++;
-      $display("MISMATCH latency after training, want 48 and 84 clocks");
+      $display("MISMATCH latency after training, want 49 and 85 clocks");
     end
     if (weights_worst > 120) begin
       errors++;
