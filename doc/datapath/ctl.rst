@@ -100,8 +100,16 @@ as before, and an assertion checks that the builder has finished by then. It
 works on the inactive bank only, which firmware cannot write while the commit is
 pending.
 
+The commit check needs the null and data tones among tones 0 to N-1, which a RAM
+cannot count in the clock of the commit. Each bank therefore keeps both counts in
+flops for four regions of tones (0 to 63, 64 to 127, 128 to 255 and 256 to 511,
+the first two in the small build). After reset every region counts all its tones
+as null. A TMAP write updates the region of its tone from the old entry, which the
+setup read supplies, and the check adds the regions below N of the bank's own
+CFG0. A change of fft_log2 after the TMAP writes is therefore counted right.
+
 The data-tone count of a bank (tones 0 to N-1 of kind data) is fixed at the commit
-and used for every LLR reservation of bursts in that bank. ``o_sc_last`` and
+from the same regions and used for every LLR reservation of bursts in that bank. ``o_sc_last`` and
 ``o_sc_last_hi`` are fixed when the build ends: the last entry whenever there is a
 non-pilot entry, otherwise the last pilot entry that holds a data tone. Its upper
 tone holds the last data tone when the entry is a pair whose ``kind_hi`` is data.

@@ -95,15 +95,15 @@ module fgr_ctl_tables
 
   // FLOP STORAGE
   logic [1:0][CFG_WORDS-1:0][ DATA_W-1:0] cfg_words_r;
-  logic [1:0][        3:0][ DATA_W-1:0] tmpl_words_r;
-  logic [1:0][    WORDS-1:0]            tm_valid_r;  // word written since reset
-  logic [1:0][  ENTRY_W:0]              sc_count_r;
-  logic [1:0][  ENTRY_W:0]              sc_pilots_r;
-  logic [1:0][ENTRY_W-1:0]              sc_last_r;
-  logic [1:0]                           sc_last_hi_r;
-  logic [1:0][   TONE_W:0]              data_tones_r;
-  logic [1:0][BUCKETS-1:0][COUNT_W-1:0] null_count_r;
-  logic [1:0][BUCKETS-1:0][COUNT_W-1:0] data_count_r;
+  logic [1:0][          3:0][ DATA_W-1:0] tmpl_words_r;
+  logic [1:0][    WORDS-1:0]              tm_valid_r;  // word written since reset
+  logic [1:0][    ENTRY_W:0]              sc_count_r;
+  logic [1:0][    ENTRY_W:0]              sc_pilots_r;
+  logic [1:0][  ENTRY_W-1:0]              sc_last_r;
+  logic [1:0]                             sc_last_hi_r;
+  logic [1:0][     TONE_W:0]              data_tones_r;
+  logic [1:0][  BUCKETS-1:0][COUNT_W-1:0] null_count_r;
+  logic [1:0][  BUCKETS-1:0][COUNT_W-1:0] data_count_r;
 
   // CONFIGURATION UNPACK
   function automatic fgr_cfg_t unpack_cfg(input logic [CFG_WORDS-1:0][DATA_W-1:0] words);
@@ -192,23 +192,23 @@ module fgr_ctl_tables
   // Port A serves firmware and the schedule builder on the inactive bank, port B serves est
   // on the active bank. A firmware access reads in its setup phase, ahead of the builder, so
   // the old entry is there in the access phase.
-  logic                   fw_read;
-  logic                   fw_bank;
-  logic                   build_read;
-  logic [    WORD_AW-1:0] build_word;
-  logic                   a_en;
-  logic [      TM_AW-1:0] a_addr;
-  tm_word_t               a_wdata;
-  tm_word_t               a_rdata;
-  logic [    WORD_AW-1:0] fw_word;
-  logic                   fw_valid_r;
-  logic [     LANE_W-1:0] fw_lane_r;
-  tm_word_t               fw_old_word;
-  fgr_tmap_t              fw_old;
-  logic [    WORD_AW-1:0] est_word;
-  logic                   est_valid_r;
-  logic [     LANE_W-1:0] est_lane_r;
-  tm_word_t               b_rdata;
+  logic                    fw_read;
+  logic                    fw_bank;
+  logic                    build_read;
+  logic      [WORD_AW-1:0] build_word;
+  logic                    a_en;
+  logic      [  TM_AW-1:0] a_addr;
+  tm_word_t                a_wdata;
+  tm_word_t                a_rdata;
+  logic      [WORD_AW-1:0] fw_word;
+  logic                    fw_valid_r;
+  logic      [ LANE_W-1:0] fw_lane_r;
+  tm_word_t                fw_old_word;
+  fgr_tmap_t               fw_old;
+  logic      [WORD_AW-1:0] est_word;
+  logic                    est_valid_r;
+  logic      [ LANE_W-1:0] est_lane_r;
+  tm_word_t                b_rdata;
 
   assign fw_word = WORD_AW'(i_tone[TONE_IDX_W-1:LANE_W]);
   // The bank that is inactive in the access phase, also across a swap in the setup clock.
@@ -270,63 +270,63 @@ module fgr_ctl_tables
   // SCHEDULE BUILDER
   // One pass over k = 0..N/2. An entry is formed in the clock in which the words of both its
   // tones are present, either kept from an earlier read or on the RAM output.
-  logic                  build_on_r;
-  logic [  TONE_IDX_W:0] build_clocks_r;
-  logic                  walk_on_r;
-  logic [    TONE_W-1:0] build_k_r;
-  tm_word_t              lo_word_r;
-  logic [   WORD_AW-1:0] lo_tag_r;
-  logic                  lo_ok_r;
-  tm_word_t              hi_word_r;
-  logic [   WORD_AW-1:0] hi_tag_r;
-  logic                  hi_ok_r;
-  logic                  ret_r;  // a builder read returns in this clock
-  logic                  ret_hi_r;
-  logic [   WORD_AW-1:0] ret_tag_r;
-  logic                  ret_valid_r;
-  logic [     ENTRY_W:0] pilot_idx_r;
-  logic [     ENTRY_W:0] other_idx_r;
-  logic [   ENTRY_W-1:0] pilot_last_r;  // last pilot entry holding a data tone
-  logic                  pilot_last_hi_r;
-  logic                  other_last_hi_r;
+  logic                      build_on_r;
+  logic       [TONE_IDX_W:0] build_clocks_r;
+  logic                      walk_on_r;
+  logic       [  TONE_W-1:0] build_k_r;
+  tm_word_t                  lo_word_r;
+  logic       [ WORD_AW-1:0] lo_tag_r;
+  logic                      lo_ok_r;
+  tm_word_t                  hi_word_r;
+  logic       [ WORD_AW-1:0] hi_tag_r;
+  logic                      hi_ok_r;
+  logic                      ret_r;  // a builder read returns in this clock
+  logic                      ret_hi_r;
+  logic       [ WORD_AW-1:0] ret_tag_r;
+  logic                      ret_valid_r;
+  logic       [   ENTRY_W:0] pilot_idx_r;
+  logic       [   ENTRY_W:0] other_idx_r;
+  logic       [ ENTRY_W-1:0] pilot_last_r;  // last pilot entry holding a data tone
+  logic                      pilot_last_hi_r;
+  logic                      other_last_hi_r;
 
-  logic [      TONE_W:0] build_n;
-  logic [  TONE_IDX_W:0] build_limit;  // the schedule is ready N + 2 clocks after the commit
-  logic [    TONE_W-1:0] half_n;
-  logic [    TONE_W-1:0] mirror_k;
-  logic [   WORD_AW-1:0] lo_need;
-  logic [   WORD_AW-1:0] hi_need;
-  tm_word_t              ret_word;
-  logic                  lo_here;
-  logic                  hi_here;
-  tm_word_t              lo_word;
-  tm_word_t              hi_word;
-  logic                  pair;
-  logic                  step;
-  logic                  last_k;
-  fgr_tmap_t             tone_lo;
-  fgr_tmap_t             tone_hi;
-  fgr_sched_t            entry;
-  logic                  has_pilot;
-  logic                  has_data;
-  logic                  non_null;
-  logic                  hi_data;
+  logic       [    TONE_W:0] build_n;
+  logic       [TONE_IDX_W:0] build_limit;  // the schedule is ready N + 2 clocks after the commit
+  logic       [  TONE_W-1:0] half_n;
+  logic       [  TONE_W-1:0] mirror_k;
+  logic       [ WORD_AW-1:0] lo_need;
+  logic       [ WORD_AW-1:0] hi_need;
+  tm_word_t                  ret_word;
+  logic                      lo_here;
+  logic                      hi_here;
+  tm_word_t                  lo_word;
+  tm_word_t                  hi_word;
+  logic                      pair;
+  logic                      step;
+  logic                      last_k;
+  fgr_tmap_t                 tone_lo;
+  fgr_tmap_t                 tone_hi;
+  fgr_sched_t                entry;
+  logic                      has_pilot;
+  logic                      has_data;
+  logic                      non_null;
+  logic                      hi_data;
 
-  assign build_n  = {{TONE_W{1'b0}}, 1'b1} << next_log2;
+  assign build_n = {{TONE_W{1'b0}}, 1'b1} << next_log2;
   assign build_limit = (TONE_IDX_W + 1)'(build_n);
-  assign half_n   = TONE_W'(build_n >> 1);
+  assign half_n = TONE_W'(build_n >> 1);
   assign mirror_k = TONE_W'(build_n - (TONE_W + 1)'(build_k_r));
-  assign pair     = (build_k_r != '0) && (build_k_r != half_n);
-  assign last_k   = build_k_r == half_n;
-  assign lo_need  = WORD_AW'(build_k_r[TONE_IDX_W-1:LANE_W]);
-  assign hi_need  = WORD_AW'(mirror_k[TONE_IDX_W-1:LANE_W]);
+  assign pair = (build_k_r != '0) && (build_k_r != half_n);
+  assign last_k = build_k_r == half_n;
+  assign lo_need = WORD_AW'(build_k_r[TONE_IDX_W-1:LANE_W]);
+  assign hi_need = WORD_AW'(mirror_k[TONE_IDX_W-1:LANE_W]);
 
   assign ret_word = ret_valid_r ? a_rdata : '0;
-  assign lo_here  = (ret_r && !ret_hi_r && ret_tag_r == lo_need) || (lo_ok_r && lo_tag_r == lo_need);
-  assign hi_here  = (ret_r && ret_hi_r && ret_tag_r == hi_need) || (hi_ok_r && hi_tag_r == hi_need);
-  assign lo_word  = (ret_r && !ret_hi_r) ? ret_word : lo_word_r;
-  assign hi_word  = (ret_r && ret_hi_r) ? ret_word : hi_word_r;
-  assign step     = walk_on_r && lo_here && (!pair || hi_here);
+  assign lo_here = (ret_r && !ret_hi_r && ret_tag_r == lo_need) || (lo_ok_r && lo_tag_r == lo_need);
+  assign hi_here = (ret_r && ret_hi_r && ret_tag_r == hi_need) || (hi_ok_r && hi_tag_r == hi_need);
+  assign lo_word = (ret_r && !ret_hi_r) ? ret_word : lo_word_r;
+  assign hi_word = (ret_r && ret_hi_r) ? ret_word : hi_word_r;
+  assign step = walk_on_r && lo_here && (!pair || hi_here);
 
   // the first read goes out with the commit
   assign build_read = i_commit || (walk_on_r && !fw_read && !(lo_here && (!pair || hi_here)));
@@ -441,14 +441,14 @@ module fgr_ctl_tables
   // Entries that hold a pilot fill the bank from the bottom and the others from the top, so
   // that one pass builds both groups. Entry e beyond the pilots sits at ENTRIES - 1 - (e -
   // pilots).
-  logic                        sc_write;
-  logic [    SC_AW-1:0]        sc_waddr;
-  logic [    SC_AW-1:0]        sc_raddr;
-  logic [  ENTRY_W:0]          sc_place;
-  logic [  ENTRY_W:0]          sc_read_place;
-  logic                        sc_range_r;
-  logic [SC_WIDTH-1:0]         sc_rdata;
-  logic [SC_WIDTH-1:0]         sc_write_rdata;  // port A only writes
+  logic                sc_write;
+  logic [   SC_AW-1:0] sc_waddr;
+  logic [   SC_AW-1:0] sc_raddr;
+  logic [   ENTRY_W:0] sc_place;
+  logic [   ENTRY_W:0] sc_read_place;
+  logic                sc_range_r;
+  logic [SC_WIDTH-1:0] sc_rdata;
+  logic [SC_WIDTH-1:0] sc_write_rdata;  // port A only writes
 
   assign sc_write = step && non_null;
   assign sc_place = has_pilot ? pilot_idx_r : (ENTRY_W + 1)'(ENTRIES - 1) - other_idx_r;
@@ -551,18 +551,21 @@ module fgr_ctl_tables
   end
 
   // FIRMWARE READBACK
-  assign o_cfg_words  = cfg_words_r[idle];
+  assign o_cfg_words = cfg_words_r[idle];
   assign o_tmpl_words = tmpl_words_r[idle];
-  assign o_tmap_word  = DATA_W'(fw_old);
+  assign o_tmap_word = DATA_W'(fw_old);
 
   // ACTIVE BANK
   assign o_cfg = unpack_cfg(cfg_words_r[bank_r]);
   assign o_template = {
-    tmpl_words_r[bank_r][3], tmpl_words_r[bank_r][2], tmpl_words_r[bank_r][1], tmpl_words_r[bank_r][0]
+    tmpl_words_r[bank_r][3],
+    tmpl_words_r[bank_r][2],
+    tmpl_words_r[bank_r][1],
+    tmpl_words_r[bank_r][0]
   };
-  assign o_sc_count   = sc_count_r[bank_r];
-  assign o_sc_pilots  = sc_pilots_r[bank_r];
-  assign o_sc_last    = sc_last_r[bank_r];
+  assign o_sc_count = sc_count_r[bank_r];
+  assign o_sc_pilots = sc_pilots_r[bank_r];
+  assign o_sc_last = sc_last_r[bank_r];
   assign o_sc_last_hi = sc_last_hi_r[bank_r];
   assign o_data_tones = data_tones_r[bank_r];
 
@@ -593,7 +596,9 @@ module fgr_ctl_tables
 
   a_tone_map_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_tmap_wr |-> !fw_read && !walk_on_r && $past(fw_read));
+    i_tmap_wr |-> !fw_read && !walk_on_r && $past(
+      fw_read
+  ));
 
   a_tmap_kind_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tmap_wr |-> i_wdata[1:0] != 2'b11);
