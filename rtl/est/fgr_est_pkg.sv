@@ -71,6 +71,36 @@ package fgr_est_pkg;
     fgr_tone_e          kind_hi;
   } read_ctl_t;
 
+  // CHAIN ORDER
+  function automatic logic [CHAIN_W-1:0] lowest_chain(logic [MAX_CHAINS-1:0] mask);
+    for (int c = 0; c < MAX_CHAINS; c++) begin
+      if (mask[c]) begin
+        return CHAIN_W'(c);
+      end
+    end
+    return '0;
+  endfunction
+
+  function automatic logic [CHAIN_W-1:0] highest_chain(logic [MAX_CHAINS-1:0] mask);
+    for (int c = MAX_CHAINS - 1; c >= 0; c--) begin
+      if (mask[c]) begin
+        return CHAIN_W'(c);
+      end
+    end
+    return '0;
+  endfunction
+
+  // the lowest enabled chain above the current one, or the current one at the top
+  function automatic logic [CHAIN_W-1:0] chain_after(logic [MAX_CHAINS-1:0] mask,
+                                                     logic [CHAIN_W-1:0] chain);
+    for (int c = 0; c < MAX_CHAINS; c++) begin
+      if (mask[c] && CHAIN_W'(c) > chain) begin
+        return CHAIN_W'(c);
+      end
+    end
+    return chain;
+  endfunction
+
   // ROUNDING
   function automatic logic signed [15:0] sat16(logic signed [KPROD_W:0] value);
     if (value > 32767) begin
