@@ -437,6 +437,87 @@ module tb_est
   int weights_worst = 0;
   localparam int LOAD_AFTER[4] = '{3, 20, 45, 70};
 
+  // SMOOTHED RATIO QUOTIENT
+  // rho of every stream beat from the window sums that the design divides, computed here
+  // from the reciprocal and quotient steps of the library section and compared exactly.
+  function automatic int lead_one(longint unsigned value);
+    int lead;
+    lead = 0;
+    for (int b = 0; b < 64; b++) if (value[b]) lead = b;
+    return lead;
+  endfunction
+
+  function automatic longint unsigned mant18(longint unsigned value, int lead);
+    return (lead >= 17) ? (value >> (lead - 17)) : (value << (17 - lead));
+  endfunction
+
+  function automatic int ratio_quotient(longint num, longint unsigned den);
+    longint unsigned d, dn, seed, prod, z, a, m;
+    longint t, corr, mant;
+    int e, l, r, idx;
+    bit neg;
+    d = (den == 0) ? 1 : den;
+    e = lead_one(d);
+    dn = mant18(d, e);
+    idx = int'((dn >> 10) % 128);
+    seed = ((64'd1 << 21) / (257 + 2 * idx) + 1) >> 1;
+    prod = dn * seed;
+    t = (longint'(64'd1 << 29) - longint'(prod)) >>> 5;
+    corr = longint'(seed) * t;
+    mant = longint'(seed << 6) + ((corr + (64'sd1 <<< 17)) >>> 18);
+    neg = (num < 0);
+    a = neg ? longint'(-num) : longint'(num);
+    if (a == 0) return 0;
+    l = lead_one(a);
+    r = 35 - 15 + e - l;
+    z = mant18(a, l) * longint'(mant);
+    if (r < 1) m = 65535;
+    else if (r > 36) m = 0;
+    else begin
+      m = (z + (64'd1 << (r - 1))) >> r;
+      if (m > 65535) m = 65535;
+    end
+    if (m > 32767) m = 32767;
+    return neg ? -int'(m) : int'(m);
+  endfunction
+
+  longint ratio_re_q[$];
+  longint ratio_im_q[$];
+  longint unsigned ratio_den_q[$];
+  int ratio_checked = 0;
+
+  // sampled between edges, where the design's registers are settled
+  always @(negedge i_clk) begin
+    if (!i_rst_n) begin
+      ratio_re_q.delete();
+      ratio_im_q.delete();
+      ratio_den_q.delete();
+    end else if (u_dut.u_smooth.s2_vld) begin
+      ratio_re_q.push_back(longint'(u_dut.u_smooth.s2_num_re));
+      ratio_im_q.push_back(longint'(u_dut.u_smooth.s2_num_im));
+      ratio_den_q.push_back(longint'(u_dut.u_smooth.s2_den));
+    end
+    if (i_rst_n && u_dut.u_smooth.o_rho_vld && ratio_den_q.size() > 0) begin
+      longint num_re, num_im;
+      longint unsigned den;
+      int want_re, want_im;
+      num_re  = ratio_re_q.pop_front();
+      num_im  = ratio_im_q.pop_front();
+      den     = ratio_den_q.pop_front();
+      want_re = ratio_quotient(num_re, den);
+      want_im = ratio_quotient(num_im, den);
+      ratio_checked++;
+      if (int'(u_dut.u_smooth.o_rho.re) != want_re || int'(u_dut.u_smooth.o_rho.im) != want_im)
+      begin
+        errors++;
+        if (errors < 20)
+          $display("MISMATCH rho got (%0d,%0d) want (%0d,%0d) from (%0d,%0d) / %0d",
+                   int'(u_dut.u_smooth.o_rho.re), int'(u_dut.u_smooth.o_rho.im), want_re,
+                   want_im, num_re, num_im, den);
+      end
+    end
+  end
+
   localparam int LATE_NEVER = 100000;
   localparam int NO_INC_LATE = 32'h7fff_ffff;
   localparam int HOLD_DEPTH = 128;
@@ -991,6 +1072,11 @@ module tb_est
       $display("MISMATCH burst weights ready after %0d clocks, want at most 330", weights_worst);
     end
     $display("MEASURE est_weights_ready %0d clocks after the plan at most", weights_worst);
+    $display("MEASURE est_rho_exact %0d quotients", ratio_checked);
+    if (ratio_checked == 0) begin
+      errors++;
+      $display("MISMATCH no smoothed ratio checked");
+    end
     $display("MEASURE est_worst_abs_error %0.2f LSB over %0d terms", worst, checked);
     if (errors == 0 && checked > 0) $display("RESULT PASS");
     else $display("RESULT FAIL %0d mismatches", errors);
