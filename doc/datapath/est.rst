@@ -673,7 +673,9 @@ clocks after the last tone of the burst with one chain and 51 with four
 (``MEASURE est_bnoise_*``), runs bursts
 whose phases of symbols t >= 1 arrive 20 and 60 clocks after the symbol's first
 tone or only after the burst, with one chain and with every chain, and compares
-every estimate with a double-precision model. It also runs the rotation at 0,
+every estimate with a double-precision model. Every smoothed ratio of the stream
+is compared exactly with the steps of "Smoothing", taken on the window sums that
+the design divides. It also runs the rotation at 0,
 +20, -50 and +200 kHz for n_train 2, 3 and 4 at N = 64 and at the build's
 largest N, and the increments of 62.5 and -187.5 kHz, at which u_t is constant
 and the image columns must be off. The weights are ready at most 305 clocks
