@@ -615,13 +615,14 @@ of the chain,
    den(c) = sum of den(p)      (44-bit unsigned)
 
 and divides each component of num(c) by den(c) on the shared divider, as
-sign(num)·floor(abs(num)·2^15 / max(den, 1)) limited by satr. The ratio estimates beta/conj(alpha) in Q0.15. When img_off is set, or the
-sums are zero, the ratio is zero. ``o_ratio`` is valid with ``o_noise_vld``, so
-the DONE record carries the ratio of the same estimate as the noise.
-``make test TEST=est`` checks it against a double-precision model of these
-moments to within 4 LSB, times the largest n_train·abs(wp_t) of the burst where
-that exceeds one. The moments leave out Gc, so an ill-conditioned burst has
-smaller moment values and a coarser ratio.
+sign(num)·floor(abs(num)·2^15 / max(den, 1)) limited by satr. The ratio
+estimates beta/conj(alpha) in Q0.15. When img_off is set, or the sums are zero,
+the ratio is zero. ``o_ratio`` is valid with ``o_noise_vld``, so the DONE record
+carries the ratio of the same estimate as the noise. ``make test TEST=est``
+checks it against a double-precision model of these moments to within 4 LSB,
+times the largest n_train·abs(wp_t) of the burst where that exceeds one. The
+moments leave out Gc, so an ill-conditioned burst has smaller moment values and
+a coarser ratio.
 
 Sequence after training
 -----------------------
