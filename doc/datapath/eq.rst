@@ -20,9 +20,24 @@ that symbol's outputs, before the next symbol reads it.
 
 Notation follows the estimation section: ``>>>`` is a floor shift,
 ``rnd(x, s) = (x + 2^(s-1)) >>> s`` for s > 0 and x for s = 0, ``satN``
-saturates to N bits two's complement, ``bitlen(x)`` is the number of bits of
-``|x|`` for x >= 0 and of -x-1 for x < 0, and ``div(n, d, F)`` is the library
-divider, ``sign(n)·floor(|n|·2^F / max(d, 1))`` saturated to its Q_W.
+saturates to N bits two's complement, and ``bitlen(x)`` is the number of bits of
+``|x|`` for x >= 0 and of -x-1 for x < 0. The solve also uses
+
+.. code-block:: text
+
+   sh(x, k)  = x >>> k for k >= 0,   x·2^-k for k < 0
+   rsh(x, d) = rnd(x, d) for d > 0,  x·2^-d for d <= 0
+   sat18s(x) = x limited to -131071..131071
+
+and two library blocks, which the library section defines bit-exactly:
+
+- ``(m, e) = recip(x)`` is the pipelined reciprocal (``fgr_recip``) of
+  max(x, 1). Its mantissa m lies in 2^17..2^18-1, its shift is
+  e = bitlen(max(x, 1)) - 1, and 1/x is close to m·2^-(18+e).
+- ``qmul(n, m, e)`` is the saturating multiply behind it (``fgr_recip_mul``)
+  with NUM_W = 31, Q_W = 17 and FRAC = 26, given the numerator n, a reciprocal
+  mantissa m and the shift e on its ``i_shift``. It is close to
+  n·2^26·m·2^-(18+e), rounded and limited to 65535.
 
 Training exponent
 -----------------
@@ -30,52 +45,64 @@ Training exponent
 ``i_texp`` (per-chain training exponent, signed 5 bits) comes from est's
 ``o_texp`` and is latched on ``i_noise_vld``.
 
-Dividers
---------
+Reciprocals
+-----------
 
-Every division uses the library divider. One divider serves the noise
-reciprocals and the determinant reciprocals, tagged by use, and two more form
-the scales.
+The solve has no divider. Every quotient comes from ``fgr_recip`` at up to one
+per clock, and no product in the solve has an operand wider than 18 bits.
 
-===========  =====  =====  ===  ====  =========================================
-quotient     NUM_W  DEN_W  Q_W  FRAC  range of the result
-===========  =====  =====  ===  ====  =========================================
-r(c)         2      34     28   44    1 to 2^26
-q            2      34     28   44    2^14 + 1 to 2^15, kept as u16
-q0, q1       32     16     25   8     saturates at 2^24 - 1
-===========  =====  =====  ===  ====  =========================================
+===========  =====  ================================  =====================
+instance     DEN_W  inputs                            results
+===========  =====  ================================  =====================
+determinant  30     noise(c) after ``i_noise_vld``,   r(c), re(c), q, qe
+                    then Dm once per entry
+scale        15     G22', then G11' in the next       scale0, scale1
+                    clock, once per entry             through qmul
+===========  =====  ================================  =====================
 
-The noise and determinant divisions share one input port. The noise
-reciprocals are issued in the clocks after ``i_noise_vld`` and always precede
-the first determinant, because the Gram stage takes no beat until they are
-back.
+An entry takes at least two clocks in either build, so both instances keep up.
+The noise reciprocals are issued in the clocks after ``i_noise_vld`` and always
+precede the first determinant, because the Gram stage takes no beat until they
+are back.
 
 Noise reciprocal
 ----------------
 
-On ``i_noise_vld`` eq latches ``i_noise`` and ``i_texp`` and computes per chain
+On ``i_noise_vld`` eq latches ``i_noise`` and ``i_texp`` and forms per chain
 
 .. code-block:: text
 
-   r(c) = div(1, noise(c)·2^18, 44) = floor(2^26 / noise(c))      (u27)
+   (rm, re(c)) = recip(noise(c))
+   r(c)        = rm >> 1                 (2^16 <= r(c) < 2^17)
 
-so 1/sigma² = r(c)·2^-30, since sigma² = 16·noise(c). ``o_eq_ready`` is low
-only in the clock of ``i_noise_vld`` and while a solve runs or a data pass holds
-W, so est's beats wait in the beat buffer for the reciprocals.
+so 1/sigma² is close to r(c)·2^-(21+re(c)), since sigma² = 16·noise(c). A
+noise of zero is taken as one. ``o_eq_ready`` is low only in the clock of
+``i_noise_vld`` and while a solve runs or a data pass holds W, so est's beats
+wait in the beat buffer for the reciprocals.
 
 Gram matrix
 -----------
 
-Per beat (entry e, chain c) with A terms a11..a22 (16-bit components):
+Per beat (entry e, chain c) with A terms a11..a22 (16-bit components), the
+exact terms
 
 .. code-block:: text
 
    t11 = |a11|² + |a21|²                           (u32)
    t22 = |a12|² + |a22|²                           (u32)
    t12 = conj(a11)·a12 + conj(a21)·a22             (34 bits per component)
-   g11 = (t11·r) >> 22,  g22 = (t22·r) >> 22,  g12 = (t12·r) >>> 22
 
-and over the enabled chains of the entry, starting from the identity,
+are brought to 18 bits one by one and weighted by the chain's noise reciprocal.
+For each of t = t11, t22, t12.re and t12.im,
+
+.. code-block:: text
+
+   et = max(0, bitlen(t) - 17)
+   tn = t >>> et                                   (18 bits)
+   g  = sh(tn·r(c), 13 + re(c) - et)
+
+which gives g11, g22, g12.re and g12.im. Over the enabled chains of the entry,
+starting from the identity,
 
 .. code-block:: text
 
@@ -95,8 +122,8 @@ Per entry:
    G12' = sat16(G12 >>> s) per component, limited to -32767..32767
    D'   = G11'·G22' - G12'.re² - G12'.im²
    Dm   = max(D', 2^(2·(8-s))) for s < 8, max(D', 1) otherwise
-   l    = 29 - (bitlen(Dm) - 1),  Dn = Dm << l          (2^29 <= Dn < 2^30)
-   q    = div(1, Dn, 44)                                 (2^14 < q <= 2^15)
+   (qm, qe) = recip(Dm),  q = qm >> 1             (2^16 <= q < 2^17)
+   bg   = bitlen(max(G11', G22'))
 
 The floor on Dm is the regularization. The true determinant of G is at least
 one because of the identity, and the floor keeps D' there after the
@@ -108,7 +135,7 @@ Without it a data tone whose mirror is null (a11 = a21 = 0, so G11 = 256 and
 G12 = 0) loses its weights as soon as the other output's post-combining SNR
 passes about 45 dB, because G11' becomes zero and the column solve returns
 X = 0. With the floor, G11' cancels between adj(G') and D', so that output is
-exact to the divider's rounding. Its own scale (scale0 of a null tone k) is
+exact to the reciprocal's rounding. Its own scale (scale0 of a null tone k) is
 then too large, but it is never used.
 
 G' keeps 15 bits of the larger diagonal term only. An output whose own diagonal
@@ -122,40 +149,49 @@ may take the rest in floating point.
 Combiner
 --------
 
-Per beat, with adj = [[G22', -G12'], [-conj(G12'), G11']],
+Per beat the determinant's reciprocal and the chain's noise reciprocal are
+joined into one factor k and put on the adjoint of G', so the products with the
+A terms carry the whole scale:
 
 .. code-block:: text
 
-   M   = adj · [[conj(a11), conj(a21)], [conj(a12), conj(a22)]]    (34 bits)
-   P   = (M·q) >>> 16                                              (34 bits)
-   R   = P·r(c)                                                    (62 bits)
+   K   = q·r(c)                                    (2^32 <= K < 2^34)
+   kb  = bitlen(K) - 17,  k = K >> kb               (2^16 <= k < 2^17)
+   H   = sat18s((V·k) >>> bg)   for V = G11', G22', G12'.re, G12'.im
+   adj = [[H22, -H12], [-conj(H12), H11]]
+   M   = adj · [[conj(a11), conj(a21)], [conj(a12), conj(a22)]]   (35 bits)
+   y   = kb - re(c)
 
-per complex component of the four terms. For the entry,
-n = max(0, max over its chains and components of bitlen(R) - 15), and
+Each component of M is the sum of three exact products of an H value and an A
+component. The limit in sat18s does not act while |G12'| stays at or below the
+larger diagonal term, which holds for a Gram matrix. It is there so that H
+always fits its 18 bits. For the entry,
 
 .. code-block:: text
 
-   W   = sat16(rnd(R, n))   per component
-   SH  = min(63, max(0, 37 + s - l - n))
+   n   = max over its chains and the eight components of M of (bitlen(M) + y), minus 15
+   W   = sat16(rsh(M, n - y))   per component
+   SH  = min(63, max(0, 17 + qe + s - bg - n))
 
 W is stored per (entry, chain), SH per entry. The combined output below is then
 X^ in Q2.13. W11 and W12 are the first row (output for tone k), W21 and W22 the
-second row (output for conj of tone h).
+second row (output for conj of tone h). An entry whose A terms are all zero gets
+W = 0.
 
 Scales
 ------
 
-Per entry, for the two outputs,
+Per entry, with (m22, e22) = recip(G22') and (m11, e11) = recip(G11'),
 
 .. code-block:: text
 
-   q0 = div(Dm, G22', 8),  q1 = div(Dm, G11', 8)
-   scale_i = min(65535, q_i << (s - 8))   for s >= 8
-   scale_i = min(65535, q_i >> (8 - s))   for s < 8
+   scale0 = qmul(Dm, m22, e22 + 26 - s)
+   scale1 = qmul(Dm, m11, e11 + 26 - s)
 
-scale0 belongs to tone k (and to DC and N/2), scale1 to tone h. Both are
-1/[G^-1]_ii in u8.8 and saturate at 255.996 (65535) in every case, which a
-post-combining SNR above about 24 dB reaches.
+which is Dm·2^s/G'_ii rounded to nearest and limited to 65535. scale0 belongs
+to tone k (and to DC and N/2), scale1 to tone h. Both are 1/[G^-1]_ii in u8.8
+and saturate at 255.996 (65535), which a post-combining SNR above about 24 dB
+reaches.
 
 Solve timing
 ------------
@@ -163,18 +199,20 @@ Solve timing
 The solve takes est's beats in schedule order and shares its products over a
 fixed number of clocks per beat. A beat waits in the beat buffer twice, first
 for the Gram stage and then, once its entry's reciprocal is known, for the
-combiner, which writes its W word. The normalization, determinant and dividers
-run once per entry.
+combiner, which writes its W word. The normalization, determinant and
+reciprocals run once per entry.
 
-==========  ===============  ================  =====================  ========================
+==========  ===============  ================  =====================  ==========================
 build       clocks per beat  clocks per entry  Gram stage per clock   combiner per clock
-==========  ===============  ================  =====================  ========================
-large       2                2·C               two t terms, each of   four W components, each
-                                               four products, two     of three products, one
-                                               products with r(c)     with q and one with r(c)
-small       4                4                 one t term, one        two W components
-                                               product with r(c)
-==========  ===============  ================  =====================  ========================
+==========  ===============  ================  =====================  ==========================
+large       2                2·C               two t terms, each of   four W components, each of
+                                               four products, two     three products, two V·k
+                                               products with r(c)     products, K in one clock
+                                                                      of two
+small       4                4                 one t term, one        two W components, one V·k
+                                               product with r(c)      product, K in one clock of
+                                                                      four
+==========  ===============  ================  =====================  ==========================
 
 Four chains at N = 64 leave no more than two clocks per beat, and only because
 a data symbol does not wait for the whole solve:
