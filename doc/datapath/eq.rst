@@ -27,7 +27,6 @@ saturates to N bits two's complement, and ``bitlen(x)`` is the number of bits of
 
    sh(x, k)  = x >>> k for k >= 0,   x·2^-k for k < 0
    rsh(x, d) = rnd(x, d) for d > 0,  x·2^-d for d <= 0
-   sat18s(x) = x limited to -131071..131071
 
 and two library blocks, which the library section defines bit-exactly:
 
@@ -35,9 +34,10 @@ and two library blocks, which the library section defines bit-exactly:
   max(x, 1). Its mantissa m lies in 2^17..2^18-1, its shift is
   e = bitlen(max(x, 1)) - 1, and 1/x is close to m·2^-(18+e).
 - ``qmul(n, m, e)`` is the saturating multiply behind it (``fgr_recip_mul``)
-  with NUM_W = 31, Q_W = 17 and FRAC = 26, given the numerator n, a reciprocal
-  mantissa m and the shift e on its ``i_shift``. It is close to
-  n·2^26·m·2^-(18+e), rounded and limited to 65535.
+  with NUM_W = 31, Q_W = 17, FRAC = 26 and SHIFT_W = 6, given the numerator n,
+  a reciprocal mantissa m and the shift e on its ``i_shift``. It is close to
+  n·2^26·m·2^-(18+e), rounded and limited to 65535. The shift passed below runs
+  up to 40, so its field is wider than the 4-bit shift of the scale reciprocal.
 
 Training exponent
 -----------------
@@ -123,7 +123,6 @@ Per entry:
    D'   = G11'·G22' - G12'.re² - G12'.im²
    Dm   = max(D', 2^(2·(8-s))) for s < 8, max(D', 1) otherwise
    (qm, qe) = recip(Dm),  q = qm >> 1             (2^16 <= q < 2^17)
-   bg   = bitlen(max(G11', G22'))
 
 The floor on Dm is the regularization. The true determinant of G is at least
 one because of the identity, and the floor keeps D' there after the
@@ -150,33 +149,38 @@ Combiner
 --------
 
 Per beat the determinant's reciprocal and the chain's noise reciprocal are
-joined into one factor k and put on the adjoint of G', so the products with the
-A terms carry the whole scale:
+joined into one factor k. The adjoint products are exact, and each component is
+cut to 18 bits before it meets k:
 
 .. code-block:: text
 
+   adj = [[G22', -G12'], [-conj(G12'), G11']]
+   M   = adj · [[conj(a11), conj(a21)], [conj(a12), conj(a22)]]   (34 bits)
    K   = q·r(c)                                    (2^32 <= K < 2^34)
    kb  = bitlen(K) - 17,  k = K >> kb               (2^16 <= k < 2^17)
-   H   = sat18s((V·k) >>> bg)   for V = G11', G22', G12'.re, G12'.im
-   adj = [[H22, -H12], [-conj(H12), H11]]
-   M   = adj · [[conj(a11), conj(a21)], [conj(a12), conj(a22)]]   (35 bits)
-   y   = kb - re(c)
 
-Each component of M is the sum of three exact products of an H value and an A
-component. The limit in sat18s does not act while |G12'| stays at or below the
-larger diagonal term, which holds for a Gram matrix. It is there so that H
-always fits its 18 bits. For the entry,
+and per real component of the four terms
 
 .. code-block:: text
 
-   n   = max over its chains and the eight components of M of (bitlen(M) + y), minus 15
-   W   = sat16(rsh(M, n - y))   per component
-   SH  = min(63, max(0, 17 + qe + s - bg - n))
+   em  = max(0, bitlen(M) - 17)
+   P   = (M >>> em)·k                               (35 bits)
+   y   = em + kb - re(c)
+
+For the entry,
+
+.. code-block:: text
+
+   n   = max over its chains and components of (bitlen(P) + y), minus 15
+   W   = sat16(rsh(P, n - y))   per component
+   SH  = min(63, max(0, 17 + qe + s - n))
 
 W is stored per (entry, chain), SH per entry. The combined output below is then
 X^ in Q2.13. W11 and W12 are the first row (output for tone k), W21 and W22 the
-second row (output for conj of tone h). An entry whose A terms are all zero gets
-W = 0.
+second row (output for conj of tone h). Each component is cut on its own, so a
+term that is small against the rest of its word, such as G22'·conj(a11) of a
+data tone whose mirror is null, keeps 17 bits until the last rounding. An
+entry whose A terms are all zero gets W = 0.
 
 Scales
 ------
@@ -206,12 +210,11 @@ reciprocals run once per entry.
 build       clocks per beat  clocks per entry  Gram stage per clock   combiner per clock
 ==========  ===============  ================  =====================  ==========================
 large       2                2·C               two t terms, each of   four W components, each of
-                                               four products, two     three products, two V·k
-                                               products with r(c)     products, K in one clock
-                                                                      of two
-small       4                4                 one t term, one        two W components, one V·k
-                                               product with r(c)      product, K in one clock of
-                                                                      four
+                                               four products, two     three adjoint products and
+                                               products with r(c)     one with k, and K in one
+                                                                      clock of two
+small       4                4                 one t term, one        two W components, and K in
+                                               product with r(c)      one clock of four
 ==========  ===============  ================  =====================  ==========================
 
 Four chains at N = 64 leave no more than two clocks per beat, and only because

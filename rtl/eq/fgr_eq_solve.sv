@@ -36,13 +36,15 @@ module fgr_eq_solve
   localparam int PHASE_W = (BEAT_CLOCKS > 1) ? $clog2(BEAT_CLOCKS) : 1;
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(BEAT_CLOCKS - 1);
   localparam int T_W = 34;
-  localparam int R_W = 27;
+  localparam int TN_W = 18;
+  localparam int R_W = 17;
+  localparam int RE_W = 5;
   localparam int G_W = 41;
-  localparam int TR_W = T_W + R_W + 1;
+  localparam int TR_W = TN_W + R_W + 1;
   localparam int BEAT_W = 8 * COEF_W + ENTRY_W + CHAIN_W + 2;
   localparam int FIFO_DEPTH = 2 ** $clog2(ENTRIES * NUM_CHAINS / 2 + 64);  // backlog of a burst
   localparam int FIFO_AW = $clog2(FIFO_DEPTH);
-  localparam int REC_W = 1 + ENTRY_W + 15 + 15 + 16 + 16 + 5 + 5;
+  localparam int REC_W = 1 + ENTRY_W + 15 + 15 + 16 + 16 + 5;
 
   typedef logic signed [T_W-1:0] t_t;
   typedef logic signed [G_W-1:0] g_t;
@@ -75,6 +77,7 @@ module fgr_eq_solve
 
   // NOISE RECIPROCALS
   logic     [NUM_CHAINS-1:0][R_W-1:0] recip_r;
+  logic     [NUM_CHAINS-1:0][RE_W-1:0] recip_e_r;
   logic     [NUM_CHAINS-1:0][   15:0] noise_r;
   logic                               noise_busy_r;
   logic     [     CHAIN_W:0]          noise_issue_r;
@@ -114,7 +117,7 @@ module fgr_eq_solve
   logic [  FIFO_AW-1:0] gram_rd_r;
   logic [    FIFO_AW:0] fifo_count_r;
   logic [  PHASE_W-1:0] phase_r;
-  logic                 pop;
+  logic                 comb_read;
   logic                 gram_read;
   logic                 pop_slot;
   beat_t                fifo_in;
@@ -144,9 +147,9 @@ module fgr_eq_solve
       .i_a_addr (fifo_wr_r),
       .i_a_wdata(fifo_in),
       .o_a_rdata(beats_unused),
-      .i_b_en   (pop || gram_read),
+      .i_b_en   (comb_read || gram_read),
       .i_b_we   (1'b0),
-      .i_b_addr (pop ? fifo_rd_r : gram_rd_r),
+      .i_b_addr (comb_read ? fifo_rd_r : gram_rd_r),
       .i_b_wdata('0),
       .o_b_rdata(fifo_rdata)
   );
@@ -160,9 +163,9 @@ module fgr_eq_solve
       phase_r <= '0;
     end else begin
       fifo_wr_r <= fifo_wr_r + FIFO_AW'(e0_vld);
-      fifo_rd_r <= fifo_rd_r + FIFO_AW'(pop);
+      fifo_rd_r <= fifo_rd_r + FIFO_AW'(comb_read);
       gram_rd_r <= gram_rd_r + FIFO_AW'(gram_read);
-      fifo_count_r <= fifo_count_r + (FIFO_AW + 1)'(e0_vld) - (FIFO_AW + 1)'(pop);
+      fifo_count_r <= fifo_count_r + (FIFO_AW + 1)'(e0_vld) - (FIFO_AW + 1)'(comb_read);
       phase_r <= (phase_r == LAST_PHASE) ? '0 : phase_r + 1'b1;
     end
   end
@@ -250,6 +253,7 @@ module fgr_eq_solve
   logic        [  PHASE_W-1:0] p1_phase;
   logic        [  ENTRY_W-1:0] p1_entry;
   logic        [      R_W-1:0] p1_recip;
+  logic        [     RE_W-1:0] p1_re;
   gram_ops_t                   gram_ops [GRAM_LANES];
   logic signed [         31:0] gp3      [GRAM_LANES];
   logic signed [         31:0] gp2      [GRAM_LANES];
@@ -273,6 +277,7 @@ module fgr_eq_solve
       p1_phase <= '0;
       p1_entry <= '0;
       p1_recip <= '0;
+      p1_re <= '0;
       for (int lane = 0; lane < GRAM_LANES; lane++) begin
         gram_sub[lane] <= 1'b0;
         gp3[lane] <= '0;
@@ -288,6 +293,7 @@ module fgr_eq_solve
       p1_phase <= s0_phase;
       p1_entry <= s0.entry;
       p1_recip <= recip_r[s0.chain];
+      p1_re <= recip_e_r[s0.chain];
       for (int lane = 0; lane < GRAM_LANES; lane++) begin
         gram_sub[lane] <= (32'(s0_phase) * GRAM_LANES + lane == 3);
         gp3[lane] <= gram_ops[lane].x3 * gram_ops[lane].y3;
@@ -299,14 +305,42 @@ module fgr_eq_solve
   end
 
   // GRAM SUMS
-  logic                      e1_vld;
-  logic                      e1_first;
-  logic                      e1_end;
-  logic                      e1_last;
-  logic        [PHASE_W-1:0] e1_phase;
-  logic        [ENTRY_W-1:0] e1_entry;
-  logic        [    R_W-1:0] e1_recip;
-  t_t                        e1_t     [GRAM_LANES];
+  // Each term is cut to 18 bits in the clock of its sum, and its weight shift is found there.
+  function automatic logic [5:0] bitlen_t(t_t value);
+    logic [T_W-1:0] mag;
+    logic [5:0] n;
+    mag = value[T_W-1] ? ~value : value;
+    n   = '0;
+    for (int i = 0; i < T_W; i++) begin
+      if (mag[i]) begin
+        n = 6'(i + 1);
+      end
+    end
+    return n;
+  endfunction
+
+  logic                          e1_vld;
+  logic                          e1_first;
+  logic                          e1_end;
+  logic                          e1_last;
+  logic        [  PHASE_W-1:0]   e1_phase;
+  logic        [  ENTRY_W-1:0]   e1_entry;
+  logic        [      R_W-1:0]   e1_recip;
+  logic signed [     TN_W-1:0]   e1_tn      [GRAM_LANES];
+  logic signed [          6:0]   e1_k       [GRAM_LANES];
+  t_t                            t_sum      [GRAM_LANES];
+  logic        [          5:0]   t_cut      [GRAM_LANES];
+
+  always_comb begin
+    for (int lane = 0; lane < GRAM_LANES; lane++) begin
+      if (gram_sub[lane]) begin
+        t_sum[lane] = T_W'(gp3[lane]) - T_W'(gp2[lane]) + T_W'(gp1[lane]) - T_W'(gp0[lane]);
+      end else begin
+        t_sum[lane] = T_W'(gp3[lane]) + T_W'(gp2[lane]) + T_W'(gp1[lane]) + T_W'(gp0[lane]);
+      end
+      t_cut[lane] = (bitlen_t(t_sum[lane]) > 6'd17) ? bitlen_t(t_sum[lane]) - 6'd17 : 6'd0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -318,7 +352,8 @@ module fgr_eq_solve
       e1_entry <= '0;
       e1_recip <= '0;
       for (int lane = 0; lane < GRAM_LANES; lane++) begin
-        e1_t[lane] <= '0;
+        e1_tn[lane] <= '0;
+        e1_k[lane] <= '0;
       end
     end else begin
       e1_vld <= p1_vld;
@@ -329,11 +364,8 @@ module fgr_eq_solve
       e1_entry <= p1_entry;
       e1_recip <= p1_recip;
       for (int lane = 0; lane < GRAM_LANES; lane++) begin
-        if (gram_sub[lane]) begin
-          e1_t[lane] <= T_W'(gp3[lane]) - T_W'(gp2[lane]) + T_W'(gp1[lane]) - T_W'(gp0[lane]);
-        end else begin
-          e1_t[lane] <= T_W'(gp3[lane]) + T_W'(gp2[lane]) + T_W'(gp1[lane]) + T_W'(gp0[lane]);
-        end
+        e1_tn[lane] <= TN_W'(t_sum[lane] >>> t_cut[lane]);
+        e1_k[lane] <= 7'sd13 + 7'(p1_re) - 7'(t_cut[lane]);
       end
     end
   end
@@ -345,17 +377,12 @@ module fgr_eq_solve
   logic                          e2_last;
   logic        [  PHASE_W-1:0]   e2_phase;
   logic        [  ENTRY_W-1:0]   e2_entry;
+  logic signed [     TR_W-1:0]   e2_p       [GRAM_LANES];
+  logic signed [          6:0]   e2_k       [GRAM_LANES];
   g_t                            e2_c       [GRAM_LANES];
-  logic signed [       TR_W-1:0] tr         [GRAM_LANES];
-  logic signed [          R_W:0] recip_s;
+  logic signed [        R_W:0]   recip_s;
 
   assign recip_s = signed'({1'b0, e1_recip});
-
-  always_comb begin
-    for (int lane = 0; lane < GRAM_LANES; lane++) begin
-      tr[lane] = TR_W'(e1_t[lane]) * TR_W'(recip_s);
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -366,7 +393,8 @@ module fgr_eq_solve
       e2_phase <= '0;
       e2_entry <= '0;
       for (int lane = 0; lane < GRAM_LANES; lane++) begin
-        e2_c[lane] <= '0;
+        e2_p[lane] <= '0;
+        e2_k[lane] <= '0;
       end
     end else begin
       e2_vld <= e1_vld;
@@ -376,7 +404,18 @@ module fgr_eq_solve
       e2_phase <= e1_phase;
       e2_entry <= e1_entry;
       for (int lane = 0; lane < GRAM_LANES; lane++) begin
-        e2_c[lane] <= G_W'(tr[lane] >>> 22);
+        e2_p[lane] <= e1_tn[lane] * recip_s;
+        e2_k[lane] <= e1_k[lane];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < GRAM_LANES; lane++) begin
+      if (e2_k[lane] < 0) begin
+        e2_c[lane] = G_W'(e2_p[lane]) <<< (-e2_k[lane]);
+      end else begin
+        e2_c[lane] = G_W'(e2_p[lane] >>> e2_k[lane]);
       end
     end
   end
@@ -420,9 +459,11 @@ module fgr_eq_solve
   logic               recip_vld;
   logic [CHAIN_W-1:0] recip_chain;
   logic [    R_W-1:0] recip;
+  logic [   RE_W-1:0] recip_e;
   logic               inv_solve;
   logic [  REC_W-1:0] inv_out_rec;
-  logic [       15:0] inv_q;
+  logic [    R_W-1:0] inv_q;
+  logic [   RE_W-1:0] inv_qe;
   logic               scale_last;
 
   assign noise_req = noise_busy_r && 32'(noise_issue_r) < NUM_CHAINS;
@@ -446,9 +487,11 @@ module fgr_eq_solve
       .o_recip_vld  (recip_vld),
       .o_recip_chain(recip_chain),
       .o_recip      (recip),
+      .o_recip_shift(recip_e),
       .o_inv_vld    (inv_solve),
       .o_inv_rec    (inv_out_rec),
       .o_inv_q      (inv_q),
+      .o_inv_shift  (inv_qe),
       .o_scale_we   (o_scale_we),
       .o_scale_addr (o_scale_addr),
       .o_scale_wdata(o_scale_wdata),
@@ -457,9 +500,9 @@ module fgr_eq_solve
 
   // COMBINER
   logic  w_last;
-  beat_t pop_beat;
+  beat_t read_beat;
 
-  assign pop_beat = fifo_rdata;
+  assign read_beat = fifo_rdata;
 
   fgr_eq_comb #(
       .NUM_CHAINS (NUM_CHAINS),
@@ -469,19 +512,22 @@ module fgr_eq_solve
   ) u_comb (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_mask       (i_mask),
       .i_chain_count(chain_count),
       .i_last_chain (last_chain),
       .i_recip      (recip_r),
+      .i_recip_shift(recip_e_r),
       .i_inv_vld    (inv_solve),
       .i_inv_rec    (inv_out_rec),
       .i_inv_q      (inv_q),
+      .i_inv_shift  (inv_qe),
       .i_pop_slot   (pop_slot),
-      .o_pop        (pop),
-      .i_a11        (pop_beat.a11),
-      .i_a12        (pop_beat.a12),
-      .i_a21        (pop_beat.a21),
-      .i_a22        (pop_beat.a22),
-      .i_chain      (pop_beat.chain),
+      .o_read       (comb_read),
+      .i_a11        (read_beat.a11),
+      .i_a12        (read_beat.a12),
+      .i_a21        (read_beat.a21),
+      .i_a22        (read_beat.a22),
+      .i_chain      (read_beat.chain),
       .o_w_we       (o_w_we),
       .o_w_addr     (o_w_addr),
       .o_w_wdata    (o_w_wdata),
@@ -508,6 +554,7 @@ module fgr_eq_solve
       noise_back_r <= '0;
       noise_r <= '0;
       recip_r <= '0;
+      recip_e_r <= '0;
     end else begin
       o_done <= 1'b0;
       if (i_est_vld && !solve_r) begin
@@ -541,6 +588,7 @@ module fgr_eq_solve
         end
         if (recip_vld) begin
           recip_r[recip_chain] <= recip;
+          recip_e_r[recip_chain] <= recip_e;
           noise_back_r <= noise_back_r + 1'b1;
           if (32'(noise_back_r) == NUM_CHAINS - 1) begin
             noise_busy_r <= 1'b0;
@@ -553,7 +601,7 @@ module fgr_eq_solve
   assign o_busy = solve_r || i_est_vld;
 
   logic unused_ok;
-  assign unused_ok = ^{pop_beat.entry, pop_beat.last, pop_beat.first, beats_unused, e0.slot};
+  assign unused_ok = ^{read_beat.entry, read_beat.last, read_beat.first, beats_unused, e0.slot};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -563,12 +611,12 @@ module fgr_eq_solve
   else $error("fgr_eq_solve: beat buffer overflow");
 
   a_fifo_pop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> fifo_count_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) comb_read |-> fifo_count_r != '0)
   else $error("fgr_eq_solve: beat buffer underflow");
 
   a_read_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pop && gram_read))
-  else $error("fgr_eq_solve: Gram read and combiner pop in one clock");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(comb_read && gram_read))
+  else $error("fgr_eq_solve: Gram read and combiner read in one clock");
 
   a_noise_before_gram :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_vld |-> !noise_busy_r)

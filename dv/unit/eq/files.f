@@ -4,7 +4,8 @@ rtl/demap/fgr_demap_pkg.sv
 rtl/lib/fgr_ram_1p.sv
 rtl/lib/fgr_ram_2p.sv
 rtl/lib/fgr_fifo.sv
-rtl/lib/fgr_div.sv
+rtl/lib/fgr_recip.sv
+rtl/lib/fgr_recip_mul.sv
 rtl/lib/fgr_cordic.sv
 rtl/demap/fgr_demap_slice.sv
 rtl/eq/fgr_eq_inv.sv

@@ -356,6 +356,201 @@ module tb_eq
     end
   endtask
 
+  // SOLVE WORDS
+  // The W, SH and scale words of the solve, computed from the steps of the equalizer section
+  // and the library's reciprocal and quotient steps, and compared word for word.
+  typedef struct {
+    longint re;
+    longint im;
+  } cl_t;
+
+  int solve_errors;
+  int solve_words;
+
+  function automatic cl_t cl_mul(cl_t a, cl_t b);
+    cl_t r;
+    r.re = a.re * b.re - a.im * b.im;
+    r.im = a.re * b.im + a.im * b.re;
+    return r;
+  endfunction
+
+  function automatic cl_t cl_add(cl_t a, cl_t b);
+    cl_t r;
+    r.re = a.re + b.re;
+    r.im = a.im + b.im;
+    return r;
+  endfunction
+
+  function automatic cl_t a_conj(int e, int c, int i);
+    cl_t r;
+    r.re = a_re[e][c][i];
+    r.im = -a_im[e][c][i];
+    return r;
+  endfunction
+
+  function automatic longint top18(longint v);
+    int lead;
+    lead = bitlen(v) - 1;
+    return (lead >= 17) ? (v >>> (lead - 17)) : (v <<< (17 - lead));
+  endfunction
+
+  function automatic void recip_model(longint x, output longint mant, output int shift);
+    longint d, nd, seed, t, corr;
+    int i;
+    d = (x < 1) ? 1 : x;
+    shift = bitlen(d) - 1;
+    nd = top18(d);
+    i = int'((nd >>> 10) % 128);
+    seed = (((longint'(1) <<< 21) / (257 + 2 * i)) + 1) >>> 1;
+    t = ((longint'(1) <<< 29) - nd * seed) >>> 5;
+    corr = seed * t;
+    mant = seed * 64 + ((corr + (longint'(1) <<< 17)) >>> 18);
+  endfunction
+
+  function automatic longint qmul_model(longint num, longint mant, int shift, int frac, int q_w);
+    longint a, z, q, q_max;
+    int r;
+    q_max = (longint'(1) <<< (q_w - 1)) - 1;
+    a = (num < 0) ? -num : num;
+    if (a == 0) return 0;
+    r = 35 - frac + shift - (bitlen(a) - 1);
+    z = top18(a) * mant;
+    if (r < 1) q = q_max;
+    else if (r <= 36) q = clampl((z + (longint'(1) <<< (r - 1))) >>> r, 0, q_max);
+    else q = 0;
+    return (num < 0) ? -q : q;
+  endfunction
+
+  function automatic longint sh_l(longint v, int k);
+    return (k >= 0) ? (v >>> k) : (v <<< -k);
+  endfunction
+
+  function automatic longint rsh_l(longint v, int d);
+    return (d > 0) ? rnd_l(v, d) : (v <<< -d);
+  endfunction
+
+  task automatic check_solve(bit [NUM_CHAINS-1:0] m, string name);
+    longint rm [MAX_CHAINS];
+    int     re [MAX_CHAINS];
+    int base;
+    base = solve_errors;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      longint mant;
+      recip_model(noise_val[c], mant, re[c]);
+      rm[c] = mant >>> 1;
+    end
+    for (int e = 0; e < n_entries; e++) begin
+      longint g[4], t[4], gp11, gp22, gp12_re, gp12_im, dm, q, mant, k_all, k;
+      longint pc[MAX_CHAINS][8], scale0, scale1, m22, m11;
+      int s, qe, n, sh_want, kb, e22, e11;
+      int y[MAX_CHAINS][8];
+      logic [31:0] sc_got;
+      g = '{256, 256, 0, 0};
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (!m[c]) continue;
+        t[0] = longint'(a_re[e][c][0]) * a_re[e][c][0] + longint'(a_im[e][c][0]) * a_im[e][c][0]
+            + longint'(a_re[e][c][2]) * a_re[e][c][2] + longint'(a_im[e][c][2]) * a_im[e][c][2];
+        t[1] = longint'(a_re[e][c][1]) * a_re[e][c][1] + longint'(a_im[e][c][1]) * a_im[e][c][1]
+            + longint'(a_re[e][c][3]) * a_re[e][c][3] + longint'(a_im[e][c][3]) * a_im[e][c][3];
+        t[2] = cl_add(cl_mul(a_conj(e, c, 0), '{a_re[e][c][1], a_im[e][c][1]}),
+                      cl_mul(a_conj(e, c, 2), '{a_re[e][c][3], a_im[e][c][3]})).re;
+        t[3] = cl_add(cl_mul(a_conj(e, c, 0), '{a_re[e][c][1], a_im[e][c][1]}),
+                      cl_mul(a_conj(e, c, 2), '{a_re[e][c][3], a_im[e][c][3]})).im;
+        for (int j = 0; j < 4; j++) begin
+          int et;
+          et = (bitlen_s(t[j]) > 17) ? bitlen_s(t[j]) - 17 : 0;
+          g[j] += sh_l((t[j] >>> et) * rm[c], 13 + re[c] - et);
+        end
+      end
+
+      // inverse
+      s = ((g[0] > g[1]) ? bitlen(g[0]) : bitlen(g[1])) - 15;
+      if (s < 0) s = 0;
+      gp11 = (g[0] >>> s < 1) ? 1 : g[0] >>> s;
+      gp22 = (g[1] >>> s < 1) ? 1 : g[1] >>> s;
+      gp12_re = clampl(g[2] >>> s, -32767, 32767);
+      gp12_im = clampl(g[3] >>> s, -32767, 32767);
+      dm = gp11 * gp22 - gp12_re * gp12_re - gp12_im * gp12_im;
+      if (s < 8) dm = (dm < (longint'(1) <<< (2 * (8 - s)))) ? (longint'(1) <<< (2 * (8 - s))) : dm;
+      else if (dm < 1) dm = 1;
+      recip_model(dm, mant, qe);
+      q = mant >>> 1;
+
+      // combiner
+      n = -1000;
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        cl_t adj[2][2], ah[2][2], mm;
+        if (!m[c]) continue;
+        k_all = q * rm[c];
+        kb = bitlen(k_all) - 17;
+        k = k_all >>> kb;
+        adj[0][0] = '{gp22, 0};
+        adj[0][1] = '{-gp12_re, -gp12_im};
+        adj[1][0] = '{-gp12_re, gp12_im};
+        adj[1][1] = '{gp11, 0};
+        ah[0][0] = a_conj(e, c, 0);
+        ah[0][1] = a_conj(e, c, 2);
+        ah[1][0] = a_conj(e, c, 1);
+        ah[1][1] = a_conj(e, c, 3);
+        for (int i = 0; i < 2; i++) begin
+          for (int j = 0; j < 2; j++) begin
+            mm = cl_add(cl_mul(adj[i][0], ah[0][j]), cl_mul(adj[i][1], ah[1][j]));
+            pc[c][4*i+2*j] = mm.re;
+            pc[c][4*i+2*j+1] = mm.im;
+          end
+        end
+        for (int i = 0; i < 8; i++) begin
+          int em;
+          em = (bitlen_s(pc[c][i]) > 17) ? bitlen_s(pc[c][i]) - 17 : 0;
+          pc[c][i] = (pc[c][i] >>> em) * k;
+          y[c][i] = em + kb - re[c];
+          if (bitlen_s(pc[c][i]) + y[c][i] - 15 > n) n = bitlen_s(pc[c][i]) + y[c][i] - 15;
+        end
+      end
+      sh_want = int'(clampl(17 + qe + s - n, 0, 63));
+
+      // scales
+      recip_model(gp22, m22, e22);
+      recip_model(gp11, m11, e11);
+      scale0 = qmul_model(dm, m22, e22 + 26 - s, 26, 17);
+      scale1 = qmul_model(dm, m11, e11 + 26 - s, 26, 17);
+
+      solve_words += 2;
+      if (int'(u_dut.u_mem.u_sh.g_flop.mem[e]) != sh_want) begin
+        solve_errors++;
+        if (solve_errors < 20)
+          $display("MISMATCH solve %s entry %0d SH got %0d want %0d", name, e,
+                   u_dut.u_mem.u_sh.g_flop.mem[e], sh_want);
+      end
+      sc_got = u_dut.u_mem.u_scale.g_flop.mem[e];
+      if (longint'(sc_got[15:0]) != scale0 || longint'(sc_got[31:16]) != scale1) begin
+        solve_errors++;
+        if (solve_errors < 20)
+          $display("MISMATCH solve %s entry %0d scales got %0d %0d want %0d %0d", name, e,
+                   sc_got[15:0], sc_got[31:16], scale0, scale1);
+      end
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        logic [127:0] word;
+        if (!m[c]) continue;
+        word = u_dut.u_mem.u_w.g_flop.mem[e*NUM_CHAINS+c];
+        for (int i = 0; i < 8; i++) begin
+          longint want;
+          int got;
+          want = clampl(rsh_l(pc[c][i], n - y[c][i]), -32768, 32767);
+          got = int'($signed(word[(7-i)*16+:16]));
+          solve_words++;
+          if (longint'(got) != want) begin
+            solve_errors++;
+            if (solve_errors < 20)
+              $display("MISMATCH solve %s entry %0d chain %0d term %0d got %0d want %0d", name, e,
+                       c, i, got, want);
+          end
+        end
+      end
+    end
+    $display("burst %s: %0d solve word mismatches", name, solve_errors - base);
+  endtask
+
   // STIMULUS
   int  noise_lo;
   int  noise_hi;
@@ -564,6 +759,18 @@ module tb_eq
     end
   end
 
+  // SOLVE TIMING
+  // clocks from the first estimate beat of a burst to its first W word and to the solve's end
+  int first_beat_at = -1;
+  int first_w_at = -1;
+  int solve_done_at = -1;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && est_vld && first_beat_at < 0) first_beat_at = cycle;
+    if (i_rst_n && u_dut.sv_w_we && first_w_at < 0) first_w_at = cycle;
+    if (i_rst_n && u_dut.solve_done && solve_done_at < 0) solve_done_at = cycle;
+  end
+
   // RUN ONE BURST
   int burst_slot = 0;
   int collisions = 0;
@@ -609,6 +816,10 @@ module tb_eq
     dt_last_seen = 0;
     pc_phase = $urandom_range(0, 65535) - 32768;
     pc_slope = $urandom_range(0, 400) - 200;
+
+    first_beat_at = -1;
+    first_w_at = -1;
+    solve_done_at = -1;
 
     // noise, then estimate beats, with the window of data symbol 0 alongside
     @(posedge i_clk);
@@ -719,6 +930,10 @@ module tb_eq
       errors++;
       $display("MISMATCH %0d releases (pp1 %0d)", rel_count, rel_pp_seen[1]);
     end
+    if (mode == 0) begin
+      $display("MEASURE eq_solve_%s first W word %0d, solve end %0d clocks after the first beat",
+               name, first_w_at - first_beat_at, solve_done_at - first_beat_at);
+    end
     if (mode == 0 || mode == 6) begin
       $display("MEASURE eq_latency_%s %0d clocks tb_done to last data tone, chains=%0d entries=%0d",
                name, last_dt_time - t0, $countones(m), n_entries);
@@ -744,6 +959,7 @@ module tb_eq
       errors++;
       $display("MISMATCH tb_done and release met in %0d clocks, not 1", collisions);
     end
+    check_solve(m, name);
     $display("burst %s: %0d errors", name, errors - base_err);
   endtask
 
@@ -1228,6 +1444,7 @@ module tb_eq
       end
       if (sym > 0) compare_words(sym - 1, m);
       snapshot(m);
+      if (sym == 0) check_solve(m, name);
       if (sym == 0) psi = 0;
       psi_turn = img_on ? (((psi + (1 << 16)) >> 17) & 127) : 0;
       model_outputs(m);
@@ -1289,6 +1506,8 @@ module tb_eq
     lms_mode = 1'b0;
     lms_errors = 0;
     lms_words = 0;
+    solve_errors = 0;
+    solve_words = 0;
     bound_hits = 0;
     rel_count = 0;
     last_dt_time = 0;
@@ -1415,6 +1634,8 @@ module tb_eq
     run_lms_burst(m, "lms_no_pilots", 2, 4, 3, 0, 1.0);
     $display("MEASURE eq_lms_words_checked %0d", lms_words);
     errors += lms_errors;
+    $display("MEASURE eq_solve_words_checked %0d", solve_words);
+    errors += solve_errors;
     $display("MEASURE eq_worst_abs_error %0.2f LSB of Q2.13 over %0d outputs", worst_err, checked);
     if (errors == 0 && checked > 0) $display("RESULT PASS");
     else $display("RESULT FAIL %0d mismatches", errors);
