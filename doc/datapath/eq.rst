@@ -230,35 +230,27 @@ a data symbol does not wait for the whole solve:
 
 Read data of the beat buffer is registered before any arithmetic, both for the
 Gram stage and for the combiner, because the buffer is an SRAM macro whose read
-data arrives late in the clock. The Gram products and the combiner's adjoint
-products are each registered before they are summed, so that every stage holds
-one multiply and nothing after it. These four registers put each entry's words
-four clocks later than a solve without them, and the data pass is unchanged by
-them.
+data arrives late in the clock. Every product is registered before anything
+else is done with it, so each stage holds one multiply. The cuts to 18 bits (et
+and em) take the clock after the sums they follow, and K is formed in the clock
+of the combiner's read, from the chain that the mask gives for that beat.
 
-In the large build the first entry's words are written 100 clocks after est's
-first beat (96 in the trace below, plus the four registers), of which about 33
-are the wait for the noise reciprocals, and one more entry follows every 2·C
-clocks. We traced the burst of ``make test
-BUILD=large TEST=latency`` (N = 64, cp = 8, four chains, 33 entries) for the
-events below, in clocks after the first data symbol's ``tb_done``, before the
-four registers were added. Each solve event after the beat buffer now comes four
-clocks later, and the walk waits four clocks longer at entries 31 and 32. The
-target itself prints only the latency.
+The reciprocal takes 4 clocks, so the noise reciprocals are back a few clocks
+after ``i_noise_vld`` and an entry's q follows its Gram sums by 8 clocks. The
+scales take 7 clocks more and are written before the entry's last W word. We
+measured the solve in ``make test BUILD=large TEST=eq``, in clocks after est's
+first beat of the burst:
 
-=======================================  ======
-event                                    clocks
-=======================================  ======
-est's first beat                         -206
-est's last beat                          -75
-first entry solved                       -110
-request of the first data symbol         1
-walk waits for entries 31 and 32         7 in all
-W complete                               148
-=======================================  ======
+=======================================  ===============  ==========
+burst                                    first W word     solve end
+=======================================  ===============  ==========
+one chain, 26 entries                    34               86
+four chains, 26 entries                  46               254
+four chains, every tone used, 33 entries 45               309
+=======================================  ===============  ==========
 
-That symbol's last LLR leaves 562 clocks after its last sample, the largest of
-the burst, against 576. At N = 512 with four chains the 1,028 beats take 2,056
+After the first entry one more follows every 2·C clocks in the large build, as
+the table above gives. At N = 512 with four chains the 1,028 beats take 2,056
 clocks, close to the symbol period of 2,080 clocks at cp = 8, so W is complete
 shortly after the first data symbol is ready. The walk needs 4 clocks per entry
 against the solve's 8 and starts about a symbol period behind it, so it never
