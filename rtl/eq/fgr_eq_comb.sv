@@ -11,32 +11,32 @@ module fgr_eq_comb
     localparam int R_W         = 17,
     localparam int RE_W        = 5
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  logic     [NUM_CHAINS-1:0]           i_mask,
-    input  logic     [   CHAIN_W:0]             i_chain_count,
-    input  logic     [ CHAIN_W-1:0]             i_last_chain,
-    input  logic     [NUM_CHAINS-1:0][ R_W-1:0] i_recip,
-    input  logic     [NUM_CHAINS-1:0][RE_W-1:0] i_recip_shift,
-    input  logic                                i_inv_vld,
-    input  logic     [     REC_W-1:0]           i_inv_rec,
-    input  logic     [       R_W-1:0]           i_inv_q,
-    input  logic     [      RE_W-1:0]           i_inv_shift,
-    input  logic                                i_pop_slot,
-    output logic                                o_read,
-    input  fgr_cplx_t                           i_a11,
-    input  fgr_cplx_t                           i_a12,
-    input  fgr_cplx_t                           i_a21,
-    input  fgr_cplx_t                           i_a22,
-    input  logic     [ CHAIN_W-1:0]             i_chain,
-    output logic                                o_w_we,
-    output logic     [      W_AW-1:0]           o_w_addr,
-    output logic     [4*2*COEF_W-1:0]           o_w_wdata,
-    output logic                                o_w_last,
-    output logic                                o_w_entry,
-    output logic                                o_sh_we,
-    output logic     [      E_AW-1:0]           o_sh_addr,
-    output logic     [           5:0]           o_sh_wdata
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic      [NUM_CHAINS-1:0]           i_mask,
+    input  logic      [     CHAIN_W:0]           i_chain_count,
+    input  logic      [   CHAIN_W-1:0]           i_last_chain,
+    input  logic      [NUM_CHAINS-1:0][ R_W-1:0] i_recip,
+    input  logic      [NUM_CHAINS-1:0][RE_W-1:0] i_recip_shift,
+    input  logic                                 i_inv_vld,
+    input  logic      [     REC_W-1:0]           i_inv_rec,
+    input  logic      [       R_W-1:0]           i_inv_q,
+    input  logic      [      RE_W-1:0]           i_inv_shift,
+    input  logic                                 i_pop_slot,
+    output logic                                 o_read,
+    input  fgr_cplx_t                            i_a11,
+    input  fgr_cplx_t                            i_a12,
+    input  fgr_cplx_t                            i_a21,
+    input  fgr_cplx_t                            i_a22,
+    input  logic      [   CHAIN_W-1:0]           i_chain,
+    output logic                                 o_w_we,
+    output logic      [      W_AW-1:0]           o_w_addr,
+    output logic      [4*2*COEF_W-1:0]           o_w_wdata,
+    output logic                                 o_w_last,
+    output logic                                 o_w_entry,
+    output logic                                 o_sh_we,
+    output logic      [      E_AW-1:0]           o_sh_addr,
+    output logic      [           5:0]           o_sh_wdata
 );
 
   // FORMATS
@@ -142,11 +142,11 @@ module fgr_eq_comb
   endfunction
 
   // ENTRY START
-  rec_t                 cur_r;
-  logic [    R_W-1:0]   cur_q_r;
-  logic [   RE_W-1:0]   cur_qe_r;
-  logic [  CHAIN_W:0]   pop_left_r;
-  logic [CHAIN_W-1:0]   pop_chain_r;
+  rec_t               cur_r;
+  logic [    R_W-1:0] cur_q_r;
+  logic [   RE_W-1:0] cur_qe_r;
+  logic [  CHAIN_W:0] pop_left_r;
+  logic [CHAIN_W-1:0] pop_chain_r;
 
   assign o_read = (pop_left_r != '0) && i_pop_slot;
 
@@ -165,7 +165,7 @@ module fgr_eq_comb
         pop_left_r <= i_chain_count;
         pop_chain_r <= first_chain(i_mask);
       end else if (o_read) begin
-        pop_left_r <= pop_left_r - 1'b1;
+        pop_left_r  <= pop_left_r - 1'b1;
         pop_chain_r <= next_chain(i_mask, pop_chain_r);
       end
     end
@@ -174,14 +174,14 @@ module fgr_eq_comb
   // BEAT READ AND JOINT RECIPROCAL
   // K is formed in the clock of the read, from the chain that the mask gives, because the
   // chain field of the beat arrives only with the read data.
-  logic                 rd_vld;
-  logic                 rd_first;
-  rec_t                 rd_rec;
-  logic [     RE_W-1:0] rd_qe;
-  logic [  PHASE_W-1:0] rd_phase;
-  logic [      K_W-1:0] rd_k;
-  logic [     RE_W-1:0] rd_re;
-  logic [  CHAIN_W-1:0] rd_chain;
+  logic               rd_vld;
+  logic               rd_first;
+  rec_t               rd_rec;
+  logic [   RE_W-1:0] rd_qe;
+  logic [PHASE_W-1:0] rd_phase;
+  logic [    K_W-1:0] rd_k;
+  logic [   RE_W-1:0] rd_re;
+  logic [CHAIN_W-1:0] rd_chain;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -215,12 +215,12 @@ module fgr_eq_comb
   // The buffer's read data is taken into the hold register in the clock after the read, and
   // every phase works from the register. The macro output is too late in the clock to feed a
   // multiplier, and the read port serves the Gram reads between beats.
-  logic                 w1_vld;
-  gp_t                  w1_g;
-  logic [  PHASE_W-1:0] w1_phase;
-  info_t                w1_info;
-  fgr_cplx_t [3:0]      held_r;
-  logic [  CHAIN_W-1:0] held_chain_r;
+  logic                    w1_vld;
+  gp_t                     w1_g;
+  logic      [PHASE_W-1:0] w1_phase;
+  info_t                   w1_info;
+  fgr_cplx_t [        3:0] held_r;
+  logic      [CHAIN_W-1:0] held_chain_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -295,30 +295,38 @@ module fgr_eq_comb
     logic signed [15:0] d11;
     logic signed [15:0] d22;
     // rows of W11 and W21 read a11 and a12, rows of W12 and W22 read a21 and a22
-    x = (c == 7 || c == 6 || c == 3 || c == 2) ? a[3] : a[1];
-    y = (c == 7 || c == 6 || c == 3 || c == 2) ? a[2] : a[0];
+    x   = (c == 7 || c == 6 || c == 3 || c == 2) ? a[3] : a[1];
+    y   = (c == 7 || c == 6 || c == 3 || c == 2) ? a[2] : a[0];
     d11 = signed'({1'b0, g.g11});
     d22 = signed'({1'b0, g.g22});
     case (c)
-      7, 5: return '{x2: d22, x1: g.g12_re, x0: g.g12_im, y2: x.re, y1: y.re, y0: y.im,
-                     neg: 3'b011};
-      6, 4: return '{x2: d22, x1: g.g12_im, x0: g.g12_re, y2: x.im, y1: y.re, y0: y.im,
-                     neg: 3'b110};
-      3, 1: return '{x2: g.g12_re, x1: g.g12_im, x0: d11, y2: x.re, y1: x.im, y0: y.re,
-                     neg: 3'b100};
-      default: return '{x2: g.g12_re, x1: g.g12_im, x0: d11, y2: x.im, y1: x.re, y0: y.im,
-                        neg: 3'b001};
+      7, 5:
+      return
+      '{x2: d22, x1: g.g12_re, x0: g.g12_im, y2: x.re, y1: y.re, y0: y.im, neg: 3'b011}
+      ;
+      6, 4:
+      return
+      '{x2: d22, x1: g.g12_im, x0: g.g12_re, y2: x.im, y1: y.re, y0: y.im, neg: 3'b110}
+      ;
+      3, 1:
+      return
+      '{x2: g.g12_re, x1: g.g12_im, x0: d11, y2: x.re, y1: x.im, y0: y.re, neg: 3'b100}
+      ;
+      default:
+      return
+      '{x2: g.g12_re, x1: g.g12_im, x0: d11, y2: x.im, y1: x.re, y0: y.im, neg: 3'b001}
+      ;
     endcase
   endfunction
 
   logic                      w2_vld;
   logic        [PHASE_W-1:0] w2_phase;
   info_t                     w2_info;
-  adj_t                      terms     [LANES];
-  logic signed [    P_W-1:0] prod2     [LANES];
-  logic signed [    P_W-1:0] prod1     [LANES];
-  logic signed [    P_W-1:0] prod0     [LANES];
-  logic        [        2:0] prod_neg  [LANES];
+  adj_t                      terms    [LANES];
+  logic signed [    P_W-1:0] prod2    [LANES];
+  logic signed [    P_W-1:0] prod1    [LANES];
+  logic signed [    P_W-1:0] prod0    [LANES];
+  logic        [        2:0] prod_neg [LANES];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -328,9 +336,9 @@ module fgr_eq_comb
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      w2_vld <= 1'b0;
+      w2_vld   <= 1'b0;
       w2_phase <= '0;
-      w2_info <= '0;
+      w2_info  <= '0;
       for (int lane = 0; lane < LANES; lane++) begin
         prod2[lane] <= '0;
         prod1[lane] <= '0;
@@ -355,16 +363,16 @@ module fgr_eq_comb
     return neg ? -M_W'(value) : M_W'(value);
   endfunction
 
-  logic                      w3_vld;
-  logic        [PHASE_W-1:0] w3_phase;
-  info_t                     w3_info;
-  m_t                        w3_m      [LANES];
+  logic                w3_vld;
+  logic  [PHASE_W-1:0] w3_phase;
+  info_t               w3_info;
+  m_t                  w3_m     [LANES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      w3_vld <= 1'b0;
+      w3_vld   <= 1'b0;
       w3_phase <= '0;
-      w3_info <= '0;
+      w3_info  <= '0;
       for (int lane = 0; lane < LANES; lane++) begin
         w3_m[lane] <= '0;
       end
@@ -373,8 +381,8 @@ module fgr_eq_comb
       w3_phase <= w2_phase;
       w3_info  <= w2_info;
       for (int lane = 0; lane < LANES; lane++) begin
-        w3_m[lane] <= signed_term(prod2[lane], prod_neg[lane][2]) +
-            signed_term(prod1[lane], prod_neg[lane][1]) + signed_term(prod0[lane], prod_neg[lane][0]);
+        w3_m[lane] <= signed_term(prod2[lane], prod_neg[lane][2]) + signed_term(
+            prod1[lane], prod_neg[lane][1]) + signed_term(prod0[lane], prod_neg[lane][0]);
       end
     end
   end
@@ -383,10 +391,10 @@ module fgr_eq_comb
   logic                      w4_vld;
   logic        [PHASE_W-1:0] w4_phase;
   info_t                     w4_info;
-  logic signed [   MN_W-1:0] w4_mn     [LANES];
-  logic        [        4:0] w4_em     [LANES];
-  logic        [        5:0] m_bits    [LANES];
-  logic        [        4:0] m_cut     [LANES];
+  logic signed [   MN_W-1:0] w4_mn    [LANES];
+  logic        [        4:0] w4_em    [LANES];
+  logic        [        5:0] m_bits   [LANES];
+  logic        [        4:0] m_cut    [LANES];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -397,9 +405,9 @@ module fgr_eq_comb
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      w4_vld <= 1'b0;
+      w4_vld   <= 1'b0;
       w4_phase <= '0;
-      w4_info <= '0;
+      w4_info  <= '0;
       for (int lane = 0; lane < LANES; lane++) begin
         w4_mn[lane] <= '0;
         w4_em[lane] <= '0;
@@ -419,14 +427,14 @@ module fgr_eq_comb
   logic                      w5_vld;
   logic        [PHASE_W-1:0] w5_phase;
   info_t                     w5_info;
-  r_t                        w5_r      [LANES];
-  logic signed [        6:0] w5_y      [LANES];
+  r_t                        w5_r     [LANES];
+  logic signed [        6:0] w5_y     [LANES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      w5_vld <= 1'b0;
+      w5_vld   <= 1'b0;
       w5_phase <= '0;
-      w5_info <= '0;
+      w5_info  <= '0;
       for (int lane = 0; lane < LANES; lane++) begin
         w5_r[lane] <= '0;
         w5_y[lane] <= '0;
@@ -465,7 +473,7 @@ module fgr_eq_comb
     run_bits = (entry_start || slot_bits > max_r) ? slot_bits : max_r;
   end
 
-  assign n_nxt = signed'({1'b0, run_bits}) - 8'sd15;
+  assign n_nxt   = signed'({1'b0, run_bits}) - 8'sd15;
   assign sh_full = 8'sd17 + signed'({3'b000, w5_info.qe}) + signed'({3'b000, w5_info.s}) - n_nxt;
 
   always_ff @(posedge i_clk) begin
@@ -496,18 +504,18 @@ module fgr_eq_comb
   end
 
   // BEAT ASSEMBLY
-  r_t [7:0]                parts_r;
-  r_t [7:0]                beat_r;
-  logic signed [7:0][6:0]  parts_y_r;
-  logic signed [7:0][6:0]  beat_y;
+  r_t          [7:0]      parts_r;
+  r_t          [7:0]      beat_r;
+  logic signed [7:0][6:0] parts_y_r;
+  logic signed [7:0][6:0] beat_y;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      parts_r <= '0;
+      parts_r   <= '0;
       parts_y_r <= '0;
     end else if (w5_vld) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        parts_r[7-(32'(w5_phase)*LANES+lane)] <= w5_r[lane];
+        parts_r[7-(32'(w5_phase)*LANES+lane)]   <= w5_r[lane];
         parts_y_r[7-(32'(w5_phase)*LANES+lane)] <= w5_y[lane];
       end
     end
@@ -582,7 +590,7 @@ module fgr_eq_comb
       for (int i = 0; i < 8; i++) begin
         o_w_wdata[i*COEF_W+:COEF_W] <= round_w(dly_out.r[i], w_shift[i]);
       end
-      o_w_last <= dly_out.vld && dly_out.last;
+      o_w_last  <= dly_out.vld && dly_out.last;
       o_w_entry <= dly_out.vld && dly_out.entry_end;
     end
   end
@@ -617,7 +625,9 @@ module fgr_eq_comb
   else $error("fgr_eq_comb: joint reciprocal below 2^32");
 
   a_shift_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dly_out.vld |-> fits_left(dly_out.r, w_shift))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dly_out.vld |-> fits_left(
+      dly_out.r, w_shift
+  ))
   else $error("fgr_eq_comb: W component does not fit after its left shift");
 `endif
 

@@ -9,30 +9,30 @@ module fgr_eq_inv
     localparam int R_W     = 17,
     localparam int RE_W    = 5
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_vld,
-    input  logic                       i_last,
-    input  logic        [ ENTRY_W-1:0] i_entry,
-    input  logic signed [     G_W-1:0] i_g11,
-    input  logic signed [     G_W-1:0] i_g22,
-    input  logic signed [     G_W-1:0] i_g12_re,
-    input  logic signed [     G_W-1:0] i_g12_im,
-    input  logic                       i_noise_req,
-    input  logic        [ CHAIN_W-1:0] i_noise_chain,
-    input  logic        [        15:0] i_noise,
-    output logic                       o_recip_vld,
-    output logic        [ CHAIN_W-1:0] o_recip_chain,
-    output logic        [     R_W-1:0] o_recip,
-    output logic        [    RE_W-1:0] o_recip_shift,
-    output logic                       o_inv_vld,
-    output logic        [   REC_W-1:0] o_inv_rec,
-    output logic        [     R_W-1:0] o_inv_q,
-    output logic        [    RE_W-1:0] o_inv_shift,
-    output logic                       o_scale_we,
-    output logic        [    E_AW-1:0] o_scale_addr,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_vld,
+    input  logic                        i_last,
+    input  logic        [  ENTRY_W-1:0] i_entry,
+    input  logic signed [      G_W-1:0] i_g11,
+    input  logic signed [      G_W-1:0] i_g22,
+    input  logic signed [      G_W-1:0] i_g12_re,
+    input  logic signed [      G_W-1:0] i_g12_im,
+    input  logic                        i_noise_req,
+    input  logic        [  CHAIN_W-1:0] i_noise_chain,
+    input  logic        [         15:0] i_noise,
+    output logic                        o_recip_vld,
+    output logic        [  CHAIN_W-1:0] o_recip_chain,
+    output logic        [      R_W-1:0] o_recip,
+    output logic        [     RE_W-1:0] o_recip_shift,
+    output logic                        o_inv_vld,
+    output logic        [    REC_W-1:0] o_inv_rec,
+    output logic        [      R_W-1:0] o_inv_q,
+    output logic        [     RE_W-1:0] o_inv_shift,
+    output logic                        o_scale_we,
+    output logic        [     E_AW-1:0] o_scale_addr,
     output logic        [2*SCALE_W-1:0] o_scale_wdata,
-    output logic                       o_scale_last
+    output logic                        o_scale_last
 );
 
   // FORMATS
@@ -47,13 +47,13 @@ module fgr_eq_inv
   typedef logic signed [G_W-1:0] g_t;
 
   typedef struct packed {
-    logic                last;    // last beat of the burst
-    logic [ENTRY_W-1:0]  entry;
-    logic [GP_W-1:0]     g11;
-    logic [GP_W-1:0]     g22;
-    logic signed [15:0]  g12_re;
-    logic signed [15:0]  g12_im;
-    logic [4:0]          s;
+    logic               last;    // last beat of the burst
+    logic [ENTRY_W-1:0] entry;
+    logic [GP_W-1:0]    g11;
+    logic [GP_W-1:0]    g22;
+    logic signed [15:0] g12_re;
+    logic signed [15:0] g12_im;
+    logic [4:0]         s;
   } rec_t;
 
   // HELPERS
@@ -167,10 +167,10 @@ module fgr_eq_inv
     end
   end
 
-  rec_t               e7;
-  logic               e7_vld;
+  rec_t                   e7;
+  logic                   e7_vld;
   logic        [DM_W-1:0] e7_dm;
-  logic signed [31:0] det;
+  logic signed [    31:0] det;
   logic        [DM_W-1:0] det_floor;
 
   assign det = 32'(p_diag) - p_re - p_im;
@@ -242,33 +242,33 @@ module fgr_eq_inv
   // One reciprocal serves both outputs, G22' in the clock of the entry and G11' in the next.
   // Entries are at least two clocks apart in either build.
   typedef struct packed {
-    logic              second;  // scale1, from G11'
-    logic              last;
-    logic [E_AW-1:0]   entry;
-    logic [DM_W-1:0]   dm;
-    logic [4:0]        s;
+    logic            second;  // scale1, from G11'
+    logic            last;
+    logic [E_AW-1:0] entry;
+    logic [DM_W-1:0] dm;
+    logic [4:0]      s;
   } sr_tag_t;
 
-  logic                  second_vld_r;
-  logic [      GP_W-1:0] second_g_r;
-  sr_tag_t               second_tag_r;
-  logic                  sr_vld;
-  logic [      GP_W-1:0] sr_den;
-  sr_tag_t               sr_tag;
-  logic                  sr_out_vld;
-  logic [          17:0] sr_mant;
-  logic [GP_SHIFT_W-1:0] sr_shift;
-  logic                  sr_zero_unused;
-  sr_tag_t               sr_out_tag;
+  logic                     second_vld_r;
+  logic    [      GP_W-1:0] second_g_r;
+  sr_tag_t                  second_tag_r;
+  logic                     sr_vld;
+  logic    [      GP_W-1:0] sr_den;
+  sr_tag_t                  sr_tag;
+  logic                     sr_out_vld;
+  logic    [          17:0] sr_mant;
+  logic    [GP_SHIFT_W-1:0] sr_shift;
+  logic                     sr_zero_unused;
+  sr_tag_t                  sr_out_tag;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       second_vld_r <= 1'b0;
-      second_g_r <= '0;
+      second_g_r   <= '0;
       second_tag_r <= '0;
     end else begin
       second_vld_r <= e7_vld;
-      second_g_r <= e7.g11;
+      second_g_r   <= e7.g11;
       second_tag_r <= '{second: 1'b1, last: e7.last, entry: E_AW'(e7.entry), dm: e7_dm, s: e7.s};
     end
   end
@@ -332,10 +332,10 @@ module fgr_eq_inv
   );
 
   // SCALE WRITE
-  logic                 sq_second;
-  logic                 sq_last;
-  logic [     E_AW-1:0] sq_entry;
-  logic [SCALE_W-1:0]   scale0_r;
+  logic               sq_second;
+  logic               sq_last;
+  logic [   E_AW-1:0] sq_entry;
+  logic [SCALE_W-1:0] scale0_r;
 
   assign {sq_second, sq_last, sq_entry} = sq_out_tag;
 
@@ -347,7 +347,7 @@ module fgr_eq_inv
       o_scale_wdata <= '0;
       o_scale_last <= 1'b0;
     end else begin
-      o_scale_we <= 1'b0;
+      o_scale_we   <= 1'b0;
       o_scale_last <= 1'b0;
       if (sq_out_vld && !sq_second) begin
         scale0_r <= SCALE_W'(sq_q);

@@ -57,7 +57,7 @@ module fgr_eq_solve
     logic [ENTRY_W-1:0] entry;
     logic [CHAIN_W-1:0] chain;
     logic               last;
-    logic               first;   // first beat of its entry
+    logic               first;  // first beat of its entry
   } beat_t;
 
   // CHAINS
@@ -76,19 +76,19 @@ module fgr_eq_solve
   end
 
   // NOISE RECIPROCALS
-  logic     [NUM_CHAINS-1:0][R_W-1:0] recip_r;
+  logic     [NUM_CHAINS-1:0][ R_W-1:0] recip_r;
   logic     [NUM_CHAINS-1:0][RE_W-1:0] recip_e_r;
-  logic     [NUM_CHAINS-1:0][   15:0] noise_r;
-  logic                               noise_busy_r;
-  logic     [     CHAIN_W:0]          noise_issue_r;
-  logic     [     CHAIN_W:0]          noise_back_r;
+  logic     [NUM_CHAINS-1:0][    15:0] noise_r;
+  logic                                noise_busy_r;
+  logic     [     CHAIN_W:0]           noise_issue_r;
+  logic     [     CHAIN_W:0]           noise_back_r;
 
   // BEAT INPUT
-  logic                               e0_vld;
-  fgr_est_t                           e0;
-  logic                               e0_first;
-  logic                               prev_vld_r;
-  logic     [   ENTRY_W-1:0]          prev_entry_r;
+  logic                                e0_vld;
+  fgr_est_t                            e0;
+  logic                                e0_first;
+  logic                                prev_vld_r;
+  logic     [   ENTRY_W-1:0]           prev_entry_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -112,17 +112,17 @@ module fgr_eq_solve
   // Beats wait here for the Gram terms and again for the combiner. The Gram terms read in
   // phase 0 of the beat clock, and only once the noise reciprocals are known, and the combiner
   // reads in phase BEAT_CLOCKS/2, so the two never meet on the read port.
-  logic [  FIFO_AW-1:0] fifo_wr_r;
-  logic [  FIFO_AW-1:0] fifo_rd_r;
-  logic [  FIFO_AW-1:0] gram_rd_r;
-  logic [    FIFO_AW:0] fifo_count_r;
-  logic [  PHASE_W-1:0] phase_r;
-  logic                 comb_read;
-  logic                 gram_read;
-  logic                 pop_slot;
-  beat_t                fifo_in;
-  logic [   BEAT_W-1:0] fifo_rdata;
-  logic [   BEAT_W-1:0] beats_unused;
+  logic  [FIFO_AW-1:0] fifo_wr_r;
+  logic  [FIFO_AW-1:0] fifo_rd_r;
+  logic  [FIFO_AW-1:0] gram_rd_r;
+  logic  [  FIFO_AW:0] fifo_count_r;
+  logic  [PHASE_W-1:0] phase_r;
+  logic                comb_read;
+  logic                gram_read;
+  logic                pop_slot;
+  beat_t               fifo_in;
+  logic  [ BEAT_W-1:0] fifo_rdata;
+  logic  [ BEAT_W-1:0] beats_unused;
 
   assign fifo_in = '{
           a11: e0.a11,
@@ -174,24 +174,24 @@ module fgr_eq_solve
   // Each beat takes BEAT_CLOCKS slots, and slot p forms Gram terms p*GRAM_LANES and up. The
   // beat is used from its hold register only, one clock after the read data arrives, because
   // the buffer's macro output is too late in the clock to feed a multiplier.
-  logic                 s0_vld;
-  logic [  PHASE_W-1:0] s0_phase;
-  beat_t                s0;
-  beat_t                gram_held_r;
-  logic                 gram_got_r;
-  logic [  PHASE_W-1:0] gram_phase_r;
-  logic                 held_vld_r;
-  logic [  PHASE_W-1:0] held_phase_r;
+  logic                s0_vld;
+  logic  [PHASE_W-1:0] s0_phase;
+  beat_t               s0;
+  beat_t               gram_held_r;
+  logic                gram_got_r;
+  logic  [PHASE_W-1:0] gram_phase_r;
+  logic                held_vld_r;
+  logic  [PHASE_W-1:0] held_phase_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gram_got_r <= 1'b0;
+      gram_got_r   <= 1'b0;
       gram_phase_r <= '0;
-      gram_held_r <= '0;
-      held_vld_r <= 1'b0;
+      gram_held_r  <= '0;
+      held_vld_r   <= 1'b0;
       held_phase_r <= '0;
     end else begin
-      held_vld_r <= gram_got_r;
+      held_vld_r   <= gram_got_r;
       held_phase_r <= gram_phase_r;
       if (gram_read) begin
         gram_got_r   <= 1'b1;
@@ -232,39 +232,83 @@ module fgr_eq_solve
     logic signed [15:0] y0;
   } gram_ops_t;
 
-  function automatic gram_ops_t gram_terms(int j, fgr_cplx_t a11, fgr_cplx_t a12,
-                                           fgr_cplx_t a21, fgr_cplx_t a22);
+  function automatic gram_ops_t gram_terms(int j, fgr_cplx_t a11, fgr_cplx_t a12, fgr_cplx_t a21,
+                                           fgr_cplx_t a22);
     case (j)
-      0: return '{x3: a11.re, y3: a11.re, x2: a11.im, y2: a11.im,
-                  x1: a21.re, y1: a21.re, x0: a21.im, y0: a21.im};
-      1: return '{x3: a12.re, y3: a12.re, x2: a12.im, y2: a12.im,
-                  x1: a22.re, y1: a22.re, x0: a22.im, y0: a22.im};
-      2: return '{x3: a11.re, y3: a12.re, x2: a11.im, y2: a12.im,
-                  x1: a21.re, y1: a22.re, x0: a21.im, y0: a22.im};
-      default: return '{x3: a11.re, y3: a12.im, x2: a11.im, y2: a12.re,
-                        x1: a21.re, y1: a22.im, x0: a21.im, y0: a22.re};
+      0:
+      return
+      '{
+          x3: a11.re,
+          y3: a11.re,
+          x2: a11.im,
+          y2: a11.im,
+          x1: a21.re,
+          y1: a21.re,
+          x0: a21.im,
+          y0: a21.im
+      }
+      ;
+      1:
+      return
+      '{
+          x3: a12.re,
+          y3: a12.re,
+          x2: a12.im,
+          y2: a12.im,
+          x1: a22.re,
+          y1: a22.re,
+          x0: a22.im,
+          y0: a22.im
+      }
+      ;
+      2:
+      return
+      '{
+          x3: a11.re,
+          y3: a12.re,
+          x2: a11.im,
+          y2: a12.im,
+          x1: a21.re,
+          y1: a22.re,
+          x0: a21.im,
+          y0: a22.im
+      }
+      ;
+      default:
+      return
+      '{
+          x3: a11.re,
+          y3: a12.im,
+          x2: a11.im,
+          y2: a12.re,
+          x1: a21.re,
+          y1: a22.im,
+          x0: a21.im,
+          y0: a22.re
+      }
+      ;
     endcase
   endfunction
 
-  logic                        p1_vld;
-  logic                        p1_first;
-  logic                        p1_end;
-  logic                        p1_last;
-  logic        [  PHASE_W-1:0] p1_phase;
-  logic        [  ENTRY_W-1:0] p1_entry;
-  logic        [      R_W-1:0] p1_recip;
-  logic        [     RE_W-1:0] p1_re;
-  gram_ops_t                   gram_ops [GRAM_LANES];
-  logic signed [         31:0] gp3      [GRAM_LANES];
-  logic signed [         31:0] gp2      [GRAM_LANES];
-  logic signed [         31:0] gp1      [GRAM_LANES];
-  logic signed [         31:0] gp0      [GRAM_LANES];
-  logic                        gram_sub [GRAM_LANES];
+  logic                      p1_vld;
+  logic                      p1_first;
+  logic                      p1_end;
+  logic                      p1_last;
+  logic        [PHASE_W-1:0] p1_phase;
+  logic        [ENTRY_W-1:0] p1_entry;
+  logic        [    R_W-1:0] p1_recip;
+  logic        [   RE_W-1:0] p1_re;
+  gram_ops_t                 gram_ops [GRAM_LANES];
+  logic signed [       31:0] gp3      [GRAM_LANES];
+  logic signed [       31:0] gp2      [GRAM_LANES];
+  logic signed [       31:0] gp1      [GRAM_LANES];
+  logic signed [       31:0] gp0      [GRAM_LANES];
+  logic                      gram_sub [GRAM_LANES];
 
   always_comb begin
     for (int lane = 0; lane < GRAM_LANES; lane++) begin
-      gram_ops[lane] = gram_terms(32'(s0_phase) * GRAM_LANES + lane, s0.a11, s0.a12, s0.a21,
-                                  s0.a22);
+      gram_ops[lane] =
+          gram_terms(32'(s0_phase) * GRAM_LANES + lane, s0.a11, s0.a12, s0.a21, s0.a22);
     end
   end
 
@@ -319,17 +363,17 @@ module fgr_eq_solve
     return n;
   endfunction
 
-  logic                          e1_vld;
-  logic                          e1_first;
-  logic                          e1_end;
-  logic                          e1_last;
-  logic        [  PHASE_W-1:0]   e1_phase;
-  logic        [  ENTRY_W-1:0]   e1_entry;
-  logic        [      R_W-1:0]   e1_recip;
-  logic signed [     TN_W-1:0]   e1_tn      [GRAM_LANES];
-  logic signed [          6:0]   e1_k       [GRAM_LANES];
-  t_t                            t_sum      [GRAM_LANES];
-  logic        [          5:0]   t_cut      [GRAM_LANES];
+  logic                      e1_vld;
+  logic                      e1_first;
+  logic                      e1_end;
+  logic                      e1_last;
+  logic        [PHASE_W-1:0] e1_phase;
+  logic        [ENTRY_W-1:0] e1_entry;
+  logic        [    R_W-1:0] e1_recip;
+  logic signed [   TN_W-1:0] e1_tn    [GRAM_LANES];
+  logic signed [        6:0] e1_k     [GRAM_LANES];
+  t_t                        t_sum    [GRAM_LANES];
+  logic        [        5:0] t_cut    [GRAM_LANES];
 
   always_comb begin
     for (int lane = 0; lane < GRAM_LANES; lane++) begin
@@ -344,52 +388,52 @@ module fgr_eq_solve
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      e1_vld <= 1'b0;
+      e1_vld   <= 1'b0;
       e1_first <= 1'b0;
-      e1_end <= 1'b0;
-      e1_last <= 1'b0;
+      e1_end   <= 1'b0;
+      e1_last  <= 1'b0;
       e1_phase <= '0;
       e1_entry <= '0;
       e1_recip <= '0;
       for (int lane = 0; lane < GRAM_LANES; lane++) begin
         e1_tn[lane] <= '0;
-        e1_k[lane] <= '0;
+        e1_k[lane]  <= '0;
       end
     end else begin
-      e1_vld <= p1_vld;
+      e1_vld   <= p1_vld;
       e1_first <= p1_first;
-      e1_end <= p1_end;
-      e1_last <= p1_last;
+      e1_end   <= p1_end;
+      e1_last  <= p1_last;
       e1_phase <= p1_phase;
       e1_entry <= p1_entry;
       e1_recip <= p1_recip;
       for (int lane = 0; lane < GRAM_LANES; lane++) begin
         e1_tn[lane] <= TN_W'(t_sum[lane] >>> t_cut[lane]);
-        e1_k[lane] <= 7'sd13 + 7'(p1_re) - 7'(t_cut[lane]);
+        e1_k[lane]  <= 7'sd13 + 7'(p1_re) - 7'(t_cut[lane]);
       end
     end
   end
 
   // NOISE WEIGHTING
-  logic                          e2_vld;
-  logic                          e2_first;
-  logic                          e2_end;
-  logic                          e2_last;
-  logic        [  PHASE_W-1:0]   e2_phase;
-  logic        [  ENTRY_W-1:0]   e2_entry;
-  logic signed [     TR_W-1:0]   e2_p       [GRAM_LANES];
-  logic signed [          6:0]   e2_k       [GRAM_LANES];
-  g_t                            e2_c       [GRAM_LANES];
-  logic signed [        R_W:0]   recip_s;
+  logic                      e2_vld;
+  logic                      e2_first;
+  logic                      e2_end;
+  logic                      e2_last;
+  logic        [PHASE_W-1:0] e2_phase;
+  logic        [ENTRY_W-1:0] e2_entry;
+  logic signed [   TR_W-1:0] e2_p     [GRAM_LANES];
+  logic signed [        6:0] e2_k     [GRAM_LANES];
+  g_t                        e2_c     [GRAM_LANES];
+  logic signed [      R_W:0] recip_s;
 
   assign recip_s = signed'({1'b0, e1_recip});
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      e2_vld <= 1'b0;
+      e2_vld   <= 1'b0;
       e2_first <= 1'b0;
-      e2_end <= 1'b0;
-      e2_last <= 1'b0;
+      e2_end   <= 1'b0;
+      e2_last  <= 1'b0;
       e2_phase <= '0;
       e2_entry <= '0;
       for (int lane = 0; lane < GRAM_LANES; lane++) begin
@@ -397,10 +441,10 @@ module fgr_eq_solve
         e2_k[lane] <= '0;
       end
     end else begin
-      e2_vld <= e1_vld;
+      e2_vld   <= e1_vld;
       e2_first <= e1_first;
-      e2_end <= e1_end;
-      e2_last <= e1_last;
+      e2_end   <= e1_end;
+      e2_last  <= e1_last;
       e2_phase <= e1_phase;
       e2_entry <= e1_entry;
       for (int lane = 0; lane < GRAM_LANES; lane++) begin
@@ -421,7 +465,7 @@ module fgr_eq_solve
   end
 
   // CHAIN SUM
-  g_t   acc_r [4];
+  g_t acc_r[4];
   logic e2_done;
 
   assign e2_done = e2_vld && e2_end && (e2_phase == LAST_PHASE);
@@ -435,8 +479,8 @@ module fgr_eq_solve
       for (int j = 0; j < 4; j++) begin
         acc_r[j] <= '0;
       end
-      e3_vld <= 1'b0;
-      e3_last <= 1'b0;
+      e3_vld   <= 1'b0;
+      e3_last  <= 1'b0;
       e3_entry <= '0;
     end else begin
       if (e2_vld) begin
