@@ -237,7 +237,8 @@ of the combiner's read, from the chain that the mask gives for that beat.
 
 The reciprocal takes 4 clocks, so the noise reciprocals are back a few clocks
 after ``i_noise_vld`` and an entry's q follows its Gram sums by 8 clocks. The
-scales take 7 clocks more and are written before the entry's last W word. We
+scales take the reciprocal and its quotient after Dm, 7 clocks for scale0 and 8
+for scale1, and their word is written before the entry's last W word. We
 measured the solve in ``make test BUILD=large TEST=eq``, in clocks after est's
 first beat of the burst:
 
