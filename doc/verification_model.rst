@@ -72,7 +72,8 @@ class               work                                      written from
                     slope per data symbol
 ``fgr_be_demap``    max-log LLRs, scaling, 6-bit saturation,  Datapath, Demapper, and
                     Gray mapping, hard decision, EVM          Interface, Data
-``fgr_be_lib``      CORDIC rotation and vectoring, divider    Datapath, Library modules
+``fgr_be_lib``      CORDIC rotation and vectoring, divider,   Datapath, Library modules
+                    reciprocal and its quotient
 ``fgr_be_dump``     writer of the burst dump for the          this document
                     floating-point receivers
 ``fgr_model_be``    burst flow, one schedule walk per data    Architecture, Data pass
@@ -103,8 +104,10 @@ match the transmitted bit and every beat count to be n_sym × data tones:
 - a residual frequency of 0.05/N rad per sample at 45 dB SNR, with the training
   phase given as tph, which the pilot phase must follow over eight symbols
 
-It also checks the CORDIC rotation against real arithmetic and, with
-``+dump=FILE``, writes a whole 16-QAM burst as ADC samples through
+It also checks the CORDIC rotation against real arithmetic, and the reciprocal
+and its quotient against real division, over every 18-bit divisor mantissa and
+20,000 random shapes, with the error bounds of the library section. With
+``+dump=FILE`` it writes a whole 16-QAM burst as ADC samples through
 ``fgr_be_dump`` and runs the same burst through the model.
 
 The FFT class is checked against NumPy. ``tb_fft_dump`` writes random windows
@@ -117,10 +120,12 @@ Both self-tests are built by hand into ``build/verif_b2`` (commands below).
 
 .. code-block:: text
 
-   verilator --binary -O2 -CFLAGS -O1 -CFLAGS -march=x86-64 rtl/pkg/fgr_pkg.sv \
-     dv/tb/model_be/selftest/tb_model_be.sv --top-module tb_model_be -Mdir build/verif_b2/model_obj
-   verilator --binary -O2 -CFLAGS -O1 -CFLAGS -march=x86-64 rtl/pkg/fgr_pkg.sv \
-     dv/tb/model_be/selftest/tb_fft_dump.sv --top-module tb_fft_dump -Mdir build/verif_b2/fft_obj
+   verilator --binary -Wno-fatal -Wno-lint -Wno-style -O2 -CFLAGS -O1 -CFLAGS -march=x86-64 \
+     rtl/pkg/fgr_pkg.sv dv/tb/model_be/selftest/tb_model_be.sv --top-module tb_model_be \
+     -Mdir build/verif_b2/model_obj
+   verilator --binary -Wno-fatal -Wno-lint -Wno-style -O2 -CFLAGS -O1 -CFLAGS -march=x86-64 \
+     rtl/pkg/fgr_pkg.sv dv/tb/model_be/selftest/tb_fft_dump.sv --top-module tb_fft_dump \
+     -Mdir build/verif_b2/fft_obj
    build/verif_b2/model_obj/Vtb_model_be +seed=1
    build/verif_b2/fft_obj/Vtb_fft_dump +out=build/verif_b2/fft_dump.txt
    python3 dv/scripts/fft_check.py build/verif_b2/fft_dump.txt
@@ -209,6 +214,9 @@ FFT against NumPy, full-scale tones             70.84 dB worst (N = 512)
 FFT against NumPy, full-scale noise             67.51 dB worst (N = 512)
 residual ratio of chain 0 against β/conj(α)     within 33 LSB (Q0.15) on every burst
                                                 with image terms and n_train >= 2
+reciprocal against real division, worst         1.73e-5 (bound 1.86e-5), seeds 1 to 3
+quotient beyond half an LSB, worst relative     2.13e-5 to 2.31e-5 (bound 3.05e-5),
+                                                seeds 1 to 3
 ==============================================  ==========================================
 
 The bursts with null mirrors, which failed before the floor of one on G11' and

@@ -41,6 +41,76 @@ class fgr_be_lib;
     return quot;
   endfunction
 
+  // RECIPROCAL
+  // leading one of a positive value
+  static function int log2_floor(longint value);
+    int position = -1;
+    while (value > 0) begin
+      value = value >> 1;
+      position++;
+    end
+    return position;
+  endfunction
+
+  // top 18 bits of a positive value, leading one at bit 17
+  static function longint mantissa18(longint value, int position);
+    return position >= 17 ? value >> (position - 17) : value << (17 - position);
+  endfunction
+
+  // mantissa and exponent, 1/d about mant * 2^-(shift + 18)
+  static function void recip(longint den, longint den_min, output longint mant, output int shift,
+                             output bit zero);
+    longint d = den > den_min ? den : den_min;
+    longint norm;
+    longint seed;
+    longint error;
+    longint correction;
+    int     index;
+    zero = d == 0;
+    if (zero) d = 1;
+    shift = log2_floor(d);
+    norm = mantissa18(d, shift);
+    index = int'((norm >> 10) % 128);
+    seed = ((longint'(1) <<< 21) / longint'(257 + 2 * index) + 1) >> 1;
+    error = ((longint'(1) <<< 29) - norm * seed) >>> 5;
+    correction = seed * error;
+    mant = (seed <<< 6) + ((correction + (longint'(1) <<< 17)) >>> 18);
+  endfunction
+
+  // saturating quotient num * 2^frac / d from the reciprocal of d
+  static function longint recip_mul(longint num, longint mant, int shift, int frac, int qw,
+                                    output bit sat);
+    longint top = (longint'(1) <<< (qw - 1)) - 1;
+    longint mag = num < 0 ? -num : num;
+    longint product;
+    longint quot;
+    int     lead;
+    int     right;
+    sat = 1'b0;
+    if (mag == 0) return 0;
+    lead = log2_floor(mag);
+    right = 35 - frac + shift - lead;
+    product = mantissa18(mag, lead) * mant;
+    if (right < 1) quot = top + 1;
+    else if (right > 36) quot = 0;
+    else quot = (product + (longint'(1) <<< (right - 1))) >> right;
+    if (quot > top) begin
+      quot = top;
+      sat = 1'b1;
+    end
+    return num < 0 ? -quot : quot;
+  endfunction
+
+  // quotient through the reciprocal
+  static function longint recip_div(longint num, longint den, longint den_min, int frac, int qw);
+    longint mant;
+    int     shift;
+    bit     zero;
+    bit     sat;
+    recip(den, den_min, mant, shift, zero);
+    return recip_mul(num, mant, shift, frac, qw, sat);
+  endfunction
+
   // CORDIC ROTATION
   // DATA_W 18, ANGLE_W 16, ITER 14
   static function void rotate(longint x_in, longint y_in, int z_in, output longint xo,

@@ -178,6 +178,59 @@ module tb_model_be;
     end
   endtask
 
+  // RECIPROCAL AGAINST REAL DIVISION
+  // Every 18-bit divisor mantissa once, then random shapes. The bounds are 1.86e-5 on the
+  // reciprocal and 3.05e-5 beyond the half LSB of rounding on the quotient.
+  task automatic check_recip();
+    real worst_recip = 0.0;
+    real worst_quot = 0.0;
+    for (int trial = 0; trial < (1 << 17) + 20000; trial++) begin
+      int     den_bits = 1 + int'($urandom % 44);
+      int     num_bits = 1 + int'($urandom % 49);
+      int     frac = int'($urandom % 20);
+      int     qw = 8 + int'($urandom % 28);
+      longint den = (longint'({$urandom, $urandom}) & ((longint'(1) <<< den_bits) - 1));
+      longint num = (longint'({$urandom, $urandom}) & ((longint'(1) <<< num_bits) - 1));
+      longint mant;
+      longint quot;
+      longint top = (longint'(1) <<< (qw - 1)) - 1;
+      int     shift;
+      bit     zero;
+      bit     sat;
+      real    exact;
+      real    err;
+      if (trial % 2 == 1) num = -num;
+      if (trial < (1 << 17)) den = (longint'(1) <<< 17) + trial;
+      fgr_be_lib::recip(den, 0, mant, shift, zero);
+      if (mant < (longint'(1) <<< 17) || mant >= (longint'(1) <<< 18)) begin
+        failures++;
+        $display("FAIL reciprocal mantissa %0d of %0d out of range", mant, den);
+      end
+      if (den > 0) begin
+        err = real'(mant) * (2.0 ** (-(shift + 18))) * real'(den) - 1.0;
+        if (err < 0.0) err = -err;
+        if (err > worst_recip) worst_recip = err;
+      end
+      quot = fgr_be_lib::recip_mul(num, mant, shift, frac, qw, sat);
+      exact = real'(num < 0 ? -num : num) * (2.0 ** frac) / real'(den > 0 ? den : 1);
+      if (exact > real'(top)) exact = real'(top);
+      if (exact >= 1.0) begin
+        err = ((quot < 0 ? -real'(quot) : real'(quot)) - exact);
+        err = ((err < 0.0 ? -err : err) - 0.5) / exact;
+        if (err > worst_quot) worst_quot = err;
+      end
+      if ((quot < 0) != (num < 0 && quot != 0) || quot > top || quot < -top) begin
+        failures++;
+        $display("FAIL quotient %0d of %0d / %0d", quot, num, den);
+      end
+    end
+    $display("MEASURE recip_worst_error %.3g quotient %.3g", worst_recip, worst_quot);
+    if (worst_recip > 1.86e-5 || worst_quot > 3.05e-5) begin
+      failures++;
+      $display("FAIL reciprocal error beyond the library bounds");
+    end
+  endtask
+
   // BURST DUMP FOR THE FLOATING-POINT RECEIVERS
   task automatic write_dump(string path);
     fgr_be_tx    tx = new(7, MOD_QAM16, 8);
@@ -274,6 +327,7 @@ module tb_model_be;
       for (int n_train = 2; n_train <= 4; n_train++)
         run_burst(log2n, MOD_QAM64, 1 + (log2n + n_train) % 4, n_train, 8, 0.0, 0.05 / real'(1 << log2n), 1'b0, 45.0);
 
+    check_recip();
     $display("MEASURE model_be_worst_noise_free_evm %.1f dB", worst_evm_db);
     if (failures == 0) $display("RESULT PASS %0d bursts", bursts);
     else $display("RESULT FAIL %0d of %0d bursts with wrong LLR signs or counts", failures, bursts);
