@@ -67,7 +67,9 @@ class               work                                      written from
 ``fgr_be_eq``       noise reciprocal, Gram matrix, inverse,   Datapath, Equalizer
                     combiner weights, shift, scales, data
                     combiner and exponent alignment, image
-                    rotation of W12 and W21, LMS update
+                    rotation of W12 and W21, table rotation
+                    of the outputs by the pilot phase, LMS
+                    update
 ``fgr_be_pilot``    pilot observation z, common phase and     Datapath, Pilot
                     slope per data symbol
 ``fgr_be_demap``    max-log LLRs, scaling, 6-bit saturation,  Datapath, Demapper, and
@@ -104,7 +106,8 @@ match the transmitted bit and every beat count to be n_sym × data tones:
 - a residual frequency of 0.05/N rad per sample at 45 dB SNR, with the training
   phase given as tph, which the pilot phase must follow over eight symbols
 
-It also checks the CORDIC rotation against real arithmetic, and the reciprocal
+It also checks the CORDIC rotation and eq's table rotation of the outputs
+against real arithmetic, and the reciprocal
 and its quotient against real division, over every 18-bit divisor mantissa and
 20,000 random shapes, with the error bounds of the library section. With
 ``+dump=FILE`` it writes a whole 16-QAM burst as ADC samples through
@@ -210,6 +213,8 @@ bursts with every LLR sign and count right      128 of 128 on every seed, 1 to 1
 worst data-aided EVM of the noise-free bursts   -59.9 to -63.6 dB
 with n_train >= 2
 CORDIC rotation error against real arithmetic   1.40 to 1.50 angle LSB, worst of 4,000
+output rotation error against real arithmetic   0.180 degrees, worst of 4,000, seeds 1
+                                                and 2
 FFT against NumPy, full-scale tones             70.84 dB worst (N = 512)
 FFT against NumPy, full-scale noise             67.51 dB worst (N = 512)
 residual ratio of chain 0 against β/conj(α)     within 33 LSB (Q0.15) on every burst

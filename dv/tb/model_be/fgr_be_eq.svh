@@ -216,6 +216,38 @@ class fgr_be_eq;
     return out;
   endfunction
 
+  // OUTPUT ROTATION
+  // 1024 steps per turn, 2^14 = 1.0
+  static longint fine[257];
+  static bit     fine_built = 1'b0;
+
+  static function void fine_cos_sin(int j, output longint cosine, output longint sine);
+    int r = j % 256;
+    if (!fine_built) begin
+      for (int i = 0; i <= 256; i++)
+        fine[i] = longint'($floor(16384.0 * $sin(2.0 * 3.14159265358979323846 * real'(i) / 1024.0) + 0.5));
+      fine_built = 1'b1;
+    end
+    case ((j / 256) % 4)
+      0: begin cosine = fine[256-r];  sine = fine[r];      end
+      1: begin cosine = -fine[r];     sine = fine[256-r];  end
+      2: begin cosine = -fine[256-r]; sine = -fine[r];     end
+      default: begin cosine = fine[r]; sine = -fine[256-r]; end
+    endcase
+  endfunction
+
+  // output turned back by the pilot phase phi (angle units)
+  static function cplx_t turn_back(cplx_t x, longint phi);
+    cplx_t  out;
+    longint cosine;
+    longint sine;
+    int     j = int'((((phi & longint'(16'hFFFF)) + 32) >> 6) % 1024);
+    fine_cos_sin(j, cosine, sine);
+    out.re = fgr_be_util::sat(fgr_be_util::rnd(x.re * cosine + x.im * sine, 14), 16);
+    out.im = fgr_be_util::sat(fgr_be_util::rnd(x.im * cosine - x.re * sine, 14), 16);
+    return out;
+  endfunction
+
   static function cplx_t sat_cplx(cplx_t v, int width);
     cplx_t out;
     out.re = fgr_be_util::sat(v.re, width);

@@ -170,19 +170,12 @@ class fgr_model_be;
     eq.combine(e, b0_re, b0_im, b1_re, b1_im, x_lo, x_hi);
   endfunction
 
-  // output of tone rotated by the pilot phase and slope, and its index into the table
+  // output of tone turned back by the pilot phase and slope, and the LMS error's table index
   function cplx_t rotated(int tone, cplx_t x, longint phase, longint slope, output int index);
     int       ks = tone <= n / 2 ? tone : tone - n;
     longint   turn = phase + ((slope * longint'(ks)) >>> 4);
-    int       theta = int'((-turn) & longint'(16'hFFFF));
-    longint   xr;
-    longint   xi;
-    cplx_t    out;
-    fgr_be_lib::rotate(x.re, x.im, theta, xr, xi);
-    out.re = fgr_be_util::sat(xr, 16);
-    out.im = fgr_be_util::sat(xi, 16);
     index = int'((((turn & longint'(16'hFFFF)) + 256) >> 9) % 128);
-    return out;
+    return fgr_be_eq::turn_back(x, turn);
   endfunction
 
   // LMS error of one used tone in the combiner's frame, and its image-frame copy

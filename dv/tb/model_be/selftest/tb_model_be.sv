@@ -178,6 +178,36 @@ module tb_model_be;
     end
   endtask
 
+  // OUTPUT ROTATION AGAINST REAL ARITHMETIC
+  // The 1024-step table leaves at most 0.18 degrees, and rounding adds about 2^-13 at this
+  // magnitude.
+  task automatic check_turn_back();
+    real worst = 0.0;
+    for (int trial = 0; trial < 4000; trial++) begin
+      real    mag = 8192.0 + real'($urandom % 20000);
+      real    ang = 2.0 * 3.14159265358979 * real'($urandom % 100000) / 100000.0;
+      longint phi = longint'($urandom % 65536);
+      real    turn = 2.0 * 3.14159265358979 * real'(phi) / 65536.0;
+      fgr_be_est::cplx_t x;
+      fgr_be_est::cplx_t y;
+      real    ex;
+      real    ey;
+      real    err;
+      x.re = longint'($rtoi(mag * $cos(ang)));
+      x.im = longint'($rtoi(mag * $sin(ang)));
+      ex = real'(x.re) * $cos(turn) + real'(x.im) * $sin(turn);
+      ey = real'(x.im) * $cos(turn) - real'(x.re) * $sin(turn);
+      y = fgr_be_eq::turn_back(x, phi);
+      err = $sqrt((real'(y.re) - ex) ** 2 + (real'(y.im) - ey) ** 2) / mag * 180.0 / 3.14159265358979;
+      if (err > worst) worst = err;
+    end
+    $display("MEASURE output_rotation_worst_error %.3f degrees", worst);
+    if (worst > 0.18 + 0.01) begin
+      failures++;
+      $display("FAIL output rotation error %.3f degrees", worst);
+    end
+  endtask
+
   // RECIPROCAL AGAINST REAL DIVISION
   // Every 18-bit divisor mantissa once, then random shapes. The bounds are 1.86e-5 on the
   // reciprocal and 3.05e-5 beyond the half LSB of rounding on the quotient.
@@ -328,6 +358,7 @@ module tb_model_be;
         run_burst(log2n, MOD_QAM64, 1 + (log2n + n_train) % 4, n_train, 8, 0.0, 0.05 / real'(1 << log2n), 1'b0, 45.0);
 
     check_recip();
+    check_turn_back();
     $display("MEASURE model_be_worst_noise_free_evm %.1f dB", worst_evm_db);
     if (failures == 0) $display("RESULT PASS %0d bursts", bursts);
     else $display("RESULT FAIL %0d of %0d bursts with wrong LLR signs or counts", failures, bursts);
