@@ -14,7 +14,8 @@ class fgr_be_eq;
   } wmat_t;
 
   bit      chain_en[4];
-  longint  recip[4];
+  longint  noise_recip[4];     // r(c), 2^16 to 2^17 - 1
+  int      noise_shift[4];     // re(c)
   int      texp[4];
   wmat_t   weight[$][4];
   int      shift[$];
@@ -82,9 +83,15 @@ class fgr_be_eq;
 
     // noise reciprocal
     for (int c = 0; c < 4; c++) begin
+      longint mant;
+      bit     zero;
       chain_en[c] = est.chain_en[c];
       texp[c] = est.texp[c];
-      recip[c] = chain_en[c] ? fgr_be_lib::div(1, longint'(est.noise[c]) <<< 18, 44, 28) : 0;
+      noise_recip[c] = 0;
+      noise_shift[c] = 0;
+      if (!chain_en[c]) continue;
+      fgr_be_lib::recip(longint'(est.noise[c]), 0, mant, noise_shift[c], zero);
+      noise_recip[c] = mant >> 1;
     end
 
     foreach (est.coef[e]) begin
@@ -97,13 +104,16 @@ class fgr_be_eq;
       cplx_t   h12;
       longint  det;
       longint  floor_det;
-      int      l;
       longint  q;
-      cplx_t   resp[4][4];
+      int      q_shift;
+      int      bg;
+      cplx_t   m[4][4];
+      int      y[4];
       int      nsh;
       wmat_t   row[4];
-      longint  q0;
-      longint  q1;
+      longint  mant;
+      int      mant_shift;
+      bit      flag;
 
       // gram matrix
       for (int c = 0; c < 4; c++) begin
@@ -115,10 +125,10 @@ class fgr_be_eq;
         t11 = a.a11.re * a.a11.re + a.a11.im * a.a11.im + a.a21.re * a.a21.re + a.a21.im * a.a21.im;
         t22 = a.a12.re * a.a12.re + a.a12.im * a.a12.im + a.a22.re * a.a22.re + a.a22.im * a.a22.im;
         t12 = cadd(cmul(cconj(a.a11), a.a12), cmul(cconj(a.a21), a.a22));
-        g11 += (t11 * recip[c]) >> 22;
-        g22 += (t22 * recip[c]) >> 22;
-        g12.re += (t12.re * recip[c]) >>> 22;
-        g12.im += (t12.im * recip[c]) >>> 22;
+        g11 += gram_term(t11, c);
+        g22 += gram_term(t22, c);
+        g12.re += gram_term(t12.re, c);
+        g12.im += gram_term(t12.im, c);
       end
 
       // inverse
@@ -133,33 +143,47 @@ class fgr_be_eq;
       det = h11 * h22 - h12.re * h12.re - h12.im * h12.im;
       floor_det = s < 8 ? longint'(1) <<< (2 * (8 - s)) : 1;
       if (det < floor_det) det = floor_det;
-      l = 29 - (fgr_be_lib::bitlen(det) - 1);
-      q = fgr_be_lib::div(1, det <<< l, 44, 28);
+      fgr_be_lib::recip(det, 0, mant, q_shift, flag);
+      q = mant >> 1;
+      bg = fgr_be_lib::bitlen(h11 > h22 ? h11 : h22);
 
-      // combiner
-      nsh = 0;
+      // combiner, adjoint scaled by both reciprocals
+      nsh = -1000;
       for (int c = 0; c < 4; c++) begin
-        amat_t a = est.coef[e][c];
-        cplx_t m[4];
-        cplx_t neg_g12 = '{-h12.re, -h12.im};
-        cplx_t neg_g12c = '{-h12.re, h12.im};
+        amat_t  a = est.coef[e][c];
+        longint scale_k;
+        longint k;
+        int     kb;
+        longint k11;
+        longint k22;
+        cplx_t  neg_k12;
+        cplx_t  neg_k12c;
         if (!chain_en[c]) continue;
-        m[0] = cadd(cscale(cconj(a.a11), h22), cmul(neg_g12, cconj(a.a12)));
-        m[1] = cadd(cscale(cconj(a.a21), h22), cmul(neg_g12, cconj(a.a22)));
-        m[2] = cadd(cmul(neg_g12c, cconj(a.a11)), cscale(cconj(a.a12), h11));
-        m[3] = cadd(cmul(neg_g12c, cconj(a.a21)), cscale(cconj(a.a22), h11));
+        scale_k = q * noise_recip[c];
+        kb = fgr_be_lib::bitlen(scale_k) - 17;
+        k = scale_k >> kb;
+        k11 = sat18s((h11 * k) >>> bg);
+        k22 = sat18s((h22 * k) >>> bg);
+        neg_k12.re = -sat18s((h12.re * k) >>> bg);
+        neg_k12.im = -sat18s((h12.im * k) >>> bg);
+        neg_k12c = cconj(neg_k12);
+        y[c] = kb - noise_shift[c];
+        m[c][0] = cadd(cscale(cconj(a.a11), k22), cmul(neg_k12, cconj(a.a12)));
+        m[c][1] = cadd(cscale(cconj(a.a21), k22), cmul(neg_k12, cconj(a.a22)));
+        m[c][2] = cadd(cmul(neg_k12c, cconj(a.a11)), cscale(cconj(a.a12), k11));
+        m[c][3] = cadd(cmul(neg_k12c, cconj(a.a21)), cscale(cconj(a.a22), k11));
         for (int j = 0; j < 4; j++) begin
-          resp[c][j].re = ((m[j].re * q) >>> 16) * recip[c];
-          resp[c][j].im = ((m[j].im * q) >>> 16) * recip[c];
-          if (fgr_be_lib::bitlen(resp[c][j].re) - 15 > nsh) nsh = fgr_be_lib::bitlen(resp[c][j].re) - 15;
-          if (fgr_be_lib::bitlen(resp[c][j].im) - 15 > nsh) nsh = fgr_be_lib::bitlen(resp[c][j].im) - 15;
+          if (fgr_be_lib::bitlen(m[c][j].re) + y[c] - 15 > nsh)
+            nsh = fgr_be_lib::bitlen(m[c][j].re) + y[c] - 15;
+          if (fgr_be_lib::bitlen(m[c][j].im) + y[c] - 15 > nsh)
+            nsh = fgr_be_lib::bitlen(m[c][j].im) + y[c] - 15;
         end
       end
       for (int c = 0; c < 4; c++) begin
         cplx_t w[4];
         for (int j = 0; j < 4; j++) begin
-          w[j].re = chain_en[c] ? fgr_be_util::sat(fgr_be_util::rnd(resp[c][j].re, nsh), 16) : 0;
-          w[j].im = chain_en[c] ? fgr_be_util::sat(fgr_be_util::rnd(resp[c][j].im, nsh), 16) : 0;
+          w[j].re = chain_en[c] ? fgr_be_util::sat(fgr_be_util::rnd(m[c][j].re, nsh - y[c]), 16) : 0;
+          w[j].im = chain_en[c] ? fgr_be_util::sat(fgr_be_util::rnd(m[c][j].im, nsh - y[c]), 16) : 0;
         end
         row[c] = '{w[0], w[1], w[2], w[3]};
         for (int j = 0; j < 4; j++) begin
@@ -171,27 +195,37 @@ class fgr_be_eq;
       end
       weight.push_back(row);
       begin
-        int sh = 37 + s - l - nsh;
+        int sh = 17 + q_shift + s - bg - nsh;
         shift.push_back(sh < 0 ? 0 : (sh > 63 ? 63 : sh));
       end
 
       // scales, 1/[G^-1]_ii in u8.8
-      q0 = fgr_be_lib::div(det, h22, 8, 25);
-      q1 = fgr_be_lib::div(det, h11, 8, 25);
-      scale0.push_back(to_scale(q0, s));
-      scale1.push_back(to_scale(q1, s));
+      fgr_be_lib::recip(h22, 0, mant, mant_shift, flag);
+      scale0.push_back(fgr_be_lib::recip_mul(det, mant, mant_shift + 26 - s, 26, 17, flag));
+      fgr_be_lib::recip(h11, 0, mant, mant_shift, flag);
+      scale1.push_back(fgr_be_lib::recip_mul(det, mant, mant_shift + 26 - s, 26, 17, flag));
     end
+  endfunction
+
+  // one Gram term cut to 18 bits and weighted by the chain's noise reciprocal
+  function longint gram_term(longint t, int chain);
+    int     et = fgr_be_lib::bitlen(t) - 17;
+    longint product;
+    int     right;
+    if (et < 0) et = 0;
+    product = (t >>> et) * noise_recip[chain];
+    right = 13 + noise_shift[chain] - et;
+    return right >= 0 ? product >>> right : product <<< (-right);
+  endfunction
+
+  static function longint sat18s(longint value);
+    return value > 131071 ? 131071 : (value < -131071 ? -131071 : value);
   endfunction
 
   // G12' component, kept off -32768 so that its negation fits
   static function longint limit(longint value);
     longint out = fgr_be_util::sat(value, 16);
     return out < -32767 ? -32767 : out;
-  endfunction
-
-  static function longint to_scale(longint value, int s);
-    longint out = s >= 8 ? value <<< (s - 8) : value >>> (8 - s);
-    return out > 65535 ? 65535 : out;
   endfunction
 
   // TABLE ROTATION
