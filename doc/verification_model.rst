@@ -65,8 +65,9 @@ class               work                                      written from
                     training and whole-burst noise,
                     residual ratio
 ``fgr_be_eq``       noise reciprocal, Gram terms cut to 18    Datapath, Equalizer
-                    bits, inverse, adjoint scaled by both
-                    reciprocals, combiner weights, shift,
+                    bits, inverse, adjoint products cut to
+                    18 bits and scaled by the joint
+                    reciprocal, combiner weights, shift,
                     scales through the reciprocal, data
                     combiner and exponent alignment, image
                     rotation of W12 and W21, table rotation
@@ -358,15 +359,6 @@ Gaps in the specification
 
 These are the places where the sections are silent, ambiguous or in conflict.
 The model follows the reading given here.
-
-- The solve scales the adjoint of G' by k and shifts every term by the bit
-  length of the larger diagonal term, while D' keeps the unscaled G'. The
-  smaller diagonal term then keeps only about 17 - log2(G'max/G'min) bits and
-  no longer cancels against D'. At a data tone whose mirror is null it keeps two
-  bits (H11 = 2 for k/2^15 = 2.53), and that output is 0.67 to 1 times its
-  value. The model follows the section, and its self-test fails on 6 to 15 of
-  128 bursts per seed (seeds 1 to 4), exactly the bursts with null mirrors and
-  only on those tones.
 
 - The Estimation section now says that training which arrives while est is busy
   with the previous burst is lost and the plan discarded. The model works per

@@ -106,9 +106,9 @@ class fgr_be_eq;
       longint  floor_det;
       longint  q;
       int      q_shift;
-      int      bg;
-      cplx_t   m[4][4];
-      int      y[4];
+      cplx_t   prod[4][4];
+      int      y_re[4][4];
+      int      y_im[4][4];
       int      nsh;
       wmat_t   row[4];
       longint  mant;
@@ -145,45 +145,39 @@ class fgr_be_eq;
       if (det < floor_det) det = floor_det;
       fgr_be_lib::recip(det, 0, mant, q_shift, flag);
       q = mant >> 1;
-      bg = fgr_be_lib::bitlen(h11 > h22 ? h11 : h22);
 
-      // combiner, adjoint scaled by both reciprocals
+      // combiner
       nsh = -1000;
       for (int c = 0; c < 4; c++) begin
         amat_t  a = est.coef[e][c];
+        cplx_t  neg_g12 = '{-h12.re, -h12.im};
+        cplx_t  neg_g12c = '{-h12.re, h12.im};
+        cplx_t  m[4];
         longint scale_k;
         longint k;
         int     kb;
-        longint k11;
-        longint k22;
-        cplx_t  neg_k12;
-        cplx_t  neg_k12c;
         if (!chain_en[c]) continue;
         scale_k = q * noise_recip[c];
         kb = fgr_be_lib::bitlen(scale_k) - 17;
         k = scale_k >> kb;
-        k11 = sat18s((h11 * k) >>> bg);
-        k22 = sat18s((h22 * k) >>> bg);
-        neg_k12.re = -sat18s((h12.re * k) >>> bg);
-        neg_k12.im = -sat18s((h12.im * k) >>> bg);
-        neg_k12c = cconj(neg_k12);
-        y[c] = kb - noise_shift[c];
-        m[c][0] = cadd(cscale(cconj(a.a11), k22), cmul(neg_k12, cconj(a.a12)));
-        m[c][1] = cadd(cscale(cconj(a.a21), k22), cmul(neg_k12, cconj(a.a22)));
-        m[c][2] = cadd(cmul(neg_k12c, cconj(a.a11)), cscale(cconj(a.a12), k11));
-        m[c][3] = cadd(cmul(neg_k12c, cconj(a.a21)), cscale(cconj(a.a22), k11));
+        m[0] = cadd(cscale(cconj(a.a11), h22), cmul(neg_g12, cconj(a.a12)));
+        m[1] = cadd(cscale(cconj(a.a21), h22), cmul(neg_g12, cconj(a.a22)));
+        m[2] = cadd(cmul(neg_g12c, cconj(a.a11)), cscale(cconj(a.a12), h11));
+        m[3] = cadd(cmul(neg_g12c, cconj(a.a21)), cscale(cconj(a.a22), h11));
         for (int j = 0; j < 4; j++) begin
-          if (fgr_be_lib::bitlen(m[c][j].re) + y[c] - 15 > nsh)
-            nsh = fgr_be_lib::bitlen(m[c][j].re) + y[c] - 15;
-          if (fgr_be_lib::bitlen(m[c][j].im) + y[c] - 15 > nsh)
-            nsh = fgr_be_lib::bitlen(m[c][j].im) + y[c] - 15;
+          cut_product(m[j].re, k, kb - noise_shift[c], prod[c][j].re, y_re[c][j]);
+          cut_product(m[j].im, k, kb - noise_shift[c], prod[c][j].im, y_im[c][j]);
+          if (fgr_be_lib::bitlen(prod[c][j].re) + y_re[c][j] - 15 > nsh)
+            nsh = fgr_be_lib::bitlen(prod[c][j].re) + y_re[c][j] - 15;
+          if (fgr_be_lib::bitlen(prod[c][j].im) + y_im[c][j] - 15 > nsh)
+            nsh = fgr_be_lib::bitlen(prod[c][j].im) + y_im[c][j] - 15;
         end
       end
       for (int c = 0; c < 4; c++) begin
         cplx_t w[4];
         for (int j = 0; j < 4; j++) begin
-          w[j].re = chain_en[c] ? fgr_be_util::sat(fgr_be_util::rnd(m[c][j].re, nsh - y[c]), 16) : 0;
-          w[j].im = chain_en[c] ? fgr_be_util::sat(fgr_be_util::rnd(m[c][j].im, nsh - y[c]), 16) : 0;
+          w[j].re = chain_en[c] ? fgr_be_util::sat(fgr_be_util::rnd(prod[c][j].re, nsh - y_re[c][j]), 16) : 0;
+          w[j].im = chain_en[c] ? fgr_be_util::sat(fgr_be_util::rnd(prod[c][j].im, nsh - y_im[c][j]), 16) : 0;
         end
         row[c] = '{w[0], w[1], w[2], w[3]};
         for (int j = 0; j < 4; j++) begin
@@ -195,7 +189,7 @@ class fgr_be_eq;
       end
       weight.push_back(row);
       begin
-        int sh = 17 + q_shift + s - bg - nsh;
+        int sh = 17 + q_shift + s - nsh;
         shift.push_back(sh < 0 ? 0 : (sh > 63 ? 63 : sh));
       end
 
@@ -218,8 +212,13 @@ class fgr_be_eq;
     return right >= 0 ? product >>> right : product <<< (-right);
   endfunction
 
-  static function longint sat18s(longint value);
-    return value > 131071 ? 131071 : (value < -131071 ? -131071 : value);
+  // adjoint product cut to 18 bits and scaled by k, with its exponent
+  static function void cut_product(longint value, longint k, int base, output longint product,
+                                   output int exponent);
+    int cut = fgr_be_lib::bitlen(value) - 17;
+    if (cut < 0) cut = 0;
+    product = (value >>> cut) * k;
+    exponent = cut + base;
   endfunction
 
   // G12' component, kept off -32768 so that its negation fits
