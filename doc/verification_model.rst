@@ -61,9 +61,9 @@ class               work                                      written from
 ``fgr_be_est``      burst weights and conditioning, two       Datapath, Estimation
                     rotations per training tone, channel
                     and image sums, read-out forms, pair
-                    moments, smoothed image ratio, A terms,
-                    training and whole-burst noise,
-                    residual ratio
+                    moments, smoothed image ratio through
+                    the reciprocal, A terms, training and
+                    whole-burst noise, residual ratio
 ``fgr_be_eq``       noise reciprocal, Gram terms cut to 18    Datapath, Equalizer
                     bits, inverse, adjoint products cut to
                     18 bits and scaled by the joint

@@ -354,7 +354,7 @@ class fgr_be_est;
       FORM_LS: begin
         int shift = s + sh - 2;
         value = shift >= 0 ? sum >>> shift : sum <<< (-shift);
-        value = fgr_be_util::sat(value, 20);
+        value = fgr_be_util::sat(value, 18);
         return fgr_be_util::sat(fgr_be_util::rnd(value * gain_q, 16), 16);
       end
       FORM_WANTED: begin
@@ -496,6 +496,12 @@ class fgr_be_est;
     return value > 32767 ? 32767 : (value < -32767 ? -32767 : value);
   endfunction
 
+  // quotient through the library reciprocal, one per clock in the stream
+  static function longint ratio_recip(longint num, longint den);
+    longint value = fgr_be_lib::recip_div(num, den, 1, 15, 17);
+    return value > 32767 ? 32767 : (value < -32767 ? -32767 : value);
+  endfunction
+
   function cplx_t smoothed_ratio(int chain, int p);
     longint sum_re = 0;
     longint sum_im = 0;
@@ -508,8 +514,8 @@ class fgr_be_est;
       sum_im += pair_num_im[chain][q];
       sum_den += pair_den[chain][q];
     end
-    rho.re = ratio_div(sum_re, sum_den);
-    rho.im = ratio_div(sum_im, sum_den);
+    rho.re = ratio_recip(sum_re, sum_den);
+    rho.im = ratio_recip(sum_im, sum_den);
     return rho;
   endfunction
 
