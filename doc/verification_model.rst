@@ -205,26 +205,24 @@ Self-test results
 -----------------
 
 Measured by the commands above (seeds 1 to 16 for the model, seed 1 for the
-FFT dump). The model rows were measured again once the LMS, the image rotation
-and the smoothed ratio were in the model. The FFT and CORDIC rows were not run
-again, because neither class changed.
+FFT dump). The model rows were measured again with the reciprocal in est's
+smoothed ratio and in eq's solve, and with eq's table rotation of the outputs.
+The FFT rows were not run again, because that class did not change.
 
 ==============================================  ==========================================
 figure                                          value
 ==============================================  ==========================================
 bursts with every LLR sign and count right      128 of 128 on every seed, 1 to 16
-worst data-aided EVM of the noise-free bursts   -59.9 to -63.6 dB
+worst data-aided EVM of the noise-free bursts   -60.4 to -63.7 dB
 with n_train >= 2
 CORDIC rotation error against real arithmetic   1.40 to 1.50 angle LSB, worst of 4,000
-output rotation error against real arithmetic   0.180 degrees, worst of 4,000, seeds 1
-                                                and 2
+output rotation error against real arithmetic   0.178 to 0.180 degrees, worst of 4,000
 FFT against NumPy, full-scale tones             70.84 dB worst (N = 512)
 FFT against NumPy, full-scale noise             67.51 dB worst (N = 512)
 residual ratio of chain 0 against β/conj(α)     within 33 LSB (Q0.15) on every burst
                                                 with image terms and n_train >= 2
-reciprocal against real division, worst         1.73e-5 (bound 1.86e-5), seeds 1 to 3
-quotient beyond half an LSB, worst relative     2.13e-5 to 2.31e-5 (bound 3.05e-5),
-                                                seeds 1 to 3
+reciprocal against real division, worst         1.73e-5 (bound 1.86e-5)
+quotient beyond half an LSB, worst relative     2.08e-5 to 2.31e-5 (bound 3.05e-5)
 ==============================================  ==========================================
 
 The bursts with null mirrors, which failed before the floor of one on G11' and
@@ -353,6 +351,39 @@ training symbol by zero. With K = 18 every LLR beat and record field of
 ``burst_qam16`` in the large build equals the design, and in the small build only
 the beats and fields that follow from a one-LSB difference in w remain. The model
 itself follows the sections, so the plusarg is never set in the lists.
+
+Rebuilt arithmetic
+------------------
+
+The model follows four arithmetic changes of the area rebuild: the library
+reciprocal and its saturating quotient, est's smoothed image ratio through that
+reciprocal with T of the LS read-out limited to 18 bits, eq's solve on the
+reciprocal with 18-bit Gram terms and adjoint products, and eq's turn of the
+data outputs through the 1024-step table. The iterative divider and CORDIC, and
+the CORDIC with several micro-rotations per stage, give the results of the
+pipelined blocks, so the model has nothing for them.
+
+Each change was run against its own unit's rebuilt RTL before the units were
+merged, with only that unit's model change applied, because the change of one
+unit mismatches the RTL of another that does not have it yet. Every LLR beat and
+record field matched in these runs (seed 1):
+
+========================  ========================================  =======
+rebuilt unit              top-level tests                           build
+========================  ========================================  =======
+est                       burst_rand, burst_qam256, fade_pair,      small
+                          iq_cfo, iq_sweep, mirror_null,
+                          mirror_pilot, noise_minmap
+eq solve                  burst_rand, burst_qam256, fade_pair,      small
+                          iq_sweep, latency, lms_drift,
+                          mirror_null, mirror_pilot, noise_minmap
+library, cfo              burst_rand, cfo_edge, iq_cfo, stf8_cfo    small
+========================  ========================================  =======
+
+The eq data pass was run only before its table rotation was in the RTL, with the
+model's earlier CORDIC rotation (``burst_rand`` and ``pilots_many``, small
+build). The large build and the merged design have not been run against the
+model.
 
 Gaps in the specification
 -------------------------
