@@ -374,16 +374,26 @@ rebuilt unit              top-level tests                           build
 est                       burst_rand, burst_qam256, fade_pair,      small
                           iq_cfo, iq_sweep, mirror_null,
                           mirror_pilot, noise_minmap
+est                       burst_rand, iq_sweep                      large
 eq solve                  burst_rand, burst_qam256, fade_pair,      small
                           iq_sweep, latency, lms_drift,
                           mirror_null, mirror_pilot, noise_minmap
+eq solve                  burst_rand                                large
+eq data pass              burst_rand, burst_qam256, fade_pair,      small
+                          iq_cfo, latency, lms_drift, mirror_null,
+                          mirror_pilot, pilots_many
 library, cfo              burst_rand, cfo_edge, iq_cfo, stf8_cfo    small
 ========================  ========================================  =======
 
-The eq data pass was run only before its table rotation was in the RTL, with the
-model's earlier CORDIC rotation (``burst_rand`` and ``pilots_many``, small
-build). The large build and the merged design have not been run against the
-model.
+The eq data pass was not run in the large build here, and the library changes
+only in the small build, because the shared machine allowed one build at a
+time.
+
+We then merged the four rebuilt branches with every model change and ran the
+merged design. ``burst_rand``, ``fade_pair``, ``iq_sweep``, ``latency``,
+``lms_drift`` and ``mirror_null`` matched in the small build (latency 305
+clocks), and ``burst_rand`` in the large build. The rest of the lists was not
+run on the merged design.
 
 Gaps in the specification
 -------------------------
