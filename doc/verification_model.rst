@@ -392,8 +392,9 @@ time.
 We then merged the four rebuilt branches with every model change and ran the
 merged design. ``burst_rand``, ``fade_pair``, ``iq_sweep``, ``latency``,
 ``lms_drift`` and ``mirror_null`` matched in the small build (latency 305
-clocks), and ``burst_rand`` in the large build. The rest of the lists was not
-run on the merged design.
+clocks), and ``burst_rand``, ``iq_sweep``, ``latency``, ``lms_drift`` and
+``mirror_null`` in the large build (latency 525 clocks). The rest of the lists
+was not run on the merged design.
 
 Gaps in the specification
 -------------------------
