@@ -61,18 +61,24 @@ class               work                                      written from
 ``fgr_be_est``      burst weights and conditioning, two       Datapath, Estimation
                     rotations per training tone, channel
                     and image sums, read-out forms, pair
-                    moments, smoothed image ratio, A terms,
-                    training and whole-burst noise,
-                    residual ratio
-``fgr_be_eq``       noise reciprocal, Gram matrix, inverse,   Datapath, Equalizer
-                    combiner weights, shift, scales, data
+                    moments, smoothed image ratio through
+                    the reciprocal, A terms, training and
+                    whole-burst noise, residual ratio
+``fgr_be_eq``       noise reciprocal, Gram terms cut to 18    Datapath, Equalizer
+                    bits, inverse, adjoint products cut to
+                    18 bits and scaled by the joint
+                    reciprocal, combiner weights, shift,
+                    scales through the reciprocal, data
                     combiner and exponent alignment, image
-                    rotation of W12 and W21, LMS update
+                    rotation of W12 and W21, table rotation
+                    of the outputs by the pilot phase, LMS
+                    update
 ``fgr_be_pilot``    pilot observation z, common phase and     Datapath, Pilot
                     slope per data symbol
 ``fgr_be_demap``    max-log LLRs, scaling, 6-bit saturation,  Datapath, Demapper, and
                     Gray mapping, hard decision, EVM          Interface, Data
-``fgr_be_lib``      CORDIC rotation and vectoring, divider    Datapath, Library modules
+``fgr_be_lib``      CORDIC rotation and vectoring, divider,   Datapath, Library modules
+                    reciprocal and its quotient
 ``fgr_be_dump``     writer of the burst dump for the          this document
                     floating-point receivers
 ``fgr_model_be``    burst flow, one schedule walk per data    Architecture, Data pass
@@ -103,8 +109,11 @@ match the transmitted bit and every beat count to be n_sym × data tones:
 - a residual frequency of 0.05/N rad per sample at 45 dB SNR, with the training
   phase given as tph, which the pilot phase must follow over eight symbols
 
-It also checks the CORDIC rotation against real arithmetic and, with
-``+dump=FILE``, writes a whole 16-QAM burst as ADC samples through
+It also checks the CORDIC rotation and eq's table rotation of the outputs
+against real arithmetic, and the reciprocal
+and its quotient against real division, over every 18-bit divisor mantissa and
+20,000 random shapes, with the error bounds of the library section. With
+``+dump=FILE`` it writes a whole 16-QAM burst as ADC samples through
 ``fgr_be_dump`` and runs the same burst through the model.
 
 The FFT class is checked against NumPy. ``tb_fft_dump`` writes random windows
@@ -117,10 +126,12 @@ Both self-tests are built by hand into ``build/verif_b2`` (commands below).
 
 .. code-block:: text
 
-   verilator --binary -O2 -CFLAGS -O1 -CFLAGS -march=x86-64 rtl/pkg/fgr_pkg.sv \
-     dv/tb/model_be/selftest/tb_model_be.sv --top-module tb_model_be -Mdir build/verif_b2/model_obj
-   verilator --binary -O2 -CFLAGS -O1 -CFLAGS -march=x86-64 rtl/pkg/fgr_pkg.sv \
-     dv/tb/model_be/selftest/tb_fft_dump.sv --top-module tb_fft_dump -Mdir build/verif_b2/fft_obj
+   verilator --binary -Wno-fatal -Wno-lint -Wno-style -O2 -CFLAGS -O1 -CFLAGS -march=x86-64 \
+     rtl/pkg/fgr_pkg.sv dv/tb/model_be/selftest/tb_model_be.sv --top-module tb_model_be \
+     -Mdir build/verif_b2/model_obj
+   verilator --binary -Wno-fatal -Wno-lint -Wno-style -O2 -CFLAGS -O1 -CFLAGS -march=x86-64 \
+     rtl/pkg/fgr_pkg.sv dv/tb/model_be/selftest/tb_fft_dump.sv --top-module tb_fft_dump \
+     -Mdir build/verif_b2/fft_obj
    build/verif_b2/model_obj/Vtb_model_be +seed=1
    build/verif_b2/fft_obj/Vtb_fft_dump +out=build/verif_b2/fft_dump.txt
    python3 dv/scripts/fft_check.py build/verif_b2/fft_dump.txt
@@ -194,21 +205,24 @@ Self-test results
 -----------------
 
 Measured by the commands above (seeds 1 to 16 for the model, seed 1 for the
-FFT dump). The model rows were measured again once the LMS, the image rotation
-and the smoothed ratio were in the model. The FFT and CORDIC rows were not run
-again, because neither class changed.
+FFT dump). The model rows were measured again with the reciprocal in est's
+smoothed ratio and in eq's solve, and with eq's table rotation of the outputs.
+The FFT rows were not run again, because that class did not change.
 
 ==============================================  ==========================================
 figure                                          value
 ==============================================  ==========================================
 bursts with every LLR sign and count right      128 of 128 on every seed, 1 to 16
-worst data-aided EVM of the noise-free bursts   -59.9 to -63.6 dB
+worst data-aided EVM of the noise-free bursts   -60.4 to -63.7 dB
 with n_train >= 2
 CORDIC rotation error against real arithmetic   1.40 to 1.50 angle LSB, worst of 4,000
+output rotation error against real arithmetic   0.178 to 0.180 degrees, worst of 4,000
 FFT against NumPy, full-scale tones             70.84 dB worst (N = 512)
 FFT against NumPy, full-scale noise             67.51 dB worst (N = 512)
 residual ratio of chain 0 against β/conj(α)     within 33 LSB (Q0.15) on every burst
                                                 with image terms and n_train >= 2
+reciprocal against real division, worst         1.73e-5 (bound 1.86e-5)
+quotient beyond half an LSB, worst relative     2.08e-5 to 2.31e-5 (bound 3.05e-5)
 ==============================================  ==========================================
 
 The bursts with null mirrors, which failed before the floor of one on G11' and
@@ -337,6 +351,50 @@ training symbol by zero. With K = 18 every LLR beat and record field of
 ``burst_qam16`` in the large build equals the design, and in the small build only
 the beats and fields that follow from a one-LSB difference in w remain. The model
 itself follows the sections, so the plusarg is never set in the lists.
+
+Rebuilt arithmetic
+------------------
+
+The model follows four arithmetic changes of the area rebuild: the library
+reciprocal and its saturating quotient, est's smoothed image ratio through that
+reciprocal with T of the LS read-out limited to 18 bits, eq's solve on the
+reciprocal with 18-bit Gram terms and adjoint products, and eq's turn of the
+data outputs through the 1024-step table. The iterative divider and CORDIC, and
+the CORDIC with several micro-rotations per stage, give the results of the
+pipelined blocks, so the model has nothing for them.
+
+Each change was run against its own unit's rebuilt RTL before the units were
+merged, with only that unit's model change applied, because the change of one
+unit mismatches the RTL of another that does not have it yet. Every LLR beat and
+record field matched in these runs (seed 1):
+
+========================  ========================================  =======
+rebuilt unit              top-level tests                           build
+========================  ========================================  =======
+est                       burst_rand, burst_qam256, fade_pair,      small
+                          iq_cfo, iq_sweep, mirror_null,
+                          mirror_pilot, noise_minmap
+est                       burst_rand, iq_sweep                      large
+eq solve                  burst_rand, burst_qam256, fade_pair,      small
+                          iq_sweep, latency, lms_drift,
+                          mirror_null, mirror_pilot, noise_minmap
+eq solve                  burst_rand                                large
+eq data pass              burst_rand, burst_qam256, fade_pair,      small
+                          iq_cfo, latency, lms_drift, mirror_null,
+                          mirror_pilot, pilots_many
+library, cfo              burst_rand, cfo_edge, iq_cfo, stf8_cfo    small
+========================  ========================================  =======
+
+The eq data pass was not run in the large build here, and the library changes
+only in the small build, because the shared machine allowed one build at a
+time.
+
+We then merged the four rebuilt branches with every model change and ran the
+merged design. ``burst_rand``, ``fade_pair``, ``iq_sweep``, ``latency``,
+``lms_drift`` and ``mirror_null`` matched in the small build (latency 305
+clocks), and ``burst_rand``, ``iq_sweep``, ``latency``, ``lms_drift`` and
+``mirror_null`` in the large build (latency 525 clocks). The rest of the lists
+was not run on the merged design.
 
 Gaps in the specification
 -------------------------
