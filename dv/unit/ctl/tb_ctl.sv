@@ -1611,21 +1611,25 @@ module tb_ctl
     trig = 0;
     qual = 0;
     tim_vld = 0;
-    // setup phase in the last reset clock, access phase in the first clock after it
+    // setup phase in the last reset clock, access phase in the first clock after it, on a
+    // tone that both banks held as data before the reset
     psel = 1;
     penable = 0;
     pwrite = 0;
-    paddr = REG_QSTAT;
+    paddr = REG_TMAP0 + 12'd20;
+    tm_addr = TONE_W'(5);
     @(negedge clk);
     rst_n   = 1;
     penable = 1;
     #1;
     check_eq("pready in first clock after reset", pready, 1);
-    check_eq("qstat in first clock after reset", prdata, 32'h20);
+    check_eq("tmap in first clock after reset", prdata, 0);
     check_eq("pslverr in first clock after reset", pslverr, 0);
+    check_eq("est tone map after reset", est_tm, 0);
     @(negedge clk);
     psel = 0;
     penable = 0;
+    rd_check(REG_QSTAT, 32'h20);
     rd_check(REG_ID, {ID_MAGIC, ID_VERSION, 4'(FFT_LOG2_MAX), 1'b0, 3'(NUM_CHAINS)});
     rd_check(REG_STATUS, 0);
     rd_check(REG_CFG0, CFG0_RESET);
