@@ -69,7 +69,7 @@ module fgr_ctl_tables
     CFG5_RESET, CFG4_RESET, CFG3_RESET, CFG2_RESET, CFG1_RESET, CFG0_RESET
   };
 
-  typedef logic [TM_WIDTH-1:0] tm_word_t;
+  typedef fgr_tmap_t [LANES-1:0] tm_word_t;
 
   // BANK STATE
   logic bank_r;
@@ -185,7 +185,7 @@ module fgr_ctl_tables
                        (int'(next_nulls) >= MIN_NULL_TONES) && (next_data != '0);
 
   function automatic fgr_tmap_t lane_of(input tm_word_t word, input logic [LANE_W-1:0] lane);
-    return word[TMAP_BITS*lane+:TMAP_BITS];
+    return word[lane];
   endfunction
 
   // TONE-MAP RAM
@@ -221,7 +221,7 @@ module fgr_ctl_tables
 
   always_comb begin
     a_wdata = fw_old_word;
-    a_wdata[TMAP_BITS*i_tone[LANE_W-1:0]+:TMAP_BITS] = i_wdata[TMAP_BITS-1:0];
+    a_wdata[i_tone[LANE_W-1:0]] = i_wdata[TMAP_BITS-1:0];
   end
 
   assign a_en = i_tmap_wr || fw_read || build_read;
