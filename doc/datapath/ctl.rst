@@ -449,7 +449,11 @@ each tone map itself, and checks every stream beat against expectations written
 from the interface document. It covers:
 
 - reset values, access rules and every PSLVERR case of posts and commits;
-- schedules and tone-map reads for N = 64, 128 and, in the large build, 512;
+- schedules, ``o_sc_last`` and the registered schedule and tone-map reads for
+  N = 64, 128 and, in the large build, 512, with 24 TMAP reads by firmware during
+  each schedule build (``a_build_in_time`` checks the N + 2 clocks);
+- TMAP reads of zero after reset, next to the first tone written in a word, and in
+  an access whose setup phase is the last reset clock of a reset in mid-traffic;
 - DONE, TIMEOUT and TIMEOUT with cause NO_TIMING records, in queue order;
 - a commit ordered against queued descriptors, with the bank swap at the first
   marked descriptor;
