@@ -146,9 +146,11 @@ Data pass
 For each ``tb_done`` eq asks ctl with ``sym_req`` whether the symbol may enter. ctl
 answers ``sym_go`` once the symbol is clear of a pending trigger and LLR buffer
 room for the whole symbol is reserved, or ``sym_drop``. A symbol that has entered
-is always finished. eq sends its pilot observations to pilot first, waits for the
-phase and slope (``pc``), then equalizes the data tones in schedule order and
-hands them to demap, which emits one LLR beat per data tone. From the second data
+is always finished. eq walks the schedule once, pilot entries first, and sends
+the pilot outputs to pilot as they are made. The data outputs wait in a short
+queue ahead of the rotation until the phase and slope (``pc``) arrive, while the
+walk goes straight on with the data entries. The rotation then hands them to
+demap in schedule order, which emits one LLR beat per data tone. From the second data
 symbol on, eq slices its own outputs with demap's decision rule, compares pilots
 with their known values and updates W by a leaky, bounded LMS. A delay memory
 keeps each read's W word and observations until the error of its entry is back.
@@ -190,9 +192,13 @@ Symbol schedule
 
 All chains' windows of a symbol close at the same sample time. The FFT then takes
 the enabled chains in turn, N clocks each, so it is busy C·N of every 4·(N+cp)
-clocks. The eq pass starts once the last chain has drained, and takes one chain's
-tone pair per clock, so a schedule entry takes max(C, 2) clocks. The latency
-budget per step is given in the datapath document.
+clocks. The eq pass starts once the last chain has drained. The large build
+takes one chain's tone pair per clock, so a schedule entry takes max(C, 2)
+clocks. The small build runs the same pass at four clocks per beat
+(``BEAT_CLOCKS``, 4 when NUM_CHAINS is 1), which lets its eq share each group
+of multipliers four ways, and an entry takes four clocks. Its eq pass of at most
+N/2 + 1 entries then takes 4·(N/2 + 1) clocks. The latency budget per step is
+given in the datapath document.
 
 The solve runs once per burst, between est's stream of estimate beats and the
 first data symbols. est streams one beat per (entry, chain) per clock, starting

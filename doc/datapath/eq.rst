@@ -267,29 +267,35 @@ after eq has released it. The head is handled in order:
    in the clock after the head entered the queue at the earliest, and accepts
    ``i_sym_go`` or ``i_sym_drop`` from the next clock on, however late it comes.
    On drop the half is released with no output.
-3. On go a pilot pass visits entries 0 to i_sc_pilots-1 and sends their pilot
-   outputs to pilot as they are made, and nothing else. A data pass then visits
-   entries 0 to i_sc_count-1, so the pilot entries are visited twice, and its
-   data outputs enter the output buffer, which holds them until the phase and
-   slope (``i_pc_vld``) of this symbol have arrived. Pilot tones of the data pass
-   are not sent to demap. In a symbol that updates W they pass the output buffer
-   and the rotation like data tones, because the update needs their error. With
-   i_sc_pilots = 0 there is no pilot pass, the phase and slope are zero and
-   nothing waits.
-4. The data pass pauses while the phase is unknown and the buffer holds 20 or
-   more outputs, so the buffer never overflows. It also pauses while the LMS
-   delay memory or update queue is nearly full (below). Every pilot has been sent before
-   the data pass starts, so the phase always comes and the pause always ends. A
-   single walk that also buffered the data tones of pilot entries stalled for
-   good on a tone map with more than 20 data tones in its pilot entries.
-5. The half is released in the clock after the walk has ended, the buffer is
-   empty and the last buffered output has entered the rotation. A symbol that
+3. On go the walk visits entries 0 to i_sc_count-1 once. The pilot outputs of
+   entries 0 to i_sc_pilots-1 go to pilot as they are made, and the data outputs
+   enter the output queue, which holds them until the phase and slope
+   (``i_pc_vld``) of this symbol have arrived. Pilot tones are not sent to demap.
+   In a symbol that updates W they also pass the output queue and the rotation
+   like data tones, because the update needs their error. With i_sc_pilots = 0
+   there is no pilot, the phase and slope are zero and nothing waits.
+4. Past its pilot entries the walk pauses while the phase is unknown and the
+   queue holds 20 or more outputs, so the queue never overflows. It also pauses
+   while the LMS delay memory or update queue is nearly full (below). The pilot
+   entries themselves never pause for the queue, so every pilot is sent and the
+   pause always ends.
+5. When i_sc_pilots is above 8, the outputs of the pilot entries alone could
+   fill the queue. The walk then starts with a pilot pass over entries 0 to
+   i_sc_pilots-1 that sends their pilots and nothing else, and a data pass over
+   entries 0 to i_sc_count-1 follows, so the pilot entries are visited twice.
+   The outputs, their order and their values are the same in both cases.
+6. The half is released in the clock after the walk has ended, the queue is
+   empty and the last queued output has entered the rotation. A symbol that
    has entered the walk is always finished, also when its slot is flushed in
    mid-pass, and so is its LMS update.
 
-A visited entry takes max(C, 2) clocks. In its first C clocks eq reads the
-enabled chains in increasing order through ``o_tb_rd_*`` with k = 0 for DC and
-for N/2 (the tone buffer then gives tone N/2 on the high bank). While the
+The data pass takes one (entry, chain) beat per clock in the large build and
+one beat every four clocks in the small build (NUM_CHAINS = 1), which shares
+the multipliers of the data pass and of the LMS update over those four clocks.
+A visited entry therefore takes max(C, 2) clocks in the large build and 4·C
+clocks in the small build. eq reads the enabled chains in increasing order
+through ``o_tb_rd_*``, one per beat in the first clock of the beat, with k = 0
+for DC and for N/2 (the tone buffer then gives tone N/2 on the high bank). While the
 burst's solve runs, the walk waits at an entry whose W, SH and scale words are
 not yet written.
 
@@ -307,6 +313,11 @@ d = x(c) - texp(c) limited to -15..3, and b = y << d or y >>> -d per component
 
 W12s and W21s are the image terms turned by the symbol's image rotation (below).
 While the image terms of the burst are off they equal W12 and W21.
+
+The combiner multiplies the 16-bit tone before its left shift. For d >= 0 the
+products of y are shifted left by d before the chain sum, and for d < 0 the
+products are taken of y >>> -d. Both give exactly the sums above with no
+operand wider than 17 bits.
 
 Image rotation
 --------------
@@ -430,14 +441,30 @@ negation saturates (-(-32768) gives 32767). ``first`` is set on the symbol's
 first pilot and ``last`` on the last pilot of entry i_sc_pilots-1.
 
 Data outputs leave in schedule order (so the data tones of pilot entries come
-first) and are rotated by
+first) and are turned back by their pilot phase,
 
 .. code-block:: text
 
-   theta = -(phase + ((slope·ks) >>> 4))  modulo 2^16
+   phi = (phase + ((slope·ks) >>> 4))  modulo 2^16
+   jr  = ((phi + 2^5) >> 6)  modulo 1024
 
-with ks = t for a tone t <= N/2 and t - N otherwise, through the library CORDIC
-(rotation mode, DATA_W = 18, ITER = 14), and dt.x = sat16 of its outputs.
+with ks = t for a tone t <= N/2 and t - N otherwise. jr is phi rounded to 1024
+steps per turn, and its cosine and sine come from a second quarter-wave table,
+
+.. code-block:: text
+
+   P(i) = round(2^14·sin(2·pi·i/1024)),  i = 0..256
+
+read as the 128-step table above, with quadrant jr[9:8], r = jr[7:0] and
+P(256-r) in place of T(32-r). The rotation is
+
+.. code-block:: text
+
+   dt.x.re = sat16(rnd(X.re·C(jr) + X.im·S(jr), 14))
+   dt.x.im = sat16(rnd(X.im·C(jr) - X.re·S(jr), 14))
+
+The steps of 0.35 degrees leave an angle error of at most 0.18 degrees, a
+residual about 50 dB below the tone.
 dt.scale is scale0 for tone k and scale1 for tone h, dt.mod is the slot's plan
 modulation and dt.last marks the symbol's last data tone. For DC and N/2
 entries the tone type is taken from ``kind_lo``. The tone types are read from
@@ -547,17 +574,18 @@ into the update queue (64 entries). The errors of an entry are gathered into one
 record of the error queue (64 records) when its last used tone has its error.
 Every entry has a used tone, so the head records of the two queues belong to one
 entry. The update then reads the entry's chains from the delay memory, one per
-clock, and the next entry starts in the clock of the last read, so it keeps up
-with the walk. The data pass pauses while the delay memory holds 120 words or
+beat (one clock in the large build, four in the small build), and the next
+entry starts in the clock after the last beat, so it keeps up with the walk. The data pass pauses while the delay memory holds 120 words or
 more or the update queue 56 entries or more, so neither overflows. The errors
-that drain them need only the phase, which the pilot pass has already requested,
-so the pause always ends.
+that drain them need only the phase, and every pilot has been sent before the
+walk can pause, so the pause always ends.
 
-The update is pipelined over five clocks after the delay-memory read. The read
+The update is pipelined over five clocks after the delay-memory read, eight in
+the small build, where the products of one beat take four clocks. The read
 data is registered first, because the delay memory is an SRAM macro, and the
 observation shift and the operand sums, the products, the step, leakage and bound
 and the W write follow one clock each. The errors take four clocks after the
-CORDIC. The last W word of a symbol is therefore written a few clocks after its
+rotation. The last W word of a symbol is therefore written a few clocks after its
 last error, which leaves most of the symbol period before the next symbol's
 request at every numerology.
 
