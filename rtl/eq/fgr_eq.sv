@@ -58,6 +58,8 @@ module fgr_eq
   localparam int W_AW = $clog2(W_DEPTH);
   localparam int E_AW = $clog2(ENTRIES);
   localparam int B_W = 20;
+  localparam int BEAT_CLOCKS = (NUM_CHAINS == 1) ? 4 : 1;  // clocks per (entry, chain) beat
+  localparam int PILOT_ENTRIES_ONE_WALK = 8;
 
   typedef logic signed [B_W-1:0] b_t;
 
@@ -78,7 +80,7 @@ module fgr_eq
   logic [NUM_CHAINS-1:0]              mask;
   logic [     CHAIN_W:0]              chain_count;
   logic [NUM_CHAINS-1:0][CHAIN_W-1:0] chain_list;
-  logic [     CHAIN_W:0]              entry_clocks;
+  logic [     CHAIN_W+2:0]            entry_clocks;
   logic [      TONE_W:0]              n_tones;
 
   always_comb begin
@@ -93,7 +95,8 @@ module fgr_eq
     end
   end
 
-  assign entry_clocks = (chain_count < 2) ? (CHAIN_W + 1)'(2) : chain_count;
+  assign entry_clocks = (BEAT_CLOCKS == 1 && chain_count < 2) ? (CHAIN_W + 3)'(2) :
+      (CHAIN_W + 3)'(chain_count) * (CHAIN_W + 3)'(BEAT_CLOCKS);
   assign n_tones = (TONE_W + 1)'(1) << i_cfg.fft_log2;
 
   // PLANS
@@ -248,7 +251,10 @@ module fgr_eq
   localparam int FIFO_MARGIN = 12;
 
   logic       [ENTRY_W:0] walk_e_r;
-  logic       [CHAIN_W:0] walk_j_r;
+  logic     [CHAIN_W+2:0] walk_j_r;
+  logic       [CHAIN_W:0] walk_beat;
+  logic                   walk_beat_start;
+  logic                   two_pass_r;  // pilot entries visited twice
   logic                   walk_on;
   logic                   walk_stall;
   logic                   walk_entry_end;
@@ -264,16 +270,20 @@ module fgr_eq
   logic                   streamed_r;  // est stream of the running solve complete
   logic       [ENTRY_W:0] solved_r;    // entries whose W, SH and scale are written
 
-  // The pilot entries are walked twice, first for their pilots alone and then with the data
-  // entries for their data tones. A single walk could fill the output buffer with data tones of
-  // pilot entries before the last pilot is sent, and the phase it waits for would never come.
+  // The pilot entries never wait for the output queue, because the phase that drains it needs
+  // their pilots. With more than eight pilot entries their outputs alone could fill the queue,
+  // so the walk then sends the pilots in a pass of their own and visits those entries again.
   assign walk_on = (sym_r == SY_WALK);
   assign walk_count = walk_pil_r ? i_sc_pilots : i_sc_count;
-  assign walk_stall = (!walk_pil_r && !pc_got_r && (32'(out_count) + FIFO_MARGIN >= FIFO_DEPTH)) ||
+  assign walk_beat = (CHAIN_W + 1)'(32'(walk_j_r) / BEAT_CLOCKS);
+  assign walk_beat_start = (32'(walk_j_r) % BEAT_CLOCKS) == 0;
+  assign walk_stall = (!walk_pil_r && !pc_got_r && (two_pass_r || walk_e_r >= i_sc_pilots) &&
+                       (32'(out_count) + FIFO_MARGIN >= FIFO_DEPTH)) ||
       (solving_r && walk_e_r >= solved_r) ||
       (lms_on_r && !walk_pil_r && (32'(obs_count) + STALL_MARGIN >= DLY_DEPTH ||
                                    32'(ent_count) + STALL_MARGIN >= ENT_DEPTH));
-  assign walk_read = walk_on && !walk_stall && (walk_j_r < chain_count) && (walk_e_r < walk_count);
+  assign walk_read = walk_on && !walk_stall && walk_beat_start && (walk_beat < chain_count) &&
+      (walk_e_r < walk_count);
   assign walk_entry_end = (walk_j_r == entry_clocks - 1'b1);
   assign walk_done = walk_on && !walk_stall &&
       ((walk_e_r >= walk_count) || (walk_entry_end && walk_e_r + 1'b1 == walk_count));
@@ -283,7 +293,7 @@ module fgr_eq
   // tone-buffer and memory reads
   logic [CHAIN_W-1:0] rd_chain;
 
-  assign rd_chain = chain_list[walk_j_r[CHAIN_W-1:0]];
+  assign rd_chain = chain_list[walk_beat[CHAIN_W-1:0]];
   assign o_tb_rd_vld = walk_read;
   assign o_tb_rd_pp = head_pp;
   assign o_tb_rd_chain = rd_chain;
@@ -299,7 +309,7 @@ module fgr_eq
   logic [ 31:0] scale_rdata;
   logic         ent_read;
 
-  assign ent_read = walk_read && (walk_j_r == chain_count - 1'b1);
+  assign ent_read = walk_read && (walk_beat == chain_count - 1'b1);
   assign walk_w_addr = W_AW'(32'(walk_e_r) * NUM_CHAINS + 32'(rd_chain));
 
   fgr_eq_mem #(
@@ -348,8 +358,9 @@ module fgr_eq
     d0 = '{
         vld: walk_read,
         pil_pass: walk_pil_r,
-        first: walk_j_r == '0,
-        last: walk_j_r == chain_count - 1'b1,
+        pil_send: walk_pil_r || (!two_pass_r && walk_e_r < i_sc_pilots),
+        first: walk_beat == '0,
+        last: walk_beat == chain_count - 1'b1,
         chain: rd_chain,
         entry: walk_e_r[ENTRY_W-1:0],
         sc: i_sc,
@@ -358,8 +369,9 @@ module fgr_eq
   end
 
   fgr_eq_apply #(
-      .NUM_CHAINS(NUM_CHAINS),
-      .ENTRIES   (ENTRIES)
+      .NUM_CHAINS (NUM_CHAINS),
+      .ENTRIES    (ENTRIES),
+      .BEAT_CLOCKS(BEAT_CLOCKS)
   ) u_apply (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -417,6 +429,7 @@ module fgr_eq
       .i_lms_on    (lms_on_r),
       .i_vld       (d6.vld),
       .i_pil_pass  (d6.pil_pass),
+      .i_pil_send  (d6.pil_send),
       .i_entry     (d6.entry),
       .i_sc        (d6.sc),
       .i_slot      (d6.tag.slot),
@@ -473,10 +486,11 @@ module fgr_eq
   );
 
   fgr_eq_lms #(
-      .NUM_CHAINS(NUM_CHAINS),
-      .ENTRIES   (ENTRIES),
-      .DLY_DEPTH (DLY_DEPTH),
-      .ENT_DEPTH (ENT_DEPTH)
+      .NUM_CHAINS (NUM_CHAINS),
+      .ENTRIES    (ENTRIES),
+      .BEAT_CLOCKS(BEAT_CLOCKS),
+      .DLY_DEPTH  (DLY_DEPTH),
+      .ENT_DEPTH  (ENT_DEPTH)
   ) u_lms (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -547,6 +561,7 @@ module fgr_eq
       walk_e_r <= '0;
       walk_j_r <= '0;
       walk_pil_r <= 1'b0;
+      two_pass_r <= 1'b0;
       pc_r <= '0;
       pc_got_r <= 1'b0;
       own_r <= 1'b0;
@@ -627,7 +642,8 @@ module fgr_eq
                 psi_step(head_inc, i_cfg.fft_log2, i_cfg.cp);
             walk_e_r <= '0;
             walk_j_r <= '0;
-            walk_pil_r <= (i_sc_pilots != '0);
+            walk_pil_r <= 32'(i_sc_pilots) > PILOT_ENTRIES_ONE_WALK;
+            two_pass_r <= 32'(i_sc_pilots) > PILOT_ENTRIES_ONE_WALK;
             pc_r <= '0;
             pc_got_r <= (i_sc_pilots == '0);
             sym_r <= SY_WALK;

@@ -4,9 +4,10 @@ module fgr_eq_apply
   import fgr_eq_pkg::*;
 #(
     parameter  int NUM_CHAINS = 4,
-    parameter  int ENTRIES    = 257,
-    localparam int W_AW       = $clog2(ENTRIES * NUM_CHAINS),
-    localparam int B_W        = 20
+    parameter  int ENTRIES     = 257,
+    parameter  int BEAT_CLOCKS = 1,
+    localparam int W_AW        = $clog2(ENTRIES * NUM_CHAINS),
+    localparam int B_W         = 20
 ) (
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
@@ -39,7 +40,6 @@ module fgr_eq_apply
 );
 
   // FORMATS
-  localparam int P_W = 37;
   localparam int A_W = 42;
 
   typedef logic signed [B_W-1:0] b_t;
@@ -66,6 +66,8 @@ module fgr_eq_apply
   endfunction
 
   // READ PIPELINE
+  // Stage registers load with their beat and hold, because the small build reads them over
+  // several clocks of the beat.
   dctl_t         d0;
   dctl_t         d1;
   dctl_t         d2;
@@ -85,9 +87,11 @@ module fgr_eq_apply
     end else begin
       d1 <= d0;
       d2 <= d1;
-      d2_w <= i_w_rdata;
-      d2_sh <= i_sh_rdata;
-      d2_scale <= i_scale_rdata;
+      if (d1.vld) begin
+        d2_w <= i_w_rdata;
+        d2_sh <= i_sh_rdata;
+        d2_scale <= i_scale_rdata;
+      end
     end
   end
 
@@ -112,9 +116,11 @@ module fgr_eq_apply
       d3 <= d2;
       tb_lo_r <= i_tb_lo;
       tb_hi_r <= i_tb_hi;
-      d3_w <= d2_w;
-      d3_sh <= d2_sh;
-      d3_scale <= d2_scale;
+      if (d2.vld) begin
+        d3_w <= d2_w;
+        d3_sh <= d2_sh;
+        d3_scale <= d2_scale;
+      end
     end
   end
 
@@ -126,17 +132,31 @@ module fgr_eq_apply
     return B_W'(value) >>> (-d);
   endfunction
 
-  // Each complex product takes three multiplies, x.re (w.re + w.im), w.re (x.im - x.re) and
-  // w.im (x.re + x.im), whose sums give the real and imaginary parts exactly. The operand
-  // sums are registered with the operands, so the product stage holds the multiplies alone.
+  // The products take the tone before its left shift and the shift follows the product, which
+  // gives the same sums with 16-bit operands. A right shift is applied to the tone itself.
+  function automatic logic signed [15:0] narrow(logic signed [15:0] value, logic signed [5:0] d);
+    if (d >= 0) begin
+      return value;
+    end
+    return value >>> (-d);
+  endfunction
+
+  // Each complex product takes three multiplies, x.re (w.re + w.im), w.re xa and w.im xb. For
+  // w x, xa = x.im - x.re and xb = x.re + x.im, and the result is (p0 - p2, p0 + p1). For
+  // w conj(x), xa = x.re + x.im and xb = x.re - x.im, and the result is (p0 - p2, p0 - p1),
+  // which keeps every operand within 17 bits.
   typedef struct packed {
-    logic signed [B_W-1:0] re;
-    logic signed [B_W:0]   diff;  // im - re
-    logic signed [B_W:0]   sum;   // re + im
+    logic signed [15:0] re;
+    logic signed [16:0] xa;
+    logic signed [16:0] xb;
   } obs_pre_t;
 
-  function automatic obs_pre_t obs_pre(b_t re, b_t im);
-    return '{re: re, diff: (B_W + 1)'(im) - (B_W + 1)'(re), sum: (B_W + 1)'(re) + (B_W + 1)'(im)};
+  function automatic obs_pre_t obs_plain(logic signed [15:0] re, logic signed [15:0] im);
+    return '{re: re, xa: 17'(im) - 17'(re), xb: 17'(re) + 17'(im)};
+  endfunction
+
+  function automatic obs_pre_t obs_conj(logic signed [15:0] re, logic signed [15:0] im);
+    return '{re: re, xa: 17'(re) + 17'(im), xb: 17'(re) - 17'(im)};
   endfunction
 
   logic signed [5:0] d_raw;
@@ -157,15 +177,16 @@ module fgr_eq_apply
   assign a1_re  = align(obs_hi.re, d_lim);
   assign a1_im  = align(obs_hi.im, d_lim);
 
-  b_t           b0_re;
-  b_t           b0_im;
-  b_t           b1_re;
-  b_t           b1_neg_im;
-  obs_pre_t     x0;
-  obs_pre_t     x1;
-  logic [127:0] d4_w;
-  logic [  5:0] d4_sh;
-  logic [ 31:0] d4_scale;
+  b_t                 b0_re;
+  b_t                 b0_im;
+  b_t                 b1_re;
+  b_t                 b1_im;
+  obs_pre_t           x0;
+  obs_pre_t           x1;  // conj(b1) before the shift
+  logic         [1:0] lshift_r;
+  logic       [127:0] d4_w;
+  logic       [  5:0] d4_sh;
+  logic       [ 31:0] d4_scale;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -173,36 +194,41 @@ module fgr_eq_apply
       b0_re <= '0;
       b0_im <= '0;
       b1_re <= '0;
-      b1_neg_im <= '0;
+      b1_im <= '0;
       x0 <= '0;
       x1 <= '0;
+      lshift_r <= '0;
       d4_w <= '0;
       d4_sh <= '0;
       d4_scale <= '0;
     end else begin
       d4 <= d3;
-      b0_re <= a0_re;
-      b0_im <= a0_im;
-      b1_re <= a1_re;
-      b1_neg_im <= a1_im;
-      x0 <= obs_pre(a0_re, a0_im);
-      x1 <= obs_pre(a1_re, -a1_im);
-      d4_w <= d3_w;
-      d4_sh <= d3_sh;
-      d4_scale <= d3_scale;
+      if (d3.vld) begin
+        b0_re <= a0_re;
+        b0_im <= a0_im;
+        b1_re <= a1_re;
+        b1_im <= a1_im;
+        x0 <= obs_plain(narrow(obs_lo.re, d_lim), narrow(obs_lo.im, d_lim));
+        x1 <= obs_conj(narrow(obs_hi.re, d_lim), narrow(obs_hi.im, d_lim));
+        lshift_r <= (d_lim > 0) ? 2'(d_lim) : 2'd0;
+        d4_w <= d3_w;
+        d4_sh <= d3_sh;
+        d4_scale <= d3_scale;
+      end
     end
   end
 
   // IMAGE TERMS
-  // W12 turns by +psi and W21 by -psi. The products are taken while the tone-buffer words are
-  // registered, and the turned terms are registered with the aligned observations.
+  // W12 turns by +psi and W21 by -psi, both in one clock in the large build and one per clock
+  // in the small build. The turned terms are registered with the aligned observations.
   localparam int TP_W = COEF_W + TRIG_W;
+  localparam int TURN_LANES = (BEAT_CLOCKS == 1) ? 2 : 1;
+  localparam int TURN_PHASES = 2 / TURN_LANES;
 
   logic signed [15:0] w12_raw_re;
   logic signed [15:0] w12_raw_im;
   logic signed [15:0] w21_raw_re;
   logic signed [15:0] w21_raw_im;
-  logic signed [TP_W-1:0] tp [6];
 
   assign {w12_raw_re, w12_raw_im, w21_raw_re, w21_raw_im} = d2_w[95:32];
 
@@ -227,18 +253,55 @@ module fgr_eq_apply
     return TP_W'(im * sum);
   endfunction
 
+  logic                  turn_busy_r;
+  logic [           1:0] turn_phase_r;
+  logic                  turn_act;
+  logic [           1:0] turn_phase;
+
+  assign turn_act   = d2.vld || turn_busy_r;
+  assign turn_phase = d2.vld ? 2'd0 : turn_phase_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int i = 0; i < 6; i++) begin
-        tp[i] <= '0;
+      turn_busy_r  <= 1'b0;
+      turn_phase_r <= '0;
+    end else begin
+      turn_busy_r  <= turn_act && (32'(turn_phase) + 1 < TURN_PHASES);
+      turn_phase_r <= turn_phase + 2'd1;
+    end
+  end
+
+  logic signed [TP_W-1:0] tp     [TURN_LANES][3];
+  logic                   tp_vld [TURN_LANES];
+  logic                   tp_back[TURN_LANES];  // W21, turned by -psi
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int l = 0; l < TURN_LANES; l++) begin
+        tp_vld[l]  <= 1'b0;
+        tp_back[l] <= 1'b0;
+        for (int i = 0; i < 3; i++) begin
+          tp[l][i] <= '0;
+        end
       end
     end else begin
-      tp[0] <= turn_first(i_turn_fwd.cos, w12_raw_re, w12_raw_im);
-      tp[1] <= turn_second(i_turn_fwd, w12_raw_re);
-      tp[2] <= turn_third(i_turn_fwd, w12_raw_im);
-      tp[3] <= turn_first(i_turn_back.cos, w21_raw_re, w21_raw_im);
-      tp[4] <= turn_second(i_turn_back, w21_raw_re);
-      tp[5] <= turn_third(i_turn_back, w21_raw_im);
+      for (int l = 0; l < TURN_LANES; l++) begin
+        logic back;
+        back = (32'(turn_phase) * TURN_LANES + l) == 1;
+        tp_vld[l] <= turn_act;
+        tp_back[l] <= back;
+        if (turn_act) begin
+          if (back) begin
+            tp[l][0] <= turn_first(i_turn_back.cos, w21_raw_re, w21_raw_im);
+            tp[l][1] <= turn_second(i_turn_back, w21_raw_re);
+            tp[l][2] <= turn_third(i_turn_back, w21_raw_im);
+          end else begin
+            tp[l][0] <= turn_first(i_turn_fwd.cos, w12_raw_re, w12_raw_im);
+            tp[l][1] <= turn_second(i_turn_fwd, w12_raw_re);
+            tp[l][2] <= turn_third(i_turn_fwd, w12_raw_im);
+          end
+        end
+      end
     end
   end
 
@@ -260,22 +323,24 @@ module fgr_eq_apply
     return '{re: re, im: im, sum: 17'(re) + 17'(im)};
   endfunction
 
-  w_pre_t w11;
-  w_pre_t w12;
-  w_pre_t w21;
-  w_pre_t w22;
+  w_pre_t w_term[4];  // W11, W12s, W21s, W22
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      w11 <= '0;
-      w12 <= '0;
-      w21 <= '0;
-      w22 <= '0;
+      for (int i = 0; i < 4; i++) begin
+        w_term[i] <= '0;
+      end
     end else begin
-      w11 <= w_pre(d3_w[127:112], d3_w[111:96]);
-      w12 <= w_pre(turned(tp[0], tp[2], 1'b1), turned(tp[0], tp[1], 1'b0));
-      w21 <= w_pre(turned(tp[3], tp[5], 1'b1), turned(tp[3], tp[4], 1'b0));
-      w22 <= w_pre(d3_w[31:16], d3_w[15:0]);
+      if (d3.vld) begin
+        w_term[0] <= w_pre(d3_w[127:112], d3_w[111:96]);
+        w_term[3] <= w_pre(d3_w[31:16], d3_w[15:0]);
+      end
+      for (int l = 0; l < TURN_LANES; l++) begin
+        if (tp_vld[l]) begin
+          w_term[tp_back[l]?2 : 1] <=
+              w_pre(turned(tp[l][0], tp[l][2], 1'b1), turned(tp[l][0], tp[l][1], 1'b0));
+        end
+      end
     end
   end
 
@@ -305,7 +370,7 @@ module fgr_eq_apply
     obs_bits = bitlen_b(b0_re);
     if (bitlen_b(b0_im) > obs_bits) obs_bits = bitlen_b(b0_im);
     if (bitlen_b(b1_re) > obs_bits) obs_bits = bitlen_b(b1_re);
-    if (bitlen_b(b1_neg_im) > obs_bits) obs_bits = bitlen_b(b1_neg_im);
+    if (bitlen_b(b1_im) > obs_bits) obs_bits = bitlen_b(b1_im);
   end
 
   assign obs_push = d4.vld && !d4.pil_pass && i_lms_on;
@@ -321,54 +386,107 @@ module fgr_eq_apply
   end
 
   // COMBINER PRODUCTS
-  logic signed [P_W-1:0] pr [12];
-  dctl_t                 d5;
-  logic        [    5:0] d5_sh;
-  logic        [   31:0] d5_scale;
+  // The four complex products of a beat, W11 b0, W12s conj(b1), W21s b0 and W22 conj(b1), take
+  // one clock on four lanes in the large build and four clocks on one lane in the small build.
+  localparam int LANES = 4 / BEAT_CLOCKS;
+  localparam int PR_W = 34;
+
+  typedef struct packed {
+    logic        vld;
+    logic [1:0]  phase;
+    dctl_t       ctl;
+    logic [1:0]  lshift;
+    logic [5:0]  sh;
+    logic [31:0] scale;
+  } beat_t;
+
+  beat_t comb_beat;
+  beat_t comb_hold_r;
+  logic  comb_busy_r;
+
+  always_comb begin
+    comb_beat = comb_hold_r;
+    comb_beat.vld = comb_busy_r;
+    if (d4.vld) begin
+      comb_beat = '{vld: 1'b1, phase: 2'd0, ctl: d4, lshift: lshift_r, sh: d4_sh,
+                    scale: d4_scale};
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      d5 <= '0;
-      d5_sh <= '0;
-      d5_scale <= '0;
-      for (int i = 0; i < 12; i++) begin
-        pr[i] <= '0;
+      comb_hold_r <= '0;
+      comb_busy_r <= 1'b0;
+    end else begin
+      comb_hold_r <= comb_beat;
+      comb_hold_r.phase <= comb_beat.phase + 2'd1;
+      comb_busy_r <= comb_beat.vld && (32'(comb_beat.phase) + 1 < BEAT_CLOCKS);
+    end
+  end
+
+  logic signed [PR_W-1:0] pr       [LANES][3];
+  logic                   pr_conj  [LANES];
+  logic                   pr_row   [LANES];
+  beat_t                  pr_beat;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pr_beat <= '0;
+      for (int l = 0; l < LANES; l++) begin
+        pr_conj[l] <= 1'b0;
+        pr_row[l]  <= 1'b0;
+        for (int i = 0; i < 3; i++) begin
+          pr[l][i] <= '0;
+        end
       end
     end else begin
-      d5 <= d4;
-      d5_sh <= d4_sh;
-      d5_scale <= d4_scale;
-      pr[0] <= P_W'(x0.re * w11.sum);
-      pr[1] <= P_W'(w11.re * x0.diff);
-      pr[2] <= P_W'(w11.im * x0.sum);
-      pr[3] <= P_W'(x1.re * w12.sum);
-      pr[4] <= P_W'(w12.re * x1.diff);
-      pr[5] <= P_W'(w12.im * x1.sum);
-      pr[6] <= P_W'(x0.re * w21.sum);
-      pr[7] <= P_W'(w21.re * x0.diff);
-      pr[8] <= P_W'(w21.im * x0.sum);
-      pr[9] <= P_W'(x1.re * w22.sum);
-      pr[10] <= P_W'(w22.re * x1.diff);
-      pr[11] <= P_W'(w22.im * x1.sum);
+      pr_beat <= comb_beat;
+      for (int l = 0; l < LANES; l++) begin
+        int       term;
+        w_pre_t   w;
+        obs_pre_t x;
+        term = 32'(comb_beat.phase) * LANES + l;
+        w = w_term[term];
+        x = (term % 2 == 0) ? x0 : x1;
+        pr_conj[l] <= (term % 2 == 1);
+        pr_row[l] <= (term >= 2);
+        if (comb_beat.vld) begin
+          pr[l][0] <= PR_W'(x.re * w.sum);
+          pr[l][1] <= PR_W'(w.re * x.xa);
+          pr[l][2] <= PR_W'(w.im * x.xb);
+        end
+      end
     end
   end
 
   // CHAIN SUM
-  a_t row0_re;
-  a_t row0_im;
-  a_t row1_re;
-  a_t row1_im;
-  biased_t acc0_re_r;
-  biased_t acc0_im_r;
-  biased_t acc1_re_r;
-  biased_t acc1_im_r;
+  a_t      row_re   [2];
+  a_t      row_im   [2];
+  biased_t acc_re_r [2];
+  biased_t acc_im_r [2];
   biased_t bias;
+  logic    acc_start;
+  logic    acc_end;
 
-  assign row0_re = A_W'(pr[0]) - A_W'(pr[2]) + A_W'(pr[3]) - A_W'(pr[5]);
-  assign row0_im = A_W'(pr[0]) + A_W'(pr[1]) + A_W'(pr[3]) + A_W'(pr[4]);
-  assign row1_re = A_W'(pr[6]) - A_W'(pr[8]) + A_W'(pr[9]) - A_W'(pr[11]);
-  assign row1_im = A_W'(pr[6]) + A_W'(pr[7]) + A_W'(pr[9]) + A_W'(pr[10]);
-  assign bias = d5.last ? round_bias(d5_sh) : biased_t'(0);
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      row_re[r] = '0;
+      row_im[r] = '0;
+    end
+    for (int l = 0; l < LANES; l++) begin
+      logic signed [PR_W:0] part_re;
+      logic signed [PR_W:0] part_im;
+      part_re = (PR_W + 1)'(pr[l][0]) - (PR_W + 1)'(pr[l][2]);
+      part_im = pr_conj[l] ? (PR_W + 1)'(pr[l][0]) - (PR_W + 1)'(pr[l][1]) :
+          (PR_W + 1)'(pr[l][0]) + (PR_W + 1)'(pr[l][1]);
+      row_re[pr_row[l]] = row_re[pr_row[l]] + (A_W'(part_re) <<< pr_beat.lshift);
+      row_im[pr_row[l]] = row_im[pr_row[l]] + (A_W'(part_im) <<< pr_beat.lshift);
+    end
+  end
+
+  assign acc_start = pr_beat.vld && (pr_beat.phase == 2'd0);
+  assign acc_end = pr_beat.vld && pr_beat.ctl.last && (32'(pr_beat.phase) + 1 == BEAT_CLOCKS);
+  assign bias = (acc_start && pr_beat.ctl.last) ? round_bias(pr_beat.sh) : biased_t'(0);
 
   dctl_t        d6;
   logic  [ 5:0] d6_sh;
@@ -376,24 +494,26 @@ module fgr_eq_apply
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      acc0_re_r <= '0;
-      acc0_im_r <= '0;
-      acc1_re_r <= '0;
-      acc1_im_r <= '0;
+      for (int r = 0; r < 2; r++) begin
+        acc_re_r[r] <= '0;
+        acc_im_r[r] <= '0;
+      end
       d6 <= '0;
       d6_sh <= '0;
       d6_scale <= '0;
     end else begin
-      if (d5.vld) begin
-        acc0_re_r <= (d5.first ? biased_t'(0) : acc0_re_r) + biased_t'(row0_re) + bias;
-        acc0_im_r <= (d5.first ? biased_t'(0) : acc0_im_r) + biased_t'(row0_im) + bias;
-        acc1_re_r <= (d5.first ? biased_t'(0) : acc1_re_r) + biased_t'(row1_re) + bias;
-        acc1_im_r <= (d5.first ? biased_t'(0) : acc1_im_r) + biased_t'(row1_im) + bias;
+      if (pr_beat.vld) begin
+        for (int r = 0; r < 2; r++) begin
+          acc_re_r[r] <= ((acc_start && pr_beat.ctl.first) ? biased_t'(0) : acc_re_r[r]) +
+              biased_t'(row_re[r]) + bias;
+          acc_im_r[r] <= ((acc_start && pr_beat.ctl.first) ? biased_t'(0) : acc_im_r[r]) +
+              biased_t'(row_im[r]) + bias;
+        end
       end
-      d6 <= d5;
-      d6.vld <= d5.vld && d5.last;
-      d6_sh <= d5_sh;
-      d6_scale <= d5_scale;
+      d6 <= pr_beat.ctl;
+      d6.vld <= acc_end;
+      d6_sh <= pr_beat.sh;
+      d6_scale <= pr_beat.scale;
     end
   end
 
@@ -415,8 +535,8 @@ module fgr_eq_apply
       d7_scale <= '0;
     end else begin
       d7 <= d6;
-      x_lo <= '{re: shift_sat16(acc0_re_r, d6_sh), im: shift_sat16(acc0_im_r, d6_sh)};
-      x_hi <= '{re: shift_sat16(acc1_re_r, d6_sh), im: neg16(shift_sat16(acc1_im_r, d6_sh))};
+      x_lo <= '{re: shift_sat16(acc_re_r[0], d6_sh), im: shift_sat16(acc_im_r[0], d6_sh)};
+      x_hi <= '{re: shift_sat16(acc_re_r[1], d6_sh), im: neg16(shift_sat16(acc_im_r[1], d6_sh))};
       d7_scale <= d6_scale;
       d7.sc.k <= tone_lo;
     end
@@ -427,14 +547,15 @@ module fgr_eq_apply
   assign o_x_lo = x_lo;
   assign o_x_hi = x_hi;
   assign o_scale = d7_scale;
-  assign o_busy = d1.vld || d2.vld || d3.vld || d4.vld || d5.vld || d6.vld || d7.vld;
+  assign o_busy = d1.vld || d2.vld || d3.vld || d4.vld || turn_busy_r || comb_busy_r ||
+      pr_beat.vld || d6.vld || d7.vld;
   assign o_obs_vld = obs_push;
   assign o_obs_addr = W_AW'(32'(d4.entry) * NUM_CHAINS + 32'(d4.chain));
   assign o_obs_w = d4_w;
   assign o_obs_b0_re = b0_re;
   assign o_obs_b0_im = b0_im;
   assign o_obs_b1_re = b1_re;
-  assign o_obs_b1_im = b1_neg_im;
+  assign o_obs_b1_im = b1_im;
   assign o_ent_vld = ent_push;
   assign o_ent_m = ent_bits;
   assign o_ent_sh = d4_sh;

@@ -4,13 +4,14 @@ module fgr_eq_lms
   import fgr_eq_pkg::*;
 #(
     parameter  int NUM_CHAINS = 4,
-    parameter  int ENTRIES    = 257,
-    parameter  int DLY_DEPTH  = 128,
-    parameter  int ENT_DEPTH  = 64,
-    localparam int W_AW       = $clog2(ENTRIES * NUM_CHAINS),
-    localparam int B_W        = 20,
-    localparam int DLY_AW     = $clog2(DLY_DEPTH),
-    localparam int ENT_CW     = $clog2(ENT_DEPTH + 1)
+    parameter  int ENTRIES     = 257,
+    parameter  int BEAT_CLOCKS = 1,
+    parameter  int DLY_DEPTH   = 128,
+    parameter  int ENT_DEPTH   = 64,
+    localparam int W_AW        = $clog2(ENTRIES * NUM_CHAINS),
+    localparam int B_W         = 20,
+    localparam int DLY_AW      = $clog2(DLY_DEPTH),
+    localparam int ENT_CW      = $clog2(ENT_DEPTH + 1)
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -203,9 +204,10 @@ module fgr_eq_lms
 
   // ENTRY ISSUE
   // Every entry has at least one used tone, so the head error record belongs to the head
-  // entry. Its chains are then read one per clock, and the next entry starts in the clock of
+  // entry. Its chains are then read one per beat, and the next entry starts in the clock of
   // the last read.
   logic               run_r;
+  logic [1:0]         gap_r;  // clocks until the next read may start
   logic [CHAIN_W:0]   chain_r;
   err_rec_t           cur_err_r;
   logic [3:0]         cur_k_r;
@@ -215,11 +217,11 @@ module fgr_eq_lms
   logic [3:0]         head_k;
   logic signed [7:0]  head_t;
 
-  assign last_read = run_r && (chain_r == i_chain_count - 1'b1);
+  assign dly_read = run_r && (gap_r == '0);
+  assign last_read = dly_read && (chain_r == i_chain_count - 1'b1);
   assign start = !ent_empty && !err_empty && (!run_r || last_read);
   assign ent_pop = start;
   assign err_pop = start;
-  assign dly_read = run_r;
   assign head_k = (ent_head.m > 5'd7) ? 4'(ent_head.m - 5'd7) : 4'd0;
   assign head_t = 8'(signed'({4'd0, i_mu})) + 8'(signed'({2'd0, ent_head.m, 1'b0})) -
       8'(signed'({4'd0, head_k})) - 8'(signed'({2'd0, ent_head.sh})) - 8'sd5;
@@ -227,6 +229,7 @@ module fgr_eq_lms
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       run_r <= 1'b0;
+      gap_r <= '0;
       chain_r <= '0;
       cur_err_r <= '0;
       cur_k_r <= '0;
@@ -240,8 +243,13 @@ module fgr_eq_lms
         cur_t_r <= head_t;
       end else if (last_read) begin
         run_r <= 1'b0;
-      end else if (run_r) begin
+      end else if (dly_read) begin
         chain_r <= chain_r + 1'b1;
+      end
+      if (dly_read) begin
+        gap_r <= 2'(BEAT_CLOCKS - 1);
+      end else if (gap_r != '0) begin
+        gap_r <= gap_r - 2'd1;
       end
     end
   end
@@ -336,15 +344,13 @@ module fgr_eq_lms
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      u3_vld_r <= 1'b0;
       u3_w_r <= '0;
       u3_addr_r <= '0;
       u3_t_r <= '0;
       x0 <= '0;
       x1 <= '0;
       grad <= '0;
-    end else begin
-      u3_vld_r <= u2_vld_r;
+    end else if (u2_vld_r) begin
       u3_w_r <= u2_word_r.w;
       u3_addr_r <= u2_word_r.addr;
       u3_t_r <= u2_t_r;
@@ -365,29 +371,59 @@ module fgr_eq_lms
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      u3_vld_r <= 1'b0;
+    end else begin
+      u3_vld_r <= u2_vld_r;
+    end
+  end
+
   // UPDATE PRODUCTS
+  // The four products of a beat take one clock on four lanes in the large build and four
+  // clocks on one lane in the small build.
+  localparam int LANES = 4 / BEAT_CLOCKS;
+
+  logic               prod_busy_r;
+  logic [1:0]         prod_phase_r;
+  logic               prod_act;
+  logic [1:0]         prod_phase;
+  logic               prod_end;
   logic               u4_vld_r;
   logic [WORD_W-1:0]  u4_w_r;
   logic [W_AW-1:0]    u4_addr_r;
   logic signed [7:0]  u4_t_r;
-  prod_t [3:0]        u4_d_r;  // D11, D12, D21, D22
+  prod_t [3:0]        u4_d_r;  // D22, D21, D12, D11
+
+  assign prod_act = u3_vld_r || prod_busy_r;
+  assign prod_phase = u3_vld_r ? 2'd0 : prod_phase_r;
+  assign prod_end = prod_act && (32'(prod_phase) + 1 == BEAT_CLOCKS);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      prod_busy_r <= 1'b0;
+      prod_phase_r <= '0;
       u4_vld_r <= 1'b0;
       u4_w_r <= '0;
       u4_addr_r <= '0;
       u4_t_r <= '0;
       u4_d_r <= '0;
     end else begin
-      u4_vld_r <= u3_vld_r;
-      u4_w_r <= u3_w_r;
-      u4_addr_r <= u3_addr_r;
-      u4_t_r <= u3_t_r;
-      u4_d_r[3] <= gauss(grad[3], x0);
-      u4_d_r[2] <= gauss(grad[2], x1);
-      u4_d_r[1] <= gauss(grad[1], x0);
-      u4_d_r[0] <= gauss(grad[0], x1);
+      prod_busy_r <= prod_act && !prod_end;
+      prod_phase_r <= prod_phase + 2'd1;
+      u4_vld_r <= prod_end;
+      if (prod_end) begin
+        u4_w_r <= u3_w_r;
+        u4_addr_r <= u3_addr_r;
+        u4_t_r <= u3_t_r;
+      end
+      if (prod_act) begin
+        for (int l = 0; l < LANES; l++) begin
+          int term;
+          term = 32'(prod_phase) * LANES + l;
+          u4_d_r[term] <= gauss(grad[term], (term % 2 == 1) ? x0 : x1);
+        end
+      end
     end
   end
 
@@ -472,7 +508,8 @@ module fgr_eq_lms
   end
 
   assign o_obs_count = dly_count_r;
-  assign o_busy = !ent_empty || run_r || u1_vld_r || u2_vld_r || u3_vld_r || u4_vld_r || o_w_we;
+  assign o_busy = !ent_empty || run_r || u1_vld_r || u2_vld_r || u3_vld_r || prod_busy_r ||
+      u4_vld_r || o_w_we;
 
   logic unused_ok;
   assign unused_ok = ^{dly_unused, ent_full, err_full, err_count};

@@ -16,6 +16,7 @@ module fgr_eq_out
     input  logic                           i_lms_on,
     input  logic                           i_vld,
     input  logic                           i_pil_pass,
+    input  logic                           i_pil_send,
     input  logic       [  ENTRY_W-1:0]     i_entry,
     input  fgr_sched_t                     i_sc,
     input  logic       [   SLOT_W-1:0]     i_slot,
@@ -50,6 +51,7 @@ module fgr_eq_out
 
   typedef struct packed {
     logic               pil_pass;
+    logic               pil_send;
     logic [ENTRY_W-1:0] entry;
     fgr_sched_t         sc;
     logic [SLOT_W-1:0]  slot;
@@ -57,7 +59,7 @@ module fgr_eq_out
 
   octl_t d6;
 
-  assign d6 = '{pil_pass: i_pil_pass, entry: i_entry, sc: i_sc, slot: i_slot};
+  assign d6 = '{pil_pass: i_pil_pass, pil_send: i_pil_send, entry: i_entry, sc: i_sc, slot: i_slot};
 
   // SERIALIZER
   logic                   hi_pend_r;
@@ -104,13 +106,13 @@ module fgr_eq_out
     ser_pil = ser_hi ? (ser_ctl.sc.kind_hi == TONE_PILOT) : (ser_ctl.sc.kind_lo == TONE_PILOT);
   end
 
-  // The pilot pass sends pilots only. The data pass buffers data tones, and also pilots when
-  // the symbol updates W, because the update needs their error.
+  // A pilot pass sends pilots only. The data pass buffers data tones, and also pilots when the
+  // symbol updates W, because the update needs their error.
   logic ser_to_pilot;
   logic ser_to_buffer;
   logic ser_end;
 
-  assign ser_to_pilot = ser_vld && ser_pil && ser_ctl.pil_pass;
+  assign ser_to_pilot = ser_vld && ser_pil && ser_ctl.pil_send;
   assign ser_to_buffer = ser_vld && !ser_ctl.pil_pass && (!ser_pil || i_lms_on);
   assign ser_end = ser_hi || !(ser_ctl.sc.kind == ENT_PAIR && ser_ctl.sc.kind_hi != TONE_NULL);
 

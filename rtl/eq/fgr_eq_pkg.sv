@@ -27,6 +27,7 @@ package fgr_eq_pkg;
   typedef struct packed {
     logic               vld;
     logic               pil_pass;
+    logic               pil_send;  // pilots of this read go to pilot
     logic               first;
     logic               last;
     logic [CHAIN_W-1:0] chain;
