@@ -180,6 +180,7 @@ W and LLR scale per (pair, chain), 2-port       eq      1028 × 128 and   65 × 
                                                         257 × 32         65 × 32
 estimate beats waiting for the solve, 2-port    eq      1024 × 141       128 × 141
 LMS delay of W words and observations, 2-port   eq      128 × 219        128 × 215
+output queue ahead of the rotation, 2-port      eq      1024 × 63        256 × 63
 tone map, template and pair schedule, 2 banks   ctl     flops            flops
 LLR elastic buffer                              ctl     512 × 48         512 × 48
 =============================================  ======  ===============  ===============

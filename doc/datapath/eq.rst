@@ -238,7 +238,7 @@ W       W11, W12, W21, W22, 4 × 32 bits   1028 × 128, 2p          65 × 128, 2
 scale   scale1, scale0                    257 × 32, 2p            65 × 32, 2p
 shift   SH                                257 × 6, 2p             65 × 6, 2p
 beats   one estimate beat                 1024 × 141, 2p          128 × 141, 2p
-output  tone, scale, flags, X             32 × 63, flops          32 × 63, flops
+output  tone, scale, flags, X             1024 × 63, 2p           256 × 63, 2p
 delay   W word, W address, b0 and b1      128 × 219, 2p           128 × 215, 2p
 update  m and SH per entry                64 × 11, flops          64 × 11, flops
 errors  g0, g0i, g1, g1i per entry        64 × 72, 2p             64 × 72, 2p
@@ -274,16 +274,21 @@ after eq has released it. The head is handled in order:
    In a symbol that updates W they also pass the output queue and the rotation
    like data tones, because the update needs their error. With i_sc_pilots = 0
    there is no pilot, the phase and slope are zero and nothing waits.
-4. Past its pilot entries the walk pauses while the phase is unknown and the
-   queue holds 20 or more outputs, so the queue never overflows. It also pauses
-   while the LMS delay memory or update queue is nearly full (below). The pilot
-   entries themselves never pause for the queue, so every pilot is sent and the
-   pause always ends.
-5. When i_sc_pilots is above 8, the outputs of the pilot entries alone could
-   fill the queue. The walk then starts with a pilot pass over entries 0 to
-   i_sc_pilots-1 that sends their pilots and nothing else, and a data pass over
-   entries 0 to i_sc_count-1 follows, so the pilot entries are visited twice.
-   The outputs, their order and their values are the same in both cases.
+4. The output queue holds 2·2^FFT_LOG2_MAX outputs (1,024 in the large build
+   and 256 in the small build), which is every output that the pilot entries of
+   any map can make plus those made while the phase is computed. The walk never
+   pauses for the queue at a pilot entry, so every pilot is sent. Past the pilot
+   entries it pauses while the phase is unknown and the queue holds
+   2·2^FFT_LOG2_MAX - 12 outputs or more, so the queue never overflows. It also
+   pauses while the LMS delay memory or update queue is nearly full (below).
+   The phase always comes, so every pause ends.
+5. A symbol that updates W keeps the delay-memory words and update-queue
+   entries of its pilot entries until the phase arrives. When such a symbol has
+   more than 24, 32, 48 or 48 pilot entries at four, three, two or one enabled
+   chains, these would fill, so the walk starts with a pilot pass over entries 0 to i_sc_pilots-1 that sends
+   their pilots and nothing else, and the data pass over every entry follows.
+   The outputs, their order and their values are the same as in a single walk,
+   but the pilot entries cost their clocks twice.
 6. The half is released in the clock after the walk has ended, the queue is
    empty and the last queued output has entered the rotation. A symbol that
    has entered the walk is always finished, also when its slot is flushed in

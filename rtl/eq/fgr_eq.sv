@@ -59,7 +59,6 @@ module fgr_eq
   localparam int E_AW = $clog2(ENTRIES);
   localparam int B_W = 20;
   localparam int BEAT_CLOCKS = (NUM_CHAINS == 1) ? 4 : 1;  // clocks per (entry, chain) beat
-  localparam int PILOT_ENTRIES_ONE_WALK = 8;
 
   typedef logic signed [B_W-1:0] b_t;
 
@@ -246,15 +245,17 @@ module fgr_eq
   );
 
   // WALK
-  localparam int FIFO_DEPTH = 32;
-  localparam int FIFO_AW = 5;
+  localparam int FIFO_DEPTH = 2 ** (FFT_LOG2_MAX + 1);  // every output of the pilot entries
+  localparam int FIFO_AW = FFT_LOG2_MAX + 1;
   localparam int FIFO_MARGIN = 12;
+  localparam int PILOT_READS_ONE_WALK = DLY_DEPTH - 32;
+  localparam int PILOT_ENTRIES_ONE_WALK = ENT_DEPTH - 16;
 
   logic       [ENTRY_W:0] walk_e_r;
   logic     [CHAIN_W+2:0] walk_j_r;
   logic       [CHAIN_W:0] walk_beat;
+  logic                   two_pass_r;
   logic                   walk_beat_start;
-  logic                   two_pass_r;  // pilot entries visited twice
   logic                   walk_on;
   logic                   walk_stall;
   logic                   walk_entry_end;
@@ -262,8 +263,10 @@ module fgr_eq
   logic                   walk_done;
   fgr_pcorr_t             pc_r;
   logic                   pc_got_r;
-  logic                   walk_pil_r;  // pilot pass
   logic       [ENTRY_W:0] walk_count;
+  logic                   walk_pil_r;  // pilot pass of a two-pass walk
+  logic                   two_pass;
+  int                     pilot_limit;  // most pilot entries of a single walk
   logic       [FIFO_AW:0] out_count;
   logic                   out_busy;
   logic                   solving_r;
@@ -271,13 +274,25 @@ module fgr_eq
   logic       [ENTRY_W:0] solved_r;    // entries whose W, SH and scale are written
 
   // The pilot entries never wait for the output queue, because the phase that drains it needs
-  // their pilots. With more than eight pilot entries their outputs alone could fill the queue,
-  // so the walk then sends the pilots in a pass of their own and visits those entries again.
+  // their pilots. The queue holds every output of the pilot entries of the largest map, but the
+  // LMS delay memory and update queue do not, so an updating symbol with many pilot entries
+  // sends its pilots in a pass of their own first.
   assign walk_on = (sym_r == SY_WALK);
   assign walk_count = walk_pil_r ? i_sc_pilots : i_sc_count;
+
+  always_comb begin
+    case (chain_count)
+      3'd4: pilot_limit = PILOT_READS_ONE_WALK / 4;
+      3'd3: pilot_limit = PILOT_READS_ONE_WALK / 3;
+      default: pilot_limit = PILOT_ENTRIES_ONE_WALK;
+    endcase
+  end
+
+  assign two_pass = (i_cfg.lms_mu != '0) && (head.idx != '0) &&
+      (32'(i_sc_pilots) > pilot_limit);
   assign walk_beat = (CHAIN_W + 1)'(32'(walk_j_r) / BEAT_CLOCKS);
   assign walk_beat_start = (32'(walk_j_r) % BEAT_CLOCKS) == 0;
-  assign walk_stall = (!walk_pil_r && !pc_got_r && (two_pass_r || walk_e_r >= i_sc_pilots) &&
+  assign walk_stall = (!walk_pil_r && !pc_got_r && walk_e_r >= i_sc_pilots &&
                        (32'(out_count) + FIFO_MARGIN >= FIFO_DEPTH)) ||
       (solving_r && walk_e_r >= solved_r) ||
       (lms_on_r && !walk_pil_r && (32'(obs_count) + STALL_MARGIN >= DLY_DEPTH ||
@@ -642,8 +657,8 @@ module fgr_eq
                 psi_step(head_inc, i_cfg.fft_log2, i_cfg.cp);
             walk_e_r <= '0;
             walk_j_r <= '0;
-            walk_pil_r <= 32'(i_sc_pilots) > PILOT_ENTRIES_ONE_WALK;
-            two_pass_r <= 32'(i_sc_pilots) > PILOT_ENTRIES_ONE_WALK;
+            walk_pil_r <= two_pass;
+            two_pass_r <= two_pass;
             pc_r <= '0;
             pc_got_r <= (i_sc_pilots == '0);
             sym_r <= SY_WALK;
@@ -708,6 +723,12 @@ module fgr_eq
   a_lms_before_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sym_req_vld |-> !lms_busy)
   else $error("fgr_eq: symbol requested before the previous update ended");
+
+  a_pilot_entry_runs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (walk_on && !walk_pil_r && !pc_got_r && walk_e_r < i_sc_pilots &&
+     !(solving_r && walk_e_r >= solved_r)) |-> !walk_stall)
+  else $error("fgr_eq: walk paused at a pilot entry before the phase is known");
 
   a_req_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -286,20 +286,20 @@ module fgr_eq_apply
       end
     end else begin
       for (int l = 0; l < TURN_LANES; l++) begin
-        logic back;
+        logic               back;
+        turn_t              turn;
+        logic signed [15:0] raw_re;
+        logic signed [15:0] raw_im;
         back = (32'(turn_phase) * TURN_LANES + l) == 1;
+        turn = back ? i_turn_back : i_turn_fwd;
+        raw_re = back ? w21_raw_re : w12_raw_re;
+        raw_im = back ? w21_raw_im : w12_raw_im;
         tp_vld[l] <= turn_act;
         tp_back[l] <= back;
         if (turn_act) begin
-          if (back) begin
-            tp[l][0] <= turn_first(i_turn_back.cos, w21_raw_re, w21_raw_im);
-            tp[l][1] <= turn_second(i_turn_back, w21_raw_re);
-            tp[l][2] <= turn_third(i_turn_back, w21_raw_im);
-          end else begin
-            tp[l][0] <= turn_first(i_turn_fwd.cos, w12_raw_re, w12_raw_im);
-            tp[l][1] <= turn_second(i_turn_fwd, w12_raw_re);
-            tp[l][2] <= turn_third(i_turn_fwd, w12_raw_im);
-          end
+          tp[l][0] <= turn_first(turn.cos, raw_re, raw_im);
+          tp[l][1] <= turn_second(turn, raw_re);
+          tp[l][2] <= turn_third(turn, raw_im);
         end
       end
     end

@@ -46,9 +46,6 @@ module fgr_eq_out
 );
 
   // FORMATS
-  localparam int ROT_W = 18;
-  localparam int ROT_TAG_W = $bits(fgr_tag_t) + TONE_W + SCALE_W + 6 + TURN_W;
-
   typedef struct packed {
     logic               pil_pass;
     logic               pil_send;
@@ -59,7 +56,8 @@ module fgr_eq_out
 
   octl_t d6;
 
-  assign d6 = '{pil_pass: i_pil_pass, pil_send: i_pil_send, entry: i_entry, sc: i_sc, slot: i_slot};
+  assign d6 = '{pil_pass: i_pil_pass, pil_send: i_pil_send, entry: i_entry, sc: i_sc,
+                slot: i_slot};
 
   // SERIALIZER
   logic                   hi_pend_r;
@@ -106,7 +104,7 @@ module fgr_eq_out
     ser_pil = ser_hi ? (ser_ctl.sc.kind_hi == TONE_PILOT) : (ser_ctl.sc.kind_lo == TONE_PILOT);
   end
 
-  // A pilot pass sends pilots only. The data pass buffers data tones, and also pilots when the
+  // A pilot pass sends pilots only. Otherwise data tones are queued, and so are pilots when the
   // symbol updates W, because the update needs their error.
   logic ser_to_pilot;
   logic ser_to_buffer;
@@ -162,8 +160,9 @@ module fgr_eq_out
     end
   end
 
-  // DATA BUFFER
-  // Data outputs wait here until the symbol's pilot phase is known.
+  // OUTPUT QUEUE
+  // Outputs wait here until the symbol's pilot phase is known. The queue is a RAM, so its read
+  // data is registered before the phase ramp.
   typedef struct packed {
     logic [TONE_W-1:0]  tone;
     logic [SCALE_W-1:0] scale;
@@ -175,15 +174,15 @@ module fgr_eq_out
     fgr_cplx_t          x;
   } dbuf_t;
 
-  dbuf_t               fifo_r       [FIFO_DEPTH];
-  logic  [FIFO_AW-1:0] fifo_wr_r;
-  logic  [FIFO_AW-1:0] fifo_rd_r;
-  logic  [  FIFO_AW:0] fifo_count_r;
-  logic                fifo_push;
-  logic                fifo_pop;
-  dbuf_t               fifo_in;
-  dbuf_t               fifo_out;
-  logic                ser_dat_last;
+  logic [FIFO_AW-1:0] fifo_wr_r;
+  logic [FIFO_AW-1:0] fifo_rd_r;
+  logic [  FIFO_AW:0] fifo_count_r;
+  logic               fifo_push;
+  logic               fifo_pop;
+  dbuf_t              fifo_in;
+  dbuf_t              fifo_rdata;
+  dbuf_t              fifo_unused;
+  logic               ser_dat_last;
 
   assign ser_dat_last = (ser_ctl.entry == i_last_entry) && (ser_hi == i_last_hi);
   assign fifo_in = '{
@@ -198,23 +197,49 @@ module fgr_eq_out
       };
   assign fifo_push = ser_to_buffer;
   assign fifo_pop = i_pc_got && (fifo_count_r != '0);
-  assign fifo_out = fifo_r[fifo_rd_r];
+
+  fgr_ram_2p #(
+      .DEPTH(FIFO_DEPTH),
+      .WIDTH($bits(dbuf_t))
+  ) u_queue (
+      .i_clk    (i_clk),
+      .i_a_en   (i_rst_n && fifo_push),
+      .i_a_we   (1'b1),
+      .i_a_addr (fifo_wr_r),
+      .i_a_wdata(fifo_in),
+      .o_a_rdata(fifo_unused),
+      .i_b_en   (i_rst_n && fifo_pop),
+      .i_b_we   (1'b0),
+      .i_b_addr (fifo_rd_r),
+      .i_b_wdata('0),
+      .o_b_rdata(fifo_rdata)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fifo_wr_r <= '0;
       fifo_rd_r <= '0;
       fifo_count_r <= '0;
-      for (int i = 0; i < FIFO_DEPTH; i++) begin
-        fifo_r[i] <= '0;
-      end
     end else begin
-      if (fifo_push) begin
-        fifo_r[fifo_wr_r] <= fifo_in;
-      end
       fifo_wr_r <= fifo_wr_r + FIFO_AW'(fifo_push);
       fifo_rd_r <= fifo_rd_r + FIFO_AW'(fifo_pop);
       fifo_count_r <= fifo_count_r + (FIFO_AW + 1)'(fifo_push) - (FIFO_AW + 1)'(fifo_pop);
+    end
+  end
+
+  logic  q1_vld;
+  logic  f0_vld;
+  dbuf_t f0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q1_vld <= 1'b0;
+      f0_vld <= 1'b0;
+      f0 <= '0;
+    end else begin
+      q1_vld <= fifo_pop;
+      f0_vld <= q1_vld;
+      f0 <= fifo_rdata;
     end
   end
 
@@ -224,8 +249,8 @@ module fgr_eq_out
   logic signed [    25:0] f1_slope_k;
   logic signed [TONE_W:0] out_ks;
 
-  assign out_ks = (fifo_out.tone <= TONE_W'(i_n_tones >> 1)) ?
-      signed'({1'b0, fifo_out.tone}) : signed'({1'b0, fifo_out.tone}) - signed'(i_n_tones);
+  assign out_ks = (f0.tone <= TONE_W'(i_n_tones >> 1)) ?
+      signed'({1'b0, f0.tone}) : signed'({1'b0, f0.tone}) - signed'(i_n_tones);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -233,72 +258,126 @@ module fgr_eq_out
       f1 <= '0;
       f1_slope_k <= '0;
     end else begin
-      f1_vld <= fifo_pop;
-      f1 <= fifo_out;
+      f1_vld <= f0_vld;
+      f1 <= f0;
       f1_slope_k <= 26'(i_pc.slope) * 26'(out_ks);
     end
   end
 
   // ROTATION
-  logic                        rot_vld;
-  logic signed [    ROT_W-1:0] rot_x;
-  logic signed [    ROT_W-1:0] rot_y;
-  logic signed [  ANGLE_W-1:0] rot_z_unused;
-  logic        [ROT_TAG_W-1:0] rot_in_tag;
-  logic        [ROT_TAG_W-1:0] rot_tag;
-  fgr_tag_t                    rot_sym;
-  logic        [   TONE_W-1:0] rot_tone;
-  logic        [  SCALE_W-1:0] rot_scale;
-  logic                        rot_last;
-  logic                        rot_pilot;
-  fgr_uv_e                     rot_pilot_value;
-  logic                        rot_hi;
-  logic                        rot_end;
-  logic        [   TURN_W-1:0] rot_turn;
-  logic signed [  ANGLE_W-1:0] out_phase;
-  logic signed [  ANGLE_W-1:0] rot_angle;
-  logic        [   TURN_W-1:0] out_turn;
+  // Each output turns back by its phase, rounded to 1024 steps per turn, with a phasor from the
+  // quarter-wave table. The LMS error turns by the same phase rounded to 128 steps.
+  typedef struct packed {
+    fgr_tag_t            sym;
+    logic [TONE_W-1:0]   tone;
+    logic [SCALE_W-1:0]  scale;
+    logic                last;
+    logic                pilot;
+    fgr_uv_e             pilot_value;
+    logic                hi;
+    logic                entry_end;
+    logic [TURN_W-1:0]   turn;
+  } rtag_t;
 
-  // The LMS error turns back by the output's phase, rounded to 128 steps per turn.
+  logic signed [ANGLE_W-1:0]        out_phase;
+  logic        [ANGLE_W-1:0]        out_round;
+  logic        [PHASOR_STEPS_W-1:0] out_index;
+  logic        [TURN_W-1:0]         out_turn;
+
   assign out_phase = i_pc.phase + ANGLE_W'(f1_slope_k >>> 4);
-  assign rot_angle = -out_phase;
+  assign out_round = ANGLE_W'(out_phase) + ANGLE_W'(32);
+  assign out_index = out_round[ANGLE_W-1-:PHASOR_STEPS_W];
   assign out_turn = TURN_W'(ANGLE_W'(out_phase + ANGLE_W'(256)) >> (ANGLE_W - TURN_W));
-  assign rot_in_tag = {
-    i_head,
-    f1.tone,
-    f1.scale,
-    f1.last,
-    f1.pilot,
-    f1.pilot_value,
-    f1.hi,
-    f1.entry_end,
-    out_turn
-  };
-  assign {rot_sym, rot_tone, rot_scale, rot_last, rot_pilot, rot_pilot_value, rot_hi, rot_end,
-          rot_turn} = rot_tag;
 
-  fgr_cordic #(
-      .DATA_W (ROT_W),
-      .ANGLE_W(ANGLE_W),
-      .ITER   (14),
-      .TAG_W  (ROT_TAG_W)
-  ) u_rot (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_vld   (f1_vld),
-      .i_vector(1'b0),
-      .i_x     (ROT_W'(f1.x.re)),
-      .i_y     (ROT_W'(f1.x.im)),
-      .i_z     (rot_angle),
-      .i_tag   (rot_in_tag),
-      .o_vld   (rot_vld),
-      .o_x     (rot_x),
-      .o_y     (rot_y),
-      .o_z     (rot_z_unused),
-      .o_tag   (rot_tag)
-  );
+  logic      r2_vld;
+  rtag_t     r2_tag;
+  fgr_cplx_t r2_x;
+  phasor_t   r2_p;
 
-  function automatic logic signed [15:0] sat16_rot(logic signed [ROT_W-1:0] value);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r2_vld <= 1'b0;
+      r2_tag <= '0;
+      r2_x <= '0;
+      r2_p <= '0;
+    end else begin
+      r2_vld <= f1_vld;
+      r2_tag <= '{
+          sym: i_head,
+          tone: f1.tone,
+          scale: f1.scale,
+          last: f1.last,
+          pilot: f1.pilot,
+          pilot_value: f1.pilot_value,
+          hi: f1.hi,
+          entry_end: f1.entry_end,
+          turn: out_turn
+      };
+      r2_x <= f1.x;
+      r2_p <= phasor_of(out_index);
+    end
+  end
+
+  // y = x conj(p) by three multiplies, C (x.re + x.im), x.im (C - S) and x.re (C + S)
+  logic                      r3_vld;
+  rtag_t                     r3_tag;
+  logic signed [       15:0] r3_re;
+  logic signed [       15:0] r3_im;
+  logic signed [       16:0] r3_xsum;
+  logic signed [PHASOR_W-1:0] r3_cos;
+  logic signed [PHASOR_W:0]   r3_cdiff;
+  logic signed [PHASOR_W:0]   r3_csum;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r3_vld <= 1'b0;
+      r3_tag <= '0;
+      r3_re <= '0;
+      r3_im <= '0;
+      r3_xsum <= '0;
+      r3_cos <= '0;
+      r3_cdiff <= '0;
+      r3_csum <= '0;
+    end else begin
+      r3_vld <= r2_vld;
+      r3_tag <= r2_tag;
+      r3_re <= r2_x.re;
+      r3_im <= r2_x.im;
+      r3_xsum <= 17'(r2_x.re) + 17'(r2_x.im);
+      r3_cos <= r2_p.cos;
+      r3_cdiff <= (PHASOR_W + 1)'(r2_p.cos) - (PHASOR_W + 1)'(r2_p.sin);
+      r3_csum <= (PHASOR_W + 1)'(r2_p.cos) + (PHASOR_W + 1)'(r2_p.sin);
+    end
+  end
+
+  localparam int RP_W = 34;
+
+  logic                  r4_vld;
+  rtag_t                 r4_tag;
+  logic signed [RP_W-1:0] r4_first;
+  logic signed [RP_W-1:0] r4_second;
+  logic signed [RP_W-1:0] r4_third;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r4_vld <= 1'b0;
+      r4_tag <= '0;
+      r4_first <= '0;
+      r4_second <= '0;
+      r4_third <= '0;
+    end else begin
+      r4_vld <= r3_vld;
+      r4_tag <= r3_tag;
+      r4_first <= RP_W'(r3_cos * r3_xsum);
+      r4_second <= RP_W'(r3_im * r3_cdiff);
+      r4_third <= RP_W'(r3_re * r3_csum);
+    end
+  end
+
+  function automatic logic signed [15:0] round_sat16(logic signed [RP_W-1:0] first,
+                                                     logic signed [RP_W-1:0] second);
+    logic signed [RP_W:0] value;
+    value = ((RP_W + 1)'(first) - (RP_W + 1)'(second) + (RP_W + 1)'(8192)) >>> 14;
     if (value > 32767) begin
       return 16'sd32767;
     end else if (value < -32768) begin
@@ -307,18 +386,26 @@ module fgr_eq_out
     return 16'(value);
   endfunction
 
+  logic      rot_vld;
+  rtag_t     rot_tag;
+  fgr_cplx_t rot_y;
+
+  assign rot_vld = r4_vld;
+  assign rot_tag = r4_tag;
+  assign rot_y   = '{re: round_sat16(r4_first, r4_second), im: round_sat16(r4_first, r4_third)};
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_dt_vld <= 1'b0;
       o_dt <= '0;
     end else begin
-      o_dt_vld <= rot_vld && !rot_pilot;
-      o_dt.tag <= rot_sym;
-      o_dt.mod <= i_mod[rot_sym.slot];
-      o_dt.tone <= rot_tone;
-      o_dt.last <= rot_last;
-      o_dt.scale <= rot_scale;
-      o_dt.x <= '{re: sat16_rot(rot_x), im: sat16_rot(rot_y)};
+      o_dt_vld <= rot_vld && !rot_tag.pilot;
+      o_dt.tag <= rot_tag.sym;
+      o_dt.mod <= i_mod[rot_tag.sym.slot];
+      o_dt.tone <= rot_tag.tone;
+      o_dt.last <= rot_tag.last;
+      o_dt.scale <= rot_tag.scale;
+      o_dt.x <= rot_y;
     end
   end
 
@@ -335,27 +422,32 @@ module fgr_eq_out
       o_lms_turn <= '0;
     end else begin
       o_lms_vld <= rot_vld && i_lms_on;
-      o_lms_y <= '{re: sat16_rot(rot_x), im: sat16_rot(rot_y)};
-      o_lms_mod <= i_mod[rot_sym.slot];
-      o_lms_pilot <= rot_pilot;
-      o_lms_pilot_value <= rot_pilot_value;
-      o_lms_hi <= rot_hi;
-      o_lms_end <= rot_end;
-      o_lms_turn <= rot_turn;
+      o_lms_y <= rot_y;
+      o_lms_mod <= i_mod[rot_tag.sym.slot];
+      o_lms_pilot <= rot_tag.pilot;
+      o_lms_pilot_value <= rot_tag.pilot_value;
+      o_lms_hi <= rot_tag.hi;
+      o_lms_end <= rot_tag.entry_end;
+      o_lms_turn <= rot_tag.turn;
     end
   end
 
   logic unused_ok;
-  assign unused_ok = ^{rot_z_unused, ser_ctl, i_tm};
+  assign unused_ok = ^{ser_ctl, i_tm, out_round, fifo_unused};
 
   assign o_count = fifo_count_r;
-  assign o_busy  = hi_pend_r || (fifo_count_r != '0) || f1_vld;
+  assign o_busy  = hi_pend_r || (fifo_count_r != '0) || q1_vld || f0_vld || f1_vld;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_fifo_bound :
+  a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fifo_count_r) <= FIFO_DEPTH)
-  else $error("fgr_eq_out: data buffer overflow");
+  else $error("fgr_eq_out: output queue overflow");
+
+  a_queue_ports :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (fifo_push && fifo_pop) |-> fifo_wr_r != fifo_rd_r)
+  else $error("fgr_eq_out: queue word read in the clock it is written");
 
   a_dt_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dt_vld |-> !$isunknown(o_dt))

@@ -26,7 +26,7 @@ package fgr_eq_pkg;
   // DATA-PASS CONTROL, one tone-buffer read
   typedef struct packed {
     logic               vld;
-    logic               pil_pass;
+    logic               pil_pass;  // pilot pass of a two-pass walk
     logic               pil_send;  // pilots of this read go to pilot
     logic               first;
     logic               last;
@@ -83,6 +83,44 @@ package fgr_eq_pkg;
     near = quarter_sin({1'b0, r});
     far = quarter_sin(6'd32 - {1'b0, r});
     case (index[6:5])
+      2'd0: return '{cos: far, sin: near};
+      2'd1: return '{cos: -near, sin: far};
+      2'd2: return '{cos: -far, sin: -near};
+      default: return '{cos: near, sin: -far};
+    endcase
+  endfunction
+
+  // PHASOR TABLE
+  // round(2^14 sin(2 pi i / 1024)) for i = 0 to 256, formed at elaboration
+  localparam int PHASOR_STEPS_W = 10;  // 1024 steps per turn
+  localparam int PHASOR_W = 16;  // cosine and sine, 16384 = 1.0
+
+  typedef logic [PHASOR_W-2:0] phasor_table_t[257];
+
+  typedef struct packed {
+    logic signed [PHASOR_W-1:0] cos;
+    logic signed [PHASOR_W-1:0] sin;
+  } phasor_t;
+
+  function automatic phasor_table_t phasor_table();
+    phasor_table_t table_out;
+    for (int i = 0; i <= 256; i++) begin
+      table_out[i] = (PHASOR_W - 1)'($rtoi($floor(16384.0 * $sin(6.283185307179586 * i / 1024.0)
+                                                  + 0.5)));
+    end
+    return table_out;
+  endfunction
+
+  localparam phasor_table_t PHASOR_SIN = phasor_table();
+
+  function automatic phasor_t phasor_of(logic [PHASOR_STEPS_W-1:0] index);
+    logic [7:0] r;
+    logic signed [PHASOR_W-1:0] near;
+    logic signed [PHASOR_W-1:0] far;
+    r = index[7:0];
+    near = PHASOR_W'(PHASOR_SIN[{1'b0, r}]);
+    far = PHASOR_W'(PHASOR_SIN[9'd256-{1'b0, r}]);
+    case (index[9:8])
       2'd0: return '{cos: far, sin: near};
       2'd1: return '{cos: -near, sin: far};
       2'd2: return '{cos: -far, sin: -near};

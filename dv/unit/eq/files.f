@@ -5,7 +5,6 @@ rtl/lib/fgr_ram_1p.sv
 rtl/lib/fgr_ram_2p.sv
 rtl/lib/fgr_fifo.sv
 rtl/lib/fgr_div.sv
-rtl/lib/fgr_cordic.sv
 rtl/demap/fgr_demap_slice.sv
 rtl/eq/fgr_eq_inv.sv
 rtl/eq/fgr_eq_comb.sv

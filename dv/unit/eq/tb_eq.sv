@@ -162,12 +162,14 @@ module tb_eq
   assign sc = sched[sc_addr];
 
   // map 0: guard band, map 1: every tone used, map 2: guard band and tones 3 and 11 null,
-  // map 3: every tone used with pilots on tones 1 to 22 (22 pilot entries), map 4: no pilots
+  // map 3: every tone used with pilots on tones 1 to 22 (22 pilot entries), map 4: no pilots,
+  // map 5: every tone used with pilots on tones 1 to 31 (31 pilot entries)
   int map_mode;
 
   function automatic fgr_tone_e kind_of(int t);
     if (map_mode == 1) return (t == 7 || t == 21 || t == 43 || t == 57) ? TONE_PILOT : TONE_DATA;
     if (map_mode == 3) return (t >= 1 && t <= 22) ? TONE_PILOT : TONE_DATA;
+    if (map_mode == 5) return (t >= 1 && t <= 31) ? TONE_PILOT : TONE_DATA;
     if (map_mode == 4) return (t == 0 || t == 32 || (t >= 27 && t <= 38)) ? TONE_NULL : TONE_DATA;
     if (t == 0 || t == 32 || (t >= 27 && t <= 38)) return TONE_NULL;
     if (map_mode == 2 && (t == 3 || t == 11)) return TONE_NULL;
@@ -514,7 +516,9 @@ module tb_eq
       int  ks;
       real theta, sw;
       ks = (dt.tone <= N / 2) ? int'(dt.tone) : int'(dt.tone) - N;
-      theta = -(pc_phase + ((pc_slope * ks) >>> 4)) * 2.0 * PI / 65536.0;
+      // the rotation's angle is rounded to 1024 steps per turn
+      theta = -(((((pc_phase + ((pc_slope * ks) >>> 4)) & 16'hFFFF) + 32) >> 6) & 1023) * 2.0 * PI /
+          1024.0;
       want = cscale(cmul(xhat[dt.tone], cx($cos(theta), $sin(theta))), 8192.0);
       check_x("data", dt.tone, dt.x, want);
       sw = 256.0 * snr[dt.tone];
@@ -760,10 +764,6 @@ module tb_eq
       0, 6, 13, 19, 25, 31, 37, 43, 49, 55, 60, 66, 71, 76, 81, 86, 91, 95, 99, 103, 106, 110,
       113, 116, 118, 121, 122, 124, 126, 127, 127, 128, 128
   };
-  localparam int CORDIC_A[14] = '{
-      131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20
-  };
-
   function automatic longint clampl(longint v, longint lo, longint hi);
     return (v < lo) ? lo : (v > hi) ? hi : v;
   endfunction
@@ -803,36 +803,18 @@ module tb_eq
     return (v == -32768) ? 32767 : -v;
   endfunction
 
-  // library CORDIC in rotation mode, DATA_W 18, ITER 14, then sat16
-  function automatic ci_t cordic_model(ci_t v, int angle);
-    longint x, y, z, t, px, py;
-    int top;
+  // output rotation: the pilot phase rounded to 1024 steps, cosine and sine in Q1.14
+  function automatic ci_t phasor_model(ci_t v, int phi);
+    int  jr;
+    real angle;
+    longint c, sn;
     ci_t r;
-    x = longint'(v.re) <<< 4;
-    y = longint'(v.im) <<< 4;
-    angle = angle & 16'hFFFF;
-    z = longint'(angle) <<< 4;
-    if (z >= (longint'(1) <<< 19)) z -= (longint'(1) <<< 20);
-    top = (angle >> 14) & 3;
-    if (top == 1) begin
-      t = x; x = -y; y = t; z -= (longint'(1) <<< 18);
-    end else if (top == 2) begin
-      t = x; x = y; y = -t; z += (longint'(1) <<< 18);
-    end
-    for (int i = 0; i < 14; i++) begin
-      longint xs, ys;
-      xs = x >>> i;
-      ys = y >>> i;
-      if (z >= 0) begin
-        x = x - ys; y = y + xs; z = z - CORDIC_A[i];
-      end else begin
-        x = x + ys; y = y - xs; z = z + CORDIC_A[i];
-      end
-    end
-    px = x * 79594;
-    py = y * 79594;
-    r.re = int'(clampl(clampl((px + (longint'(1) <<< 20)) >>> 21, -131072, 131071), -32768, 32767));
-    r.im = int'(clampl(clampl((py + (longint'(1) <<< 20)) >>> 21, -131072, 131071), -32768, 32767));
+    jr = (((phi & 16'hFFFF) + 32) >> 6) & 1023;
+    angle = 2.0 * PI * jr / 1024.0;
+    c = longint'($floor(16384.0 * $cos(angle) + 0.5));
+    sn = longint'($floor(16384.0 * $sin(angle) + 0.5));
+    r.re = int'(clampl(rnd_l(longint'(v.re) * c + longint'(v.im) * sn, 14), -32768, 32767));
+    r.im = int'(clampl(rnd_l(longint'(v.im) * c - longint'(v.re) * sn, 14), -32768, 32767));
     return r;
   endfunction
 
@@ -953,10 +935,9 @@ module tb_eq
       end
     end
     for (int t = 0; t < N; t++) begin
-      int ks, theta;
+      int ks;
       ks = (t <= N / 2) ? t : t - N;
-      theta = -(pc_phase + ((pc_slope * ks) >>> 4));
-      y_out[t] = cordic_model(x_out[t], theta);
+      y_out[t] = phasor_model(x_out[t], pc_phase + ((pc_slope * ks) >>> 4));
     end
   endtask
 
@@ -1376,6 +1357,13 @@ module tb_eq
     // the same map with the symbol announced while the solve is still running
     run_burst(m, -1, "full_map_overlap", 6);
 
+    // a pilot in every pair, whose data mirrors all wait in the output queue
+    map_mode = 5;
+    build_tables(1'b0);
+    sc_count  = (ENTRY_W + 1)'(n_entries);
+    sc_pilots = (ENTRY_W + 1)'(n_pilot_entries);
+    run_burst(m, -1, "pilots31");
+
     // LMS bursts: image terms on and turning, image terms off, an update driven into the
     // bound, 22 pilot entries, and a map without pilots
     map_mode = 0;
@@ -1396,6 +1384,13 @@ module tb_eq
       $display("MISMATCH only %0d pilot entries", n_pilot_entries);
     end
     run_lms_burst(m, "lms_pilots22", 4, 8, 3, 500, 1.0);
+
+    // 31 pilot entries, a pilot pass first at four chains and a single walk at one
+    map_mode = 5;
+    build_tables(1'b0);
+    sc_count  = (ENTRY_W + 1)'(n_entries);
+    sc_pilots = (ENTRY_W + 1)'(n_pilot_entries);
+    run_lms_burst(m, "lms_pilots31", 4, 8, 3, 500, 1.0);
 
     // pilots sent at a quarter of their value, so the update keeps raising their weights
     pilot_gain = 0.25;
