@@ -209,6 +209,6 @@ stream and a beat buffer in eq holds the difference. The first data symbol does
 not wait for the whole solve. It may enter the eq pass once est's last beat is
 in, and its walk waits at an entry only while that entry's W is not yet
 written. At N = 64, cp = 8, four chains and a full tone map the walk waits for
-the solve's last entries, and that symbol's latency is 562 clocks against 576
+the solve's last entries, and that symbol's latency is 550 clocks against 576
 (``make test BUILD=large TEST=latency``). At N = 512 the solve of 1,028 beats takes about one symbol
 period and ends well before the walk reaches its last entries.

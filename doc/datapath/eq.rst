@@ -598,32 +598,36 @@ Timing
 ------
 
 eq registers the tone-buffer words before it aligns them, because they come
-straight from fft's SRAM macros. When the phase arrives before the data pass
-ends, which it does whenever the pilot entries are few, the last data tone
-leaves 30 clocks after the last entry of the data pass. ``make test TEST=eq``
-(BUILD=large) measures the time from ``i_tb_done_vld`` to the last ``o_dt_vld``
-with ctl's shortest answer of two clocks:
+straight from fft's SRAM macros. When the phase arrives before the walk ends,
+the last data tone leaves 15 clocks after the last entry of the walk. ``make
+test TEST=eq`` measures the time from ``i_tb_done_vld`` to the last
+``o_dt_vld`` with ctl's shortest answer of two clocks, with four chains in the
+large build and one in the small build:
 
-=========================================================  ======
-case                                                       clocks
-=========================================================  ======
-N = 64, four chains, every tone used (33 entries)          170
-N = 64, four chains, 26 entries                            146
-every tone used, symbol right after est's last beat        258
-=========================================================  ======
+=====================================================  =====  =====
+case, N = 64                                           large  small
+=====================================================  =====  =====
+every tone used (33 entries)                           150    150
+26 entries                                             122    122
+every tone used, 31 pilot entries                      176    176
+every tone used, symbol right after est's last beat    247    202
+=====================================================  =====  =====
 
-The 170 clocks contain the 132 clocks of the data pass, the pilot pass over the
-two pilot entries (8 clocks), the request and answer (3 clocks) and the
-pipeline (27 clocks, of which 18 are the CORDIC). In the last case the walk
-also waits for the solve. These cases run with the update off. The image terms
-are turned and the update is prepared without a clock of their own, and
-``make test BUILD=large TEST=latency`` measured 562 clocks from the last sample
-of a symbol to its last LLR with the update on (lms_mu = 4).
+The 150 clocks contain the 132 clocks of the walk, the request and answer
+(3 clocks) and the pipeline (15 clocks). With 31 pilot entries the phase comes
+after the walk has passed most entries, and the queued outputs then leave one
+per clock. In the last case the walk also waits for the solve. These cases run
+with the update off. The image terms are turned and the update is prepared
+without a clock of their own. From the last sample of a symbol to its last LLR,
+with the update on (lms_mu = 4), ``make test TEST=latency`` measured 550 clocks
+in the large build and 305 in the small build, on this design merged with the
+model of the table rotation.
 
-The same unit test runs five bursts of three to eight data symbols with the
-update on: image terms on and turning (inc = 3000), image terms off, a map with
-22 pilot entries, a map without pilots, and pilots sent at a quarter of their
-value with S = 1 and no leakage, which drives weights into the bound. It takes
+The same unit test runs seven bursts of three to eight data symbols with the
+update on: image terms on and turning (inc = 3000), the same with a new increment
+per window, image terms off, maps with 22 and 31 pilot entries, a map without
+pilots, and pilots sent at a quarter of their value with S = 1 and no leakage,
+which drives weights into the bound. It takes
 the W and SH words at every go and checks every data output, every pilot output
 and every W word of the next go bit-exactly against a model of the steps above.
 

@@ -1357,13 +1357,6 @@ module tb_eq
     // the same map with the symbol announced while the solve is still running
     run_burst(m, -1, "full_map_overlap", 6);
 
-    // a pilot in every pair, whose data mirrors all wait in the output queue
-    map_mode = 5;
-    build_tables(1'b0);
-    sc_count  = (ENTRY_W + 1)'(n_entries);
-    sc_pilots = (ENTRY_W + 1)'(n_pilot_entries);
-    run_burst(m, -1, "pilots31");
-
     // LMS bursts: image terms on and turning, image terms off, an update driven into the
     // bound, 22 pilot entries, and a map without pilots
     map_mode = 0;
@@ -1385,13 +1378,6 @@ module tb_eq
     end
     run_lms_burst(m, "lms_pilots22", 4, 8, 3, 500, 1.0);
 
-    // 31 pilot entries, a pilot pass first at four chains and a single walk at one
-    map_mode = 5;
-    build_tables(1'b0);
-    sc_count  = (ENTRY_W + 1)'(n_entries);
-    sc_pilots = (ENTRY_W + 1)'(n_pilot_entries);
-    run_lms_burst(m, "lms_pilots31", 4, 8, 3, 500, 1.0);
-
     // pilots sent at a quarter of their value, so the update keeps raising their weights
     pilot_gain = 0.25;
     bound_hits = 0;
@@ -1408,6 +1394,15 @@ module tb_eq
     sc_count  = (ENTRY_W + 1)'(n_entries);
     sc_pilots = (ENTRY_W + 1)'(n_pilot_entries);
     run_lms_burst(m, "lms_no_pilots", 2, 4, 3, 0, 1.0);
+
+    // a pilot in every pair, whose data mirrors all wait in the output queue, without the
+    // update and with it (a pilot pass first at four chains, a single walk at one)
+    map_mode = 5;
+    build_tables(1'b0);
+    sc_count  = (ENTRY_W + 1)'(n_entries);
+    sc_pilots = (ENTRY_W + 1)'(n_pilot_entries);
+    run_burst(m, -1, "pilots31");
+    run_lms_burst(m, "lms_pilots31", 4, 8, 3, 500, 1.0);
     $display("MEASURE eq_lms_words_checked %0d", lms_words);
     errors += lms_errors;
     $display("MEASURE eq_worst_abs_error %0.2f LSB of Q2.13 over %0d outputs", worst_err, checked);
