@@ -285,8 +285,9 @@ after eq has released it. The head is handled in order:
 5. A symbol that updates W keeps the delay-memory words and update-queue
    entries of its pilot entries until the phase arrives. When such a symbol has
    more than 24, 32, 48 or 48 pilot entries at four, three, two or one enabled
-   chains, these would fill, so the walk starts with a pilot pass over entries 0 to i_sc_pilots-1 that sends
-   their pilots and nothing else, and the data pass over every entry follows.
+   chains, these would fill. The walk then starts with a pilot pass over
+   entries 0 to i_sc_pilots-1 that sends their pilots and nothing else, and the
+   data pass over every entry follows.
    The outputs, their order and their values are the same as in a single walk,
    but the pilot entries cost their clocks twice.
 6. The half is released in the clock after the walk has ended, the queue is
@@ -565,8 +566,8 @@ component that the update writes lies within the bound. The solve can write
 Order of reads and writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The pilot pass and the data pass of a symbol read W before the update of that
-  symbol writes it. The update writes (entry, chain) after the data pass has
+- The walk of a symbol (with its pilot pass, if any) reads W before the update
+  of that symbol writes it. The update writes (entry, chain) after the data pass has
   read it, in schedule order, one word per clock at most.
 - The next symbol requests its pass only after the update of the previous
   symbol has written its last word, so every word it reads is updated.
