@@ -146,9 +146,11 @@ Data pass
 For each ``tb_done`` eq asks ctl with ``sym_req`` whether the symbol may enter. ctl
 answers ``sym_go`` once the symbol is clear of a pending trigger and LLR buffer
 room for the whole symbol is reserved, or ``sym_drop``. A symbol that has entered
-is always finished. eq sends its pilot observations to pilot first, waits for the
-phase and slope (``pc``), then equalizes the data tones in schedule order and
-hands them to demap, which emits one LLR beat per data tone. From the second data
+is always finished. eq walks the schedule once, pilot entries first, and sends
+the pilot outputs to pilot as they are made. The data outputs wait in a short
+queue ahead of the rotation until the phase and slope (``pc``) arrive, while the
+walk goes straight on with the data entries. The rotation then hands them to
+demap in schedule order, which emits one LLR beat per data tone. From the second data
 symbol on, eq slices its own outputs with demap's decision rule, compares pilots
 with their known values and updates W by a leaky, bounded LMS. A delay memory
 keeps each read's W word and observations until the error of its entry is back.
@@ -201,6 +203,7 @@ W and LLR scale per (pair, chain), 2-port       eq      1028 × 128 and   65 × 
                                                         257 × 32         65 × 32
 estimate beats waiting for the solve, 2-port    eq      1024 × 141       128 × 141
 LMS delay of W words and observations, 2-port   eq      128 × 219        128 × 215
+output queue ahead of the rotation, 2-port      eq      1024 × 63        256 × 63
 tone map, both banks, 2-port                    ctl     256 × 24         64 × 24
 pair schedule, both banks, 2-port               ctl     514 × 28         130 × 28
 LLR elastic buffer                              ctl     512 × 48         512 × 48
@@ -214,9 +217,13 @@ Symbol schedule
 
 All chains' windows of a symbol close at the same sample time. The FFT then takes
 the enabled chains in turn, N clocks each, so it is busy C·N of every 4·(N+cp)
-clocks. The eq pass starts once the last chain has drained, and takes one chain's
-tone pair per clock, so a schedule entry takes max(C, 2) clocks. The latency
-budget per step is given in the datapath document.
+clocks. The eq pass starts once the last chain has drained. The large build
+takes one chain's tone pair per clock, so a schedule entry takes max(C, 2)
+clocks. The small build runs the same pass at four clocks per beat
+(``BEAT_CLOCKS``, 4 when NUM_CHAINS is 1), which lets its eq share each group
+of multipliers four ways, and an entry takes four clocks. Its eq pass of at most
+N/2 + 1 entries then takes 4·(N/2 + 1) clocks. The latency budget per step is
+given in the datapath document.
 
 The solve runs once per burst, between est's stream of estimate beats and the
 first data symbols. est streams one beat per (entry, chain) per clock, starting
@@ -226,7 +233,7 @@ stream and a beat buffer in eq holds the difference. The first data symbol does
 not wait for the whole solve. It may enter the eq pass once est's last beat is
 in, and its walk waits at an entry only while that entry's W is not yet
 written. At N = 64, cp = 8, four chains and a full tone map the walk waits for
-the solve's last entries, and that symbol's latency is 562 clocks against 576
+the solve's last entries, and that symbol's latency is 550 clocks against 576
 (``make test BUILD=large TEST=latency``). At N = 512 the solve of 1,028 beats takes about one symbol
 period and ends well before the walk reaches its last entries.
 

@@ -60,6 +60,7 @@ module fgr_eq
   localparam int W_AW = $clog2(W_DEPTH);
   localparam int E_AW = $clog2(ENTRIES);
   localparam int B_W = 20;
+  localparam int BEAT_CLOCKS = (NUM_CHAINS == 1) ? 4 : 1;  // clocks per (entry, chain) beat
 
   typedef logic signed [B_W-1:0] b_t;
 
@@ -75,7 +76,7 @@ module fgr_eq
   logic [NUM_CHAINS-1:0]              mask;
   logic [     CHAIN_W:0]              chain_count;
   logic [NUM_CHAINS-1:0][CHAIN_W-1:0] chain_list;
-  logic [     CHAIN_W:0]              entry_clocks;
+  logic [     CHAIN_W+2:0]            entry_clocks;
   logic [      TONE_W:0]              n_tones;
 
   always_comb begin
@@ -90,7 +91,8 @@ module fgr_eq
     end
   end
 
-  assign entry_clocks = (chain_count < 2) ? (CHAIN_W + 1)'(2) : chain_count;
+  assign entry_clocks = (BEAT_CLOCKS == 1 && chain_count < 2) ? (CHAIN_W + 3)'(2) :
+      (CHAIN_W + 3)'(chain_count) * (CHAIN_W + 3)'(BEAT_CLOCKS);
   assign n_tones = (TONE_W + 1)'(1) << i_cfg.fft_log2;
 
   // PLANS
@@ -238,12 +240,17 @@ module fgr_eq
   );
 
   // WALK
-  localparam int FIFO_DEPTH = 32;
-  localparam int FIFO_AW = 5;
+  localparam int FIFO_DEPTH = 2 ** (FFT_LOG2_MAX + 1);  // every output of the pilot entries
+  localparam int FIFO_AW = FFT_LOG2_MAX + 1;
   localparam int FIFO_MARGIN = 12;
+  localparam int PILOT_READS_ONE_WALK = DLY_DEPTH - 32;
+  localparam int PILOT_ENTRIES_ONE_WALK = ENT_DEPTH - 16;
 
   logic       [ENTRY_W:0] walk_e_r;
-  logic       [CHAIN_W:0] walk_j_r;
+  logic     [CHAIN_W+2:0] walk_j_r;
+  logic       [CHAIN_W:0] walk_beat;
+  logic                   two_pass_r;
+  logic                   walk_beat_start;
   logic                   walk_on;
   logic                   walk_stall;
   logic                   walk_entry_end;
@@ -251,24 +258,42 @@ module fgr_eq
   logic                   walk_done;
   fgr_pcorr_t             pc_r;
   logic                   pc_got_r;
-  logic                   walk_pil_r;  // pilot pass
   logic       [ENTRY_W:0] walk_count;
+  logic                   walk_pil_r;  // pilot pass of a two-pass walk
+  logic                   two_pass;
+  int                     pilot_limit;  // most pilot entries of a single walk
   logic       [FIFO_AW:0] out_count;
   logic                   out_busy;
   logic                   solving_r;
   logic                   streamed_r;  // est stream of the running solve complete
   logic       [ENTRY_W:0] solved_r;    // entries whose W, SH and scale are written
 
-  // The pilot entries are walked twice, first for their pilots alone and then with the data
-  // entries for their data tones. A single walk could fill the output buffer with data tones of
-  // pilot entries before the last pilot is sent, and the phase it waits for would never come.
+  // The pilot entries never wait for the output queue, because the phase that drains it needs
+  // their pilots. The queue holds every output of the pilot entries of the largest map, but the
+  // LMS delay memory and update queue do not, so an updating symbol with many pilot entries
+  // sends its pilots in a pass of their own first.
   assign walk_on = (sym_r == SY_WALK);
   assign walk_count = walk_pil_r ? i_sc_pilots : i_sc_count;
-  assign walk_stall = (!walk_pil_r && !pc_got_r && (32'(out_count) + FIFO_MARGIN >= FIFO_DEPTH)) ||
+
+  always_comb begin
+    case (chain_count)
+      3'd4: pilot_limit = PILOT_READS_ONE_WALK / 4;
+      3'd3: pilot_limit = PILOT_READS_ONE_WALK / 3;
+      default: pilot_limit = PILOT_ENTRIES_ONE_WALK;
+    endcase
+  end
+
+  assign two_pass = (i_cfg.lms_mu != '0) && (head.idx != '0) &&
+      (32'(i_sc_pilots) > pilot_limit);
+  assign walk_beat = (CHAIN_W + 1)'(32'(walk_j_r) / BEAT_CLOCKS);
+  assign walk_beat_start = (32'(walk_j_r) % BEAT_CLOCKS) == 0;
+  assign walk_stall = (!walk_pil_r && !pc_got_r && walk_e_r >= i_sc_pilots &&
+                       (32'(out_count) + FIFO_MARGIN >= FIFO_DEPTH)) ||
       (solving_r && walk_e_r >= solved_r) ||
       (lms_on_r && !walk_pil_r && (32'(obs_count) + STALL_MARGIN >= DLY_DEPTH ||
                                    32'(ent_count) + STALL_MARGIN >= ENT_DEPTH));
-  assign walk_read = walk_on && !walk_stall && (walk_j_r < chain_count) && (walk_e_r < walk_count);
+  assign walk_read = walk_on && !walk_stall && walk_beat_start && (walk_beat < chain_count) &&
+      (walk_e_r < walk_count);
   assign walk_entry_end = (walk_j_r == entry_clocks - 1'b1);
   assign walk_done = walk_on && !walk_stall &&
       ((walk_e_r >= walk_count) || (walk_entry_end && walk_e_r + 1'b1 == walk_count));
@@ -311,7 +336,7 @@ module fgr_eq
   // tone-buffer and memory reads
   logic [CHAIN_W-1:0] rd_chain;
 
-  assign rd_chain = chain_list[walk_j_r[CHAIN_W-1:0]];
+  assign rd_chain = chain_list[walk_beat[CHAIN_W-1:0]];
   assign o_tb_rd_vld = walk_read;
   assign o_tb_rd_pp = head_pp;
   assign o_tb_rd_chain = rd_chain;
@@ -327,7 +352,7 @@ module fgr_eq
   logic [ 31:0] scale_rdata;
   logic         ent_read;
 
-  assign ent_read = walk_read && (walk_j_r == chain_count - 1'b1);
+  assign ent_read = walk_read && (walk_beat == chain_count - 1'b1);
   assign walk_w_addr = W_AW'(32'(walk_e_r) * NUM_CHAINS + 32'(rd_chain));
 
   fgr_eq_mem #(
@@ -376,8 +401,9 @@ module fgr_eq
     d0 = '{
         vld: walk_read,
         pil_pass: walk_pil_r,
-        first: walk_j_r == '0,
-        last: walk_j_r == chain_count - 1'b1,
+        pil_send: walk_pil_r || (!two_pass_r && walk_e_r < i_sc_pilots),
+        first: walk_beat == '0,
+        last: walk_beat == chain_count - 1'b1,
         chain: rd_chain,
         entry: walk_e_r[ENTRY_W-1:0],
         sc: i_sc,
@@ -386,8 +412,9 @@ module fgr_eq
   end
 
   fgr_eq_apply #(
-      .NUM_CHAINS(NUM_CHAINS),
-      .ENTRIES   (ENTRIES)
+      .NUM_CHAINS (NUM_CHAINS),
+      .ENTRIES    (ENTRIES),
+      .BEAT_CLOCKS(BEAT_CLOCKS)
   ) u_apply (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -445,6 +472,7 @@ module fgr_eq
       .i_lms_on    (lms_on_r),
       .i_vld       (d6.vld),
       .i_pil_pass  (d6.pil_pass),
+      .i_pil_send  (d6.pil_send),
       .i_entry     (d6.entry),
       .i_sc        (d6.sc),
       .i_slot      (d6.tag.slot),
@@ -499,10 +527,11 @@ module fgr_eq
   );
 
   fgr_eq_lms #(
-      .NUM_CHAINS(NUM_CHAINS),
-      .ENTRIES   (ENTRIES),
-      .DLY_DEPTH (DLY_DEPTH),
-      .ENT_DEPTH (ENT_DEPTH)
+      .NUM_CHAINS (NUM_CHAINS),
+      .ENTRIES    (ENTRIES),
+      .BEAT_CLOCKS(BEAT_CLOCKS),
+      .DLY_DEPTH  (DLY_DEPTH),
+      .ENT_DEPTH  (ENT_DEPTH)
   ) u_lms (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -573,6 +602,7 @@ module fgr_eq
       walk_e_r <= '0;
       walk_j_r <= '0;
       walk_pil_r <= 1'b0;
+      two_pass_r <= 1'b0;
       pc_r <= '0;
       pc_got_r <= 1'b0;
       own_r <= 1'b0;
@@ -647,7 +677,8 @@ module fgr_eq
                 psi_step(head_inc, i_cfg.fft_log2, i_cfg.cp);
             walk_e_r <= '0;
             walk_j_r <= '0;
-            walk_pil_r <= (i_sc_pilots != '0);
+            walk_pil_r <= two_pass;
+            two_pass_r <= two_pass;
             pc_r <= '0;
             pc_got_r <= (i_sc_pilots == '0);
             sym_r <= SY_WALK;
@@ -712,6 +743,12 @@ module fgr_eq
   a_lms_before_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sym_req_vld |-> !lms_busy)
   else $error("fgr_eq: symbol requested before the previous update ended");
+
+  a_pilot_entry_runs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (walk_on && !walk_pil_r && !pc_got_r && walk_e_r < i_sc_pilots &&
+     !(solving_r && walk_e_r >= solved_r)) |-> !walk_stall)
+  else $error("fgr_eq: walk paused at a pilot entry before the phase is known");
 
   a_sc_walk_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
