@@ -203,7 +203,8 @@ against the budgets and the rest of the plan.
        (4N + 108 against 8(N + cp)). A queue ahead of rotate-and-slice absorbs
        the pilot turnaround.
      - ``latency_sweep`` (every N, cp of 8 and N/4, one and four chains, both
-       builds, and a long burst at cp = 8 with no overrun): not written
+       builds, maps with many pilot entries, and a long burst at cp = 8 with no
+       overrun)
    * - DR-14
      - est's smoothed image ratio needs 4(N/2 - 1) quotients per burst after
        training (1,240 at N = 64). An iterative divider of 2 bits per clock takes
@@ -214,8 +215,8 @@ against the budgets and the rest of the plan.
      - A pipelined reciprocal (normalizing shift, table seed, one Newton step on
        18-bit products) in est and eq at one quotient per clock. Iterative
        dividers only for per-burst quotients.
-     - ``latency_sweep`` (the first data symbol at N = 64 and N = 512, cp = 8,
-       four chains, full map, with exact LLRs): not written
+     - ``latency_sweep`` (every data symbol at N = 64 to 2^FFT_LOG2_MAX, cp = 8,
+       four chains, full map, with exact LLRs)
    * - DR-15
      - Per-tone pilot and image rotation on an iterative CORDIC needs two angles
        per entry, 16 to 20 clocks, against 1 to 4 clocks per entry in the data
@@ -224,8 +225,8 @@ against the budgets and the rest of the plan.
      - The iterative CORDIC gives only the phase and slope once per symbol.
        Per-tone phasors come from a phase accumulator and a quarter-wave sine
        table, or from stepping a phasor on the shared multipliers.
-     - ``clock_ppm`` and ``cfo_step`` at N = 512; ``eq`` unit test with pilots at
-       both band edges: not written
+     - ``clock_ppm`` and ``cfo_step``, which run at N = 2^FFT_LOG2_MAX; ``eq``
+       unit test with pilots at both band edges: not written
    * - DR-16
      - With est's multipliers shared four ways in the small build, est would take
        a quarter of the FFT's tone stream, which arrives at one tone per clock
@@ -245,4 +246,4 @@ against the budgets and the rest of the plan.
        has one reader (est) and the pair schedule one (eq), whose entry carries
        k, its mirror, both kinds and both pilot values.
      - ``back_to_back_512`` (B's training during A's last data symbols at
-       N = 512, exact LLRs and estimates): not written
+       N = 2^FFT_LOG2_MAX, exact LLRs and estimates)

@@ -261,6 +261,10 @@ class fgr_env;
       "iq_cfo_wide":    test_iq_cfo_wide();
       "lms_drift":      test_lms_drift();
       "lms_bound":      test_lms_bound();
+      "latency_sweep":  test_latency_sweep();
+      "back_to_back_512": test_back_to_back_512();
+      "reset_tables":   test_reset_tables();
+      "commit_below_n": test_commit_below_n();
       default:          fail("unknown test");
     endcase
     finish();
@@ -751,4 +755,5 @@ class fgr_env;
   `include "dv/tb/fgr_env_loop.svh"
   `include "dv/tb/fgr_env_be.svh"
   `include "dv/tb/fgr_env_img.svh"
+  `include "dv/tb/fgr_env_review.svh"
 endclass
