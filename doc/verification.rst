@@ -872,6 +872,90 @@ burst in the small build and -0.2, -1.6 and -3.9 kHz in the large build, and the
 test passed with every one of them. The requirement's channel has four taps, so no
 EVM target covers this case.
 
+Area rebuild tests
+~~~~~~~~~~~~~~~~~~
+
+The area rebuild shares est's and eq's arithmetic and moves the tone map and the
+pair schedule into RAM (design review, DR-13 to DR-17). These tests live in
+``dv/tb/fgr_env_review.svh`` and reach the design through its ports and registers
+only, so they run unchanged before and after the rebuild. Every LLR and record field
+is compared with the model, and the random initial state of the RAMs comes from
+``+verilator+rand+reset+2``, which ``make test`` always sets.
+
+================  ==========================================================  ===============================
+test              stimulus and checks                                         cover points
+================  ==========================================================  ===============================
+latency_sweep     every N of the build at cp = 8 and N/4, chain mask 1 and    ``MEASURE latency_<point>``,
+                  every chain, full tone map, reset LMS settings, 3 QPSK      every data symbol, FFT overrun
+                  data symbols (``+sweep_syms``); then 16 data symbols        at cp = 8, pilot passes
+                  (``+long_syms``) at N = 2^FFT_LOG2_MAX, cp = 8 on every
+                  chain; then, at N = 64, cp = 8 on every chain, the
+                  pattern of ``pilots_many`` (12 pilot entries) and a pilot
+                  in the first 24, 25 and 31 pairs of the full map; the
+                  block is reset between points; each data symbol's
+                  latency, measured as in ``latency``, against 8·(N+cp),
+                  and CNT_BUF_OVR and CNT_ADC_OVR zero after each point
+                  (``+sweep_log2`` keeps the points of one N)
+back_to_back_512  N = 2^FFT_LOG2_MAX, cp = N/16 and at least 16, stf_reps     est's training reads beside
+                  8, every chain, imbalance and DC per chain; 64-QAM burst    eq's last data pass, two slots
+                  A at 40 kHz, 16-QAM burst B at -70 kHz 24 samples after
+                  A; both DONE with every estimate equal to the model; A's
+                  record must come after the strobe of the last sample of
+                  B's first training body (one chain: of B's first sample)
+reset_tables      a tone map in each bank, one committed and active, the      tone map reset in both banks,
+                  other committed and pending; reset while LLR beats flow;    TMAP read in the first clock
+                  a TMAP read with its access phase in the first clock        after reset, post before the
+                  after reset returns 0 with PREADY; CFG0 to CFG5 read        first commit
+                  their reset values and every TMAP word 0; a burst posted
+                  before any commit is received with the reset bank, then a
+                  committed bank and a second burst (DONE); after that swap
+                  every TMAP word of the other bank reads 0
+commit_below_n    fft_log2 = FFT_LOG2_MAX, tones 0 to 63 with three null      commit check and data-tone
+                  tones (0, 10, 32), then fft_log2 = 6 in the same bank:      count tied to N
+                  commit refused, CNT_REFUSED and the refused interrupt; a
+                  fourth null tone (20): accepted, a burst DONE; in the
+                  other bank fft_log2 = 7, no data tone below 64 and data
+                  on every tone from 64 up, then fft_log2 = 6: refused; a
+                  legal map below 64 beside the stale data: accepted, 12
+                  16-QAM data symbols DONE with the data tones below N only
+================  ==========================================================  ===============================
+
+The burst posted before any commit meets the reset template, whose 64 taps are all
+1 + j. Fine timing then correlates with a plain sum of 64 samples, which at the
+reset N = 64 holds only the DC tone, and the model gives TIMEOUT with cause
+NO_TIMING. est therefore never reads the reset tone map in ``reset_tables``, and a
+stale map cannot show in the record's noise field. Only the register reads show
+it, and est's own reader needs a unit test.
+
+DR-15 asks for ``cfo_step`` and ``clock_ppm`` at N = 512. Both already run at
+N = 2^FFT_LOG2_MAX (see Carrier loop tests), so no variant was added.
+
+We ran each test once with seed 1 on the RTL of main before the area rebuild
+(``make test BUILD=large|small TEST=<test>``). The latency figures are the worst
+data symbol of each point. In every passing point the worst symbol is data symbol
+0 on every chain and data symbol 1 on one chain.
+
+=================================  ===================================  ===================================
+figure                             large                                small
+=================================  ===================================  ===================================
+``latency_sweep``, one chain       276, 476, 871 and 1,661 clocks at    273 and 473 clocks at N = 64 and
+                                   N = 64 to 512, either cp             128, either cp
+``latency_sweep``, every chain,    562, 980, 1,897 and 3,729 clocks at  as above
+cp = 8                             N = 64 to 512
+``latency_sweep``, long burst      3,729 clocks at N = 512, no          473 clocks at N = 128, no overrun
+                                   overrun
+``latency_sweep``, pilot entries   fail: 633 and 637 clocks with 24     284, 316, 318 and 330 clocks with
+at N = 64, cp = 8                  and 25 entries (558 with 12), and    12, 24, 25 and 31 entries
+                                   with 31 the assertion
+                                   ``a_error_order`` of ``fgr_eq_lms``
+                                   stops the run
+``back_to_back_512``               pass, A's record 763 clocks after    pass, A's record 378 clocks after
+                                   B's first training body              B's first STF sample
+``reset_tables``                   pass, first burst TIMEOUT            pass, first burst TIMEOUT
+                                   NO_TIMING                            NO_TIMING
+``commit_below_n``                 pass                                 pass
+=================================  ===================================  ===================================
+
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -907,6 +991,11 @@ DR-9    ``fade_pair``
 DR-10   ``backpressure`` in the small build
 DR-11   ``reg_access`` (commit refusal); ``noise_minmap``
 DR-12   ``latency``
+DR-13   ``latency_sweep``
+DR-14   ``latency_sweep``
+DR-15   ``cfo_step`` and ``clock_ppm`` at N = 2^FFT_LOG2_MAX
+DR-16   ``burst_rand``, ``iq_sweep`` and ``noise_minmap`` in the small build
+DR-17   ``back_to_back_512``
 R-2     ``first_burst_cfo``
 R-3     ``gain_step``
 R-4     ``window_edge``

@@ -115,7 +115,7 @@
   endfunction
 
   // Every N of the build at cp = 8 and N/4, on one chain and on every chain, full map,
-  // then maps with many pilot entries at N = 64 and a long burst at the largest N.
+  // then a long burst at the largest N and maps with many pilot entries at N = 64.
   // +sweep_syms sets the data symbols of each point (3), +long_syms those of the long
   // burst (16) and +sweep_log2 keeps the numerology points of one N only.
   task test_latency_sweep();
@@ -144,6 +144,11 @@
     end
     if (only_log2 != 0) return;
 
+    // LONG BURST
+    c = new_cfg(fft_log2_max, 8, all_chains());
+    c.full_map(rng);
+    latency_point($sformatf("long_n%0d_cp8", c.n()), c, long_syms);
+
     // MANY PILOT ENTRIES
     c = new_cfg(6, 8, all_chains());
     pilots_many_map(c);
@@ -156,11 +161,6 @@
         fail($sformatf("map holds %0d pilot entries, %0d wanted", pilot_entries(c), pairs[i]));
       latency_point($sformatf("pilots%0d", pairs[i]), c, n_sym);
     end
-
-    // LONG BURST
-    c = new_cfg(fft_log2_max, 8, all_chains());
-    c.full_map(rng);
-    latency_point($sformatf("long_n%0d_cp8", c.n()), c, long_syms);
   endtask
 
   // TWO BURSTS AT THE LARGEST N
