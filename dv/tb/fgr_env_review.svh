@@ -223,25 +223,32 @@
     fgr_burst    early, late;
     logic [31:0] word;
     logic [31:0] reset_word[fgr_regs_pkg::CFG_WORDS];
-    int          probe, wrong;
+    int          probe, wrong, wait_clocks;
     cfg   = new_cfg(6, 16, 1);
     other = new_cfg(6, 16, 1);
     other.full_map(rng);
     probe = 5;
+
     desc.push_back(new_burst(cfg, fgr_pkg::MOD_QAM16, 20, 3000));
     build_scene(5200);
     scene.convert(rng);
-    predict();
-    configure();
-    start_adc();
+    wait_clocks = rng.range(3, 40);
 
-    // SECOND BANK, COMMITTED WITH NO POST
-    fw.load_bank(other);
-    fw.commit();
+    // +cold=1 leaves out the traffic before the reset, with the same draws, to tell the
+    // effects of the reset and of the reset bank apart.
+    if (!$test$plusargs("cold=1")) begin
+      predict();
+      configure();
+      start_adc();
 
-    // RESET WHILE LLRS FLOW
-    wait (axis_vif.tvalid === 1'b1);
-    repeat (rng.range(3, 40)) @(posedge sys.clk);
+      // SECOND BANK, COMMITTED WITH NO POST
+      fw.load_bank(other);
+      fw.commit();
+
+      // RESET WHILE LLRS FLOW
+      wait (axis_vif.tvalid === 1'b1);
+      repeat (wait_clocks) @(posedge sys.clk);
+    end
     adc.stop();
     sink.in_reset = 1;
     sys.rst_n <= 1'b0;
@@ -295,7 +302,10 @@
     sb.records_seen = 0;
     legal  = new_cfg(6, 16, 1);
     early  = new_burst(legal, fgr_pkg::MOD_QPSK, 4, 3000);
-    late   = new_burst(legal, fgr_pkg::MOD_QPSK, 4, 3000 + early.length() + 1500);
+    // The second burst waits out 2·W sample times of the reset watchdog, the bound in
+    // which the first must end whatever its acquisition does.
+    late   = new_burst(legal, fgr_pkg::MOD_QPSK, 4,
+                       3000 + early.length() + 32 * reset_bank.watchdog + 1500);
     early.window_len = 400;
     desc.push_back(early);
     desc.push_back(late);
