@@ -908,8 +908,12 @@ reset_tables      a tone map in each bank, one committed and active, the      to
                   after reset returns 0 with PREADY; CFG0 to CFG5 read        first commit
                   their reset values and every TMAP word 0; a burst posted
                   before any commit is received with the reset bank, then a
-                  committed bank and a second burst (DONE); after that swap
-                  every TMAP word of the other bank reads 0
+                  committed bank and a second burst (DONE) 2·W sample times
+                  of the reset watchdog later; after that swap every TMAP
+                  word of the other bank reads 0 (``+cold=1`` leaves out
+                  the traffic before the reset)
+reset_tables_s3   ``test_reset_tables`` on the fixed seed 3, where the model  est on the reset tone map
+                  finds timing for the burst posted before any commit
 commit_below_n    fft_log2 = FFT_LOG2_MAX, tones 0 to 63 with three null      commit check and data-tone
                   tones (0, 10, 32), then fft_log2 = 6 in the same bank:      count tied to N
                   commit refused, CNT_REFUSED and the refused interrupt; a
@@ -921,19 +925,24 @@ commit_below_n    fft_log2 = FFT_LOG2_MAX, tones 0 to 63 with three null      co
 ================  ==========================================================  ===============================
 
 The burst posted before any commit meets the reset template, whose 64 taps are all
-1 + j. Fine timing then correlates with a plain sum of 64 samples, which at the
-reset N = 64 holds only the DC tone, and the model gives TIMEOUT with cause
-NO_TIMING. est therefore never reads the reset tone map in ``reset_tables``, and a
-stale map cannot show in the record's noise field. Only the register reads show
-it, and est's own reader needs a unit test.
+1 + j, so fine timing correlates with a plain sum of 64 samples. Whether it finds
+timing then depends on the draw. With seeds 1, 2, 4 and 5 the model gives TIMEOUT
+with cause NO_TIMING, and est never reads the reset tone map. With seeds 3 and 6
+the model gives DONE with four symbols, no LLR beat and the noise field of an
+all-null map (0xFFFF), which is the case where a stale tone map would show.
+``reset_tables_s3`` keeps that case in the lists.
 
 DR-15 asks for ``cfo_step`` and ``clock_ppm`` at N = 512. Both already run at
 N = 2^FFT_LOG2_MAX (see Carrier loop tests), so no variant was added.
 
-We ran each test once with seed 1 on the RTL of main before the area rebuild
+We ran each test with seed 1 on the RTL of main before the area rebuild
 (``make test BUILD=large|small TEST=<test>``). The latency figures are the worst
 data symbol of each point. In every passing point the worst symbol is data symbol
-0 on every chain and data symbol 1 on one chain.
+0 on every chain and data symbol 1 on one chain. We also ran ``back_to_back_512``
+and ``commit_below_n`` with seeds 2 and 3 and ``reset_tables`` with seeds 2 to 6
+in both builds, and ``latency_sweep`` in the large build with ``+sweep_log2=6
++sweep_syms=8`` and ``+sweep_log2=9 +sweep_syms=6``. All of them passed except
+``reset_tables`` with seeds 3 and 6, which fails as ``reset_tables_s3`` does.
 
 =================================  ===================================  ===================================
 figure                             large                                small
@@ -953,6 +962,8 @@ at N = 64, cp = 8                  and 25 entries (558 with 12), and    12, 24, 
                                    B's first training body              B's first STF sample
 ``reset_tables``                   pass, first burst TIMEOUT            pass, first burst TIMEOUT
                                    NO_TIMING                            NO_TIMING
+``reset_tables_s3``                fail: first burst ABORTED BUF_OVR    fail: first burst ABORTED BUF_OVR
+                                   at sample 3591, model DONE           at sample 3590, model DONE
 ``commit_below_n``                 pass                                 pass
 =================================  ===================================  ===================================
 

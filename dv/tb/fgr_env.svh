@@ -264,6 +264,7 @@ class fgr_env;
       "latency_sweep":  test_latency_sweep();
       "back_to_back_512": test_back_to_back_512();
       "reset_tables":   test_reset_tables();
+      "reset_tables_s3": test_reset_tables_seed(3);
       "commit_below_n": test_commit_below_n();
       default:          fail("unknown test");
     endcase

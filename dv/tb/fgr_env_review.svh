@@ -340,6 +340,14 @@
     if (wrong != 0) fail($sformatf("%0d TMAP words of bank 0 not 0 after reset and swap", wrong));
   endtask
 
+  // With seed 3 the model finds timing on the reset template, so est reads the reset map.
+  task test_reset_tables_seed(int fixed_seed);
+    seed     = fixed_seed;
+    rng      = new(longint'(fixed_seed));
+    sink.rng = rng;
+    test_reset_tables();
+  endtask
+
   // COMMIT CHECK BELOW N
   // The tone-map counts of the commit check and the data-tone count must cover tones 0 to
   // N-1 of the bank's own fft_log2, also when fft_log2 changes after the tone-map writes.
