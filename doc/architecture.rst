@@ -56,7 +56,10 @@ fgr_ctl    APB4 registers, configuration banks and tables, descriptor queue, bur
 =========  ===========================================================================
 
 Library modules are shared by the units: ``fgr_ram_1p`` and ``fgr_ram_2p`` (RAM
-wrappers), ``fgr_fifo``, ``fgr_cordic``, ``fgr_div`` and ``fgr_cmult``.
+wrappers), ``fgr_fifo``, ``fgr_cordic`` (pipelined) and ``fgr_cordic_iter``
+(iterative), ``fgr_div`` (pipelined) and ``fgr_div_iter`` (iterative),
+``fgr_recip`` and ``fgr_recip_mul`` (reciprocal and saturating quotient) and
+``fgr_cmult``.
 
 Streams and events
 ------------------

@@ -208,8 +208,9 @@ against the budgets and the rest of the plan.
    * - DR-14
      - est's smoothed image ratio needs 4(N/2 - 1) quotients per burst after
        training (1,240 at N = 64). An iterative divider of 2 bits per clock takes
-       about 10 clocks each, far beyond the 784 clocks from the last training
-       tone to the first data pass at N = 64, cp = 8. eq's determinant and scale
+       about 10 clocks each, far beyond the 4(N + cp) = 288 clocks from the last
+       training tone to the first data pass at N = 64, cp = 8 (the figure was
+       784 until R2-7 below). eq's determinant and scale
        reciprocals fail in the same way (about 950 clocks against 460).
      - high
      - A pipelined reciprocal (normalizing shift, table seed, one Newton step on
@@ -247,3 +248,89 @@ against the budgets and the rest of the plan.
        k, its mirror, both kinds and both pilot values.
      - ``back_to_back_512`` (B's training during A's last data symbols at
        N = 2^FFT_LOG2_MAX, exact LLRs and estimates)
+
+The designers' changes to the datapath document for the rebuild were then
+reviewed in the same way, from the requirements and the documents alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 7 30 19
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R2-1
+     - Large build, N = 64, cp = 8, four chains, LMS on. A symbol that updates W
+       and walks many pilot entries makes a pilot pass and then a data pass, so
+       every pilot entry costs four more clocks. From about 25 pilot entries on,
+       every updating symbol misses 576 clocks (649 with a pilot in every pair).
+     - high
+     - The single walk is the normal mode, with an output queue ahead of the
+       rotation that holds every output of the pilot entries of any map. A
+       symbol that updates W with more than 24, 32 or 48 pilot entries (four,
+       three, two or one chains) still walks them twice, because the LMS delay
+       memory would fill. Not fixed: listed in the known issues.
+     - ``latency_sweep`` (pilot-heavy maps); ``eq`` unit test (31 pilot
+       entries with and without the update)
+   * - R2-2
+     - The tone map in RAM has no reset, so a TMAP read in the first clock after
+       reset returns the old word (X after power-up), and a burst posted before
+       the first commit runs on a stale map.
+     - high
+     - A valid flop per tone-map word and bank, cleared by reset. A word whose
+       flop is clear reads as a null tone, to est and to APB alike.
+     - ``reset_tables``; ``ctl`` unit test (read in the first clock after a
+       reset in mid-traffic)
+   * - R2-3
+     - The inactive bank's tone map had three readers while a commit is pending:
+       the schedule build, firmware's TMAP reads and the commit check.
+     - medium
+     - The build reads each word once, a firmware read in its setup phase takes
+       precedence and the build waits a clock, and the commit counts are kept in
+       flops.
+     - ``ctl`` unit test (TMAP reads during the build)
+   * - R2-4
+     - The commit counts were not tied to N. With fft_log2 = 6 and three null
+       tones below 64, a count over the whole bank accepts the commit, and stale
+       data tones above N - 1 make the LLR buffer's reservation leak until the
+       second symbol aborts with OVERFLOW.
+     - medium
+     - Null and data counts per bank and per region of tones (0 to 63, 64 to
+       127, 128 to 255, 256 to 511). The commit check and the data-tone count add
+       the regions below the bank's own N.
+     - ``commit_below_n``; ``ctl`` unit test
+   * - R2-5
+     - A scaled adjoint under one exponent kept only two or three bits of the
+       small diagonal term on DC, N/2 and null-mirror entries. At 41 dB of
+       post-combining SNR the output gain error is 9.8% RMS, and the full map's
+       EVM is about 7 dB worse than the floating-point reference.
+     - high
+     - The adjoint products stay exact, and each component of M is cut to 18 bits
+       with its own exponent before its product with the reciprocal.
+     - ``eq`` unit test (every W, SH and scale word against an independent
+       model, null-mirror pair at about 48 dB); ``mirror_null``; ``evm_float``
+   * - R2-6
+     - The scale quotient's shift runs up to 40 but a 4-bit shift field holds 15,
+       so at low SNR the scale saturates about 16 times too high.
+     - medium
+     - The scale's saturating multiply takes a 6-bit shift.
+     - ``eq`` unit test (scale words)
+   * - R2-7
+     - DR-14 gave 784 clocks from the last training tone to the first data pass
+       at N = 64, cp = 8. The two are 4(N + cp) = 288 clocks apart, so per-burst
+       work after the last chain's last tone has about 14 clocks of slack.
+     - low
+     - est forms its quotients per chain after each chain's own last tone. The
+       figure in DR-14 is corrected here.
+     - ``latency``; ``latency_sweep``
+   * - R2-8
+     - est's 45-bit iterative divider at two restoring steps in series per clock
+       needs about 13.9 ns against 12.5 ns, from the divider slack of the last
+       synthesis.
+     - medium
+     - The iterative divider compares the partial remainder with every multiple
+       of the divisor in parallel, so one subtraction and a select are in series
+       per clock.
+     - ``div`` unit test; the slack of ``make synth`` on the rebuilt RTL (not run)
