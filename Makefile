@@ -36,7 +36,7 @@ endif
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS  := $(shell cat dv/tests/$(BUILD).list)
 
-.PHONY: lint test elab synth place pnr clean unit-% top-%
+.PHONY: lint test elab formal synth place pnr clean unit-% top-%
 
 # LINT
 # Width casts are written for parameter-dependent widths, so in one build they are
@@ -101,6 +101,22 @@ elab:
 	@mkdir -p $(OUT)/elab
 	@yosys -q -l $(OUT)/elab/yosys.log -p 'read_slang -f $(RTL_F) --top fgr_top; $(ELAB_CHECK)' > /dev/null \
 	  && echo "elab $(BUILD) PASS" || { tail -30 $(OUT)/elab/yosys.log; echo "elab $(BUILD) FAIL"; exit 1; }
+
+# FORMAL
+# A proof passes only when sby says PASS within FORMAL_TIMEOUT seconds.
+FORMAL_PROOFS  := fgr_ctl_out/stream fgr_ctl_out/order fgr_ctl_seq/front
+FORMAL_TIMEOUT := 420
+
+formal:
+	@mkdir -p $(ROOT)/build/formal
+	@rc=0; for proof in $(FORMAL_PROOFS); do \
+	  name=$${proof%/*}; task=$${proof#*/}; start=$$(date +%s); \
+	  (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(ROOT)/build/formal/$${name}_$$task \
+	    $$name.sby $$task > $(ROOT)/build/formal/$${name}_$$task.log 2>&1); status=$$?; \
+	  time=$$(( $$(date +%s) - start ))s; \
+	  if [ $$status -eq 0 ]; then echo "formal $$proof PASS $$time"; \
+	  else echo "formal $$proof FAIL (rc=$$status) $$time"; rc=1; fi; \
+	done; exit $$rc
 
 clean:
 	rm -rf build

@@ -1170,6 +1170,79 @@ These runs also found the following, which stay open:
   tracker, so ``evm_float`` does not show this loss. With dc_shift = 12 the loss on
   the 190 kHz frame falls to 0.7 dB.
 
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys proof in ``dv/formal`` and prints one PASS
+or FAIL line per proof with its run time. A proof that fails, stays undecided or
+passes its time limit of 420 s is a FAIL, and the target then exits non-zero.
+The proofs read the RTL through ``read_slang`` with ``FORMAL`` defined. Every
+property is written twice in the assertion section of its module, once as an
+immediate assertion under ``FORMAL`` for SymbiYosys and once as concurrent SVA
+that Verilator checks in every simulation. The harness checks of the stream's
+order exist in the formal form only.
+
+The stream buffer is proved on ``fgr_ctl_out`` with its ``DEPTH`` parameter set
+to 8 beats by the harness ``fgr_ctl_out_fv``. The harness writes every LLR beat
+with a running tag in its LLR bits and gives every record beat its record's tag
+and its own index. ``i_tready`` is free. Only slot 0 is used, so beats of the two
+slots never share the buffer in these proofs.
+
+The sequencer is proved on ``fgr_ctl_seq`` with its two ``fgr_ctl_slot``
+instances and ``fgr_ctl_loss`` at NUM_CHAINS = 1. Its inputs are free, and the
+one-clock properties start from any state, not only from a reset.
+
+=====================  ====================================================  ===========  ==================  ==========
+proof                  properties                                            engine       depth or size       run time
+=====================  ====================================================  ===========  ==================  ==========
+fgr_ctl_out/stream     TVALID held and TDATA, TUSER and TLAST stable while    abc pdr      unbounded, DEPTH 8  119 s
+                       TREADY is low, every record one unbroken run of
+                       eight beats with TLAST on the last only, no output
+                       FIFO overflow, committed room within DEPTH, every
+                       write has room, the read entry belongs to the
+                       head's slot
+fgr_ctl_out/order      LLR beats leave in the order written with none lost   abc bmc3     14 clocks, DEPTH 8  23 s
+                       or repeated, record beats leave in record order,
+                       at most DEPTH + 4 beats in flight
+fgr_ctl_seq/front      IDLE in the clock after a flush, a TIMEOUT or the     smtbmc       k-induction,        4 s
+                       end of the acquiring burst, armed in the clock        yices        depth 4
+                       after a timing failure (fine timing or watchdog),
+                       WAIT or SWAP in the clock after IDLE with a
+                       descriptor waiting, armed in the clock after WAIT
+                       with the window open and a slot free, front
+                       watchdog count below W in acquisition and while a
+                       trigger is pending
+=====================  ====================================================  ===========  ==================  ==========
+
+The run times are from ``taskset -c 0,1 make formal``. Together the proofs give
+the bound stated in the interface document. Every end of a burst puts the front in
+IDLE or SEARCH in the next clock, and it is armed again two clocks later when the
+next head's window is open, a slot is free and no bank swap is due. The watchdog
+closes every acquisition and every pending trigger within W sample times of its
+last event.
+
+The proofs assume these rules at the interfaces of the two modules:
+
+- ``i_watchdog`` (CFG4.watchdog of the active bank) is constant. It changes only at
+  a bank swap, and a swap that lowers it ends a count already past the new W at the
+  next sample time instead of within W;
+- ``i_reserve`` comes only with ``o_room`` at least ``i_data_tones``, and
+  ``i_data_tones`` is at most DEPTH;
+- an LLR beat is written only against room reserved and not yet written, and
+  ``i_release_count`` never exceeds that room;
+- ``i_rec_ready`` comes only with ``i_cur_vld``, and once it is high it stays high,
+  with ``i_cur_has_slot`` unchanged, until ``o_rec_done``.
+
+The following are not proved:
+
+- the order of LLR beats beyond the depth above, because PDR and k-induction
+  did not close on the buffer contents within the time limit;
+- the stream with beats of both slots in the buffer;
+- progress of the stream itself, which depends on ``i_tready`` only;
+- the return to search through the bank swap and the record that frees a slot,
+  which depend on the schedule builder and on ``i_tready``;
+- the sequencer at NUM_CHAINS = 4, and the whole of ``fgr_ctl``.
+
 Self-test
 ---------
 

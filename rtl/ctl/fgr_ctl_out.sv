@@ -2,7 +2,9 @@
 module fgr_ctl_out
   import fgr_pkg::*;
   import fgr_regs_pkg::*;
-(
+#(
+    parameter int DEPTH = LLR_BUF_DEPTH  // reduced only by the formal harness
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -33,7 +35,6 @@ module fgr_ctl_out
     output logic              o_tlast
 );
 
-  localparam int DEPTH = LLR_BUF_DEPTH;
   localparam int PTR_W = $clog2(DEPTH);
   localparam int CNT_W = PTR_W + 1;
   localparam int LLR_BITS = LLR_PER_BEAT * LLR_W;
@@ -42,7 +43,7 @@ module fgr_ctl_out
   localparam int OUT_PTR_W = 2;
   localparam int BEAT_W = AXIS_W + 2;
   localparam int REC_CNT_W = $clog2(REC_BEATS + 1);
-  localparam logic [TONE_W+1:0] ROOM_FULL = (TONE_W + 2)'(LLR_BUF_DEPTH);
+  localparam logic [TONE_W+1:0] ROOM_FULL = (TONE_W + 2)'(DEPTH);
 
   // BUFFER STATE
   logic [     PTR_W-1:0]             wr_ptr_r;
@@ -177,6 +178,25 @@ module fgr_ctl_out
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+`define FGR_CTL_OUT_CHECKS
+`elsif FORMAL
+`define FGR_CTL_OUT_CHECKS
+`endif
+
+`ifdef FGR_CTL_OUT_CHECKS
+  // Record beats seen on the stream
+  logic [REC_CNT_W-1:0] sent_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_beat_r <= '0;
+    end else if (pop && o_tuser) begin
+      sent_beat_r <= o_tlast ? '0 : sent_beat_r + 1'b1;
+    end
+  end
+`endif
+
+`ifndef SYNTHESIS
   a_tvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_tvalid && !i_tready) |=> o_tvalid);
 
@@ -212,6 +232,49 @@ module fgr_ctl_out
 
   a_record_last_closes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_tvalid && o_tlast) |-> o_tuser);
+
+  a_record_unbroken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_tvalid && (sent_beat_r != '0)) |-> o_tuser);
+
+  a_record_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_tvalid && o_tuser) |-> (o_tlast == (int'(sent_beat_r) == REC_BEATS - 1)));
+`endif
+
+`ifdef FORMAL
+  // Same checks for SymbiYosys, which takes immediate assertions only
+  logic              past_run_r;
+  logic              stall_r;
+  logic [BEAT_W-1:0] stall_beat_r;
+  logic [SLOT_W-1:0] read_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    past_run_r   <= i_rst_n;
+    stall_r      <= o_tvalid && !i_tready;
+    stall_beat_r <= {o_tuser, o_tlast, o_tdata};
+    read_slot_r  <= i_cur_slot;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (past_run_r && stall_r) begin
+        f_tvalid_held : assert (o_tvalid);
+        f_tdata_stable : assert ({o_tuser, o_tlast, o_tdata} == stall_beat_r);
+      end
+      if (past_run_r && rd_inflight_r) begin
+        f_read_slot_matches : assert (rd_entry[ENTRY_BITS-1-:SLOT_W] == read_slot_r);
+      end
+      f_out_no_overflow : assert (!push || int'(out_count_r) < OUT_DEPTH || pop);
+      f_out_count_bounded : assert (int'(out_count_r) <= OUT_DEPTH);
+      f_committed_bounded : assert (int'(committed_r) <= DEPTH);
+      f_write_has_room : assert (!i_llr_wr || int'(stored_r[0]) + int'(stored_r[1]) < DEPTH);
+      f_record_last_closes : assert (!(o_tvalid && o_tlast) || o_tuser);
+      f_record_unbroken : assert (!(o_tvalid && (sent_beat_r != '0)) || o_tuser);
+      f_record_length :
+      assert (!(o_tvalid && o_tuser) || (o_tlast == (int'(sent_beat_r) == REC_BEATS - 1)));
+    end
+  end
 `endif
 
 endmodule

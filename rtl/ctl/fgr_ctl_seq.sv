@@ -728,6 +728,81 @@ module fgr_ctl_seq
   a_arm_only_in_search :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_det_arm |-> (front_r == F_SEARCH || front_r == F_GRACE));
+
+  a_flush_to_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> (front_r == F_IDLE));
+
+  a_timeout_to_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) timeout_now |=> (front_r == F_IDLE));
+
+  a_end_leaves_acq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((front_r == F_ACQ) && slot_ended[acq_slot_r] && !i_flush) |=> (front_r == F_IDLE));
+
+  a_timing_fail_rearms :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (tim_bad && !advance && !i_flush) |=> o_det_arm);
+
+  a_idle_moves_on :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((front_r == F_IDLE) && (waiting_r != '0) && !i_flush) |=>
+    ((front_r == F_SWAP) || (front_r == F_WAIT)));
+
+  a_wait_arms :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((front_r == F_WAIT) && window_open && free_slot_any && !i_flush) |=> o_det_arm);
+
+  a_front_wd_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((front_r == F_ACQ) || trig_pend_r) |-> (front_wd_r <= wd_limit - 1'b1));
+`endif
+
+`ifdef FORMAL
+  // Same checks for SymbiYosys, which takes immediate assertions only
+  logic reset_seen_r = 1'b0;
+  logic past_run_r = 1'b0;
+  logic flush_r;
+  logic timeout_r;
+  logic end_in_acq_r;
+  logic timing_fail_r;
+  logic idle_go_r;
+  logic wait_go_r;
+  logic [15:0] watchdog_r;
+
+  always_ff @(posedge i_clk) begin
+    reset_seen_r  <= reset_seen_r || !i_rst_n;
+    past_run_r    <= i_rst_n;
+    flush_r       <= i_flush;
+    timeout_r     <= timeout_now;
+    end_in_acq_r  <= (front_r == F_ACQ) && slot_ended[acq_slot_r] && !i_flush;
+    timing_fail_r <= tim_bad && !advance && !i_flush;
+    idle_go_r     <= (front_r == F_IDLE) && (waiting_r != '0) && !i_flush;
+    wait_go_r     <= (front_r == F_WAIT) && window_open && free_slot_any && !i_flush;
+    watchdog_r    <= i_watchdog;
+  end
+
+  // The bound holds for one watchdog setting. A swap that lowers it ends a
+  // count already past the new limit at the next sample time instead.
+  always_ff @(posedge i_clk) begin
+    if (past_run_r) begin
+      assume (i_watchdog == watchdog_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && past_run_r) begin
+      f_flush_to_idle : assert (!flush_r || front_r == F_IDLE);
+      f_timeout_to_idle : assert (!timeout_r || front_r == F_IDLE);
+      f_end_leaves_acq : assert (!end_in_acq_r || front_r == F_IDLE);
+      f_timing_fail_rearms : assert (!timing_fail_r || o_det_arm);
+      f_idle_moves_on : assert (!idle_go_r || front_r == F_SWAP || front_r == F_WAIT);
+      f_wait_arms : assert (!wait_go_r || o_det_arm);
+    end
+    if (i_rst_n && reset_seen_r) begin
+      f_front_wd_bounded :
+      assert (!((front_r == F_ACQ) || trig_pend_r) || (front_wd_r <= wd_limit - 1'b1));
+    end
+  end
 `endif
 
 endmodule
