@@ -1192,27 +1192,27 @@ The sequencer is proved on ``fgr_ctl_seq`` with its two ``fgr_ctl_slot``
 instances and ``fgr_ctl_loss`` at NUM_CHAINS = 1. Its inputs are free, and the
 one-clock properties start from any state, not only from a reset.
 
-=====================  ====================================================  ===========  ==================  ==========
-proof                  properties                                            engine       depth or size       run time
-=====================  ====================================================  ===========  ==================  ==========
-fgr_ctl_out/stream     TVALID held and TDATA, TUSER and TLAST stable while    abc pdr      unbounded, DEPTH 8  119 s
-                       TREADY is low, every record one unbroken run of
-                       eight beats with TLAST on the last only, no output
-                       FIFO overflow, committed room within DEPTH, every
-                       write has room, the read entry belongs to the
-                       head's slot
-fgr_ctl_out/order      LLR beats leave in the order written with none lost   abc bmc3     14 clocks, DEPTH 8  23 s
-                       or repeated, record beats leave in record order,
-                       at most DEPTH + 4 beats in flight
-fgr_ctl_seq/front      IDLE in the clock after a flush, a TIMEOUT or the     smtbmc       k-induction,        4 s
-                       end of the acquiring burst, armed in the clock        yices        depth 4
-                       after a timing failure (fine timing or watchdog),
-                       WAIT or SWAP in the clock after IDLE with a
-                       descriptor waiting, armed in the clock after WAIT
-                       with the window open and a slot free, front
-                       watchdog count below W in acquisition and while a
-                       trigger is pending
-=====================  ====================================================  ===========  ==================  ==========
+===================  ==================================================  =========  =============  ========
+proof                properties                                          engine     depth or size  run time
+===================  ==================================================  =========  =============  ========
+fgr_ctl_out/stream   TVALID held and TDATA, TUSER and TLAST stable       abc pdr    unbounded,     119 s
+                     while TREADY is low, every record one unbroken run             DEPTH 8
+                     of eight beats with TLAST on the last only, no
+                     output FIFO overflow, committed room within DEPTH,
+                     every write has room, the read entry belongs to
+                     the head's slot
+fgr_ctl_out/order    LLR beats leave in the order written with none      abc bmc3   14 clocks,     23 s
+                     lost or repeated, record beats leave in record                 DEPTH 8
+                     order, at most DEPTH + 4 beats in flight
+fgr_ctl_seq/front    IDLE in the clock after a flush, a TIMEOUT or the   smtbmc     k-induction,   4 s
+                     end of the acquiring burst, armed in the clock      yices      depth 4
+                     after a timing failure (fine timing or watchdog),
+                     WAIT or SWAP in the clock after IDLE with a
+                     descriptor waiting, armed in the clock after WAIT
+                     with the window open and a slot free, front
+                     watchdog count below W in acquisition and while a
+                     trigger is pending
+===================  ==================================================  =========  =============  ========
 
 The run times are from ``taskset -c 0,1 make formal``. Together the proofs give
 the bound stated in the interface document. Every end of a burst puts the front in
