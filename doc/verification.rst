@@ -1195,13 +1195,13 @@ one-clock properties start from any state, not only from a reset.
 ===================  ==================================================  =========  =============  ========
 proof                properties                                          engine     depth or size  run time
 ===================  ==================================================  =========  =============  ========
-fgr_ctl_out/stream   TVALID held and TDATA, TUSER and TLAST stable       abc pdr    unbounded,     119 s
+fgr_ctl_out/stream   TVALID held and TDATA, TUSER and TLAST stable       abc pdr    unbounded,     58 s
                      while TREADY is low, every record one unbroken run             DEPTH 8
                      of eight beats with TLAST on the last only, no
                      output FIFO overflow, committed room within DEPTH,
                      every write has room, the read entry belongs to
                      the head's slot
-fgr_ctl_out/order    LLR beats leave in the order written with none      abc bmc3   14 clocks,     23 s
+fgr_ctl_out/order    LLR beats leave in the order written with none      abc bmc3   16 clocks,     100 s
                      lost or repeated, record beats leave in record                 DEPTH 8
                      order, at most DEPTH + 4 beats in flight
 fgr_ctl_seq/front    IDLE in the clock after a flush, a TIMEOUT or the   smtbmc     k-induction,   4 s
@@ -1214,7 +1214,7 @@ fgr_ctl_seq/front    IDLE in the clock after a flush, a TIMEOUT or the   smtbmc 
                      trigger is pending
 ===================  ==================================================  =========  =============  ========
 
-The run times are from ``taskset -c 0,1 make formal``. Together the proofs give
+The run times are from ``taskset -c 0,1 make formal``. Sixteen clocks hold a full buffer, a wrap of its pointers and one whole record. We checked by hand that each proof fails on a mutant (an LLR tag off by one, TLAST gated by TREADY, and a timing failure that returns to WAIT). Together the proofs give
 the bound stated in the interface document. Every end of a burst puts the front in
 IDLE or SEARCH in the next clock, and it is armed again two clocks later when the
 next head's window is open, a slot is free and no bank swap is due. The watchdog

@@ -5,7 +5,7 @@ order
 [options]
 stream: mode prove
 order: mode bmc
-order: depth 14
+order: depth 16
 
 [engines]
 stream: abc pdr
