@@ -1214,8 +1214,12 @@ fgr_ctl_seq/front    IDLE in the clock after a flush, a TIMEOUT or the   smtbmc 
                      trigger is pending
 ===================  ==================================================  =========  =============  ========
 
-The run times are from ``taskset -c 0,1 make formal``. Sixteen clocks hold a full buffer, a wrap of its pointers and one whole record. We checked by hand that each proof fails on a mutant (an LLR tag off by one, TLAST gated by TREADY, and a timing failure that returns to WAIT). Together the proofs give
-the bound stated in the interface document. Every end of a burst puts the front in
+The run times are from ``taskset -c 0,1 make formal``. Sixteen clocks after the
+reset clock cover a whole record, or DEPTH LLR beats written and sent. We checked
+by hand that each proof fails on a mutant (an LLR tag off by one, TLAST gated by
+TREADY, and a timing failure that returns to WAIT).
+
+Together the proofs give the bound stated in the interface document. Every end of a burst puts the front in
 IDLE or SEARCH in the next clock, and it is armed again two clocks later when the
 next head's window is open, a slot is free and no bank swap is due. The watchdog
 closes every acquisition and every pending trigger within W sample times of its
