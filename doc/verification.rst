@@ -1219,11 +1219,11 @@ reset clock cover a whole record, or DEPTH LLR beats written and sent. We checke
 by hand that each proof fails on a mutant (an LLR tag off by one, TLAST gated by
 TREADY, and a timing failure that returns to WAIT).
 
-Together the proofs give the bound stated in the interface document. Every end of a burst puts the front in
-IDLE or SEARCH in the next clock, and it is armed again two clocks later when the
-next head's window is open, a slot is free and no bank swap is due. The watchdog
-closes every acquisition and every pending trigger within W sample times of its
-last event.
+Together the proofs give the bound stated in the interface document. Every end of a
+burst puts the front in IDLE or SEARCH in the next clock, and it is armed again two
+clocks later when the next head's window is open, a slot is free and no bank swap is
+due. The watchdog closes every acquisition and every pending trigger within W sample
+times of its last event.
 
 The proofs assume these rules at the interfaces of the two modules:
 
