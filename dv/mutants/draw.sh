@@ -1,7 +1,14 @@
 #!/usr/bin/env bash
-# Usage: dv/mutants/draw.sh [PER_CLASS [CLASS]]
+# Usage: dv/mutants/draw.sh [-f FILE]... [PER_CLASS [CLASS]]
+# -f limits the draw to the named files of rtl/.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
+
+files=()
+while [ "${1:-}" = "-f" ]; do
+  files+=("$2")
+  shift 2
+done
 
 dir=dv/mutants
 table=$dir/table.tsv
@@ -25,6 +32,12 @@ fi
 # count, vld, valid, ready, rdy, ptr, busy, done, pend, first, last, start, flag, sel, _en or
 # _we. Every other line is datapath.
 python3 $dir/mutate.py list . > "$work/all.tsv"
+if [ ${#files[@]} -gt 0 ]; then
+  printf '%s\n' "${files[@]}" > "$work/files.txt"
+  awk -F'\t' 'FILENAME == ARGV[1] { keep[$1] = 1; next } $2 in keep' "$work/files.txt" "$work/all.tsv" \
+    > "$work/kept.tsv"
+  mv "$work/kept.tsv" "$work/all.tsv"
+fi
 
 # Lines already in the table are never drawn again.
 if [ -f "$table" ]; then

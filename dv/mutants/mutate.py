@@ -43,10 +43,14 @@ PATTERNS = {
 UNIT_TEST = {
     "fgr_cmult.sv": "cmult",
     "fgr_cordic.sv": "cordic",
+    "fgr_cordic_iter.sv": "cordic",
     "fgr_div.sv": "div",
+    "fgr_div_iter.sv": "div",
     "fgr_fifo.sv": "fifo",
     "fgr_ram_1p.sv": "ram_macro",
     "fgr_ram_2p.sv": "ram_macro",
+    "fgr_recip.sv": "recip",
+    "fgr_recip_mul.sv": "recip",
 }
 
 # CANDIDATE RULES

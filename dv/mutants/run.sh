@@ -35,12 +35,27 @@ field() {
   grep -v '^#' "$table" | awk -F'\t' -v id="$1" -v n="$2" '$1 == id {print $n}'
 }
 
+# A test written as NAME:BUILD runs in that build, because a unit whose large bench is a known
+# failure would otherwise kill every mutant.
+test_name() {
+  local test
+  test=$(field "$1" 7)
+  echo "${test%%:*}"
+}
+
+test_build() {
+  local test
+  test=$(field "$1" 7)
+  if [[ $test == *:* ]]; then echo "${test#*:}"; else echo large; fi
+}
+
 # ONE MUTANT
 # Prints the outcome and leaves it in build/mutants/<id>/outcome. A row with a committed eqy
 # script is decided by its proof, because an equivalent mutant survives every test.
 run_one() {
-  local id=$1 test scratch result log outcome
-  test=$(field "$id" 7)
+  local id=$1 test build scratch result log outcome
+  test=$(test_name "$id")
+  build=$(test_build "$id")
   scratch=$out/$id
   rm -rf "$scratch"
   mkdir -p "$scratch"
@@ -76,7 +91,7 @@ run_one() {
   fi
 
   # RUN THE TEST
-  (cd "$scratch" && make --no-print-directory test BUILD=large TEST="$test" OUT="$scratch/out") \
+  (cd "$scratch" && make --no-print-directory test BUILD="$build" TEST="$test" OUT="$scratch/out") \
     > "$scratch/run.log" 2>&1
   result=$(grep -E "^(unit|top)-$test " "$scratch/out/results-$test.txt" 2>/dev/null | tail -1)
   log=$scratch/out/unit/$test/sim.log
@@ -158,13 +173,14 @@ for id in "$@"; do
     status=1
     continue
   fi
-  test=$(field "$id" 7)
-  reason=$(awk -v t="$test" '!/^#/ && $1 == "large" && $2 == t {$1 = $2 = ""; sub(/^ +/, ""); print; exit}' \
+  test=$(test_name "$id")
+  build=$(test_build "$id")
+  reason=$(awk -v b="$build" -v t="$test" '!/^#/ && $1 == b && $2 == t {$1 = $2 = ""; sub(/^ +/, ""); print; exit}' \
     "$known" 2>/dev/null)
   if [ "$(field "$id" 8)" = waived ]; then
     echo "$id	waived	$(field "$id" 9)" >> "$ci"
   elif [ -n "$reason" ]; then
-    echo "$id	skipped	$test is a known failure of the large build: $reason" >> "$ci"
+    echo "$id	skipped	$test is a known failure of the $build build: $reason" >> "$ci"
   else
     run+=("$id")
   fi
