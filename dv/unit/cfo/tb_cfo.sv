@@ -202,6 +202,123 @@ module tb_cfo
     return r;
   endfunction
 
+  // EMPTY-BIN MODEL
+  // Every block of 16 sample times gives a decision from Pe and Me, which must be held from
+  // BIN_LAT clocks after its last beat until the next block's decision.
+  localparam int BIN_LAT = 6;
+  longint bin_y_re      [NUM_CHAINS][4];
+  longint bin_y_im      [NUM_CHAINS][4];
+  int     bin_due;
+  bit     bin_pos_exp;
+  bit     bin_neg_exp;
+  bit     bin_held;
+  int     bin_checks;
+  int     bin_pos_count;
+  int     bin_neg_count;
+
+  function automatic int twiddle(int m, bit sine);
+    real angle;
+    angle = 2.0 * PI * m / 32.0;
+    return int'(256.0 * (sine ? $sin(angle) : $cos(angle)));
+  endfunction
+
+  function automatic longint bin_energy(int c, int k);
+    longint re;
+    longint im;
+    re = bin_y_re[c][k] >>> 6;
+    im = bin_y_im[c][k] >>> 6;
+    return re * re + im * im;
+  endfunction
+
+  initial begin
+    bin_due    = -1;
+    bin_held   = 1'b0;
+    bin_checks = 0;
+    bin_pos_count = 0;
+    bin_neg_count = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bin_due  = -1;
+      bin_held = 1'b0;
+    end else begin
+      if (bin_due > 0) bin_due--;
+      if (bin_due == 0) begin
+        bin_held = 1'b1;
+        bin_due  = -1;
+      end
+      if (bin_held) begin
+        bin_checks++;
+        if (u_dut.amb_pos_r != bin_pos_exp || u_dut.amb_neg_r != bin_neg_exp) begin
+          fail($sformatf(
+               "empty-bin test says pos %0b neg %0b, model %0b %0b",
+               u_dut.amb_pos_r,
+               u_dut.amb_neg_r,
+               bin_pos_exp,
+               bin_neg_exp
+               ));
+        end
+      end
+
+      if (cs_vld) begin
+        int     n;
+        int     c;
+        longint a;
+        longint b;
+        longint c1;
+        longint s1;
+        longint c13;
+        longint s13;
+        longint term_re[4];
+        longint term_im[4];
+        n = int'(cs.sidx) % 16;
+        c = int'(cs.chain);
+        a = cs.en ? longint'(cs.x.re) : 0;
+        b = cs.en ? longint'(cs.x.im) : 0;
+        c1 = twiddle(n, 1'b0);
+        s1 = twiddle(n, 1'b1);
+        c13 = twiddle((13 * n) % 32, 1'b0);
+        s13 = twiddle((13 * n) % 32, 1'b1);
+
+        // Y0, Y15, Y6, Y9
+        term_re = '{
+            (a * c1 + b * s1) >>> 8,
+            (a * c1 - b * s1) >>> 8,
+            (a * c13 + b * s13) >>> 8,
+            (a * c13 - b * s13) >>> 8
+        };
+        term_im = '{
+            (b * c1 - a * s1) >>> 8,
+            (b * c1 + a * s1) >>> 8,
+            (b * c13 - a * s13) >>> 8,
+            (b * c13 + a * s13) >>> 8
+        };
+        for (int k = 0; k < 4; k++) begin
+          bin_y_re[c][k] = (n == 0 ? 0 : bin_y_re[c][k]) + term_re[k];
+          bin_y_im[c][k] = (n == 0 ? 0 : bin_y_im[c][k]) + term_im[k];
+        end
+
+        if (n == 15 && cs.last) begin
+          longint pe;
+          longint me;
+          pe = 0;
+          me = 0;
+          for (int ch = 0; ch < NUM_CHAINS; ch++) begin
+            pe += bin_energy(ch, 0) + bin_energy(ch, 3);
+            me += bin_energy(ch, 1) + bin_energy(ch, 2);
+          end
+          bin_pos_exp = pe < me;
+          bin_neg_exp = pe > me;
+          bin_pos_count += int'(bin_pos_exp);
+          bin_neg_count += int'(bin_neg_exp);
+          bin_held = 1'b0;
+          bin_due  = BIN_LAT;
+        end
+      end
+    end
+  end
+
   // OUTPUT MONITOR
   always @(posedge clk) begin
     if (rst_n && out_vld) begin
@@ -600,6 +717,27 @@ module tb_cfo
       if (seen_at[2] >= 0 && seen_at[2] != seen_at[0]) fail("estimate before an R16 off its clock");
     end
 
+    // noise alone, so that Pe and Me come close and the empty-bin decision goes either way
+    begin
+      real stf_re_kept[16];
+      real stf_im_kept[16];
+      stf_re_kept = stf_re;
+      stf_im_kept = stf_im;
+      foreach (stf_re[n]) begin
+        stf_re[n] = 0.0;
+        stf_im[n] = 0.0;
+      end
+      noise_rms = 4000.0;
+      reset_dut();
+      bin_pos_count = 0;
+      bin_neg_count = 0;
+      wait_samples(2048);
+      $display("MEASURE empty_bin_noise positive %0d negative %0d", bin_pos_count, bin_neg_count);
+      noise_rms = 40.0;
+      stf_re = stf_re_kept;
+      stf_im = stf_im_kept;
+    end
+
     // reset in mid-traffic, then traffic in the first clock after reset
     repeat (6) @(posedge clk);
     rst_n <= 1'b0;
@@ -608,6 +746,7 @@ module tb_cfo
     wait_samples(5);
     if (nco_inc != '0) fail("reset left an increment");
 
+    $display("MEASURE empty_bin_checks %0d", bin_checks);
     if (errors == 0) $display("RESULT PASS cfo");
     $finish;
   end
