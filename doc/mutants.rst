@@ -4,7 +4,7 @@ Mutation run
 We plant one-line faults in the RTL and check that the unit tests find them. Every
 mutant is a deliberate test bug. It is applied to a copy of the repository under
 ``build/mutants/<id>/`` and never to the product, and no switch or define in the RTL
-turns one on. The 30 mutants live in ``dv/mutants/table.tsv``, one row each with the
+turns one on. The mutants live in ``dv/mutants/table.tsv``, one row each with the
 file, the recorded line number, the old and new text of the line, the unit test that
 must catch it and the outcome of its run.
 
@@ -16,7 +16,8 @@ datapath lines and draws 15 of each with ``shuf``. The random source is the comm
 file ``dv/mutants/random_source.bin`` (4096 bytes of SHA-256 over a counter, rebuilt the same
 way by the script if it is missing), so the draw can be repeated on the tree it was
 made from. The draw was made once. A later draw only appends rows, with new ids, and
-never takes a line whose text is already in the table.
+never takes a line whose text is already in the table. ``-f FILE``, given once per file,
+limits a draw to the named files of ``rtl/``.
 
 A candidate is a line of ``rtl/`` that holds an operator from the list below. These
 are left out:
@@ -76,7 +77,9 @@ hint. If the text is found once the change is made there, if it is found several
 times the place nearest the recorded line is used, and if it is not found the row is
 marked ``line-gone``. The script then runs
 ``make test BUILD=large TEST=<test> OUT=build/mutants/<id>/out`` in the copy and writes
-the outcome into the status column.
+the outcome into the status column. A test written as ``<test>:<build>`` runs in that
+build instead. The rows on the sync files use ``sync:small``, because the large sync
+bench has a known failing case that would kill every mutant.
 
 A row with an eqy script ``dv/mutants/eqy/<id>.eqy`` is decided by the proof instead
 of the test, because an equivalent mutant survives every test. The script names the
@@ -133,20 +136,49 @@ In CI the rows run in parallel and the table is left as it is:
 
 ``-c`` takes ids or ``all`` and runs at most four rows at a time (``-c -j N ...``
 changes that). Outcomes go to ``build/mutants/ci.txt``, one row per line. A waived
-row is not run. A row whose test is listed for the large build in
+row is not run. A row whose test is listed for its build in
 ``dv/tests/known_failures.txt`` is skipped and the reason is printed. A row marked
 ``equivalent`` runs its proof again, and every other row runs its test. The command
 fails unless every row that runs is killed or proved equivalent.
 
 ``dv/mutants/run.sh -c all`` ran 28 rows (every row but the two waived ones) in
-1,229 s of wall-clock time as part of ``.ci/run`` on a clean clone of this
-revision, and every one was killed or proved equivalent.
+1,229 s of wall-clock time as part of ``.ci/run`` on a clean clone of the revision
+before the area rebuild, and every one was killed or proved equivalent.
+
+Each mutant builds its own Verilator model, and most of the compile time goes to C++
+files that are the same in every copy (the Verilator runtime and the unchanged
+modules). Verilator passes ``OBJCACHE`` to its compiler calls, so ccache can take
+them. The copies lie under ``build/mutants/<id>/``, so ``CCACHE_BASEDIR`` at the
+repository root covers them:
+
+.. code-block:: sh
+
+   export OBJCACHE=ccache CCACHE_DIR=$PWD/build/ccache CCACHE_BASEDIR=$PWD CCACHE_NOHASHDIR=1
+   dv/mutants/run.sh -c -j 2 m24 m33 m37 ... m62
+
+We timed that command on the 28 rows m24, m33 and m37 to m62, with two rows at a
+time on a shared machine. The eight sync rows end at once because the sync bench
+does not build (see below), and m59 is skipped in the ccache runs.
+
+=====================================  ===========  ===========  ====================
+run                                    wall clock   ccache hits  outcomes
+=====================================  ===========  ===========  ====================
+without ccache                         331 s        none         as in the table
+ccache, empty cache                    207 s        42 %         the same
+ccache, cache from the previous run    62 s         99 %         the same
+=====================================  ===========  ===========  ====================
+
+The empty cache already gains because the mutants of one unit share most of their
+objects. A full ``dv/mutants/run.sh -c all`` was not timed on this revision, with or
+without ccache.
 
 Outcomes
 --------
 
-The table holds 30 rows. 24 are killed, four are proved equivalent and two are waived,
-each from a run of ``dv/mutants/run.sh`` in the large build. m29 left the table when
+The table holds 55 rows. The first 29 are described here, and the rows drawn after
+the area rebuild follow in their own section. Of the 29, 23 are killed, four are
+proved equivalent and two are waived, each from a run of ``dv/mutants/run.sh`` in the
+large build. m29 left the table when
 the solve was split, because its line (a Gram product of fgr_eq_solve) is gone, and m31
 was drawn in its place with ``dv/mutants/draw.sh 1 datapath``. The split also moved the
 lines of m22 to ``fgr_eq_out.sv`` and of m23 to ``fgr_eq_comb.sv``. The table follows
@@ -193,7 +225,6 @@ m14    fe      killed      assertion ``a_beats_consecutive`` in fgr_fe
 m15    demap   equivalent  ``dv/mutants/eqy/m15.eqy``, through ``fgr_demap_beats``
 m16    fft     killed      tb_fft, bit-exact tone check
 m17    fft     killed      assertion ``a_idx_in_block`` in fgr_fft_bf
-m18    cordic  killed      tb_cordic, every result
 m19    det     equivalent  ``dv/mutants/eqy/m19.eqy``
 m20    eq      killed      tb_eq, takeover of W by the other slot
 m21    eq      killed      tb_eq, symbol announced in the clock of a release
@@ -208,6 +239,107 @@ m33    demap   killed      tb_demap
 m35    det     killed      tb_det
 m36    eq      killed      tb_eq
 =====  ======  ==========  =================================================================
+
+Rows after the area rebuild
+---------------------------
+
+The area rebuild replaced or changed fgr_cordic, fgr_cfo, fgr_cfo_bins, fgr_pilot,
+fgr_demap and the sync files, and added fgr_cordic_iter, fgr_div_iter, fgr_recip,
+fgr_recip_mul and fgr_sync_lead. Of the older rows on these files, m18 left the table
+because the CORDIC's angle update is now a continuous assignment (``z_next``) and its
+text is gone. m24 kept its text, which moved from line 50 to line 51 of
+``fgr_pilot.sv``, and the table follows it. m15 and m33 did not move. m24 and m33
+were run again and are killed. The proof of m15 was not run again on the new
+``fgr_demap.sv``.
+
+We then drew one control and one datapath line in each of the 13 rebuilt files with
+``dv/mutants/draw.sh -f <file> 1``, one file after another in the order of the
+table, which gave m37 to m62. ``mutate.py`` now maps fgr_cordic_iter to tb_cordic,
+fgr_div_iter to tb_div and both reciprocal files to tb_recip. The table was
+committed before the first run.
+
+Two rows need a note on their test. m59 lies in the single-step branch of
+fgr_sync_cpc, which only the large build elaborates, so it keeps the large ``sync``
+test, and CI skips it while the large sync bench has its known failure. It was
+committed with ``sync:small`` and corrected before any outcome was recorded. The
+other sync rows run ``sync:small``.
+
+=====  ============  ==========  ==========================================================
+id     test          outcome     killed by, or reason
+=====  ============  ==========  ==========================================================
+m37    cordic        killed      tb_cordic
+m38    cordic        killed      tb_cordic
+m39    cordic        survived    see below
+m40    cordic        survived    see below
+m41    div           killed      tb_div
+m42    div           killed      tb_div
+m43    recip         killed      tb_recip
+m44    recip         killed      tb_recip
+m45    recip         survived    see below
+m46    recip         killed      tb_recip
+m47    cfo           survived    see below
+m48    cfo           killed      tb_cfo
+m49    cfo           survived    see below
+m50    cfo           killed      tb_cfo, empty-bin model on noise alone
+m51    pilot         killed      tb_pilot
+m52    pilot         survived    see below
+m53    demap         survived    see below
+m54    demap         killed      tb_demap
+m55    sync:small    not run     the sync bench does not build
+m56    sync:small    not run     the sync bench does not build
+m57    sync:small    not run     the sync bench does not build
+m58    sync:small    not run     the sync bench does not build
+m59    sync          not run     the sync bench does not build
+m60    sync:small    not run     the sync bench does not build
+m61    sync:small    not run     the sync bench does not build
+m62    sync:small    not run     the sync bench does not build
+=====  ============  ==========  ==========================================================
+
+The sync bench does not build on this revision in either build. Its file list lacks
+``fgr_cordic_iter.sv``, and with the file added ``tb_sync.sv`` still reads
+``u_cfo.rot_tag_r.sidx``, and the rebuilt fgr_cfo has no ``sidx`` in that tag. The eight sync
+rows therefore have no outcome. They stay in the table because the failure is the
+bench's and not the mutant's, and they must be run once the bench builds again.
+
+The first run left nine survivors (m39, m40, m45, m47, m49, m50, m52, m53 and m59,
+the last only because the small build does not hold its line). We handled them as
+follows.
+
+- m50 adds in place of subtracting in the imaginary part of bin Y6 of the empty-bin
+  test. The STF cases decide with a wide margin, so one wrong term never turned a
+  decision. tb_cfo now models the empty-bin test bit-exactly from
+  ``doc/datapath/cfo.rst`` and checks the held decision in every clock from BIN_LAT
+  clocks after a block's last beat. It also sends 2,048 sample times of noise alone,
+  where Pe and Me come close and the decision goes either way (71 positive and 56
+  negative blocks in the large build). The mutant fails this check, and the clean
+  bench passes in both builds.
+- m39 makes the lower saturation test of ``round_sat`` in fgr_cordic_iter inclusive.
+  At ``shifted == -2^(DATA_W-1)`` both branches give the same word, so the mutant is
+  equivalent. An eqy run with the sat strategy proved 102 of 175 partitions and was
+  stopped after ten minutes in the partitions of the gain multiplier (``x_prod_r``
+  and ``y_prod_r``), so no proof is committed.
+- m40 resets ``vector_r`` to one in fgr_cordic_iter. The register is loaded by every
+  ``take_in`` that sets ``busy_r`` and is read only while ``busy_r`` is set, so no
+  test can see it. No proof has been run.
+- m45 saturates fgr_recip_mul's quotient when ``right_prod_r`` is one. With a shift
+  of one the result keeps 35 bits of a product of two normalized 18-bit mantissas,
+  which is at least 2^33 and saturated already for every Q_W up to 34. The argument
+  rests on the normalized mantissa from fgr_recip, so a proof must take both units.
+  No proof has been run.
+- m47 leaves ``commit_pend_r`` set by reset. The pending commit is taken at the first
+  block boundary after reset and adds ``resid_r``, which is still zero, to the
+  increment. No proof has been run.
+- m49 resets ``bin1_vld_r`` to one in fgr_cfo_bins. The one valid beat after reset
+  carries zero products into a block with ``n = 0`` and no last flag, so the held
+  decision does not change. No proof has been run.
+- m52 resets ``tot_multi_r`` to one in fgr_pilot. The flag is loaded in every clock
+  that sets ``tot_vld_r`` and read only under it, the case of m19. No proof has been
+  run.
+- m53 sets ``s2_last_r`` in reset in fgr_demap, the case of m15 one stage later. A
+  proof would use ``fgr_demap_beats`` as m15 does. It has not been run.
+
+The waivers are used up by m07 and m25, so these seven rows stay open as survivors
+until each has a proof.
 
 Survivors
 ---------
