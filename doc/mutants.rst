@@ -249,8 +249,9 @@ fgr_recip_mul and fgr_sync_lead. Of the older rows on these files, m18 left the 
 because the CORDIC's angle update is now a continuous assignment (``z_next``) and its
 text is gone. m24 kept its text, which moved from line 50 to line 51 of
 ``fgr_pilot.sv``, and the table follows it. m15 and m33 did not move. m24 and m33
-were run again and are killed. The proof of m15 was not run again on the new
-``fgr_demap.sv``.
+were run again and are killed. The m15 script read ``fgr_div.sv``, which fgr_demap
+no longer instantiates, so it now reads ``fgr_div_iter.sv``, and the proof passes
+again on the new ``fgr_demap.sv`` (about seven minutes).
 
 We then drew one control and one datapath line in each of the 13 rebuilt files with
 ``dv/mutants/draw.sh -f <file> 1``, one file after another in the order of the
@@ -283,7 +284,7 @@ m49    cfo           survived    see below
 m50    cfo           killed      tb_cfo, empty-bin model on noise alone
 m51    pilot         killed      tb_pilot
 m52    pilot         survived    see below
-m53    demap         survived    see below
+m53    demap         equivalent  ``dv/mutants/eqy/m53.eqy``, through ``fgr_demap_beats``
 m54    demap         killed      tb_demap
 m55    sync:small    not run     the sync bench does not build
 m56    sync:small    not run     the sync bench does not build
@@ -335,11 +336,13 @@ follows.
 - m52 resets ``tot_multi_r`` to one in fgr_pilot. The flag is loaded in every clock
   that sets ``tot_vld_r`` and read only under it, the case of m19. No proof has been
   run.
-- m53 sets ``s2_last_r`` in reset in fgr_demap, the case of m15 one stage later. A
-  proof would use ``fgr_demap_beats`` as m15 does. It has not been run.
+- m53 sets ``s2_last_r`` in reset in fgr_demap, the case of m15 one stage later. The
+  m15 script already leaves ``s2_last_r`` unmatched, and ``dv/mutants/eqy/m53.eqy``
+  runs the same comparison through ``fgr_demap_beats``. eqy proves it equivalent in
+  about seven minutes, under the same stream convention as m15.
 
-The waivers are used up by m07 and m25, so these seven rows stay open as survivors
-until each has a proof.
+The waivers are used up by m07 and m25, so m39, m40, m45, m47, m49 and m52 stay open
+as survivors until each has a proof.
 
 Survivors
 ---------

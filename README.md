@@ -89,7 +89,7 @@ Each figure names the make target that measured it (seed 1 unless given).
 | multiplier bit-products, whole design | 44,519 (large), 34,961 (small) | | Yosys count, `doc/implementation.rst` |
 | multiplier bit-products, est, eq, solve, pilot and demap | 30,077 (large) | 15,000 | same |
 | cells without mapping buffers, small build | 907,616 | 250,000 | `make synth BUILD=small` |
-| mutants killed or proved equivalent | 38 of 55, 2 waived, 7 survived, the 8 sync rows not run | 30, at most 2 waived | `dv/mutants/run.sh`, rows as in `doc/mutants.rst` |
+| mutants killed or proved equivalent | 39 of 55, 2 waived, 6 survived, the 8 sync rows not run | 30, at most 2 waived | `dv/mutants/run.sh`, rows as in `doc/mutants.rst` |
 
 The long detection, false-detection and EVM runs sit outside CI, and their short
 versions are in the test lists. The long detection and false-detection runs were
