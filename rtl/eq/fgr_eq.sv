@@ -158,6 +158,7 @@ module fgr_eq
   logic                     lms_on_r;
   logic        [       3:0] mu_r;
   logic        [       3:0] leak_r;
+  logic        [ CHAIN_W:0] lms_chains_r;  // chain count of the symbol in the LMS
   logic                     img_on_r;
   logic        [ NCO_W-1:0] psi_r;
   logic        [ NCO_W-1:0] psi_next_r;
@@ -537,7 +538,7 @@ module fgr_eq
       .i_rst_n      (i_rst_n),
       .i_mu         (mu_r),
       .i_leak       (leak_r),
-      .i_chain_count(chain_count),
+      .i_chain_count(lms_chains_r),
       .i_obs_vld    (obs_push),
       .i_obs_addr   (obs_addr),
       .i_obs_w      (obs_w),
@@ -615,6 +616,7 @@ module fgr_eq
       lms_on_r <= 1'b0;
       mu_r <= '0;
       leak_r <= '0;
+      lms_chains_r <= '0;
       img_on_r <= 1'b0;
       psi_r <= '0;
       psi_next_r <= '0;
@@ -672,6 +674,7 @@ module fgr_eq
             lms_on_r <= (i_cfg.lms_mu != '0) && (head.idx != '0);
             mu_r <= i_cfg.lms_mu;
             leak_r <= i_cfg.lms_leak;
+            lms_chains_r <= chain_count;
             psi_r <= (head.idx == '0) ? '0 : psi_next_r;
             psi_next_r <= ((head.idx == '0) ? '0 : psi_next_r) -
                 psi_step(head_inc, i_cfg.fft_log2, i_cfg.cp);
