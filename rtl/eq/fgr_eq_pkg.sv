@@ -91,11 +91,11 @@ package fgr_eq_pkg;
   endfunction
 
   // PHASOR TABLE
-  // round(2^14 sin(2 pi i / 1024)) for i = 0 to 256, formed at elaboration
+  // round(2^14 sin(2 pi i / 1024)) for i = 0 to 255, formed at elaboration
   localparam int PHASOR_STEPS_W = 10;  // 1024 steps per turn
   localparam int PHASOR_W = 16;  // cosine and sine, 16384 = 1.0
 
-  typedef logic [PHASOR_W-2:0] phasor_table_t[257];
+  typedef logic [PHASOR_W-2:0] phasor_table_t[256];
 
   typedef struct packed {
     logic signed [PHASOR_W-1:0] cos;
@@ -104,7 +104,7 @@ package fgr_eq_pkg;
 
   function automatic phasor_table_t phasor_table();
     phasor_table_t table_out;
-    for (int i = 0; i <= 256; i++) begin
+    for (int i = 0; i < 256; i++) begin
       table_out[i] = (PHASOR_W - 1)'($rtoi($floor(16384.0 * $sin(6.283185307179586 * i / 1024.0)
                                                   + 0.5)));
     end
@@ -118,8 +118,10 @@ package fgr_eq_pkg;
     logic signed [PHASOR_W-1:0] near;
     logic signed [PHASOR_W-1:0] far;
     r = index[7:0];
-    near = PHASOR_W'(PHASOR_SIN[{1'b0, r}]);
-    far = PHASOR_W'(PHASOR_SIN[9'd256-{1'b0, r}]);
+    // Only the quarter point needs entry 256, so it is a constant and the table stays at 256
+    // words, which keeps its ROM under the flow's memory limit.
+    near = PHASOR_W'(PHASOR_SIN[r]);
+    far = (r == '0) ? PHASOR_W'(16384) : PHASOR_W'(PHASOR_SIN[8'(9'd256 - {1'b0, r})]);
     case (index[9:8])
       2'd0: return '{cos: far, sin: near};
       2'd1: return '{cos: -near, sin: far};
