@@ -340,3 +340,53 @@ smoothed ratio's products, since the two never run at once.
 The same pass gives 72,309 flop bits in the large build (73,779 before) and
 818,828 bits in arrays (691,442 before). The increase is the solve's 1024 x 141
 beat buffer, which holds est's stream while the solve runs behind it.
+
+Area rebuild
+------------
+
+The area rebuild (the architecture's section on area and sharing) replaced every
+pipelined divider with the reciprocal or the iterative divider, moved the
+per-burst and per-symbol angles to iterative CORDICs, registered the derotator
+after every second micro-rotation, put the tone maps and schedules into RAM, cut
+the solve's and the data pass's operands to 18 bits and shared the small build's
+data pass over four clocks per beat. The quick count of the rebuilt RTL is below,
+with each file's products and flop bits. The counting method is the one of the
+previous section, and arrays kept as memories are not in the flop column.
+
+================================  ============  ============  ============  ============
+files                             large, mul    large, flops  small, mul    small, flops
+================================  ============  ============  ============  ============
+eq (all files)                    14,798        9,110         7,565         6,852
+est (all files)                   3,856         6,954         3,856         5,218
+fgr_recip and fgr_recip_mul       2,322         1,311         2,322         1,297
+fgr_pilot                         3,558         1,796         2,644         1,660
+fgr_demap                         1,752         538           1,752         538
+fgr_cmult (FFT twiddles)          4,244         676           3,036         486
+sync (all files)                  1,137         11,692        369           6,422
+fgr_det                           3,288         2,185         3,288         2,179
+fgr_fe                            2,128         1,781         2,128         1,771
+fgr_cfo and fgr_cfo_bins          1,417         2,341         1,417         1,837
+fgr_ctl (all files)               288           5,807         288           5,607
+fgr_cordic and fgr_cordic_iter    0             3,450         0             3,410
+fgr_div_iter                      0             550           0             550
+fgr_fft (all files)               512           1,489         512           1,188
+other                             0             2,045         0             1,841
+whole design                      39,300        51,725        29,177        40,856
+================================  ============  ============  ============  ============
+
+The whole design went from 44,519 to 39,300 bit-products in the large build and
+from 34,961 to 29,177 in the small build, and from 85,763 to 51,725 and from
+63,258 to 40,856 flop bits. Both builds still miss their budgets (28,000 and
+40,000 in the large build, 14,000 and 22,000 in the small build). The README's
+known issues list what is left.
+
+``make synth BUILD=small`` on the revision before the rebuild gave 953,877 cells
+without the 366,382 mapping buffers and 40 macros, with eq at 280,994 and est at
+202,787 cells. Its worst setup slack at the slow corner with ideal wires was
+-3.603 ns, on an APB read from ``i_paddr`` through the old tone-map tables to
+``o_prdata``, which the tables in RAM replace. The run took 2 hours and 21 minutes
+on a loaded machine. The first synthesis of the rebuilt RTL stopped in Yosys
+because eq's quarter-wave phasor table of 257 words became a ROM of 512 words,
+over the flow's limit of 4,096 bits for an inferred memory. The table now has 256
+words and gives the quarter point as a constant. That synthesis was started again
+and has not finished, so no cell count of the rebuilt RTL exists.

@@ -68,8 +68,9 @@ Each figure names the make target that measured it (seed 1 unless given).
 
 | figure | result | target | make target |
 | --- | --- | --- | --- |
-| latency, last sample of a symbol to its last LLR, N 64, cp 8, four chains, full map, LMS on | 562 clocks | 576 | `make test BUILD=large TEST=latency` |
-| same, small build, one chain | 273 clocks | 576 | `make test BUILD=small TEST=latency` |
+| latency, last sample of a symbol to its last LLR, N 64, cp 8, four chains, full map, LMS on | 525 clocks | 576 | `make test BUILD=large TEST=latency` |
+| same, small build, one chain | 305 clocks | 576 | `make test BUILD=small TEST=latency` |
+| same, every data symbol at every N, cp 8 and N/4, one and four chains, full map | 3,645 of 4,160 clocks at N 512 (large), 473 of 1,088 at N 128 (small), worst against its limit at N 64: 525 of 576 | 8(N + cp) | `make test TEST=latency_sweep` |
 | FFT SQNR, full-scale tones, N 64 to 512, worst | 70.6 dB | 70 dB | `make test BUILD=large TEST=fft` |
 | detection at 6 dB through the whole receiver, four-tap Rayleigh, CFO and imbalance, 2,000 bursts | 1,998 (large), 1,986 (small) | 99% | `make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"` |
 | timing point inside the prefix, bursts found in that run | 1,998 of 1,998 (large), 1,984 of 1,986 (small) | every burst | same |
@@ -79,17 +80,19 @@ Each figure names the make target that measured it (seed 1 unless given).
 | same, 18 frames per chain count, worst | -0.09 to -0.36 dB (large, one to four chains), -0.10 dB (small) | 1.0 dB | `make test TEST=evm_float PLUSARGS="+frames=18 +chain_mask=M"` |
 | corrector run-in to 45 dB at 200 kHz, worst chain | 27,200 samples | 2^17 (front-end section) | `make test TEST=corrector_runin` |
 | corrector image rejection on OFDM-like input, steady state, worst chain | 48.4 dB | 45 dB | `make test BUILD=large TEST=fe` |
-| image rejection, corrector and mirror stage, 1 dB and 2° per chain | 55.0 to 64.0 dB | 45 dB | `make test BUILD=large TEST=iq_sweep` |
-| image rejection per chain at 0, ±20, ±50 kHz, last ten of 40 data symbols, worst | 45.6 dB (large), 52.0 dB (small) | 45 dB | `make test TEST=iq_cfo` |
-| same at ±100, ±150, ±200 kHz and 187.5, -62.5 kHz after 20 data symbols, worst | 40.7 dB (large), 41.1 dB (small) | 45 dB | `make test TEST=iq_cfo_wide` |
-| LMS on a drifting four-tap channel, EVM last 20 against first 20 of 200 symbols | -31.99 against -31.03 dB (large), -26.12 against -24.80 dB (small) | within 1 dB | `make test TEST=lms_drift` |
-| same with LMS off, last 20 symbols | -23.57 dB (large), -13.09 dB (small) | worse | same |
-| carrier step of 2 kHz after training, EVM of the last 20 of 100 symbols | -24.08 dB against -23.66 dB without the step (large) | within 1 dB | `make test TEST=cfo_step` |
-| ±40 ppm sampling offset at N 512, slips and EVM last 20 against first 20 | 2 slips each way, -28.64 and -27.82 dB against -20.26 and -19.93 dB | within 1 dB | `make test BUILD=large TEST=clock_ppm` |
-| multiplier bit-products, whole design | 44,519 (large), 34,961 (small) | | Yosys count, `doc/implementation.rst` |
-| multiplier bit-products, est, eq, solve, pilot and demap | 30,077 (large) | 15,000 | same |
-| cells without mapping buffers, small build | 907,616 | 250,000 | `make synth BUILD=small` |
-| mutants killed or proved equivalent | 39 of 55, 2 waived, 6 survived, the 8 sync rows not run | 30, at most 2 waived | `dv/mutants/run.sh`, rows as in `doc/mutants.rst` |
+| image rejection, corrector and mirror stage, 1 dB and 2° per chain | 53.9 to 63.0 dB | 45 dB | `make test BUILD=large TEST=iq_sweep` |
+| image rejection per chain at 0, ±20, ±50 kHz, last ten of 40 data symbols, worst | 45.7 dB (large), 51.9 dB (small) | 45 dB | `make test TEST=iq_cfo` |
+| same at ±100, ±150, ±200 kHz and 187.5, -62.5 kHz after 20 data symbols, worst | 40.6 dB (large), 41.1 dB (small) | 45 dB | `make test TEST=iq_cfo_wide` |
+| LMS on a drifting four-tap channel, EVM last 20 against first 20 of 200 symbols | -31.98 against -31.00 dB (large), -26.13 against -24.80 dB (small) | within 1 dB | `make test TEST=lms_drift` |
+| same with LMS off, last 20 symbols | -23.56 dB (large), -13.09 dB (small) | worse | same |
+| carrier step of 2 kHz after training, EVM of the last 20 of 100 symbols | -24.08 dB against -23.64 dB without the step (large) | within 1 dB | `make test TEST=cfo_step` |
+| ±40 ppm sampling offset at N 512, slips and EVM last 20 against first 20 | 2 slips each way, -28.62 and -27.81 dB against -20.26 and -19.93 dB | within 1 dB | `make test BUILD=large TEST=clock_ppm` |
+| multiplier bit-products, whole design | 39,300 (large), 29,177 (small) | 28,000 (large), 14,000 (small) | Yosys count, `doc/implementation.rst` |
+| flop bits, whole design | 51,725 (large), 40,856 (small) | 40,000 (large), 22,000 (small) | same |
+| multiplier bit-products, est, eq, solve, pilot and demap | 26,286 (large), 18,139 (small) | 15,000 (large) | same |
+| cells without mapping buffers, small build, before the area rebuild | 953,877 | 250,000 | `make synth BUILD=small` |
+| sequencer and stream-buffer proofs | 3 of 3 pass (one a 16-clock bound) | | `make formal` |
+| mutants killed or proved equivalent | 40 of 53, 2 waived, 10 survived and listed, m59 skipped with the large sync bench's known failure | 30, at most 2 waived | `dv/mutants/run.sh`, rows as in `doc/mutants.rst` |
 
 The long detection, false-detection and EVM runs sit outside CI, and their short
 versions are in the test lists. The long detection and false-detection runs were
@@ -97,7 +100,8 @@ made with the lag-8 detector rule of this revision, and the small build's long
 detection run was repeated with the prefix skip of the timing section, with the
 same result. The 18-frame EVM runs were made with the prefix skip's floor of cp/4,
 before the rotated LS weights in est, the whole-burst noise in the record and the
-pipeline stages in eq and det were merged. `doc/verification.rst` gives every
+pipeline stages in eq and det were merged, and were not repeated after the area
+rebuild. The other figures were measured on the rebuilt RTL. `doc/verification.rst` gives every
 figure with its options.
 
 ## Running
@@ -105,6 +109,7 @@ figure with its options.
 ```
 make lint test elab BUILD=large
 make lint test elab BUILD=small
+make formal
 dv/mutants/run.sh -c all
 make test BUILD=large TEST=fft
 make test BUILD=large TEST=burst_rand SEED=17
@@ -114,8 +119,8 @@ make place BUILD=small
 make pnr BUILD=small
 ```
 
-The first three lines are what CI runs (`.ci/run`). They need Verilator 5.052,
-slang, Yosys with read_slang, eqy and Python 3 with NumPy. `make test` runs every
+The first four lines are what CI runs (`.ci/run`). They need Verilator 5.052,
+slang, Yosys with read_slang, SymbiYosys, eqy, ccache and Python 3 with NumPy. `make test` runs every
 unit testbench under `dv/unit/` and every top-level test in
 `dv/tests/<build>.list`, and ends with a line of the form `N passed, N failed`.
 Tests listed in `dv/tests/known_failures.txt` are reported but do not fail the
@@ -149,7 +154,7 @@ found by a test or by reasoning. The failing tests are also listed in
   model does not hold. An imbalance estimate from the training symbols applied
   before the derotator is not built.
 - `iq_cfo_wide` (both builds) fails: at ±100 to ±200 kHz, 187.5 and -62.5 kHz the
-  rejection per chain after 20 data symbols is 40.7 to 48.1 dB (large) and
+  rejection per chain after 20 data symbols is 40.6 to 48.1 dB (large) and
   41.1 to 49.1 dB (small) against 45 dB, with the image columns off as the reset
   `img_cfo_limit` decides. The corrector's own w gives 45.1 to 58.7 dB on these
   bursts, and the fit over 20 symbols at 40 dB resolves the image only to a noise
@@ -176,24 +181,56 @@ found by a test or by reasoning. The failing tests are also listed in
   the small build, outside the four-tap channel of the EVM target.
 - The floating-point reference trails the design on every `evm_float` frame, by
   0.09 to 2.27 dB in the 18-frame runs, so the 1.0 dB check has that much slack. The reference has not been improved.
-- The back end has 30,077 multiplier bit-products in the large build against
-  15,000, LMS included. The solve's combiner (9,384) and the data pass (4,994)
-  hold half of it at the widths that the datapath section gives. The last two
-  rebuilds of est, eq and the solve did not reach the figure.
-- `make synth BUILD=small` gave 907,616 cells without mapping buffers against
-  250,000, on the RTL before this revision's pipeline stages and est's rotated
-  weights (802,616 before the LMS, smoothing and carrier loop were merged). A
-  multiplier costs about nine cells per bit-product in this library. Its slack
-  with ideal wires was -6.126 ns, in eq's solve after its beat buffer. The paths
-  it named in eq, det, est and sync are now pipelined, but the design has not been
-  synthesized again. `make synth BUILD=large` did not finish in two attempts (80
-  minutes on an older RTL, and stopped in ABC after 21 minutes), so no large-build
-  cell count exists. `make place BUILD=small` ran a second time on the merged
-  RTL of the previous revision (before the pipeline stages). Its floorplan took a
-  6.96 mm square die at 40% utilization, and its global placement was still in
-  the first timing-driven repair of 964,172 nets after 95 minutes when this
-  revision was made, so no slack after placement and resizing exists and `make
-  pnr BUILD=small` has not run.
+- The area rebuild is not finished. The quick Yosys count gives 39,300
+  bit-products and 51,725 flop bits in the large build against 28,000 and 40,000,
+  and 29,177 and 40,856 in the small build against 14,000 and 22,000. The back end
+  (est, eq, pilot, demap) has 26,286 bit-products in the large build against
+  15,000. What remains: det (3,288 bit-products, ten products per clock, and two
+  threshold products of 38 x 8 and 41 x 8 bits), fe (2,128) and fgr_pilot (2,644,
+  with products of 16 x 32, 25 x 24 and 50 x 14 bits) still have operands wider
+  than 18 bits, because narrowing them changes results that need the long
+  detection and corrector runs again. The FFT's twiddle multipliers (3,036) were
+  not touched. The small build's eq shares its combiner and LMS over four clocks
+  per beat but keeps the rotation and the LMS error at one output per clock, so its
+  data pass has about 45% of the large build's products, not a quarter.
+  fgr_ctl_slot's update logic (about 16,000 mux bits per slot) was not rewritten.
+  est's two accumulation CORDICs still turn one tone per clock, registered every
+  second micro-rotation, and fgr_pilot keeps its pipelined CORDIC because a pilot
+  can arrive every second clock.
+- No cell count exists for the rebuilt RTL. `make synth BUILD=small` on the
+  revision before the rebuild gave 953,877 cells without mapping buffers against
+  250,000, with a worst setup slack of -3.603 ns at the slow corner with ideal wires
+  on an APB read path through the old tone-map tables. The first synthesis of the
+  rebuilt RTL stopped because eq's phasor table became a ROM over the flow's
+  4,096-bit memory limit. The table was cut to 256 words, and the synthesis was
+  started again but has not finished. `make synth BUILD=large` has not finished on
+  any revision, and `make place` and `make pnr` have not run on the rebuilt RTL.
+- `fgr_div.sv`, the pipelined divider, no longer has an instance in the design,
+  and only its unit bench uses it. It has not been removed yet.
+- `latency_sweep` (large build) fails: at N = 64, cp = 8, four chains and LMS on, a
+  tone map with a pilot in 25 or 31 pairs takes 600 and 646 clocks against 576 in
+  every symbol that updates W. More than 24 pilot entries would fill the LMS delay
+  memory (128 words) and the update queue before the pilot phase returns, so such a
+  symbol walks its pilot entries in a pass of their own (review finding R2-1).
+  Neither a larger delay memory nor a commit rule that refuses such maps is built.
+  Every other point of the sweep, and the small build, meet the figure.
+- `reset_tables_s3` (both builds) fails: a burst posted before the first commit and
+  received with the reset bank (zero template, all-null tone map) ends ABORTED with
+  cause BUF_OVR, where the model gives DONE with no LLR beat. The test fails the
+  same way on the revision before the rebuild. The cause has not been traced.
+- Ten mutants survive and are listed (m39, m40, m45, m47, m49, m52, m56, m57, m61
+  and m62, `doc/mutants.rst`). Most are reset values that no test can see or
+  compares whose ties never occur, but m61 inverts fgr_sync_lead's sample-enable
+  test and the sync bench still passes, which points at a missing check. The eq
+  rows m07, m20, m26 and m31 follow their moved lines and had not been run again
+  on the rebuilt eq when this list was written.
+- The sequencer proof (`make formal`) covers single steps of the front state
+  machine (back to IDLE one clock after a flush, a TIMEOUT or the end of
+  acquisition, armed one clock after a timing failure) and its watchdog, with
+  k-induction at depth 4 in the small build. The return to search through a bank
+  swap or a freed slot, fgr_ctl as a whole and the large build are not proved. The
+  stream buffer's order is checked to a bound of 16 clocks only, and both slots
+  sharing the buffer are not covered (`doc/verification.rst`).
 - The wait of a DONE record for est's whole-burst noise is covered only by ctl's
   unit test and its assertions, because est's pulse reaches ctl before the last
   LLRs in every top-level test. In `noise_minmap` the whole-burst noise is 1.1 to
@@ -225,8 +262,6 @@ found by a test or by reasoning. The failing tests are also listed in
 - The model releases a finished burst's corrector freeze at the latency budget
   after its last window rather than at the clock its record is ready, which the
   control section gives. Every test in the lists agrees with it.
-- `fgr_est.sv` (618 lines of logic) is past the 600-line guideline for
-  splitting a file.
-- Coverage and formal targets are not set up.
+- Coverage is not set up.
 - Mutants m07 and m25 are waived and m15 is equivalent only for beats qualified
   by their valid (`doc/mutants.rst`).
