@@ -236,7 +236,7 @@ m24    pilot   killed      tb_pilot
 m25    eq      waived      see below
 m26    eq      killed      tb_eq
 m28    det     killed      tb_det
-m31    eq      equivalent  ``dv/mutants/eqy/m31.eqy``
+m31    eq      survived    see below (proved before the eq rebuild)
 m32    ctl     killed      assertion ``a_answer_to_request`` in fgr_ctl_seq
 m33    demap   killed      tb_demap
 m35    det     killed      tb_det
@@ -249,8 +249,13 @@ The rebuilt solve and data pass of eq removed the lines of m23 (a product of
 fgr_eq_comb) and m36 (an accumulation of fgr_eq_apply), so both left the table.
 The lines of m07, m20, m26 and m31 moved with their statements (fgr_eq_solve.sv
 line 97, fgr_eq.sv lines 652 and 609, fgr_eq_comb.sv line 473), and the table
-follows them. These rows had not been run again on the rebuilt eq when this table
-was written.
+follows them. m20 and m26 were run again and are killed. The proof of m31 no
+longer finishes on the rebuilt fgr_eq_comb: eqy's SAT strategy was still in the
+partition of ``rd_k``, whose cone holds the combiner's multipliers, after 30
+minutes. The mutant is still equivalent by reading (on a tie both arms give the
+same value), but without a finished proof it is recorded as survived and listed
+with the other survivors. Its script stays in ``dv/mutants/eqy/`` for the next
+attempt.
 
 
 The area rebuild replaced or changed fgr_cordic, fgr_cfo, fgr_cfo_bins, fgr_pilot,

@@ -92,7 +92,7 @@ Each figure names the make target that measured it (seed 1 unless given).
 | multiplier bit-products, est, eq, solve, pilot and demap | 26,286 (large), 18,139 (small) | 15,000 (large) | same |
 | cells without mapping buffers, small build, before the area rebuild | 953,877 | 250,000 | `make synth BUILD=small` |
 | sequencer and stream-buffer proofs | 3 of 3 pass (one a 16-clock bound) | | `make formal` |
-| mutants killed or proved equivalent | 40 of 53, 2 waived, 10 survived and listed, m59 skipped with the large sync bench's known failure | 30, at most 2 waived | `dv/mutants/run.sh`, rows as in `doc/mutants.rst` |
+| mutants killed or proved equivalent | 39 of 53, 2 waived, 11 survived and listed, m59 skipped with the large sync bench's known failure | 30, at most 2 waived | `dv/mutants/run.sh`, rows as in `doc/mutants.rst` |
 
 The long detection, false-detection and EVM runs sit outside CI, and their short
 versions are in the test lists. The long detection and false-detection runs were
@@ -218,12 +218,11 @@ found by a test or by reasoning. The failing tests are also listed in
   received with the reset bank (zero template, all-null tone map) ends ABORTED with
   cause BUF_OVR, where the model gives DONE with no LLR beat. The test fails the
   same way on the revision before the rebuild. The cause has not been traced.
-- Ten mutants survive and are listed (m39, m40, m45, m47, m49, m52, m56, m57, m61
-  and m62, `doc/mutants.rst`). Most are reset values that no test can see or
+- Eleven mutants survive and are listed (m31, m39, m40, m45, m47, m49, m52, m56,
+  m57, m61 and m62, `doc/mutants.rst`). m31 was proved equivalent before the eq
+  rebuild, and its proof does not finish on the rebuilt combiner. Most are reset values that no test can see or
   compares whose ties never occur, but m61 inverts fgr_sync_lead's sample-enable
-  test and the sync bench still passes, which points at a missing check. The eq
-  rows m07, m20, m26 and m31 follow their moved lines and had not been run again
-  on the rebuilt eq when this list was written.
+  test and the sync bench still passes, which points at a missing check.
 - The sequencer proof (`make formal`) covers single steps of the front state
   machine (back to IDLE one clock after a flush, a TIMEOUT or the end of
   acquisition, armed one clock after a timing failure) and its watchdog, with
