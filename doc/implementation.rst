@@ -388,5 +388,32 @@ without the 366,382 mapping buffers and 40 macros, with eq at 280,994 and est at
 on a loaded machine. The first synthesis of the rebuilt RTL stopped in Yosys
 because eq's quarter-wave phasor table of 257 words became a ROM of 512 words,
 over the flow's limit of 4,096 bits for an inferred memory. The table now has 256
-words and gives the quarter point as a constant. That synthesis was started again
-and has not finished, so no cell count of the rebuilt RTL exists.
+words and gives the quarter point as a constant, and the second run finished
+(Yosys took 30 minutes).
+
+=========  =========  =========  ======  ===========  ===========
+unit       cells      buffers    macros  area (mm2)   limit
+=========  =========  =========  ======  ===========  ===========
+eq         176,829    24,472     21      4.37         45,000
+est        154,611    46,022     16      4.02         35,000
+ctl        92,141     15,065     2       1.70         30,000
+sync       68,949     44,547     1       1.45         25,000
+det        52,968     50,590     0       1.32         18,000
+fe         40,761     35,413     0       1.07         15,000
+fft        62,986     3,312      2       1.07         32,000
+cfo        59,215     9,549      0       0.77         20,000
+pilot      51,965     9,623      0       0.68         10,000
+demap      20,275     1,074      0       0.22         10,000
+total      780,702    239,667    42      16.66        250,000
+=========  =========  =========  ======  ===========  ===========
+
+The rebuilt small build has 780,702 cells without mapping buffers
+(``make synth BUILD=small``), against 953,877 before the rebuild and a limit of
+250,000, and every unit is still over its limit. eq and est lost about a third,
+while ctl grew by 16,378 cells, because its tables in the small build are below the
+macro threshold and are built from flops behind the RAM wrapper, with the valid
+flops and region counts beside them. The worst setup slack at the slow corner with
+ideal wires is -2.171 ns, on the APB read from ``i_paddr`` to ``o_prdata``. That
+path is combinational between the half-clock input and output delays of the
+constraints, so it cannot meet them at any logic depth and needs a registered read
+or different port delays.

@@ -90,7 +90,8 @@ Each figure names the make target that measured it (seed 1 unless given).
 | multiplier bit-products, whole design | 39,300 (large), 29,177 (small) | 28,000 (large), 14,000 (small) | Yosys count, `doc/implementation.rst` |
 | flop bits, whole design | 51,725 (large), 40,856 (small) | 40,000 (large), 22,000 (small) | same |
 | multiplier bit-products, est, eq, solve, pilot and demap | 26,286 (large), 18,139 (small) | 15,000 (large) | same |
-| cells without mapping buffers, small build, before the area rebuild | 953,877 | 250,000 | `make synth BUILD=small` |
+| cells without mapping buffers, small build | 780,702 (953,877 before the area rebuild) | 250,000 | `make synth BUILD=small` |
+| worst setup slack, slow corner, ideal wires, small build | -2.171 ns (APB read from `i_paddr` to `o_prdata`) | 0 | same |
 | sequencer and stream-buffer proofs | 3 of 3 pass (one a 16-clock bound) | | `make formal` |
 | mutants killed or proved equivalent | 39 of 53, 2 waived, 11 survived and listed, m59 skipped with the large sync bench's known failure | 30, at most 2 waived | `dv/mutants/run.sh`, rows as in `doc/mutants.rst` |
 
@@ -197,13 +198,17 @@ found by a test or by reasoning. The failing tests are also listed in
   est's two accumulation CORDICs still turn one tone per clock, registered every
   second micro-rotation, and fgr_pilot keeps its pipelined CORDIC because a pilot
   can arrive every second clock.
-- No cell count exists for the rebuilt RTL. `make synth BUILD=small` on the
-  revision before the rebuild gave 953,877 cells without mapping buffers against
-  250,000, with a worst setup slack of -3.603 ns at the slow corner with ideal wires
-  on an APB read path through the old tone-map tables. The first synthesis of the
-  rebuilt RTL stopped because eq's phasor table became a ROM over the flow's
-  4,096-bit memory limit. The table was cut to 256 words, and the synthesis was
-  started again but has not finished. `make synth BUILD=large` has not finished on
+- `make synth BUILD=small` gives 780,702 cells without mapping buffers against
+  250,000 (953,877 before the area rebuild). Every unit is over its limit: eq
+  176,829 (45,000), est 154,611 (35,000), ctl 92,141 (30,000), sync 68,949
+  (25,000), fft 62,986 (32,000), cfo 59,215 (20,000), det 52,968 (18,000), pilot
+  51,965 (10,000), fe 40,761 (15,000), demap 20,275 (10,000). ctl grew, because the
+  small build's tables are below the macro threshold and stay flops behind the RAM
+  wrapper. The worst setup slack at the slow corner with ideal wires is -2.171 ns,
+  on the combinational APB read from `i_paddr` to `o_prdata` between the half-clock
+  input and output delays. The first synthesis of the rebuilt RTL had stopped
+  because eq's phasor table became a ROM over the flow's 4,096-bit memory limit,
+  and the table was cut to 256 words. `make synth BUILD=large` has not finished on
   any revision, and `make place` and `make pnr` have not run on the rebuilt RTL.
 - `fgr_div.sv`, the pipelined divider, no longer has an instance in the design,
   and only its unit bench uses it. It has not been removed yet.
