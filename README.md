@@ -267,5 +267,9 @@ found by a test or by reasoning. The failing tests are also listed in
   after its last window rather than at the clock its record is ready, which the
   control section gives. Every test in the lists agrees with it.
 - Coverage is not set up.
+- `.ci/run` on two cores (`taskset -c 0,1`) took 42 minutes up to the end of the
+  proofs (installs, lint, test and elab of both builds, `make formal`). The mutant
+  run was not timed on two cores, and with 53 rows it probably takes the whole run
+  past 60 minutes.
 - Mutants m07 and m25 are waived and m15 is equivalent only for beats qualified
   by their valid (`doc/mutants.rst`).
