@@ -269,7 +269,8 @@ found by a test or by reasoning. The failing tests are also listed in
 - Coverage is not set up.
 - `.ci/run` on two cores (`taskset -c 0,1`) took 42 minutes up to the end of the
   proofs (installs, lint, test and elab of both builds, `make formal`). The mutant
-  run was not timed on two cores, and with 53 rows it probably takes the whole run
-  past 60 minutes.
+  run (`dv/mutants/run.sh -c all`, 50 rows run) took 991 s on six cores and 74
+  minutes of CPU time with an empty object cache, so on two cores the whole run
+  would take about 80 minutes against 60. It was not timed on two cores.
 - Mutants m07 and m25 are waived and m15 is equivalent only for beats qualified
   by their valid (`doc/mutants.rst`).
