@@ -6,9 +6,10 @@ rtl/demap/fgr_demap_pkg.sv
 rtl/lib/fgr_ram_1p.sv
 rtl/lib/fgr_ram_2p.sv
 rtl/lib/fgr_fifo.sv
+rtl/lib/fgr_cordic_pre.sv
+rtl/lib/fgr_cordic_post.sv
 rtl/lib/fgr_cordic.sv
 rtl/lib/fgr_cordic_iter.sv
-rtl/lib/fgr_div.sv
 rtl/lib/fgr_div_iter.sv
 rtl/lib/fgr_recip.sv
 rtl/lib/fgr_recip_mul.sv
@@ -49,6 +50,8 @@ rtl/eq/fgr_eq_lms.sv
 rtl/eq/fgr_eq_apply.sv
 rtl/eq/fgr_eq_queue.sv
 rtl/eq/fgr_eq.sv
+rtl/pilot/fgr_pilot_mul.sv
+rtl/pilot/fgr_pilot_fit.sv
 rtl/pilot/fgr_pilot_track.sv
 rtl/pilot/fgr_pilot.sv
 rtl/demap/fgr_demap_slice.sv

@@ -13,7 +13,8 @@ iterative divider and CORDIC, which hold one input at a time behind ``o_ready``.
 module           LATENCY (clocks, input to output)    default parameters
 ===============  ===================================  =========================
 fgr_ram_1p       1 (address to read data)             DEPTH 256, WIDTH 32
-fgr_ram_2p       1 on each port                       DEPTH 256, WIDTH 32
+fgr_ram_2p       1 on each port                       DEPTH 256, WIDTH 32,
+                                                      A_READ 1, B_WRITE 1
 fgr_fifo         see below                            WIDTH 32, DEPTH 8
 fgr_cordic       G + 3 (17 by default), G below       DATA_W 18, ANGLE_W 16,
                                                       ITER 14,
@@ -21,8 +22,6 @@ fgr_cordic       G + 3 (17 by default), G below       DATA_W 18, ANGLE_W 16,
 fgr_cordic_iter  G + 3 (17 by default), G below       DATA_W 18, ANGLE_W 16,
                                                       ITER 14,
                                                       ROTATIONS_PER_CLOCK 1
-fgr_div          Q_W + 2 (18 by default)              NUM_W 32, DEN_W 32,
-                                                      Q_W 16, FRAC 12
 fgr_div_iter     R + 2 (10 by default), R below       NUM_W 32, DEN_W 32,
                                                       Q_W 16, FRAC 12,
                                                       BITS_PER_CLOCK 2
@@ -46,6 +45,13 @@ low, and its read data then holds. With the enable high and the write enable low
 the word at the address appears on the read data one clock later. With both high
 the word is written and the read data of the next clock is the old content of that
 address.
+
+Two parameters of ``fgr_ram_2p`` leave out what an instance never uses. With
+``A_READ`` = 0 port A only writes and ``o_a_rdata`` is zero, and with ``B_WRITE``
+= 0 port B only reads, and an assertion stops the simulation if it writes. Both
+default to 1. Synthesis keeps the wrapper as a module of its own, so tied-off
+inputs alone would leave the flop back end with a second write mux per bit and a
+second read tree.
 
 The 2-port wrapper forbids a write on one port in the same clock as any access to
 the same address on the other port, because the SRAM macros have no collision
@@ -206,6 +212,11 @@ clock (1 by default), with one shifter and one adder each for x and y per
 rotation. Step 2 then takes G = ceil(ITER / r) clocks, and a last round with
 fewer rotations left passes the spare steps through unchanged.
 
+Both blocks build step 1 from ``fgr_cordic_pre`` and steps 3 and 4 from
+``fgr_cordic_post``, so the two cannot drift apart. ``fgr_cordic_post`` loads
+its data registers every clock in the pipelined block and only with a valid
+result in the iterative one (``LOAD_ON_VALID``), where they otherwise hold.
+
 An input is taken in a clock where ``i_vld`` and ``o_ready`` are both high. Its
 result appears G + 3 clocks later, which is ITER + 3 at r = 1, as in the
 pipelined block. ``o_ready`` is low from the clock after the input until G
@@ -216,7 +227,7 @@ low while ``i_rst_n`` is low and in the first clock after it.
 Divider
 -------
 
-``fgr_div`` computes
+``fgr_div_iter`` computes
 
    q = sign(num) · floor(abs(num) · 2^FRAC / d), d = max(den, den_min, 1)
 
@@ -226,32 +237,11 @@ and saturates it to ±(2^(Q_W-1) - 1). ``i_num`` is signed, ``i_den`` and
 floor(abs(num) · 2^FRAC / d) > 2^(Q_W-1) - 1. The most negative Q_W-bit value is
 never produced.
 
-The pipeline is one input clock (abs(num) and d), one clock that compares
-abs(num) · 2^FRAC with d · 2^(Q_W-1) for saturation, Q_W-1 restoring stages that each
-decide one quotient bit from the most significant down, and one clock that applies
-the sign and the saturation.
-
-A stage that decides bit j only needs the part of the remainder above bit j, which is
-below 2·d whenever the quotient does not saturate. Each stage therefore compares and
-subtracts DEN_W + 1 bits, and the dividend bits below j wait in a shift register
-until their stage. When the quotient saturates the stages may lose high bits, but
-their result is replaced by the saturated value.
-
-``make test TEST=div`` checks every quotient against integer division in the
-testbench, for the default shape and for three more given
-as (NUM_W, DEN_W, Q_W, FRAC): (40, 24, 18, 14), (32, 16, 25, 8) and (2, 34, 28, 44). It repeats the four shapes
-with ``fgr_div_iter`` at 2, 3, 2 and 4 bits per clock, with random gaps between
-inputs and a reset in mid-traffic.
-
-Iterative divider
-~~~~~~~~~~~~~~~~~
-
-``fgr_div_iter`` gives exactly the quotient and ``o_sat`` of ``fgr_div`` for the
-same parameters, deciding BITS_PER_CLOCK quotient bits per clock. It holds one
-division at a time. An input is taken in a clock where both ``i_vld`` and
-``o_ready`` are high, and ``o_ready`` is low from the clock after that until the
-clock in which ``o_vld`` is high, when the next input can be taken. ``o_ready``
-is also low while ``i_rst_n`` is low and in the first clock after it.
+It decides BITS_PER_CLOCK quotient bits per clock and holds one division at a
+time. An input is taken in a clock where both ``i_vld`` and ``o_ready`` are high,
+and ``o_ready`` is low from the clock after that until the clock in which
+``o_vld`` is high, when the next input can be taken. ``o_ready`` is also low
+while ``i_rst_n`` is low and in the first clock after it.
 
 =============  =========  ==================================================
 port           width      meaning
@@ -263,16 +253,24 @@ i_den          DEN_W      divisor, unsigned
 i_den_min      DEN_W      divisor floor, unsigned
 i_tag          TAG_W      passed to ``o_tag`` with the result
 o_vld          1          result valid for one clock
-o_q, o_sat     Q_W, 1     quotient and saturation flag as for ``fgr_div``
+o_q            Q_W        quotient q
+o_sat          1          the quotient saturated
 o_tag          TAG_W      tag of the input
 =============  =========  ==================================================
 
 With R = ceil((Q_W - 1) / BITS_PER_CLOCK) rounds, one clock registers abs(num)
-and d, one clock forms the saturation test and the first partial remainder, R
-clocks each make BITS_PER_CLOCK restoring steps of the same kind as the stages
-of ``fgr_div``, and the sign is applied as the last round is registered. When
-Q_W - 1 is not a multiple of BITS_PER_CLOCK the first round also decides
-quotient bits above Q_W - 2, which are zero unless the quotient saturates.
+and d, one clock compares abs(num) · 2^FRAC with d · 2^(Q_W-1) for saturation and
+forms the first partial remainder, R clocks each make BITS_PER_CLOCK restoring
+steps from the most significant quotient bit down, and the sign and the
+saturation are applied as the last round is registered. When Q_W - 1 is not a
+multiple of BITS_PER_CLOCK the first round also decides quotient bits above
+Q_W - 2, which are zero unless the quotient saturates.
+
+A step that decides bit j only needs the part of the remainder above bit j, which
+is below 2·d whenever the quotient does not saturate, so each step works on
+DEN_W + 1 bits and the dividend bits below j wait in a shift register. When the
+quotient saturates the steps may lose high bits, but their result is replaced by
+the saturated value.
 
 A round makes its BITS_PER_CLOCK = b restoring steps at once. The partial
 remainder with the round's other b - 1 dividend bits appended is below 2^b · d,
@@ -280,10 +278,25 @@ and it is compared with every multiple m · d, m = 1 to 2^b - 1, in parallel. Th
 largest m that fits is the round's b quotient bits and its difference is the new
 remainder, which is exactly what b serial steps give. The multiples are formed
 from shifted copies of d in the clock before the first round. One
-(DEN_W + b)-bit subtraction and a select are then in series per clock. The stage
-of ``fgr_div``, with one DEN_W + 1-bit subtraction, left 5.3 ns of slack at
-12.5 ns in ``make synth BUILD=small`` (doc/implementation.rst). The cost of more
-bits per clock is 2^b - 1 subtractors. The pilot and EVM dividers use b = 1.
+(DEN_W + b)-bit subtraction and a select are then in series per clock. A pipelined
+stage with one DEN_W + 1-bit subtraction left 5.3 ns of slack at 12.5 ns in
+``make synth BUILD=small`` (doc/implementation.rst). The cost of more bits per
+clock is 2^b - 1 subtractors. The pilot and EVM dividers use b = 1.
+
+``make test TEST=div`` checks every quotient against integer division in the
+testbench, with random gaps between inputs and a reset in mid-traffic, for six
+shapes given as (NUM_W, DEN_W, Q_W, FRAC) at b bits per clock:
+
+====================  ==  =======================================
+shape                 b   note
+====================  ==  =======================================
+(32, 32, 16, 12)      2   default
+(40, 24, 18, 14)      3
+(32, 16, 25, 8)       2   divisor far narrower than the dividend
+(2, 34, 28, 44)       4   reciprocal of a wide divisor
+(32, 32, 16, 12)      1   one bit per clock
+(2, 16, 13, 26)       1   the pilot's reciprocal
+====================  ==  =======================================
 
 Reciprocal
 ----------
@@ -291,8 +304,9 @@ Reciprocal
 ``fgr_recip`` gives the reciprocal of an unsigned divisor as an 18-bit mantissa
 and an exponent, at one input per clock. ``fgr_recip_mul`` multiplies a signed
 numerator by that reciprocal and returns a saturated quotient. Together they
-replace ``fgr_div`` wherever a quotient is needed every clock or every few
-clocks. The results are not those of ``fgr_div``, which is exact.
+serve wherever a quotient is needed every clock or every few clocks, where the
+iterative divider is too slow. The results are not those of ``fgr_div_iter``,
+which is exact.
 
 =============  =========  ==================================================
 port           width      meaning
@@ -342,7 +356,7 @@ to fit an 18-bit operand.
 Quotient steps
 ~~~~~~~~~~~~~~
 
-The quotient follows the formula of ``fgr_div``, with the reciprocal in place of
+The quotient follows the formula of ``fgr_div_iter``, with the reciprocal in place of
 the division:
 
    q ≈ sign(num) · abs(num) · 2^FRAC / d

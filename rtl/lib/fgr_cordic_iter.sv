@@ -30,11 +30,6 @@ module fgr_cordic_iter #(
   localparam int XW = DATA_W + 2 + GUARD;  // headroom for the CORDIC gain and sqrt(2)
   localparam int ZG = 4;  // fraction bits below the angle LSB
   localparam int ZW = ANGLE_W + ZG;
-  localparam int GAIN_F = 17;
-  localparam int GAIN_W = GAIN_F + 1;
-  localparam int PROD_W = XW + GAIN_W;
-  localparam int OUT_SHIFT = GAIN_F + GUARD;
-  localparam int ROUND_W = PROD_W - OUT_SHIFT;
   localparam int COUNT_W = $clog2(ROUNDS + 1);
 
   typedef logic signed [XW-1:0] data_t;
@@ -52,77 +47,29 @@ module fgr_cordic_iter #(
     return values;
   endfunction
 
-  function automatic int inverse_gain();
-    real gain;
-    gain = 1.0;
-    for (int i = 0; i < ITER; i++) begin
-      gain = gain / $sqrt(1.0 + 2.0 ** real'(-2 * i));
-    end
-    return int'($floor(gain * (2.0 ** GAIN_F) + 0.5));
-  endfunction
-
-  // Signed digits of the gain, 2^k weighted, with no two neighbours non-zero.
-  function automatic logic [GAIN_W:0] gain_digits(int value, bit negative);
-    logic [GAIN_W:0] digits;
-    int rest;
-    int digit;
-    digits = '0;
-    rest   = value;
-    for (int k = 0; k <= GAIN_W; k++) begin
-      digit = 0;
-      if (rest % 2 != 0) digit = 2 - (rest % 4);
-      if (negative) digits[k] = (digit < 0);
-      else digits[k] = (digit > 0);
-      rest = (rest - digit) / 2;
-    end
-    return digits;
-  endfunction
-
   localparam table_t ATAN = atan_table();
-  localparam logic [GAIN_W:0] GAIN_ADD = gain_digits(inverse_gain(), 1'b0);
-  localparam logic [GAIN_W:0] GAIN_SUB = gain_digits(inverse_gain(), 1'b1);
-  localparam angle_t QUARTER = angle_t'(1) <<< (ZW - 2);
 
   // QUADRANT PRE-ROTATION
-  data_t  x_in;
-  data_t  y_in;
-  angle_t z_in;
   data_t  x_pre;
   data_t  y_pre;
   angle_t z_pre;
 
-  assign x_in = data_t'(i_x) <<< GUARD;
-  assign y_in = data_t'(i_y) <<< GUARD;
-  assign z_in = angle_t'(i_z) <<< ZG;
-
-  always_comb begin
-    x_pre = x_in;
-    y_pre = y_in;
-    z_pre = z_in;
-    if (i_vector) begin
-      if (i_x < 0 && i_y >= 0) begin
-        x_pre = y_in;
-        y_pre = -x_in;
-        z_pre = QUARTER;
-      end else if (i_x < 0) begin
-        x_pre = -y_in;
-        y_pre = x_in;
-        z_pre = -QUARTER;
-      end else begin
-        z_pre = '0;
-      end
-    end else begin
-      if (i_z[ANGLE_W-1:ANGLE_W-2] == 2'b01) begin
-        x_pre = -y_in;
-        y_pre = x_in;
-        z_pre = z_in - QUARTER;
-      end else if (i_z[ANGLE_W-1:ANGLE_W-2] == 2'b10) begin
-        x_pre = y_in;
-        y_pre = -x_in;
-        z_pre = z_in + QUARTER;
-      end
-    end
-  end
+  fgr_cordic_pre #(
+      .DATA_W (DATA_W),
+      .ANGLE_W(ANGLE_W),
+      .GUARD  (GUARD),
+      .XW     (XW),
+      .ZG     (ZG),
+      .ZW     (ZW)
+  ) u_pre (
+      .i_vector(i_vector),
+      .i_x     (i_x),
+      .i_y     (i_y),
+      .i_z     (i_z),
+      .o_x     (x_pre),
+      .o_y     (y_pre),
+      .o_z     (z_pre)
+  );
 
   // MICRO-ROTATION LOOP
   logic                 take_in;
@@ -220,79 +167,31 @@ module fgr_cordic_iter #(
     end
   end
 
-  // GAIN COMPENSATION
-  // The constant gain is applied as a sum of shifted copies, one per signed digit, as in
-  // fgr_cordic.
-  function automatic logic signed [PROD_W-1:0] scale(data_t value);
-    logic signed [PROD_W-1:0] added;
-    logic signed [PROD_W-1:0] taken;
-    added = '0;
-    taken = '0;
-    for (int k = 0; k <= GAIN_W; k++) begin
-      if (GAIN_ADD[k]) added = added + (PROD_W'(value) <<< k);
-      if (GAIN_SUB[k]) taken = taken + (PROD_W'(value) <<< k);
-    end
-    return added - taken;
-  endfunction
-
-  logic signed [PROD_W-1:0] x_prod_r;
-  logic signed [PROD_W-1:0] y_prod_r;
-  angle_t                   z_prod_r;
-  logic                     vld_prod_r;
-  logic        [ TAG_W-1:0] tag_prod_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      x_prod_r   <= '0;
-      y_prod_r   <= '0;
-      z_prod_r   <= '0;
-      vld_prod_r <= 1'b0;
-      tag_prod_r <= '0;
-    end else begin
-      vld_prod_r <= last_r;
-      if (last_r) begin
-        x_prod_r   <= scale(x_r);
-        y_prod_r   <= scale(y_r);
-        z_prod_r   <= z_r;
-        tag_prod_r <= tag_r;
-      end
-    end
-  end
-
-  // ROUNDING AND SATURATION
-  function automatic logic signed [DATA_W-1:0] round_sat(logic signed [PROD_W-1:0] value);
-    logic signed [ PROD_W-1:0] biased;
-    logic signed [ROUND_W-1:0] shifted;
-    biased  = value + (PROD_W'(1) <<< (OUT_SHIFT - 1));
-    shifted = ROUND_W'(biased >>> OUT_SHIFT);
-    if (shifted > ROUND_W'((1 <<< (DATA_W - 1)) - 1)) begin
-      return $signed({1'b0, {(DATA_W - 1) {1'b1}}});
-    end else if (shifted < -ROUND_W'(1 <<< (DATA_W - 1))) begin
-      return $signed({1'b1, {(DATA_W - 1) {1'b0}}});
-    end
-    return DATA_W'(shifted);
-  endfunction
-
-  angle_t z_biased;
-  assign z_biased = z_prod_r + (angle_t'(1) <<< (ZG - 1));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_x   <= '0;
-      o_y   <= '0;
-      o_z   <= '0;
-      o_vld <= 1'b0;
-      o_tag <= '0;
-    end else begin
-      o_vld <= vld_prod_r;
-      if (vld_prod_r) begin
-        o_x   <= round_sat(x_prod_r);
-        o_y   <= round_sat(y_prod_r);
-        o_z   <= ANGLE_W'(z_biased >>> ZG);
-        o_tag <= tag_prod_r;
-      end
-    end
-  end
+  // GAIN, ROUNDING AND SATURATION
+  fgr_cordic_post #(
+      .DATA_W       (DATA_W),
+      .ANGLE_W      (ANGLE_W),
+      .ITER         (ITER),
+      .GUARD        (GUARD),
+      .XW           (XW),
+      .ZG           (ZG),
+      .ZW           (ZW),
+      .TAG_W        (TAG_W),
+      .LOAD_ON_VALID(1'b1)
+  ) u_post (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_vld  (last_r),
+      .i_x    (x_r),
+      .i_y    (y_r),
+      .i_z    (z_r),
+      .i_tag  (tag_r),
+      .o_vld  (o_vld),
+      .o_x    (o_x),
+      .o_y    (o_y),
+      .o_z    (o_z),
+      .o_tag  (o_tag)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS

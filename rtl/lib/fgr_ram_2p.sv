@@ -1,8 +1,10 @@
 // Dual-port synchronous RAM wrapper with flop and SRAM-macro back ends.
 module fgr_ram_2p #(
-    parameter  int DEPTH  = 256,
-    parameter  int WIDTH  = 32,
-    localparam int ADDR_W = $clog2(DEPTH)
+    parameter  int DEPTH   = 256,
+    parameter  int WIDTH   = 32,
+    parameter  bit A_READ  = 1'b1,  // port A returns read data
+    parameter  bit B_WRITE = 1'b1,  // port B writes
+    localparam int ADDR_W  = $clog2(DEPTH)
 ) (
     input logic i_clk,
 
@@ -46,26 +48,40 @@ module fgr_ram_2p #(
 
   if (!USE_MACRO) begin : g_flop
 
+    // Synthesis keeps the wrapper as its own module, so a port that is never used must be left
+    // out here. Tied-off inputs would not remove its write muxes or its read tree.
     logic [WIDTH-1:0] mem[DEPTH];
-    logic [WIDTH-1:0] a_rdata_r;
     logic [WIDTH-1:0] b_rdata_r;
 
     always_ff @(posedge i_clk) begin
-      if (i_a_en) begin
-        if (i_a_we) begin
-          mem[i_a_addr] <= i_a_wdata;
-        end
-        a_rdata_r <= mem[i_a_addr];
+      if (i_a_en && i_a_we) begin
+        mem[i_a_addr] <= i_a_wdata;
       end
-      if (i_b_en) begin
-        if (i_b_we) begin
-          mem[i_b_addr] <= i_b_wdata;
+      if (B_WRITE && i_b_en && i_b_we) begin
+        mem[i_b_addr] <= i_b_wdata;
+      end
+    end
+
+    if (A_READ) begin : g_a_read
+      logic [WIDTH-1:0] a_rdata_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_a_en) begin
+          a_rdata_r <= mem[i_a_addr];
         end
+      end
+
+      assign o_a_rdata = a_rdata_r;
+    end else begin : g_a_no_read
+      assign o_a_rdata = '0;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_b_en) begin
         b_rdata_r <= mem[i_b_addr];
       end
     end
 
-    assign o_a_rdata = a_rdata_r;
     assign o_b_rdata = b_rdata_r;
 
   end else begin : g_macro
@@ -104,7 +120,7 @@ module fgr_ram_2p #(
       end
     end
 
-    assign o_a_rdata = a_rdata_wide[a_row_r][WIDTH-1:0];
+    assign o_a_rdata = A_READ ? a_rdata_wide[a_row_r][WIDTH-1:0] : '0;
     assign o_b_rdata = b_rdata_wide[b_row_r][WIDTH-1:0];
 
     // FLOP TAIL
@@ -396,6 +412,10 @@ module fgr_ram_2p #(
   a_b_addr_range :
   assert property (@(posedge i_clk) (1'b1 ##1 i_b_en) |-> int'(i_b_addr) < DEPTH)
   else $error("fgr_ram_2p: port B address %0d beyond DEPTH %0d", i_b_addr, DEPTH);
+
+  a_b_write_allowed :
+  assert property (@(posedge i_clk) (1'b1 ##1 i_b_en) |-> (B_WRITE || !i_b_we))
+  else $error("fgr_ram_2p: port B writes, but it is built without a write port");
 
   // The macros have no collision logic, so the flop model forbids the same cases.
   a_a_write_collision :

@@ -1,11 +1,11 @@
-// Random and corner traffic on one divider against integer division in the testbench.
+// Random and corner traffic on one iterative divider against integer division in the testbench.
 module div_bench #(
     parameter int NUM_W          = 32,
     parameter int DEN_W          = 32,
     parameter int Q_W            = 16,
     parameter int FRAC           = 12,
     parameter int CYCLES         = 20000,
-    parameter int BITS_PER_CLOCK = 0       // 0 for fgr_div, else fgr_div_iter
+    parameter int BITS_PER_CLOCK = 2
 ) (
     input  logic i_clk,
     output int   o_errors,
@@ -15,8 +15,8 @@ module div_bench #(
 );
 
   localparam int TAG_W = 16;
-  localparam int ROUNDS = (BITS_PER_CLOCK > 0) ? (Q_W - 1 + BITS_PER_CLOCK - 1) / BITS_PER_CLOCK : 0;
-  localparam int LATENCY = (BITS_PER_CLOCK > 0) ? ROUNDS + 2 : Q_W + 2;
+  localparam int ROUNDS = (Q_W - 1 + BITS_PER_CLOCK - 1) / BITS_PER_CLOCK;
+  localparam int LATENCY = ROUNDS + 2;
 
   logic                    rst_n;
   logic                    vld;
@@ -30,51 +30,27 @@ module div_bench #(
   logic                    out_sat;
   logic        [TAG_W-1:0] out_tag;
 
-  if (BITS_PER_CLOCK == 0) begin : g_pipelined
-    assign ready = 1'b1;
-
-    fgr_div #(
-        .NUM_W(NUM_W),
-        .DEN_W(DEN_W),
-        .Q_W  (Q_W),
-        .FRAC (FRAC),
-        .TAG_W(TAG_W)
-    ) u_dut (
-        .i_clk    (i_clk),
-        .i_rst_n  (rst_n),
-        .i_vld    (vld),
-        .i_num    (num),
-        .i_den    (den),
-        .i_den_min(den_min),
-        .i_tag    (tag),
-        .o_vld    (out_vld),
-        .o_q      (out_q),
-        .o_sat    (out_sat),
-        .o_tag    (out_tag)
-    );
-  end else begin : g_iterative
-    fgr_div_iter #(
-        .NUM_W         (NUM_W),
-        .DEN_W         (DEN_W),
-        .Q_W           (Q_W),
-        .FRAC          (FRAC),
-        .BITS_PER_CLOCK(BITS_PER_CLOCK),
-        .TAG_W         (TAG_W)
-    ) u_dut (
-        .i_clk    (i_clk),
-        .i_rst_n  (rst_n),
-        .i_vld    (vld),
-        .o_ready  (ready),
-        .i_num    (num),
-        .i_den    (den),
-        .i_den_min(den_min),
-        .i_tag    (tag),
-        .o_vld    (out_vld),
-        .o_q      (out_q),
-        .o_sat    (out_sat),
-        .o_tag    (out_tag)
-    );
-  end
+  fgr_div_iter #(
+      .NUM_W         (NUM_W),
+      .DEN_W         (DEN_W),
+      .Q_W           (Q_W),
+      .FRAC          (FRAC),
+      .BITS_PER_CLOCK(BITS_PER_CLOCK),
+      .TAG_W         (TAG_W)
+  ) u_dut (
+      .i_clk    (i_clk),
+      .i_rst_n  (rst_n),
+      .i_vld    (vld),
+      .o_ready  (ready),
+      .i_num    (num),
+      .i_den    (den),
+      .i_den_min(den_min),
+      .i_tag    (tag),
+      .o_vld    (out_vld),
+      .o_q      (out_q),
+      .o_sat    (out_sat),
+      .o_tag    (out_tag)
+  );
 
   typedef struct {
     longint q;

@@ -1,3 +1,2 @@
-rtl/lib/fgr_div.sv
 dv/unit/div/div_bench.sv
 rtl/lib/fgr_div_iter.sv

@@ -1,4 +1,4 @@
-// Pipelined and iterative dividers in the default shape and three others.
+// Iterative divider in the default shape and five others.
 module tb_div #(
     parameter int NUM_CHAINS   = 4,
     parameter int FFT_LOG2_MAX = 9
@@ -7,7 +7,7 @@ module tb_div #(
   logic i_clk = 1'b0;
   always #5 i_clk = !i_clk;
 
-  localparam int BENCHES = 8;
+  localparam int BENCHES = 6;
 
   int errors[BENCHES];
   int checks[BENCHES];
@@ -15,10 +15,12 @@ module tb_div #(
   logic [BENCHES-1:0] done;
 
   div_bench #(
-      .NUM_W(32),
-      .DEN_W(32),
-      .Q_W  (16),
-      .FRAC (12)
+      .NUM_W         (32),
+      .DEN_W         (32),
+      .Q_W           (16),
+      .FRAC          (12),
+      .CYCLES        (170000),
+      .BITS_PER_CLOCK(2)
   ) u_default (
       .i_clk(i_clk),
       .o_errors(errors[0]),
@@ -27,10 +29,12 @@ module tb_div #(
       .o_done(done[0])
   );
   div_bench #(
-      .NUM_W(40),
-      .DEN_W(24),
-      .Q_W  (18),
-      .FRAC (14)
+      .NUM_W         (40),
+      .DEN_W         (24),
+      .Q_W           (18),
+      .FRAC          (14),
+      .CYCLES        (170000),
+      .BITS_PER_CLOCK(3)
   ) u_other (
       .i_clk(i_clk),
       .o_errors(errors[1]),
@@ -38,64 +42,7 @@ module tb_div #(
       .o_sats(sats[1]),
       .o_done(done[1])
   );
-
   // divisor far narrower than the dividend
-  div_bench #(
-      .NUM_W(32),
-      .DEN_W(16),
-      .Q_W  (25),
-      .FRAC (8)
-  ) u_narrow (
-      .i_clk(i_clk),
-      .o_errors(errors[2]),
-      .o_checks(checks[2]),
-      .o_sats(sats[2]),
-      .o_done(done[2])
-  );
-
-  // reciprocal of a wide divisor
-  div_bench #(
-      .NUM_W(2),
-      .DEN_W(34),
-      .Q_W  (28),
-      .FRAC (44)
-  ) u_reciprocal (
-      .i_clk(i_clk),
-      .o_errors(errors[3]),
-      .o_checks(checks[3]),
-      .o_sats(sats[3]),
-      .o_done(done[3])
-  );
-
-  // ITERATIVE DIVIDER
-  div_bench #(
-      .NUM_W         (32),
-      .DEN_W         (32),
-      .Q_W           (16),
-      .FRAC          (12),
-      .CYCLES        (170000),
-      .BITS_PER_CLOCK(2)
-  ) u_iter_default (
-      .i_clk(i_clk),
-      .o_errors(errors[4]),
-      .o_checks(checks[4]),
-      .o_sats(sats[4]),
-      .o_done(done[4])
-  );
-  div_bench #(
-      .NUM_W         (40),
-      .DEN_W         (24),
-      .Q_W           (18),
-      .FRAC          (14),
-      .CYCLES        (170000),
-      .BITS_PER_CLOCK(3)
-  ) u_iter_other (
-      .i_clk(i_clk),
-      .o_errors(errors[5]),
-      .o_checks(checks[5]),
-      .o_sats(sats[5]),
-      .o_done(done[5])
-  );
   div_bench #(
       .NUM_W         (32),
       .DEN_W         (16),
@@ -103,13 +50,14 @@ module tb_div #(
       .FRAC          (8),
       .CYCLES        (170000),
       .BITS_PER_CLOCK(2)
-  ) u_iter_narrow (
+  ) u_narrow (
       .i_clk(i_clk),
-      .o_errors(errors[6]),
-      .o_checks(checks[6]),
-      .o_sats(sats[6]),
-      .o_done(done[6])
+      .o_errors(errors[2]),
+      .o_checks(checks[2]),
+      .o_sats(sats[2]),
+      .o_done(done[2])
   );
+  // reciprocal of a wide divisor
   div_bench #(
       .NUM_W         (2),
       .DEN_W         (34),
@@ -117,12 +65,42 @@ module tb_div #(
       .FRAC          (44),
       .CYCLES        (170000),
       .BITS_PER_CLOCK(4)
-  ) u_iter_reciprocal (
+  ) u_reciprocal (
       .i_clk(i_clk),
-      .o_errors(errors[7]),
-      .o_checks(checks[7]),
-      .o_sats(sats[7]),
-      .o_done(done[7])
+      .o_errors(errors[3]),
+      .o_checks(checks[3]),
+      .o_sats(sats[3]),
+      .o_done(done[3])
+  );
+  // one quotient bit per clock, as in demap and pilot
+  div_bench #(
+      .NUM_W         (32),
+      .DEN_W         (32),
+      .Q_W           (16),
+      .FRAC          (12),
+      .CYCLES        (250000),
+      .BITS_PER_CLOCK(1)
+  ) u_single_bit (
+      .i_clk(i_clk),
+      .o_errors(errors[4]),
+      .o_checks(checks[4]),
+      .o_sats(sats[4]),
+      .o_done(done[4])
+  );
+  // pilot's reciprocal of the normalized determinant
+  div_bench #(
+      .NUM_W         (2),
+      .DEN_W         (16),
+      .Q_W           (13),
+      .FRAC          (26),
+      .CYCLES        (170000),
+      .BITS_PER_CLOCK(1)
+  ) u_pilot (
+      .i_clk(i_clk),
+      .o_errors(errors[5]),
+      .o_checks(checks[5]),
+      .o_sats(sats[5]),
+      .o_done(done[5])
   );
 
   initial begin

@@ -1,10 +1,11 @@
 dv/lib/fgr_tb_math_pkg.sv
 rtl/lib/fgr_ram_2p.sv
 rtl/lib/fgr_fifo.sv
-rtl/lib/fgr_div.sv
 rtl/lib/fgr_div_iter.sv
 rtl/lib/fgr_recip.sv
 rtl/lib/fgr_recip_mul.sv
+rtl/lib/fgr_cordic_pre.sv
+rtl/lib/fgr_cordic_post.sv
 rtl/lib/fgr_cordic.sv
 rtl/lib/fgr_cordic_iter.sv
 rtl/est/fgr_est_pkg.sv
