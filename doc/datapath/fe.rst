@@ -7,9 +7,10 @@ one sample time is issued as NUM_CHAINS beats on consecutive clocks. Each beat
 then passes a fixed pipeline that scales the code, removes DC, gates and updates
 the moment estimates, adapts the IQ coefficient w and applies it. Every piece of
 per-chain state is a register indexed by the beat's chain. Beats of one chain are
-at least four clocks apart, and every per-chain loop closes in at most two clocks.
-The FIFOs, the issue logic and the blanking counters are in ``fgr_fe_align``, and
-``fgr_fe`` holds the datapath.
+at least four clocks apart, and every per-chain value is written back at most
+three clocks after the stage that reads it, so a beat always sees the writes of
+the previous beat of its chain and never its own. The FIFOs, the issue logic and
+the blanking counters are in ``fgr_fe_align``, and ``fgr_fe`` holds the datapath.
 
 Ports
 -----
@@ -20,7 +21,7 @@ port               direction  use
 i_adc_stb[c]       in         ADC strobe of chain c, one per 20 Msps sample
 i_adc_i/q[c]       in         12-bit two's complement codes, valid with the strobe
 i_agc_gain[c]      in         7-bit AGC gain of chain c, any change is a gain step
-i_hold             in         AGC hold request from ctl
+i_hold             in         AGC hold request from ctl, also holds the DC estimate
 i_iq_freeze        in         hold the applied IQ coefficient
 o_agc_hold         out        i_hold registered once
 o_cs_vld, o_cs     out        chain-sample stream (``fgr_cs_t``)
@@ -88,10 +89,11 @@ State is read as it was after the previous beat of the same chain. Every registe
 is reset to the value in the state table.
 
 1. Scaling. ``s = code << 3`` for I and Q, so s lies in [-16384, 16376].
-2. DC removal with the DC estimate before this sample:
+2. DC removal with the DC estimate before this sample, after the restore and
+   snapshot of the DC hold (below):
    ``y = s - ((dc + 2^14) >> 15)``, where dc has 15 fraction bits. The result
    always fits 16 bits.
-3. DC update, skipped on a blanked beat:
+3. DC update, skipped on a blanked beat and on a held beat:
    ``dc = dc + (((s << 15) - dc) >> dc_shift)``.
 4. Sample power ``p = yI² + yQ²`` (unsigned 31 bits) and its short average
    ``pw = pw + ((p - pw) >> 4)`` (unsigned 32 bits).
@@ -107,8 +109,8 @@ is reset to the value in the state table.
 7. Moments, only when gate is set and the beat is not blanked, with 14 fraction
    bits: ``mII = mII + (((yI² << 14) - mII) >> 18)``, likewise mQQ from yQ² and
    mIQ from yI·yQ. mII and mQQ are unsigned 46 bits, mIQ signed 46 bits.
-8. Normalization (no update when mII + mQQ is zero):
-   ``P = mII + mQQ``, ``M2r = mII - mQQ``, ``M2i = 2·mIQ``. With b the position of
+8. Normalization, from the moments as they were before step 7 of this beat (no
+   update when mII + mQQ is zero): ``P = mII + mQQ``, ``M2r = mII - mQQ``, ``M2i = 2·mIQ``. With b the position of
    the leading one of P (bit 0 is position 0), ``Pn = P >> (b - 15)`` and
    ``M2n = M2 >> (b - 15)`` when b >= 15, or the same shifted left by 15 - b when
    b < 15. Pn is then in [2^15, 2^16).
@@ -121,13 +123,15 @@ is reset to the value in the state table.
 10. Applied coefficient. When i_iq_freeze was low in the clock the beat was issued,
     ``wp = wa >> 15`` using wa after step 9. Otherwise wp keeps its value. wp is
     ``o_iq_w[c]``.
-11. Correction with wp:
+11. Correction with wp as the previous beat of the chain left it, that is before
+    step 10 of this beat:
     ``zI = sat16(yI + ((wpI·yI + wpQ·yQ + 2^14) >> 15))`` and
     ``zQ = sat16(yQ + ((wpQ·yI - wpI·yQ + 2^14) >> 15))``, where sat16 clamps to
     [-32768, 32767]. This is z = y + w·conj(y) rounded half up.
 
-The sample of step 11 therefore uses the coefficient updated with its own moments.
-The fixed point of step 9 is w = -M2/(2P) for the current moments, the first-order
+Step 11 therefore uses the coefficient set by the previous beat of the chain, whose
+update used the moments of the samples before that beat. This lag of two samples is
+far below the loop's time constant. The fixed point of step 9 is w = -M2/(2P) for the current moments, the first-order
 solution of E[z²] = 0. With the model y = αx + βx* of the reference thesis on IQ
 imbalance in OFDM receivers (section 3.2), the residual image left by that fixed
 point is β·|β|²/(|α|²+|β|²), which is about -73 dB at 1 dB and 2 degrees.
@@ -139,6 +143,138 @@ at most a factor of four at a time, so a long gap of noise leaves the moments an
 the coefficient where the last signal put them. The coefficient keeps iterating on
 held moments, which does not move its fixed point. The floor is reset to its
 maximum, so the gate stays shut until the floor has settled on the input's noise.
+
+DC hold
+-------
+
+The DC tracker is a one-pole high-pass filter with its corner near
+20 MHz / (2π·2^dc_shift), 12 kHz at the reset value of dc_shift = 8. It runs
+before the derotator, so within a burst it would notch the tone that the
+derotator later moves to minus the CFO, and the DC null would carry the
+tracker's ripple. We therefore hold the estimate through every burst. The gain
+of the RF is constant while the AGC holds, and so is its DC offset, so the hold
+uses ``i_hold``, the AGC hold that fgr_ctl drives. The control section gives its
+clocks. In short, it rises in the clock after a trigger that ctl takes, stays
+high while the trigger is pending and while either slot acquires or runs a
+burst, and falls in the clock after the burst's last data window has arrived
+or the burst has ended. We did not use ``i_iq_freeze``, because it stays high
+until the record is ready, which depends on the back end.
+
+A beat is held when ``i_hold`` was high in the clock in which the beat was
+issued, which is the clock in which ``i_iq_freeze`` is sampled. Seen at the
+block's ports, sample time n of a chain is held when ``o_agc_hold`` is high in
+the clock after fe issues its beat.
+
+Each chain keeps two snapshots of its estimate (snap0, the newer, and snap1)
+and the held flag of its previous beat. For every beat of an enabled chain at
+sample time n these steps come before step 2 of the arithmetic:
+
+a. If the beat is held and the previous beat of the chain was not, the hold
+   starts: ``dc = snap1``, then ``snap0 = dc``.
+b. Otherwise, if the beat is not held and n mod 64 = 0: ``snap1 = snap0``, then
+   ``snap0 = dc``.
+c. The beat's held flag becomes the chain's previous flag.
+
+After a stretch of free beats, snap1 is the estimate as it was before the beat of
+sample time 64·ceil(h/64) - 128, where h is the first held sample time, so the
+restored estimate is 65 to 128 sample times old. The detector triggers 19 to 32
+sample times into the short training, and the first held beat follows the
+trigger sample by about six sample times, so without the restore the estimate
+would keep 25 to 38 training samples for the whole burst. The unit test
+measures both estimates (see Results).
+
+The cases where bursts meet, end early or do not qualify all reach fe through
+``i_hold`` alone:
+
+- a rejected trigger holds the estimate from the trigger to the rejection, and
+  its restore moves the estimate back by at most 128 sample times;
+- a gap in the hold restores the value of the first restore again, because both
+  snapshots hold it from the hold's start and a free beat at a multiple of 64
+  only moves snap0 into snap1;
+- a preamble that truncates a running burst, or a second burst that qualifies
+  while the first is still in flight, keeps the hold high without a gap, so no
+  restore takes place and the second burst uses the estimate held since the
+  first one started;
+- an abort, flush, signal loss, saturation, gain step or watchdog ends the hold
+  in the clock after ctl decides it;
+- after the fall the tracker resumes from the held value.
+
+A DC step of the RF inside a burst, or in the 128 sample times before its first
+held beat (for example at a gain step during the short training), is not
+followed. The testbench's scenes add their DC offset after the gain, so no test
+exercises this.
+
+The estimate carries its state into every later sample time, so a model must place
+both edges of the hold at the exact clock. A beat issued one clock late after the
+fall differs by one tracker update, and the difference takes a few thousand
+sample times to vanish.
+
+Noise of the DONE record
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the estimate held, the DC error of a burst is constant, so every symbol's
+DC null carries the same power from it, in training and in data alike. The
+whole-burst noise B of a DONE record and the training noise T of the same burst
+(est's ``o_noise``) then differ only by the statistics of their null tones. With
+M = nulls·n_train training null tones and M_D = nulls·n_sym data null tones,
+each an exponential power of the same mean, 10·log10(B/T) has a small positive
+mean, because T averages fewer tones. We give the bounds below as quantiles of a
+Monte Carlo run of that model, for a failure rate of 10^-4 per check. They apply
+to a single (burst, chain) pair and to the mean of 10·log10(B/T) over K pairs.
+
+=======  ===  ===  ======  =====  ================  ===============  ================
+n_train  M    M_D  mean    std    single pair       mean of K = 8    mean of K = 40
+=======  ===  ===  ======  =====  ================  ===============  ================
+1        4    120  0.54    2.28   -6.0 to +13.0     -2.3 to +4.1     -0.7 to +2.0
+2        8    120  0.26    1.54   -4.5 to +7.9      -1.7 to +2.6     -0.6 to +1.2
+3        12   120  0.17    1.22   -3.7 to +6.0      -1.4 to +2.0     -0.6 to +0.9
+4        16   120  0.12    1.04   -3.3 to +5.0      -1.2 to +1.6     -0.5 to +0.8
+=======  ===  ===  ======  =====  ================  ===============  ================
+
+The figures are in dB for four null tones and 30 data symbols, the geometry of the
+smallest tone map. The rounding of the 16-bit noise fields and the image of a
+data mirror on a null tone are common to B and T and are left out. With eight
+training null tones T alone has a spread of 1.5 dB, so a single pair cannot
+tell the DC tracker's old excess of 1.1 to 3.6 dB from chance. A check that
+should catch it needs the mean over about 40 pairs.
+
+Pipeline
+--------
+
+The datapath is a pipeline of twelve register stages from issue to ``o_cs``, with
+at most one multiply per stage. The products and the stages they land in are:
+
+=====  ===================================  ==================
+stage  product                              operands
+=====  ===================================  ==================
+3      yI²                                  16 x 17 bits
+4      yQ²                                  16 x 17 bits
+5      yI·yQ                                16 x 17 bits
+6      wqI·Pn                               16 x 17 bits
+7      wqQ·Pn                               16 x 17 bits
+8      wpI·(yI - yQ)                        16 x 17 bits
+9      yQ·(wpI + wpQ)                       16 x 17 bits
+10     yI·(wpQ - wpI)                       16 x 17 bits
+=====  ===================================  ==================
+
+Stage 11 rounds and saturates z, and stage 12 is ``o_cs``. The coefficient update
+reads the moments in stage 2 and writes them in stage 5, and reads wa in stage 4
+and writes it in stage 7, which is how step 8 comes to use the moments before this
+beat. The correction reads wp in stage 6, and wp is written in stage 9, which is
+how step 11 comes to use the previous beat's wp. ``o_iq_w`` therefore changes 10
+clocks after the issue of the beat that set it.
+
+The small build has one chain and issues a beat at most every four clocks, so
+stages 2 to 5 and stages 6 to 9 never hold two beats at once. There the four
+products computed in stages 2 to 5 share one multiplier, and the four computed in
+stages 6 to 9 share a second. Assertions check that each group holds at most one
+beat. The large build has one multiplier per product. The results are the same in
+both builds.
+
+``sidx`` is not carried down the pipeline. The output counts sample times from
+zero after reset and advances after every beat with ``last`` set, which gives the
+issued sidx because beats leave in issue order. An assertion checks it against a
+delayed copy in simulation.
 
 State per chain
 ---------------
@@ -153,6 +289,9 @@ mII, mQQ    unsigned 46 bits, 14 frac.   0
 mIQ         signed 46 bits, 14 frac.     0
 wa          2 x signed 32, 30 fraction   0
 wp          2 x signed 16, Q1.15         0
+snap0       2 x signed 31, 15 fraction   0
+snap1       2 x signed 31, 15 fraction   0
+held flag   1 bit, previous beat         0
 blank_cnt   unsigned 8 bits              0
 ==========  ===========================  =====================
 
@@ -209,7 +348,7 @@ samples, 13 ms of signal at 20 Msps). The averaging was lengthened from 2^10 to
 The corrector's convergence time is 2^17 signal samples after reset. From then
 on it holds 45 dB of image rejection on every chain at 1 dB and 2 degrees of
 imbalance, at any CFO, on OFDM input at 40 dB SNR. The worst chain of the
-OFDM-like run below converges after 104,245 samples, and ``corrector_runin`` gives
+OFDM-like run below converges after 42,825 samples, and ``corrector_runin`` gives
 27,200 at 200 kHz (both from seed 1).
 
 ``iq_mu`` keeps its reset value of 4. The update uses the Q1.15 copy of wa, so it
@@ -224,6 +363,7 @@ path                                  clocks
 ====================================  ======================
 issue clock to the clock on o_cs       12
 i_iq_freeze sampled                   in the issue clock
+i_hold sampled for the DC hold        in the issue clock
 i_agc_gain change to o_gain_step      1
 i_hold to o_agc_hold                  1
 strobe to issue (FIFO empty before)   1 at the least
@@ -237,13 +377,23 @@ behind), DC offsets, a gain step per chain and, from sample 3000, a tone at bin 
 of 4096 with 1 dB and 2 degrees of imbalance (signs differing per chain) and about
 40 dB SNR. A model written from this document, including the alignment and issue
 rules clock by clock, checks every beat bit-exactly (x, flags, issue-to-output
-clocks and o_iq_w). The run covers the freeze window, a disabled chain, an
-overrun, 16 changes from one chain to all chains at every clock phase, 80 random
-mask changes, a reset in mid-traffic and ``o_agc_hold`` in every reset clock.
+clocks and o_iq_w). The run covers the freeze window, a hold window on the
+tone, a disabled chain, an overrun, 16 changes from one chain to all chains at
+every clock phase, 80 random mask changes, a reset in mid-traffic and
+``o_agc_hold`` in every reset clock.
 
 After a second reset the chains get OFDM-like input for 200,000 sample times:
 complex Gaussian bursts of 4,000 samples at 400 codes rms with 400-sample noise
 gaps, the same imbalance, 40 dB SNR and DC offsets, after 2,000 samples of noise.
+``i_hold`` rises 20 to 59 sample times into each burst and 0 to 3 clocks after
+chain 0's strobe, as a trigger would raise it, and falls 0 to 15 sample times
+after the burst. Every second burst has a gap of four clocks in its hold 48
+sample times after the rise. The hold therefore starts at every phase of the
+64-sample snapshot period, including its first sample.
+
+The DC error of a held burst is the model's held estimate against the known input
+offset, relative to the burst's power. Its limit of -51 dB keeps the EVM loss
+below 0.1 dB at 35 dB SNR, the top of the EVM target's range.
 
 Image rejection on the tone is the ratio of the tone to its image in a
 Hann-windowed 4096-point FFT of the last 4096 output samples. Elsewhere it is
@@ -259,13 +409,22 @@ Figures from ``make test BUILD=large TEST=fe`` (seed 1):
 =====  ===============  =========  ===========  =================  ===========  ==============
 chain  imbalance        tone IRR   tone conv.   OFDM IRR min/mean  OFDM conv.   DC residual
 =====  ===============  =========  ===========  =================  ===========  ==============
-0      +1 dB, +2 deg    70.3 dB    7,167        51.0 / 52.1 dB     12,613       -0.3, 2.2 LSB
-1      -1 dB, +2 deg    68.9 dB    6,904        61.0 / 65.9 dB     8,209        1.1, -0.6 LSB
-2      +1 dB, -2 deg    64.6 dB    6,867        48.4 / 55.7 dB     104,245      -0.1, -0.1 LSB
-3      -1 dB, -2 deg    68.8 dB    6,993        53.9 / 57.9 dB     13,417       -1.2, -1.1 LSB
+0      +1 dB, +2 deg    70.4 dB    7,168        50.1 / 55.0 dB     42,825       -0.3, 2.2 LSB
+1      -1 dB, +2 deg    68.8 dB    6,905        56.0 / 59.6 dB     10,973       1.1, -0.6 LSB
+2      +1 dB, -2 deg    64.6 dB    6,868        58.6 / 63.6 dB     19,917       -0.1, -0.1 LSB
+3      -1 dB, -2 deg    68.8 dB    6,994        52.9 / 58.8 dB     28,509       -1.2, -1.1 LSB
 =====  ===============  =========  ===========  =================  ===========  ==============
 
 Convergence is in samples. The uncorrected image is 24.4 dB down on every chain. DC
 residuals are in 16-bit output LSBs against input offsets of 800 to 1520 LSBs.
-``make test BUILD=small TEST=fe`` gives the chain 0 figures. Each chain blanked
-exactly 16 beats for its one gain step.
+``make test BUILD=small TEST=fe`` gives the same tone figures for chain 0 and
+51.5 / 55.6 dB with a convergence of 12,309 samples on OFDM-like input, because
+its random draws differ. Each chain blanked exactly 16 beats for its one gain step.
+
+=====================================  ======================  ======================
+DC hold                                large build             small build
+=====================================  ======================  ======================
+hold starts per chain                  68                      68
+worst DC error of a held burst         -59.9 dB                -60.7 dB
+worst live estimate at a hold's start  -24.5 dB                -25.9 dB
+=====================================  ======================  ======================

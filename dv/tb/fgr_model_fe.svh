@@ -19,6 +19,13 @@ class fgr_model_fe;
   int      wp_re[4];
   int      wp_im[4];
   int      blank_cnt[4];
+  longint  snap0_i[4];        // DC snapshots, snap0 the newer
+  longint  snap0_q[4];
+  longint  snap1_i[4];
+  longint  snap1_q[4];
+  bit      held_prev[4];
+  bit      held[4];           // DC hold of this sample time, set by the caller
+  longint  sidx;
   int      last_gain[4];
   int      gain_next[4];      // gain of the next sample time, set by the caller, -1 unknown
   bit      blank_early[4];    // blank_cnt already loaded for this step
@@ -37,6 +44,7 @@ class fgr_model_fe;
   endfunction
 
   function void reset();
+    sidx = 0;
     for (int c = 0; c < 4; c++) begin
       dc_i[c]      = 0;
       dc_q[c]      = 0;
@@ -50,6 +58,12 @@ class fgr_model_fe;
       wp_re[c]     = 0;
       wp_im[c]     = 0;
       blank_cnt[c] = 0;
+      snap0_i[c]   = 0;
+      snap0_q[c]   = 0;
+      snap1_i[c]   = 0;
+      snap1_q[c]   = 0;
+      held_prev[c] = 0;
+      held[c]      = 0;
       last_gain[c] = -1;
       gain_next[c] = -1;
       blank_early[c] = 0;
@@ -107,14 +121,55 @@ class fgr_model_fe;
       if (blanked) blank_cnt[c]--;
       blank[c] = blanked;
 
+      // DC HOLD
+      if (held[c] && !held_prev[c]) begin
+        dc_i[c]    = snap1_i[c];
+        dc_q[c]    = snap1_q[c];
+        snap0_i[c] = dc_i[c];
+        snap0_q[c] = dc_q[c];
+      end else if (!held[c] && sidx % 64 == 0) begin
+        snap1_i[c] = snap0_i[c];
+        snap1_q[c] = snap0_q[c];
+        snap0_i[c] = dc_i[c];
+        snap0_q[c] = dc_q[c];
+      end
+      held_prev[c] = held[c];
+
       // SCALING AND DC
       s_i = longint'(code_i[c]) <<< 3;
       s_q = longint'(code_q[c]) <<< 3;
       y_i = s_i - ((dc_i[c] + (1 << 14)) >>> 15);
       y_q = s_q - ((dc_q[c] + (1 << 14)) >>> 15);
-      if (!blanked) begin
+      if (!blanked && !held[c]) begin
         dc_i[c] = dc_i[c] + (((s_i <<< 15) - dc_i[c]) >>> cfg.dc_shift);
         dc_q[c] = dc_q[c] + (((s_q <<< 15) - dc_q[c]) >>> cfg.dc_shift);
+      end
+
+      // CORRECTION, with wp as the previous beat left it
+      z_i = y_i + ((longint'(wp_re[c]) * y_i + longint'(wp_im[c]) * y_q + (1 << 14)) >>> 15);
+      z_q = y_q + ((longint'(wp_im[c]) * y_i - longint'(wp_re[c]) * y_q + (1 << 14)) >>> 15);
+      if (!blanked) begin
+        x_re[c] = int'(clamp(z_i, -32768, 32767));
+        x_im[c] = int'(clamp(z_q, -32768, 32767));
+      end
+
+      // COEFFICIENT, from the moments before this beat's update
+      total = m_ii[c] + m_qq[c];
+      if (total != 0) begin
+        m2_re  = m_ii[c] - m_qq[c];
+        m2_im  = 2 * m_iq[c];
+        b      = lead_one(total);
+        pn     = shift_signed(total, b - 15);
+        m2n_re = shift_signed(m2_re, b - 15);
+        m2n_im = shift_signed(m2_im, b - 15);
+        wq_re  = wa_re[c] >>> 15;
+        wq_im  = wa_im[c] >>> 15;
+        g_re   = (m2n_re <<< 15) + ((wq_re * pn) <<< 1);
+        g_im   = (m2n_im <<< 15) + ((wq_im * pn) <<< 1);
+        wa_re[c] = clamp(wa_re[c] - (g_re >>> (cfg.iq_mu + 9)), -(longint'(1) << 30),
+                         (longint'(1) << 30) - 1);
+        wa_im[c] = clamp(wa_im[c] - (g_im >>> (cfg.iq_mu + 9)), -(longint'(1) << 30),
+                         (longint'(1) << 30) - 1);
       end
 
       // POWER, GATE AND FLOOR
@@ -139,37 +194,13 @@ class fgr_model_fe;
         end
       end
 
-      // COEFFICIENT
-      total = m_ii[c] + m_qq[c];
-      if (total != 0) begin
-        m2_re  = m_ii[c] - m_qq[c];
-        m2_im  = 2 * m_iq[c];
-        b      = lead_one(total);
-        pn     = shift_signed(total, b - 15);
-        m2n_re = shift_signed(m2_re, b - 15);
-        m2n_im = shift_signed(m2_im, b - 15);
-        wq_re  = wa_re[c] >>> 15;
-        wq_im  = wa_im[c] >>> 15;
-        g_re   = (m2n_re <<< 15) + ((wq_re * pn) <<< 1);
-        g_im   = (m2n_im <<< 15) + ((wq_im * pn) <<< 1);
-        wa_re[c] = clamp(wa_re[c] - (g_re >>> (cfg.iq_mu + 9)), -(longint'(1) << 30),
-                         (longint'(1) << 30) - 1);
-        wa_im[c] = clamp(wa_im[c] - (g_im >>> (cfg.iq_mu + 9)), -(longint'(1) << 30),
-                         (longint'(1) << 30) - 1);
-      end
+      // APPLIED COEFFICIENT
       if (!freeze[c]) begin
         wp_re[c] = int'(wa_re[c] >>> 15);
         wp_im[c] = int'(wa_im[c] >>> 15);
       end
-
-      // CORRECTION
-      z_i = y_i + ((longint'(wp_re[c]) * y_i + longint'(wp_im[c]) * y_q + (1 << 14)) >>> 15);
-      z_q = y_q + ((longint'(wp_im[c]) * y_i - longint'(wp_re[c]) * y_q + (1 << 14)) >>> 15);
-      if (!blanked) begin
-        x_re[c] = int'(clamp(z_i, -32768, 32767));
-        x_im[c] = int'(clamp(z_q, -32768, 32767));
-      end
     end
+    sidx++;
   endfunction
 
 endclass
@@ -220,7 +251,7 @@ class fgr_model_det;
     n     = -1;
     pos   = 0;
     for (int c = 0; c < 4; c++) begin
-      floor_c[c] = (longint'(1) << 36) - 1;
+      floor_c[c] = (longint'(1) << 35) - 1;
       for (int i = 0; i < 17; i++) begin
         hist_re[c][i] = 0;
         hist_im[c][i] = 0;
@@ -239,6 +270,23 @@ class fgr_model_det;
     a = (re < 0) ? -re : re;
     b = (im < 0) ? -im : im;
     return (a > b) ? a + (b >>> 1) : b + (a >>> 1);
+  endfunction
+
+  // The 18 leading bits of an unsigned value, as a product operand takes it.
+  static function longint lead(longint value);
+    int e;
+    e = 0;
+    for (int w = 62; w > 18; w--) if (value[w-1]) begin
+      e = w - 18;
+      break;
+    end
+    return (value >> e) << e;
+  endfunction
+
+  static function int short_code(int v);
+    int x;
+    x = (v + 8) >>> 4;
+    return (x > 2047) ? 2047 : (x < -2047) ? -2047 : x;
   endfunction
 
   static function int bits_needed(longint value);
@@ -271,10 +319,10 @@ class fgr_model_det;
         hist_re[c][i] = hist_re[c][i+1];
         hist_im[c][i] = hist_im[c][i+1];
       end
-      hist_re[c][16] = fe.x_re[c];
-      hist_im[c][16] = fe.x_im[c];
-      xr = longint'(fe.x_re[c]);
-      xi = longint'(fe.x_im[c]);
+      hist_re[c][16] = short_code(fe.x_re[c]);
+      hist_im[c][16] = short_code(fe.x_im[c]);
+      xr = longint'(hist_re[c][16]);
+      xi = longint'(hist_im[c][16]);
       dr = longint'(hist_re[c][0]);
       di = longint'(hist_im[c][0]);
       er = longint'(hist_re[c][8]);
@@ -290,7 +338,7 @@ class fgr_model_det;
         l_sum_im += xi * er - xr * ei;
         p_sum    += p;
         cap_p    += pc[c];
-        lambda   += floor_c[c];
+        lambda   += floor_c[c] >> 8;
       end
     end
     cs_re[pos] = c_sum_re;
@@ -304,14 +352,16 @@ class fgr_model_det;
     end
     for (int i = 0; i < 16; i++) p_hist[i] = p_hist[i+1];
     p_hist[16] = cap_p;
-    above = 32 * mag(cap_c_re, cap_c_im) > longint'(cfg.det_thresh) * lambda &&
+    above = 32 * mag(cap_c_re, cap_c_im) > longint'(cfg.det_thresh) * lead(lambda) &&
             4 * mag(cap_c_re, cap_c_im) > cap_p + p_hist[0];
 
     // FLOORS
     if (state == SEARCH) begin
       for (int c = 0; c < num_chains; c++) begin
-        if (pc[c] < floor_c[c]) floor_c[c] = floor_c[c] - ((floor_c[c] - pc[c]) >>> 4);
-        else floor_c[c] = floor_c[c] + (((pc[c] < 4 * floor_c[c] ? pc[c] : 4 * floor_c[c])
+        longint g;
+        g = 256 * pc[c];
+        if (g < floor_c[c]) floor_c[c] = floor_c[c] - ((floor_c[c] - g) >>> 4);
+        else floor_c[c] = floor_c[c] + (((g < 4 * floor_c[c] ? g : 4 * floor_c[c])
                                          - floor_c[c]) >>> 12);
         if (floor_c[c] < 4096) floor_c[c] = 4096;
       end
@@ -344,7 +394,7 @@ class fgr_model_det;
         for (int c = 0; c < num_chains; c++) if (cfg.chain_mask[c] && fe.clip[c]) clipped = 1;
         if (n == trig_n + longint'(fgr_pkg::DET_Q)) begin
           if (above_count >= cfg.det_plateau &&
-              256 * mag(r_re, r_im) > 128 * s_sum + 2 * longint'(cfg.det_cw) * mag(l_re, l_im) &&
+              256 * mag(r_re, r_im) > 128 * s_sum + 2 * longint'(cfg.det_cw) * lead(mag(l_re, l_im)) &&
               !clipped) begin
             int shift;
             shift   = bits_needed(r_re) > bits_needed(r_im) ? bits_needed(r_re) : bits_needed(r_im);

@@ -25,6 +25,7 @@ module fgr_fe
   localparam int CLIP_CODE = 1792;
   localparam int DC_FRAC = 15;
   localparam int DC_W = SAMPLE_W + DC_FRAC;
+  localparam int SNAP_LOG2 = 6;  // DC snapshot period, 64 sample times
   localparam int SQ_W = 30;  // y^2 with |y| < 2^15
   localparam int POW_W = 32;
   localparam int PW_SHIFT = 4;
@@ -38,21 +39,37 @@ module fgr_fe
   localparam int MOM_SHIFT = 18;
   localparam int MOM_W = SQ_W + MOM_FRAC + 2;
   localparam int NORM_W = 16;  // normalized power, [2^15, 2^16)
-  localparam logic [5:0] NORM_TOP = 6'd15;
+  localparam int NORM_TOP = 15;
   localparam int M2N_W = 18;
   localparam int WA_W = 32;
   localparam int WA_FRAC = 30;
   localparam int G_W = 35;
   localparam logic [4:0] STEP_BASE = 5'd9;
+  localparam int MUL_A_W = SAMPLE_W;
+  localparam int MUL_B_W = SAMPLE_W + 1;
+  localparam int MUL_P_W = MUL_A_W + MUL_B_W;
   localparam int PROD_W = 2 * SAMPLE_W;
+
+  // The small build issues a beat at most every four clocks, so four consecutive stages share
+  // one multiplier there. The large build has one multiplier per stage.
+  localparam bit SHARED = NUM_CHAINS == 1;
+  localparam int NUM_SLOTS = 8;
+  localparam int SLOT_II = 0;  // into stage 3, yI^2
+  localparam int SLOT_QQ = 1;  // into stage 4, yQ^2
+  localparam int SLOT_IQ = 2;  // into stage 5, yI yQ
+  localparam int SLOT_WPR = 3;  // into stage 6, wq re times Pn
+  localparam int SLOT_WPI = 4;  // into stage 7, wq im times Pn
+  localparam int SLOT_C0 = 5;  // into stage 8, wpI (yI - yQ)
+  localparam int SLOT_C1 = 6;  // into stage 9, yQ (wpI + wpQ)
+  localparam int SLOT_C2 = 7;  // into stage 10, yI (wpQ - wpI)
 
   typedef logic [ADC_W-1:0] code_t;
   typedef logic signed [SAMPLE_W-1:0] smp_t;
   typedef logic signed [WA_W-1:0] wa_t;
+  typedef logic signed [MUL_P_W-1:0] prod_t;
 
-  // common fields of a beat in flight
+  // flags of a beat in flight; its sample time is counted again at the output
   typedef struct packed {
-    logic [SIDX_W-1:0]  sidx;
     logic [CHAIN_W-1:0] chain;
     logic               first;
     logic               last;
@@ -63,46 +80,37 @@ module fgr_fe
   } beat_t;
 
   // PIPELINE
-  beat_t s1_beat, s2_r, s3_r, s4_r, s5_r, s6_r, s7_r, s8_r, s9_r, s10_r;
-  logic s1_vld, s2_vld_r, s3_vld_r, s4_vld_r, s5_vld_r;
-  logic s6_vld_r, s7_vld_r, s8_vld_r, s9_vld_r, s10_vld_r;
+  beat_t s1_beat, s2_r, s3_r, s4_r, s5_r, s6_r, s7_r, s8_r, s9_r, s10_r, s11_r;
+  logic [SIDX_W-1:0] s1_sidx;
+  logic s1_vld, s2_vld_r, s3_vld_r, s4_vld_r, s5_vld_r, s6_vld_r;
+  logic s7_vld_r, s8_vld_r, s9_vld_r, s10_vld_r, s11_vld_r;
   code_t s1_i, s1_q;
-  smp_t s2_yi_r, s2_yq_r;
-  smp_t s3_yi_r, s3_yq_r;
-  smp_t s4_yi_r, s4_yq_r;
-  smp_t s5_yi_r, s5_yq_r;
-  smp_t s6_yi_r, s6_yq_r;
-  smp_t s7_yi_r, s7_yq_r;
-  smp_t s8_yi_r, s8_yq_r;
-  smp_t s9_yi_r, s9_yq_r;
+  smp_t s2_yi_r, s2_yq_r, s3_yi_r, s3_yq_r, s4_yi_r, s4_yq_r, s5_yi_r, s5_yq_r;
+  smp_t s6_yi_r, s6_yq_r, s7_yi_r, s7_yq_r, s8_yi_r, s8_yq_r, s9_yi_r, s9_yq_r;
   smp_t s10_yi_r, s10_yq_r;
-  logic [SQ_W:0] s3_ii_r, s3_qq_r;
-  logic signed [SQ_W:0] s3_iq_r;
-  logic [SQ_W:0] s4_ii_r, s4_qq_r;
-  logic signed [   SQ_W:0] s4_iq_r;
-  logic        [POW_W-1:0] s4_pw_r;
-  logic [SQ_W:0] s5_ii_r, s5_qq_r;
-  logic signed [ SQ_W:0] s5_iq_r;
-  logic                  s5_gate_r;
-  logic        [MOM_W:0] s6_p_r;
-  logic signed [MOM_W:0] s6_m2r_r, s6_m2i_r;
-  logic        [MOM_W:0] s7_p_r;
-  logic signed [MOM_W:0] s7_m2r_r, s7_m2i_r;
-  logic        [    5:0] s7_lead_r;
-  logic [NORM_W-1:0] s8_pn_r;
-  logic signed [M2N_W-1:0] s8_m2r_r, s8_m2i_r;
-  logic s8_zero_r;
-  logic signed [NORM_W+SAMPLE_W:0] s9_wpr_r, s9_wpi_r;
-  logic signed [M2N_W-1:0] s9_m2r_r, s9_m2i_r;
-  logic s9_zero_r;
-  logic signed [PROD_W:0] s11_common_r, s11_by_q_r, s11_by_i_r;
-  beat_t s11_r;
-  logic  s11_vld_r;
-  smp_t s11_yi_r, s11_yq_r;
+  logic [SQ_W:0] s3_ii_r, s4_ii_r, s5_ii_r, s4_qq_r, s5_qq_r;
+  logic signed [SQ_W:0] s5_iq_r;
+  logic [POW_W-1:0] s5_pw_r;
+  logic [MOM_W:0] s3_p_r;
+  logic signed [MOM_W:0] s3_m2r_r, s3_m2i_r;
+  logic [5:0] s3_lead_r;
+  logic [NORM_W-1:0] s4_pn_r, s5_pn_r, s6_pn_r;
+  logic signed [M2N_W-1:0] s4_m2r_r, s4_m2i_r, s5_m2r_r, s5_m2i_r, s6_m2r_r, s6_m2i_r;
+  logic signed [M2N_W-1:0] s7_m2r_r, s7_m2i_r;
+  logic s4_zero_r, s5_zero_r, s6_zero_r, s7_zero_r;
+  smp_t s5_wq_re_r, s5_wq_im_r, s6_wq_im_r;
+  prod_t s6_wpr_r, s7_wpr_r, s7_wpi_r;
+  smp_t s7_cw_re_r, s7_cw_im_r, s8_cw_re_r, s8_cw_im_r, s9_cw_re_r, s9_cw_im_r;
+  smp_t s8_wp_re_r, s8_wp_im_r, s9_wp_re_r, s9_wp_im_r;
+  prod_t s8_common_r, s9_common_r, s10_common_r, s9_by_q_r, s10_by_q_r, s10_by_i_r;
+  logic signed [SAMPLE_W-1:0] s11_x_re_r, s11_x_im_r;
 
   // PER-CHAIN STATE
   logic signed [   DC_W-1:0] dc_i_r                                           [NUM_CHAINS];
   logic signed [   DC_W-1:0] dc_q_r                                           [NUM_CHAINS];
+  logic signed [   DC_W-1:0] snap_i_r                                         [NUM_CHAINS][2];
+  logic signed [   DC_W-1:0] snap_q_r                                         [NUM_CHAINS][2];
+  logic                      hold_prev_r                                      [NUM_CHAINS];
   logic        [  POW_W-1:0] pw_r                                             [NUM_CHAINS];
   logic        [FLOOR_W-1:0] floor_r                                          [NUM_CHAINS];
   logic        [  MOM_W-1:0] m_ii_r                                           [NUM_CHAINS];
@@ -113,10 +121,17 @@ module fgr_fe
   smp_t                      wp_re_r                                          [NUM_CHAINS];
   smp_t                      wp_im_r                                          [NUM_CHAINS];
 
-  logic        [        8:0] freeze_pipe_r;  // i_iq_freeze at issue, by stage
+  logic        [        6:0] freeze_pipe_r;  // i_iq_freeze at issue, by stage
   logic                      hold_r;
+  logic        [ SIDX_W-1:0] out_sidx_r;
   logic                      out_vld_r;
   fgr_cs_t                   out_r;
+
+  // MULTIPLIER SLOTS
+  logic signed [MUL_A_W-1:0] mul_a[NUM_SLOTS];
+  logic signed [MUL_B_W-1:0] mul_b[NUM_SLOTS];
+  logic      [NUM_SLOTS-1:0] mul_vld;
+  prod_t                     mul_p[NUM_SLOTS];
 
   // STAGE 1: ALIGNMENT
   fgr_fe_align #(
@@ -133,7 +148,7 @@ module fgr_fe
       .o_adc_ovr   (o_adc_ovr),
       .o_gain_step (o_gain_step),
       .o_vld       (s1_vld),
-      .o_sidx      (s1_beat.sidx),
+      .o_sidx      (s1_sidx),
       .o_chain     (s1_beat.chain),
       .o_first     (s1_beat.first),
       .o_last      (s1_beat.last),
@@ -157,21 +172,58 @@ module fgr_fe
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) freeze_pipe_r <= '0;
-    else freeze_pipe_r <= {freeze_pipe_r[7:0], i_iq_freeze};
+    else freeze_pipe_r <= {freeze_pipe_r[5:0], i_iq_freeze};
   end
 
-  // STAGE 2: SCALING, FLAGS AND DC REMOVAL
+  // VALID PIPELINE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      {s2_vld_r, s3_vld_r, s4_vld_r, s5_vld_r, s6_vld_r} <= '0;
+      {s7_vld_r, s8_vld_r, s9_vld_r, s10_vld_r, s11_vld_r} <= '0;
+    end else begin
+      {s2_vld_r, s3_vld_r, s4_vld_r, s5_vld_r, s6_vld_r} <=
+          {s1_vld, s2_vld_r, s3_vld_r, s4_vld_r, s5_vld_r};
+      {s7_vld_r, s8_vld_r, s9_vld_r, s10_vld_r, s11_vld_r} <=
+          {s6_vld_r, s7_vld_r, s8_vld_r, s9_vld_r, s10_vld_r};
+    end
+  end
+
+  // Flags and samples carry no reset, because every use is qualified by the valid pipeline.
+  always_ff @(posedge i_clk) begin
+    {s3_r, s4_r, s5_r, s6_r, s7_r, s8_r, s9_r, s10_r, s11_r} <=
+        {s2_r, s3_r, s4_r, s5_r, s6_r, s7_r, s8_r, s9_r, s10_r};
+    {s3_yi_r, s4_yi_r, s5_yi_r, s6_yi_r, s7_yi_r, s8_yi_r, s9_yi_r, s10_yi_r} <=
+        {s2_yi_r, s3_yi_r, s4_yi_r, s5_yi_r, s6_yi_r, s7_yi_r, s8_yi_r, s9_yi_r};
+    {s3_yq_r, s4_yq_r, s5_yq_r, s6_yq_r, s7_yq_r, s8_yq_r, s9_yq_r, s10_yq_r} <=
+        {s2_yq_r, s3_yq_r, s4_yq_r, s5_yq_r, s6_yq_r, s7_yq_r, s8_yq_r, s9_yq_r};
+  end
+
+  // STAGE 2: HOLD, SCALING, FLAGS AND DC REMOVAL
+  // The first held beat of a chain goes back to the older DC snapshot, 65 to 128 sample times
+  // old, and copies it into both. The detector triggers 20 to 40 samples into the short training,
+  // and the tracker would otherwise keep those samples for the whole burst. Snapshots move only
+  // on free beats, so a short gap in the hold cannot bring back a value taken inside the training.
   smp_t s1_si, s1_sq, s1_di, s1_dq;
   logic signed [DC_W-1:0] s1_dc_i, s1_dc_q;
   logic signed [DC_W:0] s1_ei, s1_eq;
+  logic s1_hold, s1_restore, s1_snap;
 
   always_comb begin
-    s1_dc_i = '0;
-    s1_dc_q = '0;
+    s1_hold    = hold_r;
+    s1_snap    = s1_sidx[SNAP_LOG2-1:0] == '0;
+    s1_restore = 1'b0;
+    s1_dc_i    = '0;
+    s1_dc_q    = '0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
       if (s1_beat.chain == c[CHAIN_W-1:0]) begin
-        s1_dc_i = dc_i_r[c];
-        s1_dc_q = dc_q_r[c];
+        s1_restore = s1_beat.en && s1_hold && !hold_prev_r[c];
+        if (s1_restore) begin
+          s1_dc_i = snap_i_r[c][1];
+          s1_dc_q = snap_q_r[c][1];
+        end else begin
+          s1_dc_i = dc_i_r[c];
+          s1_dc_q = dc_q_r[c];
+        end
       end
     end
     s1_si = smp_t'($signed(s1_i)) <<< 3;
@@ -193,334 +245,281 @@ module fgr_fe
   endfunction
 
   always_ff @(posedge i_clk) begin
+    s2_r       <= s1_beat;
+    s2_r.sat   <= s1_beat.en && (is_rail(s1_i) || is_rail(s1_q));
+    s2_r.clip  <= s1_beat.en && (is_clip(s1_i) || is_clip(s1_q));
+    s2_r.blank <= s1_beat.en && s1_beat.blank;
+    s2_yi_r    <= s1_si - s1_di;
+    s2_yq_r    <= s1_sq - s1_dq;
+  end
+
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s2_vld_r <= 1'b0;
-      s2_r     <= '0;
-      s2_yi_r  <= '0;
-      s2_yq_r  <= '0;
       for (int c = 0; c < NUM_CHAINS; c++) begin
-        dc_i_r[c] <= '0;
-        dc_q_r[c] <= '0;
+        dc_i_r[c]      <= '0;
+        dc_q_r[c]      <= '0;
+        snap_i_r[c]    <= '{default: '0};
+        snap_q_r[c]    <= '{default: '0};
+        hold_prev_r[c] <= 1'b0;
       end
     end else begin
-      s2_vld_r   <= s1_vld;
-      s2_r       <= s1_beat;
-      s2_r.sat   <= s1_beat.en && (is_rail(s1_i) || is_rail(s1_q));
-      s2_r.clip  <= s1_beat.en && (is_clip(s1_i) || is_clip(s1_q));
-      s2_r.blank <= s1_beat.en && s1_beat.blank;
-      s2_yi_r    <= s1_si - s1_di;
-      s2_yq_r    <= s1_sq - s1_dq;
       for (int c = 0; c < NUM_CHAINS; c++) begin
-        if (s1_vld && s1_beat.en && !s1_beat.blank && (s1_beat.chain == c[CHAIN_W-1:0])) begin
-          dc_i_r[c] <= s1_dc_i + DC_W'(s1_ei >>> i_cfg.dc_shift);
-          dc_q_r[c] <= s1_dc_q + DC_W'(s1_eq >>> i_cfg.dc_shift);
+        if (s1_vld && s1_beat.en && (s1_beat.chain == c[CHAIN_W-1:0])) begin
+          hold_prev_r[c] <= s1_hold;
+          if (s1_restore) begin
+            snap_i_r[c][0] <= s1_dc_i;
+            snap_q_r[c][0] <= s1_dc_q;
+          end else if (s1_snap && !s1_hold) begin
+            snap_i_r[c] <= '{s1_dc_i, snap_i_r[c][0]};
+            snap_q_r[c] <= '{s1_dc_q, snap_q_r[c][0]};
+          end
+          if (!s1_beat.blank && !s1_hold) begin
+            dc_i_r[c] <= s1_dc_i + DC_W'(s1_ei >>> i_cfg.dc_shift);
+            dc_q_r[c] <= s1_dc_q + DC_W'(s1_eq >>> i_cfg.dc_shift);
+          end else begin
+            dc_i_r[c] <= s1_dc_i;
+            dc_q_r[c] <= s1_dc_q;
+          end
         end
       end
     end
   end
 
-  // STAGE 3: SQUARES
-  logic signed [SQ_W:0] s2_ii, s2_qq;
-
-  assign s2_ii = s2_yi_r * s2_yi_r;
-  assign s2_qq = s2_yq_r * s2_yq_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s3_vld_r <= 1'b0;
-      s3_r     <= '0;
-      s3_yi_r  <= '0;
-      s3_yq_r  <= '0;
-      s3_ii_r  <= '0;
-      s3_qq_r  <= '0;
-      s3_iq_r  <= '0;
-    end else begin
-      s3_vld_r <= s2_vld_r;
-      s3_r     <= s2_r;
-      s3_yi_r  <= s2_yi_r;
-      s3_yq_r  <= s2_yq_r;
-      s3_ii_r  <= $unsigned(s2_ii);
-      s3_qq_r  <= $unsigned(s2_qq);
-      s3_iq_r  <= (SQ_W + 1)'(s2_yi_r * s2_yq_r);
-    end
-  end
-
-  // STAGE 4: SHORT POWER AVERAGE
-  logic [POW_W-1:0] s3_pw_old;
-  logic [POW_W-1:0] s3_p;
-  logic signed [POW_W:0] s3_pw_diff;
-  logic [POW_W-1:0] s3_pw_new;
+  // STAGE 3: yI^2 AND THE MOMENTS OF EARLIER BEATS
+  // The coefficient update reads the moments here, after the previous beat of the chain wrote
+  // them three stages on and before this beat does, so it always uses the moments as they were
+  // before this beat.
+  logic [MOM_W-1:0] s2_ii_mom, s2_qq_mom;
+  logic signed [MOM_W-1:0] s2_iq_mom;
+  logic [MOM_W:0] s2_p;
+  logic [5:0] s2_lead;
 
   always_comb begin
-    s3_pw_old = '0;
+    s2_ii_mom = '0;
+    s2_qq_mom = '0;
+    s2_iq_mom = '0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      if (s3_r.chain == c[CHAIN_W-1:0]) s3_pw_old = pw_r[c];
+      if (s2_r.chain == c[CHAIN_W-1:0]) begin
+        s2_ii_mom = m_ii_r[c];
+        s2_qq_mom = m_qq_r[c];
+        s2_iq_mom = m_iq_r[c];
+      end
     end
-    s3_p = POW_W'(s3_ii_r) + POW_W'(s3_qq_r);
-    s3_pw_diff = $signed({1'b0, s3_p}) - $signed({1'b0, s3_pw_old});
-    s3_pw_new = s3_pw_old + $unsigned(POW_W'(s3_pw_diff >>> PW_SHIFT));
+    s2_p = (MOM_W + 1)'(s2_ii_mom) + (MOM_W + 1)'(s2_qq_mom);
+    s2_lead = '0;
+    for (int b = 0; b <= MOM_W; b++) begin
+      if (s2_p[b]) s2_lead = b[5:0];
+    end
+  end
+
+  assign mul_vld[SLOT_II] = s2_vld_r;
+  assign mul_a[SLOT_II]   = s2_yi_r;
+  assign mul_b[SLOT_II]   = MUL_B_W'(s2_yi_r);
+
+  always_ff @(posedge i_clk) begin
+    s3_ii_r   <= (SQ_W + 1)'(mul_p[SLOT_II]);
+    s3_p_r    <= s2_p;
+    s3_m2r_r  <= $signed({1'b0, s2_ii_mom}) - $signed({1'b0, s2_qq_mom});
+    s3_m2i_r  <= (MOM_W + 1)'(s2_iq_mom) <<< 1;
+    s3_lead_r <= s2_lead;
+  end
+
+  // STAGE 4: yQ^2 AND NORMALIZATION
+  // One right shift serves both directions. The moments are first moved up by NORM_TOP bits, so
+  // the shift lead brings the leading one of P to bit NORM_TOP.
+  localparam int WIDE_W = MOM_W + 1 + NORM_TOP;
+  logic [WIDE_W-1:0] s3_p_wide;
+  logic signed [WIDE_W-1:0] s3_m2r_wide, s3_m2i_wide;
+
+  always_comb begin
+    s3_p_wide   = WIDE_W'(s3_p_r) << NORM_TOP;
+    s3_m2r_wide = WIDE_W'(s3_m2r_r) <<< NORM_TOP;
+    s3_m2i_wide = WIDE_W'(s3_m2i_r) <<< NORM_TOP;
+  end
+
+  assign mul_vld[SLOT_QQ] = s3_vld_r;
+  assign mul_a[SLOT_QQ]   = s3_yq_r;
+  assign mul_b[SLOT_QQ]   = MUL_B_W'(s3_yq_r);
+
+  always_ff @(posedge i_clk) begin
+    s4_ii_r   <= s3_ii_r;
+    s4_qq_r   <= (SQ_W + 1)'(mul_p[SLOT_QQ]);
+    s4_pn_r   <= NORM_W'(s3_p_wide >> s3_lead_r);
+    s4_m2r_r  <= M2N_W'(s3_m2r_wide >>> s3_lead_r);
+    s4_m2i_r  <= M2N_W'(s3_m2i_wide >>> s3_lead_r);
+    s4_zero_r <= s3_p_r == '0;
+  end
+
+  // STAGE 5: yI yQ AND SHORT POWER AVERAGE
+  logic [POW_W-1:0] s4_pw_old;
+  logic [POW_W-1:0] s4_p;
+  logic signed [POW_W:0] s4_pw_diff;
+  logic [POW_W-1:0] s4_pw_new;
+  smp_t s4_wq_re, s4_wq_im;
+
+  always_comb begin
+    s4_pw_old = '0;
+    s4_wq_re  = '0;
+    s4_wq_im  = '0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (s4_r.chain == c[CHAIN_W-1:0]) begin
+        s4_pw_old = pw_r[c];
+        s4_wq_re  = smp_t'(wa_re_r[c] >>> (WA_FRAC - 15));
+        s4_wq_im  = smp_t'(wa_im_r[c] >>> (WA_FRAC - 15));
+      end
+    end
+    s4_p = POW_W'(s4_ii_r) + POW_W'(s4_qq_r);
+    s4_pw_diff = $signed({1'b0, s4_p}) - $signed({1'b0, s4_pw_old});
+    s4_pw_new = s4_pw_old + $unsigned(POW_W'(s4_pw_diff >>> PW_SHIFT));
+  end
+
+  assign mul_vld[SLOT_IQ] = s4_vld_r;
+  assign mul_a[SLOT_IQ]   = s4_yi_r;
+  assign mul_b[SLOT_IQ]   = MUL_B_W'(s4_yq_r);
+
+  always_ff @(posedge i_clk) begin
+    s5_ii_r    <= s4_ii_r;
+    s5_qq_r    <= s4_qq_r;
+    s5_iq_r    <= (SQ_W + 1)'(mul_p[SLOT_IQ]);
+    s5_pw_r    <= s4_pw_new;
+    s5_pn_r    <= s4_pn_r;
+    s5_m2r_r   <= s4_m2r_r;
+    s5_m2i_r   <= s4_m2i_r;
+    s5_zero_r  <= s4_zero_r;
+    s5_wq_re_r <= s4_wq_re;
+    s5_wq_im_r <= s4_wq_im;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s4_vld_r <= 1'b0;
-      s4_r     <= '0;
-      s4_yi_r  <= '0;
-      s4_yq_r  <= '0;
-      s4_ii_r  <= '0;
-      s4_qq_r  <= '0;
-      s4_iq_r  <= '0;
-      s4_pw_r  <= '0;
       for (int c = 0; c < NUM_CHAINS; c++) pw_r[c] <= '0;
     end else begin
-      s4_vld_r <= s3_vld_r;
-      s4_r     <= s3_r;
-      s4_yi_r  <= s3_yi_r;
-      s4_yq_r  <= s3_yq_r;
-      s4_ii_r  <= s3_ii_r;
-      s4_qq_r  <= s3_qq_r;
-      s4_iq_r  <= s3_iq_r;
-      s4_pw_r  <= s3_pw_new;
-      for (int c = 0; c < NUM_CHAINS; c++) begin
-        if (s3_vld_r && s3_r.en && !s3_r.blank && (s3_r.chain == c[CHAIN_W-1:0])) begin
-          pw_r[c] <= s3_pw_new;
-        end
-      end
-    end
-  end
-
-  // STAGE 5: SIGNAL GATE AND FLOOR
-  logic [FLOOR_W-1:0] s4_floor_old;
-  logic [FLOOR_W-1:0] s4_pw_wide;
-  logic [FLOOR_W+1:0] s4_target;
-  logic [FLOOR_W+1:0] s4_cap;
-  logic [FLOOR_W-1:0] s4_floor_new;
-  logic               s4_gate;
-
-  always_comb begin
-    s4_floor_old = '0;
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      if (s4_r.chain == c[CHAIN_W-1:0]) s4_floor_old = floor_r[c];
-    end
-    s4_pw_wide = FLOOR_W'(s4_pw_r) << FLOOR_FRAC;
-    s4_gate = ({3'b000, s4_pw_wide} > ({3'b000, s4_floor_old} << GATE_SHIFT));
-    s4_cap = (FLOOR_W + 2)'(s4_floor_old >> FLOOR_FRAC) << (FLOOR_FRAC + 2);
-    s4_target = ((FLOOR_W + 2)'(s4_pw_wide) < s4_cap) ? (FLOOR_W + 2)'(s4_pw_wide) : s4_cap;
-    if (s4_pw_wide < s4_floor_old) begin
-      s4_floor_new = s4_floor_old - ((s4_floor_old - s4_pw_wide) >> FLOOR_DOWN);
-    end else begin
-      s4_floor_new = FLOOR_W'((FLOOR_W + 2)'(s4_floor_old)
-                              + ((s4_target - (FLOOR_W + 2)'(s4_floor_old)) >> FLOOR_UP));
-    end
-    if (s4_floor_new < FLOOR_MIN) s4_floor_new = FLOOR_MIN;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s5_vld_r  <= 1'b0;
-      s5_r      <= '0;
-      s5_yi_r   <= '0;
-      s5_yq_r   <= '0;
-      s5_ii_r   <= '0;
-      s5_qq_r   <= '0;
-      s5_iq_r   <= '0;
-      s5_gate_r <= 1'b0;
-      for (int c = 0; c < NUM_CHAINS; c++) floor_r[c] <= '1;
-    end else begin
-      s5_vld_r  <= s4_vld_r;
-      s5_r      <= s4_r;
-      s5_yi_r   <= s4_yi_r;
-      s5_yq_r   <= s4_yq_r;
-      s5_ii_r   <= s4_ii_r;
-      s5_qq_r   <= s4_qq_r;
-      s5_iq_r   <= s4_iq_r;
-      s5_gate_r <= s4_gate;
       for (int c = 0; c < NUM_CHAINS; c++) begin
         if (s4_vld_r && s4_r.en && !s4_r.blank && (s4_r.chain == c[CHAIN_W-1:0])) begin
-          floor_r[c] <= s4_floor_new;
+          pw_r[c] <= s4_pw_new;
         end
       end
     end
   end
 
-  // STAGE 6: MOMENTS AND THEIR COMBINATION
+  // STAGE 6: GATE, FLOOR, MOMENTS AND wq re TIMES Pn
+  logic [FLOOR_W-1:0] s5_floor_old;
+  logic [FLOOR_W-1:0] s5_pw_wide;
+  logic [FLOOR_W+1:0] s5_target;
+  logic [FLOOR_W+1:0] s5_cap;
+  logic [FLOOR_W-1:0] s5_floor_new;
+  logic s5_gate;
+  logic s5_free;
   logic [MOM_W-1:0] s5_ii_old, s5_qq_old;
   logic signed [MOM_W-1:0] s5_iq_old;
   logic signed [MOM_W:0] s5_ii_diff, s5_qq_diff, s5_iq_diff;
   logic s5_update;
-  logic [MOM_W-1:0] s5_ii_new, s5_qq_new;
-  logic signed [MOM_W-1:0] s5_iq_new;
 
   always_comb begin
-    s5_ii_old = '0;
-    s5_qq_old = '0;
-    s5_iq_old = '0;
+    s5_floor_old = '0;
+    s5_ii_old    = '0;
+    s5_qq_old    = '0;
+    s5_iq_old    = '0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
       if (s5_r.chain == c[CHAIN_W-1:0]) begin
-        s5_ii_old = m_ii_r[c];
-        s5_qq_old = m_qq_r[c];
-        s5_iq_old = m_iq_r[c];
+        s5_floor_old = floor_r[c];
+        s5_ii_old    = m_ii_r[c];
+        s5_qq_old    = m_qq_r[c];
+        s5_iq_old    = m_iq_r[c];
       end
     end
+
+    s5_pw_wide = FLOOR_W'(s5_pw_r) << FLOOR_FRAC;
+    s5_gate = ({3'b000, s5_pw_wide} > ({3'b000, s5_floor_old} << GATE_SHIFT));
+    s5_cap = (FLOOR_W + 2)'(s5_floor_old >> FLOOR_FRAC) << (FLOOR_FRAC + 2);
+    s5_target = ((FLOOR_W + 2)'(s5_pw_wide) < s5_cap) ? (FLOOR_W + 2)'(s5_pw_wide) : s5_cap;
+    if (s5_pw_wide < s5_floor_old) begin
+      s5_floor_new = s5_floor_old - ((s5_floor_old - s5_pw_wide) >> FLOOR_DOWN);
+    end else begin
+      s5_floor_new = FLOOR_W'((FLOOR_W + 2)'(s5_floor_old)
+                              + ((s5_target - (FLOOR_W + 2)'(s5_floor_old)) >> FLOOR_UP));
+    end
+    if (s5_floor_new < FLOOR_MIN) s5_floor_new = FLOOR_MIN;
+
+    s5_free    = s5_vld_r && s5_r.en && !s5_r.blank;
+    s5_update  = s5_free && s5_gate;
     s5_ii_diff = $signed({1'b0, MOM_W'(s5_ii_r) << MOM_FRAC}) - $signed({1'b0, s5_ii_old});
     s5_qq_diff = $signed({1'b0, MOM_W'(s5_qq_r) << MOM_FRAC}) - $signed({1'b0, s5_qq_old});
     s5_iq_diff = ((MOM_W + 1)'(s5_iq_r) <<< MOM_FRAC) - (MOM_W + 1)'(s5_iq_old);
-    s5_update  = s5_vld_r && s5_r.en && !s5_r.blank && s5_gate_r;
-    s5_ii_new  = s5_ii_old;
-    s5_qq_new  = s5_qq_old;
-    s5_iq_new  = s5_iq_old;
-    if (s5_update) begin
-      s5_ii_new = s5_ii_old + $unsigned(MOM_W'(s5_ii_diff >>> MOM_SHIFT));
-      s5_qq_new = s5_qq_old + $unsigned(MOM_W'(s5_qq_diff >>> MOM_SHIFT));
-      s5_iq_new = s5_iq_old + MOM_W'(s5_iq_diff >>> MOM_SHIFT);
-    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s6_vld_r <= 1'b0;
-      s6_r     <= '0;
-      s6_yi_r  <= '0;
-      s6_yq_r  <= '0;
-      s6_p_r   <= '0;
-      s6_m2r_r <= '0;
-      s6_m2i_r <= '0;
       for (int c = 0; c < NUM_CHAINS; c++) begin
-        m_ii_r[c] <= '0;
-        m_qq_r[c] <= '0;
-        m_iq_r[c] <= '0;
+        floor_r[c] <= '1;
+        m_ii_r[c]  <= '0;
+        m_qq_r[c]  <= '0;
+        m_iq_r[c]  <= '0;
       end
     end else begin
-      s6_vld_r <= s5_vld_r;
-      s6_r     <= s5_r;
-      s6_yi_r  <= s5_yi_r;
-      s6_yq_r  <= s5_yq_r;
-      s6_p_r   <= (MOM_W + 1)'(s5_ii_new) + (MOM_W + 1)'(s5_qq_new);
-      s6_m2r_r <= $signed({1'b0, s5_ii_new}) - $signed({1'b0, s5_qq_new});
-      s6_m2i_r <= (MOM_W + 1)'(s5_iq_new) <<< 1;
       for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (s5_free && (s5_r.chain == c[CHAIN_W-1:0])) floor_r[c] <= s5_floor_new;
         if (s5_update && (s5_r.chain == c[CHAIN_W-1:0])) begin
-          m_ii_r[c] <= s5_ii_new;
-          m_qq_r[c] <= s5_qq_new;
-          m_iq_r[c] <= s5_iq_new;
+          m_ii_r[c] <= s5_ii_old + $unsigned(MOM_W'(s5_ii_diff >>> MOM_SHIFT));
+          m_qq_r[c] <= s5_qq_old + $unsigned(MOM_W'(s5_qq_diff >>> MOM_SHIFT));
+          m_iq_r[c] <= s5_iq_old + MOM_W'(s5_iq_diff >>> MOM_SHIFT);
         end
       end
     end
   end
 
-  // STAGE 7: LEADING ONE
-  logic [5:0] s6_lead;
-
-  always_comb begin
-    s6_lead = '0;
-    for (int b = 0; b <= MOM_W; b++) begin
-      if (s6_p_r[b]) s6_lead = b[5:0];
-    end
-  end
+  assign mul_vld[SLOT_WPR] = s5_vld_r;
+  assign mul_a[SLOT_WPR]   = s5_wq_re_r;
+  assign mul_b[SLOT_WPR]   = $signed({1'b0, s5_pn_r});
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s7_vld_r  <= 1'b0;
-      s7_r      <= '0;
-      s7_yi_r   <= '0;
-      s7_yq_r   <= '0;
-      s7_p_r    <= '0;
-      s7_m2r_r  <= '0;
-      s7_m2i_r  <= '0;
-      s7_lead_r <= '0;
-    end else begin
-      s7_vld_r  <= s6_vld_r;
-      s7_r      <= s6_r;
-      s7_yi_r   <= s6_yi_r;
-      s7_yq_r   <= s6_yq_r;
-      s7_p_r    <= s6_p_r;
-      s7_m2r_r  <= s6_m2r_r;
-      s7_m2i_r  <= s6_m2i_r;
-      s7_lead_r <= s6_lead;
-    end
+    s6_wpr_r   <= mul_p[SLOT_WPR];
+    s6_wq_im_r <= s5_wq_im_r;
+    s6_pn_r    <= s5_pn_r;
+    s6_m2r_r   <= s5_m2r_r;
+    s6_m2i_r   <= s5_m2i_r;
+    s6_zero_r  <= s5_zero_r;
   end
 
-  // STAGE 8: NORMALIZATION
-  logic [NORM_W-1:0] s7_pn;
-  logic signed [M2N_W-1:0] s7_m2r, s7_m2i;
+  // STAGE 7: wq im TIMES Pn
+  // The correction takes the applied w here, after the previous beat of the chain wrote it three
+  // stages on and before this beat does.
+  smp_t s6_cw_re, s6_cw_im;
 
   always_comb begin
-    if (s7_lead_r >= NORM_TOP) begin
-      s7_pn  = NORM_W'(s7_p_r >> (s7_lead_r - NORM_TOP));
-      s7_m2r = M2N_W'(s7_m2r_r >>> (s7_lead_r - NORM_TOP));
-      s7_m2i = M2N_W'(s7_m2i_r >>> (s7_lead_r - NORM_TOP));
-    end else begin
-      s7_pn  = NORM_W'(s7_p_r << (NORM_TOP - s7_lead_r));
-      s7_m2r = M2N_W'(s7_m2r_r <<< (NORM_TOP - s7_lead_r));
-      s7_m2i = M2N_W'(s7_m2i_r <<< (NORM_TOP - s7_lead_r));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s8_vld_r  <= 1'b0;
-      s8_r      <= '0;
-      s8_yi_r   <= '0;
-      s8_yq_r   <= '0;
-      s8_pn_r   <= '0;
-      s8_m2r_r  <= '0;
-      s8_m2i_r  <= '0;
-      s8_zero_r <= 1'b1;
-    end else begin
-      s8_vld_r  <= s7_vld_r;
-      s8_r      <= s7_r;
-      s8_yi_r   <= s7_yi_r;
-      s8_yq_r   <= s7_yq_r;
-      s8_pn_r   <= s7_pn;
-      s8_m2r_r  <= s7_m2r;
-      s8_m2i_r  <= s7_m2i;
-      s8_zero_r <= (s7_p_r == '0);
-    end
-  end
-
-  // STAGE 9: COEFFICIENT TIMES POWER
-  smp_t s8_wq_re, s8_wq_im;
-
-  always_comb begin
-    s8_wq_re = '0;
-    s8_wq_im = '0;
+    s6_cw_re = '0;
+    s6_cw_im = '0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      if (s8_r.chain == c[CHAIN_W-1:0]) begin
-        s8_wq_re = smp_t'(wa_re_r[c] >>> (WA_FRAC - 15));
-        s8_wq_im = smp_t'(wa_im_r[c] >>> (WA_FRAC - 15));
+      if (s6_r.chain == c[CHAIN_W-1:0]) begin
+        s6_cw_re = wp_re_r[c];
+        s6_cw_im = wp_im_r[c];
       end
     end
   end
 
+  assign mul_vld[SLOT_WPI] = s6_vld_r;
+  assign mul_a[SLOT_WPI]   = s6_wq_im_r;
+  assign mul_b[SLOT_WPI]   = $signed({1'b0, s6_pn_r});
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s9_vld_r  <= 1'b0;
-      s9_r      <= '0;
-      s9_yi_r   <= '0;
-      s9_yq_r   <= '0;
-      s9_wpr_r  <= '0;
-      s9_wpi_r  <= '0;
-      s9_m2r_r  <= '0;
-      s9_m2i_r  <= '0;
-      s9_zero_r <= 1'b1;
-    end else begin
-      s9_vld_r  <= s8_vld_r;
-      s9_r      <= s8_r;
-      s9_yi_r   <= s8_yi_r;
-      s9_yq_r   <= s8_yq_r;
-      s9_wpr_r  <= (NORM_W + 1)'(s8_wq_re) * $signed({1'b0, s8_pn_r});
-      s9_wpi_r  <= (NORM_W + 1)'(s8_wq_im) * $signed({1'b0, s8_pn_r});
-      s9_m2r_r  <= s8_m2r_r;
-      s9_m2i_r  <= s8_m2i_r;
-      s9_zero_r <= s8_zero_r;
-    end
+    s7_wpr_r  <= s6_wpr_r;
+    s7_wpi_r  <= mul_p[SLOT_WPI];
+    s7_cw_re_r <= s6_cw_re;
+    s7_cw_im_r <= s6_cw_im;
+    s7_m2r_r  <= s6_m2r_r;
+    s7_m2i_r  <= s6_m2i_r;
+    s7_zero_r <= s6_zero_r;
   end
 
-  // STAGE 10: COEFFICIENT UPDATE
-  logic signed [G_W-1:0] s9_g_re, s9_g_im;
-  logic signed [G_W:0] s9_wn_re, s9_wn_im;
-  wa_t s9_wa_re, s9_wa_im, s9_wsat_re, s9_wsat_im;
-  logic [4:0] s9_shift;
+  // STAGE 8: COEFFICIENT UPDATE
+  // The applied w is written back two stages later, so that o_iq_w changes ten clocks after the
+  // issue.
+  logic signed [G_W-1:0] s7_g_re, s7_g_im;
+  logic signed [G_W:0] s7_wn_re, s7_wn_im;
+  wa_t s7_wa_re, s7_wa_im, s7_wsat_re, s7_wsat_im;
+  smp_t s7_wp_re, s7_wp_im;
+  logic [4:0] s7_shift;
+  logic s7_apply;
 
   function automatic wa_t clamp_w(logic signed [G_W:0] value);
     if (value > (G_W + 1)'((1 << WA_FRAC) - 1)) return wa_t'((1 << WA_FRAC) - 1);
@@ -529,34 +528,39 @@ module fgr_fe
   endfunction
 
   always_comb begin
-    s9_wa_re = '0;
-    s9_wa_im = '0;
+    s7_wa_re = '0;
+    s7_wa_im = '0;
+    s7_wp_re = '0;
+    s7_wp_im = '0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      if (s9_r.chain == c[CHAIN_W-1:0]) begin
-        s9_wa_re = wa_re_r[c];
-        s9_wa_im = wa_im_r[c];
+      if (s7_r.chain == c[CHAIN_W-1:0]) begin
+        s7_wa_re = wa_re_r[c];
+        s7_wa_im = wa_im_r[c];
+        s7_wp_re = wp_re_r[c];
+        s7_wp_im = wp_im_r[c];
       end
     end
-    s9_shift = {1'b0, i_cfg.iq_mu} + STEP_BASE;
-    s9_g_re  = (G_W'(s9_m2r_r) <<< 15) + (G_W'(s9_wpr_r) <<< 1);
-    s9_g_im  = (G_W'(s9_m2i_r) <<< 15) + (G_W'(s9_wpi_r) <<< 1);
-    s9_wn_re = (G_W + 1)'(s9_wa_re) - (G_W + 1)'(s9_g_re >>> s9_shift);
-    s9_wn_im = (G_W + 1)'(s9_wa_im) - (G_W + 1)'(s9_g_im >>> s9_shift);
-    if (s9_zero_r) begin
-      s9_wsat_re = s9_wa_re;
-      s9_wsat_im = s9_wa_im;
+    s7_shift = {1'b0, i_cfg.iq_mu} + STEP_BASE;
+    s7_g_re  = (G_W'(s7_m2r_r) <<< 15) + (G_W'(s7_wpr_r) <<< 1);
+    s7_g_im  = (G_W'(s7_m2i_r) <<< 15) + (G_W'(s7_wpi_r) <<< 1);
+    s7_wn_re = (G_W + 1)'(s7_wa_re) - (G_W + 1)'(s7_g_re >>> s7_shift);
+    s7_wn_im = (G_W + 1)'(s7_wa_im) - (G_W + 1)'(s7_g_im >>> s7_shift);
+    if (s7_zero_r) begin
+      s7_wsat_re = s7_wa_re;
+      s7_wsat_im = s7_wa_im;
     end else begin
-      s9_wsat_re = clamp_w(s9_wn_re);
-      s9_wsat_im = clamp_w(s9_wn_im);
+      s7_wsat_re = clamp_w(s7_wn_re);
+      s7_wsat_im = clamp_w(s7_wn_im);
+    end
+    s7_apply = !freeze_pipe_r[6];
+    if (s7_apply) begin
+      s7_wp_re = smp_t'(s7_wsat_re >>> (WA_FRAC - 15));
+      s7_wp_im = smp_t'(s7_wsat_im >>> (WA_FRAC - 15));
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s10_vld_r <= 1'b0;
-      s10_r     <= '0;
-      s10_yi_r  <= '0;
-      s10_yq_r  <= '0;
       for (int c = 0; c < NUM_CHAINS; c++) begin
         wa_re_r[c] <= '0;
         wa_im_r[c] <= '0;
@@ -564,68 +568,63 @@ module fgr_fe
         wp_im_r[c] <= '0;
       end
     end else begin
-      s10_vld_r <= s9_vld_r;
-      s10_r     <= s9_r;
-      s10_yi_r  <= s9_yi_r;
-      s10_yq_r  <= s9_yq_r;
       for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (s7_vld_r && s7_r.en && (s7_r.chain == c[CHAIN_W-1:0])) begin
+          wa_re_r[c] <= s7_wsat_re;
+          wa_im_r[c] <= s7_wsat_im;
+        end
         if (s9_vld_r && s9_r.en && (s9_r.chain == c[CHAIN_W-1:0])) begin
-          wa_re_r[c] <= s9_wsat_re;
-          wa_im_r[c] <= s9_wsat_im;
-          if (!freeze_pipe_r[8]) begin
-            wp_re_r[c] <= smp_t'(s9_wsat_re >>> (WA_FRAC - 15));
-            wp_im_r[c] <= smp_t'(s9_wsat_im >>> (WA_FRAC - 15));
-          end
+          wp_re_r[c] <= s9_wp_re_r;
+          wp_im_r[c] <= s9_wp_im_r;
         end
       end
     end
   end
 
-  // STAGE 11: CORRECTION PRODUCTS
-  // The correction sits after the coefficient update, so every sample uses the coefficient of its
-  // own moments. An earlier tap would make the result depend on the strobe spacing.
+  always_ff @(posedge i_clk) begin
+    s8_wp_re_r <= s7_wp_re;
+    s8_wp_im_r <= s7_wp_im;
+  end
+
+  // STAGES 8 TO 10: CORRECTION PRODUCTS
   // Three multiplies give w·conj(y). With k = wpI (yI - yQ), the real part is k + yQ (wpI + wpQ)
   // and the imaginary part is k + yI (wpQ - wpI).
-  smp_t s10_wp_re, s10_wp_im;
-  logic signed [SAMPLE_W:0] s10_w_sum, s10_w_diff, s10_y_diff;
-
-  always_comb begin
-    s10_wp_re = '0;
-    s10_wp_im = '0;
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      if (s10_r.chain == c[CHAIN_W-1:0]) begin
-        s10_wp_re = wp_re_r[c];
-        s10_wp_im = wp_im_r[c];
-      end
-    end
-    s10_w_sum  = (SAMPLE_W + 1)'(s10_wp_re) + (SAMPLE_W + 1)'(s10_wp_im);
-    s10_w_diff = (SAMPLE_W + 1)'(s10_wp_im) - (SAMPLE_W + 1)'(s10_wp_re);
-    s10_y_diff = (SAMPLE_W + 1)'(s10_yi_r) - (SAMPLE_W + 1)'(s10_yq_r);
-  end
+  assign mul_vld[SLOT_C0] = s7_vld_r;
+  assign mul_a[SLOT_C0]   = s7_cw_re_r;
+  assign mul_b[SLOT_C0]   = MUL_B_W'(s7_yi_r) - MUL_B_W'(s7_yq_r);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s11_vld_r <= 1'b0;
-      s11_r     <= '0;
-      s11_yi_r  <= '0;
-      s11_yq_r  <= '0;
-      s11_common_r <= '0;
-      s11_by_q_r   <= '0;
-      s11_by_i_r   <= '0;
-    end else begin
-      s11_vld_r <= s10_vld_r;
-      s11_r     <= s10_r;
-      s11_yi_r  <= s10_yi_r;
-      s11_yq_r  <= s10_yq_r;
-      s11_common_r <= (PROD_W + 1)'(s10_wp_re) * (PROD_W + 1)'(s10_y_diff);
-      s11_by_q_r   <= (PROD_W + 1)'(s10_yq_r) * (PROD_W + 1)'(s10_w_sum);
-      s11_by_i_r   <= (PROD_W + 1)'(s10_yi_r) * (PROD_W + 1)'(s10_w_diff);
-    end
+    s8_common_r <= mul_p[SLOT_C0];
+    s8_cw_re_r  <= s7_cw_re_r;
+    s8_cw_im_r  <= s7_cw_im_r;
   end
 
-  // OUTPUT: ROUNDING AND SATURATION
-  logic signed [PROD_W:0] s11_sum_re, s11_sum_im;
-  logic signed [SAMPLE_W+2:0] s11_z_re, s11_z_im;
+  assign mul_vld[SLOT_C1] = s8_vld_r;
+  assign mul_a[SLOT_C1]   = s8_yq_r;
+  assign mul_b[SLOT_C1]   = MUL_B_W'(s8_cw_re_r) + MUL_B_W'(s8_cw_im_r);
+
+  always_ff @(posedge i_clk) begin
+    s9_common_r <= s8_common_r;
+    s9_by_q_r   <= mul_p[SLOT_C1];
+    s9_cw_re_r  <= s8_cw_re_r;
+    s9_cw_im_r  <= s8_cw_im_r;
+    s9_wp_re_r  <= s8_wp_re_r;
+    s9_wp_im_r  <= s8_wp_im_r;
+  end
+
+  assign mul_vld[SLOT_C2] = s9_vld_r;
+  assign mul_a[SLOT_C2]   = s9_yi_r;
+  assign mul_b[SLOT_C2]   = MUL_B_W'(s9_cw_im_r) - MUL_B_W'(s9_cw_re_r);
+
+  always_ff @(posedge i_clk) begin
+    s10_common_r <= s9_common_r;
+    s10_by_q_r   <= s9_by_q_r;
+    s10_by_i_r   <= mul_p[SLOT_C2];
+  end
+
+  // STAGE 11: ROUNDING AND SATURATION
+  logic signed [PROD_W:0] s10_sum_re, s10_sum_im;
+  logic signed [SAMPLE_W+2:0] s10_z_re, s10_z_im;
 
   function automatic smp_t sat16(logic signed [SAMPLE_W+2:0] value);
     if (value > (SAMPLE_W + 3)'(32767)) return smp_t'(32767);
@@ -634,19 +633,60 @@ module fgr_fe
   endfunction
 
   always_comb begin
-    s11_sum_re = s11_common_r + s11_by_q_r + (PROD_W + 1)'(1 << 14);
-    s11_sum_im = s11_common_r + s11_by_i_r + (PROD_W + 1)'(1 << 14);
-    s11_z_re   = (SAMPLE_W + 3)'(s11_yi_r) + (SAMPLE_W + 3)'(s11_sum_re >>> 15);
-    s11_z_im   = (SAMPLE_W + 3)'(s11_yq_r) + (SAMPLE_W + 3)'(s11_sum_im >>> 15);
+    s10_sum_re = (PROD_W + 1)'(s10_common_r) + (PROD_W + 1)'(s10_by_q_r) + (PROD_W + 1)'(1 << 14);
+    s10_sum_im = (PROD_W + 1)'(s10_common_r) + (PROD_W + 1)'(s10_by_i_r) + (PROD_W + 1)'(1 << 14);
+    s10_z_re   = (SAMPLE_W + 3)'(s10_yi_r) + (SAMPLE_W + 3)'(s10_sum_re >>> 15);
+    s10_z_im   = (SAMPLE_W + 3)'(s10_yq_r) + (SAMPLE_W + 3)'(s10_sum_im >>> 15);
   end
 
   always_ff @(posedge i_clk) begin
+    s11_x_re_r <= sat16(s10_z_re);
+    s11_x_im_r <= sat16(s10_z_im);
+  end
+
+  // MULTIPLIERS
+  if (SHARED) begin : g_shared
+    // Stages 2 to 5 and 6 to 9 each hold at most one beat at a time.
+    localparam int NUM_UNITS = 2;
+    localparam int UNIT_OF[NUM_SLOTS] = '{0, 0, 0, 0, 1, 1, 1, 1};
+    logic signed [MUL_A_W-1:0] unit_a[NUM_UNITS];
+    logic signed [MUL_B_W-1:0] unit_b[NUM_UNITS];
+    prod_t unit_p[NUM_UNITS];
+
+    always_comb begin
+      for (int u = 0; u < NUM_UNITS; u++) begin
+        unit_a[u] = '0;
+        unit_b[u] = '0;
+      end
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (mul_vld[s]) begin
+          unit_a[UNIT_OF[s]] = mul_a[s];
+          unit_b[UNIT_OF[s]] = mul_b[s];
+        end
+      end
+      for (int u = 0; u < NUM_UNITS; u++) unit_p[u] = unit_a[u] * unit_b[u];
+      for (int s = 0; s < NUM_SLOTS; s++) mul_p[s] = unit_p[UNIT_OF[s]];
+    end
+  end else begin : g_direct
+    // Only the shared units select by the stage valids.
+    logic unused_vld;
+    assign unused_vld = ^mul_vld;
+
+    always_comb begin
+      for (int s = 0; s < NUM_SLOTS; s++) mul_p[s] = mul_a[s] * mul_b[s];
+    end
+  end
+
+  // Beats leave in issue order and every sample time has NUM_CHAINS of them, so the output
+  // counts sample times itself instead of carrying sidx down the pipeline.
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_vld_r <= 1'b0;
-      out_r     <= '0;
+      out_vld_r  <= 1'b0;
+      out_r      <= '0;
+      out_sidx_r <= '0;
     end else begin
       out_vld_r   <= s11_vld_r;
-      out_r.sidx  <= s11_r.sidx;
+      out_r.sidx  <= out_sidx_r;
       out_r.chain <= s11_r.chain;
       out_r.first <= s11_r.first;
       out_r.last  <= s11_r.last;
@@ -655,11 +695,12 @@ module fgr_fe
       out_r.clip  <= s11_r.clip;
       out_r.blank <= s11_r.blank;
       if (s11_r.en && !s11_r.blank) begin
-        out_r.x.re <= sat16(s11_z_re);
-        out_r.x.im <= sat16(s11_z_im);
+        out_r.x.re <= s11_x_re_r;
+        out_r.x.im <= s11_x_im_r;
       end else begin
         out_r.x <= '0;
       end
+      if (s11_vld_r && s11_r.last) out_sidx_r <= out_sidx_r + 1'b1;
     end
   end
 
@@ -687,8 +728,40 @@ module fgr_fe
       && (wa_im_r[c] >= -wa_t'(1 << WA_FRAC)) && (wa_im_r[c] < wa_t'(1 << WA_FRAC)));
     a_floor_min :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) floor_r[c] >= FLOOR_MIN);
+    // Held beats leave the chain's DC estimate where it was.
+    logic signed [DC_W-1:0] dc_i_before, dc_q_before;
+    logic                   held_beat;
+    always_ff @(posedge i_clk) begin
+      held_beat   <= s1_vld && s1_beat.en && (s1_beat.chain == c[CHAIN_W-1:0]) && s1_hold
+                     && hold_prev_r[c];
+      dc_i_before <= dc_i_r[c];
+      dc_q_before <= dc_q_r[c];
+    end
+    a_dc_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_beat |-> (dc_i_r[c] == dc_i_before) && (dc_q_r[c] == dc_q_before));
   end
 
+  // The shared multipliers and the per-chain loops rely on beats of one chain being at least
+  // four clocks apart.
+  if (SHARED) begin : g_assert_shared
+    a_unit0_one_beat :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $countones({s2_vld_r, s3_vld_r, s4_vld_r, s5_vld_r}) <= 1);
+    a_unit1_one_beat :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $countones({s6_vld_r, s7_vld_r, s8_vld_r, s9_vld_r}) <= 1);
+  end
+
+  // The sample time counted at the output follows the one issued.
+  logic [SIDX_W-1:0] sidx_pipe[12];
+  always_ff @(posedge i_clk) begin
+    sidx_pipe[0] <= s1_sidx;
+    for (int k = 1; k < 12; k++) sidx_pipe[k] <= sidx_pipe[k-1];
+  end
+
+  a_sidx_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cs_vld |-> o_cs.sidx == sidx_pipe[10]);
   a_first_chain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cs_vld && o_cs.first |-> o_cs.chain == '0);
   a_beats_consecutive :

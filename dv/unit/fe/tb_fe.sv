@@ -10,6 +10,8 @@ module tb_fe #(
   localparam int STEP_SAMPLE = 1000;
   localparam int FREEZE_START = 16000;
   localparam int FREEZE_END = 17000;
+  localparam int HOLD_START = 18000;
+  localparam int HOLD_END = 19500;
   localparam int FFT_LEN = 4096;
   localparam int TONE_BIN = 200;
   localparam int FE_LATENCY = 11;
@@ -22,6 +24,8 @@ module tb_fe #(
   localparam int GAUSS_GAP = 400;
   localparam real GAUSS_RMS = 400.0;  // complex rms in ADC codes, 40 dB above the noise
   localparam int GAUSS_LOG_STEP = 4;
+  localparam int SNAP_PERIOD = 64;
+  localparam real DC_ERROR_LIMIT_DB = -51.0;  // 0.1 dB of EVM at 35 dB SNR
   localparam real PI = 3.14159265358979;
 
   logic                                  clk = 1'b0;
@@ -164,6 +168,20 @@ module tb_fe #(
 
   always_ff @(posedge clk) cyc <= cyc + 1;
 
+  // Burst hold of the OFDM-like phase, as the controller would drive it: rising 20 to 59 samples
+  // into each burst and 0 to 3 clocks after the strobe, falling 0 to 15 samples after it ends.
+  // Every second burst has a gap of four clocks in its hold 48 samples after the rise.
+  function automatic void gauss_hold(int k);
+    int burst, offset, rise;
+    if (k < GAUSS_LEAD + GAUSS_GAP) return;
+    burst  = (k - GAUSS_LEAD) / GAUSS_PERIOD;
+    offset = (k - GAUSS_LEAD) % GAUSS_PERIOD;
+    rise   = GAUSS_GAP + 20 + (burst * 13) % 40;
+    if (offset == rise) hold_delay = $urandom_range(3, 0);
+    if (offset == rise + 48 && burst % 2 == 1) hold_cut = $urandom_range(3, 0);
+    if (offset == (burst * 5) % 16) hold_release = $urandom_range(3, 0);
+  endfunction
+
   function automatic logic all_done();
     for (int c = 0; c < NUM_CHAINS; c++) if (next_k[c] < k_limit) return 1'b0;
     return 1'b1;
@@ -171,6 +189,13 @@ module tb_fe #(
 
   always @(posedge clk) begin
     adc_stb <= '0;
+    if (hold_delay == 0 || hold_gap == 0) hold <= 1'b1;
+    if (hold_release == 0 || hold_cut == 0) hold <= 1'b0;
+    if (hold_cut == 0) hold_gap = 4;
+    if (hold_delay >= 0) hold_delay--;
+    if (hold_release >= 0) hold_release--;
+    if (hold_cut >= 0) hold_cut--;
+    if (hold_gap >= 0) hold_gap--;
     if (stim_on) begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
         if ((int'(cyc) >= start_cyc[c]) && (next_k[c] < k_limit)
@@ -189,6 +214,9 @@ module tb_fe #(
           if (!gauss_on && next_k[c] == STEP_SAMPLE + 100 * c) agc_gain[c] <= agc_gain[c] + 7'd3;
           if (!gauss_on && c == 0 && next_k[c] == FREEZE_START) iq_freeze <= 1'b1;
           if (!gauss_on && c == 0 && next_k[c] == FREEZE_END) iq_freeze <= 1'b0;
+          if (!gauss_on && c == 0 && next_k[c] == HOLD_START) hold <= 1'b1;
+          if (!gauss_on && c == 0 && next_k[c] == HOLD_END) hold <= 1'b0;
+          if (gauss_on && c == 0) gauss_hold(next_k[c]);
         end
       end
       if (burst_left > 0) burst_left <= burst_left - 1;
@@ -207,6 +235,7 @@ module tb_fe #(
     logic        en;
     logic        blank;
     logic        freeze;
+    logic        hold;
     sample_t     smp;
     int unsigned issue_cyc;
   } beat_rec_t;
@@ -224,6 +253,16 @@ module tb_fe #(
   int gauss_file;
   logic gauss_log = 1'b0;
   longint dc_i[NUM_CHAINS], dc_q[NUM_CHAINS], pw[NUM_CHAINS], fl[NUM_CHAINS];
+  longint snap_i[NUM_CHAINS][2], snap_q[NUM_CHAINS][2];
+  logic hold_prev[NUM_CHAINS];
+  int held_beats[NUM_CHAINS];
+  int hold_starts[NUM_CHAINS];
+  real dc_err_held_db = -200.0;  // worst DC error over held burst samples
+  real dc_err_live_db = -200.0;  // worst error of the live estimate where a hold starts
+  int hold_delay = -1;
+  int hold_release = -1;
+  int hold_cut = -1;
+  int hold_gap = -1;
   longint m_ii[NUM_CHAINS], m_qq[NUM_CHAINS], m_iq[NUM_CHAINS];
   longint wa_re[NUM_CHAINS], wa_im[NUM_CHAINS], wp_re[NUM_CHAINS], wp_im[NUM_CHAINS];
   int blank_cnt[NUM_CHAINS];
@@ -278,6 +317,9 @@ module tb_fe #(
       queue_s[c].delete();
       dc_i[c] = 0;
       dc_q[c] = 0;
+      snap_i[c] = '{0, 0};
+      snap_q[c] = '{0, 0};
+      hold_prev[c] = 1'b0;
       pw[c] = 0;
       fl[c] = (64'sd1 <<< 48) - 1;
       m_ii[c] = 0;
@@ -300,36 +342,61 @@ module tb_fe #(
     beat_index  = 0;
   endtask
 
-  task automatic model_beat(int c, sample_t smp, logic blank, logic freeze, output longint z_re,
-                            output longint z_im);
+  // DC error of an estimate against the known input offset of the OFDM-like phase, in dB
+  // relative to the signal power
+  function automatic real dc_error_db(int c, longint est_i, longint est_q);
+    real err_i, err_q;
+    err_i = real'(est_i) / 32768.0 - 8.0 * (60.0 - 20.0 * c);
+    err_q = real'(est_q) / 32768.0 - 8.0 * 40.0;
+    return 10.0 * $log10((err_i * err_i + err_q * err_q + 1.0e-9) / ((8.0 * GAUSS_RMS) ** 2));
+  endfunction
+
+  task automatic model_beat(int c, longint sidx, sample_t smp, logic blank, logic freeze,
+                            logic hold, output longint z_re, output longint z_im);
     longint s_i, s_q, y_i, y_q, p, floor_cap, target, pn, m2r, m2i, g_re, g_im, wq_re, wq_im;
     longint prod_a, prod_b;
     int   b;
     logic gate;
     s_i = longint'($signed(smp.i)) * 8;
     s_q = longint'($signed(smp.q)) * 8;
-    y_i = s_i - asr(dc_i[c] + 16384, 15);
-    y_q = s_q - asr(dc_q[c] + 16384, 15);
-    if (!blank) begin
-      dc_i[c] = dc_i[c] + asr(s_i * 32768 - dc_i[c], DC_SHIFT);
-      dc_q[c] = dc_q[c] + asr(s_q * 32768 - dc_q[c], DC_SHIFT);
-      p = y_i * y_i + y_q * y_q;
-      pw[c] = pw[c] + asr(p - pw[c], 4);
-      gate = (pw[c] * 65536) > (fl[c] * 8);
-      if (pw[c] * 65536 < fl[c]) begin
-        fl[c] = fl[c] - ((fl[c] - pw[c] * 65536) >> 6);
-      end else begin
-        floor_cap = (fl[c] >> 16) * 4 * 65536;
-        target = (pw[c] * 65536 < floor_cap) ? pw[c] * 65536 : floor_cap;
-        fl[c] = fl[c] + ((target - fl[c]) >> 16);
+    if (hold && !hold_prev[c]) begin
+      if (gauss_on) begin
+        real live_db;
+        live_db = dc_error_db(c, dc_i[c], dc_q[c]);
+        if (live_db > dc_err_live_db) dc_err_live_db = live_db;
       end
-      if (fl[c] < 256 * 65536) fl[c] = 256 * 65536;
-      if (gate) begin
-        m_ii[c] = m_ii[c] + asr(y_i * y_i * 16384 - m_ii[c], 18);
-        m_qq[c] = m_qq[c] + asr(y_q * y_q * 16384 - m_qq[c], 18);
-        m_iq[c] = m_iq[c] + asr(y_i * y_q * 16384 - m_iq[c], 18);
+      dc_i[c] = snap_i[c][1];
+      dc_q[c] = snap_q[c][1];
+      snap_i[c][0] = dc_i[c];
+      snap_q[c][0] = dc_q[c];
+      hold_starts[c]++;
+    end else if (!hold && sidx % SNAP_PERIOD == 0) begin
+      snap_i[c][1] = snap_i[c][0];
+      snap_q[c][1] = snap_q[c][0];
+      snap_i[c][0] = dc_i[c];
+      snap_q[c][0] = dc_q[c];
+    end
+    hold_prev[c] = hold;
+    if (hold) begin
+      held_beats[c]++;
+      if (gauss_on && sidx >= GAUSS_LEAD && ((sidx - GAUSS_LEAD) % GAUSS_PERIOD) >= GAUSS_GAP) begin
+        real held_db;
+        held_db = dc_error_db(c, dc_i[c], dc_q[c]);
+        if (held_db > dc_err_held_db) dc_err_held_db = held_db;
       end
     end
+    y_i = s_i - asr(dc_i[c] + 16384, 15);
+    y_q = s_q - asr(dc_q[c] + 16384, 15);
+    if (!blank && !hold) begin
+      dc_i[c] = dc_i[c] + asr(s_i * 32768 - dc_i[c], DC_SHIFT);
+      dc_q[c] = dc_q[c] + asr(s_q * 32768 - dc_q[c], DC_SHIFT);
+    end
+    // correction with w as the previous beat left it
+    prod_a = wp_re[c] * y_i + wp_im[c] * y_q + 16384;
+    prod_b = wp_im[c] * y_i - wp_re[c] * y_q + 16384;
+    z_re   = sat(y_i + asr(prod_a, 15), -32768, 32767);
+    z_im   = sat(y_q + asr(prod_b, 15), -32768, 32767);
+    // coefficient update from the moments before this beat
     p = m_ii[c] + m_qq[c];
     if (p != 0) begin
       m2r = m_ii[c] - m_qq[c];
@@ -351,14 +418,28 @@ module tb_fe #(
       wa_re[c] = sat(wa_re[c] - asr(g_re, IQ_MU + 9), -(64'sd1 <<< 30), (64'sd1 <<< 30) - 1);
       wa_im[c] = sat(wa_im[c] - asr(g_im, IQ_MU + 9), -(64'sd1 <<< 30), (64'sd1 <<< 30) - 1);
     end
+    if (!blank) begin
+      p = y_i * y_i + y_q * y_q;
+      pw[c] = pw[c] + asr(p - pw[c], 4);
+      gate = (pw[c] * 65536) > (fl[c] * 8);
+      if (pw[c] * 65536 < fl[c]) begin
+        fl[c] = fl[c] - ((fl[c] - pw[c] * 65536) >> 6);
+      end else begin
+        floor_cap = (fl[c] >> 16) * 4 * 65536;
+        target = (pw[c] * 65536 < floor_cap) ? pw[c] * 65536 : floor_cap;
+        fl[c] = fl[c] + ((target - fl[c]) >> 16);
+      end
+      if (fl[c] < 256 * 65536) fl[c] = 256 * 65536;
+      if (gate) begin
+        m_ii[c] = m_ii[c] + asr(y_i * y_i * 16384 - m_ii[c], 18);
+        m_qq[c] = m_qq[c] + asr(y_q * y_q * 16384 - m_qq[c], 18);
+        m_iq[c] = m_iq[c] + asr(y_i * y_q * 16384 - m_iq[c], 18);
+      end
+    end
     if (!freeze) begin
       wp_re[c] = asr(wa_re[c], 15);
       wp_im[c] = asr(wa_im[c], 15);
     end
-    prod_a = wp_re[c] * y_i + wp_im[c] * y_q + 16384;
-    prod_b = wp_im[c] * y_i - wp_re[c] * y_q + 16384;
-    z_re   = sat(y_i + asr(prod_a, 15), -32768, 32767);
-    z_im   = sat(y_q + asr(prod_b, 15), -32768, 32767);
     if (blank) begin
       z_re = 0;
       z_im = 0;
@@ -396,6 +477,7 @@ module tb_fe #(
       rec.en = en[chain];
       rec.blank = rec.en && (blank_cnt[chain] != 0);
       rec.freeze = iq_freeze;
+      rec.hold = hold;
       rec.issue_cyc = cyc;
       rec.smp.i = '0;
       rec.smp.q = '0;
@@ -496,7 +578,7 @@ module tb_fe #(
           if (rec.blank) blank_beats[c]++;
           exp_sat  = is_rail(rec.smp.i) || is_rail(rec.smp.q);
           exp_clip = is_clip(rec.smp.i) || is_clip(rec.smp.q);
-          model_beat(c, rec.smp, rec.blank, rec.freeze, z_re, z_im);
+          model_beat(c, rec.sidx, rec.smp, rec.blank, rec.freeze, rec.hold, z_re, z_im);
           if (!cs.en || cs.blank != rec.blank || cs.sat != exp_sat || cs.clip != exp_clip
               || longint'(x_re) != z_re || longint'(x_im) != z_im
               || longint'(w_re[c]) != wp_re[c] || longint'(w_im[c]) != wp_im[c]) begin
@@ -598,6 +680,8 @@ module tb_fe #(
       w_hold_im[c] = 0;
       frozen_seen[c] = 1'b0;
       frozen_beats[c] = 0;
+      held_beats[c] = 0;
+      hold_starts[c] = 0;
     end
     reset_model();
     make_stimulus();
@@ -722,7 +806,30 @@ module tb_fe #(
     repeat (100) @(posedge clk);
     stim_on   = 1'b0;
     gauss_log = 1'b0;
+    hold      = 1'b0;
     $fclose(gauss_file);
+
+    // gate at its threshold: zeros from reset until the floor sits at FE_FLOOR_MIN, then
+    // one sample that brings pw to exactly eight times the floor, which must stay shut
+    repeat (20) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      for (int k = 2000; k < 3600; k++) begin
+        code_i[c][k] = '0;
+        code_q[c][k] = '0;
+      end
+      code_i[c][3500] = 12'd16;
+      code_q[c][3500] = 12'd16;
+      next_k[c] = 2000;
+    end
+    k_limit  = 3600;
+    gauss_on = 1'b0;
+    stim_on  = 1'b1;
+    while (!all_done()) @(posedge clk);
+    repeat (100) @(posedge clk);
+    stim_on = 1'b0;
 
     // REPORT
     for (int c = 0; c < NUM_CHAINS; c++) begin
@@ -744,6 +851,19 @@ module tb_fe #(
         errors++;
       end
       $display("MEASURE frozen_beats_chain%0d %0d", c, frozen_beats[c]);
+      $display("MEASURE dc_hold_chain%0d %0d starts %0d held beats", c, hold_starts[c],
+               held_beats[c]);
+      if (hold_starts[c] < 40) begin
+        $display("ERROR chain %0d only %0d hold starts", c, hold_starts[c]);
+        errors++;
+      end
+    end
+    $display("MEASURE dc_error_held_worst %.1f dB (limit %.1f dB), live estimate at hold start %.1f dB",
+             dc_err_held_db, DC_ERROR_LIMIT_DB, dc_err_live_db);
+    if (dc_err_held_db > DC_ERROR_LIMIT_DB) begin
+      $display("ERROR DC error of the held estimate %.1f dB above %.1f dB", dc_err_held_db,
+               DC_ERROR_LIMIT_DB);
+      errors++;
     end
     if (ovr_count[0] == 0) begin
       $display("ERROR no overrun seen on chain 0");
