@@ -10,10 +10,15 @@ next DET_Q = 48 sample times and either qualifies the trigger, handing R16 to th
 coarse CFO estimator, or rejects it. After a qualification it reports the end of
 the plateau as a later event.
 
-Every value below is an exact integer. x_c(n) is the 16-bit ``x`` of chain c at
-sample time n as delivered by fgr_fe, and a disabled or blanked chain contributes
-its zero sample. Shifts of signed values round towards minus infinity. The
-``sat`` and ``blank`` flags of the stream are not used.
+Every value below is an exact integer. Shifts of signed values round towards minus
+infinity. The detector works on 12-bit samples. With v the 16-bit ``x`` of chain c
+at sample time n as delivered by fgr_fe,
+
+- ``x_c(n) = min(max((v + 8) >> 4, -2047), 2047)`` per component.
+
+fe's ``x`` carries three fraction bits below the ADC code, so x_c keeps one, and
+the rounding leaves no offset. A disabled or blanked chain contributes its zero
+sample. The ``sat`` and ``blank`` flags of the stream are not used.
 
 Ports
 -----
@@ -29,8 +34,8 @@ o_qual, o_rej      out        outcome, DET_Q = 48 sample times after the trigger
 o_r16_vld, o_r16   out        R16 with o_qual, signed 24-bit re and im
 o_stf_end_vld      out        plateau-end event after a qualification
 o_stf_end          out        estimated first sample time after the STF
-o_qual_energy      out        S of the qualified stretch, unsigned 40 bits, with
-                              o_qual
+o_qual_energy      out        S of the qualified stretch, zero-extended to 40
+                              bits, with o_qual
 o_floor[c]         out        noise floor of chain c, unsigned 16 bits
 =================  =========  ====================================================
 
@@ -39,27 +44,33 @@ Metric
 
 Per chain and sample time:
 
-- ``c_c(n) = x_c(n)·conj(x_c(n-16))``, signed 33 bits per component
-- ``l_c(n) = x_c(n)·conj(x_c(n-8))``, signed 33 bits per component
-- ``p_c(n) = |x_c(n)|²``, unsigned 32 bits
-- ``P_c(n) = sum of p_c(m) for m = n-15 to n``, unsigned 36 bits
+- ``c_c(n) = x_c(n)·conj(x_c(n-16))``, signed 24 bits per component
+- ``l_c(n) = x_c(n)·conj(x_c(n-8))``, signed 24 bits per component
+- ``p_c(n) = |x_c(n)|²``, unsigned 23 bits
+- ``P_c(n) = sum of p_c(m) for m = n-15 to n``, unsigned 27 bits
 
 Samples before reset count as zero, and P_c runs on every chain whether enabled or
 not. Summed over the chains whose beat of sample time n has ``en`` set:
 
 - ``cs(n)``, ``ls(n)``, ``ps(n)``: sums of c_c, l_c and p_c
-- ``C(n) = sum of cs(m) for m = n-15 to n``, signed 39 bits per component
-- ``P(n) = sum of P_c(n)``, unsigned 38 bits
-- ``Λ(n) = sum of F_c`` with the floors before the update at n (below)
+- ``C(n) = sum of cs(m) for m = n-15 to n``, signed 30 bits per component
+- ``P(n) = sum of P_c(n)``, unsigned 29 bits
+- ``Λ(n) = sum of (F_c >> 8)`` with the floors before the update at n (below),
+  unsigned 29 bits
 
 The magnitude is approximated by ``mag(v) = max(|re|, |im|) + (min(|re|, |im|) >> 1)``,
 which overestimates |v| by at most 11.8 %. Sample time n is above threshold when
 both hold:
 
-- ``32·mag(C(n)) > det_thresh·Λ(n)``, so |C| exceeds det_thresh (u4.4) times half the
-  summed floor
+- ``32·mag(C(n)) > det_thresh·lead(Λ(n))``, so |C| exceeds det_thresh (u4.4) times
+  half the summed floor
 - ``4·mag(C(n)) > P(n) + P(n-16)``, so at least half the mean power of the two
   windows is periodic
+
+A product never takes an operand wider than 18 bits, so a wider value enters it
+through its 18 leading bits. With w the number of bits of the unsigned value v,
+``lead(v) = (v >> e) << e`` with ``e = max(0, w - 18)``. The error is below 2^-17 of
+the value.
 
 The second rule uses both windows that C pairs. With P(n) alone, the falling edge
 of a strong burst triggered: C(n) then pairs weak new samples with strong ones 16
@@ -71,19 +82,30 @@ first rule near -0.5 dB, so a full STF window triggers from about 0 dB.
 Noise floor
 -----------
 
-Each chain has a floor F_c (unsigned 36 bits, reset to 2^36 - 1), kept in the units
-of P_c, that is 16 times the mean sample power. It is updated at sample time n,
-after Λ(n) has been formed, when the detector was in search after sample time n-1:
+Each chain has a floor F_c (unsigned 35 bits, reset to 2^35 - 1), kept in the units
+of P_c with 8 fraction bits, that is 4096 times the mean power of x_c. It is updated
+at sample time n, after Λ(n) has been formed, when the detector was in search after
+sample time n-1. With ``G = 256·P_c(n)``:
 
-- if ``P_c(n) < F_c``: ``F_c = F_c - ((F_c - P_c(n)) >> 4)``
-- otherwise: ``F_c = F_c + ((min(P_c(n), 4·F_c) - F_c) >> 12)``
+- if ``G < F_c``: ``F_c = F_c - ((F_c - G) >> 4)``
+- otherwise: ``F_c = F_c + ((min(G, 4·F_c) - F_c) >> 12)``
 - then ``F_c = max(F_c, FLOOR_MIN)``, FLOOR_MIN = 4096
 
+The fraction bits keep the slow rise resolved at low noise levels. Since fe's x is
+16 times x_c, F_c is in the units of the window power of fe's x, as o_floor and the
+signal-loss check expect.
+
 The floor falls within tens of samples and rises by at most a factor of four in
-about 4096 samples, so it settles on a low quantile of the noise window power and a
-burst barely moves it. In white noise the unit test measures F_c at 0.55 to 0.65 of
+about 1,900 samples, so it settles on a low quantile of the noise window power and a
+burst barely moves it. In white noise the unit test measures F_c at 0.54 to 0.66 of
 the mean window power. ``o_floor[c] = min(F_c >> 8, 65535)``, so one unit is 16
-units of mean |x|² per sample.
+units of the mean power of fe's x per sample.
+
+Note that a blanked or disabled beat is a zero sample, so gain-step blanking pulls
+the floor down within tens of samples, and it rises again by at most a factor of
+four in about 1,900 samples. Until it has, the first trigger rule and the
+signal-loss threshold of fgr_ctl sit lower than the noise calls for. The floor is
+not held over blanked beats.
 
 States and events
 -----------------
@@ -110,16 +132,16 @@ is back in search.
 
 Over the qualification stretch n = t+1 to t+48 the detector sums:
 
-- ``R = sum of cs(n)``, signed 40 bits
-- ``L = sum of ls(n)``, signed 40 bits
-- ``S = sum of ps(n)``, unsigned 40 bits
+- ``R = sum of cs(n)``, signed 32 bits
+- ``L = sum of ls(n)``, signed 32 bits
+- ``S = sum of ps(n)``, unsigned 31 bits
 - ``A``, the number of sample times above threshold
 - ``K``, set when any enabled chain's beat has ``clip`` set
 
 The trigger qualifies when all three hold:
 
 - plateau: ``A >= det_plateau`` (a value above 48 never qualifies)
-- periodic and not CW: ``256·mag(R) > 128·S + 2·det_cw·mag(L)``, with det_cw
+- periodic and not CW: ``256·mag(R) > 128·S + 2·det_cw·lead(mag(L))``, with det_cw
   (u1.7) the weight of the lag-8 term
 - no clipping: K is clear
 
@@ -151,8 +173,8 @@ times before the STF and its estimated start up to about 48 sample times before 
 The rule looks only at the stretch after the trigger and does not reject this
 case.
 
-``o_qual_energy`` is S of the stretch, in the clock of o_qual. fgr_ctl uses it as the
-burst's reference energy for the signal-loss check.
+``o_qual_energy`` is S of the stretch, in the clock of o_qual. fgr_ctl does not use
+it, because the signal-loss check compares with the floors alone.
 
 R16 is R scaled to 24 bits by the smallest right shift that makes both components
 fit. With w the number of bits that the wider of the two needs as a signed value,
@@ -166,6 +188,58 @@ clocks after the clock in which the last beat of n is on i_cs. Events therefore
 keep the spacing of their sample times. o_qual or o_rej come exactly 48 sample
 times after o_trig, and o_r16_vld is in the same clock as o_qual.
 
+Products and sharing
+--------------------
+
+No product has an operand wider than 18 bits, and every product is registered.
+The sharing below changes no value of the sections above.
+
+- Each lag product takes three multiplies, ``k = x.re·(v.re - v.im)``,
+  ``Re = k + v.im·(x.re + x.im)`` and ``Im = k + v.re·(x.im - x.re)``, on 12 by 13
+  bits. The partial products are kept modulo 2^24, which is exact because every
+  component fits in 24 bits.
+- The four-chain build takes one beat per clock, so it has ten multipliers per
+  beat: two lag products and the squares of x(n) and x(n-16).
+- The one-chain build gets a beat at most every fourth clock (fe issues sample
+  times at least four clocks apart), so four multipliers serve it. The clock
+  after the input register forms the lag-16 terms and x.re², the next one the
+  lag-8 terms and x.im². The two spare clocks before the next beat form
+  |x(n-16)|², |x(n-32)|² and x(n-16)·conj(x(n-32)) for the coming beat from a
+  32-sample line. cs(n-16) and P(n-16) then come from these terms (P(n-16) as a
+  second running window beside P_c), and the 16-deep histories of cs and P that
+  the four-chain build keeps are not needed. An assertion checks the spacing.
+- One 8 by 18 multiplier forms ``det_thresh·(Λ >> e)`` in the t2 clock of a
+  sample time and ``det_cw·(mag(L) >> e)`` in its t3 clock, and the products are
+  shifted back by e at the compare. This is the lead() of the rules.
+- One magnitude circuit serves L in the t2 clock and R in the t3 clock.
+
+The rebuild was measured with the quick Yosys count of the implementation
+document (section Products) and with a synthesis of fgr_det alone. That synthesis
+ran the flow's own Yosys step (``synth`` of the stock flow) on a copy of
+``syn/config.mk`` set to DESIGN_NAME = fgr_det, the package and ``fgr_det.sv`` as
+sources and NUM_CHAINS = 1, and its cells are counted without mapping buffers as
+``syn/synth_units.py`` counts them. It is not a make target. Before the rebuild
+the same run gave 53,525 cells, where ``make synth BUILD=small`` reported 52,968
+for the unit.
+
+==========================================  ==============  ==============
+figure                                      before          after
+==========================================  ==============  ==============
+bit-products, one-chain build               3,288           756
+bit-products, four-chain build              3,288           1,656
+widest product operand                      41 bits         18 bits
+flop bits, one-chain build                  3,908           2,590
+cells of fgr_det alone, one-chain build     53,525          26,384
+==========================================  ==============  ==============
+
+The flop bits before the rebuild are the 2,139 that the count lists and the 1,769
+bits of arrays that it leaves as memories. The unit is still over its limit of
+18,000 cells. What remains is mostly the wide arithmetic of the sample stages
+(window sums, floors, magnitudes, the shifts of lead() and of R16), which runs
+once per sample time but has its own adders and compares in every stage, and the
+flops of the pipeline. Sharing that arithmetic over the four clocks of a sample
+time is not built.
+
 Reset
 -----
 
@@ -173,7 +247,7 @@ The reset is synchronous. It clears the delay lines, window sums and stretch sum
 returns to SEARCH, sets every floor to its maximum and drops the events in flight,
 including the outcome of an open trigger. A beat in the first clock after the reset
 is taken. No trigger can come until the floors have fallen to the noise, which takes
-about 16·ln(2^36 / P_c) samples (about 190 for noise 40 dB below full scale). The
+about 16·ln(2^35 / 256·P_c) samples (about 190 for noise 40 dB below full scale). The
 unit test resets the block during a qualification and checks every event after it.
 
 Timeline for stf_reps = 8
@@ -219,7 +293,8 @@ a model written from this document. Bursts are 8 STF periods at 2000 LSB rms,
 phase per chain. A burst counts as detected when a trigger between s0-16 and s0+79
 qualifies.
 
-Figures from ``make test TEST=det`` (seed 1) for both builds:
+Figures from ``make test TEST=det`` (seed 1) for both builds, on the 12-bit
+detector. Every row is the same as it was on the full-width detector before.
 
 ================================================  ==============  ==============
 check                                             large           small
@@ -263,10 +338,13 @@ same run: detected at 6 dB                                              2000 of 
 same run: trigger offset t - s0 at 6 dB                                 19 to 27        2 to 52
 ======================================================================  ==============  ==============
 
-Both builds also had no false detection and every burst detected in these runs
-with the earlier lag-1 rule.
+The table gives these runs on the 12-bit detector, and the full-width detector
+before it gave the same figures. Both builds also had no false detection and every
+burst detected in these runs with the earlier lag-1 rule.
 
-The whole receiver was run with the lag-8 term through the top-level tests, seed 1:
+The whole receiver was run with the lag-8 term through the top-level tests, seed 1.
+These runs were made on the full-width detector of the previous revision and have
+not been repeated on the 12-bit detector:
 
 ====================================================================================  ==============  ==============
 run                                                                                   large           small
@@ -276,6 +354,26 @@ run                                                                             
 ``make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``            1,998 of 2,000  1,986 of 2,000
 ``make test TEST=detect_6db`` (40 bursts)                                             40 of 40        39 of 40
 ====================================================================================  ==============  ==============
+
+We repeated the top-level runs on a merge of this revision with the current front
+end, timing, control and transaction-level model, whose model follows the 12-bit
+arithmetic above (seed 1):
+
+====================================================================================  ==============  ==============
+run                                                                                   large           small
+====================================================================================  ==============  ==============
+``make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"``   not run         0 in 4 M
+``make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``            not run         1,974 of 2,000
+``make test TEST=detect_6db`` (40 bursts)                                             40 of 40        39 of 40
+``make test TEST=false_detect`` (100,000 samples)                                     0               0
+====================================================================================  ==============  ==============
+
+Of the 26 misses of the small build's long run, 24 ended TIMEOUT with cause
+NO_TIMING and 2 ended TRUNCATED with cause LOST, and 2 found bursts had their
+timing point outside the prefix (26 samples before and 56 after the body). The
+same merge with the full-width detector put back gave exactly the same misses and
+timing points, so the drop against the 1,986 above does not come from the 12-bit
+arithmetic. It fails the 99 % of the requirement, as the earlier run did.
 
 The lag-1 rule had given 49 (large) and 105 (small) false detections in the same
 4-million-sample run, nearly all in CW segments, and 1,998 (large) and 1,983

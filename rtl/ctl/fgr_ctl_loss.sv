@@ -43,7 +43,6 @@ module fgr_ctl_loss
   localparam int ENERGY_W = 32;
   localparam int FLOOR_SUM_W = 22;
   localparam int THRESH_W = 32;
-  localparam int QEN_SHIFT = 9;  // reference term: 4.3 dB below the STF's power
   localparam int HISTORY = 16;
   localparam int HIST_W = $clog2(HISTORY);
   localparam int BIDX_W = SIDX_W - 4;
@@ -126,9 +125,10 @@ module fgr_ctl_loss
   end
 
   // THRESHOLD PER SLOT
+  // The threshold is four times the summed floors in the units of the window energy, which
+  // puts it 3 to 4 dB above the noise once the floors have settled. It is taken at the
+  // qualification and held for the burst, because the floors creep up under a long burst.
   logic [FLOOR_SUM_W-1:0] floor_sum;
-  logic [   THRESH_W-1:0] floor_term;
-  logic [   THRESH_W-1:0] energy_term;
   logic [1:0][THRESH_W-1:0] thresh_r;
 
   always_comb begin
@@ -136,15 +136,13 @@ module fgr_ctl_loss
     for (int c = 0; c < NUM_CHAINS; c++) begin
       if (i_chain_mask[c]) floor_sum = floor_sum + FLOOR_SUM_W'(i_noise_floor[c]);
     end
-    floor_term  = THRESH_W'(floor_sum) << 4;
-    energy_term = THRESH_W'(i_qual_energy >> QEN_SHIFT);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       thresh_r <= '0;
     end else if (i_capture) begin
-      thresh_r[i_capture_slot] <= (energy_term > floor_term) ? energy_term : floor_term;
+      thresh_r[i_capture_slot] <= THRESH_W'(floor_sum) << 4;
     end
   end
 
@@ -290,6 +288,12 @@ module fgr_ctl_loss
       end
     end
   end
+
+  // UNUSED INPUTS
+  // The qualification energy no longer sets the threshold. The port stays until the
+  // sequencer stops passing it.
+  logic unused_ok;
+  assign unused_ok = ^i_qual_energy;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

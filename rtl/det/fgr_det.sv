@@ -3,7 +3,7 @@ module fgr_det
   import fgr_pkg::*;
 #(
     parameter int NUM_CHAINS = 4,
-    parameter int QEN_W      = 40   // qualification energy
+    parameter int QEN_W      = 40  // qualification energy
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
@@ -26,21 +26,30 @@ module fgr_det
   // CONSTANTS
   localparam int LAG = 16;
   localparam int CW_LAG = 8;  // lag of the CW term
+  localparam int LINE_LEN = (NUM_CHAINS == 1) ? 2 * LAG : LAG;  // one chain recomputes old terms
   localparam int WIN = 16;
-  localparam int PROD_W = 33;  // x * conj(y) component
-  localparam int PWR_W = 32;  // |x|^2
+  localparam int Q_W = 12;  // detector sample, fe sample / 16
+  localparam logic signed [Q_W-1:0] Q_MAX = 12'sd2047;
+  localparam int PAIR_W = Q_W + 1;  // operand sums
+  localparam int PROD_W = 2 * Q_W;  // x * conj(y) component
+  localparam int PWR_W = 2 * Q_W - 1;  // |x|^2
   localparam int SUM_W = PROD_W + 2;  // over four chains
   localparam int PSUM_W = PWR_W + 2;
   localparam int PC_W = PWR_W + 4;  // window power of one chain
   localparam int CWIN_W = SUM_W + 4;  // C(n)
   localparam int PTOT_W = PC_W + 2;
-  localparam int MAG_W = 41;
-  localparam int THR_W = PTOT_W + 8;
-  localparam int ACC_W = 40;  // R and L over the qualification stretch
-  localparam int RULE_W = ACC_W + 10;  // qualification rule, in units of S / 64
+  localparam int FLOOR_FRAC = 8;
+  localparam int FLOOR_W = PC_W + FLOOR_FRAC;
+  localparam int LEVEL_W = PC_W + 2;  // sum of the floors' integer parts
+  localparam int OPERAND_W = 18;  // widest product operand
+  localparam int SHIFT_W = 5;
+  localparam int THR_W = OPERAND_W + 8;  // shared product
+  localparam int ACC_W = SUM_W + 6;  // R and L over the qualification stretch
+  localparam int S_W = PSUM_W + 6;  // S over the qualification stretch
+  localparam int MAG_W = CWIN_W + 1;
   localparam int FLOOR_DOWN = 4;
   localparam int FLOOR_UP = 12;
-  localparam logic [PC_W-1:0] FLOOR_MIN = PC_W'(4096);
+  localparam logic [FLOOR_W-1:0] FLOOR_MIN = FLOOR_W'(4096);
   localparam logic [5:0] R16_W = 6'($unsigned(CORR_W));
   localparam logic [5:0] LAST_QUAL = 6'($unsigned(DET_Q - 1));
   localparam logic [8:0] LAST_PLATEAU = 9'd255;  // plateau-end search bound, minus one
@@ -50,6 +59,11 @@ module fgr_det
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [ACC_W-1:0] acc_t;
+
+  typedef struct packed {
+    logic signed [Q_W-1:0] re;
+    logic signed [Q_W-1:0] im;
+  } sample_t;
 
   typedef enum logic [1:0] {
     SEARCH  = 2'd0,
@@ -65,35 +79,34 @@ module fgr_det
     logic               last;
     logic               en;
     logic               clip;
-    fgr_cplx_t          x;
+    sample_t            x;
   } beat_t;
 
   // INPUT REGISTER
-  logic                    in_vld_r;
-  beat_t                   in_r;
+  logic  in_vld_r;
+  beat_t in_r;
+  logic signed [PAIR_W-1:0] in_x_sum_r, in_x_diff_r;
 
   // DELAY LINES
-  fgr_cplx_t               line_r     [NUM_CHAINS][LAG];
+  sample_t [NUM_CHAINS-1:0][LINE_LEN-1:0] line_r;
 
   // BEAT STAGE 1
-  logic                    b1_vld_r;
-  beat_t                   b1_r;
-  fgr_cplx_t               b1_x16_r;
-  fgr_cplx_t               b1_x8_r;
-  logic signed [SAMPLE_W:0] b1_x_sum_r, b1_x_diff_r, b1_x16_pair_r, b1_x8_pair_r;
+  logic                                   b1_vld_r;
+  beat_t                                  b1_r;
+  logic signed [PAIR_W-1:0] b1_x_sum_r, b1_x_diff_r;
 
   // BEAT STAGE 2
-  logic                    b2_vld_r;
-  logic      [CHAIN_W-1:0] b2_chain_r;
+  logic               b2_vld_r;
+  logic [CHAIN_W-1:0] b2_chain_r;
   logic b2_first_r, b2_last_r, b2_en_r, b2_clip_r;
   logic [SIDX_W-1:0] b2_sidx_r;
   prod_t b2_c_common_r, b2_c_by_im_r, b2_c_by_re_r;
   prod_t b2_l_common_r, b2_l_by_im_r, b2_l_by_re_r;
-  prod_t b2_sq_re_r, b2_sq_im_r, b2_sq16_re_r, b2_sq16_im_r;
+  logic [PWR_W-2:0] b2_sq_re_r, b2_sq_im_r, b2_sq16_re_r, b2_sq16_im_r;
   logic b2_arm_r;  // i_arm taken with the first beat
 
   // BEAT ACCUMULATION
-  logic [PC_W-1:0] pc_r[NUM_CHAINS];
+  logic [NUM_CHAINS-1:0][PC_W-1:0] pc_r;
   sum_t cs_re_r, cs_im_r, ls_re_r, ls_im_r;
   logic [    PSUM_W-1:0] ps_r;
   logic                  clip_r;
@@ -103,150 +116,129 @@ module fgr_det
   logic                  t1_vld_r;
   logic [    SIDX_W-1:0] t1_sidx_r;
   sum_t t1_cs_re_r, t1_cs_im_r, t1_ls_re_r, t1_ls_im_r;
-  logic [    PSUM_W-1:0] t1_ps_r;
-  logic                  t1_clip_r;
-  logic [NUM_CHAINS-1:0] t1_en_r;
-  logic                  t1_arm_r;
-  logic [      PC_W-1:0] t1_pc_r     [NUM_CHAINS];
-  sum_t                  cs_line_re_r[       WIN];
-  sum_t                  cs_line_im_r[       WIN];
+  logic [    PSUM_W-1:0]           t1_ps_r;
+  logic                            t1_clip_r;
+  logic [NUM_CHAINS-1:0]           t1_en_r;
+  logic                            t1_arm_r;
+  logic [NUM_CHAINS-1:0][PC_W-1:0] t1_pc_r;
+  logic [   LEVEL_W-1:0]           t1_level_r;
   logic signed [CWIN_W-1:0] c_re_r, c_im_r;
-  logic [PTOT_W-1:0] p_line_r  [       WIN];
-  logic [  PC_W-1:0] floor_r   [NUM_CHAINS];
+  logic [NUM_CHAINS-1:0][FLOOR_W-1:0] floor_r;
+
+  // TERMS LEAVING THE WINDOWS
+  logic [    PTOT_W-1:0]              t1_p;  // P(n)
+  sum_t                               old_cs_re;  // cs(n-16)
+  sum_t                               old_cs_im;
+  logic [    PTOT_W-1:0]              old_p;  // P(n-16)
 
   // SAMPLE STAGE 2
-  logic              t2_vld_r;
-  logic [SIDX_W-1:0] t2_sidx_r;
+  logic                               t2_vld_r;
   logic signed [CWIN_W-1:0] t2_c_re_r, t2_c_im_r;
-  logic [  PTOT_W:0] t2_p_r;
-  logic [PTOT_W-1:0] t2_level_r;
-  sum_t t2_cs_re_r, t2_cs_im_r, t2_ls_re_r, t2_ls_im_r;
-  logic [PSUM_W-1:0] t2_ps_r;
-  logic              t2_clip_r;
-  logic              t2_arm_r;
+  logic [   PTOT_W:0]   t2_p_r;
+  logic [OPERAND_W-1:0] t2_level_r;
+  logic [  SHIFT_W-1:0] t2_level_shift_r;
+  acc_t r_re_r, r_im_r, l_re_r, l_im_r;
+  logic [S_W-1:0] ps_acc_r;
+  logic           k_r;
 
   // SAMPLE STAGE 3
-  logic              t3_vld_r;
-  logic [SIDX_W-1:0] t3_sidx_r;
-  logic [ MAG_W-1:0] t3_larger_r, t3_smaller_r;
-  logic [  PTOT_W:0] t3_p_r;
-  logic              t3_arm_r;
-  acc_t r_re_r, r_im_r, l_re_r, l_im_r;
-  logic      [ ACC_W-1:0] ps_acc_r;
-  logic                   k_r;
+  logic           t3_vld_r;
+  logic [MAG_W-1:0] t3_larger_r, t3_smaller_r;
+  logic   [     PTOT_W:0] t3_p_r;
+  logic   [  SHIFT_W-1:0] t3_level_shift_r;
+  logic   [OPERAND_W-1:0] t3_mag_l_r;
+  logic   [  SHIFT_W-1:0] t3_mag_l_shift_r;
+
+  // SHARED PRODUCT
+  logic   [    THR_W-1:0] product_r;  // threshold in t3, CW term in t4
 
   // SAMPLE STAGE 4
   logic                   t4_vld_r;
-  logic      [SIDX_W-1:0] t4_sidx_r;
   logic                   t4_above_r;
-  logic      [   ACC_W:0] t4_mag_l_r;
-  logic      [   ACC_W:0] t4_mag_r_r;
-  logic      [ ACC_W-1:0] t4_ps_r;
-  logic                   t4_k_r;
-  logic                   t4_arm_r;
-  logic      [       5:0] t4_shift_r;
+  logic   [      ACC_W:0] t4_mag_r_r;
+  logic   [          5:0] t4_shift_r;
+  logic   [  SHIFT_W-1:0] t4_mag_l_shift_r;
 
   // CONTROL
   state_e                 state_r;
-  logic      [       5:0] qcnt_r;
-  logic      [       5:0] above_cnt_r;
-  logic      [       8:0] pcnt_r;
+  logic   [          5:0] qcnt_r;
+  logic   [          5:0] above_cnt_r;
+  logic   [          8:0] pcnt_r;
 
   // INPUT
+  // fe carries three fraction bits below the ADC code, so the detector keeps one of them.
+  // The rounded sample is clamped to +-2047, which keeps every square below 2^22.
+  function automatic logic signed [Q_W-1:0] reduce(logic signed [SAMPLE_W-1:0] x);
+    logic signed [SAMPLE_W:0] rounded;
+    rounded = ((SAMPLE_W + 1)'(x) + (SAMPLE_W + 1)'(8)) >>> 4;
+    if (rounded > (SAMPLE_W + 1)'(Q_MAX)) return Q_MAX;
+    if (rounded < -(SAMPLE_W + 1)'(Q_MAX)) return -Q_MAX;
+    return Q_W'(rounded);
+  endfunction
+
+  sample_t in_x;
+
+  assign in_x.re = reduce(i_cs.x.re);
+  assign in_x.im = reduce(i_cs.x.im);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_vld_r <= 1'b0;
-      in_r     <= '0;
     end else begin
-      in_vld_r   <= i_cs_vld;
-      in_r.sidx  <= i_cs.sidx;
-      in_r.chain <= i_cs.chain;
-      in_r.first <= i_cs.first;
-      in_r.last  <= i_cs.last;
-      in_r.en    <= i_cs.en;
-      in_r.clip  <= i_cs.clip;
-      in_r.x     <= i_cs.x;
+      in_vld_r <= i_cs_vld;
     end
   end
 
-  // BEAT 1: DELAY LINES AND OPERAND SUMS
+  // Data registers of the pipeline are not reset. Each is written before a valid that is
+  // reset lets a later stage read it.
+  always_ff @(posedge i_clk) begin
+    in_r.sidx   <= i_cs.sidx;
+    in_r.chain  <= i_cs.chain;
+    in_r.first  <= i_cs.first;
+    in_r.last   <= i_cs.last;
+    in_r.en     <= i_cs.en;
+    in_r.clip   <= i_cs.clip;
+    in_r.x      <= in_x;
+    in_x_sum_r  <= PAIR_W'(in_x.re) + PAIR_W'(in_x.im);
+    in_x_diff_r <= PAIR_W'(in_x.im) - PAIR_W'(in_x.re);
+  end
+
+  // BEAT 1: DELAY LINES
   // Each lag product x·conj(v) takes three multiplies. With k = x.re (v.re - v.im),
   // Re = k + v.im (x.re + x.im) and Im = k + v.re (x.im - x.re). The operand sums are
-  // registered here, so that the product stage holds the multiplies alone.
+  // registered ahead of the products, so that a product stage holds the multiplies alone.
   always_ff @(posedge i_clk) begin
+    b1_r        <= in_r;
+    b1_x_sum_r  <= in_x_sum_r;
+    b1_x_diff_r <= in_x_diff_r;
     if (!i_rst_n) begin
       b1_vld_r <= 1'b0;
-      b1_r     <= '0;
-      b1_x16_r <= '0;
-      b1_x8_r  <= '0;
-      b1_x_sum_r <= '0;
-      b1_x_diff_r <= '0;
-      b1_x16_pair_r <= '0;
-      b1_x8_pair_r <= '0;
-      for (int c = 0; c < NUM_CHAINS; c++) begin
-        for (int k = 0; k < LAG; k++) line_r[c][k] <= '0;
-      end
+      line_r   <= '0;
     end else begin
       b1_vld_r <= in_vld_r;
-      b1_r     <= in_r;
-      b1_x_sum_r <= (SAMPLE_W + 1)'(in_r.x.re) + (SAMPLE_W + 1)'(in_r.x.im);
-      b1_x_diff_r <= (SAMPLE_W + 1)'(in_r.x.im) - (SAMPLE_W + 1)'(in_r.x.re);
       for (int c = 0; c < NUM_CHAINS; c++) begin
-        if (in_r.chain == c[CHAIN_W-1:0]) begin
-          b1_x16_r <= line_r[c][LAG-1];
-          b1_x8_r  <= line_r[c][CW_LAG-1];
-          b1_x16_pair_r <= (SAMPLE_W + 1)'(line_r[c][LAG-1].re) -
-              (SAMPLE_W + 1)'(line_r[c][LAG-1].im);
-          b1_x8_pair_r <= (SAMPLE_W + 1)'(line_r[c][CW_LAG-1].re) -
-              (SAMPLE_W + 1)'(line_r[c][CW_LAG-1].im);
-        end
         if (in_vld_r && (in_r.chain == c[CHAIN_W-1:0])) begin
-          line_r[c][0] <= in_r.x;
-          for (int k = 1; k < LAG; k++) line_r[c][k] <= line_r[c][k-1];
+          line_r[c] <= {line_r[c][LINE_LEN-2:0], in_r.x};
         end
       end
     end
   end
 
   // BEAT 2: PRODUCTS
+  // The partial products are kept modulo 2^24. Each lag product component fits in 24 bits,
+  // so the sums of the next stage come out exact.
   always_ff @(posedge i_clk) begin
+    b2_chain_r <= b1_r.chain;
+    b2_first_r <= b1_r.first;
+    b2_last_r  <= b1_r.last;
+    b2_en_r    <= b1_r.en;
+    b2_clip_r  <= b1_r.en && b1_r.clip;
+    b2_sidx_r  <= b1_r.sidx;
     if (!i_rst_n) begin
-      b2_vld_r   <= 1'b0;
-      b2_chain_r <= '0;
-      b2_first_r <= 1'b0;
-      b2_last_r  <= 1'b0;
-      b2_en_r    <= 1'b0;
-      b2_clip_r  <= 1'b0;
-      b2_sidx_r  <= '0;
-      b2_c_common_r <= '0;
-      b2_c_by_im_r  <= '0;
-      b2_c_by_re_r  <= '0;
-      b2_l_common_r <= '0;
-      b2_l_by_im_r  <= '0;
-      b2_l_by_re_r  <= '0;
-      b2_sq_re_r    <= '0;
-      b2_sq_im_r    <= '0;
-      b2_sq16_re_r  <= '0;
-      b2_sq16_im_r  <= '0;
-      b2_arm_r   <= 1'b0;
+      b2_vld_r <= 1'b0;
+      b2_arm_r <= 1'b0;
     end else begin
       b2_vld_r <= b1_vld_r;
-      b2_chain_r <= b1_r.chain;
-      b2_first_r <= b1_r.first;
-      b2_last_r <= b1_r.last;
-      b2_en_r <= b1_r.en;
-      b2_clip_r <= b1_r.en && b1_r.clip;
-      b2_sidx_r <= b1_r.sidx;
-      b2_c_common_r <= prod_t'(b1_r.x.re) * prod_t'(b1_x16_pair_r);
-      b2_c_by_im_r  <= prod_t'(b1_x16_r.im) * prod_t'(b1_x_sum_r);
-      b2_c_by_re_r  <= prod_t'(b1_x16_r.re) * prod_t'(b1_x_diff_r);
-      b2_l_common_r <= prod_t'(b1_r.x.re) * prod_t'(b1_x8_pair_r);
-      b2_l_by_im_r  <= prod_t'(b1_x8_r.im) * prod_t'(b1_x_sum_r);
-      b2_l_by_re_r  <= prod_t'(b1_x8_r.re) * prod_t'(b1_x_diff_r);
-      b2_sq_re_r    <= prod_t'(b1_r.x.re * b1_r.x.re);
-      b2_sq_im_r    <= prod_t'(b1_r.x.im * b1_r.x.im);
-      b2_sq16_re_r  <= prod_t'(b1_x16_r.re * b1_x16_r.re);
-      b2_sq16_im_r  <= prod_t'(b1_x16_r.im * b1_x16_r.im);
 
       // The window in fgr_ctl follows the beats on i_cs by two clocks, so i_arm is taken here,
       // two clocks after the first beat of a sample time, and carried with that sample.
@@ -254,7 +246,201 @@ module fgr_det
     end
   end
 
-  // BEAT 3: WINDOW POWER AND CHAIN SUMS
+  if (NUM_CHAINS == 1) begin : g_shared
+    // With one chain a beat comes at most every fourth clock, so four multipliers do the
+    // work of ten. The lag-16 terms and x.re² are formed in the clock after the input
+    // register (A), the lag-8 terms and x.im² in the next (B). The two spare clocks after B
+    // form the terms that the coming beat drops from the windows, |x(n-16)|², |x(n-32)|²
+    // and x(n-16)·conj(x(n-32)), from the 32-sample line that no beat shifts before then.
+    // This replaces the 16-deep histories of cs and P.
+    typedef enum logic [1:0] {
+      SPARE_NONE    = 2'd0,
+      SPARE_SQUARES = 2'd1,
+      SPARE_LAG     = 2'd2
+    } spare_e;
+
+    spare_e  spare_r;
+    sample_t ahead16_r;
+    sample_t ahead8_r;
+    logic signed [PAIR_W-1:0] ahead16_pair_r, ahead8_pair_r;
+    logic signed [PAIR_W-1:0] old_pair_r, old_sum_r, old_diff_r;
+    logic signed [Q_W-1:0] mul_a[4];
+    logic signed [PAIR_W-1:0] mul_b[3];  // the fourth multiplier squares
+    prod_t mul_y[4];
+    prod_t old_common_r, old_by_im_r, old_by_re_r;
+    logic [PWR_W-2:0] sq32_re_r, sq32_im_r;
+    sum_t old_cs_re_r, old_cs_im_r;
+    logic [PC_W-1:0] old_pc_r;
+    logic [PC_W-1:0] old_pc_new;
+    logic [ WIN-1:0] en_history_r;  // en of the last 16 sample times
+
+    always_ff @(posedge i_clk) begin
+      ahead16_r      <= line_r[0][LAG-1];
+      ahead8_r       <= line_r[0][CW_LAG-1];
+      ahead16_pair_r <= PAIR_W'(line_r[0][LAG-1].re) - PAIR_W'(line_r[0][LAG-1].im);
+      ahead8_pair_r  <= PAIR_W'(line_r[0][CW_LAG-1].re) - PAIR_W'(line_r[0][CW_LAG-1].im);
+      old_pair_r     <= PAIR_W'(line_r[0][2*LAG-1].re) - PAIR_W'(line_r[0][2*LAG-1].im);
+      old_sum_r      <= PAIR_W'(line_r[0][LAG-1].re) + PAIR_W'(line_r[0][LAG-1].im);
+      old_diff_r     <= PAIR_W'(line_r[0][LAG-1].im) - PAIR_W'(line_r[0][LAG-1].re);
+    end
+
+    // MULTIPLIERS
+    always_comb begin
+      if (in_vld_r) begin
+        mul_a = '{in_r.x.re, ahead16_r.im, ahead16_r.re, in_r.x.re};
+        mul_b = '{ahead16_pair_r, in_x_sum_r, in_x_diff_r};
+      end else if (b1_vld_r) begin
+        mul_a = '{b1_r.x.re, ahead8_r.im, ahead8_r.re, b1_r.x.im};
+        mul_b = '{ahead8_pair_r, b1_x_sum_r, b1_x_diff_r};
+      end else if (spare_r == SPARE_SQUARES) begin
+        mul_a = '{
+            line_r[0][LAG-1].re,
+            line_r[0][LAG-1].im,
+            line_r[0][2*LAG-1].re,
+            line_r[0][2*LAG-1].im
+        };
+        mul_b = '{
+            PAIR_W'(line_r[0][LAG-1].re),
+            PAIR_W'(line_r[0][LAG-1].im),
+            PAIR_W'(line_r[0][2*LAG-1].re)
+        };
+      end else begin
+        mul_a = '{line_r[0][LAG-1].re, line_r[0][2*LAG-1].im, line_r[0][2*LAG-1].re, '0};
+        mul_b = '{old_pair_r, old_sum_r, old_diff_r};
+      end
+      for (int m = 0; m < 3; m++) mul_y[m] = prod_t'(mul_a[m]) * prod_t'(mul_b[m]);
+      mul_y[3] = prod_t'(mul_a[3]) * prod_t'(mul_a[3]);
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (in_vld_r) begin
+        b2_c_common_r <= mul_y[0];
+        b2_c_by_im_r  <= mul_y[1];
+        b2_c_by_re_r  <= mul_y[2];
+        b2_sq_re_r    <= (PWR_W - 1)'(mul_y[3]);
+      end else if (b1_vld_r) begin
+        b2_l_common_r <= mul_y[0];
+        b2_l_by_im_r  <= mul_y[1];
+        b2_l_by_re_r  <= mul_y[2];
+        b2_sq_im_r    <= (PWR_W - 1)'(mul_y[3]);
+      end
+    end
+
+    // SPARE CLOCKS
+    // The terms of the coming beat are reset with the line, which starts from zeros.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        spare_r      <= SPARE_NONE;
+        b2_sq16_re_r <= '0;
+        b2_sq16_im_r <= '0;
+        sq32_re_r    <= '0;
+        sq32_im_r    <= '0;
+        old_common_r <= '0;
+        old_by_im_r  <= '0;
+        old_by_re_r  <= '0;
+      end else if (b1_vld_r) begin
+        spare_r <= SPARE_SQUARES;
+      end else if (!in_vld_r && (spare_r == SPARE_SQUARES)) begin
+        spare_r      <= SPARE_LAG;
+        b2_sq16_re_r <= (PWR_W - 1)'(mul_y[0]);
+        b2_sq16_im_r <= (PWR_W - 1)'(mul_y[1]);
+        sq32_re_r    <= (PWR_W - 1)'(mul_y[2]);
+        sq32_im_r    <= (PWR_W - 1)'(mul_y[3]);
+      end else if (!in_vld_r && (spare_r == SPARE_LAG)) begin
+        spare_r      <= SPARE_NONE;
+        old_common_r <= mul_y[0];
+        old_by_im_r  <= mul_y[1];
+        old_by_re_r  <= mul_y[2];
+      end
+    end
+
+    // OLD TERMS
+    // cs(n-16) is summed in the clock of A, and P(n-16) runs beside P_c(n) as its own window.
+    // A disabled beat has a zero sample, so only P needs the enable of sample time n-16.
+    logic [PWR_W-1:0] sq16_sum, sq32_sum;
+
+    assign sq16_sum   = PWR_W'(b2_sq16_re_r) + PWR_W'(b2_sq16_im_r);
+    assign sq32_sum   = PWR_W'(sq32_re_r) + PWR_W'(sq32_im_r);
+    assign old_pc_new = old_pc_r + PC_W'(sq16_sum) - PC_W'(sq32_sum);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        old_cs_re_r  <= '0;
+        old_cs_im_r  <= '0;
+        old_pc_r     <= '0;
+        en_history_r <= '0;
+      end else begin
+        if (in_vld_r) begin
+          old_cs_re_r <= sum_t'(prod_t'(old_common_r + old_by_im_r));
+          old_cs_im_r <= sum_t'(prod_t'(old_common_r + old_by_re_r));
+        end
+        if (b2_vld_r) old_pc_r <= old_pc_new;
+        if (t1_vld_r) en_history_r <= {en_history_r[WIN-2:0], t1_en_r[0]};
+      end
+    end
+
+    assign old_cs_re = old_cs_re_r;
+    assign old_cs_im = old_cs_im_r;
+    assign old_p = en_history_r[WIN-1] ? PTOT_W'(old_pc_r) : '0;
+
+    // The products of a beat need the two clocks after it and two spare clocks before the
+    // next, which the four-clock sample period of fe leaves.
+`ifndef SYNTHESIS
+    a_beat_spacing :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        in_vld_r |-> !(b1_vld_r || b2_vld_r || (spare_r != SPARE_NONE)));
+`endif
+  end else begin : g_parallel
+    sum_t [WIN-1:0] cs_line_re_r;
+    sum_t [WIN-1:0] cs_line_im_r;
+    logic [WIN-1:0][PTOT_W-1:0] p_line_r;
+    sample_t b1_x16_r;
+    sample_t b1_x8_r;
+    logic signed [PAIR_W-1:0] b1_x16_pair_r, b1_x8_pair_r;
+
+    always_ff @(posedge i_clk) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (in_r.chain == c[CHAIN_W-1:0]) begin
+          b1_x16_r      <= line_r[c][LAG-1];
+          b1_x8_r       <= line_r[c][CW_LAG-1];
+          b1_x16_pair_r <= PAIR_W'(line_r[c][LAG-1].re) - PAIR_W'(line_r[c][LAG-1].im);
+          b1_x8_pair_r  <= PAIR_W'(line_r[c][CW_LAG-1].re) - PAIR_W'(line_r[c][CW_LAG-1].im);
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      b2_c_common_r <= prod_t'(b1_r.x.re) * prod_t'(b1_x16_pair_r);
+      b2_c_by_im_r  <= prod_t'(b1_x16_r.im) * prod_t'(b1_x_sum_r);
+      b2_c_by_re_r  <= prod_t'(b1_x16_r.re) * prod_t'(b1_x_diff_r);
+      b2_l_common_r <= prod_t'(b1_r.x.re) * prod_t'(b1_x8_pair_r);
+      b2_l_by_im_r  <= prod_t'(b1_x8_r.im) * prod_t'(b1_x_sum_r);
+      b2_l_by_re_r  <= prod_t'(b1_x8_r.re) * prod_t'(b1_x_diff_r);
+      b2_sq_re_r    <= (PWR_W - 1)'(prod_t'(b1_r.x.re) * prod_t'(b1_r.x.re));
+      b2_sq_im_r    <= (PWR_W - 1)'(prod_t'(b1_r.x.im) * prod_t'(b1_r.x.im));
+      b2_sq16_re_r  <= (PWR_W - 1)'(prod_t'(b1_x16_r.re) * prod_t'(b1_x16_r.re));
+      b2_sq16_im_r  <= (PWR_W - 1)'(prod_t'(b1_x16_r.im) * prod_t'(b1_x16_r.im));
+    end
+
+    // HISTORIES OF THE WINDOWS
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        cs_line_re_r <= '0;
+        cs_line_im_r <= '0;
+        p_line_r     <= '0;
+      end else if (t1_vld_r) begin
+        cs_line_re_r <= {cs_line_re_r[WIN-2:0], t1_cs_re_r};
+        cs_line_im_r <= {cs_line_im_r[WIN-2:0], t1_cs_im_r};
+        p_line_r     <= {p_line_r[WIN-2:0], t1_p};
+      end
+    end
+
+    assign old_cs_re = $signed(cs_line_re_r[WIN-1]);
+    assign old_cs_im = $signed(cs_line_im_r[WIN-1]);
+    assign old_p = p_line_r[WIN-1];
+  end
+
+  // BEAT 3: WINDOW POWER, CHAIN SUMS AND LEVEL
   prod_t b2_c_re, b2_c_im, b2_l_re, b2_l_im;
   logic [PWR_W-1:0] b2_p, b2_p16;
   logic [PC_W-1:0] b2_pc_old, b2_pc_new;
@@ -262,14 +448,15 @@ module fgr_det
   logic [PSUM_W-1:0] b2_ps;
   logic b2_clip_any;
   logic [NUM_CHAINS-1:0] b2_en_mask;
+  logic [LEVEL_W-1:0] b2_level;
 
   always_comb begin
     b2_c_re = b2_c_common_r + b2_c_by_im_r;
     b2_c_im = b2_c_common_r + b2_c_by_re_r;
     b2_l_re = b2_l_common_r + b2_l_by_im_r;
     b2_l_im = b2_l_common_r + b2_l_by_re_r;
-    b2_p = $unsigned(PWR_W'(b2_sq_re_r + b2_sq_im_r));
-    b2_p16 = $unsigned(PWR_W'(b2_sq16_re_r + b2_sq16_im_r));
+    b2_p = PWR_W'(b2_sq_re_r) + PWR_W'(b2_sq_im_r);
+    b2_p16 = PWR_W'(b2_sq16_re_r) + PWR_W'(b2_sq16_im_r);
     b2_pc_old = '0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
       if (b2_chain_r == c[CHAIN_W-1:0]) b2_pc_old = pc_r[c];
@@ -285,31 +472,25 @@ module fgr_det
     for (int c = 0; c < NUM_CHAINS; c++) begin
       if (b2_chain_r == c[CHAIN_W-1:0]) b2_en_mask[c] = b2_en_r;
     end
+
+    // The floors were last written at least four clocks ago, by the previous sample time.
+    b2_level = '0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (b2_en_mask[c]) b2_level = b2_level + LEVEL_W'(floor_r[c][FLOOR_W-1:FLOOR_FRAC]);
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cs_re_r    <= '0;
-      cs_im_r    <= '0;
-      ls_re_r    <= '0;
-      ls_im_r    <= '0;
-      ps_r       <= '0;
-      clip_r     <= 1'b0;
-      en_r       <= '0;
-      t1_vld_r   <= 1'b0;
-      t1_sidx_r  <= '0;
-      t1_cs_re_r <= '0;
-      t1_cs_im_r <= '0;
-      t1_ls_re_r <= '0;
-      t1_ls_im_r <= '0;
-      t1_ps_r    <= '0;
-      t1_clip_r  <= 1'b0;
-      t1_en_r    <= '0;
-      t1_arm_r   <= 1'b0;
-      for (int c = 0; c < NUM_CHAINS; c++) begin
-        pc_r[c]    <= '0;
-        t1_pc_r[c] <= '0;
-      end
+      cs_re_r  <= '0;
+      cs_im_r  <= '0;
+      ls_re_r  <= '0;
+      ls_im_r  <= '0;
+      ps_r     <= '0;
+      clip_r   <= 1'b0;
+      en_r     <= '0;
+      t1_vld_r <= 1'b0;
+      pc_r     <= '0;
     end else begin
       t1_vld_r <= b2_vld_r && b2_last_r;
       if (b2_vld_r) begin
@@ -324,194 +505,205 @@ module fgr_det
           if (b2_chain_r == c[CHAIN_W-1:0]) pc_r[c] <= b2_pc_new;
         end
       end
-      if (b2_vld_r && b2_last_r) begin
-        t1_sidx_r  <= b2_sidx_r;
-        t1_cs_re_r <= b2_cs_re;
-        t1_cs_im_r <= b2_cs_im;
-        t1_ls_re_r <= b2_ls_re;
-        t1_ls_im_r <= b2_ls_im;
-        t1_ps_r    <= b2_ps;
-        t1_clip_r  <= b2_clip_any;
-        t1_en_r    <= b2_en_mask;
-        t1_arm_r   <= b2_arm_r;
-        for (int c = 0; c < NUM_CHAINS; c++) begin
-          t1_pc_r[c] <= (b2_chain_r == c[CHAIN_W-1:0]) ? b2_pc_new : pc_r[c];
-        end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b2_vld_r && b2_last_r) begin
+      t1_sidx_r  <= b2_sidx_r;
+      t1_cs_re_r <= b2_cs_re;
+      t1_cs_im_r <= b2_cs_im;
+      t1_ls_re_r <= b2_ls_re;
+      t1_ls_im_r <= b2_ls_im;
+      t1_ps_r    <= b2_ps;
+      t1_clip_r  <= b2_clip_any;
+      t1_en_r    <= b2_en_mask;
+      t1_arm_r   <= b2_arm_r;
+      t1_level_r <= b2_level;
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        t1_pc_r[c] <= (b2_chain_r == c[CHAIN_W-1:0]) ? b2_pc_new : pc_r[c];
       end
     end
   end
 
-  // SAMPLE 1: WINDOW SUMS AND FLOORS
+  // NORMALIZING SHIFT
+  // Wide values enter a product through their 18 leading bits, with the shift returned.
+  function automatic logic [SHIFT_W-1:0] excess_width(logic [MAG_W+1:0] value);
+    logic [SHIFT_W-1:0] excess;
+    excess = '0;
+    for (int b = OPERAND_W; b < MAG_W + 2; b++) begin
+      if (value[b]) excess = SHIFT_W'(b - OPERAND_W + 1);
+    end
+    return excess;
+  endfunction
+
+  // SAMPLE 1: WINDOW SUMS, FLOORS AND STRETCH SUMS
   logic signed [CWIN_W-1:0] t1_c_re, t1_c_im;
-  logic [PTOT_W-1:0] t1_p, t1_level;
-  logic [PC_W-1:0] t1_floor_new[NUM_CHAINS];
-  logic [PC_W+1:0] t1_cap[NUM_CHAINS];
+  logic [FLOOR_W-1:0] t1_floor_new[NUM_CHAINS];
+  logic [FLOOR_W-1:0] t1_pc_scaled[NUM_CHAINS];
+  logic [FLOOR_W+1:0] t1_cap[NUM_CHAINS];
+  logic [SHIFT_W-1:0] t1_level_shift;
+  logic in_qual;
+  logic qual_first;
+
+  assign in_qual = (state_r == QUAL);
+  assign qual_first = (qcnt_r == '0);
 
   always_comb begin
-    t1_c_re = c_re_r + CWIN_W'(t1_cs_re_r) - CWIN_W'(cs_line_re_r[WIN-1]);
-    t1_c_im = c_im_r + CWIN_W'(t1_cs_im_r) - CWIN_W'(cs_line_im_r[WIN-1]);
+    t1_c_re = c_re_r + CWIN_W'(t1_cs_re_r) - CWIN_W'(old_cs_re);
+    t1_c_im = c_im_r + CWIN_W'(t1_cs_im_r) - CWIN_W'(old_cs_im);
     t1_p = '0;
-    t1_level = '0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      if (t1_en_r[c]) begin
-        t1_p = t1_p + PTOT_W'(t1_pc_r[c]);
-        t1_level = t1_level + PTOT_W'(floor_r[c]);
-      end
-      t1_cap[c] = ((PC_W + 2)'(t1_pc_r[c]) < ((PC_W + 2)'(floor_r[c]) << 2))
-                  ? (PC_W + 2)'(t1_pc_r[c]) : ((PC_W + 2)'(floor_r[c]) << 2);
-      if (t1_pc_r[c] < floor_r[c]) begin
-        t1_floor_new[c] = floor_r[c] - ((floor_r[c] - t1_pc_r[c]) >> FLOOR_DOWN);
+      if (t1_en_r[c]) t1_p = t1_p + PTOT_W'(t1_pc_r[c]);
+      t1_pc_scaled[c] = FLOOR_W'(t1_pc_r[c]) << FLOOR_FRAC;
+      t1_cap[c] = ((FLOOR_W + 2)'(t1_pc_scaled[c]) < ((FLOOR_W + 2)'(floor_r[c]) << 2))
+                  ? (FLOOR_W + 2)'(t1_pc_scaled[c]) : ((FLOOR_W + 2)'(floor_r[c]) << 2);
+      if (t1_pc_scaled[c] < floor_r[c]) begin
+        t1_floor_new[c] = floor_r[c] - ((floor_r[c] - t1_pc_scaled[c]) >> FLOOR_DOWN);
       end else begin
-        t1_floor_new[c] = floor_r[c] + PC_W'((t1_cap[c] - (PC_W + 2)'(floor_r[c])) >> FLOOR_UP);
+        t1_floor_new[c] = floor_r[c] +
+            FLOOR_W'((t1_cap[c] - (FLOOR_W + 2)'(floor_r[c])) >> FLOOR_UP);
       end
       if (t1_floor_new[c] < FLOOR_MIN) t1_floor_new[c] = FLOOR_MIN;
     end
+    t1_level_shift = excess_width((MAG_W + 2)'(t1_level_r));
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      c_re_r     <= '0;
-      c_im_r     <= '0;
-      t2_vld_r   <= 1'b0;
-      t2_sidx_r  <= '0;
-      t2_c_re_r  <= '0;
-      t2_c_im_r  <= '0;
-      t2_p_r     <= '0;
-      t2_level_r <= '0;
-      t2_cs_re_r <= '0;
-      t2_cs_im_r <= '0;
-      t2_ls_re_r <= '0;
-      t2_ls_im_r <= '0;
-      t2_ps_r    <= '0;
-      t2_clip_r  <= 1'b0;
-      t2_arm_r   <= 1'b0;
-      for (int k = 0; k < WIN; k++) begin
-        cs_line_re_r[k] <= '0;
-        cs_line_im_r[k] <= '0;
-        p_line_r[k]     <= '0;
-      end
-      for (int c = 0; c < NUM_CHAINS; c++) floor_r[c] <= '1;
+      c_re_r   <= '0;
+      c_im_r   <= '0;
+      t2_vld_r <= 1'b0;
+      r_re_r   <= '0;
+      r_im_r   <= '0;
+      l_re_r   <= '0;
+      l_im_r   <= '0;
+      ps_acc_r <= '0;
+      k_r      <= 1'b0;
+      floor_r  <= '1;
     end else begin
       t2_vld_r <= t1_vld_r;
       if (t1_vld_r) begin
-        c_re_r          <= t1_c_re;
-        c_im_r          <= t1_c_im;
-        cs_line_re_r[0] <= t1_cs_re_r;
-        cs_line_im_r[0] <= t1_cs_im_r;
-        p_line_r[0]     <= t1_p;
-        for (int k = 1; k < WIN; k++) begin
-          cs_line_re_r[k] <= cs_line_re_r[k-1];
-          cs_line_im_r[k] <= cs_line_im_r[k-1];
-          p_line_r[k]     <= p_line_r[k-1];
-        end
+        c_re_r <= t1_c_re;
+        c_im_r <= t1_c_im;
         if (state_r == SEARCH) begin
           for (int c = 0; c < NUM_CHAINS; c++) floor_r[c] <= t1_floor_new[c];
         end
-        t2_sidx_r  <= t1_sidx_r;
-        t2_c_re_r  <= t1_c_re;
-        t2_c_im_r  <= t1_c_im;
-        // Normalize by both windows that C pairs. P(n) alone lets the falling edge of a strong
-        // burst trigger, because C then multiplies weak new samples by strong old ones.
-        t2_p_r     <= (PTOT_W + 1)'(t1_p) + (PTOT_W + 1)'(p_line_r[WIN-1]);
-        t2_level_r <= t1_level;
-        t2_cs_re_r <= t1_cs_re_r;
-        t2_cs_im_r <= t1_cs_im_r;
-        t2_ls_re_r <= t1_ls_re_r;
-        t2_ls_im_r <= t1_ls_im_r;
-        t2_ps_r    <= t1_ps_r;
-        t2_clip_r  <= t1_clip_r;
-        t2_arm_r   <= t1_arm_r;
+
+        // The previous sample time left the state four clocks ago, so the stretch sums of a
+        // trigger start with the sample time after it.
+        if (in_qual) begin
+          r_re_r   <= (qual_first ? acc_t'(0) : r_re_r) + acc_t'(t1_cs_re_r);
+          r_im_r   <= (qual_first ? acc_t'(0) : r_im_r) + acc_t'(t1_cs_im_r);
+          l_re_r   <= (qual_first ? acc_t'(0) : l_re_r) + acc_t'(t1_ls_re_r);
+          l_im_r   <= (qual_first ? acc_t'(0) : l_im_r) + acc_t'(t1_ls_im_r);
+          ps_acc_r <= (qual_first ? '0 : ps_acc_r) + S_W'(t1_ps_r);
+          k_r      <= (!qual_first && k_r) || t1_clip_r;
+        end
       end
     end
   end
 
-  // THRESHOLD PRODUCT
-  logic [THR_W-1:0] scaled_r;
-
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      scaled_r <= '0;
-    end else if (t2_vld_r) begin
-      scaled_r <= THR_W'(t2_level_r) * THR_W'(i_cfg.det_thresh);
+    if (t1_vld_r) begin
+      t2_c_re_r        <= t1_c_re;
+      t2_c_im_r        <= t1_c_im;
+      // Normalize by both windows that C pairs. P(n) alone lets the falling edge of a strong
+      // burst trigger, because C then multiplies weak new samples by strong old ones.
+      t2_p_r           <= (PTOT_W + 1)'(t1_p) + (PTOT_W + 1)'(old_p);
+      t2_level_r       <= OPERAND_W'(t1_level_r >> t1_level_shift);
+      t2_level_shift_r <= t1_level_shift;
     end
   end
 
-  // SAMPLE 2: MAGNITUDE, LEVEL AND STRETCH SUMS
-  // Both sums are formed beside the compare, so that the compare only selects one of them.
+  // SAMPLE 2: MAGNITUDES
   function automatic logic [ACC_W:0] approx_mag(logic signed [ACC_W:0] re,
                                                 logic signed [ACC_W:0] im);
-    logic [ACC_W:0] abs_re, abs_im, re_larger, im_larger;
-    abs_re    = $unsigned(re[ACC_W] ? -re : re);
-    abs_im    = $unsigned(im[ACC_W] ? -im : im);
-    re_larger = abs_re + (abs_im >> 1);
-    im_larger = abs_im + (abs_re >> 1);
-    return (abs_re > abs_im) ? re_larger : im_larger;
+    logic [ACC_W:0] abs_re, abs_im, larger, smaller;
+    abs_re  = $unsigned(re[ACC_W] ? -re : re);
+    abs_im  = $unsigned(im[ACC_W] ? -im : im);
+    larger  = (abs_re > abs_im) ? abs_re : abs_im;
+    smaller = (abs_re > abs_im) ? abs_im : abs_re;
+    return larger + (smaller >> 1);
   endfunction
 
   // The magnitude of C is split over two clocks, the absolute values and their order here and
   // the sum with the threshold compares, because the three carry chains in series do not fit.
   typedef struct packed {
-    logic [ACC_W:0] larger;
-    logic [ACC_W:0] smaller;
+    logic [MAG_W-1:0] larger;
+    logic [MAG_W-1:0] smaller;
   } mag_parts_t;
 
-  function automatic mag_parts_t approx_mag_parts(logic signed [ACC_W:0] re,
-                                                  logic signed [ACC_W:0] im);
-    logic [ACC_W:0] abs_re, abs_im;
-    abs_re = $unsigned(re[ACC_W] ? -re : re);
-    abs_im = $unsigned(im[ACC_W] ? -im : im);
-    return (abs_re > abs_im) ? '{larger: abs_re, smaller: abs_im} :
-        '{larger: abs_im, smaller: abs_re};
+  function automatic mag_parts_t approx_mag_parts(logic signed [MAG_W-1:0] re,
+                                                  logic signed [MAG_W-1:0] im);
+    logic [MAG_W-1:0] abs_re, abs_im;
+    abs_re = $unsigned(re[MAG_W-1] ? -re : re);
+    abs_im = $unsigned(im[MAG_W-1] ? -im : im);
+    return (abs_re > abs_im) ?
+    '{larger: abs_re, smaller: abs_im}
+    :
+    '{larger: abs_im, smaller: abs_re}
+    ;
   endfunction
 
-  logic in_qual;
-  logic qual_first;
+  // One magnitude serves L in the t2 clock and R in the t3 clock. Both sums hold from their
+  // last stretch sample until the next sample time reaches t1.
   mag_parts_t t2_parts;
+  logic [ACC_W:0] stretch_mag;
+  logic [SHIFT_W-1:0] stretch_mag_shift;
 
-  assign in_qual = (state_r == QUAL);
-  assign qual_first = (qcnt_r == '0);
-  assign t2_parts = approx_mag_parts((ACC_W + 1)'(t2_c_re_r), (ACC_W + 1)'(t2_c_im_r));
+  always_comb begin
+    t2_parts = approx_mag_parts(MAG_W'(t2_c_re_r), MAG_W'(t2_c_im_r));
+    stretch_mag = approx_mag((ACC_W + 1)'(t3_vld_r ? r_re_r : l_re_r),
+                             (ACC_W + 1)'(t3_vld_r ? r_im_r : l_im_r));
+    stretch_mag_shift = excess_width((MAG_W + 2)'(stretch_mag));
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      t3_vld_r  <= 1'b0;
-      t3_sidx_r <= '0;
-      t3_larger_r <= '0;
-      t3_smaller_r <= '0;
-      t3_p_r    <= '0;
-      t3_arm_r  <= 1'b0;
-      r_re_r    <= '0;
-      r_im_r    <= '0;
-      l_re_r    <= '0;
-      l_im_r    <= '0;
-      ps_acc_r  <= '0;
-      k_r       <= 1'b0;
+      t3_vld_r <= 1'b0;
     end else begin
       t3_vld_r <= t2_vld_r;
-      if (t2_vld_r) begin
-        t3_sidx_r <= t2_sidx_r;
-        t3_larger_r <= t2_parts.larger;
-        t3_smaller_r <= t2_parts.smaller;
-        t3_p_r    <= t2_p_r;
-        t3_arm_r  <= t2_arm_r;
-        if (in_qual) begin
-          r_re_r <= (qual_first ? acc_t'(0) : r_re_r) + acc_t'(t2_cs_re_r);
-          r_im_r <= (qual_first ? acc_t'(0) : r_im_r) + acc_t'(t2_cs_im_r);
-          l_re_r <= (qual_first ? acc_t'(0) : l_re_r) + acc_t'(t2_ls_re_r);
-          l_im_r <= (qual_first ? acc_t'(0) : l_im_r) + acc_t'(t2_ls_im_r);
-          ps_acc_r <= (qual_first ? '0 : ps_acc_r) + ACC_W'(t2_ps_r);
-          k_r    <= (!qual_first && k_r) || t2_clip_r;
-        end
-      end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (t2_vld_r) begin
+      t3_larger_r      <= t2_parts.larger;
+      t3_smaller_r     <= t2_parts.smaller;
+      t3_p_r           <= t2_p_r;
+      t3_level_shift_r <= t2_level_shift_r;
+      t3_mag_l_r       <= OPERAND_W'(stretch_mag >> stretch_mag_shift);
+      t3_mag_l_shift_r <= stretch_mag_shift;
+    end
+  end
+
+  // SHARED PRODUCT
+  // Sample times are at least four clocks apart, so one multiplier forms the threshold of a
+  // sample time in its t2 clock and the weighted lag-8 term in its t3 clock.
+  logic [7:0] product_weight;
+  logic [OPERAND_W-1:0] product_operand;
+
+  always_comb begin
+    if (t3_vld_r) begin
+      product_weight  = i_cfg.det_cw;
+      product_operand = t3_mag_l_r;
+    end else begin
+      product_weight  = i_cfg.det_thresh;
+      product_operand = t2_level_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (t2_vld_r || t3_vld_r) product_r <= THR_W'(product_weight) * THR_W'(product_operand);
   end
 
   // SAMPLE 3: THRESHOLD AND R16 SCALING
   logic t3_above;
-  logic [MAG_W-1:0] t3_mag;
+  logic [MAG_W+5:0] t3_mag_scaled;
+  logic [MAG_W+5:0] t3_threshold;
   logic [5:0] t3_width;
   logic [5:0] t3_shift;
-  acc_t t3_fold_re, t3_fold_im;
 
   function automatic logic [5:0] signed_width(acc_t value);
     acc_t folded;
@@ -525,51 +717,43 @@ module fgr_det
   endfunction
 
   always_comb begin
-    t3_mag = t3_larger_r + (t3_smaller_r >> 1);
-    t3_above = ({t3_mag, 5'b00000} > scaled_r) && ({t3_mag, 2'b00} > (MAG_W + 2)'(t3_p_r));
-    t3_fold_re = r_re_r;
-    t3_fold_im = r_im_r;
-    t3_width = (signed_width(t3_fold_re) > signed_width(t3_fold_im)) ? signed_width(t3_fold_re) :
-        signed_width(t3_fold_im);
+    t3_mag_scaled = ((MAG_W + 6)'(t3_larger_r) + (MAG_W + 6)'(t3_smaller_r >> 1)) << 5;
+    t3_threshold = (MAG_W + 6)'(product_r) << t3_level_shift_r;
+    t3_above = (t3_mag_scaled > t3_threshold) && ((t3_mag_scaled >> 3) > (MAG_W + 6)'(t3_p_r));
+    t3_width = (signed_width(r_re_r) > signed_width(r_im_r)) ? signed_width(r_re_r) :
+        signed_width(r_im_r);
     t3_shift = (t3_width > R16_W) ? t3_width - R16_W : '0;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      t4_vld_r   <= 1'b0;
-      t4_sidx_r  <= '0;
-      t4_above_r <= 1'b0;
-      t4_mag_l_r <= '0;
-      t4_mag_r_r <= '0;
-      t4_ps_r    <= '0;
-      t4_k_r     <= 1'b0;
-      t4_shift_r <= '0;
-      t4_arm_r   <= 1'b0;
+      t4_vld_r <= 1'b0;
     end else begin
       t4_vld_r <= t3_vld_r;
-      if (t3_vld_r) begin
-        t4_sidx_r   <= t3_sidx_r;
-        t4_above_r  <= t3_above;
-        t4_mag_l_r  <= approx_mag((ACC_W + 1)'(l_re_r), (ACC_W + 1)'(l_im_r));
-        t4_mag_r_r  <= approx_mag((ACC_W + 1)'(r_re_r), (ACC_W + 1)'(r_im_r));
-        t4_ps_r     <= ps_acc_r;
-        t4_k_r      <= k_r;
-        t4_shift_r  <= t3_shift;
-        t4_arm_r    <= t3_arm_r;
-      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (t3_vld_r) begin
+      t4_above_r       <= t3_above;
+      t4_mag_r_r       <= stretch_mag;
+      t4_shift_r       <= t3_shift;
+      t4_mag_l_shift_r <= t3_mag_l_shift_r;
     end
   end
 
   // SAMPLE 4: STATE AND EVENTS
-  // R is not written again until the next sample time reaches t2, so the shift found at t3 is
-  // applied to the held R here, which keeps the width search and the shift in separate clocks.
+  // The stretch sums, the sample index and the arm of t1 are not written again until the next
+  // sample time reaches t1, so they are read here as held. The shift found at t3 is applied to
+  // the held R, which keeps the width search and the shift in separate clocks.
+  localparam int RULE_W = ACC_W + 12;
+
   fgr_corr_t r16_scaled;
   logic [6:0] above_total;
   logic plateau_ok;
   logic periodic_ok;
   logic [RULE_W-1:0] rule_lhs;
   logic [RULE_W-1:0] rule_rhs;
-  logic [ACC_W+8:0] cw_term;
   logic decide;
 
   always_comb begin
@@ -577,9 +761,8 @@ module fgr_det
     r16_scaled.im = CORR_W'(r_im_r >>> t4_shift_r);
     above_total = 7'(above_cnt_r) + 7'(t4_above_r);
     plateau_ok = (8'(above_total) >= i_cfg.det_plateau);
-    rule_lhs = RULE_W'({t4_mag_r_r, 7'b0});
-    cw_term = t4_mag_l_r * i_cfg.det_cw;
-    rule_rhs = RULE_W'({t4_ps_r, 6'b0}) + RULE_W'(cw_term);
+    rule_lhs = RULE_W'(t4_mag_r_r) << 8;
+    rule_rhs = (RULE_W'(ps_acc_r) << 7) + ((RULE_W'(product_r) << t4_mag_l_shift_r) << 1);
     periodic_ok = (rule_lhs > rule_rhs);
     decide = (state_r == QUAL) && (qcnt_r == LAST_QUAL);
   end
@@ -608,25 +791,25 @@ module fgr_det
       if (t4_vld_r) begin
         case (state_r)
           SEARCH: begin
-            if (t4_arm_r && t4_above_r) begin
+            if (t1_arm_r && t4_above_r) begin
               state_r      <= QUAL;
               qcnt_r       <= '0;
               above_cnt_r  <= '0;
               o_trig       <= 1'b1;
-              o_trig_start <= t4_sidx_r - START_LAG;
+              o_trig_start <= t1_sidx_r - START_LAG;
             end
           end
           QUAL: begin
             qcnt_r      <= decide ? '0 : qcnt_r + 1'b1;
             above_cnt_r <= 6'(above_total);
             if (decide) begin
-              if (plateau_ok && periodic_ok && !t4_k_r) begin
-                state_r   <= PLATEAU;
-                pcnt_r    <= '0;
-                o_qual    <= 1'b1;
-                o_r16_vld <= 1'b1;
-                o_r16     <= r16_scaled;
-                o_qual_energy <= QEN_W'(t4_ps_r);
+              if (plateau_ok && periodic_ok && !k_r) begin
+                state_r       <= PLATEAU;
+                pcnt_r        <= '0;
+                o_qual        <= 1'b1;
+                o_r16_vld     <= 1'b1;
+                o_r16         <= r16_scaled;
+                o_qual_energy <= QEN_W'(ps_acc_r);
               end else begin
                 state_r <= SEARCH;
                 o_rej   <= 1'b1;
@@ -638,7 +821,7 @@ module fgr_det
             if (!t4_above_r || (pcnt_r == LAST_PLATEAU)) begin
               state_r       <= SEARCH;
               o_stf_end_vld <= 1'b1;
-              o_stf_end     <= t4_sidx_r - END_LAG;
+              o_stf_end     <= t1_sidx_r - END_LAG;
             end
           end
           default: state_r <= SEARCH;
@@ -650,7 +833,7 @@ module fgr_det
   // FLOOR OUTPUT
   always_comb begin
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      o_floor[c] = (floor_r[c][PC_W-1:24] != '0) ? 16'hFFFF : floor_r[c][23:8];
+      o_floor[c] = (floor_r[c][FLOOR_W-1:24] != '0) ? 16'hFFFF : floor_r[c][23:8];
     end
   end
 
@@ -668,17 +851,30 @@ module fgr_det
   a_trig_in_search :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trig |-> $past(state_r) == SEARCH);
   a_sample_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(t1_vld_r && t2_vld_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      t1_vld_r |-> !(t2_vld_r || t3_vld_r || t4_vld_r));
   a_r16_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) t4_vld_r |-> $stable({r_re_r, r_im_r}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (t3_vld_r || t4_vld_r) |-> $stable(
+      {r_re_r, r_im_r}
+  ));
   a_qcnt_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) qcnt_r <= LAST_QUAL);
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r inside {SEARCH, QUAL, PLATEAU});
   a_no_x :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {o_trig, o_qual, o_rej, o_r16_vld, o_stf_end_vld, o_trig_start, o_r16, o_stf_end, o_floor,
-       o_qual_energy}
+      {
+        o_trig,
+        o_qual,
+        o_rej,
+        o_r16_vld,
+        o_stf_end_vld,
+        o_trig_start,
+        o_r16,
+        o_stf_end,
+        o_floor,
+        o_qual_energy
+      }
   ));
   for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_assert
     a_floor_min :

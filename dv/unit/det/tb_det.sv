@@ -170,8 +170,26 @@ module tb_det #(
     return 63;
   endfunction
 
-  task automatic model_sample(longint x_re[NUM_CHAINS], longint x_im[NUM_CHAINS],
+  // fe sample to the detector's 12 bits, rounded half up and clamped to +-2047
+  function automatic longint reduce(longint x);
+    longint rounded;
+    rounded = (x + 8) >>> 4;
+    if (rounded > 2047) return 2047;
+    if (rounded < -2047) return -2047;
+    return rounded;
+  endfunction
+
+  // value with every bit below its 18 leading bits cleared
+  function automatic longint leading18(longint value);
+    int excess;
+    excess = 0;
+    for (int b = 18; b < 62; b++) if (value >= (64'sd1 <<< b)) excess = b - 17;
+    return (value >>> excess) <<< excess;
+  endfunction
+
+  task automatic model_sample(longint fe_re[NUM_CHAINS], longint fe_im[NUM_CHAINS],
                               logic clip[NUM_CHAINS], int unsigned last_cyc);
+    longint x_re[NUM_CHAINS], x_im[NUM_CHAINS];
     longint cs_re, cs_im, ls_re, ls_im, ps, p_total, level, x16_re, x16_im, x8_re, x8_im;
     longint m, old_re, old_im, cap;
     logic above, clip_any;
@@ -185,6 +203,10 @@ module tb_det #(
     clip_any = 1'b0;
     p_total = 0;
     level = 0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      x_re[c] = reduce(fe_re[c]);
+      x_im[c] = reduce(fe_im[c]);
+    end
     for (int c = 0; c < NUM_CHAINS; c++) begin
       x16_re = hist_re[c][0];
       x16_im = hist_im[c][0];
@@ -203,7 +225,7 @@ module tb_det #(
         ps += x_re[c] * x_re[c] + x_im[c] * x_im[c];
         clip_any |= clip[c];
         p_total += pc[c];
-        level += floor_m[c];
+        level += floor_m[c] >> 8;
       end
     end
     old_re = cs_hist_re.pop_front();
@@ -214,10 +236,10 @@ module tb_det #(
     c_im = c_im + cs_im - old_im;
     if (state == 0) begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
-        if (pc[c] < floor_m[c]) begin
-          floor_m[c] = floor_m[c] - ((floor_m[c] - pc[c]) >> 4);
+        if (256 * pc[c] < floor_m[c]) begin
+          floor_m[c] = floor_m[c] - ((floor_m[c] - 256 * pc[c]) >> 4);
         end else begin
-          cap = (pc[c] < 4 * floor_m[c]) ? pc[c] : 4 * floor_m[c];
+          cap = (256 * pc[c] < 4 * floor_m[c]) ? 256 * pc[c] : 4 * floor_m[c];
           floor_m[c] = floor_m[c] + ((cap - floor_m[c]) >> 12);
         end
         if (floor_m[c] < 4096) floor_m[c] = 4096;
@@ -233,7 +255,8 @@ module tb_det #(
       floor_queue.push_back(entry);
     end
     m = mag(c_re, c_im);
-    above = (32 * m > longint'(cfg.det_thresh) * level) && (4 * m > p_total + p_hist[0]);
+    above = (32 * m > longint'(cfg.det_thresh) * leading18(level)) &&
+            (4 * m > p_total + p_hist[0]);
     void'(p_hist.pop_front());
     p_hist.push_back(p_total);
     ev.cyc = last_cyc + DET_LATENCY;
@@ -271,7 +294,8 @@ module tb_det #(
         above_count += int'(above);
         if (qcount == DET_Q) begin
           if (above_count >= int'(cfg.det_plateau) &&
-              256 * mag(r_re, r_im) > 128 * ps_sum + 2 * longint'(cfg.det_cw) * mag(l_re, l_im) &&
+              256 * mag(r_re, r_im) >
+                  128 * ps_sum + 2 * longint'(cfg.det_cw) * leading18(mag(l_re, l_im)) &&
               !k_flag) begin
             width = (width_of(r_re) > width_of(r_im)) ? width_of(r_re) : width_of(r_im);
             ev.kind = EV_QUAL;
@@ -310,6 +334,7 @@ module tb_det #(
   always_ff @(posedge clk) cyc <= cyc + 1;
 
   task automatic drive_sample(real x_re[NUM_CHAINS], real x_im[NUM_CHAINS]);
+    /*verilator no_inline_task*/
     longint q_re[NUM_CHAINS], q_im[NUM_CHAINS];
     logic clip[NUM_CHAINS];
     int unsigned last_cyc;
@@ -379,6 +404,7 @@ module tb_det #(
   longint burst_start[$];
 
   task automatic burst(real amplitude, real cfo, int reset_at = -1, real tone = 0.0);
+    /*verilator no_inline_task*/
     real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
     real phase[NUM_CHAINS];
     real rot_re, rot_im, s_re, s_im;
@@ -588,7 +614,7 @@ module tb_det #(
     floor_queue.delete();
     for (int c = 0; c < NUM_CHAINS; c++) begin
       pc[c] = 0;
-      floor_m[c] = (64'sd1 <<< 36) - 1;
+      floor_m[c] = (64'sd1 <<< 35) - 1;
       for (int k = 0; k < 16; k++) begin
         hist_re[c][k] = 0;
         hist_im[c][k] = 0;
@@ -661,7 +687,7 @@ module tb_det #(
     arm = 1'b1;
     for (int c = 0; c < NUM_CHAINS; c++) begin
       pc[c] = 0;
-      floor_m[c] = (64'sd1 <<< 36) - 1;
+      floor_m[c] = (64'sd1 <<< 35) - 1;
       for (int k = 0; k < 16; k++) begin
         hist_re[c].push_back(0);
         hist_im[c].push_back(0);
