@@ -74,35 +74,60 @@ sample s and chain c:
 M(s) is produced after sample time s+63 and kept in a history of the 128 latest
 values. The delay lines and the history are not cleared by reset, so M(s) is exact
 only for starts s at or after r, the first sample time after reset. A search reads
-M(s) from L-127 on (below), and L-127 >= A+32, so it reads exact values whenever
-A >= r-32. Every start that det reports meets this, because det's lag-16 product is
+M(s) from L-127 on (below), and L-127 >= A+56, so it reads exact values whenever
+A >= r-56. Every start that det reports meets this, because det's lag-16 product is
 zero before r+16.
 
 The correlator keeps ``u = a + b`` and ``v = a - b`` of every reduced sample
 ``q = (a, b)``. A tap then adds ±u to one component and ±v to the other, so each tap
 costs a select and a conditional complement, and the complement's missing one is
 added per group of eight taps. The sums are those of the formula above, including
-its wrap to 17 bits.
+its wrap to 17 bits. In a build with one chain the 63 older taps of a start are
+summed in the four clocks before its newest beat arrives, so beats must be at least
+four clocks apart there, as fe issues them. An assertion checks this.
 
 Search
 ------
 
 i_acq_vld starts a search for slot ``i_acq.slot`` with the expected start of training
-symbol 0's body ``E = A + 16·stf_reps + cp``. Because det places A up to 15 samples
-early, the body is expected in E to E+15. We take the strongest path to lie at most
-min(cp, 16) samples behind the first path, so the search window ends at
-``L = E + 15 + min(cp, 16)``. A longer window would only delay the result. The
-search uses M(s) for s from L-127 to L, complete after sample time L+63:
+symbol 0's body ``E = A + 16·stf_reps + cp``. det places A up to 15 samples early, and
+a CW before the burst can move it further (34 samples early at 22.5 dB below the
+burst), so we take the body to start in E to E+39. We take the strongest path to lie
+at most min(cp, 16) samples behind the first path, so the search window ends at
+``L = E + 39 + min(cp, 16)``. The search uses M(s) for s from L-127 to L, complete
+after sample time L+63:
 
 1. The peak P is the largest M(s) over the 64 starts s = L-63 to L, and sp is the
    earliest s that reaches it.
-2. The search fails when ``64·P <= 3·ΣM``, with ΣM the sum of M(s) over the same 64
-   starts, so the peak must exceed three times the mean (TIM_RATIO = 3).
+2. The search fails when ``256·P <= r·ΣM``, with ΣM the sum of M(s) over the same 64
+   starts, r = 12 for N = 64 and r = 11 for N >= 128. The peak must therefore exceed
+   the mean by TIM_RATIO = 3 at N = 64 and by 2.75 at larger N.
 3. The candidate f1 is the earliest s in sp - fp_window to sp with
    ``16·M(s) > fp_frac·P``. sp itself always qualifies.
 4. The first path is ``f = max(f1, sp - cp + 1 + backoff)`` when backoff < cp, and
    ``f = f1`` otherwise.
 5. ``T = f - backoff``.
+
+The window must reach the body. When it ends before the body, the template's
+correlation with the short training, which repeats every 16 samples, can pass step 2
+and is then taken for a path. A CW before the burst can move A so far that a window
+ending at E + 15 + min(cp, 16) lies wholly before the body. The window's first start is
+``E - 24 + min(cp, 16)``, so a strongest path up to 8 samples before E (16 at
+cp = 8) is still found.
+
+TIM_RATIO is lower for N >= 128 because the template then covers only part of the
+body. Away from the peak the metric is that of random data rather than of the
+body's own cyclic shifts, and a four-tap channel spreads the peak over four starts,
+so the peak to mean falls to about three at N = 512 (2.81 in the worst case of the
+sweep below).
+
+The later window costs latency at N = 64, where window 0 is overdue and the FFT of
+the training symbols waits for it. With four chains, N = 64 and cp = 8 the first data
+symbol's latency rises by 96 clocks, to 621 clocks against 576 (make test BUILD=large
+TEST=latency, on a merge with the top-level model that follows this section). A
+window that reaches only 8 samples further at N = 64 keeps the latency but lets the
+short training pass step 2 without long training (the small build's no_ltf case), so
+the latency failure is listed as a known failure instead.
 
 Step 4 keeps T inside the prefix of the strongest path (``T >= sp - cp + 1``)
 whatever passes step 3, so a sidelobe can move T only as far as the start of that
@@ -128,7 +153,7 @@ metrics of steps 1 and 2 arrive, and only step 3 reads the history. i_acq_vld mu
 therefore come no later than the clock before M(L-63) is produced, 2 clocks after
 the end of sample time L. If it comes later, the search fails at the next sample
 end. ctl starts a search at the qualification, about 80 sample times after A, while
-L-63 is at least A+96. While the result is computed the history is frozen for 5
+L-63 is at least A+128. While the result is computed the history is frozen for 5
 clocks, and the values produced meanwhile are dropped, so two searches must end at
 least 128 sample times apart. A new i_acq_vld replaces a search in progress without a
 result, and a flush of the slot ends it without a result. Step 4 needs backoff < cp.
@@ -217,9 +242,13 @@ t = 0), so that pair adds noise and no signal. The tail samples always belong to
 symbol t. The first D prefix samples are therefore left out, where D reaches the
 last path that the search sees and has a floor for the paths it cannot see:
 
-- The last path l is the latest s from sp to L with ``16·M(s) > fp_frac·P``, with M,
-  P and sp of the search. sp itself always qualifies.
+- The last path l is the latest s from sp to L-24 with ``16·M(s) > fp_frac·P``, with
+  M, P and sp of the search, or sp when sp > L-24. sp itself always qualifies.
 - ``D = min(max(l - f, cp >> 2), cp - 4)``, fixed per burst.
+
+l stops at L-24, the window's end for a body at E+15, because a start after it lies
+further behind the body than the channel is taken to reach. In those starts only
+sidelobes pass the threshold, and they would hold D at its limit.
 
 The floor is needed because a path too weak to pass the threshold still spoils its
 samples at high SNR, and a strongest first path would otherwise give D = 0. The
@@ -253,9 +282,9 @@ per clock in the large build and one every four clocks in the small build, which
 the rate at which the stream delivers samples. This gives two cases:
 
 - The timing is known before the first tail sample P_t+N+D ends. This holds for
-  every t > 0, and in practice for t = 0 when N >= 128. o_cpc_vld then pulses at most
+  every t > 0, and in practice for t = 0 when N >= 256. o_cpc_vld then pulses at most
   10 clocks after the end of sample time e_t.
-- Otherwise (training symbol 0 at N = 64) the pairs that have already arrived are
+- Otherwise (training symbol 0 at N = 64 and 128) the pairs that have already arrived are
   worked off at that rate, and o_cpc_vld pulses at most ``4·(cp - D) + 8`` clocks
   after o_tim_vld. Because o_tim_vld comes no later than the end of U, this is
   before the commit even when ``q = R``.
@@ -294,8 +323,9 @@ Results
 The unit testbench (dv/unit/sync) drives bursts through a two-path channel (a first
 path at half amplitude, the main path 5 samples later) at about 37 dB SNR, with a
 different gain and phase per chain, fp_frac = 6, fp_window = min(cp, 16) and
-backoff = cp/2. Its integer model recomputes the metric, the peak, the first path
-and its hold, T, every window field including lead and its emission clock, every
+backoff = cp/2. Its integer model recomputes the metric (every one of the 128
+values in the history when the result goes out), the peak, the first path and its
+hold, T, every window field including lead and its emission clock, every
 ring word that an fft-like reader gets back, every prefix correlation and the
 commit sample. All of them matched exactly in the runs below. Three cases put
 fgr_cfo in front of sync with a CFO in the channel and det's R16, so the whole loop
@@ -304,25 +334,38 @@ phases and the commit, which must move the NCO increment at exactly the prefix
 start P_u. The NCO phase is also checked to advance by the old increment into P_u
 and by the new one from P_u to P_u + 1.
 
+Two cases at N = 64, cp = 16 cover what the others miss. In lead_last every window
+after the first has -32768 on the real part of its last sample, written once the
+timing is known, so the lead of each window comes from the sample whose end takes
+the window. In the small build that is the only beat between two idle stretches of
+the stream. The cw_early cases add a CW 22.5 dB below the burst from 200 samples
+before it, at 1.3, -3.1 and 5.2 MHz, and give sync a start A 34 samples before the
+STF. The large build adds one at N = 512, cp = 32.
+
 =====================================  ===========================  ===========================
 measured                               make test BUILD=large        make test BUILD=small
                                        TEST=sync                    TEST=sync
 =====================================  ===========================  ===========================
 numerologies (N/cp)                    64/16, 128/32, 64/8, 512/32  64/16, 128/32, 64/8
 first path found, samples from body    0, -9, 2, 0                  0, 0, 2
-peak to mean of the search window      5.5 to 7.9                   5.4 to 6.9
-peak to mean without long training     2.36 (fails as it should)    2.88 (fails as it should)
-window 0, end of its last sample to    135 clocks at 64/16,         135 clocks at 64/16,
-o_win_vld                              79 at 64/8, 2 for N >= 128   79 at 64/8, 2 at 128/32
+peak to mean of the search window      5.8 to 7.5                   5.3 to 6.6
+peak to mean without long training     2.53 (fails as it should)    2.46 (fails as it should)
+window 0, end of its last sample to    231 clocks at 64/16,         231 clocks at 64/16,
+o_win_vld                              175 at 64/8, 43 at 128/32,   175 at 64/8, 7 at 128/32
+                                       2 at 512/32
 later windows, same delay              2 clocks                     2 clocks
 late i_acq_vld                         fails                        fails
 slip later, earlier, foreign slot      +1, -1, 0                    +1, -1, 0
 12 slips later, 12 earlier at          +8, -8                       +8, -8
 cp = 16 and backoff = 8
 flush after the third window           3 windows                    3 windows
-coarse and fine error at +200 kHz      -91 Hz, 119 Hz               291 Hz, 391 Hz
-coarse and fine error at -200 kHz      91 Hz, -45 Hz                510 Hz, 79 Hz
-coarse and fine error at +625 kHz      57 Hz, 95 Hz                 -57 Hz, 43 Hz
+coarse and fine error at +200 kHz      -91 Hz, 119 Hz               291 Hz, 358 Hz
+coarse and fine error at -200 kHz      91 Hz, -76 Hz                510 Hz, 79 Hz
+coarse and fine error at +625 kHz      57 Hz, 62 Hz                 -57 Hz, 57 Hz
+lead_last, every window                lead 0, as the model         lead 0, as the model
+cw_early, first path from body         0, 0, 0 at 64/16,            0, 0, 0 at 64/16
+                                       -10 at 512/32 (T = body
+                                       - 26, in the prefix)
 =====================================  ===========================  ===========================
 
 The twelve slips are sent in consecutive clocks, and the window moves stop at the
@@ -352,7 +395,7 @@ N = 128, cp = 32    2      0                                       yes
 N = 128, cp = 16    9      -2 (candidate -10, held)                yes (T = body - 10)
 N = 512, cp = 32    2      5 (the main path)                       yes
 N = 512, cp = 16    9      0                                       yes
-N = 128, -200 kHz   6      0, fine error 41 Hz                     yes
+N = 128, -200 kHz   6      0, fine error 45 Hz                     yes
 ==================  =====  ======================================  ======================
 
 In the N = 128, cp = 16 case a sidelobe 10 samples before the body passes step 3.
@@ -376,20 +419,16 @@ N        cp     cases                  first paths held       T before the body,
 128      32     15 (1)                 2 (0)                  4 to 31 (4)
 256      8      15                     6                      3 to 7
 256      64     15                     2                      9 to 63
-512      8      15, one failed         6                      3 to 7
+512      8      15                     7                      3 to 7
 512      128    15                     0                      17 to 85
 =======  =====  =====================  =====================  ==========================
 
-One case of the large sweep fails (seed 1, make test BUILD=large TEST=sync). At
-N = 512, cp = 8 with mask 10 the peak to mean of the search window is 2.60, so the
-search fails at about 37 dB SNR. The template covers an eighth of the body at
-N = 512, and the channel spreads the peak over four lags, so the peak does not
-reach three times the mean. In that draw the four taps reach 0.71 to 1.0 of the
-peak in M. The peak is 2.84 times the mean of the other 60 starts, so leaving the
-paths out of the mean would not pass it either. No single TIM_RATIO accepts 2.60
-and still rejects the small build's window without long training (2.88). This
-weakness of the peak test is open. The other 14 cases of that row found their
-timing point.
+Every case of the sweep found its timing point. The lowest peak to mean is 2.81, at
+N = 512, cp = 8 with mask 10, where the four taps reach 0.71 to 1.0 of the peak in M.
+It passes the 2.75 of step 2 for N >= 128 and would fail the 3 that step 2 keeps at
+N = 64. The windows without long training (2.53 and 2.46) are at N = 64. No case
+without long training runs at N >= 128, so how often such a window passes 2.75 has
+not been measured.
 
 Five fixed channels check the prefix skip D. All of them use N = 64, n_train = 2,
 fp_frac = 6 and fp_window = 16, and the first three also run through fgr_cfo at
@@ -408,8 +447,8 @@ paths (delay: amplitude)           cp    backoff   f   l   D   fine error, make 
 =================================  ====  ========  ==  ==  ==  =================  =================
 
 f and l are given in samples from the body start. Over the other cases of make
-test BUILD=large TEST=sync (seed 1), D was the floor in 62 of 136, l - f in 48 and
-the limit cp - 4 in 26. Where l - f went above the floor, a path or a metric
+test BUILD=large TEST=sync (seed 1), lead_last and cw_early left out, D was the floor in 62 of 137, l - f in 48 and
+the limit cp - 4 in 27. Where l - f went above the floor, a path or a metric
 sidelobe passed the threshold, up to 23 samples after the body start (the last tap
 is at 3) or up to 44 samples before it.
 

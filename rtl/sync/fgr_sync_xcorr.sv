@@ -38,11 +38,13 @@ module fgr_sync_xcorr
   localparam int HIST = 128;
   localparam int HIST_W = $clog2(HIST);
   localparam int CNT_W = HIST_W - 1;  // position in the peak window
+  localparam logic [CNT_W-1:0] LAST_POS_MAX = 39;  // start L - 24, the last path's limit
   localparam int SUM_W = METRIC_W + 6;
   localparam int THR_W = METRIC_W + 4;
   localparam logic [SIDX_W-1:0] SEARCH_END = 63;  // L + 63 completes M(L)
   localparam logic [SIDX_W-1:0] RESULT_END = 65;  // U = L + 65
   localparam logic [CP_W-1:0] SPREAD_MAX = 16;  // trailing margin limit
+  localparam logic [SIDX_W-1:0] LATE_MARGIN = 39;  // latest expected body start, 15, plus 24
 
   typedef logic signed [U_W-1:0] pair_t;
   typedef logic signed [PART_W-1:0] part_t;
@@ -114,38 +116,111 @@ module fgr_sync_xcorr
   // With tap signs sr, si the real term a·sr + b·si is ±u when sr = si and ±v
   // otherwise, and the imaginary term is the other one. A negative term is taken as
   // its complement, and the group adds one for each.
-  tap_t  [  TAPS-1:0] sel_line;
+  typedef struct packed {
+    part_t re;
+    part_t im;
+  } term_t;
+
+  function automatic term_t tap_term(tap_t entry, logic [1:0] sign);
+    logic  neg_re;
+    logic  neg_im;
+    logic  same;
+    pair_t u;
+    pair_t v;
+    neg_re = sign[0];
+    neg_im = !sign[1];
+    same = sign[0] == sign[1];
+    u = entry.u;
+    v = {entry.v_hi, u[0]};
+    tap_term.re = PART_W'(pair_t'((same ? u : v) ^ {U_W{neg_re}})) + PART_W'(neg_re);
+    tap_term.im = PART_W'(pair_t'((same ? v : u) ^ {U_W{neg_im}})) + PART_W'(neg_im);
+  endfunction
+
   part_t [GROUPS-1:0] part_re;
   part_t [GROUPS-1:0] part_im;
 
-  always_comb begin
-    sel_line = line_r[0];
-    for (int c = 1; c < NUM_CHAINS; c++) begin
-      if (int'(b_chain_r) == c) sel_line = line_r[c];
-    end
-    for (int g = 0; g < GROUPS; g++) begin
-      part_re[g] = '0;
-      part_im[g] = '0;
-      for (int k = 0; k < 8; k++) begin
-        // line entry 63 - t holds sample s + t of the start s = sidx - 63
-        int    t;
-        logic  neg_re;
-        logic  neg_im;
-        logic  same;
-        pair_t u;
-        pair_t v;
-        t = 8 * g + k;
-        neg_re = i_template[2*t];
-        neg_im = !i_template[2*t+1];
-        same = i_template[2*t] == i_template[2*t+1];
-        u = sel_line[TAPS-1-t].u;
-        v = {sel_line[TAPS-1-t].v_hi, u[0]};
-        part_re[g] = part_re[g] + PART_W'(pair_t'((same ? u : v) ^ {U_W{neg_re}}))
-                   + PART_W'(neg_re);
-        part_im[g] = part_im[g] + PART_W'(pair_t'((same ? v : u) ^ {U_W{neg_im}}))
-                   + PART_W'(neg_im);
+  if (NUM_CHAINS > 1) begin : g_taps_full
+    tap_t [TAPS-1:0] sel_line;
+
+    always_comb begin
+      sel_line = line_r[0];
+      for (int c = 1; c < NUM_CHAINS; c++) begin
+        if (int'(b_chain_r) == c) sel_line = line_r[c];
+      end
+      for (int g = 0; g < GROUPS; g++) begin
+        part_re[g] = '0;
+        part_im[g] = '0;
+        for (int k = 0; k < 8; k++) begin
+          // line entry 63 - t holds sample s + t of the start s = sidx - 63
+          int    t;
+          term_t term;
+          t = 8 * g + k;
+          term = tap_term(sel_line[TAPS-1-t], i_template[2*t+:2]);
+          part_re[g] = part_re[g] + term.re;
+          part_im[g] = part_im[g] + term.im;
+        end
       end
     end
+
+  end else begin : g_taps_shared
+    // Beats of one chain are at least four clocks apart, so the 63 older taps of the
+    // next start are summed two groups a clock while the line still holds them, and
+    // only the newest tap is added when its beat has been shifted in.
+    logic  [       2:0] step_r;  // second to fourth clock after a beat
+    logic  [       1:0] phase;
+    part_t [GROUPS-1:0] held_re_r;
+    part_t [GROUPS-1:0] held_im_r;
+    term_t              newest;
+
+    assign phase  = step_r[2] ? 2'd3 : step_r[1] ? 2'd2 : step_r[0] ? 2'd1 : 2'd0;
+    assign newest = tap_term(line_r[0][0], i_template[2*(TAPS-1)+:2]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        step_r    <= '0;
+        held_re_r <= '0;
+        held_im_r <= '0;
+      end else begin
+        step_r <= {step_r[1:0], b_vld_r};
+        if (b_vld_r || |step_r) begin
+          for (int h = 0; h < 2; h++) begin
+            int    g;
+            part_t sum_re;
+            part_t sum_im;
+            g = 2 * int'(phase) + h;
+            sum_re = '0;
+            sum_im = '0;
+            for (int k = 0; k < 8; k++) begin
+              // before the shift, line entry 62 - t holds sample s + t of the next start
+              int    t;
+              term_t term;
+              t = 8 * g + k;
+              if (t < TAPS - 1) begin
+                term   = tap_term(line_r[0][TAPS-2-t], i_template[2*t+:2]);
+                sum_re = sum_re + term.re;
+                sum_im = sum_im + term.im;
+              end
+            end
+            held_re_r[g] <= sum_re;
+            held_im_r[g] <= sum_im;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      part_re = held_re_r;
+      part_im = held_im_r;
+      part_re[GROUPS-1] = held_re_r[GROUPS-1] + newest.re;
+      part_im[GROUPS-1] = held_im_r[GROUPS-1] + newest.im;
+    end
+
+`ifndef SYNTHESIS
+    a_beat_spacing :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_cs_vld |-> !(b_vld_r || step_r[0] || step_r[1]))
+    else $error("fgr_sync_xcorr: beats of the chain less than four clocks apart");
+`endif
   end
 
   logic               p_vld_r;
@@ -271,7 +346,9 @@ module fgr_sync_xcorr
   // PEAK WINDOW
   // The peak, its sum and the last path are followed as the 64 metrics of the window
   // arrive. After the strongest path has arrived the peak no longer changes, so a
-  // later start is compared with the final threshold.
+  // later start is compared with the final threshold. The last path is not taken from
+  // the window's final 24 starts, because they lie past any path of a body at E + 15 and
+  // their sidelobes would only shorten the prefix correlation.
   logic                win_vld_r;
   logic                win_first_r;
   metric_t             win_value_r;
@@ -281,12 +358,11 @@ module fgr_sync_xcorr
   logic    [CNT_W-1:0] peak_pos_r;
   logic    [CNT_W-1:0] last_pos_r;
   logic    [CNT_W-1:0] win_pos;
-  logic    [THR_W-1:0] scaled_peak;
-  metric_t             threshold;  // 16·M > fp_frac·P exactly when M > threshold
+  logic    [THR_W-1:0] scaled_value;
+  metric_t             threshold_r;  // 16·M > fp_frac·P exactly when M > threshold_r
 
-  assign scaled_peak = THR_W'(i_cfg.fp_frac) * THR_W'(peak_r);
-  assign threshold   = METRIC_W'(scaled_peak >> 4);
-  assign win_pos     = win_first_r ? '0 : count_r;
+  assign scaled_value = THR_W'(i_cfg.fp_frac) * THR_W'(win_value_r);
+  assign win_pos      = win_first_r ? '0 : count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -298,6 +374,7 @@ module fgr_sync_xcorr
       count_r     <= '0;
       peak_pos_r  <= '0;
       last_pos_r  <= '0;
+      threshold_r <= '0;
     end else begin
       win_vld_r   <= window_first || window_next;
       win_first_r <= window_first;
@@ -309,10 +386,11 @@ module fgr_sync_xcorr
         count_r <= win_pos + CNT_W'(1'b1);
         total_r <= (win_first_r ? '0 : total_r) + SUM_W'(win_value_r);
         if (win_first_r || win_value_r > peak_r) begin
-          peak_r     <= win_value_r;
-          peak_pos_r <= win_pos;
-          last_pos_r <= win_pos;
-        end else if (win_value_r > threshold) begin
+          peak_r      <= win_value_r;
+          peak_pos_r  <= win_pos;
+          last_pos_r  <= win_pos;
+          threshold_r <= METRIC_W'(scaled_value >> 4);
+        end else if (win_value_r > threshold_r && win_pos <= LAST_POS_MAX) begin
           last_pos_r <= win_pos;
         end
       end
@@ -320,43 +398,63 @@ module fgr_sync_xcorr
   end
 
   // FIRST PATH
-  metric_t                          first_thr_r;
-  logic    [HIST_W-1:0]             peak_idx_r;
-  logic    [HIST_W-1:0]             last_idx_r;
-  logic    [  HIST_W:0]             fp_last_r;
-  logic                             pass_r;
-  logic    [  HIST-1:0]             qual_r;
-  logic    [HIST_W-1:0]             first_idx_r;
-  logic    [HIST_W-1:0]             peak_idx;
-  logic    [ SUM_W+1:0]             ratio_total;  // three times the sum, TIM_RATIO = 3
-  logic    [    CP_W:0]             fp_limit;  // index of sp - cp + 1 + backoff
-  logic                             fp_hold;
-  logic    [HIST_W-1:0]             qual_idx;
-  logic    [  HIST-1:0][HIST_W-1:0] qual_index;
-  logic    [  HIST-1:0]             qual_found;
+  // The history is compared with the threshold in two halves on one row of comparators,
+  // the older half in the clock after the peak is known and the newer half in the next.
+  localparam int HALF = HIST / 2;
+
+  logic [  HALF-1:0]             older_hit_r;
+  logic [  HALF-1:0]             half_hit;
+  logic                          older_turn;
+  logic [HIST_W-1:0]             peak_idx_r;
+  logic [HIST_W-1:0]             last_idx_r;
+  logic [  HIST_W:0]             fp_last_r;
+  logic                          pass_r;
+  logic [  HIST-1:0]             qual_r;
+  logic [HIST_W-1:0]             first_idx_r;
+  logic [HIST_W-1:0]             peak_idx;
+  logic [ SUM_W+3:0]             total_wide;
+  logic [ SUM_W+3:0]             ratio_total;  // sum times 4·TIM_RATIO
+  logic [    CP_W:0]             fp_limit;  // index of sp - cp + 1 + backoff
+  logic                          fp_hold;
+  logic [HIST_W-1:0]             qual_idx;
+  logic [  HIST-1:0][HIST_W-1:0] qual_index;
+  logic [  HIST-1:0]             qual_found;
 
   assign peak_idx = HIST_W'(CNT_W'(TAPS - 1) - peak_pos_r);
-  assign ratio_total = ((SUM_W + 2)'(total_r) << 1) + (SUM_W + 2)'(total_r);
+  // TIM_RATIO is 3 where the template covers the whole body (N = 64) and 2.75 beyond it,
+  // because there the metric away from the peak is that of random data, not of the body's
+  // own cyclic shifts, and a four-tap channel leaves the peak near three times the mean.
+  assign total_wide = (SUM_W + 4)'(total_r);
+  assign ratio_total = (total_wide << 3) + (total_wide << 1)
+                     + ((i_cfg.fft_log2 == 4'd6) ? total_wide << 1 : total_wide);
   assign fp_limit    = (CP_W + 1)'(peak_idx_r) + (CP_W + 1)'(i_cfg.cp)
                      - (CP_W + 1)'(i_cfg.backoff) - (CP_W + 1)'(1'b1);
   assign fp_hold = CP_W'(i_cfg.backoff) < i_cfg.cp;
 
+  always_comb begin
+    for (int j = 0; j < HALF; j++) begin
+      half_hit[j] = (older_turn ? hist_r[j+HALF] : hist_r[j]) > threshold_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      first_thr_r <= '0;
+      older_hit_r <= '0;
       peak_idx_r  <= '0;
       last_idx_r  <= '0;
       fp_last_r   <= '0;
       pass_r      <= 1'b0;
       qual_r      <= '0;
     end else begin
-      first_thr_r <= threshold;
-      peak_idx_r  <= peak_idx;
-      last_idx_r  <= HIST_W'(CNT_W'(TAPS - 1) - last_pos_r);
-      fp_last_r   <= {1'b0, peak_idx} + (HIST_W + 1)'(i_cfg.fp_window);
-      pass_r      <= ((SUM_W + 2)'(peak_r) << 6) > ratio_total;
+      if (older_turn) begin
+        older_hit_r <= half_hit;
+      end
+      peak_idx_r <= peak_idx;
+      last_idx_r <= HIST_W'(CNT_W'(TAPS - 1) - last_pos_r);
+      fp_last_r  <= {1'b0, peak_idx} + (HIST_W + 1)'(i_cfg.fp_window);
+      pass_r     <= ((SUM_W + 4)'(peak_r) << 8) > ratio_total;
       for (int j = 0; j < HIST; j++) begin
-        qual_r[j] <= hist_r[j] > first_thr_r
+        qual_r[j] <= (j < HALF ? half_hit[j] : older_hit_r[j-HALF])
                   && HIST_W'(unsigned'(j)) >= peak_idx_r
                   && (HIST_W + 1)'(unsigned'(j)) <= fp_last_r;
       end
@@ -394,11 +492,16 @@ module fgr_sync_xcorr
   logic [       4:0] calc_r;  // one-hot stage marker
   logic [SIDX_W-1:0] expect_nxt;
 
+  assign older_turn = calc_r[1];
+
   // The search window ends min(cp, 16) samples after the latest expected body start.
-  // A strongest path further behind the first path than that is not looked for.
+  // A strongest path further behind the first path than that is not looked for. The
+  // body is taken as up to 39 samples after E rather than 15, because a CW before the
+  // burst can move det's start 34 samples early, and a window that ends before the body
+  // finds the short training's own correlation instead.
   assign spread = (i_cfg.cp < SPREAD_MAX) ? i_cfg.cp : SPREAD_MAX;
   assign expect_nxt = i_acq_start + (SIDX_W'(i_cfg.stf_reps) << 4) + SIDX_W'(i_cfg.cp)
-                    + SIDX_W'(spread) + SIDX_W'(5'd15);
+                    + SIDX_W'(spread) + LATE_MARGIN;
   assign late_diff = hist_u_r - (expect_r + SEARCH_END);
   assign start_diff = hist_u_r - expect_r;
 
@@ -487,9 +590,9 @@ module fgr_sync_xcorr
     end
   end
 
-  // fields that the search does not need
+  // signals that a build does not use
   logic unused;
-  assign unused = ^{i_cfg, i_cs.sat, i_cs.clip, i_cs.blank};
+  assign unused = ^{i_cfg, i_cs.sat, i_cs.clip, i_cs.blank, b_chain_r};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -173,6 +173,11 @@ module tb_sync
   int backoff;
   int fp_frac;
   int fp_window;
+  bit spike_last;  // full-scale sample on the last sample of every later window
+  bit full_scale_run;  // 20 samples at negative full scale before the search window
+  real cw_amp;  // CW from 200 samples before the burst, 0 for none
+  real cw_hz;
+  int acq_early;  // det's start estimate before the first STF sample
 
   // recorded events
   int tim_count;
@@ -180,6 +185,7 @@ module tb_sync
   int tim_ok;
   int tim_cycle;
   int tim_slot_seen;
+  logic [127:0][19:0] hist_seen;  // metric history at the result, M(L - j) in entry j
   int win_count;
   fgr_win_t win_seen[64];
   int win_cycle[64];
@@ -271,6 +277,7 @@ module tb_sync
   // delay 5 unless a case sets other paths. The four-tap channel draws Rayleigh taps at delays
   // 0 to 3 with powers 0.5, 0.25, 0.15 and 0.1 per chain.
   task automatic make_burst(bit with_ltf);
+    /*verilator no_inline_task*/
     int ltf[];
     int pos;
     int s_re[16] = '{0, -1, -1, 1, 1, 1, 1, 0, 0, 0, 1, -1, 1, -1, -1, 1};
@@ -344,6 +351,12 @@ module tb_sync
         end
         re = g * (hr * $cos(p) - hi * $sin(p)) + 30.0 * gauss();
         im = g * (hr * $sin(p) + hi * $cos(p)) + 30.0 * gauss();
+        if (cw_amp > 0.0 && s >= burst_start - 200) begin
+          real w;
+          w = 2.0 * PI * cw_hz * s / 20.0e6 + 0.7 * c;
+          re += cw_amp * $cos(w);
+          im += cw_amp * $sin(w);
+        end
         raw_re[s][c] = saturate(re);
         raw_im[s][c] = saturate(im);
       end
@@ -420,12 +433,23 @@ module tb_sync
       nco_prev = nco_inc;
     end
     if (rst_n && tim_vld) begin
+      // Plant the spike only in samples not yet sent, so the model sees it through the stream.
+      if (spike_last) begin
+        for (int s = 1; s < n_train + n_sym; s++) begin
+          int at;
+          at = int'(tim) + s * (n_fft + n_cp) + n_fft - 1;
+          if (at > sidx + 1 && at < MAX_S) begin
+            for (int c = 0; c < NUM_CHAINS; c++) raw_re[at][c] = -32768;
+          end
+        end
+      end
       tim_count++;
       tim_ok = 1;
       tim_value = int'(tim);
       tim_slot_seen = int'(tim_slot);
       tim_cycle = cycle;
     end
+    if (rst_n && (tim_vld || tim_fail)) hist_seen = u_dut.u_xcorr.hist_r;
     if (rst_n && tim_fail) begin
       tim_count++;
       tim_ok = 0;
@@ -520,6 +544,7 @@ module tb_sync
   endfunction
 
   function automatic int metric(int s);
+    /*verilator no_inline_task*/
     int m;
     m = 0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
@@ -595,6 +620,7 @@ module tb_sync
                           bit slip_late = 1'b1, int flush_at = -1, real cfo_hz = 0.0,
                           bit through_cfo = 1'b0, int chains = -1, bit random_channel = 1'b0,
                           int slip_count = 1, int paths = PATHS_TWO);
+    /*verilator no_inline_task*/
     int e;
     int a;
     int peak;
@@ -661,14 +687,33 @@ module tb_sync
     cfg.fp_window  = 6'(fp_window);
     cfg.backoff    = 6'(backoff);
     chan_cfo       = cfo_hz;
-    via_cfo        = through_cfo;
     make_burst(with_ltf);
+    if (full_scale_run) begin
+      // Taps 0 to 7 set to (+1, -1) give each saturated sample an imaginary term of -1024,
+      // so their group sums to -8192, the end of its 14-bit range. The run lies before
+      // the starts that the search reads.
+      int run_at;
+      run_at = burst_start - acq_early + 16 * STF_REPS + cp + 39 + (cp < 16 ? cp : 16) - 100;
+      for (int t = 0; t < 8; t++) begin
+        template_taps[2*t]   = 1'b0;
+        template_taps[2*t+1] = 1'b1;
+      end
+      for (int n = run_at; n < run_at + 20; n++) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          raw_re[n][c] = -32768;
+          raw_im[n][c] = -32768;
+        end
+      end
+    end
 
-    // reset, then stream
+    // Reset, then stream. The source of sync's stream changes only in reset, because
+    // the switch would otherwise put two beats less than four clocks apart.
     run = 1'b0;
     repeat (6) @(posedge clk);
     rst_n <= 1'b0;
-    repeat (3) @(posedge clk);
+    @(posedge clk);
+    via_cfo = through_cfo;
+    repeat (2) @(posedge clk);
     rst_n <= 1'b1;
     sidx = 0;
     tim_count = 0;
@@ -686,7 +731,7 @@ module tb_sync
     rd_queue.delete();
     run = 1'b1;
 
-    a   = burst_start - 8;
+    a   = burst_start - acq_early;
     if (through_cfo) begin
       // det's R16 over t+1 to t+48 with the trigger at t = burst start + 24
       int t;
@@ -740,7 +785,7 @@ module tb_sync
 
     // timing model
     e = a + 16 * STF_REPS + cp;
-    last_start = e + 15 + (cp < 16 ? cp : 16);
+    last_start = e + 39 + (cp < 16 ? cp : 16);
     peak = -1;
     sp = 0;
     total = 0;
@@ -753,7 +798,7 @@ module tb_sync
         sp   = s;
       end
     end
-    pass_exp = 64 * longint'(peak) > 3 * longint'(total);
+    pass_exp = 256 * longint'(peak) > (log2n == 6 ? 12 : 11) * longint'(total);
     fp = sp;
     for (int s = sp - fp_window; s <= sp; s++) begin
       if (16 * metric(s) > fp_frac * peak) begin
@@ -763,7 +808,7 @@ module tb_sync
     end
     candidate = fp;
     lp = sp;
-    for (int s = sp; s <= last_start; s++) begin
+    for (int s = sp; s <= last_start - 24; s++) begin
       if (16 * metric(s) > fp_frac * peak) lp = s;
     end
     if (backoff < cp && fp < sp - cp + 1 + backoff) begin
@@ -777,10 +822,22 @@ module tb_sync
     end
 
     if (tim_count != 1) fail($sformatf("%s: %0d timing results", label, tim_count));
+
+    // every metric that the search could read, frozen while the result is computed
+    if (acq_at <= last_start) begin
+      for (int j = 0; j < 128; j++) begin
+        if (int'(hist_seen[j]) != metric(last_start - j)) begin
+          fail($sformatf("%s: metric of start %0d is %0d, model %0d", label, last_start - j,
+                         hist_seen[j], metric(last_start - j)));
+          break;
+        end
+      end
+    end
     if (tim_ok != int'(pass_exp))
       fail($sformatf("%s: timing pass %0d, model %0d", label, tim_ok, pass_exp));
     if (tim_slot_seen != slot) fail($sformatf("%s: timing slot %0d", label, tim_slot_seen));
-    if (!pass_exp && random_channel) fail($sformatf("%s: no timing peak in the model", label));
+    if (!pass_exp && (random_channel || cw_amp > 0.0))
+      fail($sformatf("%s: no timing peak in the model", label));
     if (!pass_exp) begin
       if (win_count != 0 || cpc_count != 0)
         fail($sformatf("%s: windows after a failed search", label));
@@ -880,6 +937,8 @@ module tb_sync
           l = sample_lead(x_re[k][ch], x_im[k][ch]);
           if (l < lead) lead = l;
         end
+        if (spike_last && s > 0 && lead != 0)
+          fail($sformatf("%s: window %0d chain %0d has no spike on its last sample", label, s, ch));
         if (int'(w.lead[ch]) != lead)
           fail($sformatf(
                "%s: window %0d chain %0d lead %0d, model %0d", label, s, ch, w.lead[ch], lead));
@@ -1021,6 +1080,8 @@ module tb_sync
   endtask
 
   // MAIN
+  real cw_list[3] = '{1.3e6, -3.1e6, 5.2e6};
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -1045,6 +1106,12 @@ module tb_sync
     r16       <= '0;
     via_cfo  = 1'b0;
     chan_cfo = 0.0;
+
+    spike_last = 1'b0;
+    full_scale_run = 1'b0;
+    cw_amp     = 0.0;
+    cw_hz      = 0.0;
+    acq_early  = 8;
     for (int i = 0; i < 3; i++) rd_pend[i] = 1'b0;
     repeat (5) @(posedge clk);
 
@@ -1121,6 +1188,34 @@ module tb_sync
              PATHS_WIDE);
     run_case(6, 8, 2, 3, 0, 1'b1, 505, "paths_first_strongest_cp8", -1, 0, 1'b1, -1, 0.0, 1'b0, -1,
              1'b0, 1, PATHS_FIRST);
+
+    // LEAD AT THE WINDOW END
+    // The last sample of every window after the first is the largest of its window, and the
+    // window is taken in the clock that ends that sample. In the small build the stream is
+    // idle between sample ends, so the lead must come from the sample end's own clock.
+    spike_last = 1'b1;
+    run_case(6, 16, 2, 4, 0, 1'b1, 505, "lead_last");
+    spike_last = 1'b0;
+
+    // FULL-SCALE RUN
+    // Saturated samples over the first eight taps fill their group, so the history check
+    // sees a group sum at the end of its range.
+    full_scale_run = 1'b1;
+    run_case(6, 16, 2, 3, 0, 1'b1, 505, "full_scale_run");
+    full_scale_run = 1'b0;
+
+    // CW BEFORE THE BURST
+    // A CW 22.5 dB below the burst moves det's start 34 samples before the STF. The search
+    // must still find the body of training symbol 0 rather than the short training.
+    cw_amp    = 3000.0 * $pow(10.0, -22.5 / 20.0);
+    acq_early = 34;
+    foreach (cw_list[i]) begin
+      cw_hz = cw_list[i];
+      run_case(6, 16, 2, 3, 0, 1'b1, 505, $sformatf("cw_early_%0dk", int'(cw_hz / 1.0e3)));
+    end
+    if (FFT_LOG2_MAX >= 9) run_case(9, 32, 2, 2, 1, 1'b1, 505, "cw_early_n512");
+    cw_amp    = 0.0;
+    acq_early = 8;
 
     if (errors == 0) $display("RESULT PASS sync");
     $finish;
