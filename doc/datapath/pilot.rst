@@ -36,8 +36,7 @@ i_plan_vld, i_plan    in         slot, n_sym of the burst that a slot starts
 i_pil_vld, i_pil      in         one pilot per clock at most, ``first`` and ``last``
                                  mark the symbol's first and last pilot
 i_win_vld, i_win      in         symbol windows from sync, used to time releases
-o_pc_vld, o_pc        out        one pulse per symbol, 24 clocks after the beat with
-                                 ``last``
+o_pc_vld, o_pc        out        one pulse per symbol, at the clock given in Timing
 o_ncorr_vld, o_ncorr  out        NCO phase step and increment trim, with the slot
 o_slip_vld, o_slip    out        window slip by one sample, with the slot
 ====================  =========  =====================================================
@@ -89,9 +88,8 @@ For a symbol with P pilots, p = 0 being the one with ``first``:
 7. Otherwise, B is the bit length of D (2^(B-1) <= D < 2^B) and the mantissa
    m = D >> (B - 16) when B >= 16, or m = D << (16 - B) when B < 16, so that
    2^15 <= m < 2^16.
-8. R = floor(2^26 / m), the quotient of fgr_div with NUM_W 2, DEN_W 16, Q_W 13 and
-   FRAC 26. It comes from fgr_div_iter with the same parameters at one quotient
-   bit per clock, which gives the same result.
+8. R = floor(2^26 / m), the quotient of fgr_div_iter (doc/datapath/lib.rst) with
+   NUM_W 2, DEN_W 16, Q_W 13 and FRAC 26, at one quotient bit per clock.
 9. slope = sat((Ns · R + 2^(B+5)) >>> (B + 6)) to ±32767, which is
    16 · Ns / D in 1/16 angle LSB per tone, rounded half up.
 10. c = (Nc · R + 2^(B+9)) >>> (B + 10), which is Nc / D in angle LSB, and
@@ -174,8 +172,24 @@ the window of data symbol d + 3 of the same slot (``i_win_vld`` with
 ``o_ncorr`` (when loop_en was set for symbol d) and ``o_slip`` (when a slip was
 decided), both with the slot. fgr_cfo then applies the correction at sample time
 wend + 8 of that window, and sync moves the windows of data symbol d + 4 onwards.
-The correction of one of the last three data symbols of a burst has no window to
-wait for and is never applied.
+eq turns the image terms of data symbol d + 4 onwards by twice the phase step
+(doc/datapath/eq.rst, "Image rotation").
+
+The last three data symbols of a burst (d + 3 >= n_sym) have no window to wait
+for. Their corrections are summed instead, and the sum is sent once, in the clock
+after the loop update of data symbol n_sym - 1:
+
+- ``o_ncorr.dphase`` is the sum of their dphase, modulo 2^16
+- ``o_ncorr.dinc`` is the sum of their dinc, modulo 2^24
+- only symbols with loop_en set contribute, and nothing is sent when none has it
+
+A burst with fewer than four data symbols sends only this sum. The sum reaches
+cfo after the burst's last window, so cfo applies it at the next sample time
+(its target wend + 8 is already past) unless the next burst's coarse load has
+begun. It moves the NCO only between bursts and turns no data symbol, and its
+purpose is the record's CFO, which then holds every correction of the burst
+(doc/interface.rst). A slip is never decided for these symbols, because it
+needs data symbol d + 4.
 
 Symbols of a burst are counted from its ``i_plan_vld`` on the slot in the order
 of their pilots, which is the order of their data indices because only a tail of
@@ -189,8 +203,8 @@ Timing
 ------
 
 The geometry sums (P, Sk, Skk) are formed as the pilots arrive, so the reciprocal
-of D runs while the CORDIC works on the last pilots. Counting from the clock in
-which the beat with ``last`` is on ``i_pil``:
+of D runs while the CORDIC works on the last pilots. In the large build, counting
+from the clock in which the beat with ``last`` is on ``i_pil``:
 
 ====================================================  ======
 step                                                  clock
@@ -225,7 +239,8 @@ divider is free whenever a new D is ready.
 
 Only a symbol with two or more pilots needs the numerator and scaling products,
 because a single pilot gives D = 0. The last pilots of two such symbols are at
-least two clocks apart, so we share the multipliers over two clocks:
+least two clocks apart, so the large build shares the multipliers over two
+clocks:
 
 - two multipliers form S1 · Skd and Sk · Sd in the first clock and Sk · Skd and
   Skk · Sd in the second,
@@ -235,13 +250,61 @@ The phase totals are loaded only for symbols with two or more pilots, so they
 hold for both clocks even when a single-pilot symbol follows at once. The drift
 and loop updates use shifts and adds only.
 
+Small build
+~~~~~~~~~~~
+
+The numerator and scaling products of both builds sit in fgr_pilot_fit. The small
+build (NUM_CHAINS = 1) has no product with an operand wider than 18 bits. Its wide products of D, of the numerators and of the scaling are cut into
+limbs of 17 bits, the top limb of each operand signed and up to 18 bits wide, and
+the limb products are added with their shifts on an 18 x 18 multiplier
+(fgr_pilot_mul), one limb pair per clock. An operand of w bits has one limb for
+w <= 18 and 1 + ceil((w - 18)/17) limbs otherwise. Every product stays exact, so
+the results are those of the large build. One multiplier forms P · Skk (2
+clocks) and Sk · Sk (1 clock). A second one forms S1 · Skd (2), Sk · Sd (2),
+Skk · Sd (4), Sk · Skd (2), Ns · R (3) and Nc · R (3) in this order, each as soon
+as the multiplier and its operands are free, so Ns · R waits for Ns and R and
+Nc · R waits for Nc.
+
+====================================================  ======
+step (small build)                                    clock
+====================================================  ======
+geometry sums complete                                1
+D formed                                              8
+phase sums complete                                   19
+R from fgr_div_iter and one register, held            24
+Ns · R and Nc · R complete                            40
+rounding, drift error                                 42
+drift update, ``o_pc_vld``                            43
+loop update, correction and slip held                 44
+====================================================  ======
+
+A symbol with a single pilot needs no fit products, and its ``o_pc_vld`` comes
+22 clocks after its pilot. The spacing rule above then puts the last pilots of
+two symbols with two or more pilots at least 35 clocks apart, so both multipliers
+and the divider are free whenever the next symbol needs them. The limbs cost 19
+clocks of latency, which the small build's data pass absorbs (``make test
+BUILD=small TEST=latency`` measured 305 clocks, as before). The large build
+keeps the whole products. With four chains at N = 64 a walk with many pilot
+entries waits for the phase, and with the limbs in the large build ``make test
+BUILD=large TEST=latency_sweep`` measured 596 clocks against 576 for a map with
+24 pilot entries, which meets the limit with the whole products.
+
+Area
+----
+
+The quick count of doc/implementation.rst gives fgr_pilot, with fgr_pilot_mul,
+1,032 bit-products in the small build, against 2,644 with the whole products.
+The two limb multipliers add 446 flop bits for their operands, limb products and
+sums. The large build keeps its 3,558 bit-products. ``make synth BUILD=small``
+has not been run on this version.
+
 Reset and bursts
 ----------------
 
 Reset clears the drift filter, the integrator, the held releases and the symbol
 counts. ``i_plan_vld`` for a slot marks the slot's next data symbol as symbol 0
-of a new burst, and the filter, the integrator and the slip state are cleared
-when that symbol's pilots are handled. The state is shared by the two slots,
+of a new burst, and the filter, the integrator, the slip state and the tail sum
+are cleared when that symbol's pilots are handled. The state is shared by the two slots,
 because a burst's first data symbol always follows the previous burst's last
 one. Releases carry the slot, so a window of one burst never releases the
 correction of another. ``i_plan_vld`` for a slot also drops every release that
@@ -252,7 +315,8 @@ Results
 
 ``make test TEST=pilot`` checks every ``o_pc``, every correction and every slip
 against a model of the steps above, and checks that each release leaves in the
-clock after its window and nowhere else. The testbench closes the loop itself.
+clock after its window, or for the summed corrections of the last three symbols
+in the clock after the last symbol's ``o_pc_vld``, and nowhere else. The testbench closes the loop itself.
 Corrections and slips that it has released turn and shift the pilots of the later
 symbols as cfo and sync would, at the same symbols. It runs:
 
@@ -273,8 +337,9 @@ symbols as cfo and sync would, at the same symbols. It runs:
 measured (seed 1)                                         large      small
 =======================================================  =========  =========
 symbols checked bit-exact                                 1929       2079
-releases checked                                          1673       1823
-``o_pc_vld`` after the last pilot, clocks                 24         24
+releases checked                                          1740       1890
+of which summed corrections of the last three symbols     67         67
+``o_pc_vld`` after the last pilot, clocks, largest        24         43
 slips at +40 ppm and at -40 ppm (N = 512 and 128)         2 and 2    1 and 1
 ramp error over the last 20 symbols at 40 ppm, sample     0.002      0.000
 slips with backoff = 1, largest tau                       1, 65535   1, 65535

@@ -2,6 +2,7 @@
 module fgr_pilot
   import fgr_pkg::*;
 #(
+    parameter int NUM_CHAINS   = 4,
     parameter int FFT_LOG2_MAX = 9
 ) (
     input  logic          i_clk,
@@ -41,7 +42,17 @@ module fgr_pilot
   localparam int ANGLE_PAD = 6;  // registers after the CORDIC that keep its 16 clocks
   localparam int RAMP_W = ANGLE_W + K_W;
 
+  // The small build forms the wide products of D and of the fit from 17-bit limbs, which
+  // costs up to 19 clocks of latency. The large build keeps them whole, because with four
+  // chains at N = 64 a walk with many pilot entries waits for the phase.
+  localparam bit LIMB_PRODUCTS = NUM_CHAINS == 1;
+
   typedef logic signed [K_W-1:0] tone_t;
+
+  // 17-bit limbs of a signed operand of the given width, the top one of up to 18 bits
+  function automatic int limbs(int width);
+    return (width <= 18) ? 1 : 1 + (width - 18 + 16) / 17;
+  endfunction
 
   // SIGNED TONE INDEX
   logic  [TONE_W:0] fft_size;
@@ -113,25 +124,93 @@ module fgr_pilot
   end
 
   // DENOMINATOR
-  logic             den_prod_vld_r;
-  logic [DEN_W-1:0] den_count_kk_r;
-  logic [DEN_W-1:0] den_k_k_r;
   logic             den_vld_r;
   logic [DEN_W-1:0] den_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      den_prod_vld_r <= 1'b0;
-      den_count_kk_r <= '0;
-      den_k_k_r <= '0;
-      den_vld_r <= 1'b0;
-      den_r <= '0;
-    end else begin
-      den_prod_vld_r <= snap_vld_r;
-      den_count_kk_r <= DEN_W'(snap_count_r) * DEN_W'(snap_sum_kk_r);
-      den_k_k_r <= $unsigned(DEN_W'(snap_sum_k_r) * DEN_W'(snap_sum_k_r));
-      den_vld_r <= den_prod_vld_r;
-      den_r <= den_count_kk_r - den_k_k_r;
+  if (LIMB_PRODUCTS) begin : g_den_limbs
+    // P sum(k^2) and sum(k)^2 take their limbs in turn on one multiplier, so D is exact.
+    localparam int DA_W = (SK_W > CNT_W + 1) ? SK_W : CNT_W + 1;
+    localparam int DB_W = (SKK_W + 1 > SK_W) ? SKK_W + 1 : SK_W;
+    localparam int DP_W = DA_W + DB_W;
+
+    logic                   den_start;
+    logic                   den_second_r;  // sum(k)^2 is issued next
+    logic                   den_ready;
+    logic                   den_out_vld;
+    logic signed [DP_W-1:0] den_out;
+    logic                   den_first_r;  // the next result is P sum(k^2)
+    logic signed [DP_W-1:0] den_count_kk_r;
+    logic signed [DA_W-1:0] den_a;
+    logic signed [DB_W-1:0] den_b;
+    logic        [      2:0] den_a_limbs;
+    logic        [      2:0] den_b_limbs;
+
+    assign den_start = snap_vld_r || (den_second_r && den_ready);
+    assign den_a = den_second_r ? DA_W'(snap_sum_k_r) : DA_W'($signed({1'b0, snap_count_r}));
+    assign den_b = den_second_r ? DB_W'(snap_sum_k_r) : DB_W'($signed({1'b0, snap_sum_kk_r}));
+    assign den_a_limbs = den_second_r ? 3'(limbs(SK_W)) : 3'(limbs(CNT_W + 1));
+    assign den_b_limbs = den_second_r ? 3'(limbs(SK_W)) : 3'(limbs(SKK_W + 1));
+
+    fgr_pilot_mul #(
+        .A_W    (DA_W),
+        .B_W    (DB_W),
+        .LIMB_CW(3)
+    ) u_den_mul (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_start  (den_start),
+        .i_a      (den_a),
+        .i_b      (den_b),
+        .i_a_limbs(den_a_limbs),
+        .i_b_limbs(den_b_limbs),
+        .o_ready  (den_ready),
+        .o_vld    (den_out_vld),
+        .o_p      (den_out)
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        den_second_r <= 1'b0;
+        den_first_r <= 1'b1;
+        den_count_kk_r <= '0;
+        den_vld_r <= 1'b0;
+        den_r <= '0;
+      end else begin
+        if (snap_vld_r) begin
+          den_second_r <= 1'b1;
+        end else if (den_second_r && den_ready) begin
+          den_second_r <= 1'b0;
+        end
+        den_vld_r <= den_out_vld && !den_first_r;
+        if (den_out_vld) begin
+          den_first_r <= !den_first_r;
+          if (den_first_r) begin
+            den_count_kk_r <= den_out;
+          end else begin
+            den_r <= DEN_W'(den_count_kk_r - den_out);
+          end
+        end
+      end
+    end
+  end else begin : g_den_whole
+    logic             den_prod_vld_r;
+    logic [DEN_W-1:0] den_count_kk_r;
+    logic [DEN_W-1:0] den_k_k_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        den_prod_vld_r <= 1'b0;
+        den_count_kk_r <= '0;
+        den_k_k_r <= '0;
+        den_vld_r <= 1'b0;
+        den_r <= '0;
+      end else begin
+        den_prod_vld_r <= snap_vld_r;
+        den_count_kk_r <= DEN_W'(snap_count_r) * DEN_W'(snap_sum_kk_r);
+        den_k_k_r <= $unsigned(DEN_W'(snap_sum_k_r) * DEN_W'(snap_sum_k_r));
+        den_vld_r <= den_prod_vld_r;
+        den_r <= den_count_kk_r - den_k_k_r;
+      end
     end
   end
 
@@ -379,9 +458,8 @@ module fgr_pilot
   assign sum_d_nxt = rel_first_r ? SD_W'(rel_r) : sum_d_r + SD_W'(rel_r);
   assign sum_kd_nxt = rel_first_r ? SKD_W'(rel_k_r) : sum_kd_r + SKD_W'(rel_k_r);
 
-  // Only symbols with two or more pilots load the totals. Their last pilots are at least two
-  // clocks apart, so the totals hold for both numerator clocks, and a single-pilot symbol
-  // needs no products because its D is zero.
+  // Only symbols with two or more pilots load the totals, because a single-pilot symbol needs
+  // no products with its D of zero. The totals hold until the next such symbol.
   logic                      tot_vld_r;
   logic                      tot_multi_r;
   logic        [  CNT_W-1:0] tot_count_r;
@@ -432,85 +510,9 @@ module fgr_pilot
     end
   end
 
-  // NUMERATOR PRODUCTS
-  // Two multipliers take S1 Skd and Sk Sd in the first clock, then Sk Skd and Skk Sd.
-  localparam int KD_PROD_W = SK_W + SKD_W;
-  localparam int D_PROD_W = SKK_W + 1 + SD_W;
-
-  logic                        ns_vld_r;
-  logic                        ns_multi_r;
-  logic signed [     NS_W-1:0] ns_r;
-  logic signed [  ANGLE_W-1:0] ns_base_r;
-  logic                        second;
-  logic signed [     SK_W-1:0] kd_factor;
-  logic signed [      SKK_W:0] d_factor;
-  logic signed [KD_PROD_W-1:0] kd_prod;
-  logic signed [ D_PROD_W-1:0] d_prod;
-
-  assign second = ns_vld_r && ns_multi_r;
-  assign kd_factor = second ? tot_k_r : SK_W'($signed({1'b0, tot_count_r}));
-  assign d_factor = second ? (SKK_W + 1)'(tot_kk_r) : (SKK_W + 1)'(tot_k_r);
-  assign kd_prod = kd_factor * tot_kd_r;
-  assign d_prod = d_factor * tot_d_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ns_vld_r   <= 1'b0;
-      ns_multi_r <= 1'b0;
-      ns_r       <= '0;
-      ns_base_r  <= '0;
-    end else begin
-      ns_vld_r   <= tot_vld_r;
-      ns_multi_r <= tot_vld_r && tot_multi_r;
-      ns_r       <= NS_W'(kd_prod - KD_PROD_W'(d_prod));
-      ns_base_r  <= tot_base_r;
-    end
-  end
-
-  // SCALING
-  // One multiplier takes Ns R in the clock after the reciprocal leaves the divider, then Nc R.
+  // NUMERATORS AND SCALING
   localparam int SS_W = NS_W + RECIP_W + 1;
   localparam int SC_W = NC_W + RECIP_W + 1;
-
-  logic                      nc_vld_r;
-  logic                      nc_multi_r;
-  logic signed [   NC_W-1:0] nc_r;
-  logic signed [   SS_W-1:0] nc_slope_r;
-  logic        [RECIP_W-1:0] recip_r;
-  logic        [  LEN_W-1:0] recip_len_r;
-  logic                      recip_zero_r;
-  logic signed [ANGLE_W-1:0] nc_base_r;
-  logic signed [   NC_W-1:0] scale_factor;
-  logic        [RECIP_W-1:0] scale_recip;
-  logic signed [   SC_W-1:0] scale_prod;
-
-  assign scale_factor = nc_multi_r ? nc_r : NC_W'(ns_r);
-  assign scale_recip  = recip_r;
-  assign scale_prod   = scale_factor * $signed({1'b0, scale_recip});
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      nc_vld_r <= 1'b0;
-      nc_multi_r <= 1'b0;
-      nc_r <= '0;
-      nc_slope_r <= '0;
-      recip_r <= '0;
-      recip_len_r <= '0;
-      recip_zero_r <= 1'b1;
-      nc_base_r <= '0;
-    end else begin
-      nc_vld_r <= ns_vld_r;
-      nc_multi_r <= second;
-      nc_r <= NC_W'(D_PROD_W'(d_prod) - D_PROD_W'(kd_prod));
-      nc_slope_r <= SS_W'(scale_prod);
-      if (recip_vld) begin
-        recip_r <= $unsigned(recip_q);
-        recip_len_r <= recip_tag[LEN_W-1:0];
-        recip_zero_r <= recip_tag[LEN_W];
-      end
-      nc_base_r <= ns_base_r;
-    end
-  end
 
   logic                      scale_vld_r;
   logic signed [   SS_W-1:0] scale_slope_r;
@@ -519,23 +521,38 @@ module fgr_pilot
   logic                      scale_zero_r;
   logic signed [ANGLE_W-1:0] scale_base_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      scale_vld_r   <= 1'b0;
-      scale_slope_r <= '0;
-      scale_phase_r <= '0;
-      scale_len_r   <= '0;
-      scale_zero_r  <= 1'b1;
-      scale_base_r  <= '0;
-    end else begin
-      scale_vld_r   <= nc_vld_r;
-      scale_slope_r <= nc_slope_r;
-      scale_phase_r <= scale_prod;
-      scale_len_r   <= recip_len_r;
-      scale_zero_r  <= recip_zero_r;
-      scale_base_r  <= nc_base_r;
-    end
-  end
+  fgr_pilot_fit #(
+      .LIMB_PRODUCTS(LIMB_PRODUCTS),
+      .CNT_W        (CNT_W),
+      .SK_W         (SK_W),
+      .SKK_W        (SKK_W),
+      .SD_W         (SD_W),
+      .SKD_W        (SKD_W),
+      .NS_W         (NS_W),
+      .NC_W         (NC_W),
+      .RECIP_W      (RECIP_W),
+      .LEN_W        (LEN_W)
+  ) u_fit (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_tot_vld    (tot_vld_r),
+      .i_tot_multi  (tot_multi_r),
+      .i_tot_count  (tot_count_r),
+      .i_tot_k      (tot_k_r),
+      .i_tot_kk     (tot_kk_r),
+      .i_tot_d      (tot_d_r),
+      .i_tot_kd     (tot_kd_r),
+      .i_tot_base   (tot_base_r),
+      .i_recip_vld  (recip_vld),
+      .i_recip_q    (recip_q),
+      .i_recip_tag  (recip_tag),
+      .o_scale_vld  (scale_vld_r),
+      .o_scale_slope(scale_slope_r),
+      .o_scale_phase(scale_phase_r),
+      .o_scale_len  (scale_len_r),
+      .o_scale_zero (scale_zero_r),
+      .o_scale_base (scale_base_r)
+  );
 
   // ROUNDING AND OUTPUT
   localparam logic signed [SS_W-1:0] SLOPE_MAX = SS_W'((1 <<< (ANGLE_W - 1)) - 1);
@@ -593,14 +610,6 @@ module fgr_pilot
   a_divider_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) norm_vld_r |-> div_ready)
   else $error("fgr_pilot: reciprocal requested while the divider is busy");
-
-  a_alignment :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ns_vld_r == $past(recip_vld))
-  else $error("fgr_pilot: reciprocal and numerators out of step");
-
-  a_numerator_shared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tot_vld_r && tot_multi_r && second))
-  else $error("fgr_pilot: two symbols on the numerator multipliers");
 
   a_first_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_pil_vld && i_pil.first) |-> !in_symbol_r)

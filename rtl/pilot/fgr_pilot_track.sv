@@ -267,6 +267,14 @@ module fgr_pilot_track
   logic  [    HOLD_W-1:0] pick_addr;
   logic  [    NSYM_W-1:0] pick_idx;
   logic                   release_hit;
+  logic                   sym_tail;
+  logic                   sym_final;
+
+  // The last three data symbols have no window to wait for. Their corrections are summed and
+  // sent together after the burst's last symbol, so that the record's CFO contains them.
+  assign sym_tail = (NSYM_W + 1)'(sym_idx_r) + (NSYM_W + 1)'(RELEASE_AHEAD)
+                  >= (NSYM_W + 1)'(n_sym_r[sym_slot_r]);
+  assign sym_final = (NSYM_W + 1)'(sym_idx_r) + 1'b1 == (NSYM_W + 1)'(n_sym_r[sym_slot_r]);
 
   assign pick_idx = i_win.tag.idx - NSYM_W'(RELEASE_AHEAD);
   assign pick_addr = pick_idx[HOLD_W-1:0];
@@ -276,6 +284,34 @@ module fgr_pilot_track
                     && hold_pick.vld && hold_pick.slot == i_win.tag.slot
                     && hold_pick.idx == pick_idx;
 
+  // TAIL SUMS
+  logic                       tail_corr_r;
+  logic signed [ ANGLE_W-1:0] tail_dphase_r;
+  logic signed [   NCO_W-1:0] tail_dinc_r;
+  logic                       tail_send;
+  logic signed [ ANGLE_W-1:0] tail_dphase_nxt;
+  logic signed [   NCO_W-1:0] tail_dinc_nxt;
+
+  assign tail_send = upd_vld_r && sym_tail && sym_final && (tail_corr_r || loop_on_r);
+  assign tail_dphase_nxt = tail_dphase_r + (loop_on_r ? dphase_r : '0);
+  assign tail_dinc_nxt = tail_dinc_r + (loop_on_r ? NCO_W'(dinc_r) : '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_corr_r   <= 1'b0;
+      tail_dphase_r <= '0;
+      tail_dinc_r   <= '0;
+    end else if (i_start && start_fresh) begin
+      tail_corr_r   <= 1'b0;
+      tail_dphase_r <= '0;
+      tail_dinc_r   <= '0;
+    end else if (upd_vld_r && sym_tail) begin
+      tail_corr_r   <= !sym_final && (tail_corr_r || loop_on_r);
+      tail_dphase_r <= sym_final ? '0 : tail_dphase_nxt;
+      tail_dinc_r   <= sym_final ? '0 : tail_dinc_nxt;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_r      <= '0;
@@ -284,7 +320,7 @@ module fgr_pilot_track
       o_slip_vld  <= 1'b0;
       o_slip      <= '0;
     end else begin
-      o_ncorr_vld <= release_hit && hold_pick.corr;
+      o_ncorr_vld <= (release_hit && hold_pick.corr) || tail_send;
       o_slip_vld  <= release_hit && hold_pick.slip;
       if (release_hit) begin
         hold_r[pick_addr].vld <= 1'b0;
@@ -294,6 +330,11 @@ module fgr_pilot_track
         o_slip.slot    <= hold_pick.slot;
         o_slip.late    <= hold_pick.late;
       end
+      if (tail_send) begin
+        o_ncorr.slot   <= sym_slot_r;
+        o_ncorr.dphase <= tail_dphase_nxt;
+        o_ncorr.dinc   <= tail_dinc_nxt;
+      end
       // a new burst on a slot drops what the slot's previous burst still holds
       if (i_plan_vld) begin
         for (int i = 0; i < HOLD_DEPTH; i++) begin
@@ -302,7 +343,7 @@ module fgr_pilot_track
           end
         end
       end
-      if (upd_vld_r) begin
+      if (upd_vld_r && !sym_tail) begin
         hold_r[sym_idx_r[HOLD_W-1:0]] <= '{
             vld: 1'b1,
             slot: sym_slot_r,
@@ -347,6 +388,10 @@ module fgr_pilot_track
       (upd_vld_r && win_seen_r[sym_slot_r]) |->
       (NSYM_W + 1)'(win_idx_r[sym_slot_r]) < (NSYM_W + 1)'(sym_idx_r) + (NSYM_W + 1)'(RELEASE_AHEAD))
   else $error("fgr_pilot_track: symbol %0d measured after the window that releases it", sym_idx_r);
+
+  a_tail_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_send |-> !release_hit)
+  else $error("fgr_pilot_track: tail correction and a window release in one clock");
 
   a_release_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,8 +6,8 @@ module tb_pilot
     parameter int FFT_LOG2_MAX = 9
 );
 
-  localparam int LATENCY_LIMIT = 24;
-  localparam int MIN_SPACING = 16;  // last pilot to the next first pilot
+  localparam int LATENCY_LIMIT = (NUM_CHAINS == 1) ? 43 : 24;
+  localparam int MIN_SPACING = LATENCY_LIMIT - 8;  // last pilot to the next first pilot
   localparam int ITER = 13;
   localparam real PI = 3.14159265358979323846;
 
@@ -34,6 +34,7 @@ module tb_pilot
   fgr_slip_t     slip;
 
   fgr_pilot #(
+      .NUM_CHAINS  (NUM_CHAINS),
       .FFT_LOG2_MAX(FFT_LOG2_MAX)
   ) u_dut (
       .i_clk      (i_clk),
@@ -181,6 +182,8 @@ module tb_pilot
   longint m_ramp;
   int     m_idx;
   hold_t  m_hold     [4];
+  hold_t  m_tail;  // sum of the corrections of the last three symbols
+  hold_t  m_tail_out;  // sent after the final symbol, vld clear if nothing is sent
   longint m_int_peak;
   longint m_tau_peak;
 
@@ -198,6 +201,7 @@ module tb_pilot
     m_ramp   = 0;
     m_idx    = 0;
     foreach (m_hold[i]) m_hold[i] = '{default: 0};
+    m_tail   = '{default: 0};
   endfunction
 
   function automatic void model_plan(int slot, int n_sym);
@@ -238,6 +242,7 @@ module tb_pilot
       m_pred = 0;
       m_ramp = 0;
       m_idx = 0;
+      m_tail = '{default: 0};
     end else begin
       m_idx = (m_idx + 1) % (1 << NSYM_W);
     end
@@ -285,7 +290,20 @@ module tb_pilot
       m_target = (m_idx + 4) % (1 << NSYM_W);
       m_net += go_late ? 1 : -1;
     end
-    m_hold[m_idx%4] = '{
+    m_tail_out = '{default: 0};
+    if (m_idx + 3 >= m_n_sym[slot]) begin
+      if (cfg.loop_en) begin
+        m_tail.corr = 1;
+        m_tail.dphase = wrap(m_tail.dphase + dphase, 16);
+        m_tail.dinc = wrap(m_tail.dinc + dinc, 24);
+      end
+      if (m_idx + 1 == m_n_sym[slot]) begin
+        m_tail_out = m_tail;
+        m_tail_out.vld = m_tail.corr;
+        m_tail_out.slot = slot;
+        m_tail = '{default: 0};
+      end
+    end else m_hold[m_idx%4] = '{
         vld: 1,
         slot: slot,
         idx: m_idx,
@@ -302,6 +320,7 @@ module tb_pilot
     longint phase;
     longint slope;
     int     last_cycle;
+    hold_t  tail;
   } expect_t;
 
   expect_t expected   [$];
@@ -312,6 +331,10 @@ module tb_pilot
   int      latency_max;
   bit      release_due;
   hold_t   release_exp;
+  bit      tail_next;
+  bit      tail_due;
+  hold_t   tail_exp;
+  int      tail_releases;
 
   always @(posedge i_clk) cycle <= cycle + 1;
 
@@ -321,6 +344,8 @@ module tb_pilot
   endfunction
 
   always @(posedge i_clk) begin
+    tail_due = tail_next;
+    tail_next = 1'b0;
     if (rst_n && pc_vld) begin
       expect_t e;
       checks++;
@@ -328,6 +353,10 @@ module tb_pilot
         fail("correction with no symbol");
       end else begin
         e = expected.pop_front();
+        if (e.tail.vld) begin
+          tail_next = 1'b1;
+          tail_exp  = e.tail;
+        end
         if (cycle - e.last_cycle > latency_max) latency_max = cycle - e.last_cycle;
         if (longint'(pc.phase) != e.phase || longint'(pc.slope) != e.slope) begin
           fail($sformatf("got phase %0d slope %0d expected %0d %0d", pc.phase, pc.slope, e.phase,
@@ -338,7 +367,9 @@ module tb_pilot
     if (rst_n) begin
       bit want_corr;
       bit want_slip;
-      want_corr = release_due && release_exp.vld && release_exp.corr;
+      want_corr = (release_due && release_exp.vld && release_exp.corr) || tail_due;
+      if (tail_due) release_exp = tail_exp;
+      if (tail_due && ncorr_vld) tail_releases++;
       want_slip = release_due && release_exp.vld && release_exp.slip;
       if (ncorr_vld != want_corr || slip_vld != want_slip) begin
         fail($sformatf("release ncorr %0b slip %0b expected %0b %0b", ncorr_vld, slip_vld,
@@ -455,6 +486,7 @@ module tb_pilot
     end
     if (!cut_by_reset) begin
       model_symbol(slot, tones, re, im, e.phase, e.slope);
+      e.tail = m_tail_out;
       phase_out = e.phase;
       slope_out = e.slope;
     end
@@ -668,6 +700,8 @@ module tb_pilot
     end
     $display("MEASURE pilot_latency_max %0d clocks", latency_max);
     $display("MEASURE pilot_releases %0d", releases);
+    $display("MEASURE pilot_tail_releases %0d", tail_releases);
+    if (tail_releases == 0) fail("no tail correction was sent");
     if (errors == 0 && checks > 1000 && latency_max <= LATENCY_LIMIT) begin
       $display("RESULT PASS %0d symbols bit-exact, %0d releases", checks, releases);
     end else begin
