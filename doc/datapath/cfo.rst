@@ -276,14 +276,23 @@ cfo keeps the wend of the latest window that sync has taken for each slot
   until the load takes effect
 
 A taken correction gets ``target = wend + LOOP_LAG`` with LOOP_LAG = 8, where wend
-is the latest window of its slot. fgr_pilot sends it in the clock after that
-window, so the target is 8 sample times after the window's last sample. The NCO
-input runs 19 clocks ahead of o_cs, so the correction is pending well before the
-first beat of the target arrives. cp is at least 8, so the target lies in the gap
-before the next window or at its first sample, and no window contains the change.
-At most one correction is pending, because windows of a slot are at least N + cp
-sample times apart. A correction and a commit that meet at one sample time both
-apply, the increment then being ``inc(s-1) + r + dinc``.
+is the latest window of its slot. fgr_pilot sends a correction in the clock after
+that window, so the target is 8 sample times after the window's last sample. The
+NCO input runs 19 clocks ahead of o_cs, so the correction is pending well before
+the first beat of the target arrives. cp is at least 8, so the target lies in the
+gap before the next window or at its first sample, and no window contains the
+change. At most one correction is pending, because windows of a slot are at least
+N + cp sample times apart. A correction and a commit that meet at one sample time
+both apply, the increment then being ``inc(s-1) + r + dinc``.
+
+The summed correction of a burst's last three data symbols is the exception
+(doc/datapath/pilot.rst, "Release"). fgr_pilot sends it after the pilots of the
+burst's last data symbol, well after that symbol's window, so its target is
+already past and it takes effect at the first sample time whose first beat
+reaches the NCO after it was taken. It changes the NCO only after the burst's
+last window. It leaves after the last symbol has passed the FFT and eq, long after
+the target of the correction released at the last window, so at most one
+correction is still pending.
 
 When a correction takes effect at sample time s, o_cfo_vld pulses with
 ``o_cfo_inc = inc(s)``, without o_tph_vld. ctl keeps the latest o_cfo_inc of a

@@ -260,7 +260,11 @@ waits. This follows from the clocks above and was not measured.
 eq keeps ``o_eq_ready`` low from the first beat until the last W, SH and scale
 words are written. W is then owned by the burst's slot until that slot's symbol
 with ``tag.last`` is released, the slot is flushed, or a tb_done of the other
-slot arrives.
+slot arrives. A solve whose slot has been flushed since that slot's last
+``i_plan_vld``, or is flushed in the clock of the last write, leaves W unowned.
+est still streams a burst that is flushed during its divisions or its stream,
+and without this rule the flushed burst would keep W, so that the slot's next
+burst would wait for its estimate and walk its first symbols with the old W.
 
 Memories
 --------
@@ -383,13 +387,51 @@ data symbol s it uses the current psi and forms the value of the next symbol,
 
 .. code-block:: text
 
-   psi_next = (psi - 2·inc_s·(N + cp)) modulo 2^24
+   psi_next = (psi - 2·inc_s·(N + cp) - 2^9·step_s) modulo 2^24
 
 with inc_s the increment that derotated data symbol s, which is inc(wend_s) of
-the CFO section, the NCO increment of the last sample time of data window s. A
+the CFO section, the NCO increment of the last sample time of data window s, and
+step_s the carrier loop's phase step between windows s and s + 1 (below). A
 data symbol that is dropped or released unread ends its burst in eq, so the
 walked data symbols of a burst are consecutive and psi_s belongs to data symbol
-s. The product is formed by shifts and adds.
+s. The products are formed by shifts and adds.
+
+Carrier loop steps
+~~~~~~~~~~~~~~~~~~
+
+A pilot correction adds dphase·2^8 to the NCO phase at sample time wend + 8 of
+the window that released it, which lies before the next window of the slot. The
+image term turns by twice that, so the step enters psi_next with the factor
+2^9. eq takes the corrections from pilot's ``o_ncorr`` (``i_ncorr_vld``,
+``i_ncorr``):
+
+- a data window on ``i_win`` of slot S and data index s sets step_s of S to zero
+- ``i_ncorr_vld`` in the clock after that window, with ``i_ncorr.slot`` = S, sets
+  step_s of S to ``i_ncorr.dphase`` (signed 16 bits)
+- a correction in any other clock is ignored
+
+step_s is kept in a four-entry table per slot at ``tag.idx[1:0]``, next to the
+increment, and the ``tb_done`` of data symbol s carries it to the go. The summed
+corrections of a burst's last three data symbols (doc/datapath/pilot.rst,
+"Release") arrive in no such clock and are ignored, because they reach the NCO
+after the burst's last window. cfo applies every correction that eq keeps for a
+walked symbol, because a correction is refused only once the next burst's coarse
+load has begun, and every window of the old burst that ends after that point is
+dropped.
+
+``make test TEST=eq`` checks the loop steps with an LMS burst of seven data
+symbols with the image terms on (``lms_loop_step``). Data windows 0, 3 and 6 are
+followed by a correction of the burst's slot with a random step, windows 1 and 4
+by the same and a second correction one clock later, and windows 2 and 5 by a
+correction of the other slot. eq must ignore the late ones and those of the
+other slot, and the outputs and W words must match the model bit-exactly.
+
+The change of the increment at the same sample time is not part of the rule.
+Window s + 1 has the new increment from its first sample, but the cp - 7 sample
+times of the gap after the change advance the phase by inc_s + dinc and not by
+inc_s, so psi_next is off by 2·dinc·(cp - 7) NCO units. A loop trim of 16 NCO
+units at cp = 16 gives 288 units, about 0.006 degrees. Slips, which change the
+distance between two windows by one sample, are not part of the rule either.
 
 Data symbol increment
 ~~~~~~~~~~~~~~~~~~~~~
@@ -666,9 +708,9 @@ with the update on (lms_mu = 4), ``make test TEST=latency`` measured 550 clocks
 in the large build and 305 in the small build, on this design merged with the
 model of the table rotation.
 
-The same unit test runs seven bursts of three to eight data symbols with the
+The same unit test runs eight bursts of three to eight data symbols with the
 update on: image terms on and turning (inc = 3000), the same with a new increment
-per window, image terms off, maps with 22 and 31 pilot entries, a map without
+per window, the same with carrier loop steps, image terms off, maps with 22 and 31 pilot entries, a map without
 pilots, and pilots sent at a quarter of their value with S = 1 and no leakage,
 which drives weights into the bound. It takes
 the W and SH words at every go and checks every data output, every pilot output

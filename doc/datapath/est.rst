@@ -257,6 +257,30 @@ it is done (see "Residual phase").
    corrector alone 47.3 to 58.7 dB) and 31.3 dB at +50 kHz in the large build.
    A lower L can be set for bursts whose corrector has not converged.
 
+   Both effects follow from the numbers, and neither is a fault of the image
+   rotation or of the increment it uses:
+
+   - The image column q has D0/D times the noise of the wanted-only mean as well.
+     For n_train = 2, D/D0 = cos²(Δ/2), where Δ = 4π·CFO·(N + cp)/fs is the image
+     turn per symbol. At N = 64 and cp = 16 this is 0.095 at ±50 and ±200 kHz,
+     10.2 dB more noise, and 0.65 at ±100 and ±150 kHz. At odd multiples of
+     62.5 kHz the system is singular. At 40 dB SNR an estimate from two symbols
+     is then no better than the image that a converged corrector leaves.
+   - Where the noise penalty is small, little of the image is left on the mirror.
+     The share on the mirror tone is |sin(π·δ)/(N·sin(π·δ/N))|² with
+     δ = 2·CFO·N/fs, which is 20% at 100 kHz and 0.2% at 150 kHz for N = 64. The
+     columns then have almost nothing to remove, and their estimate takes up the
+     image of the neighbouring tones through the training values, which the data
+     symbols do not repeat.
+   - An error in the rotation only turns an image term that is already as small
+     as the corrector's residual, so it can cost at most 6 dB against the columns
+     off, far less than the drop seen at ±200 kHz above.
+
+   Image rejection beyond about 5 kHz at N = 64 therefore rests on the corrector,
+   whose own w gave 45.1 to 58.7 dB per chain (large build) and 45.1 to 48.0 dB
+   (small build) on the 20-symbol bursts of ``make test TEST=iq_cfo_wide`` at
+   ±100 to ±200 kHz, and the reset value of L stays.
+
 4. Gains, when img_off is clear. (G_t, b_t) is the library CORDIC's vectoring of
    x = v_t.re, y = v_t.im, taken as (o_x, o_z). When v_t.im = 0 and v_t.re > 0,
    G_t = v_t.re and b_t = 0, and the CORDIC is not used. Then
@@ -692,8 +716,11 @@ memory             large build                      small build
 low tone bank      fgr_ram_2p, 1024 × 107           fgr_ram_2p, 64 × 107
 high tone bank     fgr_ram_2p, 1024 × 107           fgr_ram_2p, 64 × 107
 pair moments       fgr_ram_2p, 1024 × 132           fgr_ram_2p, 64 × 132
-phase hold queue   fgr_fifo, 128 tones              fgr_fifo, 128 tones
+phase hold queue   fgr_fifo, 128 × 86               fgr_fifo, 128 × 86
 =================  ===============================  ==========================
+
+A hold-queue word is the tone (80 bits with its tag) and its tone-map entry
+(6 bits).
 
 A tone-bank word holds AP (2 × 26 bits), AQ (2 × 26 bits), the 2-bit training
 code and a flag for a null tone.

@@ -23,6 +23,8 @@ module fgr_eq
     input  logic        [    SIDX_W-1:0]            i_fe_sidx,
     input  logic                                    i_win_vld,
     input  fgr_win_t                                i_win,
+    input  logic                                    i_ncorr_vld,
+    input  fgr_nco_corr_t                           i_ncorr,
     output logic        [   ENTRY_W-1:0]            o_sc_addr,
     input  fgr_sched_t                              i_sc,
     input  logic        [     ENTRY_W:0]            i_sc_count,
@@ -214,30 +216,35 @@ module fgr_eq
   logic     q_push;
   fgr_tag_t head;
   logic signed [NCO_W-1:0] head_inc;  // increment that derotated the head symbol
+  logic signed [ANGLE_W-1:0] head_step;  // loop phase step after its window
 
   assign q_push = i_tb_done_vld && !i_tb_done_tag.drop;
 
   fgr_eq_queue u_queue (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_flush    (i_flush),
-      .i_fe_first (i_fe_first),
-      .i_fe_sidx  (i_fe_sidx),
-      .i_nco_inc  (i_nco_inc),
-      .i_win_data (i_win_vld && !i_win.tag.train),
-      .i_win_slot (i_win.tag.slot),
-      .i_win_idx  (i_win.tag.idx),
-      .i_win_wend (i_win.wend),
-      .i_push     (q_push),
-      .i_pp       (i_tb_done_pp),
-      .i_tag      (i_tb_done_tag),
-      .i_pop      (q_pop),
-      .o_vld      (head_vld),
-      .o_pp       (head_pp),
-      .o_flushed  (head_flushed),
-      .o_tag      (head),
-      .o_inc      (head_inc),
-      .o_flush_hit(head_flush_hit)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_fe_first    (i_fe_first),
+      .i_fe_sidx     (i_fe_sidx),
+      .i_nco_inc     (i_nco_inc),
+      .i_win_data    (i_win_vld && !i_win.tag.train),
+      .i_win_slot    (i_win.tag.slot),
+      .i_win_idx     (i_win.tag.idx),
+      .i_win_wend    (i_win.wend),
+      .i_ncorr_vld   (i_ncorr_vld),
+      .i_ncorr_slot  (i_ncorr.slot),
+      .i_ncorr_dphase(i_ncorr.dphase),
+      .i_push        (q_push),
+      .i_pp          (i_tb_done_pp),
+      .i_tag         (i_tb_done_tag),
+      .i_pop         (q_pop),
+      .o_vld         (head_vld),
+      .o_pp          (head_pp),
+      .o_flushed     (head_flushed),
+      .o_tag         (head),
+      .o_inc         (head_inc),
+      .o_step        (head_step),
+      .o_flush_hit   (head_flush_hit)
   );
 
   // WALK
@@ -642,8 +649,9 @@ module fgr_eq
         solve_slot_r <= i_est.slot;
         solving_r <= 1'b1;
       end
+      // est still streams a burst flushed during its divisions, so a flushed slot never owns W.
       if (solve_done) begin
-        own_r <= 1'b1;
+        own_r <= !dead_r[solve_slot_r] && !i_flush[solve_slot_r];
         own_slot_r <= solve_slot_r;
         solving_r <= 1'b0;
       end else if (own_r && i_flush[own_slot_r]) begin
@@ -677,7 +685,7 @@ module fgr_eq
             lms_chains_r <= chain_count;
             psi_r <= (head.idx == '0) ? '0 : psi_next_r;
             psi_next_r <= ((head.idx == '0) ? '0 : psi_next_r) -
-                psi_step(head_inc, i_cfg.fft_log2, i_cfg.cp);
+                psi_step(head_inc, i_cfg.fft_log2, i_cfg.cp) - (NCO_W'(head_step) << 9);
             walk_e_r <= '0;
             walk_j_r <= '0;
             walk_pil_r <= two_pass;
@@ -714,8 +722,8 @@ module fgr_eq
   end
 
   logic unused_ok;
-  assign unused_ok = ^{i_cfg, i_plan, i_est, d6, i_win.base, i_win.lead, i_win.tag.last,
-                       i_win.tag.drop, i_win.tag.exp};
+  assign unused_ok = ^{i_cfg, i_plan, i_est, d6, i_ncorr.dinc, i_win.base, i_win.lead,
+                       i_win.tag.last, i_win.tag.drop, i_win.tag.exp};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -1,4 +1,4 @@
-// Queue of the two tone-buffer halves that eq owns, with each symbol's flush and NCO increment.
+// Queue of the two tone-buffer halves that eq owns, with each symbol's flush, increment and step.
 module fgr_eq_queue
   import fgr_pkg::*;
 (
@@ -12,6 +12,9 @@ module fgr_eq_queue
     input  logic        [    SLOT_W-1:0]   i_win_slot,
     input  logic        [    NSYM_W-1:0]   i_win_idx,
     input  logic        [    SIDX_W-1:0]   i_win_wend,
+    input  logic                           i_ncorr_vld,
+    input  logic        [    SLOT_W-1:0]   i_ncorr_slot,
+    input  logic signed [   ANGLE_W-1:0]   i_ncorr_dphase,
     input  logic                           i_push,
     input  logic                           i_pp,
     input  fgr_tag_t                       i_tag,
@@ -21,6 +24,7 @@ module fgr_eq_queue
     output logic                           o_flushed,
     output fgr_tag_t                       o_tag,
     output logic signed [     NCO_W-1:0]   o_inc,
+    output logic signed [   ANGLE_W-1:0]   o_step,
     output logic                           o_flush_hit
 );
 
@@ -97,6 +101,42 @@ module fgr_eq_queue
     end
   end
 
+  // CARRIER LOOP STEPS
+  // Only a correction in the clock after a data window of its slot is kept, because cfo applies
+  // it before that slot's next window. The summed tail of a burst comes later and turns nothing.
+  logic                          win_data_r;
+  logic        [ SLOT_W-1:0]     win_slot_r;
+  logic        [        1:0]     win_addr_r;
+  logic signed [ANGLE_W-1:0]     step_tab_r[2][4];
+  logic                          step_take;
+
+  assign step_take = i_ncorr_vld && win_data_r && (i_ncorr_slot == win_slot_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      win_data_r <= 1'b0;
+      win_slot_r <= '0;
+      win_addr_r <= '0;
+      for (int s = 0; s < 2; s++) begin
+        for (int i = 0; i < 4; i++) begin
+          step_tab_r[s][i] <= '0;
+        end
+      end
+    end else begin
+      win_data_r <= i_win_data;
+      if (i_win_data) begin
+        win_slot_r <= i_win_slot;
+        win_addr_r <= i_win_idx[1:0];
+      end
+      if (step_take) begin
+        step_tab_r[win_slot_r][win_addr_r] <= i_ncorr_dphase;
+      end
+      if (i_win_data) begin
+        step_tab_r[i_win_slot][i_win_idx[1:0]] <= '0;
+      end
+    end
+  end
+
   // HALVES
   logic                          [1:0] q_vld_r;
   logic                          [1:0] q_pp_r;
@@ -105,8 +145,11 @@ module fgr_eq_queue
   logic signed       [NCO_W-1:0]       q_inc_r     [2];
   logic                          [1:0] q_flush_hit;
   logic signed       [NCO_W-1:0]       push_inc;
+  logic signed     [ANGLE_W-1:0]       q_step_r    [2];
+  logic signed     [ANGLE_W-1:0]       push_step;
 
-  assign push_inc = inc_tab_r[i_tag.slot][i_tag.idx[1:0]];
+  assign push_inc  = inc_tab_r[i_tag.slot][i_tag.idx[1:0]];
+  assign push_step = step_tab_r[i_tag.slot][i_tag.idx[1:0]];
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
@@ -122,6 +165,8 @@ module fgr_eq_queue
       q_tag_r     <= '0;
       q_inc_r[0]  <= '0;
       q_inc_r[1]  <= '0;
+      q_step_r[0] <= '0;
+      q_step_r[1] <= '0;
     end else begin
       if (i_pop) begin
         q_vld_r     <= {1'b0, q_vld_r[1]};
@@ -129,6 +174,7 @@ module fgr_eq_queue
         q_flushed_r <= {1'b0, q_flushed_r[1] || q_flush_hit[1]};
         q_tag_r[0]  <= q_tag_r[1];
         q_inc_r[0]  <= q_inc_r[1];
+        q_step_r[0] <= q_step_r[1];
         if (i_push) begin
           if (q_vld_r[1]) begin
             q_vld_r[1]     <= 1'b1;
@@ -136,12 +182,14 @@ module fgr_eq_queue
             q_flushed_r[1] <= 1'b0;
             q_tag_r[1]     <= i_tag;
             q_inc_r[1]     <= push_inc;
+            q_step_r[1]    <= push_step;
           end else begin
             q_vld_r[0]     <= 1'b1;
             q_pp_r[0]      <= i_pp;
             q_flushed_r[0] <= 1'b0;
             q_tag_r[0]     <= i_tag;
             q_inc_r[0]     <= push_inc;
+            q_step_r[0]    <= push_step;
           end
         end
       end else begin
@@ -153,12 +201,14 @@ module fgr_eq_queue
             q_flushed_r[1] <= 1'b0;
             q_tag_r[1]     <= i_tag;
             q_inc_r[1]     <= push_inc;
+            q_step_r[1]    <= push_step;
           end else begin
             q_vld_r[0]     <= 1'b1;
             q_pp_r[0]      <= i_pp;
             q_flushed_r[0] <= 1'b0;
             q_tag_r[0]     <= i_tag;
             q_inc_r[0]     <= push_inc;
+            q_step_r[0]    <= push_step;
           end
         end
       end
@@ -171,6 +221,7 @@ module fgr_eq_queue
   assign o_flushed = q_flushed_r[0];
   assign o_tag = q_tag_r[0];
   assign o_inc = q_inc_r[0];
+  assign o_step = q_step_r[0];
   assign o_flush_hit = q_flush_hit[0];
 
   // ASSERTIONS

@@ -58,6 +58,8 @@ module tb_eq
   logic        [   SIDX_W-1:0]            fe_sidx = '0;
   logic                                   win_vld = 1'b0;
   fgr_win_t                               win = '0;
+  logic                                   ncorr_vld = 1'b0;
+  fgr_nco_corr_t                          ncorr = '0;
 
   fgr_eq #(
       .NUM_CHAINS  (NUM_CHAINS),
@@ -80,6 +82,8 @@ module tb_eq
       .i_fe_sidx    (fe_sidx),
       .i_win_vld    (win_vld),
       .i_win        (win),
+      .i_ncorr_vld  (ncorr_vld),
+      .i_ncorr      (ncorr),
       .o_sc_addr    (sc_addr),
       .i_sc         (sc),
       .i_sc_count   (sc_count),
@@ -181,6 +185,7 @@ module tb_eq
   endfunction
 
   task automatic build_tables(bit dc_data);
+    /*verilator no_inline_task*/
     int e;
     for (int t = 0; t < N; t++) begin
       tmap[t].kind = kind_of(t);
@@ -445,6 +450,7 @@ module tb_eq
   endfunction
 
   task automatic check_solve(bit [NUM_CHAINS-1:0] m, string name);
+    /*verilator no_inline_task*/
     longint rm [MAX_CHAINS];
     int     re [MAX_CHAINS];
     int base;
@@ -573,6 +579,7 @@ module tb_eq
   real pilot_gain;
 
   task automatic make_burst(bit [NUM_CHAINS-1:0] m, int faded_entry);
+    /*verilator no_inline_task*/
     for (int c = 0; c < NUM_CHAINS; c++) begin
       noise_val[c] = $urandom_range(noise_lo, noise_hi);
       exp_train[c] = $urandom_range(0, 3) - 1;
@@ -666,6 +673,7 @@ module tb_eq
   int pc_phase, pc_slope;
   int pil_sat;
   int go_delay;
+  int est_gap;  // idle clocks after each estimate beat
   int rel_count;
   int last_dt_time;
   int rel_pp_seen[2];
@@ -788,6 +796,27 @@ module tb_eq
     if (i_rst_n && u_dut.solve_done && solve_done_at < 0) solve_done_at = cycle;
   end
 
+  // ENTRIES WRITTEN DURING A SOLVE
+  // The walk may read an entry as soon as the solve has written it, so the count that
+  // gates the walk must follow every written entry while est is still streaming.
+  bit est_open = 1'b0;  // a stream has started and its last beat has not come
+  int entries_written = 0;
+  int entries_behind = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && u_dut.solving_r && !(est_vld && !est_open)
+        && int'(u_dut.solved_r) != entries_written) begin
+      entries_behind++;
+      if (entries_behind == 1) begin
+        $display("MISMATCH %0d entries counted as written during the solve, %0d written",
+                 u_dut.solved_r, entries_written);
+      end
+    end
+    if (i_rst_n && est_vld && !est_open) entries_written = 0;
+    else if (i_rst_n && u_dut.solve_entry_done) entries_written++;
+    if (i_rst_n && est_vld) est_open = !est.last;
+  end
+
   // RUN ONE BURST
   int burst_slot = 0;
   int collisions = 0;
@@ -809,6 +838,7 @@ module tb_eq
   endtask
 
   task automatic run_burst(bit [NUM_CHAINS-1:0] m, int faded_entry, string name, int mode = 0);
+    /*verilator no_inline_task*/
     int e, c, t0, lat, n_sym;
     int base_err;
     int n_rel;
@@ -889,6 +919,10 @@ module tb_eq
         est.a22   <= '{re: 16'(a_re[e][c][3]), im: 16'(a_im[e][c][3])};
         est.last  <= (e == n_entries - 1) && (32'(c) == $clog2(32'(m) + 1) - 1);
         @(posedge i_clk);
+        if (est_gap > 0) begin
+          est_vld <= 1'b0;
+          repeat (est_gap) @(posedge i_clk);
+        end
       end
     end
     est_vld <= 1'b0;
@@ -1118,6 +1152,7 @@ module tb_eq
 
   // outputs of one symbol from the W words at its go
   task automatic model_outputs(bit [NUM_CHAINS-1:0] m);
+    /*verilator no_inline_task*/
     int jn;
     jn = (128 - psi_turn) & 127;
     for (int e = 0; e < n_entries; e++) begin
@@ -1207,6 +1242,7 @@ module tb_eq
 
   // one symbol's update of the model W words
   task automatic model_update(bit [NUM_CHAINS-1:0] m);
+    /*verilator no_inline_task*/
     for (int e = 0; e < n_entries; e++) begin
       fgr_sched_t sc;
       ci_t g0, g0i, g1, g1i;
@@ -1340,9 +1376,10 @@ module tb_eq
 
   // A burst of n_sym data symbols with the update on. The received tones repeat every symbol.
   task automatic run_lms_burst(bit [NUM_CHAINS-1:0] m, string name, int mu, int leak, int n_sym,
-                               int inc, real noise_scale, bit vary_inc = 0);
+                               int inc, real noise_scale, bit vary_inc = 0, bit loop_steps = 0);
+    /*verilator no_inline_task*/
     int base_err, lat;
-    int inc_sym, x, load_at;
+    int inc_sym, x, load_at, step;
     base_err = lms_errors;
     lms_mode = 1'b1;
     cfg.chain_mask = '0;
@@ -1420,6 +1457,25 @@ module tb_eq
         inc_sym = inc_of(x);
       end
 
+      // Loop corrections in the clock after the window turn the image by twice their step.
+      // One of another slot and one a clock late must be ignored.
+      step = 0;
+      if (loop_steps) begin
+        step = $urandom_range(0, 65535) - 32768;
+        if (sym % 3 == 2) step = 0;
+        ncorr_vld <= 1'b1;
+        ncorr.slot <= SLOT_W'((sym % 3 == 2) ? 1 - burst_slot : burst_slot);
+        ncorr.dphase <= ANGLE_W'((sym % 3 == 2) ? 12345 : step);
+        ncorr.dinc <= NCO_W'($urandom_range(0, 200) - 100);
+        @(posedge i_clk);
+        ncorr_vld <= (sym % 3 == 1);
+        ncorr.slot <= SLOT_W'(burst_slot);
+        ncorr.dphase <= ANGLE_W'(-7777);
+        @(posedge i_clk);
+        ncorr_vld <= 1'b0;
+        ncorr <= '0;
+      end
+
       // announce, then take the W words in the clock of the go
       tb_done_vld <= 1'b1;
       tb_done_pp <= 1'(sym % 2);
@@ -1452,7 +1508,7 @@ module tb_eq
       repeat (30) @(posedge i_clk);
       check_symbol_outputs(sym);
       if (sym > 0 && mu != 0) model_update(m);
-      psi = (psi - 2 * inc_sym * (N + int'(cfg.cp))) & 24'hFFFFFF;
+      psi = (psi - 2 * inc_sym * (N + int'(cfg.cp)) - step * 512) & 24'hFFFFFF;
     end
     lat = 0;
     while (!eq_ready && lat < 5000) begin
@@ -1497,6 +1553,7 @@ module tb_eq
     pilot_gain = 1.0;
     go_delay = 2;
     plan_mod = MOD_QAM16;
+    est_gap = 0;
     lms_mode = 1'b0;
     lms_errors = 0;
     lms_words = 0;
@@ -1589,6 +1646,11 @@ module tb_eq
     // the same map with the symbol announced while the solve is still running
     run_burst(m, -1, "full_map_overlap", 6);
 
+    // estimate beats four clocks apart, so most entries are solved before the last beat
+    est_gap = 3;
+    run_burst(m, -1, "full_map_slow_est", 6);
+    est_gap = 0;
+
     // LMS bursts: image terms on and turning, image terms off, an update driven into the
     // bound, 22 pilot entries, and a map without pilots
     map_mode = 0;
@@ -1597,6 +1659,7 @@ module tb_eq
     sc_pilots = (ENTRY_W + 1)'(n_pilot_entries);
     run_lms_burst(m, "lms_image", 3, 6, 5, 3000, 1.0);
     run_lms_burst(m, "lms_inc_window", 3, 6, 5, 3000, 1.0, 1);
+    run_lms_burst(m, "lms_loop_step", 3, 6, 7, 3000, 1.0, 0, 1);
     image_zero = 1'b1;
     run_lms_burst(m, "lms_no_image", 4, 8, 4, -20000, 1.0);
     image_zero = 1'b0;
@@ -1639,6 +1702,7 @@ module tb_eq
     errors += lms_errors;
     $display("MEASURE eq_solve_words_checked %0d", solve_words);
     errors += solve_errors;
+    errors += entries_behind;
     $display("MEASURE eq_worst_abs_error %0.2f LSB of Q2.13 over %0d outputs", worst_err, checked);
     if (errors == 0 && checked > 0) $display("RESULT PASS");
     else $display("RESULT FAIL %0d mismatches", errors);

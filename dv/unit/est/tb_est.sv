@@ -221,6 +221,7 @@ module tb_est
   endfunction
 
   task automatic make_training(int n_train);
+    /*verilator no_inline_task*/
     cx_t a[NMAX][MAX_CHAINS][4];
     for (int t = 0; t < n_train; t++) phase[t] = $urandom_range(0, 65535) - 32768;
     for (int t = 0; t < n_train; t++) mphase[t] = phase[t];
@@ -277,6 +278,7 @@ module tb_est
 
   // model of the read-out from the same quantized inputs
   task automatic model(int n_train, bit wanted_only, bit [NUM_CHAINS-1:0] m);
+    /*verilator no_inline_task*/
     for (int c = 0; c < NUM_CHAINS; c++) begin
       cx_t num;
       real den;
@@ -683,6 +685,7 @@ module tb_est
                            bit shuffle = 0, int late = -1, int inc_late = NO_INC_LATE,
                            int slot = 1, int inter_slot = -1, int inter_last = -1,
                            int load_after = -1);
+    /*verilator no_inline_task*/
     int beats, expect_beats, base, cyc, since, late_before, ready_wait;
     bit sent;
     int order[NMAX];
