@@ -28,11 +28,15 @@ Comparisons are signed differences modulo 2^32: a ≥ b means
 Tables
 ------
 
-CFG and TEMPLATE of both banks are flops. The tone maps of both banks share one
-``fgr_ram_2p``, and the schedules of both banks share another. Every read port
-of the datapath is registered: an address presented in clock t gives its entry in
-clock t+1, from the bank that is active in clock t. The bank select is one flop,
-``bank``, which toggles in the clock of the swap.
+CFG and TEMPLATE are flops, kept as an active copy that drives ``o_cfg`` and
+``o_template`` and a shadow copy that firmware writes and reads. The two copies
+exchange their contents at the swap, so the units see the new bank from the clock
+after the swap, as the other tables, and no bank select sits in front of these
+outputs. The tone maps of both banks share one ``fgr_ram_2p``, and the schedules
+of both banks share another. Every read port of the datapath is registered: an
+address presented in clock t gives its entry in clock t+1, from the bank that is
+active in clock t. The bank select of the RAMs and the schedule counts is one
+flop, ``bank``, which toggles in the clock of the swap.
 
 ===================  ================================================================
 port                 content
@@ -88,7 +92,9 @@ at the next free place from the bottom of the bank, any other non-null entry at
 the next free place from the top, and a null pair is skipped. Entry e of the
 schedule is then found at e for e below ``sc_pilots`` and at
 ENTRIES - 1 - (e - ``sc_pilots``) above, with ENTRIES = 2^FFT_LOG2_MAX/2 + 1,
-and ctl applies this mapping to ``i_eq_sc_addr``. The schedule order seen at the
+and ctl applies this mapping to ``i_eq_sc_addr``. The RAM keeps k (FFT_LOG2_MAX
+bits) and the kinds and pilot values of both tones. ``kind`` and ``mirror`` are
+formed from k and the N of the bank that was read, as the entry leaves the RAM. The schedule order seen at the
 port is unchanged: entries holding a pilot first, then the others, each group in
 ascending k.
 
@@ -297,6 +303,11 @@ The decision, for a symbol of slot s with window end e:
    ABORTED with cause OVERFLOW;
 4. otherwise admit and reserve the data-tone count.
 
+A bank with no data tone (only the reset bank) reserves nothing. Its symbols
+produce no LLR, so the slot counts a symbol as delivered in the clock of its
+``o_sym_go``, and its DONE decision does not wait for ``i_evm_vld``, because demap
+sends no EVM for a burst without data tones.
+
 An ended burst keeps admitting the symbols whose windows end before its cut
 sample, whatever its outcome. A window that ends just before the cut can reach
 ctl up to 16 sample times after it, so the slot keeps counting such windows
@@ -327,18 +338,16 @@ For a data window s of a running slot, with window end wend_s:
   chain_mask set, where f_c is ``i_noise_floor[c]`` in the clock of the
   ``i_qual`` that started the slot (the floors of the trigger's sample time,
   which det holds through qualification);
-- ``Θr = i_qual_energy >> 9``, unsigned 31 bits, with ``i_qual_energy`` taken in
-  the same clock;
-- the symbol is lost when ``E < max(Θ, Θr)``.
+- the symbol is lost when ``E < Θ``.
 
-A floor unit is 16 units of mean |x|² per sample, and E counts |x|²/256 over 64
-sample times. Noise alone therefore gives E of about 6.7 floor units per chain
-when the floor sits at 0.6 of the noise power, and Θ lies 2.4 times (3.8 dB)
-above that. A burst at 6 dB SNR sits about 3.2 dB above Θ. In the first few
-thousand samples after reset the floor can sit at 0.25 of the noise power, which
-puts Θ on the noise itself. Θr does not depend on the floor. The qualification
-stretch holds 48 sample times of full-width power and E holds 64 of power / 256,
-so a symbol at the STF's power gives E = 2.67·Θr.
+Θ is taken when the slot starts and held for the burst, because the floors
+creep up under a long burst once the detector is back in search. A floor unit is
+16 units of mean |x|² per sample, and E counts |x|²/256 over 64 sample times, so
+Θ is four times the floors' power in the units of E. The floors settle at 0.54
+to 0.66 of the noise power, and noise alone then gives E 3.3 to 4.2 dB below Θ.
+A burst at 6 dB SNR sits about 3 dB above Θ, and a fade of the channel ends the
+burst only when the signal in the stretch falls to about 1 to 2 dB above the
+noise. ``i_qual_energy`` is not used.
 
 The history is read three clocks after the window's ``i_win_vld``, so that a window
 arriving right after its last beat finds that beat's block complete, and E and Θ
@@ -439,6 +448,24 @@ build (88 data tones). The buffer took five symbols, 440 of its 512 entries
 (``ctl_stalled_beats``), and the sixth symbol was refused with OVERFLOW, as the
 room rule requires.
 
+Table storage in the small build
+--------------------------------
+
+In the small build the tone maps of both banks (64 words of 24 bits, 1,536 bits)
+and the schedules of both banks (130 entries of 15 bits, 1,950 bits) lie below
+the 4,096-bit threshold of the RAM wrappers and are built from flops. A flop table
+costs a flop, a write mux and a read tree for every bit, and the tone map has a
+second read tree for est's port. We therefore build only the ports that each
+table uses (``A_READ`` and ``B_WRITE`` of ``fgr_ram_2p``) and store a schedule
+entry without its kind and mirror.
+
+Flops are still not the cheapest storage for these tables. Either table fits one
+2-port 256 × 32 macro of IHP SG13G2, which measures 702.83 µm × 136.97 µm
+(0.096 mm²) before its halo, less than either table takes in flops. Using macros
+here needs a lower threshold for these two instances and two more macros in the
+small floorplan, and it has not been done. The large build already places both
+tables in macros.
+
 Verification
 ------------
 
@@ -449,6 +476,8 @@ each tone map itself, and checks every stream beat against expectations written
 from the interface document. It covers:
 
 - reset values, access rules and every PSLVERR case of posts and commits;
+- a write and a read of one address with no idle clock between them, in both
+  orders, on DESC3, CFG2, TEMPLATE, TMAP, IRQ_ENABLE, IRQ_STATUS, CTRL and ID;
 - schedules, ``o_sc_last`` and the registered schedule and tone-map reads for
   N = 64, 128 and, in the large build, 512, with 24 TMAP reads by firmware during
   each schedule build (``a_build_in_time`` checks the N + 2 clocks);

@@ -68,8 +68,10 @@ module fgr_ctl_out
   assign wr_entry = {i_llr_slot, i_llr_tone, i_llr_bits};
 
   fgr_ram_2p #(
-      .DEPTH(DEPTH),
-      .WIDTH(ENTRY_BITS)
+      .DEPTH  (DEPTH),
+      .WIDTH  (ENTRY_BITS),
+      .A_READ (1'b0),
+      .B_WRITE(1'b0)
   ) u_buffer (
       .i_clk    (i_clk),
       .i_a_en   (i_llr_wr),

@@ -69,6 +69,9 @@ module fgr_ctl_regs
   localparam logic [ADDR_W-1:0] CHAIN_END = REG_CHAIN_W0 + 12'h020;
   localparam logic [3:0] LOG2_FIELD = 4'(FFT_LOG2_MAX);
   localparam logic [2:0] CHAINS_FIELD = 3'(NUM_CHAINS);
+  localparam logic [CFG_WORDS-1:0][DATA_W-1:0] CFG_RESETS = {
+    CFG5_RESET, CFG4_RESET, CFG3_RESET, CFG2_RESET, CFG1_RESET, CFG0_RESET
+  };
 
   // ACCESS PHASE
   logic              access;
@@ -148,6 +151,8 @@ module fgr_ctl_regs
   logic              is_push;
   logic              tmap_kind_bad;
   logic              bank_locked;
+  logic              commit_blocked;
+  logic              post_blocked;
   logic              wr_err;
   logic              rd_err;
   logic              rd_mapped;
@@ -155,9 +160,11 @@ module fgr_ctl_regs
 
   assign ctrl_bits      = i_pwdata & strobe_mask;
   assign commit_req     = wr && (addr == REG_CTRL) && ctrl_bits[CTRL_COMMIT];
-  assign commit_refused = commit_req && (i_commit_pend || !i_commit_ok);
+  assign commit_blocked = i_commit_pend || !i_commit_ok;
+  assign commit_refused = commit_req && commit_blocked;
   assign is_push        = wr && (addr == REG_PUSH);
-  assign post_refused   = is_push && ((int'(i_queue_count) >= QUEUE_DEPTH) || !desc_ok);
+  assign post_blocked   = (int'(i_queue_count) >= QUEUE_DEPTH) || !desc_ok;
+  assign post_refused   = is_push && post_blocked;
   assign tmap_kind_bad  = i_pstrb[0] && (i_pwdata[TMAP_KIND_LSB+:2] == 2'd3);
   assign bank_locked    = i_commit_pend;
 
@@ -334,7 +341,7 @@ module fgr_ctl_regs
     rd_data   = '0;
     rd_mapped = 1'b1;
     if (hit_tmap) begin
-      rd_data = i_tmap_word;
+      rd_data = '0;
     end else if (hit_cfg) begin
       rd_data = i_cfg_words[cfg_idx];
     end else if (hit_tmpl) begin
@@ -362,10 +369,69 @@ module fgr_ctl_regs
     end
   end
 
-  assign rd_err    = !rd_mapped;
+  assign rd_err = !rd_mapped;
+
+  // READ AND ERROR RESPONSE
+  // The response is taken in the setup phase and held in flops for the access phase, so that
+  // no path runs from the APB inputs to o_prdata or o_pslverr. The capture repeats while reset
+  // holds an access phase, and then takes the reset image, because the registers read in that
+  // clock may still hold their old values.
+  logic              take;
+  logic [DATA_W-1:0] reset_data;
+  logic              fixed_err;
+  logic [DATA_W-1:0] prdata_r;
+  logic              tmap_read_r;
+  logic              fixed_err_r;
+  logic              lock_check_r;
+  logic              commit_check_r;
+  logic              push_check_r;
+
+  assign take = i_psel && !(i_penable && i_rst_n);
+
+  always_comb begin
+    reset_data = '0;
+    if (hit_cfg) begin
+      reset_data = CFG_RESETS[cfg_idx];
+    end else if (addr == REG_ID) begin
+      reset_data = id_word;
+    end else if (addr == REG_QSTAT) begin
+      reset_data[QSTAT_EMPTY] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    fixed_err = !rd_mapped;
+    if (i_pwrite) begin
+      fixed_err = (hit_tmap && tmap_kind_bad) || hit_cnt || hit_chain;
+      if (!(hit_tmap || hit_cfg || hit_tmpl || hit_cnt || hit_chain)) begin
+        case (addr)
+          REG_CTRL, REG_PUSH, REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3, REG_IRQ_STATUS,
+              REG_IRQ_ENABLE:
+          fixed_err = 1'b0;
+          default: fixed_err = 1'b1;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    prdata_r       <= '0;
+    tmap_read_r    <= 1'b0;
+    fixed_err_r    <= take && fixed_err;
+    lock_check_r   <= take && i_pwrite && (hit_tmap || hit_cfg || hit_tmpl);
+    commit_check_r <= take && i_pwrite && (addr == REG_CTRL) && ctrl_bits[CTRL_COMMIT];
+    push_check_r   <= take && i_pwrite && (addr == REG_PUSH);
+    if (take && !i_pwrite) begin
+      prdata_r    <= i_rst_n ? rd_data : reset_data;
+      tmap_read_r <= i_rst_n && hit_tmap;
+    end
+  end
+
   assign o_pready  = i_rst_n;
-  assign o_prdata  = rd ? rd_data : '0;
-  assign o_pslverr = (wr && wr_err) || (rd && rd_err);
+  assign o_prdata  = i_rst_n ? (prdata_r | (tmap_read_r ? i_tmap_word : '0)) : '0;
+  assign o_pslverr = i_rst_n && (fixed_err_r || (lock_check_r && bank_locked) ||
+                                 (commit_check_r && commit_blocked) ||
+                                 (push_check_r && post_blocked));
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -387,6 +453,14 @@ module fgr_ctl_regs
   ) && $stable(
       i_pwdata
   )));
+
+  a_pslverr_as_decided :
+  assert property (@(posedge i_clk) (i_rst_n && i_psel && i_penable) |->
+    (o_pslverr == ((wr && wr_err) || (rd && rd_err))));
+
+  a_prdata_only_in_read :
+  assert property (@(posedge i_clk) !(i_rst_n && i_psel && i_penable && !i_pwrite) |->
+    (o_prdata == '0));
 
   a_no_commit_when_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

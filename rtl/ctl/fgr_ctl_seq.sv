@@ -705,6 +705,10 @@ module fgr_ctl_seq
   a_pop_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> o_rec_ready);
 
+  a_hold_through_qualification :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_qual |=> o_hold && o_iq_freeze)
+  else $error("fgr_ctl_seq: hold released at the qualification");
+
   a_one_request_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sym_req_vld |-> (!req_pend_r || req_go || req_drop));

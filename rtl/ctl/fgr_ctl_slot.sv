@@ -191,7 +191,7 @@ module fgr_ctl_slot
                       !noise_lapsed_r;
 
   assign done_cond = (phase_r == PH_RUN) && (delivered_r == n_sym_r) &&
-                     (granted_r == delivered_r) && evm_seen_r;
+                     (granted_r == delivered_r) && (evm_seen_r || i_data_tones == '0);
   assign open_end = (phase_r != PH_FREE) && !ended_r && !done_r;
 
   // OUTCOME
@@ -265,138 +265,193 @@ module fgr_ctl_slot
   end
 
   // SLOT STATE
+  // Each field has its own register and its own short priority. A burst event is taken only
+  // while the slot holds a burst and is neither starting nor being freed in the same clock.
+  logic                     active;
+  logic                     data_win;
+  logic                     take_done;
+  logic                     at_timing;
+
+  assign active    = (phase_r != PH_FREE) && !i_start && !i_release && !i_rec_done;
+  assign data_win  = active && my_win && !i_win_train;
+  assign take_done = active && done_cond && !done_r && !ended_r;
+  assign at_timing = active && i_tim_vld && (phase_r == PH_ACQ);
+
+  // PHASE AND OUTCOME
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase_r     <= PH_FREE;
-      ended_r     <= 1'b0;
-      done_r      <= 1'b0;
-      forced_r    <= 1'b0;
-      status_r    <= ST_DONE;
-      cause_r     <= CAUSE_NONE;
-      sidx_r      <= '0;
-      mod_r       <= '0;
-      n_train_r   <= '0;
-      n_sym_r     <= '0;
-      tag_r       <= '0;
-      granted_r   <= '0;
-      delivered_r <= '0;
-      windows_r   <= '0;
-      answered_r  <= '0;
-      cut_need_r  <= '0;
-      llr_bits_r  <= '0;
-      reserved_r  <= '0;
-      wend_r      <= '0;
-      last_seen_r <= 1'b0;
-      last_wend_r <= '0;
-      cut_r       <= '0;
-      step_seen_r <= 1'b0;
-      step_sidx_r <= '0;
-      sat_count_r <= '0;
-      range_r     <= 1'b0;
-      watchdog_r  <= '0;
+      phase_r <= PH_FREE;
     end else if (i_start) begin
-      phase_r     <= PH_ACQ;
-      ended_r     <= 1'b0;
-      done_r      <= 1'b0;
-      forced_r    <= 1'b0;
-      status_r    <= ST_DONE;
-      cause_r     <= CAUSE_NONE;
-      sidx_r      <= '0;
-      mod_r       <= i_mod;
-      n_train_r   <= i_n_train;
-      n_sym_r     <= i_n_sym;
-      tag_r       <= i_tag;
-      granted_r   <= '0;
-      delivered_r <= '0;
-      windows_r   <= '0;
-      answered_r  <= '0;
-      cut_need_r  <= '0;
-      llr_bits_r  <= '0;
-      reserved_r  <= '0;
-      last_seen_r <= 1'b0;
-      last_wend_r <= '0;
-      cut_r       <= '0;
-      step_seen_r <= 1'b0;
-      step_sidx_r <= '0;
-      sat_count_r <= '0;
-      range_r     <= 1'b0;
-      watchdog_r  <= '0;
+      phase_r <= PH_ACQ;
     end else if (i_release || i_rec_done) begin
       phase_r <= PH_FREE;
+    end else if (at_timing) begin
+      phase_r <= PH_RUN;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      done_r   <= 1'b0;
+      ended_r  <= 1'b0;
+      forced_r <= 1'b0;
+      status_r <= ST_DONE;
+      cause_r  <= CAUSE_NONE;
+      sidx_r   <= '0;
+      cut_r    <= '0;
+    end else if (take_done) begin
+      done_r   <= 1'b1;
+      status_r <= ST_DONE;
+      cause_r  <= CAUSE_NONE;
+      sidx_r   <= last_wend_r;
+    end else if (active && end_now) begin
+      ended_r  <= 1'b1;
+      status_r <= end_status;
+      cause_r  <= end_cause;
+      sidx_r   <= end_sidx;
+      cut_r    <= end_cut;
+    end else if (active && ended_r && wd_expired) begin
+      forced_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start || i_release || i_rec_done) begin
       range_r <= 1'b0;
-    end else if (phase_r != PH_FREE) begin
-      // timing point
-      if (i_tim_vld && (phase_r == PH_ACQ)) begin
-        phase_r <= PH_RUN;
-        range_r <= 1'b1;
-      end
-      if (i_gain_step && (phase_r == PH_ACQ)) begin
-        step_seen_r <= 1'b1;
-        step_sidx_r <= i_sample_cnt;
-      end
+    end else if (take_done || (active && end_now) || (data_win && i_win_last)) begin
+      range_r <= 1'b0;
+    end else if (at_timing) begin
+      range_r <= 1'b1;
+    end
+  end
 
-      // windows and saturation count
-      if (my_win) begin
-        sat_count_r <= '0;
-        if (!i_win_train) begin
-          wend_r[i_win_idx] <= i_win_wend;
-          windows_r <= windows_r + 1'b1;
-          // a window that ends before the cut can arrive after the outcome
-          if (ended_r && ($signed(i_win_wend - cut_r) < 0)) begin
-            cut_need_r <= windows_r + 1'b1;
-          end
-          if (i_win_last) begin
-            last_seen_r <= 1'b1;
-            last_wend_r <= i_win_wend;
-            range_r     <= 1'b0;
-          end
+  // DESCRIPTOR
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mod_r     <= '0;
+      n_train_r <= '0;
+      n_sym_r   <= '0;
+      tag_r     <= '0;
+    end else if (i_start) begin
+      mod_r     <= i_mod;
+      n_train_r <= i_n_train;
+      n_sym_r   <= i_n_sym;
+      tag_r     <= i_tag;
+    end
+  end
+
+  // GAIN STEP DURING ACQUISITION
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      step_seen_r <= 1'b0;
+      step_sidx_r <= '0;
+    end else if (active && i_gain_step && (phase_r == PH_ACQ)) begin
+      step_seen_r <= 1'b1;
+      step_sidx_r <= i_sample_cnt;
+    end
+  end
+
+  // DATA WINDOWS
+  // The window-end table is not cleared at a start, because an entry is read only after the
+  // window that writes it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wend_r <= '0;
+    end else begin
+      for (int i = 0; i < 4; i++) begin
+        if (data_win && (int'(i_win_idx) == i)) begin
+          wend_r[i] <= i_win_wend;
         end
-      end else if (range_r && i_sat_vld && (sat_count_r != '1)) begin
-        sat_count_r <= sat_count_r + 1'b1;
       end
+    end
+  end
 
-      // symbols
-      if (i_answer) begin
-        answered_r <= answered_r + 1'b1;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      windows_r   <= '0;
+      last_seen_r <= 1'b0;
+      last_wend_r <= '0;
+    end else if (data_win) begin
+      windows_r <= windows_r + 1'b1;
+      if (i_win_last) begin
+        last_seen_r <= 1'b1;
+        last_wend_r <= i_win_wend;
       end
-      if (i_grant) begin
-        granted_r <= granted_r + 1'b1;
-      end
+    end
+  end
+
+  // An end decided in the clock of a window uses that window too, and a window that ends
+  // before the cut can still arrive after the end.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      cut_need_r <= '0;
+    end else if (active && end_now) begin
+      cut_need_r <= (data_win && ($signed(i_win_wend - end_cut) < 0)) ? windows_r + 1'b1 : need;
+    end else if (data_win && ended_r && ($signed(i_win_wend - cut_r) < 0)) begin
+      cut_need_r <= windows_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      sat_count_r <= '0;
+    end else if (active && my_win) begin
+      sat_count_r <= '0;
+    end else if (active && range_r && i_sat_vld && (sat_count_r != '1)) begin
+      sat_count_r <= sat_count_r + 1'b1;
+    end
+  end
+
+  // SYMBOLS AND LLRS
+  // A bank without data tones sends no LLR, so its symbols count as delivered at admission.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      answered_r <= '0;
+    end else if (active && i_answer) begin
+      answered_r <= answered_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      granted_r <= '0;
+    end else if (active && i_grant) begin
+      granted_r <= granted_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      delivered_r <= '0;
+    end else if (active && ((o_llr_take && i_llr_last) || (i_grant && i_data_tones == '0))) begin
+      delivered_r <= delivered_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      reserved_r <= '0;
+    end else if (active) begin
       reserved_r <= reserved_r + (i_grant ? i_data_tones : '0) - (TONE_W + 1)'(o_llr_take);
-      if (o_llr_take) begin
-        llr_bits_r <= llr_bits_r + 32'(bits);
-        if (i_llr_last) begin
-          delivered_r <= delivered_r + 1'b1;
-        end
-      end
+    end
+  end
 
-      // watchdog
-      if (progress || wd_expired) begin
-        watchdog_r <= '0;
-      end else if (i_tick && (phase_r == PH_RUN)) begin
-        watchdog_r <= watchdog_r + 1'b1;
-      end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      llr_bits_r <= '0;
+    end else if (active && o_llr_take) begin
+      llr_bits_r <= llr_bits_r + 32'(bits);
+    end
+  end
 
-      // outcome
-      if (done_cond && !done_r && !ended_r) begin
-        done_r   <= 1'b1;
-        status_r <= ST_DONE;
-        cause_r  <= CAUSE_NONE;
-        sidx_r   <= last_wend_r;
-        range_r  <= 1'b0;
-      end else if (end_now) begin
-        ended_r <= 1'b1;
-        status_r <= end_status;
-        cause_r <= end_cause;
-        sidx_r <= end_sidx;
-        range_r <= 1'b0;
-        cut_r <= end_cut;
-        cut_need_r <= (my_win && !i_win_train && ($signed(
-            i_win_wend - end_cut
-        ) < 0)) ? windows_r + 1'b1 : need;
-      end else if (ended_r && wd_expired) begin
-        forced_r <= 1'b1;
-      end
+  // WATCHDOG
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      watchdog_r <= '0;
+    end else if (active && (progress || wd_expired)) begin
+      watchdog_r <= '0;
+    end else if (active && i_tick && (phase_r == PH_RUN)) begin
+      watchdog_r <= watchdog_r + 1'b1;
     end
   end
 

@@ -59,7 +59,7 @@ module fgr_ctl_tables
   localparam int TM_AW = WORD_AW + 1;
   localparam int SC_DEPTH = 2 * ENTRIES;
   localparam int SC_AW = $clog2(SC_DEPTH);
-  localparam int SC_WIDTH = $bits(fgr_sched_t);
+  localparam int SC_K_W = FFT_LOG2_MAX;  // k is at most N/2
 
   // Writable bits of CFG0..CFG5
   localparam logic [CFG_WORDS-1:0][DATA_W-1:0] CFG_MASK = {
@@ -70,6 +70,17 @@ module fgr_ctl_tables
   };
 
   typedef fgr_tmap_t [LANES-1:0] tm_word_t;
+
+  // A stored schedule entry leaves out its kind and its mirror, which follow from k and N.
+  typedef struct packed {
+    logic [SC_K_W-1:0] k;
+    fgr_tone_e         kind_lo;
+    fgr_tone_e         kind_hi;
+    fgr_uv_e           pilot_lo;
+    fgr_uv_e           pilot_hi;
+  } sc_word_t;
+
+  localparam int SC_WIDTH = $bits(sc_word_t);
 
   // BANK STATE
   logic bank_r;
@@ -94,8 +105,10 @@ module fgr_ctl_tables
   assign o_bank        = bank_r;
 
   // FLOP STORAGE
-  logic [1:0][CFG_WORDS-1:0][ DATA_W-1:0] cfg_words_r;
-  logic [1:0][          3:0][ DATA_W-1:0] tmpl_words_r;
+  logic [CFG_WORDS-1:0][ DATA_W-1:0] cfg_active_r;
+  logic [CFG_WORDS-1:0][ DATA_W-1:0] cfg_shadow_r;  // the inactive bank
+  logic [          3:0][ DATA_W-1:0] tmpl_active_r;
+  logic [          3:0][ DATA_W-1:0] tmpl_shadow_r;
   logic [1:0][    WORDS-1:0]              tm_valid_r;  // word written since reset
   logic [1:0][    ENTRY_W:0]              sc_count_r;
   logic [1:0][    ENTRY_W:0]              sc_pilots_r;
@@ -152,11 +165,11 @@ module fgr_ctl_tables
   logic [   COUNT_W+1:0] next_data;
   logic [      TONE_W:0] next_n;
 
-  assign next_log2     = cfg_words_r[idle][0][CFG0_FFT_LOG2_LSB+:4];
-  assign next_cp       = cfg_words_r[idle][0][CFG0_CP_LSB+:CP_W];
-  assign next_mask     = cfg_words_r[idle][0][CFG0_CHAIN_MASK_LSB+:MAX_CHAINS];
-  assign next_reps     = cfg_words_r[idle][0][CFG0_STF_REPS_LSB+:5];
-  assign next_watchdog = cfg_words_r[idle][4][CFG4_WATCHDOG_LSB+:16];
+  assign next_log2     = cfg_shadow_r[0][CFG0_FFT_LOG2_LSB+:4];
+  assign next_cp       = cfg_shadow_r[0][CFG0_CP_LSB+:CP_W];
+  assign next_mask     = cfg_shadow_r[0][CFG0_CHAIN_MASK_LSB+:MAX_CHAINS];
+  assign next_reps     = cfg_shadow_r[0][CFG0_STF_REPS_LSB+:5];
+  assign next_watchdog = cfg_shadow_r[4][CFG4_WATCHDOG_LSB+:16];
   assign next_n        = {{TONE_W{1'b0}}, 1'b1} << next_log2;
 
   always_comb begin
@@ -238,8 +251,9 @@ module fgr_ctl_tables
   assign est_word = WORD_AW'(i_est_tm_addr[TONE_IDX_W-1:LANE_W]);
 
   fgr_ram_2p #(
-      .DEPTH(2 * WORDS),
-      .WIDTH(TM_WIDTH)
+      .DEPTH  (2 * WORDS),
+      .WIDTH  (TM_WIDTH),
+      .B_WRITE(1'b0)
   ) u_tone_map (
       .i_clk    (i_clk),
       .i_a_en   (a_en),
@@ -447,8 +461,13 @@ module fgr_ctl_tables
   logic [   ENTRY_W:0] sc_place;
   logic [   ENTRY_W:0] sc_read_place;
   logic                sc_range_r;
+  logic [         3:0] sc_log2_r;  // fft_log2 of the bank read
+  sc_word_t            sc_wdata;
   logic [SC_WIDTH-1:0] sc_rdata;
   logic [SC_WIDTH-1:0] sc_write_rdata;  // port A only writes
+  sc_word_t            sc_word;
+  logic [  TONE_W:0]   sc_n;
+  fgr_sched_t          sc_entry;
 
   assign sc_write = step && non_null;
   assign sc_place = has_pilot ? pilot_idx_r : (ENTRY_W + 1)'(ENTRIES - 1) - other_idx_r;
@@ -466,17 +485,29 @@ module fgr_ctl_tables
 
   always_ff @(posedge i_clk) begin
     sc_range_r <= int'(i_eq_sc_addr) < ENTRIES;
+    sc_log2_r  <= cfg_active_r[0][CFG0_FFT_LOG2_LSB+:4];
+  end
+
+  always_comb begin
+    sc_wdata          = '0;
+    sc_wdata.k        = SC_K_W'(entry.k);
+    sc_wdata.kind_lo  = entry.kind_lo;
+    sc_wdata.kind_hi  = entry.kind_hi;
+    sc_wdata.pilot_lo = entry.pilot_lo;
+    sc_wdata.pilot_hi = entry.pilot_hi;
   end
 
   fgr_ram_2p #(
-      .DEPTH(SC_DEPTH),
-      .WIDTH(SC_WIDTH)
+      .DEPTH  (SC_DEPTH),
+      .WIDTH  (SC_WIDTH),
+      .A_READ (1'b0),
+      .B_WRITE(1'b0)
   ) u_schedule (
       .i_clk    (i_clk),
       .i_a_en   (sc_write),
       .i_a_we   (1'b1),
       .i_a_addr (sc_waddr),
-      .i_a_wdata(entry),
+      .i_a_wdata(sc_wdata),
       .o_a_rdata(sc_write_rdata),
       .i_b_en   (1'b1),
       .i_b_we   (1'b0),
@@ -485,7 +516,28 @@ module fgr_ctl_tables
       .o_b_rdata(sc_rdata)
   );
 
-  assign o_eq_sc = sc_range_r ? fgr_sched_t'(sc_rdata) : '0;
+  assign sc_word = sc_word_t'(sc_rdata);
+  assign sc_n    = {{TONE_W{1'b0}}, 1'b1} << sc_log2_r;
+
+  always_comb begin
+    sc_entry          = '0;
+    sc_entry.k        = TONE_W'(sc_word.k);
+    sc_entry.mirror   = TONE_W'(sc_word.k);
+    sc_entry.kind_lo  = sc_word.kind_lo;
+    sc_entry.kind_hi  = sc_word.kind_hi;
+    sc_entry.pilot_lo = sc_word.pilot_lo;
+    sc_entry.pilot_hi = sc_word.pilot_hi;
+    if (sc_word.k == '0) begin
+      sc_entry.kind = ENT_DC;
+    end else if ((TONE_W + 1)'(sc_word.k) == (sc_n >> 1)) begin
+      sc_entry.kind = ENT_NYQ;
+    end else begin
+      sc_entry.kind   = ENT_PAIR;
+      sc_entry.mirror = TONE_W'(sc_n - (TONE_W + 1)'(sc_word.k));
+    end
+  end
+
+  assign o_eq_sc = sc_range_r ? sc_entry : '0;
 
   // BANK WRITES
   logic [1:0] tmap_bucket;
@@ -497,8 +549,6 @@ module fgr_ctl_tables
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int b = 0; b < 2; b++) begin
-        cfg_words_r[b]  <= CFG_RESETS;
-        tmpl_words_r[b] <= '0;
         tm_valid_r[b]   <= '0;
         sc_count_r[b]   <= '0;
         sc_pilots_r[b]  <= '0;
@@ -517,12 +567,6 @@ module fgr_ctl_tables
         end
       end
     end else begin
-      if (i_cfg_wr) begin
-        cfg_words_r[idle][i_cfg_idx] <= i_wdata & CFG_MASK[i_cfg_idx];
-      end
-      if (i_tmpl_wr) begin
-        tmpl_words_r[idle][i_tmpl_idx] <= i_wdata;
-      end
       if (i_tmap_wr) begin
         tm_valid_r[idle][fw_word] <= 1'b1;
         null_count_r[idle][tmap_bucket] <= null_count_r[idle][tmap_bucket] +
@@ -550,18 +594,41 @@ module fgr_ctl_tables
     end
   end
 
+  // CONFIGURATION AND TEMPLATE BANKS
+  // The active bank and the shadow that firmware writes exchange their contents at the swap,
+  // so the units read flops with no bank select in front of them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_active_r  <= CFG_RESETS;
+      cfg_shadow_r  <= CFG_RESETS;
+      tmpl_active_r <= '0;
+      tmpl_shadow_r <= '0;
+    end else if (i_swap) begin
+      cfg_active_r  <= cfg_shadow_r;
+      cfg_shadow_r  <= cfg_active_r;
+      tmpl_active_r <= tmpl_shadow_r;
+      tmpl_shadow_r <= tmpl_active_r;
+    end else begin
+      if (i_cfg_wr) begin
+        cfg_shadow_r[i_cfg_idx] <= i_wdata & CFG_MASK[i_cfg_idx];
+      end
+      if (i_tmpl_wr) begin
+        tmpl_shadow_r[i_tmpl_idx] <= i_wdata;
+      end
+    end
+  end
+
   // FIRMWARE READBACK
-  assign o_cfg_words = cfg_words_r[idle];
-  assign o_tmpl_words = tmpl_words_r[idle];
+  // Reads are taken in the setup phase, so they follow a swap in that clock as the TMAP read
+  // does. A write never meets a swap, because it is refused while a commit is pending.
+  assign o_cfg_words = i_swap ? cfg_active_r : cfg_shadow_r;
+  assign o_tmpl_words = i_swap ? tmpl_active_r : tmpl_shadow_r;
   assign o_tmap_word = DATA_W'(fw_old);
 
   // ACTIVE BANK
-  assign o_cfg = unpack_cfg(cfg_words_r[bank_r]);
+  assign o_cfg = unpack_cfg(cfg_active_r);
   assign o_template = {
-    tmpl_words_r[bank_r][3],
-    tmpl_words_r[bank_r][2],
-    tmpl_words_r[bank_r][1],
-    tmpl_words_r[bank_r][0]
+    tmpl_active_r[3], tmpl_active_r[2], tmpl_active_r[1], tmpl_active_r[0]
   };
   assign o_sc_count = sc_count_r[bank_r];
   assign o_sc_pilots = sc_pilots_r[bank_r];
@@ -570,7 +637,7 @@ module fgr_ctl_tables
   assign o_data_tones = data_tones_r[bank_r];
 
   logic unused_ok;
-  assign unused_ok = ^{sc_write_rdata, tone_lo.ltf, tone_hi.ltf};
+  assign unused_ok = ^{sc_write_rdata, tone_lo.ltf, tone_hi.ltf, entry.kind, entry.mirror};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

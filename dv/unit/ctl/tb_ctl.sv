@@ -298,7 +298,7 @@ module tb_ctl
     longint sum;
     sum = 0;
     for (int c = 0; c < NUM_CHAINS; c++) if (cfg.chain_mask[c]) sum += longint'(16'h0040 + c);
-    return (16 * sum > longint'(qual_energy >> 9)) ? 16 * sum : longint'(qual_energy >> 9);
+    return 16 * sum;
   endfunction
 
   task automatic wait_sample(input logic [SIDX_W-1:0] s);
@@ -308,6 +308,7 @@ module tb_ctl
   // APB DRIVER
   task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
                      input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    /*verilator no_inline_task*/
     @(negedge clk);
     psel = 1;
     penable = 0;
@@ -339,6 +340,65 @@ module tb_ctl
     logic err;
     apb(0, addr, 0, 4'h0, data, err);
     check_eq($sformatf("pslverr on read 0x%03h", addr), err, expect_err);
+  endtask
+
+  // Two transfers with no idle clock between them: the second setup phase follows the first
+  // access phase at once.
+  task automatic apb_pair(input bit first_write, input logic [11:0] first_addr,
+                          input logic [31:0] first_data, input bit second_write,
+                          input logic [11:0] second_addr, input logic [31:0] second_data,
+                          output logic [31:0] first_rdata, output logic [31:0] second_rdata,
+                          output logic first_err, output logic second_err);
+    @(negedge clk);
+    psel = 1;
+    penable = 0;
+    pwrite = first_write;
+    paddr = first_addr;
+    pwdata = first_data;
+    pstrb = first_write ? 4'hF : 4'h0;
+    @(negedge clk);
+    penable = 1;
+    @(posedge clk);
+    first_rdata = prdata;
+    first_err = pslverr;
+    @(negedge clk);
+    penable = 0;
+    pwrite = second_write;
+    paddr = second_addr;
+    pwdata = second_data;
+    pstrb = second_write ? 4'hF : 4'h0;
+    @(negedge clk);
+    penable = 1;
+    @(posedge clk);
+    second_rdata = prdata;
+    second_err = pslverr;
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+  endtask
+
+  task automatic write_then_read(input logic [11:0] addr, input logic [31:0] data,
+                                 input logic [31:0] want, input bit write_err = 0);
+    logic [31:0] unused_rdata;
+    logic [31:0] rdata;
+    logic write_pslverr;
+    logic read_pslverr;
+    apb_pair(1, addr, data, 0, addr, 0, unused_rdata, rdata, write_pslverr, read_pslverr);
+    check_eq($sformatf("pslverr on back-to-back write 0x%03h", addr), write_pslverr, write_err);
+    check_eq($sformatf("pslverr on back-to-back read 0x%03h", addr), read_pslverr, 0);
+    check_eq($sformatf("back-to-back read 0x%03h after write", addr), rdata, want);
+  endtask
+
+  task automatic read_then_write(input logic [11:0] addr, input logic [31:0] data,
+                                 input logic [31:0] want);
+    logic [31:0] rdata;
+    logic [31:0] unused_rdata;
+    logic read_pslverr;
+    logic write_pslverr;
+    apb_pair(0, addr, 0, 1, addr, data, rdata, unused_rdata, read_pslverr, write_pslverr);
+    check_eq($sformatf("pslverr on back-to-back read 0x%03h", addr), read_pslverr, 0);
+    check_eq($sformatf("pslverr on back-to-back write 0x%03h", addr), write_pslverr, 0);
+    check_eq($sformatf("back-to-back read 0x%03h before write", addr), rdata, want);
   endtask
 
   task automatic rd_check(input logic [11:0] addr, input logic [31:0] want);
@@ -583,6 +643,7 @@ module tb_ctl
       input int tag, input int status, input int cause, input logic [31:0] sidx, input int nsym,
       input int mod, input int ntrain, input int llr_count, input bit done, input bit any_sidx = 0,
       input bit noise_lapsed = 0);
+    /*verilator no_inline_task*/
     beat_t b;
     for (int i = 0; i < REC_BEATS; i++) begin
       b.user = 1;
@@ -857,6 +918,7 @@ module tb_ctl
   task automatic run_burst(input logic [31:0] start, input int tag, input int ntrain,
                            input int nsym, output logic [31:0] last_wend, input bit fail_timing = 0,
                            input bit reject = 0, input int acq_step = NO_STEP);
+    /*verilator no_inline_task*/
     logic [31:0] t0;
     int slot;
     int my_epoch;
@@ -1003,6 +1065,7 @@ module tb_ctl
 
   task automatic post(input logic [31:0] ws, input logic [31:0] wl, input int mod, input int ntrain,
                       input int nsym, input int tag, input bit expect_err = 0);
+    /*verilator no_inline_task*/
     wr(REG_DESC0, ws);
     wr(REG_DESC1, wl);
     wr(REG_DESC2, 32'(mod | (ntrain << DESC2_NTRAIN_LSB) | (nsym << DESC2_NSYM_LSB)));
@@ -1016,6 +1079,7 @@ module tb_ctl
 
   task automatic expect_burst(input int tag, input int mod, input int ntrain, input int nsym,
                               input logic [31:0] last_wend, input bit noise_lapsed = 0);
+    /*verilator no_inline_task*/
     beat_t b;
     for (int s = 0; s < nsym; s++) begin
       foreach (ref_tones[i]) begin
@@ -1037,6 +1101,7 @@ module tb_ctl
   endfunction
 
   task automatic wait_record(input int tag, input int limit);
+    /*verilator no_inline_task*/
     int cycles;
     cycles = 0;
     while (!bursts[tag].record_pushed && cycles < limit) begin
@@ -1047,6 +1112,7 @@ module tb_ctl
   endtask
 
   task automatic wait_drained(input int limit);
+    /*verilator no_inline_task*/
     int cycles;
     cycles = 0;
     while ((expected.size() != 0) && cycles < limit) begin
@@ -1147,6 +1213,30 @@ module tb_ctl
     @(negedge clk);
     check_eq("irq cleared", irq, 0);
     wr(REG_IRQ_ENABLE, 0);
+    // back-to-back write and read of one address: the read returns the written value, and a
+    // read just before a write returns the old one
+    write_then_read(REG_DESC3, 32'h0000_1234, 32'h0000_1234);
+    read_then_write(REG_DESC3, 32'h0000_5678, 32'h0000_1234);
+    rd_check(REG_DESC3, 32'h0000_5678);
+    write_then_read(REG_DESC3, 0, 0);
+    write_then_read(REG_CFG2, 32'h0123_4567, 32'h0123_4567 & 32'h0FFF_FFFF);
+    read_then_write(REG_CFG2, CFG2_RESET, 32'h0123_4567 & 32'h0FFF_FFFF);
+    rd_check(REG_CFG2, CFG2_RESET);
+    write_then_read(REG_TEMPLATE0 + 12'd8, 32'hA5A5_5A5A, 32'hA5A5_5A5A);
+    write_then_read(REG_TEMPLATE0 + 12'd8, 0, 0);
+    write_then_read(REG_TMAP0 + 12'd36, 32'h2E, 32'h2E);
+    read_then_write(REG_TMAP0 + 12'd36, 32'h0, 32'h2E);
+    write_then_read(REG_TMAP0 + 12'd40, 32'h3, 0, 1);
+    rd_check(REG_TMAP0 + 12'd36, 0);
+    write_then_read(REG_IRQ_ENABLE, 32'h7F, 32'h7F);
+    write_then_read(REG_IRQ_ENABLE, 0, 0);
+    wr(REG_CTRL, 32'h1, 1);
+    write_then_read(REG_IRQ_STATUS, 32'(1 << IRQ_REFUSED), 0);
+    write_then_read(REG_CTRL, 32'h8, 0);
+    rd_check(REG_CNT_REFUSED, 0);
+    write_then_read(REG_CTRL, 32'h1, 0, 1);
+    rd_check(REG_CNT_REFUSED, 1);
+    write_then_read(REG_ID, 0, {ID_MAGIC, ID_VERSION, 4'(FFT_LOG2_MAX), 1'b0, 3'(NUM_CHAINS)}, 1);
     // strobes keep unstrobed bytes
     begin
       logic [31:0] r;
@@ -1464,8 +1554,8 @@ module tb_ctl
     // The stream goes quiet four samples into the energy stretch of the third data window, and
     // later in the middle of the second data window's body. The floor input is raised after
     // each qualification, so only the floors held from it may set the threshold. The third case
-    // drops the stream to a level above the floor term, and the qualification energy, held from
-    // the qualification and changed after it, sets the threshold between the two levels.
+    // drops the stream to a low level that is still nonzero, below the floor term, while the
+    // qualification energy changes and must have no effect.
     for (int k = 0; k < 3; k++) begin
       logic [31:0] t0;
       logic [31:0] wend;
@@ -1476,7 +1566,7 @@ module tb_ctl
       int tag;
       tag = 16'h0810 + k;
       ntrain = (k == 1) ? 2 : 1;
-      quiet_re = (k == 2) ? 16'sh0060 : 16'sh0000;
+      quiet_re = (k == 2) ? 16'sh0030 : 16'sh0000;
       qual_energy = (k == 2) ? 40'(64 * 256 / 2 * NUM_CHAINS) << 9 : '0;
       nsym = 5;
       ws = sidx_now + 100;
