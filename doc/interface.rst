@@ -152,6 +152,23 @@ read-write register and counts as zero in CTRL and IRQ_STATUS. A write to PUSH
 posts whatever its data and strobes. Reads of write-only registers return zero
 without an error. Unused bits read as zero and are ignored on writes.
 
+Read data is taken in the setup phase and returned from a register in the access
+phase, so ``o_prdata`` and ``o_pslverr`` have no path from the APB inputs. The
+rules for firmware and for a testbench are:
+
+- A read returns the value that the register holds in its setup phase, one clock
+  before the access phase. STATUS, SAMPLE_CNT, QSTAT, IRQ_STATUS, the counters and
+  the CHAIN registers can therefore show a value one clock older than the access
+  phase.
+- CFG, TEMPLATE and TMAP are read from the bank that is inactive in the access
+  phase, also when the banks swap in the setup clock.
+- A write takes effect at the end of its access phase. A read whose setup phase
+  follows that access phase at once returns the written value, and a read just
+  before a write returns the old value.
+- No register changes when it is read.
+- PSLVERR of a read depends on the address only. PSLVERR of a write, and whether it
+  acts, are decided from the state in its access phase.
+
 CFG0 to CFG5, TEMPLATE0 to TEMPLATE3 and the tone map exist twice, as two banks.
 The datapath uses the active bank. Firmware reads and writes the inactive bank,
 and a commit makes it active for the descriptors posted after the commit (see
@@ -297,7 +314,8 @@ CFG3      19:16  lms_mu           LMS step 2^-lms_mu, 0 turns the LMS off
 CFG3      23:20  lms_leak         LMS leakage 2^-lms_leak, 0 for none
 CFG3      26:24  smooth           smoothing half-width, pairs
 CFG4      3:0    iq_mu            IQ corrector step 2^-(iq_mu+8)
-CFG4      7:4    dc_shift         DC tracker time constant 2^dc_shift samples
+CFG4      7:4    dc_shift         DC tracker time constant 2^dc_shift samples,
+                                  held during bursts
 CFG4      31:16  watchdog         sequencer bound, units of 16 sample times
 CFG5      3:0    loop_kp          carrier loop proportional gain 2^-loop_kp
 CFG5      7:4    loop_ki          carrier loop integral gain 2^-loop_ki
@@ -367,6 +385,18 @@ A chain enabled by the swap contributes its own sample of that sample time, and
 a chain disabled by it contributes zero samples from then on. This relies on
 every chain of the build strobing in step with the others, enabled or not.
 
+DC hold
+~~~~~~~
+
+The front end holds every chain's DC estimate through each burst, so that the
+tracker does not notch the tone that the derotator moves to minus the CFO. A
+chain's sample time is held when ``o_agc_hold`` is high in the clock after fe
+issues its beat, and the tracker resumes from the held value after the hold.
+At the first held sample the estimate goes back to a copy taken 65 to 128
+sample times earlier, so the start of the short training is not in it. The
+front-end datapath section gives the rule bit-exactly and the tolerance between
+the whole-burst noise of a DONE record and the burst's training noise.
+
 Banks and commit
 ~~~~~~~~~~~~~~~~
 
@@ -387,7 +417,9 @@ The swap leaves the sample count as it is (see Sample counter).
 Both banks reset to the CFG reset values, an all-null tone map and a zero
 template, so firmware must commit a legal bank before the first post. Descriptors
 posted before the first commit are received with the reset configuration, which
-has no data tone.
+has no data tone. Such a burst sends no LLR beat. Each of its data symbols that is
+admitted counts as delivered, and it ends DONE without waiting for an EVM, which
+its record gives as zero.
 
 The schedule lists one entry per tone pair that holds a pilot or a data tone
 (pairs k and N-k for k = 1 to N/2-1, DC and N/2 as single entries). Entries that
@@ -452,7 +484,8 @@ beat   bits         field
 1      18:16        mod of the descriptor
 1      22:20        n_train of the descriptor
 1      63:32        LLR count
-2      31:0         CFO as the final NCO increment, sign-extended from 24 bits (DONE)
+2      31:0         CFO as the NCO increment after the burst's last applied
+                    correction, sign-extended from 24 bits (DONE)
 2      47:32        EVM (DONE)
 2      48           image columns were zeroed for this burst (DONE)
 3+c    31:0         w of chain c, real part in 31:16, imaginary part in 15:0 (DONE)
@@ -467,6 +500,15 @@ delivered are the data symbols whose LLRs were all sent. The LLR count is the
 number of LLRs in the burst's beats, which is always symbols delivered × data
 tones × bits per tone. The formats of CFO, EVM, w, ratio and noise are those of
 the units that measure them (cfo, demap, fe and est).
+
+The CFO of a DONE record is the coarse estimate plus the residual of the fine
+estimate plus the increment trim of every carrier-loop correction that cfo
+applied for the burst. The corrections of the last three data symbols are summed
+and applied after the burst's last window (doc/datapath/pilot.rst, "Release"),
+so a DONE record carries the trims of all its data symbols. cfo refuses a
+correction that arrives from the next burst's R16 on and drops one that is still
+pending at the next coarse load (doc/datapath/cfo.rst), and the record then
+leaves it out.
 
 The noise of a DONE record is the noise variance of each chain measured on every
 null tone of the burst, in its training and its data symbols. est delivers it
@@ -546,27 +588,30 @@ Signal loss
 
 We check every data symbol of a burst for signal, so that a burst whose
 transmitter stops early ends at once instead of filling the stream with noise.
+A symbol counts as lost only when its energy has fallen close to the noise floor
+that the detector tracks. A fade of the channel, however deep against the
+training, does not end the burst while the symbol stays clear of the noise.
 fgr_ctl measures the energy of the front end's output at the end of each data
-window and compares it with a threshold taken at the burst's own qualification.
-The arithmetic and the clock of the decision are given in the control unit's
-datapath section. In short:
+window and compares it with a threshold taken from the detector's floors at the
+burst's own qualification. The arithmetic and the clock of the decision are given
+in the control unit's datapath section. In short:
 
-- the energy of data symbol s sums the squared samples, each component shifted
+- the energy E of data symbol s sums the squared samples, each component shifted
   right by four bits first, over the 64 sample times of the four complete
   16-sample blocks that end last at or before its window end wend_s, and over the
   chains in chain_mask;
-- the threshold is the larger of two terms, both held from the qualification: 16
-  times the sum of the chains' floors (CHAIN_NF units), and the detector's energy
-  of the qualification stretch shifted right by 9 bits;
-- the second term lies 4.3 dB below the energy that the STF's power gives over 64
-  sample times, so a symbol at the STF's level passes with that margin at any SNR,
-  and noise alone falls below it when the burst's SNR is above 2.2 dB (at 6 dB
-  the noise lies 2.7 dB below it);
-- the first term is about 2.4 times the mean noise energy once the floors have
-  settled, but it can fall to about the noise energy itself in the first few
-  thousand samples after reset, which is why the second term is there;
-- a symbol below the threshold is lost, and the burst ends as TRUNCATED with cause
-  LOST and sample index wend_s - N + 1, the first sample time of that window;
+- the threshold Θ is 16 times the sum of the floors of the chains in chain_mask
+  (CHAIN_NF units), as they were in the clock of the burst's qualification, and
+  it is held for the whole burst;
+- the symbol is lost when E < Θ. A floor unit is 16 units of mean |x|² per
+  sample and E counts |x|²/256 over 64 sample times, so the rule compares the
+  symbol's mean power with four times (6 dB above) the floors' power;
+- the floors settle at 0.54 to 0.66 of the noise power, which puts Θ 3.3 to 4.2
+  dB above the energy of noise alone. A symbol is therefore lost when the signal
+  in its stretch lies less than about 1 to 2 dB above the noise, while noise
+  alone passes with a probability below 10^-12 per symbol;
+- a lost symbol ends the burst as TRUNCATED with cause LOST and sample index
+  wend_s - N + 1, the first sample time of that window;
 - the data symbols before it are delivered, and it and every later symbol are
   dropped, so symbols delivered is the number of data symbols before the lost
   one whose LLRs were all sent;
@@ -678,7 +723,8 @@ sample counter. Descriptors queued before reset are lost and return no record.
 
 In the first clock with ``i_rst_n`` high every register holds its reset value and
 ``o_pready`` is high, so an APB access whose access phase falls in that clock
-completes at once. An ADC strobe in that clock is taken.
+completes at once. A read whose setup phase was in reset returns the reset value
+of its register. An ADC strobe in that clock is taken.
 
 Concurrent requests
 -------------------
@@ -716,6 +762,10 @@ symbol request and pending trigger         the answer waits for the qualificatio
 gain step or saturation and abort          the first outcome in the priority order stands
 counter clear and counter event            the clear wins, the event is lost
 IRQ_STATUS clear and interrupt event       the event wins, the bit stays set
+read and event in the read's setup clock   the read shows the value before the event,
+                                           which the next read shows
+read and bank swap in its setup clock      the read sees the bank that is inactive after
+                                           the swap
 LLR beat written and read on one entry     a beat is read at the earliest in the clock
                                            after it is written, so the two never meet
 =========================================  ===================================================

@@ -19,6 +19,12 @@ out and before the next data window, which is the order the equalizer section
 gives. Nothing in the model depends on clock timing, so the scoreboard compares
 beat contents and order, never cycles.
 
+The image terms of data symbol s + 1 are turned from those of symbol s by twice
+the increment that derotated window s over N + cp samples, and by 2^9 times the
+phase step of the loop correction that pilot releases after window s (the one of
+data symbol s - 3, when loop_en was set for it). The summed correction of a
+burst's last three data symbols comes after the last window and turns nothing.
+
 Interface
 ---------
 
@@ -144,32 +150,38 @@ ideal-IQ, perfect-channel receiver. Both read one burst dump and print MEASURE
 lines with the post-combining EVM in dB. The requirement compares the design's
 EVM with the floating-point reference on the same frames.
 
-The floating-point reference follows the architecture's steps in double
-precision:
+The floating-point reference runs the design's own algorithms in double
+precision, with the settings of the active bank that the dump carries (lms_mu,
+lms_leak, smooth, loop_kp, loop_ki, drift_shift, loop_en, img_cfo_limit):
 
-- DC removed from the samples before the burst
-- the blind corrector z = r - w·conj(r) from the second moments of every sample
-  outside the preamble, because the STF and LTF are not proper signals
+- fe's front end over ``scene.txt`` when the dump names it (DC tracker, signal
+  gate, corrector moments over 2^18 gated samples, w frozen at the burst's first
+  sample). A dump on its own takes the DC from the samples before the burst and
+  the corrector's moments from every sample outside the preamble.
 - coarse CFO from the lag-16 STF correlation and fine CFO from the prefix
-  correlation of the training symbols, skipping the first half of each prefix,
-  which holds the channel's tail
+  correlation of the training symbols, leaving out the first
+  min(max(l, cp/4), cp - 4) pairs of each prefix as sync does, with l the last
+  path of the dumped channel
 - per pair and chain the LS of the 2x2 mirror model over the training symbols,
-  with the image columns turned by the known rotation between symbols
-- noise from the null tones of the training symbols, the MMSE combiner
-  G^-1 Σ A^H b / σ² with its bias removed, and a pilot phase and slope per symbol
+  with the image columns turned by the known rotation between symbols, and the
+  image columns switched off by est's conditioning rule
+- the image ratio from the pair moments summed over ``smooth`` pairs on each side,
+  then a12 = ρ·a22 and a21 = conj(ρ)·a11 as est forms them
+- noise from the null tones of the training symbols and the joint solve
+  W = G^-1 A^H / σ², with the image terms turned by the symbol's rotation, which
+  includes twice the carrier loop's phase
+- per data symbol the pilot phase and slope by least squares over the pilot
+  angles, after the ramp that the drift filter predicts, and the alpha-beta drift
+  filter whose ramp, not the raw slope, turns the data tones
+- the carrier loop, whose phase step (phase·2^-loop_kp) and increment trim
+  (phase·2^-loop_ki / N per sample) reach the derotator four symbols later
+- the power-normalized LMS with leakage from data symbol 1 on, with the errors of
+  data tones (hard decisions) and pilot tones taken back through the symbol's pilot
+  rotation, normalized by 2^(2m) with 2^m above the largest observation component,
+  and the image terms left alone while the image columns are off
 
-The corrector estimate is only as good as the number of samples outside the
-preamble, so a dump should start at least the corrector's convergence time before
-the burst (the self-test bursts start 4,000 samples in). The ideal receiver
-removes the dumped α and β exactly, derotates by the dumped CFO and combines with
-the dumped channel taps (maximum ratio), so it shows what noise alone allows.
-
-With ``--design-evm V`` the script also takes the EVM field of the DONE record
-(u0.16) and passes when it lies within 1.0 dB of the reference. The record's EVM
-is decision-directed, so it is compared with the reference's decision-directed
-figure (``float_evm_dd``). So far the script has been run on the bursts of its own
-``--selftest`` and on the dump of ``tb_model_be``. No top-level test writes a
-dump yet.
+The reference keeps the MMSE bias when it is compared with the design, because
+the design keeps it. Its windows sit at the sent start less the dumped backoff.
 
 The dump is a text file with one item per line. Lines starting with ``#`` are
 ignored.
@@ -193,6 +205,14 @@ line                           content
 ``tap c l re im``              channel tap l of chain c
 ``txscale v``                  a transmitted body sample is txscale · ifft(X)
 ``noise_var c v``              complex noise variance per sample before the imbalance
+``lms_mu v``, ``lms_leak v``,  settings of the active bank, reset values when absent
+``smooth v``, ``loop_kp v``,
+``loop_ki v``,
+``drift_shift v``,
+``loop_en v``,
+``img_cfo_limit v``
+``dc_shift v``,                fe's DC tracker shift and the dump's first sample in
+``scene_first v``              ``scene.txt``
 =============================  ==========================================================
 
 The ideal receiver needs every true-value line. Without ``tx`` lines only the
@@ -273,8 +293,11 @@ give it:
   symbol d + 4 on by one sample, and the model keeps the offset with the burst,
   so the record's sample index and every later window follow it.
 - A result that the back end has not produced when the window of d + 3 is taken
-  is never released. The results of the last three data symbols have no such
-  window and are never released either.
+  is never released. The corrections of the last three data symbols have no such
+  window. fgr_pilot sums those with loop_en set and sends the sum once after the
+  last symbol's loop update, and cfo takes it under the same ownership rule at
+  the next sample time, so it counts in the record's CFO. The slips of those
+  symbols are never taken.
 
 The model keeps, per burst, the data symbols at which slips took effect and the
 count of corrections applied, refused and late, for the loop tests.

@@ -26,6 +26,13 @@ class Burst:
         self.txscale = None
         self.backoff = None
         self.img_cfo_limit = 0xFC00
+        self.lms_mu = 4
+        self.lms_leak = 8
+        self.smooth = 2
+        self.loop_kp = 2
+        self.loop_ki = 6
+        self.drift_shift = 3
+        self.loop_en = 1
         self.dc_shift = None
         self.scene_first = None
         self.scene = None
@@ -194,10 +201,13 @@ def estimate_cfo(signal, burst):
     coarse = np.angle(np.sum(stf * np.conj(lagged))) / (2 * np.pi * 16)
     times = np.arange(signal.shape[1])
     turned = signal * np.exp(-2j * np.pi * coarse * times)
+    # sync leaves out the prefix pairs that a path up to cp/4 behind the first can spoil
+    last_path = max((lag for taps in burst.taps.values() for lag, tap in taps.items() if abs(tap) > 0),
+                    default=0)
+    skip = min(max(last_path, burst.cp // 4), burst.cp - 4)
     corr = 0
     for t in range(burst.n_train):
         head = burst.start + stf_len(burst) + t * (burst.n + burst.cp)
-        skip = burst.cp // 2
         corr += np.sum(turned[:, head + burst.n + skip:head + burst.n + burst.cp]
                        * np.conj(turned[:, head + skip:head + burst.cp]))
     return coarse + np.angle(corr) / (2 * np.pi * burst.n)
@@ -238,8 +248,8 @@ def train(signal, burst, true_cfo):
     det_zero = burst.n_train ** 2 - burst.n_train % 2
     image_off = burst.n_train < 2 or det < burst.img_cfo_limit / 65536.0 * det_zero
 
-    # per-pair 2x2 estimate per chain, image columns turned by theta
-    coef = {}
+    # per-pair 2x2 LS per chain, image columns turned by theta, null tones left out
+    coef, ls = {}, {}
     for k in range(n // 2 + 1):
         mirror = (n - k) % n
         if burst.kind[k] == NULL and burst.kind[mirror] == NULL:
@@ -249,24 +259,68 @@ def train(signal, burst, true_cfo):
                 a = np.mean([y[idx, k] / x[k] for y, x in zip(train_y, train_x)])
                 coef[(k, idx)] = np.array([[a, 0], [0, np.conj(a)]])
                 continue
-            upper = np.array([[x[k], np.exp(-1j * theta[t]) * np.conj(x[mirror])]
+            low = burst.kind[k] != NULL
+            high = burst.kind[mirror] != NULL
+            upper = np.array([[x[k] if low else 0, np.exp(-1j * theta[t]) * np.conj(x[mirror]) if high else 0]
                               for t, x in enumerate(train_x)])
-            lower = np.array([[np.exp(1j * theta[t]) * x[k], np.conj(x[mirror])]
+            lower = np.array([[np.exp(1j * theta[t]) * x[k] if low else 0, np.conj(x[mirror]) if high else 0]
                               for t, x in enumerate(train_x)])
-            if burst.kind[mirror] == NULL or burst.kind[k] == NULL or burst.n_train < 2:
-                upper[:, 1] = 0 if burst.kind[k] != NULL else upper[:, 1]
-                lower[:, 0] = 0 if burst.kind[mirror] != NULL else lower[:, 0]
-                upper[:, 0] = upper[:, 0] if burst.kind[k] != NULL else 0
-                lower[:, 1] = lower[:, 1] if burst.kind[mirror] != NULL else 0
-            if image_off:
+            if burst.n_train < 2:
                 upper[:, 1] = 0
                 lower[:, 0] = 0
-            coef[(k, idx)] = np.array([
-                row_ls(np.array([y[idx, k] for y in train_y]), upper) if burst.kind[k] != NULL else np.zeros(2),
-                row_ls(np.array([np.conj(y[idx, mirror]) for y in train_y]), lower)
-                if burst.kind[mirror] != NULL else np.zeros(2)])
+            ls[(k, idx)] = np.array([row_ls(np.array([y[idx, k] for y in train_y]), upper),
+                                     row_ls(np.array([np.conj(y[idx, mirror]) for y in train_y]), lower)])
 
-    return signal, cfo, noise, theta, coef
+    # image ratio from moments summed over neighbouring pairs, as est smooths it
+    rho = {}
+    for idx in range(len(burst.chains)):
+        num = np.zeros(n // 2, complex)
+        den = np.zeros(n // 2)
+        for p in range(1, n // 2):
+            if (p, idx) not in ls:
+                continue
+            (a11, a12), (a21, a22) = ls[(p, idx)]
+            num[p] = a12 * np.conj(a22) + np.conj(a21) * a11
+            den[p] = abs(a22) ** 2 + abs(a11) ** 2
+        for p in range(1, n // 2):
+            lo, hi = max(1, p - burst.smooth), min(n // 2 - 1, p + burst.smooth)
+            total = np.sum(den[lo:hi + 1])
+            rho[(p, idx)] = np.sum(num[lo:hi + 1]) / total if total > 0 else 0
+
+    for (k, idx), ((a11, a12), (a21, a22)) in ls.items():
+        mirror = (n - k) % n
+        if image_off or burst.n_train < 2:
+            # wanted-only rows, each tone from its own training values
+            a11 = np.mean([y[idx, k] / x[k] for y, x in zip(train_y, train_x)]) if burst.kind[k] != NULL else 0
+            a22 = np.mean([np.conj(y[idx, mirror] / x[mirror]) for y, x in zip(train_y, train_x)]) \
+                if burst.kind[mirror] != NULL else 0
+            coef[(k, idx)] = np.array([[a11, 0], [0, a22]])
+            continue
+        ratio = rho[(k, idx)]
+        coef[(k, idx)] = np.array([[a11, ratio * a22], [np.conj(ratio) * a11, a22]])
+
+    return signal, cfo, noise, theta, coef, image_off
+
+
+def solve(coef, noise, entries, chains, unbias):
+    """W = G^-1 A^H / sigma^2 per entry and chain at symbol 0, G = sum A^H A / sigma^2 + I.
+
+    A later symbol turns the image terms of A by its rotation, which turns those of W the same
+    way, so W is kept in the frame of symbol 0.
+    """
+    weights = {}
+    for k in entries:
+        gram = np.eye(2, dtype=complex)
+        for idx in range(chains):
+            gram += coef[(k, idx)].conj().T @ coef[(k, idx)] / noise[idx]
+        inverse = np.linalg.inv(gram)
+        gain = np.ones(2)
+        if unbias:
+            gain = np.real(np.diag(inverse @ (gram - np.eye(2))))
+            gain = np.where(gain > 1e-9, gain, np.inf)
+        for idx in range(chains):
+            weights[(k, idx)] = (inverse @ coef[(k, idx)].conj().T / noise[idx]) / gain[:, None]
+    return weights
 
 
 def float_rx(burst, unbias=True, true_cfo=False):
@@ -290,43 +344,89 @@ def float_rx(burst, unbias=True, true_cfo=False):
         span = np.ones(signal.shape[1], bool)
         span[burst.start:burst.start + stf_len(burst) + burst.n_train * (n + burst.cp)] = False
         signal = np.array([blind_iq(chain, span) for chain in signal])
-    signal, cfo, noise, theta, coef = train(signal, burst, true_cfo)
+    signal, cfo, noise, theta, coef, image_off = train(signal, burst, true_cfo)
 
     est_all, ref_all, dd_all = [], [], []
     pilots = np.flatnonzero(burst.kind == PILOT)
+    data = np.flatnonzero(burst.kind == DATA)
     signed = np.where(np.arange(n) > n // 2, np.arange(n) - n, np.arange(n))
+    period = n + burst.cp
+    entries = [k for k in range(n // 2 + 1)
+               if burst.kind[k] != NULL or burst.kind[(n - k) % n] != NULL]
+    weights = solve(coef, noise, entries, len(burst.chains), unbias)
+    mu = 2.0 ** -burst.lms_mu if burst.lms_mu else 0.0
+    leak = 2.0 ** -(burst.lms_mu + burst.lms_leak) if burst.lms_mu and burst.lms_leak else 0.0
+
+    # CARRIER LOOP AND DRIFT FILTER STATE
+    loop_phase = np.zeros(burst.n_sym + 8)
+    loop_trim = 0.0
+    tau, rate = 0.0, 0.0
     for s in range(burst.n_sym):
-        y = window(signal, burst, burst.n_train + s)
+        y = window(signal, burst, burst.n_train + s) * np.exp(-1j * loop_phase[s])
+        turn = np.exp(1j * (theta[burst.n_train + s] + 2 * loop_phase[s]))
+        outer = np.array([1, turn])
+        frame = outer[:, None] * np.conj(outer)[None, :]
+
+        # JOINT SOLVE WITH THE WEIGHTS OF THIS SYMBOL
         out = np.zeros(n, complex)
-        for k in range(n // 2 + 1):
+        obs = {}
+        for k in entries:
             mirror = (n - k) % n
-            if burst.kind[k] == NULL and burst.kind[mirror] == NULL:
-                continue
-            gram = np.eye(2, dtype=complex)
-            rhs = np.zeros(2, complex)
-            turn = np.array([[1, np.exp(-1j * theta[burst.n_train + s])],
-                             [np.exp(1j * theta[burst.n_train + s]), 1]])
-            for idx in range(len(burst.chains)):
-                a = coef[(k, idx)] * turn
-                b = np.array([y[idx, k], np.conj(y[idx, mirror])])
-                gram += a.conj().T @ a / noise[idx]
-                rhs += a.conj().T @ b / noise[idx]
-            inverse = np.linalg.inv(gram)
-            xhat = inverse @ rhs
-            if unbias:
-                gain = np.real(np.diag(inverse @ (gram - np.eye(2))))
-                xhat = np.where(gain > 1e-9, xhat / np.maximum(gain, 1e-9), 0)
+            b = np.array([[y[idx, k], np.conj(y[idx, mirror])] for idx in range(len(burst.chains))])
+            xhat = sum(weights[(k, idx)] * frame @ b[idx] for idx in range(len(burst.chains)))
+            obs[k] = b
             out[k] = xhat[0]
             if k not in (0, n // 2):
                 out[mirror] = np.conj(xhat[1])
+
+        # PILOT PHASE AND DRIFT RAMP
+        phase, ramp = 0.0, 0.0
         if len(pilots):
-            ratio = out[pilots] * np.conj(burst.pilot[pilots])
-            phase = np.angle(np.sum(ratio))
-            resid = np.angle(ratio * np.exp(-1j * phase))
-            weight = np.abs(ratio)
-            slope = np.sum(weight * signed[pilots] * resid) / max(np.sum(weight * signed[pilots] ** 2), 1e-12)
-            out = out * np.exp(-1j * (phase + slope * signed))
-        data = np.flatnonzero(burst.kind == DATA)
+            pred = tau + rate
+            predicted = -2 * np.pi * pred / n
+            angles = np.angle(out[pilots] * np.conj(burst.pilot[pilots]) * np.exp(-1j * predicted * signed[pilots]))
+            angles = angles[0] + np.angle(np.exp(1j * (angles - angles[0])))
+            if len(pilots) > 1:
+                slope, phase = np.polyfit(signed[pilots], angles, 1)
+                measured = -(slope + predicted) * n / (2 * np.pi)
+                error = measured - pred
+                tau = pred + error * 2.0 ** -burst.drift_shift
+                rate = rate + error * 2.0 ** -(2 * burst.drift_shift + 1)
+            else:
+                phase = angles[0]
+                tau = pred
+            ramp = -2 * np.pi * tau / n
+        rotation = np.exp(-1j * (phase + ramp * signed))
+        out = out * rotation
+
+        # The loop's phase step and trim reach the derotator four symbols later.
+        if burst.loop_en:
+            later = np.arange(s + 4, len(loop_phase))
+            trim = phase * 2.0 ** -burst.loop_ki / n
+            loop_phase[later] += phase * 2.0 ** -burst.loop_kp + \
+                trim * ((later - s - 4) * period + burst.cp + n // 2)
+
+        # LMS FROM DATA SYMBOL 1 ON
+        if mu and s >= 1:
+            target = np.zeros(n, complex)
+            target[data] = decide(out[data], burst.mod)
+            target[pilots] = burst.pilot[pilots]
+            error = (target - out) * np.conj(rotation)
+            for k in entries:
+                if k in (0, n // 2):
+                    continue
+                mirror = (n - k) % n
+                e = np.array([error[k] if burst.kind[k] != NULL else 0,
+                              np.conj(error[mirror]) if burst.kind[mirror] != NULL else 0])
+                b = obs[k]
+                scale = np.max(np.abs(np.concatenate([b.real.ravel(), b.imag.ravel()])))
+                power = 4.0 ** np.floor(np.log2(scale) + 1) if scale > 0 else 1.0
+                for idx in range(len(burst.chains)):
+                    grad = mu * np.outer(e, np.conj(b[idx])) / power
+                    if image_off:
+                        grad[0, 1] = grad[1, 0] = 0
+                    weights[(k, idx)] = weights[(k, idx)] * (1 - leak) + grad * np.conj(frame)
+
         est_all.append(out[data])
         dd_all.append(decide(out[data], burst.mod))
         if burst.tx:
@@ -488,19 +588,23 @@ def read_frames(folder):
             fields = line.split()
             if not fields:
                 continue
-            name, tag, status, evm, mod, snr, cfo, mask, design_inc, offset = fields
+            name, tag, status, evm, mod, snr, cfo, mask, design_inc, offset = fields[:10]
             frames.append({"path": os.path.join(folder, name), "tag": int(tag), "status": status,
                            "evm": int(evm), "mod": int(mod), "snr": float(snr), "cfo": float(cfo),
                            "chains": bin(int(mask)).count("1"),
-                           "design_cfo": int(design_inc) * FS / (1 << 24), "offset": int(offset)})
+                           "design_cfo": int(design_inc) * FS / (1 << 24), "offset": int(offset),
+                           "aided": float(fields[10]) if len(fields) > 10 else None})
     return frames
 
 
 def compare_frames(folder, limit_db):
-    """The record's decision-directed EVM of every frame against the reference's on the same dump.
+    """The design's EVM of every frame against the reference's on the same dump.
 
-    The reference combines with G^-1 A^H / sigma^2 as the architecture gives it, so it keeps the
-    MMSE bias as the design does. A frame fails when the design is more than limit_db worse.
+    Two figures are compared: the record's decision-directed EVM with the reference's own, and
+    the data-aided EVM of the design's equalized tones with the reference's. The decision-directed
+    figure reads low on a faded tone whose decisions are wrong, so it flatters the worse receiver,
+    and the data-aided one is the judge of record. Both receivers keep the MMSE bias. A frame
+    fails when the design is more than limit_db worse in either figure.
     """
     try:
         frames = read_frames(folder)
@@ -511,8 +615,9 @@ def compare_frames(folder, limit_db):
         print("RESULT FAIL no frames in frames.txt")
         return False
     failures = 0
-    worst = None
+    worst = {"dd": None, "aided": None}
     worst_cfo = None
+    groups = {}
     for frame in frames:
         label = (f"tag {frame['tag']}, {MOD_NAMES[frame['mod']]}, {frame['chains']} chains, "
                  f"{frame['snr']:.0f} dB, {frame['cfo'] / 1e3:.0f} kHz")
@@ -530,26 +635,40 @@ def compare_frames(folder, limit_db):
         ref = float_rx(burst, unbias=False)
         ideal = ideal_rx(burst)
         design_db = 10 * np.log10(max(frame["evm"], 1) / 65536)
-        gap = design_db - ref["evm_dd_db"]
-        print(f"MEASURE evm_tag{frame['tag']} {design_db:.2f} dB against {ref['evm_dd_db']:.2f} dB, "
-              f"gap {gap:.2f} dB ({label}; reference data-aided {ref['evm_db']:.2f} dB, "
-              f"ideal {ideal['evm_db']:.2f} dB)")
+        gaps = {"dd": design_db - ref["evm_dd_db"]}
+        text = f"gap {gaps['dd']:.2f} dB decision-directed"
+        if frame["aided"] is not None:
+            gaps["aided"] = frame["aided"] - ref["evm_db"]
+            text = (f"data-aided {frame['aided']:.2f} dB against {ref['evm_db']:.2f} dB, gap "
+                    f"{gaps['aided']:.2f} dB; decision-directed {design_db:.2f} dB against "
+                    f"{ref['evm_dd_db']:.2f} dB, gap {gaps['dd']:.2f} dB")
+        print(f"MEASURE evm_tag{frame['tag']} {text} ({label}; ideal {ideal['evm_db']:.2f} dB)")
         cfo_error = frame["design_cfo"] - frame["cfo"]
         print(f"evm_float: tag {frame['tag']} CFO {frame['design_cfo']:.0f} Hz in the record "
               f"(error {cfo_error:.0f} Hz), {ref['cfo_hz']:.0f} Hz in the reference "
               f"(error {ref['cfo_hz'] - frame['cfo']:.0f} Hz), timing point {frame['offset']} "
               f"samples from the body, reference {-burst.backoff}")
-        if worst is None or gap > worst:
-            worst = gap
+        for kind, gap in gaps.items():
+            if worst[kind] is None or gap > worst[kind]:
+                worst[kind] = gap
+        key = (frame["mod"], frame["snr"], frame["cfo"])
+        groups.setdefault(key, []).append(gaps.get("aided", gaps["dd"]))
         if worst_cfo is None or abs(cfo_error) > abs(worst_cfo[0]):
             worst_cfo = (cfo_error, frame["tag"])
-        if gap > limit_db:
+        if max(gaps.values()) > limit_db:
             failures += 1
-        elif gap < -limit_db:
-            print(f"evm_float: tag {frame['tag']} is {-gap:.2f} dB better than the reference")
-    if worst is not None:
-        print(f"MEASURE evm_gap_worst {worst:.2f} dB (design minus reference, limit {limit_db:.1f} dB, "
-              f"{len(frames)} frames)")
+        elif min(gaps.values()) < -limit_db:
+            print(f"evm_float: tag {frame['tag']} is more than {limit_db:.1f} dB better than the reference")
+    if len(groups) > 1:
+        for (mod, snr, cfo), values in sorted(groups.items()):
+            print(f"evm_float: {MOD_NAMES[mod]}, {snr:.0f} dB, {cfo / 1e3:.0f} kHz: gap "
+                  f"{np.mean(values):.2f} dB mean, {max(values):.2f} dB worst of {len(values)}")
+    if worst["aided"] is not None:
+        print(f"MEASURE evm_gap_aided_worst {worst['aided']:.2f} dB (design minus reference, data-aided, "
+              f"limit {limit_db:.1f} dB, {len(frames)} frames)")
+    if worst["dd"] is not None:
+        print(f"MEASURE evm_gap_worst {worst['dd']:.2f} dB (design minus reference, decision-directed, "
+              f"limit {limit_db:.1f} dB, {len(frames)} frames)")
     if worst_cfo is not None:
         print(f"MEASURE cfo_error_worst {worst_cfo[0]:.0f} Hz (record against the true CFO, "
               f"tag {worst_cfo[1]})")

@@ -266,6 +266,11 @@ class fgr_env;
       "reset_tables":   test_reset_tables();
       "reset_tables_s3": test_reset_tables_seed(3);
       "commit_below_n": test_commit_below_n();
+      "lms_bound12": test_lms_bound12();
+      "dc_hold_noise":  test_dc_hold_noise();
+      "dc_hold_evm":    test_dc_hold_evm();
+      "sync_cp8_4tap":  test_sync_cp8_4tap();
+      "cw_before_burst": test_cw_before_burst();
       default:          fail("unknown test");
     endcase
     finish();
@@ -757,4 +762,5 @@ class fgr_env;
   `include "dv/tb/fgr_env_be.svh"
   `include "dv/tb/fgr_env_img.svh"
   `include "dv/tb/fgr_env_review.svh"
+  `include "dv/tb/fgr_env_front.svh"
 endclass

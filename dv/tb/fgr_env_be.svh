@@ -580,8 +580,9 @@
   // enabled, so no bank swap stops and resumes a corrector. Per burst the image is fitted
   // on each of the last ten symbols of the model's equalized tones, and the rejection
   // Σ|g|² / Σ(|e|² - noise share) is judged against 45 dB for the one-chain bursts. At
-  // 40 dB the noise share alone would read as about 50 dB. +iq_cfo_list=N keeps the first
-  // N frequencies.
+  // 40 dB the noise share alone would read as about 50 dB. The burst fit over every data
+  // symbol (img_rejection) is judged against 45 dB for the same bursts. +iq_cfo_list=N
+  // keeps the first N frequencies.
   task test_iq_cfo();
     real         cfos[5] = '{0.0, 20.0e3, -20.0e3, 50.0e3, -50.0e3};
     int          chain_of[$];
@@ -768,6 +769,15 @@
   // the model must have limited components to the bound. QPSK keeps the decisions right at
   // any output scale, so every LLR of the last 30 symbols must also carry the sign of its
   // sent bit, which a wrapped coefficient would break.
+  real be_bound_fade = 2.5;    // dB, when +bound_fade_db is not given
+
+  // The same at the 12 dB fall of the reference simulations, which needs signal loss to be
+  // judged against the held noise floors.
+  task test_lms_bound12();
+    be_bound_fade = 12.0;
+    test_lms_bound();
+  endtask
+
   function void be_bound_scene(fgr_burst b);
     rng   = new(longint'(seed) * 8 + 6);
     scene = new(b.start + b.length() + 800);
@@ -782,7 +792,7 @@
     int       nonzero, wrong, wrong_full, largest, extreme;
     real      fade_db, fall, best_rms, margin_db;
     longint   best_peak;
-    if (!$value$plusargs("bound_fade_db=%f", fade_db)) fade_db = 2.5;
+    if (!$value$plusargs("bound_fade_db=%f", fade_db)) fade_db = be_bound_fade;
     fall = $pow(10.0, -fade_db / 20.0);
     cfg = new_cfg(6, 16, all_chains());
     b = new_burst(cfg, fgr_pkg::MOD_QPSK, 40, 3000);

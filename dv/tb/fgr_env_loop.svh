@@ -235,13 +235,20 @@
     require(2, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
     show_slips(0);
 
-    // A's results that were not released are the ones that would reach into B's training.
+    // A's last three results travel as one sum after A's last symbol. cfo may take it only
+    // before B's qualification, because B's coarse load then resets the increment.
     held = model.all[0].be.pilot.corr_vld.size() - model.all[0].corr_taken - model.all[0].corr_dropped;
-    $display("MEASURE dr8_a_results %0d applied, %0d refused by cfo, %0d never released, %0d slips refused (model)",
-             model.all[0].corr_taken, model.all[0].corr_dropped, held, model.all[0].slip_dropped);
+    $display("MEASURE dr8_a_results %0d applied, %0d refused by cfo, %0d in the summed tail (%s), %0d slips refused (model)",
+             model.all[0].corr_taken, model.all[0].corr_dropped, held,
+             model.all[0].tail_state == 2 ? "refused" : model.all[0].tail_state == 1 ? "applied" : "none",
+             model.all[0].slip_dropped);
     $display("MEASURE dr8_slots A %0d, B %0d, B alone %0d (model)", model.all[0].slot,
              model.all[1].slot, model.all[2].slot);
-    if (held < 3) fail($sformatf("only %0d of A's results held at its end", held));
+    if (held < 3) fail($sformatf("only %0d of A's results in its summed tail", held));
+    $display("MEASURE dr8_a_tail at sample %0d, B qualified at %0d (model)", model.all[0].tail_sample,
+             model.all[1].qual_n);
+    if (model.all[0].tail_state == 1 && model.all[0].tail_sample >= model.all[1].qual_n)
+      fail("A's summed tail reached the NCO after B's qualification");
     if (model.all[2].slot != model.all[0].slot) fail("B alone does not take A's slot");
     if (sb.got_q.size() < 3) return;
     begin

@@ -306,22 +306,57 @@
   // EVM AGAINST THE FLOATING-POINT RECEIVER
   // Every frame is dumped with the 16,384 samples before it, which the floating-point
   // corrector needs for its own moments. +chain_mask, +frames and +preroll (OFDM sent
-  // without a descriptor before the first frame) set the run.
+  // without a descriptor before the first frame) set the run, with a random CFO within
+  // ±200 kHz per frame. +sweep=1 instead sends one frame per point of the grid of
+  // modulation (16-, 64-, 256-QAM), SNR (15, 25, 35 dB) and CFO (0, ±100, ±200 kHz), each
+  // +repeat times (1 by default). +mods, +snrs and +cfos are bit masks over those lists that
+  // keep part of the grid.
   task test_evm_float();
     int                history = 16384;
     fgr_pkg::fgr_mod_e mods[3] = '{fgr_pkg::MOD_QAM16, fgr_pkg::MOD_QAM64, fgr_pkg::MOD_QAM256};
     real               snrs[3] = '{15.0, 25.0, 35.0};
-    int                mask, frames, preroll, start, list;
+    real               cfos[5] = '{0.0, 100.0e3, -100.0e3, 200.0e3, -200.0e3};
+    int                mask, frames, preroll, start, list, repeat_count, mod_mask, snr_mask;
+    int                cfo_mask;
+    bit                sweep;
+    fgr_pkg::fgr_mod_e frame_mod[$];
+    real               frame_snr[$], frame_cfo[$];
     if (!$value$plusargs("chain_mask=%d", mask)) mask = all_chains();
     if (!$value$plusargs("frames=%d", frames)) frames = 3;
     if (!$value$plusargs("preroll=%d", preroll)) preroll = 131072;
+    if (!$value$plusargs("repeat=%d", repeat_count)) repeat_count = 1;
+    if (!$value$plusargs("mods=%d", mod_mask)) mod_mask = 7;
+    if (!$value$plusargs("snrs=%d", snr_mask)) snr_mask = 7;
+    if (!$value$plusargs("cfos=%d", cfo_mask)) cfo_mask = 31;
+    sweep = $test$plusargs("sweep=1");
+
+    // FRAME LIST
+    if (sweep) begin
+      for (int r = 0; r < repeat_count; r++)
+        foreach (mods[m])
+          foreach (snrs[n])
+            foreach (cfos[f])
+              if (mod_mask[m] && snr_mask[n] && cfo_mask[f]) begin
+                frame_mod.push_back(mods[m]);
+                frame_snr.push_back(snrs[n]);
+                frame_cfo.push_back(cfos[f]);
+              end
+    end else begin
+      for (int i = 0; i < frames; i++) begin
+        frame_mod.push_back(mods[i % 3]);
+        frame_snr.push_back(snrs[(i + i / 3) % 3]);
+        frame_cfo.push_back(200.0e3 * (2.0 * rng.uniform() - 1.0));
+      end
+    end
+    frames = frame_mod.size();
+
     cfg   = new_cfg(6, 16, mask);
     start = 2000 + preroll + 600;
     for (int i = 0; i < frames; i++) begin
       fgr_burst b;
-      b = new_burst(cfg, mods[i % 3], 10, start);
-      b.snr_db = snrs[(i + i / 3) % 3];
-      b.cfo_hz = 200.0e3 * (2.0 * rng.uniform() - 1.0);
+      b = new_burst(cfg, frame_mod[i], 10, start);
+      b.snr_db = frame_snr[i];
+      b.cfo_hz = frame_cfo[i];
       b.rayleigh(rng);
       desc.push_back(b);
       start += b.length() + rng.range(300, 600);
@@ -357,18 +392,26 @@
         $display("%s dB, image columns %s", line, sb.got_q[i].img_off ? "off" : "on");
       end
       write_frame(desc[i], name, history);
-      // The last two fields are the record's CFO (NCO units) and its timing point against the
-      // sent start of training symbol 0's body, both zero without a DONE record.
+      // The last three fields are the record's CFO (NCO units), its timing point against the
+      // sent start of training symbol 0's body and the data-aided EVM in dB of the model's
+      // equalized tones, which match the design's through every LLR. All three are zero
+      // without a DONE record.
       if (i < sb.got_q.size()) begin
         longint offset;
-        offset = 0;
-        if (sb.got_q[i].status == fgr_pkg::ST_DONE)
+        real    aided_db;
+        bit     all_data[512];
+        offset   = 0;
+        aided_db = 0.0;
+        if (sb.got_q[i].status == fgr_pkg::ST_DONE) begin
           offset = timing_point(desc[i], sb.got_q[i]) - longint'(desc[i].ltf_body());
-        $fdisplay(list, "%s %0d %s %0d %0d %0.1f %0.0f %0d %0d %0d", name, sb.got_q[i].tag,
+          be_all_data(cfg, all_data);
+          aided_db = be_evm(i, 0, desc[i].n_sym - 1, all_data);
+        end
+        $fdisplay(list, "%s %0d %s %0d %0d %0.1f %0.0f %0d %0d %0d %0.3f", name, sb.got_q[i].tag,
                   sb.got_q[i].status.name(), sb.got_q[i].evm, int'(desc[i].mod), desc[i].snr_db,
-                  desc[i].cfo_hz, mask, sb.got_q[i].cfo, offset);
+                  desc[i].cfo_hz, mask, sb.got_q[i].cfo, offset, aided_db);
       end else
-        $fdisplay(list, "%s %0d MISSING 0 %0d %0.1f %0.0f %0d 0 0", name, desc[i].tag,
+        $fdisplay(list, "%s %0d MISSING 0 %0d %0.1f %0.0f %0d 0 0 0", name, desc[i].tag,
                   int'(desc[i].mod), desc[i].snr_db, desc[i].cfo_hz, mask);
     end
     $fclose(list);
@@ -410,6 +453,14 @@
     dump.truth_scalar("txscale", b.rms * cfg.n() / $sqrt(used));
     dump.truth_scalar("dc_shift", real'(cfg.dc_shift));
     dump.truth_scalar("scene_first", real'(first));
+    dump.truth_scalar("lms_mu", real'(cfg.lms_mu));
+    dump.truth_scalar("lms_leak", real'(cfg.lms_leak));
+    dump.truth_scalar("smooth", real'(cfg.smooth));
+    dump.truth_scalar("loop_kp", real'(cfg.loop_kp));
+    dump.truth_scalar("loop_ki", real'(cfg.loop_ki));
+    dump.truth_scalar("drift_shift", real'(cfg.drift_shift));
+    dump.truth_scalar("loop_en", real'(cfg.loop_en));
+    dump.truth_scalar("img_cfo_limit", real'(cfg.img_cfo_limit));
 
     // The scene turns the CFO from its own sample 0, so the taps take the phase at the dump's start.
     turn = 2.0 * fgr_math::PI * b.cfo_hz * first / fgr_scene::FS;

@@ -32,7 +32,7 @@ class fgr_model_burst;
   fgr_model_be         be;               // one back-end model per burst, so that two can overlap
   int                  w_re[4];           // corrector w captured at the timing point
   int                  w_im[4];
-  longint              theta;             // signal-loss threshold from the floors and the energy at qualification
+  longint              theta;             // signal-loss threshold from the floors at qualification
   longint              loss_wend[$];      // data windows waiting for their loss decision
   longint              loss_at[$];        // sample time of each decision
   longint              loss_n = -1;       // sample time of the decision that ended the burst
@@ -40,6 +40,7 @@ class fgr_model_burst;
   int                  cfo_inc;           // fine estimate of the last training symbol
   int                  coarse;
   int                  freeze_index;      // its interval in the model's freeze list
+  int                  hold_index = -1;   // its interval in the model's hold list
   // carrier loop and drift
   int                  slip_sym[$];       // data symbol of the first window each slip moved
   bit                  slip_late[$];
@@ -48,6 +49,8 @@ class fgr_model_burst;
   int                  corr_dropped;      // released but refused by cfo (owner or load)
   int                  slip_dropped;      // released but refused by sync
   int                  late_results;      // results late for their release
+  int                  tail_state;        // summed last corrections: 0 none, 1 applied, 2 refused
+  longint              tail_sample;       // sample time at which cfo took or refused them
 endclass
 
 class fgr_model;
@@ -90,6 +93,10 @@ class fgr_model;
   int                 corr_dphase[$];
   int                 corr_dinc[$];
   fgr_model_burst     corr_burst[$];
+  longint             tail_at[$];         // summed corrections of bursts' last symbols, on their way
+  int                 tail_dphase[$];
+  int                 tail_dinc[$];
+  fgr_model_burst     tail_burst[$];
 
   // SEQUENCER
   fgr_model_burst     queue[$];          // descriptors not yet timed, head first
@@ -97,6 +104,7 @@ class fgr_model;
   fgr_model_burst     acq;               // accepted, waiting for timing
   fgr_model_burst     all[$];
   bit                 trig_taken;
+  longint             arm_from = -1;      // first sample time armed again after a failed search
   longint             trig_taken_start;
   longint             trig_taken_n;
   bit                 slot_busy[2];
@@ -109,6 +117,12 @@ class fgr_model;
   longint             freeze_lag;         // trigger event to the first frozen beat
   longint             fail_lag;           // timing failure to the first beat no longer frozen
   longint             gain_lag;           // SAMPLE_CNT at a gain step, minus the sample after it
+
+  // DC HOLD, in the same beat clocks
+  longint             hold_on_q[$];
+  longint             hold_off_q[$];
+  longint             window_lag;         // window clock to the first beat after the hold
+  longint             end_lag;            // decision at the end of a sample time to the first free beat
   longint             gain_log[$];        // sample times after gain steps on enabled chains
 
   // FIRMWARE EVENTS, in sample times, -1 for none
@@ -127,6 +141,8 @@ class fgr_model;
     load_delay   = (num_chains + 26 + 3) / 4;
     freeze_lag   = 20 + num_chains;
     fail_lag     = 32 + num_chains;
+    window_lag   = 34 + num_chains;
+    end_lag      = 13 + num_chains;
     gain_lag     = -4;
   endfunction
 
@@ -204,6 +220,10 @@ class fgr_model;
       exp_q.push_back(mb.exp);
     end
     for (longint n = 0; n < longint'(scene.length); n++) step(n, scene);
+    if (trace)
+      foreach (hold_on_q[i])
+        $display("model: DC hold from beat clock %0d to %0d (sample times %0d to %0d)", hold_on_q[i],
+                 hold_off_q[i], hold_on_q[i] / 4, hold_off_q[i] / 4);
     foreach (all[i]) if (!all[i].finished)
       $display("model: tag %0d has no outcome by the end of the scene", all[i].desc.tag);
   endfunction
@@ -250,6 +270,10 @@ class fgr_model;
       foreach (freeze_on_q[i])
         if (4 * n + c >= freeze_on_q[i] && (freeze_off_q[i] < 0 || 4 * n + c < freeze_off_q[i]))
           freeze[c] = 1;
+      fe.held[c] = 0;
+      foreach (hold_on_q[i])
+        if (4 * n + c >= hold_on_q[i] && (hold_off_q[i] < 0 || 4 * n + c < hold_off_q[i]))
+          fe.held[c] = 1;
     end
     for (int c = 0; c < 4; c++) begin
       code_i[c] = scene.adc_i[c][n];
@@ -287,12 +311,33 @@ class fgr_model;
       inc = wrap24(inc + commit_resid);
       commit_pending = 0;
     end
+    while (tail_at.size() > 0 && n >= tail_at[0]) begin
+      fgr_model_burst tail_owner;
+      tail_owner = tail_burst[0];
+      tail_owner.tail_sample = n;
+      if (tail_owner.slot == owner && loaded && load_at < 0) begin
+        corr_target.push_back(n);
+        corr_dphase.push_back(tail_dphase[0]);
+        corr_dinc.push_back(tail_dinc[0]);
+        corr_burst.push_back(tail_owner);
+        tail_owner.tail_state = 1;
+      end else begin
+        tail_owner.tail_state = 2;
+        if (trace) $display("model %0d: tail correction of tag %0d dropped", n, tail_owner.desc.tag);
+      end
+      void'(tail_at.pop_front());
+      void'(tail_dphase.pop_front());
+      void'(tail_dinc.pop_front());
+      void'(tail_burst.pop_front());
+    end
     while (corr_target.size() > 0 && n >= corr_target[0]) begin
       fgr_model_burst owner_burst;
       phase = wrap24(phase + (longint'(corr_dphase[0]) <<< 8));
       inc   = wrap24(inc + longint'(corr_dinc[0]));
       owner_burst = corr_burst[0];
       owner_burst.cfo_inc = int'(inc);
+      if (owner_burst.finished && owner_burst.exp.rec.status == fgr_pkg::ST_DONE)
+        owner_burst.exp.rec.cfo = int'(inc);
       if (trace) $display("model %0d: loop correction dphase %0d dinc %0d inc %0d", n, corr_dphase[0],
                           corr_dinc[0], inc);
       void'(corr_target.pop_front());
@@ -364,6 +409,7 @@ class fgr_model;
       slot_free_at[acq.slot] = n + 1;
       foreach (freeze_off_q[i]) if (i == acq.freeze_index && freeze_off_q[i] < 0)
         freeze_off_q[i] = 4 * n + freeze_lag;
+      end_hold(acq, 4 * n + freeze_lag);
       acq = null;
     end
     foreach (flight[i]) begin
@@ -371,6 +417,7 @@ class fgr_model;
       fw_record(flight[i], n, cause);
       flight[i].cut_at = n;
       flight[i].ended  = 1;
+      end_hold(flight[i], 4 * n + freeze_lag);
     end
     if (cause != fgr_pkg::CAUSE_FLUSH) return;
     if (trig_taken) begin
@@ -399,7 +446,7 @@ class fgr_model;
   function bit armed(longint n);
     fgr_model_burst head;
     longint wend;
-    if (acq != null || !has_head(n)) return 0;
+    if (acq != null || !has_head(n) || n < arm_from) return 0;
     if (needs_swap(queue[0])) return 0;
     if (slot_busy[0] && slot_busy[1]) return 0;
     head = queue[0];
@@ -419,6 +466,8 @@ class fgr_model;
       trig_taken_n     = n;
       freeze_on_q.push_back(4 * n + freeze_lag);
       freeze_off_q.push_back(-1);
+      hold_on_q.push_back(4 * n + freeze_lag);
+      hold_off_q.push_back(-1);
     end
   endfunction
 
@@ -426,6 +475,14 @@ class fgr_model;
   function void end_freeze(longint n, longint lag);
     if (freeze_off_q.size() > 0 && freeze_off_q[freeze_off_q.size()-1] < 0)
       freeze_off_q[freeze_off_q.size()-1] = 4 * n + lag;
+    if (hold_off_q.size() > 0 && hold_off_q[hold_off_q.size()-1] < 0)
+      hold_off_q[hold_off_q.size()-1] = 4 * n + lag;
+  endfunction
+
+  // A slot's hold ends with its last data window or with its outcome, whichever comes first.
+  function void end_hold(fgr_model_burst b, longint clock);
+    if (b.hold_index < 0 || b.hold_index >= hold_off_q.size()) return;
+    if (hold_off_q[b.hold_index] < 0) hold_off_q[b.hold_index] = clock;
   endfunction
 
   function int free_slot();
@@ -455,6 +512,7 @@ class fgr_model;
         f.exp.rec.sidx   = trig_taken_start;
         f.cut_at         = trig_taken_start;
         f.ended          = 1;
+        end_hold(f, 4 * n + freeze_lag);
       end
     end
 
@@ -466,13 +524,13 @@ class fgr_model;
     head.trig_start = trig_taken_start;
     head.qual_n     = n;
     head.e_body     = trig_taken_start + 16 * cfg.stf_reps + cfg.cp;
-    head.l_end      = head.e_body + 15 + ((cfg.cp < 16) ? cfg.cp : 16);
+    head.l_end      = head.e_body + 39 + ((cfg.cp < 16) ? cfg.cp : 16);
     head.cut_at     = -1;
     head.freeze_index = freeze_off_q.size() - 1;
+    head.hold_index   = hold_off_q.size() - 1;
     head.theta        = 0;
     for (int c = 0; c < num_chains; c++)
       if (pc.chain_mask[c]) head.theta += 16 * ((det.floor_c[c] >> 8 > 65535) ? 65535 : det.floor_c[c] >> 8);
-    if ((det.s_sum >> 9) > head.theta) head.theta = det.s_sum >> 9;
     head.coarse       = int'(coarse);
     head.cfo_inc      = int'(coarse);
     slot_busy[slot]    = 1;
@@ -583,7 +641,7 @@ class fgr_model;
     end
     if (trace) $display("model %0d: search E %0d L %0d peak %0d at %0d, sum %0d", n, e, acq.l_end,
                         peak, sp, sum);
-    if (64 * peak <= 3 * sum) begin
+    if (256 * peak <= (acq.nn == 64 ? 12 : 11) * sum) begin
       timing_failed(n);
       return;
     end
@@ -605,7 +663,7 @@ class fgr_model;
 
     // PREFIX PAIRS LEFT OUT
     last_path = sp;
-    for (longint s = acq.l_end; s > sp; s--) begin
+    for (longint s = acq.l_end - 24; s > sp; s--) begin
       if (16 * metric[s] > longint'(cfg.fp_frac) * peak) begin
         last_path = s;
         break;
@@ -631,6 +689,7 @@ class fgr_model;
         acq.exp.rec.sidx   = gain_log[i] + gain_lag;
         acq.cut_at         = gain_log[i];
         acq.ended          = 1;
+        end_hold(acq, 4 * n + fail_lag);
       end
     end
     acq.u_tim      = n;
@@ -646,6 +705,10 @@ class fgr_model;
     slot_busy[acq.slot] = 0;
     acq.tim_failed = 1;
     end_freeze(n, fail_lag);
+
+    // ctl arms det in the clock after i_tim_fail, and det reads i_arm for sample time n two
+    // clocks after the first beat of n, so the next NUM_CHAINS + 18 clocks stay unarmed.
+    arm_from = n + (num_chains + 18 + 3) / 4;
     queue.push_front(acq);
     acq = null;
   endfunction
@@ -710,6 +773,7 @@ class fgr_model;
       if (trace) $display("model %0d: window wend %0d train %0d idx %0d lead %h base %0d clock 4n+%0d",
                           n, win.wend, win.tag.train, win.tag.idx, win.lead, win.base, k - 4 * n);
       b.last_clock = k;
+      if (win.tag.last) end_hold(b, k + window_lag);
       if (b.slot == 0) slot0_clocks.push_back(k);
       b.next_win++;
       if (!win.tag.train && win.tag.idx >= 3) release_results(b, int'(win.tag.idx) - 3, wend, n);
@@ -855,6 +919,44 @@ class fgr_model;
       close(b, n);
   endfunction
 
+  // The corrections of the last three data symbols are summed and sent in the clock after
+  // the last symbol's loop update, and cfo takes the sum at the next sample time unless
+  // another slot owns the NCO or a coarse load is in progress by then. The model places the
+  // loop update from the latency budget's bounds up to the eq pass, the pilot entries at
+  // their beat rate, 20 clocks of eq and pilot's 44 or 52 clocks from its last pilot.
+  function void tail_correction(fgr_model_burst b, longint n);
+    fgr_be_pilot pilot;
+    int          dphase, dinc, enabled, pilots, per_entry;
+    longint      clocks;
+    bit          any;
+    pilot  = b.be.pilot;
+    dphase = 0;
+    dinc   = 0;
+    any    = 0;
+    for (int d = b.desc.n_sym - 3; d < b.desc.n_sym; d++) begin
+      if (d < 0 || d >= pilot.corr_vld.size() || !pilot.corr_vld[d]) continue;
+      dphase += pilot.corr_dphase[d];
+      dinc   += pilot.corr_dinc[d];
+      any     = 1;
+    end
+    if (!any) return;
+    enabled = 0;
+    for (int c = 0; c < num_chains; c++) if (pc.chain_mask[c]) enabled++;
+    pilots = 0;
+    for (int k = 0; k <= b.nn / 2; k++) begin
+      bit pilot_pair;
+      pilot_pair = tmap[k].kind == fgr_pkg::TONE_PILOT;
+      if (k > 0 && k < b.nn / 2 && tmap[b.nn - k].kind == fgr_pkg::TONE_PILOT) pilot_pair = 1;
+      if (pilot_pair) pilots++;
+    end
+    per_entry = (num_chains == 1) ? 4 : ((enabled > 2) ? enabled : 2);
+    clocks = 24 + enabled * b.nn + b.nn + 40 + pilots * per_entry + 20 + ((num_chains == 1) ? 44 : 52) + 2;
+    tail_at.push_back(last_wend(b) + (clocks + 3) / 4);
+    tail_dphase.push_back(dphase);
+    tail_dinc.push_back(dinc);
+    tail_burst.push_back(b);
+  endfunction
+
   // Record of a burst whose last window has been handed over.
   function void close(fgr_model_burst b, longint n);
     logic [15:0]        evm;
@@ -886,6 +988,7 @@ class fgr_model;
       end
     end
     b.finished = 1;
+    if (!b.ended) tail_correction(b, n);
     slot_free_at[b.slot] = n + 4 * sym;
 
     // The record of a complete burst is ready when its last symbol has passed the latency
@@ -938,6 +1041,7 @@ class fgr_model;
         b.cut_at         = wend - b.nn + 1;
         b.ended          = 1;
         b.loss_n         = n;
+        end_hold(b, 4 * n + end_lag);
       end
     end
   endfunction
@@ -971,6 +1075,7 @@ class fgr_model;
           b.exp.rec.sidx   = n + gain_lag;
           b.cut_at         = n;
           b.ended          = 1;
+          end_hold(b, 4 * n - 1);
           break;
         end
       end
@@ -983,6 +1088,7 @@ class fgr_model;
         b.exp.rec.sidx   = n;
         b.cut_at         = n;
         b.ended          = 1;
+        end_hold(b, 4 * n + end_lag);
       end
     end
   endfunction

@@ -358,6 +358,8 @@ module fgr_top
     .i_fe_sidx      (fe_cs.sidx),
     .i_win_vld      (win_vld),
     .i_win          (win),
+    .i_ncorr_vld    (ncorr_vld),
+    .i_ncorr        (ncorr),
     .o_sc_addr      (eq_sc_addr),
     .i_sc           (sc),
     .i_sc_count     (sc_count),
@@ -390,6 +392,7 @@ module fgr_top
   );
 
   fgr_pilot #(
+    .NUM_CHAINS   (NUM_CHAINS),
     .FFT_LOG2_MAX (FFT_LOG2_MAX)
   ) u_pilot (
     .i_clk        (i_clk),

@@ -297,8 +297,10 @@ class fgr_be_eq;
     if (index == 0) psi = 0;
   endfunction
 
-  function void end_symbol(longint inc, int symbol_len);
-    psi = (psi - 2 * inc * longint'(symbol_len)) & longint'(24'hFFFFFF);
+  // step is the dphase of the loop correction released after this symbol's window, which
+  // turns the image by twice its 2^8 NCO phase units.
+  function void end_symbol(longint inc, int symbol_len, int step);
+    psi = (psi - 2 * inc * longint'(symbol_len) - (longint'(step) <<< 9)) & longint'(24'hFFFFFF);
   endfunction
 
   // DATA PASS

@@ -281,7 +281,15 @@ class fgr_model_be;
         eq.update_entry(e, b0_re, b0_im, b1_re, b1_im, g0, g1, g0i, g1i);
       end
     end
-    eq.end_symbol(nco_inc, n + int'(active_cfg.cp));
+    eq.end_symbol(nco_inc, n + int'(active_cfg.cp), released_step(int'(tag.idx)));
+  endfunction
+
+  // Phase step of the correction that pilot releases after data window s, the one of data
+  // symbol s - 3. The summed corrections of the last three symbols come in no such clock.
+  function int released_step(int s);
+    int d = s - 3;
+    if (d < 0 || d >= pilot.corr_vld.size() || !pilot.corr_vld[d]) return 0;
+    return pilot.corr_dphase[d];
   endfunction
 
   // rotation, demapping and beat of one data tone

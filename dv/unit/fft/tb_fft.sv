@@ -152,6 +152,7 @@ module tb_fft;
   endfunction
 
   task automatic make_block(int s, int c, int kind, int lead_error);
+    /*verilator no_inline_task*/
     int  n_pts = 2 ** sym_m[s];
     real amp;
     real bin;
@@ -191,6 +192,7 @@ module tb_fft;
 
   // The window of a symbol goes out later through issue().
   task automatic make_symbol(int m, int mask, bit train, int kind_base, int lead_error);
+    /*verilator no_inline_task*/
     int s = num_syms;
     if (s >= MAX_SYMS) $fatal(1, "too many symbols");
     num_syms++;
@@ -217,6 +219,7 @@ module tb_fft;
   int issued = 0;
 
   task automatic issue(int s);
+    /*verilator no_inline_task*/
     cfg.fft_log2   <= 4'(sym_m[s]);
     cfg.chain_mask <= MAX_CHAINS'(sym_mask[s]);
     win_vld        <= 1'b1;
@@ -246,6 +249,7 @@ module tb_fft;
 
   // Issues the symbol so that its first read follows the previous symbol's last read by gap clocks.
   task automatic issue_after(int s, int gap);
+    /*verilator no_inline_task*/
     int prev = s - 1;
     int busy;
     if (prev < 0 || sym_abort[prev] || sym_m[prev] != sym_m[s]) begin
@@ -491,6 +495,7 @@ module tb_fft;
 
   // SEQUENCE
   task automatic wait_idle();
+    /*verilator no_inline_task*/
     int start = cycle;
     int quiet = 0;
     while (quiet < 2 * NMAX + 200) begin
@@ -504,6 +509,7 @@ module tb_fft;
   endtask
 
   task automatic check_complete(int first, int last);
+    /*verilator no_inline_task*/
     for (int s = first; s < last; s++) begin
       if (sym_abort[s]) continue;
       for (int c = 0; c < NUM_CHAINS; c++) begin
