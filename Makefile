@@ -25,9 +25,12 @@ PYTHON    ?= python3
 VERILATOR ?= verilator
 
 # Simulation builds leave lint warnings to make lint. UNOPTFLAT only reports a
-# slower evaluation order of split vectors.
+# slower evaluation order of split vectors. The large testbench tasks are marked
+# no_inline_task, because Verilator otherwise copies them into every call site and
+# the C++ build takes minutes. IMPURE is waived for them: they write testbench
+# variables, and the unit logs were compared line for line with the inlined build.
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-          -Wno-UNOPTFLAT --x-assign unique --x-initial unique \
+          -Wno-UNOPTFLAT -Wno-IMPURE --x-assign unique --x-initial unique \
           -O2 -CFLAGS -O1 -CFLAGS -march=x86-64
 
 ifeq ($(wildcard dv/tests/$(BUILD).list),)
@@ -36,7 +39,7 @@ endif
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS  := $(shell cat dv/tests/$(BUILD).list)
 
-.PHONY: lint test elab formal synth place pnr clean unit-% top-%
+.PHONY: lint test cover elab formal synth place pnr clean unit-% top-%
 
 # LINT
 # Width casts are written for parameter-dependent widths, so in one build they are
@@ -77,6 +80,7 @@ unit-%:
 
 # one top-level test: the shared testbench with +TEST=NAME, then TOP_CHECK_NAME if it is set
 TOP_CHECK_evm_float := dv/scripts/float_rx.py --frames .
+TOP_CHECK_dc_hold_evm := dv/scripts/float_rx.py --frames .
 
 $(OUT)/top/obj/Vtb_top: $(shell find rtl dv/tb -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 	@mkdir -p $(OUT)/top
@@ -93,6 +97,26 @@ top-%: $(OUT)/top/obj/Vtb_top
 	  if [ $$rc -eq 0 ] && grep -q '^RESULT PASS' sim.log && ! grep -q '^RESULT FAIL' sim.log; then \
 	    echo "top-$* PASS" | tee -a $(RESULTS); \
 	  else echo "top-$* FAIL (rc=$$rc)" | tee -a $(RESULTS); tail -30 sim.log; exit 1; fi
+
+# COVERAGE
+# The test lists run again with Verilator's coverage in a build folder of their own,
+# and every test's data is merged and reported per folder under rtl/. CI asks for
+# line coverage only (COVER_TYPES=line), because toggle points double the build time.
+# dv/scripts/cover.vlt leaves the testbenches uninstrumented.
+COVER_TYPES ?= line toggle
+COVER_OUT   := $(ROOT)/build/$(BUILD)/cover
+ifneq ($(COVER),)
+  VFLAGS += $(addprefix --coverage-,$(COVER)) $(ROOT)/dv/scripts/cover.vlt
+endif
+
+cover:
+	@command -v verilator_coverage > /dev/null || { echo "coverage FAIL: verilator_coverage not found"; exit 1; }
+	@rm -f $(COVER_OUT)/*/*/coverage.dat $(COVER_OUT)/merged.dat $(COVER_OUT)/coverage.txt
+	@$(MAKE) --no-print-directory test OUT=$(COVER_OUT) COVER="$(COVER_TYPES)"; status=$$?; \
+	  $(PYTHON) dv/scripts/coverage.py $(COVER_OUT) \
+	    $(COVER_OUT)/results$(if $(TEST),-$(TEST)).txt $(BUILD) "$(COVER_TYPES)" $(SELECTED) \
+	    || status=1; \
+	  exit $$status
 
 # ELAB
 ELAB_CHECK := hierarchy -check -top fgr_top; proc; flatten; opt_clean; check -assert; \

@@ -179,8 +179,8 @@ without ccache.
 Outcomes
 --------
 
-The table holds 55 rows. The first 29 are described here, and the rows drawn after
-the area rebuild follow in their own section. Of the 29, 23 are killed, four are
+The table holds 60 rows. The first 29 are described here, and the rows drawn after
+the area rebuild and after the later rebuilds follow in their own sections. Of the 29, 23 are killed, four are
 proved equivalent and two are waived, each from a run of ``dv/mutants/run.sh`` in the
 large build. m29 left the table when
 the solve was split, because its line (a Gram product of fgr_eq_solve) is gone, and m31
@@ -305,9 +305,9 @@ m55    sync:small    killed      tb_sync
 m56    sync:small    survived    see below
 m57    sync:small    survived    see below
 m58    sync:small    killed      tb_sync
-m59    sync          not run     skipped while the large sync bench has its known failure
+m59    sync          killed      assertion ``a_commit_after_cpc`` in fgr_sync (below)
 m60    sync:small    killed      tb_sync
-m61    sync:small    survived    see below
+m61    sync:small    killed      tb_sync, case ``lead_last`` (below)
 m62    sync:small    survived    see below
 =====  ============  ==========  ==========================================================
 
@@ -321,9 +321,9 @@ rebuild removed. Once the bench was fixed, m55 to m62 (but m59) were run with
 - m57 and m62 turn a strict compare into an inclusive one (the peak search of
   fgr_sync_xcorr, and the leading-zero count of fgr_sync_lead at exactly 15 bits).
   Neither tie occurs in the sync bench.
-- m61 inverts the sample-enable test of fgr_sync_lead, and the sync bench still
-  passes. This one points at a check that the bench lacks rather than at an
-  equivalent line, and it has not been traced.
+- m61 inverts the sample-enable test of fgr_sync_lead. The sync bench lacked a
+  case whose window ends on its largest sample, and the case ``lead_last`` now
+  kills it (below).
 
 These and the six survivors below are listed in the README's known issues. No new
 check or proof was written for them yet.
@@ -436,3 +436,137 @@ Waivers and open rows
   decides img_off and the shift. The case ``ntrain*_inc_late`` of ``tb_est``
   changes the NCO increment ten clocks after the last training tone, before the
   documented decision clock, and kills it.
+
+Rows after the front-end, detector and control rebuilds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The rebuilt fe resets its valid pipeline in one grouped statement, and the rebuilt
+  det no longer holds the statements of m19 and m35, so m14, m19 and m35 left the
+  table, and the m19 script with them.
+- m37 and m39 followed their lines into ``fgr_cordic_pre.sv`` and
+  ``fgr_cordic_post.sv``, which both CORDICs now use for their input and output
+  stages. m51 followed its statement into ``fgr_pilot_fit.sv`` (the whole-product
+  branch of the large build). Fifteen other rows kept their text at a new line.
+- m61 is killed by the sync bench's case ``lead_last``, which puts the largest
+  sample of a window last. We applied the mutant to a copy and ran
+  ``make test BUILD=small TEST=sync``, which failed with five lead mismatches.
+- m62 (``bits > 15`` for ``bits >= 15`` in fgr_sync_lead) gives lead 0 at 15 and at
+  16 bits in both versions, so we expect it to be equivalent. No eqy proof was
+  written, so it stays a listed survivor.
+
+Rows on the files of the latest rebuild
+---------------------------------------
+
+The latest round rebuilt 13 files: fgr_fe, fgr_det, fgr_ctl_loss, fgr_ctl_slot,
+fgr_ctl_regs (whose APB read is now registered), fgr_ctl_tables, fgr_ram_2p,
+fgr_cordic_pre, fgr_cordic_post, fgr_sync_xcorr, fgr_pilot_fit, fgr_pilot_mul and
+fgr_eq. We drew five control and five datapath lines over all of them in one draw,
+which gave m63 to m72:
+
+.. code-block:: sh
+
+   dv/mutants/draw.sh -f rtl/fe/fgr_fe.sv -f rtl/det/fgr_det.sv ... -f rtl/eq/fgr_eq.sv 5
+
+The lines fell in six of the files (fgr_ctl_slot, fgr_ctl_tables, fgr_pilot_mul,
+fgr_eq, fgr_sync_xcorr and fgr_fe). fgr_det, fgr_ctl_loss, fgr_ctl_regs,
+fgr_ram_2p, both CORDIC stage files and fgr_pilot_fit got no new row, so their
+rebuilt code is sampled only by the older rows that followed their lines.
+
+The test field of six rows was changed before the table was committed:
+
+- fgr_pilot_mul is instantiated only in the limb branches of fgr_pilot and
+  fgr_pilot_fit, which only the small build elaborates, so m65 runs ``pilot:small``.
+- The eq and sync lines lie outside any build-dependent branch. Their rows run
+  ``eq:small`` and ``sync:small``, because the large benches of these units take
+  about seven minutes to compile.
+
+Each row was run once with ``dv/mutants/run.sh`` (three at a time, with the shared
+ccache). Five were killed at once and five survived. Three of the survivors are
+killed by new checks, each shown to fail with the mutant applied to a copy and to
+pass on the clean RTL, and the rows were then run again.
+
+=====  ============  ==========  ==========================================================
+id     test          outcome     killed by, or reason
+=====  ============  ==========  ==========================================================
+m63    ctl           survived    see below
+m64    ctl           killed      assertion ``a_build_while_pending`` in fgr_ctl_tables
+m65    pilot:small   killed      assertion ``a_divider_free`` in fgr_pilot
+m66    ctl           killed      tb_ctl, unexpected record beats
+m67    eq:small      killed      tb_eq, new case ``full_map_slow_est``
+m68    eq:small      killed      assertion ``a_pass_after_solve`` in fgr_eq
+m69    sync:small    killed      tb_sync, new case ``full_scale_run``
+m70    sync:small    survived    see below
+m71    eq:small      killed      assertion ``a_window_inc_exact`` in fgr_eq_queue
+m72    fe            killed      tb_fe, new phase with the gate at its threshold
+=====  ============  ==========  ==========================================================
+
+``dv/mutants/run.sh -c -j 3 m63 m64 ... m72`` then ran the ten rows in 37 s with a
+warm ccache. Eight were killed and m63 and m70 came back as ``survived-listed``,
+so the command passed.
+
+New checks
+~~~~~~~~~~
+
+- m67 clears ``solved_r`` in every clock without a solve and at every estimate
+  beat, in place of only at the first beat of a solve. Entries written before the
+  last beat are then lost from the count, and the walk waits for the solve's end
+  rather than for its own entry. That only delays the data pass, and the existing
+  bursts send their beats back to back, so no entry was written before the last
+  beat. tb_eq now counts the entries that the solve writes (its entry-done
+  pulses) and checks in every clock of a solve that ``solved_r`` equals that count.
+  The new case ``full_map_slow_est`` sends the full-map burst with three idle
+  clocks after every estimate beat and announces its symbol right after the last
+  one. The mutant fails the check in that case. The clean bench passes in both
+  builds.
+- m69 removes the inversion of ``neg_im`` in fgr_sync_xcorr, which negates the
+  imaginary part of every tap term. Because m adds the magnitudes of both parts,
+  the metric changes only where a group of eight taps reaches -8192, the end of its
+  14-bit range, so that the negated sum wraps. The new case ``full_scale_run`` sets
+  taps 0 to 7 of the template to (+1, -1) and puts 20 samples at (-32768, -32768)
+  on every chain before the starts that the search reads. The history check then
+  fails with the mutant (start 503 gives 7,936 against the model's 8,544). The
+  clean bench passes in both builds.
+- m72 makes the gate of fgr_fe inclusive. The new last phase of tb_fe resets the
+  unit, feeds zeros until the floor sits at FE_FLOOR_MIN and then one sample of
+  code (16, 16), which brings pw to 2,048, exactly eight times the floor. The gate
+  must stay shut there. With the mutant the moments take the sample and the
+  applied w moves to (0, -4) on the next beat, which the bit-exact model reports.
+  The clean bench passes in both builds.
+
+Survivors
+~~~~~~~~~
+
+- m63 makes the test ``$signed(i_win_wend - cut_r) < 0`` of fgr_ctl_slot
+  inclusive. It matters only for a data window that ends exactly at the cut sample
+  C and reaches ctl after the burst has ended. The mutant counts that window among
+  those whose requests the record must wait for. Its request is still dropped,
+  and a drop counts as an answer, so the record keeps its content and is sent
+  later, once that drop has been answered. No tb_ctl check bounds the clock of
+  the record in this case, and we did not trace whether the bench reaches it. A
+  check would need a firmware abort timed to the sample at which a window ends,
+  plus a bound on the record's clock. We did not write it, and the row stays a
+  listed survivor.
+- m70 resets ``se_r`` of fgr_sync_xcorr to one. The register is rewritten in the
+  first clock after reset and is read only in S_FAIL, which ``state_r`` can reach
+  no earlier than two clocks after reset (one clock for ``i_acq_vld`` to set
+  S_WAIT and one more to fail). The mutant is therefore equivalent from reset, and
+  no test can see it. An eqy run on fgr_sync_xcorr with ``se_r`` unmatched was
+  still partitioning after seven minutes, because every bit of the delay lines
+  and the metric history is a partition of its own. We stopped it and committed no
+  script, so the row stays a listed survivor.
+
+No row was waived, and the waivers stay with m07 and m25.
+
+m59 had never been run, because the large sync bench had a known failure. That
+bench now passes (``make test BUILD=large TEST=sync``, with the new case), and
+``dv/tests/known_failures.txt`` no longer lists it, so ``run.sh -c all`` would run
+the row. We ran it with ``dv/mutants/run.sh m59``, and the assertion
+``a_commit_after_cpc`` of fgr_sync kills it.
+
+We also found that the clean RTL departs from the documented metric in the case
+behind m69. A group sum of +8192 (eight terms of +1024) does not fit the 14-bit
+partial sum and wraps to -8192. A term reaches +1024 only when both reduced
+components of the sample are -512 and the tap negates u.
+With taps 0 to 7 set to (-1, -1) in place of (+1, -1), ``full_scale_run`` fails on
+the clean RTL (start 503 gives 8,544 against the model's 8,448). That variant was
+run in a scratch copy and is not committed.

@@ -208,6 +208,29 @@ documents tie it to sample times:
   the same lag after a rejection, NUM_CHAINS + 32 clocks after the first beat of
   sample time U when the timing fails, or until the burst's record is ready (see
   the readings below);
+- fe's DC hold is seen per beat in the same way. It starts with the freeze and
+  ends with it after a rejection or a failed timing search. For a burst it ends in
+  the clock after ctl receives the last data window, which is NUM_CHAINS + 34
+  clocks after the first beat of that window's last sample when the window is not
+  overdue (ROT_LAT of 19 clocks through the derotator, the end of the sample time
+  at sync, and o_win_vld two clocks after the window is taken). A burst that ends
+  earlier releases it in the clock after ctl decides the outcome, which the model
+  places at NUM_CHAINS + 13 clocks after the first beat of the deciding sample time
+  for signal loss and saturation, and at the freeze's lag for a preamble, an abort
+  or a flush;
+- after a failed timing search det is armed again from sample time
+  U + ceil((NUM_CHAINS + 18)/4), because ctl arms it in the clock after
+  ``i_tim_fail`` and det reads ``i_arm`` for sample time n two clocks after the
+  first beat of n. A tone that holds det above its thresholds triggers at exactly
+  that sample time, as in ``cw_before_burst``;
+- the summed corrections of a burst's last three data symbols reach cfo at the
+  sample time after the last symbol's loop update, which the model places from
+  the latency budget's bounds up to the eq pass, the pilot entries at their beat
+  rate, 20 clocks of eq and pilot's 44 (small) or 52 (large) clocks after its last
+  pilot. cfo takes the sum when the burst's slot owns the NCO and no coarse load is
+  in progress, and the record's CFO is then the increment after it. This placement
+  is not exact to the clock. In ``dr8_residual`` (small build) it puts A's sum one
+  sample time before B's qualification, and the design agrees;
 - SAMPLE_CNT at a gain step is the sample after the step minus 4, because the ADC
   driver changes the gain two clocks after a strobe and fe issues a sample one clock
   after its strobe;
@@ -219,11 +242,13 @@ documents tie it to sample times:
 - the signal-loss decision of data window s falls at sample time wend_s + 16, or in
   the fourth clock after an overdue window is taken.
 
-The first path is ``f = max(f1, sp - cp + 1 + backoff)``, with f1 the earliest start
-in the first-path window that passes fp_frac, as the sync section now gives it.
-The prefix correlation leaves out the first D pairs of every training prefix, with
-D taken from the last start between sp and L that passes fp_frac and bounded by
-cp/4 and cp - 4, also as the sync section gives it.
+The search window ends at ``L = E + 39 + min(cp, 16)``, and the search fails when
+``256·P <= r·ΣM`` with r = 12 at N = 64 and r = 11 beyond. The first path is
+``f = max(f1, sp - cp + 1 + backoff)``, with f1 the earliest start in the
+first-path window that passes fp_frac, as the sync section now gives it. The prefix
+correlation leaves out the first D pairs of every training prefix, with D taken
+from the last start between sp and L - 24 that passes fp_frac (sp when sp is later)
+and bounded by cp/4 and cp - 4, also as the sync section gives it.
 
 Signal loss follows the ctl section exactly. The block energies are summed from the
 fe output of the enabled chains (``q = x >>> 4``), Θ is 16 times the sum of the
@@ -494,6 +519,8 @@ lms_bound     a QPSK burst of 40 data symbols at 35 dB, flat channel per     W c
               (satB) and every W component stay inside it, the burst ends
               DONE, and every LLR of data symbols 10 to 39 must carry the
               sign of its sent bit
+lms_bound12   ``lms_bound`` with a 12 dB fall, as in the reference           as lms_bound, at the
+              simulations                                                    reference simulations' fade
 fade_pair     16-QAM, 40 data symbols, 30 dB, four-tap Rayleigh, tones 5     DR-9, all chains faded on one
               and N-5 sent 40 dB down (at least 30 dB below the mean         pair
               channel on every chain), after 24,576 samples of OFDM; then
@@ -507,16 +534,17 @@ mirror_pilot  five bursts, BPSK to 256-QAM, 6 data symbols, 35 dB, CFO 0,    dat
               the sign of its sent bit
 mirror_null   as mirror_pilot, with tones N-3, 12, N-17 and N-24 null and    data tone with a null mirror,
               their mirrors data                                             every modulation
-iq_cfo        32,768 samples of OFDM for the corrector, a 64-QAM burst of    DR-1, ``MEASURE iq_cfo_cN``
-              40 data symbols at 40 dB on every chain, then on one chain
+iq_cfo        32,768 samples of OFDM for the corrector, a 64-QAM burst of    DR-1, ``MEASURE iq_cfo_cN``,
+              40 data symbols at 40 dB on every chain, then on one chain     ``MEASURE iq_cfo_full_cN``
               at a time (the others get noise only, so no bank swap stops
               a corrector) at CFO 0, ±20 and ±50 kHz, 1 dB and 2° set
               differently per chain; per burst and symbol the model's
               equalized tones are fitted as g·X(k) + e·conj(X(N-k)), and
               the power of g over that of e less its noise share, summed
               over the last ten symbols, is judged against 45 dB for
-              every one-chain burst; the figure of "Image rejection
-              tests" is printed beside it (``iq_cfo_full``), not judged
+              every one-chain burst; the burst fit of "Image rejection
+              tests" over every data symbol (``iq_cfo_full``) is judged
+              against 45 dB for the same bursts
 noise_minmap  the smallest accepted map (null only at DC, N/2, 5 and N-11),  DR-11, MIN_NULL_TONES,
               24,576 samples of OFDM, then two 16-QAM bursts of 30 data      whole-burst noise in the
               symbols at 20 and 30 dB; the record noise equal to the         DONE record
@@ -538,9 +566,13 @@ The noise field of a DONE record is est's whole-burst noise, which ctl waits for
 before it sends the record. Every test compares it with the model, and a record
 released by the watchdog with zero noise fails the comparison.
 
-The gain of the burst in ``lms_bound`` cannot fall more than about 4 dB after the
-training, because the signal-loss threshold lies 4.3 dB below the STF's level. The
-solve scales W so that its largest component lies in the top octave below the
+``lms_bound`` keeps a 2.5 dB fall. ``lms_bound12`` falls 12 dB. With the rule of
+this revision, which judges signal loss against the held noise floors alone, its
+data symbols stay 24.7 dB (large) and 27.2 dB (small) above the threshold and the
+burst ends DONE, but 3 of 2,877 (large) and 22 of 2,878 (small) LLRs carry the
+wrong sign while W sits at its bound, so the test fails and is listed. Under the
+earlier rule, with the threshold 4.3 dB below the STF's level, the burst ended
+TRUNCATED. The solve scales W so that its largest component lies in the top octave below the
 bound, and where in that octave depends on the burst level through the block
 exponents. The test therefore picks the level from a model run of each step
 before the scene is played, and the fade only has to carry that component past
@@ -642,13 +674,13 @@ compared with the model as in the other tests.
 test          stimulus and checks                                         cover points
 ============  ==========================================================  =============================
 iq_cfo_wide   32,768 samples of OFDM for the corrector, then 64-QAM       DR-1, image columns switched
-              bursts of 20 data symbols at 40 dB on a flat channel, on    by the conditioning rule,
+              bursts of 80 data symbols at 40 dB on a flat channel, on    by the conditioning rule,
               one chain at a time (the others get noise only), at CFO     ``MEASURE iq_cfo_wide_cN``
               ±100, ±150 and ±200 kHz and at 187.5 and -62.5 kHz, with
               1 dB and 2° on every chain in four sign combinations;
-              img_off of the record set at 187.5 and -62.5 kHz and
-              clear at the others, and the rejection of every burst
-              over its data symbols at least 45 dB
+              img_off of the record set at every CFO of the list, and
+              the rejection of every burst over its data symbols at
+              least 45 dB
 ============  ==========================================================  =============================
 
 The derotator shifts the image by 2f against its mirror tone, 0.64 tone at 100 kHz
@@ -657,24 +689,40 @@ on the mirror tone, where D is the FFT's Dirichlet kernel (20 % at 100 kHz, 0.2 
 150 kHz, 4 % at 200 kHz), so the mirror-tone fit of ``iq_cfo`` counts the rest as
 noise and subtracts it. The image figure of these tests therefore has two parts:
 
-- Per data symbol, the model's equalized tones are fitted as
-  g·X(k) + Σ e_j·conj(X(N-k+j)) for j = -3 to 3, which holds at least 95 % of a
-  shifted image up to 200 kHz. The power of the e_j less their noise share (the
-  diagonal of the inverse normal matrix times the residual variance) is the image
-  that is the same on every tone.
+- Over every data symbol of the burst at once, the model's equalized tones are
+  fitted as (g(s) + t(s)·k)·c(k)·X(k) + Σ e_j·conj(X(N-k+j)) for j = -3 to 3. The
+  seven terms hold at least 95 % of a shifted image up to 200 kHz. The image left
+  by the derotator turns against the wanted term by -4π·f·(N + cp)/fs per symbol,
+  with f the true CFO, so the regressors of symbol s are turned by s times that
+  angle and one set of e_j holds the whole burst. g(s) and t(s) take the common
+  phase and ramp that the pilot loop leaves on each symbol, and c(k) the error of
+  each tone's own coefficients, which would otherwise count as noise. The three
+  parts are fitted in turn, four times. The power of the e_j less their noise
+  share (the diagonal of the inverse normal matrix times the residual variance) is
+  the image that is the same on every tone.
 - The mirror stage adds an image of its own wherever its estimate is off. That one
   differs from pair to pair and looks like noise to the fit, so for a burst on one
   chain we add the spread of est's smoothed ratio over the pair entries,
   ``mean |ρ(p) - mean ρ|²``, which is zero with the image columns off. It is taken
   before the LMS, which can reduce it during the burst.
 
-Each figure is printed with the noise share of the fit, which lies at 24 to 43 dB
-at 40 dB SNR. The share is itself known only to about 2/sqrt(7·symbols) of its
-value, and a fitted image smaller than that is taken at that size, so the figure is
-then a bound and not a measurement. ``first_burst_cfo`` has every chain in one
-burst, so its fitted figure is for every chain together. Per chain it prints the
-best rejection that any mirror-tone stage can reach at its CFO, the corrector's
-image less its share on the mirror tone.
+The noise share of the burst fit is known to about 1/sqrt(7) of its value, and we
+take twice that as the fit's resolution. A fitted image below the resolution is
+taken at the resolution, so the figure is then a bound and not a measurement. At
+40 dB SNR and N = 64 the resolution is 55.7 to 63.6 dB over 80 data symbols
+(``iq_cfo_wide``) and 58.4 to 61.3 dB over 40 (``iq_cfo``), in both builds. It falls with the
+EVM of the burst, which is worst at ±200 kHz, and rises by 3 dB for every
+doubling of the data symbols.
+
+An image that does not follow the derotator's rotation would escape the burst
+fit, so the fit of each symbol on its own runs beside it, and its image is taken
+instead when it is larger and lies more than twice its own resolution (43 to
+52 dB) above zero. Each test prints both fits per burst. The earlier fit, symbol by
+symbol only, resolved 24 to 43 dB at 40 dB SNR and could not tell a pass from a
+fail against 45 dB. ``first_burst_cfo`` has every chain in one burst, so its
+fitted figure is for every chain together. Per chain it prints the best rejection
+that any mirror-tone stage can reach at its CFO, the corrector's image less its
+share on the mirror tone.
 
 We ran the three tests once in each build with seed 1 (``make test BUILD=large|small
 TEST=<name>``) on the design with the rotated LS weights and ``img_cfo_limit`` at
@@ -747,6 +795,66 @@ columns off at every CFO of its list, as it now requires, and still fails with
 40.7 to 48.1 dB (large) and 41.1 to 49.1 dB (small), below the resolution of its
 fit at ±200 and 187.5 kHz. ``first_burst_cfo`` is unchanged.
 
+The figures of the two paragraphs above came from the symbol-by-symbol fit. We
+then ran the three tests again with the burst fit, once in each build with seed 1
+(``make test BUILD=large|small TEST=<name>``), on the design with the reset
+img_cfo_limit of 0xFC00. ``iq_cfo_wide`` sent 80 data symbols per burst, where it
+had sent 20. The figures are the worst and best one-chain burst over the chains of
+the build. ``iq_sweep`` takes its figure from the record's w and residual ratio
+(see "Stimulus") and not from a fit, so the fit does not change it.
+
+=====================================  ==============================  ==============================
+figure (test)                          large                           small
+=====================================  ==============================  ==============================
+±100 to ±200 kHz, 187.5 and            45.9 to 62.3 dB, pass           48.2 to 55.5 dB, pass
+-62.5 kHz, image columns off
+(``iq_cfo_wide``)
+corrector alone in the same bursts     45.3 to 73.4 dB                 48.1 to 57.0 dB
+(``iq_cfo_wide``)
+resolution of the burst fit            55.7 to 62.7 dB                 57.3 to 63.6 dB
+(``iq_cfo_wide``)
+0 Hz, image columns on, burst fit      44.4 to 48.7 dB, fail           48.2 dB, pass
+and ratio spread (``iq_cfo_full``)
+±20 and ±50 kHz, image columns off,    45.0 to 53.1 dB, fail           53.1 to 54.8 dB, pass
+burst fit (``iq_cfo_full``)
+mirror-tone figure, last ten           45.7 to 55.6 dB, pass           51.9 to 56.8 dB, pass
+symbols (``iq_cfo_cN``)
+resolution of the burst fit            58.4 to 60.5 dB                 60.6 to 61.3 dB
+(``iq_cfo_full``)
+total with the record's ratio          53.9 to 63.0 dB, pass           54.1 dB, pass (see below)
+(``iq_sweep``)
+=====================================  ==============================  ==============================
+
+These runs show the following:
+
+- With the image columns off, the burst fit agrees with the corrector's own figure
+  from w within 1.6 dB wherever the corrector leaves less than 57 dB, so at these
+  CFOs the image that the receiver leaves is the corrector's residual. Where the
+  corrector is better (chain 2 of the large build, 63 to 73 dB at ±200, 187.5 and
+  -62.5 kHz), the fit reads 54.4 to 62.3 dB, at or within 1.3 dB of its
+  resolution, so those figures are bounds.
+- ``iq_cfo_wide`` now passes in both builds. The longer bursts also give the
+  corrector more signal before each burst, so its own figure rose from 45.1 to
+  58.7 dB to the values above, and part of the change comes from the stimulus
+  and not from the fit.
+- ``iq_cfo`` fails in the large build on its burst fit: chain 2 reads 44.4 dB at
+  0 Hz, where est's ratio spread (46.2 dB) and the fitted image (48.9 dB) add up,
+  and 45.0 dB at -20 kHz, where the corrector alone gives 44.6 dB. On the design
+  whose eq turns the image by the carrier loop's steps as well, chain 2 reads
+  43.6 dB at 0 Hz (fitted image 46.9 dB) and the other figures move by at most
+  1.9 dB. With seeds 2 to 4 at 0 Hz (``+iq_cfo_list=1``) the steps leave the
+  fitted image equal or smaller on all twelve chain bursts, by up to 13 dB, every
+  chain reads 46.4 dB or more, and without the steps one chain reads 44.8 dB. The
+  totals at 0 Hz are held by est's ratio spread, 46 to 51 dB. After the
+  32,768 samples of pre-roll the corrector of chain 2 stays within about 1 dB of
+  the target at these CFOs. The mirror-tone figure of the same test passes,
+  because it sees only the image on the mirror tone over the last ten symbols.
+- The small build's ``iq_sweep`` was run on the design with eq's image turned by
+  the carrier loop's steps, where its image figure is unchanged and only the
+  record's CFO field differs from the model (by 14 NCO units), because the front
+  model of this revision does not yet count the loop's summed correction of the
+  last three symbols.
+
 Carrier loop tests
 ~~~~~~~~~~~~~~~~~~
 
@@ -779,14 +887,19 @@ dr8_residual  DR-8: burst A at 100 kHz with a 5 kHz step at data symbol 1 and   
               B then sent again, far from A, as B alone, which takes A's slot
               and has four more data symbols than A; all three DONE; B's
               timing point equal to B alone's, B's CFO within 64 NCO units of
-              B alone's; at least three of A's results never released
+              B alone's; A's last three results sent as one sum, which cfo
+              may take only before B's qualification
 ============  ================================================================  ===============================
 
-The cfo section gives no path for a result of a burst to reach the NCO after the
-burst's last window, so in ``dr8_residual`` A's last three corrections never
-apply and none falls into B's training. The test therefore also covers the next
-burst on A's slot: B alone has windows with the data indexes of A's held results,
-which would release them if the slot kept them.
+The pilot section sends the corrections of a burst's last three data symbols as one
+sum after the burst, and cfo takes it only while the burst's slot owns the NCO and
+no coarse load is in progress. In ``dr8_residual`` A's sum must therefore reach the
+NCO before B's qualification or not at all, so none falls into B's training. The
+test also covers the next burst on A's slot: B alone has windows with the data
+indexes of A's last results, which would release them again if the slot kept them.
+On the merge with the sum, the model put A's sum at sample 7412 against B's
+qualification at 7413 in the small build (taken) and at 17984 against 17397 in the
+large build (refused), and the design agreed in both.
 
 The figures below come from ``make test BUILD=large|small TEST=<test>`` with seed 1
 (N = 512 and cp = 32 in the large build, N = 128 and cp = 16 or 32 in the small
@@ -872,6 +985,88 @@ burst in the small build and -0.2, -1.6 and -3.9 kHz in the large build, and the
 test passed with every one of them. The requirement's channel has four taps, so no
 EVM target covers this case.
 
+Front-end hold and timing tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests live in ``dv/tb/fgr_env_front.svh`` and are in both lists. The first
+two follow the DC hold of the front-end section, and the other two cover the fine
+timing cases of the known issues.
+
+===============  ==========================================================  ===============================
+test             stimulus and checks                                         cover points
+===============  ==========================================================  ===============================
+dc_hold_noise    the smallest accepted map (null only at DC, N/2, 5 and      DC hold, whole-burst noise
+                 N-11), 24,576 samples of OFDM, then 16-QAM bursts of 30     against training noise
+                 data symbols with n_train = 4 at 30 dB on a flat channel,
+                 CFO drawn over ±200 kHz, as many bursts as make 40
+                 (burst, chain) pairs; 10·log10 of the record's noise over
+                 the model's training noise within -3.3 to +5.0 dB per
+                 pair and -0.5 to +0.8 dB as the mean over the 40 pairs
+                 (the front-end section's bounds for n_train = 4)
+dc_hold_evm      131,072 samples of OFDM for the corrector, then 16-, 64-    EVM target at 149 to 190 kHz
+                 and 256-QAM frames of 10 data symbols at 35 dB on a flat
+                 channel, CFO of 149 to 190 kHz with a drawn sign, 1 dB
+                 and 2°, DC offsets; every frame DONE and written for
+                 ``float_rx.py --frames``, which judges each record's EVM
+                 against the floating-point receiver within 1.0 dB
+sync_cp8_4tap    N = 2^FFT_LOG2_MAX, cp = 8, backoff = 2, chains 1 and 3     fine timing at cp = 8 with
+                 (chain 0 in the small build), three QPSK bursts at 30 dB    multipath, largest N
+                 through their own four-tap Rayleigh draws, CFO within
+                 ±100 kHz; each DONE with its timing point inside the
+                 prefix
+cw_before_burst  eight 16-QAM bursts at 30 dB, each under a tone 22.5 dB     trigger from a CW just ahead
+                 below it from 2,000 samples before it to its end, window    of the STF
+                 start moved by 6 samples per burst so that the detector's
+                 49-sample cadence on the tone meets the STF at every
+                 phase; each DONE with its timing point inside the prefix
+===============  ==========================================================  ===============================
+
+The timing point is taken from the record's sample index, as in ``detect_6db``, and
+lies inside the prefix when it is 0 to cp samples before the first path's body of
+training symbol 0. Every LLR and record field is also compared with the model.
+
+We ran these tests with seed 1 on merges of the designers' branches with this
+model, in the small build unless stated. Every LLR beat and record field equalled
+the model in each run listed as passing.
+
+=======================================  ==================================  ==================================
+figure (test)                            before the change                   after the change
+=======================================  ==================================  ==================================
+mean 10·log10(B/T) over 40 pairs         1.37 dB, fails (four pairs above    0.42 dB small, -0.08 dB large,
+(``dc_hold_noise``)                      5.0 dB)                             pass
+record EVM at 35 dB, 149 to 190 kHz      -29.78, -29.24, -29.41 dB           -31.73, -32.14, -32.04 dB small,
+(``dc_hold_evm``, ideal -33.9 dB small,                                      -37.75, -38.16, -38.16 dB large
+-39.8 dB large)
+worst gap to the floating-point          -0.39 dB, pass                      -2.54 dB small, -5.55 dB large,
+receiver (``dc_hold_evm``)                                                   pass
+bursts DONE with timing inside the       6 of 8, two TIMEOUT NO_TIMING in    8 of 8, every one at -8, both
+prefix (``cw_before_burst``)             both builds                         builds
+timing offsets (``sync_cp8_4tap``)       -2, -2, -1 (N 128); -2, -2, -2      -2, -2, -1 (N 128); -2, -2, -2
+                                         (N 512, large)                      (N 512, large)
+=======================================  ==================================  ==================================
+
+"Before" is the design before fe's DC hold (the first three rows, small build) or
+before sync's later search window (the last two). The floating-point receiver trails
+the ideal receiver by 4.7 to 9.0 dB on the ``dc_hold_evm`` frames, so the 1.0 dB
+check passed even before the hold, and only the record EVM shows the DC tracker's
+loss. At N = 512 the three Rayleigh draws of ``sync_cp8_4tap`` all passed before
+sync's change, so the top level did not reproduce the unit bench's peak to mean of
+2.60.
+
+On this revision the whole small list passes (82 tests) apart from
+``first_burst_cfo``, ``detect_6db`` and ``lms_bound12``, and the whole large list
+passes (77 tests) apart from ``latency``, ``latency_sweep``, ``back_to_back``,
+``mask_swap``, ``burst_rand_s7``, ``first_burst_cfo``, ``iq_cfo`` and
+``lms_bound12``, all listed in ``known_failures.txt`` (``make test``, both builds).
+``latency`` takes 621 clocks against 576 (525 before), every field equal to the
+model, which is the 96 clocks by which the later search window delays window 0.
+``burst_rand_s7`` failed in both builds at first. In the small build the cause was
+eq: est still streams a burst that is flushed during its divisions, and eq solved
+it and kept W owned, so the slot's next burst walked its data symbol with the old
+W. A solve of a flushed slot now leaves W unowned (``doc/datapath/eq.rst``), and
+the small build passes. The large build's failure has another cause (est's ratio
+and noise a few LSB off), which is not traced.
+
 Area rebuild tests
 ~~~~~~~~~~~~~~~~~~
 
@@ -931,6 +1126,43 @@ with cause NO_TIMING, and est never reads the reset tone map. With seeds 3 and 6
 the model gives DONE with four symbols, no LLR beat and the noise field of an
 all-null map (0xFFFF), which is the case where a stale tone map would show.
 ``reset_tables_s3`` keeps that case in the lists.
+
+``latency_sweep`` covers the requirement's latency grid: every N of the build,
+cp = 8 and N/4, one chain and every chain (four in the large build), in both
+builds. It does not cover the following, which no other test times either:
+
+- two and three chains (masks 3 and 7), and cp between 8 and N/4, which lie
+  between the points that it runs
+- n_train of 1, 3 and 4, which change when est's weights are ready for data
+  symbol 0
+- a burst whose symbols wait on a pending trigger of the next burst, the one extra
+  wait that the architecture allows, and two bursts in flight
+- CFO other than zero, a drawn channel and a modulation other than QPSK. One beat
+  per data tone goes out whatever the modulation, so the beat count does not
+  change with it.
+
+We ran ``latency_sweep`` in both builds (``make test BUILD=large|small
+TEST=latency_sweep``, seed 1) on the design with eq's image turned by the carrier
+loop's steps and pilot's wide products formed from 17-bit limbs, which puts the
+pilot phase 43 (small) and 51 (large) clocks after the last pilot. Every LLR beat
+equalled the model, and only the record's CFO field differed (see "EVM against the
+floating-point receiver").
+
+=====================================  ==============================  ==============================
+point                                  large                           small
+=====================================  ==============================  ==============================
+every N, cp 8 and N/4, one chain       291, 491, 886 and 1,676 clocks  305 and 565 clocks at N = 64
+                                       at N = 64 to 512, pass          and 128, pass
+every N, cp 8 and N/4, every chain     525 of 576 at N = 64, cp 8,     as above
+                                       3,672 of 4,160 at N 512, pass
+long burst at the largest N, cp 8      3,672 of 4,160 clocks, pass     565 of 1,088 clocks, pass
+pilot in 24, 25 and 31 pairs, N 64,    596, 625 and 673 clocks, fail   385, 393 and 441 clocks, pass
+cp 8
+=====================================  ==============================  ==============================
+
+Before the limb change the large build gave 548, 600 and 646 clocks for the
+three pilot maps, so the map with 24 pilot entries, which passed, now fails by
+20 clocks, and one chain is 27 clocks slower at every N.
 
 DR-15 asks for ``cfo_step`` and ``clock_ppm`` at N = 512. Both already run at
 N = 2^FFT_LOG2_MAX (see Carrier loop tests), so no variant was added.
@@ -1027,8 +1259,8 @@ test               default in the lists                         full run (``PLUS
 =================  ===========================================  ==============================================
 detect_6db         40 bursts                                    ``+bursts=2000 +max_cycles=14000000``
 false_detect       100,000 samples                              ``+fa_samples=4000000 +max_cycles=20000000``
-evm_float          3 frames, every chain of the build           ``+frames=18 +chain_mask=M`` for M = 1, 3, 7, 15,
-                                                                ``+frames=18`` in the small build
+evm_float          3 frames, every chain of the build           ``+sweep=1 +chain_mask=M`` for M = 1, 3, 7, 15,
+                                                                ``+sweep=1`` in the small build
 corrector_runin    81,600 signal samples                        ``+runin_samples=300000 +max_cycles=8000000``
 =================  ===========================================  ==============================================
 
@@ -1103,27 +1335,41 @@ EVM against the floating-point receiver
 ``evm_float`` first sends ``+preroll`` samples (131,072 by default) of 16-QAM OFDM
 with no descriptor, so that the corrector has run in, and then its frames. A frame
 has N = 64, cp = 16, two training symbols and 10 data symbols on the default map, a
-four-tap Rayleigh draw per chain, a CFO drawn within ±200 kHz, 1 dB and 2° set
-differently per chain, and DC offsets. The frames take 16-, 64- and 256-QAM at 15,
-25 and 35 dB in turn, so nine frames hold every pair. ``+chain_mask`` selects the
-chains.
+four-tap Rayleigh draw per chain, 1 dB and 2° set differently per chain, and DC
+offsets. ``+chain_mask`` selects the chains. In the list version the frames take
+16-, 64- and 256-QAM at 15, 25 and 35 dB in turn, with a CFO drawn within
+±200 kHz, and ``+frames`` sets their number. With ``+sweep=1`` the test sends one
+frame for every point of the requirement's grid instead: 16-, 64- and 256-QAM,
+15, 25 and 35 dB, and CFO 0, ±100 and ±200 kHz, 45 frames in all. ``+repeat=R``
+sends the grid R times, and ``+mods``, ``+snrs`` and ``+cfos`` are bit masks over
+those three lists (bit 0 first) that keep part of it.
 
 After the run the testbench writes each frame to the test's folder as a burst dump
 (``doc/verification_model.rst`` gives the format) with the 16,384 samples before
 it, ``scene.txt`` with every enabled chain's ADC samples from sample time 0, and
 ``frames.txt`` with each frame's record. A line of ``frames.txt`` holds the dump's
 name, the tag, status, EVM field, modulation, SNR and true CFO in Hz, the chain
-mask, the record's CFO field and the record's timing point counted from the body of
-training symbol 0. The Makefile then runs ``dv/scripts/float_rx.py --frames`` in
-that folder. For each frame the script runs the floating-point reference receiver
-on the dump and compares the record's EVM, which is decision-directed, with the
-reference's decision-directed EVM. The figure is the largest amount by which the
-design is worse than the reference, against 1.0 dB. A frame on which the design is
-more than 1.0 dB better is printed but does not fail, because it shows the
-reference falling short rather than the design. The script also prints the
-reference's data-aided EVM, the ideal receiver's, and the record's CFO and timing
-next to the reference's. Both CFOs are given with their error against the true
-CFO, and ``MEASURE cfo_error_worst`` gives the record's largest error of the run.
+mask, the record's CFO field, the record's timing point counted from the body of
+training symbol 0, and the data-aided EVM of the model's equalized tones in dB.
+The model matches the design through every LLR beat and the record's EVM, so that
+figure is the design's. The Makefile then runs ``dv/scripts/float_rx.py --frames``
+in that folder. For each frame the script runs the floating-point reference
+receiver on the dump and compares two figures with the reference's:
+
+- the data-aided EVM of the design's equalized tones against the reference's
+  data-aided EVM, both against the transmitted points
+- the record's EVM, which is decision-directed, against the reference's
+  decision-directed EVM
+
+A frame fails when the design is more than 1.0 dB worse in either. We take the
+data-aided figure as the one of record, because a decision-directed EVM reads low
+on faded tones whose decisions are wrong and so flatters the worse receiver (at
+15 dB on one chain the two figures of a frame differ by up to 8 dB). A frame on
+which the design is more than 1.0 dB better is printed but does not fail. The
+script also prints the ideal receiver's EVM and the record's CFO and timing next
+to the reference's, and with more than one frame per grid point the mean and worst
+gap of each point. ``MEASURE evm_gap_aided_worst``, ``MEASURE evm_gap_worst`` and
+``MEASURE cfo_error_worst`` give the run's worst figures.
 
 The reference follows the architecture where the design and the script could
 differ:
@@ -1148,6 +1394,16 @@ differ:
   moments taken over the 16,384 samples of the dump only, the reference's corrector
   reached 35 to 47 dB of image rejection where fe's reached 52 to 70 dB, and the
   reference lost up to 1.3 dB at 35 dB SNR.
+- It smooths the image ratio over neighbouring pairs, runs the LMS, the drift
+  filter and the carrier loop as the design does, and leaves out the prefix pairs
+  of the fine CFO by sync's rule (``doc/verification_model.rst`` lists the steps).
+  Without these it trailed the design on every frame of the 18-frame runs, by 0.09
+  to 2.27 dB, so the 1.0 dB check could not fail on them. Of the four, the prefix
+  rule counts most: the reference had skipped half of each prefix, and on the
+  small build's sweep its fine CFO was then up to 9.5 kHz off where the design's
+  was 3 kHz off. With the true CFO it came out ahead of the design on each of the
+  five frames that we tried (the three closest to the design and the two failing
+  frames below).
 
 Corrector run-in
 ~~~~~~~~~~~~~~~~
@@ -1172,8 +1428,8 @@ The full runs below used seed 1 and the ``PLUSARGS`` of the first table, with
 ``make test BUILD=large|small TEST=<test> SEED=1 PLUSARGS="..."``. The EVM gap is
 the design's EVM minus the reference's on the worst frame, and the run-in is that of
 the worst chain. The detection and false-detection rows were measured on the RTL
-with the lag-8 qualification rule, and the EVM rows on the RTL with the prefix skip
-D of the sync section. The run-in row comes from the runs of the previous revision
+with the lag-8 qualification rule, and the EVM row on the RTL with eq's image turned
+by the carrier loop's steps (the grid below). The run-in row comes from the runs of the previous revision
 and was not repeated.
 
 =================================================  =====================  =====================  ==================
@@ -1184,17 +1440,18 @@ timing point inside the prefix (``detect_6db``)    1,998 of 1,998         1,984 
 T - b over the found bursts (``detect_6db``)       -8 to -7               -26 to 14              -cp to 0
 false detections in 4 M (``false_detect``)         0                      0                      at most 1
 same with ``+level_steps=1``                       0                      0                      at most 1
-EVM gap to the reference, worst (``evm_float``)    -0.09 dB               -0.09 dB               1.0 dB
+EVM gap to the reference, worst (``evm_float``)    1.87 dB, fail          1.31 dB, fail          1.0 dB
 run-in to 45 dB (``corrector_runin``)              27,200 samples         24,480 samples         2^17 (see above)
 =================================================  =====================  =====================  ==================
 
 The large build missed two bursts, both TIMEOUT with cause NO_TIMING (40 kHz and
 280 kHz).
 
-The 18-frame EVM runs below were made with the prefix skip's floor of cp/4, on the
-design before est's rotated LS weights, the whole-burst noise and the pipeline
-stages were merged. The design was ahead of the reference on every frame of the
-five runs, by 0.09 to 2.27 dB.
+The 18-frame EVM runs below were made with the earlier reference, the one without
+est's smoothing, the LMS, the drift filter, the carrier loop and sync's prefix
+rule, and with the prefix skip's floor of cp/4, on the design before est's rotated
+LS weights, the whole-burst noise and the pipeline stages were merged. The design
+was ahead of the reference on every frame of the five runs, by 0.09 to 2.27 dB.
 
 ==================  ==========  ==========================
 run                 worst gap   record CFO error, worst
@@ -1213,13 +1470,52 @@ reached the last path, they gave 1.63, 1.43, 2.86, 2.70 and 1.65 dB. Each had on
 on which the record's CFO was 2.4 to 7.1 kHz off, because the correlation started
 at D = 0 whenever the timing peak was the first path.
 
+We then ran the grid of the requirement with the reference of this revision,
+``make test BUILD=large TEST=evm_float PLUSARGS="+sweep=1 +chain_mask=M"`` for
+M = 1, 3, 7 and 15 and ``make test BUILD=small TEST=evm_float PLUSARGS="+sweep=1"``,
+seed 1, 45 frames each, on the design with eq's image turned by the carrier
+loop's steps. The gap is the design's EVM minus the reference's, per frame.
+
+==================  ========================  ========================  =====================  ==========
+run                 data-aided gap            decision-directed gap     frames over 1.0 dB     outcome
+==================  ========================  ========================  =====================  ==========
+large, mask 1       -0.29 to 1.32 dB          -1.23 to 1.19 dB          2 (tags 278, 300)      fail
+large, mask 3       -0.36 to 1.87 dB          -0.98 to 1.72 dB          1 (tag 270)            fail
+large, mask 7       -0.22 to 0.19 dB          -0.51 to 0.31 dB          0                      pass
+large, mask 15      -0.27 to 0.25 dB          -0.52 to 0.30 dB          0                      pass
+small               -0.29 to 1.31 dB          -1.23 to 1.19 dB          2 (tags 278, 300)      fail
+==================  ========================  ========================  =====================  ==========
+
+The small build and mask 1 of the large build draw the same frames and give the
+same figures. The reference now trails the design by at most 0.36 dB (data-aided)
+on any frame, where it trailed by 0.09 to 2.27 dB on every frame before, so the
+check can fail. It does on three frames:
+
+- tag 278 (64-QAM, 25 dB, -100 kHz, one chain): 1.32 dB, record CFO 3.5 kHz off
+- tag 300 (256-QAM, 35 dB, -200 kHz, one chain): 0.87 dB data-aided and 1.19 dB
+  from the record, record CFO 1.5 kHz off
+- tag 270 (16-QAM, 35 dB, -200 kHz, two chains): 1.87 dB, record CFO 2.5 kHz off
+
+In all three the design's timing point lies 6 or 7 samples before the body, where
+the backoff puts it at 8, and the reference's CFO is within 0.2 kHz. Every frame
+whose timing point lies at 8 samples has a gap of at most 0.25 dB, and the frames
+with a late timing point carry the larger gaps and CFO errors. A late timing point
+moves the last prefix pairs of the fine CFO into the next symbol. The record's CFO
+field of every frame also differs from the model by a few NCO units in these runs
+(by 1,642 in tag 270 of mask 3), because the front model of this revision does
+not yet count the loop's summed correction of the last three data symbols, so the
+runs end with scoreboard mismatches on that field as well. Every LLR beat equalled
+the model.
+
 The run-in of the large build is 24,480 samples on chains 0 and 2 and 27,200
 on chains 1 and 3. The run-in resolution is one burst, 2,720 samples.
 
 The short versions run in the test lists. The table gives their outcome with seed 1,
 each run alone with ``make test BUILD=large|small TEST=<test>``. The rows of
-``detect_6db``, ``false_detect`` and ``evm_float`` come from the RTL with the prefix
-skip, and the ``corrector_runin`` row from the RTL with the lag-8 rule before it.
+``detect_6db`` and ``false_detect`` come from the RTL with the prefix skip, the
+``evm_float`` row from this revision with the reference of this revision (the
+data-aided gap), and the ``corrector_runin`` row from the RTL with the lag-8 rule
+before it.
 
 =================  ==========================================  ==========================================
 test               large                                       small
@@ -1227,7 +1523,7 @@ test               large                                       small
 detect_6db         pass, 40 of 40, T - b = -8                  fail, 39 of 40, the miss a TIMEOUT with
                                                                NO_TIMING at 562 kHz
 false_detect       pass, 0 in 100,000 samples                  pass, 0 in 100,000 samples
-evm_float          pass, -0.51 dB, record CFO within 0.8 kHz   pass, -0.38 dB, record CFO within 1.4 kHz
+evm_float          pass, -0.01 dB, record CFO within 3.1 kHz   pass, 0.16 dB, record CFO within 2.9 kHz
 corrector_runin    pass, 27,200 samples                        pass, 27,200 samples
 =================  ==========================================  ==========================================
 
@@ -1346,6 +1642,154 @@ The following are not proved:
 - the return to search through the bank swap and the record that frees a slot,
   which depend on the schedule builder and on ``i_tready``;
 - the sequencer at NUM_CHAINS = 4, and the whole of ``fgr_ctl``.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the compilers, ccache and NumPy, checks that every tool is on
+the path, and then runs the following, printing the time of each phase on a
+``ci phase:`` line:
+
+.. code-block:: sh
+
+   make lint test elab BUILD=large
+   make lint cover elab BUILD=small COVER_TYPES=line
+   make formal
+   dv/mutants/run.sh -c -j 3 all
+
+It must pass on a clean checkout with an empty HOME and finish within 60 minutes
+on two cores (``taskset -c 0,1``). Verilator's object cache (ccache) lives in
+``build/ccache`` inside the checkout, so every run starts cold.
+
+Compile time of the unit testbenches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator inlines every task and function at each of its call sites. A bench
+that calls one long task once per case therefore compiles one copy of that task
+per case, and the C++ build of ``tb_sync`` took over seven minutes. The long
+tasks of five benches are marked with ``/*verilator no_inline_task*/`` and are
+compiled once. These tasks write testbench variables, which Verilator reports as
+IMPURE, so the Makefile waives that warning in simulation builds. We compared
+``sim.log`` of each of the five benches with its inlined build, in both builds,
+and every line (RESULT, MEASURE and the check counts) is the same.
+
+==========  ================================  =====================
+bench       tasks kept out of line            C++ generated, MB
+                                              (large, small)
+==========  ================================  =====================
+``sync``    run_case, make_burst, metric      89.6 to 3.4, 22.8 to 2.4
+``eq``      run_burst, run_lms_burst,         59.9 to 5.9, 34.7 to 4.1
+            build_tables, check_solve,
+            make_burst, model_outputs,
+            model_update
+``est``     run_burst, model, make_training   34.0 to 3.2, 14.8 to 2.4
+``ctl``     apb, expect_record, run_burst     12.1 to 3.2, 10.5 to 3.0
+``det``     burst, drive_sample               7.5 to 1.1, 6.2 to 0.8
+==========  ================================  =====================
+
+The same was done for ``tb_fft`` (6.1 MB to 0.8 MB in the large build) and for
+four more tasks of ``tb_ctl`` after the timed run below. The other benches and the
+top-level testbench have no such tasks. The top-level environment is written as
+classes, whose methods Verilator never inlines.
+
+Timed run
+~~~~~~~~~
+
+We ran ``env -i PATH=$PATH HOME= taskset -c 0,1 bash .ci/run`` on a fresh clone
+of this revision. The layout run of ``make pnr`` and a synthesis were pinned to the
+other six cores of the machine. The run passed in 2,389 s.
+
+=============================================  ==========
+phase                                          wall clock
+=============================================  ==========
+installs and tool checks                       9 s
+lint, test, elab, large build                  616 s
+lint, test with line coverage, elab, small     712 s
+proofs                                         153 s
+mutants (58 rows run, 2 waived)                899 s
+total                                          2,389 s
+=============================================  ==========
+
+Before the benches kept their long tasks out of line, the phases up to the end of
+the proofs took 42 minutes on two cores and the mutants about 74 CPU-minutes.
+
+Mutants in CI
+~~~~~~~~~~~~~
+
+``dv/mutants/run.sh -c -j 3 all`` runs three rows at a time. Rows with a proof
+and rows of the ``eq``, ``sync``, ``est``, ``ctl`` and ``det`` benches start first,
+so that the run does not end on one long row. Every row still builds its own copy
+and runs the test that the table names. ccache serves the Verilator runtime and
+every C++ file that a mutant leaves unchanged, which is most of a bench as long as
+the model's class header stays the same. A change that removes or adds a
+temporary in that header recompiles the whole bench (m01 does, through a DFG
+temporary of ``fgr_ctl_slot``).
+
+Coverage
+--------
+
+``make cover BUILD=large|small`` runs the unit testbenches and the build's
+top-level list once more, compiled with Verilator's line and toggle coverage, in
+``build/<build>/cover/``. Every test writes its own ``coverage.dat``.
+``verilator_coverage`` merges them into ``merged.dat`` and writes annotated
+sources to ``annotated/``, and ``dv/scripts/coverage.py`` folds the points of all
+instances of a module together and reports them per folder under ``rtl/`` in
+``coverage.txt``. ``COVER_TYPES=line`` leaves out the toggle points.
+
+- A line counts as reached when any line or branch point that spans it was hit
+  in any test.
+- Branches are Verilator's branch points (both arms of every ``if``, ``case``
+  item and conditional operator).
+- Toggles count each bit's rise and fall separately.
+
+The testbenches are not instrumented (``dv/scripts/cover.vlt``), and packages
+without modules have no points of their own. No RTL line is excluded. The target
+fails when ``verilator_coverage`` is missing, when a test that passed left no
+data, or when a unit has no points of a requested kind, so a unit that did not
+run shows as a failure and never as 0 %. A failing test does not stop the report,
+but the target still fails as ``make test`` does.
+
+CI runs ``make cover BUILD=small COVER_TYPES=line`` in place of ``make test
+BUILD=small``, so the small build's tests are compiled and run once. Toggle
+coverage stays outside CI, because it doubles the C++ of the instrumented
+top-level testbench (small build: 11.0 MB plain, 15.3 MB with line coverage and
+29.0 MB with toggles as well).
+
+The lines and branches below come from ``make cover BUILD=small
+COVER_TYPES=line`` in the CI run of this revision (18 unit tests and 67 top-level
+tests merged). The toggles come from an earlier ``make cover BUILD=small``, which
+we stopped before the top-level tests because the instrumented top-level
+testbench had not compiled after 15 minutes on the shared machine, so they are
+the unit testbenches alone, on the RTL before the last changes to det, ctl, eq and
+pilot. ``rtl/top`` only connects instances and has no line or branch points.
+``make cover BUILD=large`` has not been run. We do not yet list the unreached
+lines with a reason each. ``make cover`` writes them, marked, to
+``build/<build>/cover/annotated/``.
+
+=========  ===================  ===================  ========================
+unit       lines                branches             toggles (unit tests)
+=========  ===================  ===================  ========================
+cfo        419 of 424, 98.8 %   98 of 104, 94.2 %    7,039 of 8,350, 84.3 %
+ctl        979 of 996, 98.3 %   281 of 286, 98.3 %   10,322 of 22,950, 45.0 %
+demap      168 of 219, 76.7 %   37 of 44, 84.1 %     2,930 of 3,460, 84.7 %
+det        365 of 368, 99.2 %   112 of 116, 96.6 %   6,351 of 7,316, 86.8 %
+eq         1,516 of 1,697,      390 of 422, 92.4 %   30,428 of 35,152, 86.6 %
+           89.3 %
+est        1,203 of 1,258,      351 of 374, 93.9 %   29,081 of 33,476, 86.9 %
+           95.6 %
+fe         420 of 427, 98.4 %   104 of 112, 92.9 %   7,229 of 8,590, 84.2 %
+fft        482 of 795, 60.6 %   110 of 114, 96.5 %   6,464 of 8,092, 79.9 %
+lib        471 of 522, 90.2 %   195 of 216, 90.3 %   34,793 of 39,494, 88.1 %
+pilot      469 of 471, 99.6 %   169 of 172, 98.3 %   5,832 of 7,242, 80.5 %
+sync       651 of 667, 97.6 %   218 of 224, 97.3 %   8,622 of 12,632, 68.3 %
+top        no procedural code   no procedural code   not run
+all        7,143 of 7,844,      2,065 of 2,184,      149,091 of 186,754,
+           91.1 %               94.6 %               79.8 % (without top)
+=========  ===================  ===================  ========================
+
+Units under 90 % are demap (lines and branches), eq and fft (lines). In fft, 288
+of the 313 unreached lines are entries of the generated twiddle table that only
+N = 256 and 512 address, which the small build never runs.
 
 Self-test
 ---------

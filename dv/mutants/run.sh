@@ -186,8 +186,24 @@ for id in "$@"; do
   fi
 done
 
+# Proofs and the rows of the larger benches start first, so that the run does not end
+# on one long row while the other slots are idle.
+rank() {
+  if [ -f "$dir/eqy/$1.eqy" ] && [ "$(field "$1" 8)" = equivalent ]; then
+    echo 0
+    return
+  fi
+  case $(test_name "$1") in
+    eq | sync) echo 1 ;;
+    est | ctl | det) echo 2 ;;
+    *) echo 3 ;;
+  esac
+}
+
 start=$SECONDS
-printf '%s\n' "${run[@]}" | xargs -r -P "$jobs" -I{} "$PWD/$dir/run.sh" --one {}
+for id in "${run[@]}"; do
+  echo "$(rank "$id") $id"
+done | sort -s -k1,1n | cut -d' ' -f2 | xargs -r -P "$jobs" -I{} "$PWD/$dir/run.sh" --one {}
 # A row recorded as survived that survives again is an open survivor, listed in the README's
 # known issues. It is reported apart and does not fail CI, as a known test failure does not.
 for id in "${run[@]}"; do
