@@ -39,10 +39,12 @@ synth:
 	  FGR_REPORT=$(SYN_DIR)/timing_slow.rpt \
 	  sta -no_init -exit $(ROOT)/syn/sta_synth.tcl > $(SYN_DIR)/sta.log 2>&1 \
 	  || { tail -20 $(SYN_DIR)/sta.log; echo "synth $(BUILD) FAIL timing"; exit 1; }
-	@grep -q '^SLACK_DATA' $(SYN_DIR)/sta.log || { echo "synth $(BUILD) FAIL timing report"; exit 1; }
+	@grep -q '^SLACK_DATA' $(SYN_DIR)/sta.log && grep -q '^SLACK_REG' $(SYN_DIR)/sta.log \
+	  || { echo "synth $(BUILD) FAIL timing report"; exit 1; }
 	@sed 's/^/make synth BUILD=$(BUILD): /' $(SYN_DIR)/units.txt | tee $(SYN_DIR)/summary.txt
 	@awk -v b=$(BUILD) '/^SLACK_ALL/ {print "make synth BUILD=" b ": worst setup slack, slow corner, all paths: " $$2 " ns"} \
 	  /^SLACK_DATA/ {print "make synth BUILD=" b ": worst setup slack, slow corner, paths not from i_rst_n: " $$2 " ns"} \
+	  /^SLACK_REG/ {print "make synth BUILD=" b ": worst setup slack, slow corner, register to register: " $$2 " ns"} \
 	  /^MACROS/ {print "make synth BUILD=" b ": SRAM macros " $$2}' $(SYN_DIR)/sta.log | tee -a $(SYN_DIR)/summary.txt
 
 # PLACEMENT

@@ -22,11 +22,18 @@ foreach port [all_inputs -no_clocks] {
 }
 report_checks -path_delay max -from $data_from -group_path_count 5 -digits 3 >> $report
 
+set reg_from [all_registers -clock_pins]
+set reg_to   [all_registers -data_pins]
+report_checks -path_delay max -from $reg_from -to $reg_to -group_path_count 10 -digits 3 >> $report
+
 set all_slack  [worst_slack -max]
 set data_paths [find_timing_paths -path_delay max -from $data_from -group_path_count 1]
 set data_slack [get_property [lindex $data_paths 0] slack]
+set reg_paths  [find_timing_paths -path_delay max -from $reg_from -to $reg_to -group_path_count 1]
+set reg_slack  [get_property [lindex $reg_paths 0] slack]
 set macros     [llength [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13_*" *]]
 
 puts [format "SLACK_ALL %.3f" $all_slack]
 puts [format "SLACK_DATA %.3f" $data_slack]
+puts [format "SLACK_REG %.3f" $reg_slack]
 puts "MACROS $macros"
