@@ -57,9 +57,9 @@ fgr_ctl    APB4 registers, configuration banks and tables, descriptor queue, bur
 
 Library modules are shared by the units: ``fgr_ram_1p`` and ``fgr_ram_2p`` (RAM
 wrappers), ``fgr_fifo``, ``fgr_cordic`` (pipelined) and ``fgr_cordic_iter``
-(iterative), ``fgr_div`` (pipelined) and ``fgr_div_iter`` (iterative),
-``fgr_recip`` and ``fgr_recip_mul`` (reciprocal and saturating quotient) and
-``fgr_cmult``.
+(iterative) with their shared input and output stages ``fgr_cordic_pre`` and
+``fgr_cordic_post``, ``fgr_div_iter`` (iterative divider), ``fgr_recip`` and
+``fgr_recip_mul`` (reciprocal and saturating quotient) and ``fgr_cmult``.
 
 Streams and events
 ------------------
@@ -202,6 +202,7 @@ SDF delay lines                                 fft     256 and 128      flops
 tone buffer, ping-pong, two tone-half banks     fft     2 × 2048 × 32    2 × 128 × 32
 training accumulators, two banks, 2-port        est     2 × 1024 × 107   2 × 64 × 107
 pair moments and their prefix sums, 2-port      est     1024 × 132       64 × 132
+phase hold queue of training tones, 2-port      est     128 × 86         128 × 86
 W and LLR scale per (pair, chain), 2-port       eq      1028 × 128 and   65 × 128 and
                                                         257 × 32         65 × 32
 estimate beats waiting for the solve, 2-port    eq      1024 × 141       128 × 141
@@ -213,7 +214,9 @@ LLR elastic buffer                              ctl     512 × 48         512 ×
 =============================================  ======  ===============  ===============
 
 Arrays of 4,096 bits or more map to IHP SG13G2 SRAM macros through the wrappers and
-smaller ones to flops.
+smaller ones to flops. The wrapper builds a word from 32-bit macros of at least
+256 words, so est's phase hold queue takes three macros of 256 × 32 in both
+builds, and only half of each is used.
 
 Symbol schedule
 ---------------
@@ -251,8 +254,10 @@ tables in flops with combinational read ports. We size every unit from its rate
 instead.
 
 - The front end (fe, det, cfo, sync) passes one chain-sample per clock in the
-  large build and one every four clocks in the small build. It is the same
-  hardware in both builds. est takes the FFT's tone stream at one tone per clock
+  large build and one every four clocks in the small build. Its structure and
+  results are the same in both builds, and where a sample period of four clocks
+  allows it (fe's corrector, det's window products) the small build shares its
+  multipliers over that period. est takes the FFT's tone stream at one tone per clock
   in both builds, because that stream has no ready.
 - The back end is shared by build. In the large build the data pass takes one
   (entry, chain) beat per clock, as the symbol schedule needs, and the LMS

@@ -176,6 +176,10 @@ density of 0.60.
 Results
 -------
 
+The table of figures and make targets in this section gives the latest result
+of each target, from the section "Narrower front end and control" at the end.
+The rest of this section describes the earlier runs.
+
 ``make synth BUILD=small`` ran to the end on the RTL before the LMS, the image
 smoothing, the whole-burst noise, the carrier loop and the lag-8 detector rule
 were merged, and it was not repeated on the merged RTL. Yosys took 59 minutes, 22
@@ -221,11 +225,11 @@ apply it in a flat run, and a flat run does not finish in ABC on this machine.
 =========================================================  ======================  ==============
 figure                                                     target                  result
 =========================================================  ======================  ==============
-cells without mapping buffers, small build, limit 250,000  make synth BUILD=small  907,616
-SRAM macros, small build                                   make synth BUILD=small  38
-cells without mapping buffers, large build, limit 400,000  make synth BUILD=large  not finished
+cells without mapping buffers, small build, limit 250,000  make synth BUILD=small  709,248
+SRAM macros, small build                                   make synth BUILD=small  42
+cells without mapping buffers, large build, limit 400,000  make synth BUILD=large  906,716
 register-to-register setup slack after resizing, small     make place BUILD=small  not finished
-routed nets, DRC count, slack per corner                   make pnr BUILD=small    not run
+routed nets, DRC count, slack per corner                   make pnr BUILD=small    not finished
 =========================================================  ======================  ==============
 
 ``make synth BUILD=small`` also times the netlist at the slow corner, with ideal
@@ -417,3 +421,125 @@ ideal wires is -2.171 ns, on the APB read from ``i_paddr`` to ``o_prdata``. That
 path is combinational between the half-clock input and output delays of the
 constraints, so it cannot meet them at any logic depth and needs a registered read
 or different port delays.
+
+Narrower front end and control
+------------------------------
+
+The second round narrowed fe, det and the small build's pilot, shared their
+multipliers over the small build's four-clock sample period, rewrote
+fgr_ctl_slot with one register and a short priority per field, stored the
+schedule entries in 15 bits, gave CFG and TEMPLATE an active and a shadow copy
+instead of a bank select, and registered the APB read data. The quick count of
+this revision is below, with the same method as above.
+
+================================  ============  ============  ============  ============
+files                             large, mul    large, flops  small, mul    small, flops
+================================  ============  ============  ============  ============
+eq (all files)                    14,798        8,777         7,565         6,519
+est (all files)                   3,856         6,846         3,856         5,011
+fgr_recip and fgr_recip_mul       2,322         1,269         2,322         1,255
+pilot (all files)                 3,558         1,837         1,032         2,154
+fgr_demap                         1,752         493           1,752         493
+fgr_cmult (FFT twiddles)          4,244         676           3,036         486
+sync (all files)                  1,137         11,705        369           6,675
+fgr_det                           1,656         4,673         756           2,585
+fgr_fe                            2,128         1,674         544           1,428
+fgr_cfo and fgr_cfo_bins          1,417         2,261         1,417         1,752
+fgr_ctl (all files)               288           5,797         288           4,973
+CORDICs and their stages          0             3,439         0             3,399
+fgr_div_iter                      0             549           0             549
+fgr_fft (all files)               512           1,487         512           1,184
+other                             0             382           0             382
+whole design                      37,668        51,865        23,449        38,845
+================================  ============  ============  ============  ============
+
+The whole design went from 39,300 to 37,668 bit-products in the large build and
+from 29,177 to 23,449 in the small build. The flop bits are 51,865 and 38,845.
+Both builds still miss their budgets. det's products now have operands of at
+most 18 bits, fe's products never had more (the rule it broke was several
+multiplies in one stage), and the large build's pilot keeps its whole products
+because the 17-bit pieces add 27 clocks to its pilot phase.
+
+``make synth BUILD=small`` on this revision gave the table below. Yosys took 24
+minutes on a loaded machine.
+
+=========  =========  =========  ======  ===========  ===========
+unit       cells      buffers    macros  area (mm2)   limit
+=========  =========  =========  ======  ===========  ===========
+eq         175,313    23,493     21      4.34         45,000
+est        158,167    45,974     16      4.04         35,000
+ctl        69,377     7,809      2       1.35         30,000
+fft        63,197     3,279      2       1.07         32,000
+sync       60,406     13,465     1       1.01         25,000
+cfo        61,690     9,626      0       0.79         20,000
+pilot      49,823     2,888      0       0.59         10,000
+det        26,335     7,502      0       0.42         18,000
+fe         24,564     1,351      0       0.31         15,000
+demap      20,374     1,104      0       0.23         10,000
+total      709,248    116,491    42      14.16        250,000
+=========  =========  =========  ======  ===========  ===========
+
+The small build has 709,248 cells without mapping buffers against 780,702 in
+the first round and a limit of 250,000, and every unit is still over its limit,
+from 1.5 times (det) to 5.0 times (pilot). fe went from 40,761 to 24,564,
+det from 52,968 to 26,335 and ctl from 92,141 to 69,377 cells. With the ABC
+buffers still in place and ideal wires, the worst register-to-register setup
+slack at the slow corner is +0.614 ns (``u_sync/cfg_r`` to
+``u_sync/u_lead/lw_group_r``), so no register path of the small build fails.
+The worst path of all is -1.318 ns, from ``i_paddr`` through the decode of an
+APB write to ``cut_need_r`` of a burst slot, inside the input delay of half a
+period. Decoding the write address in the setup phase, as the read already
+does, is not built.
+
+``make synth BUILD=large`` ran to the end for the first time, on the revision
+before this round (930,329 cells without mapping buffers, Yosys 70 minutes) and
+again on this revision (Yosys 33 minutes). The table gives this revision, with
+the previous round's cells beside it.
+
+=========  =========  =========  ======  ===========  ==============
+unit       cells      buffers    macros  area (mm2)   previous round
+=========  =========  =========  ======  ===========  ==============
+eq         247,166    129,970    22      8.36         247,742
+est        167,884    49,030     16      6.41         165,299
+sync       110,509    66,329     4       3.24         112,461
+fft        84,496     4,473      8       2.57         84,262
+ctl        54,350     5,721      4       1.32         55,658
+fe         45,161     39,185     0       1.16         48,041
+det        46,385     45,031     0       1.16         72,000
+cfo        64,759     10,808     0       0.86         63,426
+pilot      65,423     9,596      0       0.82         60,849
+demap      20,581     1,067      0       0.23         20,589
+total      906,716    361,210    54      26.13        930,329
+=========  =========  =========  ======  ===========  ==============
+
+The large build has 906,716 cells without mapping buffers against its limit of
+400,000. Its worst register-to-register setup slack at the slow corner with ideal
+wires is -3.562 ns, in eq's data pass. With four lanes, the sum of each lane's
+products, the shift by the entry's exponent, the sum over the chains and the
+accumulation of the two output rows take one stage from the product register
+``u_eq/u_apply/pr`` to ``acc_re_r`` and ``acc_im_r`` (86 bits). A register after
+the lane sums would split it, and it is not built. In the previous round the same
+path failed by -3.438 ns, and paths from ctl's bank-select flop into eq's
+combiner failed by up to -5.136 ns. CFG and TEMPLATE no longer pass through the
+bank select, and the ten worst register paths of this revision are all in the
+data pass.
+
+Layout
+~~~~~~
+
+``make pnr BUILD=small`` was started on the netlist of the first round (the
+780,702-cell synthesis above, whose RTL differs from this revision by this round's
+changes) with the run-time options of ``syn/config.mk``. It is the first layout
+run of the rebuilt RTL. The floorplan took 15 minutes and removed 238,183 ABC
+buffers, the global placement 47 minutes without and 42 minutes with the I/O pins,
+and the placement with resizing 40 minutes, which inserted 54,742 buffers in
+12,243 nets and resized 803 cells, at a peak of 5.0 GB. The detailed placement
+took 27 minutes and the clock tree 10 minutes (55,710 register sinks and 84
+macro clock pins, 5,217 clock nets, no timing repair). Global routing was still
+in its pin access when this revision was made, so the run gives no slack after
+routing, no DRC count and no clock skew yet.
+
+The report script of ``make place`` (``report_place.tcl``), run through the
+flow on the resized placement while the layout went on, stopped after 55 minutes
+with a segmentation fault in OpenROAD after loading the design and before its
+first report, so there is no register-to-register slack after placement either.
