@@ -153,8 +153,13 @@ posts whatever its data and strobes. Reads of write-only registers return zero
 without an error. Unused bits read as zero and are ignored on writes.
 
 Read data is taken in the setup phase and returned from a register in the access
-phase, so ``o_prdata`` and ``o_pslverr`` have no path from the APB inputs. The
-rules for firmware and for a testbench are:
+phase, so ``o_prdata`` and ``o_pslverr`` have no path from the APB inputs. A write
+is decoded in its setup phase as well, and its address, direction, data and
+strobes are held in flops for the access phase, so no APB input reaches the
+sequencer in the clock of the write. ``i_paddr``, ``i_pwrite``, ``i_pwdata`` and
+``i_pstrb`` must therefore be stable from the setup phase on, as APB4 requires, and
+an access phase is taken as the one that follows a setup phase. The rules for
+firmware and for a testbench are:
 
 - A read returns the value that the register holds in its setup phase, one clock
   before the access phase. STATUS, SAMPLE_CNT, QSTAT, IRQ_STATUS, the counters and

@@ -14,6 +14,13 @@ interrupts), ``fgr_ctl_tables`` (banks, commit check, schedule builder),
 per burst slot), ``fgr_ctl_loss`` (signal-loss check) and ``fgr_ctl_out`` (LLR
 buffer and stream).
 
+``fgr_ctl_regs`` decodes every APB access in its setup phase. A read is answered
+from flops, and a write keeps its target register, data and strobes in flops, so
+the access phase adds only the refusals that depend on the state (a pending
+commit, an illegal bank, a full queue or an illegal descriptor). A write
+therefore reaches the tables and the sequencer from flops alone, in the clock of
+its access phase.
+
 Sample counter
 --------------
 

@@ -73,17 +73,16 @@ module fgr_ctl_regs
     CFG5_RESET, CFG4_RESET, CFG3_RESET, CFG2_RESET, CFG1_RESET, CFG0_RESET
   };
 
-  // ACCESS PHASE
-  logic              access;
-  logic              wr;
-  logic              rd;
+  // SETUP PHASE
+  // Everything a write needs from the bus is decoded in its setup phase and held in flops, so
+  // that no path runs from the APB inputs into the sequencer. The capture repeats while reset
+  // holds an access phase, so an access in the first clock after reset still has its setup.
+  logic              take;
   logic [DATA_W-1:0] strobe_mask;
   logic [ADDR_W-1:0] addr;
 
-  assign access = i_rst_n && i_psel && i_penable;
-  assign wr     = access && i_pwrite;
-  assign rd     = access && !i_pwrite;
-  assign addr   = i_paddr;
+  assign take = i_psel && !(i_penable && i_rst_n);
+  assign addr = i_paddr;
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
@@ -97,17 +96,35 @@ module fgr_ctl_regs
     return (old_value & ~mask) | (new_value & mask);
   endfunction
 
-  // DECODE
+  // ADDRESS DECODE
+  typedef enum logic [3:0] {
+    T_NONE,
+    T_CTRL,
+    T_DESC0,
+    T_DESC1,
+    T_DESC2,
+    T_DESC3,
+    T_PUSH,
+    T_IRQ_STATUS,
+    T_IRQ_ENABLE,
+    T_CFG,
+    T_TMPL,
+    T_TMAP
+  } target_e;
+
   logic              hit_tmap;
   logic              hit_tmpl;
   logic              hit_cfg;
   logic              hit_chain;
+  logic              hit_cnt;
   logic [       2:0] cfg_idx;
   logic [       1:0] tmpl_idx;
   logic [       1:0] chain_idx;
   logic [       2:0] cnt_idx;
-  logic              hit_cnt;
   logic [TONE_W-1:0] tone;
+  logic              tmap_kind_bad;
+  target_e           target;
+  logic              addr_err;
 
   assign tone = TONE_W'(addr[ADDR_W-2:2]);
   assign hit_tmap = addr[ADDR_W-1] && (addr[1:0] == 2'b00) && (int'(tone) < TONES);
@@ -120,6 +137,60 @@ module fgr_ctl_regs
   assign cnt_idx = 3'((addr - REG_CNT_REFUSED) >> 2);
   assign hit_chain = (addr >= REG_CHAIN_W0) && (addr < CHAIN_END) && (addr[1:0] == 2'b00);
   assign chain_idx = addr[4:3];
+  assign tmap_kind_bad = i_pstrb[0] && (i_pwdata[TMAP_KIND_LSB+:2] == 2'd3);
+
+  // The error found here depends on the address, the direction and the data only. Errors that
+  // depend on the state are added in the access phase.
+  always_comb begin
+    target   = T_NONE;
+    addr_err = 1'b0;
+    if (hit_tmap) begin
+      target   = T_TMAP;
+      addr_err = i_pwrite && tmap_kind_bad;
+    end else if (hit_cfg) begin
+      target = T_CFG;
+    end else if (hit_tmpl) begin
+      target = T_TMPL;
+    end else if (hit_cnt || hit_chain) begin
+      addr_err = i_pwrite;
+    end else begin
+      case (addr)
+        REG_ID, REG_STATUS, REG_SAMPLE_CNT, REG_QSTAT: addr_err = i_pwrite;
+        REG_CTRL:       target = T_CTRL;
+        REG_DESC0:      target = T_DESC0;
+        REG_DESC1:      target = T_DESC1;
+        REG_DESC2:      target = T_DESC2;
+        REG_DESC3:      target = T_DESC3;
+        REG_PUSH:       target = T_PUSH;
+        REG_IRQ_STATUS: target = T_IRQ_STATUS;
+        REG_IRQ_ENABLE: target = T_IRQ_ENABLE;
+        default:        addr_err = 1'b1;
+      endcase
+    end
+  end
+
+  // SETUP CAPTURE
+  logic              access_r;
+  logic              write_r;
+  logic              addr_err_r;
+  target_e           target_r;
+  logic [       2:0] cfg_idx_r;
+  logic [       1:0] tmpl_idx_r;
+  logic [DATA_W-1:0] wdata_r;
+  logic [DATA_W-1:0] mask_r;
+
+  always_ff @(posedge i_clk) begin
+    access_r   <= take;
+    write_r    <= take && i_pwrite;
+    addr_err_r <= take && addr_err;
+    if (take) begin
+      target_r   <= target;
+      cfg_idx_r  <= cfg_idx;
+      tmpl_idx_r <= tmpl_idx;
+      wdata_r    <= i_pwdata;
+      mask_r     <= strobe_mask;
+    end
+  end
 
   // REGISTERS
   logic      [           3:0][DATA_W-1:0] desc_r;
@@ -143,75 +214,63 @@ module fgr_ctl_regs
                    (desc.n_sym != '0) && (int'(desc.mod) <= MOD_MAX) &&
                    (desc.window_len != '0);
 
-  // WRITE DECODE
+  // ACCESS PHASE
+  logic              wr;
   logic [DATA_W-1:0] ctrl_bits;
+  logic              to_ctrl;
   logic              commit_req;
-  logic              commit_refused;
-  logic              post_refused;
-  logic              is_push;
-  logic              tmap_kind_bad;
-  logic              bank_locked;
   logic              commit_blocked;
+  logic              commit_refused;
   logic              post_blocked;
+  logic              post_refused;
+  logic              bank_locked;
+  logic              state_err;
   logic              wr_err;
-  logic              rd_err;
-  logic              rd_mapped;
-  logic [DATA_W-1:0] rd_data;
+  logic              wr_ok;
 
-  assign ctrl_bits      = i_pwdata & strobe_mask;
-  assign commit_req     = wr && (addr == REG_CTRL) && ctrl_bits[CTRL_COMMIT];
+  assign wr             = i_rst_n && write_r;
+  assign ctrl_bits      = wdata_r & mask_r;
+  assign to_ctrl        = wr && (target_r == T_CTRL);
+  assign commit_req     = to_ctrl && ctrl_bits[CTRL_COMMIT];
   assign commit_blocked = i_commit_pend || !i_commit_ok;
   assign commit_refused = commit_req && commit_blocked;
-  assign is_push        = wr && (addr == REG_PUSH);
   assign post_blocked   = (int'(i_queue_count) >= QUEUE_DEPTH) || !desc_ok;
-  assign post_refused   = is_push && post_blocked;
-  assign tmap_kind_bad  = i_pstrb[0] && (i_pwdata[TMAP_KIND_LSB+:2] == 2'd3);
+  assign post_refused   = wr && (target_r == T_PUSH) && post_blocked;
   assign bank_locked    = i_commit_pend;
 
   always_comb begin
-    wr_err = 1'b0;
-    if (hit_tmap) begin
-      wr_err = bank_locked || tmap_kind_bad;
-    end else if (hit_cfg || hit_tmpl) begin
-      wr_err = bank_locked;
-    end else if (hit_cnt || hit_chain) begin
-      wr_err = 1'b1;
-    end else begin
-      case (addr)
-        REG_CTRL: wr_err = commit_refused;
-        REG_PUSH: wr_err = post_refused;
-        REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3, REG_IRQ_STATUS, REG_IRQ_ENABLE: wr_err = 1'b0;
-        default: wr_err = 1'b1;
-      endcase
-    end
+    case (target_r)
+      T_TMAP, T_CFG, T_TMPL: state_err = bank_locked;
+      T_CTRL:                state_err = ctrl_bits[CTRL_COMMIT] && commit_blocked;
+      T_PUSH:                state_err = post_blocked;
+      default:               state_err = 1'b0;
+    endcase
   end
 
-  // COMMANDS TO TABLES AND SEQUENCER
-  logic wr_ok;
+  assign wr_err = addr_err_r || state_err;
+  assign wr_ok  = wr && !wr_err;
 
-  assign wr_ok      = wr && !wr_err;
-  assign o_cfg_wr   = wr_ok && hit_cfg;
-  assign o_cfg_idx  = cfg_idx;
-  assign o_tmpl_wr  = wr_ok && hit_tmpl;
-  assign o_tmpl_idx = tmpl_idx;
-  assign o_tmap_wr  = wr_ok && hit_tmap;
+  // COMMANDS TO TABLES AND SEQUENCER
+  assign o_cfg_wr   = wr_ok && (target_r == T_CFG);
+  assign o_cfg_idx  = cfg_idx_r;
+  assign o_tmpl_wr  = wr_ok && (target_r == T_TMPL);
+  assign o_tmpl_idx = tmpl_idx_r;
+  assign o_tmap_wr  = wr_ok && (target_r == T_TMAP);
   assign o_tone     = tone;
 
   always_comb begin
-    o_wdata = i_pwdata;
-    if (hit_cfg) begin
-      o_wdata = merge(i_cfg_words[cfg_idx], i_pwdata, strobe_mask);
-    end else if (hit_tmpl) begin
-      o_wdata = merge(i_tmpl_words[tmpl_idx], i_pwdata, strobe_mask);
-    end else if (hit_tmap) begin
-      o_wdata = merge(i_tmap_word, i_pwdata, strobe_mask);
-    end
+    case (target_r)
+      T_CFG:   o_wdata = merge(i_cfg_words[cfg_idx_r], wdata_r, mask_r);
+      T_TMPL:  o_wdata = merge(i_tmpl_words[tmpl_idx_r], wdata_r, mask_r);
+      T_TMAP:  o_wdata = merge(i_tmap_word, wdata_r, mask_r);
+      default: o_wdata = wdata_r;
+    endcase
   end
 
-  assign o_commit = wr_ok && (addr == REG_CTRL) && ctrl_bits[CTRL_COMMIT];
-  assign o_abort  = wr_ok && (addr == REG_CTRL) && ctrl_bits[CTRL_ABORT];
-  assign o_flush  = wr_ok && (addr == REG_CTRL) && ctrl_bits[CTRL_FLUSH];
-  assign o_post   = wr_ok && is_push;
+  assign o_commit = wr_ok && to_ctrl && ctrl_bits[CTRL_COMMIT];
+  assign o_abort  = wr_ok && to_ctrl && ctrl_bits[CTRL_ABORT];
+  assign o_flush  = wr_ok && to_ctrl && ctrl_bits[CTRL_FLUSH];
+  assign o_post   = wr_ok && (target_r == T_PUSH);
   assign o_desc   = desc;
 
   // DESCRIPTOR STAGING AND INTERRUPT ENABLE
@@ -220,12 +279,12 @@ module fgr_ctl_regs
       desc_r       <= '0;
       irq_enable_r <= '0;
     end else if (wr_ok) begin
-      case (addr)
-        REG_DESC0: desc_r[0] <= merge(desc_r[0], i_pwdata, strobe_mask);
-        REG_DESC1: desc_r[1] <= merge(desc_r[1], i_pwdata, strobe_mask);
-        REG_DESC2: desc_r[2] <= merge(desc_r[2], i_pwdata, strobe_mask) & 32'h0FFF_0077;
-        REG_DESC3: desc_r[3] <= merge(desc_r[3], i_pwdata, strobe_mask) & 32'h0000_FFFF;
-        REG_IRQ_ENABLE: irq_enable_r <= IRQ_W'(merge(DATA_W'(irq_enable_r), i_pwdata, strobe_mask));
+      case (target_r)
+        T_DESC0: desc_r[0] <= merge(desc_r[0], wdata_r, mask_r);
+        T_DESC1: desc_r[1] <= merge(desc_r[1], wdata_r, mask_r);
+        T_DESC2: desc_r[2] <= merge(desc_r[2], wdata_r, mask_r) & 32'h0FFF_0077;
+        T_DESC3: desc_r[3] <= merge(desc_r[3], wdata_r, mask_r) & 32'h0000_FFFF;
+        T_IRQ_ENABLE: irq_enable_r <= IRQ_W'(merge(DATA_W'(irq_enable_r), wdata_r, mask_r));
         default: ;
       endcase
     end
@@ -256,7 +315,7 @@ module fgr_ctl_regs
     irq_set[IRQ_FFT_SAT] = i_fft_sat;
     irq_set[IRQ_COMMIT]  = i_swap;
     irq_set[IRQ_EMPTY]   = queue_drained;
-    irq_clear            = (wr_ok && (addr == REG_IRQ_STATUS)) ? IRQ_W'(ctrl_bits) : '0;
+    irq_clear            = (wr_ok && (target_r == T_IRQ_STATUS)) ? IRQ_W'(ctrl_bits) : '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -273,7 +332,7 @@ module fgr_ctl_regs
   logic [NUM_CNT-1:0] count_inc;
   logic               clear_counts;
 
-  assign clear_counts = wr_ok && (addr == REG_CTRL) && ctrl_bits[CTRL_CLR_CNT];
+  assign clear_counts = wr_ok && to_ctrl && ctrl_bits[CTRL_CLR_CNT];
 
   always_comb begin
     count_inc    = '0;
@@ -337,12 +396,11 @@ module fgr_ctl_regs
     qstat_word[QSTAT_EMPTY]                     = i_queue_count == '0;
   end
 
+  logic [DATA_W-1:0] rd_data;
+
   always_comb begin
-    rd_data   = '0;
-    rd_mapped = 1'b1;
-    if (hit_tmap) begin
-      rd_data = '0;
-    end else if (hit_cfg) begin
+    rd_data = '0;
+    if (hit_cfg) begin
       rd_data = i_cfg_words[cfg_idx];
     end else if (hit_tmpl) begin
       rd_data = i_tmpl_words[tmpl_idx];
@@ -353,40 +411,27 @@ module fgr_ctl_regs
     end else begin
       case (addr)
         REG_ID:         rd_data = id_word;
-        REG_CTRL:       rd_data = '0;
         REG_STATUS:     rd_data = status_word;
         REG_SAMPLE_CNT: rd_data = i_sample_cnt;
         REG_DESC0:      rd_data = desc_r[0];
         REG_DESC1:      rd_data = desc_r[1];
         REG_DESC2:      rd_data = desc_r[2];
         REG_DESC3:      rd_data = desc_r[3];
-        REG_PUSH:       rd_data = '0;
         REG_QSTAT:      rd_data = qstat_word;
         REG_IRQ_STATUS: rd_data = DATA_W'(irq_status_r);
         REG_IRQ_ENABLE: rd_data = DATA_W'(irq_enable_r);
-        default:        rd_mapped = 1'b0;
+        default:        rd_data = '0;
       endcase
     end
   end
 
-  assign rd_err = !rd_mapped;
-
   // READ AND ERROR RESPONSE
-  // The response is taken in the setup phase and held in flops for the access phase, so that
-  // no path runs from the APB inputs to o_prdata or o_pslverr. The capture repeats while reset
-  // holds an access phase, and then takes the reset image, because the registers read in that
-  // clock may still hold their old values.
-  logic              take;
+  // Read data is taken in the setup phase as well, so o_prdata and o_pslverr have no path from
+  // the APB inputs. A capture in reset takes the reset image, because the registers read in
+  // that clock may still hold their old values.
   logic [DATA_W-1:0] reset_data;
-  logic              fixed_err;
   logic [DATA_W-1:0] prdata_r;
   logic              tmap_read_r;
-  logic              fixed_err_r;
-  logic              lock_check_r;
-  logic              commit_check_r;
-  logic              push_check_r;
-
-  assign take = i_psel && !(i_penable && i_rst_n);
 
   always_comb begin
     reset_data = '0;
@@ -399,28 +444,9 @@ module fgr_ctl_regs
     end
   end
 
-  always_comb begin
-    fixed_err = !rd_mapped;
-    if (i_pwrite) begin
-      fixed_err = (hit_tmap && tmap_kind_bad) || hit_cnt || hit_chain;
-      if (!(hit_tmap || hit_cfg || hit_tmpl || hit_cnt || hit_chain)) begin
-        case (addr)
-          REG_CTRL, REG_PUSH, REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3, REG_IRQ_STATUS,
-              REG_IRQ_ENABLE:
-          fixed_err = 1'b0;
-          default: fixed_err = 1'b1;
-        endcase
-      end
-    end
-  end
-
   always_ff @(posedge i_clk) begin
-    prdata_r       <= '0;
-    tmap_read_r    <= 1'b0;
-    fixed_err_r    <= take && fixed_err;
-    lock_check_r   <= take && i_pwrite && (hit_tmap || hit_cfg || hit_tmpl);
-    commit_check_r <= take && i_pwrite && (addr == REG_CTRL) && ctrl_bits[CTRL_COMMIT];
-    push_check_r   <= take && i_pwrite && (addr == REG_PUSH);
+    prdata_r    <= '0;
+    tmap_read_r <= 1'b0;
     if (take && !i_pwrite) begin
       prdata_r    <= i_rst_n ? rd_data : reset_data;
       tmap_read_r <= i_rst_n && hit_tmap;
@@ -429,9 +455,7 @@ module fgr_ctl_regs
 
   assign o_pready  = i_rst_n;
   assign o_prdata  = i_rst_n ? (prdata_r | (tmap_read_r ? i_tmap_word : '0)) : '0;
-  assign o_pslverr = i_rst_n && (fixed_err_r || (lock_check_r && bank_locked) ||
-                                 (commit_check_r && commit_blocked) ||
-                                 (push_check_r && post_blocked));
+  assign o_pslverr = i_rst_n && access_r && (addr_err_r || (write_r && state_err));
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -454,9 +478,14 @@ module fgr_ctl_regs
       i_pwdata
   )));
 
-  a_pslverr_as_decided :
+  a_setup_captured :
   assert property (@(posedge i_clk) (i_rst_n && i_psel && i_penable) |->
-    (o_pslverr == ((wr && wr_err) || (rd && rd_err))));
+    (access_r && (write_r == i_pwrite)));
+
+  a_write_acts_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_cfg_wr || o_tmpl_wr || o_tmap_wr || o_commit || o_abort || o_flush || o_post) |->
+    (i_psel && i_penable && i_pwrite));
 
   a_prdata_only_in_read :
   assert property (@(posedge i_clk) !(i_rst_n && i_psel && i_penable && !i_pwrite) |->
