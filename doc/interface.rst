@@ -489,8 +489,7 @@ beat   bits         field
 1      18:16        mod of the descriptor
 1      22:20        n_train of the descriptor
 1      63:32        LLR count
-2      31:0         CFO as the NCO increment after the burst's last applied
-                    correction, sign-extended from 24 bits (DONE)
+2      31:0         CFO as an NCO increment, sign-extended from 24 bits (DONE)
 2      47:32        EVM (DONE)
 2      48           image columns were zeroed for this burst (DONE)
 3+c    31:0         w of chain c, real part in 31:16, imaginary part in 15:0 (DONE)
@@ -506,14 +505,22 @@ number of LLRs in the burst's beats, which is always symbols delivered × data
 tones × bits per tone. The formats of CFO, EVM, w, ratio and noise are those of
 the units that measure them (cfo, demap, fe and est).
 
-The CFO of a DONE record is the coarse estimate plus the residual of the fine
-estimate plus the increment trim of every carrier-loop correction that cfo
-applied for the burst. The corrections of the last three data symbols are summed
-and applied after the burst's last window (doc/datapath/pilot.rst, "Release"),
-so a DONE record carries the trims of all its data symbols. cfo refuses a
-correction that arrives from the next burst's R16 on and drops one that is still
-pending at the next coarse load (doc/datapath/cfo.rst), and the record then
-leaves it out.
+The CFO of a DONE record is the burst's own carrier estimate, modulo 2^24:
+
+- the coarse estimate plus the residual of the burst's last fine estimate, as
+  cfo reports it after the last training symbol;
+- plus the increment trim (dinc) of every carrier-loop correction that
+  fgr_pilot sends for the burst, which includes the summed trim of the last
+  three data symbols (doc/datapath/pilot.rst, "Release").
+
+Because the loop's integrator J starts at zero in every burst, the trims add up
+to J >>> 8 after the burst's last data symbol. The summed trim counts also when
+cfo no longer applies it to the NCO, because the next burst has already
+qualified or loaded. Every estimate and every correction carries the slot of its
+burst, and a burst takes only those of its own slot, so a correction never moves
+to another burst. fgr_pilot sends the summed trim before eq releases the data
+tones of the last data symbol, so it always reaches ctl before the DONE decision
+and never delays the record.
 
 The noise of a DONE record is the noise variance of each chain measured on every
 null tone of the burst, in its training and its data symbols. est delivers it

@@ -34,6 +34,7 @@ o_cs_vld, o_cs        out        derotated stream, ROT_LAT = 19 clocks after i_c
 o_load, o_load_slot   out        coarse load marker with the new owner slot
 o_cfo_vld, o_cfo_inc  out        fine estimate after every training symbol, and the
                                  increment after every pilot correction
+o_cfo_slot            out        slot of that estimate or correction
 o_nco_inc             out        increment of the last sample time that reached the NCO
 o_tph_vld, o_tph_idx  out        residual phase of a training symbol, with o_cfo_vld
 o_tph                 out        that phase in angle units
@@ -295,9 +296,12 @@ the target of the correction released at the last window, so at most one
 correction is still pending.
 
 When a correction takes effect at sample time s, o_cfo_vld pulses with
-``o_cfo_inc = inc(s)``, without o_tph_vld. ctl keeps the latest o_cfo_inc of a
-burst for its record, so a DONE record carries coarse + r plus every trim that
-the burst's loop applied. A coarse load drops a pending correction.
+``o_cfo_inc = inc(s)``, without o_tph_vld. o_cfo_slot gives the owner slot with
+a fine estimate and the correction's own slot with a correction. A coarse load
+drops a pending correction. ctl builds the record's CFO from the fine estimates
+(o_cfo_vld with o_tph_vld) and from fgr_pilot's corrections directly, so a
+correction that cfo drops still reaches the record of its burst
+(doc/interface.rst, "Status records").
 
 Corrections of another slot are dropped, so a burst that is still draining cannot
 move the NCO after the next burst has loaded it. Corrections that arrive while a

@@ -183,7 +183,8 @@ and releases it in the clock after the clock in which its last data window
 arrives, the burst ends or the burst is done. It holds ``o_iq_freeze`` through
 acquisition and while it runs, and releases it in the first clock in which its
 record is ready, not counting the wait of a DONE record for its whole-burst noise
-(below). A rejected trigger, or one that the
+(below). For a DONE burst that is exactly the second clock after the later of
+its ``i_evm_vld`` and the LLR beat with ``last`` of its last data symbol. A rejected trigger, or one that the
 watchdog counts as rejected, lowers both in the clock after ``i_rej`` (or the
 expiry) unless a slot still holds them.
 
@@ -213,10 +214,22 @@ detector armed in the next clock.
 Measurements are routed as follows:
 
 - ``i_iq_w`` is captured per chain at the burst's timing point;
-- ``i_ratio`` and ``i_img_off`` at ``i_noise_vld``, and ``i_cfo_inc`` at
-  ``i_cfo_vld``, go to the slot that most recently took a trigger;
+- ``i_ratio`` and ``i_img_off`` at ``i_noise_vld`` go to the slot that most
+  recently took a trigger;
+- ``i_cfo_inc`` at ``i_cfo_vld`` with ``i_cfo_fine`` (cfo's ``o_tph_vld``) goes
+  to the slot named by ``i_cfo_slot``, in acquisition or running, and replaces
+  the slot's CFO;
+- ``i_ncorr.dinc`` at ``i_ncorr_vld`` (fgr_pilot's correction) goes to the slot
+  named by ``i_ncorr.slot`` while it runs and is added to the slot's CFO,
+  modulo 2^24;
 - ``i_evm`` goes to the slot named by ``i_evm_slot``;
 - ``i_bnoise`` goes to the slot named by ``i_bnoise_slot`` (below).
+
+The record's CFO therefore does not depend on when cfo applies the summed trim of
+the last three data symbols, and a correction never reaches a slot's next burst,
+because it precedes the data tones of its own burst's last symbol. The assertion
+``a_trim_before_done`` checks that no correction reaches a slot after its DONE
+decision.
 
 Whole-burst noise
 -----------------
@@ -500,8 +513,13 @@ from the interface document. It covers:
   (both ABORTED) and t0 - 5, t0 - 12 (both DONE), where t0 is the timing point;
 - a preamble inside the last data window (TRUNCATED), one right after it (DONE),
   and a rejected trigger inside the last data window (DONE);
+- a carrier-loop trim with every admitted data symbol, and a burst whose last
+  trim arrives after the next burst in the other slot has qualified and sent its
+  fine estimate, with a cfo correction report of the first slot in between (each
+  DONE record holds its own estimate plus its own trims);
 - the whole-burst noise of a DONE burst arriving 2,000 clocks after its EVM (the
-  record waits for it and ``o_iq_freeze`` does not), the same with a firmware
+  record waits for it, and ``o_iq_freeze`` falls exactly two clocks after the
+  EVM), the same with a firmware
   abort during the wait (the record stays DONE), the noise never arriving (the
   record follows W sample times after the EVM with zero noise), and the noise
   arriving at a burst aborted after its last window (taken, record noise zero);

@@ -32,6 +32,7 @@ module fgr_cfo
     output logic        [  SLOT_W-1:0] o_load_slot,
     output logic                       o_cfo_vld,
     output logic signed [   NCO_W-1:0] o_cfo_inc,
+    output logic        [  SLOT_W-1:0] o_cfo_slot,
     output logic signed [   NCO_W-1:0] o_nco_inc,
     output logic                       o_tph_vld,
     output logic        [NTRAIN_W-1:0] o_tph_idx,
@@ -322,14 +323,16 @@ module fgr_cfo
 
   logic signed [TPROD_W-1:0] tph_prod;
   logic                      corr_done_r;  // a pilot correction reached the NCO
+  logic        [ SLOT_W-1:0] corr_slot_r;
   logic signed [  NCO_W-1:0] inc_r;
 
   assign tph_prod = TPROD_W'(signed'({1'b0, fine_tnc_r})) * TPROD_W'(fine_r) + TPH_HALF;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_cfo_vld <= 1'b0;
-      o_cfo_inc <= '0;
+      o_cfo_vld  <= 1'b0;
+      o_cfo_inc  <= '0;
+      o_cfo_slot <= '0;
       o_tph_vld <= 1'b0;
       o_tph_idx <= '0;
       o_tph     <= '0;
@@ -337,11 +340,13 @@ module fgr_cfo
       o_cfo_vld <= (fine_vld_r && !nco_load) || corr_done_r;
       o_tph_vld <= fine_vld_r && !nco_load;
       if (fine_vld_r && !nco_load) begin
-        o_cfo_inc <= coarse_r + fine_r;
-        o_tph_idx <= fine_idx_r;
-        o_tph     <= ANGLE_W'(tph_prod >>> 8);
+        o_cfo_inc  <= coarse_r + fine_r;
+        o_cfo_slot <= owner_r;
+        o_tph_idx  <= fine_idx_r;
+        o_tph      <= ANGLE_W'(tph_prod >>> 8);
       end else if (corr_done_r) begin
-        o_cfo_inc <= inc_r;
+        o_cfo_inc  <= inc_r;
+        o_cfo_slot <= corr_slot_r;
       end
     end
   end
@@ -390,6 +395,7 @@ module fgr_cfo
       corr_target_r <= '0;
       corr_phase_r  <= '0;
       corr_inc_r    <= '0;
+      corr_slot_r   <= '0;
       corr_done_r   <= 1'b0;
     end else begin
       // coarse result
@@ -439,6 +445,7 @@ module fgr_cfo
         corr_target_r <= win_end_r[i_ncorr.slot] + LOOP_LAG_S;
         corr_phase_r  <= i_ncorr.dphase;
         corr_inc_r    <= i_ncorr.dinc;
+        corr_slot_r   <= i_ncorr.slot;
       end
     end
   end

@@ -74,7 +74,11 @@ module fgr_ctl
     // CFO AND TIMING
     input logic                     i_nco_load,
     input logic                     i_cfo_vld,
+    input logic                     i_cfo_fine,  // the report is a fine estimate
+    input logic        [SLOT_W-1:0] i_cfo_slot,
     input logic signed [ NCO_W-1:0] i_cfo_inc,
+    input logic                     i_ncorr_vld,
+    input fgr_nco_corr_t            i_ncorr,
     input logic                     i_tim_vld,
     input logic        [SLOT_W-1:0] i_tim_slot,
     input logic        [SIDX_W-1:0] i_tim,
@@ -111,7 +115,7 @@ module fgr_ctl
                            i_win.lead, i_win.tag.idx[NSYM_W-1:2], i_win.tag.drop, i_win.tag.exp,
                            i_sym_req_tag.idx[NSYM_W-1:2], i_sym_req_tag.last, i_sym_req_tag.drop,
                            i_sym_req_tag.exp, i_llr.tag.train, i_llr.tag.idx, i_llr.tag.last,
-                           i_llr.tag.drop, i_llr.tag.exp};
+                           i_llr.tag.drop, i_llr.tag.exp, i_ncorr.dphase};
 
   // TABLE ACCESS
   logic                                        cfg_wr;
@@ -299,8 +303,12 @@ module fgr_ctl
       .i_trig_start   (i_trig_start),
       .i_qual         (i_qual),
       .i_rej          (i_rej),
-      .i_cfo_vld      (i_cfo_vld),
+      .i_cfo_vld      (i_cfo_vld && i_cfo_fine),
+      .i_cfo_slot     (i_cfo_slot),
       .i_cfo_inc      (i_cfo_inc),
+      .i_trim_vld     (i_ncorr_vld),
+      .i_trim_slot    (i_ncorr.slot),
+      .i_trim         (i_ncorr.dinc),
       .i_tim_vld      (i_tim_vld),
       .i_tim          (i_tim),
       .i_tim_slot     (i_tim_slot),

@@ -48,6 +48,8 @@ module fgr_ctl_slot
     input logic                               i_img_off,
     input logic                               i_meas_cfo,
     input logic signed [     NCO_W-1:0]       i_cfo_inc,
+    input logic                               i_meas_trim,
+    input logic signed [     NCO_W-1:0]       i_trim,
     input logic                               i_meas_evm,
     input logic        [          15:0]       i_evm,
     input fgr_cplx_t   [NUM_CHAINS-1:0]       i_iq_w,
@@ -189,6 +191,13 @@ module fgr_ctl_slot
   // that the watchdog closed cannot land in the next burst of this slot.
   assign noise_take = i_bnoise_vld && (phase_r == PH_RUN) && last_seen_r && !noise_seen_r &&
                       !noise_lapsed_r;
+
+  // CARRIER LOOP TRIMS
+  // Every trim of the burst's loop is added here, also the summed trim of the last three data
+  // symbols that cfo may no longer apply to the NCO once the next burst has qualified.
+  logic trim_take;
+
+  assign trim_take = i_meas_trim && (phase_r == PH_RUN);
 
   assign done_cond = (phase_r == PH_RUN) && (delivered_r == n_sym_r) &&
                      (granted_r == delivered_r) && (evm_seen_r || i_data_tones == '0);
@@ -472,8 +481,8 @@ module fgr_ctl_slot
         evm_seen_r <= 1'b1;
         evm_r      <= i_evm;
       end
-      if (i_meas_cfo) begin
-        cfo_r <= i_cfo_inc;
+      if (i_meas_cfo || trim_take) begin
+        cfo_r <= (i_meas_cfo ? i_cfo_inc : cfo_r) + (trim_take ? i_trim : '0);
       end
       if (i_meas_noise) begin
         ratio_r   <= i_ratio;
@@ -615,6 +624,10 @@ module fgr_ctl_slot
   a_noise_pulse_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bnoise_vld |-> noise_take)
   else $error("fgr_ctl_slot: whole-burst noise pulse lost");
+
+  a_trim_before_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_meas_trim |-> !done_r)
+  else $error("fgr_ctl_slot: carrier loop trim after the DONE decision");
 
   a_record_done_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_done |-> o_rec_ready);

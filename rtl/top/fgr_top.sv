@@ -91,6 +91,7 @@ module fgr_top
   logic [SLOT_W-1:0]                 nco_load_slot;
   logic                              cfo_vld;
   logic signed [NCO_W-1:0]           cfo_inc;
+  logic        [SLOT_W-1:0]          cfo_slot;
   logic signed [NCO_W-1:0]           nco_inc;
   logic                              tph_vld;
   logic [NTRAIN_W-1:0]               tph_idx;
@@ -229,6 +230,7 @@ module fgr_top
     .o_load_slot  (nco_load_slot),
     .o_cfo_vld    (cfo_vld),
     .o_cfo_inc    (cfo_inc),
+    .o_cfo_slot   (cfo_slot),
     .o_nco_inc    (nco_inc),
     .o_tph_vld    (tph_vld),
     .o_tph_idx    (tph_idx),
@@ -481,7 +483,11 @@ module fgr_top
     .i_qual_energy  (qual_energy),
     .i_nco_load     (nco_load),
     .i_cfo_vld      (cfo_vld),
+    .i_cfo_fine     (tph_vld),
+    .i_cfo_slot     (cfo_slot),
     .i_cfo_inc      (cfo_inc),
+    .i_ncorr_vld    (ncorr_vld),
+    .i_ncorr        (ncorr),
     .i_tim_vld      (tim_vld),
     .i_tim_slot     (tim_slot),
     .i_tim          (tim),

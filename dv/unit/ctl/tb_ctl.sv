@@ -69,7 +69,11 @@ module tb_ctl
   logic        [NUM_CHAINS-1:0][15:0] noise_floor;
   logic        [                39:0] qual_energy = '0;
   logic                               cfo_vld = 0;
+  logic                               cfo_fine = 0;
+  logic        [    SLOT_W-1:0]       cfo_slot = 0;
   logic signed [     NCO_W-1:0]       cfo_inc = 0;
+  logic                               ncorr_vld = 0;
+  fgr_nco_corr_t                      ncorr = '0;
   logic                               tim_vld = 0;
   logic        [    SLOT_W-1:0]       tim_slot = 0;
   logic        [    SIDX_W-1:0]       tim = 0;
@@ -148,7 +152,11 @@ module tb_ctl
       .i_qual_energy(qual_energy),
       .i_nco_load   (1'b0),
       .i_cfo_vld    (cfo_vld),
+      .i_cfo_fine   (cfo_fine),
+      .i_cfo_slot   (cfo_slot),
       .i_cfo_inc    (cfo_inc),
+      .i_ncorr_vld  (ncorr_vld),
+      .i_ncorr      (ncorr),
       .i_tim_vld    (tim_vld),
       .i_tim_slot   (tim_slot),
       .i_tim        (tim),
@@ -664,7 +672,7 @@ module tb_ctl
         end
         REC_BEAT_MEAS: begin
           if (done) begin
-            b.data[31:0]  = 32'(32'sd1000 * (tag % 7) - 32'sd3000);
+            b.data[31:0]  = expected_cfo(tag, nsym);
             b.data[47:32] = 16'(tag + 5);
           end
         end
@@ -809,6 +817,11 @@ module tb_ctl
     return b;
   endfunction
 
+  // A test can hold the last symbol request of one burst until it sets hold_go.
+  int     hold_tag = -1;
+  bit     hold_go = 0;
+  int     slot_of[int];
+
   // The request the equalizer model waits on, so a record is not expected before its answer.
   int     inflight_tag = -1;
   longint inflight_cycle = 0;
@@ -848,6 +861,7 @@ module tb_ctl
       while (cycle < r.cycle + longint'((NUM_CHAINS + 1) * cur_n + 40) && epoch == my_epoch) begin
         @(negedge clk);
       end
+      while (r.tag == hold_tag && r.t.last && !hold_go && epoch == my_epoch) @(negedge clk);
       sym_req_tag = r.t;
       sym_req_vld = 1;
       req_cycle = cycle;
@@ -881,7 +895,14 @@ module tb_ctl
         maybe_push_record(r.tag);
       end
       if (got_go && epoch == my_epoch) begin
+        // the pilot loop's trim of the symbol comes before its data tones leave eq
+        ncorr_vld = 1;
+        ncorr = '0;
+        ncorr.slot = r.t.slot;
+        ncorr.dphase = 16'(r.tag);
+        ncorr.dinc = trim_of(r.tag, int'(r.t.idx));
         @(negedge clk);
+        ncorr_vld = 0;
         for (int i = 0; i < ref_tones.size(); i++) begin
           if (epoch != my_epoch) break;
           llr_vld = 1;
@@ -950,11 +971,15 @@ module tb_ctl
     end
     check_eq("acq_start", acq_start, start);
     check_eq("plan tag", plan.tag, tag);
+    slot_of[tag] = slot;
     repeat (8) @(negedge clk);
     cfo_vld = 1;
+    cfo_fine = 1;
+    cfo_slot = SLOT_W'(slot);
     cfo_inc = NCO_W'(32'sd1000 * (tag % 7) - 32'sd3000);
     @(negedge clk);
     cfo_vld = 0;
+    cfo_fine = 0;
     t0 = start + 32'(16 * 10 + cur_cp);
 
     // gain step while fine timing has not yet reported t0
@@ -1073,8 +1098,17 @@ module tb_ctl
     wr(REG_PUSH, 32'h1, expect_err);
   endtask
 
-  function automatic logic [31:0] expected_cfo(input int tag);
-    return 32'(32'sd1000 * (tag % 7) - 32'sd3000);
+  // Carrier loop trim that the pilot model sends with an admitted data symbol.
+  function automatic logic signed [NCO_W-1:0] trim_of(input int tag, input int idx);
+    return NCO_W'(tag % 13) - NCO_W'(idx * 3) + NCO_W'(5);
+  endfunction
+
+  // A DONE record holds the fine estimate plus the trims of all its data symbols.
+  function automatic logic [31:0] expected_cfo(input int tag, input int nsym);
+    logic signed [NCO_W-1:0] inc;
+    inc = NCO_W'(32'sd1000 * (tag % 7) - 32'sd3000);
+    for (int s = 0; s < nsym; s++) inc = inc + trim_of(tag, s);
+    return 32'(inc);
   endfunction
 
   task automatic expect_burst(input int tag, input int mod, input int ntrain, input int nsym,
@@ -1470,6 +1504,42 @@ module tb_ctl
     check_eq("late preamble leaves DONE", bursts[16'h0806].gos, 3);
     rd_check(REG_CNT_ABORT, 2);
 
+    // CFO CREDIT BY SLOT
+    // The last trim of a burst comes after the next burst, in the other slot, has qualified
+    // and sent its fine estimate. A correction report of cfo tagged with the first slot comes
+    // in between. Each record must hold its own estimate and trims only.
+    ws = sidx_now + 100;
+    wend_a = burst_last_wend(ws + 10, 1, 3);
+    bursts[16'h0810] = new_burst(MOD_QPSK, 1, 3);
+    bursts[16'h0810].sidx = wend_a;
+    bursts[16'h0811] = new_burst(MOD_QPSK, 1, 2);
+    bursts[16'h0811].sidx = burst_last_wend(wend_a + 1, 1, 2);
+    post(ws, 100, MOD_QPSK, 1, 3, 16'h0810);
+    post(wend_a - 100, 200, MOD_QPSK, 1, 2, 16'h0811);
+    hold_tag = 16'h0810;
+    hold_go = 0;
+    fork
+      run_burst(ws + 10, 16'h0810, 1, 3, wend_b);
+      run_burst(wend_a + 1, 16'h0811, 1, 2, wend_b);
+      begin
+        while (!(acq_vld && acq.tag == 16'h0811)) @(negedge clk);
+        repeat (20) @(negedge clk);
+        cfo_vld = 1;
+        cfo_fine = 0;
+        cfo_slot = SLOT_W'(slot_of[16'h0810]);
+        cfo_inc = NCO_W'(24'h0F_0F0F);
+        @(negedge clk);
+        cfo_vld = 0;
+        repeat (5) @(negedge clk);
+        hold_go = 1;
+      end
+    join
+    wait_record(16'h0811, 8000);
+    wait_drained(8000);
+    check_eq("bursts in both slots", 64'(slot_of[16'h0810] != slot_of[16'h0811]), 1);
+    check_eq("late trim burst DONE", bursts[16'h0810].gos, 3);
+    hold_tag = -1;
+
     // the next preamble starts on the last sample of the last data window: TRUNCATED
     ws = sidx_now + 100;
     wend_a = burst_last_wend(ws + 10, 1, 3);
@@ -1622,7 +1692,15 @@ module tb_ctl
     post(ws, 100, MOD_QPSK, 1, 2, 16'h0901);
     expect_burst(16'h0901, MOD_QPSK, 1, 2, burst_last_wend(ws + 10, 1, 2));
     records_before = records_seen;
-    run_burst(ws + 10, 16'h0901, 1, 2, wend_a);
+    fork
+      run_burst(ws + 10, 16'h0901, 1, 2, wend_a);
+      begin
+        evm_cycle = 0;
+        while (evm_cycle == 0) @(negedge clk);
+        while (iq_freeze) @(negedge clk);
+        check_eq("IQ freeze released two clocks after the EVM", cycle - evm_cycle, 2);
+      end
+    join
     while (bnoise_tag != 16'h0901) @(negedge clk);
     check_eq("DONE record held until its noise", records_seen, records_before);
     check_eq("IQ freeze released while the record waits", iq_freeze, 0);
