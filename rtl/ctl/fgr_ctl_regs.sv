@@ -78,17 +78,10 @@ module fgr_ctl_regs
   // that no path runs from the APB inputs into the sequencer. The capture repeats while reset
   // holds an access phase, so an access in the first clock after reset still has its setup.
   logic              take;
-  logic [DATA_W-1:0] strobe_mask;
   logic [ADDR_W-1:0] addr;
 
   assign take = i_psel && !(i_penable && i_rst_n);
   assign addr = i_paddr;
-
-  always_comb begin
-    for (int b = 0; b < 4; b++) begin
-      strobe_mask[8*b+:8] = {8{i_pstrb[b]}};
-    end
-  end
 
   function automatic logic [DATA_W-1:0] merge(input logic [DATA_W-1:0] old_value,
                                               input logic [DATA_W-1:0] new_value,
@@ -177,7 +170,8 @@ module fgr_ctl_regs
   logic [       2:0] cfg_idx_r;
   logic [       1:0] tmpl_idx_r;
   logic [DATA_W-1:0] wdata_r;
-  logic [DATA_W-1:0] mask_r;
+  logic [       3:0] strobe_r;
+  logic [DATA_W-1:0] write_mask;
 
   always_ff @(posedge i_clk) begin
     access_r   <= take;
@@ -188,7 +182,13 @@ module fgr_ctl_regs
       cfg_idx_r  <= cfg_idx;
       tmpl_idx_r <= tmpl_idx;
       wdata_r    <= i_pwdata;
-      mask_r     <= strobe_mask;
+      strobe_r   <= i_pstrb;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      write_mask[8*b+:8] = {8{strobe_r[b]}};
     end
   end
 
@@ -229,7 +229,7 @@ module fgr_ctl_regs
   logic              wr_ok;
 
   assign wr             = i_rst_n && write_r;
-  assign ctrl_bits      = wdata_r & mask_r;
+  assign ctrl_bits      = wdata_r & write_mask;
   assign to_ctrl        = wr && (target_r == T_CTRL);
   assign commit_req     = to_ctrl && ctrl_bits[CTRL_COMMIT];
   assign commit_blocked = i_commit_pend || !i_commit_ok;
@@ -260,9 +260,9 @@ module fgr_ctl_regs
 
   always_comb begin
     case (target_r)
-      T_CFG:   o_wdata = merge(i_cfg_words[cfg_idx_r], wdata_r, mask_r);
-      T_TMPL:  o_wdata = merge(i_tmpl_words[tmpl_idx_r], wdata_r, mask_r);
-      T_TMAP:  o_wdata = merge(i_tmap_word, wdata_r, mask_r);
+      T_CFG:   o_wdata = merge(i_cfg_words[cfg_idx_r], wdata_r, write_mask);
+      T_TMPL:  o_wdata = merge(i_tmpl_words[tmpl_idx_r], wdata_r, write_mask);
+      T_TMAP:  o_wdata = merge(i_tmap_word, wdata_r, write_mask);
       default: o_wdata = wdata_r;
     endcase
   end
@@ -280,11 +280,11 @@ module fgr_ctl_regs
       irq_enable_r <= '0;
     end else if (wr_ok) begin
       case (target_r)
-        T_DESC0: desc_r[0] <= merge(desc_r[0], wdata_r, mask_r);
-        T_DESC1: desc_r[1] <= merge(desc_r[1], wdata_r, mask_r);
-        T_DESC2: desc_r[2] <= merge(desc_r[2], wdata_r, mask_r) & 32'h0FFF_0077;
-        T_DESC3: desc_r[3] <= merge(desc_r[3], wdata_r, mask_r) & 32'h0000_FFFF;
-        T_IRQ_ENABLE: irq_enable_r <= IRQ_W'(merge(DATA_W'(irq_enable_r), wdata_r, mask_r));
+        T_DESC0: desc_r[0] <= merge(desc_r[0], wdata_r, write_mask);
+        T_DESC1: desc_r[1] <= merge(desc_r[1], wdata_r, write_mask);
+        T_DESC2: desc_r[2] <= merge(desc_r[2], wdata_r, write_mask) & 32'h0FFF_0077;
+        T_DESC3: desc_r[3] <= merge(desc_r[3], wdata_r, write_mask) & 32'h0000_FFFF;
+        T_IRQ_ENABLE: irq_enable_r <= IRQ_W'(merge(DATA_W'(irq_enable_r), wdata_r, write_mask));
         default: ;
       endcase
     end
