@@ -513,6 +513,9 @@ from the interface document. It covers:
   (both ABORTED) and t0 - 5, t0 - 12 (both DONE), where t0 is the timing point;
 - a preamble inside the last data window (TRUNCATED), one right after it (DONE),
   and a rejected trigger inside the last data window (DONE);
+- a second trigger in the clock of a qualification, which is ignored while
+  ``o_hold`` stays high in every clock from the taken trigger to the timing
+  point;
 - a carrier-loop trim with every admitted data symbol, and a burst whose last
   trim arrives after the next burst in the other slot has qualified and sent its
   fine estimate, with a cfo correction report of the first slot in between (each

@@ -817,6 +817,17 @@ module tb_ctl
     return b;
   endfunction
 
+  // A test can watch o_hold from a taken trigger to the timing point, and send a second
+  // trigger in the clock of the qualification.
+  bit     hold_watch = 0;
+  bit     watching = 0;
+  bit     retrig_at_qual = 0;
+  int     hold_gaps = 0;
+
+  always @(negedge clk) begin
+    if (watching && !hold) hold_gaps++;
+  end
+
   // A test can hold the last symbol request of one burst until it sets hold_go.
   int     hold_tag = -1;
   bit     hold_go = 0;
@@ -950,6 +961,7 @@ module tb_ctl
     trig_start = start;
     @(negedge clk);
     trig = 0;
+    watching = hold_watch;
     wait_sample(start + DET_LAG + DET_Q);
     @(negedge clk);
     if (reject) begin
@@ -959,8 +971,13 @@ module tb_ctl
       return;
     end
     qual = 1;
+    if (retrig_at_qual) begin
+      trig = 1;
+      trig_start = start + 4;
+    end
     @(negedge clk);
     qual = 0;
+    trig = 0;
     while (!acq_vld && epoch == my_epoch) @(negedge clk);
     slot = int'(acq.slot);
     foreach (bursts[k]) begin
@@ -1013,6 +1030,7 @@ module tb_ctl
     tim = t0;
     @(negedge clk);
     tim_vld = 0;
+    watching = 0;
     for (int s = 0; s < ntrain + nsym; s++) begin
       fgr_win_t        w;
       logic     [31:0] wend;
@@ -1754,6 +1772,21 @@ module tb_ctl
     check_eq("aborted burst delivered", bursts[16'h0903].gos, 2);
     bnoise_delay = -1;
     $display("INFO whole-burst noise checks done, %0d errors", errors);
+
+    // HOLD ACROSS THE QUALIFICATION
+    // A second trigger in the clock of the qualification is ignored, and o_hold stays high
+    // from the taken trigger to the timing point.
+    ws = sidx_now + 100;
+    post(ws, 100, MOD_QPSK, 1, 2, 16'h0A01);
+    expect_burst(16'h0A01, MOD_QPSK, 1, 2, burst_last_wend(ws + 10, 1, 2));
+    hold_watch = 1;
+    retrig_at_qual = 1;
+    hold_gaps = 0;
+    run_burst(ws + 10, 16'h0A01, 1, 2, wend_a);
+    hold_watch = 0;
+    retrig_at_qual = 0;
+    check_eq("clocks without o_hold from the trigger to the timing point", hold_gaps, 0);
+    wait_drained(8000);
 
     // RESET IN MID-TRAFFIC
     ws = sidx_now + 100;
