@@ -74,9 +74,11 @@ module fgr_ctl_regs
   };
 
   // SETUP PHASE
-  // Everything a write needs from the bus is decoded in its setup phase and held in flops, so
-  // that no path runs from the APB inputs into the sequencer. The capture repeats while reset
-  // holds an access phase, so an access in the first clock after reset still has its setup.
+  // A write is decoded in its setup phase and held in flops, so that no path runs from the APB
+  // inputs into the sequencer. Only the tone index of a TMAP access stays live, because the
+  // setup read needs it, and it drives just the RAM address and a count region. The capture
+  // repeats while reset holds an access phase, so an access in the first clock after reset
+  // still has its setup.
   logic              take;
   logic [ADDR_W-1:0] addr;
 
