@@ -60,13 +60,15 @@ prefix sample must be read within that time of its arrival.
 Template correlation
 --------------------
 
-Each beat is reduced to ``q = (x.re >> 6, x.im >> 6)``, signed 10 bits, and kept in a
-64-deep delay line per chain. The template tap t is ``p_t = sr_t + j·si_t`` with
+Each beat is reduced to ``q = (a, b)`` with ``a = max(x.re >> 6, -511)`` and
+``b = max(x.im >> 6, -511)``, signed 10 bits, and kept in a 64-deep delay line per
+chain. The template tap t is ``p_t = sr_t + j·si_t`` with
 ``sr_t = 1 - 2·i_template[2t]`` and ``si_t = 1 - 2·i_template[2t+1]``. For a start
 sample s and chain c:
 
 - ``R_c(s) = sum over t = 0..63 of q_c(s+t)·conj(p_t)``, with
-  ``q·conj(p) = (a·sr + b·si) + j(b·sr - a·si)``, signed 17 bits per component
+  ``q·conj(p) = (a·sr + b·si) + j(b·sr - a·si)``, exact in signed 17 bits per
+  component
 - ``m_c(s) = |Re R_c(s)| + |Im R_c(s)|``
 - ``M(s) = sum of m_c(s)`` over the chains whose beat at s+63 has ``en`` set,
   unsigned 20 bits
@@ -81,8 +83,10 @@ zero before r+16.
 The correlator keeps ``u = a + b`` and ``v = a - b`` of every reduced sample
 ``q = (a, b)``. A tap then adds ±u to one component and ±v to the other, so each tap
 costs a select and a conditional complement, and the complement's missing one is
-added per group of eight taps. The sums are those of the formula above, including
-its wrap to 17 bits. In a build with one chain the 63 older taps of a start are
+added per group of eight taps. A group of eight taps is summed in 14 bits. The limit
+at -511 keeps that sum in range, because a sample at (-512, -512) under eight taps
+with both signs negative would add up to +8192. With the limit every tap term lies
+within ±1022, so neither the group nor the correlation can wrap. In a build with one chain the 63 older taps of a start are
 summed in the four clocks before its newest beat arrives, so beats must be at least
 four clocks apart there, as fe issues them. An assertion checks this.
 
@@ -341,6 +345,12 @@ the window. In the small build that is the only beat between two idle stretches 
 the stream. The cw_early cases add a CW 22.5 dB below the burst from 200 samples
 before it, at 1.3, -3.1 and 5.2 MHz, and give sync a start A 34 samples before the
 STF. The large build adds one at N = 512, cp = 32.
+
+Two further cases at N = 64, cp = 16 put 20 samples at (-32768, -32768) in every
+chain ahead of the search window, under taps 0 to 7 with the signs (+1, -1) in
+full_scale_run and (-1, -1) in full_scale_wrap. Their groups reach -8176 and +8176,
+and the history check compares those metrics with the integer model. Without the
+limit at -511 the second group would wrap to -8192.
 
 =====================================  ===========================  ===========================
 measured                               make test BUILD=large        make test BUILD=small

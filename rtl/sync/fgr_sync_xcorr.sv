@@ -77,8 +77,17 @@ module fgr_sync_xcorr
   logic  [   CHAIN_W-1:0]           b_chain_r;
   logic  [    SIDX_W-1:0]           b_sidx_r;
 
-  assign in_a        = U_W'(i_cs.x.re >>> Q_SHIFT);
-  assign in_b        = U_W'(i_cs.x.im >>> Q_SHIFT);
+  // A reduced -512 is taken as -511, so that eight taps of the same sign and a full
+  // correlation stay inside their 14 and 17 bits.
+  function automatic pair_t reduce(logic signed [Q_W-1:0] top);
+    logic signed [Q_W-1:0] q;
+    q = top;
+    q[0] = q[0] || q == {1'b1, {(Q_W - 1) {1'b0}}};
+    return U_W'(q);
+  endfunction
+
+  assign in_a        = reduce(i_cs.x.re[SAMPLE_W-1:Q_SHIFT]);
+  assign in_b        = reduce(i_cs.x.im[SAMPLE_W-1:Q_SHIFT]);
   assign in_tap.u    = in_a + in_b;
   assign in_tap.v_hi = (U_W - 1)'((in_a - in_b) >>> 1);
 
@@ -136,6 +145,25 @@ module fgr_sync_xcorr
     tap_term.im = PART_W'(pair_t'((same ? v : u) ^ {U_W{neg_im}})) + PART_W'(neg_im);
   endfunction
 
+  // Sum of taps 8g to 8g+7, with tap t read from line entry top - t. A tap beyond the
+  // line is left out.
+  function automatic term_t group_sum(tap_t [TAPS-1:0] line, logic [TEMPLATE_W-1:0] template,
+                                      int g, int top);
+    term_t sum;
+    sum = '0;
+    for (int k = 0; k < 8; k++) begin
+      int    t;
+      term_t term;
+      t = 8 * g + k;
+      if (t <= top) begin
+        term   = tap_term(line[top-t], template[2*t+:2]);
+        sum.re = sum.re + term.re;
+        sum.im = sum.im + term.im;
+      end
+    end
+    return sum;
+  endfunction
+
   part_t [GROUPS-1:0] part_re;
   part_t [GROUPS-1:0] part_im;
 
@@ -147,18 +175,12 @@ module fgr_sync_xcorr
       for (int c = 1; c < NUM_CHAINS; c++) begin
         if (int'(b_chain_r) == c) sel_line = line_r[c];
       end
+      // line entry 63 - t holds sample s + t of the start s = sidx - 63
       for (int g = 0; g < GROUPS; g++) begin
-        part_re[g] = '0;
-        part_im[g] = '0;
-        for (int k = 0; k < 8; k++) begin
-          // line entry 63 - t holds sample s + t of the start s = sidx - 63
-          int    t;
-          term_t term;
-          t = 8 * g + k;
-          term = tap_term(sel_line[TAPS-1-t], i_template[2*t+:2]);
-          part_re[g] = part_re[g] + term.re;
-          part_im[g] = part_im[g] + term.im;
-        end
+        term_t sum;
+        sum        = group_sum(sel_line, i_template, g, TAPS - 1);
+        part_re[g] = sum.re;
+        part_im[g] = sum.im;
       end
     end
 
@@ -183,26 +205,14 @@ module fgr_sync_xcorr
       end else begin
         step_r <= {step_r[1:0], b_vld_r};
         if (b_vld_r || |step_r) begin
+          // before the shift, line entry 62 - t holds sample s + t of the next start
           for (int h = 0; h < 2; h++) begin
             int    g;
-            part_t sum_re;
-            part_t sum_im;
+            term_t sum;
             g = 2 * int'(phase) + h;
-            sum_re = '0;
-            sum_im = '0;
-            for (int k = 0; k < 8; k++) begin
-              // before the shift, line entry 62 - t holds sample s + t of the next start
-              int    t;
-              term_t term;
-              t = 8 * g + k;
-              if (t < TAPS - 1) begin
-                term   = tap_term(line_r[0][TAPS-2-t], i_template[2*t+:2]);
-                sum_re = sum_re + term.re;
-                sum_im = sum_im + term.im;
-              end
-            end
-            held_re_r[g] <= sum_re;
-            held_im_r[g] <= sum_im;
+            sum = group_sum(line_r[0], i_template, g, TAPS - 2);
+            held_re_r[g] <= sum.re;
+            held_im_r[g] <= sum.im;
           end
         end
       end

@@ -174,7 +174,7 @@ module tb_sync
   int fp_frac;
   int fp_window;
   bit spike_last;  // full-scale sample on the last sample of every later window
-  bit full_scale_run;  // 20 samples at negative full scale before the search window
+  int full_scale_run;  // 20 samples at negative full scale before the search window, 0 for none
   real cw_amp;  // CW from 200 samples before the burst, 0 for none
   real cw_hz;
   int acq_early;  // det's start estimate before the first STF sample
@@ -543,6 +543,10 @@ module tb_sync
     return norm24(re, im);
   endfunction
 
+  function automatic int reduce(int x);
+    return (x >>> 6) < -511 ? -511 : x >>> 6;
+  endfunction
+
   function automatic int metric(int s);
     /*verilator no_inline_task*/
     int m;
@@ -558,8 +562,8 @@ module tb_sync
         int b;
         int sr;
         int si;
-        a  = (s + t >= 0) ? (x_re[s+t][c] >>> 6) : 0;
-        b  = (s + t >= 0) ? (x_im[s+t][c] >>> 6) : 0;
+        a  = (s + t >= 0) ? reduce(x_re[s+t][c]) : 0;
+        b  = (s + t >= 0) ? reduce(x_im[s+t][c]) : 0;
         sr = template_taps[2*t] ? -1 : 1;
         si = template_taps[2*t+1] ? -1 : 1;
         re += a * sr + b * si;
@@ -688,14 +692,15 @@ module tb_sync
     cfg.backoff    = 6'(backoff);
     chan_cfo       = cfo_hz;
     make_burst(with_ltf);
-    if (full_scale_run) begin
-      // Taps 0 to 7 set to (+1, -1) give each saturated sample an imaginary term of -1024,
-      // so their group sums to -8192, the end of its 14-bit range. The run lies before
-      // the starts that the search reads.
+    if (full_scale_run != 0) begin
+      // With taps 0 to 7 at (+1, -1) each saturated sample gives an imaginary term of
+      // -1022, and at (-1, -1) a real term of +1022, which would be +1024 and wrap the
+      // group's 14 bits without the reduction's limit. The run lies before the starts
+      // that the search compares.
       int run_at;
       run_at = burst_start - acq_early + 16 * STF_REPS + cp + 39 + (cp < 16 ? cp : 16) - 100;
       for (int t = 0; t < 8; t++) begin
-        template_taps[2*t]   = 1'b0;
+        template_taps[2*t]   = full_scale_run == 2;
         template_taps[2*t+1] = 1'b1;
       end
       for (int n = run_at; n < run_at + 20; n++) begin
@@ -1108,7 +1113,7 @@ module tb_sync
     chan_cfo = 0.0;
 
     spike_last = 1'b0;
-    full_scale_run = 1'b0;
+    full_scale_run = 0;
     cw_amp     = 0.0;
     cw_hz      = 0.0;
     acq_early  = 8;
@@ -1197,12 +1202,14 @@ module tb_sync
     run_case(6, 16, 2, 4, 0, 1'b1, 505, "lead_last");
     spike_last = 1'b0;
 
-    // FULL-SCALE RUN
+    // FULL-SCALE RUNS
     // Saturated samples over the first eight taps fill their group, so the history check
-    // sees a group sum at the end of its range.
-    full_scale_run = 1'b1;
+    // sees a group sum at each end of its range.
+    full_scale_run = 1;
     run_case(6, 16, 2, 3, 0, 1'b1, 505, "full_scale_run");
-    full_scale_run = 1'b0;
+    full_scale_run = 2;
+    run_case(6, 16, 2, 3, 0, 1'b1, 505, "full_scale_wrap");
+    full_scale_run = 0;
 
     // CW BEFORE THE BURST
     // A CW 22.5 dB below the burst moves det's start 34 samples before the STF. The search
