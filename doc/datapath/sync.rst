@@ -76,8 +76,8 @@ sample s and chain c:
 M(s) is produced after sample time s+63 and kept in a history of the 128 latest
 values. The delay lines and the history are not cleared by reset, so M(s) is exact
 only for starts s at or after r, the first sample time after reset. A search reads
-M(s) from L-127 on (below), and L-127 >= A+56, so it reads exact values whenever
-A >= r-56. Every start that det reports meets this, because det's lag-16 product is
+M(s) from L1-127 on (below), and L1-127 >= A+32, so it reads exact values whenever
+A >= r-32. Every start that det reports meets this, because det's lag-16 product is
 zero before r+16.
 
 The correlator keeps ``u = a + b`` and ``v = a - b`` of every reduced sample
@@ -94,44 +94,52 @@ Search
 ------
 
 i_acq_vld starts a search for slot ``i_acq.slot`` with the expected start of training
-symbol 0's body ``E = A + 16·stf_reps + cp``. det places A up to 15 samples early, and
-a CW before the burst can move it further (34 samples early at 22.5 dB below the
-burst), so we take the body to start in E to E+39. We take the strongest path to lie
-at most min(cp, 16) samples behind the first path, so the search window ends at
-``L = E + 39 + min(cp, 16)``. The search uses M(s) for s from L-127 to L, complete
-after sample time L+63:
+symbol 0's body ``E = A + 16·stf_reps + cp``. det places A up to 15 samples early, so
+the body normally starts in E to E+15. A CW before the burst can move A further (34
+samples early at 22.5 dB below the burst), and the body then starts as late as E+39.
+We take the strongest path to lie at most min(cp, 16) samples behind the first path.
+The search therefore has two windows of 64 starts:
+
+- the early window, ending at ``L1 = E + 15 + min(cp, 16)``
+- the late window, ending at ``L2 = L1 + 24``
+
+Steps 1 and 2 are applied to each window, with L its last start:
 
 1. The peak P is the largest M(s) over the 64 starts s = L-63 to L, and sp is the
    earliest s that reaches it.
-2. The search fails when ``256·P <= r·ΣM``, with ΣM the sum of M(s) over the same 64
+2. The window passes when ``256·P > r·ΣM``, with ΣM the sum of M(s) over the same 64
    starts, r = 12 for N = 64 and r = 11 for N >= 128. The peak must therefore exceed
    the mean by TIM_RATIO = 3 at N = 64 and by 2.75 at larger N.
+
+The early window is taken when it passes step 2 and ``2·M(sp - 16) < P``. Otherwise
+the late window is taken, and the search fails when that window does not pass step 2.
+Steps 3 to 5 use L, P and sp of the taken window:
+
 3. The candidate f1 is the earliest s in sp - fp_window to sp with
    ``16·M(s) > fp_frac·P``. sp itself always qualifies.
 4. The first path is ``f = max(f1, sp - cp + 1 + backoff)`` when backoff < cp, and
    ``f = f1`` otherwise.
 5. ``T = f - backoff``.
 
-The window must reach the body. When it ends before the body, the template's
-correlation with the short training, which repeats every 16 samples, can pass step 2
-and is then taken for a path. A CW before the burst can move A so far that a window
-ending at E + 15 + min(cp, 16) lies wholly before the body. The window's first start is
-``E - 24 + min(cp, 16)``, so a strongest path up to 8 samples before E (16 at
-cp = 8) is still found.
+A window must reach the body. When it ends before the body, the template's
+correlation with the short training can pass step 2 and is then taken for a path. That
+correlation repeats every 16 starts, so its peak has ``M(sp - 16)`` close to P,
+while the body's peak has only a sidelobe there. The early window is turned down
+on that test, and the late window then reaches a body at up to E+39. The late
+window's first start is ``E - 24 + min(cp, 16)``, so a strongest path up to 8
+samples before E (16 at cp = 8) is still found there.
+
+We keep the early window for every burst that does not need the late one, because
+at N = 64 window 0 is overdue and the FFT of the training symbols waits for it. A
+burst that falls back to the late window gets window 0 and its timing 24 sample
+times later. At N = 64, cp = 8 with four chains that adds 96 clocks to the first
+data symbols' latency, beyond the latency target.
 
 TIM_RATIO is lower for N >= 128 because the template then covers only part of the
 body. Away from the peak the metric is that of random data rather than of the
 body's own cyclic shifts, and a four-tap channel spreads the peak over four starts,
 so the peak to mean falls to about three at N = 512 (2.81 in the worst case of the
 sweep below).
-
-The later window costs latency at N = 64, where window 0 is overdue and the FFT of
-the training symbols waits for it. With four chains, N = 64 and cp = 8 the first data
-symbol's latency rises by 96 clocks, to 621 clocks against 576 (make test BUILD=large
-TEST=latency, on a merge with the top-level model that follows this section). A
-window that reaches only 8 samples further at N = 64 keeps the latency but lets the
-short training pass step 2 without long training (the small build's no_ltf case), so
-the latency failure is listed as a known failure instead.
 
 Step 4 keeps T inside the prefix of the strongest path (``T >= sp - cp + 1``)
 whatever passes step 3, so a sidelobe can move T only as far as the start of that
@@ -147,19 +155,24 @@ first path as long as two conditions hold:
 Firmware should therefore set backoff to at least the delay spread it expects
 between the first and the strongest path. fp_window may exceed cp.
 
-M(L) is produced 2 clocks after the end of sample time L+63. o_tim_vld (with
-o_tim = T and o_tim_slot) or o_tim_fail pulses exactly 8 clocks after the end of
-sample time L+63. With four clocks per sample time that is no later than the end of
-``U = L + 65``, and U is used below as the time at which the timing is known.
+From here on L is the last start of the taken window. M(L) is produced 2 clocks
+after the end of sample time L+63. o_tim_vld (with o_tim = T and o_tim_slot) or
+o_tim_fail pulses exactly 8 clocks after the end of sample time L+63. With four
+clocks per sample time that is no later than the end of ``U = L + 65``, and U is
+used below as the time at which the timing is known. A turned-down early window
+gives no pulse.
 
-P, sp, ΣM and the last path l (see Prefix correlation) are formed while the 64
-metrics of steps 1 and 2 arrive, and only step 3 reads the history. i_acq_vld must
-therefore come no later than the clock before M(L-63) is produced, 2 clocks after
-the end of sample time L. If it comes later, the search fails at the next sample
-end. ctl starts a search at the qualification, about 80 sample times after A, while
-L-63 is at least A+128. While the result is computed the history is frozen for 5
-clocks, and the values produced meanwhile are dropped, so two searches must end at
-least 128 sample times apart. A new i_acq_vld replaces a search in progress without a
+P, sp, ΣM and the last path l (see Prefix correlation) of both windows are formed
+while their metrics arrive, and only step 3 and the repeat test read the history.
+i_acq_vld must therefore come no later than the clock before M(L1-63) is produced,
+2 clocks after the end of sample time L1. If it comes later, the search fails at the
+next sample end. ctl starts a search at the qualification, about 80 sample times
+after A, while L1-63 is at least A+96. The history is frozen from the clock after
+M(L1) is produced while the early window is decided, and from the clock after M(L2)
+is produced when the late window is taken. A turned-down early window releases it
+after 2 clocks, before the next sample end, so nothing is dropped. A window that is
+taken holds it for 5 clocks, and the values produced meanwhile are dropped, so two
+searches must end at least 128 sample times apart. A new i_acq_vld replaces a search in progress without a
 result, and a flush of the slot ends it without a result. Step 4 needs backoff < cp.
 The reset value of backoff is 8, so cp = 8 with that backoff is legal and runs
 without the hold.
@@ -179,7 +192,7 @@ is taken in the first clock k with:
 
 A window that is not overdue is therefore taken at the end of wend_s. Overdue windows
 (window 0 in practice) are taken one per clock from the clock after o_tim_vld, so
-window 0 is taken 9 clocks after the end of sample time L+63. Let u be the latest
+window 0 is taken 9 clocks after the end of sample time L+63 of the taken window. Let u be the latest
 sample time that has ended by clock k. o_win_vld pulses in clock k+2 with:
 
 ============  ============================================================================
@@ -246,12 +259,12 @@ t = 0), so that pair adds noise and no signal. The tail samples always belong to
 symbol t. The first D prefix samples are therefore left out, where D reaches the
 last path that the search sees and has a floor for the paths it cannot see:
 
-- The last path l is the latest s from sp to L-24 with ``16·M(s) > fp_frac·P``, with
-  M, P and sp of the search, or sp when sp > L-24. sp itself always qualifies.
+- The last path l is the latest s from sp to L1 with ``16·M(s) > fp_frac·P``, with
+  M, P and sp of the taken window, or sp when sp > L1. sp itself always qualifies.
 - ``D = min(max(l - f, cp >> 2), cp - 4)``, fixed per burst.
 
-l stops at L-24, the window's end for a body at E+15, because a start after it lies
-further behind the body than the channel is taken to reach. In those starts only
+l stops at L1, the early window's end, because a start after it lies further behind a
+body at E+15 than the channel is taken to reach. In those starts only
 sidelobes pass the threshold, and they would hold D at its limit.
 
 The floor is needed because a path too weak to pass the threshold still spoils its
@@ -358,10 +371,10 @@ measured                               make test BUILD=large        make test BU
 =====================================  ===========================  ===========================
 numerologies (N/cp)                    64/16, 128/32, 64/8, 512/32  64/16, 128/32, 64/8
 first path found, samples from body    0, -9, 2, 0                  0, 0, 2
-peak to mean of the search window      5.8 to 7.5                   5.3 to 6.6
+peak to mean of the taken window       5.5 to 6.8                   5.4 to 6.1
 peak to mean without long training     2.53 (fails as it should)    2.46 (fails as it should)
-window 0, end of its last sample to    231 clocks at 64/16,         231 clocks at 64/16,
-o_win_vld                              175 at 64/8, 43 at 128/32,   175 at 64/8, 7 at 128/32
+window 0, end of its last sample to    135 clocks at 64/16,         135 clocks at 64/16,
+o_win_vld                              79 at 64/8, 2 at 128/32,     79 at 64/8, 2 at 128/32
                                        2 at 512/32
 later windows, same delay              2 clocks                     2 clocks
 late i_acq_vld                         fails                        fails
@@ -374,8 +387,10 @@ coarse and fine error at -200 kHz      91 Hz, -76 Hz                510 Hz, 79 H
 coarse and fine error at +625 kHz      57 Hz, 62 Hz                 -57 Hz, 57 Hz
 lead_last, every window                lead 0, as the model         lead 0, as the model
 cw_early, first path from body         0, 0, 0 at 64/16,            0, 0, 0 at 64/16
-                                       -10 at 512/32 (T = body
-                                       - 26, in the prefix)
+                                       5 at 512/32 (T = body - 11)
+cw_early, window taken                 late in all four             late in all three
+other cases, window taken              early, except one case of    early
+                                       the sweep
 =====================================  ===========================  ===========================
 
 The twelve slips are sent in consecutive clocks, and the window moves stop at the
@@ -436,7 +451,9 @@ N        cp     cases                  first paths held       T before the body,
 Every case of the sweep found its timing point. The lowest peak to mean is 2.81, at
 N = 512, cp = 8 with mask 10, where the four taps reach 0.71 to 1.0 of the peak in M.
 It passes the 2.75 of step 2 for N >= 128 and would fail the 3 that step 2 keeps at
-N = 64. The windows without long training (2.53 and 2.46) are at N = 64. No case
+N = 64. That case is also the only one of the sweep that took the late window,
+because its early window did not pass step 2. The windows without long training
+(2.53 and 2.46, the late window after the early one failed) are at N = 64. No case
 without long training runs at N >= 128, so how often such a window passes 2.75 has
 not been measured.
 
@@ -457,8 +474,8 @@ paths (delay: amplitude)           cp    backoff   f   l   D   fine error, make 
 =================================  ====  ========  ==  ==  ==  =================  =================
 
 f and l are given in samples from the body start. Over the other cases of make
-test BUILD=large TEST=sync (seed 1), lead_last and cw_early left out, D was the floor in 62 of 137, l - f in 48 and
-the limit cp - 4 in 27. Where l - f went above the floor, a path or a metric
+test BUILD=large TEST=sync (seed 1), lead_last and cw_early left out, D was the floor (l - f at most cp/4) in 74 of 139, the limit (l - f at least
+cp - 4) in 32 and l - f in 33. Where l - f went above the floor, a path or a metric
 sidelobe passed the threshold, up to 23 samples after the body start (the last tap
 is at 3) or up to 44 samples before it.
 

@@ -37,14 +37,19 @@ module fgr_sync_xcorr
   localparam int METRIC_W = 20;
   localparam int HIST = 128;
   localparam int HIST_W = $clog2(HIST);
-  localparam int CNT_W = HIST_W - 1;  // position in the peak window
+  localparam int CNT_W = HIST_W - 1;  // position in a peak window
+  localparam int SPAN_W = HIST_W;  // position in the span of both windows
   localparam logic [CNT_W-1:0] LAST_POS_MAX = 39;  // start L - 24, the last path's limit
+  localparam logic [SPAN_W-1:0] LATE_FIRST = 24;  // the late window starts 24 after the early
+  localparam logic [SPAN_W-1:0] EARLY_LAST = 63;
+  localparam logic [CNT_W-1:0] EARLY_POS_MIN = 40;  // E - 8 when min(cp, 16) is 0
   localparam int SUM_W = METRIC_W + 6;
   localparam int THR_W = METRIC_W + 4;
   localparam logic [SIDX_W-1:0] SEARCH_END = 63;  // L + 63 completes M(L)
   localparam logic [SIDX_W-1:0] RESULT_END = 65;  // U = L + 65
   localparam logic [CP_W-1:0] SPREAD_MAX = 16;  // trailing margin limit
   localparam logic [SIDX_W-1:0] LATE_MARGIN = 39;  // latest expected body start, 15, plus 24
+  localparam logic [SIDX_W-1:0] EARLY_SHIFT = 24;  // late window end less early window end
 
   typedef logic signed [U_W-1:0] pair_t;
   typedef logic signed [PART_W-1:0] part_t;
@@ -320,18 +325,23 @@ module fgr_sync_xcorr
   logic                 frozen_r;
   logic                 metric_evt;
   state_e               state_r;
-  logic    [SIDX_W-1:0] expect_r;  // L, the last start of the search window
+  logic    [SIDX_W-1:0] expect_r;  // L, the last start of the late window
   logic    [SLOT_W-1:0] slot_r;
   logic                 started_r;  // M(L-63) has been taken
+  logic                 late_r;  // the early window was not taken
+  logic    [SIDX_W-1:0] early_end;  // last start of the early window
+  logic    [SIDX_W-1:0] window_end;  // last start of the window under evaluation
   logic                 window_first;
   logic                 window_next;
   logic                 freeze_now;
 
+  assign early_end = expect_r - EARLY_SHIFT;
+  assign window_end = late_r ? expect_r : early_end;
   assign macc_nxt = (m_first_r ? '0 : macc_r) + (m_en_r ? METRIC_W'(mag) : '0);
   assign metric_evt = m_vld_r && m_last_r && state_r == S_WAIT && !frozen_r;
-  assign window_first = metric_evt && !started_r && m_sidx_r == expect_r;
+  assign window_first = metric_evt && !started_r && m_sidx_r == early_end;
   assign window_next = metric_evt && started_r;
-  assign freeze_now = window_next && m_sidx_r == expect_r + SEARCH_END;
+  assign freeze_now = window_next && m_sidx_r == window_end + SEARCH_END;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -353,56 +363,100 @@ module fgr_sync_xcorr
     end
   end
 
-  // PEAK WINDOW
-  // The peak, its sum and the last path are followed as the 64 metrics of the window
-  // arrive. After the strongest path has arrived the peak no longer changes, so a
-  // later start is compared with the final threshold. The last path is not taken from
-  // the window's final 24 starts, because they lie past any path of a body at E + 15 and
-  // their sidelobes would only shorten the prefix correlation.
-  logic                win_vld_r;
-  logic                win_first_r;
-  metric_t             win_value_r;
-  metric_t             peak_r;
-  logic    [SUM_W-1:0] total_r;
-  logic    [CNT_W-1:0] count_r;  // starts of the window taken so far
-  logic    [CNT_W-1:0] peak_pos_r;
-  logic    [CNT_W-1:0] last_pos_r;
-  logic    [CNT_W-1:0] win_pos;
-  logic    [THR_W-1:0] scaled_value;
-  metric_t             threshold_r;  // 16·M > fp_frac·P exactly when M > threshold_r
+  // PEAK WINDOWS
+  // The span of a search holds the early window (starts L-87 to L-24) and the late window
+  // (L-63 to L). Each window follows its peak, sum and last path as the metrics arrive.
+  // After the strongest path has arrived the peak no longer changes, so a later start is
+  // compared with the final threshold. The last path is not taken past L-24 in either
+  // window, because those starts lie past any path of a body at E + 15 and their
+  // sidelobes would only shorten the prefix correlation.
+  logic                 win_vld_r;
+  logic                 win_first_r;  // first start of the late window
+  logic                 early_first_r;
+  metric_t              win_value_r;
+  logic    [SPAN_W-1:0] span_r;  // position of win_value_r in the span
+  logic    [SPAN_W-1:0] span_nxt;
+  logic    [ CNT_W-1:0] win_pos;  // position in the late window
+  logic    [ CNT_W-1:0] early_pos;
+  logic    [ THR_W-1:0] scaled_value;
+  logic                 in_late;
+  logic                 in_early;
+
+  // late window
+  metric_t              peak_r;
+  logic    [ SUM_W-1:0] total_r;
+  logic    [ CNT_W-1:0] peak_pos_r;
+  logic    [ CNT_W-1:0] last_pos_r;
+  metric_t              threshold_r;  // 16·M > fp_frac·P exactly when M > threshold_r
+
+  // early window
+  metric_t              early_peak_r;
+  logic    [ SUM_W-1:0] early_total_r;
+  logic    [ CNT_W-1:0] early_peak_pos_r;
+  logic    [ CNT_W-1:0] early_last_pos_r;
+  metric_t              early_threshold_r;
 
   assign scaled_value = THR_W'(i_cfg.fp_frac) * THR_W'(win_value_r);
-  assign win_pos      = win_first_r ? '0 : count_r;
+  assign span_nxt     = window_first ? '0 : span_r + SPAN_W'(1'b1);
+  assign win_pos      = CNT_W'(span_r - LATE_FIRST);
+  assign early_pos    = CNT_W'(span_r);
+  assign in_late      = win_vld_r && span_r >= LATE_FIRST;
+  assign in_early     = win_vld_r && span_r <= EARLY_LAST;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      win_vld_r   <= 1'b0;
-      win_first_r <= 1'b0;
-      win_value_r <= '0;
+      win_vld_r     <= 1'b0;
+      win_first_r   <= 1'b0;
+      early_first_r <= 1'b0;
+      win_value_r   <= '0;
+      span_r        <= '0;
+    end else begin
+      win_vld_r     <= window_first || window_next;
+      win_first_r   <= window_next && span_nxt == LATE_FIRST;
+      early_first_r <= window_first;
+      if (window_first || window_next) begin
+        win_value_r <= macc_nxt;
+        span_r      <= span_nxt;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       peak_r      <= '0;
       total_r     <= '0;
-      count_r     <= '0;
       peak_pos_r  <= '0;
       last_pos_r  <= '0;
       threshold_r <= '0;
-    end else begin
-      win_vld_r   <= window_first || window_next;
-      win_first_r <= window_first;
-      if (window_first || window_next) begin
-        win_value_r <= macc_nxt;
+    end else if (in_late) begin
+      total_r <= (win_first_r ? '0 : total_r) + SUM_W'(win_value_r);
+      if (win_first_r || win_value_r > peak_r) begin
+        peak_r      <= win_value_r;
+        peak_pos_r  <= win_pos;
+        last_pos_r  <= win_pos;
+        threshold_r <= METRIC_W'(scaled_value >> 4);
+      end else if (win_value_r > threshold_r && win_pos <= LAST_POS_MAX) begin
+        last_pos_r <= win_pos;
       end
+    end
+  end
 
-      if (win_vld_r) begin
-        count_r <= win_pos + CNT_W'(1'b1);
-        total_r <= (win_first_r ? '0 : total_r) + SUM_W'(win_value_r);
-        if (win_first_r || win_value_r > peak_r) begin
-          peak_r      <= win_value_r;
-          peak_pos_r  <= win_pos;
-          last_pos_r  <= win_pos;
-          threshold_r <= METRIC_W'(scaled_value >> 4);
-        end else if (win_value_r > threshold_r && win_pos <= LAST_POS_MAX) begin
-          last_pos_r <= win_pos;
-        end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      early_peak_r      <= '0;
+      early_total_r     <= '0;
+      early_peak_pos_r  <= '0;
+      early_last_pos_r  <= '0;
+      early_threshold_r <= '0;
+    end else if (in_early) begin
+      early_total_r <= (early_first_r ? '0 : early_total_r) + SUM_W'(win_value_r);
+      if (early_first_r || win_value_r > early_peak_r) begin
+        early_peak_r      <= win_value_r;
+        early_peak_pos_r  <= early_pos;
+        early_last_pos_r  <= early_pos;
+        early_threshold_r <= METRIC_W'(scaled_value >> 4);
+      end else if (win_value_r > early_threshold_r) begin
+        early_last_pos_r <= early_pos;
       end
     end
   end
@@ -429,21 +483,42 @@ module fgr_sync_xcorr
   logic [HIST_W-1:0]             qual_idx;
   logic [  HIST-1:0][HIST_W-1:0] qual_index;
   logic [  HIST-1:0]             qual_found;
+  metric_t                       sel_peak;
+  logic [     SUM_W-1:0]         sel_total;
+  logic [     CNT_W-1:0]         sel_peak_pos;
+  logic [     CNT_W-1:0]         sel_last_pos;
+  metric_t                       sel_threshold;
+  logic                          pass_now;
+  logic                          early_take;
+  logic [      CP_W-1:0]         spread;  // min(cp, 16)
 
-  assign peak_idx = HIST_W'(CNT_W'(TAPS - 1) - peak_pos_r);
+  // window under evaluation
+  assign sel_peak      = late_r ? peak_r : early_peak_r;
+  assign sel_total     = late_r ? total_r : early_total_r;
+  assign sel_peak_pos  = late_r ? peak_pos_r : early_peak_pos_r;
+  assign sel_last_pos  = late_r ? last_pos_r : early_last_pos_r;
+  assign sel_threshold = late_r ? threshold_r : early_threshold_r;
+
+  assign peak_idx = HIST_W'(CNT_W'(TAPS - 1) - sel_peak_pos);
   // TIM_RATIO is 3 where the template covers the whole body (N = 64) and 2.75 beyond it,
   // because there the metric away from the peak is that of random data, not of the body's
   // own cyclic shifts, and a four-tap channel leaves the peak near three times the mean.
-  assign total_wide = (SUM_W + 4)'(total_r);
+  assign total_wide = (SUM_W + 4)'(sel_total);
   assign ratio_total = (total_wide << 3) + (total_wide << 1)
                      + ((i_cfg.fft_log2 == 4'd6) ? total_wide << 1 : total_wide);
   assign fp_limit    = (CP_W + 1)'(peak_idx_r) + (CP_W + 1)'(i_cfg.cp)
                      - (CP_W + 1)'(i_cfg.backoff) - (CP_W + 1)'(1'b1);
   assign fp_hold = CP_W'(i_cfg.backoff) < i_cfg.cp;
+  assign pass_now = ((SUM_W + 4)'(sel_peak) << 8) > ratio_total;
+
+  // The early window is taken only when its peak is at E - 8 or later. A body that a CW
+  // has moved late leaves the short training and the prefix's copy of the body's end
+  // in the window, and both peak earlier.
+  assign early_take = pass_now && early_peak_pos_r >= EARLY_POS_MIN - CNT_W'(spread);
 
   always_comb begin
     for (int j = 0; j < HALF; j++) begin
-      half_hit[j] = (older_turn ? hist_r[j+HALF] : hist_r[j]) > threshold_r;
+      half_hit[j] = (older_turn ? hist_r[j+HALF] : hist_r[j]) > sel_threshold;
     end
   end
 
@@ -460,9 +535,9 @@ module fgr_sync_xcorr
         older_hit_r <= half_hit;
       end
       peak_idx_r <= peak_idx;
-      last_idx_r <= HIST_W'(CNT_W'(TAPS - 1) - last_pos_r);
+      last_idx_r <= HIST_W'(CNT_W'(TAPS - 1) - sel_last_pos);
       fp_last_r  <= {1'b0, peak_idx} + (HIST_W + 1)'(i_cfg.fp_window);
-      pass_r     <= ((SUM_W + 4)'(peak_r) << 8) > ratio_total;
+      pass_r     <= pass_now;
       for (int j = 0; j < HIST; j++) begin
         qual_r[j] <= (j < HALF ? half_hit[j] : older_hit_r[j-HALF])
                   && HIST_W'(unsigned'(j)) >= peak_idx_r
@@ -496,7 +571,6 @@ module fgr_sync_xcorr
   // CONTROL
   logic              se_r;
   logic [SIDX_W-1:0] se_u_r;
-  logic [  CP_W-1:0] spread;
   logic [SIDX_W-1:0] late_diff;
   logic [SIDX_W-1:0] start_diff;
   logic [       4:0] calc_r;  // one-hot stage marker
@@ -504,16 +578,15 @@ module fgr_sync_xcorr
 
   assign older_turn = calc_r[1];
 
-  // The search window ends min(cp, 16) samples after the latest expected body start.
-  // A strongest path further behind the first path than that is not looked for. The
-  // body is taken as up to 39 samples after E rather than 15, because a CW before the
-  // burst can move det's start 34 samples early, and a window that ends before the body
-  // finds the short training's own correlation instead.
+  // Each window ends min(cp, 16) samples after the latest body start it expects, E + 15
+  // for the early window and E + 39 for the late one. The late window is needed when a
+  // CW before the burst moves det's start up to 34 samples early, so that the early
+  // window ends before the body and finds the short training's own correlation.
   assign spread = (i_cfg.cp < SPREAD_MAX) ? i_cfg.cp : SPREAD_MAX;
   assign expect_nxt = i_acq_start + (SIDX_W'(i_cfg.stf_reps) << 4) + SIDX_W'(i_cfg.cp)
                     + SIDX_W'(spread) + LATE_MARGIN;
   assign late_diff = hist_u_r - (expect_r + SEARCH_END);
-  assign start_diff = hist_u_r - expect_r;
+  assign start_diff = hist_u_r - early_end;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -534,6 +607,7 @@ module fgr_sync_xcorr
       expect_r     <= '0;
       slot_r       <= '0;
       frozen_r     <= 1'b0;
+      late_r       <= 1'b0;
       calc_r       <= '0;
       o_tim_vld    <= 1'b0;
       o_tim_fail   <= 1'b0;
@@ -560,14 +634,22 @@ module fgr_sync_xcorr
           end
         end
         S_CALC: begin
+          // Nothing of the history is dropped when the early window is turned down,
+          // because the next sample end is at least four clocks after the freeze.
+          if (calc_r[1] && !late_r && !early_take) begin
+            frozen_r <= 1'b0;
+            late_r   <= 1'b1;
+            calc_r   <= '0;
+            state_r  <= S_WAIT;
+          end
           if (calc_r[4]) begin
             frozen_r     <= 1'b0;
             o_tim_vld    <= pass_r;
             o_tim_fail   <= !pass_r;
             o_tim_slot   <= slot_r;
-            o_tim        <= expect_r - SIDX_W'(first_idx_r) - SIDX_W'(i_cfg.backoff);
+            o_tim        <= window_end - SIDX_W'(first_idx_r) - SIDX_W'(i_cfg.backoff);
             o_tim_spread <= 7'(first_idx_r - last_idx_r);
-            o_tim_end    <= expect_r + RESULT_END;
+            o_tim_end    <= window_end + RESULT_END;
             state_r      <= S_IDLE;
           end
         end
@@ -593,6 +675,7 @@ module fgr_sync_xcorr
       if (i_acq_vld) begin
         state_r <= S_WAIT;
         started_r <= 1'b0;
+        late_r <= 1'b0;
         expect_r <= expect_nxt;
         slot_r <= i_acq_slot;
         frozen_r <= 1'b0;
@@ -613,6 +696,11 @@ module fgr_sync_xcorr
   a_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_tim_vld && o_tim_fail))
   else $error("fgr_sync_xcorr: timing found and failed at once");
+
+  a_early_no_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      frozen_r && !late_r && (calc_r[0] || calc_r[1]) |-> !(m_vld_r && m_last_r))
+  else $error("fgr_sync_xcorr: metric dropped while the early window was evaluated");
 
   a_freeze_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(frozen_r) |-> ##[1:8] !frozen_r)

@@ -165,6 +165,7 @@ module tb_sync
   bit four_tap;  // random four-tap channel instead of the fixed one
   real path_amp[16];  // fixed channel, amplitude per delay
   int clamped;  // first paths held at the prefix of the strongest path
+  int late_taken;  // searches that fell back to the late window
   int sweep_cases;
   int into_prefix_min;  // body start minus T over the sweep
   int into_prefix_max;
@@ -174,7 +175,7 @@ module tb_sync
   int fp_frac;
   int fp_window;
   bit spike_last;  // full-scale sample on the last sample of every later window
-  int full_scale_run;  // 20 samples at negative full scale before the search window, 0 for none
+  int full_scale_run;  // 20 samples at negative full scale before the search span, 0 for none
   real cw_amp;  // CW from 200 samples before the burst, 0 for none
   real cw_hz;
   int acq_early;  // det's start estimate before the first STF sample
@@ -547,6 +548,22 @@ module tb_sync
     return (x >>> 6) < -511 ? -511 : x >>> 6;
   endfunction
 
+  // peak, its earliest start and the sum over the 64 starts that end at last
+  function automatic void window_peak(int last, output int peak, output int sp, output int total);
+    peak  = -1;
+    sp    = 0;
+    total = 0;
+    for (int s = last - 63; s <= last; s++) begin
+      int m;
+      m = metric(s);
+      total += m;
+      if (m > peak) begin
+        peak = m;
+        sp   = s;
+      end
+    end
+  endfunction
+
   function automatic int metric(int s);
     /*verilator no_inline_task*/
     int m;
@@ -634,6 +651,8 @@ module tb_sync
     int candidate;
     int t_exp;
     int last_start;
+    int early_last;
+    bit early_exp;
     int u_tim;
     bit pass_exp;
     int sym_len;
@@ -698,7 +717,7 @@ module tb_sync
       // group's 14 bits without the reduction's limit. The run lies before the starts
       // that the search compares.
       int run_at;
-      run_at = burst_start - acq_early + 16 * STF_REPS + cp + 39 + (cp < 16 ? cp : 16) - 100;
+      run_at = burst_start - acq_early + 16 * STF_REPS + cp + 15 + (cp < 16 ? cp : 16) - 100;
       for (int t = 0; t < 8; t++) begin
         template_taps[2*t]   = full_scale_run == 2;
         template_taps[2*t+1] = 1'b1;
@@ -790,20 +809,18 @@ module tb_sync
 
     // timing model
     e = a + 16 * STF_REPS + cp;
-    last_start = e + 39 + (cp < 16 ? cp : 16);
-    peak = -1;
-    sp = 0;
-    total = 0;
-    for (int s = last_start - 63; s <= last_start; s++) begin
-      int m;
-      m = metric(s);
-      total += m;
-      if (m > peak) begin
-        peak = m;
-        sp   = s;
-      end
-    end
+    early_last = e + 15 + (cp < 16 ? cp : 16);
+    window_peak(early_last, peak, sp, total);
     pass_exp = 256 * longint'(peak) > (log2n == 6 ? 12 : 11) * longint'(total);
+    early_exp = pass_exp && sp >= e - 8;
+
+    last_start = early_last;
+    if (!early_exp) begin
+      last_start = early_last + 24;
+      window_peak(last_start, peak, sp, total);
+      pass_exp = 256 * longint'(peak) > (log2n == 6 ? 12 : 11) * longint'(total);
+      late_taken++;
+    end
     fp = sp;
     for (int s = sp - fp_window; s <= sp; s++) begin
       if (16 * metric(s) > fp_frac * peak) begin
@@ -813,7 +830,7 @@ module tb_sync
     end
     candidate = fp;
     lp = sp;
-    for (int s = sp; s <= last_start - 24; s++) begin
+    for (int s = sp; s <= early_last; s++) begin
       if (16 * metric(s) > fp_frac * peak) lp = s;
     end
     if (backoff < cp && fp < sp - cp + 1 + backoff) begin
@@ -822,14 +839,14 @@ module tb_sync
     end
     t_exp = fp - backoff;
     u_tim = last_start + 65;
-    if (acq_at > last_start + 63) begin
+    if (acq_at > early_last) begin
       pass_exp = 1'b0;
     end
 
     if (tim_count != 1) fail($sformatf("%s: %0d timing results", label, tim_count));
 
     // every metric that the search could read, frozen while the result is computed
-    if (acq_at <= last_start) begin
+    if (acq_at <= early_last) begin
       for (int j = 0; j < 128; j++) begin
         if (int'(hist_seen[j]) != metric(last_start - j)) begin
           fail($sformatf("%s: metric of start %0d is %0d, model %0d", label, last_start - j,
@@ -853,9 +870,9 @@ module tb_sync
     if (tim_cycle != se_cycle[last_start+63] + 8)
       fail($sformatf("%s: timing result off its clock", label));
     $display(
-        "MEASURE %s_first_path_offset %0d candidate_offset %0d peak_offset %0d timing_offset %0d peak_to_mean %0.2f",
+        "MEASURE %s_first_path_offset %0d candidate_offset %0d peak_offset %0d timing_offset %0d peak_to_mean %0.2f late_window %0d",
         label, fp - body_start, candidate - body_start, sp - body_start, t_exp - body_start,
-        64.0 * peak / total);
+        64.0 * peak / total, !early_exp);
     if (random_channel) begin
       into_prefix_min = (body_start - t_exp < into_prefix_min) ? body_start - t_exp : into_prefix_min;
       into_prefix_max = (body_start - t_exp > into_prefix_max) ? body_start - t_exp : into_prefix_max;
@@ -1146,6 +1163,7 @@ module tb_sync
     // four-tap channel and random n_train, backoff, fp_frac and fp_window. backoff is at
     // least 3, the delay spread of the channel.
     clamped = 0;
+    late_taken = 0;
     sweep_cases = 0;
     into_prefix_min = 1 << 30;
     into_prefix_max = -(1 << 30);
@@ -1171,8 +1189,8 @@ module tb_sync
         "MEASURE cpc_delay %0d clocks after the symbol, %0d after the timing less 4 per product",
         stream_delay_max, late_delay_max);
     $display(
-        "MEASURE sweep %0d cases, %0d first paths held, T from %0d to %0d samples before the body",
-        sweep_cases, clamped, into_prefix_min, into_prefix_max);
+        "MEASURE sweep %0d cases, %0d first paths held, T from %0d to %0d samples before the body, %0d late windows",
+        sweep_cases, clamped, into_prefix_min, into_prefix_max, late_taken);
 
     // slips up to the prefix bound, after the sweep so that its draws stay as they were
     run_case(6, 16, 2, 4, 1, 1'b1, 505, "slip_late_bound", 700, 1, 1'b1, -1, 0.0, 1'b0, -1, 1'b0,
