@@ -135,6 +135,13 @@ burst that falls back to the late window gets window 0 and its timing 24 sample
 times later. At N = 64, cp = 8 with four chains that adds 96 clocks to the first
 data symbols' latency, beyond the latency target.
 
+The test on sp assumes that det never places A late. A start placed more than 8
+samples late can put the body's peak before E - 8, so the early window is turned
+down even though it holds the body, and a body before the late window's first start
+is then missed. In 300 bursts of make test BUILD=small TEST=detect_6db
+PLUSARGS="+bursts=300", run with the search traced, this happened once, with A 30
+samples late at 488 kHz and an early window that passed step 2 at 4.3.
+
 TIM_RATIO is lower for N >= 128 because the template then covers only part of the
 body. Away from the peak the metric is that of random data rather than of the
 body's own cyclic shifts, and a four-tap channel spreads the peak over four starts,

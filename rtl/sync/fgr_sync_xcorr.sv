@@ -42,7 +42,7 @@ module fgr_sync_xcorr
   localparam logic [CNT_W-1:0] LAST_POS_MAX = 39;  // start L - 24, the last path's limit
   localparam logic [SPAN_W-1:0] LATE_FIRST = 24;  // the late window starts 24 after the early
   localparam logic [SPAN_W-1:0] EARLY_LAST = 63;
-  localparam logic [CNT_W-1:0] EARLY_POS_MIN = 40;  // E - 8 when min(cp, 16) is 0
+  localparam logic [CNT_W-1:0] EARLY_POS_MIN = 40;  // E - 8 lies here less min(cp, 16)
   localparam int SUM_W = METRIC_W + 6;
   localparam int THR_W = METRIC_W + 4;
   localparam logic [SIDX_W-1:0] SEARCH_END = 63;  // L + 63 completes M(L)
