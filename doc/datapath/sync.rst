@@ -111,9 +111,9 @@ Steps 1 and 2 are applied to each window, with L its last start:
    starts, r = 12 for N = 64 and r = 11 for N >= 128. The peak must therefore exceed
    the mean by TIM_RATIO = 3 at N = 64 and by 2.75 at larger N.
 
-The early window is taken when it passes step 2 and ``2·M(sp - 16) < P``. Otherwise
-the late window is taken, and the search fails when that window does not pass step 2.
-Steps 3 to 5 use L, P and sp of the taken window:
+The early window is taken when it passes step 2 and its sp is at or after E - 8.
+Otherwise the late window is taken, and the search fails when that window does not
+pass step 2. Steps 3 to 5 use L, P and sp of the taken window:
 
 3. The candidate f1 is the earliest s in sp - fp_window to sp with
    ``16·M(s) > fp_frac·P``. sp itself always qualifies.
@@ -122,12 +122,20 @@ Steps 3 to 5 use L, P and sp of the taken window:
 5. ``T = f - backoff``.
 
 A window must reach the body. When it ends before the body, the template's
-correlation with the short training can pass step 2 and is then taken for a path. That
-correlation repeats every 16 starts, so its peak has ``M(sp - 16)`` close to P,
-while the body's peak has only a sidelobe there. The early window is turned down
-on that test, and the late window then reaches a body at up to E+39. The late
-window's first start is ``E - 24 + min(cp, 16)``, so a strongest path up to 8
-samples before E (16 at cp = 8) is still found there.
+correlation with the short training can pass step 2 and is then taken for a path.
+When a CW has moved the body beyond the early window, that window holds two such
+peaks, and both lie before E - 8:
+
+- The short training correlates fully only at starts whose 64 samples all lie in
+  it, and the last of those is b - cp - 64, before E - 24.
+- The prefix repeats the body's last cp samples, and at N = 64 the template lined up
+  N samples before the body matches them. This gives a partial peak at b - 64,
+  before E - 24 for every b up to E+39.
+
+A body at E to E+15 puts the peak at E or later, so only a window without its body
+is turned down on this test. The late window then reaches a body at up to E+39. Its
+first start is ``E - 24 + min(cp, 16)``, so a strongest path up to 8 samples before E
+(16 at cp = 8) is still found there.
 
 We keep the early window for every burst that does not need the late one, because
 at N = 64 window 0 is overdue and the FFT of the training symbols waits for it. A
