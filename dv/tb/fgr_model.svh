@@ -264,6 +264,12 @@ class fgr_model;
       end
     end
 
+    // GAIN STEP HOLD ENDS
+    // A gain step at sample time m ends the hold from beat clock 4·m - 1, which is chain 3
+    // of sample time m - 1, so the step is looked for one sample time ahead.
+    gain_step_hold(n, scene);
+    gain_step_hold(n + 1, scene);
+
     // FRONT END AND DETECTOR
     for (int c = 0; c < 4; c++) begin
       freeze[c] = 0;
@@ -482,7 +488,23 @@ class fgr_model;
   // A slot's hold ends with its last data window or with its outcome, whichever comes first.
   function void end_hold(fgr_model_burst b, longint clock);
     if (b.hold_index < 0 || b.hold_index >= hold_off_q.size()) return;
-    if (hold_off_q[b.hold_index] < 0) hold_off_q[b.hold_index] = clock;
+    if (hold_off_q[b.hold_index] < 0 || clock < hold_off_q[b.hold_index])
+      hold_off_q[b.hold_index] = clock;
+  endfunction
+
+  // Hold end of a burst that a gain step at sample time m will abort.
+  function void gain_step_hold(longint m, fgr_scene scene);
+    if (m < 1 || m >= longint'(scene.length)) return;
+    foreach (flight[i]) begin
+      fgr_model_burst b;
+      b = flight[i];
+      if (b.ended || m < b.t_point || m > last_wend(b)) continue;
+      for (int c = 0; c < num_chains; c++)
+        if (pc.chain_mask[c] && scene.agc[c][m] != scene.agc[c][m-1]) begin
+          end_hold(b, 4 * m - 1);
+          break;
+        end
+    end
   endfunction
 
   function int free_slot();
