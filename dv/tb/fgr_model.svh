@@ -7,7 +7,8 @@ class fgr_model_burst;
   longint              trig_start;        // estimated preamble start A
   longint              qual_n;
   longint              e_body;            // expected start of training body 0
-  longint              l_end;             // last start of the search window
+  longint              l_early;           // last start of the early search window
+  longint              l_end;             // last start of the taken search window
   longint              u_tim;             // sample time the timing result is out
   longint              tim_clock;         // clock of the timing result, 4 per sample time
   int                  skip;              // leading prefix samples left out of the correlation
@@ -386,6 +387,7 @@ class fgr_model;
     end
 
     // TIMING, WINDOWS, PREFIX CORRELATION
+    if (acq != null && n == acq.l_early + 65) early_window(n);
     if (acq != null && n == acq.l_end + 65) timing(n);
     foreach (flight[i]) if (flight[i].slot == 0) windows(flight[i], n);
     foreach (flight[i]) if (flight[i].slot == 1) windows(flight[i], n);
@@ -546,7 +548,8 @@ class fgr_model;
     head.trig_start = trig_taken_start;
     head.qual_n     = n;
     head.e_body     = trig_taken_start + 16 * cfg.stf_reps + cfg.cp;
-    head.l_end      = head.e_body + 39 + ((cfg.cp < 16) ? cfg.cp : 16);
+    head.l_early    = head.e_body + 15 + ((cfg.cp < 16) ? cfg.cp : 16);
+    head.l_end      = head.l_early + 24;
     head.cut_at     = -1;
     head.freeze_index = freeze_off_q.size() - 1;
     head.hold_index   = hold_off_q.size() - 1;
@@ -633,8 +636,8 @@ class fgr_model;
       r_im = 0;
       for (int t = 0; t < 64; t++) begin
         longint a, b, sr, si;
-        a  = rot_re[c][s+t] >>> 6;
-        b  = rot_im[c][s+t] >>> 6;
+        a  = fgr_model_fe::clamp(rot_re[c][s+t] >>> 6, -511, 511);
+        b  = fgr_model_fe::clamp(rot_im[c][s+t] >>> 6, -511, 511);
         sr = cfg.tap_re_neg[t] ? -1 : 1;
         si = cfg.tap_im_neg[t] ? -1 : 1;
         r_re += a * sr + b * si;
@@ -645,14 +648,13 @@ class fgr_model;
     metric[s] = total;
   endfunction
 
-  // Peak, mean test and first path over the search window of the accepted burst.
-  function void timing(longint n);
-    longint e, peak, sum, sp, f, last_path, skip;
-    e    = acq.e_body;
+  // Peak, earliest start reaching it and the sum of the 64 starts ending at last.
+  function void window_peak(longint last, output longint peak, output longint sp,
+                            output longint sum);
     peak = -1;
     sum  = 0;
-    sp   = acq.l_end - 63;
-    for (longint s = acq.l_end - 63; s <= acq.l_end; s++) begin
+    sp   = last - 63;
+    for (longint s = last - 63; s <= last; s++) begin
       longint m;
       m = (s >= 0) ? metric[s] : 0;
       sum += m;
@@ -661,9 +663,33 @@ class fgr_model;
         sp   = s;
       end
     end
+  endfunction
+
+  function bit peak_passes(longint peak, longint sum);
+    return 256 * peak > (acq.nn == 64 ? 12 : 11) * sum;
+  endfunction
+
+  // The early window is taken unless it fails the peak test or its peak lies before E - 8,
+  // where only the short training or the prefix copy of a late body can put it.
+  function void early_window(longint n);
+    longint peak, sp, sum;
+    window_peak(acq.l_early, peak, sp, sum);
+    if (trace) $display("model %0d: early search E %0d L %0d peak %0d at %0d, sum %0d", n,
+                        acq.e_body, acq.l_early, peak, sp, sum);
+    if (peak_passes(peak, sum) && sp >= acq.e_body - 8) begin
+      acq.l_end = acq.l_early;
+      timing(n);
+    end
+  endfunction
+
+  // Peak, mean test and first path over the taken search window of the accepted burst.
+  function void timing(longint n);
+    longint e, peak, sum, sp, f, last_path, skip;
+    e = acq.e_body;
+    window_peak(acq.l_end, peak, sp, sum);
     if (trace) $display("model %0d: search E %0d L %0d peak %0d at %0d, sum %0d", n, e, acq.l_end,
                         peak, sp, sum);
-    if (256 * peak <= (acq.nn == 64 ? 12 : 11) * sum) begin
+    if (!peak_passes(peak, sum)) begin
       timing_failed(n);
       return;
     end
@@ -685,7 +711,7 @@ class fgr_model;
 
     // PREFIX PAIRS LEFT OUT
     last_path = sp;
-    for (longint s = acq.l_end - 24; s > sp; s--) begin
+    for (longint s = acq.l_early; s > sp; s--) begin
       if (16 * metric[s] > longint'(cfg.fp_frac) * peak) begin
         last_path = s;
         break;
