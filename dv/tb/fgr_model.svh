@@ -39,6 +39,7 @@ class fgr_model_burst;
   longint              loss_n = -1;       // sample time of the decision that ended the burst
   longint              posted_at = -1;    // sample time of a post made while samples flow
   int                  cfo_inc;           // fine estimate of the last training symbol
+  longint              trim;              // dinc of every correction pilot sent for the burst
   int                  coarse;
   int                  freeze_index;      // its interval in the model's freeze list
   int                  hold_index = -1;   // its interval in the model's hold list
@@ -93,7 +94,6 @@ class fgr_model;
   longint             corr_target[$];     // pilot corrections taken and not yet applied
   int                 corr_dphase[$];
   int                 corr_dinc[$];
-  fgr_model_burst     corr_burst[$];
   longint             tail_at[$];         // summed corrections of bursts' last symbols, on their way
   int                 tail_dphase[$];
   int                 tail_dinc[$];
@@ -202,7 +202,6 @@ class fgr_model;
     corr_target.delete();
     corr_dphase.delete();
     corr_dinc.delete();
-    corr_burst.delete();
     trig_taken = 0;
     acq = null;
     for (int s = 0; s < 2; s++) begin
@@ -312,7 +311,6 @@ class fgr_model;
       corr_target.delete();
       corr_dphase.delete();
       corr_dinc.delete();
-      corr_burst.delete();
     end
     if (commit_pending && n >= commit_target) begin
       inc = wrap24(inc + commit_resid);
@@ -326,7 +324,6 @@ class fgr_model;
         corr_target.push_back(n);
         corr_dphase.push_back(tail_dphase[0]);
         corr_dinc.push_back(tail_dinc[0]);
-        corr_burst.push_back(tail_owner);
         tail_owner.tail_state = 1;
       end else begin
         tail_owner.tail_state = 2;
@@ -338,19 +335,13 @@ class fgr_model;
       void'(tail_burst.pop_front());
     end
     while (corr_target.size() > 0 && n >= corr_target[0]) begin
-      fgr_model_burst owner_burst;
       phase = wrap24(phase + (longint'(corr_dphase[0]) <<< 8));
       inc   = wrap24(inc + longint'(corr_dinc[0]));
-      owner_burst = corr_burst[0];
-      owner_burst.cfo_inc = int'(inc);
-      if (owner_burst.finished && owner_burst.exp.rec.status == fgr_pkg::ST_DONE)
-        owner_burst.exp.rec.cfo = int'(inc);
       if (trace) $display("model %0d: loop correction dphase %0d dinc %0d inc %0d", n, corr_dphase[0],
                           corr_dinc[0], inc);
       void'(corr_target.pop_front());
       void'(corr_dphase.pop_front());
       void'(corr_dinc.pop_front());
-      void'(corr_burst.pop_front());
     end
     inc_at[n] = inc;
     for (int c = 0; c < num_chains; c++) begin
@@ -841,12 +832,13 @@ class fgr_model;
     end
 
     // CORRECTION AT THE NCO
+    // The record counts every correction sent for the burst, also one that cfo refuses.
     if (pilot.corr_vld[d]) begin
+      b.trim += pilot.corr_dinc[d];
       if (b.slot == owner && loaded && load_at < 0) begin
         corr_target.push_back(wend + LOOP_LAG);
         corr_dphase.push_back(pilot.corr_dphase[d]);
         corr_dinc.push_back(pilot.corr_dinc[d]);
-        corr_burst.push_back(b);
         b.corr_taken++;
       end else begin
         b.corr_dropped++;
@@ -988,6 +980,7 @@ class fgr_model;
       any     = 1;
     end
     if (!any) return;
+    b.trim += dinc;
     enabled = 0;
     for (int c = 0; c < num_chains; c++) if (pc.chain_mask[c]) enabled++;
     pilots = 0;
@@ -1012,6 +1005,7 @@ class fgr_model;
     fgr_pkg::fgr_cplx_t ratio[4];
     if (b.finished) return;
     b.be.finish_burst(evm, noise, ratio);
+    if (!b.ended) tail_correction(b, n);
     while (b.be.llr_q.size() > 0) b.exp.llr.push_back(b.be.llr_q.pop_front());
     if (!b.ended) begin
       b.exp.rec.status = fgr_pkg::ST_DONE;
@@ -1023,7 +1017,7 @@ class fgr_model;
     b.exp.rec.n_train   = b.desc.n_train;
     b.exp.rec.llr_count = b.delivered * cfg.data_tones() * fgr_pkg::bits_per_tone(b.desc.mod);
     if (b.exp.rec.status == fgr_pkg::ST_DONE) begin
-      b.exp.rec.cfo     = b.cfo_inc;
+      b.exp.rec.cfo     = int'(wrap24(longint'(b.cfo_inc) + b.trim));
       b.exp.rec.evm     = evm;
       b.exp.rec.img_off = b.be.est.img_off;
       for (int c = 0; c < 4; c++) begin
@@ -1036,7 +1030,6 @@ class fgr_model;
       end
     end
     b.finished = 1;
-    if (!b.ended) tail_correction(b, n);
     slot_free_at[b.slot] = n + 4 * sym;
 
     // The record of a complete burst is ready when its last symbol has passed the latency
