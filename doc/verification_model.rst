@@ -286,8 +286,7 @@ give it:
   happened and none is in progress (from the qualification until the load takes
   effect). It applies at the first sample time at or after wend + LOOP_LAG
   (8) of that window: the phase step turns that sample, and the trim reaches the
-  increment from that sample on. A coarse load drops a pending correction. The
-  record's CFO then becomes the increment after the correction.
+  increment from that sample on. A coarse load drops a pending correction.
 - The slip is taken when the slot is the owner, still has windows and the net
   offset stays within backoff - cp to backoff. It moves the windows from data
   symbol d + 4 on by one sample, and the model keeps the offset with the burst,
@@ -296,8 +295,13 @@ give it:
   is never released. The corrections of the last three data symbols have no such
   window. fgr_pilot sums those with loop_en set and sends the sum once after the
   last symbol's loop update, and cfo takes it under the same ownership rule at
-  the next sample time, so it counts in the record's CFO. The slips of those
-  symbols are never taken.
+  the next sample time. The slips of those symbols are never taken.
+
+The CFO of a DONE record does not depend on what cfo applies. It is the burst's
+last fine estimate (coarse + r) plus the dinc of every correction that pilot
+sends for the burst, the summed one included, modulo 2^24. A correction that cfo
+refuses therefore still counts, and a result that is late for its release does
+not, because pilot never sends it.
 
 The model keeps, per burst, the data symbols at which slips took effect and the
 count of corrections applied, refused and late, for the loop tests.
@@ -352,6 +356,38 @@ burst's last window, at the latency budget's bound for the FFT. est's pulse come
 at most 64 clocks (16 sample times) after that bound, so the wait never moves a
 bank swap of the model. A DONE record with zero noise always differs from the
 model.
+
+Hold and freeze of the front end
+--------------------------------
+
+fe samples ``i_hold`` and ``i_iq_freeze`` per beat at issue, so the front model
+keeps both as intervals of beat clocks (4·sidx + chain) and applies them to every
+beat of every chain. The DC estimate carries a hold edge into every later sample
+time, so the edges must be exact to the beat:
+
+- A taken trigger starts both at beat clock 4·n + NUM_CHAINS + 20, with n the
+  trigger's sample time, and a rejection ends them at the same distance from the
+  rejection.
+- A gain step at sample time m that aborts a running burst ends the hold at beat
+  clock 4·m - 1, which is chain 3 of sample time m - 1 in the large build. The
+  model decides a burst's outcome after it has issued the sample time, so it looks
+  for such a step one sample time ahead and ends the hold before it issues those
+  beats.
+- The hold of a burst that ends otherwise falls at the clocks the control section
+  gives for its last data window, signal loss, saturation or firmware end.
+
+The control section releases a DONE burst's freeze in the second clock after the
+later of its ``i_evm_vld`` and its last LLR beat at ctl. Those clocks follow
+from the FFT's drain, the eq walk with its pilot wait and demap, for which the
+datapath sections give bounds, not exact clocks, so the model cannot place the
+release exactly. It releases the freeze at the sum of the latency budget's steps
+after the last window, and an ended burst two symbol periods after its end.
+Between the model's release and the design's, the applied w of a beat differs
+only when wa has moved by an LSB since the freeze began. The difference then
+shows only if such beats reach a detection or a window. In ``burst_rand_s7``
+(large build) the model releases the freeze of the aborted first burst 133
+sample times after the design and that of the last burst, which is DONE, 7
+sample times before it, both on noise, and no field differs.
 
 Top-level comparison
 --------------------
