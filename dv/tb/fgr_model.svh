@@ -7,7 +7,8 @@ class fgr_model_burst;
   longint              trig_start;        // estimated preamble start A
   longint              qual_n;
   longint              e_body;            // expected start of training body 0
-  longint              l_end;             // last start of the search window
+  longint              l_early;           // last start of the early search window
+  longint              l_end;             // last start of the taken search window
   longint              u_tim;             // sample time the timing result is out
   longint              tim_clock;         // clock of the timing result, 4 per sample time
   int                  skip;              // leading prefix samples left out of the correlation
@@ -38,6 +39,7 @@ class fgr_model_burst;
   longint              loss_n = -1;       // sample time of the decision that ended the burst
   longint              posted_at = -1;    // sample time of a post made while samples flow
   int                  cfo_inc;           // fine estimate of the last training symbol
+  longint              trim;              // dinc of every correction pilot sent for the burst
   int                  coarse;
   int                  freeze_index;      // its interval in the model's freeze list
   int                  hold_index = -1;   // its interval in the model's hold list
@@ -92,7 +94,6 @@ class fgr_model;
   longint             corr_target[$];     // pilot corrections taken and not yet applied
   int                 corr_dphase[$];
   int                 corr_dinc[$];
-  fgr_model_burst     corr_burst[$];
   longint             tail_at[$];         // summed corrections of bursts' last symbols, on their way
   int                 tail_dphase[$];
   int                 tail_dinc[$];
@@ -201,7 +202,6 @@ class fgr_model;
     corr_target.delete();
     corr_dphase.delete();
     corr_dinc.delete();
-    corr_burst.delete();
     trig_taken = 0;
     acq = null;
     for (int s = 0; s < 2; s++) begin
@@ -264,6 +264,12 @@ class fgr_model;
       end
     end
 
+    // GAIN STEP HOLD ENDS
+    // A gain step at sample time m ends the hold from beat clock 4·m - 1, which is chain 3
+    // of sample time m - 1, so the step is looked for one sample time ahead.
+    gain_step_hold(n, scene);
+    gain_step_hold(n + 1, scene);
+
     // FRONT END AND DETECTOR
     for (int c = 0; c < 4; c++) begin
       freeze[c] = 0;
@@ -305,7 +311,6 @@ class fgr_model;
       corr_target.delete();
       corr_dphase.delete();
       corr_dinc.delete();
-      corr_burst.delete();
     end
     if (commit_pending && n >= commit_target) begin
       inc = wrap24(inc + commit_resid);
@@ -319,7 +324,6 @@ class fgr_model;
         corr_target.push_back(n);
         corr_dphase.push_back(tail_dphase[0]);
         corr_dinc.push_back(tail_dinc[0]);
-        corr_burst.push_back(tail_owner);
         tail_owner.tail_state = 1;
       end else begin
         tail_owner.tail_state = 2;
@@ -331,19 +335,13 @@ class fgr_model;
       void'(tail_burst.pop_front());
     end
     while (corr_target.size() > 0 && n >= corr_target[0]) begin
-      fgr_model_burst owner_burst;
       phase = wrap24(phase + (longint'(corr_dphase[0]) <<< 8));
       inc   = wrap24(inc + longint'(corr_dinc[0]));
-      owner_burst = corr_burst[0];
-      owner_burst.cfo_inc = int'(inc);
-      if (owner_burst.finished && owner_burst.exp.rec.status == fgr_pkg::ST_DONE)
-        owner_burst.exp.rec.cfo = int'(inc);
       if (trace) $display("model %0d: loop correction dphase %0d dinc %0d inc %0d", n, corr_dphase[0],
                           corr_dinc[0], inc);
       void'(corr_target.pop_front());
       void'(corr_dphase.pop_front());
       void'(corr_dinc.pop_front());
-      void'(corr_burst.pop_front());
     end
     inc_at[n] = inc;
     for (int c = 0; c < num_chains; c++) begin
@@ -380,6 +378,7 @@ class fgr_model;
     end
 
     // TIMING, WINDOWS, PREFIX CORRELATION
+    if (acq != null && n == acq.l_early + 65) early_window(n);
     if (acq != null && n == acq.l_end + 65) timing(n);
     foreach (flight[i]) if (flight[i].slot == 0) windows(flight[i], n);
     foreach (flight[i]) if (flight[i].slot == 1) windows(flight[i], n);
@@ -482,7 +481,23 @@ class fgr_model;
   // A slot's hold ends with its last data window or with its outcome, whichever comes first.
   function void end_hold(fgr_model_burst b, longint clock);
     if (b.hold_index < 0 || b.hold_index >= hold_off_q.size()) return;
-    if (hold_off_q[b.hold_index] < 0) hold_off_q[b.hold_index] = clock;
+    if (hold_off_q[b.hold_index] < 0 || clock < hold_off_q[b.hold_index])
+      hold_off_q[b.hold_index] = clock;
+  endfunction
+
+  // Hold end of a burst that a gain step at sample time m will abort.
+  function void gain_step_hold(longint m, fgr_scene scene);
+    if (m < 1 || m >= longint'(scene.length)) return;
+    foreach (flight[i]) begin
+      fgr_model_burst b;
+      b = flight[i];
+      if (b.ended || m < b.t_point || m > last_wend(b)) continue;
+      for (int c = 0; c < num_chains; c++)
+        if (pc.chain_mask[c] && scene.agc[c][m] != scene.agc[c][m-1]) begin
+          end_hold(b, 4 * m - 1);
+          break;
+        end
+    end
   endfunction
 
   function int free_slot();
@@ -524,7 +539,8 @@ class fgr_model;
     head.trig_start = trig_taken_start;
     head.qual_n     = n;
     head.e_body     = trig_taken_start + 16 * cfg.stf_reps + cfg.cp;
-    head.l_end      = head.e_body + 39 + ((cfg.cp < 16) ? cfg.cp : 16);
+    head.l_early    = head.e_body + 15 + ((cfg.cp < 16) ? cfg.cp : 16);
+    head.l_end      = head.l_early + 24;
     head.cut_at     = -1;
     head.freeze_index = freeze_off_q.size() - 1;
     head.hold_index   = hold_off_q.size() - 1;
@@ -611,8 +627,8 @@ class fgr_model;
       r_im = 0;
       for (int t = 0; t < 64; t++) begin
         longint a, b, sr, si;
-        a  = rot_re[c][s+t] >>> 6;
-        b  = rot_im[c][s+t] >>> 6;
+        a  = fgr_model_fe::clamp(rot_re[c][s+t] >>> 6, -511, 511);
+        b  = fgr_model_fe::clamp(rot_im[c][s+t] >>> 6, -511, 511);
         sr = cfg.tap_re_neg[t] ? -1 : 1;
         si = cfg.tap_im_neg[t] ? -1 : 1;
         r_re += a * sr + b * si;
@@ -623,14 +639,13 @@ class fgr_model;
     metric[s] = total;
   endfunction
 
-  // Peak, mean test and first path over the search window of the accepted burst.
-  function void timing(longint n);
-    longint e, peak, sum, sp, f, last_path, skip;
-    e    = acq.e_body;
+  // Peak, earliest start reaching it and the sum of the 64 starts ending at last.
+  function void window_peak(longint last, output longint peak, output longint sp,
+                            output longint sum);
     peak = -1;
     sum  = 0;
-    sp   = acq.l_end - 63;
-    for (longint s = acq.l_end - 63; s <= acq.l_end; s++) begin
+    sp   = last - 63;
+    for (longint s = last - 63; s <= last; s++) begin
       longint m;
       m = (s >= 0) ? metric[s] : 0;
       sum += m;
@@ -639,9 +654,33 @@ class fgr_model;
         sp   = s;
       end
     end
+  endfunction
+
+  function bit peak_passes(longint peak, longint sum);
+    return 256 * peak > (acq.nn == 64 ? 12 : 11) * sum;
+  endfunction
+
+  // The early window is taken unless it fails the peak test or its peak lies before E - 8,
+  // where only the short training or the prefix copy of a late body can put it.
+  function void early_window(longint n);
+    longint peak, sp, sum;
+    window_peak(acq.l_early, peak, sp, sum);
+    if (trace) $display("model %0d: early search E %0d L %0d peak %0d at %0d, sum %0d", n,
+                        acq.e_body, acq.l_early, peak, sp, sum);
+    if (peak_passes(peak, sum) && sp >= acq.e_body - 8) begin
+      acq.l_end = acq.l_early;
+      timing(n);
+    end
+  endfunction
+
+  // Peak, mean test and first path over the taken search window of the accepted burst.
+  function void timing(longint n);
+    longint e, peak, sum, sp, f, last_path, skip;
+    e = acq.e_body;
+    window_peak(acq.l_end, peak, sp, sum);
     if (trace) $display("model %0d: search E %0d L %0d peak %0d at %0d, sum %0d", n, e, acq.l_end,
                         peak, sp, sum);
-    if (256 * peak <= (acq.nn == 64 ? 12 : 11) * sum) begin
+    if (!peak_passes(peak, sum)) begin
       timing_failed(n);
       return;
     end
@@ -663,7 +702,7 @@ class fgr_model;
 
     // PREFIX PAIRS LEFT OUT
     last_path = sp;
-    for (longint s = acq.l_end - 24; s > sp; s--) begin
+    for (longint s = acq.l_early; s > sp; s--) begin
       if (16 * metric[s] > longint'(cfg.fp_frac) * peak) begin
         last_path = s;
         break;
@@ -793,12 +832,13 @@ class fgr_model;
     end
 
     // CORRECTION AT THE NCO
+    // The record counts every correction sent for the burst, also one that cfo refuses.
     if (pilot.corr_vld[d]) begin
+      b.trim += pilot.corr_dinc[d];
       if (b.slot == owner && loaded && load_at < 0) begin
         corr_target.push_back(wend + LOOP_LAG);
         corr_dphase.push_back(pilot.corr_dphase[d]);
         corr_dinc.push_back(pilot.corr_dinc[d]);
-        corr_burst.push_back(b);
         b.corr_taken++;
       end else begin
         b.corr_dropped++;
@@ -940,6 +980,7 @@ class fgr_model;
       any     = 1;
     end
     if (!any) return;
+    b.trim += dinc;
     enabled = 0;
     for (int c = 0; c < num_chains; c++) if (pc.chain_mask[c]) enabled++;
     pilots = 0;
@@ -964,6 +1005,7 @@ class fgr_model;
     fgr_pkg::fgr_cplx_t ratio[4];
     if (b.finished) return;
     b.be.finish_burst(evm, noise, ratio);
+    if (!b.ended) tail_correction(b, n);
     while (b.be.llr_q.size() > 0) b.exp.llr.push_back(b.be.llr_q.pop_front());
     if (!b.ended) begin
       b.exp.rec.status = fgr_pkg::ST_DONE;
@@ -975,7 +1017,7 @@ class fgr_model;
     b.exp.rec.n_train   = b.desc.n_train;
     b.exp.rec.llr_count = b.delivered * cfg.data_tones() * fgr_pkg::bits_per_tone(b.desc.mod);
     if (b.exp.rec.status == fgr_pkg::ST_DONE) begin
-      b.exp.rec.cfo     = b.cfo_inc;
+      b.exp.rec.cfo     = int'(wrap24(longint'(b.cfo_inc) + b.trim));
       b.exp.rec.evm     = evm;
       b.exp.rec.img_off = b.be.est.img_off;
       for (int c = 0; c < 4; c++) begin
@@ -988,7 +1030,6 @@ class fgr_model;
       end
     end
     b.finished = 1;
-    if (!b.ended) tail_correction(b, n);
     slot_free_at[b.slot] = n + 4 * sym;
 
     // The record of a complete burst is ready when its last symbol has passed the latency
