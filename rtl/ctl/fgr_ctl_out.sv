@@ -196,6 +196,19 @@ module fgr_ctl_out
       sent_beat_r <= o_tlast ? '0 : sent_beat_r + 1'b1;
     end
   end
+
+  // Ready clocks while the head record waits
+  localparam int DRAIN_LIMIT = DEPTH + REC_BEATS + OUT_DEPTH;
+  localparam int DRAIN_W = $clog2(DRAIN_LIMIT + 2);
+  logic [DRAIN_W-1:0] drain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !(i_cur_vld && i_rec_ready) || o_rec_done) begin
+      drain_r <= '0;
+    end else if (i_tready && (int'(drain_r) <= DRAIN_LIMIT)) begin
+      drain_r <= drain_r + 1'b1;
+    end
+  end
 `endif
 
 `ifndef SYNTHESIS
@@ -242,6 +255,9 @@ module fgr_ctl_out
   a_record_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_tvalid && o_tuser) |-> (o_tlast == (int'(sent_beat_r) == REC_BEATS - 1)));
+
+  a_record_drains :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(drain_r) <= DRAIN_LIMIT);
 `endif
 
 `ifdef FORMAL
@@ -275,6 +291,7 @@ module fgr_ctl_out
       f_record_unbroken : assert (!(o_tvalid && (sent_beat_r != '0)) || o_tuser);
       f_record_length :
       assert (!(o_tvalid && o_tuser) || (o_tlast == (int'(sent_beat_r) == REC_BEATS - 1)));
+      f_record_drains : assert (int'(drain_r) <= DRAIN_LIMIT);
     end
   end
 `endif
