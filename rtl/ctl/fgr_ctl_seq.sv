@@ -692,6 +692,69 @@ module fgr_ctl_seq
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+`define FGR_CTL_SEQ_CHECKS
+`elsif FORMAL
+`define FGR_CTL_SEQ_CHECKS
+`endif
+
+`ifdef FGR_CTL_SEQ_CHECKS
+  // Clocks in which the front could move towards search
+  logic       front_can_go;
+  logic       swap_due;
+  logic [2:0] front_stall_r;
+
+  assign swap_due = q_gen_r[seq_ptr_r] != gen_active_r;
+  assign front_can_go = !i_flush && window_open && (
+      ((front_r == F_IDLE) && (waiting_r != '0) &&
+       (swap_due ? (i_sched_ready && (slot_busy == 2'b00)) : free_slot_any)) ||
+      ((front_r == F_SWAP) && i_sched_ready && (slot_busy == 2'b00)) ||
+      ((front_r == F_WAIT) && free_slot_any));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !front_can_go) begin
+      front_stall_r <= '0;
+    end else if (front_stall_r != 3'd7) begin
+      front_stall_r <= front_stall_r + 1'b1;
+    end
+  end
+
+  // Sample times since the last event of each slot
+  localparam int BOUND_W = WD_W + 1;
+  logic [1:0]              slot_event;
+  logic [1:0][BOUND_W-1:0] slot_quiet_r;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      slot_event[s] = slot_start[s] || slot_tim[s] || slot_answer[s] ||
+                      (i_win_vld && (int'(i_win_slot) == s)) ||
+                      (i_llr_vld && (int'(i_llr_slot) == s)) ||
+                      (i_evm_vld && (int'(i_evm_slot) == s)) ||
+                      (i_bnoise_vld && (int'(i_bnoise_slot) == s));
+    end
+  end
+
+  // The count stops at the first ready record. Readiness is not kept, because the cut
+  // comparison is modulo 2^32 and turns false again after 2^31 sample times.
+  logic [1:0] slot_ready_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (!i_rst_n || !slot_busy[s] || slot_event[s]) begin
+        slot_quiet_r[s]      <= '0;
+        slot_ready_seen_r[s] <= 1'b0;
+      end else begin
+        if (slot_rec_ready[s]) begin
+          slot_ready_seen_r[s] <= 1'b1;
+        end
+        if (tick && !slot_rec_ready[s] && !slot_ready_seen_r[s] && (slot_quiet_r[s] != '1)) begin
+          slot_quiet_r[s] <= slot_quiet_r[s] + 1'b1;
+        end
+      end
+    end
+  end
+`endif
+
+`ifndef SYNTHESIS
   a_queue_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= QUEUE_DEPTH);
 
@@ -759,6 +822,20 @@ module fgr_ctl_seq
   a_front_wd_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((front_r == F_ACQ) || trig_pend_r) |-> (front_wd_r <= wd_limit - 1'b1));
+
+  a_front_no_stall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) front_stall_r <= 3'd3);
+
+  for (genvar s = 0; s < 2; s++) begin : g_slot_bound
+    a_burst_watchdog :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (slot_run[s] && !slot_ended[s] && !slot_done[s]) |-> (slot_quiet_r[s] <= BOUND_W'(wd_limit)));
+
+    a_record_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (slot_busy[s] && !slot_rec_ready[s] && !slot_ready_seen_r[s]) |->
+      (slot_quiet_r[s] <= {wd_limit, 1'b0}));
+  end
 `endif
 
 `ifdef FORMAL
@@ -772,6 +849,7 @@ module fgr_ctl_seq
   logic idle_go_r;
   logic wait_go_r;
   logic [15:0] watchdog_r;
+  logic [TONE_W:0] data_tones_r;
 
   always_ff @(posedge i_clk) begin
     reset_seen_r  <= reset_seen_r || !i_rst_n;
@@ -783,6 +861,7 @@ module fgr_ctl_seq
     idle_go_r     <= (front_r == F_IDLE) && (waiting_r != '0) && !i_flush;
     wait_go_r     <= (front_r == F_WAIT) && window_open && free_slot_any && !i_flush;
     watchdog_r    <= i_watchdog;
+    data_tones_r  <= i_data_tones;
   end
 
   // The bound holds for one watchdog setting. A swap that lowers it ends a
@@ -790,9 +869,147 @@ module fgr_ctl_seq
   always_ff @(posedge i_clk) begin
     if (past_run_r) begin
       assume (i_watchdog == watchdog_r);
+      assume (i_data_tones == data_tones_r);
     end
   end
 
+`ifdef FGR_FV_BOUND
+  // Bounds from reset, with every sample time one later than the last
+  logic [SIDX_W-1:0] tick_sidx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tick_sidx_r <= '0;
+    end else if (tick) begin
+      tick_sidx_r <= i_fe_sidx;
+    end
+  end
+
+  always_comb begin
+    if (!reset_seen_r) begin
+      assume (!i_rst_n);
+    end
+    assume (!i_fe_vld || i_fe_sidx == tick_sidx_r + 1'b1);
+    assume (i_watchdog != '0);
+
+    // The detector triggers only while armed and resolves only a pending trigger.
+    assume (!i_trig || o_det_arm);
+    assume (!(i_qual || i_rej) || trig_pend_r);
+
+    // The equalizer asks only for data windows, which only a running slot has.
+    assume (!i_sym_req_vld || slot_run[i_sym_req_slot]);
+
+    // The stream takes a record only when it is ready.
+    assume (!i_rec_done || o_rec_ready);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && reset_seen_r) begin
+      f_front_no_stall : assert (front_stall_r <= 3'd3);
+      f_sample_after_tick : assert (sample_cnt_r - tick_sidx_r <= SIDX_W'(1));
+      f_front_wd_bound :
+      assert (!((front_r == F_ACQ) || trig_pend_r) || (front_wd_r <= wd_limit - 1'b1));
+    end
+  end
+
+  // Paths of the bound that must be reachable
+  logic both_busy_wait_r;
+  logic swapped_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      both_busy_wait_r <= 1'b0;
+      swapped_r        <= 1'b0;
+    end else begin
+      if ((front_r == F_WAIT) && (slot_busy == 2'b11)) begin
+        both_busy_wait_r <= 1'b1;
+      end
+      if (o_swap && slot_busy == 2'b00) begin
+        swapped_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && reset_seen_r) begin
+      c_both_slots_busy : cover ((front_r == F_WAIT) && (slot_busy == 2'b11));
+      c_armed_after_freed_slot : cover (both_busy_wait_r && o_det_arm);
+      c_armed_after_swap : cover (swapped_r && o_det_arm && (slot_busy != 2'b00));
+    end
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_slot_bound_fv
+    // Lemmas on the slot's own state, so that k-induction closes
+    logic [1:0]        phase;
+    logic              ended;
+    logic              done;
+    logic              forced;
+    logic              noise_open;
+    logic [WD_W-1:0]   slot_wd;
+    logic [SIDX_W-1:0] since_cut;
+    logic              lemma_ok;
+
+    assign phase      = g_slot[s].u_slot.phase_r;  // 1 acquisition, 2 running
+    assign ended      = g_slot[s].u_slot.ended_r;
+    assign done       = g_slot[s].u_slot.done_r;
+    assign forced     = g_slot[s].u_slot.forced_r;
+    assign noise_open = !g_slot[s].u_slot.noise_seen_r && !g_slot[s].u_slot.noise_lapsed_r;
+    assign slot_wd    = g_slot[s].u_slot.watchdog_r;
+    assign since_cut  = sample_cnt_r - g_slot[s].u_slot.cut_r;
+
+    always_comb begin
+      lemma_ok = phase != 2'd3;
+      lemma_ok &= !(done && ended) && (!forced || ended);
+      lemma_ok &= !slot_ready_seen_r[s] || done || ended;
+      if (phase == 2'd2 && !ended && !(done && !noise_open)) begin
+        lemma_ok &= slot_wd <= wd_limit - 1'b1;
+        lemma_ok &= slot_ready_seen_r[s] || (slot_quiet_r[s] <= BOUND_W'(slot_wd));
+      end
+      if (phase == 2'd2 && ended && !forced) begin
+        lemma_ok &= slot_wd <= wd_limit - 1'b1;
+        lemma_ok &= slot_ready_seen_r[s] ||
+                    (slot_quiet_r[s] <= BOUND_W'(wd_limit) + BOUND_W'(slot_wd));
+        lemma_ok &= !done;
+      end
+      if (phase == 2'd1) begin
+        lemma_ok &= !done && !forced && !g_slot[s].u_slot.range_r;
+        lemma_ok &= g_slot[s].u_slot.windows_r == '0;
+        lemma_ok &= g_slot[s].u_slot.granted_r == '0 && g_slot[s].u_slot.delivered_r == '0;
+        lemma_ok &= g_slot[s].u_slot.answered_r >= g_slot[s].u_slot.cut_need_r;
+        lemma_ok &= g_slot[s].u_slot.answered_r <= 1;
+      end
+      if (phase == 2'd1 && !ended) begin
+        lemma_ok &= (front_r == F_ACQ) && (int'(acq_slot_r) == s) && !trig_pend_r;
+        lemma_ok &= slot_quiet_r[s] <= BOUND_W'(front_wd_r);
+      end
+      if (phase == 2'd1 && ended && !slot_rec_ready[s] && !slot_ready_seen_r[s]) begin
+        lemma_ok &= $signed(since_cut) >= 0 && $signed(since_cut) < 16;
+        lemma_ok &= slot_quiet_r[s] + BOUND_W'(sample_cnt_r - tick_sidx_r) <=
+                    BOUND_W'(wd_limit) + BOUND_W'(since_cut);
+      end
+    end
+
+    // A record that waits 2^31 sample times for the stream is ready no longer, because
+    // the cut comparison wraps. The proof leaves such waits out.
+    always_comb begin
+      if (phase == 2'd1 && ended) begin
+        assume ($signed(since_cut) >= 0);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_rst_n && reset_seen_r) begin
+        f_burst_watchdog :
+        assert (!(slot_run[s] && !slot_ended[s] && !slot_done[s]) ||
+                (slot_quiet_r[s] <= BOUND_W'(wd_limit)));
+        f_record_bound :
+        assert (!(slot_busy[s] && !slot_rec_ready[s] && !slot_ready_seen_r[s]) ||
+                (slot_quiet_r[s] <= {wd_limit, 1'b0}));
+        f_slot_lemmas : assert (lemma_ok);
+      end
+    end
+  end
+`else
   always_ff @(posedge i_clk) begin
     if (i_rst_n && past_run_r) begin
       f_flush_to_idle : assert (!flush_r || front_r == F_IDLE);
@@ -807,6 +1024,7 @@ module fgr_ctl_seq
       assert (!((front_r == F_ACQ) || trig_pend_r) || (front_wd_r <= wd_limit - 1'b1));
     end
   end
+`endif
 `endif
 
 endmodule
