@@ -65,7 +65,8 @@ INSTANCE_PARAMETER = re.compile(r"^\.[A-Z][A-Z0-9_]*\s*\(")
 CONTROL_NAME = re.compile(
     r"state|cnt|count|vld|valid|ready|rdy|ptr|busy|done|pend|_en\b|_en_|_we\b|_we_|"
     r"first|last|start|flag|sel")
-LEADER = re.compile(r"^(?:end\s+)?(?:else\b\s*)?(?:assign\s+)?(?:(?:[A-Z\d][\w']*|default)\s*:(?!:)\s*)?")
+LEADER = re.compile(r"^(?:end\s+)?(?:else\b\s*)?(?:assign\s+)?"
+                    r"(?:(?:[A-Z\d][\w']*|default)(?:\s*,\s*[A-Z\d][\w']*)*\s*:(?!:)\s*)?")
 LVALUE_TEXT = re.compile(r"^[\w.(){}, #']+$")
 CONDITION = re.compile(r"^(?:end\s+)?(?:else\s+)?(?:if|case|unique\s+case|priority\s+case)\s*\(")
 CONSTANT_BRACKET = re.compile(r"\[[^\]a-z]*\]")
