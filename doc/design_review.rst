@@ -334,3 +334,109 @@ reviewed in the same way, from the requirements and the documents alone.
        of the divisor in parallel, so one subtraction and a select are in series
        per clock.
      - ``div`` unit test; the slack of ``make synth`` on the rebuilt RTL (not run)
+
+Review of the hold, loss, search and tail changes
+-------------------------------------------------
+
+The DC hold, the signal-loss rule against the held noise floors, the later end of
+the timing search window and the summed correction of a burst's last three data
+symbols changed the documented behaviour of fe, det, ctl, sync, pilot and cfo.
+They were reviewed in the same way, from the requirements, the documents and the
+top's ports. The eq image rotation with the carrier loop's steps was worked
+through for a truncating preamble, a refused correction and a coarse load between
+a window and its go, and no fault was found. Every test below fails on this
+revision and is listed in ``dv/tests/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 7 30 19
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R3-1
+     - det's floors rise again once det is back in search, by up to 3/4096 per
+       sample, so a burst of 14,700 sample times lifts them to its own level
+       (chain 0 from 75 to 36,133). B follows 8 samples after A's last sample,
+       1 dB stronger, qualifies on those floors, and its Θ lies about 3 dB
+       above its own energy. B ends TRUNCATED with cause LOST at its first data
+       symbol. A is at 120 and B at 135 steps rms. At 400 steps rms the
+       16-bit floors saturate at 65,535, which caps Θ, and B ends DONE. By the
+       same arithmetic (not run), an equally strong B within about 14 samples is
+       lost after an A of more than about 3,600 sample times at 15 dB SNR and
+       9,800 at 35 dB.
+     - high
+     - Not fixed. Θ needs floors that a burst does not lift, for example a copy of
+       each floor in det that does not update while ``o_hold`` is high, taken by
+       ctl at the qualification.
+     - ``loss_after_long`` (both builds)
+   * - R3-2
+     - An AGC step 12 samples into the STF blanks 16 samples, so det triggers
+       about 50 samples into it and places the start about 18 samples late. The
+       body of training symbol 0 then lies 10 samples before the search window's
+       first start ``E - 24 + min(cp, 16)`` (N = 64, cp = 16), and the burst ends
+       TIMEOUT with cause NO_TIMING. The AGC is free until the trigger, so a step
+       in the STF is its normal case. Before the window was moved, its first start
+       ``E - 32`` reached this body.
+     - high
+     - Being changed, not in this revision: an early window ending at
+       ``E + 15 + min(cp, 16)``, taken unless its peak repeats 16 starts earlier,
+       with the late window as the fall-back. It reaches this body.
+     - ``gain_step_stf`` (both builds)
+   * - R3-3
+     - Latency at N = 64, cp = 8, four chains, with the AGC step of R3-2. Window 0
+       waits for the end of the search, and the latency is 4(L - T) + 445 clocks.
+       With the early window of R3-2, L = E + 23 and T = E - 26, which gives 641
+       clocks against 576. The latency therefore depends on where det places the
+       start: it is within 576 clocks only for starts placed at most one sample
+       late, while det's qualifying triggers at 6 dB on one chain reach 20
+       samples late.
+     - medium
+     - Not fixed. Window 0 could be taken as soon as the peak is known, or the
+       search window placed from the plateau end rather than the trigger.
+     - ``latency_gain_step`` (both builds); it ends TIMEOUT NO_TIMING on this
+       revision, and 641 clocks is computed from the formula, not measured
+   * - R3-4
+     - An RF DC offset of (120, -90) steps ahead of the AGC gain and an AGC step
+       of -6 dB 8 samples before the STF. The hold restores the estimate of 65 to
+       128 samples before its start, which is the offset at the old gain, and
+       keeps it for the whole burst. At 100 kHz the record's EVM is -13.3 dB
+       against -40.4 dB (large build) and -34.4 dB (small build) for the same
+       burst received 3,000 samples earlier at the old gain. Such a step before
+       the trigger is the normal work of the AGC.
+     - high
+     - Not fixed. The short training has no power in bin 0, so the mean over whole
+       STF periods after the step is the DC offset. fe could take the estimate at
+       the hold's start from that mean when a gain step fell within 128 samples
+       before it.
+     - ``dc_agc_step`` (both builds)
+   * - R3-5
+     - chain_mask grows from 1 to 0xF at a bank swap 533 sample times before the
+       next burst's STF, with a DC offset of (150, -110) steps on every chain. fe
+       updates the estimate and its snapshots on enabled beats only, so the new
+       chains start from their old estimates at the swap, and the hold keeps the
+       one of about 450 samples after it, before the tracker has settled. At
+       100 kHz the record's EVM is -32.9 dB against -38.6 dB for the same burst
+       3,000 samples later. The model gives -21 dB and
+       saturated noise for the new chains, and the two also differ on chain 0's
+       noise and on both records' CFO, so the rule for chains enabled by a swap is
+       not exact enough to model.
+     - medium
+     - Not fixed. Running the DC tracker and its snapshots on every chain of the
+       build, enabled or not, keeps the estimate settled, because every chain
+       keeps strobing.
+     - ``dc_mask_swap`` (large build)
+   * - R3-6
+     - ``back_to_back`` (large build): A's summed correction of its last three
+       data symbols reaches cfo one sample before B qualifies. ctl credits a CFO
+       measurement to the slot that most recently took a trigger, while cfo and
+       the interface say that A's record carries every trim that cfo applied for
+       A. The model places the correction from latency bounds after B's
+       qualification, so the record's CFO differs by the trim.
+     - high
+     - Being changed, not in this revision: the record's CFO is the burst's last
+       fine estimate plus every trim that fgr_pilot sends for the burst, each
+       taken by its slot, whether cfo applies it or not.
+     - ``back_to_back`` (large build, listed before this review)

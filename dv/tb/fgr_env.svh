@@ -271,6 +271,11 @@ class fgr_env;
       "dc_hold_evm":    test_dc_hold_evm();
       "sync_cp8_4tap":  test_sync_cp8_4tap();
       "cw_before_burst": test_cw_before_burst();
+      "loss_after_long": test_loss_after_long();
+      "gain_step_stf":  test_gain_step_stf();
+      "dc_mask_swap":   test_dc_mask_swap();
+      "latency_gain_step": test_latency_gain_step();
+      "dc_agc_step":    test_dc_agc_step();
       default:          fail("unknown test");
     endcase
     finish();

@@ -440,3 +440,189 @@
     require(0, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
     require(1, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
   endtask
+
+  // REVIEW OF THE HOLD, LOSS AND SEARCH CHANGES
+
+  // Floor of chain 0 as CHAIN_NF shows it when sample time n reaches the ADC.
+  task floor_at(int n, output int floor_value);
+    logic [31:0] word;
+    while (sys.cycle < adc_start_cycle + 4 * longint'(n)) @(posedge sys.clk);
+    apb.read(fgr_regs_pkg::REG_CHAIN_NF0, word);
+    floor_value = int'(word[15:0]);
+  endtask
+
+  // A burst of about 14,700 sample times lifts det's floors to its own level, because they
+  // rise again once det is back in search. B follows 8 samples after A's last sample, 1 dB
+  // stronger, and its loss threshold comes from those floors. Both stay below 150 steps rms,
+  // where CHAIN_NF would saturate at 65535 and cap the threshold.
+  task test_loss_after_long();
+    fgr_burst first, second;
+    int       floor_before, floor_after;
+    cfg    = new_cfg(6, 16, all_chains());
+    first  = new_burst(cfg, fgr_pkg::MOD_QPSK, 180, 3000);
+    second = new_burst(cfg, fgr_pkg::MOD_QAM16, 4, 3000 + first.length() + 8);
+    first.rms           = 120.0;
+    second.rms          = 135.0;
+    second.window_start = second.start - 60;
+    second.window_len   = 120;
+    desc.push_back(first);
+    desc.push_back(second);
+    build_scene(second.start + second.length() + 800);
+    scene.convert(rng);
+    show_scene();
+    predict();
+    configure();
+    start_adc();
+    floor_at(first.start - 50, floor_before);
+    floor_at(second.start, floor_after);
+    $display("MEASURE loss_after_long_floor chain 0 floor %0d before A, %0d at B's first sample",
+             floor_before, floor_after);
+    wait_done(4 * longint'(scene.length) + 20000);
+    require(0, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
+    require(1, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
+  endtask
+
+  // An AGC step 12 samples into the STF blanks 16 samples, so det triggers about 50 samples
+  // into it and places the start about 18 samples late. The body of training symbol 0 then
+  // lies before the first start of the search window (E - 24 + min(cp, 16)).
+  task test_gain_step_stf();
+    fgr_burst b;
+    int       step_at;
+    cfg = new_cfg(6, 16, all_chains());
+    b   = new_burst(cfg, fgr_pkg::MOD_QPSK, 4, 3000);
+    desc.push_back(b);
+    build_scene(b.start + b.length() + 800);
+    step_at = b.start + 12;
+    for (int c = 0; c < num_chains; c++) scene.gain_step_by(c, step_at, -3);
+    scene.convert(rng);
+    show_scene();
+    $display("gain_step_stf: STF at %0d, step at %0d, training body at %0d", b.start, step_at,
+             b.ltf_body());
+    run_scenario();
+    require(0, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
+  endtask
+
+  // chain_mask grows from chain 0 to every chain at a bank swap. fe updates the DC estimate
+  // and its snapshots on enabled beats only, so a burst held soon after the swap restores the
+  // new chains' estimates from before they were enabled and keeps them for the whole burst.
+  // The same burst 3,000 samples later must give the same EVM within 1 dB.
+  task test_dc_mask_swap();
+    fgr_tb_cfg   bank[2];
+    fgr_burst    burst[3];
+    logic [31:0] status, word;
+    real         evm_db[3];
+    bit          bank_seen;
+    if (num_chains == 1) begin
+      fail("dc_mask_swap needs more than one chain");
+      return;
+    end
+    cfg     = new_cfg(6, 16, 1);
+    bank[0] = cfg;
+    bank[1] = cfg.copy();
+    bank[1].chain_mask = all_chains();
+    burst[0] = new_burst(bank[0], fgr_pkg::MOD_QPSK, 4, 3000);
+    burst[1] = new_burst(bank[1], fgr_pkg::MOD_QPSK, 6, burst[0].start + burst[0].length() + 600);
+    burst[2] = new_burst(bank[1], fgr_pkg::MOD_QPSK, 6, burst[1].start + burst[1].length() + 3000);
+    burst[1].cfo_hz = 100.0e3;
+    burst[2].cfo_hz = 100.0e3;
+    foreach (burst[i]) desc.push_back(burst[i]);
+    build_scene(burst[2].start + burst[2].length() + 1000);
+    for (int c = 0; c < num_chains; c++) begin
+      scene.dc_re[c] = 150.0;
+      scene.dc_im[c] = -110.0;
+    end
+    scene.convert(rng);
+    show_scene();
+    predict();
+
+    // FIRST BANK, SECOND BANK BEHIND BURST 0
+    fw.check_id();
+    fw.load_bank(bank[0]);
+    fw.commit();
+    fw.post(burst[0]);
+    for (int poll = 0; poll < 2000; poll++) begin
+      fw.read_status(status);
+      if (!status[fgr_regs_pkg::STATUS_COMMIT_PEND]) break;
+    end
+    if (status[fgr_regs_pkg::STATUS_COMMIT_PEND]) fail("first bank not swapped in");
+    bank_seen = status[fgr_regs_pkg::STATUS_BANK];
+    fw.load_bank(bank[1]);
+    fw.commit();
+    fw.post(burst[1]);
+    fw.post(burst[2]);
+    start_adc_now();
+    for (int poll = 0; poll < 100000; poll++) begin
+      fw.read_status(status);
+      if (status[fgr_regs_pkg::STATUS_BANK] != bank_seen) break;
+    end
+    apb.read(fgr_regs_pkg::REG_SAMPLE_CNT, word);
+    $display("dc_mask_swap: swap by sample time %0d, burst 1 STF at %0d", word, burst[1].start);
+    if (status[fgr_regs_pkg::STATUS_BANK] == bank_seen) fail("second bank not swapped in");
+
+    wait_done(4 * longint'(scene.length) + 40000);
+    foreach (burst[i]) require(i, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
+    if (sb.got_q.size() < 3) return;
+    foreach (evm_db[i]) evm_db[i] = fgr_math::db10(real'(sb.got_q[i].evm) / 65536.0 + 1.0e-12);
+    $display("MEASURE dc_mask_swap_evm %0.1f dB after the swap, %0.1f dB 3,000 samples later",
+             evm_db[1], evm_db[2]);
+    if (evm_db[1] > evm_db[2] + 1.0)
+      fail($sformatf("EVM after the swap %0.1f dB against %0.1f dB", evm_db[1], evm_db[2]));
+  endtask
+
+  // Latency at N = 64, cp = 8 on every chain with the AGC step of gain_step_stf. Window 0
+  // waits for the end of the search, so the latency grows by four clocks for every sample
+  // that det places the start late.
+  task test_latency_gain_step();
+    fgr_burst b;
+    int       step_at;
+    cfg = new_cfg(6, 8, all_chains());
+    cfg.full_map(rng);
+    b = new_burst(cfg, fgr_pkg::MOD_QPSK, 3, 3000);
+    desc.push_back(b);
+    build_scene(b.start + b.length() + 800);
+    step_at = b.start + 12;
+    for (int c = 0; c < num_chains; c++) scene.gain_step_by(c, step_at, -3);
+    scene.convert(rng);
+    show_scene();
+    run_scenario();
+    require(0, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
+    void'(check_latency("gain_step"));
+  endtask
+
+  // An RF DC offset ahead of the AGC gain. Burst 0 is received at the first gain, and an AGC
+  // step of -6 dB comes 8 samples before the STF of burst 1. The hold restores the estimate
+  // from 65 to 128 samples before its start, which is the offset at the old gain. Burst 1
+  // must give the EVM of burst 0 within 1 dB. The control burst comes first, so that the
+  // blind corrector's moments have not yet seen the offset error when it is received.
+  task test_dc_agc_step();
+    fgr_burst burst[2];
+    int       step_at;
+    real      evm_db[2];
+    cfg      = new_cfg(6, 16, all_chains());
+    burst[0] = new_burst(cfg, fgr_pkg::MOD_QPSK, 6, 3000);
+    burst[1] = new_burst(cfg, fgr_pkg::MOD_QPSK, 6, burst[0].start + burst[0].length() + 3000);
+    foreach (burst[i]) begin
+      burst[i].cfo_hz = 100.0e3;
+      desc.push_back(burst[i]);
+    end
+    build_scene(burst[1].start + burst[1].length() + 800);
+    step_at = burst[1].start - 8;
+    for (int c = 0; c < num_chains; c++) begin
+      foreach (scene.sig_re[c][n]) begin
+        scene.sig_re[c][n] += 120.0;
+        scene.sig_im[c][n] -= 90.0;
+      end
+      scene.gain_step_by(c, step_at, -6);
+    end
+    scene.convert(rng);
+    show_scene();
+    $display("dc_agc_step: STF at %0d, step at %0d", burst[1].start, step_at);
+    run_scenario();
+    foreach (burst[i]) require(i, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
+    if (sb.got_q.size() < 2) return;
+    foreach (evm_db[i]) evm_db[i] = fgr_math::db10(real'(sb.got_q[i].evm) / 65536.0 + 1.0e-12);
+    $display("MEASURE dc_agc_step_evm %0.1f dB before the step, %0.1f dB after it", evm_db[0],
+             evm_db[1]);
+    if (evm_db[1] > evm_db[0] + 1.0)
+      fail($sformatf("EVM after the AGC step %0.1f dB against %0.1f dB", evm_db[1], evm_db[0]));
+  endtask
