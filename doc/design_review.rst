@@ -428,6 +428,21 @@ revision and is listed in ``dv/tests/known_failures.txt``.
        build, enabled or not, keeps the estimate settled, because every chain
        keeps strobing.
      - ``dc_mask_swap`` (large build)
+   * - R3-7
+     - The AGC raises the gain by 12 dB 600 samples before a burst, and the
+       transmitter stops after three of its eight data symbols. det's floors
+       rise by at most 3/4096 per sample, so at the qualification they still
+       lie about 10 dB below the noise at the new gain, and the noise after the
+       stop stays above Θ. The burst ends DONE with 8 of 8 data symbols
+       delivered, five of them demapped from noise, where TRUNCATED with cause
+       LOST is required (``truncated_lost`` ends so without the step). An AGC
+       that returns to a high gain after every burst leaves the rule this weak
+       for about 1,900 samples per 6 dB of the step.
+     - high
+     - Not fixed. For example each floor could restart from its maximum at the
+       end of a gain step's blanking, as after reset, and fall onto the new noise
+       in about 200 samples.
+     - ``loss_after_gain_up`` (both builds)
    * - R3-6
      - ``back_to_back`` (large build): A's summed correction of its last three
        data symbols reaches cfo one sample before B qualifies. ctl credits a CFO

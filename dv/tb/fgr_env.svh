@@ -276,6 +276,7 @@ class fgr_env;
       "dc_mask_swap":   test_dc_mask_swap();
       "latency_gain_step": test_latency_gain_step();
       "dc_agc_step":    test_dc_agc_step();
+      "loss_after_gain_up": test_loss_after_gain_up();
       default:          fail("unknown test");
     endcase
     finish();

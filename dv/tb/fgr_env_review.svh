@@ -626,3 +626,32 @@
     if (evm_db[1] > evm_db[0] + 1.0)
       fail($sformatf("EVM after the AGC step %0.1f dB against %0.1f dB", evm_db[1], evm_db[0]));
   endtask
+
+  // The AGC raises the gain by 12 dB 600 samples before the burst, and the transmitter stops
+  // after three of its eight data symbols. det's floors rise by at most 3/4096 per sample, so
+  // the loss threshold taken at the qualification still follows the noise at the old gain.
+  task test_loss_after_gain_up();
+    fgr_burst  b;
+    fgr_record got;
+    int        lost_from, step_at;
+    cfg       = new_cfg(6, 16, all_chains());
+    b         = new_burst(cfg, fgr_pkg::MOD_QAM16, 8, 3000);
+    lost_from = 3;
+    b.cut     = 16 * cfg.stf_reps + (b.n_train + lost_from) * (cfg.n() + cfg.cp);
+    desc.push_back(b);
+    build_scene(b.start + b.length() + 800);
+    step_at = b.start - 600;
+    for (int c = 0; c < num_chains; c++) begin
+      scene.gain_step(c, 0, scene.agc_code0 - 12);
+      scene.gain_step(c, step_at, scene.agc_code0);
+    end
+    scene.convert(rng);
+    show_scene();
+    run_scenario();
+    require(0, fgr_pkg::ST_TRUNCATED, fgr_pkg::CAUSE_LOST);
+    if (sb.got_q.size() > 0) begin
+      got = sb.got_q[0];
+      $display("MEASURE loss_after_gain_up %s with %0d of %0d symbols delivered, %0d sent",
+               got.status.name(), got.delivered, b.n_sym, lost_from);
+    end
+  endtask
