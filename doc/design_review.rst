@@ -359,7 +359,7 @@ revision and is listed in ``dv/tests/known_failures.txt``.
    * - R3-1
      - det's floors rise again once det is back in search, by up to 3/4096 per
        sample, so a burst of 14,700 sample times lifts them to its own level
-       (chain 0 from 75 to 36,133). B follows 8 samples after A's last sample,
+       (chain 0 from 75 to 36,133). B follows A with a gap of 8 samples,
        1 dB stronger, qualifies on those floors, and its Θ lies about 3 dB
        above its own energy. B ends TRUNCATED with cause LOST at its first data
        symbol. A is at 120 and B at 135 steps rms. At 400 steps rms the
