@@ -381,23 +381,28 @@ revision and is listed in ``dv/tests/known_failures.txt``.
        in the STF is its normal case. Before the window was moved, its first start
        ``E - 32`` reached this body.
      - high
-     - Being changed, not in this revision: an early window ending at
-       ``E + 15 + min(cp, 16)``, taken unless its peak repeats 16 starts earlier,
-       with the late window as the fall-back. It reaches this body.
+     - Not fixed. The early window that is being added for latency ends at
+       ``E + 15 + min(cp, 16)`` and holds this body, but it is taken only when its
+       peak lies at E - 8 or later, so this burst falls back to the late window
+       and is still missed. The search needs a start that a late trigger does not
+       move, such as det's plateau end, or another test to tell the body's peak
+       from the short training's.
      - ``gain_step_stf`` (both builds)
    * - R3-3
      - Latency at N = 64, cp = 8, four chains, with the AGC step of R3-2. Window 0
        waits for the end of the search, and the latency is 4(L - T) + 445 clocks.
-       With the early window of R3-2, L = E + 23 and T = E - 26, which gives 641
-       clocks against 576. The latency therefore depends on where det places the
-       start: it is within 576 clocks only for starts placed at most one sample
+       Once the body is found, T = E - 26, and the early window's L = E + 23
+       gives 641 clocks against 576 (the late window's E + 47 gives 737). The
+       latency therefore depends on where det places the start. Even the early
+       window is within 576 clocks only for starts placed at most one sample
        late, while det's qualifying triggers at 6 dB on one chain reach 20
        samples late.
      - medium
      - Not fixed. Window 0 could be taken as soon as the peak is known, or the
        search window placed from the plateau end rather than the trigger.
      - ``latency_gain_step`` (both builds); it ends TIMEOUT NO_TIMING on this
-       revision, and 641 clocks is computed from the formula, not measured
+       revision, and 641 and 737 clocks are computed from the formula, not
+       measured
    * - R3-4
      - An RF DC offset of (120, -90) steps ahead of the AGC gain and an AGC step
        of -6 dB 8 samples before the STF. The hold restores the estimate of 65 to
