@@ -333,7 +333,10 @@ module fgr_ctl_seq
       if (i_flush) begin
         trig_in_r <= 1'b0;
       end
-      if (i_trig || i_qual || i_rej || take_qual || tim_ok || tim_bad || front_wd_expired) begin
+      // Detector pulses during acquisition belong to no taken trigger, so they must not
+      // restart the wait for the timing point.
+      if (((i_trig || i_qual || i_rej) && (front_r != F_ACQ)) || take_qual || tim_ok || tim_bad ||
+          front_wd_expired) begin
         front_wd_r <= '0;
       end else if (front_tick) begin
         front_wd_r <= front_wd_r + 1'b1;

@@ -510,10 +510,20 @@ module fgr_ctl_slot
   logic flushed_r;
   logic flush_due;
 
-  // The flush also waits until every window that ends before the cut has arrived.
+  // The flush also waits until every window that ends before the cut has arrived. The result
+  // is kept, because the signed distance wraps after 2^31 sample times of a stalled stream.
   logic cut_settled;
+  logic settled_r;
 
-  assign cut_settled = $signed(i_sample_cnt - (cut_r + WIN_SETTLE)) >= 0;
+  assign cut_settled = settled_r || ($signed(i_sample_cnt - (cut_r + WIN_SETTLE)) >= 0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      settled_r <= 1'b0;
+    end else if (ended_r && cut_settled) begin
+      settled_r <= 1'b1;
+    end
+  end
   assign flush_due = ended_r && !flushed_r && (phase_r != PH_FREE) &&
                      (((answered_r >= cut_need_r) && cut_settled) || forced_r);
 
