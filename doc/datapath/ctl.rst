@@ -513,6 +513,12 @@ from the interface document. It covers:
   (both ABORTED) and t0 - 5, t0 - 12 (both DONE), where t0 is the timing point;
 - a preamble inside the last data window (TRUNCATED), one right after it (DONE),
   and a rejected trigger inside the last data window (DONE);
+- data windows whose energy equals the loss threshold exactly, with every
+  chain's floor at 0x40 and samples of 0x40 (the burst ends DONE);
+- a firmware abort in a clock in which SAMPLE_CNT equals the end C of a data
+  window that arrives afterwards (``o_flush`` follows exactly two clocks after
+  the later of SAMPLE_CNT reaching C + 16 and the answer to the earlier window's
+  request, before the request of the window that ends at C);
 - a second trigger in the clock of a qualification, which is ignored while
   ``o_hold`` stays high in every clock from the taken trigger to the timing
   point;

@@ -184,12 +184,13 @@ module tb_ctl
 
   // CONSTANT MEASUREMENTS
   bit floor_raised = 0;
+  bit floor_flat = 0;  // every chain's floor at 0x40
 
   always_comb begin
     for (int c = 0; c < NUM_CHAINS; c++) begin
       iq_w[c].re     = 16'(16'h0100 + c);
       iq_w[c].im     = 16'(16'hFF00 - c);
-      noise_floor[c] = floor_raised ? 16'hFFFF : 16'(16'h0040 + c);
+      noise_floor[c] = floor_raised ? 16'hFFFF : floor_flat ? 16'h0040 : 16'(16'h0040 + c);
     end
     for (int c = 0; c < MAX_CHAINS; c++) begin
       ratio[c].re = 16'(16'h0010 + c);
@@ -305,7 +306,9 @@ module tb_ctl
   function automatic longint loss_threshold();
     longint sum;
     sum = 0;
-    for (int c = 0; c < NUM_CHAINS; c++) if (cfg.chain_mask[c]) sum += longint'(16'h0040 + c);
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (cfg.chain_mask[c]) sum += floor_flat ? longint'(16'h0040) : longint'(16'h0040 + c);
+    end
     return 16 * sum;
   endfunction
 
@@ -732,6 +735,7 @@ module tb_ctl
     logic [31:0] sidx;
     int          gain_at;
     int          abort_at;
+    int          abort_on_wend;
     bit          trunc_seen;
     int          sat_at;
     int          stop_at;
@@ -812,6 +816,7 @@ module tb_ctl
     b.cause = CAUSE_NONE;
     b.gain_at = -1;
     b.abort_at = -1;
+    b.abort_on_wend = -1;
     b.sat_at = -1;
     b.stop_at = -1;
     return b;
@@ -1036,6 +1041,15 @@ module tb_ctl
       logic     [31:0] wend;
       req_t            r;
       wend = t0 + 32'(s * (cur_n + cur_cp) + cur_n - 1);
+      if (bursts.exists(tag) && s >= ntrain && (s - ntrain) == bursts[tag].abort_on_wend) begin
+        while (model_sample_cnt != wend) @(negedge clk);
+        wr(REG_CTRL, 32'h2);
+        check_eq("abort with SAMPLE_CNT at the window end", apb_sample_cnt, wend);
+        bursts[tag].end_cycle = apb_cycle;
+        bursts[tag].sidx = apb_sample_cnt;
+        end_at_cut(tag, apb_sample_cnt);
+        maybe_push_record(tag);
+      end
       wait_sample(wend + 1);
       if (epoch != my_epoch) return;
       // the sync model stops the slot's windows at its flush
@@ -1528,23 +1542,23 @@ module tb_ctl
     // in between. Each record must hold its own estimate and trims only.
     ws = sidx_now + 100;
     wend_a = burst_last_wend(ws + 10, 1, 3);
-    bursts[16'h0810] = new_burst(MOD_QPSK, 1, 3);
-    bursts[16'h0810].sidx = wend_a;
-    bursts[16'h0811] = new_burst(MOD_QPSK, 1, 2);
-    bursts[16'h0811].sidx = burst_last_wend(wend_a + 1, 1, 2);
-    post(ws, 100, MOD_QPSK, 1, 3, 16'h0810);
-    post(wend_a - 100, 200, MOD_QPSK, 1, 2, 16'h0811);
-    hold_tag = 16'h0810;
+    bursts[16'h0820] = new_burst(MOD_QPSK, 1, 3);
+    bursts[16'h0820].sidx = wend_a;
+    bursts[16'h0821] = new_burst(MOD_QPSK, 1, 2);
+    bursts[16'h0821].sidx = burst_last_wend(wend_a + 1, 1, 2);
+    post(ws, 100, MOD_QPSK, 1, 3, 16'h0820);
+    post(wend_a - 100, 200, MOD_QPSK, 1, 2, 16'h0821);
+    hold_tag = 16'h0820;
     hold_go = 0;
     fork
-      run_burst(ws + 10, 16'h0810, 1, 3, wend_b);
-      run_burst(wend_a + 1, 16'h0811, 1, 2, wend_b);
+      run_burst(ws + 10, 16'h0820, 1, 3, wend_b);
+      run_burst(wend_a + 1, 16'h0821, 1, 2, wend_b);
       begin
-        while (!(acq_vld && acq.tag == 16'h0811)) @(negedge clk);
+        while (!(acq_vld && acq.tag == 16'h0821)) @(negedge clk);
         repeat (20) @(negedge clk);
         cfo_vld = 1;
         cfo_fine = 0;
-        cfo_slot = SLOT_W'(slot_of[16'h0810]);
+        cfo_slot = SLOT_W'(slot_of[16'h0820]);
         cfo_inc = NCO_W'(24'h0F_0F0F);
         @(negedge clk);
         cfo_vld = 0;
@@ -1552,10 +1566,10 @@ module tb_ctl
         hold_go = 1;
       end
     join
-    wait_record(16'h0811, 8000);
+    wait_record(16'h0821, 8000);
     wait_drained(8000);
-    check_eq("bursts in both slots", 64'(slot_of[16'h0810] != slot_of[16'h0811]), 1);
-    check_eq("late trim burst DONE", bursts[16'h0810].gos, 3);
+    check_eq("bursts in both slots", 64'(slot_of[16'h0820] != slot_of[16'h0821]), 1);
+    check_eq("late trim burst DONE", bursts[16'h0820].gos, 3);
     hold_tag = -1;
 
     // the next preamble starts on the last sample of the last data window: TRUNCATED
@@ -1772,6 +1786,63 @@ module tb_ctl
     check_eq("aborted burst delivered", bursts[16'h0903].gos, 2);
     bnoise_delay = -1;
     $display("INFO whole-burst noise checks done, %0d errors", errors);
+
+    // LOSS AT THE THRESHOLD
+    // Every chain's floor is 0x40 and every data window's stretch carries samples of 0x40, so
+    // E equals the threshold exactly. A symbol is lost only when E is below it.
+    floor_flat = 1;
+    quiet_re = 16'sh0040;
+    ws = sidx_now + 100;
+    quiet_from = ws;
+    quiet_to = ws + 32'(4000);
+    wend_a = burst_last_wend(ws + 10, 1, 3);
+    check_eq("window energy at the threshold", window_energy(wend_a), loss_threshold());
+    post(ws, 100, MOD_QPSK, 1, 3, 16'h0A02);
+    expect_burst(16'h0A02, MOD_QPSK, 1, 3, wend_a);
+    run_burst(ws + 10, 16'h0A02, 1, 3, wend_b);
+    wait_drained(8000);
+    floor_flat = 0;
+    quiet_re = 0;
+    quiet_to = quiet_from;
+
+    // FLUSH AT C + 16
+    // A firmware abort in a clock in which SAMPLE_CNT equals the end C of a data window, whose
+    // window then arrives. That window is not before the cut, so o_flush comes two clocks after
+    // SAMPLE_CNT reaches C + 16 or the earlier window's request is answered, whichever is later,
+    // and long before the request of the window that ends at C.
+    ws = sidx_now + 100;
+    bursts[16'h0A03] = new_burst(MOD_QPSK, 1, 3);
+    bursts[16'h0A03].abort_on_wend = 1;
+    bursts[16'h0A03].status = ST_ABORTED;
+    bursts[16'h0A03].cause = CAUSE_FW_ABORT;
+    post(ws, 100, MOD_QPSK, 1, 3, 16'h0A03);
+    fork
+      run_burst(ws + 10, 16'h0A03, 1, 3, wend_a);
+      begin
+        logic [31:0] cut;
+        longint      settle_cycle;
+        longint      answer_cycle;
+        cut = burst_last_wend(ws + 10, 1, 2);
+        settle_cycle = 0;
+        answer_cycle = 0;
+        while (flush == '0) begin
+          @(negedge clk);
+          if (settle_cycle == 0 && model_sample_cnt == cut + 32'd16) settle_cycle = cycle;
+          // answers to the requests of the windows before the cut
+          if ((sym_go || sym_drop) && slot_of.exists(16'h0A03) &&
+              sym_req_tag.slot == SLOT_W'(slot_of[16'h0A03]) &&
+              !sym_req_tag.train && sym_req_tag.idx == '0) begin
+            answer_cycle = cycle;
+          end
+        end
+        check_eq("SAMPLE_CNT reached C + 16 before o_flush", 64'(settle_cycle != 0), 1);
+        check_eq("o_flush two clocks after its last condition",
+                 cycle - ((settle_cycle > answer_cycle) ? settle_cycle : answer_cycle), 2);
+      end
+    join
+    wait_record(16'h0A03, 8000);
+    wait_drained(8000);
+    check_eq("abort on a window end delivered", bursts[16'h0A03].gos, 1);
 
     // HOLD ACROSS THE QUALIFICATION
     // A second trigger in the clock of the qualification is ignored, and o_hold stays high
