@@ -184,9 +184,9 @@ arrives, the burst ends or the burst is done. It holds ``o_iq_freeze`` through
 acquisition and while it runs, and releases it in the first clock in which its
 record is ready, not counting the wait of a DONE record for its whole-burst noise
 (below). For a DONE burst that is exactly the second clock after the later of
-its ``i_evm_vld`` and the LLR beat with ``last`` of its last data symbol. A rejected trigger, or one that the
-watchdog counts as rejected, lowers both in the clock after ``i_rej`` (or the
-expiry) unless a slot still holds them.
+its ``i_evm_vld`` and the LLR beat with ``last`` of its last data symbol. A
+rejected trigger, or one that the watchdog counts as rejected, lowers both in the
+clock after ``i_rej`` (or the expiry) unless a slot still holds them.
 
 fe samples ``i_iq_freeze`` in the clock in which it issues a beat. Counting from the
 clock t0 in which fe issues the first beat of the trigger sample, its last beat is
@@ -528,10 +528,10 @@ from the interface document. It covers:
   DONE record holds its own estimate plus its own trims);
 - the whole-burst noise of a DONE burst arriving 2,000 clocks after its EVM (the
   record waits for it, and ``o_iq_freeze`` falls exactly two clocks after the
-  EVM), the same with a firmware
-  abort during the wait (the record stays DONE), the noise never arriving (the
-  record follows W sample times after the EVM with zero noise), and the noise
-  arriving at a burst aborted after its last window (taken, record noise zero);
+  EVM), the same with a firmware abort during the wait (the record stays DONE),
+  the noise never arriving (the record follows W sample times after the EVM
+  with zero noise), and the noise arriving at a burst aborted after its last
+  window (taken, record noise zero);
 - reset in mid-traffic and an APB access in the first clock after reset.
 
 Its estimation model sends the whole-burst noise of every burst whose last data
