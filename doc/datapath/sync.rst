@@ -146,9 +146,7 @@ data symbols' latency, beyond the latency target.
 The test on sp assumes that det never places A late. A start placed more than 8
 samples late can put the body's peak before E - 8, so the early window is turned
 down even though it holds the body, and a body before the late window's first start
-is then missed. In 300 bursts of make test BUILD=small TEST=detect_6db
-PLUSARGS="+bursts=300", run with the search traced, this happened once, with A 30
-samples late at 488 kHz and an early window that passed step 2 at 4.3.
+is then missed. At 6 dB with one chain det does place A late (see Results).
 
 TIM_RATIO is lower for N >= 128 because the template then covers only part of the
 body. Away from the peak the metric is that of random data rather than of the
@@ -471,6 +469,27 @@ because its early window did not pass step 2. The windows without long training
 (2.53 and 2.46, the late window after the early one failed) are at N = 64. No case
 without long training runs at N >= 128, so how often such a window passes 2.75 has
 not been measured.
+
+We traced the search in make test BUILD=small TEST=detect_6db
+PLUSARGS="+bursts=2000 +max_cycles=14000000" (one chain, 6 dB, seed 1). It found
+1,983 of 2,000 bursts, against 1,974 with the late window alone, and 15 ended
+TIMEOUT with cause NO_TIMING:
+
+- 8 had their peak at the body in both windows, but below the ratio of step 2 (2.42
+  to 3.00 against 3).
+- 4 had no peak near the body in either window, all at a CFO above 540 kHz in
+  magnitude. Their coarse CFO estimates were not traced.
+- 3 had A placed 19 to 22 samples late. Their early windows held the body's peak and
+  passed step 2 (3.16 to 5.04), but the peak lay before E - 8. A fourth late start
+  (23 samples) was found with T 56 samples after the body, because its late window
+  passed step 2 on a later peak.
+
+Lowering r to 11 at N = 64 would have kept 5 of the 8 below the ratio. We left it at
+12, because the windows without long training (2.46 and 2.53) would keep little
+margin, and in a shorter run of the same test the late window of a late start passed
+2.75 on training symbol 1 (2.97), which would have given T one symbol late.
+Taking a passing early window when the late window fails, or the window with the
+better ratio, would keep the late starts, but it is not built.
 
 Five fixed channels check the prefix skip D. All of them use N = 64, n_train = 2,
 fp_frac = 6 and fp_window = 16, and the first three also run through fgr_cfo at
