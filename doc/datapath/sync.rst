@@ -312,11 +312,12 @@ per clock in the large build and one every four clocks in the small build, which
 the rate at which the stream delivers samples. This gives two cases:
 
 - The timing is known before the first tail sample P_t+N+D ends. This holds for
-  every t > 0, and in practice for t = 0 when N >= 256. o_cpc_vld then pulses at most
-  10 clocks after the end of sample time e_t.
-- Otherwise (training symbol 0 at N = 64 and 128) the pairs that have already arrived are
-  worked off at that rate, and o_cpc_vld pulses at most ``4·(cp - D) + 8`` clocks
-  after o_tim_vld. Because o_tim_vld comes no later than the end of U, this is
+  every t > 0, and in practice for t = 0 when N >= 256, or N = 128 with the early
+  window taken. o_cpc_vld then pulses at most 10 clocks after the end of sample time
+  e_t.
+- Otherwise (training symbol 0 at N = 64, or at N = 128 after the late window) the
+  pairs that have already arrived are worked off at that rate, and o_cpc_vld pulses
+  at most ``4·(cp - D) + 8`` clocks after o_tim_vld. Because o_tim_vld comes no later than the end of U, this is
   before the commit even when ``q = R``.
 
 o_cpc_vld carries o_cpc_slot and ``o_cpc_idx = t``. A result that meets a commit in
