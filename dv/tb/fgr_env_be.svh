@@ -852,9 +852,11 @@
         end
       end
     end
-    $display("MEASURE lms_bound %0d limited updates of %0d words, %0d components at the bound after the burst",
-             model.all[0].be.eq.bound_hits, model.all[0].be.eq.updates, extreme);
-    if (model.all[0].be.eq.bound_hits == 0) fail("the update never reached the bound");
+    $display("MEASURE lms_bound %0d limited updates and %0d halved entries in %0d words, %0d components at the bound after the burst",
+             model.all[0].be.eq.bound_hits, model.all[0].be.eq.halvings, model.all[0].be.eq.updates,
+             extreme);
+    if (model.all[0].be.eq.bound_hits == 0 && model.all[0].be.eq.halvings == 0)
+      fail("the update never reached the bound");
 
     // LOSS MARGIN OF THE DATA SYMBOLS
     margin_db = 100.0;

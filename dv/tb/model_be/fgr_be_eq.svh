@@ -28,6 +28,7 @@ class fgr_be_eq;
   int      lms_step;           // S, 0 for no update
   int      lms_leak;           // L, 0 for no leakage
   longint  bound_hits;         // components that the update limited to the bound
+  longint  halvings;           // entry updates that halved W and lowered SH
   longint  updates;            // words written by the update
   longint  solved_peak;        // largest W component size the solve wrote
 
@@ -339,6 +340,7 @@ class fgr_be_eq;
     int     m = 0;
     int     k;
     int     t;
+    bit     halve;
     if (lms_step == 0) return;
 
     // observation size over the chains
@@ -351,6 +353,18 @@ class fgr_be_eq;
     end
     k = m > 7 ? m - 7 : 0;
     t = lms_step + 2 * m - k - shift[e] - 5;
+
+    // ENTRY HALVING
+    halve = 0;
+    if (shift[e] > 0)
+      for (int c = 0; c < 4; c++) begin
+        longint parts[8];
+        if (!chain_en[c]) continue;
+        parts = '{weight[e][c].w11.re, weight[e][c].w11.im, weight[e][c].w12.re,
+                  weight[e][c].w12.im, weight[e][c].w21.re, weight[e][c].w21.im,
+                  weight[e][c].w22.re, weight[e][c].w22.im};
+        foreach (parts[i]) if (parts[i] >= 24576 || parts[i] <= -24576) halve = 1;
+      end
 
     for (int c = 0; c < 4; c++) begin
       cplx_t v0;
@@ -366,20 +380,25 @@ class fgr_be_eq;
       step[3] = cmul(g1, v1);
       word = '{weight[e][c].w11, weight[e][c].w12, weight[e][c].w21, weight[e][c].w22};
       for (int i = 0; i < 4; i++) begin
-        word[i].re = lms_component(word[i].re, step[i].re, t);
-        word[i].im = lms_component(word[i].im, step[i].im, t);
+        word[i].re = lms_component(word[i].re, step[i].re, t, halve);
+        word[i].im = lms_component(word[i].im, step[i].im, t, halve);
       end
       weight[e][c] = '{word[0], word[1], word[2], word[3]};
       updates++;
     end
+    if (halve) begin
+      shift[e]--;
+      halvings++;
+    end
   endfunction
 
-  function longint lms_component(longint value, longint product, int t);
+  function longint lms_component(longint value, longint product, int t, bit halve);
     longint w;
     longint next;
     w = t > 0 ? fgr_be_util::sat(fgr_be_util::rnd(product, t), 18)
               : fgr_be_util::sat(product <<< (-t), 18);
     next = lms_leak > 0 ? value - fgr_be_util::rnd(value, lms_step + lms_leak) + w : value + w;
+    if (halve) next = (next + 1) >>> 1;
     if (next > 32767 || next < -32767) bound_hits++;
     return next > 32767 ? 32767 : (next < -32767 ? -32767 : next);
   endfunction

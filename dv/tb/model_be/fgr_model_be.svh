@@ -67,6 +67,7 @@ class fgr_model_be;
     eq.lms_step = int'(cfg.lms_mu);
     eq.lms_leak = int'(cfg.lms_leak);
     eq.bound_hits = 0;
+    eq.halvings = 0;
     eq.updates = 0;
     drops_pending = 0;
     solved = 1'b0;
