@@ -9,6 +9,7 @@ class fgr_model_burst;
   longint              e_body;            // expected start of training body 0
   longint              l_early;           // last start of the early search window
   longint              l_end;             // last start of the taken search window
+  bit                  early_passed;      // early window passed the peak test with its peak before E - 8
   longint              u_tim;             // sample time the timing result is out
   longint              tim_clock;         // clock of the timing result, 4 per sample time
   int                  skip;              // leading prefix samples left out of the correlation
@@ -379,7 +380,7 @@ class fgr_model;
 
     // TIMING, WINDOWS, PREFIX CORRELATION
     if (acq != null && n == acq.l_early + 65) early_window(n);
-    if (acq != null && n == acq.l_end + 65) timing(n);
+    if (acq != null && n == acq.l_end + 65) late_window(n);
     foreach (flight[i]) if (flight[i].slot == 0) windows(flight[i], n);
     foreach (flight[i]) if (flight[i].slot == 1) windows(flight[i], n);
     while (slot0_clocks.size() > 0 && slot0_clocks[0] < 4 * n) void'(slot0_clocks.pop_front());
@@ -541,6 +542,7 @@ class fgr_model;
     head.e_body     = trig_taken_start + 16 * cfg.stf_reps + cfg.cp;
     head.l_early    = head.e_body + 15 + ((cfg.cp < 16) ? cfg.cp : 16);
     head.l_end      = head.l_early + 24;
+    head.early_passed = 0;
     head.cut_at     = -1;
     head.freeze_index = freeze_off_q.size() - 1;
     head.hold_index   = hold_off_q.size() - 1;
@@ -670,7 +672,21 @@ class fgr_model;
     if (peak_passes(peak, sum) && sp >= acq.e_body - 8) begin
       acq.l_end = acq.l_early;
       timing(n);
+    end else begin
+      acq.early_passed = peak_passes(peak, sum);
     end
+  endfunction
+
+  // A late window that fails the peak test falls back to an early window that passed it,
+  // with the timing known at the late window's clock.
+  function void late_window(longint n);
+    longint peak, sp, sum;
+    window_peak(acq.l_end, peak, sp, sum);
+    if (!peak_passes(peak, sum) && acq.early_passed) begin
+      if (trace) $display("model %0d: late window fails, early window taken", n);
+      acq.l_end = acq.l_early;
+    end
+    timing(n);
   endfunction
 
   // Peak, mean test and first path over the taken search window of the accepted burst.
