@@ -24,6 +24,12 @@ class fgr_model_fe;
   longint  snap1_i[4];
   longint  snap1_q[4];
   bit      held_prev[4];
+  longint  age[4];            // tracker updates since the last blanked beat
+  bit      window_open[4];    // DC window after a gain step
+  int      window_count[4];
+  longint  window_i[4];       // weighted code sums of the window
+  longint  window_q[4];
+  longint  window_weight[46]; // three runs of 16 ones convolved, summing to 4096
   bit      held[4];           // DC hold of this sample time, set by the caller
   longint  sidx;
   int      last_gain[4];
@@ -40,7 +46,17 @@ class fgr_model_fe;
 
   function new(int num_chains_in);
     num_chains = num_chains_in;
+    for (int j = 0; j < 46; j++) begin
+      window_weight[j] = 0;
+      for (int a = 0; a < 16; a++)
+        if (j - a >= 0 && j - a <= 30) window_weight[j] += box2(j - a);
+    end
     reset();
+  endfunction
+
+  // Two runs of 16 ones convolved, at index i
+  static function longint box2(int i);
+    return (i < 16) ? i + 1 : 31 - i;
   endfunction
 
   function void reset();
@@ -64,6 +80,11 @@ class fgr_model_fe;
       snap1_q[c]   = 0;
       held_prev[c] = 0;
       held[c]      = 0;
+      age[c]       = 0;
+      window_open[c]  = 0;
+      window_count[c] = 0;
+      window_i[c]     = 0;
+      window_q[c]     = 0;
       last_gain[c] = -1;
       gain_next[c] = -1;
       blank_early[c] = 0;
@@ -89,7 +110,7 @@ class fgr_model_fe;
     for (int c = 0; c < num_chains; c++) begin
       longint s_i, s_q, y_i, y_q, p, total, m2_re, m2_im, pn, m2n_re, m2n_im, wq_re, wq_im;
       longint g_re, g_im, z_i, z_q;
-      bit     enabled, blanked, gate;
+      bit     enabled, blanked, gate, opens;
       int     b;
 
       // GAIN STEPS
@@ -113,20 +134,22 @@ class fgr_model_fe;
       sat[c]   = 0;
       clip[c]  = 0;
       blank[c] = 0;
-      if (!enabled) continue;
-
-      sat[c]  = code_i[c] == -2048 || code_i[c] == 2047 || code_q[c] == -2048 || code_q[c] == 2047;
-      clip[c] = code_i[c] >= 1792 || code_i[c] <= -1792 || code_q[c] >= 1792 || code_q[c] <= -1792;
-      blanked = blank_cnt[c] != 0;
+      blanked  = blank_cnt[c] != 0;
       if (blanked) blank_cnt[c]--;
-      blank[c] = blanked;
 
       // DC HOLD
+      // Every chain strobes, so a disabled chain pops a sample at every sample time and
+      // runs its DC state as an enabled one does.
+      opens = 0;
       if (held[c] && !held_prev[c]) begin
-        dc_i[c]    = snap1_i[c];
-        dc_q[c]    = snap1_q[c];
-        snap0_i[c] = dc_i[c];
-        snap0_q[c] = dc_q[c];
+        if (age[c] >= (longint'(1) << (cfg.dc_shift + 2))) begin
+          dc_i[c]    = snap1_i[c];
+          dc_q[c]    = snap1_q[c];
+          snap0_i[c] = dc_i[c];
+          snap0_q[c] = dc_q[c];
+        end else if (!blanked) begin
+          opens = 1;
+        end
       end else if (!held[c] && sidx % 64 == 0) begin
         snap1_i[c] = snap0_i[c];
         snap1_q[c] = snap0_q[c];
@@ -144,6 +167,38 @@ class fgr_model_fe;
         dc_i[c] = dc_i[c] + (((s_i <<< 15) - dc_i[c]) >>> cfg.dc_shift);
         dc_q[c] = dc_q[c] + (((s_q <<< 15) - dc_q[c]) >>> cfg.dc_shift);
       end
+
+      // AGE AND DC WINDOW
+      if (blanked) age[c] = 0;
+      else if (!held[c] && age[c] < (longint'(1) << 18) - 1) age[c]++;
+      if (opens) begin
+        window_open[c]  = 1;
+        window_count[c] = 0;
+        window_i[c]     = 0;
+        window_q[c]     = 0;
+      end else if (window_open[c] && (!held[c] || blanked)) begin
+        window_open[c] = 0;
+      end
+      if (window_open[c]) begin
+        window_i[c] += window_weight[window_count[c]] * longint'(code_i[c]);
+        window_q[c] += window_weight[window_count[c]] * longint'(code_q[c]);
+        window_count[c]++;
+        if (window_count[c] == 46) begin
+          dc_i[c]        = 64 * window_i[c];
+          dc_q[c]        = 64 * window_q[c];
+          snap0_i[c]     = dc_i[c];
+          snap0_q[c]     = dc_q[c];
+          snap1_i[c]     = dc_i[c];
+          snap1_q[c]     = dc_q[c];
+          age[c]         = (longint'(1) << 18) - 1;
+          window_open[c] = 0;
+        end
+      end
+      if (!enabled) continue;
+
+      sat[c]   = code_i[c] == -2048 || code_i[c] == 2047 || code_q[c] == -2048 || code_q[c] == 2047;
+      clip[c]  = code_i[c] >= 1792 || code_i[c] <= -1792 || code_q[c] >= 1792 || code_q[c] <= -1792;
+      blank[c] = blanked;
 
       // CORRECTION, with wp as the previous beat left it
       z_i = y_i + ((longint'(wp_re[c]) * y_i + longint'(wp_im[c]) * y_q + (1 << 14)) >>> 15);
