@@ -39,7 +39,7 @@ endif
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS  := $(shell cat dv/tests/$(BUILD).list)
 
-.PHONY: lint test cover elab formal synth place pnr clean unit-% top-%
+.PHONY: lint test cover elab formal synth place pnr clean unit-% top-% formal-%
 
 # LINT
 # Width casts are written for parameter-dependent widths, so in one build they are
@@ -127,20 +127,32 @@ elab:
 	  && echo "elab $(BUILD) PASS" || { tail -30 $(OUT)/elab/yosys.log; echo "elab $(BUILD) FAIL"; exit 1; }
 
 # FORMAL
-# A proof passes only when sby says PASS within FORMAL_TIMEOUT seconds.
-FORMAL_PROOFS  := fgr_ctl_out/stream fgr_ctl_out/order fgr_ctl_seq/front
+# A proof passes only when sby says PASS within FORMAL_TIMEOUT seconds. The proofs
+# run FORMAL_JOBS at a time, one solver each, longest first. fgr_ctl_out/drain does
+# not finish within the limit and is left out (make formal
+# FORMAL_PROOFS=fgr_ctl_out/drain FORMAL_TIMEOUT=3600).
+FORMAL_PROOFS  ?= fgr_ctl_seq/cover fgr_ctl_out/order fgr_ctl_seq/bound \
+                  fgr_ctl_seq/bound_large fgr_ctl_seq/front fgr_ctl_seq/front_large
 FORMAL_TIMEOUT := 420
+FORMAL_JOBS    ?= 2
+FORMAL_OUT     := $(ROOT)/build/formal
 
 formal:
-	@mkdir -p $(ROOT)/build/formal
-	@rc=0; for proof in $(FORMAL_PROOFS); do \
-	  name=$${proof%/*}; task=$${proof#*/}; start=$$(date +%s); \
-	  (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(ROOT)/build/formal/$${name}_$$task \
-	    $$name.sby $$task > $(ROOT)/build/formal/$${name}_$$task.log 2>&1); status=$$?; \
+	@mkdir -p $(FORMAL_OUT)
+	@rm -f $(FORMAL_OUT)/results.txt
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(subst /,.,$(FORMAL_PROOFS))) || true
+	@for proof in $(FORMAL_PROOFS); do \
+	  grep -q "^formal $$proof PASS" $(FORMAL_OUT)/results.txt 2>/dev/null || { \
+	    echo "formal $$proof did not pass"; exit 1; }; \
+	done
+
+formal-%:
+	@name=$(basename $*); task=$(subst .,,$(suffix $*)); proof=$$name/$$task; start=$$(date +%s); \
+	  (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_OUT)/$${name}_$$task \
+	    $$name.sby $$task > $(FORMAL_OUT)/$${name}_$$task.log 2>&1); status=$$?; \
 	  time=$$(( $$(date +%s) - start ))s; \
-	  if [ $$status -eq 0 ]; then echo "formal $$proof PASS $$time"; \
-	  else echo "formal $$proof FAIL (rc=$$status) $$time"; rc=1; fi; \
-	done; exit $$rc
+	  if [ $$status -eq 0 ]; then echo "formal $$proof PASS $$time" | tee -a $(FORMAL_OUT)/results.txt; \
+	  else echo "formal $$proof FAIL (rc=$$status) $$time" | tee -a $(FORMAL_OUT)/results.txt; exit 1; fi
 
 clean:
 	rm -rf build

@@ -698,10 +698,11 @@ it receives:
 The sequencer is therefore back in search for its head within W + 64 sample times
 of any event that fails to arrive, and a burst in flight has its record ready
 within 2·W sample times of its last event. Sending the record then depends only on
-``i_tready``. After a flush, a timing failure, a TIMEOUT or the end of the acquiring
-burst the sequencer is armed again within three clocks when the next head's window
-is open, a slot is free and no bank swap is due, and ``make formal`` proves this
-bound together with the W bound on acquisition and on a pending trigger.
+``i_tready``. After any end of a burst the sequencer is armed again at most three
+clocks after the first clock in which the next head's window is open and a slot is
+free (both slots, and the new schedule built, when the head needs a bank swap), and
+``make formal`` proves this bound together with the W bounds and the 2·W bound
+above.
 
 Reset
 -----

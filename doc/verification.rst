@@ -1569,79 +1569,150 @@ These runs also found the following, which stay open:
 Formal proofs
 -------------
 
-``make formal`` runs every SymbiYosys proof in ``dv/formal`` and prints one PASS
-or FAIL line per proof with its run time. A proof that fails, stays undecided or
-passes its time limit of 420 s is a FAIL, and the target then exits non-zero.
-The proofs read the RTL through ``read_slang`` with ``FORMAL`` defined. Every
-property is written twice in the assertion section of its module, once as an
-immediate assertion under ``FORMAL`` for SymbiYosys and once as concurrent SVA
-that Verilator checks in every simulation. The harness checks of the stream's
-order exist in the formal form only.
+``make formal`` runs every SymbiYosys proof in ``dv/formal``, two at a time, and
+prints one PASS or FAIL line per proof with its run time. A proof that fails, stays
+undecided or passes its time limit of 420 s is a FAIL, and the target then exits
+non-zero. The proofs read the RTL through ``read_slang`` with ``FORMAL`` defined.
+Every property is written twice in the assertion section of its module, once as an
+immediate assertion under ``FORMAL`` for SymbiYosys and once as concurrent SVA that
+Verilator checks in every simulation. The lemmas that make the inductions close
+exist in the formal form only. They are checked by the same proofs.
 
-The stream buffer is proved on ``fgr_ctl_out`` with its ``DEPTH`` parameter set
-to 8 beats by the harness ``fgr_ctl_out_fv``. The harness writes every LLR beat
-with a running tag in its LLR bits and gives every record beat its record's tag
-and its own index. ``i_tready`` is free. Only slot 0 is used, so beats of the two
-slots never share the buffer in these proofs.
+Sequencer
+~~~~~~~~~
 
-The sequencer is proved on ``fgr_ctl_seq`` with its two ``fgr_ctl_slot``
-instances and ``fgr_ctl_loss`` at NUM_CHAINS = 1. Its inputs are free, and the
-one-clock properties start from any state, not only from a reset.
+The sequencer is proved on ``fgr_ctl_seq`` with its two ``fgr_ctl_slot`` instances
+and ``fgr_ctl_loss``, at NUM_CHAINS = 1 (small build) and NUM_CHAINS = 4 (large
+build). These are the only ctl parameters that differ between the builds inside
+these modules. The tables, the registers and the LLR buffer are cut away, so
+``i_sched_ready``, ``i_room``, ``i_rec_done`` and every event input are free.
+``fgr_ctl`` as a whole has not been run through a proof.
 
-===================  ==================================================  =========  =============  ========
-proof                properties                                          engine     depth or size  run time
-===================  ==================================================  =========  =============  ========
-fgr_ctl_out/stream   TVALID held and TDATA, TUSER and TLAST stable       abc pdr    unbounded,     58 s
-                     while TREADY is low, every record one unbroken run             DEPTH 8
-                     of eight beats with TLAST on the last only, no
-                     output FIFO overflow, committed room within DEPTH,
-                     every write has room, the read entry belongs to
-                     the head's slot
-fgr_ctl_out/order    LLR beats leave in the order written with none      abc bmc3   16 clocks,     100 s
-                     lost or repeated, record beats leave in record                 DEPTH 8
-                     order, at most DEPTH + 4 beats in flight
-fgr_ctl_seq/front    IDLE in the clock after a flush, a TIMEOUT or the   smtbmc     k-induction,   4 s
-                     end of the acquiring burst, armed in the clock      yices      depth 4
-                     after a timing failure (fine timing or watchdog),
-                     WAIT or SWAP in the clock after IDLE with a
-                     descriptor waiting, armed in the clock after WAIT
-                     with the window open and a slot free, front
-                     watchdog count below W in acquisition and while a
-                     trigger is pending
-===================  ==================================================  =========  =============  ========
+The bound proofs start from reset and use k-induction, so they hold for every
+reachable state after any number of clocks. They prove:
 
-The run times are from ``taskset -c 0,1 make formal``. Sixteen clocks after the
-reset clock cover a whole record, or DEPTH LLR beats written and sent. We checked
-by hand that each proof fails on a mutant (an LLR tag off by one, TLAST gated by
-TREADY, and a timing failure that returns to WAIT).
+- the front never spends more than three consecutive clocks in IDLE, SWAP or WAIT
+  while it could move on, that is while a descriptor waits with its window open and
+  a slot is free, and, when the descriptor needs a bank swap, both slots are free
+  and ``i_sched_ready`` is high. This covers every end of a burst, because flush,
+  TIMEOUT, the end of the acquiring burst and a failed timing search put the front
+  in IDLE or SEARCH in the next clock (``front``), and a burst that ends in the
+  back end only frees its slot;
+- a running burst that has neither ended nor finished never goes more than W sample
+  times without one of its events (timing point, window, answered symbol request,
+  LLR beat, EVM or whole-burst noise of its slot), so the watchdog ends every such
+  burst;
+- a busy slot has its record ready within 2·W sample times of the last such event,
+  whatever ended it (abort, flush, watchdog, signal loss, truncation, overflow,
+  gain step, saturation or DONE waiting for its noise);
+- the front watchdog count stays below W in acquisition and while a trigger is
+  pending.
 
-Together the proofs give the bound stated in the interface document. Every end of a
-burst puts the front in IDLE or SEARCH in the next clock, and it is armed again two
-clocks later when the next head's window is open, a slot is free and no bank swap is
-due. The watchdog closes every acquisition and every pending trigger within W sample
-times of its last event.
+W may take any non-zero value of CFG4.watchdog. The single-step proofs (``front``)
+start from any state.
 
-The proofs assume these rules at the interfaces of the two modules:
+Together these give the bound stated in the interface document. A burst that ends
+frees its slot once its record, ready within 2·W sample times of the burst's last
+event, has been accepted by the stream, and from the first clock in which the head
+can move on the front is armed within three clocks.
 
-- ``i_watchdog`` (CFG4.watchdog of the active bank) is constant. It changes only at
-  a bank swap, and a swap that lowers it ends a count already past the new W at the
-  next sample time instead of within W;
-- ``i_reserve`` comes only with ``o_room`` at least ``i_data_tones``, and
-  ``i_data_tones`` is at most DEPTH;
-- an LLR beat is written only against room reserved and not yet written, and
-  ``i_release_count`` never exceeds that room;
-- ``i_rec_ready`` comes only with ``i_cur_vld``, and once it is high it stays high,
-  with ``i_cur_has_slot`` unchanged, until ``o_rec_done``.
+The proofs assume these rules at the inputs:
+
+- ``i_watchdog`` and ``i_data_tones`` are constant. They change only at a bank
+  swap, which needs both slots free, and a swap that lowers the watchdog ends a
+  count already past the new W at the next sample time instead of within W;
+- every beat on ``i_fe_vld`` carries the sample index one above that of the last
+  beat with ``last`` set;
+- ``i_trig`` comes only while ``o_det_arm`` is high, and ``i_qual`` and ``i_rej``
+  only while a trigger is pending;
+- ``i_sym_req_vld`` comes only for a running slot;
+- ``i_rec_done`` comes only with ``o_rec_ready``;
+- a record of a slot that ended during acquisition is accepted less than 2^31
+  sample times after its cut. Readiness uses a comparison modulo 2^32, so such a
+  record turns not ready again after 2^31 sample times of backpressure.
+
+Three covers show that the paths of the bound are reachable from reset
+(``cover``): the front waiting in WAIT with both slots busy (clock 14), armed after
+one of those slots was freed (clock 16), and armed after a bank swap with a slot
+busy again (clock 11).
+
+Stream buffer
+~~~~~~~~~~~~~
+
+The stream buffer is proved on ``fgr_ctl_out`` with its ``DEPTH`` parameter set to
+8 entries by the harness ``fgr_ctl_out_fv``. ``i_tready`` is free. The harness keeps
+the two slots in queue order: the oldest burst writes until the next one writes or
+its record is due, then the next burst becomes the head when the record is
+accepted, and the head slot drives ``i_cur_slot``. Beats of both slots therefore
+share the buffer. Instead of a tag in every beat, one beat chosen by a free input
+carries a one in its LLR bits and every other beat carries zero. The proof then
+holds for whichever beat is chosen, which is every beat, and the buffer keeps one
+bit of data per entry.
+
+The order proof checks that the marked beat leaves exactly once, at its place in
+write order, that no beat leaves before it was written, that every LLR beat belongs
+to the head burst, that a record starts only after the last beat of its burst has
+left, and that record beats leave in record order. It uses k-induction with lemmas
+that tie the harness counts to the pointers, the per-slot counts, the buffer
+contents and the output registers, so it is not bounded. The same run proves the
+module's own properties.
+
+A third property bounds the stream's progress. While the head record is ready, the
+stream accepts it within DEPTH + REC_BEATS + 4 clocks with ``i_tready`` high. It is
+checked at DEPTH = 512 in every simulation. Its proof (``drain``, PDR at DEPTH = 8)
+has no lemmas and did not finish within the time limit, so it is not part of
+``make formal``.
+
+Results
+~~~~~~~
+
+=========================  ====================================================  ============  =======================  ==========
+proof                      properties                                            engine        depth or size            run time
+=========================  ====================================================  ============  =======================  ==========
+fgr_ctl_seq/bound          front armed within three clocks once it can move      smtbmc yices  k-induction depth 6,     30 s
+                           on, W bound on every running burst, 2·W bound on                    from reset,
+                           every record, front watchdog below W                                NUM_CHAINS = 1
+fgr_ctl_seq/bound_large    as ``bound``                                          smtbmc yices  k-induction depth 6,     37 s
+                                                                                               NUM_CHAINS = 4
+fgr_ctl_seq/front          IDLE in the clock after a flush, a TIMEOUT or the     smtbmc yices  k-induction depth 4,     16 s
+                           end of the acquiring burst, armed in the clock                      any state,
+                           after a timing failure, WAIT or SWAP in the clock                   NUM_CHAINS = 1
+                           after IDLE with a descriptor waiting, armed in the
+                           clock after WAIT with the window open and a slot
+                           free, front watchdog count below W
+fgr_ctl_seq/front_large    as ``front``                                          smtbmc yices  k-induction depth 4,     16 s
+                                                                                               NUM_CHAINS = 4
+fgr_ctl_out/order          LLR beats of both slots leave once each, in write     smtbmc yices  k-induction depth 6,     167 s
+                           order, none before it was written, records after                    unbounded, DEPTH 8
+                           their burst's beats and in order, TVALID held and
+                           TDATA, TUSER and TLAST stable while TREADY is low,
+                           every record one unbroken run of eight beats with
+                           TLAST on the last only, no output register overflow,
+                           committed room within DEPTH, every write has room,
+                           the read entry belongs to the head's slot
+fgr_ctl_seq/cover          WAIT with both slots busy, armed after a freed slot,  smtbmc yices  20 clocks from reset,     298 s
+                           armed after a bank swap                                             NUM_CHAINS = 1
+fgr_ctl_out/drain          head record accepted within DEPTH + REC_BEATS + 4     abc pdr       unbounded, DEPTH 8       over 420 s
+                           clocks with TREADY high (not in ``make formal``)
+=========================  ====================================================  ============  =======================  ==========
+
+The run times are from ``taskset -c 2,3 make formal``, which took 299 s in
+all. We checked by hand that the new proofs fail on a mutant of a copy: WAIT that
+arms only with both slots free (``bound``, induction step), a slot watchdog that
+expires one sample time late (``bound``, induction step) and a read pointer that
+steps by two (``order``, a trace from reset of five clocks).
 
 The following are not proved:
 
-- the order of LLR beats beyond the depth above, because PDR and k-induction
-  did not close on the buffer contents within the time limit;
-- the stream with beats of both slots in the buffer;
-- progress of the stream itself, which depends on ``i_tready`` only;
-- the return to search through the bank swap and the record that frees a slot,
-  which depend on the schedule builder and on ``i_tready``;
-- the sequencer at NUM_CHAINS = 4, and the whole of ``fgr_ctl``.
+- the whole of ``fgr_ctl``, with the registers, the tables and the buffer
+  together;
+- the LLR count of a DONE record (n_sym × data tones × bits). ``fgr_ctl_slot``
+  checks it with a concurrent assertion in simulation only;
+- that every descriptor gets exactly one record. The proofs show one record per
+  head at the stream, and the queue pops one entry per record, but the queue
+  itself is not part of a proof;
+- the schedule build time after a commit, which ``fgr_ctl_tables`` checks in
+  simulation (``a_build_in_time``).
 
 Continuous integration
 ----------------------

@@ -26,8 +26,8 @@ module fgr_ctl_out_fv
   localparam int CREDIT_W = $clog2(DEPTH) + 2;
   localparam int COUNT_W = $clog2(DEPTH) + 2;
 
-  // Tags count modulo 2^TAG_W, which is safe while fewer than 2^TAG_W beats are in
-  // flight. f_in_flight_bounded checks that.
+  // Counts wrap at 2^TAG_W, which is safe while fewer beats are in flight. f_order
+  // checks that bound too.
   logic                               started_r = 1'b0;
   logic [         TAG_W-1:0]          written_r;  // beats written
   logic [         TAG_W-1:0]          sent_r;  // LLR beats sent
