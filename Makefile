@@ -128,9 +128,7 @@ elab:
 
 # FORMAL
 # A proof passes only when sby says PASS within FORMAL_TIMEOUT seconds. The proofs
-# run FORMAL_JOBS at a time, one solver each, longest first. fgr_ctl_out/drain does
-# not finish within the limit and is left out (make formal
-# FORMAL_PROOFS=fgr_ctl_out/drain FORMAL_TIMEOUT=3600).
+# run FORMAL_JOBS at a time, one solver each, longest first.
 FORMAL_PROOFS  ?= fgr_ctl_seq/cover fgr_ctl_out/order fgr_ctl_seq/bound \
                   fgr_ctl_seq/bound_large fgr_ctl_seq/front fgr_ctl_seq/front_large
 FORMAL_TIMEOUT := 420

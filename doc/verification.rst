@@ -1649,19 +1649,20 @@ carries a one in its LLR bits and every other beat carries zero. The proof then
 holds for whichever beat is chosen, which is every beat, and the buffer keeps one
 bit of data per entry.
 
-The order proof checks that the marked beat leaves exactly once, at its place in
-write order, that no beat leaves before it was written, that every LLR beat belongs
-to the head burst, that a record starts only after the last beat of its burst has
-left, and that record beats leave in record order. It uses k-induction with lemmas
-that tie the harness counts to the pointers, the per-slot counts, the buffer
-contents and the output registers, so it is not bounded. The same run proves the
-module's own properties.
+The proof checks that the marked beat leaves exactly once, at its place in write
+order, that no beat leaves before it was written, that every LLR beat belongs to the
+head burst, that a record starts only after the last beat of its burst has left,
+and that record beats leave in record order. It uses k-induction with lemmas that
+tie the harness counts to the pointers, the per-slot counts, the buffer contents and
+the output registers, so it is not bounded. The same run proves the module's own
+properties.
 
-A third property bounds the stream's progress. While the head record is ready, the
-stream accepts it within DEPTH + REC_BEATS + 4 clocks with ``i_tready`` high. It is
-checked at DEPTH = 512 in every simulation. Its proof (``drain``, PDR at DEPTH = 8)
-has no lemmas and did not finish within the time limit, so it is not part of
-``make formal``.
+The same proof bounds the stream's progress. While the head record is ready, the
+stream accepts it within DEPTH + REC_BEATS + 4 clocks with ``i_tready`` high. Its
+lemma counts the ready clocks spent, the beats still to leave and the idle clocks
+still to come, of which there are at most two, while the first read of the buffer
+reaches the output registers. Simulation checks the same bound at DEPTH = 512. The
+same property with PDR and without lemmas had not finished after 15 minutes.
 
 Results
 ~~~~~~~
@@ -1669,34 +1670,34 @@ Results
 =========================  ====================================================  ============  =======================  ==========
 proof                      properties                                            engine        depth or size            run time
 =========================  ====================================================  ============  =======================  ==========
-fgr_ctl_seq/bound          front armed within three clocks once it can move      smtbmc yices  k-induction depth 6,     30 s
+fgr_ctl_seq/bound          front armed within three clocks once it can move      smtbmc yices  k-induction depth 6,     29 s
                            on, W bound on every running burst, 2·W bound on                    from reset,
                            every record, front watchdog below W                                NUM_CHAINS = 1
-fgr_ctl_seq/bound_large    as ``bound``                                          smtbmc yices  k-induction depth 6,     37 s
+fgr_ctl_seq/bound_large    as ``bound``                                          smtbmc yices  k-induction depth 6,     19 s
                                                                                                NUM_CHAINS = 4
-fgr_ctl_seq/front          IDLE in the clock after a flush, a TIMEOUT or the     smtbmc yices  k-induction depth 4,     16 s
+fgr_ctl_seq/front          IDLE in the clock after a flush, a TIMEOUT or the     smtbmc yices  k-induction depth 4,     10 s
                            end of the acquiring burst, armed in the clock                      any state,
                            after a timing failure, WAIT or SWAP in the clock                   NUM_CHAINS = 1
                            after IDLE with a descriptor waiting, armed in the
                            clock after WAIT with the window open and a slot
                            free, front watchdog count below W
-fgr_ctl_seq/front_large    as ``front``                                          smtbmc yices  k-induction depth 4,     16 s
+fgr_ctl_seq/front_large    as ``front``                                          smtbmc yices  k-induction depth 4,     9 s
                                                                                                NUM_CHAINS = 4
-fgr_ctl_out/order          LLR beats of both slots leave once each, in write     smtbmc yices  k-induction depth 6,     167 s
+fgr_ctl_out/order          LLR beats of both slots leave once each, in write     smtbmc yices  k-induction depth 6,     109 s
                            order, none before it was written, records after                    unbounded, DEPTH 8
                            their burst's beats and in order, TVALID held and
                            TDATA, TUSER and TLAST stable while TREADY is low,
                            every record one unbroken run of eight beats with
                            TLAST on the last only, no output register overflow,
                            committed room within DEPTH, every write has room,
-                           the read entry belongs to the head's slot
-fgr_ctl_seq/cover          WAIT with both slots busy, armed after a freed slot,  smtbmc yices  20 clocks from reset,     298 s
+                           the read entry belongs to the head's slot, head
+                           record accepted within DEPTH + REC_BEATS + 4 clocks
+                           with TREADY high
+fgr_ctl_seq/cover          WAIT with both slots busy, armed after a freed slot,  smtbmc yices  20 clocks from reset,     182 s
                            armed after a bank swap                                             NUM_CHAINS = 1
-fgr_ctl_out/drain          head record accepted within DEPTH + REC_BEATS + 4     abc pdr       unbounded, DEPTH 8       over 420 s
-                           clocks with TREADY high (not in ``make formal``)
 =========================  ====================================================  ============  =======================  ==========
 
-The run times are from ``taskset -c 2,3 make formal``, which took 299 s in
+The run times are from ``taskset -c 2,3 make formal``, which took 182 s in
 all. We checked by hand that the new proofs fail on a mutant of a copy: WAIT that
 arms only with both slots free (``bound``, induction step), a slot watchdog that
 expires one sample time late (``bound``, induction step) and a read pointer that

@@ -1,21 +1,16 @@
 [tasks]
 order
-drain
 
 [options]
 mode prove
-order: depth 6
+depth 6
 
 [engines]
-drain: abc pdr
-order: smtbmc yices
+smtbmc yices
 
 [script]
-drain: read_slang -D FORMAL fgr_pkg.sv fgr_regs_pkg.sv fgr_ram_2p.sv fgr_ctl_out.sv fgr_ctl_out_fv.sv --top fgr_ctl_out_fv
-order: read_slang -D FORMAL -D FGR_FV_ORDER fgr_pkg.sv fgr_regs_pkg.sv fgr_ram_2p.sv fgr_ctl_out.sv fgr_ctl_out_fv.sv --top fgr_ctl_out_fv
+read_slang -D FORMAL fgr_pkg.sv fgr_regs_pkg.sv fgr_ram_2p.sv fgr_ctl_out.sv fgr_ctl_out_fv.sv --top fgr_ctl_out_fv
 prep -top fgr_ctl_out_fv
-order: chformal -assert -remove fgr_ctl_out_fv/u_out.f_record_drains
-drain: chformal -assert -remove fgr_ctl_out_fv/u_out.f_* fgr_ctl_out_fv/u_out.f_record_drains %d
 
 [files]
 ../../rtl/pkg/fgr_pkg.sv

@@ -191,9 +191,8 @@ module fgr_ctl_out_fv
   end
 
   // ORDER AND TAGS
-  // One assertion, so that PDR proves the checks together and each serves the
-  // others as a lemma.
-`ifdef FGR_FV_ORDER
+  // The checks and the lemmas form one assertion, so that the induction step assumes
+  // all of them in the earlier clocks.
   localparam int PTR_W = $clog2(DEPTH);
   localparam int OUT_DEPTH = 4;
 
@@ -234,6 +233,10 @@ module fgr_ctl_out_fv
     logic [TAG_W-1:0] out_llrs;
     logic [PTR_W-1:0] entry;
     logic [3:0]       out_beats;
+    int               head_left;
+    int               out_left;
+    int               beats_left;
+    int               idle_left;
     logic [AXIS_W+1:0] beat;
 
     lemma_ok = 1'b1;
@@ -290,6 +293,20 @@ module fgr_ctl_out_fv
     lemma_ok &= 4'(record_beat_r) == 4'(u_out.sent_beat_r);
     lemma_ok &= 4'(u_out.rec_beat_r) == 4'(u_out.sent_beat_r) + out_beats;
     lemma_ok &= int'(u_out.rec_beat_r) <= REC_BEATS;
+
+    // ready clocks spent plus beats left plus idle clocks still to come
+    head_left = past_has_slot_r ? int'(u_out.stored_r[head_slot_r]) : 0;
+    out_left  = int'(u_out.out_count_r);
+    beats_left = head_left + int'(u_out.rd_inflight_r) + out_left + REC_BEATS -
+                 int'(u_out.rec_beat_r);
+    if (head_left != 0) begin
+      idle_left = (out_left == 0 && !u_out.rd_inflight_r) ? 2 :
+                  (out_left + int'(u_out.rd_inflight_r) == 1) ? 1 : 0;
+    end else begin
+      idle_left = (out_left == 0) ? 1 : 0;
+    end
+    lemma_ok &= (u_out.drain_r == '0) || (past_ready_r &&
+                int'(u_out.drain_r) + beats_left + idle_left <= u_out.DRAIN_LIMIT);
     lemma_ok &= (u_out.rec_beat_r == '0) || past_ready_r;
     lemma_ok &= (u_out.rec_beat_r == '0) || !past_has_slot_r ||
                 (u_out.stored_r[head_slot_r] == '0 && !u_out.rd_inflight_r);
@@ -303,6 +320,5 @@ module fgr_ctl_out_fv
       f_order : assert (order_ok && lemma_ok);
     end
   end
-`endif
 
 endmodule
