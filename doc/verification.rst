@@ -1670,20 +1670,20 @@ Results
 =========================  ====================================================  ============  =======================  ==========
 proof                      properties                                            engine        depth or size            run time
 =========================  ====================================================  ============  =======================  ==========
-fgr_ctl_seq/bound          front armed within three clocks once it can move      smtbmc yices  k-induction depth 6,     29 s
+fgr_ctl_seq/bound          front armed within three clocks once it can move      smtbmc yices  k-induction depth 6,     22 s
                            on, W bound on every running burst, 2·W bound on                    from reset,
                            every record, front watchdog below W                                NUM_CHAINS = 1
-fgr_ctl_seq/bound_large    as ``bound``                                          smtbmc yices  k-induction depth 6,     19 s
+fgr_ctl_seq/bound_large    as ``bound``                                          smtbmc yices  k-induction depth 6,     20 s
                                                                                                NUM_CHAINS = 4
-fgr_ctl_seq/front          IDLE in the clock after a flush, a TIMEOUT or the     smtbmc yices  k-induction depth 4,     10 s
+fgr_ctl_seq/front          IDLE in the clock after a flush, a TIMEOUT or the     smtbmc yices  k-induction depth 4,     12 s
                            end of the acquiring burst, armed in the clock                      any state,
                            after a timing failure, WAIT or SWAP in the clock                   NUM_CHAINS = 1
                            after IDLE with a descriptor waiting, armed in the
                            clock after WAIT with the window open and a slot
                            free, front watchdog count below W
-fgr_ctl_seq/front_large    as ``front``                                          smtbmc yices  k-induction depth 4,     9 s
+fgr_ctl_seq/front_large    as ``front``                                          smtbmc yices  k-induction depth 4,     7 s
                                                                                                NUM_CHAINS = 4
-fgr_ctl_out/order          LLR beats of both slots leave once each, in write     smtbmc yices  k-induction depth 6,     109 s
+fgr_ctl_out/order          LLR beats of both slots leave once each, in write     smtbmc yices  k-induction depth 6,     95 s
                            order, none before it was written, records after                    unbounded, DEPTH 8
                            their burst's beats and in order, TVALID held and
                            TDATA, TUSER and TLAST stable while TREADY is low,
@@ -1693,11 +1693,11 @@ fgr_ctl_out/order          LLR beats of both slots leave once each, in write    
                            the read entry belongs to the head's slot, head
                            record accepted within DEPTH + REC_BEATS + 4 clocks
                            with TREADY high
-fgr_ctl_seq/cover          WAIT with both slots busy, armed after a freed slot,  smtbmc yices  20 clocks from reset,     182 s
+fgr_ctl_seq/cover          WAIT with both slots busy, armed after a freed slot,  smtbmc yices  20 clocks from reset,     149 s
                            armed after a bank swap                                             NUM_CHAINS = 1
 =========================  ====================================================  ============  =======================  ==========
 
-The run times are from ``taskset -c 2,3 make formal``, which took 182 s in
+The run times are from ``taskset -c 2,3 make formal``, which took 156 s in
 all. We checked by hand that the new proofs fail on a mutant of a copy: WAIT that
 arms only with both slots free (``bound``, induction step), a slot watchdog that
 expires one sample time late (``bound``, induction step) and a read pointer that
