@@ -1628,8 +1628,7 @@ The proofs assume these rules at the inputs:
 - ``i_sym_req_vld`` comes only for a running slot;
 - ``i_rec_done`` comes only with ``o_rec_ready``;
 - a record of a slot that ended during acquisition is accepted less than 2^31
-  sample times after its cut. Readiness uses a comparison modulo 2^32, so such a
-  record turns not ready again after 2^31 sample times of backpressure.
+  sample times after its cut, because the cut comparison is modulo 2^32.
 
 Three covers show that the paths of the bound are reachable from reset
 (``cover``): the front waiting in WAIT with both slots busy (clock 14), armed after

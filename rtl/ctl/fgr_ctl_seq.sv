@@ -733,8 +733,8 @@ module fgr_ctl_seq
     end
   end
 
-  // The count stops at the first ready record. Readiness is not kept, because the cut
-  // comparison is modulo 2^32 and turns false again after 2^31 sample times.
+  // The count stops at the first ready record, because a late window that ends before
+  // the cut makes the record wait again.
   logic [1:0] slot_ready_seen_r;
 
   always_ff @(posedge i_clk) begin
@@ -989,8 +989,8 @@ module fgr_ctl_seq
       end
     end
 
-    // A record that waits 2^31 sample times for the stream is ready no longer, because
-    // the cut comparison wraps. The proof leaves such waits out.
+    // The cut comparison is modulo 2^32, so the proof leaves out records that wait
+    // 2^31 sample times or more for the stream.
     always_comb begin
       if (phase == 2'd1 && ended) begin
         assume ($signed(since_cut) >= 0);
