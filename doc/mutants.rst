@@ -93,6 +93,8 @@ killed      the testbench failed (a ``RESULT FAIL`` line, including its cycle
             watchdog, or a failed assertion)
 survived    the test passed with the mutant in place
 equivalent  eqy proved the mutated unit equivalent to the original
+proved      eqy proved it equivalent, but the proof takes too long to repeat in CI,
+            so CI runs the row's test instead
 not-proved  the eqy run failed or did not finish
 waived      no test can show the fault and no proof was completed, with the reason in
             the ``waiver`` column
@@ -142,8 +144,9 @@ row is not run. A row whose test is listed for its build in
 recorded as ``survived`` that survives again is reported as ``survived-listed`` and
 does not fail the command, in the same way as a test of
 ``dv/tests/known_failures.txt``. Such rows are listed in the README's known
-issues. The command fails unless every other row that runs is killed or proved
-equivalent.
+issues. A row marked ``proved`` runs its test, and when the mutant survives it is
+reported as ``proved-listed``, which does not fail the command either. The command
+fails unless every other row that runs is killed or proved equivalent.
 
 ``dv/mutants/run.sh -c all`` ran 28 rows (every row but the two waived ones) in
 1,229 s of wall-clock time as part of ``.ci/run`` on a clean clone of the revision
@@ -176,10 +179,48 @@ The empty cache already gains because the mutants of one unit share most of thei
 objects. A full ``dv/mutants/run.sh -c all`` was not timed on this revision, with or
 without ccache.
 
+Time in CI
+~~~~~~~~~~
+
+The mutant stage of ``.ci/run`` (``dv/mutants/run.sh -c -j 3 all``) must stay under
+1,150 s on two cores. With 58 rows run it took 899 s in the timed run of
+``doc/verification.rst``. We timed the twelve rows m73 to m83 and m85 alone, in the
+same mode and on two cores:
+
+.. code-block:: sh
+
+   export OBJCACHE=ccache CCACHE_DIR=/tmp/cache CCACHE_BASEDIR=$PWD CCACHE_NOHASHDIR=1
+   for t in det ctl ram_macro cordic; do make test BUILD=large TEST=$t; done
+   taskset -c 2,3 dv/mutants/run.sh -c -j 3 m73 m74 ... m83 m85
+
+The cache was empty before the four unit tests, which fill it the way the large
+build's test stage of ``.ci/run`` does. The small build's tests run with coverage in
+CI and share no objects with a mutant copy, so the ``pilot:small`` rows started
+cold in both.
+
+====================================  ==========
+measure                               value
+====================================  ==========
+wall clock                            528 s
+CPU time (user and system)            331 s
+ccache hits                           86 of 148
+rows run                              12
+====================================  ==========
+
+The machine was shared during the run (load average about 44 on eight cores), so
+the two cores were not ours alone and the wall clock overstates. The twelve rows
+need 331 CPU-seconds, which two free cores take in about 166 s. m62 now runs its
+proof in place of the small sync test. The proof takes 59 CPU-seconds
+(``dv/mutants/run.sh m62``), about 30 s on two cores, and we add it without
+subtracting the test it replaces. We therefore expect the stage to take about
+899 + 166 + 30 = 1,095 s with the 70 rows that CI now runs. Taking the loaded wall
+clock of the twelve rows instead gives 1,457 s. A full ``.ci/run`` was not run on
+this revision.
+
 Outcomes
 --------
 
-The table holds 60 rows. The first 29 are described here, and the rows drawn after
+The table holds 72 rows. The first 29 are described here, and the rows drawn after
 the area rebuild and after the later rebuilds follow in their own sections. Of the 29, 23 are killed, four are
 proved equivalent and two are waived, each from a run of ``dv/mutants/run.sh`` in the
 large build. m29 left the table when
@@ -308,7 +349,7 @@ m58    sync:small    killed      tb_sync
 m59    sync          killed      assertion ``a_commit_after_cpc`` in fgr_sync (below)
 m60    sync:small    killed      tb_sync
 m61    sync:small    killed      tb_sync, case ``lead_last`` (below)
-m62    sync:small    survived    see below
+m62    sync:small    equivalent  ``dv/mutants/eqy/m62.eqy`` (last section)
 =====  ============  ==========  ==========================================================
 
 The sync bench did not build when these rows were drawn, because its file list
@@ -452,7 +493,7 @@ Rows after the front-end, detector and control rebuilds
   ``make test BUILD=small TEST=sync``, which failed with five lead mismatches.
 - m62 (``bits > 15`` for ``bits >= 15`` in fgr_sync_lead) gives lead 0 at 15 and at
   16 bits in both versions, so we expect it to be equivalent. No eqy proof was
-  written, so it stays a listed survivor.
+  written at first. It is proved equivalent now (see the last section).
 
 Rows on the files of the latest rebuild
 ---------------------------------------
@@ -570,3 +611,106 @@ components of the sample are -512 and the tap negates u.
 With taps 0 to 7 set to (-1, -1) in place of (+1, -1), ``full_scale_run`` fails on
 the clean RTL (start 503 gives 8,544 against the model's 8,448). That variant was
 run in a scratch copy and is not committed.
+
+Rows on det, the signal-loss check, the RAM wrapper and the CORDIC and fit stages
+---------------------------------------------------------------------------------
+
+Six of the rebuilt files had no row of their own: fgr_det, fgr_ctl_loss,
+fgr_ram_2p, fgr_cordic_pre, fgr_cordic_post and fgr_pilot_fit. We drew about two
+rows on each, one file after another, with one control and one datapath line per
+file. fgr_ctl_loss lies in ``rtl/ctl``, so all its lines are control and both of its
+rows are control:
+
+.. code-block:: sh
+
+   dv/mutants/draw.sh -f rtl/det/fgr_det.sv 1
+   dv/mutants/draw.sh -f rtl/ctl/fgr_ctl_loss.sv 2 control
+   dv/mutants/draw.sh -f rtl/lib/fgr_ram_2p.sv 1
+   dv/mutants/draw.sh -f rtl/lib/fgr_cordic_pre.sv 1
+   dv/mutants/draw.sh -f rtl/lib/fgr_cordic_post.sv 1
+   dv/mutants/draw.sh -f rtl/pilot/fgr_pilot_fit.sv 1
+
+This gave m73 to m84. The lines of both fit rows lie in the limb branch of
+fgr_pilot_fit, which only the small build elaborates. We found this by reading the
+pilot files into Yosys (``read_slang``) with the parameters of each build and
+looking for the line in the source attributes of the result, so m83 and m84 run
+``pilot:small``. The other rows keep the test that ``mutate.py`` gives them, and
+their lines are elaborated in both builds. The table was committed before the first
+run.
+
+m84 did not build. Its line is a case item with two labels
+(``JOB_S1_SKD, JOB_SKK_SD: first_prod_r <= fit_out;``), and ``mutate.py`` knew only
+single labels, so it took the nonblocking assignment for a comparison and wrote
+``first_prod_r < fit_out``. m84 left the table. ``mutate.py`` now reads a list of
+labels before the colon, which removes only this line from the candidates of the
+whole tree, and ``dv/mutants/draw.sh -f rtl/pilot/fgr_pilot_fit.sv 1 datapath``
+drew m85 in its place. m85 was committed before it was run.
+
+Every row was run with ``dv/mutants/run.sh -c -j 2 m73 ... m84``, the mode that CI
+uses, and m85 with ``dv/mutants/run.sh m85``. The timed run of all twelve rows
+(see Time in CI) gave the same outcomes.
+
+=====  ============  ==========  ==========================================================
+id     test          outcome     killed by, or reason
+=====  ============  ==========  ==========================================================
+m73    det           proved      ``dv/mutants/eqy/m73.eqy``, outside CI (below)
+m74    det           killed      tb_det, events against the model
+m75    ctl           killed      tb_ctl, hold released after the loss
+m76    ctl           survived    see below
+m77    ram_macro     killed      tb_ram, read data against the shadow array
+m78    ram_macro     killed      assertion ``a_collision`` of the 2P macro model
+m79    cordic        killed      tb_cordic
+m80    cordic        killed      tb_cordic
+m81    cordic        killed      tb_cordic
+m82    cordic        killed      tb_cordic
+m83    pilot:small   killed      tb_pilot
+m84    pilot:small   no-build    left the table (above)
+m85    pilot:small   killed      tb_pilot
+=====  ============  ==========  ==========================================================
+
+Survivors and proofs of this draw
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- m73 makes the lower clamp of det's new floor inclusive
+  (``t1_floor_new[c] <= FLOOR_MIN``). A floor equal to FLOOR_MIN is then set to
+  FLOOR_MIN again, so the mutant is equivalent. The script
+  ``dv/mutants/eqy/m73.eqy`` compares fgr_det with its default parameters, and eqy
+  proved all 349 partitions with the sat strategy in 771 CPU-seconds (30 minutes of
+  wall clock with one job, on the shared machine). We ran the script with
+  ``@GOLD@`` and ``@GATE@`` filled in by hand, on the copy that
+  ``dv/mutants/run.sh -n m73`` made. Repeated in CI, the proof would add about
+  390 s on two cores and take the stage over its 1,150 s. The row is therefore
+  marked ``proved``, and CI runs tb_det, which the mutant survives
+  (``proved-listed``).
+- m76 makes the loss test of fgr_ctl_loss inclusive (``energy <= Θ``). The
+  interface document loses a symbol only when E < Θ, so a symbol whose energy
+  stretch gives exactly E = Θ must not end the burst. No tb_ctl case reaches that
+  tie. A check needs one chain with a known floor F and a data window whose 64
+  sample times add up to exactly 16·F. The check was not written, so the row is a
+  listed survivor.
+
+Older survivors
+~~~~~~~~~~~~~~~
+
+- m62 gives lead 0 at 15 bits in both versions. ``dv/mutants/eqy/m62.eqy`` compares
+  fgr_sync_lead with the small build's NUM_CHAINS = 1, because the row runs
+  ``sync:small``. Its partitions are grouped into one. An ungrouped run on the
+  full-size unit has 345 partitions, each a Yosys run of its own, and we stopped it
+  after 35 of them. ``dv/mutants/run.sh m62`` proves the unit equivalent with the sat strategy
+  in 59 CPU-seconds (130 s of wall clock on the shared machine). We also ran the
+  script against a copy with ``bits >= 14`` in the same function, and eqy ended
+  with FAIL, the induction failing at every depth up to five, so the grouped
+  partition does not pass a real change.
+- m70 was not tried again. The register is wrong only in the reset clock and is
+  read no earlier than two clocks after reset. eqy starts its partitions from an
+  arbitrary state, so a proof would also need the reset sequence, and we expect a
+  plain run to report a difference. The row stays a listed survivor.
+- m63 (the window that ends exactly on the cut) has a bound in the documents.
+  ``doc/datapath/ctl.rst`` gives the clock of ``o_flush[s]`` exactly, two clocks
+  after the slot has ended other than DONE, every request of a window before C has
+  been answered and SAMPLE_CNT has reached C + 16, and the interface document
+  makes the record ready once the same three conditions hold. The mutant also waits
+  for the request of the window that ends at C, so a firmware abort whose cut falls
+  on a data window's end, with that window's request reaching ctl after C + 16,
+  shows a late flush. The check belongs in tb_ctl and was not written, so m63 stays
+  a listed survivor.
