@@ -702,9 +702,10 @@ Older survivors
   with FAIL, the induction failing at every depth up to five, so the grouped
   partition does not pass a real change.
 - m70 was not tried again. The register is wrong only in the reset clock and is
-  read no earlier than two clocks after reset. eqy starts its partitions from an
-  arbitrary state, so a proof would also need the reset sequence, and we expect a
-  plain run to report a difference. The row stays a listed survivor.
+  read no earlier than two clocks after reset. eqy's sat strategy starts the
+  mutated copy's registers from arbitrary values (``formalff -ff2anyinit``), so a
+  proof would also need the reset sequence, and we expect a plain run to report a
+  difference. The row stays a listed survivor.
 - m63 (the window that ends exactly on the cut) has a bound in the documents.
   ``doc/datapath/ctl.rst`` gives the clock of ``o_flush[s]`` exactly, two clocks
   after the slot has ended other than DONE, every request of a window before C has
