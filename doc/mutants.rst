@@ -194,9 +194,8 @@ same mode and on two cores:
    taskset -c 2,3 dv/mutants/run.sh -c -j 3 m73 m74 ... m83 m85
 
 The cache was empty before the four unit tests, which fill it the way the large
-build's test stage of ``.ci/run`` does. The small build's tests run with coverage in
-CI and share no objects with a mutant copy, so the ``pilot:small`` rows started
-cold in both.
+build's test stage of ``.ci/run`` does. CI compiles the small build's tests with
+coverage, so we did not fill the cache for the two ``pilot:small`` rows.
 
 ====================================  ==========
 measure                               value
