@@ -643,7 +643,8 @@ single labels, so it took the nonblocking assignment for a comparison and wrote
 ``first_prod_r < fit_out``. m84 left the table. ``mutate.py`` now reads a list of
 labels before the colon, which removes only this line from the candidates of the
 whole tree, and ``dv/mutants/draw.sh -f rtl/pilot/fgr_pilot_fit.sv 1 datapath``
-drew m85 in its place. m85 was committed before it was run.
+drew m85 in its place. Its line lies in the same limb branch, so it runs
+``pilot:small`` as well, and it was committed before it was run.
 
 Every row was run with ``dv/mutants/run.sh -c -j 2 m73 ... m84``, the mode that CI
 uses, and m85 with ``dv/mutants/run.sh m85``. The timed run of all twelve rows
