@@ -384,9 +384,9 @@ revision and is listed in ``dv/tests/known_failures.txt``.
      - Not fixed. The early window that is being added for latency ends at
        ``E + 15 + min(cp, 16)`` and holds this body, but it is taken only when its
        peak lies at E - 8 or later, so this burst falls back to the late window
-       and is still missed. The search needs a start that a late trigger does not
-       move, such as det's plateau end, or another test to tell the body's peak
-       from the short training's.
+       and is still missed. Taking a passing early window when the late one
+       fails would keep this body, as would a start that a late trigger does not
+       move, such as det's plateau end.
      - ``gain_step_stf`` (both builds)
    * - R3-3
      - Latency at N = 64, cp = 8, four chains, with the AGC step of R3-2. Window 0
