@@ -61,19 +61,20 @@ FFT input of C chains                           C·N
 drain of the last chain, tone-buffer write      N + 40 at most
 eq pass, pilot entries first                    schedule entries · max(C, 2)
                                                 (small build: entries · 4)
-rotation, slicing, demap, LLR buffer, stream    41 at most
+rotation, slicing, demap, LLR buffer, stream    43 at most
 ==============================================  ===============================
 
 Two symbol periods are 8·(N+cp) clocks. The worst legal case is N = 64, cp = 8,
 four chains and a full tone map (31 pairs plus DC and N/2, 33 entries), which
-gives 24 + 256 + 104 + 132 + 41 = 557 clocks against 576. The fixed overhead must
-therefore stay within 105 clocks. The pilot wait inside the eq pass counts against
+gives 24 + 256 + 104 + 132 + 43 = 559 clocks against 576, so the fixed overhead
+of 107 clocks has 17 clocks to spare. The pilot wait inside the eq pass counts against
 the last row. In the small build, with one chain and four clocks per entry, the
-sum is at most 24 + N + (N + 40) + 4·(N/2 + 1) + 41 = 4·N + 109 clocks, which
+sum is at most 24 + N + (N + 40) + 4·(N/2 + 1) + 43 = 4·N + 111 clocks, which
 is below 8·(N + cp) at every legal N.
 
 The first data symbol of a burst can also wait in its walk for the last entries
 of the solve, which the table leaves out. At N = 64 with four chains a trace
 gave 7 clocks before the solve's four registers after the beat buffer were added,
-and they lengthen it by four. The measured total is given with the equalizer's
-solve timing.
+and they lengthen it by four. The registers after the Gram sums, the weight shift
+and the combiner's bit length add three more. The measured total is given with
+the equalizer's solve timing.

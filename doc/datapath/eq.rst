@@ -233,7 +233,10 @@ Gram stage and for the combiner, because the buffer is an SRAM macro whose read
 data arrives late in the clock. Every product is registered before anything
 else is done with it, so each stage holds one multiply. The cuts to 18 bits (et
 and em) take the clock after the sums they follow, and K is formed in the clock
-of the combiner's read, from the chain that the mask gives for that beat.
+of the combiner's read, from the chain that the mask gives for that beat. Each
+weighted Gram term is shifted in a clock of its own before the chain sum, and
+the combiner registers the largest bit length of each clock's products before it
+forms n and SH.
 
 The reciprocal takes 4 clocks, so the noise reciprocals are back a few clocks
 after ``i_noise_vld`` and an entry's q follows its Gram sums by 8 clocks. The
@@ -245,9 +248,9 @@ first beat of the burst:
 =======================================  ===============  ==========
 burst                                    first W word     solve end
 =======================================  ===============  ==========
-one chain, 26 entries                    34               86
-four chains, 26 entries                  46               254
-four chains, every tone used, 33 entries 45               309
+one chain, 26 entries                    37               89
+four chains, 26 entries                  48               256
+four chains, every tone used, 33 entries 49               313
 =======================================  ===============  ==========
 
 After the first entry one more follows every 2·C clocks in the large build, as
@@ -368,7 +371,9 @@ While the image terms of the burst are off they equal W12 and W21.
 The combiner multiplies the 16-bit tone before its left shift. For d >= 0 the
 products of y are shifted left by d before the chain sum, and for d < 0 the
 products are taken of y >>> -d. Both give exactly the sums above with no
-operand wider than 17 bits.
+operand wider than 17 bits. The products, the lane sums with their shift by d,
+and the accumulation over the chains each take a clock of their own, and the
+rounding bias of SH is added with the last chain's lane sums.
 
 Image rotation
 --------------
@@ -670,12 +675,13 @@ more or the update queue 56 entries or more, so neither overflows. The errors
 that drain them need only the phase, and every pilot has been sent before the
 walk can pause, so the pause always ends.
 
-The update is pipelined over five clocks after the delay-memory read, eight in
+The update is pipelined over six clocks after the delay-memory read, nine in
 the small build, where the products of one beat take four clocks. The read
-data is registered first, because the delay memory is an SRAM macro, and the
-observation shift and the operand sums, the products, the step, leakage and bound
-and the W write follow one clock each. The errors take four clocks after the
-rotation. The last W word of a symbol is therefore written a few clocks after its
+data is registered first, because the delay memory is an SRAM macro. The
+observation shift and the operand sums, the products, the step and leakage, and
+the bound with the W write follow one clock each. The errors take five clocks
+after the rotation, because the products of the turn are registered before
+their sums. The last W word of a symbol is therefore written a few clocks after its
 last error, which leaves most of the symbol period before the next symbol's
 request at every numerology.
 
@@ -684,7 +690,7 @@ Timing
 
 eq registers the tone-buffer words before it aligns them, because they come
 straight from fft's SRAM macros. When the phase arrives before the walk ends,
-the last data tone leaves 15 clocks after the last entry of the walk. ``make
+the last data tone leaves 17 clocks after the last entry of the walk. ``make
 test TEST=eq`` measures the time from ``i_tb_done_vld`` to the last
 ``o_dt_vld`` with ctl's shortest answer of two clocks, with four chains in the
 large build and one in the small build:
@@ -692,21 +698,22 @@ large build and one in the small build:
 =====================================================  =====  =====
 case, N = 64                                           large  small
 =====================================================  =====  =====
-every tone used (33 entries)                           150    150
-26 entries                                             122    122
-every tone used, 31 pilot entries                      176    176
-every tone used, symbol right after est's last beat    247    202
+every tone used (33 entries)                           152    152
+26 entries                                             124    124
+every tone used, 31 pilot entries                      178    178
+every tone used, symbol right after est's last beat    200    157
 =====================================================  =====  =====
 
-The 150 clocks contain the 132 clocks of the walk, the request and answer
-(3 clocks) and the pipeline (15 clocks). With 31 pilot entries the phase comes
+The 152 clocks contain the 132 clocks of the walk, the request and answer
+(3 clocks) and the pipeline (17 clocks). With 31 pilot entries the phase comes
 after the walk has passed most entries, and the queued outputs then leave one
 per clock. In the last case the walk also waits for the solve. These cases run
 with the update off. The image terms are turned and the update is prepared
 without a clock of their own. From the last sample of a symbol to its last LLR,
-with the update on (lms_mu = 4), ``make test TEST=latency`` measured 550 clocks
-in the large build and 305 in the small build, on this design merged with the
-model of the table rotation.
+with the update on (lms_mu = 4), ``make test TEST=latency`` measured 623 clocks
+in the large build and 307 in the small build. The large build misses the
+limit of 576 clocks because of the timing search window ahead of eq, as the
+README's known issues give.
 
 The same unit test runs eight bursts of three to eight data symbols with the
 update on: image terms on and turning (inc = 3000), the same with a new increment

@@ -459,14 +459,45 @@ module fgr_eq_apply
     end
   end
 
-  // CHAIN SUM
+  // LANE SUMS
+  // Each lane's products, its lane sum, the shift by d, the sum over the lanes of a row and the
+  // accumulation over the chains take one clock each.
+  typedef logic signed [PR_W:0] part_t;
+
+  part_t part_re_r[LANES];
+  part_t part_im_r[LANES];
+  logic  part_row_r[LANES];
+  beat_t part_beat;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      part_beat <= '0;
+      for (int l = 0; l < LANES; l++) begin
+        part_re_r[l]  <= '0;
+        part_im_r[l]  <= '0;
+        part_row_r[l] <= 1'b0;
+      end
+    end else begin
+      part_beat <= pr_beat;
+      if (pr_beat.vld) begin
+        for (int l = 0; l < LANES; l++) begin
+          part_re_r[l] <= part_t'(pr[l][0]) - part_t'(pr[l][2]);
+          part_im_r[l] <= pr_conj[l] ? part_t'(pr[l][0]) - part_t'(pr[l][1]) :
+              part_t'(pr[l][0]) + part_t'(pr[l][1]);
+          part_row_r[l] <= pr_row[l];
+        end
+      end
+    end
+  end
+
+  // ROW SUMS
   a_t      row_re   [2];
   a_t      row_im   [2];
-  biased_t acc_re_r [2];
-  biased_t acc_im_r [2];
   biased_t bias;
-  logic    acc_start;
-  logic    acc_end;
+  logic    row_start;
+  biased_t row_re_r [2];
+  biased_t row_im_r [2];
+  beat_t   row_beat;
 
   always_comb begin
     for (int r = 0; r < 2; r++) begin
@@ -474,19 +505,40 @@ module fgr_eq_apply
       row_im[r] = '0;
     end
     for (int l = 0; l < LANES; l++) begin
-      logic signed [PR_W:0] part_re;
-      logic signed [PR_W:0] part_im;
-      part_re = (PR_W + 1)'(pr[l][0]) - (PR_W + 1)'(pr[l][2]);
-      part_im = pr_conj[l] ? (PR_W + 1)'(pr[l][0]) - (PR_W + 1)'(pr[l][1]) :
-          (PR_W + 1)'(pr[l][0]) + (PR_W + 1)'(pr[l][1]);
-      row_re[pr_row[l]] = row_re[pr_row[l]] + (A_W'(part_re) <<< pr_beat.lshift);
-      row_im[pr_row[l]] = row_im[pr_row[l]] + (A_W'(part_im) <<< pr_beat.lshift);
+      row_re[part_row_r[l]] = row_re[part_row_r[l]] + (A_W'(part_re_r[l]) <<< part_beat.lshift);
+      row_im[part_row_r[l]] = row_im[part_row_r[l]] + (A_W'(part_im_r[l]) <<< part_beat.lshift);
     end
   end
 
-  assign acc_start = pr_beat.vld && (pr_beat.phase == 2'd0);
-  assign acc_end = pr_beat.vld && pr_beat.ctl.last && (32'(pr_beat.phase) + 1 == BEAT_CLOCKS);
-  assign bias = (acc_start && pr_beat.ctl.last) ? round_bias(pr_beat.sh) : biased_t'(0);
+  assign row_start = part_beat.vld && (part_beat.phase == 2'd0);
+  assign bias = (row_start && part_beat.ctl.last) ? round_bias(part_beat.sh) : biased_t'(0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_beat <= '0;
+      for (int r = 0; r < 2; r++) begin
+        row_re_r[r] <= '0;
+        row_im_r[r] <= '0;
+      end
+    end else begin
+      row_beat <= part_beat;
+      if (part_beat.vld) begin
+        for (int r = 0; r < 2; r++) begin
+          row_re_r[r] <= biased_t'(row_re[r]) + bias;
+          row_im_r[r] <= biased_t'(row_im[r]) + bias;
+        end
+      end
+    end
+  end
+
+  // CHAIN SUM
+  biased_t acc_re_r [2];
+  biased_t acc_im_r [2];
+  logic    acc_start;
+  logic    acc_end;
+
+  assign acc_start = row_beat.vld && (row_beat.phase == 2'd0);
+  assign acc_end = row_beat.vld && row_beat.ctl.last && (32'(row_beat.phase) + 1 == BEAT_CLOCKS);
 
   dctl_t        d6;
   logic  [ 5:0] d6_sh;
@@ -502,18 +554,18 @@ module fgr_eq_apply
       d6_sh <= '0;
       d6_scale <= '0;
     end else begin
-      if (pr_beat.vld) begin
+      if (row_beat.vld) begin
         for (int r = 0; r < 2; r++) begin
-          acc_re_r[r] <= ((acc_start && pr_beat.ctl.first) ? biased_t'(0) : acc_re_r[r]) +
-              biased_t'(row_re[r]) + bias;
-          acc_im_r[r] <= ((acc_start && pr_beat.ctl.first) ? biased_t'(0) : acc_im_r[r]) +
-              biased_t'(row_im[r]) + bias;
+          acc_re_r[r] <= ((acc_start && row_beat.ctl.first) ? biased_t'(0) : acc_re_r[r]) +
+              row_re_r[r];
+          acc_im_r[r] <= ((acc_start && row_beat.ctl.first) ? biased_t'(0) : acc_im_r[r]) +
+              row_im_r[r];
         end
       end
-      d6 <= pr_beat.ctl;
+      d6 <= row_beat.ctl;
       d6.vld <= acc_end;
-      d6_sh <= pr_beat.sh;
-      d6_scale <= pr_beat.scale;
+      d6_sh <= row_beat.sh;
+      d6_scale <= row_beat.scale;
     end
   end
 
@@ -542,13 +594,16 @@ module fgr_eq_apply
     end
   end
 
+  logic unused_ok;
+  assign unused_ok = ^row_beat.lshift;
+
   assign d0 = i_d0;
   assign o_d6 = d7;
   assign o_x_lo = x_lo;
   assign o_x_hi = x_hi;
   assign o_scale = d7_scale;
   assign o_busy = d1.vld || d2.vld || d3.vld || d4.vld || turn_busy_r || comb_busy_r ||
-      pr_beat.vld || d6.vld || d7.vld;
+      pr_beat.vld || part_beat.vld || row_beat.vld || d6.vld || d7.vld;
   assign o_obs_vld = obs_push;
   assign o_obs_addr = W_AW'(32'(d4.entry) * NUM_CHAINS + 32'(d4.chain));
   assign o_obs_w = d4_w;

@@ -450,31 +450,66 @@ module fgr_eq_comb
     end
   end
 
+  // PRODUCT BIT LENGTH
+  // The largest bit length of a clock's products is registered before the entry's maximum and
+  // its shift are formed.
+  logic                      w6_vld;
+  logic        [PHASE_W-1:0] w6_phase;
+  info_t                     w6_info;
+  r_t                        w6_r     [LANES];
+  logic signed [        6:0] w6_y     [LANES];
+  logic        [        6:0] slot_bits;
+  logic        [        6:0] lane_bits;
+
+  always_comb begin
+    lane_bits = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (7'(bitlen_r(w5_r[lane])) + 7'(w5_y[lane]) > lane_bits) begin
+        lane_bits = 7'(bitlen_r(w5_r[lane])) + 7'(w5_y[lane]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w6_vld    <= 1'b0;
+      w6_phase  <= '0;
+      w6_info   <= '0;
+      slot_bits <= '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        w6_r[lane] <= '0;
+        w6_y[lane] <= '0;
+      end
+    end else begin
+      w6_vld    <= w5_vld;
+      w6_phase  <= w5_phase;
+      w6_info   <= w5_info;
+      slot_bits <= lane_bits;
+      for (int lane = 0; lane < LANES; lane++) begin
+        w6_r[lane] <= w5_r[lane];
+        w6_y[lane] <= w5_y[lane];
+      end
+    end
+  end
+
   // ENTRY EXPONENT
   logic              beat_done;
   logic              entry_start;
-  logic        [6:0] slot_bits;
   logic        [6:0] run_bits;
   logic        [6:0] max_r;
   logic signed [7:0] n_r;
   logic signed [7:0] n_nxt;
   logic signed [7:0] sh_full;
 
-  assign beat_done   = w5_vld && (w5_phase == LAST_PHASE);
-  assign entry_start = w5_info.first && (w5_phase == '0);
+  assign beat_done   = w6_vld && (w6_phase == LAST_PHASE);
+  assign entry_start = w6_info.first && (w6_phase == '0);
 
   always_comb begin
-    slot_bits = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (7'(bitlen_r(w5_r[lane])) + 7'(w5_y[lane]) > slot_bits) begin
-        slot_bits = 7'(bitlen_r(w5_r[lane])) + 7'(w5_y[lane]);
-      end
-    end
     run_bits = (entry_start || slot_bits > max_r) ? slot_bits : max_r;
   end
 
   assign n_nxt   = signed'({1'b0, run_bits}) - 8'sd15;
-  assign sh_full = 8'sd17 + signed'({3'b000, w5_info.qe}) + signed'({3'b000, w5_info.s}) - n_nxt;
+  assign sh_full = 8'sd17 + signed'({3'b000, w6_info.qe}) + signed'({3'b000, w6_info.s}) - n_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -485,13 +520,13 @@ module fgr_eq_comb
       o_sh_wdata <= '0;
     end else begin
       o_sh_we <= 1'b0;
-      if (w5_vld) begin
+      if (w6_vld) begin
         max_r <= run_bits;
       end
-      if (beat_done && w5_info.end_of_entry) begin
+      if (beat_done && w6_info.end_of_entry) begin
         n_r <= n_nxt;
         o_sh_we <= 1'b1;
-        o_sh_addr <= E_AW'(w5_info.entry);
+        o_sh_addr <= E_AW'(w6_info.entry);
         if (sh_full < 0) begin
           o_sh_wdata <= 6'd0;
         end else if (sh_full > 63) begin
@@ -513,10 +548,10 @@ module fgr_eq_comb
     if (!i_rst_n) begin
       parts_r   <= '0;
       parts_y_r <= '0;
-    end else if (w5_vld) begin
+    end else if (w6_vld) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        parts_r[7-(32'(w5_phase)*LANES+lane)]   <= w5_r[lane];
-        parts_y_r[7-(32'(w5_phase)*LANES+lane)] <= w5_y[lane];
+        parts_r[7-(32'(w6_phase)*LANES+lane)]   <= w6_r[lane];
+        parts_y_r[7-(32'(w6_phase)*LANES+lane)] <= w6_y[lane];
       end
     end
   end
@@ -525,8 +560,8 @@ module fgr_eq_comb
     beat_r = parts_r;
     beat_y = parts_y_r;
     for (int lane = 0; lane < LANES; lane++) begin
-      beat_r[7-((BEAT_CLOCKS-1)*LANES+lane)] = w5_r[lane];
-      beat_y[7-((BEAT_CLOCKS-1)*LANES+lane)] = w5_y[lane];
+      beat_r[7-((BEAT_CLOCKS-1)*LANES+lane)] = w6_r[lane];
+      beat_y[7-((BEAT_CLOCKS-1)*LANES+lane)] = w6_y[lane];
     end
   end
 
@@ -552,10 +587,10 @@ module fgr_eq_comb
     end else begin
       dly_r[0] <= '{
           vld: beat_done,
-          last: w5_info.last && w5_info.end_of_entry,
-          entry_end: w5_info.end_of_entry,
-          entry: w5_info.entry,
-          chain: w5_info.chain,
+          last: w6_info.last && w6_info.end_of_entry,
+          entry_end: w6_info.end_of_entry,
+          entry: w6_info.entry,
+          chain: w6_info.chain,
           y: beat_y,
           r: beat_r
       };

@@ -115,24 +115,34 @@ module fgr_eq_err
   // TURN INTO THE COMBINER'S FRAME
   // Three multiplies, C (q.re + q.im), q.re (S - C) and q.im (C + S), give the real part as
   // the first less the third and the imaginary part as the first plus the second.
-  function automatic grad_t turn_error(err_t re, err_t im, turn_t turn, logic conj);
+  localparam int TP_W = ERR_W + TRIG_W + 1;
+
+  typedef struct packed {
+    logic signed [TP_W-1:0] first;
+    logic signed [TP_W-1:0] second;
+    logic signed [TP_W-1:0] third;
+  } turn_prod_t;
+
+  function automatic turn_prod_t turn_products(err_t re, err_t im, turn_t turn);
     logic signed [ERR_W:0] q_sum;
     logic signed [TRIG_W:0] t_diff;
     logic signed [TRIG_W:0] t_sum;
-    logic signed [ERR_W+TRIG_W:0] first;
-    logic signed [ERR_W+TRIG_W:0] second;
-    logic signed [ERR_W+TRIG_W:0] third;
-    logic signed [ERR_W+TRIG_W+1:0] sum_re;
-    logic signed [ERR_W+TRIG_W+1:0] sum_im;
-    grad_t result;
+    turn_prod_t result;
     q_sum = (ERR_W + 1)'(re) + (ERR_W + 1)'(im);
     t_diff = (TRIG_W + 1)'(turn.sin) - (TRIG_W + 1)'(turn.cos);
     t_sum = (TRIG_W + 1)'(turn.cos) + (TRIG_W + 1)'(turn.sin);
-    first = turn.cos * q_sum;
-    second = re * t_diff;
-    third = im * t_sum;
-    sum_re = (ERR_W + TRIG_W + 2)'(first) - (ERR_W + TRIG_W + 2)'(third) + 19'sd64;
-    sum_im = (ERR_W + TRIG_W + 2)'(first) + (ERR_W + TRIG_W + 2)'(second) + 19'sd64;
+    result.first = turn.cos * q_sum;
+    result.second = re * t_diff;
+    result.third = im * t_sum;
+    return result;
+  endfunction
+
+  function automatic grad_t turn_sums(turn_prod_t products, logic conj);
+    logic signed [TP_W:0] sum_re;
+    logic signed [TP_W:0] sum_im;
+    grad_t result;
+    sum_re = (TP_W + 1)'(products.first) - (TP_W + 1)'(products.third) + 19'sd64;
+    sum_im = (TP_W + 1)'(products.first) + (TP_W + 1)'(products.second) + 19'sd64;
     result.re = GRAD_W'(sum_re >>> 7);
     result.im = GRAD_W'(sum_im >>> 7);
     if (conj) begin
@@ -140,6 +150,31 @@ module fgr_eq_err
     end
     return result;
   endfunction
+
+  logic       e2_vld;
+  logic       e2_hi;
+  logic       e2_end;
+  logic       e2_img_on;
+  turn_prod_t e2_g;
+  turn_prod_t e2_gi;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e2_vld <= 1'b0;
+      e2_hi <= 1'b0;
+      e2_end <= 1'b0;
+      e2_img_on <= 1'b0;
+      e2_g <= '0;
+      e2_gi <= '0;
+    end else begin
+      e2_vld <= e1_vld;
+      e2_hi <= e1_hi;
+      e2_end <= e1_end;
+      e2_img_on <= e1_img_on;
+      e2_g <= turn_products(e1_re, e1_im, turn_of(e1_turn));
+      e2_gi <= turn_products(e1_re, e1_im, turn_of(e1_turn_img));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -149,11 +184,11 @@ module fgr_eq_err
       o_g <= '0;
       o_gi <= '0;
     end else begin
-      o_vld <= e1_vld;
-      o_hi <= e1_hi;
-      o_end <= e1_end;
-      o_g <= turn_error(e1_re, e1_im, turn_of(e1_turn), e1_hi);
-      o_gi <= e1_img_on ? turn_error(e1_re, e1_im, turn_of(e1_turn_img), e1_hi) : '0;
+      o_vld <= e2_vld;
+      o_hi <= e2_hi;
+      o_end <= e2_end;
+      o_g <= turn_sums(e2_g, e2_hi);
+      o_gi <= e2_img_on ? turn_sums(e2_gi, e2_hi) : '0;
     end
   end
 

@@ -481,15 +481,41 @@ module fgr_eq_lms
     return imaginary ? value.im : value.re;
   endfunction
 
+  // STEP AND LEAKAGE
+  typedef logic signed [COEF_W-1:0] coef_t;
+
+  logic              u5_vld_r;
+  logic [W_AW-1:0]   u5_addr_r;
+  step_t [7:0]       u5_step_r;
+  coef_t [7:0]       u5_keep_r;  // W less its leakage
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      u5_vld_r <= 1'b0;
+      u5_addr_r <= '0;
+      u5_step_r <= '0;
+      u5_keep_r <= '0;
+    end else begin
+      u5_vld_r <= u4_vld_r;
+      if (u4_vld_r) begin
+        u5_addr_r <= u4_addr_r;
+        for (int i = 0; i < 8; i++) begin
+          coef_t w_old;
+          w_old = u4_w_r[i*COEF_W+:COEF_W];
+          u5_step_r[i] <= scale_step(component(u4_d_r[i/2], i % 2 == 0), u4_t_r);
+          u5_keep_r[i] <= w_old - leak_of(w_old, i_mu, i_leak);
+        end
+      end
+    end
+  end
+
+  // BOUND
   logic [WORD_W-1:0] w_next;
 
   always_comb begin
     for (int i = 0; i < 8; i++) begin
-      logic signed [COEF_W-1:0] w_old;
       logic signed [STEP_W+1:0] sum;
-      w_old = u4_w_r[i*COEF_W+:COEF_W];
-      sum = (STEP_W + 2)'(w_old) - (STEP_W + 2)'(leak_of(w_old, i_mu, i_leak)) +
-          (STEP_W + 2)'(scale_step(component(u4_d_r[i/2], i % 2 == 0), u4_t_r));
+      sum = (STEP_W + 2)'(u5_keep_r[i]) + (STEP_W + 2)'(u5_step_r[i]);
       w_next[i*COEF_W+:COEF_W] = bound(sum);
     end
   end
@@ -501,15 +527,15 @@ module fgr_eq_lms
       o_w_addr <= '0;
       o_w_wdata <= '0;
     end else begin
-      o_w_we <= u4_vld_r;
-      o_w_addr <= u4_addr_r;
+      o_w_we <= u5_vld_r;
+      o_w_addr <= u5_addr_r;
       o_w_wdata <= w_next;
     end
   end
 
   assign o_obs_count = dly_count_r;
   assign o_busy = !ent_empty || run_r || u1_vld_r || u2_vld_r || u3_vld_r || prod_busy_r ||
-      u4_vld_r || o_w_we;
+      u4_vld_r || u5_vld_r || o_w_we;
 
   logic unused_ok;
   assign unused_ok = ^{dly_unused, ent_full, err_full, err_count};

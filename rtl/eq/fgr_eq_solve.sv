@@ -349,7 +349,49 @@ module fgr_eq_solve
   end
 
   // GRAM SUMS
-  // Each term is cut to 18 bits in the clock of its sum, and its weight shift is found there.
+  logic                      p2_vld;
+  logic                      p2_first;
+  logic                      p2_end;
+  logic                      p2_last;
+  logic        [PHASE_W-1:0] p2_phase;
+  logic        [ENTRY_W-1:0] p2_entry;
+  logic        [    R_W-1:0] p2_recip;
+  logic        [   RE_W-1:0] p2_re;
+  t_t                        p2_t     [GRAM_LANES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p2_vld   <= 1'b0;
+      p2_first <= 1'b0;
+      p2_end   <= 1'b0;
+      p2_last  <= 1'b0;
+      p2_phase <= '0;
+      p2_entry <= '0;
+      p2_recip <= '0;
+      p2_re    <= '0;
+      for (int lane = 0; lane < GRAM_LANES; lane++) begin
+        p2_t[lane] <= '0;
+      end
+    end else begin
+      p2_vld   <= p1_vld;
+      p2_first <= p1_first;
+      p2_end   <= p1_end;
+      p2_last  <= p1_last;
+      p2_phase <= p1_phase;
+      p2_entry <= p1_entry;
+      p2_recip <= p1_recip;
+      p2_re    <= p1_re;
+      for (int lane = 0; lane < GRAM_LANES; lane++) begin
+        if (gram_sub[lane]) begin
+          p2_t[lane] <= T_W'(gp3[lane]) - T_W'(gp2[lane]) + T_W'(gp1[lane]) - T_W'(gp0[lane]);
+        end else begin
+          p2_t[lane] <= T_W'(gp3[lane]) + T_W'(gp2[lane]) + T_W'(gp1[lane]) + T_W'(gp0[lane]);
+        end
+      end
+    end
+  end
+
+  // CUT TO 18 BITS
   function automatic logic [5:0] bitlen_t(t_t value);
     logic [T_W-1:0] mag;
     logic [5:0] n;
@@ -372,17 +414,11 @@ module fgr_eq_solve
   logic        [    R_W-1:0] e1_recip;
   logic signed [   TN_W-1:0] e1_tn    [GRAM_LANES];
   logic signed [        6:0] e1_k     [GRAM_LANES];
-  t_t                        t_sum    [GRAM_LANES];
   logic        [        5:0] t_cut    [GRAM_LANES];
 
   always_comb begin
     for (int lane = 0; lane < GRAM_LANES; lane++) begin
-      if (gram_sub[lane]) begin
-        t_sum[lane] = T_W'(gp3[lane]) - T_W'(gp2[lane]) + T_W'(gp1[lane]) - T_W'(gp0[lane]);
-      end else begin
-        t_sum[lane] = T_W'(gp3[lane]) + T_W'(gp2[lane]) + T_W'(gp1[lane]) + T_W'(gp0[lane]);
-      end
-      t_cut[lane] = (bitlen_t(t_sum[lane]) > 6'd17) ? bitlen_t(t_sum[lane]) - 6'd17 : 6'd0;
+      t_cut[lane] = (bitlen_t(p2_t[lane]) > 6'd17) ? bitlen_t(p2_t[lane]) - 6'd17 : 6'd0;
     end
   end
 
@@ -400,16 +436,16 @@ module fgr_eq_solve
         e1_k[lane]  <= '0;
       end
     end else begin
-      e1_vld   <= p1_vld;
-      e1_first <= p1_first;
-      e1_end   <= p1_end;
-      e1_last  <= p1_last;
-      e1_phase <= p1_phase;
-      e1_entry <= p1_entry;
-      e1_recip <= p1_recip;
+      e1_vld   <= p2_vld;
+      e1_first <= p2_first;
+      e1_end   <= p2_end;
+      e1_last  <= p2_last;
+      e1_phase <= p2_phase;
+      e1_entry <= p2_entry;
+      e1_recip <= p2_recip;
       for (int lane = 0; lane < GRAM_LANES; lane++) begin
-        e1_tn[lane] <= TN_W'(t_sum[lane] >>> t_cut[lane]);
-        e1_k[lane]  <= 7'sd13 + 7'(p1_re) - 7'(t_cut[lane]);
+        e1_tn[lane] <= TN_W'(p2_t[lane] >>> t_cut[lane]);
+        e1_k[lane]  <= 7'sd13 + 7'(p2_re) - 7'(t_cut[lane]);
       end
     end
   end
@@ -464,11 +500,44 @@ module fgr_eq_solve
     end
   end
 
+  // WEIGHT SHIFT
+  logic                      term_vld;
+  logic                      term_first;
+  logic                      term_end;
+  logic                      term_last;
+  logic        [PHASE_W-1:0] term_phase;
+  logic        [ENTRY_W-1:0] term_entry;
+  g_t                        term_g   [GRAM_LANES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      term_vld   <= 1'b0;
+      term_first <= 1'b0;
+      term_end   <= 1'b0;
+      term_last  <= 1'b0;
+      term_phase <= '0;
+      term_entry <= '0;
+      for (int lane = 0; lane < GRAM_LANES; lane++) begin
+        term_g[lane] <= '0;
+      end
+    end else begin
+      term_vld   <= e2_vld;
+      term_first <= e2_first;
+      term_end   <= e2_end;
+      term_last  <= e2_last;
+      term_phase <= e2_phase;
+      term_entry <= e2_entry;
+      for (int lane = 0; lane < GRAM_LANES; lane++) begin
+        term_g[lane] <= e2_c[lane];
+      end
+    end
+  end
+
   // CHAIN SUM
   g_t acc_r[4];
-  logic e2_done;
+  logic term_done;
 
-  assign e2_done = e2_vld && e2_end && (e2_phase == LAST_PHASE);
+  assign term_done = term_vld && term_end && (term_phase == LAST_PHASE);
 
   logic               e3_vld;
   logic               e3_last;
@@ -483,18 +552,18 @@ module fgr_eq_solve
       e3_last  <= 1'b0;
       e3_entry <= '0;
     end else begin
-      if (e2_vld) begin
+      if (term_vld) begin
         for (int lane = 0; lane < GRAM_LANES; lane++) begin
           for (int j = 0; j < 4; j++) begin
-            if (j == 32'(e2_phase) * GRAM_LANES + lane) begin
-              acc_r[j] <= (e2_first ? ((j < 2) ? G_W'(256) : '0) : acc_r[j]) + e2_c[lane];
+            if (j == 32'(term_phase) * GRAM_LANES + lane) begin
+              acc_r[j] <= (term_first ? ((j < 2) ? G_W'(256) : '0) : acc_r[j]) + term_g[lane];
             end
           end
         end
       end
-      e3_vld   <= e2_done;
-      e3_last  <= e2_last;
-      e3_entry <= e2_entry;
+      e3_vld   <= term_done;
+      e3_last  <= term_last;
+      e3_entry <= term_entry;
     end
   end
 
