@@ -281,7 +281,7 @@ shift   SH                                257 × 6, 2p             65 × 6, 2p
 beats   one estimate beat                 1024 × 141, 2p          128 × 141, 2p
 output  tone, scale, flags, X             1024 × 63, 2p           256 × 63, 2p
 delay   W word, W address, b0 and b1      128 × 219, 2p           128 × 215, 2p
-update  m and SH per entry                64 × 11, flops          64 × 11, flops
+update  m, SH, h and entry per entry      64 × 21, flops          64 × 21, flops
 errors  g0, g0i, g1, g1i per entry        64 × 72, 2p             64 × 72, 2p
 ======  ================================  ======================  ====================
 
@@ -634,15 +634,36 @@ not turned) and the entry's SH,
    D21 = g1i · conj(v0)      D22 = g1 · v1          (exact, 17 bits)
    t   = S + 2·m - k - SH - 5
    w   = sat18(rnd(D, t)) for t > 0,  sat18(D · 2^-t) for t <= 0
-   W'  = satB(W - rnd(W, S + L) + w) for L > 0,  satB(W + w) for L = 0
+   u   = W - rnd(W, S + L) + w for L > 0,  W + w for L = 0
+   W'  = satB(u) for h = 0,  satB(rnd(u, 1)) for h = 1
 
 per real component of the four terms, where satB limits to the bound
--32767..32767. The step is normalized by 2^(2m), the power of the strongest
-observation component, so the change of an output per update is at most
-4·C·2^-S times its error and typically C·2^-(S+1). S >= 2 + log2(C) keeps it
-below one. W' is written back to the W memory at the same address. Every
-component that the update writes lies within the bound. The solve can write
--32768, and the first update of that word brings it inside.
+-32767..32767 and h is the entry's halving flag below. The step is normalized
+by 2^(2m), the power of the strongest observation component, so the change of
+an output per update is at most 4·C·2^-S times its error and typically
+C·2^-(S+1). S >= 2 + log2(C) keeps it below one. W' is written back to the W
+memory at the same address. Every component that the update writes lies within
+the bound. The solve can write -32768, and the first update of that word brings
+it inside.
+
+Entry halving
+~~~~~~~~~~~~~
+
+SH is the exponent of the entry's W, and the update moves it so that W can
+follow a channel that falls by more than the headroom of its 16 bits. The flag
+h of an entry is set when its SH is above zero and at least one component of
+the W words of its enabled chains, as the data pass read them, is 24576 or more
+in magnitude (W >= 24576 or W <= -24576). With h set, every component of every
+chain of the entry is halved as above, and SH - 1 is written for the entry. The
+step w is formed with the SH that the data pass used.
+
+The next symbol then forms X = sat16(rnd(acc, SH - 1)) from the halved words,
+which gives the same outputs to within the rounding of the halving. Without the
+halving a falling channel would drive the largest components into the bound.
+Each component is limited on its own, so a limited term turns and its outputs
+shrink, and the decisions of the next symbols then push the term further into
+the bound. An entry whose SH has reached zero is not halved and is limited as
+before.
 
 Order of reads and writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -652,6 +673,8 @@ Order of reads and writes
   read it, in schedule order, one word per clock at most.
 - The next symbol requests its pass only after the update of the previous
   symbol has written its last word, so every word it reads is updated.
+- The SH word of a halved entry is written when the update starts that entry,
+  after the data pass of the symbol has read it, and the next symbol reads it.
 - A data-pass read and an update write therefore never meet on one W address
   in one clock. The update and the solve never write in one clock, because the
   solve ends before data symbol 1 is released (an assertion checks both), and
@@ -719,9 +742,10 @@ The same unit test runs eight bursts of three to eight data symbols with the
 update on: image terms on and turning (inc = 3000), the same with a new increment
 per window, the same with carrier loop steps, image terms off, maps with 22 and 31 pilot entries, a map without
 pilots, and pilots sent at a quarter of their value with S = 1 and no leakage,
-which drives weights into the bound. It takes
+which keeps raising their weights, so that their entries are halved. It takes
 the W and SH words at every go and checks every data output, every pilot output
-and every W word of the next go bit-exactly against a model of the steps above.
+and every W and SH word of the next go bit-exactly against a model of the steps
+above.
 
 Not built
 ---------

@@ -354,6 +354,9 @@ module fgr_eq
   logic            lms_w_we;
   logic [W_AW-1:0] lms_w_addr;
   logic [   127:0] lms_w_wdata;
+  logic            lms_sh_we;
+  logic [    E_AW-1:0] lms_sh_addr;
+  logic [     5:0] lms_sh_wdata;
   logic [W_AW-1:0] walk_w_addr;
   logic [127:0] w_rdata;
   logic [  5:0] sh_rdata;
@@ -372,9 +375,9 @@ module fgr_eq
       .i_w_we        (sv_w_we || lms_w_we),
       .i_w_waddr     (lms_w_we ? lms_w_addr : sv_w_addr),
       .i_w_wdata     (lms_w_we ? lms_w_wdata : sv_w_wdata),
-      .i_sh_we       (sv_sh_we),
-      .i_sh_waddr    (sv_sh_addr),
-      .i_sh_wdata    (sv_sh_wdata),
+      .i_sh_we       (sv_sh_we || lms_sh_we),
+      .i_sh_waddr    (lms_sh_we ? lms_sh_addr : sv_sh_addr),
+      .i_sh_wdata    (lms_sh_we ? lms_sh_wdata : sv_sh_wdata),
       .i_scale_we    (sv_scale_we),
       .i_scale_waddr (sv_scale_addr),
       .i_scale_wdata (sv_scale_wdata),
@@ -404,6 +407,8 @@ module fgr_eq
   logic             ent_push;
   logic [      4:0] ent_bits;
   logic [      5:0] ent_sh;
+  logic             ent_half;
+  logic [ENTRY_W-1:0] ent_entry;
 
   always_comb begin
     d0 = '{
@@ -451,7 +456,9 @@ module fgr_eq
       .o_obs_b1_im  (obs_b1_im),
       .o_ent_vld    (ent_push),
       .o_ent_m      (ent_bits),
-      .o_ent_sh     (ent_sh)
+      .o_ent_sh     (ent_sh),
+      .o_ent_half   (ent_half),
+      .o_ent_entry  (ent_entry)
   );
 
   // OUTPUT SIDE
@@ -556,6 +563,8 @@ module fgr_eq
       .i_ent_vld    (ent_push),
       .i_ent_m      (ent_bits),
       .i_ent_sh     (ent_sh),
+      .i_ent_half   (ent_half),
+      .i_ent_entry  (ent_entry),
       .i_err_vld    (err_vld),
       .i_err_hi     (err_hi),
       .i_err_end    (err_end),
@@ -564,6 +573,9 @@ module fgr_eq
       .o_w_we       (lms_w_we),
       .o_w_addr     (lms_w_addr),
       .o_w_wdata    (lms_w_wdata),
+      .o_sh_we      (lms_sh_we),
+      .o_sh_addr    (lms_sh_addr),
+      .o_sh_wdata   (lms_sh_wdata),
       .o_obs_count  (obs_count),
       .o_ent_count  (ent_count),
       .o_busy       (lms_busy)
@@ -743,7 +755,8 @@ module fgr_eq
   else $error("fgr_eq: symbol released before the solve of its burst ended");
 
   a_lms_after_solve :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lms_w_we |-> !sv_w_we && !solving_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (lms_w_we || lms_sh_we) |-> !sv_w_we && !sv_sh_we && !solving_r)
   else $error("fgr_eq: LMS write while the solve owns the W write port");
 
   a_lms_read_order :

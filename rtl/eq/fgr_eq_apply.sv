@@ -36,7 +36,9 @@ module fgr_eq_apply
     output logic signed [        B_W-1:0]            o_obs_b1_im,
     output logic                                     o_ent_vld,
     output logic        [            4:0]            o_ent_m,
-    output logic        [            5:0]            o_ent_sh
+    output logic        [            5:0]            o_ent_sh,
+    output logic                                     o_ent_half,
+    output logic        [      ENTRY_W-1:0]          o_ent_entry
 );
 
   // FORMATS
@@ -360,11 +362,26 @@ module fgr_eq_apply
     return n;
   endfunction
 
+  // An entry with a component at 24576 or more in magnitude is halved in its update, so that
+  // the next steps stay clear of the bound.
+  function automatic logic near_bound(logic [127:0] word);
+    for (int i = 0; i < 8; i++) begin
+      logic signed [15:0] value;
+      value = word[i*16+:16];
+      if (value >= 16'sd24576 || value <= -16'sd24576) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   logic       obs_push;
   logic       ent_push;
   logic [4:0] obs_bits;
   logic [4:0] ent_bits;
   logic [4:0] bits_run_r;
+  logic       ent_near;
+  logic       near_run_r;
 
   always_comb begin
     obs_bits = bitlen_b(b0_re);
@@ -376,12 +393,15 @@ module fgr_eq_apply
   assign obs_push = d4.vld && !d4.pil_pass && i_lms_on;
   assign ent_push = obs_push && d4.last;
   assign ent_bits = (d4.first || obs_bits > bits_run_r) ? obs_bits : bits_run_r;
+  assign ent_near = (!d4.first && near_run_r) || near_bound(d4_w);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bits_run_r <= '0;
+      near_run_r <= 1'b0;
     end else if (obs_push) begin
       bits_run_r <= ent_bits;
+      near_run_r <= ent_near;
     end
   end
 
@@ -614,5 +634,7 @@ module fgr_eq_apply
   assign o_ent_vld = ent_push;
   assign o_ent_m = ent_bits;
   assign o_ent_sh = d4_sh;
+  assign o_ent_half = ent_near && (d4_sh != '0);
+  assign o_ent_entry = d4.entry;
 
 endmodule

@@ -9,6 +9,7 @@ module fgr_eq_lms
     parameter  int DLY_DEPTH   = 128,
     parameter  int ENT_DEPTH   = 64,
     localparam int W_AW        = $clog2(ENTRIES * NUM_CHAINS),
+    localparam int E_AW        = $clog2(ENTRIES),
     localparam int B_W         = 20,
     localparam int DLY_AW      = $clog2(DLY_DEPTH),
     localparam int ENT_CW      = $clog2(ENT_DEPTH + 1)
@@ -28,6 +29,8 @@ module fgr_eq_lms
     input  logic                        i_ent_vld,
     input  logic        [          4:0] i_ent_m,
     input  logic        [          5:0] i_ent_sh,
+    input  logic                        i_ent_half,
+    input  logic        [  ENTRY_W-1:0] i_ent_entry,
     input  logic                        i_err_vld,
     input  logic                        i_err_hi,
     input  logic                        i_err_end,
@@ -36,6 +39,9 @@ module fgr_eq_lms
     output logic                        o_w_we,
     output logic        [     W_AW-1:0] o_w_addr,
     output logic        [4*2*COEF_W-1:0] o_w_wdata,
+    output logic                        o_sh_we,
+    output logic        [     E_AW-1:0] o_sh_addr,
+    output logic        [          5:0] o_sh_wdata,
     output logic        [     DLY_AW:0] o_obs_count,
     output logic        [   ENT_CW-1:0] o_ent_count,
     output logic                        o_busy
@@ -44,7 +50,7 @@ module fgr_eq_lms
   // FORMATS
   localparam int WORD_W = 4 * 2 * COEF_W;
   localparam int DLY_W = WORD_W + W_AW + 4 * B_W;
-  localparam int ENT_W = 5 + 6;
+  localparam int ENT_W = 5 + 6 + 1 + ENTRY_W;
   localparam int ERR_REC_W = 4 * 2 * GRAD_W;
   localparam int ERR_DEPTH = 64;
   localparam int ERR_CW = $clog2(ERR_DEPTH + 1);
@@ -64,8 +70,10 @@ module fgr_eq_lms
   } dly_t;
 
   typedef struct packed {
-    logic [4:0] m;
-    logic [5:0] sh;
+    logic [4:0]         m;
+    logic [5:0]         sh;
+    logic               half;  // halve W and lower SH by one
+    logic [ENTRY_W-1:0] entry;
   } ent_t;
 
   typedef struct packed {
@@ -136,7 +144,7 @@ module fgr_eq_lms
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (i_ent_vld),
-      .i_wdata({i_ent_m, i_ent_sh}),
+      .i_wdata({i_ent_m, i_ent_sh, i_ent_half, i_ent_entry}),
       .i_pop  (ent_pop),
       .o_rdata(ent_rdata),
       .o_full (ent_full),
@@ -212,6 +220,7 @@ module fgr_eq_lms
   err_rec_t           cur_err_r;
   logic [3:0]         cur_k_r;
   logic signed [7:0]  cur_t_r;
+  logic               cur_half_r;
   logic               last_read;
   logic               start;
   logic [3:0]         head_k;
@@ -234,6 +243,7 @@ module fgr_eq_lms
       cur_err_r <= '0;
       cur_k_r <= '0;
       cur_t_r <= '0;
+      cur_half_r <= 1'b0;
     end else begin
       if (start) begin
         run_r <= 1'b1;
@@ -241,6 +251,7 @@ module fgr_eq_lms
         cur_err_r <= err_rdata;
         cur_k_r <= head_k;
         cur_t_r <= head_t;
+        cur_half_r <= ent_head.half;
       end else if (last_read) begin
         run_r <= 1'b0;
       end else if (dly_read) begin
@@ -254,13 +265,30 @@ module fgr_eq_lms
     end
   end
 
+  // SHIFT WRITE
+  // The entry's SH has been read by this symbol's data pass, and the next symbol reads it only
+  // after the update ends, so the lowered SH is written at the start of the entry.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_sh_we <= 1'b0;
+      o_sh_addr <= '0;
+      o_sh_wdata <= '0;
+    end else begin
+      o_sh_we <= start && ent_head.half;
+      o_sh_addr <= E_AW'(ent_head.entry);
+      o_sh_wdata <= ent_head.sh - 6'd1;
+    end
+  end
+
   // READ REGISTER
   // The delay memory is a macro, so its read data is registered before the observation shift.
   logic               u1_vld_r;
   err_rec_t           u1_err_r;
   logic [3:0]         u1_k_r;
   logic signed [7:0]  u1_t_r;
+  logic               u1_half_r;
   logic               u2_vld_r;
+  logic               u2_half_r;
   err_rec_t           u2_err_r;
   logic [3:0]         u2_k_r;
   logic signed [7:0]  u2_t_r;
@@ -272,7 +300,9 @@ module fgr_eq_lms
       u1_err_r <= '0;
       u1_k_r <= '0;
       u1_t_r <= '0;
+      u1_half_r <= 1'b0;
       u2_vld_r <= 1'b0;
+      u2_half_r <= 1'b0;
       u2_err_r <= '0;
       u2_k_r <= '0;
       u2_t_r <= '0;
@@ -282,7 +312,9 @@ module fgr_eq_lms
       u1_err_r <= cur_err_r;
       u1_k_r <= cur_k_r;
       u1_t_r <= cur_t_r;
+      u1_half_r <= cur_half_r;
       u2_vld_r <= u1_vld_r;
+      u2_half_r <= u1_half_r;
       u2_err_r <= u1_err_r;
       u2_k_r <= u1_k_r;
       u2_t_r <= u1_t_r;
@@ -338,6 +370,7 @@ module fgr_eq_lms
   logic [WORD_W-1:0]  u3_w_r;
   logic [W_AW-1:0]    u3_addr_r;
   logic signed [7:0]  u3_t_r;
+  logic               u3_half_r;
   obs_pre_t           x0;  // conj(v0)
   obs_pre_t           x1;  // v1
   grad_pre_t [3:0]    grad;  // g0, g0i, g1i, g1
@@ -347,6 +380,7 @@ module fgr_eq_lms
       u3_w_r <= '0;
       u3_addr_r <= '0;
       u3_t_r <= '0;
+      u3_half_r <= 1'b0;
       x0 <= '0;
       x1 <= '0;
       grad <= '0;
@@ -354,6 +388,7 @@ module fgr_eq_lms
       u3_w_r <= u2_word_r.w;
       u3_addr_r <= u2_word_r.addr;
       u3_t_r <= u2_t_r;
+      u3_half_r <= u2_half_r;
       x0 <= '{
           re: v0_re,
           diff: -(OBS_W + 2)'(v0_im) - (OBS_W + 2)'(v0_re),
@@ -393,6 +428,7 @@ module fgr_eq_lms
   logic [WORD_W-1:0]  u4_w_r;
   logic [W_AW-1:0]    u4_addr_r;
   logic signed [7:0]  u4_t_r;
+  logic               u4_half_r;
   prod_t [3:0]        u4_d_r;  // D22, D21, D12, D11
 
   assign prod_act = u3_vld_r || prod_busy_r;
@@ -407,6 +443,7 @@ module fgr_eq_lms
       u4_w_r <= '0;
       u4_addr_r <= '0;
       u4_t_r <= '0;
+      u4_half_r <= 1'b0;
       u4_d_r <= '0;
     end else begin
       prod_busy_r <= prod_act && !prod_end;
@@ -416,6 +453,7 @@ module fgr_eq_lms
         u4_w_r <= u3_w_r;
         u4_addr_r <= u3_addr_r;
         u4_t_r <= u3_t_r;
+        u4_half_r <= u3_half_r;
       end
       if (prod_act) begin
         for (int l = 0; l < LANES; l++) begin
@@ -485,6 +523,7 @@ module fgr_eq_lms
   typedef logic signed [COEF_W-1:0] coef_t;
 
   logic              u5_vld_r;
+  logic              u5_half_r;
   logic [W_AW-1:0]   u5_addr_r;
   step_t [7:0]       u5_step_r;
   coef_t [7:0]       u5_keep_r;  // W less its leakage
@@ -492,6 +531,7 @@ module fgr_eq_lms
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       u5_vld_r <= 1'b0;
+      u5_half_r <= 1'b0;
       u5_addr_r <= '0;
       u5_step_r <= '0;
       u5_keep_r <= '0;
@@ -499,6 +539,7 @@ module fgr_eq_lms
       u5_vld_r <= u4_vld_r;
       if (u4_vld_r) begin
         u5_addr_r <= u4_addr_r;
+        u5_half_r <= u4_half_r;
         for (int i = 0; i < 8; i++) begin
           coef_t w_old;
           w_old = u4_w_r[i*COEF_W+:COEF_W];
@@ -516,6 +557,9 @@ module fgr_eq_lms
     for (int i = 0; i < 8; i++) begin
       logic signed [STEP_W+1:0] sum;
       sum = (STEP_W + 2)'(u5_keep_r[i]) + (STEP_W + 2)'(u5_step_r[i]);
+      if (u5_half_r) begin
+        sum = (sum + (STEP_W + 2)'(1)) >>> 1;
+      end
       w_next[i*COEF_W+:COEF_W] = bound(sum);
     end
   end
@@ -535,7 +579,7 @@ module fgr_eq_lms
 
   assign o_obs_count = dly_count_r;
   assign o_busy = !ent_empty || run_r || u1_vld_r || u2_vld_r || u3_vld_r || prod_busy_r ||
-      u4_vld_r || u5_vld_r || o_w_we;
+      u4_vld_r || u5_vld_r || o_w_we || o_sh_we;
 
   logic unused_ok;
   assign unused_ok = ^{dly_unused, ent_full, err_full, err_count};

@@ -1122,7 +1122,9 @@ module tb_eq
   int  lms_errors;
   int  lms_words;
   int  bound_hits;
+  int  halvings;
   int  bound_base;
+  int  halving_base;
   ci_t y_out   [N];   // rotated outputs of the symbol, pilots included
   ci_t x_out   [N];
   ci_t b_obs   [N/2+1][MAX_CHAINS][2];
@@ -1247,7 +1249,7 @@ module tb_eq
       fgr_sched_t sc;
       ci_t g0, g0i, g1, g1i;
       int k, h, mb, kk, t;
-      bit lo_used, hi_used;
+      bit lo_used, hi_used, half;
       sc = sched[e];
       k = (sc.kind == ENT_NYQ) ? N / 2 : int'(sc.k);
       h = N - k;
@@ -1272,6 +1274,15 @@ module tb_eq
       end
       kk = (mb > 7) ? mb - 7 : 0;
       t = lms_s + 2 * mb - kk - shm[e] - 5;
+      // an entry with a component at 24576 or more is halved and its SH lowered
+      half = 0;
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (!m[c]) continue;
+        for (int i = 0; i < 8; i++) begin
+          if (wm[e*NUM_CHAINS+c][i] >= 24576 || wm[e*NUM_CHAINS+c][i] <= -24576) half = 1;
+        end
+      end
+      if (shm[e] == 0) half = 0;
       for (int c = 0; c < NUM_CHAINS; c++) begin
         ci_t v0, v1;
         longint dd[8];
@@ -1290,11 +1301,17 @@ module tb_eq
         dd[6] = longint'(g1.re) * v1.re - longint'(g1.im) * v1.im;
         dd[7] = longint'(g1.re) * v1.im + longint'(g1.im) * v1.re;
         for (int i = 0; i < 8; i++) begin
-          longint w, leak;
+          longint w, leak, sum;
           w = wm[a][i];
           leak = (lms_l == 0) ? 0 : rnd_l(w, lms_s + lms_l);
-          wm[a][i] = int'(clampl(w - leak + scale_step(dd[i], t), -32767, 32767));
+          sum = w - leak + scale_step(dd[i], t);
+          if (half) sum = (sum + 1) >>> 1;
+          wm[a][i] = int'(clampl(sum, -32767, 32767));
         end
+      end
+      if (half) begin
+        shm[e]--;
+        halvings++;
       end
     end
   endtask
@@ -1354,6 +1371,12 @@ module tb_eq
 
   task automatic compare_words(int sym, bit [NUM_CHAINS-1:0] m);
     for (int e = 0; e < n_entries; e++) begin
+      if (int'(u_dut.u_mem.u_sh.g_flop.mem[e]) != shm[e]) begin
+        lms_errors++;
+        if (lms_errors < 20)
+          $display("MISMATCH lms after symbol %0d entry %0d SH got %0d want %0d", sym, e,
+                   u_dut.u_mem.u_sh.g_flop.mem[e], shm[e]);
+      end
       for (int c = 0; c < NUM_CHAINS; c++) begin
         logic [127:0] word;
         if (!m[c]) continue;
@@ -1677,12 +1700,14 @@ module tb_eq
     pilot_gain = 0.25;
     bound_hits = 0;
     bound_base = lms_words;
+    halving_base = halvings;
     run_lms_burst(m, "lms_bound", 1, 0, 8, 1000, 1.0);
     pilot_gain = 1.0;
-    $display("MEASURE eq_lms_bound_hits %0d of %0d words", bound_hits, lms_words - bound_base);
-    if (bound_hits == 0) begin
+    $display("MEASURE eq_lms_bound_hits %0d of %0d words, %0d entry halvings", bound_hits,
+             lms_words - bound_base, halvings - halving_base);
+    if (halvings == halving_base) begin
       lms_errors++;
-      $display("MISMATCH lms_bound burst reached no bound");
+      $display("MISMATCH lms_bound burst halved no entry");
     end
     map_mode = 4;
     build_tables(1'b0);
