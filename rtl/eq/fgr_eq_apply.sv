@@ -480,12 +480,12 @@ module fgr_eq_apply
   end
 
   // LANE SUMS
-  // Each lane's products, its lane sum, the shift by d, the sum over the lanes of a row and the
-  // accumulation over the chains take one clock each.
+  // Each lane's products, its lane sum with the shift by d, the sum over the lanes of a row and
+  // the accumulation over the chains take one clock each.
   typedef logic signed [PR_W:0] part_t;
 
-  part_t part_re_r[LANES];
-  part_t part_im_r[LANES];
+  a_t    part_re_r[LANES];
+  a_t    part_im_r[LANES];
   logic  part_row_r[LANES];
   beat_t part_beat;
 
@@ -501,9 +501,13 @@ module fgr_eq_apply
       part_beat <= pr_beat;
       if (pr_beat.vld) begin
         for (int l = 0; l < LANES; l++) begin
-          part_re_r[l] <= part_t'(pr[l][0]) - part_t'(pr[l][2]);
-          part_im_r[l] <= pr_conj[l] ? part_t'(pr[l][0]) - part_t'(pr[l][1]) :
+          part_t part_re;
+          part_t part_im;
+          part_re = part_t'(pr[l][0]) - part_t'(pr[l][2]);
+          part_im = pr_conj[l] ? part_t'(pr[l][0]) - part_t'(pr[l][1]) :
               part_t'(pr[l][0]) + part_t'(pr[l][1]);
+          part_re_r[l] <= A_W'(part_re) <<< pr_beat.lshift;
+          part_im_r[l] <= A_W'(part_im) <<< pr_beat.lshift;
           part_row_r[l] <= pr_row[l];
         end
       end
@@ -525,8 +529,8 @@ module fgr_eq_apply
       row_im[r] = '0;
     end
     for (int l = 0; l < LANES; l++) begin
-      row_re[part_row_r[l]] = row_re[part_row_r[l]] + (A_W'(part_re_r[l]) <<< part_beat.lshift);
-      row_im[part_row_r[l]] = row_im[part_row_r[l]] + (A_W'(part_im_r[l]) <<< part_beat.lshift);
+      row_re[part_row_r[l]] = row_re[part_row_r[l]] + part_re_r[l];
+      row_im[part_row_r[l]] = row_im[part_row_r[l]] + part_im_r[l];
     end
   end
 
@@ -615,7 +619,7 @@ module fgr_eq_apply
   end
 
   logic unused_ok;
-  assign unused_ok = ^row_beat.lshift;
+  assign unused_ok = ^{part_beat.lshift, row_beat.lshift};
 
   assign d0 = i_d0;
   assign o_d6 = d7;
