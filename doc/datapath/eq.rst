@@ -303,11 +303,16 @@ after eq has released it. The head is handled in order:
    flushed since that slot's last ``i_plan_vld``, is released with ``o_tb_rel``
    and no request. Its W is gone.
 2. Once W belongs to the head's slot, or the head's slot is being solved and
-   est's last beat has arrived, and the LMS update of the previous symbol has
+   est's last beat has arrived, or the active schedule has no entry
+   (i_sc_count = 0), and the LMS update of the previous symbol has
    written its last W word, eq pulses ``o_sym_req_vld`` with the tag,
    in the clock after the head entered the queue at the earliest, and accepts
    ``i_sym_go`` or ``i_sym_drop`` from the next clock on, however late it comes.
-   On drop the half is released with no output.
+   On drop the half is released with no output. A schedule without entries
+   (the reset bank) gets no estimate beat and no W, so its symbols are
+   requested without them. Their walk visits no entry, makes no output and
+   needs no phase, and the half is released as in step 6, two clocks after
+   the go.
 3. On go the walk visits entries 0 to i_sc_count-1 once. The pilot outputs of
    entries 0 to i_sc_pilots-1 go to pilot as they are made, and the data outputs
    enter the output queue, which holds them until the phase and slope

@@ -605,9 +605,11 @@ module fgr_eq
   // The head tag and phase feed the rotation input, so the pass ends only when both are used.
   assign pipe_busy = apply_busy || out_busy;
   // A symbol of the burst being solved may enter once est's stream is complete, and its walk
-  // then waits entry by entry for the solve.
+  // then waits entry by entry for the solve. A schedule without entries has no W to wait for,
+  // so its symbols are requested at once and released with no output.
   assign head_ready = head_vld && ((own_r && head.slot == own_slot_r) ||
-                                     (solving_r && streamed_r && head.slot == solve_slot_r));
+                                     (solving_r && streamed_r && head.slot == solve_slot_r) ||
+                                     (i_sc_count == '0));
   assign head_gone = head_vld &&
       (head_flushed || dead_r[head.slot] || (head_flush_hit && !head_ready));
   assign o_sym_req_vld = (sym_r == SY_IDLE) && !head_gone && head_ready && !lms_busy;
