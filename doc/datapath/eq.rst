@@ -233,7 +233,10 @@ Gram stage and for the combiner, because the buffer is an SRAM macro whose read
 data arrives late in the clock. Every product is registered before anything
 else is done with it, so each stage holds one multiply. The cuts to 18 bits (et
 and em) take the clock after the sums they follow, and K is formed in the clock
-of the combiner's read, from the chain that the mask gives for that beat.
+of the combiner's read, from the chain that the mask gives for that beat. Each
+weighted Gram term is shifted in a clock of its own before the chain sum, and
+the combiner registers the largest bit length of each clock's products before it
+forms n and SH.
 
 The reciprocal takes 4 clocks, so the noise reciprocals are back a few clocks
 after ``i_noise_vld`` and an entry's q follows its Gram sums by 8 clocks. The
@@ -245,9 +248,9 @@ first beat of the burst:
 =======================================  ===============  ==========
 burst                                    first W word     solve end
 =======================================  ===============  ==========
-one chain, 26 entries                    34               86
-four chains, 26 entries                  46               254
-four chains, every tone used, 33 entries 45               309
+one chain, 26 entries                    37               89
+four chains, 26 entries                  48               256
+four chains, every tone used, 33 entries 49               313
 =======================================  ===============  ==========
 
 After the first entry one more follows every 2·C clocks in the large build, as
@@ -278,7 +281,7 @@ shift   SH                                257 × 6, 2p             65 × 6, 2p
 beats   one estimate beat                 1024 × 141, 2p          128 × 141, 2p
 output  tone, scale, flags, X             1024 × 63, 2p           256 × 63, 2p
 delay   W word, W address, b0 and b1      128 × 219, 2p           128 × 215, 2p
-update  m and SH per entry                64 × 11, flops          64 × 11, flops
+update  m, SH, h and entry per entry      64 × 21, flops          64 × 21, flops
 errors  g0, g0i, g1, g1i per entry        64 × 72, 2p             64 × 72, 2p
 ======  ================================  ======================  ====================
 
@@ -300,11 +303,16 @@ after eq has released it. The head is handled in order:
    flushed since that slot's last ``i_plan_vld``, is released with ``o_tb_rel``
    and no request. Its W is gone.
 2. Once W belongs to the head's slot, or the head's slot is being solved and
-   est's last beat has arrived, and the LMS update of the previous symbol has
+   est's last beat has arrived, or the active schedule has no entry
+   (i_sc_count = 0), and the LMS update of the previous symbol has
    written its last W word, eq pulses ``o_sym_req_vld`` with the tag,
    in the clock after the head entered the queue at the earliest, and accepts
    ``i_sym_go`` or ``i_sym_drop`` from the next clock on, however late it comes.
-   On drop the half is released with no output.
+   On drop the half is released with no output. A schedule without entries
+   (the reset bank) gets no estimate beat and no W, so its symbols are
+   requested without them. Their walk visits no entry, makes no output and
+   needs no phase, and the half is released as in step 6, two clocks after
+   the go.
 3. On go the walk visits entries 0 to i_sc_count-1 once. The pilot outputs of
    entries 0 to i_sc_pilots-1 go to pilot as they are made, and the data outputs
    enter the output queue, which holds them until the phase and slope
@@ -368,7 +376,9 @@ While the image terms of the burst are off they equal W12 and W21.
 The combiner multiplies the 16-bit tone before its left shift. For d >= 0 the
 products of y are shifted left by d before the chain sum, and for d < 0 the
 products are taken of y >>> -d. Both give exactly the sums above with no
-operand wider than 17 bits.
+operand wider than 17 bits. The products, the lane sums with their shift by d,
+and the accumulation over the chains each take a clock of their own, and the
+rounding bias of SH is added with the last chain's lane sums.
 
 Image rotation
 --------------
@@ -629,15 +639,36 @@ not turned) and the entry's SH,
    D21 = g1i · conj(v0)      D22 = g1 · v1          (exact, 17 bits)
    t   = S + 2·m - k - SH - 5
    w   = sat18(rnd(D, t)) for t > 0,  sat18(D · 2^-t) for t <= 0
-   W'  = satB(W - rnd(W, S + L) + w) for L > 0,  satB(W + w) for L = 0
+   u   = W - rnd(W, S + L) + w for L > 0,  W + w for L = 0
+   W'  = satB(u) for h = 0,  satB(rnd(u, 1)) for h = 1
 
 per real component of the four terms, where satB limits to the bound
--32767..32767. The step is normalized by 2^(2m), the power of the strongest
-observation component, so the change of an output per update is at most
-4·C·2^-S times its error and typically C·2^-(S+1). S >= 2 + log2(C) keeps it
-below one. W' is written back to the W memory at the same address. Every
-component that the update writes lies within the bound. The solve can write
--32768, and the first update of that word brings it inside.
+-32767..32767 and h is the entry's halving flag below. The step is normalized
+by 2^(2m), the power of the strongest observation component, so the change of
+an output per update is at most 4·C·2^-S times its error and typically
+C·2^-(S+1). S >= 2 + log2(C) keeps it below one. W' is written back to the W
+memory at the same address. Every component that the update writes lies within
+the bound. The solve can write -32768, and the first update of that word brings
+it inside.
+
+Entry halving
+~~~~~~~~~~~~~
+
+SH is the exponent of the entry's W, and the update moves it so that W can
+follow a channel that falls by more than the headroom of its 16 bits. The flag
+h of an entry is set when its SH is above zero and at least one component of
+the W words of its enabled chains, as the data pass read them, is 24576 or more
+in magnitude (W >= 24576 or W <= -24576). With h set, every component of every
+chain of the entry is halved as above, and SH - 1 is written for the entry. The
+step w is formed with the SH that the data pass used.
+
+The next symbol then forms X = sat16(rnd(acc, SH - 1)) from the halved words,
+which gives the same outputs to within the rounding of the halving. Without the
+halving a falling channel would drive the largest components into the bound.
+Each component is limited on its own, so a limited term turns and its outputs
+shrink, and the decisions of the next symbols then push the term further into
+the bound. An entry whose SH has reached zero is not halved and is limited as
+before.
 
 Order of reads and writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -647,6 +678,8 @@ Order of reads and writes
   read it, in schedule order, one word per clock at most.
 - The next symbol requests its pass only after the update of the previous
   symbol has written its last word, so every word it reads is updated.
+- The SH word of a halved entry is written when the update starts that entry,
+  after the data pass of the symbol has read it, and the next symbol reads it.
 - A data-pass read and an update write therefore never meet on one W address
   in one clock. The update and the solve never write in one clock, because the
   solve ends before data symbol 1 is released (an assertion checks both), and
@@ -670,12 +703,13 @@ more or the update queue 56 entries or more, so neither overflows. The errors
 that drain them need only the phase, and every pilot has been sent before the
 walk can pause, so the pause always ends.
 
-The update is pipelined over five clocks after the delay-memory read, eight in
+The update is pipelined over six clocks after the delay-memory read, nine in
 the small build, where the products of one beat take four clocks. The read
-data is registered first, because the delay memory is an SRAM macro, and the
-observation shift and the operand sums, the products, the step, leakage and bound
-and the W write follow one clock each. The errors take four clocks after the
-rotation. The last W word of a symbol is therefore written a few clocks after its
+data is registered first, because the delay memory is an SRAM macro. The
+observation shift and the operand sums, the products, the step and leakage, and
+the bound with the W write follow one clock each. The errors take five clocks
+after the rotation, because the products of the turn are registered before
+their sums. The last W word of a symbol is therefore written a few clocks after its
 last error, which leaves most of the symbol period before the next symbol's
 request at every numerology.
 
@@ -684,7 +718,7 @@ Timing
 
 eq registers the tone-buffer words before it aligns them, because they come
 straight from fft's SRAM macros. When the phase arrives before the walk ends,
-the last data tone leaves 15 clocks after the last entry of the walk. ``make
+the last data tone leaves 17 clocks after the last entry of the walk. ``make
 test TEST=eq`` measures the time from ``i_tb_done_vld`` to the last
 ``o_dt_vld`` with ctl's shortest answer of two clocks, with four chains in the
 large build and one in the small build:
@@ -692,29 +726,31 @@ large build and one in the small build:
 =====================================================  =====  =====
 case, N = 64                                           large  small
 =====================================================  =====  =====
-every tone used (33 entries)                           150    150
-26 entries                                             122    122
-every tone used, 31 pilot entries                      176    176
-every tone used, symbol right after est's last beat    247    202
+every tone used (33 entries)                           152    152
+26 entries                                             124    124
+every tone used, 31 pilot entries                      178    178
+every tone used, symbol right after est's last beat    200    157
 =====================================================  =====  =====
 
-The 150 clocks contain the 132 clocks of the walk, the request and answer
-(3 clocks) and the pipeline (15 clocks). With 31 pilot entries the phase comes
+The 152 clocks contain the 132 clocks of the walk, the request and answer
+(3 clocks) and the pipeline (17 clocks). With 31 pilot entries the phase comes
 after the walk has passed most entries, and the queued outputs then leave one
 per clock. In the last case the walk also waits for the solve. These cases run
 with the update off. The image terms are turned and the update is prepared
 without a clock of their own. From the last sample of a symbol to its last LLR,
-with the update on (lms_mu = 4), ``make test TEST=latency`` measured 550 clocks
-in the large build and 305 in the small build, on this design merged with the
-model of the table rotation.
+with the update on (lms_mu = 4), ``make test TEST=latency`` measured 623 clocks
+in the large build and 307 in the small build. The large build misses the
+limit of 576 clocks because of the timing search window ahead of eq, as the
+README's known issues give.
 
 The same unit test runs eight bursts of three to eight data symbols with the
 update on: image terms on and turning (inc = 3000), the same with a new increment
 per window, the same with carrier loop steps, image terms off, maps with 22 and 31 pilot entries, a map without
 pilots, and pilots sent at a quarter of their value with S = 1 and no leakage,
-which drives weights into the bound. It takes
+which keeps raising their weights, so that their entries are halved. It takes
 the W and SH words at every go and checks every data output, every pilot output
-and every W word of the next go bit-exactly against a model of the steps above.
+and every W and SH word of the next go bit-exactly against a model of the steps
+above.
 
 Not built
 ---------
