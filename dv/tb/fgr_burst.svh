@@ -33,6 +33,19 @@ class fgr_tb_cfg;
   bit                 tap_re_neg[64];
   bit                 tap_im_neg[64];
 
+  // The reset bank: an all-null tone map and a zero template, as after reset.
+  function new();
+    foreach (kind[k]) begin
+      kind[k]  = fgr_pkg::TONE_NULL;
+      pilot[k] = fgr_pkg::UV_P1;
+      ltf[k]   = fgr_pkg::UV_P1;
+    end
+    foreach (tap_re_neg[t]) begin
+      tap_re_neg[t] = 1'b0;
+      tap_im_neg[t] = 1'b0;
+    end
+  endfunction
+
   function int n();
     return 1 << fft_log2;
   endfunction
