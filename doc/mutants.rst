@@ -656,7 +656,7 @@ id     test          outcome     killed by, or reason
 m73    det           proved      ``dv/mutants/eqy/m73.eqy``, outside CI (below)
 m74    det           killed      tb_det, events against the model
 m75    ctl           killed      tb_ctl, hold released after the loss
-m76    ctl           survived    see below
+m76    ctl           killed      tb_ctl, energy exactly at Θ (below)
 m77    ram_macro     killed      tb_ram, read data against the shadow array
 m78    ram_macro     killed      assertion ``a_collision`` of the 2P macro model
 m79    cordic        killed      tb_cordic
@@ -715,3 +715,39 @@ Older survivors
   on a data window's end, with that window's request reaching ctl after C + 16,
   shows a late flush. The check belongs in tb_ctl and was not written, so m63 stays
   a listed survivor.
+
+Rows after the register and timing changes
+------------------------------------------
+
+The register file now decodes a write in its setup phase with one decode for reads
+and writes, and the sequencer restarts its timing watchdog only on acquisition
+events. The lines of m06, m12 and m13 (fgr_ctl_regs) and m11 (fgr_ctl_seq) are
+gone, so those four rows left the table, and ``dv/mutants/eqy/m13.eqy`` went with
+m13. The other rows on changed files were moved to the same statement.
+``dv/mutants/draw.sh -f rtl/ctl/fgr_ctl_regs.sv 2 control`` then drew m86 and m87 on
+the rewritten register file.
+
+Two checks were added to tb_ctl for the listed survivors m63 and m76: a data
+window whose energy gives exactly E = Θ, which must not end the burst, and a
+firmware abort whose cut falls on the end of a data window whose request reaches
+ctl after SAMPLE_CNT has passed C + 16, where ``o_flush`` must come exactly two
+clocks after the last condition of ``doc/datapath/ctl.rst``.
+
+The limit of the reduced correlator sample at -511 (``doc/datapath/sync.rst``)
+changes what m69 does. It now only negates the imaginary part of every tap term,
+and the metric adds the magnitudes of both parts, so no group sum can reach the
+end of its range any more and no output changes. eqy did not finish on
+fgr_sync_xcorr (above 12 GB with grouped partitions, 1,478 partitions without), and
+the waivers are used up, so m69 is a listed survivor.
+
+``dv/mutants/run.sh m63 m76 m69 m86 m87`` gave:
+
+=====  ============  ==========  ==========================================================
+id     test          outcome     killed by, or reason
+=====  ============  ==========  ==========================================================
+m63    ctl           killed      tb_ctl, flush clock of an abort on a window end
+m69    sync:small    survived    equivalent by the argument above, no proof
+m76    ctl           killed      tb_ctl, energy exactly at Θ
+m86    ctl           killed      tb_ctl, ID register read
+m87    ctl           killed      tb_ctl, counter and IRQ read-back
+=====  ============  ==========  ==========================================================
