@@ -102,7 +102,8 @@ top-%: $(OUT)/top/obj/Vtb_top
 # The test lists run again with Verilator's coverage in a build folder of their own,
 # and every test's data is merged and reported per folder under rtl/. CI asks for
 # line coverage only (COVER_TYPES=line), because toggle points double the build time.
-# dv/scripts/cover.vlt leaves the testbenches uninstrumented.
+# The covergroups of dv/tb/fgr_cov.svh are always built in. dv/scripts/cover.vlt leaves
+# the testbenches' own lines and toggles uninstrumented.
 COVER_TYPES ?= line toggle
 COVER_OUT   := $(ROOT)/build/$(BUILD)/cover
 ifneq ($(COVER),)
@@ -112,9 +113,9 @@ endif
 cover:
 	@command -v verilator_coverage > /dev/null || { echo "coverage FAIL: verilator_coverage not found"; exit 1; }
 	@rm -f $(COVER_OUT)/*/*/coverage.dat $(COVER_OUT)/merged.dat $(COVER_OUT)/coverage.txt
-	@$(MAKE) --no-print-directory test OUT=$(COVER_OUT) COVER="$(COVER_TYPES)"; status=$$?; \
+	@$(MAKE) --no-print-directory test OUT=$(COVER_OUT) COVER="$(COVER_TYPES) user"; status=$$?; \
 	  $(PYTHON) dv/scripts/coverage.py $(COVER_OUT) \
-	    $(COVER_OUT)/results$(if $(TEST),-$(TEST)).txt $(BUILD) "$(COVER_TYPES)" $(SELECTED) \
+	    $(COVER_OUT)/results$(if $(TEST),-$(TEST)).txt $(BUILD) "$(COVER_TYPES) user" $(SELECTED) \
 	    || status=1; \
 	  exit $$status
 

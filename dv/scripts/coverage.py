@@ -9,6 +9,34 @@ selected = sys.argv[5:]
 root = Path(__file__).resolve().parents[2]
 problems = []
 
+
+# Lines and covergroup bins that a build cannot reach, each with its reason. The twiddle
+# table's entries are picked by address, because each case item is a line point of its own.
+def twiddle_lines(step):
+    path = "rtl/fft/fgr_fft_twiddle.sv"
+    text = (root / path).read_text().splitlines()
+    picked = set()
+    for number, line in enumerate(text, 1):
+        match = re.match(r"\s*7'd(\d+): begin", line)
+        if match and int(match.group(1)) % step:
+            picked.update(range(number, number + 4))
+    return path, picked
+
+
+LINE_EXCLUSIONS = [
+    ("small", *twiddle_lines(4),
+     "twiddle entries at addresses that are not multiples of 4, which only N = 256 and 512 read"),
+]
+
+BIN_EXCLUSIONS = [
+    ("small", r"burst_cg\.fft_size\.n(256|512)", "FFT_LOG2_MAX is 7"),
+    ("small", r"burst_cg\.size_x_\w+\.n(256|512)_x_\w+", "FFT_LOG2_MAX is 7"),
+    ("small", r"burst_cg\.chain_count\.(two|three|four)", "one chain"),
+    ("small", r"burst_cg\.chains_x_modulation\.(two|three|four)_x_\w+", "one chain"),
+    ("small", r"burst_cg\.mask\.value\[([1-9]|1[0-4])\]", "one chain, so the only mask is 1"),
+]
+COVERGROUPS = ["burst_cg", "record_cg", "stream_cg", "corner_cg"]
+
 # COVERAGE FILES
 # A test that passed must have left its data. A failing test is reported by make test,
 # and whatever data it left is merged.
@@ -57,30 +85,84 @@ def spans(text):
 
 # POINTS PER UNIT
 # Points of every instance of a module are folded together, so a line counts as reached
-# when any instance reached it. Testbench files are left out.
+# when any instance reached it. Testbench files are left out. Every line of the data
+# file must parse, so that a change of Verilator's format cannot drop points unseen.
 lines = defaultdict(dict)
 points = defaultdict(dict)
+bins = {}
+illegal = {}
 if merged.exists():
-    for text in merged.read_text().splitlines():
-        if not text.startswith("C '"):
+    for number, text in enumerate(merged.read_text().splitlines(), 1):
+        match = re.fullmatch(r"C '(.*)' (\d+)", text)
+        if match is None:
+            if not text.startswith("#"):
+                problems.append(f"merged.dat line {number} not parsed: {text[:80]!r}")
             continue
-        key, _, count = text[3:].rpartition("' ")
-        fields = dict(item.split("\x02", 1) for item in key.split("\x01") if item)
+        key, count = match.groups()
+        try:
+            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if item)
+            page = fields["page"].split("/")[0]
+        except (KeyError, ValueError):
+            problems.append(f"merged.dat line {number} not parsed: {text[:80]!r}")
+            continue
+        hit = int(count) > 0
+
+        # covergroup bins, named group.point.bin
+        if page == "v_covergroup":
+            name = fields["h"].replace("__vlAnonCG_", "")
+            kind = fields.get("bin_type", "")
+            if kind == "illegal":
+                illegal[name] = illegal.get(name, 0) + int(count)
+            elif kind != "ignore":
+                bins[name] = bins.get(name, False) or hit
+            continue
+
         path = rtl_path(fields.get("f", ""))
         if path is None:
             continue
         unit = path.parts[1]
-        page = fields["page"].split("/")[0]
-        hit = int(count) > 0
         ident = (str(path), fields.get("l"), fields.get("n"), fields.get("o"))
         kind = {"v_line": "line", "v_branch": "branch", "v_toggle": "toggle"}.get(page)
         if kind is None:
+            problems.append(f"merged.dat line {number} has an unknown page {page}")
             continue
         points[(unit, kind)][ident] = points[(unit, kind)].get(ident, False) or hit
         if kind in ("line", "branch") and "S" in fields:
-            for number in spans(fields["S"]):
-                where = (str(path), number)
+            for line in spans(fields["S"]):
+                where = (str(path), line)
                 lines[unit][where] = lines[unit].get(where, False) or hit
+
+# EXCLUSIONS
+# A line or bin that the build cannot reach leaves the figures and is listed with its
+# reason. An excluded line or bin that a test reached is an error in this table.
+excluded_lines = []
+for first_build, path, numbers, reason in LINE_EXCLUSIONS:
+    if first_build != build:
+        continue
+    unit = Path(path).parts[1]
+    count = 0
+    for line in sorted(numbers):
+        where = (path, line)
+        if where not in lines[unit]:
+            continue
+        if lines[unit].pop(where):
+            problems.append(f"{path}:{line} is excluded but was reached")
+        count += 1
+    if count == 0 and "line" in kinds:
+        problems.append(f"exclusion in {path} matches no line point")
+    excluded_lines.append(f"{path}, {count} lines: {reason}")
+
+excluded_bins = []
+for first_build, pattern, reason in BIN_EXCLUSIONS:
+    if first_build != build:
+        continue
+    names = [name for name in bins if re.fullmatch(pattern, name)]
+    for name in names:
+        if bins.pop(name):
+            problems.append(f"bin {name} is excluded but was hit")
+    if not names and "user" in kinds:
+        problems.append(f"bin exclusion {pattern} matches no bin")
+    excluded_bins.append(f"{pattern} ({len(names)} bins): {reason}")
 
 # REPORT
 # A folder whose modules only connect instances (rtl/top) has no line or branch points.
@@ -132,6 +214,45 @@ for unit in units:
 cells = [f"{hit:>10,} of {total:>7,} {100 * hit / max(total, 1):5.1f} %  " for hit, total in totals.values()]
 report.append(f"{'all':8}" + "".join(cells))
 report += ["", "* below 90 % of lines or branches"]
+
+# UNREACHED LINES
+def ranges(numbers):
+    runs = []
+    for number in sorted(numbers):
+        if runs and number == runs[-1][1] + 1:
+            runs[-1][1] = number
+        else:
+            runs.append([number, number])
+    return ",".join(f"{first}" if first == last else f"{first}-{last}" for first, last in runs)
+
+
+if "line" in kinds:
+    report += ["", "unreached lines"]
+    for unit in units:
+        missed = defaultdict(list)
+        for (path, number), hit in lines[unit].items():
+            if not hit:
+                missed[path].append(number)
+        for path in sorted(missed):
+            report.append(f"  {path}: {ranges(missed[path])}")
+    report += ["", "excluded lines"] + [f"  {entry}" for entry in excluded_lines or ["none"]]
+
+# COVERGROUP BINS
+if "user" in kinds:
+    report += ["", "covergroup bins"]
+    for group in COVERGROUPS:
+        names = [name for name in bins if name.split(".")[0] == group]
+        if not names and any(name.startswith("top-") for name in selected):
+            problems.append(f"covergroup {group} missing from the coverage data")
+        hit = sum(bins[name] for name in names)
+        report.append(f"  {group:12} {hit:>5} of {len(names):>5} bins hit")
+    report += ["", "bins no test hits"]
+    report += [f"  {name}" for name in sorted(bins) if not bins[name]] or ["  none"]
+    report += ["", "excluded bins"] + [f"  {entry}" for entry in excluded_bins or ["none"]]
+    for name, count in sorted(illegal.items()):
+        if count:
+            problems.append(f"illegal bin {name} hit {count} times")
+
 (out / "coverage.txt").write_text("\n".join(report) + "\n")
 print("\n".join(report))
 

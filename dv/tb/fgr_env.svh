@@ -16,6 +16,7 @@ class fgr_env;
   fgr_scoreboard      sb;
   fgr_fw              fw;
   fgr_model           model;
+  fgr_cov             cov;
 
   // SCENARIO
   fgr_tb_cfg          cfg;
@@ -42,6 +43,7 @@ class fgr_env;
     sink = new(axis_in, rng);
     sb   = new(sink.beats);
     fw   = new(apb, num_chains, fft_log2_max);
+    cov  = new();
   endfunction
 
   function void fail(string why);
@@ -127,6 +129,7 @@ class fgr_env;
     model = new(num_chains, fft_log2_max);
     model.predict(cfg, desc, scene, expects);
     foreach (expects[i]) sb.add(expects[i]);
+    cov.sample_scenario(cfg, desc, scene, num_chains);
   endfunction
 
   // The first strobe comes adc_gap clocks after the last post (+adc_gap, 64 by default).
@@ -182,6 +185,8 @@ class fgr_env;
 
   task finish();
     sb.final_check();
+    cov.sample_records(sb.got_q);
+    cov.sample_stream(sink);
     foreach (sb.got_q[i])
       if (sb.got_q[i].status == fgr_pkg::ST_DONE)
         $display("MEASURE evm_tag%0d %0.1f dB (record %0d, mod %0d, demap EVM in u0.16)",

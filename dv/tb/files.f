@@ -16,5 +16,6 @@ dv/tb/fgr_model_cordic.svh
 dv/tb/fgr_model_fe.svh
 dv/tb/model_be/fgr_model_be.svh
 dv/tb/fgr_model.svh
+dv/tb/fgr_cov.svh
 dv/tb/fgr_env.svh
 dv/tb/tb_top.sv
