@@ -276,7 +276,10 @@ class fgr_env;
       "dc_hold_evm":    test_dc_hold_evm();
       "sync_cp8_4tap":  test_sync_cp8_4tap();
       "cw_before_burst": test_cw_before_burst();
-      default:          fail("unknown test");
+      default: begin
+        if (test.len() > 5 && test.substr(0, 4) == "case_") test_case(test.substr(5, test.len() - 1));
+        else fail("unknown test");
+      end
     endcase
     finish();
   endtask
@@ -768,4 +771,5 @@ class fgr_env;
   `include "dv/tb/fgr_env_img.svh"
   `include "dv/tb/fgr_env_review.svh"
   `include "dv/tb/fgr_env_front.svh"
+  `include "dv/tb/fgr_env_case.svh"
 endclass
