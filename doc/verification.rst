@@ -1729,67 +1729,303 @@ Coverage
 --------
 
 ``make cover BUILD=large|small`` runs the unit testbenches and the build's
-top-level list once more, compiled with Verilator's line and toggle coverage, in
-``build/<build>/cover/``. Every test writes its own ``coverage.dat``.
-``verilator_coverage`` merges them into ``merged.dat`` and writes annotated
-sources to ``annotated/``, and ``dv/scripts/coverage.py`` folds the points of all
-instances of a module together and reports them per folder under ``rtl/`` in
-``coverage.txt``. ``COVER_TYPES=line`` leaves out the toggle points.
+top-level list once more, compiled with Verilator's coverage, in
+``build/<build>/cover/``. ``COVER_TYPES`` picks the code coverage (``line``,
+``toggle`` or both, the default), and the covergroups of ``dv/tb/fgr_cov.svh``
+are always built in (``--coverage-user``). Every test writes its own
+``coverage.dat``. ``verilator_coverage`` merges them into ``merged.dat`` and
+writes annotated sources to ``annotated/``, and ``dv/scripts/coverage.py`` reads
+``merged.dat`` and writes ``coverage.txt``.
 
 - A line counts as reached when any line or branch point that spans it was hit
-  in any test.
-- Branches are Verilator's branch points (both arms of every ``if``, ``case``
-  item and conditional operator).
+  in any test. Points of every instance of a module are folded together.
+- Branches are Verilator's branch points (both arms of every ``if`` and
+  conditional operator). Case items are line points of their own.
 - Toggles count each bit's rise and fall separately.
+- A covergroup bin counts as hit when any test hit it.
 
-The testbenches are not instrumented (``dv/scripts/cover.vlt``), and packages
-without modules have no points of their own. No RTL line is excluded. The target
-fails when ``verilator_coverage`` is missing, when a test that passed left no
-data, or when a unit has no points of a requested kind, so a unit that did not
-run shows as a failure and never as 0 %. A failing test does not stop the report,
-but the target still fails as ``make test`` does.
+The report gives lines, branches and toggles per folder under ``rtl/``, then the
+unreached lines of every unit as file and line ranges, the excluded lines, the
+hits per covergroup, and every bin that no test hits. The testbenches' own lines
+and toggles are not instrumented (``dv/scripts/cover.vlt``), and packages without
+modules have no points of their own.
 
-CI runs ``make cover BUILD=small COVER_TYPES=line`` in place of ``make test
-BUILD=small``, so the small build's tests are compiled and run once. Toggle
-coverage stays outside CI, because it doubles the C++ of the instrumented
-top-level testbench (small build: 11.0 MB plain, 15.3 MB with line coverage and
-29.0 MB with toggles as well).
+The target fails when:
 
-The lines and branches below come from ``make cover BUILD=small
-COVER_TYPES=line`` in the CI run of this revision (18 unit tests and 67 top-level
-tests merged). The toggles come from an earlier ``make cover BUILD=small``, which
-we stopped before the top-level tests because the instrumented top-level
-testbench had not compiled after 15 minutes on the shared machine, so they are
-the unit testbenches alone, on the RTL before the last changes to det, ctl, eq and
-pilot. ``rtl/top`` only connects instances and has no line or branch points.
-``make cover BUILD=large`` has not been run. We do not yet list the unreached
-lines with a reason each. ``make cover`` writes them, marked, to
-``build/<build>/cover/annotated/``.
+- ``verilator_coverage`` is missing, or a test that passed left no data;
+- a unit has no points of a requested kind, so a unit that did not run shows as
+  a failure and never as 0 %;
+- a line of ``merged.dat`` does not parse, or its page is not a line, branch,
+  toggle or covergroup page;
+- a covergroup is missing from the data of a run with top-level tests;
+- an illegal bin was hit, an excluded line or bin was reached, or an exclusion
+  matches nothing.
+
+A failing test does not stop the report, but the target still fails as ``make
+test`` does. Figures under 90 % are marked in the report, and an unhit bin is
+listed, but neither fails the target.
+
+Covergroups
+~~~~~~~~~~~
+
+``fgr_cov`` samples what the top-level tests draw. The burst group is sampled
+once per descriptor when the environment asks the model for its prediction, so
+every scene of a test counts. The record and stream groups are sampled once per
+test, after the last record.
+
+============  ===============================================================
+group         points and bins
+============  ===============================================================
+burst_cg      ``fft_size`` (N = 64 to 512), ``prefix`` (cp = 8, between, N/4),
+              ``modulation``, ``chain_count``, ``mask`` (every chain mask),
+              ``training`` (n_train 1 to 4), ``cfo`` (0, up to 50 kHz, up to
+              200 kHz, below 620 kHz, 620 kHz and beyond, each sign),
+              ``snr`` (under 10, 10 to 15, 15 to 25, 25 to 35, 35 to 45, 45 dB
+              and over), ``gain_step`` (first AGC change on an enabled chain in
+              the short training, the long training or the data), ``sent``
+              (burst present or window only), and the crosses
+              ``size_x_modulation``, ``size_x_prefix`` and ``chains_x_modulation``
+record_cg     ``outcome``, one bin per status and cause pair that the interface
+              sends (13 pairs)
+stream_cg     ``backpressure`` (none, random TREADY, alternating TREADY, TREADY
+              held low) and ``stall`` (longest TVALID wait: none, up to 16
+              clocks, below 1,024 clocks, longer)
+corner_cg     the required corner cases, one bin each
+============  ===============================================================
+
+Status and cause form one point with explicit bins, because a plain cross would
+list pairs that are never sent. The corner bins are taken from the scene:
+
+- ``cfo_plus_625k`` and ``cfo_minus_625k``: a burst at +620 kHz or more, or at
+  -620 kHz or less;
+- ``gain_step_in_training``: the first AGC change on an enabled chain lies in
+  the long training;
+- ``data_mirror_pilot`` and ``data_mirror_null``: the tone map has a data tone
+  whose mirror N - k is a pilot or a null tone;
+- ``all_chains_faded``: on some used tone pair every enabled chain is 30 dB or
+  more below a unit-energy channel on both tones (drawn taps and the burst's own
+  fade);
+- ``preamble_in_last_symbol``: a cut burst with the next burst's first sample
+  inside its last data symbol.
+
+Verilator 5.052 runs these covergroups, but ``get_coverage()`` returns 0 and
+``binsof`` is ignored, so the bins are read from the data file. We checked in a
+small example that it writes one point per bin, with ``page=v_covergroup/<group>``
+and ``h=<group>.<point>.<bin>`` (a covergroup declared in a class is named
+``__vlAnonCG_<group>``, which the script strips), crosses as
+``<bin>_x_<bin>``, and ``bin_type=ignore`` or ``illegal`` on such bins. The
+instances of one covergroup share their points. ``coverage_off -file`` in a
+configuration file removes the file's lines and toggles but not its bins. An
+array of bins is numbered from 0, so ``mask.value[i]`` is chain mask i + 1.
+
+Results
+~~~~~~~
+
+The small build's figures below merge two runs of this revision:
+
+- the 18 unit testbenches of ``make cover BUILD=small`` (line and toggle), which
+  we stopped while the top-level testbench with toggle points compiled, because
+  the shared machine would not have finished it in time;
+- the 67 top-level tests of ``dv/tests/small.list`` on the testbench that ``make
+  cover BUILD=small COVER_TYPES=line`` builds (line points and covergroups), run
+  two at a time with the plusargs of ``make test``, outside make.
+
+Three top-level tests failed, all listed in ``dv/tests/known_failures.txt``
+(``first_burst_cfo``, ``detect_6db``, ``lms_bound12``), and their data is
+merged. Toggles are from the unit testbenches alone. The exclusions above are
+applied to lines but not to branches, so demap's seven unhit branch points are
+its returning arms.
 
 =========  ===================  ===================  ========================
 unit       lines                branches             toggles (unit tests)
 =========  ===================  ===================  ========================
-cfo        419 of 424, 98.8 %   98 of 104, 94.2 %    7,039 of 8,350, 84.3 %
-ctl        979 of 996, 98.3 %   281 of 286, 98.3 %   10,322 of 22,950, 45.0 %
-demap      168 of 219, 76.7 %   37 of 44, 84.1 %     2,930 of 3,460, 84.7 %
-det        365 of 368, 99.2 %   112 of 116, 96.6 %   6,351 of 7,316, 86.8 %
-eq         1,516 of 1,697,      390 of 422, 92.4 %   30,428 of 35,152, 86.6 %
-           89.3 %
-est        1,203 of 1,258,      351 of 374, 93.9 %   29,081 of 33,476, 86.9 %
-           95.6 %
-fe         420 of 427, 98.4 %   104 of 112, 92.9 %   7,229 of 8,590, 84.2 %
-fft        482 of 795, 60.6 %   110 of 114, 96.5 %   6,464 of 8,092, 79.9 %
-lib        471 of 522, 90.2 %   195 of 216, 90.3 %   34,793 of 39,494, 88.1 %
-pilot      469 of 471, 99.6 %   169 of 172, 98.3 %   5,832 of 7,242, 80.5 %
-sync       651 of 667, 97.6 %   218 of 224, 97.3 %   8,622 of 12,632, 68.3 %
+cfo        419 of 419, 100 %    98 of 104, 94.2 %    7,039 of 8,350, 84.3 %
+ctl        979 of 991, 98.8 %   281 of 286, 98.3 %   10,717 of 23,838, 45.0 %
+demap      168 of 168, 100 %    37 of 44, 84.1 %     2,930 of 3,460, 84.7 %
+det        365 of 365, 100 %    112 of 116, 96.6 %   5,918 of 6,822, 86.7 %
+eq         1,516 of 1,543,      390 of 422, 92.4 %   30,769 of 35,698, 86.2 %
+           98.3 %
+est        1,203 of 1,223,      351 of 374, 93.9 %   29,081 of 33,476, 86.9 %
+           98.4 %
+fe         420 of 420, 100 %    104 of 112, 92.9 %   8,678 of 9,826, 88.3 %
+fft        482 of 503, 95.8 %   110 of 114, 96.5 %   6,464 of 8,092, 79.9 %
+lib        471 of 471, 100 %    195 of 216, 90.3 %   29,460 of 33,344, 88.4 %
+pilot      469 of 469, 100 %    169 of 172, 98.3 %   8,391 of 9,884, 84.9 %
+sync       651 of 661, 98.5 %   218 of 224, 97.3 %   9,317 of 13,428, 69.4 %
 top        no procedural code   no procedural code   not run
-all        7,143 of 7,844,      2,065 of 2,184,      149,091 of 186,754,
-           91.1 %               94.6 %               79.8 % (without top)
+all        7,143 of 7,233,      2,065 of 2,184,      148,764 of 186,218,
+           98.8 %               94.6 %               79.9 % (without top)
 =========  ===================  ===================  ========================
 
-Units under 90 % are demap (lines and branches), eq and fft (lines). In fft, 288
-of the 313 unreached lines are entries of the generated twiddle table that only
-N = 256 and 512 address, which the small build never runs.
+Before the exclusions the same data gives 7,143 of 7,844 lines (91.1 %), with fft
+at 60.6 %, demap at 76.7 % and eq at 89.3 %. Every line that the exclusions
+removed was unreached, so the hits do not change.
+
+``make cover BUILD=large`` has not been run to the end. We stopped it after nine
+unit testbenches, and a later build of the large top-level testbench with line
+points and covergroups had not finished compiling by the end of this revision's
+work, so there are no large figures and no large bin report yet. The large build
+reads every twiddle entry only with N = 512, which ``burst_rand`` and
+``back_to_back_512`` run.
+
+Covergroup bins, small build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The same top-level run hits 74 of the 86 bins that the small build can reach.
+The 50 bins of N = 256 and 512, of two to four chains and of chain masks other
+than 1 are excluded by pattern (``BIN_EXCLUSIONS``), because the build has one
+chain and FFT_LOG2_MAX = 7. All seven corner bins are hit.
+
+==========  =======  ====================================================
+group       hit      bins no test hits
+==========  =======  ====================================================
+burst_cg    53 of    ``cfo.minus_high`` and ``cfo.plus_high`` (200 to 620
+            58       kHz), ``gain_step.preamble``, ``snr.from_10``,
+                     ``snr.over_45``
+record_cg   8 of 13  ``saturated``, ``watchdog``, ``overflow``,
+                     ``adc_overrun``, ``buffer_overrun``
+stream_cg   6 of 8   ``backpressure.alternating``, ``stall.short_run``
+corner_cg   7 of 7
+==========  =======  ====================================================
+
+A gain step in the short training is left out of the drawn scenes, because the
+outcome would hang on the detector's exact state. The stream group is sampled
+once per test and takes random TREADY before alternating TREADY, so
+``reset_backpressure``, which uses both, counts as random and the alternating bin
+stays empty. No test stalls the stream for 1 to 16 clocks only. The record
+outcomes that no test produces are the error paths of the status table.
+
+Exclusions
+~~~~~~~~~~
+
+Lines that a build cannot reach, or that Verilator cannot count, leave the
+figures and are listed in ``coverage.txt`` with their reason. The list is
+``LINE_EXCLUSIONS`` in ``dv/scripts/coverage.py``, and a listed line that a test
+reaches fails the target.
+
+=========  ===============================================  ==================================
+build      lines                                            reason
+=========  ===============================================  ==================================
+small      ``fgr_fft_twiddle.sv``, the case items at        N = 128 reads every fourth entry of
+           addresses that are not multiples of 4 (288       the 512-point quarter wave, and N =
+           lines)                                           64 every eighth
+both       ``fgr_demap.sv`` 48-58, ``fgr_demap_pkg.sv``     constant functions, evaluated only
+           15-22, 37-72, ``fgr_eq_pkg.sv`` 105-111,         at elaboration
+           ``fgr_cordic.sv`` 38-45, ``fgr_cordic_iter.sv``
+           40-47, ``fgr_cordic_post.sv`` 37-60,
+           ``fgr_ram_1p.sv`` 22-29, ``fgr_recip.sv`` 39-44
+both       saturations and table lookups written as         Verilator 5.052 never counts a
+           ``if`` or ``case`` arms that return, in cfo,     function's branch that ends in
+           ctl (``bucket_of``), demap, det, eq, est, fe,    ``return``
+           lib (``fgr_cordic_post.sv``) and pilot
+           (200 lines in all)
+both       ``default`` arms in ``fgr_ctl_seq.sv`` 308,      the case lists every state code,
+           ``fgr_det.sv`` 827, ``fgr_est.sv`` 635,          and the state is reset
+           ``fgr_div_iter.sv`` 208,
+           ``fgr_sync_xcorr.sv`` 574
+small      chain loops and chain steps in cfo (bins),       they need two or more chains
+           eq (``chain_count`` 3 and 4, comb, solve),
+           est, fe (align), fft (next chain) and sync
+           (ring read, CPC arbiter)
+=========  ===============================================  ==================================
+
+Verilator counts each case item of a constant table as a line point of its own,
+spanning the item's lines (``o=case`` in ``coverage.dat``), so the twiddle table
+is 512 lines of which the small build can reach 128 at most. The exclusion picks
+the items by address from the table file. The returning branches were checked in
+a small example: a saturating function called on values on both sides of its
+limit, and a ``case`` of returns on a constant table, both showed 0 on every
+returning arm, while the code after the ``if`` was counted. Whether the tests
+reach those arms is therefore not measured.
+
+Unreached lines
+~~~~~~~~~~~~~~~
+
+These lines of the small build are reached by no test and are not excluded.
+Line numbers are those of this revision.
+
+=====  ====================================  ===============================================
+unit   lines                                 what it is, and why no test reaches it
+=====  ====================================  ===============================================
+ctl    ``fgr_ctl_slot.sv`` 234-235           BUF_OVR cause. No test overruns the tone buffer.
+ctl    ``fgr_ctl_slot.sv`` 313-314           watchdog forcing a slot that has already ended.
+                                             No test lets the watchdog expire after the end.
+ctl    ``fgr_ctl_slot.sv`` 390-391           window count of a cut burst whose data window
+                                             ends before the cut after the slot ended. Not
+                                             traced.
+ctl    ``fgr_ctl_tables.sv`` 586-591         last schedule entry of a map whose highest pair
+                                             holds a pilot and no data, or only pilots. The
+                                             tone maps of the tests end in a data pair.
+eq     ``fgr_eq.sv`` 325-326, 699-702        pilot pass at the end of a walk. Taken only when
+                                             the LMS delay memory fills before the pilot phase
+                                             returns (more than 24 pilot entries, seen in the
+                                             large build only).
+eq     ``fgr_eq.sv`` 679-680                 a symbol dropped while the symbol sequencer waits
+                                             for its go. Not traced.
+eq     ``fgr_eq_comb.sv`` 495-498            clamp of the combiner's shift to 0 or 63. The
+                                             tests keep the shift inside its range.
+eq     ``fgr_eq_lms.sv`` 246-247             next chain of a delayed read. Not traced.
+eq     ``fgr_eq_lms.sv`` 464-465             lms_mu + lms_leak above 17. No test sets them so.
+eq     ``fgr_eq_queue.sv`` 83-84, 179-185    a carrier step in the clock of a window, and a
+                                             push while both queue entries are held. Not
+                                             traced.
+eq     ``fgr_eq_solve.sv`` 459-460           negative exponent of a Gram lane. Not traced.
+est    ``fgr_est.sv`` 553-562                training tones lost while the previous estimate
+                                             is still sent.
+est    ``fgr_est.sv`` 581-582, 606-609       flush in DRAIN and WAIT, and the empty-schedule
+                                             exit of WAIT. The flush tests end their bursts
+                                             in other states.
+est    ``fgr_est_noise.sv`` 86-87,           exponent difference below -15 between a symbol
+       ``fgr_est_track.sv`` 45-46            and the first training symbol, more than 90 dB.
+est    ``fgr_est_noise.sv`` 253-254          flush of a running noise job.
+est    ``fgr_est_smooth.sv`` 125-126         smoothing write held behind a pass. Not traced.
+fft    ``fgr_fft.sv`` 136-137                fft_log2 below 6, which the bank check refuses.
+fft    ``fgr_fft.sv`` 652-653                exponent of a block that carries no data. Not
+                                             traced.
+fft    ``fgr_fft.sv`` 682-694, 783-784       output saturation and its counter at its limit.
+                                             The block exponent keeps every test's output
+                                             inside 16 bits.
+fft    ``fgr_fft_tw.sv`` 84-86               fourth quadrant of the twiddle. Not traced.
+sync   ``fgr_sync_cpc.sv`` 415-419, 427-431  a CPC result held while a commit is sent.
+=====  ====================================  ===============================================
+
+Cost in CI
+~~~~~~~~~~
+
+CI runs ``make cover BUILD=small COVER_TYPES=line``, which now also builds the
+covergroups. The generated C++ of the small top-level testbench with line points
+is 16.30 MB without them and 16.42 MB with them. Compiled alone, the covergroup
+classes take 18 CPU-seconds, against 661 CPU-seconds for the whole instrumented
+testbench without the object cache. The sampling runs once per scene and once per
+test. We did not time the CI stage again, because the shared machine's load made
+wall-clock times meaningless in this revision, so the 712 s above stays the last
+measured figure.
+
+Directed cases
+~~~~~~~~~~~~~~
+
+A test named ``case_<name>`` plays ``dv/tests/cases/<name>.case``: numerology,
+chain mask, tone kinds and a list of bursts (modulation, symbols, training, CFO,
+SNR and channel), one line each. The environment predicts the records with the
+model, and every burst must end DONE. The cases aim at bins of the table above
+and at the pilot-heavy maps that the walk's pilot pass needs.
+
+=====================  =====  ==========================================================
+case                   build  scene
+=====================  =====  ==========================================================
+n128_cp8_mods          small  N = 128, cp = 8, BPSK, QPSK, 16-QAM at -40 kHz and 64-QAM
+                              with three training symbols
+n128_cp20_low_snr      small  N = 128, cp = 20, QPSK with four training symbols and BPSK
+                              at 120 kHz, both at 14 dB SNR
+n64_cp12_mods          small  N = 64, cp = 12, 256-QAM at 50 dB SNR, 16-QAM at +400 kHz
+                              and QPSK at -400 kHz
+n128_pilots_odd        small  N = 128, a pilot on every odd tone up to 51, so 26 pairs
+                              hold a pilot
+=====================  =====  ==========================================================
+
+The four cases pass in ``make test BUILD=small TEST=case_<name>``. They were
+written after the coverage run above, so the bins and lines that they add are
+not in its tables.
 
 Self-test
 ---------
