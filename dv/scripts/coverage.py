@@ -20,12 +20,72 @@ def twiddle_lines(step):
         match = re.match(r"\s*7'd(\d+): begin", line)
         if match and int(match.group(1)) % step:
             picked.update(range(number, number + 4))
-    return path, picked
+    return path, ",".join(str(number) for number in sorted(picked))
 
+
+BOTH = ("large", "small")
+CONSTANT = "constant function, evaluated only at elaboration"
+RETURN = "function branch that ends in return, which Verilator 5.052 never counts"
+DEFAULT = "default arm of a case that lists every state code"
+CHAINS = "needs two or more chains"
+BEAT = "BEAT_CLOCKS is 1 only with two or more chains"
 
 LINE_EXCLUSIONS = [
-    ("small", *twiddle_lines(4),
+    (("small",), *twiddle_lines(4),
      "twiddle entries at addresses that are not multiples of 4, which only N = 256 and 512 read"),
+
+    # constant functions
+    (BOTH, "rtl/demap/fgr_demap.sv", "48-54,58", CONSTANT),
+    (BOTH, "rtl/demap/fgr_demap_pkg.sv", "15-22,37-38,45-50,53,56-61,64,67-70,72", CONSTANT),
+    (BOTH, "rtl/eq/fgr_eq_pkg.sv", "105-109,111", CONSTANT),
+    (BOTH, "rtl/lib/fgr_cordic.sv", "38-43,45", CONSTANT),
+    (BOTH, "rtl/lib/fgr_cordic_iter.sv", "40-45,47", CONSTANT),
+    (BOTH, "rtl/lib/fgr_cordic_post.sv", "37-41,43,47-58,60", CONSTANT),
+    (BOTH, "rtl/lib/fgr_ram_1p.sv", "22-29", CONSTANT),
+    (BOTH, "rtl/lib/fgr_recip.sv", "39-42,44", CONSTANT),
+
+    # returns in function branches
+    (BOTH, "rtl/cfo/fgr_cfo.sv", "99-100", RETURN),
+    (BOTH, "rtl/ctl/fgr_ctl_tables.sv", "152-155", RETURN),
+    (BOTH, "rtl/demap/fgr_demap.sv", "192-196,219-222", RETURN),
+    (BOTH, "rtl/demap/fgr_demap_pkg.sv", "28-32", RETURN),
+    (BOTH, "rtl/det/fgr_det.sv", "174-175", RETURN),
+    (BOTH, "rtl/eq/fgr_eq_apply.sv", "60-63,129-130,138-139", RETURN),
+    (BOTH, "rtl/eq/fgr_eq_comb.sv", "131-132,135-138,303-305,307-309,311-313,315-317,602-603", RETURN),
+    (BOTH, "rtl/eq/fgr_eq_err.sv", "76-79", RETURN),
+    (BOTH, "rtl/eq/fgr_eq_inv.sv", "72-75", RETURN),
+    (BOTH, "rtl/eq/fgr_eq_lms.sv", "432-435,445,447,450-451,460-461,472-475", RETURN),
+    (BOTH, "rtl/eq/fgr_eq_out.sv", "380-383", RETURN),
+    (BOTH, "rtl/eq/fgr_eq_pkg.sv", "43-74,86-89,126-129,140-143", RETURN),
+    (BOTH, "rtl/eq/fgr_eq_solve.sv", "238-239,241-248,251-252,254-261,264-265,267-274,277-278,280-287",
+     RETURN),
+    (BOTH, "rtl/est/fgr_est_div.sv", "65-68,75-78", RETURN),
+    (BOTH, "rtl/est/fgr_est_moment.sv", "272-275", RETURN),
+    (BOTH, "rtl/est/fgr_est_read.sv", "44-45,69-72,85-88", RETURN),
+    (BOTH, "rtl/est/fgr_est_smooth.sv", "251-254", RETURN),
+    (BOTH, "rtl/est/fgr_est_weight.sv", "224-227", RETURN),
+    (BOTH, "rtl/fe/fgr_fe.sv", "525-526,630-631", RETURN),
+    (BOTH, "rtl/lib/fgr_cordic_post.sv", "111-114", RETURN),
+    (BOTH, "rtl/pilot/fgr_pilot_track.sv", "65-66", RETURN),
+
+    # default arms
+    (BOTH, "rtl/ctl/fgr_ctl_seq.sv", "308", DEFAULT),
+    (BOTH, "rtl/det/fgr_det.sv", "827", DEFAULT),
+    (BOTH, "rtl/est/fgr_est.sv", "635", DEFAULT),
+    (BOTH, "rtl/lib/fgr_div_iter.sv", "208", DEFAULT),
+    (BOTH, "rtl/sync/fgr_sync_xcorr.sv", "574", DEFAULT),
+
+    # one chain
+    (("small",), "rtl/cfo/fgr_cfo_bins.sv", "204-206", CHAINS),
+    (("small",), "rtl/eq/fgr_eq.sv", "96", BEAT),
+    (("small",), "rtl/eq/fgr_eq.sv", "288-289", CHAINS),
+    (("small",), "rtl/eq/fgr_eq_comb.sv", "107-108,563", CHAINS),
+    (("small",), "rtl/eq/fgr_eq_solve.sv", "211-214", BEAT),
+    (("small",), "rtl/est/fgr_est.sv", "615-616,631-632", CHAINS),
+    (("small",), "rtl/fe/fgr_fe_align.sv", "164-166", CHAINS),
+    (("small",), "rtl/fft/fgr_fft.sv", "239-242", CHAINS),
+    (("small",), "rtl/sync/fgr_sync.sv", "138-139", CHAINS),
+    (("small",), "rtl/sync/fgr_sync_cpc.sv", "203-205", CHAINS),
 ]
 
 BIN_EXCLUSIONS = [
@@ -136,12 +196,12 @@ if merged.exists():
 # A line or bin that the build cannot reach leaves the figures and is listed with its
 # reason. An excluded line or bin that a test reached is an error in this table.
 excluded_lines = []
-for first_build, path, numbers, reason in LINE_EXCLUSIONS:
-    if first_build != build:
+for builds, path, numbers, reason in LINE_EXCLUSIONS:
+    if build not in builds:
         continue
     unit = Path(path).parts[1]
     count = 0
-    for line in sorted(numbers):
+    for line in spans(numbers):
         where = (path, line)
         if where not in lines[unit]:
             continue
@@ -149,8 +209,8 @@ for first_build, path, numbers, reason in LINE_EXCLUSIONS:
             problems.append(f"{path}:{line} is excluded but was reached")
         count += 1
     if count == 0 and "line" in kinds:
-        problems.append(f"exclusion in {path} matches no line point")
-    excluded_lines.append(f"{path}, {count} lines: {reason}")
+        problems.append(f"exclusion {path}:{numbers} matches no line point")
+    excluded_lines.append(f"{path}:{numbers if len(numbers) < 60 else '...'} ({count} lines): {reason}")
 
 excluded_bins = []
 for first_build, pattern, reason in BIN_EXCLUSIONS:
