@@ -200,6 +200,7 @@ for builds, path, numbers, reason in LINE_EXCLUSIONS:
     if build not in builds:
         continue
     unit = Path(path).parts[1]
+    measured = any(where[0] == path for where in lines[unit])
     count = 0
     for line in spans(numbers):
         where = (path, line)
@@ -208,7 +209,7 @@ for builds, path, numbers, reason in LINE_EXCLUSIONS:
         if lines[unit].pop(where):
             problems.append(f"{path}:{line} is excluded but was reached")
         count += 1
-    if count == 0 and "line" in kinds:
+    if count == 0 and measured:
         problems.append(f"exclusion {path}:{numbers} matches no line point")
     excluded_lines.append(f"{path}:{numbers if len(numbers) < 60 else '...'} ({count} lines): {reason}")
 
@@ -220,7 +221,7 @@ for first_build, pattern, reason in BIN_EXCLUSIONS:
     for name in names:
         if bins.pop(name):
             problems.append(f"bin {name} is excluded but was hit")
-    if not names and "user" in kinds:
+    if not names and any(name.startswith("top-") for name in selected):
         problems.append(f"bin exclusion {pattern} matches no bin")
     excluded_bins.append(f"{pattern} ({len(names)} bins): {reason}")
 
