@@ -1865,8 +1865,8 @@ removed was unreached, so the hits do not change.
 unit testbenches, and a later build of the large top-level testbench with line
 points and covergroups had not finished compiling by the end of this revision's
 work, so there are no large figures and no large bin report yet. The large build
-reads every twiddle entry only with N = 512, which ``burst_rand`` and
-``back_to_back_512`` run.
+reads every twiddle entry only with N = 512, which ``back_to_back_512``
+runs.
 
 Covergroup bins, small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
