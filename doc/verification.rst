@@ -1785,8 +1785,8 @@ burst_cg      ``fft_size`` (N = 64 to 512), ``prefix`` (cp = 8, between, N/4),
               the short training, the long training or the data), ``sent``
               (burst present or window only), and the crosses
               ``size_x_modulation``, ``size_x_prefix`` and ``chains_x_modulation``
-record_cg     ``outcome``, one bin per status and cause pair that the interface
-              sends (13 pairs)
+record_cg     ``outcome_point``, one bin per status and cause pair that the
+              interface sends (13 pairs)
 stream_cg     ``backpressure`` (none, random TREADY, alternating TREADY, TREADY
               held low) and ``stall`` (longest TVALID wait: none, up to 16
               clocks, below 1,024 clocks, longer)
@@ -1826,9 +1826,10 @@ The small build's figures below merge two runs of this revision:
 - the 18 unit testbenches of ``make cover BUILD=small`` (line and toggle), which
   we stopped while the top-level testbench with toggle points compiled, because
   the shared machine would not have finished it in time;
-- the 67 top-level tests of ``dv/tests/small.list`` on the testbench that ``make
-  cover BUILD=small COVER_TYPES=line`` builds (line points and covergroups), run
-  two at a time with the plusargs of ``make test``, outside make.
+- the 67 top-level tests that ``dv/tests/small.list`` held before the directed
+  cases below, on the testbench that ``make cover BUILD=small COVER_TYPES=line``
+  builds (line points and covergroups), run two at a time with the plusargs of
+  ``make test``, outside make.
 
 Three top-level tests failed, all listed in ``dv/tests/known_failures.txt``
 (``first_burst_cfo``, ``detect_6db``, ``lms_bound12``), and their data is
