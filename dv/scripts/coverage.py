@@ -86,6 +86,12 @@ LINE_EXCLUSIONS = [
     (("small",), "rtl/fft/fgr_fft.sv", "239-242", CHAINS),
     (("small",), "rtl/sync/fgr_sync.sv", "138-139", CHAINS),
     (("small",), "rtl/sync/fgr_sync_cpc.sv", "203-205", CHAINS),
+
+    # large build
+    (("large",), "rtl/ctl/fgr_ctl_tables.sv", "564-565", "FFT_LOG2_MAX is 9, so every bucket holds tones"),
+    (("large",), "rtl/eq/fgr_eq_lms.sv", "251-252", "BEAT_CLOCKS is 1, so the read gap stays 0"),
+    (("large",), "rtl/pilot/fgr_pilot.sv", "53-54", CONSTANT),
+    (("large",), "rtl/pilot/fgr_pilot_fit.sv", "40-41", CONSTANT),
 ]
 
 BIN_EXCLUSIONS = [
