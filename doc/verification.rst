@@ -1862,39 +1862,73 @@ Before the exclusions the same data gives 7,143 of 7,844 lines (91.1 %), with ff
 at 60.6 %, demap at 76.7 % and eq at 89.3 %. Every line that the exclusions
 removed was unreached, so the hits do not change.
 
-``make cover BUILD=large`` has not been run to the end. We stopped it after nine
-unit testbenches, and a later build of the large top-level testbench with line
-points and covergroups had not finished compiling by the end of this revision's
-work, so there are no large figures and no large bin report yet. The large build
-reads every twiddle entry only with N = 512, which ``back_to_back_512``
-runs.
+The large build's figures merge three runs of this revision in the same way:
+the nine unit testbenches that ``make cover BUILD=large`` (line and toggle) ran
+before we stopped it, the other nine unit testbenches and the 67 top-level tests
+of ``dv/tests/large.list`` built as ``make cover BUILD=large COVER_TYPES=line``
+builds them, and the six directed cases of the large list on that testbench.
+Eight top-level tests failed, all listed in ``dv/tests/known_failures.txt``. The
+large build's toggles were not measured. Without exclusions the large data gives
+7,258 of 7,642 lines (95.0 %).
 
-Covergroup bins, small build
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+=========  ===================  ===================
+unit       lines                branches
+=========  ===================  ===================
+cfo        422 of 422, 100 %    102 of 104, 98.1 %
+ctl        977 of 989, 98.8 %   278 of 286, 97.2 %
+demap      168 of 168, 100 %    37 of 44, 84.1 %
+det        315 of 315, 100 %    104 of 106, 98.1 %
+eq         1,528 of 1,551,      395 of 422, 93.6 %
+           98.5 %
+est        1,209 of 1,227,      355 of 374, 94.9 %
+           98.5 %
+fe         415 of 415, 100 %    106 of 110, 96.4 %
+fft        781 of 800, 97.6 %   113 of 116, 97.4 %
+lib        471 of 471, 100 %    195 of 216, 90.3 %
+pilot      348 of 348, 100 %    140 of 146, 95.9 %
+sync       624 of 634, 98.4 %   209 of 210, 99.5 %
+top        no procedural code   no procedural code
+all        7,258 of 7,340,      2,034 of 2,134,
+           98.9 %               95.3 %
+=========  ===================  ===================
 
-The same top-level run hits 74 of the 86 bins that the small build can reach.
-The 50 bins of N = 256 and 512, of two to four chains and of chain masks other
-than 1 are excluded by pattern (``BIN_EXCLUSIONS``), because the build has one
-chain and FFT_LOG2_MAX = 7. All seven corner bins are hit.
+Every twiddle entry is read in the large build.
 
-==========  =======  ====================================================
-group       hit      bins no test hits
-==========  =======  ====================================================
-burst_cg    53 of    ``cfo.minus_high`` and ``cfo.plus_high`` (200 to 620
-            58       kHz), ``gain_step.preamble``, ``snr.from_10``,
-                     ``snr.over_45``
-record_cg   8 of 13  ``saturated``, ``watchdog``, ``overflow``,
-                     ``adc_overrun``, ``buffer_overrun``
-stream_cg   6 of 8   ``backpressure.alternating``, ``stall.short_run``
-corner_cg   7 of 7
-==========  =======  ====================================================
+Covergroup bins
+~~~~~~~~~~~~~~~
+
+The small run hits 74 of the 86 bins that its build can reach. The 50 bins of
+N = 256 and 512, of two to four chains and of chain masks other than 1 are
+excluded by pattern (``BIN_EXCLUSIONS``), because the build has one chain and
+FFT_LOG2_MAX = 7. The large run hits 118 of 136 bins with no exclusion. All seven
+corner bins are hit in both builds.
+
+==========  =============  =============  =============================================
+group       small          large          bins no test hits
+==========  =============  =============  =============================================
+burst_cg    53 of 58       98 of 108      ``gain_step.preamble`` and ``snr.from_10``
+                                          (both builds), ``cfo.minus_high``,
+                                          ``cfo.plus_high`` and ``snr.over_45``
+                                          (small), ``mask.value[i]`` for masks 3, 4,
+                                          7, 12 and 14 and ``chains_x_modulation``
+                                          with three chains and BPSK, QPSK or
+                                          256-QAM (large)
+record_cg   8 of 13        8 of 13        ``saturated``, ``watchdog``, ``overflow``,
+                                          ``adc_overrun``, ``buffer_overrun``
+stream_cg   6 of 8         5 of 8         ``backpressure.alternating`` (both),
+                                          ``stall.short_run`` (small),
+                                          ``backpressure.held`` and ``stall.buffer``
+                                          (large)
+corner_cg   7 of 7         7 of 7
+==========  =============  =============  =============================================
 
 A gain step in the short training is left out of the drawn scenes, because the
 outcome would hang on the detector's exact state. The stream group is sampled
 once per test and takes random TREADY before alternating TREADY, so
 ``reset_backpressure``, which uses both, counts as random and the alternating bin
-stays empty. No test stalls the stream for 1 to 16 clocks only. The record
-outcomes that no test produces are the error paths of the status table.
+stays empty. The record outcomes that no test produces are the error paths of the
+status table. The small run did not include the directed cases, which were
+written for the small build's empty CFO and SNR bins.
 
 Exclusions
 ~~~~~~~~~~
@@ -1990,6 +2024,19 @@ fft    ``fgr_fft_tw.sv`` 84-86               fourth quadrant of the twiddle. Not
 sync   ``fgr_sync_cpc.sv`` 415-419, 427-431  a CPC result held while a commit is sent.
 =====  ====================================  ===============================================
 
+The large build leaves the same lines unreached, with these differences:
+
+- it reaches ``fgr_eq.sv`` 325-326 and 699-702 (the pilot pass),
+  ``fgr_est_smooth.sv`` 125-126 and ``fgr_fft.sv`` 652-653;
+- it leaves ``fgr_eq_solve.sv`` 211-214 unreached, the BEAT_CLOCKS = 1 arm that
+  is the only one this build runs. Verilator counts no hit on this constant arm,
+  which we did not trace further;
+- its own exclusions are the empty-bucket clear of ``fgr_ctl_tables.sv`` 564-565
+  (every bucket holds tones at FFT_LOG2_MAX = 9), the read gap of
+  ``fgr_eq_lms.sv`` 251-252 (BEAT_CLOCKS is 1) and the limb counts of
+  ``fgr_pilot.sv`` 53-54 and ``fgr_pilot_fit.sv`` 40-41, which are constant
+  functions in this build.
+
 Cost in CI
 ~~~~~~~~~~
 
@@ -2012,21 +2059,26 @@ model, and every burst must end DONE. The cases aim at bins of the table above
 and at the pilot-heavy maps that the walk's pilot pass needs.
 
 =====================  =====  ==========================================================
-case                   build  scene
+case                   lists  scene
 =====================  =====  ==========================================================
-n128_cp8_mods          small  N = 128, cp = 8, BPSK, QPSK, 16-QAM at -40 kHz and 64-QAM
-                              with three training symbols
+n128_cp8_mods          both   N = 128, cp = 8, one chain, BPSK, QPSK, 16-QAM at -40 kHz
+                              and 64-QAM with three training symbols
 n128_cp20_low_snr      small  N = 128, cp = 20, QPSK with four training symbols and BPSK
                               at 120 kHz, both at 14 dB SNR
-n64_cp12_mods          small  N = 64, cp = 12, 256-QAM at 50 dB SNR, 16-QAM at +400 kHz
+n64_cp12_mods          both   N = 64, cp = 12, 256-QAM at 50 dB SNR, 16-QAM at +400 kHz
                               and QPSK at -400 kHz
 n128_pilots_odd        small  N = 128, a pilot on every odd tone up to 51, so 26 pairs
                               hold a pilot
+n256_mods              large  N = 256, cp = 64, every chain, one burst per modulation
+n512_cp8_mods          large  N = 512, cp = 8, every chain, one burst per modulation
+two_chains             large  chains 1 and 2, BPSK, 64-QAM and 256-QAM
+n64_pilots_odd         large  N = 64, every chain, a pilot on every odd tone up to 25
 =====================  =====  ==========================================================
 
-The four cases pass in ``make test BUILD=small TEST=case_<name>``. They were
-written after the coverage run above, so the bins and lines that they add are
-not in its tables.
+The small cases pass in ``make test BUILD=small TEST=case_<name>``, and the
+large ones on the large coverage testbench described above. The small coverage
+run predates the cases, so the bins and lines that they add in the small build
+are not in its tables.
 
 Self-test
 ---------
