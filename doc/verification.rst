@@ -2042,12 +2042,13 @@ Cost in CI
 
 CI runs ``make cover BUILD=small COVER_TYPES=line``, which now also builds the
 covergroups. The generated C++ of the small top-level testbench with line points
-is 16.30 MB without them and 16.42 MB with them. Compiled alone, the covergroup
-classes take 18 CPU-seconds, against 661 CPU-seconds for the whole instrumented
-testbench without the object cache. The sampling runs once per scene and once per
-test. We did not time the CI stage again, because the shared machine's load made
-wall-clock times meaningless in this revision, so the 712 s above stays the last
-measured figure.
+is 16.30 MB without them and 16.42 MB with them. Compiled one file at a time, the
+covergroup classes take 19 CPU-seconds, against 661 CPU-seconds for the whole
+instrumented testbench without the object cache. The sampling runs once per scene
+and once per test, and the four small cases add four short simulations. We did
+not time the CI stage again, because the shared machine's load made wall-clock
+times meaningless in this revision, so the 712 s above stays the last measured
+figure.
 
 Directed cases
 ~~~~~~~~~~~~~~
