@@ -1936,7 +1936,8 @@ Exclusions
 Lines that a build cannot reach, or that Verilator cannot count, leave the
 figures and are listed in ``coverage.txt`` with their reason. The list is
 ``LINE_EXCLUSIONS`` in ``dv/scripts/coverage.py``, and a listed line that a test
-reaches fails the target.
+reaches fails the target. The list names lines by number, so an edit of an RTL
+file that has exclusions must re-point them, as for the mutant table.
 
 =========  ===============================================  ==================================
 build      lines                                            reason
