@@ -2012,7 +2012,8 @@ est    ``fgr_est.sv`` 581-582, 606-609       flush in DRAIN and WAIT, and the em
                                              exit of WAIT. The flush tests end their bursts
                                              in other states.
 est    ``fgr_est_noise.sv`` 86-87,           exponent difference below -15 between a symbol
-       ``fgr_est_track.sv`` 45-46            and the first training symbol, more than 90 dB.
+       ``fgr_est_track.sv`` 45-46            and the first training symbol. No test spans
+                                             that range.
 est    ``fgr_est_noise.sv`` 253-254          flush of a running noise job.
 est    ``fgr_est_smooth.sv`` 125-126         smoothing write held behind a pass. Not traced.
 fft    ``fgr_fft.sv`` 136-137                fft_log2 below 6, which the bank check refuses.
