@@ -2050,7 +2050,7 @@ instrumented testbench without the object cache. The sampling runs once per scen
 and once per test, and the four small cases add four short simulations. We did
 not time the CI stage again, because the shared machine's load made wall-clock
 times meaningless in this revision, so the 712 s above stays the last measured
-figure. One complete ``make cover BUILD=small COVER_TYPES=line`` of this revision
+figure. One run of ``make cover BUILD=small COVER_TYPES=line`` on this revision
 passed its 18 unit testbenches, but its top-level build was ended by a
 termination signal from outside the run, and the target failed on the missing
 covergroups as it should. The stage has therefore not yet run to the end with the
