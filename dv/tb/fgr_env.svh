@@ -16,6 +16,7 @@ class fgr_env;
   fgr_scoreboard      sb;
   fgr_fw              fw;
   fgr_model           model;
+  fgr_cov             cov;
 
   // SCENARIO
   fgr_tb_cfg          cfg;
@@ -42,6 +43,7 @@ class fgr_env;
     sink = new(axis_in, rng);
     sb   = new(sink.beats);
     fw   = new(apb, num_chains, fft_log2_max);
+    cov  = new();
   endfunction
 
   function void fail(string why);
@@ -127,6 +129,7 @@ class fgr_env;
     model = new(num_chains, fft_log2_max);
     model.predict(cfg, desc, scene, expects);
     foreach (expects[i]) sb.add(expects[i]);
+    cov.sample_scenario(cfg, desc, scene, num_chains);
   endfunction
 
   // The first strobe comes adc_gap clocks after the last post (+adc_gap, 64 by default).
@@ -182,6 +185,8 @@ class fgr_env;
 
   task finish();
     sb.final_check();
+    cov.sample_records(sb.got_q);
+    cov.sample_stream(sink);
     foreach (sb.got_q[i])
       if (sb.got_q[i].status == fgr_pkg::ST_DONE)
         $display("MEASURE evm_tag%0d %0.1f dB (record %0d, mod %0d, demap EVM in u0.16)",
@@ -277,7 +282,10 @@ class fgr_env;
       "latency_gain_step": test_latency_gain_step();
       "dc_agc_step":    test_dc_agc_step();
       "loss_after_gain_up": test_loss_after_gain_up();
-      default:          fail("unknown test");
+      default: begin
+        if (test.len() > 5 && test.substr(0, 4) == "case_") test_case(test.substr(5, test.len() - 1));
+        else fail("unknown test");
+      end
     endcase
     finish();
   endtask
@@ -769,4 +777,5 @@ class fgr_env;
   `include "dv/tb/fgr_env_img.svh"
   `include "dv/tb/fgr_env_review.svh"
   `include "dv/tb/fgr_env_front.svh"
+  `include "dv/tb/fgr_env_case.svh"
 endclass
