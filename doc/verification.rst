@@ -1995,9 +1995,10 @@ corner_cg   7 of 7         7 of 7
 
 A gain step in the short training is left out of the drawn scenes, because the
 outcome would hang on the detector's exact state. The stream group is sampled
-once per test and takes random TREADY before alternating TREADY, so
-``reset_backpressure``, which uses both, counts as random and the alternating bin
-stays empty. The record outcomes that no test produces are the error paths of the
+once per test. In the runs above it took random TREADY before alternating TREADY,
+so ``reset_backpressure``, which uses both, counted as random and the alternating
+bin stayed empty. The group now takes alternating TREADY first, and the figures
+above were not measured again after that change. The record outcomes that no test produces are the error paths of the
 status table. The small run did not include the directed cases, which were
 written for the small build's empty CFO and SNR bins.
 

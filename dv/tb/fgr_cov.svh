@@ -253,7 +253,7 @@ class fgr_cov;
 
   function void sample_stream(fgr_axis_sink sink);
     int kind, band;
-    kind = sink.ready_prob < 1.0 ? 1 : sink.toggle ? 2 : sink.stall_max > 16 ? 3 : 0;
+    kind = sink.toggle ? 2 : sink.ready_prob < 1.0 ? 1 : sink.stall_max > 16 ? 3 : 0;
     band = sink.stall_max == 0 ? 0 : sink.stall_max <= 16 ? 1 : sink.stall_max < 1024 ? 2 : 3;
     stream_cg.sample(kind, band);
   endfunction
