@@ -111,9 +111,14 @@ Steps 1 and 2 are applied to each window, with L its last start:
    starts, r = 12 for N = 64 and r = 11 for N >= 128. The peak must therefore exceed
    the mean by TIM_RATIO = 3 at N = 64 and by 2.75 at larger N.
 
-The early window is taken when it passes step 2 and its sp is at or after E - 8.
-Otherwise the late window is taken, and the search fails when that window does not
-pass step 2. Steps 3 to 5 use L, P and sp of the taken window:
+The window is chosen in this order:
+
+- the early window, when it passes step 2 and its sp is at or after E - 8
+- otherwise the late window, when it passes step 2
+- otherwise the early window, when it passed step 2 with its sp before E - 8
+
+The search fails when none of these holds. Steps 3 to 5 use L, P and sp of the taken
+window:
 
 3. The candidate f1 is the earliest s in sp - fp_window to sp with
    ``16·M(s) > fp_frac·P``. sp itself always qualifies.
@@ -145,8 +150,13 @@ data symbols' latency, beyond the latency target.
 
 The test on sp assumes that det never places A late. A start placed more than 8
 samples late can put the body's peak before E - 8, so the early window is turned
-down even though it holds the body, and a body before the late window's first start
-is then missed. At 6 dB with one chain det does place A late (see Results).
+down even though it holds the body. An AGC step in the short training does this,
+because det triggers only after the blanking (about 18 samples late for a step 12
+samples into the STF), and at 6 dB with one chain det also places A late (see
+Results). When the body lies before the late window's first start, the late window
+holds no body start and fails step 2, and the third choice above takes the early window
+with its body. When the late window passes step 2 on a later peak, it is still taken
+and T is late.
 
 TIM_RATIO is lower for N >= 128 because the template then covers only part of the
 body. Away from the peak the metric is that of random data rather than of the
@@ -168,8 +178,9 @@ first path as long as two conditions hold:
 Firmware should therefore set backoff to at least the delay spread it expects
 between the first and the strongest path. fp_window may exceed cp.
 
-From here on L is the last start of the taken window. M(L) is produced 2 clocks
-after the end of sample time L+63. o_tim_vld (with o_tim = T and o_tim_slot) or
+From here on L is the last start of the last window searched, so L = L2 whenever the
+early window was turned down, also when it is taken in the end. M(L) is produced 2
+clocks after the end of sample time L+63. o_tim_vld (with o_tim = T and o_tim_slot) or
 o_tim_fail pulses exactly 8 clocks after the end of sample time L+63. With four
 clocks per sample time that is no later than the end of ``U = L + 65``, and U is
 used below as the time at which the timing is known. A turned-down early window
@@ -182,9 +193,10 @@ i_acq_vld must therefore come no later than the clock before M(L1-63) is produce
 next sample end. ctl starts a search at the qualification, about 80 sample times
 after A, while L1-63 is at least A+96. The history is frozen from the clock after
 M(L1) is produced while the early window is decided, and from the clock after M(L2)
-is produced when the late window is taken. A turned-down early window releases it
-after 2 clocks, before the next sample end, so nothing is dropped. A window that is
-taken holds it for 5 clocks, and the values produced meanwhile are dropped, so two
+is produced when the late window is searched. A turned-down early window releases it
+after 3 clocks, when step 3 has read it and before the next sample end can come, so
+nothing is dropped, and its f and l are kept for the third choice. A window that
+ends the search holds it for 5 clocks, and the values produced meanwhile are dropped, so two
 searches must end at least 128 sample times apart. A new i_acq_vld replaces a search in progress without a
 result, and a flush of the slot ends it without a result. Step 4 needs backoff < cp.
 The reset value of backoff is 8, so cp = 8 with that backoff is legal and runs
@@ -313,11 +325,11 @@ the rate at which the stream delivers samples. This gives two cases:
 
 - The timing is known before the first tail sample P_t+N+D ends. This holds for
   every t > 0, and in practice for t = 0 when N >= 256, or N = 128 with the early
-  window taken. o_cpc_vld then pulses at most 10 clocks after the end of sample time
-  e_t.
-- Otherwise (training symbol 0 at N = 64, or at N = 128 after the late window) the
-  pairs that have already arrived are worked off at that rate, and o_cpc_vld pulses
-  at most ``4·(cp - D) + 8`` clocks after o_tim_vld. Because o_tim_vld comes no later than the end of U, this is
+  window taken at once. o_cpc_vld then pulses at most 10 clocks after the end of
+  sample time e_t.
+- Otherwise (training symbol 0 at N = 64, or at N = 128 once the early window was
+  turned down) the pairs that have already arrived are worked off at that rate, and
+  o_cpc_vld pulses at most ``4·(cp - D) + 8`` clocks after o_tim_vld. Because o_tim_vld comes no later than the end of U, this is
   before the commit even when ``q = R``.
 
 o_cpc_vld carries o_cpc_slot and ``o_cpc_idx = t``. A result that meets a commit in
@@ -372,6 +384,16 @@ the window. In the small build that is the only beat between two idle stretches 
 the stream. The cw_early cases add a CW 22.5 dB below the burst from 200 samples
 before it, at 1.3, -3.1 and 5.2 MHz, and give sync a start A 34 samples before the
 STF. The large build adds one at N = 512, cp = 32.
+
+Two late_start cases at N = 64 give sync a start placed late, by 20 samples at
+cp = 16 and by 22 at cp = 8, as det places it after a gain step in the short
+training. In both the early window is turned down on its sp, the late window fails
+step 2 and the early window is taken as the third choice. The first path lay at the
+body start (cp = 16) and was held 2 samples after it (cp = 8), T lay 8 and 2 samples
+before the body, and every checked value matched the integer model in both builds.
+With the start 26 samples late at cp = 8 the late window passed step 2 on training
+symbol 1 (peak to mean 3.54), so T came one symbol late, as the second choice gives.
+The testbench does not keep that case.
 
 Two further cases at N = 64, cp = 16 put 20 samples at (-32768, -32768) in every
 chain ahead of the search window, under taps 0 to 7 with the signs (+1, -1) in
@@ -489,8 +511,9 @@ Lowering r to 11 at N = 64 would have kept 5 of the 8 below the ratio. We left i
 12, because the windows without long training (2.46 and 2.53) would keep little
 margin, and in a shorter run of the same test the late window of a late start passed
 2.75 on training symbol 1 (2.97), which would have given T one symbol late.
-Taking a passing early window when the late window fails, or the window with the
-better ratio, would keep the late starts, but it is not built.
+This trace was made before the third choice of the Search section was built. By its
+rule the three late starts with a passing early window would now take that window,
+but the run has not been repeated.
 
 Five fixed channels check the prefix skip D. All of them use N = 64, n_train = 2,
 fp_frac = 6 and fp_window = 16, and the first three also run through fgr_cfo at

@@ -329,6 +329,9 @@ module fgr_sync_xcorr
   logic    [SLOT_W-1:0] slot_r;
   logic                 started_r;  // M(L-63) has been taken
   logic                 late_r;  // the early window was not taken
+  logic                 early_pass_r;  // the early window passed the peak ratio
+  logic    [HIST_W-1:0] early_first_idx_r;  // history index of the early first path
+  logic    [HIST_W-1:0] early_last_idx_r;  // history index of the early last path
   logic    [SIDX_W-1:0] early_end;  // last start of the early window
   logic    [SIDX_W-1:0] window_end;  // last start of the window under evaluation
   logic                 window_first;
@@ -511,9 +514,11 @@ module fgr_sync_xcorr
   assign fp_hold = CP_W'(i_cfg.backoff) < i_cfg.cp;
   assign pass_now = ((SUM_W + 4)'(sel_peak) << 8) > ratio_total;
 
-  // The early window is taken only when its peak is at E - 8 or later. A body that a CW
-  // has moved late leaves the short training and the prefix's copy of the body's end
-  // in the window, and both peak earlier.
+  // The early window is taken at once only when its peak is at E - 8 or later. A body
+  // that a CW has moved late leaves the short training and the prefix's copy of the
+  // body's end in the window, and both peak earlier. A start that det places late does
+  // the same with the body itself, so a passing early window is kept for the case that
+  // the late window fails.
   assign early_take = pass_now && early_peak_pos_r >= EARLY_POS_MIN - CNT_W'(spread);
 
   always_comb begin
@@ -602,19 +607,22 @@ module fgr_sync_xcorr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r      <= S_IDLE;
-      started_r    <= 1'b0;
-      expect_r     <= '0;
-      slot_r       <= '0;
-      frozen_r     <= 1'b0;
-      late_r       <= 1'b0;
-      calc_r       <= '0;
-      o_tim_vld    <= 1'b0;
-      o_tim_fail   <= 1'b0;
-      o_tim_slot   <= '0;
-      o_tim        <= '0;
-      o_tim_end    <= '0;
-      o_tim_spread <= '0;
+      state_r           <= S_IDLE;
+      started_r         <= 1'b0;
+      expect_r          <= '0;
+      slot_r            <= '0;
+      frozen_r          <= 1'b0;
+      late_r            <= 1'b0;
+      early_pass_r      <= 1'b0;
+      early_first_idx_r <= '0;
+      early_last_idx_r  <= '0;
+      calc_r            <= '0;
+      o_tim_vld         <= 1'b0;
+      o_tim_fail        <= 1'b0;
+      o_tim_slot        <= '0;
+      o_tim             <= '0;
+      o_tim_end         <= '0;
+      o_tim_spread      <= '0;
     end else begin
       o_tim_vld  <= 1'b0;
       o_tim_fail <= 1'b0;
@@ -634,23 +642,29 @@ module fgr_sync_xcorr
           end
         end
         S_CALC: begin
-          // Nothing of the history is dropped when the early window is turned down,
-          // because the next sample end is at least four clocks after the freeze.
-          if (calc_r[1] && !late_r && !early_take) begin
-            frozen_r <= 1'b0;
-            late_r   <= 1'b1;
-            calc_r   <= '0;
-            state_r  <= S_WAIT;
+          // A turned-down early window releases the history after its last read, in the
+          // clock before the next sample end can come, and its first path is still formed
+          // from the registered hits.
+          if (calc_r[2] && !late_r && !early_take) begin
+            frozen_r     <= 1'b0;
+            late_r       <= 1'b1;
+            early_pass_r <= pass_now;
+            state_r      <= S_WAIT;
           end
           if (calc_r[4]) begin
-            frozen_r     <= 1'b0;
-            o_tim_vld    <= pass_r;
-            o_tim_fail   <= !pass_r;
-            o_tim_slot   <= slot_r;
-            o_tim        <= window_end - SIDX_W'(first_idx_r) - SIDX_W'(i_cfg.backoff);
-            o_tim_spread <= 7'(first_idx_r - last_idx_r);
-            o_tim_end    <= window_end + RESULT_END;
-            state_r      <= S_IDLE;
+            frozen_r   <= 1'b0;
+            o_tim_vld  <= pass_r || early_pass_r;
+            o_tim_fail <= !(pass_r || early_pass_r);
+            o_tim_slot <= slot_r;
+            if (pass_r) begin
+              o_tim        <= window_end - SIDX_W'(first_idx_r) - SIDX_W'(i_cfg.backoff);
+              o_tim_spread <= 7'(first_idx_r - last_idx_r);
+            end else begin
+              o_tim        <= early_end - SIDX_W'(early_first_idx_r) - SIDX_W'(i_cfg.backoff);
+              o_tim_spread <= 7'(early_first_idx_r - early_last_idx_r);
+            end
+            o_tim_end <= window_end + RESULT_END;
+            state_r   <= S_IDLE;
           end
         end
         S_FAIL: begin
@@ -672,10 +686,19 @@ module fgr_sync_xcorr
         frozen_r <= 1'b0;
       end
 
+      // early result
+      if (state_r == S_WAIT && calc_r[3]) begin
+        early_last_idx_r <= last_idx_r;
+      end
+      if (state_r == S_WAIT && calc_r[4]) begin
+        early_first_idx_r <= first_idx_r;
+      end
+
       if (i_acq_vld) begin
         state_r <= S_WAIT;
         started_r <= 1'b0;
         late_r <= 1'b0;
+        early_pass_r <= 1'b0;
         expect_r <= expect_nxt;
         slot_r <= i_acq_slot;
         frozen_r <= 1'b0;
@@ -699,7 +722,7 @@ module fgr_sync_xcorr
 
   a_early_no_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      frozen_r && !late_r && (calc_r[0] || calc_r[1]) |-> !(m_vld_r && m_last_r))
+      frozen_r && !late_r && (calc_r[0] || calc_r[1] || calc_r[2]) |-> !(m_vld_r && m_last_r))
   else $error("fgr_sync_xcorr: metric dropped while the early window was evaluated");
 
   a_freeze_bounded :

@@ -166,6 +166,7 @@ module tb_sync
   real path_amp[16];  // fixed channel, amplitude per delay
   int clamped;  // first paths held at the prefix of the strongest path
   int late_taken;  // searches that fell back to the late window
+  int fallback_taken;  // searches that took the early window after the late one failed
   int sweep_cases;
   int into_prefix_min;  // body start minus T over the sweep
   int into_prefix_max;
@@ -653,6 +654,11 @@ module tb_sync
     int last_start;
     int early_last;
     bit early_exp;
+    int early_peak;
+    int early_sp;
+    int early_total;
+    bit early_pass;
+    bit fallback;
     int u_tim;
     bit pass_exp;
     int sym_len;
@@ -815,11 +821,25 @@ module tb_sync
     early_exp = pass_exp && sp >= e - 8;
 
     last_start = early_last;
+    fallback   = 1'b0;
     if (!early_exp) begin
-      last_start = early_last + 24;
+      early_peak  = peak;
+      early_sp    = sp;
+      early_total = total;
+      early_pass  = pass_exp;
+      last_start  = early_last + 24;
       window_peak(last_start, peak, sp, total);
       pass_exp = 256 * longint'(peak) > (log2n == 6 ? 12 : 11) * longint'(total);
       late_taken++;
+      // a passing early window stands in for a failing late one
+      if (!pass_exp && early_pass) begin
+        peak       = early_peak;
+        sp         = early_sp;
+        total      = early_total;
+        pass_exp   = 1'b1;
+        fallback   = 1'b1;
+        fallback_taken++;
+      end
     end
     fp = sp;
     for (int s = sp - fp_window; s <= sp; s++) begin
@@ -870,9 +890,9 @@ module tb_sync
     if (tim_cycle != se_cycle[last_start+63] + 8)
       fail($sformatf("%s: timing result off its clock", label));
     $display(
-        "MEASURE %s_first_path_offset %0d candidate_offset %0d peak_offset %0d timing_offset %0d peak_to_mean %0.2f late_window %0d",
+        "MEASURE %s_first_path_offset %0d candidate_offset %0d peak_offset %0d timing_offset %0d peak_to_mean %0.2f late_window %0d fallback %0d",
         label, fp - body_start, candidate - body_start, sp - body_start, t_exp - body_start,
-        64.0 * peak / total, !early_exp);
+        64.0 * peak / total, !early_exp, fallback);
     if (random_channel) begin
       into_prefix_min = (body_start - t_exp < into_prefix_min) ? body_start - t_exp : into_prefix_min;
       into_prefix_max = (body_start - t_exp > into_prefix_max) ? body_start - t_exp : into_prefix_max;
@@ -1240,6 +1260,19 @@ module tb_sync
     end
     if (FFT_LOG2_MAX >= 9) run_case(9, 32, 2, 2, 1, 1'b1, 505, "cw_early_n512");
     cw_amp    = 0.0;
+
+    // LATE START
+    // det places the start late, as after a gain step in the short training. The body's
+    // main path lies before E - 8 and before the late window, so the early window must be
+    // taken after the late one fails.
+    fallback_taken = 0;
+    acq_early = -20;
+    run_case(6, 16, 2, 3, 0, 1'b1, 505, "late_start_cp16");
+    acq_early = -22;
+    run_case(6, 8, 2, 3, 1, 1'b1, 505, "late_start_cp8");
+    $display("MEASURE late_start %0d of 2 searches took the early window after the late one",
+             fallback_taken);
+    if (fallback_taken != 2) fail("late start: early window not taken after the late one");
     acq_early = 8;
 
     if (errors == 0) $display("RESULT PASS sync");
