@@ -28,6 +28,7 @@ port               direction  use
 =================  =========  ====================================================
 i_cs_vld, i_cs     in         chain-sample stream from fgr_fe
 i_arm              in         triggers are allowed while high
+i_hold             in         a burst holds the AGC (``o_hold`` of fgr_ctl)
 o_trig             out        trigger event
 o_trig_start       out        trigger sample time - DET_LAG (DET_LAG = 32)
 o_qual, o_rej      out        outcome, DET_Q = 48 sample times after the trigger
@@ -36,7 +37,7 @@ o_stf_end_vld      out        plateau-end event after a qualification
 o_stf_end          out        estimated first sample time after the STF
 o_qual_energy      out        S of the qualified stretch, zero-extended to 40
                               bits, with o_qual
-o_floor[c]         out        noise floor of chain c, unsigned 16 bits
+o_floor[c]         out        idle noise floor of chain c, unsigned 16 bits
 =================  =========  ====================================================
 
 Metric
@@ -97,15 +98,61 @@ signal-loss check expect.
 
 The floor falls within tens of samples and rises by at most a factor of four in
 about 1,900 samples, so it settles on a low quantile of the noise window power and a
-burst barely moves it. In white noise the unit test measures F_c at 0.54 to 0.66 of
-the mean window power. ``o_floor[c] = min(F_c >> 8, 65535)``, so one unit is 16
-units of the mean power of fe's x per sample.
+short burst barely moves it. In white noise the unit test measures F_c at 0.54 to
+0.66 of the mean window power.
 
 Note that a blanked or disabled beat is a zero sample, so gain-step blanking pulls
 the floor down within tens of samples, and it rises again by at most a factor of
-four in about 1,900 samples. Until it has, the first trigger rule and the
-signal-loss threshold of fgr_ctl sit lower than the noise calls for. The floor is
-not held over blanked beats.
+four in about 1,900 samples. Until it has, the first trigger rule sits lower than
+the noise calls for. F_c is not held over blanked beats.
+
+Idle floor
+----------
+
+fgr_ctl takes the signal-loss threshold of a burst from ``o_floor`` at its
+qualification, and F_c is not fit for that in two cases:
+
+- Once the detector is back in search, F_c rises under a long burst towards the
+  burst's own level, so a burst that follows it closely would be checked against
+  the first burst's power.
+- After a gain step that raises the noise, F_c needs about 1,900 samples per 6 dB
+  to reach the new noise, and the loss check cannot fire meanwhile.
+
+Each chain therefore has a second floor H_c (unsigned 35 bits, reset to 2^35 - 1)
+with a settle count K_c (unsigned 9 bits, reset to SETTLE = 320). At sample time n,
+in the same place as F_c:
+
+- if the beat of chain c has ``blank`` set: ``H_c = 2^35 - 1`` and ``K_c = SETTLE``,
+  in any state;
+- otherwise, if the detector was in search after sample time n-1 and i_hold is low
+  for n: H_c takes the update rule of F_c with the same G, and K_c is decremented
+  when it is not zero;
+- otherwise H_c and K_c keep their values.
+
+i_hold is taken with the first beat of n in the same clock as i_arm (see States and
+events). With ``h = min(H_c >> 8, 65535)`` and ``f = min(F_c >> 8, 65535)``:
+
+- ``o_floor[c] = h`` when K_c = 0
+- ``o_floor[c] = min(h, f)`` otherwise
+
+One unit of o_floor is 16 units of the mean power of fe's x per sample. H_c holds from
+the trigger of a burst to its end, because fgr_ctl keeps ``o_hold`` high over that
+time, so no burst lifts it. After a blanked stretch H_c falls from its maximum onto
+the new noise as it does after reset, which takes about
+``16·ln(2^35 / (256·P_c)) + 16`` sample times, about 270 for a floor at
+FLOOR_MIN. A burst that qualifies after K_c has reached zero is therefore checked
+against the noise at its own gain.
+
+Until then H_c may still lie far above the noise, for example on the short training
+of a burst that the step came in, and o_floor gives the lower of the two floors. We
+do not restart F_c in the same way, because a floor at its maximum blocks the first
+trigger rule. By the fall rate, a burst whose short training follows the step would
+then trigger about 50 to 100 samples late at the levels of the top-level tests, and a
+step 12 samples into the STF would cost the burst. This is estimated and was not run.
+
+Note that a burst that qualifies within SETTLE updates after a gain increase gets
+its threshold from F_c, which still lies below the new noise, so its signal-loss
+check stays weak as before.
 
 States and events
 -----------------
@@ -127,8 +174,8 @@ its window from the sample index of the same beats, two clocks after the beat, s
 the detector is armed for exactly the sample times of the window and its grace.
 A rejected trigger is back in search at t+49, so a new trigger can come one sample
 time after o_rej, well inside REARM_MAX = 64. Only one
-trigger is open at a time, and the floors hold from the trigger until the detector
-is back in search.
+trigger is open at a time. The floors F_c hold from the trigger until the detector
+is back in search, and the idle floors also while i_hold is high.
 
 Over the qualification stretch n = t+1 to t+48 the detector sums:
 
@@ -233,7 +280,9 @@ cells of fgr_det alone, one-chain build     53,525          26,384
 ==========================================  ==============  ==============
 
 The flop bits before the rebuild are the 2,139 that the count lists and the 1,769
-bits of arrays that it leaves as memories. The unit is still over its limit of
+bits of arrays that it leaves as memories. The idle floors came later and add 46 flop
+bits per chain (H_c, K_c and the blank flag) and one for i_hold, which the table does
+not include. The unit is still over its limit of
 18,000 cells. What remains is mostly the wide arithmetic of the sample stages
 (window sums, floors, magnitudes, the shifts of lead() and of R16), which runs
 once per sample time but has its own adders and compares in every stage, and the
@@ -244,7 +293,8 @@ Reset
 -----
 
 The reset is synchronous. It clears the delay lines, window sums and stretch sums,
-returns to SEARCH, sets every floor to its maximum and drops the events in flight,
+returns to SEARCH, sets every floor F_c and H_c to its maximum and every K_c to
+SETTLE, and drops the events in flight,
 including the outcome of an open trigger. A beat in the first clock after the reset
 is taken. No trigger can come until the floors have fallen to the noise, which takes
 about 16·ln(2^35 / 256·P_c) samples (about 190 for noise 40 dB below full scale). The
@@ -315,6 +365,11 @@ burst under a tone 10 dB above: qualified         0 of 5          0 of 5
 detected at 6 dB with det_cw = 0xFF               20 of 20        20 of 20
 false detections in 240,000 samples               0               0
 ================================================  ==============  ==============
+
+The testbench ties i_hold low and drives no blanked beat, so there H_c follows F_c
+exactly and o_floor is checked against the model of F_c. The idle floor rules are
+exercised only by the top-level tests (``loss_after_gain_up``, ``loss_after_long`` and
+the gain step tests).
 
 The tone sweep steps a tone from 3 dB below to 6 dB above the noise in 1 dB
 steps of 20,000 samples each, the range where a tone holds the lag-16 part of the

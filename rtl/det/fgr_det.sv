@@ -11,6 +11,7 @@ module fgr_det
     input  logic                             i_cs_vld,
     input  fgr_cs_t                          i_cs,
     input  logic                             i_arm,
+    input  logic                             i_hold,
     output logic                             o_trig,
     output logic      [    SIDX_W-1:0]       o_trig_start,
     output logic                             o_qual,
@@ -50,6 +51,8 @@ module fgr_det
   localparam int FLOOR_DOWN = 4;
   localparam int FLOOR_UP = 12;
   localparam logic [FLOOR_W-1:0] FLOOR_MIN = FLOOR_W'(4096);
+  localparam int SETTLE_W = 9;
+  localparam logic [SETTLE_W-1:0] SETTLE = 9'd320;  // idle floor updates after a restart
   localparam logic [5:0] R16_W = 6'($unsigned(CORR_W));
   localparam logic [5:0] LAST_QUAL = 6'($unsigned(DET_Q - 1));
   localparam logic [8:0] LAST_PLATEAU = 9'd255;  // plateau-end search bound, minus one
@@ -79,6 +82,7 @@ module fgr_det
     logic               last;
     logic               en;
     logic               clip;
+    logic               blank;
     sample_t            x;
   } beat_t;
 
@@ -98,12 +102,13 @@ module fgr_det
   // BEAT STAGE 2
   logic               b2_vld_r;
   logic [CHAIN_W-1:0] b2_chain_r;
-  logic b2_first_r, b2_last_r, b2_en_r, b2_clip_r;
+  logic b2_first_r, b2_last_r, b2_en_r, b2_clip_r, b2_blank_r;
   logic [SIDX_W-1:0] b2_sidx_r;
   prod_t b2_c_common_r, b2_c_by_im_r, b2_c_by_re_r;
   prod_t b2_l_common_r, b2_l_by_im_r, b2_l_by_re_r;
   logic [PWR_W-2:0] b2_sq_re_r, b2_sq_im_r, b2_sq16_re_r, b2_sq16_im_r;
   logic b2_arm_r;  // i_arm taken with the first beat
+  logic b2_hold_r;  // i_hold taken with the first beat
 
   // BEAT ACCUMULATION
   logic [NUM_CHAINS-1:0][PC_W-1:0] pc_r;
@@ -111,6 +116,7 @@ module fgr_det
   logic [    PSUM_W-1:0] ps_r;
   logic                  clip_r;
   logic [NUM_CHAINS-1:0] en_r;
+  logic [NUM_CHAINS-1:0] blank_r;
 
   // SAMPLE STAGE 1
   logic                  t1_vld_r;
@@ -119,11 +125,15 @@ module fgr_det
   logic [    PSUM_W-1:0]           t1_ps_r;
   logic                            t1_clip_r;
   logic [NUM_CHAINS-1:0]           t1_en_r;
+  logic [NUM_CHAINS-1:0]           t1_blank_r;
   logic                            t1_arm_r;
+  logic                            t1_hold_r;
   logic [NUM_CHAINS-1:0][PC_W-1:0] t1_pc_r;
   logic [   LEVEL_W-1:0]           t1_level_r;
   logic signed [CWIN_W-1:0] c_re_r, c_im_r;
   logic [NUM_CHAINS-1:0][FLOOR_W-1:0] floor_r;
+  logic [NUM_CHAINS-1:0][FLOOR_W-1:0] idle_floor_r;  // floor outside bursts, for o_floor
+  logic [NUM_CHAINS-1:0][SETTLE_W-1:0] settle_r;  // idle floor updates still to come
 
   // TERMS LEAVING THE WINDOWS
   logic [    PTOT_W-1:0]              t1_p;  // P(n)
@@ -198,6 +208,7 @@ module fgr_det
     in_r.last   <= i_cs.last;
     in_r.en     <= i_cs.en;
     in_r.clip   <= i_cs.clip;
+    in_r.blank  <= i_cs.blank;
     in_r.x      <= in_x;
     in_x_sum_r  <= PAIR_W'(in_x.re) + PAIR_W'(in_x.im);
     in_x_diff_r <= PAIR_W'(in_x.im) - PAIR_W'(in_x.re);
@@ -233,16 +244,19 @@ module fgr_det
     b2_last_r  <= b1_r.last;
     b2_en_r    <= b1_r.en;
     b2_clip_r  <= b1_r.en && b1_r.clip;
+    b2_blank_r <= b1_r.blank;
     b2_sidx_r  <= b1_r.sidx;
     if (!i_rst_n) begin
-      b2_vld_r <= 1'b0;
-      b2_arm_r <= 1'b0;
+      b2_vld_r  <= 1'b0;
+      b2_arm_r  <= 1'b0;
+      b2_hold_r <= 1'b0;
     end else begin
       b2_vld_r <= b1_vld_r;
 
       // The window in fgr_ctl follows the beats on i_cs by two clocks, so i_arm is taken here,
       // two clocks after the first beat of a sample time, and carried with that sample.
       if (b1_vld_r && b1_r.first) b2_arm_r <= i_arm;
+      if (b1_vld_r && b1_r.first) b2_hold_r <= i_hold;
     end
   end
 
@@ -448,6 +462,7 @@ module fgr_det
   logic [PSUM_W-1:0] b2_ps;
   logic b2_clip_any;
   logic [NUM_CHAINS-1:0] b2_en_mask;
+  logic [NUM_CHAINS-1:0] b2_blank_mask;
   logic [LEVEL_W-1:0] b2_level;
 
   always_comb begin
@@ -469,8 +484,10 @@ module fgr_det
     b2_ps = (b2_first_r ? '0 : ps_r) + (b2_en_r ? PSUM_W'(b2_p) : '0);
     b2_clip_any = (!b2_first_r && clip_r) || b2_clip_r;
     b2_en_mask = b2_first_r ? '0 : en_r;
+    b2_blank_mask = b2_first_r ? '0 : blank_r;
     for (int c = 0; c < NUM_CHAINS; c++) begin
       if (b2_chain_r == c[CHAIN_W-1:0]) b2_en_mask[c] = b2_en_r;
+      if (b2_chain_r == c[CHAIN_W-1:0]) b2_blank_mask[c] = b2_blank_r;
     end
 
     // The floors were last written at least four clocks ago, by the previous sample time.
@@ -489,6 +506,7 @@ module fgr_det
       ps_r     <= '0;
       clip_r   <= 1'b0;
       en_r     <= '0;
+      blank_r  <= '0;
       t1_vld_r <= 1'b0;
       pc_r     <= '0;
     end else begin
@@ -501,6 +519,7 @@ module fgr_det
         ps_r    <= b2_ps;
         clip_r  <= b2_clip_any;
         en_r    <= b2_en_mask;
+        blank_r <= b2_blank_mask;
         for (int c = 0; c < NUM_CHAINS; c++) begin
           if (b2_chain_r == c[CHAIN_W-1:0]) pc_r[c] <= b2_pc_new;
         end
@@ -518,7 +537,9 @@ module fgr_det
       t1_ps_r    <= b2_ps;
       t1_clip_r  <= b2_clip_any;
       t1_en_r    <= b2_en_mask;
+      t1_blank_r <= b2_blank_mask;
       t1_arm_r   <= b2_arm_r;
+      t1_hold_r  <= b2_hold_r;
       t1_level_r <= b2_level;
       for (int c = 0; c < NUM_CHAINS; c++) begin
         t1_pc_r[c] <= (b2_chain_r == c[CHAIN_W-1:0]) ? b2_pc_new : pc_r[c];
@@ -542,6 +563,8 @@ module fgr_det
   logic [FLOOR_W-1:0] t1_floor_new[NUM_CHAINS];
   logic [FLOOR_W-1:0] t1_pc_scaled[NUM_CHAINS];
   logic [FLOOR_W+1:0] t1_cap[NUM_CHAINS];
+  logic [FLOOR_W-1:0] t1_idle_new[NUM_CHAINS];
+  logic [FLOOR_W+1:0] t1_idle_cap[NUM_CHAINS];
   logic [SHIFT_W-1:0] t1_level_shift;
   logic in_qual;
   logic qual_first;
@@ -565,6 +588,17 @@ module fgr_det
             FLOOR_W'((t1_cap[c] - (FLOOR_W + 2)'(floor_r[c])) >> FLOOR_UP);
       end
       if (t1_floor_new[c] < FLOOR_MIN) t1_floor_new[c] = FLOOR_MIN;
+
+      // idle floor, same rule
+      t1_idle_cap[c] = ((FLOOR_W + 2)'(t1_pc_scaled[c]) < ((FLOOR_W + 2)'(idle_floor_r[c]) << 2))
+                       ? (FLOOR_W + 2)'(t1_pc_scaled[c]) : ((FLOOR_W + 2)'(idle_floor_r[c]) << 2);
+      if (t1_pc_scaled[c] < idle_floor_r[c]) begin
+        t1_idle_new[c] = idle_floor_r[c] - ((idle_floor_r[c] - t1_pc_scaled[c]) >> FLOOR_DOWN);
+      end else begin
+        t1_idle_new[c] = idle_floor_r[c] +
+            FLOOR_W'((t1_idle_cap[c] - (FLOOR_W + 2)'(idle_floor_r[c])) >> FLOOR_UP);
+      end
+      if (t1_idle_new[c] < FLOOR_MIN) t1_idle_new[c] = FLOOR_MIN;
     end
     t1_level_shift = excess_width((MAG_W + 2)'(t1_level_r));
   end
@@ -579,8 +613,10 @@ module fgr_det
       l_re_r   <= '0;
       l_im_r   <= '0;
       ps_acc_r <= '0;
-      k_r      <= 1'b0;
-      floor_r  <= '1;
+      k_r          <= 1'b0;
+      floor_r      <= '1;
+      idle_floor_r <= '1;
+      settle_r     <= {NUM_CHAINS{SETTLE}};
     end else begin
       t2_vld_r <= t1_vld_r;
       if (t1_vld_r) begin
@@ -588,6 +624,19 @@ module fgr_det
         c_im_r <= t1_c_im;
         if (state_r == SEARCH) begin
           for (int c = 0; c < NUM_CHAINS; c++) floor_r[c] <= t1_floor_new[c];
+        end
+
+        // The idle floor restarts from its maximum on a blanked beat, because a gain step
+        // moves the noise by the step and the floor would take thousands of samples to
+        // rise onto it. It holds while a burst holds the AGC, so that a burst never lifts it.
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          if (t1_blank_r[c]) begin
+            idle_floor_r[c] <= '1;
+            settle_r[c]     <= SETTLE;
+          end else if (state_r == SEARCH && !t1_hold_r) begin
+            idle_floor_r[c] <= t1_idle_new[c];
+            if (settle_r[c] != '0) settle_r[c] <= settle_r[c] - 1'b1;
+          end
         end
 
         // The previous sample time left the state four clocks ago, so the stretch sums of a
@@ -831,16 +880,26 @@ module fgr_det
   end
 
   // FLOOR OUTPUT
+  // An idle floor that is still falling after a restart can lie far above the noise, for
+  // example at the level of a short training that follows the gain step, so the lower of
+  // the two floors is given until it has settled.
+  function automatic logic [15:0] floor_units(logic [PC_W-1:0] level);
+    return (level[PC_W-1:16] != '0) ? 16'hFFFF : level[15:0];
+  endfunction
+
   always_comb begin
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      o_floor[c] = (floor_r[c][FLOOR_W-1:24] != '0) ? 16'hFFFF : floor_r[c][23:8];
+      o_floor[c] = floor_units(idle_floor_r[c][FLOOR_W-1:FLOOR_FRAC]);
+      if (settle_r[c] != '0 && floor_units(floor_r[c][FLOOR_W-1:FLOOR_FRAC]) < o_floor[c]) begin
+        o_floor[c] = floor_units(floor_r[c][FLOOR_W-1:FLOOR_FRAC]);
+      end
     end
   end
 
   // UNUSED INPUTS
   // The configuration and stream records are shared, so only some of their fields are read here.
   logic unused_ok;
-  assign unused_ok = ^{i_cfg, i_cs.sat, i_cs.blank};
+  assign unused_ok = ^{i_cfg, i_cs.sat};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -879,6 +938,8 @@ module fgr_det
   for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_assert
     a_floor_min :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) floor_r[c] >= FLOOR_MIN);
+    a_idle_floor_min :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) idle_floor_r[c] >= FLOOR_MIN);
   end
 `endif
 

@@ -193,6 +193,7 @@ module fgr_top
     .i_cs_vld      (fe_vld),
     .i_cs          (fe_cs),
     .i_arm         (det_arm),
+    .i_hold        (hold),
     .o_trig        (trig),
     .o_trig_start  (trig_start),
     .o_qual        (qual),
