@@ -74,14 +74,15 @@ is below 8·(N + cp) at every legal N.
 
 The table takes every window as taken when its last sample ends. At N = 64 window 0
 is overdue, because sync takes it only when the timing is known, 9 clocks after the
-end of sample time L+63, where L is the last start of the timing search's taken window
-(fine timing, Search). The FFT then starts the training symbols late and works the
+end of sample time L+63, where L is the last start of the last window that the timing
+search reads (fine timing, Search). The FFT then starts the training symbols late and works the
 backlog off at 4·cp clocks per symbol with four chains. A burst whose correlation
 peak lies at E - 8 or later takes the early window, L = E + 15 + min(cp, 16), and
 the first data symbol at N = 64, cp = 8 with four chains and a full map then takes
-525 clocks (make test BUILD=large TEST=latency). A burst that falls back to the late
-window, which a CW ahead of the burst causes, gets its timing 24 sample times later,
-which adds 96 clocks there and misses the target.
+525 clocks (make test BUILD=large TEST=latency). A burst whose early window is turned
+down, by a CW ahead of the burst or by a start that det places late, gets its timing
+24 sample times later, also when the early window is taken in the end. That adds 96
+clocks there and misses the target.
 
 The first data symbol of a burst can also wait in its walk for the last entries
 of the solve, which the table leaves out. At N = 64 with four chains a trace
