@@ -281,8 +281,9 @@ cells of fgr_det alone, one-chain build     53,525          26,384
 
 The flop bits before the rebuild are the 2,139 that the count lists and the 1,769
 bits of arrays that it leaves as memories. The idle floors came later and add 46 flop
-bits per chain (H_c, K_c and the blank flag) and one for i_hold, which the table does
-not include. The unit is still over its limit of
+bits per chain (H_c, K_c and two stages of the blank flag) and four shared by the
+chains (i_hold and the beat's blank flag in the pipeline), which the table does not
+include. This is counted from the RTL and was not synthesized. The unit is still over its limit of
 18,000 cells. What remains is mostly the wide arithmetic of the sample stages
 (window sums, floors, magnitudes, the shifts of lead() and of R16), which runs
 once per sample time but has its own adders and compares in every stage, and the
