@@ -371,8 +371,11 @@ time, so the edges must be exact to the beat:
 - A gain step at sample time m that aborts a running burst ends the hold at beat
   clock 4·m - 1, which is chain 3 of sample time m - 1 in the large build. The
   model decides a burst's outcome after it has issued the sample time, so it looks
-  for such a step one sample time ahead and ends the hold before it issues those
-  beats.
+  for such a step three sample times ahead and ends the hold before fe or det
+  sees those clocks.
+- det takes ``i_hold`` for sample time n two clocks after the first beat of n is
+  on its input, which is beat clock 4·n + 14, and the model holds the idle floors
+  by the same intervals.
 - The hold of a burst that ends otherwise falls at the clocks the control section
   gives for its last data window, signal loss, saturation or firmware end.
 

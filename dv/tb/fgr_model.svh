@@ -266,10 +266,10 @@ class fgr_model;
     end
 
     // GAIN STEP HOLD ENDS
-    // A gain step at sample time m ends the hold from beat clock 4·m - 1, which is chain 3
-    // of sample time m - 1, so the step is looked for one sample time ahead.
-    gain_step_hold(n, scene);
-    gain_step_hold(n + 1, scene);
+    // A gain step at sample time m ends the hold from beat clock 4·m - 1, which fe sees at
+    // chain 3 of sample time m - 1 and det at sample time m - 3, so steps are looked for
+    // three sample times ahead.
+    for (longint m = n; m <= n + 3; m++) gain_step_hold(m, scene);
 
     // FRONT END AND DETECTOR
     for (int c = 0; c < 4; c++) begin
@@ -294,6 +294,10 @@ class fgr_model;
       fe_im[c][n] = fe.x_im[c];
       if (c < num_chains && pc.chain_mask[c] && fe.gain_step[c]) gain_log.push_back(n);
     end
+    det.hold = 0;
+    foreach (hold_on_q[i])
+      if (4 * n + 14 >= hold_on_q[i] && (hold_off_q[i] < 0 || 4 * n + 14 < hold_off_q[i]))
+        det.hold = 1;
     det.step(pc, fe, armed(n));
     if (trace && det.ev_trig) $display("model %0d: trig start %0d", n, det.trig_start);
     if (trace && det.ev_qual) $display("model %0d: qual r16 %0d %0d", n, det.r16_re, det.r16_im);
@@ -548,7 +552,7 @@ class fgr_model;
     head.hold_index   = hold_off_q.size() - 1;
     head.theta        = 0;
     for (int c = 0; c < num_chains; c++)
-      if (pc.chain_mask[c]) head.theta += 16 * ((det.floor_c[c] >> 8 > 65535) ? 65535 : det.floor_c[c] >> 8);
+      if (pc.chain_mask[c]) head.theta += 16 * det.floor_out(c);
     head.coarse       = int'(coarse);
     head.cfo_inc      = int'(coarse);
     slot_busy[slot]    = 1;

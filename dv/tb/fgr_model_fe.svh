@@ -278,6 +278,9 @@ class fgr_model_det;
   longint  cs_im[16];
   longint  p_hist[17];                // P(n-16) .. P(n), oldest first
   longint  floor_c[4];
+  longint  idle_c[4];                 // idle floor H_c, held under a burst
+  int      settle_c[4];               // K_c, updates left before H_c alone is given
+  bit      hold;                      // i_hold for this sample time, set by the caller
   int      pos;
 
   // OPEN TRIGGER
@@ -296,17 +299,22 @@ class fgr_model_det;
   int      r16_re;
   int      r16_im;
 
+  localparam int SETTLE = 320;
+
   function new(int num_chains_in);
     num_chains = num_chains_in;
     reset();
   endfunction
 
   function void reset();
+    hold  = 0;
     state = SEARCH;
     n     = -1;
     pos   = 0;
     for (int c = 0; c < 4; c++) begin
-      floor_c[c] = (longint'(1) << 35) - 1;
+      floor_c[c]  = (longint'(1) << 35) - 1;
+      idle_c[c]   = (longint'(1) << 35) - 1;
+      settle_c[c] = SETTLE;
       for (int i = 0; i < 17; i++) begin
         hist_re[c][i] = 0;
         hist_im[c][i] = 0;
@@ -336,6 +344,21 @@ class fgr_model_det;
       break;
     end
     return (value >> e) << e;
+  endfunction
+
+  static function longint floor_step(longint floor, longint g);
+    longint next;
+    if (g < floor) next = floor - ((floor - g) >>> 4);
+    else next = floor + (((g < 4 * floor ? g : 4 * floor) - floor) >>> 12);
+    return (next < 4096) ? 4096 : next;
+  endfunction
+
+  // o_floor of chain c
+  function longint floor_out(int c);
+    longint h, f;
+    h = (idle_c[c] >> 8 > 65535) ? 65535 : idle_c[c] >> 8;
+    f = (floor_c[c] >> 8 > 65535) ? 65535 : floor_c[c] >> 8;
+    return (settle_c[c] == 0 || h < f) ? h : f;
   endfunction
 
   static function int short_code(int v);
@@ -411,14 +434,16 @@ class fgr_model_det;
             4 * mag(cap_c_re, cap_c_im) > cap_p + p_hist[0];
 
     // FLOORS
-    if (state == SEARCH) begin
-      for (int c = 0; c < num_chains; c++) begin
-        longint g;
-        g = 256 * pc[c];
-        if (g < floor_c[c]) floor_c[c] = floor_c[c] - ((floor_c[c] - g) >>> 4);
-        else floor_c[c] = floor_c[c] + (((g < 4 * floor_c[c] ? g : 4 * floor_c[c])
-                                         - floor_c[c]) >>> 12);
-        if (floor_c[c] < 4096) floor_c[c] = 4096;
+    for (int c = 0; c < num_chains; c++) begin
+      longint g;
+      g = 256 * pc[c];
+      if (state == SEARCH) floor_c[c] = floor_step(floor_c[c], g);
+      if (fe.blank[c]) begin
+        idle_c[c]   = (longint'(1) << 35) - 1;
+        settle_c[c] = SETTLE;
+      end else if (state == SEARCH && !hold) begin
+        idle_c[c] = floor_step(idle_c[c], g);
+        if (settle_c[c] != 0) settle_c[c]--;
       end
     end
 
