@@ -377,8 +377,9 @@ The combiner multiplies the 16-bit tone before its left shift. For d >= 0 the
 products of y are shifted left by d before the chain sum, and for d < 0 the
 products are taken of y >>> -d. Both give exactly the sums above with no
 operand wider than 17 bits. The products, the lane sums with their shift by d,
-and the accumulation over the chains each take a clock of their own, and the
-rounding bias of SH is added with the last chain's lane sums.
+the sum of each output row over its lanes and the accumulation over the chains
+each take a clock of their own. The rounding bias of SH is added to the row sum
+of the last chain.
 
 Image rotation
 --------------

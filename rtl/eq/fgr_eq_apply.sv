@@ -528,9 +528,18 @@ module fgr_eq_apply
       row_re[r] = '0;
       row_im[r] = '0;
     end
-    for (int l = 0; l < LANES; l++) begin
-      row_re[part_row_r[l]] = row_re[part_row_r[l]] + part_re_r[l];
-      row_im[part_row_r[l]] = row_im[part_row_r[l]] + part_im_r[l];
+    // With four lanes, lanes 0 and 1 always feed row 0 and lanes 2 and 3 row 1. The rows are
+    // summed from that fixed map, because a row select per lane would chain four adders.
+    if (LANES == 4) begin
+      for (int l = 0; l < LANES; l++) begin
+        row_re[l/2] = row_re[l/2] + part_re_r[l];
+        row_im[l/2] = row_im[l/2] + part_im_r[l];
+      end
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        row_re[part_row_r[l]] = row_re[part_row_r[l]] + part_re_r[l];
+        row_im[part_row_r[l]] = row_im[part_row_r[l]] + part_im_r[l];
+      end
     end
   end
 
