@@ -52,7 +52,8 @@ A sample time is issued when every enabled chain's FIFO holds a sample and at
 least four clocks have passed since the previous issue. It always completes with
 the mask it started with. The beats follow on consecutive
 clocks, chain 0 first, and each chain pops its FIFO on its own beat, a disabled
-chain only when its FIFO holds a sample. A
+chain only when its FIFO holds a sample. A disabled chain's popped sample still
+feeds that chain's DC tracker (see DC hold), but nothing else. A
 sample time therefore takes NUM_CHAINS clocks, and issues are four clocks apart at
 the steady 20 Msps rate. ``sidx`` starts at 0 after reset and counts issued sample
 times. Nothing is issued while the active mask selects no chain of the build.
@@ -83,10 +84,17 @@ codes.
 Arithmetic per beat
 -------------------
 
-The steps below run for each beat of an enabled chain. Shifts of signed values are
+Steps 1 to 3 run for every beat that pops a sample, which is every beat of an
+enabled chain and every beat of a disabled chain whose FIFO holds a sample. Steps
+4 to 11 run for beats of enabled chains only. Shifts of signed values are
 arithmetic, so ``>>`` rounds towards minus infinity unless rounding is stated.
 State is read as it was after the previous beat of the same chain. Every register
 is reset to the value in the state table.
+
+For the DC state (steps 2 and 3 and the DC hold) a beat is blanked when its
+chain's blank_cnt is non-zero in the issue clock. This can also hold for a beat of
+a disabled chain in the few clocks before a new mask is taken, although that
+beat's output flags stay zero.
 
 1. Scaling. ``s = code << 3`` for I and Q, so s lies in [-16384, 16376].
 2. DC removal with the DC estimate before this sample, after the restore and
@@ -94,7 +102,8 @@ is reset to the value in the state table.
    ``y = s - ((dc + 2^14) >> 15)``, where dc has 15 fraction bits. The result
    always fits 16 bits.
 3. DC update, skipped on a blanked beat and on a held beat:
-   ``dc = dc + (((s << 15) - dc) >> dc_shift)``.
+   ``dc = dc + (((s << 15) - dc) >> dc_shift)``. The age and the DC window are
+   updated after it (see DC hold).
 4. Sample power ``p = yI² + yQ²`` (unsigned 31 bits) and its short average
    ``pw = pw + ((p - pw) >> 4)`` (unsigned 32 bits).
 5. Signal gate, using the floor before this sample: ``gate = pw > 8·fl``, where fl
@@ -165,15 +174,30 @@ issued, which is the clock in which ``i_iq_freeze`` is sampled. Seen at the
 block's ports, sample time n of a chain is held when ``o_agc_hold`` is high in
 the clock after fe issues its beat.
 
-Each chain keeps two snapshots of its estimate (snap0, the newer, and snap1)
-and the held flag of its previous beat. For every beat of an enabled chain at
-sample time n these steps come before step 2 of the arithmetic:
+Each chain keeps two snapshots of its estimate (snap0, the newer, and snap1),
+the held flag of its previous popped beat, and an age that counts the tracker's
+updates since the chain's last blanked beat. The chain is settled when its age
+is at least 2^(dc_shift+2), 1,024 at the reset value. For every popped beat of a
+chain at sample time n these steps come before step 2 of the arithmetic:
 
-a. If the beat is held and the previous beat of the chain was not, the hold
-   starts: ``dc = snap1``, then ``snap0 = dc``.
+a. If the beat is held and the previous popped beat of the chain was not, the
+   hold starts. A settled chain restores its estimate, ``dc = snap1``, then
+   ``snap0 = dc``. A chain that is not settled keeps dc and both snapshots, and
+   opens its DC window unless the beat is blanked.
 b. Otherwise, if the beat is not held and n mod 64 = 0: ``snap1 = snap0``, then
    ``snap0 = dc``.
 c. The beat's held flag becomes the chain's previous flag.
+
+After step 3 these follow:
+
+d. A blanked beat sets the age to 0. A beat that is neither held nor blanked adds
+   one to it, up to 2^18 - 1.
+e. The beat that opens the window is its first sample, and every later beat that
+   is held and not blanked adds the next sample while the window is open. Any
+   other popped beat closes the window and nothing is loaded. The beat that adds
+   the 46th sample closes the window, and then dc, snap0 and snap1 are all set
+   to the window's mean and the age to 2^18 - 1. The next beat of the chain
+   removes the mean.
 
 After a stretch of free beats, snap1 is the estimate as it was before the beat of
 sample time 64·ceil(h/64) - 128, where h is the first held sample time, so the
@@ -183,6 +207,41 @@ trigger sample by about six sample times, so without the restore the estimate
 would keep 25 to 38 training samples for the whole burst. The unit test
 measures both estimates (see Results).
 
+DC window after a gain step
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An RF offset ahead of the AGC gain changes with every gain step, and the tracker
+needs about four time constants to follow it. Until then both snapshots may
+still hold the offset of the old gain, so a hold that starts on an unsettled
+chain takes its estimate from the short training instead. The window's mean is
+
+``dc = 64 · Σ w(j)·code(j)`` for j = 0 to 45,
+
+where code(j) is the signed 12-bit I or Q code of the window's sample j and w is
+the convolution of three runs of 16 ones (w(0) = 1, w(1) = 3, w(2) = 6, up to
+w(22) = w(23) = 192, symmetric, summing to 4096). The result is exact, with the
+15 fraction bits of dc. The short training has no power in bin 0, so any whole
+number of its 16-sample periods sums to the offset alone. Three boxes in series
+also suppress the training's tones when CFO moves them off their nulls. For the
+16-sample training of the testbench, the worst case over the window's start
+gives this error of the mean relative to the training's power, from a NumPy
+calculation with these weights:
+
+=========  ===========
+CFO        error
+=========  ===========
+100 kHz    -70.8 dB
+200 kHz    -52.4 dB
+300 kHz    -41.5 dB
+625 kHz    -22.1 dB
+=========  ===========
+
+The window's noise gain is -14.6 dB, so at 40 dB SNR its error has a mean of
+-54.6 dB. The hold starts 25 to 38 sample times into the short training, so the
+window ends inside it for every stf_reps of 8 or more. Until the window is
+loaded, the held estimate is the live one, which carries the old gain's offset
+into the detector's plateau and the coarse CFO.
+
 The cases where bursts meet, end early or do not qualify all reach fe through
 ``i_hold`` alone:
 
@@ -190,7 +249,9 @@ The cases where bursts meet, end early or do not qualify all reach fe through
   its restore moves the estimate back by at most 128 sample times;
 - a gap in the hold restores the value of the first restore again, because both
   snapshots hold it from the hold's start and a free beat at a multiple of 64
-  only moves snap0 into snap1;
+  only moves snap0 into snap1. After a loaded window the same holds for the
+  mean, and a gap in an unfinished window closes it, so the next hold start
+  opens a new one;
 - a preamble that truncates a running burst, or a second burst that qualifies
   while the first is still in flight, keeps the hold high without a gap, so no
   restore takes place and the second burst uses the estimate held since the
@@ -199,10 +260,15 @@ The cases where bursts meet, end early or do not qualify all reach fe through
   in the clock after ctl decides it;
 - after the fall the tracker resumes from the held value.
 
-A DC step of the RF inside a burst, or in the 128 sample times before its first
-held beat (for example at a gain step during the short training), is not
-followed. The testbench's scenes add their DC offset after the gain, so no test
-exercises this.
+Every chain of the build runs steps 1 to 3 and the DC hold, enabled or not, so a
+chain that a bank swap enables starts with a settled estimate and snapshots
+of its own input. This relies on every chain strobing, as the interface section
+requires.
+
+A DC step of the RF inside a burst is not followed. Neither is a gain step with
+``blank_len`` = 0, because the age only restarts on a blanked beat. When the
+chain has just settled, snap1 can be up to 128 updates younger than the age, so
+the restored estimate can keep about 3% of the offset's change (e^-3.5).
 
 The estimate carries its state into every later sample time, so a model must place
 both edges of the hold at the exact clock. A beat issued one clock late after the
@@ -257,7 +323,11 @@ stage  product                              operands
 10     yI·(wpQ - wpI)                       16 x 17 bits
 =====  ===================================  ==================
 
-Stage 11 rounds and saturates z, and stage 12 is ``o_cs``. The coefficient update
+Stage 11 rounds and saturates z, and stage 12 is ``o_cs``. The DC window keeps
+three running sums of the codes (a cubic CIC over 46 samples) with taps after its
+14th and 30th samples. They are written in stages 1, 2 and 3, and stage 4 loads
+the mean into dc and both snapshots, before the chain's next beat reads them.
+The sums wrap at 24 bits, which is exact because the mean fits. The coefficient update
 reads the moments in stage 2 and writes them in stage 5, and reads wa in stage 4
 and writes it in stage 7, which is how step 8 comes to use the moments before this
 beat. The correction reads wp in stage 6, and wp is written in stage 9, which is
@@ -292,6 +362,9 @@ wp          2 x signed 16, Q1.15         0
 snap0       2 x signed 31, 15 fraction   0
 snap1       2 x signed 31, 15 fraction   0
 held flag   1 bit, previous beat         0
+age         unsigned 18 bits             0
+window      open flag and 6-bit count    closed, 0
+sums        3 + 2 taps, 2 x signed 24    0
 blank_cnt   unsigned 8 bits              0
 ==========  ===========================  =====================
 
@@ -348,7 +421,7 @@ samples, 13 ms of signal at 20 Msps). The averaging was lengthened from 2^10 to
 The corrector's convergence time is 2^17 signal samples after reset. From then
 on it holds 45 dB of image rejection on every chain at 1 dB and 2 degrees of
 imbalance, at any CFO, on OFDM input at 40 dB SNR. The worst chain of the
-OFDM-like run below converges after 42,825 samples, and ``corrector_runin`` gives
+OFDM-like run below converges after 29,901 samples, and ``corrector_runin`` gives
 27,200 at 200 kHz (both from seed 1).
 
 ``iq_mu`` keeps its reset value of 4. The update uses the Q1.15 copy of wa, so it
@@ -380,7 +453,8 @@ rules clock by clock, checks every beat bit-exactly (x, flags, issue-to-output
 clocks and o_iq_w). The run covers the freeze window, a hold window on the
 tone, a disabled chain, an overrun, 16 changes from one chain to all chains at
 every clock phase, 80 random mask changes, a reset in mid-traffic and
-``o_agc_hold`` in every reset clock.
+``o_agc_hold`` in every reset clock. A chain that a mask change enables is
+checked with the DC state that its disabled beats left.
 
 After a second reset the chains get OFDM-like input for 200,000 sample times:
 complex Gaussian bursts of 4,000 samples at 400 codes rms with 400-sample noise
@@ -389,11 +463,15 @@ gaps, the same imbalance, 40 dB SNR and DC offsets, after 2,000 samples of noise
 chain 0's strobe, as a trigger would raise it, and falls 0 to 15 sample times
 after the burst. Every second burst has a gap of four clocks in its hold 48
 sample times after the rise. The hold therefore starts at every phase of the
-64-sample snapshot period, including its first sample.
+64-sample snapshot period, including its first sample. Every third burst has a
+gain step 8 sample times before it and begins with 160 samples of a 16-periodic
+preamble at the burst's power with bin 0 empty, so its hold opens the DC window.
 
 The DC error of a held burst is the model's held estimate against the known input
 offset, relative to the burst's power. Its limit of -51 dB keeps the EVM loss
-below 0.1 dB at 35 dB SNR, the top of the EVM target's range.
+below 0.1 dB at 35 dB SNR, the top of the EVM target's range. Bursts with a gain
+step are measured after the window's load against a limit of -45 dB, which is
+9.6 dB above the window's mean error at 40 dB SNR (a rate of 10^-4 per window).
 
 Image rejection on the tone is the ratio of the tone to its image in a
 Hann-windowed 4096-point FFT of the last 4096 output samples. Elsewhere it is
@@ -409,22 +487,25 @@ Figures from ``make test BUILD=large TEST=fe`` (seed 1):
 =====  ===============  =========  ===========  =================  ===========  ==============
 chain  imbalance        tone IRR   tone conv.   OFDM IRR min/mean  OFDM conv.   DC residual
 =====  ===============  =========  ===========  =================  ===========  ==============
-0      +1 dB, +2 deg    70.4 dB    7,168        50.1 / 55.0 dB     42,825       -0.3, 2.2 LSB
-1      -1 dB, +2 deg    68.8 dB    6,905        56.0 / 59.6 dB     10,973       1.1, -0.6 LSB
-2      +1 dB, -2 deg    64.6 dB    6,868        58.6 / 63.6 dB     19,917       -0.1, -0.1 LSB
-3      -1 dB, -2 deg    68.8 dB    6,994        52.9 / 58.8 dB     28,509       -1.2, -1.1 LSB
+0      +1 dB, +2 deg    70.4 dB    7,168        51.5 / 53.4 dB     29,901       -0.3, 2.2 LSB
+1      -1 dB, +2 deg    68.8 dB    6,905        54.2 / 58.1 dB     10,465       1.1, -0.6 LSB
+2      +1 dB, -2 deg    64.6 dB    6,868        56.5 / 61.0 dB     6,433        -0.1, -0.1 LSB
+3      -1 dB, -2 deg    68.8 dB    6,994        54.0 / 59.5 dB     28,685       -1.2, -1.1 LSB
 =====  ===============  =========  ===========  =================  ===========  ==============
 
 Convergence is in samples. The uncorrected image is 24.4 dB down on every chain. DC
 residuals are in 16-bit output LSBs against input offsets of 800 to 1520 LSBs.
 ``make test BUILD=small TEST=fe`` gives the same tone figures for chain 0 and
-51.5 / 55.6 dB with a convergence of 12,309 samples on OFDM-like input, because
-its random draws differ. Each chain blanked exactly 16 beats for its one gain step.
+53.2 / 57.0 dB with a convergence of 5,045 samples on OFDM-like input, because
+its random draws differ. Each chain blanked exactly 16 beats for each of its 16
+gain steps.
 
 =====================================  ======================  ======================
 DC hold                                large build             small build
 =====================================  ======================  ======================
 hold starts per chain                  68                      68
-worst DC error of a held burst         -59.9 dB                -60.7 dB
-worst live estimate at a hold's start  -24.5 dB                -25.9 dB
+window loads per chain                 15                      15
+worst DC error of a held burst         -58.1 dB                -58.1 dB
+worst error after a window load        -46.8 dB                -50.4 dB
+worst live estimate at a hold's start  -25.1 dB                -25.4 dB
 =====================================  ======================  ======================

@@ -26,6 +26,11 @@ module fgr_fe
   localparam int DC_FRAC = 15;
   localparam int DC_W = SAMPLE_W + DC_FRAC;
   localparam int SNAP_LOG2 = 6;  // DC snapshot period, 64 sample times
+  localparam int AGE_W = 18;  // tracker updates since blanking, saturating
+  localparam int WIN_LEN = 46;  // DC window, three 16-sample boxes in series
+  localparam int WIN_CNT_W = 6;
+  localparam int WIN_SHIFT = 6;  // weights sum to 2^12, codes are 2^-18 of dc
+  localparam int SUM_W = 24;
   localparam int SQ_W = 30;  // y^2 with |y| < 2^15
   localparam int POW_W = 32;
   localparam int PW_SHIFT = 4;
@@ -79,9 +84,21 @@ module fgr_fe
     logic               blank;
   } beat_t;
 
+  // DC window position of a beat in flight
+  typedef struct packed {
+    logic on;
+    logic first;
+    logic tap13;
+    logic tap29;
+    logic last;
+  } win_t;
+
   // PIPELINE
   beat_t s1_beat, s2_r, s3_r, s4_r, s5_r, s6_r, s7_r, s8_r, s9_r, s10_r, s11_r;
   logic [SIDX_W-1:0] s1_sidx;
+  win_t s2_win_r, s3_win_r;
+  logic s4_load_r;
+  logic s1_pop;
   logic s1_vld, s2_vld_r, s3_vld_r, s4_vld_r, s5_vld_r, s6_vld_r;
   logic s7_vld_r, s8_vld_r, s9_vld_r, s10_vld_r, s11_vld_r;
   code_t s1_i, s1_q;
@@ -111,6 +128,21 @@ module fgr_fe
   logic signed [   DC_W-1:0] snap_i_r                                         [NUM_CHAINS][2];
   logic signed [   DC_W-1:0] snap_q_r                                         [NUM_CHAINS][2];
   logic                      hold_prev_r                                      [NUM_CHAINS];
+  logic        [  AGE_W-1:0] age_r                                            [NUM_CHAINS];
+  logic                      win_on_r                                         [NUM_CHAINS];
+  logic        [WIN_CNT_W-1:0] win_cnt_r                                      [NUM_CHAINS];
+  logic signed [  SUM_W-1:0] sum1_i_r                                         [NUM_CHAINS];
+  logic signed [  SUM_W-1:0] sum1_q_r                                         [NUM_CHAINS];
+  logic signed [  SUM_W-1:0] sum2_i_r                                         [NUM_CHAINS];
+  logic signed [  SUM_W-1:0] sum2_q_r                                         [NUM_CHAINS];
+  logic signed [  SUM_W-1:0] sum3_i_r                                         [NUM_CHAINS];
+  logic signed [  SUM_W-1:0] sum3_q_r                                         [NUM_CHAINS];
+  logic signed [  SUM_W-1:0] tap13_i_r                                        [NUM_CHAINS];
+  logic signed [  SUM_W-1:0] tap13_q_r                                        [NUM_CHAINS];
+  logic signed [  SUM_W-1:0] tap29_i_r                                        [NUM_CHAINS];
+  logic signed [  SUM_W-1:0] tap29_q_r                                        [NUM_CHAINS];
+  logic signed [   DC_W-1:0] s4_mean_i;
+  logic signed [   DC_W-1:0] s4_mean_q;
   logic        [  POW_W-1:0] pw_r                                             [NUM_CHAINS];
   logic        [FLOOR_W-1:0] floor_r                                          [NUM_CHAINS];
   logic        [  MOM_W-1:0] m_ii_r                                           [NUM_CHAINS];
@@ -153,6 +185,7 @@ module fgr_fe
       .o_first     (s1_beat.first),
       .o_last      (s1_beat.last),
       .o_en        (s1_beat.en),
+      .o_pop       (s1_pop),
       .o_blank     (s1_beat.blank),
       .o_i         (s1_i),
       .o_q         (s1_q)
@@ -199,24 +232,50 @@ module fgr_fe
   end
 
   // STAGE 2: HOLD, SCALING, FLAGS AND DC REMOVAL
-  // The first held beat of a chain goes back to the older DC snapshot, 65 to 128 sample times
-  // old, and copies it into both. The detector triggers 20 to 40 samples into the short training,
-  // and the tracker would otherwise keep those samples for the whole burst. Snapshots move only
-  // on free beats, so a short gap in the hold cannot bring back a value taken inside the training.
+  // The first held beat of a settled chain goes back to the older DC snapshot, 65 to 128 sample
+  // times old, and copies it into both. The detector triggers 20 to 40 samples into the short
+  // training, and the tracker would otherwise keep those samples for the whole burst. Snapshots
+  // move only on free beats, so a short gap in the hold cannot bring back a value taken inside
+  // the training.
+  // A chain whose tracker has not settled since its last blanked beat skips the restore, because
+  // both snapshots may still hold the offset of the old gain. Its hold instead opens a window of
+  // 46 held beats whose weighted mean replaces the estimate (see the window stages below).
   smp_t s1_si, s1_sq, s1_di, s1_dq;
   logic signed [DC_W-1:0] s1_dc_i, s1_dc_q;
   logic signed [DC_W:0] s1_ei, s1_eq;
-  logic s1_hold, s1_restore, s1_snap;
+  logic s1_hold, s1_start, s1_restore, s1_snap;
+  logic [AGE_W-1:0] s1_age, s1_settled_age;
+  logic s1_win_first, s1_window;
+  logic [WIN_CNT_W-1:0] s1_win_cnt;
+  logic signed [SUM_W-1:0] s1_sum1_i, s1_sum1_q;
 
   always_comb begin
-    s1_hold    = hold_r;
-    s1_snap    = s1_sidx[SNAP_LOG2-1:0] == '0;
-    s1_restore = 1'b0;
-    s1_dc_i    = '0;
-    s1_dc_q    = '0;
+    s1_hold        = hold_r;
+    s1_snap        = s1_sidx[SNAP_LOG2-1:0] == '0;
+    s1_settled_age = AGE_W'(1) << ({1'b0, i_cfg.dc_shift} + 5'd2);
+    s1_start       = 1'b0;
+    s1_restore     = 1'b0;
+    s1_win_first   = 1'b0;
+    s1_window      = 1'b0;
+    s1_win_cnt     = '0;
+    s1_age         = '0;
+    s1_sum1_i      = '0;
+    s1_sum1_q      = '0;
+    s1_dc_i        = '0;
+    s1_dc_q        = '0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
       if (s1_beat.chain == c[CHAIN_W-1:0]) begin
-        s1_restore = s1_beat.en && s1_hold && !hold_prev_r[c];
+        s1_age       = age_r[c];
+        s1_start     = s1_pop && s1_hold && !hold_prev_r[c];
+        s1_restore   = s1_start && (age_r[c] >= s1_settled_age);
+        s1_win_first = s1_start && (age_r[c] < s1_settled_age) && !s1_beat.blank;
+        s1_window    = s1_win_first
+                       || (s1_pop && s1_hold && !s1_start && win_on_r[c] && !s1_beat.blank);
+        if (!s1_win_first) begin
+          s1_win_cnt = win_cnt_r[c];
+          s1_sum1_i  = sum1_i_r[c];
+          s1_sum1_q  = sum1_q_r[c];
+        end
         if (s1_restore) begin
           s1_dc_i = snap_i_r[c][1];
           s1_dc_q = snap_q_r[c][1];
@@ -226,6 +285,8 @@ module fgr_fe
         end
       end
     end
+    s1_sum1_i = s1_sum1_i + SUM_W'($signed(s1_i));
+    s1_sum1_q = s1_sum1_q + SUM_W'($signed(s1_q));
     s1_si = smp_t'($signed(s1_i)) <<< 3;
     s1_sq = smp_t'($signed(s1_q)) <<< 3;
     s1_di = smp_t'((s1_dc_i + DC_W'(1 << (DC_FRAC - 1))) >>> DC_FRAC);
@@ -251,8 +312,17 @@ module fgr_fe
     s2_r.blank <= s1_beat.en && s1_beat.blank;
     s2_yi_r    <= s1_si - s1_di;
     s2_yq_r    <= s1_sq - s1_dq;
+    s2_win_r   <= '{
+        on: s1_vld && s1_window,
+        first: s1_win_first,
+        tap13: s1_win_cnt == WIN_CNT_W'(13),
+        tap29: s1_win_cnt == WIN_CNT_W'(29),
+        last: s1_win_cnt == WIN_CNT_W'(WIN_LEN - 1)
+    };
   end
 
+  // Every chain of the build runs its tracker, snapshots and window on each beat that pops a
+  // sample, enabled or not, so a chain that a mask change enables starts settled.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
@@ -261,10 +331,21 @@ module fgr_fe
         snap_i_r[c]    <= '{default: '0};
         snap_q_r[c]    <= '{default: '0};
         hold_prev_r[c] <= 1'b0;
+        age_r[c]       <= '0;
+        win_on_r[c]    <= 1'b0;
+        win_cnt_r[c]   <= '0;
+        sum1_i_r[c]    <= '0;
+        sum1_q_r[c]    <= '0;
       end
     end else begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
-        if (s1_vld && s1_beat.en && (s1_beat.chain == c[CHAIN_W-1:0])) begin
+        if (s4_vld_r && s4_load_r && (s4_r.chain == c[CHAIN_W-1:0])) begin
+          dc_i_r[c]   <= s4_mean_i;
+          dc_q_r[c]   <= s4_mean_q;
+          snap_i_r[c] <= '{s4_mean_i, s4_mean_i};
+          snap_q_r[c] <= '{s4_mean_q, s4_mean_q};
+          age_r[c]    <= '1;
+        end else if (s1_vld && s1_pop && (s1_beat.chain == c[CHAIN_W-1:0])) begin
           hold_prev_r[c] <= s1_hold;
           if (s1_restore) begin
             snap_i_r[c][0] <= s1_dc_i;
@@ -279,6 +360,91 @@ module fgr_fe
           end else begin
             dc_i_r[c] <= s1_dc_i;
             dc_q_r[c] <= s1_dc_q;
+          end
+          if (s1_beat.blank) age_r[c] <= '0;
+          else if (!s1_hold && (s1_age != '1)) age_r[c] <= s1_age + 1'b1;
+          win_on_r[c] <= s1_window && (s1_win_cnt != WIN_CNT_W'(WIN_LEN - 1));
+          if (s1_window) begin
+            win_cnt_r[c] <= s1_win_cnt + 1'b1;
+            sum1_i_r[c]  <= s1_sum1_i;
+            sum1_q_r[c]  <= s1_sum1_q;
+          end
+        end
+      end
+    end
+  end
+
+  // DC WINDOW
+  // Three running sums of the codes form a cubic-weighted mean over 46 held beats, the weights
+  // being three 16-sample boxes in series. It sees whole short-training periods, where bin 0 is
+  // empty, and leaks little of the training's tones under CFO. Sums wrap, which is exact because
+  // the result fits SUM_W bits. Each sum is written one stage after the one it adds, and the
+  // mean is loaded in stage 4, before the chain's next beat reads dc.
+  logic signed [SUM_W-1:0] s2_sum2_i, s2_sum2_q, s3_sum3_i, s3_sum3_q;
+  logic signed [SUM_W-1:0] s4_diff_i, s4_diff_q, s4_comb_i, s4_comb_q;
+
+  always_comb begin
+    s2_sum2_i = '0;
+    s2_sum2_q = '0;
+    s3_sum3_i = '0;
+    s3_sum3_q = '0;
+    s4_diff_i = '0;
+    s4_diff_q = '0;
+    s4_comb_i = '0;
+    s4_comb_q = '0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (s2_r.chain == c[CHAIN_W-1:0]) begin
+        s2_sum2_i = (s2_win_r.first ? '0 : sum2_i_r[c]) + sum1_i_r[c];
+        s2_sum2_q = (s2_win_r.first ? '0 : sum2_q_r[c]) + sum1_q_r[c];
+      end
+      if (s3_r.chain == c[CHAIN_W-1:0]) begin
+        s3_sum3_i = (s3_win_r.first ? '0 : sum3_i_r[c]) + sum2_i_r[c];
+        s3_sum3_q = (s3_win_r.first ? '0 : sum3_q_r[c]) + sum2_q_r[c];
+      end
+      if (s4_r.chain == c[CHAIN_W-1:0]) begin
+        s4_diff_i = tap13_i_r[c] - tap29_i_r[c];
+        s4_diff_q = tap13_q_r[c] - tap29_q_r[c];
+        s4_comb_i = sum3_i_r[c] + (s4_diff_i <<< 1) + s4_diff_i;
+        s4_comb_q = sum3_q_r[c] + (s4_diff_q <<< 1) + s4_diff_q;
+      end
+    end
+    s4_mean_i = DC_W'(s4_comb_i) <<< WIN_SHIFT;
+    s4_mean_q = DC_W'(s4_comb_q) <<< WIN_SHIFT;
+  end
+
+  always_ff @(posedge i_clk) begin
+    s3_win_r <= s2_win_r;
+    s4_load_r <= s3_win_r.on && s3_win_r.last;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        sum2_i_r[c]  <= '0;
+        sum2_q_r[c]  <= '0;
+        sum3_i_r[c]  <= '0;
+        sum3_q_r[c]  <= '0;
+        tap13_i_r[c] <= '0;
+        tap13_q_r[c] <= '0;
+        tap29_i_r[c] <= '0;
+        tap29_q_r[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (s2_vld_r && s2_win_r.on && (s2_r.chain == c[CHAIN_W-1:0])) begin
+          sum2_i_r[c] <= s2_sum2_i;
+          sum2_q_r[c] <= s2_sum2_q;
+        end
+        if (s3_vld_r && s3_win_r.on && (s3_r.chain == c[CHAIN_W-1:0])) begin
+          sum3_i_r[c] <= s3_sum3_i;
+          sum3_q_r[c] <= s3_sum3_q;
+          if (s3_win_r.tap13) begin
+            tap13_i_r[c] <= s3_sum3_i;
+            tap13_q_r[c] <= s3_sum3_q;
+          end
+          if (s3_win_r.tap29) begin
+            tap29_i_r[c] <= s3_sum3_i;
+            tap29_q_r[c] <= s3_sum3_q;
           end
         end
       end
@@ -732,7 +898,7 @@ module fgr_fe
     logic signed [DC_W-1:0] dc_i_before, dc_q_before;
     logic                   held_beat;
     always_ff @(posedge i_clk) begin
-      held_beat   <= s1_vld && s1_beat.en && (s1_beat.chain == c[CHAIN_W-1:0]) && s1_hold
+      held_beat   <= s1_vld && s1_pop && (s1_beat.chain == c[CHAIN_W-1:0]) && s1_hold
                      && hold_prev_r[c];
       dc_i_before <= dc_i_r[c];
       dc_q_before <= dc_q_r[c];

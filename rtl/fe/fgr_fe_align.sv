@@ -20,6 +20,7 @@ module fgr_fe_align
     output logic                             o_first,
     output logic                             o_last,
     output logic                             o_en,
+    output logic                             o_pop,
     output logic                             o_blank,
     output logic [     ADC_W-1:0]            o_i,
     output logic [     ADC_W-1:0]            o_q
@@ -62,6 +63,7 @@ module fgr_fe_align
   code_t issue_q;
   logic issue_blank;
   logic issue_en;
+  logic issue_pop;
 
   // GAIN STEPS
   logic [AGC_W-1:0] gain_r[NUM_CHAINS];
@@ -134,12 +136,14 @@ module fgr_fe_align
     issue_q = '0;
     issue_blank = 1'b0;
     issue_en = 1'b0;
+    issue_pop = 1'b0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
       if (issue_chain == c[CHAIN_W-1:0]) begin
         issue_i = fifo_i[c][rd_ptr_r[c]];
         issue_q = fifo_q[c][rd_ptr_r[c]];
         issue_blank = (blank_cnt_r[c] != '0);
         issue_en = issue && chain_en[c];
+        issue_pop = pop[c];
       end
     end
   end
@@ -211,6 +215,7 @@ module fgr_fe_align
       o_first <= 1'b0;
       o_last  <= 1'b0;
       o_en    <= 1'b0;
+      o_pop   <= 1'b0;
       o_blank <= 1'b0;
       o_i     <= '0;
       o_q     <= '0;
@@ -221,9 +226,10 @@ module fgr_fe_align
       o_first <= (issue_chain == '0);
       o_last  <= (issue_chain == LAST_CHAIN);
       o_en    <= issue_en;
+      o_pop   <= issue_pop;
       o_blank <= issue_blank;
-      o_i     <= issue_en ? issue_i : '0;
-      o_q     <= issue_en ? issue_q : '0;
+      o_i     <= issue_pop ? issue_i : '0;
+      o_q     <= issue_pop ? issue_q : '0;
     end
   end
 

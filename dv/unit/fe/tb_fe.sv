@@ -25,7 +25,13 @@ module tb_fe #(
   localparam real GAUSS_RMS = 400.0;  // complex rms in ADC codes, 40 dB above the noise
   localparam int GAUSS_LOG_STEP = 4;
   localparam int SNAP_PERIOD = 64;
+  localparam int WINDOW_LEN = 46;
+  localparam longint AGE_MAX = (64'sd1 <<< 18) - 1;
+  localparam int PREAMBLE_LEN = 160;  // periodic start of a stepped burst
   localparam real DC_ERROR_LIMIT_DB = -51.0;  // 0.1 dB of EVM at 35 dB SNR
+  // The window's noise gain is -14.6 dB, so its error at 40 dB SNR is exponential with a mean
+  // of -54.6 dB, and the limit sits 9.6 dB above that mean (a rate of 10^-4 per window).
+  localparam real DC_WINDOW_LIMIT_DB = -45.0;
   localparam real PI = 3.14159265358979;
 
   logic                                  clk = 1'b0;
@@ -153,12 +159,17 @@ module tb_fe #(
   task automatic gauss_code(int c, int k, output logic [ADC_W-1:0] code_re,
                             output logic [ADC_W-1:0] code_im);
     real x_re_v, x_im_v, y_re, y_im, scale;
+    int offset;
     x_re_v = 0.0;
     x_im_v = 0.0;
-    if (k >= GAUSS_LEAD && ((k - GAUSS_LEAD) % GAUSS_PERIOD) >= GAUSS_GAP) begin
+    offset = (k - GAUSS_LEAD) % GAUSS_PERIOD;
+    if (k >= GAUSS_LEAD && offset >= GAUSS_GAP) begin
       scale  = GAUSS_RMS / $sqrt(2.0);
       x_re_v = scale * gauss();
       x_im_v = scale * gauss();
+      if (stepped_burst(k) && offset < GAUSS_GAP + PREAMBLE_LEN) begin
+        preamble(offset - GAUSS_GAP, x_re_v, x_im_v);
+      end
     end
     y_re = alpha_re[c] * x_re_v - alpha_im[c] * x_im_v + beta_re[c] * x_re_v + beta_im[c] * x_im_v;
     y_im = alpha_re[c] * x_im_v + alpha_im[c] * x_re_v + beta_im[c] * x_re_v - beta_re[c] * x_im_v;
@@ -167,6 +178,26 @@ module tb_fe #(
   endtask
 
   always_ff @(posedge clk) cyc <= cyc + 1;
+
+  // Every third burst of the OFDM-like phase has a gain step 8 samples before it and starts
+  // with a 16-periodic preamble of the burst's power and no DC, as a short training would.
+  function automatic logic stepped_burst(int k);
+    if (k < GAUSS_LEAD) return 1'b0;
+    return ((k - GAUSS_LEAD) / GAUSS_PERIOD) % 3 == 1;
+  endfunction
+
+  function automatic void preamble(int n, output real value_re, output real value_im);
+    int tone_sign[16] = '{0, -1, -1, 1, 1, 1, 1, 0, 0, 0, 1, -1, 1, -1, -1, 1};
+    real angle, scale;
+    value_re = 0.0;
+    value_im = 0.0;
+    scale = GAUSS_RMS / $sqrt(24.0);
+    for (int t = 0; t < 16; t++) begin
+      angle = 2.0 * PI * real'(t * n) / 16.0;
+      value_re += scale * real'(tone_sign[t]) * ($cos(angle) - $sin(angle));
+      value_im += scale * real'(tone_sign[t]) * ($cos(angle) + $sin(angle));
+    end
+  endfunction
 
   // Burst hold of the OFDM-like phase, as the controller would drive it: rising 20 to 59 samples
   // into each burst and 0 to 3 clocks after the strobe, falling 0 to 15 samples after it ends.
@@ -217,6 +248,10 @@ module tb_fe #(
           if (!gauss_on && c == 0 && next_k[c] == HOLD_START) hold <= 1'b1;
           if (!gauss_on && c == 0 && next_k[c] == HOLD_END) hold <= 1'b0;
           if (gauss_on && c == 0) gauss_hold(next_k[c]);
+          if (gauss_on && stepped_burst(next_k[c] + 8)
+              && ((next_k[c] + 8 - GAUSS_LEAD) % GAUSS_PERIOD) == GAUSS_GAP) begin
+            agc_gain[c] <= agc_gain[c] + 7'd1;
+          end
         end
       end
       if (burst_left > 0) burst_left <= burst_left - 1;
@@ -233,7 +268,9 @@ module tb_fe #(
     int          chain;
     longint      sidx;
     logic        en;
+    logic        pop;
     logic        blank;
+    logic        blank_cnt_on;
     logic        freeze;
     logic        hold;
     sample_t     smp;
@@ -255,10 +292,16 @@ module tb_fe #(
   longint dc_i[NUM_CHAINS], dc_q[NUM_CHAINS], pw[NUM_CHAINS], fl[NUM_CHAINS];
   longint snap_i[NUM_CHAINS][2], snap_q[NUM_CHAINS][2];
   logic hold_prev[NUM_CHAINS];
+  longint age[NUM_CHAINS];
+  logic win_on[NUM_CHAINS];
+  longint win_i[NUM_CHAINS][$], win_q[NUM_CHAINS][$];
+  longint win_weight[WINDOW_LEN];
+  int win_loads[NUM_CHAINS];
   int held_beats[NUM_CHAINS];
   int hold_starts[NUM_CHAINS];
   real dc_err_held_db = -200.0;  // worst DC error over held burst samples
   real dc_err_live_db = -200.0;  // worst error of the live estimate where a hold starts
+  real dc_err_window_db = -200.0;  // worst DC error over held samples of stepped bursts
   int hold_delay = -1;
   int hold_release = -1;
   int hold_cut = -1;
@@ -320,6 +363,10 @@ module tb_fe #(
       snap_i[c] = '{0, 0};
       snap_q[c] = '{0, 0};
       hold_prev[c] = 1'b0;
+      age[c] = 0;
+      win_on[c] = 1'b0;
+      win_i[c].delete();
+      win_q[c].delete();
       pw[c] = 0;
       fl[c] = (64'sd1 <<< 48) - 1;
       m_ii[c] = 0;
@@ -351,15 +398,16 @@ module tb_fe #(
     return 10.0 * $log10((err_i * err_i + err_q * err_q + 1.0e-9) / ((8.0 * GAUSS_RMS) ** 2));
   endfunction
 
-  task automatic model_beat(int c, longint sidx, sample_t smp, logic blank, logic freeze,
-                            logic hold, output longint z_re, output longint z_im);
-    longint s_i, s_q, y_i, y_q, p, floor_cap, target, pn, m2r, m2i, g_re, g_im, wq_re, wq_im;
-    longint prod_a, prod_b;
-    int   b;
-    logic gate;
+  // DC state of one beat that pops a sample, enabled or not; returns the estimate it removes
+  task automatic dc_beat(int c, longint sidx, sample_t smp, logic blank, logic hold,
+                         output longint dc_use_i, output longint dc_use_q);
+    longint s_i, s_q, mean_i, mean_q;
+    logic start, settled, in_window;
     s_i = longint'($signed(smp.i)) * 8;
     s_q = longint'($signed(smp.q)) * 8;
-    if (hold && !hold_prev[c]) begin
+    start = hold && !hold_prev[c];
+    settled = age[c] >= (64'sd1 <<< (DC_SHIFT + 2));
+    if (start && settled) begin
       if (gauss_on) begin
         real live_db;
         live_db = dc_error_db(c, dc_i[c], dc_q[c]);
@@ -369,28 +417,73 @@ module tb_fe #(
       dc_q[c] = snap_q[c][1];
       snap_i[c][0] = dc_i[c];
       snap_q[c][0] = dc_q[c];
-      hold_starts[c]++;
     end else if (!hold && sidx % SNAP_PERIOD == 0) begin
       snap_i[c][1] = snap_i[c][0];
       snap_q[c][1] = snap_q[c][0];
       snap_i[c][0] = dc_i[c];
       snap_q[c][0] = dc_q[c];
     end
+    if (start) hold_starts[c]++;
     hold_prev[c] = hold;
+    in_window = !blank && ((start && !settled) || (hold && !start && win_on[c]));
+    if (start && !settled && !blank) begin
+      win_i[c].delete();
+      win_q[c].delete();
+    end
+    if (in_window) begin
+      win_i[c].push_back(longint'($signed(smp.i)));
+      win_q[c].push_back(longint'($signed(smp.q)));
+    end
+    win_on[c] = in_window;
     if (hold) begin
       held_beats[c]++;
-      if (gauss_on && sidx >= GAUSS_LEAD && ((sidx - GAUSS_LEAD) % GAUSS_PERIOD) >= GAUSS_GAP) begin
+      if (gauss_on && !in_window && sidx >= GAUSS_LEAD
+          && ((sidx - GAUSS_LEAD) % GAUSS_PERIOD) >= GAUSS_GAP) begin
         real held_db;
         held_db = dc_error_db(c, dc_i[c], dc_q[c]);
-        if (held_db > dc_err_held_db) dc_err_held_db = held_db;
+        if (stepped_burst(int'(sidx) - 16)) begin
+          if (held_db > dc_err_window_db) dc_err_window_db = held_db;
+        end else if (held_db > dc_err_held_db) begin
+          dc_err_held_db = held_db;
+        end
       end
     end
-    y_i = s_i - asr(dc_i[c] + 16384, 15);
-    y_q = s_q - asr(dc_q[c] + 16384, 15);
+    dc_use_i = dc_i[c];
+    dc_use_q = dc_q[c];
     if (!blank && !hold) begin
       dc_i[c] = dc_i[c] + asr(s_i * 32768 - dc_i[c], DC_SHIFT);
       dc_q[c] = dc_q[c] + asr(s_q * 32768 - dc_q[c], DC_SHIFT);
     end
+    if (blank) age[c] = 0;
+    else if (!hold && age[c] < AGE_MAX) age[c]++;
+    if (in_window && win_i[c].size() == WINDOW_LEN) begin
+      mean_i = 0;
+      mean_q = 0;
+      foreach (win_weight[j]) begin
+        mean_i += win_weight[j] * win_i[c][j];
+        mean_q += win_weight[j] * win_q[c][j];
+      end
+      dc_i[c] = mean_i * 64;
+      dc_q[c] = mean_q * 64;
+      snap_i[c] = '{dc_i[c], dc_i[c]};
+      snap_q[c] = '{dc_q[c], dc_q[c]};
+      age[c] = AGE_MAX;
+      win_on[c] = 1'b0;
+      win_loads[c]++;
+    end
+  endtask
+
+  task automatic model_beat(int c, longint sidx, sample_t smp, logic blank, logic blank_dc,
+                            logic freeze, logic hold, output longint z_re, output longint z_im);
+    longint s_i, s_q, y_i, y_q, p, floor_cap, target, pn, m2r, m2i, g_re, g_im, wq_re, wq_im;
+    longint prod_a, prod_b, dc_use_i, dc_use_q;
+    int   b;
+    logic gate;
+    s_i = longint'($signed(smp.i)) * 8;
+    s_q = longint'($signed(smp.q)) * 8;
+    dc_beat(c, sidx, smp, blank_dc, hold, dc_use_i, dc_use_q);
+    y_i = s_i - asr(dc_use_i + 16384, 15);
+    y_q = s_q - asr(dc_use_q + 16384, 15);
     // correction with w as the previous beat left it
     prod_a = wp_re[c] * y_i + wp_im[c] * y_q + 16384;
     prod_b = wp_im[c] * y_i - wp_re[c] * y_q + 16384;
@@ -476,13 +569,14 @@ module tb_fe #(
       rec.sidx = issue_sidx;
       rec.en = en[chain];
       rec.blank = rec.en && (blank_cnt[chain] != 0);
+      rec.blank_cnt_on = blank_cnt[chain] != 0;
+      rec.pop = en[chain] || (queue_s[chain].size() != 0);
       rec.freeze = iq_freeze;
       rec.hold = hold;
       rec.issue_cyc = cyc;
       rec.smp.i = '0;
       rec.smp.q = '0;
-      if (en[chain]) rec.smp = queue_s[chain].pop_front();
-      else if (queue_s[chain].size() != 0) void'(queue_s[chain].pop_front());
+      if (rec.pop) rec.smp = queue_s[chain].pop_front();
       beat_q.push_back(rec);
     end
 
@@ -574,11 +668,16 @@ module tb_fe #(
             $display("ERROR disabled chain %0d beat not zero", c);
             errors++;
           end
+          if (rec.pop) begin
+            longint dc_use_i, dc_use_q;
+            dc_beat(c, rec.sidx, rec.smp, rec.blank_cnt_on, rec.hold, dc_use_i, dc_use_q);
+          end
         end else begin
           if (rec.blank) blank_beats[c]++;
           exp_sat  = is_rail(rec.smp.i) || is_rail(rec.smp.q);
           exp_clip = is_clip(rec.smp.i) || is_clip(rec.smp.q);
-          model_beat(c, rec.sidx, rec.smp, rec.blank, rec.freeze, rec.hold, z_re, z_im);
+          model_beat(c, rec.sidx, rec.smp, rec.blank, rec.blank_cnt_on, rec.freeze, rec.hold, z_re,
+                     z_im);
           if (!cs.en || cs.blank != rec.blank || cs.sat != exp_sat || cs.clip != exp_clip
               || longint'(x_re) != z_re || longint'(x_im) != z_im
               || longint'(w_re[c]) != wp_re[c] || longint'(w_im[c]) != wp_im[c]) begin
@@ -682,6 +781,16 @@ module tb_fe #(
       frozen_beats[c] = 0;
       held_beats[c] = 0;
       hold_starts[c] = 0;
+      win_loads[c] = 0;
+    end
+    // weights of three 16-sample boxes in series, summing to 4096
+    foreach (win_weight[j]) begin
+      win_weight[j] = 0;
+      for (int a = 0; a < 16; a++) begin
+        for (int b = 0; b < 16; b++) begin
+          if (j - a - b >= 0 && j - a - b < 16) win_weight[j]++;
+        end
+      end
     end
     reset_model();
     make_stimulus();
@@ -853,6 +962,11 @@ module tb_fe #(
       $display("MEASURE frozen_beats_chain%0d %0d", c, frozen_beats[c]);
       $display("MEASURE dc_hold_chain%0d %0d starts %0d held beats", c, hold_starts[c],
                held_beats[c]);
+      $display("MEASURE dc_window_chain%0d %0d loads", c, win_loads[c]);
+      if (win_loads[c] < 10) begin
+        $display("ERROR chain %0d only %0d DC window loads", c, win_loads[c]);
+        errors++;
+      end
       if (hold_starts[c] < 40) begin
         $display("ERROR chain %0d only %0d hold starts", c, hold_starts[c]);
         errors++;
@@ -863,6 +977,13 @@ module tb_fe #(
     if (dc_err_held_db > DC_ERROR_LIMIT_DB) begin
       $display("ERROR DC error of the held estimate %.1f dB above %.1f dB", dc_err_held_db,
                DC_ERROR_LIMIT_DB);
+      errors++;
+    end
+    $display("MEASURE dc_error_window_worst %.1f dB (limit %.1f dB) after a gain step",
+             dc_err_window_db, DC_WINDOW_LIMIT_DB);
+    if (dc_err_window_db > DC_WINDOW_LIMIT_DB) begin
+      $display("ERROR DC error of the window estimate %.1f dB above %.1f dB", dc_err_window_db,
+               DC_WINDOW_LIMIT_DB);
       errors++;
     end
     if (ovr_count[0] == 0) begin
