@@ -177,7 +177,8 @@ the clock after fe issues its beat.
 Each chain keeps two snapshots of its estimate (snap0, the newer, and snap1),
 the held flag of its previous popped beat, and an age that counts the tracker's
 updates since the chain's last blanked beat. The chain is settled when its age
-is at least 2^(dc_shift+2), 1,024 at the reset value. For every popped beat of a
+is at least 2^dc_shift, one time constant of the tracker (256 at the reset
+value). For every popped beat of a
 chain at sample time n these steps come before step 2 of the arithmetic:
 
 a. If the beat is held and the previous popped beat of the chain was not, the
@@ -191,12 +192,12 @@ c. The beat's held flag becomes the chain's previous flag.
 After step 3 these follow:
 
 d. A blanked beat sets the age to 0. A beat that is neither held nor blanked adds
-   one to it, up to 2^18 - 1.
+   one to it, up to 2^16 - 1.
 e. The beat that opens the window is its first sample, and every later beat that
    is held and not blanked adds the next sample while the window is open. Any
    other popped beat closes the window and nothing is loaded. The beat that adds
    the 46th sample closes the window, and then dc, snap0 and snap1 are all set
-   to the window's mean and the age to 2^18 - 1. The next beat of the chain
+   to the window's mean and the age to 2^16 - 1. The next beat of the chain
    removes the mean.
 
 After a stretch of free beats, snap1 is the estimate as it was before the beat of
@@ -211,9 +212,10 @@ DC window after a gain step
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An RF offset ahead of the AGC gain changes with every gain step, and the tracker
-needs about four time constants to follow it. Until then both snapshots may
-still hold the offset of the old gain, so a hold that starts on an unsettled
-chain takes its estimate from the short training instead. The window's mean is
+needs several time constants to follow it. Within the first time constant both
+snapshots still hold most of the offset of the old gain, so a hold that starts
+on an unsettled chain takes its estimate from the short training instead. The
+window's mean is
 
 ``dc = 64 · Σ w(j)·code(j)`` for j = 0 to 45,
 
@@ -266,9 +268,12 @@ of its own input. This relies on every chain strobing, as the interface section
 requires.
 
 A DC step of the RF inside a burst is not followed. Neither is a gain step with
-``blank_len`` = 0, because the age only restarts on a blanked beat. When the
-chain has just settled, snap1 can be up to 128 updates younger than the age, so
-the restored estimate can keep about 3% of the offset's change (e^-3.5).
+``blank_len`` = 0, because the age only restarts on a blanked beat. A hold that
+starts one to four time constants after a gain step restores a snapshot that has
+followed the step only in part. snap1 can be up to 128 updates younger than the
+age, so just past the threshold the restored estimate keeps about e^-0.5 (60%)
+of the change of an offset ahead of the gain. An offset that the RF adds after
+the gain does not change at a step, and the restore is then exact as before.
 
 The estimate carries its state into every later sample time, so a model must place
 both edges of the hold at the exact clock. A beat issued one clock late after the
@@ -362,7 +367,7 @@ wp          2 x signed 16, Q1.15         0
 snap0       2 x signed 31, 15 fraction   0
 snap1       2 x signed 31, 15 fraction   0
 held flag   1 bit, previous beat         0
-age         unsigned 18 bits             0
+age         unsigned 16 bits             0
 window      open flag and 6-bit count    closed, 0
 sums        3 + 2 taps, 2 x signed 24    0
 blank_cnt   unsigned 8 bits              0

@@ -26,7 +26,7 @@ module fgr_fe
   localparam int DC_FRAC = 15;
   localparam int DC_W = SAMPLE_W + DC_FRAC;
   localparam int SNAP_LOG2 = 6;  // DC snapshot period, 64 sample times
-  localparam int AGE_W = 18;  // tracker updates since blanking, saturating
+  localparam int AGE_W = 16;  // tracker updates since blanking, saturating
   localparam int WIN_LEN = 46;  // DC window, three 16-sample boxes in series
   localparam int WIN_CNT_W = 6;
   localparam int WIN_SHIFT = 6;  // weights sum to 2^12, codes are 2^-18 of dc
@@ -232,14 +232,11 @@ module fgr_fe
   end
 
   // STAGE 2: HOLD, SCALING, FLAGS AND DC REMOVAL
-  // The first held beat of a settled chain goes back to the older DC snapshot, 65 to 128 sample
-  // times old, and copies it into both. The detector triggers 20 to 40 samples into the short
-  // training, and the tracker would otherwise keep those samples for the whole burst. Snapshots
-  // move only on free beats, so a short gap in the hold cannot bring back a value taken inside
-  // the training.
-  // A chain whose tracker has not settled since its last blanked beat skips the restore, because
-  // both snapshots may still hold the offset of the old gain. Its hold instead opens a window of
-  // 46 held beats whose weighted mean replaces the estimate (see the window stages below).
+  // A settled chain's first held beat goes back to the older snapshot, 65 to 128 sample times
+  // old, because the detector triggers 20 to 40 samples into the short training. Snapshots move
+  // only on free beats, so a gap in the hold cannot bring back a value taken inside the training.
+  // A chain less than one time constant past a gain step may still have the old gain's offset in
+  // both snapshots, so its hold opens the DC window instead.
   smp_t s1_si, s1_sq, s1_di, s1_dq;
   logic signed [DC_W-1:0] s1_dc_i, s1_dc_q;
   logic signed [DC_W:0] s1_ei, s1_eq;
@@ -252,7 +249,7 @@ module fgr_fe
   always_comb begin
     s1_hold        = hold_r;
     s1_snap        = s1_sidx[SNAP_LOG2-1:0] == '0;
-    s1_settled_age = AGE_W'(1) << ({1'b0, i_cfg.dc_shift} + 5'd2);
+    s1_settled_age = AGE_W'(1) << i_cfg.dc_shift;
     s1_start       = 1'b0;
     s1_restore     = 1'b0;
     s1_win_first   = 1'b0;

@@ -26,7 +26,7 @@ module tb_fe #(
   localparam int GAUSS_LOG_STEP = 4;
   localparam int SNAP_PERIOD = 64;
   localparam int WINDOW_LEN = 46;
-  localparam longint AGE_MAX = (64'sd1 <<< 18) - 1;
+  localparam longint AGE_MAX = (64'sd1 <<< 16) - 1;
   localparam int PREAMBLE_LEN = 160;  // periodic start of a stepped burst
   localparam real DC_ERROR_LIMIT_DB = -51.0;  // 0.1 dB of EVM at 35 dB SNR
   // The window's noise gain is -14.6 dB, so its error at 40 dB SNR is exponential with a mean
@@ -406,7 +406,7 @@ module tb_fe #(
     s_i = longint'($signed(smp.i)) * 8;
     s_q = longint'($signed(smp.q)) * 8;
     start = hold && !hold_prev[c];
-    settled = age[c] >= (64'sd1 <<< (DC_SHIFT + 2));
+    settled = age[c] >= (64'sd1 <<< DC_SHIFT);
     if (start && settled) begin
       if (gauss_on) begin
         real live_db;
