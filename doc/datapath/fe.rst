@@ -244,6 +244,14 @@ window ends inside it for every stf_reps of 8 or more. Until the window is
 loaded, the held estimate is the live one, which carries the old gain's offset
 into the detector's plateau and the coarse CFO.
 
+``make test TEST=dc_agc_step`` (an offset of (120, -90) ahead of the gain and a
+step of -6 dB 8 samples before the short training, seed 1) gives an EVM of
+-26.1 dB after the step in the large build and -25.0 dB in the small build,
+against -13.3 dB with the restore alone. A copy of the scene without the offset,
+run outside the suite, gives -34.0 and -30.9 dB, so about 8 dB is still lost to
+the old gain's offset in the training samples ahead of the hold, which det's R16
+uses (the record's CFO is about 2 kHz off).
+
 The cases where bursts meet, end early or do not qualify all reach fe through
 ``i_hold`` alone:
 
@@ -270,9 +278,9 @@ requires.
 A DC step of the RF inside a burst is not followed. Neither is a gain step with
 ``blank_len`` = 0, because the age only restarts on a blanked beat. A hold that
 starts one to four time constants after a gain step restores a snapshot that has
-followed the step only in part. snap1 can be up to 128 updates younger than the
-age, so just past the threshold the restored estimate keeps about e^-0.5 (60%)
-of the change of an offset ahead of the gain. An offset that the RF adds after
+followed the step only in part. snap1 can be taken up to 128 updates before the
+hold starts, so just past the threshold the restored estimate keeps about
+e^-0.5 (60%) of the change of an offset ahead of the gain. An offset that the RF adds after
 the gain does not change at a step, and the restore is then exact as before.
 
 The estimate carries its state into every later sample time, so a model must place
