@@ -2055,35 +2055,35 @@ Line numbers are those of this revision.
 =====  ====================================  ===============================================
 unit   lines                                 what it is, and why no test reaches it
 =====  ====================================  ===============================================
-ctl    ``fgr_ctl_slot.sv`` 234-235           BUF_OVR cause. No test overruns the tone buffer.
-ctl    ``fgr_ctl_slot.sv`` 313-314           watchdog forcing a slot that has already ended.
+ctl    ``fgr_ctl_slot.sv`` 243-244           BUF_OVR cause. No test overruns the tone buffer.
+ctl    ``fgr_ctl_slot.sv`` 322-323           watchdog forcing a slot that has already ended.
                                              No test lets the watchdog expire after the end.
-ctl    ``fgr_ctl_slot.sv`` 390-391           window count of a cut burst whose data window
+ctl    ``fgr_ctl_slot.sv`` 399-400           window count of a cut burst whose data window
                                              ends before the cut after the slot ended. Not
                                              traced.
 ctl    ``fgr_ctl_tables.sv`` 586-591         last schedule entry of a map whose highest pair
                                              holds a pilot and no data, or only pilots. The
                                              tone maps of the tests end in a data pair.
-eq     ``fgr_eq.sv`` 325-326, 699-702        pilot pass at the end of a walk. Taken only when
+eq     ``fgr_eq.sv`` 325-326, 713-716        pilot pass at the end of a walk. Taken only when
                                              the LMS delay memory fills before the pilot phase
                                              returns (more than 24 pilot entries, seen in the
                                              large build only).
-eq     ``fgr_eq.sv`` 679-680                 a symbol dropped while the symbol sequencer waits
+eq     ``fgr_eq.sv`` 693-694                 a symbol dropped while the symbol sequencer waits
                                              for its go. Not traced.
-eq     ``fgr_eq_comb.sv`` 495-498            clamp of the combiner's shift to 0 or 63. The
+eq     ``fgr_eq_comb.sv`` 530-533            clamp of the combiner's shift to 0 or 63. The
                                              tests keep the shift inside its range.
-eq     ``fgr_eq_lms.sv`` 246-247             next chain of a delayed read. Not traced.
-eq     ``fgr_eq_lms.sv`` 464-465             lms_mu + lms_leak above 17. No test sets them so.
+eq     ``fgr_eq_lms.sv`` 257-258             next chain of a delayed read. Not traced.
+eq     ``fgr_eq_lms.sv`` 502-503             lms_mu + lms_leak above 17. No test sets them so.
 eq     ``fgr_eq_queue.sv`` 83-84, 179-185    a carrier step in the clock of a window, and a
                                              push while both queue entries are held. Not
                                              traced.
-eq     ``fgr_eq_solve.sv`` 459-460           negative exponent of a Gram lane. Not traced.
+eq     ``fgr_eq_solve.sv`` 495-496           negative exponent of a Gram lane. Not traced.
 est    ``fgr_est.sv`` 553-562                training tones lost while the previous estimate
                                              is still sent.
 est    ``fgr_est.sv`` 581-582, 606-609       flush in DRAIN and WAIT, and the empty-schedule
                                              exit of WAIT. The flush tests end their bursts
                                              in other states.
-est    ``fgr_est_noise.sv`` 86-87,           exponent difference below -15 between a symbol
+est    ``fgr_est_noise.sv`` 86-87          exponent difference below -15 between a symbol
        ``fgr_est_track.sv`` 45-46            and the first training symbol. No test spans
                                              that range.
 est    ``fgr_est_noise.sv`` 253-254          flush of a running noise job.
@@ -2107,8 +2107,8 @@ The large build leaves the same lines unreached, with these differences:
   which we did not trace further;
 - its own exclusions are the empty-bucket clear of ``fgr_ctl_tables.sv`` 564-565
   (every bucket holds tones at FFT_LOG2_MAX = 9), the read gap of
-  ``fgr_eq_lms.sv`` 251-252 (BEAT_CLOCKS is 1) and the limb counts of
-  ``fgr_pilot.sv`` 53-54 and ``fgr_pilot_fit.sv`` 40-41, which are constant
+  ``fgr_eq_lms.sv`` 262-263 (BEAT_CLOCKS is 1) and the limb counts of
+  ``fgr_pilot.sv`` 53-54 and ``fgr_pilot_fit.sv`` 40-41which are constant
   functions in this build.
 
 Cost in CI
