@@ -228,9 +228,10 @@ documents tie it to sample times:
   the latency budget's bounds up to the eq pass, the pilot entries at their beat
   rate, 20 clocks of eq and pilot's 44 (small) or 52 (large) clocks after its last
   pilot. cfo takes the sum when the burst's slot owns the NCO and no coarse load is
-  in progress, and the record's CFO is then the increment after it. This placement
-  is not exact to the clock. In ``dr8_residual`` (small build) it puts A's sum one
-  sample time before B's qualification, and the design agrees;
+  in progress. This placement is not exact to the clock, but it no longer acts on
+  any record, because the record's CFO is the burst's last fine estimate plus every
+  trim that pilot sends for the burst's slot, whether cfo applies it or not
+  (``doc/interface.rst``);
 - SAMPLE_CNT at a gain step is the sample after the step minus 4, because the ADC
   driver changes the gain two clocks after a strobe and fe issues a sample one clock
   after its strobe;
@@ -314,8 +315,8 @@ open until the documents settle it.
   model exact here.
 - The ctl section counts the gain-step sample from the strobe-to-issue delay, which
   fe gives only as at least one clock. The model takes one clock.
-- The record's CFO is "the final NCO increment" in the interface document and the
-  last ``o_cfo_inc`` in the ctl section. The model uses the latter.
+- The record's CFO is the burst's last fine estimate plus every trim that pilot
+  sends for its slot (``doc/interface.rst``), and the model sums exactly those.
 - The clock of a data symbol's admission is not given in sample times. The model
   admits a data window (24 + C·N + N + 40)/4 sample times after its end, the latency
   budget's bound for the FFT of C enabled chains.
