@@ -142,7 +142,7 @@ class fgr_model_fe;
       // runs its DC state as an enabled one does.
       opens = 0;
       if (held[c] && !held_prev[c]) begin
-        if (age[c] >= (longint'(1) << (cfg.dc_shift + 2))) begin
+        if (age[c] >= (longint'(1) << cfg.dc_shift)) begin
           dc_i[c]    = snap1_i[c];
           dc_q[c]    = snap1_q[c];
           snap0_i[c] = dc_i[c];
@@ -170,7 +170,7 @@ class fgr_model_fe;
 
       // AGE AND DC WINDOW
       if (blanked) age[c] = 0;
-      else if (!held[c] && age[c] < (longint'(1) << 18) - 1) age[c]++;
+      else if (!held[c] && age[c] < (longint'(1) << 16) - 1) age[c]++;
       if (opens) begin
         window_open[c]  = 1;
         window_count[c] = 0;
@@ -190,7 +190,7 @@ class fgr_model_fe;
           snap0_q[c]     = dc_q[c];
           snap1_i[c]     = dc_i[c];
           snap1_q[c]     = dc_q[c];
-          age[c]         = (longint'(1) << 18) - 1;
+          age[c]         = (longint'(1) << 16) - 1;
           window_open[c] = 0;
         end
       end
