@@ -344,8 +344,9 @@ symbols changed the documented behaviour of fe, det, ctl, sync, pilot and cfo.
 They were reviewed in the same way, from the requirements, the documents and the
 top's ports. The eq image rotation with the carrier loop's steps was worked
 through for a truncating preamble, a refused correction and a coarse load between
-a window and its go, and no fault was found. Every test below fails on this
-revision and is listed in ``dv/tests/known_failures.txt``.
+a window and its go, and no fault was found. Every test below failed when the
+review was made. The fix column gives what was built afterwards, and the tests
+that still fail are listed in ``dv/tests/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -368,9 +369,9 @@ revision and is listed in ``dv/tests/known_failures.txt``.
        lost after an A of more than about 3,600 sample times at 15 dB SNR and
        9,800 at 35 dB.
      - high
-     - Not fixed. Θ needs floors that a burst does not lift, for example a copy of
-       each floor in det that does not update while ``o_hold`` is high, taken by
-       ctl at the qualification.
+     - Fixed. det keeps an idle floor per chain that does not update while
+       ``o_hold`` is high, and only that floor feeds Θ (``doc/datapath/det.rst``,
+       Idle floor). B's floor is 77 where it was 36,138, and B ends DONE.
      - ``loss_after_long`` (both builds)
    * - R3-2
      - An AGC step 12 samples into the STF blanks 16 samples, so det triggers
@@ -381,12 +382,9 @@ revision and is listed in ``dv/tests/known_failures.txt``.
        in the STF is its normal case. Before the window was moved, its first start
        ``E - 32`` reached this body.
      - high
-     - Not fixed. The early window that is being added for latency ends at
-       ``E + 15 + min(cp, 16)`` and holds this body, but it is taken only when its
-       peak lies at E - 8 or later, so this burst falls back to the late window
-       and is still missed. Taking a passing early window when the late one
-       fails would keep this body, as would a start that a late trigger does not
-       move, such as det's plateau end.
+     - Fixed. When the late window fails the peak test and the early window
+       passed it, the early window is taken (``doc/datapath/sync.rst``, Search).
+       The burst ends DONE in both builds.
      - ``gain_step_stf`` (both builds)
    * - R3-3
      - Latency at N = 64, cp = 8, four chains, with the AGC step of R3-2. Window 0
@@ -399,10 +397,10 @@ revision and is listed in ``dv/tests/known_failures.txt``.
        samples late.
      - medium
      - Not fixed. Window 0 could be taken as soon as the peak is known, or the
-       search window placed from the plateau end rather than the trigger.
-     - ``latency_gain_step`` (both builds); it ends TIMEOUT NO_TIMING on this
-       revision, and 641 and 737 clocks are computed from the formula, not
-       measured
+       search window placed from the plateau end rather than the trigger. With
+       the fallback of R3-2 the burst is found and takes 671 to 735 clocks in the
+       large build (307 in the small build).
+     - ``latency_gain_step`` (both builds; fails in the large build)
    * - R3-4
      - An RF DC offset of (120, -90) steps ahead of the AGC gain and an AGC step
        of -6 dB 8 samples before the STF. The hold restores the estimate of 65 to
@@ -412,10 +410,12 @@ revision and is listed in ``dv/tests/known_failures.txt``.
        burst received 3,000 samples earlier at the old gain. Such a step before
        the trigger is the normal work of the AGC.
      - high
-     - Not fixed. The short training has no power in bin 0, so the mean over whole
-       STF periods after the step is the DC offset. fe could take the estimate at
-       the hold's start from that mean when a gain step fell within 128 samples
-       before it.
+     - Partly fixed. A chain less than 2^dc_shift tracker updates past a gain
+       step takes its estimate from a window of 46 samples over the short
+       training (``doc/datapath/fe.rst``). The EVM after the step is -26.1 dB
+       (large) and -25.0 dB (small), and the test still fails. Without the offset
+       the step alone costs 3.5 to 6.4 dB, so its 1 dB margin cannot be met by a
+       DC rule.
      - ``dc_agc_step`` (both builds)
    * - R3-5
      - chain_mask grows from 1 to 0xF at a bank swap 533 sample times before the
@@ -429,9 +429,10 @@ revision and is listed in ``dv/tests/known_failures.txt``.
        noise and on both records' CFO, so the rule for chains enabled by a swap is
        not exact enough to model.
      - medium
-     - Not fixed. Running the DC tracker and its snapshots on every chain of the
-       build, enabled or not, keeps the estimate settled, because every chain
-       keeps strobing.
+     - Fixed for the DC estimate. The DC tracker, its snapshots and the hold run
+       on every chain of the build, enabled or not. The EVM after the swap is
+       -40.4 dB, and the test still fails because the corrector w and the noise
+       of the newly enabled chains differ from the model, which is not traced.
      - ``dc_mask_swap`` (large build)
    * - R3-7
      - The AGC raises the gain by 12 dB 600 samples before a burst, and the
@@ -444,9 +445,9 @@ revision and is listed in ``dv/tests/known_failures.txt``.
        that returns to a high gain after every burst leaves the rule this weak
        for about 1,900 samples per 6 dB of the step.
      - high
-     - Not fixed. For example each floor could restart from its maximum at the
-       end of a gain step's blanking, as after reset, and fall onto the new noise
-       in about 200 samples.
+     - Fixed. det's idle floor restarts from its maximum at every blanked beat
+       and falls onto the new noise. The burst ends TRUNCATED LOST with 3 of 8
+       symbols delivered in both builds.
      - ``loss_after_gain_up`` (both builds)
    * - R3-6
      - ``back_to_back`` (large build): A's summed correction of its last three
@@ -456,7 +457,7 @@ revision and is listed in ``dv/tests/known_failures.txt``.
        A. The model places the correction from latency bounds after B's
        qualification, so the record's CFO differs by the trim.
      - high
-     - Being changed, not in this revision: the record's CFO is the burst's last
-       fine estimate plus every trim that fgr_pilot sends for the burst, each
-       taken by its slot, whether cfo applies it or not.
+     - Fixed. The record's CFO is the burst's last fine estimate plus every
+       trim that fgr_pilot sends for the burst, each taken by its slot, whether
+       cfo applies it or not (``doc/interface.rst``).
      - ``back_to_back`` (large build, listed before this review)
