@@ -1998,8 +1998,9 @@ A gain step in the short training is left out of the drawn scenes, because the
 outcome would hang on the detector's exact state. The stream group is sampled
 once per test. In the runs above it took random TREADY before alternating TREADY,
 so ``reset_backpressure``, which uses both, counted as random and the alternating
-bin stayed empty. The group now takes alternating TREADY first, and the figures
-above were not measured again after that change. The record outcomes that no test produces are the error paths of the
+bin stayed empty. The group now takes alternating TREADY first. In the CI run of
+this revision (small build) the alternating bin is hit and the random one is
+empty, because the only test with random TREADY also alternates it. The record outcomes that no test produces are the error paths of the
 status table. The small run did not include the directed cases, which were
 written for the small build's empty CFO and SNR bins.
 
@@ -2097,6 +2098,10 @@ fft    ``fgr_fft.sv`` 682-694, 783-784       output saturation and its counter a
                                              inside 16 bits.
 fft    ``fgr_fft_tw.sv`` 84-86               fourth quadrant of the twiddle. Not traced.
 sync   ``fgr_sync_cpc.sv`` 415-419, 427-431  a CPC result held while a commit is sent.
+eq     ``fgr_eq_apply.sv`` 371-372           return arm of ``near_bound``, which Verilator
+                                             never counts. No exclusion yet.
+eq     ``fgr_eq_apply.sv`` 533-536           the four-lane row sum, which only the large
+                                             build has. No exclusion yet.
 =====  ====================================  ===============================================
 
 The large build leaves the same lines unreached, with these differences:

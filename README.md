@@ -104,7 +104,8 @@ Each figure names the make target that measured it (seed 1 unless given).
 | flop bits, whole design | 52,866 (large), 39,705 (small) | 40,000 (large), 22,000 (small) | same |
 | cells without mapping buffers | 906,716 (large), 709,248 (small) | 400,000 (large), 250,000 (small) | `make synth BUILD=large`, `make synth BUILD=small` |
 | worst setup slack, slow corner, ideal wires, register to register | -3.562 ns (large, eq's data pass), +0.614 ns (small) | 0 | same |
-| line coverage over the small build's unit and top-level tests | 91.1 % (fft 60.6 %, demap 76.7 %, eq 89.3 % under 90 %) | 90 % per unit | `make cover BUILD=small COVER_TYPES=line` |
+| line coverage over the small build's unit and top-level tests, with the stated exclusions | 98.8 %, every unit 95.8 % or more; branches 94.6 % (demap 84.1 %) | 90 % per unit | `make cover BUILD=small COVER_TYPES=line` |
+| covergroup bins hit, small build | 79 of 86 (50 excluded), the five corner cases 7 of 7 | every bin | same |
 | sequencer and stream-buffer proofs | 6 of 6 pass by k-induction (the LLR buffer's order unbounded at DEPTH 8), and a cover run | | `make formal` |
 | mutants killed or proved equivalent | 57 of 70 (m73's proof outside CI), 2 waived, 11 survived and listed |  30, at most 2 waived | `dv/mutants/run.sh`, rows as in `doc/mutants.rst` |
 
@@ -275,7 +276,20 @@ found by a test or by reasoning. The failing tests are also listed in
   internal flops of fgr_ctl_slot and fgr_ctl_out by name to close the induction.
   The LLR count of a DONE record and one record per descriptor through the queue
   are checked in simulation only.
-- COVERAGE_ITEM
+- Coverage: the line figures leave out lines that a build cannot reach or that
+  Verilator 5.052 cannot count, each with its reason in `dv/scripts/coverage.py`
+  (without them the small build has 91.1 %). Verilator never counts an `if` or
+  `case` arm of a function that ends in `return`, so about 200 such lines,
+  demap's LLR saturation among them, are not measured. The exclusions name lines
+  by number and must follow RTL edits, as the mutant table does. The return arm
+  of eq's `near_bound` and the large build's four-lane row sum in
+  `fgr_eq_apply.sv` are new unreached lines without an exclusion yet. Toggle
+  coverage was measured with the unit benches of the small build only, and the
+  large build's figures (98.9 % of lines) came from a run pieced together on an
+  earlier revision (`doc/verification.rst`). No top-level test ends SATURATED,
+  WATCHDOG, OVERFLOW, ADC_OVR or BUF_OVR, no drawn scene has a gain step in the
+  short training, the SNR band of 10 to 15 dB is empty, and in the small build no
+  test uses random TREADY alone.
 - The wait of a DONE record for est's whole-burst noise is covered only by ctl's
   unit test and its assertions, because est's pulse reaches ctl before the last
   LLRs in every top-level test.
