@@ -177,7 +177,7 @@ Results
 -------
 
 The table of figures and make targets in this section gives the latest result
-of each target, from the section "Narrower front end and control" at the end.
+of each target, from the section "Pipelined data pass and setup-phase decode" at the end.
 The rest of this section describes the earlier runs.
 
 ``make synth BUILD=small`` ran to the end on the RTL before the LMS, the image
@@ -225,9 +225,11 @@ apply it in a flat run, and a flat run does not finish in ABC on this machine.
 =========================================================  ======================  ==============
 figure                                                     target                  result
 =========================================================  ======================  ==============
-cells without mapping buffers, small build, limit 250,000  make synth BUILD=small  709,248
+cells without mapping buffers, small build, limit 250,000  make synth BUILD=small  730,629
 SRAM macros, small build                                   make synth BUILD=small  42
-cells without mapping buffers, large build, limit 400,000  make synth BUILD=large  906,716
+register-to-register setup slack, ideal wires, small       make synth BUILD=small  +0.737 ns
+cells without mapping buffers, large build, limit 400,000  make synth BUILD=large  944,118
+register-to-register setup slack, ideal wires, large       make synth BUILD=large  -0.907 ns
 register-to-register setup slack after resizing, small     make place BUILD=small  not finished
 routed nets, DRC count, slack per corner                   make pnr BUILD=small    not finished
 =========================================================  ======================  ==============
@@ -543,3 +545,75 @@ The report script of ``make place`` (``report_place.tcl``), run through the
 flow on the resized placement while the layout went on, stopped after 55 minutes
 with a segmentation fault in OpenROAD after loading the design and before its
 first report, so there is no register-to-register slack after placement either.
+
+Pipelined data pass and setup-phase decode
+------------------------------------------
+
+Two failing paths of the previous synthesis were cut in the RTL:
+
+- eq's data pass now sums each lane's products, shifts them by the entry's
+  exponent, sums the rows and accumulates them in separate stages (two more
+  clocks), and the large build sums its rows from the fixed map of lanes 0 and 1
+  to row 0 and lanes 2 and 3 to row 1. The solve gained a register after the Gram
+  sums, after the weight shift and for the combiner's product bit length (three
+  clocks), the LMS one between its step and its bound (one clock), and the error
+  turn one between its products and their sums (one clock). The arithmetic is
+  unchanged.
+- fgr_ctl_regs decodes an APB write in its setup phase and holds its target,
+  data and strobes in flops for the access phase, so no APB input reaches the
+  sequencer in the clock of the write (``doc/interface.rst``).
+
+``make synth BUILD=small`` on the merged RTL gave the table below.
+
+=========  =========  =========  ======  ===========  ===========
+unit       cells      buffers    macros  area (mm2)   limit
+=========  =========  =========  ======  ===========  ===========
+eq         187,359    25,603     21      4.53         45,000
+est        158,909    46,117     16      4.04         35,000
+ctl        70,629     7,915      2       1.36         30,000
+fft        63,036     3,295      2       1.07         32,000
+cfo        62,187     9,727      0       0.80         20,000
+sync       60,788     12,847     1       1.03         25,000
+pilot      50,214     2,890      0       0.59         10,000
+fe         28,927     8,017      0       0.45         15,000
+det        28,133     8,049      0       0.44         18,000
+demap      20,445     1,072      0       0.23         10,000
+total      730,629    125,532    42      14.53        250,000
+=========  =========  =========  ======  ===========  ===========
+
+The cells grew from 709,248 to 730,629. eq's new stages add about 12,000, fe's
+DC tracker on every chain with its window after a gain step about 4,400, det's
+idle floors about 1,800 and ctl's setup-phase decode about 1,300. Every path of
+the small build meets 12.5 ns at the slow corner with ideal wires: the worst
+register-to-register slack is +0.737 ns and the worst of all paths +0.551 ns
+(``i_rst_n`` to ``o_prdata``, inside the output delay of half a period). The
+APB path to ``cut_need_r`` that failed by -1.318 ns is gone.
+
+``make synth BUILD=large`` on the merged RTL gave the table below, with the
+previous revision's cells beside it.
+
+=========  =========  =========  ======  ===========  ==============
+unit       cells      buffers    macros  area (mm2)   previous
+=========  =========  =========  ======  ===========  ==============
+eq         259,232    133,499    22      8.80         247,166
+est        168,851    49,172     16      6.41         167,884
+sync       111,708    66,420     4       3.32         110,509
+fft        84,244     4,411      8       2.57         84,496
+pilot      65,913     9,572      0       0.82         65,423
+cfo        65,017     10,530     0       0.85         64,759
+fe         59,416     52,932     0       1.53         45,161
+ctl        55,455     5,807      4       1.33         54,350
+det        54,010     52,085     0       1.37         46,385
+demap      20,270     1,060      0       0.22         20,581
+total      944,118    385,488    54      27.23        906,716
+=========  =========  =========  ======  ===========  ==============
+
+The data pass no longer fails. Its path of -3.562 ns is split, and on an
+intermediate revision (before the fixed row map and the last changes of det and
+fe) the worst register path was -0.445 ns, on the same start point as below. On the merged RTL the worst register-to-register setup slack at the
+slow corner with ideal wires is -0.907 ns, from ``u_ctl/u_tables/o_cfg[128]``
+(a bit of ``chain_mask``) through the combiner to its W write data
+``u_eq/u_solve/u_comb/o_w_wdata``. The chain mask reaches the combiner's last
+stage without a register of its own in eq. A copy of the mask registered in eq
+(it changes only at a bank swap) would cut the path, and it is not built. Every
+other register path of the ten worst lies on the same start point.

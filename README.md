@@ -102,8 +102,8 @@ Each figure names the make target that measured it (seed 1 unless given).
 | ±40 ppm sampling offset at N 512, slips and EVM last 20 against first 20 | 2 slips each way, -34.27 and -34.08 dB against -20.51 and -20.62 dB | within 1 dB | `make test BUILD=large TEST=clock_ppm` |
 | multiplier bit-products, whole design | 37,668 (large), 23,449 (small) | 28,000 (large), 14,000 (small) | Yosys count, `doc/implementation.rst` |
 | flop bits, whole design | 52,866 (large), 39,705 (small) | 40,000 (large), 22,000 (small) | same |
-| cells without mapping buffers | 906,716 (large), 709,248 (small) | 400,000 (large), 250,000 (small) | `make synth BUILD=large`, `make synth BUILD=small` |
-| worst setup slack, slow corner, ideal wires, register to register | -3.562 ns (large, eq's data pass), +0.614 ns (small) | 0 | same |
+| cells without mapping buffers | 944,118 (large), 730,629 (small) | 400,000 (large), 250,000 (small) | `make synth BUILD=large`, `make synth BUILD=small` |
+| worst setup slack, slow corner, ideal wires, register to register | -0.907 ns (large, chain mask into eq's combiner), +0.737 ns (small) | 0 | same |
 | line coverage over the small build's unit and top-level tests, with the stated exclusions | 98.8 %, every unit 95.8 % or more; branches 94.6 % (demap 84.1 %) | 90 % per unit | `make cover BUILD=small COVER_TYPES=line` |
 | covergroup bins hit, small build | 79 of 86 (50 excluded), the five corner cases 7 of 7 | every bin | same |
 | sequencer and stream-buffer proofs | 6 of 6 pass by k-induction (the LLR buffer's order unbounded at DEPTH 8), and a cover run | | `make formal` |
@@ -249,7 +249,20 @@ found by a test or by reasoning. The failing tests are also listed in
   moments (3,344), the FFT's twiddle multipliers (4,244) and sync's history flops.
   The small build's eq shares its combiner and LMS over four clocks per beat but
   keeps the rotation and the LMS error at one output per clock.
-- CELLS_ITEM
+- The cell limits are missed in both builds after two rounds of the area rebuild
+  (`doc/implementation.rst`). `make synth BUILD=small` gives 730,629 cells
+  without mapping buffers against 250,000, with every unit over its limit: eq
+  187,359 (45,000), est 158,909 (35,000), ctl 70,629 (30,000), fft 63,036
+  (32,000), cfo 62,187 (20,000), sync 60,788 (25,000), pilot 50,214 (10,000), fe
+  28,927 (15,000), det 28,133 (18,000), demap 20,445 (10,000). `make synth
+  BUILD=large` gives 944,118 cells against 400,000.
+- The large build misses 12.5 ns at the slow corner with ideal wires by
+  0.907 ns, after two rounds of pipelining (`make synth BUILD=large`). eq's data
+  pass, which failed by 3.562 ns, is split and no longer fails. The worst path now
+  runs from `chain_mask` in ctl's configuration flops through eq's combiner to its
+  W write data, because the mask has no register of its own in eq. A registered
+  copy in eq is not built. Every path of the small build meets the clock (+0.551
+  ns worst, +0.737 ns register to register).
 - `make pnr BUILD=small` has not produced a routed figure, and it was not run on
   this revision. A run on the netlist of the first area round (780,702 cells)
   passed the floorplan (15 minutes), global placement (89 minutes), placement
