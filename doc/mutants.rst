@@ -213,13 +213,15 @@ proof in place of the small sync test. The proof takes 59 CPU-seconds
 (``dv/mutants/run.sh m62``), about 30 s on two cores, and we add it without
 subtracting the test it replaces. We therefore expect the stage to take about
 899 + 166 + 30 = 1,095 s with the 70 rows that CI now runs. Taking the loaded wall
-clock of the twelve rows instead gives 1,457 s. A full ``.ci/run`` was not run on
-this revision.
+clock of the twelve rows instead gives 1,457 s. The full ``.ci/run`` of the
+merged revision, after four rows left the table and two were drawn on the register
+file, ran 68 rows in 1,211 s on two cores while two syntheses ran on the other six
+(``doc/verification.rst``).
 
 Outcomes
 --------
 
-The table holds 72 rows. The first 29 are described here, and the rows drawn after
+The table holds 70 rows. The first 29 are described here, and the rows drawn after
 the area rebuild and after the later rebuilds follow in their own sections. Of the 29, 23 are killed, four are
 proved equivalent and two are waived, each from a run of ``dv/mutants/run.sh`` in the
 large build. m29 left the table when

@@ -1768,19 +1768,23 @@ Timed run
 ~~~~~~~~~
 
 We ran ``env -i PATH=$PATH HOME= taskset -c 0,1 bash .ci/run`` on a fresh clone
-of this revision. The layout run of ``make pnr`` and a synthesis were pinned to the
-other six cores of the machine. The run passed in 2,389 s.
+of this revision's RTL and tests (the later changes are to documents only). Two
+syntheses ran on the other six cores of the machine at the same time. The run
+passed in 3,000 s.
 
 =============================================  ==========
 phase                                          wall clock
 =============================================  ==========
-installs and tool checks                       9 s
-lint, test, elab, large build                  616 s
-lint, test with line coverage, elab, small     712 s
-proofs                                         153 s
-mutants (58 rows run, 2 waived)                899 s
-total                                          2,389 s
+installs and tool checks                       8 s
+lint, test, elab, large build                  710 s
+lint, test with line coverage, elab, small     996 s
+proofs                                         75 s
+mutants (68 rows run, 2 waived)                1,211 s
+total                                          3,000 s
 =============================================  ==========
+
+The earlier timed run, with 58 mutant rows, three proofs, no covergroups and
+the other cores running one layout, took 2,389 s.
 
 Before the benches kept their long tasks out of line, the phases up to the end of
 the proofs took 42 minutes on two cores and the mutants about 74 CPU-minutes.

@@ -136,7 +136,8 @@ make pnr BUILD=small
 
 The first four lines are what CI runs (`.ci/run`). On a clean clone of this
 revision with an empty HOME and two cores (`taskset -c 0,1`), `.ci/run` passed in
-2,389 s against 60 minutes (`doc/verification.rst`). They need Verilator 5.052
+3,000 s against 60 minutes, with two syntheses on the machine's other cores
+(`doc/verification.rst`). They need Verilator 5.052
 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys, eqy, ccache and
 Python 3 with NumPy. `make test` runs every unit testbench under `dv/unit/` and
 every top-level test in `dv/tests/<build>.list`, and ends with a line of the form
@@ -280,8 +281,7 @@ found by a test or by reasoning. The failing tests are also listed in
   imaginary part of the correlator's tap terms, which the clamped metric cannot
   see, and m70's register is rewritten before it is read, but neither has a proof
   (eqy did not finish). m73 is proved equivalent only outside CI, because its
-  proof takes 771 CPU-seconds. The mutant stage of CI is estimated at about
-  1,100 s on two cores.
+  proof takes 771 CPU-seconds. The mutant stage of CI took 1,211 s on two cores.
 - The proofs (`make formal`) cover fgr_ctl_seq with its slots and loss check and
   fgr_ctl_out at DEPTH 8, not fgr_ctl as a whole. They rest on the input rules
   listed in `doc/verification.rst` (det triggers only while armed, symbol requests
