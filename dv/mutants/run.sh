@@ -76,7 +76,18 @@ run_one() {
   fi
 
   # PROOF
-  # CI runs the proof only once it has passed, so an unfinished proof never holds CI up.
+  # A row with a miter script is decided by sby. CI runs the proof only once it has passed,
+  # so an unfinished proof never holds CI up.
+  if [ -f "$dir/sec/$id.sec" ] && { [ $mode != one ] || [ "$(field "$id" 8)" = equivalent ]; }; then
+    if python3 $dir/sec.py "$PWD" "$scratch" "$dir/sec/$id.sec" "$scratch/sec" > "$scratch/sec.log" 2>&1; then
+      outcome=equivalent
+    else
+      outcome=not-proved
+    fi
+    echo "$outcome" > "$scratch/outcome"
+    echo "$outcome"
+    return
+  fi
   if [ -f "$dir/eqy/$id.eqy" ] && { [ $mode != one ] || [ "$(field "$id" 8)" = equivalent ]; }; then
     sed -e "s#@GOLD@#$PWD#g" -e "s#@GATE@#$scratch#g" "$dir/eqy/$id.eqy" > "$scratch/$id.eqy"
     if (cd "$scratch" && eqy -f -j 2 -d eqy "$id.eqy") > "$scratch/eqy.log" 2>&1 \
@@ -159,8 +170,9 @@ case $mode in
 esac
 
 # CI
-# Waived rows and rows whose unit test is a known failure of the large build are not run.
-# Every other row must be killed, or proved equivalent by its committed eqy script.
+# Every row runs, the waived ones too, so that a waived row that a test now kills is seen.
+# A row whose unit test is a known failure of its build is skipped with the reason. Every
+# other row must be killed, or proved equivalent by its committed proof script.
 if [ "$*" = all ]; then
   set -- $(grep -v '^#' "$table" | cut -f1)
 fi
@@ -179,9 +191,7 @@ for id in "$@"; do
   build=$(test_build "$id")
   reason=$(awk -v b="$build" -v t="$test" '!/^#/ && $1 == b && $2 == t {$1 = $2 = ""; sub(/^ +/, ""); print; exit}' \
     "$known" 2>/dev/null)
-  if [ "$(field "$id" 8)" = waived ]; then
-    echo "$id	waived	$(field "$id" 9)" >> "$ci"
-  elif [ -n "$reason" ]; then
+  if [ -n "$reason" ]; then
     echo "$id	skipped	$test is a known failure of the $build build: $reason" >> "$ci"
   else
     run+=("$id")
@@ -191,7 +201,7 @@ done
 # Proofs and the rows of the larger benches start first, so that the run does not end
 # on one long row while the other slots are idle.
 rank() {
-  if [ -f "$dir/eqy/$1.eqy" ] && [ "$(field "$1" 8)" = equivalent ]; then
+  if [ -f "$dir/eqy/$1.eqy" ] || [ -f "$dir/sec/$1.sec" ] && [ "$(field "$1" 8)" = equivalent ]; then
     echo 0
     return
   fi
@@ -213,15 +223,17 @@ for id in "${run[@]}"; do
   outcome=$(cat "$out/$id/outcome" 2>/dev/null || echo error)
   [ "$outcome" = survived ] && [ "$(field "$id" 8)" = survived ] && outcome=survived-listed
   [ "$outcome" = survived ] && [ "$(field "$id" 8)" = proved ] && outcome=proved-listed
+  [ "$outcome" = survived ] && [ "$(field "$id" 8)" = waived ] && outcome=waived
   echo "$id	$outcome	$(field "$id" 7)" >> "$ci"
 done
 
 sort -o "$ci" "$ci"
 cat "$ci"
+count() { awk -F'\t' -v o="$1" '$2 == o' "$ci" | wc -l; }
 bad=$(awk -F'\t' '$2 != "killed" && $2 != "equivalent" && $2 != "waived" && $2 != "skipped" &&
   $2 != "survived-listed" && $2 != "proved-listed"' "$ci" | wc -l)
-listed=$(awk -F'\t' '$2 == "survived-listed"' "$ci" | wc -l)
-proved=$(awk -F'\t' '$2 == "proved-listed"' "$ci" | wc -l)
-echo "mutants: ${#run[@]} run in $((SECONDS - start)) s, $bad not killed or proved, $listed listed survivors," \
-  "$proved proved outside CI, outcomes in $ci"
+echo "mutants: $(grep -vc '^#' "$table") rows, ${#run[@]} run in $((SECONDS - start)) s:" \
+  "$(count killed) killed, $(count equivalent) proved equivalent, $(count waived) waived," \
+  "$(count survived-listed) listed survivors, $(count proved-listed) proved outside CI," \
+  "$(count skipped) skipped, $bad other; outcomes in $ci"
 [ "$bad" -eq 0 ] && [ $status -eq 0 ]

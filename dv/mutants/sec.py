@@ -1,0 +1,161 @@
+"""Sequential equivalence of a mutant with its original unit, by a miter proved with sby.
+
+Usage: python3 dv/mutants/sec.py GOLD GATE ROW.sec WORKDIR
+
+GOLD and GATE are repository roots (the original and the mutated copy). ROW.sec holds:
+
+  top     <module>                   the unit that is compared
+  files   <path> ...                 its sources, relative to the roots (may repeat)
+  read    <argument> ...             more read_slang arguments (-G NAME=VALUE)
+  free    <register> ...             registers left out of the compared state
+  assert  <expression>               an extra assertion over the compared copies, written
+                                     with gold.<reg> and gate.<reg> (may repeat)
+  assume  <expression>               a rule of the unit's inputs (in.<port>) from the
+                                     interface document, held in every clock (may repeat)
+  depth   <n>                        induction depth (default 2)
+  engine  <sby engine line>          default smtbmc bitwuzla
+
+Both copies are flattened, their memories mapped to registers and every register driven out
+as a port. The state after one reset clock is simulated into the registers' initial values,
+and the reset input is then held off: every run after any reset starts from that state, and
+a register without a reset starts from the same arbitrary value in both copies. The miter
+asserts in every clock that each output and each register other than the free ones agree,
+and the extra assertions. sby proves the assertions by k-induction (smtbmc with bitwuzla).
+"""
+
+import json
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+
+def read_row(path):
+    row = {"files": [], "read": [], "free": [], "assert": [], "assume": [], "depth": "2",
+           "engine": "smtbmc bitwuzla"}
+    for raw in Path(path).read_text().splitlines():
+        line = raw.strip()
+        if line.startswith("#"):
+            continue
+        if not line:
+            continue
+        key, _, rest = line.partition(" ")
+        rest = rest.strip()
+        if key in ("files", "read", "free"):
+            row[key] += rest.split()
+        elif key in ("assert", "assume"):
+            row[key].append(rest)
+        elif key in ("top", "depth", "engine"):
+            row[key] = rest
+        else:
+            sys.exit(f"{path}: unknown key {key}")
+    if "top" not in row or not row["files"]:
+        sys.exit(f"{path}: top and files are required")
+    return row
+
+
+def build(root, row, name, work):
+    files = " ".join(f"{root}/{f}" for f in row["files"])
+    script = f"""
+read_slang {files} --top {row['top']} -D SYNTHESIS {' '.join(row['read'])}
+prep -flatten -top {row['top']}
+memory_map
+opt_clean
+sim -clock i_clk -resetn i_rst_n -rstlen 1 -n 1 -w
+expose -dff
+rename {row['top']} {name}
+write_rtlil {work}/{name}.il
+write_json {work}/{name}.json
+"""
+    (work / f"{name}.ys").write_text(script)
+    log = work / f"{name}_yosys.log"
+    with open(log, "w") as out:
+        rc = subprocess.call(["yosys", "-q", "-l", str(log), "-s", str(work / f"{name}.ys")],
+                             stdout=out, stderr=subprocess.STDOUT)
+    if rc != 0:
+        sys.exit(f"yosys failed on {name}, see {log}")
+    module = json.loads((work / f"{name}.json").read_text())["modules"][name]
+    return module["ports"]
+
+
+def ident(name):
+    return name if re.fullmatch(r"[A-Za-z_][A-Za-z0-9_]*", name) else f"\\{name} "
+
+
+def flat(name):
+    return re.sub(r"[^A-Za-z0-9_]", "_", name)
+
+
+def main():
+    gold_root, gate_root, row_path, work = sys.argv[1:5]
+    work = Path(work).resolve()
+    work.mkdir(parents=True, exist_ok=True)
+    row = read_row(row_path)
+    gold_ports = build(gold_root, row, "gold", work)
+    gate_ports = build(gate_root, row, "gate", work)
+
+    inputs = {n: len(p["bits"]) for n, p in gold_ports.items() if p["direction"] == "input"}
+    outputs = {n: len(p["bits"]) for n, p in gold_ports.items() if p["direction"] == "output"}
+    gate_outputs = {n for n, p in gate_ports.items() if p["direction"] == "output"}
+    for name in row["free"]:
+        if name not in outputs:
+            sys.exit(f"free register {name} is not a register of {row['top']}")
+    missing = sorted(set(outputs) - gate_outputs)
+    if missing:
+        sys.exit(f"outputs of gold missing in gate: {missing[:5]}")
+
+    # MITER
+    lines = ["module sec_top (", "    input logic i_clk"]
+    for n, w in inputs.items():
+        if n not in ("i_clk", "i_rst_n"):
+            lines.append(f"  , input logic [{w - 1}:0] in_{flat(n)}")
+    lines.append(");")
+    for side in ("gold", "gate"):
+        for n, w in outputs.items():
+            lines.append(f"  logic [{w - 1}:0] {side}_{flat(n)};")
+        conns = [".i_clk(i_clk)", ".i_rst_n(1'b1)"]
+        conns += [f".{ident(n)}(in_{flat(n)})" for n in inputs if n not in ("i_clk", "i_rst_n")]
+        conns += [f".{ident(n)}({side}_{flat(n)})" for n in outputs]
+        lines.append(f"  {side} u_{side} (\n    " + ",\n    ".join(conns) + "\n  );")
+    compared = [n for n in outputs if n not in row["free"]]
+    lines.append("  logic same;")
+    lines.append("  assign same = " + " && ".join(
+        f"(gold_{flat(n)} == gate_{flat(n)})" for n in compared) + ";")
+    lines.append("  always @* begin")
+    lines.append("    if ($initstate) assume (same);")
+    lines.append("    else assert (same);")
+    for kind in ("assume", "assert"):
+        for expr in row[kind]:
+            expr = re.sub(r"\b(gold|gate|in)\.([A-Za-z_][\w.]*)",
+                          lambda m: f"{m.group(1)}_{flat(m.group(2))}", expr)
+            lines.append(f"    {kind} ({expr});")
+    lines.append("  end")
+    lines.append("endmodule")
+    (work / "sec_top.sv").write_text("\n".join(lines) + "\n")
+
+    (work / "sec.sby").write_text(f"""[options]
+mode prove
+depth {row['depth']}
+
+[engines]
+{row['engine']}
+
+[script]
+read_rtlil gold.il
+read_rtlil gate.il
+read_verilog -formal -sv sec_top.sv
+prep -top sec_top
+
+[files]
+{work}/gold.il
+{work}/gate.il
+{work}/sec_top.sv
+""")
+    rc = subprocess.call(["sby", "-f", "-d", str(work / "sby"), str(work / "sec.sby")],
+                         stdout=open(work / "sby.log", "w"), stderr=subprocess.STDOUT)
+    status = (work / "sby" / "status").read_text().strip() if (work / "sby" / "status").exists() else ""
+    print(f"sec {row_path}: {status or 'no status'} (sby rc={rc})")
+    sys.exit(0 if rc == 0 and status.startswith("PASS") else 1)
+
+
+main()
