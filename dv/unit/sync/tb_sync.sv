@@ -863,6 +863,22 @@ module tb_sync
       pass_exp = 1'b0;
     end
 
+    // flush in the search
+    if (flush_cycle >= 0 && flush_cycle < se_cycle[last_start+63]) begin
+      if (tim_count != 0 || win_count != 0 || cpc_count != 0) begin
+        fail($sformatf(
+             "%s: %0d timing results, %0d windows and %0d prefix correlations after a flush in the search",
+             label,
+             tim_count,
+             win_count,
+             cpc_count
+             ));
+      end
+      $display("MEASURE %s_flush_in_search %0d sample times before the search ends", label,
+               last_start + 63 - flush_at);
+      return;
+    end
+
     if (tim_count != 1) fail($sformatf("%s: %0d timing results", label, tim_count));
 
     // every metric that the search could read, frozen while the result is computed
@@ -988,10 +1004,27 @@ module tb_sync
     end
     if (slip_cycle >= 0) $display("MEASURE %s_slip_applied %0d", label, shift);
     if (flush_cycle >= 0) begin
-      $display("MEASURE %s_windows_before_flush %0d", label, win_count);
-      return;
-    end
-    if (read_errors != 0 || reads_done != win_count * n_fft * NUM_CHAINS) begin
+      int in_time;
+      in_time = 0;
+      for (int i = 0; i < cpc_count && i < 16; i++) begin
+        if (cpc_cycle[i] <= flush_cycle + 1) in_time++;
+      end
+      $display("MEASURE %s_windows_before_flush %0d prefix_results_before_flush %0d", label,
+               win_count, in_time);
+
+      // nothing of the slot after the clock that follows the flush
+      for (int i = 0; i < cpc_count && i < 16; i++) begin
+        if (cpc_cycle[i] > flush_cycle + 1) begin
+          fail($sformatf(
+               "%s: o_cpc_vld with index %0d came %0d clocks after the flush",
+               label,
+               cpc_idx_seen[i],
+               cpc_cycle[i] - flush_cycle
+               ));
+        end
+      end
+      if (cpc_count > 16) fail($sformatf("%s: %0d prefix correlations", label, cpc_count));
+    end else if (read_errors != 0 || reads_done != win_count * n_fft * NUM_CHAINS) begin
       fail($sformatf("%s: %0d ring read errors in %0d reads", label, read_errors, reads_done));
     end
 
@@ -1012,6 +1045,7 @@ module tb_sync
         longint im;
         int p;
         fgr_corr_t exp_c;
+        if (flush_cycle >= 0 && (t >= cpc_count || cpc_cycle[t] > flush_cycle + 1)) break;
         p  = t_exp + backoff - cp + t * sym_len;
         re = 0;
         im = 0;
@@ -1058,6 +1092,7 @@ module tb_sync
                    cp - skip);
         end
       end
+      if (flush_cycle >= 0) return;
       last_end = t_exp + backoff + (ntrain - 1) * sym_len + n_fft - 1;
       ready = (last_end > u_tim ? last_end : u_tim) + ntrain * cp + 2;
       for (int u = ntrain; u < ntrain + nsym && q < 0; u++) begin
@@ -1274,6 +1309,12 @@ module tb_sync
              fallback_taken);
     if (fallback_taken != 2) fail("late start: early window not taken after the late one");
     acq_early = 8;
+
+    // FLUSH BEFORE THE COMMIT
+    // A flush while training symbol 1 is correlated, and one in the search, must end the
+    // slot's prefix correlations with no result after it.
+    run_case(6, 16, 2, 6, 1, 1'b1, 505, "flush_cpc", -1, 0, 1'b1, 670);
+    run_case(6, 16, 2, 6, 0, 1'b1, 505, "flush_search", -1, 0, 1'b1, 600);
 
     if (errors == 0) $display("RESULT PASS sync");
     $finish;
