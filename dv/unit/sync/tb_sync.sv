@@ -180,6 +180,7 @@ module tb_sync
   real cw_amp;  // CW from 200 samples before the burst, 0 for none
   real cw_hz;
   int acq_early;  // det's start estimate before the first STF sample
+  bit peak_tie;  // equal peaks in the late window
 
   // recorded events
   int tim_count;
@@ -736,6 +737,27 @@ module tb_sync
       end
     end
 
+    if (peak_tie) begin
+      // A Frank sequence of period 16 at +-4096 gives M = P at every 16th start and exactly 0
+      // between them, and zeros ahead of it keep every partial start below P. It begins at
+      // E - 9, so the early window peaks before E - 8 and is turned down, and the late window
+      // holds four equal peaks at E + 7, E + 23, E + 39 and E + 55.
+      int tie_at;
+      tie_at = burst_start - acq_early + 16 * STF_REPS + cp - 9;
+      for (int t = 0; t < 64; t++) begin
+        int k;
+        k = ((t % 16) / 4) * (t % 4) % 4;
+        template_taps[2*t] = k == 1 || k == 2;
+        template_taps[2*t+1] = k >= 2;
+      end
+      for (int n = tie_at - 63; n < tie_at + 128; n++) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          raw_re[n][c] = n < tie_at ? 0 : (template_taps[2*((n-tie_at)%16)] ? -4096 : 4096);
+          raw_im[n][c] = n < tie_at ? 0 : (template_taps[2*((n-tie_at)%16)+1] ? -4096 : 4096);
+        end
+      end
+    end
+
     // Reset, then stream. The source of sync's stream changes only in reset, because
     // the switch would otherwise put two beats less than four clocks apart.
     run = 1'b0;
@@ -861,6 +883,16 @@ module tb_sync
     u_tim = last_start + 65;
     if (acq_at > early_last) begin
       pass_exp = 1'b0;
+    end
+    if (peak_tie) begin
+      int ties;
+      ties = 0;
+      for (int s = last_start - 63; s <= last_start; s++) begin
+        if (metric(s) == peak) ties++;
+      end
+      $display("MEASURE %s_equal_peaks %0d in the late window, first at %0d from the body", label,
+               ties, sp - body_start);
+      if (early_exp || ties < 2) fail($sformatf("%s: no equal peaks in the late window", label));
     end
 
     // flush in the search
@@ -1189,6 +1221,7 @@ module tb_sync
     cw_amp     = 0.0;
     cw_hz      = 0.0;
     acq_early  = 8;
+    peak_tie   = 1'b0;
     for (int i = 0; i < 3; i++) rd_pend[i] = 1'b0;
     repeat (5) @(posedge clk);
 
@@ -1315,6 +1348,14 @@ module tb_sync
     // slot's prefix correlations with no result after it.
     run_case(6, 16, 2, 6, 1, 1'b1, 505, "flush_cpc", -1, 0, 1'b1, 670);
     run_case(6, 16, 2, 6, 0, 1'b1, 505, "flush_search", -1, 0, 1'b1, 600);
+
+    // EQUAL PEAKS
+    // The peak is the earliest start that reaches it, also in the late window.
+    peak_tie  = 1'b1;
+    acq_early = 0;
+    run_case(6, 16, 2, 3, 0, 1'b1, 505, "peak_tie");
+    peak_tie  = 1'b0;
+    acq_early = 8;
 
     if (errors == 0) $display("RESULT PASS sync");
     $finish;
