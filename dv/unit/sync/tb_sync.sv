@@ -180,6 +180,7 @@ module tb_sync
   real cw_amp;  // CW from 200 samples before the burst, 0 for none
   real cw_hz;
   int acq_early;  // det's start estimate before the first STF sample
+  bit peak_tie;  // equal peaks in the late window
 
   // recorded events
   int tim_count;
@@ -736,6 +737,27 @@ module tb_sync
       end
     end
 
+    if (peak_tie) begin
+      // A Frank sequence of period 16 at +-4096 gives M = P at every 16th start and exactly 0
+      // between them, and zeros ahead of it keep every partial start below P. It begins at
+      // E - 9, so the early window peaks before E - 8 and is turned down, and the late window
+      // holds four equal peaks at E + 7, E + 23, E + 39 and E + 55.
+      int tie_at;
+      tie_at = burst_start - acq_early + 16 * STF_REPS + cp - 9;
+      for (int t = 0; t < 64; t++) begin
+        int k;
+        k = ((t % 16) / 4) * (t % 4) % 4;
+        template_taps[2*t] = k == 1 || k == 2;
+        template_taps[2*t+1] = k >= 2;
+      end
+      for (int n = tie_at - 63; n < tie_at + 128; n++) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          raw_re[n][c] = n < tie_at ? 0 : (template_taps[2*((n-tie_at)%16)] ? -4096 : 4096);
+          raw_im[n][c] = n < tie_at ? 0 : (template_taps[2*((n-tie_at)%16)+1] ? -4096 : 4096);
+        end
+      end
+    end
+
     // Reset, then stream. The source of sync's stream changes only in reset, because
     // the switch would otherwise put two beats less than four clocks apart.
     run = 1'b0;
@@ -861,6 +883,32 @@ module tb_sync
     u_tim = last_start + 65;
     if (acq_at > early_last) begin
       pass_exp = 1'b0;
+    end
+    if (peak_tie) begin
+      int ties;
+      ties = 0;
+      for (int s = last_start - 63; s <= last_start; s++) begin
+        if (metric(s) == peak) ties++;
+      end
+      $display("MEASURE %s_equal_peaks %0d in the late window, first at %0d from the body", label,
+               ties, sp - body_start);
+      if (early_exp || ties < 2) fail($sformatf("%s: no equal peaks in the late window", label));
+    end
+
+    // flush in the search
+    if (flush_cycle >= 0 && flush_cycle < se_cycle[last_start+63]) begin
+      if (tim_count != 0 || win_count != 0 || cpc_count != 0) begin
+        fail($sformatf(
+             "%s: %0d timing results, %0d windows and %0d prefix correlations after a flush in the search",
+             label,
+             tim_count,
+             win_count,
+             cpc_count
+             ));
+      end
+      $display("MEASURE %s_flush_in_search %0d sample times before the search ends", label,
+               last_start + 63 - flush_at);
+      return;
     end
 
     if (tim_count != 1) fail($sformatf("%s: %0d timing results", label, tim_count));
@@ -988,10 +1036,27 @@ module tb_sync
     end
     if (slip_cycle >= 0) $display("MEASURE %s_slip_applied %0d", label, shift);
     if (flush_cycle >= 0) begin
-      $display("MEASURE %s_windows_before_flush %0d", label, win_count);
-      return;
-    end
-    if (read_errors != 0 || reads_done != win_count * n_fft * NUM_CHAINS) begin
+      int in_time;
+      in_time = 0;
+      for (int i = 0; i < cpc_count && i < 16; i++) begin
+        if (cpc_cycle[i] <= flush_cycle + 1) in_time++;
+      end
+      $display("MEASURE %s_windows_before_flush %0d prefix_results_before_flush %0d", label,
+               win_count, in_time);
+
+      // nothing of the slot after the clock that follows the flush
+      for (int i = 0; i < cpc_count && i < 16; i++) begin
+        if (cpc_cycle[i] > flush_cycle + 1) begin
+          fail($sformatf(
+               "%s: o_cpc_vld with index %0d came %0d clocks after the flush",
+               label,
+               cpc_idx_seen[i],
+               cpc_cycle[i] - flush_cycle
+               ));
+        end
+      end
+      if (cpc_count > 16) fail($sformatf("%s: %0d prefix correlations", label, cpc_count));
+    end else if (read_errors != 0 || reads_done != win_count * n_fft * NUM_CHAINS) begin
       fail($sformatf("%s: %0d ring read errors in %0d reads", label, read_errors, reads_done));
     end
 
@@ -1012,6 +1077,7 @@ module tb_sync
         longint im;
         int p;
         fgr_corr_t exp_c;
+        if (flush_cycle >= 0 && (t >= cpc_count || cpc_cycle[t] > flush_cycle + 1)) break;
         p  = t_exp + backoff - cp + t * sym_len;
         re = 0;
         im = 0;
@@ -1058,6 +1124,7 @@ module tb_sync
                    cp - skip);
         end
       end
+      if (flush_cycle >= 0) return;
       last_end = t_exp + backoff + (ntrain - 1) * sym_len + n_fft - 1;
       ready = (last_end > u_tim ? last_end : u_tim) + ntrain * cp + 2;
       for (int u = ntrain; u < ntrain + nsym && q < 0; u++) begin
@@ -1154,6 +1221,7 @@ module tb_sync
     cw_amp     = 0.0;
     cw_hz      = 0.0;
     acq_early  = 8;
+    peak_tie   = 1'b0;
     for (int i = 0; i < 3; i++) rd_pend[i] = 1'b0;
     repeat (5) @(posedge clk);
 
@@ -1273,6 +1341,20 @@ module tb_sync
     $display("MEASURE late_start %0d of 2 searches took the early window after the late one",
              fallback_taken);
     if (fallback_taken != 2) fail("late start: early window not taken after the late one");
+    acq_early = 8;
+
+    // FLUSH BEFORE THE COMMIT
+    // A flush while training symbol 1 is correlated, and one in the search, must end the
+    // slot's prefix correlations with no result after it.
+    run_case(6, 16, 2, 6, 1, 1'b1, 505, "flush_cpc", -1, 0, 1'b1, 670);
+    run_case(6, 16, 2, 6, 0, 1'b1, 505, "flush_search", -1, 0, 1'b1, 600);
+
+    // EQUAL PEAKS
+    // The peak is the earliest start that reaches it, also in the late window.
+    peak_tie  = 1'b1;
+    acq_early = 0;
+    run_case(6, 16, 2, 3, 0, 1'b1, 505, "peak_tie");
+    peak_tie  = 1'b0;
     acq_early = 8;
 
     if (errors == 0) $display("RESULT PASS sync");
