@@ -18,9 +18,10 @@ GOLD and GATE are repository roots (the original and the mutated copy). ROW.sec 
 Both copies are flattened, their memories mapped to registers and every register driven out
 as a port. The state after one reset clock is simulated into the registers' initial values,
 and the reset input is then held off: every run after any reset starts from that state, and
-a register without a reset starts from the same arbitrary value in both copies. The miter
-asserts in every clock that each output and each register other than the free ones agree,
-and the extra assertions. sby proves the assertions by k-induction (smtbmc with bitwuzla).
+a register bit that the reset leaves unknown starts from the same arbitrary value in both
+copies. The miter asserts in every clock, the first one included, that each output and each
+register other than the free ones agree, and the extra assertions. sby proves the assertions
+by k-induction (smtbmc with bitwuzla).
 """
 
 import json
@@ -75,7 +76,24 @@ write_json {work}/{name}.json
     if rc != 0:
         sys.exit(f"yosys failed on {name}, see {log}")
     module = json.loads((work / f"{name}.json").read_text())["modules"][name]
-    return module["ports"]
+    return module["ports"], unset_bits(module)
+
+
+def unset_bits(module):
+    flops = set()
+    for cell in module["cells"].values():
+        if "dff" in cell["type"] or cell["type"] == "$ff":
+            flops.update(b for b in cell["connections"].get("Q", []) if isinstance(b, int))
+    init = {}
+    for net in module["netnames"].values():
+        value = net.get("attributes", {}).get("init")
+        if isinstance(value, str) and re.fullmatch(r"[01xz]+", value):
+            for index, bit in enumerate(net["bits"]):
+                if index < len(value):
+                    init[bit] = value[-1 - index]
+    return {name: {index for index, bit in enumerate(port["bits"])
+                   if bit in flops and init.get(bit, "x") not in "01"}
+            for name, port in module["ports"].items() if port["direction"] == "output"}
 
 
 def ident(name):
@@ -91,8 +109,8 @@ def main():
     work = Path(work).resolve()
     work.mkdir(parents=True, exist_ok=True)
     row = read_row(row_path)
-    gold_ports = build(gold_root, row, "gold", work)
-    gate_ports = build(gate_root, row, "gate", work)
+    gold_ports, gold_unset = build(gold_root, row, "gold", work)
+    gate_ports, gate_unset = build(gate_root, row, "gate", work)
 
     inputs = {n: len(p["bits"]) for n, p in gold_ports.items() if p["direction"] == "input"}
     outputs = {n: len(p["bits"]) for n, p in gold_ports.items() if p["direction"] == "output"}
@@ -122,8 +140,16 @@ def main():
     lines.append("  assign same = " + " && ".join(
         f"(gold_{flat(n)} == gate_{flat(n)})" for n in compared) + ";")
     lines.append("  always @* begin")
-    lines.append("    if ($initstate) assume (same);")
-    lines.append("    else assert (same);")
+    lines.append("    assert (same);")
+
+    # Only register bits that no reset sets may start equal by assumption. Assuming the whole
+    # start state equal would hide a wrong reset value or a difference in the first clock.
+    for n in compared:
+        bits = gold_unset[n] & gate_unset.get(n, set())
+        if bits:
+            mask = "".join("1" if i in bits else "0" for i in reversed(range(outputs[n])))
+            lines.append(f"    if ($initstate) assume (((gold_{flat(n)} ^ gate_{flat(n)})"
+                         f" & {outputs[n]}'b{mask}) == '0);")
     for kind in ("assume", "assert"):
         for expr in row[kind]:
             expr = re.sub(r"\b(gold|gate|in)\.([A-Za-z_][\w.]*)",
