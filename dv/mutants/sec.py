@@ -17,11 +17,12 @@ GOLD and GATE are repository roots (the original and the mutated copy). ROW.sec 
 
 Both copies are flattened, their memories mapped to registers and every register driven out
 as a port. The state after one reset clock is simulated into the registers' initial values,
-and the reset input is then held off: every run after any reset starts from that state, and
-a register bit that the reset leaves unknown starts from the same arbitrary value in both
-copies. The miter asserts in every clock, the first one included, that each output and each
-register other than the free ones agree, and the extra assertions. sby proves the assertions
-by k-induction (smtbmc with bitwuzla).
+so every run starts from that state, and a register bit that the reset leaves unknown starts
+from the same arbitrary value in both copies. The reset stays an input of the miter, shared by
+both copies, so a reset in mid-run and the outputs while it is low are compared too. The
+miter asserts in every clock, the first one included, that each output and each register
+other than the free ones agree, and the extra assertions. sby proves the assertions by
+k-induction (smtbmc with bitwuzla).
 """
 
 import json
@@ -125,14 +126,14 @@ def main():
     # MITER
     lines = ["module sec_top (", "    input logic i_clk"]
     for n, w in inputs.items():
-        if n not in ("i_clk", "i_rst_n"):
+        if n != "i_clk":
             lines.append(f"  , input logic [{w - 1}:0] in_{flat(n)}")
     lines.append(");")
     for side in ("gold", "gate"):
         for n, w in outputs.items():
             lines.append(f"  logic [{w - 1}:0] {side}_{flat(n)};")
-        conns = [".i_clk(i_clk)", ".i_rst_n(1'b1)"]
-        conns += [f".{ident(n)}(in_{flat(n)})" for n in inputs if n not in ("i_clk", "i_rst_n")]
+        conns = [".i_clk(i_clk)"]
+        conns += [f".{ident(n)}(in_{flat(n)})" for n in inputs if n != "i_clk"]
         conns += [f".{ident(n)}({side}_{flat(n)})" for n in outputs]
         lines.append(f"  {side} u_{side} (\n    " + ",\n    ".join(conns) + "\n  );")
     compared = [n for n in outputs if n not in row["free"]]
