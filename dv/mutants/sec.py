@@ -7,7 +7,8 @@ GOLD and GATE are repository roots (the original and the mutated copy). ROW.sec 
   top     <module>                   the unit that is compared
   files   <path> ...                 its sources, relative to the roots (may repeat)
   read    <argument> ...             more read_slang arguments (-G NAME=VALUE)
-  free    <register> ...             registers left out of the compared state
+  free    <register> ...             registers left out of the compared state (never a
+                                     port of the unit)
   assert  <expression>               an extra assertion over the compared copies, written
                                      with gold.<reg> and gate.<reg> (may repeat)
   assume  <expression>               a rule of the unit's inputs (in.<port>) from the
@@ -63,6 +64,7 @@ read_slang {files} --top {row['top']} -D SYNTHESIS {' '.join(row['read'])}
 prep -flatten -top {row['top']}
 memory_map
 opt_clean
+write_json {work}/{name}_unit.json
 sim -clock i_clk -resetn i_rst_n -rstlen 1 -n 1 -w
 expose -dff
 rename {row['top']} {name}
@@ -76,8 +78,9 @@ write_json {work}/{name}.json
                              stdout=out, stderr=subprocess.STDOUT)
     if rc != 0:
         sys.exit(f"yosys failed on {name}, see {log}")
+    unit = json.loads((work / f"{name}_unit.json").read_text())["modules"][row["top"]]
     module = json.loads((work / f"{name}.json").read_text())["modules"][name]
-    return module["ports"], unset_bits(module)
+    return module["ports"], set(unit["ports"]), unset_bits(module)
 
 
 def unset_bits(module):
@@ -110,14 +113,14 @@ def main():
     work = Path(work).resolve()
     work.mkdir(parents=True, exist_ok=True)
     row = read_row(row_path)
-    gold_ports, gold_unset = build(gold_root, row, "gold", work)
-    gate_ports, gate_unset = build(gate_root, row, "gate", work)
+    gold_ports, unit_ports, gold_unset = build(gold_root, row, "gold", work)
+    gate_ports, _, gate_unset = build(gate_root, row, "gate", work)
 
     inputs = {n: len(p["bits"]) for n, p in gold_ports.items() if p["direction"] == "input"}
     outputs = {n: len(p["bits"]) for n, p in gold_ports.items() if p["direction"] == "output"}
     gate_outputs = {n for n, p in gate_ports.items() if p["direction"] == "output"}
     for name in row["free"]:
-        if name not in outputs:
+        if name not in outputs or name in unit_ports:
             sys.exit(f"free register {name} is not a register of {row['top']}")
     missing = sorted(set(outputs) - gate_outputs)
     if missing:
