@@ -125,6 +125,10 @@ def main():
     missing = sorted(set(outputs) - gate_outputs)
     if missing:
         sys.exit(f"outputs of gold missing in gate: {missing[:5]}")
+    resized = sorted(n for n, p in gold_ports.items()
+                     if n in gate_ports and len(gate_ports[n]["bits"]) != len(p["bits"]))
+    if resized:
+        sys.exit(f"ports of different width in gold and gate: {resized[:5]}")
 
     # MITER
     lines = ["module sec_top (", "    input logic i_clk"]
