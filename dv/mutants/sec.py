@@ -12,7 +12,8 @@ GOLD and GATE are repository roots (the original and the mutated copy). ROW.sec 
   assert  <expression>               an extra assertion over the compared copies, written
                                      with gold.<reg> and gate.<reg> (may repeat)
   assume  <expression>               a rule of the unit's inputs (in.<port>) from the
-                                     interface document, held in every clock (may repeat)
+                                     interface document, held in every clock (may repeat).
+                                     It may read gold.<reg> but never the gate copy.
   depth   <n>                        induction depth (default 2)
   engine  <sby engine line>          default smtbmc bitwuzla
 
@@ -47,6 +48,8 @@ def read_row(path):
         if key in ("files", "read", "free"):
             row[key] += rest.split()
         elif key in ("assert", "assume"):
+            if key == "assume" and re.search(r"\bgate\.", rest):
+                sys.exit(f"{path}: an assumption may not name the gate copy: {rest}")
             row[key].append(rest)
         elif key in ("top", "depth", "engine"):
             row[key] = rest
