@@ -23,7 +23,9 @@ so every run starts from that state, and a register bit that the reset leaves un
 from the same arbitrary value in both copies. The reset stays an input of the miter, shared by
 both copies, so a reset in mid-run and the outputs while it is low are compared too. The
 miter asserts in every clock, the first one included, that each output and each register
-other than the free ones agree, and the extra assertions. sby proves the assertions by
+other than the free ones agree, and the extra assertions. A register bit that nothing
+reads is removed by Yosys, and its bit of the exposed port is tied to zero, because an
+undriven bit would take a different arbitrary value in each copy. sby proves the assertions by
 k-induction (smtbmc with bitwuzla).
 """
 
@@ -70,6 +72,7 @@ opt_clean
 write_json {work}/{name}_unit.json
 sim -clock i_clk -resetn i_rst_n -rstlen 1 -n 1 -w
 expose -dff
+setundef -undriven -zero
 rename {row['top']} {name}
 write_rtlil {work}/{name}.il
 write_json {work}/{name}.json
