@@ -159,11 +159,9 @@ case $mode in
         continue
       fi
       outcome=$(run_one "$id")
-      # A proof too slow to repeat in CI keeps its row marked proved, so that CI runs the test.
-      [ "$outcome" = equivalent ] && [ "$(field "$id" 8)" = proved ] && outcome=proved
       python3 $dir/mutate.py status "$table" "$id" "$outcome"
       echo "mutant $id ($(field "$id" 7)): $outcome"
-      case $outcome in killed | equivalent | proved) ;; *) status=1 ;; esac
+      case $outcome in killed | equivalent) ;; *) status=1 ;; esac
     done
     exit $status
     ;;
@@ -218,11 +216,9 @@ for id in "${run[@]}"; do
 done | sort -s -k1,1n | cut -d' ' -f2 | xargs -r -P "$jobs" -I{} "$PWD/$dir/run.sh" --one {}
 # A row recorded as survived that survives again is an open survivor, listed in the README's
 # known issues. It is reported apart and does not fail CI, as a known test failure does not.
-# A row marked proved passed its committed proof outside CI and survives its test as expected.
 for id in "${run[@]}"; do
   outcome=$(cat "$out/$id/outcome" 2>/dev/null || echo error)
   [ "$outcome" = survived ] && [ "$(field "$id" 8)" = survived ] && outcome=survived-listed
-  [ "$outcome" = survived ] && [ "$(field "$id" 8)" = proved ] && outcome=proved-listed
   [ "$outcome" = survived ] && [ "$(field "$id" 8)" = waived ] && outcome=waived
   echo "$id	$outcome	$(field "$id" 7)" >> "$ci"
 done
@@ -231,9 +227,9 @@ sort -o "$ci" "$ci"
 cat "$ci"
 count() { awk -F'\t' -v o="$1" '$2 == o' "$ci" | wc -l; }
 bad=$(awk -F'\t' '$2 != "killed" && $2 != "equivalent" && $2 != "waived" && $2 != "skipped" &&
-  $2 != "survived-listed" && $2 != "proved-listed"' "$ci" | wc -l)
+  $2 != "survived-listed"' "$ci" | wc -l)
 echo "mutants: $(grep -vc '^#' "$table") rows, ${#run[@]} run in $((SECONDS - start)) s:" \
   "$(count killed) killed, $(count equivalent) proved equivalent, $(count waived) waived," \
-  "$(count survived-listed) listed survivors, $(count proved-listed) proved outside CI," \
-  "$(count skipped) skipped, $bad other; outcomes in $ci"
+  "$(count survived-listed) listed survivors, $(count skipped) skipped, $bad other;" \
+  "outcomes in $ci"
 [ "$bad" -eq 0 ] && [ $status -eq 0 ]
