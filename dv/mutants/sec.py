@@ -12,15 +12,19 @@ GOLD and GATE are repository roots (the original and the mutated copy). ROW.sec 
                                      with gold.<reg> and gate.<reg> (may repeat)
   assume  <expression>               a rule of the unit's inputs (in.<port>) from the
                                      interface document, held in every clock (may repeat)
+  invariant <expression>             an assertion on registers that have no reset, assumed
+                                     in the start state and asserted in every later clock
+                                     (may repeat)
   depth   <n>                        induction depth (default 2)
   engine  <sby engine line>          default smtbmc bitwuzla
 
 Both copies are flattened, their memories mapped to registers and every register driven out
 as a port. The state after one reset clock is simulated into the registers' initial values,
 and the reset input is then held off: every run after any reset starts from that state, and
-a register without a reset starts from the same arbitrary value in both copies. The miter
-asserts in every clock that each output and each register other than the free ones agree,
-and the extra assertions. sby proves the assertions by k-induction (smtbmc with bitwuzla).
+a register without a reset starts from the same arbitrary value in both copies, limited only
+by the invariant lines. The miter asserts in every clock that each output and each register
+other than the free ones agree, and the extra assertions. sby proves the assertions by
+k-induction (smtbmc with bitwuzla).
 """
 
 import json
@@ -31,8 +35,8 @@ from pathlib import Path
 
 
 def read_row(path):
-    row = {"files": [], "read": [], "free": [], "assert": [], "assume": [], "depth": "2",
-           "engine": "smtbmc bitwuzla"}
+    row = {"files": [], "read": [], "free": [], "assert": [], "assume": [], "invariant": [],
+           "depth": "2", "engine": "smtbmc bitwuzla"}
     for raw in Path(path).read_text().splitlines():
         line = raw.strip()
         if line.startswith("#"):
@@ -43,7 +47,7 @@ def read_row(path):
         rest = rest.strip()
         if key in ("files", "read", "free"):
             row[key] += rest.split()
-        elif key in ("assert", "assume"):
+        elif key in ("assert", "assume", "invariant"):
             row[key].append(rest)
         elif key in ("top", "depth", "engine"):
             row[key] = rest
@@ -124,11 +128,15 @@ def main():
     lines.append("  always @* begin")
     lines.append("    if ($initstate) assume (same);")
     lines.append("    else assert (same);")
-    for kind in ("assume", "assert"):
+    for kind in ("assume", "assert", "invariant"):
         for expr in row[kind]:
             expr = re.sub(r"\b(gold|gate|in)\.([A-Za-z_][\w.]*)",
                           lambda m: f"{m.group(1)}_{flat(m.group(2))}", expr)
-            lines.append(f"    {kind} ({expr});")
+            if kind == "invariant":
+                lines.append(f"    if ($initstate) assume ({expr});")
+                lines.append(f"    else assert ({expr});")
+            else:
+                lines.append(f"    {kind} ({expr});")
     lines.append("  end")
     lines.append("endmodule")
     (work / "sec_top.sv").write_text("\n".join(lines) + "\n")
