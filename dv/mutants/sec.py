@@ -20,11 +20,13 @@ GOLD and GATE are repository roots (the original and the mutated copy). ROW.sec 
 Both copies are flattened, their memories mapped to registers and every register driven out
 as a port. The state after one reset clock is simulated into the registers' initial values,
 so every run starts from that state, and a register bit that the reset leaves unknown starts
-from the same arbitrary value in both copies. The reset stays an input of the miter, shared by
-both copies, so a reset in mid-run and the outputs while it is low are compared too. The
-miter asserts in every clock, the first one included, that each output and each register
-other than the free ones agree, and the extra assertions. sby proves the assertions by
-k-induction (smtbmc with bitwuzla).
+from the same arbitrary value in both copies. A register bit that nothing reads is removed by
+Yosys, and its bit of the exposed port is tied to zero in both copies. Other undriven nets,
+ports of the unit among them, stay undriven and can differ between the copies. The reset
+stays an input of the miter, shared by both copies, so a reset in mid-run and the outputs
+while it is low are compared too. The miter asserts in every clock, the first one included,
+that each output and each register other than the free ones agree, and the extra assertions.
+sby proves the assertions by k-induction (smtbmc with bitwuzla).
 """
 
 import json
@@ -69,7 +71,9 @@ memory_map
 opt_clean
 write_json {work}/{name}_unit.json
 sim -clock i_clk -resetn i_rst_n -rstlen 1 -n 1 -w
+select -set unit_ports o:*
 expose -dff
+setundef -undriven -zero o:* @unit_ports %d
 rename {row['top']} {name}
 write_rtlil {work}/{name}.il
 write_json {work}/{name}.json
