@@ -14,19 +14,22 @@ GOLD and GATE are repository roots (the original and the mutated copy). ROW.sec 
   assume  <expression>               a rule of the unit's inputs (in.<port>) from the
                                      interface document, held in every clock (may repeat).
                                      It may read gold.<reg> but never the gate copy.
+  invariant <expression>             an assertion on registers that have no reset, assumed
+                                     in the start state and asserted in every later clock
+                                     (may repeat)
   depth   <n>                        induction depth (default 2)
   engine  <sby engine line>          default smtbmc bitwuzla
 
 Both copies are flattened, their memories mapped to registers and every register driven out
 as a port. The state after one reset clock is simulated into the registers' initial values,
 so every run starts from that state, and a register bit that the reset leaves unknown starts
-from the same arbitrary value in both copies. A register bit that nothing reads is removed by
-Yosys, and its bit of the exposed port is tied to zero in both copies. Other undriven nets,
-ports of the unit among them, stay undriven and can differ between the copies. The reset
-stays an input of the miter, shared by both copies, so a reset in mid-run and the outputs
-while it is low are compared too. The miter asserts in every clock, the first one included,
-that each output and each register other than the free ones agree, and the extra assertions.
-sby proves the assertions by k-induction (smtbmc with bitwuzla).
+from the same arbitrary value in both copies. The reset stays an input of the miter, shared by
+both copies, so a reset in mid-run and the outputs while it is low are compared too. The
+miter asserts in every clock, the first one included, that each output and each register
+other than the free ones agree, and the extra assertions. A register bit that nothing
+reads is removed by Yosys, and its bit of the exposed port is tied to zero, because an
+undriven bit would take a different arbitrary value in each copy. sby proves the assertions by
+k-induction (smtbmc with bitwuzla).
 """
 
 import json
@@ -37,8 +40,8 @@ from pathlib import Path
 
 
 def read_row(path):
-    row = {"files": [], "read": [], "free": [], "assert": [], "assume": [], "depth": "2",
-           "engine": "smtbmc bitwuzla"}
+    row = {"files": [], "read": [], "free": [], "assert": [], "assume": [], "invariant": [],
+           "depth": "2", "engine": "smtbmc bitwuzla"}
     for raw in Path(path).read_text().splitlines():
         line = raw.strip()
         if line.startswith("#"):
@@ -49,7 +52,7 @@ def read_row(path):
         rest = rest.strip()
         if key in ("files", "read", "free"):
             row[key] += rest.split()
-        elif key in ("assert", "assume"):
+        elif key in ("assert", "assume", "invariant"):
             if key == "assume" and re.search(r"\bgate\.", rest):
                 sys.exit(f"{path}: an assumption may not name the gate copy: {rest}")
             row[key].append(rest)
@@ -71,9 +74,8 @@ memory_map
 opt_clean
 write_json {work}/{name}_unit.json
 sim -clock i_clk -resetn i_rst_n -rstlen 1 -n 1 -w
-select -set unit_ports o:*
 expose -dff
-setundef -undriven -zero o:* @unit_ports %d
+setundef -undriven -zero
 rename {row['top']} {name}
 write_rtlil {work}/{name}.il
 write_json {work}/{name}.json
@@ -165,11 +167,15 @@ def main():
             mask = "".join("1" if i in bits else "0" for i in reversed(range(outputs[n])))
             lines.append(f"    if ($initstate) assume (((gold_{flat(n)} ^ gate_{flat(n)})"
                          f" & {outputs[n]}'b{mask}) == '0);")
-    for kind in ("assume", "assert"):
+    for kind in ("assume", "assert", "invariant"):
         for expr in row[kind]:
             expr = re.sub(r"\b(gold|gate|in)\.([A-Za-z_][\w.]*)",
                           lambda m: f"{m.group(1)}_{flat(m.group(2))}", expr)
-            lines.append(f"    {kind} ({expr});")
+            if kind == "invariant":
+                lines.append(f"    if ($initstate) assume ({expr});")
+                lines.append(f"    else assert ({expr});")
+            else:
+                lines.append(f"    {kind} ({expr});")
     lines.append("  end")
     lines.append("endmodule")
     (work / "sec_top.sv").write_text("\n".join(lines) + "\n")
