@@ -28,8 +28,9 @@ both copies, so a reset in mid-run and the outputs while it is low are compared 
 miter asserts in every clock, the first one included, that each output and each register
 other than the free ones agree, and the extra assertions. A register bit that nothing
 reads is removed by Yosys, and its bit of the exposed port is tied to zero, because an
-undriven bit would take a different arbitrary value in each copy. sby proves the assertions by
-k-induction (smtbmc with bitwuzla).
+undriven bit would take a different arbitrary value in each copy. Other undriven nets, ports
+of the unit among them, are left undriven and can differ between the copies. sby proves the
+assertions by k-induction (smtbmc with bitwuzla).
 """
 
 import json
@@ -74,8 +75,9 @@ memory_map
 opt_clean
 write_json {work}/{name}_unit.json
 sim -clock i_clk -resetn i_rst_n -rstlen 1 -n 1 -w
+select -set unit_ports o:*
 expose -dff
-setundef -undriven -zero
+setundef -undriven -zero o:* @unit_ports %d
 rename {row['top']} {name}
 write_rtlil {work}/{name}.il
 write_json {work}/{name}.json
