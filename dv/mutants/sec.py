@@ -30,7 +30,8 @@ other than the free ones agree, and the extra assertions. A register bit that no
 reads is removed by Yosys, and its bit of the exposed port is tied to zero, because an
 undriven bit would take a different arbitrary value in each copy. Other undriven nets, ports
 of the unit among them, are left undriven and can differ between the copies. sby proves the
-assertions by k-induction (smtbmc with bitwuzla).
+assertions by k-induction (smtbmc with bitwuzla). A passing proof counts only when a cover run
+then finds a run of depth + 1 clocks that meets every assumption.
 """
 
 import json
@@ -179,20 +180,28 @@ def main():
             else:
                 lines.append(f"    {kind} ({expr});")
     lines.append("  end")
+
+    # RUN LENGTH
+    lines.append("`ifdef SEC_COVER")
+    lines.append("  logic [7:0] clocks_r = 8'd0;")
+    lines.append("  always @(posedge i_clk) if (clocks_r != 8'd255) clocks_r <= clocks_r + 8'd1;")
+    lines.append(f"  always @* cover (clocks_r == 8'd{int(row['depth'])});")
+    lines.append("`endif")
     lines.append("endmodule")
     (work / "sec_top.sv").write_text("\n".join(lines) + "\n")
 
-    (work / "sec.sby").write_text(f"""[options]
-mode prove
-depth {row['depth']}
+    def run(name, out, mode, depth, engine, define):
+        (work / f"{name}.sby").write_text(f"""[options]
+mode {mode}
+depth {depth}
 
 [engines]
-{row['engine']}
+{engine}
 
 [script]
 read_rtlil gold.il
 read_rtlil gate.il
-read_verilog -formal -sv sec_top.sv
+read_verilog -formal -sv {define} sec_top.sv
 prep -top sec_top
 
 [files]
@@ -200,11 +209,20 @@ prep -top sec_top
 {work}/gate.il
 {work}/sec_top.sv
 """)
-    rc = subprocess.call(["sby", "-f", "-d", str(work / "sby"), str(work / "sec.sby")],
-                         stdout=open(work / "sby.log", "w"), stderr=subprocess.STDOUT)
-    status = (work / "sby" / "status").read_text().strip() if (work / "sby" / "status").exists() else ""
-    print(f"sec {row_path}: {status or 'no status'} (sby rc={rc})")
-    sys.exit(0 if rc == 0 and status.startswith("PASS") else 1)
+        rc = subprocess.call(["sby", "-f", "-d", str(work / out), str(work / f"{name}.sby")],
+                             stdout=open(work / f"{out}.log", "w"), stderr=subprocess.STDOUT)
+        result = work / out / "status"
+        status = result.read_text().strip() if result.exists() else ""
+        print(f"{name} {row_path}: {status or 'no status'} (sby rc={rc})")
+        return rc == 0 and status.startswith("PASS")
+
+    # A proof is only taken when the assumptions leave a run as long as the induction depth,
+    # because contradicting assumptions pass any engine that has no check of its own.
+    passed = run("sec", "sby", "prove", row["depth"], row["engine"], "")
+    if passed:
+        passed = run("cover", "cover", "cover", int(row["depth"]) + 1, "smtbmc bitwuzla",
+                     "-DSEC_COVER")
+    sys.exit(0 if passed else 1)
 
 
 main()
