@@ -401,6 +401,15 @@ full_scale_run and (-1, -1) in full_scale_wrap. Their groups reach -8176 and +81
 and the history check compares those metrics with the integer model. Without the
 limit at -511 the second group would wrap to -8192.
 
+In peak_tie a period-16 Frank sequence at ±4096 starts at E - 9 with the template set
+to its signs, so the metric reaches the same peak at E - 9, E + 7, E + 23, E + 39 and
+E + 55 and is zero between them. The early window peaks before E - 8 and is turned
+down, and the late window must take the earliest of its four equal peaks. Three flush
+cases (flush after the third window, flush_cpc during the prefix correlations and
+flush_search during the search) fail on any o_cpc_vld of the slot after the clock that
+follows its i_flush, and a flush during the search must give no timing, window or
+prefix correlation.
+
 =====================================  ===========================  ===========================
 measured                               make test BUILD=large        make test BUILD=small
                                        TEST=sync                    TEST=sync
