@@ -7,20 +7,29 @@ GOLD and GATE are repository roots (the original and the mutated copy). ROW.sec 
   top     <module>                   the unit that is compared
   files   <path> ...                 its sources, relative to the roots (may repeat)
   read    <argument> ...             more read_slang arguments (-G NAME=VALUE)
-  free    <register> ...             registers left out of the compared state
+  free    <register> ...             registers left out of the compared state (never a
+                                     port of the unit)
   assert  <expression>               an extra assertion over the compared copies, written
                                      with gold.<reg> and gate.<reg> (may repeat)
   assume  <expression>               a rule of the unit's inputs (in.<port>) from the
-                                     interface document, held in every clock (may repeat)
+                                     interface document, held in every clock (may repeat).
+                                     It may read gold.<reg> but never the gate copy.
+  invariant <expression>             an assertion on registers that have no reset, assumed
+                                     in the start state and asserted in every later clock
+                                     (may repeat)
   depth   <n>                        induction depth (default 2)
   engine  <sby engine line>          default smtbmc bitwuzla
 
 Both copies are flattened, their memories mapped to registers and every register driven out
 as a port. The state after one reset clock is simulated into the registers' initial values,
-and the reset input is then held off: every run after any reset starts from that state, and
-a register without a reset starts from the same arbitrary value in both copies. The miter
-asserts in every clock that each output and each register other than the free ones agree,
-and the extra assertions. sby proves the assertions by k-induction (smtbmc with bitwuzla).
+so every run starts from that state, and a register bit that the reset leaves unknown starts
+from the same arbitrary value in both copies. The reset stays an input of the miter, shared by
+both copies, so a reset in mid-run and the outputs while it is low are compared too. The
+miter asserts in every clock, the first one included, that each output and each register
+other than the free ones agree, and the extra assertions. A register bit that nothing
+reads is removed by Yosys, and its bit of the exposed port is tied to zero, because an
+undriven bit would take a different arbitrary value in each copy. sby proves the assertions by
+k-induction (smtbmc with bitwuzla).
 """
 
 import json
@@ -31,8 +40,8 @@ from pathlib import Path
 
 
 def read_row(path):
-    row = {"files": [], "read": [], "free": [], "assert": [], "assume": [], "depth": "2",
-           "engine": "smtbmc bitwuzla"}
+    row = {"files": [], "read": [], "free": [], "assert": [], "assume": [], "invariant": [],
+           "depth": "2", "engine": "smtbmc bitwuzla"}
     for raw in Path(path).read_text().splitlines():
         line = raw.strip()
         if line.startswith("#"):
@@ -43,7 +52,9 @@ def read_row(path):
         rest = rest.strip()
         if key in ("files", "read", "free"):
             row[key] += rest.split()
-        elif key in ("assert", "assume"):
+        elif key in ("assert", "assume", "invariant"):
+            if key == "assume" and re.search(r"\bgate\.", rest):
+                sys.exit(f"{path}: an assumption may not name the gate copy: {rest}")
             row[key].append(rest)
         elif key in ("top", "depth", "engine"):
             row[key] = rest
@@ -61,8 +72,10 @@ read_slang {files} --top {row['top']} -D SYNTHESIS {' '.join(row['read'])}
 prep -flatten -top {row['top']}
 memory_map
 opt_clean
+write_json {work}/{name}_unit.json
 sim -clock i_clk -resetn i_rst_n -rstlen 1 -n 1 -w
 expose -dff
+setundef -undriven -zero
 rename {row['top']} {name}
 write_rtlil {work}/{name}.il
 write_json {work}/{name}.json
@@ -74,8 +87,26 @@ write_json {work}/{name}.json
                              stdout=out, stderr=subprocess.STDOUT)
     if rc != 0:
         sys.exit(f"yosys failed on {name}, see {log}")
+    unit = json.loads((work / f"{name}_unit.json").read_text())["modules"][row["top"]]
     module = json.loads((work / f"{name}.json").read_text())["modules"][name]
-    return module["ports"]
+    return module["ports"], set(unit["ports"]), unset_bits(module)
+
+
+def unset_bits(module):
+    flops = set()
+    for cell in module["cells"].values():
+        if "dff" in cell["type"] or cell["type"] == "$ff":
+            flops.update(b for b in cell["connections"].get("Q", []) if isinstance(b, int))
+    init = {}
+    for net in module["netnames"].values():
+        value = net.get("attributes", {}).get("init")
+        if isinstance(value, str) and re.fullmatch(r"[01xz]+", value):
+            for index, bit in enumerate(net["bits"]):
+                if index < len(value):
+                    init[bit] = value[-1 - index]
+    return {name: {index for index, bit in enumerate(port["bits"])
+                   if bit in flops and init.get(bit, "x") not in "01"}
+            for name, port in module["ports"].items() if port["direction"] == "output"}
 
 
 def ident(name):
@@ -91,30 +122,34 @@ def main():
     work = Path(work).resolve()
     work.mkdir(parents=True, exist_ok=True)
     row = read_row(row_path)
-    gold_ports = build(gold_root, row, "gold", work)
-    gate_ports = build(gate_root, row, "gate", work)
+    gold_ports, unit_ports, gold_unset = build(gold_root, row, "gold", work)
+    gate_ports, _, gate_unset = build(gate_root, row, "gate", work)
 
     inputs = {n: len(p["bits"]) for n, p in gold_ports.items() if p["direction"] == "input"}
     outputs = {n: len(p["bits"]) for n, p in gold_ports.items() if p["direction"] == "output"}
     gate_outputs = {n for n, p in gate_ports.items() if p["direction"] == "output"}
     for name in row["free"]:
-        if name not in outputs:
+        if name not in outputs or name in unit_ports:
             sys.exit(f"free register {name} is not a register of {row['top']}")
     missing = sorted(set(outputs) - gate_outputs)
     if missing:
         sys.exit(f"outputs of gold missing in gate: {missing[:5]}")
+    resized = sorted(n for n, p in gold_ports.items()
+                     if n in gate_ports and len(gate_ports[n]["bits"]) != len(p["bits"]))
+    if resized:
+        sys.exit(f"ports of different width in gold and gate: {resized[:5]}")
 
     # MITER
     lines = ["module sec_top (", "    input logic i_clk"]
     for n, w in inputs.items():
-        if n not in ("i_clk", "i_rst_n"):
+        if n != "i_clk":
             lines.append(f"  , input logic [{w - 1}:0] in_{flat(n)}")
     lines.append(");")
     for side in ("gold", "gate"):
         for n, w in outputs.items():
             lines.append(f"  logic [{w - 1}:0] {side}_{flat(n)};")
-        conns = [".i_clk(i_clk)", ".i_rst_n(1'b1)"]
-        conns += [f".{ident(n)}(in_{flat(n)})" for n in inputs if n not in ("i_clk", "i_rst_n")]
+        conns = [".i_clk(i_clk)"]
+        conns += [f".{ident(n)}(in_{flat(n)})" for n in inputs if n != "i_clk"]
         conns += [f".{ident(n)}({side}_{flat(n)})" for n in outputs]
         lines.append(f"  {side} u_{side} (\n    " + ",\n    ".join(conns) + "\n  );")
     compared = [n for n in outputs if n not in row["free"]]
@@ -122,13 +157,25 @@ def main():
     lines.append("  assign same = " + " && ".join(
         f"(gold_{flat(n)} == gate_{flat(n)})" for n in compared) + ";")
     lines.append("  always @* begin")
-    lines.append("    if ($initstate) assume (same);")
-    lines.append("    else assert (same);")
-    for kind in ("assume", "assert"):
+    lines.append("    assert (same);")
+
+    # Only register bits that no reset sets may start equal by assumption. Assuming the whole
+    # start state equal would hide a wrong reset value or a difference in the first clock.
+    for n in compared:
+        bits = gold_unset[n] & gate_unset.get(n, set())
+        if bits:
+            mask = "".join("1" if i in bits else "0" for i in reversed(range(outputs[n])))
+            lines.append(f"    if ($initstate) assume (((gold_{flat(n)} ^ gate_{flat(n)})"
+                         f" & {outputs[n]}'b{mask}) == '0);")
+    for kind in ("assume", "assert", "invariant"):
         for expr in row[kind]:
             expr = re.sub(r"\b(gold|gate|in)\.([A-Za-z_][\w.]*)",
                           lambda m: f"{m.group(1)}_{flat(m.group(2))}", expr)
-            lines.append(f"    {kind} ({expr});")
+            if kind == "invariant":
+                lines.append(f"    if ($initstate) assume ({expr});")
+                lines.append(f"    else assert ({expr});")
+            else:
+                lines.append(f"    {kind} ({expr});")
     lines.append("  end")
     lines.append("endmodule")
     (work / "sec_top.sv").write_text("\n".join(lines) + "\n")
