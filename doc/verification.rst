@@ -1792,10 +1792,12 @@ the proofs took 42 minutes on two cores and the mutants about 74 CPU-minutes.
 Mutants in CI
 ~~~~~~~~~~~~~
 
-``dv/mutants/run.sh -c -j 3 all`` runs three rows at a time. Rows with a proof
-and rows of the ``eq``, ``sync``, ``est``, ``ctl`` and ``det`` benches start first,
-so that the run does not end on one long row. Every row still builds its own copy
-and runs the test that the table names. ccache serves the Verilator runtime and
+``dv/mutants/run.sh -c -j 3 all`` runs every row of the table, three at a time, and
+ends with a line of counts by outcome. Rows with a proof and rows of the ``eq``,
+``sync``, ``est``, ``ctl`` and ``det`` benches start first, so that the run does not
+end on one long row. A row marked equivalent runs its proof, and every other row,
+the waived one included, builds its own copy and runs the test that the table names.
+ccache serves the Verilator runtime and
 every C++ file that a mutant leaves unchanged, which is most of a bench as long as
 the model's class header stays the same. A change that removes or adds a
 temporary in that header recompiles the whole bench (m01 does, through a DFG

@@ -107,7 +107,7 @@ Each figure names the make target that measured it (seed 1 unless given).
 | line coverage over the small build's unit and top-level tests, with the stated exclusions | 98.8 %, every unit 95.8 % or more; branches 94.6 % (demap 84.1 %) | 90 % per unit | `make cover BUILD=small COVER_TYPES=line` |
 | covergroup bins hit, small build | 79 of 86 (50 excluded), the five corner cases 7 of 7 | every bin | same |
 | sequencer and stream-buffer proofs | 6 of 6 pass by k-induction (the LLR buffer's order unbounded at DEPTH 8), and a cover run | | `make formal` |
-| mutants killed or proved equivalent | 57 of 70 (m73's proof outside CI), 2 waived, 11 survived and listed |  30, at most 2 waived | `dv/mutants/run.sh`, rows as in `doc/mutants.rst` |
+| mutants killed or proved equivalent | 71 of 72 (56 killed, 15 proved by a tool), 1 waived, none survives |  30, at most 2 waived | `dv/mutants/run.sh -c -j 3 all`, rows as in `doc/mutants.rst` |
 
 The long detection, false-detection and EVM grid runs sit outside CI, and their
 short versions are in the test lists. They were not repeated on this revision.
@@ -274,14 +274,19 @@ found by a test or by reasoning. The failing tests are also listed in
   no slack after placement either. The netlist is about three times the cell
   limit, so the layout's run time and the gate-level simulation of the routed
   netlist wait on the area (`doc/implementation.rst`).
-- Eleven mutants survive and are listed (m31, m39, m40, m45, m47, m49, m52, m56,
-  m57, m69 and m70, `doc/mutants.rst`). m31 was proved equivalent before the eq
-  rebuild, and its proof does not finish on the rebuilt combiner. Most are reset
-  values that no test can see or compares whose ties never occur. m69 negates the
-  imaginary part of the correlator's tap terms, which the clamped metric cannot
-  see, and m70's register is rewritten before it is read, but neither has a proof
-  (eqy did not finish). m73 is proved equivalent only outside CI, because its
-  proof takes 771 CPU-seconds. The mutant stage of CI took 1,211 s on two cores.
+- Of the 72 mutant rows, 15 are proved equivalent by a tool rather than killed
+  (`doc/mutants.rst`), and several proofs rest on more than the RTL. m19, m25 and
+  m31 assume an input rule of the documents (the chain-sample stream, fft's
+  tone-buffer ownership, a chain count of at most NUM_CHAINS). m15 and m53 hold
+  only for beats qualified by their valid. m69 assumes that the correlator's delay
+  line, which has no reset, holds samples that passed the -511 limit, which at
+  power-up it may not, and that a search never reads metrics reaching back before
+  the reset is argued from `doc/datapath/sync.rst` only. m45 holds for Q_W up to 34,
+  and `doc/datapath/lib.rst` allows 35. The check of m31's proof against a real
+  fault on its line gave no verdict in 1,200 s. The proofs of m31 and m52 take about
+  5 and 8 minutes of the mutant stage.
+- m07 is waived: its miter of the large build's fgr_eq_solve passes the induction
+  step, but the base case did not finish in 30 minutes.
 - The proofs (`make formal`) cover fgr_ctl_seq with its slots and loss check and
   fgr_ctl_out at DEPTH 8, not fgr_ctl as a whole. They rest on the input rules
   listed in `doc/verification.rst` (det triggers only while armed, symbol requests
@@ -343,5 +348,10 @@ found by a test or by reasoning. The failing tests are also listed in
 - Verilator's IMPURE warning is waived for every simulation build, because the
   unit benches keep their long tasks out of line. The logs of the affected
   benches are the same line for line as with the tasks inlined.
-- Mutants m07 and m25 are waived and m15 is equivalent only for beats qualified
-  by their valid (`doc/mutants.rst`).
+- The sync bench's case `late_start_cp16` depends on the bench's random draw: with
+  two other cases placed ahead of it the noise changed, and in the small build T came
+  7 samples after the body start with the early window not taken as the third choice.
+  It passes in the committed case order and on seeds 1 to 4.
+- fgr_eq_queue's assertion `a_queue_overflow` allows a push in the clock of a pop
+  while both entries are held, which fft's ownership rule forbids, and fgr_eq_solve
+  has no assertion that an estimate's chain is below NUM_CHAINS.
