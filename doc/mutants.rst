@@ -291,8 +291,9 @@ Equivalent rows
 Each proof below passes with the committed script. Every miter script and the m62
 script were also run against a copy with a real change on the same line or register,
 where they do not pass, except that the run for m31 gave no verdict. No such run is
-recorded for the eqy scripts of m15 and m53. Times are for ``dv/mutants/run.sh <id>``
-on one core of a shared machine.
+recorded for the eqy scripts of m15 and m53. The times of the miter scripts are sby's
+elapsed seconds for the proof and its cover run in ``dv/mutants/run.sh <id>``, on one
+core of a shared machine.
 
 - m15 sets ``s1_last_r`` in reset in fgr_demap, and m53 does the same to
   ``s2_last_r`` one stage later. The flags reach ``o_llr.last`` only in clocks with
@@ -313,7 +314,7 @@ on one core of a shared machine.
   ``clip_r`` and ``t1_clip_r``, states both facts as assertions and assumes the
   chain-sample stream rule of the architecture document (a beat without ``first``
   follows a beat without ``last``, except in reset and while det is idle). It takes
-  13 s with NUM_CHAINS = 4. It does not pass with ``clip_r <= b2_clip_r`` in place of
+  79 s with NUM_CHAINS = 4. It does not pass with ``clip_r <= b2_clip_r`` in place of
   ``b2_clip_any``.
 - m39 makes the lower clamp of ``round_sat`` in fgr_cordic_post inclusive. When
   ``shifted`` equals the most negative word, the clamp and the plain truncation give
@@ -322,33 +323,33 @@ on one core of a shared machine.
   both file lists (11 s). It does not pass with ``< ... + 2``.
 - m40 resets ``vector_r`` of fgr_cordic_iter to one. The register is loaded by every
   ``take_in`` that sets ``busy_r`` and is read only while ``busy_r`` is set, which the
-  script asserts. It does not pass with ``vector_r <= !i_vector``.
+  script asserts (1 s). It does not pass with ``vector_r <= !i_vector``.
 - m45 saturates fgr_recip_mul's quotient at a right shift of one. fgr_recip delivers
   a mantissa of at least 2^17, so the product of two mantissas is at least 2^34 and
   the quotient rounded at a shift of one is at least 2^33, already saturated for
   every Q_W up to 34 (the largest in use is 28). The top
   ``dv/unit/recip/recip_chain_sets.sv`` chains fgr_recip into fgr_recip_mul as the
   callers do, once per parameter set of the design and of tb_recip, and the script
-  asserts and proves the normalized mantissa with the rest (53 s). It does not pass
+  asserts and proves the normalized mantissa with the rest (49 s). It does not pass
   with ``right_prod_r < 21``. The argument needs Q_W of at most 34, and
   ``doc/datapath/lib.rst`` allows 35.
 - m47 leaves ``commit_pend_r`` of fgr_cfo set by reset. The pending commit adds
   ``resid_r`` to the increment. Before the first coarse load no training event is
   taken, so ``resid_r`` is still zero, and the load clears the pending commit in both
-  versions. The script asserts that state of the unit until the first load (13 s).
+  versions. The script asserts that state of the unit until the first load (26 s).
   It does not pass when the commit is never cleared.
 - m49 resets ``bin1_vld_r`` of fgr_cfo_bins to one. The extra beat after reset
   carries zero samples with n = 0 into chain 0, whose sums are still zero, rewrites
   them with zero and never sets ``bin3_vld_r``. The unit's only instance is in
   fgr_cfo, and the script also asserts that every twiddle level stays at most 8, the
-  size of the twiddle table (14 s). It does not pass with the stage valid in every
+  size of the twiddle table (22 s). It does not pass with the stage valid in every
   clock.
 - m69 removes the inversion of ``neg_im`` in fgr_sync_xcorr, which negates every
   group sum of the imaginary part. The metric adds magnitudes, so it changes only
   where a group sum reaches -8192 and wraps, and the input limit of -511 keeps
   every group within 8,184. The script leaves the imaginary partial sums out of the
   comparison, asserts that the mutant's are the negation of the original's, and
-  states as invariants that every stored reduced sample is at least -511 (61 s,
+  states as invariants that every stored reduced sample is at least -511 (70 s,
   NUM_CHAINS = 1). The delay line has no reset, so the invariants are assumed in the
   start state: the proof covers runs whose stored samples passed the limiter. At
   power-up a tap may hold -512, and the mutant then changes the metric of starts
@@ -357,11 +358,11 @@ on one core of a shared machine.
   ``neg_im = sign[0]`` or without the limit.
 - m70 resets ``se_r`` of fgr_sync_xcorr to one. The register is written in every
   clock and read only in S_FAIL, and every reset clock also puts the search in
-  S_IDLE, which the script asserts (54 s, NUM_CHAINS = 1). It does not pass when
+  S_IDLE, which the script asserts (59 s, NUM_CHAINS = 1). It does not pass when
   ``se_r`` follows ``i_cs_vld``.
 - m73 makes the lower clamp of det's new floor inclusive. A floor that comes out at
   FLOOR_MIN is set to FLOOR_MIN again. The miter of fgr_det with NUM_CHAINS = 4
-  passes by induction of depth 1 in 10 s. It does not pass with ``> FLOOR_MIN``.
+  passes by induction of depth 1 in 14 s. It does not pass with ``> FLOOR_MIN``.
 - m31 makes the test ``slot_bits > max_r`` of fgr_eq_comb inclusive. On a tie both
   arms of the select give the same value. The script compares the combiner with the
   large build's parameters and assumes a chain count of at most NUM_CHAINS, because
@@ -369,12 +370,12 @@ on one core of a shared machine.
   timing) and a larger one would read the delay line out of range, which gives each
   copy its own arbitrary word. smtbmc did not finish the induction step through the
   two copies of each multiplier, so the script runs ABC's signal correspondence,
-  which merges the copies, and then PDR (about 300 s). The check against a real fault
+  which merges the copies, and then PDR (351 s). The check against a real fault
   on the same line (``slot_bits < max_r``) gave no verdict in 1,200 s, so it was not
   completed for this row. @@NV31@@
 - m52 resets ``tot_multi_r`` of fgr_pilot to one. The flag is loaded in every clock
   that sets ``tot_vld_r`` and read only under it, which the script asserts with the
-  large build's parameters, again with signal correspondence and PDR (about 460 s).
+  large build's parameters, again with signal correspondence and PDR (504 s).
   It does not pass when the flag is also set where it is loaded (PDR finds the trace
   in frame 19).
 - m25 sets ``q_flushed_r[1]`` on a push in the clock of a pop while both queue
@@ -382,7 +383,7 @@ on one core of a shared machine.
   a half back only in the clock after its release (``doc/datapath/fft.rst``, tone
   buffer and ownership, and ``doc/datapath/eq.rst``, data pass), so it never hands one
   over while eq holds both. The script assumes exactly that rule, no push while the
-  second entry is held, and proves fgr_eq_queue in 7 s. It does not pass with the flag
+  second entry is held, and proves fgr_eq_queue in 5 s. It does not pass with the flag
   set on a pop, and without the assumption the mutant fails from reset at step 3.
   The queue's assertion ``a_queue_overflow`` still allows the push that the rule
   forbids.
@@ -491,3 +492,10 @@ Survivors that were later killed by new checks: m08, m20, m21, m32, m09 (before 
 line went), m50, m61, m63, m67, m69 (killed by ``full_scale_run`` until the input
 limit of the correlator made it equivalent), m72, m76, m56 and m57. m22 timed out
 once and was killed after tb_eq got its cycle watchdog.
+
+The eqy scripts of m13, m19 and m31 stopped passing when their files were rebuilt
+(m13's and m19's with their lines, m31's because eqy no longer finished on the rebuilt
+combiner), and m73's eqy proof took 771 CPU-seconds, so it ran outside CI while CI ran
+the row's test. m31 and m73 are now proved by miters in CI, and their eqy scripts were
+removed. Until this revision m31, m39, m40, m45, m47, m49, m52, m56, m57, m69 and m70
+were survivors listed in the README, and m25 was waived. Each is now killed or proved.
