@@ -88,13 +88,17 @@ instead. There are two kinds of proof script.
   sources and parameters, the registers that may differ (``free``), and the assertions
   that keep them harmless. The script flattens the original and the mutated unit, maps
   their memories to registers and brings every register out as a port. Both copies
-  start from the state one reset clock leaves, with the same arbitrary value in each
-  register that has no reset, and the reset is held off after that, because every run
-  after a reset starts from that state. A miter asserts in every clock that each
-  output and each register other than the free ones agree, together with the row's
-  own assertions, and sby proves the miter by k-induction (smtbmc with Bitwuzla). An
-  ``assume`` line may state an input rule of the interface document, and the row's
-  note below names it.
+  start from the state one reset clock leaves, and only the register bits that no
+  reset sets are assumed equal at the start. The reset stays an input shared by both
+  copies, so a reset in mid-run and the outputs during a reset are compared as well.
+  A miter asserts in every clock, the first included, that each output and each
+  register other than the free ones agree, together with the row's own assertions,
+  and sby proves the miter by k-induction (smtbmc, or ABC where the row names it). A
+  passing proof counts only when a cover run then finds a run of depth + 1 clocks that
+  meets every assumption. An ``assume`` line may state an input rule of the documents
+  and may read the original copy but never the mutated one, and an ``invariant`` line
+  limits the start values of registers without a reset. The row's note below names
+  each of them.
 - ``dv/mutants/eqy/<id>.eqy`` is an eqy script. It names the original tree ``@GOLD@``
   and the mutated copy ``@GATE@``. run.sh fills both in and runs
   ``eqy -f -j 2 -d eqy <id>.eqy`` in ``build/mutants/<id>/``.
@@ -195,7 +199,7 @@ m02    est           killed      tb_est, LS estimates against the model
 m03    ctl           killed      tb_ctl
 m04    ctl           killed      tb_ctl
 m05    ctl           killed      tb_ctl
-m07    eq            waived      see below (waived)
+m07    eq            waived      see waived rows
 m08    ctl           killed      tb_ctl, preamble on the last sample of the last data window
 m10    ctl           killed      tb_ctl
 m13    ctl           killed      tb_ctl, PSLVERR of a write to a register without a state rule
@@ -206,28 +210,28 @@ m19    det           equivalent  ``sec/m19.sec``
 m20    eq            killed      tb_eq, takeover of W by the other slot
 m21    eq            killed      tb_eq, symbol announced in the clock of a release
 m24    pilot         killed      tb_pilot
-m25    eq            equivalent  see below
+m25    eq            equivalent  ``sec/m25.sec``
 m26    eq            killed      tb_eq
 m28    det           killed      tb_det
-m31    eq            equivalent  see below
+m31    eq            equivalent  ``sec/m31.sec``
 m32    ctl           killed      assertion ``a_answer_to_request`` in fgr_ctl_seq
 m33    demap         killed      tb_demap
 m37    cordic        killed      tb_cordic
 m38    cordic        killed      tb_cordic
-m39    cordic        equivalent  see below
+m39    cordic        equivalent  ``sec/m39.sec``
 m40    cordic        equivalent  ``sec/m40.sec``
 m41    div           killed      tb_div
 m42    div           killed      tb_div
 m43    recip         killed      tb_recip
 m44    recip         killed      tb_recip
-m45    recip         equivalent  see below
+m45    recip         equivalent  ``sec/m45.sec``
 m46    recip         killed      tb_recip
 m47    cfo           equivalent  ``sec/m47.sec``
 m48    cfo           killed      tb_cfo
 m49    cfo           equivalent  ``sec/m49.sec``
 m50    cfo           killed      tb_cfo, empty-bin model on noise alone
 m51    pilot         killed      tb_pilot
-m52    pilot         equivalent  see below
+m52    pilot         equivalent  ``sec/m52.sec``
 m53    demap         equivalent  ``eqy/m53.eqy``, through ``fgr_demap_beats``
 m54    demap         killed      tb_demap
 m55    sync:small    killed      tb_sync
