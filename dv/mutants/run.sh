@@ -53,7 +53,7 @@ test_build() {
 # Prints the outcome and leaves it in build/mutants/<id>/outcome. A row with a committed eqy
 # script is decided by its proof, because an equivalent mutant survives every test.
 run_one() {
-  local id=$1 test build scratch result log outcome
+  local id=$1 test build scratch result log outcome proved=
   test=$(test_name "$id")
   build=$(test_build "$id")
   scratch=$out/$id
@@ -76,29 +76,24 @@ run_one() {
   fi
 
   # PROOF
-  # A row with a miter script is decided by sby. CI runs the proof only once it has passed,
-  # so an unfinished proof never holds CI up.
-  if [ -f "$dir/sec/$id.sec" ] && { [ $mode != one ] || [ "$(field "$id" 8)" = equivalent ]; }; then
-    if python3 $dir/sec.py "$PWD" "$scratch" "$dir/sec/$id.sec" "$scratch/sec" > "$scratch/sec.log" 2>&1; then
-      outcome=equivalent
-    else
-      outcome=not-proved
+  # A row with a miter script is decided by sby, and a row with an eqy script by eqy. CI runs
+  # the proof only once it has passed, so an unfinished proof never holds CI up.
+  if [ $mode != one ] || [ "$(field "$id" 8)" = equivalent ]; then
+    if [ -f "$dir/sec/$id.sec" ]; then
+      python3 $dir/sec.py "$PWD" "$scratch" "$dir/sec/$id.sec" "$scratch/sec" > "$scratch/sec.log" 2>&1
+      proved=$?
+    elif [ -f "$dir/eqy/$id.eqy" ]; then
+      sed -e "s#@GOLD@#$PWD#g" -e "s#@GATE@#$scratch#g" "$dir/eqy/$id.eqy" > "$scratch/$id.eqy"
+      (cd "$scratch" && eqy -f -j 2 -d eqy "$id.eqy") > "$scratch/eqy.log" 2>&1 \
+        && grep -q 'DONE (PASS' "$scratch/eqy.log"
+      proved=$?
     fi
-    echo "$outcome" > "$scratch/outcome"
-    echo "$outcome"
-    return
-  fi
-  if [ -f "$dir/eqy/$id.eqy" ] && { [ $mode != one ] || [ "$(field "$id" 8)" = equivalent ]; }; then
-    sed -e "s#@GOLD@#$PWD#g" -e "s#@GATE@#$scratch#g" "$dir/eqy/$id.eqy" > "$scratch/$id.eqy"
-    if (cd "$scratch" && eqy -f -j 2 -d eqy "$id.eqy") > "$scratch/eqy.log" 2>&1 \
-      && grep -q 'DONE (PASS' "$scratch/eqy.log"; then
-      outcome=equivalent
-    else
-      outcome=not-proved
+    if [ -n "$proved" ]; then
+      if [ "$proved" -eq 0 ]; then outcome=equivalent; else outcome=not-proved; fi
+      echo "$outcome" > "$scratch/outcome"
+      echo "$outcome"
+      return
     fi
-    echo "$outcome" > "$scratch/outcome"
-    echo "$outcome"
-    return
   fi
 
   # RUN THE TEST
