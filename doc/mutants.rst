@@ -294,7 +294,7 @@ Equivalent rows
 
 Each proof below passes with the committed script. Every miter script and the m62
 script were also run against a copy with a real change on the same line or register,
-where they do not pass, except that the run for m31 gave no verdict. No such run is
+where they do not pass, except that the proof run for m31 gave no verdict. No such run is
 recorded for the eqy scripts of m15 and m53. The times of the miter scripts are sby's
 elapsed seconds for the proof and its cover run in ``dv/mutants/run.sh <id>``, on one
 core of a shared machine.
@@ -374,9 +374,11 @@ core of a shared machine.
   timing) and a larger one would read the delay line out of range, which gives each
   copy its own arbitrary word. smtbmc did not finish the induction step through the
   two copies of each multiplier, so the script runs ABC's signal correspondence,
-  which merges the copies, and then PDR (351 s). The check against a real fault
-  on the same line (``slot_bits < max_r``) gave no verdict in 1,200 s, so it was not
-  completed for this row. @@NV31@@
+  which merges the copies, and then PDR (351 s). The proof run against a real fault
+  on the same line (``slot_bits < max_r``) gave no verdict in 1,200 s. A bounded check
+  of 24 clocks from reset with the script's miter and assumption, on a copy with the
+  select's two arms swapped, found the difference at clock 9, so the assumption does
+  not hide a real fault there.
 - m52 resets ``tot_multi_r`` of fgr_pilot to one. The flag is loaded in every clock
   that sets ``tot_vld_r`` and read only under it, which the script asserts with the
   large build's parameters, again with signal correspondence and PDR (504 s).
