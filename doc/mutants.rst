@@ -292,10 +292,9 @@ Rows killed by a check added for them
 Equivalent rows
 ~~~~~~~~~~~~~~~
 
-Each proof below passes with the committed script. Every miter script and the m62
-script were also run against a copy with a real change on the same line or register,
-where they do not pass, except that the proof run for m31 gave no verdict. No such run is
-recorded for the eqy scripts of m15 and m53. The times of the miter scripts are sby's
+Each proof below passes with the committed script. Every script was also run against
+a copy with a real change on the same line or register, where it does not pass, except
+that the proof run for m31 gave no verdict. The times of the miter scripts are sby's
 elapsed seconds for the proof and its cover run in ``dv/mutants/run.sh <id>``, on one
 core of a shared machine.
 
@@ -306,7 +305,9 @@ core of a shared machine.
   ``fgr_demap_beats``, which passes the payload only under ``o_llr_vld``, with the
   last and valid flags of stages 1 and 2, ``o_llr`` and ``burst_end`` unmatched. eqy
   proves both (about seven minutes each). The proofs hold under the stream
-  convention of the architecture document and not for the raw payload.
+  convention of the architecture document and not for the raw payload. Both scripts
+  end in FAIL on a copy that also inverts the flag where it is loaded
+  (``!i_dt.last`` for m15, ``!s1_last_r`` for m53).
 - m62 makes the 15-bit test of fgr_sync_lead inclusive, and both versions give lead
   0 at 15 and at 16 bits. ``eqy/m62.eqy`` compares the unit with NUM_CHAINS = 1, its
   partitions grouped into one, in 59 CPU-seconds. The same script fails against a
