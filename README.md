@@ -283,8 +283,8 @@ found by a test or by reasoning. The failing tests are also listed in
   power-up it may not, and that a search never reads metrics reaching back before
   the reset is argued from `doc/datapath/sync.rst` only. m45 holds for Q_W up to 34,
   and `doc/datapath/lib.rst` allows 35. The proof of m31 gave no verdict on a real
-  fault of its line in 1,200 s (a bounded check of its miter finds one). The proofs of m31 and m52 take about
-  5 and 8 minutes of the mutant stage.
+  fault of its line in 1,200 s (a bounded check of its miter finds one). The proofs
+  of m31 and m52 take about 6 and 8 minutes of the mutant stage.
 - m07 is waived: its miter of the large build's fgr_eq_solve passes the induction
   step, but the base case did not finish in 30 minutes.
 - The proofs (`make formal`) cover fgr_ctl_seq with its slots and loss check and
