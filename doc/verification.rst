@@ -1768,26 +1768,28 @@ Timed run
 ~~~~~~~~~
 
 We ran ``env -i PATH=$PATH HOME= taskset -c 0,1 bash .ci/run`` on a fresh clone
-of this revision's RTL and tests (the later changes are to documents only). Two
-syntheses ran on the other six cores of the machine at the same time. The run
-passed in 3,000 s.
+of this revision's RTL, tests and mutant table (the later changes are to documents
+and to the layout of run.sh's proof branch). Two proof runs of about ten minutes
+shared the other six cores for part of the time. The run passed in 2,966 s.
 
 =============================================  ==========
 phase                                          wall clock
 =============================================  ==========
-installs and tool checks                       8 s
-lint, test, elab, large build                  710 s
-lint, test with line coverage, elab, small     996 s
-proofs                                         75 s
-mutants (68 rows run, 2 waived)                1,211 s
-total                                          3,000 s
+installs and tool checks                       6 s
+lint, test, elab, large build                  534 s
+lint, test with line coverage, elab, small     845 s
+proofs                                         72 s
+mutants (72 rows, 15 of them proofs)           1,509 s
+total                                          2,966 s
 =============================================  ==========
 
-The earlier timed run, with 58 mutant rows, three proofs, no covergroups and
-the other cores running one layout, took 2,389 s.
+The mutant stage printed ``mutants: 72 rows, 72 run in 1508 s: 56 killed, 15 proved
+equivalent, 1 waived, 0 listed survivors, 0 skipped, 0 other``. The proofs start
+first, and those of m52 (about 500 s) and m31 (about 350 s) hold two of the three
+slots for the first ten minutes.
 
-Before the benches kept their long tasks out of line, the phases up to the end of
-the proofs took 42 minutes on two cores and the mutants about 74 CPU-minutes.
+The previous timed run, with 68 mutant rows, 2 waived rows not run and two
+syntheses on the other cores, took 3,000 s (mutants 1,211 s).
 
 Mutants in CI
 ~~~~~~~~~~~~~
