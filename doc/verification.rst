@@ -1769,8 +1769,8 @@ Timed run
 
 We ran ``env -i PATH=$PATH HOME= taskset -c 0,1 bash .ci/run`` on a fresh clone
 of this revision's RTL, tests and mutant table (the later changes are to documents
-and to the layout of run.sh's proof branch). Two proof runs of about ten minutes
-shared the other six cores for part of the time. The run passed in 2,966 s.
+and to the layout of run.sh's proof branch). Two eqy runs of about five minutes
+each ran on other cores during the large build. The run passed in 2,966 s.
 
 =============================================  ==========
 phase                                          wall clock
