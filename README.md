@@ -136,7 +136,7 @@ make pnr BUILD=small
 
 The first four lines are what CI runs (`.ci/run`). On a clean clone of this
 revision with an empty HOME and two cores (`taskset -c 0,1`), `.ci/run` passed in
-3,000 s against 60 minutes, with two syntheses on the machine's other cores
+2,966 s against 60 minutes, 1,509 s of it in the mutant stage
 (`doc/verification.rst`). They need Verilator 5.052
 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys, eqy, ccache and
 Python 3 with NumPy. `make test` runs every unit testbench under `dv/unit/` and
