@@ -49,11 +49,20 @@ test_build() {
   if [[ $test == *:* ]]; then echo "${test#*:}"; else echo large; fi
 }
 
+# The proof script of a row, a miter script ahead of an eqy script, or nothing.
+proof_script() {
+  if [ -f "$dir/sec/$1.sec" ]; then
+    echo "$dir/sec/$1.sec"
+  elif [ -f "$dir/eqy/$1.eqy" ]; then
+    echo "$dir/eqy/$1.eqy"
+  fi
+}
+
 # ONE MUTANT
-# Prints the outcome and leaves it in build/mutants/<id>/outcome. A row with a committed eqy
+# Prints the outcome and leaves it in build/mutants/<id>/outcome. A row with a committed proof
 # script is decided by its proof, because an equivalent mutant survives every test.
 run_one() {
-  local id=$1 test build scratch result log outcome proved=
+  local id=$1 test build scratch result log outcome script
   test=$(test_name "$id")
   build=$(test_build "$id")
   scratch=$out/$id
@@ -76,24 +85,21 @@ run_one() {
   fi
 
   # PROOF
-  # A row with a miter script is decided by sby, and a row with an eqy script by eqy. CI runs
-  # the proof only once it has passed, so an unfinished proof never holds CI up.
-  if [ $mode != one ] || [ "$(field "$id" 8)" = equivalent ]; then
-    if [ -f "$dir/sec/$id.sec" ]; then
-      python3 $dir/sec.py "$PWD" "$scratch" "$dir/sec/$id.sec" "$scratch/sec" > "$scratch/sec.log" 2>&1
-      proved=$?
-    elif [ -f "$dir/eqy/$id.eqy" ]; then
-      sed -e "s#@GOLD@#$PWD#g" -e "s#@GATE@#$scratch#g" "$dir/eqy/$id.eqy" > "$scratch/$id.eqy"
+  # A miter script is run by sby and an eqy script by eqy. CI runs the proof only once it has
+  # passed, so an unfinished proof never holds CI up.
+  script=$(proof_script "$id")
+  if [ -n "$script" ] && { [ $mode != one ] || [ "$(field "$id" 8)" = equivalent ]; }; then
+    if [[ $script == *.sec ]]; then
+      python3 $dir/sec.py "$PWD" "$scratch" "$script" "$scratch/sec" > "$scratch/sec.log" 2>&1
+    else
+      sed -e "s#@GOLD@#$PWD#g" -e "s#@GATE@#$scratch#g" "$script" > "$scratch/$id.eqy"
       (cd "$scratch" && eqy -f -j 2 -d eqy "$id.eqy") > "$scratch/eqy.log" 2>&1 \
         && grep -q 'DONE (PASS' "$scratch/eqy.log"
-      proved=$?
     fi
-    if [ -n "$proved" ]; then
-      if [ "$proved" -eq 0 ]; then outcome=equivalent; else outcome=not-proved; fi
-      echo "$outcome" > "$scratch/outcome"
-      echo "$outcome"
-      return
-    fi
+    if [ $? -eq 0 ]; then outcome=equivalent; else outcome=not-proved; fi
+    echo "$outcome" > "$scratch/outcome"
+    echo "$outcome"
+    return
   fi
 
   # RUN THE TEST
@@ -194,7 +200,7 @@ done
 # Proofs and the rows of the larger benches start first, so that the run does not end
 # on one long row while the other slots are idle.
 rank() {
-  if [ -f "$dir/eqy/$1.eqy" ] || [ -f "$dir/sec/$1.sec" ] && [ "$(field "$1" 8)" = equivalent ]; then
+  if [ -n "$(proof_script "$1")" ] && [ "$(field "$1" 8)" = equivalent ]; then
     echo 0
     return
   fi

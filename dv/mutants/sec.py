@@ -46,9 +46,7 @@ def read_row(path):
            "depth": "2", "engine": "smtbmc bitwuzla"}
     for raw in Path(path).read_text().splitlines():
         line = raw.strip()
-        if line.startswith("#"):
-            continue
-        if not line:
+        if not line or line.startswith("#"):
             continue
         key, _, rest = line.partition(" ")
         rest = rest.strip()
