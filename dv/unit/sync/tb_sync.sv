@@ -1036,17 +1036,13 @@ module tb_sync
     end
     if (slip_cycle >= 0) $display("MEASURE %s_slip_applied %0d", label, shift);
     if (flush_cycle >= 0) begin
+      // nothing of the slot after the clock that follows the flush
       int in_time;
       in_time = 0;
       for (int i = 0; i < cpc_count && i < 16; i++) begin
-        if (cpc_cycle[i] <= flush_cycle + 1) in_time++;
-      end
-      $display("MEASURE %s_windows_before_flush %0d prefix_results_before_flush %0d", label,
-               win_count, in_time);
-
-      // nothing of the slot after the clock that follows the flush
-      for (int i = 0; i < cpc_count && i < 16; i++) begin
-        if (cpc_cycle[i] > flush_cycle + 1) begin
+        if (cpc_cycle[i] <= flush_cycle + 1) begin
+          in_time++;
+        end else begin
           fail($sformatf(
                "%s: o_cpc_vld with index %0d came %0d clocks after the flush",
                label,
@@ -1055,6 +1051,8 @@ module tb_sync
                ));
         end
       end
+      $display("MEASURE %s_windows_before_flush %0d prefix_results_before_flush %0d", label,
+               win_count, in_time);
       if (cpc_count > 16) fail($sformatf("%s: %0d prefix correlations", label, cpc_count));
     end else if (read_errors != 0 || reads_done != win_count * n_fft * NUM_CHAINS) begin
       fail($sformatf("%s: %0d ring read errors in %0d reads", label, read_errors, reads_done));
