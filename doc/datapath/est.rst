@@ -57,23 +57,46 @@ fgr_est_pkg         accumulator types, unit values and rounding helpers
 Burst plan and ports
 --------------------
 
-est keeps the last ``i_plan`` (slot and n_train). It starts a new accumulation
-when it is idle and a plan has arrived. A tone on ``i_tone`` is accepted when
-``tag.train`` is set, ``tag.slot`` is the plan's slot, ``tag.idx < n_train``,
-``tag.drop`` is clear and the chain is enabled in ``chain_mask``.
+est keeps the last ``i_plan`` (slot and n_train) as its pending plan. It starts
+a new accumulation in a clock in which
+
+- it is idle and a plan is pending,
+- no plan arrives and no flush of the pending plan's slot is set,
+- the phase hold queue is empty,
+- no accumulation step of an earlier burst is left in the pipeline.
+
+A tone on ``i_tone`` is accepted when ``tag.train`` is set, ``tag.slot`` is the
+plan's slot, ``tag.idx < n_train``, ``tag.drop`` is clear, the chain is enabled
+in ``chain_mask`` and ``tag.idx`` is the chain's next training symbol. The next
+symbol of every chain is 0 when the burst starts and becomes t + 1 when the
+chain's tone with ``last`` of symbol t is accepted. A chain therefore takes its
+training symbols in order, and a tone of a later symbol that arrives before the
+chain's symbol 0 is ignored.
 
 Training that arrives while est is still busy with the previous burst (from the
 end of its training until its last beat is sent) is lost. est counts every such
 training symbol of the pending plan's slot in an internal saturating 8-bit
 counter, and when it next becomes idle it discards that plan instead of waiting
 for training that has already passed. eq then never gets W for the burst, and
-its symbols wait until ctl flushes the slot. A flush of the current slot
-returns est to idle from accumulation, drain or the wait for ``i_eq_ready``. A
-flush during the divisions or the stream is ignored, because they end within a
-few hundred clocks. Tones, noise powers, moments and quotients of a flushed
-burst that are still in flight when the next burst starts are discarded. Tones
-still in the phase hold queue when est leaves the accumulation are discarded at
-one per clock, and the next burst starts only once the queue is empty.
+its symbols wait until ctl flushes the slot.
+
+A flush of the pending plan's slot drops the plan, unless a new plan arrives in
+the same clock. A flush of the current slot returns est to idle from
+accumulation, drain or the wait for ``i_eq_ready``. A flush during the divisions
+or the stream is ignored, because they end within a few hundred clocks.
+
+When a flush ends the accumulation, the steps still in its pipeline (up to about
+13 tones) run out from the clock after the flush without reading or writing the
+tone banks, using the shared products or forming pair moments. They cannot meet
+the next burst, or a tone map and N that a bank swap has changed meanwhile.
+Tones still in the phase hold queue are discarded at one per clock. Tones,
+noise powers, moments and quotients of a flushed burst that are still in flight
+when the next burst starts are discarded.
+
+Note that est cannot tell a tone of training symbol 0 of a flushed burst from
+one of the next burst in the same slot. It relies on fft dropping a flushed
+slot's tones from the flush on. Later symbols of the flushed burst are ignored by
+the order rule above.
 
 =================  =====  ==========================================================
 port               dir    use

@@ -75,12 +75,16 @@ module fgr_est
   logic                               miss_pend_r;
   logic   [           7:0]            missed_r;  // training symbols lost while busy
   logic                               frozen_r;  // first training tone of the burst taken
+  logic   [NUM_CHAINS-1:0][      2:0] next_idx_r;  // training symbol each chain takes next
 
   logic   [NUM_CHAINS-1:0]            mask;
   logic   [   CHAIN_W-1:0]            first_chain;
   logic   [   CHAIN_W-1:0]            last_chain;
   logic   [    TONE_W-1:0]            half_n;
   logic                               flush_hit;
+  logic                               flush_plan;
+  logic                               acc_live;
+  logic                               acc_empty;
   logic                               hold_idle;
   logic                               burst_start;
   logic   [NUM_CHAINS-1:0][      3:0] shift_now;
@@ -92,8 +96,13 @@ module fgr_est
 
   assign half_n = TONE_W'(1) << (i_cfg.fft_log2 - 4'd1);
   assign flush_hit = i_flush[slot_r];
-  assign burst_start = (state_r == ST_IDLE) && plan_pend_r && !i_plan_vld && !miss_pend_r &&
-      hold_idle;
+  assign flush_plan = i_flush[plan_slot_r];
+  assign acc_live = (state_r == ST_ACC) || (state_r == ST_DRAIN);
+
+  // The next burst waits for the accumulation of a flushed one to leave the pipeline, so
+  // that no step of it meets the new burst's weights, gains or tone banks.
+  assign burst_start = (state_r == ST_IDLE) && plan_pend_r && !i_plan_vld && !flush_plan &&
+      !miss_pend_r && hold_idle && acc_empty;
 
   // TONE INPUT
   // The tone map answers one clock after the address, so every tone waits here for its entry.
@@ -119,9 +128,12 @@ module fgr_est
   fgr_tmap_t                 tn_tm;
   logic signed [ANGLE_W-1:0] phase_sel;
 
+  // A chain takes its training symbols in order from symbol 0, so the tones of a flushed
+  // burst of the same slot that are still on their way cannot pass for the new burst's.
   assign in_take = (state_r == ST_ACC) && tone_vld_r && tone_r.tag.train &&
       (tone_r.tag.slot == slot_r) && (tone_r.tag.idx < NSYM_W'(ntrain_r)) &&
-      !tone_r.tag.drop && (32'(tone_r.chain) < NUM_CHAINS) && mask[tone_r.chain];
+      !tone_r.tag.drop && (32'(tone_r.chain) < NUM_CHAINS) && mask[tone_r.chain] &&
+      (tone_r.tag.idx == NSYM_W'(next_idx_r[tone_r.chain]));
 
   // BURST WEIGHTS
   logic                                weight_ready;
@@ -244,6 +256,7 @@ module fgr_est
       .i_half_n     (half_n),
       .i_ntrain     (ntrain_r),
       .i_epoch      (epoch_r),
+      .i_live       (acc_live),
       .i_accept     (accept),
       .i_tone       (tn),
       .i_phase      (phase_sel),
@@ -275,6 +288,8 @@ module fgr_est
       .o_pair_lo    (pair_lo),
       .o_pair_hi    (pair_hi)
   );
+
+  assign acc_empty = (inflight_r == '0) && !s0_vld;
 
   // PAIR MOMENTS
   logic                                      m_end;
@@ -516,6 +531,7 @@ module fgr_est
       ntrain_r <= 3'd1;
       seen_last_r <= '0;
       shift_r <= '0;
+      next_idx_r <= '0;
       img_off_r <= 1'b0;
       inflight_r <= '0;
       armed_r <= 1'b0;
@@ -539,6 +555,14 @@ module fgr_est
         plan_slot_r <= i_plan.slot;
         plan_ntrain_r <= (i_plan.n_train == '0) ? 3'd1 :
                          (i_plan.n_train > 3'd4) ? 3'd4 : i_plan.n_train;
+      end else if (flush_plan) begin
+        plan_pend_r <= 1'b0;
+      end
+
+      if (burst_start) begin
+        next_idx_r <= '0;
+      end else if (in_take && tone_r.last) begin
+        next_idx_r[tone_r.chain] <= 3'(tone_r.tag.idx) + 3'd1;
       end
 
       if (burst_start) begin
@@ -548,7 +572,7 @@ module fgr_est
       end
 
       // training lost while the previous estimate is still being sent
-      if (i_plan_vld) begin
+      if (i_plan_vld || flush_plan) begin
         miss_pend_r <= 1'b0;
       end else if (miss_tone) begin
         miss_pend_r <= 1'b1;

@@ -13,6 +13,7 @@ module fgr_est_acc
     input  logic        [  TONE_W-1:0]               i_half_n,
     input  logic        [NTRAIN_W-1:0]               i_ntrain,
     input  logic                                     i_epoch,
+    input  logic                                     i_live,
     input  logic                                     i_accept,
     input  fgr_tone_t                                i_tone,
     input  logic signed [ ANGLE_W-1:0]               i_phase,
@@ -285,7 +286,7 @@ module fgr_est_acc
   assign g0_addr = BANK_AW'(32'(g0_chain) * HALF + 32'(g0_offset));
   assign g0_mirror_addr = BANK_AW'(32'(g0_chain) * HALF + 32'(TONE_W'(i_half_n - g0_offset)));
 
-  assign o_wide_vld = g0_scale;
+  assign o_wide_vld = g0_scale && i_live;
   assign o_wide_p = g0_xp;
   assign o_wide_q = g0_xq;
   assign o_wide_gain = g0_gain;
@@ -430,6 +431,13 @@ module fgr_est_acc
     end
   end
 
+  // Steps still in flight when a flush ends the burst run out without touching the banks or
+  // the shared products, because the tone map and N may already belong to another bank.
+  logic g0_live;
+  logic wr_live;
+
+  assign g0_live  = g0_vld && i_live;
+  assign wr_live  = wr_vld && i_live;
   assign o_wr_vld = wr_vld;
   assign o_rd_lo  = rd_lo_r;
   assign o_rd_hi  = rd_hi_r;
@@ -463,9 +471,9 @@ module fgr_est_acc
   word_t word_d1;
   word_t word_d2;
 
-  assign hit_near_now = g0_vld && g0_pair && g1_vld && (g1_high != g0_high) &&
+  assign hit_near_now = g0_live && g0_pair && g1_vld && (g1_high != g0_high) &&
       (g1_addr == g0_mirror_addr);
-  assign hit_far_now = g0_vld && g0_pair && wr_vld && (wr_high != g0_high) &&
+  assign hit_far_now = g0_live && g0_pair && wr_vld && (wr_high != g0_high) &&
       (wr_addr == g0_mirror_addr);
 
   always_ff @(posedge i_clk) begin
@@ -495,9 +503,9 @@ module fgr_est_acc
   word_t               bank_lo_unused;
   word_t               bank_hi_unused;
 
-  assign mirror_rd  = g0_vld && g0_pair && !hit_near_now && !hit_far_now;
-  assign rd_en_lo   = (g0_vld && !g0_high) || (mirror_rd && g0_high) || i_out_issue;
-  assign rd_en_hi   = (g0_vld && g0_high) || (mirror_rd && !g0_high) || i_out_issue;
+  assign mirror_rd  = g0_live && g0_pair && !hit_near_now && !hit_far_now;
+  assign rd_en_lo   = (g0_live && !g0_high) || (mirror_rd && g0_high) || i_out_issue;
+  assign rd_en_hi   = (g0_live && g0_high) || (mirror_rd && !g0_high) || i_out_issue;
   assign rd_addr_lo = i_out_issue ? i_out_addr_lo : g0_high ? g0_mirror_addr : g0_addr;
   assign rd_addr_hi = i_out_issue ? i_out_addr_hi : g0_high ? g0_addr : g0_mirror_addr;
 
@@ -511,7 +519,7 @@ module fgr_est_acc
       .i_a_addr (rd_addr_lo),
       .i_a_wdata('0),
       .o_a_rdata(bank_lo_rd),
-      .i_b_en   (wr_vld && !wr_high),
+      .i_b_en   (wr_live && !wr_high),
       .i_b_we   (1'b1),
       .i_b_addr (wr_addr),
       .i_b_wdata(wr_word),
@@ -528,7 +536,7 @@ module fgr_est_acc
       .i_a_addr (rd_addr_hi),
       .i_a_wdata('0),
       .o_a_rdata(bank_hi_rd),
-      .i_b_en   (wr_vld && wr_high),
+      .i_b_en   (wr_live && wr_high),
       .i_b_we   (1'b1),
       .i_b_addr (wr_addr),
       .i_b_wdata(wr_word),
@@ -541,8 +549,8 @@ module fgr_est_acc
   assign mirror_word = wr_hit_near ? word_d1 : wr_hit_far ? word_d2 : wr_high ? rd_lo_r : rd_hi_r;
   assign o_pair_lo = wr_high ? mirror_word : wr_word;
   assign o_pair_hi = wr_high ? wr_word : mirror_word;
-  assign o_pair_vld = wr_pair;
-  assign o_pair_end = wr_end;
+  assign o_pair_vld = wr_pair && i_live;
+  assign o_pair_end = wr_end && i_live;
   assign o_pair_epoch = wr_epoch;
   assign o_pair_chain = wr_chain;
 

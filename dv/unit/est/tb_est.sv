@@ -684,7 +684,7 @@ module tb_est
   task automatic run_burst(int n_train, int inc, bit [NUM_CHAINS-1:0] m, string name,
                            bit shuffle = 0, int late = -1, int inc_late = NO_INC_LATE,
                            int slot = 1, int inter_slot = -1, int inter_last = -1,
-                           int load_after = -1);
+                           int load_after = -1, int pend_flush = -1);
     /*verilator no_inline_task*/
     int beats, expect_beats, base, cyc, since, late_before, ready_wait;
     bit sent;
@@ -798,6 +798,17 @@ module tb_est
       @(posedge i_clk);
       cyc++;
       if (cyc == 100) eq_ready_drv <= 1'b1;
+      // the next burst's plan is flushed while this estimate waits, or while it streams
+      if (pend_flush >= 0) begin
+        if (cyc == 20) begin
+          plan_vld <= 1'b1;
+          plan.slot <= SLOT_W'(slot ^ 1);
+          plan.n_train <= NTRAIN_W'(2);
+        end
+        if (cyc == 21) plan_vld <= 1'b0;
+        if (cyc == pend_flush) flush <= 2'(1 << (slot ^ 1));
+        if (cyc == pend_flush + 1) flush <= '0;
+      end
       if (noise_vld) begin
         got_noise = 1;
         if (beats != 0) begin
@@ -915,6 +926,82 @@ module tb_est
     end
     $display("burst %s: %0d errors, img_off %0d, D/n_train^2 %0.3f", name, errors - base, wo,
              rot_cond);
+  endtask
+
+
+  // BURSTS ENDED BY A FLUSH
+  // training tones of symbol t from position `from` on, over the enabled chains in the
+  // FFT's order, with the burst's own values or with other ones
+  task automatic send_train(int slot, int t, bit [NUM_CHAINS-1:0] m, int from, int count,
+                            bit foreign = 0);
+    /*verilator no_inline_task*/
+    int chains[$];
+    for (int c = 0; c < NUM_CHAINS; c++) if (m[c]) chains.push_back(c);
+    for (int k = from; k < from + count && k < chains.size() * N; k++) begin
+      int c, pos, tn;
+      c = chains[k/N];
+      pos = k % N;
+      tn = 0;
+      for (int b = 0; b < n_log2; b++) tn |= ((pos >> b) & 1) << (n_log2 - 1 - b);
+      tone_vld <= 1'b1;
+      tone.tag <= '0;
+      tone.tag.train <= 1'b1;
+      tone.tag.slot <= SLOT_W'(slot);
+      tone.tag.idx <= NSYM_W'(t);
+      for (int cc = 0; cc < NUM_CHAINS; cc++) tone.tag.exp[cc] <= EXP_W'(sym_exp[t][cc]);
+      tone.chain <= CHAIN_W'(c);
+      tone.tone <= TONE_W'(tn);
+      tone.last <= (pos == N - 1);
+      tone.y <= foreign ? '{re: 16'($rtoi(3000.0 * gauss())), im: 16'($rtoi(3000.0 * gauss()))} :
+          y[t][c][tn];
+      @(posedge i_clk);
+    end
+  endtask
+
+  // a burst whose training stops after `cut` tones of symbol cut_sym; the caller flushes it
+  task automatic cut_burst(int n_train, bit [NUM_CHAINS-1:0] m, int slot, int cut_sym, int cut);
+    /*verilator no_inline_task*/
+    cfg.chain_mask = '0;
+    cfg.chain_mask[NUM_CHAINS-1:0] = m;
+    nco_inc = '0;
+    weights(n_train, 0);
+    make_training(n_train);
+    @(posedge i_clk);
+    nco_load <= 1'b1;
+    nco_load_slot <= SLOT_W'(slot);
+    @(posedge i_clk);
+    nco_load <= 1'b0;
+    plan_vld <= 1'b1;
+    plan.slot <= SLOT_W'(slot);
+    plan.n_train <= NTRAIN_W'(n_train);
+    @(posedge i_clk);
+    plan_vld <= 1'b0;
+    while (!u_dut.weight_ready) @(posedge i_clk);
+    repeat (20) @(posedge i_clk);
+    for (int t = 0; t <= cut_sym; t++) begin
+      tph_vld <= 1'b1;
+      tph_idx <= NTRAIN_W'(t);
+      tph <= 16'(phase[t]);
+      @(posedge i_clk);
+      tph_vld <= 1'b0;
+      send_train(slot, t, m, 0, (t < cut_sym) ? $countones(m) * N : cut);
+      if (t < cut_sym) begin
+        tone_vld <= 1'b0;
+        repeat (10) @(posedge i_clk);
+      end
+    end
+  endtask
+
+  // bank writes from the clock after the flush on, which must be none
+  int late_writes;
+
+  task automatic count_writes(int clocks);
+    late_writes = 0;
+    @(posedge i_clk);
+    repeat (clocks) begin
+      @(negedge i_clk);
+      if (u_dut.u_acc.u_bank_lo.i_b_en || u_dut.u_acc.u_bank_hi.i_b_en) late_writes++;
+    end
   endtask
 
   initial begin
@@ -1043,6 +1130,80 @@ module tb_est
     check_bnoise(1, 0, "dropped");
     send_data(1, 1, m);
     check_bnoise(1, 1, "after_drop");
+
+    // a flushed pending plan is dropped, while its estimate waits and while it streams
+    m = '1;
+    run_burst(2, 0, m, "pend_flush_wait", 1'b0, -1, NO_INC_LATE, 1, -1, -1, -1, 40);
+    run_burst(2, 0, m, "after_pend_flush_wait");
+    run_burst(2, 0, m, "pend_flush_stream", 1'b0, -1, NO_INC_LATE, 1, -1, -1, -1, 105);
+    run_burst(2, 0, m, "after_pend_flush_stream");
+
+    // training cut in symbol 1 and flushed, the rest of that symbol still arriving while
+    // the next burst of the slot starts
+    m = '0;
+    for (int c = 0; c < NUM_CHAINS && c < 3; c++) m[c] = 1'b1;
+    begin
+      int cut, stale;
+      cut = ($countones(m) > 1) ? N + 30 : 30;
+      stale = $countones(m) * N - cut;
+      cut_burst(2, m, 0, 1, cut);
+      fork
+        begin
+          flush <= 2'b01;
+          @(posedge i_clk);
+          flush <= 2'b00;
+        end
+        begin
+          send_train(0, 1, m, cut, stale, 1'b1);
+          tone_vld <= 1'b0;
+        end
+        begin
+          repeat (3) @(posedge i_clk);
+          run_burst(2, 0, m, "stale_training", 1'b0, -1, NO_INC_LATE, 0);
+        end
+      join
+    end
+
+    // training cut inside its only symbol, the next plan right behind the flush
+    m = '1;
+    cut_burst(1, m, 1, 0, ($countones(m) * N) / 2 + 5);
+    flush <= 2'b10;
+    tone_vld <= 1'b0;
+    @(posedge i_clk);
+    flush <= 2'b00;
+    run_burst(3, 0, m, "cut_preamble");
+
+    // training cut at N = 128, then N = 64 from two clocks after the flush
+    n_log2 = 7;
+    N = 128;
+    cfg.fft_log2 = 4'd7;
+    cfg.cp = 8'd8;
+    build_tables(1'b0);
+    m = '0;
+    m[0] = 1'b1;
+    cut_burst(4, m, 1, 2, N / 2 + 7);
+    flush <= 2'b10;
+    tone_vld <= 1'b0;
+    fork
+      count_writes(40);
+      begin
+        @(posedge i_clk);
+        flush <= 2'b00;
+        @(posedge i_clk);
+        n_log2 = 6;
+        N = 64;
+        cfg.fft_log2 = 4'd6;
+        cfg.cp = 8'd16;
+        build_tables(1'b0);
+      end
+    join
+    $display("MEASURE est_bank_writes_after_flush %0d", late_writes);
+    if (late_writes != 0) begin
+      errors++;
+      $display("MISMATCH %0d tone bank writes after the flush", late_writes);
+    end
+    m = '1;
+    run_burst(2, 0, m, "after_swap");
 
     // the smallest tone map a commit accepts, every chain count
     min_map = 1'b1;
