@@ -117,14 +117,17 @@ i_eq_ready         in     eq can take an estimate
 o_est_vld/o_est    out    one beat per (entry, enabled chain)
 o_noise_vld        out    one-clock pulse, o_noise, o_ratio, o_texp and o_img_off are
                           valid in that clock and hold until the next pulse
-o_noise            out    per-chain noise variance from the training nulls, u16
-o_texp             out    per-chain training exponent, signed 5 bits
+o_noise            out    per-chain noise variance from the training nulls, u16, at
+                          exponent o_texp
+o_texp             out    per-chain exponent of the estimate, E(c) + x(c), signed 5
+                          bits
 o_ratio            out    per-chain residual IQ ratio, Q0.15 complex
 o_img_off          out    the image columns of the last estimate were zeroed
 o_bnoise_vld       out    one-clock pulse, whole-burst noise of one slot
 o_bnoise_slot      out    slot of that burst, valid with o_bnoise_vld
 o_bnoise           out    per-chain noise variance from every null tone of the
-                          burst, u16, valid with o_bnoise_vld
+                          burst, 2-bit scale and 14-bit mantissa, valid with
+                          o_bnoise_vld
 =================  =====  ==========================================================
 
 eq needs ``o_texp`` to align data symbols with the training exponent, and ctl
@@ -421,12 +424,24 @@ chain,
 
 .. code-block:: text
 
-   noise(c) = max(1, min(65535, floor((S(c) >> (4 + 2·sh(c))) / max(M(c), 1))))
+   Sn(c)    = S(c) >> (4 + 2·sh(c))
+   Mn(c)    = max(M(c), 1)
+   x(c)     = the smallest of 0, 1, 2 with (Sn(c) >> 2·x) < Mn(c)·2^16, else 3
+   noise(c) = max(1, min(65535, floor((Sn(c) >> 2·x(c)) / Mn(c))))
 
-through the shared divider, with the denominator given as M(c)·2^15.
-The variance in squared mantissa units at exponent E(c) is therefore
-noise(c)·16. A null tone whose mirror carries a signal also holds that tone's
-image, so at high SNR the estimate is biased upward by the image power.
+through the shared divider, with the denominator given as Mn(c)·2^15. The scale
+x(c) comes from the comparisons, so the divider runs once per chain. Disabled
+chains have x(c) = 0.
+
+The scale raises the exponent of the chain's whole estimate. ``o_texp`` carries
+E(c) + x(c), the read-out shifts below include x(c), and the variance in squared
+mantissa units at exponent E(c) + x(c) is noise(c)·16. The FFT's exponent rule
+keeps the mean tone power within a fixed range of full scale, so without the
+scale noise(c) would saturate at a fixed SNR whatever the input level. Each step
+of x(c) gives 6 dB more range, and the A terms lose one bit per step, which lies
+far below the noise at those SNRs. A null tone whose mirror carries a signal
+also holds that tone's image, so at high SNR the estimate is biased upward by
+the image power.
 
 Whole-burst noise
 ~~~~~~~~~~~~~~~~~
@@ -447,14 +462,25 @@ training of that burst has ended, est forms per enabled chain
 
 .. code-block:: text
 
-   nb(c) = max(1, min(65535, floor(min(SB(s,c) >> (4 + 2·sh(c)), 2^49 - 1)
-                                   / max(MB(s,c), 1))))
+   Bn(c) = min(SB(s,c) >> (4 + 2·sh(c)), 2^49 - 1)
+   Bm(c) = max(MB(s,c), 1)
+   b(c)  = the smallest of 0, 1, 2 with (Bn(c) >> 2·b) < Bm(c)·2^14, else 3
+   m(c)  = max(1, min(16383, floor((Bn(c) >> 2·b(c)) / Bm(c))))
+   nb(c) = b(c)·2^14 + m(c)
 
 through the same divider and denominator format as the training noise, and
-pulses ``o_bnoise_vld`` with ``o_bnoise_slot = s`` and ``o_bnoise = nb``. The
-limit on the numerator never changes the result, because a numerator of 2^49 or
-more gives a quotient above 65535 for any count below 2^22. Disabled chains give
-1. The divider serves the training divisions first, so the pulse follows the last
+pulses ``o_bnoise_vld`` with ``o_bnoise_slot = s`` and ``o_bnoise = nb``.
+Disabled chains give 1.
+
+The record field therefore holds the scale b in bits 15:14 and the mantissa m in
+bits 13:0, and m·4^b·16 is the variance in squared mantissa units at exponent
+E(c). The whole-burst noise does not take the training's x(c). A value below
+16384 reads as a plain integer (b = 0). The field saturates only at b = 3 and
+m = 16383, which is 12 dB above the range of a plain 16-bit value. The limit on
+the numerator never changes the result, because a numerator of 2^49 or more
+saturates the field for any count below 2^22.
+
+The divider serves the training divisions first, so the pulse follows the last
 tone of that symbol within 64 clocks. A dropped last symbol, or a burst without
 data symbols, gives no pulse, and the slot stays open until its flush or its next
 burst.
@@ -466,18 +492,19 @@ MB(s, c) = 4·(n_train + n_sym).
 Read-out weights
 ----------------
 
-Read-out turns an accumulator A (AP or AQ of one tone) into a 16-bit value V.
-Pair entries with img_off clear use the LS form with the burst's common gain,
+Read-out turns an accumulator A (AP or AQ of one tone) into a 16-bit value V at
+exponent E(c) + x(c), with sx(c) = sh(c) + x(c). Pair entries with img_off clear
+use the LS form with the burst's common gain,
 
 .. code-block:: text
 
-   T = sat18(A >>> (s + sh(c) - 2))
+   T = sat18(A >>> (s + sx(c) - 2))
    V = sat16(rnd(T·Gq, 16))
 
 where sat18 saturates to -131072..131071 and s is the LS shift of the table
-below. s + sh(c) is at least 1, and for s + sh(c) = 1 the shift is A << 1.
+below. s + sx(c) is at least 1, and for s + sx(c) = 1 the shift is A << 1.
 Because the first step truncates and Gq = 16384 is a shift, this equals
-sat16(rnd(A, s + sh(c))) at inc_b = 0. T is limited to 18 bits to keep the
+sat16(rnd(A, s + sx(c))) at inc_b = 0. T is limited to 18 bits to keep the
 product within 18 × 18 bits. Whenever Gq >= 16384 a T beyond 18 bits saturates V
 anyway, so the limit can change V only for a burst with Gq below 16384.
 
@@ -486,10 +513,11 @@ form,
 
 .. code-block:: text
 
-   V = sat16(rnd(A·K, 16 + s + sh(c)))
+   V = sat16(rnd(A·K, 16 + s + sx(c)))
 
 with K and s of the wanted-only row. The pair moments use
-V = sat16(rnd(A, s + sh(c))) with the LS shift, whatever img_off is.
+V = sat16(rnd(A, s + sh(c))) with the LS shift, whatever img_off is. They are
+formed before the noise, so they leave out x(c), which drops out of every ratio.
 
 =========  ========  =======  ===  ===========================
 n_train    weights   K        s    resulting weights at inc_b 0
@@ -541,8 +569,8 @@ tone 0, for an N/2 entry the high bank at tone N/2, and sends a11 = P · conj(v)
 of that tone with the wanted-only form and a12 = a21 = a22 = 0. The image of
 the tone onto itself is not removed, and these entries have no ratio.
 
-The A terms are in mantissa units at exponent E(c) for a unit-modulus X. The
-noise variance is in the same scale, squared and divided by 16.
+The A terms are in mantissa units at exponent E(c) + x(c) for a unit-modulus X.
+The noise variance is in the same scale, squared and divided by 16.
 
 Image ratio
 -----------

@@ -66,7 +66,7 @@ module fgr_est
   logic   [    SLOT_W-1:0]            slot_r;
   logic   [  NTRAIN_W-1:0]            ntrain_r;
   logic   [NUM_CHAINS-1:0]            seen_last_r;
-  logic   [NUM_CHAINS-1:0][      3:0] shift_r;
+  logic   [NUM_CHAINS-1:0][      4:0] shift_r;  // sh(c) + x(c) of the read-out
   logic                               img_off_r;
   logic   [           5:0]            inflight_r;
   logic                               armed_r;
@@ -396,6 +396,7 @@ module fgr_est
   logic                             trained;
   logic                             quotients_done;
   logic      [NUM_CHAINS-1:0][15:0] noise_q_nxt;
+  logic      [NUM_CHAINS-1:0][ 1:0] noise_scale;
   fgr_cplx_t [NUM_CHAINS-1:0]       ratio_q_nxt;
 
   assign trained = (state_r == ST_DRAIN) && !flush_hit && (inflight_r == '0) && !s0_vld;
@@ -431,6 +432,7 @@ module fgr_est
       .o_wdiv        (weight_div_back),
       .o_done        (quotients_done),
       .o_noise       (noise_q_nxt),
+      .o_noise_scale (noise_scale),
       .o_ratio       (ratio_q_nxt),
       .o_bnoise_vld  (o_bnoise_vld),
       .o_bnoise_slot (o_bnoise_slot),
@@ -607,7 +609,9 @@ module fgr_est
           end else if (trained) begin
             state_r   <= ST_FINISH;
             img_off_r <= weight_img_off;
-            shift_r   <= shift_now;
+            for (int c = 0; c < NUM_CHAINS; c++) begin
+              shift_r[c] <= 5'(shift_now[c]);
+            end
           end
         end
         ST_FINISH: begin
@@ -615,7 +619,8 @@ module fgr_est
             o_noise_vld <= 1'b1;
             o_img_off   <= img_off_r;
             for (int c = 0; c < NUM_CHAINS; c++) begin
-              o_texp[c]  <= emax[c];
+              o_texp[c]  <= emax[c] + EXP_W'(noise_scale[c]);
+              shift_r[c] <= shift_r[c] + 5'(noise_scale[c]);
               o_noise[c] <= mask[c] ? noise_q_nxt[c] : 16'd1;
               o_ratio[c] <= (mask[c] && !img_off_r) ? ratio_q_nxt[c] : '0;
             end

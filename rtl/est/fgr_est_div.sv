@@ -36,6 +36,7 @@ module fgr_est_div
     output wdiv_rsp_t                                  o_wdiv,
     output logic                                       o_done,
     output logic        [NUM_CHAINS-1:0][        15:0] o_noise,
+    output logic        [NUM_CHAINS-1:0][         1:0] o_noise_scale,
     output fgr_cplx_t   [NUM_CHAINS-1:0]               o_ratio,
     output logic                                       o_job_done,
     output logic                                       o_bnoise_vld,
@@ -57,7 +58,7 @@ module fgr_est_div
     DIV_WEIGHT
   } div_kind_e;
 
-  // A whole-burst numerator of 2^49 or more saturates the quotient for any count, so it
+  // A whole-burst numerator of 2^49 or more saturates the record value for any count, so it
   // is limited to the divider's width without changing the result.
   localparam logic [BSUM_W-1:0] BNUM_MAX = BSUM_W'((64'(1) << (DIV_NUM_W - 1)) - 1);
 
@@ -80,11 +81,33 @@ module fgr_est_div
     return 16'(value);
   endfunction
 
-  function automatic logic signed [DIV_NUM_W-1:0] burst_num(logic [BSUM_W-1:0] sum,
-                                                            logic [3:0] shift);
+  function automatic logic [DIV_NUM_W-1:0] burst_num(logic [BSUM_W-1:0] sum, logic [3:0] shift);
     logic [BSUM_W-1:0] scaled;
     scaled = sum >> (4 + 2 * shift);
     return (scaled > BNUM_MAX) ? DIV_NUM_W'(BNUM_MAX) : DIV_NUM_W'(scaled);
+  endfunction
+
+  // The smallest scale x in 0..3 for which floor((num >> 2x) / count) stays below 2^bits,
+  // found by comparison so that the divider runs once.
+  function automatic logic [1:0] pick_scale(logic [DIV_NUM_W-1:0] num,
+                                            logic [DIV_DEN_W-1:0] count, int bits);
+    for (int x = 0; x < 3; x++) begin
+      if ((num >> (2 * x)) < (DIV_NUM_W'(count) << bits)) begin
+        return 2'(x);
+      end
+    end
+    return 2'd3;
+  endfunction
+
+  // A record noise is a 2-bit scale over a 14-bit mantissa.
+  function automatic logic [15:0] record_value(logic [1:0] scale,
+                                               logic signed [DIV_Q_W-1:0] value);
+    if (value < 18'sd1) begin
+      return {scale, 14'd1};
+    end else if (value > 18'sd16383) begin
+      return {scale, 14'd16383};
+    end
+    return {scale, 14'(value)};
   endfunction
 
   // ISSUE
@@ -110,6 +133,12 @@ module fgr_est_div
   logic        [   INDEX_W-1:0] div_out_chain;
   logic        [   INDEX_W-1:0] noise_index;
   logic        [   INDEX_W-1:0] moment_index;
+  logic        [ DIV_NUM_W-1:0] noise_num;
+  logic        [ DIV_NUM_W-1:0] record_num;
+  logic        [ DIV_DEN_W-1:0] noise_count;
+  logic        [ DIV_DEN_W-1:0] record_count;
+  logic        [           1:0] noise_scale;
+  logic        [           1:0] record_scale;
 
   assign noise_index  = INDEX_W'(i_noise_chain);
   assign moment_index = INDEX_W'(i_moment_chain);
@@ -158,6 +187,14 @@ module fgr_est_div
   assign div_take = div_vld && div_ready;
   assign o_wdiv_take = div_take && (div_kind == DIV_WEIGHT);
 
+  // NOISE SCALES
+  assign noise_num = DIV_NUM_W'(i_noise_sum[div_chain] >> (4 + 2 * i_shift[div_chain]));
+  assign noise_count = DIV_DEN_W'(i_noise_count[div_chain]);
+  assign noise_scale = pick_scale(noise_num, noise_count, 16);
+  assign record_num = burst_num(i_job_sum[div_chain], i_job_shift[div_chain]);
+  assign record_count = DIV_DEN_W'(i_job_count[div_chain]);
+  assign record_scale = pick_scale(record_num, record_count, 14);
+
   // A weight quotient has FRAC 14, so its divisor is doubled, and its floor of 2 stands for
   // a floor of 1.
   always_comb begin
@@ -171,16 +208,16 @@ module fgr_est_div
         div_tag = {1'b0, div_kind, ITEM_W'(i_wdiv.tag)};
       end
       DIV_NOISE: begin
-        div_num = DIV_NUM_W'(i_noise_sum[div_chain] >> (4 + 2 * i_shift[div_chain]));
-        div_den = DIV_DEN_W'(i_noise_count[div_chain]) << 15;
+        div_num = noise_num >> (2 * noise_scale);
+        div_den = noise_count << 15;
       end
       DIV_RE: begin
         div_num = DIV_NUM_W'(signed'(i_num_re[div_chain]));
         div_den = i_den[div_chain];
       end
       DIV_BURST: begin
-        div_num = burst_num(i_job_sum[div_chain], i_job_shift[div_chain]);
-        div_den = DIV_DEN_W'(i_job_count[div_chain]) << 15;
+        div_num = record_num >> (2 * record_scale);
+        div_den = record_count << 15;
       end
       default: begin
         div_num = DIV_NUM_W'(signed'(i_num_im[div_chain]));
@@ -226,6 +263,7 @@ module fgr_est_div
   logic      [NUM_CHAINS-1:0]       got_re_r;
   logic      [NUM_CHAINS-1:0]       got_im_r;
   logic      [NUM_CHAINS-1:0][15:0] noise_q_r;
+  logic      [NUM_CHAINS-1:0][ 1:0] noise_scale_r;
   fgr_cplx_t [NUM_CHAINS-1:0]       ratio_q_r;
   logic      [NUM_CHAINS-1:0]       got_noise_nxt;
   logic      [NUM_CHAINS-1:0]       got_re_nxt;
@@ -256,6 +294,7 @@ module fgr_est_div
   end
 
   assign o_done = ((got_noise_nxt & got_re_nxt & got_im_nxt & i_mask) == i_mask);
+  assign o_noise_scale = noise_scale_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -266,6 +305,7 @@ module fgr_est_div
       got_re_r <= '0;
       got_im_r <= '0;
       noise_q_r <= '0;
+      noise_scale_r <= '0;
       ratio_q_r <= '0;
     end else if (i_burst_start) begin
       pend_noise_r <= '0;
@@ -274,6 +314,7 @@ module fgr_est_div
       got_noise_r <= '0;
       got_re_r <= '0;
       got_im_r <= '0;
+      noise_scale_r <= '0;
     end else begin
       got_noise_r <= got_noise_nxt;
       got_re_r <= got_re_nxt;
@@ -282,6 +323,7 @@ module fgr_est_div
       ratio_q_r <= o_ratio;
       if (div_take && div_kind == DIV_NOISE) begin
         pend_noise_r[div_chain] <= 1'b0;
+        noise_scale_r[div_chain] <= noise_scale;
       end
       if (div_take && div_kind == DIV_RE) begin
         pend_re_r[div_chain] <= 1'b0;
@@ -305,6 +347,7 @@ module fgr_est_div
   logic                        job_started_r;
   logic [NUM_CHAINS-1:0]       got_burst_r;
   logic [NUM_CHAINS-1:0][15:0] burst_q_r;
+  logic [NUM_CHAINS-1:0][ 1:0] burst_scale_r;
   logic                        burst_back;
   logic                        job_done;
 
@@ -318,6 +361,7 @@ module fgr_est_div
       pend_burst_r <= '0;
       got_burst_r <= '0;
       burst_q_r <= '0;
+      burst_scale_r <= '0;
       o_bnoise_vld <= 1'b0;
       o_bnoise <= '0;
     end else begin
@@ -336,11 +380,12 @@ module fgr_est_div
         got_burst_r   <= '0;
       end
       if (div_take && div_kind == DIV_BURST) begin
-        pend_burst_r[div_chain] <= 1'b0;
+        pend_burst_r[div_chain]  <= 1'b0;
+        burst_scale_r[div_chain] <= record_scale;
       end
       if (burst_back) begin
         got_burst_r[div_out_chain] <= 1'b1;
-        burst_q_r[div_out_chain]   <= noise_value(div_q);
+        burst_q_r[div_out_chain]   <= record_value(burst_scale_r[div_out_chain], div_q);
       end
     end
   end

@@ -12,7 +12,7 @@ module fgr_est_out
     input  logic      [    TONE_W-1:0]           i_half_n,
     input  logic                                 i_img_off,
     input  logic      [  NTRAIN_W-1:0]           i_ntrain,
-    input  logic      [NUM_CHAINS-1:0][     3:0] i_shift,
+    input  logic      [NUM_CHAINS-1:0][     4:0] i_shift,
     input  logic      [      GQ_W-1:0]           i_gq,
     input  logic      [    SLOT_W-1:0]           i_slot,
     input  read_ctl_t                            i_ctl,

@@ -9,7 +9,7 @@ module fgr_est_read
     input  logic                                       i_rst_n,
     input  logic                                       i_img_off,
     input  logic        [  NTRAIN_W-1:0]               i_ntrain,
-    input  logic        [NUM_CHAINS-1:0][         3:0] i_shift,
+    input  logic        [NUM_CHAINS-1:0][         4:0] i_shift,
     input  logic        [      GQ_W-1:0]               i_gq,
     input  read_ctl_t                                  i_ctl,
     input  word_t                                      i_rd_lo,

@@ -171,6 +171,8 @@ module tb_est
   real       worst;
 
   int  fade_k = -1;  // pair whose channel is 30 dB down on every chain
+  real train_sd = 20.0;  // noise of the training tones, per component
+  real data_sd = 40.0;  // noise of the data null tones, per component
   cx_t rho_true;
 
   // IMAGE ROTATION
@@ -265,7 +267,7 @@ module tb_est
             yv = cconj(cadd(cmul(cmul(a[k][c][2], cconj(img)), x_mir),
                             cmul(a[k][c][3], cconj(x_m))));
           end
-          sd = 20.0;
+          sd = train_sd;
           yv = cadd(yv, cx(sd * gauss(), sd * gauss()));
           rot = cx($cos(phase[t] * 2.0 * PI / 65536.0), $sin(phase[t] * 2.0 * PI / 65536.0));
           yv = cmul(yv, rot);
@@ -584,15 +586,30 @@ module tb_est
     end
   endtask
 
+  // the smallest x in 0..3 with floor((num >> 2x) / count) below 2^bits
+  function automatic int scale_of(longint num, longint count, int bits);
+    for (int x = 0; x < 3; x++) if ((num >> (2 * x)) < (count << bits)) return x;
+    return 3;
+  endfunction
+
+  // training noise scale x(c), from the training sums that account_training leaves
+  function automatic int noise_scale_model(int slot, int c);
+    return scale_of(bs_sum[slot][c] >>> (4 + 2 * bs_sh[slot][c]),
+                    (bs_cnt[slot][c] > 0) ? bs_cnt[slot][c] : 1, 16);
+  endfunction
+
+  // record value: scale in bits 15:14, mantissa in 13:0
   function automatic int bnoise_model(int slot, int c);
-    longint num;
-    longint q;
+    longint num, count, q;
+    int b;
     num = bs_sum[slot][c] >>> (4 + 2 * bs_sh[slot][c]);
     if (num > (longint'(1) << 49) - 1) num = (longint'(1) << 49) - 1;
-    q = num / ((bs_cnt[slot][c] > 0) ? bs_cnt[slot][c] : 1);
-    if (q > 65535) q = 65535;
+    count = (bs_cnt[slot][c] > 0) ? bs_cnt[slot][c] : 1;
+    b = scale_of(num, count, 14);
+    q = (num >> (2 * b)) / count;
+    if (q > 16383) q = 16383;
     if (q < 1) q = 1;
-    return int'(q);
+    return (b << 14) | int'(q);
   endfunction
 
   // one data symbol of a slot, every enabled chain, with its exponent moved by -1 to +2
@@ -607,7 +624,7 @@ module tb_est
         tn = 0;
         for (int b = 0; b < n_log2; b++) tn |= ((i >> b) & 1) << (n_log2 - 1 - b);
         if (tmap[tn].kind == TONE_NULL) begin
-          v = '{re: 16'($rtoi(40.0 * gauss())), im: 16'($rtoi(40.0 * gauss()))};
+          v = '{re: 16'($rtoi(data_sd * gauss())), im: 16'($rtoi(data_sd * gauss()))};
           if (!drop) add_power(slot, c, v, ex[c] - bs_e0[slot][c]);
         end else begin
           v = '{re: 16'($urandom_range(0, 1) ? 3000 : -3000),
@@ -823,8 +840,16 @@ module tb_est
           real want;
           int  ratio_re;
           int  ratio_im;
+          int  x;
           if (!m[c]) continue;
-          want = noise_model[c] < 1.0 ? 1.0 : noise_model[c];
+          // a raised exponent carries the estimate and its noise
+          x = noise_scale_model(slot, c);
+          if (x != 0) begin
+            for (int e = 0; e < n_entries; e++)
+              for (int i = 0; i < 4; i++) amod[e][c][i] = cscale(amod[e][c][i], 2.0 ** (-x));
+          end
+          want = noise_model[c] / (4.0 ** x);
+          if (want < 1.0) want = 1.0;
           if (noise[c] > want * 1.03 + 2 || noise[c] < want * 0.97 - 2) begin
             errors++;
             $display("MISMATCH noise chain %0d got %0d want %0.1f", c, noise[c], want);
@@ -844,10 +869,12 @@ module tb_est
             $display("MEASURE est_ratio_%s_chain0 %0d %0d want %0.1f %0.1f", name, ratio_re,
                      ratio_im, ratio_model[c].re, ratio_model[c].im);
           end
-          if (texp[c] != EXP_W'((c == 0 && n_train > 1) ? 1 : 0)) begin
+          if (texp[c] != EXP_W'(((c == 0 && n_train > 1) ? 1 : 0) + x)) begin
             errors++;
-            $display("MISMATCH texp chain %0d", c);
+            $display("MISMATCH texp chain %0d got %0d with scale %0d", c, $signed(texp[c]), x);
           end
+          if (x != 0) $display("MEASURE est_noise_scale_%s_chain%0d %0d noise %0d", name, c, x,
+                               noise[c]);
         end
       end
       if (est_vld) begin
@@ -1204,6 +1231,29 @@ module tb_est
     end
     m = '1;
     run_burst(2, 0, m, "after_swap");
+
+    // noise beyond the 16-bit range at the training exponent, at about 9 and 5 dB SNR
+    m = '1;
+    train_sd = 1100.0;
+    data_sd = 550.0;
+    run_burst(4, 0, m, "snr9");
+    for (int d = 0; d < 3; d++) send_data(1, d == 2, m);
+    check_bnoise(1, 1, "snr9");
+    train_sd = 1700.0;
+    data_sd = 850.0;
+    run_burst(4, 0, m, "snr5");
+    for (int d = 0; d < 3; d++) send_data(1, d == 2, m);
+    check_bnoise(1, 1, "snr5");
+    // chain 0, whose second training symbol has the higher exponent, at about -1 dB
+    train_sd = 3400.0;
+    data_sd = 1700.0;
+    m = '0;
+    m[0] = 1'b1;
+    run_burst(4, 0, m, "snr_m1");
+    for (int d = 0; d < 3; d++) send_data(1, d == 2, m);
+    check_bnoise(1, 1, "snr_m1");
+    train_sd = 20.0;
+    data_sd = 40.0;
 
     // the smallest tone map a commit accepts, every chain count
     min_map = 1'b1;
