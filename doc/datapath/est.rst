@@ -85,9 +85,8 @@ the same clock. A flush of the current slot returns est to idle from
 accumulation, drain or the wait for ``i_eq_ready``. A flush during the divisions
 or the stream is ignored, because they end within a few hundred clocks.
 
-When a flush ends the accumulation, the steps still in its pipeline (up to about
-13 tones) run out from the clock after the flush without reading or writing the
-tone banks, using the shared products or forming pair moments. They cannot meet
+When a flush ends the accumulation, the steps still in its pipeline run out
+from the clock after the flush without reading or writing the tone banks, using the shared products or forming pair moments. They cannot meet
 the next burst, or a tone map and N that a bank swap has changed meanwhile.
 Tones still in the phase hold queue are discarded at one per clock. Tones,
 noise powers, moments and quotients of a flushed burst that are still in flight
@@ -98,12 +97,20 @@ one of the next burst in the same slot. It relies on fft dropping a flushed
 slot's tones from the flush on. Later symbols of the flushed burst are ignored by
 the order rule above.
 
+``make test TEST=est`` flushes a pending plan while the estimate waits for
+``i_eq_ready`` and while it streams, and then runs the next burst. It also flushes
+bursts inside their training in three ways: with the rest of the cut symbol
+still arriving while the next burst of the slot starts, with the next plan one
+clock behind the flush, and with N changed from 128 to 64 two clocks after the
+flush, where no tone bank may be written from the clock after the flush on.
+
 =================  =====  ==========================================================
 port               dir    use
 =================  =====  ==========================================================
 i_plan_vld/i_plan  in     slot and n_train of the next burst
 i_flush            in     a set bit returns est to idle if it is the current slot,
-                          and closes that slot's whole-burst noise
+                          drops a pending plan of that slot and closes that
+                          slot's whole-burst noise
 i_tone_vld/i_tone  in     FFT output of every symbol, one tone per clock at most
 i_tph_vld/idx/tph  in     residual phase of training symbol idx, ANGLE units
 i_nco_load/slot    in     coarse load of the NCO and the slot that owns it
@@ -439,9 +446,11 @@ mantissa units at exponent E(c) + x(c) is noise(c)·16. The FFT's exponent rule
 keeps the mean tone power within a fixed range of full scale, so without the
 scale noise(c) would saturate at a fixed SNR whatever the input level. Each step
 of x(c) gives 6 dB more range, and the A terms lose one bit per step, which lies
-far below the noise at those SNRs. A null tone whose mirror carries a signal
-also holds that tone's image, so at high SNR the estimate is biased upward by
-the image power.
+far below the noise at those SNRs. ``make test TEST=est`` runs four-symbol
+bursts at about 9, 5 and -1 dB SNR per tone, which take x(c) from 0 to 2, and
+checks ``o_noise``, ``o_texp``, the estimate and the record value. A null tone
+whose mirror carries a signal also holds that tone's image, so at high SNR the
+estimate is biased upward by the image power.
 
 Whole-burst noise
 ~~~~~~~~~~~~~~~~~
