@@ -187,6 +187,8 @@
 #define FGR_REC_W_LSB                0u
 #define FGR_REC_RATIO_LSB            32u
 #define FGR_REC_NOISE_W              16u
+#define FGR_REC_NOISE_MANT_W         14u
+#define FGR_REC_NOISE_SCALE_LSB      14u
 
 /* LLR BEAT AND BUFFER */
 #define FGR_LLR_TONE_LSB             48u
