@@ -496,7 +496,7 @@ beat   bits         field
 3+c    63:32        residual image ratio of chain c, real in 63:48, imaginary in 47:32
                     (DONE)
 7      16c+15:16c   whole-burst noise of chain c, scale b in 16c+15:16c+14 and mantissa m
-                    in 16c+13:16c, the variance m·4^b (DONE)
+                    in 16c+13:16c, read as m·4^b (DONE)
 =====  ===========  =====================================================================
 
 Bits not listed are zero. The fields marked DONE are zero in every other record,
