@@ -28,6 +28,8 @@ module fgr_fe
   localparam int SNAP_LOG2 = 6;  // DC snapshot period, 64 sample times
   localparam int AGE_W = 16;  // tracker updates since blanking, saturating
   localparam int WIN_LEN = 46;  // DC window, three 16-sample boxes in series
+  localparam int COPY_LEN = 64;  // held samples before a disarmed tracker takes the held value
+  localparam int HELD_CNT_W = 7;
   localparam int WIN_CNT_W = 6;
   localparam int WIN_SHIFT = 6;  // weights sum to 2^12, codes are 2^-18 of dc
   localparam int SUM_W = 24;
@@ -105,6 +107,8 @@ module fgr_fe
   smp_t s2_yi_r, s2_yq_r, s3_yi_r, s3_yq_r, s4_yi_r, s4_yq_r, s5_yi_r, s5_yq_r;
   smp_t s6_yi_r, s6_yq_r, s7_yi_r, s7_yq_r, s8_yi_r, s8_yq_r, s9_yi_r, s9_yq_r;
   smp_t s10_yi_r, s10_yq_r;
+  smp_t s2_si_r, s2_sq_r;  // previous beat's codes, for the tracker
+  logic s2_track_r, s2_prev_en_r, s2_prev_free_r, s2_clear_r, s2_copy_r;
   logic [SQ_W:0] s3_ii_r, s4_ii_r, s5_ii_r, s4_qq_r, s5_qq_r;
   logic signed [SQ_W:0] s5_iq_r;
   logic [POW_W-1:0] s5_pw_r;
@@ -127,6 +131,16 @@ module fgr_fe
   logic signed [   DC_W-1:0] dc_q_r                                           [NUM_CHAINS];
   logic signed [   DC_W-1:0] snap_i_r                                         [NUM_CHAINS][2];
   logic signed [   DC_W-1:0] snap_q_r                                         [NUM_CHAINS][2];
+  logic signed [   DC_W-1:0] held_i_r                                         [NUM_CHAINS];
+  logic signed [   DC_W-1:0] held_q_r                                         [NUM_CHAINS];
+  logic                      quiet_r                                          [NUM_CHAINS];
+  smp_t                      prev_si_r                                        [NUM_CHAINS];
+  smp_t                      prev_sq_r                                        [NUM_CHAINS];
+  logic                      prev_track_r                                     [NUM_CHAINS];
+  logic                      prev_en_r                                        [NUM_CHAINS];
+  logic                      prev_free_r                                      [NUM_CHAINS];
+  logic                      armed_r                                          [NUM_CHAINS];
+  logic        [HELD_CNT_W-1:0] held_cnt_r                                    [NUM_CHAINS];
   logic                      hold_prev_r                                      [NUM_CHAINS];
   logic        [  AGE_W-1:0] age_r                                            [NUM_CHAINS];
   logic                      win_on_r                                         [NUM_CHAINS];
@@ -212,10 +226,16 @@ module fgr_fe
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       {s2_vld_r, s3_vld_r, s4_vld_r, s5_vld_r, s6_vld_r} <= '0;
+      s2_track_r <= 1'b0;
+      s2_clear_r <= 1'b0;
+      s2_copy_r  <= 1'b0;
       {s7_vld_r, s8_vld_r, s9_vld_r, s10_vld_r, s11_vld_r} <= '0;
     end else begin
       {s2_vld_r, s3_vld_r, s4_vld_r, s5_vld_r, s6_vld_r} <=
           {s1_vld, s2_vld_r, s3_vld_r, s4_vld_r, s5_vld_r};
+      s2_track_r <= s1_vld && s1_prev_track;
+      s2_clear_r <= s1_vld && s1_pop && s1_beat.blank;
+      s2_copy_r  <= s1_vld && s1_pop && s1_hold && (s1_held_cnt == HELD_CNT_W'(COPY_LEN - 1));
       {s7_vld_r, s8_vld_r, s9_vld_r, s10_vld_r, s11_vld_r} <=
           {s6_vld_r, s7_vld_r, s8_vld_r, s9_vld_r, s10_vld_r};
     end
@@ -232,16 +252,18 @@ module fgr_fe
   end
 
   // STAGE 2: HOLD, SCALING, FLAGS AND DC REMOVAL
-  // A settled chain's first held beat goes back to the older snapshot, 65 to 128 sample times
-  // old, because the detector triggers 20 to 40 samples into the short training. Snapshots move
-  // only on free beats, so a gap in the hold cannot bring back a value taken inside the training.
-  // A chain less than one time constant past a gain step may still have the old gain's offset in
-  // both snapshots, so its hold opens the DC window instead.
+  // A held beat removes the chain's held estimate and a free beat the tracker. A settled chain's
+  // first held beat takes the older snapshot, 65 to 128 sample times old, because the detector
+  // triggers 20 to 40 samples into the short training. A chain less than one time constant past
+  // a gain step may still have the old gain's offset in both snapshots, so its hold takes the
+  // tracker and opens the DC window instead.
   smp_t s1_si, s1_sq, s1_di, s1_dq;
-  logic signed [DC_W-1:0] s1_dc_i, s1_dc_q;
-  logic signed [DC_W:0] s1_ei, s1_eq;
+  logic signed [DC_W-1:0] s1_dc_i, s1_dc_q, s1_held_i, s1_held_q, s1_rm_i, s1_rm_q;
   logic s1_hold, s1_start, s1_restore, s1_snap;
+  smp_t s1_prev_si, s1_prev_sq;
+  logic s1_prev_track, s1_prev_en, s1_prev_free;
   logic [AGE_W-1:0] s1_age, s1_settled_age;
+  logic [HELD_CNT_W-1:0] s1_held_cnt;
   logic s1_win_first, s1_window;
   logic [WIN_CNT_W-1:0] s1_win_cnt;
   logic signed [SUM_W-1:0] s1_sum1_i, s1_sum1_q;
@@ -260,11 +282,25 @@ module fgr_fe
     s1_sum1_q      = '0;
     s1_dc_i        = '0;
     s1_dc_q        = '0;
+    s1_held_i      = '0;
+    s1_held_q      = '0;
+    s1_prev_si     = '0;
+    s1_prev_sq     = '0;
+    s1_prev_track  = 1'b0;
+    s1_prev_en     = 1'b0;
+    s1_held_cnt    = '0;
+    s1_prev_free   = 1'b0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
       if (s1_beat.chain == c[CHAIN_W-1:0]) begin
         s1_age       = age_r[c];
         s1_start     = s1_pop && s1_hold && !hold_prev_r[c];
         s1_restore   = s1_start && (age_r[c] >= s1_settled_age);
+        s1_held_cnt   = s1_start ? '0 : held_cnt_r[c];
+        s1_prev_si    = prev_si_r[c];
+        s1_prev_sq    = prev_sq_r[c];
+        s1_prev_track = s1_pop && prev_track_r[c];
+        s1_prev_en    = prev_en_r[c];
+        s1_prev_free  = prev_free_r[c];
         s1_win_first = s1_start && (age_r[c] < s1_settled_age) && !s1_beat.blank;
         s1_window    = s1_win_first
                        || (s1_pop && s1_hold && !s1_start && win_on_r[c] && !s1_beat.blank);
@@ -273,23 +309,28 @@ module fgr_fe
           s1_sum1_i  = sum1_i_r[c];
           s1_sum1_q  = sum1_q_r[c];
         end
+        s1_dc_i = dc_i_r[c];
+        s1_dc_q = dc_q_r[c];
         if (s1_restore) begin
-          s1_dc_i = snap_i_r[c][1];
-          s1_dc_q = snap_q_r[c][1];
+          s1_held_i = snap_i_r[c][1];
+          s1_held_q = snap_q_r[c][1];
+        end else if (s1_start) begin
+          s1_held_i = dc_i_r[c];
+          s1_held_q = dc_q_r[c];
         end else begin
-          s1_dc_i = dc_i_r[c];
-          s1_dc_q = dc_q_r[c];
+          s1_held_i = held_i_r[c];
+          s1_held_q = held_q_r[c];
         end
       end
     end
+    s1_rm_i = s1_hold ? s1_held_i : s1_dc_i;
+    s1_rm_q = s1_hold ? s1_held_q : s1_dc_q;
     s1_sum1_i = s1_sum1_i + SUM_W'($signed(s1_i));
     s1_sum1_q = s1_sum1_q + SUM_W'($signed(s1_q));
     s1_si = smp_t'($signed(s1_i)) <<< 3;
     s1_sq = smp_t'($signed(s1_q)) <<< 3;
-    s1_di = smp_t'((s1_dc_i + DC_W'(1 << (DC_FRAC - 1))) >>> DC_FRAC);
-    s1_dq = smp_t'((s1_dc_q + DC_W'(1 << (DC_FRAC - 1))) >>> DC_FRAC);
-    s1_ei = ((DC_W + 1)'(s1_si) <<< DC_FRAC) - (DC_W + 1)'(s1_dc_i);
-    s1_eq = ((DC_W + 1)'(s1_sq) <<< DC_FRAC) - (DC_W + 1)'(s1_dc_q);
+    s1_di = smp_t'((s1_rm_i + DC_W'(1 << (DC_FRAC - 1))) >>> DC_FRAC);
+    s1_dq = smp_t'((s1_rm_q + DC_W'(1 << (DC_FRAC - 1))) >>> DC_FRAC);
   end
 
   function automatic logic is_rail(code_t code);
@@ -309,6 +350,10 @@ module fgr_fe
     s2_r.blank <= s1_beat.en && s1_beat.blank;
     s2_yi_r    <= s1_si - s1_di;
     s2_yq_r    <= s1_sq - s1_dq;
+    s2_si_r    <= s1_prev_si;
+    s2_sq_r    <= s1_prev_sq;
+    s2_prev_en_r <= s1_prev_en;
+    s2_prev_free_r <= s1_prev_free;
     s2_win_r   <= '{
         on: s1_vld && s1_window,
         first: s1_win_first,
@@ -323,11 +368,17 @@ module fgr_fe
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
-        dc_i_r[c]      <= '0;
-        dc_q_r[c]      <= '0;
         snap_i_r[c]    <= '{default: '0};
         snap_q_r[c]    <= '{default: '0};
+        held_i_r[c]    <= '0;
+        held_q_r[c]    <= '0;
         hold_prev_r[c] <= 1'b0;
+        prev_si_r[c]   <= '0;
+        prev_sq_r[c]   <= '0;
+        prev_track_r[c] <= 1'b0;
+        prev_en_r[c]   <= 1'b0;
+        held_cnt_r[c]  <= '0;
+        prev_free_r[c] <= 1'b0;
         age_r[c]       <= '0;
         win_on_r[c]    <= 1'b0;
         win_cnt_r[c]   <= '0;
@@ -337,35 +388,84 @@ module fgr_fe
     end else begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
         if (s4_vld_r && s4_load_r && (s4_r.chain == c[CHAIN_W-1:0])) begin
-          dc_i_r[c]   <= s4_mean_i;
-          dc_q_r[c]   <= s4_mean_q;
+          held_i_r[c] <= s4_mean_i;
+          held_q_r[c] <= s4_mean_q;
           snap_i_r[c] <= '{s4_mean_i, s4_mean_i};
           snap_q_r[c] <= '{s4_mean_q, s4_mean_q};
           age_r[c]    <= '1;
         end else if (s1_vld && s1_pop && (s1_beat.chain == c[CHAIN_W-1:0])) begin
           hold_prev_r[c] <= s1_hold;
+          prev_si_r[c]   <= s1_si;
+          prev_sq_r[c]   <= s1_sq;
+          prev_track_r[c] <= !s1_beat.blank;
+          prev_en_r[c]   <= s1_beat.en;
+          prev_free_r[c] <= !s1_hold;
+          held_i_r[c]    <= s1_held_i;
+          held_q_r[c]    <= s1_held_q;
           if (s1_restore) begin
-            snap_i_r[c][0] <= s1_dc_i;
-            snap_q_r[c][0] <= s1_dc_q;
+            snap_i_r[c][0] <= s1_held_i;
+            snap_q_r[c][0] <= s1_held_q;
           end else if (s1_snap && !s1_hold) begin
             snap_i_r[c] <= '{s1_dc_i, snap_i_r[c][0]};
             snap_q_r[c] <= '{s1_dc_q, snap_q_r[c][0]};
           end
-          if (!s1_beat.blank && !s1_hold) begin
-            dc_i_r[c] <= s1_dc_i + DC_W'(s1_ei >>> i_cfg.dc_shift);
-            dc_q_r[c] <= s1_dc_q + DC_W'(s1_eq >>> i_cfg.dc_shift);
-          end else begin
-            dc_i_r[c] <= s1_dc_i;
-            dc_q_r[c] <= s1_dc_q;
-          end
           if (s1_beat.blank) age_r[c] <= '0;
           else if (!s1_hold && (s1_age != '1)) age_r[c] <= s1_age + 1'b1;
           win_on_r[c] <= s1_window && (s1_win_cnt != WIN_CNT_W'(WIN_LEN - 1));
+          if (s1_hold && (s1_held_cnt != HELD_CNT_W'(COPY_LEN))) held_cnt_r[c] <= s1_held_cnt + 1'b1;
           if (s1_window) begin
             win_cnt_r[c] <= s1_win_cnt + 1'b1;
             sum1_i_r[c]  <= s1_sum1_i;
             sum1_q_r[c]  <= s1_sum1_q;
           end
+        end
+      end
+    end
+  end
+
+  // DC TRACKER
+  // Each popped beat takes the tracker step of the chain's previous popped beat, whose signal gate
+  // is known by then, so the first sample of a strong burst never enters the tracker. An armed
+  // tracker steps on quiet beats only, held or not. Other stations' bursts then leave no error in
+  // it, and a run of rejected triggers cannot freeze an error that is there. A blanked beat
+  // disarms it, so that a DC jump at a gain step, which makes the chain loud, is followed on free
+  // beats until the chain is quiet again. A disarmed tracker takes the held value at the 64th
+  // sample of a hold, which a rejected trigger never reaches, because the window of a trigger
+  // late in another burst's training can average samples past that training.
+  logic signed [DC_W-1:0] s2_dc_i, s2_dc_q;
+  logic signed [DC_W:0] s2_ei, s2_eq;
+  logic s2_step;
+
+  always_comb begin
+    s2_dc_i = '0;
+    s2_dc_q = '0;
+    s2_step = 1'b0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (s2_r.chain == c[CHAIN_W-1:0]) begin
+        s2_dc_i = dc_i_r[c];
+        s2_dc_q = dc_q_r[c];
+        s2_step = s2_track_r
+                  && (quiet_r[c] || !s2_prev_en_r || (s2_prev_free_r && !armed_r[c]));
+      end
+    end
+    s2_ei = ((DC_W + 1)'(s2_si_r) <<< DC_FRAC) - (DC_W + 1)'(s2_dc_i);
+    s2_eq = ((DC_W + 1)'(s2_sq_r) <<< DC_FRAC) - (DC_W + 1)'(s2_dc_q);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        dc_i_r[c] <= '0;
+        dc_q_r[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (s2_vld_r && s2_copy_r && !armed_r[c] && (s2_r.chain == c[CHAIN_W-1:0])) begin
+          dc_i_r[c] <= held_i_r[c];
+          dc_q_r[c] <= held_q_r[c];
+        end else if (s2_step && (s2_r.chain == c[CHAIN_W-1:0])) begin
+          dc_i_r[c] <= s2_dc_i + DC_W'(s2_ei >>> i_cfg.dc_shift);
+          dc_q_r[c] <= s2_dc_q + DC_W'(s2_eq >>> i_cfg.dc_shift);
         end
       end
     end
@@ -615,13 +715,23 @@ module fgr_fe
     if (!i_rst_n) begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
         floor_r[c] <= '1;
+        quiet_r[c] <= 1'b1;
+        armed_r[c] <= 1'b0;
         m_ii_r[c]  <= '0;
         m_qq_r[c]  <= '0;
         m_iq_r[c]  <= '0;
       end
     end else begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
-        if (s5_free && (s5_r.chain == c[CHAIN_W-1:0])) floor_r[c] <= s5_floor_new;
+        if (s5_free && (s5_r.chain == c[CHAIN_W-1:0])) begin
+          floor_r[c] <= s5_floor_new;
+          quiet_r[c] <= !s5_gate;
+        end
+
+        // A blanked beat disarms the tracker in stage 2, never in the clock of a stage 5 of the
+        // same chain.
+        if (s2_vld_r && s2_clear_r && (s2_r.chain == c[CHAIN_W-1:0])) armed_r[c] <= 1'b0;
+        else if (s5_free && !s5_gate && (s5_r.chain == c[CHAIN_W-1:0])) armed_r[c] <= 1'b1;
         if (s5_update && (s5_r.chain == c[CHAIN_W-1:0])) begin
           m_ii_r[c] <= s5_ii_old + $unsigned(MOM_W'(s5_ii_diff >>> MOM_SHIFT));
           m_qq_r[c] <= s5_qq_old + $unsigned(MOM_W'(s5_qq_diff >>> MOM_SHIFT));
@@ -891,18 +1001,25 @@ module fgr_fe
       && (wa_im_r[c] >= -wa_t'(1 << WA_FRAC)) && (wa_im_r[c] < wa_t'(1 << WA_FRAC)));
     a_floor_min :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) floor_r[c] >= FLOOR_MIN);
-    // Held beats leave the chain's DC estimate where it was.
-    logic signed [DC_W-1:0] dc_i_before, dc_q_before;
-    logic                   held_beat;
+    // Held beats keep the held estimate, and an armed tracker does not step on a loud beat.
+    logic signed [DC_W-1:0] held_i_before, held_q_before, dc_i_before, dc_q_before;
+    logic                   held_beat, loud_beat;
     always_ff @(posedge i_clk) begin
-      held_beat   <= s1_vld && s1_pop && (s1_beat.chain == c[CHAIN_W-1:0]) && s1_hold
-                     && hold_prev_r[c];
-      dc_i_before <= dc_i_r[c];
-      dc_q_before <= dc_q_r[c];
+      held_beat     <= s1_vld && s1_pop && (s1_beat.chain == c[CHAIN_W-1:0]) && s1_hold
+                       && hold_prev_r[c];
+      loud_beat     <= s2_vld_r && (s2_r.chain == c[CHAIN_W-1:0]) && !quiet_r[c]
+                       && s2_prev_en_r && armed_r[c];
+      held_i_before <= held_i_r[c];
+      held_q_before <= held_q_r[c];
+      dc_i_before   <= dc_i_r[c];
+      dc_q_before   <= dc_q_r[c];
     end
     a_dc_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      held_beat |-> (dc_i_r[c] == dc_i_before) && (dc_q_r[c] == dc_q_before));
+      held_beat |-> (held_i_r[c] == held_i_before) && (held_q_r[c] == held_q_before));
+    a_dc_loud :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      loud_beat |-> (dc_i_r[c] == dc_i_before) && (dc_q_r[c] == dc_q_before));
   end
 
   // The shared multipliers and the per-chain loops rely on beats of one chain being at least

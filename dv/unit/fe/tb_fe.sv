@@ -26,8 +26,15 @@ module tb_fe #(
   localparam int GAUSS_LOG_STEP = 4;
   localparam int SNAP_PERIOD = 64;
   localparam int WINDOW_LEN = 46;
+  localparam int COPY_LEN = 64;
   localparam longint AGE_MAX = (64'sd1 <<< 16) - 1;
   localparam int PREAMBLE_LEN = 160;  // periodic start of a stepped burst
+  localparam int FOREIGN_LEN = 100;  // unheld burst ahead of every third held one
+  localparam int TRIG_START = 3000;  // DC step and rejected-trigger holds from here
+  localparam int TRIG_END = 13000;
+  localparam int TRIG_SAMPLES = 13400;
+  localparam int TRIG_MEASURE = 13100;
+  localparam real TRIG_LIMIT = 6.0;  // residual of a (32, -24) LSB step, in LSB
   localparam real DC_ERROR_LIMIT_DB = -51.0;  // 0.1 dB of EVM at 35 dB SNR
   // The window's noise gain is -14.6 dB, so its error at 40 dB SNR is exponential with a mean
   // of -54.6 dB, and the limit sits 9.6 dB above that mean (a rate of 10^-4 per window).
@@ -154,6 +161,7 @@ module tb_fe #(
   int k_limit = NUM_SAMPLES;
   logic stim_on = 1'b0;
   logic gauss_on = 1'b0;
+  logic trig_on = 1'b0;
 
   // OFDM-like input: complex Gaussian bursts with noise gaps, imbalance as in the tone plan
   task automatic gauss_code(int c, int k, output logic [ADC_W-1:0] code_re,
@@ -163,7 +171,11 @@ module tb_fe #(
     x_re_v = 0.0;
     x_im_v = 0.0;
     offset = (k - GAUSS_LEAD) % GAUSS_PERIOD;
-    if (k >= GAUSS_LEAD && offset >= GAUSS_GAP) begin
+    if (foreign_burst(k)) begin
+      scale  = 2.0 * GAUSS_RMS / $sqrt(2.0);
+      x_re_v = scale * gauss();
+      x_im_v = scale * gauss();
+    end else if (k >= GAUSS_LEAD && offset >= GAUSS_GAP) begin
       scale  = GAUSS_RMS / $sqrt(2.0);
       x_re_v = scale * gauss();
       x_im_v = scale * gauss();
@@ -184,6 +196,18 @@ module tb_fe #(
   function automatic logic stepped_burst(int k);
     if (k < GAUSS_LEAD) return 1'b0;
     return ((k - GAUSS_LEAD) / GAUSS_PERIOD) % 3 == 1;
+  endfunction
+
+  // Another station's burst at twice the amplitude, with no hold, ending 24 to 256 samples
+  // before every third held burst.
+  function automatic logic foreign_burst(int k);
+    int burst, offset, gap;
+    if (k < GAUSS_LEAD + GAUSS_PERIOD) return 1'b0;
+    burst  = (k - GAUSS_LEAD) / GAUSS_PERIOD;
+    offset = (k - GAUSS_LEAD) % GAUSS_PERIOD;
+    gap    = 24 + (burst * 37) % 233;
+    return (burst % 3 == 0) && (offset >= GAUSS_GAP - gap - FOREIGN_LEN)
+        && (offset < GAUSS_GAP - gap);
   endfunction
 
   function automatic void preamble(int n, output real value_re, output real value_im);
@@ -248,6 +272,10 @@ module tb_fe #(
           if (!gauss_on && c == 0 && next_k[c] == HOLD_START) hold <= 1'b1;
           if (!gauss_on && c == 0 && next_k[c] == HOLD_END) hold <= 1'b0;
           if (gauss_on && c == 0) gauss_hold(next_k[c]);
+          if (trig_on && c == 0) begin
+            hold <= (next_k[c] >= TRIG_START) && (next_k[c] < TRIG_END)
+                    && ((next_k[c] - TRIG_START) % 49 != 48);
+          end
           if (gauss_on && stepped_burst(next_k[c] + 8)
               && ((next_k[c] + 8 - GAUSS_LEAD) % GAUSS_PERIOD) == GAUSS_GAP) begin
             agc_gain[c] <= agc_gain[c] + 7'd1;
@@ -291,6 +319,11 @@ module tb_fe #(
   logic gauss_log = 1'b0;
   longint dc_i[NUM_CHAINS], dc_q[NUM_CHAINS], pw[NUM_CHAINS], fl[NUM_CHAINS];
   longint snap_i[NUM_CHAINS][2], snap_q[NUM_CHAINS][2];
+  longint held_i[NUM_CHAINS], held_q[NUM_CHAINS];
+  logic quiet[NUM_CHAINS];
+  longint prev_si[NUM_CHAINS], prev_sq[NUM_CHAINS];
+  logic prev_track[NUM_CHAINS], prev_en[NUM_CHAINS], prev_free[NUM_CHAINS], armed[NUM_CHAINS];
+  int held_count[NUM_CHAINS];
   logic hold_prev[NUM_CHAINS];
   longint age[NUM_CHAINS];
   logic win_on[NUM_CHAINS];
@@ -324,6 +357,8 @@ module tb_fe #(
   int dc_n[NUM_CHAINS];
   int sample_n[NUM_CHAINS];
   int w_file, z_file;
+  longint trig_sum_i[NUM_CHAINS], trig_sum_q[NUM_CHAINS];
+  int trig_n[NUM_CHAINS];
   longint w_hold_re[NUM_CHAINS], w_hold_im[NUM_CHAINS];
 
   function automatic longint asr(longint value, int shift);
@@ -362,6 +397,16 @@ module tb_fe #(
       dc_q[c] = 0;
       snap_i[c] = '{0, 0};
       snap_q[c] = '{0, 0};
+      held_i[c] = 0;
+      held_q[c] = 0;
+      quiet[c] = 1'b1;
+      prev_si[c] = 0;
+      prev_sq[c] = 0;
+      prev_track[c] = 1'b0;
+      prev_en[c] = 1'b0;
+      prev_free[c] = 1'b0;
+      armed[c] = 1'b0;
+      held_count[c] = 0;
       hold_prev[c] = 1'b0;
       age[c] = 0;
       win_on[c] = 1'b0;
@@ -399,7 +444,7 @@ module tb_fe #(
   endfunction
 
   // DC state of one beat that pops a sample, enabled or not; returns the estimate it removes
-  task automatic dc_beat(int c, longint sidx, sample_t smp, logic blank, logic hold,
+  task automatic dc_beat(int c, longint sidx, sample_t smp, logic en, logic blank, logic hold,
                          output longint dc_use_i, output longint dc_use_q);
     longint s_i, s_q, mean_i, mean_q;
     logic start, settled, in_window;
@@ -413,10 +458,13 @@ module tb_fe #(
         live_db = dc_error_db(c, dc_i[c], dc_q[c]);
         if (live_db > dc_err_live_db) dc_err_live_db = live_db;
       end
-      dc_i[c] = snap_i[c][1];
-      dc_q[c] = snap_q[c][1];
-      snap_i[c][0] = dc_i[c];
-      snap_q[c][0] = dc_q[c];
+      held_i[c] = snap_i[c][1];
+      held_q[c] = snap_q[c][1];
+      snap_i[c][0] = held_i[c];
+      snap_q[c][0] = held_q[c];
+    end else if (start) begin
+      held_i[c] = dc_i[c];
+      held_q[c] = dc_q[c];
     end else if (!hold && sidx % SNAP_PERIOD == 0) begin
       snap_i[c][1] = snap_i[c][0];
       snap_q[c][1] = snap_q[c][0];
@@ -440,20 +488,38 @@ module tb_fe #(
       if (gauss_on && !in_window && sidx >= GAUSS_LEAD
           && ((sidx - GAUSS_LEAD) % GAUSS_PERIOD) >= GAUSS_GAP) begin
         real held_db;
-        held_db = dc_error_db(c, dc_i[c], dc_q[c]);
+        held_db = dc_error_db(c, held_i[c], held_q[c]);
         if (stepped_burst(int'(sidx) - 16)) begin
           if (held_db > dc_err_window_db) dc_err_window_db = held_db;
         end else if (held_db > dc_err_held_db) begin
           dc_err_held_db = held_db;
         end
       end
+      dc_use_i = held_i[c];
+      dc_use_q = held_q[c];
+    end else begin
+      dc_use_i = dc_i[c];
+      dc_use_q = dc_q[c];
     end
-    dc_use_i = dc_i[c];
-    dc_use_q = dc_q[c];
-    if (!blank && !hold) begin
-      dc_i[c] = dc_i[c] + asr(s_i * 32768 - dc_i[c], DC_SHIFT);
-      dc_q[c] = dc_q[c] + asr(s_q * 32768 - dc_q[c], DC_SHIFT);
+    // the tracker takes the step of the previous popped beat
+    if (prev_track[c] && (quiet[c] || !prev_en[c] || (prev_free[c] && !armed[c]))) begin
+      dc_i[c] = dc_i[c] + asr(prev_si[c] * 32768 - dc_i[c], DC_SHIFT);
+      dc_q[c] = dc_q[c] + asr(prev_sq[c] * 32768 - dc_q[c], DC_SHIFT);
     end
+    if (start) held_count[c] = 0;
+    if (hold) begin
+      if (held_count[c] == COPY_LEN - 1 && !armed[c]) begin
+        dc_i[c] = held_i[c];
+        dc_q[c] = held_q[c];
+      end
+      if (held_count[c] < COPY_LEN) held_count[c]++;
+    end
+    prev_si[c] = s_i;
+    prev_sq[c] = s_q;
+    prev_track[c] = !blank;
+    prev_en[c] = en;
+    prev_free[c] = !hold;
+    if (blank) armed[c] = 1'b0;
     if (blank) age[c] = 0;
     else if (!hold && age[c] < AGE_MAX) age[c]++;
     if (in_window && win_i[c].size() == WINDOW_LEN) begin
@@ -463,12 +529,11 @@ module tb_fe #(
         mean_i += win_weight[j] * win_i[c][j];
         mean_q += win_weight[j] * win_q[c][j];
       end
-      dc_i[c] = mean_i * 64;
-      dc_q[c] = mean_q * 64;
-      snap_i[c] = '{dc_i[c], dc_i[c]};
-      snap_q[c] = '{dc_q[c], dc_q[c]};
+      held_i[c] = mean_i * 64;
+      held_q[c] = mean_q * 64;
+      snap_i[c] = '{held_i[c], held_i[c]};
+      snap_q[c] = '{held_q[c], held_q[c]};
       age[c] = AGE_MAX;
-      win_on[c] = 1'b0;
       win_loads[c]++;
     end
   endtask
@@ -481,7 +546,7 @@ module tb_fe #(
     logic gate;
     s_i = longint'($signed(smp.i)) * 8;
     s_q = longint'($signed(smp.q)) * 8;
-    dc_beat(c, sidx, smp, blank_dc, hold, dc_use_i, dc_use_q);
+    dc_beat(c, sidx, smp, 1'b1, blank_dc, hold, dc_use_i, dc_use_q);
     y_i = s_i - asr(dc_use_i + 16384, 15);
     y_q = s_q - asr(dc_use_q + 16384, 15);
     // correction with w as the previous beat left it
@@ -515,6 +580,8 @@ module tb_fe #(
       p = y_i * y_i + y_q * y_q;
       pw[c] = pw[c] + asr(p - pw[c], 4);
       gate = (pw[c] * 65536) > (fl[c] * 8);
+      quiet[c] = !gate;
+      if (!gate) armed[c] = 1'b1;
       if (pw[c] * 65536 < fl[c]) begin
         fl[c] = fl[c] - ((fl[c] - pw[c] * 65536) >> 6);
       end else begin
@@ -670,7 +737,7 @@ module tb_fe #(
           end
           if (rec.pop) begin
             longint dc_use_i, dc_use_q;
-            dc_beat(c, rec.sidx, rec.smp, rec.blank_cnt_on, rec.hold, dc_use_i, dc_use_q);
+            dc_beat(c, rec.sidx, rec.smp, 1'b0, rec.blank_cnt_on, rec.hold, dc_use_i, dc_use_q);
           end
         end else begin
           if (rec.blank) blank_beats[c]++;
@@ -688,6 +755,11 @@ module tb_fe #(
                   wp_re[c], wp_im[c]);
             end
             errors++;
+          end
+          if (trig_on && cs.sidx >= TRIG_MEASURE && cs.sidx < TRIG_SAMPLES) begin
+            trig_sum_i[c] += longint'(x_re);
+            trig_sum_q[c] += longint'(x_im);
+            trig_n[c]++;
           end
           if (sample_n[c] >= 2000 && sample_n[c] < TONE_START) begin
             sum_i[c] += longint'(x_re);
@@ -939,6 +1011,44 @@ module tb_fe #(
     while (!all_done()) @(posedge clk);
     repeat (100) @(posedge clk);
     stim_on = 1'b0;
+
+    // DC step of (4, -3) codes under holds of 48 sample times with one free sample between
+    // them, as a run of rejected triggers makes them; the tracker must have followed the step
+    // when the holds end
+    repeat (20) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      for (int k = 0; k < TRIG_SAMPLES; k++) begin
+        code_i[c][k] = quantize(100.0 + 30.0 * c + ((k >= TRIG_START) ? 4.0 : 0.0) + 2.83 * gauss());
+        code_q[c][k] = quantize(-80.0 - ((k >= TRIG_START) ? 3.0 : 0.0) + 2.83 * gauss());
+      end
+      next_k[c] = 0;
+      trig_sum_i[c] = 0;
+      trig_sum_q[c] = 0;
+      trig_n[c] = 0;
+    end
+    k_limit = TRIG_SAMPLES;
+    trig_on = 1'b1;
+    stim_on = 1'b1;
+    while (!all_done()) @(posedge clk);
+    repeat (100) @(posedge clk);
+    stim_on = 1'b0;
+    trig_on = 1'b0;
+    hold    = 1'b0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      real mean_i, mean_q;
+      mean_i = real'(trig_sum_i[c]) / real'(trig_n[c] > 0 ? trig_n[c] : 1);
+      mean_q = real'(trig_sum_q[c]) / real'(trig_n[c] > 0 ? trig_n[c] : 1);
+      $display("MEASURE dc_step_under_holds_chain%0d %.2f %.2f LSB16 over %0d samples", c, mean_i,
+               mean_q, trig_n[c]);
+      if (trig_n[c] < 200 || mean_i > TRIG_LIMIT || mean_i < -TRIG_LIMIT || mean_q > TRIG_LIMIT
+          || mean_q < -TRIG_LIMIT) begin
+        $display("ERROR chain %0d DC step under repeated holds not followed", c);
+        errors++;
+      end
+    end
 
     // REPORT
     for (int c = 0; c < NUM_CHAINS; c++) begin
