@@ -46,6 +46,7 @@ module fgr_det
   localparam int SHIFT_W = 5;
   localparam int THR_W = OPERAND_W + 8;  // shared product
   localparam int ACC_W = SUM_W + 6;  // R and L over the qualification stretch
+  localparam int PART_LOG2 = 4;  // L is summed over three 16-sample parts of the stretch
   localparam int S_W = PSUM_W + 6;  // S over the qualification stretch
   localparam int MAG_W = CWIN_W + 1;
   localparam int FLOOR_DOWN = 4;
@@ -568,9 +569,11 @@ module fgr_det
   logic [SHIFT_W-1:0] t1_level_shift;
   logic in_qual;
   logic qual_first;
+  logic part_first;
 
   assign in_qual = (state_r == QUAL);
   assign qual_first = (qcnt_r == '0);
+  assign part_first = (qcnt_r[PART_LOG2-1:0] == '0);
 
   always_comb begin
     t1_c_re = c_re_r + CWIN_W'(t1_cs_re_r) - CWIN_W'(old_cs_re);
@@ -644,8 +647,8 @@ module fgr_det
         if (in_qual) begin
           r_re_r   <= (qual_first ? acc_t'(0) : r_re_r) + acc_t'(t1_cs_re_r);
           r_im_r   <= (qual_first ? acc_t'(0) : r_im_r) + acc_t'(t1_cs_im_r);
-          l_re_r   <= (qual_first ? acc_t'(0) : l_re_r) + acc_t'(t1_ls_re_r);
-          l_im_r   <= (qual_first ? acc_t'(0) : l_im_r) + acc_t'(t1_ls_im_r);
+          l_re_r   <= (part_first ? acc_t'(0) : l_re_r) + acc_t'(t1_ls_re_r);
+          l_im_r   <= (part_first ? acc_t'(0) : l_im_r) + acc_t'(t1_ls_im_r);
           ps_acc_r <= (qual_first ? '0 : ps_acc_r) + S_W'(t1_ps_r);
           k_r      <= (!qual_first && k_r) || t1_clip_r;
         end
@@ -795,7 +798,10 @@ module fgr_det
   // The stretch sums, the sample index and the arm of t1 are not written again until the next
   // sample time reaches t1, so they are read here as held. The shift found at t3 is applied to
   // the held R, which keeps the width search and the shift in separate clocks.
-  localparam int RULE_W = ACC_W + 12;
+  // L restarts every 16 samples and the CW term weighs the sum of the parts' magnitudes. Two
+  // tones a multiple of 1.25 MHz apart that follow each other inside the stretch would otherwise
+  // cancel in a single lag-8 sum while they add in R.
+  localparam int RULE_W = ACC_W + 13;
 
   fgr_corr_t r16_scaled;
   logic [6:0] above_total;
@@ -803,6 +809,9 @@ module fgr_det
   logic periodic_ok;
   logic [RULE_W-1:0] rule_lhs;
   logic [RULE_W-1:0] rule_rhs;
+  logic [RULE_W-1:0] cw_term;
+  logic [RULE_W-1:0] cw_acc_r;  // weighted lag-8 magnitudes of the finished parts
+  logic part_last;
   logic decide;
 
   always_comb begin
@@ -811,7 +820,9 @@ module fgr_det
     above_total = 7'(above_cnt_r) + 7'(t4_above_r);
     plateau_ok = (8'(above_total) >= i_cfg.det_plateau);
     rule_lhs = RULE_W'(t4_mag_r_r) << 8;
-    rule_rhs = (RULE_W'(ps_acc_r) << 7) + ((RULE_W'(product_r) << t4_mag_l_shift_r) << 1);
+    cw_term = RULE_W'(product_r) << t4_mag_l_shift_r;
+    rule_rhs = (RULE_W'(ps_acc_r) << 7) + ((cw_acc_r + cw_term) << 1);
+    part_last = (qcnt_r[PART_LOG2-1:0] == '1);
     periodic_ok = (rule_lhs > rule_rhs);
     decide = (state_r == QUAL) && (qcnt_r == LAST_QUAL);
   end
@@ -822,6 +833,7 @@ module fgr_det
       qcnt_r        <= '0;
       above_cnt_r   <= '0;
       pcnt_r        <= '0;
+      cw_acc_r      <= '0;
       o_trig        <= 1'b0;
       o_trig_start  <= '0;
       o_qual        <= 1'b0;
@@ -844,6 +856,7 @@ module fgr_det
               state_r      <= QUAL;
               qcnt_r       <= '0;
               above_cnt_r  <= '0;
+              cw_acc_r     <= '0;
               o_trig       <= 1'b1;
               o_trig_start <= t1_sidx_r - START_LAG;
             end
@@ -851,6 +864,7 @@ module fgr_det
           QUAL: begin
             qcnt_r      <= decide ? '0 : qcnt_r + 1'b1;
             above_cnt_r <= 6'(above_total);
+            if (part_last) cw_acc_r <= cw_acc_r + cw_term;
             if (decide) begin
               if (plateau_ok && periodic_ok && !k_r) begin
                 state_r       <= PLATEAU;

@@ -18,6 +18,8 @@ module tb_det #(
   localparam int CW_WEIGHT = 8'h60;
   localparam real TONE_FREQ = 0.0419;  // cycles per sample
   localparam int WEAK_CW_SAMPLES = 20000;
+  localparam int HOP_LEN = 1000;  // samples between changes of the hopping CW
+  localparam int HOP_COUNT = 100;
 
   logic                             clk = 1'b0;
   logic                             rst_n = 1'b0;
@@ -143,7 +145,7 @@ module tb_det #(
   longint c_re, c_im;
   int state;  // 0 search, 1 qual, 2 plateau
   int qcount, above_count, pcount;
-  longint r_re, r_im, l_re, l_im, ps_sum;
+  longint r_re, r_im, l_re, l_im, l_parts, ps_sum;
   logic   k_flag;
   longint sidx = 0;
 
@@ -281,6 +283,7 @@ module tb_det #(
           r_im   = 0;
           l_re   = 0;
           l_im   = 0;
+          l_parts = 0;
           ps_sum = 0;
           k_flag = 1'b0;
         end
@@ -289,13 +292,18 @@ module tb_det #(
         r_im += cs_im;
         l_re += ls_re;
         l_im += ls_im;
+        if (qcount % 16 == 0) begin
+          l_parts += leading18(mag(l_re, l_im));
+          l_re = 0;
+          l_im = 0;
+        end
         ps_sum += ps;
         k_flag |= clip_any;
         above_count += int'(above);
         if (qcount == DET_Q) begin
           if (above_count >= int'(cfg.det_plateau) &&
               256 * mag(r_re, r_im) >
-                  128 * ps_sum + 2 * longint'(cfg.det_cw) * leading18(mag(l_re, l_im)) &&
+                  128 * ps_sum + 2 * longint'(cfg.det_cw) * l_parts &&
               !k_flag) begin
             width = (width_of(r_re) > width_of(r_im)) ? width_of(r_re) : width_of(r_im);
             ev.kind = EV_QUAL;
@@ -449,6 +457,38 @@ module tb_det #(
              n_qual - count_qual, 10 * WEAK_CW_SAMPLES);
     if (n_qual != count_qual) begin
       $display("ERROR weak CW qualified %0d times", n_qual - count_qual);
+      errors++;
+    end
+  endtask
+
+  // A CW whose frequency (within 9.5 MHz) and amplitude (100 to 600 codes) change every
+  // HOP_LEN samples, over noise of 4 codes rms. A stretch across a change must not qualify.
+  task automatic hopping_cw();
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    real freq, amplitude, phase;
+    int count_qual, count_trig;
+    count_qual  = n_qual;
+    count_trig  = n_trig;
+    noise_sigma = 8.0 * 4.0 / $sqrt(2.0);
+    noise_samples(2000);
+    for (int hop = 0; hop < HOP_COUNT; hop++) begin
+      freq = 0.475 * (2.0 * real'($urandom) / 4294967296.0 - 1.0);
+      amplitude = 8.0 * (100.0 + 500.0 * real'($urandom) / 4294967296.0);
+      phase = 2.0 * PI * real'($urandom) / 4294967296.0;
+      for (int n = 0; n < HOP_LEN; n++) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          x_re[c] = amplitude * $cos(2.0 * PI * freq * n + phase + c) + noise_sigma * gauss();
+          x_im[c] = amplitude * $sin(2.0 * PI * freq * n + phase + c) + noise_sigma * gauss();
+        end
+        drive_sample(x_re, x_im);
+      end
+    end
+    noise_samples(GAP);
+    idle();
+    $display("MEASURE hopping_cw_triggers %0d qualified %0d in %0d samples", n_trig - count_trig,
+             n_qual - count_qual, HOP_COUNT * HOP_LEN);
+    if (n_qual != count_qual) begin
+      $display("ERROR hopping CW qualified %0d times", n_qual - count_qual);
       errors++;
     end
   endtask
@@ -803,6 +843,7 @@ module tb_det #(
 
     // tones at the edge of the rule
     weak_cw_sweep();
+    hopping_cw();
     tone_under_burst();
     begin
       int found, lost;
