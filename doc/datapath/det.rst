@@ -180,7 +180,8 @@ is back in search, and the idle floors also while i_hold is high.
 Over the qualification stretch n = t+1 to t+48 the detector sums:
 
 - ``R = sum of cs(n)``, signed 32 bits
-- ``L = sum of ls(n)``, signed 32 bits
+- ``L1``, ``L2``, ``L3``: sums of ls(n) over the three parts n = t+1 to t+16,
+  t+17 to t+32 and t+33 to t+48, signed 32 bits each
 - ``S = sum of ps(n)``, unsigned 31 bits
 - ``A``, the number of sample times above threshold
 - ``K``, set when any enabled chain's beat has ``clip`` set
@@ -188,8 +189,9 @@ Over the qualification stretch n = t+1 to t+48 the detector sums:
 The trigger qualifies when all three hold:
 
 - plateau: ``A >= det_plateau`` (a value above 48 never qualifies)
-- periodic and not CW: ``256·mag(R) > 128·S + 2·det_cw·lead(mag(L))``, with det_cw
-  (u1.7) the weight of the lag-8 term
+- periodic and not CW:
+  ``256·mag(R) > 128·S + 2·det_cw·(lead(mag(L1)) + lead(mag(L2)) + lead(mag(L3)))``,
+  with det_cw (u1.7) the weight of the lag-8 term
 - no clipping: K is clear
 
 Without the lag-8 term the second rule asks that the lag-16 sum over the stretch
@@ -209,6 +211,21 @@ the noise from a faded STF over a 48-sample stretch of one chain, and such tones
 passed the earlier lag-1 rule. Weighting |L| against the margin of |R| over S/2
 rejects them, because the noise that lets a weak tone pass the periodic part
 leaves its lag-8 sum as large as its lag-16 sum.
+
+The lag-8 term sums the magnitudes of three 16-sample parts rather than taking
+the magnitude of one sum, because a CW whose frequency changes inside the stretch
+would otherwise pass. Two tones a multiple of 1.25 MHz apart that follow each
+other have lag-16 sums in phase and lag-8 sums in opposite phase, so one lag-8 sum
+over the stretch cancels while R adds up. Every part that holds one tone keeps
+its own lag-8 magnitude, as large as its lag-16 one. For the STF the three parts
+are equal, because the STF repeats every 16 samples, so only the noise adds to the
+term. The cost shows at 6 dB (see Results).
+
+Note that a constant on top of a tone defeats the rule. A tone at 1.25 MHz plus a
+DC term of similar power is periodic at lag 16 and not at lag 8, and it differs
+from an STF only in bin 0. The detector relies on fe's DC tracker, which follows
+only quiet samples and is not frozen by the holds of rejected triggers, to keep
+that term far below the tone (front-end section, DC hold).
 
 A tone that holds both threshold rules true on its own triggers the detector every
 49 sample times, and the second rule rejects each of these triggers. When a burst starts
@@ -257,8 +274,11 @@ The sharing below changes no value of the sections above.
   the four-chain build keeps are not needed. An assertion checks the spacing.
 - One 8 by 18 multiplier forms ``det_thresh·(Λ >> e)`` in the t2 clock of a
   sample time and ``det_cw·(mag(L) >> e)`` in its t3 clock, and the products are
-  shifted back by e at the compare. This is the lead() of the rules.
-- One magnitude circuit serves L in the t2 clock and R in the t3 clock.
+  shifted back by e at the compare. This is the lead() of the rules. The lag-8
+  products of the first two parts, formed at their last sample, are added into
+  one register, and the third part's product joins them at the compare.
+- One magnitude circuit serves L (the running part sum) in the t2 clock and R in
+  the t3 clock.
 
 The rebuild was measured with the quick Yosys count of the implementation
 document (section Products) and with a synthesis of fgr_det alone. That synthesis
@@ -327,12 +347,13 @@ The bound Q between a trigger and its outcome is DET_Q = 48 sample times.
 At low SNR the trigger can come early, because while the STF enters the window the
 signal-by-noise products make |C| fluctuate. With the lag-1 rule, one burst of the
 single-chain default run at 6 dB triggered at s0-4 and qualified, with its
-estimated start 36 samples early. With the lag-8 term the qualifying triggers of
-the single-chain 2,000-burst run at 6 dB lie between s0+2 and s0+52. A trigger as
-late as s0+52 qualifies at s0+100, later than the s0+80 of the table, and its NCO
-load at s0+124 still precedes the end of an 8-period STF by 3 sample times. We did
-not trace which earlier triggers of those bursts were rejected, and the table
-above still gives the lag-1 ranges.
+estimated start 36 samples early. With the lag-8 term over three parts the
+qualifying triggers of the single-chain 2,000-burst run at 6 dB lie between s0+3
+and s0+70 (s0+19 to s0+27 with four chains). A trigger as late as s0+70 qualifies
+at s0+118, later than the s0+80 of the table, and its NCO load at s0+142 comes 15
+sample times after the end of an 8-period STF. Such a trigger most likely follows
+a rejection on the same burst. We did not trace those bursts or count how many
+qualified that late, and the table above still gives the lag-1 ranges.
 
 Results
 -------
@@ -344,8 +365,8 @@ a model written from this document. Bursts are 8 STF periods at 2000 LSB rms,
 phase per chain. A burst counts as detected when a trigger between s0-16 and s0+79
 qualifies.
 
-Figures from ``make test TEST=det`` (seed 1) for both builds, on the 12-bit
-detector. Every row is the same as it was on the full-width detector before.
+Figures from ``make test TEST=det`` (seed 1) for both builds, with the lag-8 term
+over three parts.
 
 ================================================  ==============  ==============
 check                                             large           small
@@ -361,9 +382,10 @@ CW, i_arm rising at each clock phase: triggers    8 of 8          8 of 8
 clipped bursts (18000 LSB rms): qualified         0 of 5          0 of 5
 reset during a qualification, next burst          qualified       qualified
 tones -3 to 6 dB over noise: qualified            0               0
+hopping CW, 100,000 samples: qualified            0               0
 burst with a tone 20 dB below: qualified          5 of 5          5 of 5
 burst under a tone 10 dB above: qualified         0 of 5          0 of 5
-detected at 6 dB with det_cw = 0xFF               20 of 20        20 of 20
+detected at 6 dB with det_cw = 0xFF               20 of 20        18 of 20
 false detections in 240,000 samples               0               0
 ================================================  ==============  ==============
 
@@ -375,6 +397,11 @@ the gain step tests).
 The tone sweep steps a tone from 3 dB below to 6 dB above the noise in 1 dB
 steps of 20,000 samples each, the range where a tone holds the lag-16 part of the
 qualification rule by itself and where the earlier lag-1 rule let it through.
+
+The hopping CW is a tone over noise of 4 codes rms (32 LSB of fe's x) whose
+frequency (uniform within ±9.5 MHz), amplitude (uniform from 100 to 600 codes) and
+phase are drawn again every 1,000 samples, 100 times. With a single lag-8 sum
+over the stretch it qualified 2 times in the small build.
 
 The i_arm case raises i_arm under a CW eight times, each round one clock later
 against the sample times, so every clock of the four-clock sample period is met
@@ -391,12 +418,13 @@ run, ``make test TEST=det`` with                                        large   
 ======================================================================  ==============  ==============
 ``PLUSARGS="+fa_samples=4000000 +bursts_6db=2000"``: false detections   0 in 4.8 M      0 in 4.8 M
 same run: detected at 6 dB                                              2000 of 2000    2000 of 2000
-same run: trigger offset t - s0 at 6 dB                                 19 to 27        2 to 52
+same run: trigger offset t - s0 at 6 dB                                 19 to 27        3 to 70
+same run: detected at 6 dB with det_cw = 0xFF                           20 of 20        20 of 20
 ======================================================================  ==============  ==============
 
-The table gives these runs on the 12-bit detector, and the full-width detector
-before it gave the same figures. Both builds also had no false detection and every
-burst detected in these runs with the earlier lag-1 rule.
+The table gives these runs with the lag-8 term over three parts. With a single
+lag-8 sum the small build's trigger offsets were 2 to 52 and the other figures
+the same.
 
 The whole receiver was run with the lag-8 term through the top-level tests, seed 1.
 These runs were made on the full-width detector of the previous revision and have

@@ -97,13 +97,20 @@ a disabled chain in the few clocks before a new mask is taken, although that
 beat's output flags stay zero.
 
 1. Scaling. ``s = code << 3`` for I and Q, so s lies in [-16384, 16376].
-2. DC removal with the DC estimate before this sample, after the restore and
-   snapshot of the DC hold (below):
-   ``y = s - ((dc + 2^14) >> 15)``, where dc has 15 fraction bits. The result
+2. DC removal with r, the held estimate dh on a held beat and the tracker dc on
+   any other beat, both as left by steps a to c of the DC hold (below):
+   ``y = s - ((r + 2^14) >> 15)``, where r has 15 fraction bits. The result
    always fits 16 bits.
-3. DC update, skipped on a blanked beat and on a held beat:
-   ``dc = dc + (((s << 15) - dc) >> dc_shift)``. The age and the DC window are
-   updated after it (see DC hold).
+3. Tracker step. The beat takes the step of the chain's previous popped beat p,
+   with p's scaled sample s_p, and not its own:
+   ``dc = dc + (((s_p << 15) - dc) >> dc_shift)``. The step is taken when p was
+   not blanked and at least one of these holds:
+
+   - p's chain was disabled at p;
+   - the gate of p (step 5) was clear;
+   - p was not held and the tracker was disarmed.
+
+   The copy, age and DC window of the DC hold follow the step.
 4. Sample power ``p = yI² + yQ²`` (unsigned 31 bits) and its short average
    ``pw = pw + ((p - pw) >> 4)`` (unsigned 32 bits).
 5. Signal gate, using the floor before this sample: ``gate = pw > 8·fl``, where fl
@@ -174,39 +181,82 @@ issued, which is the clock in which ``i_iq_freeze`` is sampled. Seen at the
 block's ports, sample time n of a chain is held when ``o_agc_hold`` is high in
 the clock after fe issues its beat.
 
-Each chain keeps two snapshots of its estimate (snap0, the newer, and snap1),
-the held flag of its previous popped beat, and an age that counts the tracker's
-updates since the chain's last blanked beat. The chain is settled when its age
-is at least 2^dc_shift, one time constant of the tracker (256 at the reset
-value). For every popped beat of a
-chain at sample time n these steps come before step 2 of the arithmetic:
+The tracker dc is never written by a hold. A hold removes the held estimate dh
+instead, which is fixed from the hold's start, so the tracker's ripple never
+reaches a burst.
+
+Each chain keeps two snapshots of the tracker (snap0, the newer, and snap1), the
+held flag of its previous popped beat, a count of the held beats of the current
+hold, and an age that counts the beats since the chain's last blanked beat that
+were neither held nor blanked. The chain is settled when its age is at least
+2^dc_shift, one time constant of the tracker (256 at the reset value). For every
+popped beat of a chain at sample time n these steps come before step 2 of the
+arithmetic:
 
 a. If the beat is held and the previous popped beat of the chain was not, the
-   hold starts. A settled chain restores its estimate, ``dc = snap1``, then
-   ``snap0 = dc``. A chain that is not settled keeps dc and both snapshots, and
-   opens its DC window unless the beat is blanked.
+   hold starts and the count is set to 0. A settled chain restores
+   ``dh = snap1``, then ``snap0 = dh``. A chain that is not settled sets
+   ``dh = dc``, keeps both snapshots, and opens its DC window unless the beat is
+   blanked.
 b. Otherwise, if the beat is not held and n mod 64 = 0: ``snap1 = snap0``, then
    ``snap0 = dc``.
 c. The beat's held flag becomes the chain's previous flag.
 
 After step 3 these follow:
 
-d. A blanked beat sets the age to 0. A beat that is neither held nor blanked adds
+d. On a held beat whose count is 63, a disarmed tracker takes the held
+   estimate, ``dc = dh``. Every held beat then adds one to the count, up to 64.
+e. A blanked beat sets the age to 0. A beat that is neither held nor blanked adds
    one to it, up to 2^16 - 1.
-e. The beat that opens the window is its first sample, and every later beat that
+f. The beat that opens the window is its first sample, and every later beat that
    is held and not blanked adds the next sample while the window is open. Any
    other popped beat closes the window and nothing is loaded. The beat that adds
-   the 46th sample closes the window, and then dc, snap0 and snap1 are all set
+   the 46th sample closes the window, and then dh, snap0 and snap1 are all set
    to the window's mean and the age to 2^16 - 1. The next beat of the chain
    removes the mean.
+
+Step 3 uses the held flag, blanked flag and chain enable of p, which each chain
+keeps with s_p, and the gate flag, which the chain's last enabled, unblanked beat
+left in step 5. After reset there is no p, and the first popped beat takes no
+step.
+
+Gating of the tracker
+~~~~~~~~~~~~~~~~~~~~~
+
+A tracker that follows a burst keeps an error of about 1/sqrt(2^(dc_shift+1)) of
+the burst's amplitude when it ends, and the error decays over hundreds of
+samples. The detector triggers on that constant, and a hold that starts within
+two snapshot periods restores it. The tracker therefore steps on quiet beats,
+those whose signal gate of step 5 is clear, which keeps it on the noise between
+bursts. A beat takes the step of the previous sample because the gate of the
+previous sample is known by then, so even the first sample of a strong burst
+stays out.
+
+Quiet beats step whether held or not. A run of rejected triggers holds a chain
+for 48 of every 49 sample times, and a hold that froze the tracker would keep
+whatever error it had, which in turn makes the detector trigger again.
+
+Each chain has an armed flag, which is cleared by reset and by a blanked beat
+(in step 3, after the beat's step decision) and set by every enabled, unblanked
+beat whose gate is clear (in step 5). A disarmed tracker also steps on loud free
+beats. After a gain step the offset can jump by more than the gate's margin, and
+a tracker that waited for a quiet beat would then wait until fe's floor had
+risen to the offset. The disarmed tracker follows whatever comes until the
+chain is quiet, so it also takes the training samples ahead of the hold of a
+burst that caused the step. Step d puts the held estimate into it at the 64th
+sample of a hold. A rejected trigger holds for about 48 sample times and never
+gets there, so the window's mean of a trigger late in another burst's training,
+which can average samples past that training, stays in that hold and in the
+snapshots until two snapshot periods of free beats have replaced it.
 
 After a stretch of free beats, snap1 is the estimate as it was before the beat of
 sample time 64·ceil(h/64) - 128, where h is the first held sample time, so the
 restored estimate is 65 to 128 sample times old. The detector triggers 19 to 32
 sample times into the short training, and the first held beat follows the
-trigger sample by about six sample times, so without the restore the estimate
-would keep 25 to 38 training samples for the whole burst. The unit test
-measures both estimates (see Results).
+trigger sample by about six sample times. A burst less than about 9 dB above
+fe's floor leaves the gate shut, so without the restore the tracker's 25 to 38
+training samples would be held for the whole burst. The unit test measures both
+estimates (see Results).
 
 DC window after a gain step
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -217,12 +267,12 @@ snapshots still hold most of the offset of the old gain, so a hold that starts
 on an unsettled chain takes its estimate from the short training instead. The
 window's mean is
 
-``dc = 64 · Σ w(j)·code(j)`` for j = 0 to 45,
+``mean = 64 · Σ w(j)·code(j)`` for j = 0 to 45,
 
 where code(j) is the signed 12-bit I or Q code of the window's sample j and w is
 the convolution of three runs of 16 ones (w(0) = 1, w(1) = 3, w(2) = 6, up to
 w(22) = w(23) = 192, symmetric, summing to 4096). The result is exact, with the
-15 fraction bits of dc. The short training has no power in bin 0, so any whole
+15 fraction bits of dh. The short training has no power in bin 0, so any whole
 number of its 16-sample periods sums to the offset alone. Three boxes in series
 also suppress the training's tones when CFO moves them off their nulls. For the
 16-sample training of the testbench, the worst case over the window's start
@@ -241,8 +291,8 @@ CFO        error
 The window's noise gain is -14.6 dB, so at 40 dB SNR its error has a mean of
 -54.6 dB. The hold starts 25 to 38 sample times into the short training, so the
 window ends inside it for every stf_reps of 8 or more. Until the window is
-loaded, the held estimate is the live one, which carries the old gain's offset
-into the detector's plateau and the coarse CFO.
+loaded, the held estimate is the tracker at the hold's start, which carries the
+old gain's offset into the detector's plateau and the coarse CFO.
 
 ``make test TEST=dc_agc_step`` (an offset of (120, -90) ahead of the gain and a
 step of -6 dB 8 samples before the short training, seed 1) gives an EVM of
@@ -255,8 +305,8 @@ uses (the record's CFO is about 2 kHz off).
 The cases where bursts meet, end early or do not qualify all reach fe through
 ``i_hold`` alone:
 
-- a rejected trigger holds the estimate from the trigger to the rejection, and
-  its restore moves the estimate back by at most 128 sample times;
+- a rejected trigger holds dh from the trigger to the rejection, while the
+  tracker keeps stepping on quiet beats;
 - a gap in the hold restores the value of the first restore again, because both
   snapshots hold it from the hold's start and a free beat at a multiple of 64
   only moves snap0 into snap1. After a loaded window the same holds for the
@@ -268,7 +318,9 @@ The cases where bursts meet, end early or do not qualify all reach fe through
   first one started;
 - an abort, flush, signal loss, saturation, gain step or watchdog ends the hold
   in the clock after ctl decides it;
-- after the fall the tracker resumes from the held value.
+- after the fall the tracker, which kept stepping on quiet beats, is removed
+  again. A burst holds about 48 sample times longer than its trigger's rejection
+  would, so step d reaches every burst that qualified.
 
 Every chain of the build runs steps 1 to 3 and the DC hold, enabled or not, so a
 chain that a bank swap enables starts with a settled estimate and snapshots
@@ -276,7 +328,11 @@ of its own input. This relies on every chain strobing, as the interface section
 requires.
 
 A DC step of the RF inside a burst is not followed. Neither is a gain step with
-``blank_len`` = 0, because the age only restarts on a blanked beat. A hold that
+``blank_len`` = 0, because the age and the armed flag only restart on a blanked
+beat. A DC step of the RF between bursts on an armed chain is followed only if it
+leaves the chain quiet. A larger step makes every beat loud, and the tracker then
+waits until fe's floor has risen to eight times below the step's power, which
+takes tens of thousands of samples. A hold that
 starts one to four time constants after a gain step restores a snapshot that has
 followed the step only in part. snap1 can be taken up to 128 updates before the
 hold starts, so just past the threshold the restored estimate keeps about
@@ -339,7 +395,10 @@ stage  product                              operands
 Stage 11 rounds and saturates z, and stage 12 is ``o_cs``. The DC window keeps
 three running sums of the codes (a cubic CIC over 46 samples) with taps after its
 14th and 30th samples. They are written in stages 1, 2 and 3, and stage 4 loads
-the mean into dc and both snapshots, before the chain's next beat reads them.
+the mean into dh and both snapshots, before the chain's next beat reads them.
+The tracker step and the copy of step d are written in stage 2. There the gate of
+the previous beat, which stage 5 wrote at least one clock earlier, decides the
+step, and stage 2 clears the armed flag on a blanked beat.
 The sums wrap at 24 bits, which is exact because the mean fits. The coefficient update
 reads the moments in stage 2 and writes them in stage 5, and reads wa in stage 4
 and writes it in stage 7, which is how step 8 comes to use the moments before this
@@ -366,6 +425,7 @@ State per chain
 register    format                       reset
 ==========  ===========================  =====================
 dc          signed 31 bits, 15 fraction  0
+dh          2 x signed 31, 15 fraction   0
 pw          unsigned 32 bits             0
 fl          unsigned 48 bits, 16 frac.   2^48 - 1
 mII, mQQ    unsigned 46 bits, 14 frac.   0
@@ -375,6 +435,11 @@ wp          2 x signed 16, Q1.15         0
 snap0       2 x signed 31, 15 fraction   0
 snap1       2 x signed 31, 15 fraction   0
 held flag   1 bit, previous beat         0
+held count  unsigned 7 bits              0
+previous    s_p, 2 x signed 16           0
+p flags     blanked, held, enabled       1, 0, 0
+gate flag   1 bit, gate of last step 5   0
+armed       1 bit                        0
 age         unsigned 16 bits             0
 window      open flag and 6-bit count    closed, 0
 sums        3 + 2 taps, 2 x signed 24    0
@@ -479,6 +544,17 @@ sample times after the rise. The hold therefore starts at every phase of the
 64-sample snapshot period, including its first sample. Every third burst has a
 gain step 8 sample times before it and begins with 160 samples of a 16-periodic
 preamble at the burst's power with bin 0 empty, so its hold opens the DC window.
+Every third burst that follows one without a gain step has another station's
+burst ahead of it, 100 samples at twice the amplitude with no hold, which ends 24
+to 256 samples before it.
+
+A last phase after a third reset drives noise of 2.83 codes rms on the offsets of
+the tone phase and steps the input offset by (4, -3) codes at sample 3,000. From
+there to sample 13,000 ``i_hold`` is high for 48 sample times and low for one, as
+a run of rejected triggers drives it. The mean output over samples 13,100 to
+13,400, with the hold low, must lie within 6 LSBs of zero on I and Q, where a
+tracker that moved only on the free beats would still hold about 45 % of the
+step (14 and 11 LSBs).
 
 The DC error of a held burst is the model's held estimate against the known input
 offset, relative to the burst's power. Its limit of -51 dB keeps the EVM loss
@@ -500,25 +576,31 @@ Figures from ``make test BUILD=large TEST=fe`` (seed 1):
 =====  ===============  =========  ===========  =================  ===========  ==============
 chain  imbalance        tone IRR   tone conv.   OFDM IRR min/mean  OFDM conv.   DC residual
 =====  ===============  =========  ===========  =================  ===========  ==============
-0      +1 dB, +2 deg    70.4 dB    7,168        51.5 / 53.4 dB     29,901       -0.3, 2.2 LSB
-1      -1 dB, +2 deg    68.8 dB    6,905        54.2 / 58.1 dB     10,465       1.1, -0.6 LSB
-2      +1 dB, -2 deg    64.6 dB    6,868        56.5 / 61.0 dB     6,433        -0.1, -0.1 LSB
-3      -1 dB, -2 deg    68.8 dB    6,994        54.0 / 59.5 dB     28,685       -1.2, -1.1 LSB
+0      +1 dB, +2 deg    70.4 dB    7,168        48.8 / 49.6 dB     44,165       -0.3, 2.2 LSB
+1      -1 dB, +2 deg    68.9 dB    6,903        50.3 / 52.5 dB     10,457       1.1, -0.6 LSB
+2      +1 dB, -2 deg    64.6 dB    6,867        52.4 / 55.3 dB     6,421        -0.1, -0.1 LSB
+3      -1 dB, -2 deg    68.8 dB    6,990        53.1 / 57.3 dB     23,293       -1.3, -1.1 LSB
 =====  ===============  =========  ===========  =================  ===========  ==============
 
 Convergence is in samples. The uncorrected image is 24.4 dB down on every chain. DC
 residuals are in 16-bit output LSBs against input offsets of 800 to 1520 LSBs.
 ``make test BUILD=small TEST=fe`` gives the same tone figures for chain 0 and
-53.2 / 57.0 dB with a convergence of 5,045 samples on OFDM-like input, because
-its random draws differ. Each chain blanked exactly 16 beats for each of its 16
+52.0 / 53.5 dB with a convergence of 5,041 samples on OFDM-like input, because
+its random draws differ. Each chain blanked exactly 16 beats for each of its 17
 gain steps.
 
 =====================================  ======================  ======================
 DC hold                                large build             small build
 =====================================  ======================  ======================
-hold starts per chain                  68                      68
+hold starts per chain                  273                     273
 window loads per chain                 15                      15
-worst DC error of a held burst         -58.1 dB                -58.1 dB
-worst error after a window load        -46.8 dB                -50.4 dB
-worst live estimate at a hold's start  -25.1 dB                -25.4 dB
+worst DC error of a held burst         -58.6 dB                -57.0 dB
+worst error after a window load        -48.2 dB                -52.3 dB
+worst live estimate at a hold's start  -37.6 dB                -39.5 dB
+output after the held DC step, worst   -1.7, -1.0 LSB          0.6, 1.3 LSB
 =====================================  ======================  ======================
+
+Of the hold starts, 204 are in the last phase. The worst live estimate comes from
+the second hold of a burst after a gain step, whose restore takes the window's
+mean while the disarmed tracker still carries the training samples ahead of the
+first hold. Step d removes them at the 64th held sample.

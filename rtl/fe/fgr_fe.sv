@@ -226,16 +226,10 @@ module fgr_fe
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       {s2_vld_r, s3_vld_r, s4_vld_r, s5_vld_r, s6_vld_r} <= '0;
-      s2_track_r <= 1'b0;
-      s2_clear_r <= 1'b0;
-      s2_copy_r  <= 1'b0;
       {s7_vld_r, s8_vld_r, s9_vld_r, s10_vld_r, s11_vld_r} <= '0;
     end else begin
       {s2_vld_r, s3_vld_r, s4_vld_r, s5_vld_r, s6_vld_r} <=
           {s1_vld, s2_vld_r, s3_vld_r, s4_vld_r, s5_vld_r};
-      s2_track_r <= s1_vld && s1_prev_track;
-      s2_clear_r <= s1_vld && s1_pop && s1_beat.blank;
-      s2_copy_r  <= s1_vld && s1_pop && s1_hold && (s1_held_cnt == HELD_CNT_W'(COPY_LEN - 1));
       {s7_vld_r, s8_vld_r, s9_vld_r, s10_vld_r, s11_vld_r} <=
           {s6_vld_r, s7_vld_r, s8_vld_r, s9_vld_r, s10_vld_r};
     end
@@ -288,19 +282,14 @@ module fgr_fe
     s1_prev_sq     = '0;
     s1_prev_track  = 1'b0;
     s1_prev_en     = 1'b0;
-    s1_held_cnt    = '0;
     s1_prev_free   = 1'b0;
+    s1_held_cnt    = '0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
       if (s1_beat.chain == c[CHAIN_W-1:0]) begin
         s1_age       = age_r[c];
         s1_start     = s1_pop && s1_hold && !hold_prev_r[c];
         s1_restore   = s1_start && (age_r[c] >= s1_settled_age);
-        s1_held_cnt   = s1_start ? '0 : held_cnt_r[c];
-        s1_prev_si    = prev_si_r[c];
-        s1_prev_sq    = prev_sq_r[c];
-        s1_prev_track = s1_pop && prev_track_r[c];
-        s1_prev_en    = prev_en_r[c];
-        s1_prev_free  = prev_free_r[c];
+        s1_held_cnt  = s1_start ? '0 : held_cnt_r[c];
         s1_win_first = s1_start && (age_r[c] < s1_settled_age) && !s1_beat.blank;
         s1_window    = s1_win_first
                        || (s1_pop && s1_hold && !s1_start && win_on_r[c] && !s1_beat.blank);
@@ -309,8 +298,13 @@ module fgr_fe
           s1_sum1_i  = sum1_i_r[c];
           s1_sum1_q  = sum1_q_r[c];
         end
-        s1_dc_i = dc_i_r[c];
-        s1_dc_q = dc_q_r[c];
+        s1_prev_si    = prev_si_r[c];
+        s1_prev_sq    = prev_sq_r[c];
+        s1_prev_track = s1_pop && prev_track_r[c];
+        s1_prev_en    = prev_en_r[c];
+        s1_prev_free  = prev_free_r[c];
+        s1_dc_i       = dc_i_r[c];
+        s1_dc_q       = dc_q_r[c];
         if (s1_restore) begin
           s1_held_i = snap_i_r[c][1];
           s1_held_q = snap_q_r[c][1];
@@ -352,7 +346,7 @@ module fgr_fe
     s2_yq_r    <= s1_sq - s1_dq;
     s2_si_r    <= s1_prev_si;
     s2_sq_r    <= s1_prev_sq;
-    s2_prev_en_r <= s1_prev_en;
+    s2_prev_en_r   <= s1_prev_en;
     s2_prev_free_r <= s1_prev_free;
     s2_win_r   <= '{
         on: s1_vld && s1_window,
@@ -361,6 +355,18 @@ module fgr_fe
         tap29: s1_win_cnt == WIN_CNT_W'(29),
         last: s1_win_cnt == WIN_CNT_W'(WIN_LEN - 1)
     };
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_track_r <= 1'b0;
+      s2_clear_r <= 1'b0;
+      s2_copy_r  <= 1'b0;
+    end else begin
+      s2_track_r <= s1_vld && s1_prev_track;
+      s2_clear_r <= s1_vld && s1_pop && s1_beat.blank;
+      s2_copy_r  <= s1_vld && s1_pop && s1_hold && (s1_held_cnt == HELD_CNT_W'(COPY_LEN - 1));
+    end
   end
 
   // Every chain of the build runs its tracker, snapshots and window on each beat that pops a
@@ -372,14 +378,14 @@ module fgr_fe
         snap_q_r[c]    <= '{default: '0};
         held_i_r[c]    <= '0;
         held_q_r[c]    <= '0;
-        hold_prev_r[c] <= 1'b0;
-        prev_si_r[c]   <= '0;
-        prev_sq_r[c]   <= '0;
+        hold_prev_r[c]  <= 1'b0;
+        prev_si_r[c]    <= '0;
+        prev_sq_r[c]    <= '0;
         prev_track_r[c] <= 1'b0;
-        prev_en_r[c]   <= 1'b0;
-        held_cnt_r[c]  <= '0;
-        prev_free_r[c] <= 1'b0;
-        age_r[c]       <= '0;
+        prev_en_r[c]    <= 1'b0;
+        prev_free_r[c]  <= 1'b0;
+        held_cnt_r[c]   <= '0;
+        age_r[c]        <= '0;
         win_on_r[c]    <= 1'b0;
         win_cnt_r[c]   <= '0;
         sum1_i_r[c]    <= '0;
@@ -394,14 +400,14 @@ module fgr_fe
           snap_q_r[c] <= '{s4_mean_q, s4_mean_q};
           age_r[c]    <= '1;
         end else if (s1_vld && s1_pop && (s1_beat.chain == c[CHAIN_W-1:0])) begin
-          hold_prev_r[c] <= s1_hold;
-          prev_si_r[c]   <= s1_si;
-          prev_sq_r[c]   <= s1_sq;
+          hold_prev_r[c]  <= s1_hold;
+          prev_si_r[c]    <= s1_si;
+          prev_sq_r[c]    <= s1_sq;
           prev_track_r[c] <= !s1_beat.blank;
-          prev_en_r[c]   <= s1_beat.en;
-          prev_free_r[c] <= !s1_hold;
-          held_i_r[c]    <= s1_held_i;
-          held_q_r[c]    <= s1_held_q;
+          prev_en_r[c]    <= s1_beat.en;
+          prev_free_r[c]  <= !s1_hold;
+          held_i_r[c]     <= s1_held_i;
+          held_q_r[c]     <= s1_held_q;
           if (s1_restore) begin
             snap_i_r[c][0] <= s1_held_i;
             snap_q_r[c][0] <= s1_held_q;
@@ -412,7 +418,9 @@ module fgr_fe
           if (s1_beat.blank) age_r[c] <= '0;
           else if (!s1_hold && (s1_age != '1)) age_r[c] <= s1_age + 1'b1;
           win_on_r[c] <= s1_window && (s1_win_cnt != WIN_CNT_W'(WIN_LEN - 1));
-          if (s1_hold && (s1_held_cnt != HELD_CNT_W'(COPY_LEN))) held_cnt_r[c] <= s1_held_cnt + 1'b1;
+          if (s1_hold && (s1_held_cnt != HELD_CNT_W'(COPY_LEN))) begin
+            held_cnt_r[c] <= s1_held_cnt + 1'b1;
+          end
           if (s1_window) begin
             win_cnt_r[c] <= s1_win_cnt + 1'b1;
             sum1_i_r[c]  <= s1_sum1_i;
@@ -1003,7 +1011,7 @@ module fgr_fe
     assert property (@(posedge i_clk) disable iff (!i_rst_n) floor_r[c] >= FLOOR_MIN);
     // Held beats keep the held estimate, and an armed tracker does not step on a loud beat.
     logic signed [DC_W-1:0] held_i_before, held_q_before, dc_i_before, dc_q_before;
-    logic                   held_beat, loud_beat;
+    logic held_beat, loud_beat;
     always_ff @(posedge i_clk) begin
       held_beat     <= s1_vld && s1_pop && (s1_beat.chain == c[CHAIN_W-1:0]) && s1_hold
                        && hold_prev_r[c];

@@ -1021,8 +1021,11 @@ module tb_fe #(
     rst_n <= 1'b1;
     for (int c = 0; c < NUM_CHAINS; c++) begin
       for (int k = 0; k < TRIG_SAMPLES; k++) begin
-        code_i[c][k] = quantize(100.0 + 30.0 * c + ((k >= TRIG_START) ? 4.0 : 0.0) + 2.83 * gauss());
-        code_q[c][k] = quantize(-80.0 - ((k >= TRIG_START) ? 3.0 : 0.0) + 2.83 * gauss());
+        real step_i, step_q;
+        step_i = (k >= TRIG_START) ? 4.0 : 0.0;
+        step_q = (k >= TRIG_START) ? -3.0 : 0.0;
+        code_i[c][k] = quantize(100.0 + 30.0 * c + step_i + 2.83 * gauss());
+        code_q[c][k] = quantize(-80.0 + step_q + 2.83 * gauss());
       end
       next_k[c] = 0;
       trig_sum_i[c] = 0;
