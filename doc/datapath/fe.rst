@@ -548,13 +548,23 @@ Every third burst that follows one without a gain step has another station's
 burst ahead of it, 100 samples at twice the amplitude with no hold, which ends 24
 to 256 samples before it.
 
-A last phase after a third reset drives noise of 2.83 codes rms on the offsets of
+A phase after a third reset drives noise of 2.83 codes rms on the offsets of
 the tone phase and steps the input offset by (4, -3) codes at sample 3,000. From
 there to sample 13,000 ``i_hold`` is high for 48 sample times and low for one, as
 a run of rejected triggers drives it. The mean output over samples 13,100 to
 13,400, with the hold low, must lie within 6 LSBs of zero on I and Q, where a
 tracker that moved only on the free beats would still hold about 45 % of the
 step (14 and 11 LSBs).
+
+A fourth reset starts the same noise, then 4,000 samples of a clipped stretch (a
+CW of 3,000 codes under Gaussian noise of 4,000 codes rms) and from sample 7,000
+a CW of 426 codes at 8.545 MHz with holds of the same pattern. The estimate
+removed at every beat under the CW must lie within 16 LSBs (2 codes) of the input
+offset on I and Q.
+
+The same phases run on the RTL before the tracker was gated gave a held DC error
+of -20.3 dB after another station's burst, a residual of (13.1, -8.9) LSBs after
+the held DC step and an error of 323.8 LSBs under the CW (small build, seed 1).
 
 The DC error of a held burst is the model's held estimate against the known input
 offset, relative to the burst's power. Its limit of -51 dB keeps the EVM loss
@@ -586,21 +596,22 @@ Convergence is in samples. The uncorrected image is 24.4 dB down on every chain.
 residuals are in 16-bit output LSBs against input offsets of 800 to 1520 LSBs.
 ``make test BUILD=small TEST=fe`` gives the same tone figures for chain 0 and
 52.0 / 53.5 dB with a convergence of 5,041 samples on OFDM-like input, because
-its random draws differ. Each chain blanked exactly 16 beats for each of its 17
+its random draws differ. Each chain blanked exactly 16 beats for each of its 18
 gain steps.
 
 =====================================  ======================  ======================
 DC hold                                large build             small build
 =====================================  ======================  ======================
-hold starts per chain                  273                     273
+hold starts per chain                  396                     396
 window loads per chain                 15                      15
 worst DC error of a held burst         -58.6 dB                -57.0 dB
 worst error after a window load        -48.2 dB                -52.3 dB
 worst live estimate at a hold's start  -37.6 dB                -39.5 dB
 output after the held DC step, worst   -1.7, -1.0 LSB          0.6, 1.3 LSB
+removed estimate under the CW, worst   2.7 LSB                 1.5 LSB
 =====================================  ======================  ======================
 
-Of the hold starts, 204 are in the last phase. The worst live estimate comes from
+Of the hold starts, 204 are in the held DC step phase and 123 under the CW. The worst live estimate comes from
 the second hold of a burst after a gain step, whose restore takes the window's
 mean while the disarmed tracker still carries the training samples ahead of the
 first hold. Step d removes them at the 64th held sample.

@@ -35,6 +35,10 @@ module tb_fe #(
   localparam int TRIG_SAMPLES = 13400;
   localparam int TRIG_MEASURE = 13100;
   localparam real TRIG_LIMIT = 6.0;  // residual of a (32, -24) LSB step, in LSB
+  localparam int CLIP_START = 3000;  // clipped stretch, then a CW under rejected-trigger holds
+  localparam int CW_START = 7000;
+  localparam int CW_END = 13000;
+  localparam real CW_LIMIT = 16.0;  // error of the removed estimate under the CW, in LSB
   localparam real DC_ERROR_LIMIT_DB = -51.0;  // 0.1 dB of EVM at 35 dB SNR
   // The window's noise gain is -14.6 dB, so its error at 40 dB SNR is exponential with a mean
   // of -54.6 dB, and the limit sits 9.6 dB above that mean (a rate of 10^-4 per window).
@@ -162,6 +166,8 @@ module tb_fe #(
   logic stim_on = 1'b0;
   logic gauss_on = 1'b0;
   logic trig_on = 1'b0;
+  logic clip_on = 1'b0;
+  real cw_err_worst = 0.0;
 
   // OFDM-like input: complex Gaussian bursts with noise gaps, imbalance as in the tone plan
   task automatic gauss_code(int c, int k, output logic [ADC_W-1:0] code_re,
@@ -275,6 +281,10 @@ module tb_fe #(
           if (trig_on && c == 0) begin
             hold <= (next_k[c] >= TRIG_START) && (next_k[c] < TRIG_END)
                     && ((next_k[c] - TRIG_START) % 49 != 48);
+          end
+          if (clip_on && c == 0) begin
+            hold <= (next_k[c] >= CW_START) && (next_k[c] < CW_END)
+                    && ((next_k[c] - CW_START) % 49 != 48);
           end
           if (gauss_on && stepped_burst(next_k[c] + 8)
               && ((next_k[c] + 8 - GAUSS_LEAD) % GAUSS_PERIOD) == GAUSS_GAP) begin
@@ -500,6 +510,15 @@ module tb_fe #(
     end else begin
       dc_use_i = dc_i[c];
       dc_use_q = dc_q[c];
+    end
+    if (clip_on && en && sidx >= CW_START && sidx < CW_END) begin
+      real err_i, err_q;
+      err_i = real'(dc_use_i) / 32768.0 - 8.0 * (100.0 + 30.0 * c);
+      err_q = real'(dc_use_q) / 32768.0 + 8.0 * 80.0;
+      if (err_i < 0.0) err_i = -err_i;
+      if (err_q < 0.0) err_q = -err_q;
+      if (err_i > cw_err_worst) cw_err_worst = err_i;
+      if (err_q > cw_err_worst) cw_err_worst = err_q;
     end
     // the tracker takes the step of the previous popped beat
     if (prev_track[c] && (quiet[c] || !prev_en[c] || (prev_free[c] && !armed[c]))) begin
@@ -1051,6 +1070,48 @@ module tb_fe #(
         $display("ERROR chain %0d DC step under repeated holds not followed", c);
         errors++;
       end
+    end
+
+    // A clipped stretch (a CW of 3,000 codes under Gaussian noise of 4,000 codes rms), then a
+    // CW of 426 codes at 8.545 MHz under holds of 48 sample times with one free sample between
+    // them, as its rejected triggers make them. The estimate removed under the CW must stay on
+    // the input offset.
+    repeat (20) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      for (int k = 0; k < CW_END + 200; k++) begin
+        real tone_re, tone_im, noise;
+        tone_re = 0.0;
+        tone_im = 0.0;
+        noise   = 2.83;
+        if (k >= CLIP_START && k < CW_START) begin
+          tone_re = 3000.0 * $cos(2.0 * PI * 0.11 * k + c);
+          tone_im = 3000.0 * $sin(2.0 * PI * 0.11 * k + c);
+          noise   = 4000.0 / $sqrt(2.0);
+        end else if (k >= CW_START) begin
+          tone_re = 426.0 * $cos(2.0 * PI * 0.42725 * k + c);
+          tone_im = 426.0 * $sin(2.0 * PI * 0.42725 * k + c);
+        end
+        code_i[c][k] = quantize(100.0 + 30.0 * c + tone_re + noise * gauss());
+        code_q[c][k] = quantize(-80.0 + tone_im + noise * gauss());
+      end
+      next_k[c] = 0;
+    end
+    k_limit = CW_END + 200;
+    clip_on = 1'b1;
+    stim_on = 1'b1;
+    while (!all_done()) @(posedge clk);
+    repeat (100) @(posedge clk);
+    stim_on = 1'b0;
+    clip_on = 1'b0;
+    hold    = 1'b0;
+    $display("MEASURE dc_error_under_cw_worst %.1f LSB16 (limit %.1f) after a clipped stretch",
+             cw_err_worst, CW_LIMIT);
+    if (cw_err_worst > CW_LIMIT) begin
+      $display("ERROR DC estimate under the CW %.1f LSB16 off the input offset", cw_err_worst);
+      errors++;
     end
 
     // REPORT
