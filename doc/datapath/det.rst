@@ -400,8 +400,7 @@ qualification rule by itself and where the earlier lag-1 rule let it through.
 
 The hopping CW is a tone over noise of 4 codes rms (32 LSB of fe's x) whose
 frequency (uniform within ±9.5 MHz), amplitude (uniform from 100 to 600 codes) and
-phase are drawn again every 1,000 samples, 100 times. With a single lag-8 sum
-over the stretch it qualified 2 times in the small build.
+phase are drawn again every 1,000 samples, 100 times.
 
 The i_arm case raises i_arm under a CW eight times, each round one clock later
 against the sample times, so every clock of the four-clock sample period is met
@@ -422,9 +421,7 @@ same run: trigger offset t - s0 at 6 dB                                 19 to 27
 same run: detected at 6 dB with det_cw = 0xFF                           20 of 20        20 of 20
 ======================================================================  ==============  ==============
 
-The table gives these runs with the lag-8 term over three parts. With a single
-lag-8 sum the small build's trigger offsets were 2 to 52 and the other figures
-the same.
+The table gives these runs with the lag-8 term over three parts.
 
 The whole receiver was run with the lag-8 term through the top-level tests, seed 1.
 These runs were made on the full-width detector of the previous revision and have

@@ -562,10 +562,6 @@ a CW of 426 codes at 8.545 MHz with holds of the same pattern. The estimate
 removed at every beat under the CW must lie within 16 LSBs (2 codes) of the input
 offset on I and Q.
 
-The same phases run on the RTL before the tracker was gated gave a held DC error
-of -20.3 dB after another station's burst, a residual of (13.1, -8.9) LSBs after
-the held DC step and an error of 323.8 LSBs under the CW (small build, seed 1).
-
 The DC error of a held burst is the model's held estimate against the known input
 offset, relative to the burst's power. Its limit of -51 dB keeps the EVM loss
 below 0.1 dB at 35 dB SNR, the top of the EVM target's range. Bursts with a gain
