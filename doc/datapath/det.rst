@@ -456,6 +456,13 @@ same merge with the full-width detector put back gave exactly the same misses an
 timing points, so the drop against the 1,986 above does not come from the 12-bit
 arithmetic. It fails the 99 % of the requirement, as the earlier run did.
 
+With the lag-8 term over three parts and fe's gated DC tracker, the small build's
+``make test BUILD=small TEST=false_detect PLUSARGS="+fa_samples=4000000
++max_cycles=20000000"`` gave no false detection in 4 million samples (19,859
+triggers, each rejected or ending without timing) in 5 min 24 s, and
+``make test BUILD=small TEST=detect_6db`` found 39 of 40 bursts, the same miss as
+before. The large build's runs and the 2,000-burst run were not repeated.
+
 The lag-1 rule had given 49 (large) and 105 (small) false detections in the same
 4-million-sample run, nearly all in CW segments, and 1,998 (large) and 1,983
 (small) of 2,000 bursts in the long detection run. Every miss in the runs above
