@@ -332,7 +332,10 @@ A DC step of the RF inside a burst is not followed. Neither is a gain step with
 beat. A DC step of the RF between bursts on an armed chain is followed only if it
 leaves the chain quiet. A larger step makes every beat loud, and the tracker then
 waits until fe's floor has risen to eight times below the step's power, which
-takes tens of thousands of samples. A hold that
+takes tens of thousands of samples. A disarmed tracker steps on loud beats only
+when they are free, so under a CW whose rejected triggers hold the chain for 48 of
+every 49 sample times it follows an offset jump at a gain step 49 times slower
+than its time constant. A hold that
 starts one to four time constants after a gain step restores a snapshot that has
 followed the step only in part. snap1 can be taken up to 128 updates before the
 hold starts, so just past the threshold the restored estimate keeps about
