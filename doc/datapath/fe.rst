@@ -547,19 +547,19 @@ sample times after the rise. The hold therefore starts at every phase of the
 64-sample snapshot period, including its first sample. Every third burst has a
 gain step 8 sample times before it and begins with 160 samples of a 16-periodic
 preamble at the burst's power with bin 0 empty, so its hold opens the DC window.
-Every third burst that follows one without a gain step has another station's
-burst ahead of it, 100 samples at twice the amplitude with no hold, which ends 24
-to 256 samples before it.
+Bursts 3, 6, 9 and so on, which follow a burst without a gain step, each have
+another station's burst ahead of them, 100 samples at twice the amplitude with no
+hold, which ends 24 to 256 samples before them.
 
-A phase after a third reset drives noise of 2.83 codes rms on the offsets of
-the tone phase and steps the input offset by (4, -3) codes at sample 3,000. From
-there to sample 13,000 ``i_hold`` is high for 48 sample times and low for one, as
+Two phases near the end, each from a reset, check the tracker under holds. The
+first drives noise of 2.83 codes rms on the offsets of the tone phase and steps
+the input offset by (4, -3) codes at sample 3,000. From there to sample 13,000 ``i_hold`` is high for 48 sample times and low for one, as
 a run of rejected triggers drives it. The mean output over samples 13,100 to
 13,400, with the hold low, must lie within 6 LSBs of zero on I and Q, where a
 tracker that moved only on the free beats would still hold about 45 % of the
 step (14 and 11 LSBs).
 
-A fourth reset starts the same noise, then 4,000 samples of a clipped stretch (a
+The second starts with the same noise, then 4,000 samples of a clipped stretch (a
 CW of 3,000 codes under Gaussian noise of 4,000 codes rms) and from sample 7,000
 a CW of 426 codes at 8.545 MHz with holds of the same pattern. The estimate
 removed at every beat under the CW must lie within 16 LSBs (2 codes) of the input

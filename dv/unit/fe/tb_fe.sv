@@ -205,7 +205,7 @@ module tb_fe #(
   endfunction
 
   // Another station's burst at twice the amplitude, with no hold, ending 24 to 256 samples
-  // before every third held burst.
+  // before bursts 3, 6, 9 and so on.
   function automatic logic foreign_burst(int k);
     int burst, offset, gap;
     if (k < GAUSS_LEAD + GAUSS_PERIOD) return 1'b0;
