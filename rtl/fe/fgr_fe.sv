@@ -432,14 +432,12 @@ module fgr_fe
   end
 
   // DC TRACKER
-  // Each popped beat takes the tracker step of the chain's previous popped beat, whose signal gate
-  // is known by then, so the first sample of a strong burst never enters the tracker. An armed
-  // tracker steps on quiet beats only, held or not. Other stations' bursts then leave no error in
-  // it, and a run of rejected triggers cannot freeze an error that is there. A blanked beat
-  // disarms it, so that a DC jump at a gain step, which makes the chain loud, is followed on free
-  // beats until the chain is quiet again. A disarmed tracker takes the held value at the 64th
-  // sample of a hold, which a rejected trigger never reaches, because the window of a trigger
-  // late in another burst's training can average samples past that training.
+  // Each beat takes the step of the chain's previous beat, whose signal gate is known by then, so
+  // the first sample of a strong burst stays out. An armed tracker steps on quiet beats only, held
+  // or not, so other stations' bursts leave no error in it and rejected triggers cannot freeze
+  // one. A blanked beat disarms it, because an offset jump at a gain step makes every beat loud.
+  // A disarmed tracker takes the held value at the 64th sample of a hold, which a rejected
+  // trigger never reaches.
   logic signed [DC_W-1:0] s2_dc_i, s2_dc_q;
   logic signed [DC_W:0] s2_ei, s2_eq;
   logic s2_step;
