@@ -291,6 +291,9 @@ seq     state    meaning
 5       ACQ      a detection was accepted and fine timing is searched
 ======  =======  =========================================================
 
+In the clock in which the sequencer takes up a new head, seq already shows SWAP
+or WAIT, so it reads IDLE only while no descriptor waits.
+
 Configuration
 ~~~~~~~~~~~~~
 
@@ -537,7 +540,9 @@ TIMEOUT        NO_TIMING         same, after a fine-timing search failed in the
                                  window
 TRUNCATED      PREAMBLE          estimated start of the new preamble
 TRUNCATED      LOST              first sample time of the lost data symbol's window
-SATURATED      NONE              sample time of the saturated sample over the limit
+SATURATED      NONE              sample time of the saturated sample over the limit,
+                                 or the timing point when the limit was passed
+                                 before the timing report
 ABORTED        FW_ABORT, FLUSH   sample counter in the clock of the CTRL write
 ABORTED        WATCHDOG          sample counter when the watchdog expired
 ABORTED        OVERFLOW          sample counter when the symbol found no room
@@ -665,7 +670,11 @@ The rules below decide the cases where events meet.
 - Saturated samples (``sat`` on an enabled chain's sample) are counted from the
   timing point up to the last data window. The count restarts at every symbol
   window of the burst, and the sample that makes it exceed sat_limit ends the
-  burst.
+  burst. The samples from the timing point T up to the clock of its report are
+  counted in the clock after the report, from T, or from 254 sample times before
+  SAMPLE_CNT of the report's clock when T lies further back. When more than
+  sat_limit of them are found, the burst ends SATURATED with T as its sample
+  index and cut, and otherwise they stay in the count.
 - Every outcome other than DONE has a cut sample C. A data symbol whose window
   ends before C (``$signed(wend_s - C) < 0``) is delivered, however late its
   request reaches the controller, and every data symbol whose window ends at or

@@ -178,15 +178,19 @@ always ends the pending trigger.
 ``o_hold`` and ``o_iq_freeze`` rise in the clock after the ``i_trig`` that is
 taken. They stay high while that trigger is pending, and a qualified trigger hands
 over to its slot without a gap, because the slot enters acquisition in the clock
-after ``i_qual``. A slot holds ``o_hold`` through acquisition and while it runs,
-and releases it in the clock after the clock in which its last data window
-arrives, the burst ends or the burst is done. It holds ``o_iq_freeze`` through
-acquisition and while it runs, and releases it in the first clock in which its
+after ``i_qual``. A slot holds ``o_hold`` from then on and releases it in the
+clock after the clock in which its last data window arrives, the burst ends or
+the burst is done, also when the burst ends in acquisition. It holds
+``o_iq_freeze`` from then on and releases it in the first clock in which its
 record is ready, not counting the wait of a DONE record for its whole-burst noise
 (below). For a DONE burst that is exactly the second clock after the later of
-its ``i_evm_vld`` and the LLR beat with ``last`` of its last data symbol. A
-rejected trigger, or one that the watchdog counts as rejected, lowers both in the
-clock after ``i_rej`` (or the expiry) unless a slot still holds them.
+its ``i_evm_vld`` and the LLR beat with ``last`` of its last data symbol. For a
+burst that ended otherwise, once every request of a window before its cut C has
+been answered, it is the clock in which SAMPLE_CNT changes to C + 16, so a read
+of SAMPLE_CNT shows C + 16 one clock later. Neither output waits for the stream to
+accept the record. A rejected trigger, or one that the watchdog counts as
+rejected, lowers both in the clock after ``i_rej`` (or the expiry) unless a slot
+still holds them.
 
 fe samples ``i_iq_freeze`` in the clock in which it issues a beat. Counting from the
 clock t0 in which fe issues the first beat of the trigger sample, its last beat is
@@ -205,6 +209,23 @@ While a slot waits for its timing point it keeps SAMPLE_CNT of the latest such
 step. When ``i_tim_vld`` brings the timing point T (``i_tim``), the slot ends as
 ABORTED GAIN_STEP with the kept index X if ``$signed(X + 4 - T) >= 0``. A step on
 ``i_gain_step`` in the clock of ``i_tim_vld`` counts as the latest.
+
+Saturated beats between the timing point and its report are counted once the
+report has named the point. ``fgr_ctl_seq`` keeps the number of saturated beats
+of every sample time for the 256 latest sample times, and their sums per aligned
+block of 16 sample times, in flops (880 bits in the large build, 336 in the small
+build). In the clock after ``i_tim_vld`` it counts the beats from sample time
+F onwards that reached ctl up to the clock of ``i_tim_vld``, where F is T, or
+SAMPLE_CNT of that clock minus 254 when T lies further back. The slot then acts
+as follows:
+
+- when the count exceeds sat_limit, the burst ends as SATURATED with sample
+  index and cut T, so no data symbol is delivered;
+- otherwise the count seeds the running count, which the saturated beats from
+  that clock on add to until the next window arrives.
+
+A gain step that ends the burst in the clock of ``i_tim_vld`` stands over this
+count, which comes a clock later.
 
 ``i_tim_vld`` is taken only while the front waits for timing and only with
 ``i_tim_slot`` equal to the acquiring slot. ``i_tim_fail`` in that state frees the
@@ -532,6 +553,14 @@ from the interface document. It covers:
   the noise never arriving (the record follows W sample times after the EVM
   with zero noise), and the noise arriving at a burst aborted after its last
   window (taken, record noise zero);
+- a firmware abort and a flush in acquisition with the stream stalled (``o_hold``
+  falls in the clock after the CTRL write, ``o_iq_freeze`` in the clock in which
+  SAMPLE_CNT reaches C + 16, and both stay low until the record is accepted);
+- STATUS.seq in every clock while the head passes from a burst's timing point to
+  a queued descriptor and from a TIMEOUT to the next head (never IDLE);
+- saturated samples before the timing report at T + 5 to T + 13 (SATURATED at T),
+  at T - 1 to T + 7 and at T - 9 to T - 1 (both DONE), and five before the report
+  with four after it before the first window (SATURATED at the ninth);
 - reset in mid-traffic and an APB access in the first clock after reset.
 
 Its estimation model sends the whole-burst noise of every burst whose last data

@@ -139,6 +139,42 @@ module fgr_ctl_seq
   assign tick         = i_fe_vld && i_fe_last;
   assign o_sample_cnt = sample_cnt_r;
 
+  // SATURATION HISTORY
+  // Saturated beats per sample time for the 256 latest sample times, and their sums per block
+  // of 16. Neither is reset, because the count reads only sample times written since reset.
+  localparam int SAT_SAMPLE_W = $clog2(NUM_CHAINS + 1);
+  localparam int SAT_BLOCK_W = $clog2(16 * NUM_CHAINS + 1);
+
+  logic [255:0][SAT_SAMPLE_W-1:0] sat_sample_r;
+  logic [ 15:0][ SAT_BLOCK_W-1:0] sat_block_r;
+  logic                           sample_open_r;  // the next beat starts a sample time
+  logic [  7:0]                   hist_index;
+
+  assign hist_index = i_fe_sidx[7:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sample_open_r <= 1'b1;
+    end else if (i_fe_vld) begin
+      sample_open_r <= i_fe_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fe_vld) begin
+      if (sample_open_r) begin
+        sat_sample_r[hist_index] <= SAT_SAMPLE_W'(i_fe_sat);
+      end else begin
+        sat_sample_r[hist_index] <= sat_sample_r[hist_index] + SAT_SAMPLE_W'(i_fe_sat);
+      end
+      if (sample_open_r && (hist_index[3:0] == 4'd0)) begin
+        sat_block_r[hist_index[7:4]] <= SAT_BLOCK_W'(i_fe_sat);
+      end else begin
+        sat_block_r[hist_index[7:4]] <= sat_block_r[hist_index[7:4]] + SAT_BLOCK_W'(i_fe_sat);
+      end
+    end
+  end
+
   // QUEUE STORAGE
   fgr_desc_t   [QUEUE_DEPTH-1:0]             q_desc_r;
   logic        [QUEUE_DEPTH-1:0]             q_gen_r;
@@ -235,6 +271,10 @@ module fgr_ctl_seq
   assign free_slot_any = !slot_busy[0] || !slot_busy[1];
   assign free_slot = slot_busy[0] ? 1'b1 : 1'b0;
 
+  logic head_swap;
+
+  assign head_swap = q_gen_r[seq_ptr_r] != gen_active_r;
+
 
   // FLUSH SCOPE
   logic [QUEUE_DEPTH-1:0] waiting_mask;
@@ -272,7 +312,7 @@ module fgr_ctl_seq
           if (waiting_r != '0) begin
             win_last_r   <= head.window_start + head.window_len - 1'b1;
             tim_failed_r <= 1'b0;
-            front_r      <= (q_gen_r[seq_ptr_r] != gen_active_r) ? F_SWAP : F_WAIT;
+            front_r      <= head_swap ? F_SWAP : F_WAIT;
           end
         end
         F_SWAP: begin
@@ -421,6 +461,66 @@ module fgr_ctl_seq
   end
 
   assign o_queue_count = count_r;
+
+  // SATURATION BEFORE THE TIMING REPORT
+  // The beats from the timing point up to the clock of the report are counted in the clock
+  // after it. The count starts 254 sample times before SAMPLE_CNT of the report clock when the
+  // point lies further back, because the history holds no older sample time.
+  localparam logic [SIDX_W-1:0] PRE_SPAN = SIDX_W'(254);
+
+  logic              pre_vld_r;
+  logic [SLOT_W-1:0] pre_slot_r;
+  logic [SIDX_W-1:0] pre_at_r;
+  logic [       8:0] pre_from_r;  // first sample time counted, modulo 512
+  logic              pre_none_r;  // the point lies after SAMPLE_CNT
+  logic [SIDX_W-1:0] pre_span;
+  logic              pre_far;
+  logic [       4:0] pre_blocks;  // whole blocks after the first one counted
+  logic [      10:0] pre_sum;
+  logic [       8:0] pre_count;
+
+  assign pre_span = sample_cnt_r - i_tim;
+  assign pre_far  = $signed(pre_span) > $signed(PRE_SPAN);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pre_vld_r  <= 1'b0;
+      pre_slot_r <= '0;
+      pre_at_r   <= '0;
+      pre_from_r <= '0;
+      pre_none_r <= 1'b0;
+    end else begin
+      pre_vld_r <= tim_ok;
+      if (tim_ok) begin
+        pre_slot_r <= acq_slot_r;
+        pre_at_r   <= i_tim;
+        pre_none_r <= $signed(pre_span) < 0;
+        pre_from_r <= pre_far ? 9'(sample_cnt_r - PRE_SPAN) : i_tim[8:0];
+      end
+    end
+  end
+
+  always_comb begin
+    pre_blocks = sample_cnt_r[8:4] - pre_from_r[8:4];
+    pre_sum = '0;
+    for (int k = 0; k < 16; k++) begin
+      if (5'(k) < pre_blocks) begin
+        pre_sum += 11'(sat_block_r[sample_cnt_r[7:4]-4'(k)]);
+      end
+    end
+    for (int p = 0; p < 16; p++) begin
+      if ((4'(p) >= pre_from_r[3:0]) && ((pre_blocks != '0) || (4'(p) <= sample_cnt_r[3:0]))) begin
+        pre_sum += 11'(sat_sample_r[{pre_from_r[7:4], 4'(p)}]);
+      end
+    end
+    if (pre_none_r) begin
+      pre_count = '0;
+    end else if (pre_sum > 11'd511) begin
+      pre_count = '1;
+    end else begin
+      pre_count = 9'(pre_sum);
+    end
+  end
 
   // SLOT CONTROL
   logic [SLOT_W-1:0] cur_slot;
@@ -605,6 +705,9 @@ module fgr_ctl_seq
         .i_gain_step    (gain_step),
         .i_sat_vld      (i_fe_vld && i_fe_sat),
         .i_sat_sidx     (i_fe_sidx),
+        .i_pre_sat_vld  (pre_vld_r && (pre_slot_r == SLOT)),
+        .i_pre_sat_count(pre_count),
+        .i_pre_sat_at   (pre_at_r),
         .o_busy         (slot_busy[s]),
         .o_run          (slot_run[s]),
         .o_ended        (slot_ended[s]),
@@ -664,7 +767,16 @@ module fgr_ctl_seq
   assign o_trig_slot = acq_slot_r;
   assign o_hold      = (|slot_hold) || (trig_pend_r && trig_in_r);
   assign o_iq_freeze = (|slot_freeze) || (trig_pend_r && trig_in_r);
-  assign o_seq_state = STATUS_SEQ_W'(front_r);
+
+  // The front passes through IDLE for one clock when it takes up the next head. STATUS shows
+  // the state that the head enters, because IDLE means that nothing waits.
+  always_comb begin
+    if ((front_r == F_IDLE) && (waiting_r != '0)) begin
+      o_seq_state = STATUS_SEQ_W'(head_swap ? F_SWAP : F_WAIT);
+    end else begin
+      o_seq_state = STATUS_SEQ_W'(front_r);
+    end
+  end
 
   // RECORD AT THE HEAD
   logic [AXIS_W-1:0] plain_head;
@@ -709,13 +821,11 @@ module fgr_ctl_seq
 `ifdef FGR_CTL_SEQ_CHECKS
   // Clocks in which the front could move towards search
   logic       front_can_go;
-  logic       swap_due;
   logic [2:0] front_stall_r;
 
-  assign swap_due = q_gen_r[seq_ptr_r] != gen_active_r;
   assign front_can_go = !i_flush && window_open && (
       ((front_r == F_IDLE) && (waiting_r != '0) &&
-       (swap_due ? (i_sched_ready && (slot_busy == 2'b00)) : free_slot_any)) ||
+       (head_swap ? (i_sched_ready && (slot_busy == 2'b00)) : free_slot_any)) ||
       ((front_r == F_SWAP) && i_sched_ready && (slot_busy == 2'b00)) ||
       ((front_r == F_WAIT) && free_slot_any));
 
@@ -794,6 +904,10 @@ module fgr_ctl_seq
 
   a_request_is_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sym_req_vld |-> !i_sym_req_train);
+
+  a_pre_count_in_history :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pre_vld_r && !pre_none_r) |-> (pre_blocks <= 5'd16));
 
   a_slot_free_at_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_qual |-> !slot_busy[acq_slot_r]);

@@ -68,6 +68,9 @@ module fgr_ctl_slot
     input logic              i_gain_step,
     input logic              i_sat_vld,
     input logic [SIDX_W-1:0] i_sat_sidx,
+    input logic              i_pre_sat_vld,
+    input logic [       8:0] i_pre_sat_count,  // saturated beats from the timing point
+    input logic [SIDX_W-1:0] i_pre_sat_at,
 
     // STATE
     output logic                          o_busy,
@@ -147,6 +150,8 @@ module fgr_ctl_slot
   logic                                     wd_noise_expired;
   logic                                     noise_take;
   logic                                     sat_hit;
+  logic                                     pre_sat_hit;
+  logic        [           8:0]             sat_base;
   logic                                     gain_hit;
   logic                                     early_step;
   logic        [    SIDX_W-1:0]             early_step_sidx;
@@ -174,7 +179,10 @@ module fgr_ctl_slot
                             i_tick && (watchdog_r >= wd_limit - 1'b1);
   assign progress = i_tim_vld || my_win || i_answer || o_llr_take || i_meas_evm;
 
-  assign sat_hit = range_r && i_sat_vld && ({1'b0, sat_count_r} + 10'd1 > {2'b00, i_sat_limit});
+  // The beats counted before the timing report arrive in the clock after it and seed the count.
+  assign sat_base = i_pre_sat_vld ? i_pre_sat_count : sat_count_r;
+  assign pre_sat_hit = range_r && i_pre_sat_vld && (i_pre_sat_count > {1'b0, i_sat_limit});
+  assign sat_hit = range_r && i_sat_vld && ({1'b0, sat_base} + 10'd1 > {2'b00, i_sat_limit});
   assign gain_hit = range_r && i_gain_step;
 
   // GAIN STEP BEFORE THE TIMING REPORT
@@ -252,6 +260,10 @@ module fgr_ctl_slot
       end_cause  = CAUSE_LOST;
       end_sidx   = i_lost_at;
       end_cut    = i_lost_at;
+    end else if (pre_sat_hit) begin
+      end_status = ST_SATURATED;
+      end_sidx   = i_pre_sat_at;
+      end_cut    = i_pre_sat_at;
     end else if (sat_hit) begin
       end_status = ST_SATURATED;
       end_sidx   = i_sat_sidx;
@@ -406,8 +418,8 @@ module fgr_ctl_slot
       sat_count_r <= '0;
     end else if (active && my_win) begin
       sat_count_r <= '0;
-    end else if (active && range_r && i_sat_vld && (sat_count_r != '1)) begin
-      sat_count_r <= sat_count_r + 1'b1;
+    end else if (active && range_r) begin
+      sat_count_r <= sat_base + 9'(i_sat_vld && (sat_base != '1));
     end
   end
 
@@ -602,9 +614,9 @@ module fgr_ctl_slot
   assign o_last_seen = last_seen_r;
   assign o_last_wend = last_wend_r;
   assign o_wend_table = wend_r;
-  assign o_hold          = (phase_r == PH_ACQ) ||
+  assign o_hold          = ((phase_r == PH_ACQ) && !ended_r) ||
                            ((phase_r == PH_RUN) && !last_seen_r && !ended_r && !done_r);
-  assign o_freeze = (phase_r == PH_ACQ) || ((phase_r == PH_RUN) && !outcome_ready);
+  assign o_freeze = (phase_r != PH_FREE) && !outcome_ready;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

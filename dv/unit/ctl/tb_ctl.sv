@@ -233,6 +233,8 @@ module tb_ctl
   logic   [31:0] quiet_to = 0;
   logic signed [15:0] quiet_re = 0;  // level of the quiet stretch
   int            sat_burst = 0;
+  logic   [31:0] sat_from = 0;  // chain 0 also saturates from sat_from up to sat_to
+  logic   [31:0] sat_to = 0;
   int            sat_seen = 0;
   longint        sat_end_cycle = 0;
   logic   [31:0] sat_end_sidx = 0;
@@ -254,7 +256,7 @@ module tb_ctl
           fe_cs.last = (c == NUM_CHAINS - 1);
           fe_cs.en = cfg.chain_mask[c];
           if (fe_cs.en) fe_cs.x.re = in_quiet(sidx_now) ? quiet_re : SIGNAL_RE;
-          fe_cs.sat = (sat_burst > 0) && (c == 0);
+          fe_cs.sat = ((sat_burst > 0) || in_range(sidx_now, sat_from, sat_to)) && (c == 0);
           if (fe_cs.sat) begin
             sat_seen++;
             // sat_limit is 8, so the ninth saturated sample of a symbol ends the burst
@@ -283,8 +285,13 @@ module tb_ctl
     else if (fe_vld) model_sample_cnt <= fe_cs.sidx;
   end
 
+  function automatic bit in_range(input logic [31:0] n, input logic [31:0] from,
+                                 input logic [31:0] to);
+    return ($signed(n - from) >= 0) && ($signed(n - to) < 0);
+  endfunction
+
   function automatic bit in_quiet(input logic [31:0] n);
-    return ($signed(n - quiet_from) >= 0) && ($signed(n - quiet_to) < 0);
+    return in_range(n, quiet_from, quiet_to);
   endfunction
 
   // Stretch energy of a window and the loss threshold, from the stream sent above.
@@ -1214,6 +1221,80 @@ module tb_ctl
     check_active_tables(name, 1 << log2n);
   endtask
 
+  // A burst that ends in acquisition, with the stream stalled. o_hold falls in the clock after
+  // the CTRL write and o_iq_freeze in the clock in which SAMPLE_CNT reaches C + 16, long before
+  // the record is accepted.
+  task automatic end_in_acquisition(input int tag, input logic [31:0] ctrl, input int cause);
+    /*verilator no_inline_task*/
+    logic [31:0] start;
+    logic [31:0] cut;
+    ws = sidx_now + 100;
+    start = ws + 10;
+    post(ws, 100, MOD_QPSK, 1, 2, tag);
+    stall_pct = 100;
+    wait_sample(start + DET_LAG);
+    @(negedge clk);
+    trig = 1;
+    trig_start = start;
+    @(negedge clk);
+    trig = 0;
+    wait_sample(start + DET_LAG + DET_Q);
+    @(negedge clk);
+    qual = 1;
+    @(negedge clk);
+    qual = 0;
+    while (!acq_vld) @(negedge clk);
+    repeat (40) @(negedge clk);
+    check_eq("hold in acquisition", hold, 1);
+    wr(REG_CTRL, ctrl);
+    cut = apb_sample_cnt;
+    check_eq("clock after the CTRL write", cycle - apb_cycle, 1);
+    check_eq("hold released in the clock after the CTRL write", hold, 0);
+    while (model_sample_cnt != cut + 32'd16) begin
+      check_eq("IQ freeze held until C + 16", iq_freeze, 1);
+      @(negedge clk);
+    end
+    check_eq("IQ freeze released when SAMPLE_CNT reaches C + 16", iq_freeze, 0);
+    repeat (400) @(negedge clk);
+    check_eq("hold low while the record is stalled", hold, 0);
+    check_eq("IQ freeze low while the record is stalled", iq_freeze, 0);
+    expect_record(tag, ST_ABORTED, cause, cut, 0, MOD_QPSK, 1, 0, 0);
+    stall_pct = 0;
+    wait_drained(2000);
+  endtask
+
+  // Saturated samples on chain 0 from t0 + first up to t0 + last, before the timing report at
+  // t0 + 20 and after it. The beats before the report seed the count that the report starts,
+  // so the burst ends at t0 when more than sat_limit of them lie at or after t0, and at the
+  // ninth saturated sample when the ninth arrives later but before the first window.
+  task automatic saturated_before_report(input int tag, input int first, input int last,
+                                         input int status, input int end_offset);
+    /*verilator no_inline_task*/
+    logic [31:0] t0;
+    ws = sidx_now + 100;
+    t0 = ws + 10 + 32'(16 * 10 + cur_cp);
+    sat_from = t0 + 32'(first);
+    sat_to = t0 + 32'(last + 1);
+    bursts[tag] = new_burst(MOD_QPSK, 1, 2);
+    bursts[tag].status = status;
+    if (status == ST_SATURATED) begin
+      bursts[tag].sidx = t0 + 32'(end_offset);
+      end_at_cut(tag, t0 + 32'(end_offset));
+      maybe_push_record(tag);
+    end else begin
+      bursts[tag].sidx = burst_last_wend(ws + 10, 1, 2);
+    end
+    post(ws, 100, MOD_QPSK, 1, 2, tag);
+    run_burst(ws + 10, tag, 1, 2, wend_a);
+    wait_record(tag, 8000);
+    wait_drained(8000);
+    sat_to = sat_from;
+    check_eq($sformatf("saturation at t0 %0d to t0 %0d: record sent", first, last),
+             bursts[tag].record_pushed, 1);
+    check_eq($sformatf("saturation at t0 %0d to t0 %0d: symbols", first, last), bursts[tag].gos,
+             (status == ST_SATURATED) ? 0 : 2);
+  endtask
+
   // TESTS
   logic        bank_model = 0;
   logic [31:0] data;
@@ -1858,6 +1939,81 @@ module tb_ctl
     retrig_at_qual = 0;
     check_eq("clocks without o_hold from the trigger to the timing point", hold_gaps, 0);
     wait_drained(8000);
+
+    // ENDS IN ACQUISITION
+    end_in_acquisition(16'h0B01, 32'h2, CAUSE_FW_ABORT);
+    end_in_acquisition(16'h0B02, 32'h4, CAUSE_FLUSH);
+    $display("INFO acquisition end checks done, %0d errors", errors);
+
+    // STATUS.SEQ WHILE THE HEAD PASSES ON
+    // STATUS shows the source below in the setup phase of a read. The head passes from the
+    // first burst's timing point to a queued descriptor, which times out, and from its TIMEOUT
+    // to a third one whose window has closed too. No clock may show IDLE before the third one
+    // enters GRACE.
+    ws = sidx_now + 100;
+    post(ws, 100, MOD_QPSK, 1, 2, 16'h0C01);
+    post(ws + 600, 50, MOD_QPSK, 1, 2, 16'h0C02);
+    post(ws + 600, 40, MOD_QPSK, 1, 2, 16'h0C03);
+    expect_burst(16'h0C01, MOD_QPSK, 1, 2, burst_last_wend(ws + 10, 1, 2));
+    expect_record(16'h0C02, ST_TIMEOUT, CAUSE_NONE, ws + 649, 0, MOD_QPSK, 1, 0, 0);
+    expect_record(16'h0C03, ST_TIMEOUT, CAUSE_NONE, ws + 639, 0, MOD_QPSK, 1, 0, 0);
+    fork
+      run_burst(ws + 10, 16'h0C01, 1, 2, wend_a);
+      begin
+        int idle_clocks;
+        int acq_to_wait;
+        int grace_entries;
+        logic [3:0] previous;
+        idle_clocks = 0;
+        acq_to_wait = 0;
+        grace_entries = 0;
+        while (!acq_vld) @(negedge clk);
+        previous = 4'(SEQ_ACQ);
+        while (grace_entries < 2) begin
+          @(negedge clk);
+          if (u_dut.seq_state == 4'(SEQ_IDLE)) idle_clocks++;
+          if (previous == 4'(SEQ_ACQ) && u_dut.seq_state == 4'(SEQ_WAIT)) acq_to_wait++;
+          if (previous != 4'(SEQ_GRACE) && u_dut.seq_state == 4'(SEQ_GRACE)) grace_entries++;
+          previous = u_dut.seq_state;
+        end
+        check_eq("clocks of STATUS.seq IDLE while a descriptor waits", idle_clocks, 0);
+        check_eq("STATUS.seq from ACQ to WAIT", acq_to_wait, 1);
+      end
+    join
+    wait_drained(8000);
+    $display("INFO STATUS.seq checks done, %0d errors", errors);
+
+    // SATURATION BEFORE THE TIMING REPORT
+    saturated_before_report(16'h0D01, 5, 13, ST_SATURATED, 0);
+    saturated_before_report(16'h0D02, -1, 7, ST_DONE, 0);
+    saturated_before_report(16'h0D03, -9, -1, ST_DONE, 0);
+    begin
+      // five before the report and four after it, before the first window
+      logic [31:0] t0;
+      ws = sidx_now + 100;
+      t0 = ws + 10 + 32'(16 * 10 + cur_cp);
+      bursts[16'h0D04] = new_burst(MOD_QPSK, 1, 2);
+      bursts[16'h0D04].status = ST_SATURATED;
+      bursts[16'h0D04].sidx = t0 + 33;
+      end_at_cut(16'h0D04, t0 + 33);
+      maybe_push_record(16'h0D04);
+      post(ws, 100, MOD_QPSK, 1, 2, 16'h0D04);
+      fork
+        run_burst(ws + 10, 16'h0D04, 1, 2, wend_a);
+        begin
+          sat_from = t0 + 8;
+          sat_to = t0 + 13;
+          wait_sample(t0 + 14);
+          sat_from = t0 + 30;
+          sat_to = t0 + 34;
+        end
+      join
+      wait_record(16'h0D04, 8000);
+      wait_drained(8000);
+      sat_to = sat_from;
+      check_eq("saturation across the report: symbols", bursts[16'h0D04].gos, 0);
+    end
+    $display("INFO saturation before the report checks done, %0d errors", errors);
 
     // RESET IN MID-TRAFFIC
     ws = sidx_now + 100;
