@@ -286,7 +286,8 @@ seq     state    meaning
 0       IDLE     no descriptor waits to be received
 1       SWAP     the descriptor needs the committed bank
 2       WAIT     its window has not opened, or no burst slot is free
-3       SEARCH   the window is open and the detector is armed
+3       SEARCH   the window is open and the detector is armed, or for one
+                 clock the window closed before the head could be armed
 4       GRACE    the window has closed and the detector is still armed
 5       ACQ      a detection was accepted and fine timing is searched
 ======  =======  =========================================================
@@ -314,7 +315,7 @@ CFG1      31:24  blank_len        samples blanked after a gain step
 CFG2      7:0    sat_limit        saturated samples allowed per symbol
 CFG2      23:8   img_cfo_limit    image columns off when the training LS system's
                                   D is below img_cfo_limit/2^16 of its value at
-                                  zero CFO
+                                  zero CFO, at least 0x1000
 CFG2      27:24  fp_frac          first-path fraction of the peak, u0.4
 CFG3      5:0    fp_window        first-path search, samples before the peak
 CFG3      13:8   backoff          window backoff into the prefix, samples
@@ -331,6 +332,12 @@ CFG5      11:8   drift_shift      drift filter 2^-drift_shift per symbol
 CFG5      16     loop_en          carrier loop corrections reach the NCO
 CFG5      17     slip_en          drift slips the symbol windows
 ========  =====  ===============  =============================================
+
+img_cfo_limit must not be set below 0x1000, the lowest value at which the image
+tests were run (``make test TEST=iq_cfo`` and ``TEST=iq_cfo_wide``, see the
+estimation section). With 0 or a value near it the image columns stay on at every
+CFO, also where the image lies far off its mirror tone or the training's LS system
+is nearly singular, and such bursts come out as noise with DONE.
 
 TEMPLATE word w holds taps 16·w to 16·w+15. Tap t of the word is at bits 2t
 (real part negative) and 2t+1 (imaginary part negative), and the tap value is
@@ -366,7 +373,9 @@ bit    name      set when
 3      buf_ovr   a tone-buffer half is still owned at hand-over (``CNT_BUF_OVR``)
 4      fft_sat   an FFT output saturates (``CNT_FFT_SAT``)
 5      commit    the banks swap
-6      empty     the queue count falls to zero
+6      empty     the queue count falls to zero, in the clock after the
+                 acceptance that empties the queue (the first clock in
+                 which QSTAT.count reads zero)
 =====  ========  ===========================================================
 
 Chain readback
@@ -389,9 +398,12 @@ this numbering.
 A bank swap never changes the count, also when it changes chain_mask. The new
 mask applies from the first sample time whose first beat fe issues in or after
 the clock after the swap, and no sample time is dropped or repeated.
-A chain enabled by the swap contributes its own sample of that sample time, and
-a chain disabled by it contributes zero samples from then on. This relies on
-every chain of the build strobing in step with the others, enabled or not.
+A chain enabled by the swap contributes its own sample of that sample time when
+its strobe comes no later in the four-clock period than its beat. A chain whose
+strobe comes later carries the previous period's sample from then on, until the
+next reset. A chain disabled by the swap contributes zero samples from then on.
+This relies on every chain of the build strobing in step with the others, enabled
+or not.
 
 DC hold
 ~~~~~~~
@@ -412,15 +424,25 @@ We keep two banks so that firmware can prepare the next configuration while
 bursts are received with the current one. A commit does three things:
 
 - it checks the inactive bank as listed under CTRL;
-- it builds the inactive bank's pair schedule, in N + 2 clocks;
+- it builds the inactive bank's pair schedule in the N + 2 clocks that follow
+  the commit's access phase;
 - it marks every descriptor posted after it with the new configuration.
 
 The banks swap in one clock when a marked descriptor reaches the head of the
 sequencer, the schedule is built and no burst slot is busy, that is, every earlier
-burst's record has been accepted by the stream. IRQ_STATUS.commit is set and
-STATUS.commit_pend clears in that clock. Until then the inactive bank cannot be
-written and a second commit is refused. A commit with no later post stays pending.
-The swap leaves the sample count as it is (see Sample counter).
+burst's record has been accepted by the stream. The swap takes the first clock
+that these conditions allow:
+
+- N + 3 clocks after the commit's access phase at the earliest;
+- two clocks after the access phase of a post that makes the marked descriptor
+  the head, or after the clock in which the previous head reaches its timing
+  point or times out;
+- one clock after the acceptance of the record that frees the last busy slot.
+
+IRQ_STATUS.commit is set and STATUS.commit_pend clears in that clock. Until then
+the inactive bank cannot be written and a second commit is refused. A commit with
+no later post stays pending. The swap leaves the sample count as it is (see
+Sample counter).
 
 Both banks reset to the CFG reset values, an all-null tone map and a zero
 template, so firmware must commit a legal bank before the first post. Descriptors
@@ -559,7 +581,10 @@ The sequencer takes the descriptors in queue order. For the descriptor at its
 head it:
 
 1. swaps the banks if the descriptor was posted after a commit;
-2. waits until the window has opened and one of the two burst slots is free;
+2. waits until the window has opened and one of the two burst slots is free. A
+   head whose window closes while it waits for a slot shows WAIT until a slot is
+   free. It is then armed for what is left of its grace and times out, unless a
+   trigger taken in that time qualifies;
 3. arms the detector and searches;
 4. takes a trigger whose estimated start lies inside the window, and on its
    qualification hands the burst to the datapath with the descriptor's plan and
@@ -589,7 +614,9 @@ saturated samples over sat_limit in one   SATURATED, remaining symbols dropped
 symbol period
 gain step on an enabled chain             ABORTED, cause GAIN_STEP
 ADC alignment FIFO overrun                counter, interrupt, ABORTED with cause
-                                          ADC_OVR for every burst in flight
+                                          ADC_OVR for every burst in flight, and
+                                          the chains stay out of step until the
+                                          block is reset
 tone-buffer overrun                       counter, interrupt, ABORTED with cause
                                           BUF_OVR for every burst in flight
 CTRL.abort                                ABORTED, cause FW_ABORT, every burst in
@@ -599,6 +626,12 @@ CTRL.flush                                ABORTED, cause FLUSH, every queued
 watchdog                                  ABORTED, cause WATCHDOG
 no room in the LLR buffer for a symbol    ABORTED, cause OVERFLOW
 ========================================  =========================================
+
+Every chain's ADC must strobe from the clock in which the reset ends. After an
+``adc_ovr`` interrupt firmware must reset the block, because the alignment FIFOs
+keep their oldest samples and the chains then carry samples up to three sample
+periods apart until the next reset. Later bursts then lose EVM and CFO accuracy,
+and no register shows it.
 
 Signal loss
 ~~~~~~~~~~~
@@ -661,27 +694,35 @@ The rules below decide the cases where events meet.
 - A burst is TRUNCATED only when the new preamble's estimated start is at or
   before the last sample of its last data window. A burst whose last data window
   ended before the estimated start finishes as DONE, however late its record is.
-- Gain steps count from the burst's timing point up to its last data window, on
-  chains in chain_mask. The sample time of a step is the record's sample index plus
-  4. A step counts when its sample time is at or after the timing point, also when
-  fine timing reports that point only later. Of the steps between the
+- Gain steps count from the burst's timing point until its last data window
+  reaches the sequencer, about six sample times after the window's last sample,
+  on chains in chain_mask. A step just after that window therefore ends a burst
+  that has all its symbols as ABORTED GAIN_STEP. The sample time of a step is
+  the record's sample index plus 4. A step counts when its sample time is at or
+  after the timing point, also when fine timing reports that point only later. Of the steps between the
   qualification and the timing report only the latest is kept, and the burst ends
   at it when it counts. From the report on, the first step ends the burst.
 - Saturated samples (``sat`` on an enabled chain's sample) are counted from the
-  timing point up to the last data window. The count restarts at every symbol
-  window of the burst, and the sample that makes it exceed sat_limit ends the
-  burst. The samples from the timing point T up to the clock of its report are
-  counted in the clock after the report, from T, or from 254 sample times before
-  SAMPLE_CNT of the report's clock when T lies further back. When more than
+  timing point until the last data window reaches the sequencer. The count
+  restarts in the clock in which each symbol window reaches the sequencer, about
+  six sample times after the window's last sample, so a saturated sample counts
+  toward the last window that arrived before it. The sample that makes the count
+  exceed sat_limit ends the burst, also when it comes just after the last window
+  and the burst has all its symbols. The samples from the timing point T up to
+  the clock of its report are counted in the clock after the report, from T, or
+  from 254 sample times before SAMPLE_CNT of the report's clock when T lies
+  further back. When more than
   sat_limit of them are found, the burst ends SATURATED with T as its sample
   index and cut, and otherwise they stay in the count.
 - Every outcome other than DONE has a cut sample C. A data symbol whose window
   ends before C (``$signed(wend_s - C) < 0``) is delivered, however late its
-  request reaches the controller, and every data symbol whose window ends at or
-  after C is dropped. C is the record's sample index, with three exceptions: for
-  GAIN_STEP it is the step's sample time (the index plus 4), for OVERFLOW it is the
-  window end of the symbol that found no room, and a burst closed by the watchdog
-  (below) delivers only the symbols whose LLRs were all sent by then. The record
+  request reaches the controller, if the request finds room in the LLR buffer.
+  Without room it is dropped and the burst keeps its first outcome. Every data
+  symbol whose window ends at or after C is dropped. C is the record's sample
+  index, with three exceptions: for GAIN_STEP it is the step's sample time (the
+  index plus 4), for OVERFLOW it is the window end of the symbol that found no
+  room, and a burst closed by the watchdog (below) delivers only the symbols
+  whose LLRs were all sent by then. The record
   is ready once SAMPLE_CNT has reached C + 16, every request of a symbol before C
   has been answered and their beats are written.
 - A data symbol that has entered the equalizer is always finished and counted, so
@@ -706,15 +747,22 @@ state that waits for another unit restarts its own watchdog count at each event
 it receives:
 
 - a pending trigger that W passes without qualification or rejection counts as
-  rejected;
+  rejected, without counting in CNT_REJECT;
 - an accepted detection that W passes without a timing point or a timing failure
-  counts as a timing failure;
+  counts as a timing failure, without counting in CNT_REJECT;
 - a burst in flight that W passes without its timing point, a window, an answered
   symbol request, an LLR beat or its EVM ends as ABORTED with cause WATCHDOG;
 - a burst whose end is decided and that W passes with symbols still in the
   equalizer is closed, and its record is sent with the symbols delivered so far;
 - a DONE burst that W passes after its last event without its whole-burst noise
   sends its record with zero noise in every chain.
+
+A running burst's count restarts in the clock of each of these events and
+advances with every later beat that has ``last`` set on the front end's stream,
+that is, once per sample time. The burst expires at the W-th such beat. With S
+the SAMPLE_CNT of the event's clock, that is the last beat of sample time S + W
+when the last beat of S came in or before that clock, and of S + W - 1 when it
+comes later.
 
 The sequencer is therefore back in search for its head within W + 64 sample times
 of any event that fails to arrive, and a burst in flight has its record ready

@@ -186,9 +186,9 @@ record is ready, not counting the wait of a DONE record for its whole-burst nois
 (below). For a DONE burst that is exactly the second clock after the later of
 its ``i_evm_vld`` and the LLR beat with ``last`` of its last data symbol. For a
 burst that ended otherwise, once every request of a window before its cut C has
-been answered, it is the clock in which SAMPLE_CNT changes to C + 16, so a read
-of SAMPLE_CNT shows C + 16 one clock later. Neither output waits for the stream to
-accept the record. A rejected trigger, or one that the watchdog counts as
+been answered, it is the clock in which SAMPLE_CNT changes to C + 16, one clock
+before a read returns C + 16 in its access phase. Neither output waits for the
+stream to accept the record. A rejected trigger, or one that the watchdog counts as
 rejected, lowers both in the clock after ``i_rej`` (or the expiry) unless a slot
 still holds them.
 
@@ -480,9 +480,11 @@ With the stream idle a beat is offered three clocks after its ``i_llr_vld``
 The stream serves the descriptor at the head of the queue. While that descriptor's
 slot has beats in the buffer, they are sent. When its record is ready and none of
 its beats remain, the eight record beats are sent on consecutive clocks, after the
-last buffer read has landed. The queue entry and the slot are freed in the clock
-in which the eighth beat is accepted, and the next descriptor's beats follow from
-the next clock, so a record costs eight beats and at most three idle clocks.
+last buffer read has landed. The queue entry and the slot are free from the
+clock after the one in which the eighth beat is accepted, so a head whose window
+opens in the acceptance clock takes the other slot. The next descriptor's beats
+follow from the next clock, so a record costs eight beats and at most three idle
+clocks.
 
 The unit test held ``i_tready`` low through a 256-QAM burst at N = 128 in the large
 build (88 data tones). The buffer took five symbols, 440 of its 512 entries

@@ -230,9 +230,11 @@ fit. With w the number of bits that the wider of the two needs as a signed value
 Event timing
 ------------
 
-Every event and the floors of sample time n appear on the outputs DET_LATENCY = 8
-clocks after the clock in which the last beat of n is on i_cs. Events therefore
-keep the spacing of their sample times. o_qual or o_rej come exactly 48 sample
+Every event of sample time n appears on the outputs DET_LATENCY = 8 clocks after
+the clock in which the last beat of n is on i_cs. Events therefore keep the
+spacing of their sample times. The floors of sample time n are on o_floor three
+clocks earlier, 5 clocks after that clock, and CHAIN_NF shows them one clock
+after o_floor. o_qual or o_rej come exactly 48 sample
 times after o_trig, and o_r16_vld is in the same clock as o_qual.
 
 Products and sharing

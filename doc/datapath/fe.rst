@@ -43,10 +43,14 @@ finds the FIFO full, with no pop in the same clock, drops the sample and pulses
 A new ``chain_mask`` is taken in the first clock in which it differs from the
 active mask and no sample time is in issue. The FIFOs are not emptied, and a
 sample time may start in that clock with the new mask. Because every chain keeps
-capturing in step with the others, a mask change drops no sample time, ``sidx``
-keeps counting ADC sample periods, and a newly enabled chain issues its own sample
-of the first sample time that starts with it. The active mask is reset to zero,
-so the first clock after reset takes the configured mask in this way.
+capturing in step with the others, a mask change drops no sample time and ``sidx``
+keeps counting ADC sample periods. A newly enabled chain issues its own sample of
+the first sample time that starts with it only when its strobe comes no later in
+the four-clock period than its beat. A disabled chain pops only when its FIFO
+holds a sample on its beat, so a chain that strobes later is popped one period
+late and, once enabled, carries the previous period's sample until the next
+reset. The active mask is reset to zero, so the first clock after reset takes the
+configured mask in this way.
 
 A sample time is issued when every enabled chain's FIFO holds a sample and at
 least four clocks have passed since the previous issue. It always completes with
@@ -57,6 +61,15 @@ feeds that chain's DC tracker (see DC hold), but nothing else. A
 sample time therefore takes NUM_CHAINS clocks, and issues are four clocks apart at
 the steady 20 Msps rate. ``sidx`` starts at 0 after reset and counts issued sample
 times. Nothing is issued while the active mask selects no chain of the build.
+
+The FIFOs pair the chains' samples by order of arrival and never realign them.
+After an overrun they keep their oldest samples, and the chains then carry air
+samples up to three sample periods apart until the next reset. An ADC that
+starts strobing after the others once reset has ended does the same, without a
+pulse. Later bursts then lose EVM and CFO accuracy, and no register shows it.
+Every chain's ADC must therefore strobe from the clock in which the reset ends,
+and after an ``adc_ovr`` interrupt firmware must reset the block, because the
+chains stay out of step until then.
 
 Output format
 -------------
@@ -90,6 +103,12 @@ enabled chain and every beat of a disabled chain whose FIFO holds a sample. Step
 arithmetic, so ``>>`` rounds towards minus infinity unless rounding is stated.
 State is read as it was after the previous beat of the same chain. Every register
 is reset to the value in the state table.
+
+A beat reads ``dc_shift`` in the clock after its issue and ``iq_mu`` seven clocks
+after its issue, in the stage that writes wa, so after a bank swap each field
+applies from the first beat that reads it in or after the clock after the swap.
+``blank_len`` is read in the clock in which a gain change is first on
+``i_agc_gain`` (see Gain steps and blanking).
 
 For the DC state (steps 2 and 3 and the DC hold) a beat is blanked when its
 chain's blank_cnt is non-zero in the issue clock. This can also hold for a beat of
@@ -399,9 +418,13 @@ Reset
 -----
 
 The reset is synchronous and returns every register to the state table. It empties
-the alignment FIFOs, drops the beats in flight and restarts ``sidx`` at 0, so the
-first sample time after a reset is aligned afresh. A strobe in the first clock
-after the reset is accepted. ``o_agc_hold`` is the registered ``i_hold`` gated with
+the alignment FIFOs, drops the beats in flight and restarts ``sidx`` at 0. The
+FIFOs pair the chains' first samples after the release by arrival, so a release
+that falls between one chain's strobe of a sample period and another chain's
+leaves them a period apart until the next reset. The reset must therefore be
+released in a clock in which no chain has strobed a sample period that another
+chain has not yet strobed. A strobe in the first clock after the reset is
+accepted. ``o_agc_hold`` is the registered ``i_hold`` gated with
 ``i_rst_n``, so it is low in every clock in which ``i_rst_n`` is low, including the
 first. The corrector starts again from w = 0 and the floor
 from its maximum, so the gate stays shut until the floor has settled (about 900

@@ -176,7 +176,8 @@ first path as long as two conditions hold:
   step 3 or when the strongest path is at most backoff samples behind b
 
 Firmware should therefore set backoff to at least the delay spread it expects
-between the first and the strongest path. fp_window may exceed cp.
+between the first and the strongest path, plus one, because on a flat channel the
+search now and then lands one sample late. fp_window may exceed cp.
 
 From here on L is the last start of the last window searched, so L = L2 whenever the
 early window was turned down, also when it is taken in the end. M(L) is produced 2
