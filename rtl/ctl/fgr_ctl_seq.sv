@@ -312,7 +312,7 @@ module fgr_ctl_seq
           if (waiting_r != '0) begin
             win_last_r   <= head.window_start + head.window_len - 1'b1;
             tim_failed_r <= 1'b0;
-            front_r      <= head_swap ? F_SWAP : F_WAIT;
+            front_r      <= (q_gen_r[seq_ptr_r] != gen_active_r) ? F_SWAP : F_WAIT;
           end
         end
         F_SWAP: begin

@@ -180,7 +180,7 @@ module fgr_ctl_slot
   assign progress = i_tim_vld || my_win || i_answer || o_llr_take || i_meas_evm;
 
   // The beats counted before the timing report arrive in the clock after it and seed the count.
-  assign sat_base = i_pre_sat_vld ? i_pre_sat_count : sat_count_r;
+  assign sat_base    = i_pre_sat_vld ? i_pre_sat_count : sat_count_r;
   assign pre_sat_hit = range_r && i_pre_sat_vld && (i_pre_sat_count > {1'b0, i_sat_limit});
   assign sat_hit = range_r && i_sat_vld && ({1'b0, sat_base} + 10'd1 > {2'b00, i_sat_limit});
   assign gain_hit = range_r && i_gain_step;
@@ -418,8 +418,10 @@ module fgr_ctl_slot
       sat_count_r <= '0;
     end else if (active && my_win) begin
       sat_count_r <= '0;
-    end else if (active && range_r) begin
-      sat_count_r <= sat_base + 9'(i_sat_vld && (sat_base != '1));
+    end else if (active && range_r && i_pre_sat_vld) begin
+      sat_count_r <= i_pre_sat_count + 9'(i_sat_vld && (i_pre_sat_count != '1));
+    end else if (active && range_r && i_sat_vld && (sat_count_r != '1)) begin
+      sat_count_r <= sat_count_r + 1'b1;
     end
   end
 
