@@ -57,15 +57,16 @@ export TNS_END_PERCENT  = 100
 
 # RUN TIME
 # The timing-driven global placement of the small build was still in its first
-# repair after 95 minutes. That mode, the routability-driven mode, the timing
-# repair after the clock tree and the incremental repair after global routing
-# are turned off to keep the layout's run time down. Setup slack is then not
-# repaired in the layout (placement still repairs slew, capacitance and
-# fanout), and the detailed router stops after eight iterations with its DRC
-# count reported.
-export GPL_TIMING_DRIVEN            = 0
-export GPL_ROUTABILITY_DRIVEN       = 0
-export SKIP_CTS_REPAIR_TIMING       = 1
-export SKIP_INCREMENTAL_REPAIR      = 1
-export SKIP_LAST_GASP               = 1
-export DETAILED_ROUTE_END_ITERATION = 8
+# repair after 95 minutes, so that mode and the routability-driven mode are off.
+# Placement still repairs slew, capacitance and fanout.
+export GPL_TIMING_DRIVEN      = 0
+export GPL_ROUTABILITY_DRIVEN = 0
+
+# TIMING REPAIR
+# Setup and hold are repaired after the clock tree and again on the global
+# routes. Only these two steps insert hold buffers, and the outputs' -0.30 ns
+# minimum delays need them. The last-gasp pass of the setup repair is skipped
+# for its run time on this cell count.
+export SKIP_CTS_REPAIR_TIMING  = 0
+export SKIP_INCREMENTAL_REPAIR = 0
+export SKIP_LAST_GASP          = 1
