@@ -310,14 +310,15 @@
   // ±200 kHz per frame. +sweep=1 instead sends one frame per point of the grid of
   // modulation (16-, 64-, 256-QAM), SNR (15, 25, 35 dB) and CFO (0, ±100, ±200 kHz), each
   // +repeat times (1 by default). +mods, +snrs and +cfos are bit masks over those lists that
-  // keep part of the grid.
+  // keep part of the grid. +fft_log2 and +cp set the numerology (N = 64 and cp = N/4 by
+  // default).
   task test_evm_float();
     int                history = 16384;
     fgr_pkg::fgr_mod_e mods[3] = '{fgr_pkg::MOD_QAM16, fgr_pkg::MOD_QAM64, fgr_pkg::MOD_QAM256};
     real               snrs[3] = '{15.0, 25.0, 35.0};
     real               cfos[5] = '{0.0, 100.0e3, -100.0e3, 200.0e3, -200.0e3};
     int                mask, frames, preroll, start, list, repeat_count, mod_mask, snr_mask;
-    int                cfo_mask;
+    int                cfo_mask, fft_log2, cp;
     bit                sweep;
     fgr_pkg::fgr_mod_e frame_mod[$];
     real               frame_snr[$], frame_cfo[$];
@@ -328,6 +329,8 @@
     if (!$value$plusargs("mods=%d", mod_mask)) mod_mask = 7;
     if (!$value$plusargs("snrs=%d", snr_mask)) snr_mask = 7;
     if (!$value$plusargs("cfos=%d", cfo_mask)) cfo_mask = 31;
+    if (!$value$plusargs("fft_log2=%d", fft_log2)) fft_log2 = 6;
+    if (!$value$plusargs("cp=%d", cp)) cp = (1 << fft_log2) / 4;
     sweep = $test$plusargs("sweep=1");
 
     // FRAME LIST
@@ -349,8 +352,12 @@
       end
     end
     frames = frame_mod.size();
+    if (fft_log2 < 6 || fft_log2 > fft_log2_max) begin
+      fail($sformatf("fft_log2 %0d is outside 6 to %0d", fft_log2, fft_log2_max));
+      return;
+    end
 
-    cfg   = new_cfg(6, 16, mask);
+    cfg   = new_cfg(fft_log2, cp, mask);
     start = 2000 + preroll + 600;
     for (int i = 0; i < frames; i++) begin
       fgr_burst b;
