@@ -196,7 +196,7 @@ module tb_demap
   real evm_db_sum;
   int  evm_db_count;
 
-  task automatic send_burst(int slot, bit clean);
+  task automatic send_burst(int slot, bit clean, bit clipped);
     int     mod;
     int     n_sym;
     int     b;
@@ -248,6 +248,12 @@ module tb_demap
         xi += sigma * 1.7320508 * (2.0 * real'($urandom_range(10000)) / 10000.0 - 1.0);
         lr = rnd(xr * 8192.0);
         li = rnd(xi * 8192.0);
+
+        // clipped input: every sample at full scale, so the tone power and the EVM saturate
+        if (clipped) begin
+          lr = ($urandom_range(1) != 0) ? 32767 : -32768;
+          li = ($urandom_range(1) != 0) ? 32767 : -32768;
+        end
         if (lr > 32767) lr = 32767;
         if (lr < -32768) lr = -32768;
         if (li > 32767) li = 32767;
@@ -324,7 +330,9 @@ module tb_demap
     #1;
     rst_n = 1'b1;
     for (int burst = 0; burst < BURSTS; burst++) begin
-      send_burst(burst % 2, burst % 3 == 0);
+      bit clipped;
+      clipped = burst % 50 == 20;
+      send_burst(burst % 2, burst % 3 == 0 && !clipped, clipped);
       if (burst % 100 == 50) begin
         // reset with LLRs and the EVM in flight, then a tone in the first clock after it
         rst_n = 1'b0;
