@@ -15,8 +15,25 @@ else
   $(error BUILD must be large or small)
 endif
 
+# MACROS=1 builds the RAM wrappers on the SRAM macros, as synthesis does, with the
+# behavioural models of rtl/lib/sram in place of the PDK's views.
+MACROS ?= 0
+ifeq ($(MACROS),1)
+  SRAM_MODELS := $(sort $(wildcard rtl/lib/sram/*.sv))
+  RAM_FLAGS   := +define+FGR_SRAM_MACROS $(SRAM_MODELS)
+  SLANG_RAM   := -D FGR_SRAM_MACROS $(SRAM_MODELS)
+  # Yosys takes the macros as black boxes, as synthesis does, and must find them.
+  ELAB_RAM    := $(addprefix --blackboxed-module ,$(basename $(notdir $(filter rtl/lib/sram/RM_%,$(SRAM_MODELS)))))
+  ELAB_MACROS := ; select -assert-min 1 t:RM_IHPSG13_*
+  BUILD_NAME  := $(BUILD)-macros
+else ifeq ($(MACROS),0)
+  BUILD_NAME  := $(BUILD)
+else
+  $(error MACROS must be 0 or 1)
+endif
+
 ROOT      := $(abspath .)
-OUT       ?= $(ROOT)/build/$(BUILD)
+OUT       ?= $(ROOT)/build/$(BUILD_NAME)
 RESULTS   := $(OUT)/results$(if $(TEST),-$(TEST)).txt
 PARAMS    := -GNUM_CHAINS=$(NUM_CHAINS) -GFFT_LOG2_MAX=$(FFT_LOG2_MAX)
 PKG_SRC   := $(ROOT)/rtl/pkg/fgr_pkg.sv $(ROOT)/rtl/pkg/fgr_regs_pkg.sv
@@ -39,6 +56,15 @@ endif
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS  := $(shell cat dv/tests/$(BUILD).list)
 
+# With the macros the unit benches are the same as without (ram_macro tests the macro
+# wrappers), so the run is a short top-level list that writes and reads every memory
+# that becomes a macro.
+MACRO_TESTS := burst_qam256 backpressure reset_mid back_to_back_512 lms_drift
+ifeq ($(MACROS),1)
+  UNIT_TESTS :=
+  TOP_TESTS  := $(MACRO_TESTS)
+endif
+
 .PHONY: lint test cover elab formal synth place pnr clean unit-% top-% formal-%
 
 # LINT
@@ -48,8 +74,8 @@ SLANG_WAIVERS := -Wno-useless-cast
 
 lint:
 	@mkdir -p $(OUT)/lint
-	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module fgr_top
-	slang -f $(RTL_F) --top fgr_top -q -Werror -Wextra $(SLANG_WAIVERS)
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_F) $(RAM_FLAGS) --top-module fgr_top
+	slang -f $(RTL_F) $(SLANG_RAM) --top fgr_top -q -Werror -Wextra $(SLANG_WAIVERS)
 
 # TEST
 ALL_TESTS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
@@ -84,7 +110,7 @@ TOP_CHECK_dc_hold_evm := dv/scripts/float_rx.py --frames .
 
 $(OUT)/top/obj/Vtb_top: $(shell find rtl dv/tb -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 	@mkdir -p $(OUT)/top
-	@$(VERILATOR) $(VFLAGS) -f $(RTL_F) -f dv/tb/files.f --top-module tb_top -Mdir $(OUT)/top/obj \
+	@$(VERILATOR) $(VFLAGS) -f $(RTL_F) $(RAM_FLAGS) -f dv/tb/files.f --top-module tb_top -Mdir $(OUT)/top/obj \
 	  > $(OUT)/top/build.log 2>&1 || { tail -30 $(OUT)/top/build.log; echo "top testbench FAIL build"; exit 1; }
 
 top-%: $(OUT)/top/obj/Vtb_top
@@ -105,7 +131,7 @@ top-%: $(OUT)/top/obj/Vtb_top
 # The covergroups of dv/tb/fgr_cov.svh are always built in. dv/scripts/cover.vlt leaves
 # the testbenches' own lines and toggles uninstrumented.
 COVER_TYPES ?= line toggle
-COVER_OUT   := $(ROOT)/build/$(BUILD)/cover
+COVER_OUT   := $(ROOT)/build/$(BUILD_NAME)/cover
 ifneq ($(COVER),)
   VFLAGS += $(addprefix --coverage-,$(COVER)) $(ROOT)/dv/scripts/cover.vlt
 endif
@@ -124,8 +150,10 @@ ELAB_CHECK := hierarchy -check -top fgr_top; proc; flatten; opt_clean; check -as
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 elab:
 	@mkdir -p $(OUT)/elab
-	@yosys -q -l $(OUT)/elab/yosys.log -p 'read_slang -f $(RTL_F) --top fgr_top; $(ELAB_CHECK)' > /dev/null \
-	  && echo "elab $(BUILD) PASS" || { tail -30 $(OUT)/elab/yosys.log; echo "elab $(BUILD) FAIL"; exit 1; }
+	@yosys -q -l $(OUT)/elab/yosys.log \
+	  -p 'read_slang -f $(RTL_F) $(SLANG_RAM) $(ELAB_RAM) --top fgr_top; $(ELAB_CHECK)$(ELAB_MACROS)' \
+	  > /dev/null && echo "elab $(BUILD_NAME) PASS" \
+	  || { tail -30 $(OUT)/elab/yosys.log; echo "elab $(BUILD_NAME) FAIL"; exit 1; }
 
 # FORMAL
 # A proof passes only when sby says PASS within FORMAL_TIMEOUT seconds. The proofs
