@@ -27,7 +27,10 @@ files of ``rtl/sources.f`` from that copy with the slang front end, the
 top-level parameters of the build and the define ``FGR_SRAM_MACROS``. The copy
 keeps the file times, so an unchanged tree is not synthesized again. The target
 prints the cells and area of every unit, and OpenSTA then times the netlist at
-the slow corner with ideal wires.
+the slow corner with ideal wires. The register-to-register figure counts the
+SRAM macros as registers: their port clocks (``A_CLK``, ``B_CLK``) are start
+points and their other inputs are end points, because ``all_registers`` does not
+return them.
 
 ``make place`` and ``make pnr`` continue in the same work area from the netlist
 of ``make synth``, so synthesis is never run twice. ``make place`` stops after
@@ -42,6 +45,26 @@ with OpenRCX, and prints the routed nets, the router DRC count and the worst
 setup and hold slack at the slow and fast corners. Every printed line starts
 with the make target that produced it.
 
+Each target then checks its figures with ``check_figures.py`` and fails when
+one of them misses its limit, or when a figure is missing or its line does not
+parse. The limits are those of the specification's sign-off.
+
+===========  ==================================================================
+target       fails on
+===========  ==================================================================
+make synth   negative setup slack at the slow corner, register to register
+             or on any path that does not start at ``i_rst_n``
+make place   negative setup slack at ``PLACE_CORNER``, register to register
+             or on any path
+make pnr     a net that is not routed, a router DRC violation, or negative
+             setup or hold slack at any corner of ``CORNERS`` (slow and fast)
+===========  ==================================================================
+
+``make synth`` prints the slack of the paths from ``i_rst_n`` but does not judge
+it, because the reset net is not buffered until placement. ``make place`` and
+``make pnr`` start from the netlist whatever its slack (the ``synth-netlist``
+step), so that a failing path can still be studied after placement.
+
 ================  ==================================================================
 file              content
 ================  ==================================================================
@@ -54,7 +77,9 @@ pdn.tcl           power grid, standard cells and SRAM macros
 synth_units.py    cells, buffers, macros and area per unit from the Yosys report
 sta_synth.tcl     slow-corner timing of the synthesized netlist
 report_place.tcl  register-to-register slack and worst endpoints after placement
-report_pnr.tcl    routed nets, DRC count and slack per corner after routing
+report_pnr.tcl    routed nets, DRC count, extraction and slack per corner after
+                  routing
+check_figures.py  the pass or fail of each target from its figures
 ================  ==================================================================
 
 Synthesis settings
@@ -161,8 +186,7 @@ APB and AXI4-Stream outputs         6.25       -0.30      the receiver has half 
 ==================================  =========  =========  ===========================================
 
 A negative minimum output delay is a hold requirement, so each output must
-stay stable for 0.3 ns after the edge. Hold is repaired at the fast corner
-with a margin of 0.2 ns (``HOLD_SLACK_MARGIN``).
+stay stable for 0.3 ns after the edge.
 
 Floorplan
 ---------
@@ -172,6 +196,36 @@ square. It sits 20 um inside the die, because the TopMetal ring of the IHP
 platform needs about 17.5 um outside the core. The macros are placed by the
 flow's macro placer with a 20 um halo, and the cells are placed at a target
 density of 0.60.
+
+Timing repair and routed timing
+-------------------------------
+
+The flow repairs setup and hold twice, after clock tree synthesis and again on
+the global routes (``SKIP_CTS_REPAIR_TIMING = 0``, ``SKIP_INCREMENTAL_REPAIR =
+0``). These are the only steps of the stock flow that insert hold buffers. Hold
+is repaired at every corner with a margin of 0.2 ns (``HOLD_SLACK_MARGIN``).
+The last-gasp pass of the setup repair is skipped (``SKIP_LAST_GASP``), and the
+timing-driven and routability-driven modes of global placement are off, both
+for run time. The detailed router runs the flow's default of 64 iterations, and
+any violation left after them fails ``make pnr``.
+
+``report_pnr.tcl`` extracts the routed design with OpenRCX once per timing
+corner, writes each extraction as a SPEF file
+(``results/.../fgr_route_<corner>.spef``) and reads it back into OpenSTA for
+that corner, as the flow's own final report does. The platform has a single
+OpenRCX rule deck, so both corners are extracted from the same deck, and only
+the cell libraries differ between them.
+
+We checked the report script and ``check_figures.py`` on the flow's small
+example design (gcd) routed with ``CORNERS = slow fast``. The script read both
+SPEF files back, and the slow-corner setup slack of gcd moved from +0.224 ns on
+the flow's estimated parasitics to -0.190 ns on the extraction, which the check
+then reported as a failure.
+
+No layout of this design has been run with these settings. A layout of the
+small build (about 730,000 cells) takes many hours on this machine, and the
+repairs add to it. No layout from this flow has therefore passed ``make pnr``
+yet, and neither hold at the fast corner nor the routed setup slack is known.
 
 Results
 -------
@@ -231,7 +285,7 @@ register-to-register setup slack, ideal wires, small       make synth BUILD=smal
 cells without mapping buffers, large build, limit 400,000  make synth BUILD=large  944,118
 register-to-register setup slack, ideal wires, large       make synth BUILD=large  -0.907 ns
 register-to-register setup slack after resizing, small     make place BUILD=small  not finished
-routed nets, DRC count, slack per corner                   make pnr BUILD=small    not finished
+routed nets, DRC count, slack per corner                   make pnr BUILD=small    not run
 =========================================================  ======================  ==============
 
 ``make synth BUILD=small`` also times the netlist at the slow corner, with ideal

@@ -40,7 +40,7 @@ foreach pin [get_pins -of_objects $macros] {
   if { [get_property $pin direction] ne "input" } {
     continue
   }
-  if { [string match *_CLK [get_property $pin lib_pin_name]] } {
+  if { [regexp {^[AB]_CLK$} [get_property $pin lib_pin_name]] } {
     lappend reg_from $pin
   } else {
     lappend reg_to $pin

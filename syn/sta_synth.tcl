@@ -12,15 +12,16 @@ report_checks -path_delay max -group_path_count 5 -fields {fanout slew cap} -dig
 report_tns -digits 3 >> $report
 
 # MACRO PINS
-# all_registers leaves out the SRAM macros, so their clock pins are added to the
-# start points and their other inputs to the end points, as after placement.
+# all_registers leaves out the SRAM macros, so their port clocks (A_CLK, B_CLK)
+# are added to the start points and their other inputs to the end points, as
+# after placement.
 set macro_clocks {}
 set macro_inputs {}
 foreach pin [get_pins -of_objects [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13_*" *]] {
   if {[get_property $pin direction] ne "input"} {
     continue
   }
-  if {[string match *_CLK [get_property $pin lib_pin_name]]} {
+  if {[regexp {^[AB]_CLK$} [get_property $pin lib_pin_name]]} {
     lappend macro_clocks $pin
   } else {
     lappend macro_inputs $pin
