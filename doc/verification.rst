@@ -1343,7 +1343,10 @@ offsets. ``+chain_mask`` selects the chains. In the list version the frames take
 frame for every point of the requirement's grid instead: 16-, 64- and 256-QAM,
 15, 25 and 35 dB, and CFO 0, ±100 and ±200 kHz, 45 frames in all. ``+repeat=R``
 sends the grid R times, and ``+mods``, ``+snrs`` and ``+cfos`` are bit masks over
-those three lists (bit 0 first) that keep part of it.
+those three lists (bit 0 first) that keep part of it. ``+fft_log2`` and ``+cp``
+change the numerology (for example ``+fft_log2=9`` for N = 512), and cp is N/4
+unless it is given. The frame keeps two training and 10 data symbols and the
+default tone map of its N.
 
 After the run the testbench writes each frame to the test's folder as a burst dump
 (``doc/verification_model.rst`` gives the format) with the 16,384 samples before
@@ -1726,12 +1729,40 @@ the path, and then runs the following, printing the time of each phase on a
 
    make lint test elab BUILD=large
    make lint cover elab BUILD=small COVER_TYPES=line
+   make lint test elab BUILD=large MACROS=1
+   make lint elab BUILD=small MACROS=1
    make formal
    dv/mutants/run.sh -c -j 3 all
 
 It must pass on a clean checkout with an empty HOME and finish within 60 minutes
 on two cores (``taskset -c 0,1``). Verilator's object cache (ccache) lives in
 ``build/ccache`` inside the checkout, so every run starts cold.
+
+RAM macros
+~~~~~~~~~~
+
+Synthesis defines ``FGR_SRAM_MACROS``, which builds every memory of 4,096 bits or
+more from SRAM macros, and the two back ends of ``fgr_ram_2p`` differ in what a
+port reads after a write. ``MACROS=1`` builds the same configuration in
+``build/<build>-macros``, with the behavioural models of ``rtl/lib/sram`` in place
+of the macros:
+
+- ``make lint`` runs Verilator and slang on the RTL and the models;
+- ``make elab`` reads the RTL in Yosys with the macros as black boxes, as synthesis
+  does, and fails unless at least one macro is instantiated;
+- ``make test`` runs the top-level list ``MACRO_TESTS`` of the Makefile and no unit
+  testbench, since ``ram_macro`` tests the wrappers on the models.
+
+``MACRO_TESTS`` holds ``burst_qam256``, ``backpressure``, ``reset_mid``,
+``back_to_back_512`` and ``lms_drift``. Together they run bursts at N = 64 and 512
+through the sample ring, the FFT, est's sums and hold FIFO, eq's solve beats, W
+and LLR scale, and the LLR buffer under backpressure and reset. We chose them by
+what each test drives, and we did not measure which macro words they reach.
+
+The two steps of ``.ci/run`` took 175 s together under ``taskset -c 0,1`` with
+``PAR=1`` from an empty build folder: 162 s for the large build (lint, the
+testbench build, five tests and elab) and 13 s for the small build's lint and
+elab. All passed.
 
 Compile time of the unit testbenches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1838,12 +1869,13 @@ The target fails when:
 - a line of ``merged.dat`` does not parse, or its page is not a line, branch,
   toggle or covergroup page;
 - a covergroup is missing from the data of a run with top-level tests;
-- an illegal bin was hit, an excluded line or bin was reached, or an exclusion
-  matches nothing.
+- an illegal bin was hit, an excluded line, branch arm or bin was reached, or an
+  exclusion matches nothing or its text is not found;
+- a unit has less than 90 % of its lines or of its branches, in a run of more than
+  one test (a run of one test marks the figure but does not judge it).
 
 A failing test does not stop the report, but the target still fails as ``make
-test`` does. Figures under 90 % are marked in the report, and an unhit bin is
-listed, but neither fails the target.
+test`` does. An unhit bin is listed but does not fail the target.
 
 Covergroups
 ~~~~~~~~~~~
@@ -2018,8 +2050,29 @@ Exclusions
 Lines that a build cannot reach, or that Verilator cannot count, leave the
 figures and are listed in ``coverage.txt`` with their reason. The list is
 ``LINE_EXCLUSIONS`` in ``dv/scripts/coverage.py``, and a listed line that a test
-reaches fails the target. The list names lines by number, so an edit of an RTL
-file that has exclusions must re-point them, as for the mutant table.
+reaches fails the target.
+
+Each span of lines is named by the number and text of its first and last line.
+The numbers are hints. The script looks the span up by its text, so an exclusion
+follows the lines when an edit moves them, and ``coverage.txt`` lists every span
+that it found away from its hint. A span whose text is not found, or is found at
+several places none of which is the hint, fails the target and must be pointed
+again by hand.
+
+The branch arms of an excluded span leave the branch figures with it. An arm with
+statements of its own leaves when all of its lines are excluded. An arm that only
+falls through (the missing ``else`` of an ``if``) has no lines of its own, and it
+leaves with the line of its ``if`` when no test reached it. ``BRANCH_EXCLUSIONS``
+removes single arms whose line is otherwise reached:
+
+=====  ================================================  ==================================
+build  arm                                               reason
+=====  ================================================  ==================================
+both   ``fgr_demap.sv``, the ``mod > MOD_QAM256`` arms   ctl refuses a descriptor with mod
+       of ``mod_index`` and ``s2_mod_index``             above 4, so no such tone reaches
+                                                         demap
+=====  ================================================  ==================================
+
 
 =========  ===============================================  ==================================
 build      lines                                            reason
@@ -2222,6 +2275,28 @@ lms_bound           pass, 4,635 limited updates, no wrong sign   pass, 586 limit
 abort_to_search     pass, 2 samples                              pass, 2 samples
 every other test    pass                                         pass
 ==================  ===========================================  ===========================================
+
+Known failures
+~~~~~~~~~~~~~~
+
+A failing test stays in its list, and ``dv/tests/known_failures.txt`` gives it a
+line with the build, the test and the reason, followed by the ``RESULT FAIL``
+lines that the test prints, each indented by two spaces. ``dv/scripts/summary.py``
+counts a listed failure as known only when the test ran to its end (exit status 0),
+its ``sim.log`` has no simulator error or failed assertion, and its ``RESULT FAIL``
+lines are exactly the listed ones. The run fails on:
+
+- a listed test that fails with other lines, for example a new mismatch or a
+  changed figure;
+- a listed test that crashes, times out, fires an assertion, does not build or
+  leaves no result;
+- a listed test that passes, whose entry must then be removed;
+- an entry without failure lines, or a line of the file that does not parse.
+
+The expected lines were taken from ``make test BUILD=large TEST=<name>`` and
+``make test BUILD=small TEST=<name>`` of each listed test, one at a time, on the
+revision of the file. A change of the RTL that moves a listed figure fails the run
+until the entry is written again from the new output.
 
 Observations from these runs and the figure runs that stay open:
 
