@@ -1409,6 +1409,48 @@ differ:
   five frames that we tried (the three closest to the design and the two failing
   frames below).
 
+EVM at larger FFT sizes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The requirement names no numerology, so we also ran ``evm_float`` at N = 128, 256
+and 512, with cp = N/4, seed 1 and the whole grid of 45 frames:
+
+.. code-block:: text
+
+   make test BUILD=small TEST=evm_float PLUSARGS="+fft_log2=7 +sweep=1"
+   make test BUILD=large TEST=evm_float PLUSARGS="+fft_log2=L +sweep=1 +max_cycles=40000000"
+
+with L = 7, 8 and 9, and at N = 512 once more with ``+chain_mask=1``. The gap is the
+design's EVM minus the reference's on the worst frame, and the target is 1.0 dB.
+
+=====  =====  ======  ==================  ==================  ===========  ============================
+build  N      chains  worst gap, aided    worst gap, decided  frames over  model match
+=====  =====  ======  ==================  ==================  ===========  ============================
+small  128    1       0.37 dB             0.42 dB             0 of 45      every frame
+large  128    4       0.40 dB             0.44 dB             0 of 45      every frame
+large  256    4       0.77 dB             0.50 dB             0 of 45      141 mismatches from frame 10
+large  512    4       4.92 dB             2.55 dB             4 of 45      every frame
+large  512    1       2.84 dB             4.41 dB             16 of 45     1,697 mismatches from frame 14
+=====  =====  ======  ==================  ==================  ===========  ============================
+
+The target is met at N = 128 and 256 and missed at N = 512. The frames over 1.0 dB
+at N = 512 are spread over all three modulations and both low and high SNR, and on
+the worst one (256-QAM, 15 dB, 0 Hz, four chains) the record's CFO is 620 Hz off
+where the reference's is within 100 Hz. The three-frame list version fails at
+N = 512 as well (1.32 dB aided, 1.66 dB decided, four chains).
+
+Two more findings of these runs are open:
+
+- At N = 256 (four chains) and N = 512 (one chain) the design leaves the model
+  after some frames. The first differing record has the corrector's w of every
+  enabled chain a few LSB away from the model's, and the LLRs differ from then on.
+  The EVM gaps of those frames compare the design's own output and stay valid, but
+  the runs fail the scoreboard.
+- From N = 128 on, the reference falls behind the design on many frames, by up to
+  12 dB (256-QAM at 35 dB, where the design is within 2 dB of the ideal receiver).
+  Such frames cannot fail the check, so the comparison is weaker at large N than
+  at N = 64.
+
 Corrector run-in
 ~~~~~~~~~~~~~~~~
 
