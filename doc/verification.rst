@@ -1423,20 +1423,20 @@ and 512, with cp = N/4, seed 1 and the whole grid of 45 frames:
 with L = 7, 8 and 9, and at N = 512 once more with ``+chain_mask=1``. The gap is the
 design's EVM minus the reference's on the worst frame, and the target is 1.0 dB.
 
-=====  =====  ======  ==================  ==================  ===========  ============================
+=====  =====  ======  ==================  ==================  ===========  ==============================
 build  N      chains  worst gap, aided    worst gap, decided  frames over  model match
-=====  =====  ======  ==================  ==================  ===========  ============================
+=====  =====  ======  ==================  ==================  ===========  ==============================
 small  128    1       0.37 dB             0.42 dB             0 of 45      every frame
 large  128    4       0.40 dB             0.44 dB             0 of 45      every frame
-large  256    4       0.77 dB             0.50 dB             0 of 45      141 mismatches from frame 10
+large  256    4       0.77 dB             0.50 dB             0 of 45      141 mismatches from tag 266
 large  512    4       4.92 dB             2.55 dB             4 of 45      every frame
-large  512    1       2.84 dB             4.41 dB             16 of 45     1,697 mismatches from frame 14
-=====  =====  ======  ==================  ==================  ===========  ============================
+large  512    1       2.84 dB             4.41 dB             16 of 45     1,697 mismatches from tag 270
+=====  =====  ======  ==================  ==================  ===========  ==============================
 
 The target is met at N = 128 and 256 and missed at N = 512. The frames over 1.0 dB
 at N = 512 are spread over all three modulations and both low and high SNR, and on
 the worst one (256-QAM, 15 dB, 0 Hz, four chains) the record's CFO is 620 Hz off
-where the reference's is within 100 Hz. The three-frame list version fails at
+where the reference's is 19 Hz off. The three-frame list version fails at
 N = 512 as well (1.32 dB aided, 1.66 dB decided, four chains).
 
 Two more findings of these runs are open:
@@ -2188,7 +2188,7 @@ est    ``fgr_est.sv`` 553-562                training tones lost while the previ
 est    ``fgr_est.sv`` 581-582, 606-609       flush in DRAIN and WAIT, and the empty-schedule
                                              exit of WAIT. The flush tests end their bursts
                                              in other states.
-est    ``fgr_est_noise.sv`` 86-87          exponent difference below -15 between a symbol
+est    ``fgr_est_noise.sv`` 86-87            exponent difference below -15 between a symbol
        ``fgr_est_track.sv`` 45-46            and the first training symbol. No test spans
                                              that range.
 est    ``fgr_est_noise.sv`` 253-254          flush of a running noise job.
