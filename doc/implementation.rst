@@ -288,6 +288,14 @@ register-to-register setup slack after resizing, small     make place BUILD=smal
 routed nets, DRC count, slack per corner                   make pnr BUILD=small    not run
 =========================================================  ======================  ==============
 
+The register-to-register rows count the SRAM macros as registers. For the large
+build we ran ``sta_synth.tcl`` by hand, as ``make synth`` runs it, on a netlist of
+``make synth BUILD=large`` of the present RTL. With the 54 macros and their 108
+port clocks included, the worst register-to-register slack is -0.907 ns on the
+path from ``chain_mask`` to the combiner's W write data, and the worst of all paths
+is also -0.907 ns. No path from or to a macro is worse. ``make synth BUILD=large``
+therefore fails on its slack.
+
 ``make synth BUILD=small`` also times the netlist at the slow corner, with ideal
 wires and with the ABC buffers still in place, which makes every long path
 slower than it will be after placement. The worst setup slack is -6.126 ns, and
