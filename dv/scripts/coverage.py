@@ -363,6 +363,8 @@ def resolve(path, span):
     """The line numbers of one span, found by its text, or a problem."""
     first, first_text = span[0], span[1]
     last, last_text = (span[2], span[3]) if len(span) > 2 else (first, first_text)
+    if not (root / path).exists():
+        return None, f"exclusion {path}:{first}: no such file"
     text = [line.strip() for line in (root / path).read_text().splitlines()]
     length = last - first
     places = [number for number in range(1, len(text) - length + 1)
@@ -372,7 +374,7 @@ def resolve(path, span):
     if len(places) == 1:
         return range(places[0], places[0] + length + 1), f"{path}:{first} is now at line {places[0]}"
     if not places:
-        return None, f"exclusion {path}:{first} not found: {first_text!r}"
+        return None, f"exclusion {path}:{first}-{last} not found by its first and last line: {first_text!r}"
     return None, f"exclusion {path}:{first} found at lines {places}, none of them the hint"
 
 
