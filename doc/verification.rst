@@ -1975,7 +1975,39 @@ array of bins is numbered from 0, so ``mask.value[i]`` is chain mask i + 1.
 Results
 ~~~~~~~
 
-The small build's figures below merge two runs of this revision:
+``make cover BUILD=small COVER_TYPES=line`` on the present revision, run as CI runs
+it but with ``PAR=1``, passed in 879 s on the shared machine. It merged 94 tests:
+the 18 unit testbenches and the 76 top-level tests of the small list. The three
+failing tests (``first_burst_cfo``, ``detect_6db``, ``dc_agc_step``) failed exactly
+as ``dv/tests/known_failures.txt`` lists them, and their data is merged. Every unit
+is above 90 % in both columns, no exclusion was found away from its hint, and no
+excluded line or arm was reached.
+
+=========  ======================  ====================
+unit       lines                   branches
+=========  ======================  ====================
+cfo        424 of 424, 100 %       98 of 100, 98.0 %
+ctl        1,015 of 1,027, 98.8 %  288 of 294, 98.0 %
+demap      168 of 168, 100 %       38 of 39, 97.4 %
+det        396 of 396, 100 %       130 of 132, 98.5 %
+eq         1,659 of 1,692, 98.0 %  415 of 429, 96.7 %
+est        1,205 of 1,223, 98.5 %  351 of 366, 95.9 %
+fe         518 of 518, 100 %       125 of 129, 96.9 %
+fft        482 of 503, 95.8 %      110 of 114, 96.5 %
+lib        471 of 471, 100 %       195 of 199, 98.0 %
+pilot      469 of 469, 100 %       169 of 170, 99.4 %
+sync       703 of 713, 98.6 %      242 of 245, 98.8 %
+top        no procedural code      no procedural code
+all        7,510 of 7,604, 98.8 %  2,161 of 2,217, 97.5 %
+=========  ======================  ====================
+
+demap's branches were at 84.1 % before the branch arms of excluded lines left the
+figures. Its unit testbench now also sends a clipped burst (every sample at full
+scale) every 50 bursts, which reaches the saturation of the tone power and of the
+EVM mean. The arms of its modulation clamp are excluded, as the table above says.
+The large build was not measured with this revision.
+
+The small build's figures below merge two runs of an earlier revision:
 
 - the 18 unit testbenches of ``make cover BUILD=small`` (line and toggle), which
   we stopped while the top-level testbench with toggle points compiled, because
@@ -2016,7 +2048,7 @@ Before the exclusions the same data gives 7,143 of 7,844 lines (91.1 %), with ff
 at 60.6 %, demap at 76.7 % and eq at 89.3 %. Every line that the exclusions
 removed was unreached, so the hits do not change.
 
-The large build's figures merge three runs of this revision in the same way:
+The large build's figures merge three runs of that earlier revision in the same way:
 the nine unit testbenches that ``make cover BUILD=large`` (line and toggle) ran
 before we stopped it, the other nine unit testbenches and the 67 top-level tests
 of ``dv/tests/large.list`` built as ``make cover BUILD=large COVER_TYPES=line``
