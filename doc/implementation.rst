@@ -293,8 +293,10 @@ build we ran ``sta_synth.tcl`` by hand, as ``make synth`` runs it, on a netlist 
 ``make synth BUILD=large`` of the present RTL. With the 54 macros and their 108
 port clocks included, the worst register-to-register slack is -0.907 ns on the
 path from ``chain_mask`` to the combiner's W write data, and the worst of all paths
-is also -0.907 ns. No path from or to a macro is worse. ``make synth BUILD=large``
-therefore fails on its slack.
+is also -0.907 ns. The worst path that starts at a macro fails by -0.026 ns, from
+the read data of ctl's tone-map macro to ``o_prdata`` (an output port, so not a
+register-to-register path), and the worst path that ends at a macro has +1.997
+ns. ``make synth BUILD=large`` therefore fails on its slack.
 
 ``make synth BUILD=small`` also times the netlist at the slow corner, with ideal
 wires and with the ABC buffers still in place, which makes every long path
