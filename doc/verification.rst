@@ -1343,7 +1343,10 @@ offsets. ``+chain_mask`` selects the chains. In the list version the frames take
 frame for every point of the requirement's grid instead: 16-, 64- and 256-QAM,
 15, 25 and 35 dB, and CFO 0, ±100 and ±200 kHz, 45 frames in all. ``+repeat=R``
 sends the grid R times, and ``+mods``, ``+snrs`` and ``+cfos`` are bit masks over
-those three lists (bit 0 first) that keep part of it.
+those three lists (bit 0 first) that keep part of it. ``+fft_log2`` and ``+cp``
+change the numerology (for example ``+fft_log2=9`` for N = 512), and cp is N/4
+unless it is given. The frame keeps two training and 10 data symbols and the
+default tone map of its N.
 
 After the run the testbench writes each frame to the test's folder as a burst dump
 (``doc/verification_model.rst`` gives the format) with the 16,384 samples before
@@ -1405,6 +1408,48 @@ differ:
   was 3 kHz off. With the true CFO it came out ahead of the design on each of the
   five frames that we tried (the three closest to the design and the two failing
   frames below).
+
+EVM at larger FFT sizes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The requirement names no numerology, so we also ran ``evm_float`` at N = 128, 256
+and 512, with cp = N/4, seed 1 and the whole grid of 45 frames:
+
+.. code-block:: text
+
+   make test BUILD=small TEST=evm_float PLUSARGS="+fft_log2=7 +sweep=1"
+   make test BUILD=large TEST=evm_float PLUSARGS="+fft_log2=L +sweep=1 +max_cycles=40000000"
+
+with L = 7, 8 and 9, and at N = 512 once more with ``+chain_mask=1``. The gap is the
+design's EVM minus the reference's on the worst frame, and the target is 1.0 dB.
+
+=====  =====  ======  ==================  ==================  ===========  ==============================
+build  N      chains  worst gap, aided    worst gap, decided  frames over  model match
+=====  =====  ======  ==================  ==================  ===========  ==============================
+small  128    1       0.37 dB             0.42 dB             0 of 45      every frame
+large  128    4       0.40 dB             0.44 dB             0 of 45      every frame
+large  256    4       0.77 dB             0.50 dB             0 of 45      141 mismatches from tag 266
+large  512    4       4.92 dB             2.55 dB             4 of 45      every frame
+large  512    1       2.84 dB             4.41 dB             16 of 45     1,697 mismatches from tag 270
+=====  =====  ======  ==================  ==================  ===========  ==============================
+
+The target is met at N = 128 and 256 and missed at N = 512. The frames over 1.0 dB
+at N = 512 are spread over all three modulations and both low and high SNR, and on
+the worst one (256-QAM, 15 dB, 0 Hz, four chains) the record's CFO is 620 Hz off
+where the reference's is 19 Hz off. The three-frame list version fails at
+N = 512 as well (1.32 dB aided, 1.66 dB decided, four chains).
+
+Two more findings of these runs are open:
+
+- At N = 256 (four chains) and N = 512 (one chain) the design leaves the model
+  after some frames. The first differing record has the corrector's w of every
+  enabled chain a few LSB away from the model's, and the LLRs differ from then on.
+  The EVM gaps of those frames compare the design's own output and stay valid, but
+  the runs fail the scoreboard.
+- From N = 128 on, the reference falls behind the design on many frames, by up to
+  12 dB (256-QAM at 35 dB, where the design is within 2 dB of the ideal receiver).
+  Such frames cannot fail the check, so the comparison is weaker at large N than
+  at N = 64.
 
 Corrector run-in
 ~~~~~~~~~~~~~~~~
@@ -1726,12 +1771,40 @@ the path, and then runs the following, printing the time of each phase on a
 
    make lint test elab BUILD=large
    make lint cover elab BUILD=small COVER_TYPES=line
+   make lint test elab BUILD=large MACROS=1
+   make lint elab BUILD=small MACROS=1
    make formal
    dv/mutants/run.sh -c -j 3 all
 
 It must pass on a clean checkout with an empty HOME and finish within 60 minutes
 on two cores (``taskset -c 0,1``). Verilator's object cache (ccache) lives in
 ``build/ccache`` inside the checkout, so every run starts cold.
+
+RAM macros
+~~~~~~~~~~
+
+Synthesis defines ``FGR_SRAM_MACROS``, which builds every memory of 4,096 bits or
+more from SRAM macros, and the two back ends of ``fgr_ram_2p`` differ in what a
+port reads after a write. ``MACROS=1`` builds the same configuration in
+``build/<build>-macros``, with the behavioural models of ``rtl/lib/sram`` in place
+of the macros:
+
+- ``make lint`` runs Verilator and slang on the RTL and the models;
+- ``make elab`` reads the RTL in Yosys with the macros as black boxes, as synthesis
+  does, and fails unless at least one macro is instantiated;
+- ``make test`` runs the top-level list ``MACRO_TESTS`` of the Makefile and no unit
+  testbench, since ``ram_macro`` tests the wrappers on the models.
+
+``MACRO_TESTS`` holds ``burst_qam256``, ``backpressure``, ``reset_mid``,
+``back_to_back_512`` and ``lms_drift``. Together they run bursts at N = 64 and 512
+through the sample ring, the FFT, est's sums and hold FIFO, eq's solve beats, W
+and LLR scale, and the LLR buffer under backpressure and reset. We chose them by
+what each test drives, and we did not measure which macro words they reach.
+
+The two steps of ``.ci/run`` took 175 s together under ``taskset -c 0,1`` with
+``PAR=1`` from an empty build folder: 162 s for the large build (lint, the
+testbench build, five tests and elab) and 13 s for the small build's lint and
+elab. All passed.
 
 Compile time of the unit testbenches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1838,12 +1911,13 @@ The target fails when:
 - a line of ``merged.dat`` does not parse, or its page is not a line, branch,
   toggle or covergroup page;
 - a covergroup is missing from the data of a run with top-level tests;
-- an illegal bin was hit, an excluded line or bin was reached, or an exclusion
-  matches nothing.
+- an illegal bin was hit, an excluded line, branch arm or bin was reached, or an
+  exclusion matches nothing or its text is not found;
+- a unit has less than 90 % of its lines or of its branches, in a run of more than
+  one test (a run of one test marks the figure but does not judge it).
 
 A failing test does not stop the report, but the target still fails as ``make
-test`` does. Figures under 90 % are marked in the report, and an unhit bin is
-listed, but neither fails the target.
+test`` does. An unhit bin is listed but does not fail the target.
 
 Covergroups
 ~~~~~~~~~~~
@@ -1901,7 +1975,39 @@ array of bins is numbered from 0, so ``mask.value[i]`` is chain mask i + 1.
 Results
 ~~~~~~~
 
-The small build's figures below merge two runs of this revision:
+``make cover BUILD=small COVER_TYPES=line`` on the present revision, run as CI runs
+it but with ``PAR=1``, passed in 879 s on the shared machine. It merged 94 tests:
+the 18 unit testbenches and the 76 top-level tests of the small list. The three
+failing tests (``first_burst_cfo``, ``detect_6db``, ``dc_agc_step``) failed exactly
+as ``dv/tests/known_failures.txt`` lists them, and their data is merged. Every unit
+is above 90 % in both columns, no exclusion was found away from its hint, and no
+excluded line or arm was reached.
+
+=========  ======================  ====================
+unit       lines                   branches
+=========  ======================  ====================
+cfo        424 of 424, 100 %       98 of 100, 98.0 %
+ctl        1,015 of 1,027, 98.8 %  288 of 294, 98.0 %
+demap      168 of 168, 100 %       38 of 39, 97.4 %
+det        396 of 396, 100 %       130 of 132, 98.5 %
+eq         1,659 of 1,692, 98.0 %  415 of 429, 96.7 %
+est        1,205 of 1,223, 98.5 %  351 of 366, 95.9 %
+fe         518 of 518, 100 %       125 of 129, 96.9 %
+fft        482 of 503, 95.8 %      110 of 114, 96.5 %
+lib        471 of 471, 100 %       195 of 199, 98.0 %
+pilot      469 of 469, 100 %       169 of 170, 99.4 %
+sync       703 of 713, 98.6 %      242 of 245, 98.8 %
+top        no procedural code      no procedural code
+all        7,510 of 7,604, 98.8 %  2,161 of 2,217, 97.5 %
+=========  ======================  ====================
+
+demap's branches were at 84.1 % before the branch arms of excluded lines left the
+figures. Its unit testbench now also sends a clipped burst (every sample at full
+scale) every 50 bursts, which reaches the saturation of the tone power and of the
+EVM mean. The arms of its modulation clamp are excluded, as the table above says.
+The large build was not measured with this revision.
+
+The small build's figures below merge two runs of an earlier revision:
 
 - the 18 unit testbenches of ``make cover BUILD=small`` (line and toggle), which
   we stopped while the top-level testbench with toggle points compiled, because
@@ -1942,7 +2048,7 @@ Before the exclusions the same data gives 7,143 of 7,844 lines (91.1 %), with ff
 at 60.6 %, demap at 76.7 % and eq at 89.3 %. Every line that the exclusions
 removed was unreached, so the hits do not change.
 
-The large build's figures merge three runs of this revision in the same way:
+The large build's figures merge three runs of that earlier revision in the same way:
 the nine unit testbenches that ``make cover BUILD=large`` (line and toggle) ran
 before we stopped it, the other nine unit testbenches and the 67 top-level tests
 of ``dv/tests/large.list`` built as ``make cover BUILD=large COVER_TYPES=line``
@@ -2018,8 +2124,29 @@ Exclusions
 Lines that a build cannot reach, or that Verilator cannot count, leave the
 figures and are listed in ``coverage.txt`` with their reason. The list is
 ``LINE_EXCLUSIONS`` in ``dv/scripts/coverage.py``, and a listed line that a test
-reaches fails the target. The list names lines by number, so an edit of an RTL
-file that has exclusions must re-point them, as for the mutant table.
+reaches fails the target.
+
+Each span of lines is named by the number and text of its first and last line.
+The numbers are hints. The script looks the span up by its text, so an exclusion
+follows the lines when an edit moves them, and ``coverage.txt`` lists every span
+that it found away from its hint. A span whose text is not found, or is found at
+several places none of which is the hint, fails the target and must be pointed
+again by hand.
+
+The branch arms of an excluded span leave the branch figures with it. An arm with
+statements of its own leaves when all of its lines are excluded. An arm that only
+falls through (the missing ``else`` of an ``if``) has no lines of its own, and it
+leaves with the line of its ``if`` when no test reached it. ``BRANCH_EXCLUSIONS``
+removes single arms whose line is otherwise reached:
+
+=====  ================================================  ==================================
+build  arm                                               reason
+=====  ================================================  ==================================
+both   ``fgr_demap.sv``, the ``mod > MOD_QAM256`` arms   ctl refuses a descriptor with mod
+       of ``mod_index`` and ``s2_mod_index``             above 4, so no such tone reaches
+                                                         demap
+=====  ================================================  ==================================
+
 
 =========  ===============================================  ==================================
 build      lines                                            reason
@@ -2093,7 +2220,7 @@ est    ``fgr_est.sv`` 553-562                training tones lost while the previ
 est    ``fgr_est.sv`` 581-582, 606-609       flush in DRAIN and WAIT, and the empty-schedule
                                              exit of WAIT. The flush tests end their bursts
                                              in other states.
-est    ``fgr_est_noise.sv`` 86-87          exponent difference below -15 between a symbol
+est    ``fgr_est_noise.sv`` 86-87            exponent difference below -15 between a symbol
        ``fgr_est_track.sv`` 45-46            and the first training symbol. No test spans
                                              that range.
 est    ``fgr_est_noise.sv`` 253-254          flush of a running noise job.
@@ -2222,6 +2349,28 @@ lms_bound           pass, 4,635 limited updates, no wrong sign   pass, 586 limit
 abort_to_search     pass, 2 samples                              pass, 2 samples
 every other test    pass                                         pass
 ==================  ===========================================  ===========================================
+
+Known failures
+~~~~~~~~~~~~~~
+
+A failing test stays in its list, and ``dv/tests/known_failures.txt`` gives it a
+line with the build, the test and the reason, followed by the ``RESULT FAIL``
+lines that the test prints, each indented by two spaces. ``dv/scripts/summary.py``
+counts a listed failure as known only when the test ran to its end (exit status 0),
+its ``sim.log`` has no simulator error or failed assertion, and its ``RESULT FAIL``
+lines are exactly the listed ones. The run fails on:
+
+- a listed test that fails with other lines, for example a new mismatch or a
+  changed figure;
+- a listed test that crashes, times out, fires an assertion, does not build or
+  leaves no result;
+- a listed test that passes, whose entry must then be removed;
+- an entry without failure lines, or a line of the file that does not parse.
+
+The expected lines were taken from ``make test BUILD=large TEST=<name>`` and
+``make test BUILD=small TEST=<name>`` of each listed test, one at a time, on the
+revision of the file. A change of the RTL that moves a listed figure fails the run
+until the entry is written again from the new output.
 
 Observations from these runs and the figure runs that stay open:
 
