@@ -5,8 +5,9 @@ module fgr_fft
     parameter int NUM_CHAINS   = 4,
     parameter int FFT_LOG2_MAX = 9
 ) (
-    input logic     i_clk,
-    input logic     i_rst_n,
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic [1:0] i_flush,
     // Only fft_log2 and chain_mask of the configuration are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input fgr_cfg_t i_cfg,
@@ -55,7 +56,10 @@ module fgr_fft
   localparam int WMAX = 17 + M;  // stage 0 output
   localparam int RAM_MIN_DEPTH = 128;  // shorter delay lines are flops
   localparam int WIN_DEPTH = 4;
-  localparam int BLK_DEPTH = 4;
+  localparam int BLK_DEPTH = 8;
+  localparam int ID_W = $clog2(BLK_DEPTH);
+  localparam int DRAIN_W = M + 1;
+  localparam int DRAIN_EXTRA = 64;  // pipeline input to output beyond N, with margin
   localparam int ENERGY_W = 33 + M;
   localparam int BITLEN_W = 6;
   localparam int SHIFT_W = 4;
@@ -143,15 +147,20 @@ module fgr_fft
   logic         [1:0] q_wr_r;
   logic         [1:0] q_rd_r;
   logic         [2:0] q_count_r;
+  logic [WIN_DEPTH-1:0] q_dead_r;  // slot flushed since the window was queued
+  logic               win_flushed;
+  logic               head_dead;
   logic               q_push;
   logic               q_full_drop;
   logic               q_pop;
   queue_entry_t       q_head;
   queue_entry_t       q_new;
 
-  assign q_push      = i_win_vld && (int'(q_count_r) < WIN_DEPTH);
-  assign q_full_drop = i_win_vld && (int'(q_count_r) == WIN_DEPTH);
+  assign win_flushed = i_flush[i_win.tag.slot];
+  assign q_push      = i_win_vld && !win_flushed && (int'(q_count_r) < WIN_DEPTH);
+  assign q_full_drop = i_win_vld && !win_flushed && (int'(q_count_r) == WIN_DEPTH);
   assign q_head      = queue_r[q_rd_r];
+  assign head_dead   = (q_count_r != '0) && (q_dead_r[q_rd_r] || i_flush[q_head.sym.tag.slot]);
 
   always_comb begin
     q_new          = '0;
@@ -173,7 +182,16 @@ module fgr_fft
       q_wr_r    <= '0;
       q_rd_r    <= '0;
       q_count_r <= '0;
+      q_dead_r  <= '0;
     end else begin
+      for (int i = 0; i < WIN_DEPTH; i++) begin
+        if (i_flush[queue_r[i].sym.tag.slot]) begin
+          q_dead_r[i] <= 1'b1;
+        end
+      end
+      if (q_push) begin
+        q_dead_r[q_wr_r] <= 1'b0;
+      end
       if (q_push) begin
         q_wr_r <= q_wr_r + 1'b1;
       end
@@ -191,7 +209,10 @@ module fgr_fft
   logic    [NUM_CHAINS-1:0] rd_rest_r;
   logic                     rd_first_r;
   symbol_t                  rd_win_r;
-  logic    [           2:0] inflight_r;
+  logic    [     ID_W-1:0] rd_id_r;  // block being read
+  logic                     rd_abort;
+  logic                     rd_cut;
+  logic    [     ID_W-1:0] rd_id;
   logic                     rd_chain_end;
   logic                     rd_sym_end;
   logic                     rd_free;
@@ -202,15 +223,20 @@ module fgr_fft
   logic    [   CHAIN_W-1:0] head_chain;
   logic    [   CHAIN_W-1:0] rest_chain;
 
+  // A flush of the slot being read stops the reader in the same clock, and a window of another
+  // slot may start at once, because the blocks in the pipeline are told apart by their id.
+  assign rd_abort     = rd_busy_r && i_flush[rd_win_r.tag.slot];
+  assign rd_cut       = rd_abort && (rd_n_r != '0);
   assign rd_chain_end = rd_busy_r && (rd_n_r == n_mask);
   assign rd_sym_end   = rd_chain_end && (rd_rest_r == '0);
-  assign rd_free      = !rd_busy_r || rd_sym_end;
-  assign head_fits    = (q_head.log2 == m_pipe_r) || (!rd_busy_r && (inflight_r == '0));
-  assign q_pop        = rd_free && (q_count_r != '0) && head_fits;
-  assign rd_start     = q_pop && (q_head.mask != '0);
+  assign rd_free      = !rd_busy_r || rd_sym_end || rd_abort;
+  assign head_fits    = (q_head.log2 == m_pipe_r) || (!rd_busy_r && (blk_used_r == '0));
+  assign q_pop        = head_dead || (rd_free && (q_count_r != '0) && head_fits);
+  assign rd_start     = q_pop && !head_dead && (q_head.mask != '0);
   assign head_chain   = lowest_chain(q_head.mask);
   assign rest_chain   = lowest_chain(rd_rest_r);
-  assign blk_start    = rd_busy_r && (rd_n_r == '0);
+  assign blk_start    = rd_busy_r && (rd_n_r == '0) && !rd_abort;
+  assign rd_id        = blk_start ? blk_wr_r : rd_id_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -233,9 +259,10 @@ module fgr_fft
         rd_first_r <= 1'b1;
         rd_win_r   <= q_head.sym;
         m_pipe_r   <= q_head.log2;
-      end else if (rd_sym_end) begin
+      end else if (rd_sym_end || rd_abort) begin
         rd_busy_r <= 1'b0;
         rd_n_r    <= '0;
+        rd_rest_r <= '0;
       end else if (rd_chain_end) begin
         rd_n_r     <= '0;
         rd_chain_r <= rest_chain;
@@ -246,7 +273,7 @@ module fgr_fft
     end
   end
 
-  assign o_rd_vld   = rd_busy_r;
+  assign o_rd_vld   = rd_busy_r && !rd_abort;
   assign o_rd_chain = rd_chain_r;
   logic [RING_W-1:0] ring_addr;
 
@@ -258,28 +285,27 @@ module fgr_fft
     assign o_rd_addr = {{(LOG2_LIMIT + 1 - RING_W) {1'b0}}, ring_addr};
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inflight_r <= '0;
-    end else begin
-      inflight_r <= inflight_r + 3'(blk_start) - 3'(blk_done);
-    end
-  end
-
-  // BLOCK QUEUES
-  block_t               blk_r         [BLK_DEPTH];
-  logic   [SHIFT_W-1:0] shift_q_r     [BLK_DEPTH];
-  logic   [        1:0] blk_wr_r;
-  logic   [        1:0] shift_wr_r;
-  logic   [        1:0] blk_rd_r;
-  logic   [        2:0] blk_count_r;
-  logic   [        2:0] shift_count_r;
-  logic                 blk_pop;
-  logic                 shift_push;
-  logic   [SHIFT_W-1:0] shift_new;
-  block_t               blk_new;
-  block_t               blk_head;
-  logic   [SHIFT_W-1:0] shift_head;
+  // BLOCK QUEUE
+  // Every sample in the pipeline carries the id of its block, so the output finds its block and
+  // exponent by id. A block cut short by a flush is freed once its samples can no longer reach
+  // the output (drain_r).
+  block_t                 blk_r      [BLK_DEPTH];
+  logic   [  SHIFT_W-1:0] shift_q_r  [BLK_DEPTH];
+  logic   [BLK_DEPTH-1:0] blk_used_r;  // started and not yet out
+  logic   [BLK_DEPTH-1:0] blk_cut_r;  // cut short by a flush
+  logic   [BLK_DEPTH-1:0] blk_kill_r;  // slot flushed, outputs dropped
+  logic   [BLK_DEPTH-1:0] shift_vld_r;
+  logic   [     ID_W-1:0] blk_wr_r;
+  logic   [  DRAIN_W-1:0] drain_r;
+  logic                   blk_free;
+  logic   [     ID_W-1:0] blk_free_id;
+  logic                   shift_push;
+  logic   [     ID_W-1:0] shift_id;
+  logic   [  SHIFT_W-1:0] shift_new;
+  block_t                 blk_new;
+  block_t                 blk_head;
+  logic   [  SHIFT_W-1:0] shift_head;
+  logic   [     ID_W-1:0] z_id;
 
   always_comb begin
     blk_new       = '0;
@@ -290,37 +316,57 @@ module fgr_fft
     blk_new.last  = (rd_rest_r == '0);
   end
 
-  assign blk_head   = blk_r[blk_rd_r];
-  assign shift_head = shift_q_r[blk_rd_r];
+  assign blk_head   = blk_r[z_id];
+  assign shift_head = shift_q_r[z_id];
 
   always_ff @(posedge i_clk) begin
     if (blk_start) begin
       blk_r[blk_wr_r] <= blk_new;
     end
     if (shift_push) begin
-      shift_q_r[shift_wr_r] <= shift_new;
+      shift_q_r[shift_id] <= shift_new;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      blk_wr_r      <= '0;
-      shift_wr_r    <= '0;
-      blk_rd_r      <= '0;
-      blk_count_r   <= '0;
-      shift_count_r <= '0;
+      blk_wr_r    <= '0;
+      rd_id_r     <= '0;
+      blk_used_r  <= '0;
+      blk_cut_r   <= '0;
+      blk_kill_r  <= '0;
+      shift_vld_r <= '0;
+      drain_r     <= '0;
     end else begin
-      if (blk_start) begin
-        blk_wr_r <= blk_wr_r + 1'b1;
+      if (drain_r != '0) begin
+        drain_r <= drain_r - 1'b1;
+      end else begin
+        blk_used_r <= blk_used_r & ~blk_cut_r;
+        blk_cut_r  <= '0;
+      end
+      for (int i = 0; i < BLK_DEPTH; i++) begin
+        if (i_flush[blk_r[i].tag.slot]) begin
+          blk_kill_r[i] <= 1'b1;
+        end
+      end
+      if (blk_free) begin
+        blk_used_r[blk_free_id] <= 1'b0;
+      end
+      if (rd_cut) begin
+        blk_cut_r[rd_id_r] <= 1'b1;
+        drain_r            <= DRAIN_W'(n_mask) + DRAIN_W'(DRAIN_EXTRA);
       end
       if (shift_push) begin
-        shift_wr_r <= shift_wr_r + 1'b1;
+        shift_vld_r[shift_id] <= 1'b1;
       end
-      if (blk_pop) begin
-        blk_rd_r <= blk_rd_r + 1'b1;
+      if (blk_start) begin
+        blk_wr_r              <= blk_wr_r + 1'b1;
+        rd_id_r               <= blk_wr_r;
+        blk_used_r[blk_wr_r]  <= 1'b1;
+        blk_cut_r[blk_wr_r]   <= 1'b0;
+        blk_kill_r[blk_wr_r]  <= 1'b0;
+        shift_vld_r[blk_wr_r] <= 1'b0;
       end
-      blk_count_r   <= blk_count_r + 3'(blk_start) - 3'(blk_pop);
-      shift_count_r <= shift_count_r + 3'(shift_push) - 3'(blk_pop);
     end
   end
 
@@ -328,6 +374,7 @@ module fgr_fft
   logic             rp_vld_r [RING_RD_LAT];
   logic [IDX_W-1:0] rp_idx_r [RING_RD_LAT];
   logic [      3:0] rp_lead_r[RING_RD_LAT];
+  logic [ ID_W-1:0] rp_id_r  [RING_RD_LAT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -335,15 +382,18 @@ module fgr_fft
         rp_vld_r[i]  <= 1'b0;
         rp_idx_r[i]  <= '0;
         rp_lead_r[i] <= '0;
+        rp_id_r[i]   <= '0;
       end
     end else begin
-      rp_vld_r[0]  <= rd_busy_r;
+      rp_vld_r[0]  <= o_rd_vld;
       rp_idx_r[0]  <= rd_n_r;
       rp_lead_r[0] <= rd_win_r.lead[rd_chain_r];
+      rp_id_r[0]   <= rd_id;
       for (int i = 1; i < RING_RD_LAT; i++) begin
         rp_vld_r[i]  <= rp_vld_r[i-1];
         rp_idx_r[i]  <= rp_idx_r[i-1];
         rp_lead_r[i] <= rp_lead_r[i-1];
+        rp_id_r[i]   <= rp_id_r[i-1];
       end
     end
   end
@@ -351,6 +401,7 @@ module fgr_fft
   // NORMALIZATION
   logic                    norm_vld_r;
   logic        [IDX_W-1:0] norm_idx_r;
+  logic        [ ID_W-1:0] norm_id_r;
   logic signed [     15:0] norm_re_r;
   logic signed [     15:0] norm_im_r;
   logic                    norm_clamp_r;
@@ -391,15 +442,18 @@ module fgr_fft
     if (!i_rst_n) begin
       norm_vld_r   <= 1'b0;
       norm_idx_r   <= '0;
+      norm_id_r    <= '0;
       norm_re_r    <= '0;
       norm_im_r    <= '0;
       norm_clamp_r <= 1'b0;
     end else begin
       norm_vld_r   <= rp_vld_r[RING_RD_LAT-1];
       norm_idx_r   <= rp_idx_r[RING_RD_LAT-1];
+      norm_id_r    <= rp_id_r[RING_RD_LAT-1];
       norm_re_r    <= rp_vld_r[RING_RD_LAT-1] ? sat_re : 16'sd0;
       norm_im_r    <= rp_vld_r[RING_RD_LAT-1] ? sat_im : 16'sd0;
-      norm_clamp_r <= rp_vld_r[RING_RD_LAT-1] && (clamp_re || clamp_im);
+      norm_clamp_r <= rp_vld_r[RING_RD_LAT-1] && (clamp_re || clamp_im) &&
+          !blk_kill_r[rp_id_r[RING_RD_LAT-1]];
     end
   end
 
@@ -407,14 +461,17 @@ module fgr_fft
   logic                       sq_vld_r;
   logic                       sq_first_r;
   logic                       sq_last_r;
+  logic        [    ID_W-1:0] sq_id_r;
   logic signed [        31:0] sq_re_r;
   logic signed [        31:0] sq_im_r;
   logic                       pw_vld_r;
   logic                       pw_first_r;
   logic                       pw_last_r;
+  logic        [    ID_W-1:0] pw_id_r;
   logic        [        32:0] pw_r;
   logic        [ENERGY_W-1:0] energy_r;
   logic                       energy_done_r;
+  logic        [    ID_W-1:0] energy_id_r;
   logic        [BITLEN_W-1:0] energy_bits;
   logic        [  BITLEN_W:0] total_bits;
   logic        [  BITLEN_W:0] half_bits;
@@ -424,25 +481,31 @@ module fgr_fft
       sq_vld_r      <= 1'b0;
       sq_first_r    <= 1'b0;
       sq_last_r     <= 1'b0;
+      sq_id_r       <= '0;
       sq_re_r       <= '0;
       sq_im_r       <= '0;
       pw_vld_r      <= 1'b0;
       pw_first_r    <= 1'b0;
       pw_last_r     <= 1'b0;
+      pw_id_r       <= '0;
       pw_r          <= '0;
       energy_r      <= '0;
       energy_done_r <= 1'b0;
+      energy_id_r   <= '0;
     end else begin
       sq_vld_r      <= norm_vld_r;
       sq_first_r    <= norm_vld_r && (norm_idx_r == '0);
       sq_last_r     <= norm_vld_r && (norm_idx_r == n_mask);
+      sq_id_r       <= norm_id_r;
       sq_re_r       <= norm_re_r * norm_re_r;
       sq_im_r       <= norm_im_r * norm_im_r;
       pw_vld_r      <= sq_vld_r;
       pw_first_r    <= sq_first_r;
       pw_last_r     <= sq_last_r;
+      pw_id_r       <= sq_id_r;
       pw_r          <= 33'(unsigned'(sq_re_r)) + 33'(unsigned'(sq_im_r));
       energy_done_r <= pw_vld_r && pw_last_r;
+      energy_id_r   <= pw_id_r;
       if (pw_vld_r) begin
         energy_r <= (pw_first_r ? '0 : energy_r) + ENERGY_W'(pw_r);
       end
@@ -454,17 +517,20 @@ module fgr_fft
   assign total_bits  = (energy_bits == '0) ? '0 : (BITLEN_W + 1)'(energy_bits) + (BITLEN_W + 1)'(m_pipe_r);
   assign half_bits = (total_bits + 1'b1) >> 1;
   assign shift_push = energy_done_r;
+  assign shift_id = energy_id_r;
   assign shift_new = (half_bits > 7'd15) ? SHIFT_W'(half_bits - 7'd15) : '0;
 
   // PIPELINE
   logic                    link_vld[M+1];
   logic        [IDX_W-1:0] link_idx[M+1];
+  logic        [ ID_W-1:0] link_id [M+1];
   logic signed [ WMAX-1:0] link_re [M+1];
   logic signed [ WMAX-1:0] link_im [M+1];
   logic        [    M-1:0] tw_sat;
 
   assign link_vld[M] = 1'b0;
   assign link_idx[M] = '0;
+  assign link_id[M]  = '0;
   assign link_re[M]  = '0;
   assign link_im[M]  = '0;
 
@@ -474,10 +540,12 @@ module fgr_fft
 
     logic                    in_vld;
     logic        [IDX_W-1:0] in_idx;
+    logic        [ ID_W-1:0] in_id;
     logic signed [ IN_W-1:0] in_re;
     logic signed [ IN_W-1:0] in_im;
     logic                    bf_vld;
     logic        [IDX_W-1:0] bf_idx;
+    logic        [ ID_W-1:0] bf_id;
     logic signed [OUT_W-1:0] bf_re;
     logic signed [OUT_W-1:0] bf_im;
 
@@ -485,16 +553,19 @@ module fgr_fft
       if (int'(m_pipe_r) == d + 1) begin
         in_vld = norm_vld_r;
         in_idx = norm_idx_r;
+        in_id  = norm_id_r;
         in_re  = IN_W'(norm_re_r);
         in_im  = IN_W'(norm_im_r);
       end else if (int'(m_pipe_r) > d + 1) begin
         in_vld = link_vld[d+1];
         in_idx = link_idx[d+1];
+        in_id  = link_id[d+1];
         in_re  = IN_W'(link_re[d+1]);
         in_im  = IN_W'(link_im[d+1]);
       end else begin
         in_vld = 1'b0;
         in_idx = '0;
+        in_id  = '0;
         in_re  = '0;
         in_im  = '0;
       end
@@ -505,6 +576,7 @@ module fgr_fft
         .IN_W   (IN_W),
         .OUT_W  (OUT_W),
         .IDX_W  (IDX_W),
+        .ID_W   (ID_W),
         .USE_RAM(2 ** d >= RAM_MIN_DEPTH),
         .ROTATE (d % 2 == 1)
     ) u_bf (
@@ -513,10 +585,12 @@ module fgr_fft
         .i_mask (n_mask),
         .i_vld  (in_vld),
         .i_idx  (in_idx),
+        .i_id   (in_id),
         .i_re   (in_re),
         .i_im   (in_im),
         .o_vld  (bf_vld),
         .o_idx  (bf_idx),
+        .o_id   (bf_id),
         .o_re   (bf_re),
         .o_im   (bf_im)
     );
@@ -524,6 +598,7 @@ module fgr_fft
     if (d % 2 == 0 && d >= 2) begin : g_twiddle
       logic                    tw_vld;
       logic        [IDX_W-1:0] tw_idx;
+      logic        [ ID_W-1:0] tw_id;
       logic signed [OUT_W-1:0] tw_re;
       logic signed [OUT_W-1:0] tw_im;
       logic                    tw_over;
@@ -531,17 +606,20 @@ module fgr_fft
       fgr_fft_tw #(
           .STAGE(d),
           .W    (OUT_W),
-          .IDX_W(IDX_W)
+          .IDX_W(IDX_W),
+          .ID_W (ID_W)
       ) u_tw (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
           .i_lone (int'(m_pipe_r) == d + 1),
           .i_vld  (bf_vld),
           .i_idx  (bf_idx),
+          .i_id   (bf_id),
           .i_re   (bf_re),
           .i_im   (bf_im),
           .o_vld  (tw_vld),
           .o_idx  (tw_idx),
+          .o_id   (tw_id),
           .o_re   (tw_re),
           .o_im   (tw_im),
           .o_sat  (tw_over)
@@ -549,12 +627,14 @@ module fgr_fft
 
       assign link_vld[d] = tw_vld;
       assign link_idx[d] = tw_idx;
+      assign link_id[d]  = tw_id;
       assign link_re[d]  = WMAX'(tw_re);
       assign link_im[d]  = WMAX'(tw_im);
-      assign tw_sat[d]   = tw_vld && tw_over;
+      assign tw_sat[d]   = tw_vld && tw_over && !blk_kill_r[tw_id];
     end else begin : g_direct
       assign link_vld[d] = bf_vld;
       assign link_idx[d] = bf_idx;
+      assign link_id[d]  = bf_id;
       if (OUT_W < WMAX) begin : g_extend
         assign link_re[d] = WMAX'(bf_re);
         assign link_im[d] = WMAX'(bf_im);
@@ -569,6 +649,8 @@ module fgr_fft
   // OUTPUT ROUNDING
   logic                     z_vld;
   logic        [ IDX_W-1:0] z_idx;
+  logic                     z_kill;
+  logic                     z_live;
   logic                     z_first;
   logic                     z_last;
   logic signed [    WMAX:0] round_bias;
@@ -578,11 +660,15 @@ module fgr_fft
   logic signed [    WMAX:0] o1_re_r;
   logic signed [    WMAX:0] o1_im_r;
 
-  assign z_vld      = link_vld[0];
-  assign z_idx      = link_idx[0];
-  assign z_first    = z_vld && (z_idx == '0);
-  assign z_last     = z_vld && (z_idx == n_mask);
-  assign blk_pop    = z_last;
+  assign z_vld       = link_vld[0];
+  assign z_idx       = link_idx[0];
+  assign z_id        = link_id[0];
+  assign z_kill      = blk_kill_r[z_id] || i_flush[blk_head.tag.slot];
+  assign z_live      = z_vld && !z_kill;
+  assign z_first     = z_live && (z_idx == '0);
+  assign z_last      = z_live && (z_idx == n_mask);
+  assign blk_free    = z_vld && (z_idx == n_mask);
+  assign blk_free_id = z_id;
   assign round_bias = (shift_head == '0) ? ZERO_WIDE : (ONE_WIDE <<< (shift_head - 1'b1));
 
   always_ff @(posedge i_clk) begin
@@ -593,7 +679,7 @@ module fgr_fft
       o1_re_r   <= '0;
       o1_im_r   <= '0;
     end else begin
-      o1_vld_r  <= z_vld;
+      o1_vld_r  <= z_live;
       o1_tone_r <= bit_reverse(z_idx, m_pipe_r);
       o1_last_r <= z_last;
       o1_re_r   <= (WMAX + 1)'(link_re[0]) + round_bias;
@@ -613,6 +699,9 @@ module fgr_fft
   logic        [CHAIN_W-1:0] cur_chain_r;
   logic        [SHIFT_W-1:0] cur_shift_r;
   logic                      ovr_r;
+  logic                      take_open_r;  // latest half taken is not yet handed over
+  logic                      take_pp_r;
+  logic        [ SLOT_W-1:0] take_slot_r;
   logic signed [  EXP_W-1:0] blk_exp;
   logic                      blk_data;
   logic                      blk_ovr;
@@ -633,8 +722,25 @@ module fgr_fft
       cur_chain_r <= '0;
       cur_shift_r <= '0;
       ovr_r       <= 1'b0;
+      take_open_r <= 1'b0;
+      take_pp_r   <= 1'b0;
+      take_slot_r <= '0;
     end else begin
       ovr_r <= blk_ovr || q_full_drop;
+
+      // A symbol flushed before its hand-over gives its half back to the next data symbol, so a
+      // flush never leaves a free half skipped while eq holds the other one.
+      if (size_vld) begin
+        take_open_r <= 1'b1;
+        take_pp_r   <= pp_w_r;
+        take_slot_r <= blk_head.tag.slot;
+      end else if (o_tb_done_vld && (o_tb_done_pp == take_pp_r)) begin
+        take_open_r <= 1'b0;
+      end else if (take_open_r && i_flush[take_slot_r]) begin
+        take_open_r <= 1'b0;
+        pp_w_r      <= take_pp_r;
+      end
+
       if (z_first) begin
         cur_data_r  <= blk_data;
         cur_last_r  <= blk_head.last;
@@ -670,6 +776,7 @@ module fgr_fft
   logic        [ TB_AW-1:0] tb_addr_r;
   logic        [HALF_W-1:0] half_low;
   logic                     done_step_r;
+  logic                     o1_live;
 
   assign shifted_re = o1_re_r >>> cur_shift_r;
   assign shifted_im = o1_im_r >>> cur_shift_r;
@@ -695,7 +802,9 @@ module fgr_fft
     end
   end
 
-  assign blk_done = o1_vld_r && o1_last_r;
+  // Nothing of a slot leaves after the clock of its flush.
+  assign o1_live  = o1_vld_r && !i_flush[sym_tag_r.slot];
+  assign blk_done = o1_live && o1_last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -710,20 +819,20 @@ module fgr_fft
       o_tb_done_pp  <= 1'b0;
       o_tb_done_tag <= '0;
     end else begin
-      o_tone_vld <= o1_vld_r;
-      o_tone.tag <= o1_vld_r ? sym_tag_r : '0;
-      o_tone.chain <= o1_vld_r ? cur_chain_r : '0;
-      o_tone.tone <= o1_vld_r ? o1_tone_r : '0;
+      o_tone_vld <= o1_live;
+      o_tone.tag <= o1_live ? sym_tag_r : '0;
+      o_tone.chain <= o1_live ? cur_chain_r : '0;
+      o_tone.tone <= o1_live ? o1_tone_r : '0;
       o_tone.last <= blk_done;
-      o_tone.y.re <= o1_vld_r ? y_re : 16'sd0;
-      o_tone.y.im <= o1_vld_r ? y_im : 16'sd0;
-      tb_we_r <= o1_vld_r && sym_write_r;
+      o_tone.y.re <= o1_live ? y_re : 16'sd0;
+      o_tone.y.im <= o1_live ? y_im : 16'sd0;
+      tb_we_r <= o1_live && sym_write_r;
       tb_hi_r <= (o1_tone_r[IDX_W-1:0] & half_n) != '0;
       tb_pp_r <= sym_pp_r;
       tb_addr_r     <= ((TB_AW'(sym_pp_r) * CHAINS_TB + TB_AW'(cur_chain_r)) << HALF_W)
                      + TB_AW'(half_low);
       done_step_r <= blk_done && cur_last_r && cur_data_r;
-      o_tb_done_vld <= done_step_r;
+      o_tb_done_vld <= done_step_r && !i_flush[o_tb_done_tag.slot];
       if (blk_done && cur_last_r && cur_data_r) begin
         o_tb_done_pp  <= sym_pp_r;
         o_tb_done_tag <= sym_tag_r;
@@ -766,7 +875,7 @@ module fgr_fft
 
   always_comb begin
     sat_total = (SAT_PEND_W + 2)'(sat_pend_r) + (SAT_PEND_W + 2)'(norm_clamp_r)
-              + (SAT_PEND_W + 2)'(o1_vld_r && y_sat);
+              + (SAT_PEND_W + 2)'(o1_live && y_sat);
     for (int d = 0; d < M; d++) begin
       sat_total = sat_total + (SAT_PEND_W + 2)'(tw_sat[d]);
     end
@@ -793,20 +902,30 @@ module fgr_fft
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_blk_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) blk_start |-> int'(blk_count_r) < BLK_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) blk_start |-> !blk_used_r[blk_wr_r])
   else $error("fgr_fft: block queue overflow");
 
   a_shift_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) z_first |-> shift_count_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) z_first |-> shift_vld_r[z_id])
   else $error("fgr_fft: output of a chain started before its exponent was known");
 
   a_blk_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) z_vld |-> blk_count_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) z_vld |-> blk_used_r[z_id])
   else $error("fgr_fft: output without a block");
 
   a_shift_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) shift_push |-> shift_count_r < blk_count_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    shift_push |-> blk_used_r[shift_id] && !shift_vld_r[shift_id])
   else $error("fgr_fft: exponent without a block");
+
+  a_cut_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) z_vld && blk_cut_r[z_id] |-> drain_r != '0)
+  else $error("fgr_fft: output of a cut block after its drain time");
+
+  a_read_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_vld && !blk_start |-> !blk_kill_r[rd_id_r])
+  else $error("fgr_fft: ring read for a flushed slot");
 
   // The last tones of a symbol are written after the next symbol has taken its half, so the
   // check uses the half of the write itself.
@@ -815,12 +934,9 @@ module fgr_fft
   else $error("fgr_fft: tone buffer write into a half owned by eq");
 
   a_size_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_start && (q_head.log2 != m_pipe_r) |-> inflight_r == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_start && (q_head.log2 != m_pipe_r) |-> blk_used_r == '0)
   else $error("fgr_fft: size changed with symbols in flight");
-
-  a_inflight_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(inflight_r) <= BLK_DEPTH)
-  else $error("fgr_fft: too many chains in flight");
 `endif
 
 endmodule

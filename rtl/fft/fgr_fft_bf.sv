@@ -4,6 +4,7 @@ module fgr_fft_bf #(
     parameter int IN_W    = 16,
     parameter int OUT_W   = 17,
     parameter int IDX_W   = 9,
+    parameter int ID_W    = 3,
     parameter bit USE_RAM = 1'b0,
     parameter bit ROTATE  = 1'b0  // -j after the stage
 ) (
@@ -12,10 +13,12 @@ module fgr_fft_bf #(
     input  logic        [IDX_W-1:0] i_mask,   // N-1
     input  logic                    i_vld,
     input  logic        [IDX_W-1:0] i_idx,
+    input  logic        [ ID_W-1:0] i_id,     // block of the sample
     input  logic signed [ IN_W-1:0] i_re,
     input  logic signed [ IN_W-1:0] i_im,
     output logic                    o_vld,
     output logic        [IDX_W-1:0] o_idx,
+    output logic        [ ID_W-1:0] o_id,
     output logic signed [OUT_W-1:0] o_re,
     output logic signed [OUT_W-1:0] o_im
 );
@@ -23,6 +26,7 @@ module fgr_fft_bf #(
   localparam int DELAY = 2 ** STAGE;
   localparam int CNT_W = STAGE + 2;
   localparam logic [STAGE:0] SUB_LAST = '1;
+  localparam logic [IDX_W-1:0] HALF_BIT = IDX_W'(DELAY);
 
   // BUTTERFLY
   logic                    second;
@@ -40,6 +44,9 @@ module fgr_fft_bf #(
   logic        [CNT_W-1:0] diff_left_nxt;
   logic        [IDX_W-1:0] out_cnt_r;
   logic        [IDX_W-1:0] out_cnt_nxt;
+  logic        [IDX_W-1:0] out_idx;
+  logic        [ ID_W-1:0] out_id;
+  logic        [ ID_W-1:0] diff_id_r;
 
   assign second   = i_vld && i_idx[STAGE];
   assign sub_last = second && (i_idx[STAGE:0] == SUB_LAST);
@@ -72,7 +79,11 @@ module fgr_fft_bf #(
     end
   end
 
-  assign out_cnt_nxt = out_vld ? ((out_cnt_r + 1'b1) & i_mask) : out_cnt_r;
+  // A sum takes its position and block from the input and the differences count on from it, so
+  // a block cut short by a flush leaves no offset for the next block.
+  assign out_idx     = second ? (i_idx & ~HALF_BIT) : out_cnt_r;
+  assign out_id      = second ? i_id : diff_id_r;
+  assign out_cnt_nxt = out_vld ? ((out_idx + 1'b1) & i_mask) : out_cnt_r;
 
   // DELAY LINE
   if (USE_RAM) begin : g_ram
@@ -131,7 +142,7 @@ module fgr_fft_bf #(
   logic rotate;
 
   if (ROTATE) begin : g_rotate
-    assign rotate = out_cnt_r[STAGE] && out_cnt_r[STAGE-1];
+    assign rotate = out_idx[STAGE] && out_idx[STAGE-1];
   end else begin : g_straight
     assign rotate = 1'b0;
   end
@@ -140,15 +151,19 @@ module fgr_fft_bf #(
     if (!i_rst_n) begin
       diff_left_r <= '0;
       out_cnt_r   <= '0;
+      diff_id_r   <= '0;
       o_vld       <= 1'b0;
       o_idx       <= '0;
+      o_id        <= '0;
       o_re        <= '0;
       o_im        <= '0;
     end else begin
       diff_left_r <= diff_left_nxt;
       out_cnt_r   <= out_cnt_nxt;
+      diff_id_r   <= out_id;
       o_vld       <= out_vld;
-      o_idx       <= out_cnt_r;
+      o_idx       <= out_idx;
+      o_id        <= out_id;
       if (!out_vld) begin
         o_re <= '0;
         o_im <= '0;

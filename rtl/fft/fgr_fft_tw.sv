@@ -2,17 +2,20 @@
 module fgr_fft_tw #(
     parameter int STAGE = 2,
     parameter int W     = 24,
-    parameter int IDX_W = 9
+    parameter int IDX_W = 9,
+    parameter int ID_W  = 3
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  logic                    i_lone,   // stage is the top radix-2 stage of an odd size
     input  logic                    i_vld,
     input  logic        [IDX_W-1:0] i_idx,
+    input  logic        [ ID_W-1:0] i_id,
     input  logic signed [    W-1:0] i_re,
     input  logic signed [    W-1:0] i_im,
     output logic                    o_vld,
     output logic        [IDX_W-1:0] o_idx,
+    output logic        [ ID_W-1:0] o_id,
     output logic signed [    W-1:0] o_re,
     output logic signed [    W-1:0] o_im,
     output logic                    o_sat
@@ -91,6 +94,7 @@ module fgr_fft_tw #(
   // ALIGN
   logic                    vld_r;
   logic        [IDX_W-1:0] idx_r;
+  logic        [ ID_W-1:0] id_r;
   logic signed [    W-1:0] re_r;
   logic signed [    W-1:0] im_r;
   logic signed [ TW_W-1:0] tw_re_r;
@@ -100,6 +104,7 @@ module fgr_fft_tw #(
     if (!i_rst_n) begin
       vld_r   <= 1'b0;
       idx_r   <= '0;
+      id_r    <= '0;
       re_r    <= '0;
       im_r    <= '0;
       tw_re_r <= '0;
@@ -107,6 +112,7 @@ module fgr_fft_tw #(
     end else begin
       vld_r   <= i_vld;
       idx_r   <= i_idx;
+      id_r    <= i_id;
       re_r    <= i_re;
       im_r    <= i_im;
       tw_re_r <= tw_re;
@@ -120,7 +126,7 @@ module fgr_fft_tw #(
       .B_W  (TW_W),
       .OUT_W(W),
       .SHIFT(TW_FRAC),
-      .TAG_W(IDX_W)
+      .TAG_W(ID_W + IDX_W)
   ) u_cmult (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -130,12 +136,12 @@ module fgr_fft_tw #(
       .i_b_re  (tw_re_r),
       .i_b_im  (tw_im_r),
       .i_conj_b(1'b0),
-      .i_tag   (idx_r),
+      .i_tag   ({id_r, idx_r}),
       .o_vld   (o_vld),
       .o_re    (o_re),
       .o_im    (o_im),
       .o_sat   (o_sat),
-      .o_tag   (o_idx)
+      .o_tag   ({o_id, o_idx})
   );
 
   // ASSERTIONS

@@ -278,6 +278,7 @@ module fgr_top
   ) u_fft (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
+    .i_flush        (flush),
     .i_cfg          (cfg),
     .i_win_vld      (win_vld),
     .i_win          (win),

@@ -30,6 +30,7 @@ module tb_fft;
 
   // DUT
   fgr_cfg_t                 cfg;
+  logic      [         1:0] flush;
   logic                     win_vld;
   fgr_win_t                 win;
   logic                     rd_vld;
@@ -58,6 +59,7 @@ module tb_fft;
   ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
+      .i_flush      (flush),
       .i_cfg        (cfg),
       .i_win_vld    (win_vld),
       .i_win        (win),
@@ -108,6 +110,7 @@ module tb_fft;
   int ovr_pulses = 0;
   int tb_checked = 0;
   int start_max = 0;
+  int ring_free_at = 0;  // clock of the last flush, the earliest start after it
   int fd_in;
   int fd_out;
   int fd_sym;
@@ -284,6 +287,7 @@ module tb_fft;
     fgr_cplx_t data;
     int c;
     int ready;
+    int prev;
     data = '0;
     if (rst_n && rd_vld) begin
       while (rd_sym < issued && (sym_abort[rd_sym] || chains_of(sym_mask[rd_sym]) == 0)) rd_sym++;
@@ -294,10 +298,13 @@ module tb_fft;
         if (rd_n == 0 && rd_chain_idx == 0) begin
           sym_first_rd[rd_sym] = cycle;
           ready = sym_issue[rd_sym];
-          if (rd_sym > 0 && !sym_abort[rd_sym-1] && sym_m[rd_sym-1] == sym_m[rd_sym]) begin
+          if (rd_sym > 0 && sym_abort[rd_sym-1] && ring_free_at > ready) ready = ring_free_at;
+          prev = rd_sym - 1;
+          while (prev >= 0 && sym_abort[prev]) prev--;
+          if (prev >= 0 && sym_m[prev] == sym_m[rd_sym]) begin
             for (int p = 0; p < NUM_CHAINS; p++) begin
-              if (sym_mask[rd_sym-1][p] && blk_last_rd[rd_sym-1][p] + 1 > ready)
-                ready = blk_last_rd[rd_sym-1][p] + 1;
+              if (sym_mask[prev][p] && blk_last_rd[prev][p] + 1 > ready)
+                ready = blk_last_rd[prev][p] + 1;
             end
           end
           if (rd_sym == 0 || sym_m[rd_sym-1] == sym_m[rd_sym]) begin
@@ -414,7 +421,7 @@ module tb_fft;
     end else begin
       if (tb_done_vld) begin
         s = int'(tb_done_tag.idx);
-        if (s >= issued || sym_train[s]) begin
+        if (s >= issued || sym_train[s] || sym_abort[s]) begin
           fail($sformatf("tone buffer done for symbol %0d", s));
         end else begin
           if (tb_done_tag.drop != sym_drop[s]) fail($sformatf("symbol %0d done drop flag", s));
@@ -522,6 +529,27 @@ module tb_fft;
     end
   endtask
 
+  // Flushes the slots in mask for one clock. Everything of a flushed symbol may still be seen in
+  // the clock of the flush and nothing from the next clock on.
+  task automatic flush_slots(int mask, int from, int upto);
+    /*verilator no_inline_task*/
+    flush <= 2'(mask);
+    @(posedge clk);
+    flush <= 2'b00;
+    @(negedge clk);
+    ring_free_at = cycle;
+    for (int s = from; s < upto; s++) begin
+      if (mask[s%2] && !sym_abort[s]) begin
+        sym_abort[s] = 1'b1;
+        $fdisplay(fd_sym, "abort %0d", s);
+        if (s == rd_sym) begin
+          rd_chain_idx = 0;
+          rd_n = 0;
+        end
+      end
+    end
+  endtask
+
   function automatic int build_mask(int want);
     int mask = want & ((1 << NUM_CHAINS) - 1);
     return (mask == 0) ? 1 : mask;
@@ -535,6 +563,8 @@ module tb_fft;
     int ovr_before;
     int gap;
     int cp;
+    int flush_at;
+    int ovr_total;
 
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("outdir=%s", outdir));
@@ -545,6 +575,7 @@ module tb_fft;
     if (fd_in == 0 || fd_out == 0 || fd_sym == 0) $fatal(1, "cannot open dump files in %s", outdir);
     for (int i = 0; i < 16; i++) drain_max[i] = 0;
     cfg = '0;
+    flush = 2'b00;
     cfg.fft_log2 = 4'(6);
     cfg.chain_mask = 4'(all_mask);
     win_vld = 1'b0;
@@ -634,6 +665,7 @@ module tb_fft;
     check_complete(first, num_syms);
     if (ovr_pulses - ovr_before != 2)
       fail($sformatf("%0d back-to-back overrun pulses, expected 2", ovr_pulses - ovr_before));
+    ovr_total = ovr_pulses;
 
     // saturation is counted, never silent
     if (sat_pulses != 0) fail($sformatf("%0d saturation pulses on clean input", sat_pulses));
@@ -644,6 +676,49 @@ module tb_fft;
     wait_idle();
     check_complete(first, num_syms);
     if (sat_pulses == sat_before) fail("input clamped without a saturation pulse");
+
+    // flush of the slot being read, with a window of that slot and one of the other slot
+    // queued: the other slot's window starts at once and the block before keeps its tones
+    first = num_syms;
+    for (int i = 0; i < 5; i++) make_symbol(FFT_LOG2_MAX, all_mask, 1'b0, i, 0);
+    for (int s = first; s < first + 4; s++) issue(s);
+    wait_first_read(first + 1);
+    repeat ((NUM_CHAINS > 1 ? NMAX : 0) + NMAX / 3) @(posedge clk);
+    flush_at = cycle;
+    flush_slots(1 << ((first + 1) % 2), first, first + 4);
+    wait_first_read(first + 2);
+    if (sym_first_rd[first+2] - flush_at > 2)
+      fail($sformatf("window after the flush started %0d clocks after it",
+                     sym_first_rd[first+2] - flush_at));
+    $display("MEASURE flush_to_read %0d clocks", sym_first_rd[first+2] - flush_at);
+    issue_after(first + 4, 0);
+    wait_idle();
+    check_complete(first, num_syms);
+
+    // flush of a slot whose last chain is still in the pipeline, with a window of that slot in
+    // the clock of the flush and the other slot's window being read
+    first = num_syms;
+    for (int i = 0; i < 4; i++) make_symbol(FFT_LOG2_MAX, all_mask, 1'b0, i + 2, 0);
+    issue(first);
+    issue(first + 1);
+    wait_first_read(first + 1);
+    repeat (NMAX / 2) @(posedge clk);
+    cfg.fft_log2   <= 4'(sym_m[first+2]);
+    cfg.chain_mask <= MAX_CHAINS'(sym_mask[first+2]);
+    win_vld        <= 1'b1;
+    win            <= '0;
+    win.tag.slot   <= SLOT_W'((first + 2) % 2);
+    win.tag.idx    <= NSYM_W'(first + 2);
+    win.base       <= (LOG2_LIMIT + 1)'(sym_base[first+2]);
+    sym_issue[first+2] = cycle + 1;
+    issued = first + 3;
+    flush_slots(1 << (first % 2), first, first + 3);
+    win_vld <= 1'b0;
+    issue_after(first + 3, 0);
+    wait_idle();
+    check_complete(first, num_syms);
+    if (ovr_pulses != ovr_total)
+      fail($sformatf("%0d overrun pulses around the flushes", ovr_pulses - ovr_total));
 
     // reset in mid-symbol, then a window in the first clock after reset
     first = num_syms;
