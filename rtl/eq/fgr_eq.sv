@@ -586,11 +586,13 @@ module fgr_eq
   logic head_gone;
   logic pipe_busy;
   logic [1:0] dead_r;  // slot flushed and not planned since
+  logic [1:0][NSYM_W-1:0] seen_r;  // data windows of the slot since its plan and its flush
+  logic head_stale;
 
-  // A symbol announced after its slot's flush has no W left, so it is released unread.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dead_r <= '0;
+      seen_r <= '0;
     end else begin
       for (int i = 0; i < 2; i++) begin
         if (i_plan_vld && 32'(i_plan.slot) == i) begin
@@ -598,9 +600,18 @@ module fgr_eq
         end else if (i_flush[i]) begin
           dead_r[i] <= 1'b1;
         end
+        if ((i_plan_vld && 32'(i_plan.slot) == i) || i_flush[i]) begin
+          seen_r[i] <= '0;
+        end else if (i_win_vld && !i_win.tag.train && 32'(i_win.tag.slot) == i) begin
+          seen_r[i] <= i_win.tag.idx + 1'b1;
+        end
       end
     end
   end
+
+  // A symbol whose window has not come since its slot's last plan and flush belongs to a burst
+  // that has ended, so it is released unread, whatever its index.
+  assign head_stale = head.idx >= seen_r[head.slot];
 
   // The head tag and phase feed the rotation input, so the pass ends only when both are used.
   assign pipe_busy = apply_busy || out_busy;
@@ -610,8 +621,7 @@ module fgr_eq
   assign head_ready = head_vld && ((own_r && head.slot == own_slot_r) ||
                                      (solving_r && streamed_r && head.slot == solve_slot_r) ||
                                      (i_sc_count == '0));
-  assign head_gone = head_vld &&
-      (head_flushed || dead_r[head.slot] || (head_flush_hit && !head_ready));
+  assign head_gone = head_vld && (head_flushed || head_stale || (head_flush_hit && !head_ready));
   assign o_sym_req_vld = (sym_r == SY_IDLE) && !head_gone && head_ready && !lms_busy;
   assign o_sym_req_tag = head;
   assign q_pop = (sym_r == SY_REL) || (sym_r == SY_END && !pipe_busy && pc_got_r);
@@ -784,6 +794,11 @@ module fgr_eq
   a_sc_lent_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_eq_ready |-> o_sc_lent)
   else $error("fgr_eq: est may start its stream while the walk holds the schedule");
+
+  a_request_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sym_req_vld |-> o_sym_req_tag.idx < seen_r[o_sym_req_tag.slot])
+  else $error("fgr_eq: request for a symbol whose window came before its slot's plan or flush");
 
   a_req_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -210,6 +210,8 @@ module fgr_fft
   logic                     rd_first_r;
   symbol_t                  rd_win_r;
   logic    [     ID_W-1:0] rd_id_r;  // block being read
+  logic    [     ID_W-1:0] blk_wr_r;  // next block id
+  logic    [BLK_DEPTH-1:0] blk_used_r;  // blocks started and not yet out
   logic                     rd_abort;
   logic                     rd_cut;
   logic    [     ID_W-1:0] rd_id;
@@ -291,11 +293,9 @@ module fgr_fft
   // the output (drain_r).
   block_t                 blk_r      [BLK_DEPTH];
   logic   [  SHIFT_W-1:0] shift_q_r  [BLK_DEPTH];
-  logic   [BLK_DEPTH-1:0] blk_used_r;  // started and not yet out
   logic   [BLK_DEPTH-1:0] blk_cut_r;  // cut short by a flush
   logic   [BLK_DEPTH-1:0] blk_kill_r;  // slot flushed, outputs dropped
   logic   [BLK_DEPTH-1:0] shift_vld_r;
-  logic   [     ID_W-1:0] blk_wr_r;
   logic   [  DRAIN_W-1:0] drain_r;
   logic                   blk_free;
   logic   [     ID_W-1:0] blk_free_id;

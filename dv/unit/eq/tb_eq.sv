@@ -763,12 +763,14 @@ module tb_eq
   // PILOT AND CONTROL RESPONDER
   int cycle = 0;
   int go_queue[$];
+  int req_count = 0;
 
   always @(posedge i_clk) begin
     cycle++;
     sym_go <= 1'b0;
     pc_vld <= 1'b0;
     if (sym_req_vld) go_queue.push_back(cycle + go_delay - 1);
+    if (sym_req_vld) req_count++;
     if (go_queue.size() > 0 && go_queue[0] <= cycle) begin
       void'(go_queue.pop_front());
       sym_go <= 1'b1;
@@ -825,11 +827,12 @@ module tb_eq
     if (tb_rel_vld && tb_done_vld && !tb_done_tag.drop) collisions++;
   end
 
-  task automatic announce(bit pp, bit last, bit drop);
+  task automatic announce(bit pp, bit last, bit drop, int idx = 0);
     tb_done_vld <= 1'b1;
     tb_done_pp <= pp;
     tb_done_tag <= '0;
     tb_done_tag.slot <= SLOT_W'(burst_slot);
+    tb_done_tag.idx <= NSYM_W'(idx);
     tb_done_tag.last <= last;
     tb_done_tag.drop <= drop;
     for (int i = 0; i < NUM_CHAINS; i++) tb_done_tag.exp[i] <= EXP_W'(exp_data[i]);
@@ -837,11 +840,13 @@ module tb_eq
     tb_done_vld <= 1'b0;
   endtask
 
-  task automatic run_burst(bit [NUM_CHAINS-1:0] m, int faded_entry, string name, int mode = 0);
+  task automatic run_burst(bit [NUM_CHAINS-1:0] m, int faded_entry, string name, int mode = 0,
+                           int stale_idx = 0);
     /*verilator no_inline_task*/
     int e, c, t0, lat, n_sym;
     int base_err;
     int n_rel;
+    int req_before;
     base_err = errors;
     n_rel = (mode == 0 || mode == 3 || mode == 4 || mode == 6) ? 1 : 2;
     rel_count = 0;
@@ -867,6 +872,30 @@ module tb_eq
     first_beat_at = -1;
     first_w_at = -1;
     solve_done_at = -1;
+
+    // mode 7: the slot's burst is flushed after its window stale_idx, the slot's next plan
+    // comes, and only then that window's symbol is announced, which must be released unasked
+    if (mode == 7) begin
+      send_window(burst_slot, stale_idx, sidx_now - 6);
+      repeat (10) @(posedge i_clk);
+      flush <= 2'(1 << burst_slot);
+      @(posedge i_clk);
+      flush <= 2'b00;
+      repeat (5) @(posedge i_clk);
+      plan_vld <= 1'b1;
+      plan.slot <= SLOT_W'(burst_slot);
+      @(posedge i_clk);
+      plan_vld <= 1'b0;
+      repeat (3) @(posedge i_clk);
+      req_before = req_count;
+      announce(1'b0, 1'b0, 1'b0, stale_idx);
+      repeat (20) @(posedge i_clk);
+      if (rel_count != 1 || req_count != req_before) begin
+        errors++;
+        $display("MISMATCH symbol %0d of the flushed burst: %0d releases, %0d requests", stale_idx,
+                 rel_count, req_count - req_before);
+      end
+    end
 
     // noise, then estimate beats, with the window of data symbol 0 alongside
     @(posedge i_clk);
@@ -933,10 +962,11 @@ module tb_eq
     // symbol behind it, mode 2 a flush of the slot in mid-pass, mode 3 a burst that stops
     // before its last symbol, mode 4 a symbol announced before its slot's estimates, mode 5
     // the second symbol announced in the clock that releases the first, mode 6 one symbol
-    // announced right after the last estimate beat, so its pass meets the running solve
+    // announced right after the last estimate beat, so its pass meets the running solve,
+    // mode 7 one symbol after a stale one of the slot's flushed burst
     n_sym = (mode == 1 || mode == 5) ? 2 : 1;
     if (mode != 4) begin
-      announce(1'b0, mode == 0 || mode == 6, 1'b0);
+      announce(mode == 7, mode == 0 || mode == 6 || mode == 7, 1'b0);
       t0 = cycle;
     end
     if (mode == 5) begin
@@ -1632,6 +1662,13 @@ module tb_eq
     plan_vld <= 1'b1;
     @(posedge i_clk);
     plan_vld <= 1'b0;
+
+    // a symbol of the flushed burst announced after the slot's next plan, with index 0 and,
+    // with the update on, index 2
+    run_burst(m, -1, "stale_plan", 7, 0);
+    cfg.lms_mu = 4'd3;
+    run_burst(m, -1, "stale_lms", 7, 2);
+    cfg.lms_mu = '0;
 
     // slot 0 stops before its last symbol and keeps W, slot 1 takes W over with its first
     // tb_done, then slot 1 announces a symbol in the clock that releases the previous one
