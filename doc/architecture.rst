@@ -92,6 +92,11 @@ load with it. ``flush`` is a one-clock slot mask. A unit that sees its slot's bi
 drops that slot's remaining work and frees its resources. A data symbol that has
 entered the equalizer is always finished, and ctl holds the flush back until the
 symbols before the burst's cut sample have been answered (``doc/datapath/ctl.rst``).
+fft stops reading the slot's window in the clock of the flush, discards its
+queued windows and sends no tone or ``tb_done`` of the slot from the next clock
+on, so the next burst finds the FFT and both tone-buffer halves free. eq takes a
+symbol only when its own data window has come since its slot's last plan and
+flush, so no symbol of an ended burst is ever requested for a later one.
 
 Detection to timing
 ~~~~~~~~~~~~~~~~~~~

@@ -299,9 +299,15 @@ and never releases a half for it. Every other ``tb_done`` enters a two-deep queu
 Two entries are enough, because fft has two halves and hands a half over only
 after eq has released it. The head is handled in order:
 
-1. A head whose slot was flushed while it waited, or whose slot has been
-   flushed since that slot's last ``i_plan_vld``, is released with ``o_tb_rel``
-   and no request. Its W is gone.
+1. A head whose slot was flushed while it waited, or whose own data window has
+   not come on ``i_win`` since its slot's last ``i_plan_vld`` and last flush,
+   is released with ``o_tb_rel`` and no request. Such a symbol belongs to a
+   burst that has ended, whatever its index, and its W is gone. For this eq
+   keeps per slot the index of the latest data window plus one, cleared by the
+   slot's plan and by its flush, and a head is live only while its
+   ``tag.idx`` is below that count. fft drops a flushed slot's work, so the
+   rule meets only a ``tb_done`` in the clock of the flush, but eq does not
+   rely on it.
 2. Once W belongs to the head's slot, or the head's slot is being solved and
    est's last beat has arrived, or the active schedule has no entry
    (i_sc_count = 0), and the LMS update of the previous symbol has
@@ -340,6 +346,10 @@ after eq has released it. The head is handled in order:
    empty and the last queued output has entered the rotation. A symbol that
    has entered the walk is always finished, also when its slot is flushed in
    mid-pass, and so is its LMS update.
+
+The unit test announces a symbol of a flushed burst after the slot's next plan,
+once with index 0 and once with index 2 and the update on, and checks that it is
+released without a request and that the next burst walks only its own symbol.
 
 The data pass takes one (entry, chain) beat per clock in the large build and
 one beat every four clocks in the small build (NUM_CHAINS = 1), which shares

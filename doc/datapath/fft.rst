@@ -231,7 +231,9 @@ small    128 × 32            128 × 32
 =======  ==================  ==================
 
 Data symbols (``tag.train`` clear) use the halves in turn, one half per symbol,
-starting with half 0 after reset. Training symbols are not written.
+starting with half 0 after reset. Training symbols are not written. A data
+symbol that is flushed after it has taken its half and before its ``tb_done``
+gives the half back, and the next data symbol uses that half.
 
 Read port
 ~~~~~~~~~
@@ -261,6 +263,30 @@ with drop set and the pp that the symbol would have used. eq must neither read
 nor release a half for a dropped symbol. The next data symbol uses the other
 half as usual.
 
+Flush
+~~~~~
+
+``i_flush`` is ctl's one-clock slot mask. Everything that fft holds of a slot
+whose bit is set is dropped, and no port waits for it:
+
+- a window of the slot on ``i_win_vld`` in the clock of the flush is not queued
+  and is not an overrun;
+- queued windows of the slot are discarded as they reach the head of the
+  queue, in the clock they get there and without holding back the reader;
+- the window being read stops in that clock, and ``o_rd_vld`` is low for it
+  from that clock on. A queued window of the other slot of the same size starts
+  in the next clock;
+- nothing of the slot leaves on ``o_tone``, into the tone buffer or on
+  ``o_tb_done_vld`` from the clock after the flush on, and from the second clock
+  on no saturation event of the slot is counted on ``o_sat``.
+
+Outputs in the clock of the flush itself may still belong to the slot. Every
+sample in the pipeline carries the id of its entry in an eight-deep block
+queue, so the output stage finds its block by id and drops the samples of a
+flushed slot. A block cut short in mid-read leaves the pipeline as a prefix of
+its positions, and its entry is freed N + 64 clocks after the cut. A window
+whose size differs from the pipeline's waits for that too.
+
 Saturation count
 ~~~~~~~~~~~~~~~~
 
@@ -280,9 +306,14 @@ is accepted.
 Measured results
 ----------------
 
-``make test BUILD=large TEST=fft`` (seed 1) compares every chain of 116 symbols
+``make test BUILD=large TEST=fft`` (seed 1) compares every chain of 125 symbols
 with NumPy's FFT of the same integer samples and with the rules above, which
-match bit for bit on all 330 chains. SQNR is Σ|X|² over Σ|X - y·2^exp|², and the
+match bit for bit on all 350 chains. Two of its cases flush a slot at
+N = 2^FFT_LOG2_MAX, once in mid-read with a window of each slot queued and once
+while the slot's last chain drains, with a window of the slot in the clock of
+the flush. The test fails on any ring read, tone or ``tb_done`` of the slot after
+the clock of the flush and on any overrun, and it checks that the other slot's
+window is read from the clock after the flush (``MEASURE flush_to_read``). SQNR is Σ|X|² over Σ|X - y·2^exp|², and the
 table gives the worst chain of each kind. Full-scale tones have an amplitude of
 32000 and tones 30 dB down 1012. Noise is a complex Gaussian-like signal at the
 same peak levels, standing in for an OFDM symbol.
