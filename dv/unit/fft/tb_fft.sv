@@ -6,7 +6,7 @@ module tb_fft;
 
   localparam int NMAX = 2 ** FFT_LOG2_MAX;
   localparam int RING = 2 * NMAX;
-  localparam int MAX_SYMS = 200;
+  localparam int MAX_SYMS = 300;
   localparam int DRAIN_LIMIT = 40;
   localparam int START_LIMIT = 2;
   localparam int TIMEOUT = 2_000_000;
@@ -500,6 +500,17 @@ module tb_fft;
     end
   end
 
+  // FLUSH COUNTS
+  int cut_blocks = 0;
+  int dropped_windows = 0;
+  int dropped_tones = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.rd_cut) cut_blocks++;
+    if (rst_n && u_dut.head_dead) dropped_windows++;
+    if (rst_n && u_dut.z_vld && u_dut.z_kill) dropped_tones++;
+  end
+
   // SEQUENCE
   task automatic wait_idle();
     /*verilator no_inline_task*/
@@ -720,6 +731,27 @@ module tb_fft;
     if (ovr_pulses != ovr_total)
       fail($sformatf("%0d overrun pulses around the flushes", ovr_pulses - ovr_total));
 
+    // flushes at random points of four queued windows, of every size and chain mask, then one
+    // more window of each slot. The mask is kept within a trial, so that the read-back of a
+    // symbol never falls behind and no overrun is due.
+    for (int trial = 0; trial < 24; trial++) begin
+      int m = $urandom_range(6, FFT_LOG2_MAX);
+      int mask = build_mask($urandom_range(1, 15));
+      int busy = 5 * chains_of(mask) * (2 ** m);
+      first = num_syms;
+      for (int i = 0; i < 4; i++) make_symbol(m, mask, $urandom_range(0, 3) == 0, trial + i, 0);
+      for (int s = first; s < first + 4; s++) issue(s);
+      repeat ($urandom_range(0, busy)) @(posedge clk);
+      flush_slots($urandom_range(1, 3), first, first + 4);
+      for (int i = 0; i < 2; i++) make_symbol(m, mask, 1'b0, trial + 4 + i, 0);
+      issue(first + 4);
+      issue(first + 5);
+      wait_idle();
+      check_complete(first, num_syms);
+    end
+    if (ovr_pulses != ovr_total)
+      fail($sformatf("%0d overrun pulses in the random flushes", ovr_pulses - ovr_total));
+
     // reset in mid-symbol, then a window in the first clock after reset
     first = num_syms;
     make_symbol(6, all_mask, 1'b0, 0, 0);
@@ -750,6 +782,10 @@ module tb_fft;
     end
     $display("MEASURE tone_buffer_reads %0d", tb_checked);
     $display("MEASURE window_to_read %0d clocks max", start_max);
+    $display("MEASURE flush_drops %0d blocks cut, %0d queued windows, %0d tones at the output",
+             cut_blocks, dropped_windows, dropped_tones);
+    if (cut_blocks == 0 || dropped_windows == 0 || dropped_tones == 0)
+      fail("a kind of flush drop was never exercised");
     if (start_max > START_LIMIT)
       fail($sformatf("a symbol started %0d clocks after its window", start_max));
     if (tb_checked == 0) fail("no tone buffer read-back");
