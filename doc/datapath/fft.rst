@@ -306,17 +306,18 @@ is accepted.
 Measured results
 ----------------
 
-``make test BUILD=large TEST=fft`` (seed 1) compares every chain of 269 symbols
+``make test BUILD=large TEST=fft`` (seed 1) compares every chain of 272 symbols
 with NumPy's FFT of the same integer samples and with the rules above, which
-match bit for bit on all 498 chains that were not flushed. Two of its cases
-flush a slot at N = 2^FFT_LOG2_MAX, once in mid-read with a window of each slot
-queued and once while the slot's last chain drains, with a window of the slot in
-the clock of the flush. 24 more flush one or both slots at a random clock of
+match bit for bit on all 518 chains that were not flushed. Three of its cases
+flush at N = 2^FFT_LOG2_MAX: a slot in mid-read with a window of each slot
+queued, a slot whose last chain drains, with a window of the slot in the clock
+of the flush, and both slots in mid-read followed at once by a window of N = 64.
+24 more flush one or both slots at a random clock of
 four queued windows of a random size and chain mask. The test fails on any ring
 read, tone or ``tb_done`` of a flushed slot after the clock of the flush and on
 any overrun, and it checks that the other slot's window is read from the clock
 after the flush (``MEASURE flush_to_read``). With seeds 1 to 5 the flushes cut
-13 to 16 blocks in mid-read and dropped 17 to 23 queued windows in the large
+9 to 18 blocks in mid-read and dropped 17 to 28 queued windows in the large
 build (``MEASURE flush_drops``). SQNR is Σ|X|² over Σ|X - y·2^exp|², and the
 table gives the worst chain of each kind. Full-scale tones have an amplitude of
 32000 and tones 30 dB down 1012. Noise is a complex Gaussian-like signal at the

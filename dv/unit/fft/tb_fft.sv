@@ -731,6 +731,21 @@ module tb_fft;
     if (ovr_pulses != ovr_total)
       fail($sformatf("%0d overrun pulses around the flushes", ovr_pulses - ovr_total));
 
+    // flush of both slots in mid-read, then at once a window of another size, which waits for
+    // the cut block to drain
+    first = num_syms;
+    make_symbol(FFT_LOG2_MAX, all_mask, 1'b0, 0, 0);
+    make_symbol(FFT_LOG2_MAX, all_mask, 1'b1, 1, 0);
+    make_symbol(6, all_mask, 1'b0, 2, 0);
+    issue(first);
+    issue(first + 1);
+    wait_first_read(first);
+    repeat (NMAX / 2 + 7) @(posedge clk);
+    flush_slots(3, first, first + 2);
+    issue(first + 2);
+    wait_idle();
+    check_complete(first, num_syms);
+
     // flushes at random points of four queued windows, of every size and chain mask, then one
     // more window of each slot. The mask is kept within a trial, so that the read-back of a
     // symbol never falls behind and no overrun is due.
