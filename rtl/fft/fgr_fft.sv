@@ -5,12 +5,12 @@ module fgr_fft
     parameter int NUM_CHAINS   = 4,
     parameter int FFT_LOG2_MAX = 9
 ) (
-    input logic       i_clk,
-    input logic       i_rst_n,
-    input logic [1:0] i_flush,
+    input logic           i_clk,
+    input logic           i_rst_n,
+    input logic     [1:0] i_flush,
     // Only fft_log2 and chain_mask of the configuration are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input fgr_cfg_t i_cfg,
+    input fgr_cfg_t       i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // SYMBOL WINDOWS
@@ -143,18 +143,18 @@ module fgr_fft
   end
 
   // WINDOW QUEUE
-  queue_entry_t       queue_r     [WIN_DEPTH];
-  logic         [1:0] q_wr_r;
-  logic         [1:0] q_rd_r;
-  logic         [2:0] q_count_r;
-  logic [WIN_DEPTH-1:0] q_dead_r;  // slot flushed since the window was queued
-  logic               win_flushed;
-  logic               head_dead;
-  logic               q_push;
-  logic               q_full_drop;
-  logic               q_pop;
-  queue_entry_t       q_head;
-  queue_entry_t       q_new;
+  queue_entry_t                 queue_r                                               [WIN_DEPTH];
+  logic         [          1:0] q_wr_r;
+  logic         [          1:0] q_rd_r;
+  logic         [          2:0] q_count_r;
+  logic         [WIN_DEPTH-1:0] q_dead_r;  // slot flushed since the window was queued
+  logic                         win_flushed;
+  logic                         head_dead;
+  logic                         q_push;
+  logic                         q_full_drop;
+  logic                         q_pop;
+  queue_entry_t                 q_head;
+  queue_entry_t                 q_new;
 
   assign win_flushed = i_flush[i_win.tag.slot];
   assign q_push      = i_win_vld && !win_flushed && (int'(q_count_r) < WIN_DEPTH);
@@ -209,12 +209,12 @@ module fgr_fft
   logic    [NUM_CHAINS-1:0] rd_rest_r;
   logic                     rd_first_r;
   symbol_t                  rd_win_r;
-  logic    [     ID_W-1:0] rd_id_r;  // block being read
-  logic    [     ID_W-1:0] blk_wr_r;  // next block id
-  logic    [BLK_DEPTH-1:0] blk_used_r;  // blocks started and not yet out
+  logic    [      ID_W-1:0] rd_id_r;  // block being read
+  logic    [      ID_W-1:0] blk_wr_r;  // next block id
+  logic    [ BLK_DEPTH-1:0] blk_used_r;  // blocks started and not yet out
   logic                     rd_abort;
   logic                     rd_cut;
-  logic    [     ID_W-1:0] rd_id;
+  logic    [      ID_W-1:0] rd_id;
   logic                     rd_chain_end;
   logic                     rd_sym_end;
   logic                     rd_free;
@@ -291,8 +291,8 @@ module fgr_fft
   // Every sample in the pipeline carries the id of its block, so the output finds its block and
   // exponent by id. A block cut short by a flush is freed once its samples can no longer reach
   // the output (drain_r).
-  block_t                 blk_r      [BLK_DEPTH];
-  logic   [  SHIFT_W-1:0] shift_q_r  [BLK_DEPTH];
+  block_t                 blk_r                                        [BLK_DEPTH];
+  logic   [  SHIFT_W-1:0] shift_q_r                                    [BLK_DEPTH];
   logic   [BLK_DEPTH-1:0] blk_cut_r;  // cut short by a flush
   logic   [BLK_DEPTH-1:0] blk_kill_r;  // slot flushed, outputs dropped
   logic   [BLK_DEPTH-1:0] shift_vld_r;
@@ -447,11 +447,11 @@ module fgr_fft
       norm_im_r    <= '0;
       norm_clamp_r <= 1'b0;
     end else begin
-      norm_vld_r   <= rp_vld_r[RING_RD_LAT-1];
-      norm_idx_r   <= rp_idx_r[RING_RD_LAT-1];
-      norm_id_r    <= rp_id_r[RING_RD_LAT-1];
-      norm_re_r    <= rp_vld_r[RING_RD_LAT-1] ? sat_re : 16'sd0;
-      norm_im_r    <= rp_vld_r[RING_RD_LAT-1] ? sat_im : 16'sd0;
+      norm_vld_r <= rp_vld_r[RING_RD_LAT-1];
+      norm_idx_r <= rp_idx_r[RING_RD_LAT-1];
+      norm_id_r <= rp_id_r[RING_RD_LAT-1];
+      norm_re_r <= rp_vld_r[RING_RD_LAT-1] ? sat_re : 16'sd0;
+      norm_im_r <= rp_vld_r[RING_RD_LAT-1] ? sat_im : 16'sd0;
       norm_clamp_r <= rp_vld_r[RING_RD_LAT-1] && (clamp_re || clamp_im) &&
           !blk_kill_r[rp_id_r[RING_RD_LAT-1]];
     end
@@ -669,7 +669,7 @@ module fgr_fft
   assign z_last      = z_live && (z_idx == n_mask);
   assign blk_free    = z_vld && (z_idx == n_mask);
   assign blk_free_id = z_id;
-  assign round_bias = (shift_head == '0) ? ZERO_WIDE : (ONE_WIDE <<< (shift_head - 1'b1));
+  assign round_bias  = (shift_head == '0) ? ZERO_WIDE : (ONE_WIDE <<< (shift_head - 1'b1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -699,8 +699,8 @@ module tb_fft;
     flush_slots(1 << ((first + 1) % 2), first, first + 4);
     wait_first_read(first + 2);
     if (sym_first_rd[first+2] - flush_at > 2)
-      fail($sformatf("window after the flush started %0d clocks after it",
-                     sym_first_rd[first+2] - flush_at));
+      fail($sformatf(
+           "window after the flush started %0d clocks after it", sym_first_rd[first+2] - flush_at));
     $display("MEASURE flush_to_read %0d clocks", sym_first_rd[first+2] - flush_at);
     issue_after(first + 4, 0);
     wait_idle();
