@@ -267,15 +267,16 @@ Flush
 ~~~~~
 
 ``i_flush`` is ctl's one-clock slot mask. Everything that fft holds of a slot
-whose bit is set is dropped, and no port waits for it:
+whose bit is set is dropped:
 
 - a window of the slot on ``i_win_vld`` in the clock of the flush is not queued
   and is not an overrun;
 - queued windows of the slot are discarded as they reach the head of the
   queue, in the clock they get there and without holding back the reader;
 - the window being read stops in that clock, and ``o_rd_vld`` is low for it
-  from that clock on. A queued window of the other slot of the same size starts
-  in the next clock;
+  from that clock on. A queued window of the other slot of the same size is
+  read from the next clock on, one clock later for each window of the flushed
+  slot ahead of it;
 - nothing of the slot leaves on ``o_tone``, into the tone buffer or on
   ``o_tb_done_vld`` from the clock after the flush on, and from the second clock
   on no saturation event of the slot is counted on ``o_sat``.
@@ -298,7 +299,7 @@ a pending counter and come out in later clocks, so none is lost unless more than
 Reset
 ~~~~~
 
-Reset empties the window queue, the pipeline and the block queues, returns both
+Reset empties the window queue, the pipeline and the block queue, returns both
 halves of the tone buffer to fft and restarts the ping-pong at half 0. A symbol
 in flight is lost without a ``tb_done``. A window in the first clock after reset
 is accepted.
