@@ -9,12 +9,19 @@ ramp on ``o_pc``, which eq applies to the symbol's data tones as a rotation by
 -(phase + ((slope · k) >>> 4)). The model is that pilot p at signed tone k_p has
 the phase phase + slope_rad · k_p.
 
-We fit the phase by least squares over the pilot phases. Each pilot's angle comes
-from a vectoring fgr_cordic. Before the fit we remove the ramp that the drift
-filter predicts for the symbol, and every angle is then taken relative to the
-symbol's first pilot, so a common phase anywhere on the circle does not wrap the
-fit. Only the spread of the residual across the band must stay within half a
-turn. The pilots are weighted equally.
+Each pilot's angle comes from a vectoring fgr_cordic. Before anything else we
+remove the ramp that the drift filter predicts for the symbol, and every angle is
+then taken relative to the symbol's first pilot, so a common phase anywhere on the
+circle does not wrap the sums. Only the spread of the residual across the band
+must stay within half a turn. The pilots are weighted equally.
+
+The common phase is the mean of these residual angles. It is the phase at the
+pilots' centroid, carried to k = 0 by the predicted ramp only, so the noise of
+one symbol's slope never reaches the phase. A least-squares intercept would
+multiply the slope noise by the distance from the centroid to DC, which is 25
+times for two neighbouring pilots near k = 25. The least-squares slope of the
+same residuals is the drift filter's measurement, and the filter takes it with a
+gain that falls with the spread of the pilot tones.
 
 A symbol that arrives τ samples later than at training has tone k turned by
 -2π·k·τ/N, so the slope gives the timing. A filter across symbols turns the noisy per-symbol slopes into a drift
@@ -82,21 +89,30 @@ For a symbol with P pilots, p = 0 being the one with ``first``:
 3. d_0 = 0, and d_p = (u_p - u_0) wrapped to 16 bits for p > 0.
 4. The exact integer sums S1 = P, Sk = Σ k_p, Skk = Σ k_p², Sd = Σ d_p and
    Skd = Σ k_p · d_p.
-5. D = S1 · Skk - Sk², Ns = S1 · Skd - Sk · Sd and Nc = Skk · Sd - Sk · Skd, all
-   exact.
-6. When D = 0 (a single pilot), the result is slope = 0 and phase = u_0.
-7. Otherwise, B is the bit length of D (2^(B-1) <= D < 2^B) and the mantissa
-   m = D >> (B - 16) when B >= 16, or m = D << (16 - B) when B < 16, so that
-   2^15 <= m < 2^16.
-8. R = floor(2^26 / m), the quotient of fgr_div_iter (doc/datapath/lib.rst) with
-   NUM_W 2, DEN_W 16, Q_W 13 and FRAC 26, at one quotient bit per clock.
-9. slope = sat((Ns · R + 2^(B+5)) >>> (B + 6)) to ±32767, which is
-   16 · Ns / D in 1/16 angle LSB per tone, rounded half up.
-10. c = (Nc · R + 2^(B+9)) >>> (B + 10), which is Nc / D in angle LSB, and
-    phase = (u_0 + c) modulo 2^16.
+5. D = S1 · Skk - Sk² and Ns = S1 · Skd - Sk · Sd, both exact.
+6. B_P is the bit length of P (2^(B_P-1) <= P < 2^B_P), m_P = P << (16 - B_P) and
+   R_P = floor(2^26 / m_P).
+7. c = (Sd · R_P + 2^(B_P+9)) >>> (B_P + 10), which is Sd / P in angle LSB, and
+   phase = (u_0 + c) modulo 2^16. A single pilot gives c = 0.
+8. When D = 0 (a single pilot), slope = 0 and the symbol has no slope
+   measurement (Drift filter, step 2).
+9. Otherwise, B is the bit length of D and the mantissa m = D >> (B - 16) when
+   B >= 16, or m = D << (16 - B) when B < 16, so that 2^15 <= m < 2^16.
+10. R = floor(2^26 / m).
+11. slope = sat((Ns · R + 2^(B+5)) >>> (B + 6)) to ±32767, which is
+    16 · Ns / D in 1/16 angle LSB per tone, rounded half up.
+12. The spread weight is w = B_P + 8 - B, limited to 0 to 15. D / P is the sum
+    of (k_p - mean k)², so w is about log2(2^8 · P / D), and pilots whose squared
+    spread reaches 2^8 get w = 0.
+
+Both reciprocals are the quotient of an fgr_div_iter (doc/datapath/lib.rst) with
+NUM_W 2, DEN_W 16, Q_W 13 and FRAC 26, at one quotient bit per clock.
 
 o_pc.phase is this phase. The symbol's slope is slope + g, and it only feeds the
 drift filter.
+
+For example, pilots at k = 25 and 26 give D = 1 and w = 9, and pilots at ±7 and
+±21 give D = 3920 and w = 0.
 
 Drift filter
 ------------
@@ -114,7 +130,8 @@ this order:
    - g = (-pred) >>> (L - 4)
 
 2. Measurement, after the fit: m = -((slope + g) << (L - 4)) and
-   err = m - pred.
+   err = (m - pred) >>> w, with the spread weight w of the fit. When D = 0,
+   err = 0.
 3. Update: tau = sat(pred + (err >>> s)) to ±(2^16 - 1) and
    rate = sat(rate + ((err << 8) >>> (2·s + 1))) to ±(2^21 - 1).
 4. Ramp: o_pc.slope = (-tau) >>> (L - 4).
@@ -124,6 +141,12 @@ burst. A slope of 16 bits at L = 6 holds more than one sample, so the ramp never
 saturates. tau is bounded at just under one sample. With slip_en clear the
 ramp alone corrects the drift, and beyond that bound it no longer can. The
 rate bound is 1/8 sample per symbol, about 195 ppm at N = 512 and cp = 128.
+
+The spread weight lowers the timing gain and the rate gain together. Pilots that
+sit close together cannot measure the drift, and with them the filter hardly
+moves from its prediction. A single pilot leaves it coasting on its rate. A
+sampling-clock offset is then not followed, so tones far from the pilots turn
+with it.
 
 Slip decision
 -------------
@@ -202,8 +225,8 @@ reports it.
 Timing
 ------
 
-The geometry sums (P, Sk, Skk) are formed as the pilots arrive, so the reciprocal
-of D runs while the CORDIC works on the last pilots. In the large build, counting
+The geometry sums (P, Sk, Skk) are formed as the pilots arrive, so both
+reciprocals run while the CORDIC works on the last pilots. In the large build, counting
 from the clock in which the beat with ``last`` is on ``i_pil``:
 
 ====================================================  ======
@@ -213,12 +236,13 @@ geometry sums complete                                1
 D formed, normalized                                  3, 4
 angle of the last pilot from fgr_cordic               16
 ramp product g · k                                    17
+R_P from its fgr_div_iter and one register, held      17
 relative phase and k · d                              18
 phase sums complete                                   19
 R from fgr_div_iter and one register, held            19
 Ns from S1 · Skd and Sk · Sd                          20
-Nc from Skk · Sd and Sk · Skd, and Ns · R             21
-Nc · R                                                22
+Ns · R                                                21
+Sd · R_P                                              22
 rounding, drift error                                 23
 drift update, ``o_pc_vld``                            24
 loop update, correction and slip held                 25
@@ -234,21 +258,21 @@ The prediction g of a symbol is formed from the previous symbol's update, so the
 first pilot of a symbol must reach ``i_pil`` no earlier than 8 clocks before the
 previous symbol's ``o_pc_vld``. eq sends a symbol's pilots only after the phase
 of the previous symbol has arrived, so this always holds at the top level. The
-same rule puts the last pilots of two symbols at least 16 clocks apart, so the
-divider is free whenever a new D is ready.
+same rule puts the last pilots of two symbols at least 16 clocks apart, so both
+dividers are free whenever a new P or D is ready, and R_P is held until Sd · R_P
+has taken it.
 
 Only a symbol with two or more pilots needs the numerator and scaling products,
-because a single pilot gives D = 0. The last pilots of two such symbols are at
-least two clocks apart, so the large build shares the multipliers over two
-clocks:
+because a single pilot gives D = 0 and c = 0. The last pilots of two such symbols
+are at least two clocks apart, so the large build shares the scaling multiplier
+over two clocks:
 
-- two multipliers form S1 · Skd and Sk · Sd in the first clock and Sk · Skd and
-  Skk · Sd in the second,
-- one multiplier forms Ns · R in the first clock and Nc · R in the next.
+- two multipliers form S1 · Skd and Sk · Sd in one clock,
+- one multiplier forms Ns · R in the next clock and Sd · R_P in the one after.
 
-The phase totals are loaded only for symbols with two or more pilots, so they
-hold for both clocks even when a single-pilot symbol follows at once. The drift
-and loop updates use shifts and adds only.
+The phase totals are loaded only for symbols with two or more pilots, so Sd holds
+for both clocks even when a single-pilot symbol follows at once. The drift and
+loop updates use shifts and adds only.
 
 Small build
 ~~~~~~~~~~~
@@ -261,42 +285,38 @@ the limb products are added with their shifts on an 18 x 18 multiplier
 w <= 18 and 1 + ceil((w - 18)/17) limbs otherwise. Every product stays exact, so
 the results are those of the large build. One multiplier forms P · Skk (2
 clocks) and Sk · Sk (1 clock). A second one forms S1 · Skd (2), Sk · Sd (2),
-Skk · Sd (4), Sk · Skd (2), Ns · R (3) and Nc · R (3) in this order, each as soon
-as the multiplier and its operands are free, so Ns · R waits for Ns and R and
-Nc · R waits for Nc.
+Ns · R (3) and Sd · R_P (2) in this order, each as soon as the multiplier and its
+operands are free, so Ns · R waits for Ns and R.
 
 ====================================================  ======
 step (small build)                                    clock
 ====================================================  ======
 geometry sums complete                                1
 D formed                                              8
+R_P from its fgr_div_iter and one register, held      17
 phase sums complete                                   19
 R from fgr_div_iter and one register, held            24
-Ns · R and Nc · R complete                            40
-rounding, drift error                                 42
-drift update, ``o_pc_vld``                            43
-loop update, correction and slip held                 44
+Ns · R and Sd · R_P complete                          36
+rounding, drift error                                 38
+drift update, ``o_pc_vld``                            39
+loop update, correction and slip held                 40
 ====================================================  ======
 
 A symbol with a single pilot needs no fit products, and its ``o_pc_vld`` comes
 22 clocks after its pilot. The spacing rule above then puts the last pilots of
-two symbols with two or more pilots at least 35 clocks apart, so both multipliers
-and the divider are free whenever the next symbol needs them. The limbs cost 19
-clocks of latency, which the small build's data pass absorbs (``make test
-BUILD=small TEST=latency`` measured 305 clocks, as before). The large build
-keeps the whole products. With four chains at N = 64 a walk with many pilot
-entries waits for the phase, and with the limbs in the large build ``make test
-BUILD=large TEST=latency_sweep`` measured 596 clocks against 576 for a map with
-24 pilot entries, which meets the limit with the whole products.
+two symbols with two or more pilots at least 31 clocks apart, so both multipliers
+and both dividers are free whenever the next symbol needs them. The limbs cost 15
+clocks of latency, which the small build's data pass absorbs. The large build
+keeps the whole products, because with four chains at N = 64 a walk with many
+pilot entries waits for the phase.
 
 Area
 ----
 
-The quick count of doc/implementation.rst gives fgr_pilot, with fgr_pilot_mul,
-1,032 bit-products in the small build, against 2,644 with the whole products.
-The two limb multipliers add 446 flop bits for their operands, limb products and
-sums. The large build keeps its 3,558 bit-products. ``make synth BUILD=small``
-has not been run on this version.
+The quick count of doc/implementation.rst gives fgr_pilot, with fgr_pilot_mul
+and both dividers, 968 bit-products in the small build and 2,708 in the large
+build. The flop bits have not been counted again with that method since the
+reciprocal of P was added. ``make synth`` has not been run on this version.
 
 Reset and bursts
 ----------------
@@ -332,20 +352,26 @@ symbols as cfo and sync would, at the same symbols. It runs:
 - loop_ki = 0 with a fast carrier, which must saturate the integrator
 - loop_en and slip_en clear, which must send nothing
 - 200 symbols of one or two pilots at the shortest allowed spacing
+- two pilots one tone apart (k = 25 and 26), then four pilots at ±7 and ±21, at
+  N = 64 over 40 symbols each with noise, where the rotation that eq applies
+  from the DUT's own ``o_pc`` must stay within 360 angle LSB (2 degrees) of the
+  true carrier phase and timing at every tone of the band
 
 =======================================================  =========  =========
 measured (seed 1)                                         large      small
 =======================================================  =========  =========
-symbols checked bit-exact                                 1929       2079
-releases checked                                          1740       1890
-of which summed corrections of the last three symbols     67         67
-``o_pc_vld`` after the last pilot, clocks, largest        24         43
+symbols checked bit-exact                                 2009       2159
+releases checked                                          1816       1966
+of which summed corrections of the last three symbols     69         69
+``o_pc_vld`` after the last pilot, clocks, largest        24         39
 slips at +40 ppm and at -40 ppm (N = 512 and 128)         2 and 2    1 and 1
 ramp error over the last 20 symbols at 40 ppm, sample     0.002      0.000
 slips with backoff = 1, largest tau                       1, 65535   1, 65535
-common phase over the last 20 symbols after the spin,     12         12
+common phase over the last 20 symbols after the spin,     14         12
 angle LSB
 largest integrator value with loop_ki = 0                 4194303    4194303
+band error, pilots at 25 and 26, angle LSB                114        92
+band error, pilots at ±7 and ±21, angle LSB               54         49
 =======================================================  =========  =========
 
 The small build runs at N = 128, where 40 ppm moves the timing by 0.64 sample in

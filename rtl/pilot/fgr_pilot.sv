@@ -31,8 +31,9 @@ module fgr_pilot
   localparam int SKD_W = K_W + ANGLE_W + CNT_W;  // sum of k times phase
   localparam int DEN_W = CNT_W + SKK_W + 1;  // P sum(k^2) - sum(k)^2
   localparam int NS_W = CNT_W + SKD_W + 2;  // slope numerator
-  localparam int NC_W = SKK_W + SD_W + 2;  // intercept numerator
   localparam int LEN_W = $clog2(DEN_W + 1);
+  localparam int COUNT_LEN_W = $clog2(CNT_W + 1);
+  localparam int SPREAD_BITS = 8;  // log2 of the spread that gets the full drift gain
   localparam int MANT_W = 16;  // normalized denominator
   localparam int RECIP_F = 26;  // reciprocal = floor(2^26 / mantissa)
   localparam int RECIP_W = 13;
@@ -300,6 +301,86 @@ module fgr_pilot
     end
   end
 
+  // RECIPROCAL OF P
+  // The phase is the mean of the relative phases, so P gets its own divider. P is known with
+  // the geometry sums, and the quotient is ready before the phase sums.
+  logic [COUNT_LEN_W-1:0] count_len;
+  logic [     MANT_W-1:0] count_mant;
+
+  always_comb begin
+    count_len = '0;
+    for (int i = 0; i < CNT_W; i++) begin
+      if (snap_count_r[i]) begin
+        count_len = COUNT_LEN_W'(unsigned'(i + 1));
+      end
+    end
+  end
+
+  assign count_mant = MANT_W'({snap_count_r, {MANT_W{1'b0}}} >> count_len);
+
+  logic                      count_norm_vld_r;
+  logic [        MANT_W-1:0] count_norm_mant_r;
+  logic [   COUNT_LEN_W-1:0] count_norm_len_r;
+  logic                      count_div_ready;
+  logic                      count_div_vld;
+  logic signed [RECIP_W-1:0] count_div_q;
+  logic                      count_div_sat;
+  logic [   COUNT_LEN_W-1:0] count_div_tag;
+  logic                      count_recip_vld;
+  logic signed [RECIP_W-1:0] count_recip_q;
+  logic [   COUNT_LEN_W-1:0] count_recip_len;
+  logic                      count_recip_sat_unused;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_norm_vld_r  <= 1'b0;
+      count_norm_mant_r <= '0;
+      count_norm_len_r  <= '0;
+    end else begin
+      count_norm_vld_r  <= snap_vld_r;
+      count_norm_mant_r <= count_mant;
+      count_norm_len_r  <= count_len;
+    end
+  end
+
+  fgr_div_iter #(
+      .NUM_W         (2),
+      .DEN_W         (MANT_W),
+      .Q_W           (RECIP_W),
+      .FRAC          (RECIP_F),
+      .BITS_PER_CLOCK(1),
+      .TAG_W         (COUNT_LEN_W)
+  ) u_count_recip (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_vld    (count_norm_vld_r),
+      .o_ready  (count_div_ready),
+      .i_num    (2'sd1),
+      .i_den    (count_norm_mant_r),
+      .i_den_min('0),
+      .i_tag    (count_norm_len_r),
+      .o_vld    (count_div_vld),
+      .o_q      (count_div_q),
+      .o_sat    (count_div_sat),
+      .o_tag    (count_div_tag)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_recip_vld        <= 1'b0;
+      count_recip_q          <= '0;
+      count_recip_len        <= '0;
+      count_recip_sat_unused <= 1'b0;
+    end else begin
+      count_recip_vld <= count_div_vld;
+      if (count_div_vld) begin
+        count_recip_q          <= count_div_q;
+        count_recip_len        <= count_div_tag;
+        count_recip_sat_unused <= count_div_sat;
+      end
+    end
+  end
+
   // PILOT ANGLES
   // A pilot can arrive every second clock, which is too often for an iterative CORDIC, so the
   // pipelined one is registered after every second micro-rotation and padded back to 16 clocks.
@@ -441,20 +522,15 @@ module fgr_pilot
   // PHASE SUMS
   logic        [CNT_W-1:0] sum_count_r;
   logic signed [ SK_W-1:0] sum_k_r;
-  logic        [SKK_W-1:0] sum_kk_r;
   logic signed [ SD_W-1:0] sum_d_r;
   logic signed [SKD_W-1:0] sum_kd_r;
   logic        [CNT_W-1:0] sum_count_nxt;
   logic signed [ SK_W-1:0] sum_k_nxt;
-  logic        [SKK_W-1:0] sum_kk_nxt;
   logic signed [ SD_W-1:0] sum_d_nxt;
   logic signed [SKD_W-1:0] sum_kd_nxt;
-  logic        [SKK_W-1:0] rel_tone_sq;
 
   assign sum_count_nxt = rel_first_r ? CNT_W'(1) : sum_count_r + 1'b1;
   assign sum_k_nxt = rel_first_r ? SK_W'(rel_tone_r) : sum_k_r + SK_W'(rel_tone_r);
-  assign rel_tone_sq = $unsigned(SKK_W'(rel_tone_r) * SKK_W'(rel_tone_r));
-  assign sum_kk_nxt = rel_first_r ? rel_tone_sq : sum_kk_r + rel_tone_sq;
   assign sum_d_nxt = rel_first_r ? SD_W'(rel_r) : sum_d_r + SD_W'(rel_r);
   assign sum_kd_nxt = rel_first_r ? SKD_W'(rel_k_r) : sum_kd_r + SKD_W'(rel_k_r);
 
@@ -464,7 +540,6 @@ module fgr_pilot
   logic                      tot_multi_r;
   logic        [  CNT_W-1:0] tot_count_r;
   logic signed [   SK_W-1:0] tot_k_r;
-  logic        [  SKK_W-1:0] tot_kk_r;
   logic signed [   SD_W-1:0] tot_d_r;
   logic signed [  SKD_W-1:0] tot_kd_r;
   logic signed [ANGLE_W-1:0] tot_base_r;
@@ -476,14 +551,12 @@ module fgr_pilot
     if (!i_rst_n) begin
       sum_count_r <= '0;
       sum_k_r <= '0;
-      sum_kk_r <= '0;
       sum_d_r <= '0;
       sum_kd_r <= '0;
       tot_vld_r <= 1'b0;
       tot_multi_r <= 1'b0;
       tot_count_r <= '0;
       tot_k_r <= '0;
-      tot_kk_r <= '0;
       tot_d_r <= '0;
       tot_kd_r <= '0;
       tot_base_r <= '0;
@@ -491,7 +564,6 @@ module fgr_pilot
       if (rel_vld_r) begin
         sum_count_r <= sum_count_nxt;
         sum_k_r <= sum_k_nxt;
-        sum_kk_r <= sum_kk_nxt;
         sum_d_r <= sum_d_nxt;
         sum_kd_r <= sum_kd_nxt;
       end
@@ -503,7 +575,6 @@ module fgr_pilot
       if (rel_vld_r && rel_last_r && multi_nxt) begin
         tot_count_r <= sum_count_nxt;
         tot_k_r <= sum_k_nxt;
-        tot_kk_r <= sum_kk_nxt;
         tot_d_r <= sum_d_nxt;
         tot_kd_r <= sum_kd_nxt;
       end
@@ -512,12 +583,13 @@ module fgr_pilot
 
   // NUMERATORS AND SCALING
   localparam int SS_W = NS_W + RECIP_W + 1;
-  localparam int SC_W = NC_W + RECIP_W + 1;
+  localparam int SC_W = SD_W + RECIP_W + 1;
 
   logic                      scale_vld_r;
   logic signed [   SS_W-1:0] scale_slope_r;
   logic signed [   SC_W-1:0] scale_phase_r;
   logic        [  LEN_W-1:0] scale_len_r;
+  logic    [COUNT_LEN_W-1:0] scale_count_len_r;
   logic                      scale_zero_r;
   logic signed [ANGLE_W-1:0] scale_base_r;
 
@@ -525,13 +597,12 @@ module fgr_pilot
       .LIMB_PRODUCTS(LIMB_PRODUCTS),
       .CNT_W        (CNT_W),
       .SK_W         (SK_W),
-      .SKK_W        (SKK_W),
       .SD_W         (SD_W),
       .SKD_W        (SKD_W),
       .NS_W         (NS_W),
-      .NC_W         (NC_W),
       .RECIP_W      (RECIP_W),
-      .LEN_W        (LEN_W)
+      .LEN_W        (LEN_W),
+      .COUNT_LEN_W  (COUNT_LEN_W)
   ) u_fit (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -539,17 +610,20 @@ module fgr_pilot
       .i_tot_multi  (tot_multi_r),
       .i_tot_count  (tot_count_r),
       .i_tot_k      (tot_k_r),
-      .i_tot_kk     (tot_kk_r),
       .i_tot_d      (tot_d_r),
       .i_tot_kd     (tot_kd_r),
       .i_tot_base   (tot_base_r),
       .i_recip_vld  (recip_vld),
       .i_recip_q    (recip_q),
       .i_recip_tag  (recip_tag),
+      .i_count_recip_vld(count_recip_vld),
+      .i_count_recip_q  (count_recip_q),
+      .i_count_recip_len(count_recip_len),
       .o_scale_vld  (scale_vld_r),
       .o_scale_slope(scale_slope_r),
       .o_scale_phase(scale_phase_r),
       .o_scale_len  (scale_len_r),
+      .o_scale_count_len(scale_count_len_r),
       .o_scale_zero (scale_zero_r),
       .o_scale_base (scale_base_r)
   );
@@ -563,8 +637,8 @@ module fgr_pilot
 
   assign slope_round = (scale_slope_r + (SS_W'(1) <<< (int'(scale_len_r) + 5)))
                      >>> (int'(scale_len_r) + 6);
-  assign phase_round = ANGLE_W'((scale_phase_r + (SC_W'(1) <<< (int'(scale_len_r) + 9)))
-                     >>> (int'(scale_len_r) + 10));
+  assign phase_round = ANGLE_W'((scale_phase_r + (SC_W'(1) <<< (int'(scale_count_len_r) + 9)))
+                     >>> (int'(scale_count_len_r) + 10));
   assign slope_sat = (slope_round > SLOPE_MAX) ? ANGLE_W'(SLOPE_MAX)
                    : (slope_round < -SLOPE_MAX) ? ANGLE_W'(-SLOPE_MAX) : ANGLE_W'(slope_round);
 
@@ -572,7 +646,17 @@ module fgr_pilot
   logic signed [ANGLE_W-1:0] fit_phase;
 
   assign fit_slope = scale_zero_r ? $signed(ANGLE_W'(0)) : slope_sat;
-  assign fit_phase = scale_zero_r ? scale_base_r : scale_base_r + phase_round;
+  assign fit_phase = scale_base_r + phase_round;
+
+  // SPREAD WEIGHT
+  // A slope from pilots close together is mostly noise, so the drift filter takes its error
+  // shifted down by how far the spread D/P falls short of 2^SPREAD_BITS.
+  logic signed [LEN_W+1:0] spread_gap;
+  logic        [      3:0] fit_shift;
+
+  assign spread_gap = (LEN_W + 2)'(SPREAD_BITS) + (LEN_W + 2)'(scale_count_len_r)
+                    - (LEN_W + 2)'(scale_len_r);
+  assign fit_shift = (spread_gap <= 0) ? 4'd0 : (spread_gap >= 15) ? 4'd15 : 4'(spread_gap);
 
   // DRIFT, LOOP AND SLIP
   fgr_pilot_track u_track (
@@ -587,6 +671,8 @@ module fgr_pilot
       .i_fit_vld   (scale_vld_r),
       .i_fit_slope (fit_slope),
       .i_fit_phase (fit_phase),
+      .i_fit_skip  (scale_zero_r),
+      .i_fit_shift (fit_shift),
       .i_win_vld   (i_win_vld),
       .i_win       (i_win),
       .o_pc_vld    (o_pc_vld),
@@ -610,6 +696,14 @@ module fgr_pilot
   a_divider_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) norm_vld_r |-> div_ready)
   else $error("fgr_pilot: reciprocal requested while the divider is busy");
+
+  a_count_divider_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_norm_vld_r |-> count_div_ready)
+  else $error("fgr_pilot: reciprocal of P requested while its divider is busy");
+
+  a_count_reciprocal_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_recip_vld |-> !count_recip_sat_unused)
+  else $error("fgr_pilot: reciprocal of P saturated");
 
   a_first_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_pil_vld && i_pil.first) |-> !in_symbol_r)

@@ -16,6 +16,8 @@ module fgr_pilot_track
     input logic                      i_fit_vld,
     input logic signed [ANGLE_W-1:0] i_fit_slope,
     input logic signed [ANGLE_W-1:0] i_fit_phase,
+    input logic                      i_fit_skip,    // D = 0, no slope measured
+    input logic              [3:0]   i_fit_shift,   // drift weight of the slope, 2^-shift
 
     input logic     i_win_vld,
     input fgr_win_t i_win,
@@ -120,11 +122,13 @@ module fgr_pilot_track
 
   // DRIFT ERROR
   logic signed [ERR_W-1:0] meas;
+  logic signed [ERR_W-1:0] innov;
   logic                    err_vld_r;
   logic signed [ERR_W-1:0] err_r;
   logic signed [ANGLE_W-1:0] phase_r;
 
   assign meas = -((ERR_W'(i_fit_slope) + ERR_W'(sym_ramp_r)) <<< shift_l4);
+  assign innov = meas - ERR_W'(sym_pred_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -134,7 +138,7 @@ module fgr_pilot_track
     end else begin
       err_vld_r <= i_fit_vld;
       if (i_fit_vld) begin
-        err_r   <= meas - ERR_W'(sym_pred_r);
+        err_r   <= i_fit_skip ? $signed(ERR_W'(0)) : innov >>> i_fit_shift;
         phase_r <= i_fit_phase;
       end
     end

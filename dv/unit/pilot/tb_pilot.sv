@@ -6,9 +6,10 @@ module tb_pilot
     parameter int FFT_LOG2_MAX = 9
 );
 
-  localparam int LATENCY_LIMIT = (NUM_CHAINS == 1) ? 43 : 24;
+  localparam int LATENCY_LIMIT = (NUM_CHAINS == 1) ? 39 : 24;
   localparam int MIN_SPACING = LATENCY_LIMIT - 8;  // last pilot to the next first pilot
   localparam int ITER = 13;
+  localparam int SPREAD_BITS = 8;
   localparam real PI = 3.14159265358979323846;
 
   localparam longint TAU_MAX = (64'sd1 <<< 16) - 1;
@@ -104,8 +105,18 @@ module tb_pilot
     return (value + (wide_t'(1) <<< (shift - 1))) >>> shift;
   endfunction
 
+  function automatic int bit_length(wide_t value);
+    int len;
+    len = 0;
+    for (int i = 0; i < 100; i++) begin
+      if (value >= (wide_t'(1) <<< i)) len = i + 1;
+    end
+    return len;
+  endfunction
+
   function automatic void fit(input longint tones[$], input longint re[$], input longint im[$],
-                              input longint ramp, output longint phase, output longint slope);
+                              input longint ramp, output longint phase, output longint slope,
+                              output bit skip, output int shift);
     longint u0;
     wide_t  count;
     wide_t  sum_k;
@@ -114,11 +125,11 @@ module tb_pilot
     wide_t  sum_kd;
     wide_t  den;
     wide_t  num_slope;
-    wide_t  num_phase;
     wide_t  recip;
     wide_t  mant;
     wide_t  value;
     int     len;
+    int     count_len;
     count  = 0;
     sum_k  = 0;
     sum_kk = 0;
@@ -137,24 +148,28 @@ module tb_pilot
       sum_d += d;
       sum_kd += tones[p] * d;
     end
+
+    // phase: mean relative phase through the reciprocal of P
+    count_len = bit_length(count);
+    mant  = count <<< (16 - count_len);
+    recip = (wide_t'(1) <<< 26) / mant;
+    value = round_shift(sum_d * recip, count_len + 10);
+    phase = wrap(u0 + longint'(value[63:0]), 16);
+
+    // slope and its drift weight
     den = count * sum_kk - sum_k * sum_k;
     num_slope = count * sum_kd - sum_k * sum_d;
-    num_phase = sum_kk * sum_d - sum_k * sum_kd;
-    if (den == 0) begin
-      phase = u0;
-      slope = 0;
-      return;
-    end
-    len = 0;
-    for (int i = 0; i < 100; i++) begin
-      if (den >= (wide_t'(1) <<< i)) len = i + 1;
-    end
+    skip = den == 0;
+    slope = 0;
+    len = bit_length(den);
+    shift = SPREAD_BITS + count_len - len;
+    if (shift < 0) shift = 0;
+    if (shift > 15) shift = 15;
+    if (skip) return;
     mant  = (len >= 16) ? den >>> (len - 16) : den <<< (16 - len);
     recip = (wide_t'(1) <<< 26) / mant;
     value = round_shift(num_slope * recip, len + 6);
     slope = (value > 32767) ? 32767 : (value < -32767) ? -32767 : longint'(value);
-    value = round_shift(num_phase * recip, len + 10);
-    phase = wrap(u0 + longint'(value[63:0]), 16);
   endfunction
 
   // TRACKING MODEL
@@ -224,6 +239,8 @@ module tb_pilot
     longint dinc;
     longint next_int;
     longint base;
+    bit     skip;
+    int     shift;
     bit     pend_now;
     bit     room;
     bit     go_late;
@@ -248,11 +265,11 @@ module tb_pilot
     end
     g = m_ramp;
     pred = m_pred;
-    fit(tones, re, im, g, phase, slope);
+    fit(tones, re, im, g, phase, slope, skip, shift);
 
     // drift filter
     meas = -((slope + g) <<< l4);
-    err = meas - pred;
+    err = skip ? 0 : (meas - pred) >>> shift;
     tau = clamp(pred + (err >>> cfg.drift_shift), TAU_MAX);
     m_rate = clamp(m_rate + ((err <<< 8) >>> (2 * int'(cfg.drift_shift) + 1)), RATE_MAX);
     m_tau = tau;
@@ -336,6 +353,13 @@ module tb_pilot
   hold_t   tail_exp;
   int      tail_releases;
 
+  // DUT results and the true carrier and timing of each symbol, for the band checks
+  bit      truth_on;
+  longint  got_phase  [$];
+  longint  got_slope  [$];
+  real     true_carrier[$];
+  real     true_timing[$];
+
   always @(posedge i_clk) cycle <= cycle + 1;
 
   function automatic void fail(string text);
@@ -349,6 +373,10 @@ module tb_pilot
     if (rst_n && pc_vld) begin
       expect_t e;
       checks++;
+      if (truth_on) begin
+        got_phase.push_back(longint'(pc.phase));
+        got_slope.push_back(longint'(pc.slope));
+      end
       if (expected.size() == 0) begin
         fail("correction with no symbol");
       end else begin
@@ -400,6 +428,7 @@ module tb_pilot
   applied_t applied    [$];
   int       slips_from [$];
   bit       slips_late [$];
+  longint   fixed_tones[$];  // pilot tones of every symbol when set
 
   int       sym_len;
 
@@ -448,7 +477,7 @@ module tb_pilot
     real     seen_timing;
     expect_t e;
     fft_size = 1 << cfg.fft_log2;
-    for (int i = 0; i < count; i++) begin
+    for (int i = 0; i < count && fixed_tones.size() == 0; i++) begin
       longint k;
       bit     fresh;
       k = $urandom_range(1, fft_size / 2 - 1);
@@ -461,6 +490,7 @@ module tb_pilot
       if ($urandom_range(5) != 0) tones.push_back(lower[j]);
       if ($urandom_range(5) != 0 || tones.size() == 0) tones.push_back(-lower[j]);
     end
+    foreach (fixed_tones[j]) tones.push_back(fixed_tones[j]);
 
     // what the symbol sees after the corrections and slips before it
     seen_carrier = carrier;
@@ -474,6 +504,11 @@ module tb_pilot
     seen_timing = timing;
     foreach (slips_from[i]) begin
       if (idx >= slips_from[i]) seen_timing += slips_late[i] ? -1.0 : 1.0;
+    end
+
+    if (truth_on && !cut_by_reset) begin
+      true_carrier.push_back(seen_carrier);
+      true_timing.push_back(seen_timing);
     end
 
     amp = 4096.0 + real'($urandom_range(6000));
@@ -570,6 +605,42 @@ module tb_pilot
     burst_slips = slips_from.size();
     repeat (40) @(posedge i_clk);
     #1;
+  endtask
+
+  // Largest error over the band of the rotation that eq applies, against the true carrier and
+  // timing of each symbol, from the DUT's own results.
+  task automatic run_band(string name, longint tones[$], int n_sym, real carrier0, int noise,
+                          int limit);
+    longint worst;
+    int     fft_size;
+    fft_size = 1 << cfg.fft_log2;
+    fixed_tones = tones;
+    truth_on = 1'b1;
+    got_phase.delete();
+    got_slope.delete();
+    true_carrier.delete();
+    true_timing.delete();
+    run_burst(0, n_sym, carrier0, 0.0, 0.0, 0.0, 0, noise, MIN_SPACING, 1'b0);
+    truth_on = 1'b0;
+    fixed_tones.delete();
+    worst = 0;
+    if (got_phase.size() != n_sym) fail($sformatf("%s: %0d results", name, got_phase.size()));
+    foreach (got_phase[d]) begin
+      for (int k = -fft_size / 2 + 1; k < fft_size / 2; k++) begin
+        longint want;
+        longint err;
+        want = longint'($floor(true_carrier[d] - 65536.0 * real'(k) * true_timing[d]
+                               / real'(fft_size) + 0.5));
+        err = wrap(got_phase[d] + ((got_slope[d] * k) >>> 4) - want, 16);
+        if (err < 0) err = -err;
+        if (err > worst) worst = err;
+      end
+    end
+    $display("MEASURE pilot_band_%s %0d angle LSB, largest over the band", name, worst);
+    if (worst > limit) begin
+      $display("pilot: %s band error %0d beyond %0d", name, worst, limit);
+      errors++;
+    end
   endtask
 
   task automatic set_loop(int kp, int ki, int shift, bit loop_en, bit slip_en);
@@ -693,6 +764,13 @@ module tb_pilot
     // one- and two-pilot symbols at the shortest spacing
     // (the window and the clocks around it take three of the MIN_SPACING clocks)
     run_burst(0, 200, 0.0, 100.0, 0.0, 0.01, 1, 0, MIN_SPACING - 3, 1'b0);
+
+    // two pilots one tone apart far from DC, and four well-spread pilots, with noise
+    cfg.fft_log2 = 4'(6);
+    cfg.cp = 8'(16);
+    cfg.backoff = 6'(8);
+    run_band("adjacent", '{25, 26}, 40, 3000.0, 40, 360);
+    run_band("spread", '{-21, -7, 7, 21}, 40, 3000.0, 40, 360);
 
     repeat (60) @(posedge i_clk);
     if (expected.size() != 0) begin
