@@ -38,6 +38,9 @@ o_cfo_slot            out        slot of that estimate or correction
 o_nco_inc             out        increment of the last sample time that reached the NCO
 o_tph_vld, o_tph_idx  out        residual phase of a training symbol, with o_cfo_vld
 o_tph                 out        that phase in angle units
+o_cph_vld, o_cph      out        phase that the fine residual gathered up to the
+                                 commit, in angle units
+o_cph_slot            out        slot of that phase
 ====================  =========  ======================================================
 
 i_trig_slot is read in the clock of i_r16_vld. o_load is asserted with the first
@@ -266,6 +269,33 @@ inc(P_u) is the first increment that contains r of the latest training event.
 The NCO input runs 19 clocks ahead of o_cs, so the commit is pending well before
 the first beat of P_u arrives.
 
+Commit phase
+~~~~~~~~~~~~
+
+The commit changes the increment only. Every data symbol after it therefore keeps
+the phase that r turned the signal by between the centre of training window 0,
+to which est refers the channel, and P_u. With pilots the common phase measures
+it. Without them eq applies it (doc/datapath/pilot.rst, "Symbols without
+pilots"), and cfo reports it for that purpose.
+
+cfo keeps wend_0, the wend of the latest window of the owner slot with
+``tag.train`` set and ``tag.idx`` = 0 (``i_win_vld``) since the coarse load. In
+the clock in which a commit takes effect at sample time s (the first beat of s
+reaches the NCO):
+
+1. D2 = 2·(target - wend_0) + N - 1, from the signed 32-bit difference, limited
+   to 0 to 2^14 - 1, and 0 when no such window has been seen. D2 is twice the
+   distance from the window's centre wend_0 - (N - 1)/2 to the target.
+2. In the next clock, the product r · D2 with the r that the commit added, and
+   ``o_cph = ((r·D2 + 256) >>> 9)`` modulo 2^16, which is r·D2/2 NCO units in
+   angle units.
+
+o_cph_vld pulses with ``o_cph_slot`` = owner two clocks after the commit took
+effect, unless a coarse load takes effect in that clock. The product shares the
+o_tph multiplier, with r taken as 18 bits (|r| <= 2^17 at N >= 64). Every
+training estimate has long left the multiplier by then, and an assertion checks
+that the two never meet.
+
 Pilot corrections and ownership
 -------------------------------
 
@@ -335,11 +365,14 @@ coarse error, 40 dB SNR, 12 CFOs           471 Hz at most          366 Hz at mos
 derotation error over input magnitude      4.9e-4 at most          3.4e-4 at most
 right side at 6 dB, ±610 to ±640 kHz       16 of 16                16 of 16
 fine residual for φ = 300 at N = 64        1204 (1200 ideal)       1204 (1200 ideal)
+commit phase for that residual             332 (331.6 ideal)       336 (336.3 ideal)
 =========================================  ======================  ======================
 
 The twelve CFOs are 0, ±200, 480, -560, ±600, ±625, ±650 and 150 kHz. A commit sent
 with sync's timing took effect at exactly q + 16, and corrections and correlations
-of the slot that does not own the NCO were dropped, in both builds. A pilot
+of the slot that does not own the NCO were dropped, in both builds. After a
+training window 0 of the owner, the commit gave one o_cph within one angle LSB
+of the testbench's r·(target - wend_0 + 31.5)/256, in both builds. A pilot
 correction sent in the clock after a window of the owner slot took effect at
 exactly wend + 8, with one o_cfo_vld carrying the new increment, and every beat
 from the load on matched the rotation with the commit, the phase step and the trim

@@ -319,7 +319,8 @@ after eq has released it. The head is handled in order:
    (``i_pc_vld``) of this symbol have arrived. Pilot tones are not sent to demap.
    In a symbol that updates W they also pass the output queue and the rotation
    like data tones, because the update needs their error. With i_sc_pilots = 0
-   there is no pilot, the phase and slope are zero and nothing waits.
+   there is no pilot, the slope is zero, the phase is the one of
+   doc/datapath/pilot.rst, "Symbols without pilots", and nothing waits.
 4. The output queue holds 2·2^FFT_LOG2_MAX outputs (1,024 in the large build
    and 256 in the small build), which is every output that the pilot entries of
    any map can make plus those made while the phase is computed. The walk never

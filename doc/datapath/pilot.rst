@@ -50,8 +50,8 @@ o_slip_vld, o_slip    out        window slip by one sample, with the slot
 
 A beat that arrives outside a symbol (after a ``last`` or after reset, without
 ``first``) is dropped, so a symbol cut by a reset produces no result. A symbol
-without pilots sends no beats, so fgr_pilot returns nothing for it, and eq applies
-a zero phase and slope itself.
+without pilots sends no beats, so fgr_pilot returns nothing for it, and eq forms
+its phase itself (Symbols without pilots, below).
 
 Formats
 -------
@@ -221,6 +221,38 @@ least three clocks before the window of data symbol d + 3 is taken. The back end
 delivers a symbol's LLRs within two symbol periods of its window, which leaves a
 whole symbol period of margin. A late result is never released, and an assertion
 reports it.
+
+Symbols without pilots
+----------------------
+
+When the active schedule has no pilot entry (i_sc_pilots = 0), nothing measures
+the common phase, so eq forms it itself with a slope of zero. est refers the
+channel to the centre of training window 0, while the NCO takes the fine residual
+r only at the commit (doc/datapath/cfo.rst, "Fine CFO"). A data symbol derotated
+before the commit carries r times its distance from training window 0, and one
+derotated after it carries the phase that r gathered up to the commit.
+
+eq keeps per slot:
+
+- inc_fin, the ``o_cfo_inc`` of the slot's latest fine estimate (``o_cfo_vld``
+  with ``o_tph_vld``)
+- cph, the slot's latest ``o_cph`` (doc/datapath/cfo.rst, "Commit phase")
+- n_train of the slot's latest ``i_plan``
+
+inc_fin and cph are cleared by ``i_plan_vld`` for the slot. For data symbol d of
+slot S, with inc_d the increment that derotated it (inc_s of doc/datapath/eq.rst,
+"Image rotation") and the values held in the clock before its ``i_sym_go``:
+
+1. a = (inc_fin - inc_d) modulo 2^24, signed.
+2. When a = 0, phase = cph.
+3. Otherwise phase = ((a' · dist + 128) >>> 8) modulo 2^16, with a' = a limited
+   to ±(2^17 - 1) and dist = (n_train + d)·(N + cp) limited to 2^17 - 1.
+
+A map without pilots has no loop correction and no slip, so inc_d is inc_fin
+after the commit and inc_fin - r before it, and dist is the distance between the
+window ends of training symbol 0 and data symbol d. A burst too short for a
+commit gets step 3 on every symbol. The fine estimates and the commit phase of a
+burst reach eq long before the symbols that use them.
 
 Timing
 ------

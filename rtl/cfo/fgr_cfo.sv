@@ -36,7 +36,10 @@ module fgr_cfo
     output logic signed [   NCO_W-1:0] o_nco_inc,
     output logic                       o_tph_vld,
     output logic        [NTRAIN_W-1:0] o_tph_idx,
-    output logic signed [ ANGLE_W-1:0] o_tph
+    output logic signed [ ANGLE_W-1:0] o_tph,
+    output logic                       o_cph_vld,
+    output logic        [  SLOT_W-1:0] o_cph_slot,
+    output logic signed [ ANGLE_W-1:0] o_cph
 );
 
   // CONSTANTS
@@ -44,8 +47,9 @@ module fgr_cfo
   localparam int VEC_W = 16;  // significant bits into the vectoring CORDIC
   localparam int SUM_W = CORR_W + 3;  // fine correlation sum
   localparam int THETA_W = ANGLE_W + 2;
-  localparam int TNC_W = NTRAIN_W + 11;  // idx * (N + cp)
-  localparam int TPROD_W = TNC_W + NCO_W;
+  localparam int TNC_W = NTRAIN_W + 11;  // idx * (N + cp), or twice the commit distance
+  localparam int RESID_W = 18;  // residual increment, |r| <= 2^17
+  localparam int TPROD_W = TNC_W + 1 + RESID_W;
   localparam int FINE_LAG = 16;
   localparam int LOOP_LAG = 8;  // window end to the pilot correction
   localparam logic [NTRAIN_W-1:0] CPC_COMMIT = 3'd7;
@@ -57,6 +61,8 @@ module fgr_cfo
   localparam int ROT_PAD = 7;  // registers after the rotator that keep ROT_LAT at 19
 
   localparam logic signed [TPROD_W-1:0] TPH_HALF = 128;
+  localparam logic signed [TPROD_W-1:0] CPH_HALF = 256;
+  localparam logic signed [SIDX_W+1:0] DIST_MAX = (1 <<< TNC_W) - 1;
   localparam logic [SIDX_W-1:0] FINE_LAG_S = FINE_LAG;
   localparam logic [SIDX_W-1:0] LOOP_LAG_S = LOOP_LAG;
 
@@ -301,8 +307,10 @@ module fgr_cfo
   logic signed [   NCO_W-1:0] resid_r;  // r of the latest estimate, for the commit
   logic signed [   NCO_W+8:0] phi_scaled;
   logic        [        10:0] sym_len;
+  logic        [        10:0] fft_size;
 
-  assign sym_len    = (11'd1 << i_cfg.fft_log2) + 11'(i_cfg.cp);
+  assign fft_size   = 11'd1 << i_cfg.fft_log2;
+  assign sym_len    = fft_size + 11'(i_cfg.cp);
   assign phi_scaled = ((NCO_W + 9)'(vec_out_z) <<< 8) + ((NCO_W + 9)'(1) <<< (i_cfg.fft_log2 - 1));
 
   always_ff @(posedge i_clk) begin
@@ -321,12 +329,25 @@ module fgr_cfo
     end
   end
 
+  // COMMIT PHASE
+  // The phase that r gathers from the centre of training window 0 to the commit stays on every
+  // later data symbol, because the commit changes the increment only. It is formed on the
+  // o_tph multiplier with the r that the NCO takes, in the clock after the commit takes effect.
+  logic                      wend0_vld_r;
+  logic        [SIDX_W-1:0]  wend0_r;  // training window 0 of the owner
+  logic                      cph_calc_r;
+  logic        [ TNC_W-1:0]  cph_dist_r;  // 2 (target - wend0) + N - 1
+
   logic signed [TPROD_W-1:0] tph_prod;
+  logic        [  TNC_W-1:0] prod_a;
+  logic signed [RESID_W-1:0] prod_b;
   logic                      corr_done_r;  // a pilot correction reached the NCO
   logic        [ SLOT_W-1:0] corr_slot_r;
   logic signed [  NCO_W-1:0] inc_r;
 
-  assign tph_prod = TPROD_W'(signed'({1'b0, fine_tnc_r})) * TPROD_W'(fine_r) + TPH_HALF;
+  assign prod_a   = cph_calc_r ? cph_dist_r : fine_tnc_r;
+  assign prod_b   = cph_calc_r ? RESID_W'(resid_r) : RESID_W'(fine_r);
+  assign tph_prod = TPROD_W'(signed'({1'b0, prod_a})) * TPROD_W'(prod_b);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -336,6 +357,9 @@ module fgr_cfo
       o_tph_vld <= 1'b0;
       o_tph_idx <= '0;
       o_tph     <= '0;
+      o_cph_vld  <= 1'b0;
+      o_cph_slot <= '0;
+      o_cph      <= '0;
     end else begin
       o_cfo_vld <= (fine_vld_r && !nco_load) || corr_done_r;
       o_tph_vld <= fine_vld_r && !nco_load;
@@ -343,10 +367,15 @@ module fgr_cfo
         o_cfo_inc  <= coarse_r + fine_r;
         o_cfo_slot <= owner_r;
         o_tph_idx  <= fine_idx_r;
-        o_tph      <= ANGLE_W'(tph_prod >>> 8);
+        o_tph      <= ANGLE_W'((tph_prod + TPH_HALF) >>> 8);
       end else if (corr_done_r) begin
         o_cfo_inc  <= inc_r;
         o_cfo_slot <= corr_slot_r;
+      end
+      o_cph_vld <= cph_calc_r && !nco_load;
+      if (cph_calc_r) begin
+        o_cph_slot <= owner_r;
+        o_cph      <= ANGLE_W'((tph_prod + CPH_HALF) >>> 9);
       end
     end
   end
@@ -377,6 +406,11 @@ module fgr_cfo
   assign corr_diff = $signed(i_cs.sidx - corr_target_r);
   assign corr_due = corr_pend_r && corr_diff >= 0;
 
+  logic signed [SIDX_W+1:0] cph_d2;
+
+  assign cph_d2 = ((SIDX_W + 2)'($signed(target_r - wend0_r)) <<< 1)
+                + (SIDX_W + 2)'($signed({1'b0, fft_size})) - 1;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       load_pend_r   <= 1'b0;
@@ -397,6 +431,10 @@ module fgr_cfo
       corr_inc_r    <= '0;
       corr_slot_r   <= '0;
       corr_done_r   <= 1'b0;
+      cph_calc_r    <= 1'b0;
+      cph_dist_r    <= '0;
+      wend0_vld_r   <= 1'b0;
+      wend0_r       <= '0;
     end else begin
       // coarse result
       if (vec_out_vld && !vec_out_tag.cpc) begin
@@ -424,6 +462,25 @@ module fgr_cfo
       if (commit_take && !nco_load) begin
         commit_pend_r <= 1'b1;
         target_r      <= last_done_r + FINE_LAG_S;
+      end
+
+      // commit phase distance when the commit takes effect, zero without a training window 0
+      cph_calc_r <= boundary && commit_due && !load_pend_r;
+      if (boundary && commit_due) begin
+        if (!wend0_vld_r || cph_d2 < 0) begin
+          cph_dist_r <= '0;
+        end else if (cph_d2 > DIST_MAX) begin
+          cph_dist_r <= TNC_W'(DIST_MAX);
+        end else begin
+          cph_dist_r <= TNC_W'(cph_d2);
+        end
+      end
+      if (nco_load) begin
+        wend0_vld_r <= 1'b0;
+      end else if (i_win_vld && i_win.tag.train && i_win.tag.idx == '0 && owner_vld_r
+                   && i_win.tag.slot == owner_r) begin
+        wend0_vld_r <= 1'b1;
+        wend0_r     <= i_win.wend;
       end
 
       if (i_r16_vld) begin
@@ -650,6 +707,10 @@ module fgr_cfo
   a_correction_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fine_vld_r && corr_done_r))
   else $error("fgr_cfo: pilot correction and fine estimate in one clock");
+
+  a_commit_phase_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fine_vld_r && cph_calc_r))
+  else $error("fgr_cfo: commit phase and fine estimate on the multiplier in one clock");
 
   a_correction_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

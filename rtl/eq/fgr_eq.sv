@@ -25,6 +25,12 @@ module fgr_eq
     input  fgr_win_t                                i_win,
     input  logic                                    i_ncorr_vld,
     input  fgr_nco_corr_t                           i_ncorr,
+    input  logic                                    i_fine_vld,
+    input  logic        [    SLOT_W-1:0]            i_fine_slot,
+    input  logic signed [     NCO_W-1:0]            i_fine_inc,
+    input  logic                                    i_cph_vld,
+    input  logic        [    SLOT_W-1:0]            i_cph_slot,
+    input  logic signed [   ANGLE_W-1:0]            i_cph,
     output logic        [   ENTRY_W-1:0]            o_sc_addr,
     input  fgr_sched_t                              i_sc,
     input  logic        [     ENTRY_W:0]            i_sc_count,
@@ -246,6 +252,65 @@ module fgr_eq
       .o_step        (head_step),
       .o_flush_hit   (head_flush_hit)
   );
+
+  // PHASE WITHOUT PILOTS
+  // Without pilots nothing measures the phase that the fine residual r gathers after training
+  // window 0, so eq applies it. A symbol derotated before the commit lacks r over its distance
+  // from training window 0, and one after it carries cfo's commit phase.
+  localparam int RESID_W = 18;
+  localparam int DIST_W = 17;
+  localparam logic signed [NCO_W-1:0] RESID_MAX = (1 <<< (RESID_W - 1)) - 1;
+  localparam logic [NSYM_W+NTRAIN_W+11:0] DIST_MAX = (1 << DIST_W) - 1;
+
+  logic signed [           NCO_W-1:0] fine_inc_r    [2];  // latest fine estimate of the slot
+  logic signed [         ANGLE_W-1:0] commit_phase_r[2];
+  logic        [        NTRAIN_W-1:0] n_train_r     [2];
+  logic signed [           NCO_W-1:0] fine_gap;
+  logic        [NSYM_W+NTRAIN_W+11:0] fine_span;
+  logic signed [         RESID_W-1:0] fine_resid_r;
+  logic        [          DIST_W-1:0] fine_dist_r;
+  logic                               fine_after_r;  // head derotated after its commit
+  logic signed [         ANGLE_W-1:0] fine_commit_r;
+  logic signed [    RESID_W+DIST_W:0] fine_prod;
+  logic signed [         ANGLE_W-1:0] fine_phase;
+
+  assign fine_gap = fine_inc_r[head.slot] - head_inc;
+  assign fine_span = (NSYM_W + NTRAIN_W + 12)'((NSYM_W + 1)'(head.idx)
+                                               + (NSYM_W + 1)'(n_train_r[head.slot]))
+                   * (NSYM_W + NTRAIN_W + 12)'(n_tones + (TONE_W + 1)'(i_cfg.cp));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fine_inc_r     <= '{default: '0};
+      commit_phase_r <= '{default: '0};
+      n_train_r      <= '{default: '0};
+      fine_resid_r   <= '0;
+      fine_dist_r    <= '0;
+      fine_after_r   <= 1'b1;
+      fine_commit_r  <= '0;
+    end else begin
+      if (i_plan_vld) begin
+        fine_inc_r[i_plan.slot]     <= '0;
+        commit_phase_r[i_plan.slot] <= '0;
+        n_train_r[i_plan.slot]      <= i_plan.n_train;
+      end
+      if (i_fine_vld) begin
+        fine_inc_r[i_fine_slot] <= i_fine_inc;
+      end
+      if (i_cph_vld) begin
+        commit_phase_r[i_cph_slot] <= i_cph;
+      end
+      fine_resid_r  <= (fine_gap > RESID_MAX) ? RESID_W'(RESID_MAX)
+                     : (fine_gap < -RESID_MAX) ? RESID_W'(-RESID_MAX) : RESID_W'(fine_gap);
+      fine_dist_r   <= (fine_span > DIST_MAX) ? DIST_W'(DIST_MAX) : DIST_W'(fine_span);
+      fine_after_r  <= fine_gap == '0;
+      fine_commit_r <= commit_phase_r[head.slot];
+    end
+  end
+
+  assign fine_prod = fine_resid_r * $signed({1'b0, fine_dist_r});
+  assign fine_phase = fine_after_r ? fine_commit_r
+                    : ANGLE_W'((fine_prod + (RESID_W + DIST_W + 1)'(128)) >>> 8);
 
   // WALK
   localparam int FIFO_DEPTH = 2 ** (FFT_LOG2_MAX + 1);  // every output of the pilot entries
@@ -705,6 +770,9 @@ module fgr_eq
             walk_pil_r <= two_pass;
             two_pass_r <= two_pass;
             pc_r <= '0;
+            if (i_sc_pilots == '0) begin
+              pc_r.phase <= fine_phase;
+            end
             pc_got_r <= (i_sc_pilots == '0);
             sym_r <= SY_WALK;
           end

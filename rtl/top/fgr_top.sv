@@ -96,6 +96,9 @@ module fgr_top
   logic                              tph_vld;
   logic [NTRAIN_W-1:0]               tph_idx;
   logic signed [ANGLE_W-1:0]         tph;
+  logic                              cph_vld;
+  logic [SLOT_W-1:0]                 cph_slot;
+  logic signed [ANGLE_W-1:0]         cph;
 
   // SYNC
   logic                              tim_vld;
@@ -235,7 +238,10 @@ module fgr_top
     .o_nco_inc    (nco_inc),
     .o_tph_vld    (tph_vld),
     .o_tph_idx    (tph_idx),
-    .o_tph        (tph)
+    .o_tph        (tph),
+    .o_cph_vld    (cph_vld),
+    .o_cph_slot   (cph_slot),
+    .o_cph        (cph)
   );
 
   fgr_sync #(
@@ -363,6 +369,12 @@ module fgr_top
     .i_win          (win),
     .i_ncorr_vld    (ncorr_vld),
     .i_ncorr        (ncorr),
+    .i_fine_vld     (tph_vld),
+    .i_fine_slot    (cfo_slot),
+    .i_fine_inc     (cfo_inc),
+    .i_cph_vld      (cph_vld),
+    .i_cph_slot     (cph_slot),
+    .i_cph          (cph),
     .o_sc_addr      (eq_sc_addr),
     .i_sc           (sc),
     .i_sc_count     (sc_count),

@@ -38,6 +38,9 @@ module tb_cfo
   logic                         tph_vld;
   logic          [NTRAIN_W-1:0] tph_idx;
   logic signed   [ ANGLE_W-1:0] tph;
+  logic                         cph_vld;
+  logic          [  SLOT_W-1:0] cph_slot;
+  logic signed   [ ANGLE_W-1:0] cph;
 
   fgr_cfo #(
       .NUM_CHAINS(NUM_CHAINS)
@@ -67,7 +70,10 @@ module tb_cfo
       .o_nco_inc  (nco_inc),
       .o_tph_vld  (tph_vld),
       .o_tph_idx  (tph_idx),
-      .o_tph      (tph)
+      .o_tph      (tph),
+      .o_cph_vld  (cph_vld),
+      .o_cph_slot (cph_slot),
+      .o_cph      (cph)
   );
 
   initial clk = 1'b0;
@@ -524,7 +530,23 @@ module tb_cfo
       int target;
       int change_at;
       int sent_at;
+      int wend0;
+      int cph_seen;
+      int cph_got;
+      real cph_ideal;
       phi = 300;
+
+      // training window 0 of the owner, from which the commit phase is counted
+      @(posedge clk);
+      wend0 = last_first_out;
+      win_vld <= 1'b1;
+      win <= '0;
+      win.tag.slot <= 1'b1;
+      win.tag.train <= 1'b1;
+      win.wend <= SIDX_W'(wend0);
+      @(posedge clk);
+      win_vld <= 1'b0;
+
       r_ideal = (256 * phi + 32) >>> 6;
       // correlation at angle phi, twice
       for (int t = 0; t < 2; t++) begin
@@ -577,13 +599,28 @@ module tb_cfo
       cpc_vld <= 1'b0;
       target = sent_at + 16;
       change_at = -1;
+      cph_seen = 0;
+      cph_got = 0;
       inc_old = int'(nco_inc);
       for (int k = 0; k < 120; k++) begin
         @(posedge clk);
         if (change_at < 0 && int'(nco_inc) != inc_old) change_at = int'(u_dut.in_sidx_r);
+        if (cph_vld) begin
+          cph_seen++;
+          cph_got = int'(cph);
+          if (cph_slot != 1'b1) fail("commit phase of the wrong slot");
+        end
       end
       if (change_at != target)
         fail($sformatf("commit took effect at %0d, expected %0d", change_at, target));
+
+      // the phase that r gathers from the centre of training window 0 to the commit sample
+      cph_ideal = real'(got_r) * (real'(target - wend0) + 31.5) / 256.0;
+      $display("MEASURE commit_phase %0d expected %0.1f angle LSB", cph_got, cph_ideal);
+      if (cph_seen != 1) fail($sformatf("%0d commit phases for one commit", cph_seen));
+      if (real'(cph_got) - cph_ideal > 1.0 || cph_ideal - real'(cph_got) > 1.0) begin
+        fail($sformatf("commit phase %0d, expected %0.1f", cph_got, cph_ideal));
+      end
       if (int'(nco_inc) != coarse + got_r) fail("committed increment differs from the estimate");
       check_rotation(load_sidx, sidx - 8, coarse, target, coarse + got_r, "commit");
 
