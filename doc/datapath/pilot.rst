@@ -102,8 +102,8 @@ For a symbol with P pilots, p = 0 being the one with ``first``:
 11. slope = sat((Ns · R + 2^(B+5)) >>> (B + 6)) to ±32767, which is
     16 · Ns / D in 1/16 angle LSB per tone, rounded half up.
 12. The spread weight is w = B_P + 8 - B, limited to 0 to 15. D / P is the sum
-    of (k_p - mean k)², so w is about log2(2^8 · P / D), and pilots whose squared
-    spread reaches 2^8 get w = 0.
+    of (k_p - mean k)², so w is about log2(2^8 · P / D), and pilots whose summed
+    squared spread is about 2^8 or more get w = 0.
 
 Both reciprocals are the quotient of an fgr_div_iter (doc/datapath/lib.rst) with
 NUM_W 2, DEN_W 16, Q_W 13 and FRAC 26, at one quotient bit per clock.
