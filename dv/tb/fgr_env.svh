@@ -282,6 +282,13 @@ class fgr_env;
       "latency_gain_step": test_latency_gain_step();
       "dc_agc_step":    test_dc_agc_step();
       "loss_after_gain_up": test_loss_after_gain_up();
+      "early_flush_busy": test_early_flush_busy();
+      "early_loss_train": test_early_loss_train();
+      "early_overflow": test_early_overflow();
+      "early_flush_train": test_early_flush_train();
+      "early_preamble_train": test_early_preamble_train();
+      "early_gain_swap": test_early_gain_swap();
+      "early_preamble_512": test_early_preamble_512();
       default: begin
         if (test.len() > 5 && test.substr(0, 4) == "case_") test_case(test.substr(5, test.len() - 1));
         else fail("unknown test");
@@ -778,4 +785,5 @@ class fgr_env;
   `include "dv/tb/fgr_env_review.svh"
   `include "dv/tb/fgr_env_front.svh"
   `include "dv/tb/fgr_env_case.svh"
+  `include "dv/tb/fgr_env_early.svh"
 endclass
