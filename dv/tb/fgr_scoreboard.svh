@@ -93,6 +93,8 @@ class fgr_expect;
   int                  tones_per_symbol = 1;
   int                  bits_per_tone = 1;
   int                  sidx_tol = 0;
+  // The test judges the outcome and the LLRs itself: the beats need only fit the record.
+  bit                  outcome_free = 0;
 
   function new(int tag_in);
     tag = tag_in;
@@ -160,15 +162,17 @@ class fgr_scoreboard;
     if (!beat.user) begin
       if (rec_pos != 0) fail("LLR beat inside a status record");
       if (beat.last) fail("TLAST on an LLR beat");
-      if (llr_pos >= e.llr.size()) begin
-        fail($sformatf("tag %0d: extra LLR beat 0x%016h (expected %0d)", e.tag, beat.data,
-                       e.llr.size()));
-      end else if (e.exact && beat.data !== llr_data(e.llr[llr_pos])) begin
-        fail($sformatf("tag %0d: LLR beat %0d is 0x%016h, expected 0x%016h", e.tag, llr_pos,
-                       beat.data, llr_data(e.llr[llr_pos])));
-      end else if (!e.exact && beat.data[56:48] !== e.llr[llr_pos].tone) begin
-        fail($sformatf("tag %0d: LLR beat %0d carries tone %0d, expected %0d", e.tag, llr_pos,
-                       beat.data[56:48], e.llr[llr_pos].tone));
+      if (!e.outcome_free) begin
+        if (llr_pos >= e.llr.size()) begin
+          fail($sformatf("tag %0d: extra LLR beat 0x%016h (expected %0d)", e.tag, beat.data,
+                         e.llr.size()));
+        end else if (e.exact && beat.data !== llr_data(e.llr[llr_pos])) begin
+          fail($sformatf("tag %0d: LLR beat %0d is 0x%016h, expected 0x%016h", e.tag, llr_pos,
+                         beat.data, llr_data(e.llr[llr_pos])));
+        end else if (!e.exact && beat.data[56:48] !== e.llr[llr_pos].tone) begin
+          fail($sformatf("tag %0d: LLR beat %0d carries tone %0d, expected %0d", e.tag, llr_pos,
+                         beat.data[56:48], e.llr[llr_pos].tone));
+        end
       end
       if (llr_pos == 0) llr_cycles.delete();
       llr_cycles.push_back(beat.cycle);
@@ -195,6 +199,12 @@ class fgr_scoreboard;
     got.unpack(rec_beat);
     got_q.push_back(got);
     records_seen++;
+    if (e.outcome_free) begin
+      if (llr_pos != got.delivered * e.tones_per_symbol ||
+          got.llr_count != longint'(llr_pos) * e.bits_per_tone || got.tag != e.rec.tag)
+        fail($sformatf("tag %0d: %0d LLR beats, record {%s}", e.tag, llr_pos, got.sprint()), 1);
+      return;
+    end
     if (e.delivered_free) begin
       longint diff;
       diff = longint'(got.sidx) - longint'(e.rec.sidx);
