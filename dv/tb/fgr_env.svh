@@ -289,6 +289,18 @@ class fgr_env;
       "early_preamble_train": test_early_preamble_train();
       "early_gain_swap": test_early_gain_swap();
       "early_preamble_512": test_early_preamble_512();
+      "hold_abort_acq": test_hold_abort_acq();
+      "seq_no_idle":    test_seq_no_idle();
+      "sat_before_report": test_sat_before_report();
+      "latency_pilots_half": test_latency_pilots_half();
+      "llr_low_snr":    test_llr_low_snr();
+      "timing_gain_stf": test_timing_gain_stf();
+      "timing_arm_mid": test_timing_arm_mid();
+      "cw_after_clip":  test_cw_after_clip();
+      "cw_hopping":     test_cw_hopping();
+      "after_foreign":  test_after_foreign();
+      "pilot_pair_far": test_pilot_pair_far();
+      "no_pilot_phase": test_no_pilot_phase();
       default: begin
         if (test.len() > 5 && test.substr(0, 4) == "case_") test_case(test.substr(5, test.len() - 1));
         else fail("unknown test");
@@ -786,4 +798,8 @@ class fgr_env;
   `include "dv/tb/fgr_env_front.svh"
   `include "dv/tb/fgr_env_case.svh"
   `include "dv/tb/fgr_env_early.svh"
+  `include "dv/tb/fgr_env_regs.svh"
+  `include "dv/tb/fgr_env_timing.svh"
+  `include "dv/tb/fgr_env_dc.svh"
+  `include "dv/tb/fgr_env_phase.svh"
 endclass
