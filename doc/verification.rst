@@ -1200,6 +1200,228 @@ at N = 64, cp = 8                  and 25 entries (558 with 12), and    12, 24, 
 ``commit_below_n``                 pass                                 pass
 =================================  ===================================  ===================================
 
+Early ends and rule tests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests cover bursts that end before their last data symbol with work left in
+the back end, and the rules of the hold, STATUS, saturation, timing search, DC
+estimate and common phase that the interface and datapath documents give. The
+early-end tests live in ``dv/tb/fgr_env_early.svh`` and the register tests in
+``dv/tb/fgr_env_regs.svh``. Both compare every LLR and record with the model, and
+a firmware event is given to the model at its sample time, as in
+``abort_to_search``. An assertion of the design that fires stops the simulation
+with an error, so the test fails.
+
+The early-end tests set iq_mu to 15, which keeps the corrector at w = 0 on their
+scenes without imbalance. The model releases the corrector freeze of an ended
+burst about two symbol periods after its end, later than the design, and a moving
+w would make the next burst differ from the model in its record fields.
+
+Every early-end test also checks that each descriptor has exactly one record, that
+no record is ABORTED WATCHDOG, and that each DONE record delivers n_sym symbols and
+n_sym × data tones × bits LLRs. The wait for the records is one watchdog period
+longer than usual, so that a burst that hangs still shows its record.
+
+====================  =====  =====================================================
+test                  build  stimulus and checks
+====================  =====  =====================================================
+early_flush_busy      large  N = 512, cp 8, chains 0, 1 and 3, backoff 5; A with
+                             n_train 2 and one QPSK symbol, B (n_train 4, 16-QAM)
+                             20 samples after A's end; CTRL.flush at B's
+                             qualification plus 8 and at least 90 samples after
+                             A's end; C and D posted after the flush; A and B
+                             ABORTED FLUSH, C and D DONE (``+abort=1`` writes
+                             CTRL.abort with C and D queued before)
+early_loss_train      large  N = 256, cp 8, every chain; A with n_train 4, two
+                             256-QAM symbols, sent up to half of training symbol
+                             2; B (n_train 1, one BPSK symbol) 160 samples after
+                             A's first data window, then C; A TRUNCATED LOST, B
+                             and C DONE
+early_overflow        large  N = 512, cp 8, every chain, 434 data tones, 16-QAM; A
+                             with n_train 1 and three symbols; TREADY low for
+                             2,048 of every 8,192 clocks from A's first LLR beat
+                             to A's record; B (one symbol) 400 samples after A,
+                             then C; A ABORTED OVERFLOW with one symbol, B and C
+                             DONE, CNT_BUF_OVR 0
+early_flush_train     large  N = 256, cp 32, chains 0 to 2; A with n_train 2 and
+                             three QPSK symbols, sent up to 12 samples past its
+                             second training symbol, CTRL.flush then; B (n_train
+                             4) 100 samples after the write, then C; A ABORTED
+                             FLUSH, B and C DONE
+early_preamble_train  both   N = 128, cp 16, chain 0; A with n_train 1 and three
+                             QPSK symbols, sent up to 90 samples into its
+                             training body; B (n_train 3) one sample later, then
+                             C; A TRUNCATED PREAMBLE, B and C DONE
+early_gain_swap       small  N = 128, cp 8, chain 0; A with n_train 4 and three
+                             BPSK symbols, a gain step 40 samples into its third
+                             training symbol; a bank with N = 64 committed behind
+                             A, so the banks swap after A's record; A ABORTED
+                             GAIN_STEP, B and C DONE on the new bank
+early_preamble_512    large  N = 512, cp 16, every chain; A with n_train 1 and four
+                             16-QAM symbols, sent up to 200 samples into data
+                             symbol 1; B's preamble 8 samples after the stop; A
+                             TRUNCATED PREAMBLE, B DONE
+hold_abort_acq        both   N = 64, every chain, 1 dB and 2°; CTRL.abort at the
+                             qualification plus 8 with TREADY low; ``o_agc_hold``
+                             low from two clocks after the write for 400 clocks,
+                             STATUS.hold clear, and CHAIN_W0 moving within 300
+                             sample times of the record's ready time C + 16 while
+                             TREADY stays low
+seq_no_idle           both   N = 64, A and B queued, B 1,000 samples after A;
+                             STATUS read back to back from A's STF to B's
+                             qualification, never IDLE; the scene runs twice from
+                             reset with the reads in the other clock phase
+sat_before_report     both   N = 128, cp 16, chain 0, sat_limit 3; I at 2047 on
+                             five samples from 52 samples after the timing point
+                             (the first offset up to 67 at which the model keeps
+                             the timing point); SATURATED at the fourth sample with
+                             no symbol delivered, then a DONE burst
+latency_pilots_half   large  N = 128, 256 and 512, cp 8, every chain, full map with
+                             a pilot in every pair (59, 123 and 251 pilot entries),
+                             four 16-QAM symbols, LMS on, TREADY high; every data
+                             symbol's latency within 8·(N + cp)
+llr_low_snr           both   N = 64, cp 16, chain 0, flat, QPSK, n_train 4, eight
+                             symbols at 7, 10, 13 and 16 dB; the median LLR size
+                             within 1.5 dB of SNR/2, with the SNR of a used tone,
+                             and the record noise below 65535
+====================  =====  =====================================================
+
+A QPSK LLR is a·SNR·M with a quarter of the max-log scale, so its median size over
+the tones is SNR/2 of the tone. The 1.5 dB allow for the MMSE scale and the
+estimate, and a noise field at 65535 sits at its limit.
+
+The tests in ``dv/tb/fgr_env_timing.svh``, ``dv/tb/fgr_env_dc.svh`` and
+``dv/tb/fgr_env_phase.svh`` do not ask the model, because each covers a case in
+which the documented algorithm itself is at fault. Their expectations mark every
+record outcome-free, so the scoreboard checks only that the LLR beats fit the
+record's symbols and count. The test then judges each record from what was sent:
+a DONE burst must deliver every symbol, every non-zero LLR must have the sign of its
+sent bit, at most 1 % of the LLRs may be zero, and the record EVM must lie below the
+test's limit.
+
+====================  =====  =====================================================
+test                  build  stimulus and checks
+====================  =====  =====================================================
+timing_gain_stf       both   N = 128, cp 16, 35 dB, four QPSK bursts with an AGC
+                             step of ±3 codes 24, 40, 56 and 72 samples into the
+                             STF (chain 0 only at 56, every chain otherwise); each
+                             DONE with its own bits and an EVM below -20 dB, or
+                             TIMEOUT
+timing_arm_mid        both   N = 128, cp 16, 35 dB; A's record held by TREADY low
+                             so that B's bank swap waits, TREADY back so that det
+                             is armed about 60, 80, 100 and 120 samples into B's
+                             STF (one run each); A DONE, B DONE with its own bits
+                             or TIMEOUT
+cw_after_clip         small  N = 64, six cycles of a clipped stretch (a CW of
+                             3,000 steps at 40 to 400 kHz and noise of 4,000 steps
+                             rms on for 5,000 of 7,000 samples), then a CW of 426
+                             steps at 8.545 MHz with noise of 300 steps rms on for
+                             2,500 of 5,000 samples; one window per cycle, each
+                             TIMEOUT NONE
+cw_hopping            both   N = 64, a CW changing frequency (within ±9.5 MHz) and
+                             amplitude (100 to 600 steps) every 1,000 samples, 200
+                             changes, eight windows in a row, each TIMEOUT NONE
+after_foreign         both   N = 64, cp 16, 35 dB; a reference burst, then four
+                             bursts of another station at twice our amplitude
+                             with no descriptor, each followed by ours 24, 48, 96
+                             and 256 samples after its end, the window opening 4
+                             samples after that end; every burst of ours DONE with
+                             its own bits, and its record noise within 1.5 dB of
+                             the reference's on every chain
+pilot_pair_far        both   N = 64, cp 16, every chain, a band of 28 tones each
+                             side whose only pilots are p and p + 1 (p = 20, 24
+                             and 27, one run each); six QPSK bursts of 11 symbols
+                             at 50 dB; each DONE with its own bits and an EVM
+                             below -30 dB
+no_pilot_phase        both   N = 64, cp 16, chain 0, no pilot, 16 bursts of 64-QAM
+                             with two data symbols at 35 dB, CFO 0 on every fourth
+                             and drawn within ±100 kHz otherwise; each DONE with
+                             its own bits, and ``float_rx.py --frames`` judges each
+                             record EVM against the floating-point receiver within
+                             1.0 dB (decision-directed on both sides)
+====================  =====  =====================================================
+
+A qualification on input without a burst ends its window as TIMEOUT with cause
+NO_TIMING (the timing search failed) or as a burst, so each of those counts as a
+false detection. The requirement allows one in 4,000,000 samples, so one in a run
+of 57,000 or 200,000 samples fails the test. ``no_pilot_phase`` calls the script
+itself with ``$system``, from the run folder upwards.
+
+We ran every test of this section once with seed 1 on this revision, before any
+mend of the faults it covers (``make test BUILD=large|small TEST=<test>``). Every
+run failed, each as its case describes. A run stopped by an assertion of the
+design ends with the assertion's error instead of a ``RESULT`` line. The largest
+simulation time was 17 s (``cw_hopping``), and every other run took less than 10 s.
+
+====================  ========================================  ========================================
+test                  large                                     small
+====================  ========================================  ========================================
+early_flush_busy      fail: A and B ABORTED FLUSH as required,
+                      no record of C or D in 150,736 clocks
+early_loss_train      fail: B sends 388 LLR beats for 194,
+                      none equal to the model, and no record
+                      of B or C follows
+early_overflow        fail: ``u_eq.a_lms_after_solve`` fires
+                      during B
+early_flush_train     fail: ``u_est.u_hold.a_hold_weights``
+                      fires
+early_preamble_train  fail: ``u_est.u_moment.a_wide_alone``     fail: ``u_est.u_moment.a_wide_alone``
+                      fires                                     fires
+early_gain_swap                                                 fail: ``u_est.u_acc.u_bank_hi``
+                                                                ``a_b_write_collision`` fires
+early_preamble_512    fail: B's LLRs and record differ from
+                      the model (EVM field 14 against 10,
+                      chain 3 noise 0x155 against 0x029), no
+                      assertion
+hold_abort_acq        fail: ``o_agc_hold`` and STATUS.hold      fail: as large
+                      high after the abort, CHAIN_W0 frozen
+                      300 sample times after C + 16
+seq_no_idle           fail: IDLE between ACQ and WAIT in the    fail: as large, in the second run
+                      first run
+sat_before_report     fail: DONE with 4 symbols, EVM -8.0 dB    fail: as large
+latency_pilots_half   fail: 1,210 of 1,088, 2,363 of 2,112 and
+                      4,671 of 4,160 clocks at N = 128, 256
+                      and 512
+llr_low_snr           fail: median 6.0 against 3.1 (2.9 dB) at  fail: as large
+                      7 dB, noise 65535 at 7 and 10 dB, 0.4
+                      to 0.9 dB at 13 and 16 dB
+timing_gain_stf       fail: steps at 24 and 40 give DONE with   fail: steps at 24 and 40 give DONE
+                      EVM -4.8 and 0.0 dB                       with EVM 0.0 dB
+timing_arm_mid        fail: armed 59 samples into the STF, B    fail: as large
+                      DONE with EVM 0.0 dB; TIMEOUT NO_TIMING
+                      at 79, 99 and 119
+cw_after_clip                                                   fail: 2 false detections in 114,000
+                                                                samples, on the CW 625 samples after
+                                                                the first clipped stretch
+cw_hopping            fail: 2 false detections in 200,000       fail: as large
+                      samples
+after_foreign         fail: every burst DONE with its bits,     fail: noise 8.2 to 14.4 dB above
+                      noise 7.4 to 14.8 dB above the reference
+pilot_pair_far        fail: every burst DONE, EVM -6.3 to -9.3  fail: EVM -5.8 to -9.8 dB
+                      dB, 20 to 50 % of the signs wrong
+no_pilot_phase        fail: 4 of 16 frames more than 1.0 dB     fail: as large
+                      behind the reference, worst 5.41 dB
+====================  ========================================  ========================================
+
+Three inputs needed more than their first form. ``cw_after_clip`` passed with one
+clipped stretch, and with three whose clipped CW lay at 0.7 to 2.5 MHz, so it now
+runs six with the clipped CW at 40 to 400 kHz, where the DC tracker follows much of
+it. ``timing_arm_mid`` passed with det armed from 1 sample before to 59 samples
+into the STF, so its arm points were moved later. ``latency_pilots_half`` passed
+(1,082 of 1,088 clocks at N = 128) with pilots on the odd tones of both sides,
+which puts them in half of the pairs, and fails with a pilot in every pair.
+
+The floating-point receiver gives an erratic decision-directed EVM on the frames of
+``no_pilot_phase``: on 8 of the 16 frames it is 1.4 to 16.8 dB worse than the
+design's record, while the ideal receiver stays at -33 to -35 dB. Those frames cannot fail the
+1.0 dB rule, so the test is weaker than it looks on them. The cause was not traced.
+
+The model counts saturated samples only from the timing report on, as the design
+does, so it predicts DONE for ``sat_before_report``. The test therefore judges that
+burst without the model. ``early_preamble_512`` and ``early_loss_train`` report
+their failure on the scoreboard, because the model predicts the rules of the
+documents there.
+
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~
 

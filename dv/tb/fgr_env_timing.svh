@@ -91,7 +91,7 @@
     end
     got = sb.got_q[index];
     if (got.status == fgr_pkg::ST_TIMEOUT && timeout_allowed) begin
-      $display("MEASURE %s_tag%0h TIMEOUT cause %s, no burst", test, got.tag, got.cause.name());
+      $display("MEASURE %s_tag%0d TIMEOUT cause %s, no burst", test, got.tag, got.cause.name());
       return;
     end
     if (got.status != fgr_pkg::ST_DONE) begin
@@ -101,7 +101,7 @@
     end
     port_signs(index, nonzero, wrong);
     total = desc[index].llr_beats() * fgr_pkg::bits_per_tone(desc[index].mod);
-    $display("MEASURE %s_tag%0h DONE, %0d of %0d LLRs with the wrong sign and %0d zero, EVM %0.1f dB",
+    $display("MEASURE %s_tag%0d DONE, %0d of %0d LLRs with the wrong sign and %0d zero, EVM %0.1f dB",
              test, got.tag, wrong, nonzero, total - nonzero, record_evm_db(index));
     if (got.delivered != desc[index].n_sym)
       fail($sformatf("record %0d delivered %0d of %0d symbols", index, got.delivered,
