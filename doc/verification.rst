@@ -1406,8 +1406,9 @@ no_pilot_phase        fail: 4 of 16 frames more than 1.0 dB     fail: as large
 Three inputs needed more than their first form. ``cw_after_clip`` passed with one
 clipped stretch, and with three whose clipped CW lay at 0.7 to 2.5 MHz, so it now
 runs six with the clipped CW at 40 to 400 kHz, where the DC tracker follows much of
-it. ``timing_arm_mid`` passed with det armed from 1 sample before to 59 samples
-into the STF, so its arm points were moved later. ``latency_pilots_half`` passed
+it. ``timing_arm_mid`` passed with det armed 1 sample before and 29 and 59 samples
+into the STF, each on another noise draw than now, so its arm points were moved
+later. The outcome at 59 samples therefore depends on the draw. ``latency_pilots_half`` passed
 (1,082 of 1,088 clocks at N = 128) with pilots on the odd tones of both sides,
 which puts them in half of the pairs, and fails with a pilot in every pair.
 
