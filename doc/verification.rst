@@ -1264,7 +1264,7 @@ early_preamble_512    large  N = 512, cp 16, every chain; A with n_train 1 and f
 hold_abort_acq        both   N = 64, every chain, 1 dB and 2°; CTRL.abort at the
                              qualification plus 8 with TREADY low; ``o_agc_hold``
                              low from two clocks after the write for 400 clocks,
-                             STATUS.hold clear, and CHAIN_W0 moving within 300
+                             STATUS.hold clear, and CHAIN_W0 moving within 600
                              sample times of the record's ready time C + 16 while
                              TREADY stays low
 seq_no_idle           both   N = 64, A and B queued, B 1,000 samples after A;
@@ -1281,14 +1281,16 @@ latency_pilots_half   large  N = 128, 256 and 512, cp 8, every chain, full map w
                              four 16-QAM symbols, LMS on, TREADY high; every data
                              symbol's latency within 8·(N + cp)
 llr_low_snr           both   N = 64, cp 16, chain 0, flat, QPSK, n_train 4, eight
-                             symbols at 7, 10, 13 and 16 dB; the median LLR size
+                             symbols at 7, 10, 13 and 16 dB; the mean LLR size
                              within 1.5 dB of SNR/2, with the SNR of a used tone,
                              and the record noise below 65535
 ====================  =====  =====================================================
 
-A QPSK LLR is a·SNR·M with a quarter of the max-log scale, so its median size over
-the tones is SNR/2 of the tone. The 1.5 dB allow for the MMSE scale and the
-estimate, and a noise field at 65535 sits at its limit.
+A QPSK LLR is a·SNR·M with a quarter of the max-log scale, so its mean size over
+the tones is SNR/2 of the tone. The 1.5 dB allow for the MMSE scale, the estimate
+and the clamp at 31, and a noise field at 65535 sits at its limit. With the stream
+stalled, CHAIN_W0 stays frozen on this revision, and it moves within the 600 sample
+times when TREADY is left high, so the check can see the freeze end.
 
 The tests in ``dv/tb/fgr_env_timing.svh``, ``dv/tb/fgr_env_dc.svh`` and
 ``dv/tb/fgr_env_phase.svh`` do not ask the model, because each covers a case in
@@ -1375,16 +1377,16 @@ early_preamble_512    fail: B's LLRs and record differ from
                       assertion
 hold_abort_acq        fail: ``o_agc_hold`` and STATUS.hold      fail: as large
                       high after the abort, CHAIN_W0 frozen
-                      300 sample times after C + 16
+                      600 sample times after C + 16
 seq_no_idle           fail: IDLE between ACQ and WAIT in the    fail: as large, in the second run
                       first run
 sat_before_report     fail: DONE with 4 symbols, EVM -8.0 dB    fail: as large
 latency_pilots_half   fail: 1,210 of 1,088, 2,363 of 2,112 and
                       4,671 of 4,160 clocks at N = 128, 256
                       and 512
-llr_low_snr           fail: median 6.0 against 3.1 (2.9 dB) at  fail: as large
-                      7 dB, noise 65535 at 7 and 10 dB, 0.4
-                      to 0.9 dB at 13 and 16 dB
+llr_low_snr           fail: mean 5.92 against 3.08 (2.8 dB) at  fail: as large
+                      7 dB, noise 65535 at 7 and 10 dB, 0.3
+                      to 0.8 dB at 13 and 16 dB
 timing_gain_stf       fail: steps at 24 and 40 give DONE with   fail: steps at 24 and 40 give DONE
                       EVM -4.8 and 0.0 dB                       with EVM 0.0 dB
 timing_arm_mid        fail: armed 59 samples into the STF, B    fail: as large

@@ -3,8 +3,8 @@
   // CTRL.abort between the qualification and the timing point, with TREADY held low. The AGC
   // hold and STATUS.hold must drop two clocks after the write, and the IQ freeze must end
   // once the record is ready at SAMPLE_CNT = C + 16, whatever the stream does. CHAIN_W of
-  // chain 0 shows the freeze, because the burst is still on the air and the corrector moves
-  // on its 1 dB and 2 degrees.
+  // chain 0 shows the freeze, because the burst stays on the air for about 800 more samples
+  // and the corrector moves on its 1 dB and 2 degrees.
   task test_hold_abort_acq();
     fgr_burst    b;
     longint      abort_sample, clock, ready_sample;
@@ -51,7 +51,7 @@
     while (sys.cycle < adc_start_cycle + 4 * (ready_sample + 8)) @(posedge sys.clk);
     apb.read(fgr_regs_pkg::REG_CHAIN_W0, first_w);
     moved = 0;
-    while (!moved && sys.cycle < adc_start_cycle + 4 * (ready_sample + 300)) begin
+    while (!moved && sys.cycle < adc_start_cycle + 4 * (ready_sample + 600)) begin
       repeat (40) @(posedge sys.clk);
       apb.read(fgr_regs_pkg::REG_CHAIN_W0, word);
       if (word != first_w) moved = 1;
@@ -59,7 +59,7 @@
     $display("MEASURE hold_abort_acq CHAIN_W0 0x%08h then 0x%08h with TREADY low, %s",
              first_w, word, moved ? "moved" : "frozen");
     if (!moved)
-      fail($sformatf("CHAIN_W0 stayed 0x%08h for 300 sample times from the record's ready time %0d",
+      fail($sformatf("CHAIN_W0 stayed 0x%08h for 600 sample times from the record's ready time %0d",
                      first_w, ready_sample));
     sink.hold_low = 0;
     wait_done(4 * longint'(scene.length) + 20000);
@@ -70,10 +70,6 @@
   // A read takes two clocks, so the same scene runs twice from reset with the reads in the
   // other clock phase, and every clock is read in one of the runs.
   task test_seq_no_idle();
-    string  trail;
-    int     state, last_state;
-    longint clock, stop_sample;
-    bit     acq_seen;
     for (int phase = 0; phase < 2; phase++) begin
       fgr_burst first, second;
       if (phase == 1) restart();
@@ -86,31 +82,38 @@
       build_scene(second.start + second.length() + 800);
       scene.convert(rng);
       predict();
-      stop_sample = model.all[1].qual_n - 8;
       configure();
       start_adc();
-
-      // POLLING
-      while (sys.cycle < adc_start_cycle + 4 * longint'(first.start)) @(posedge sys.clk);
-      while ((sys.cycle - adc_start_cycle) % 2 != phase) @(posedge sys.clk);
-      trail      = "";
-      last_state = -1;
-      acq_seen   = 0;
-      while (sys.cycle < adc_start_cycle + 4 * stop_sample) begin
-        read_seq(state, clock);
-        if (state != last_state) trail = {trail, $sformatf(" %0d", state)};
-        last_state = state;
-        if (state == fgr_regs_pkg::SEQ_ACQ) acq_seen = 1;
-        if (state == fgr_regs_pkg::SEQ_IDLE)
-          fail($sformatf("phase %0d: STATUS.seq IDLE at clock %0d while the second descriptor waits",
-                         phase, clock));
-      end
-      $display("seq_no_idle: phase %0d, states read:%s", phase, trail);
-      if (!acq_seen) fail($sformatf("phase %0d: ACQ never read", phase));
+      poll_not_idle(phase, first.start, model.all[1].qual_n - 8, "B", 1);
       wait_done(4 * longint'(scene.length) + 20000);
       require(0, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
       require(1, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
     end
+  endtask
+
+  // STATUS.seq from sample time first up to stop, read in the given clock phase of the
+  // strobes, must never show IDLE.
+  task poll_not_idle(int phase, longint first, longint stop, string waiting, bit need_acq);
+    string  trail;
+    int     state, last_state;
+    longint clock;
+    bit     acq_seen;
+    while (sys.cycle < adc_start_cycle + 4 * first) @(posedge sys.clk);
+    while ((sys.cycle - adc_start_cycle) % 2 != phase) @(posedge sys.clk);
+    trail      = "";
+    last_state = -1;
+    acq_seen   = 0;
+    while (sys.cycle < adc_start_cycle + 4 * stop) begin
+      read_seq(state, clock);
+      if (state != last_state) trail = {trail, $sformatf(" %0d", state)};
+      last_state = state;
+      if (state == fgr_regs_pkg::SEQ_ACQ) acq_seen = 1;
+      if (state == fgr_regs_pkg::SEQ_IDLE)
+        fail($sformatf("phase %0d: STATUS.seq IDLE at clock %0d while %s waits", phase, clock,
+                       waiting));
+    end
+    $display("seq_no_idle: phase %0d, states read up to %s:%s", phase, waiting, trail);
+    if (need_acq && !acq_seen) fail($sformatf("phase %0d: ACQ never read", phase));
   endtask
 
   // Five samples with I at full scale on chain 0, 52 to 71 sample times after the timing
@@ -192,15 +195,16 @@
   endtask
 
   // One chain, N = 64, cp 16, flat channel, QPSK, four training and eight data symbols at 7
-  // to 16 dB. The median size of the LLRs must follow the tone's SNR: a QPSK LLR is a·SNR·M,
-  // whose median over the tones is SNR/2 with the quarter scale. We allow 1.5 dB for the MMSE
-  // scale and the estimate. The record's noise must not sit at its limit of 65535.
+  // to 16 dB. The mean size of the LLRs must follow the tone's SNR: a QPSK LLR is a·SNR·M,
+  // whose mean over the tones is SNR/2 with the quarter scale. We allow 1.5 dB for the MMSE
+  // scale, the estimate and the clamp at 31. The record's noise must not sit at its limit of
+  // 65535.
   task test_llr_low_snr();
     real snr_list[4] = '{7.0, 10.0, 13.0, 16.0};
     foreach (snr_list[i]) begin
       fgr_burst b;
-      int       sizes[$];
-      real      tone_snr, median, error_db;
+      real      total, mean, tone_snr, error_db;
+      int       count;
       restart();
       port_clear();
       cfg = new_cfg(6, 16, 1);
@@ -211,24 +215,26 @@
       build_scene(b.start + b.length() + 800);
       scene.convert(rng);
       run_scenario();
+      total = 0.0;
+      count = 0;
       foreach (port_beat[j])
         for (int bit_index = 0; bit_index < 2; bit_index++) begin
           int value;
           value = be_llr(port_beat[j], bit_index);
-          sizes.push_back(value < 0 ? -value : value);
+          total += real'(value < 0 ? -value : value);
+          count++;
         end
-      sizes.sort();
-      median   = (sizes.size() > 0) ? real'(sizes[sizes.size() / 2]) : 0.0;
+      mean     = (count > 0) ? total / real'(count) : 0.0;
       tone_snr = $pow(10.0, b.snr_db / 10.0) * real'(cfg.n()) / real'(cfg.used_tones());
-      error_db = fgr_math::db10(median / (tone_snr / 2.0));
-      $display("MEASURE llr_low_snr_%0d median |LLR| %0.1f against %0.1f (%0.2f dB), noise 0x%04h",
-               int'(b.snr_db), median, tone_snr / 2.0, error_db,
+      error_db = fgr_math::db10(mean / (tone_snr / 2.0));
+      $display("MEASURE llr_low_snr_%0d mean |LLR| %0.2f against %0.2f (%0.2f dB), noise 0x%04h",
+               int'(b.snr_db), mean, tone_snr / 2.0, error_db,
                (sb.got_q.size() > 0) ? sb.got_q[0].noise[0] : 16'h0);
       require(0, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
-      if (sizes.size() == 0) fail($sformatf("%0.0f dB: no LLR seen", b.snr_db));
+      if (count == 0) fail($sformatf("%0.0f dB: no LLR seen", b.snr_db));
       else if (error_db > 1.5 || error_db < -1.5)
-        fail($sformatf("%0.0f dB: median |LLR| %0.1f, expected %0.1f within 1.5 dB", b.snr_db,
-                       median, tone_snr / 2.0));
+        fail($sformatf("%0.0f dB: mean |LLR| %0.2f, expected %0.2f within 1.5 dB", b.snr_db, mean,
+                       tone_snr / 2.0));
       if (sb.got_q.size() > 0 && sb.got_q[0].noise[0] == 16'hFFFF)
         fail($sformatf("%0.0f dB: record noise 65535, at its limit", b.snr_db));
     end
