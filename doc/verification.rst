@@ -1225,13 +1225,13 @@ longer than usual, so that a burst that hangs still shows its record.
 ====================  =====  =====================================================
 test                  build  stimulus and checks
 ====================  =====  =====================================================
-early_flush_busy      large  N = 512, cp 8, chains 0, 1 and 3, backoff 5; A with
-                             n_train 2 and one QPSK symbol, B (n_train 4, 16-QAM)
-                             20 samples after A's end; CTRL.flush at B's
-                             qualification plus 8 and at least 90 samples after
-                             A's end; C and D posted after the flush; A and B
-                             ABORTED FLUSH, C and D DONE (``+abort=1`` writes
-                             CTRL.abort with C and D queued before)
+early_flush_busy      large  N = 512, cp 8, backoff 5; A with n_train 2 and one
+                             QPSK symbol, B (n_train 4, 16-QAM) 20 samples after
+                             A's end; CTRL written at B's qualification plus 8 and
+                             at least 90 samples after A's end; A and B ABORTED, C
+                             and D DONE; one run with CTRL.flush on chains 0, 1
+                             and 3 and C and D posted after it, one with
+                             CTRL.abort on every chain and C and D queued before
 early_loss_train      large  N = 256, cp 8, every chain; A with n_train 4, two
                              256-QAM symbols, sent up to half of training symbol
                              2; B (n_train 1, one BPSK symbol) 160 samples after
@@ -1358,8 +1358,9 @@ simulation time was 17 s (``cw_hopping``), and every other run took less than 10
 ====================  ========================================  ========================================
 test                  large                                     small
 ====================  ========================================  ========================================
-early_flush_busy      fail: A and B ABORTED FLUSH as required,
-                      no record of C or D in 150,736 clocks
+early_flush_busy      fail: A and B ABORTED as required, no
+                      record of C or D in 150,736 clocks, after
+                      the flush and after the abort
 early_loss_train      fail: B sends 388 LLR beats for 194,
                       none equal to the model, and no record
                       of B or C follows

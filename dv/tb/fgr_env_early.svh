@@ -1,7 +1,6 @@
   // BURSTS THAT END EARLY
-  // Each case ends a burst before its last data symbol and sends more bursts behind it. An
-  // assertion of the design that fires stops the simulation with an error, which fails the
-  // test as well.
+  // An assertion of the design that fires stops the simulation with an error, which fails
+  // these tests as well.
 
   // One record per descriptor, none closed by the watchdog, and every DONE burst whole.
   function void check_outcomes();
@@ -93,49 +92,53 @@
     return b;
   endfunction
 
-  // Flush with both slots busy. A's single data symbol is in the back end and B has qualified
-  // when CTRL.flush is written, about 90 samples after A's end. C and D are posted after the
-  // flush. +abort=1 writes CTRL.abort instead, which leaves C and D queued.
+  // Flush, then abort, with both slots busy, one run each from reset. A's single data symbol
+  // is in the back end and B has qualified when CTRL is written, about 90 samples after A's
+  // end. The flush runs on chains 0, 1 and 3 with C and D posted after it, and the abort on
+  // every chain with C and D queued before it.
   task test_early_flush_busy();
-    fgr_burst burst[4];
-    longint   event_sample, clock;
-    bit       abort;
-    abort = $test$plusargs("abort=1");
-    cfg = early_cfg(9, 8, all_chains() & 4'hB);
-    cfg.backoff = 5;
-    burst[0] = early_burst(fgr_pkg::MOD_QPSK, 2, 1, 3000);
-    burst[1] = close_burst(fgr_pkg::MOD_QAM16, 4, 2, burst[0].start + burst[0].length() + 20);
-    burst[2] = early_burst(fgr_pkg::MOD_QPSK, 2, 2, burst[1].start + burst[1].length() + 1500);
-    burst[3] = early_burst(fgr_pkg::MOD_QAM16, 2, 2, burst[2].start + burst[2].length() + 1500);
-    foreach (burst[i]) desc.push_back(burst[i]);
-    build_scene(burst[3].start + burst[3].length() + 800);
-    scene.convert(rng);
-    show_scene();
+    for (int run_index = 0; run_index < 2; run_index++) begin
+      fgr_burst burst[4];
+      longint   event_sample, clock;
+      bit       abort;
+      abort = run_index == 1;
+      if (abort) restart();
+      cfg = early_cfg(9, 8, abort ? all_chains() : all_chains() & 4'hB);
+      cfg.backoff = 5;
+      burst[0] = early_burst(fgr_pkg::MOD_QPSK, 2, 1, 3000);
+      burst[1] = close_burst(fgr_pkg::MOD_QAM16, 4, 2, burst[0].start + burst[0].length() + 20);
+      burst[2] = early_burst(fgr_pkg::MOD_QPSK, 2, 2, burst[1].start + burst[1].length() + 1500);
+      burst[3] = early_burst(fgr_pkg::MOD_QAM16, 2, 2, burst[2].start + burst[2].length() + 1500);
+      foreach (burst[i]) desc.push_back(burst[i]);
+      build_scene(burst[3].start + burst[3].length() + 800);
+      scene.convert(rng);
+      show_scene();
 
-    // EVENT AFTER B'S QUALIFICATION
-    event_sample = probe_qualification(1, -1, -1);
-    if (event_sample < burst[0].start + burst[0].length() + 90)
-      event_sample = burst[0].start + burst[0].length() + 90;
-    $display("early_flush_busy: A ends at %0d, B at %0d, %s at %0d", burst[0].start +
-             burst[0].length(), burst[1].start, abort ? "abort" : "flush", event_sample);
-    if (abort) predict_events(event_sample, -1, 4);
-    else predict_events(-1, event_sample, 2);
+      // EVENT AFTER B'S QUALIFICATION
+      event_sample = probe_qualification(1, -1, -1);
+      if (event_sample < burst[0].start + burst[0].length() + 90)
+        event_sample = burst[0].start + burst[0].length() + 90;
+      $display("early_flush_busy: A ends at %0d, B at %0d, %s at %0d", burst[0].start +
+               burst[0].length(), burst[1].start, abort ? "abort" : "flush", event_sample);
+      if (abort) predict_events(event_sample, -1, 4);
+      else predict_events(-1, event_sample, 2);
 
-    fw.check_id();
-    fw.load_bank(cfg);
-    fw.commit();
-    for (int i = 0; i < (abort ? 4 : 2); i++) fw.post(burst[i]);
-    start_adc();
-    ctrl_at(event_sample, abort ? fgr_regs_pkg::CTRL_ABORT : fgr_regs_pkg::CTRL_FLUSH, clock);
-    if (!abort) for (int i = 2; i < 4; i++) fw.post(burst[i]);
-    for (int i = 0; i < 2; i++)
-      expect_aborted(i, abort ? fgr_pkg::CAUSE_FW_ABORT : fgr_pkg::CAUSE_FLUSH, clock);
+      fw.check_id();
+      fw.load_bank(cfg);
+      fw.commit();
+      for (int i = 0; i < (abort ? 4 : 2); i++) fw.post(burst[i]);
+      start_adc();
+      ctrl_at(event_sample, abort ? fgr_regs_pkg::CTRL_ABORT : fgr_regs_pkg::CTRL_FLUSH, clock);
+      if (!abort) for (int i = 2; i < 4; i++) fw.post(burst[i]);
+      for (int i = 0; i < 2; i++)
+        expect_aborted(i, abort ? fgr_pkg::CAUSE_FW_ABORT : fgr_pkg::CAUSE_FLUSH, clock);
 
-    wait_early();
-    for (int i = 0; i < 2; i++)
-      require(i, fgr_pkg::ST_ABORTED, abort ? fgr_pkg::CAUSE_FW_ABORT : fgr_pkg::CAUSE_FLUSH);
-    for (int i = 2; i < 4; i++) require(i, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
-    check_outcomes();
+      wait_early();
+      for (int i = 0; i < 2; i++)
+        require(i, fgr_pkg::ST_ABORTED, abort ? fgr_pkg::CAUSE_FW_ABORT : fgr_pkg::CAUSE_FLUSH);
+      for (int i = 2; i < 4; i++) require(i, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
+      check_outcomes();
+    end
   endtask
 
   // Last sample time of data window 0 of a flat channel.
