@@ -1257,10 +1257,11 @@ early_gain_swap       small  N = 128, cp 8, chain 0; A with n_train 4 and three
                              training symbol; a bank with N = 64 committed behind
                              A, so the banks swap after A's record; A ABORTED
                              GAIN_STEP, B and C DONE on the new bank
-early_preamble_512    large  N = 512, cp 16, every chain; A with n_train 1 and four
+early_preamble_512    large  N = 512, cp 8, every chain; A with n_train 1 and four
                              16-QAM symbols, sent up to 200 samples into data
                              symbol 1; B's preamble 8 samples after the stop; A
-                             TRUNCATED PREAMBLE, B DONE
+                             TRUNCATED PREAMBLE, B DONE (``+cp`` and
+                             ``+stop_symbol`` change the prefix and the symbol)
 hold_abort_acq        both   N = 64, every chain, 1 dB and 2°; CTRL.abort at the
                              qualification plus 8 with TREADY low; ``o_agc_hold``
                              low from two clocks after the write for 400 clocks,
@@ -1372,10 +1373,8 @@ early_preamble_train  fail: ``u_est.u_moment.a_wide_alone``     fail: ``u_est.u_
                       fires                                     fires
 early_gain_swap                                                 fail: ``u_est.u_acc.u_bank_hi``
                                                                 ``a_b_write_collision`` fires
-early_preamble_512    fail: B's LLRs and record differ from
-                      the model (EVM field 14 against 10,
-                      chain 3 noise 0x155 against 0x029), no
-                      assertion
+early_preamble_512    fail: ``u_sync.g_ring[3].u_ring``
+                      ``a_a_write_collision`` fires
 hold_abort_acq        fail: ``o_agc_hold`` and STATUS.hold      fail: as large
                       high after the abort, CHAIN_W0 frozen
                       600 sample times after C + 16
@@ -1420,11 +1419,15 @@ The floating-point receiver gives an erratic decision-directed EVM on the frames
 design's record, while the ideal receiver stays at -33 to -35 dB. Those frames cannot fail the
 1.0 dB rule, so the test is weaker than it looks on them. The cause was not traced.
 
+With cp 16, 24 or 128 (and cp 24 with the stop in data symbol 2) no assertion fires
+in ``early_preamble_512``, but B's LLRs and record differ from the model, and its
+record EVM is -35.6 to -36.7 dB (-10.2 dB with the stop in data symbol 2) against
+-38.2 dB in the model. With cp 8 and the stop in data symbol 2 the same assertion fires.
+
 The model counts saturated samples only from the timing report on, as the design
 does, so it predicts DONE for ``sat_before_report``. The test therefore judges that
-burst without the model. ``early_preamble_512`` and ``early_loss_train`` report
-their failure on the scoreboard, because the model predicts the rules of the
-documents there.
+burst without the model. ``early_loss_train`` reports its failure on the
+scoreboard, because the model predicts the rules of the documents there.
 
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~

@@ -327,12 +327,16 @@
   endtask
 
   // At N = 512 with four chains A stops 200 samples into its second data symbol, and B's
-  // preamble starts 8 samples after the stop.
+  // preamble starts 8 samples after the stop. +cp and +stop_symbol change the prefix and the
+  // data symbol of the stop for diagnosis.
   task test_early_preamble_512();
     fgr_burst burst[2];
-    cfg = early_cfg(9, 16, all_chains());
+    int       cp, stop_symbol;
+    if (!$value$plusargs("cp=%d", cp)) cp = 8;
+    if (!$value$plusargs("stop_symbol=%d", stop_symbol)) stop_symbol = 1;
+    cfg = early_cfg(9, cp, all_chains());
     burst[0] = early_burst(fgr_pkg::MOD_QAM16, 1, 4, 3000);
-    burst[0].cut = 16 * cfg.stf_reps + 2 * burst[0].sym_len() + 200;
+    burst[0].cut = 16 * cfg.stf_reps + (1 + stop_symbol) * burst[0].sym_len() + 200;
     burst[1] = close_burst(fgr_pkg::MOD_QAM16, 2, 2, burst[0].start + burst[0].cut + 8);
     foreach (burst[i]) desc.push_back(burst[i]);
     build_scene(burst[1].start + burst[1].length() + 800);
