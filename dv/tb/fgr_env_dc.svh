@@ -46,11 +46,11 @@
              false_count, samples);
   endfunction
 
-  // Small build, N = 64. Six times a clipped stretch (a CW of 3,000 steps and noise of 4,000
-  // steps rms, on for 5,000 of every 7,000 samples and on at its end), then a CW of 426 steps
-  // at 8.545 MHz with noise of 300 steps rms on for 2,500 of every 5,000 samples. The clipped
-  // CW lies at 40 to 400 kHz, where the DC tracker follows much of it, so each stretch leaves
-  // the estimate with an error of a few hundred steps. Each cycle has a window of its own.
+  // N = 64. Six times a clipped stretch (a CW of 3,000 steps and noise of 4,000 steps rms, on
+  // for 5,000 of every 7,000 samples and on at its end), then a CW of 426 steps at 8.545 MHz
+  // with noise of 300 steps rms on for 2,500 of every 5,000 samples. The clipped CW lies at 40
+  // to 400 kHz, where the DC tracker follows much of it and can be left far off at the end of
+  // the stretch. Each cycle has a window of its own.
   task test_cw_after_clip();
     real clip_hz[6] = '{40.0e3, -70.0e3, 110.0e3, -170.0e3, 250.0e3, -400.0e3};
     int  length;
@@ -138,7 +138,7 @@
         real ratio_db;
         ratio_db = fgr_math::db10((real'(sb.got_q[i].noise[c]) + 1.0e-3) /
                                   (real'(sb.got_q[0].noise[c]) + 1.0e-3));
-        $display("MEASURE after_foreign_gap%0d_c%0d noise %0d against %0d far from traffic (%0.1f dB)",
+        $display("MEASURE after_foreign_gap%0d_c%0d noise %0d against %0d alone (%0.1f dB)",
                  gaps[i-1], c, sb.got_q[i].noise[c], sb.got_q[0].noise[c], ratio_db);
         if (ratio_db > 1.5 || ratio_db < -1.5)
           fail($sformatf("gap %0d chain %0d: noise %0d against %0d far from traffic, 1.5 dB allowed",

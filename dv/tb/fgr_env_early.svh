@@ -198,7 +198,8 @@
     expects[0].sidx_tol         = burst[0].sym_len();
     expects[0].rec.status       = fgr_pkg::ST_ABORTED;
     expects[0].rec.cause        = fgr_pkg::CAUSE_OVERFLOW;
-    expects[0].rec.sidx         = (expects[0].wend.size() > 1) ? expects[0].wend[1] + model.admit_delay : 0;
+    expects[0].rec.sidx         = 0;
+    if (expects[0].wend.size() > 1) expects[0].rec.sidx = expects[0].wend[1] + model.admit_delay;
     configure();
     start_adc();
 

@@ -39,7 +39,8 @@
     int    list, status;
     string script;
     cfg = new_cfg(6, 16, 1);
-    for (int k = 0; k < 64; k++) if (cfg.kind[k] == fgr_pkg::TONE_PILOT) cfg.kind[k] = fgr_pkg::TONE_DATA;
+    for (int k = 0; k < 64; k++)
+      if (cfg.kind[k] == fgr_pkg::TONE_PILOT) cfg.kind[k] = fgr_pkg::TONE_DATA;
     for (int i = 0; i < 16; i++) begin
       fgr_burst b;
       b = new_burst(cfg, fgr_pkg::MOD_QAM64, 2, 3000 + 1200 * i);

@@ -81,7 +81,8 @@
   endfunction
 
   // A DONE burst must deliver every symbol with every LLR sign right, at most 1 % of its LLRs
-  // zero and a record EVM below evm_limit. With timeout_allowed a TIMEOUT (no burst found) passes as well.
+  // zero and a record EVM below evm_limit. With timeout_allowed a TIMEOUT (no burst found)
+  // passes as well.
   function void judge_burst(int index, bit timeout_allowed, real evm_limit);
     fgr_record got;
     int        nonzero, wrong, total;
@@ -101,7 +102,7 @@
     end
     port_signs(index, nonzero, wrong);
     total = desc[index].llr_beats() * fgr_pkg::bits_per_tone(desc[index].mod);
-    $display("MEASURE %s_tag%0d DONE, %0d of %0d LLRs with the wrong sign and %0d zero, EVM %0.1f dB",
+    $display("MEASURE %s_tag%0d DONE, %0d of %0d LLRs of wrong sign, %0d zero, EVM %0.1f dB",
              test, got.tag, wrong, nonzero, total - nonzero, record_evm_db(index));
     if (got.delivered != desc[index].n_sym)
       fail($sformatf("record %0d delivered %0d of %0d symbols", index, got.delivered,
@@ -113,7 +114,7 @@
       fail($sformatf("record %0d is DONE with %0d of %0d LLRs zero, at most 1 %% expected", index,
                      total - nonzero, total));
     if (record_evm_db(index) > evm_limit)
-      fail($sformatf("record %0d is DONE with EVM %0.1f dB, below %0.1f dB expected", index,
+      fail($sformatf("record %0d is DONE with EVM %0.1f dB, expected below %0.1f dB", index,
                      record_evm_db(index), evm_limit));
   endfunction
 
@@ -195,7 +196,8 @@
         @(posedge sys.clk);
       sink.hold_low = 0;
       state = -1;
-      while (state != fgr_regs_pkg::SEQ_SEARCH && sys.cycle < adc_start_cycle + 4 * longint'(second.start + 400))
+      while (state != fgr_regs_pkg::SEQ_SEARCH &&
+             sys.cycle < adc_start_cycle + 4 * longint'(second.start + 400))
         read_seq(state, clock);
       $display("MEASURE timing_arm_mid_%0d armed %0d samples into B's short training", run_index,
                (clock - adc_start_cycle) / 4 - second.start);
