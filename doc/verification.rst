@@ -1214,8 +1214,10 @@ with an error, so the test fails.
 
 The early-end tests set iq_mu to 15, which keeps the corrector at w = 0 on their
 scenes without imbalance. The model releases the corrector freeze of an ended
-burst about two symbol periods after its end, later than the design, and a moving
-w would make the next burst differ from the model in its record fields.
+burst two symbol periods after the hand-over of its last window, later than the
+design. With iq_mu at 4, burst B of ``early_loss_train`` (in its first form, B
+right after A's end) matched the model in every LLR but not in w (0xff48ff8a
+against 0xffd0fff6), CFO and EVM.
 
 Every early-end test also checks that each descriptor has exactly one record, that
 no record is ABORTED WATCHDOG, and that each DONE record delivers n_sym symbols and
