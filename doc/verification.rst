@@ -1356,7 +1356,7 @@ We ran every test of this section once with seed 1 on this revision, before any
 mend of the faults it covers (``make test BUILD=large|small TEST=<test>``). Every
 run failed, each as its case describes. A run stopped by an assertion of the
 design ends with the assertion's error instead of a ``RESULT`` line. The largest
-simulation time was 17 s (``cw_hopping``), and every other run took less than 10 s.
+simulation time was 18 s (``cw_hopping``), and every other run took less than 10 s.
 
 ====================  ========================================  ========================================
 test                  large                                     small
