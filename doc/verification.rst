@@ -1362,8 +1362,8 @@ simulation time was 18 s (``cw_hopping``), and every other run took less than 10
 test                  large                                     small
 ====================  ========================================  ========================================
 early_flush_busy      fail: A and B ABORTED as required, no
-                      record of C or D in 150,736 clocks, after
-                      the flush and after the abort
+                      record of C or D in 150,736 clocks,
+                      after the flush and after the abort
 early_loss_train      fail: B sends 388 LLR beats for 194,
                       none equal to the model, and no record
                       of B or C follows
@@ -1412,14 +1412,16 @@ clipped stretch, and with three whose clipped CW lay at 0.7 to 2.5 MHz, so it no
 runs six with the clipped CW at 40 to 400 kHz, where the DC tracker follows much of
 it. ``timing_arm_mid`` passed with det armed 1 sample before and 29 and 59 samples
 into the STF, each on another noise draw than now, so its arm points were moved
-later. The outcome at 59 samples therefore depends on the draw. ``latency_pilots_half`` passed
-(1,082 of 1,088 clocks at N = 128) with pilots on the odd tones of both sides,
-which puts them in half of the pairs, and fails with a pilot in every pair.
+later. The outcome at 59 samples therefore depends on the draw.
+``latency_pilots_half`` passed (1,082 of 1,088 clocks at N = 128) with pilots on the
+odd tones of both sides, which puts them in half of the pairs, and fails with a
+pilot in every pair.
 
 The floating-point receiver gives an erratic decision-directed EVM on the frames of
 ``no_pilot_phase``: on 8 of the 16 frames it is 1.4 to 16.8 dB worse than the
-design's record, while the ideal receiver stays at -33 to -35 dB. Those frames cannot fail the
-1.0 dB rule, so the test is weaker than it looks on them. The cause was not traced.
+design's record, while the ideal receiver stays at -33 to -35 dB. Those frames
+cannot fail the 1.0 dB rule, so the test is weaker than it looks on them. The cause
+was not traced.
 
 With cp 16, 24 or 128 (and cp 24 with the stop in data symbol 2) no assertion fires
 in ``early_preamble_512``, but B's LLRs and record differ from the model, and its
