@@ -7,8 +7,10 @@ class fgr_model_fe;
   int      num_chains;
 
   // PER-CHAIN STATE
-  longint  dc_i[4];
+  longint  dc_i[4];           // tracker
   longint  dc_q[4];
+  longint  dh_i[4];           // held estimate
+  longint  dh_q[4];
   longint  pw[4];
   longint  fl[4];
   longint  m_ii[4];
@@ -24,7 +26,15 @@ class fgr_model_fe;
   longint  snap1_i[4];
   longint  snap1_q[4];
   bit      held_prev[4];
-  longint  age[4];            // tracker updates since the last blanked beat
+  int      held_count[4];
+  longint  prev_s_i[4];       // scaled sample of the previous popped beat
+  longint  prev_s_q[4];
+  bit      prev_blanked[4];
+  bit      prev_held[4];
+  bit      prev_enabled[4];
+  bit      gate_last[4];      // gate of the last enabled, unblanked beat
+  bit      armed[4];
+  longint  age[4];            // free beats since the last blanked beat
   bit      window_open[4];    // DC window after a gain step
   int      window_count[4];
   longint  window_i[4];       // weighted code sums of the window
@@ -80,6 +90,16 @@ class fgr_model_fe;
       snap1_q[c]   = 0;
       held_prev[c] = 0;
       held[c]      = 0;
+      held_count[c]   = 0;
+      prev_s_i[c]     = 0;
+      prev_s_q[c]     = 0;
+      prev_blanked[c] = 1;
+      prev_held[c]    = 0;
+      prev_enabled[c] = 0;
+      gate_last[c]    = 0;
+      armed[c]        = 0;
+      dh_i[c]      = 0;
+      dh_q[c]      = 0;
       age[c]       = 0;
       window_open[c]  = 0;
       window_count[c] = 0;
@@ -142,13 +162,16 @@ class fgr_model_fe;
       // runs its DC state as an enabled one does.
       opens = 0;
       if (held[c] && !held_prev[c]) begin
+        held_count[c] = 0;
         if (age[c] >= (longint'(1) << cfg.dc_shift)) begin
-          dc_i[c]    = snap1_i[c];
-          dc_q[c]    = snap1_q[c];
-          snap0_i[c] = dc_i[c];
-          snap0_q[c] = dc_q[c];
-        end else if (!blanked) begin
-          opens = 1;
+          dh_i[c]    = snap1_i[c];
+          dh_q[c]    = snap1_q[c];
+          snap0_i[c] = dh_i[c];
+          snap0_q[c] = dh_q[c];
+        end else begin
+          dh_i[c] = dc_i[c];
+          dh_q[c] = dc_q[c];
+          opens   = !blanked;
         end
       end else if (!held[c] && sidx % 64 == 0) begin
         snap1_i[c] = snap0_i[c];
@@ -158,17 +181,34 @@ class fgr_model_fe;
       end
       held_prev[c] = held[c];
 
-      // SCALING AND DC
+      // SCALING AND DC REMOVAL
       s_i = longint'(code_i[c]) <<< 3;
       s_q = longint'(code_q[c]) <<< 3;
-      y_i = s_i - ((dc_i[c] + (1 << 14)) >>> 15);
-      y_q = s_q - ((dc_q[c] + (1 << 14)) >>> 15);
-      if (!blanked && !held[c]) begin
-        dc_i[c] = dc_i[c] + (((s_i <<< 15) - dc_i[c]) >>> cfg.dc_shift);
-        dc_q[c] = dc_q[c] + (((s_q <<< 15) - dc_q[c]) >>> cfg.dc_shift);
-      end
+      y_i = s_i - (((held[c] ? dh_i[c] : dc_i[c]) + (1 << 14)) >>> 15);
+      y_q = s_q - (((held[c] ? dh_q[c] : dc_q[c]) + (1 << 14)) >>> 15);
 
-      // AGE AND DC WINDOW
+      // TRACKER STEP
+      // The step uses the previous popped beat, whose gate is known by now.
+      if (!prev_blanked[c] && (!prev_enabled[c] || !gate_last[c] || (!prev_held[c] && !armed[c])))
+      begin
+        dc_i[c] = dc_i[c] + (((prev_s_i[c] <<< 15) - dc_i[c]) >>> cfg.dc_shift);
+        dc_q[c] = dc_q[c] + (((prev_s_q[c] <<< 15) - dc_q[c]) >>> cfg.dc_shift);
+      end
+      if (blanked) armed[c] = 0;
+      prev_s_i[c]     = s_i;
+      prev_s_q[c]     = s_q;
+      prev_blanked[c] = blanked;
+      prev_held[c]    = held[c];
+      prev_enabled[c] = enabled;
+
+      // COPY, AGE AND DC WINDOW
+      if (held[c]) begin
+        if (held_count[c] == 63 && !armed[c]) begin
+          dc_i[c] = dh_i[c];
+          dc_q[c] = dh_q[c];
+        end
+        if (held_count[c] < 64) held_count[c]++;
+      end
       if (blanked) age[c] = 0;
       else if (!held[c] && age[c] < (longint'(1) << 16) - 1) age[c]++;
       if (opens) begin
@@ -184,12 +224,12 @@ class fgr_model_fe;
         window_q[c] += window_weight[window_count[c]] * longint'(code_q[c]);
         window_count[c]++;
         if (window_count[c] == 46) begin
-          dc_i[c]        = 64 * window_i[c];
-          dc_q[c]        = 64 * window_q[c];
-          snap0_i[c]     = dc_i[c];
-          snap0_q[c]     = dc_q[c];
-          snap1_i[c]     = dc_i[c];
-          snap1_q[c]     = dc_q[c];
+          dh_i[c]        = 64 * window_i[c];
+          dh_q[c]        = 64 * window_q[c];
+          snap0_i[c]     = dh_i[c];
+          snap0_q[c]     = dh_q[c];
+          snap1_i[c]     = dh_i[c];
+          snap1_q[c]     = dh_q[c];
           age[c]         = (longint'(1) << 16) - 1;
           window_open[c] = 0;
         end
@@ -233,6 +273,8 @@ class fgr_model_fe;
         p     = y_i * y_i + y_q * y_q;
         pw[c] = pw[c] + ((p - pw[c]) >>> 4);
         gate  = (pw[c] <<< 16) > (fl[c] <<< 3);
+        gate_last[c] = gate;
+        if (!gate) armed[c] = 1;
         if ((pw[c] <<< 16) < fl[c]) begin
           fl[c] = fl[c] - ((fl[c] - (pw[c] <<< 16)) >>> 6);
         end else begin
@@ -285,7 +327,9 @@ class fgr_model_det;
 
   // OPEN TRIGGER
   longint  trig_n;
-  longint  r_re, r_im, l_re, l_im, s_sum;
+  longint  r_re, r_im, s_sum;
+  longint  l_re[3];                   // lag-8 sums of the three 16-sample parts
+  longint  l_im[3];
   int      above_count;
   bit      clipped;
 
@@ -456,8 +500,8 @@ class fgr_model_det;
           ev_trig     = 1;
           r_re        = 0;
           r_im        = 0;
-          l_re        = 0;
-          l_im        = 0;
+          l_re        = '{0, 0, 0};
+          l_im        = '{0, 0, 0};
           s_sum       = 0;
           above_count = 0;
           clipped     = 0;
@@ -465,17 +509,21 @@ class fgr_model_det;
         end
       end
       QUAL: begin
+        int part;
+        part = int'((n - trig_n - 1) / 16);
         r_re  += c_sum_re;
         r_im  += c_sum_im;
-        l_re  += l_sum_re;
-        l_im  += l_sum_im;
+        l_re[part] += l_sum_re;
+        l_im[part] += l_sum_im;
         s_sum += p_sum;
         if (above) above_count++;
         for (int c = 0; c < num_chains; c++) if (cfg.chain_mask[c] && fe.clip[c]) clipped = 1;
         if (n == trig_n + longint'(fgr_pkg::DET_Q)) begin
+          longint lag8;
+          lag8 = 0;
+          for (int i = 0; i < 3; i++) lag8 += lead(mag(l_re[i], l_im[i]));
           if (above_count >= cfg.det_plateau &&
-              256 * mag(r_re, r_im) > 128 * s_sum + 2 * longint'(cfg.det_cw) * lead(mag(l_re, l_im)) &&
-              !clipped) begin
+              256 * mag(r_re, r_im) > 128 * s_sum + 2 * longint'(cfg.det_cw) * lag8 && !clipped) begin
             int shift;
             shift   = bits_needed(r_re) > bits_needed(r_im) ? bits_needed(r_re) : bits_needed(r_im);
             shift   = (shift > 24) ? shift - 24 : 0;
