@@ -194,11 +194,11 @@ Model
 ~~~~~
 
 The front-end and control model steps once per sample time, in the order of the
-datapath: fe (scaling, DC, gate, floor, moments, corrector), det (metric, floors,
-trigger, qualification, R16), cfo (coarse angle with the empty-bin test, NCO,
-rotation through a bit-exact model of ``fgr_cordic``), sync (template metric,
-search, first path, windows with their leads, prefix correlation and commit) and the
-ctl rules of the interface document. Clock-level timing enters only where the
+datapath: fe (scaling, DC tracker and held estimate, gate, floor, moments,
+corrector), det (metric, floors, trigger, qualification, R16), cfo (coarse angle
+with the empty-bin test, NCO, rotation through a bit-exact model of
+``fgr_cordic``), sync (template metric, search, first path, windows with their
+leads, prefix correlation and commit) and the ctl rules of the interface document. Clock-level timing enters only where the
 documents tie it to sample times:
 
 - the coarse load takes effect ceil((NUM_CHAINS + 26)/4) sample times after the
@@ -263,8 +263,10 @@ Each descriptor carries the bank it was posted with. When the head holds a bank
 other than the active one, the model keeps the detector disarmed and swaps banks
 at the first sample time with both slots free, then takes the new numerology, tone
 map, template and chain_mask from there. A swap never changes the sample count. A
-chain enabled by a swap resumes its DC tracker and corrector from the state it held
-when it was disabled, as the fe section gives it.
+chain runs its DC tracker, snapshots and held estimate on every sample while it is
+disabled, so a chain that a swap enables starts with them settled on its own input
+and resumes its corrector, floor and moments from the state it held when it was
+disabled, as the fe section gives it.
 
 The front watchdog is modelled for the two states that wait on det and sync. A taken
 trigger still pending W sample times after its trigger sample counts as rejected,
@@ -292,6 +294,20 @@ windows from data symbol d + 4 on, and every later window, the record's sample
 index and the latency figure follow the moved windows.
 
 The model is checked without the design by ``dv/tb/selftest`` (see Self-test).
+
+fe's gated DC tracker with its held estimate and det's lag-8 term over three parts
+were compared with the design in a subset of the lists only (seed 1):
+
+- small build: ``cw_burst``, ``cw_before_burst``, ``dc_hold_evm``,
+  ``dc_hold_noise``, ``cw_only``, ``clip_only``, ``false_detect``, ``burst_qam64``,
+  ``gain_step``, ``dc_agc_step`` and ``detect_6db``
+- large build: ``gain_step_stf``, ``dc_hold_evm``, ``cw_burst``, ``burst_rand``,
+  ``mask_swap``, ``dc_mask_swap`` and ``dc_agc_step``
+
+Every LLR beat and record field matched except in ``dc_mask_swap``, whose bank
+swap the model places late (see the readings below). ``dc_agc_step`` and
+``detect_6db`` still miss their targets with design and model equal. The rest of
+the lists was not run on these rules.
 
 Readings of the documents
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -339,6 +355,13 @@ open until the documents settle it.
 - The bank swap is placed at the model's own slot-free estimate. Only the bursts after
   the swap see its sample time, through the state that a newly enabled chain resumes,
   and ``mask_swap`` puts the swap in a gap of more than 2,000 samples of noise.
+  ``dc_mask_swap`` (large build) has a gap of 600 samples. The model swaps at
+  sample time 3999, while the design had swapped when the test read SAMPLE_CNT as
+  3707. fe's floor on the chains that the swap enables then starts to fall later,
+  their gate opens later, and w and the noise of those chains differ in the next
+  two records. A copy of the model forced to swap at sample time 3711 matched
+  every LLR beat and record field of the test, and no other swap time from 3560
+  to 3720 did.
 
 Tests
 -----
