@@ -30,6 +30,8 @@ class fgr_model_burst;
   bit                  have_resid;
   int                  tph[8];
   longint              commit_at;
+  longint              train0_wend = -1;  // training window 0, for the commit phase
+  int                  cph;               // phase that r gathered up to the commit
   fgr_pkg::fgr_win_t   held_win[$];      // emitted windows waiting for their push
   fgr_model_be         be;               // one back-end model per burst, so that two can overlap
   int                  w_re[4];           // corrector w captured at the timing point
@@ -92,6 +94,7 @@ class fgr_model;
   longint             commit_target;
   longint             commit_resid;
   bit                 commit_pending;
+  fgr_model_burst     commit_burst;
   longint             corr_target[$];     // pilot corrections taken and not yet applied
   int                 corr_dphase[$];
   int                 corr_dinc[$];
@@ -320,6 +323,7 @@ class fgr_model;
     if (commit_pending && n >= commit_target) begin
       inc = wrap24(inc + commit_resid);
       commit_pending = 0;
+      commit_phase(commit_burst);
     end
     while (tail_at.size() > 0 && n >= tail_at[0]) begin
       fgr_model_burst tail_owner;
@@ -832,6 +836,7 @@ class fgr_model;
       if (trace) $display("model %0d: window wend %0d train %0d idx %0d lead %h base %0d clock 4n+%0d",
                           n, win.wend, win.tag.train, win.tag.idx, win.lead, win.base, k - 4 * n);
       b.last_clock = k;
+      if (win.tag.train && win.tag.idx == 0) b.train0_wend = wend;
       if (win.tag.last) end_hold(b, k + window_lag);
       if (b.slot == 0) slot0_clocks.push_back(k);
       b.next_win++;
@@ -942,9 +947,23 @@ class fgr_model;
           commit_pending = 1;
           commit_target  = b.commit_at;
           commit_resid   = b.have_resid ? b.resid : 0;
+          commit_burst   = b;
         end
       end
     end
+  endfunction
+
+  // COMMIT PHASE
+  function void commit_phase(fgr_model_burst b);
+    longint twice;
+    twice = 0;
+    if (b.train0_wend >= 0) begin
+      twice = 2 * (commit_target - b.train0_wend) + b.nn - 1;
+      if (twice < 0) twice = 0;
+      if (twice > 16383) twice = 16383;
+    end
+    b.cph = int'(fgr_model_cordic::wrap((commit_resid * twice + 256) >>> 9, 16));
+    if (trace) $display("model: commit phase of tag %0d %0d", b.desc.tag, b.cph);
   endfunction
 
   // Hands emitted windows to the back-end model once nothing holds them.
@@ -971,7 +990,8 @@ class fgr_model;
         b.exp.wend.push_back(win.wend);
       end
       if (win.tag.train && win.tag.idx == 0) b.be.est.burst_inc = est_slot_inc[b.slot];
-      if (!win.tag.train) b.be.data_increment(int'(inc_at[win.wend]));
+      if (!win.tag.train)
+        b.be.data_increment(int'(inc_at[win.wend]), b.have_resid ? b.cfo_inc : 0, b.cph);
       b.be.push_window(win, re, im, win.tag.train ? b.tph[win.tag.idx[2:0]] : 0, int'(inc));
     end
     if (!b.finished && b.next_win >= b.desc.n_train + b.desc.n_sym &&
@@ -983,7 +1003,7 @@ class fgr_model;
   // the last symbol's loop update, and cfo takes the sum at the next sample time unless
   // another slot owns the NCO or a coarse load is in progress by then. The model places the
   // loop update from the latency budget's bounds up to the eq pass, the pilot entries at
-  // their beat rate, 20 clocks of eq and pilot's 44 or 52 clocks from its last pilot.
+  // their beat rate, 20 clocks of eq and pilot's 40 or 52 clocks from its last pilot.
   function void tail_correction(fgr_model_burst b, longint n);
     fgr_be_pilot pilot;
     int          dphase, dinc, enabled, pilots, per_entry;
@@ -1011,7 +1031,7 @@ class fgr_model;
       if (pilot_pair) pilots++;
     end
     per_entry = (num_chains == 1) ? 4 : ((enabled > 2) ? enabled : 2);
-    clocks = 24 + enabled * b.nn + b.nn + 40 + pilots * per_entry + 20 + ((num_chains == 1) ? 44 : 52) + 2;
+    clocks = 24 + enabled * b.nn + b.nn + 40 + pilots * per_entry + 20 + ((num_chains == 1) ? 40 : 52) + 2;
     tail_at.push_back(last_wend(b) + (clocks + 3) / 4);
     tail_dphase.push_back(dphase);
     tail_dinc.push_back(dinc);

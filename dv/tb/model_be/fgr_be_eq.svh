@@ -304,6 +304,19 @@ class fgr_be_eq;
     psi = (psi - 2 * inc * longint'(symbol_len) - (longint'(step) <<< 9)) & longint'(24'hFFFFFF);
   endfunction
 
+  // PHASE WITHOUT PILOTS
+  static function longint plain_phase(longint inc_fine, longint inc_symbol, longint commit_phase,
+                                      int n_train, int index, int symbol_len);
+    longint limit = (longint'(1) <<< 17) - 1;
+    longint offset = fgr_be_util::sign_extend(inc_fine - inc_symbol, 24);
+    longint distance = longint'(n_train + index) * longint'(symbol_len);
+    if (offset == 0) return fgr_be_util::sign_extend(commit_phase, 16);
+    if (offset > limit) offset = limit;
+    if (offset < -limit) offset = -limit;
+    if (distance > limit) distance = limit;
+    return fgr_be_util::sign_extend((offset * distance + 128) >>> 8, 16);
+  endfunction
+
   // DATA PASS
   // combined outputs of one entry
   function void combine(int e, const ref longint b0_re[4], const ref longint b0_im[4],

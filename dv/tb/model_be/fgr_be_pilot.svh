@@ -109,9 +109,9 @@ class fgr_be_pilot;
     longint u0;
     longint det;
     longint num_slope;
-    longint num_phase;
     longint mant;
     longint recip;
+    longint recip_p;
     longint common;
     longint fit;
     longint base;
@@ -120,6 +120,8 @@ class fgr_be_pilot;
     longint meas;
     longint err;
     int     len;
+    int     len_p;
+    int     weight;
     int     shift;
     phase = 0;
     slope = 0;
@@ -147,23 +149,30 @@ class fgr_be_pilot;
     end
     det = s1 * skk - sk * sk;
     num_slope = s1 * skd - sk * sd;
-    num_phase = skk * sd - sk * skd;
-    if (det == 0) begin
-      fit   = 0;
-      phase = u0;
-    end else begin
+
+    // COMMON PHASE, mean residual angle
+    len_p = fgr_be_lib::bitlen(s1);
+    recip_p = fgr_be_lib::div(1, s1 << (16 - len_p), 26, 13);
+    common = (sd * recip_p + (longint'(1) <<< (len_p + 9))) >>> (len_p + 10);
+    phase = fgr_be_util::sign_extend(u0 + common, 16);
+
+    // SLOPE AND SPREAD WEIGHT
+    fit = 0;
+    weight = 0;
+    if (det != 0) begin
       len = fgr_be_lib::bitlen(det);
       mant = len >= 16 ? det >> (len - 16) : det << (16 - len);
       recip = fgr_be_lib::div(1, mant, 26, 13);
       fit = fgr_be_util::sat((num_slope * recip + (longint'(1) <<< (len + 5))) >>> (len + 6), 16);
       if (fit < -32767) fit = -32767;
-      common = (num_phase * recip + (longint'(1) <<< (len + 9))) >>> (len + 10);
-      phase = fgr_be_util::sign_extend(u0 + common, 16);
+      weight = len_p + 8 - len;
+      if (weight < 0) weight = 0;
+      if (weight > 15) weight = 15;
     end
 
     // DRIFT UPDATE AND RAMP
     meas = -((fit + ramp) <<< shift);
-    err  = meas - pred;
+    err  = det == 0 ? 0 : (meas - pred) >>> weight;
     tau  = clip(pred + (err >>> drift_shift), TAU_MAX);
     rate = clip(rate + ((err <<< 8) >>> (2 * drift_shift + 1)), RATE_MAX);
     slope = (-tau) >>> shift;

@@ -34,6 +34,8 @@ class fgr_model_be;
   int                  fft_sat_events;
   int                  window_inc;        // increment that derotated the next data window
   bit                  window_inc_set;
+  int                  fine_inc;          // inc_fin and cph at the go of the next data window
+  int                  commit_phase;
 
   // expected LLR beats in stream order
   fgr_pkg::fgr_llr_t   llr_q[$];
@@ -72,6 +74,8 @@ class fgr_model_be;
     drops_pending = 0;
     solved = 1'b0;
     window_inc_set = 1'b0;
+    fine_inc = 0;
+    commit_phase = 0;
     fft_sat_events = 0;
     llr_q.delete();
     eq_tone_q.delete();
@@ -83,10 +87,13 @@ class fgr_model_be;
   endfunction
 
   // The front model gives inc(wend) of a data window before its push_window, and eq turns
-  // the image terms with it. Without it the increment of push_window is taken.
-  function void data_increment(int inc);
+  // the image terms with it. Without it the increment of push_window is taken. A map
+  // without pilots also takes the slot's fine estimate and commit phase from here.
+  function void data_increment(int inc, int inc_fine, int cph);
     window_inc = inc;
     window_inc_set = 1'b1;
+    fine_inc = inc_fine;
+    commit_phase = cph;
   endfunction
 
   // SYMBOL WINDOW
@@ -255,6 +262,9 @@ class fgr_model_be;
 
     // DATA TONES AFTER THE PHASE IS KNOWN
     pilot.finish_symbol(phase, slope);
+    if (pilot.theta.size() == 0)
+      phase = fgr_be_eq::plain_phase(longint'(fine_inc), nco_inc, longint'(commit_phase),
+                                     int'(burst_plan.n_train), int'(tag.idx), n + int'(active_cfg.cp));
     foreach (data_x[j])
       data_tone(tag, data_tone_index[j], data_x[j], data_scale[j], phase, slope,
                 j == data_x.size() - 1);
