@@ -38,10 +38,12 @@ method                                    use
                                           units) and the NCO increment at that window, which
                                           turns the image of a data window that
                                           ``data_increment`` has not given one
-``data_increment(inc)``                   inc(wend) of the next data window, the increment
+``data_increment(inc, inc_fin, cph)``     inc(wend) of the next data window, the increment
                                           that derotated it, for the image rotation of that
                                           symbol (without it the increment of
-                                          ``push_window`` is taken, as in the self-test)
+                                          ``push_window`` is taken, as in the self-test),
+                                          and the burst's fine estimate and commit phase
+                                          for a map without pilots
 ``drop_symbol()``                         the next data window is dropped by ctl
 ``llr_q``                                 expected beats in stream order, tag exponents filled
 ``finish_burst(evm, noise, ratio)``       DONE-record fields at the end of the burst, with
@@ -267,9 +269,13 @@ and carrier loop. Each data symbol with pilots is handled in the order of the
 section: the prediction from the state of the previous symbol (with a whole
 sample taken out at the symbol where a slip takes effect), the phase fit of the
 pilots after the predicted ramp, the update of tau and rate, the slip decision and
-the loop update. ``finish_symbol`` returns o_pc, the phase and the ramp of the
-updated tau, which eq applies to the symbol's data tones. A symbol without pilots
-leaves the state untouched and counts no symbol, as fgr_pilot sees no beat of it.
+the loop update. The phase is u_0 plus the mean of the relative angles through
+the reciprocal R_P, so it never takes the fitted slope. The slope is fitted only
+when D is not zero, and its error reaches the filter shifted down by the spread
+weight w. A single pilot leaves the filter coasting on its rate. ``finish_symbol``
+returns o_pc, the phase and the ramp of the updated tau, which eq applies to the
+symbol's data tones. A symbol without pilots leaves the state untouched and counts
+no symbol, as fgr_pilot sees no beat of it.
 
 ``configure(cfg, n_sym)`` takes CFG5, backoff, cp and the burst's n_sym. Until it
 is called the loop and the slips are off and the filter runs with drift_shift 3,
@@ -305,6 +311,60 @@ not, because pilot never sends it.
 
 The model keeps, per burst, the data symbols at which slips took effect and the
 count of corrections applied, refused and late, for the loop tests.
+
+Symbols without pilots
+~~~~~~~~~~~~~~~~~~~~~~
+
+When the schedule has no pilot entry, ``fgr_be_eq::plain_phase`` gives the
+phase of each data symbol from the Pilot section's rule, with a slope of zero.
+Its inputs come with every data window through ``data_increment``:
+
+- inc_d is inc(wend) of the window, the increment that turns its image terms
+- inc_fin is the burst's last fine estimate (coarse + r), or zero when cfo made
+  none for the burst because its slot did not own the NCO
+- cph is the burst's commit phase, zero until the commit has taken effect
+
+cfo's o_cph is not seen at the ports, so the front model forms it from the CFO
+section's commit phase rule. In the sample time at which the burst's commit takes
+effect it takes D2 from the commit target and the wend of the burst's training
+window 0, with r of that commit, and a coarse load that drops the commit leaves
+cph at zero. The burst's plan clears both values in eq, and the model keeps them
+with the burst. A symbol derotated before the commit has a = r, so it never
+reads cph, and the hand-over of its window may come before or after the commit.
+
+Top-level runs
+~~~~~~~~~~~~~~
+
+We ran these tests on seed 1 with the rules above. The back end matched the design
+wherever the front model's samples did. The remaining mismatches come from the
+front model, whose corrector w and fine estimate are one LSB off in some bursts
+after the changes to fe, and from est's ratio and noise fields.
+
+=====  ==========================  =============================================
+build  test                        result
+=====  ==========================  =============================================
+large  cfo_step                    tag 257 (100 symbols) bit-exact, tag 256 differs
+                                   with w of chain 3
+large  case_n64_no_pilots          tags 261 to 263, whose w alone differs, have 1
+                                   to 4 mismatched beats of 104, against 64 to 104
+                                   with a zero phase, and the others differ with
+                                   their fine estimate or w
+large  case_n64_pilots_adjacent    every LLR beat matches, records differ in w
+large  latency                     every LLR beat matches (527 clocks), the ratio
+                                   of chain 2 differs
+large  pilots_many                 tag 257 matches in every beat and correction,
+                                   tag 256 differs after a fine estimate one LSB off
+large  clock_ppm, burst_qam64,     differ after w or the fine estimate
+       lms_drift
+small  latency                     passes (307 clocks)
+small  case_n64_pilots_adjacent    every LLR beat matches, records differ in w,
+                                   ratio and the fine estimate
+small  case_n64_no_pilots,         differ after w or the fine estimate
+       pilots_many
+=====  ==========================  =============================================
+
+With the previous least-squares phase and without the drift weight, the same
+cfo_step run gave 600 mismatched beats in tag 257.
 
 Burst weights
 -------------
