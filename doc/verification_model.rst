@@ -364,7 +364,9 @@ small  case_n64_no_pilots,         differ after w or the fine estimate
 =====  ==========================  =============================================
 
 With the previous least-squares phase and without the drift weight, the same
-cfo_step run gave 600 mismatched beats in tag 257.
+cfo_step run gave 600 mismatched beats in tag 257. The model self-test passed
+again on seeds 1 to 16 with these rules (128 of 128 bursts each, noise-free EVM
+-60.4 to -63.7 dB). The rest of the test lists was not run.
 
 Burst weights
 -------------
