@@ -22,6 +22,9 @@ class fgr_model_burst;
   int                  delivered;
   longint              cut_at;            // windows ending at or after this are dropped
   int                  sat_count;
+  longint              sat_report = -1;   // clock of the timing report until its beats are counted
+  longint              win_clock[$];      // clocks in which the windows reach ctl
+  longint              last_win_clock = -1;
   // prefix correlation and fine CFO
   int                  next_cpc;
   longint              sum_re;
@@ -78,6 +81,7 @@ class fgr_model;
   longint             rot_re[4][];
   longint             rot_im[4][];
   longint             metric[];
+  bit                 sat_at[4][];        // saturated beats of the enabled chains
 
   // NCO
   longint             phase;
@@ -193,6 +197,7 @@ class fgr_model;
       rot_im[c] = new[scene.length];
     end
     metric  = new[scene.length];
+    for (int c = 0; c < 4; c++) sat_at[c] = new[scene.length];
     inc_at  = new[scene.length];
     phase   = 0;
     inc     = 0;
@@ -293,7 +298,12 @@ class fgr_model;
       fe_re[c][n] = fe.x_re[c];
       fe_im[c][n] = fe.x_im[c];
       if (c < num_chains && pc.chain_mask[c] && fe.gain_step[c]) gain_log.push_back(n);
+      sat_at[c][n] = c < num_chains && pc.chain_mask[c] && fe.sat[c];
     end
+
+    // A saturation that ends a burst can drop the hold for det's next sample time, so the
+    // bursts see this sample time before det does.
+    gain_and_saturation(n);
     det.hold = 0;
     foreach (hold_on_q[i])
       if (4 * n + 14 >= hold_on_q[i] && (hold_off_q[i] < 0 || 4 * n + 14 < hold_off_q[i]))
@@ -361,7 +371,6 @@ class fgr_model;
     metric_at(n);
 
     // SEQUENCER EVENTS
-    gain_and_saturation(n);
     if (det.ev_trig) on_trigger(n);
     if (det.ev_qual) on_qualify(n, scene);
     if (det.ev_rej && trig_taken) begin
@@ -401,27 +410,37 @@ class fgr_model;
     return queue.size() > 0 && queue[0].posted_at <= n;
   endfunction
 
+  // Beat clock in which SAMPLE_CNT changes to sample time s.
+  function longint count_clock(longint s);
+    return 4 * s + end_lag - 1;
+  endfunction
+
   // CTRL.abort ends the bursts in flight, the one in acquisition included. CTRL.flush
   // also ends every descriptor posted before it. The sample index is n, and a burst
-  // with data symbols ends at a symbol boundary that the model does not place.
+  // with data symbols ends at a symbol boundary that the model does not place. The write
+  // is taken in the first clock in which SAMPLE_CNT shows n, as the tests place it.
   function void firmware_end(longint n, fgr_pkg::fgr_cause_e cause);
     fgr_model_burst kept[$];
     if (trace) $display("model %0d: firmware %s", n, cause.name());
+
+    // ACQUISITION, record ready once SAMPLE_CNT reaches n + 16
     if (acq != null) begin
       fw_record(acq, n, cause);
       acq.finished = 1;
       slot_free_at[acq.slot] = n + 1;
       foreach (freeze_off_q[i]) if (i == acq.freeze_index && freeze_off_q[i] < 0)
-        freeze_off_q[i] = 4 * n + freeze_lag;
-      end_hold(acq, 4 * n + freeze_lag);
+        freeze_off_q[i] = count_clock(n + 16);
+      end_hold(acq, count_clock(n) + 1);
       acq = null;
     end
+
+    // BURSTS IN FLIGHT
     foreach (flight[i]) begin
       if (flight[i].ended || flight[i].finished) continue;
       fw_record(flight[i], n, cause);
       flight[i].cut_at = n;
       flight[i].ended  = 1;
-      end_hold(flight[i], 4 * n + freeze_lag);
+      end_hold(flight[i], count_clock(n) + 1);
     end
     if (cause != fgr_pkg::CAUSE_FLUSH) return;
     if (trig_taken) begin
@@ -496,7 +515,7 @@ class fgr_model;
     foreach (flight[i]) begin
       fgr_model_burst b;
       b = flight[i];
-      if (b.ended || m < b.t_point || m > last_wend(b)) continue;
+      if (b.ended || m < b.t_point || !before_last_window(b, 4 * m - 2)) continue;
       for (int c = 0; c < num_chains; c++)
         if (pc.chain_mask[c] && scene.agc[c][m] != scene.agc[c][m-1]) begin
           end_hold(b, 4 * m - 1);
@@ -753,6 +772,7 @@ class fgr_model;
     end
     acq.u_tim      = n;
     acq.tim_clock  = 4 * n;
+    acq.sat_report = 4 * n + fail_lag - 1;
     acq.next_win   = 0;
     acq.last_clock = 4 * n;
     flight.push_back(acq);
@@ -832,7 +852,11 @@ class fgr_model;
       if (trace) $display("model %0d: window wend %0d train %0d idx %0d lead %h base %0d clock 4n+%0d",
                           n, win.wend, win.tag.train, win.tag.idx, win.lead, win.base, k - 4 * n);
       b.last_clock = k;
-      if (win.tag.last) end_hold(b, k + window_lag);
+      b.win_clock.push_back(k + window_lag - 1);
+      if (win.tag.last) begin
+        b.last_win_clock = k + window_lag - 1;
+        end_hold(b, k + window_lag);
+      end
       if (b.slot == 0) slot0_clocks.push_back(k);
       b.next_win++;
       if (!win.tag.train && win.tag.idx >= 3) release_results(b, int'(win.tag.idx) - 3, wend, n);
@@ -1122,15 +1146,24 @@ class fgr_model;
     return 24 + enabled * b.nn + b.nn + 40 + entries * ((enabled > 2) ? enabled : 2) + 40;
   endfunction
 
-  // Gain steps and saturation between the timing point and the last data window.
+  // GAIN STEPS AND SATURATION
+  // Both count from the timing point until the last data window reaches ctl. ctl sees a
+  // gain step of sample time n in beat clock 4n - 2, and the beat of chain c of sample
+  // time n in 4n + c + 12.
+  function bit before_last_window(fgr_model_burst b, longint clock);
+    return b.last_win_clock < 0 || clock < b.last_win_clock;
+  endfunction
+
   function void gain_and_saturation(longint n);
     foreach (flight[i]) begin
       fgr_model_burst b;
       b = flight[i];
-      if (b.ended || n < b.t_point || n > last_wend(b)) continue;
-      for (int c = 0; c < num_chains; c++) begin
-        if (!pc.chain_mask[c]) continue;
-        if (fe.gain_step[c]) begin
+      if (b.ended || n < b.t_point) continue;
+
+      // GAIN STEP
+      if (before_last_window(b, 4 * n - 2))
+        for (int c = 0; c < num_chains; c++) begin
+          if (!pc.chain_mask[c] || !fe.gain_step[c]) continue;
           b.exp.rec.status = fgr_pkg::ST_ABORTED;
           b.exp.rec.cause  = fgr_pkg::CAUSE_GAIN_STEP;
           b.exp.rec.sidx   = n + gain_lag;
@@ -1139,18 +1172,67 @@ class fgr_model;
           end_hold(b, 4 * n - 1);
           break;
         end
-      end
       if (b.ended) continue;
-      if ((n - b.t_point) % sym == 0) b.sat_count = 0;
-      for (int c = 0; c < num_chains; c++) if (pc.chain_mask[c] && fe.sat[c]) b.sat_count++;
-      if (b.sat_count > cfg.sat_limit) begin
-        b.exp.rec.status = fgr_pkg::ST_SATURATED;
-        b.exp.rec.cause  = fgr_pkg::CAUSE_NONE;
-        b.exp.rec.sidx   = n;
-        b.cut_at         = n;
-        b.ended          = 1;
-        end_hold(b, 4 * n + end_lag);
+
+      // SATURATED BEATS
+      // Beats up to the timing report are counted from the history once the report's
+      // clock has passed. A window restarts the count from its own clock on.
+      for (int c = 0; c < num_chains; c++) begin
+        longint clock;
+        clock = 4 * n + c + 12;
+        if (b.sat_report >= 0) begin
+          if (clock <= b.sat_report) continue;
+          saturation_before_report(b);
+          if (b.ended) break;
+        end
+        while (b.win_clock.size() > 0 && b.win_clock[0] <= clock) begin
+          void'(b.win_clock.pop_front());
+          b.sat_count = 0;
+        end
+        if (!before_last_window(b, clock)) break;
+        if (!sat_at[c][n]) continue;
+        b.sat_count++;
+        if (b.sat_count > cfg.sat_limit) begin
+          b.exp.rec.status = fgr_pkg::ST_SATURATED;
+          b.exp.rec.cause  = fgr_pkg::CAUSE_NONE;
+          b.exp.rec.sidx   = n;
+          b.cut_at         = n;
+          b.ended          = 1;
+          end_hold(b, 4 * n + end_lag);
+          break;
+        end
       end
+      if (!b.ended && b.sat_report >= 0 && 4 * (n + 1) + 12 > b.sat_report) saturation_before_report(b);
     end
+  endfunction
+
+  // Saturated beats from the timing point T, or from SAMPLE_CNT of the report's clock
+  // minus 254, up to that clock, counted in the next one. Over sat_limit the burst ends
+  // there with T as index and cut, and hold and freeze fall one clock later.
+  function void saturation_before_report(fgr_model_burst b);
+    longint first, count, report;
+    report = b.sat_report;
+    b.sat_report = -1;
+    first = (report - end_lag + 1) / 4 - 254;
+    if (first < b.t_point) first = b.t_point;
+    if (first < 0) first = 0;
+    count = 0;
+    for (longint s = first; 4 * s + 12 <= report; s++)
+      for (int c = 0; c < num_chains; c++)
+        if (4 * s + c + 12 <= report && sat_at[c][s]) count++;
+    if (trace) $display("model: tag %0d has %0d saturated beats from %0d up to its timing report",
+                        b.desc.tag, count, first);
+    if (count <= cfg.sat_limit) begin
+      b.sat_count = int'(count);
+      return;
+    end
+    b.exp.rec.status = fgr_pkg::ST_SATURATED;
+    b.exp.rec.cause  = fgr_pkg::CAUSE_NONE;
+    b.exp.rec.sidx   = b.t_point;
+    b.cut_at         = b.t_point;
+    b.ended          = 1;
+    end_hold(b, report + 2);
+    if (b.freeze_index >= 0 && b.freeze_index < freeze_off_q.size() && freeze_off_q[b.freeze_index] < 0)
+      freeze_off_q[b.freeze_index] = report + 2;
   endfunction
 endclass
