@@ -207,17 +207,30 @@ documents tie it to sample times:
   clocks or more after the first beat of the trigger sample (the ctl section), until
   the same lag after a rejection, NUM_CHAINS + 32 clocks after the first beat of
   sample time U when the timing fails, or until the burst's record is ready (see
-  the readings below);
+  the readings below). After CTRL.abort or CTRL.flush in acquisition the record is
+  ready in the clock in which SAMPLE_CNT changes to n + 16, which is NUM_CHAINS +
+  12 clocks after the first beat of sample time n + 16, with n the count at the
+  write;
 - fe's DC hold is seen per beat in the same way. It starts with the freeze and
   ends with it after a rejection or a failed timing search. For a burst it ends in
   the clock after ctl receives the last data window, which is NUM_CHAINS + 34
   clocks after the first beat of that window's last sample when the window is not
   overdue (ROT_LAT of 19 clocks through the derotator, the end of the sample time
   at sync, and o_win_vld two clocks after the window is taken). A burst that ends
-  earlier releases it in the clock after ctl decides the outcome, which the model
-  places at NUM_CHAINS + 13 clocks after the first beat of the deciding sample time
-  for signal loss and saturation, and at the freeze's lag for a preamble, an abort
-  or a flush;
+  earlier releases it in the clock after ctl decides the outcome. The model places
+  that clock NUM_CHAINS + 13 clocks after the first beat of the deciding sample time
+  for signal loss and saturation, and of sample time n for an abort or a flush,
+  whose write it takes in the first clock in which SAMPLE_CNT shows n. A preamble
+  releases it at the freeze's lag;
+- gain steps and saturated beats count from the timing point until the last data
+  window reaches ctl. ctl sees the beat of chain c of sample time n in clock
+  4n + c + 12, a gain step of sample time n in clock 4n - 2 and the timing report
+  NUM_CHAINS + 31 clocks after the first beat of U, all counted from the first beat
+  of sample time 0. The saturated beats up to the report's clock are counted from T,
+  or from the report's SAMPLE_CNT minus 254, once that clock has passed. More than
+  sat_limit of them end the burst SATURATED at T, and hold and freeze fall two
+  clocks after the report. Otherwise they seed the running count, which each window
+  restarts from the clock in which it reaches ctl;
 - after a failed timing search det is armed again from sample time
   U + ceil((NUM_CHAINS + 18)/4), because ctl arms it in the clock after
   ``i_tim_fail`` and det reads ``i_arm`` for sample time n two clocks after the
@@ -313,6 +326,14 @@ open until the documents settle it.
   burst came inside that time at N = 512 and N = 256), and both pass with the
   budget. A release clock fixed in sample times, as ``o_hold`` has, would make the
   model exact here.
+- The documents do not say to which window a saturated beat or a gain step in the
+  clock of a window's arrival belongs. The model counts such a beat toward the new
+  window, and it counts neither a beat nor a step in the last data window's clock.
+  A beat on the front end's stream in the clock of the timing report is counted
+  with the beats before the report.
+- A burst that saturates before its timing report has no window before its cut,
+  so its record is ready as soon as the burst has ended. The model lowers the
+  freeze together with the hold, in the second clock after the report.
 - The ctl section counts the gain-step sample from the strobe-to-issue delay, which
   fe gives only as at least one clock. The model takes one clock.
 - The record's CFO is the burst's last fine estimate plus every trim that pilot
@@ -424,6 +445,10 @@ gain_step_ltf0    gain step on chain 0, 24 samples into training symbol 0;     G
                   ABORTED GAIN_STEP as above                                   point and its announcement
 gain_step_prefix  gain step on chain 0 in the first LTF prefix, before the     step before the timing point
                   timing point; not ABORTED
+sat_in_acq        every chain, N = 64, cp = 16, sat_limit 3; five full-scale   SATURATED before the timing
+                  samples on chain 0 at 52 to 71 sample times after the        report
+                  timing point, before its report; SATURATED with the timing
+                  point as sample index and no data symbol
 ================  ===========================================================  ===============================
 
 Control tests

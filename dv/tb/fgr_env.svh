@@ -282,7 +282,7 @@ class fgr_env;
       "latency_gain_step": test_latency_gain_step();
       "dc_agc_step":    test_dc_agc_step();
       "loss_after_gain_up": test_loss_after_gain_up();
-      "sat_before_timing": test_sat_before_timing();
+      "sat_in_acq":     test_sat_in_acq();
       default: begin
         if (test.len() > 5 && test.substr(0, 4) == "case_") test_case(test.substr(5, test.len() - 1));
         else fail("unknown test");

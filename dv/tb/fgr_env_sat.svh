@@ -3,7 +3,7 @@
   // Five full-scale samples on chain 0, 52 to 71 sample times after the timing point and so
   // before fine timing reports it, with sat_limit 3. The record must be SATURATED with the
   // timing point as its sample index and no data symbol.
-  task test_sat_before_timing();
+  task test_sat_in_acq();
     fgr_model  probe;
     fgr_expect scratch[$];
     longint    t_point, report;
@@ -26,7 +26,7 @@
       n = t_point + offsets[i];
       scene.adc_i[0][n] = (scene.adc_i[0][n] < 0) ? -2048 : 2047;
     end
-    $display("sat_before_timing: timing point %0d, full-scale samples at %0d to %0d", t_point,
+    $display("sat_in_acq: timing point %0d, full-scale samples at %0d to %0d", t_point,
              t_point + offsets[0], t_point + offsets[4]);
 
     run_scenario();
