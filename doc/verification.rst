@@ -230,7 +230,7 @@ documents tie it to sample times:
   or from the report's SAMPLE_CNT minus 254, once that clock has passed. More than
   sat_limit of them end the burst SATURATED at T, and hold and freeze fall two
   clocks after the report. Otherwise they seed the running count, which each window
-  restarts from the clock in which it reaches ctl;
+  restarts for the beats after the clock in which it reaches ctl;
 - after a failed timing search det is armed again from sample time
   U + ceil((NUM_CHAINS + 18)/4), because ctl arms it in the clock after
   ``i_tim_fail`` and det reads ``i_arm`` for sample time n two clocks after the
@@ -326,11 +326,11 @@ open until the documents settle it.
   burst came inside that time at N = 512 and N = 256), and both pass with the
   budget. A release clock fixed in sample times, as ``o_hold`` has, would make the
   model exact here.
-- The documents do not say to which window a saturated beat or a gain step in the
-  clock of a window's arrival belongs. The model counts such a beat toward the new
-  window, and it counts neither a beat nor a step in the last data window's clock.
-  A beat on the front end's stream in the clock of the timing report is counted
-  with the beats before the report.
+- The interface document counts a saturated sample toward the last window that
+  arrived before it. The model therefore counts a beat in the clock of a window's
+  arrival toward the window before, and it still counts a beat or a gain step in
+  the last data window's clock. A beat on the front end's stream in the clock of
+  the timing report is counted with the beats before the report.
 - A burst that saturates before its timing report has no window before its cut,
   so its record is ready as soon as the burst has ended. The model lowers the
   freeze together with the hold, in the second clock after the report.

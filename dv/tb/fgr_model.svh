@@ -1149,9 +1149,10 @@ class fgr_model;
   // GAIN STEPS AND SATURATION
   // Both count from the timing point until the last data window reaches ctl. ctl sees a
   // gain step of sample time n in beat clock 4n - 2, and the beat of chain c of sample
-  // time n in 4n + c + 12.
+  // time n in 4n + c + 12. An event in the clock of a window still belongs to the window
+  // before it.
   function bit before_last_window(fgr_model_burst b, longint clock);
-    return b.last_win_clock < 0 || clock < b.last_win_clock;
+    return b.last_win_clock < 0 || clock <= b.last_win_clock;
   endfunction
 
   function void gain_and_saturation(longint n);
@@ -1176,7 +1177,7 @@ class fgr_model;
 
       // SATURATED BEATS
       // Beats up to the timing report are counted from the history once the report's
-      // clock has passed. A window restarts the count from its own clock on.
+      // clock has passed. A window restarts the count for the beats after its clock.
       for (int c = 0; c < num_chains; c++) begin
         longint clock;
         clock = 4 * n + c + 12;
@@ -1185,7 +1186,7 @@ class fgr_model;
           saturation_before_report(b);
           if (b.ended) break;
         end
-        while (b.win_clock.size() > 0 && b.win_clock[0] <= clock) begin
+        while (b.win_clock.size() > 0 && b.win_clock[0] < clock) begin
           void'(b.win_clock.pop_front());
           b.sat_count = 0;
         end
