@@ -488,9 +488,10 @@ reset_backpressure  reset while a 16-QAM burst is stalled with TREADY high      
 abort_to_search     W = 64 sample times (watchdog 4), stf_reps 8; CTRL.abort    ``MEASURE abort_to_search``,
                     in ACQ, an acquisition that the watchdog ends, CTRL.flush   FW_ABORT and FLUSH in ACQ,
                     in ACQ followed by a post, then a second bank with the      TIMEOUT with cause NO_TIMING
-                    reset watchdog and a burst that loses its signal; the       after a watchdog expiry
-                    sample times from each event to STATUS showing the head
-                    back in SEARCH, judged against 64
+                    reset watchdog and a burst that loses its signal; the       after a watchdog expiry,
+                    sample times from each event to STATUS showing the head     STATUS.seq off IDLE while a
+                    back in SEARCH, judged against 64, and STATUS.seq never     head is taken up
+                    IDLE on the way, because a descriptor waits throughout
 burst_rand_s2 to    ``test_burst_rand`` on the fixed seeds 2 to 9, the same     random numerology, tone maps
 burst_rand_s9       scenes as ``TEST=burst_rand SEED=n``                        and burst sequences
 ==================  ==========================================================  ===============================
@@ -509,6 +510,32 @@ descriptor posted before it), together with the post that follows the flush, so
 every later record is predicted exactly. The truncation of a burst by a preamble
 is not in the figure, because the sequencer then goes on to acquire the new burst
 and never leaves its work.
+
+The same reads check that STATUS.seq never shows IDLE after each of the four
+events, nor from the TIMEOUT of the empty second window to the acquisition of the
+third burst, since a descriptor waits in the queue all that time. The interface
+document allows IDLE only while no descriptor waits.
+
+With the control rules of this revision (saturation counted before the timing
+report, hold and freeze released after a firmware end in acquisition, STATUS.seq
+off IDLE while a head is taken up) we ran the tests below with seed 1. In every
+run each record's status, cause, sample index and symbol count equals the model.
+
+=====  ================================================================  ==============================
+build  tests                                                             result
+=====  ================================================================  ==============================
+small  ``sat_in_acq``, ``abort_to_search``, ``gain_step``                pass
+small  ``abort_mid``, ``flush_mid``, ``gain_step_data``, ``truncated``,  fail on LLR beats and DONE
+       ``back_to_back``, ``commit_queued``, ``burst_rand``               fields
+large  ``sat_in_acq``, ``abort_to_search``, ``abort_mid``,               pass
+       ``flush_mid``, ``gain_step_ltf0``
+large  ``gain_step_prefix``, ``reset_mid``, ``burst_rand_s3``            fail on LLR beats and DONE
+                                                                         fields
+=====  ================================================================  ==============================
+
+The failing runs differ from the model only in LLR beats and in the DONE fields
+that the front-end and back-end models predict (w, ratio, noise, CFO and EVM). The
+rest of the lists was not run on this revision.
 
 Back-end tests
 ~~~~~~~~~~~~~~

@@ -17,16 +17,21 @@
 
   // Polls STATUS until the sequencer shows one of the states in the mask (bit per state).
   // seen is the clock of the first read that shows it (-1 after limit clocks), prior the
-  // clock of the read ahead of it.
+  // clock of the read ahead of it. idle_read keeps the clock of the first read on the way
+  // that shows IDLE.
+  longint idle_read;
+
   task wait_seq(int states, longint limit, output longint seen, output longint prior);
     int     now;
     longint clock;
     longint start;
-    start  = sys.cycle;
-    seen   = -1;
-    prior  = sys.cycle;
+    start     = sys.cycle;
+    seen      = -1;
+    prior     = sys.cycle;
+    idle_read = -1;
     while (sys.cycle - start < limit) begin
       read_seq(now, clock);
+      if (now == fgr_regs_pkg::SEQ_IDLE && idle_read < 0) idle_read = clock;
       if (states[now]) begin
         seen = clock;
         return;
@@ -267,6 +272,9 @@
     // The expiry is placed W after the last read that did not show ACQ, which can only
     // lengthen the figure.
     wait_seq(1 << fgr_regs_pkg::SEQ_ACQ, 4 * 3000, acq_seen, acq_prior);
+    if (idle_read >= 0)
+      fail($sformatf("timeout: STATUS.seq reads IDLE at clock %0d with a descriptor waiting",
+                     idle_read));
     if (acq_seen < 0) begin
       fail("third burst never reached ACQ");
     end else begin
@@ -353,9 +361,13 @@
     clock = sys.cycle;
   endtask
 
-  // One event of abort_to_search, in whole sample times rounded up.
+  // One event of abort_to_search, in whole sample times rounded up. A descriptor waits
+  // through every event, so STATUS.seq must never read IDLE on the way back.
   function void note_search(string what, longint event_clock, longint seen, ref longint worst);
     longint samples;
+    if (idle_read >= 0)
+      fail($sformatf("%s: STATUS.seq reads IDLE at clock %0d with a descriptor waiting", what,
+                     idle_read));
     if (seen < 0) begin
       fail($sformatf("%s: sequencer not back in SEARCH", what));
       worst = 1 << 30;
