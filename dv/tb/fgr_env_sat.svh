@@ -36,7 +36,8 @@
     if (report <= t_point + offsets[4])
       fail($sformatf("timing report at sample time %0d, not after the saturated samples", report));
     require(0, fgr_pkg::ST_SATURATED, fgr_pkg::CAUSE_NONE);
-    if (sb.got_q.size() > 0 && (sb.got_q[0].sidx != longint'(t_point) || sb.got_q[0].delivered != 0))
+    if (sb.got_q.size() > 0 &&
+        (sb.got_q[0].sidx != longint'(t_point) || sb.got_q[0].delivered != 0))
       fail($sformatf("record sample index %0d with %0d symbols, expected %0d with none",
                      sb.got_q[0].sidx, sb.got_q[0].delivered, t_point));
   endtask

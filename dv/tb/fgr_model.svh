@@ -301,8 +301,8 @@ class fgr_model;
       sat_at[c][n] = c < num_chains && pc.chain_mask[c] && fe.sat[c];
     end
 
-    // A saturation that ends a burst can drop the hold for det's next sample time, so the
-    // bursts see this sample time before det does.
+    // Saturation can end a burst early enough to lower the hold that det reads for this
+    // sample time, so the bursts take the sample time before det does.
     gain_and_saturation(n);
     det.hold = 0;
     foreach (hold_on_q[i])
@@ -1203,7 +1203,8 @@ class fgr_model;
           break;
         end
       end
-      if (!b.ended && b.sat_report >= 0 && 4 * (n + 1) + 12 > b.sat_report) saturation_before_report(b);
+      if (!b.ended && b.sat_report >= 0 && 4 * (n + 1) + 12 > b.sat_report)
+        saturation_before_report(b);
     end
   endfunction
 
@@ -1233,7 +1234,6 @@ class fgr_model;
     b.cut_at         = b.t_point;
     b.ended          = 1;
     end_hold(b, report + 2);
-    if (b.freeze_index >= 0 && b.freeze_index < freeze_off_q.size() && freeze_off_q[b.freeze_index] < 0)
-      freeze_off_q[b.freeze_index] = report + 2;
+    if (freeze_off_q[b.freeze_index] < 0) freeze_off_q[b.freeze_index] = report + 2;
   endfunction
 endclass
