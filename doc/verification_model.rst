@@ -69,7 +69,8 @@ class               work                                      written from
                     and image sums, read-out forms, pair
                     moments, smoothed image ratio through
                     the reciprocal, A terms, training and
-                    whole-burst noise, residual ratio
+                    whole-burst noise with their scales,
+                    residual ratio
 ``fgr_be_eq``       noise reciprocal, Gram terms cut to 18    Datapath, Equalizer
                     bits, inverse, adjoint products cut to
                     18 bits and scaled by the joint
@@ -356,6 +357,35 @@ burst's last window, at the latency budget's bound for the FFT. est's pulse come
 at most 64 clocks (16 sample times) after that bound, so the wait never moves a
 bank swap of the model. A DONE record with zero noise always differs from the
 model.
+
+Noise scales
+------------
+
+``fgr_be_est`` forms the training noise with its scale x(c) from 0 to 3, as the
+Estimation section gives it, and limits the quotient to 1..65535. The chain's
+``texp`` is E(c) + x(c), and eq takes it for the alignment of the data symbols.
+Every read-out of the LS and the wanted-only form shifts by sh(c) + x(c), while
+the pair moments keep sh(c). At high SNR x(c) is zero, so only bursts whose
+training noise would pass 65535 see a change.
+
+The whole-burst noise is the record field b·2^14 + m, with its scale b from 0 to
+3 and m limited to 1..16383. It is at exponent E(c), without x(c). The scoreboard
+compares the field bit for bit. Tests that measure the noise, or compare it with
+the training noise or with another burst, decode it first:
+
+=================================  ===============================================
+function                           value
+=================================  ===============================================
+``fgr_be_est::record_noise(f)``    m·4^b of a record field f
+``train_noise(c)``                 noise(c)·4^x(c), the training noise at E(c)
+=================================  ===============================================
+
+Both are in units of 16 squared mantissa units at exponent E(c), so their ratio
+is the ratio of the two variances. ``noise_minmap`` and ``dc_hold_noise`` take
+their ratios this way. ``noise_7db`` runs a QPSK burst at 7 dB on one chain (N 64,
+cp 16, n_train 4, eight data symbols) and checks that the record noise is neither
+zero nor saturated and that the mean size of its LLRs lies within 1.5 dB of
+a·SNR·E|x| for the tone's true SNR.
 
 Hold and freeze of the front end
 --------------------------------

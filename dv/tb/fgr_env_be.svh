@@ -391,10 +391,10 @@
   // tone used. After 24,576 samples of OFDM, so that the image of the two nulls' data mirrors
   // is down to the corrector's rejection, two 16-QAM bursts of 30 data symbols at 20 and
   // 30 dB on a flat channel with no DC offset. The record's noise, est's whole-burst noise
-  // over 4·(n_train + n_sym) null tones per chain, must equal the model's, and the noise
-  // field of the 20 dB burst must lie above that of the 30 dB burst. The model's training
-  // noise is printed beside it, and the ratio of the fields next to the ratio of the known
-  // noise powers. It falls short at 30 dB, because the DC null also holds the ripple of
+  // over 4·(n_train + n_sym) null tones per chain, must equal the model's, and the decoded
+  // noise of the 20 dB burst must lie above that of the 30 dB burst. The model's training
+  // noise is printed beside it, and the ratio of the decoded values next to the ratio of the
+  // known noise powers. It falls short at 30 dB, because the DC null also holds the ripple of
   // fe's DC tracker.
   task test_noise_minmap();
     int  start, nulls, nn;
@@ -446,24 +446,26 @@
     end
     for (int c = 0; c < num_chains; c++) begin
       if (!cfg.chain_mask[c]) continue;
-      $display("MEASURE noise_minmap_c%0d %0d and %0d (noise fields at %0.0f and %0.0f dB)", c,
-               sb.got_q[0].noise[c], sb.got_q[1].noise[c], snrs[0], snrs[1]);
+      $display("MEASURE noise_minmap_c%0d %0d and %0d (record noise at %0.0f and %0.0f dB)", c,
+               fgr_be_est::record_noise(sb.got_q[0].noise[c]),
+               fgr_be_est::record_noise(sb.got_q[1].noise[c]), snrs[0], snrs[1]);
       if (sb.got_q[0].noise[c] == 0 || sb.got_q[1].noise[c] == 0 ||
           sb.got_q[0].noise[c] == 16'hFFFF || sb.got_q[1].noise[c] == 16'hFFFF) begin
-        fail($sformatf("chain %0d noise field at a limit", c));
+        fail($sformatf("chain %0d noise field zero or saturated", c));
         continue;
       end
-      $display("MEASURE noise_minmap_train_c%0d %0d and %0d (model's training noise, not in the record)",
-               c, model.all[0].be.est.noise[c], model.all[1].be.est.noise[c]);
+      $display("MEASURE noise_minmap_train_c%0d %0d and %0d (model's training noise at the record's exponent)",
+               c, model.all[0].be.est.train_noise(c), model.all[1].be.est.train_noise(c));
       for (int i = 0; i < 2; i++) begin
         if (model.all[i].be.est.burst_count[c] != nulls * (desc[i].n_train + desc[i].n_sym))
           fail($sformatf("burst %0d chain %0d: the model's whole-burst noise counts %0d null tones", i,
                          c, model.all[i].be.est.burst_count[c]));
         if (int'(sb.got_q[i].noise[c]) != model.all[i].be.est.burst_noise[c])
-          fail($sformatf("burst %0d chain %0d noise field %0d, whole-burst noise of the model %0d", i,
+          fail($sformatf("burst %0d chain %0d noise field %04h, whole-burst noise of the model %04h", i,
                          c, sb.got_q[i].noise[c], model.all[i].be.est.burst_noise[c]));
       end
-      field_db = fgr_math::db10(real'(sb.got_q[0].noise[c]) / real'(sb.got_q[1].noise[c]));
+      field_db = fgr_math::db10(real'(fgr_be_est::record_noise(sb.got_q[0].noise[c])) /
+                                real'(fgr_be_est::record_noise(sb.got_q[1].noise[c])));
       $display("MEASURE noise_minmap_ratio_c%0d %0.2f dB (noise powers %0.2f dB apart)", c, field_db,
                true_db);
       if (field_db <= 0.0)

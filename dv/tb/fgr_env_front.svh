@@ -122,13 +122,14 @@
       require(i, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
       if (i >= sb.got_q.size() || sb.got_q[i].status != fgr_pkg::ST_DONE) continue;
       for (int c = 0; c < num_chains; c++) begin
-        real ratio_db;
-        int  train;
+        real    ratio_db;
+        longint record, train;
         if (!cfg.chain_mask[c]) continue;
-        train    = model.all[i].be.est.noise[c];
-        ratio_db = fgr_math::db10(real'(sb.got_q[i].noise[c]) / real'(train > 0 ? train : 1));
+        record   = fgr_be_est::record_noise(sb.got_q[i].noise[c]);
+        train    = model.all[i].be.est.train_noise(c);
+        ratio_db = fgr_math::db10(real'(record) / real'(train > 0 ? train : 1));
         $display("dc_hold_noise: tag %0d chain %0d %0.2f dB (record %0d, training %0d, %0.0f Hz)",
-                 sb.got_q[i].tag, c, ratio_db, sb.got_q[i].noise[c], train, desc[i].cfo_hz);
+                 sb.got_q[i].tag, c, ratio_db, record, train, desc[i].cfo_hz);
         if (ratio_db < DC_PAIR_LOW_DB || ratio_db > DC_PAIR_HIGH_DB)
           fail($sformatf("tag %0d chain %0d whole-burst noise %0.2f dB from the training noise",
                          sb.got_q[i].tag, c, ratio_db));

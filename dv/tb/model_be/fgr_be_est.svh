@@ -45,8 +45,9 @@ class fgr_be_est;
   // results
   bit                  img_off;
   int                  noise[4];
-  int                  burst_noise[4];
-  int                  texp[4];
+  int                  scale[4];          // x(c), exponent scale of the training noise
+  int                  burst_noise[4];    // record field, b·2^14 + m
+  int                  texp[4];           // E(c) + x(c)
   amat_t               coef[$][4];     // per schedule entry and chain
   longint              ratio_re[4];
   longint              ratio_im[4];
@@ -87,6 +88,7 @@ class fgr_be_est;
       noise_sum[c] = 0;
       noise_count[c] = 0;
       noise[c] = 0;
+      scale[c] = 0;
       burst_sum[c] = 0;
       burst_count[c] = 0;
       burst_noise[c] = 0;
@@ -330,17 +332,40 @@ class fgr_be_est;
   // whole-burst noise after the last data symbol
   function void finish_burst_noise();
     for (int c = 0; c < 4; c++) begin
-      int      sh;
       longint  num;
-      longint  value;
+      longint  count;
+      int      b;
       burst_noise[c] = 1;
       if (!chain_en[c]) continue;
-      sh = clamp(texp[c] - exp0[c], 0, 15);
-      num = burst_sum[c] >> (4 + 2 * sh);
+      num = burst_sum[c] >> (4 + 2 * train_shift(c));
       if (num > (longint'(1) <<< 49) - 1) num = (longint'(1) <<< 49) - 1;
-      value = fgr_be_lib::div(num, (burst_count[c] > 0 ? burst_count[c] : 1) <<< 15, 15, 17);
-      burst_noise[c] = int'(value < 1 ? 1 : value);
+      count = burst_count[c] > 0 ? burst_count[c] : 1;
+      b = 0;
+      while (b < 3 && (num >> (2 * b)) >= (count <<< 14)) b++;
+      burst_noise[c] = b * 16384 + int'(quotient(num >> (2 * b), count, 16383));
     end
+  endfunction
+
+  // floor(num / count) limited to 1..top, as the shared divider gives it with the
+  // denominator count·2^15
+  static function longint quotient(longint num, longint count, longint top);
+    longint value = fgr_be_lib::div(num, count <<< 15, 15, 18);
+    return value < 1 ? 1 : (value > top ? top : value);
+  endfunction
+
+  // record noise field as a variance in the units of the training noise at exponent E(c)
+  static function longint record_noise(logic [15:0] field);
+    return longint'(field[13:0]) <<< (2 * int'(field[15:14]));
+  endfunction
+
+  // training noise at exponent E(c), without the scale x(c)
+  function longint train_noise(int chain);
+    return longint'(noise[chain]) <<< (2 * scale[chain]);
+  endfunction
+
+  // sh(c)
+  function int train_shift(int chain);
+    return clamp(exp_max[chain] - exp0[chain], 0, 15);
   endfunction
 
   // READ-OUT
@@ -369,8 +394,9 @@ class fgr_be_est;
   endfunction
 
   // P and Q of one tone
+  // The pair moments are formed before the noise, so they keep sh(c) without x(c).
   function void pq(int chain, int tone, form_e form, output cplx_t p, output cplx_t q);
-    int sh = texp[chain] - exp0[chain] > 15 ? 15 : texp[chain] - exp0[chain];
+    int sh = train_shift(chain) + (form == FORM_MOMENT ? 0 : scale[chain]);
     p.re = read_value(acc_p[chain][tone].re, form, sh);
     p.im = read_value(acc_p[chain][tone].im, form, sh);
     q.re = read_value(acc_q[chain][tone].re, form, sh);
@@ -386,17 +412,17 @@ class fgr_be_est;
     longint den[4];
     form_e  entry_form = img_off ? FORM_WANTED : FORM_LS;
 
-    // noise and training exponent
+    // noise, scale and training exponent
     for (int c = 0; c < 4; c++) begin
-      int      sh;
+      longint  num;
       longint  count;
-      longint  value;
       if (!chain_en[c]) continue;
-      texp[c] = exp_max[c];
-      sh = clamp(texp[c] - exp0[c], 0, 15);
+      num = noise_sum[c] >> (4 + 2 * train_shift(c));
       count = noise_count[c] > 0 ? longint'(noise_count[c]) : longint'(1);
-      value = fgr_be_lib::div(noise_sum[c] >> (4 + 2 * sh), count <<< 15, 15, 17);
-      noise[c] = int'(value < 1 ? 1 : value);
+      scale[c] = 0;
+      while (scale[c] < 3 && (num >> (2 * scale[c])) >= (count <<< 16)) scale[c]++;
+      noise[c] = int'(quotient(num >> (2 * scale[c]), count, 65535));
+      texp[c] = exp_max[c] + scale[c];
       num_re[c] = 0;
       num_im[c] = 0;
       den[c] = 0;
