@@ -282,6 +282,7 @@ class fgr_env;
       "latency_gain_step": test_latency_gain_step();
       "dc_agc_step":    test_dc_agc_step();
       "loss_after_gain_up": test_loss_after_gain_up();
+      "noise_7db":      test_noise_7db();
       default: begin
         if (test.len() > 5 && test.substr(0, 4) == "case_") test_case(test.substr(5, test.len() - 1));
         else fail("unknown test");
@@ -778,4 +779,5 @@ class fgr_env;
   `include "dv/tb/fgr_env_review.svh"
   `include "dv/tb/fgr_env_front.svh"
   `include "dv/tb/fgr_env_case.svh"
+  `include "dv/tb/fgr_env_noise.svh"
 endclass
