@@ -23,14 +23,17 @@
     return sum * step / (sigma * $sqrt(2.0 * fgr_math::PI));
   endfunction
 
+  // +snr_db and +chain_mask override the defaults for diagnosis.
   task test_noise_7db();
     fgr_burst b;
-    int       bpt, count;
+    int       bpt, count, mask;
     real      tone_snr, noise_power, amplitude, expected, measured, error_db, total;
-    cfg = new_cfg(6, 16, 1);
+    if (!$value$plusargs("chain_mask=%d", mask)) mask = 1;
+    cfg = new_cfg(6, 16, mask & all_chains());
     b = new_burst(cfg, fgr_pkg::MOD_QPSK, 8, 3000);
     b.n_train = 4;
     b.snr_db  = NOISE_SNR_DB;
+    void'($value$plusargs("snr_db=%f", b.snr_db));
     be_flat(b);
     desc.push_back(b);
     build_scene(3000 + b.length() + 800);
@@ -42,16 +45,21 @@
     if (sb.got_q.size() < 1 || sb.got_q[0].status != fgr_pkg::ST_DONE) return;
 
     // RECORD NOISE
-    $display("MEASURE noise_7db_record %04h (noise %0d at E(c), model's training noise %0d, x(c) %0d)",
-             sb.got_q[0].noise[0], fgr_be_est::record_noise(sb.got_q[0].noise[0]),
-             model.all[0].be.est.train_noise(0), model.all[0].be.est.scale[0]);
-    if (sb.got_q[0].noise[0] == 16'h0000 || sb.got_q[0].noise[0] == 16'hFFFF)
-      fail($sformatf("record noise %04h is zero or saturated", sb.got_q[0].noise[0]));
+    for (int c = 0; c < num_chains; c++) begin
+      if (!cfg.chain_mask[c]) continue;
+      $display("MEASURE noise_7db_record_c%0d %04h (noise %0d at E(c), model's training noise %0d, x(c) %0d)",
+               c, sb.got_q[0].noise[c], fgr_be_est::record_noise(sb.got_q[0].noise[c]),
+               model.all[0].be.est.train_noise(c), model.all[0].be.est.scale[c]);
+      if (sb.got_q[0].noise[c] == 16'h0000 || sb.got_q[0].noise[c] == 16'hFFFF)
+        fail($sformatf("chain %0d record noise %04h is zero or saturated", c, sb.got_q[0].noise[c]));
+    end
 
     // SIGN-BIT LLRS
-    // Each axis of QPSK carries one bit, so every LLR of the burst is a sign bit.
+    // Each axis of QPSK carries one bit, so every LLR of the burst is a sign bit. The
+    // chains have unit gain and their own noise, so their tone SNRs add.
     noise_power = b.rms ** 2 * $pow(10.0, -b.snr_db / 10.0) + 2.0 * scene.noise_rms ** 2;
     tone_snr    = b.rms ** 2 / noise_power * real'(cfg.n()) / real'(cfg.used_tones());
+    tone_snr   *= $countones(cfg.chain_mask);
     amplitude   = 1.0 / $sqrt(2.0);
     expected    = amplitude * tone_snr * noise_mean_abs(amplitude, 1.0 / (2.0 * tone_snr));
     bpt   = fgr_pkg::bits_per_tone(b.mod);
