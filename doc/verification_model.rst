@@ -385,7 +385,39 @@ is the ratio of the two variances. ``noise_minmap`` and ``dc_hold_noise`` take
 their ratios this way. ``noise_7db`` runs a QPSK burst at 7 dB on one chain (N 64,
 cp 16, n_train 4, eight data symbols) and checks that the record noise is neither
 zero nor saturated and that the mean size of its LLRs lies within 1.5 dB of
-a·SNR·E|x| for the tone's true SNR.
+a·SNR·E|x| for the tone's true SNR. ``+snr_db`` and ``+chain_mask`` change its
+burst for diagnosis.
+
+The LLR check rests on the training noise of one burst, which comes from 48 null
+tones and so has a spread of about 0.6 dB. On seeds 1 to 5 of the large build the
+mean LLR size lay 1.23, 0.26, 0.30, 0.04 and -1.58 dB from the expected value,
+and seed 5 fails the 1.5 dB limit with a training noise 1.0 dB above its own
+whole-burst noise. The lists run seed 1.
+
+Runs on the design with the noise scale (seed 1 unless given), each with every
+LLR beat and record field equal to the model:
+
+=========================================  =====  =========================================
+run                                        build  result
+=========================================  =====  =========================================
+``noise_7db``                              both   x(c) = 1, record 0x9924 (small),
+                                                  0x9925 (large), LLR size +1.23 dB
+``noise_7db`` at 13 dB                     large  x(c) = 0, record 0x5963 (b = 1), +1.16 dB
+``noise_7db`` at 3, 1 and 0 dB             large  x(c) = 1, record scale b = 2, LLR size
+                                                  +1.07, +1.16 and +0.36 dB
+``noise_7db`` with four chains             large  x(c) = 1 on every chain, +0.43 dB
+``noise_7db`` at -1 and -2 dB              large  TIMEOUT as the model predicts, so the
+                                                  test fails its DONE check
+``case_n128_cp20_low_snr``                 small  pass
+``noise_minmap``                           large  pass, fields below 16384 (b = 0)
+``dc_hold_noise``                          both   pass, mean 0.42 dB (small), -0.08 dB
+                                                  (large), as before the change
+``burst_qam64``                            large  pass
+=========================================  =====  =========================================
+
+At -1 dB per sample and below the burst is not found, so the top-level tests
+reach x(c) = 0 and 1 and the record scales b = 0 to 2. Larger scales are left to
+``make test TEST=est``. The model self-test passed again on seeds 1 to 4.
 
 Hold and freeze of the front end
 --------------------------------
