@@ -419,6 +419,11 @@ At -1 dB per sample and below the burst is not found, so the top-level tests
 reach x(c) = 0 and 1 and the record scales b = 0 to 2. Larger scales are left to
 ``make test TEST=est``. The model self-test passed again on seeds 1 to 4.
 
+The whole lists (``make test BUILD=small`` and ``make test BUILD=large``) gave 92
+and 93 passes with no new failure. The failures were those of the known-failures
+list, each for its listed reason, except ``iq_cfo`` (large build), which passed
+with 45.1 dB on its worst chain and CFO.
+
 Hold and freeze of the front end
 --------------------------------
 

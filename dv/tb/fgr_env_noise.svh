@@ -8,7 +8,7 @@
   localparam real NOISE_SNR_DB     = 7.0;
   localparam real NOISE_LLR_TOL_DB = 1.5;
 
-  // E|x| for x normal with mean mu and variance var, by the trapezoid rule over ±10 sigma
+  // E|x| for x normal with mean mu, trapezoid rule over ±10 sigma
   function real noise_mean_abs(real mu, real variance);
     real sigma, step, sum;
     sigma = $sqrt(variance);
