@@ -422,7 +422,7 @@ reach x(c) = 0 and 1 and the record scales b = 0 to 2. Larger scales are left to
 The whole lists (``make test BUILD=small`` and ``make test BUILD=large``) gave 92
 and 93 passes with no new failure. The failures were those of the known-failures
 list, each for its listed reason, except ``iq_cfo`` (large build), which passed
-with 45.1 dB on its worst chain and CFO.
+with 45.1 dB in the fit over every data symbol (chain 2 at -20 kHz).
 
 Hold and freeze of the front end
 --------------------------------
