@@ -71,7 +71,8 @@ class               work                                      written from
                     and image sums, read-out forms, pair
                     moments, smoothed image ratio through
                     the reciprocal, A terms, training and
-                    whole-burst noise, residual ratio
+                    whole-burst noise with their scales,
+                    residual ratio
 ``fgr_be_eq``       noise reciprocal, Gram terms cut to 18    Datapath, Equalizer
                     bits, inverse, adjoint products cut to
                     18 bits and scaled by the joint
@@ -418,6 +419,72 @@ burst's last window, at the latency budget's bound for the FFT. est's pulse come
 at most 64 clocks (16 sample times) after that bound, so the wait never moves a
 bank swap of the model. A DONE record with zero noise always differs from the
 model.
+
+Noise scales
+------------
+
+``fgr_be_est`` forms the training noise with its scale x(c) from 0 to 3, as the
+Estimation section gives it, and limits the quotient to 1..65535. The chain's
+``texp`` is E(c) + x(c), and eq takes it for the alignment of the data symbols.
+Every read-out of the LS and the wanted-only form shifts by sh(c) + x(c), while
+the pair moments keep sh(c). At high SNR x(c) is zero, so only bursts whose
+training noise would pass 65535 see a change.
+
+The whole-burst noise is the record field b·2^14 + m, with its scale b from 0 to
+3 and m limited to 1..16383. It is at exponent E(c), without x(c). The scoreboard
+compares the field bit for bit. Tests that measure the noise, or compare it with
+the training noise or with another burst, decode it first:
+
+=================================  ===============================================
+function                           value
+=================================  ===============================================
+``fgr_be_est::record_noise(f)``    m·4^b of a record field f
+``train_noise(c)``                 noise(c)·4^x(c), the training noise at E(c)
+=================================  ===============================================
+
+Both are in units of 16 squared mantissa units at exponent E(c), so their ratio
+is the ratio of the two variances. ``noise_minmap`` and ``dc_hold_noise`` take
+their ratios this way. ``noise_7db`` runs a QPSK burst at 7 dB on one chain (N 64,
+cp 16, n_train 4, eight data symbols) and checks that the record noise is neither
+zero nor saturated and that the mean size of its LLRs lies within 1.5 dB of
+a·SNR·E|x| for the tone's true SNR. ``+snr_db`` and ``+chain_mask`` change its
+burst for diagnosis.
+
+The LLR check rests on the training noise of one burst, which comes from 48 null
+tones and so has a spread of about 0.6 dB. On seeds 1 to 5 of the large build the
+mean LLR size lay 1.23, 0.26, 0.30, 0.04 and -1.58 dB from the expected value,
+and seed 5 fails the 1.5 dB limit with a training noise 1.0 dB above its own
+whole-burst noise. The lists run seed 1.
+
+Runs on the design with the noise scale (seed 1 unless given), each with every
+LLR beat and record field equal to the model:
+
+=========================================  =====  =========================================
+run                                        build  result
+=========================================  =====  =========================================
+``noise_7db``                              both   x(c) = 1, record 0x9924 (small),
+                                                  0x9925 (large), LLR size +1.23 dB
+``noise_7db`` at 13 dB                     large  x(c) = 0, record 0x5963 (b = 1), +1.16 dB
+``noise_7db`` at 3, 1 and 0 dB             large  x(c) = 1, record scale b = 2, LLR size
+                                                  +1.07, +1.16 and +0.36 dB
+``noise_7db`` with four chains             large  x(c) = 1 on every chain, +0.43 dB
+``noise_7db`` at -1 and -2 dB              large  TIMEOUT as the model predicts, so the
+                                                  test fails its DONE check
+``case_n128_cp20_low_snr``                 small  pass
+``noise_minmap``                           large  pass, fields below 16384 (b = 0)
+``dc_hold_noise``                          both   pass, mean 0.42 dB (small), -0.08 dB
+                                                  (large), as before the change
+``burst_qam64``                            large  pass
+=========================================  =====  =========================================
+
+At -1 dB per sample and below the burst is not found, so the top-level tests
+reach x(c) = 0 and 1 and the record scales b = 0 to 2. Larger scales are left to
+``make test TEST=est``. The model self-test passed again on seeds 1 to 4.
+
+The whole lists (``make test BUILD=small`` and ``make test BUILD=large``) gave 92
+and 93 passes with no new failure. The failures were those of the known-failures
+list, each for its listed reason, except ``iq_cfo`` (large build), which passed
+with 45.1 dB in the fit over every data symbol (chain 2 at -20 kHz).
 
 Hold and freeze of the front end
 --------------------------------

@@ -302,6 +302,7 @@ class fgr_env;
       "pilot_pair_far": test_pilot_pair_far();
       "no_pilot_phase": test_no_pilot_phase();
       "sat_in_acq":     test_sat_in_acq();
+      "noise_7db":      test_noise_7db();
       default: begin
         if (test.len() > 5 && test.substr(0, 4) == "case_") test_case(test.substr(5, test.len() - 1));
         else fail("unknown test");
@@ -804,4 +805,5 @@ class fgr_env;
   `include "dv/tb/fgr_env_dc.svh"
   `include "dv/tb/fgr_env_phase.svh"
   `include "dv/tb/fgr_env_sat.svh"
+  `include "dv/tb/fgr_env_noise.svh"
 endclass
