@@ -337,7 +337,8 @@ img_cfo_limit must not be set below 0x1000, the lowest value at which the image
 tests were run (``make test TEST=iq_cfo`` and ``TEST=iq_cfo_wide``, see the
 estimation section). With 0 or a value near it the image columns stay on at every
 CFO, also where the image lies far off its mirror tone or the training's LS system
-is nearly singular, and such bursts come out as noise with DONE.
+is nearly singular, and such bursts come out as noise with DONE. The commit does not check
+this field, so the limit is firmware's to keep.
 
 TEMPLATE word w holds taps 16·w to 16·w+15. Tap t of the word is at bits 2t
 (real part negative) and 2t+1 (imaginary part negative), and the tap value is
@@ -710,20 +711,23 @@ The rules below decide the cases where events meet.
   toward the last window that arrived before it. The sample that makes the count
   exceed sat_limit ends the burst, also when it comes just after the last window
   and the burst has all its symbols. The samples from the timing point T up to
-  the clock of its report are counted in the clock after the report, from T, or
-  from 254 sample times before SAMPLE_CNT of the report's clock when T lies
-  further back. When more than
+  the clock of its report are counted in the clock after the report. The count
+  covers at most one symbol period, so it starts at T or at N + cp - 1 sample
+  times before SAMPLE_CNT of the report's clock, whichever is later, and never
+  more than 254 sample times before it. When more than
   sat_limit of them are found, the burst ends SATURATED with T as its sample
   index and cut, and otherwise they stay in the count.
 - Every outcome other than DONE has a cut sample C. A data symbol whose window
   ends before C (``$signed(wend_s - C) < 0``) is delivered, however late its
   request reaches the controller, if the request finds room in the LLR buffer.
-  Without room it is dropped and the burst keeps its first outcome. Every data
-  symbol whose window ends at or after C is dropped. C is the record's sample
-  index, with three exceptions: for GAIN_STEP it is the step's sample time (the
-  index plus 4), for OVERFLOW it is the window end of the symbol that found no
-  room, and a burst closed by the watchdog (below) delivers only the symbols
-  whose LLRs were all sent by then. The record
+  Without room it is dropped, the burst keeps its first outcome, and C moves to
+  that symbol's window end, so every later symbol is dropped too and the
+  delivered symbols stay consecutive. Every data symbol whose window ends at or
+  after C is dropped. C is the record's sample index, with three exceptions: for
+  GAIN_STEP it is the step's sample time (the index plus 4), for OVERFLOW it is
+  the window end of the symbol that found no room, and a burst closed by the
+  watchdog (below) delivers only the symbols whose LLRs were all sent by then.
+  A move of C by a later drop does not change the record's sample index. The record
   is ready once SAMPLE_CNT has reached C + 16, every request of a symbol before C
   has been answered and their beats are written.
 - A data symbol that has entered the equalizer is always finished and counted, so

@@ -185,9 +185,11 @@ the burst is done, also when the burst ends in acquisition. It holds
 record is ready, not counting the wait of a DONE record for its whole-burst noise
 (below). For a DONE burst that is exactly the second clock after the later of
 its ``i_evm_vld`` and the LLR beat with ``last`` of its last data symbol. For a
-burst that ended otherwise, once every request of a window before its cut C has
-been answered, it is the clock in which SAMPLE_CNT changes to C + 16, one clock
-before a read returns C + 16 in its access phase. Neither output waits for the
+burst that ended otherwise it is the first clock in which SAMPLE_CNT has reached
+C + 16, every request of a window before its cut C has been answered and the
+beats of every admitted symbol are written. When the sample count comes last,
+that is the clock in which SAMPLE_CNT changes to C + 16, one clock before a read
+returns C + 16 in its access phase. Neither output waits for the
 stream to accept the record. A rejected trigger, or one that the watchdog counts as
 rejected, lowers both in the clock after ``i_rej`` (or the expiry) unless a slot
 still holds them.
@@ -215,9 +217,9 @@ report has named the point. ``fgr_ctl_seq`` keeps the number of saturated beats
 of every sample time for the 256 latest sample times, and their sums per aligned
 block of 16 sample times, in flops (880 bits in the large build, 336 in the small
 build). In the clock after ``i_tim_vld`` it counts the beats from sample time
-F onwards that reached ctl up to the clock of ``i_tim_vld``, where F is T, or
-SAMPLE_CNT of that clock minus 254 when T lies further back. The slot then acts
-as follows:
+F onwards that reached ctl up to the clock of ``i_tim_vld``. With S the SAMPLE_CNT
+of that clock, F is the latest of T, S - (N + cp - 1) and S - 254, so the count
+spans at most one symbol period. The slot then acts as follows:
 
 - when the count exceeds sat_limit, the burst ends as SATURATED with sample
   index and cut T, so no data symbol is delivered;
