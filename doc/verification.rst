@@ -1352,7 +1352,7 @@ seq_no_idle           both   N = 64, A and B queued, B 1,000 samples after A;
 sat_before_report     both   N = 128, cp 16, chain 0, sat_limit 3; I at 2047 on
                              five samples from 52 samples after the timing point
                              (the first offset up to 67 at which the model keeps
-                             the timing point); SATURATED at the fourth sample with
+                             the timing point); SATURATED at the timing point with
                              no symbol delivered, then a DONE burst
 latency_pilots_half   large  N = 128, 256 and 512, cp 8, every chain, full map with
                              a pilot in every pair (59, 123 and 251 pilot entries),

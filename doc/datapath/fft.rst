@@ -271,8 +271,8 @@ whose bit is set is dropped:
 
 - a window of the slot on ``i_win_vld`` in the clock of the flush is not queued
   and is not an overrun;
-- queued windows of the slot are discarded as they reach the head of the
-  queue, in the clock they get there and without holding back the reader;
+- queued windows of the slot are discarded one per clock as they reach the
+  head of the queue;
 - the window being read stops in that clock, and ``o_rd_vld`` is low for it
   from that clock on. A queued window of the other slot of the same size is
   read from the next clock on, one clock later for each window of the flushed

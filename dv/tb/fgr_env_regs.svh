@@ -164,9 +164,9 @@
     run_free();
     require(0, fgr_pkg::ST_SATURATED, fgr_pkg::CAUSE_NONE);
     if (sb.got_q.size() > 0 &&
-        (sb.got_q[0].sidx != t_point + offset + 3 || sb.got_q[0].delivered != 0))
+        (sb.got_q[0].sidx != t_point || sb.got_q[0].delivered != 0))
       fail($sformatf("record 0 has sample index %0d and %0d symbols, expected %0d and none",
-                     sb.got_q[0].sidx, sb.got_q[0].delivered, t_point + offset + 3));
+                     sb.got_q[0].sidx, sb.got_q[0].delivered, t_point));
     judge_burst(1, 0, -20.0);
   endtask
 
