@@ -111,11 +111,24 @@ Steps 1 and 2 are applied to each window, with L its last start:
    starts, r = 12 for N = 64 and r = 11 for N >= 128. The peak must therefore exceed
    the mean by TIM_RATIO = 3 at N = 64 and by 2.75 at larger N.
 
-The window is chosen in this order:
+Three further values of a window decide whether its peak can be the body of training
+symbol 0:
 
-- the early window, when it passes step 2 and its sp is at or after E - 8
-- otherwise the late window, when it passes step 2
-- otherwise the early window, when it passed step 2 with its sp before E - 8
+- The prior P0 is the largest M(s) over the history's starts before the window, from
+  L1-127 to L-64. These are 64 starts for the early window and 88 for the late one.
+- The repeat R is ``M(sp - N - cp)`` when N = 64 and cp <= 64, and 0 otherwise.
+- The energy Q(sp) is the sum of ``|a| + |b|`` over the reduced samples sp to sp+63 of
+  the chains whose beat at sp+63 has ``en`` set. It is kept as a running sum per chain
+  and is exact for the same starts as M.
+
+A window is clear when ``P0 < P`` and ``2·R < P``, and the early window is coherent when
+``2·P > Q(sp)``. The window is chosen in this order:
+
+- the early window, when it passes step 2, is clear and coherent, and its sp is at or
+  after E - 8
+- otherwise the late window, when it passes step 2 and is clear
+- otherwise the early window, when it passes step 2, is clear and its P is at least
+  the P of the late window
 
 The search fails when none of these holds. Steps 3 to 5 use L, P and sp of the taken
 window:
@@ -148,15 +161,39 @@ burst that falls back to the late window gets window 0 and its timing 24 sample
 times later. At N = 64, cp = 8 with four chains that adds 96 clocks to the first
 data symbols' latency, beyond the latency target.
 
-The test on sp assumes that det never places A late. A start placed more than 8
-samples late can put the body's peak before E - 8, so the early window is turned
-down even though it holds the body. An AGC step in the short training does this,
-because det triggers only after the blanking (about 18 samples late for a step 12
-samples into the STF), and at 6 dB with one chain det also places A late (see
-Results). When the body lies before the late window's first start, the late window
-holds no body start and fails step 2, and the third choice above takes the early window
-with its body. When the late window passes step 2 on a later peak, it is still taken
-and T is late.
+det does not always place A within 15 samples before the STF. It places A late after
+an AGC step in the short training, because it triggers only after the blanking (about
+18 samples late for a step 12 samples into the STF), when it is armed in mid-training,
+and at 6 dB with one chain. A trigger on noise or under a CW can place A up to about 48
+samples early. The three values above keep the search off the wrong peaks in these
+cases:
+
+- A start more than 8 samples late puts the body's peak before E - 8, so the early
+  window is turned down. The body then lies in the early window or in the history
+  before it, and any peak that the late window holds (a later training symbol, a
+  sidelobe or data) is lower and fails the prior test. The early window is taken as
+  the third choice when it holds the body itself, and otherwise the search fails.
+- At N = 64 each later training symbol gives a second peak N + cp after the one
+  before it, as high or lower when the training symbols differ. The repeat test turns
+  it down when the symbol before it lies in the history, also beyond the prior's
+  starts.
+- A start placed far early leaves the body beyond the early window, and its peak is
+  then a partial overlap of the template with the short training, the prefix and the
+  body. Such a sum of unmatched products stays well below Q, while a body's peak lies
+  near Q, so an early window that is not coherent waits for the late one. The late
+  window holds the body when its strongest path lies up to E + 39 + min(cp, 16).
+
+The prior test costs a burst its timing when a start in the prior holds a metric above
+the body's peak. A gain step that lowers the gain by more than about 5 dB inside those
+starts can do this, because the short training before the step is then stronger than
+the body. In extra two-path cases of the unit testbench with A up to 12 samples late
+the body's peak was 1.8 to 3.1 times the prior. A saturated run in the prior does the
+same (full_scale_run in Results).
+
+The search can still take a wrong peak when A is placed far early. A partial overlap
+in the early window can reach more than half of Q, and when the body lies beyond the
+late window that window holds only partial overlaps, whose peak can pass steps 1 and
+2 and be clear.
 
 TIM_RATIO is lower for N >= 128 because the template then covers only part of the
 body. Away from the peak the metric is that of random data rather than of the
@@ -186,8 +223,8 @@ clocks per sample time that is no later than the end of ``U = L + 65``, and U is
 used below as the time at which the timing is known. A turned-down early window
 gives no pulse.
 
-P, sp, ΣM and the last path l (see Prefix correlation) of both windows are formed
-while their metrics arrive, and only step 3 and the repeat test read the history.
+P, sp, ΣM, P0, R, Q(sp) and the last path l (see Prefix correlation) of both windows
+are formed while their metrics arrive, and only step 3 reads the history afterwards.
 i_acq_vld must therefore come no later than the clock before M(L1-63) is produced,
 2 clocks after the end of sample time L1. If it comes later, the search fails at the
 next sample end. ctl starts a search at the qualification, about 80 sample times
@@ -387,24 +424,59 @@ STF. The large build adds one at N = 512, cp = 32.
 
 Two late_start cases at N = 64 give sync a start placed late, by 20 samples at
 cp = 16 and by 22 at cp = 8, as det places it after a gain step in the short
-training. In both the early window is turned down on its sp, the late window fails
-step 2 and the early window is taken as the third choice. The first path lay at the
+training. In both the early window is turned down on its sp, the late window is not
+taken and the early window is taken as the third choice. The first path lay at the
 body start (cp = 16) and was held 2 samples after it (cp = 8), T lay 8 and 2 samples
 before the body, and every checked value matched the integer model in both builds.
-With the start 26 samples late at cp = 8 the late window passed step 2 on training
-symbol 1 (peak to mean 3.54), so T came one symbol late, as the second choice gives.
-The testbench does not keep that case.
+
+The off_start cases place A further off, each with its own random seed. Four place it
+late, three in the middle of the 128-sample STF and two early. Each must end with T
+in the prefix of the body or with no timing, which the testbench checks on o_tim
+as well as against the model. T is given in samples from the body start.
+
+==========  ============  ==================  ==================
+N/cp        A             T, make test        T, make test
+                          BUILD=large         BUILD=small
+                          TEST=sync           TEST=sync
+==========  ============  ==================  ==================
+128/16      48 late       no timing           no timing
+128/31      60 late       no timing           no timing
+64/16       28 late       -8                  -8
+64/8        40 late       -2                  -2
+128/16      64 late       no timing           no timing
+128/31      64 late       no timing           no timing
+64/16       64 late       no timing           no timing
+128/16      44 early      -8                  -8
+128/31      48 early      -15                 -15
+==========  ============  ==================  ==================
+
+Two runs of make test BUILD=small TEST=sync with extra cases, which the testbench does
+not keep, measured the coherence test and its limit:
+
+- 40 searches at 6 dB with one chain, the four-tap channel, N = 64 and 128 and A on
+  time found the body in all but one, where the early window failed step 2. Their
+  peaks reached 0.61 to 1.14 of Q.
+- 84 searches with A 30 to 70 samples early, in steps of 2, at 64/8, 64/16, 128/16
+  and 128/31 found T in the prefix 45 times and ended with no timing 35 times. Four
+  gave T 40 to 92 samples before the body. In two of them (128/16 with A 44 early,
+  128/31 with A 56 early) the early window's partial overlap reached more than half
+  of Q, and in the other two (A 66 and 60 early) the body lay beyond the late window.
 
 Two further cases at N = 64, cp = 16 put 20 samples at (-32768, -32768) in every
 chain ahead of the search window, under taps 0 to 7 with the signs (+1, -1) in
 full_scale_run and (-1, -1) in full_scale_wrap. Their groups reach -8176 and +8176,
 and the history check compares those metrics with the integer model. Without the
-limit at -511 the second group would wrap to -8192.
+limit at -511 the second group would wrap to -8192. The run lies among the prior
+starts of both windows and its metrics exceed the body's peak, so both searches end
+without timing.
 
 In peak_tie a period-16 Frank sequence at ±4096 starts at E - 9 with the template set
 to its signs, so the metric reaches the same peak at E - 9, E + 7, E + 23, E + 39 and
 E + 55 and is zero between them. The early window peaks before E - 8 and is turned
-down, and the late window must take the earliest of its four equal peaks. Three flush
+down. The late window's four equal peaks are not clear, because the peak at E - 9 lies
+among its prior starts, so the early window is taken as the third choice with sp at
+E - 9, the earliest of its three equal peaks. The sequence replaces the body, so this
+case does not check T against the prefix. Three flush
 cases (flush after the third window, flush_cpc during the prefix correlations and
 flush_search during the search) fail on any o_cpc_vld of the slot after the clock that
 follows its i_flush, and a flush during the search must give no timing, window or
@@ -520,9 +592,10 @@ Lowering r to 11 at N = 64 would have kept 5 of the 8 below the ratio. We left i
 12, because the windows without long training (2.46 and 2.53) would keep little
 margin, and in a shorter run of the same test the late window of a late start passed
 2.75 on training symbol 1 (2.97), which would have given T one symbol late.
-This trace was made before the third choice of the Search section was built. By its
-rule the three late starts with a passing early window would now take that window,
-but the run has not been repeated.
+This trace was made before the third choice and the prior, repeat and coherence tests
+of the Search section were built. By their rules the three late starts with a passing
+early window would now take that window, and the fourth would end with no timing or
+with the early window, but the run has not been repeated.
 
 Five fixed channels check the prefix skip D. All of them use N = 64, n_train = 2,
 fp_frac = 6 and fp_window = 16, and the first three also run through fgr_cfo at

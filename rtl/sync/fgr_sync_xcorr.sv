@@ -27,6 +27,7 @@ module fgr_sync_xcorr
 
   // SIZES
   localparam int TAPS = 64;
+  localparam int TAPS_LOG2 = 6;
   localparam int Q_W = 10;
   localparam int Q_SHIFT = SAMPLE_W - Q_W;
   localparam int U_W = Q_W + 1;
@@ -35,6 +36,7 @@ module fgr_sync_xcorr
   localparam int R_W = Q_W + 1 + 6;
   localparam int MAG_W = R_W + 1;
   localparam int METRIC_W = 20;
+  localparam int ENERGY_W = 16;  // 64 taps of |a| + |b| <= 1022
   localparam int HIST = 128;
   localparam int HIST_W = $clog2(HIST);
   localparam int CNT_W = HIST_W - 1;  // position in a peak window
@@ -50,6 +52,7 @@ module fgr_sync_xcorr
   localparam logic [CP_W-1:0] SPREAD_MAX = 16;  // trailing margin limit
   localparam logic [SIDX_W-1:0] LATE_MARGIN = 39;  // latest expected body start, 15, plus 24
   localparam logic [SIDX_W-1:0] EARLY_SHIFT = 24;  // late window end less early window end
+  localparam int REPEAT_BASE = 63;  // history index of M(s - 64) when M(s) arrives
 
   typedef logic signed [U_W-1:0] pair_t;
   typedef logic signed [PART_W-1:0] part_t;
@@ -122,6 +125,43 @@ module fgr_sync_xcorr
         b_en_r    <= i_cs.en;
         b_chain_r <= i_cs.chain;
         b_sidx_r  <= i_cs.sidx;
+      end
+    end
+  end
+
+  // SAMPLE ENERGY
+  // Each chain keeps the sum of |a| + |b| = max(|u|, |v|) over its 64 taps as a running
+  // sum. The delay line has no reset, so until 64 beats have entered after reset the tap
+  // that drops off is not taken away.
+  typedef logic [ENERGY_W-1:0] energy_t;
+
+  function automatic logic [U_W-2:0] tap_energy(tap_t entry);
+    pair_t u;
+    pair_t v;
+    u = entry.u;
+    v = {entry.v_hi, u[0]};
+    u = u < 0 ? -u : u;
+    v = v < 0 ? -v : v;
+    return (U_W - 1)'(u > v ? u : v);
+  endfunction
+
+  energy_t [NUM_CHAINS-1:0] energy_r;
+  logic    [NUM_CHAINS-1:0] filled_r;  // 64 beats since reset
+  logic    [NUM_CHAINS-1:0][TAPS_LOG2-1:0] fill_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      energy_r <= '0;
+      filled_r <= '0;
+      fill_r   <= '0;
+    end else if (i_cs_vld) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (int'(i_cs.chain) == c) begin
+          energy_r[c] <= energy_r[c] + ENERGY_W'(tap_energy(in_tap))
+                       - (filled_r[c] ? ENERGY_W'(tap_energy(line_r[c][TAPS-1])) : '0);
+          fill_r[c] <= fill_r[c] + TAPS_LOG2'(1);
+          if (&fill_r[c]) filled_r[c] <= 1'b1;
+        end
       end
     end
   end
@@ -243,26 +283,32 @@ module fgr_sync_xcorr
   logic               p_last_r;
   logic               p_en_r;
   logic  [SIDX_W-1:0] p_sidx_r;
+  energy_t            p_energy_r;
   part_t [GROUPS-1:0] part_re_r;
   part_t [GROUPS-1:0] part_im_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      p_vld_r   <= 1'b0;
-      p_first_r <= 1'b0;
-      p_last_r  <= 1'b0;
-      p_en_r    <= 1'b0;
-      p_sidx_r  <= '0;
-      part_re_r <= '0;
-      part_im_r <= '0;
+      p_vld_r    <= 1'b0;
+      p_first_r  <= 1'b0;
+      p_last_r   <= 1'b0;
+      p_en_r     <= 1'b0;
+      p_sidx_r   <= '0;
+      p_energy_r <= '0;
+      part_re_r  <= '0;
+      part_im_r  <= '0;
     end else begin
-      p_vld_r   <= b_vld_r;
-      p_first_r <= b_first_r;
-      p_last_r  <= b_last_r;
-      p_en_r    <= b_en_r;
-      p_sidx_r  <= b_sidx_r;
-      part_re_r <= part_re;
-      part_im_r <= part_im;
+      p_vld_r    <= b_vld_r;
+      p_first_r  <= b_first_r;
+      p_last_r   <= b_last_r;
+      p_en_r     <= b_en_r;
+      p_sidx_r   <= b_sidx_r;
+      p_energy_r <= energy_r[0];
+      for (int c = 1; c < NUM_CHAINS; c++) begin
+        if (int'(b_chain_r) == c) p_energy_r <= energy_r[c];
+      end
+      part_re_r  <= part_re;
+      part_im_r  <= part_im;
     end
   end
 
@@ -290,27 +336,30 @@ module fgr_sync_xcorr
   logic               m_last_r;
   logic               m_en_r;
   logic  [SIDX_W-1:0] m_sidx_r;
+  energy_t            m_energy_r;
   corr_t              corr_re_r;
   corr_t              corr_im_r;
   logic  [ MAG_W-1:0] mag;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      m_vld_r   <= 1'b0;
-      m_first_r <= 1'b0;
-      m_last_r  <= 1'b0;
-      m_en_r    <= 1'b0;
-      m_sidx_r  <= '0;
-      corr_re_r <= '0;
-      corr_im_r <= '0;
+      m_vld_r    <= 1'b0;
+      m_first_r  <= 1'b0;
+      m_last_r   <= 1'b0;
+      m_en_r     <= 1'b0;
+      m_sidx_r   <= '0;
+      m_energy_r <= '0;
+      corr_re_r  <= '0;
+      corr_im_r  <= '0;
     end else begin
-      m_vld_r   <= p_vld_r;
-      m_first_r <= p_first_r;
-      m_last_r  <= p_last_r;
-      m_en_r    <= p_en_r;
-      m_sidx_r  <= p_sidx_r;
-      corr_re_r <= tree_re[0];
-      corr_im_r <= tree_im[0];
+      m_vld_r    <= p_vld_r;
+      m_first_r  <= p_first_r;
+      m_last_r   <= p_last_r;
+      m_en_r     <= p_en_r;
+      m_sidx_r   <= p_sidx_r;
+      m_energy_r <= p_energy_r;
+      corr_re_r  <= tree_re[0];
+      corr_im_r  <= tree_im[0];
     end
   end
 
@@ -320,6 +369,8 @@ module fgr_sync_xcorr
   // METRIC HISTORY
   metric_t              macc_r;
   metric_t              macc_nxt;
+  metric_t              eacc_r;  // energy Q(s) over the enabled chains
+  metric_t              eacc_nxt;
   metric_t [  HIST-1:0] hist_r;  // entry j holds M(hist_u - 63 - j), not reset
   logic    [SIDX_W-1:0] hist_u_r;
   logic                 frozen_r;
@@ -341,6 +392,7 @@ module fgr_sync_xcorr
   assign early_end = expect_r - EARLY_SHIFT;
   assign window_end = late_r ? expect_r : early_end;
   assign macc_nxt = (m_first_r ? '0 : macc_r) + (m_en_r ? METRIC_W'(mag) : '0);
+  assign eacc_nxt = (m_first_r ? '0 : eacc_r) + (m_en_r ? METRIC_W'(m_energy_r) : '0);
   assign metric_evt = m_vld_r && m_last_r && state_r == S_WAIT && !frozen_r;
   assign window_first = metric_evt && !started_r && m_sidx_r == early_end;
   assign window_next = metric_evt && started_r;
@@ -349,10 +401,12 @@ module fgr_sync_xcorr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       macc_r   <= '0;
+      eacc_r   <= '0;
       hist_u_r <= '0;
     end else begin
       if (m_vld_r) begin
         macc_r <= macc_nxt;
+        eacc_r <= eacc_nxt;
       end
       if (m_vld_r && m_last_r && !frozen_r) begin
         hist_u_r <= m_sidx_r;
@@ -377,6 +431,10 @@ module fgr_sync_xcorr
   logic                 win_first_r;  // first start of the late window
   logic                 early_first_r;
   metric_t              win_value_r;
+  metric_t              win_prior_r;  // M(s - 64) for the start s of win_value_r
+  metric_t              win_repeat_r;  // M(s - N - cp) at N = 64, otherwise 0
+  metric_t              win_energy_r;  // Q(s)
+  metric_t              repeat_value;
   logic    [SPAN_W-1:0] span_r;  // position of win_value_r in the span
   logic    [SPAN_W-1:0] span_nxt;
   logic    [ CNT_W-1:0] win_pos;  // position in the late window
@@ -391,6 +449,8 @@ module fgr_sync_xcorr
   logic    [ CNT_W-1:0] peak_pos_r;
   logic    [ CNT_W-1:0] last_pos_r;
   metric_t              threshold_r;  // 16·M > fp_frac·P exactly when M > threshold_r
+  metric_t              prior_r;  // largest M of the 88 starts before the window
+  metric_t              repeat_r;  // M one symbol before the peak
 
   // early window
   metric_t              early_peak_r;
@@ -398,6 +458,9 @@ module fgr_sync_xcorr
   logic    [ CNT_W-1:0] early_peak_pos_r;
   logic    [ CNT_W-1:0] early_last_pos_r;
   metric_t              early_threshold_r;
+  metric_t              early_prior_r;  // largest M of the 64 starts before the window
+  metric_t              early_repeat_r;
+  metric_t              early_energy_r;  // Q at the peak
 
   assign scaled_value = THR_W'(i_cfg.fp_frac) * THR_W'(win_value_r);
   assign span_nxt     = window_first ? '0 : span_r + SPAN_W'(1'b1);
@@ -406,20 +469,47 @@ module fgr_sync_xcorr
   assign in_late      = win_vld_r && span_r >= LATE_FIRST;
   assign in_early     = win_vld_r && span_r <= EARLY_LAST;
 
+  // The late window's prior starts include those of the early window, so a body that the
+  // early window turned down for its own prior still rules out a lower late peak.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prior_r <= '0;
+    end else if (win_vld_r && (early_first_r || win_prior_r > prior_r)) begin
+      prior_r <= win_prior_r;
+    end
+  end
+
+  // At N = 64 the history reaches one symbol back, so a peak can be compared with the
+  // metric N + cp starts before it. A longer symbol leaves the history.
+  always_comb begin
+    repeat_value = '0;
+    for (int j = REPEAT_BASE; j < HIST; j++) begin
+      if (i_cfg.fft_log2 == 4'd6 && int'(i_cfg.cp) == j - REPEAT_BASE) begin
+        repeat_value = hist_r[j];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       win_vld_r     <= 1'b0;
       win_first_r   <= 1'b0;
       early_first_r <= 1'b0;
       win_value_r   <= '0;
+      win_prior_r   <= '0;
+      win_repeat_r  <= '0;
+      win_energy_r  <= '0;
       span_r        <= '0;
     end else begin
       win_vld_r     <= window_first || window_next;
       win_first_r   <= window_next && span_nxt == LATE_FIRST;
       early_first_r <= window_first;
       if (window_first || window_next) begin
-        win_value_r <= macc_nxt;
-        span_r      <= span_nxt;
+        win_value_r  <= macc_nxt;
+        win_prior_r  <= hist_r[REPEAT_BASE];
+        win_repeat_r <= repeat_value;
+        win_energy_r <= eacc_nxt;
+        span_r       <= span_nxt;
       end
     end
   end
@@ -431,6 +521,7 @@ module fgr_sync_xcorr
       peak_pos_r  <= '0;
       last_pos_r  <= '0;
       threshold_r <= '0;
+      repeat_r    <= '0;
     end else if (in_late) begin
       total_r <= (win_first_r ? '0 : total_r) + SUM_W'(win_value_r);
       if (win_first_r || win_value_r > peak_r) begin
@@ -438,6 +529,7 @@ module fgr_sync_xcorr
         peak_pos_r  <= win_pos;
         last_pos_r  <= win_pos;
         threshold_r <= METRIC_W'(scaled_value >> 4);
+        repeat_r    <= win_repeat_r;
       end else if (win_value_r > threshold_r && win_pos <= LAST_POS_MAX) begin
         last_pos_r <= win_pos;
       end
@@ -451,13 +543,21 @@ module fgr_sync_xcorr
       early_peak_pos_r  <= '0;
       early_last_pos_r  <= '0;
       early_threshold_r <= '0;
+      early_prior_r     <= '0;
+      early_repeat_r    <= '0;
+      early_energy_r    <= '0;
     end else if (in_early) begin
       early_total_r <= (early_first_r ? '0 : early_total_r) + SUM_W'(win_value_r);
+      if (early_first_r || win_prior_r > early_prior_r) begin
+        early_prior_r <= win_prior_r;
+      end
       if (early_first_r || win_value_r > early_peak_r) begin
         early_peak_r      <= win_value_r;
         early_peak_pos_r  <= early_pos;
         early_last_pos_r  <= early_pos;
         early_threshold_r <= METRIC_W'(scaled_value >> 4);
+        early_repeat_r    <= win_repeat_r;
+        early_energy_r    <= win_energy_r;
       end else if (win_value_r > early_threshold_r) begin
         early_last_pos_r <= early_pos;
       end
@@ -476,6 +576,7 @@ module fgr_sync_xcorr
   logic [HIST_W-1:0]             last_idx_r;
   logic [  HIST_W:0]             fp_last_r;
   logic                          pass_r;
+  logic                          clear_r;
   logic [  HIST-1:0]             qual_r;
   logic [HIST_W-1:0]             first_idx_r;
   logic [HIST_W-1:0]             peak_idx;
@@ -491,8 +592,15 @@ module fgr_sync_xcorr
   logic [     CNT_W-1:0]         sel_peak_pos;
   logic [     CNT_W-1:0]         sel_last_pos;
   metric_t                       sel_threshold;
+  metric_t                       sel_prior;
+  metric_t                       sel_repeat;
   logic                          pass_now;
+  logic                          clear_now;
+  logic                          early_clear;
+  logic                          early_coherent;
   logic                          early_take;
+  logic                          late_ok;
+  logic                          fallback_ok;
   logic [      CP_W-1:0]         spread;  // min(cp, 16)
 
   // window under evaluation
@@ -501,6 +609,8 @@ module fgr_sync_xcorr
   assign sel_peak_pos  = late_r ? peak_pos_r : early_peak_pos_r;
   assign sel_last_pos  = late_r ? last_pos_r : early_last_pos_r;
   assign sel_threshold = late_r ? threshold_r : early_threshold_r;
+  assign sel_prior     = late_r ? prior_r : early_prior_r;
+  assign sel_repeat    = late_r ? repeat_r : early_repeat_r;
 
   assign peak_idx = HIST_W'(CNT_W'(TAPS - 1) - sel_peak_pos);
   // TIM_RATIO is 3 where the template covers the whole body (N = 64) and 2.75 beyond it,
@@ -514,12 +624,30 @@ module fgr_sync_xcorr
   assign fp_hold = CP_W'(i_cfg.backoff) < i_cfg.cp;
   assign pass_now = ((SUM_W + 4)'(sel_peak) << 8) > ratio_total;
 
+  // A peak is clear when no older start of the history reaches it and, at N = 64, the
+  // start one symbol earlier stays below half of it. A start that det places late can
+  // leave the body in the history and a later training symbol or a sidelobe in the
+  // window, and such a peak is never taken.
+  function automatic logic is_clear(metric_t peak, metric_t prior, metric_t repeat_at);
+    return prior < peak && {1'b0, repeat_at, 1'b0} < {2'b0, peak};
+  endfunction
+
+  assign clear_now   = is_clear(sel_peak, sel_prior, sel_repeat);
+  assign early_clear = is_clear(early_peak_r, early_prior_r, early_repeat_r);
+
   // The early window is taken at once only when its peak is at E - 8 or later. A body
   // that a CW has moved late leaves the short training and the prefix's copy of the
-  // body's end in the window, and both peak earlier. A start that det places late does
-  // the same with the body itself, so a passing early window is kept for the case that
-  // the late window fails.
-  assign early_take = pass_now && early_peak_pos_r >= EARLY_POS_MIN - CNT_W'(spread);
+  // body's end in the window, and both peak earlier. A start that det places far early
+  // leaves only the body's partial overlaps in the window, whose metric is well below the
+  // energy of their samples, so the early window then waits for the late one.
+  assign early_coherent = {early_peak_r, 1'b0} > {1'b0, early_energy_r};
+  assign early_take = pass_now && clear_now && early_coherent
+                    && early_peak_pos_r >= EARLY_POS_MIN - CNT_W'(spread);
+
+  // After the late window the early one stands in only with a clear peak at least as
+  // high, so that it never wins with the short training over a body too weak to pass.
+  assign late_ok     = pass_r && clear_r;
+  assign fallback_ok = early_pass_r && early_clear && early_peak_r >= peak_r;
 
   always_comb begin
     for (int j = 0; j < HALF; j++) begin
@@ -534,6 +662,7 @@ module fgr_sync_xcorr
       last_idx_r  <= '0;
       fp_last_r   <= '0;
       pass_r      <= 1'b0;
+      clear_r     <= 1'b0;
       qual_r      <= '0;
     end else begin
       if (older_turn) begin
@@ -543,6 +672,7 @@ module fgr_sync_xcorr
       last_idx_r <= HIST_W'(CNT_W'(TAPS - 1) - sel_last_pos);
       fp_last_r  <= {1'b0, peak_idx} + (HIST_W + 1)'(i_cfg.fp_window);
       pass_r     <= pass_now;
+      clear_r    <= clear_now;
       for (int j = 0; j < HIST; j++) begin
         qual_r[j] <= (j < HALF ? half_hit[j] : older_hit_r[j-HALF])
                   && HIST_W'(unsigned'(j)) >= peak_idx_r
@@ -653,10 +783,10 @@ module fgr_sync_xcorr
           end
           if (calc_r[4]) begin
             frozen_r   <= 1'b0;
-            o_tim_vld  <= pass_r || early_pass_r;
-            o_tim_fail <= !(pass_r || early_pass_r);
+            o_tim_vld  <= late_ok || fallback_ok;
+            o_tim_fail <= !(late_ok || fallback_ok);
             o_tim_slot <= slot_r;
-            if (pass_r) begin
+            if (late_ok) begin
               o_tim        <= window_end - SIDX_W'(first_idx_r) - SIDX_W'(i_cfg.backoff);
               o_tim_spread <= 7'(first_idx_r - last_idx_r);
             end else begin
@@ -724,6 +854,11 @@ module fgr_sync_xcorr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       frozen_r && !late_r && (calc_r[0] || calc_r[1] || calc_r[2]) |-> !(m_vld_r && m_last_r))
   else $error("fgr_sync_xcorr: metric dropped while the early window was evaluated");
+
+  a_energy_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p_vld_r |-> p_energy_r <= ENERGY_W'(TAPS * 1022))
+  else $error("fgr_sync_xcorr: sample energy out of range");
 
   a_freeze_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(frozen_r) |-> ##[1:8] !frozen_r)

@@ -566,6 +566,36 @@ module tb_sync
     end
   endfunction
 
+  // A peak is clear of the prior starts from first to the start before its window and, at
+  // N = 64, of the start one symbol earlier.
+  function automatic bit peak_clear(int first, int last, int peak, int sp);
+    int prior;
+    int repeat_at;
+    prior = 0;
+    for (int s = first; s <= last - 64; s++) begin
+      if (metric(s) > prior) prior = metric(s);
+    end
+    repeat_at = (n_fft == 64 && n_cp <= 64) ? metric(sp - n_fft - n_cp) : 0;
+    return prior < peak && 2 * repeat_at < peak;
+  endfunction
+
+  // Q(s), the sum of |a| + |b| of the reduced samples under the template
+  function automatic int energy(int s);
+    int q;
+    q = 0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (!mask[c]) continue;
+      for (int t = 0; t < 64; t++) begin
+        int a;
+        int b;
+        a = reduce(x_re[s+t][c]);
+        b = reduce(x_im[s+t][c]);
+        q += (a < 0 ? -a : a) + (b < 0 ? -b : b);
+      end
+    end
+    return q;
+  endfunction
+
   function automatic int metric(int s);
     /*verilator no_inline_task*/
     int m;
@@ -659,6 +689,7 @@ module tb_sync
     int early_sp;
     int early_total;
     bit early_pass;
+    bit early_clear;
     bit fallback;
     int u_tim;
     bit pass_exp;
@@ -840,7 +871,8 @@ module tb_sync
     early_last = e + 15 + (cp < 16 ? cp : 16);
     window_peak(early_last, peak, sp, total);
     pass_exp = 256 * longint'(peak) > (log2n == 6 ? 12 : 11) * longint'(total);
-    early_exp = pass_exp && sp >= e - 8;
+    early_clear = peak_clear(early_last - 127, early_last, peak, sp);
+    early_exp = pass_exp && early_clear && 2 * peak > energy(sp) && sp >= e - 8;
 
     last_start = early_last;
     fallback   = 1'b0;
@@ -851,10 +883,11 @@ module tb_sync
       early_pass  = pass_exp;
       last_start  = early_last + 24;
       window_peak(last_start, peak, sp, total);
-      pass_exp = 256 * longint'(peak) > (log2n == 6 ? 12 : 11) * longint'(total);
+      pass_exp = 256 * longint'(peak) > (log2n == 6 ? 12 : 11) * longint'(total)
+          && peak_clear(early_last - 127, last_start, peak, sp);
       late_taken++;
-      // a passing early window stands in for a failing late one
-      if (!pass_exp && early_pass) begin
+      // a clear and passing early window stands in for the late one when its peak is as high
+      if (!pass_exp && early_pass && early_clear && early_peak >= peak) begin
         peak       = early_peak;
         sp         = early_sp;
         total      = early_total;
@@ -946,7 +979,8 @@ module tb_sync
       into_prefix_max = (body_start - t_exp > into_prefix_max) ? body_start - t_exp : into_prefix_max;
       sweep_cases++;
     end
-    if (t_exp <= body_start - cp || t_exp > body_start) begin
+    // peak_tie puts its own sequence over the body, so its T has no prefix to lie in
+    if (!peak_tie && (t_exp <= body_start - cp || t_exp > body_start)) begin
       fail($sformatf(
            "%s: timing point %0d outside the prefix of the body at %0d", label, t_exp, body_start));
     end
@@ -1188,6 +1222,18 @@ module tb_sync
 
   // MAIN
   real cw_list[3] = '{1.3e6, -3.1e6, 5.2e6};
+  // log2 N, cp and acq_early of the starts off the preamble
+  int off_list[9][3] = '{
+      '{7, 16, -48},
+      '{7, 31, -60},
+      '{6, 16, -28},
+      '{6, 8, -40},
+      '{7, 16, -64},
+      '{7, 31, -64},
+      '{6, 16, -64},
+      '{7, 16, 44},
+      '{7, 31, 48}
+  };
 
   initial begin
     errors = 0;
@@ -1353,6 +1399,38 @@ module tb_sync
     acq_early = 0;
     run_case(6, 16, 2, 3, 0, 1'b1, 505, "peak_tie");
     peak_tie  = 1'b0;
+    acq_early = 8;
+
+    // START OFF THE PREAMBLE
+    // The body or a later training symbol lies before the windows, or the body after them.
+    // Each search must give a timing point in the prefix or no timing at all. Every case
+    // draws from its own seed, so that the list can change without moving the others.
+    foreach (off_list[i]) begin
+      int log2n;
+      int cp;
+      int acq_at;
+      string kind;
+      log2n = off_list[i][0];
+      cp = off_list[i][1];
+      acq_early = off_list[i][2];
+      if (log2n > FFT_LOG2_MAX) continue;
+      void'($urandom(seed * 7919 + log2n * 100000 + cp * 1000 + acq_early + 500));
+      kind = acq_early <= -64 ? "mid" : acq_early < 0 ? "late" : "early";
+      acq_at = (480 - acq_early < 505) ? 480 - acq_early : 505;
+      run_case(log2n, cp, 2, 3, i % 2, 1'b1, acq_at, $sformatf(
+               "off_start_n%0d_cp%0d_%s%0d", 1 << log2n, cp, kind,
+               acq_early < 0 ? -acq_early : acq_early));
+      if (tim_ok != 0 && (tim_value <= body_start - cp || tim_value > body_start)) begin
+        fail($sformatf("off_start %0d: T %0d outside the prefix of the body at %0d", i, tim_value,
+                       body_start));
+      end
+      if (tim_ok != 0) begin
+        $display("MEASURE off_start_n%0d_cp%0d_%s T %0d from the body", 1 << log2n, cp, kind,
+                 tim_value - body_start);
+      end else begin
+        $display("MEASURE off_start_n%0d_cp%0d_%s no timing", 1 << log2n, cp, kind);
+      end
+    end
     acq_early = 8;
 
     if (errors == 0) $display("RESULT PASS sync");
