@@ -121,14 +121,16 @@ symbol 0:
   the chains whose beat at sp+63 has ``en`` set. It is kept as a running sum per chain
   and is exact for the same starts as M.
 
-A window is clear when ``P0 < P`` and ``2·R < P``, and the early window is coherent when
-``2·P > Q(sp)``. The window is chosen in this order:
+A window is clear when ``4·P0 < 5·P`` and ``R < P``, and the early window is coherent
+when ``2·P > Q(sp)``. With Pe and Pl the peaks of the early and the late window, the
+window is chosen in this order:
 
 - the early window, when it passes step 2, is clear and coherent, and its sp is at or
   after E - 8
-- otherwise the late window, when it passes step 2 and is clear
-- otherwise the early window, when it passes step 2, is clear and its P is at least
-  the P of the late window
+- otherwise the late window, when it passes step 2 and is clear, unless the early
+  window is coherent, its sp lies before the late window's first start and
+  ``9·Pe >= 8·Pl``
+- otherwise the early window, when it passes step 2, is clear and ``Pe >= Pl``
 
 The search fails when none of these holds. Steps 3 to 5 use L, P and sp of the taken
 window:
@@ -169,31 +171,43 @@ samples early. The three values above keep the search off the wrong peaks in the
 cases:
 
 - A start more than 8 samples late puts the body's peak before E - 8, so the early
-  window is turned down. The body then lies in the early window or in the history
-  before it, and any peak that the late window holds (a later training symbol, a
-  sidelobe or data) is lower and fails the prior test. The early window is taken as
-  the third choice when it holds the body itself, and otherwise the search fails.
-- At N = 64 each later training symbol gives a second peak N + cp after the one
-  before it, as high or lower when the training symbols differ. The repeat test turns
-  it down when the symbol before it lies in the history, also beyond the prior's
-  starts.
+  window is turned down. When the body lies before the late window but inside the
+  history, any peak that the late window holds (a later training symbol, a sidelobe
+  or data) is lower and fails the prior test. At N = 64 training symbol 1 can reach
+  0.9 of the body's peak despite its cover, which the prior's margin does not catch,
+  so a coherent early peak of 8/9 of the late one ahead of the late window also rules
+  the late window out. The early window is taken as the third choice when it holds
+  the body itself, and otherwise the search fails.
+- At N = 64 the history reaches one symbol back, so the repeat test turns down a peak
+  that the start one symbol earlier matches or exceeds. This holds for a later
+  training symbol whose predecessor correlates at least as well with the template,
+  also when the predecessor lies beyond the prior's starts.
 - A start placed far early leaves the body beyond the early window, and its peak is
   then a partial overlap of the template with the short training, the prefix and the
   body. Such a sum of unmatched products stays well below Q, while a body's peak lies
   near Q, so an early window that is not coherent waits for the late one. The late
   window holds the body when its strongest path lies up to E + 39 + min(cp, 16).
 
-The prior test costs a burst its timing when a start in the prior holds a metric above
-the body's peak. A gain step that lowers the gain by more than about 5 dB inside those
-starts can do this, because the short training before the step is then stronger than
-the body. In extra two-path cases of the unit testbench with A up to 12 samples late
-the body's peak was 1.8 to 3.1 times the prior. A saturated run in the prior does the
-same (full_scale_run in Results).
+The short training's own metric sets the margins of both tests. In make test
+BUILD=small TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000" (6 dB, one
+chain) the prior of the early window reached 1.08 times a faded body's peak, and the
+start one symbol before the body reached 0.76 of it, so the prior test allows 1.25
+and the repeat test 1. In extra two-path cases of the unit testbench at about 37 dB
+with A up to 12 samples late the body's peak was 1.8 to 3.1 times the prior. A gain
+step that lowers the gain by more than about 7 dB inside the prior's starts can
+therefore cost a burst its timing, because the short training before the step is
+then stronger than the body, and a saturated run there does the same
+(full_scale_run in Results).
 
-The search can still take a wrong peak when A is placed far early. A partial overlap
-in the early window can reach more than half of Q, and when the body lies beyond the
-late window that window holds only partial overlaps, whose peak can pass steps 1 and
-2 and be clear.
+The search can still take a wrong peak in two cases:
+
+- A is placed far early. A partial overlap in the early window can reach more than
+  half of Q, and when the body lies beyond the late window that window holds only
+  partial overlaps, whose peak can pass steps 1 and 2 and be clear.
+- A is placed so late that the body lies before the history, more than
+  ``112 - min(cp, 16)`` samples late, which needs a long STF and a trigger late in
+  it. A later training symbol in the windows is then turned down only by the repeat
+  test, and so only at N = 64.
 
 TIM_RATIO is lower for N >= 128 because the template then covers only part of the
 body. Away from the peak the metric is that of random data rather than of the
@@ -454,13 +468,13 @@ Two runs of make test BUILD=small TEST=sync with extra cases, which the testbenc
 not keep, measured the coherence test and its limit:
 
 - 40 searches at 6 dB with one chain, the four-tap channel, N = 64 and 128 and A on
-  time found the body in all but one, where the early window failed step 2. Their
-  peaks reached 0.61 to 1.14 of Q.
+  time all found T in the prefix. Their peaks reached 0.61 to 1.14 of Q.
 - 84 searches with A 30 to 70 samples early, in steps of 2, at 64/8, 64/16, 128/16
-  and 128/31 found T in the prefix 45 times and ended with no timing 35 times. Four
-  gave T 40 to 92 samples before the body. In two of them (128/16 with A 44 early,
-  128/31 with A 56 early) the early window's partial overlap reached more than half
-  of Q, and in the other two (A 66 and 60 early) the body lay beyond the late window.
+  and 128/31 found T in the prefix 46 times and ended with no timing 32 times. Six
+  gave T 40 to 92 samples before the body. In five of them A lay 56 to 68 samples
+  early, so the body lay beyond the late window. In the sixth (128/16, A 44 early) a
+  partial overlap in the early window reached more than half of Q and was taken at
+  once.
 
 Two further cases at N = 64, cp = 16 put 20 samples at (-32768, -32768) in every
 chain ahead of the search window, under taps 0 to 7 with the signs (+1, -1) in
@@ -592,10 +606,14 @@ Lowering r to 11 at N = 64 would have kept 5 of the 8 below the ratio. We left i
 12, because the windows without long training (2.46 and 2.53) would keep little
 margin, and in a shorter run of the same test the late window of a late start passed
 2.75 on training symbol 1 (2.97), which would have given T one symbol late.
-This trace was made before the third choice and the prior, repeat and coherence tests
-of the Search section were built. By their rules the three late starts with a passing
-early window would now take that window, and the fourth would end with no timing or
-with the early window, but the run has not been repeated.
+This trace was made before the third choice and the tests on P0, R and Q of the
+Search section were built, and it has not been repeated. On this revision make test BUILD=small TEST=detect_6db PLUSARGS="+bursts=2000
++max_cycles=14000000" (seed 1) found 1,986 of 2,000 bursts, 1,985 of them with T in
+the prefix, and 13 ended TIMEOUT with NO_TIMING and one TRUNCATED. The burst outside
+the prefix had its start placed 9 samples early, as usual, but the early window's
+peak lay 11 samples before the body, where the template meets the body shifted
+through the prefix. That metric (0.70 of Q) exceeded the faded body's own peak, and
+step 4 then put T 26 samples before the body.
 
 Five fixed channels check the prefix skip D. All of them use N = 64, n_train = 2,
 fp_frac = 6 and fp_window = 16, and the first three also run through fgr_cfo at

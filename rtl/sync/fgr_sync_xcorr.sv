@@ -599,6 +599,7 @@ module fgr_sync_xcorr
   logic                          early_clear;
   logic                          early_coherent;
   logic                          early_take;
+  logic                          early_rules;  // the early peak rules out the late window
   logic                          late_ok;
   logic                          fallback_ok;
   logic [      CP_W-1:0]         spread;  // min(cp, 16)
@@ -624,12 +625,13 @@ module fgr_sync_xcorr
   assign fp_hold = CP_W'(i_cfg.backoff) < i_cfg.cp;
   assign pass_now = ((SUM_W + 4)'(sel_peak) << 8) > ratio_total;
 
-  // A peak is clear when no older start of the history reaches it and, at N = 64, the
-  // start one symbol earlier stays below half of it. A start that det places late can
+  // A peak is clear when no older start of the history reaches 1.25 times it and, at
+  // N = 64, the start one symbol earlier stays below it. A start that det places late can
   // leave the body in the history and a later training symbol or a sidelobe in the
-  // window, and such a peak is never taken.
+  // window, and such a peak is never taken. The margin is there because at 6 dB the
+  // short training's own metric can come close to a faded body's peak.
   function automatic logic is_clear(metric_t peak, metric_t prior, metric_t repeat_at);
-    return prior < peak && {1'b0, repeat_at, 1'b0} < {2'b0, peak};
+    return {1'b0, prior, 2'b0} < {3'b0, peak} + {1'b0, peak, 2'b0} && repeat_at < peak;
   endfunction
 
   assign clear_now   = is_clear(sel_peak, sel_prior, sel_repeat);
@@ -644,9 +646,14 @@ module fgr_sync_xcorr
   assign early_take = pass_now && clear_now && early_coherent
                     && early_peak_pos_r >= EARLY_POS_MIN - CNT_W'(spread);
 
+  // A coherent early peak before the late window's first start and of at least 8/9 of the
+  // late one keeps the late window out. At N = 64 a later training symbol can reach 0.9
+  // of the body's peak despite its cover.
   // After the late window the early one stands in only with a clear peak at least as
   // high, so that it never wins with the short training over a body too weak to pass.
-  assign late_ok     = pass_r && clear_r;
+  assign early_rules = late_r && early_coherent && {1'b0, early_peak_pos_r} < LATE_FIRST
+                     && {4'b0, early_peak_r} + {1'b0, early_peak_r, 3'b0} >= {1'b0, peak_r, 3'b0};
+  assign late_ok     = pass_r && clear_r && !early_rules;
   assign fallback_ok = early_pass_r && early_clear && early_peak_r >= peak_r;
 
   always_comb begin

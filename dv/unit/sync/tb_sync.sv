@@ -566,8 +566,8 @@ module tb_sync
     end
   endfunction
 
-  // A peak is clear of the prior starts from first to the start before its window and, at
-  // N = 64, of the start one symbol earlier.
+  // A peak is clear of the prior starts from first to the start before its window, with a
+  // margin of 1.25, and at N = 64 of the start one symbol earlier.
   function automatic bit peak_clear(int first, int last, int peak, int sp);
     int prior;
     int repeat_at;
@@ -576,7 +576,7 @@ module tb_sync
       if (metric(s) > prior) prior = metric(s);
     end
     repeat_at = (n_fft == 64 && n_cp <= 64) ? metric(sp - n_fft - n_cp) : 0;
-    return prior < peak && 2 * repeat_at < peak;
+    return 4 * prior < 5 * peak && repeat_at < peak;
   endfunction
 
   // Q(s), the sum of |a| + |b| of the reduced samples under the template
@@ -690,6 +690,7 @@ module tb_sync
     int early_total;
     bit early_pass;
     bit early_clear;
+    bit early_coherent;
     bit fallback;
     int u_tim;
     bit pass_exp;
@@ -872,7 +873,8 @@ module tb_sync
     window_peak(early_last, peak, sp, total);
     pass_exp = 256 * longint'(peak) > (log2n == 6 ? 12 : 11) * longint'(total);
     early_clear = peak_clear(early_last - 127, early_last, peak, sp);
-    early_exp = pass_exp && early_clear && 2 * peak > energy(sp) && sp >= e - 8;
+    early_coherent = 2 * peak > energy(sp);
+    early_exp = pass_exp && early_clear && early_coherent && sp >= e - 8;
 
     last_start = early_last;
     fallback   = 1'b0;
@@ -884,7 +886,8 @@ module tb_sync
       last_start  = early_last + 24;
       window_peak(last_start, peak, sp, total);
       pass_exp = 256 * longint'(peak) > (log2n == 6 ? 12 : 11) * longint'(total)
-          && peak_clear(early_last - 127, last_start, peak, sp);
+          && peak_clear(early_last - 127, last_start, peak, sp)
+          && !(early_coherent && early_sp < last_start - 63 && 9 * early_peak >= 8 * peak);
       late_taken++;
       // a clear and passing early window stands in for the late one when its peak is as high
       if (!pass_exp && early_pass && early_clear && early_peak >= peak) begin
