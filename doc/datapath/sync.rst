@@ -159,16 +159,15 @@ first start is ``E - 24 + min(cp, 16)``, so a strongest path up to 8 samples bef
 
 We keep the early window for every burst that does not need the late one, because
 at N = 64 window 0 is overdue and the FFT of the training symbols waits for it. A
-burst that falls back to the late window gets window 0 and its timing 24 sample
-times later. At N = 64, cp = 8 with four chains that adds 96 clocks to the first
+burst whose early window is turned down, also for a peak that is only not coherent,
+gets window 0 and its timing 24 sample times later. At N = 64, cp = 8 with four chains that adds 96 clocks to the first
 data symbols' latency, beyond the latency target.
 
 det does not always place A within 15 samples before the STF. It places A late after
 an AGC step in the short training, because it triggers only after the blanking (about
 18 samples late for a step 12 samples into the STF), when it is armed in mid-training,
 and at 6 dB with one chain. A trigger on noise or under a CW can place A up to about 48
-samples early. The three values above keep the search off the wrong peaks in these
-cases:
+samples early. The tests above keep the search off the wrong peaks in these cases:
 
 - A start more than 8 samples late puts the body's peak before E - 8, so the early
   window is turned down. When the body lies before the late window but inside the
