@@ -487,6 +487,11 @@ ids and their faults on the lines that now do the same jobs:
   reset of ``clip_r`` is the line that gives the clip flag its value after reset. The
   same fault set there survives tb_det and is proved equivalent by ``sec/m19.sec``.
 
+m83 followed its line when the phase fit was rewritten. It was set on the selector
+of the fit's last result, ``res_r == JOB_NC_R``. The common phase is now the mean
+residual angle, whose last job is ``JOB_SD_RP``, and the same fault is set on that
+selector.
+
 Other rows followed their statements when a file was split: m02 into
 ``fgr_est_out.sv``, m21 and m25 into ``fgr_eq_queue.sv``, m22 into ``fgr_eq_out.sv``,
 m23 into ``fgr_eq_comb.sv``, m37 into ``fgr_cordic_pre.sv``, m39 into
