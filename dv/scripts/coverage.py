@@ -81,7 +81,7 @@ LINE_EXCLUSIONS = [
 
     # returns in function branches
     (BOTH, "rtl/cfo/fgr_cfo.sv", [
-        (100, "if (value > CORDIC_W'(32767)) return 16'sh7fff;", 101, "if (value < -CORDIC_W'(32768)) return 16'sh8000;"),
+        (106, "if (value > CORDIC_W'(32767)) return 16'sh7fff;", 107, "if (value < -CORDIC_W'(32768)) return 16'sh8000;"),
     ], RETURN),
     (BOTH, "rtl/ctl/fgr_ctl_tables.sv", [
         (152, "if (tone_high == 3'b000) return 2'd0;", 155, "else return 2'd3;"),
@@ -94,7 +94,7 @@ LINE_EXCLUSIONS = [
         (28, 'MOD_BPSK, MOD_QPSK: return 1;', 32, 'default:            return 4;'),
     ], RETURN),
     (BOTH, "rtl/det/fgr_det.sv", [
-        (184, "if (rounded > (SAMPLE_W + 1)'(Q_MAX)) return Q_MAX;", 185, "if (rounded < -(SAMPLE_W + 1)'(Q_MAX)) return -Q_MAX;"),
+        (185, "if (rounded > (SAMPLE_W + 1)'(Q_MAX)) return Q_MAX;", 186, "if (rounded < -(SAMPLE_W + 1)'(Q_MAX)) return -Q_MAX;"),
     ], RETURN),
     (BOTH, "rtl/eq/fgr_eq_apply.sv", [
         (62, 'if (shifted > 32767) begin', 65, "return -16'sd32768;"),
@@ -144,8 +144,8 @@ LINE_EXCLUSIONS = [
         (280, 'x3: a11.re,', 287, 'y0: a22.re'),
     ], RETURN),
     (BOTH, "rtl/est/fgr_est_div.sv", [
-        (65, 'if (value > 32767) begin', 68, "return -16'sd32767;"),
-        (75, "if (value < 18'sd1) begin", 78, "return 16'd65535;"),
+        (66, 'if (value > 32767) begin', 69, "return -16'sd32767;"),
+        (76, "if (value < 18'sd1) begin", 79, "return 16'd65535;"),
     ], RETURN),
     (BOTH, "rtl/est/fgr_est_moment.sv", [
         (272, 'if (biased > 32767) begin', 275, "return -16'sd32768;"),
@@ -162,31 +162,31 @@ LINE_EXCLUSIONS = [
         (224, "3'd2: return value << 1;", 227, 'default: return value;'),
     ], RETURN),
     (BOTH, "rtl/fe/fgr_fe.sv", [
-        (688, "if (value > (G_W + 1)'((1 << WA_FRAC) - 1)) return wa_t'((1 << WA_FRAC) - 1);", 689, "if (value < -(G_W + 1)'(1 << WA_FRAC)) return -wa_t'(1 << WA_FRAC);"),
-        (793, "if (value > (SAMPLE_W + 3)'(32767)) return smp_t'(32767);", 794, "if (value < -(SAMPLE_W + 3)'(32768)) return smp_t'(-32768);"),
+        (804, "if (value > (G_W + 1)'((1 << WA_FRAC) - 1)) return wa_t'((1 << WA_FRAC) - 1);", 805, "if (value < -(G_W + 1)'(1 << WA_FRAC)) return -wa_t'(1 << WA_FRAC);"),
+        (909, "if (value > (SAMPLE_W + 3)'(32767)) return smp_t'(32767);", 910, "if (value < -(SAMPLE_W + 3)'(32768)) return smp_t'(-32768);"),
     ], RETURN),
     (BOTH, "rtl/lib/fgr_cordic_post.sv", [
         (111, "if (shifted > ROUND_W'((1 <<< (DATA_W - 1)) - 1)) begin", 114, "return $signed({1'b1, {(DATA_W - 1) {1'b0}}});"),
     ], RETURN),
     (BOTH, "rtl/pilot/fgr_pilot_track.sv", [
-        (65, 'if (value > limit) return limit;', 66, 'if (value < -limit) return -limit;'),
+        (67, 'if (value > limit) return limit;', 68, 'if (value < -limit) return -limit;'),
     ], RETURN),
 
     # default arms
     (BOTH, "rtl/ctl/fgr_ctl_seq.sv", [
-        (312, 'default: front_r <= F_IDLE;'),
+        (352, 'default: front_r <= F_IDLE;'),
     ], DEFAULT),
     (BOTH, "rtl/det/fgr_det.sv", [
-        (876, 'default: state_r <= SEARCH;'),
+        (890, 'default: state_r <= SEARCH;'),
     ], DEFAULT),
     (BOTH, "rtl/est/fgr_est.sv", [
-        (635, 'default: state_r <= ST_IDLE;'),
+        (664, 'default: state_r <= ST_IDLE;'),
     ], DEFAULT),
     (BOTH, "rtl/lib/fgr_div_iter.sv", [
         (208, 'default: state_nxt = IDLE;'),
     ], DEFAULT),
     (BOTH, "rtl/sync/fgr_sync_xcorr.sv", [
-        (680, 'default: begin'),
+        (817, 'default: begin'),
     ], DEFAULT),
 
     # one chain
@@ -194,10 +194,10 @@ LINE_EXCLUSIONS = [
         (204, "if (int'(bin2_chain_r) == c) begin", 206, 'acc_sel_im = acc_im_r[c];'),
     ], CHAINS),
     (("small",), "rtl/eq/fgr_eq.sv", [
-        (96, "assign entry_clocks = (BEAT_CLOCKS == 1 && chain_count < 2) ? (CHAIN_W + 3)'(2) :"),
+        (102, "assign entry_clocks = (BEAT_CLOCKS == 1 && chain_count < 2) ? (CHAIN_W + 3)'(2) :"),
     ], BEAT),
     (("small",), "rtl/eq/fgr_eq.sv", [
-        (288, "3'd4: pilot_limit = PILOT_READS_ONE_WALK / 4;", 289, "3'd3: pilot_limit = PILOT_READS_ONE_WALK / 3;"),
+        (353, "3'd4: pilot_limit = PILOT_READS_ONE_WALK / 4;", 354, "3'd3: pilot_limit = PILOT_READS_ONE_WALK / 3;"),
     ], CHAINS),
     (("small",), "rtl/eq/fgr_eq_comb.sv", [
         (107, "if (mask[c] && c > 32'(after)) begin", 108, "found = CHAIN_W'(c);"),
@@ -207,14 +207,14 @@ LINE_EXCLUSIONS = [
         (211, 'if (BEAT_CLOCKS == 1) begin', 214, 's0       = fifo_in;'),
     ], BEAT),
     (("small",), "rtl/est/fgr_est.sv", [
-        (615, 'end else begin', 616, 'chain_r <= next_chain;'),
-        (631, 'end else begin', 632, 'chain_r <= next_chain;'),
+        (644, 'end else begin', 645, 'chain_r <= next_chain;'),
+        (660, 'end else begin', 661, 'chain_r <= next_chain;'),
     ], CHAINS),
     (("small",), "rtl/fe/fgr_fe_align.sv", [
         (168, 'end else begin', 170, "beat_r <= issue_chain + 1'b1;"),
     ], CHAINS),
     (("small",), "rtl/fft/fgr_fft.sv", [
-        (239, 'end else if (rd_chain_end) begin', 242, 'rd_rest_r  <= rd_rest_r & ~(ONE_CHAIN << rest_chain);'),
+        (268, 'end else if (rd_chain_end) begin', 271, 'rd_rest_r  <= rd_rest_r & ~(ONE_CHAIN << rest_chain);'),
     ], CHAINS),
     (("small",), "rtl/sync/fgr_sync.sv", [
         (138, "if (int'(rd_chain_r) == c) begin", 139, 'o_rd_data <= ring_b_data[c];'),
