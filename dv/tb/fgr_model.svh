@@ -8,8 +8,11 @@ class fgr_model_burst;
   longint              qual_n;
   longint              e_body;            // expected start of training body 0
   longint              l_early;           // last start of the early search window
-  longint              l_end;             // last start of the taken search window
-  bit                  early_passed;      // early window passed the peak test with its peak before E - 8
+  longint              l_end;             // last start of the last search window
+  longint              early_peak;        // early window kept for the late decision
+  longint              early_sp;
+  bit                  early_coherent;
+  bit                  early_usable;      // passed step 2 and clear
   longint              u_tim;             // sample time the timing result is out
   longint              tim_clock;         // clock of the timing result, 4 per sample time
   int                  skip;              // leading prefix samples left out of the correlation
@@ -569,7 +572,7 @@ class fgr_model;
     head.e_body     = trig_taken_start + 16 * cfg.stf_reps + cfg.cp;
     head.l_early    = head.e_body + 15 + ((cfg.cp < 16) ? cfg.cp : 16);
     head.l_end      = head.l_early + 24;
-    head.early_passed = 0;
+    head.early_usable = 0;
     head.cut_at     = -1;
     head.freeze_index = freeze_off_q.size() - 1;
     head.hold_index   = hold_off_q.size() - 1;
@@ -689,44 +692,91 @@ class fgr_model;
     return 256 * peak > (acq.nn == 64 ? 12 : 11) * sum;
   endfunction
 
-  // The early window is taken unless it fails the peak test or its peak lies before E - 8,
-  // where only the short training or the prefix copy of a late body can put it.
+  // Prior P0 over the history from L1 - 127 to the start before the window.
+  function longint window_prior(longint last);
+    longint prior;
+    prior = 0;
+    for (longint s = acq.l_early - 127; s <= last - 64; s++)
+      if (s >= 0 && metric[s] > prior) prior = metric[s];
+    return prior;
+  endfunction
+
+  // Repeat R, one symbol before the peak at N = 64 only
+  function longint window_repeat(longint sp);
+    longint s;
+    if (acq.nn != 64 || cfg.cp > 64) return 0;
+    s = sp - acq.nn - cfg.cp;
+    return (s >= 0) ? metric[s] : 0;
+  endfunction
+
+  function bit window_clear(longint last, longint peak, longint sp);
+    return 4 * window_prior(last) < 5 * peak && window_repeat(sp) < peak;
+  endfunction
+
+  // Energy Q(s) of the reduced samples s to s + 63 of the enabled chains.
+  function longint window_energy(longint s);
+    longint total;
+    total = 0;
+    for (int c = 0; c < num_chains; c++) begin
+      if (!pc.chain_mask[c]) continue;
+      for (longint t = s; t < s + 64; t++) begin
+        longint a, b;
+        if (t < 0) continue;
+        a = fgr_model_fe::clamp(rot_re[c][t] >>> 6, -511, 511);
+        b = fgr_model_fe::clamp(rot_im[c][t] >>> 6, -511, 511);
+        total += ((a < 0) ? -a : a) + ((b < 0) ? -b : b);
+      end
+    end
+    return total;
+  endfunction
+
+  // EARLY WINDOW
   function void early_window(longint n);
     longint peak, sp, sum;
+    bit     passes, clear, coherent;
     window_peak(acq.l_early, peak, sp, sum);
-    if (trace) $display("model %0d: early search E %0d L %0d peak %0d at %0d, sum %0d", n,
-                        acq.e_body, acq.l_early, peak, sp, sum);
-    if (peak_passes(peak, sum) && sp >= acq.e_body - 8) begin
+    passes   = peak_passes(peak, sum);
+    clear    = window_clear(acq.l_early, peak, sp);
+    coherent = 2 * peak > window_energy(sp);
+    if (trace)
+      $display("model %0d: early window E %0d L %0d peak %0d at %0d, sum %0d, P0 %0d R %0d Q %0d",
+               n, acq.e_body, acq.l_early, peak, sp, sum, window_prior(acq.l_early),
+               window_repeat(sp), window_energy(sp));
+    if (passes && clear && coherent && sp >= acq.e_body - 8) begin
       acq.l_end = acq.l_early;
-      timing(n);
-    end else begin
-      acq.early_passed = peak_passes(peak, sum);
-    end
-  endfunction
-
-  // A late window that fails the peak test falls back to an early window that passed it,
-  // with the timing known at the late window's clock.
-  function void late_window(longint n);
-    longint peak, sp, sum;
-    window_peak(acq.l_end, peak, sp, sum);
-    if (!peak_passes(peak, sum) && acq.early_passed) begin
-      if (trace) $display("model %0d: late window fails, early window taken", n);
-      acq.l_end = acq.l_early;
-    end
-    timing(n);
-  endfunction
-
-  // Peak, mean test and first path over the taken search window of the accepted burst.
-  function void timing(longint n);
-    longint e, peak, sum, sp, f, last_path, skip;
-    e = acq.e_body;
-    window_peak(acq.l_end, peak, sp, sum);
-    if (trace) $display("model %0d: search E %0d L %0d peak %0d at %0d, sum %0d", n, e, acq.l_end,
-                        peak, sp, sum);
-    if (!peak_passes(peak, sum)) begin
-      timing_failed(n);
+      timing(n, peak, sp);
       return;
     end
+    acq.early_peak     = peak;
+    acq.early_sp       = sp;
+    acq.early_coherent = coherent;
+    acq.early_usable   = passes && clear;
+  endfunction
+
+  // LATE WINDOW OR FALLBACK
+  // The timing of an early window taken here is still reported at the late window's
+  // clock, so L stays L2.
+  function void late_window(longint n);
+    longint peak, sp, sum;
+    bit     ahead;
+    window_peak(acq.l_end, peak, sp, sum);
+    ahead = acq.early_coherent && acq.early_sp < acq.l_end - 63 &&
+            9 * acq.early_peak >= 8 * peak;
+    if (trace)
+      $display("model %0d: late window L %0d peak %0d at %0d, sum %0d, P0 %0d R %0d, ahead %0d", n,
+               acq.l_end, peak, sp, sum, window_prior(acq.l_end), window_repeat(sp), ahead);
+    if (peak_passes(peak, sum) && window_clear(acq.l_end, peak, sp) && !ahead)
+      timing(n, peak, sp);
+    else if (acq.early_usable && acq.early_peak >= peak)
+      timing(n, acq.early_peak, acq.early_sp);
+    else
+      timing_failed(n);
+  endfunction
+
+  // First path, timing point and prefix skip from the taken window's peak.
+  function void timing(longint n, longint peak, longint sp);
+    longint f, last_path, skip;
+    if (trace) $display("model %0d: taken peak %0d at %0d", n, peak, sp);
     f = sp;
     for (longint s = sp - cfg.fp_window; s <= sp; s++) begin
       if (s >= 0 && 16 * metric[s] > longint'(cfg.fp_frac) * peak) begin
