@@ -256,13 +256,24 @@ documents tie it to sample times:
 - the signal-loss decision of data window s falls at sample time wend_s + 16, or in
   the fourth clock after an overdue window is taken.
 
-The search window ends at ``L = E + 39 + min(cp, 16)``, and the search fails when
-``256·P <= r·ΣM`` with r = 12 at N = 64 and r = 11 beyond. The first path is
-``f = max(f1, sp - cp + 1 + backoff)``, with f1 the earliest start in the
-first-path window that passes fp_frac, as the sync section now gives it. The prefix
-correlation leaves out the first D pairs of every training prefix, with D taken
-from the last start between sp and L - 24 that passes fp_frac (sp when sp is later)
-and bounded by cp/4 and cp - 4, also as the sync section gives it.
+The timing search follows the Search section of the sync notes. For each of its two
+windows the model forms P, sp and ΣM, the prior P0 over the starts from L1 - 127 to
+L - 64, the repeat ``R = M(sp - N - cp)`` at N = 64 and the energy Q(sp) of the
+reduced samples of the chains enabled in the active bank. A start before sample
+time 0 has M = 0 and adds nothing to Q. The early window is decided at L1 + 65.
+When it is turned down, its Pe, sp, coherence and whether it passed step 2 and was
+clear are kept, and the late decision at L2 + 65 takes the late window, the early
+one as the third choice, or reports the failure. Steps 3 to 5 and the prefix skip D
+then use P and sp of the taken window, with the last path searched from sp to L1.
+
+Two points of the rule are read literally:
+
+- The late window is ruled out by a coherent early peak ahead of it that reaches 8/9
+  of Pl, also when that early window failed step 2 or was not clear. The notes name
+  only coherence, position and height for this test, and the third choice checks
+  step 2 and clearness again before the early window is taken.
+- Pl in the third choice is the late window's peak whether or not that window passed
+  step 2, because the notes compare the two peaks without a condition.
 
 Signal loss follows the ctl section exactly. The block energies are summed from the
 fe output of the enabled chains (``q = x >>> 4``), Θ is 16 times the sum of the
