@@ -226,8 +226,10 @@ documents tie it to sample times:
   window reaches ctl. ctl sees the beat of chain c of sample time n in clock
   4n + c + 12, a gain step of sample time n in clock 4n - 2 and the timing report
   NUM_CHAINS + 31 clocks after the first beat of U, all counted from the first beat
-  of sample time 0. The saturated beats up to the report's clock are counted from T,
-  or from the report's SAMPLE_CNT minus 254, once that clock has passed. More than
+  of sample time 0. The saturated beats up to the report's clock are counted once
+  that clock has passed, from the latest of T, S - (N + cp - 1) and S - 254, with S
+  the report's SAMPLE_CNT (NUM_CHAINS + 31 clocks after the first beat of U gives
+  S = U + 4). The beats of S + 1 that have reached ctl by then are counted too. More than
   sat_limit of them end the burst SATURATED at T, and hold and freeze fall two
   clocks after the report. Otherwise they seed the running count, which each window
   restarts for the beats after the clock in which it reaches ctl;
@@ -290,6 +292,21 @@ modelled, because its events are clock-level events of units inside the design.
 A test can give the model CTRL.abort and CTRL.flush at a sample time, and a
 descriptor posted at a sample time while samples flow. The records of the ended
 bursts then carry that sample time, and the head moves on in the next one.
+
+The model keeps the LLR buffer's room only when a test holds TREADY low from the
+start up to a sample time that it gives (``stream_from``). Every admitted data
+symbol then reserves its data tones, and from that sample time the stream takes
+four beats per sample time. Without ``stream_from`` the stream is taken to keep up
+and every symbol finds room. A data symbol without room is dropped:
+
+- a burst with no outcome ends ABORTED OVERFLOW at the sample time of the
+  admission, with its cut at the symbol's window end;
+- an ended burst keeps its outcome and sample index, and its cut moves back to
+  the symbol's window end.
+
+Either way the burst's later windows are dropped at once instead of at their
+admission, so the record is closed with the drop, as its readiness follows the
+moved cut.
 
 Every window is handed to the burst's own ``fgr_model_be``, training windows with
 their residual phase, and a data window that ctl drops is announced with
@@ -1281,8 +1298,9 @@ Early ends and rule tests
 These tests cover bursts that end before their last data symbol with work left in
 the back end, and the rules of the hold, STATUS, saturation, timing search, DC
 estimate and common phase that the interface and datapath documents give. The
-early-end tests live in ``dv/tb/fgr_env_early.svh`` and the register tests in
-``dv/tb/fgr_env_regs.svh``. Both compare every LLR and record with the model, and
+early-end tests live in ``dv/tb/fgr_env_early.svh``, the register tests in
+``dv/tb/fgr_env_regs.svh`` and ``cut_no_room`` and ``sat_span`` in
+``dv/tb/fgr_env_cut.svh``. All compare every LLR and record with the model, and
 a firmware event is given to the model at its sample time, as in
 ``abort_to_search``. An assertion of the design that fires stops the simulation
 with an error, so the test fails.
@@ -1339,6 +1357,20 @@ early_preamble_512    large  N = 512, cp 8, every chain; A with n_train 1 and fo
                              symbol 1; B's preamble 8 samples after the stop; A
                              TRUNCATED PREAMBLE, B DONE (``+cp`` and
                              ``+stop_symbol`` change the prefix and the symbol)
+cut_no_room           large  N = 128, cp 8, every chain, 88 data tones, 256-QAM,
+                             ten symbols; TREADY low from the start, so symbols 0
+                             to 4 take 440 entries; CTRL.abort 8 samples after data
+                             window 6 ends and before symbol 5's request, TREADY
+                             high half a symbol period after that request; A
+                             ABORTED FW_ABORT with five symbols and no LLR of
+                             symbol 6, B DONE
+sat_span              both   N = 64, cp 16, every chain, flat, reset backoff,
+                             sat_limit 8; the early search window is taken and its
+                             report comes more than 80 samples after T; chain 0 at
+                             full scale on one sample in every 10 from T on, none
+                             at either end of the count seeded by the report;
+                             DONE (``MEASURE sat_span_t_point`` and
+                             ``sat_span_report``)
 hold_abort_acq        both   N = 64, every chain, 1 dB and 2°; CTRL.abort at the
                              qualification plus 8 with TREADY low; ``o_agc_hold``
                              low from two clocks after the write for 400 clocks,

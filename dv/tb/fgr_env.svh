@@ -303,6 +303,8 @@ class fgr_env;
       "no_pilot_phase": test_no_pilot_phase();
       "sat_in_acq":     test_sat_in_acq();
       "noise_7db":      test_noise_7db();
+      "cut_no_room":    test_cut_no_room();
+      "sat_span":       test_sat_span();
       default: begin
         if (test.len() > 5 && test.substr(0, 4) == "case_") test_case(test.substr(5, test.len() - 1));
         else fail("unknown test");
@@ -806,4 +808,5 @@ class fgr_env;
   `include "dv/tb/fgr_env_phase.svh"
   `include "dv/tb/fgr_env_sat.svh"
   `include "dv/tb/fgr_env_noise.svh"
+  `include "dv/tb/fgr_env_cut.svh"
 endclass

@@ -21,6 +21,7 @@ class fgr_model_burst;
   longint              last_clock;        // clock in which the previous window was taken
   int                  delivered;
   longint              cut_at;            // windows ending at or after this are dropped
+  bit                  cut_moved;         // cut moved back by a symbol that found no room
   int                  sat_count;
   longint              sat_report = -1;   // clock of the timing report until its beats are counted
   longint              win_clock[$];      // clocks in which the windows reach ctl
@@ -139,6 +140,10 @@ class fgr_model;
   longint             flush_at = -1;
   longint             post_at[int];       // descriptor index to the sample time of its post
 
+  // LLR BUFFER
+  longint             stream_from = 0;    // sample time from which TREADY stays high, 0 for always
+  longint             llr_committed;      // reserved and stored entries
+
   bit                 trace;
 
   function new(int num_chains_in, int fft_log2_max_in);
@@ -213,6 +218,7 @@ class fgr_model;
     corr_dinc.delete();
     trig_taken = 0;
     acq = null;
+    llr_committed = 0;
     for (int s = 0; s < 2; s++) begin
       slot_busy[s]    = 0;
       slot_free_at[s] = 0;
@@ -244,6 +250,10 @@ class fgr_model;
     // SLOTS
     for (int s = 0; s < 2; s++) if (slot_busy[s] && slot_free_at[s] >= 0 && n >= slot_free_at[s])
       slot_busy[s] = 0;
+
+    // STREAM READS, one beat per clock once TREADY is high
+    if (stream_from > 0 && n >= stream_from)
+      llr_committed = (llr_committed > 4) ? llr_committed - 4 : 0;
 
     // FIRMWARE
     if (n == abort_at) firmware_end(n, fgr_pkg::CAUSE_FW_ABORT);
@@ -998,7 +1008,7 @@ class fgr_model;
       longint start;
       win = b.held_win[0];
       if (win.tag.train && b.next_cpc <= win.tag.idx) return;
-      if (!win.tag.train && n < longint'(win.wend) + admit_delay) return;
+      if (!win.tag.train && n < longint'(win.wend) + admit_delay && !b.cut_moved) return;
       if (!win.tag.train && trig_taken && longint'(win.wend) >= trig_taken_start) return;
       void'(b.held_win.pop_front());
       start = longint'(win.wend) - nn + 1;
@@ -1009,9 +1019,13 @@ class fgr_model;
         end
       if (!win.tag.train && b.ended && longint'(win.wend) >= b.cut_at) begin
         b.be.drop_symbol();
+      end else if (!win.tag.train && !has_room()) begin
+        no_room(b, longint'(win.wend), n);
+        b.be.drop_symbol();
       end else if (!win.tag.train) begin
         b.delivered++;
         b.exp.wend.push_back(win.wend);
+        llr_committed += cfg.data_tones();
       end
       if (win.tag.train && win.tag.idx == 0) b.be.est.burst_inc = est_slot_inc[b.slot];
       if (!win.tag.train)
@@ -1021,6 +1035,29 @@ class fgr_model;
     if (!b.finished && b.next_win >= b.desc.n_train + b.desc.n_sym &&
         (b.ended || b.next_cpc >= b.desc.n_train))
       close(b, n);
+  endfunction
+
+  // The room is known only when the test holds TREADY low up to stream_from. Otherwise the
+  // stream is taken to keep up and every symbol finds room.
+  function bit has_room();
+    return stream_from <= 0 || 512 - llr_committed >= cfg.data_tones();
+  endfunction
+
+  // A symbol without room is dropped. A burst still running ends ABORTED OVERFLOW, and an
+  // ended burst keeps its outcome and index. Either way the cut moves to the symbol's window
+  // end, so the later windows are dropped without waiting for their admission and the
+  // record follows.
+  function void no_room(fgr_model_burst b, longint wend, longint n);
+    if (trace) $display("model %0d: no room for window %0d of tag %0d", n, wend, b.desc.tag);
+    if (!b.ended) begin
+      b.exp.rec.status = fgr_pkg::ST_ABORTED;
+      b.exp.rec.cause  = fgr_pkg::CAUSE_OVERFLOW;
+      b.exp.rec.sidx   = n;
+      b.ended          = 1;
+      end_hold(b, 4 * n + end_lag);
+    end
+    b.cut_at    = wend;
+    b.cut_moved = 1;
   endfunction
 
   // The corrections of the last three data symbols are summed and sent in the clock after
@@ -1228,14 +1265,17 @@ class fgr_model;
     end
   endfunction
 
-  // Saturated beats from the timing point T, or from SAMPLE_CNT of the report's clock
-  // minus 254, up to that clock, counted in the next one. Over sat_limit the burst ends
-  // there with T as index and cut, and hold and freeze fall one clock later.
+  // Saturated beats from F up to the report's clock, counted in the next one. With S the
+  // SAMPLE_CNT of that clock, F is the latest of T, S - (N + cp - 1) and S - 254. Over
+  // sat_limit the burst ends there with T as index and cut, and hold and freeze fall one
+  // clock later.
   function void saturation_before_report(fgr_model_burst b);
-    longint first, count, report;
+    longint first, count, report, counter;
     report = b.sat_report;
     b.sat_report = -1;
-    first = (report - end_lag + 1) / 4 - 254;
+    counter = (report - end_lag + 1) / 4;
+    first = counter - 254;
+    if (first < counter - (b.sym - 1)) first = counter - (b.sym - 1);
     if (first < b.t_point) first = b.t_point;
     if (first < 0) first = 0;
     count = 0;
