@@ -104,8 +104,9 @@
                      report - t_point, desc[0].sym_len()));
 
     // SATURATED SAMPLES
-    // The seed runs from S - 79, S = report + 4, up to the beats of S + 1 and the next
-    // clocks, so the samples sit 5 after its first sample time modulo 10.
+    // The report seeds the count from S - 79, with S = U + 4, up to the beats of S + 1,
+    // and training window 0 restarts it a few clocks later. The samples are placed 5
+    // sample times after the seed's first one, modulo 10, so neither end holds one.
     first_counted = report + 4 - (desc[0].sym_len() - 1);
     phase  = (first_counted + 5 - t_point) % 10;
     marked = 0;
