@@ -722,8 +722,9 @@ The rules below decide the cases where events meet.
   request reaches the controller, if the request finds room in the LLR buffer.
   Without room it is dropped, the burst keeps its first outcome, and C moves to
   that symbol's window end, so every later symbol is dropped too and the
-  delivered symbols stay consecutive. Every data symbol whose window ends at or
-  after C is dropped. C is the record's sample index, with three exceptions: for
+  delivered symbols stay consecutive. This also holds when the first outcome is
+  decided in the clock of the drop and its cut lies after that window end. Every
+  data symbol whose window ends at or after C is dropped. C is the record's sample index, with three exceptions: for
   GAIN_STEP it is the step's sample time (the index plus 4), for OVERFLOW it is
   the window end of the symbol that found no room, and a burst closed by the
   watchdog (below) delivers only the symbols whose LLRs were all sent by then.

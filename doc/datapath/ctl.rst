@@ -352,8 +352,10 @@ produce no LLR, so the slot counts a symbol as delivered in the clock of its
 sends no EVM for a burst without data tones.
 
 An ended burst keeps admitting the symbols whose windows end before its cut
-sample, whatever its outcome. A window that ends just before the cut can reach
-ctl up to 16 sample times after it, so the slot keeps counting such windows
+sample, whatever its outcome. A symbol of such a burst that finds no room moves
+C back to its own window end, and its answer counts as the last one the record
+waits for, because every later window ends after it. A window that ends just
+before the cut can reach ctl up to 16 sample times after it, so the slot keeps counting such windows
 until SAMPLE_CNT reaches C + 16. Its ``o_flush`` is held back until then and
 until each of those requests has been answered, because eq drops a flushed slot's symbols without a request. Until then
 sync can still emit the slot's later windows, and their requests are dropped. The

@@ -264,6 +264,7 @@ module fgr_ctl
       .i_chain_mask   (o_cfg.chain_mask),
       .i_sat_limit    (o_cfg.sat_limit),
       .i_fft_log2     (o_cfg.fft_log2),
+      .i_cp           (o_cfg.cp),
       .i_watchdog     (o_cfg.watchdog),
       .i_data_tones   (data_tones),
       .i_post         (post),

@@ -11,6 +11,7 @@ module fgr_ctl_seq
     input logic [MAX_CHAINS-1:0] i_chain_mask,
     input logic [           7:0] i_sat_limit,
     input logic [           3:0] i_fft_log2,
+    input logic [      CP_W-1:0] i_cp,
     input logic [          15:0] i_watchdog,
     input logic [      TONE_W:0] i_data_tones,
 
@@ -464,9 +465,23 @@ module fgr_ctl_seq
 
   // SATURATION BEFORE THE TIMING REPORT
   // The beats from the timing point up to the clock of the report are counted in the clock
-  // after it. The count starts 254 sample times before SAMPLE_CNT of the report clock when the
-  // point lies further back, because the history holds no older sample time.
-  localparam logic [SIDX_W-1:0] PRE_SPAN = SIDX_W'(254);
+  // after it. The count reaches back one symbol period at most, and never past 254 sample
+  // times because the history holds no older sample time. The limit is taken from the bank
+  // a clock early to keep the add off the report path.
+  localparam logic [9:0] PRE_SPAN = 10'd254;
+
+  logic [9:0] sym_span;
+  logic [7:0] pre_limit_r;  // sample times counted before SAMPLE_CNT, at most
+
+  assign sym_span = (10'd1 << i_fft_log2) + 10'(i_cp) - 10'd1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pre_limit_r <= PRE_SPAN[7:0];
+    end else begin
+      pre_limit_r <= (sym_span > PRE_SPAN) ? PRE_SPAN[7:0] : sym_span[7:0];
+    end
+  end
 
   logic              pre_vld_r;
   logic [SLOT_W-1:0] pre_slot_r;
@@ -480,7 +495,7 @@ module fgr_ctl_seq
   logic [       8:0] pre_count;
 
   assign pre_span = sample_cnt_r - i_tim;
-  assign pre_far  = $signed(pre_span) > $signed(PRE_SPAN);
+  assign pre_far  = $signed(pre_span) > $signed(SIDX_W'(pre_limit_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -495,7 +510,7 @@ module fgr_ctl_seq
         pre_slot_r <= acq_slot_r;
         pre_at_r   <= i_tim;
         pre_none_r <= $signed(pre_span) < 0;
-        pre_from_r <= pre_far ? 9'(sample_cnt_r - PRE_SPAN) : i_tim[8:0];
+        pre_from_r <= pre_far ? sample_cnt_r[8:0] - {1'b0, pre_limit_r} : i_tim[8:0];
       end
     end
   end

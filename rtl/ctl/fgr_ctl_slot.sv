@@ -319,7 +319,6 @@ module fgr_ctl_slot
       status_r <= ST_DONE;
       cause_r  <= CAUSE_NONE;
       sidx_r   <= '0;
-      cut_r    <= '0;
     end else if (take_done) begin
       done_r   <= 1'b1;
       status_r <= ST_DONE;
@@ -330,9 +329,26 @@ module fgr_ctl_slot
       status_r <= end_status;
       cause_r  <= end_cause;
       sidx_r   <= end_sidx;
-      cut_r    <= end_cut;
     end else if (active && ended_r && wd_expired) begin
       forced_r <= 1'b1;
+    end
+  end
+
+  // CUT SAMPLE
+  // A symbol of an ended burst that finds no room pulls the cut back to its window end, so
+  // no later symbol can follow it into the stream. Admission already checked that this end
+  // lies before the cut, and only an end in the same clock needs the compare.
+  logic cut_to_drop;
+
+  assign cut_to_drop = i_overflow && (ended_r || ($signed(i_overflow_at - end_cut) < 0));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      cut_r <= '0;
+    end else if (active && end_now) begin
+      cut_r <= cut_to_drop ? i_overflow_at : end_cut;
+    end else if (active && ended_r && i_overflow) begin
+      cut_r <= i_overflow_at;
     end
   end
 
@@ -406,6 +422,8 @@ module fgr_ctl_slot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       cut_need_r <= '0;
+    end else if (active && (end_now || ended_r) && cut_to_drop) begin
+      cut_need_r <= answered_r + 1'b1;
     end else if (active && end_now) begin
       cut_need_r <= (data_win && ($signed(i_win_wend - end_cut) < 0)) ? windows_r + 1'b1 : need;
     end else if (data_win && ended_r && ($signed(i_win_wend - cut_r) < 0)) begin
@@ -655,6 +673,14 @@ module fgr_ctl_slot
 
   a_record_done_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_done |-> o_rec_ready);
+
+  logic drop_before_cut;
+
+  assign drop_before_cut = $signed(i_overflow_at - cut_r) < 0;
+
+  a_drop_before_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (active && ended_r && i_overflow) |-> drop_before_cut);
 
   a_no_beat_for_free_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -840,9 +840,11 @@ module tb_ctl
     if (watching && !hold) hold_gaps++;
   end
 
-  // A test can hold the last symbol request of one burst until it sets hold_go.
+  // A test can hold the last symbol request of one burst until it sets hold_go, and every
+  // request from symbol hold_from on while hold_from stays at or below it.
   int     hold_tag = -1;
   bit     hold_go = 0;
+  int     hold_from = -1;
   int     slot_of[int];
 
   // The request the equalizer model waits on, so a record is not expected before its answer.
@@ -885,6 +887,10 @@ module tb_ctl
         @(negedge clk);
       end
       while (r.tag == hold_tag && r.t.last && !hold_go && epoch == my_epoch) @(negedge clk);
+      while (r.tag == hold_tag && hold_from >= 0 && int'(r.t.idx) >= hold_from &&
+             epoch == my_epoch) begin
+        @(negedge clk);
+      end
       sym_req_tag = r.t;
       sym_req_vld = 1;
       req_cycle = cycle;
@@ -959,6 +965,8 @@ module tb_ctl
   endtask
 
   // One burst: trigger, qualification, timing, windows and measurements.
+  int tim_delay = 20;  // timing report after t0, in sample times
+
   task automatic run_burst(input logic [31:0] start, input int tag, input int ntrain,
                            input int nsym, output logic [31:0] last_wend, input bit fail_timing = 0,
                            input bit reject = 0, input int acq_step = NO_STEP);
@@ -1027,7 +1035,7 @@ module tb_ctl
       maybe_push_record(tag);
     end
 
-    wait_sample(t0 + 20);
+    wait_sample(t0 + 32'(tim_delay));
     @(negedge clk);
     if (fail_timing) begin
       tim_fail = 1;
@@ -1289,10 +1297,10 @@ module tb_ctl
     wait_record(tag, 8000);
     wait_drained(8000);
     sat_to = sat_from;
-    check_eq($sformatf("saturation at t0 %0d to t0 %0d: record sent", first, last),
+    check_eq($sformatf("burst 0x%0h saturation at t0 %0d to t0 %0d: record sent", tag, first, last),
              bursts[tag].record_pushed, 1);
-    check_eq($sformatf("saturation at t0 %0d to t0 %0d: symbols", first, last), bursts[tag].gos,
-             (status == ST_SATURATED) ? 0 : 2);
+    check_eq($sformatf("burst 0x%0h saturation at t0 %0d to t0 %0d: symbols", tag, first, last),
+             bursts[tag].gos, (status == ST_SATURATED) ? 0 : 2);
   endtask
 
   // TESTS
@@ -1526,6 +1534,55 @@ module tb_ctl
       stall_pct = 0;
       wait_drained(20000);
       rd_check(REG_CNT_ABORT, 1);
+
+      // abort after windows 5 and 6 have ended, then symbol 5 finds no room and symbol 6
+      // asks again once the stream has drained
+      begin
+        logic  [31:0] t0;
+        logic  [31:0] cut;
+        beat_t        b;
+        int           waited;
+        stall_pct = 100;
+        ws = sidx_now + 100;
+        t0 = ws + 10 + 32'(16 * 10 + cur_cp);
+        hold_tag = 16'h0403;
+        hold_from = 5;
+        post(ws, 100, MOD_QAM256, 1, 8, 16'h0403);
+        for (int s = 0; s < 5; s++) begin
+          foreach (ref_tones[i]) begin
+            b = '0;
+            b.data[47:0] = llr_payload(16'h0403, s, ref_tones[i]);
+            b.data[56:48] = 9'(ref_tones[i]);
+            push_beat(b);
+          end
+        end
+        fork
+          run_burst(ws + 10, 16'h0403, 1, 8, wend_a);
+          begin
+            wait_sample(t0 + 32'(7 * (cur_n + cur_cp) + cur_n + 1));
+            wr(REG_CTRL, 32'h2);
+            cut = apb_sample_cnt;
+            expect_record(16'h0403, ST_ABORTED, CAUSE_FW_ABORT, cut, 5, MOD_QAM256, 1,
+                          5 * ref_data_tones * 8, 0);
+            hold_from = 6;
+            while (!sym_go && !sym_drop) @(negedge clk);
+            check_eq("aborted burst: symbol 5 without room dropped", sym_drop, 1);
+            stall_pct = 0;
+            waited = 0;
+            while (expected.size() > REC_BEATS && waited < 4000) begin
+              @(negedge clk);
+              waited++;
+            end
+            hold_from = -1;
+            hold_go   = 1;
+            while (!sym_go && !sym_drop) @(negedge clk);
+            check_eq("aborted burst: symbol 6 after a dropped symbol", sym_drop, 1);
+          end
+        join
+        wait_drained(20000);
+        hold_tag = -1;
+        hold_go  = 0;
+      end
     end else begin
       fail("long-stall tone map does not fit the overflow case");
     end
@@ -1542,7 +1599,7 @@ module tb_ctl
       expect_record(16'h0501 + d, ST_ABORTED, CAUSE_FLUSH, apb_sample_cnt, 0, MOD_QPSK, 1, 0, 0);
     end
     wait_drained(2000);
-    rd_check(REG_CNT_ABORT, 4);
+    rd_check(REG_CNT_ABORT, 5);
     rd_check(REG_QSTAT, 32'h20);
     $display("INFO flush checks done, %0d errors", errors);
 
@@ -2013,6 +2070,11 @@ module tb_ctl
       sat_to = sat_from;
       check_eq("saturation across the report: symbols", bursts[16'h0D04].gos, 0);
     end
+    // a late report counts back one symbol period only
+    tim_delay = cur_n + cur_cp + 40;
+    saturated_before_report(16'h0D05, 5, 13, ST_DONE, 0);
+    saturated_before_report(16'h0D06, 45, 53, ST_SATURATED, 0);
+    tim_delay = 20;
     $display("INFO saturation before the report checks done, %0d errors", errors);
 
     // RESET IN MID-TRAFFIC
