@@ -534,6 +534,9 @@ from the interface document. It covers:
 - a commit ordered against queued descriptors, with the bank swap at the first
   marked descriptor;
 - random TREADY backpressure, a full stall, and the OVERFLOW abort;
+- a firmware abort after windows 5 and 6 of a 256-QAM burst at N = 128 have
+  ended, with symbols 0 to 4 in the stalled buffer (symbol 5 is dropped for room,
+  and symbol 6, requested once the stream has drained, is dropped too);
 - flush, firmware abort, a gain step, saturation and the watchdog in mid-burst,
   each admitting exactly the symbols whose windows end before the cut;
 - gain steps between the timing point and the timing report at t0 + 2, t0 - 4
@@ -567,6 +570,9 @@ from the interface document. It covers:
 - saturated samples before the timing report at T + 5 to T + 13 (SATURATED at T),
   at T - 1 to T + 7 and at T - 9 to T - 1 (both DONE), and five before the report
   with four after it before the first window (SATURATED at the ninth);
+- a timing report at T + N + cp + 40 with nine saturated samples at T + 5 to
+  T + 13 (DONE, because they lie more than a symbol period back) and at T + 45 to
+  T + 53 (SATURATED at T);
 - reset in mid-traffic and an APB access in the first clock after reset.
 
 Its estimation model sends the whole-burst noise of every burst whose last data

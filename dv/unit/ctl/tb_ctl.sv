@@ -1536,7 +1536,7 @@ module tb_ctl
       rd_check(REG_CNT_ABORT, 1);
 
       // abort after windows 5 and 6 have ended, then symbol 5 finds no room and symbol 6
-      // asks again once the stream has drained
+      // is requested once the stream has drained
       begin
         logic  [31:0] t0;
         logic  [31:0] cut;
