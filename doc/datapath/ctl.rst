@@ -352,8 +352,10 @@ produce no LLR, so the slot counts a symbol as delivered in the clock of its
 sends no EVM for a burst without data tones.
 
 An ended burst keeps admitting the symbols whose windows end before its cut
-sample, whatever its outcome. A window that ends just before the cut can reach
-ctl up to 16 sample times after it, so the slot keeps counting such windows
+sample, whatever its outcome. A symbol of such a burst that finds no room moves
+C back to its own window end, and its answer counts as the last one the record
+waits for, because every later window ends after it. A window that ends just
+before the cut can reach ctl up to 16 sample times after it, so the slot keeps counting such windows
 until SAMPLE_CNT reaches C + 16. Its ``o_flush`` is held back until then and
 until each of those requests has been answered, because eq drops a flushed slot's symbols without a request. Until then
 sync can still emit the slot's later windows, and their requests are dropped. The
@@ -532,6 +534,9 @@ from the interface document. It covers:
 - a commit ordered against queued descriptors, with the bank swap at the first
   marked descriptor;
 - random TREADY backpressure, a full stall, and the OVERFLOW abort;
+- a firmware abort after windows 5 and 6 of a 256-QAM burst at N = 128 have
+  ended, with symbols 0 to 4 in the stalled buffer (symbol 5 is dropped for room,
+  and symbol 6, requested once the stream has drained, is dropped too);
 - flush, firmware abort, a gain step, saturation and the watchdog in mid-burst,
   each admitting exactly the symbols whose windows end before the cut;
 - gain steps between the timing point and the timing report at t0 + 2, t0 - 4
@@ -565,6 +570,9 @@ from the interface document. It covers:
 - saturated samples before the timing report at T + 5 to T + 13 (SATURATED at T),
   at T - 1 to T + 7 and at T - 9 to T - 1 (both DONE), and five before the report
   with four after it before the first window (SATURATED at the ninth);
+- a timing report at T + N + cp + 40 with nine saturated samples at T + 5 to
+  T + 13 (DONE, because they lie more than a symbol period back) and at T + 45 to
+  T + 53 (SATURATED at T);
 - reset in mid-traffic and an APB access in the first clock after reset.
 
 Its estimation model sends the whole-burst noise of every burst whose last data
