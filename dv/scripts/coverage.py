@@ -174,7 +174,7 @@ LINE_EXCLUSIONS = [
 
     # default arms
     (BOTH, "rtl/ctl/fgr_ctl_seq.sv", [
-        (352, 'default: front_r <= F_IDLE;'),
+        (353, 'default: front_r <= F_IDLE;'),
     ], DEFAULT),
     (BOTH, "rtl/det/fgr_det.sv", [
         (890, 'default: state_r <= SEARCH;'),
