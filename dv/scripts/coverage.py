@@ -182,9 +182,6 @@ LINE_EXCLUSIONS = [
     (BOTH, "rtl/est/fgr_est.sv", [
         (664, 'default: state_r <= ST_IDLE;'),
     ], DEFAULT),
-    (BOTH, "rtl/lib/fgr_div_iter.sv", [
-        (208, 'default: state_nxt = IDLE;'),
-    ], DEFAULT),
     (BOTH, "rtl/sync/fgr_sync_xcorr.sv", [
         (817, 'default: begin'),
     ], DEFAULT),
