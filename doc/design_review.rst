@@ -461,3 +461,91 @@ that still fail are listed in ``dv/tests/known_failures.txt``.
        trim that fgr_pilot sends for the burst, each taken by its slot, whether
        cfo applies it or not (``doc/interface.rst``).
      - ``back_to_back`` (large build, listed before this review)
+
+Review of the early-end, phase, detection and saturation changes
+-----------------------------------------------------------------
+
+The flush of fft and eq, est's handling of an ended burst and its noise scales,
+the pilot phase and the phase of maps without pilots, fe's gated DC tracker, det's
+three-part CW term and ctl's count of saturated samples before the timing report
+changed the documented behaviour of every unit but demap. They were reviewed from
+the requirements and the documents only, by a reviewer who had no part in the
+changes. The fix column gives what was built after the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 7 30 19
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R4-1
+     - N = 128, 256-QAM, 88 data tones, TREADY low. Data symbols 0 to 4 hold 440
+       of the 512 LLR-buffer entries, and CTRL.abort lands after windows 5 and 6
+       have ended. Symbol 5 finds 72 entries and is dropped, TREADY rises, and
+       symbol 6, whose window also ends before the cut, is admitted. The record
+       says 6 symbols delivered while the stream carries symbols 0 to 4 and 6, and
+       eq and pilot number symbol 6 as symbol 5.
+     - high
+     - Fixed. A symbol of an ended burst that finds no room moves the cut to its
+       window end, so every later symbol is dropped too. The record's sample
+       index does not change.
+     - ``ctl`` unit test; ``cut_no_room`` (large build)
+   * - R4-2
+     - det's three-part rule lets single-chain triggers at 6 dB qualify up to
+       about 70 samples after the short training's start, which can put the body
+       of training symbol 0 before the early search window and a later training
+       symbol into the late one.
+     - high
+     - No change of det. The timing search now takes a peak only when it can be
+       the body of training symbol 0 and otherwise ends without timing. The long
+       run of the small build found 1,984 of 2,000 bursts, 1,983 of them with
+       their timing inside the prefix (the other 26 samples early, as before the
+       change).
+     - ``sync`` unit test (late, mid-training and early starts);
+       ``detect_6db`` with ``+bursts=2000``, run outside the test lists
+   * - R4-3
+     - N = 64, cp 16. The early window is taken, so the timing report comes about
+       104 sample times after T. One chain saturates once every 10 sample times
+       and sat_limit is 8. No symbol period holds more than 8 saturated samples,
+       but the count from T to the report holds 10 and the burst ends SATURATED.
+     - medium
+     - Fixed. The count before the report starts at the latest of T,
+       SAMPLE_CNT - (N + cp - 1) and SAMPLE_CNT - 254.
+     - ``ctl`` unit test; ``sat_span`` (both builds)
+   * - R4-4
+     - Burst A's last window ends at w and a stronger burst B starts at w + 1,
+       while A's hold lasts until its last window reaches the sequencer about six
+       sample times later. Every chain saturates at w + 1 to w + 5, so A ends
+       SATURATED with all its symbols and without its measurements.
+     - medium
+     - Not fixed. The sequencer learns a window's end only when the window
+       arrives, and the interface states the rule (Bursts and errors).
+     - none
+   * - R4-5
+     - A burst is TRUNCATED at C and its last symbol before C gets its go after
+       C + 16. The control section released the freeze at C + 16, before the
+       answer, while the interface makes the record ready only once the beats
+       are written.
+     - low
+     - Fixed in the control section: the freeze falls in the first clock in which
+       SAMPLE_CNT has reached C + 16, every request before C is answered and the
+       admitted beats are written, as the design does.
+     - ``ctl`` unit test
+   * - R4-6
+     - Firmware commits img_cfo_limit = 0. The configuration table gives 0x1000 as
+       the least value, but the commit accepts the bank.
+     - low
+     - The interface now says that the commit does not check the field and that
+       the limit is firmware's to keep.
+     - none
+   * - R4-7
+     - fft's flush section said that queued windows of a flushed slot are dropped
+       without holding back the reader, and also that each of them delays the
+       other slot's window by a clock.
+     - low
+     - The section now gives one rule: they are discarded one per clock at the
+       head of the queue.
+     - ``fft`` unit test
