@@ -181,6 +181,7 @@ module tb_sync
   real cw_hz;
   int acq_early;  // det's start estimate before the first STF sample
   bit peak_tie;  // equal peaks in the late window
+  bit late_tie;  // equal peaks in the late window, which is taken
 
   // recorded events
   int tim_count;
@@ -790,6 +791,27 @@ module tb_sync
       end
     end
 
+    if (late_tie) begin
+      // The same sequence from E + 36 under a template whose last 16 taps are inverted gives
+      // M = P at E + 36 and E + 52 and M = P/2 at E + 20 and E - 12, with zeros back to
+      // E - 160. The early window peaks at E - 12, below E - 8 and below 8/9 of P, so it is
+      // turned down and leaves the late window to be taken on its two equal peaks.
+      int tie_at;
+      tie_at = burst_start - acq_early + 16 * STF_REPS + cp + 36;
+      for (int t = 0; t < 64; t++) begin
+        int k;
+        k = ((t % 16) / 4) * (t % 4) % 4;
+        template_taps[2*t] = (k == 1 || k == 2) != (t >= 48);
+        template_taps[2*t+1] = (k >= 2) != (t >= 48);
+      end
+      for (int n = tie_at - 196; n < tie_at + 96; n++) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          raw_re[n][c] = n < tie_at ? 0 : (template_taps[2*((n-tie_at)%16)] ? -4096 : 4096);
+          raw_im[n][c] = n < tie_at ? 0 : (template_taps[2*((n-tie_at)%16)+1] ? -4096 : 4096);
+        end
+      end
+    end
+
     // Reset, then stream. The source of sync's stream changes only in reset, because
     // the switch would otherwise put two beats less than four clocks apart.
     run = 1'b0;
@@ -930,6 +952,23 @@ module tb_sync
                ties, sp - body_start);
       if (early_exp || ties < 2) fail($sformatf("%s: no equal peaks in the late window", label));
     end
+    if (late_tie) begin
+      int ties;
+      int last_tie;
+      ties = 0;
+      last_tie = sp;
+      for (int s = last_start - 63; s <= last_start; s++) begin
+        if (metric(s) == peak) begin
+          ties++;
+          last_tie = s;
+        end
+      end
+      $display("MEASURE %s_equal_peaks %0d in the late window, first at %0d and last at %0d from E",
+               label, ties, sp - e, last_tie - e);
+      // T lies from sp - cp + 1 to sp - backoff, so a last peak this far on would move it
+      if (early_exp || fallback || !pass_exp || ties < 2 || last_tie - sp < cp - backoff)
+        fail($sformatf("%s: late window not taken on equal peaks", label));
+    end
 
     // flush in the search
     if (flush_cycle >= 0 && flush_cycle < se_cycle[last_start+63]) begin
@@ -982,8 +1021,8 @@ module tb_sync
       into_prefix_max = (body_start - t_exp > into_prefix_max) ? body_start - t_exp : into_prefix_max;
       sweep_cases++;
     end
-    // peak_tie puts its own sequence over the body, so its T has no prefix to lie in
-    if (!peak_tie && (t_exp <= body_start - cp || t_exp > body_start)) begin
+    // peak_tie and late_tie put their own sequence over the body, so T has no prefix to lie in
+    if (!peak_tie && !late_tie && (t_exp <= body_start - cp || t_exp > body_start)) begin
       fail($sformatf(
            "%s: timing point %0d outside the prefix of the body at %0d", label, t_exp, body_start));
     end
@@ -1269,6 +1308,7 @@ module tb_sync
     cw_hz      = 0.0;
     acq_early  = 8;
     peak_tie   = 1'b0;
+    late_tie   = 1'b0;
     for (int i = 0; i < 3; i++) rd_pend[i] = 1'b0;
     repeat (5) @(posedge clk);
 
@@ -1435,6 +1475,14 @@ module tb_sync
       end
     end
     acq_early = 8;
+
+    // EQUAL PEAKS, LATE WINDOW TAKEN
+    // The late window is taken on two equal peaks, so T must follow the earlier one. The case
+    // draws from its own seed and is placed last to leave every earlier draw as it was.
+    void'($urandom(seed * 7919 + 1));
+    late_tie = 1'b1;
+    run_case(6, 16, 2, 3, 0, 1'b1, 505, "late_tie");
+    late_tie = 1'b0;
 
     if (errors == 0) $display("RESULT PASS sync");
     $finish;
