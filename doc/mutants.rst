@@ -236,7 +236,7 @@ m53    demap         equivalent  ``eqy/m53.eqy``, through ``fgr_demap_beats``
 m54    demap         killed      tb_demap
 m55    sync:small    killed      tb_sync
 m56    sync:small    killed      tb_sync, cases ``flush``, ``flush_cpc`` and ``flush_search``
-m57    sync:small    killed      tb_sync, case ``peak_tie``
+m57    sync:small    killed      tb_sync, case ``late_tie``
 m58    sync:small    killed      tb_sync
 m59    sync          killed      assertion ``a_commit_after_cpc`` in fgr_sync
 m60    sync:small    killed      tb_sync
@@ -281,11 +281,13 @@ Rows killed by a check added for them
   ``flush_search`` (during the search) add two more.
 - m57 makes the peak test of the late timing window inclusive, so a later start with
   the same metric takes the peak position. ``doc/datapath/sync.rst`` takes the
-  earliest start that reaches the peak. The new case ``peak_tie`` sends a period-16
-  Frank sequence at ±4096 from E - 9 with the template set to its signs, which gives
-  equal peaks at E - 9, E + 7, E + 23, E + 39 and E + 55 and zero between them. The
-  early window peaks before E - 8 and is turned down, so the late window is taken with
-  four equal peaks, and the mutant moves T by 48 samples against the model.
+  earliest start that reaches the peak. The case ``late_tie`` sends a period-16 Frank
+  sequence at ±4096 from E + 36 with zeros ahead of it. The template follows its signs
+  with the last 16 taps inverted, which gives P at E + 36 and E + 52 and P/2 at E + 20
+  and E - 12. The early window peaks at E - 12 and is turned down, and its peak is too
+  low to rule out the late window, which is then taken with two equal peaks. The mutant
+  moves T by 16 samples against the model. ``peak_tie`` killed the row until the search
+  got its present choice order, under which that case takes the early window.
 - m13, back on the state-error decode (see the history below), is killed by tb_ctl's
   PSLVERR checks on writes to the descriptor and interrupt registers.
 
