@@ -25,42 +25,53 @@ up to 128 points). The design runs in one 80 MHz clock domain.
 Every unit below has RTL, a bit-exact section in `doc/datapath/` and a unit
 testbench under `dv/unit/`, and all of them run together in the top-level tests.
 
-- Front end: alignment FIFOs, DC removal on every chain of the build with the
-  estimate held from the trigger to the end of every burst (or taken from a window
-  over the short training after a recent gain step), saturation and clipping flags, gain-step blanking,
-  AGC hold and the blind IQ corrector with moments updated on signal only.
+- Front end: alignment FIFOs, DC removal on every chain of the build by a
+  tracker that steps only on quiet beats, so that other traffic leaves no error
+  in it, and a held estimate of its own from the trigger to the end of every burst
+  (or taken from a window over the short training after a recent gain step),
+  saturation and clipping flags, gain-step blanking, AGC hold and the blind IQ
+  corrector with moments updated on signal only.
 - Detection: lag-16 autocorrelation of 12-bit samples over the enabled chains,
   tracked noise floor, an idle floor per chain for the signal-loss threshold that
   a burst cannot lift and a gain step restarts,
-  plateau qualification at exactly 48 sample times with a lag-8 CW term, clipping
-  rejection.
+  plateau qualification at exactly 48 sample times with a lag-8 CW term summed
+  over three 16-sample parts, clipping rejection.
 - CFO: coarse estimate from R16 with the ±625 kHz ambiguity resolved from the
   STF's empty bins, 24-bit NCO and CORDIC derotator, fine estimate from the prefix
   correlation, per-training-symbol residual phase, slot ownership of the NCO,
   carrier-loop corrections of the owning slot at a fixed sample after a window,
   every estimate and correction tagged with its burst slot.
 - Timing: template cross-correlation over chains, an early and a late search
-  window (the late one reaches bodies that a CW before the burst moves late), first-path search held inside
+  window (the late one reaches bodies that a CW before the burst moves late), a
+  peak taken only when it can be the body of training symbol 0 (prior, repeat and
+  energy tests) and otherwise no timing, first-path search held inside
   the strongest path's prefix, backoff, a prefix correlation that leaves out the
   samples up to the last path it sees, symbol windows with their block-exponent
   lead, window slips of one sample from the drift estimate within the prefix,
   ring buffers in 2-port RAM.
 - FFT: radix-2² SDF, 64 to 512 points at run time, block exponents, ping-pong
-  tone buffer with two tone-half banks.
+  tone buffer with two tone-half banks, and a flush that drops a slot's queued
+  windows, its transform in progress and its tones at once.
 - Estimation and solve: LS over one to four training symbols with the cover and
   the image's rotation between them (DR-1, est side), image columns kept off
   unless the training system is well conditioned, wanted-only weights when they
   are off, image ratio smoothed over
   neighbouring pairs as moments (DR-9), noise per chain from the training nulls
-  for the solve and from every null tone of the burst for the record (DR-11), joint 2x2 MMSE solve over
+  for the solve and from every null tone of the burst for the record (DR-11), each
+  with a scale that keeps it from saturating down to about -1 dB SNR, a flushed
+  burst's plan, accumulation and tones dropped, joint 2x2 MMSE solve over
   the chains with a regularized divider, image terms turned by the known rotation
   on every data symbol with the increment that derotated it and the carrier loop's
-  phase steps (DR-1, eq side), decision-directed LMS with leakage and
+  phase steps (DR-1, eq side), symbols of an ended burst released unread,
+  decision-directed LMS with leakage and
   bounds from data symbol 1 on (an entry's W is halved and its exponent lowered
   before a component nears the bound), max-log demapping of BPSK to 256-QAM to 6 bits,
   EVM.
-- Pilots: common phase and slope per data symbol, an alpha-beta drift filter
-  whose ramp corrects every data symbol, slip requests, and a proportional-integral
+- Pilots: common phase as the pilots' mean residual angle after the predicted
+  ramp and slope per data symbol, an alpha-beta drift filter whose error is
+  weighted by the pilots' spread and whose ramp corrects every data symbol, the
+  phase that the fine CFO residual gathers applied to maps without pilots, slip
+  requests, and a proportional-integral
   carrier loop to the NCO whose corrections of the last three data symbols are
   applied after the burst, all tagged with the burst slot (DR-8).
 - Control: APB4 registers with PSLVERR, writes decoded in the setup phase and registered read data, two configuration banks with a background
@@ -68,8 +79,10 @@ testbench under `dv/unit/`, and all of them run together in the top-level tests.
   TIMEOUT, TRUNCATED (a new preamble, or signal loss against the noise floors
   held from the qualification), SATURATED and ABORTED
   records (a DONE record's CFO is the burst's own estimate plus every trim of its
-  slot), a cut sample for every ended burst that decides exactly which data
-  symbols are delivered, a sample count that a bank swap never changes, 512 × 48 LLR buffer and
+  slot), saturated samples counted from the timing point, also before its report,
+  a cut sample for every ended burst that decides exactly which data symbols are
+  delivered (a symbol that finds no room moves it), a sample count that a bank swap
+  never changes, 512 × 48 LLR buffer and
   AXI4-Stream output with backpressure. `sw/fgr_regs.h` is the register header.
 
 ## Measured results
