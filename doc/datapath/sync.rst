@@ -490,7 +490,11 @@ E + 55 and is zero between them. The early window peaks before E - 8 and is turn
 down. The late window's four equal peaks are not clear, because the peak at E - 9 lies
 among its prior starts, so the early window is taken as the third choice with sp at
 E - 9, the earliest of its three equal peaks. The sequence replaces the body, so this
-case does not check T against the prefix. Three flush
+case does not check T against the prefix. In late_tie the same kind of sequence starts
+at E + 36, and the template's last 16 taps are inverted, so the metric reaches P at
+E + 36 and E + 52 and P/2 at E - 12 and E + 20. The early window peaks before E - 8 at
+P/2 and is turned down, and the late window is clear and is taken on the first of its
+two equal peaks, which puts T 13 samples after the body's start. Three flush
 cases (flush after the third window, flush_cpc during the prefix correlations and
 flush_search during the search) fail on any o_cpc_vld of the slot after the clock that
 follows its i_flush, and a flush during the search must give no timing, window or
