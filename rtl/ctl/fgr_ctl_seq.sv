@@ -141,15 +141,16 @@ module fgr_ctl_seq
   assign o_sample_cnt = sample_cnt_r;
 
   // SATURATION HISTORY
-  // Saturated beats per sample time for the 256 latest sample times, and their sums per block
-  // of 16. Neither is reset, because the count reads only sample times written since reset.
-  localparam int SAT_SAMPLE_W = $clog2(NUM_CHAINS + 1);
-  localparam int SAT_BLOCK_W = $clog2(16 * NUM_CHAINS + 1);
+  // Running count of saturated beats, and its value at the first beat of each of the 256
+  // latest sample times. The table is not reset, because the count reads only sample times
+  // written since reset. The width holds the beats of 256 sample times, so a difference
+  // taken within the history never wraps.
+  localparam int SAT_TOTAL_W = $clog2(256 * NUM_CHAINS + 1);
 
-  logic [255:0][SAT_SAMPLE_W-1:0] sat_sample_r;
-  logic [ 15:0][ SAT_BLOCK_W-1:0] sat_block_r;
-  logic                           sample_open_r;  // the next beat starts a sample time
-  logic [  7:0]                   hist_index;
+  logic [SAT_TOTAL_W-1:0]                  sat_total_r;
+  logic [          255:0][SAT_TOTAL_W-1:0] sat_start_r;
+  logic                                    sample_open_r;  // the next beat starts a sample time
+  logic [            7:0]                  hist_index;
 
   assign hist_index = i_fe_sidx[7:0];
 
@@ -162,17 +163,16 @@ module fgr_ctl_seq
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_fe_vld) begin
-      if (sample_open_r) begin
-        sat_sample_r[hist_index] <= SAT_SAMPLE_W'(i_fe_sat);
-      end else begin
-        sat_sample_r[hist_index] <= sat_sample_r[hist_index] + SAT_SAMPLE_W'(i_fe_sat);
-      end
-      if (sample_open_r && (hist_index[3:0] == 4'd0)) begin
-        sat_block_r[hist_index[7:4]] <= SAT_BLOCK_W'(i_fe_sat);
-      end else begin
-        sat_block_r[hist_index[7:4]] <= sat_block_r[hist_index[7:4]] + SAT_BLOCK_W'(i_fe_sat);
-      end
+    if (!i_rst_n) begin
+      sat_total_r <= '0;
+    end else if (i_fe_vld) begin
+      sat_total_r <= sat_total_r + SAT_TOTAL_W'(i_fe_sat);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fe_vld && sample_open_r) begin
+      sat_start_r[hist_index] <= sat_total_r;
     end
   end
 
@@ -483,26 +483,30 @@ module fgr_ctl_seq
     end
   end
 
-  logic              pre_vld_r;
-  logic [SLOT_W-1:0] pre_slot_r;
-  logic [SIDX_W-1:0] pre_at_r;
-  logic [       8:0] pre_from_r;  // first sample time counted, modulo 512
-  logic              pre_none_r;  // the point lies after SAMPLE_CNT
-  logic [SIDX_W-1:0] pre_span;
-  logic              pre_far;
-  logic [       4:0] pre_blocks;  // whole blocks after the first one counted
-  logic [      10:0] pre_sum;
-  logic [       8:0] pre_count;
+  logic                   pre_vld_r;
+  logic [     SLOT_W-1:0] pre_slot_r;
+  logic [     SIDX_W-1:0] pre_at_r;
+  logic [SAT_TOTAL_W-1:0] pre_base_r;  // running count at the first beat counted
+  logic                   pre_none_r;  // the point lies after SAMPLE_CNT
+  logic [     SIDX_W-1:0] pre_span;
+  logic                   pre_far;
+  logic [            7:0] pre_from;  // first sample time counted, modulo 256
+  logic [SAT_TOTAL_W-1:0] pre_beats;
+  logic [            8:0] pre_count;
 
   assign pre_span = sample_cnt_r - i_tim;
   assign pre_far  = $signed(pre_span) > $signed(SIDX_W'(pre_limit_r));
+  assign pre_from = pre_far ? sample_cnt_r[7:0] - pre_limit_r : i_tim[7:0];
 
+  // The entry is read in the clock of the report. A beat in that clock can start only
+  // sample time SAMPLE_CNT + 1, which shares the entry of SAMPLE_CNT - 255 and no later
+  // one. The count never reaches back that far, and a point after SAMPLE_CNT counts 0,
+  // so the read needs no bypass.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pre_vld_r  <= 1'b0;
       pre_slot_r <= '0;
       pre_at_r   <= '0;
-      pre_from_r <= '0;
       pre_none_r <= 1'b0;
     end else begin
       pre_vld_r <= tim_ok;
@@ -510,30 +514,26 @@ module fgr_ctl_seq
         pre_slot_r <= acq_slot_r;
         pre_at_r   <= i_tim;
         pre_none_r <= $signed(pre_span) < 0;
-        pre_from_r <= pre_far ? sample_cnt_r[8:0] - {1'b0, pre_limit_r} : i_tim[8:0];
       end
     end
   end
 
+  // Not reset, like the table it is read from
+  always_ff @(posedge i_clk) begin
+    if (tim_ok) begin
+      pre_base_r <= sat_start_r[pre_from];
+    end
+  end
+
+  assign pre_beats = sat_total_r - pre_base_r;
+
   always_comb begin
-    pre_blocks = sample_cnt_r[8:4] - pre_from_r[8:4];
-    pre_sum = '0;
-    for (int k = 0; k < 16; k++) begin
-      if (5'(k) < pre_blocks) begin
-        pre_sum += 11'(sat_block_r[sample_cnt_r[7:4]-4'(k)]);
-      end
-    end
-    for (int p = 0; p < 16; p++) begin
-      if ((4'(p) >= pre_from_r[3:0]) && ((pre_blocks != '0) || (4'(p) <= sample_cnt_r[3:0]))) begin
-        pre_sum += 11'(sat_sample_r[{pre_from_r[7:4], 4'(p)}]);
-      end
-    end
     if (pre_none_r) begin
       pre_count = '0;
-    end else if (pre_sum > 11'd511) begin
+    end else if (11'(pre_beats) > 11'd511) begin
       pre_count = '1;
     end else begin
-      pre_count = 9'(pre_sum);
+      pre_count = 9'(pre_beats);
     end
   end
 
@@ -920,9 +920,9 @@ module fgr_ctl_seq
   a_request_is_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sym_req_vld |-> !i_sym_req_train);
 
-  a_pre_count_in_history :
+  a_pre_entry_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (pre_vld_r && !pre_none_r) |-> (pre_blocks <= 5'd16));
+    (tim_ok && !pre_span[SIDX_W-1] && i_fe_vld && sample_open_r) |-> (hist_index != pre_from));
 
   a_slot_free_at_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_qual |-> !slot_busy[acq_slot_r]);
