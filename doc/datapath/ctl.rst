@@ -213,13 +213,16 @@ ABORTED GAIN_STEP with the kept index X if ``$signed(X + 4 - T) >= 0``. A step o
 ``i_gain_step`` in the clock of ``i_tim_vld`` counts as the latest.
 
 Saturated beats between the timing point and its report are counted once the
-report has named the point. ``fgr_ctl_seq`` keeps the number of saturated beats
-of every sample time for the 256 latest sample times, and their sums per aligned
-block of 16 sample times, in flops (880 bits in the large build, 336 in the small
-build). In the clock after ``i_tim_vld`` it counts the beats from sample time
-F onwards that reached ctl up to the clock of ``i_tim_vld``. With S the SAMPLE_CNT
-of that clock, F is the latest of T, S - (N + cp - 1) and S - 254, so the count
-spans at most one symbol period. The slot then acts as follows:
+report has named the point. ``fgr_ctl_seq`` keeps a running count of saturated
+beats, and for each of the 256 latest sample times the value of that count at
+the first beat of the sample time. In the clock of ``i_tim_vld`` the entry of
+sample time F is copied to a register, and in the next clock the count is the
+running count less that copy. It covers the beats from sample time F onwards
+that reached ctl up to the clock of ``i_tim_vld``. With S the SAMPLE_CNT of that
+clock, F is the latest of T, S - (N + cp - 1) and S - 254, so the count spans at
+most one symbol period. The table, the running count and the copy take 2838
+flops in the large build (11 bits each) and 2322 in the small build (9 bits
+each). The slot then acts as follows:
 
 - when the count exceeds sat_limit, the burst ends as SATURATED with sample
   index and cut T, so no data symbol is delivered;
