@@ -378,6 +378,10 @@ module tb_cfo
     real worst;
     phase = 0;
     worst = 0.0;
+    if (load_sidx < 0 || load_sidx > to || to >= MAX_S) begin
+      fail($sformatf("%s: load at sample %0d outside the checked samples", label, load_sidx));
+      return;
+    end
     for (int s = load_sidx; s <= to; s++) begin
       if (s == step_at) phase = (phase + (longint'(step) <<< 8)) & (NCO_TURN - 1);
       if (s >= from) begin
@@ -789,7 +793,7 @@ module tb_cfo
   end
 
   initial begin
-    #20ms;
+    #3us;
     $display("RESULT FAIL time-out");
     $finish;
   end
