@@ -466,7 +466,7 @@ module fgr_cfo
 
       // commit phase distance when the commit takes effect, zero without a training window 0
       cph_calc_r <= boundary && commit_due && !load_pend_r && owner_vld_r;
-      if (boundary && commit_due) begin
+      if (boundary && commit_due && owner_vld_r) begin
         if (!wend0_vld_r || cph_d2 < 0) begin
           cph_dist_r <= '0;
         end else if (cph_d2 > DIST_MAX) begin
