@@ -94,29 +94,33 @@ Each figure names the make target that measured it (seed 1 unless given).
 | latency, last sample of a symbol to its last LLR, N 64, cp 8, four chains, full map, LMS on | 527 clocks | 576 | `make test BUILD=large TEST=latency` |
 | same, small build, one chain | 307 clocks | 576 | `make test BUILD=small TEST=latency` |
 | same, every data symbol at every N, cp 8 and N/4, one and four chains, full map | 3,647 of 4,160 clocks at N 512 and 527 of 576 at N 64 (large), 567 of 1,088 at N 128 (small); with 25 and 31 pilot pairs at N 64 and four chains 602 to 652 of 576 (fails) | 8(N + cp) | `make test TEST=latency_sweep` |
+| same with a pilot in every tone pair, four chains, cp 8, data symbols 1 to 3 | 1,190 to 1,210 of 1,088 (N 128), 2,343 to 2,363 of 2,112 (N 256), 4,651 to 4,671 of 4,160 (N 512), fails | 8(N + cp) | `make test BUILD=large TEST=latency_pilots_half` |
 | FFT SQNR, full-scale tones, N 64 to 512, worst | 70.6 dB | 70 dB | `make test BUILD=large TEST=fft` |
-| detection at 6 dB through the whole receiver, four-tap Rayleigh, CFO and imbalance, 2,000 bursts | 1,996 (large), 1,974 (small) | 99% | `make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"` |
-| timing point inside the prefix, bursts found in that run | 1,996 of 1,996 (large), 1,972 of 1,974 (small) | every burst | same |
-| false detections in 4 million samples of noise, CW and clipped input, whole receiver | 0 (large), 0 (small) | at most 1 | `make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
+| detection at 6 dB through the whole receiver, four-tap Rayleigh, CFO and imbalance, 2,000 bursts | 1,984 (small), large not repeated on this revision | 99% | `make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"` |
+| timing point inside the prefix, bursts found in that run | 1,983 of 1,984 (small, the other 26 samples early) | every burst | same |
+| false detections in 4 million samples of noise, CW and clipped input, whole receiver | 0 (small, with this revision's det and fe and the earlier timing search), large not repeated | at most 1 | `make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
+| false detections on a CW that changes frequency and level every 1,000 samples, 200,000 samples | 0 (large), 1 (small, fails) | at most 1 in 4 million | `make test TEST=cw_hopping` |
 | abort, flush, watchdog or signal loss to search, largest | 2 samples | 64 | `make test TEST=abort_to_search` |
-| EVM behind the floating-point receiver, data-aided, worst frame of the list run | -0.01 dB (large), 0.15 dB (small) | 1.0 dB | `make test TEST=evm_float` |
+| EVM behind the floating-point receiver, data-aided, worst frame of the list run | 0.01 dB (large), 0.16 dB (small) | 1.0 dB | `make test TEST=evm_float` |
+| same at N 128, 256 and 512, 45 frames each, on the revision before this round's RTL changes | 0.40 dB (N 128), 0.77 dB (N 256), 4.92 dB with four chains and 2.84 dB with one (N 512, fails) | 1.0 dB | `make test BUILD=large TEST=evm_float PLUSARGS="+fft_log2=9 +sweep=1 +max_cycles=40000000"` |
+| same on a map without pilots, 16 frames, decision-directed | 1.12 dB (both builds, 2 of 16 frames fail) | 1.0 dB | `make test TEST=no_pilot_phase` |
 | same over the grid of 16-, 64- and 256-QAM, 15, 25 and 35 dB, CFO 0, ±100 and ±200 kHz, 45 frames per run | -0.36 to 1.87 dB (large, chain masks 1, 3, 7 and 15), -0.29 to 1.32 dB (small); 3 of 225 frames fail | 1.0 dB | `make test TEST=evm_float PLUSARGS="+sweep=1 +chain_mask=M"` |
-| EVM at 35 dB and 149 to 190 kHz, DC estimate held in the burst | -38.2 dB (large), -31.7 to -32.1 dB (small) | | `make test TEST=dc_hold_evm` |
-| whole-burst noise over training noise, mean of 40 (burst, chain) pairs | -0.08 dB (large), 0.42 dB (small) | -0.5 to 0.8 dB | `make test TEST=dc_hold_noise` |
+| EVM at 35 dB and 149 to 190 kHz, DC estimate held in the burst | -38.2 to -38.6 dB (large), -31.8 to -32.1 dB (small) | | `make test TEST=dc_hold_evm` |
+| whole-burst noise over training noise, mean of 40 (burst, chain) pairs | -0.04 dB (large), 0.42 dB (small) | -0.5 to 0.8 dB | `make test TEST=dc_hold_noise` |
 | corrector run-in to 45 dB at 200 kHz, worst chain | 27,200 samples | 2^17 (front-end section) | `make test TEST=corrector_runin` |
-| corrector image rejection on OFDM-like input, steady state, worst chain | 51.5 dB | 45 dB | `make test BUILD=large TEST=fe` |
-| image rejection, corrector and mirror stage, 1 dB and 2° per chain | 54.0 to 62.2 dB (large), 53.7 dB (small) | 45 dB | `make test TEST=iq_sweep` |
-| image rejection per chain at 0, ±20, ±50 kHz, fit over 40 data symbols, worst | 44.4 dB (large, fails), 48.3 dB (small) | 45 dB | `make test TEST=iq_cfo` |
-| same at ±100, ±150, ±200 kHz, fit over 80 data symbols, worst | 45.4 dB (large), 47.6 dB (small) | 45 dB | `make test TEST=iq_cfo_wide` |
+| corrector image rejection on OFDM-like input with other stations' bursts, steady state, worst chain | 48.8 dB | 45 dB | `make test BUILD=large TEST=fe` |
+| image rejection, corrector and mirror stage, 1 dB and 2° per chain | 54.5 to 62.0 dB (large), 53.9 dB (small) | 45 dB | `make test TEST=iq_sweep` |
+| image rejection per chain at 0, ±20, ±50 kHz, fit over 40 data symbols, worst | 45.1 dB (large), 48.2 dB (small) | 45 dB | `make test TEST=iq_cfo` |
+| same at ±100, ±150, ±200 kHz, fit over 80 data symbols, worst | 45.1 dB (large), 47.5 dB (small) | 45 dB | `make test TEST=iq_cfo_wide` |
 | resolution of the image fit at 40 dB SNR | 60.5 dB or better (iq_cfo), 63.8 dB or better (iq_cfo_wide) | 55 dB | same two tests |
-| LMS on a drifting four-tap channel, EVM last 20 against first 20 of 200 symbols | -31.97 against -30.92 dB (large), -26.16 against -24.81 dB (small) | within 1 dB | `make test TEST=lms_drift` |
+| LMS on a drifting four-tap channel, EVM last 20 against first 20 of 200 symbols | -31.96 against -30.96 dB (large), -26.15 against -24.80 dB (small) | within 1 dB | `make test TEST=lms_drift` |
 | same with LMS off, last 20 symbols | -24.14 dB (large), -13.05 dB (small) | worse | same |
 | carrier step of 2 kHz after training, EVM of the last 20 of 100 symbols | -35.65 dB against -35.36 dB without the step (large), -29.54 against -29.40 dB (small) | within 1 dB | `make test TEST=cfo_step` |
-| ±40 ppm sampling offset at N 512, slips and EVM last 20 against first 20 | 2 slips each way, -34.27 and -34.08 dB against -20.51 and -20.62 dB | within 1 dB | `make test BUILD=large TEST=clock_ppm` |
-| multiplier bit-products, whole design | 37,668 (large), 23,449 (small) | 28,000 (large), 14,000 (small) | Yosys count, `doc/implementation.rst` |
-| flop bits, whole design | 52,866 (large), 39,705 (small) | 40,000 (large), 22,000 (small) | same |
-| cells without mapping buffers | 944,118 (large), 730,629 (small) | 400,000 (large), 250,000 (small) | `make synth BUILD=large`, `make synth BUILD=small` |
-| worst setup slack, slow corner, ideal wires, register to register | -0.907 ns (large, chain mask into eq's combiner), +0.737 ns (small) | 0 | same |
+| ±40 ppm sampling offset at N 512, slips and EVM last 20 against first 20 | 2 slips each way, -34.26 and -34.09 dB against -20.51 and -20.62 dB | within 1 dB | `make test BUILD=large TEST=clock_ppm` |
+| multiplier bit-products, whole design, on the revision before this round's changes | 37,668 (large), 23,449 (small) | 28,000 (large), 14,000 (small) | Yosys count, `doc/implementation.rst` |
+| flop bits, whole design, same revision | 52,866 (large), 39,705 (small) | 40,000 (large), 22,000 (small) | same |
+| cells without mapping buffers | 966,445 (large), 756,751 (small) | 400,000 (large), 250,000 (small) | `make synth BUILD=large`, `make synth BUILD=small` |
+| worst setup slack, slow corner, ideal wires, register and SRAM macro to register | -0.642 ns (large, chain mask into eq's combiner; the target fails), +0.611 ns (small) | 0 | same |
 | line coverage over the small build's unit and top-level tests, with the stated exclusions | 98.8 %, every unit 95.8 % or more; branches 94.6 % (demap 84.1 %) | 90 % per unit | `make cover BUILD=small COVER_TYPES=line` |
 | covergroup bins hit, small build | 79 of 86 (50 excluded), the five corner cases 7 of 7 | every bin | same |
 | sequencer and stream-buffer proofs | 6 of 6 pass by k-induction (the LLR buffer's order unbounded at DEPTH 8), and a cover run | | `make formal` |
@@ -183,15 +187,26 @@ found by a test or by reasoning. The failing tests are also listed in
   four chains: data symbols 1 and 2 take 602 to 652 clocks against 576. With more
   than 24 pilot entries the LMS delay memory fills before the pilot phase returns,
   and the walk makes a pilot pass of its own (review finding R2-1). Every other
-  point of the sweep meets its limit, the full map at 527 clocks.
+  point of the sweep meets its limit, the full map at 527 clocks. With a pilot in
+  every tone pair the same pass misses the limit at every N: `latency_pilots_half`
+  (large build) gives 1,190 to 1,210 of 1,088 clocks at N = 128, 2,343 to 2,363 of
+  2,112 at N = 256 and 4,651 to 4,671 of 4,160 at N = 512 (four chains, cp 8). A
+  quarter of the tones as pilots at N = 512 still meets it.
 - A burst whose timing comes from the late search window (a CW before the burst,
   or the fallback after a start placed late) gets window 0 at the end of the late
   window, 24 sample times later. At N = 64, cp = 8 with four chains that adds 96
   clocks, and `latency_gain_step` (large build) fails at 671 to 735 clocks against
   576 (review finding R3-3). The small build meets the figure there (307 clocks).
-  The timing search assumes that det never places the start more than 8 samples
-  late; a later start with a strong late peak can still give a timing one symbol
-  late (a start 26 samples late at cp = 8 in the sync bench).
+- The timing search takes a peak only when it can be the body of training symbol
+  0, and otherwise ends without timing. A start placed 30 to 70 samples early can
+  still pass: 6 of 84 probe searches of the sync bench gave a DONE burst with T 40
+  to 92 samples early (five with the body beyond the late window). A start more
+  than 112 - min(cp, 16) samples late at N of 128 or more is not guarded against a
+  later training symbol. The prior test can cost a burst its timing after a gain
+  drop of more than about 7 dB or a saturated run inside the prior starts, and at
+  6 dB the short training reached 1.08 of a faded body's peak against the 1.25
+  allowed. At N = 64 training symbol 1 reached 0.9 of the body's peak against the
+  8/9 rule. The long run keeps one burst with its timing 26 samples early.
 - `first_burst_cfo` (both builds) fails: the first burst after reset at 200 kHz
   reaches 24 to 28 dB of image rejection against 45 dB. The blind corrector
   starts from w = 0, and its stated convergence time is 2^17 signal samples. The
@@ -199,11 +214,8 @@ found by a test or by reasoning. The failing tests are also listed in
   lies 2·CFO·N/fs tones off its mirror (1.28 tones at N = 64), which the pair
   model does not hold. An imbalance estimate from the training symbols applied
   before the derotator is not built.
-- `iq_cfo` (large build) fails: chain 2 reaches 44.4 dB at 0 Hz in the fit over
-  every data symbol (fitted image 48.6 dB, est's ratio spread 46.4 dB, image
-  columns on) and 45.2 dB at -20 kHz, against 45 dB. The fit resolves 60 dB, so
-  the figure is the receiver's. At 0 Hz the limit is est's ratio estimate from two
-  training symbols.
+- `iq_cfo` (large build) passes at 45.1 dB worst against 45 dB, so its margin is
+  0.1 dB.
 - The image columns stay off beyond about 5 kHz at N = 64 (reset
   `img_cfo_limit`). With two training symbols the image estimate carries about
   10 dB more noise at ±50 and ±200 kHz, and at ±100 and ±150 kHz only 20% and
@@ -215,7 +227,9 @@ found by a test or by reasoning. The failing tests are also listed in
   one chain, 1.87 dB with two), each with the fine-timing point 1 to 2 samples late
   and the record's CFO 1.5 to 3.5 kHz off. It was not run again.
 - `detect_6db` (small build) fails with 39 of 40 bursts found in its short run.
-  The long run of an earlier revision found 1,974 of 2,000. A traced long run on a
+  The long run on this revision found 1,984 of 2,000, 1,983 of them with the
+  timing inside the prefix, and the long run of the large build was not repeated.
+  An earlier long run found 1,974 of 2,000. A traced long run on a
   copy with the early timing window (before its fallback and det's idle floors)
   found 1,983 of 2,000: 15 TIMEOUT with NO_TIMING (8 with the peak on the body but
   a ratio of 2.42 to 3.00 against 3, 4 with no peak near the body at CFOs above
@@ -224,7 +238,7 @@ found by a test or by reasoning. The failing tests are also listed in
   The fallback to the early window targets the late starts, and the long run was
   not repeated.
 - `dc_agc_step` (both builds) fails: with an RF DC offset ahead of the AGC gain and
-  a step of -6 dB 8 samples before the STF, the record's EVM is -26.1 dB (large)
+  a step of -6 dB 8 samples before the STF, the record's EVM is -26.0 dB (large)
   and -25.0 dB (small) against -40.4 and -34.4 dB before the step (-13.3 dB
   without the DC window after a gain step). Without the offset the step alone
   costs 3.5 to 6.4 dB, so the test's 1 dB margin cannot be met by a DC rule. Most
@@ -233,7 +247,36 @@ found by a test or by reasoning. The failing tests are also listed in
   was not shown.
 - `dc_mask_swap` (large build) fails on the scoreboard: the EVM check passes, but
   the corrector w and the noise of the chains enabled by a bank swap differ from
-  the model (w 000a0009 against 0). Not traced.
+  the model (w 000a0009 against 0). The control model swaps the banks at sample
+  time 3999 where the design has swapped by 3707, and a copy of the model that
+  swaps at 3711 matched every field. The documents give the swap in clocks from
+  its conditions, not in sample times, and the model's reading was not mended.
+- `early_overflow` (large build) fails on the scoreboard by one LSB of the
+  corrector w of the burst after an overflow (ffff0000 against ffffffff), while
+  every LLR matches, because the model releases the freeze of a burst that ended
+  OVERFLOW at another clock than the design.
+- `no_pilot_phase` (both builds) fails: on a map without pilots 2 of 16 frames
+  are 1.01 and 1.12 dB behind the floating-point receiver against 1.0 dB (5.41 dB
+  before the phase of the fine residual was applied). The rest follows the error
+  of the fine CFO estimate (up to 1.3 kHz on these frames). The floating-point
+  receiver is erratic on such frames (on 8 of 16 it trails the design by 1.4 to
+  16.8 dB), which was not traced.
+- `cw_hopping` (small build) fails with one qualification in 200,000 samples. Two
+  samples after the CW stepped from 388 to 164 codes rms and from 1.63 to 1.44 MHz,
+  the lag-16 products of the stretch pair the new samples with the stronger old
+  ones, so |R| reached 1.30 times S and the periodic rule, which assumes |R| at
+  most S, passed by 1.5 %. A rule that compares with the mean of S and the power
+  of the samples 16 sample times earlier where that is the larger rejected it in
+  a trial, with 0 false detections in 4 million samples and 1,984 of 2,000 bursts
+  at 6 dB, but it is not built. A tone with a DC term of similar power also passes
+  the periodic rule, and fe keeps its DC far below the tone to avoid that.
+- EVM at larger N, measured on the revision before this round's RTL changes: the
+  gap to the floating-point receiver is 0.40 dB at N = 128 and 0.77 dB at N = 256,
+  and at N = 512 it is 4.92 dB with four chains and 2.84 dB with one (4 and 16 of
+  45 frames over 1.0 dB). From N = 128 up the floating-point reference trails the
+  design by up to 12 dB, so the comparison is weaker there. At N = 256 with four
+  chains and N = 512 with one, `evm_float` also differs from the model (the
+  corrector w a few LSB off, 141 and 1,697 LLRs).
 - The DC window after a gain step is taken only by a chain less than 2^dc_shift
   tracker updates past the step. A hold that starts one to four time constants
   after a step restores a partly followed estimate (up to about 60% of the change
@@ -264,21 +307,29 @@ found by a test or by reasoning. The failing tests are also listed in
   The small build's eq shares its combiner and LMS over four clocks per beat but
   keeps the rotation and the LMS error at one output per clock.
 - The cell limits are missed in both builds after two rounds of the area rebuild
-  (`doc/implementation.rst`). `make synth BUILD=small` gives 730,629 cells
+  (`doc/implementation.rst`). `make synth BUILD=small` gives 756,751 cells
   without mapping buffers against 250,000, with every unit over its limit: eq
-  187,359 (45,000), est 158,909 (35,000), ctl 70,629 (30,000), fft 63,036
-  (32,000), cfo 62,187 (20,000), sync 60,788 (25,000), pilot 50,214 (10,000), fe
-  28,927 (15,000), det 28,133 (18,000), demap 20,445 (10,000). `make synth
-  BUILD=large` gives 944,118 cells against 400,000.
+  192,806 (45,000), est 160,021 (35,000), ctl 83,717 (30,000), sync 65,264
+  (25,000), fft 63,908 (32,000), cfo 62,875 (20,000), pilot 48,950 (10,000), det
+  29,400 (18,000), fe 29,296 (15,000), demap 20,512 (10,000). `make synth
+  BUILD=large` gives 966,445 cells against 400,000. ctl's count of saturated
+  samples before the timing report keeps a running count per sample time for 256
+  sample times (2,838 flops in the large build, 2,322 in the small one).
 - The large build misses 12.5 ns at the slow corner with ideal wires by
-  0.907 ns, after two rounds of pipelining (`make synth BUILD=large`). eq's data
-  pass, which failed by 3.562 ns, is split and no longer fails. The worst path now
-  runs from `chain_mask` in ctl's configuration flops through eq's combiner to its
-  W write data, because the mask has no register of its own in eq. A registered
-  copy in eq is not built. Every path of the small build meets the clock (+0.551
-  ns worst, +0.737 ns register to register).
-- `make pnr BUILD=small` has not produced a routed figure, and it was not run on
-  this revision. A run on the netlist of the first area round (780,702 cells)
+  0.642 ns, with the SRAM macros' pins counted as registers, so `make synth
+  BUILD=large` fails. The worst path runs from `chain_mask` in ctl's
+  configuration flops through eq's combiner to its W write data, because the mask
+  has no register of its own in eq. A registered copy in eq is not built. Every
+  path of the small build meets the clock (+0.552 ns worst, +0.611 ns register to
+  register). Both syntheses ran on the revision before the last change of cfo,
+  which gates the write of one register.
+- No layout from this flow has been signed off. `make pnr` now runs the timing
+  repair after the clock tree and after global routing (hold with a margin of
+  0.2 ns), times the routed design on its extracted parasitics per corner, and
+  fails on any unrouted net, router DRC violation or negative setup or hold slack
+  at either corner, but it has not been run with these settings, so routed setup,
+  fast-corner hold, routing and DRC are unknown. `make pnr BUILD=small` has not
+  produced a routed figure. A run on the netlist of the first area round (780,702 cells)
   passed the floorplan (15 minutes), global placement (89 minutes), placement
   with resizing (40 minutes, 54,742 buffers), detailed placement (27 minutes) and
   the clock tree (10 minutes, 55,710 register sinks, without timing repair), and
@@ -311,14 +362,13 @@ found by a test or by reasoning. The failing tests are also listed in
   Verilator 5.052 cannot count, each with its reason in `dv/scripts/coverage.py`
   (without them the small build has 91.1 %). Verilator never counts an `if` or
   `case` arm of a function that ends in `return`, so about 200 such lines,
-  demap's LLR saturation among them, are not measured. The exclusions name lines
-  by number and must follow RTL edits, as the mutant table does. The return arm
-  of eq's `near_bound` and the large build's four-lane row sum in
-  `fgr_eq_apply.sv` are new unreached lines without an exclusion yet. Toggle
-  coverage was measured with the unit benches of the small build only, and the
-  large build's figures (98.9 % of lines) came from a run pieced together on an
-  earlier revision (`doc/verification.rst`). No top-level test ends SATURATED,
-  WATCHDOG, OVERFLOW, ADC_OVR or BUF_OVR, no drawn scene has a gain step in the
+  demap's LLR saturation among them, are not measured. An exclusion names its
+  lines by their text, with the line number as a hint, and `make cover` fails when
+  the text is not found or an excluded line is reached. Toggle coverage was
+  measured with the unit benches of the small build only, and the large build's
+  line coverage (98.9 % on an earlier revision) was not run again. No top-level
+  test of the small build ends WATCHDOG, OVERFLOW, ADC_OVR or BUF_OVR (the large
+  build's `early_overflow` ends OVERFLOW), no drawn scene has a gain step in the
   short training, the SNR band of 10 to 15 dB is empty, and in the small build no
   test uses random TREADY alone.
 - The wait of a DONE record for est's whole-burst noise is covered only by ctl's
@@ -338,6 +388,20 @@ found by a test or by reasoning. The failing tests are also listed in
 - The carrier loop is stable only for loop_kp of 2 or more and loop_ki of 5 or
   more. At ±40 ppm and N = 512 the first 20 data symbols are about 14 dB worse than
   the last 20, while the drift filter settles from zero.
+- Weaknesses of this round's mends, found by their designers or the review and
+  not mended: a saturated sample or gain step up to about six sample times after a
+  burst's last window still ends a complete burst as SATURATED or ABORTED (review
+  finding R4-4); ctl's window-end table admits a request by slot and index, and
+  only eq's check of the slot's last plan and flush (assertion `a_request_live`)
+  keeps a stale request from it; a flushed symbol waiting behind a live head in
+  eq's two-entry queue keeps its tone-buffer half until the head is done; est takes
+  a tone of training symbol 0 of a flushed burst that arrives after the slot's next
+  burst has started, and only fft's flush keeps such tones away; with two adjacent
+  pilots the drift filter's error is shifted down by 9, so a sampling-clock offset
+  is barely followed with such maps; the phase of a map without pilots is only as
+  good as the fine CFO estimate; fe's DC tracker does not follow an RF DC step on
+  an armed chain until fe's floor rises, and after a gain step under a CW a
+  disarmed tracker follows 49 times slower than its time constant.
 - The model releases a finished burst's corrector freeze at the latency budget
   after its last window rather than at the clock the control section gives (two
   clocks after the later of its EVM and its last LLR beat), because the datapath
