@@ -127,11 +127,10 @@ Each figure names the make target that measured it (seed 1 unless given).
 | mutants killed or proved equivalent | 71 of 72 (56 killed, 15 proved by a tool), 1 waived, none survives |  30, at most 2 waived | `dv/mutants/run.sh -c -j 3 all`, rows as in `doc/mutants.rst` |
 
 The long detection, false-detection and EVM grid runs sit outside CI, and their
-short versions are in the test lists. They were not repeated on this revision.
-They were made before the early timing window and its fallback, det's idle
-floors, the DC tracker on every chain with its window after a gain step, and
-eq's entry halving and pipelining, so the detection figures are those of an
-earlier detector and timing search. The other figures were measured on this
+short versions are in the test lists. The small build's long detection run was
+repeated on this revision. Its 4-million-sample false-detection run used this
+revision's det and fe with the earlier timing search, and the large build's long
+runs and the EVM grid were not repeated. The other figures were measured on this
 revision with the test lists (`make test BUILD=large` and `make test BUILD=small`).
 `doc/verification.rst` gives every figure with its options.
 
@@ -140,6 +139,8 @@ revision with the test lists (`make test BUILD=large` and `make test BUILD=small
 ```
 make lint test elab BUILD=large
 make lint cover elab BUILD=small COVER_TYPES=line
+make lint test elab BUILD=large MACROS=1
+make lint elab BUILD=small MACROS=1
 make formal
 dv/mutants/run.sh -c -j 3 all
 make cover BUILD=small
@@ -151,17 +152,21 @@ make place BUILD=small
 make pnr BUILD=small
 ```
 
-The first four lines are what CI runs (`.ci/run`). On a clean clone of this
+The first six lines are what CI runs (`.ci/run`). `MACROS=1` builds the RAM
+wrappers on the SRAM models, as synthesis does, and runs a short list of the
+large build's tests with them. On a clean clone of this
 revision with an empty HOME and two cores (`taskset -c 0,1`), `.ci/run` passed in
 2,966 s against 60 minutes, 1,509 s of it in the mutant stage
 (`doc/verification.rst`). They need Verilator 5.052
 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys, eqy, ccache and
 Python 3 with NumPy. `make test` runs every unit testbench under `dv/unit/` and
 every top-level test in `dv/tests/<build>.list`, and ends with a line of the form
-`N passed, N failed`. Tests listed in `dv/tests/known_failures.txt` are reported
-but do not fail the run. `make cover` runs the same tests with Verilator's line
-and toggle coverage in `build/<build>/cover/` and reports them per unit, and CI
-takes its line coverage in place of a plain test run of the small build. `synth`, `place` and `pnr` use the OpenROAD flow on IHP SG13G2 and run
+`N passed, N failed`. A test listed in `dv/tests/known_failures.txt` does not fail
+the run when it fails with exactly the failure lines listed under it, and a listed
+test that passes fails the run until its entry is removed. `make cover` runs the
+same tests with Verilator's line and toggle coverage in `build/<build>/cover/`,
+reports them per unit and fails below 90 % of lines or branches in any unit, and
+CI takes its line coverage in place of a plain test run of the small build. `synth`, `place` and `pnr` use the OpenROAD flow on IHP SG13G2 and run
 outside CI (`doc/implementation.rst`).
 
 ## Documents
