@@ -681,3 +681,43 @@ slow corner with ideal wires is -0.907 ns, from ``u_ctl/u_tables/o_cfg[128]``
 stage without a register of its own in eq. A copy of the mask registered in eq
 (it changes only at a bank swap) would cut the path, and it is not built. Every
 other register path of the ten worst lies on the same start point.
+
+Early ends, phase and saturation count
+--------------------------------------
+
+The flush of fft and eq, est's scaled noise, the pilot phase, the phase of maps
+without pilots, fe's gated DC tracker, det's three-part CW term, sync's search
+tests and ctl's count of saturated samples before the timing report changed every
+unit but demap. ``make synth`` of both builds on this RTL, before a last change
+that gates the write of one register of cfo, gave the table below, with the
+macro clock pins counted as register start points (``syn/sta_synth.tcl``).
+
+=========  =========  =========  ======  =========  =========  ======
+unit       small      buffers    macros  large      buffers    macros
+=========  =========  =========  ======  =========  =========  ======
+eq         192,806    27,173     21      264,453    133,872    22
+est        160,021    46,216     16      171,218    49,594     16
+ctl        83,717     9,396      2       71,180     7,651      4
+sync       65,264     13,921     1       115,100    70,486     4
+fft        63,908     3,307      2       85,188     4,511      8
+cfo        62,875     9,729      0       65,463     10,729     0
+pilot      48,950     2,868      0       56,409     3,261      0
+det        29,400     8,434      0       55,266     53,104     0
+fe         29,296     7,882      0       61,872     55,378     0
+demap      20,512     1,077      0       20,294     1,087      0
+total      756,751    130,003    42      966,445    389,673    54
+=========  =========  =========  ======  =========  =========  ======
+
+The small build meets 12.5 ns at the slow corner with ideal wires (+0.611 ns
+register to register, +0.552 ns on all paths), so ``make synth BUILD=small``
+passes. The large build misses it by 0.642 ns on the chain-mask path into eq's
+combiner described above, so ``make synth BUILD=large`` fails. Its worst path that
+starts at a macro has -0.026 ns into ``o_prdata`` on the revision before these
+changes, and every other endpoint outside the combiner has positive slack.
+
+A first synthesis of this round failed by 7.5 ns (small) and 10.7 ns (large) on
+the count of saturated samples before the timing report, which summed 32 entries
+of a per-sample history in one clock. The count now takes the difference of a
+running count and its value at the first counted sample time, read a clock
+earlier, and gives the same result in the same clock. ctl grew from 70,629 to
+83,717 cells in the small build, most of it in that history (2,322 flops).
