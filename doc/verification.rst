@@ -1470,9 +1470,14 @@ false detection. The requirement allows one in 4,000,000 samples, so one in a ru
 of 57,000 or 200,000 samples fails the test. ``no_pilot_phase`` calls the script
 itself with ``$system``, from the run folder upwards.
 
-We ran every test of this section once with seed 1 on this revision, before any
-mend of the faults it covers (``make test BUILD=large|small TEST=<test>``). Every
-run failed, each as its case describes. A run stopped by an assertion of the
+We ran every test of this section once with seed 1 on the design before the mends
+of the faults it covers (``make test BUILD=large|small TEST=<test>``), and the
+table below gives those runs. Every run failed, each as its case describes. On
+this revision every one of them passes in both builds except ``early_overflow``
+(large build, one LSB of the corrector w of the next burst, see the known
+failures), ``latency_pilots_half`` (large build, not mended), ``no_pilot_phase``
+(both builds, 1.12 dB against 1.0 dB) and ``cw_hopping`` (small build, one
+qualification in 200,000 samples). A run stopped by an assertion of the
 design ends with the assertion's error instead of a ``RESULT`` line. The largest
 simulation time was 18 s (``cw_hopping``), and every other run took less than 10 s.
 
@@ -1546,10 +1551,10 @@ in ``early_preamble_512``, but B's LLRs and record differ from the model, and it
 record EVM is -35.6 to -36.7 dB (-10.2 dB with the stop in data symbol 2) against
 -38.2 dB in the model. With cp 8 and the stop in data symbol 2 the same assertion fires.
 
-The model counts saturated samples only from the timing report on, as the design
-does, so it predicts DONE for ``sat_before_report``. The test therefore judges that
-burst without the model. ``early_loss_train`` reports its failure on the
-scoreboard, because the model predicts the rules of the documents there.
+``sat_before_report`` judges its burst without the model, from the rule of the
+interface, and ``sat_in_acq`` checks the same rule against the model.
+``early_loss_train`` reported its failure on the scoreboard, because the model
+predicts the rules of the documents there.
 
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~
