@@ -711,9 +711,9 @@ total      756,751    130,003    42      966,445    389,673    54
 The small build meets 12.5 ns at the slow corner with ideal wires (+0.611 ns
 register to register, +0.552 ns on all paths), so ``make synth BUILD=small``
 passes. The large build misses it by 0.642 ns on the chain-mask path into eq's
-combiner described above, so ``make synth BUILD=large`` fails. Its worst path that
-starts at a macro has -0.026 ns into ``o_prdata`` on the revision before these
-changes, and every other endpoint outside the combiner has positive slack.
+combiner described above, so ``make synth BUILD=large`` fails. Outside the
+combiner's W write data only ``o_prdata[0]`` misses, by 0.001 ns inside its output
+delay of half a period, and every register endpoint has positive slack.
 
 A first synthesis of this round failed by 7.5 ns (small) and 10.7 ns (large) on
 the count of saturated samples before the timing report, which summed 32 entries
