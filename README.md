@@ -121,8 +121,8 @@ Each figure names the make target that measured it (seed 1 unless given).
 | flop bits, whole design, same revision | 52,866 (large), 39,705 (small) | 40,000 (large), 22,000 (small) | same |
 | cells without mapping buffers | 966,445 (large), 756,751 (small) | 400,000 (large), 250,000 (small) | `make synth BUILD=large`, `make synth BUILD=small` |
 | worst setup slack, slow corner, ideal wires, register and SRAM macro to register | -0.642 ns (large, chain mask into eq's combiner; the target fails), +0.611 ns (small) | 0 | same |
-| line coverage over the small build's unit and top-level tests, with the stated exclusions | 98.8 %, every unit 95.8 % or more; branches 94.6 % (demap 84.1 %) | 90 % per unit | `make cover BUILD=small COVER_TYPES=line` |
-| covergroup bins hit, small build | 79 of 86 (50 excluded), the five corner cases 7 of 7 | every bin | same |
+| line coverage over the small build's unit and top-level tests, with the stated exclusions | 98.6 %, every unit 96.2 % or more; branches 97.2 %, every unit 95.4 % or more | 90 % per unit | `make cover BUILD=small COVER_TYPES=line` |
+| covergroup bins hit, small build | 80 of 86 (50 excluded), the five corner cases 7 of 7 | every bin | same |
 | sequencer and stream-buffer proofs | 6 of 6 pass by k-induction (the LLR buffer's order unbounded at DEPTH 8), and a cover run | | `make formal` |
 | mutants killed or proved equivalent | 71 of 72 (56 killed, 15 proved by a tool), 1 waived, none survives |  30, at most 2 waived | `dv/mutants/run.sh -c -j 3 all`, rows as in `doc/mutants.rst` |
 
