@@ -2331,30 +2331,30 @@ array of bins is numbered from 0, so ``mask.value[i]`` is chain mask i + 1.
 Results
 ~~~~~~~
 
-``make cover BUILD=small COVER_TYPES=line`` on the present revision, run as CI runs
-it but with ``PAR=1``, passed in 879 s on the shared machine. It merged 94 tests:
-the 18 unit testbenches and the 76 top-level tests of the small list. The three
-failing tests (``first_burst_cfo``, ``detect_6db``, ``dc_agc_step``) failed exactly
-as ``dv/tests/known_failures.txt`` lists them, and their data is merged. Every unit
-is above 90 % in both columns, no exclusion was found away from its hint, and no
-excluded line or arm was reached.
+``make cover BUILD=small COVER_TYPES=line``, run by ``.ci/run`` on a clean clone of
+the present revision with two cores, passed in 472 s. It merged 112 tests: the 18
+unit testbenches and the 94 top-level tests of the small list. The five failing
+tests (``first_burst_cfo``, ``detect_6db``, ``dc_agc_step``, ``no_pilot_phase`` and
+``cw_hopping``) failed exactly as ``dv/tests/known_failures.txt`` lists them, and
+their data is merged. Every unit is above 90 % in both columns, and no excluded
+line or arm was reached.
 
 =========  ======================  ====================
 unit       lines                   branches
 =========  ======================  ====================
-cfo        424 of 424, 100 %       98 of 100, 98.0 %
-ctl        1,015 of 1,027, 98.8 %  288 of 294, 98.0 %
+cfo        447 of 451, 99.1 %      108 of 110, 98.2 %
+ctl        1,071 of 1,087, 98.5 %  314 of 322, 97.5 %
 demap      168 of 168, 100 %       38 of 39, 97.4 %
-det        396 of 396, 100 %       130 of 132, 98.5 %
-eq         1,659 of 1,692, 98.0 %  415 of 429, 96.7 %
-est        1,205 of 1,223, 98.5 %  351 of 366, 95.9 %
-fe         518 of 518, 100 %       125 of 129, 96.9 %
-fft        482 of 503, 95.8 %      110 of 114, 96.5 %
-lib        471 of 471, 100 %       195 of 199, 98.0 %
-pilot      469 of 469, 100 %       169 of 170, 99.4 %
-sync       703 of 713, 98.6 %      242 of 245, 98.8 %
+det        401 of 401, 100 %       132 of 134, 98.5 %
+eq         1,691 of 1,724, 98.1 %  434 of 449, 96.7 %
+est        1,222 of 1,248, 97.9 %  355 of 372, 95.4 %
+fe         594 of 594, 100 %       138 of 143, 96.5 %
+fft        535 of 556, 96.2 %      126 of 130, 96.9 %
+lib        472 of 472, 100 %       195 of 199, 98.0 %
+pilot      484 of 484, 100 %       180 of 182, 98.9 %
+sync       761 of 772, 98.6 %      263 of 269, 97.8 %
 top        no procedural code      no procedural code
-all        7,510 of 7,604, 98.8 %  2,161 of 2,217, 97.5 %
+all        7,846 of 7,957, 98.6 %  2,283 of 2,349, 97.2 %
 =========  ======================  ====================
 
 demap's branches were at 84.1 % before the branch arms of excluded lines left the
