@@ -764,6 +764,21 @@ the W and SH words at every go and checks every data output, every pilot output
 and every W and SH word of the next go bit-exactly against a model of the steps
 above.
 
+Four more bursts on the map without pilots check the phase of
+doc/datapath/pilot.rst, "Symbols without pilots", at every go and in every data
+output:
+
+- a fine residual of 664 with the commit after data symbol 0, n_train = 2 and
+  the update on
+- residuals of 200000 and -150000, beyond the limit of step 3, one burst with
+  n_train = 3 and the commit after data symbol 1, the other without a commit
+- a residual of zero with n_train = 4, whose slot had a commit phase only before
+  its plan, so the phase must be zero
+
+Each burst first gets a fine estimate and a commit phase of its slot before the
+plan, which must be cleared, and the other slot's values after its own, which
+must not count.
+
 Not built
 ---------
 

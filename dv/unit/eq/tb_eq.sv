@@ -60,6 +60,12 @@ module tb_eq
   fgr_win_t                               win = '0;
   logic                                   ncorr_vld = 1'b0;
   fgr_nco_corr_t                          ncorr = '0;
+  logic                                   fine_vld = 1'b0;
+  logic        [   SLOT_W-1:0]            fine_slot = '0;
+  logic signed [    NCO_W-1:0]            fine_inc = '0;
+  logic                                   cph_vld = 1'b0;
+  logic        [   SLOT_W-1:0]            cph_slot = '0;
+  logic signed [  ANGLE_W-1:0]            cph = '0;
 
   fgr_eq #(
       .NUM_CHAINS  (NUM_CHAINS),
@@ -84,6 +90,12 @@ module tb_eq
       .i_win        (win),
       .i_ncorr_vld  (ncorr_vld),
       .i_ncorr      (ncorr),
+      .i_fine_vld   (fine_vld),
+      .i_fine_slot  (fine_slot),
+      .i_fine_inc   (fine_inc),
+      .i_cph_vld    (cph_vld),
+      .i_cph_slot   (cph_slot),
+      .i_cph        (cph),
       .o_sc_addr    (sc_addr),
       .i_sc         (sc),
       .i_sc_count   (sc_count),
@@ -1363,7 +1375,10 @@ module tb_eq
       pil_seen[pil.tone] = '{int'(pil.z.re), int'(pil.z.im)};
       pil_got[pil.tone] = 1'b1;
     end
-    if (i_rst_n && sym_go) go_seen = 1'b1;
+    if (i_rst_n && sym_go) begin
+      go_seen = 1'b1;
+      go_phase = int'(u_dut.fine_phase) & 16'hFFFF;
+    end
   end
 
   function automatic ci_t pilot_z(ci_t x, fgr_uv_e p);
@@ -1427,9 +1442,72 @@ module tb_eq
     end
   endtask
 
+  // PHASE WITHOUT PILOTS
+  // The fine estimate, the commit phase and n_train of the slot, and the first data symbol
+  // derotated after the commit.
+  int fine_final, fine_resid, fine_cph, fine_train, fine_commit;
+  bit fine_cph_sent;
+  int go_phase;
+
+  function automatic int no_pilot_phase(int inc_d, int d);
+    longint a, span;
+    a = longint'(fine_final - inc_d) & 24'hFFFFFF;
+    if (a >= (1 << 23)) a -= (1 << 24);
+    if (a == 0) return fine_cph_sent ? (fine_cph & 16'hFFFF) : 0;
+    a = clampl(a, -(1 << 17) + 1, (1 << 17) - 1);
+    span = longint'(fine_train + d) * (N + int'(cfg.cp));
+    if (span > (1 << 17) - 1) span = (1 << 17) - 1;
+    return int'(((a * span + 128) >>> 8) & 16'hFFFF);
+  endfunction
+
+  task automatic send_fine(int slot, int inc);
+    fine_vld  <= 1'b1;
+    fine_slot <= SLOT_W'(slot);
+    fine_inc  <= NCO_W'(inc);
+    @(posedge i_clk);
+    fine_vld <= 1'b0;
+  endtask
+
+  task automatic send_cph(int slot, int value);
+    cph_vld  <= 1'b1;
+    cph_slot <= SLOT_W'(slot);
+    cph      <= ANGLE_W'(value);
+    @(posedge i_clk);
+    cph_vld <= 1'b0;
+  endtask
+
+  // A plan clears what the slot held before it, and the other slot's values must not count.
+  task automatic send_fine_events();
+    send_fine(burst_slot, fine_final + 4321);
+    send_cph(burst_slot, 11111);
+    plan_vld <= 1'b1;
+    plan.slot <= SLOT_W'(burst_slot);
+    plan.n_train <= NTRAIN_W'(fine_train);
+    @(posedge i_clk);
+    plan_vld <= 1'b0;
+    send_fine(burst_slot, fine_final - fine_resid + 77);
+    send_fine(burst_slot, fine_final);
+    if (fine_cph_sent) send_cph(burst_slot, fine_cph);
+    send_fine(1 - burst_slot, fine_final + 999);
+    send_cph(1 - burst_slot, -22222);
+  endtask
+
+  task automatic run_fine_burst(bit [NUM_CHAINS-1:0] m, string name, int mu, int n_sym,
+                                int final_inc, int resid, int phase, bit phase_sent,
+                                int n_train, int commit);
+    fine_final = final_inc;
+    fine_resid = resid;
+    fine_cph = phase;
+    fine_cph_sent = phase_sent;
+    fine_train = n_train;
+    fine_commit = commit;
+    run_lms_burst(m, name, mu, 4, n_sym, 0, 1.0, 0, 0, 1);
+  endtask
+
   // A burst of n_sym data symbols with the update on. The received tones repeat every symbol.
   task automatic run_lms_burst(bit [NUM_CHAINS-1:0] m, string name, int mu, int leak, int n_sym,
-                               int inc, real noise_scale, bit vary_inc = 0, bit loop_steps = 0);
+                               int inc, real noise_scale, bit vary_inc = 0, bit loop_steps = 0,
+                               bit fine_phase = 0);
     /*verilator no_inline_task*/
     int base_err, lat;
     int inc_sym, x, load_at, step;
@@ -1458,6 +1536,7 @@ module tb_eq
       dt_got[t] = 1'b0;
       pil_got[t] = 1'b0;
     end
+    if (fine_phase) send_fine_events();
 
     @(posedge i_clk);
     noise_vld <= 1'b1;
@@ -1494,7 +1573,13 @@ module tb_eq
       // The varied case gives every window its own increment, moves the NCO again at wend + 1
       // as a commit does, before the window is reported, and loads a next burst's increment
       // between the window and the go.
-      if (vary_inc) begin
+      if (fine_phase) begin
+        x = sidx_now;
+        inc_sym = (sym < fine_commit) ? fine_final - fine_resid : fine_final;
+        nco_change(x + 3, inc_sym);
+        wait_sample(x + 12);
+        send_window(burst_slot, sym, x + 8);
+      end else if (vary_inc) begin
         x = sidx_now;
         inc_sym = inc + 1500 * sym;
         nco_change(x + 3, inc_sym);
@@ -1550,6 +1635,14 @@ module tb_eq
       if (sym == 0) check_solve(m, name);
       if (sym == 0) psi = 0;
       psi_turn = img_on ? (((psi + (1 << 16)) >> 17) & 127) : 0;
+      if (fine_phase) begin
+        pc_phase = no_pilot_phase(inc_sym, sym);
+        if (go_phase != pc_phase) begin
+          lms_errors++;
+          $display("MISMATCH %s symbol %0d phase without pilots got %0d want %0d", name, sym,
+                   go_phase, pc_phase);
+        end
+      end
       model_outputs(m);
       // wait for the release of this symbol
       rel_count = 0;
@@ -1751,6 +1844,15 @@ module tb_eq
     sc_count  = (ENTRY_W + 1)'(n_entries);
     sc_pilots = (ENTRY_W + 1)'(n_pilot_entries);
     run_lms_burst(m, "lms_no_pilots", 2, 4, 3, 0, 1.0);
+
+    // Without pilots a symbol derotated before the commit is turned by the fine residual over
+    // its distance from training window 0, and one after it by the commit phase. Residuals
+    // beyond the limit of either sign, a burst with no commit, and a residual of zero whose
+    // slot had a commit phase only before its plan follow.
+    run_fine_burst(m, "phase_no_pilots", 2, 4, 3664, 664, 2861, 1, 2, 1);
+    run_fine_burst(m, "phase_no_pilots_high", 0, 3, -5000, 200000, -3757, 1, 3, 2);
+    run_fine_burst(m, "phase_no_pilots_low", 0, 2, 7000, -150000, 1234, 0, 2, 5);
+    run_fine_burst(m, "phase_no_pilots_zero", 0, 2, 2500, 0, 0, 0, 4, 0);
 
     // a pilot in every pair, whose data mirrors all wait in the output queue, without the
     // update and with it (a pilot pass first at four chains, a single walk at one)
