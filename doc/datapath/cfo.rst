@@ -296,6 +296,19 @@ o_tph multiplier, with r taken as 18 bits (|r| <= 2^17 at N >= 64). Every
 training estimate has long left the multiplier by then, and an assertion checks
 that the two never meet.
 
+Residual before the commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The training symbols and the data symbols before the commit are derotated at
+the coarse increment. Their common phase is removed downstream, but inside each
+window the coarse error r still turns the samples, and every tone leaks into its
+neighbours by about (π·ε)²/3 of its power, with ε = r·N/2^24 the offset in tone
+spacings. A coarse error of 770 Hz (r = 646) gives -47 dB at N = 64 and -29 dB at
+N = 512, where it lies above the noise of a burst at 35 dB SNR. est's channel
+terms carry the leakage of the training symbols into every data symbol, so at
+large N and high SNR the coarse error limits the EVM with or without pilots. A
+commit before data symbol 0 would remove the leakage from that symbol only.
+
 Pilot corrections and ownership
 -------------------------------
 

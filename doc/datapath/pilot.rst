@@ -254,6 +254,25 @@ window ends of training symbol 0 and data symbol d. A burst too short for a
 commit gets step 3 on every symbol. The fine estimates and the commit phase of a
 burst reach eq long before the symbols that use them.
 
+These steps remove the phase of the design's own residual. What stays on a data
+symbol is the error of the fine estimate itself, which nothing measures without
+pilots. With the image columns off est weights the training symbols equally, so
+an estimate that is e Hz off turns data symbol d against its channel by
+
+.. code-block:: text
+
+   2π · e · (n_train + d - (n_train - 1) / 2) · (N + cp) / 20 MHz
+
+which is 1.1 degrees for data symbol 0 and 1.8 degrees for data symbol 1 per
+500 Hz at N = 64, cp 16 and n_train = 2. The prefix correlation (fgr_sync,
+"Prefix correlation") sums n_train·(cp - D) sample pairs, and its rms error is
+about 20 MHz / (2π·N·sqrt(n_train·(cp - D)·snr)) at a sample SNR snr, which is
+360 Hz at N = 64, cp 16, D = 4 and 29 dB. At high SNR this phase error, and not
+the noise of the data tones, sets the EVM of such a map.
+
+``make test TEST=eq`` checks these steps at every go of four bursts on a map
+without pilots (doc/datapath/eq.rst, "Timing").
+
 Timing
 ------
 
