@@ -190,9 +190,21 @@ The trigger qualifies when all three hold:
 
 - plateau: ``A >= det_plateau`` (a value above 48 never qualifies)
 - periodic and not CW:
-  ``256·mag(R) > 128·S + 2·det_cw·(lead(mag(L1)) + lead(mag(L2)) + lead(mag(L3)))``,
+  ``256·mag(R) > 64·W + 2·det_cw·(lead(mag(L1)) + lead(mag(L2)) + lead(mag(L3)))``,
   with det_cw (u1.7) the weight of the lag-8 term
 - no clipping: K is clear
+
+The power term is ``W = 2·S + max(0, P(t) - P(t+48))``, unsigned 33 bits, with P the
+window power of the metric at the trigger t and at the last stretch sample t+48.
+
+R pairs the stretch with the 48 samples 16 sample times earlier (t-15 to t+32), whose
+power is S + P(t) - P(t+48) while the chain enables stay the same. W is therefore S
+plus the larger of S and that power, and for a signal of steady level it is 2·S.
+|R| can exceed S only where the earlier samples are the stronger, for example a CW
+that steps down in level just before the stretch. Its lag-16 products then pair the
+weak new tone with the strong old one. A step from 388 to 164 codes rms and from
+1.63 to 1.44 MHz gives |R| of about 1.4·S, and with 128·S in place of 64·W such a
+stretch passed.
 
 Without the lag-8 term the second rule asks that the lag-16 sum over the stretch
 holds at least half of its power. The STF gives s/(1+s) at an SNR of s, while
@@ -281,6 +293,12 @@ The sharing below changes no value of the sections above.
   one register, and the third part's product joins them at the compare.
 - One magnitude circuit serves L (the running part sum) in the t2 clock and R in
   the t3 clock.
+- W is formed before the decision clock. The excess of P(t) over P(t+48) is
+  registered in the t2 clock of the last stretch sample and 2·S is added to it in
+  the t3 clock, so the decision clock keeps its three-operand sum and compare. With
+  P(t) captured at the trigger this costs 62 flop bits, a 30-bit subtractor and a
+  33-bit adder in both builds, and no product (quick Yosys count of fgr_det alone,
+  ``read_slang``, ``proc``, ``opt``, ``wreduce``, ``stat``).
 
 The rebuild was measured with the quick Yosys count of the implementation
 document (section Products) and with a synthesis of fgr_det alone. That synthesis
@@ -368,7 +386,7 @@ phase per chain. A burst counts as detected when a trigger between s0-16 and s0+
 qualifies.
 
 Figures from ``make test TEST=det`` (seed 1) for both builds, with the lag-8 term
-over three parts.
+over three parts and the power term W.
 
 ================================================  ==============  ==============
 check                                             large           small
@@ -385,9 +403,10 @@ clipped bursts (18000 LSB rms): qualified         0 of 5          0 of 5
 reset during a qualification, next burst          qualified       qualified
 tones -3 to 6 dB over noise: qualified            0               0
 hopping CW, 100,000 samples: qualified            0               0
+stepping CW, 6 trials: qualified                  0               0
 burst with a tone 20 dB below: qualified          5 of 5          5 of 5
 burst under a tone 10 dB above: qualified         0 of 5          0 of 5
-detected at 6 dB with det_cw = 0xFF               20 of 20        18 of 20
+detected at 6 dB with det_cw = 0xFF               20 of 20        19 of 20
 false detections in 240,000 samples               0               0
 ================================================  ==============  ==============
 
@@ -403,6 +422,11 @@ qualification rule by itself and where the earlier lag-1 rule let it through.
 The hopping CW is a tone over noise of 4 codes rms (32 LSB of fe's x) whose
 frequency (uniform within ±9.5 MHz), amplitude (uniform from 100 to 600 codes) and
 phase are drawn again every 1,000 samples, 100 times.
+
+The stepping CW is the step above over noise of 4 codes rms. i_arm rises one sample
+time before, at or after the step, so that the trigger falls there, and the new tone
+starts at two phases that let the stretch pass a rule with 128·S. Each of the six
+trials qualified with that rule.
 
 The i_arm case raises i_arm under a CW eight times, each round one clock later
 against the sample times, so every clock of the four-clock sample period is met
@@ -423,7 +447,8 @@ same run: trigger offset t - s0 at 6 dB                                 19 to 27
 same run: detected at 6 dB with det_cw = 0xFF                           20 of 20        20 of 20
 ======================================================================  ==============  ==============
 
-The table gives these runs with the lag-8 term over three parts.
+The table gives these runs with the lag-8 term over three parts, before the power
+term W replaced 128·S. They were not repeated with W.
 
 The whole receiver was run with the lag-8 term through the top-level tests, seed 1.
 These runs were made on the full-width detector of the previous revision and have

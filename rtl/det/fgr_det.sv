@@ -151,6 +151,8 @@ module fgr_det
   acc_t r_re_r, r_im_r, l_re_r, l_im_r;
   logic [S_W-1:0] ps_acc_r;
   logic           k_r;
+  logic [PTOT_W-1:0] trig_power_r;  // P at the trigger
+  logic [S_W+1:0] rule_power_r;  // power term of the periodic rule
 
   // SAMPLE STAGE 3
   logic           t3_vld_r;
@@ -730,6 +732,24 @@ module fgr_det
     end
   end
 
+  // RULE POWER TERM
+  // R also pairs the stretch with the 48 samples that lie 16 earlier, whose power is
+  // S + P(t) - P(t+48). Where those are the stronger, the rule takes the mean of the two
+  // powers, so the term is 2S plus the excess of P(t) over P(t+48). The excess is formed in
+  // the t2 clock and 2S added in the t3 clock to keep the decision clock short.
+  logic [PTOT_W:0] power_drop;
+
+  assign power_drop = (PTOT_W + 1)'(trig_power_r) - (PTOT_W + 1)'(t1_p);
+
+  always_ff @(posedge i_clk) begin
+    if (t4_vld_r && state_r == SEARCH) trig_power_r <= t1_p;
+    if (in_qual && t2_vld_r) begin
+      rule_power_r <= power_drop[PTOT_W] ? '0 : (S_W + 2)'(power_drop[PTOT_W-1:0]);
+    end else if (in_qual && t3_vld_r) begin
+      rule_power_r <= rule_power_r + ((S_W + 2)'(ps_acc_r) << 1);
+    end
+  end
+
   // SHARED PRODUCT
   // Sample times are at least four clocks apart, so one multiplier forms the threshold of a
   // sample time in its t2 clock and the weighted lag-8 term in its t3 clock.
@@ -821,7 +841,7 @@ module fgr_det
     plateau_ok = (8'(above_total) >= i_cfg.det_plateau);
     rule_lhs = RULE_W'(t4_mag_r_r) << 8;
     cw_term = RULE_W'(product_r) << t4_mag_l_shift_r;
-    rule_rhs = (RULE_W'(ps_acc_r) << 7) + ((cw_acc_r + cw_term) << 1);
+    rule_rhs = (RULE_W'(rule_power_r) << 6) + ((cw_acc_r + cw_term) << 1);
     part_last = (qcnt_r[PART_LOG2-1:0] == '1);
     periodic_ok = (rule_lhs > rule_rhs);
     decide = (state_r == QUAL) && (qcnt_r == LAST_QUAL);

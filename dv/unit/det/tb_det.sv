@@ -145,7 +145,7 @@ module tb_det #(
   longint c_re, c_im;
   int state;  // 0 search, 1 qual, 2 plateau
   int qcount, above_count, pcount;
-  longint r_re, r_im, l_re, l_im, l_parts, ps_sum;
+  longint r_re, r_im, l_re, l_im, l_parts, ps_sum, p_trigger, power_term;
   logic   k_flag;
   longint sidx = 0;
 
@@ -272,6 +272,7 @@ module tb_det #(
           state = 1;
           qcount = 0;
           above_count = 0;
+          p_trigger = p_total;
           ev.kind = EV_TRIG;
           ev.value = (sidx - 32) & 64'hFFFF_FFFF;
           expected.push_back(ev);
@@ -301,9 +302,10 @@ module tb_det #(
         k_flag |= clip_any;
         above_count += int'(above);
         if (qcount == DET_Q) begin
+          power_term = 2 * ps_sum + ((p_trigger > p_total) ? p_trigger - p_total : 0);
           if (above_count >= int'(cfg.det_plateau) &&
               256 * mag(r_re, r_im) >
-                  128 * ps_sum + 2 * longint'(cfg.det_cw) * l_parts &&
+                  64 * power_term + 2 * longint'(cfg.det_cw) * l_parts &&
               !k_flag) begin
             width = (width_of(r_re) > width_of(r_im)) ? width_of(r_re) : width_of(r_im);
             ev.kind = EV_QUAL;
@@ -489,6 +491,48 @@ module tb_det #(
              n_qual - count_qual, HOP_COUNT * HOP_LEN);
     if (n_qual != count_qual) begin
       $display("ERROR hopping CW qualified %0d times", n_qual - count_qual);
+      errors++;
+    end
+  endtask
+
+  // A CW steps down from 388 to 164 codes rms and from 1.63 to 1.44 MHz, and i_arm rises so
+  // that the trigger falls near the step. The lag-16 products of the stretch then pair the
+  // weak new tone with the strong old one, and |R| reaches about 1.4 S. The phase of the new
+  // tone is one that lets the stretch pass a rule built on S alone.
+  task automatic stepping_cw();
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    real jump[2] = '{5.76, 6.02};
+    int count_qual, count_trig;
+    count_qual  = n_qual;
+    count_trig  = n_trig;
+    noise_sigma = 8.0 * 4.0 / $sqrt(2.0);
+    for (int offset = -1; offset <= 1; offset++) begin
+      foreach (jump[k]) begin
+        noise_samples(GAP);
+        arm = 1'b0;
+        for (int n = -600; n < 300; n++) begin
+          for (int c = 0; c < NUM_CHAINS; c++) begin
+            if (n < 0) begin
+              x_re[c] = 8.0 * 388.0 * $cos(2.0 * PI * 0.0815 * n + c);
+              x_im[c] = 8.0 * 388.0 * $sin(2.0 * PI * 0.0815 * n + c);
+            end else begin
+              x_re[c] = 8.0 * 164.0 * $cos(2.0 * PI * 0.072 * n + jump[k] + c);
+              x_im[c] = 8.0 * 164.0 * $sin(2.0 * PI * 0.072 * n + jump[k] + c);
+            end
+            x_re[c] += noise_sigma * gauss();
+            x_im[c] += noise_sigma * gauss();
+          end
+          if (n == offset) arm = 1'b1;
+          drive_sample(x_re, x_im);
+        end
+      end
+    end
+    noise_samples(GAP);
+    idle();
+    $display("MEASURE stepping_cw_triggers %0d qualified %0d of 6", n_trig - count_trig,
+             n_qual - count_qual);
+    if (n_qual != count_qual) begin
+      $display("ERROR stepping CW qualified %0d times", n_qual - count_qual);
       errors++;
     end
   endtask
@@ -844,6 +888,7 @@ module tb_det #(
     // tones at the edge of the rule
     weak_cw_sweep();
     hopping_cw();
+    stepping_cw();
     tone_under_burst();
     begin
       int found, lost;
