@@ -20,6 +20,7 @@ module tb_det #(
   localparam int WEAK_CW_SAMPLES = 20000;
   localparam int HOP_LEN = 1000;  // samples between changes of the hopping CW
   localparam int HOP_COUNT = 100;
+  localparam int DC_TONE_SAMPLES = 10000;
 
   logic                             clk = 1'b0;
   logic                             rst_n = 1'b0;
@@ -181,6 +182,12 @@ module tb_det #(
     return rounded;
   endfunction
 
+  function automatic longint clamp(longint value);
+    if (value > 2047) return 2047;
+    if (value < -2047) return -2047;
+    return value;
+  endfunction
+
   // value with every bit below its 18 leading bits cleared
   function automatic longint leading18(longint value);
     int excess;
@@ -193,7 +200,7 @@ module tb_det #(
                               logic clip[NUM_CHAINS], int unsigned last_cyc);
     longint x_re[NUM_CHAINS], x_im[NUM_CHAINS];
     longint cs_re, cs_im, ls_re, ls_im, ps, p_total, level, x16_re, x16_im, x8_re, x8_im;
-    longint m, old_re, old_im, cap;
+    longint m, old_re, old_im, cap, mean_re, mean_im, y_re, y_im;
     logic above, clip_any;
     int width;
     event_t ev;
@@ -210,6 +217,16 @@ module tb_det #(
       x_im[c] = reduce(fe_im[c]);
     end
     for (int c = 0; c < NUM_CHAINS; c++) begin
+      mean_re = 8;
+      mean_im = 8;
+      for (int k = 0; k < 16; k++) begin
+        mean_re += hist_re[c][k];
+        mean_im += hist_im[c][k];
+      end
+      mean_re = mean_re >>> 4;
+      mean_im = mean_im >>> 4;
+      y_re   = clamp(x_re[c] - mean_re);
+      y_im   = clamp(x_im[c] - mean_im);
       x16_re = hist_re[c][0];
       x16_im = hist_im[c][0];
       x8_re  = hist_re[c][8];
@@ -220,10 +237,10 @@ module tb_det #(
       hist_im[c].push_back(x_im[c]);
       pc[c] = pc[c] + x_re[c] * x_re[c] + x_im[c] * x_im[c] - x16_re * x16_re - x16_im * x16_im;
       if (cfg.chain_mask[c]) begin
-        cs_re += x_re[c] * x16_re + x_im[c] * x16_im;
-        cs_im += x_im[c] * x16_re - x_re[c] * x16_im;
-        ls_re += x_re[c] * x8_re + x_im[c] * x8_im;
-        ls_im += x_im[c] * x8_re - x_re[c] * x8_im;
+        cs_re += y_re * x16_re + y_im * x16_im;
+        cs_im += y_im * x16_re - y_re * x16_im;
+        ls_re += y_re * x8_re + y_im * x8_im;
+        ls_im += y_im * x8_re - y_re * x8_im;
         ps += x_re[c] * x_re[c] + x_im[c] * x_im[c];
         clip_any |= clip[c];
         p_total += pc[c];
@@ -533,6 +550,37 @@ module tb_det #(
              n_qual - count_qual);
     if (n_qual != count_qual) begin
       $display("ERROR stepping CW qualified %0d times", n_qual - count_qual);
+      errors++;
+    end
+  endtask
+
+  // A tone at an odd multiple of 1.25 MHz with a constant of about its power is periodic at
+  // lag 16 and not at lag 8, and differs from an STF only in bin 0. It must not qualify.
+  task automatic tone_with_dc();
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    real freq[2] = '{0.0625, -0.1875};
+    int count_qual, count_trig;
+    count_qual  = n_qual;
+    count_trig  = n_trig;
+    noise_sigma = 8.0 * 4.0 / $sqrt(2.0);
+    noise_samples(GAP);
+    foreach (freq[k]) begin
+      for (int n = 0; n < DC_TONE_SAMPLES; n++) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          x_re[c] = 8.0 * (300.0 * $cos(2.0 * PI * freq[k] * n + c) + 250.0 - 40.0 * c) +
+              noise_sigma * gauss();
+          x_im[c] = 8.0 * (300.0 * $sin(2.0 * PI * freq[k] * n + c) - 170.0 + 60.0 * c) +
+              noise_sigma * gauss();
+        end
+        drive_sample(x_re, x_im);
+      end
+    end
+    noise_samples(GAP);
+    idle();
+    $display("MEASURE tone_with_dc_triggers %0d qualified %0d in %0d samples", n_trig - count_trig,
+             n_qual - count_qual, 2 * DC_TONE_SAMPLES);
+    if (n_qual != count_qual) begin
+      $display("ERROR tone with a constant qualified %0d times", n_qual - count_qual);
       errors++;
     end
   endtask
@@ -889,6 +937,7 @@ module tb_det #(
     weak_cw_sweep();
     hopping_cw();
     stepping_cw();
+    tone_with_dc();
     tone_under_burst();
     begin
       int found, lost;
