@@ -45,13 +45,16 @@ Metric
 
 Per chain and sample time:
 
-- ``c_c(n) = x_c(n)·conj(x_c(n-16))``, signed 24 bits per component
-- ``l_c(n) = x_c(n)·conj(x_c(n-8))``, signed 24 bits per component
+- ``m_c(n) = (8 + sum of x_c(m) for m = n-16 to n-1) >> 4`` per component, the
+  mean of the 16 samples before n, rounded half up
+- ``y_c(n) = min(max(x_c(n) - m_c(n), -2047), 2047)`` per component
+- ``c_c(n) = y_c(n)·conj(x_c(n-16))``, signed 24 bits per component
+- ``l_c(n) = y_c(n)·conj(x_c(n-8))``, signed 24 bits per component
 - ``p_c(n) = |x_c(n)|²``, unsigned 23 bits
 - ``P_c(n) = sum of p_c(m) for m = n-15 to n``, unsigned 27 bits
 
-Samples before reset count as zero, and P_c runs on every chain whether enabled or
-not. Summed over the chains whose beat of sample time n has ``en`` set:
+Samples before reset count as zero, and m_c, y_c and P_c run on every chain whether
+enabled or not. Summed over the chains whose beat of sample time n has ``en`` set:
 
 - ``cs(n)``, ``ls(n)``, ``ps(n)``: sums of c_c, l_c and p_c
 - ``C(n) = sum of cs(m) for m = n-15 to n``, signed 30 bits per component
@@ -233,11 +236,24 @@ its own lag-8 magnitude, as large as its lag-16 one. For the STF the three parts
 are equal, because the STF repeats every 16 samples, so only the noise adds to the
 term. The cost shows at 6 dB (see Results).
 
-Note that a constant on top of a tone defeats the rule. A tone at 1.25 MHz plus a
-DC term of similar power is periodic at lag 16 and not at lag 8, and it differs
-from an STF only in bin 0. The detector relies on fe's DC tracker, which follows
-only quiet samples and is not frozen by the holds of rejected triggers, to keep
-that term far below the tone (front-end section, DC hold).
+The lag products take y_c(n) as their current operand so that a constant cannot
+defeat the lag-8 term. With x_c(n) in both operands, a tone at an odd multiple of
+1.25 MHz plus a constant of similar power is periodic at lag 16 and not at lag 8,
+because the constant's lag-8 product cancels the tone's, and it differs from an STF
+only in bin 0. fe's DC tracker does not step under a strong CW, so a constant that
+appears under a CW stays in the input. With y_c the constant's products with the tone cancel over every 16 samples
+and the tone keeps its lag-8 sums. For a tone of any frequency, y_c is the tone
+times one complex gain, so its lag-16 and lag-8 sums keep equal magnitudes and the
+CW rule holds as before.
+
+The STF sums to zero over any 16 consecutive samples, so from its 17th sample on y_c
+equals x_c apart from the mean of the noise. Under a CFO this holds only nearly,
+and y_c keeps a small part of the STF's bins next to DC with a phase shift, which
+moves the angle of R16 slightly. We estimate this at a few kHz of coarse CFO at
+200 kHz and at the ±625 kHz limit. It was not measured by a make target. An STF on
+top of a constant keeps a lag-16 sum without the constant's power, so the constant
+no longer pulls the angle of R16 towards zero. P_c and the floors stay on x_c, so
+the window power rule and the noise floor are as before.
 
 A tone that holds both threshold rules true on its own triggers the detector every
 49 sample times, and the second rule rejects each of these triggers. When a burst starts
@@ -282,7 +298,7 @@ The sharing below changes no value of the sections above.
   times at least four clocks apart), so four multipliers serve it. The clock
   after the input register forms the lag-16 terms and x.re², the next one the
   lag-8 terms and x.im². The two spare clocks before the next beat form
-  |x(n-16)|², |x(n-32)|² and x(n-16)·conj(x(n-32)) for the coming beat from a
+  |x(n-16)|², |x(n-32)|² and y(n-16)·conj(x(n-32)) for the coming beat from a
   32-sample line. cs(n-16) and P(n-16) then come from these terms (P(n-16) as a
   second running window beside P_c), and the 16-deep histories of cs and P that
   the four-chain build keeps are not needed. An assertion checks the spacing.
@@ -293,12 +309,27 @@ The sharing below changes no value of the sections above.
   one register, and the third part's product joins them at the compare.
 - One magnitude circuit serves L (the running part sum) in the t2 clock and R in
   the t3 clock.
+- The running sums behind m_c are kept 8 high, 17 bits per component and chain,
+  and one adder pair updates the sum of the beat's chain. The one-chain build also
+  keeps the sum of samples n-32 to n-17, which gives y_c(n-16) for the spare clock
+  that forms cs(n-16).
 - W is formed before the decision clock. The excess of P(t) over P(t+48) is
   registered in the t2 clock of the last stretch sample and 2·S is added to it in
   the t3 clock, so the decision clock keeps its three-operand sum and compare. With
   P(t) captured at the trigger this costs 62 flop bits, a 30-bit subtractor and a
   33-bit adder in both builds, and no product (quick Yosys count of fgr_det alone,
   ``read_slang``, ``proc``, ``opt``, ``wreduce``, ``stat``).
+
+The same count for the current operand y_c:
+
+==========================================  ==============  ==============
+figure                                      one chain       four chains
+==========================================  ==============  ==============
+flop bits added                             92              160
+adders and subtractors added                12              6
+clamping compares added                     8               4
+products added                              0               0
+==========================================  ==============  ==============
 
 The rebuild was measured with the quick Yosys count of the implementation
 document (section Products) and with a synthesis of fgr_det alone. That synthesis
@@ -334,6 +365,7 @@ Reset
 -----
 
 The reset is synchronous. It clears the delay lines, window sums and stretch sums,
+sets the running sums behind m_c to 8,
 returns to SEARCH, sets every floor F_c and H_c to its maximum and every K_c to
 SETTLE, and drops the events in flight,
 including the outcome of an open trigger. A beat in the first clock after the reset
@@ -386,7 +418,7 @@ phase per chain. A burst counts as detected when a trigger between s0-16 and s0+
 qualifies.
 
 Figures from ``make test TEST=det`` (seed 1) for both builds, with the lag-8 term
-over three parts and the power term W.
+over three parts, the power term W and the current operand y_c.
 
 ================================================  ==============  ==============
 check                                             large           small
@@ -394,8 +426,8 @@ check                                             large           small
 detected at 30 dB                                 10 of 10        10 of 10
 detected at 10 dB                                 20 of 20        20 of 20
 detected at 6 dB                                  100 of 100      100 of 100
-trigger offset t - s0 at 6 dB                     20 to 25        12 to 45
-o_stf_end - (s0+128) at 6 dB                      -5 to 1         -6 to 7
+trigger offset t - s0 at 6 dB                     21 to 25        11 to 48
+o_stf_end - (s0+128) at 6 dB                      -5 to 1         -6 to 5
 CW, 20,000 samples: qualified                     0               0
 CW: rejection to next trigger                     1 sample        1 sample
 CW, i_arm rising at each clock phase: triggers    8 of 8          8 of 8
@@ -404,9 +436,10 @@ reset during a qualification, next burst          qualified       qualified
 tones -3 to 6 dB over noise: qualified            0               0
 hopping CW, 100,000 samples: qualified            0               0
 stepping CW, 6 trials: qualified                  0               0
+tone with a constant, 20,000 samples: qualified   0               0
 burst with a tone 20 dB below: qualified          5 of 5          5 of 5
 burst under a tone 10 dB above: qualified         0 of 5          0 of 5
-detected at 6 dB with det_cw = 0xFF               20 of 20        19 of 20
+detected at 6 dB with det_cw = 0xFF               20 of 20        17 of 20
 false detections in 240,000 samples               0               0
 ================================================  ==============  ==============
 
@@ -428,6 +461,11 @@ time before, at or after the step, so that the trigger falls there, and the new 
 starts at two phases that let the stretch pass a rule with 128·S. Each of the six
 trials qualified with that rule.
 
+The tone with a constant is a tone of 300 codes at 1.25 MHz and then at -3.75 MHz,
+10,000 samples each, over noise of 4 codes rms, with a constant of about the
+tone's power that differs per chain. With x_c as the current operand it qualified
+66 times in both builds.
+
 The i_arm case raises i_arm under a CW eight times, each round one clock later
 against the sample times, so every clock of the four-clock sample period is met
 twice. The model places each trigger at the first sample time that is armed by the
@@ -448,7 +486,7 @@ same run: detected at 6 dB with det_cw = 0xFF                           20 of 20
 ======================================================================  ==============  ==============
 
 The table gives these runs with the lag-8 term over three parts, before the power
-term W replaced 128·S. They were not repeated with W.
+term W replaced 128·S and y_c replaced x_c. They were not repeated since.
 
 The whole receiver was run with the lag-8 term through the top-level tests, seed 1.
 These runs were made on the full-width detector of the previous revision and have

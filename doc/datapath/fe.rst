@@ -244,8 +244,8 @@ Gating of the tracker
 
 A tracker that follows a burst keeps an error of about 1/sqrt(2^(dc_shift+1)) of
 the burst's amplitude when it ends, and the error decays over hundreds of
-samples. The detector triggers on that constant, and a hold that starts within
-two snapshot periods restores it. The tracker therefore steps on quiet beats,
+samples. A hold that starts within two snapshot periods would restore it into the
+next burst. The tracker therefore steps on quiet beats,
 those whose signal gate of step 5 is clear, which keeps it on the noise between
 bursts. A beat takes the step of the previous sample because the gate of the
 previous sample is known by then, so even the first sample of a strong burst
@@ -253,7 +253,7 @@ stays out.
 
 Quiet beats step whether held or not. A run of rejected triggers holds a chain
 for 48 of every 49 sample times, and a hold that froze the tracker would keep
-whatever error it had, which in turn makes the detector trigger again.
+whatever error it had.
 
 Each chain has an armed flag, which is cleared by reset and by a blanked beat
 (in step 3, after the beat's step decision) and set by every enabled, unblanked
