@@ -528,6 +528,28 @@ triggers, each rejected or ending without timing) in 5 min 24 s, and
 ``make test BUILD=small TEST=detect_6db`` found 39 of 40 bursts, the same miss as
 before. The large build's runs and the 2,000-burst run were not repeated.
 
+We ran the top-level tests that meet the detector on this revision (power term W
+and current operand y_c, seed 1). The transaction-level model still follows the
+rule with 128·S and x_c as the current operand, so a scoreboard that checks a
+burst's records and LLRs differs wherever R16 moves.
+
+==============================================================================  =====================  =====================
+run                                                                             large                  small
+==============================================================================  =====================  =====================
+``make test TEST=cw_hopping``                                                   pass                   pass
+``make test TEST=false_detect``                                                 pass                   pass
+``make test TEST=detect_6db`` (40 bursts)                                       pass                   39 of 40
+``make test TEST=cw_after_clip``, ``after_foreign``, ``cw_only``                not run                pass
+``make test TEST=cw_burst``                                                     not run                scoreboard differs
+``make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``      not run                1,985 of 2,000
+==============================================================================  =====================  =====================
+
+In cw_burst the record's CFO is 388 against the model's 298 and the burst's LLRs
+differ, and the test's own checks pass. Of the 15 misses of the 2,000-burst run,
+11 ended TIMEOUT with cause NO_TIMING, one TIMEOUT with cause NONE and 3 TRUNCATED
+with cause LOST. All 1,985 found bursts had their timing point inside the prefix
+(15 to 5 samples before the body), so the run passes.
+
 The lag-1 rule had given 49 (large) and 105 (small) false detections in the same
 4-million-sample run, nearly all in CW segments, and 1,998 (large) and 1,983
 (small) of 2,000 bursts in the long detection run. Every miss in the runs above
