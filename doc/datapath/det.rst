@@ -203,7 +203,7 @@ window power of the metric at the trigger t and at the last stretch sample t+48.
 R pairs the stretch with the 48 samples 16 sample times earlier (t-15 to t+32), whose
 power is S + P(t) - P(t+48) while the chain enables stay the same. W is therefore S
 plus the larger of S and that power, and for a signal of steady level it is 2·S.
-|R| can exceed S only where the earlier samples are the stronger, for example a CW
+|R| exceeds S mainly where the earlier samples are the stronger, for example a CW
 that steps down in level just before the stretch. Its lag-16 products then pair the
 weak new tone with the strong old one. A step from 388 to 164 codes rms and from
 1.63 to 1.44 MHz gives |R| of about 1.4·S, and with 128·S in place of 64·W such a
@@ -241,16 +241,17 @@ defeat the lag-8 term. With x_c(n) in both operands, a tone at an odd multiple o
 1.25 MHz plus a constant of similar power is periodic at lag 16 and not at lag 8,
 because the constant's lag-8 product cancels the tone's, and it differs from an STF
 only in bin 0. fe's DC tracker does not step under a strong CW, so a constant that
-appears under a CW stays in the input. With y_c the constant's products with the tone cancel over every 16 samples
-and the tone keeps its lag-8 sums. For a tone of any frequency, y_c is the tone
+appears under a CW stays in the input. With y_c the constant's products with the
+tone cancel over every 16 samples and the tone keeps its lag-8 sums. For a tone of any frequency, y_c is the tone
 times one complex gain, so its lag-16 and lag-8 sums keep equal magnitudes and the
 CW rule holds as before.
 
 The STF sums to zero over any 16 consecutive samples, so from its 17th sample on y_c
 equals x_c apart from the mean of the noise. Under a CFO this holds only nearly,
 and y_c keeps a small part of the STF's bins next to DC with a phase shift, which
-moves the angle of R16 slightly. We estimate this at a few kHz of coarse CFO at
-200 kHz and at the ±625 kHz limit. It was not measured by a make target. An STF on
+moves the angle of R16 slightly. A noise-free calculation outside the project puts
+the coarse CFO error at about 5 kHz for a CFO of 200 kHz and about 10 kHz at the
+±625 kHz limit. No make target measures it. An STF on
 top of a constant keeps a lag-16 sum without the constant's power, so the constant
 no longer pulls the angle of R16 towards zero. P_c and the floors stay on x_c, so
 the window power rule and the noise floor are as before.
