@@ -482,12 +482,13 @@ run, ``make test TEST=det`` with                                        large   
 ======================================================================  ==============  ==============
 ``PLUSARGS="+fa_samples=4000000 +bursts_6db=2000"``: false detections   0 in 4.8 M      0 in 4.8 M
 same run: detected at 6 dB                                              2000 of 2000    2000 of 2000
-same run: trigger offset t - s0 at 6 dB                                 19 to 27        3 to 70
-same run: detected at 6 dB with det_cw = 0xFF                           20 of 20        20 of 20
+same run: trigger offset t - s0 at 6 dB                                 20 to 27        1 to 70
+same run: o_stf_end - (s0+128) at 6 dB                                  -5 to 3         -7 to 24
+same run: detected at 6 dB with det_cw = 0xFF                           20 of 20        17 of 20
 ======================================================================  ==============  ==============
 
-The table gives these runs with the lag-8 term over three parts, before the power
-term W replaced 128·S and y_c replaced x_c. They were not repeated since.
+The table gives these runs with the lag-8 term over three parts, the power term W
+and the current operand y_c.
 
 The whole receiver was run with the lag-8 term through the top-level tests, seed 1.
 These runs were made on the full-width detector of the previous revision and have
