@@ -254,7 +254,9 @@ the coarse CFO error at about 5 kHz for a CFO of 200 kHz and about 10 kHz at the
 ±625 kHz limit. No make target measures it. An STF on
 top of a constant keeps a lag-16 sum without the constant's power, so the constant
 no longer pulls the angle of R16 towards zero. P_c and the floors stay on x_c, so
-the window power rule and the noise floor are as before.
+the window power rule and the noise floor are as before. On the same draws of the
+unit test, x_c and y_c as the current operand give the same A for every SNR and
+trigger offsets within one sample time of each other.
 
 A tone that holds both threshold rules true on its own triggers the detector every
 49 sample times, and the second rule rejects each of these triggers. When a burst starts
@@ -429,6 +431,7 @@ detected at 10 dB                                 20 of 20        20 of 20
 detected at 6 dB                                  100 of 100      100 of 100
 trigger offset t - s0 at 6 dB                     21 to 25        11 to 48
 o_stf_end - (s0+128) at 6 dB                      -5 to 1         -6 to 5
+A of the detected bursts at 6 dB, least / mean    47 / 48.0       35 / 47.8
 CW, 20,000 samples: qualified                     0               0
 CW: rejection to next trigger                     1 sample        1 sample
 CW, i_arm rising at each clock phase: triggers    8 of 8          8 of 8

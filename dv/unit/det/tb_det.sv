@@ -126,6 +126,7 @@ module tb_det #(
     longint      r16_re;
     longint      r16_im;
     longint      n;
+    int          above;  // A of a qualification
   } event_t;
 
   event_t expected[$];
@@ -327,6 +328,7 @@ module tb_det #(
             width = (width_of(r_re) > width_of(r_im)) ? width_of(r_re) : width_of(r_im);
             ev.kind = EV_QUAL;
             ev.value = ps_sum;
+            ev.above = above_count;
             ev.r16_re = (width > 24) ? (r_re >>> (width - 24)) : r_re;
             ev.r16_im = (width > 24) ? (r_im >>> (width - 24)) : r_im;
             state = 2;
@@ -700,6 +702,7 @@ module tb_det #(
   // RESULTS PER BURST
   int detected, missed;
   longint offset_min, offset_max, end_err_min, end_err_max;
+  int above_min, above_sum;
 
   task automatic score_bursts(output int found, output int lost);
     longint start;
@@ -713,6 +716,8 @@ module tb_det #(
         // a trigger from signal-by-noise products while the STF enters the window still counts
         if (seen[k].kind == EV_QUAL && seen[k].n - DET_Q >= start - 16 && seen[k].n - DET_Q <= start + 79) begin
           hit = 1'b1;
+          if (seen[k].above < above_min) above_min = seen[k].above;
+          above_sum += seen[k].above;
           if (seen[k].n - DET_Q - start < offset_min) offset_min = seen[k].n - DET_Q - start;
           if (seen[k].n - DET_Q - start > offset_max) offset_max = seen[k].n - DET_Q - start;
           if (k + 1 < seen.size() && seen[k+1].kind == EV_END) begin
@@ -772,6 +777,8 @@ module tb_det #(
   task automatic snr_run(real snr_db, int bursts, int min_found);
     int found, lost;
     noise_sigma = SIGNAL_RMS / $sqrt(2.0 * (10.0 ** (snr_db / 10.0)));
+    above_min   = 1000;
+    above_sum   = 0;
     offset_min  = 1000;
     offset_max  = -1000;
     end_err_min = 1000;
@@ -787,6 +794,8 @@ module tb_det #(
     score_bursts(found, lost);
     $display("MEASURE detect_%0ddB %0d/%0d trigger_offset %0d..%0d stf_end_error %0d..%0d",
              int'(snr_db), found, found + lost, offset_min, offset_max, end_err_min, end_err_max);
+    $display("MEASURE plateau_%0ddB A min %0d mean %.1f", int'(snr_db), above_min,
+             real'(above_sum) / real'((found > 0) ? found : 1));
     if (found < min_found) begin
       $display("ERROR %0d dB: %0d of %0d bursts detected, at least %0d needed", int'(snr_db),
                found, found + lost, min_found);
