@@ -255,8 +255,8 @@ the coarse CFO error at about 5 kHz for a CFO of 200 kHz and about 10 kHz at the
 top of a constant keeps a lag-16 sum without the constant's power, so the constant
 no longer pulls the angle of R16 towards zero. P_c and the floors stay on x_c, so
 the window power rule and the noise floor are as before. On the same draws of the
-unit test, x_c and y_c as the current operand give the same A for every SNR and
-trigger offsets within one sample time of each other.
+unit test, x_c and y_c as the current operand give the same A for every SNR, and
+the ends of the trigger offset ranges move by at most three sample times.
 
 A tone that holds both threshold rules true on its own triggers the detector every
 49 sample times, and the second rule rejects each of these triggers. When a burst starts
