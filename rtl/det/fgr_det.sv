@@ -1029,6 +1029,9 @@ module fgr_det
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (t3_vld_r || t4_vld_r) |-> $stable(
       {r_re_r, r_im_r}
   ));
+  a_chain_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_cs_vld && in_vld_r) |-> (i_cs.chain != in_r.chain));
   a_qcnt_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) qcnt_r <= LAST_QUAL);
   a_state_legal :
