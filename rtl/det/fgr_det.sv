@@ -32,7 +32,8 @@ module fgr_det
   localparam int Q_W = 12;  // detector sample, fe sample / 16
   localparam logic signed [Q_W-1:0] Q_MAX = 12'sd2047;
   localparam int PAIR_W = Q_W + 1;  // operand sums
-  localparam int MEAN_W = Q_W + 5;  // sum of 16 samples
+  localparam int DC_SHIFT = 4;  // offset blocker, time constant of 16 samples
+  localparam int DC_W = Q_W + DC_SHIFT;  // offset accumulator
   localparam int PROD_W = 2 * Q_W;  // x * conj(y) component
   localparam int PWR_W = 2 * Q_W - 1;  // |x|^2
   localparam int SUM_W = PROD_W + 2;  // over four chains
@@ -71,9 +72,9 @@ module fgr_det
   } sample_t;
 
   typedef struct packed {
-    logic signed [MEAN_W-1:0] re;
-    logic signed [MEAN_W-1:0] im;
-  } mean_sum_t;
+    logic signed [DC_W-1:0] re;
+    logic signed [DC_W-1:0] im;
+  } offset_t;
 
   typedef enum logic [1:0] {
     SEARCH  = 2'd0,
@@ -96,17 +97,15 @@ module fgr_det
   // INPUT REGISTER
   logic  in_vld_r;
   beat_t in_r;
-  logic signed [Q_W-1:0] in_y_re_r;  // y = x less the mean of the 16 samples before it
-  logic signed [PAIR_W-1:0] in_x_sum_r, in_x_diff_r;  // of y
+  logic signed [PAIR_W-1:0] in_x_sum_r, in_x_diff_r;
 
-  // DELAY LINES
+  // OFFSET BLOCKER AND DELAY LINES
+  offset_t [NUM_CHAINS-1:0] offset_r;  // 16 times the offset of each chain
   sample_t [NUM_CHAINS-1:0][LINE_LEN-1:0] line_r;
-  mean_sum_t [NUM_CHAINS-1:0] mean_sum_r;  // 8 plus the sum of the 16 samples in the line
 
   // BEAT STAGE 1
   logic                                   b1_vld_r;
   beat_t                                  b1_r;
-  logic signed [Q_W-1:0] b1_y_re_r;
   logic signed [PAIR_W-1:0] b1_x_sum_r, b1_x_diff_r;
 
   // BEAT STAGE 2
@@ -198,38 +197,31 @@ module fgr_det
     return Q_W'(rounded);
   endfunction
 
-  // The current operand of each lag product is y(n), x(n) less the mean of the 16 samples
-  // before it, so that a constant adds nothing to the lag sums. The sum is kept 8 high, so the
-  // shift rounds half up.
-  function automatic sample_t less_mean(sample_t x, mean_sum_t total);
-    logic signed [Q_W+1:0] free[2];
-    sample_t result;
-    free[0] = (Q_W + 2)'(x.re) - (Q_W + 2)'(total.re >>> 4);
-    free[1] = (Q_W + 2)'(x.im) - (Q_W + 2)'(total.im >>> 4);
-    for (int k = 0; k < 2; k++) begin
-      if (free[k] > (Q_W + 2)'(Q_MAX)) free[k] = (Q_W + 2)'(Q_MAX);
-      if (free[k] < -(Q_W + 2)'(Q_MAX)) free[k] = -(Q_W + 2)'(Q_MAX);
-    end
-    result.re = Q_W'(free[0]);
-    result.im = Q_W'(free[1]);
-    return result;
+  function automatic logic signed [Q_W-1:0] less_offset(logic signed [Q_W-1:0] x,
+                                                        logic signed [DC_W-1:0] offset);
+    logic signed [Q_W:0] free;
+    free = (Q_W + 1)'(x) - (Q_W + 1)'(offset >>> DC_SHIFT);
+    if (free > (Q_W + 1)'(Q_MAX)) return Q_MAX;
+    if (free < -(Q_W + 1)'(Q_MAX)) return -Q_MAX;
+    return Q_W'(free);
   endfunction
 
+  // OFFSET BLOCKER
+  // Beats of one chain are at least two clocks apart, so the accumulator already holds the
+  // previous sample of the chain. A blanked beat stays a zero sample.
+  offset_t in_offset;
   sample_t in_x;
-  sample_t in_y;
-  mean_sum_t in_mean_sum;
 
-  assign in_x.re = reduce(i_cs.x.re);
-  assign in_x.im = reduce(i_cs.x.im);
-
-  // Beats of one chain are at least two clocks apart, so the sum already holds the 16
-  // samples before this one.
   always_comb begin
-    in_mean_sum = '0;
+    in_offset = '0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      if (i_cs.chain == c[CHAIN_W-1:0]) in_mean_sum = mean_sum_r[c];
+      if (i_cs.chain == c[CHAIN_W-1:0]) in_offset = offset_r[c];
     end
-    in_y = less_mean(in_x, in_mean_sum);
+    in_x = '0;
+    if (!i_cs.blank) begin
+      in_x.re = less_offset(reduce(i_cs.x.re), in_offset.re);
+      in_x.im = less_offset(reduce(i_cs.x.im), in_offset.im);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -251,48 +243,35 @@ module fgr_det
     in_r.clip   <= i_cs.clip;
     in_r.blank  <= i_cs.blank;
     in_r.x      <= in_x;
-    in_y_re_r   <= in_y.re;
-    in_x_sum_r  <= PAIR_W'(in_y.re) + PAIR_W'(in_y.im);
-    in_x_diff_r <= PAIR_W'(in_y.im) - PAIR_W'(in_y.re);
+    in_x_sum_r  <= PAIR_W'(in_x.re) + PAIR_W'(in_x.im);
+    in_x_diff_r <= PAIR_W'(in_x.im) - PAIR_W'(in_x.re);
   end
 
   // BEAT 1: DELAY LINES
-  // One beat per clock moves one chain's line, so the chains share the update of the sum.
-  mean_sum_t beat_mean_sum;
-  mean_sum_t beat_mean_next;
-  sample_t   beat_leaving;
-
-  always_comb begin
-    beat_mean_sum = '0;
-    beat_leaving  = '0;
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      if (in_r.chain == c[CHAIN_W-1:0]) begin
-        beat_mean_sum = mean_sum_r[c];
-        beat_leaving  = line_r[c][LAG-1];
-      end
-    end
-    beat_mean_next.re = beat_mean_sum.re + MEAN_W'(in_r.x.re) - MEAN_W'(beat_leaving.re);
-    beat_mean_next.im = beat_mean_sum.im + MEAN_W'(in_r.x.im) - MEAN_W'(beat_leaving.im);
-  end
-
   // Each lag product x·conj(v) takes three multiplies. With k = x.re (v.re - v.im),
   // Re = k + v.im (x.re + x.im) and Im = k + v.re (x.im - x.re). The operand sums are
   // registered ahead of the products, so that a product stage holds the multiplies alone.
   always_ff @(posedge i_clk) begin
     b1_r        <= in_r;
-    b1_y_re_r   <= in_y_re_r;
     b1_x_sum_r  <= in_x_sum_r;
     b1_x_diff_r <= in_x_diff_r;
     if (!i_rst_n) begin
-      b1_vld_r   <= 1'b0;
-      line_r     <= '0;
-      mean_sum_r <= {NUM_CHAINS{MEAN_W'(8), MEAN_W'(8)}};
+      b1_vld_r <= 1'b0;
+      offset_r <= '0;
+      line_r   <= '0;
     end else begin
       b1_vld_r <= in_vld_r;
       for (int c = 0; c < NUM_CHAINS; c++) begin
         if (in_vld_r && (in_r.chain == c[CHAIN_W-1:0])) begin
-          line_r[c]     <= {line_r[c][LINE_LEN-2:0], in_r.x};
-          mean_sum_r[c] <= beat_mean_next;
+          line_r[c] <= {line_r[c][LINE_LEN-2:0], in_r.x};
+
+          // The offset before a gain step does not hold after it, so blanking clears it.
+          if (in_r.blank) begin
+            offset_r[c] <= '0;
+          end else begin
+            offset_r[c].re <= offset_r[c].re + DC_W'(in_r.x.re);
+            offset_r[c].im <= offset_r[c].im + DC_W'(in_r.x.im);
+          end
         end
       end
     end
@@ -339,8 +318,6 @@ module fgr_det
     spare_e  spare_r;
     sample_t ahead16_r;
     sample_t ahead8_r;
-    logic signed [Q_W-1:0] old_y_re_r;  // y(n-16)
-    mean_sum_t old_mean_sum_r;  // 8 plus the sum of line samples 16 to 31
     logic signed [PAIR_W-1:0] ahead16_pair_r, ahead8_pair_r;
     logic signed [PAIR_W-1:0] old_pair_r, old_sum_r, old_diff_r;
     logic signed [Q_W-1:0] mul_a[4];
@@ -353,40 +330,23 @@ module fgr_det
     logic [PC_W-1:0] old_pc_new;
     logic [ WIN-1:0] en_history_r;  // en of the last 16 sample times
 
-    sample_t old_y;
-
-    assign old_y = less_mean(line_r[0][LAG-1], old_mean_sum_r);
-
     always_ff @(posedge i_clk) begin
       ahead16_r      <= line_r[0][LAG-1];
       ahead8_r       <= line_r[0][CW_LAG-1];
       ahead16_pair_r <= PAIR_W'(line_r[0][LAG-1].re) - PAIR_W'(line_r[0][LAG-1].im);
       ahead8_pair_r  <= PAIR_W'(line_r[0][CW_LAG-1].re) - PAIR_W'(line_r[0][CW_LAG-1].im);
       old_pair_r     <= PAIR_W'(line_r[0][2*LAG-1].re) - PAIR_W'(line_r[0][2*LAG-1].im);
-      old_y_re_r     <= old_y.re;
-      old_sum_r      <= PAIR_W'(old_y.re) + PAIR_W'(old_y.im);
-      old_diff_r     <= PAIR_W'(old_y.im) - PAIR_W'(old_y.re);
-    end
-
-    // y(n-16) needs the mean of the 16 samples before n-16
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        old_mean_sum_r <= '{re: MEAN_W'(8), im: MEAN_W'(8)};
-      end else if (in_vld_r) begin
-        old_mean_sum_r.re <= old_mean_sum_r.re + MEAN_W'(line_r[0][LAG-1].re)
-            - MEAN_W'(line_r[0][2*LAG-1].re);
-        old_mean_sum_r.im <= old_mean_sum_r.im + MEAN_W'(line_r[0][LAG-1].im)
-            - MEAN_W'(line_r[0][2*LAG-1].im);
-      end
+      old_sum_r      <= PAIR_W'(line_r[0][LAG-1].re) + PAIR_W'(line_r[0][LAG-1].im);
+      old_diff_r     <= PAIR_W'(line_r[0][LAG-1].im) - PAIR_W'(line_r[0][LAG-1].re);
     end
 
     // MULTIPLIERS
     always_comb begin
       if (in_vld_r) begin
-        mul_a = '{in_y_re_r, ahead16_r.im, ahead16_r.re, in_r.x.re};
+        mul_a = '{in_r.x.re, ahead16_r.im, ahead16_r.re, in_r.x.re};
         mul_b = '{ahead16_pair_r, in_x_sum_r, in_x_diff_r};
       end else if (b1_vld_r) begin
-        mul_a = '{b1_y_re_r, ahead8_r.im, ahead8_r.re, b1_r.x.im};
+        mul_a = '{b1_r.x.re, ahead8_r.im, ahead8_r.re, b1_r.x.im};
         mul_b = '{ahead8_pair_r, b1_x_sum_r, b1_x_diff_r};
       end else if (spare_r == SPARE_SQUARES) begin
         mul_a = '{
@@ -401,7 +361,7 @@ module fgr_det
             PAIR_W'(line_r[0][2*LAG-1].re)
         };
       end else begin
-        mul_a = '{old_y_re_r, line_r[0][2*LAG-1].im, line_r[0][2*LAG-1].re, '0};
+        mul_a = '{line_r[0][LAG-1].re, line_r[0][2*LAG-1].im, line_r[0][2*LAG-1].re, '0};
         mul_b = '{old_pair_r, old_sum_r, old_diff_r};
       end
       for (int m = 0; m < 3; m++) mul_y[m] = prod_t'(mul_a[m]) * prod_t'(mul_b[m]);
@@ -506,10 +466,10 @@ module fgr_det
     end
 
     always_ff @(posedge i_clk) begin
-      b2_c_common_r <= prod_t'(b1_y_re_r) * prod_t'(b1_x16_pair_r);
+      b2_c_common_r <= prod_t'(b1_r.x.re) * prod_t'(b1_x16_pair_r);
       b2_c_by_im_r  <= prod_t'(b1_x16_r.im) * prod_t'(b1_x_sum_r);
       b2_c_by_re_r  <= prod_t'(b1_x16_r.re) * prod_t'(b1_x_diff_r);
-      b2_l_common_r <= prod_t'(b1_y_re_r) * prod_t'(b1_x8_pair_r);
+      b2_l_common_r <= prod_t'(b1_r.x.re) * prod_t'(b1_x8_pair_r);
       b2_l_by_im_r  <= prod_t'(b1_x8_r.im) * prod_t'(b1_x_sum_r);
       b2_l_by_re_r  <= prod_t'(b1_x8_r.re) * prod_t'(b1_x_diff_r);
       b2_sq_re_r    <= (PWR_W - 1)'(prod_t'(b1_r.x.re) * prod_t'(b1_r.x.re));

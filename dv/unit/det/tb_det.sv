@@ -144,6 +144,7 @@ module tb_det #(
   longint cs_hist_re[$], cs_hist_im[$];
   longint p_hist[$];
   longint pc[NUM_CHAINS], floor_m[NUM_CHAINS];
+  longint offset_re[NUM_CHAINS], offset_im[NUM_CHAINS];  // 16 times the blocked offset
   longint c_re, c_im;
   int state;  // 0 search, 1 qual, 2 plateau
   int qcount, above_count, pcount;
@@ -201,7 +202,7 @@ module tb_det #(
                               logic clip[NUM_CHAINS], int unsigned last_cyc);
     longint x_re[NUM_CHAINS], x_im[NUM_CHAINS];
     longint cs_re, cs_im, ls_re, ls_im, ps, p_total, level, x16_re, x16_im, x8_re, x8_im;
-    longint m, old_re, old_im, cap, mean_re, mean_im, y_re, y_im;
+    longint m, old_re, old_im, cap;
     logic above, clip_any;
     int width;
     event_t ev;
@@ -214,20 +215,12 @@ module tb_det #(
     p_total = 0;
     level = 0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      x_re[c] = reduce(fe_re[c]);
-      x_im[c] = reduce(fe_im[c]);
+      x_re[c] = clamp(reduce(fe_re[c]) - (offset_re[c] >>> 4));
+      x_im[c] = clamp(reduce(fe_im[c]) - (offset_im[c] >>> 4));
+      offset_re[c] += x_re[c];
+      offset_im[c] += x_im[c];
     end
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      mean_re = 8;
-      mean_im = 8;
-      for (int k = 0; k < 16; k++) begin
-        mean_re += hist_re[c][k];
-        mean_im += hist_im[c][k];
-      end
-      mean_re = mean_re >>> 4;
-      mean_im = mean_im >>> 4;
-      y_re   = clamp(x_re[c] - mean_re);
-      y_im   = clamp(x_im[c] - mean_im);
       x16_re = hist_re[c][0];
       x16_im = hist_im[c][0];
       x8_re  = hist_re[c][8];
@@ -238,10 +231,10 @@ module tb_det #(
       hist_im[c].push_back(x_im[c]);
       pc[c] = pc[c] + x_re[c] * x_re[c] + x_im[c] * x_im[c] - x16_re * x16_re - x16_im * x16_im;
       if (cfg.chain_mask[c]) begin
-        cs_re += y_re * x16_re + y_im * x16_im;
-        cs_im += y_im * x16_re - y_re * x16_im;
-        ls_re += y_re * x8_re + y_im * x8_im;
-        ls_im += y_im * x8_re - y_re * x8_im;
+        cs_re += x_re[c] * x16_re + x_im[c] * x16_im;
+        cs_im += x_im[c] * x16_re - x_re[c] * x16_im;
+        ls_re += x_re[c] * x8_re + x_im[c] * x8_im;
+        ls_im += x_im[c] * x8_re - x_re[c] * x8_im;
         ps += x_re[c] * x_re[c] + x_im[c] * x_im[c];
         clip_any |= clip[c];
         p_total += pc[c];
@@ -751,6 +744,8 @@ module tb_det #(
     floor_queue.delete();
     for (int c = 0; c < NUM_CHAINS; c++) begin
       pc[c] = 0;
+      offset_re[c] = 0;
+      offset_im[c] = 0;
       floor_m[c] = (64'sd1 <<< 35) - 1;
       for (int k = 0; k < 16; k++) begin
         hist_re[c][k] = 0;
@@ -803,16 +798,70 @@ module tb_det #(
     end
   endtask
 
+  // COARSE CFO
+  // The angle of R16 over 16 sample times gives the CFO, folded into +-625 kHz. A limit of
+  // zero only measures.
+  task automatic coarse_cfo_run(real snr_db, int bursts, real limit_hz);
+    real cfo_hz[5] = '{0.0, 200.0e3, -200.0e3, 625.0e3, -625.0e3};
+    real error_hz, error_sum, error_square, error_max;
+    longint start;
+    int found;
+    foreach (cfo_hz[k]) begin
+      noise_sigma = (snr_db > 90.0) ? 0.0 : SIGNAL_RMS / $sqrt(2.0 * (10.0 ** (snr_db / 10.0)));
+      noise_samples(2000);
+      seen.delete();
+      burst_start.delete();
+      repeat (bursts) begin
+        burst(SIGNAL_RMS, cfo_hz[k] / 20.0e6);
+        noise_samples(GAP);
+      end
+      idle();
+      found = 0;
+      error_sum = 0.0;
+      error_square = 0.0;
+      error_max = 0.0;
+      while (burst_start.size() > 0) begin
+        start = burst_start.pop_front();
+        foreach (seen[e]) begin
+          if (seen[e].kind == EV_QUAL && seen[e].n - DET_Q >= start - 16 &&
+              seen[e].n - DET_Q <= start + 79) begin
+            error_hz = $atan2(real'(seen[e].r16_im), real'(seen[e].r16_re)) * 20.0e6 /
+                (2.0 * PI * 16.0) - cfo_hz[k];
+            while (error_hz >= 625.0e3) error_hz -= 1.25e6;
+            while (error_hz < -625.0e3) error_hz += 1.25e6;
+            found++;
+            error_sum += error_hz;
+            error_square += error_hz * error_hz;
+            if (error_hz > error_max) error_max = error_hz;
+            if (-error_hz > error_max) error_max = -error_hz;
+            break;
+          end
+        end
+      end
+      if (found == 0) found = -1;
+      $display("MEASURE coarse_cfo_%0ddB cfo %0d kHz qualified %0d/%0d error mean %.0f rms %.0f max %.0f Hz",
+               int'(snr_db), int'(cfo_hz[k] / 1.0e3), found, bursts, error_sum / found,
+               $sqrt(error_square / found), error_max);
+      if (limit_hz > 0.0 && (found != bursts || error_max > limit_hz)) begin
+        $display("ERROR coarse CFO at %0d kHz: %0d of %0d qualified, error up to %.0f Hz",
+                 int'(cfo_hz[k] / 1.0e3), found, bursts, error_max);
+        errors++;
+      end
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     int count_qual;
     int count_trig;
     int fa_samples;
     int bursts_6db;
+    int cfo_bursts;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     if (!$value$plusargs("fa_samples=%d", fa_samples)) fa_samples = 200000;
     if (!$value$plusargs("bursts_6db=%d", bursts_6db)) bursts_6db = 100;
+    if (!$value$plusargs("cfo_bursts=%d", cfo_bursts)) cfo_bursts = 40;
     void'($urandom(seed));
     make_stf();
     cfg = '0;
@@ -828,6 +877,8 @@ module tb_det #(
     arm = 1'b1;
     for (int c = 0; c < NUM_CHAINS; c++) begin
       pc[c] = 0;
+      offset_re[c] = 0;
+      offset_im[c] = 0;
       floor_m[c] = (64'sd1 <<< 35) - 1;
       for (int k = 0; k < 16; k++) begin
         hist_re[c].push_back(0);
@@ -850,6 +901,8 @@ module tb_det #(
     snr_run(30.0, 10, 10);
     snr_run(10.0, 20, 20);
     snr_run(6.0, bursts_6db, (bursts_6db * 99 + 99) / 100);
+    coarse_cfo_run(100.0, 4, 1.0e3);
+    coarse_cfo_run(6.0, cfo_bursts, 0.0);
 
     // disarmed: a burst must not trigger
     noise_sigma = SIGNAL_RMS / $sqrt(2.0 * 100.0);
