@@ -248,6 +248,21 @@ module fgr_det
   end
 
   // BEAT 1: DELAY LINES
+  // One beat per clock moves one chain, so the chains share the accumulator update.
+  offset_t beat_offset;
+
+  always_comb begin
+    beat_offset = '0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (in_r.chain == c[CHAIN_W-1:0]) beat_offset = offset_r[c];
+    end
+    beat_offset.re = beat_offset.re + DC_W'(in_r.x.re);
+    beat_offset.im = beat_offset.im + DC_W'(in_r.x.im);
+
+    // The offset before a gain step does not hold after it, so blanking clears it.
+    if (in_r.blank) beat_offset = '0;
+  end
+
   // Each lag product x·conj(v) takes three multiplies. With k = x.re (v.re - v.im),
   // Re = k + v.im (x.re + x.im) and Im = k + v.re (x.im - x.re). The operand sums are
   // registered ahead of the products, so that a product stage holds the multiplies alone.
@@ -263,15 +278,8 @@ module fgr_det
       b1_vld_r <= in_vld_r;
       for (int c = 0; c < NUM_CHAINS; c++) begin
         if (in_vld_r && (in_r.chain == c[CHAIN_W-1:0])) begin
-          line_r[c] <= {line_r[c][LINE_LEN-2:0], in_r.x};
-
-          // The offset before a gain step does not hold after it, so blanking clears it.
-          if (in_r.blank) begin
-            offset_r[c] <= '0;
-          end else begin
-            offset_r[c].re <= offset_r[c].re + DC_W'(in_r.x.re);
-            offset_r[c].im <= offset_r[c].im + DC_W'(in_r.x.im);
-          end
+          line_r[c]   <= {line_r[c][LINE_LEN-2:0], in_r.x};
+          offset_r[c] <= beat_offset;
         end
       end
     end
