@@ -100,7 +100,7 @@ module fgr_det
   logic signed [PAIR_W-1:0] in_x_sum_r, in_x_diff_r;
 
   // OFFSET BLOCKER AND DELAY LINES
-  offset_t [NUM_CHAINS-1:0] offset_r;  // 16 times the offset of each chain
+  offset_t [NUM_CHAINS-1:0]               offset_r;  // 16 times the offset of each chain
   sample_t [NUM_CHAINS-1:0][LINE_LEN-1:0] line_r;
 
   // BEAT STAGE 1
@@ -140,30 +140,30 @@ module fgr_det
   logic [NUM_CHAINS-1:0][PC_W-1:0] t1_pc_r;
   logic [   LEVEL_W-1:0]           t1_level_r;
   logic signed [CWIN_W-1:0] c_re_r, c_im_r;
-  logic [NUM_CHAINS-1:0][FLOOR_W-1:0] floor_r;
-  logic [NUM_CHAINS-1:0][FLOOR_W-1:0] idle_floor_r;  // floor outside bursts, for o_floor
+  logic [NUM_CHAINS-1:0][ FLOOR_W-1:0] floor_r;
+  logic [NUM_CHAINS-1:0][ FLOOR_W-1:0] idle_floor_r;  // floor outside bursts, for o_floor
   logic [NUM_CHAINS-1:0][SETTLE_W-1:0] settle_r;  // idle floor updates still to come
 
   // TERMS LEAVING THE WINDOWS
-  logic [    PTOT_W-1:0]              t1_p;  // P(n)
-  sum_t                               old_cs_re;  // cs(n-16)
-  sum_t                               old_cs_im;
-  logic [    PTOT_W-1:0]              old_p;  // P(n-16)
+  logic [    PTOT_W-1:0]               t1_p;  // P(n)
+  sum_t                                old_cs_re;  // cs(n-16)
+  sum_t                                old_cs_im;
+  logic [    PTOT_W-1:0]               old_p;  // P(n-16)
 
   // SAMPLE STAGE 2
-  logic                               t2_vld_r;
+  logic                                t2_vld_r;
   logic signed [CWIN_W-1:0] t2_c_re_r, t2_c_im_r;
   logic [   PTOT_W:0]   t2_p_r;
   logic [OPERAND_W-1:0] t2_level_r;
   logic [  SHIFT_W-1:0] t2_level_shift_r;
   acc_t r_re_r, r_im_r, l_re_r, l_im_r;
-  logic [S_W-1:0] ps_acc_r;
-  logic           k_r;
+  logic [   S_W-1:0] ps_acc_r;
+  logic              k_r;
   logic [PTOT_W-1:0] trig_power_r;  // P at the trigger
-  logic [S_W+1:0] rule_power_r;  // power term of the periodic rule
+  logic [   S_W+1:0] rule_power_r;  // power term of the periodic rule
 
   // SAMPLE STAGE 3
-  logic           t3_vld_r;
+  logic              t3_vld_r;
   logic [MAG_W-1:0] t3_larger_r, t3_smaller_r;
   logic   [     PTOT_W:0] t3_p_r;
   logic   [  SHIFT_W-1:0] t3_level_shift_r;
@@ -657,14 +657,14 @@ module fgr_det
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      c_re_r   <= '0;
-      c_im_r   <= '0;
-      t2_vld_r <= 1'b0;
-      r_re_r   <= '0;
-      r_im_r   <= '0;
-      l_re_r   <= '0;
-      l_im_r   <= '0;
-      ps_acc_r <= '0;
+      c_re_r       <= '0;
+      c_im_r       <= '0;
+      t2_vld_r     <= 1'b0;
+      r_re_r       <= '0;
+      r_im_r       <= '0;
+      l_re_r       <= '0;
+      l_im_r       <= '0;
+      ps_acc_r     <= '0;
       k_r          <= 1'b0;
       floor_r      <= '1;
       idle_floor_r <= '1;

@@ -37,7 +37,7 @@ module tb_det #(
   logic                             stf_end_vld;
   logic      [    SIDX_W-1:0]       stf_end;
   logic      [NUM_CHAINS-1:0][15:0] floor_out;
-  logic      [                39:0] qual_energy;
+  logic      [          39:0]       qual_energy;
 
   always #5 clk = ~clk;
 
@@ -126,7 +126,7 @@ module tb_det #(
     longint      r16_re;
     longint      r16_im;
     longint      n;
-    int          above;  // A of a qualification
+    int          above;   // A of a qualification
   } event_t;
 
   event_t expected[$];
@@ -268,8 +268,7 @@ module tb_det #(
       floor_queue.push_back(entry);
     end
     m = mag(c_re, c_im);
-    above = (32 * m > longint'(cfg.det_thresh) * leading18(level)) &&
-            (4 * m > p_total + p_hist[0]);
+    above = (32 * m > longint'(cfg.det_thresh) * leading18(level)) && (4 * m > p_total + p_hist[0]);
     void'(p_hist.pop_front());
     p_hist.push_back(p_total);
     ev.cyc = last_cyc + DET_LATENCY;
@@ -291,10 +290,10 @@ module tb_det #(
       end
       1: begin
         if (qcount == 0) begin
-          r_re   = 0;
-          r_im   = 0;
-          l_re   = 0;
-          l_im   = 0;
+          r_re = 0;
+          r_im = 0;
+          l_re = 0;
+          l_im = 0;
           l_parts = 0;
           ps_sum = 0;
           k_flag = 1'b0;
@@ -314,10 +313,9 @@ module tb_det #(
         above_count += int'(above);
         if (qcount == DET_Q) begin
           power_term = 2 * ps_sum + ((p_trigger > p_total) ? p_trigger - p_total : 0);
-          if (above_count >= int'(cfg.det_plateau) &&
-              256 * mag(r_re, r_im) >
-                  64 * power_term + 2 * longint'(cfg.det_cw) * l_parts &&
-              !k_flag) begin
+          if (above_count >= int'(cfg.det_plateau) && 256 * mag(
+                  r_re, r_im
+              ) > 64 * power_term + 2 * longint'(cfg.det_cw) * l_parts && !k_flag) begin
             width = (width_of(r_re) > width_of(r_im)) ? width_of(r_re) : width_of(r_im);
             ev.kind = EV_QUAL;
             ev.value = ps_sum;
@@ -442,8 +440,8 @@ module tb_det #(
           s_re = gauss() * 0.7071;
           s_im = gauss() * 0.7071;
         end
-        rot_re  = $cos(phase[c] + 2.0 * PI * cfo * n);
-        rot_im  = $sin(phase[c] + 2.0 * PI * cfo * n);
+        rot_re = $cos(phase[c] + 2.0 * PI * cfo * n);
+        rot_im = $sin(phase[c] + 2.0 * PI * cfo * n);
         x_re[c] = amplitude * (s_re * rot_re - s_im * rot_im) + noise_sigma * gauss() +
             tone * $cos(2.0 * PI * TONE_FREQ * n + c);
         x_im[c] = amplitude * (s_re * rot_im + s_im * rot_re) + noise_sigma * gauss() +
@@ -839,9 +837,10 @@ module tb_det #(
         end
       end
       if (found == 0) found = -1;
-      $display("MEASURE coarse_cfo_%0ddB cfo %0d kHz qualified %0d/%0d error mean %.0f rms %.0f max %.0f Hz",
-               int'(snr_db), int'(cfo_hz[k] / 1.0e3), found, bursts, error_sum / found,
-               $sqrt(error_square / found), error_max);
+      $display(
+          "MEASURE coarse_cfo_%0ddB cfo %0d kHz qualified %0d/%0d error mean %.0f rms %.0f max %.0f Hz",
+          int'(snr_db), int'(cfo_hz[k] / 1.0e3), found, bursts, error_sum / found,
+          $sqrt(error_square / found), error_max);
       if (limit_hz > 0.0 && (found != bursts || error_max > limit_hz)) begin
         $display("ERROR coarse CFO at %0d kHz: %0d of %0d qualified, error up to %.0f Hz",
                  int'(cfo_hz[k] / 1.0e3), found, bursts, error_max);
@@ -1003,7 +1002,7 @@ module tb_det #(
     tone_under_burst();
     begin
       int found, lost;
-      cfg.det_cw = 8'hFF;
+      cfg.det_cw  = 8'hFF;
       noise_sigma = SIGNAL_RMS / $sqrt(2.0 * (10.0 ** 0.6));
       noise_samples(2000);
       seen.delete();
