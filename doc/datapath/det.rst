@@ -11,14 +11,20 @@ coarse CFO estimator, or rejects it. After a qualification it reports the end of
 the plateau as a later event.
 
 Every value below is an exact integer. Shifts of signed values round towards minus
-infinity. The detector works on 12-bit samples. With v the 16-bit ``x`` of chain c
-at sample time n as delivered by fgr_fe,
+infinity. The detector works on 12-bit samples from which a first-order blocker has
+removed the offset of each chain. With v the 16-bit ``x`` of chain c at sample time n
+as delivered by fgr_fe, and D_c the offset accumulator of chain c (signed 16 bits per
+component, cleared by reset), the beat of chain c does the following per component:
 
-- ``x_c(n) = min(max((v + 8) >> 4, -2047), 2047)`` per component.
+- ``u_c(n) = min(max((v + 8) >> 4, -2047), 2047)``
+- ``x_c(n) = min(max(u_c(n) - (D_c >> 4), -2047), 2047)``
+- then ``D_c = D_c + x_c(n)``
 
-fe's ``x`` carries three fraction bits below the ADC code, so x_c keeps one, and
-the rounding leaves no offset. A disabled or blanked chain contributes its zero
-sample. The ``sat`` and ``blank`` flags of the stream are not used.
+A beat with ``blank`` set gives ``x_c(n) = 0`` and clears D_c instead, because the
+offset before a gain step does not hold after it. D_c runs on every beat of the
+chain whether enabled or not. fe's ``x`` carries three fraction bits below the ADC
+code, so u_c keeps one, and the rounding leaves no offset. The ``sat`` flag of the
+stream is not used.
 
 Ports
 -----
@@ -45,16 +51,13 @@ Metric
 
 Per chain and sample time:
 
-- ``m_c(n) = (8 + sum of x_c(m) for m = n-16 to n-1) >> 4`` per component, the
-  mean of the 16 samples before n, rounded half up
-- ``y_c(n) = min(max(x_c(n) - m_c(n), -2047), 2047)`` per component
-- ``c_c(n) = y_c(n)·conj(x_c(n-16))``, signed 24 bits per component
-- ``l_c(n) = y_c(n)·conj(x_c(n-8))``, signed 24 bits per component
+- ``c_c(n) = x_c(n)·conj(x_c(n-16))``, signed 24 bits per component
+- ``l_c(n) = x_c(n)·conj(x_c(n-8))``, signed 24 bits per component
 - ``p_c(n) = |x_c(n)|²``, unsigned 23 bits
 - ``P_c(n) = sum of p_c(m) for m = n-15 to n``, unsigned 27 bits
 
-Samples before reset count as zero, and m_c, y_c and P_c run on every chain whether
-enabled or not. Summed over the chains whose beat of sample time n has ``en`` set:
+Samples before reset count as zero, and P_c runs on every chain whether enabled or
+not. Summed over the chains whose beat of sample time n has ``en`` set:
 
 - ``cs(n)``, ``ls(n)``, ``ps(n)``: sums of c_c, l_c and p_c
 - ``C(n) = sum of cs(m) for m = n-15 to n``, signed 30 bits per component
@@ -83,6 +86,52 @@ the ratio |C| / P is s/(1+s), so the second rule needs about 0 dB. With the floo
 about 0.6 of the noise window power (below), the default det_thresh of 3.0 puts the
 first rule near -0.5 dB, so a full STF window triggers from about 0 dB.
 
+Offset blocker
+--------------
+
+We remove each chain's offset ahead of the delay lines because a constant defeats
+the lag-8 term of the qualification (see States and events). A tone at an odd
+multiple of 1.25 MHz plus a constant of similar power is periodic at lag 16 and not
+at lag 8, since the constant's lag-8 product cancels the tone's, and it differs
+from an STF only in bin 0. fe's DC tracker does
+not step under a strong CW, so a constant that appears under a CW stays in fe's
+output.
+
+The blocker of the first section is the linear, time-invariant filter
+``H(z) = (1 - z^-1) / (1 - (15/16)·z^-1)`` with a time constant of 16 samples, and
+every lag product, square and window of the detector takes its output. Therefore:
+
+- a tone stays a tone of the same frequency, its lag-16 and lag-8 sums keep equal
+  magnitudes, and the CW rule holds as before;
+- a constant decays with the time constant, and the tone with a constant of the
+  unit test no longer qualifies;
+- the STF under a CFO stays a 16-periodic signal times the CFO phasor once the
+  filter's transient has died away, so the angle of R16 is unbiased apart from
+  that transient.
+
+The transient that the start of the STF leaves is the cost. Noise-free, it moves
+the coarse CFO by up to about 0.2 kHz at ±200 kHz and 0.7 kHz at ±625 kHz (see
+Results), where the detector without a blocker stays below 0.2 kHz. At 6 dB the
+noise dominates, and the error with the blocker matches the error without it. A
+longer time constant shrinks the transient but lets a constant that steps in with
+a tone qualify while the blocker settles. With 64 samples the one-chain unit test
+qualified the tone with a constant once. A floating-point calculation of the
+qualification rule, made outside the project, puts the limit for 16 samples at a
+constant of about three times the tone's amplitude that starts together with the
+tone. A larger step can qualify one stretch while the blocker settles.
+
+For white noise the blocker leaves a correlation of about -0.020 of the noise power
+at lag 8 and -0.012 at lag 16 and raises the noise power by 3 %. The unit test
+finds no false detection and floors at 0.56 to 0.63 of the mean window power, as
+without the blocker. Its gain at the STF's
+bins stays within 0.2 dB of one over the CFO range. On the same draws of the unit
+test the trigger offsets at 6 dB lie between 20 and 25 (four chains) and 11 and 47
+(one chain), against 20 to 25 and 12 to 45 without the blocker.
+
+P_c and the floors also take the blocked x_c. The power rules then compare C with
+the power of the same signal, and an offset left by fe does not raise the floor.
+Keeping them on u_c would need a second 16-sample line of u_c per chain.
+
 Noise floor
 -----------
 
@@ -104,7 +153,7 @@ about 1,900 samples, so it settles on a low quantile of the noise window power a
 short burst barely moves it. In white noise the unit test measures F_c at 0.54 to
 0.66 of the mean window power.
 
-Note that a blanked or disabled beat is a zero sample, so gain-step blanking pulls
+Note that a blanked beat is a zero sample, so gain-step blanking pulls
 the floor down within tens of samples, and it rises again by at most a factor of
 four in about 1,900 samples. Until it has, the first trigger rule sits lower than
 the noise calls for. F_c is not held over blanked beats.
@@ -236,28 +285,6 @@ its own lag-8 magnitude, as large as its lag-16 one. For the STF the three parts
 are equal, because the STF repeats every 16 samples, so only the noise adds to the
 term. The cost shows at 6 dB (see Results).
 
-The lag products take y_c(n) as their current operand so that a constant cannot
-defeat the lag-8 term. With x_c(n) in both operands, a tone at an odd multiple of
-1.25 MHz plus a constant of similar power is periodic at lag 16 and not at lag 8,
-because the constant's lag-8 product cancels the tone's, and it differs from an STF
-only in bin 0. fe's DC tracker does not step under a strong CW, so a constant that
-appears under a CW stays in the input. With y_c the constant's products with the
-tone cancel over every 16 samples and the tone keeps its lag-8 sums. For a tone of any frequency, y_c is the tone
-times one complex gain, so its lag-16 and lag-8 sums keep equal magnitudes and the
-CW rule holds as before.
-
-The STF sums to zero over any 16 consecutive samples, so from its 17th sample on y_c
-equals x_c apart from the mean of the noise. Under a CFO this holds only nearly,
-and y_c keeps a small part of the STF's bins next to DC with a phase shift, which
-moves the angle of R16 slightly. A noise-free calculation outside the project puts
-the coarse CFO error at about 5 kHz for a CFO of 200 kHz and about 10 kHz at the
-±625 kHz limit. No make target measures it. An STF on
-top of a constant keeps a lag-16 sum without the constant's power, so the constant
-no longer pulls the angle of R16 towards zero. P_c and the floors stay on x_c, so
-the window power rule and the noise floor are as before. On the same draws of the
-unit test, x_c and y_c as the current operand give the same A for every SNR, and
-the ends of the trigger offset ranges move by at most three sample times.
-
 A tone that holds both threshold rules true on its own triggers the detector every
 49 sample times, and the second rule rejects each of these triggers. When a burst starts
 under such a tone, the stretch that reaches into the STF holds mostly STF power, so
@@ -301,7 +328,7 @@ The sharing below changes no value of the sections above.
   times at least four clocks apart), so four multipliers serve it. The clock
   after the input register forms the lag-16 terms and x.re², the next one the
   lag-8 terms and x.im². The two spare clocks before the next beat form
-  |x(n-16)|², |x(n-32)|² and y(n-16)·conj(x(n-32)) for the coming beat from a
+  |x(n-16)|², |x(n-32)|² and x(n-16)·conj(x(n-32)) for the coming beat from a
   32-sample line. cs(n-16) and P(n-16) then come from these terms (P(n-16) as a
   second running window beside P_c), and the 16-deep histories of cs and P that
   the four-chain build keeps are not needed. An assertion checks the spacing.
@@ -312,10 +339,11 @@ The sharing below changes no value of the sections above.
   one register, and the third part's product joins them at the compare.
 - One magnitude circuit serves L (the running part sum) in the t2 clock and R in
   the t3 clock.
-- The running sums behind m_c are kept 8 high, 17 bits per component and chain,
-  and one adder pair updates the sum of the beat's chain. The one-chain build also
-  keeps the sum of samples n-32 to n-17, which gives y_c(n-16) for the spare clock
-  that forms cs(n-16).
+- One adder pair updates the offset accumulator of the beat's chain in the clock
+  after the input register, with the shift of the delay line. The input register's
+  clock forms u_c, subtracts ``D_c >> 4`` of the beat's chain with its clamp and then
+  forms the operand sums of the lag products, three carry chains of 13 to 17 bits in
+  series. This path has not been timed.
 - W is formed before the decision clock. The excess of P(t) over P(t+48) is
   registered in the t2 clock of the last stretch sample and 2·S is added to it in
   the t3 clock, so the decision clock keeps its three-operand sum and compare. With
@@ -323,16 +351,23 @@ The sharing below changes no value of the sections above.
   33-bit adder in both builds, and no product (quick Yosys count of fgr_det alone,
   ``read_slang``, ``proc``, ``opt``, ``wreduce``, ``stat``).
 
-The same count for the current operand y_c:
+The same count for the whole detector, with and without the power term W and the
+offset blocker:
 
 ==========================================  ==============  ==============
 figure                                      one chain       four chains
 ==========================================  ==============  ==============
-flop bits added                             92              160
-adders and subtractors added                12              6
-clamping compares added                     8               4
-products added                              0               0
+flop bits, without W and the blocker        2,747           4,974
+flop bits, with both                        2,841           5,164
+adders and subtractors, without             56              87
+adders and subtractors, with                62              93
+compares, without                           19              40
+compares, with                              23              44
+products, either                            5               11
 ==========================================  ==============  ==============
+
+Of the flop bits the blocker takes 32 per chain and W takes 62. The blocker adds two
+adders, two subtractors and four clamping compares, and no product.
 
 The rebuild was measured with the quick Yosys count of the implementation
 document (section Products) and with a synthesis of fgr_det alone. That synthesis
@@ -368,8 +403,7 @@ Reset
 -----
 
 The reset is synchronous. It clears the delay lines, window sums and stretch sums,
-sets the running sums behind m_c to 8,
-returns to SEARCH, sets every floor F_c and H_c to its maximum and every K_c to
+clears the offset accumulators D_c, returns to SEARCH, sets every floor F_c and H_c to its maximum and every K_c to
 SETTLE, and drops the events in flight,
 including the outcome of an open trigger. A beat in the first clock after the reset
 is taken. No trigger can come until the floors have fallen to the noise, which takes
@@ -421,7 +455,7 @@ phase per chain. A burst counts as detected when a trigger between s0-16 and s0+
 qualifies.
 
 Figures from ``make test TEST=det`` (seed 1) for both builds, with the lag-8 term
-over three parts, the power term W and the current operand y_c.
+over three parts, the power term W and the offset blocker.
 
 ================================================  ==============  ==============
 check                                             large           small
@@ -429,9 +463,9 @@ check                                             large           small
 detected at 30 dB                                 10 of 10        10 of 10
 detected at 10 dB                                 20 of 20        20 of 20
 detected at 6 dB                                  100 of 100      100 of 100
-trigger offset t - s0 at 6 dB                     21 to 25        11 to 48
-o_stf_end - (s0+128) at 6 dB                      -5 to 1         -6 to 5
-A of the detected bursts at 6 dB, least / mean    47 / 48.0       35 / 47.8
+trigger offset t - s0 at 6 dB                     20 to 25        11 to 47
+o_stf_end - (s0+128) at 6 dB                      -5 to 2         -6 to 7
+A of the detected bursts at 6 dB, least / mean    48 / 48.0       35 / 47.8
 CW, 20,000 samples: qualified                     0               0
 CW: rejection to next trigger                     1 sample        1 sample
 CW, i_arm rising at each clock phase: triggers    8 of 8          8 of 8
@@ -443,8 +477,9 @@ stepping CW, 6 trials: qualified                  0               0
 tone with a constant, 20,000 samples: qualified   0               0
 burst with a tone 20 dB below: qualified          5 of 5          5 of 5
 burst under a tone 10 dB above: qualified         0 of 5          0 of 5
-detected at 6 dB with det_cw = 0xFF               20 of 20        17 of 20
+detected at 6 dB with det_cw = 0xFF               20 of 20        18 of 20
 false detections in 240,000 samples               0               0
+coarse CFO error, noise-free, at most             0.65 kHz        0.71 kHz
 ================================================  ==============  ==============
 
 The testbench ties i_hold low and drives no blanked beat, so there H_c follows F_c
@@ -467,8 +502,27 @@ trials qualified with that rule.
 
 The tone with a constant is a tone of 300 codes at 1.25 MHz and then at -3.75 MHz,
 10,000 samples each, over noise of 4 codes rms, with a constant of about the
-tone's power that differs per chain. With x_c as the current operand it qualified
-66 times in both builds.
+tone's power that differs per chain. Without the offset blocker it qualified 66
+times in the one-chain build.
+
+The coarse CFO case sends bursts at 0, ±200 and ±625 kHz and takes the CFO from the
+angle of R16 as ``angle(R16)·20 MHz / (2π·16)``, folded into ±625 kHz. Noise-free,
+four bursts per CFO must qualify with an error below 1 kHz, and at 6 dB 40 bursts
+per CFO are measured without a limit. The table gives the largest error noise-free
+and the rms error at 6 dB in kHz, on the same draws, without the blocker and with
+it (make test TEST=det, seed 1).
+
+=========  =====================  =====================  =====================  =====================
+CFO        noise-free, large      noise-free, small      6 dB rms, large        6 dB rms, small
+=========  =====================  =====================  =====================  =====================
+0          0.00 / 0.06            0.00 / 0.14            5.0 / 5.0              9.0 / 10.0
++200 kHz   0.02 / 0.15            0.16 / 0.16            5.1 / 5.2              11.1 / 12.0
+-200 kHz   0.04 / 0.15            0.15 / 0.23            4.0 / 3.9              9.8 / 9.8
++625 kHz   0.05 / 0.65            0.06 / 0.71            5.5 / 5.4              6.8 / 7.1
+-625 kHz   0.01 / 0.63            0.04 / 0.68            4.7 / 4.7              8.2 / 8.2
+=========  =====================  =====================  =====================  =====================
+
+The 40 bursts per CFO give the rms errors at 6 dB to about ±11 %.
 
 The i_arm case raises i_arm under a CW eight times, each round one clock later
 against the sample times, so every clock of the four-clock sample period is met
@@ -485,13 +539,14 @@ run, ``make test TEST=det`` with                                        large   
 ======================================================================  ==============  ==============
 ``PLUSARGS="+fa_samples=4000000 +bursts_6db=2000"``: false detections   0 in 4.8 M      0 in 4.8 M
 same run: detected at 6 dB                                              2000 of 2000    2000 of 2000
-same run: trigger offset t - s0 at 6 dB                                 20 to 27        1 to 70
-same run: o_stf_end - (s0+128) at 6 dB                                  -5 to 3         -7 to 24
-same run: detected at 6 dB with det_cw = 0xFF                           20 of 20        17 of 20
+same run: trigger offset t - s0 at 6 dB                                 19 to 27        3 to 53
+same run: o_stf_end - (s0+128) at 6 dB                                  -5 to 4         -7 to 27
+same run: detected at 6 dB with det_cw = 0xFF                           20 of 20        15 of 20
+same run: coarse CFO error, noise-free, at most                         0.62 kHz        0.73 kHz
 ======================================================================  ==============  ==============
 
 The table gives these runs with the lag-8 term over three parts, the power term W
-and the current operand y_c.
+and the offset blocker.
 
 The whole receiver was run with the lag-8 term through the top-level tests, seed 1.
 These runs were made on the full-width detector of the previous revision and have
@@ -534,26 +589,27 @@ triggers, each rejected or ending without timing) in 5 min 24 s, and
 before. The large build's runs and the 2,000-burst run were not repeated.
 
 We ran the top-level tests that meet the detector on this revision (power term W
-and current operand y_c, seed 1). The transaction-level model still follows the
-rule with 128·S and x_c as the current operand, so a scoreboard that checks a
-burst's records and LLRs differs wherever R16 moves.
+and offset blocker, seed 1). The transaction-level model still follows the rule
+with 128·S and no offset blocker, so a scoreboard that checks a burst's records and
+LLRs differs wherever R16 moves. In every run marked "scoreboard differs" the
+test's own checks passed and only the scoreboard failed.
 
 ==============================================================================  =====================  =====================
 run                                                                             large                  small
 ==============================================================================  =====================  =====================
 ``make test TEST=cw_hopping``                                                   pass                   pass
 ``make test TEST=false_detect``                                                 pass                   pass
-``make test TEST=detect_6db`` (40 bursts)                                       pass                   39 of 40
-``make test TEST=cw_after_clip``, ``after_foreign``, ``cw_only``                not run                pass
+``make test TEST=cw_after_clip``                                                not run                pass
+``make test TEST=detect_6db`` (40 bursts)                                       not run                39 of 40
+``make test TEST=cfo_step``                                                     scoreboard differs     scoreboard differs
+``make test TEST=cfo_edge`` (±625 kHz)                                          scoreboard differs     scoreboard differs
+``make test TEST=stf8_cfo`` (±200 kHz)                                          scoreboard differs     scoreboard differs
+``make test TEST=iq_cfo``, ``iq_cfo_wide``                                      scoreboard differs     not run
 ``make test TEST=cw_burst``                                                     not run                scoreboard differs
-``make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``      not run                1,985 of 2,000
 ==============================================================================  =====================  =====================
 
-In cw_burst the record's CFO is 388 against the model's 298 and the burst's LLRs
-differ, and the test's own checks pass. Of the 15 misses of the 2,000-burst run,
-11 ended TIMEOUT with cause NO_TIMING, one TIMEOUT with cause NONE and 3 TRUNCATED
-with cause LOST. All 1,985 found bursts had their timing point inside the prefix
-(15 to 5 samples before the body), so the run passes.
+In the small build's 40-burst detect_6db run the 39 found bursts had their timing
+point inside the prefix (6 to 8 samples before the body).
 
 The lag-1 rule had given 49 (large) and 105 (small) false detections in the same
 4-million-sample run, nearly all in CW segments, and 1,998 (large) and 1,983
