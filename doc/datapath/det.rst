@@ -122,8 +122,9 @@ tone. A larger step can qualify one stretch while the blocker settles.
 
 For white noise the blocker leaves a correlation of about -0.020 of the noise power
 at lag 8 and -0.012 at lag 16 and raises the noise power by 3 %. The unit test
-finds no false detection and floors at 0.56 to 0.63 of the mean window power, as
-without the blocker. Its gain at the STF's
+finds no false detection with it, and its floors lie at 0.56 to 0.63 of the window
+power of the input noise, against 0.50 to 0.58 without the blocker on the same
+draws. Its gain at the STF's
 bins stays within 0.2 dB of one over the CFO range. On the same draws of the unit
 test the trigger offsets at 6 dB lie between 20 and 25 (four chains) and 11 and 47
 (one chain), against 20 to 25 and 12 to 45 without the blocker.
@@ -475,9 +476,10 @@ tones -3 to 6 dB over noise: qualified            0               0
 hopping CW, 100,000 samples: qualified            0               0
 stepping CW, 6 trials: qualified                  0               0
 tone with a constant, 20,000 samples: qualified   0               0
+full-scale offset steps: qualified                0               0
 burst with a tone 20 dB below: qualified          5 of 5          5 of 5
 burst under a tone 10 dB above: qualified         0 of 5          0 of 5
-detected at 6 dB with det_cw = 0xFF               20 of 20        18 of 20
+detected at 6 dB with det_cw = 0xFF               20 of 20        20 of 20
 false detections in 240,000 samples               0               0
 coarse CFO error, noise-free, at most             0.65 kHz        0.71 kHz
 ================================================  ==============  ==============
@@ -504,6 +506,9 @@ The tone with a constant is a tone of 300 codes at 1.25 MHz and then at -3.75 MH
 10,000 samples each, over noise of 4 codes rms, with a constant of about the
 tone's power that differs per chain. Without the offset blocker it qualified 66
 times in the one-chain build.
+
+The offset steps hold every chain at full scale for 300 samples, then at the
+opposite full scale and back, so that the blocked sample reaches both clamps.
 
 The coarse CFO case sends bursts at 0, ±200 and ±625 kHz and takes the CFO from the
 angle of R16 as ``angle(R16)·20 MHz / (2π·16)``, folded into ±625 kHz. Noise-free,

@@ -578,6 +578,31 @@ module tb_det #(
     end
   endtask
 
+  // Full-scale offset steps drive the blocked sample past both clamps.
+  task automatic offset_steps();
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    real level[3] = '{16383.0, -16384.0, 16383.0};
+    int count_qual;
+    count_qual = n_qual;
+    foreach (level[k]) begin
+      repeat (300) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          x_re[c] = level[k];
+          x_im[c] = -level[k];
+        end
+        drive_sample(x_re, x_im);
+      end
+    end
+    noise_sigma = SIGNAL_RMS / $sqrt(2.0 * 100.0);
+    noise_samples(GAP);
+    idle();
+    $display("MEASURE offset_steps_qualified %0d", n_qual - count_qual);
+    if (n_qual != count_qual) begin
+      $display("ERROR offset steps qualified");
+      errors++;
+    end
+  endtask
+
   // Bursts under a tone: 20 dB below must qualify, 10 dB above must not.
   task automatic tone_under_burst();
     int count_qual;
@@ -999,6 +1024,7 @@ module tb_det #(
     hopping_cw();
     stepping_cw();
     tone_with_dc();
+    offset_steps();
     tone_under_burst();
     begin
       int found, lost;
