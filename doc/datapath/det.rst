@@ -611,10 +611,15 @@ run                                                                             
 ``make test TEST=stf8_cfo`` (±200 kHz)                                          scoreboard differs     scoreboard differs
 ``make test TEST=iq_cfo``, ``iq_cfo_wide``                                      scoreboard differs     not run
 ``make test TEST=cw_burst``                                                     not run                scoreboard differs
+``make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``      not run                1,983 of 2,000, fails
 ==============================================================================  =====================  =====================
 
 In the small build's 40-burst detect_6db run the 39 found bursts had their timing
-point inside the prefix (6 to 8 samples before the body).
+point inside the prefix (6 to 8 samples before the body). Of the 17 misses of the
+2,000-burst run, 12 ended TIMEOUT with cause NO_TIMING, one TIMEOUT with cause NONE
+and 4 TRUNCATED with cause LOST. Of the 1,983 found bursts, 1,982 had their timing
+point inside the prefix (5 to 26 samples before the body), and one lay 26 samples
+before the body, outside the prefix, so the run fails the test.
 
 The lag-1 rule had given 49 (large) and 105 (small) false detections in the same
 4-million-sample run, nearly all in CW segments, and 1,998 (large) and 1,983
