@@ -618,8 +618,8 @@ In the small build's 40-burst detect_6db run the 39 found bursts had their timin
 point inside the prefix (6 to 8 samples before the body). Of the 17 misses of the
 2,000-burst run, 12 ended TIMEOUT with cause NO_TIMING, one TIMEOUT with cause NONE
 and 4 TRUNCATED with cause LOST. Of the 1,983 found bursts, 1,982 had their timing
-point inside the prefix (5 to 26 samples before the body), and one lay 26 samples
-before the body, outside the prefix, so the run fails the test.
+point inside the prefix, and one lay 26 samples before the body, outside the
+prefix, so the run fails the test.
 
 The lag-1 rule had given 49 (large) and 105 (small) false detections in the same
 4-million-sample run, nearly all in CW segments, and 1,998 (large) and 1,983
