@@ -311,15 +311,16 @@ The window's noise gain is -14.6 dB, so at 40 dB SNR its error has a mean of
 -54.6 dB. The hold starts 25 to 38 sample times into the short training, so the
 window ends inside it for every stf_reps of 8 or more. Until the window is
 loaded, the held estimate is the tracker at the hold's start, which carries the
-old gain's offset into the detector's plateau and the coarse CFO.
+old gain's offset into the training samples ahead of the hold. The detector
+removes offsets from its own samples with its offset blocker (Burst detection,
+section Offset blocker), so that offset does not reach R16.
 
 ``make test TEST=dc_agc_step`` (an offset of (120, -90) ahead of the gain and a
 step of -6 dB 8 samples before the short training, seed 1) gives an EVM of
--26.1 dB after the step in the large build and -25.0 dB in the small build,
-against -13.3 dB with the restore alone. A copy of the scene without the offset,
-run outside the suite, gives -34.0 and -30.9 dB, so about 8 dB is still lost to
-the old gain's offset in the training samples ahead of the hold, which det's R16
-uses (the record's CFO is about 2 kHz off).
+-34.0 dB after the step in the large build and -30.9 dB in the small build, the
+same as a copy of the scene without the offset, run outside the suite. Before the
+step the EVM is -41.2 and -34.4 dB, so the test still fails its margin of 1 dB,
+which the step alone exceeds.
 
 The cases where bursts meet, end early or do not qualify all reach fe through
 ``i_hold`` alone:

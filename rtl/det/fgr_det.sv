@@ -997,6 +997,13 @@ module fgr_det
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (t3_vld_r || t4_vld_r) |-> $stable(
       {r_re_r, r_im_r}
   ));
+  // The accumulator cannot wrap, because x_c and the offset stay within +-2047.
+  for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_offset_bound
+    a_offset_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (offset_r[c].re >= -(DC_W'(Q_MAX) <<< DC_SHIFT))
+        && (offset_r[c].im >= -(DC_W'(Q_MAX) <<< DC_SHIFT)));
+  end
   a_chain_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_cs_vld && in_vld_r) |-> (i_cs.chain != in_r.chain));
