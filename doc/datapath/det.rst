@@ -439,9 +439,9 @@ signal-by-noise products make |C| fluctuate. With the lag-1 rule, one burst of t
 single-chain default run at 6 dB triggered at s0-4 and qualified, with its
 estimated start 36 samples early. With the lag-8 term over three parts the
 qualifying triggers of the single-chain 2,000-burst run at 6 dB lie between s0+3
-and s0+70 (s0+19 to s0+27 with four chains). A trigger as late as s0+70 qualifies
-at s0+118, later than the s0+80 of the table, and its NCO load at s0+142 comes 15
-sample times after the end of an 8-period STF. Such a trigger most likely follows
+and s0+53 (s0+19 to s0+27 with four chains). A trigger as late as s0+53 qualifies
+at s0+101, later than the s0+80 of the table, and its NCO load at s0+125 comes 2
+sample times before the end of an 8-period STF. Such a trigger most likely follows
 a rejection on the same burst. We did not trace those bursts or count how many
 qualified that late, and the table above still gives the lag-1 ranges.
 
