@@ -546,7 +546,7 @@ run, ``make test TEST=det`` with                                        large   
 same run: detected at 6 dB                                              2000 of 2000    2000 of 2000
 same run: trigger offset t - s0 at 6 dB                                 19 to 27        3 to 53
 same run: o_stf_end - (s0+128) at 6 dB                                  -5 to 4         -7 to 27
-same run: detected at 6 dB with det_cw = 0xFF                           20 of 20        15 of 20
+same run: detected at 6 dB with det_cw = 0xFF                           20 of 20        18 of 20
 same run: coarse CFO error, noise-free, at most                         0.62 kHz        0.73 kHz
 ======================================================================  ==============  ==============
 
