@@ -505,7 +505,7 @@ trials qualified with that rule.
 The tone with a constant is a tone of 300 codes at 1.25 MHz and then at -3.75 MHz,
 10,000 samples each, over noise of 4 codes rms, with a constant of about the
 tone's power that differs per chain. Without the offset blocker it qualified 66
-times in the one-chain build.
+times in both builds.
 
 The offset steps hold every chain at full scale for 300 samples, then at the
 opposite full scale and back, so that the blocked sample reaches both clamps.
