@@ -32,6 +32,8 @@ module fgr_det
   localparam int Q_W = 12;  // detector sample, fe sample / 16
   localparam logic signed [Q_W-1:0] Q_MAX = 12'sd2047;
   localparam int PAIR_W = Q_W + 1;  // operand sums
+  localparam int DC_SHIFT = 4;  // offset blocker, time constant of 16 samples
+  localparam int DC_W = Q_W + DC_SHIFT;  // offset accumulator
   localparam int PROD_W = 2 * Q_W;  // x * conj(y) component
   localparam int PWR_W = 2 * Q_W - 1;  // |x|^2
   localparam int SUM_W = PROD_W + 2;  // over four chains
@@ -69,6 +71,11 @@ module fgr_det
     logic signed [Q_W-1:0] im;
   } sample_t;
 
+  typedef struct packed {
+    logic signed [DC_W-1:0] re;
+    logic signed [DC_W-1:0] im;
+  } offset_t;
+
   typedef enum logic [1:0] {
     SEARCH  = 2'd0,
     QUAL    = 2'd1,
@@ -92,7 +99,8 @@ module fgr_det
   beat_t in_r;
   logic signed [PAIR_W-1:0] in_x_sum_r, in_x_diff_r;
 
-  // DELAY LINES
+  // OFFSET BLOCKER AND DELAY LINES
+  offset_t [NUM_CHAINS-1:0]               offset_r;  // 16 times the offset of each chain
   sample_t [NUM_CHAINS-1:0][LINE_LEN-1:0] line_r;
 
   // BEAT STAGE 1
@@ -132,28 +140,30 @@ module fgr_det
   logic [NUM_CHAINS-1:0][PC_W-1:0] t1_pc_r;
   logic [   LEVEL_W-1:0]           t1_level_r;
   logic signed [CWIN_W-1:0] c_re_r, c_im_r;
-  logic [NUM_CHAINS-1:0][FLOOR_W-1:0] floor_r;
-  logic [NUM_CHAINS-1:0][FLOOR_W-1:0] idle_floor_r;  // floor outside bursts, for o_floor
+  logic [NUM_CHAINS-1:0][ FLOOR_W-1:0] floor_r;
+  logic [NUM_CHAINS-1:0][ FLOOR_W-1:0] idle_floor_r;  // floor outside bursts, for o_floor
   logic [NUM_CHAINS-1:0][SETTLE_W-1:0] settle_r;  // idle floor updates still to come
 
   // TERMS LEAVING THE WINDOWS
-  logic [    PTOT_W-1:0]              t1_p;  // P(n)
-  sum_t                               old_cs_re;  // cs(n-16)
-  sum_t                               old_cs_im;
-  logic [    PTOT_W-1:0]              old_p;  // P(n-16)
+  logic [    PTOT_W-1:0]               t1_p;  // P(n)
+  sum_t                                old_cs_re;  // cs(n-16)
+  sum_t                                old_cs_im;
+  logic [    PTOT_W-1:0]               old_p;  // P(n-16)
 
   // SAMPLE STAGE 2
-  logic                               t2_vld_r;
+  logic                                t2_vld_r;
   logic signed [CWIN_W-1:0] t2_c_re_r, t2_c_im_r;
   logic [   PTOT_W:0]   t2_p_r;
   logic [OPERAND_W-1:0] t2_level_r;
   logic [  SHIFT_W-1:0] t2_level_shift_r;
   acc_t r_re_r, r_im_r, l_re_r, l_im_r;
-  logic [S_W-1:0] ps_acc_r;
-  logic           k_r;
+  logic [   S_W-1:0] ps_acc_r;
+  logic              k_r;
+  logic [PTOT_W-1:0] trig_power_r;  // P at the trigger
+  logic [   S_W+1:0] rule_power_r;  // power term of the periodic rule
 
   // SAMPLE STAGE 3
-  logic           t3_vld_r;
+  logic              t3_vld_r;
   logic [MAG_W-1:0] t3_larger_r, t3_smaller_r;
   logic   [     PTOT_W:0] t3_p_r;
   logic   [  SHIFT_W-1:0] t3_level_shift_r;
@@ -187,10 +197,32 @@ module fgr_det
     return Q_W'(rounded);
   endfunction
 
+  function automatic logic signed [Q_W-1:0] less_offset(logic signed [Q_W-1:0] x,
+                                                        logic signed [DC_W-1:0] offset);
+    logic signed [Q_W:0] free;
+    free = (Q_W + 1)'(x) - (Q_W + 1)'(offset >>> DC_SHIFT);
+    if (free > (Q_W + 1)'(Q_MAX)) return Q_MAX;
+    if (free < -(Q_W + 1)'(Q_MAX)) return -Q_MAX;
+    return Q_W'(free);
+  endfunction
+
+  // OFFSET BLOCKER
+  // Beats of one chain are at least two clocks apart, so the accumulator already holds the
+  // previous sample of the chain. A blanked beat stays a zero sample.
+  offset_t in_offset;
   sample_t in_x;
 
-  assign in_x.re = reduce(i_cs.x.re);
-  assign in_x.im = reduce(i_cs.x.im);
+  always_comb begin
+    in_offset = '0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (i_cs.chain == c[CHAIN_W-1:0]) in_offset = offset_r[c];
+    end
+    in_x = '0;
+    if (!i_cs.blank) begin
+      in_x.re = less_offset(reduce(i_cs.x.re), in_offset.re);
+      in_x.im = less_offset(reduce(i_cs.x.im), in_offset.im);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -216,6 +248,21 @@ module fgr_det
   end
 
   // BEAT 1: DELAY LINES
+  // One beat per clock moves one chain, so the chains share the accumulator update.
+  offset_t beat_offset;
+
+  always_comb begin
+    beat_offset = '0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (in_r.chain == c[CHAIN_W-1:0]) beat_offset = offset_r[c];
+    end
+    beat_offset.re = beat_offset.re + DC_W'(in_r.x.re);
+    beat_offset.im = beat_offset.im + DC_W'(in_r.x.im);
+
+    // The offset before a gain step does not hold after it, so blanking clears it.
+    if (in_r.blank) beat_offset = '0;
+  end
+
   // Each lag product x·conj(v) takes three multiplies. With k = x.re (v.re - v.im),
   // Re = k + v.im (x.re + x.im) and Im = k + v.re (x.im - x.re). The operand sums are
   // registered ahead of the products, so that a product stage holds the multiplies alone.
@@ -225,12 +272,14 @@ module fgr_det
     b1_x_diff_r <= in_x_diff_r;
     if (!i_rst_n) begin
       b1_vld_r <= 1'b0;
+      offset_r <= '0;
       line_r   <= '0;
     end else begin
       b1_vld_r <= in_vld_r;
       for (int c = 0; c < NUM_CHAINS; c++) begin
         if (in_vld_r && (in_r.chain == c[CHAIN_W-1:0])) begin
-          line_r[c] <= {line_r[c][LINE_LEN-2:0], in_r.x};
+          line_r[c]   <= {line_r[c][LINE_LEN-2:0], in_r.x};
+          offset_r[c] <= beat_offset;
         end
       end
     end
@@ -608,14 +657,14 @@ module fgr_det
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      c_re_r   <= '0;
-      c_im_r   <= '0;
-      t2_vld_r <= 1'b0;
-      r_re_r   <= '0;
-      r_im_r   <= '0;
-      l_re_r   <= '0;
-      l_im_r   <= '0;
-      ps_acc_r <= '0;
+      c_re_r       <= '0;
+      c_im_r       <= '0;
+      t2_vld_r     <= 1'b0;
+      r_re_r       <= '0;
+      r_im_r       <= '0;
+      l_re_r       <= '0;
+      l_im_r       <= '0;
+      ps_acc_r     <= '0;
       k_r          <= 1'b0;
       floor_r      <= '1;
       idle_floor_r <= '1;
@@ -730,6 +779,24 @@ module fgr_det
     end
   end
 
+  // RULE POWER TERM
+  // R also pairs the stretch with the 48 samples that lie 16 earlier, whose power is
+  // S + P(t) - P(t+48). Where those are the stronger, the rule takes the mean of the two
+  // powers, so the term is 2S plus the excess of P(t) over P(t+48). The excess is formed in
+  // the t2 clock and 2S added in the t3 clock to keep the decision clock short.
+  logic [PTOT_W:0] power_drop;
+
+  assign power_drop = (PTOT_W + 1)'(trig_power_r) - (PTOT_W + 1)'(t1_p);
+
+  always_ff @(posedge i_clk) begin
+    if (t4_vld_r && state_r == SEARCH) trig_power_r <= t1_p;
+    if (in_qual && t2_vld_r) begin
+      rule_power_r <= power_drop[PTOT_W] ? '0 : (S_W + 2)'(power_drop[PTOT_W-1:0]);
+    end else if (in_qual && t3_vld_r) begin
+      rule_power_r <= rule_power_r + ((S_W + 2)'(ps_acc_r) << 1);
+    end
+  end
+
   // SHARED PRODUCT
   // Sample times are at least four clocks apart, so one multiplier forms the threshold of a
   // sample time in its t2 clock and the weighted lag-8 term in its t3 clock.
@@ -821,7 +888,7 @@ module fgr_det
     plateau_ok = (8'(above_total) >= i_cfg.det_plateau);
     rule_lhs = RULE_W'(t4_mag_r_r) << 8;
     cw_term = RULE_W'(product_r) << t4_mag_l_shift_r;
-    rule_rhs = (RULE_W'(ps_acc_r) << 7) + ((cw_acc_r + cw_term) << 1);
+    rule_rhs = (RULE_W'(rule_power_r) << 6) + ((cw_acc_r + cw_term) << 1);
     part_last = (qcnt_r[PART_LOG2-1:0] == '1);
     periodic_ok = (rule_lhs > rule_rhs);
     decide = (state_r == QUAL) && (qcnt_r == LAST_QUAL);
@@ -930,6 +997,16 @@ module fgr_det
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (t3_vld_r || t4_vld_r) |-> $stable(
       {r_re_r, r_im_r}
   ));
+  // The accumulator cannot wrap, because x_c and the offset stay within +-2047.
+  for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_offset_bound
+    a_offset_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (offset_r[c].re >= -(DC_W'(Q_MAX) <<< DC_SHIFT))
+        && (offset_r[c].im >= -(DC_W'(Q_MAX) <<< DC_SHIFT)));
+  end
+  a_chain_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_cs_vld && in_vld_r) |-> (i_cs.chain != in_r.chain));
   a_qcnt_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) qcnt_r <= LAST_QUAL);
   a_state_legal :

@@ -20,6 +20,7 @@ module tb_det #(
   localparam int WEAK_CW_SAMPLES = 20000;
   localparam int HOP_LEN = 1000;  // samples between changes of the hopping CW
   localparam int HOP_COUNT = 100;
+  localparam int DC_TONE_SAMPLES = 10000;
 
   logic                             clk = 1'b0;
   logic                             rst_n = 1'b0;
@@ -36,7 +37,7 @@ module tb_det #(
   logic                             stf_end_vld;
   logic      [    SIDX_W-1:0]       stf_end;
   logic      [NUM_CHAINS-1:0][15:0] floor_out;
-  logic      [                39:0] qual_energy;
+  logic      [          39:0]       qual_energy;
 
   always #5 clk = ~clk;
 
@@ -125,6 +126,7 @@ module tb_det #(
     longint      r16_re;
     longint      r16_im;
     longint      n;
+    int          above;   // A of a qualification
   } event_t;
 
   event_t expected[$];
@@ -142,10 +144,11 @@ module tb_det #(
   longint cs_hist_re[$], cs_hist_im[$];
   longint p_hist[$];
   longint pc[NUM_CHAINS], floor_m[NUM_CHAINS];
+  longint offset_re[NUM_CHAINS], offset_im[NUM_CHAINS];  // 16 times the blocked offset
   longint c_re, c_im;
   int state;  // 0 search, 1 qual, 2 plateau
   int qcount, above_count, pcount;
-  longint r_re, r_im, l_re, l_im, l_parts, ps_sum;
+  longint r_re, r_im, l_re, l_im, l_parts, ps_sum, p_trigger, power_term;
   logic   k_flag;
   longint sidx = 0;
 
@@ -181,6 +184,12 @@ module tb_det #(
     return rounded;
   endfunction
 
+  function automatic longint clamp(longint value);
+    if (value > 2047) return 2047;
+    if (value < -2047) return -2047;
+    return value;
+  endfunction
+
   // value with every bit below its 18 leading bits cleared
   function automatic longint leading18(longint value);
     int excess;
@@ -206,8 +215,10 @@ module tb_det #(
     p_total = 0;
     level = 0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      x_re[c] = reduce(fe_re[c]);
-      x_im[c] = reduce(fe_im[c]);
+      x_re[c] = clamp(reduce(fe_re[c]) - (offset_re[c] >>> 4));
+      x_im[c] = clamp(reduce(fe_im[c]) - (offset_im[c] >>> 4));
+      offset_re[c] += x_re[c];
+      offset_im[c] += x_im[c];
     end
     for (int c = 0; c < NUM_CHAINS; c++) begin
       x16_re = hist_re[c][0];
@@ -257,8 +268,7 @@ module tb_det #(
       floor_queue.push_back(entry);
     end
     m = mag(c_re, c_im);
-    above = (32 * m > longint'(cfg.det_thresh) * leading18(level)) &&
-            (4 * m > p_total + p_hist[0]);
+    above = (32 * m > longint'(cfg.det_thresh) * leading18(level)) && (4 * m > p_total + p_hist[0]);
     void'(p_hist.pop_front());
     p_hist.push_back(p_total);
     ev.cyc = last_cyc + DET_LATENCY;
@@ -272,6 +282,7 @@ module tb_det #(
           state = 1;
           qcount = 0;
           above_count = 0;
+          p_trigger = p_total;
           ev.kind = EV_TRIG;
           ev.value = (sidx - 32) & 64'hFFFF_FFFF;
           expected.push_back(ev);
@@ -279,10 +290,10 @@ module tb_det #(
       end
       1: begin
         if (qcount == 0) begin
-          r_re   = 0;
-          r_im   = 0;
-          l_re   = 0;
-          l_im   = 0;
+          r_re = 0;
+          r_im = 0;
+          l_re = 0;
+          l_im = 0;
           l_parts = 0;
           ps_sum = 0;
           k_flag = 1'b0;
@@ -301,13 +312,14 @@ module tb_det #(
         k_flag |= clip_any;
         above_count += int'(above);
         if (qcount == DET_Q) begin
-          if (above_count >= int'(cfg.det_plateau) &&
-              256 * mag(r_re, r_im) >
-                  128 * ps_sum + 2 * longint'(cfg.det_cw) * l_parts &&
-              !k_flag) begin
+          power_term = 2 * ps_sum + ((p_trigger > p_total) ? p_trigger - p_total : 0);
+          if (above_count >= int'(cfg.det_plateau) && 256 * mag(
+                  r_re, r_im
+              ) > 64 * power_term + 2 * longint'(cfg.det_cw) * l_parts && !k_flag) begin
             width = (width_of(r_re) > width_of(r_im)) ? width_of(r_re) : width_of(r_im);
             ev.kind = EV_QUAL;
             ev.value = ps_sum;
+            ev.above = above_count;
             ev.r16_re = (width > 24) ? (r_re >>> (width - 24)) : r_re;
             ev.r16_im = (width > 24) ? (r_im >>> (width - 24)) : r_im;
             state = 2;
@@ -428,8 +440,8 @@ module tb_det #(
           s_re = gauss() * 0.7071;
           s_im = gauss() * 0.7071;
         end
-        rot_re  = $cos(phase[c] + 2.0 * PI * cfo * n);
-        rot_im  = $sin(phase[c] + 2.0 * PI * cfo * n);
+        rot_re = $cos(phase[c] + 2.0 * PI * cfo * n);
+        rot_im = $sin(phase[c] + 2.0 * PI * cfo * n);
         x_re[c] = amplitude * (s_re * rot_re - s_im * rot_im) + noise_sigma * gauss() +
             tone * $cos(2.0 * PI * TONE_FREQ * n + c);
         x_im[c] = amplitude * (s_re * rot_im + s_im * rot_re) + noise_sigma * gauss() +
@@ -489,6 +501,104 @@ module tb_det #(
              n_qual - count_qual, HOP_COUNT * HOP_LEN);
     if (n_qual != count_qual) begin
       $display("ERROR hopping CW qualified %0d times", n_qual - count_qual);
+      errors++;
+    end
+  endtask
+
+  // A CW steps down from 388 to 164 codes rms and from 1.63 to 1.44 MHz, and i_arm rises so
+  // that the trigger falls near the step. The lag-16 products of the stretch then pair the
+  // weak new tone with the strong old one, and |R| reaches about 1.4 S. The phase of the new
+  // tone is one that lets the stretch pass a rule built on S alone.
+  task automatic stepping_cw();
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    real jump[2] = '{5.76, 6.02};
+    int count_qual, count_trig;
+    count_qual  = n_qual;
+    count_trig  = n_trig;
+    noise_sigma = 8.0 * 4.0 / $sqrt(2.0);
+    for (int offset = -1; offset <= 1; offset++) begin
+      foreach (jump[k]) begin
+        noise_samples(GAP);
+        arm = 1'b0;
+        for (int n = -600; n < 300; n++) begin
+          for (int c = 0; c < NUM_CHAINS; c++) begin
+            if (n < 0) begin
+              x_re[c] = 8.0 * 388.0 * $cos(2.0 * PI * 0.0815 * n + c);
+              x_im[c] = 8.0 * 388.0 * $sin(2.0 * PI * 0.0815 * n + c);
+            end else begin
+              x_re[c] = 8.0 * 164.0 * $cos(2.0 * PI * 0.072 * n + jump[k] + c);
+              x_im[c] = 8.0 * 164.0 * $sin(2.0 * PI * 0.072 * n + jump[k] + c);
+            end
+            x_re[c] += noise_sigma * gauss();
+            x_im[c] += noise_sigma * gauss();
+          end
+          if (n == offset) arm = 1'b1;
+          drive_sample(x_re, x_im);
+        end
+      end
+    end
+    noise_samples(GAP);
+    idle();
+    $display("MEASURE stepping_cw_triggers %0d qualified %0d of 6", n_trig - count_trig,
+             n_qual - count_qual);
+    if (n_qual != count_qual) begin
+      $display("ERROR stepping CW qualified %0d times", n_qual - count_qual);
+      errors++;
+    end
+  endtask
+
+  // A tone at an odd multiple of 1.25 MHz with a constant of about its power is periodic at
+  // lag 16 and not at lag 8, and differs from an STF only in bin 0. It must not qualify.
+  task automatic tone_with_dc();
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    real freq[2] = '{0.0625, -0.1875};
+    int count_qual, count_trig;
+    count_qual  = n_qual;
+    count_trig  = n_trig;
+    noise_sigma = 8.0 * 4.0 / $sqrt(2.0);
+    noise_samples(GAP);
+    foreach (freq[k]) begin
+      for (int n = 0; n < DC_TONE_SAMPLES; n++) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          x_re[c] = 8.0 * (300.0 * $cos(2.0 * PI * freq[k] * n + c) + 250.0 - 40.0 * c) +
+              noise_sigma * gauss();
+          x_im[c] = 8.0 * (300.0 * $sin(2.0 * PI * freq[k] * n + c) - 170.0 + 60.0 * c) +
+              noise_sigma * gauss();
+        end
+        drive_sample(x_re, x_im);
+      end
+    end
+    noise_samples(GAP);
+    idle();
+    $display("MEASURE tone_with_dc_triggers %0d qualified %0d in %0d samples", n_trig - count_trig,
+             n_qual - count_qual, 2 * DC_TONE_SAMPLES);
+    if (n_qual != count_qual) begin
+      $display("ERROR tone with a constant qualified %0d times", n_qual - count_qual);
+      errors++;
+    end
+  endtask
+
+  // Full-scale offset steps drive the blocked sample past both clamps.
+  task automatic offset_steps();
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    real level[3] = '{16383.0, -16384.0, 16383.0};
+    int count_qual;
+    count_qual = n_qual;
+    foreach (level[k]) begin
+      repeat (300) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          x_re[c] = level[k];
+          x_im[c] = -level[k];
+        end
+        drive_sample(x_re, x_im);
+      end
+    end
+    noise_sigma = SIGNAL_RMS / $sqrt(2.0 * 100.0);
+    noise_samples(GAP);
+    idle();
+    $display("MEASURE offset_steps_qualified %0d", n_qual - count_qual);
+    if (n_qual != count_qual) begin
+      $display("ERROR offset steps qualified");
       errors++;
     end
   endtask
@@ -608,6 +718,7 @@ module tb_det #(
   // RESULTS PER BURST
   int detected, missed;
   longint offset_min, offset_max, end_err_min, end_err_max;
+  int above_min, above_sum;
 
   task automatic score_bursts(output int found, output int lost);
     longint start;
@@ -621,6 +732,8 @@ module tb_det #(
         // a trigger from signal-by-noise products while the STF enters the window still counts
         if (seen[k].kind == EV_QUAL && seen[k].n - DET_Q >= start - 16 && seen[k].n - DET_Q <= start + 79) begin
           hit = 1'b1;
+          if (seen[k].above < above_min) above_min = seen[k].above;
+          above_sum += seen[k].above;
           if (seen[k].n - DET_Q - start < offset_min) offset_min = seen[k].n - DET_Q - start;
           if (seen[k].n - DET_Q - start > offset_max) offset_max = seen[k].n - DET_Q - start;
           if (k + 1 < seen.size() && seen[k+1].kind == EV_END) begin
@@ -654,6 +767,8 @@ module tb_det #(
     floor_queue.delete();
     for (int c = 0; c < NUM_CHAINS; c++) begin
       pc[c] = 0;
+      offset_re[c] = 0;
+      offset_im[c] = 0;
       floor_m[c] = (64'sd1 <<< 35) - 1;
       for (int k = 0; k < 16; k++) begin
         hist_re[c][k] = 0;
@@ -680,6 +795,8 @@ module tb_det #(
   task automatic snr_run(real snr_db, int bursts, int min_found);
     int found, lost;
     noise_sigma = SIGNAL_RMS / $sqrt(2.0 * (10.0 ** (snr_db / 10.0)));
+    above_min   = 1000;
+    above_sum   = 0;
     offset_min  = 1000;
     offset_max  = -1000;
     end_err_min = 1000;
@@ -695,10 +812,65 @@ module tb_det #(
     score_bursts(found, lost);
     $display("MEASURE detect_%0ddB %0d/%0d trigger_offset %0d..%0d stf_end_error %0d..%0d",
              int'(snr_db), found, found + lost, offset_min, offset_max, end_err_min, end_err_max);
+    $display("MEASURE plateau_%0ddB A min %0d mean %.1f", int'(snr_db), above_min,
+             real'(above_sum) / real'((found > 0) ? found : 1));
     if (found < min_found) begin
       $display("ERROR %0d dB: %0d of %0d bursts detected, at least %0d needed", int'(snr_db),
                found, found + lost, min_found);
       errors++;
+    end
+  endtask
+
+  // COARSE CFO
+  // The angle of R16 over 16 sample times gives the CFO, folded into +-625 kHz. A limit of
+  // zero only measures.
+  task automatic coarse_cfo_run(real snr_db, int bursts, real limit_hz);
+    real cfo_hz[5] = '{0.0, 200.0e3, -200.0e3, 625.0e3, -625.0e3};
+    real error_hz, error_sum, error_square, error_max;
+    longint start;
+    int found;
+    foreach (cfo_hz[k]) begin
+      noise_sigma = (snr_db > 90.0) ? 0.0 : SIGNAL_RMS / $sqrt(2.0 * (10.0 ** (snr_db / 10.0)));
+      noise_samples(2000);
+      seen.delete();
+      burst_start.delete();
+      repeat (bursts) begin
+        burst(SIGNAL_RMS, cfo_hz[k] / 20.0e6);
+        noise_samples(GAP);
+      end
+      idle();
+      found = 0;
+      error_sum = 0.0;
+      error_square = 0.0;
+      error_max = 0.0;
+      while (burst_start.size() > 0) begin
+        start = burst_start.pop_front();
+        foreach (seen[e]) begin
+          if (seen[e].kind == EV_QUAL && seen[e].n - DET_Q >= start - 16 &&
+              seen[e].n - DET_Q <= start + 79) begin
+            error_hz = $atan2(real'(seen[e].r16_im), real'(seen[e].r16_re)) * 20.0e6 /
+                (2.0 * PI * 16.0) - cfo_hz[k];
+            while (error_hz >= 625.0e3) error_hz -= 1.25e6;
+            while (error_hz < -625.0e3) error_hz += 1.25e6;
+            found++;
+            error_sum += error_hz;
+            error_square += error_hz * error_hz;
+            if (error_hz > error_max) error_max = error_hz;
+            if (-error_hz > error_max) error_max = -error_hz;
+            break;
+          end
+        end
+      end
+      if (found == 0) found = -1;
+      $display(
+          "MEASURE coarse_cfo_%0ddB cfo %0d kHz qualified %0d/%0d error mean %.0f rms %.0f max %.0f Hz",
+          int'(snr_db), int'(cfo_hz[k] / 1.0e3), found, bursts, error_sum / found,
+          $sqrt(error_square / found), error_max);
+      if (limit_hz > 0.0 && (found != bursts || error_max > limit_hz)) begin
+        $display("ERROR coarse CFO at %0d kHz: %0d of %0d qualified, error up to %.0f Hz",
+                 int'(cfo_hz[k] / 1.0e3), found, bursts, error_max);
+        errors++;
+      end
     end
   endtask
 
@@ -708,10 +880,12 @@ module tb_det #(
     int count_trig;
     int fa_samples;
     int bursts_6db;
+    int cfo_bursts;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     if (!$value$plusargs("fa_samples=%d", fa_samples)) fa_samples = 200000;
     if (!$value$plusargs("bursts_6db=%d", bursts_6db)) bursts_6db = 100;
+    if (!$value$plusargs("cfo_bursts=%d", cfo_bursts)) cfo_bursts = 40;
     void'($urandom(seed));
     make_stf();
     cfg = '0;
@@ -727,6 +901,8 @@ module tb_det #(
     arm = 1'b1;
     for (int c = 0; c < NUM_CHAINS; c++) begin
       pc[c] = 0;
+      offset_re[c] = 0;
+      offset_im[c] = 0;
       floor_m[c] = (64'sd1 <<< 35) - 1;
       for (int k = 0; k < 16; k++) begin
         hist_re[c].push_back(0);
@@ -749,6 +925,8 @@ module tb_det #(
     snr_run(30.0, 10, 10);
     snr_run(10.0, 20, 20);
     snr_run(6.0, bursts_6db, (bursts_6db * 99 + 99) / 100);
+    coarse_cfo_run(100.0, 4, 1.0e3);
+    coarse_cfo_run(6.0, cfo_bursts, 0.0);
 
     // disarmed: a burst must not trigger
     noise_sigma = SIGNAL_RMS / $sqrt(2.0 * 100.0);
@@ -844,10 +1022,13 @@ module tb_det #(
     // tones at the edge of the rule
     weak_cw_sweep();
     hopping_cw();
+    stepping_cw();
+    tone_with_dc();
+    offset_steps();
     tone_under_burst();
     begin
       int found, lost;
-      cfg.det_cw = 8'hFF;
+      cfg.det_cw  = 8'hFF;
       noise_sigma = SIGNAL_RMS / $sqrt(2.0 * (10.0 ** 0.6));
       noise_samples(2000);
       seen.delete();
