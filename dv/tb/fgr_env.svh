@@ -305,6 +305,9 @@ class fgr_env;
       "noise_7db":      test_noise_7db();
       "cut_no_room":    test_cut_no_room();
       "sat_span":       test_sat_span();
+      "cw_dc":          test_cw_dc();
+      "cw_step_down":   test_cw_step_down();
+      "false_tones":    test_false_tones();
       default: begin
         if (test.len() > 5 && test.substr(0, 4) == "case_") test_case(test.substr(5, test.len() - 1));
         else fail("unknown test");
@@ -809,4 +812,5 @@ class fgr_env;
   `include "dv/tb/fgr_env_sat.svh"
   `include "dv/tb/fgr_env_noise.svh"
   `include "dv/tb/fgr_env_cut.svh"
+  `include "dv/tb/fgr_env_tone.svh"
 endclass

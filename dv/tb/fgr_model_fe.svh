@@ -342,6 +342,8 @@ class fgr_model_det;
   longint  stf_end;
   int      r16_re;
   int      r16_im;
+  int      trig_count;
+  int      qual_count;
 
   localparam int SETTLE = 320;
 
@@ -351,10 +353,12 @@ class fgr_model_det;
   endfunction
 
   function void reset();
-    hold  = 0;
-    state = SEARCH;
-    n     = -1;
-    pos   = 0;
+    hold       = 0;
+    state      = SEARCH;
+    n          = -1;
+    pos        = 0;
+    trig_count = 0;
+    qual_count = 0;
     for (int c = 0; c < 4; c++) begin
       floor_c[c]  = (longint'(1) << 35) - 1;
       idle_c[c]   = (longint'(1) << 35) - 1;
@@ -498,6 +502,7 @@ class fgr_model_det;
           trig_n      = n;
           trig_start  = n - longint'(fgr_pkg::DET_LAG);
           ev_trig     = 1;
+          trig_count++;
           r_re        = 0;
           r_im        = 0;
           l_re        = '{0, 0, 0};
@@ -531,6 +536,7 @@ class fgr_model_det;
             r16_im  = int'(r_im >>> shift);
             ev_qual = 1;
             state   = PLATEAU;
+            qual_count++;
           end else begin
             ev_rej = 1;
             state  = SEARCH;
