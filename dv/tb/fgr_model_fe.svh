@@ -328,6 +328,7 @@ class fgr_model_det;
   // OPEN TRIGGER
   longint  trig_n;
   longint  r_re, r_im, s_sum;
+  longint  p_trig;                    // P at the trigger
   longint  l_re[3];                   // lag-8 sums of the three 16-sample parts
   longint  l_im[3];
   int      above_count;
@@ -440,7 +441,7 @@ class fgr_model_det;
     cap_p    = 0;
     lambda   = 0;
     for (int c = 0; c < num_chains; c++) begin
-      longint xr, xi, dr, di, er, ei, p;
+      longint xr, xi, yr, yi, dr, di, er, ei, p, mean_re, mean_im;
       for (int i = 0; i < 16; i++) begin
         hist_re[c][i] = hist_re[c][i+1];
         hist_im[c][i] = hist_im[c][i+1];
@@ -455,13 +456,23 @@ class fgr_model_det;
       ei = longint'(hist_im[c][8]);
       p  = xr * xr + xi * xi;
       p_win[c][pos] = p;
+
+      // Current operand less the mean of the 16 samples before it
+      mean_re = 8;
+      mean_im = 8;
+      for (int i = 0; i < 16; i++) begin
+        mean_re += longint'(hist_re[c][i]);
+        mean_im += longint'(hist_im[c][i]);
+      end
+      yr = fgr_model_fe::clamp(xr - (mean_re >>> 4), -2047, 2047);
+      yi = fgr_model_fe::clamp(xi - (mean_im >>> 4), -2047, 2047);
       pc[c] = 0;
       for (int i = 0; i < 16; i++) pc[c] += p_win[c][i];
       if (cfg.chain_mask[c]) begin
-        c_sum_re += xr * dr + xi * di;
-        c_sum_im += xi * dr - xr * di;
-        l_sum_re += xr * er + xi * ei;
-        l_sum_im += xi * er - xr * ei;
+        c_sum_re += yr * dr + yi * di;
+        c_sum_im += yi * dr - yr * di;
+        l_sum_re += yr * er + yi * ei;
+        l_sum_im += yi * er - yr * ei;
         p_sum    += p;
         cap_p    += pc[c];
         lambda   += floor_c[c] >> 8;
@@ -508,6 +519,7 @@ class fgr_model_det;
           l_re        = '{0, 0, 0};
           l_im        = '{0, 0, 0};
           s_sum       = 0;
+          p_trig      = cap_p;
           above_count = 0;
           clipped     = 0;
           state       = QUAL;
@@ -524,11 +536,14 @@ class fgr_model_det;
         if (above) above_count++;
         for (int c = 0; c < num_chains; c++) if (cfg.chain_mask[c] && fe.clip[c]) clipped = 1;
         if (n == trig_n + longint'(fgr_pkg::DET_Q)) begin
-          longint lag8;
+          longint lag8, power;
           lag8 = 0;
           for (int i = 0; i < 3; i++) lag8 += lead(mag(l_re[i], l_im[i]));
+
+          // Power of both stretches that R pairs
+          power = 2 * s_sum + ((p_trig > cap_p) ? p_trig - cap_p : 0);
           if (above_count >= cfg.det_plateau &&
-              256 * mag(r_re, r_im) > 128 * s_sum + 2 * longint'(cfg.det_cw) * lag8 && !clipped) begin
+              256 * mag(r_re, r_im) > 64 * power + 2 * longint'(cfg.det_cw) * lag8 && !clipped) begin
             int shift;
             shift   = bits_needed(r_re) > bits_needed(r_im) ? bits_needed(r_re) : bits_needed(r_im);
             shift   = (shift > 24) ? shift - 24 : 0;
