@@ -140,9 +140,10 @@ independently of the model:
   (``CNT_TRIG`` equal to ``CNT_REJECT``, which is not zero).
 - A plateau with a clipped sample is never qualified, so ``clip_only`` requires the
   same for a clipped burst and for clipped OFDM data without short training.
-- ``cw_burst`` checks the rule 256·mag(R) > 128·S + 2·det_cw·mag(L) both ways. A
-  tone 20 dB below the burst gives mag(R) of at least 0.78·S (the STF, less the
-  tone's 0.01 and cross terms of at most 0.2). The STF's lag-8 sum is zero on the
+- ``cw_burst`` checks the rule 256·mag(R) > 64·W + 2·det_cw·mag(L) both ways, where
+  W is 2·S for a signal of steady level. A tone 20 dB below the burst gives mag(R)
+  of at least 0.78·S (the STF, less the tone's 0.01 and cross terms of at most
+  0.2). The STF's lag-8 sum is zero on the
   flat channel of this burst, so mag(L) is at most 0.24·S (the tone, the cross terms
   and the 11.8 % that mag() adds), the right side is at most 0.68·S, and the burst
   must end DONE. A tone 20 dB above the burst has lag-16 and lag-8 sums of nearly the
@@ -349,6 +350,10 @@ Every LLR beat and record field matched except in ``dc_mask_swap``, whose bank
 swap the model places late (see the readings below). ``dc_agc_step`` and
 ``detect_6db`` still miss their targets with design and model equal. The rest of
 the lists was not run on these rules.
+
+det's power term W and its current operand y_c were compared with the design in
+the runs that the Tone tests section lists. The rest of the lists was not run on
+these rules.
 
 Readings of the documents
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1476,8 +1481,9 @@ table below gives those runs. Every run failed, each as its case describes. On
 this revision every one of them passes in both builds except ``early_overflow``
 (large build, one LSB of the corrector w of the next burst, see the known
 failures), ``latency_pilots_half`` (large build, not mended), ``no_pilot_phase``
-(both builds, 1.12 dB against 1.0 dB) and ``cw_hopping`` (small build, one
-qualification in 200,000 samples). A run stopped by an assertion of the
+(both builds, 1.12 dB against 1.0 dB). ``cw_hopping`` passes in the small build
+since det weighs R against the power of both stretches that it pairs (see Tone
+tests). A run stopped by an assertion of the
 design ends with the assertion's error instead of a ``RESULT`` line. The largest
 simulation time was 18 s (``cw_hopping``), and every other run took less than 10 s.
 
@@ -1555,6 +1561,93 @@ record EVM is -35.6 to -36.7 dB (-10.2 dB with the stop in data symbol 2) agains
 interface, and ``sat_in_acq`` checks the same rule against the model.
 ``early_loss_train`` reported its failure on the scoreboard, because the model
 predicts the rules of the documents there.
+
+Tone tests
+~~~~~~~~~~
+
+These tests live in ``dv/tb/fgr_env_tone.svh`` and send tones with no burst on
+every chain of the build, with N = 64, cp 16 and background noise of 4 ADC steps
+rms. Adjacent 2,000-sample windows cover the input and are posted in turn as
+records come back, so the detector is armed throughout. A window whose record is
+not TIMEOUT with cause NONE held at least one qualification. The requirement allows
+one false detection in 4,000,000 samples, so a test fails when the number of such
+windows times 4,000,000 exceeds its length. For the lengths in the lists that means
+any qualification at all.
+
+``cw_dc`` and ``cw_step_down`` run the model over the whole scene, so the
+scoreboard checks every record against it, and they print the model's count of
+triggers and qualifications beside the windows. ``false_tones`` reads the stream
+itself, as ``false_detect`` does, and ``+fa_samples`` sets its length.
+
+====================  =====  =====================================================
+test                  build  stimulus and checks
+====================  =====  =====================================================
+cw_dc                 both   twelve 20,000-sample segments, each a CW of 100 to
+                             600 steps at an odd multiple of 1.25 MHz (±1.25 to
+                             ±8.75 MHz) from its 1,000th to its 19,000th sample;
+                             the DC on the air jumps twice while the tone is on,
+                             to 0.7 to 1.4 times the tone's amplitude with a
+                             phase of its own per chain, and ends with the tone;
+                             120 windows, no qualification
+cw_step_down          both   a step from 388 steps at 1.63 MHz to 164 steps at
+                             1.44 MHz, 49 times with the step one sample later
+                             each time, at each of four phase jumps (0, 90, 180
+                             and 270°); then twelve ladders of five levels of
+                             700 to 1,200 samples, starting at 300 to 600 steps,
+                             each level 3.5 to 8 dB weaker and 0.05 to 0.6 MHz
+                             away, drawn from case seeds 1 to 12; 136 windows, no
+                             qualification
+false_tones           both   20,000-sample segments in turn: noise at 4 to 1,000
+                             steps rms, a steady CW of 10 to 1,600 steps over such
+                             noise, a CW whose frequency (within ±9.5 MHz) and
+                             amplitude (100 to 600 steps) change every 1,000
+                             samples, a clipped stretch (a CW of 3,000 steps
+                             within ±0.5 MHz, noise of 4,000 steps rms on for
+                             2,500 of every 4,000 samples) followed by a CW of 50
+                             to 450 steps under noise of 300 steps rms on for
+                             2,000 of every 4,000 samples, and a CW stepping down
+                             over five levels; 1 dB and 2° of imbalance; 100,000
+                             samples in the lists
+====================  =====  =====================================================
+
+The inputs aim at the two ways a tone got past the qualification rule:
+
+- A tone at an odd multiple of 1.25 MHz turns by π over 8 samples, so its lag-8
+  products are negative while a constant's are positive. At similar power the two
+  cancel in the lag-8 sums, while the lag-16 sums add. fe's tracker steps only on
+  quiet beats, so a constant that appears under a strong CW stays in det's input.
+- Just after a step down, the lag-16 products of the stretch pair the weak new tone
+  with the strong old one, so |R| can exceed S. A trigger falls into that stretch
+  only at some phases of the 49-sample rhythm of rejected triggers, and |R| is
+  largest at some phase jumps of the tone, so ``cw_step_down`` sweeps both. A flat
+  channel gives a step of the source the same phase jump on every chain, so every
+  chain continues the old tone's phase turned by the jump. With a phase drawn per
+  chain instead, the four chains' cross terms averaged out and the large build
+  passed the first form of the test.
+
+We ran ``cw_dc`` and ``cw_step_down`` with seed 1 on the design before det's power
+term W and current operand y_c, and again with both, by
+``make test BUILD=large|small TEST=<test>``. The model followed the same rules as
+the design in each run, and the scoreboard matched every record.
+
+====================  ==============================  ==============================
+test                  before W and y_c                with W and y_c
+====================  ==============================  ==============================
+cw_dc, large          fail: 101 of 120 windows, 587   pass: no qualification in 2,122
+                      qualifications                  triggers
+cw_dc, small          fail: 101 of 120 windows, 586   pass: no qualification in 2,312
+                      qualifications                  triggers
+cw_step_down, large   fail: 5 of 136 windows, 9       pass: no qualification in 4,848
+                      qualifications                  triggers
+cw_step_down, small   fail: 5 of 136 windows, 9       pass: no qualification in 4,855
+                      qualifications                  triggers
+====================  ==============================  ==============================
+
+Every qualification of ``cw_step_down`` lay in the first ten steps of the sweep at
+a phase jump of 0. With W and y_c, ``cw_hopping``, ``false_detect``, ``cw_burst``
+and ``detect_6db`` in the small build and ``cw_hopping`` and ``false_detect`` in the
+large build gave the results of the lists, with the model equal to the design in
+``cw_burst``. ``detect_6db`` still finds 39 of 40 bursts in the small build.
 
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~
