@@ -163,6 +163,38 @@
     judge_tone_windows(2000 * desc.size());
   endtask
 
+  // Two tones at multiples of 1.25 MHz are periodic at lag 16 like the STF. When their
+  // multiples differ by an odd number, the tones' lag-8 products have opposite signs, and at
+  // similar power the lag-8 sums cancel as with a DC term. Neither tone sits at DC, so taking
+  // the 16-sample mean off the current operand leaves both. Each 20,000-sample segment pairs
+  // an odd and an even multiple (±1.25 to ±8.75 MHz) at 100 to 600 steps and 0.7 to 1.4 times
+  // that, over noise of 4 steps rms, with 2,000 samples of noise between segments.
+  task test_cw_pair();
+    int  odd[4]  = '{1, -3, 5, -7};
+    int  even[4] = '{2, -4, -2, 6};
+    int  segments, segment, length;
+    segments = 5;
+    segment  = 20000;
+    length   = 2000 + segments * segment + 1000;
+    cfg      = new_cfg(6, 16, all_chains());
+    adjacent_windows(2000, length - 1000, 2000);
+    build_scene(length);
+    for (int s = 0; s < segments; s++) begin
+      int  from;
+      real amplitude;
+      from      = 2000 + s * segment;
+      amplitude = 100.0 + 500.0 * rng.uniform();
+      scene.add_cw(amplitude, 1.25e6 * odd[s % 4], from + 1000, from + segment - 1000, rng);
+      scene.add_cw(amplitude * (0.7 + 0.7 * rng.uniform()), 1.25e6 * even[(s + 1) % 4], from + 1000,
+                   from + segment - 1000, rng);
+      $display("cw_pair: segment %0d, %0.0f steps at %0.2f and %0.2f MHz", s, amplitude,
+               1.25 * odd[s % 4], 1.25 * even[(s + 1) % 4]);
+    end
+    scene.convert(rng);
+    run_in_turn();
+    judge_tone_windows(segments * segment);
+  endtask
+
   // FALSE DETECTIONS ON THE INPUTS OF THE TONE TESTS
   // 20,000-sample segments in turn: noise at a level drawn from 4 to 1,000 steps rms, a steady
   // CW over such noise, a CW that changes frequency and amplitude every 1,000 samples, a
