@@ -203,7 +203,7 @@ window power of the metric at the trigger t and at the last stretch sample t+48.
 R pairs the stretch with the 48 samples 16 sample times earlier (t-15 to t+32), whose
 power is S + P(t) - P(t+48) while the chain enables stay the same. W is therefore S
 plus the larger of S and that power, and for a signal of steady level it is 2·S.
-|R| can exceed S only where the earlier samples are the stronger, for example a CW
+|R| exceeds S mainly where the earlier samples are the stronger, for example a CW
 that steps down in level just before the stretch. Its lag-16 products then pair the
 weak new tone with the strong old one. A step from 388 to 164 codes rms and from
 1.63 to 1.44 MHz gives |R| of about 1.4·S, and with 128·S in place of 64·W such a
@@ -241,19 +241,22 @@ defeat the lag-8 term. With x_c(n) in both operands, a tone at an odd multiple o
 1.25 MHz plus a constant of similar power is periodic at lag 16 and not at lag 8,
 because the constant's lag-8 product cancels the tone's, and it differs from an STF
 only in bin 0. fe's DC tracker does not step under a strong CW, so a constant that
-appears under a CW stays in the input. With y_c the constant's products with the tone cancel over every 16 samples
-and the tone keeps its lag-8 sums. For a tone of any frequency, y_c is the tone
+appears under a CW stays in the input. With y_c the constant's products with the
+tone cancel over every 16 samples and the tone keeps its lag-8 sums. For a tone of any frequency, y_c is the tone
 times one complex gain, so its lag-16 and lag-8 sums keep equal magnitudes and the
 CW rule holds as before.
 
 The STF sums to zero over any 16 consecutive samples, so from its 17th sample on y_c
 equals x_c apart from the mean of the noise. Under a CFO this holds only nearly,
 and y_c keeps a small part of the STF's bins next to DC with a phase shift, which
-moves the angle of R16 slightly. We estimate this at a few kHz of coarse CFO at
-200 kHz and at the ±625 kHz limit. It was not measured by a make target. An STF on
+moves the angle of R16 slightly. A noise-free calculation outside the project puts
+the coarse CFO error at about 5 kHz for a CFO of 200 kHz and about 10 kHz at the
+±625 kHz limit. No make target measures it. An STF on
 top of a constant keeps a lag-16 sum without the constant's power, so the constant
 no longer pulls the angle of R16 towards zero. P_c and the floors stay on x_c, so
-the window power rule and the noise floor are as before.
+the window power rule and the noise floor are as before. On the same draws of the
+unit test, x_c and y_c as the current operand give the same A for every SNR, and
+the ends of the trigger offset ranges move by at most three sample times.
 
 A tone that holds both threshold rules true on its own triggers the detector every
 49 sample times, and the second rule rejects each of these triggers. When a burst starts
@@ -428,6 +431,7 @@ detected at 10 dB                                 20 of 20        20 of 20
 detected at 6 dB                                  100 of 100      100 of 100
 trigger offset t - s0 at 6 dB                     21 to 25        11 to 48
 o_stf_end - (s0+128) at 6 dB                      -5 to 1         -6 to 5
+A of the detected bursts at 6 dB, least / mean    47 / 48.0       35 / 47.8
 CW, 20,000 samples: qualified                     0               0
 CW: rejection to next trigger                     1 sample        1 sample
 CW, i_arm rising at each clock phase: triggers    8 of 8          8 of 8
@@ -481,12 +485,13 @@ run, ``make test TEST=det`` with                                        large   
 ======================================================================  ==============  ==============
 ``PLUSARGS="+fa_samples=4000000 +bursts_6db=2000"``: false detections   0 in 4.8 M      0 in 4.8 M
 same run: detected at 6 dB                                              2000 of 2000    2000 of 2000
-same run: trigger offset t - s0 at 6 dB                                 19 to 27        3 to 70
-same run: detected at 6 dB with det_cw = 0xFF                           20 of 20        20 of 20
+same run: trigger offset t - s0 at 6 dB                                 20 to 27        1 to 70
+same run: o_stf_end - (s0+128) at 6 dB                                  -5 to 3         -7 to 24
+same run: detected at 6 dB with det_cw = 0xFF                           20 of 20        17 of 20
 ======================================================================  ==============  ==============
 
-The table gives these runs with the lag-8 term over three parts, before the power
-term W replaced 128·S and y_c replaced x_c. They were not repeated since.
+The table gives these runs with the lag-8 term over three parts, the power term W
+and the current operand y_c.
 
 The whole receiver was run with the lag-8 term through the top-level tests, seed 1.
 These runs were made on the full-width detector of the previous revision and have
@@ -527,6 +532,28 @@ With the lag-8 term over three parts and fe's gated DC tracker, the small build'
 triggers, each rejected or ending without timing) in 5 min 24 s, and
 ``make test BUILD=small TEST=detect_6db`` found 39 of 40 bursts, the same miss as
 before. The large build's runs and the 2,000-burst run were not repeated.
+
+We ran the top-level tests that meet the detector on this revision (power term W
+and current operand y_c, seed 1). The transaction-level model still follows the
+rule with 128·S and x_c as the current operand, so a scoreboard that checks a
+burst's records and LLRs differs wherever R16 moves.
+
+==============================================================================  =====================  =====================
+run                                                                             large                  small
+==============================================================================  =====================  =====================
+``make test TEST=cw_hopping``                                                   pass                   pass
+``make test TEST=false_detect``                                                 pass                   pass
+``make test TEST=detect_6db`` (40 bursts)                                       pass                   39 of 40
+``make test TEST=cw_after_clip``, ``after_foreign``, ``cw_only``                not run                pass
+``make test TEST=cw_burst``                                                     not run                scoreboard differs
+``make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``      not run                1,985 of 2,000
+==============================================================================  =====================  =====================
+
+In cw_burst the record's CFO is 388 against the model's 298 and the burst's LLRs
+differ, and the test's own checks pass. Of the 15 misses of the 2,000-burst run,
+11 ended TIMEOUT with cause NO_TIMING, one TIMEOUT with cause NONE and 3 TRUNCATED
+with cause LOST. All 1,985 found bursts had their timing point inside the prefix
+(15 to 5 samples before the body), so the run passes.
 
 The lag-1 rule had given 49 (large) and 105 (small) false detections in the same
 4-million-sample run, nearly all in CW segments, and 1,998 (large) and 1,983
