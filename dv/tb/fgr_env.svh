@@ -308,6 +308,7 @@ class fgr_env;
       "cw_dc":          test_cw_dc();
       "cw_step_down":   test_cw_step_down();
       "cw_pair":        test_cw_pair();
+      "cw_step_deep":   test_cw_step_deep();
       "false_tones":    test_false_tones();
       default: begin
         if (test.len() > 5 && test.substr(0, 4) == "case_") test_case(test.substr(5, test.len() - 1));

@@ -108,6 +108,22 @@
           2.0 * fgr_math::PI * (scene.cw_hz[previous] - hz) * real'(start) / fgr_scene::FS;
   endfunction
 
+  // One step from a strong tone to a weak one, repeated 49 times with the step one sample
+  // later each time, at each of four phase jumps, 1,000 samples apart. The weak tone starts
+  // gap samples after the strong one ends.
+  function int sweep_step(int cursor, real level_before, real hz_before, real level_after,
+                          real hz_after, int gap);
+    for (int j = 0; j < 4; j++) begin
+      for (int i = 0; i < 49; i++) begin
+        scene.add_cw(level_before, hz_before, cursor, cursor + 600 + i, rng);
+        add_cw_following(level_after, hz_after, cursor + 600 + i + gap, cursor + 900 + i,
+                         0.5 * fgr_math::PI * j);
+        cursor += 1000;
+      end
+    end
+    return cursor;
+  endfunction
+
   // A CW that steps down in power with a small change of frequency. Just after such a step the
   // lag-16 products pair the weak new samples with the strong ones 16 sample times older, so
   // |R| can exceed the power S of the stretch. A trigger lands in that stretch only at some
@@ -123,14 +139,7 @@
     build_scene(length);
 
     // PHASE SWEEP OF ONE STEP
-    cursor = 2000;
-    for (int j = 0; j < 4; j++) begin
-      for (int i = 0; i < 49; i++) begin
-        scene.add_cw(388.0, 1.63e6, cursor, cursor + 600 + i, rng);
-        add_cw_following(164.0, 1.44e6, cursor + 600 + i, cursor + 900 + i, 0.5 * fgr_math::PI * j);
-        cursor += 1000;
-      end
-    end
+    cursor    = sweep_step(2000, 388.0, 1.63e6, 164.0, 1.44e6, 0);
     sweep_end = cursor;
 
     // LADDERS FROM FIXED CASE SEEDS
@@ -144,12 +153,14 @@
       for (int level = 0; level < 5; level++) begin
         dwell = case_rng.range(700, 1200);
         if (level == 0) scene.add_cw(amplitude, hz, cursor, cursor + dwell, rng);
-        else add_cw_following(amplitude, hz, cursor, cursor + dwell, 2.0 * fgr_math::PI * case_rng.uniform());
+        else add_cw_following(amplitude, hz, cursor, cursor + dwell,
+                              2.0 * fgr_math::PI * case_rng.uniform());
         $display("cw_step_down: ladder %0d level %0d, %0.0f steps at %0.3f MHz from %0d", k,
                  level, amplitude, hz / 1.0e6, cursor);
         cursor   += dwell;
         amplitude = amplitude / (1.5 + case_rng.uniform());
-        hz        = hz + (case_rng.chance(0.5) ? 1.0 : -1.0) * (0.05e6 + 0.55e6 * case_rng.uniform());
+        hz        = hz + (case_rng.chance(0.5) ? 1.0 : -1.0) *
+                         (0.05e6 + 0.55e6 * case_rng.uniform());
         if (hz > 9.5e6) hz = hz - 1.0e6;
         if (hz < -9.5e6) hz = hz + 1.0e6;
       end
@@ -159,6 +170,24 @@
     scene.convert(rng);
     $display("cw_step_down: step sweep to %0d, ladders to %0d, %0d windows, %0d chains", sweep_end,
              cursor, desc.size(), num_chains);
+    run_in_turn();
+    judge_tone_windows(2000 * desc.size());
+  endtask
+
+  // A step of 10.5 dB (500 to 150 steps, 2.0 to 1.95 MHz), once with the weak tone right
+  // after the strong one and once 7 samples later. For a step of more than about 9 dB with
+  // little change of frequency, W does not keep up with |R| when the trigger comes about 7
+  // samples after the step.
+  task test_cw_step_deep();
+    int length, cursor;
+    length = 2000 + 2 * 4 * 49 * 1000 + 1000;
+    cfg    = new_cfg(6, 16, all_chains());
+    build_scene(length);
+    cursor = sweep_step(2000, 500.0, 2.0e6, 150.0, 1.95e6, 0);
+    cursor = sweep_step(cursor, 500.0, 2.0e6, 150.0, 1.95e6, 7);
+    adjacent_windows(2000, cursor, 2000);
+    scene.convert(rng);
+    $display("cw_step_deep: %0d windows to %0d, %0d chains", desc.size(), cursor, num_chains);
     run_in_turn();
     judge_tone_windows(2000 * desc.size());
   endtask
