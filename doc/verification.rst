@@ -1574,7 +1574,8 @@ one false detection in 4,000,000 samples, so a test fails when the number of suc
 windows times 4,000,000 exceeds its length. For the lengths in the lists that means
 any qualification at all.
 
-``cw_dc`` and ``cw_step_down`` run the model over the whole scene, so the
+``cw_dc``, ``cw_step_down``, ``cw_step_deep`` and ``cw_pair`` run the model over
+the whole scene, so the
 scoreboard checks every record against it, and they print the model's count of
 triggers and qualifications beside the windows. ``false_tones`` reads the stream
 itself, as ``false_detect`` does, and ``+fa_samples`` sets its length.
@@ -1597,6 +1598,15 @@ cw_step_down          both   a step from 388 steps at 1.63 MHz to 164 steps at
                              each level 3.5 to 8 dB weaker and 0.05 to 0.6 MHz
                              away, drawn from case seeds 1 to 12; 136 windows, no
                              qualification
+cw_step_deep          both   a step from 500 steps at 2.0 MHz to 150 steps at
+                             1.95 MHz, swept as in ``cw_step_down``, once with the
+                             weak tone right after the strong one and once 7
+                             samples later; 196 windows, no qualification
+cw_pair               both   five 20,000-sample segments, each with two CWs from
+                             its 1,000th to its 19,000th sample, one at an odd and
+                             one at an even non-zero multiple of 1.25 MHz, the
+                             first at 100 to 600 steps and the second at 0.7 to
+                             1.4 times that; 50 windows, no qualification
 false_tones           both   20,000-sample segments in turn: noise at 4 to 1,000
                              steps rms, a steady CW of 10 to 1,600 steps over such
                              noise, a CW whose frequency (within ±9.5 MHz) and
@@ -1610,7 +1620,7 @@ false_tones           both   20,000-sample segments in turn: noise at 4 to 1,000
                              samples in the lists
 ====================  =====  =====================================================
 
-The inputs aim at the two ways a tone got past the qualification rule:
+The inputs aim at the ways a tone can get past the qualification rule:
 
 - A tone at an odd multiple of 1.25 MHz turns by π over 8 samples, so its lag-8
   products are negative while a constant's are positive. At similar power the two
@@ -1619,16 +1629,25 @@ The inputs aim at the two ways a tone got past the qualification rule:
 - Just after a step down, the lag-16 products of the stretch pair the weak new tone
   with the strong old one, so |R| can exceed S. A trigger falls into that stretch
   only at some phases of the 49-sample rhythm of rejected triggers, and |R| is
-  largest at some phase jumps of the tone, so ``cw_step_down`` sweeps both. A flat
+  largest at some phase jumps of the tone, so ``cw_step_down`` sweeps both. W
+  weighs R against the strong old tone as well, but for a step of more than about
+  9 dB with little change of frequency it does not keep up with |R| when the
+  trigger comes about 7 samples after the step, which ``cw_step_deep`` covers. A flat
   channel gives a step of the source the same phase jump on every chain, so every
   chain continues the old tone's phase turned by the jump. With a phase drawn per
   chain instead, the four chains' cross terms averaged out and the large build
   passed the first form of the test.
+- A constant is a tone at 0 Hz, and every tone at an even multiple of 1.25 MHz has
+  lag-8 products of the same sign as a constant's. A tone at an odd and one at an
+  even multiple of 1.25 MHz therefore cancel in the lag-8 sums as a tone and a
+  constant did. When neither sits at DC, y_c keeps both, and W is 2·S at their
+  steady level. ``cw_pair`` covers this case.
 
 We ran ``cw_dc`` and ``cw_step_down`` with seed 1 on the design before det's power
-term W and current operand y_c, and again with both, by
-``make test BUILD=large|small TEST=<test>``. The model followed the same rules as
-the design in each run, and the scoreboard matched every record.
+term W and current operand y_c, and all four tests with both, by
+``make test BUILD=large|small TEST=<test>``. ``cw_step_deep`` and ``cw_pair`` came
+after W and y_c and were not run on the design before them. The model followed the
+same rules as the design in each run, and the scoreboard matched every record.
 
 ====================  ==============================  ==============================
 test                  before W and y_c                with W and y_c
@@ -1641,13 +1660,50 @@ cw_step_down, large   fail: 5 of 136 windows, 9       pass: no qualification in 
                       qualifications                  triggers
 cw_step_down, small   fail: 5 of 136 windows, 9       pass: no qualification in 4,855
                       qualifications                  triggers
+cw_step_deep, large   not run                         fail: 1 of 196 windows, 1
+                                                      qualification in 7,499 triggers
+cw_step_deep, small   not run                         fail: 1 of 196 windows, 1
+                                                      qualification in 7,500 triggers
+cw_pair, large        not run                         fail: 50 of 50 windows, each of
+                                                      the 295 triggers qualified
+cw_pair, small        not run                         fail: 50 of 50 windows, each of
+                                                      the 295 triggers qualified
 ====================  ==============================  ==============================
 
 Every qualification of ``cw_step_down`` lay in the first ten steps of the sweep at
-a phase jump of 0. With W and y_c, ``cw_hopping``, ``false_detect``, ``cw_burst``
-and ``detect_6db`` in the small build and ``cw_hopping`` and ``false_detect`` in the
-large build gave the results of the lists, with the model equal to the design in
-``cw_burst``. ``detect_6db`` still finds 39 of 40 bursts in the small build.
+a phase jump of 0. ``cw_step_deep`` and ``cw_pair`` fail with W and y_c and stay in
+the lists. The one qualification of ``cw_step_deep`` came in both builds at the
+first step with the 7-sample gap and a phase jump of 0.
+
+With W and y_c the tests below gave the results of the lists (seed 1). The
+model-checked ones matched the design in every LLR beat and record field.
+``detect_6db`` still finds 39 of 40 bursts in the small build.
+
+- small build: ``cw_burst``, ``cw_hopping``, ``false_detect``, ``detect_6db``,
+  ``cfo_edge``, ``stf8_cfo``, ``cw_only``, ``clip_only``, ``cw_before_burst``,
+  ``burst_qam64``, ``burst_rand``, ``dc_hold_evm``, ``gain_step_stf`` and
+  ``false_tones``
+- large build: ``cw_hopping``, ``false_detect``, ``cfo_edge``, ``cw_burst``,
+  ``cw_only``, ``burst_rand``, ``stf8_cfo`` and ``false_tones``
+
+The false-detection figure was measured again with W and y_c on 4,000,000 samples
+per build and run, seed 1:
+
+========================================================================================  ==========  ==========
+run, ``make test TEST=<test> PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"``        large       small
+========================================================================================  ==========  ==========
+``false_tones``: false detections                                                         1 in 4 M    1 in 4 M
+``false_tones``: triggers, each rejected or without timing                                37,303      46,830
+``false_detect``: false detections                                                        LFD         0 in 4 M
+``false_detect``: triggers, each rejected or without timing                               LFT         22,488
+========================================================================================  ==========  ==========
+
+Both builds took the one false detection of ``false_tones`` in the same window
+(samples 3,683,000 to 3,684,999), which ended TIMEOUT with cause NO_TIMING. It lies
+in a segment of a CW stepping down, in the window that holds the step from its
+first level to its second. The requirement allows one in 4 M, so these runs meet it with no margin.
+The scene is drawn from the seed alone and is the same in both builds, except that
+the small build receives chain 0 only.
 
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~
