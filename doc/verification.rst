@@ -1694,8 +1694,8 @@ run, ``make test TEST=<test> PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"
 ========================================================================================  ==========  ==========
 ``false_tones``: false detections                                                         1 in 4 M    1 in 4 M
 ``false_tones``: triggers, each rejected or without timing                                37,303      46,830
-``false_detect``: false detections                                                        LFD         0 in 4 M
-``false_detect``: triggers, each rejected or without timing                               LFT         22,488
+``false_detect``: false detections                                                        0 in 4 M    0 in 4 M
+``false_detect``: triggers, each rejected or without timing                               12,950      22,488
 ========================================================================================  ==========  ==========
 
 Both builds took the one false detection of ``false_tones`` in the same window
