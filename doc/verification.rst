@@ -1705,6 +1705,11 @@ first level to its second. The requirement allows one in 4 M, so these runs meet
 The scene is drawn from the seed alone and is the same in both builds, except that
 the small build receives chain 0 only.
 
+``make test BUILD=large TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``
+found 1,999 of 2,000 bursts with W and y_c, each with its timing point 7 or 8
+samples before the body. The miss ended TIMEOUT with cause NO_TIMING at a CFO of
+40 kHz.
+
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~
 
