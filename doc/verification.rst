@@ -1627,11 +1627,11 @@ The inputs aim at the ways a tone can get past the qualification rule:
   cancel in the lag-8 sums, while the lag-16 sums add. fe's tracker steps only on
   quiet beats, so a constant that appears under a strong CW stays in det's input.
 - Just after a step down, the lag-16 products of the stretch pair the weak new tone
-  with the strong old one, so |R| can exceed S. A trigger falls into that stretch
-  only at some phases of the 49-sample rhythm of rejected triggers, and |R| is
+  with the strong old one, so ``|R|`` can exceed S. A trigger falls into that stretch
+  only at some phases of the 49-sample rhythm of rejected triggers, and ``|R|`` is
   largest at some phase jumps of the tone, so ``cw_step_down`` sweeps both. W
   weighs R against the strong old tone as well, but for a step of more than about
-  9 dB with little change of frequency it does not keep up with |R| when the
+  9 dB with little change of frequency it does not keep up with ``|R|`` when the
   trigger comes about 7 samples after the step, which ``cw_step_deep`` covers. A flat
   channel gives a step of the source the same phase jump on every chain, so every
   chain continues the old tone's phase turned by the jump. With a phase drawn per
