@@ -1681,10 +1681,10 @@ model-checked ones matched the design in every LLR beat and record field.
 
 - small build: ``cw_burst``, ``cw_hopping``, ``false_detect``, ``detect_6db``,
   ``cfo_edge``, ``stf8_cfo``, ``cw_only``, ``clip_only``, ``cw_before_burst``,
-  ``burst_qam64``, ``burst_rand``, ``dc_hold_evm``, ``gain_step_stf`` and
-  ``false_tones``
+  ``burst_qam64``, ``burst_rand``, ``dc_hold_evm``, ``gain_step_stf``,
+  ``cw_after_clip``, ``after_foreign`` and ``false_tones``
 - large build: ``cw_hopping``, ``false_detect``, ``cfo_edge``, ``cw_burst``,
-  ``cw_only``, ``burst_rand``, ``stf8_cfo`` and ``false_tones``
+  ``cw_only``, ``burst_rand``, ``stf8_cfo``, ``after_foreign`` and ``false_tones``
 
 The false-detection figure was measured again with W and y_c on 4,000,000 samples
 per build and run, seed 1:
@@ -1705,10 +1705,17 @@ first level to its second. The requirement allows one in 4 M, so these runs meet
 The scene is drawn from the seed alone and is the same in both builds, except that
 the small build receives chain 0 only.
 
-``make test BUILD=large TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``
-found 1,999 of 2,000 bursts with W and y_c, each with its timing point 7 or 8
-samples before the body. The miss ended TIMEOUT with cause NO_TIMING at a CFO of
-40 kHz.
+The detection figure was measured with W and y_c as well, by
+``make test BUILD=large|small TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``
+(seed 1). Every found burst had its timing point inside the prefix.
+
+=====  ==================  =================================  =========================================
+build  found               timing point from the body         misses
+=====  ==================  =================================  =========================================
+large  1,999 of 2,000      -8 to -7 samples                   1 TIMEOUT NO_TIMING (40 kHz)
+small  1,985 of 2,000      -15 to -5 samples                  11 TIMEOUT NO_TIMING, 1 TIMEOUT NONE,
+                                                              3 TRUNCATED LOST
+=====  ==================  =================================  =========================================
 
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~
