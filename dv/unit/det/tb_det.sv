@@ -37,7 +37,7 @@ module tb_det #(
   logic                             stf_end_vld;
   logic      [    SIDX_W-1:0]       stf_end;
   logic      [NUM_CHAINS-1:0][15:0] floor_out;
-  logic      [                39:0] qual_energy;
+  logic      [          39:0]       qual_energy;
 
   always #5 clk = ~clk;
 
@@ -126,7 +126,7 @@ module tb_det #(
     longint      r16_re;
     longint      r16_im;
     longint      n;
-    int          above;  // A of a qualification
+    int          above;   // A of a qualification
   } event_t;
 
   event_t expected[$];
@@ -144,6 +144,7 @@ module tb_det #(
   longint cs_hist_re[$], cs_hist_im[$];
   longint p_hist[$];
   longint pc[NUM_CHAINS], floor_m[NUM_CHAINS];
+  longint offset_re[NUM_CHAINS], offset_im[NUM_CHAINS];  // 16 times the blocked offset
   longint c_re, c_im;
   int state;  // 0 search, 1 qual, 2 plateau
   int qcount, above_count, pcount;
@@ -201,7 +202,7 @@ module tb_det #(
                               logic clip[NUM_CHAINS], int unsigned last_cyc);
     longint x_re[NUM_CHAINS], x_im[NUM_CHAINS];
     longint cs_re, cs_im, ls_re, ls_im, ps, p_total, level, x16_re, x16_im, x8_re, x8_im;
-    longint m, old_re, old_im, cap, mean_re, mean_im, y_re, y_im;
+    longint m, old_re, old_im, cap;
     logic above, clip_any;
     int width;
     event_t ev;
@@ -214,20 +215,12 @@ module tb_det #(
     p_total = 0;
     level = 0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      x_re[c] = reduce(fe_re[c]);
-      x_im[c] = reduce(fe_im[c]);
+      x_re[c] = clamp(reduce(fe_re[c]) - (offset_re[c] >>> 4));
+      x_im[c] = clamp(reduce(fe_im[c]) - (offset_im[c] >>> 4));
+      offset_re[c] += x_re[c];
+      offset_im[c] += x_im[c];
     end
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      mean_re = 8;
-      mean_im = 8;
-      for (int k = 0; k < 16; k++) begin
-        mean_re += hist_re[c][k];
-        mean_im += hist_im[c][k];
-      end
-      mean_re = mean_re >>> 4;
-      mean_im = mean_im >>> 4;
-      y_re   = clamp(x_re[c] - mean_re);
-      y_im   = clamp(x_im[c] - mean_im);
       x16_re = hist_re[c][0];
       x16_im = hist_im[c][0];
       x8_re  = hist_re[c][8];
@@ -238,10 +231,10 @@ module tb_det #(
       hist_im[c].push_back(x_im[c]);
       pc[c] = pc[c] + x_re[c] * x_re[c] + x_im[c] * x_im[c] - x16_re * x16_re - x16_im * x16_im;
       if (cfg.chain_mask[c]) begin
-        cs_re += y_re * x16_re + y_im * x16_im;
-        cs_im += y_im * x16_re - y_re * x16_im;
-        ls_re += y_re * x8_re + y_im * x8_im;
-        ls_im += y_im * x8_re - y_re * x8_im;
+        cs_re += x_re[c] * x16_re + x_im[c] * x16_im;
+        cs_im += x_im[c] * x16_re - x_re[c] * x16_im;
+        ls_re += x_re[c] * x8_re + x_im[c] * x8_im;
+        ls_im += x_im[c] * x8_re - x_re[c] * x8_im;
         ps += x_re[c] * x_re[c] + x_im[c] * x_im[c];
         clip_any |= clip[c];
         p_total += pc[c];
@@ -275,8 +268,7 @@ module tb_det #(
       floor_queue.push_back(entry);
     end
     m = mag(c_re, c_im);
-    above = (32 * m > longint'(cfg.det_thresh) * leading18(level)) &&
-            (4 * m > p_total + p_hist[0]);
+    above = (32 * m > longint'(cfg.det_thresh) * leading18(level)) && (4 * m > p_total + p_hist[0]);
     void'(p_hist.pop_front());
     p_hist.push_back(p_total);
     ev.cyc = last_cyc + DET_LATENCY;
@@ -298,10 +290,10 @@ module tb_det #(
       end
       1: begin
         if (qcount == 0) begin
-          r_re   = 0;
-          r_im   = 0;
-          l_re   = 0;
-          l_im   = 0;
+          r_re = 0;
+          r_im = 0;
+          l_re = 0;
+          l_im = 0;
           l_parts = 0;
           ps_sum = 0;
           k_flag = 1'b0;
@@ -321,10 +313,9 @@ module tb_det #(
         above_count += int'(above);
         if (qcount == DET_Q) begin
           power_term = 2 * ps_sum + ((p_trigger > p_total) ? p_trigger - p_total : 0);
-          if (above_count >= int'(cfg.det_plateau) &&
-              256 * mag(r_re, r_im) >
-                  64 * power_term + 2 * longint'(cfg.det_cw) * l_parts &&
-              !k_flag) begin
+          if (above_count >= int'(cfg.det_plateau) && 256 * mag(
+                  r_re, r_im
+              ) > 64 * power_term + 2 * longint'(cfg.det_cw) * l_parts && !k_flag) begin
             width = (width_of(r_re) > width_of(r_im)) ? width_of(r_re) : width_of(r_im);
             ev.kind = EV_QUAL;
             ev.value = ps_sum;
@@ -449,8 +440,8 @@ module tb_det #(
           s_re = gauss() * 0.7071;
           s_im = gauss() * 0.7071;
         end
-        rot_re  = $cos(phase[c] + 2.0 * PI * cfo * n);
-        rot_im  = $sin(phase[c] + 2.0 * PI * cfo * n);
+        rot_re = $cos(phase[c] + 2.0 * PI * cfo * n);
+        rot_im = $sin(phase[c] + 2.0 * PI * cfo * n);
         x_re[c] = amplitude * (s_re * rot_re - s_im * rot_im) + noise_sigma * gauss() +
             tone * $cos(2.0 * PI * TONE_FREQ * n + c);
         x_im[c] = amplitude * (s_re * rot_im + s_im * rot_re) + noise_sigma * gauss() +
@@ -583,6 +574,31 @@ module tb_det #(
              n_qual - count_qual, 2 * DC_TONE_SAMPLES);
     if (n_qual != count_qual) begin
       $display("ERROR tone with a constant qualified %0d times", n_qual - count_qual);
+      errors++;
+    end
+  endtask
+
+  // Full-scale offset steps drive the blocked sample past both clamps.
+  task automatic offset_steps();
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    real level[3] = '{16383.0, -16384.0, 16383.0};
+    int count_qual;
+    count_qual = n_qual;
+    foreach (level[k]) begin
+      repeat (300) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          x_re[c] = level[k];
+          x_im[c] = -level[k];
+        end
+        drive_sample(x_re, x_im);
+      end
+    end
+    noise_sigma = SIGNAL_RMS / $sqrt(2.0 * 100.0);
+    noise_samples(GAP);
+    idle();
+    $display("MEASURE offset_steps_qualified %0d", n_qual - count_qual);
+    if (n_qual != count_qual) begin
+      $display("ERROR offset steps qualified");
       errors++;
     end
   endtask
@@ -751,6 +767,8 @@ module tb_det #(
     floor_queue.delete();
     for (int c = 0; c < NUM_CHAINS; c++) begin
       pc[c] = 0;
+      offset_re[c] = 0;
+      offset_im[c] = 0;
       floor_m[c] = (64'sd1 <<< 35) - 1;
       for (int k = 0; k < 16; k++) begin
         hist_re[c][k] = 0;
@@ -803,16 +821,71 @@ module tb_det #(
     end
   endtask
 
+  // COARSE CFO
+  // The angle of R16 over 16 sample times gives the CFO, folded into +-625 kHz. A limit of
+  // zero only measures.
+  task automatic coarse_cfo_run(real snr_db, int bursts, real limit_hz);
+    real cfo_hz[5] = '{0.0, 200.0e3, -200.0e3, 625.0e3, -625.0e3};
+    real error_hz, error_sum, error_square, error_max;
+    longint start;
+    int found;
+    foreach (cfo_hz[k]) begin
+      noise_sigma = (snr_db > 90.0) ? 0.0 : SIGNAL_RMS / $sqrt(2.0 * (10.0 ** (snr_db / 10.0)));
+      noise_samples(2000);
+      seen.delete();
+      burst_start.delete();
+      repeat (bursts) begin
+        burst(SIGNAL_RMS, cfo_hz[k] / 20.0e6);
+        noise_samples(GAP);
+      end
+      idle();
+      found = 0;
+      error_sum = 0.0;
+      error_square = 0.0;
+      error_max = 0.0;
+      while (burst_start.size() > 0) begin
+        start = burst_start.pop_front();
+        foreach (seen[e]) begin
+          if (seen[e].kind == EV_QUAL && seen[e].n - DET_Q >= start - 16 &&
+              seen[e].n - DET_Q <= start + 79) begin
+            error_hz = $atan2(real'(seen[e].r16_im), real'(seen[e].r16_re)) * 20.0e6 /
+                (2.0 * PI * 16.0) - cfo_hz[k];
+            while (error_hz >= 625.0e3) error_hz -= 1.25e6;
+            while (error_hz < -625.0e3) error_hz += 1.25e6;
+            found++;
+            error_sum += error_hz;
+            error_square += error_hz * error_hz;
+            if (error_hz > error_max) error_max = error_hz;
+            if (-error_hz > error_max) error_max = -error_hz;
+            break;
+          end
+        end
+      end
+      if (found == 0) found = -1;
+      $display(
+          "MEASURE coarse_cfo_%0ddB cfo %0d kHz qualified %0d/%0d error mean %.0f rms %.0f max %.0f Hz",
+          int'(snr_db), int'(cfo_hz[k] / 1.0e3), found, bursts, error_sum / found,
+          $sqrt(error_square / found), error_max);
+      if (limit_hz > 0.0 && (found != bursts || error_max > limit_hz)) begin
+        $display("ERROR coarse CFO at %0d kHz: %0d of %0d qualified, error up to %.0f Hz",
+                 int'(cfo_hz[k] / 1.0e3), found, bursts, error_max);
+        errors++;
+      end
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     int count_qual;
     int count_trig;
     int fa_samples;
     int bursts_6db;
+    int cfo_bursts;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     if (!$value$plusargs("fa_samples=%d", fa_samples)) fa_samples = 200000;
     if (!$value$plusargs("bursts_6db=%d", bursts_6db)) bursts_6db = 100;
+    if (!$value$plusargs("cfo_bursts=%d", cfo_bursts)) cfo_bursts = 40;
     void'($urandom(seed));
     make_stf();
     cfg = '0;
@@ -828,6 +901,8 @@ module tb_det #(
     arm = 1'b1;
     for (int c = 0; c < NUM_CHAINS; c++) begin
       pc[c] = 0;
+      offset_re[c] = 0;
+      offset_im[c] = 0;
       floor_m[c] = (64'sd1 <<< 35) - 1;
       for (int k = 0; k < 16; k++) begin
         hist_re[c].push_back(0);
@@ -850,6 +925,8 @@ module tb_det #(
     snr_run(30.0, 10, 10);
     snr_run(10.0, 20, 20);
     snr_run(6.0, bursts_6db, (bursts_6db * 99 + 99) / 100);
+    coarse_cfo_run(100.0, 4, 1.0e3);
+    coarse_cfo_run(6.0, cfo_bursts, 0.0);
 
     // disarmed: a burst must not trigger
     noise_sigma = SIGNAL_RMS / $sqrt(2.0 * 100.0);
@@ -947,10 +1024,11 @@ module tb_det #(
     hopping_cw();
     stepping_cw();
     tone_with_dc();
+    offset_steps();
     tone_under_burst();
     begin
       int found, lost;
-      cfg.det_cw = 8'hFF;
+      cfg.det_cw  = 8'hFF;
       noise_sigma = SIGNAL_RMS / $sqrt(2.0 * (10.0 ** 0.6));
       noise_samples(2000);
       seen.delete();
