@@ -320,6 +320,8 @@ class fgr_model_det;
   longint  cs_im[16];
   longint  p_hist[17];                // P(n-16) .. P(n), oldest first
   longint  floor_c[4];
+  longint  offset_re[4];              // offset accumulator D_c of the blocker
+  longint  offset_im[4];
   longint  idle_c[4];                 // idle floor H_c, held under a burst
   int      settle_c[4];               // K_c, updates left before H_c alone is given
   bit      hold;                      // i_hold for this sample time, set by the caller
@@ -362,6 +364,8 @@ class fgr_model_det;
     qual_count = 0;
     for (int c = 0; c < 4; c++) begin
       floor_c[c]  = (longint'(1) << 35) - 1;
+      offset_re[c] = 0;
+      offset_im[c] = 0;
       idle_c[c]   = (longint'(1) << 35) - 1;
       settle_c[c] = SETTLE;
       for (int i = 0; i < 17; i++) begin
@@ -441,13 +445,26 @@ class fgr_model_det;
     cap_p    = 0;
     lambda   = 0;
     for (int c = 0; c < num_chains; c++) begin
-      longint xr, xi, yr, yi, dr, di, er, ei, p, mean_re, mean_im;
+      longint xr, xi, dr, di, er, ei, p;
       for (int i = 0; i < 16; i++) begin
         hist_re[c][i] = hist_re[c][i+1];
         hist_im[c][i] = hist_im[c][i+1];
       end
-      hist_re[c][16] = short_code(fe.x_re[c]);
-      hist_im[c][16] = short_code(fe.x_im[c]);
+
+      // Offset blocker, cleared by a blanked beat
+      if (fe.blank[c]) begin
+        hist_re[c][16] = 0;
+        hist_im[c][16] = 0;
+        offset_re[c]   = 0;
+        offset_im[c]   = 0;
+      end else begin
+        hist_re[c][16] = int'(fgr_model_fe::clamp(longint'(short_code(fe.x_re[c])) -
+                                                  (offset_re[c] >>> 4), -2047, 2047));
+        hist_im[c][16] = int'(fgr_model_fe::clamp(longint'(short_code(fe.x_im[c])) -
+                                                  (offset_im[c] >>> 4), -2047, 2047));
+        offset_re[c] += longint'(hist_re[c][16]);
+        offset_im[c] += longint'(hist_im[c][16]);
+      end
       xr = longint'(hist_re[c][16]);
       xi = longint'(hist_im[c][16]);
       dr = longint'(hist_re[c][0]);
@@ -456,23 +473,13 @@ class fgr_model_det;
       ei = longint'(hist_im[c][8]);
       p  = xr * xr + xi * xi;
       p_win[c][pos] = p;
-
-      // Current operand less the mean of the 16 samples before it
-      mean_re = 8;
-      mean_im = 8;
-      for (int i = 0; i < 16; i++) begin
-        mean_re += longint'(hist_re[c][i]);
-        mean_im += longint'(hist_im[c][i]);
-      end
-      yr = fgr_model_fe::clamp(xr - (mean_re >>> 4), -2047, 2047);
-      yi = fgr_model_fe::clamp(xi - (mean_im >>> 4), -2047, 2047);
       pc[c] = 0;
       for (int i = 0; i < 16; i++) pc[c] += p_win[c][i];
       if (cfg.chain_mask[c]) begin
-        c_sum_re += yr * dr + yi * di;
-        c_sum_im += yi * dr - yr * di;
-        l_sum_re += yr * er + yi * ei;
-        l_sum_im += yi * er - yr * ei;
+        c_sum_re += xr * dr + xi * di;
+        c_sum_im += xi * dr - xr * di;
+        l_sum_re += xr * er + xi * ei;
+        l_sum_im += xi * er - xr * ei;
         p_sum    += p;
         cap_p    += pc[c];
         lambda   += floor_c[c] >> 8;
