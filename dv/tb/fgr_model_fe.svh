@@ -320,6 +320,8 @@ class fgr_model_det;
   longint  cs_im[16];
   longint  p_hist[17];                // P(n-16) .. P(n), oldest first
   longint  floor_c[4];
+  longint  offset_re[4];              // offset accumulator D_c of the blocker
+  longint  offset_im[4];
   longint  idle_c[4];                 // idle floor H_c, held under a burst
   int      settle_c[4];               // K_c, updates left before H_c alone is given
   bit      hold;                      // i_hold for this sample time, set by the caller
@@ -328,6 +330,7 @@ class fgr_model_det;
   // OPEN TRIGGER
   longint  trig_n;
   longint  r_re, r_im, s_sum;
+  longint  p_trig;                    // P at the trigger
   longint  l_re[3];                   // lag-8 sums of the three 16-sample parts
   longint  l_im[3];
   int      above_count;
@@ -342,6 +345,8 @@ class fgr_model_det;
   longint  stf_end;
   int      r16_re;
   int      r16_im;
+  int      trig_count;
+  int      qual_count;
 
   localparam int SETTLE = 320;
 
@@ -351,12 +356,16 @@ class fgr_model_det;
   endfunction
 
   function void reset();
-    hold  = 0;
-    state = SEARCH;
-    n     = -1;
-    pos   = 0;
+    hold       = 0;
+    state      = SEARCH;
+    n          = -1;
+    pos        = 0;
+    trig_count = 0;
+    qual_count = 0;
     for (int c = 0; c < 4; c++) begin
       floor_c[c]  = (longint'(1) << 35) - 1;
+      offset_re[c] = 0;
+      offset_im[c] = 0;
       idle_c[c]   = (longint'(1) << 35) - 1;
       settle_c[c] = SETTLE;
       for (int i = 0; i < 17; i++) begin
@@ -441,8 +450,21 @@ class fgr_model_det;
         hist_re[c][i] = hist_re[c][i+1];
         hist_im[c][i] = hist_im[c][i+1];
       end
-      hist_re[c][16] = short_code(fe.x_re[c]);
-      hist_im[c][16] = short_code(fe.x_im[c]);
+
+      // Offset blocker, cleared by a blanked beat
+      if (fe.blank[c]) begin
+        hist_re[c][16] = 0;
+        hist_im[c][16] = 0;
+        offset_re[c]   = 0;
+        offset_im[c]   = 0;
+      end else begin
+        hist_re[c][16] = int'(fgr_model_fe::clamp(longint'(short_code(fe.x_re[c])) -
+                                                  (offset_re[c] >>> 4), -2047, 2047));
+        hist_im[c][16] = int'(fgr_model_fe::clamp(longint'(short_code(fe.x_im[c])) -
+                                                  (offset_im[c] >>> 4), -2047, 2047));
+        offset_re[c] += longint'(hist_re[c][16]);
+        offset_im[c] += longint'(hist_im[c][16]);
+      end
       xr = longint'(hist_re[c][16]);
       xi = longint'(hist_im[c][16]);
       dr = longint'(hist_re[c][0]);
@@ -498,11 +520,13 @@ class fgr_model_det;
           trig_n      = n;
           trig_start  = n - longint'(fgr_pkg::DET_LAG);
           ev_trig     = 1;
+          trig_count++;
           r_re        = 0;
           r_im        = 0;
           l_re        = '{0, 0, 0};
           l_im        = '{0, 0, 0};
           s_sum       = 0;
+          p_trig      = cap_p;
           above_count = 0;
           clipped     = 0;
           state       = QUAL;
@@ -519,11 +543,14 @@ class fgr_model_det;
         if (above) above_count++;
         for (int c = 0; c < num_chains; c++) if (cfg.chain_mask[c] && fe.clip[c]) clipped = 1;
         if (n == trig_n + longint'(fgr_pkg::DET_Q)) begin
-          longint lag8;
+          longint lag8, power;
           lag8 = 0;
           for (int i = 0; i < 3; i++) lag8 += lead(mag(l_re[i], l_im[i]));
+
+          // Power of both stretches that R pairs
+          power = 2 * s_sum + ((p_trig > cap_p) ? p_trig - cap_p : 0);
           if (above_count >= cfg.det_plateau &&
-              256 * mag(r_re, r_im) > 128 * s_sum + 2 * longint'(cfg.det_cw) * lag8 && !clipped) begin
+              256 * mag(r_re, r_im) > 64 * power + 2 * longint'(cfg.det_cw) * lag8 && !clipped) begin
             int shift;
             shift   = bits_needed(r_re) > bits_needed(r_im) ? bits_needed(r_re) : bits_needed(r_im);
             shift   = (shift > 24) ? shift - 24 : 0;
@@ -531,6 +558,7 @@ class fgr_model_det;
             r16_im  = int'(r_im >>> shift);
             ev_qual = 1;
             state   = PLATEAU;
+            qual_count++;
           end else begin
             ev_rej = 1;
             state  = SEARCH;
