@@ -53,6 +53,7 @@ module fgr_sync_xcorr
   localparam logic [SIDX_W-1:0] LATE_MARGIN = 39;  // latest expected body start, 15, plus 24
   localparam logic [SIDX_W-1:0] EARLY_SHIFT = 24;  // late window end less early window end
   localparam int REPEAT_BASE = 63;  // history index of M(s - 64) when M(s) arrives
+  localparam logic [SIDX_W-1:0] GUARD_LEN = 32;  // starts after the late window
 
   typedef logic signed [U_W-1:0] pair_t;
   typedef logic signed [PART_W-1:0] part_t;
@@ -65,10 +66,11 @@ module fgr_sync_xcorr
     logic [U_W-2:0] v_hi;
   } tap_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     S_IDLE,
     S_WAIT,
     S_CALC,
+    S_GUARD,
     S_FAIL
   } state_e;
 
@@ -598,6 +600,8 @@ module fgr_sync_xcorr
   logic                          clear_now;
   logic                          early_clear;
   logic                          early_coherent;
+  logic                          early_strong;
+  logic                          early_good;
   logic                          early_take;
   logic                          early_rules;  // the early peak rules out the late window
   logic                          late_ok;
@@ -637,24 +641,29 @@ module fgr_sync_xcorr
   assign clear_now   = is_clear(sel_peak, sel_prior, sel_repeat);
   assign early_clear = is_clear(early_peak_r, early_prior_r, early_repeat_r);
 
-  // The early window is taken at once only when its peak is at E - 8 or later. A body
-  // that a CW has moved late leaves the short training and the prefix's copy of the
-  // body's end in the window, and both peak earlier. A start that det places far early
-  // leaves only the body's partial overlaps in the window, whose metric is well below the
-  // energy of their samples, so the early window then waits for the late one.
+  // The early window is taken at once only when its peak is at E - 8 or later and
+  // reaches 3/4 of Q. A start that det places far early leaves only partial overlaps of
+  // the template in the window, and they reach up to about 0.7 of Q at high SNR, so such
+  // a window waits for the late one.
   assign early_coherent = {early_peak_r, 1'b0} > {1'b0, early_energy_r};
-  assign early_take = pass_now && clear_now && early_coherent
+  assign early_strong = {early_peak_r, 2'b0} > {1'b0, early_energy_r, 1'b0} + {2'b0, early_energy_r};
+  assign early_good = early_pass_r && early_clear && early_coherent
+                    && early_peak_pos_r >= EARLY_POS_MIN - CNT_W'(spread);
+  assign early_take = pass_now && clear_now && early_strong
                     && early_peak_pos_r >= EARLY_POS_MIN - CNT_W'(spread);
 
   // A coherent early peak before the late window's first start and of at least 8/9 of the
   // late one keeps the late window out. At N = 64 a later training symbol can reach 0.9
   // of the body's peak despite its cover.
-  // After the late window the early one stands in only with a clear peak at least as
-  // high, so that it never wins with the short training over a body too weak to pass.
+  // A deferred early peak that would have been taken at once below 3/4 of Q also keeps
+  // the late window out unless the late peak is higher.
+  // After the late window the early one stands in only with a clear and coherent peak at
+  // least as high, so that it never wins with the short training over a body too weak to
+  // pass.
   assign early_rules = late_r && early_coherent && {1'b0, early_peak_pos_r} < LATE_FIRST
                      && {4'b0, early_peak_r} + {1'b0, early_peak_r, 3'b0} >= {1'b0, peak_r, 3'b0};
-  assign late_ok     = pass_r && clear_r && !early_rules;
-  assign fallback_ok = early_pass_r && early_clear && early_peak_r >= peak_r;
+  assign late_ok     = pass_r && clear_r && !early_rules && !(early_good && early_peak_r >= peak_r);
+  assign fallback_ok = early_pass_r && early_clear && early_coherent && early_peak_r >= peak_r;
 
   always_comb begin
     for (int j = 0; j < HALF; j++) begin
@@ -710,6 +719,49 @@ module fgr_sync_xcorr
     end
   end
 
+  // GUARD
+  // A peak taken after the late window is held while the next GUARD_LEN starts arrive.
+  // When det places A far early the body can lie beyond the late window, which then
+  // holds only partial overlaps, and the body's own peak among these starts turns the
+  // search down. The margin is 1.5 at N = 64, where training symbol 1 of a late start
+  // falls among them, and 1.25 otherwise.
+  localparam int GUARD_W = METRIC_W + 3;
+
+  logic                 guard_evt;
+  logic                 guard_end;
+  logic                 guard_over;
+  logic    [SIDX_W-1:0] guard_diff;
+  logic    [       4:0] guard_step_r;  // one-hot stage marker after the guard's last start
+  metric_t              guard_max_r;
+  metric_t              guard_peak_r;
+  logic    [SIDX_W-1:0] guard_tim_r;
+  logic    [       6:0] guard_spread_r;
+  logic    [GUARD_W-1:0] guard_scaled;
+  logic    [GUARD_W-1:0] guard_limit;
+
+  assign guard_diff = m_sidx_r - (expect_r + SEARCH_END + GUARD_LEN);
+  assign guard_evt  = m_vld_r && m_last_r && late_r && !freeze_now
+                    && (state_r == S_CALC || state_r == S_GUARD)
+                    && (guard_diff[SIDX_W-1] || guard_diff == '0);
+  assign guard_end  = m_vld_r && m_last_r && state_r == S_GUARD && !guard_diff[SIDX_W-1]
+                    && guard_step_r == '0;
+  assign guard_scaled = (i_cfg.fft_log2 == 4'd6) ? {2'b0, guard_max_r, 1'b0}
+                                                 : {1'b0, guard_max_r, 2'b0};
+  assign guard_limit  = (i_cfg.fft_log2 == 4'd6)
+                      ? {3'b0, guard_peak_r} + {2'b0, guard_peak_r, 1'b0}
+                      : {3'b0, guard_peak_r} + {1'b0, guard_peak_r, 2'b0};
+  assign guard_over   = guard_scaled >= guard_limit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      guard_max_r <= '0;
+    end else if (freeze_now) begin
+      guard_max_r <= '0;
+    end else if (guard_evt && macc_nxt > guard_max_r) begin
+      guard_max_r <= macc_nxt;
+    end
+  end
+
   // CONTROL
   logic              se_r;
   logic [SIDX_W-1:0] se_u_r;
@@ -754,6 +806,10 @@ module fgr_sync_xcorr
       early_first_idx_r <= '0;
       early_last_idx_r  <= '0;
       calc_r            <= '0;
+      guard_step_r      <= '0;
+      guard_peak_r      <= '0;
+      guard_tim_r       <= '0;
+      guard_spread_r    <= '0;
       o_tim_vld         <= 1'b0;
       o_tim_fail        <= 1'b0;
       o_tim_slot        <= '0;
@@ -764,6 +820,7 @@ module fgr_sync_xcorr
       o_tim_vld  <= 1'b0;
       o_tim_fail <= 1'b0;
       calc_r     <= {calc_r[3:0], freeze_now};
+      guard_step_r <= {guard_step_r[3:0], guard_end};
 
       case (state_r)
         S_WAIT: begin
@@ -788,20 +845,45 @@ module fgr_sync_xcorr
             early_pass_r <= pass_now;
             state_r      <= S_WAIT;
           end
-          if (calc_r[4]) begin
-            frozen_r   <= 1'b0;
-            o_tim_vld  <= late_ok || fallback_ok;
-            o_tim_fail <= !(late_ok || fallback_ok);
-            o_tim_slot <= slot_r;
+          if (calc_r[4] && !late_r) begin
+            frozen_r     <= 1'b0;
+            o_tim_vld    <= 1'b1;
+            o_tim_slot   <= slot_r;
+            o_tim        <= window_end - SIDX_W'(first_idx_r) - SIDX_W'(i_cfg.backoff);
+            o_tim_spread <= 7'(first_idx_r - last_idx_r);
+            o_tim_end    <= window_end + RESULT_END;
+            state_r      <= S_IDLE;
+          end
+          if (calc_r[4] && late_r) begin
+            frozen_r <= 1'b0;
             if (late_ok) begin
-              o_tim        <= window_end - SIDX_W'(first_idx_r) - SIDX_W'(i_cfg.backoff);
-              o_tim_spread <= 7'(first_idx_r - last_idx_r);
+              guard_peak_r   <= peak_r;
+              guard_tim_r    <= window_end - SIDX_W'(first_idx_r) - SIDX_W'(i_cfg.backoff);
+              guard_spread_r <= 7'(first_idx_r - last_idx_r);
             end else begin
-              o_tim        <= early_end - SIDX_W'(early_first_idx_r) - SIDX_W'(i_cfg.backoff);
-              o_tim_spread <= 7'(early_first_idx_r - early_last_idx_r);
+              guard_peak_r   <= early_peak_r;
+              guard_tim_r    <= early_end - SIDX_W'(early_first_idx_r) - SIDX_W'(i_cfg.backoff);
+              guard_spread_r <= 7'(early_first_idx_r - early_last_idx_r);
             end
-            o_tim_end <= window_end + RESULT_END;
-            state_r   <= S_IDLE;
+            if (late_ok || fallback_ok) begin
+              state_r <= S_GUARD;
+            end else begin
+              o_tim_fail <= 1'b1;
+              o_tim_slot <= slot_r;
+              o_tim_end  <= window_end + RESULT_END;
+              state_r    <= S_IDLE;
+            end
+          end
+        end
+        S_GUARD: begin
+          if (guard_step_r[4]) begin
+            o_tim_vld    <= !guard_over;
+            o_tim_fail   <= guard_over;
+            o_tim_slot   <= slot_r;
+            o_tim        <= guard_tim_r;
+            o_tim_spread <= guard_spread_r;
+            o_tim_end    <= window_end + GUARD_LEN + RESULT_END;
+            state_r      <= S_IDLE;
           end
         end
         S_FAIL: begin
@@ -866,6 +948,14 @@ module fgr_sync_xcorr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       p_vld_r |-> p_energy_r <= ENERGY_W'(TAPS * 1022))
   else $error("fgr_sync_xcorr: sample energy out of range");
+
+  a_guard_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(guard_step_r))
+  else $error("fgr_sync_xcorr: guard ended twice");
+
+  a_guard_after_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == S_GUARD |-> late_r)
+  else $error("fgr_sync_xcorr: guard without the late window");
 
   a_freeze_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(frozen_r) |-> ##[1:8] !frozen_r)

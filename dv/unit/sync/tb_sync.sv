@@ -453,7 +453,8 @@ module tb_sync
       tim_slot_seen = int'(tim_slot);
       tim_cycle = cycle;
     end
-    if (rst_n && (tim_vld || tim_fail)) hist_seen = u_dut.u_xcorr.hist_r;
+    // the history as the last window searched left it, before the guard moves it on
+    if (rst_n && u_dut.u_xcorr.calc_r[4]) hist_seen = u_dut.u_xcorr.hist_r;
     if (rst_n && tim_fail) begin
       tim_count++;
       tim_ok = 0;
@@ -692,7 +693,11 @@ module tb_sync
     bit early_pass;
     bit early_clear;
     bit early_coherent;
+    bit early_good;
     bit fallback;
+    bit guarded;
+    int guard_max;
+    int result_start;
     int u_tim;
     bit pass_exp;
     int sym_len;
@@ -795,7 +800,8 @@ module tb_sync
       // The same sequence from E + 36 under a template whose last 16 taps are inverted gives
       // M = P at E + 36 and E + 52 and M = P/2 at E + 20 and E - 12, with zeros back to
       // E - 160. The early window peaks at E - 12, below E - 8 and below 8/9 of P, so it is
-      // turned down and leaves the late window to be taken on its two equal peaks.
+      // turned down and leaves the late window to be taken on its two equal peaks. The
+      // sequence runs on past the guard's starts, which then reach P and no more.
       int tie_at;
       tie_at = burst_start - acq_early + 16 * STF_REPS + cp + 36;
       for (int t = 0; t < 64; t++) begin
@@ -804,7 +810,7 @@ module tb_sync
         template_taps[2*t] = (k == 1 || k == 2) != (t >= 48);
         template_taps[2*t+1] = (k >= 2) != (t >= 48);
       end
-      for (int n = tie_at - 196; n < tie_at + 96; n++) begin
+      for (int n = tie_at - 196; n < tie_at + 128; n++) begin
         for (int c = 0; c < NUM_CHAINS; c++) begin
           raw_re[n][c] = n < tie_at ? 0 : (template_taps[2*((n-tie_at)%16)] ? -4096 : 4096);
           raw_im[n][c] = n < tie_at ? 0 : (template_taps[2*((n-tie_at)%16)+1] ? -4096 : 4096);
@@ -896,10 +902,12 @@ module tb_sync
     pass_exp = 256 * longint'(peak) > (log2n == 6 ? 12 : 11) * longint'(total);
     early_clear = peak_clear(early_last - 127, early_last, peak, sp);
     early_coherent = 2 * peak > energy(sp);
-    early_exp = pass_exp && early_clear && early_coherent && sp >= e - 8;
+    early_good = pass_exp && early_clear && early_coherent && sp >= e - 8;
+    early_exp = early_good && 4 * peak > 3 * energy(sp);
 
     last_start = early_last;
     fallback   = 1'b0;
+    guarded    = 1'b0;
     if (!early_exp) begin
       early_peak  = peak;
       early_sp    = sp;
@@ -909,10 +917,12 @@ module tb_sync
       window_peak(last_start, peak, sp, total);
       pass_exp = 256 * longint'(peak) > (log2n == 6 ? 12 : 11) * longint'(total)
           && peak_clear(early_last - 127, last_start, peak, sp)
-          && !(early_coherent && early_sp < last_start - 63 && 9 * early_peak >= 8 * peak);
+          && !(early_coherent && early_sp < last_start - 63 && 9 * early_peak >= 8 * peak)
+          && !(early_good && early_peak >= peak);
       late_taken++;
-      // a clear and passing early window stands in for the late one when its peak is as high
-      if (!pass_exp && early_pass && early_clear && early_peak >= peak) begin
+      // a clear, passing and coherent early window stands in for the late one when its peak
+      // is as high
+      if (!pass_exp && early_pass && early_clear && early_coherent && early_peak >= peak) begin
         peak       = early_peak;
         sp         = early_sp;
         total      = early_total;
@@ -920,7 +930,19 @@ module tb_sync
         fallback   = 1'b1;
         fallback_taken++;
       end
+      // the next 32 starts must stay below 1.5 times the peak at N = 64 and 1.25 otherwise
+      guarded   = pass_exp;
+      guard_max = 0;
+      for (int s = last_start + 1; s <= last_start + 32; s++) begin
+        if (metric(s) > guard_max) guard_max = metric(s);
+      end
+      if (pass_exp && (log2n == 6 ? 2 * guard_max >= 3 * peak : 4 * guard_max >= 5 * peak)) begin
+        pass_exp = 1'b0;
+        $display("MEASURE %s_guard %0d, %0.2f of the peak", label, guard_max,
+                 real'(guard_max) / peak);
+      end
     end
+    result_start = (early_exp || !guarded) ? last_start : last_start + 32;
     fp = sp;
     for (int s = sp - fp_window; s <= sp; s++) begin
       if (16 * metric(s) > fp_frac * peak) begin
@@ -938,7 +960,7 @@ module tb_sync
       clamped++;
     end
     t_exp = fp - backoff;
-    u_tim = last_start + 65;
+    u_tim = result_start + 65;
     if (acq_at > early_last) begin
       pass_exp = 1'b0;
     end
@@ -971,7 +993,7 @@ module tb_sync
     end
 
     // flush in the search
-    if (flush_cycle >= 0 && flush_cycle < se_cycle[last_start+63]) begin
+    if (flush_cycle >= 0 && flush_cycle < se_cycle[result_start+63]) begin
       if (tim_count != 0 || win_count != 0 || cpc_count != 0) begin
         fail($sformatf(
              "%s: %0d timing results, %0d windows and %0d prefix correlations after a flush in the search",
@@ -982,7 +1004,7 @@ module tb_sync
              ));
       end
       $display("MEASURE %s_flush_in_search %0d sample times before the search ends", label,
-               last_start + 63 - flush_at);
+               result_start + 63 - flush_at);
       return;
     end
 
@@ -1010,7 +1032,7 @@ module tb_sync
       return;
     end
     if (tim_value != t_exp) fail($sformatf("%s: T %0d, model %0d", label, tim_value, t_exp));
-    if (tim_cycle != se_cycle[last_start+63] + 8)
+    if (tim_cycle != se_cycle[result_start+63] + 8)
       fail($sformatf("%s: timing result off its clock", label));
     $display(
         "MEASURE %s_first_path_offset %0d candidate_offset %0d peak_offset %0d timing_offset %0d peak_to_mean %0.2f late_window %0d fallback %0d",
@@ -1276,6 +1298,14 @@ module tb_sync
       '{7, 16, 44},
       '{7, 31, 48}
   };
+  // log2 N, cp, acq_early and the draw of the starts placed far early
+  int far_list[5][4] = '{
+      '{6, 16, 30, 319},
+      '{6, 16, 45, 201},
+      '{6, 16, 60, 1},
+      '{6, 16, 70, 1},
+      '{7, 31, 56, 1}
+  };
 
   initial begin
     errors = 0;
@@ -1483,6 +1513,35 @@ module tb_sync
     late_tie = 1'b1;
     run_case(6, 16, 2, 3, 0, 1'b1, 505, "late_tie");
     late_tie = 1'b0;
+
+    // START FAR EARLY
+    // det places A 30 to 70 samples early, so the body lies in the late window or beyond
+    // it, and the windows hold partial overlaps of the template with the short training
+    // and the prefix. Each draw gave T 48 to 77 samples before the body without the guard
+    // and the deferral of weak early peaks. The cases come last to leave every earlier
+    // draw as it was.
+    foreach (far_list[i]) begin
+      int log2n;
+      int cp;
+      log2n = far_list[i][0];
+      cp = far_list[i][1];
+      acq_early = far_list[i][2];
+      if (log2n > FFT_LOG2_MAX) continue;
+      void'($urandom(far_list[i][3] * 7919 + log2n * 100000 + cp * 1000 + acq_early + 500));
+      run_case(log2n, cp, 2, 3, i % 2, 1'b1, 480 - acq_early, $sformatf(
+               "far_start_n%0d_cp%0d_early%0d", 1 << log2n, cp, acq_early));
+      if (tim_ok != 0 && (tim_value <= body_start - cp || tim_value > body_start)) begin
+        fail($sformatf("far_start %0d: T %0d outside the prefix of the body at %0d", i, tim_value,
+                       body_start));
+      end
+      if (tim_ok != 0) begin
+        $display("MEASURE far_start_n%0d_cp%0d_early%0d T %0d from the body", 1 << log2n, cp,
+                 acq_early, tim_value - body_start);
+      end else begin
+        $display("MEASURE far_start_n%0d_cp%0d_early%0d no timing", 1 << log2n, cp, acq_early);
+      end
+    end
+    acq_early = 8;
 
     if (errors == 0) $display("RESULT PASS sync");
     $finish;
