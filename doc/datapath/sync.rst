@@ -55,7 +55,11 @@ k gives the word on o_rd_data in clock k+2, and o_rd_data holds its value until 
 next read. Port A reads for the prefix correlator use only clocks in which the chain
 is not written. fft must not read the address that is being written in the same
 clock. The ring holds a sample for RING sample times, so every window and every
-prefix sample must be read within that time of its arrival.
+prefix sample must be read within that time of its arrival. The latest timing point
+(U = L2 + 97) comes at most 247 sample times after the prefix start of training
+symbol 0, at N = 128, cp = 32 and backoff 0 with the third choice on the early
+window's first start, so the prefix correlation keeps within the small build's ring
+of 256.
 
 Template correlation
 --------------------
@@ -121,19 +125,23 @@ symbol 0:
   the chains whose beat at sp+63 has ``en`` set. It is kept as a running sum per chain
   and is exact for the same starts as M.
 
-A window is clear when ``4·P0 < 5·P`` and ``R < P``, and the early window is coherent
-when ``2·P > Q(sp)``. With Pe and Pl the peaks of the early and the late window, the
-window is chosen in this order:
+A window is clear when ``4·P0 < 5·P`` and ``R < P``. The early window is coherent
+when ``2·P > Q(sp)`` and strong when ``4·P > 3·Q(sp)``, and we call it good when it
+passes step 2, is clear and coherent, and its sp is at or after E - 8. With Pe and Pl
+the peaks of the early and the late window, the window is chosen in this order:
 
-- the early window, when it passes step 2, is clear and coherent, and its sp is at or
-  after E - 8
+- the early window at once, when it is good and strong
 - otherwise the late window, when it passes step 2 and is clear, unless the early
   window is coherent, its sp lies before the late window's first start and
-  ``9·Pe >= 8·Pl``
-- otherwise the early window, when it passes step 2, is clear and ``Pe >= Pl``
+  ``9·Pe >= 8·Pl``, or the early window is good and ``Pe >= Pl``
+- otherwise the early window, when it passes step 2, is clear and coherent and
+  ``Pe >= Pl``
 
-The search fails when none of these holds. Steps 3 to 5 use L, P and sp of the taken
-window:
+The search fails when none of these holds. A peak taken after the late window (the
+second and third choices) is then held for the guard. With P the taken peak, the
+search fails when one of the next 32 starts, L2+1 to L2+32, has
+``2·M(s) >= 3·P`` at N = 64 or ``4·M(s) >= 5·P`` at N >= 128. Steps 3 to 5 use
+L, P and sp of the taken window:
 
 3. The candidate f1 is the earliest s in sp - fp_window to sp with
    ``16·M(s) > fp_frac·P``. sp itself always qualifies.
@@ -159,9 +167,13 @@ first start is ``E - 24 + min(cp, 16)``, so a strongest path up to 8 samples bef
 
 We keep the early window for every burst that does not need the late one, because
 at N = 64 window 0 is overdue and the FFT of the training symbols waits for it. A
-burst whose early window is turned down, also for a peak that is only not coherent,
-gets window 0 and its timing 24 sample times later. At N = 64, cp = 8 with four chains that adds 96 clocks to the first
-data symbols' latency, beyond the latency target.
+burst whose early window is not taken at once, also for a peak that is only not
+strong, gets its timing after the late window and the guard, 56 sample times later.
+At N = 64, cp = 8 with four chains that adds 224 clocks to the first data symbols'
+latency, beyond the latency target. At high SNR a body's peak lies near Q, so the
+late path is taken only by the bursts that need it, by a CW before the burst or
+a start placed late or far early. At 6 dB and with a four-tap channel a faded body
+often stays below 3/4 of Q and takes it too.
 
 det does not always place A within 15 samples before the STF. It places A late after
 an AGC step in the short training, because it triggers only after the blanking (about
@@ -181,11 +193,20 @@ samples early. The tests above keep the search off the wrong peaks in these case
   that the start one symbol earlier matches or exceeds. This holds for a later
   training symbol whose predecessor correlates at least as well with the template,
   also when the predecessor lies beyond the prior's starts.
-- A start placed far early leaves the body beyond the early window, and its peak is
-  then a partial overlap of the template with the short training, the prefix and the
-  body. Such a sum of unmatched products stays well below Q, while a body's peak lies
-  near Q, so an early window that is not coherent waits for the late one. The late
-  window holds the body when its strongest path lies up to E + 39 + min(cp, 16).
+- A start placed far early leaves the body beyond the early window, and the early
+  window then holds only partial overlaps of the template with the short training,
+  the prefix and the body. They reached 0.71 of Q at about 37 dB, while a body's peak
+  lies near Q there, so an early window that is not strong waits for the late one. A
+  good early peak that is not strong still keeps the late window out unless the late
+  peak is higher, so a faded body is not given up for data after it.
+- When the body lies in the late window, its peak is higher than the partial
+  overlaps and is taken there. When it lies beyond the late window, both windows hold
+  only partial overlaps, and their peak can pass steps 1 and 2 and be clear. The
+  guard then sees the body's own peak among the next 32 starts, which cover a
+  strongest path up to E + 71 + min(cp, 16), and the search fails. Coherence does not tell these peaks apart, because at 6 dB a faded body's
+  peak reached only 0.30 of Q. The margin of the guard is wider at N = 64 because
+  training symbol 1 of a start placed late falls among its starts, and there the
+  guard's starts reached 1.47 of the body's peak at 6 dB.
 
 The short training's own metric sets the margins of both tests. In make test
 BUILD=small TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000" (6 dB, one
@@ -198,11 +219,11 @@ therefore cost a burst its timing, because the short training before the step is
 then stronger than the body, and a saturated run there does the same
 (full_scale_run in Results).
 
-The search can still take a wrong peak in two cases:
+The search can still take a wrong peak in three cases:
 
-- A is placed far early. A partial overlap in the early window can reach more than
-  half of Q, and when the body lies beyond the late window that window holds only
-  partial overlaps, whose peak can pass steps 1 and 2 and be clear.
+- A partial overlap in the early window reaches 3/4 of Q. The highest seen was 0.71.
+- A is placed so early that the body's strongest path lies beyond the guard, more
+  than ``71 + min(cp, 16)`` samples early.
 - A is placed so late that the body lies before the history, more than
   ``112 - min(cp, 16)`` samples late, which needs a long STF and a trigger late in
   it. A later training symbol in the windows is then turned down only by the repeat
@@ -229,12 +250,13 @@ Firmware should therefore set backoff to at least the delay spread it expects
 between the first and the strongest path, plus one, because on a flat channel the
 search now and then lands one sample late. fp_window may exceed cp.
 
-From here on L is the last start of the last window searched, so L = L2 whenever the
-early window was turned down, also when it is taken in the end. M(L) is produced 2
-clocks after the end of sample time L+63. o_tim_vld (with o_tim = T and o_tim_slot) or
-o_tim_fail pulses exactly 8 clocks after the end of sample time L+63. With four
-clocks per sample time that is no later than the end of ``U = L + 65``, and U is
-used below as the time at which the timing is known. A turned-down early window
+From here on L is the last start that the search reads. It is L1 when the early
+window is taken at once, L2 + 32 when a peak is held for the guard, and L2 when the
+search fails after the late window without a peak. M(L) is produced 2 clocks after
+the end of sample time L+63. o_tim_vld (with o_tim = T and o_tim_slot) or o_tim_fail
+pulses exactly 8 clocks after the end of sample time L+63. With four clocks per
+sample time that is no later than the end of ``U = L + 65``, and U is used below as
+the time at which the timing is known. An early window that is not taken at once
 gives no pulse.
 
 P, sp, ΣM, P0, R, Q(sp) and the last path l (see Prefix correlation) of both windows
@@ -248,7 +270,9 @@ is produced when the late window is searched. A turned-down early window release
 after 3 clocks, when step 3 has read it and before the next sample end can come, so
 nothing is dropped, and its f and l are kept for the third choice. A window that
 ends the search holds it for 5 clocks, and the values produced meanwhile are dropped, so two
-searches must end at least 128 sample times apart. A new i_acq_vld replaces a search in progress without a
+searches must end at least 128 sample times apart. The guard takes its starts from
+the metric as it is produced and does not need the history, which runs on from the
+end of the hold. A new i_acq_vld replaces a search in progress without a
 result, and a flush of the slot ends it without a result. Step 4 needs backoff < cp.
 The reset value of backoff is 8, so cp = 8 with that backoff is legal and runs
 without the hold.
@@ -375,13 +399,15 @@ per clock in the large build and one every four clocks in the small build, which
 the rate at which the stream delivers samples. This gives two cases:
 
 - The timing is known before the first tail sample P_t+N+D ends. This holds for
-  every t > 0, and in practice for t = 0 when N >= 256, or N = 128 with the early
-  window taken at once. o_cpc_vld then pulses at most 10 clocks after the end of
-  sample time e_t.
+  every t > 1, for t = 1 unless N = 64 and the timing came after the guard, and in
+  practice for t = 0 when N >= 256, or N = 128 with the early window taken at once.
+  o_cpc_vld then pulses at most 10 clocks after the end of sample time e_t.
 - Otherwise (training symbol 0 at N = 64, or at N = 128 once the early window was
-  turned down) the pairs that have already arrived are worked off at that rate, and
-  o_cpc_vld pulses at most ``4·(cp - D) + 8`` clocks after o_tim_vld. Because o_tim_vld comes no later than the end of U, this is
-  before the commit even when ``q = R``.
+  not taken at once, and training symbol 1 at N = 64 after the guard) the pairs that
+  have already arrived are worked off at that rate, and o_cpc_vld pulses at most
+  ``4·(cp - D) + 8`` clocks after o_tim_vld or after the previous symbol's
+  o_cpc_vld, whichever is later. Because o_tim_vld comes no later than the end of U,
+  this is before the commit even when ``q = R``.
 
 o_cpc_vld carries o_cpc_slot and ``o_cpc_idx = t``. A result that meets a commit in
 the same clock follows it in the next clock. A flush of the slot, or a new
@@ -439,9 +465,10 @@ STF. The large build adds one at N = 512, cp = 32.
 Two late_start cases at N = 64 give sync a start placed late, by 20 samples at
 cp = 16 and by 22 at cp = 8, as det places it after a gain step in the short
 training. In both the early window is turned down on its sp, the late window is not
-taken and the early window is taken as the third choice. The first path lay at the
-body start (cp = 16) and was held 2 samples after it (cp = 8), T lay 8 and 2 samples
-before the body, and every checked value matched the integer model in both builds.
+taken and the early window is taken as the third choice, and the guard lets it pass.
+The first path lay at the body start (cp = 16) and was held 2 samples after it
+(cp = 8), T lay 8 and 2 samples before the body, and every checked value matched the
+integer model in both builds.
 
 The off_start cases place A further off, each with its own random seed. Four place it
 late, three in the middle of the 128-sample STF and two early. Each must end with T
@@ -464,17 +491,41 @@ N/cp        A             T, make test        T, make test
 128/31      48 early      -15                 -15
 ==========  ============  ==================  ==================
 
-Two runs of make test BUILD=small TEST=sync with extra cases, which the testbench does
-not keep, measured the coherence test and its limit:
+The far_start cases place A 30 to 70 samples early at N = 64, cp = 16 and at
+N = 128, cp = 31, each with a random draw that took a partial overlap with the rules
+before the guard (T 48 to 77 samples before the body). They are checked as the
+off_start cases are.
 
-- 40 searches at 6 dB with one chain, the four-tap channel, N = 64 and 128 and A on
-  time all found T in the prefix. Their peaks reached 0.61 to 1.14 of Q.
-- 84 searches with A 30 to 70 samples early, in steps of 2, at 64/8, 64/16, 128/16
-  and 128/31 found T in the prefix 46 times and ended with no timing 32 times. Six
-  gave T 40 to 92 samples before the body. In five of them A lay 56 to 68 samples
-  early, so the body lay beyond the late window. In the sixth (128/16, A 44 early) a
-  partial overlap in the early window reached more than half of Q and was taken at
-  once.
+==========  ============  ==================  ==================
+N/cp        A             T, make test        T, make test
+                          BUILD=large         BUILD=small
+                          TEST=sync           TEST=sync
+==========  ============  ==================  ==================
+64/16       30 early      -8                  -8
+64/16       45 early      -8                  -8
+64/16       60 early      no timing           no timing
+64/16       70 early      no timing           no timing
+128/31      56 early      no timing           no timing
+==========  ============  ==================  ==================
+
+In the three cases without timing the guard saw the body's peak at 2.0 to 2.1 times
+the taken one.
+
+Runs of make test BUILD=small TEST=sync with extra cases, which the testbench does not
+keep, printed the window values of the integer model in every search, and we applied
+the search rules to them:
+
+- 390 searches at about 37 dB with A 30 to 70 samples early in steps of 2, at 64/8,
+  64/16, 128/16 and 128/31 with five draws each (64/8 only up to 58, because the
+  testbench starts the search later than that). The rules above gave T in the prefix
+  in 200 and no timing in 190. The rules without the strong test, the guard and the
+  coherence of the third choice gave T in the prefix in 231, no timing in 134 and a
+  wrong peak in 25. The partial overlaps that were taken reached 0.38 to 0.71 of Q.
+- 1,200 searches at 6 dB with one chain, the four-tap channel, N = 64 and 128, cp = 8
+  and 16, and A on time, 16 to 23 samples late or 16 to 45 early, 400 of each. The
+  rules above gave T in the prefix in 1,186 and no timing in 14, against 1,182, 13 and
+  5 wrong peaks before. With A on time both gave 396 of 399. Bodies' peaks reached
+  0.30 to 1.35 of Q, and 120 of the 399 with A on time took the late window.
 
 Two further cases at N = 64, cp = 16 put 20 samples at (-32768, -32768) in every
 chain ahead of the search window, under taps 0 to 7 with the signs (+1, -1) in
@@ -494,7 +545,8 @@ case does not check T against the prefix. In late_tie the same kind of sequence 
 at E + 36, and the template's last 16 taps are inverted, so the metric reaches P at
 E + 36 and E + 52 and P/2 at E - 12 and E + 20. The early window peaks before E - 8 at
 P/2 and is turned down, and the late window is clear and is taken on the first of its
-two equal peaks, which puts T 13 samples after the body's start. Three flush
+two equal peaks, which puts T 13 samples after the body's start. The sequence runs
+on past the guard's starts, where the metric reaches P and no more. Three flush
 cases (flush after the third window, flush_cpc during the prefix correlations and
 flush_search during the search) fail on any o_cpc_vld of the slot after the clock that
 follows its i_flush, and a flush during the search must give no timing, window or
@@ -524,8 +576,10 @@ lead_last, every window                lead 0, as the model         lead 0, as t
 cw_early, first path from body         0, 0, 0 at 64/16,            0, 0, 0 at 64/16
                                        5 at 512/32 (T = body - 11)
 cw_early, window taken                 late in all four             late in all three
-other cases, window taken              early, except one case of    early
-                                       the sweep
+other cases, window taken              early, except for A off      early, except for A off
+                                       the preamble, peak_tie,      the preamble, peak_tie
+                                       late_tie and 17 of the       and late_tie
+                                       sweep
 =====================================  ===========================  ===========================
 
 The twelve slips are sent in consecutive clocks, and the window moves stop at the
@@ -586,9 +640,12 @@ N        cp     cases                  first paths held       T before the body,
 Every case of the sweep found its timing point. The lowest peak to mean is 2.81, at
 N = 512, cp = 8 with mask 10, where the four taps reach 0.71 to 1.0 of the peak in M.
 It passes the 2.75 of step 2 for N >= 128 and would fail the 3 that step 2 keeps at
-N = 64. That case is also the only one of the sweep that took the late window,
-because its early window did not pass step 2. The windows without long training
-(2.53 and 2.46, the late window after the early one failed) are at N = 64. No case
+N = 64. That case took the late window, because its early window did not pass step
+2. In 16 further cases of the large build's sweep the early peak was good but not
+strong, because the four taps share the body's energy, and the early window was
+taken as the third choice after the late window and the guard. The windows without
+long training (2.53 and 2.46, the late window after the early one failed) are at
+N = 64. No case
 without long training runs at N >= 128, so how often such a window passes 2.75 has
 not been measured.
 
@@ -638,7 +695,7 @@ paths (delay: amplitude)           cp    backoff   f   l   D   fine error, make 
 =================================  ====  ========  ==  ==  ==  =================  =================
 
 f and l are given in samples from the body start. Over the other cases of make
-test BUILD=large TEST=sync (seed 1), lead_last and cw_early left out, D was the floor (l - f at most cp/4) in 74 of 139, the limit (l - f at least
+test BUILD=large TEST=sync (seed 1), lead_last, cw_early and far_start left out, D was the floor (l - f at most cp/4) in 74 of 139, the limit (l - f at least
 cp - 4) in 32 and l - f in 33. Where l - f went above the floor, a path or a metric
 sidelobe passed the threshold, up to 23 samples after the body start (the last tap
 is at 3) or up to 44 samples before it.
@@ -652,6 +709,6 @@ longest delay                                     make test           make test
 ================================================  ==================  ==================
 end of e_t to o_cpc_vld, timing known before      10 clocks           10 clocks
 the tail
-o_tim_vld to o_cpc_vld beyond ``4·(cp - D)``,     7 clocks            8 clocks
-timing known later
+o_tim_vld or the previous result to o_cpc_vld     7 clocks            8 clocks
+beyond ``4·(cp - D)``, timing known later
 ================================================  ==================  ==================

@@ -1205,11 +1205,13 @@ module tb_sync
                ));
         end
 
-        // o_cpc_vld after the end of the symbol, or after the timing result if that is later
+        // o_cpc_vld after the end of the symbol, or after the timing result or the previous
+        // symbol's result if that is later
         if (t < cpc_count) begin
           int from;
           int delay;
           from  = se_cycle[p+n_fft+cp-1] > tim_cycle ? se_cycle[p+n_fft+cp-1] : tim_cycle;
+          if (t > 0 && cpc_cycle[t-1] > from) from = cpc_cycle[t-1];
           delay = cpc_cycle[t] - from;
           if (tim_cycle < se_cycle[p+n_fft+skip]) begin
             if (delay > stream_delay_max) stream_delay_max = delay;
