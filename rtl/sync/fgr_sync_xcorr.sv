@@ -655,8 +655,8 @@ module fgr_sync_xcorr
   // A coherent early peak before the late window's first start and of at least 8/9 of the
   // late one keeps the late window out. At N = 64 a later training symbol can reach 0.9
   // of the body's peak despite its cover.
-  // A deferred early peak that would have been taken at once below 3/4 of Q also keeps
-  // the late window out unless the late peak is higher.
+  // A good early peak below 3/4 of Q also keeps the late window out unless the late peak
+  // is higher, so that data after a faded body does not win.
   // After the late window the early one stands in only with a clear and coherent peak at
   // least as high, so that it never wins with the short training over a body too weak to
   // pass.
@@ -727,24 +727,27 @@ module fgr_sync_xcorr
   // falls among them, and 1.25 otherwise.
   localparam int GUARD_W = METRIC_W + 3;
 
-  logic                 guard_evt;
-  logic                 guard_end;
-  logic                 guard_over;
-  logic    [SIDX_W-1:0] guard_diff;
-  logic    [       4:0] guard_step_r;  // one-hot stage marker after the guard's last start
-  metric_t              guard_max_r;
-  metric_t              guard_peak_r;
-  logic    [SIDX_W-1:0] guard_tim_r;
-  logic    [       6:0] guard_spread_r;
+  logic                  guard_evt;
+  logic                  guard_end;
+  logic                  guard_over;
+  logic    [ SIDX_W-1:0] guard_diff;
+  logic    [        4:0] guard_step_r;  // one-hot stage marker after the guard's last start
+  metric_t               guard_max_r;
+  metric_t               guard_peak_r;  // the taken peak P
+  logic    [ SIDX_W-1:0] guard_tim_r;
+  logic    [        6:0] guard_spread_r;
   logic    [GUARD_W-1:0] guard_scaled;
   logic    [GUARD_W-1:0] guard_limit;
 
-  assign guard_diff = m_sidx_r - (expect_r + SEARCH_END + GUARD_LEN);
-  assign guard_evt  = m_vld_r && m_last_r && late_r && !freeze_now
-                    && (state_r == S_CALC || state_r == S_GUARD)
-                    && (guard_diff[SIDX_W-1] || guard_diff == '0);
-  assign guard_end  = m_vld_r && m_last_r && state_r == S_GUARD && !guard_diff[SIDX_W-1]
-                    && guard_step_r == '0;
+  // metrics of the starts L2+1 to L2+GUARD_LEN
+  assign guard_diff   = m_sidx_r - (expect_r + SEARCH_END + GUARD_LEN);
+  assign guard_evt    = m_vld_r && m_last_r && late_r && !freeze_now
+                      && (state_r == S_CALC || state_r == S_GUARD)
+                      && (guard_diff[SIDX_W-1] || guard_diff == '0);
+  assign guard_end    = m_vld_r && m_last_r && state_r == S_GUARD && !guard_diff[SIDX_W-1]
+                      && guard_step_r == '0;
+
+  // 2·M >= 3·P at N = 64, 4·M >= 5·P otherwise
   assign guard_scaled = (i_cfg.fft_log2 == 4'd6) ? {2'b0, guard_max_r, 1'b0}
                                                  : {1'b0, guard_max_r, 2'b0};
   assign guard_limit  = (i_cfg.fft_log2 == 4'd6)
@@ -817,9 +820,9 @@ module fgr_sync_xcorr
       o_tim_end         <= '0;
       o_tim_spread      <= '0;
     end else begin
-      o_tim_vld  <= 1'b0;
-      o_tim_fail <= 1'b0;
-      calc_r     <= {calc_r[3:0], freeze_now};
+      o_tim_vld    <= 1'b0;
+      o_tim_fail   <= 1'b0;
+      calc_r       <= {calc_r[3:0], freeze_now};
       guard_step_r <= {guard_step_r[3:0], guard_end};
 
       case (state_r)
