@@ -134,8 +134,8 @@ the peaks of the early and the late window, the window is chosen in this order:
 - otherwise the late window, when it passes step 2 and is clear, unless the early
   window is coherent, its sp lies before the late window's first start and
   ``9·Pe >= 8·Pl``, or the early window is good and ``Pe >= Pl``
-- otherwise the early window, when it passes step 2, is clear and coherent and
-  ``Pe >= Pl``
+- otherwise the early window, when it is good, or when it passes step 2, is clear
+  and coherent and ``Pe >= Pl``
 
 The search fails when none of these holds. A peak taken after the late window (the
 second and third choices) is then held for the guard. With P the taken peak, the

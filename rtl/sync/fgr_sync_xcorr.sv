@@ -657,13 +657,14 @@ module fgr_sync_xcorr
   // of the body's peak despite its cover.
   // A good early peak below 3/4 of Q also keeps the late window out unless the late peak
   // is higher, so that data after a faded body does not win.
-  // After the late window the early one stands in only with a clear and coherent peak at
-  // least as high, so that it never wins with the short training over a body too weak to
-  // pass.
+  // After the late window a good early peak stands in, and any other early peak only when
+  // it is clear, coherent and at least as high as the late one, so that it never wins with
+  // the short training over a body too weak to pass.
   assign early_rules = late_r && early_coherent && {1'b0, early_peak_pos_r} < LATE_FIRST
                      && {4'b0, early_peak_r} + {1'b0, early_peak_r, 3'b0} >= {1'b0, peak_r, 3'b0};
   assign late_ok     = pass_r && clear_r && !early_rules && !(early_good && early_peak_r >= peak_r);
-  assign fallback_ok = early_pass_r && early_clear && early_coherent && early_peak_r >= peak_r;
+  assign fallback_ok = early_good
+                     || (early_pass_r && early_clear && early_coherent && early_peak_r >= peak_r);
 
   always_comb begin
     for (int j = 0; j < HALF; j++) begin

@@ -920,9 +920,10 @@ module tb_sync
           && !(early_coherent && early_sp < last_start - 63 && 9 * early_peak >= 8 * peak)
           && !(early_good && early_peak >= peak);
       late_taken++;
-      // a clear, passing and coherent early window stands in for the late one when its peak
-      // is as high
-      if (!pass_exp && early_pass && early_clear && early_coherent && early_peak >= peak) begin
+      // a good early window stands in for the late one, and a clear, passing and coherent
+      // one when its peak is as high
+      if (!pass_exp && (early_good || (early_pass && early_clear && early_coherent
+                                       && early_peak >= peak))) begin
         peak       = early_peak;
         sp         = early_sp;
         total      = early_total;
