@@ -198,7 +198,8 @@ samples early. The tests above keep the search off the wrong peaks in these case
   the prefix and the body. They reached 0.71 of Q at about 37 dB, while a body's peak
   lies near Q there, so an early window that is not strong waits for the late one. A
   good early peak that is not strong still keeps the late window out unless the late
-  peak is higher, so a faded body is not given up for data after it.
+  peak is higher, and it is taken as the third choice whenever the late window is
+  not, so a faded body is not given up for data after it.
 - When the body lies in the late window, its peak is higher than the partial
   overlaps and is taken there. When it lies beyond the late window, both windows hold
   only partial overlaps, and their peak can pass steps 1 and 2 and be clear. The
@@ -221,7 +222,9 @@ then stronger than the body, and a saturated run there does the same
 
 The search can still take a wrong peak in three cases:
 
-- A partial overlap in the early window reaches 3/4 of Q. The highest seen was 0.71.
+- A partial overlap reaches 3/4 of Q in the early window, or exceeds a faded body's
+  own peak in both windows. The highest overlap seen at about 37 dB was 0.71 of Q,
+  and at 6 dB one burst of 2,000 was taken this way (Results).
 - A is placed so early that the body's strongest path lies beyond the guard, more
   than ``71 + min(cp, 16)`` samples early.
 - A is placed so late that the body lies before the history, more than
@@ -668,15 +671,19 @@ Lowering r to 11 at N = 64 would have kept 5 of the 8 below the ratio. We left i
 margin, and in a shorter run of the same test the late window of a late start passed
 2.75 on training symbol 1 (2.97), which would have given T one symbol late.
 This trace was made before the third choice and the tests on P0, R and Q of the
-Search section were built, and it has not been repeated. On this revision make test BUILD=small TEST=detect_6db PLUSARGS="+bursts=2000
-+max_cycles=14000000" (seed 1) found 1,986 of 2,000 bursts, 1,985 of them with T in
-the prefix, and 13 ended TIMEOUT with NO_TIMING and one TRUNCATED. The burst outside
-the prefix had its start placed 9 samples early, as usual, but the early window's
-peak lay 11 samples before the body, where the template meets the body shifted
-through the prefix. That metric (0.70 of Q) exceeded the faded body's own peak, and
-step 4 then put T 26 samples before the body. make test BUILD=large TEST=detect_6db
-with the same options found 1,998 of 2,000 bursts, all with T in the prefix, and the
-other 2 ended TIMEOUT with NO_TIMING.
+Search section were built, and it has not been repeated.
+
+On this revision make test BUILD=small TEST=detect_6db PLUSARGS="+bursts=2000
++max_cycles=14000000" (seed 1) found 1,984 of 2,000 bursts, 1,983 of them with T in
+the prefix. These are the same bursts as without the strong test and the guard.
+Twelve ended TIMEOUT (11 with NO_TIMING) and four TRUNCATED. The burst outside the
+prefix had its start placed 9 samples early, as usual, but its peak lay 11 samples
+before the body, where the template meets the body shifted through the prefix. That
+metric (0.70 of Q) lies in both windows and exceeded the faded body's own peak, so it
+is still taken, and step 4 then put T 26 samples before the body. make test
+BUILD=large TEST=detect_6db with the same options found 1,998 of 2,000 bursts, all
+with T in the prefix, and the other 2 ended TIMEOUT with NO_TIMING. That run was made
+before the strong test and the guard and has not been repeated.
 
 Five fixed channels check the prefix skip D. All of them use N = 64, n_train = 2,
 fp_frac = 6 and fp_window = 16, and the first three also run through fgr_cfo at
