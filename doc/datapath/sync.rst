@@ -140,8 +140,9 @@ the peaks of the early and the late window, the window is chosen in this order:
 The search fails when none of these holds. A peak taken after the late window (the
 second and third choices) is then held for the guard. With P the taken peak, the
 search fails when one of the next 32 starts, L2+1 to L2+32, has
-``2·M(s) >= 3·P`` at N = 64 or ``4·M(s) >= 5·P`` at N >= 128. Steps 3 to 5 use
-L, P and sp of the taken window:
+``2·M(s) >= 3·P`` at N = 64 or ``8·M(s) >= 9·P`` at N >= 128. When the late window
+is taken (the second choice), the starts up to sp + 3 are left out of this test.
+Steps 3 to 5 use L, P and sp of the taken window:
 
 3. The candidate f1 is the earliest s in sp - fp_window to sp with
    ``16·M(s) > fp_frac·P``. sp itself always qualifies.
@@ -204,10 +205,21 @@ samples early. The tests above keep the search off the wrong peaks in these case
   overlaps and is taken there. When it lies beyond the late window, both windows hold
   only partial overlaps, and their peak can pass steps 1 and 2 and be clear. The
   guard then sees the body's own peak among the next 32 starts, which cover a
-  strongest path up to E + 71 + min(cp, 16), and the search fails. Coherence does not tell these peaks apart, because at 6 dB a faded body's
-  peak reached only 0.30 of Q. The margin of the guard is wider at N = 64 because
-  training symbol 1 of a start placed late falls among its starts, and there the
-  guard's starts reached 1.47 of the body's peak at 6 dB.
+  strongest path up to E + 71 + min(cp, 16), and the search fails. Coherence does not
+  tell these peaks apart, because at 6 dB a faded body's peak reached only 0.30 of Q.
+  The margin of the guard is wider at N = 64 because training symbol 1 of a start
+  placed late falls among its starts, and there the guard's starts reached 1.47 of
+  the body's peak at 6 dB. At larger N the guard's starts after a body hold only
+  data. In make test BUILD=small TEST=detect_6db PLUSARGS="+bursts=1500
+  +max_cycles=20000000" with the test's N set to 128 (a change that the test does not
+  keep), the 97 bursts that took the late window saw at most 0.70 of their peak there.
+  A body beyond the late window under a CW 4 dB below the burst reached only 1.24
+  times a sidelobe that the late window had taken, so the margin there is 1.125.
+- When the body's first path lies at the end of the late window and a stronger path
+  just beyond it, the late peak is that first path. The guard leaves out the three
+  starts after sp so that the stronger path does not turn the body down. No partial
+  overlap lies within three starts before a body, and the nearest one seen lay 11
+  starts before it.
 
 The short training's own metric sets the margins of both tests. In make test
 BUILD=small TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000" (6 dB, one
@@ -220,13 +232,15 @@ therefore cost a burst its timing, because the short training before the step is
 then stronger than the body, and a saturated run there does the same
 (full_scale_run in Results).
 
-The search can still take a wrong peak in three cases:
+The search can still take a wrong peak in four cases:
 
 - A partial overlap reaches 3/4 of Q in the early window, or exceeds a faded body's
   own peak in both windows. The highest overlap seen at about 37 dB was 0.71 of Q,
   and at 6 dB one burst of 2,000 was taken this way (Results).
 - A is placed so early that the body's strongest path lies beyond the guard, more
   than ``71 + min(cp, 16)`` samples early.
+- The body lies beyond the late window, and its peak stays below the guard's margin
+  over the taken peak (1.5 at N = 64, 1.125 at larger N).
 - A is placed so late that the body lies before the history, more than
   ``112 - min(cp, 16)`` samples late, which needs a long STF and a trigger late in
   it. A later training symbol in the windows is then turned down only by the repeat
@@ -513,6 +527,28 @@ N/cp        A             T, make test        T, make test
 
 In the three cases without timing the guard saw the body's peak at 2.0 to 2.1 times
 the taken one.
+
+The near_end cases put the body's first path (0.6) at L2 - 1 or L2 and its main path
+(1.0) two samples later, beyond the late window. The late window is taken on the
+first path, and the guard must leave the main path out. Each case must give T in the
+prefix.
+
+==========  ============  ==================  ==================
+N/cp        A             T, make test        T, make test
+                          BUILD=large         BUILD=small
+                          TEST=sync           TEST=sync
+==========  ============  ==================  ==================
+64/16       55 early      -12                 -14
+128/31      54 early      -27                 -27
+128/16      55 early      -15                 -15
+128/31      55 early      -26                 -26
+==========  ============  ==================  ==================
+
+In guard_copy (N = 128, cp = 8) the template's own signs are placed twice over the
+body, at ±4096 from E - 12 and at ±4864 from E + 52. The early window peaks before
+E - 8 and is turned down, and the late window takes the first copy. The second copy
+reaches 1.19 times it among the guard's starts, so the search must end without
+timing in both builds.
 
 Runs of make test BUILD=small TEST=sync with extra cases, which the testbench does not
 keep, printed the window values of the integer model in every search, and we applied

@@ -54,6 +54,7 @@ module fgr_sync_xcorr
   localparam logic [SIDX_W-1:0] EARLY_SHIFT = 24;  // late window end less early window end
   localparam int REPEAT_BASE = 63;  // history index of M(s - 64) when M(s) arrives
   localparam logic [SIDX_W-1:0] GUARD_LEN = 32;  // starts after the late window
+  localparam logic [CNT_W:0] GUARD_SKIP = 3;  // starts after a late peak left out
 
   typedef logic signed [U_W-1:0] pair_t;
   typedef logic signed [PART_W-1:0] part_t;
@@ -725,13 +726,21 @@ module fgr_sync_xcorr
   // When det places A far early the body can lie beyond the late window, which then
   // holds only partial overlaps, and the body's own peak among these starts turns the
   // search down. The margin is 1.5 at N = 64, where training symbol 1 of a late start
-  // falls among them, and 1.25 otherwise.
-  localparam int GUARD_W = METRIC_W + 3;
+  // falls among them, and 1.125 otherwise.
+  // A late peak at the window's end can be the body's first path with a stronger path
+  // just beyond L2, so the starts up to sp + GUARD_SKIP are left out when the late window
+  // is taken. No partial overlap lies that close before a body.
+  localparam int GUARD_W = METRIC_W + 4;
 
   logic                  guard_evt;
   logic                  guard_end;
   logic                  guard_over;
   logic    [ SIDX_W-1:0] guard_diff;
+  logic    [  CNT_W-1:0] guard_offset;  // s - L2 of the arriving start
+  logic                  guard_near;
+  logic                  guard_late_r;  // the late window was taken
+  metric_t               guard_far_r;  // largest M after sp + GUARD_SKIP
+  metric_t               guard_sel;
   logic    [        4:0] guard_step_r;  // one-hot stage marker after the guard's last start
   metric_t               guard_max_r;
   metric_t               guard_peak_r;  // the taken peak P
@@ -747,22 +756,29 @@ module fgr_sync_xcorr
                       && (guard_diff[SIDX_W-1] || guard_diff == '0);
   assign guard_end    = m_vld_r && m_last_r && state_r == S_GUARD && !guard_diff[SIDX_W-1]
                       && guard_step_r == '0;
+  assign guard_offset = CNT_W'(m_sidx_r - expect_r - SEARCH_END);
+  assign guard_near   = {1'b0, guard_offset} + (CNT_W + 1)'(TAPS - 1)
+                     <= {1'b0, peak_pos_r} + GUARD_SKIP;
+  assign guard_sel    = guard_late_r ? guard_far_r : guard_max_r;
 
-  // 2·M >= 3·P at N = 64, 4·M >= 5·P otherwise
-  assign guard_scaled = (i_cfg.fft_log2 == 4'd6) ? {2'b0, guard_max_r, 1'b0}
-                                                 : {1'b0, guard_max_r, 2'b0};
+  // 2·M >= 3·P at N = 64, 8·M >= 9·P otherwise
+  assign guard_scaled = (i_cfg.fft_log2 == 4'd6) ? {3'b0, guard_sel, 1'b0}
+                                                 : {1'b0, guard_sel, 3'b0};
   assign guard_limit  = (i_cfg.fft_log2 == 4'd6)
-                      ? {3'b0, guard_peak_r} + {2'b0, guard_peak_r, 1'b0}
-                      : {3'b0, guard_peak_r} + {1'b0, guard_peak_r, 2'b0};
+                      ? {4'b0, guard_peak_r} + {3'b0, guard_peak_r, 1'b0}
+                      : {4'b0, guard_peak_r} + {1'b0, guard_peak_r, 3'b0};
   assign guard_over   = guard_scaled >= guard_limit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       guard_max_r <= '0;
+      guard_far_r <= '0;
     end else if (freeze_now) begin
       guard_max_r <= '0;
-    end else if (guard_evt && macc_nxt > guard_max_r) begin
-      guard_max_r <= macc_nxt;
+      guard_far_r <= '0;
+    end else if (guard_evt) begin
+      if (macc_nxt > guard_max_r) guard_max_r <= macc_nxt;
+      if (!guard_near && macc_nxt > guard_far_r) guard_far_r <= macc_nxt;
     end
   end
 
@@ -812,6 +828,7 @@ module fgr_sync_xcorr
       calc_r            <= '0;
       guard_step_r      <= '0;
       guard_peak_r      <= '0;
+      guard_late_r      <= 1'b0;
       guard_tim_r       <= '0;
       guard_spread_r    <= '0;
       o_tim_vld         <= 1'b0;
@@ -859,7 +876,8 @@ module fgr_sync_xcorr
             state_r      <= S_IDLE;
           end
           if (calc_r[4] && late_r) begin
-            frozen_r <= 1'b0;
+            frozen_r     <= 1'b0;
+            guard_late_r <= late_ok;
             if (late_ok) begin
               guard_peak_r   <= peak_r;
               guard_tim_r    <= window_end - SIDX_W'(first_idx_r) - SIDX_W'(i_cfg.backoff);
@@ -956,6 +974,10 @@ module fgr_sync_xcorr
   a_guard_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(guard_step_r))
   else $error("fgr_sync_xcorr: guard ended twice");
+
+  a_guard_far_within :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) guard_far_r <= guard_max_r)
+  else $error("fgr_sync_xcorr: guard maximum after the late peak above the whole maximum");
 
   a_guard_after_late :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == S_GUARD |-> late_r)

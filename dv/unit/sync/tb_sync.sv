@@ -17,6 +17,7 @@ module tb_sync
   localparam int PATHS_LATER = 2;
   localparam int PATHS_SINGLE = 3;
   localparam int PATHS_WIDE = 4;
+  localparam int PATHS_NEAR = 5;
 
   // DUT
   logic                           clk;
@@ -182,6 +183,7 @@ module tb_sync
   int acq_early;  // det's start estimate before the first STF sample
   bit peak_tie;  // equal peaks in the late window
   bit late_tie;  // equal peaks in the late window, which is taken
+  bit guard_copy;  // a stronger copy of the template beyond the late window
 
   // recorded events
   int tim_count;
@@ -733,6 +735,10 @@ module tb_sync
         path_amp[0]  = 1.0;
         path_amp[14] = 0.8;
       end
+      PATHS_NEAR: begin
+        path_amp[0] = 0.6;
+        path_amp[2] = 1.0;
+      end
       default: begin
         path_amp[0] = 0.5;
         path_amp[5] = 1.0;
@@ -814,6 +820,25 @@ module tb_sync
         for (int c = 0; c < NUM_CHAINS; c++) begin
           raw_re[n][c] = n < tie_at ? 0 : (template_taps[2*((n-tie_at)%16)] ? -4096 : 4096);
           raw_im[n][c] = n < tie_at ? 0 : (template_taps[2*((n-tie_at)%16)+1] ? -4096 : 4096);
+        end
+      end
+    end
+
+    if (guard_copy) begin
+      // The template's own signs at +-4096 from E - 12 and at +-4864 from E + 52, with zeros
+      // back to E - 212. At cp = 8 the early window peaks at E - 12, before E - 8, and is
+      // turned down. The late window is clear and takes the first copy, and the second copy
+      // among the guard's starts reaches 76/64 = 1.19 of it, which the guard must catch.
+      int copy_at;
+      copy_at = burst_start - acq_early + 16 * STF_REPS + cp - 12;
+      for (int n = copy_at - 200; n < copy_at + 128; n++) begin
+        int t;
+        int amp;
+        t   = (n - copy_at) % 64;
+        amp = n < copy_at ? 0 : (n < copy_at + 64 ? 4096 : 4864);
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          raw_re[n][c] = template_taps[2*t] ? -amp : amp;
+          raw_im[n][c] = template_taps[2*t+1] ? -amp : amp;
         end
       end
     end
@@ -931,13 +956,15 @@ module tb_sync
         fallback   = 1'b1;
         fallback_taken++;
       end
-      // the next 32 starts must stay below 1.5 times the peak at N = 64 and 1.25 otherwise
+      // the next 32 starts must stay below 1.5 times the peak at N = 64 and 1.125 otherwise,
+      // leaving out the three after a late peak
       guarded   = pass_exp;
       guard_max = 0;
       for (int s = last_start + 1; s <= last_start + 32; s++) begin
+        if (!fallback && s <= sp + 3) continue;
         if (metric(s) > guard_max) guard_max = metric(s);
       end
-      if (pass_exp && (log2n == 6 ? 2 * guard_max >= 3 * peak : 4 * guard_max >= 5 * peak)) begin
+      if (pass_exp && (log2n == 6 ? 2 * guard_max >= 3 * peak : 8 * guard_max >= 9 * peak)) begin
         pass_exp = 1'b0;
         $display("MEASURE %s_guard %0d, %0.2f of the peak", label, guard_max,
                  real'(guard_max) / peak);
@@ -1044,8 +1071,9 @@ module tb_sync
       into_prefix_max = (body_start - t_exp > into_prefix_max) ? body_start - t_exp : into_prefix_max;
       sweep_cases++;
     end
-    // peak_tie and late_tie put their own sequence over the body, so T has no prefix to lie in
-    if (!peak_tie && !late_tie && (t_exp <= body_start - cp || t_exp > body_start)) begin
+    // peak_tie, late_tie and guard_copy put their own sequence over the body, so T has no
+    // prefix to lie in
+    if (!peak_tie && !late_tie && !guard_copy && (t_exp <= body_start - cp || t_exp > body_start)) begin
       fail($sformatf(
            "%s: timing point %0d outside the prefix of the body at %0d", label, t_exp, body_start));
     end
@@ -1302,6 +1330,8 @@ module tb_sync
       '{7, 31, 48}
   };
   // log2 N, cp, acq_early and the draw of the starts placed far early
+  // log2 N, cp and acq_early of the bodies at the late window's end
+  int near_list[4][3] = '{'{6, 16, 55}, '{7, 31, 54}, '{7, 16, 55}, '{7, 31, 55}};
   int far_list[5][4] = '{
       '{6, 16, 30, 319},
       '{6, 16, 45, 201},
@@ -1342,6 +1372,7 @@ module tb_sync
     acq_early  = 8;
     peak_tie   = 1'b0;
     late_tie   = 1'b0;
+    guard_copy = 1'b0;
     for (int i = 0; i < 3; i++) rd_pend[i] = 1'b0;
     repeat (5) @(posedge clk);
 
@@ -1517,6 +1548,17 @@ module tb_sync
     run_case(6, 16, 2, 3, 0, 1'b1, 505, "late_tie");
     late_tie = 1'b0;
 
+    // STRONGER COPY BEYOND THE LATE WINDOW
+    // At N >= 128 the guard turns the late window's peak down when a later start reaches
+    // 9/8 of it.
+    if (FFT_LOG2_MAX >= 7) begin
+      void'($urandom(seed * 7919 + 2));
+      guard_copy = 1'b1;
+      run_case(7, 8, 2, 3, 0, 1'b1, 480 - acq_early, "guard_copy");
+      guard_copy = 1'b0;
+      if (tim_ok != 0) fail($sformatf("guard_copy: T %0d from the weaker copy", tim_value));
+    end
+
     // START FAR EARLY
     // det places A 30 to 70 samples early, so the body lies in the late window or beyond
     // it, and the windows hold partial overlaps of the template with the short training
@@ -1542,6 +1584,32 @@ module tb_sync
                  acq_early, tim_value - body_start);
       end else begin
         $display("MEASURE far_start_n%0d_cp%0d_early%0d no timing", 1 << log2n, cp, acq_early);
+      end
+    end
+    acq_early = 8;
+
+    // BODY AT THE LATE WINDOW'S END
+    // The first path (0.6) lies at L2 - 1 or L2 and the main path (1.0) two samples later,
+    // beyond the late window. The late peak is the first path, and the guard must not turn
+    // it down for the main path.
+    foreach (near_list[i]) begin
+      int log2n;
+      int cp;
+      log2n = near_list[i][0];
+      cp = near_list[i][1];
+      acq_early = near_list[i][2];
+      if (log2n > FFT_LOG2_MAX) continue;
+      void'($urandom(log2n * 100000 + cp * 1000 + acq_early + 900));
+      run_case(log2n, cp, 2, 3, i % 2, 1'b1, 480 - acq_early, $sformatf(
+               "near_end_n%0d_cp%0d_early%0d", 1 << log2n, cp, acq_early), .paths(PATHS_NEAR));
+      if (tim_ok == 0) begin
+        fail($sformatf("near_end %0d: no timing for the body at the late window's end", i));
+      end else if (tim_value <= body_start - cp || tim_value > body_start) begin
+        fail($sformatf("near_end %0d: T %0d outside the prefix of the body at %0d", i, tim_value,
+                       body_start));
+      end else begin
+        $display("MEASURE near_end_n%0d_cp%0d_early%0d T %0d from the body", 1 << log2n, cp,
+                 acq_early, tim_value - body_start);
       end
     end
     acq_early = 8;
