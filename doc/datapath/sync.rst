@@ -525,7 +525,7 @@ N/cp        A             T, make test        T, make test
 128/31      56 early      no timing           no timing
 ==========  ============  ==================  ==================
 
-In the three cases without timing the guard saw the body's peak at 2.0 to 2.1 times
+In the cases without timing the guard saw the body's peak at 2.0 to 2.2 times
 the taken one.
 
 The near_end cases put the body's first path (0.6) at L2 - 1 or L2 and its main path
@@ -552,7 +552,8 @@ timing in both builds.
 
 Runs of make test BUILD=small TEST=sync with extra cases, which the testbench does not
 keep, printed the window values of the integer model in every search, and we applied
-the search rules to them:
+the search rules to them. These runs were made with the guard at 1.25 for N >= 128
+and without its three left-out starts, and they have not been repeated:
 
 - 390 searches at about 37 dB with A 30 to 70 samples early in steps of 2, at 64/8,
   64/16, 128/16 and 128/31 with five draws each (64/8 only up to 58, because the
