@@ -213,8 +213,9 @@ samples early. The tests above keep the search off the wrong peaks in these case
   data. In make test BUILD=small TEST=detect_6db PLUSARGS="+bursts=1500
   +max_cycles=20000000" with the test's N set to 128 (a change that the test does not
   keep), the 97 bursts that took the late window saw at most 0.70 of their peak there.
-  A body beyond the late window under a CW 4 dB below the burst reached only 1.24
-  times a sidelobe that the late window had taken, so the margin there is 1.125.
+  In make test BUILD=small TEST=timing_early_cw_strong a body beyond the late window
+  under a CW 4 dB below the burst reached only 1.24 times a sidelobe that the late
+  window had taken, so the margin there is 1.125.
 - When the body's first path lies at the end of the late window and a stronger path
   just beyond it, the late peak is that first path. The guard leaves out the three
   starts after sp so that the stronger path does not turn the body down. No partial
