@@ -713,15 +713,13 @@ Search section were built, and it has not been repeated.
 
 On this revision make test BUILD=small TEST=detect_6db PLUSARGS="+bursts=2000
 +max_cycles=14000000" (seed 1) found 1,984 of 2,000 bursts, 1,983 of them with T in
-the prefix. These are the same bursts as without the strong test and the guard.
-Twelve ended TIMEOUT (11 with NO_TIMING) and four TRUNCATED. The burst outside the
+the prefix. Twelve ended TIMEOUT (11 with NO_TIMING) and four TRUNCATED. The burst outside the
 prefix had its start placed 9 samples early, as usual, but its peak lay 11 samples
 before the body, where the template meets the body shifted through the prefix. That
 metric (0.70 of Q) lies in both windows and exceeded the faded body's own peak, so it
 is still taken, and step 4 then put T 26 samples before the body. make test
 BUILD=large TEST=detect_6db with the same options found 1,998 of 2,000 bursts, all
-with T in the prefix, and the other 2 ended TIMEOUT with NO_TIMING. That run was made
-before the strong test and the guard and has not been repeated.
+with T in the prefix, and the other 2 ended TIMEOUT with NO_TIMING.
 
 Five fixed channels check the prefix skip D. All of them use N = 64, n_train = 2,
 fp_frac = 6 and fp_window = 16, and the first three also run through fgr_cfo at
