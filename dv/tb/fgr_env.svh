@@ -305,6 +305,10 @@ class fgr_env;
       "noise_7db":      test_noise_7db();
       "cut_no_room":    test_cut_no_room();
       "sat_span":       test_sat_span();
+      "timing_early_cw": test_timing_early_cw();
+      "timing_early_cw_strong": test_timing_early_cw_strong();
+      "timing_early_noise": test_timing_early_noise();
+      "timing_cw_scan": test_timing_cw_scan();
       default: begin
         if (test.len() > 5 && test.substr(0, 4) == "case_") test_case(test.substr(5, test.len() - 1));
         else fail("unknown test");
@@ -809,4 +813,5 @@ class fgr_env;
   `include "dv/tb/fgr_env_sat.svh"
   `include "dv/tb/fgr_env_noise.svh"
   `include "dv/tb/fgr_env_cut.svh"
+  `include "dv/tb/fgr_env_start.svh"
 endclass
