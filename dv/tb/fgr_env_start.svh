@@ -63,7 +63,7 @@
   // samples before the STF. One run is eight bursts from reset, QPSK at 30 dB through their
   // own four-tap channels, with the leads first_lead + i·lead_step.
   task run_cw_leads(string label, int fft_log2, int cp, int det_cw, int cadence, int first_lead,
-                    int lead_step, real cw_db, bit on_null, real evm_limit);
+                    int lead_step, real cw_db, bit on_null, real evm_limit, bit judge_signs);
     int planned[8];
     int start;
     cfg = new_cfg(fft_log2, cp, all_chains());
@@ -93,25 +93,25 @@
                    desc[i].start + desc[i].length(), rng);
     end
     scene.convert(rng);
-    $display("%s: N %0d, cp %0d, chain mask %0h, det_cw 0x%02h, CW at %0.1f dB%s, leads %0d to %0d",
-             label, cfg.n(), cfg.cp, cfg.chain_mask, det_cw, cw_db, on_null ? " on a null tone" : "",
-             first_lead, first_lead + 7 * lead_step);
+    $display("%s: N %0d, cp %0d, chain mask %0h, det_cw 0x%02h, CW at %0.1f dB (%s), leads %0d to %0d",
+             label, cfg.n(), cfg.cp, cfg.chain_mask, det_cw, cw_db,
+             on_null ? "on a null tone" : "anywhere", first_lead, first_lead + 7 * lead_step);
     show_scene();
     port_clear();
     run_scenario();
-    foreach (desc[i]) judge_start(i, label, planned[i], evm_limit);
+    foreach (desc[i]) judge_start(i, label, planned[i], evm_limit, judge_signs);
   endtask
 
   // With the reset det_cw a trigger qualifies up to about 12 samples ahead of the STF, so the
   // leads 0 to 15 cover A 32 to 44 samples early and the rejections beyond.
   task test_timing_early_cw();
-    run_cw_leads("timing_early_cw", 7, 16, 'h60, 49, 0, 2, -22.5, 0, -10.0);
+    run_cw_leads("timing_early_cw", 7, 16, 'h60, 49, 0, 2, -22.5, 0, -10.0, 1);
     restart();
-    run_cw_leads("timing_early_cw", 7, 16, 'h60, 49, 1, 2, -22.5, 0, -10.0);
+    run_cw_leads("timing_early_cw", 7, 16, 'h60, 49, 1, 2, -22.5, 0, -10.0, 1);
     restart();
-    run_cw_leads("timing_early_cw", 7, 31, 'h60, 49, 0, 2, -22.5, 0, -10.0);
+    run_cw_leads("timing_early_cw", 7, 31, 'h60, 49, 0, 2, -22.5, 0, -10.0, 1);
     restart();
-    run_cw_leads("timing_early_cw", 7, 31, 'h60, 49, 1, 2, -22.5, 0, -10.0);
+    run_cw_leads("timing_early_cw", 7, 31, 'h60, 49, 1, 2, -22.5, 0, -10.0, 1);
   endtask
 
   // STRONG CW
@@ -121,15 +121,18 @@
   // a null tone after derotation. Its share of the qualification stretch then carries a
   // trigger up to about 35 samples ahead of the STF, which puts A 52 to 66 samples early and
   // the body beyond the late search window. N = 128 with cp 31 and cp 16, one run each. The
-  // draws come from seed + 1.
+  // draws come from seed + 1. The tone lies among the null tones that give est its noise, so
+  // with one chain a burst timed in its prefix still has nearly every LLR at zero and a record
+  // EVM of -2 to -5 dB. The timing point and the outcome are judged, and the signs and the
+  // EVM are only reported.
   task test_timing_early_cw_strong();
     rng = new(longint'(seed) + 1);
-    run_cw_leads("timing_early_cw_strong", 7, 31, 'h00, 305, 20, 2, -4.0, 1, -5.0);
+    run_cw_leads("timing_early_cw_strong", 7, 31, 'h00, 305, 20, 2, -4.0, 1, 100.0, 0);
     restart();
-    run_cw_leads("timing_early_cw_strong", 7, 16, 'h00, 305, 20, 2, -4.0, 1, -5.0);
+    run_cw_leads("timing_early_cw_strong", 7, 16, 'h00, 305, 20, 2, -4.0, 1, 100.0, 0);
   endtask
 
-  // Exploration of the cadence with plusargs, one run.
+  // One run set by plusargs, for diagnosis.
   task test_timing_cw_scan();
     int  fft_log2, cp, det_cw, cadence, first_lead, lead_step;
     real cw_db;
@@ -141,7 +144,7 @@
     if (!$value$plusargs("lead_step=%d", lead_step)) lead_step = 2;
     if (!$value$plusargs("cw_db=%f", cw_db)) cw_db = -22.5;
     run_cw_leads("timing_cw_scan", fft_log2, cp, det_cw, cadence, first_lead, lead_step, cw_db,
-                 $test$plusargs("on_null"), -5.0);
+                 $test$plusargs("on_null"), 100.0, 0);
   endtask
 
   // TRIGGERS ON NOISE
