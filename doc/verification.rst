@@ -1556,6 +1556,101 @@ interface, and ``sat_in_acq`` checks the same rule against the model.
 ``early_loss_train`` reported its failure on the scoreboard, because the model
 predicts the rules of the documents there.
 
+Early start tests
+~~~~~~~~~~~~~~~~~
+
+These tests live in ``dv/tb/fgr_env_start.svh`` and are in both lists. They make det
+place a burst's start A early, by a trigger ahead of the short training that the
+training then qualifies. The body of training symbol 0 then lies s0 - A samples after
+the expected body ``E = A + 16·stf_reps + cp`` of the timing search, with s0 the first
+STF sample. A DONE record must have its timing point inside the prefix, taken from
+the record's sample index as in ``detect_6db``, and every other record must be TIMEOUT
+with cause NO_TIMING. The scoreboard compares every LLR and record field with the
+model as well.
+
+A tone before the burst makes det trigger at the first armed sample of the window
+and then at a fixed cadence, every 49 sample times with the reset det_cw, where each
+trigger is rejected, and every 305 with det_cw = 0, where each qualifies and holds
+the plateau for 256. The window start therefore sets a trigger t at a chosen lead
+ahead of the STF, and A = t - 32. Each burst prints this planned A and the A of the
+trigger that the model takes. The two agreed for every burst whose trigger ahead of
+the STF qualified.
+
+A trigger k samples ahead of the STF qualifies only while the lag-16 sum R over the
+48-sample stretch reaches half of its power S. The stretch holds 32 - k products
+inside the STF and 48 - k STF samples, so with a weak tone k stays below 16 and A at
+most 47 samples early, inside the late search window. A tone with the training's own
+lag-16 phase adds as much to R as to S and carries k to about 16/(1 - ρ), with ρ the
+tone's power over the burst's, which is how ``timing_early_cw_strong`` puts the body
+beyond the late window.
+
+=======================  =====================================================
+test                     stimulus and checks
+=======================  =====================================================
+timing_early_cw          N = 128, cp 16 and 31, every chain, eight QPSK bursts
+                         per run at 30 dB through four-tap Rayleigh draws, CFO
+                         within ±50 kHz, a tone 22.5 dB below the burst from
+                         1,700 samples before it, triggers 0 to 15 samples
+                         ahead of the STF (four runs); each DONE with its timing
+                         point in the prefix, at most half of the LLRs zero and
+                         a quarter of the others of wrong sign, and an EVM below
+                         -10 dB, or TIMEOUT NO_TIMING
+timing_early_cw_strong   as above with det_cw = 0 and the tone 4 dB below the
+                         burst at ±8.75 MHz plus the burst's CFO, which gives it
+                         the training's lag-16 phase and puts it on a null tone
+                         after derotation, triggers 20 to 34 samples ahead of
+                         the STF, cp 31 and 16 (one run each, draws from seed +
+                         1); each DONE with its timing point in the prefix, or
+                         TIMEOUT NO_TIMING
+timing_early_noise       N = 64, cp 16, chain 0, 100 QPSK bursts at 8 dB through
+                         four-tap channels of unit energy, CFO within ±100 kHz,
+                         det_thresh 0x18, each window opening 60 to 130 samples
+                         before the STF; each DONE with its timing point in the
+                         prefix and an EVM below -3 dB, or TIMEOUT NO_TIMING
+=======================  =====================================================
+
+The strong tone enters est's noise on the null tones, so with one chain a burst
+timed inside its prefix still has nearly every LLR at zero and an EVM of -2 to -5
+dB. ``timing_early_cw_strong`` therefore judges only the timing point and the
+outcome. At 8 dB a burst in a fade can have a fifth to half of its LLR signs wrong
+with its timing in the prefix and every LLR equal to the model, so
+``timing_early_noise`` reports the signs without judging them. A trigger on noise
+needs one chain, because over four chains the noise never reaches the periodic half
+of the second trigger rule, and at 0x18 only 5 of the 100 bursts got a start 20 or
+more samples early (23 to 37).
+
+We ran the three tests with seed 1 on this revision before and after the guard of
+the timing search (``make test BUILD=large|small TEST=<test>``).
+
+=======================  =========================================  =========================================
+test                     before the guard                           after the guard
+=======================  =========================================  =========================================
+timing_early_cw          pass in both builds, A 32 to 44 samples    pass in both builds
+                         early, every burst DONE at T = body - 8
+timing_early_cw_strong   fail in both builds: large, A 62 early,    fail in both builds: large, the burst
+                         DONE with T = body - 100 and 65 of 120     with A 62 early ends TIMEOUT NO_TIMING,
+                         signs wrong; small, five DONE with T 39,   and only the scoreboard fails it; small,
+                         39, 71, 100 and 100 samples before the     A 62 early still DONE with T = body -
+                         body (A 56 to 66 early)                    100, and A 54 early, DONE at T = body -
+                                                                    7 before, ends TRUNCATED LOST with a
+                                                                    timing point 539 samples after the
+                                                                    body
+timing_early_noise       pass in both builds, 5 of 100 bursts 23    pass in both builds
+                         to 37 samples early
+=======================  =========================================  =========================================
+
+The model predicts the search without the guard, so after the guard the scoreboard
+fails every burst whose outcome the guard changes (one record in the large build,
+five in the small build). With +trace_events the small build shows both failures.
+For A 62 early the early window's peak at E - 8, 70 samples before the body, was
+taken after the late window, and the guard let it pass, so the body's own peak stayed
+below 5/4 of a partial overlap. For A 54 early the guard turned the first search
+down. det then triggered twice more on the tone, which det_cw = 0 lets qualify, at
+262 and 549 samples after s0, and the second search took a peak in the burst's data.
+
+The longest run took 18 s (``timing_early_noise``, large build), and
+``timing_early_cw_strong`` took 8 s (large) and 4 s (small).
+
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~
 
