@@ -1645,8 +1645,9 @@ five in the small build). With +trace_events the small build shows both failures
 For A 62 early the early window's peak at E - 8, 70 samples before the body, was
 taken after the late window, and the guard let it pass, so the body's own peak stayed
 below 5/4 of a partial overlap. For A 54 early the guard turned the first search
-down. det then triggered twice more on the tone, which det_cw = 0 lets qualify, at
-262 and 549 samples after s0, and the second search took a peak in the burst's data.
+down. det then qualified twice more on the tone, which det_cw = 0 allows, with
+starts 262 and 549 samples after s0, and the second search took a peak in the
+burst's data.
 
 The longest run took 18 s (``timing_early_noise``, large build), and
 ``timing_early_cw_strong`` took 8 s (large) and 4 s (small).
