@@ -9,11 +9,10 @@
     return desc[index].start - int'(model.all[index].trig_start);
   endfunction
 
-  // DONE with its timing point in the prefix, every symbol delivered, at most half of the LLRs
-  // zero and a quarter of the others of wrong sign, and a record EVM below evm_limit, or
-  // TIMEOUT NO_TIMING. The margins leave room for tones in a fade at 6 dB, while a burst timed
-  // from the wrong peak has about half of its signs wrong. The scoreboard still checks each LLR against the
-  // model.
+  // DONE with its timing point in the prefix, every symbol delivered, a record EVM below
+  // evm_limit and, with judge_signs, at most half of the LLRs zero and a quarter of the others
+  // of wrong sign, or TIMEOUT NO_TIMING. A burst timed from a wrong peak has about half of its
+  // signs wrong. The scoreboard still checks each LLR against the model.
   function void judge_start(int index, string label, int planned, real evm_limit,
                             bit judge_signs = 1);
     fgr_record got;
@@ -57,10 +56,9 @@
   endfunction
 
   // CW CADENCE
-  // A tone 22.5 dB below the burst from 1,700 samples before it makes det trigger at the
-  // window start and again every cadence sample times, each trigger rejected as CW. The window
-  // start puts one trigger at s0 - lead, and when the training qualifies it, A lies lead + 32
-  // samples before the STF. One run is eight bursts from reset, QPSK at 30 dB through their
+  // A tone cw_db below the burst from 1,700 samples before it makes det trigger at the window
+  // start and again every cadence sample times. The window start puts one trigger at
+  // s0 - lead, and when the training qualifies it, A lies lead + 32 samples before the STF. One run is eight bursts from reset, QPSK at 30 dB through their
   // own four-tap channels, with the leads first_lead + i·lead_step.
   task run_cw_leads(string label, int fft_log2, int cp, int det_cw, int cadence, int first_lead,
                     int lead_step, real cw_db, bit on_null, real evm_limit, bit judge_signs);
