@@ -262,13 +262,21 @@ The timing search follows the Search section of the sync notes. For each of its 
 windows the model forms P, sp and ΣM, the prior P0 over the starts from L1 - 127 to
 L - 64, the repeat ``R = M(sp - N - cp)`` at N = 64 and the energy Q(sp) of the
 reduced samples of the chains enabled in the active bank. A start before sample
-time 0 has M = 0 and adds nothing to Q. The early window is decided at L1 + 65.
-When it is turned down, its Pe, sp, coherence and whether it passed step 2 and was
-clear are kept, and the late decision at L2 + 65 takes the late window, the early
-one as the third choice, or reports the failure. Steps 3 to 5 and the prefix skip D
-then use P and sp of the taken window, with the last path searched from sp to L1.
+time 0 has M = 0 and adds nothing to Q. The early window is decided at L1 + 65 and
+taken there when it is good and strong. Otherwise its Pe, sp, coherence, whether it
+is good and whether it passed step 2 and was clear are kept. The late decision at
+L2 + 65 then holds the late peak (second choice) or the early one (third choice) for
+the guard, or reports the failure. A held peak is compared with M of the starts
+L2 + 1 to L2 + 32, and the timing or the failure is reported at L2 + 97. Steps 3 to
+5 and the prefix skip D use P and sp of the taken window, with the last path
+searched from sp to L1.
 
-Two points of the rule are read literally:
+The prefix correlation of each training symbol is formed at the first sample time
+after U that is at or after the end of its body e_t, so every correlation that the
+timing overtakes, training symbol 1 at N = 64 after the guard included, waits for
+it. The model keeps the sample time of each correlation and not its clock.
+
+Three points of the rule are read literally:
 
 - The late window is ruled out by a coherent early peak ahead of it that reaches 8/9
   of Pl, also when that early window failed step 2 or was not clear. The notes name
@@ -276,6 +284,8 @@ Two points of the rule are read literally:
   step 2 and clearness again before the early window is taken.
 - Pl in the third choice is the late window's peak whether or not that window passed
   step 2, because the notes compare the two peaks without a condition.
+- A held peak that the guard turns down gives o_tim_fail at L2 + 97 and not at the
+  start that beat it, because the notes set L to L2 + 32 whenever a peak is held.
 
 Signal loss follows the ctl section exactly. The block energies are summed from the
 fe output of the enabled chains (``q = x >>> 4``), Θ is 16 times the sum of the

@@ -7,12 +7,17 @@ class fgr_model_burst;
   longint              trig_start;        // estimated preamble start A
   longint              qual_n;
   longint              e_body;            // expected start of training body 0
-  longint              l_early;           // last start of the early search window
-  longint              l_end;             // last start of the last search window
+  longint              l_early;           // last start of the early search window L1
+  longint              l_late;            // last start of the late search window L2
+  longint              l_end;             // last start that the search reads
   longint              early_peak;        // early window kept for the late decision
   longint              early_sp;
   bit                  early_coherent;
   bit                  early_usable;      // passed step 2 and clear
+  bit                  early_good;        // usable, coherent and not before E - 8
+  bit                  guarded;           // a peak is held for the guard
+  longint              held_peak;
+  longint              held_sp;
   longint              u_tim;             // sample time the timing result is out
   longint              tim_clock;         // clock of the timing result, 4 per sample time
   int                  skip;              // leading prefix samples left out of the correlation
@@ -410,7 +415,8 @@ class fgr_model;
 
     // TIMING, WINDOWS, PREFIX CORRELATION
     if (acq != null && n == acq.l_early + 65) early_window(n);
-    if (acq != null && n == acq.l_end + 65) late_window(n);
+    if (acq != null && n == acq.l_late + 65) late_window(n);
+    if (acq != null && acq.guarded && n == acq.l_end + 65) guard(n);
     foreach (flight[i]) if (flight[i].slot == 0) windows(flight[i], n);
     foreach (flight[i]) if (flight[i].slot == 1) windows(flight[i], n);
     while (slot0_clocks.size() > 0 && slot0_clocks[0] < 4 * n) void'(slot0_clocks.pop_front());
@@ -581,8 +587,11 @@ class fgr_model;
     head.qual_n     = n;
     head.e_body     = trig_taken_start + 16 * cfg.stf_reps + cfg.cp;
     head.l_early    = head.e_body + 15 + ((cfg.cp < 16) ? cfg.cp : 16);
-    head.l_end      = head.l_early + 24;
+    head.l_late     = head.l_early + 24;
+    head.l_end      = head.l_late;
     head.early_usable = 0;
+    head.early_good   = 0;
+    head.guarded      = 0;
     head.cut_at     = -1;
     head.freeze_index = freeze_off_q.size() - 1;
     head.hold_index   = hold_off_q.size() - 1;
@@ -742,45 +751,71 @@ class fgr_model;
 
   // EARLY WINDOW
   function void early_window(longint n);
-    longint peak, sp, sum;
-    bit     passes, clear, coherent;
+    longint peak, sp, sum, energy;
+    bit     passes, clear, coherent, strong_peak;
     window_peak(acq.l_early, peak, sp, sum);
-    passes   = peak_passes(peak, sum);
-    clear    = window_clear(acq.l_early, peak, sp);
-    coherent = 2 * peak > window_energy(sp);
+    energy      = window_energy(sp);
+    passes      = peak_passes(peak, sum);
+    clear       = window_clear(acq.l_early, peak, sp);
+    coherent    = 2 * peak > energy;
+    strong_peak = 4 * peak > 3 * energy;
     if (trace)
       $display("model %0d: early window E %0d L %0d peak %0d at %0d, sum %0d, P0 %0d R %0d Q %0d",
                n, acq.e_body, acq.l_early, peak, sp, sum, window_prior(acq.l_early),
-               window_repeat(sp), window_energy(sp));
-    if (passes && clear && coherent && sp >= acq.e_body - 8) begin
-      acq.l_end = acq.l_early;
-      timing(n, peak, sp);
-      return;
-    end
+               window_repeat(sp), energy);
     acq.early_peak     = peak;
     acq.early_sp       = sp;
     acq.early_coherent = coherent;
     acq.early_usable   = passes && clear;
+    acq.early_good     = passes && clear && coherent && sp >= acq.e_body - 8;
+    if (acq.early_good && strong_peak) begin
+      acq.l_end = acq.l_early;
+      timing(n, peak, sp);
+    end
   endfunction
 
-  // LATE WINDOW OR FALLBACK
-  // The timing of an early window taken here is still reported at the late window's
-  // clock, so L stays L2.
+  // LATE WINDOW
+  // Both later choices hold their peak for the guard, so L moves to L2 + 32.
   function void late_window(longint n);
     longint peak, sp, sum;
-    bit     ahead;
-    window_peak(acq.l_end, peak, sp, sum);
-    ahead = acq.early_coherent && acq.early_sp < acq.l_end - 63 &&
-            9 * acq.early_peak >= 8 * peak;
+    bit     ahead, outweighed;
+    window_peak(acq.l_late, peak, sp, sum);
+    ahead      = acq.early_coherent && acq.early_sp < acq.l_late - 63 &&
+                 9 * acq.early_peak >= 8 * peak;
+    outweighed = acq.early_good && acq.early_peak >= peak;
     if (trace)
       $display("model %0d: late window L %0d peak %0d at %0d, sum %0d, P0 %0d R %0d, ahead %0d", n,
-               acq.l_end, peak, sp, sum, window_prior(acq.l_end), window_repeat(sp), ahead);
-    if (peak_passes(peak, sum) && window_clear(acq.l_end, peak, sp) && !ahead)
-      timing(n, peak, sp);
-    else if (acq.early_usable && acq.early_peak >= peak)
-      timing(n, acq.early_peak, acq.early_sp);
+               acq.l_late, peak, sp, sum, window_prior(acq.l_late), window_repeat(sp), ahead);
+    if (peak_passes(peak, sum) && window_clear(acq.l_late, peak, sp) && !ahead && !outweighed)
+      hold_peak(peak, sp);
+    else if (acq.early_good ||
+             (acq.early_usable && acq.early_coherent && acq.early_peak >= peak))
+      hold_peak(acq.early_peak, acq.early_sp);
     else
       timing_failed(n);
+  endfunction
+
+  function void hold_peak(longint peak, longint sp);
+    acq.guarded   = 1;
+    acq.held_peak = peak;
+    acq.held_sp   = sp;
+    acq.l_end     = acq.l_late + 32;
+  endfunction
+
+  // GUARD
+  function void guard(longint n);
+    for (longint s = acq.l_late + 1; s <= acq.l_end; s++) begin
+      bit beaten;
+      beaten = (acq.nn == 64) ? 2 * metric[s] >= 3 * acq.held_peak
+                              : 4 * metric[s] >= 5 * acq.held_peak;
+      if (beaten) begin
+        if (trace) $display("model %0d: guard turns down peak %0d at %0d, M(%0d) = %0d", n,
+                            acq.held_peak, acq.held_sp, s, metric[s]);
+        timing_failed(n);
+        return;
+      end
+    end
+    timing(n, acq.held_peak, acq.held_sp);
   endfunction
 
   // First path, timing point and prefix skip from the taken window's peak.
