@@ -804,8 +804,15 @@ class fgr_model;
 
   // GUARD
   function void guard(longint n);
+    longint highest, highest_at;
+    highest    = -1;
+    highest_at = acq.l_late + 1;
     for (longint s = acq.l_late + 1; s <= acq.l_end; s++) begin
       bit beaten;
+      if (metric[s] > highest) begin
+        highest    = metric[s];
+        highest_at = s;
+      end
       beaten = (acq.nn == 64) ? 2 * metric[s] >= 3 * acq.held_peak
                               : 4 * metric[s] >= 5 * acq.held_peak;
       if (beaten) begin
@@ -815,6 +822,8 @@ class fgr_model;
         return;
       end
     end
+    if (trace) $display("model %0d: guard passes peak %0d at %0d, highest M(%0d) = %0d", n,
+                        acq.held_peak, acq.held_sp, highest_at, highest);
     timing(n, acq.held_peak, acq.held_sp);
   endfunction
 
