@@ -1629,38 +1629,38 @@ needs one chain, because over four chains the noise never reaches the periodic h
 of the second trigger rule, and at 0x18 only 5 of the 100 bursts got a start 20 or
 more samples early (23 to 37).
 
-We ran the three tests with seed 1 on this revision before and after the guard of
-the timing search (``make test BUILD=large|small TEST=<test>``).
+We ran the three tests with seed 1 (``make test BUILD=large|small TEST=<test>``). In
+every run the scoreboard matched each record and LLR with the model, so the remaining
+failures are outcomes that the search rules of the sync notes give.
 
 =======================  =========================================  =========================================
-test                     before the guard                           after the guard
+test                     make test BUILD=large                      make test BUILD=small
 =======================  =========================================  =========================================
-timing_early_cw          pass in both builds, A 32 to 44 samples    pass in both builds
-                         early, every burst DONE at T = body - 8
-timing_early_cw_strong   fail in both builds: large, A 62 early,    fail in both builds: large, the burst
-                         DONE with T = body - 100 and 65 of 120     with A 62 early ends TIMEOUT NO_TIMING,
-                         signs wrong; small, five DONE with T 39,   and only the scoreboard fails it; small,
-                         39, 71, 100 and 100 samples before the     A 62 early still DONE with T = body -
-                         body (A 56 to 66 early)                    100, and A 54 early, DONE at T = body -
-                                                                    7 before, ends TRUNCATED LOST with a
-                                                                    timing point 539 samples after the
-                                                                    body
-timing_early_noise       pass in both builds, 5 of 100 bursts 23    pass in both builds
-                         to 37 samples early
+timing_early_cw          pass, A 32 to 44 samples early, or 2 to   pass, A 10 to 45 samples early or 2 to
+                         4 late where that trigger was rejected,    16 late, every burst DONE with T 6 to 8
+                         every burst DONE with T = body - 8         samples before the body
+timing_early_cw_strong   pass, A 52 and 54 early DONE at T = body   fail, A 62 early at cp 31 DONE with T =
+                         - 8, A 56 to 66 early TIMEOUT NO_TIMING    body - 100, and a burst with A 54 early
+                                                                    TRUNCATED LOST
+timing_early_noise       pass, 5 of 100 bursts 23 to 37 samples     pass, as in the large build
+                         early
 =======================  =========================================  =========================================
 
-The model predicts the search without the guard, so after the guard the scoreboard
-fails every burst whose outcome the guard changes (one record in the large build,
-five in the small build). With +trace_events the small build shows both failures.
-For A 62 early the early window's peak at E - 8, 70 samples before the body, was
-taken after the late window, and the guard let it pass, so the body's own peak stayed
-below 5/4 of a partial overlap. For A 54 early the guard turned the first search
-down. det then qualified twice more on the tone, which det_cw = 0 allows, with
-starts 262 and 549 samples after s0, and the second search took a peak in the
-burst's data.
+The two failures of the small build have these causes, taken from the model's trace
+(+trace_events):
 
-The longest run took 18 s (``timing_early_noise``, large build), and
-``timing_early_cw_strong`` took 8 s (large) and 4 s (small).
+- For A 62 early at cp 31 the early peak (748) lies at E - 8, 70 samples before the
+  body, and reaches only 0.26 of Q, so the early window is neither coherent nor good. The late window's first start
+  holds the same peak, which passes step 2 and is clear, so the late window is held
+  for the guard. The body's own peak among the guard's starts reaches 928 against a
+  held peak of 748, just below the 5/4 that turns it down at N = 128.
+- For A 54 early the guard turns the first search down. det then qualifies twice
+  more on the tone, which det_cw = 0 allows, with starts 262 and 549 samples after s0,
+  and the second search takes a peak in the burst's data. The record is TRUNCATED
+  with cause LOST, which the test does not accept.
+
+The longest run took 66 s (``timing_early_cw``, large build, with the testbench
+build), and ``timing_early_cw_strong`` took 6 s (large) and 5 s (small).
 
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~
