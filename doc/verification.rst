@@ -271,10 +271,11 @@ L2 + 1 to L2 + 32, and the timing or the failure is reported at L2 + 97. Steps 3
 5 and the prefix skip D use P and sp of the taken window, with the last path
 searched from sp to L1.
 
-The prefix correlation of each training symbol is formed at the first sample time
-after U that is at or after the end of its body e_t, so every correlation that the
-timing overtakes, training symbol 1 at N = 64 after the guard included, waits for
-it. The model keeps the sample time of each correlation and not its clock.
+The prefix correlation of training symbol t is formed at the first sample time that
+is later than U and not earlier than e_t, the last sample of its body. A correlation
+whose tail ends before the timing is known therefore waits for it, which includes
+training symbol 1 at N = 64 after the guard. The model keeps the sample time of each
+correlation and not its clock.
 
 Three points of the rule are read literally:
 
