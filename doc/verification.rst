@@ -267,7 +267,8 @@ taken there when it is good and strong. Otherwise its Pe, sp, coherence, whether
 is good and whether it passed step 2 and was clear are kept. The late decision at
 L2 + 65 then holds the late peak (second choice) or the early one (third choice) for
 the guard, or reports the failure. A held peak is compared with M of the starts
-L2 + 1 to L2 + 32, and the timing or the failure is reported at L2 + 97. Steps 3 to
+L2 + 1 to L2 + 32, less those up to sp + 3 when the late peak is held, and the
+timing or the failure is reported at L2 + 97. Steps 3 to
 5 and the prefix skip D use P and sp of the taken window, with the last path
 searched from sp to L1.
 

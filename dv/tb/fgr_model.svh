@@ -18,6 +18,7 @@ class fgr_model_burst;
   bit                  guarded;           // a peak is held for the guard
   longint              held_peak;
   longint              held_sp;
+  longint              guard_from;        // first start of the guard test
   longint              u_tim;             // sample time the timing result is out
   longint              tim_clock;         // clock of the timing result, 4 per sample time
   int                  skip;              // leading prefix samples left out of the correlation
@@ -787,34 +788,37 @@ class fgr_model;
       $display("model %0d: late window L %0d peak %0d at %0d, sum %0d, P0 %0d R %0d, ahead %0d", n,
                acq.l_late, peak, sp, sum, window_prior(acq.l_late), window_repeat(sp), ahead);
     if (peak_passes(peak, sum) && window_clear(acq.l_late, peak, sp) && !ahead && !outweighed)
-      hold_peak(peak, sp);
+      hold_peak(peak, sp, sp + 4);
     else if (acq.early_good ||
              (acq.early_usable && acq.early_coherent && acq.early_peak >= peak))
-      hold_peak(acq.early_peak, acq.early_sp);
+      hold_peak(acq.early_peak, acq.early_sp, acq.l_late + 1);
     else
       timing_failed(n);
   endfunction
 
-  function void hold_peak(longint peak, longint sp);
-    acq.guarded   = 1;
-    acq.held_peak = peak;
-    acq.held_sp   = sp;
-    acq.l_end     = acq.l_late + 32;
+  // The guard leaves out the three starts after a late peak, where the body's main path can
+  // lie behind a first path at the end of the late window.
+  function void hold_peak(longint peak, longint sp, longint first_start);
+    acq.guarded    = 1;
+    acq.held_peak  = peak;
+    acq.held_sp    = sp;
+    acq.l_end      = acq.l_late + 32;
+    acq.guard_from = (first_start > acq.l_late + 1) ? first_start : acq.l_late + 1;
   endfunction
 
   // GUARD
   function void guard(longint n);
     longint highest, highest_at;
     highest    = -1;
-    highest_at = acq.l_late + 1;
-    for (longint s = acq.l_late + 1; s <= acq.l_end; s++) begin
+    highest_at = acq.guard_from;
+    for (longint s = acq.guard_from; s <= acq.l_end; s++) begin
       bit beaten;
       if (metric[s] > highest) begin
         highest    = metric[s];
         highest_at = s;
       end
       beaten = (acq.nn == 64) ? 2 * metric[s] >= 3 * acq.held_peak
-                              : 4 * metric[s] >= 5 * acq.held_peak;
+                              : 8 * metric[s] >= 9 * acq.held_peak;
       if (beaten) begin
         if (trace) $display("model %0d: guard turns down peak %0d at %0d, M(%0d) = %0d", n,
                             acq.held_peak, acq.held_sp, s, metric[s]);
