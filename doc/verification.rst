@@ -1631,38 +1631,33 @@ needs one chain, because over four chains the noise never reaches the periodic h
 of the second trigger rule, and at 0x18 only 5 of the 100 bursts got a start 20 or
 more samples early (23 to 37).
 
-We ran the three tests with seed 1 (``make test BUILD=large|small TEST=<test>``). In
-every run the scoreboard matched each record and LLR with the model, so the remaining
-failures are outcomes that the search rules of the sync notes give.
+We ran the three tests with seed 1 (``make test BUILD=large|small TEST=<test>``). All
+three pass in both builds, and the scoreboard matched every record and LLR with the
+model.
 
 =======================  =========================================  =========================================
 test                     make test BUILD=large                      make test BUILD=small
 =======================  =========================================  =========================================
-timing_early_cw          pass, A 32 to 44 samples early, or 2 to   pass, A 10 to 45 samples early or 2 to
-                         4 late where that trigger was rejected,    16 late, every burst DONE with T 6 to 8
-                         every burst DONE with T = body - 8         samples before the body
-timing_early_cw_strong   pass, A 52 and 54 early DONE at T = body   fail, A 62 early at cp 31 DONE with T =
-                         - 8, A 56 to 66 early TIMEOUT NO_TIMING    body - 100, and a burst with A 54 early
-                                                                    TRUNCATED LOST
-timing_early_noise       pass, 5 of 100 bursts 23 to 37 samples     pass, as in the large build
-                         early
+timing_early_cw          A 32 to 44 samples early, or 2 to 4 late   A 10 to 45 samples early or 2 to 16
+                         where that trigger was rejected, every     late, every burst DONE with T 6 to 8
+                         burst DONE with T = body - 8               samples before the body
+timing_early_cw_strong   A 52 and 54 early DONE with T = body - 8,  A 52, 54 and (from a later trigger) 13
+                         A 56 to 66 early TIMEOUT NO_TIMING         early DONE with T 7 or 8 samples before
+                                                                    the body, 11 bursts TIMEOUT NO_TIMING
+timing_early_noise       5 of 100 bursts 23 to 37 samples early,    as in the large build
+                         each DONE in the prefix or TIMEOUT
+                         NO_TIMING
 =======================  =========================================  =========================================
 
-The two failures of the small build have these causes, taken from the model's trace
-(+trace_events):
+In the small build's ``timing_early_cw_strong`` the body of the burst with A 62
+samples early at cp 31 reaches 1.24 times a peak that the late window takes at its
+first start, which the guard's margin of 9/8 turns down. Several bursts of that run
+end TIMEOUT after det qualified again on the tone, which det_cw = 0 allows, with a
+start up to 510 samples after s0. With +trace_events the model prints every
+window's values and the highest metric among the guard's starts.
 
-- For A 62 early at cp 31 the early peak (748) lies at E - 8, 70 samples before the
-  body, and reaches only 0.26 of Q, so the early window is neither coherent nor good. The late window's first start
-  holds the same peak, which passes step 2 and is clear, so the late window is held
-  for the guard. The body's own peak among the guard's starts reaches 928 against a
-  held peak of 748, just below the 5/4 that turns it down at N = 128.
-- For A 54 early the guard turns the first search down. det then qualifies twice
-  more on the tone, which det_cw = 0 allows, with starts 262 and 549 samples after s0,
-  and the second search takes a peak in the burst's data. The record is TRUNCATED
-  with cause LOST, which the test does not accept.
-
-The longest run took 66 s (``timing_early_cw``, large build, with the testbench
-build), and ``timing_early_cw_strong`` took 6 s (large) and 5 s (small).
+The longest run took 66 s (``timing_early_cw``, small build, with the testbench
+build), and ``timing_early_cw_strong`` took 5 s in each build.
 
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~
