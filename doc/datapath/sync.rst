@@ -213,8 +213,9 @@ samples early. The tests above keep the search off the wrong peaks in these case
   data. In make test BUILD=small TEST=detect_6db PLUSARGS="+bursts=1500
   +max_cycles=20000000" with the test's N set to 128 (a change that the test does not
   keep), the 97 bursts that took the late window saw at most 0.70 of their peak there.
-  A body beyond the late window under a CW 4 dB below the burst reached only 1.24
-  times a sidelobe that the late window had taken, so the margin there is 1.125.
+  In make test BUILD=small TEST=timing_early_cw_strong a body beyond the late window
+  under a CW 4 dB below the burst reached only 1.24 times a sidelobe that the late
+  window had taken, so the margin there is 1.125.
 - When the body's first path lies at the end of the late window and a stronger path
   just beyond it, the late peak is that first path. The guard leaves out the three
   starts after sp so that the stronger path does not turn the body down. No partial
@@ -525,7 +526,7 @@ N/cp        A             T, make test        T, make test
 128/31      56 early      no timing           no timing
 ==========  ============  ==================  ==================
 
-In the three cases without timing the guard saw the body's peak at 2.0 to 2.1 times
+In the cases without timing the guard saw the body's peak at 2.0 to 2.2 times
 the taken one.
 
 The near_end cases put the body's first path (0.6) at L2 - 1 or L2 and its main path
@@ -552,7 +553,8 @@ timing in both builds.
 
 Runs of make test BUILD=small TEST=sync with extra cases, which the testbench does not
 keep, printed the window values of the integer model in every search, and we applied
-the search rules to them:
+the search rules to them. These runs were made with the guard at 1.25 for N >= 128
+and without its three left-out starts, and they have not been repeated:
 
 - 390 searches at about 37 dB with A 30 to 70 samples early in steps of 2, at 64/8,
   64/16, 128/16 and 128/31 with five draws each (64/8 only up to 58, because the
