@@ -263,13 +263,23 @@ The timing search follows the Search section of the sync notes. For each of its 
 windows the model forms P, sp and ΣM, the prior P0 over the starts from L1 - 127 to
 L - 64, the repeat ``R = M(sp - N - cp)`` at N = 64 and the energy Q(sp) of the
 reduced samples of the chains enabled in the active bank. A start before sample
-time 0 has M = 0 and adds nothing to Q. The early window is decided at L1 + 65.
-When it is turned down, its Pe, sp, coherence and whether it passed step 2 and was
-clear are kept, and the late decision at L2 + 65 takes the late window, the early
-one as the third choice, or reports the failure. Steps 3 to 5 and the prefix skip D
-then use P and sp of the taken window, with the last path searched from sp to L1.
+time 0 has M = 0 and adds nothing to Q. The early window is decided at L1 + 65 and
+taken there when it is good and strong. Otherwise its Pe, sp, coherence, whether it
+is good and whether it passed step 2 and was clear are kept. The late decision at
+L2 + 65 then holds the late peak (second choice) or the early one (third choice) for
+the guard, or reports the failure. A held peak is compared with M of the starts
+L2 + 1 to L2 + 32, less those up to sp + 3 when the late peak is held, and the
+timing or the failure is reported at L2 + 97. Steps 3 to
+5 and the prefix skip D use P and sp of the taken window, with the last path
+searched from sp to L1.
 
-Two points of the rule are read literally:
+The prefix correlation of training symbol t is formed at the first sample time that
+is later than U and not earlier than e_t, the last sample of its body. A correlation
+whose tail ends before the timing is known therefore waits for it, which includes
+training symbol 1 at N = 64 after the guard. The model keeps the sample time of each
+correlation and not its clock.
+
+Three points of the rule are read literally:
 
 - The late window is ruled out by a coherent early peak ahead of it that reaches 8/9
   of Pl, also when that early window failed step 2 or was not clear. The notes name
@@ -277,6 +287,8 @@ Two points of the rule are read literally:
   step 2 and clearness again before the early window is taken.
 - Pl in the third choice is the late window's peak whether or not that window passed
   step 2, because the notes compare the two peaks without a condition.
+- A held peak that the guard turns down gives o_tim_fail at L2 + 97 and not at the
+  start that beat it, because the notes set L to L2 + 32 whenever a peak is held.
 
 Signal loss follows the ctl section exactly. The block energies are summed from the
 fe output of the enabled chains (``q = x >>> 4``), Θ is 16 times the sum of the
@@ -1716,6 +1728,97 @@ large  1,999 of 2,000      -8 to -7 samples                   1 TIMEOUT NO_TIMIN
 small  1,985 of 2,000      -15 to -5 samples                  11 TIMEOUT NO_TIMING, 1 TIMEOUT NONE,
                                                               3 TRUNCATED LOST
 =====  ==================  =================================  =========================================
+
+Early start tests
+~~~~~~~~~~~~~~~~~
+
+These tests live in ``dv/tb/fgr_env_start.svh`` and are in both lists. They make det
+place a burst's start A early, by a trigger ahead of the short training that the
+training then qualifies. The body of training symbol 0 then lies s0 - A samples after
+the expected body ``E = A + 16·stf_reps + cp`` of the timing search, with s0 the first
+STF sample. A DONE record must have its timing point inside the prefix, taken from
+the record's sample index as in ``detect_6db``, and every other record must be TIMEOUT
+with cause NO_TIMING. The scoreboard compares every LLR and record field with the
+model as well.
+
+A tone before the burst makes det trigger at the first armed sample of the window
+and then at a fixed cadence, every 49 sample times with the reset det_cw, where each
+trigger is rejected, and every 305 with det_cw = 0, where each qualifies and holds
+the plateau for 256. The window start therefore sets a trigger t at a chosen lead
+ahead of the STF, and A = t - 32. Each burst prints this planned A and the A of the
+trigger that the model takes. The two agreed for every burst whose trigger ahead of
+the STF qualified.
+
+A trigger k samples ahead of the STF qualifies only while the lag-16 sum R over the
+48-sample stretch reaches half of its power S. The stretch holds 32 - k products
+inside the STF and 48 - k STF samples, so with a weak tone k stays below 16 and A at
+most 47 samples early, inside the late search window. A tone with the training's own
+lag-16 phase adds as much to R as to S and carries k to about 16/(1 - ρ), with ρ the
+tone's power over the burst's, which is how ``timing_early_cw_strong`` puts the body
+beyond the late window.
+
+=======================  =====================================================
+test                     stimulus and checks
+=======================  =====================================================
+timing_early_cw          N = 128, cp 16 and 31, every chain, eight QPSK bursts
+                         per run at 30 dB through four-tap Rayleigh draws, CFO
+                         within ±50 kHz, a tone 22.5 dB below the burst from
+                         1,700 samples before it, triggers 0 to 15 samples
+                         ahead of the STF (four runs); each DONE with its timing
+                         point in the prefix, at most half of the LLRs zero and
+                         a quarter of the others of wrong sign, and an EVM below
+                         -10 dB, or TIMEOUT NO_TIMING
+timing_early_cw_strong   as above with det_cw = 0 and the tone 4 dB below the
+                         burst at ±8.75 MHz plus the burst's CFO, which gives it
+                         the training's lag-16 phase and puts it on a null tone
+                         after derotation, triggers 20 to 34 samples ahead of
+                         the STF, cp 31 and 16 (one run each, draws from seed +
+                         1); each DONE with its timing point in the prefix, or
+                         TIMEOUT NO_TIMING
+timing_early_noise       N = 64, cp 16, chain 0, 100 QPSK bursts at 8 dB through
+                         four-tap channels of unit energy, CFO within ±100 kHz,
+                         det_thresh 0x18, each window opening 60 to 130 samples
+                         before the STF; each DONE with its timing point in the
+                         prefix and an EVM below -3 dB, or TIMEOUT NO_TIMING
+=======================  =====================================================
+
+The strong tone enters est's noise on the null tones, so with one chain a burst
+timed inside its prefix still has nearly every LLR at zero and an EVM of -2 to -5
+dB. ``timing_early_cw_strong`` therefore judges only the timing point and the
+outcome. At 8 dB a burst in a fade can have a fifth to half of its LLR signs wrong
+with its timing in the prefix and every LLR equal to the model, so
+``timing_early_noise`` reports the signs without judging them. A trigger on noise
+needs one chain, because over four chains the noise never reaches the periodic half
+of the second trigger rule, and at 0x18 only 5 of the 100 bursts got a start 20 or
+more samples early (23 to 37).
+
+We ran the three tests with seed 1 (``make test BUILD=large|small TEST=<test>``). All
+three pass in both builds, and the scoreboard matched every record and LLR with the
+model.
+
+=======================  =========================================  =========================================
+test                     make test BUILD=large                      make test BUILD=small
+=======================  =========================================  =========================================
+timing_early_cw          A 32 to 44 samples early, or 2 to 4 late   A 10 to 45 samples early or 2 to 16
+                         where that trigger was rejected, every     late, every burst DONE with T 6 to 8
+                         burst DONE with T = body - 8               samples before the body
+timing_early_cw_strong   A 52 and 54 early DONE with T = body - 8,  A 52, 54 and (from a later trigger) 13
+                         A 56 to 66 early TIMEOUT NO_TIMING         early DONE with T 7 or 8 samples before
+                                                                    the body, 11 bursts TIMEOUT NO_TIMING
+timing_early_noise       5 of 100 bursts 23 to 37 samples early,    as in the large build
+                         each DONE in the prefix or TIMEOUT
+                         NO_TIMING
+=======================  =========================================  =========================================
+
+In the small build's ``timing_early_cw_strong`` the body of the burst with A 62
+samples early at cp 31 reaches 1.24 times a peak that the late window takes at its
+first start, which the guard's margin of 9/8 turns down. Several bursts of that run
+end TIMEOUT after det qualified again on the tone, which det_cw = 0 allows, with a
+start up to 510 samples after s0. With +trace_events the model prints every
+window's values and the highest metric among the guard's starts.
+
+The longest run took 66 s (``timing_early_cw``, small build, with the testbench
+build), and ``timing_early_cw_strong`` took 5 s in each build.
 
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~

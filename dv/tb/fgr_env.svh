@@ -310,6 +310,10 @@ class fgr_env;
       "cw_pair":        test_cw_pair();
       "cw_step_deep":   test_cw_step_deep();
       "false_tones":    test_false_tones();
+      "timing_early_cw": test_timing_early_cw();
+      "timing_early_cw_strong": test_timing_early_cw_strong();
+      "timing_early_noise": test_timing_early_noise();
+      "timing_cw_scan": test_timing_cw_scan();
       default: begin
         if (test.len() > 5 && test.substr(0, 4) == "case_") test_case(test.substr(5, test.len() - 1));
         else fail("unknown test");
@@ -815,4 +819,5 @@ class fgr_env;
   `include "dv/tb/fgr_env_noise.svh"
   `include "dv/tb/fgr_env_cut.svh"
   `include "dv/tb/fgr_env_tone.svh"
+  `include "dv/tb/fgr_env_start.svh"
 endclass
