@@ -157,10 +157,13 @@ The floating-point reference runs the design's own algorithms in double
 precision, with the settings of the active bank that the dump carries (lms_mu,
 lms_leak, smooth, loop_kp, loop_ki, drift_shift, loop_en, img_cfo_limit):
 
-- fe's front end over ``scene.txt`` when the dump names it (DC tracker, signal
-  gate, corrector moments over 2^18 gated samples, w frozen at the burst's first
-  sample). A dump on its own takes the DC from the samples before the burst and
-  the corrector's moments from every sample outside the preamble.
+- fe's front end over ``scene.txt`` when the dump names it. The DC tracker steps
+  on quiet samples only and its value 64 samples before the burst is removed from
+  the whole burst. The signal gate, the corrector moments over 2^18 gated samples
+  and the coefficient loop (step 2^-(iq_mu+8) towards w = -M2/(2P)) run from the
+  first sample, and w is frozen at the burst's first sample. A dump on its own
+  takes the DC from the samples before the burst and the corrector's moments from
+  every sample outside the preamble.
 - coarse CFO from the lag-16 STF correlation and fine CFO from the prefix
   correlation of the training symbols, leaving out the first
   min(max(l, cp/4), cp - 4) pairs of each prefix as sync does, with l the last
@@ -214,8 +217,9 @@ line                           content
 ``drift_shift v``,
 ``loop_en v``,
 ``img_cfo_limit v``
-``dc_shift v``,                fe's DC tracker shift and the dump's first sample in
-``scene_first v``              ``scene.txt``
+``dc_shift v``,                fe's DC tracker shift, corrector step and the dump's
+``iq_mu v``,                   first sample in ``scene.txt``
+``scene_first v``
 =============================  ==========================================================
 
 The ideal receiver needs every true-value line. Without ``tx`` lines only the

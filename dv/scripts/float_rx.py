@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import math
 import os
 import sys
 import tempfile
@@ -34,6 +35,7 @@ class Burst:
         self.drift_shift = 3
         self.loop_en = 1
         self.dc_shift = None
+        self.iq_mu = 4
         self.scene_first = None
         self.scene = None
 
@@ -125,65 +127,62 @@ def training(burst, t):
 
 
 # FLOATING-POINT REFERENCE RECEIVER
-def track_dc(rx, shift):
-    """fe's DC tracker, which runs through the burst: each sample loses the estimate before it."""
-    step = 2.0 ** -shift
-    out = np.empty_like(rx)
-    dc = 0j
-    for i, sample in enumerate(rx):
-        out[i] = sample - dc
-        dc += (sample - dc) * step
-    return out
-
-
 class SceneFront:
-    """fe in floating point over the whole input from reset: DC tracker, signal gate and the
-    corrector's moments, averaged over 2^18 gated samples as fe averages them."""
+    """fe in floating point over the whole input from reset: DC tracker, signal gate, the
+    corrector's moments averaged over 2^18 gated samples and its coefficient loop."""
 
-    def __init__(self, path, dc_shift):
+    def __init__(self, path, dc_shift, iq_mu):
         table = np.loadtxt(path, ndmin=2)
         self.codes = table[:, 1::2] + 1j * table[:, 2::2]
         count, chains = self.codes.shape
-        self.y = np.empty_like(self.codes)
-        self.power = np.zeros((chains, count))
-        self.m2 = np.zeros((chains, count), complex)
+        self.dc = np.empty_like(self.codes)
+        self.w = np.empty_like(self.codes)
         step = 2.0 ** -dc_shift
+        mu = 2.0 ** -(iq_mu + 8)
         for idx in range(chains):
-            dc, pw, floor, power, m2 = 0j, 0.0, 2.0 ** 26, 0.0, 0j
+            dc, pw, floor, power, m2, w = 0j, 0.0, 2.0 ** 26, 0.0, 0j, 0j
+            quiet = True
             for i, code in enumerate(self.codes[:, idx]):
+                self.dc[i, idx] = dc
+                self.w[i, idx] = w
                 y = code - dc
-                dc += (code - dc) * step
+
+                # The tracker steps on quiet samples only, so it keeps the DC of the noise
+                # between bursts and never follows a burst.
+                if quiet:
+                    dc += (code - dc) * step
                 pw += (abs(y) ** 2 - pw) / 16
                 gate = pw > 8 * floor
+                quiet = not gate
                 if pw < floor:
                     floor -= (floor - pw) / 64
                 else:
                     floor += (min(pw, 4 * floor) - floor) / 65536
                 floor = max(floor, 4.0)
+
+                # coefficient loop towards w = -M2 / (2P)
+                if power > 0:
+                    norm = math.ldexp(1.0, math.frexp(power)[1])
+                    w -= mu * (m2 / norm + 2 * w * power / norm)
                 if gate:
                     power += (abs(y) ** 2 - power) * 2.0 ** -18
                     m2 += (y * y - m2) * 2.0 ** -18
-                self.y[i, idx] = y
-                self.power[idx, i] = power
-                self.m2[idx, i] = m2
 
     def corrected(self, first, length, freeze):
-        """Samples first to first + length - 1 with w frozen at sample freeze."""
+        """Samples first to first + length - 1, with the DC and w as they were at sample freeze."""
         out = []
         for idx in range(self.codes.shape[1]):
-            y = self.y[first:first + length, idx]
-            rho = self.m2[idx, freeze] / max(self.power[idx, freeze], 1e-30)
-            w = rho / (1 + np.sqrt(1 - abs(rho) ** 2))
-            out.append(y - w * np.conj(y))
+            y = self.codes[first:first + length, idx] - self.dc[max(freeze - 64, 0), idx]
+            out.append(y + self.w[freeze, idx] * np.conj(y))
         return np.array(out)
 
 
 SCENES = {}
 
 
-def scene_front(path, dc_shift):
+def scene_front(path, dc_shift, iq_mu):
     if path not in SCENES:
-        SCENES[path] = SceneFront(path, dc_shift)
+        SCENES[path] = SceneFront(path, dc_shift, iq_mu)
     return SCENES[path]
 
 
@@ -210,7 +209,7 @@ def estimate_cfo(signal, burst):
         head = burst.start + stf_len(burst) + t * (burst.n + burst.cp)
         corr += np.sum(turned[:, head + burst.n + skip:head + burst.n + burst.cp]
                        * np.conj(turned[:, head + skip:head + burst.cp]))
-    return coarse + np.angle(corr) / (2 * np.pi * burst.n)
+    return coarse, coarse + np.angle(corr) / (2 * np.pi * burst.n)
 
 
 def row_ls(obs, design):
@@ -227,7 +226,9 @@ def row_ls(obs, design):
 def train(signal, burst, true_cfo):
     """CFO, noise and per-pair coefficients from the preamble of a corrected signal."""
     n = burst.n
-    cfo = burst.cfo_hz / FS if true_cfo else estimate_cfo(signal, burst)
+    coarse, cfo = estimate_cfo(signal, burst)
+    if true_cfo:
+        cfo = burst.cfo_hz / FS
     signal = signal * np.exp(-2j * np.pi * cfo * np.arange(signal.shape[1]))
     train_y = [window(signal, burst, t) for t in range(burst.n_train)]
     train_x = [training(burst, t) for t in range(burst.n_train)]
@@ -299,7 +300,7 @@ def train(signal, burst, true_cfo):
         ratio = rho[(k, idx)]
         coef[(k, idx)] = np.array([[a11, ratio * a22], [np.conj(ratio) * a11, a22]])
 
-    return signal, cfo, noise, theta, coef, image_off
+    return signal, cfo, coarse, noise, theta, coef, image_off
 
 
 def solve(coef, noise, entries, chains, unbias):
@@ -335,16 +336,11 @@ def float_rx(burst, unbias=True, true_cfo=False):
         if head >= 64:
             signal -= signal[:, :head].mean(axis=1, keepdims=True)
 
-        # A tracker with a short time constant acts as a high-pass filter on the burst, which
-        # hurts the tones next to DC once the CFO has moved them there, so the reference keeps it.
-        if burst.dc_shift is not None:
-            signal = np.array([track_dc(chain, burst.dc_shift) for chain in signal])
-
         # blind moments over everything but the preamble, which is not a proper signal
         span = np.ones(signal.shape[1], bool)
         span[burst.start:burst.start + stf_len(burst) + burst.n_train * (n + burst.cp)] = False
         signal = np.array([blind_iq(chain, span) for chain in signal])
-    signal, cfo, noise, theta, coef, image_off = train(signal, burst, true_cfo)
+    signal, cfo, coarse, noise, theta, coef, image_off = train(signal, burst, true_cfo)
 
     est_all, ref_all, dd_all = [], [], []
     pilots = np.flatnonzero(burst.kind == PILOT)
@@ -432,7 +428,8 @@ def float_rx(burst, unbias=True, true_cfo=False):
         if burst.tx:
             ref_all.append(np.array([burst.tx[(s, k)] for k in data]))
     est = np.concatenate(est_all)
-    result = {"cfo_hz": cfo * FS, "evm_dd_db": evm_db(est, np.concatenate(dd_all))}
+    result = {"cfo_hz": cfo * FS, "residual": (cfo - coarse) * 2 ** 24,
+              "evm_dd_db": evm_db(est, np.concatenate(dd_all))}
     if ref_all:
         result["evm_db"] = evm_db(est, np.concatenate(ref_all))
     return result
@@ -631,7 +628,7 @@ def compare_frames(folder, limit_db):
             if not os.path.exists(scene_path):
                 print(f"RESULT FAIL {scene_path} is missing")
                 return False
-            burst.scene = scene_front(scene_path, burst.dc_shift)
+            burst.scene = scene_front(scene_path, burst.dc_shift, burst.iq_mu)
         ref = float_rx(burst, unbias=False)
         ideal = ideal_rx(burst)
         design_db = 10 * np.log10(max(frame["evm"], 1) / 65536)
@@ -646,7 +643,8 @@ def compare_frames(folder, limit_db):
         cfo_error = frame["design_cfo"] - frame["cfo"]
         print(f"evm_float: tag {frame['tag']} CFO {frame['design_cfo']:.0f} Hz in the record "
               f"(error {cfo_error:.0f} Hz), {ref['cfo_hz']:.0f} Hz in the reference "
-              f"(error {ref['cfo_hz'] - frame['cfo']:.0f} Hz), timing point {frame['offset']} "
+              f"(error {ref['cfo_hz'] - frame['cfo']:.0f} Hz, fine residual {ref['residual']:.0f} NCO units), "
+              f"timing point {frame['offset']} "
               f"samples from the body, reference {-burst.backoff}")
         for kind, gap in gaps.items():
             if worst[kind] is None or gap > worst[kind]:

@@ -459,6 +459,7 @@
     used = real'(cfg.used_tones());
     dump.truth_scalar("txscale", b.rms * cfg.n() / $sqrt(used));
     dump.truth_scalar("dc_shift", real'(cfg.dc_shift));
+    dump.truth_scalar("iq_mu", real'(cfg.iq_mu));
     dump.truth_scalar("scene_first", real'(first));
     dump.truth_scalar("lms_mu", real'(cfg.lms_mu));
     dump.truth_scalar("lms_leak", real'(cfg.lms_leak));
