@@ -1462,22 +1462,28 @@ no_pilot_phase        both   N = 64, cp 16, chain 0, no pilot, 16 bursts of 64-Q
                              its own bits, and ``float_rx.py --frames`` judges each
                              record EVM against the floating-point receiver within
                              1.0 dB (decision-directed on both sides)
+no_pilot_512          large  N = 512, cp 64, chain 0, no pilot, 8 bursts of QPSK
+                             with four data symbols at 25 dB, CFO 0, ±60, ±120,
+                             -150 and ±200 kHz; checks as ``no_pilot_phase``.
+                             ``+with_model=1`` (either test) compares every beat
+                             with the model and gives its data-aided EVM per
+                             data symbol
 ====================  =====  =====================================================
 
 A qualification on input without a burst ends its window as TIMEOUT with cause
 NO_TIMING (the timing search failed) or as a burst, so each of those counts as a
 false detection. The requirement allows one in 4,000,000 samples, so one in a run
-of 57,000 or 200,000 samples fails the test. ``no_pilot_phase`` calls the script
-itself with ``$system``, from the run folder upwards.
+of 57,000 or 200,000 samples fails the test. ``no_pilot_phase`` and
+``no_pilot_512`` call the script themselves with ``$system``, from the run folder
+upwards.
 
 We ran every test of this section once with seed 1 on the design before the mends
 of the faults it covers (``make test BUILD=large|small TEST=<test>``), and the
 table below gives those runs. Every run failed, each as its case describes. On
 this revision every one of them passes in both builds except ``early_overflow``
 (large build, one LSB of the corrector w of the next burst, see the known
-failures), ``latency_pilots_half`` (large build, not mended), ``no_pilot_phase``
-(both builds, 1.12 dB against 1.0 dB) and ``cw_hopping`` (small build, one
-qualification in 200,000 samples). A run stopped by an assertion of the
+failures), ``latency_pilots_half`` (large build, not mended), ``no_pilot_512``
+(below) and ``cw_hopping`` (small build, one qualification in 200,000 samples). A run stopped by an assertion of the
 design ends with the assertion's error instead of a ``RESULT`` line. The largest
 simulation time was 18 s (``cw_hopping``), and every other run took less than 10 s.
 
@@ -1528,6 +1534,8 @@ pilot_pair_far        fail: every burst DONE, EVM -6.3 to -9.3  fail: EVM -5.8 t
                       dB, 20 to 50 % of the signs wrong
 no_pilot_phase        fail: 4 of 16 frames more than 1.0 dB     fail: as large
                       behind the reference, worst 5.41 dB
+no_pilot_512          fail: 4 of 8 frames more than 1.0 dB
+                      behind the reference, worst 3.21 dB
 ====================  ========================================  ========================================
 
 Three inputs needed more than their first form. ``cw_after_clip`` passed with one
@@ -1540,11 +1548,26 @@ later. The outcome at 59 samples therefore depends on the draw.
 odd tones of both sides, which puts them in half of the pairs, and fails with a
 pilot in every pair.
 
-The floating-point receiver gives an erratic decision-directed EVM on the frames of
-``no_pilot_phase``: on 8 of the 16 frames it is 1.4 to 16.8 dB worse than the
-design's record, while the ideal receiver stays at -33 to -35 dB. Those frames
-cannot fail the 1.0 dB rule, so the test is weaker than it looks on them. The cause
-was not traced.
+On the frames of ``no_pilot_phase`` the design's record now lies between 0.62 dB
+better and 0.73 dB worse than the floating-point receiver in both builds, and the
+test passes. The reference trails the ideal receiver by 1.5 to 11.3 dB on these
+frames. The worst frame (tag 265) has a fine CFO error of 1.3 kHz in both receivers,
+because the prefix pairs that the fine estimate uses carry little of the training
+energy at this numerology.
+
+``no_pilot_512`` fails on this revision. The record trails the reference by 0.12 to
+3.21 dB, and the gap follows the burst's fine residual r. The model's trace
+(``+trace_events``) gives r = 1067 and 1136 NCO units on the two worst frames and
+139 to 180 on the two best. With ``+with_model=1`` every beat equals the model, and
+the model's data-aided EVM of tag 256 is -19.4 dB in data symbol 0 and -20.9 to
+-21.3 dB in symbols 1 to 3, against -23.5 to -24.0 dB for the reference. The
+commit phase is applied as the sections give it, so we do not expect the phase to
+be the cause. The NCO keeps the coarse increment through both training windows
+and, at N = 512 and cp 64, through data symbol 0, because the commit takes effect
+at the prefix of data symbol 1. Inside those windows r is a frequency error of
+about 3 % of the tone spacing at r = 1100, whose inter-carrier interference
+(about -25 dB) is of the order of the noise at 25 dB SNR. The reference derotates
+every sample by its fine estimate and has no such loss.
 
 With cp 16, 24 or 128 (and cp 24 with the stop in data symbol 2) no assertion fires
 in ``early_preamble_512``, but B's LLRs and record differ from the model, and its

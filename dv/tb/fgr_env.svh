@@ -301,6 +301,7 @@ class fgr_env;
       "after_foreign":  test_after_foreign();
       "pilot_pair_far": test_pilot_pair_far();
       "no_pilot_phase": test_no_pilot_phase();
+      "no_pilot_512":   test_no_pilot_512();
       "sat_in_acq":     test_sat_in_acq();
       "noise_7db":      test_noise_7db();
       "cut_no_room":    test_cut_no_room();

@@ -36,8 +36,6 @@
   // lie within 1.0 dB of the floating-point receiver on the same frames (dv/scripts/float_rx.py,
   // decision-directed on both sides).
   task test_no_pilot_phase();
-    int    list, status;
-    string script;
     cfg = new_cfg(6, 16, 1);
     for (int k = 0; k < 64; k++)
       if (cfg.kind[k] == fgr_pkg::TONE_PILOT) cfg.kind[k] = fgr_pkg::TONE_DATA;
@@ -48,14 +46,60 @@
       b.cfo_hz = (i % 4 == 0) ? 0.0 : 100.0e3 * (2.0 * rng.uniform() - 1.0);
       desc.push_back(b);
     end
-    build_scene(desc[15].start + desc[15].length() + 800);
+    run_no_pilot();
+  endtask
+
+  // The same at N = 512, cp 64, QPSK with four data symbols, eight bursts at 25 dB with CFOs
+  // of 0, ±60, ±120, -150 and ±200 kHz. At this SNR the coarse estimate leaves a fine
+  // residual of several hundred NCO units, which turns the data by tens of degrees when its
+  // phase is lost. The script prints the reference's residual per frame.
+  task test_no_pilot_512();
+    real cfo_khz[8] = '{0.0, 60.0, -60.0, 120.0, -120.0, -150.0, 200.0, -200.0};
+    cfg = new_cfg(9, 64, 1);
+    for (int k = 0; k < 512; k++)
+      if (cfg.kind[k] == fgr_pkg::TONE_PILOT) cfg.kind[k] = fgr_pkg::TONE_DATA;
+    for (int i = 0; i < 8; i++) begin
+      fgr_burst b;
+      b = new_burst(cfg, fgr_pkg::MOD_QPSK, 4, 3000 + 5000 * i);
+      b.snr_db = 25.0;
+      b.cfo_hz = 1.0e3 * cfo_khz[i];
+      desc.push_back(b);
+    end
+    run_no_pilot();
+  endtask
+
+  // Runs the bursts of desc free of the model, judges each record and hands the frames to
+  // the floating-point receiver. With +with_model=1 the scoreboard compares every beat and
+  // record with the model instead, and the model's data-aided EVM is given per data symbol.
+  task run_no_pilot();
+    int    list, status, last;
+    bit    with_model;
+    string script;
+    with_model = $test$plusargs("with_model=1");
+    last = desc.size() - 1;
+    build_scene(desc[last].start + desc[last].length() + 800);
     scene.convert(rng);
     show_scene();
     port_clear();
-    expect_free();
+    if (with_model) begin
+      meas_own_stream = 0;
+      predict();
+    end else
+      expect_free();
     start_in_turn();
     wait_done(4 * longint'(scene.length) + 20000);
     foreach (desc[i]) judge_burst(i, 0, -20.0);
+
+    // DATA-AIDED EVM PER SYMBOL
+    if (with_model)
+      foreach (desc[i]) begin
+        bit    all_data[512];
+        string line;
+        be_all_data(cfg, all_data);
+        line = $sformatf("MEASURE %s_aided_tag%0d", test, desc[i].tag);
+        for (int s = 0; s < desc[i].n_sym; s++) line = {line, $sformatf(" %0.2f", be_evm(i, s, s, all_data))};
+        $display("%s dB", line);
+      end
 
     // FRAMES FOR THE FLOATING-POINT RECEIVER
     list = $fopen("frames.txt", "w");
