@@ -1767,16 +1767,17 @@ differ:
   chain are scaled up, the decision-directed EVM grows, and the reference fell up to
   14 dB behind the design on the same frames.
 - Its front end is fe's in double precision, run over ``scene.txt`` from sample
-  time 0: the DC tracker (``dc += (y - dc)·2^-dc_shift``, which keeps running
-  through the burst), the signal gate against the tracked floor, and the moments
-  averaged over 2^18 gated samples. The corrector's w is frozen at the burst's first
-  sample. Two earlier versions fell short of the design. With a constant DC taken
-  from the samples before the burst, the reference was 3.9 dB ahead on 256-QAM at
-  35 dB and 190 kHz, because at dc_shift = 8 the tracker is a high-pass filter with
-  its corner near 12 kHz and the CFO moves the tones next to DC close to it. With its
-  moments taken over the 16,384 samples of the dump only, the reference's corrector
-  reached 35 to 47 dB of image rejection where fe's reached 52 to 70 dB, and the
-  reference lost up to 1.3 dB at 35 dB SNR.
+  time 0: the DC tracker (``dc += (y - dc)·2^-dc_shift``), which steps on quiet
+  samples only and whose value 64 samples before the burst is held through it, the
+  signal gate against the tracked floor, the moments averaged over 2^18 gated
+  samples and the coefficient loop, ``w -= 2^-(iq_mu+8)·(M2 + 2wP)/2^b`` with 2^b
+  the power of two just above P. The corrector's w is frozen at the burst's first
+  sample. We adapt w with fe's loop rather than solve it from the moments, because
+  on a scene's first bursts the moments rest on a few dozen gated samples and the
+  solved w can come near 1 in magnitude. With its moments taken over the 16,384
+  samples of the dump only, the reference's corrector reached 35 to 47 dB of image
+  rejection where fe's reached 52 to 70 dB, and the reference lost up to 1.3 dB at
+  35 dB SNR.
 - It smooths the image ratio over neighbouring pairs, runs the LMS, the drift
   filter and the carrier loop as the design does, and leaves out the prefix pairs
   of the fine CFO by sync's rule (``doc/verification_model.rst`` lists the steps).
