@@ -1549,7 +1549,7 @@ odd tones of both sides, which puts them in half of the pairs, and fails with a
 pilot in every pair.
 
 On the frames of ``no_pilot_phase`` the design's record now lies between 0.62 dB
-better and 0.73 dB worse than the floating-point receiver in both builds, and the
+better and 0.74 dB worse than the floating-point receiver in both builds, and the
 test passes. The reference trails the ideal receiver by 1.5 to 11.3 dB on these
 frames. The worst frame (tag 265) has a fine CFO error of 1.3 kHz in both receivers,
 because the prefix pairs that the fine estimate uses carry little of the training

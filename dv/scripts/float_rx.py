@@ -141,19 +141,17 @@ class SceneFront:
         mu = 2.0 ** -(iq_mu + 8)
         for idx in range(chains):
             dc, pw, floor, power, m2, w = 0j, 0.0, 2.0 ** 26, 0.0, 0j, 0j
-            quiet = True
             for i, code in enumerate(self.codes[:, idx]):
                 self.dc[i, idx] = dc
                 self.w[i, idx] = w
                 y = code - dc
+                pw += (abs(y) ** 2 - pw) / 16
+                gate = pw > 8 * floor
 
                 # The tracker steps on quiet samples only, so it keeps the DC of the noise
                 # between bursts and never follows a burst.
-                if quiet:
+                if not gate:
                     dc += (code - dc) * step
-                pw += (abs(y) ** 2 - pw) / 16
-                gate = pw > 8 * floor
-                quiet = not gate
                 if pw < floor:
                     floor -= (floor - pw) / 64
                 else:
