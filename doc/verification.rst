@@ -1567,7 +1567,10 @@ and, at N = 512 and cp 64, through data symbol 0, because the commit takes effec
 at the prefix of data symbol 1. Inside those windows r is a frequency error of
 about 3 % of the tone spacing at r = 1100, whose inter-carrier interference
 (about -25 dB) is of the order of the noise at 25 dB SNR. The reference derotates
-every sample by its fine estimate and has no such loss.
+every sample by its fine estimate and has no such loss. We ran the reference once
+more on these frames with the design's r added inside those three windows, each
+turned back at its centre, and it then gave the record EVM within 0.11 dB and the
+model's per-symbol EVM within 0.2 dB on all eight frames.
 
 With cp 16, 24 or 128 (and cp 24 with the stop in data symbol 2) no assertion fires
 in ``early_preamble_512``, but B's LLRs and record differ from the model, and its
@@ -1806,30 +1809,31 @@ design's EVM minus the reference's on the worst frame, and the target is 1.0 dB.
 =====  =====  ======  ==================  ==================  ===========  ==============================
 build  N      chains  worst gap, aided    worst gap, decided  frames over  model match
 =====  =====  ======  ==================  ==================  ===========  ==============================
-small  128    1       0.37 dB             0.42 dB             0 of 45      every frame
-large  128    4       0.40 dB             0.44 dB             0 of 45      every frame
-large  256    4       0.77 dB             0.50 dB             0 of 45      141 mismatches from tag 266
-large  512    4       4.92 dB             2.55 dB             4 of 45      every frame
-large  512    1       2.84 dB             4.41 dB             16 of 45     1,697 mismatches from tag 270
+small  128    1       0.82 dB             0.49 dB             0 of 45      every frame
+large  128    4       0.93 dB             0.79 dB             0 of 45      every frame
+large  256    4       2.48 dB             2.38 dB             6 of 45      187 mismatches from tag 266
+large  512    4       4.95 dB             3.43 dB             19 of 45     every frame
+large  512    1       3.22 dB             4.83 dB             18 of 45     3,142 mismatches from tag 259
 =====  =====  ======  ==================  ==================  ===========  ==============================
 
-The target is met at N = 128 and 256 and missed at N = 512. The frames over 1.0 dB
-at N = 512 are spread over all three modulations and both low and high SNR, and on
-the worst one (256-QAM, 15 dB, 0 Hz, four chains) the record's CFO is 620 Hz off
-where the reference's is 19 Hz off. The three-frame list version fails at
-N = 512 as well (1.32 dB aided, 1.66 dB decided, four chains).
+The target is met at N = 128 and missed at N = 256 and 512. The frames over 1.0 dB
+are spread over all three modulations, all SNRs and all CFOs. The reference trails
+the design by at most 0.19 dB (data-aided) on any frame of these runs, and it stays
+1.3 to 2.4 dB behind the ideal receiver at N = 512 with four chains. The
+three-frame list version fails at N = 512 as well (1.79, 1.86 and 3.57 dB
+data-aided, four chains).
 
-Two more findings of these runs are open:
+We have not traced these frames. On the frames of ``no_pilot_512`` the leakage of
+the coarse CFO error inside the training windows accounts for the design's loss,
+and pilots do not remove it, so we expect it here as well, but we did not check
+it. The worst frame at N = 512 (256-QAM, 15 dB, 0 Hz, four chains) has a record
+CFO 619 Hz off where the reference's is 19 Hz off.
 
-- At N = 256 (four chains) and N = 512 (one chain) the design leaves the model
-  after some frames. The first differing record has the corrector's w of every
-  enabled chain a few LSB away from the model's, and the LLRs differ from then on.
-  The EVM gaps of those frames compare the design's own output and stay valid, but
-  the runs fail the scoreboard.
-- From N = 128 on, the reference falls behind the design on many frames, by up to
-  12 dB (256-QAM at 35 dB, where the design is within 2 dB of the ideal receiver).
-  Such frames cannot fail the check, so the comparison is weaker at large N than
-  at N = 64.
+At N = 256 (four chains) and N = 512 (one chain) the design leaves the model after
+some frames. The first differing record has the corrector's w of every enabled
+chain a few LSB away from the model's, and the LLRs differ from then on. The EVM
+gaps of those frames compare the design's own output and stay valid, but the runs
+fail the scoreboard.
 
 Corrector run-in
 ~~~~~~~~~~~~~~~~
@@ -1899,39 +1903,39 @@ at D = 0 whenever the timing peak was the first path.
 We then ran the grid of the requirement with the reference of this revision,
 ``make test BUILD=large TEST=evm_float PLUSARGS="+sweep=1 +chain_mask=M"`` for
 M = 1, 3, 7 and 15 and ``make test BUILD=small TEST=evm_float PLUSARGS="+sweep=1"``,
-seed 1, 45 frames each, on the design with eq's image turned by the carrier
-loop's steps. The gap is the design's EVM minus the reference's, per frame.
+seed 1, 45 frames each. The gap is the design's EVM minus the reference's, per
+frame.
 
 ==================  ========================  ========================  =====================  ==========
 run                 data-aided gap            decision-directed gap     frames over 1.0 dB     outcome
 ==================  ========================  ========================  =====================  ==========
-large, mask 1       -0.29 to 1.32 dB          -1.23 to 1.19 dB          2 (tags 278, 300)      fail
-large, mask 3       -0.36 to 1.87 dB          -0.98 to 1.72 dB          1 (tag 270)            fail
-large, mask 7       -0.22 to 0.19 dB          -0.51 to 0.31 dB          0                      pass
-large, mask 15      -0.27 to 0.25 dB          -0.52 to 0.30 dB          0                      pass
-small               -0.29 to 1.31 dB          -1.23 to 1.19 dB          2 (tags 278, 300)      fail
+large, mask 1       -0.68 to 1.72 dB          -2.30 to 1.76 dB          2 (tags 278, 300)      fail
+large, mask 3       -0.22 to 3.91 dB          -1.26 to 3.82 dB          1 (tag 270)            fail
+large, mask 7       -0.31 to 0.18 dB          -0.71 to 0.30 dB          0                      pass
+large, mask 15      -0.31 to 0.26 dB          -0.89 to 0.30 dB          0                      pass
+small               -0.71 to 1.73 dB          -2.28 to 1.76 dB          2 (tags 278, 300)      fail
 ==================  ========================  ========================  =====================  ==========
 
-The small build and mask 1 of the large build draw the same frames and give the
-same figures. The reference now trails the design by at most 0.36 dB (data-aided)
-on any frame, where it trailed by 0.09 to 2.27 dB on every frame before, so the
-check can fail. It does on three frames:
+The small build and mask 1 of the large build draw the same frames and give nearly
+the same figures. The reference trails the design by at most 0.71 dB (data-aided)
+on any frame, and it stays 1.2 to 3.4 dB behind the ideal receiver on the frames
+with four chains. Three frames fail:
 
-- tag 278 (64-QAM, 25 dB, -100 kHz, one chain): 1.32 dB, record CFO 3.5 kHz off
-- tag 300 (256-QAM, 35 dB, -200 kHz, one chain): 0.87 dB data-aided and 1.19 dB
-  from the record, record CFO 1.5 kHz off
-- tag 270 (16-QAM, 35 dB, -200 kHz, two chains): 1.87 dB, record CFO 2.5 kHz off
+- tag 278 (64-QAM, 25 dB, -100 kHz, one chain): 1.42 dB, record CFO 3.6 kHz off
+- tag 300 (256-QAM, 35 dB, -200 kHz, one chain): 1.72 dB data-aided and 1.76 dB
+  from the record, record CFO 1.7 kHz off
+- tag 270 (16-QAM, 35 dB, -200 kHz, two chains): 3.91 dB, record CFO 2.5 kHz off
 
 In all three the design's timing point lies 6 or 7 samples before the body, where
-the backoff puts it at 8, and the reference's CFO is within 0.2 kHz. Every frame
-whose timing point lies at 8 samples has a gap of at most 0.25 dB, and the frames
-with a late timing point carry the larger gaps and CFO errors. A late timing point
-moves the last prefix pairs of the fine CFO into the next symbol. The record's CFO
-field of every frame also differs from the model by a few NCO units in these runs
-(by 1,642 in tag 270 of mask 3), because the front model of this revision does
-not yet count the loop's summed correction of the last three data symbols, so the
-runs end with scoreboard mismatches on that field as well. Every LLR beat equalled
-the model.
+the backoff puts it at 8, and the reference's CFO is within 0.25 kHz. Every frame
+whose timing point lies at 8 samples has a gap of at most 0.43 dB. A late timing
+point moves the last prefix pairs of the fine CFO into the next symbol. Every LLR
+beat and record field equalled the model in these five runs.
+
+On the one-chain frames (mask 1 and the small build) the data-aided EVM of a few
+frames is set by a single deeply faded tone. On tag 296 (256-QAM, 35 dB, 0 kHz)
+tone 47 holds 0.87 of the reference's error power, and the reference lands at
+-16.85 dB against the design's -16.61 dB and the ideal receiver's -24.07 dB.
 
 The run-in of the large build is 24,480 samples on chains 0 and 2 and 27,200
 on chains 1 and 3. The run-in resolution is one burst, 2,720 samples.
