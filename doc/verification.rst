@@ -1858,8 +1858,8 @@ The full runs below used seed 1 and the ``PLUSARGS`` of the first table, with
 ``make test BUILD=large|small TEST=<test> SEED=1 PLUSARGS="..."``. The EVM gap is
 the design's EVM minus the reference's on the worst frame, and the run-in is that of
 the worst chain. The detection and false-detection rows were measured on the RTL
-with the lag-8 qualification rule, and the EVM row on the RTL with eq's image turned
-by the carrier loop's steps (the grid below). The run-in row comes from the runs of the previous revision
+with the lag-8 qualification rule, and the EVM row on this revision with the
+reference of this revision (the grid below). The run-in row comes from the runs of the previous revision
 and was not repeated.
 
 =================================================  =====================  =====================  ==================
@@ -1870,7 +1870,7 @@ timing point inside the prefix (``detect_6db``)    1,998 of 1,998         1,984 
 T - b over the found bursts (``detect_6db``)       -8 to -7               -26 to 14              -cp to 0
 false detections in 4 M (``false_detect``)         0                      0                      at most 1
 same with ``+level_steps=1``                       0                      0                      at most 1
-EVM gap to the reference, worst (``evm_float``)    1.87 dB, fail          1.31 dB, fail          1.0 dB
+EVM gap to the reference, worst (``evm_float``)    3.91 dB, fail          1.73 dB, fail          1.0 dB
 run-in to 45 dB (``corrector_runin``)              27,200 samples         24,480 samples         2^17 (see above)
 =================================================  =====================  =====================  ==================
 
@@ -1953,7 +1953,7 @@ test               large                                       small
 detect_6db         pass, 40 of 40, T - b = -8                  fail, 39 of 40, the miss a TIMEOUT with
                                                                NO_TIMING at 562 kHz
 false_detect       pass, 0 in 100,000 samples                  pass, 0 in 100,000 samples
-evm_float          pass, -0.01 dB, record CFO within 3.1 kHz   pass, 0.16 dB, record CFO within 2.9 kHz
+evm_float          pass, 0.05 dB, record CFO within 1.9 kHz    pass, 0.18 dB, record CFO within 1.6 kHz
 corrector_runin    pass, 27,200 samples                        pass, 27,200 samples
 =================  ==========================================  ==========================================
 
