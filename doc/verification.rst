@@ -1953,7 +1953,7 @@ test               large                                       small
 detect_6db         pass, 40 of 40, T - b = -8                  fail, 39 of 40, the miss a TIMEOUT with
                                                                NO_TIMING at 562 kHz
 false_detect       pass, 0 in 100,000 samples                  pass, 0 in 100,000 samples
-evm_float          pass, 0.05 dB, record CFO within 1.9 kHz    pass, 0.18 dB, record CFO within 1.6 kHz
+evm_float          pass, 0.00 dB, record CFO within 1.9 kHz    pass, 0.18 dB, record CFO within 1.6 kHz
 corrector_runin    pass, 27,200 samples                        pass, 27,200 samples
 =================  ==========================================  ==========================================
 
