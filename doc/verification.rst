@@ -1479,23 +1479,29 @@ no_pilot_phase        both   N = 64, cp 16, chain 0, no pilot, 16 bursts of 64-Q
                              its own bits, and ``float_rx.py --frames`` judges each
                              record EVM against the floating-point receiver within
                              1.0 dB (decision-directed on both sides)
+no_pilot_512          large  N = 512, cp 64, chain 0, no pilot, 8 bursts of QPSK
+                             with four data symbols at 25 dB, CFO 0, ±60, ±120,
+                             -150 and ±200 kHz; checks as ``no_pilot_phase``.
+                             ``+with_model=1`` (either test) compares every beat
+                             with the model and gives its data-aided EVM per
+                             data symbol
 ====================  =====  =====================================================
 
 A qualification on input without a burst ends its window as TIMEOUT with cause
 NO_TIMING (the timing search failed) or as a burst, so each of those counts as a
 false detection. The requirement allows one in 4,000,000 samples, so one in a run
-of 57,000 or 200,000 samples fails the test. ``no_pilot_phase`` calls the script
-itself with ``$system``, from the run folder upwards.
+of 57,000 or 200,000 samples fails the test. ``no_pilot_phase`` and
+``no_pilot_512`` call the script themselves with ``$system``, from the run folder
+upwards.
 
 We ran every test of this section once with seed 1 on the design before the mends
 of the faults it covers (``make test BUILD=large|small TEST=<test>``), and the
 table below gives those runs. Every run failed, each as its case describes. On
 this revision every one of them passes in both builds except ``early_overflow``
 (large build, one LSB of the corrector w of the next burst, see the known
-failures), ``latency_pilots_half`` (large build, not mended), ``no_pilot_phase``
-(both builds, 1.12 dB against 1.0 dB). ``cw_hopping`` passes in the small build
-since det weighs R against the power of both stretches that it pairs (see Tone
-tests). A run stopped by an assertion of the
+failures), ``latency_pilots_half`` (large build, not mended) and ``no_pilot_512``
+(below). ``cw_hopping`` passes in the small build since det weighs R against the
+power of both stretches that it pairs (see Tone tests). A run stopped by an assertion of the
 design ends with the assertion's error instead of a ``RESULT`` line. The largest
 simulation time was 18 s (``cw_hopping``), and every other run took less than 10 s.
 
@@ -1546,6 +1552,8 @@ pilot_pair_far        fail: every burst DONE, EVM -6.3 to -9.3  fail: EVM -5.8 t
                       dB, 20 to 50 % of the signs wrong
 no_pilot_phase        fail: 4 of 16 frames more than 1.0 dB     fail: as large
                       behind the reference, worst 5.41 dB
+no_pilot_512          fail: 4 of 8 frames more than 1.0 dB
+                      behind the reference, worst 3.21 dB
 ====================  ========================================  ========================================
 
 Three inputs needed more than their first form. ``cw_after_clip`` passed with one
@@ -1558,11 +1566,29 @@ later. The outcome at 59 samples therefore depends on the draw.
 odd tones of both sides, which puts them in half of the pairs, and fails with a
 pilot in every pair.
 
-The floating-point receiver gives an erratic decision-directed EVM on the frames of
-``no_pilot_phase``: on 8 of the 16 frames it is 1.4 to 16.8 dB worse than the
-design's record, while the ideal receiver stays at -33 to -35 dB. Those frames
-cannot fail the 1.0 dB rule, so the test is weaker than it looks on them. The cause
-was not traced.
+On the frames of ``no_pilot_phase`` the design's record now lies between 0.62 dB
+better and 0.74 dB worse than the floating-point receiver in both builds, and the
+test passes. The reference trails the ideal receiver by 1.5 to 11.3 dB on these
+frames. The worst frame (tag 265) has a fine CFO error of 1.3 kHz in both receivers,
+because the prefix pairs that the fine estimate uses carry little of the training
+energy at this numerology.
+
+``no_pilot_512`` fails on this revision. The record trails the reference by 0.12 to
+3.21 dB, and the gap follows the burst's fine residual r. The model's trace
+(``+trace_events``) gives r = 1067 and 1136 NCO units on the two worst frames and
+139 to 180 on the two best. With ``+with_model=1`` every beat equals the model, and
+the model's data-aided EVM of tag 256 is -19.4 dB in data symbol 0 and -20.9 to
+-21.3 dB in symbols 1 to 3, against -23.5 to -24.0 dB for the reference. The
+commit phase is applied as the sections give it, so we do not expect the phase to
+be the cause. The NCO keeps the coarse increment through both training windows
+and, at N = 512 and cp 64, through data symbol 0, because the commit takes effect
+at the prefix of data symbol 1. Inside those windows r is a frequency error of
+about 3 % of the tone spacing at r = 1100, whose inter-carrier interference
+(about -25 dB) is of the order of the noise at 25 dB SNR. The reference derotates
+every sample by its fine estimate and has no such loss. We ran the reference once
+more on these frames with the design's r added inside those three windows, each
+turned back at its centre, and it then gave the record EVM within 0.11 dB and the
+model's per-symbol EVM within 0.2 dB on all eight frames.
 
 With cp 16, 24 or 128 (and cp 24 with the stop in data symbol 2) no assertion fires
 in ``early_preamble_512``, but B's LLRs and record differ from the model, and its
@@ -2008,16 +2034,17 @@ differ:
   chain are scaled up, the decision-directed EVM grows, and the reference fell up to
   14 dB behind the design on the same frames.
 - Its front end is fe's in double precision, run over ``scene.txt`` from sample
-  time 0: the DC tracker (``dc += (y - dc)·2^-dc_shift``, which keeps running
-  through the burst), the signal gate against the tracked floor, and the moments
-  averaged over 2^18 gated samples. The corrector's w is frozen at the burst's first
-  sample. Two earlier versions fell short of the design. With a constant DC taken
-  from the samples before the burst, the reference was 3.9 dB ahead on 256-QAM at
-  35 dB and 190 kHz, because at dc_shift = 8 the tracker is a high-pass filter with
-  its corner near 12 kHz and the CFO moves the tones next to DC close to it. With its
-  moments taken over the 16,384 samples of the dump only, the reference's corrector
-  reached 35 to 47 dB of image rejection where fe's reached 52 to 70 dB, and the
-  reference lost up to 1.3 dB at 35 dB SNR.
+  time 0: the DC tracker (``dc += (y - dc)·2^-dc_shift``), which steps on quiet
+  samples only and whose value 64 samples before the burst is held through it, the
+  signal gate against the tracked floor, the moments averaged over 2^18 gated
+  samples and the coefficient loop, ``w -= 2^-(iq_mu+8)·(M2 + 2wP)/2^b`` with 2^b
+  the power of two just above P. The corrector's w is frozen at the burst's first
+  sample. We adapt w with fe's loop rather than solve it from the moments, because
+  on a scene's first bursts the moments rest on a few dozen gated samples and the
+  solved w can come near 1 in magnitude. With its moments taken over the 16,384
+  samples of the dump only, the reference's corrector reached 35 to 47 dB of image
+  rejection where fe's reached 52 to 70 dB, and the reference lost up to 1.3 dB at
+  35 dB SNR.
 - It smooths the image ratio over neighbouring pairs, runs the LMS, the drift
   filter and the carrier loop as the design does, and leaves out the prefix pairs
   of the fine CFO by sync's rule (``doc/verification_model.rst`` lists the steps).
@@ -2046,30 +2073,31 @@ design's EVM minus the reference's on the worst frame, and the target is 1.0 dB.
 =====  =====  ======  ==================  ==================  ===========  ==============================
 build  N      chains  worst gap, aided    worst gap, decided  frames over  model match
 =====  =====  ======  ==================  ==================  ===========  ==============================
-small  128    1       0.37 dB             0.42 dB             0 of 45      every frame
-large  128    4       0.40 dB             0.44 dB             0 of 45      every frame
-large  256    4       0.77 dB             0.50 dB             0 of 45      141 mismatches from tag 266
-large  512    4       4.92 dB             2.55 dB             4 of 45      every frame
-large  512    1       2.84 dB             4.41 dB             16 of 45     1,697 mismatches from tag 270
+small  128    1       0.82 dB             0.49 dB             0 of 45      every frame
+large  128    4       0.93 dB             0.79 dB             0 of 45      every frame
+large  256    4       2.48 dB             2.38 dB             6 of 45      187 mismatches from tag 266
+large  512    4       4.95 dB             3.43 dB             19 of 45     every frame
+large  512    1       3.22 dB             4.83 dB             18 of 45     3,142 mismatches from tag 259
 =====  =====  ======  ==================  ==================  ===========  ==============================
 
-The target is met at N = 128 and 256 and missed at N = 512. The frames over 1.0 dB
-at N = 512 are spread over all three modulations and both low and high SNR, and on
-the worst one (256-QAM, 15 dB, 0 Hz, four chains) the record's CFO is 620 Hz off
-where the reference's is 19 Hz off. The three-frame list version fails at
-N = 512 as well (1.32 dB aided, 1.66 dB decided, four chains).
+The target is met at N = 128 and missed at N = 256 and 512. The frames over 1.0 dB
+are spread over all three modulations, all SNRs and all CFOs. The reference trails
+the design by at most 0.19 dB (data-aided) on any frame of these runs, and it stays
+1.3 to 2.4 dB behind the ideal receiver at N = 512 with four chains. The
+three-frame list version fails at N = 512 as well (1.79, 1.86 and 3.57 dB
+data-aided, four chains).
 
-Two more findings of these runs are open:
+We have not traced these frames. On the frames of ``no_pilot_512`` the leakage of
+the coarse CFO error inside the training windows accounts for the design's loss,
+and pilots do not remove it, so we expect it here as well, but we did not check
+it. The worst frame at N = 512 (256-QAM, 15 dB, 0 Hz, four chains) has a record
+CFO 619 Hz off where the reference's is 19 Hz off.
 
-- At N = 256 (four chains) and N = 512 (one chain) the design leaves the model
-  after some frames. The first differing record has the corrector's w of every
-  enabled chain a few LSB away from the model's, and the LLRs differ from then on.
-  The EVM gaps of those frames compare the design's own output and stay valid, but
-  the runs fail the scoreboard.
-- From N = 128 on, the reference falls behind the design on many frames, by up to
-  12 dB (256-QAM at 35 dB, where the design is within 2 dB of the ideal receiver).
-  Such frames cannot fail the check, so the comparison is weaker at large N than
-  at N = 64.
+At N = 256 (four chains) and N = 512 (one chain) the design leaves the model after
+some frames. The first differing record has the corrector's w of every enabled
+chain a few LSB away from the model's, and the LLRs differ from then on. The EVM
+gaps of those frames compare the design's own output and stay valid, but the runs
+fail the scoreboard.
 
 Corrector run-in
 ~~~~~~~~~~~~~~~~
@@ -2094,8 +2122,8 @@ The full runs below used seed 1 and the ``PLUSARGS`` of the first table, with
 ``make test BUILD=large|small TEST=<test> SEED=1 PLUSARGS="..."``. The EVM gap is
 the design's EVM minus the reference's on the worst frame, and the run-in is that of
 the worst chain. The detection and false-detection rows were measured on the RTL
-with the lag-8 qualification rule, and the EVM row on the RTL with eq's image turned
-by the carrier loop's steps (the grid below). The run-in row comes from the runs of the previous revision
+with the lag-8 qualification rule, and the EVM row on this revision with the
+reference of this revision (the grid below). The run-in row comes from the runs of the previous revision
 and was not repeated.
 
 =================================================  =====================  =====================  ==================
@@ -2106,7 +2134,7 @@ timing point inside the prefix (``detect_6db``)    1,998 of 1,998         1,984 
 T - b over the found bursts (``detect_6db``)       -8 to -7               -26 to 14              -cp to 0
 false detections in 4 M (``false_detect``)         0                      0                      at most 1
 same with ``+level_steps=1``                       0                      0                      at most 1
-EVM gap to the reference, worst (``evm_float``)    1.87 dB, fail          1.31 dB, fail          1.0 dB
+EVM gap to the reference, worst (``evm_float``)    3.91 dB, fail          1.73 dB, fail          1.0 dB
 run-in to 45 dB (``corrector_runin``)              27,200 samples         24,480 samples         2^17 (see above)
 =================================================  =====================  =====================  ==================
 
@@ -2139,39 +2167,39 @@ at D = 0 whenever the timing peak was the first path.
 We then ran the grid of the requirement with the reference of this revision,
 ``make test BUILD=large TEST=evm_float PLUSARGS="+sweep=1 +chain_mask=M"`` for
 M = 1, 3, 7 and 15 and ``make test BUILD=small TEST=evm_float PLUSARGS="+sweep=1"``,
-seed 1, 45 frames each, on the design with eq's image turned by the carrier
-loop's steps. The gap is the design's EVM minus the reference's, per frame.
+seed 1, 45 frames each. The gap is the design's EVM minus the reference's, per
+frame.
 
 ==================  ========================  ========================  =====================  ==========
 run                 data-aided gap            decision-directed gap     frames over 1.0 dB     outcome
 ==================  ========================  ========================  =====================  ==========
-large, mask 1       -0.29 to 1.32 dB          -1.23 to 1.19 dB          2 (tags 278, 300)      fail
-large, mask 3       -0.36 to 1.87 dB          -0.98 to 1.72 dB          1 (tag 270)            fail
-large, mask 7       -0.22 to 0.19 dB          -0.51 to 0.31 dB          0                      pass
-large, mask 15      -0.27 to 0.25 dB          -0.52 to 0.30 dB          0                      pass
-small               -0.29 to 1.31 dB          -1.23 to 1.19 dB          2 (tags 278, 300)      fail
+large, mask 1       -0.68 to 1.72 dB          -2.30 to 1.76 dB          2 (tags 278, 300)      fail
+large, mask 3       -0.22 to 3.91 dB          -1.26 to 3.82 dB          1 (tag 270)            fail
+large, mask 7       -0.31 to 0.18 dB          -0.71 to 0.30 dB          0                      pass
+large, mask 15      -0.31 to 0.26 dB          -0.89 to 0.30 dB          0                      pass
+small               -0.71 to 1.73 dB          -2.28 to 1.76 dB          2 (tags 278, 300)      fail
 ==================  ========================  ========================  =====================  ==========
 
-The small build and mask 1 of the large build draw the same frames and give the
-same figures. The reference now trails the design by at most 0.36 dB (data-aided)
-on any frame, where it trailed by 0.09 to 2.27 dB on every frame before, so the
-check can fail. It does on three frames:
+The small build and mask 1 of the large build draw the same frames and give nearly
+the same figures. The reference trails the design by at most 0.71 dB (data-aided)
+on any frame, and it stays 1.2 to 3.4 dB behind the ideal receiver on the frames
+with four chains. Three frames fail:
 
-- tag 278 (64-QAM, 25 dB, -100 kHz, one chain): 1.32 dB, record CFO 3.5 kHz off
-- tag 300 (256-QAM, 35 dB, -200 kHz, one chain): 0.87 dB data-aided and 1.19 dB
-  from the record, record CFO 1.5 kHz off
-- tag 270 (16-QAM, 35 dB, -200 kHz, two chains): 1.87 dB, record CFO 2.5 kHz off
+- tag 278 (64-QAM, 25 dB, -100 kHz, one chain): 1.42 dB, record CFO 3.6 kHz off
+- tag 300 (256-QAM, 35 dB, -200 kHz, one chain): 1.72 dB data-aided and 1.76 dB
+  from the record, record CFO 1.7 kHz off
+- tag 270 (16-QAM, 35 dB, -200 kHz, two chains): 3.91 dB, record CFO 2.5 kHz off
 
 In all three the design's timing point lies 6 or 7 samples before the body, where
-the backoff puts it at 8, and the reference's CFO is within 0.2 kHz. Every frame
-whose timing point lies at 8 samples has a gap of at most 0.25 dB, and the frames
-with a late timing point carry the larger gaps and CFO errors. A late timing point
-moves the last prefix pairs of the fine CFO into the next symbol. The record's CFO
-field of every frame also differs from the model by a few NCO units in these runs
-(by 1,642 in tag 270 of mask 3), because the front model of this revision does
-not yet count the loop's summed correction of the last three data symbols, so the
-runs end with scoreboard mismatches on that field as well. Every LLR beat equalled
-the model.
+the backoff puts it at 8, and the reference's CFO is within 0.25 kHz. Every frame
+whose timing point lies at 8 samples has a gap of at most 0.43 dB. A late timing
+point moves the last prefix pairs of the fine CFO into the next symbol. Every LLR
+beat and record field equalled the model in these five runs.
+
+On the one-chain frames (mask 1 and the small build) the data-aided EVM of a few
+frames is set by a single deeply faded tone. On tag 296 (256-QAM, 35 dB, 0 kHz)
+tone 47 holds 0.87 of the reference's error power, and the reference lands at
+-16.85 dB against the design's -16.61 dB and the ideal receiver's -24.07 dB.
 
 The run-in of the large build is 24,480 samples on chains 0 and 2 and 27,200
 on chains 1 and 3. The run-in resolution is one burst, 2,720 samples.
@@ -2189,7 +2217,7 @@ test               large                                       small
 detect_6db         pass, 40 of 40, T - b = -8                  fail, 39 of 40, the miss a TIMEOUT with
                                                                NO_TIMING at 562 kHz
 false_detect       pass, 0 in 100,000 samples                  pass, 0 in 100,000 samples
-evm_float          pass, -0.01 dB, record CFO within 3.1 kHz   pass, 0.16 dB, record CFO within 2.9 kHz
+evm_float          pass, 0.00 dB, record CFO within 1.9 kHz    pass, 0.18 dB, record CFO within 1.6 kHz
 corrector_runin    pass, 27,200 samples                        pass, 27,200 samples
 =================  ==========================================  ==========================================
 
