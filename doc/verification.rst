@@ -351,9 +351,10 @@ swap the model places late (see the readings below). ``dc_agc_step`` and
 ``detect_6db`` still miss their targets with design and model equal. The rest of
 the lists was not run on these rules.
 
-det's power term W and its current operand y_c were compared with the design in
-the runs that the Tone tests section lists. The rest of the lists was not run on
-these rules.
+det's power term W was compared with the design in the runs that the Tone tests
+section lists, first with the mean-free current operand y_c that det's offset
+blocker has since replaced, then in a few runs with the blocker. The rest of the
+lists was not run on these rules.
 
 Readings of the documents
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1640,8 +1641,13 @@ The inputs aim at the ways a tone can get past the qualification rule:
 - A constant is a tone at 0 Hz, and every tone at an even multiple of 1.25 MHz has
   lag-8 products of the same sign as a constant's. A tone at an odd and one at an
   even multiple of 1.25 MHz therefore cancel in the lag-8 sums as a tone and a
-  constant did. When neither sits at DC, y_c keeps both, and W is 2·S at their
-  steady level. ``cw_pair`` covers this case.
+  constant did. Neither sits at DC, so det's offset blocker passes both, and W is
+  2·S at their steady level. ``cw_pair`` covers this case.
+
+Most runs below were made on the detector revision with W and the current operand
+y_c, the sample less the mean of the 16 samples before it. det now removes each
+chain's offset with a first-order blocker ahead of its delay lines instead, and
+only the runs of the last table were repeated with the blocker.
 
 We ran ``cw_dc`` and ``cw_step_down`` with seed 1 on the design before det's power
 term W and current operand y_c, and all four tests with both, by
@@ -1671,9 +1677,10 @@ cw_pair, small        not run                         fail: 50 of 50 windows, ea
 ====================  ==============================  ==============================
 
 Every qualification of ``cw_step_down`` lay in the first ten steps of the sweep at
-a phase jump of 0. ``cw_step_deep`` and ``cw_pair`` fail with W and y_c and stay in
-the lists. The one qualification of ``cw_step_deep`` came in both builds at the
-first step with the 7-sample gap and a phase jump of 0.
+a phase jump of 0. ``cw_step_deep`` and ``cw_pair`` failed with W and y_c. The one
+qualification of ``cw_step_deep`` came in both builds at the first step with the
+7-sample gap and a phase jump of 0. With the offset blocker ``cw_pair`` still fails
+(see the last table).
 
 With W and y_c the tests below gave the results of the lists (seed 1). The
 model-checked ones matched the design in every LLR beat and record field.
@@ -1716,6 +1723,28 @@ large  1,999 of 2,000      -8 to -7 samples                   1 TIMEOUT NO_TIMIN
 small  1,985 of 2,000      -15 to -5 samples                  11 TIMEOUT NO_TIMING, 1 TIMEOUT NONE,
                                                               3 TRUNCATED LOST
 =====  ==================  =================================  =========================================
+
+With the offset blocker in place of y_c we ran these tests again (seed 1,
+``make test BUILD=large|small TEST=<test>``). The model-checked ones matched the
+design in every LLR beat and record field.
+
+==============  ==========================================  ==========================================
+test            large                                       small
+==============  ==========================================  ==========================================
+cw_dc           pass, no qualification in 4,428 triggers    pass, no qualification in 4,429 triggers
+cw_step_down    pass, no qualification in 4,993 triggers    pass, no qualification in 5,016 triggers
+cw_step_deep    pass, no qualification in 7,516 triggers    pass, no qualification in 7,574 triggers
+cw_pair         fail: 50 of 50 windows, 295 of 299          fail: 50 of 50 windows, 295 of 299
+                triggers qualified                          triggers qualified
+cw_burst        pass                                        pass
+cw_hopping      not run                                     pass
+false_detect    not run                                     pass, 100,000 samples
+false_tones     not run                                     pass, 100,000 samples
+detect_6db      not run                                     39 of 40, as before
+==============  ==========================================  ==========================================
+
+The 4 M-sample false-detection runs and the 2,000-burst detection runs above were
+not repeated with the blocker.
 
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~

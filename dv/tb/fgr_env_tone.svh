@@ -194,8 +194,8 @@
 
   // Two tones at multiples of 1.25 MHz are periodic at lag 16 like the STF. When their
   // multiples differ by an odd number, the tones' lag-8 products have opposite signs, and at
-  // similar power the lag-8 sums cancel as with a DC term. Neither tone sits at DC, so taking
-  // the 16-sample mean off the current operand leaves both. Each 20,000-sample segment pairs
+  // similar power the lag-8 sums cancel as with a DC term. Neither tone sits at DC, so det's
+  // offset blocker passes both. Each 20,000-sample segment pairs
   // an odd and an even multiple (±1.25 to ±8.75 MHz) at 100 to 600 steps and 0.7 to 1.4 times
   // that, over noise of 4 steps rms, with 2,000 samples of noise between segments.
   task test_cw_pair();
