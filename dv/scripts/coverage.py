@@ -94,7 +94,7 @@ LINE_EXCLUSIONS = [
         (28, 'MOD_BPSK, MOD_QPSK: return 1;', 32, 'default:            return 4;'),
     ], RETURN),
     (BOTH, "rtl/det/fgr_det.sv", [
-        (185, "if (rounded > (SAMPLE_W + 1)'(Q_MAX)) return Q_MAX;", 186, "if (rounded < -(SAMPLE_W + 1)'(Q_MAX)) return -Q_MAX;"),
+        (195, "if (rounded > (SAMPLE_W + 1)'(Q_MAX)) return Q_MAX;", 196, "if (rounded < -(SAMPLE_W + 1)'(Q_MAX)) return -Q_MAX;"),
     ], RETURN),
     (BOTH, "rtl/eq/fgr_eq_apply.sv", [
         (62, 'if (shifted > 32767) begin', 65, "return -16'sd32768;"),
@@ -177,13 +177,13 @@ LINE_EXCLUSIONS = [
         (353, 'default: front_r <= F_IDLE;'),
     ], DEFAULT),
     (BOTH, "rtl/det/fgr_det.sv", [
-        (890, 'default: state_r <= SEARCH;'),
+        (957, 'default: state_r <= SEARCH;'),
     ], DEFAULT),
     (BOTH, "rtl/est/fgr_est.sv", [
         (664, 'default: state_r <= ST_IDLE;'),
     ], DEFAULT),
     (BOTH, "rtl/sync/fgr_sync_xcorr.sv", [
-        (817, 'default: begin'),
+        (921, 'default: begin'),
     ], DEFAULT),
 
     # one chain
