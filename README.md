@@ -32,10 +32,12 @@ testbench under `dv/unit/`, and all of them run together in the top-level tests.
   saturation and clipping flags, gain-step blanking, AGC hold and the blind IQ
   corrector with moments updated on signal only.
 - Detection: lag-16 autocorrelation of 12-bit samples over the enabled chains,
+  each chain's offset removed by a first-order blocker ahead of the delay lines,
   tracked noise floor, an idle floor per chain for the signal-loss threshold that
   a burst cannot lift and a gain step restarts,
-  plateau qualification at exactly 48 sample times with a lag-8 CW term summed
-  over three 16-sample parts, clipping rejection.
+  plateau qualification at exactly 48 sample times against the mean power of both
+  stretches that the lag-16 sum pairs, with a lag-8 CW term summed over three
+  16-sample parts, clipping rejection.
 - CFO: coarse estimate from R16 with the ±625 kHz ambiguity resolved from the
   STF's empty bins, 24-bit NCO and CORDIC derotator, fine estimate from the prefix
   correlation, per-training-symbol residual phase, slot ownership of the NCO,
@@ -44,7 +46,8 @@ testbench under `dv/unit/`, and all of them run together in the top-level tests.
 - Timing: template cross-correlation over chains, an early and a late search
   window (the late one reaches bodies that a CW before the burst moves late), a
   peak taken only when it can be the body of training symbol 0 (prior, repeat and
-  energy tests) and otherwise no timing, first-path search held inside
+  energy tests, and a guard over the 32 starts after the late window) and otherwise
+  no timing, first-path search held inside
   the strongest path's prefix, backoff, a prefix correlation that leaves out the
   samples up to the last path it sees, symbol windows with their block-exponent
   lead, window slips of one sample from the drift estimate within the prefix,
