@@ -1159,7 +1159,7 @@ mean 10·log10(B/T) over 40 pairs         1.37 dB, fails (four pairs above    0.
 record EVM at 35 dB, 149 to 190 kHz      -29.78, -29.24, -29.41 dB           -31.73, -32.14, -32.04 dB small,
 (``dc_hold_evm``, ideal -33.9 dB small,                                      -37.75, -38.16, -38.16 dB large
 -39.8 dB large)
-worst gap to the floating-point          -0.39 dB, pass                      -2.54 dB small, -5.55 dB large,
+worst gap to the floating-point          -0.39 dB, pass                      -0.01 dB small, -0.28 dB large,
 receiver (``dc_hold_evm``)                                                   pass
 bursts DONE with timing inside the       6 of 8, two TIMEOUT NO_TIMING in    8 of 8, every one at -8, both
 prefix (``cw_before_burst``)             both builds                         builds
@@ -1168,10 +1168,11 @@ timing offsets (``sync_cp8_4tap``)       -2, -2, -1 (N 128); -2, -2, -2      -2,
 =======================================  ==================================  ==================================
 
 "Before" is the design before fe's DC hold (the first three rows, small build) or
-before sync's later search window (the last two). The floating-point receiver trails
-the ideal receiver by 4.7 to 9.0 dB on the ``dc_hold_evm`` frames, so the 1.0 dB
-check passed even before the hold, and only the record EVM shows the DC tracker's
-loss. At N = 512 the three Rayleigh draws of ``sync_cp8_4tap`` all passed before
+before sync's later search window (the last two). The gap after the change comes
+from the floating-point receiver of this revision, which runs fe's DC rules and so
+shares their loss. It trails the ideal receiver by 1.7 to 2.2 dB on the
+``dc_hold_evm`` frames, and only the record EVM shows the DC tracker's loss against
+the ideal receiver. At N = 512 the three Rayleigh draws of ``sync_cp8_4tap`` all passed before
 sync's change, so the top level did not reproduce the unit bench's peak to mean of
 2.60.
 
