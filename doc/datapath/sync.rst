@@ -310,7 +310,7 @@ is taken in the first clock k with:
 
 A window that is not overdue is therefore taken at the end of wend_s. Overdue windows
 (window 0 in practice) are taken one per clock from the clock after o_tim_vld, so
-window 0 is taken 9 clocks after the end of sample time L+63 of the taken window. Let u be the latest
+window 0 is taken 9 clocks after the end of sample time L+63, with L as defined for the timing result. Let u be the latest
 sample time that has ended by clock k. o_win_vld pulses in clock k+2 with:
 
 ============  ============================================================================
