@@ -99,15 +99,18 @@ Each figure names the make target that measured it (seed 1 unless given).
 | same, every data symbol at every N, cp 8 and N/4, one and four chains, full map | 3,647 of 4,160 clocks at N 512 and 527 of 576 at N 64 (large), 567 of 1,088 at N 128 (small); with 25 and 31 pilot pairs at N 64 and four chains 602 to 652 of 576 (fails) | 8(N + cp) | `make test TEST=latency_sweep` |
 | same with a pilot in every tone pair, four chains, cp 8, data symbols 1 to 3 | 1,190 to 1,210 of 1,088 (N 128), 2,343 to 2,363 of 2,112 (N 256), 4,651 to 4,671 of 4,160 (N 512), fails | 8(N + cp) | `make test BUILD=large TEST=latency_pilots_half` |
 | FFT SQNR, full-scale tones, N 64 to 512, worst | 70.6 dB | 70 dB | `make test BUILD=large TEST=fft` |
-| detection at 6 dB through the whole receiver, four-tap Rayleigh, CFO and imbalance, 2,000 bursts | 1,984 (small), large not repeated on this revision | 99% | `make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"` |
-| timing point inside the prefix, bursts found in that run | 1,983 of 1,984 (small, the other 26 samples early) | every burst | same |
-| false detections in 4 million samples of noise, CW and clipped input, whole receiver | 0 (small, with this revision's det and fe and the earlier timing search), large not repeated | at most 1 | `make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
-| false detections on a CW that changes frequency and level every 1,000 samples, 200,000 samples | 0 (large), 1 (small, fails) | at most 1 in 4 million | `make test TEST=cw_hopping` |
+| detection at 6 dB through the whole receiver, four-tap Rayleigh, CFO and imbalance, 2,000 bursts | 1,983 (small), LARGE_FOUND (large) | 99% | `make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"` |
+| timing point inside the prefix, bursts found in that run | 1,982 of 1,983 (small, the other 26 samples early, fails), LARGE_INSIDE (large) | every burst | same |
+| false detections in 4 million samples of noise, CW and clipped input, whole receiver | 0 (small), LARGE_FD (large) | at most 1 | `make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
+| false detections on a CW that changes frequency and level every 1,000 samples, 200,000 samples | 0 (both builds) | at most 1 in 4 million | `make test TEST=cw_hopping` |
+| same on 4 million samples of steady, stepping and hopping tones, tones with DC and noise | 0 (small), LARGE_FT (large) | at most 1 | `make test TEST=false_tones PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
+| same on two tones at an odd and an even multiple of 1.25 MHz, 100,000 samples | 50 windows of 50 (both builds, fails) | at most 1 in 4 million | `make test TEST=cw_pair` |
 | abort, flush, watchdog or signal loss to search, largest | 2 samples | 64 | `make test TEST=abort_to_search` |
-| EVM behind the floating-point receiver, data-aided, worst frame of the list run | 0.01 dB (large), 0.16 dB (small) | 1.0 dB | `make test TEST=evm_float` |
-| same at N 128, 256 and 512, 45 frames each, on the revision before this round's RTL changes | 0.40 dB (N 128), 0.77 dB (N 256), 4.92 dB with four chains and 2.84 dB with one (N 512, fails) | 1.0 dB | `make test BUILD=large TEST=evm_float PLUSARGS="+fft_log2=9 +sweep=1 +max_cycles=40000000"` |
-| same on a map without pilots, 16 frames, decision-directed | 1.12 dB (both builds, 2 of 16 frames fail) | 1.0 dB | `make test TEST=no_pilot_phase` |
-| same over the grid of 16-, 64- and 256-QAM, 15, 25 and 35 dB, CFO 0, ±100 and ±200 kHz, 45 frames per run | -0.36 to 1.87 dB (large, chain masks 1, 3, 7 and 15), -0.29 to 1.32 dB (small); 3 of 225 frames fail | 1.0 dB | `make test TEST=evm_float PLUSARGS="+sweep=1 +chain_mask=M"` |
+| EVM behind the floating-point receiver, data-aided, worst frame of the list run | 0.00 dB (large), 0.18 dB (small) | 1.0 dB | `make test TEST=evm_float` |
+| same at N 128, 256 and 512, 45 frames each | 0.93 dB (N 128), 2.48 dB (N 256, fails), 5.02 dB with four chains and 3.22 dB with one (N 512, fails); N 128 and 256 and one chain at N 512 on the revision before det's offset blocker and the timing guard | 1.0 dB | `make test BUILD=large TEST=evm_float PLUSARGS="+fft_log2=9 +sweep=1 +max_cycles=40000000"` |
+| same on a map without pilots, 16 frames, decision-directed | 0.58 dB (both builds) | 1.0 dB | `make test TEST=no_pilot_phase` |
+| same at N 512, QPSK, 8 frames | 3.45 dB (4 of 8 frames fail) | 1.0 dB | `make test BUILD=large TEST=no_pilot_512` |
+| same over the grid of 16-, 64- and 256-QAM, 15, 25 and 35 dB, CFO 0, ±100 and ±200 kHz, 45 frames per run | up to 1.70 dB (mask 1), 3.90 dB (mask 3), 0.26 dB (mask 7) and 0.35 dB (mask 15) in the large build, 1.70 dB (small), data-aided; 3 of 225 frames fail | 1.0 dB | `make test TEST=evm_float PLUSARGS="+sweep=1 +chain_mask=M"` |
 | EVM at 35 dB and 149 to 190 kHz, DC estimate held in the burst | -38.2 to -38.6 dB (large), -31.8 to -32.1 dB (small) | | `make test TEST=dc_hold_evm` |
 | whole-burst noise over training noise, mean of 40 (burst, chain) pairs | -0.04 dB (large), 0.42 dB (small) | -0.5 to 0.8 dB | `make test TEST=dc_hold_noise` |
 | corrector run-in to 45 dB at 200 kHz, worst chain | 27,200 samples | 2^17 (front-end section) | `make test TEST=corrector_runin` |
@@ -201,17 +204,28 @@ found by a test or by reasoning. The failing tests are also listed in
   (large build) gives 1,190 to 1,210 of 1,088 clocks at N = 128, 2,343 to 2,363 of
   2,112 at N = 256 and 4,651 to 4,671 of 4,160 at N = 512 (four chains, cp 8). A
   quarter of the tones as pilots at N = 512 still meets it.
-- A burst whose timing comes from the late search window (a CW before the burst,
-  or the fallback after a start placed late) gets window 0 at the end of the late
-  window, 24 sample times later. At N = 64, cp = 8 with four chains that adds 96
-  clocks, and `latency_gain_step` (large build) fails at 671 to 735 clocks against
-  576 (review finding R3-3). The small build meets the figure there (307 clocks).
+- A burst whose timing comes after the late search window (a CW before the burst,
+  a start placed late or far early, or a faded body below 3/4 of the energy Q at
+  6 dB) gets window 0 after the late window and the guard's 32 starts, 56 sample
+  times later. At N = 64, cp = 8 with four chains that adds 224 clocks, and
+  `latency_gain_step` (large build) fails at 799 to 863 clocks against 576 (review
+  finding R3-3). In the large build's sync bench 16 of 120 four-tap cases at high
+  SNR take that path.
 - The timing search takes a peak only when it can be the body of training symbol
-  0, and otherwise ends without timing. A start placed 30 to 70 samples early can
-  still pass: 6 of 84 probe searches of the sync bench gave a DONE burst with T 40
-  to 92 samples early (five with the body beyond the late window). A start more
-  than 112 - min(cp, 16) samples late at N of 128 or more is not guarded against a
-  later training symbol. The prior test can cost a burst its timing after a gain
+  0, and otherwise ends without timing. A peak taken after the late window is held
+  against the 32 starts after it, which covers a start placed up to
+  71 + min(cp, 16) samples early. A wrong peak can still be taken when a partial
+  overlap in the early window reaches 3/4 of Q (0.71 seen), when a partial overlap
+  above a faded body's own peak lies in both windows (the burst 26 samples early in
+  the long run), or when a body beyond the late window reaches less than 9/8 of the
+  held peak (3/2 at N = 64). The 9/8 margin rests on 97 late-path bursts at N = 128,
+  one chain and 6 dB, and `timing_early_cw_strong` passes with its body at 1.24 of
+  the held peak. At N = 64 the guard's 3/2 margin against training symbol 1 of a
+  start placed late compares with 1.47 seen at 6 dB, and no top-level test has the
+  guard turn a peak down at N = 64. A body whose first path lies at the late
+  window's end with its main path four or more starts later ends without timing. A
+  start more than 112 - min(cp, 16) samples late at N of 128 or more is not guarded
+  against a later training symbol. The prior test can cost a burst its timing after a gain
   drop of more than about 7 dB or a saturated run inside the prior starts, and at
   6 dB the short training reached 1.08 of a faded body's peak against the 1.25
   allowed. At N = 64 training symbol 1 reached 0.9 of the body's peak against the
@@ -232,23 +246,19 @@ found by a test or by reasoning. The failing tests are also listed in
   there (29.8 to 36.1 dB). `iq_cfo_wide` passes with the corrector alone (45.4 dB
   worst chain).
 - The EVM grid (`make test TEST=evm_float PLUSARGS="+sweep=1 +chain_mask=M"`)
-  failed the 1.0 dB target on 3 of 225 frames on an earlier revision (1.32 dB with
-  one chain, 1.87 dB with two), each with the fine-timing point 1 to 2 samples late
-  and the record's CFO 1.5 to 3.5 kHz off. It was not run again.
+  fails the 1.0 dB target on 3 of 225 frames: 1.70 dB with one chain (2 frames,
+  both builds) and 3.90 dB with two (1 frame). In each the timing point lies 6 or 7
+  samples before the body where the backoff puts it at 8, and the record's CFO is
+  1.7 to 3.6 kHz off while the reference's is within 0.25 kHz, because a late
+  timing point moves the last prefix pairs of the fine CFO into the next symbol.
 - `detect_6db` (small build) fails with 39 of 40 bursts found in its short run.
-  The long run on this revision found 1,984 of 2,000, 1,983 of them with the
-  timing inside the prefix, and the long run of the large build was not repeated.
-  An earlier long run found 1,974 of 2,000. A traced long run on a
-  copy with the early timing window (before its fallback and det's idle floors)
-  found 1,983 of 2,000: 15 TIMEOUT with NO_TIMING (8 with the peak on the body but
-  a ratio of 2.42 to 3.00 against 3, 4 with no peak near the body at CFOs above
-  540 kHz, 3 with the start placed 19 to 22 samples late) and 2 TRUNCATED LOST,
-  and two found bursts had their timing 26 samples before and 56 after the body.
-  The fallback to the early window targets the late starts, and the long run was
-  not repeated.
+  The long run on this revision found 1,983 of 2,000 (12 TIMEOUT with NO_TIMING,
+  1 TIMEOUT without a cause, 4 TRUNCATED LOST), 1,982 of them with the timing
+  inside the prefix and one 26 samples early, so the long run fails its timing
+  check. LARGE_DETECT_SENTENCE
 - `dc_agc_step` (both builds) fails: with an RF DC offset ahead of the AGC gain and
-  a step of -6 dB 8 samples before the STF, the record's EVM is -26.0 dB (large)
-  and -25.0 dB (small) against -40.4 and -34.4 dB before the step (-13.3 dB
+  a step of -6 dB 8 samples before the STF, the record's EVM is -34.0 dB (large)
+  and -30.9 dB (small) against -41.2 and -34.4 dB before the step (-13.3 dB
   without the DC window after a gain step). Without the offset the step alone
   costs 3.5 to 6.4 dB, so the test's 1 dB margin cannot be met by a DC rule. Most
   of the rest is thought to come from the samples between the end of blanking and
@@ -264,28 +274,35 @@ found by a test or by reasoning. The failing tests are also listed in
   corrector w of the burst after an overflow (ffff0000 against ffffffff), while
   every LLR matches, because the model releases the freeze of a burst that ended
   OVERFLOW at another clock than the design.
-- `no_pilot_phase` (both builds) fails: on a map without pilots 2 of 16 frames
-  are 1.01 and 1.12 dB behind the floating-point receiver against 1.0 dB (5.41 dB
-  before the phase of the fine residual was applied). The rest follows the error
-  of the fine CFO estimate (up to 1.3 kHz on these frames). The floating-point
-  receiver is erratic on such frames (on 8 of 16 it trails the design by 1.4 to
-  16.8 dB), which was not traced.
-- `cw_hopping` (small build) fails with one qualification in 200,000 samples. Two
-  samples after the CW stepped from 388 to 164 codes rms and from 1.63 to 1.44 MHz,
-  the lag-16 products of the stretch pair the new samples with the stronger old
-  ones, so |R| reached 1.30 times S and the periodic rule, which assumes |R| at
-  most S, passed by 1.5 %. A rule that compares with the mean of S and the power
-  of the samples 16 sample times earlier where that is the larger rejected it in
-  a trial, with 0 false detections in 4 million samples and 1,984 of 2,000 bursts
-  at 6 dB, but it is not built. A tone with a DC term of similar power also passes
-  the periodic rule, and fe keeps its DC far below the tone to avoid that.
-- EVM at larger N, measured on the revision before this round's RTL changes: the
-  gap to the floating-point receiver is 0.40 dB at N = 128 and 0.77 dB at N = 256,
-  and at N = 512 it is 4.92 dB with four chains and 2.84 dB with one (4 and 16 of
-  45 frames over 1.0 dB). From N = 128 up the floating-point reference trails the
-  design by up to 12 dB, so the comparison is weaker there. At N = 256 with four
-  chains and N = 512 with one, `evm_float` also differs from the model (the
-  corrector w a few LSB off, 141 and 1,697 LLRs).
+- `no_pilot_512` (large build) fails: 4 of 8 frames at N = 512 without pilots are
+  up to 3.45 dB behind the floating-point receiver. The NCO keeps the coarse
+  increment through the training windows, and through data symbol 0 when the
+  commit lands later, so the coarse error turns the samples inside each window and every tone leaks into its neighbours by about
+  (π·ε)²/3 (`doc/datapath/cfo.rst`, "Residual before the commit"). The
+  floating-point receiver given the design's derotation (a scratch script outside
+  the repository) matched the record EVM within 0.11 dB. A smaller coarse error (R16 over more of the short training) or
+  a fine correction ahead of the training symbols' FFT is not built. At N = 64 the
+  phase of a map without pilots is only as good as the fine CFO estimate, whose
+  error the design and the reference share, and `no_pilot_phase` passes at
+  0.58 dB worst.
+- `cw_pair` (both builds) fails: two tones of similar power, one at an odd and
+  one at an even multiple of 1.25 MHz, qualify in every window. The pair is
+  periodic at lag 16 and its lag-8 sums cancel, so it differs from an STF only in
+  its spectrum, which det does not look at. LARGE_TONES_SENTENCE det's offset
+  blocker leaves a noise-free coarse CFO error of up to 0.73 kHz at ±625 kHz and
+  about 0.2 kHz at ±200 kHz from its transient at the STF start, against 0.05 and
+  0.16 kHz without it (`make test TEST=det`). A constant that steps in with a tone
+  of under about a third of its amplitude can still qualify one stretch while the
+  blocker settles (a floating-point calculation, not a make target).
+- EVM at larger N misses the target: the worst frame is 0.93 dB behind the
+  floating-point receiver at N = 128 (four chains, 0.82 dB in the small build),
+  2.48 dB at N = 256 (6 of 45 frames over 1.0 dB), 5.02 dB at N = 512 with four
+  chains (19 of 45) and 3.22 dB with one (18 of 45). The frames were not traced,
+  and the leakage of the coarse error inside the training windows, which accounts
+  for `no_pilot_512`, is the expected cause. The figures at N = 128 and 256 and
+  with one chain at N = 512 come from the revision before det's offset blocker
+  and the timing guard. At N = 256 with four chains and N = 512 with one, `evm_float` also
+  differs from the model (the corrector w a few LSB off, 187 and 3,142 mismatches).
 - The DC window after a gain step is taken only by a chain less than 2^dc_shift
   tracker updates past the step. A hold that starts one to four time constants
   after a step restores a partly followed estimate (up to about 60% of the change
@@ -297,9 +314,6 @@ found by a test or by reasoning. The failing tests are also listed in
   its two floors for 320 updates, so a burst that qualifies that soon after a gain
   increase still gets a low signal-loss threshold. det's testbench has no case
   that drives blanking or the hold input.
-- `dc_hold_evm`'s comparison with the floating-point receiver cannot show the DC
-  tracker's loss, because on those frames the reference trails the ideal receiver
-  by 4.7 to 9.0 dB. The record's EVM shows it.
 - The timing search's peak test has little margin with the 64-tap template at
   N = 512 (ratio 2.75). A Python model of the four-tap channel outside the test
   lists put 0.25 to 0.75% of draws below a ratio of 3.
@@ -397,8 +411,8 @@ found by a test or by reasoning. The failing tests are also listed in
 - The carrier loop is stable only for loop_kp of 2 or more and loop_ki of 5 or
   more. At ±40 ppm and N = 512 the first 20 data symbols are about 14 dB worse than
   the last 20, while the drift filter settles from zero.
-- Weaknesses of this round's mends, found by their designers or the review and
-  not mended: a saturated sample or gain step up to about six sample times after a
+- Weaknesses of the early-end, phase and front-end mends, found by their designers
+  or the review and not mended: a saturated sample or gain step up to about six sample times after a
   burst's last window still ends a complete burst as SATURATED or ABORTED (review
   finding R4-4); ctl's window-end table admits a request by slot and index, and
   only eq's check of the slot's last plan and flush (assertion `a_request_live`)
