@@ -249,7 +249,7 @@ against the budgets and the rest of the plan.
      - ``back_to_back_512`` (B's training during A's last data symbols at
        N = 2^FFT_LOG2_MAX, exact LLRs and estimates)
 
-The designers' changes to the datapath document for the rebuild were then
+The changes to the datapath document for the rebuild were then
 reviewed in the same way, from the requirements and the documents alone.
 
 .. list-table::

@@ -1147,7 +1147,7 @@ The timing point is taken from the record's sample index, as in ``detect_6db``, 
 lies inside the prefix when it is 0 to cp samples before the first path's body of
 training symbol 0. Every LLR and record field is also compared with the model.
 
-We ran these tests with seed 1 on merges of the designers' branches with this
+We ran these tests with seed 1 on the design with this
 model, in the small build unless stated. Every LLR beat and record field equalled
 the model in each run listed as passing.
 

@@ -411,8 +411,7 @@ found by a test or by reasoning. The failing tests are also listed in
 - The carrier loop is stable only for loop_kp of 2 or more and loop_ki of 5 or
   more. At ±40 ppm and N = 512 the first 20 data symbols are about 14 dB worse than
   the last 20, while the drift filter settles from zero.
-- Weaknesses of the early-end, phase and front-end mends, found by their designers
-  or the review and not mended: a saturated sample or gain step up to about six sample times after a
+- Weaknesses of the early-end, phase and front-end mends that are not mended: a saturated sample or gain step up to about six sample times after a
   burst's last window still ends a complete burst as SATURATED or ABORTED (review
   finding R4-4); ctl's window-end table admits a request by slot and index, and
   only eq's check of the slot's last plan and flush (assertion `a_request_live`)
