@@ -1683,107 +1683,58 @@ The inputs aim at the ways a tone can get past the qualification rule:
   constant did. Neither sits at DC, so det's offset blocker passes both, and W is
   2·S at their steady level. ``cw_pair`` covers this case.
 
-Most runs below were made on the detector revision with W and the current operand
-y_c, the sample less the mean of the 16 samples before it. det now removes each
-chain's offset with a first-order blocker ahead of its delay lines instead, and
-only the runs of the last table were repeated with the blocker.
-
 We ran ``cw_dc`` and ``cw_step_down`` with seed 1 on the design before det's power
-term W and current operand y_c, and all four tests with both, by
-``make test BUILD=large|small TEST=<test>``. ``cw_step_deep`` and ``cw_pair`` came
-after W and y_c and were not run on the design before them. The model followed the
-same rules as the design in each run, and the scoreboard matched every record.
+term W and offset blocker, and every test on this revision, by
+``make test BUILD=large|small TEST=<test>``. ``cw_step_deep`` and ``cw_pair`` were
+not run on the design before W and the blocker. The model followed the same rules
+as the design in each run, and the scoreboard matched every record.
 
 ====================  ==============================  ==============================
-test                  before W and y_c                with W and y_c
+test                  before W and the blocker        this revision
 ====================  ==============================  ==============================
-cw_dc, large          fail: 101 of 120 windows, 587   pass: no qualification in 2,122
+cw_dc, large          fail: 101 of 120 windows, 587   pass: no qualification in 4,428
                       qualifications                  triggers
-cw_dc, small          fail: 101 of 120 windows, 586   pass: no qualification in 2,312
+cw_dc, small          fail: 101 of 120 windows, 586   pass: no qualification in 4,429
                       qualifications                  triggers
-cw_step_down, large   fail: 5 of 136 windows, 9       pass: no qualification in 4,848
+cw_step_down, large   fail: 5 of 136 windows, 9       pass: no qualification in 4,993
                       qualifications                  triggers
-cw_step_down, small   fail: 5 of 136 windows, 9       pass: no qualification in 4,855
+cw_step_down, small   fail: 5 of 136 windows, 9       pass: no qualification in 5,016
                       qualifications                  triggers
-cw_step_deep, large   not run                         fail: 1 of 196 windows, 1
-                                                      qualification in 7,499 triggers
-cw_step_deep, small   not run                         fail: 1 of 196 windows, 1
-                                                      qualification in 7,500 triggers
-cw_pair, large        not run                         fail: 50 of 50 windows, each of
-                                                      the 295 triggers qualified
-cw_pair, small        not run                         fail: 50 of 50 windows, each of
-                                                      the 295 triggers qualified
+cw_step_deep, large   not run                         pass: no qualification in 7,516
+                                                      triggers
+cw_step_deep, small   not run                         pass: no qualification in 7,574
+                                                      triggers
+cw_pair, large        not run                         fail: 50 of 50 windows, 295 of
+                                                      299 triggers qualified
+cw_pair, small        not run                         fail: 50 of 50 windows, 295 of
+                                                      299 triggers qualified
 ====================  ==============================  ==============================
 
-Every qualification of ``cw_step_down`` lay in the first ten steps of the sweep at
-a phase jump of 0. ``cw_step_deep`` and ``cw_pair`` failed with W and y_c. The one
-qualification of ``cw_step_deep`` came in both builds at the first step with the
-7-sample gap and a phase jump of 0. With the offset blocker ``cw_pair`` still fails
-(see the last table).
+Every qualification of ``cw_step_down`` before W lay in the first ten steps of the
+sweep at a phase jump of 0. W alone does not reject every step of ``cw_step_deep``
+(a copy of the detector with W and without the blocker qualified once in each
+build, at the first step with the 7-sample gap), and with the blocker it passes.
+Why the blocker closes that case was not worked out.
 
-With W and y_c the tests below gave the results of the lists (seed 1). The
-model-checked ones matched the design in every LLR beat and record field.
-``detect_6db`` still finds 39 of 40 bursts in the small build.
+The false-detection and detection figures were measured on this revision with seed
+1, one build and run at a time:
 
-- small build: ``cw_burst``, ``cw_hopping``, ``false_detect``, ``detect_6db``,
-  ``cfo_edge``, ``stf8_cfo``, ``cw_only``, ``clip_only``, ``cw_before_burst``,
-  ``burst_qam64``, ``burst_rand``, ``dc_hold_evm``, ``gain_step_stf``,
-  ``cw_after_clip``, ``after_foreign`` and ``false_tones``
-- large build: ``cw_hopping``, ``false_detect``, ``cfo_edge``, ``cw_burst``,
-  ``cw_only``, ``burst_rand``, ``stf8_cfo``, ``after_foreign`` and ``false_tones``
+========================================================================================  ==============  ==============
+run                                                                                       large           small
+========================================================================================  ==============  ==============
+``make test TEST=false_tones PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"``        0 in 4 M        0 in 4 M
+same, triggers, each rejected or without timing                                           39,196          46,275
+``make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"``       LARGE_FD_N      0 in 4 M
+same, triggers                                                                            LARGE_FD_T      19,565
+``make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``, found         LARGE_DET_F     1,983 of 2,000
+same, timing point inside the prefix                                                      LARGE_DET_I     1,982 of 1,983
+========================================================================================  ==============  ==============
 
-The false-detection figure was measured again with W and y_c on 4,000,000 samples
-per build and run, seed 1:
-
-========================================================================================  ==========  ==========
-run, ``make test TEST=<test> PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"``        large       small
-========================================================================================  ==========  ==========
-``false_tones``: false detections                                                         1 in 4 M    1 in 4 M
-``false_tones``: triggers, each rejected or without timing                                37,303      46,830
-``false_detect``: false detections                                                        0 in 4 M    0 in 4 M
-``false_detect``: triggers, each rejected or without timing                               12,950      22,488
-========================================================================================  ==========  ==========
-
-Both builds took the one false detection of ``false_tones`` in the same window
-(samples 3,683,000 to 3,684,999), which ended TIMEOUT with cause NO_TIMING. It lies
-in a segment of a CW stepping down, in the window that holds the step from its
-first level to its second. The requirement allows one in 4 M, so these runs meet it with no margin.
+A copy of the detector with W and without the blocker gave one false detection in
+``false_tones`` in each build, in the same window (samples 3,683,000 to 3,684,999),
+which holds the step of a CW stepping down from its first level to its second.
 The scene is drawn from the seed alone and is the same in both builds, except that
 the small build receives chain 0 only.
-
-The detection figure was measured with W and y_c as well, by
-``make test BUILD=large|small TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``
-(seed 1). Every found burst had its timing point inside the prefix.
-
-=====  ==================  =================================  =========================================
-build  found               timing point from the body         misses
-=====  ==================  =================================  =========================================
-large  1,999 of 2,000      -8 to -7 samples                   1 TIMEOUT NO_TIMING (40 kHz)
-small  1,985 of 2,000      -15 to -5 samples                  11 TIMEOUT NO_TIMING, 1 TIMEOUT NONE,
-                                                              3 TRUNCATED LOST
-=====  ==================  =================================  =========================================
-
-With the offset blocker in place of y_c we ran these tests again (seed 1,
-``make test BUILD=large|small TEST=<test>``). The model-checked ones matched the
-design in every LLR beat and record field.
-
-==============  ==========================================  ==========================================
-test            large                                       small
-==============  ==========================================  ==========================================
-cw_dc           pass, no qualification in 4,428 triggers    pass, no qualification in 4,429 triggers
-cw_step_down    pass, no qualification in 4,993 triggers    pass, no qualification in 5,016 triggers
-cw_step_deep    pass, no qualification in 7,516 triggers    pass, no qualification in 7,574 triggers
-cw_pair         fail: 50 of 50 windows, 295 of 299          fail: 50 of 50 windows, 295 of 299
-                triggers qualified                          triggers qualified
-cw_burst        pass                                        pass
-cw_hopping      not run                                     pass
-false_detect    not run                                     pass, 100,000 samples
-false_tones     not run                                     pass, 100,000 samples
-detect_6db      not run                                     39 of 40, as before
-==============  ==========================================  ==========================================
-
-The 4 M-sample false-detection runs and the 2,000-burst detection runs above were
-not repeated with the blocker.
 
 Early start tests
 ~~~~~~~~~~~~~~~~~

@@ -103,7 +103,7 @@ Each figure names the make target that measured it (seed 1 unless given).
 | timing point inside the prefix, bursts found in that run | 1,982 of 1,983 (small, the other 26 samples early, fails), LARGE_INSIDE (large) | every burst | same |
 | false detections in 4 million samples of noise, CW and clipped input, whole receiver | 0 (small), LARGE_FD (large) | at most 1 | `make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
 | false detections on a CW that changes frequency and level every 1,000 samples, 200,000 samples | 0 (both builds) | at most 1 in 4 million | `make test TEST=cw_hopping` |
-| same on 4 million samples of steady, stepping and hopping tones, tones with DC and noise | 0 (small), LARGE_FT (large) | at most 1 | `make test TEST=false_tones PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
+| same on 4 million samples of steady, stepping and hopping tones, tones with DC and noise | 0 (both builds) | at most 1 | `make test TEST=false_tones PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
 | same on two tones at an odd and an even multiple of 1.25 MHz, 100,000 samples | 50 windows of 50 (both builds, fails) | at most 1 in 4 million | `make test TEST=cw_pair` |
 | abort, flush, watchdog or signal loss to search, largest | 2 samples | 64 | `make test TEST=abort_to_search` |
 | EVM behind the floating-point receiver, data-aided, worst frame of the list run | 0.00 dB (large), 0.18 dB (small) | 1.0 dB | `make test TEST=evm_float` |
@@ -288,7 +288,9 @@ found by a test or by reasoning. The failing tests are also listed in
 - `cw_pair` (both builds) fails: two tones of similar power, one at an odd and
   one at an even multiple of 1.25 MHz, qualify in every window. The pair is
   periodic at lag 16 and its lag-8 sums cancel, so it differs from an STF only in
-  its spectrum, which det does not look at. LARGE_TONES_SENTENCE det's offset
+  its spectrum, which det does not look at. The 4-million-sample run of steady,
+  stepping and hopping tones (`false_tones`) gives no false detection in either
+  build, and one in each build without the offset blocker. det's offset
   blocker leaves a noise-free coarse CFO error of up to 0.73 kHz at ±625 kHz and
   about 0.2 kHz at ±200 kHz from its transient at the STF start, against 0.05 and
   0.16 kHz without it (`make test TEST=det`). A constant that steps in with a tone
