@@ -1711,9 +1711,10 @@ cw_pair, small        not run                         fail: 50 of 50 windows, 29
 ====================  ==============================  ==============================
 
 Every qualification of ``cw_step_down`` before W lay in the first ten steps of the
-sweep at a phase jump of 0. W alone does not reject every step of ``cw_step_deep``
-(a copy of the detector with W and without the blocker qualified once in each
-build, at the first step with the 7-sample gap), and with the blocker it passes.
+sweep at a phase jump of 0. W does not reject every step of ``cw_step_deep`` by itself (a copy of the
+detector with W and an earlier form of the offset removal, which took the mean of
+the last 16 samples off the current operand, qualified once in each build, at the
+first step with the 7-sample gap), and with the blocker it passes.
 Why the blocker closes that case was not worked out.
 
 The false-detection and detection figures were measured on this revision with seed
@@ -1730,7 +1731,7 @@ same, triggers                                                                  
 same, timing point inside the prefix                                                      LARGE_DET_I     1,982 of 1,983
 ========================================================================================  ==============  ==============
 
-A copy of the detector with W and without the blocker gave one false detection in
+The same copy gave one false detection in
 ``false_tones`` in each build, in the same window (samples 3,683,000 to 3,684,999),
 which holds the step of a CW stepping down from its first level to its second.
 The scene is drawn from the seed alone and is the same in both builds, except that

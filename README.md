@@ -290,7 +290,7 @@ found by a test or by reasoning. The failing tests are also listed in
   periodic at lag 16 and its lag-8 sums cancel, so it differs from an STF only in
   its spectrum, which det does not look at. The 4-million-sample run of steady,
   stepping and hopping tones (`false_tones`) gives no false detection in either
-  build, and one in each build without the offset blocker. det's offset
+  build, and one in each build with an earlier form of det's offset removal. det's offset
   blocker leaves a noise-free coarse CFO error of up to 0.73 kHz at ±625 kHz and
   about 0.2 kHz at ±200 kHz from its transient at the STF start, against 0.05 and
   0.16 kHz without it (`make test TEST=det`). A constant that steps in with a tone
