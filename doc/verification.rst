@@ -1725,10 +1725,10 @@ run                                                                             
 ========================================================================================  ==============  ==============
 ``make test TEST=false_tones PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"``        0 in 4 M        0 in 4 M
 same, triggers, each rejected or without timing                                           39,196          46,275
-``make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"``       LARGE_FD_N      0 in 4 M
-same, triggers                                                                            LARGE_FD_T      19,565
-``make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``, found         LARGE_DET_F     1,983 of 2,000
-same, timing point inside the prefix                                                      LARGE_DET_I     1,982 of 1,983
+``make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"``       0 in 4 M        0 in 4 M
+same, triggers                                                                            12,064          19,565
+``make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``, found         1,998 of 2,000  1,983 of 2,000
+same, timing point inside the prefix                                                      1,998 of 1,998  1,982 of 1,983
 ========================================================================================  ==============  ==============
 
 The same copy gave one false detection in

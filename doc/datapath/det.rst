@@ -617,7 +617,7 @@ run                                                                             
 ``make test TEST=iq_cfo``, ``iq_cfo_wide``                                      pass                   pass
 ``make test TEST=cw_burst``                                                     pass                   pass
 ``make test TEST=cw_pair``                                                      fails                  fails
-``make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``      LARGE_LONG             1,983 of 2,000, fails
+``make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``      1,998 of 2,000         1,983 of 2,000, fails
 ==============================================================================  =====================  =====================
 
 In the small build's 40-burst detect_6db run the 39 found bursts had their timing

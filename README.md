@@ -99,9 +99,9 @@ Each figure names the make target that measured it (seed 1 unless given).
 | same, every data symbol at every N, cp 8 and N/4, one and four chains, full map | 3,647 of 4,160 clocks at N 512 and 527 of 576 at N 64 (large), 567 of 1,088 at N 128 (small); with 25 and 31 pilot pairs at N 64 and four chains 602 to 652 of 576 (fails) | 8(N + cp) | `make test TEST=latency_sweep` |
 | same with a pilot in every tone pair, four chains, cp 8, data symbols 1 to 3 | 1,190 to 1,210 of 1,088 (N 128), 2,343 to 2,363 of 2,112 (N 256), 4,651 to 4,671 of 4,160 (N 512), fails | 8(N + cp) | `make test BUILD=large TEST=latency_pilots_half` |
 | FFT SQNR, full-scale tones, N 64 to 512, worst | 70.6 dB | 70 dB | `make test BUILD=large TEST=fft` |
-| detection at 6 dB through the whole receiver, four-tap Rayleigh, CFO and imbalance, 2,000 bursts | 1,983 (small), LARGE_FOUND (large) | 99% | `make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"` |
-| timing point inside the prefix, bursts found in that run | 1,982 of 1,983 (small, the other 26 samples early, fails), LARGE_INSIDE (large) | every burst | same |
-| false detections in 4 million samples of noise, CW and clipped input, whole receiver | 0 (small), LARGE_FD (large) | at most 1 | `make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
+| detection at 6 dB through the whole receiver, four-tap Rayleigh, CFO and imbalance, 2,000 bursts | 1,983 (small), 1,998 (large) | 99% | `make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"` |
+| timing point inside the prefix, bursts found in that run | 1,982 of 1,983 (small, the other 26 samples early, fails), 1,998 of 1,998 (large) | every burst | same |
+| false detections in 4 million samples of noise, CW and clipped input, whole receiver | 0 (both builds) | at most 1 | `make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
 | false detections on a CW that changes frequency and level every 1,000 samples, 200,000 samples | 0 (both builds) | at most 1 in 4 million | `make test TEST=cw_hopping` |
 | same on 4 million samples of steady, stepping and hopping tones, tones with DC and noise | 0 (both builds) | at most 1 | `make test TEST=false_tones PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
 | same on two tones at an odd and an even multiple of 1.25 MHz, 100,000 samples | 50 windows of 50 (both builds, fails) | at most 1 in 4 million | `make test TEST=cw_pair` |
@@ -125,18 +125,18 @@ Each figure names the make target that measured it (seed 1 unless given).
 | ±40 ppm sampling offset at N 512, slips and EVM last 20 against first 20 | 2 slips each way, -34.26 and -34.09 dB against -20.51 and -20.62 dB | within 1 dB | `make test BUILD=large TEST=clock_ppm` |
 | multiplier bit-products, whole design, on the revision before this round's changes | 37,668 (large), 23,449 (small) | 28,000 (large), 14,000 (small) | Yosys count, `doc/implementation.rst` |
 | flop bits, whole design, same revision | 52,866 (large), 39,705 (small) | 40,000 (large), 22,000 (small) | same |
-| cells without mapping buffers | 966,445 (large), 756,751 (small) | 400,000 (large), 250,000 (small) | `make synth BUILD=large`, `make synth BUILD=small` |
-| worst setup slack, slow corner, ideal wires, register and SRAM macro to register | -0.642 ns (large, chain mask into eq's combiner; the target fails), +0.611 ns (small) | 0 | same |
-| line coverage over the small build's unit and top-level tests, with the stated exclusions | 98.6 %, every unit 96.2 % or more; branches 97.2 %, every unit 95.4 % or more | 90 % per unit | `make cover BUILD=small COVER_TYPES=line` |
+| cells, whole design | 760,367 (small, this revision), 966,826 (large, revision before det's offset blocker and the timing guard) | 400,000 (large), 250,000 (small) | `make synth BUILD=large`, `make synth BUILD=small` |
+| worst setup slack, slow corner, ideal wires, register and SRAM macro to register | -0.536 ns (small, this revision, sync's shared tap select through a chain of buffers; fails), -0.614 ns (large, same revision as its cells, chain mask into eq's combiner; fails) | 0 | same |
+| line coverage over the small build's unit and top-level tests, with the stated exclusions | 98.6 %, every unit 96.2 % or more; branches 97.1 %, every unit 95.4 % or more | 90 % per unit | `make cover BUILD=small COVER_TYPES=line` |
 | covergroup bins hit, small build | 80 of 86 (50 excluded), the five corner cases 7 of 7 | every bin | same |
 | sequencer and stream-buffer proofs | 6 of 6 pass by k-induction (the LLR buffer's order unbounded at DEPTH 8), and a cover run | | `make formal` |
 | mutants killed or proved equivalent | 71 of 72 (56 killed, 15 proved by a tool), 1 waived, none survives, 875 s |  30, at most 2 waived | `dv/mutants/run.sh -c -j 3 all`, rows as in `doc/mutants.rst` |
 
 The long detection, false-detection and EVM grid runs sit outside CI, and their
-short versions are in the test lists. The small build's long detection run was
-repeated on this revision. Its 4-million-sample false-detection run used this
-revision's det and fe with the earlier timing search, and the large build's long
-runs and the EVM grid were not repeated. The other figures were measured on this
+short versions are in the test lists. They were repeated on this revision, except
+the EVM runs at N 128 and 256 and with one chain at N 512, which come from the
+revision before det's offset blocker and the timing guard. The synthesis rows
+come from the revision given in them. The other figures were measured on this
 revision with the test lists (`make test BUILD=large` and `make test BUILD=small`).
 `doc/verification.rst` gives every figure with its options.
 
@@ -255,7 +255,8 @@ found by a test or by reasoning. The failing tests are also listed in
   The long run on this revision found 1,983 of 2,000 (12 TIMEOUT with NO_TIMING,
   1 TIMEOUT without a cause, 4 TRUNCATED LOST), 1,982 of them with the timing
   inside the prefix and one 26 samples early, so the long run fails its timing
-  check. LARGE_DETECT_SENTENCE
+  check. The large build's long run found 1,998 of 2,000, every one with its
+  timing inside the prefix.
 - `dc_agc_step` (both builds) fails: with an RF DC offset ahead of the AGC gain and
   a step of -6 dB 8 samples before the STF, the record's EVM is -34.0 dB (large)
   and -30.9 dB (small) against -41.2 and -34.4 dB before the step (-13.3 dB
