@@ -333,22 +333,25 @@ found by a test or by reasoning. The failing tests are also listed in
   The small build's eq shares its combiner and LMS over four clocks per beat but
   keeps the rotation and the LMS error at one output per clock.
 - The cell limits are missed in both builds after two rounds of the area rebuild
-  (`doc/implementation.rst`). `make synth BUILD=small` gives 756,751 cells
-  without mapping buffers against 250,000, with every unit over its limit: eq
-  192,806 (45,000), est 160,021 (35,000), ctl 83,717 (30,000), sync 65,264
-  (25,000), fft 63,908 (32,000), cfo 62,875 (20,000), pilot 48,950 (10,000), det
-  29,400 (18,000), fe 29,296 (15,000), demap 20,512 (10,000). `make synth
-  BUILD=large` gives 966,445 cells against 400,000. ctl's count of saturated
-  samples before the timing report keeps a running count per sample time for 256
-  sample times (2,838 flops in the large build, 2,322 in the small one).
-- The large build misses 12.5 ns at the slow corner with ideal wires by
-  0.642 ns, with the SRAM macros' pins counted as registers, so `make synth
-  BUILD=large` fails. The worst path runs from `chain_mask` in ctl's
-  configuration flops through eq's combiner to its W write data, because the mask
-  has no register of its own in eq. A registered copy in eq is not built. Every
-  path of the small build meets the clock (+0.552 ns worst, +0.611 ns register to
-  register). Both syntheses ran on the revision before the last change of cfo,
-  which gates the write of one register.
+  (`doc/implementation.rst`). `make synth BUILD=small` gives 760,367 cells on this
+  revision against 250,000, with every unit over its limit: eq 192,040 (45,000),
+  est 160,414 (35,000), ctl 83,648 (30,000), sync 67,228 (25,000), fft 63,941
+  (32,000), cfo 63,665 (20,000), pilot 48,785 (10,000), det 30,836 (18,000), fe
+  29,296 (15,000), demap 20,512 (10,000). `make synth BUILD=large` gave 966,826
+  cells against 400,000 on the revision before det's offset blocker and the timing
+  guard. ctl's count of saturated samples before the timing report keeps a running
+  count per sample time for 256 sample times (2,838 flops in the large build,
+  2,322 in the small one).
+- Both builds miss 12.5 ns at the slow corner with ideal wires, with the SRAM
+  macros' pins counted as registers, so `make synth` fails. The small build misses
+  by 0.536 ns on this revision from the select of sync's shared tap sums
+  (`step_r` in fgr_sync_xcorr) to the held group sums, whose net the flow buffers
+  as a chain of about 75 buffers. That RTL did not change, and the revision before
+  met the clock (+0.611 ns), so a registered one-hot select per group pair is the
+  likely fix, not built. The large build missed by 0.614 ns on the revision
+  before, from `chain_mask` in ctl's configuration flops through eq's combiner to
+  its W write data, because the mask has no register of its own in eq. A
+  registered copy in eq is not built.
 - No layout from this flow has been signed off. `make pnr` now runs the timing
   repair after the clock tree and after global routing (hold with a margin of
   0.2 ns), times the routed design on its extracted parasitics per corner, and
