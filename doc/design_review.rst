@@ -549,3 +549,54 @@ changes. The fix column gives what was built after the review.
      - The section now gives one rule: they are discarded one per clock at the
        head of the queue.
      - ``fft`` unit test
+
+Review of the detector's offset blocker and power term and the timing guard
+---------------------------------------------------------------------------
+
+det's offset blocker and its power term W, and sync's strong test, order of
+choices and guard after the late window, were reviewed from the documents and the
+RTL by a reviewer who had no part in them. Each case was run in a copy of the
+design with the test's step position, size and numerology made plusargs. None of
+the findings is fixed yet, and none is a test of the lists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 7 30 19
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R5-1
+     - One burst at 40 dB, stf_reps 10, blank_len 16, and an AGC step of 6 dB
+       down 26 to 34 samples into the STF, between det's trigger and the end of
+       its stretch. P(t) - P(t+48) holds the stronger samples before the step, so
+       W rejects the first stretch, and det triggers again 49 sample times later
+       and places A that much late. At N = 64, cp = 16 the burst ends DONE with
+       its timing one training symbol late and an EVM of 0 dB (both builds), and
+       at N = 128 TIMEOUT with NO_TIMING. With 128·S in place of 64·W the same
+       input qualifies on the first trigger and is received at -33 dB.
+     - high
+     - Not fixed. Leaving the excess out of W when a blanked beat lies in t - 15
+       to t + 48 would restore the first trigger.
+     - none (probe copy of ``latency_gain_step``)
+   * - R5-2
+     - As R5-1 but a step of 3 dB at 24 or 28 samples into the STF, with or
+       without W. A lands 49 samples late and the body lies at E - 38, ahead of
+       the early window. The late window takes training symbol 1 at 0.80 of the
+       body's peak in the prior, which the prior test allows, and the repeat test
+       reads M(sp - N - cp) one start before the body's own peak (302 against
+       2664). The early peak is not coherent, and the guard passes. The burst ends
+       DONE with T 80 samples late and an EVM of 0 dB.
+     - high
+     - Not fixed. The repeat term could take the largest M over
+       sp - N - cp - 1 to sp - N - cp + 1.
+     - none (probe copy of ``latency_gain_step``)
+   * - R5-3
+     - det's section gave the top-level runs against a model that still followed
+       128·S without the blocker, with four tests marked as differing.
+     - low
+     - Fixed. The section gives the runs against the model that follows it, in
+       which those tests pass.
+     - ``cfo_step``, ``cfo_edge``, ``stf8_cfo``, ``cw_burst`` (both builds)

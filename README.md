@@ -306,6 +306,14 @@ found by a test or by reasoning. The failing tests are also listed in
   with one chain at N = 512 come from the revision before det's offset blocker
   and the timing guard. At N = 256 with four chains and N = 512 with one, `evm_float` also
   differs from the model (the corrector w a few LSB off, 187 and 3,142 mismatches).
+- A gain step inside the short training can cost a burst its timing or give it a
+  wrong one (review findings R5-1 and R5-2, `doc/design_review.rst`). A step of
+  6 dB down 26 to 34 samples into the STF makes det's power term reject the first
+  stretch, so det places the start 49 samples late, and at N = 64, cp = 16 the
+  burst ends DONE with its timing one training symbol late (EVM 0 dB). A step of
+  3 dB at 24 to 28 samples does the same with or without the power term, because
+  the repeat test reads the start one before the body's own peak. Both were found
+  in probe copies of `latency_gain_step` and are not tests of the lists.
 - The DC window after a gain step is taken only by a chain less than 2^dc_shift
   tracker updates past the step. A hold that starts one to four time constants
   after a step restores a partly followed estimate (up to about 60% of the change
