@@ -125,8 +125,8 @@ Each figure names the make target that measured it (seed 1 unless given).
 | ±40 ppm sampling offset at N 512, slips and EVM last 20 against first 20 | 2 slips each way, -34.26 and -34.09 dB against -20.51 and -20.62 dB | within 1 dB | `make test BUILD=large TEST=clock_ppm` |
 | multiplier bit-products, whole design, on the revision before this round's changes | 37,668 (large), 23,449 (small) | 28,000 (large), 14,000 (small) | Yosys count, `doc/implementation.rst` |
 | flop bits, whole design, same revision | 52,866 (large), 39,705 (small) | 40,000 (large), 22,000 (small) | same |
-| cells, whole design | 760,367 (small, this revision), 966,826 (large, revision before det's offset blocker and the timing guard) | 400,000 (large), 250,000 (small) | `make synth BUILD=large`, `make synth BUILD=small` |
-| worst setup slack, slow corner, ideal wires, register and SRAM macro to register | -0.536 ns (small, this revision, sync's shared tap select through a chain of buffers; fails), -0.614 ns (large, same revision as its cells, chain mask into eq's combiner; fails) | 0 | same |
+| cells, whole design | 760,367 (small), 970,359 (large) | 400,000 (large), 250,000 (small) | `make synth BUILD=large`, `make synth BUILD=small` |
+| worst setup slack, slow corner, ideal wires, register and SRAM macro to register | -0.536 ns (small, sync's shared tap select through a chain of buffers; fails), -0.634 ns (large, chain mask into eq's combiner; fails) | 0 | same |
 | line coverage over the small build's unit and top-level tests, with the stated exclusions | 98.6 %, every unit 96.2 % or more; branches 97.1 %, every unit 95.4 % or more | 90 % per unit | `make cover BUILD=small COVER_TYPES=line` |
 | covergroup bins hit, small build | 80 of 86 (50 excluded), the five corner cases 7 of 7 | every bin | same |
 | sequencer and stream-buffer proofs | 6 of 6 pass by k-induction (the LLR buffer's order unbounded at DEPTH 8), and a cover run | | `make formal` |
@@ -135,8 +135,7 @@ Each figure names the make target that measured it (seed 1 unless given).
 The long detection, false-detection and EVM grid runs sit outside CI, and their
 short versions are in the test lists. They were repeated on this revision, except
 the EVM runs at N 128 and 256 and with one chain at N 512, which come from the
-revision before det's offset blocker and the timing guard. The synthesis rows
-come from the revision given in them. The other figures were measured on this
+revision before det's offset blocker and the timing guard. The other figures were measured on this
 revision with the test lists (`make test BUILD=large` and `make test BUILD=small`).
 `doc/verification.rst` gives every figure with its options.
 
@@ -345,9 +344,8 @@ found by a test or by reasoning. The failing tests are also listed in
   revision against 250,000, with every unit over its limit: eq 192,040 (45,000),
   est 160,414 (35,000), ctl 83,648 (30,000), sync 67,228 (25,000), fft 63,941
   (32,000), cfo 63,665 (20,000), pilot 48,785 (10,000), det 30,836 (18,000), fe
-  29,296 (15,000), demap 20,512 (10,000). `make synth BUILD=large` gave 966,826
-  cells against 400,000 on the revision before det's offset blocker and the timing
-  guard. ctl's count of saturated samples before the timing report keeps a running
+  29,296 (15,000), demap 20,512 (10,000). `make synth BUILD=large` gives 970,359
+  cells against 400,000. ctl's count of saturated samples before the timing report keeps a running
   count per sample time for 256 sample times (2,838 flops in the large build,
   2,322 in the small one).
 - Both builds miss 12.5 ns at the slow corner with ideal wires, with the SRAM
@@ -356,8 +354,7 @@ found by a test or by reasoning. The failing tests are also listed in
   (`step_r` in fgr_sync_xcorr) to the held group sums, whose net the flow buffers
   as a chain of about 75 buffers. That RTL did not change, and the revision before
   met the clock (+0.611 ns), so a registered one-hot select per group pair is the
-  likely fix, not built. The large build missed by 0.614 ns on the revision
-  before, from `chain_mask` in ctl's configuration flops through eq's combiner to
+  likely fix, not built. The large build misses by 0.634 ns, from `chain_mask` in ctl's configuration flops through eq's combiner to
   its W write data, because the mask has no register of its own in eq. A
   registered copy in eq is not built.
 - No layout from this flow has been signed off. `make pnr` now runs the timing
