@@ -721,3 +721,36 @@ of a per-sample history in one clock. The count now takes the difference of a
 running count and its value at the first counted sample time, read a clock
 earlier, and gives the same result in the same clock. ctl grew from 70,629 to
 83,717 cells in the small build, most of it in that history (2,322 flops).
+
+Offset blocker, power term and timing guard
+-------------------------------------------
+
+det's offset blocker and power term and sync's guard after the late window changed
+det and sync only. ``make synth`` of both builds on this RTL gave the table below.
+
+=========  =========  =========  ======  =========  =========  ======
+unit       small      buffers    macros  large      buffers    macros
+=========  =========  =========  ======  =========  =========  ======
+eq         192,040    26,930     21      265,044    134,363    22
+est        160,414    46,198     16      169,906    49,475     16
+ctl        83,648     9,411      2       71,224     7,614      4
+sync       67,228     42,534     1       117,160    72,251     4
+fft        63,941     3,317      2       85,174     4,513      8
+cfo        63,665     9,750      0       65,951     10,919     0
+pilot      48,785     2,839      0       55,883     3,288      0
+det        30,836     8,649      0       57,809     55,155     0
+fe         29,296     7,882      0       61,879     55,373     0
+demap      20,512     1,077      0       20,327     1,082      0
+total      760,367    158,587    42      970,359    394,033    54
+=========  =========  =========  ======  =========  =========  ======
+
+Both builds now miss 12.5 ns at the slow corner with ideal wires, so ``make synth``
+fails in both. The large build misses by 0.634 ns on the chain-mask path into eq's
+combiner, as before. The small build misses by 0.536 ns from ``step_r`` of sync's
+shared tap sums (``g_taps_shared`` in fgr_sync_xcorr) to the held group sums
+``held_im_r``. The select fans out to every operand multiplexer of the two groups
+summed per clock, and the mapped netlist drives it through a chain of about 75
+buffers, which takes about 8 ns. That RTL did not change, but sync's buffers rose
+from 13,921 to 42,534 with the search logic added beside it. A registered one-hot
+select per group pair, which would cut the fanout of each bit, is not built.
+
