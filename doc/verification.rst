@@ -2472,22 +2472,24 @@ Timed run
 
 We ran ``HOME= CI=true taskset -c 0,1 bash .ci/run`` on a fresh clone of this
 revision's RTL, tests and mutant table (the later changes are to documents only).
-Two syntheses ran on other cores at the same time, and the compiler cache started
-empty. The run passed in 2,037 s.
+Two syntheses and a review's runs shared the machine at its start, and the compiler
+cache started empty. The run passed in 2,913 s, so 11 minutes of the 60 remain.
+The large list gained nine tests and the small list eight since the run before,
+which took 2,037 s.
 
 =============================================  ==========
 phase                                          wall clock
 =============================================  ==========
-installs and tool checks                       4 s
-lint, test, elab, large build                  372 s
-lint, test with line coverage, elab, small     472 s
-lint, elab and a test list with SRAM models    84 s
-proofs                                         229 s
-mutants (72 rows, 15 of them proofs)           876 s
-total                                          2,037 s
+installs and tool checks                       6 s
+lint, test, elab, large build                  642 s
+lint, test with line coverage, elab, small     825 s
+lint, elab and a test list with SRAM models    100 s
+proofs                                         289 s
+mutants (72 rows, 15 of them proofs)           1,051 s
+total                                          2,913 s
 =============================================  ==========
 
-The mutant stage printed ``mutants: 72 rows, 72 run in 875 s: 56 killed, 15 proved
+The mutant stage printed ``mutants: 72 rows, 72 run in 1050 s: 56 killed, 15 proved
 equivalent, 1 waived, 0 listed survivors, 0 skipped, 0 other``. The proofs start
 first, and those of m52 (about 500 s) and m31 (about 350 s) hold two of the three
 slots for the first ten minutes.
