@@ -104,9 +104,12 @@ arithmetic, so ``>>`` rounds towards minus infinity unless rounding is stated.
 State is read as it was after the previous beat of the same chain. Every register
 is reset to the value in the state table.
 
-A beat reads ``dc_shift`` in the clock after its issue and ``iq_mu`` seven clocks
-after its issue, in the stage that writes wa, so after a bank swap each field
-applies from the first beat that reads it in or after the clock after the swap.
+A beat reads ``dc_shift`` in the clock after its issue for the settled test of the
+DC hold and two clocks after its issue for the tracker step that it takes (step 3).
+It reads ``iq_mu`` seven clocks after its issue, in the stage that writes wa. After
+a bank swap each field applies from the first read in or after the clock after the
+swap, so the tracker step of a beat issued in the clock before the swap already
+uses the new dc_shift.
 ``blank_len`` is read in the clock in which a gain change is first on
 ``i_agc_gain`` (see Gain steps and blanking).
 
