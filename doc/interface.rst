@@ -209,7 +209,7 @@ offset   register         access  reset           content
 0x078    CNT_BUF_OVR      RO      0               FFT tone-buffer overruns
 0x07C    CNT_FFT_SAT      RO      0               saturated FFT outputs
 0x080    CNT_TRIG         RO      0               detector triggers
-0x084    CNT_REJECT       RO      0               rejected triggers and failed timing searches
+0x084    CNT_REJECT       RO      0               rejected triggers, failed and withdrawn timings
 0x088    CNT_TIMEOUT      RO      0               TIMEOUT records sent
 0x08C    CNT_ABORT        RO      0               ABORTED records sent
 0x0C0    CHAIN_W(c)       RO      0               IQ corrector w of chain c, at 0x0C0 + 8·c
@@ -430,15 +430,16 @@ bursts are received with the current one. A commit does three things:
 - it marks every descriptor posted after it with the new configuration.
 
 The banks swap in one clock when a marked descriptor reaches the head of the
-sequencer, the schedule is built and no burst slot is busy, that is, every earlier
-burst's record has been accepted by the stream. The swap takes the first clock
-that these conditions allow:
+sequencer, the schedule is built, no burst slot is busy and every earlier burst's
+record has been accepted by the stream, also a record that its slot has handed
+over to the queue (see the slot rule under Bursts and errors). The swap takes the
+first clock that these conditions allow:
 
 - N + 3 clocks after the commit's access phase at the earliest;
 - two clocks after the access phase of a post that makes the marked descriptor
   the head, or after the clock in which the previous head reaches its timing
   point or times out;
-- one clock after the acceptance of the record that frees the last busy slot.
+- one clock after the acceptance of the last record of an earlier burst.
 
 IRQ_STATUS.commit is set and STATUS.commit_pend clears in that clock. Until then
 the inactive bank cannot be written and a second commit is refused. A commit with
@@ -561,7 +562,8 @@ status         cause             sample index
 DONE           NONE              last sample time of the last data window
 TIMEOUT        NONE              window_start + window_len - 1
 TIMEOUT        NO_TIMING         same, after a fine-timing search failed in the
-                                 window
+                                 window, or when fine timing withdrew the
+                                 burst's timing point
 TRUNCATED      PREAMBLE          estimated start of the new preamble
 TRUNCATED      LOST              first sample time of the lost data symbol's window
 SATURATED      NONE              sample time of the saturated sample over the limit,
@@ -592,7 +594,8 @@ head it:
    qualification hands the burst to the datapath with the descriptor's plan and
    the estimated start;
 5. on the timing point moves on to the next descriptor, while the burst
-   continues in its slot until its record.
+   continues in its slot until its record. A later withdrawal of that timing
+   point ends the burst and leaves the head where it is.
 
 A burst has trained and received data when its last data symbol has been
 delivered and its EVM measured, and it then ends as DONE. Two bursts can be in
@@ -607,6 +610,10 @@ detection                                 search failed in the window, else NONE
 trigger rejected, or fine timing fails    back in search in the same window, the
                                           detector armed again within 64 sample
                                           times
+fine timing withdraws the timing point    TIMEOUT, cause NO_TIMING, the symbols
+of a burst in flight                      whose windows reached ctl before the
+                                          withdrawal delivered, the later ones
+                                          dropped
 qualified preamble of the next burst      TRUNCATED if the estimated start is not
 while a burst is in flight                after the last sample of that burst's
                                           last data window, else no effect
@@ -676,8 +683,30 @@ search. The truncated burst stops asking for the AGC hold in the clock after the
 decision. Its record is ready once the requests of the symbols before the lost
 one have been answered and their beats written, which takes at most two symbol
 periods after the decision, or 2·W if a unit drops a symbol without a request
-(see Watchdog). Its slot and queue entry are free when the record has been
-accepted.
+(see Watchdog). Its queue entry is free when the record has been accepted, and
+its slot as the slot rule below gives.
+
+Timing withdrawal
+~~~~~~~~~~~~~~~~~
+
+Fine timing reports a burst's timing point at its window decision and checks the
+point against later correlations afterwards. When the check finds the peak wrong,
+it withdraws the point, at most once per burst and at most G sample times after
+the report (G is given in the timing section of the datapath notes and is at most
+100). The sequencer has already taken up the next descriptor at the report, and it
+keeps it, so the descriptors behind are received as if the burst had ended there.
+The withdrawn burst:
+
+- ends as TIMEOUT with cause NO_TIMING and sample index window_start +
+  window_len - 1 of its descriptor, unless it has an outcome already;
+- has as its cut C the sample counter in the clock in which ctl receives the
+  withdrawal. The timing unit emits no window of the burst from that clock on,
+  so the data symbols whose windows reached ctl before are delivered (when they
+  find room) and no later one;
+- sends its LLR beats, if any, and its record in queue order, with symbols
+  delivered and LLR count as for any other record.
+
+A withdrawal counts in CNT_REJECT, and its record in CNT_TIMEOUT.
 
 The rules below decide the cases where events meet.
 
@@ -724,9 +753,10 @@ The rules below decide the cases where events meet.
   that symbol's window end, so every later symbol is dropped too and the
   delivered symbols stay consecutive. This also holds when the first outcome is
   decided in the clock of the drop and its cut lies after that window end. Every
-  data symbol whose window ends at or after C is dropped. C is the record's sample index, with three exceptions: for
+  data symbol whose window ends at or after C is dropped. C is the record's sample index, with four exceptions: for
   GAIN_STEP it is the step's sample time (the index plus 4), for OVERFLOW it is
-  the window end of the symbol that found no room, and a burst closed by the
+  the window end of the symbol that found no room, for a withdrawal it is the
+  sample counter when ctl receives it, and a burst closed by the
   watchdog (below) delivers only the symbols whose LLRs were all sent by then.
   A move of C by a later drop does not change the record's sample index. The record
   is ready once SAMPLE_CNT has reached C + 16, every request of a symbol before C
@@ -734,14 +764,23 @@ The rules below decide the cases where events meet.
 - A data symbol that has entered the equalizer is always finished and counted, so
   the stream stops only at symbol boundaries. Any symbol that entered it before the
   outcome ended before C.
-- A burst holds its slot, and its queue entry, until its record has been accepted.
+- A burst holds its queue entry until its record has been accepted. It holds its
+  slot until then as well, with one exception. A burst that has ended other than
+  DONE, whose record is ready and none of whose LLR beats remain in the buffer,
+  hands its record to its queue entry and frees its slot. The slot is free two
+  clocks after the record is ready when no symbol request of the burst is
+  outstanding, and a head that waits for a slot is armed in the next clock. The
+  record keeps its place in queue order. After an abort with both slots busy and
+  the later burst still in acquisition, the next head is therefore armed three
+  clocks after the sample counter reaches C + 16.
 - A data symbol enters the equalizer only with room for all of its LLR beats
   (its data tones) reserved in the 512-beat LLR buffer. When the room is missing
   the symbol is dropped and the burst ends as ABORTED with cause OVERFLOW.
 - Signal loss of data symbol s is decided after every event of sample times up to
   wend_s + 16, so a saturation or gain step in those sample times stands over it.
 - When several outcomes are decided for one burst in the same clock, the first in
-  this order stands: DONE, FLUSH, FW_ABORT, ADC_OVR, BUF_OVR, TRUNCATED
+  this order stands: DONE, FLUSH, FW_ABORT, TIMEOUT (NO_TIMING, a
+  withdrawal), ADC_OVR, BUF_OVR, TRUNCATED
   (PREAMBLE), TRUNCATED (LOST), SATURATED, GAIN_STEP, OVERFLOW, WATCHDOG. An
   outcome decided earlier is never replaced.
 
@@ -836,6 +875,22 @@ symbol request and pending trigger         the answer waits for the qualificatio
                                            rejection, if the symbol's window ends at or
                                            after the estimated start
 gain step or saturation and abort          the first outcome in the priority order stands
+timing withdrawal and abort or flush       the abort or flush stands, with its own cause
+                                           and cut
+timing withdrawal and DONE                 DONE stands
+timing withdrawal after another outcome    the earlier outcome, its cut and its record
+                                           stand
+timing withdrawal and a data window of     the window has reached ctl before the cut, so
+the same burst                             its symbol is delivered when it finds room
+timing withdrawal and qualification of     both act: the next burst starts in the other
+the next burst                             slot, and the withdrawn burst ends as TIMEOUT
+                                           NO_TIMING (not TRUNCATED) with its cut at the
+                                           sample counter
+timing withdrawal and the other slot's     both act: the other slot's record is sent or
+record                                     handed over as without the withdrawal
+record ready and a slot waited for         the slot is handed over and freed even when the
+                                           record waits behind an earlier one, except for
+                                           DONE and for a record with beats in the buffer
 counter clear and counter event            the clear wins, the event is lost
 IRQ_STATUS clear and interrupt event       the event wins, the bit stays set
 read and event in the read's setup clock   the read shows the value before the event,

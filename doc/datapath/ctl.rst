@@ -233,9 +233,75 @@ A gain step that ends the burst in the clock of ``i_tim_vld`` stands over this
 count, which comes a clock later.
 
 ``i_tim_vld`` is taken only while the front waits for timing and only with
-``i_tim_slot`` equal to the acquiring slot. ``i_tim_fail`` in that state frees the
-slot without a record, sends ``o_flush`` for it and returns to SEARCH with the
-detector armed in the next clock.
+``i_tim_slot`` equal to the acquiring slot. ``i_tim_fail`` with that slot in that
+state frees the slot without a record, sends ``o_flush`` for it and returns to
+SEARCH with the detector armed in the next clock.
+
+Timing withdrawal
+~~~~~~~~~~~~~~~~~
+
+sync reports the timing point at its window decision and checks the guard
+afterwards, so it can take the point back. A withdrawal is ``i_tim_fail`` whose
+``i_tim_slot`` names a slot that is past its timing point (phase RUN). sync sends
+at most one per burst, within G sample times of the burst's ``i_tim_vld`` (G is
+given in the timing section, at most 100), never after ``o_flush`` of the slot and
+never after a later ``o_acq_vld`` for it. sync stops the slot's windows in the clock
+of the withdrawal. In ctl the withdrawal acts on the slot alone:
+
+- a burst without an outcome ends as TIMEOUT with cause NO_TIMING and sample
+  index window_start + window_len - 1 of its descriptor, which the slot keeps
+  from its start;
+- its cut C is SAMPLE_CNT in the clock of the withdrawal, as for an abort, so
+  the data windows that arrived up to that clock are admitted when requested and
+  every later request of the slot is dropped;
+- ``o_flush``, ``o_hold``, ``o_iq_freeze`` and the record then follow the rules
+  of any burst that ends early (the record is ready once SAMPLE_CNT has reached
+  C + 16 and the admitted symbols' beats are written);
+- the front does not move. The head took its next descriptor at the timing point
+  and keeps it, whatever state it is in.
+
+In the priority order of outcomes the withdrawal comes right after FW_ABORT. A
+DONE, flush or firmware abort in the same clock stands, and an outcome decided
+earlier is kept, so a withdrawal of a burst that has already ended changes
+nothing. A qualification in the same clock starts the other slot as usual, and
+the TIMEOUT stands over the truncation that the new preamble would have caused,
+with its own cut. ``o_reject`` pulses for every ``i_tim_fail``, so CNT_REJECT
+counts withdrawals with the failed searches.
+
+``a_withdraw_running`` checks that every ``i_tim_fail`` names either the
+acquiring slot while the front waits for timing or a slot in RUN.
+
+Record hand-over
+~~~~~~~~~~~~~~~~
+
+A record leaves in queue order, so a slot whose record is complete can still wait
+for the record of an earlier descriptor. To keep the slot from holding the next
+head back, a slot hands a finished record to its queue entry and is freed. Each
+queue entry keeps the status, cause and sample index of a record, and for this
+hand-over also its symbols delivered (12 bits) and LLR count (32 bits), which is
+all a record other than DONE carries besides the descriptor's own fields. The
+hand-over takes place in the first clock in which all of these hold for slot s:
+
+- the burst has ended other than DONE and its record is ready;
+- its ``o_flush`` request has been issued (the clock after the record became
+  ready, at the earliest);
+- none of its LLR beats is left in the buffer;
+- no symbol request of the slot is waiting for its answer;
+- the stream is not accepting the eighth beat of the slot's record in that clock.
+
+The slot is free from the next clock, three clocks after its record became
+ready at the earliest, and the entry then gives the same eight beats from the
+queue. A head that waits in WAIT for a slot is armed in the clock after the slot
+is free. A DONE record is not handed over, and neither is a record whose beats
+still wait behind backpressure, so a full stall keeps both slots as before. A bank
+swap also waits until every handed-over record has been accepted, so the swap
+still follows every earlier burst's record.
+
+For example, a firmware abort ends burst A in slot 0 during its data and burst A2
+in slot 1 during acquisition. A2's record is ready in the clock in which SAMPLE_CNT
+reaches C + 16, slot 1 is handed over in the next clock, and the next head is armed
+three clocks after that change of SAMPLE_CNT, while A's record still waits for the
+LLRs of its last admitted symbol.
 
 Measurements are routed as follows:
 
@@ -487,9 +553,10 @@ With the stream idle a beat is offered three clocks after its ``i_llr_vld``
 The stream serves the descriptor at the head of the queue. While that descriptor's
 slot has beats in the buffer, they are sent. When its record is ready and none of
 its beats remain, the eight record beats are sent on consecutive clocks, after the
-last buffer read has landed. The queue entry and the slot are free from the
-clock after the one in which the eighth beat is accepted, so a head whose window
-opens in the acceptance clock takes the other slot. The next descriptor's beats
+last buffer read has landed. The queue entry, and the slot unless the record
+was handed over, are free from the clock after the one in which the eighth beat is
+accepted, so a head whose window opens in the acceptance clock takes the other
+slot. The next descriptor's beats
 follow from the next clock, so a record costs eight beats and at most three idle
 clocks.
 
