@@ -86,6 +86,7 @@ module fgr_ctl_out_fv
       .i_release      (i_release),
       .i_release_count(i_release_count),
       .o_room         (room),
+      .o_slot_empty   (),
       .i_cur_vld      (i_cur_vld),
       .i_cur_has_slot (i_cur_has_slot),
       .i_cur_slot     (head_slot_r),

@@ -151,6 +151,7 @@ module fgr_ctl
   // STREAM
   logic                                        llr_wr;
   logic        [       TONE_W+1:0]             room;
+  logic        [              1:0]             slot_empty;
   logic                                        reserve;
   logic                                        release_room;
   logic        [         TONE_W:0]             release_count;
@@ -341,6 +342,7 @@ module fgr_ctl
       .i_evm          (i_evm),
       .o_llr_wr       (llr_wr),
       .i_room         (room),
+      .i_slot_empty   (slot_empty),
       .o_reserve      (reserve),
       .o_release      (release_room),
       .o_release_count(release_count),
@@ -365,6 +367,7 @@ module fgr_ctl
       .i_release      (release_room),
       .i_release_count(release_count),
       .o_room         (room),
+      .o_slot_empty   (slot_empty),
       .i_cur_vld      (cur_vld),
       .i_cur_has_slot (cur_has_slot),
       .i_cur_slot     (cur_slot),

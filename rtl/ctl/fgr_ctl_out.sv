@@ -18,6 +18,7 @@ module fgr_ctl_out
     input  logic                               i_release,
     input  logic [        TONE_W:0]            i_release_count,
     output logic [      TONE_W+1:0]            o_room,
+    output logic [                1:0]            o_slot_empty,
 
     // RECORD AT THE HEAD OF THE QUEUE
     input  logic                             i_cur_vld,
@@ -153,6 +154,12 @@ module fgr_ctl_out
   end
 
   assign o_room = ROOM_FULL - (TONE_W + 2)'(committed_r);
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      o_slot_empty[s] = stored_r[s] == '0;
+    end
+  end
 
   // OUTPUT REGISTERS
   always_ff @(posedge i_clk) begin

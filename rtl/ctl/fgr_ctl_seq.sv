@@ -98,6 +98,7 @@ module fgr_ctl_seq
     // LLR BUFFER
     output logic              o_llr_wr,
     input  logic [TONE_W+1:0] i_room,
+    input  logic [       1:0] i_slot_empty,  // no beat of the slot left in the buffer
     output logic              o_reserve,
     output logic              o_release,
     output logic [  TONE_W:0] o_release_count,
@@ -185,6 +186,9 @@ module fgr_ctl_seq
   fgr_status_e [QUEUE_DEPTH-1:0]             q_status_r;
   fgr_cause_e  [QUEUE_DEPTH-1:0]             q_cause_r;
   logic        [QUEUE_DEPTH-1:0][SIDX_W-1:0] q_sidx_r;
+  logic        [QUEUE_DEPTH-1:0]             q_handed_r;  // record taken over from its slot
+  logic        [QUEUE_DEPTH-1:0][NSYM_W-1:0] q_nsym_r;
+  logic        [QUEUE_DEPTH-1:0][      31:0] q_llr_r;
   logic        [        Q_W-1:0]             rec_ptr_r;
   logic        [        Q_W-1:0]             seq_ptr_r;
   logic        [        Q_W-1:0]             tail_r;
@@ -219,6 +223,8 @@ module fgr_ctl_seq
   logic        [       1:0]                            slot_hold;
   logic        [       1:0]                            slot_freeze;
   logic        [       1:0]                            slot_flush_req;
+  logic        [       1:0]                            slot_flushed;
+  logic        [       1:0][        Q_W-1:0]           slot_entry_r;
   logic        [       1:0]                            slot_release;
   logic        [       1:0][     TONE_W:0]             slot_release_count;
   logic        [       1:0]                            slot_rec_ready;
@@ -229,6 +235,8 @@ module fgr_ctl_seq
   logic        [       1:0]                            slot_start;
   logic        [       1:0]                            slot_tim;
   logic        [       1:0]                            slot_release_req;
+  logic        [       1:0]                            slot_withdraw;
+  logic        [       1:0]                            slot_handover;
   logic        [       1:0]                            slot_rec_done;
   logic        [       1:0]                            slot_answer;
   logic        [       1:0]                            slot_grant;
@@ -268,7 +276,7 @@ module fgr_ctl_seq
   assign wd_limit = {i_watchdog, 4'b0000};
   assign front_wd_expired = front_tick && (front_wd_r >= wd_limit - 1'b1);
   assign tim_bad        = (front_r == F_ACQ) && !slot_ended[acq_slot_r] &&
-                          (i_tim_fail || front_wd_expired);
+                          ((i_tim_fail && (i_tim_slot == acq_slot_r)) || front_wd_expired);
   assign free_slot_any = !slot_busy[0] || !slot_busy[1];
   assign free_slot = slot_busy[0] ? 1'b1 : 1'b0;
 
@@ -296,7 +304,8 @@ module fgr_ctl_seq
                        !take_qual && !i_flush;
   assign advance = timeout_now || tim_ok ||
                    ((front_r == F_ACQ) && slot_ended[acq_slot_r] && !i_flush);
-  assign o_swap = (front_r == F_SWAP) && i_sched_ready && (slot_busy == 2'b00) && !i_flush;
+  assign o_swap = (front_r == F_SWAP) && i_sched_ready && (slot_busy == 2'b00) &&
+                  (q_handed_r == '0) && !i_flush;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -385,10 +394,25 @@ module fgr_ctl_seq
     end
   end
 
-  assign o_reject = i_rej || ((front_r == F_ACQ) && i_tim_fail);
+  assign o_reject = i_rej || i_tim_fail;
 
   // QUEUE POINTERS AND ENTRIES
-  logic pop;
+  logic                          pop;
+  fgr_cause_e [1:0]              handed_cause;
+  logic       [1:0][SIDX_W-1:0] handed_sidx;
+  logic       [1:0][NSYM_W-1:0] handed_nsym;
+  logic       [1:0][      31:0] handed_llr;
+
+  // Fields of a record handed over from its slot, which a record other than DONE holds in
+  // its first two beats alone
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      handed_cause[s] = fgr_cause_e'(slot_rec_beats[s][REC_BEAT_HEAD][REC_CAUSE_LSB+:4]);
+      handed_sidx[s]  = slot_rec_beats[s][REC_BEAT_HEAD][REC_SIDX_LSB+:SIDX_W];
+      handed_nsym[s]  = slot_rec_beats[s][REC_BEAT_COUNT][REC_NSYM_LSB+:NSYM_W];
+      handed_llr[s]   = slot_rec_beats[s][REC_BEAT_COUNT][REC_LLR_LSB+:32];
+    end
+  end
 
   assign pop = i_rec_done;
 
@@ -404,6 +428,9 @@ module fgr_ctl_seq
         q_cause_r[i]  <= CAUSE_NONE;
       end
       q_sidx_r   <= '0;
+      q_handed_r <= '0;
+      q_nsym_r   <= '0;
+      q_llr_r    <= '0;
       rec_ptr_r  <= '0;
       seq_ptr_r  <= '0;
       tail_r     <= '0;
@@ -429,6 +456,18 @@ module fgr_ctl_seq
       end
       if (tim_bad && !advance) begin
         q_has_slot_r[seq_ptr_r] <= 1'b0;
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (slot_handover[s]) begin
+          q_has_slot_r[slot_entry_r[s]] <= 1'b0;
+          q_done_r[slot_entry_r[s]]     <= 1'b1;
+          q_handed_r[slot_entry_r[s]]   <= 1'b1;
+          q_status_r[slot_entry_r[s]]   <= slot_rec_status[s];
+          q_cause_r[slot_entry_r[s]]    <= handed_cause[s];
+          q_sidx_r[slot_entry_r[s]]     <= handed_sidx[s];
+          q_nsym_r[slot_entry_r[s]]     <= handed_nsym[s];
+          q_llr_r[slot_entry_r[s]]      <= handed_llr[s];
+        end
       end
       if (timeout_now) begin
         q_done_r[seq_ptr_r]   <= 1'b1;
@@ -456,6 +495,9 @@ module fgr_ctl_seq
       if (pop) begin
         q_done_r[rec_ptr_r]     <= 1'b0;
         q_has_slot_r[rec_ptr_r] <= 1'b0;
+        q_handed_r[rec_ptr_r]   <= 1'b0;
+        q_nsym_r[rec_ptr_r]     <= '0;
+        q_llr_r[rec_ptr_r]      <= '0;
         rec_ptr_r               <= rec_ptr_r + 1'b1;
       end
     end
@@ -550,6 +592,7 @@ module fgr_ctl_seq
       slot_tim[s] = tim_ok && (int'(acq_slot_r) == s);
       slot_release_req[s] = tim_bad && !advance && (int'(acq_slot_r) == s);
       slot_rec_done[s] = pop && cur_has_slot && (int'(cur_slot) == s);
+      slot_withdraw[s] = i_tim_fail && (int'(i_tim_slot) == s) && slot_run[s];
       // a burst still in flight is truncated by a new preamble that starts inside it
       slot_trunc[s]       = take_qual && slot_run[s] && !slot_ended[s] && !slot_done[s] &&
                             (!slot_last_seen[s] ||
@@ -616,6 +659,17 @@ module fgr_ctl_seq
 
   assign o_reserve = req_go;
 
+  // RECORD HAND-OVER
+  // A finished record other than DONE leaves its slot for the queue entry once its flush is
+  // out and no beat or request of the burst is left.
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      slot_handover[s] = slot_ended[s] && !slot_done[s] && slot_rec_ready[s] &&
+                         slot_flushed[s] && i_slot_empty[s] && !slot_rec_done[s] &&
+                         !(req_pend_r && (int'(req_slot_r) == s));
+    end
+  end
+
   // SIGNAL LOSS
   always_comb begin
     for (int s = 0; s < 2; s++) begin
@@ -659,6 +713,19 @@ module fgr_ctl_seq
     end
   end
 
+  // QUEUE ENTRY OF EACH SLOT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_entry_r <= '0;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        if (slot_start[s]) begin
+          slot_entry_r[s] <= seq_ptr_r;
+        end
+      end
+    end
+  end
+
   for (genvar s = 0; s < 2; s++) begin : g_slot
     localparam logic [SLOT_W-1:0] SLOT = SLOT_W'(s);
 
@@ -679,9 +746,12 @@ module fgr_ctl_seq
         .i_n_train      (head.n_train),
         .i_n_sym        (head.n_sym),
         .i_tag          (head.tag),
+        .i_window_end   (win_last_r),
         .i_tim_vld      (slot_tim[s]),
         .i_tim          (i_tim),
+        .i_withdraw     (slot_withdraw[s]),
         .i_release      (slot_release_req[s]),
+        .i_handover     (slot_handover[s]),
         .i_rec_done     (slot_rec_done[s]),
         .i_win_vld      (i_win_vld),
         .i_win_slot     (i_win_slot),
@@ -734,6 +804,7 @@ module fgr_ctl_seq
         .o_hold         (slot_hold[s]),
         .o_freeze       (slot_freeze[s]),
         .o_flush_req    (slot_flush_req[s]),
+        .o_flushed      (slot_flushed[s]),
         .o_release      (slot_release[s]),
         .o_release_count(slot_release_count[s]),
         .o_rec_ready    (slot_rec_ready[s]),
@@ -804,8 +875,10 @@ module fgr_ctl_seq
     plain_head[REC_STATUS_LSB+:3]    = q_status_r[rec_ptr_r];
     plain_head[REC_CAUSE_LSB+:4]     = q_cause_r[rec_ptr_r];
     plain_head[REC_SIDX_LSB+:SIDX_W] = q_sidx_r[rec_ptr_r];
+    plain_count[REC_NSYM_LSB+:NSYM_W] = q_nsym_r[rec_ptr_r];
     plain_count[REC_MOD_LSB+:3]      = q_desc_r[rec_ptr_r].mod;
     plain_count[REC_NTRAIN_LSB+:3]   = q_desc_r[rec_ptr_r].n_train;
+    plain_count[REC_LLR_LSB+:32]     = q_llr_r[rec_ptr_r];
   end
 
   assign o_cur_vld      = count_r != '0;
@@ -840,8 +913,9 @@ module fgr_ctl_seq
 
   assign front_can_go = !i_flush && window_open && (
       ((front_r == F_IDLE) && (waiting_r != '0) &&
-       (head_swap ? (i_sched_ready && (slot_busy == 2'b00)) : free_slot_any)) ||
-      ((front_r == F_SWAP) && i_sched_ready && (slot_busy == 2'b00)) ||
+       (head_swap ? (i_sched_ready && (slot_busy == 2'b00) && (q_handed_r == '0)) :
+                    free_slot_any)) ||
+      ((front_r == F_SWAP) && i_sched_ready && (slot_busy == 2'b00) && (q_handed_r == '0)) ||
       ((front_r == F_WAIT) && free_slot_any));
 
   always_ff @(posedge i_clk) begin

@@ -21,9 +21,12 @@ module fgr_ctl_slot
     input logic [NTRAIN_W-1:0] i_n_train,
     input logic [  NSYM_W-1:0] i_n_sym,
     input logic [   TAG_W-1:0] i_tag,
+    input logic [  SIDX_W-1:0] i_window_end,  // last sample time of the descriptor's window
     input logic                i_tim_vld,
     input logic [  SIDX_W-1:0] i_tim,
+    input logic                i_withdraw,
     input logic                i_release,
+    input logic                i_handover,
     input logic                i_rec_done,
 
     // PROGRESS
@@ -84,6 +87,7 @@ module fgr_ctl_slot
     output logic                          o_hold,
     output logic                          o_freeze,
     output logic                          o_flush_req,
+    output logic                          o_flushed,
     output logic                          o_release,
     output logic [  TONE_W:0]             o_release_count,
 
@@ -116,6 +120,8 @@ module fgr_ctl_slot
   logic        [  NTRAIN_W-1:0]             n_train_r;
   logic        [    NSYM_W-1:0]             n_sym_r;
   logic        [     TAG_W-1:0]             tag_r;
+  logic        [    SIDX_W-1:0]             window_end_r;
+  logic                                     withdrawn_r;
   logic        [    NSYM_W-1:0]             granted_r;
   logic        [    NSYM_W-1:0]             delivered_r;
   logic        [    NSYM_W-1:0]             windows_r;
@@ -246,6 +252,10 @@ module fgr_ctl_slot
       end_cause = CAUSE_FLUSH;
     end else if (i_fw_abort) begin
       end_cause = CAUSE_FW_ABORT;
+    end else if (i_withdraw && (phase_r == PH_RUN)) begin
+      end_status = ST_TIMEOUT;
+      end_cause  = CAUSE_NO_TIMING;
+      end_sidx   = window_end_r;
     end else if (i_adc_ovr) begin
       end_cause = CAUSE_ADC_OVR;
     end else if (i_buf_ovr) begin
@@ -293,7 +303,7 @@ module fgr_ctl_slot
   logic                     take_done;
   logic                     at_timing;
 
-  assign active    = (phase_r != PH_FREE) && !i_start && !i_release && !i_rec_done;
+  assign active    = (phase_r != PH_FREE) && !i_start && !i_release && !i_handover && !i_rec_done;
   assign data_win  = active && my_win && !i_win_train;
   assign take_done = active && done_cond && !done_r && !ended_r;
   assign at_timing = active && i_tim_vld && (phase_r == PH_ACQ);
@@ -304,7 +314,7 @@ module fgr_ctl_slot
       phase_r <= PH_FREE;
     end else if (i_start) begin
       phase_r <= PH_ACQ;
-    end else if (i_release || i_rec_done) begin
+    end else if (i_release || i_handover || i_rec_done) begin
       phase_r <= PH_FREE;
     end else if (at_timing) begin
       phase_r <= PH_RUN;
@@ -353,7 +363,7 @@ module fgr_ctl_slot
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start || i_release || i_rec_done) begin
+    if (!i_rst_n || i_start || i_release || i_handover || i_rec_done) begin
       range_r <= 1'b0;
     end else if (take_done || (active && end_now) || (data_win && i_win_last)) begin
       range_r <= 1'b0;
@@ -365,15 +375,26 @@ module fgr_ctl_slot
   // DESCRIPTOR
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mod_r     <= '0;
-      n_train_r <= '0;
-      n_sym_r   <= '0;
-      tag_r     <= '0;
+      mod_r        <= '0;
+      n_train_r    <= '0;
+      n_sym_r      <= '0;
+      tag_r        <= '0;
+      window_end_r <= '0;
     end else if (i_start) begin
-      mod_r     <= i_mod;
-      n_train_r <= i_n_train;
-      n_sym_r   <= i_n_sym;
-      tag_r     <= i_tag;
+      mod_r        <= i_mod;
+      n_train_r    <= i_n_train;
+      n_sym_r      <= i_n_sym;
+      tag_r        <= i_tag;
+      window_end_r <= i_window_end;
+    end
+  end
+
+  // TIMING WITHDRAWAL
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      withdrawn_r <= 1'b0;
+    end else if (i_withdraw) begin
+      withdrawn_r <= 1'b1;
     end
   end
 
@@ -571,7 +592,7 @@ module fgr_ctl_slot
       end else if (flush_due) begin
         flushed_r <= 1'b1;
       end
-      o_flush_req     <= flush_due && !i_start && !i_release && !i_rec_done;
+      o_flush_req     <= flush_due && !i_start && !i_release && !i_handover && !i_rec_done;
       o_release       <= ended_r && wd_expired && !forced_r && (reserved_r != '0);
       o_release_count <= reserved_r;
     end
@@ -627,6 +648,7 @@ module fgr_ctl_slot
 
   // STATE OUTPUTS
   assign o_busy = phase_r != PH_FREE;
+  assign o_flushed = flushed_r;
   assign o_run = phase_r == PH_RUN;
   assign o_ended = ended_r;
   assign o_done = done_r;
@@ -681,6 +703,17 @@ module fgr_ctl_slot
   a_drop_before_cut :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (active && ended_r && i_overflow) |-> drop_before_cut);
+
+  a_withdraw_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_withdraw |-> phase_r == PH_RUN);
+
+  a_one_withdrawal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_withdraw |-> !withdrawn_r)
+  else $error("fgr_ctl_slot: second timing withdrawal for one burst");
+
+  a_handover_finished :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_handover |-> (ended_r && !done_r && o_rec_ready && flushed_r && (forced_r || reserved_r == '0)));
 
   a_no_beat_for_free_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
