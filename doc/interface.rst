@@ -699,10 +699,11 @@ The withdrawn burst:
 
 - ends as TIMEOUT with cause NO_TIMING and sample index window_start +
   window_len - 1 of its descriptor, unless it has an outcome already;
-- has as its cut C the sample counter in the clock in which ctl receives the
-  withdrawal. The timing unit emits no window of the burst from that clock on,
-  so the data symbols whose windows reached ctl before are delivered (when they
-  find room) and no later one;
+- has as its cut C the sample counter plus one in the clock in which ctl
+  receives the withdrawal. A window reaches ctl only after its last sample, and
+  the timing unit emits no window of the burst after that clock, so the data
+  symbols whose windows reached ctl up to and including that clock are
+  delivered (when they find room) and no later one;
 - sends its LLR beats, if any, and its record in queue order, with symbols
   delivered and LLR count as for any other record.
 
@@ -756,7 +757,7 @@ The rules below decide the cases where events meet.
   data symbol whose window ends at or after C is dropped. C is the record's sample index, with four exceptions: for
   GAIN_STEP it is the step's sample time (the index plus 4), for OVERFLOW it is
   the window end of the symbol that found no room, for a withdrawal it is the
-  sample counter when ctl receives it, and a burst closed by the
+  sample counter plus one when ctl receives it, and a burst closed by the
   watchdog (below) delivers only the symbols whose LLRs were all sent by then.
   A move of C by a later drop does not change the record's sample index. The record
   is ready once SAMPLE_CNT has reached C + 16, every request of a symbol before C
@@ -884,8 +885,8 @@ timing withdrawal and a data window of     the window has reached ctl before the
 the same burst                             its symbol is delivered when it finds room
 timing withdrawal and qualification of     both act: the next burst starts in the other
 the next burst                             slot, and the withdrawn burst ends as TIMEOUT
-                                           NO_TIMING (not TRUNCATED) with its cut at the
-                                           sample counter
+                                           NO_TIMING (not TRUNCATED) with the cut of a
+                                           withdrawal
 timing withdrawal and the other slot's     both act: the other slot's record is sent or
 record                                     handed over as without the withdrawal
 record ready and a slot waited for         the slot is handed over and freed even when the

@@ -251,9 +251,10 @@ of the withdrawal. In ctl the withdrawal acts on the slot alone:
 - a burst without an outcome ends as TIMEOUT with cause NO_TIMING and sample
   index window_start + window_len - 1 of its descriptor, which the slot keeps
   from its start;
-- its cut C is SAMPLE_CNT in the clock of the withdrawal, as for an abort, so
-  the data windows that arrived up to that clock are admitted when requested and
-  every later request of the slot is dropped;
+- its cut C is SAMPLE_CNT + 1 in the clock of the withdrawal. Every window that
+  has reached ctl ends at or before SAMPLE_CNT, so the data windows that arrived
+  up to and including that clock are admitted when requested, as after an abort,
+  and sync sends no later one;
 - ``o_flush``, ``o_hold``, ``o_iq_freeze`` and the record then follow the rules
   of any burst that ends early (the record is ready once SAMPLE_CNT has reached
   C + 16 and the admitted symbols' beats are written);

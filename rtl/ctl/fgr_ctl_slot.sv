@@ -256,6 +256,7 @@ module fgr_ctl_slot
       end_status = ST_TIMEOUT;
       end_cause  = CAUSE_NO_TIMING;
       end_sidx   = window_end_r;
+      end_cut    = i_sample_cnt + 1'b1;
     end else if (i_adc_ovr) begin
       end_cause = CAUSE_ADC_OVR;
     end else if (i_buf_ovr) begin

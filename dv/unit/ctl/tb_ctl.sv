@@ -749,6 +749,11 @@ module tb_ctl
     bit          any_sidx;
     int          early_pushed;
     int          early_answered;
+    logic [31:0] win_last;  // last sample time of the descriptor's window
+    int          withdraw_at;  // window index after which timing is withdrawn
+    bit          withdraw_on_arrival;  // in the clock in which that window reaches ctl
+    int          withdraw_ctrl;  // CTRL write in the clock of the withdrawal
+    bit          withdrawn;
   } burst_t;
 
   typedef struct {
@@ -763,9 +768,12 @@ module tb_ctl
   logic   [1:0] flush_seen = '0;
   longint       apb_cycle = 0;
 
+  int flush_count[2] = '{0, 0};
+
   always @(posedge clk) begin
     for (int s = 0; s < 2; s++) begin
       if (flush[s]) flush_seen[s] <= 1'b1;
+      if (flush[s] && rst_n) flush_count[s]++;
     end
     if (acq_vld) flush_seen[acq.slot] <= 1'b0;
   end
@@ -826,6 +834,7 @@ module tb_ctl
     b.abort_on_wend = -1;
     b.sat_at = -1;
     b.stop_at = -1;
+    b.withdraw_at = -1;
     return b;
   endfunction
 
@@ -964,6 +973,35 @@ module tb_ctl
     bursts[tag].early_answered = bursts[tag].answered;
   endtask
 
+  // TIMING WITHDRAWAL
+  // The sync model withdraws the timing point of a running burst with i_tim_fail and stops its
+  // windows. A burst without an outcome ends TIMEOUT NO_TIMING at its window's last sample, and
+  // its cut is SAMPLE_CNT in the clock of the withdrawal.
+  int withdraw_at_qual = -1;  // tag withdrawn in the clock of the next qualification
+  int withdraw_cut[int];
+
+  task automatic note_withdrawal(input int tag);
+    if (bursts[tag].status == ST_DONE) begin
+      bursts[tag].status = ST_TIMEOUT;
+      bursts[tag].cause = CAUSE_NO_TIMING;
+      bursts[tag].sidx = bursts[tag].win_last;
+      bursts[tag].end_cycle = cycle;
+      end_at_cut(tag, model_sample_cnt + 1);
+    end
+    withdraw_cut[tag] = int'(model_sample_cnt);
+    bursts[tag].withdrawn = 1;
+  endtask
+
+  task automatic withdraw(input int tag);
+    /*verilator no_inline_task*/
+    tim_fail = 1;
+    tim_slot = SLOT_W'(slot_of[tag]);
+    note_withdrawal(tag);
+    @(negedge clk);
+    tim_fail = 0;
+    maybe_push_record(tag);
+  endtask
+
   // One burst: trigger, qualification, timing, windows and measurements.
   int tim_delay = 20;  // timing report after t0, in sample times
 
@@ -974,6 +1012,7 @@ module tb_ctl
     logic [31:0] t0;
     int slot;
     int my_epoch;
+    int withdrawn_tag;
     my_epoch = epoch;
     wait_sample(start + DET_LAG);
     @(negedge clk);
@@ -995,9 +1034,18 @@ module tb_ctl
       trig = 1;
       trig_start = start + 4;
     end
+    withdrawn_tag = withdraw_at_qual;
+    if (withdrawn_tag >= 0) begin
+      tim_fail = 1;
+      tim_slot = SLOT_W'(slot_of[withdrawn_tag]);
+      note_withdrawal(withdrawn_tag);
+      withdraw_at_qual = -1;
+    end
     @(negedge clk);
     qual = 0;
     trig = 0;
+    tim_fail = 0;
+    if (withdrawn_tag >= 0) maybe_push_record(withdrawn_tag);
     while (!acq_vld && epoch == my_epoch) @(negedge clk);
     slot = int'(acq.slot);
     foreach (bursts[k]) begin
@@ -1067,8 +1115,9 @@ module tb_ctl
       end
       wait_sample(wend + 1);
       if (epoch != my_epoch) return;
-      // the sync model stops the slot's windows at its flush
+      // the sync model stops the slot's windows at its flush and at a withdrawal
       if (flush_seen[slot]) break;
+      if (bursts.exists(tag) && bursts[tag].withdrawn) break;
       w = '0;
       w.tag.slot = SLOT_W'(slot);
       w.tag.train = (s < ntrain);
@@ -1090,6 +1139,36 @@ module tb_ctl
             bursts[tag].early_pushed++;
           end
         end
+      end
+      if (bursts.exists(tag) && s == bursts[tag].withdraw_at) begin
+        if (bursts[tag].withdraw_on_arrival) begin
+          do begin
+            @(negedge clk);
+            #1;
+          end while (!(win_vld && win.wend == wend));
+        end else begin
+          repeat (20) @(negedge clk);
+        end
+        if (bursts[tag].withdraw_ctrl != 0) begin
+          fork
+            wr(REG_CTRL, 32'(bursts[tag].withdraw_ctrl));
+            begin
+              do begin
+                @(negedge clk);
+                #1;
+              end while (!(psel && penable));
+              bursts[tag].status = ST_ABORTED;
+              bursts[tag].cause = (bursts[tag].withdraw_ctrl == 4) ? CAUSE_FLUSH : CAUSE_FW_ABORT;
+              bursts[tag].sidx = model_sample_cnt;
+              bursts[tag].end_cycle = cycle;
+              end_at_cut(tag, model_sample_cnt);
+              withdraw(tag);
+            end
+          join
+        end else begin
+          withdraw(tag);
+        end
+        break;
       end
       if (s == ntrain - 1) begin
         repeat (30) @(negedge clk);
@@ -2076,6 +2155,230 @@ module tb_ctl
     saturated_before_report(16'h0D06, 45, 53, ST_SATURATED, 0);
     tim_delay = 20;
     $display("INFO saturation before the report checks done, %0d errors", errors);
+
+    // ABORT WITH BOTH SLOTS BUSY
+    // Burst A is in its data in one slot with its last request held back, burst A2 has
+    // qualified in the other, and descriptor B waits for a slot with its window open. A firmware
+    // abort ends A and A2. A2's record is complete at C + 16 and leaves its slot, so B is armed
+    // three clocks after SAMPLE_CNT reaches C + 16, while A's record still waits.
+    wr(REG_CTRL, 32'h8);
+    begin
+      logic [31:0] last_a;
+      logic [31:0] cut;
+      longint      settle_cycle;
+      logic [31:0] arm_sample;
+      bit          armed;
+      ws = sidx_now + 100;
+      last_a = burst_last_wend(ws + 10, 1, 6);
+      bursts[16'h0E01] = new_burst(MOD_QPSK, 1, 6);
+      bursts[16'h0E01].status = ST_ABORTED;
+      bursts[16'h0E01].cause = CAUSE_FW_ABORT;
+      post(ws, 100, MOD_QPSK, 1, 6, 16'h0E01);
+      post(last_a - 50, 150, MOD_QPSK, 1, 2, 16'h0E02);
+      post(last_a + 50, 300, MOD_QPSK, 1, 2, 16'h0E03);
+      hold_tag = 16'h0E01;
+      hold_go = 0;
+      fork
+        run_burst(ws + 10, 16'h0E01, 1, 6, wend_a);
+        begin
+          wait_sample(last_a + 1 + DET_LAG);
+          @(negedge clk);
+          trig = 1;
+          trig_start = last_a + 1;
+          @(negedge clk);
+          trig = 0;
+          wait_sample(last_a + 1 + DET_LAG + DET_Q);
+          @(negedge clk);
+          qual = 1;
+          @(negedge clk);
+          qual = 0;
+          while (!(acq_vld && acq.tag == 16'h0E02)) @(negedge clk);
+          repeat (40) @(negedge clk);
+          check_eq("both slots busy before the abort", u_dut.slot_busy, 2'b11);
+          check_eq("A2 in acquisition at the abort", u_dut.seq_state, 4'(SEQ_ACQ));
+          wr(REG_CTRL, 32'h2);
+          cut = apb_sample_cnt;
+          bursts[16'h0E01].sidx = cut;
+          bursts[16'h0E01].end_cycle = apb_cycle;
+          end_at_cut(16'h0E01, cut);
+          maybe_push_record(16'h0E01);
+          settle_cycle = 0;
+          armed = 0;
+          while ($signed(model_sample_cnt - (cut + 32'd200)) < 0) begin
+            if (settle_cycle == 0 && model_sample_cnt == cut + 32'd16) settle_cycle = cycle;
+            if (det_arm) begin
+              armed = 1;
+              break;
+            end
+            @(negedge clk);
+          end
+          arm_sample = model_sample_cnt;
+          check_eq("B armed after the abort", armed, 1);
+          check_eq("B armed within 64 sample times of the abort",
+                   64'($signed(arm_sample - cut) <= 64), 1);
+          check_eq("B armed three clocks after SAMPLE_CNT reaches C + 16",
+                   cycle - settle_cycle, 3);
+          check_eq("A's record still waits when B is armed", bursts[16'h0E01].record_pushed, 0);
+          $display("MEASURE ctl_abort_to_arm_samples %0d", arm_sample - cut);
+          wait_sample(cut + 100);
+          hold_go = 1;
+          wait_record(16'h0E01, 8000);
+          expect_record(16'h0E02, ST_ABORTED, CAUSE_FW_ABORT, cut, 0, MOD_QPSK, 1, 0, 0);
+          expect_record(16'h0E03, ST_TIMEOUT, CAUSE_NONE, last_a + 349, 0, MOD_QPSK, 1, 0, 0);
+        end
+      join
+      wait_drained(8000);
+      check_eq("aborted burst A delivered its last symbol", bursts[16'h0E01].gos, 6);
+      hold_tag = -1;
+      hold_go = 0;
+    end
+    $display("INFO abort with both slots busy done, %0d errors", errors);
+
+    // TIMING WITHDRAWAL
+    // Before any data window: no LLR, TIMEOUT NO_TIMING at the window's last sample, a flush of
+    // the slot, and the next head, taken at the timing point, received as if nothing happened.
+    wr(REG_CTRL, 32'h8);
+    begin
+      logic [31:0] t0w;
+      int          flushes;
+      ws = sidx_now + 100;
+      t0w = ws + 10 + 32'(16 * 10 + cur_cp);
+      bursts[16'h0F01] = new_burst(MOD_QPSK, 2, 2);
+      bursts[16'h0F01].win_last = ws + 99;
+      bursts[16'h0F01].withdraw_at = 0;
+      post(ws, 100, MOD_QPSK, 2, 2, 16'h0F01);
+      post(t0w + 32'(cur_n + 40), 200, MOD_QAM16, 1, 2, 16'h0F02);
+      fork
+        run_burst(ws + 10, 16'h0F01, 2, 2, wend_a);
+        begin
+          while (!(acq_vld && acq.tag == 16'h0F01)) @(negedge clk);
+          flushes = flush_count[acq.slot];
+          while (!bursts[16'h0F01].withdrawn) @(negedge clk);
+          check_eq("head stays in WAIT at the withdrawal", u_dut.seq_state, 4'(SEQ_WAIT));
+          @(negedge clk);
+          check_eq("head stays in WAIT after the withdrawal", u_dut.seq_state, 4'(SEQ_WAIT));
+          wait_record(16'h0F01, 8000);
+          expect_burst(16'h0F02, MOD_QAM16, 1, 2, burst_last_wend(t0w + 32'(cur_n + 50), 1, 2));
+          run_burst(t0w + 32'(cur_n + 50), 16'h0F02, 1, 2, wend_b);
+        end
+      join
+      wait_drained(8000);
+      check_eq("withdrawal before data: symbols", bursts[16'h0F01].gos, 0);
+      check_eq("withdrawal before data: one flush of the slot",
+               flush_count[slot_of[16'h0F01]] - flushes, 1);
+    end
+
+    // after data window 1: symbols 0 and 1 delivered, requested after the withdrawal
+    ws = sidx_now + 100;
+    bursts[16'h0F03] = new_burst(MOD_QAM16, 1, 4);
+    bursts[16'h0F03].win_last = ws + 99;
+    bursts[16'h0F03].withdraw_at = 2;
+    post(ws, 100, MOD_QAM16, 1, 4, 16'h0F03);
+    run_burst(ws + 10, 16'h0F03, 1, 4, wend_a);
+    wait_record(16'h0F03, 8000);
+    wait_drained(8000);
+    check_eq("withdrawal after data window 1: symbols", bursts[16'h0F03].gos, 2);
+
+    // in the clock in which data window 2 reaches ctl, which is before the cut
+    ws = sidx_now + 100;
+    bursts[16'h0F04] = new_burst(MOD_QPSK, 1, 4);
+    bursts[16'h0F04].win_last = ws + 99;
+    bursts[16'h0F04].withdraw_at = 3;
+    bursts[16'h0F04].withdraw_on_arrival = 1;
+    post(ws, 100, MOD_QPSK, 1, 4, 16'h0F04);
+    run_burst(ws + 10, 16'h0F04, 1, 4, wend_a);
+    wait_record(16'h0F04, 8000);
+    wait_drained(8000);
+    check_eq("withdrawal with data window 2: symbols", bursts[16'h0F04].gos, 3);
+
+    // in the clock of a firmware abort and of a flush: the CTRL outcome stands
+    ws = sidx_now + 100;
+    bursts[16'h0F05] = new_burst(MOD_QPSK, 2, 2);
+    bursts[16'h0F05].win_last = ws + 99;
+    bursts[16'h0F05].withdraw_at = 0;
+    bursts[16'h0F05].withdraw_ctrl = 2;
+    post(ws, 100, MOD_QPSK, 2, 2, 16'h0F05);
+    run_burst(ws + 10, 16'h0F05, 2, 2, wend_a);
+    wait_record(16'h0F05, 8000);
+    wait_drained(8000);
+    check_eq("withdrawal with an abort: status", bursts[16'h0F05].status, ST_ABORTED);
+
+    ws = sidx_now + 100;
+    bursts[16'h0F06] = new_burst(MOD_QPSK, 2, 2);
+    bursts[16'h0F06].win_last = ws + 99;
+    bursts[16'h0F06].withdraw_at = 0;
+    bursts[16'h0F06].withdraw_ctrl = 4;
+    post(ws, 100, MOD_QPSK, 2, 2, 16'h0F06);
+    run_burst(ws + 10, 16'h0F06, 2, 2, wend_a);
+    wait_record(16'h0F06, 8000);
+    wait_drained(8000);
+    check_eq("withdrawal with a flush: status", bursts[16'h0F06].status, ST_ABORTED);
+
+    // in the clock in which the next burst qualifies in the other slot: TIMEOUT, not TRUNCATED,
+    // and the next burst is received
+    begin
+      logic [31:0] t0w;
+      ws = sidx_now + 100;
+      t0w = ws + 10 + 32'(16 * 10 + cur_cp);
+      bursts[16'h0F07] = new_burst(MOD_QPSK, 2, 2);
+      bursts[16'h0F07].win_last = ws + 99;
+      post(ws, 100, MOD_QPSK, 2, 2, 16'h0F07);
+      post(t0w + 30, 200, MOD_QPSK, 1, 2, 16'h0F08);
+      fork
+        run_burst(ws + 10, 16'h0F07, 2, 2, wend_a);
+        begin
+          while (!(acq_vld && acq.tag == 16'h0F07)) @(negedge clk);
+          withdraw_at_qual = 16'h0F07;
+          run_burst(t0w + 40, 16'h0F08, 1, 2, wend_b);
+        end
+        begin
+          while (!bursts[16'h0F07].record_pushed) @(negedge clk);
+          expect_burst(16'h0F08, MOD_QPSK, 1, 2, burst_last_wend(t0w + 40, 1, 2));
+        end
+      join
+      wait_drained(8000);
+      check_eq("withdrawal at a qualification: status", bursts[16'h0F07].status, ST_TIMEOUT);
+      check_eq("withdrawal at a qualification: other slot", slot_of[16'h0F08] != slot_of[16'h0F07],
+               1);
+    end
+
+    // in the clock in which the stream accepts the other slot's record
+    begin
+      logic [31:0] last_p;
+      ws = sidx_now + 100;
+      last_p = burst_last_wend(ws + 10, 1, 2);
+      bursts[16'h0F0A] = new_burst(MOD_QPSK, 2, 2);
+      bursts[16'h0F0A].win_last = last_p + 99;
+      post(ws, 100, MOD_QPSK, 1, 2, 16'h0F09);
+      post(last_p - 50, 150, MOD_QPSK, 2, 2, 16'h0F0A);
+      expect_burst(16'h0F09, MOD_QPSK, 1, 2, last_p);
+      stall_pct = 100;
+      fork
+        run_burst(ws + 10, 16'h0F09, 1, 2, wend_a);
+        run_burst(last_p + 1, 16'h0F0A, 2, 2, wend_b);
+        begin
+          while (!(acq_vld && acq.tag == 16'h0F0A)) @(negedge clk);
+          repeat (2) @(negedge clk);
+          do begin
+            @(negedge clk);
+            #1;
+          end while (!(tim_vld && tim_slot == SLOT_W'(slot_of[16'h0F0A])));
+          stall_pct = 0;
+          do begin
+            @(negedge clk);
+            #1;
+          end while (!(tvalid && tready && tuser && tlast));
+          withdraw(16'h0F0A);
+        end
+      join
+      wait_record(16'h0F0A, 8000);
+      wait_drained(8000);
+      check_eq("withdrawal at the other record: symbols", bursts[16'h0F0A].gos, 0);
+    end
+    rd_check(REG_CNT_REJECT, 7);
+    rd_check(REG_CNT_TIMEOUT, 5);
+    rd_check(REG_CNT_ABORT, 2);
+    $display("INFO timing withdrawal checks done, %0d errors", errors);
 
     // RESET IN MID-TRAFFIC
     ws = sidx_now + 100;
