@@ -692,8 +692,8 @@ Timing withdrawal
 Fine timing reports a burst's timing point at its window decision and checks the
 point against later correlations afterwards. When the check finds the peak wrong,
 it withdraws the point, at most once per burst and at most G sample times after
-the report (G is given in the timing section of the datapath notes and is at most
-100). The sequencer has already taken up the next descriptor at the report, and it
+the report. G is given in the Datapath document ("Fine timing and symbol
+windows") and is at most 100. The sequencer has already taken up the next descriptor at the report, and it
 keeps it, so the descriptors behind are received as if the burst had ended there.
 The withdrawn burst:
 
@@ -707,7 +707,9 @@ The withdrawn burst:
 - sends its LLR beats, if any, and its record in queue order, with symbols
   delivered and LLR count as for any other record.
 
-A withdrawal counts in CNT_REJECT, and its record in CNT_TIMEOUT.
+Every failure and every withdrawal that fine timing reports counts in CNT_REJECT,
+also one that reaches a burst after its outcome. The record of a withdrawn burst
+counts in CNT_TIMEOUT.
 
 The rules below decide the cases where events meet.
 

@@ -237,6 +237,26 @@ count, which comes a clock later.
 state frees the slot without a record, sends ``o_flush`` for it and returns to
 SEARCH with the detector armed in the next clock.
 
+Measurements are routed as follows:
+
+- ``i_iq_w`` is captured per chain at the burst's timing point;
+- ``i_ratio`` and ``i_img_off`` at ``i_noise_vld`` go to the slot that most
+  recently took a trigger;
+- ``i_cfo_inc`` at ``i_cfo_vld`` with ``i_cfo_fine`` (cfo's ``o_tph_vld``) goes
+  to the slot named by ``i_cfo_slot``, in acquisition or running, and replaces
+  the slot's CFO;
+- ``i_ncorr.dinc`` at ``i_ncorr_vld`` (fgr_pilot's correction) goes to the slot
+  named by ``i_ncorr.slot`` while it runs and is added to the slot's CFO,
+  modulo 2^24;
+- ``i_evm`` goes to the slot named by ``i_evm_slot``;
+- ``i_bnoise`` goes to the slot named by ``i_bnoise_slot`` (below).
+
+The record's CFO therefore does not depend on when cfo applies the summed trim of
+the last three data symbols, and a correction never reaches a slot's next burst,
+because it precedes the data tones of its own burst's last symbol. The assertion
+``a_trim_before_done`` checks that no correction reaches a slot after its DONE
+decision.
+
 Timing withdrawal
 ~~~~~~~~~~~~~~~~~
 
@@ -244,8 +264,8 @@ sync reports the timing point at its window decision and checks the guard
 afterwards, so it can take the point back. A withdrawal is ``i_tim_fail`` whose
 ``i_tim_slot`` names a slot that is past its timing point (phase RUN). sync sends
 at most one per burst, within G sample times of the burst's ``i_tim_vld`` (G is
-given in the timing section, at most 100), never after ``o_flush`` of the slot and
-never after a later ``o_acq_vld`` for it. sync stops the slot's windows in the clock
+given in "Fine timing and symbol windows", at most 100), never after ``o_flush``
+of the slot and never after a later ``o_acq_vld`` for it. sync stops the slot's windows in the clock
 of the withdrawal. In ctl the withdrawal acts on the slot alone:
 
 - a burst without an outcome ends as TIMEOUT with cause NO_TIMING and sample
@@ -269,8 +289,11 @@ the TIMEOUT stands over the truncation that the new preamble would have caused,
 with its own cut. ``o_reject`` pulses for every ``i_tim_fail``, so CNT_REJECT
 counts withdrawals with the failed searches.
 
-``a_withdraw_running`` checks that every ``i_tim_fail`` names either the
-acquiring slot while the front waits for timing or a slot in RUN.
+A failure that names neither the acquiring slot in acquisition nor a slot in RUN
+belongs to a burst that has already ended (an abort during acquisition, or a
+watchdog release just before sync saw the flush) and is ignored. In
+``fgr_ctl_slot``, ``a_withdraw_in_run`` and ``a_one_withdrawal`` check that a
+withdrawal reaches a slot only in RUN and at most once per burst.
 
 Record hand-over
 ~~~~~~~~~~~~~~~~
@@ -290,39 +313,21 @@ hand-over takes place in the first clock in which all of these hold for slot s:
 - no symbol request of the slot is waiting for its answer;
 - the stream is not accepting the eighth beat of the slot's record in that clock.
 
-The slot is free from the next clock, three clocks after its record became
-ready at the earliest, and the entry then gives the same eight beats from the
+The slot is free from the next clock, two clocks after its record became ready
+at the earliest, and the entry then gives the same eight beats from the
 queue. A head that waits in WAIT for a slot is armed in the clock after the slot
 is free. A DONE record is not handed over, and neither is a record whose beats
 still wait behind backpressure, so a full stall keeps both slots as before. A bank
 swap also waits until every handed-over record has been accepted, so the swap
-still follows every earlier burst's record.
+still follows every earlier burst's record. ``a_handover_finished`` checks that a
+slot is handed over only with its record ready, its flush issued and no
+reservation left.
 
 For example, a firmware abort ends burst A in slot 0 during its data and burst A2
 in slot 1 during acquisition. A2's record is ready in the clock in which SAMPLE_CNT
 reaches C + 16, slot 1 is handed over in the next clock, and the next head is armed
 three clocks after that change of SAMPLE_CNT, while A's record still waits for the
 LLRs of its last admitted symbol.
-
-Measurements are routed as follows:
-
-- ``i_iq_w`` is captured per chain at the burst's timing point;
-- ``i_ratio`` and ``i_img_off`` at ``i_noise_vld`` go to the slot that most
-  recently took a trigger;
-- ``i_cfo_inc`` at ``i_cfo_vld`` with ``i_cfo_fine`` (cfo's ``o_tph_vld``) goes
-  to the slot named by ``i_cfo_slot``, in acquisition or running, and replaces
-  the slot's CFO;
-- ``i_ncorr.dinc`` at ``i_ncorr_vld`` (fgr_pilot's correction) goes to the slot
-  named by ``i_ncorr.slot`` while it runs and is added to the slot's CFO,
-  modulo 2^24;
-- ``i_evm`` goes to the slot named by ``i_evm_slot``;
-- ``i_bnoise`` goes to the slot named by ``i_bnoise_slot`` (below).
-
-The record's CFO therefore does not depend on when cfo applies the summed trim of
-the last three data symbols, and a correction never reaches a slot's next burst,
-because it precedes the data tones of its own burst's last symbol. The assertion
-``a_trim_before_done`` checks that no correction reaches a slot after its DONE
-decision.
 
 Whole-burst noise
 -----------------
@@ -644,6 +649,19 @@ from the interface document. It covers:
 - a timing report at T + N + cp + 40 with nine saturated samples at T + 5 to
   T + 13 (DONE, because they lie more than a symbol period back) and at T + 45 to
   T + 53 (SATURATED at T);
+- an abort with burst A in its data in one slot, its last symbol's request held
+  back, burst A2 in acquisition in the other slot and the next descriptor's window
+  open: the head is armed exactly three clocks after SAMPLE_CNT reaches C + 16,
+  while A's record still waits, and the records follow in queue order
+  (``ctl_abort_to_arm_samples``, 16 in both builds);
+- timing withdrawals before any data window (TIMEOUT NO_TIMING at the window's
+  last sample, no LLR, one flush, and the next head received in the other slot
+  with STATUS.seq unchanged in WAIT), after data window 1 (two symbols
+  delivered), in the clock in which data window 2 arrives (three delivered), in
+  the clock of a firmware abort and of a flush (ABORTED stands), in the clock of
+  the next burst's qualification (TIMEOUT, not TRUNCATED, and the next burst
+  DONE), and in the clock in which the stream accepts the other slot's record,
+  with CNT_REJECT, CNT_TIMEOUT and CNT_ABORT read afterwards;
 - reset in mid-traffic and an APB access in the first clock after reset.
 
 Its estimation model sends the whole-burst noise of every burst whose last data
