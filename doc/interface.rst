@@ -770,11 +770,11 @@ The rules below decide the cases where events meet.
 - A burst holds its queue entry until its record has been accepted. It holds its
   slot until then as well, with one exception. A burst that has ended other than
   DONE, whose record is ready and none of whose LLR beats remain in the buffer,
-  hands its record to its queue entry and frees its slot. The slot is free two
+  hands its record to its queue entry and frees its slot. The slot is free four
   clocks after the record is ready when no symbol request of the burst is
   outstanding, and a head that waits for a slot is armed in the next clock. The
   record keeps its place in queue order. After an abort with both slots busy and
-  the later burst still in acquisition, the next head is therefore armed three
+  the later burst still in acquisition, the next head is therefore armed five
   clocks after the sample counter reaches C + 16.
 - A data symbol enters the equalizer only with room for all of its LLR beats
   (its data tones) reserved in the 512-beat LLR buffer. When the room is missing

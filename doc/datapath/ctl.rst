@@ -307,13 +307,14 @@ all a record other than DONE carries besides the descriptor's own fields. The
 hand-over takes place in the first clock in which all of these hold for slot s:
 
 - the burst has ended other than DONE and its record is ready;
-- its ``o_flush`` request has been issued (the clock after the record became
-  ready, at the earliest);
+- its ``o_flush`` pulse lies in an earlier clock (the third clock after the
+  record became ready, at the earliest), because est and eq can still send a
+  pulse or a request for the slot in the clock of the flush;
 - none of its LLR beats is left in the buffer;
-- no symbol request of the slot is waiting for its answer;
+- no symbol request of the slot arrives in that clock or waits for its answer;
 - the stream is not accepting the eighth beat of the slot's record in that clock.
 
-The slot is free from the next clock, two clocks after its record became ready
+The slot is free from the next clock, four clocks after its record became ready
 at the earliest, and the entry then gives the same eight beats from the
 queue. A head that waits in WAIT for a slot is armed in the clock after the slot
 is free. A DONE record is not handed over, and neither is a record whose beats
@@ -325,9 +326,9 @@ reservation left.
 
 For example, a firmware abort ends burst A in slot 0 during its data and burst A2
 in slot 1 during acquisition. A2's record is ready in the clock in which SAMPLE_CNT
-reaches C + 16, slot 1 is handed over in the next clock, and the next head is armed
-three clocks after that change of SAMPLE_CNT, while A's record still waits for the
-LLRs of its last admitted symbol.
+reaches C + 16, slot 1 is handed over three clocks later, and the next head is
+armed five clocks after that change of SAMPLE_CNT, while A's record still waits
+for the LLRs of its last admitted symbol.
 
 Whole-burst noise
 -----------------
@@ -651,9 +652,9 @@ from the interface document. It covers:
   T + 53 (SATURATED at T);
 - an abort with burst A in its data in one slot, its last symbol's request held
   back, burst A2 in acquisition in the other slot and the next descriptor's window
-  open: the head is armed exactly three clocks after SAMPLE_CNT reaches C + 16,
+  open: the head is armed exactly five clocks after SAMPLE_CNT reaches C + 16,
   while A's record still waits, and the records follow in queue order
-  (``ctl_abort_to_arm_samples``, 16 in both builds);
+  (``ctl_abort_to_arm_samples``, 17 in both builds);
 - timing withdrawals before any data window (TIMEOUT NO_TIMING at the window's
   last sample, no LLR, one flush, and the next head received in the other slot
   with STATUS.seq unchanged in WAIT), after data window 1 (two symbols

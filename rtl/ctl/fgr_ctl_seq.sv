@@ -223,7 +223,7 @@ module fgr_ctl_seq
   logic        [       1:0]                            slot_hold;
   logic        [       1:0]                            slot_freeze;
   logic        [       1:0]                            slot_flush_req;
-  logic        [       1:0]                            slot_flushed;
+  logic        [       1:0]                            slot_flush_out_r;  // o_flush sent
   logic        [       1:0][        Q_W-1:0]           slot_entry_r;
   logic        [       1:0]                            slot_release;
   logic        [       1:0][     TONE_W:0]             slot_release_count;
@@ -660,13 +660,29 @@ module fgr_ctl_seq
   assign o_reserve = req_go;
 
   // RECORD HAND-OVER
-  // A finished record other than DONE leaves its slot for the queue entry once its flush is
-  // out and no beat or request of the burst is left.
+  // A finished record other than DONE leaves its slot for the queue entry once no beat or
+  // request of the burst is left. The slot waits until the clock after its o_flush, because
+  // est and eq may still send a pulse or a request for the slot in the clock of the flush.
   always_comb begin
     for (int s = 0; s < 2; s++) begin
       slot_handover[s] = slot_ended[s] && !slot_done[s] && slot_rec_ready[s] &&
-                         slot_flushed[s] && i_slot_empty[s] && !slot_rec_done[s] &&
-                         !(req_pend_r && (int'(req_slot_r) == s));
+                         slot_flush_out_r[s] && i_slot_empty[s] && !slot_rec_done[s] &&
+                         !(req_pend_r && (int'(req_slot_r) == s)) &&
+                         !(i_sym_req_vld && (int'(i_sym_req_slot) == s));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_flush_out_r <= '0;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        if (slot_start[s]) begin
+          slot_flush_out_r[s] <= 1'b0;
+        end else if (o_flush[s]) begin
+          slot_flush_out_r[s] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -804,7 +820,6 @@ module fgr_ctl_seq
         .o_hold         (slot_hold[s]),
         .o_freeze       (slot_freeze[s]),
         .o_flush_req    (slot_flush_req[s]),
-        .o_flushed      (slot_flushed[s]),
         .o_release      (slot_release[s]),
         .o_release_count(slot_release_count[s]),
         .o_rec_ready    (slot_rec_ready[s]),
@@ -997,6 +1012,14 @@ module fgr_ctl_seq
   a_pre_entry_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (tim_ok && !pre_span[SIDX_W-1] && i_fe_vld && sample_open_r) |-> (hist_index != pre_from));
+
+  a_handed_entry_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (q_handed_r != '0) |-> ((q_handed_r & ~q_done_r) == '0) && ((q_handed_r & q_has_slot_r) == '0));
+
+  a_slots_own_entries :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (slot_busy == 2'b11) |-> (slot_entry_r[0] != slot_entry_r[1]));
 
   a_slot_free_at_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_qual |-> !slot_busy[acq_slot_r]);

@@ -87,7 +87,6 @@ module fgr_ctl_slot
     output logic                          o_hold,
     output logic                          o_freeze,
     output logic                          o_flush_req,
-    output logic                          o_flushed,
     output logic                          o_release,
     output logic [  TONE_W:0]             o_release_count,
 
@@ -649,7 +648,6 @@ module fgr_ctl_slot
 
   // STATE OUTPUTS
   assign o_busy = phase_r != PH_FREE;
-  assign o_flushed = flushed_r;
   assign o_run = phase_r == PH_RUN;
   assign o_ended = ended_r;
   assign o_done = done_r;

@@ -2160,7 +2160,7 @@ module tb_ctl
     // Burst A is in its data in one slot with its last request held back, burst A2 has
     // qualified in the other, and descriptor B waits for a slot with its window open. A firmware
     // abort ends A and A2. A2's record is complete at C + 16 and leaves its slot, so B is armed
-    // three clocks after SAMPLE_CNT reaches C + 16, while A's record still waits.
+    // five clocks after SAMPLE_CNT reaches C + 16, while A's record still waits.
     wr(REG_CTRL, 32'h8);
     begin
       logic [31:0] last_a;
@@ -2216,8 +2216,8 @@ module tb_ctl
           check_eq("B armed after the abort", armed, 1);
           check_eq("B armed within 64 sample times of the abort",
                    64'($signed(arm_sample - cut) <= 64), 1);
-          check_eq("B armed three clocks after SAMPLE_CNT reaches C + 16",
-                   cycle - settle_cycle, 3);
+          check_eq("B armed five clocks after SAMPLE_CNT reaches C + 16",
+                   cycle - settle_cycle, 5);
           check_eq("A's record still waits when B is armed", bursts[16'h0E01].record_pushed, 0);
           $display("MEASURE ctl_abort_to_arm_samples %0d", arm_sample - cut);
           wait_sample(cut + 100);
