@@ -18,7 +18,7 @@ module fgr_ctl_out
     input  logic                               i_release,
     input  logic [        TONE_W:0]            i_release_count,
     output logic [      TONE_W+1:0]            o_room,
-    output logic [                1:0]            o_slot_empty,
+    output logic [             1:0]            o_slot_empty,
 
     // RECORD AT THE HEAD OF THE QUEUE
     input  logic                             i_cur_vld,

@@ -397,8 +397,8 @@ module fgr_ctl_seq
   assign o_reject = i_rej || i_tim_fail;
 
   // QUEUE POINTERS AND ENTRIES
-  logic                          pop;
-  fgr_cause_e [1:0]              handed_cause;
+  logic                         pop;
+  fgr_cause_e [1:0]             handed_cause;
   logic       [1:0][SIDX_W-1:0] handed_sidx;
   logic       [1:0][NSYM_W-1:0] handed_nsym;
   logic       [1:0][      31:0] handed_llr;
@@ -884,16 +884,16 @@ module fgr_ctl_seq
   logic [AXIS_W-1:0] plain_count;
 
   always_comb begin
-    plain_head                       = '0;
-    plain_count                      = '0;
-    plain_head[REC_TAG_LSB+:TAG_W]   = q_desc_r[rec_ptr_r].tag;
-    plain_head[REC_STATUS_LSB+:3]    = q_status_r[rec_ptr_r];
-    plain_head[REC_CAUSE_LSB+:4]     = q_cause_r[rec_ptr_r];
-    plain_head[REC_SIDX_LSB+:SIDX_W] = q_sidx_r[rec_ptr_r];
+    plain_head                        = '0;
+    plain_count                       = '0;
+    plain_head[REC_TAG_LSB+:TAG_W]    = q_desc_r[rec_ptr_r].tag;
+    plain_head[REC_STATUS_LSB+:3]     = q_status_r[rec_ptr_r];
+    plain_head[REC_CAUSE_LSB+:4]      = q_cause_r[rec_ptr_r];
+    plain_head[REC_SIDX_LSB+:SIDX_W]  = q_sidx_r[rec_ptr_r];
     plain_count[REC_NSYM_LSB+:NSYM_W] = q_nsym_r[rec_ptr_r];
-    plain_count[REC_MOD_LSB+:3]      = q_desc_r[rec_ptr_r].mod;
-    plain_count[REC_NTRAIN_LSB+:3]   = q_desc_r[rec_ptr_r].n_train;
-    plain_count[REC_LLR_LSB+:32]     = q_llr_r[rec_ptr_r];
+    plain_count[REC_MOD_LSB+:3]       = q_desc_r[rec_ptr_r].mod;
+    plain_count[REC_NTRAIN_LSB+:3]    = q_desc_r[rec_ptr_r].n_train;
+    plain_count[REC_LLR_LSB+:32]      = q_llr_r[rec_ptr_r];
   end
 
   assign o_cur_vld      = count_r != '0;
@@ -1015,7 +1015,7 @@ module fgr_ctl_seq
 
   a_handed_entry_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (q_handed_r != '0) |-> ((q_handed_r & ~q_done_r) == '0) && ((q_handed_r & q_has_slot_r) == '0));
+    ((q_handed_r & ~q_done_r) == '0) && ((q_handed_r & q_has_slot_r) == '0));
 
   a_slots_own_entries :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -120,7 +120,6 @@ module fgr_ctl_slot
   logic        [    NSYM_W-1:0]             n_sym_r;
   logic        [     TAG_W-1:0]             tag_r;
   logic        [    SIDX_W-1:0]             window_end_r;
-  logic                                     withdrawn_r;
   logic        [    NSYM_W-1:0]             granted_r;
   logic        [    NSYM_W-1:0]             delivered_r;
   logic        [    NSYM_W-1:0]             windows_r;
@@ -303,7 +302,8 @@ module fgr_ctl_slot
   logic                     take_done;
   logic                     at_timing;
 
-  assign active    = (phase_r != PH_FREE) && !i_start && !i_release && !i_handover && !i_rec_done;
+  assign active    = (phase_r != PH_FREE) && !i_start && !i_release && !i_handover &&
+                     !i_rec_done;
   assign data_win  = active && my_win && !i_win_train;
   assign take_done = active && done_cond && !done_r && !ended_r;
   assign at_timing = active && i_tim_vld && (phase_r == PH_ACQ);
@@ -386,15 +386,6 @@ module fgr_ctl_slot
       n_sym_r      <= i_n_sym;
       tag_r        <= i_tag;
       window_end_r <= i_window_end;
-    end
-  end
-
-  // TIMING WITHDRAWAL
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start) begin
-      withdrawn_r <= 1'b0;
-    end else if (i_withdraw) begin
-      withdrawn_r <= 1'b1;
     end
   end
 
@@ -703,6 +694,17 @@ module fgr_ctl_slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (active && ended_r && i_overflow) |-> drop_before_cut);
 
+  // Withdrawals seen in the current burst
+  logic withdrawn_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      withdrawn_r <= 1'b0;
+    end else if (i_withdraw) begin
+      withdrawn_r <= 1'b1;
+    end
+  end
+
   a_withdraw_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_withdraw |-> phase_r == PH_RUN);
 
@@ -712,7 +714,8 @@ module fgr_ctl_slot
 
   a_handover_finished :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_handover |-> (ended_r && !done_r && o_rec_ready && flushed_r && (forced_r || reserved_r == '0)));
+    i_handover |-> (ended_r && !done_r && o_rec_ready && flushed_r &&
+                    (forced_r || reserved_r == '0)));
 
   a_no_beat_for_free_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
