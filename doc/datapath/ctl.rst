@@ -661,8 +661,9 @@ from the interface document. It covers:
   delivered), in the clock in which data window 2 arrives (three delivered), in
   the clock of a firmware abort and of a flush (ABORTED stands), in the clock of
   the next burst's qualification (TIMEOUT, not TRUNCATED, and the next burst
-  DONE), and in the clock in which the stream accepts the other slot's record,
-  with CNT_REJECT, CNT_TIMEOUT and CNT_ABORT read afterwards;
+  DONE), in the clock in which the stream accepts the other slot's record, and
+  after a firmware abort but before its flush (the ABORTED record and its cut
+  stand), with CNT_REJECT, CNT_TIMEOUT and CNT_ABORT read afterwards;
 - reset in mid-traffic and an APB access in the first clock after reset.
 
 Its estimation model sends the whole-burst noise of every burst whose last data

@@ -2375,9 +2375,31 @@ module tb_ctl
       wait_drained(8000);
       check_eq("withdrawal at the other record: symbols", bursts[16'h0F0A].gos, 0);
     end
-    rd_check(REG_CNT_REJECT, 7);
+    // after a firmware abort, before the flush: the ABORTED record and its cut stand, and the
+    // withdrawal still counts in CNT_REJECT
+    ws = sidx_now + 100;
+    bursts[16'h0F0B] = new_burst(MOD_QPSK, 1, 3);
+    bursts[16'h0F0B].win_last = ws + 99;
+    bursts[16'h0F0B].abort_at = 0;
+    bursts[16'h0F0B].status = ST_ABORTED;
+    bursts[16'h0F0B].cause = CAUSE_FW_ABORT;
+    post(ws, 100, MOD_QPSK, 1, 3, 16'h0F0B);
+    fork
+      run_burst(ws + 10, 16'h0F0B, 1, 3, wend_a);
+      begin
+        while (!bursts[16'h0F0B].trunc_seen) @(negedge clk);
+        repeat (8) @(negedge clk);
+        check_eq("no flush before the late withdrawal", flush_seen[slot_of[16'h0F0B]], 0);
+        withdraw(16'h0F0B);
+      end
+    join
+    wait_record(16'h0F0B, 8000);
+    wait_drained(8000);
+    check_eq("withdrawal after an abort: status", bursts[16'h0F0B].status, ST_ABORTED);
+    check_eq("withdrawal after an abort: symbols", bursts[16'h0F0B].gos, 1);
+    rd_check(REG_CNT_REJECT, 8);
     rd_check(REG_CNT_TIMEOUT, 5);
-    rd_check(REG_CNT_ABORT, 2);
+    rd_check(REG_CNT_ABORT, 3);
     $display("INFO timing withdrawal checks done, %0d errors", errors);
 
     // RESET IN MID-TRAFFIC
