@@ -233,9 +233,9 @@ A gain step that ends the burst in the clock of ``i_tim_vld`` stands over this
 count, which comes a clock later.
 
 ``i_tim_vld`` is taken only while the front waits for timing and only with
-``i_tim_slot`` equal to the acquiring slot. ``i_tim_fail`` in that state frees the
-slot without a record, sends ``o_flush`` for it and returns to SEARCH with the
-detector armed in the next clock.
+``i_tim_slot`` equal to the acquiring slot. ``i_tim_fail`` with that slot in that
+state frees the slot without a record, sends ``o_flush`` for it and returns to
+SEARCH with the detector armed in the next clock.
 
 Measurements are routed as follows:
 
@@ -256,6 +256,79 @@ the last three data symbols, and a correction never reaches a slot's next burst,
 because it precedes the data tones of its own burst's last symbol. The assertion
 ``a_trim_before_done`` checks that no correction reaches a slot after its DONE
 decision.
+
+Timing withdrawal
+~~~~~~~~~~~~~~~~~
+
+sync reports the timing point at its window decision and checks the guard
+afterwards, so it can take the point back. A withdrawal is ``i_tim_fail`` whose
+``i_tim_slot`` names a slot that is past its timing point (phase RUN). sync sends
+at most one per burst, within G sample times of the burst's ``i_tim_vld`` (G is
+given in "Fine timing and symbol windows", at most 100), never after ``o_flush``
+of the slot and never after a later ``o_acq_vld`` for it. sync stops the slot's windows in the clock
+of the withdrawal. In ctl the withdrawal acts on the slot alone:
+
+- a burst without an outcome ends as TIMEOUT with cause NO_TIMING and sample
+  index window_start + window_len - 1 of its descriptor, which the slot keeps
+  from its start;
+- its cut C is SAMPLE_CNT + 1 in the clock of the withdrawal. Every window that
+  has reached ctl ends at or before SAMPLE_CNT, so the data windows that arrived
+  up to and including that clock are admitted when requested, as after an abort,
+  and sync sends no later one;
+- ``o_flush``, ``o_hold``, ``o_iq_freeze`` and the record then follow the rules
+  of any burst that ends early (the record is ready once SAMPLE_CNT has reached
+  C + 16 and the admitted symbols' beats are written);
+- the front does not move. The head took its next descriptor at the timing point
+  and keeps it, whatever state it is in.
+
+In the priority order of outcomes the withdrawal comes right after FW_ABORT. A
+DONE, flush or firmware abort in the same clock stands, and an outcome decided
+earlier is kept, so a withdrawal of a burst that has already ended changes
+nothing. A qualification in the same clock starts the other slot as usual, and
+the TIMEOUT stands over the truncation that the new preamble would have caused,
+with its own cut. ``o_reject`` pulses for every ``i_tim_fail``, so CNT_REJECT
+counts withdrawals with the failed searches.
+
+A failure that names neither the acquiring slot in acquisition nor a slot in RUN
+belongs to a burst that has already ended (an abort during acquisition, or a
+watchdog release just before sync saw the flush) and is ignored. In
+``fgr_ctl_slot``, ``a_withdraw_in_run`` and ``a_one_withdrawal`` check that a
+withdrawal reaches a slot only in RUN and at most once per burst.
+
+Record hand-over
+~~~~~~~~~~~~~~~~
+
+A record leaves in queue order, so a slot whose record is complete can still wait
+for the record of an earlier descriptor. To keep the slot from holding the next
+head back, a slot hands a finished record to its queue entry and is freed. Each
+queue entry keeps the status, cause and sample index of a record, and for this
+hand-over also its symbols delivered (12 bits) and LLR count (32 bits), which is
+all a record other than DONE carries besides the descriptor's own fields. The
+hand-over takes place in the first clock in which all of these hold for slot s:
+
+- the burst has ended other than DONE and its record is ready;
+- its ``o_flush`` pulse lies in an earlier clock (the third clock after the
+  record became ready, at the earliest), because est and eq can still send a
+  pulse or a request for the slot in the clock of the flush;
+- none of its LLR beats is left in the buffer;
+- no symbol request of the slot arrives in that clock or waits for its answer;
+- the stream is not accepting the eighth beat of the slot's record in that clock.
+
+The slot is free from the next clock, four clocks after its record became ready
+at the earliest, and the entry then gives the same eight beats from the
+queue. A head that waits in WAIT for a slot is armed in the clock after the slot
+is free. A DONE record is not handed over, and neither is a record whose beats
+still wait behind backpressure, so a full stall keeps both slots as before. A bank
+swap also waits until every handed-over record has been accepted, so the swap
+still follows every earlier burst's record. ``a_handover_finished`` checks that a
+slot is handed over only with its record ready, its flush issued and no
+reservation left.
+
+For example, a firmware abort ends burst A in slot 0 during its data and burst A2
+in slot 1 during acquisition. A2's record is ready in the clock in which SAMPLE_CNT
+reaches C + 16, slot 1 is handed over three clocks later, and the next head is
+armed five clocks after that change of SAMPLE_CNT, while A's record still waits
+for the LLRs of its last admitted symbol.
 
 Whole-burst noise
 -----------------
@@ -487,9 +560,10 @@ With the stream idle a beat is offered three clocks after its ``i_llr_vld``
 The stream serves the descriptor at the head of the queue. While that descriptor's
 slot has beats in the buffer, they are sent. When its record is ready and none of
 its beats remain, the eight record beats are sent on consecutive clocks, after the
-last buffer read has landed. The queue entry and the slot are free from the
-clock after the one in which the eighth beat is accepted, so a head whose window
-opens in the acceptance clock takes the other slot. The next descriptor's beats
+last buffer read has landed. The queue entry, and the slot unless the record
+was handed over, are free from the clock after the one in which the eighth beat is
+accepted, so a head whose window opens in the acceptance clock takes the other
+slot. The next descriptor's beats
 follow from the next clock, so a record costs eight beats and at most three idle
 clocks.
 
@@ -576,6 +650,20 @@ from the interface document. It covers:
 - a timing report at T + N + cp + 40 with nine saturated samples at T + 5 to
   T + 13 (DONE, because they lie more than a symbol period back) and at T + 45 to
   T + 53 (SATURATED at T);
+- an abort with burst A in its data in one slot, its last symbol's request held
+  back, burst A2 in acquisition in the other slot and the next descriptor's window
+  open: the head is armed exactly five clocks after SAMPLE_CNT reaches C + 16,
+  while A's record still waits, and the records follow in queue order
+  (``ctl_abort_to_arm_samples``, 17 in both builds);
+- timing withdrawals before any data window (TIMEOUT NO_TIMING at the window's
+  last sample, no LLR, one flush, and the next head received in the other slot
+  with STATUS.seq unchanged in WAIT), after data window 1 (two symbols
+  delivered), in the clock in which data window 2 arrives (three delivered), in
+  the clock of a firmware abort and of a flush (ABORTED stands), in the clock of
+  the next burst's qualification (TIMEOUT, not TRUNCATED, and the next burst
+  DONE), in the clock in which the stream accepts the other slot's record, and
+  after a firmware abort but before its flush (the ABORTED record and its cut
+  stand), with CNT_REJECT, CNT_TIMEOUT and CNT_ABORT read afterwards;
 - reset in mid-traffic and an APB access in the first clock after reset.
 
 Its estimation model sends the whole-burst noise of every burst whose last data
