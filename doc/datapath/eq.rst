@@ -280,9 +280,9 @@ scale   scale1, scale0                    257 × 32, 2p            65 × 32, 2p
 shift   SH                                257 × 6, 2p             65 × 6, 2p
 beats   one estimate beat                 1024 × 141, 2p          128 × 141, 2p
 output  tone, scale, flags, X             1024 × 63, 2p           256 × 63, 2p
-delay   W word, W address, b0 and b1      128 × 219, 2p           128 × 215, 2p
-update  m, SH, h and entry per entry      64 × 21, flops          64 × 21, flops
-errors  g0, g0i, g1, g1i per entry        64 × 72, 2p             64 × 72, 2p
+delay   W word, W address, b0 and b1      1028 × 219, 2p          128 × 215, 2p
+update  m, SH, h, entry and last flag     257 × 22, 2p            65 × 22, flops
+errors  g0, g0i, g1, g1i per entry        257 × 72, 2p            65 × 72, 2p
 ======  ================================  ======================  ====================
 
 The W address is entry·NUM_CHAINS + chain. N = 512 can have 257 entries (255
@@ -310,8 +310,9 @@ after eq has released it. The head is handled in order:
    rely on it.
 2. Once W belongs to the head's slot, or the head's slot is being solved and
    est's last beat has arrived, or the active schedule has no entry
-   (i_sc_count = 0), and the LMS update of the previous symbol has
-   written its last W word, eq pulses ``o_sym_req_vld`` with the tag,
+   (i_sc_count = 0), and the LMS update of the symbol before the previous one
+   has ended and every error of the previous symbol is formed, eq pulses
+   ``o_sym_req_vld`` with the tag,
    in the clock after the head entered the queue at the earliest, and accepts
    ``i_sym_go`` or ``i_sym_drop`` from the next clock on, however late it comes.
    On drop the half is released with no output. A schedule without entries
@@ -332,18 +333,17 @@ after eq has released it. The head is handled in order:
    any map can make plus those made while the phase is computed. The walk never
    pauses for the queue at a pilot entry, so every pilot is sent. Past the pilot
    entries it pauses while the phase is unknown and the queue holds
-   2·2^FFT_LOG2_MAX - 12 outputs or more, so the queue never overflows. It also
-   pauses while the LMS delay memory or update queue is nearly full (below).
-   The phase always comes, so every pause ends.
+   2·2^FFT_LOG2_MAX - 12 outputs or more, so the queue never overflows. Past
+   the pilot entries it also pauses while the LMS delay memory or update queue
+   is nearly full (below). The phase always comes, so every pause ends.
 5. A symbol that updates W keeps the delay-memory words and update-queue
-   entries of its pilot entries until the phase arrives. When such a symbol has
-   more than 24, 32, 48 or 48 pilot entries at four, three, two or one enabled
-   chains, these would fill. The walk then starts with a pilot pass over
-   entries 0 to i_sc_pilots-1 that sends their pilots and nothing else, and the
-   data pass over every entry follows.
-   The outputs, their order and their values are the same as in a single walk,
-   but the pilot entries cost their clocks twice.
-6. The half is released in the clock after the walk has ended, the queue is
+   entries of its pilot entries until the phase arrives. Both memories hold
+   the pilot entries of the largest map at every chain count, so the walk
+   visits every entry once whatever the map.
+6. While the update of the previous symbol runs, the walk reads entry e only
+   after that update has written every word of entry e + 1 (or has ended), so
+   every word it reads is updated.
+7. The half is released in the clock after the walk has ended, the queue is
    empty and the last queued output has entered the rotation. A symbol that
    has entered the walk is always finished, also when its slot is flushed in
    mid-pass, and so is its LMS update.
@@ -685,35 +685,51 @@ before.
 Order of reads and writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The walk of a symbol (with its pilot pass, if any) reads W before the update
-  of that symbol writes it. The update writes (entry, chain) after the data pass has
-  read it, in schedule order, one word per clock at most.
-- The next symbol requests its pass only after the update of the previous
-  symbol has written its last word, so every word it reads is updated.
+- The walk of a symbol reads W before the update of that symbol writes it. The
+  update writes (entry, chain) after the data pass has read it, in schedule
+  order, one word per clock at most.
+- The next symbol may enter its walk while the update of the previous symbol
+  runs. It reads entry e only after that update has written the last word of
+  entry e + 1, so every word it reads is updated, and its request waits until
+  the update of the symbol before has ended. The request also waits until the
+  previous symbol's last error is formed, because the rotation and the error
+  use the phase and image turn that the next go replaces.
 - The SH word of a halved entry is written when the update starts that entry,
-  after the data pass of the symbol has read it, and the next symbol reads it.
+  after the data pass of the symbol has read it, and before the next symbol
+  reads it.
 - A data-pass read and an update write therefore never meet on one W address
   in one clock. The update and the solve never write in one clock, because the
   solve ends before data symbol 1 is released (an assertion checks both), and
   ``o_eq_ready`` stays low while an update runs.
 - The delay memory is written on port A as the data pass reads and read on port
-  B as the update runs. Its two pointers meet only when it is empty or full, so
-  a word is never read in the clock it is written.
+  B as the update runs. Its two pointers meet only when it is empty or full. It
+  is full only after the last write of a symbol whose every entry holds a
+  pilot, because the walk behind a running update keeps the two symbols' words
+  one entry short of it, so a word is never read in the clock it is written.
 
 Delay memory
 ~~~~~~~~~~~~
 
 Each data-pass read of an updating symbol puts its W word, its W address, b0
-and b1 into the delay memory (128 words), and each visited entry puts m and SH
-into the update queue (64 entries). The errors of an entry are gathered into one
-record of the error queue (64 records) when its last used tone has its error.
-Every entry has a used tone, so the head records of the two queues belong to one
-entry. The update then reads the entry's chains from the delay memory, one per
-beat (one clock in the large build, four in the small build), and the next
-entry starts in the clock after the last beat, so it keeps up with the walk. The data pass pauses while the delay memory holds 120 words or
-more or the update queue 56 entries or more, so neither overflows. The errors
-that drain them need only the phase, and every pilot has been sent before the
-walk can pause, so the pause always ends.
+and b1 into the delay memory, and each visited entry puts m, SH and a flag for
+the symbol's last entry into the update queue. The errors of an entry are
+gathered into one record of the error queue when its last used tone has its
+error. Every entry has a used tone, so the head records of the two queues
+belong to one entry. The update then reads the entry's chains from the delay
+memory, one per beat (one clock in the large build, four in the small build),
+and the next entry starts in the clock after the last beat, so it keeps up with
+the walk.
+
+Nothing of a symbol can be updated before its phase arrives, so the memories
+are sized for the pilot entries of the largest map. The delay memory holds
+max(128, NUM_CHAINS·ENTRIES) words and the update and error queues
+max(64, ENTRIES) entries (1,028 and 257 in the large build, 128 and 65 in the
+small build). The walk never pauses for them at a pilot entry. Past the pilot
+entries it pauses while the delay memory holds 8 words less than its depth or
+more, or the update queue 8 entries less than its depth or more, so neither
+overflows. The errors that drain them need only the phase, and every pilot has
+been sent before the walk can pause, so the pause always ends. The error queue
+never holds more records than the update queue holds entries.
 
 The update is pipelined over six clocks after the delay-memory read, nine in
 the small build, where the products of one beat take four clocks. The read
@@ -721,9 +737,10 @@ data is registered first, because the delay memory is an SRAM macro. The
 observation shift and the operand sums, the products, the step and leakage, and
 the bound with the W write follow one clock each. The errors take five clocks
 after the rotation, because the products of the turn are registered before
-their sums. The last W word of a symbol is therefore written a few clocks after its
-last error, which leaves most of the symbol period before the next symbol's
-request at every numerology.
+their sums. The update of an entry takes C beats, so with a pilot in every tone
+pair the last W word of a symbol is written about as many clocks after the
+phase as the walk took. The next symbol therefore does not wait for it, and its
+walk follows the update instead (step 6 of the data pass).
 
 Timing
 ------
