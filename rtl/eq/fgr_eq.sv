@@ -154,10 +154,12 @@ module fgr_eq
   );
 
   // LMS AND IMAGE STATE
-  // Both are fixed at a symbol's go and hold until its update has written its last word,
-  // because the next go waits for that.
-  localparam int DLY_DEPTH = 128;
-  localparam int ENT_DEPTH = 64;
+  // The image state is fixed at a symbol's go and holds until its last error is formed, which
+  // the next request waits for. The step, leakage and chain count are those of the burst.
+  // Both hold every pilot entry of the largest map, so that the walk never pauses at a pilot
+  // entry, where the phase that drains them is still unknown.
+  localparam int DLY_DEPTH = (NUM_CHAINS * ENTRIES > 128) ? NUM_CHAINS * ENTRIES : 128;
+  localparam int ENT_DEPTH = (ENTRIES > 64) ? ENTRIES : 64;
   localparam int DLY_AW = $clog2(DLY_DEPTH);
   localparam int ENT_CW = $clog2(ENT_DEPTH + 1);
   localparam int STALL_MARGIN = 8;
@@ -175,6 +177,11 @@ module fgr_eq
   turn_t                    turn_back_r;
   logic        [  DLY_AW:0] obs_count;
   logic        [ENT_CW-1:0] ent_count;
+  logic        [ENTRY_W:0]  upd_count;  // entries of the oldest updating symbol written
+  logic                     upd_sym_done;
+  logic                     prev_pend_r;  // update of the previous symbol still running
+  logic                     err_busy;
+  logic                     rot_busy;
 
   // 2 inc (N + cp) by shifts and adds
   function automatic logic [NCO_W-1:0] psi_step(logic signed [NCO_W-1:0] inc,
@@ -316,13 +323,10 @@ module fgr_eq
   localparam int FIFO_DEPTH = 2 ** (FFT_LOG2_MAX + 1);  // every output of the pilot entries
   localparam int FIFO_AW = FFT_LOG2_MAX + 1;
   localparam int FIFO_MARGIN = 12;
-  localparam int PILOT_READS_ONE_WALK = DLY_DEPTH - 32;
-  localparam int PILOT_ENTRIES_ONE_WALK = ENT_DEPTH - 16;
 
   logic       [ENTRY_W:0] walk_e_r;
   logic     [CHAIN_W+2:0] walk_j_r;
   logic       [CHAIN_W:0] walk_beat;
-  logic                   two_pass_r;
   logic                   walk_beat_start;
   logic                   walk_on;
   logic                   walk_stall;
@@ -331,45 +335,32 @@ module fgr_eq
   logic                   walk_done;
   fgr_pcorr_t             pc_r;
   logic                   pc_got_r;
-  logic       [ENTRY_W:0] walk_count;
-  logic                   walk_pil_r;  // pilot pass of a two-pass walk
-  logic                   two_pass;
-  int                     pilot_limit;  // most pilot entries of a single walk
   logic       [FIFO_AW:0] out_count;
   logic                   out_busy;
   logic                   solving_r;
   logic                   streamed_r;  // est stream of the running solve complete
   logic       [ENTRY_W:0] solved_r;    // entries whose W, SH and scale are written
 
-  // The pilot entries never wait for the output queue, because the phase that drains it needs
-  // their pilots. The queue holds every output of the pilot entries of the largest map, but the
-  // LMS delay memory and update queue do not, so an updating symbol with many pilot entries
-  // sends its pilots in a pass of their own first.
+  // The pilot entries never wait for the output queue or the LMS memories, because the phase
+  // that drains them needs their pilots. Each of the three holds the pilot entries of the
+  // largest map. Behind a running update the walk reads entry e only once entry e + 1 is
+  // written, so the two symbols' words never fill the delay memory.
   assign walk_on = (sym_r == SY_WALK);
-  assign walk_count = walk_pil_r ? i_sc_pilots : i_sc_count;
 
-  always_comb begin
-    case (chain_count)
-      3'd4: pilot_limit = PILOT_READS_ONE_WALK / 4;
-      3'd3: pilot_limit = PILOT_READS_ONE_WALK / 3;
-      default: pilot_limit = PILOT_ENTRIES_ONE_WALK;
-    endcase
-  end
-
-  assign two_pass = (i_cfg.lms_mu != '0) && (head.idx != '0) &&
-      (32'(i_sc_pilots) > pilot_limit);
   assign walk_beat = (CHAIN_W + 1)'(32'(walk_j_r) / BEAT_CLOCKS);
   assign walk_beat_start = (32'(walk_j_r) % BEAT_CLOCKS) == 0;
-  assign walk_stall = (!walk_pil_r && !pc_got_r && walk_e_r >= i_sc_pilots &&
+  assign walk_stall = (!pc_got_r && walk_e_r >= i_sc_pilots &&
                        (32'(out_count) + FIFO_MARGIN >= FIFO_DEPTH)) ||
       (solving_r && walk_e_r >= solved_r) ||
-      (lms_on_r && !walk_pil_r && (32'(obs_count) + STALL_MARGIN >= DLY_DEPTH ||
-                                   32'(ent_count) + STALL_MARGIN >= ENT_DEPTH));
+      (prev_pend_r && 32'(upd_count) < 32'(walk_e_r) + 2) ||
+      (lms_on_r && walk_e_r >= i_sc_pilots &&
+       (32'(obs_count) + STALL_MARGIN >= DLY_DEPTH ||
+        32'(ent_count) + STALL_MARGIN >= ENT_DEPTH));
   assign walk_read = walk_on && !walk_stall && walk_beat_start && (walk_beat < chain_count) &&
-      (walk_e_r < walk_count);
+      (walk_e_r < i_sc_count);
   assign walk_entry_end = (walk_j_r == entry_clocks - 1'b1);
   assign walk_done = walk_on && !walk_stall &&
-      ((walk_e_r >= walk_count) || (walk_entry_end && walk_e_r + 1'b1 == walk_count));
+      ((walk_e_r >= i_sc_count) || (walk_entry_end && walk_e_r + 1'b1 == i_sc_count));
 
   // SCHEDULE PORT
   // The read is registered, so the walk presents the entry it reads in the next clock. Between
@@ -386,8 +377,6 @@ module fgr_eq
   always_comb begin
     walk_e_nxt = walk_e_r;
     if (walk_go) begin
-      walk_e_nxt = '0;
-    end else if (walk_on && walk_done && walk_pil_r) begin
       walk_e_nxt = '0;
     end else if (walk_on && !walk_done && !walk_stall && walk_entry_end) begin
       walk_e_nxt = walk_e_r + 1'b1;
@@ -478,8 +467,7 @@ module fgr_eq
   always_comb begin
     d0 = '{
         vld: walk_read,
-        pil_pass: walk_pil_r,
-        pil_send: walk_pil_r || (!two_pass_r && walk_e_r < i_sc_pilots),
+        pil_send: walk_e_r < i_sc_pilots,
         first: walk_beat == '0,
         last: walk_beat == chain_count - 1'b1,
         chain: rd_chain,
@@ -551,7 +539,6 @@ module fgr_eq
       .i_start     (out_start),
       .i_lms_on    (lms_on_r),
       .i_vld       (d6.vld),
-      .i_pil_pass  (d6.pil_pass),
       .i_pil_send  (d6.pil_send),
       .i_entry     (d6.entry),
       .i_sc        (d6.sc),
@@ -565,6 +552,7 @@ module fgr_eq
       .i_pc        (pc_r),
       .o_count     (out_count),
       .o_busy      (out_busy),
+      .o_rot_busy  (rot_busy),
       .o_pil_vld   (o_pil_vld),
       .o_pil       (o_pil),
       .o_dt_vld    (o_dt_vld),
@@ -603,7 +591,8 @@ module fgr_eq
       .o_hi         (err_hi),
       .o_end        (err_end),
       .o_g          (err_g),
-      .o_gi         (err_gi)
+      .o_gi         (err_gi),
+      .o_busy       (err_busy)
   );
 
   fgr_eq_lms #(
@@ -630,6 +619,7 @@ module fgr_eq
       .i_ent_sh     (ent_sh),
       .i_ent_half   (ent_half),
       .i_ent_entry  (ent_entry),
+      .i_ent_last   (32'(ent_entry) + 1 == 32'(i_sc_count)),
       .i_err_vld    (err_vld),
       .i_err_hi     (err_hi),
       .i_err_end    (err_end),
@@ -643,6 +633,8 @@ module fgr_eq
       .o_sh_wdata   (lms_sh_wdata),
       .o_obs_count  (obs_count),
       .o_ent_count  (ent_count),
+      .o_done_count (upd_count),
+      .o_sym_done   (upd_sym_done),
       .o_busy       (lms_busy)
   );
 
@@ -687,7 +679,11 @@ module fgr_eq
                                      (solving_r && streamed_r && head.slot == solve_slot_r) ||
                                      (i_sc_count == '0));
   assign head_gone = head_vld && (head_flushed || head_stale || (head_flush_hit && !head_ready));
-  assign o_sym_req_vld = (sym_r == SY_IDLE) && !head_gone && head_ready && !lms_busy;
+  // The next symbol may enter while the update of the previous one runs, and its walk follows
+  // the update entry by entry. The rotation and the errors of the previous symbol must be done,
+  // because they use the phase and image turn that the go replaces.
+  assign o_sym_req_vld = (sym_r == SY_IDLE) && !head_gone && head_ready && !prev_pend_r &&
+      !rot_busy && !err_busy;
   assign o_sym_req_tag = head;
   assign q_pop = (sym_r == SY_REL) || (sym_r == SY_END && !pipe_busy && pc_got_r);
   assign o_tb_rel_vld = q_pop;
@@ -698,8 +694,6 @@ module fgr_eq
       sym_r <= SY_IDLE;
       walk_e_r <= '0;
       walk_j_r <= '0;
-      walk_pil_r <= 1'b0;
-      two_pass_r <= 1'b0;
       pc_r <= '0;
       pc_got_r <= 1'b0;
       own_r <= 1'b0;
@@ -710,6 +704,7 @@ module fgr_eq
       streamed_r <= 1'b0;
       solved_r <= '0;
       lms_on_r <= 1'b0;
+      prev_pend_r <= 1'b0;
       mu_r <= '0;
       leak_r <= '0;
       lms_chains_r <= '0;
@@ -751,6 +746,10 @@ module fgr_eq
         own_r <= 1'b0;
       end
 
+      if (upd_sym_done) begin
+        prev_pend_r <= 1'b0;
+      end
+
       if (i_pc_vld && pass_active) begin
         pc_r <= i_pc;
         pc_got_r <= 1'b1;
@@ -769,6 +768,7 @@ module fgr_eq
             sym_r <= SY_REL;
           end else if (i_sym_go) begin
             lms_on_r <= (i_cfg.lms_mu != '0) && (head.idx != '0);
+            prev_pend_r <= lms_busy && !upd_sym_done;
             mu_r <= i_cfg.lms_mu;
             leak_r <= i_cfg.lms_leak;
             lms_chains_r <= chain_count;
@@ -777,8 +777,6 @@ module fgr_eq
                 psi_step(head_inc, i_cfg.fft_log2, i_cfg.cp) - (NCO_W'(head_step) << 9);
             walk_e_r <= '0;
             walk_j_r <= '0;
-            walk_pil_r <= two_pass;
-            two_pass_r <= two_pass;
             pc_r <= '0;
             if (i_sc_pilots == '0) begin
               pc_r.phase <= fine_phase;
@@ -788,11 +786,7 @@ module fgr_eq
           end
         end
         SY_WALK: begin
-          if (walk_done && walk_pil_r) begin
-            walk_e_r   <= '0;
-            walk_j_r   <= '0;
-            walk_pil_r <= 1'b0;
-          end else if (walk_done) begin
+          if (walk_done) begin
             sym_r <= SY_END;
           end else if (!walk_stall) begin
             if (walk_entry_end) begin
@@ -845,12 +839,23 @@ module fgr_eq
   else $error("fgr_eq: LMS write and data-pass read of one W word in one clock");
 
   a_lms_before_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sym_req_vld |-> !lms_busy)
-  else $error("fgr_eq: symbol requested before the previous update ended");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sym_req_vld |-> !prev_pend_r)
+  else $error("fgr_eq: symbol requested before the update of the symbol before last ended");
+
+  a_walk_behind_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    walk_read && prev_pend_r |-> 32'(upd_count) >= 32'(walk_e_r) + 2)
+  else $error("fgr_eq: W read before the previous update has written it");
+
+  a_update_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    walk_go && lms_busy |-> (i_cfg.lms_mu == mu_r && i_cfg.lms_leak == leak_r &&
+                             chain_count == lms_chains_r))
+  else $error("fgr_eq: LMS settings changed while an update runs");
 
   a_pilot_entry_runs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (walk_on && !walk_pil_r && !pc_got_r && walk_e_r < i_sc_pilots &&
+    (walk_on && !pc_got_r && walk_e_r < i_sc_pilots &&
      !(solving_r && walk_e_r >= solved_r)) |-> !walk_stall)
   else $error("fgr_eq: walk paused at a pilot entry before the phase is known");
 

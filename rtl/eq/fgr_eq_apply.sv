@@ -390,7 +390,7 @@ module fgr_eq_apply
     if (bitlen_b(b1_im) > obs_bits) obs_bits = bitlen_b(b1_im);
   end
 
-  assign obs_push = d4.vld && !d4.pil_pass && i_lms_on;
+  assign obs_push = d4.vld && i_lms_on;
   assign ent_push = obs_push && d4.last;
   assign ent_bits = (d4.first || obs_bits > bits_run_r) ? obs_bits : bits_run_r;
   assign ent_near = (!d4.first && near_run_r) || near_bound(d4_w);

@@ -19,7 +19,8 @@ module fgr_eq_err
     output logic                    o_hi,
     output logic                    o_end,
     output grad_t                   o_g,
-    output grad_t                   o_gi
+    output grad_t                   o_gi,
+    output logic                    o_busy
 );
 
   // FORMATS
@@ -191,6 +192,8 @@ module fgr_eq_err
       o_gi <= e2_img_on ? turn_sums(e2_gi, e2_hi) : '0;
     end
   end
+
+  assign o_busy = e1_vld || e2_vld || o_vld;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -31,6 +31,7 @@ module fgr_eq_lms
     input  logic        [          5:0] i_ent_sh,
     input  logic                        i_ent_half,
     input  logic        [  ENTRY_W-1:0] i_ent_entry,
+    input  logic                        i_ent_last,
     input  logic                        i_err_vld,
     input  logic                        i_err_hi,
     input  logic                        i_err_end,
@@ -44,16 +45,19 @@ module fgr_eq_lms
     output logic        [          5:0] o_sh_wdata,
     output logic        [     DLY_AW:0] o_obs_count,
     output logic        [   ENT_CW-1:0] o_ent_count,
+    output logic        [    ENTRY_W:0] o_done_count,
+    output logic                        o_sym_done,
     output logic                        o_busy
 );
 
   // FORMATS
   localparam int WORD_W = 4 * 2 * COEF_W;
   localparam int DLY_W = WORD_W + W_AW + 4 * B_W;
-  localparam int ENT_W = 5 + 6 + 1 + ENTRY_W;
+  localparam int ENT_W = 5 + 6 + 1 + ENTRY_W + 1;
   localparam int ERR_REC_W = 4 * 2 * GRAD_W;
-  localparam int ERR_DEPTH = 64;
+  localparam int ERR_DEPTH = ENT_DEPTH;  // never more records than queued entries
   localparam int ERR_CW = $clog2(ERR_DEPTH + 1);
+  localparam logic [DLY_AW-1:0] DLY_LAST = DLY_AW'(DLY_DEPTH - 1);
   localparam int D_W = GRAD_W + OBS_W + 1;  // exact sum of two products
 
   typedef logic signed [OBS_W-1:0] obs_t;
@@ -74,6 +78,7 @@ module fgr_eq_lms
     logic [5:0]         sh;
     logic               half;  // halve W and lower SH by one
     logic [ENTRY_W-1:0] entry;
+    logic               last;  // last entry of its symbol
   } ent_t;
 
   typedef struct packed {
@@ -124,8 +129,12 @@ module fgr_eq_lms
       dly_rd_r <= '0;
       dly_count_r <= '0;
     end else begin
-      dly_wr_r <= dly_wr_r + DLY_AW'(i_obs_vld);
-      dly_rd_r <= dly_rd_r + DLY_AW'(dly_read);
+      if (i_obs_vld) begin
+        dly_wr_r <= (dly_wr_r == DLY_LAST) ? '0 : dly_wr_r + 1'b1;
+      end
+      if (dly_read) begin
+        dly_rd_r <= (dly_rd_r == DLY_LAST) ? '0 : dly_rd_r + 1'b1;
+      end
       dly_count_r <= dly_count_r + (DLY_AW + 1)'(i_obs_vld) - (DLY_AW + 1)'(dly_read);
     end
   end
@@ -144,7 +153,7 @@ module fgr_eq_lms
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (i_ent_vld),
-      .i_wdata({i_ent_m, i_ent_sh, i_ent_half, i_ent_entry}),
+      .i_wdata({i_ent_m, i_ent_sh, i_ent_half, i_ent_entry, i_ent_last}),
       .i_pop  (ent_pop),
       .o_rdata(ent_rdata),
       .o_full (ent_full),
@@ -221,6 +230,7 @@ module fgr_eq_lms
   logic [3:0]         cur_k_r;
   logic signed [7:0]  cur_t_r;
   logic               cur_half_r;
+  logic               cur_last_r;
   logic               last_read;
   logic               start;
   logic [3:0]         head_k;
@@ -244,6 +254,7 @@ module fgr_eq_lms
       cur_k_r <= '0;
       cur_t_r <= '0;
       cur_half_r <= 1'b0;
+      cur_last_r <= 1'b0;
     end else begin
       if (start) begin
         run_r <= 1'b1;
@@ -252,6 +263,7 @@ module fgr_eq_lms
         cur_k_r <= head_k;
         cur_t_r <= head_t;
         cur_half_r <= ent_head.half;
+        cur_last_r <= ent_head.last;
       end else if (last_read) begin
         run_r <= 1'b0;
       end else if (dly_read) begin
@@ -287,8 +299,10 @@ module fgr_eq_lms
   logic [3:0]         u1_k_r;
   logic signed [7:0]  u1_t_r;
   logic               u1_half_r;
+  logic [1:0]         u1_done_r;  // last chain of its entry, last entry of its symbol
   logic               u2_vld_r;
   logic               u2_half_r;
+  logic [1:0]         u2_done_r;
   err_rec_t           u2_err_r;
   logic [3:0]         u2_k_r;
   logic signed [7:0]  u2_t_r;
@@ -301,8 +315,10 @@ module fgr_eq_lms
       u1_k_r <= '0;
       u1_t_r <= '0;
       u1_half_r <= 1'b0;
+      u1_done_r <= '0;
       u2_vld_r <= 1'b0;
       u2_half_r <= 1'b0;
+      u2_done_r <= '0;
       u2_err_r <= '0;
       u2_k_r <= '0;
       u2_t_r <= '0;
@@ -313,8 +329,10 @@ module fgr_eq_lms
       u1_k_r <= cur_k_r;
       u1_t_r <= cur_t_r;
       u1_half_r <= cur_half_r;
+      u1_done_r <= {last_read && cur_last_r, last_read};
       u2_vld_r <= u1_vld_r;
       u2_half_r <= u1_half_r;
+      u2_done_r <= u1_done_r;
       u2_err_r <= u1_err_r;
       u2_k_r <= u1_k_r;
       u2_t_r <= u1_t_r;
@@ -371,6 +389,7 @@ module fgr_eq_lms
   logic [W_AW-1:0]    u3_addr_r;
   logic signed [7:0]  u3_t_r;
   logic               u3_half_r;
+  logic [1:0]         u3_done_r;
   obs_pre_t           x0;  // conj(v0)
   obs_pre_t           x1;  // v1
   grad_pre_t [3:0]    grad;  // g0, g0i, g1i, g1
@@ -381,6 +400,7 @@ module fgr_eq_lms
       u3_addr_r <= '0;
       u3_t_r <= '0;
       u3_half_r <= 1'b0;
+      u3_done_r <= '0;
       x0 <= '0;
       x1 <= '0;
       grad <= '0;
@@ -389,6 +409,7 @@ module fgr_eq_lms
       u3_addr_r <= u2_word_r.addr;
       u3_t_r <= u2_t_r;
       u3_half_r <= u2_half_r;
+      u3_done_r <= u2_done_r;
       x0 <= '{
           re: v0_re,
           diff: -(OBS_W + 2)'(v0_im) - (OBS_W + 2)'(v0_re),
@@ -429,6 +450,7 @@ module fgr_eq_lms
   logic [W_AW-1:0]    u4_addr_r;
   logic signed [7:0]  u4_t_r;
   logic               u4_half_r;
+  logic [1:0]         u4_done_r;
   prod_t [3:0]        u4_d_r;  // D22, D21, D12, D11
 
   assign prod_act = u3_vld_r || prod_busy_r;
@@ -444,6 +466,7 @@ module fgr_eq_lms
       u4_addr_r <= '0;
       u4_t_r <= '0;
       u4_half_r <= 1'b0;
+      u4_done_r <= '0;
       u4_d_r <= '0;
     end else begin
       prod_busy_r <= prod_act && !prod_end;
@@ -454,6 +477,7 @@ module fgr_eq_lms
         u4_addr_r <= u3_addr_r;
         u4_t_r <= u3_t_r;
         u4_half_r <= u3_half_r;
+        u4_done_r <= u3_done_r;
       end
       if (prod_act) begin
         for (int l = 0; l < LANES; l++) begin
@@ -524,6 +548,7 @@ module fgr_eq_lms
 
   logic              u5_vld_r;
   logic              u5_half_r;
+  logic [1:0]        u5_done_r;
   logic [W_AW-1:0]   u5_addr_r;
   step_t [7:0]       u5_step_r;
   coef_t [7:0]       u5_keep_r;  // W less its leakage
@@ -532,6 +557,7 @@ module fgr_eq_lms
     if (!i_rst_n) begin
       u5_vld_r <= 1'b0;
       u5_half_r <= 1'b0;
+      u5_done_r <= '0;
       u5_addr_r <= '0;
       u5_step_r <= '0;
       u5_keep_r <= '0;
@@ -540,6 +566,7 @@ module fgr_eq_lms
       if (u4_vld_r) begin
         u5_addr_r <= u4_addr_r;
         u5_half_r <= u4_half_r;
+        u5_done_r <= u4_done_r;
         for (int i = 0; i < 8; i++) begin
           coef_t w_old;
           w_old = u4_w_r[i*COEF_W+:COEF_W];
@@ -565,17 +592,39 @@ module fgr_eq_lms
   end
 
   // W WRITE
+  logic [1:0] w_done_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_w_we <= 1'b0;
       o_w_addr <= '0;
       o_w_wdata <= '0;
+      w_done_r <= '0;
     end else begin
       o_w_we <= u5_vld_r;
       o_w_addr <= u5_addr_r;
       o_w_wdata <= w_next;
+      w_done_r <= u5_vld_r ? u5_done_r : 2'b00;
     end
   end
+
+  // ENTRIES WRITTEN
+  // Entries of the oldest symbol in the update whose every W word is written. The next symbol's
+  // walk follows this count.
+  logic [ENTRY_W:0] done_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_count_r <= '0;
+    end else if (w_done_r[1]) begin
+      done_count_r <= '0;
+    end else if (w_done_r[0]) begin
+      done_count_r <= done_count_r + 1'b1;
+    end
+  end
+
+  assign o_done_count = done_count_r;
+  assign o_sym_done = w_done_r[1];
 
   assign o_obs_count = dly_count_r;
   assign o_busy = !ent_empty || run_r || u1_vld_r || u2_vld_r || u3_vld_r || prod_busy_r ||

@@ -15,7 +15,6 @@ module fgr_eq_out
     input  logic                           i_start,
     input  logic                           i_lms_on,
     input  logic                           i_vld,
-    input  logic                           i_pil_pass,
     input  logic                           i_pil_send,
     input  logic       [  ENTRY_W-1:0]     i_entry,
     input  fgr_sched_t                     i_sc,
@@ -29,6 +28,7 @@ module fgr_eq_out
     input  fgr_pcorr_t                     i_pc,
     output logic       [    FIFO_AW:0]     o_count,
     output logic                           o_busy,
+    output logic                           o_rot_busy,
     output logic                           o_pil_vld,
     output fgr_pil_t                       o_pil,
     output logic                           o_dt_vld,
@@ -45,7 +45,6 @@ module fgr_eq_out
 
   // FORMATS
   typedef struct packed {
-    logic               pil_pass;
     logic               pil_send;
     logic [ENTRY_W-1:0] entry;
     fgr_sched_t         sc;
@@ -54,8 +53,7 @@ module fgr_eq_out
 
   octl_t d6;
 
-  assign d6 = '{pil_pass: i_pil_pass, pil_send: i_pil_send, entry: i_entry, sc: i_sc,
-                slot: i_slot};
+  assign d6 = '{pil_send: i_pil_send, entry: i_entry, sc: i_sc, slot: i_slot};
 
   // SERIALIZER
   logic                   hi_pend_r;
@@ -104,14 +102,14 @@ module fgr_eq_out
     ser_pilot_value = ser_hi ? ser_ctl.sc.pilot_hi : ser_ctl.sc.pilot_lo;
   end
 
-  // A pilot pass sends pilots only. Otherwise data tones are queued, and so are pilots when the
-  // symbol updates W, because the update needs their error.
+  // Data tones are queued, and so are pilots when the symbol updates W, because the update
+  // needs their error.
   logic ser_to_pilot;
   logic ser_to_buffer;
   logic ser_end;
 
   assign ser_to_pilot = ser_vld && ser_pil && ser_ctl.pil_send;
-  assign ser_to_buffer = ser_vld && !ser_ctl.pil_pass && (!ser_pil || i_lms_on);
+  assign ser_to_buffer = ser_vld && (!ser_pil || i_lms_on);
   assign ser_end = ser_hi || !(ser_ctl.sc.kind == ENT_PAIR && ser_ctl.sc.kind_hi != TONE_NULL);
 
   always_ff @(posedge i_clk) begin
@@ -436,6 +434,7 @@ module fgr_eq_out
 
   assign o_count = fifo_count_r;
   assign o_busy  = hi_pend_r || (fifo_count_r != '0) || q1_vld || f0_vld || f1_vld;
+  assign o_rot_busy = r2_vld || r3_vld || r4_vld || o_lms_vld;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -26,7 +26,6 @@ package fgr_eq_pkg;
   // DATA-PASS CONTROL, one tone-buffer read
   typedef struct packed {
     logic               vld;
-    logic               pil_pass;  // pilot pass of a two-pass walk
     logic               pil_send;  // pilots of this read go to pilot
     logic               first;
     logic               last;

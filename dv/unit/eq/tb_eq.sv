@@ -774,6 +774,8 @@ module tb_eq
 
   // PILOT AND CONTROL RESPONDER
   int cycle = 0;
+  int tb_reads = 0;
+  int lms_overlaps = 0;
   int go_queue[$];
   int req_count = 0;
 
@@ -783,6 +785,7 @@ module tb_eq
     pc_vld <= 1'b0;
     if (sym_req_vld) go_queue.push_back(cycle + go_delay - 1);
     if (sym_req_vld) req_count++;
+    if (tb_rd_vld) tb_reads++;
     if (go_queue.size() > 0 && go_queue[0] <= cycle) begin
       void'(go_queue.pop_front());
       sym_go <= 1'b1;
@@ -1370,6 +1373,7 @@ module tb_eq
     if (i_rst_n && lms_mode && dt_vld) begin
       dt_seen[dt.tone] = '{int'(dt.x.re), int'(dt.x.im)};
       dt_got[dt.tone] = 1'b1;
+      if (dt.last) last_dt_time = cycle;
     end
     if (i_rst_n && lms_mode && pil_vld) begin
       pil_seen[pil.tone] = '{int'(pil.z.re), int'(pil.z.im)};
@@ -1511,6 +1515,7 @@ module tb_eq
     /*verilator no_inline_task*/
     int base_err, lat;
     int inc_sym, x, load_at, step;
+    int pilot_tones, t_done, first_lat, reads_at_go;
     base_err = lms_errors;
     lms_mode = 1'b1;
     cfg.chain_mask = '0;
@@ -1537,6 +1542,9 @@ module tb_eq
       pil_got[t] = 1'b0;
     end
     if (fine_phase) send_fine_events();
+    pilot_tones = 0;
+    for (int t = 0; t < N; t++) if (tmap[t].kind == TONE_PILOT) pilot_tones++;
+    first_lat = 0;
 
     @(posedge i_clk);
     noise_vld <= 1'b1;
@@ -1623,6 +1631,8 @@ module tb_eq
       tb_done_tag.last <= (sym == n_sym - 1);
       for (int i = 0; i < NUM_CHAINS; i++) tb_done_tag.exp[i] <= EXP_W'(exp_data[i]);
       @(posedge i_clk);
+      t_done = cycle;
+      reads_at_go = tb_reads;
       tb_done_vld <= 1'b0;
       go_seen = 1'b0;
       lat = 0;
@@ -1630,6 +1640,14 @@ module tb_eq
         @(posedge i_clk);
         lat++;
       end
+      // The go may come while the previous update still runs, and the walk then reads every
+      // word only after that update has written it, so the words are taken when it ends.
+      lat = 0;
+      while (u_dut.prev_pend_r && lat < 5000) begin
+        @(posedge i_clk);
+        lat++;
+      end
+      if (lat > 0) lms_overlaps++;
       if (sym > 0) compare_words(sym - 1, m);
       snapshot(m);
       if (sym == 0) check_solve(m, name);
@@ -1651,7 +1669,24 @@ module tb_eq
         @(posedge i_clk);
         lat++;
       end
+      // Every entry is read once per chain, and the update costs the pass at most one clock per
+      // pilot tone, which passes the output queue only when the symbol updates W.
+      if (tb_reads - reads_at_go != n_entries * $countones(m)) begin
+        lms_errors++;
+        $display("MISMATCH %s symbol %0d made %0d tone-buffer reads, %0d entries of %0d chains",
+                 name, sym, tb_reads - reads_at_go, n_entries, $countones(m));
+      end
       repeat (30) @(posedge i_clk);
+      if (sym == 0) first_lat = last_dt_time - t_done;
+      if (sym > 0 && mu != 0 && n_pilot_entries > 0) begin
+        $display("MEASURE eq_lms_latency_%s symbol %0d %0d clocks tb_done to last data tone",
+                 name, sym, last_dt_time - t_done);
+        if (last_dt_time - t_done > first_lat + pilot_tones) begin
+          lms_errors++;
+          $display("MISMATCH %s symbol %0d took %0d clocks, %0d without the update and %0d pilots",
+                   name, sym, last_dt_time - t_done, first_lat, pilot_tones);
+        end
+      end
       check_symbol_outputs(sym);
       if (sym > 0 && mu != 0) model_update(m);
       psi = (psi - 2 * inc_sym * (N + int'(cfg.cp)) - step * 512) & 24'hFFFFFF;
@@ -1855,7 +1890,7 @@ module tb_eq
     run_fine_burst(m, "phase_no_pilots_zero", 0, 2, 2500, 0, 0, 0, 4, 0);
 
     // a pilot in every pair, whose data mirrors all wait in the output queue, without the
-    // update and with it (a pilot pass first at four chains, a single walk at one)
+    // update and with it
     map_mode = 5;
     build_tables(1'b0);
     sc_count  = (ENTRY_W + 1)'(n_entries);
@@ -1863,6 +1898,12 @@ module tb_eq
     run_burst(m, -1, "pilots31");
     run_lms_burst(m, "lms_pilots31", 4, 8, 3, 500, 1.0);
     $display("MEASURE eq_lms_words_checked %0d", lms_words);
+    $display("MEASURE eq_lms_overlaps %0d symbols entered while the previous update ran",
+             lms_overlaps);
+    if (lms_overlaps == 0) begin
+      lms_errors++;
+      $display("MISMATCH no symbol entered while the previous update ran");
+    end
     errors += lms_errors;
     $display("MEASURE eq_solve_words_checked %0d", solve_words);
     errors += solve_errors;
