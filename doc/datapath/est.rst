@@ -739,6 +739,14 @@ The shared divider takes one division every 11 clocks, in the order given under
 "Shared divider and CORDIC". For disabled chains no division is made, and their
 ``o_noise`` is 1 and their ``o_ratio`` zero.
 
+With n_train = 1 the image columns are off from the plan on, so the ratio is
+zero and the smoothed ratio is never used. est then makes neither the two ratio
+divisions of step 1 nor the prefix passes of step 2. Step 3 waits instead for
+the training noise quotient and for the last pair moment of every enabled chain,
+because the stream shares the moment products, and step 4 needs no pass. The
+pair-moment memory then keeps the moments unsummed, and the stream's ratio
+read of it has no use. The outputs are the same as with the full sequence.
+
 Within the stream the tone banks are read 5 clocks after the prefix sums of the
 same beat, so that rho, which takes 10 clocks from the prefix read, meets the
 channel terms at the products. The bank read is registered before the read-out
@@ -748,12 +756,14 @@ returns to idle only when its last beat is out.
 
 Every tone from fft waits one clock in an input register for its tone-map entry.
 ``make test BUILD=large TEST=est`` measures, for N = 64, four chains, 33 entries,
-smooth = 2, on-time phases and an eq that is ready in the clock after the pulse,
+n_train = 2, smooth = 2, on-time phases and an eq that is ready in the clock after the pulse,
 44 clocks from clock 0 to ``o_noise_vld`` and 66 to the first beat
 (``MEASURE est_last_tone_to_noise_vld`` and ``est_last_tone_to_first_beat``). The
-prefix pass of the last chain takes N/2 - 1 clocks of these. eq computes its
-noise reciprocals for about 33 clocks after the pulse, so the first beat arrives
-about when eq can take it. The same target measures the whole-burst pulse 18
+prefix pass of the last chain takes N/2 - 1 clocks of these. With n_train = 1 and
+otherwise the same burst it measures 22 and 35 clocks (the same names with
+``_ntrain1``), and the test fails at other values in either case. eq issues its
+noise reciprocals one per clock from the clock after the pulse, so they are back
+before the first beat in both cases. The same target measures the whole-burst pulse 18
 clocks after the last tone of the burst with one chain and 51 with four
 (``MEASURE est_bnoise_*``), runs bursts
 whose phases of symbols t >= 1 arrive 20 and 60 clocks after the symbol's first

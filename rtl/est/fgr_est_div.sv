@@ -13,6 +13,7 @@ module fgr_est_div
     input  logic                                       i_rst_n,
     input  logic                                       i_active,
     input  logic                                       i_burst_start,
+    input  logic                                       i_ratio_off,
     input  logic                                       i_epoch,
     input  logic        [NUM_CHAINS-1:0]               i_mask,
     input  logic        [NUM_CHAINS-1:0][         3:0] i_shift,
@@ -293,7 +294,12 @@ module fgr_est_div
     end
   end
 
-  assign o_done = ((got_noise_nxt & got_re_nxt & got_im_nxt & i_mask) == i_mask);
+  // Without image columns the ratio is zero, so its two divisions are not made. The moments
+  // must still have ended, because the stream takes their products.
+  logic [NUM_CHAINS-1:0] moment_seen_r;
+
+  assign o_done = ((got_noise_nxt & (i_ratio_off ? moment_seen_r : got_re_nxt & got_im_nxt) &
+                    i_mask) == i_mask);
   assign o_noise_scale = noise_scale_r;
 
   always_ff @(posedge i_clk) begin
@@ -304,6 +310,7 @@ module fgr_est_div
       got_noise_r <= '0;
       got_re_r <= '0;
       got_im_r <= '0;
+      moment_seen_r <= '0;
       noise_q_r <= '0;
       noise_scale_r <= '0;
       ratio_q_r <= '0;
@@ -314,6 +321,7 @@ module fgr_est_div
       got_noise_r <= '0;
       got_re_r <= '0;
       got_im_r <= '0;
+      moment_seen_r <= '0;
       noise_scale_r <= '0;
     end else begin
       got_noise_r <= got_noise_nxt;
@@ -337,6 +345,9 @@ module fgr_est_div
         pend_noise_r[noise_index] <= 1'b1;
       end
       if (i_moment_end) begin
+        moment_seen_r[moment_index] <= 1'b1;
+      end
+      if (i_moment_end && !i_ratio_off) begin
         pend_re_r[moment_index] <= 1'b1;
         pend_im_r[moment_index] <= 1'b1;
       end
@@ -397,7 +408,8 @@ module fgr_est_div
 `ifndef SYNTHESIS
   a_noise_after_quotients :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_taken |-> ((got_noise_r & got_re_r & got_im_r & i_mask) == i_mask))
+    i_taken |-> ((got_noise_r & (i_ratio_off ? moment_seen_r : got_re_r & got_im_r) & i_mask) ==
+                 i_mask))
   else $error("fgr_est_div: noise pulse before every quotient is back");
 `endif
 

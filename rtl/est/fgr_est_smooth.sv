@@ -12,6 +12,7 @@ module fgr_est_smooth
     input  logic        [             2:0] i_smooth,
     input  logic        [  NUM_CHAINS-1:0] i_mask,
     input  logic                           i_burst_start,
+    input  logic                           i_skip,
     input  logic                           i_pair_vld,
     input  logic        [     CHAIN_W-1:0] i_pair_chain,
     input  logic        [FFT_LOG2_MAX-2:0] i_pair_index,
@@ -56,7 +57,8 @@ module fgr_est_smooth
   // PREFIX PASS
   // After a chain's last moment the pass replaces each pair's moments by the sums over
   // pairs 1 to p, in place. Moment writes of the next chain keep port B, so the pass
-  // holds its write and its next read in such a clock.
+  // holds its write and its next read in such a clock. A burst without image columns
+  // (i_skip) uses no ratio, so it makes no pass and is ready after its last moment.
   logic  [NUM_CHAINS-1:0] pend_r;
   logic  [NUM_CHAINS-1:0] done_r;
   logic                   pass_r;
@@ -127,7 +129,7 @@ module fgr_est_smooth
       end
 
       // the lowest pending chain starts once the previous pass has ended
-      if (!pass_r && !want_wr) begin
+      if (!pass_r && !want_wr && !i_skip) begin
         for (int c = NUM_CHAINS - 1; c >= 0; c--) begin
           if (pend_r[c] && !done_r[c]) begin
             pass_r <= 1'b1;
@@ -140,7 +142,7 @@ module fgr_est_smooth
     end
   end
 
-  assign o_ready = ((done_r & i_mask) == i_mask) && !pass_r;
+  assign o_ready = i_skip ? ((pend_r & i_mask) == i_mask) : ((done_r & i_mask) == i_mask) && !pass_r;
 
   // WINDOW
   logic        [TONE_W-1:0] req_lo;

@@ -826,7 +826,9 @@ module tb_est
         if (cyc == pend_flush) flush <= 2'(1 << (slot ^ 1));
         if (cyc == pend_flush + 1) flush <= '0;
       end
-      if (noise_vld) begin
+      // With one training symbol the pulse can come before the last tone's clock has passed
+      // here. Its values hold until the next pulse, so they are checked in the first clock.
+      if (noise_vld || (!got_noise && cyc == 1 && noise_clk >= 0)) begin
         got_noise = 1;
         if (beats != 0) begin
           errors++;
@@ -1280,6 +1282,19 @@ module tb_est
     if (noise_clk - last_tone_clk != 44 || first_beat_clk - last_tone_clk != 66) begin
       errors++;
       $display("MISMATCH latency after training, want 44 and 66 clocks");
+    end
+
+    // one training symbol, whose image columns are off from the start
+    eq_follow = 1'b1;
+    run_burst(1, 0, m, "timing_ntrain1", 1'b0, -1);
+    eq_follow = 1'b0;
+    $display("MEASURE est_last_tone_to_noise_vld_ntrain1 %0d clocks N=%0d chains=%0d entries=%0d",
+             noise_clk - last_tone_clk, N, NUM_CHAINS, n_entries);
+    $display("MEASURE est_last_tone_to_first_beat_ntrain1 %0d clocks N=%0d chains=%0d entries=%0d",
+             first_beat_clk - last_tone_clk, N, NUM_CHAINS, n_entries);
+    if (noise_clk - last_tone_clk != 22 || first_beat_clk - last_tone_clk != 35) begin
+      errors++;
+      $display("MISMATCH latency after one training symbol, want 22 and 35 clocks");
     end
     if (weights_worst > 330) begin
       errors++;
