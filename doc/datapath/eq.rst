@@ -260,6 +260,18 @@ shortly after the first data symbol is ready. The walk needs 4 clocks per entry
 against the solve's 8 and starts about a symbol period behind it, so it never
 waits. This follows from the clocks above and was not measured.
 
+The closest case is data symbol 0 of a burst with one training symbol at N = 64
+and four chains, whose window 0 is overdue (datapath, Latency budget), so that
+fft transforms data symbol 0 right behind the training symbol. Its ``tb_done``
+then comes 4·N + 1 = 257 clocks after the training symbol's last tone, and its
+walk reads the last of 33 entries about 132 clocks after that, 389 clocks after
+the tone. est's first beat comes 35 clocks after the tone with one training
+symbol (``make test TEST=est``) and the solve ends 313 clocks after that beat
+(table above), 348 clocks after the tone. The walk of data symbol 0 therefore
+does not wait for the solve, with about 41 clocks to spare, and its latency is
+set by the overdue window 0 ahead of eq. This is derived from the two unit
+measurements and the FFT's rate. The top-level case is not a test of the lists.
+
 eq keeps ``o_eq_ready`` low from the first beat until the last W, SH and scale
 words are written. W is then owned by the burst's slot until that slot's symbol
 with ``tag.last`` is released, the slot is flushed, or a tb_done of the other
@@ -279,10 +291,12 @@ W       W11, W12, W21, W22, 4 × 32 bits   1028 × 128, 2p          65 × 128, 2
 scale   scale1, scale0                    257 × 32, 2p            65 × 32, 2p
 shift   SH                                257 × 6, 2p             65 × 6, 2p
 beats   one estimate beat                 1024 × 141, 2p          128 × 141, 2p
-output  tone, scale, flags, X             1024 × 63, 2p           256 × 63, 2p
+output  tone, entry, scale, flags, X      1024 × 73, 2p           256 × 73, 2p
 delay   W word, W address, b0 and b1      1028 × 219, 2p          128 × 215, 2p
-update  m, SH, h, entry and last flag     257 × 22, 2p            65 × 22, flops
-errors  g0, g0i, g1, g1i per entry        257 × 72, 2p            65 × 72, 2p
+update  m, SH, h, entry and two flags     257 × 23, 2p            65 × 23, flops
+errors  g0, g0i, g1, g1i per entry,       2 × 257 × 72, 2p        2 × 65 × 72, 2p
+        pilot and data records
+part    entry, half, g and gi             257 × 46, 2p            65 × 46, flops
 ======  ================================  ======================  ====================
 
 The W address is entry·NUM_CHAINS + chain. N = 512 can have 257 entries (255
@@ -329,17 +343,20 @@ after eq has released it. The head is handled in order:
    there is no pilot, the slope is zero, the phase is the one of
    doc/datapath/pilot.rst, "Symbols without pilots", and nothing waits.
 4. The output queue holds 2·2^FFT_LOG2_MAX outputs (1,024 in the large build
-   and 256 in the small build), which is every output that the pilot entries of
-   any map can make plus those made while the phase is computed. The walk never
-   pauses for the queue at a pilot entry, so every pilot is sent. Past the pilot
-   entries it pauses while the phase is unknown and the queue holds
-   2·2^FFT_LOG2_MAX - 12 outputs or more, so the queue never overflows. Past
-   the pilot entries it also pauses while the LMS delay memory or update queue
-   is nearly full (below). The phase always comes, so every pause ends.
-5. A symbol that updates W keeps the delay-memory words and update-queue
-   entries of its pilot entries until the phase arrives. Both memories hold
-   the pilot entries of the largest map at every chain count, so the walk
-   visits every entry once whatever the map.
+   and 256 in the small build). Data tones take its lower half and the pilots
+   of an updating symbol its upper half, so each half holds every output of
+   its kind that a map can make. The data half is read first, one output per
+   clock once the phase is known. The pilots are read only after the walk has
+   ended and the data half is empty, because only the update needs them and
+   the last data tone sets the latency. The walk never pauses for the queue at
+   a pilot entry, so every pilot is sent. Past the pilot entries it pauses
+   while the phase is unknown and the queue holds 2·2^FFT_LOG2_MAX - 12
+   outputs or more, which no map reaches. The phase always comes, so every
+   pause ends.
+5. A symbol that updates W keeps its delay-memory words and update-queue
+   entries until the errors of its pilots are formed. Both memories hold every
+   entry of the largest map at every chain count, so the walk never pauses for
+   them and visits every entry once whatever the map.
 6. While the update of the previous symbol runs, the walk reads entry e only
    after that update has written every word of entry e + 1 (or has ended), so
    every word it reads is updated.
@@ -711,25 +728,33 @@ Delay memory
 ~~~~~~~~~~~~
 
 Each data-pass read of an updating symbol puts its W word, its W address, b0
-and b1 into the delay memory, and each visited entry puts m, SH and a flag for
-the symbol's last entry into the update queue. The errors of an entry are
-gathered into one record of the error queue when its last used tone has its
-error. Every entry has a used tone, so the head records of the two queues
-belong to one entry. The update then reads the entry's chains from the delay
-memory, one per beat (one clock in the large build, four in the small build),
-and the next entry starts in the clock after the last beat, so it keeps up with
-the walk.
+and b1 into the delay memory, and each visited entry puts m, SH, a flag for a
+pilot entry and a flag for the symbol's last entry into the update queue.
 
-Nothing of a symbol can be updated before its phase arrives, so the memories
-are sized for the pilot entries of the largest map. The delay memory holds
-max(128, NUM_CHAINS·ENTRIES) words and the update and error queues
-max(64, ENTRIES) entries (1,028 and 257 in the large build, 128 and 65 in the
-small build). The walk never pauses for them at a pilot entry. Past the pilot
-entries it pauses while the delay memory holds 8 words less than its depth or
-more, or the update queue 8 entries less than its depth or more, so neither
-overflows. The errors that drain them need only the phase, and every pilot has
-been sent before the walk can pause, so the pause always ends. The error queue
-never holds more records than the update queue holds entries.
+The errors arrive in two streams, first every data tone in schedule order and
+then every pilot in schedule order. The errors of an entry without a pilot are
+gathered into one record of the data record queue when its last data tone has
+its error. The error of the data tone of a pilot entry (it has at most one) is
+kept in the part queue with its entry and half. The pilots of a pilot entry
+then complete its record, with the head of the part queue when that head
+belongs to the same entry, and the record enters the pilot record queue. Both
+streams are in schedule order, so the part queue's head is never an earlier
+entry.
+
+The update takes the entries of the update queue in order and the head record
+of the pilot or data record queue as the entry's flag says, so it updates every
+entry in schedule order, starting once the first pilot record is complete. It
+reads the entry's chains from the delay memory, one per beat (one clock in the
+large build, four in the small build), and the next entry starts in the clock
+after the last beat.
+
+The memories hold every entry of the largest map, because nothing of a symbol
+is updated before its pilots' errors are formed. The delay memory holds
+max(128, NUM_CHAINS·ENTRIES) words and the update queue, both record queues and
+the part queue max(64, ENTRIES) entries (1,028 and 257 in the large build, 128
+and 65 in the small build). No queue holds more than the update queue, and
+behind a running update the walk keeps the two symbols' entries one short of
+the depth (data pass, step 6), so none overflows.
 
 The update is pipelined over six clocks after the delay-memory read, nine in
 the small build, where the products of one beat take four clocks. The read
@@ -737,10 +762,14 @@ data is registered first, because the delay memory is an SRAM macro. The
 observation shift and the operand sums, the products, the step and leakage, and
 the bound with the W write follow one clock each. The errors take five clocks
 after the rotation, because the products of the turn are registered before
-their sums. The update of an entry takes C beats, so with a pilot in every tone
-pair the last W word of a symbol is written about as many clocks after the
-phase as the walk took. The next symbol therefore does not wait for it, and its
-walk follows the update instead (step 6 of the data pass).
+their sums. The update of a symbol with pilots starts when the first pilot
+record is complete, after its last data tone, and an entry takes C beats, so the
+last W word is written about as many clocks later as the walk took. The next
+symbol therefore does not wait for it, and its walk follows the update instead
+(step 6 of the data pass). By these clocks the update of a symbol with a pilot
+in every tone pair at N = 512 and four chains ends about 2,600 clocks after its
+go, well before the request of the symbol after next, two symbol periods
+(4,160 clocks) later. This figure was derived and not measured.
 
 Timing
 ------
@@ -758,19 +787,22 @@ case, N = 64                                           large  small
 every tone used (33 entries)                           152    152
 26 entries                                             124    124
 every tone used, 31 pilot entries                      178    178
+every tone used, 31 pilot entries, update on           178    178
 every tone used, symbol right after est's last beat    200    157
 =====================================================  =====  =====
 
 The 152 clocks contain the 132 clocks of the walk, the request and answer
 (3 clocks) and the pipeline (17 clocks). With 31 pilot entries the phase comes
 after the walk has passed most entries, and the queued outputs then leave one
-per clock. In the last case the walk also waits for the solve. These cases run
-with the update off. The image terms are turned and the update is prepared
-without a clock of their own. From the last sample of a symbol to its last LLR,
-with the update on (lms_mu = 4), ``make test TEST=latency`` measured 623 clocks
-in the large build and 307 in the small build. The large build misses the
-limit of 576 clocks because of the timing search window ahead of eq, as the
-README's known issues give.
+per clock. In the last case the walk also waits for the solve. The other cases
+run with the update off, except the fourth, whose data symbols 1 and 2 update W
+and take no clock more, because their pilots are rotated after the last data
+tone. The image terms are turned and the update is prepared without a clock of
+their own. The unit test fails when an updating symbol takes longer than data
+symbol 0 of its burst or reads an entry more than once per chain. From the last
+sample of a symbol to its last LLR, with the update on (lms_mu = 4), ``make test
+TEST=latency`` measured 527 clocks in the large build and 307 in the small
+build.
 
 The same unit test runs eight bursts of three to eight data symbols with the
 update on: image terms on and turning (inc = 3000), the same with a new increment

@@ -160,9 +160,6 @@ module fgr_eq
   // entry, where the phase that drains them is still unknown.
   localparam int DLY_DEPTH = (NUM_CHAINS * ENTRIES > 128) ? NUM_CHAINS * ENTRIES : 128;
   localparam int ENT_DEPTH = (ENTRIES > 64) ? ENTRIES : 64;
-  localparam int DLY_AW = $clog2(DLY_DEPTH);
-  localparam int ENT_CW = $clog2(ENT_DEPTH + 1);
-  localparam int STALL_MARGIN = 8;
 
   logic                     lms_busy;
   logic                     lms_on_r;
@@ -175,8 +172,6 @@ module fgr_eq
   logic        [TURN_W-1:0] psi_turn;
   turn_t                    turn_fwd_r;
   turn_t                    turn_back_r;
-  logic        [  DLY_AW:0] obs_count;
-  logic        [ENT_CW-1:0] ent_count;
   logic        [ENTRY_W:0]  upd_count;  // entries of the oldest updating symbol written
   logic                     upd_sym_done;
   logic                     prev_pend_r;  // update of the previous symbol still running
@@ -341,10 +336,10 @@ module fgr_eq
   logic                   streamed_r;  // est stream of the running solve complete
   logic       [ENTRY_W:0] solved_r;    // entries whose W, SH and scale are written
 
-  // The pilot entries never wait for the output queue or the LMS memories, because the phase
-  // that drains them needs their pilots. Each of the three holds the pilot entries of the
-  // largest map. Behind a running update the walk reads entry e only once entry e + 1 is
-  // written, so the two symbols' words never fill the delay memory.
+  // The pilot entries never wait for the output queue, because the phase that drains it needs
+  // their pilots. The LMS memories hold every entry of the largest map, and behind a running
+  // update the walk reads entry e only once entry e + 1 is written, so the two symbols' words
+  // never fill them and the walk never waits for them.
   assign walk_on = (sym_r == SY_WALK);
 
   assign walk_beat = (CHAIN_W + 1)'(32'(walk_j_r) / BEAT_CLOCKS);
@@ -352,10 +347,7 @@ module fgr_eq
   assign walk_stall = (!pc_got_r && walk_e_r >= i_sc_pilots &&
                        (32'(out_count) + FIFO_MARGIN >= FIFO_DEPTH)) ||
       (solving_r && walk_e_r >= solved_r) ||
-      (prev_pend_r && 32'(upd_count) < 32'(walk_e_r) + 2) ||
-      (lms_on_r && walk_e_r >= i_sc_pilots &&
-       (32'(obs_count) + STALL_MARGIN >= DLY_DEPTH ||
-        32'(ent_count) + STALL_MARGIN >= ENT_DEPTH));
+      (prev_pend_r && 32'(upd_count) < 32'(walk_e_r) + 2);
   assign walk_read = walk_on && !walk_stall && walk_beat_start && (walk_beat < chain_count) &&
       (walk_e_r < i_sc_count);
   assign walk_entry_end = (walk_j_r == entry_clocks - 1'b1);
@@ -520,6 +512,8 @@ module fgr_eq
   fgr_cplx_t               out_lms_y;
   fgr_mod_e                out_lms_mod;
   logic                    out_lms_pilot;
+  logic                    out_lms_pent;
+  logic       [ENTRY_W-1:0] out_lms_entry;
   fgr_uv_e                 out_lms_pilot_value;
   logic                    out_lms_hi;
   logic                    out_lms_end;
@@ -550,6 +544,7 @@ module fgr_eq
       .i_mod       (mod_r),
       .i_pc_got    (pc_got_r),
       .i_pc        (pc_r),
+      .i_walk_over (sym_r == SY_END && !apply_busy),
       .o_count     (out_count),
       .o_busy      (out_busy),
       .o_rot_busy  (rot_busy),
@@ -561,6 +556,8 @@ module fgr_eq
       .o_lms_y          (out_lms_y),
       .o_lms_mod        (out_lms_mod),
       .o_lms_pilot      (out_lms_pilot),
+      .o_lms_pent       (out_lms_pent),
+      .o_lms_entry      (out_lms_entry),
       .o_lms_pilot_value(out_lms_pilot_value),
       .o_lms_hi         (out_lms_hi),
       .o_lms_end        (out_lms_end),
@@ -571,6 +568,7 @@ module fgr_eq
   logic       err_vld;
   logic       err_hi;
   logic       err_end;
+  logic [ENTRY_W+1:0] err_route;
   grad_t      err_g;
   grad_t      err_gi;
 
@@ -584,12 +582,14 @@ module fgr_eq
       .i_pilot_value(out_lms_pilot_value),
       .i_hi         (out_lms_hi),
       .i_end        (out_lms_end),
+      .i_route      ({out_lms_pilot, out_lms_pent, out_lms_entry}),
       .i_turn       (out_lms_turn),
       .i_img_on     (img_on_r),
       .i_psi_turn   (psi_turn),
       .o_vld        (err_vld),
       .o_hi         (err_hi),
       .o_end        (err_end),
+      .o_route      (err_route),
       .o_g          (err_g),
       .o_gi         (err_gi),
       .o_busy       (err_busy)
@@ -620,9 +620,11 @@ module fgr_eq
       .i_ent_half   (ent_half),
       .i_ent_entry  (ent_entry),
       .i_ent_last   (32'(ent_entry) + 1 == 32'(i_sc_count)),
+      .i_ent_pent   (32'(ent_entry) < 32'(i_sc_pilots)),
       .i_err_vld    (err_vld),
       .i_err_hi     (err_hi),
       .i_err_end    (err_end),
+      .i_err_route  (err_route),
       .i_err_g      (err_g),
       .i_err_gi     (err_gi),
       .o_w_we       (lms_w_we),
@@ -631,8 +633,6 @@ module fgr_eq
       .o_sh_we      (lms_sh_we),
       .o_sh_addr    (lms_sh_addr),
       .o_sh_wdata   (lms_sh_wdata),
-      .o_obs_count  (obs_count),
-      .o_ent_count  (ent_count),
       .o_done_count (upd_count),
       .o_sym_done   (upd_sym_done),
       .o_busy       (lms_busy)

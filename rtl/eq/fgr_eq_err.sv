@@ -12,12 +12,14 @@ module fgr_eq_err
     input  fgr_uv_e                 i_pilot_value,
     input  logic                    i_hi,
     input  logic                    i_end,
+    input  logic       [ENTRY_W+1:0] i_route,  // pilot, pilot entry and entry, passed along
     input  logic       [TURN_W-1:0] i_turn,
     input  logic                    i_img_on,
     input  logic       [TURN_W-1:0] i_psi_turn,
     output logic                    o_vld,
     output logic                    o_hi,
     output logic                    o_end,
+    output logic       [ENTRY_W+1:0] o_route,
     output grad_t                   o_g,
     output grad_t                   o_gi,
     output logic                    o_busy
@@ -85,6 +87,7 @@ module fgr_eq_err
   logic              e1_vld;
   logic              e1_hi;
   logic              e1_end;
+  logic [ENTRY_W+1:0] e1_route;
   logic              e1_img_on;
   err_t              e1_re;
   err_t              e1_im;
@@ -96,6 +99,7 @@ module fgr_eq_err
       e1_vld <= 1'b0;
       e1_hi <= 1'b0;
       e1_end <= 1'b0;
+      e1_route <= '0;
       e1_img_on <= 1'b0;
       e1_re <= '0;
       e1_im <= '0;
@@ -105,6 +109,7 @@ module fgr_eq_err
       e1_vld <= i_vld;
       e1_hi <= i_hi;
       e1_end <= i_end;
+      e1_route <= i_route;
       e1_img_on <= i_img_on;
       e1_re <= round_error(dec_re, i_y.re);
       e1_im <= round_error(dec_im, i_y.im);
@@ -155,6 +160,7 @@ module fgr_eq_err
   logic       e2_vld;
   logic       e2_hi;
   logic       e2_end;
+  logic [ENTRY_W+1:0] e2_route;
   logic       e2_img_on;
   turn_prod_t e2_g;
   turn_prod_t e2_gi;
@@ -164,6 +170,7 @@ module fgr_eq_err
       e2_vld <= 1'b0;
       e2_hi <= 1'b0;
       e2_end <= 1'b0;
+      e2_route <= '0;
       e2_img_on <= 1'b0;
       e2_g <= '0;
       e2_gi <= '0;
@@ -171,6 +178,7 @@ module fgr_eq_err
       e2_vld <= e1_vld;
       e2_hi <= e1_hi;
       e2_end <= e1_end;
+      e2_route <= e1_route;
       e2_img_on <= e1_img_on;
       e2_g <= turn_products(e1_re, e1_im, turn_of(e1_turn));
       e2_gi <= turn_products(e1_re, e1_im, turn_of(e1_turn_img));
@@ -182,12 +190,14 @@ module fgr_eq_err
       o_vld <= 1'b0;
       o_hi <= 1'b0;
       o_end <= 1'b0;
+      o_route <= '0;
       o_g <= '0;
       o_gi <= '0;
     end else begin
       o_vld <= e2_vld;
       o_hi <= e2_hi;
       o_end <= e2_end;
+      o_route <= e2_route;
       o_g <= turn_sums(e2_g, e2_hi);
       o_gi <= e2_img_on ? turn_sums(e2_gi, e2_hi) : '0;
     end

@@ -32,9 +32,11 @@ module fgr_eq_lms
     input  logic                        i_ent_half,
     input  logic        [  ENTRY_W-1:0] i_ent_entry,
     input  logic                        i_ent_last,
+    input  logic                        i_ent_pent,
     input  logic                        i_err_vld,
     input  logic                        i_err_hi,
     input  logic                        i_err_end,
+    input  logic        [  ENTRY_W+1:0] i_err_route,
     input  grad_t                       i_err_g,
     input  grad_t                       i_err_gi,
     output logic                        o_w_we,
@@ -43,8 +45,6 @@ module fgr_eq_lms
     output logic                        o_sh_we,
     output logic        [     E_AW-1:0] o_sh_addr,
     output logic        [          5:0] o_sh_wdata,
-    output logic        [     DLY_AW:0] o_obs_count,
-    output logic        [   ENT_CW-1:0] o_ent_count,
     output logic        [    ENTRY_W:0] o_done_count,
     output logic                        o_sym_done,
     output logic                        o_busy
@@ -53,7 +53,7 @@ module fgr_eq_lms
   // FORMATS
   localparam int WORD_W = 4 * 2 * COEF_W;
   localparam int DLY_W = WORD_W + W_AW + 4 * B_W;
-  localparam int ENT_W = 5 + 6 + 1 + ENTRY_W + 1;
+  localparam int ENT_W = 5 + 6 + 1 + ENTRY_W + 2;
   localparam int ERR_REC_W = 4 * 2 * GRAD_W;
   localparam int ERR_DEPTH = ENT_DEPTH;  // never more records than queued entries
   localparam int ERR_CW = $clog2(ERR_DEPTH + 1);
@@ -79,6 +79,7 @@ module fgr_eq_lms
     logic               half;  // halve W and lower SH by one
     logic [ENTRY_W-1:0] entry;
     logic               last;  // last entry of its symbol
+    logic               pent;  // pilot entry, whose record comes from the pilot stream
   } ent_t;
 
   typedef struct packed {
@@ -144,6 +145,7 @@ module fgr_eq_lms
   logic [ENT_W-1:0]  ent_rdata;
   logic              ent_full;
   logic              ent_empty;
+  logic [ENT_CW-1:0] ent_count;
   ent_t              ent_head;
 
   fgr_fifo #(
@@ -153,25 +155,75 @@ module fgr_eq_lms
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (i_ent_vld),
-      .i_wdata({i_ent_m, i_ent_sh, i_ent_half, i_ent_entry, i_ent_last}),
+      .i_wdata({i_ent_m, i_ent_sh, i_ent_half, i_ent_entry, i_ent_last, i_ent_pent}),
       .i_pop  (ent_pop),
       .o_rdata(ent_rdata),
       .o_full (ent_full),
       .o_empty(ent_empty),
-      .o_count(o_ent_count)
+      .o_count(ent_count)
   );
 
   assign ent_head = ent_rdata;
 
   // ERROR ASSEMBLY
-  // The errors of an entry arrive low tone first, and the last one carries the end flag.
-  grad_t    lo_g_r;
-  grad_t    lo_gi_r;
-  logic     lo_set_r;
-  logic     rec_push;
-  err_rec_t rec_in;
+  // Data tones come first and the pilots of an updating symbol after them, each stream in
+  // schedule order with the low tone first and the last tone of the entry marked. The data
+  // tone of a pilot entry waits as a part record, which the pilots of that entry complete.
+  typedef struct packed {
+    logic [ENTRY_W-1:0] entry;
+    logic               hi;
+    grad_t              g;
+    grad_t              gi;
+  } part_t;
 
-  assign rec_push = i_err_vld && i_err_end;
+  localparam int PART_W = $bits(part_t);
+
+  logic               err_pilot;
+  logic               err_pent;
+  logic [ENTRY_W-1:0] err_entry;
+  logic               part_push;
+  logic               part_pop;
+  logic [PART_W-1:0]  part_rdata;
+  logic               part_full;
+  logic               part_empty;
+  logic [ENT_CW-1:0]  part_count;
+  part_t              part_head;
+  logic               part_hit;
+  logic               asm_vld;
+  grad_t              lo_g_r;
+  grad_t              lo_gi_r;
+  logic               lo_set_r;
+  logic               rec_push;
+  logic               pil_push;
+  logic               dat_push;
+  err_rec_t           rec_in;
+
+  assign err_pilot = i_err_route[ENTRY_W+1];
+  assign err_pent = i_err_route[ENTRY_W];
+  assign err_entry = i_err_route[ENTRY_W-1:0];
+  assign part_push = i_err_vld && !err_pilot && err_pent;
+  assign asm_vld = i_err_vld && !part_push;
+  assign rec_push = asm_vld && i_err_end;
+  assign pil_push = rec_push && err_pilot;
+  assign dat_push = rec_push && !err_pilot;
+  assign part_head = part_rdata;
+  assign part_hit = err_pilot && !part_empty && (part_head.entry == err_entry);
+  assign part_pop = pil_push && part_hit;
+
+  fgr_fifo #(
+      .WIDTH(PART_W),
+      .DEPTH(ENT_DEPTH)
+  ) u_part (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (part_push),
+      .i_wdata({err_entry, i_err_hi, i_err_g, i_err_gi}),
+      .i_pop  (part_pop),
+      .o_rdata(part_rdata),
+      .o_full (part_full),
+      .o_empty(part_empty),
+      .o_count(part_count)
+  );
 
   always_comb begin
     rec_in = '0;
@@ -184,6 +236,13 @@ module fgr_eq_lms
       rec_in.g0 = i_err_g;
       rec_in.g0i = i_err_gi;
     end
+    if (part_hit && part_head.hi) begin
+      rec_in.g1 = part_head.g;
+      rec_in.g1i = part_head.gi;
+    end else if (part_hit) begin
+      rec_in.g0 = part_head.g;
+      rec_in.g0i = part_head.gi;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -191,12 +250,34 @@ module fgr_eq_lms
       lo_g_r <= '0;
       lo_gi_r <= '0;
       lo_set_r <= 1'b0;
-    end else if (i_err_vld) begin
+    end else if (asm_vld) begin
       lo_g_r <= i_err_g;
       lo_gi_r <= i_err_gi;
       lo_set_r <= !i_err_end && !i_err_hi;
     end
   end
+
+  // records of pilot entries and of the others
+  logic                 pil_pop;
+  logic [ERR_REC_W-1:0] pil_rdata;
+  logic                 pil_full;
+  logic                 pil_empty;
+  logic [   ERR_CW-1:0] pil_count;
+
+  fgr_fifo #(
+      .WIDTH(ERR_REC_W),
+      .DEPTH(ERR_DEPTH)
+  ) u_err_pilot (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (pil_push),
+      .i_wdata(rec_in),
+      .i_pop  (pil_pop),
+      .o_rdata(pil_rdata),
+      .o_full (pil_full),
+      .o_empty(pil_empty),
+      .o_count(pil_count)
+  );
 
   logic                 err_pop;
   logic [ERR_REC_W-1:0] err_rdata;
@@ -210,7 +291,7 @@ module fgr_eq_lms
   ) u_err (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (rec_push),
+      .i_push (dat_push),
       .i_wdata(rec_in),
       .i_pop  (err_pop),
       .o_rdata(err_rdata),
@@ -238,9 +319,11 @@ module fgr_eq_lms
 
   assign dly_read = run_r && (gap_r == '0);
   assign last_read = dly_read && (chain_r == i_chain_count - 1'b1);
-  assign start = !ent_empty && !err_empty && (!run_r || last_read);
+  assign start = !ent_empty && (ent_head.pent ? !pil_empty : !err_empty) &&
+      (!run_r || last_read);
   assign ent_pop = start;
-  assign err_pop = start;
+  assign err_pop = start && !ent_head.pent;
+  assign pil_pop = start && ent_head.pent;
   assign head_k = (ent_head.m > 5'd7) ? 4'(ent_head.m - 5'd7) : 4'd0;
   assign head_t = 8'(signed'({4'd0, i_mu})) + 8'(signed'({2'd0, ent_head.m, 1'b0})) -
       8'(signed'({4'd0, head_k})) - 8'(signed'({2'd0, ent_head.sh})) - 8'sd5;
@@ -259,7 +342,7 @@ module fgr_eq_lms
       if (start) begin
         run_r <= 1'b1;
         chain_r <= '0;
-        cur_err_r <= err_rdata;
+        cur_err_r <= ent_head.pent ? pil_rdata : err_rdata;
         cur_k_r <= head_k;
         cur_t_r <= head_t;
         cur_half_r <= ent_head.half;
@@ -626,12 +709,12 @@ module fgr_eq_lms
   assign o_done_count = done_count_r;
   assign o_sym_done = w_done_r[1];
 
-  assign o_obs_count = dly_count_r;
   assign o_busy = !ent_empty || run_r || u1_vld_r || u2_vld_r || u3_vld_r || prod_busy_r ||
       u4_vld_r || u5_vld_r || o_w_we || o_sh_we;
 
   logic unused_ok;
-  assign unused_ok = ^{dly_unused, ent_full, err_full, err_count};
+  assign unused_ok = ^{dly_unused, ent_full, ent_count, err_full, err_count, pil_full, pil_count, part_full,
+                       part_count};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -651,12 +734,18 @@ module fgr_eq_lms
 
   a_queues :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_ent_vld && ent_full && !ent_pop) && !(rec_push && err_full && !err_pop))
+    !(i_ent_vld && ent_full && !ent_pop) && !(dat_push && err_full && !err_pop) &&
+    !(pil_push && pil_full && !pil_pop) && !(part_push && part_full))
   else $error("fgr_eq_lms: entry or error queue overflow");
 
   a_error_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_push |-> !ent_empty || i_ent_vld)
   else $error("fgr_eq_lms: error of an entry that was never read");
+
+  a_part_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pil_push && !part_empty |-> part_head.entry >= err_entry)
+  else $error("fgr_eq_lms: data error of a pilot entry left without its pilots");
 
   // -32768 is the only 16-bit value outside the bound
   a_w_bound :

@@ -26,6 +26,7 @@ module fgr_eq_out
     input  fgr_mod_e   [          1:0]     i_mod,
     input  logic                           i_pc_got,
     input  fgr_pcorr_t                     i_pc,
+    input  logic                           i_walk_over,
     output logic       [    FIFO_AW:0]     o_count,
     output logic                           o_busy,
     output logic                           o_rot_busy,
@@ -37,6 +38,8 @@ module fgr_eq_out
     output fgr_cplx_t                      o_lms_y,
     output fgr_mod_e                       o_lms_mod,
     output logic                           o_lms_pilot,
+    output logic                           o_lms_pent,
+    output logic       [  ENTRY_W-1:0]     o_lms_entry,
     output fgr_uv_e                        o_lms_pilot_value,
     output logic                           o_lms_hi,
     output logic                           o_lms_end,
@@ -110,7 +113,16 @@ module fgr_eq_out
 
   assign ser_to_pilot = ser_vld && ser_pil && ser_ctl.pil_send;
   assign ser_to_buffer = ser_vld && (!ser_pil || i_lms_on);
-  assign ser_end = ser_hi || !(ser_ctl.sc.kind == ENT_PAIR && ser_ctl.sc.kind_hi != TONE_NULL);
+
+  // Pilots and data tones reach the update in separate streams, so each marks the last tone
+  // of the entry that it carries.
+  always_comb begin
+    if (ser_pil) begin
+      ser_end = ser_hi || !(ser_ctl.sc.kind == ENT_PAIR && ser_ctl.sc.kind_hi == TONE_PILOT);
+    end else begin
+      ser_end = ser_hi || !(ser_ctl.sc.kind == ENT_PAIR && ser_ctl.sc.kind_hi != TONE_NULL);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -159,23 +171,40 @@ module fgr_eq_out
 
   // OUTPUT QUEUE
   // Outputs wait here until the symbol's pilot phase is known. The queue is a RAM, so its read
-  // data is registered before the phase ramp.
+  // data is registered before the phase ramp. Data tones use the lower half and the pilots of
+  // an updating symbol the upper half, each at most N words. The pilots are rotated only after
+  // the walk has ended and every data tone has left, because the last data tone sets the
+  // latency and their errors are needed only by the update.
   typedef struct packed {
     logic [TONE_W-1:0]  tone;
     logic [SCALE_W-1:0] scale;
     logic               last;
     logic               pilot;
+    logic               pent;  // tone of a pilot entry
+    logic [ENTRY_W-1:0] entry;
     fgr_uv_e            pilot_value;
     logic               hi;
     logic               entry_end;
     fgr_cplx_t          x;
   } dbuf_t;
 
-  logic [FIFO_AW-1:0] fifo_wr_r;
-  logic [FIFO_AW-1:0] fifo_rd_r;
-  logic [  FIFO_AW:0] fifo_count_r;
+  localparam int HALF_AW = FIFO_AW - 1;
+
+  logic [HALF_AW-1:0] dat_wr_r;
+  logic [HALF_AW-1:0] dat_rd_r;
+  logic [HALF_AW:0]   dat_count_r;
+  logic [HALF_AW-1:0] pil_wr_r;
+  logic [HALF_AW-1:0] pil_rd_r;
+  logic [HALF_AW:0]   pil_count_r;
+  logic [  FIFO_AW:0] fifo_count;
   logic               fifo_push;
   logic               fifo_pop;
+  logic               dat_push;
+  logic               pil_push;
+  logic               dat_pop;
+  logic               pil_pop;
+  logic [FIFO_AW-1:0] fifo_wr_addr;
+  logic [FIFO_AW-1:0] fifo_rd_addr;
   dbuf_t              fifo_in;
   dbuf_t              fifo_rdata;
   dbuf_t              fifo_unused;
@@ -187,13 +216,23 @@ module fgr_eq_out
           scale: ser_scale,
           last: ser_dat_last && !ser_pil,
           pilot: ser_pil,
+          pent: 32'(ser_ctl.entry) < 32'(i_sc_pilots),
+          entry: ser_ctl.entry,
           pilot_value: ser_pilot_value,
           hi: ser_hi,
           entry_end: ser_end,
           x: ser_x
       };
   assign fifo_push = ser_to_buffer;
-  assign fifo_pop = i_pc_got && (fifo_count_r != '0);
+  assign dat_push = fifo_push && !ser_pil;
+  assign pil_push = fifo_push && ser_pil;
+  assign dat_pop = i_pc_got && (dat_count_r != '0);
+  assign pil_pop = i_pc_got && (dat_count_r == '0) && (pil_count_r != '0) && i_walk_over &&
+      !hi_pend_r && !i_vld;
+  assign fifo_pop = dat_pop || pil_pop;
+  assign fifo_wr_addr = pil_push ? {1'b1, pil_wr_r} : {1'b0, dat_wr_r};
+  assign fifo_rd_addr = dat_pop ? {1'b0, dat_rd_r} : {1'b1, pil_rd_r};
+  assign fifo_count = (FIFO_AW + 1)'(dat_count_r) + (FIFO_AW + 1)'(pil_count_r);
 
   fgr_ram_2p #(
       .DEPTH(FIFO_DEPTH),
@@ -202,25 +241,31 @@ module fgr_eq_out
       .i_clk    (i_clk),
       .i_a_en   (i_rst_n && fifo_push),
       .i_a_we   (1'b1),
-      .i_a_addr (fifo_wr_r),
+      .i_a_addr (fifo_wr_addr),
       .i_a_wdata(fifo_in),
       .o_a_rdata(fifo_unused),
       .i_b_en   (i_rst_n && fifo_pop),
       .i_b_we   (1'b0),
-      .i_b_addr (fifo_rd_r),
+      .i_b_addr (fifo_rd_addr),
       .i_b_wdata('0),
       .o_b_rdata(fifo_rdata)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fifo_wr_r <= '0;
-      fifo_rd_r <= '0;
-      fifo_count_r <= '0;
+      dat_wr_r <= '0;
+      dat_rd_r <= '0;
+      dat_count_r <= '0;
+      pil_wr_r <= '0;
+      pil_rd_r <= '0;
+      pil_count_r <= '0;
     end else begin
-      fifo_wr_r <= fifo_wr_r + FIFO_AW'(fifo_push);
-      fifo_rd_r <= fifo_rd_r + FIFO_AW'(fifo_pop);
-      fifo_count_r <= fifo_count_r + (FIFO_AW + 1)'(fifo_push) - (FIFO_AW + 1)'(fifo_pop);
+      dat_wr_r <= dat_wr_r + HALF_AW'(dat_push);
+      dat_rd_r <= dat_rd_r + HALF_AW'(dat_pop);
+      dat_count_r <= dat_count_r + (HALF_AW + 1)'(dat_push) - (HALF_AW + 1)'(dat_pop);
+      pil_wr_r <= pil_wr_r + HALF_AW'(pil_push);
+      pil_rd_r <= pil_rd_r + HALF_AW'(pil_pop);
+      pil_count_r <= pil_count_r + (HALF_AW + 1)'(pil_push) - (HALF_AW + 1)'(pil_pop);
     end
   end
 
@@ -270,6 +315,8 @@ module fgr_eq_out
     logic [SCALE_W-1:0]  scale;
     logic                last;
     logic                pilot;
+    logic                pent;
+    logic [ENTRY_W-1:0]  entry;
     fgr_uv_e             pilot_value;
     logic                hi;
     logic                entry_end;
@@ -305,6 +352,8 @@ module fgr_eq_out
           scale: f1.scale,
           last: f1.last,
           pilot: f1.pilot,
+          pent: f1.pent,
+          entry: f1.entry,
           pilot_value: f1.pilot_value,
           hi: f1.hi,
           entry_end: f1.entry_end,
@@ -413,6 +462,8 @@ module fgr_eq_out
       o_lms_y <= '0;
       o_lms_mod <= MOD_BPSK;
       o_lms_pilot <= 1'b0;
+      o_lms_pent <= 1'b0;
+      o_lms_entry <= '0;
       o_lms_pilot_value <= UV_P1;
       o_lms_hi <= 1'b0;
       o_lms_end <= 1'b0;
@@ -422,6 +473,8 @@ module fgr_eq_out
       o_lms_y <= rot_y;
       o_lms_mod <= i_mod[rot_tag.sym.slot];
       o_lms_pilot <= rot_tag.pilot;
+      o_lms_pent <= rot_tag.pent;
+      o_lms_entry <= rot_tag.entry;
       o_lms_pilot_value <= rot_tag.pilot_value;
       o_lms_hi <= rot_tag.hi;
       o_lms_end <= rot_tag.entry_end;
@@ -432,19 +485,20 @@ module fgr_eq_out
   logic unused_ok;
   assign unused_ok = ^{ser_ctl, out_round, fifo_unused};
 
-  assign o_count = fifo_count_r;
-  assign o_busy  = hi_pend_r || (fifo_count_r != '0) || q1_vld || f0_vld || f1_vld;
+  assign o_count = fifo_count;
+  assign o_busy  = hi_pend_r || (fifo_count != '0) || q1_vld || f0_vld || f1_vld;
   assign o_rot_busy = r2_vld || r3_vld || r4_vld || o_lms_vld;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fifo_count_r) <= FIFO_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (32'(dat_count_r) <= FIFO_DEPTH / 2) && (32'(pil_count_r) <= FIFO_DEPTH / 2))
   else $error("fgr_eq_out: output queue overflow");
 
   a_queue_ports :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (fifo_push && fifo_pop) |-> fifo_wr_r != fifo_rd_r)
+    (fifo_push && fifo_pop) |-> fifo_wr_addr != fifo_rd_addr)
   else $error("fgr_eq_out: queue word read in the clock it is written");
 
   a_dt_known :

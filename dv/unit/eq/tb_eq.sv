@@ -1515,7 +1515,7 @@ module tb_eq
     /*verilator no_inline_task*/
     int base_err, lat;
     int inc_sym, x, load_at, step;
-    int pilot_tones, t_done, first_lat, reads_at_go;
+    int t_done, first_lat, reads_at_go;
     base_err = lms_errors;
     lms_mode = 1'b1;
     cfg.chain_mask = '0;
@@ -1542,8 +1542,6 @@ module tb_eq
       pil_got[t] = 1'b0;
     end
     if (fine_phase) send_fine_events();
-    pilot_tones = 0;
-    for (int t = 0; t < N; t++) if (tmap[t].kind == TONE_PILOT) pilot_tones++;
     first_lat = 0;
 
     @(posedge i_clk);
@@ -1669,8 +1667,8 @@ module tb_eq
         @(posedge i_clk);
         lat++;
       end
-      // Every entry is read once per chain, and the update costs the pass at most one clock per
-      // pilot tone, which passes the output queue only when the symbol updates W.
+      // Every entry is read once per chain, and the update costs the pass no clock, because the
+      // pilots of an updating symbol are rotated after its last data tone.
       if (tb_reads - reads_at_go != n_entries * $countones(m)) begin
         lms_errors++;
         $display("MISMATCH %s symbol %0d made %0d tone-buffer reads, %0d entries of %0d chains",
@@ -1681,10 +1679,10 @@ module tb_eq
       if (sym > 0 && mu != 0 && n_pilot_entries > 0) begin
         $display("MEASURE eq_lms_latency_%s symbol %0d %0d clocks tb_done to last data tone",
                  name, sym, last_dt_time - t_done);
-        if (last_dt_time - t_done > first_lat + pilot_tones) begin
+        if (last_dt_time - t_done > first_lat) begin
           lms_errors++;
-          $display("MISMATCH %s symbol %0d took %0d clocks, %0d without the update and %0d pilots",
-                   name, sym, last_dt_time - t_done, first_lat, pilot_tones);
+          $display("MISMATCH %s symbol %0d took %0d clocks, %0d without the update", name, sym,
+                   last_dt_time - t_done, first_lat);
         end
       end
       check_symbol_outputs(sym);
