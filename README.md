@@ -96,8 +96,8 @@ Each figure names the make target that measured it (seed 1 unless given).
 | --- | --- | --- | --- |
 | latency, last sample of a symbol to its last LLR, N 64, cp 8, four chains, full map, LMS on | 527 clocks | 576 | `make test BUILD=large TEST=latency` |
 | same, small build, one chain | 307 clocks | 576 | `make test BUILD=small TEST=latency` |
-| same, every data symbol at every N, cp 8 and N/4, one and four chains, full map | 3,647 of 4,160 clocks at N 512 and 527 of 576 at N 64 (large), 567 of 1,088 at N 128 (small); with 25 and 31 pilot pairs at N 64 and four chains 602 to 652 of 576 (fails) | 8(N + cp) | `make test TEST=latency_sweep` |
-| same with a pilot in every tone pair, four chains, cp 8, data symbols 1 to 3 | 1,190 to 1,210 of 1,088 (N 128), 2,343 to 2,363 of 2,112 (N 256), 4,651 to 4,671 of 4,160 (N 512), fails | 8(N + cp) | `make test BUILD=large TEST=latency_pilots_half` |
+| same, every data symbol at every N, cp 8 and N/4, one and four chains, full map | 3,647 of 4,160 clocks at N 512 and 527 of 576 at N 64 (large), 567 of 1,088 at N 128 (small); with 24 to 31 pilot pairs at N 64 and four chains 549 to 570 of 576 | 8(N + cp) | `make test TEST=latency_sweep` |
+| same with a pilot in every tone pair, four chains, cp 8, data symbols 0 to 3 | 1,015 of 1,088 (N 128), 1,971 of 2,112 (N 256), 3,886 of 4,160 (N 512) | 8(N + cp) | `make test BUILD=large TEST=latency_pilots_half` |
 | FFT SQNR, full-scale tones, N 64 to 512, worst | 70.6 dB | 70 dB | `make test BUILD=large TEST=fft` |
 | detection at 6 dB through the whole receiver, four-tap Rayleigh, CFO and imbalance, 2,000 bursts | 1,983 (small), 1,998 (large) | 99% | `make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"` |
 | timing point inside the prefix, bursts found in that run | 1,982 of 1,983 (small, the other 26 samples early, fails), 1,998 of 1,998 (large) | every burst | same |
@@ -194,15 +194,6 @@ Each line is a failing test, a missed target, a feature not built or a weakness
 found by a test or by reasoning. The failing tests are also listed in
 `dv/tests/known_failures.txt`.
 
-- `latency_sweep` (large build) fails with 25 and 31 pilot pairs at N = 64 and
-  four chains: data symbols 1 and 2 take 602 to 652 clocks against 576. With more
-  than 24 pilot entries the LMS delay memory fills before the pilot phase returns,
-  and the walk makes a pilot pass of its own (review finding R2-1). Every other
-  point of the sweep meets its limit, the full map at 527 clocks. With a pilot in
-  every tone pair the same pass misses the limit at every N: `latency_pilots_half`
-  (large build) gives 1,190 to 1,210 of 1,088 clocks at N = 128, 2,343 to 2,363 of
-  2,112 at N = 256 and 4,651 to 4,671 of 4,160 at N = 512 (four chains, cp 8). A
-  quarter of the tones as pilots at N = 512 still meets it.
 - A burst whose timing comes after the late search window (a CW before the burst,
   a start placed late or far early, or a faded body below 3/4 of the energy Q at
   6 dB) gets window 0 after the late window and the guard's 32 starts, 56 sample
@@ -417,8 +408,12 @@ found by a test or by reasoning. The failing tests are also listed in
   12 dB fall the LLRs are 12 dB overconfident (their signs are right). Entry
   halving only lowers an entry's exponent, so a channel that rises again leaves W
   with fewer bits, and about 40% of entries are halved at their first update.
-  The latency table leaves out the first symbol's wait for the solve (about 14
-  clocks), so its worst case is about 573 of 576 clocks.
+  With one training symbol at N = 64 and four chains, data symbol 0 is
+  transformed behind the overdue window 0 and takes 4 clocks more for every
+  sample that det places the start later, so a start a few samples late misses
+  576 clocks. Its walk does not wait for the solve, which ends about 41 clocks
+  before the walk needs its last entry (doc/datapath/eq.rst, Solve timing), so
+  the clocks are lost in sync and fft, and no mend is built there.
 - The carrier loop is stable only for loop_kp of 2 or more and loop_ki of 5 or
   more. At ±40 ppm and N = 512 the first 20 data symbols are about 14 dB worse than
   the last 20, while the drift filter settles from zero.
