@@ -325,8 +325,8 @@ after eq has released it. The head is handled in order:
 2. Once W belongs to the head's slot, or the head's slot is being solved and
    est's last beat has arrived, or the active schedule has no entry
    (i_sc_count = 0), and the LMS update of the symbol before the previous one
-   has ended and every error of the previous symbol is formed, eq pulses
-   ``o_sym_req_vld`` with the tag,
+   has ended and, when the previous symbol updates W, its last error is
+   formed, eq pulses ``o_sym_req_vld`` with the tag,
    in the clock after the head entered the queue at the earliest, and accepts
    ``i_sym_go`` or ``i_sym_drop`` from the next clock on, however late it comes.
    On drop the half is released with no output. A schedule without entries
@@ -708,9 +708,9 @@ Order of reads and writes
 - The next symbol may enter its walk while the update of the previous symbol
   runs. It reads entry e only after that update has written the last word of
   entry e + 1, so every word it reads is updated, and its request waits until
-  the update of the symbol before has ended. The request also waits until the
-  previous symbol's last error is formed, because the rotation and the error
-  use the phase and image turn that the next go replaces.
+  the update of the symbol before has ended. The request of a symbol behind an
+  updating one also waits until that symbol's last error is formed, because the
+  error uses the image turn that the next go replaces.
 - The SH word of a halved entry is written when the update starts that entry,
   after the data pass of the symbol has read it, and before the next symbol
   reads it.

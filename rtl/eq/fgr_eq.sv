@@ -156,8 +156,8 @@ module fgr_eq
   // LMS AND IMAGE STATE
   // The image state is fixed at a symbol's go and holds until its last error is formed, which
   // the next request waits for. The step, leakage and chain count are those of the burst.
-  // Both hold every pilot entry of the largest map, so that the walk never pauses at a pilot
-  // entry, where the phase that drains them is still unknown.
+  // Both hold every entry of the largest map, because nothing of a symbol is updated before
+  // the errors of its pilots, which come after its last data tone.
   localparam int DLY_DEPTH = (NUM_CHAINS * ENTRIES > 128) ? NUM_CHAINS * ENTRIES : 128;
   localparam int ENT_DEPTH = (ENTRIES > 64) ? ENTRIES : 64;
 
@@ -680,10 +680,10 @@ module fgr_eq
                                      (i_sc_count == '0));
   assign head_gone = head_vld && (head_flushed || head_stale || (head_flush_hit && !head_ready));
   // The next symbol may enter while the update of the previous one runs, and its walk follows
-  // the update entry by entry. The rotation and the errors of the previous symbol must be done,
-  // because they use the phase and image turn that the go replaces.
+  // the update entry by entry. The errors of an updating symbol must be formed first, because
+  // they use the image turn that the go replaces.
   assign o_sym_req_vld = (sym_r == SY_IDLE) && !head_gone && head_ready && !prev_pend_r &&
-      !rot_busy && !err_busy;
+      !(lms_on_r && (rot_busy || err_busy));
   assign o_sym_req_tag = head;
   assign q_pop = (sym_r == SY_REL) || (sym_r == SY_END && !pipe_busy && pc_got_r);
   assign o_tb_rel_vld = q_pop;
