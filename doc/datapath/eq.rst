@@ -332,7 +332,7 @@ after eq has released it. The head is handled in order:
    On drop the half is released with no output. A schedule without entries
    (the reset bank) gets no estimate beat and no W, so its symbols are
    requested without them. Their walk visits no entry, makes no output and
-   needs no phase, and the half is released as in step 6, two clocks after
+   needs no phase, and the half is released as in step 7, two clocks after
    the go.
 3. On go the walk visits entries 0 to i_sc_count-1 once. The pilot outputs of
    entries 0 to i_sc_pilots-1 go to pilot as they are made, and the data outputs
