@@ -31,9 +31,12 @@ module fgr_eq_lms
     input  logic        [          5:0] i_ent_sh,
     input  logic                        i_ent_half,
     input  logic        [  ENTRY_W-1:0] i_ent_entry,
+    input  logic                        i_ent_last,
+    input  logic                        i_ent_pent,
     input  logic                        i_err_vld,
     input  logic                        i_err_hi,
     input  logic                        i_err_end,
+    input  logic        [  ENTRY_W+1:0] i_err_route,
     input  grad_t                       i_err_g,
     input  grad_t                       i_err_gi,
     output logic                        o_w_we,
@@ -42,18 +45,19 @@ module fgr_eq_lms
     output logic                        o_sh_we,
     output logic        [     E_AW-1:0] o_sh_addr,
     output logic        [          5:0] o_sh_wdata,
-    output logic        [     DLY_AW:0] o_obs_count,
-    output logic        [   ENT_CW-1:0] o_ent_count,
+    output logic        [    ENTRY_W:0] o_done_count,
+    output logic                        o_sym_done,
     output logic                        o_busy
 );
 
   // FORMATS
   localparam int WORD_W = 4 * 2 * COEF_W;
   localparam int DLY_W = WORD_W + W_AW + 4 * B_W;
-  localparam int ENT_W = 5 + 6 + 1 + ENTRY_W;
+  localparam int ENT_W = 5 + 6 + 1 + ENTRY_W + 2;
   localparam int ERR_REC_W = 4 * 2 * GRAD_W;
-  localparam int ERR_DEPTH = 64;
+  localparam int ERR_DEPTH = ENT_DEPTH;  // never more records than queued entries
   localparam int ERR_CW = $clog2(ERR_DEPTH + 1);
+  localparam logic [DLY_AW-1:0] DLY_LAST = DLY_AW'(DLY_DEPTH - 1);
   localparam int D_W = GRAD_W + OBS_W + 1;  // exact sum of two products
 
   typedef logic signed [OBS_W-1:0] obs_t;
@@ -74,6 +78,8 @@ module fgr_eq_lms
     logic [5:0]         sh;
     logic               half;  // halve W and lower SH by one
     logic [ENTRY_W-1:0] entry;
+    logic               last;  // last entry of its symbol
+    logic               pent;  // pilot entry, whose record comes from the pilot stream
   } ent_t;
 
   typedef struct packed {
@@ -124,8 +130,12 @@ module fgr_eq_lms
       dly_rd_r <= '0;
       dly_count_r <= '0;
     end else begin
-      dly_wr_r <= dly_wr_r + DLY_AW'(i_obs_vld);
-      dly_rd_r <= dly_rd_r + DLY_AW'(dly_read);
+      if (i_obs_vld) begin
+        dly_wr_r <= (dly_wr_r == DLY_LAST) ? '0 : dly_wr_r + 1'b1;
+      end
+      if (dly_read) begin
+        dly_rd_r <= (dly_rd_r == DLY_LAST) ? '0 : dly_rd_r + 1'b1;
+      end
       dly_count_r <= dly_count_r + (DLY_AW + 1)'(i_obs_vld) - (DLY_AW + 1)'(dly_read);
     end
   end
@@ -135,6 +145,7 @@ module fgr_eq_lms
   logic [ENT_W-1:0]  ent_rdata;
   logic              ent_full;
   logic              ent_empty;
+  logic [ENT_CW-1:0] ent_count;
   ent_t              ent_head;
 
   fgr_fifo #(
@@ -144,25 +155,75 @@ module fgr_eq_lms
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (i_ent_vld),
-      .i_wdata({i_ent_m, i_ent_sh, i_ent_half, i_ent_entry}),
+      .i_wdata({i_ent_m, i_ent_sh, i_ent_half, i_ent_entry, i_ent_last, i_ent_pent}),
       .i_pop  (ent_pop),
       .o_rdata(ent_rdata),
       .o_full (ent_full),
       .o_empty(ent_empty),
-      .o_count(o_ent_count)
+      .o_count(ent_count)
   );
 
   assign ent_head = ent_rdata;
 
   // ERROR ASSEMBLY
-  // The errors of an entry arrive low tone first, and the last one carries the end flag.
-  grad_t    lo_g_r;
-  grad_t    lo_gi_r;
-  logic     lo_set_r;
-  logic     rec_push;
-  err_rec_t rec_in;
+  // Data tones come first and the pilots of an updating symbol after them, each stream in
+  // schedule order with the low tone first and the last tone of the entry marked. The data
+  // tone of a pilot entry waits as a part record, which the pilots of that entry complete.
+  typedef struct packed {
+    logic [ENTRY_W-1:0] entry;
+    logic               hi;
+    grad_t              g;
+    grad_t              gi;
+  } part_t;
 
-  assign rec_push = i_err_vld && i_err_end;
+  localparam int PART_W = $bits(part_t);
+
+  logic               err_pilot;
+  logic               err_pent;
+  logic [ENTRY_W-1:0] err_entry;
+  logic               part_push;
+  logic               part_pop;
+  logic [PART_W-1:0]  part_rdata;
+  logic               part_full;
+  logic               part_empty;
+  logic [ENT_CW-1:0]  part_count;
+  part_t              part_head;
+  logic               part_hit;
+  logic               asm_vld;
+  grad_t              lo_g_r;
+  grad_t              lo_gi_r;
+  logic               lo_set_r;
+  logic               rec_push;
+  logic               pil_push;
+  logic               dat_push;
+  err_rec_t           rec_in;
+
+  assign err_pilot = i_err_route[ENTRY_W+1];
+  assign err_pent = i_err_route[ENTRY_W];
+  assign err_entry = i_err_route[ENTRY_W-1:0];
+  assign part_push = i_err_vld && !err_pilot && err_pent;
+  assign asm_vld = i_err_vld && !part_push;
+  assign rec_push = asm_vld && i_err_end;
+  assign pil_push = rec_push && err_pilot;
+  assign dat_push = rec_push && !err_pilot;
+  assign part_head = part_rdata;
+  assign part_hit = err_pilot && !part_empty && (part_head.entry == err_entry);
+  assign part_pop = pil_push && part_hit;
+
+  fgr_fifo #(
+      .WIDTH(PART_W),
+      .DEPTH(ENT_DEPTH)
+  ) u_part (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (part_push),
+      .i_wdata({err_entry, i_err_hi, i_err_g, i_err_gi}),
+      .i_pop  (part_pop),
+      .o_rdata(part_rdata),
+      .o_full (part_full),
+      .o_empty(part_empty),
+      .o_count(part_count)
+  );
 
   always_comb begin
     rec_in = '0;
@@ -175,6 +236,13 @@ module fgr_eq_lms
       rec_in.g0 = i_err_g;
       rec_in.g0i = i_err_gi;
     end
+    if (part_hit && part_head.hi) begin
+      rec_in.g1 = part_head.g;
+      rec_in.g1i = part_head.gi;
+    end else if (part_hit) begin
+      rec_in.g0 = part_head.g;
+      rec_in.g0i = part_head.gi;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -182,12 +250,34 @@ module fgr_eq_lms
       lo_g_r <= '0;
       lo_gi_r <= '0;
       lo_set_r <= 1'b0;
-    end else if (i_err_vld) begin
+    end else if (asm_vld) begin
       lo_g_r <= i_err_g;
       lo_gi_r <= i_err_gi;
       lo_set_r <= !i_err_end && !i_err_hi;
     end
   end
+
+  // records of pilot entries and of the others
+  logic                 pil_pop;
+  logic [ERR_REC_W-1:0] pil_rdata;
+  logic                 pil_full;
+  logic                 pil_empty;
+  logic [   ERR_CW-1:0] pil_count;
+
+  fgr_fifo #(
+      .WIDTH(ERR_REC_W),
+      .DEPTH(ERR_DEPTH)
+  ) u_err_pilot (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (pil_push),
+      .i_wdata(rec_in),
+      .i_pop  (pil_pop),
+      .o_rdata(pil_rdata),
+      .o_full (pil_full),
+      .o_empty(pil_empty),
+      .o_count(pil_count)
+  );
 
   logic                 err_pop;
   logic [ERR_REC_W-1:0] err_rdata;
@@ -201,7 +291,7 @@ module fgr_eq_lms
   ) u_err (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (rec_push),
+      .i_push (dat_push),
       .i_wdata(rec_in),
       .i_pop  (err_pop),
       .o_rdata(err_rdata),
@@ -221,6 +311,7 @@ module fgr_eq_lms
   logic [3:0]         cur_k_r;
   logic signed [7:0]  cur_t_r;
   logic               cur_half_r;
+  logic               cur_last_r;
   logic               last_read;
   logic               start;
   logic [3:0]         head_k;
@@ -228,9 +319,11 @@ module fgr_eq_lms
 
   assign dly_read = run_r && (gap_r == '0);
   assign last_read = dly_read && (chain_r == i_chain_count - 1'b1);
-  assign start = !ent_empty && !err_empty && (!run_r || last_read);
+  assign start = !ent_empty && (ent_head.pent ? !pil_empty : !err_empty) &&
+      (!run_r || last_read);
   assign ent_pop = start;
-  assign err_pop = start;
+  assign err_pop = start && !ent_head.pent;
+  assign pil_pop = start && ent_head.pent;
   assign head_k = (ent_head.m > 5'd7) ? 4'(ent_head.m - 5'd7) : 4'd0;
   assign head_t = 8'(signed'({4'd0, i_mu})) + 8'(signed'({2'd0, ent_head.m, 1'b0})) -
       8'(signed'({4'd0, head_k})) - 8'(signed'({2'd0, ent_head.sh})) - 8'sd5;
@@ -244,14 +337,16 @@ module fgr_eq_lms
       cur_k_r <= '0;
       cur_t_r <= '0;
       cur_half_r <= 1'b0;
+      cur_last_r <= 1'b0;
     end else begin
       if (start) begin
         run_r <= 1'b1;
         chain_r <= '0;
-        cur_err_r <= err_rdata;
+        cur_err_r <= ent_head.pent ? pil_rdata : err_rdata;
         cur_k_r <= head_k;
         cur_t_r <= head_t;
         cur_half_r <= ent_head.half;
+        cur_last_r <= ent_head.last;
       end else if (last_read) begin
         run_r <= 1'b0;
       end else if (dly_read) begin
@@ -287,8 +382,10 @@ module fgr_eq_lms
   logic [3:0]         u1_k_r;
   logic signed [7:0]  u1_t_r;
   logic               u1_half_r;
+  logic [1:0]         u1_done_r;  // last chain of its entry, last entry of its symbol
   logic               u2_vld_r;
   logic               u2_half_r;
+  logic [1:0]         u2_done_r;
   err_rec_t           u2_err_r;
   logic [3:0]         u2_k_r;
   logic signed [7:0]  u2_t_r;
@@ -301,8 +398,10 @@ module fgr_eq_lms
       u1_k_r <= '0;
       u1_t_r <= '0;
       u1_half_r <= 1'b0;
+      u1_done_r <= '0;
       u2_vld_r <= 1'b0;
       u2_half_r <= 1'b0;
+      u2_done_r <= '0;
       u2_err_r <= '0;
       u2_k_r <= '0;
       u2_t_r <= '0;
@@ -313,8 +412,10 @@ module fgr_eq_lms
       u1_k_r <= cur_k_r;
       u1_t_r <= cur_t_r;
       u1_half_r <= cur_half_r;
+      u1_done_r <= {last_read && cur_last_r, last_read};
       u2_vld_r <= u1_vld_r;
       u2_half_r <= u1_half_r;
+      u2_done_r <= u1_done_r;
       u2_err_r <= u1_err_r;
       u2_k_r <= u1_k_r;
       u2_t_r <= u1_t_r;
@@ -371,6 +472,7 @@ module fgr_eq_lms
   logic [W_AW-1:0]    u3_addr_r;
   logic signed [7:0]  u3_t_r;
   logic               u3_half_r;
+  logic [1:0]         u3_done_r;
   obs_pre_t           x0;  // conj(v0)
   obs_pre_t           x1;  // v1
   grad_pre_t [3:0]    grad;  // g0, g0i, g1i, g1
@@ -381,6 +483,7 @@ module fgr_eq_lms
       u3_addr_r <= '0;
       u3_t_r <= '0;
       u3_half_r <= 1'b0;
+      u3_done_r <= '0;
       x0 <= '0;
       x1 <= '0;
       grad <= '0;
@@ -389,6 +492,7 @@ module fgr_eq_lms
       u3_addr_r <= u2_word_r.addr;
       u3_t_r <= u2_t_r;
       u3_half_r <= u2_half_r;
+      u3_done_r <= u2_done_r;
       x0 <= '{
           re: v0_re,
           diff: -(OBS_W + 2)'(v0_im) - (OBS_W + 2)'(v0_re),
@@ -429,6 +533,7 @@ module fgr_eq_lms
   logic [W_AW-1:0]    u4_addr_r;
   logic signed [7:0]  u4_t_r;
   logic               u4_half_r;
+  logic [1:0]         u4_done_r;
   prod_t [3:0]        u4_d_r;  // D22, D21, D12, D11
 
   assign prod_act = u3_vld_r || prod_busy_r;
@@ -444,6 +549,7 @@ module fgr_eq_lms
       u4_addr_r <= '0;
       u4_t_r <= '0;
       u4_half_r <= 1'b0;
+      u4_done_r <= '0;
       u4_d_r <= '0;
     end else begin
       prod_busy_r <= prod_act && !prod_end;
@@ -454,6 +560,7 @@ module fgr_eq_lms
         u4_addr_r <= u3_addr_r;
         u4_t_r <= u3_t_r;
         u4_half_r <= u3_half_r;
+        u4_done_r <= u3_done_r;
       end
       if (prod_act) begin
         for (int l = 0; l < LANES; l++) begin
@@ -524,6 +631,7 @@ module fgr_eq_lms
 
   logic              u5_vld_r;
   logic              u5_half_r;
+  logic [1:0]        u5_done_r;
   logic [W_AW-1:0]   u5_addr_r;
   step_t [7:0]       u5_step_r;
   coef_t [7:0]       u5_keep_r;  // W less its leakage
@@ -532,6 +640,7 @@ module fgr_eq_lms
     if (!i_rst_n) begin
       u5_vld_r <= 1'b0;
       u5_half_r <= 1'b0;
+      u5_done_r <= '0;
       u5_addr_r <= '0;
       u5_step_r <= '0;
       u5_keep_r <= '0;
@@ -540,6 +649,7 @@ module fgr_eq_lms
       if (u4_vld_r) begin
         u5_addr_r <= u4_addr_r;
         u5_half_r <= u4_half_r;
+        u5_done_r <= u4_done_r;
         for (int i = 0; i < 8; i++) begin
           coef_t w_old;
           w_old = u4_w_r[i*COEF_W+:COEF_W];
@@ -565,24 +675,46 @@ module fgr_eq_lms
   end
 
   // W WRITE
+  logic [1:0] w_done_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_w_we <= 1'b0;
       o_w_addr <= '0;
       o_w_wdata <= '0;
+      w_done_r <= '0;
     end else begin
       o_w_we <= u5_vld_r;
       o_w_addr <= u5_addr_r;
       o_w_wdata <= w_next;
+      w_done_r <= u5_vld_r ? u5_done_r : 2'b00;
     end
   end
 
-  assign o_obs_count = dly_count_r;
+  // ENTRIES WRITTEN
+  // Entries of the oldest symbol in the update whose every W word is written. The next symbol's
+  // walk follows this count.
+  logic [ENTRY_W:0] done_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_count_r <= '0;
+    end else if (w_done_r[1]) begin
+      done_count_r <= '0;
+    end else if (w_done_r[0]) begin
+      done_count_r <= done_count_r + 1'b1;
+    end
+  end
+
+  assign o_done_count = done_count_r;
+  assign o_sym_done = w_done_r[1];
+
   assign o_busy = !ent_empty || run_r || u1_vld_r || u2_vld_r || u3_vld_r || prod_busy_r ||
       u4_vld_r || u5_vld_r || o_w_we || o_sh_we;
 
   logic unused_ok;
-  assign unused_ok = ^{dly_unused, ent_full, err_full, err_count};
+  assign unused_ok = ^{dly_unused, ent_full, ent_count, err_full, err_count, pil_full, pil_count, part_full,
+                       part_count};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -602,12 +734,18 @@ module fgr_eq_lms
 
   a_queues :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_ent_vld && ent_full && !ent_pop) && !(rec_push && err_full && !err_pop))
+    !(i_ent_vld && ent_full && !ent_pop) && !(dat_push && err_full && !err_pop) &&
+    !(pil_push && pil_full && !pil_pop) && !(part_push && part_full))
   else $error("fgr_eq_lms: entry or error queue overflow");
 
   a_error_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_push |-> !ent_empty || i_ent_vld)
   else $error("fgr_eq_lms: error of an entry that was never read");
+
+  a_part_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pil_push && !part_empty |-> part_head.entry >= err_entry)
+  else $error("fgr_eq_lms: data error of a pilot entry left without its pilots");
 
   // -32768 is the only 16-bit value outside the bound
   a_w_bound :
