@@ -38,7 +38,8 @@ i_flush               in         one bit per slot, drops everything of that slot
 i_slip_vld, i_slip    in         move the owner slot's later windows by one sample,
                                  within the bound below
 o_tim_vld             out        timing found, o_tim = T, o_tim_slot
-o_tim_fail            out        no usable correlation peak
+o_tim_fail            out        no usable correlation peak, or after o_tim_vld the
+                                 withdrawal of that timing, with o_tim_slot
 o_win_vld, o_win      out        one symbol window
 i_rd_vld              in         ring read of fft (chain, address)
 o_rd_data             out        RING_RD_LAT = 2 clocks after i_rd_vld
@@ -56,7 +57,7 @@ next read. Port A reads for the prefix correlator use only clocks in which the c
 is not written. fft must not read the address that is being written in the same
 clock. The ring holds a sample for RING sample times, so every window and every
 prefix sample must be read within that time of its arrival. The latest timing point
-(U = L2 + 97) comes at most 247 sample times after the prefix start of training
+(U = L2 + 65) comes at most 215 sample times after the prefix start of training
 symbol 0, at N = 128, cp = 32 and backoff 0 with the third choice on the early
 window's first start, so the prefix correlation keeps within the small build's ring
 of 256.
@@ -120,29 +121,26 @@ symbol 0:
 
 - The prior P0 is the largest M(s) over the history's starts before the window, from
   L1-127 to L-64. These are 64 starts for the early window and 88 for the late one.
-- The repeat R is ``M(sp - N - cp)`` when N = 64 and cp <= 64, and 0 otherwise.
+- The repeat R is the largest of ``M(sp - N - cp - 1)``, ``M(sp - N - cp)`` and
+  ``M(sp - N - cp + 1)`` when N = 64, and 0 otherwise.
 - The energy Q(sp) is the sum of ``|a| + |b|`` over the reduced samples sp to sp+63 of
   the chains whose beat at sp+63 has ``en`` set. It is kept as a running sum per chain
   and is exact for the same starts as M.
 
 A window is clear when ``4·P0 < 5·P`` and ``R < P``. The early window is coherent
-when ``2·P > Q(sp)`` and strong when ``4·P > 3·Q(sp)``, and we call it good when it
-passes step 2, is clear and coherent, and its sp is at or after E - 8. With Pe and Pl
-the peaks of the early and the late window, the window is chosen in this order:
+when ``2·P > Q(sp)``, and we call it good when it passes step 2, is clear and
+coherent, and its sp is at or after E - 8. With Pe and Pl the peaks of the early and
+the late window, the window is chosen in this order:
 
-- the early window at once, when it is good and strong
+- the early window at once, when it is good
 - otherwise the late window, when it passes step 2 and is clear, unless the early
   window is coherent, its sp lies before the late window's first start and
-  ``9·Pe >= 8·Pl``, or the early window is good and ``Pe >= Pl``
-- otherwise the early window, when it is good, or when it passes step 2, is clear
-  and coherent and ``Pe >= Pl``
+  ``9·Pe >= 8·Pl``
+- otherwise the early window, when it passes step 2, is clear and coherent and
+  ``Pe >= Pl``
 
-The search fails when none of these holds. A peak taken after the late window (the
-second and third choices) is then held for the guard. With P the taken peak, the
-search fails when one of the next 32 starts, L2+1 to L2+32, has
-``2·M(s) >= 3·P`` at N = 64 or ``8·M(s) >= 9·P`` at N >= 128. When the late window
-is taken (the second choice), the starts up to sp + 3 are left out of this test.
-Steps 3 to 5 use L, P and sp of the taken window:
+The search fails when none of these holds. Steps 3 to 5 use L, P and sp of the taken
+window:
 
 3. The candidate f1 is the earliest s in sp - fp_window to sp with
    ``16·M(s) > fp_frac·P``. sp itself always qualifies.
@@ -150,31 +148,45 @@ Steps 3 to 5 use L, P and sp of the taken window:
    ``f = f1`` otherwise.
 5. ``T = f - backoff``.
 
+The timing is reported as soon as the window is chosen, and a guard then checks a
+set of later starts against the taken peak P. When one of them trips, the timing is
+withdrawn (see Timing result and withdrawal). The guard set and its trip level are:
+
+=====================================  ====================================  ===================
+taken window                           guard set                             trips when
+=====================================  ====================================  ===================
+early at once, N = 64                  c - 3 to c + 3 with ``c = sp + 64``   ``4·M(s) >= 5·P``
+early at once, N >= 128, cp <= 16      c - 3 to c + 3 with                   ``4·M(s) >= 5·P``
+                                       ``c = sp + 64 + cp``
+early at once, N >= 128, cp > 16       none
+late window (second choice)            L2+1 to L2+32, less the starts up     ``2·M(s) >= 3·P`` at
+                                       to sp + 3                             N = 64,
+                                                                             ``8·M(s) >= 9·P`` at
+                                                                             N >= 128
+early after the late (third choice)    L2+1 to L2+32                         as the second choice
+=====================================  ====================================  ===================
+
 A window must reach the body. When it ends before the body, the template's
 correlation with the short training can pass step 2 and is then taken for a path.
-When a CW has moved the body beyond the early window, that window holds two such
-peaks, and both lie before E - 8:
+With b the body start of a burst, the windows can hold two such partial overlaps:
 
 - The short training correlates fully only at starts whose 64 samples all lie in
-  it, and the last of those is b - cp - 64, before E - 24.
+  it, and the last of those is b - cp - 64.
 - The prefix repeats the body's last cp samples, and at N = 64 the template lined up
-  N samples before the body matches them. This gives a partial peak at b - 64,
-  before E - 24 for every b up to E+39.
+  N samples before the body matches them. This gives a partial peak at b - 64.
 
-A body at E to E+15 puts the peak at E or later, so only a window without its body
-is turned down on this test. The late window then reaches a body at up to E+39. Its
+Both lie before E - 24 for every b up to E+39, which covers a CW before the burst. A
+body at E to E+15 puts the peak at E or later, so only a window without its body is
+turned down on the E - 8 test. The late window then reaches a body at up to E+39. Its
 first start is ``E - 24 + min(cp, 16)``, so a strongest path up to 8 samples before E
 (16 at cp = 8) is still found there.
 
-We keep the early window for every burst that does not need the late one, because
-at N = 64 window 0 is overdue and the FFT of the training symbols waits for it. A
-burst whose early window is not taken at once, also for a peak that is only not
-strong, gets its timing after the late window and the guard, 56 sample times later.
-At N = 64, cp = 8 with four chains that adds 224 clocks to the first data symbols'
-latency, beyond the latency target. At high SNR a body's peak lies near Q, so the
-late path is taken only by the bursts that need it, by a CW before the burst or
-a start placed late or far early. At 6 dB and with a four-tap channel a faded body
-often stays below 3/4 of Q and takes it too.
+We take every burst from the early window that does not need the late one, because at
+N = 64 window 0 is overdue and the FFT of the training symbols waits for it. A burst
+whose early window is not good gets its timing at the late window's decision, 24
+sample times later. The early window is not required to be strong, because a
+four-tap channel shares the body's energy among its taps, and such a body often
+stays below 3/4 of Q.
 
 det does not always place A within 15 samples before the STF. It places A late after
 an AGC step in the short training, because it triggers only after the blanking (about
@@ -183,7 +195,7 @@ and at 6 dB with one chain. A trigger on noise or under a CW can place A up to a
 samples early. The tests above keep the search off the wrong peaks in these cases:
 
 - A start more than 8 samples late puts the body's peak before E - 8, so the early
-  window is turned down. When the body lies before the late window but inside the
+  window is not good. When the body lies before the late window but inside the
   history, any peak that the late window holds (a later training symbol, a sidelobe
   or data) is lower and fails the prior test. At N = 64 training symbol 1 can reach
   0.9 of the body's peak despite its cover, which the prior's margin does not catch,
@@ -191,36 +203,53 @@ samples early. The tests above keep the search off the wrong peaks in these case
   the late window out. The early window is taken as the third choice when it holds
   the body itself, and otherwise the search fails.
 - At N = 64 the history reaches one symbol back, so the repeat test turns down a peak
-  that the start one symbol earlier matches or exceeds. This holds for a later
+  that a start one symbol earlier matches or exceeds. This holds for a later
   training symbol whose predecessor correlates at least as well with the template,
-  also when the predecessor lies beyond the prior's starts.
-- A start placed far early leaves the body beyond the early window, and the early
-  window then holds only partial overlaps of the template with the short training,
-  the prefix and the body. They reached 0.71 of Q at about 37 dB, while a body's peak
-  lies near Q there, so an early window that is not strong waits for the late one. A
-  good early peak that is not strong still keeps the late window out unless the late
-  peak is higher, and it is taken as the third choice whenever the late window is
-  not, so a faded body is not given up for data after it.
+  also when the predecessor lies beyond the prior's starts. The repeat takes three
+  starts because the peak of a later training symbol need not lie exactly N + cp
+  starts after the body's own peak. Noise and a four-tap channel move either peak by
+  a start, and a single start one before the body's peak can read as little as 0.11
+  of it.
+- A start placed 56 or more samples early can put the partial overlap at b - 64 in
+  the early window at or after E - 8, and one placed 56 + cp or more samples early
+  the overlap at b - cp - 64. Such a window is good when the overlap passes step 2
+  and is coherent, and it is taken at once. The body's own peak then lies 64 or
+  64 + cp starts after sp, and the early guard looks for it there, 3 starts either
+  side for the spread of a four-tap channel and for noise. At N = 64 the second
+  place is exactly where training symbol 1 of a true body lies, which can reach
+  1.47 of the body's peak at 6 dB, so only the first place is checked there. An
+  overlap at b - cp - 64 at N = 64 is therefore taken, but it needs A at least 64
+  samples early, beyond what det gives on noise or under a CW. For cp > 16 it needs A
+  at least 72 samples early, and the guard is left out so that its last start stays
+  within G (below).
 - When the body lies in the late window, its peak is higher than the partial
   overlaps and is taken there. When it lies beyond the late window, both windows hold
   only partial overlaps, and their peak can pass steps 1 and 2 and be clear. The
-  guard then sees the body's own peak among the next 32 starts, which cover a
-  strongest path up to E + 71 + min(cp, 16), and the search fails. Coherence does not
-  tell these peaks apart, because at 6 dB a faded body's peak reached only 0.30 of Q.
-  The margin of the guard is wider at N = 64 because training symbol 1 of a start
-  placed late falls among its starts, and there the guard's starts reached 1.47 of
-  the body's peak at 6 dB. At larger N the guard's starts after a body hold only
-  data. In make test BUILD=small TEST=detect_6db PLUSARGS="+bursts=1500
-  +max_cycles=20000000" with the test's N set to 128 (a change that the test does not
-  keep), the 97 bursts that took the late window saw at most 0.70 of their peak there.
-  In make test BUILD=small TEST=timing_early_cw_strong a body beyond the late window
-  under a CW 4 dB below the burst reached only 1.24 times a sidelobe that the late
-  window had taken, so the margin there is 1.125.
+  late guard then sees the body's own peak among the next 32 starts, which cover a
+  strongest path up to E + 71 + min(cp, 16), and the timing is withdrawn. Coherence
+  does not tell these peaks apart, because at 6 dB a faded body's peak reached only
+  0.30 of Q. The margin of the late guard is wider at N = 64 because training
+  symbol 1 of a start placed late falls among its starts, and there the guard's
+  starts reached 1.47 of the body's peak at 6 dB. At larger N the guard's starts
+  after a body hold only data. In make test BUILD=small TEST=detect_6db
+  PLUSARGS="+bursts=1500 +max_cycles=20000000" with the test's N set to 128 (a change
+  that the test does not keep), the 97 bursts that took the late window saw at most
+  0.70 of their peak there. In make test BUILD=small TEST=timing_early_cw_strong a
+  body beyond the late window under a CW 4 dB below the burst reached only 1.24 times
+  a sidelobe that the late window had taken, so the margin there is 1.125.
 - When the body's first path lies at the end of the late window and a stronger path
-  just beyond it, the late peak is that first path. The guard leaves out the three
-  starts after sp so that the stronger path does not turn the body down. No partial
-  overlap lies within three starts before a body, and the nearest one seen lay 11
-  starts before it.
+  just beyond it, the late peak is that first path. The late guard leaves out the
+  three starts after sp so that the stronger path does not withdraw the body. No
+  partial overlap lies within three starts before a body, and the nearest one seen
+  lay 11 starts before it.
+
+The early guard's starts after a true body hold the body's own sidelobes at N = 64
+(the template against the end of training symbol 0 and the prefix of symbol 1) and
+data-like sidelobes at larger N. Training symbol 1's first path lies at
+``sp + N + cp - d`` for a first path d samples ahead of the strongest, and it falls
+among the early guard's starts at N = 64 only for d >= cp - 3, 5 or more at cp = 8.
+The trip level of 5/4 lies below the body's peak over a far-early overlap, which
+reached 1.41 at about 37 dB (overlaps up to 0.71 of Q against a body near Q).
 
 The short training's own metric sets the margins of both tests. In make test
 BUILD=small TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000" (6 dB, one
@@ -233,19 +262,23 @@ therefore cost a burst its timing, because the short training before the step is
 then stronger than the body, and a saturated run there does the same
 (full_scale_run in Results).
 
-The search can still take a wrong peak in four cases:
+The search can still take a wrong peak in these cases:
 
-- A partial overlap reaches 3/4 of Q in the early window, or exceeds a faded body's
-  own peak in both windows. The highest overlap seen at about 37 dB was 0.71 of Q,
-  and at 6 dB one burst of 2,000 was taken this way (Results).
-- A is placed so early that the body's strongest path lies beyond the guard, more
-  than ``71 + min(cp, 16)`` samples early.
-- The body lies beyond the late window, and its peak stays below the guard's margin
-  over the taken peak (1.5 at N = 64, 1.125 at larger N).
+- A partial overlap exceeds a faded body's own peak in the window that holds the
+  body, or a far-early overlap is taken at once and the body's peak stays below 5/4
+  of it in the early guard's starts. At 6 dB one burst of 2,000 was taken this way
+  (Results).
+- A is placed so early that the body's strongest path lies beyond the guards, more
+  than ``71 + min(cp, 16)`` samples early, or the overlap at b - cp - 64 is taken at
+  N = 64 (A at least 64 samples early).
+- The body lies beyond the late window, and its peak stays below the late guard's
+  margin over the taken peak (1.5 at N = 64, 1.125 at larger N).
 - A is placed so late that the body lies before the history, more than
   ``112 - min(cp, 16)`` samples late, which needs a long STF and a trigger late in
   it. A later training symbol in the windows is then turned down only by the repeat
   test, and so only at N = 64.
+- At 6 dB training symbol 1 can exceed the body's peak (up to 1.47 times), and the
+  repeat test then does not turn it down when the body lies before the early window.
 
 TIM_RATIO is lower for N >= 128 because the template then covers only part of the
 body. Away from the peak the metric is that of random data rather than of the
@@ -268,14 +301,36 @@ Firmware should therefore set backoff to at least the delay spread it expects
 between the first and the strongest path, plus one, because on a flat channel the
 search now and then lands one sample late. fp_window may exceed cp.
 
-From here on L is the last start that the search reads. It is L1 when the early
-window is taken at once, L2 + 32 when a peak is held for the guard, and L2 when the
-search fails after the late window without a peak. M(L) is produced 2 clocks after
-the end of sample time L+63. o_tim_vld (with o_tim = T and o_tim_slot) or o_tim_fail
-pulses exactly 8 clocks after the end of sample time L+63. With four clocks per
-sample time that is no later than the end of ``U = L + 65``, and U is used below as
-the time at which the timing is known. An early window that is not taken at once
-gives no pulse.
+Timing result and withdrawal
+----------------------------
+
+From here on L is the last start of the window that decides the search. It is L1
+when the early window is taken at once, and L2 otherwise. M(L) is produced 2 clocks
+after the end of sample time L+63. o_tim_vld (with o_tim = T and o_tim_slot) or
+o_tim_fail pulses exactly 8 clocks after the end of sample time L+63. With four
+clocks per sample that is no later than the end of ``U = L + 65``, and U is used
+below as the time at which the timing is known. An early window that is not taken at
+once gives no pulse.
+
+The guard of a search starts with its o_tim_vld. Let s be the first start of the
+guard set whose metric trips. The timing is then withdrawn: o_tim_fail pulses with
+o_tim_slot set to the slot, in the clock 4 clocks after the end of sample time s+63,
+or in the clock after o_tim_vld when that is later. When the next search's o_tim_vld
+or o_tim_fail falls in that clock, the withdrawal follows in the next clock. The
+latest guard start is sp + 83 of an early take at N >= 128 with cp = 16 and sp = L1,
+so a withdrawal comes at most G = 83 sample times after o_tim_vld. A search gives at
+most one withdrawal, and none without its o_tim_vld. A guard ends without a withdrawal when no start of its set
+trips, and it is dropped without one when i_flush[slot], or i_acq_vld for its slot,
+comes in any clock before the withdrawal. The guard uses the metric as it is
+produced and not the history, so it runs on while ctl starts the next search for the
+other slot.
+
+The withdrawal acts on the slot's windows, prefix correlations and commit exactly as
+i_flush[slot] in the clock of the withdrawal would. With T within cp of sp, as step 4
+keeps it when backoff < cp, the withdrawal comes before the window of data
+symbol 0 is taken when n_train >= 2 or N >= 128. With one training symbol at N = 64
+data symbol 0 can end before the early guard's last start (sp + 67) or the late
+guard's (L2 + 32), so some data windows can have been emitted.
 
 P, sp, ΣM, P0, R, Q(sp) and the last path l (see Prefix correlation) of both windows
 are formed while their metrics arrive, and only step 3 reads the history afterwards.
@@ -284,16 +339,15 @@ i_acq_vld must therefore come no later than the clock before M(L1-63) is produce
 next sample end. ctl starts a search at the qualification, about 80 sample times
 after A, while L1-63 is at least A+96. The history is frozen from the clock after
 M(L1) is produced while the early window is decided, and from the clock after M(L2)
-is produced when the late window is searched. A turned-down early window releases it
-after 3 clocks, when step 3 has read it and before the next sample end can come, so
-nothing is dropped, and its f and l are kept for the third choice. A window that
-ends the search holds it for 5 clocks, and the values produced meanwhile are dropped, so two
-searches must end at least 128 sample times apart. The guard takes its starts from
-the metric as it is produced and does not need the history, which runs on from the
-end of the hold. A new i_acq_vld replaces a search in progress without a
-result, and a flush of the slot ends it without a result. Step 4 needs backoff < cp.
-The reset value of backoff is 8, so cp = 8 with that backoff is legal and runs
-without the hold.
+is produced when the late window is searched. An early window that is not taken
+releases it after 3 clocks, when step 3 has read it and before the next sample end
+can come, so nothing is dropped, and its f and l are kept for the third choice. A
+window that ends the search holds it for 5 clocks, and the values produced meanwhile
+are dropped, so two searches must end at least 128 sample times apart. The history
+runs on from the end of the hold. A new i_acq_vld replaces a search in progress
+without a result, and a flush of the slot ends it without a result. Step 4 needs
+backoff < cp. The reset value of backoff is 8, so cp = 8 with that backoff is legal
+and runs without the hold.
 
 Symbol windows
 --------------
@@ -335,7 +389,8 @@ widened to 16-sample block boundaries, never narrowed, and never beyond u. Beats
 the sample time after u are not included, even when some of them have arrived by
 clock k. The window's start must lie within 63 blocks (1008 sample times) of u.
 
-A slot emits n_train + n_sym windows and then stops. i_flush[slot] stops it at once.
+A slot emits n_train + n_sym windows and then stops. i_flush[slot] and a withdrawal of
+the slot's timing stop it at once.
 
 Slip
 ----
@@ -417,12 +472,11 @@ per clock in the large build and one every four clocks in the small build, which
 the rate at which the stream delivers samples. This gives two cases:
 
 - The timing is known before the first tail sample P_t+N+D ends. This holds for
-  every t > 1, for t = 1 unless N = 64 and the timing came after the guard, and in
-  practice for t = 0 when N >= 256, or N = 128 with the early window taken at once.
+  every t > 0, and in practice for t = 0 when N >= 256, or N = 128 with the early
+  window taken at once.
   o_cpc_vld then pulses at most 10 clocks after the end of sample time e_t.
 - Otherwise (training symbol 0 at N = 64, or at N = 128 once the early window was
-  not taken at once, and training symbol 1 at N = 64 after the guard) the pairs that
-  have already arrived are worked off at that rate, and o_cpc_vld pulses at most
+  not taken at once) the pairs that have already arrived are worked off at that rate, and o_cpc_vld pulses at most
   ``4·(cp - D) + 8`` clocks after o_tim_vld or after the previous symbol's
   o_cpc_vld, whichever is later. Because o_tim_vld comes no later than the end of U,
   this is before the commit even when ``q = R``.
@@ -450,7 +504,8 @@ Ownership, flush and reset
 --------------------------
 
 The owner slot follows i_load and is used for slips only. i_flush[slot] ends the
-slot's search, windows, prefix correlations and commit within one clock. Reset
+slot's search, guard, windows, prefix correlations and commit within one clock, and a
+withdrawal ends the windows, prefix correlations and commit in the same way. Reset
 clears every search, window generator and correlation. The metric history and the
 correlator's delay lines keep their contents (see Template correlation). The rings
 are not cleared, so fft must read only windows that sync has announced.
