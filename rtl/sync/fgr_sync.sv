@@ -146,6 +146,7 @@ module fgr_sync
   // TIMING SEARCH
   logic              tim_vld;
   logic              tim_fail;
+  logic              tim_withdraw;
   logic [SLOT_W-1:0] tim_slot;
   logic [SIDX_W-1:0] tim;
   logic [SIDX_W-1:0] tim_end;
@@ -154,28 +155,38 @@ module fgr_sync
   fgr_sync_xcorr #(
       .NUM_CHAINS(NUM_CHAINS)
   ) u_xcorr (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cfg       (cfg_r),
-      .i_template  (template_r),
-      .i_cs_vld    (i_cs_vld),
-      .i_cs        (i_cs),
-      .i_acq_vld   (i_acq_vld),
-      .i_acq_slot  (i_acq.slot),
-      .i_acq_start (i_acq_start),
-      .i_flush     (i_flush),
-      .o_tim_vld   (tim_vld),
-      .o_tim_fail  (tim_fail),
-      .o_tim_slot  (tim_slot),
-      .o_tim       (tim),
-      .o_tim_end   (tim_end),
-      .o_tim_spread(tim_spread)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (cfg_r),
+      .i_template    (template_r),
+      .i_cs_vld      (i_cs_vld),
+      .i_cs          (i_cs),
+      .i_acq_vld     (i_acq_vld),
+      .i_acq_slot    (i_acq.slot),
+      .i_acq_start   (i_acq_start),
+      .i_flush       (i_flush),
+      .o_tim_vld     (tim_vld),
+      .o_tim_fail    (tim_fail),
+      .o_tim_withdraw(tim_withdraw),
+      .o_tim_slot    (tim_slot),
+      .o_tim         (tim),
+      .o_tim_end     (tim_end),
+      .o_tim_spread  (tim_spread)
   );
 
   assign o_tim_vld  = tim_vld;
   assign o_tim_fail = tim_fail;
   assign o_tim_slot = tim_slot;
   assign o_tim      = tim;
+
+  // A withdrawn timing stops the slot's windows, prefix correlations and commit as a
+  // flush does.
+  logic [NUM_SLOTS-1:0] flush;
+
+  always_comb begin
+    flush = i_flush;
+    if (tim_withdraw) flush[tim_slot] = 1'b1;
+  end
 
   // SLOT STATE
   logic        [NUM_SLOTS-1:0]               plan_vld_r;
@@ -378,7 +389,7 @@ module fgr_sync
           cpc_skip_r[s] <= cpc_skip;
           ready_calc_r[s] <= 1'b1;
         end
-        if (i_flush[s]) begin
+        if (flush[s]) begin
           plan_vld_r[s]   <= 1'b0;
           win_act_r[s]    <= 1'b0;
           cpc_act_r[s]    <= 1'b0;
@@ -397,7 +408,7 @@ module fgr_sync
   assign cpc_replan     = i_acq_vld && i_acq.slot == cpc_busy_slot;
   assign cpc_start      = |cpc_take;
   assign cpc_start_slot = cpc_take[1];
-  assign cpc_abort      = cpc_busy && (i_flush[cpc_busy_slot] || cpc_replan);
+  assign cpc_abort      = cpc_busy && (flush[cpc_busy_slot] || cpc_replan);
   assign commit_slot    = !commit_fire[0];
 
   fgr_sync_cpc #(
@@ -420,7 +431,7 @@ module fgr_sync
       .i_rd_data    (ring_a_data),
       .i_commit     (|commit_fire),
       .i_commit_slot(commit_slot),
-      .i_flush      (i_flush),
+      .i_flush      (flush),
       .o_busy       (cpc_busy),
       .o_busy_slot  (cpc_busy_slot),
       .o_cpc_vld    (o_cpc_vld),
@@ -462,7 +473,7 @@ module fgr_sync
       .i_cs      (i_cs),
       .i_se      (se_r),
       .i_end_blk (se_u_r[9:4]),
-      .i_flush   (i_flush),
+      .i_flush   (flush),
       .i_take    (|win_take),
       .i_take_win(take_win),
       .i_take_blk(take_start[9:4]),

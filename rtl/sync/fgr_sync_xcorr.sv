@@ -19,6 +19,7 @@ module fgr_sync_xcorr
 
     output logic              o_tim_vld,
     output logic              o_tim_fail,
+    output logic              o_tim_withdraw,  // o_tim_fail withdraws a reported timing
     output logic [SLOT_W-1:0] o_tim_slot,
     output logic [SIDX_W-1:0] o_tim,
     output logic [SIDX_W-1:0] o_tim_end,    // sample time U of the result
@@ -53,7 +54,8 @@ module fgr_sync_xcorr
   localparam logic [SIDX_W-1:0] LATE_MARGIN = 39;  // latest expected body start, 15, plus 24
   localparam logic [SIDX_W-1:0] EARLY_SHIFT = 24;  // late window end less early window end
   localparam int REPEAT_BASE = 63;  // history index of M(s - 64) when M(s) arrives
-  localparam logic [SIDX_W-1:0] GUARD_LEN = 32;  // starts after the late window
+  localparam int CP_MIN = 8;
+  localparam int CP_MAX_64 = 16;  // N/4 at N = 64
   localparam logic [CNT_W:0] GUARD_SKIP = 3;  // starts after a late peak left out
 
   typedef logic signed [U_W-1:0] pair_t;
@@ -67,11 +69,10 @@ module fgr_sync_xcorr
     logic [U_W-2:0] v_hi;
   } tap_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     S_IDLE,
     S_WAIT,
     S_CALC,
-    S_GUARD,
     S_FAIL
   } state_e;
 
@@ -236,31 +237,55 @@ module fgr_sync_xcorr
     // Beats of one chain are at least four clocks apart, so the 63 older taps of the
     // next start are summed two groups a clock while the line still holds them, and
     // only the newest tap is added when its beat has been shifted in.
-    logic  [       2:0] step_r;  // second to fourth clock after a beat
-    logic  [       1:0] phase;
+    // The turn of each group pair has its own registered select, one per half, so
+    // that no shared select fans out over all the tap muxes.
+    logic  [       1:0]      step_r;  // second and third clock after a beat
+    logic  [       3:0][1:0] turn_r;  // group pair p, half h sums in this clock
     part_t [GROUPS-1:0] held_re_r;
     part_t [GROUPS-1:0] held_im_r;
     term_t              newest;
 
-    assign phase  = step_r[2] ? 2'd3 : step_r[1] ? 2'd2 : step_r[0] ? 2'd1 : 2'd0;
     assign newest = tap_term(line_r[0][0], i_template[2*(TAPS-1)+:2]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         step_r    <= '0;
+        turn_r    <= '0;
         held_re_r <= '0;
         held_im_r <= '0;
       end else begin
-        step_r <= {step_r[1:0], b_vld_r};
-        if (b_vld_r || |step_r) begin
+        step_r <= {step_r[0], b_vld_r};
+        turn_r <= {{2{step_r[1]}}, {2{step_r[0]}}, {2{b_vld_r}}, {2{i_cs_vld}}};
+
           // before the shift, line entry 62 - t holds sample s + t of the next start
           for (int h = 0; h < 2; h++) begin
-            int    g;
+          tap_t  [7:0]      taps;
+          logic  [7:0][1:0] signs;
             term_t sum;
-            g = 2 * int'(phase) + h;
-            sum = group_sum(line_r[0], i_template, g, TAPS - 2);
-            held_re_r[g] <= sum.re;
-            held_im_r[g] <= sum.im;
+          taps  = '0;
+          signs = '0;
+          for (int p = 0; p < 4; p++) begin
+            for (int k = 0; k < 8; k++) begin
+              int t;
+              t = 16 * p + 8 * h + k;
+              if (t <= TAPS - 2 && turn_r[p][h]) begin
+                taps[k]  = taps[k] | line_r[0][TAPS-2-t];
+                signs[k] = signs[k] | i_template[2*t+:2];
+              end
+            end
+          end
+          sum = '0;
+          for (int k = 0; k < 8; k++) begin
+            term_t term;
+            term   = tap_term(taps[k], signs[k]);
+            sum.re = sum.re + term.re;
+            sum.im = sum.im + term.im;
+          end
+          for (int p = 0; p < 4; p++) begin
+            if (turn_r[p][h]) begin
+              held_re_r[2*p+h] <= sum.re;
+              held_im_r[2*p+h] <= sum.im;
+            end
           end
         end
       end
@@ -379,6 +404,7 @@ module fgr_sync_xcorr
   logic                 frozen_r;
   logic                 metric_evt;
   state_e               state_r;
+  logic    [       4:0] calc_r;  // one-hot stage marker of a window decision
   logic    [SIDX_W-1:0] expect_r;  // L, the last start of the late window
   logic    [SLOT_W-1:0] slot_r;
   logic                 started_r;  // M(L-63) has been taken
@@ -435,7 +461,7 @@ module fgr_sync_xcorr
   logic                 early_first_r;
   metric_t              win_value_r;
   metric_t              win_prior_r;  // M(s - 64) for the start s of win_value_r
-  metric_t              win_repeat_r;  // M(s - N - cp) at N = 64, otherwise 0
+  metric_t              win_repeat_r;  // largest M(s - N - cp ± 1) at N = 64, otherwise 0
   metric_t              win_energy_r;  // Q(s)
   metric_t              repeat_value;
   logic    [SPAN_W-1:0] span_r;  // position of win_value_r in the span
@@ -483,14 +509,26 @@ module fgr_sync_xcorr
   end
 
   // At N = 64 the history reaches one symbol back, so a peak can be compared with the
-  // metric N + cp starts before it. A longer symbol leaves the history.
+  // metrics N + cp - 1 to N + cp + 1 starts before it. A longer symbol leaves the
+  // history. The span takes three starts because the peaks of two training symbols
+  // can lie one start further or closer apart than a symbol.
   always_comb begin
-    repeat_value = '0;
-    for (int j = REPEAT_BASE; j < HIST; j++) begin
-      if (i_cfg.fft_log2 == 4'd6 && int'(i_cfg.cp) == j - REPEAT_BASE) begin
-        repeat_value = hist_r[j];
+    metric_t near_value;
+    metric_t mid_value;
+    metric_t far_value;
+    near_value = '0;
+    mid_value  = '0;
+    far_value  = '0;
+    for (int c = CP_MIN; c <= CP_MAX_64; c++) begin
+      if (int'(i_cfg.cp) == c) begin
+        near_value = hist_r[REPEAT_BASE+c-1];
+        mid_value  = hist_r[REPEAT_BASE+c];
+        far_value  = hist_r[REPEAT_BASE+c+1];
       end
     end
+    repeat_value = near_value > mid_value ? near_value : mid_value;
+    repeat_value = far_value > repeat_value ? far_value : repeat_value;
+    if (i_cfg.fft_log2 != 4'd6) repeat_value = '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -601,8 +639,6 @@ module fgr_sync_xcorr
   logic                          clear_now;
   logic                          early_clear;
   logic                          early_coherent;
-  logic                          early_strong;
-  logic                          early_good;
   logic                          early_take;
   logic                          early_rules;  // the early peak rules out the late window
   logic                          late_ok;
@@ -642,30 +678,22 @@ module fgr_sync_xcorr
   assign clear_now   = is_clear(sel_peak, sel_prior, sel_repeat);
   assign early_clear = is_clear(early_peak_r, early_prior_r, early_repeat_r);
 
-  // The early window is taken at once only when its peak is at E - 8 or later and
-  // reaches 3/4 of Q. A start that det places far early leaves only partial overlaps of
-  // the template in the window, and they reach up to about 0.7 of Q at high SNR, so such
-  // a window waits for the late one.
+  // The early window is taken at once when its peak is at E - 8 or later and coherent.
+  // A far-early start can put a partial overlap there, and the guard withdraws it.
   assign early_coherent = {early_peak_r, 1'b0} > {1'b0, early_energy_r};
-  assign early_strong = {early_peak_r, 2'b0} > {1'b0, early_energy_r, 1'b0} + {2'b0, early_energy_r};
-  assign early_good = early_pass_r && early_clear && early_coherent
-                    && early_peak_pos_r >= EARLY_POS_MIN - CNT_W'(spread);
-  assign early_take = pass_now && clear_now && early_strong
+  assign early_take = pass_now && clear_now && early_coherent
                     && early_peak_pos_r >= EARLY_POS_MIN - CNT_W'(spread);
 
   // A coherent early peak before the late window's first start and of at least 8/9 of the
   // late one keeps the late window out. At N = 64 a later training symbol can reach 0.9
   // of the body's peak despite its cover.
-  // A good early peak below 3/4 of Q also keeps the late window out unless the late peak
-  // is higher, so that data after a faded body does not win.
-  // After the late window a good early peak stands in, and any other early peak only when
-  // it is clear, coherent and at least as high as the late one, so that it never wins with
-  // the short training over a body too weak to pass.
+  // After the late window the early peak stands in only when it is clear, coherent and
+  // at least as high as the late one, so that it never wins with the short training over
+  // a body too weak to pass.
   assign early_rules = late_r && early_coherent && {1'b0, early_peak_pos_r} < LATE_FIRST
                      && {4'b0, early_peak_r} + {1'b0, early_peak_r, 3'b0} >= {1'b0, peak_r, 3'b0};
-  assign late_ok     = pass_r && clear_r && !early_rules && !(early_good && early_peak_r >= peak_r);
-  assign fallback_ok = early_good
-                     || (early_pass_r && early_clear && early_coherent && early_peak_r >= peak_r);
+  assign late_ok = pass_r && clear_r && !early_rules;
+  assign fallback_ok = early_pass_r && early_clear && early_coherent && early_peak_r >= peak_r;
 
   always_comb begin
     for (int j = 0; j < HALF; j++) begin
@@ -722,63 +750,135 @@ module fgr_sync_xcorr
   end
 
   // GUARD
-  // A peak taken after the late window is held while the next GUARD_LEN starts arrive.
-  // When det places A far early the body can lie beyond the late window, which then
-  // holds only partial overlaps, and the body's own peak among these starts turns the
-  // search down. The margin is 1.5 at N = 64, where training symbol 1 of a late start
-  // falls among them, and 1.125 otherwise.
+  // The taken peak is reported at once, and the guard then compares a set of later
+  // starts with it and withdraws the timing when one trips. After an early take the set
+  // runs from the end of the body's own spread, sp + min(cp, 16) + 1, up to training
+  // symbol 1 (sp + N + cp - 4 at N = 64, sp + 83 otherwise), where the body of a
+  // far-early start lies behind a partial overlap. After the late window it is L2 + 1 to
+  // L2 + 32, collected from M(L2) on, before the window is decided.
   // A late peak at the window's end can be the body's first path with a stronger path
   // just beyond L2, so the starts up to sp + GUARD_SKIP are left out when the late window
   // is taken. No partial overlap lies that close before a body.
   localparam int GUARD_W = METRIC_W + 4;
+  localparam int GOFF_W = 7;
+  localparam logic [GOFF_W-1:0] LATE_GUARD_LEN = 32;
+  localparam logic [GOFF_W-1:0] EARLY_GUARD_LAST = 83;  // sp + 83 at N >= 128
+  localparam logic [GOFF_W-1:0] EARLY_GUARD_LAST_64 = 60;  // plus cp, sp + N + cp - 4
 
-  logic                  guard_evt;
-  logic                  guard_end;
-  logic                  guard_over;
-  logic    [ SIDX_W-1:0] guard_diff;
-  logic    [  CNT_W-1:0] guard_offset;  // s - L2 of the arriving start
-  logic                  guard_near;
-  logic                  guard_late_r;  // the late window was taken
-  metric_t               guard_far_r;  // largest M after sp + GUARD_SKIP
-  metric_t               guard_sel;
-  logic    [        4:0] guard_step_r;  // one-hot stage marker after the guard's last start
+  logic                  guard_run_r;  // starts of the set still to come
+  logic                  guard_act_r;  // timing reported, a withdrawal can follow
+  logic                  guard_far_on_r;  // the late window was taken
+  logic    [ SLOT_W-1:0] guard_slot_r;
+  logic    [ SIDX_W-1:0] guard_base_r;  // sample end before the set's first start
+  logic    [ GOFF_W-1:0] guard_len_r;
+  logic    [        1:0] guard_shift_r;  // M is scaled by 2 << guard_shift_r
+  logic    [GUARD_W-1:0] guard_limit_r;
   metric_t               guard_max_r;
-  metric_t               guard_peak_r;  // the taken peak P
-  logic    [ SIDX_W-1:0] guard_tim_r;
-  logic    [        6:0] guard_spread_r;
+  metric_t               guard_far_r;  // largest M after sp + GUARD_SKIP
+  logic    [ SIDX_W-1:0] guard_diff;
+  logic    [ GOFF_W-1:0] guard_offset;
+  logic                  guard_in;
+  logic                  guard_near;
+  metric_t               guard_sel;
   logic    [GUARD_W-1:0] guard_scaled;
-  logic    [GUARD_W-1:0] guard_limit;
+  logic                  guard_over;
+  logic                  guard_kill;
+  logic                  guard_withdraw;
+  logic                  search_done;  // the search reports in the next clock
+  logic                  late_arm;
+  logic                  early_arm;
+  logic    [ SIDX_W-1:0] early_base;
+  logic    [ GOFF_W-1:0] early_len;
+  metric_t               taken_peak;
+  logic    [GUARD_W-1:0] late_limit;
 
-  // metrics of the starts L2+1 to L2+GUARD_LEN
-  assign guard_diff   = m_sidx_r - (expect_r + SEARCH_END + GUARD_LEN);
-  assign guard_evt    = m_vld_r && m_last_r && late_r && !freeze_now
-                      && (state_r == S_CALC || state_r == S_GUARD)
-                      && (guard_diff[SIDX_W-1] || guard_diff == '0);
-  assign guard_end    = m_vld_r && m_last_r && state_r == S_GUARD && !guard_diff[SIDX_W-1]
-                      && guard_step_r == '0;
-  assign guard_offset = CNT_W'(m_sidx_r - expect_r - SEARCH_END);
+  assign guard_diff = m_sidx_r - guard_base_r;
+  assign guard_offset = guard_diff[GOFF_W-1:0];
+  assign guard_in     = guard_run_r && m_vld_r && m_last_r && guard_diff[SIDX_W-1:GOFF_W] == '0
+                      && guard_offset != '0 && guard_offset <= guard_len_r;
   assign guard_near   = {1'b0, guard_offset} + (CNT_W + 1)'(TAPS - 1)
                      <= {1'b0, peak_pos_r} + GUARD_SKIP;
-  assign guard_sel    = guard_late_r ? guard_far_r : guard_max_r;
+  assign guard_sel = guard_far_on_r ? guard_far_r : guard_max_r;
+  assign guard_scaled = GUARD_W'({guard_sel, 1'b0}) << guard_shift_r;
+  assign guard_over = guard_scaled >= guard_limit_r;
+  assign guard_kill = i_flush[guard_slot_r] || (i_acq_vld && i_acq_slot == guard_slot_r);
+  assign guard_withdraw = guard_act_r && guard_over && !search_done && !guard_kill;
 
-  // 2·M >= 3·P at N = 64, 8·M >= 9·P otherwise
-  assign guard_scaled = (i_cfg.fft_log2 == 4'd6) ? {3'b0, guard_sel, 1'b0}
-                                                 : {1'b0, guard_sel, 3'b0};
-  assign guard_limit  = (i_cfg.fft_log2 == 4'd6)
-                      ? {4'b0, guard_peak_r} + {3'b0, guard_peak_r, 1'b0}
-                      : {4'b0, guard_peak_r} + {1'b0, guard_peak_r, 3'b0};
-  assign guard_over   = guard_scaled >= guard_limit;
+  // 2·M >= 3·P at N = 64, 8·M >= 9·P otherwise, 4·M >= 5·P after an early take
+  assign taken_peak = late_ok ? peak_r : early_peak_r;
+  assign late_limit = (i_cfg.fft_log2 == 4'd6)
+                    ? {4'b0, taken_peak} + {3'b0, taken_peak, 1'b0}
+                    : {4'b0, taken_peak} + {1'b0, taken_peak, 3'b0};
+  assign late_arm = state_r == S_CALC && calc_r[4] && late_r && (late_ok || fallback_ok);
+  assign early_arm = state_r == S_CALC && calc_r[4] && !late_r;
+  assign early_base = early_end + SIDX_W'(early_peak_pos_r) + SIDX_W'(spread);
+  assign early_len  = ((i_cfg.fft_log2 == 4'd6) ? EARLY_GUARD_LAST_64 + GOFF_W'(i_cfg.cp)
+                                                : EARLY_GUARD_LAST) - GOFF_W'(spread);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      guard_run_r    <= 1'b0;
+      guard_act_r    <= 1'b0;
+      guard_far_on_r <= 1'b0;
+      guard_slot_r   <= '0;
+      guard_base_r   <= '0;
+      guard_len_r    <= '0;
+      guard_shift_r  <= '0;
+      guard_limit_r  <= '0;
       guard_max_r <= '0;
       guard_far_r <= '0;
-    end else if (freeze_now) begin
-      guard_max_r <= '0;
-      guard_far_r <= '0;
-    end else if (guard_evt) begin
+    end else begin
+      // starts of the set
+      if (guard_in) begin
       if (macc_nxt > guard_max_r) guard_max_r <= macc_nxt;
       if (!guard_near && macc_nxt > guard_far_r) guard_far_r <= macc_nxt;
+        if (guard_offset == guard_len_r) guard_run_r <= 1'b0;
+      end
+
+      // withdrawal, or the end of the set without one
+      if (guard_withdraw || (guard_act_r && !guard_run_r && !guard_over) || guard_kill) begin
+        guard_act_r <= 1'b0;
+        guard_run_r <= 1'b0;
+      end
+
+      // a new search before the late window is decided drops its collection
+      if (!guard_act_r && (i_acq_vld || (state_r != S_IDLE && i_flush[slot_r]))) begin
+        guard_run_r <= 1'b0;
+      end
+
+      // late window complete
+      if (freeze_now && late_r && !i_acq_vld) begin
+        guard_run_r  <= 1'b1;
+        guard_act_r  <= 1'b0;
+        guard_slot_r <= slot_r;
+        guard_base_r <= expect_r + SEARCH_END;
+        guard_len_r  <= LATE_GUARD_LEN;
+        guard_max_r  <= '0;
+        guard_far_r  <= '0;
+      end
+
+      if (state_r == S_CALC && calc_r[4] && late_r && !(late_ok || fallback_ok)) begin
+        guard_run_r <= 1'b0;
+      end
+      if (late_arm) begin
+        guard_act_r    <= 1'b1;
+        guard_far_on_r <= late_ok;
+        guard_shift_r  <= (i_cfg.fft_log2 == 4'd6) ? 2'd0 : 2'd2;
+        guard_limit_r  <= late_limit;
+      end
+
+      if (early_arm) begin
+        guard_run_r    <= 1'b1;
+        guard_act_r    <= 1'b1;
+        guard_far_on_r <= 1'b0;
+        guard_slot_r   <= slot_r;
+        guard_base_r   <= early_base;
+        guard_len_r    <= early_len;
+        guard_shift_r  <= 2'd1;
+        guard_limit_r  <= {4'b0, early_peak_r} + {2'b0, early_peak_r, 2'b0};
+        guard_max_r    <= '0;
+        guard_far_r    <= '0;
+      end
     end
   end
 
@@ -787,10 +887,10 @@ module fgr_sync_xcorr
   logic [SIDX_W-1:0] se_u_r;
   logic [SIDX_W-1:0] late_diff;
   logic [SIDX_W-1:0] start_diff;
-  logic [       4:0] calc_r;  // one-hot stage marker
   logic [SIDX_W-1:0] expect_nxt;
 
   assign older_turn = calc_r[1];
+  assign search_done = (state_r == S_CALC && calc_r[4]) || (state_r == S_FAIL && se_r);
 
   // Each window ends min(cp, 16) samples after the latest body start it expects, E + 15
   // for the early window and E + 39 for the late one. The late window is needed when a
@@ -826,13 +926,9 @@ module fgr_sync_xcorr
       early_first_idx_r <= '0;
       early_last_idx_r  <= '0;
       calc_r            <= '0;
-      guard_step_r      <= '0;
-      guard_peak_r      <= '0;
-      guard_late_r      <= 1'b0;
-      guard_tim_r       <= '0;
-      guard_spread_r    <= '0;
       o_tim_vld         <= 1'b0;
       o_tim_fail        <= 1'b0;
+      o_tim_withdraw    <= 1'b0;
       o_tim_slot        <= '0;
       o_tim             <= '0;
       o_tim_end         <= '0;
@@ -840,8 +936,8 @@ module fgr_sync_xcorr
     end else begin
       o_tim_vld    <= 1'b0;
       o_tim_fail   <= 1'b0;
+      o_tim_withdraw <= 1'b0;
       calc_r       <= {calc_r[3:0], freeze_now};
-      guard_step_r <= {guard_step_r[3:0], guard_end};
 
       case (state_r)
         S_WAIT: begin
@@ -877,35 +973,20 @@ module fgr_sync_xcorr
           end
           if (calc_r[4] && late_r) begin
             frozen_r     <= 1'b0;
-            guard_late_r <= late_ok;
-            if (late_ok) begin
-              guard_peak_r   <= peak_r;
-              guard_tim_r    <= window_end - SIDX_W'(first_idx_r) - SIDX_W'(i_cfg.backoff);
-              guard_spread_r <= 7'(first_idx_r - last_idx_r);
-            end else begin
-              guard_peak_r   <= early_peak_r;
-              guard_tim_r    <= early_end - SIDX_W'(early_first_idx_r) - SIDX_W'(i_cfg.backoff);
-              guard_spread_r <= 7'(early_first_idx_r - early_last_idx_r);
-            end
-            if (late_ok || fallback_ok) begin
-              state_r <= S_GUARD;
-            end else begin
-              o_tim_fail <= 1'b1;
               o_tim_slot <= slot_r;
               o_tim_end  <= window_end + RESULT_END;
               state_r    <= S_IDLE;
+            if (late_ok) begin
+              o_tim_vld    <= 1'b1;
+              o_tim        <= window_end - SIDX_W'(first_idx_r) - SIDX_W'(i_cfg.backoff);
+              o_tim_spread <= 7'(first_idx_r - last_idx_r);
+            end else if (fallback_ok) begin
+              o_tim_vld    <= 1'b1;
+              o_tim        <= early_end - SIDX_W'(early_first_idx_r) - SIDX_W'(i_cfg.backoff);
+              o_tim_spread <= 7'(early_first_idx_r - early_last_idx_r);
+            end else begin
+              o_tim_fail <= 1'b1;
             end
-          end
-        end
-        S_GUARD: begin
-          if (guard_step_r[4]) begin
-            o_tim_vld    <= !guard_over;
-            o_tim_fail   <= guard_over;
-            o_tim_slot   <= slot_r;
-            o_tim        <= guard_tim_r;
-            o_tim_spread <= guard_spread_r;
-            o_tim_end    <= window_end + GUARD_LEN + RESULT_END;
-            state_r      <= S_IDLE;
           end
         end
         S_FAIL: begin
@@ -921,6 +1002,13 @@ module fgr_sync_xcorr
         default: begin
         end
       endcase
+
+      // withdrawal of a reported timing, never in a clock of a search result
+      if (guard_withdraw) begin
+        o_tim_fail     <= 1'b1;
+        o_tim_withdraw <= 1'b1;
+        o_tim_slot     <= guard_slot_r;
+      end
 
       if (state_r != S_IDLE && i_flush[slot_r]) begin
         state_r  <= S_IDLE;
@@ -971,17 +1059,35 @@ module fgr_sync_xcorr
       p_vld_r |-> p_energy_r <= ENERGY_W'(TAPS * 1022))
   else $error("fgr_sync_xcorr: sample energy out of range");
 
-  a_guard_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(guard_step_r))
-  else $error("fgr_sync_xcorr: guard ended twice");
-
   a_guard_far_within :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) guard_far_r <= guard_max_r)
   else $error("fgr_sync_xcorr: guard maximum after the late peak above the whole maximum");
 
-  a_guard_after_late :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == S_GUARD |-> late_r)
-  else $error("fgr_sync_xcorr: guard without the late window");
+  a_guard_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_arm || early_arm |-> !guard_act_r)
+  else $error("fgr_sync_xcorr: timing reported while the guard of the previous one runs");
+
+  // every withdrawal follows a timing of its slot, and at most one per timing
+  logic [1:0] reported_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reported_r <= '0;
+    end else begin
+      for (int t = 0; t < 2; t++) begin
+        if ((o_tim_withdraw && int'(o_tim_slot) == t) || i_flush[t]
+            || (i_acq_vld && int'(i_acq_slot) == t)) begin
+          reported_r[t] <= 1'b0;
+        end
+        if (o_tim_vld && int'(o_tim_slot) == t) reported_r[t] <= 1'b1;
+      end
+    end
+  end
+
+  a_withdraw_after_timing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tim_withdraw |-> o_tim_fail && reported_r[o_tim_slot])
+  else $error("fgr_sync_xcorr: withdrawal without a timing of its slot");
 
   a_freeze_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(frozen_r) |-> ##[1:8] !frozen_r)

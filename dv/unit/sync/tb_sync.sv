@@ -184,6 +184,8 @@ module tb_sync
   bit peak_tie;  // equal peaks in the late window
   bit late_tie;  // equal peaks in the late window, which is taken
   bit guard_copy;  // a stronger copy of the template beyond the late window
+  bit repeat_offset;  // training symbol 1 peaks one start later than a symbol after the body
+  int spread_taken;  // early windows taken at once below 3/4 of Q
 
   // recorded events
   int tim_count;
@@ -191,6 +193,9 @@ module tb_sync
   int tim_ok;
   int tim_cycle;
   int tim_slot_seen;
+  int withdraw_count;
+  int withdraw_cycle;
+  int withdraw_slot;
   logic [127:0][19:0] hist_seen;  // metric history at the result, M(L - j) in entry j
   int win_count;
   fgr_win_t win_seen[64];
@@ -457,7 +462,12 @@ module tb_sync
     end
     // the history as the last window searched left it, before the guard moves it on
     if (rst_n && u_dut.u_xcorr.calc_r[4]) hist_seen = u_dut.u_xcorr.hist_r;
-    if (rst_n && tim_fail) begin
+    // a failure after a timing of the case withdraws it
+    if (rst_n && tim_fail && tim_ok == 1) begin
+      withdraw_count++;
+      withdraw_cycle = cycle;
+      withdraw_slot  = int'(tim_slot);
+    end else if (rst_n && tim_fail) begin
       tim_count++;
       tim_ok = 0;
       tim_cycle = cycle;
@@ -571,7 +581,7 @@ module tb_sync
   endfunction
 
   // A peak is clear of the prior starts from first to the start before its window, with a
-  // margin of 1.25, and at N = 64 of the start one symbol earlier.
+  // margin of 1.25, and at N = 64 of the three starts around one symbol earlier.
   function automatic bit peak_clear(int first, int last, int peak, int sp);
     int prior;
     int repeat_at;
@@ -579,7 +589,12 @@ module tb_sync
     for (int s = first; s <= last - 64; s++) begin
       if (metric(s) > prior) prior = metric(s);
     end
-    repeat_at = (n_fft == 64 && n_cp <= 64) ? metric(sp - n_fft - n_cp) : 0;
+    repeat_at = 0;
+    if (n_fft == 64) begin
+      for (int s = sp - n_fft - n_cp - 1; s <= sp - n_fft - n_cp + 1; s++) begin
+        if (metric(s) > repeat_at) repeat_at = metric(s);
+      end
+    end
     return 4 * prior < 5 * peak && repeat_at < peak;
   endfunction
 
@@ -695,10 +710,10 @@ module tb_sync
     bit early_pass;
     bit early_clear;
     bit early_coherent;
-    bit early_good;
     bit fallback;
-    bit guarded;
-    int guard_max;
+    int withdraw_start;
+    int withdraw_exp;
+    int stop_cycle;
     int result_start;
     int u_tim;
     bit pass_exp;
@@ -843,6 +858,34 @@ module tb_sync
       end
     end
 
+    if (repeat_offset) begin
+      // Training symbol 0 at the body start b as two paths, the template's signs at +-4096
+      // from b and at +-2048 from b + 1, and training symbol 1 at b + 80 with +-2048 from
+      // b + 80 and +-3800 from b + 81, so that its peak lies one start later than a symbol
+      // after the body's. Zeros lie between and around them. With A 35 samples late the
+      // body lies among the late window's prior starts, and training symbol 1 reaches 0.92
+      // of its peak in the late window, which the prior test allows. M(sp - N - cp) is the
+      // weaker path of the body, so only the three starts of the repeat turn it down.
+      int copy_at [4];
+      int copy_amp[4];
+      copy_at  = '{body_start, body_start + 1, body_start + 80, body_start + 81};
+      copy_amp = '{4096, 2048, 2048, 3800};
+      for (int n = body_start - 200; n < body_start + 250; n++) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          raw_re[n][c] = 0;
+          raw_im[n][c] = 0;
+          for (int k = 0; k < 4; k++) begin
+            int t;
+            t = n - copy_at[k];
+            if (t >= 0 && t < 64) begin
+              raw_re[n][c] += template_taps[2*t] ? -copy_amp[k] : copy_amp[k];
+              raw_im[n][c] += template_taps[2*t+1] ? -copy_amp[k] : copy_amp[k];
+            end
+          end
+        end
+      end
+    end
+
     // Reset, then stream. The source of sync's stream changes only in reset, because
     // the switch would otherwise put two beats less than four clocks apart.
     run = 1'b0;
@@ -854,6 +897,9 @@ module tb_sync
     rst_n <= 1'b1;
     sidx = 0;
     tim_count = 0;
+    tim_ok = -1;
+    withdraw_count = 0;
+    withdraw_cycle = -1;
     win_count = 0;
     cpc_count = 0;
     read_errors = 0;
@@ -927,12 +973,15 @@ module tb_sync
     pass_exp = 256 * longint'(peak) > (log2n == 6 ? 12 : 11) * longint'(total);
     early_clear = peak_clear(early_last - 127, early_last, peak, sp);
     early_coherent = 2 * peak > energy(sp);
-    early_good = pass_exp && early_clear && early_coherent && sp >= e - 8;
-    early_exp = early_good && 4 * peak > 3 * energy(sp);
+    early_exp = pass_exp && early_clear && early_coherent && sp >= e - 8;
+    if (early_exp && 4 * peak <= 3 * energy(sp)) begin
+      spread_taken++;
+      $display("MEASURE %s_early_below_3_4_of_q %0.2f of Q, taken at once", label,
+               real'(peak) / energy(sp));
+    end
 
     last_start = early_last;
     fallback   = 1'b0;
-    guarded    = 1'b0;
     if (!early_exp) begin
       early_peak  = peak;
       early_sp    = sp;
@@ -940,15 +989,12 @@ module tb_sync
       early_pass  = pass_exp;
       last_start  = early_last + 24;
       window_peak(last_start, peak, sp, total);
-      pass_exp = 256 * longint'(peak) > (log2n == 6 ? 12 : 11) * longint'(total)
-          && peak_clear(early_last - 127, last_start, peak, sp)
-          && !(early_coherent && early_sp < last_start - 63 && 9 * early_peak >= 8 * peak)
-          && !(early_good && early_peak >= peak);
+      pass_exp = 256 * longint'(peak) > (log2n == 6 ? 12 : 11) * longint'(total) &&
+          peak_clear(early_last - 127, last_start, peak, sp) &&
+          !(early_coherent && early_sp < last_start - 63 && 9 * early_peak >= 8 * peak);
       late_taken++;
-      // a good early window stands in for the late one, and a clear, passing and coherent
-      // one when its peak is as high
-      if (!pass_exp && (early_good || (early_pass && early_clear && early_coherent
-                                       && early_peak >= peak))) begin
+      // a clear, passing and coherent early window stands in when its peak is as high
+      if (!pass_exp && early_pass && early_clear && early_coherent && early_peak >= peak) begin
         peak       = early_peak;
         sp         = early_sp;
         total      = early_total;
@@ -956,21 +1002,36 @@ module tb_sync
         fallback   = 1'b1;
         fallback_taken++;
       end
-      // the next 32 starts must stay below 1.5 times the peak at N = 64 and 1.125 otherwise,
-      // leaving out the three after a late peak
-      guarded   = pass_exp;
-      guard_max = 0;
-      for (int s = last_start + 1; s <= last_start + 32; s++) begin
-        if (!fallback && s <= sp + 3) continue;
-        if (metric(s) > guard_max) guard_max = metric(s);
-      end
-      if (pass_exp && (log2n == 6 ? 2 * guard_max >= 3 * peak : 8 * guard_max >= 9 * peak)) begin
-        pass_exp = 1'b0;
-        $display("MEASURE %s_guard %0d, %0.2f of the peak", label, guard_max,
-                 real'(guard_max) / peak);
-      end
     end
-    result_start = (early_exp || !guarded) ? last_start : last_start + 32;
+    result_start = last_start;
+    if (acq_at > early_last) pass_exp = 1'b0;
+
+    // guard after the report: sp + min(cp, 16) + 1 to sp + N + cp - 4 at N = 64 and to
+    // sp + 83 otherwise after an early take at 5/4, the 32 starts after L2 otherwise at 3/2
+    // or 9/8, leaving out the three after a late peak
+    withdraw_start = -1;
+    if (pass_exp && early_exp) begin
+      int guard_last;
+      guard_last = log2n == 6 ? sp + n_fft + cp - 4 : sp + 83;
+      for (int s = sp + (cp < 16 ? cp : 16) + 1; s <= guard_last && withdraw_start < 0; s++) begin
+        if (4 * longint'(metric(s)) >= 5 * longint'(peak)) withdraw_start = s;
+      end
+    end else if (pass_exp && !early_exp) begin
+      for (int s = last_start + 1; s <= last_start + 32 && withdraw_start < 0; s++) begin
+        if (!fallback && s <= sp + 3) continue;
+        if (log2n == 6 ? 2 * metric(s) >= 3 * peak : 8 * metric(s) >= 9 * peak) withdraw_start = s;
+      end
+      end
+    withdraw_exp = -1;
+    if (withdraw_start >= 0) begin
+      withdraw_exp = se_cycle[withdraw_start+63] + 4;
+      if (withdraw_exp < se_cycle[result_start+63] + 9)
+        withdraw_exp = se_cycle[result_start+63] + 9;
+      $display(
+          "MEASURE %s_withdrawn at start %0d from sp, %0.2f of the peak, %0d clocks after the timing",
+          label, withdraw_start - sp, real'(metric(withdraw_start)) / peak,
+          withdraw_exp - se_cycle[result_start+63] - 8);
+    end
     fp = sp;
     for (int s = sp - fp_window; s <= sp; s++) begin
       if (16 * metric(s) > fp_frac * peak) begin
@@ -989,9 +1050,6 @@ module tb_sync
     end
     t_exp = fp - backoff;
     u_tim = result_start + 65;
-    if (acq_at > early_last) begin
-      pass_exp = 1'b0;
-    end
     if (peak_tie) begin
       int ties;
       ties = 0;
@@ -1038,12 +1096,35 @@ module tb_sync
 
     if (tim_count != 1) fail($sformatf("%s: %0d timing results", label, tim_count));
 
+    // withdrawal, which then stops the slot as a flush in its clock does
+    stop_cycle = flush_cycle;
+    if (withdraw_exp >= 0 && (stop_cycle < 0 || withdraw_exp < stop_cycle))
+      stop_cycle = withdraw_exp;
+    if (withdraw_count != (withdraw_exp >= 0 ? 1 : 0)) begin
+      fail($sformatf("%s: %0d withdrawals, model %0d", label, withdraw_count, withdraw_exp >= 0));
+    end else if (withdraw_exp >= 0 && (withdraw_cycle != withdraw_exp || withdraw_slot != slot)) begin
+      fail($sformatf(
+           "%s: withdrawal at clock %0d slot %0d, model %0d",
+           label,
+           withdraw_cycle,
+           withdraw_slot,
+           withdraw_exp
+           ));
+    end
+
     // every metric that the search could read, frozen while the result is computed
     if (acq_at <= early_last) begin
       for (int j = 0; j < 128; j++) begin
         if (int'(hist_seen[j]) != metric(last_start - j)) begin
-          fail($sformatf("%s: metric of start %0d is %0d, model %0d", label, last_start - j,
-                         hist_seen[j], metric(last_start - j)));
+          fail($sformatf(
+               "%s: metric of start %0d is %0d, model %0d",
+               label,
+               last_start - j,
+               hist_seen[j],
+               metric(
+                   last_start - j
+               )
+               ));
           break;
         end
       end
@@ -1071,9 +1152,10 @@ module tb_sync
       into_prefix_max = (body_start - t_exp > into_prefix_max) ? body_start - t_exp : into_prefix_max;
       sweep_cases++;
     end
-    // peak_tie, late_tie and guard_copy put their own sequence over the body, so T has no
-    // prefix to lie in
-    if (!peak_tie && !late_tie && !guard_copy && (t_exp <= body_start - cp || t_exp > body_start)) begin
+    // peak_tie, late_tie, guard_copy and repeat_offset put their own sequence over the
+    // body, and a withdrawn timing has no prefix to lie in
+    if (!peak_tie && !late_tie && !guard_copy && !repeat_offset && withdraw_exp < 0
+        && (t_exp <= body_start - cp || t_exp > body_start)) begin
       fail($sformatf(
            "%s: timing point %0d outside the prefix of the body at %0d", label, t_exp, body_start));
     end
@@ -1089,7 +1171,7 @@ module tb_sync
         shift = slip_shift(slip_cycles, c, slip_late);
         c = emit_cycle(t_exp + shift + s * sym_len + n_fft - 1, c_prev);
       end
-      if (flush_cycle >= 0 && c > flush_cycle - 2 && expect_wins == ntrain + nsym) begin
+      if (stop_cycle >= 0 && c > stop_cycle - 2 && expect_wins == ntrain + nsym) begin
         expect_wins = s;
       end
       c_prev = c;
@@ -1136,7 +1218,7 @@ module tb_sync
       end else if (s == 0) begin
         $display("MEASURE %s_win0_delay %0d clocks (%0.2f sample times)", label, delay,
                  delay / 4.0);
-      end else if (slip_cycle < 0 && flush_cycle < 0) begin
+      end else if (slip_cycle < 0 && stop_cycle < 0) begin
         $display("MEASURE %s_win%0d_delay %0d clocks", label, s, delay);
       end
 
@@ -1162,23 +1244,23 @@ module tb_sync
       end
     end
     if (slip_cycle >= 0) $display("MEASURE %s_slip_applied %0d", label, shift);
-    if (flush_cycle >= 0) begin
+    if (stop_cycle >= 0) begin
       // nothing of the slot after the clock that follows the flush
       int in_time;
       in_time = 0;
       for (int i = 0; i < cpc_count && i < 16; i++) begin
-        if (cpc_cycle[i] <= flush_cycle + 1) begin
+        if (cpc_cycle[i] <= stop_cycle + 1) begin
           in_time++;
         end else begin
           fail($sformatf(
                "%s: o_cpc_vld with index %0d came %0d clocks after the flush",
                label,
                cpc_idx_seen[i],
-               cpc_cycle[i] - flush_cycle
+               cpc_cycle[i] - stop_cycle
                ));
         end
       end
-      $display("MEASURE %s_windows_before_flush %0d prefix_results_before_flush %0d", label,
+      $display("MEASURE %s_windows_before_stop %0d prefix_results_before_stop %0d", label,
                win_count, in_time);
       if (cpc_count > 16) fail($sformatf("%s: %0d prefix correlations", label, cpc_count));
     end else if (read_errors != 0 || reads_done != win_count * n_fft * NUM_CHAINS) begin
@@ -1195,14 +1277,14 @@ module tb_sync
       q    = -1;
       skip = lp - fp > cp / 4 ? lp - fp : cp / 4;
       if (skip > cp - 4) skip = cp - 4;
-      $display("MEASURE %s_prefix_skip %0d first_path_offset %0d last_path_offset %0d", label, skip,
-               fp - body_start, lp - body_start);
+      $display("MEASURE %s_prefix_skip %0d first_path_offset %0d last_path_offset %0d", label,
+               skip, fp - body_start, lp - body_start);
       for (int t = 0; t < ntrain; t++) begin
         longint re;
         longint im;
         int p;
         fgr_corr_t exp_c;
-        if (flush_cycle >= 0 && (t >= cpc_count || cpc_cycle[t] > flush_cycle + 1)) break;
+        if (stop_cycle >= 0 && (t >= cpc_count || cpc_cycle[t] > stop_cycle + 1)) break;
         p  = t_exp + backoff - cp + t * sym_len;
         re = 0;
         im = 0;
@@ -1251,7 +1333,7 @@ module tb_sync
                    cp - skip);
         end
       end
-      if (flush_cycle >= 0) return;
+      if (stop_cycle >= 0) return;
       last_end = t_exp + backoff + (ntrain - 1) * sym_len + n_fft - 1;
       ready = (last_end > u_tim ? last_end : u_tim) + ntrain * cp + 2;
       for (int u = ntrain; u < ntrain + nsym && q < 0; u++) begin
@@ -1373,6 +1455,8 @@ module tb_sync
     peak_tie   = 1'b0;
     late_tie   = 1'b0;
     guard_copy = 1'b0;
+    repeat_offset = 1'b0;
+    spread_taken = 0;
     for (int i = 0; i < 3; i++) rd_pend[i] = 1'b0;
     repeat (5) @(posedge clk);
 
@@ -1440,12 +1524,12 @@ module tb_sync
     // PREFIX SKIP
     // Paths 10 samples apart at cp = 16 put l - f above the floor of 4, with either path the
     // strongest. Paths 14 apart reach the limit of 12 and a single path the floor.
-    run_case(6, 16, 2, 4, 1, 1'b1, 505, "paths_first_strongest", -1, 0, 1'b1, -1, 100.0e3, 1'b1,
-             -1, 1'b0, 1, PATHS_FIRST);
-    run_case(6, 16, 2, 4, 1, 1'b1, 505, "paths_later_strongest", -1, 0, 1'b1, -1, 100.0e3, 1'b1,
-             -1, 1'b0, 1, PATHS_LATER);
-    run_case(6, 16, 2, 4, 1, 1'b1, 505, "paths_single", -1, 0, 1'b1, -1, 100.0e3, 1'b1, -1, 1'b0,
-             1, PATHS_SINGLE);
+    run_case(6, 16, 2, 4, 1, 1'b1, 505, "paths_first_strongest", -1, 0, 1'b1, -1, 100.0e3, 1'b1, -1,
+             1'b0, 1, PATHS_FIRST);
+    run_case(6, 16, 2, 4, 1, 1'b1, 505, "paths_later_strongest", -1, 0, 1'b1, -1, 100.0e3, 1'b1, -1,
+             1'b0, 1, PATHS_LATER);
+    run_case(6, 16, 2, 4, 1, 1'b1, 505, "paths_single", -1, 0, 1'b1, -1, 100.0e3, 1'b1, -1, 1'b0, 1,
+             PATHS_SINGLE);
     run_case(6, 16, 2, 3, 0, 1'b1, 505, "paths_wide", -1, 0, 1'b1, -1, 0.0, 1'b0, -1, 1'b0, 1,
              PATHS_WIDE);
     run_case(6, 8, 2, 3, 0, 1'b1, 505, "paths_first_strongest_cp8", -1, 0, 1'b1, -1, 0.0, 1'b0, -1,
@@ -1524,14 +1608,20 @@ module tb_sync
       void'($urandom(seed * 7919 + log2n * 100000 + cp * 1000 + acq_early + 500));
       kind = acq_early <= -64 ? "mid" : acq_early < 0 ? "late" : "early";
       acq_at = (480 - acq_early < 505) ? 480 - acq_early : 505;
-      run_case(log2n, cp, 2, 3, i % 2, 1'b1, acq_at, $sformatf(
-               "off_start_n%0d_cp%0d_%s%0d", 1 << log2n, cp, kind,
-               acq_early < 0 ? -acq_early : acq_early));
-      if (tim_ok != 0 && (tim_value <= body_start - cp || tim_value > body_start)) begin
-        fail($sformatf("off_start %0d: T %0d outside the prefix of the body at %0d", i, tim_value,
-                       body_start));
+      run_case(
+          log2n, cp, 2, 3, i % 2, 1'b1, acq_at, $sformatf(
+          "off_start_n%0d_cp%0d_%s%0d", 1 << log2n, cp, kind, acq_early < 0 ? -acq_early : acq_early
+          ));
+      if (tim_ok != 0 && withdraw_count == 0
+          && (tim_value <= body_start - cp || tim_value > body_start)) begin
+        fail($sformatf(
+             "off_start %0d: T %0d outside the prefix of the body at %0d", i, tim_value, body_start
+             ));
       end
-      if (tim_ok != 0) begin
+      if (tim_ok != 0 && withdraw_count != 0) begin
+        $display("MEASURE off_start_n%0d_cp%0d_%s withdrawn, T %0d from the body", 1 << log2n, cp,
+                 kind, tim_value - body_start);
+      end else if (tim_ok != 0) begin
         $display("MEASURE off_start_n%0d_cp%0d_%s T %0d from the body", 1 << log2n, cp, kind,
                  tim_value - body_start);
       end else begin
@@ -1556,7 +1646,9 @@ module tb_sync
       guard_copy = 1'b1;
       run_case(7, 8, 2, 3, 0, 1'b1, 480 - acq_early, "guard_copy");
       guard_copy = 1'b0;
-      if (tim_ok != 0) fail($sformatf("guard_copy: T %0d from the weaker copy", tim_value));
+      if (tim_ok != 0 && withdraw_count == 0) begin
+        fail($sformatf("guard_copy: T %0d from the weaker copy", tim_value));
+      end
     end
 
     // START FAR EARLY
@@ -1575,11 +1667,16 @@ module tb_sync
       void'($urandom(far_list[i][3] * 7919 + log2n * 100000 + cp * 1000 + acq_early + 500));
       run_case(log2n, cp, 2, 3, i % 2, 1'b1, 480 - acq_early, $sformatf(
                "far_start_n%0d_cp%0d_early%0d", 1 << log2n, cp, acq_early));
-      if (tim_ok != 0 && (tim_value <= body_start - cp || tim_value > body_start)) begin
-        fail($sformatf("far_start %0d: T %0d outside the prefix of the body at %0d", i, tim_value,
-                       body_start));
+      if (tim_ok != 0 && withdraw_count == 0
+          && (tim_value <= body_start - cp || tim_value > body_start)) begin
+        fail($sformatf(
+             "far_start %0d: T %0d outside the prefix of the body at %0d", i, tim_value, body_start
+             ));
       end
-      if (tim_ok != 0) begin
+      if (tim_ok != 0 && withdraw_count != 0) begin
+        $display("MEASURE far_start_n%0d_cp%0d_early%0d withdrawn, T %0d from the body",
+                 1 << log2n, cp, acq_early, tim_value - body_start);
+      end else if (tim_ok != 0) begin
         $display("MEASURE far_start_n%0d_cp%0d_early%0d T %0d from the body", 1 << log2n, cp,
                  acq_early, tim_value - body_start);
       end else begin
@@ -1602,17 +1699,50 @@ module tb_sync
       void'($urandom(log2n * 100000 + cp * 1000 + acq_early + 900));
       run_case(log2n, cp, 2, 3, i % 2, 1'b1, 480 - acq_early, $sformatf(
                "near_end_n%0d_cp%0d_early%0d", 1 << log2n, cp, acq_early), .paths(PATHS_NEAR));
-      if (tim_ok == 0) begin
+      if (tim_ok == 0 || withdraw_count != 0) begin
         fail($sformatf("near_end %0d: no timing for the body at the late window's end", i));
       end else if (tim_value <= body_start - cp || tim_value > body_start) begin
-        fail($sformatf("near_end %0d: T %0d outside the prefix of the body at %0d", i, tim_value,
-                       body_start));
+        fail($sformatf(
+             "near_end %0d: T %0d outside the prefix of the body at %0d", i, tim_value, body_start
+             ));
       end else begin
         $display("MEASURE near_end_n%0d_cp%0d_early%0d T %0d from the body", 1 << log2n, cp,
                  acq_early, tim_value - body_start);
       end
     end
     acq_early = 8;
+
+    // FOUR-TAP BODY BELOW 3/4 OF Q
+    // A four-tap channel shares the body's energy among its taps, so the early peak can stay
+    // below 3/4 of Q. Such a window is taken at once when it is good. Every draw runs all
+    // the checks of the sweep, and at least one of the draws lies below 3/4 of Q.
+    spread_taken = 0;
+    for (int i = 0; i < 16; i++) begin
+      void'($urandom(seed * 7919 + 3000 + i));
+      backoff   = 4;
+      fp_frac   = 6;
+      fp_window = 8;
+      run_case(6, 8, 2, 3, i % 2, 1'b1, 505, $sformatf("spread_body_%0d", i), -1, 0, 1'b1, -1, 0.0,
+               1'b0, -1, 1'b1);
+    end
+    $display("MEASURE spread_body %0d of 16 early windows below 3/4 of Q taken at once",
+             spread_taken);
+    if (spread_taken == 0) fail("spread_body: no early window below 3/4 of Q");
+
+    // TRAINING SYMBOL 1 ONE START OFF
+    // A start placed 35 samples late leaves the body among the prior starts and training
+    // symbol 1 in the late window, with its peak one start later than a symbol after the
+    // body's own. The search must end without timing or with T in the body's prefix.
+    repeat_offset = 1'b1;
+    acq_early = -35;
+    run_case(6, 16, 2, 3, 0, 1'b1, 505, "repeat_offset");
+    repeat_offset = 1'b0;
+    acq_early = 8;
+    if (tim_ok != 0 && withdraw_count == 0
+        && (tim_value <= body_start - 16 || tim_value > body_start)) begin
+      fail($sformatf(
+           "repeat_offset: T %0d from the body, training symbol 1 taken", tim_value - body_start));
+    end
 
     if (errors == 0) $display("RESULT PASS sync");
     $finish;
