@@ -590,9 +590,9 @@ the findings is fixed yet, and none is a test of the lists.
        2664). The early peak is not coherent, and the guard passes. The burst ends
        DONE with T 80 samples late and an EVM of 0 dB.
      - high
-     - Not fixed. The repeat term could take the largest M over
-       sp - N - cp - 1 to sp - N - cp + 1.
-     - none (probe copy of ``latency_gain_step``)
+     - Fixed. At N = 64 the repeat term is the largest M over sp - N - cp - 1 to
+       sp - N - cp + 1, so the body's own peak turns training symbol 1 down.
+     - ``sync`` unit test (``repeat_offset``), both builds
    * - R5-3
      - det's section gave the top-level runs against a model that still followed
        128·S without the blocker, with four tests marked as differing.
@@ -600,3 +600,12 @@ the findings is fixed yet, and none is a test of the lists.
      - Fixed. The section gives the runs against the model that follows it, in
        which those tests pass.
      - ``cfo_step``, ``cfo_edge``, ``stf8_cfo``, ``cw_burst`` (both builds)
+   * - R5-4
+     - sync's side of R5-1 at N = 64, cp = 16: with A 49 samples late the late
+       window takes training symbol 1 and the burst ends DONE one training symbol
+       late.
+     - high
+     - Fixed in sync by the repeat term of R5-2 when training symbol 1 peaks
+       within one start of a symbol after the body. The review's probe was not run
+       again. det's late trigger is R5-1's own fix.
+     - ``sync`` unit test (``repeat_offset``), both builds

@@ -152,19 +152,18 @@ The timing is reported as soon as the window is chosen, and a guard then checks 
 set of later starts against the taken peak P. When one of them trips, the timing is
 withdrawn (see Timing result and withdrawal). The guard set and its trip level are:
 
-=====================================  ====================================  ===================
-taken window                           guard set                             trips when
-=====================================  ====================================  ===================
-early at once, N = 64                  c - 3 to c + 3 with ``c = sp + 64``   ``4·M(s) >= 5·P``
-early at once, N >= 128, cp <= 16      c - 3 to c + 3 with                   ``4·M(s) >= 5·P``
-                                       ``c = sp + 64 + cp``
-early at once, N >= 128, cp > 16       none
-late window (second choice)            L2+1 to L2+32, less the starts up     ``2·M(s) >= 3·P`` at
-                                       to sp + 3                             N = 64,
-                                                                             ``8·M(s) >= 9·P`` at
-                                                                             N >= 128
-early after the late (third choice)    L2+1 to L2+32                         as the second choice
-=====================================  ====================================  ===================
+=====================================  ===================================  ===================
+taken window                           guard set                            trips when
+=====================================  ===================================  ===================
+early at once, N = 64                  sp + min(cp, 16) + 1 to              ``4·M(s) >= 5·P``
+                                       sp + N + cp - 4
+early at once, N >= 128                sp + min(cp, 16) + 1 to sp + 83      ``4·M(s) >= 5·P``
+late window (second choice)            L2+1 to L2+32, less the starts up    ``2·M(s) >= 3·P`` at
+                                       to sp + 3                            N = 64,
+                                                                            ``8·M(s) >= 9·P`` at
+                                                                            N >= 128
+early after the late (third choice)    L2+1 to L2+32                        as the second choice
+=====================================  ===================================  ===================
 
 A window must reach the body. When it ends before the body, the template's
 correlation with the short training can pass step 2 and is then taken for a path.
@@ -210,18 +209,18 @@ samples early. The tests above keep the search off the wrong peaks in these case
   starts after the body's own peak. Noise and a four-tap channel move either peak by
   a start, and a single start one before the body's peak can read as little as 0.11
   of it.
-- A start placed 56 or more samples early can put the partial overlap at b - 64 in
-  the early window at or after E - 8, and one placed 56 + cp or more samples early
-  the overlap at b - cp - 64. Such a window is good when the overlap passes step 2
-  and is coherent, and it is taken at once. The body's own peak then lies 64 or
-  64 + cp starts after sp, and the early guard looks for it there, 3 starts either
-  side for the spread of a four-tap channel and for noise. At N = 64 the second
-  place is exactly where training symbol 1 of a true body lies, which can reach
-  1.47 of the body's peak at 6 dB, so only the first place is checked there. An
-  overlap at b - cp - 64 at N = 64 is therefore taken, but it needs A at least 64
-  samples early, beyond what det gives on noise or under a CW. For cp > 16 it needs A
-  at least 72 samples early, and the guard is left out so that its last start stays
-  within G (below).
+- A start placed far early can put a partial overlap in the early window at or
+  after E - 8, and such a window is taken at once when the overlap passes step 2 and
+  is coherent. In the far_start cases (Results) A lay 30 to 60 samples early, the
+  overlaps reached 0.51 to 0.56 of Q, and the body's peak lay 38 to 55 starts after
+  sp. The early guard therefore covers every start from the end of the taken peak's
+  own spread up to training symbol 1. It leaves out sp + 1 to sp + min(cp, 16),
+  where a stronger path of a true body can lie when the early window took its first
+  path (a body at E+30 with its main path 5 samples on did this in the large build).
+  At N = 64 it ends 4 starts before sp + N + cp, where training symbol 1 of a true
+  body lies, which can reach 1.47 of the body's peak at 6 dB. At larger N it ends at
+  sp + 83, which covers the overlap at b - cp - 64 for cp up to 16 and keeps G
+  (Timing result and withdrawal) within 83 sample times.
 - When the body lies in the late window, its peak is higher than the partial
   overlaps and is taken there. When it lies beyond the late window, both windows hold
   only partial overlaps, and their peak can pass steps 1 and 2 and be clear. The
@@ -247,9 +246,11 @@ The early guard's starts after a true body hold the body's own sidelobes at N = 
 (the template against the end of training symbol 0 and the prefix of symbol 1) and
 data-like sidelobes at larger N. Training symbol 1's first path lies at
 ``sp + N + cp - d`` for a first path d samples ahead of the strongest, and it falls
-among the early guard's starts at N = 64 only for d >= cp - 3, 5 or more at cp = 8.
-The trip level of 5/4 lies below the body's peak over a far-early overlap, which
-reached 1.41 at about 37 dB (overlaps up to 0.71 of Q against a body near Q).
+among the early guard's starts at N = 64 only for d >= 4. The trip level of 5/4 lies
+below the body's peak over a far-early overlap, which reached 1.41 at about 37 dB
+(overlaps up to 0.71 of Q against a body near Q) and 1.64 to 2.22 in the far_start
+cases. The timings that the unit testbench kept in the prefix reached at most the
+fractions of P given in Results in the early guard's starts.
 
 The short training's own metric sets the margins of both tests. In make test
 BUILD=small TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000" (6 dB, one
@@ -267,10 +268,16 @@ The search can still take a wrong peak in these cases:
 - A partial overlap exceeds a faded body's own peak in the window that holds the
   body, or a far-early overlap is taken at once and the body's peak stays below 5/4
   of it in the early guard's starts. At 6 dB one burst of 2,000 was taken this way
-  (Results).
+  before this guard existed (Results).
 - A is placed so early that the body's strongest path lies beyond the guards, more
-  than ``71 + min(cp, 16)`` samples early, or the overlap at b - cp - 64 is taken at
-  N = 64 (A at least 64 samples early).
+  than ``71 + min(cp, 16)`` samples early for a late take, or beyond sp + N + cp - 4
+  (N = 64) or sp + 83 for an early take. At N = 64 the overlap at b - cp - 64 puts
+  the body at sp + N + cp, among the starts that the early guard leaves out, but it
+  lies in the early window only with A at least 64 samples early, beyond what det
+  gives on noise or under a CW.
+- A peak of a true body is withdrawn when a later start of its early guard reaches
+  5/4 of it. This needs a stronger path more than min(cp, 16) samples behind the
+  taken one or a sidelobe at that level, which the unit testbench has not shown.
 - The body lies beyond the late window, and its peak stays below the late guard's
   margin over the taken peak (1.5 at N = 64, 1.125 at larger N).
 - A is placed so late that the body lies before the history, more than
@@ -317,20 +324,20 @@ guard set whose metric trips. The timing is then withdrawn: o_tim_fail pulses wi
 o_tim_slot set to the slot, in the clock 4 clocks after the end of sample time s+63,
 or in the clock after o_tim_vld when that is later. When the next search's o_tim_vld
 or o_tim_fail falls in that clock, the withdrawal follows in the next clock. The
-latest guard start is sp + 83 of an early take at N >= 128 with cp = 16 and sp = L1,
-so a withdrawal comes at most G = 83 sample times after o_tim_vld. A search gives at
-most one withdrawal, and none without its o_tim_vld. A guard ends without a withdrawal when no start of its set
-trips, and it is dropped without one when i_flush[slot], or i_acq_vld for its slot,
-comes in any clock before the withdrawal. The guard uses the metric as it is
-produced and not the history, so it runs on while ctl starts the next search for the
-other slot.
+latest guard start is sp + 83 of an early take at N >= 128 with sp = L1, so a
+withdrawal comes at most G = 83 sample times after o_tim_vld. A search gives at most
+one withdrawal, and none without its o_tim_vld. A guard ends without a withdrawal
+when no start of its set trips, and it is dropped without one when i_flush[slot], or
+i_acq_vld for its slot, comes in any clock before the withdrawal. The guard uses the
+metric as it is produced and not the history, so it runs on while ctl starts the
+next search for the other slot.
 
 The withdrawal acts on the slot's windows, prefix correlations and commit exactly as
 i_flush[slot] in the clock of the withdrawal would. With T within cp of sp, as step 4
 keeps it when backoff < cp, the withdrawal comes before the window of data
 symbol 0 is taken when n_train >= 2 or N >= 128. With one training symbol at N = 64
-data symbol 0 can end before the early guard's last start (sp + 67) or the late
-guard's (L2 + 32), so some data windows can have been emitted.
+data symbol 0 can end before the early guard's last start (sp + N + cp - 4) or the
+late guard's (L2 + 32), so some data windows can have been emitted.
 
 P, sp, ΣM, P0, R, Q(sp) and the last path l (see Prefix correlation) of both windows
 are formed while their metrics arrive, and only step 3 reads the history afterwards.
@@ -520,7 +527,9 @@ backoff = cp/2. Its integer model recomputes the metric (every one of the 128
 values in the history when the result goes out), the peak, the first path and its
 hold, T, every window field including lead and its emission clock, every
 ring word that an fft-like reader gets back, every prefix correlation and the
-commit sample. All of them matched exactly in the runs below. Three cases put
+commit sample, and every withdrawal with its clock, after which the slot's windows and
+prefix correlations must stop as at a flush. All of them matched exactly in the runs
+below. Three cases put
 fgr_cfo in front of sync with a CFO in the channel and det's R16, so the whole loop
 runs: coarse load, derotation, timing, prefix correlations, fine estimate, residual
 phases and the commit, which must move the NCO increment at exactly the prefix
@@ -537,8 +546,9 @@ STF. The large build adds one at N = 512, cp = 32.
 
 Two late_start cases at N = 64 give sync a start placed late, by 20 samples at
 cp = 16 and by 22 at cp = 8, as det places it after a gain step in the short
-training. In both the early window is turned down on its sp, the late window is not
-taken and the early window is taken as the third choice, and the guard lets it pass.
+training. In both the early window is not good on its sp, the late window is not
+taken and the early window is taken as the third choice at L2, and the late guard
+does not withdraw it.
 The first path lay at the body start (cp = 16) and was held 2 samples after it
 (cp = 8), T lay 8 and 2 samples before the body, and every checked value matched the
 integer model in both builds.
@@ -566,23 +576,26 @@ N/cp        A             T, make test        T, make test
 
 The far_start cases place A 30 to 70 samples early at N = 64, cp = 16 and at
 N = 128, cp = 31, each with a random draw that took a partial overlap with the rules
-before the guard (T 48 to 77 samples before the body). They are checked as the
-off_start cases are.
+before the guards (T 48 to 77 samples before the body). They are checked as the
+off_start cases are, and a withdrawn timing counts as no timing.
 
-==========  ============  ==================  ==================
-N/cp        A             T, make test        T, make test
-                          BUILD=large         BUILD=small
-                          TEST=sync           TEST=sync
-==========  ============  ==================  ==================
-64/16       30 early      -8                  -8
-64/16       45 early      -8                  -8
-64/16       60 early      no timing           no timing
-64/16       70 early      no timing           no timing
-128/31      56 early      no timing           no timing
-==========  ============  ==================  ==================
+==========  ============  ====================  ====================
+N/cp        A             T, make test          T, make test
+                          BUILD=large           BUILD=small
+                          TEST=sync             TEST=sync
+==========  ============  ====================  ====================
+64/16       30 early      -8                    withdrawn (early)
+64/16       45 early      -8                    withdrawn (early)
+64/16       60 early      withdrawn (early)     withdrawn (early)
+64/16       70 early      withdrawn (late)      withdrawn (late)
+128/31      56 early      no timing             withdrawn (late)
+==========  ============  ====================  ====================
 
-In the cases without timing the guard saw the body's peak at 2.0 to 2.2 times
-the taken one.
+The withdrawn timings lay 48 to 77 samples before the body, and the guard saw the
+body's peak at 1.64 to 2.22 times the taken one, 38 to 63 starts after sp. The
+withdrawal came 3 to 33 sample times after o_tim_vld. In the large build the draw at
+30 early took the body's first path from the early window at once, and its main path
+5 starts later (1.91 times it) lies among the starts that the early guard leaves out.
 
 The near_end cases put the body's first path (0.6) at L2 - 1 or L2 and its main path
 (1.0) two samples later, beyond the late window. The late window is taken on the
@@ -602,24 +615,40 @@ N/cp        A             T, make test        T, make test
 
 In guard_copy (N = 128, cp = 8) the template's own signs are placed twice over the
 body, at ±4096 from E - 12 and at ±4864 from E + 52. The early window peaks before
-E - 8 and is turned down, and the late window takes the first copy. The second copy
-reaches 1.19 times it among the guard's starts, so the search must end without
-timing in both builds.
+E - 8 and is not good, and the late window takes the first copy. The second copy
+reaches 1.19 times it among the late guard's starts, so the timing must be
+withdrawn. In both builds it was withdrawn 16 clocks after o_tim_vld.
+
+The spread_body cases draw 16 four-tap channels at N = 64, cp = 8, backoff 4 and
+check them as the sweep does. In make test BUILD=large TEST=sync 4 of them had a
+good early window below 3/4 of Q (0.72 to 0.75), and in make test BUILD=small
+TEST=sync 2 (0.73 and 0.74). All were taken at once at L1, and the case fails when
+no draw lies below 3/4 of Q.
+
+In repeat_offset (N = 64, cp = 16, A 35 samples late) the body is built from the
+template's signs as two paths at b and b + 1 (±4096 and ±2048), and training symbol
+1 as two paths at b + 80 and b + 81 (±2048 and ±3800), with zeros around them. The
+late window's peak is training symbol 1 at b + 81 (0.92 of the body's), which the
+prior test allows, and M(sp - N - cp) is the body's weaker path. The three starts of
+the repeat include the body's own peak, so the late window is not clear and the
+search ends without timing in both builds. The revision before this one took
+training symbol 1 there, with T 72 samples after the body.
 
 Runs of make test BUILD=small TEST=sync with extra cases, which the testbench does not
 keep, printed the window values of the integer model in every search, and we applied
-the search rules to them. These runs were made with the guard at 1.25 for N >= 128
-and without its three left-out starts, and they have not been repeated:
+the search rules to them. These runs were made with a strong test on the early
+window, a guard at 1.25 for N >= 128 that held the report, without the three
+left-out starts and without the early guard, and they have not been repeated:
 
 - 390 searches at about 37 dB with A 30 to 70 samples early in steps of 2, at 64/8,
   64/16, 128/16 and 128/31 with five draws each (64/8 only up to 58, because the
-  testbench starts the search later than that). The rules above gave T in the prefix
+  testbench starts the search later than that). Those rules gave T in the prefix
   in 200 and no timing in 190. The rules without the strong test, the guard and the
   coherence of the third choice gave T in the prefix in 231, no timing in 134 and a
   wrong peak in 25. The partial overlaps that were taken reached 0.38 to 0.71 of Q.
 - 1,200 searches at 6 dB with one chain, the four-tap channel, N = 64 and 128, cp = 8
-  and 16, and A on time, 16 to 23 samples late or 16 to 45 early, 400 of each. The
-  rules above gave T in the prefix in 1,186 and no timing in 14, against 1,182, 13 and
+  and 16, and A on time, 16 to 23 samples late or 16 to 45 early, 400 of each. Those
+  rules gave T in the prefix in 1,186 and no timing in 14, against 1,182, 13 and
   5 wrong peaks before. With A on time both gave 396 of 399. Bodies' peaks reached
   0.30 to 1.35 of Q, and 120 of the 399 with A on time took the late window.
 
@@ -642,7 +671,7 @@ at E + 36, and the template's last 16 taps are inverted, so the metric reaches P
 E + 36 and E + 52 and P/2 at E - 12 and E + 20. The early window peaks before E - 8 at
 P/2 and is turned down, and the late window is clear and is taken on the first of its
 two equal peaks, which puts T 13 samples after the body's start. The sequence runs
-on past the guard's starts, where the metric reaches P and no more. Three flush
+on past the late guard's starts, where the metric reaches P and no more. Three flush
 cases (flush after the third window, flush_cpc during the prefix correlations and
 flush_search during the search) fail on any o_cpc_vld of the slot after the clock that
 follows its i_flush, and a flush during the search must give no timing, window or
@@ -673,8 +702,9 @@ cw_early, first path from body         0, 0, 0 at 64/16,            0, 0, 0 at 6
                                        5 at 512/32 (T = body - 11)
 cw_early, window taken                 late in all four             late in all three
 other cases, window taken              early, except for A off      early, except for A off
-                                       the preamble, peak_tie,      the preamble, peak_tie
-                                       late_tie and 17 of the       and late_tie
+                                       the preamble, peak_tie,      the preamble, peak_tie,
+                                       late_tie, guard_copy,        late_tie, guard_copy and
+                                       repeat_offset and 1 of the   repeat_offset
                                        sweep
 =====================================  ===========================  ===========================
 
@@ -737,13 +767,16 @@ Every case of the sweep found its timing point. The lowest peak to mean is 2.81,
 N = 512, cp = 8 with mask 10, where the four taps reach 0.71 to 1.0 of the peak in M.
 It passes the 2.75 of step 2 for N >= 128 and would fail the 3 that step 2 keeps at
 N = 64. That case took the late window, because its early window did not pass step
-2. In 16 further cases of the large build's sweep the early peak was good but not
-strong, because the four taps share the body's energy, and the early window was
-taken as the third choice after the late window and the guard. The windows without
-long training (2.53 and 2.46, the late window after the early one failed) are at
-N = 64. No case
-without long training runs at N >= 128, so how often such a window passes 2.75 has
-not been measured.
+2. In 16 further cases of the large build's sweep the early peak was good but below
+3/4 of Q (0.63 to 0.75), because the four taps share the body's energy, and the
+early window was taken at once. The windows without long training (2.53 and 2.46,
+the late window after the early one failed) are at N = 64. No case without long
+training runs at N >= 128, so how often such a window passes 2.75 has not been
+measured.
+
+Over every case of both builds the timings kept in the prefix reached at most 0.79
+of P in the early guard's starts (large build, 0.67 in the small one) and 0.83 in
+the late guard's (small build, 0.75 in the large one).
 
 We traced the search in make test BUILD=small TEST=detect_6db
 PLUSARGS="+bursts=2000 +max_cycles=14000000" (one chain, 6 dB, seed 1). It found

@@ -173,6 +173,8 @@ module tb_sync
   int into_prefix_max;
   int stream_delay_max;  // o_cpc_vld after the symbol, timing known before its tail
   int late_delay_max;  // the same after the timing result, less four clocks per product
+  real early_guard_max;  // largest M over P in the early guard's starts of a kept timing
+  real late_guard_max;  // the same for the late guard
   int backoff;
   int fp_frac;
   int fp_window;
@@ -713,6 +715,7 @@ module tb_sync
     bit fallback;
     int withdraw_start;
     int withdraw_exp;
+    real guard_ratio;
     int stop_cycle;
     int result_start;
     int u_tim;
@@ -1010,18 +1013,24 @@ module tb_sync
     // sp + 83 otherwise after an early take at 5/4, the 32 starts after L2 otherwise at 3/2
     // or 9/8, leaving out the three after a late peak
     withdraw_start = -1;
+    guard_ratio = 0.0;
     if (pass_exp && early_exp) begin
       int guard_last;
       guard_last = log2n == 6 ? sp + n_fft + cp - 4 : sp + 83;
-      for (int s = sp + (cp < 16 ? cp : 16) + 1; s <= guard_last && withdraw_start < 0; s++) begin
-        if (4 * longint'(metric(s)) >= 5 * longint'(peak)) withdraw_start = s;
+      for (int s = sp + (cp < 16 ? cp : 16) + 1; s <= guard_last; s++) begin
+        if (real'(metric(s)) / peak > guard_ratio) guard_ratio = real'(metric(s)) / peak;
+        if (withdraw_start < 0 && 4 * longint'(metric(s)) >= 5 * longint'(peak)) withdraw_start = s;
       end
     end else if (pass_exp && !early_exp) begin
-      for (int s = last_start + 1; s <= last_start + 32 && withdraw_start < 0; s++) begin
+      for (int s = last_start + 1; s <= last_start + 32; s++) begin
         if (!fallback && s <= sp + 3) continue;
-        if (log2n == 6 ? 2 * metric(s) >= 3 * peak : 8 * metric(s) >= 9 * peak) withdraw_start = s;
+        if (real'(metric(s)) / peak > guard_ratio) guard_ratio = real'(metric(s)) / peak;
+        if (withdraw_start < 0 && (log2n == 6 ? 2 * metric(s) >= 3 * peak
+                                              : 8 * metric(s) >= 9 * peak)) begin
+          withdraw_start = s;
+        end
       end
-      end
+    end
     withdraw_exp = -1;
     if (withdraw_start >= 0) begin
       withdraw_exp = se_cycle[withdraw_start+63] + 4;
@@ -1147,6 +1156,11 @@ module tb_sync
         "MEASURE %s_first_path_offset %0d candidate_offset %0d peak_offset %0d timing_offset %0d peak_to_mean %0.2f late_window %0d fallback %0d",
         label, fp - body_start, candidate - body_start, sp - body_start, t_exp - body_start,
         64.0 * peak / total, !early_exp, fallback);
+    if (withdraw_exp < 0 && !peak_tie && !late_tie && !guard_copy && !repeat_offset
+        && t_exp > body_start - cp && t_exp <= body_start) begin
+      if (early_exp && guard_ratio > early_guard_max) early_guard_max = guard_ratio;
+      if (!early_exp && guard_ratio > late_guard_max) late_guard_max = guard_ratio;
+    end
     if (random_channel) begin
       into_prefix_min = (body_start - t_exp < into_prefix_min) ? body_start - t_exp : into_prefix_min;
       into_prefix_max = (body_start - t_exp > into_prefix_max) ? body_start - t_exp : into_prefix_max;
@@ -1426,6 +1440,8 @@ module tb_sync
     errors = 0;
     cycle = 0;
     stream_delay_max = -1000;
+    early_guard_max = 0.0;
+    late_guard_max = 0.0;
     late_delay_max = -1000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1744,6 +1760,9 @@ module tb_sync
            "repeat_offset: T %0d from the body, training symbol 1 taken", tim_value - body_start));
     end
 
+    $display(
+        "MEASURE guard_margin timings in the prefix reached %0.2f of P in the early guard, %0.2f in the late guard",
+        early_guard_max, late_guard_max);
     if (errors == 0) $display("RESULT PASS sync");
     $finish;
   end
