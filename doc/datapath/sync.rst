@@ -183,9 +183,9 @@ first start is ``E - 24 + min(cp, 16)``, so a strongest path up to 8 samples bef
 We take every burst from the early window that does not need the late one, because at
 N = 64 window 0 is overdue and the FFT of the training symbols waits for it. A burst
 whose early window is not good gets its timing at the late window's decision, 24
-sample times later. The early window is not required to be strong, because a
-four-tap channel shares the body's energy among its taps, and such a body often
-stays below 3/4 of Q.
+sample times later. The early window needs no more than coherence, because a
+four-tap channel shares the body's energy among its taps, and such a body's peak
+often stays below 3/4 of Q.
 
 det does not always place A within 15 samples before the STF. It places A late after
 an AGC step in the short training, because it triggers only after the blanking (about
@@ -490,7 +490,8 @@ the rate at which the stream delivers samples. This gives two cases:
 
 o_cpc_vld carries o_cpc_slot and ``o_cpc_idx = t``. A result that meets a commit in
 the same clock follows it in the next clock. A flush of the slot, or a new
-i_acq_vld for it, stops a correlation in progress without a result.
+i_acq_vld for it, stops a correlation in progress without a result, and neither a
+correlation nor the commit of the slot starts in the clock of its flush.
 
 Commit
 ------
@@ -599,8 +600,8 @@ withdrawal came 3 to 33 sample times after o_tim_vld. In the large build the dra
 
 The near_end cases put the body's first path (0.6) at L2 - 1 or L2 and its main path
 (1.0) two samples later, beyond the late window. The late window is taken on the
-first path, and the guard must leave the main path out. Each case must give T in the
-prefix.
+first path, and the late guard must leave the main path out. Each case must give T
+in the prefix.
 
 ==========  ============  ==================  ==================
 N/cp        A             T, make test        T, make test
@@ -617,7 +618,15 @@ In guard_copy (N = 128, cp = 8) the template's own signs are placed twice over t
 body, at ±4096 from E - 12 and at ±4864 from E + 52. The early window peaks before
 E - 8 and is not good, and the late window takes the first copy. The second copy
 reaches 1.19 times it among the late guard's starts, so the timing must be
-withdrawn. In both builds it was withdrawn 16 clocks after o_tim_vld.
+withdrawn. In both builds it was withdrawn 16 clocks after o_tim_vld. In early_copy (N = 128,
+cp = 8) the template's signs lie at ±4096 from E and at ±5632 from L1 + 1 = E + 24.
+The early window takes the first copy at once, and the second reaches 1.30 times it
+at L1 + 1, whose metric is produced before the early window is decided. The timing
+must be withdrawn in the clock after o_tim_vld, as it was in both builds. In
+guard_copy and in the far_start cases a search of the other slot starts right after
+o_tim_vld, as ctl starts the next one, and the guard must still withdraw. The
+deferral of a withdrawal that meets the next search's result in the same clock is
+not exercised by the testbench.
 
 The spread_body cases draw 16 four-tap channels at N = 64, cp = 8, backoff 4 and
 check them as the sweep does. In make test BUILD=large TEST=sync 4 of them had a

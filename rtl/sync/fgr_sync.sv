@@ -262,8 +262,10 @@ module fgr_sync
 
       // windows are checked every clock, so overdue ones leave back to back
       win_due[s] = win_act_r[s] && !win_diff[SIDX_W-1];
-      cpc_due[s] = cpc_act_r[s];
-      commit_hit[s] = se_r && commit_act_r[s] && !ready_calc_r[s] && !commit_diff[SIDX_W-1];
+      // nothing of a slot starts in the clock of its flush or withdrawal
+      cpc_due[s] = cpc_act_r[s] && !flush[s];
+      commit_hit[s] = se_r && commit_act_r[s] && !flush[s] && !ready_calc_r[s]
+                    && !commit_diff[SIDX_W-1];
       commit_fire[s] = commit_hit[s] && commit_diff == '0 && !ready_diff[SIDX_W-1];
       commit_skip[s] = commit_hit[s] && !commit_fire[s];
       slip_take[s]   = i_slip_vld && owner_vld_r && i_slip.slot == owner_r

@@ -755,29 +755,35 @@ module fgr_sync_xcorr
   // runs from the end of the body's own spread, sp + min(cp, 16) + 1, up to training
   // symbol 1 (sp + N + cp - 4 at N = 64, sp + 83 otherwise), where the body of a
   // far-early start lies behind a partial overlap. After the late window it is L2 + 1 to
-  // L2 + 32, collected from M(L2) on, before the window is decided.
-  // A late peak at the window's end can be the body's first path with a stronger path
-  // just beyond L2, so the starts up to sp + GUARD_SKIP are left out when the late window
-  // is taken. No partial overlap lies that close before a body.
+  // L2 + 32. A late peak at the window's end can be the body's first path with a
+  // stronger path just beyond L2, so the starts up to sp + GUARD_SKIP are left out when
+  // the late window is taken. No partial overlap lies that close before a body.
+  // Collection starts at the window's freeze, because the first start after the window
+  // can arrive before the decision. Starts of an early set inside the early window are
+  // not collected, because none of them exceeds P.
   localparam int GUARD_W = METRIC_W + 4;
   localparam int GOFF_W = 7;
+  localparam int NEAR_W = GOFF_W + 2;
   localparam logic [GOFF_W-1:0] LATE_GUARD_LEN = 32;
-  localparam logic [GOFF_W-1:0] EARLY_GUARD_LAST = 83;  // sp + 83 at N >= 128
-  localparam logic [GOFF_W-1:0] EARLY_GUARD_LAST_64 = 60;  // plus cp, sp + N + cp - 4
+  localparam logic [GOFF_W-1:0] OPEN_GUARD_LEN = 127;  // until the early window is decided
+  localparam logic [GOFF_W-1:0] EARLY_GUARD_LAST = 20;  // sp + 83 is L1 + pos + 20
+  localparam logic [GOFF_W-1:0] EARLY_GUARD_BACK_64 = 3;  // sp + N + cp - 4 is L1 + pos + cp - 3
 
   logic                  guard_run_r;  // starts of the set still to come
   logic                  guard_act_r;  // timing reported, a withdrawal can follow
-  logic                  guard_far_on_r;  // the late window was taken
+  logic                  guard_early_r;  // the set follows the early window
+  logic                  guard_far_on_r;  // starts near sp are left out
   logic    [ SLOT_W-1:0] guard_slot_r;
   logic    [ SIDX_W-1:0] guard_base_r;  // sample end before the set's first start
   logic    [ GOFF_W-1:0] guard_len_r;
   logic    [        1:0] guard_shift_r;  // M is scaled by 2 << guard_shift_r
   logic    [GUARD_W-1:0] guard_limit_r;
   metric_t               guard_max_r;
-  metric_t               guard_far_r;  // largest M after sp + GUARD_SKIP
+  metric_t               guard_far_r;  // largest M after the starts near sp
   logic    [ SIDX_W-1:0] guard_diff;
-  logic    [ GOFF_W-1:0] guard_offset;
+  logic    [ GOFF_W-1:0] guard_offset;  // s - L of the arriving start
   logic                  guard_in;
+  logic    [ NEAR_W-1:0] guard_near_last;
   logic                  guard_near;
   metric_t               guard_sel;
   logic    [GUARD_W-1:0] guard_scaled;
@@ -785,53 +791,60 @@ module fgr_sync_xcorr
   logic                  guard_kill;
   logic                  guard_withdraw;
   logic                  search_done;  // the search reports in the next clock
+  logic                  guard_open;
   logic                  late_arm;
   logic                  early_arm;
-  logic    [ SIDX_W-1:0] early_base;
   logic    [ GOFF_W-1:0] early_len;
   metric_t               taken_peak;
   logic    [GUARD_W-1:0] late_limit;
 
-  assign guard_diff = m_sidx_r - guard_base_r;
-  assign guard_offset = guard_diff[GOFF_W-1:0];
-  assign guard_in     = guard_run_r && m_vld_r && m_last_r && guard_diff[SIDX_W-1:GOFF_W] == '0
-                      && guard_offset != '0 && guard_offset <= guard_len_r;
-  assign guard_near   = {1'b0, guard_offset} + (CNT_W + 1)'(TAPS - 1)
-                     <= {1'b0, peak_pos_r} + GUARD_SKIP;
-  assign guard_sel = guard_far_on_r ? guard_far_r : guard_max_r;
-  assign guard_scaled = GUARD_W'({guard_sel, 1'b0}) << guard_shift_r;
-  assign guard_over = guard_scaled >= guard_limit_r;
-  assign guard_kill = i_flush[guard_slot_r] || (i_acq_vld && i_acq_slot == guard_slot_r);
-  assign guard_withdraw = guard_act_r && guard_over && !search_done && !guard_kill;
+  assign guard_diff      = m_sidx_r - guard_base_r;
+  assign guard_offset    = guard_diff[GOFF_W-1:0];
+  assign guard_in        = guard_run_r && m_vld_r && m_last_r
+                         && guard_diff[SIDX_W-1:GOFF_W] == '0
+                         && guard_offset != '0 && guard_offset <= guard_len_r;
+  assign guard_near_last = guard_early_r
+                         ? NEAR_W'(early_peak_pos_r) + NEAR_W'(spread)
+                         : NEAR_W'(peak_pos_r) + NEAR_W'(GUARD_SKIP);
+  assign guard_near      = NEAR_W'(guard_offset) + NEAR_W'(TAPS - 1) <= guard_near_last;
+  assign guard_sel       = guard_far_on_r ? guard_far_r : guard_max_r;
+  assign guard_scaled    = GUARD_W'({guard_sel, 1'b0}) << guard_shift_r;
+  assign guard_over      = guard_scaled >= guard_limit_r;
+  assign guard_kill      = i_flush[guard_slot_r] || (i_acq_vld && i_acq_slot == guard_slot_r);
+  assign guard_withdraw  = guard_act_r && guard_over && !search_done && !guard_kill;
 
   // 2·M >= 3·P at N = 64, 8·M >= 9·P otherwise, 4·M >= 5·P after an early take
   assign taken_peak = late_ok ? peak_r : early_peak_r;
   assign late_limit = (i_cfg.fft_log2 == 4'd6)
                     ? {4'b0, taken_peak} + {3'b0, taken_peak, 1'b0}
                     : {4'b0, taken_peak} + {1'b0, taken_peak, 3'b0};
-  assign late_arm = state_r == S_CALC && calc_r[4] && late_r && (late_ok || fallback_ok);
-  assign early_arm = state_r == S_CALC && calc_r[4] && !late_r;
-  assign early_base = early_end + SIDX_W'(early_peak_pos_r) + SIDX_W'(spread);
-  assign early_len  = ((i_cfg.fft_log2 == 4'd6) ? EARLY_GUARD_LAST_64 + GOFF_W'(i_cfg.cp)
-                                                : EARLY_GUARD_LAST) - GOFF_W'(spread);
+  assign guard_open = freeze_now && !i_acq_vld && !guard_act_r;
+  assign late_arm   = state_r == S_CALC && calc_r[4] && late_r && (late_ok || fallback_ok);
+  assign early_arm  = state_r == S_CALC && calc_r[4] && !late_r;
+
+  // the last start less L1, with sp = L1 - 63 + pos
+  assign early_len  = (i_cfg.fft_log2 == 4'd6)
+                    ? GOFF_W'(early_peak_pos_r) + GOFF_W'(i_cfg.cp) - EARLY_GUARD_BACK_64
+                    : GOFF_W'(early_peak_pos_r) + EARLY_GUARD_LAST;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       guard_run_r    <= 1'b0;
       guard_act_r    <= 1'b0;
+      guard_early_r  <= 1'b0;
       guard_far_on_r <= 1'b0;
       guard_slot_r   <= '0;
       guard_base_r   <= '0;
       guard_len_r    <= '0;
       guard_shift_r  <= '0;
       guard_limit_r  <= '0;
-      guard_max_r <= '0;
-      guard_far_r <= '0;
+      guard_max_r    <= '0;
+      guard_far_r    <= '0;
     end else begin
       // starts of the set
       if (guard_in) begin
-      if (macc_nxt > guard_max_r) guard_max_r <= macc_nxt;
-      if (!guard_near && macc_nxt > guard_far_r) guard_far_r <= macc_nxt;
+        if (macc_nxt > guard_max_r) guard_max_r <= macc_nxt;
+        if (!guard_near && macc_nxt > guard_far_r) guard_far_r <= macc_nxt;
         if (guard_offset == guard_len_r) guard_run_r <= 1'b0;
       end
 
@@ -841,20 +854,20 @@ module fgr_sync_xcorr
         guard_run_r <= 1'b0;
       end
 
-      // a new search before the late window is decided drops its collection
+      // a new search or a flush before the decision drops the collection
       if (!guard_act_r && (i_acq_vld || (state_r != S_IDLE && i_flush[slot_r]))) begin
         guard_run_r <= 1'b0;
       end
 
-      // late window complete
-      if (freeze_now && late_r && !i_acq_vld) begin
-        guard_run_r  <= 1'b1;
-        guard_act_r  <= 1'b0;
-        guard_slot_r <= slot_r;
-        guard_base_r <= expect_r + SEARCH_END;
-        guard_len_r  <= LATE_GUARD_LEN;
-        guard_max_r  <= '0;
-        guard_far_r  <= '0;
+      // window complete, collect the starts after it
+      if (guard_open) begin
+        guard_run_r   <= 1'b1;
+        guard_early_r <= !late_r;
+        guard_slot_r  <= slot_r;
+        guard_base_r  <= window_end + SEARCH_END;
+        guard_len_r   <= late_r ? LATE_GUARD_LEN : OPEN_GUARD_LEN;
+        guard_max_r   <= '0;
+        guard_far_r   <= '0;
       end
 
       if (state_r == S_CALC && calc_r[4] && late_r && !(late_ok || fallback_ok)) begin
@@ -866,18 +879,12 @@ module fgr_sync_xcorr
         guard_shift_r  <= (i_cfg.fft_log2 == 4'd6) ? 2'd0 : 2'd2;
         guard_limit_r  <= late_limit;
       end
-
       if (early_arm) begin
-        guard_run_r    <= 1'b1;
         guard_act_r    <= 1'b1;
-        guard_far_on_r <= 1'b0;
-        guard_slot_r   <= slot_r;
-        guard_base_r   <= early_base;
+        guard_far_on_r <= 1'b1;
         guard_len_r    <= early_len;
         guard_shift_r  <= 2'd1;
         guard_limit_r  <= {4'b0, early_peak_r} + {2'b0, early_peak_r, 2'b0};
-        guard_max_r    <= '0;
-        guard_far_r    <= '0;
       end
     end
   end

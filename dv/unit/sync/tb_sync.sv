@@ -187,6 +187,7 @@ module tb_sync
   bit late_tie;  // equal peaks in the late window, which is taken
   bit guard_copy;  // a stronger copy of the template beyond the late window
   bit repeat_offset;  // training symbol 1 peaks one start later than a symbol after the body
+  bit early_copy;  // a stronger copy of the template just after the early window
   int spread_taken;  // early windows taken at once below 3/4 of Q
 
   // recorded events
@@ -198,6 +199,9 @@ module tb_sync
   int withdraw_count;
   int withdraw_cycle;
   int withdraw_slot;
+  int case_slot;  // slot of the case's own search
+  int other_count;  // results of the other slot
+  bit acq_other;  // start a search of the other slot right after the timing
   logic [127:0][19:0] hist_seen;  // metric history at the result, M(L - j) in entry j
   int win_count;
   fgr_win_t win_seen[64];
@@ -445,7 +449,9 @@ module tb_sync
       coarse_seen++;
       nco_prev = nco_inc;
     end
-    if (rst_n && tim_vld) begin
+    if (rst_n && (tim_vld || tim_fail) && int'(tim_slot) != case_slot) begin
+      other_count++;
+    end else if (rst_n && tim_vld) begin
       // Plant the spike only in samples not yet sent, so the model sees it through the stream.
       if (spike_last) begin
         for (int s = 1; s < n_train + n_sym; s++) begin
@@ -463,9 +469,12 @@ module tb_sync
       tim_cycle = cycle;
     end
     // the history as the last window searched left it, before the guard moves it on
-    if (rst_n && u_dut.u_xcorr.calc_r[4]) hist_seen = u_dut.u_xcorr.hist_r;
+    if (rst_n && u_dut.u_xcorr.calc_r[4] && int'(u_dut.u_xcorr.slot_r) == case_slot) begin
+      hist_seen = u_dut.u_xcorr.hist_r;
+    end
     // a failure after a timing of the case withdraws it
-    if (rst_n && tim_fail && tim_ok == 1) begin
+    if (rst_n && tim_fail && int'(tim_slot) != case_slot) begin
+    end else if (rst_n && tim_fail && tim_ok == 1) begin
       withdraw_count++;
       withdraw_cycle = cycle;
       withdraw_slot  = int'(tim_slot);
@@ -715,6 +724,7 @@ module tb_sync
     bit fallback;
     int withdraw_start;
     int withdraw_exp;
+    bit other_sent;
     real guard_ratio;
     int stop_cycle;
     int result_start;
@@ -861,6 +871,32 @@ module tb_sync
       end
     end
 
+    if (early_copy) begin
+      // The template's own signs at +-4096 from E and at +-5632 from L1 + 1 = E + 24
+      // (N = 128, cp = 8), with zeros back to E - 200. The early window takes the first
+      // copy at once, coherent but below 3/4 of Q, and the second copy reaches about 1.37
+      // times it at the first start after the window, which arrives before the decision.
+      int copy_at;
+      copy_at = burst_start - acq_early + 16 * STF_REPS + cp;
+      for (int n = copy_at - 200; n < copy_at + 150; n++) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          int t;
+          raw_re[n][c] = 0;
+          raw_im[n][c] = 0;
+          t = n - copy_at;
+          if (t >= 0 && t < 64) begin
+            raw_re[n][c] += template_taps[2*t] ? -4096 : 4096;
+            raw_im[n][c] += template_taps[2*t+1] ? -4096 : 4096;
+          end
+          t = n - copy_at - 24;
+          if (t >= 0 && t < 64) begin
+            raw_re[n][c] += template_taps[2*t] ? -5632 : 5632;
+            raw_im[n][c] += template_taps[2*t+1] ? -5632 : 5632;
+          end
+        end
+      end
+    end
+
     if (repeat_offset) begin
       // Training symbol 0 at the body start b as two paths, the template's signs at +-4096
       // from b and at +-2048 from b + 1, and training symbol 1 at b + 80 with +-2048 from
@@ -901,6 +937,8 @@ module tb_sync
     sidx = 0;
     tim_count = 0;
     tim_ok = -1;
+    case_slot = slot;
+    other_count = 0;
     withdraw_count = 0;
     withdraw_cycle = -1;
     win_count = 0;
@@ -948,6 +986,7 @@ module tb_sync
     @(posedge clk);
     acq_vld <= 1'b0;
     slip_cycle  = -1;
+    other_sent  = 1'b0;
     slip_cycles.delete();
     flush_cycle = -1;
     while (sidx < body_start + (ntrain + nsym + 2) * sym_len + 200) begin
@@ -964,6 +1003,15 @@ module tb_sync
       if (flush_at >= 0 && flush_cycle < 0 && sidx >= flush_at) begin
         flush[slot] <= 1'b1;
         flush_cycle = cycle + 1;
+      end
+      // the next search, as ctl starts it at the timing point, must leave the guard running
+      if (acq_other && tim_count > 0 && other_count == 0 && !other_sent) begin
+        acq_vld      <= 1'b1;
+        acq.slot     <= SLOT_W'(1 - slot);
+        acq_start    <= SIDX_W'(sidx + 100000);
+        other_sent = 1'b1;
+      end else begin
+        acq_vld <= 1'b0;
       end
     end
     while (rd_queue.size() > 0) @(posedge clk);
@@ -1156,7 +1204,7 @@ module tb_sync
         "MEASURE %s_first_path_offset %0d candidate_offset %0d peak_offset %0d timing_offset %0d peak_to_mean %0.2f late_window %0d fallback %0d",
         label, fp - body_start, candidate - body_start, sp - body_start, t_exp - body_start,
         64.0 * peak / total, !early_exp, fallback);
-    if (withdraw_exp < 0 && !peak_tie && !late_tie && !guard_copy && !repeat_offset
+    if (withdraw_exp < 0 && !peak_tie && !late_tie && !guard_copy && !repeat_offset && !early_copy
         && t_exp > body_start - cp && t_exp <= body_start) begin
       if (early_exp && guard_ratio > early_guard_max) early_guard_max = guard_ratio;
       if (!early_exp && guard_ratio > late_guard_max) late_guard_max = guard_ratio;
@@ -1168,7 +1216,7 @@ module tb_sync
     end
     // peak_tie, late_tie, guard_copy and repeat_offset put their own sequence over the
     // body, and a withdrawn timing has no prefix to lie in
-    if (!peak_tie && !late_tie && !guard_copy && !repeat_offset && withdraw_exp < 0
+    if (!peak_tie && !late_tie && !guard_copy && !repeat_offset && !early_copy && withdraw_exp < 0
         && (t_exp <= body_start - cp || t_exp > body_start)) begin
       fail($sformatf(
            "%s: timing point %0d outside the prefix of the body at %0d", label, t_exp, body_start));
@@ -1472,6 +1520,9 @@ module tb_sync
     late_tie   = 1'b0;
     guard_copy = 1'b0;
     repeat_offset = 1'b0;
+    early_copy = 1'b0;
+    acq_other = 1'b0;
+    case_slot = 0;
     spread_taken = 0;
     for (int i = 0; i < 3; i++) rd_pend[i] = 1'b0;
     repeat (5) @(posedge clk);
@@ -1660,8 +1711,10 @@ module tb_sync
     if (FFT_LOG2_MAX >= 7) begin
       void'($urandom(seed * 7919 + 2));
       guard_copy = 1'b1;
+      acq_other  = 1'b1;
       run_case(7, 8, 2, 3, 0, 1'b1, 480 - acq_early, "guard_copy");
       guard_copy = 1'b0;
+      acq_other  = 1'b0;
       if (tim_ok != 0 && withdraw_count == 0) begin
         fail($sformatf("guard_copy: T %0d from the weaker copy", tim_value));
       end
@@ -1670,9 +1723,11 @@ module tb_sync
     // START FAR EARLY
     // det places A 30 to 70 samples early, so the body lies in the late window or beyond
     // it, and the windows hold partial overlaps of the template with the short training
-    // and the prefix. Each draw gave T 48 to 77 samples before the body without the guard
-    // and the deferral of weak early peaks. The cases come last to leave every earlier
-    // draw as it was.
+    // and the prefix. Each draw gave T 48 to 77 samples before the body without the
+    // guards. A search of the other slot starts right after each timing, as ctl starts
+    // it, and the guard must still withdraw a wrong timing. The cases come last to leave
+    // every earlier draw as it was.
+    acq_other = 1'b1;
     foreach (far_list[i]) begin
       int log2n;
       int cp;
@@ -1699,6 +1754,7 @@ module tb_sync
         $display("MEASURE far_start_n%0d_cp%0d_early%0d no timing", 1 << log2n, cp, acq_early);
       end
     end
+    acq_other = 1'b0;
     acq_early = 8;
 
     // BODY AT THE LATE WINDOW'S END
@@ -1763,6 +1819,20 @@ module tb_sync
     $display(
         "MEASURE guard_margin timings in the prefix reached %0.2f of P in the early guard, %0.2f in the late guard",
         early_guard_max, late_guard_max);
+    // STRONGER COPY JUST AFTER THE EARLY WINDOW
+    // The early guard must see the first start after the early window, whose metric is
+    // produced before the window is decided, and withdraw in the clock after o_tim_vld.
+    if (FFT_LOG2_MAX >= 7) begin
+      void'($urandom(seed * 7919 + 4));
+      early_copy = 1'b1;
+      run_case(7, 8, 2, 3, 1, 1'b1, 505, "early_copy");
+      early_copy = 1'b0;
+      if (withdraw_count != 1 || withdraw_cycle != tim_cycle + 1) begin
+        fail($sformatf("early_copy: %0d withdrawals, %0d clocks after the timing", withdraw_count,
+                       withdraw_cycle - tim_cycle));
+      end
+    end
+
     if (errors == 0) $display("RESULT PASS sync");
     $finish;
   end
