@@ -809,14 +809,20 @@ This trace was made before the third choice and the tests on P0, R and Q of the
 Search section were built, and it has not been repeated.
 
 On this revision make test BUILD=small TEST=detect_6db PLUSARGS="+bursts=2000
-+max_cycles=14000000" (seed 1) found 1,984 of 2,000 bursts, 1,983 of them with T in
-the prefix. Twelve ended TIMEOUT (11 with NO_TIMING) and four TRUNCATED. The burst outside the
-prefix had its start placed 9 samples early, as usual, but its peak lay 11 samples
-before the body, where the template meets the body shifted through the prefix. That
-metric (0.70 of Q) lies in both windows and exceeded the faded body's own peak, so it
-is still taken, and step 4 then put T 26 samples before the body. make test
-BUILD=large TEST=detect_6db with the same options found 1,998 of 2,000 bursts, all
-with T in the prefix, and the other 2 ended TIMEOUT with NO_TIMING.
++max_cycles=14000000" (seed 1) found 1,983 of 2,000 bursts, 1,982 of them with T in
+the prefix. Fourteen ended TIMEOUT and three TRUNCATED. The
+revision before the withdrawal, run on the same branch with the same options, found
+the same 1,983 bursts, and the only difference was one burst at 605 kHz that ended
+TIMEOUT with NO_TIMING here and TRUNCATED there. With PLUSARGS="+bursts=300" both
+found 297 of 300, all with T in the prefix. These runs used a ctl that does not yet
+act on a withdrawal, so a withdrawn burst would have shown up as a burst not found
+or with its windows cut. The burst outside the prefix had its start placed 9
+samples early, as usual, but its peak lay 11 samples before the body, where the
+template meets the body shifted through the prefix. That metric (0.70 of Q) lies in
+both windows and exceeded the faded body's own peak, so it is still taken, and step
+4 then put T 26 samples before the body. make test BUILD=large TEST=detect_6db with
+the same options found 1,998 of 2,000 bursts on the revision before the withdrawal,
+all with T in the prefix, and the other 2 ended TIMEOUT with NO_TIMING.
 
 Five fixed channels check the prefix skip D. All of them use N = 64, n_train = 2,
 fp_frac = 6 and fp_window = 16, and the first three also run through fgr_cfo at
