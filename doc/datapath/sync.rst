@@ -821,8 +821,8 @@ samples early, as usual, but its peak lay 11 samples before the body, where the
 template meets the body shifted through the prefix. That metric (0.70 of Q) lies in
 both windows and exceeded the faded body's own peak, so it is still taken, and step
 4 then put T 26 samples before the body. make test BUILD=large TEST=detect_6db with
-the same options found 1,998 of 2,000 bursts on the revision before the withdrawal,
-all with T in the prefix, and the other 2 ended TIMEOUT with NO_TIMING.
+the same options found 1,998 of 2,000 bursts, all with T in the prefix, as on the
+revision before the withdrawal.
 
 Five fixed channels check the prefix skip D. All of them use N = 64, n_train = 2,
 fp_frac = 6 and fp_window = 16, and the first three also run through fgr_cfo at

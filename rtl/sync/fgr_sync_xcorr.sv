@@ -241,9 +241,9 @@ module fgr_sync_xcorr
     // that no shared select fans out over all the tap muxes.
     logic  [       1:0]      step_r;  // second and third clock after a beat
     logic  [       3:0][1:0] turn_r;  // group pair p, half h sums in this clock
-    part_t [GROUPS-1:0] held_re_r;
-    part_t [GROUPS-1:0] held_im_r;
-    term_t              newest;
+    part_t [GROUPS-1:0]      held_re_r;
+    part_t [GROUPS-1:0]      held_im_r;
+    term_t                   newest;
 
     assign newest = tap_term(line_r[0][0], i_template[2*(TAPS-1)+:2]);
 
@@ -257,11 +257,11 @@ module fgr_sync_xcorr
         step_r <= {step_r[0], b_vld_r};
         turn_r <= {{2{step_r[1]}}, {2{step_r[0]}}, {2{b_vld_r}}, {2{i_cs_vld}}};
 
-          // before the shift, line entry 62 - t holds sample s + t of the next start
-          for (int h = 0; h < 2; h++) begin
+        // before the shift, line entry 62 - t holds sample s + t of the next start
+        for (int h = 0; h < 2; h++) begin
           tap_t  [7:0]      taps;
           logic  [7:0][1:0] signs;
-            term_t sum;
+          term_t            sum;
           taps  = '0;
           signs = '0;
           for (int p = 0; p < 4; p++) begin
@@ -941,10 +941,10 @@ module fgr_sync_xcorr
       o_tim_end         <= '0;
       o_tim_spread      <= '0;
     end else begin
-      o_tim_vld    <= 1'b0;
-      o_tim_fail   <= 1'b0;
+      o_tim_vld      <= 1'b0;
+      o_tim_fail     <= 1'b0;
       o_tim_withdraw <= 1'b0;
-      calc_r       <= {calc_r[3:0], freeze_now};
+      calc_r         <= {calc_r[3:0], freeze_now};
 
       case (state_r)
         S_WAIT: begin
@@ -979,10 +979,10 @@ module fgr_sync_xcorr
             state_r      <= S_IDLE;
           end
           if (calc_r[4] && late_r) begin
-            frozen_r     <= 1'b0;
-              o_tim_slot <= slot_r;
-              o_tim_end  <= window_end + RESULT_END;
-              state_r    <= S_IDLE;
+            frozen_r   <= 1'b0;
+            o_tim_slot <= slot_r;
+            o_tim_end  <= window_end + RESULT_END;
+            state_r    <= S_IDLE;
             if (late_ok) begin
               o_tim_vld    <= 1'b1;
               o_tim        <= window_end - SIDX_W'(first_idx_r) - SIDX_W'(i_cfg.backoff);
