@@ -155,9 +155,9 @@ withdrawn (see Timing result and withdrawal). The guard set and its trip level a
 =====================================  ===================================  ===================
 taken window                           guard set                            trips when
 =====================================  ===================================  ===================
-early at once, N = 64                  sp + min(cp, 16) + 1 to              ``4·M(s) >= 5·P``
+early at once, N = 64                  sp + min(cp, 16) + 1 to              ``2·M(s) >= 3·P``
                                        sp + N + cp - 4
-early at once, N >= 128                sp + min(cp, 16) + 1 to sp + 83      ``4·M(s) >= 5·P``
+early at once, N >= 128                sp + min(cp, 16) + 1 to sp + 83      ``2·M(s) >= 3·P``
 late window (second choice)            L2+1 to L2+32, less the starts up    ``2·M(s) >= 3·P`` at
                                        to sp + 3                            N = 64,
                                                                             ``8·M(s) >= 9·P`` at
@@ -246,17 +246,23 @@ The early guard's starts after a true body hold the body's own sidelobes at N = 
 (the template against the end of training symbol 0 and the prefix of symbol 1) and
 data-like sidelobes at larger N. Training symbol 1's first path lies at
 ``sp + N + cp - d`` for a first path d samples ahead of the strongest, and it falls
-among the early guard's starts at N = 64 only for d >= 4. The trip level of 5/4 lies
-below the body's peak over a far-early overlap, which reached 1.41 at about 37 dB
-(overlaps up to 0.71 of Q against a body near Q) and 1.64 to 2.22 in the far_start
-cases. The timings that the unit testbench kept in the prefix reached at most the
-fractions of P given in Results in the early guard's starts.
+among the early guard's starts at N = 64 only for d >= 4. At 6 dB the sidelobes and
+noise of a faded body come close to its peak: in make test BUILD=small
+TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000" (N = 64, cp = 16), run
+with a display of the guard's values that the RTL does not keep, the 1,971 early
+takes reached at most 1.20 of P in their early guard's starts, and 4 of them 1.0 or
+more. The trip level is therefore 3/2, as for the late guard at N = 64. It lies below
+the body's peak over the taken overlap in the far_start cases (1.64 to 2.22), but
+above the 1.41 that an overlap of 0.71 of Q would leave against a body near Q at
+about 37 dB.
 
 The short training's own metric sets the margins of both tests. In make test
 BUILD=small TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000" (6 dB, one
 chain) the prior of the early window reached 1.08 times a faded body's peak, and the
 start one symbol before the body reached 0.76 of it, so the prior test allows 1.25
-and the repeat test 1. In extra two-path cases of the unit testbench at about 37 dB
+and the repeat test 1. With the three starts of the repeat, the same run with the
+display of the guard's values gave R up to 0.83 of P for the 1,971 early takes and
+0.89 for the 15 late ones, and no timing of the run was withdrawn. In extra two-path cases of the unit testbench at about 37 dB
 with A up to 12 samples late the body's peak was 1.8 to 3.1 times the prior. A gain
 step that lowers the gain by more than about 7 dB inside the prior's starts can
 therefore cost a burst its timing, because the short training before the step is
@@ -266,8 +272,8 @@ then stronger than the body, and a saturated run there does the same
 The search can still take a wrong peak in these cases:
 
 - A partial overlap exceeds a faded body's own peak in the window that holds the
-  body, or a far-early overlap is taken at once and the body's peak stays below 5/4
-  of it in the early guard's starts. At 6 dB one burst of 2,000 was taken this way
+  body, or a far-early overlap is taken at once and the body's peak stays below 3/2
+  of it in the early guard's starts (an overlap above 2/3 of Q at high SNR). At 6 dB one burst of 2,000 was taken this way
   before this guard existed (Results).
 - A is placed so early that the body's strongest path lies beyond the guards, more
   than ``71 + min(cp, 16)`` samples early for a late take, or beyond sp + N + cp - 4
@@ -276,8 +282,8 @@ The search can still take a wrong peak in these cases:
   lies in the early window only with A at least 64 samples early, beyond what det
   gives on noise or under a CW.
 - A peak of a true body is withdrawn when a later start of its early guard reaches
-  5/4 of it. This needs a stronger path more than min(cp, 16) samples behind the
-  taken one or a sidelobe at that level, which the unit testbench has not shown.
+  3/2 of it. This needs a stronger path more than min(cp, 16) samples behind the
+  taken one or a sidelobe or noise at that level, which reached 1.20 at 6 dB.
 - The body lies beyond the late window, and its peak stays below the late guard's
   margin over the taken peak (1.5 at N = 64, 1.125 at larger N).
 - A is placed so late that the body lies before the history, more than
@@ -618,10 +624,11 @@ In guard_copy (N = 128, cp = 8) the template's own signs are placed twice over t
 body, at ±4096 from E - 12 and at ±4864 from E + 52. The early window peaks before
 E - 8 and is not good, and the late window takes the first copy. The second copy
 reaches 1.19 times it among the late guard's starts, so the timing must be
-withdrawn. In both builds it was withdrawn 16 clocks after o_tim_vld. In early_copy (N = 128,
-cp = 8) the template's signs lie at ±4096 from E and at ±5632 from L1 + 1 = E + 24.
-The early window takes the first copy at once, and the second reaches 1.30 times it
-at L1 + 1, whose metric is produced before the early window is decided. The timing
+withdrawn. In both builds it was withdrawn 16 clocks after o_tim_vld. In early_copy
+(N = 128, cp = 16) the template's signs lie at ±4096 from E and at ±8704 from
+L1 + 1 = E + 32. The early window takes the first copy at once, and the second
+reaches 1.65 times it at L1 + 1, whose metric is produced before the early window is
+decided. The timing
 must be withdrawn in the clock after o_tim_vld, as it was in both builds. In
 guard_copy and in the far_start cases a search of the other slot starts right after
 o_tim_vld, as ctl starts the next one, and the guard must still withdraw. The

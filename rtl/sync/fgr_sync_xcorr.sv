@@ -813,7 +813,7 @@ module fgr_sync_xcorr
   assign guard_kill      = i_flush[guard_slot_r] || (i_acq_vld && i_acq_slot == guard_slot_r);
   assign guard_withdraw  = guard_act_r && guard_over && !search_done && !guard_kill;
 
-  // 2·M >= 3·P at N = 64, 8·M >= 9·P otherwise, 4·M >= 5·P after an early take
+  // 2·M >= 3·P at N = 64 and after an early take, 8·M >= 9·P otherwise
   assign taken_peak = late_ok ? peak_r : early_peak_r;
   assign late_limit = (i_cfg.fft_log2 == 4'd6)
                     ? {4'b0, taken_peak} + {3'b0, taken_peak, 1'b0}
@@ -883,8 +883,8 @@ module fgr_sync_xcorr
         guard_act_r    <= 1'b1;
         guard_far_on_r <= 1'b1;
         guard_len_r    <= early_len;
-        guard_shift_r  <= 2'd1;
-        guard_limit_r  <= {4'b0, early_peak_r} + {2'b0, early_peak_r, 2'b0};
+        guard_shift_r  <= 2'd0;
+        guard_limit_r  <= {4'b0, early_peak_r} + {3'b0, early_peak_r, 1'b0};
       end
     end
   end

@@ -872,10 +872,10 @@ module tb_sync
     end
 
     if (early_copy) begin
-      // The template's own signs at +-4096 from E and at +-5632 from L1 + 1 = E + 24
-      // (N = 128, cp = 8), with zeros back to E - 200. The early window takes the first
-      // copy at once, coherent but below 3/4 of Q, and the second copy reaches about 1.37
-      // times it at the first start after the window, which arrives before the decision.
+      // The template's own signs at +-4096 from E and at +-8704 from L1 + 1 = E + 32
+      // (N = 128, cp = 16), with zeros back to E - 200. The early window takes the first
+      // copy at once, and the second copy exceeds 3/2 of it at the first start after the
+      // window, whose metric is produced before the early window is decided.
       int copy_at;
       copy_at = burst_start - acq_early + 16 * STF_REPS + cp;
       for (int n = copy_at - 200; n < copy_at + 150; n++) begin
@@ -888,10 +888,10 @@ module tb_sync
             raw_re[n][c] += template_taps[2*t] ? -4096 : 4096;
             raw_im[n][c] += template_taps[2*t+1] ? -4096 : 4096;
           end
-          t = n - copy_at - 24;
+          t = n - copy_at - 32;
           if (t >= 0 && t < 64) begin
-            raw_re[n][c] += template_taps[2*t] ? -5632 : 5632;
-            raw_im[n][c] += template_taps[2*t+1] ? -5632 : 5632;
+            raw_re[n][c] += template_taps[2*t] ? -8704 : 8704;
+            raw_im[n][c] += template_taps[2*t+1] ? -8704 : 8704;
           end
         end
       end
@@ -1058,7 +1058,7 @@ module tb_sync
     if (acq_at > early_last) pass_exp = 1'b0;
 
     // guard after the report: sp + min(cp, 16) + 1 to sp + N + cp - 4 at N = 64 and to
-    // sp + 83 otherwise after an early take at 5/4, the 32 starts after L2 otherwise at 3/2
+    // sp + 83 otherwise after an early take at 3/2, the 32 starts after L2 otherwise at 3/2
     // or 9/8, leaving out the three after a late peak
     withdraw_start = -1;
     guard_ratio = 0.0;
@@ -1067,7 +1067,7 @@ module tb_sync
       guard_last = log2n == 6 ? sp + n_fft + cp - 4 : sp + 83;
       for (int s = sp + (cp < 16 ? cp : 16) + 1; s <= guard_last; s++) begin
         if (real'(metric(s)) / peak > guard_ratio) guard_ratio = real'(metric(s)) / peak;
-        if (withdraw_start < 0 && 4 * longint'(metric(s)) >= 5 * longint'(peak)) withdraw_start = s;
+        if (withdraw_start < 0 && 2 * longint'(metric(s)) >= 3 * longint'(peak)) withdraw_start = s;
       end
     end else if (pass_exp && !early_exp) begin
       for (int s = last_start + 1; s <= last_start + 32; s++) begin
@@ -1825,7 +1825,7 @@ module tb_sync
     if (FFT_LOG2_MAX >= 7) begin
       void'($urandom(seed * 7919 + 4));
       early_copy = 1'b1;
-      run_case(7, 8, 2, 3, 1, 1'b1, 505, "early_copy");
+      run_case(7, 16, 2, 3, 1, 1'b1, 505, "early_copy");
       early_copy = 1'b0;
       if (withdraw_count != 1 || withdraw_cycle != tim_cycle + 1) begin
         fail($sformatf("early_copy: %0d withdrawals, %0d clocks after the timing", withdraw_count,
