@@ -831,6 +831,13 @@ both windows and exceeded the faded body's own peak, so it is still taken, and s
 the same options found 1,998 of 2,000 bursts, all with T in the prefix, as on the
 revision before the withdrawal.
 
+A burst timed from the late window now gets its timing at L2. In make test
+BUILD=large TEST=latency_gain_step (N = 64, cp = 8, four chains, A about 18 samples
+late, so the early window is taken as the third choice) data symbols 0 to 2 took 735,
+703 and 671 clocks from their last sample to their last LLR, against 863, 831 and 799
+while the report waited for the guard. The limit of 576 clocks is still missed on
+this path.
+
 Five fixed channels check the prefix skip D. All of them use N = 64, n_train = 2,
 fp_frac = 6 and fp_window = 16, and the first three also run through fgr_cfo at
 +100 kHz. Every prefix correlation matched the integer model in both builds.
