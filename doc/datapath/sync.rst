@@ -38,7 +38,8 @@ i_flush               in         one bit per slot, drops everything of that slot
 i_slip_vld, i_slip    in         move the owner slot's later windows by one sample,
                                  within the bound below
 o_tim_vld             out        timing found, o_tim = T, o_tim_slot
-o_tim_fail            out        no usable correlation peak
+o_tim_fail            out        no usable correlation peak, or after o_tim_vld the
+                                 withdrawal of that timing, with o_tim_slot
 o_win_vld, o_win      out        one symbol window
 i_rd_vld              in         ring read of fft (chain, address)
 o_rd_data             out        RING_RD_LAT = 2 clocks after i_rd_vld
@@ -56,7 +57,7 @@ next read. Port A reads for the prefix correlator use only clocks in which the c
 is not written. fft must not read the address that is being written in the same
 clock. The ring holds a sample for RING sample times, so every window and every
 prefix sample must be read within that time of its arrival. The latest timing point
-(U = L2 + 97) comes at most 247 sample times after the prefix start of training
+(U = L2 + 65) comes at most 215 sample times after the prefix start of training
 symbol 0, at N = 128, cp = 32 and backoff 0 with the third choice on the early
 window's first start, so the prefix correlation keeps within the small build's ring
 of 256.
@@ -120,29 +121,26 @@ symbol 0:
 
 - The prior P0 is the largest M(s) over the history's starts before the window, from
   L1-127 to L-64. These are 64 starts for the early window and 88 for the late one.
-- The repeat R is ``M(sp - N - cp)`` when N = 64 and cp <= 64, and 0 otherwise.
+- The repeat R is the largest of ``M(sp - N - cp - 1)``, ``M(sp - N - cp)`` and
+  ``M(sp - N - cp + 1)`` when N = 64, and 0 otherwise.
 - The energy Q(sp) is the sum of ``|a| + |b|`` over the reduced samples sp to sp+63 of
   the chains whose beat at sp+63 has ``en`` set. It is kept as a running sum per chain
   and is exact for the same starts as M.
 
 A window is clear when ``4·P0 < 5·P`` and ``R < P``. The early window is coherent
-when ``2·P > Q(sp)`` and strong when ``4·P > 3·Q(sp)``, and we call it good when it
-passes step 2, is clear and coherent, and its sp is at or after E - 8. With Pe and Pl
-the peaks of the early and the late window, the window is chosen in this order:
+when ``2·P > Q(sp)``, and we call it good when it passes step 2, is clear and
+coherent, and its sp is at or after E - 8. With Pe and Pl the peaks of the early and
+the late window, the window is chosen in this order:
 
-- the early window at once, when it is good and strong
+- the early window at once, when it is good
 - otherwise the late window, when it passes step 2 and is clear, unless the early
   window is coherent, its sp lies before the late window's first start and
-  ``9·Pe >= 8·Pl``, or the early window is good and ``Pe >= Pl``
-- otherwise the early window, when it is good, or when it passes step 2, is clear
-  and coherent and ``Pe >= Pl``
+  ``9·Pe >= 8·Pl``
+- otherwise the early window, when it passes step 2, is clear and coherent and
+  ``Pe >= Pl``
 
-The search fails when none of these holds. A peak taken after the late window (the
-second and third choices) is then held for the guard. With P the taken peak, the
-search fails when one of the next 32 starts, L2+1 to L2+32, has
-``2·M(s) >= 3·P`` at N = 64 or ``8·M(s) >= 9·P`` at N >= 128. When the late window
-is taken (the second choice), the starts up to sp + 3 are left out of this test.
-Steps 3 to 5 use L, P and sp of the taken window:
+The search fails when none of these holds. Steps 3 to 5 use L, P and sp of the taken
+window:
 
 3. The candidate f1 is the earliest s in sp - fp_window to sp with
    ``16·M(s) > fp_frac·P``. sp itself always qualifies.
@@ -150,31 +148,44 @@ Steps 3 to 5 use L, P and sp of the taken window:
    ``f = f1`` otherwise.
 5. ``T = f - backoff``.
 
+The timing is reported as soon as the window is chosen, and a guard then checks a
+set of later starts against the taken peak P. When one of them trips, the timing is
+withdrawn (see Timing result and withdrawal). The guard set and its trip level are:
+
+=====================================  ===================================  ===================
+taken window                           guard set                            trips when
+=====================================  ===================================  ===================
+early at once, N = 64                  sp + min(cp, 16) + 1 to              ``2·M(s) >= 3·P``
+                                       sp + N + cp - 4
+early at once, N >= 128                sp + min(cp, 16) + 1 to sp + 83      ``2·M(s) >= 3·P``
+late window (second choice)            L2+1 to L2+32, less the starts up    ``2·M(s) >= 3·P`` at
+                                       to sp + 3                            N = 64,
+                                                                            ``8·M(s) >= 9·P`` at
+                                                                            N >= 128
+early after the late (third choice)    L2+1 to L2+32                        as the second choice
+=====================================  ===================================  ===================
+
 A window must reach the body. When it ends before the body, the template's
 correlation with the short training can pass step 2 and is then taken for a path.
-When a CW has moved the body beyond the early window, that window holds two such
-peaks, and both lie before E - 8:
+With b the body start of a burst, the windows can hold two such partial overlaps:
 
 - The short training correlates fully only at starts whose 64 samples all lie in
-  it, and the last of those is b - cp - 64, before E - 24.
+  it, and the last of those is b - cp - 64.
 - The prefix repeats the body's last cp samples, and at N = 64 the template lined up
-  N samples before the body matches them. This gives a partial peak at b - 64,
-  before E - 24 for every b up to E+39.
+  N samples before the body matches them. This gives a partial peak at b - 64.
 
-A body at E to E+15 puts the peak at E or later, so only a window without its body
-is turned down on this test. The late window then reaches a body at up to E+39. Its
+Both lie before E - 24 for every b up to E+39, which covers a CW before the burst. A
+body at E to E+15 puts the peak at E or later, so only a window without its body is
+turned down on the E - 8 test. The late window then reaches a body at up to E+39. Its
 first start is ``E - 24 + min(cp, 16)``, so a strongest path up to 8 samples before E
 (16 at cp = 8) is still found there.
 
-We keep the early window for every burst that does not need the late one, because
-at N = 64 window 0 is overdue and the FFT of the training symbols waits for it. A
-burst whose early window is not taken at once, also for a peak that is only not
-strong, gets its timing after the late window and the guard, 56 sample times later.
-At N = 64, cp = 8 with four chains that adds 224 clocks to the first data symbols'
-latency, beyond the latency target. At high SNR a body's peak lies near Q, so the
-late path is taken only by the bursts that need it, by a CW before the burst or
-a start placed late or far early. At 6 dB and with a four-tap channel a faded body
-often stays below 3/4 of Q and takes it too.
+We take every burst from the early window that does not need the late one, because at
+N = 64 window 0 is overdue and the FFT of the training symbols waits for it. A burst
+whose early window is not good gets its timing at the late window's decision, 24
+sample times later. The early window needs no more than coherence, because a
+four-tap channel shares the body's energy among its taps, and such a body's peak
+often stays below 3/4 of Q.
 
 det does not always place A within 15 samples before the STF. It places A late after
 an AGC step in the short training, because it triggers only after the blanking (about
@@ -183,7 +194,7 @@ and at 6 dB with one chain. A trigger on noise or under a CW can place A up to a
 samples early. The tests above keep the search off the wrong peaks in these cases:
 
 - A start more than 8 samples late puts the body's peak before E - 8, so the early
-  window is turned down. When the body lies before the late window but inside the
+  window is not good. When the body lies before the late window but inside the
   history, any peak that the late window holds (a later training symbol, a sidelobe
   or data) is lower and fails the prior test. At N = 64 training symbol 1 can reach
   0.9 of the body's peak despite its cover, which the prior's margin does not catch,
@@ -191,61 +202,96 @@ samples early. The tests above keep the search off the wrong peaks in these case
   the late window out. The early window is taken as the third choice when it holds
   the body itself, and otherwise the search fails.
 - At N = 64 the history reaches one symbol back, so the repeat test turns down a peak
-  that the start one symbol earlier matches or exceeds. This holds for a later
+  that a start one symbol earlier matches or exceeds. This holds for a later
   training symbol whose predecessor correlates at least as well with the template,
-  also when the predecessor lies beyond the prior's starts.
-- A start placed far early leaves the body beyond the early window, and the early
-  window then holds only partial overlaps of the template with the short training,
-  the prefix and the body. They reached 0.71 of Q at about 37 dB, while a body's peak
-  lies near Q there, so an early window that is not strong waits for the late one. A
-  good early peak that is not strong still keeps the late window out unless the late
-  peak is higher, and it is taken as the third choice whenever the late window is
-  not, so a faded body is not given up for data after it.
+  also when the predecessor lies beyond the prior's starts. The repeat takes three
+  starts because the peak of a later training symbol need not lie exactly N + cp
+  starts after the body's own peak. Noise and a four-tap channel move either peak by
+  a start, and a single start one before the body's peak can read as little as 0.11
+  of it.
+- A start placed far early can put a partial overlap in the early window at or
+  after E - 8, and such a window is taken at once when the overlap passes step 2 and
+  is coherent. In the far_start cases (Results) A lay 30 to 60 samples early, the
+  overlaps reached 0.51 to 0.56 of Q, and the body's peak lay 38 to 55 starts after
+  sp. The early guard therefore covers every start from the end of the taken peak's
+  own spread up to training symbol 1. It leaves out sp + 1 to sp + min(cp, 16),
+  where a stronger path of a true body can lie when the early window took its first
+  path (a body at E+30 with its main path 5 samples on did this in the large build).
+  At N = 64 it ends 4 starts before sp + N + cp, where training symbol 1 of a true
+  body lies, which can reach 1.47 of the body's peak at 6 dB. At larger N it ends at
+  sp + 83, which covers the overlap at b - cp - 64 for cp up to 16 and keeps G
+  (Timing result and withdrawal) within 83 sample times.
 - When the body lies in the late window, its peak is higher than the partial
   overlaps and is taken there. When it lies beyond the late window, both windows hold
   only partial overlaps, and their peak can pass steps 1 and 2 and be clear. The
-  guard then sees the body's own peak among the next 32 starts, which cover a
-  strongest path up to E + 71 + min(cp, 16), and the search fails. Coherence does not
-  tell these peaks apart, because at 6 dB a faded body's peak reached only 0.30 of Q.
-  The margin of the guard is wider at N = 64 because training symbol 1 of a start
-  placed late falls among its starts, and there the guard's starts reached 1.47 of
-  the body's peak at 6 dB. At larger N the guard's starts after a body hold only
-  data. In make test BUILD=small TEST=detect_6db PLUSARGS="+bursts=1500
-  +max_cycles=20000000" with the test's N set to 128 (a change that the test does not
-  keep), the 97 bursts that took the late window saw at most 0.70 of their peak there.
-  In make test BUILD=small TEST=timing_early_cw_strong a body beyond the late window
-  under a CW 4 dB below the burst reached only 1.24 times a sidelobe that the late
-  window had taken, so the margin there is 1.125.
+  late guard then sees the body's own peak among the next 32 starts, which cover a
+  strongest path up to E + 71 + min(cp, 16), and the timing is withdrawn. Coherence
+  does not tell these peaks apart, because at 6 dB a faded body's peak reached only
+  0.30 of Q. The margin of the late guard is wider at N = 64 because training
+  symbol 1 of a start placed late falls among its starts, and there the guard's
+  starts reached 1.47 of the body's peak at 6 dB. At larger N the guard's starts
+  after a body hold only data. In make test BUILD=small TEST=detect_6db
+  PLUSARGS="+bursts=1500 +max_cycles=20000000" with the test's N set to 128 (a change
+  that the test does not keep), the 97 bursts that took the late window saw at most
+  0.70 of their peak there. In make test BUILD=small TEST=timing_early_cw_strong a
+  body beyond the late window under a CW 4 dB below the burst reached only 1.24 times
+  a sidelobe that the late window had taken, so the margin there is 1.125.
 - When the body's first path lies at the end of the late window and a stronger path
-  just beyond it, the late peak is that first path. The guard leaves out the three
-  starts after sp so that the stronger path does not turn the body down. No partial
-  overlap lies within three starts before a body, and the nearest one seen lay 11
-  starts before it.
+  just beyond it, the late peak is that first path. The late guard leaves out the
+  three starts after sp so that the stronger path does not withdraw the body. No
+  partial overlap lies within three starts before a body, and the nearest one seen
+  lay 11 starts before it.
+
+The early guard's starts after a true body hold the body's own sidelobes at N = 64
+(the template against the end of training symbol 0 and the prefix of symbol 1) and
+data-like sidelobes at larger N. Training symbol 1's first path lies at
+``sp + N + cp - d`` for a first path d samples ahead of the strongest, and it falls
+among the early guard's starts at N = 64 only for d >= 4. At 6 dB the sidelobes and
+noise of a faded body come close to its peak: in make test BUILD=small
+TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000" (N = 64, cp = 16), run
+with a display of the guard's values that the RTL does not keep, the 1,971 early
+takes reached at most 1.20 of P in their early guard's starts, and 4 of them 1.0 or
+more. The trip level is therefore 3/2, as for the late guard at N = 64. It lies below
+the body's peak over the taken overlap in the far_start cases (1.64 to 2.22), but
+above the 1.41 that an overlap of 0.71 of Q would leave against a body near Q at
+about 37 dB.
 
 The short training's own metric sets the margins of both tests. In make test
 BUILD=small TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000" (6 dB, one
 chain) the prior of the early window reached 1.08 times a faded body's peak, and the
 start one symbol before the body reached 0.76 of it, so the prior test allows 1.25
-and the repeat test 1. In extra two-path cases of the unit testbench at about 37 dB
+and the repeat test 1. With the three starts of the repeat, the same run with the
+display of the guard's values gave R up to 0.83 of P for the 1,971 early takes and
+0.89 for the 15 late ones, and no timing of the run was withdrawn. In extra two-path cases of the unit testbench at about 37 dB
 with A up to 12 samples late the body's peak was 1.8 to 3.1 times the prior. A gain
 step that lowers the gain by more than about 7 dB inside the prior's starts can
 therefore cost a burst its timing, because the short training before the step is
 then stronger than the body, and a saturated run there does the same
 (full_scale_run in Results).
 
-The search can still take a wrong peak in four cases:
+The search can still take a wrong peak in these cases:
 
-- A partial overlap reaches 3/4 of Q in the early window, or exceeds a faded body's
-  own peak in both windows. The highest overlap seen at about 37 dB was 0.71 of Q,
-  and at 6 dB one burst of 2,000 was taken this way (Results).
-- A is placed so early that the body's strongest path lies beyond the guard, more
-  than ``71 + min(cp, 16)`` samples early.
-- The body lies beyond the late window, and its peak stays below the guard's margin
-  over the taken peak (1.5 at N = 64, 1.125 at larger N).
+- A partial overlap exceeds a faded body's own peak in the window that holds the
+  body, or a far-early overlap is taken at once and the body's peak stays below 3/2
+  of it in the early guard's starts (an overlap above 2/3 of Q at high SNR). At 6 dB one burst of 2,000 was taken this way
+  before this guard existed (Results).
+- A is placed so early that the body's strongest path lies beyond the guards, more
+  than ``71 + min(cp, 16)`` samples early for a late take, or beyond sp + N + cp - 4
+  (N = 64) or sp + 83 for an early take. At N = 64 the overlap at b - cp - 64 puts
+  the body at sp + N + cp, among the starts that the early guard leaves out, but it
+  lies in the early window only with A at least 64 samples early, beyond what det
+  gives on noise or under a CW.
+- A peak of a true body is withdrawn when a later start of its early guard reaches
+  3/2 of it. This needs a stronger path more than min(cp, 16) samples behind the
+  taken one or a sidelobe or noise at that level, which reached 1.20 at 6 dB.
+- The body lies beyond the late window, and its peak stays below the late guard's
+  margin over the taken peak (1.5 at N = 64, 1.125 at larger N).
 - A is placed so late that the body lies before the history, more than
   ``112 - min(cp, 16)`` samples late, which needs a long STF and a trigger late in
   it. A later training symbol in the windows is then turned down only by the repeat
   test, and so only at N = 64.
+- At 6 dB training symbol 1 can exceed the body's peak (up to 1.47 times), and the
+  repeat test then does not turn it down when the body lies before the early window.
 
 TIM_RATIO is lower for N >= 128 because the template then covers only part of the
 body. Away from the peak the metric is that of random data rather than of the
@@ -268,14 +314,36 @@ Firmware should therefore set backoff to at least the delay spread it expects
 between the first and the strongest path, plus one, because on a flat channel the
 search now and then lands one sample late. fp_window may exceed cp.
 
-From here on L is the last start that the search reads. It is L1 when the early
-window is taken at once, L2 + 32 when a peak is held for the guard, and L2 when the
-search fails after the late window without a peak. M(L) is produced 2 clocks after
-the end of sample time L+63. o_tim_vld (with o_tim = T and o_tim_slot) or o_tim_fail
-pulses exactly 8 clocks after the end of sample time L+63. With four clocks per
-sample time that is no later than the end of ``U = L + 65``, and U is used below as
-the time at which the timing is known. An early window that is not taken at once
-gives no pulse.
+Timing result and withdrawal
+----------------------------
+
+From here on L is the last start of the window that decides the search. It is L1
+when the early window is taken at once, and L2 otherwise. M(L) is produced 2 clocks
+after the end of sample time L+63. o_tim_vld (with o_tim = T and o_tim_slot) or
+o_tim_fail pulses exactly 8 clocks after the end of sample time L+63. With four
+clocks per sample that is no later than the end of ``U = L + 65``, and U is used
+below as the time at which the timing is known. An early window that is not taken at
+once gives no pulse.
+
+The guard of a search starts with its o_tim_vld. Let s be the first start of the
+guard set whose metric trips. The timing is then withdrawn: o_tim_fail pulses with
+o_tim_slot set to the slot, in the clock 4 clocks after the end of sample time s+63,
+or in the clock after o_tim_vld when that is later. When the next search's o_tim_vld
+or o_tim_fail falls in that clock, the withdrawal follows in the next clock. The
+latest guard start is sp + 83 of an early take at N >= 128 with sp = L1, so a
+withdrawal comes at most G = 83 sample times after o_tim_vld. A search gives at most
+one withdrawal, and none without its o_tim_vld. A guard ends without a withdrawal
+when no start of its set trips, and it is dropped without one when i_flush[slot], or
+i_acq_vld for its slot, comes in any clock before the withdrawal. The guard uses the
+metric as it is produced and not the history, so it runs on while ctl starts the
+next search for the other slot.
+
+The withdrawal acts on the slot's windows, prefix correlations and commit exactly as
+i_flush[slot] in the clock of the withdrawal would. With T within cp of sp, as step 4
+keeps it when backoff < cp, the withdrawal comes before the window of data
+symbol 0 is taken when n_train >= 2 or N >= 128. With one training symbol at N = 64
+data symbol 0 can end before the early guard's last start (sp + N + cp - 4) or the
+late guard's (L2 + 32), so some data windows can have been emitted.
 
 P, sp, ΣM, P0, R, Q(sp) and the last path l (see Prefix correlation) of both windows
 are formed while their metrics arrive, and only step 3 reads the history afterwards.
@@ -284,16 +352,15 @@ i_acq_vld must therefore come no later than the clock before M(L1-63) is produce
 next sample end. ctl starts a search at the qualification, about 80 sample times
 after A, while L1-63 is at least A+96. The history is frozen from the clock after
 M(L1) is produced while the early window is decided, and from the clock after M(L2)
-is produced when the late window is searched. A turned-down early window releases it
-after 3 clocks, when step 3 has read it and before the next sample end can come, so
-nothing is dropped, and its f and l are kept for the third choice. A window that
-ends the search holds it for 5 clocks, and the values produced meanwhile are dropped, so two
-searches must end at least 128 sample times apart. The guard takes its starts from
-the metric as it is produced and does not need the history, which runs on from the
-end of the hold. A new i_acq_vld replaces a search in progress without a
-result, and a flush of the slot ends it without a result. Step 4 needs backoff < cp.
-The reset value of backoff is 8, so cp = 8 with that backoff is legal and runs
-without the hold.
+is produced when the late window is searched. An early window that is not taken
+releases it after 3 clocks, when step 3 has read it and before the next sample end
+can come, so nothing is dropped, and its f and l are kept for the third choice. A
+window that ends the search holds it for 5 clocks, and the values produced meanwhile
+are dropped, so two searches must end at least 128 sample times apart. The history
+runs on from the end of the hold. A new i_acq_vld replaces a search in progress
+without a result, and a flush of the slot ends it without a result. Step 4 needs
+backoff < cp. The reset value of backoff is 8, so cp = 8 with that backoff is legal
+and runs without the hold.
 
 Symbol windows
 --------------
@@ -335,7 +402,8 @@ widened to 16-sample block boundaries, never narrowed, and never beyond u. Beats
 the sample time after u are not included, even when some of them have arrived by
 clock k. The window's start must lie within 63 blocks (1008 sample times) of u.
 
-A slot emits n_train + n_sym windows and then stops. i_flush[slot] stops it at once.
+A slot emits n_train + n_sym windows and then stops. i_flush[slot] and a withdrawal of
+the slot's timing stop it at once.
 
 Slip
 ----
@@ -417,19 +485,19 @@ per clock in the large build and one every four clocks in the small build, which
 the rate at which the stream delivers samples. This gives two cases:
 
 - The timing is known before the first tail sample P_t+N+D ends. This holds for
-  every t > 1, for t = 1 unless N = 64 and the timing came after the guard, and in
-  practice for t = 0 when N >= 256, or N = 128 with the early window taken at once.
+  every t > 0, and in practice for t = 0 when N >= 256, or N = 128 with the early
+  window taken at once.
   o_cpc_vld then pulses at most 10 clocks after the end of sample time e_t.
 - Otherwise (training symbol 0 at N = 64, or at N = 128 once the early window was
-  not taken at once, and training symbol 1 at N = 64 after the guard) the pairs that
-  have already arrived are worked off at that rate, and o_cpc_vld pulses at most
+  not taken at once) the pairs that have already arrived are worked off at that rate, and o_cpc_vld pulses at most
   ``4·(cp - D) + 8`` clocks after o_tim_vld or after the previous symbol's
   o_cpc_vld, whichever is later. Because o_tim_vld comes no later than the end of U,
   this is before the commit even when ``q = R``.
 
 o_cpc_vld carries o_cpc_slot and ``o_cpc_idx = t``. A result that meets a commit in
 the same clock follows it in the next clock. A flush of the slot, or a new
-i_acq_vld for it, stops a correlation in progress without a result.
+i_acq_vld for it, stops a correlation in progress without a result, and neither a
+correlation nor the commit of the slot starts in the clock of its flush.
 
 Commit
 ------
@@ -450,7 +518,8 @@ Ownership, flush and reset
 --------------------------
 
 The owner slot follows i_load and is used for slips only. i_flush[slot] ends the
-slot's search, windows, prefix correlations and commit within one clock. Reset
+slot's search, guard, windows, prefix correlations and commit within one clock, and a
+withdrawal ends the windows, prefix correlations and commit in the same way. Reset
 clears every search, window generator and correlation. The metric history and the
 correlator's delay lines keep their contents (see Template correlation). The rings
 are not cleared, so fft must read only windows that sync has announced.
@@ -465,7 +534,9 @@ backoff = cp/2. Its integer model recomputes the metric (every one of the 128
 values in the history when the result goes out), the peak, the first path and its
 hold, T, every window field including lead and its emission clock, every
 ring word that an fft-like reader gets back, every prefix correlation and the
-commit sample. All of them matched exactly in the runs below. Three cases put
+commit sample, and every withdrawal with its clock, after which the slot's windows and
+prefix correlations must stop as at a flush. All of them matched exactly in the runs
+below. Three cases put
 fgr_cfo in front of sync with a CFO in the channel and det's R16, so the whole loop
 runs: coarse load, derotation, timing, prefix correlations, fine estimate, residual
 phases and the commit, which must move the NCO increment at exactly the prefix
@@ -482,8 +553,9 @@ STF. The large build adds one at N = 512, cp = 32.
 
 Two late_start cases at N = 64 give sync a start placed late, by 20 samples at
 cp = 16 and by 22 at cp = 8, as det places it after a gain step in the short
-training. In both the early window is turned down on its sp, the late window is not
-taken and the early window is taken as the third choice, and the guard lets it pass.
+training. In both the early window is not good on its sp, the late window is not
+taken and the early window is taken as the third choice at L2, and the late guard
+does not withdraw it.
 The first path lay at the body start (cp = 16) and was held 2 samples after it
 (cp = 8), T lay 8 and 2 samples before the body, and every checked value matched the
 integer model in both builds.
@@ -511,28 +583,31 @@ N/cp        A             T, make test        T, make test
 
 The far_start cases place A 30 to 70 samples early at N = 64, cp = 16 and at
 N = 128, cp = 31, each with a random draw that took a partial overlap with the rules
-before the guard (T 48 to 77 samples before the body). They are checked as the
-off_start cases are.
+before the guards (T 48 to 77 samples before the body). They are checked as the
+off_start cases are, and a withdrawn timing counts as no timing.
 
-==========  ============  ==================  ==================
-N/cp        A             T, make test        T, make test
-                          BUILD=large         BUILD=small
-                          TEST=sync           TEST=sync
-==========  ============  ==================  ==================
-64/16       30 early      -8                  -8
-64/16       45 early      -8                  -8
-64/16       60 early      no timing           no timing
-64/16       70 early      no timing           no timing
-128/31      56 early      no timing           no timing
-==========  ============  ==================  ==================
+==========  ============  ====================  ====================
+N/cp        A             T, make test          T, make test
+                          BUILD=large           BUILD=small
+                          TEST=sync             TEST=sync
+==========  ============  ====================  ====================
+64/16       30 early      -8                    withdrawn (early)
+64/16       45 early      -8                    withdrawn (early)
+64/16       60 early      withdrawn (early)     withdrawn (early)
+64/16       70 early      withdrawn (late)      withdrawn (late)
+128/31      56 early      no timing             withdrawn (late)
+==========  ============  ====================  ====================
 
-In the cases without timing the guard saw the body's peak at 2.0 to 2.2 times
-the taken one.
+The withdrawn timings lay 48 to 77 samples before the body, and the guard saw the
+body's peak at 1.64 to 2.22 times the taken one, 38 to 63 starts after sp. The
+withdrawal came 3 to 33 sample times after o_tim_vld. In the large build the draw at
+30 early took the body's first path from the early window at once, and its main path
+5 starts later (1.91 times it) lies among the starts that the early guard leaves out.
 
 The near_end cases put the body's first path (0.6) at L2 - 1 or L2 and its main path
 (1.0) two samples later, beyond the late window. The late window is taken on the
-first path, and the guard must leave the main path out. Each case must give T in the
-prefix.
+first path, and the late guard must leave the main path out. Each case must give T
+in the prefix.
 
 ==========  ============  ==================  ==================
 N/cp        A             T, make test        T, make test
@@ -547,24 +622,49 @@ N/cp        A             T, make test        T, make test
 
 In guard_copy (N = 128, cp = 8) the template's own signs are placed twice over the
 body, at ±4096 from E - 12 and at ±4864 from E + 52. The early window peaks before
-E - 8 and is turned down, and the late window takes the first copy. The second copy
-reaches 1.19 times it among the guard's starts, so the search must end without
-timing in both builds.
+E - 8 and is not good, and the late window takes the first copy. The second copy
+reaches 1.19 times it among the late guard's starts, so the timing must be
+withdrawn. In both builds it was withdrawn 16 clocks after o_tim_vld. In early_copy
+(N = 128, cp = 16) the template's signs lie at ±4096 from E and at ±8704 from
+L1 + 1 = E + 32. The early window takes the first copy at once, and the second
+reaches 1.65 times it at L1 + 1, whose metric is produced before the early window is
+decided. The timing
+must be withdrawn in the clock after o_tim_vld, as it was in both builds. In
+guard_copy and in the far_start cases a search of the other slot starts right after
+o_tim_vld, as ctl starts the next one, and the guard must still withdraw. The
+deferral of a withdrawal that meets the next search's result in the same clock is
+not exercised by the testbench.
+
+The spread_body cases draw 16 four-tap channels at N = 64, cp = 8, backoff 4 and
+check them as the sweep does. In make test BUILD=large TEST=sync 4 of them had a
+good early window below 3/4 of Q (0.72 to 0.75), and in make test BUILD=small
+TEST=sync 2 (0.73 and 0.74). All were taken at once at L1, and the case fails when
+no draw lies below 3/4 of Q.
+
+In repeat_offset (N = 64, cp = 16, A 35 samples late) the body is built from the
+template's signs as two paths at b and b + 1 (±4096 and ±2048), and training symbol
+1 as two paths at b + 80 and b + 81 (±2048 and ±3800), with zeros around them. The
+late window's peak is training symbol 1 at b + 81 (0.92 of the body's), which the
+prior test allows, and M(sp - N - cp) is the body's weaker path. The three starts of
+the repeat include the body's own peak, so the late window is not clear and the
+search ends without timing in both builds. The revision before this one took
+training symbol 1 there, with T 72 samples after the body.
 
 Runs of make test BUILD=small TEST=sync with extra cases, which the testbench does not
 keep, printed the window values of the integer model in every search, and we applied
-the search rules to them. These runs were made with the guard at 1.25 for N >= 128
-and without its three left-out starts, and they have not been repeated:
+the search rules to them. These runs were made with a strong test on the early
+window, a guard at 1.25 for N >= 128 that held the report, without the three
+left-out starts and without the early guard, and they have not been repeated:
 
 - 390 searches at about 37 dB with A 30 to 70 samples early in steps of 2, at 64/8,
   64/16, 128/16 and 128/31 with five draws each (64/8 only up to 58, because the
-  testbench starts the search later than that). The rules above gave T in the prefix
+  testbench starts the search later than that). Those rules gave T in the prefix
   in 200 and no timing in 190. The rules without the strong test, the guard and the
   coherence of the third choice gave T in the prefix in 231, no timing in 134 and a
   wrong peak in 25. The partial overlaps that were taken reached 0.38 to 0.71 of Q.
 - 1,200 searches at 6 dB with one chain, the four-tap channel, N = 64 and 128, cp = 8
-  and 16, and A on time, 16 to 23 samples late or 16 to 45 early, 400 of each. The
-  rules above gave T in the prefix in 1,186 and no timing in 14, against 1,182, 13 and
+  and 16, and A on time, 16 to 23 samples late or 16 to 45 early, 400 of each. Those
+  rules gave T in the prefix in 1,186 and no timing in 14, against 1,182, 13 and
   5 wrong peaks before. With A on time both gave 396 of 399. Bodies' peaks reached
   0.30 to 1.35 of Q, and 120 of the 399 with A on time took the late window.
 
@@ -587,7 +687,7 @@ at E + 36, and the template's last 16 taps are inverted, so the metric reaches P
 E + 36 and E + 52 and P/2 at E - 12 and E + 20. The early window peaks before E - 8 at
 P/2 and is turned down, and the late window is clear and is taken on the first of its
 two equal peaks, which puts T 13 samples after the body's start. The sequence runs
-on past the guard's starts, where the metric reaches P and no more. Three flush
+on past the late guard's starts, where the metric reaches P and no more. Three flush
 cases (flush after the third window, flush_cpc during the prefix correlations and
 flush_search during the search) fail on any o_cpc_vld of the slot after the clock that
 follows its i_flush, and a flush during the search must give no timing, window or
@@ -618,8 +718,9 @@ cw_early, first path from body         0, 0, 0 at 64/16,            0, 0, 0 at 6
                                        5 at 512/32 (T = body - 11)
 cw_early, window taken                 late in all four             late in all three
 other cases, window taken              early, except for A off      early, except for A off
-                                       the preamble, peak_tie,      the preamble, peak_tie
-                                       late_tie and 17 of the       and late_tie
+                                       the preamble, peak_tie,      the preamble, peak_tie,
+                                       late_tie, guard_copy,        late_tie, guard_copy and
+                                       repeat_offset and 1 of the   repeat_offset
                                        sweep
 =====================================  ===========================  ===========================
 
@@ -682,13 +783,16 @@ Every case of the sweep found its timing point. The lowest peak to mean is 2.81,
 N = 512, cp = 8 with mask 10, where the four taps reach 0.71 to 1.0 of the peak in M.
 It passes the 2.75 of step 2 for N >= 128 and would fail the 3 that step 2 keeps at
 N = 64. That case took the late window, because its early window did not pass step
-2. In 16 further cases of the large build's sweep the early peak was good but not
-strong, because the four taps share the body's energy, and the early window was
-taken as the third choice after the late window and the guard. The windows without
-long training (2.53 and 2.46, the late window after the early one failed) are at
-N = 64. No case
-without long training runs at N >= 128, so how often such a window passes 2.75 has
-not been measured.
+2. In 16 further cases of the large build's sweep the early peak was good but below
+3/4 of Q (0.63 to 0.75), because the four taps share the body's energy, and the
+early window was taken at once. The windows without long training (2.53 and 2.46,
+the late window after the early one failed) are at N = 64. No case without long
+training runs at N >= 128, so how often such a window passes 2.75 has not been
+measured.
+
+Over every case of both builds the timings kept in the prefix reached at most 0.79
+of P in the early guard's starts (large build, 0.67 in the small one) and 0.83 in
+the late guard's (small build, 0.75 in the large one).
 
 We traced the search in make test BUILD=small TEST=detect_6db
 PLUSARGS="+bursts=2000 +max_cycles=14000000" (one chain, 6 dB, seed 1). It found
@@ -712,14 +816,27 @@ This trace was made before the third choice and the tests on P0, R and Q of the
 Search section were built, and it has not been repeated.
 
 On this revision make test BUILD=small TEST=detect_6db PLUSARGS="+bursts=2000
-+max_cycles=14000000" (seed 1) found 1,984 of 2,000 bursts, 1,983 of them with T in
-the prefix. Twelve ended TIMEOUT (11 with NO_TIMING) and four TRUNCATED. The burst outside the
-prefix had its start placed 9 samples early, as usual, but its peak lay 11 samples
-before the body, where the template meets the body shifted through the prefix. That
-metric (0.70 of Q) lies in both windows and exceeded the faded body's own peak, so it
-is still taken, and step 4 then put T 26 samples before the body. make test
-BUILD=large TEST=detect_6db with the same options found 1,998 of 2,000 bursts, all
-with T in the prefix, and the other 2 ended TIMEOUT with NO_TIMING.
++max_cycles=14000000" (seed 1) found 1,983 of 2,000 bursts, 1,982 of them with T in
+the prefix. Fourteen ended TIMEOUT and three TRUNCATED. The
+revision before the withdrawal, run on the same branch with the same options, found
+the same 1,983 bursts, and the only difference was one burst at 605 kHz that ended
+TIMEOUT with NO_TIMING here and TRUNCATED there. With PLUSARGS="+bursts=300" both
+found 297 of 300, all with T in the prefix. These runs used a ctl that does not yet
+act on a withdrawal, so a withdrawn burst would have shown up as a burst not found
+or with its windows cut. The burst outside the prefix had its start placed 9
+samples early, as usual, but its peak lay 11 samples before the body, where the
+template meets the body shifted through the prefix. That metric (0.70 of Q) lies in
+both windows and exceeded the faded body's own peak, so it is still taken, and step
+4 then put T 26 samples before the body. make test BUILD=large TEST=detect_6db with
+the same options found 1,998 of 2,000 bursts, all with T in the prefix, as on the
+revision before the withdrawal.
+
+A burst timed from the late window now gets its timing at L2. In make test
+BUILD=large TEST=latency_gain_step (N = 64, cp = 8, four chains, A about 18 samples
+late, so the early window is taken as the third choice) data symbols 0 to 2 took 735,
+703 and 671 clocks from their last sample to their last LLR, against 863, 831 and 799
+while the report waited for the guard. The limit of 576 clocks is still missed on
+this path.
 
 Five fixed channels check the prefix skip D. All of them use N = 64, n_train = 2,
 fp_frac = 6 and fp_window = 16, and the first three also run through fgr_cfo at

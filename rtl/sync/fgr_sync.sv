@@ -146,6 +146,7 @@ module fgr_sync
   // TIMING SEARCH
   logic              tim_vld;
   logic              tim_fail;
+  logic              tim_withdraw;
   logic [SLOT_W-1:0] tim_slot;
   logic [SIDX_W-1:0] tim;
   logic [SIDX_W-1:0] tim_end;
@@ -154,28 +155,38 @@ module fgr_sync
   fgr_sync_xcorr #(
       .NUM_CHAINS(NUM_CHAINS)
   ) u_xcorr (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cfg       (cfg_r),
-      .i_template  (template_r),
-      .i_cs_vld    (i_cs_vld),
-      .i_cs        (i_cs),
-      .i_acq_vld   (i_acq_vld),
-      .i_acq_slot  (i_acq.slot),
-      .i_acq_start (i_acq_start),
-      .i_flush     (i_flush),
-      .o_tim_vld   (tim_vld),
-      .o_tim_fail  (tim_fail),
-      .o_tim_slot  (tim_slot),
-      .o_tim       (tim),
-      .o_tim_end   (tim_end),
-      .o_tim_spread(tim_spread)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (cfg_r),
+      .i_template    (template_r),
+      .i_cs_vld      (i_cs_vld),
+      .i_cs          (i_cs),
+      .i_acq_vld     (i_acq_vld),
+      .i_acq_slot    (i_acq.slot),
+      .i_acq_start   (i_acq_start),
+      .i_flush       (i_flush),
+      .o_tim_vld     (tim_vld),
+      .o_tim_fail    (tim_fail),
+      .o_tim_withdraw(tim_withdraw),
+      .o_tim_slot    (tim_slot),
+      .o_tim         (tim),
+      .o_tim_end     (tim_end),
+      .o_tim_spread  (tim_spread)
   );
 
   assign o_tim_vld  = tim_vld;
   assign o_tim_fail = tim_fail;
   assign o_tim_slot = tim_slot;
   assign o_tim      = tim;
+
+  // A withdrawn timing stops the slot's windows, prefix correlations and commit as a
+  // flush does.
+  logic [NUM_SLOTS-1:0] flush;
+
+  always_comb begin
+    flush = i_flush;
+    if (tim_withdraw) flush[tim_slot] = 1'b1;
+  end
 
   // SLOT STATE
   logic        [NUM_SLOTS-1:0]               plan_vld_r;
@@ -251,8 +262,10 @@ module fgr_sync
 
       // windows are checked every clock, so overdue ones leave back to back
       win_due[s] = win_act_r[s] && !win_diff[SIDX_W-1];
-      cpc_due[s] = cpc_act_r[s];
-      commit_hit[s] = se_r && commit_act_r[s] && !ready_calc_r[s] && !commit_diff[SIDX_W-1];
+      // nothing of a slot starts in the clock of its flush or withdrawal
+      cpc_due[s] = cpc_act_r[s] && !flush[s];
+      commit_hit[s] = se_r && commit_act_r[s] && !flush[s] && !ready_calc_r[s]
+                    && !commit_diff[SIDX_W-1];
       commit_fire[s] = commit_hit[s] && commit_diff == '0 && !ready_diff[SIDX_W-1];
       commit_skip[s] = commit_hit[s] && !commit_fire[s];
       slip_take[s]   = i_slip_vld && owner_vld_r && i_slip.slot == owner_r
@@ -378,7 +391,7 @@ module fgr_sync
           cpc_skip_r[s] <= cpc_skip;
           ready_calc_r[s] <= 1'b1;
         end
-        if (i_flush[s]) begin
+        if (flush[s]) begin
           plan_vld_r[s]   <= 1'b0;
           win_act_r[s]    <= 1'b0;
           cpc_act_r[s]    <= 1'b0;
@@ -397,7 +410,7 @@ module fgr_sync
   assign cpc_replan     = i_acq_vld && i_acq.slot == cpc_busy_slot;
   assign cpc_start      = |cpc_take;
   assign cpc_start_slot = cpc_take[1];
-  assign cpc_abort      = cpc_busy && (i_flush[cpc_busy_slot] || cpc_replan);
+  assign cpc_abort      = cpc_busy && (flush[cpc_busy_slot] || cpc_replan);
   assign commit_slot    = !commit_fire[0];
 
   fgr_sync_cpc #(
@@ -420,7 +433,7 @@ module fgr_sync
       .i_rd_data    (ring_a_data),
       .i_commit     (|commit_fire),
       .i_commit_slot(commit_slot),
-      .i_flush      (i_flush),
+      .i_flush      (flush),
       .o_busy       (cpc_busy),
       .o_busy_slot  (cpc_busy_slot),
       .o_cpc_vld    (o_cpc_vld),
@@ -462,7 +475,7 @@ module fgr_sync
       .i_cs      (i_cs),
       .i_se      (se_r),
       .i_end_blk (se_u_r[9:4]),
-      .i_flush   (i_flush),
+      .i_flush   (flush),
       .i_take    (|win_take),
       .i_take_win(take_win),
       .i_take_blk(take_start[9:4]),
