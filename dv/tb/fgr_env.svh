@@ -315,6 +315,9 @@ class fgr_env;
       "timing_early_cw_strong": test_timing_early_cw_strong();
       "timing_early_noise": test_timing_early_noise();
       "timing_cw_scan": test_timing_cw_scan();
+      "after_foreign_near": test_after_foreign_near();
+      "back_to_back_near": test_back_to_back_near();
+      "cw_step_wide":   test_cw_step_wide();
       default: begin
         if (test.len() > 5 && test.substr(0, 4) == "case_") test_case(test.substr(5, test.len() - 1));
         else fail("unknown test");
@@ -821,4 +824,6 @@ class fgr_env;
   `include "dv/tb/fgr_env_cut.svh"
   `include "dv/tb/fgr_env_tone.svh"
   `include "dv/tb/fgr_env_start.svh"
+  `include "dv/tb/fgr_env_tail.svh"
+  `include "dv/tb/fgr_env_step.svh"
 endclass
