@@ -318,6 +318,7 @@ class fgr_env;
       "after_foreign_near": test_after_foreign_near();
       "back_to_back_near": test_back_to_back_near();
       "cw_step_wide":   test_cw_step_wide();
+      "stf_gain_down":  test_stf_gain_down();
       default: begin
         if (test.len() > 5 && test.substr(0, 4) == "case_") test_case(test.substr(5, test.len() - 1));
         else fail("unknown test");

@@ -28,3 +28,43 @@
     run_in_turn();
     judge_tone_windows(2000 * desc.size());
   endtask
+
+  // AGC STEP DOWN INSIDE THE FIRST STRETCH
+  // N = 128, cp 16, every chain, 40 dB. Each burst's gain steps down by 6 dB on every chain
+  // 26, 29, 32 or 34 samples into its short training, between det's trigger and the end of
+  // its stretch, and blanking (16 samples) separates the two gains. The gain returns 1,000
+  // samples after each burst. The stretch holds the
+  // stronger samples before the step in P(t) only, so W must not count their excess. Every
+  // burst must end DONE with an EVM below -25 dB, and the model checks its record and LLRs.
+  task test_stf_gain_down();
+    int offsets[4] = '{26, 29, 32, 34};
+    int start;
+    cfg   = new_cfg(7, 16, all_chains());
+    start = 3000;
+    foreach (offsets[i]) begin
+      fgr_burst b;
+      b = new_burst(cfg, fgr_pkg::MOD_QPSK, 4, start);
+      desc.push_back(b);
+      start += b.length() + 2500;
+    end
+    build_scene(start);
+    foreach (desc[i]) begin
+      for (int c = 0; c < num_chains; c++) begin
+        scene.gain_step_by(c, desc[i].start + offsets[i], -6);
+        scene.gain_step_by(c, desc[i].start + desc[i].length() + 1000, 6);
+      end
+    end
+    scene.convert(rng);
+    show_scene();
+    run_scenario();
+    foreach (desc[i]) begin
+      require(i, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
+      if (i < sb.got_q.size() && sb.got_q[i].status == fgr_pkg::ST_DONE) begin
+        $display("MEASURE stf_gain_down_tag%0d step %0d samples into the STF, EVM %0.1f dB",
+                 sb.got_q[i].tag, offsets[i], record_evm_db(i));
+        if (record_evm_db(i) > -25.0)
+          fail($sformatf("record %0d is DONE with EVM %0.1f dB, expected below -25.0 dB", i,
+                         record_evm_db(i)));
+      end
+    end
+  endtask
