@@ -320,8 +320,8 @@ class fgr_model_det;
   longint  cs_im[16];
   longint  p_hist[17];                // P(n-16) .. P(n), oldest first
   longint  floor_c[4];
-  int      u_re[4][16];               // blocker line, u_c(n-16) .. u_c(n-1), oldest first
-  int      u_im[4][16];
+  longint  offset_re[4];              // offset accumulator D_c of the blocker
+  longint  offset_im[4];
   longint  idle_c[4];                 // idle floor H_c, held under a burst
   int      settle_c[4];               // K_c, updates left before H_c alone is given
   bit      hold;                      // i_hold for this sample time, set by the caller
@@ -369,10 +369,8 @@ class fgr_model_det;
     qual_count = 0;
     for (int c = 0; c < 4; c++) begin
       floor_c[c]  = (longint'(1) << 35) - 1;
-      for (int i = 0; i < 16; i++) begin
-        u_re[c][i] = 0;
-        u_im[c][i] = 0;
-      end
+      offset_re[c] = 0;
+      offset_im[c] = 0;
       idle_c[c]   = (longint'(1) << 35) - 1;
       settle_c[c] = SETTLE;
       for (int i = 0; i < 17; i++) begin
@@ -433,22 +431,6 @@ class fgr_model_det;
     return 63;
   endfunction
 
-  // Blocker of chain c: u less the rounded mean of the 16 previous u, then the line moves on.
-  function int block(int c, int v, bit im);
-    int     u;
-    longint total;
-    u     = short_code(v);
-    total = 0;
-    for (int i = 0; i < 16; i++) total += im ? u_im[c][i] : u_re[c][i];
-    for (int i = 0; i < 15; i++) begin
-      if (im) u_im[c][i] = u_im[c][i+1];
-      else u_re[c][i] = u_re[c][i+1];
-    end
-    if (im) u_im[c][15] = u;
-    else u_re[c][15] = u;
-    return int'(fgr_model_fe::clamp(longint'(u) - ((total + 8) >>> 4), -2047, 2047));
-  endfunction
-
   function void step(fgr_pkg::fgr_cfg_t cfg, fgr_model_fe fe, bit arm);
     longint c_sum_re, c_sum_im, l_sum_re, l_sum_im, f_sum_re, f_sum_im, p_sum, cap_c_re, cap_c_im;
     longint cap_p, lambda;
@@ -478,18 +460,20 @@ class fgr_model_det;
         hist_im[c][i] = hist_im[c][i+1];
       end
 
-      // A blanked beat empties the blocker line, its own u included.
+      // Offset blocker with a time constant of 8 samples, cleared by a blanked beat
       if (fe.blank[c]) begin
         hist_re[c][16] = 0;
         hist_im[c][16] = 0;
-        for (int i = 0; i < 16; i++) begin
-          u_re[c][i] = 0;
-          u_im[c][i] = 0;
-        end
+        offset_re[c]   = 0;
+        offset_im[c]   = 0;
         if (cfg.chain_mask[c]) any_blank = 1;
       end else begin
-        hist_re[c][16] = block(c, fe.x_re[c], 0);
-        hist_im[c][16] = block(c, fe.x_im[c], 1);
+        hist_re[c][16] = int'(fgr_model_fe::clamp(longint'(short_code(fe.x_re[c])) -
+                                                  (offset_re[c] >>> 3), -2047, 2047));
+        hist_im[c][16] = int'(fgr_model_fe::clamp(longint'(short_code(fe.x_im[c])) -
+                                                  (offset_im[c] >>> 3), -2047, 2047));
+        offset_re[c] += longint'(hist_re[c][16]);
+        offset_im[c] += longint'(hist_im[c][16]);
       end
       xr = longint'(hist_re[c][16]);
       xi = longint'(hist_im[c][16]);
@@ -594,7 +578,7 @@ class fgr_model_det;
           power = 2 * s_sum + ((p_trig > cap_p && !blanked) ? p_trig - cap_p : 0);
           if (above_count >= cfg.det_plateau &&
               256 * mag(r_re, r_im) > 64 * power + 2 * longint'(cfg.det_cw) * lag8 &&
-              9 * mag(r_re, r_im) > 16 * lag4 && !clipped) begin
+              16 * mag(r_re, r_im) > 9 * lag4 && !clipped) begin
             int shift;
             shift   = bits_needed(r_re) > bits_needed(r_im) ? bits_needed(r_re) : bits_needed(r_im);
             shift   = (shift > 24) ? shift - 24 : 0;
