@@ -1828,6 +1828,135 @@ window's values and the highest metric among the guard's starts.
 The longest run took 66 s (``timing_early_cw``, small build, with the testbench
 build), and ``timing_early_cw_strong`` took 5 s in each build.
 
+Burst tail and step tests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests live in ``dv/tb/fgr_env_tail.svh`` and ``dv/tb/fgr_env_step.svh`` and are
+in both lists. Their input ends or steps just before or inside det's qualification
+stretch. The model checks every record and LLR, and each test also requires its own
+outcome from the requirements, whatever the model predicts.
+
+====================  =====  =====================================================
+test                  build  stimulus and checks
+====================  =====  =====================================================
+after_foreign_near    both   N = 64, cp 16, backoff 4, every chain; eight rounds of
+                             another station's burst with no descriptor (two
+                             training and 6 to 11 data symbols of a random
+                             modulation, CFO within ±50 kHz, 800 steps rms in four
+                             rounds, 400 and 1,600 in two each), then ours (64-QAM,
+                             two training and six data symbols, 400 steps, 35 dB,
+                             CFO 30 to 80 kHz) 40 samples after its end (24, 96
+                             and 256 in one round each), our window from 36
+                             samples before our start and 96 long; every burst of
+                             ours DONE
+back_to_back_near     both   N = 64, cp 16, backoff 4, every chain, noise 52 dB
+                             below the bursts; four pairs of 16-QAM bursts, A with
+                             two to four data symbols, B's STF 20, 20, 40 and 48
+                             samples after A's end, B's window from 40 samples
+                             before its start and 120 long; A and B DONE
+cw_step_wide          both   N = 64; a tone of 495 steps at -264.65 kHz for 250 to
+                             298 samples, then 107 steps at -1.245035 MHz for 250,
+                             over noise of 4 steps rms, 49 times with the step one
+                             sample later each time, at phase jumps of 0 and 180°;
+                             adjacent 2,000-sample windows, no qualification
+stf_gain_down         both   N = 128, cp 16, every chain, 40 dB; four QPSK bursts,
+                             each with an AGC step of 6 dB down on every chain 26,
+                             29, 32 and 34 samples into the STF (blank_len 16) and
+                             back 1,000 samples after the burst; each DONE with a
+                             record EVM below -25 dB
+====================  =====  =====================================================
+
+Each input aims at one way in which det can lose a burst or pass a tone:
+
+- When a strong burst stops, det's offset blocker leaves a decaying constant
+  whose samples 16 apart differ by a fixed factor, so the lag-16 products can
+  pair the tail with itself. At a gap of 40 samples a trigger on that tail has its
+  estimated start a few samples before our window, so ctl ignores it, while its
+  stretch reaches into our STF and qualifies. det then holds its plateau through
+  our STF. At 20 samples our STF enters the windows before the tail can meet the
+  second threshold rule, which is why ``back_to_back_near`` also sends pairs at 40
+  and 48 samples.
+- A tone that steps down in level and frequency leaves the same kind of tail from
+  the old tone's content near DC. ``cw_step_wide`` sweeps the step over the
+  49-sample rhythm of rejected triggers as ``cw_step_down`` does.
+- A gain step inside the stretch leaves the stronger samples before the step in
+  P(t) only, so the excess of P(t) over P(t+48) in W can reject a stretch whose
+  lag-16 products are all coherent. The next trigger then comes 49 sample times
+  later and places the start that much late.
+
+We ran each test with seed 1 on the design before the mends, with the model that
+followed the detector's rules of that revision, and on a merge with the detector's
+mends (first-order blocker with a time constant of 8 samples, the lag-4 rule and W
+without the excess across a blanked beat) and the model of this revision, by
+``make test BUILD=large|small TEST=<test>``. ``cw_pair`` is given in the second
+column only, as the Tone tests section gives the first.
+
+======================  ===========================================  ===========================================
+test, build             before the mends                             with the mends
+======================  ===========================================  ===========================================
+after_foreign_near,     fail: rounds 0, 1, 2 (800 steps) and 4       pass
+large                   (1,600 steps) at a gap of 40 end TIMEOUT
+                        NONE
+after_foreign_near,     fail: as large                               pass
+small
+back_to_back_near,      fail: B at a gap of 40 ends TIMEOUT NONE     pass
+large
+back_to_back_near,      fail: as large, and B at a gap of 48         fail: every burst DONE, B at a gap of 48
+small                   differs from the model                       differs from the model (w, CFO, est
+                                                                     ratio, LLRs)
+cw_step_wide, large     fail: 3 windows                              pass: no qualification in 1,080 triggers
+cw_step_wide, small     fail: 2 windows (3 of 1,095 triggers         pass: no qualification in 1,082 triggers
+                        qualified)
+stf_gain_down, large    fail: 4 of 4 TIMEOUT NO_TIMING               fail: the step at 26 ends TIMEOUT
+                                                                     NO_TIMING, the step at 34 is DONE and
+                                                                     differs from the model (CFO, est ratio)
+stf_gain_down, small    fail: 4 of 4 TIMEOUT NO_TIMING               pass, EVM -28.3 to -34.7 dB
+cw_pair, large          (Tone tests)                                 fail: 50 of 50 windows, 295 of 295
+                                                                     triggers qualified
+cw_pair, small          (Tone tests)                                 fail: 50 of 50 windows, 295 of 296
+                                                                     triggers qualified
+======================  ===========================================  ===========================================
+
+In every run before the mends the model predicted the same outcome as the design,
+except for B at a gap of 48 in the small build. On the merge the model matched
+every record and LLR except where the table says otherwise. In
+``after_foreign_near`` before the mends det triggered 31 samples after the other
+burst's end, with its estimated start 5 samples before our window. The longest
+run took 8 s (``cw_step_wide``, large build). With eight phase jumps and 800-sample
+segments ``cw_step_wide`` qualified in 15 windows of the large build before the
+mends, at every phase jump, and took 90 s, so the list runs two.
+
+In ``stf_gain_down`` of the large build det rejects the first trigger of the step
+at 26 samples (s0 + 21) through the lag-8 term: 256·|R| is 292.5 M against 64·W
+plus the lag-8 term of 235.1 M + 67.9 M, with W = 2·S. The lag-8 sums of a stretch
+that a blanked gap cuts into parts are not those of whole STF periods. The
+difference of the step at 34 samples from the model was not located. det's R16 is
+not seen at the ports, and every LLR matched.
+
+``cw_pair`` still qualifies in every window. Its tones' lag-4 sums hold 0.71 of
+|R|, and the detector section sets the limit of the lag-4 rule at 9/16 of |R| in its
+text, but its formula ``16·mag(R) > 9·(mag(M1) + mag(M2) + mag(M3))`` passes such
+a pair, and design and model follow the formula. A copy of the model with
+``9·mag(R) > 16·(...)`` qualified none of 1,840 triggers in the large build.
+
+The other detector tests were run once on the same merge, seed 1:
+
+==========================================================================  ======================================  ======================================
+run                                                                         large                                   small
+==========================================================================  ======================================  ======================================
+``make test TEST=cw_dc``                                                    pass, 0 of 4,416 triggers qualified     pass, 0 of 4,417
+``make test TEST=cw_step_down``                                             pass, 0 of 4,921                        pass, 0 of 4,926
+``make test TEST=cw_step_deep``                                             pass, 0 of 7,482                        pass, 0 of 7,483
+``make test TEST=false_tones``                                              pass, 0 in 100,000 samples, 776         pass, 0, 1,099 triggers
+                                                                            triggers
+``make test TEST=false_detect PLUSARGS=+fa_samples=400000``                 pass, 0 in 400,000 samples, 1,123       pass, 0, 1,736 triggers
+                                                                            triggers
+``make test TEST=detect_6db PLUSARGS="+bursts=300 +max_cycles=3000000"``    300 of 300, timing 7 to 8 samples       298 of 300 (2 TIMEOUT NO_TIMING, at
+                                                                            before the body                         -573 and -171 kHz), timing 6 to 8
+                                                                                                                    before the body
+``make test TEST=detect_6db`` (40 bursts)                                   pass, 40 of 40                          39 of 40 (listed)
+==========================================================================  ======================================  ======================================
+
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~
 
