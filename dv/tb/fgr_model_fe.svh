@@ -334,8 +334,8 @@ class fgr_model_det;
   longint  p_trig;                    // P at the trigger
   longint  l_re[3];                   // lag-8 sums of the three 16-sample parts
   longint  l_im[3];
-  longint  f_re[3];                   // lag-4 sums of the same parts
-  longint  f_im[3];
+  longint  m_re;                      // lag-4 sum of the stretch
+  longint  m_im;
   int      above_count;
   bit      clipped;
   bit      blanked;                   // B, a blanked beat in t-15 to t+48
@@ -542,8 +542,8 @@ class fgr_model_det;
           r_im        = 0;
           l_re        = '{0, 0, 0};
           l_im        = '{0, 0, 0};
-          f_re        = '{0, 0, 0};
-          f_im        = '{0, 0, 0};
+          m_re        = 0;
+          m_im        = 0;
           blanked     = blank_age <= 15;
           s_sum       = 0;
           p_trig      = cap_p;
@@ -559,26 +559,22 @@ class fgr_model_det;
         r_im  += c_sum_im;
         l_re[part] += l_sum_re;
         l_im[part] += l_sum_im;
-        f_re[part] += f_sum_re;
-        f_im[part] += f_sum_im;
+        m_re  += f_sum_re;
+        m_im  += f_sum_im;
         if (any_blank) blanked = 1;
         s_sum += p_sum;
         if (above) above_count++;
         for (int c = 0; c < num_chains; c++) if (cfg.chain_mask[c] && fe.clip[c]) clipped = 1;
         if (n == trig_n + longint'(fgr_pkg::DET_Q)) begin
-          longint lag8, lag4, power;
+          longint lag8, power;
           lag8 = 0;
-          lag4 = 0;
-          for (int i = 0; i < 3; i++) begin
-            lag8 += lead(mag(l_re[i], l_im[i]));
-            lag4 += mag(f_re[i], f_im[i]);
-          end
+          for (int i = 0; i < 3; i++) lag8 += lead(mag(l_re[i], l_im[i]));
 
           // Power of both stretches that R pairs, the excess left out across a gain step
           power = 2 * s_sum + ((p_trig > cap_p && !blanked) ? p_trig - cap_p : 0);
           if (above_count >= cfg.det_plateau &&
               256 * mag(r_re, r_im) > 64 * power + 2 * longint'(cfg.det_cw) * lag8 &&
-              16 * mag(r_re, r_im) > 9 * lag4 && !clipped) begin
+              5 * mag(r_re, r_im) > 8 * mag(m_re, m_im) && !clipped) begin
             int shift;
             shift   = bits_needed(r_re) > bits_needed(r_im) ? bits_needed(r_re) : bits_needed(r_im);
             shift   = (shift > 24) ? shift - 24 : 0;
