@@ -1930,7 +1930,10 @@ at 26 samples (s0 + 21) through the lag-8 term: 256·|R| is 292.5 M against 64·
 plus the lag-8 term of 235.1 M + 67.9 M, with W = 2·S. The lag-8 sums of a stretch
 that a blanked gap cuts into parts are not those of whole STF periods. The
 difference of the step at 34 samples from the model was not located. det's R16 is
-not seen at the ports, and every LLR matched.
+not seen at the ports, and every LLR matched. A copy of the test with chains 0 and 1
+alone showed it as well (record CFO -3 against -268 in the model), and one with
+chains 2 and 3 alone, whose beats are blanked from one sample earlier, did not. The
+record CFO of the design lies nearer the true CFO of zero in both.
 
 An earlier form of the lag-4 rule, over three parts with ``16·mag(R) >
 9·(mag(M1) + mag(M2) + mag(M3))``, still qualified ``cw_pair`` in every window
