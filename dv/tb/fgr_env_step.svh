@@ -33,9 +33,9 @@
   // N = 128, cp 16, every chain, 40 dB. Each burst's gain steps down by 6 dB on every chain
   // 26, 29, 32 or 34 samples into its short training, between det's trigger and the end of
   // its stretch, and blanking (16 samples) separates the two gains. The gain returns 1,000
-  // samples after each burst. The stretch holds the
-  // stronger samples before the step in P(t) only, so W must not count their excess. Every
-  // burst must end DONE with an EVM below -25 dB, and the model checks its record and LLRs.
+  // samples after each burst. The stretch holds the stronger samples before the step in P(t)
+  // only, so W must not count their excess. Every burst must end DONE with an EVM below
+  // -25 dB, and the model checks its record and LLRs.
   task test_stf_gain_down();
     int offsets[4] = '{26, 29, 32, 34};
     int start;

@@ -1,7 +1,4 @@
   // BURSTS CLOSE BEHIND A STRONG BURST
-  // When a burst stops, its last samples must not look like a short training to det.
-  // Each burst of ours comes shortly after another one, and its window opens early enough
-  // that a trigger on the tail in front of it can fall inside or just ahead of the window.
 
   // Another station's burst with no descriptor (two training and 6 to 11 data symbols of a
   // random modulation, CFO within ±50 kHz), then ours: 64-QAM, two training and six data
@@ -51,8 +48,8 @@
   // Four pairs of our own bursts on every chain, 52 dB above the background noise: A
   // complete with two to four data symbols, then B's short training 20, 20, 40 and 48
   // samples after A, with B's window opening 40 samples before B's start and 120 long. At
-  // 40 and 48 samples a trigger on A's tail estimates a start just ahead of B's window, and
-  // its stretch then reaches into B's short training. A and B must both end DONE.
+  // 40 and 48 samples a trigger on A's tail can estimate a start just ahead of B's window,
+  // while its stretch reaches into B's short training. A and B must both end DONE.
   task test_back_to_back_near();
     int data_symbols[4] = '{2, 3, 4, 3};
     int gaps[4]         = '{20, 20, 40, 48};
