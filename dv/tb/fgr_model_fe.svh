@@ -326,6 +326,7 @@ class fgr_model_det;
   int      settle_c[4];               // K_c, updates left before H_c alone is given
   bit      hold;                      // i_hold for this sample time, set by the caller
   int      pos;
+  int      blank_age;                 // sample times since one with a blanked beat, up to 16
 
   // OPEN TRIGGER
   longint  trig_n;
@@ -333,8 +334,11 @@ class fgr_model_det;
   longint  p_trig;                    // P at the trigger
   longint  l_re[3];                   // lag-8 sums of the three 16-sample parts
   longint  l_im[3];
+  longint  m_re;                      // lag-4 sum of the stretch
+  longint  m_im;
   int      above_count;
   bit      clipped;
+  bit      blanked;                   // B, a blanked beat in t-15 to t+48
 
   // EVENTS OF THE LAST STEP
   bit      ev_trig;
@@ -360,6 +364,7 @@ class fgr_model_det;
     state      = SEARCH;
     n          = -1;
     pos        = 0;
+    blank_age  = 16;
     trig_count = 0;
     qual_count = 0;
     for (int c = 0; c < 4; c++) begin
@@ -427,9 +432,10 @@ class fgr_model_det;
   endfunction
 
   function void step(fgr_pkg::fgr_cfg_t cfg, fgr_model_fe fe, bit arm);
-    longint c_sum_re, c_sum_im, l_sum_re, l_sum_im, p_sum, cap_c_re, cap_c_im, cap_p, lambda;
+    longint c_sum_re, c_sum_im, l_sum_re, l_sum_im, f_sum_re, f_sum_im, p_sum, cap_c_re, cap_c_im;
+    longint cap_p, lambda;
     longint pc[4];
-    bit     above;
+    bit     above, any_blank;
     n++;
     ev_trig    = 0;
     ev_qual    = 0;
@@ -441,27 +447,31 @@ class fgr_model_det;
     c_sum_im = 0;
     l_sum_re = 0;
     l_sum_im = 0;
+    f_sum_re = 0;
+    f_sum_im = 0;
     p_sum    = 0;
     cap_p    = 0;
     lambda   = 0;
+    any_blank = 0;
     for (int c = 0; c < num_chains; c++) begin
-      longint xr, xi, dr, di, er, ei, p;
+      longint xr, xi, dr, di, er, ei, gr, gi, p;
       for (int i = 0; i < 16; i++) begin
         hist_re[c][i] = hist_re[c][i+1];
         hist_im[c][i] = hist_im[c][i+1];
       end
 
-      // Offset blocker, cleared by a blanked beat
+      // Offset blocker with a time constant of 8 samples, cleared by a blanked beat
       if (fe.blank[c]) begin
         hist_re[c][16] = 0;
         hist_im[c][16] = 0;
         offset_re[c]   = 0;
         offset_im[c]   = 0;
+        if (cfg.chain_mask[c]) any_blank = 1;
       end else begin
         hist_re[c][16] = int'(fgr_model_fe::clamp(longint'(short_code(fe.x_re[c])) -
-                                                  (offset_re[c] >>> 4), -2047, 2047));
+                                                  (offset_re[c] >>> 3), -2047, 2047));
         hist_im[c][16] = int'(fgr_model_fe::clamp(longint'(short_code(fe.x_im[c])) -
-                                                  (offset_im[c] >>> 4), -2047, 2047));
+                                                  (offset_im[c] >>> 3), -2047, 2047));
         offset_re[c] += longint'(hist_re[c][16]);
         offset_im[c] += longint'(hist_im[c][16]);
       end
@@ -471,6 +481,8 @@ class fgr_model_det;
       di = longint'(hist_im[c][0]);
       er = longint'(hist_re[c][8]);
       ei = longint'(hist_im[c][8]);
+      gr = longint'(hist_re[c][12]);
+      gi = longint'(hist_im[c][12]);
       p  = xr * xr + xi * xi;
       p_win[c][pos] = p;
       pc[c] = 0;
@@ -480,6 +492,8 @@ class fgr_model_det;
         c_sum_im += xi * dr - xr * di;
         l_sum_re += xr * er + xi * ei;
         l_sum_im += xi * er - xr * ei;
+        f_sum_re += xr * gr + xi * gi;
+        f_sum_im += xi * gr - xr * gi;
         p_sum    += p;
         cap_p    += pc[c];
         lambda   += floor_c[c] >> 8;
@@ -498,6 +512,9 @@ class fgr_model_det;
     p_hist[16] = cap_p;
     above = 32 * mag(cap_c_re, cap_c_im) > longint'(cfg.det_thresh) * lead(lambda) &&
             4 * mag(cap_c_re, cap_c_im) > cap_p + p_hist[0];
+
+    if (any_blank) blank_age = 0;
+    else if (blank_age < 16) blank_age++;
 
     // FLOORS
     for (int c = 0; c < num_chains; c++) begin
@@ -525,6 +542,9 @@ class fgr_model_det;
           r_im        = 0;
           l_re        = '{0, 0, 0};
           l_im        = '{0, 0, 0};
+          m_re        = 0;
+          m_im        = 0;
+          blanked     = blank_age <= 15;
           s_sum       = 0;
           p_trig      = cap_p;
           above_count = 0;
@@ -539,6 +559,9 @@ class fgr_model_det;
         r_im  += c_sum_im;
         l_re[part] += l_sum_re;
         l_im[part] += l_sum_im;
+        m_re  += f_sum_re;
+        m_im  += f_sum_im;
+        if (any_blank) blanked = 1;
         s_sum += p_sum;
         if (above) above_count++;
         for (int c = 0; c < num_chains; c++) if (cfg.chain_mask[c] && fe.clip[c]) clipped = 1;
@@ -547,10 +570,11 @@ class fgr_model_det;
           lag8 = 0;
           for (int i = 0; i < 3; i++) lag8 += lead(mag(l_re[i], l_im[i]));
 
-          // Power of both stretches that R pairs
-          power = 2 * s_sum + ((p_trig > cap_p) ? p_trig - cap_p : 0);
+          // Power of both stretches that R pairs, the excess left out across a gain step
+          power = 2 * s_sum + ((p_trig > cap_p && !blanked) ? p_trig - cap_p : 0);
           if (above_count >= cfg.det_plateau &&
-              256 * mag(r_re, r_im) > 64 * power + 2 * longint'(cfg.det_cw) * lag8 && !clipped) begin
+              256 * mag(r_re, r_im) > 64 * power + 2 * longint'(cfg.det_cw) * lag8 &&
+              5 * mag(r_re, r_im) > 8 * mag(m_re, m_im) && !clipped) begin
             int shift;
             shift   = bits_needed(r_re) > bits_needed(r_im) ? bits_needed(r_re) : bits_needed(r_im);
             shift   = (shift > 24) ? shift - 24 : 0;
