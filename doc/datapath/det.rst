@@ -11,20 +11,21 @@ coarse CFO estimator, or rejects it. After a qualification it reports the end of
 the plateau as a later event.
 
 Every value below is an exact integer. Shifts of signed values round towards minus
-infinity. The detector works on 12-bit samples from which a first-order blocker has
-removed the offset of each chain. With v the 16-bit ``x`` of chain c at sample time n
-as delivered by fgr_fe, and D_c the offset accumulator of chain c (signed 16 bits per
-component, cleared by reset), the beat of chain c does the following per component:
+infinity. The detector works on 12-bit samples from which a moving-average blocker
+has removed the offset of each chain. With v the 16-bit ``x`` of chain c at sample
+time n as delivered by fgr_fe, the beat of chain c does the following per component:
 
 - ``u_c(n) = min(max((v + 8) >> 4, -2047), 2047)``
-- ``x_c(n) = min(max(u_c(n) - (D_c >> 4), -2047), 2047)``
-- then ``D_c = D_c + x_c(n)``
+- ``U_c(n) = sum of u_c(m) for m = n-16 to n-1``, signed 16 bits
+- ``x_c(n) = min(max(u_c(n) - ((U_c(n) + 8) >> 4), -2047), 2047)``
 
-A beat with ``blank`` set gives ``x_c(n) = 0`` and clears D_c instead, because the
-offset before a gain step does not hold after it. D_c runs on every beat of the
-chain whether enabled or not. fe's ``x`` carries three fraction bits below the ADC
-code, so u_c keeps one, and the rounding leaves no offset. The ``sat`` flag of the
-stream is not used.
+U_c sums the 16 previous beats of chain c and never u_c(n) itself. A beat with
+``blank`` set gives ``x_c(n) = 0`` and makes every u_c up to and including its own
+count as zero in later U_c, because the offset before a gain step does not hold
+after it. Beats before reset count as zero in the same way. U_c runs on every beat
+of the chain whether enabled or not. fe's ``x`` carries three fraction bits below
+the ADC code, so u_c keeps one, and the rounding leaves no offset. The ``sat`` flag
+of the stream is not used.
 
 Ports
 -----
@@ -53,13 +54,14 @@ Per chain and sample time:
 
 - ``c_c(n) = x_c(n)·conj(x_c(n-16))``, signed 24 bits per component
 - ``l_c(n) = x_c(n)·conj(x_c(n-8))``, signed 24 bits per component
+- ``f_c(n) = x_c(n)·conj(x_c(n-4))``, signed 24 bits per component
 - ``p_c(n) = |x_c(n)|²``, unsigned 23 bits
 - ``P_c(n) = sum of p_c(m) for m = n-15 to n``, unsigned 27 bits
 
 Samples before reset count as zero, and P_c runs on every chain whether enabled or
 not. Summed over the chains whose beat of sample time n has ``en`` set:
 
-- ``cs(n)``, ``ls(n)``, ``ps(n)``: sums of c_c, l_c and p_c
+- ``cs(n)``, ``ls(n)``, ``fs(n)``, ``ps(n)``: sums of c_c, l_c, f_c and p_c
 - ``C(n) = sum of cs(m) for m = n-15 to n``, signed 30 bits per component
 - ``P(n) = sum of P_c(n)``, unsigned 29 bits
 - ``Λ(n) = sum of (F_c >> 8)`` with the floors before the update at n (below),
@@ -89,49 +91,44 @@ first rule near -0.5 dB, so a full STF window triggers from about 0 dB.
 Offset blocker
 --------------
 
-We remove each chain's offset ahead of the delay lines because a constant defeats
-the lag-8 term of the qualification (see States and events). A tone at an odd
-multiple of 1.25 MHz plus a constant of similar power is periodic at lag 16 and not
-at lag 8, since the constant's lag-8 product cancels the tone's, and it differs
-from an STF only in bin 0. fe's DC tracker does
-not step under a strong CW, so a constant that appears under a CW stays in fe's
-output.
+We remove each chain's offset ahead of the delay lines because a constant is
+periodic at every lag. Under a strong CW it would raise C, P and the floors, and
+fe's DC tracker does not step under a strong CW, so a constant that appears under
+a CW stays in fe's output.
 
-The blocker of the first section is the linear, time-invariant filter
-``H(z) = (1 - z^-1) / (1 - (15/16)·z^-1)`` with a time constant of 16 samples, and
-every lag product, square and window of the detector takes its output. Therefore:
+The blocker of the first section subtracts the rounded mean of the 16 previous
+samples, ``H(z) = 1 - (z^-1 + z^-2 + ... + z^-16) / 16``, and every lag product,
+square and window of the detector takes its output. The moving average has its
+zeros at every non-zero multiple of 1.25 MHz, so H has a gain of exactly one there
+and of zero at DC. Therefore:
 
-- a tone stays a tone of the same frequency, its lag-16 and lag-8 sums keep equal
-  magnitudes, and the CW rule holds as before;
-- a constant decays with the time constant, and the tone with a constant of the
-  unit test no longer qualifies;
-- the STF under a CFO stays a 16-periodic signal times the CFO phasor once the
-  filter's transient has died away, so the angle of R16 is unbiased apart from
-  that transient.
+- a signal that repeats every 16 samples and has no DC, such as the STF without
+  CFO or a tone at a multiple of 1.25 MHz, leaves the blocker unchanged once 16
+  samples of it are in;
+- a constant that steps in is gone 16 samples later;
+- the STF under a CFO stays a 16-periodic signal times the CFO phasor once the 16
+  samples of the start transient are past, so the angle of R16 is unbiased apart
+  from the products that reach into that transient;
+- after any step of the input the output differs from the filtered new input for
+  16 samples only.
 
-The transient that the start of the STF leaves is the cost. Noise-free, it moves
-the coarse CFO by up to about 0.2 kHz at ±200 kHz and 0.7 kHz at ±625 kHz (see
-Results), where the detector without a blocker stays below 0.2 kHz. At 6 dB the
-noise dominates, and the error with the blocker matches the error without it. A
-longer time constant shrinks the transient but lets a constant that steps in with
-a tone qualify while the blocker settles. With 64 samples the one-chain unit test
-qualified the tone with a constant once. A floating-point calculation of the
-qualification rule, made outside the project, puts the limit for 16 samples at a
-constant of about three times the tone's amplitude that starts together with the
-tone. A larger step can qualify one stretch while the blocker settles.
+The last point is the reason for a moving average rather than a recursive
+blocker. When a strong burst stops, a first-order blocker leaves a decaying
+constant of about the mean of the burst's last samples. Its samples 16 apart
+differ by one fixed factor, so the lag-16 products pair the tail with itself, and
+the tail meets both threshold rules and triggers the detector after every strong
+burst. A tone that steps down in level and frequency leaves the same kind of tail
+from the old tone's low-frequency content, with R far above S and the lag-8 and
+lag-4 sums short of R. The moving average leaves a tail of at most 16 samples, and
+the lag-16 products pair it only with the burst's own last samples, which is the
+falling edge that the second threshold rule covers (see Metric).
 
-For white noise the blocker leaves a correlation of about -0.020 of the noise power
-at lag 8 and -0.012 at lag 16 and raises the noise power by 3 %. The unit test
-finds no false detection with it, and its floors lie at 0.56 to 0.63 of the window
-power of the input noise, against 0.50 to 0.58 without the blocker on the same
-draws. Its gain at the STF's
-bins stays within 0.2 dB of one over the CFO range. On the same draws of the unit
-test the trigger offsets at 6 dB lie between 20 and 25 (four chains) and 11 and 47
-(one chain), against 20 to 25 and 12 to 45 without the blocker.
+For white noise the blocker scales the noise power by 15/16 and leaves a
+correlation of exactly zero at lag 16, -1/30 of the noise power at lag 8 and -1/60
+at lag 4.
 
 P_c and the floors also take the blocked x_c. The power rules then compare C with
 the power of the same signal, and an offset left by fe does not raise the floor.
-Keeping them on u_c would need a second 16-sample line of u_c per chain.
 
 Noise floor
 -----------
@@ -235,20 +232,27 @@ Over the qualification stretch n = t+1 to t+48 the detector sums:
 - ``R = sum of cs(n)``, signed 32 bits
 - ``L1``, ``L2``, ``L3``: sums of ls(n) over the three parts n = t+1 to t+16,
   t+17 to t+32 and t+33 to t+48, signed 32 bits each
+- ``M1``, ``M2``, ``M3``: sums of fs(n) over the same three parts, signed 32 bits
+  each
 - ``S = sum of ps(n)``, unsigned 31 bits
 - ``A``, the number of sample times above threshold
 - ``K``, set when any enabled chain's beat has ``clip`` set
+- ``B``, set when any enabled chain's beat has ``blank`` set in one of the sample
+  times t-15 to t+48
 
-The trigger qualifies when all three hold:
+The trigger qualifies when all four hold:
 
 - plateau: ``A >= det_plateau`` (a value above 48 never qualifies)
 - periodic and not CW:
   ``256·mag(R) > 64·W + 2·det_cw·(lead(mag(L1)) + lead(mag(L2)) + lead(mag(L3)))``,
   with det_cw (u1.7) the weight of the lag-8 term
+- not CW at lag 4: ``16·mag(R) > 9·(mag(M1) + mag(M2) + mag(M3))``, where the
+  magnitudes are unsigned 33 bits, their sum 35 bits, and both sides are exact
 - no clipping: K is clear
 
 The power term is ``W = 2·S + max(0, P(t) - P(t+48))``, unsigned 33 bits, with P the
 window power of the metric at the trigger t and at the last stretch sample t+48.
+When B is set, ``W = 2·S``.
 
 R pairs the stretch with the 48 samples 16 sample times earlier (t-15 to t+32), whose
 power is S + P(t) - P(t+48) while the chain enables stay the same. W is therefore S
@@ -258,6 +262,15 @@ that steps down in level just before the stretch. Its lag-16 products then pair 
 weak new tone with the strong old one. A step from 388 to 164 codes rms and from
 1.63 to 1.44 MHz gives |R| of about 1.4·S, and with 128·S in place of 64·W such a
 stretch passed.
+
+B marks a stretch that a gain step reaches. Blanking puts at least one zero
+sample between the two gains, and with a blanking length of 16 or more no lag-16
+product pairs a sample before the step with one after it. The excess of P(t) over
+P(t+48) then measures only the change of gain, and for an STF with a step down
+inside the stretch it would reject a stretch whose lag-16 products are all
+coherent. A step of 6 dB down 26 to 34 samples into the STF did so, and the next
+trigger came 49 sample times later. With a blanking length below 16, a CW whose
+gain steps down inside the stretch gets no protection from W.
 
 Without the lag-8 term the second rule asks that the lag-16 sum over the stretch
 holds at least half of its power. The STF gives s/(1+s) at an SNR of s, while
@@ -286,11 +299,27 @@ its own lag-8 magnitude, as large as its lag-16 one. For the STF the three parts
 are equal, because the STF repeats every 16 samples, so only the noise adds to the
 term. The cost shows at 6 dB (see Results).
 
-Two tones of similar power that are on together, one at an odd and one at an even
-multiple of 1.25 MHz, still pass. Their sum is periodic at lag 16, their lag-8
-products cancel in every part just as a tone's and a constant's did, and the sum
-differs from an STF only in its spectrum, which the detector does not look at.
-``make test TEST=cw_pair`` qualifies in every window in both builds.
+The lag-4 rule rejects tones that the lag-8 term misses. Over 4 samples a tone
+at m times 1.25 MHz turns by m·π/2, so its lag-4 products point along 1, j, -1 or
+-j, and over 8 samples they point along 1 or -1. Two tones of similar power, one at
+an odd and one at an even multiple of 1.25 MHz, are periodic at lag 16, and their
+lag-8 products cancel in every part. Their lag-4 products are a quarter turn
+apart, so the lag-4 sums keep at least 0.71 of |R|. Two tones whose lag-4 products
+cancel (m1 - m2 = 2 mod 4) have lag-8 products in phase, which the lag-8 term
+rejects, and a single tone keeps both sums as large as |R|. A constant is a tone
+at m = 0, so a tone with a constant that the blocker has not yet removed is one of
+these pairs.
+
+The STF's twelve tones (±1 to ±6 times 1.25 MHz, equal power) give a lag-8 sum of
+zero and a lag-4 sum of 1/6 of |R|. Noise and a multipath channel raise that ratio,
+so the rule sets the limit at 9/16, between the STF and the 0.71 of a tone pair.
+The lag-4 rule is a ratio test of its own rather than a fourth term in the margin
+of |R| over W/4. As such a term the STF's 1/6 and the noise of three more part
+magnitudes would take most of the margin that the lag-8 term leaves at 6 dB, and a
+floating-point evaluation of the rules, made outside the project, lost 5 of 200
+one-chain bursts at 6 dB that way and none with the ratio test. A CW with equal power in each of the four
+classes of m modulo 4 has lag-4 and lag-8 sums of zero, as the STF nearly has, and
+neither rule rejects it.
 
 A tone that holds both threshold rules true on its own triggers the detector every
 49 sample times, and the second rule rejects each of these triggers. When a burst starts
@@ -329,8 +358,8 @@ The sharing below changes no value of the sections above.
   ``Re = k + v.im·(x.re + x.im)`` and ``Im = k + v.re·(x.im - x.re)``, on 12 by 13
   bits. The partial products are kept modulo 2^24, which is exact because every
   component fits in 24 bits.
-- The four-chain build takes one beat per clock, so it has ten multipliers per
-  beat: two lag products and the squares of x(n) and x(n-16).
+- The four-chain build takes one beat per clock, so it has thirteen multipliers
+  per beat: three lag products and the squares of x(n) and x(n-16).
 - The one-chain build gets a beat at most every fourth clock (fe issues sample
   times at least four clocks apart), so four multipliers serve it. The clock
   after the input register forms the lag-16 terms and x.re², the next one the
@@ -339,18 +368,30 @@ The sharing below changes no value of the sections above.
   32-sample line. cs(n-16) and P(n-16) then come from these terms (P(n-16) as a
   second running window beside P_c), and the 16-deep histories of cs and P that
   the four-chain build keeps are not needed. An assertion checks the spacing.
+  Three more multipliers form the lag-4 terms from x(n) and x(n-4) in the clock
+  after the input register.
 - One 8 by 18 multiplier forms ``det_thresh·(Λ >> e)`` in the t2 clock of a
   sample time and ``det_cw·(mag(L) >> e)`` in its t3 clock, and the products are
   shifted back by e at the compare. This is the lead() of the rules. The lag-8
   products of the first two parts, formed at their last sample, are added into
   one register, and the third part's product joins them at the compare.
 - One magnitude circuit serves L (the running part sum) in the t2 clock and R in
-  the t3 clock.
-- One adder pair updates the offset accumulator of the beat's chain in the clock
-  after the input register, with the shift of the delay line. The input register's
-  clock forms u_c, subtracts ``D_c >> 4`` of the beat's chain with its clamp and then
-  forms the operand sums of the lag products, three carry chains of 13 to 17 bits in
-  series. This path has not been timed.
+  the t3 clock. A second one forms the magnitude of the running lag-4 part sum in
+  the t2 clock, and the part magnitudes are added up in the t3 clock of each
+  part's last sample, so the decision clock only compares ``16·mag(R)`` with nine
+  times that sum (a shift and an add).
+- The blocker keeps ``U_c + 8`` of each chain in a register and a 16-sample line of
+  u_c beside the line of x_c. One adder and one subtractor update the register of
+  the beat's chain in the clock after the input register, with u_c(n) in and
+  u_c(n-16) out, together with the shift of both lines. A blanked beat clears the
+  chain's u line and sets the register to 8. The input register's clock forms u_c,
+  subtracts ``(U_c + 8) >> 4`` of the beat's chain with its clamp and then forms the
+  operand sums of the lag products, three carry chains of 13 to 17 bits in series.
+  This path has not been timed.
+- B comes from a count of the sample times since the last one with a blanked beat
+  of an enabled chain, saturating at 16. At the trigger B is set when the count is
+  at most 15, and every stretch sample with a blanked beat sets it. The excess of
+  P(t) over P(t+48) is taken as zero when B is set.
 - W is formed before the decision clock. The excess of P(t) over P(t+48) is
   registered in the t2 clock of the last stretch sample and 2·S is added to it in
   the t3 clock, so the decision clock keeps its three-operand sum and compare. With
@@ -409,8 +450,9 @@ time is not built.
 Reset
 -----
 
-The reset is synchronous. It clears the delay lines, window sums and stretch sums,
-clears the offset accumulators D_c, returns to SEARCH, sets every floor F_c and H_c to its maximum and every K_c to
+The reset is synchronous. It clears the delay lines of x_c and u_c, window sums and
+stretch sums, sets every register ``U_c + 8`` to 8 and the count behind B to 16,
+returns to SEARCH, sets every floor F_c and H_c to its maximum and every K_c to
 SETTLE, and drops the events in flight,
 including the outcome of an open trigger. A beat in the first clock after the reset
 is taken. No trigger can come until the floors have fallen to the noise, which takes
