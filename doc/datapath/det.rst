@@ -11,21 +11,20 @@ coarse CFO estimator, or rejects it. After a qualification it reports the end of
 the plateau as a later event.
 
 Every value below is an exact integer. Shifts of signed values round towards minus
-infinity. The detector works on 12-bit samples from which a moving-average blocker
-has removed the offset of each chain. With v the 16-bit ``x`` of chain c at sample
-time n as delivered by fgr_fe, the beat of chain c does the following per component:
+infinity. The detector works on 12-bit samples from which a first-order blocker has
+removed the offset of each chain. With v the 16-bit ``x`` of chain c at sample time n
+as delivered by fgr_fe, and D_c the offset accumulator of chain c (signed 15 bits per
+component, cleared by reset), the beat of chain c does the following per component:
 
 - ``u_c(n) = min(max((v + 8) >> 4, -2047), 2047)``
-- ``U_c(n) = sum of u_c(m) for m = n-16 to n-1``, signed 16 bits
-- ``x_c(n) = min(max(u_c(n) - ((U_c(n) + 8) >> 4), -2047), 2047)``
+- ``x_c(n) = min(max(u_c(n) - (D_c >> 3), -2047), 2047)``
+- then ``D_c = D_c + x_c(n)``
 
-U_c sums the 16 previous beats of chain c and never u_c(n) itself. A beat with
-``blank`` set gives ``x_c(n) = 0`` and makes every u_c up to and including its own
-count as zero in later U_c, because the offset before a gain step does not hold
-after it. Beats before reset count as zero in the same way. U_c runs on every beat
-of the chain whether enabled or not. fe's ``x`` carries three fraction bits below
-the ADC code, so u_c keeps one, and the rounding leaves no offset. The ``sat`` flag
-of the stream is not used.
+A beat with ``blank`` set gives ``x_c(n) = 0`` and clears D_c instead, because the
+offset before a gain step does not hold after it. D_c runs on every beat of the
+chain whether enabled or not. fe's ``x`` carries three fraction bits below the ADC
+code, so u_c keeps one, and the rounding leaves no offset. The ``sat`` flag of the
+stream is not used.
 
 Ports
 -----
@@ -92,43 +91,56 @@ Offset blocker
 --------------
 
 We remove each chain's offset ahead of the delay lines because a constant is
-periodic at every lag. Under a strong CW it would raise C, P and the floors, and
-fe's DC tracker does not step under a strong CW, so a constant that appears under
-a CW stays in fe's output.
+periodic at every lag. Under a strong CW it would raise C, P and the floors, and a
+tone with a constant of similar power defeats the lag-8 term (see States and
+events). fe's DC tracker does not step under a strong CW, so a constant that
+appears under a CW stays in fe's output.
 
-The blocker of the first section subtracts the rounded mean of the 16 previous
-samples, ``H(z) = 1 - (z^-1 + z^-2 + ... + z^-16) / 16``, and every lag product,
-square and window of the detector takes its output. The moving average has its
-zeros at every non-zero multiple of 1.25 MHz, so H has a gain of exactly one there
-and of zero at DC. Therefore:
+The blocker of the first section is the linear, time-invariant filter
+``H(z) = (1 - z^-1) / (1 - (7/8)·z^-1)`` with a time constant of 8 samples, and
+every lag product, square and window of the detector takes its output. Therefore:
 
-- a signal that repeats every 16 samples and has no DC, such as the STF without
-  CFO or a tone at a multiple of 1.25 MHz, leaves the blocker unchanged once 16
-  samples of it are in;
-- a constant that steps in is gone 16 samples later;
-- the STF under a CFO stays a 16-periodic signal times the CFO phasor once the 16
-  samples of the start transient are past, so the angle of R16 is unbiased apart
-  from the products that reach into that transient;
-- after any step of the input the output differs from the filtered new input for
-  16 samples only.
+- a tone stays a tone of the same frequency, and its lag-16, lag-8 and lag-4 sums
+  keep equal magnitudes;
+- a constant decays by a factor of 0.12 every 16 samples;
+- the STF under a CFO stays a 16-periodic signal times the CFO phasor once the
+  filter's transient has died away, so the angle of R16 is unbiased apart from
+  that transient.
 
-The last point is the reason for a moving average rather than a recursive
-blocker. When a strong burst stops, a first-order blocker leaves a decaying
-constant of about the mean of the burst's last samples. Its samples 16 apart
-differ by one fixed factor, so the lag-16 products pair the tail with itself, and
-the tail meets both threshold rules and triggers the detector after every strong
-burst. A tone that steps down in level and frequency leaves the same kind of tail
-from the old tone's low-frequency content, with R far above S and the lag-8 and
-lag-4 sums short of R. The moving average leaves a tail of at most 16 samples, and
-the lag-16 products pair it only with the burst's own last samples, which is the
-falling edge that the second threshold rule covers (see Metric).
+The time constant is bounded from above by the end of a strong burst. When the
+input falls, the blocker's output is a decaying constant of about the mean of the
+last samples before the fall, and its samples 16 apart differ by the factor
+``a^16`` with a the pole. The lag-16 products pair such a tail with itself, so
+|C| is ``a^16·P(n-16)`` and P(n) is ``a^32·P(n-16)``, and the second threshold rule
+holds when ``4·a^16 > 1 + a^32``, that is for ``a^16`` above 0.27 or a time constant
+above about 12 samples. With 16 samples (``a^16`` = 0.36) the tail of every strong
+burst met both rules, and the trigger it caused kept the detector from a burst
+that followed closely. With 8 samples (``a^16`` = 0.12) the tail gives
+``4·|C|`` of at most 0.47 of ``P(n) + P(n-16)``. The same tail follows a tone that steps down in level and
+frequency, from the old tone's content near DC, and with 16 samples it carried a
+stretch across such a step past the qualification rules.
 
-For white noise the blocker scales the noise power by 15/16 and leaves a
-correlation of exactly zero at lag 16, -1/30 of the noise power at lag 8 and -1/60
-at lag 4.
+The bound from below is the start transient of the STF, which biases R16. We
+measure it in the unit test (see Results).
+
+For white noise the blocker raises the noise power by 1/15 and leaves a
+correlation of about -0.009 of the noise power at lag 16, -0.028 at lag 8 and
+-0.042 at lag 4. Its gain at the STF's bins lies between 0.88 and 1.07 over the CFO
+range.
+
+At the end of a strong burst the falling edge of the second threshold rule
+remains (see Metric). With one chain the lag-16 sum over a window that still holds
+a few samples of a noise-like burst exceeds the rule by chance, in the first 15
+samples after the last one, as it does without a blocker. A floating-point
+evaluation of the rules, made outside the project, found such a trigger after
+about 5 % of bursts at 35 dB.
+The trigger's estimated start then lies at least 17 samples before the end of the
+burst, and the detector is back in search 64 samples after that end at the
+latest.
 
 P_c and the floors also take the blocked x_c. The power rules then compare C with
 the power of the same signal, and an offset left by fe does not raise the floor.
+Keeping them on u_c would need a second 16-sample line of u_c per chain.
 
 Noise floor
 -----------
@@ -380,14 +392,11 @@ The sharing below changes no value of the sections above.
   the t2 clock, and the part magnitudes are added up in the t3 clock of each
   part's last sample, so the decision clock only compares ``16·mag(R)`` with nine
   times that sum (a shift and an add).
-- The blocker keeps ``U_c + 8`` of each chain in a register and a 16-sample line of
-  u_c beside the line of x_c. One adder and one subtractor update the register of
-  the beat's chain in the clock after the input register, with u_c(n) in and
-  u_c(n-16) out, together with the shift of both lines. A blanked beat clears the
-  chain's u line and sets the register to 8. The input register's clock forms u_c,
-  subtracts ``(U_c + 8) >> 4`` of the beat's chain with its clamp and then forms the
-  operand sums of the lag products, three carry chains of 13 to 17 bits in series.
-  This path has not been timed.
+- One adder pair updates the offset accumulator of the beat's chain in the clock
+  after the input register, with the shift of the delay line. The input register's
+  clock forms u_c, subtracts ``D_c >> 3`` of the beat's chain with its clamp and then
+  forms the operand sums of the lag products, three carry chains of 13 to 17 bits in
+  series. This path has not been timed.
 - B comes from a count of the sample times since the last one with a blanked beat
   of an enabled chain, saturating at 16. At the trigger B is set when the count is
   at most 15, and every stretch sample with a blanked beat sets it. The excess of
@@ -450,9 +459,9 @@ time is not built.
 Reset
 -----
 
-The reset is synchronous. It clears the delay lines of x_c and u_c, window sums and
-stretch sums, sets every register ``U_c + 8`` to 8 and the count behind B to 16,
-returns to SEARCH, sets every floor F_c and H_c to its maximum and every K_c to
+The reset is synchronous. It clears the delay lines, window sums and stretch sums,
+clears the offset accumulators D_c, sets the count behind B to 16, returns to
+SEARCH, sets every floor F_c and H_c to its maximum and every K_c to
 SETTLE, and drops the events in flight,
 including the outcome of an open trigger. A beat in the first clock after the reset
 is taken. No trigger can come until the floors have fallen to the noise, which takes

@@ -32,8 +32,11 @@ module fgr_det
   localparam int Q_W = 12;  // detector sample, fe sample / 16
   localparam logic signed [Q_W-1:0] Q_MAX = 12'sd2047;
   localparam int PAIR_W = Q_W + 1;  // operand sums
-  localparam int DC_SHIFT = 4;  // offset blocker, time constant of 16 samples
+  localparam int DC_SHIFT = 3;  // offset blocker, time constant of 8 samples
   localparam int DC_W = Q_W + DC_SHIFT;  // offset accumulator
+  localparam int CW4_LAG = 4;  // lag of the ratio rule
+  localparam int BLANK_AGE_W = 5;
+  localparam logic [BLANK_AGE_W-1:0] BLANK_AGE_MAX = BLANK_AGE_W'(WIN);
   localparam int PROD_W = 2 * Q_W;  // x * conj(y) component
   localparam int PWR_W = 2 * Q_W - 1;  // |x|^2
   localparam int SUM_W = PROD_W + 2;  // over four chains
@@ -100,7 +103,7 @@ module fgr_det
   logic signed [PAIR_W-1:0] in_x_sum_r, in_x_diff_r;
 
   // OFFSET BLOCKER AND DELAY LINES
-  offset_t [NUM_CHAINS-1:0]               offset_r;  // 16 times the offset of each chain
+  offset_t [NUM_CHAINS-1:0]               offset_r;  // 8 times the offset of each chain
   sample_t [NUM_CHAINS-1:0][LINE_LEN-1:0] line_r;
 
   // BEAT STAGE 1
@@ -115,13 +118,14 @@ module fgr_det
   logic [SIDX_W-1:0] b2_sidx_r;
   prod_t b2_c_common_r, b2_c_by_im_r, b2_c_by_re_r;
   prod_t b2_l_common_r, b2_l_by_im_r, b2_l_by_re_r;
+  prod_t b2_f_common_r, b2_f_by_im_r, b2_f_by_re_r;  // lag 4
   logic [PWR_W-2:0] b2_sq_re_r, b2_sq_im_r, b2_sq16_re_r, b2_sq16_im_r;
   logic b2_arm_r;  // i_arm taken with the first beat
   logic b2_hold_r;  // i_hold taken with the first beat
 
   // BEAT ACCUMULATION
   logic [NUM_CHAINS-1:0][PC_W-1:0] pc_r;
-  sum_t cs_re_r, cs_im_r, ls_re_r, ls_im_r;
+  sum_t cs_re_r, cs_im_r, ls_re_r, ls_im_r, fs_re_r, fs_im_r;
   logic [    PSUM_W-1:0] ps_r;
   logic                  clip_r;
   logic [NUM_CHAINS-1:0] en_r;
@@ -130,7 +134,7 @@ module fgr_det
   // SAMPLE STAGE 1
   logic                  t1_vld_r;
   logic [    SIDX_W-1:0] t1_sidx_r;
-  sum_t t1_cs_re_r, t1_cs_im_r, t1_ls_re_r, t1_ls_im_r;
+  sum_t t1_cs_re_r, t1_cs_im_r, t1_ls_re_r, t1_ls_im_r, t1_fs_re_r, t1_fs_im_r;
   logic [    PSUM_W-1:0]           t1_ps_r;
   logic                            t1_clip_r;
   logic [NUM_CHAINS-1:0]           t1_en_r;
@@ -156,7 +160,7 @@ module fgr_det
   logic [   PTOT_W:0]   t2_p_r;
   logic [OPERAND_W-1:0] t2_level_r;
   logic [  SHIFT_W-1:0] t2_level_shift_r;
-  acc_t r_re_r, r_im_r, l_re_r, l_im_r;
+  acc_t r_re_r, r_im_r, l_re_r, l_im_r, f_re_r, f_im_r;
   logic [   S_W-1:0] ps_acc_r;
   logic              k_r;
   logic [PTOT_W-1:0] trig_power_r;  // P at the trigger
@@ -168,6 +172,8 @@ module fgr_det
   logic   [     PTOT_W:0] t3_p_r;
   logic   [  SHIFT_W-1:0] t3_level_shift_r;
   logic   [OPERAND_W-1:0] t3_mag_l_r;
+  logic   [      ACC_W:0] t3_mag_f_r;  // running lag-4 part sum
+  logic   [    ACC_W+2:0] f_parts_r;  // lag-4 magnitudes of the stretch's parts
   logic   [  SHIFT_W-1:0] t3_mag_l_shift_r;
 
   // SHARED PRODUCT
@@ -185,6 +191,8 @@ module fgr_det
   logic   [          5:0] qcnt_r;
   logic   [          5:0] above_cnt_r;
   logic   [          8:0] pcnt_r;
+  logic   [BLANK_AGE_W-1:0] blank_age_r;  // sample times since a blanked beat
+  logic                     blank_seen_r;  // B of the open trigger
 
   // INPUT
   // fe carries three fraction bits below the ADC code, so the detector keeps one of them.
@@ -326,7 +334,8 @@ module fgr_det
     spare_e  spare_r;
     sample_t ahead16_r;
     sample_t ahead8_r;
-    logic signed [PAIR_W-1:0] ahead16_pair_r, ahead8_pair_r;
+    sample_t ahead4_r;
+    logic signed [PAIR_W-1:0] ahead16_pair_r, ahead8_pair_r, ahead4_pair_r;
     logic signed [PAIR_W-1:0] old_pair_r, old_sum_r, old_diff_r;
     logic signed [Q_W-1:0] mul_a[4];
     logic signed [PAIR_W-1:0] mul_b[3];  // the fourth multiplier squares
@@ -343,6 +352,8 @@ module fgr_det
       ahead8_r       <= line_r[0][CW_LAG-1];
       ahead16_pair_r <= PAIR_W'(line_r[0][LAG-1].re) - PAIR_W'(line_r[0][LAG-1].im);
       ahead8_pair_r  <= PAIR_W'(line_r[0][CW_LAG-1].re) - PAIR_W'(line_r[0][CW_LAG-1].im);
+      ahead4_r       <= line_r[0][CW4_LAG-1];
+      ahead4_pair_r  <= PAIR_W'(line_r[0][CW4_LAG-1].re) - PAIR_W'(line_r[0][CW4_LAG-1].im);
       old_pair_r     <= PAIR_W'(line_r[0][2*LAG-1].re) - PAIR_W'(line_r[0][2*LAG-1].im);
       old_sum_r      <= PAIR_W'(line_r[0][LAG-1].re) + PAIR_W'(line_r[0][LAG-1].im);
       old_diff_r     <= PAIR_W'(line_r[0][LAG-1].im) - PAIR_W'(line_r[0][LAG-1].re);
@@ -387,6 +398,15 @@ module fgr_det
         b2_l_by_im_r  <= mul_y[1];
         b2_l_by_re_r  <= mul_y[2];
         b2_sq_im_r    <= (PWR_W - 1)'(mul_y[3]);
+      end
+    end
+
+    // LAG-4 MULTIPLIERS
+    always_ff @(posedge i_clk) begin
+      if (in_vld_r) begin
+        b2_f_common_r <= prod_t'(in_r.x.re) * prod_t'(ahead4_pair_r);
+        b2_f_by_im_r  <= prod_t'(ahead4_r.im) * prod_t'(in_x_sum_r);
+        b2_f_by_re_r  <= prod_t'(ahead4_r.re) * prod_t'(in_x_diff_r);
       end
     end
 
@@ -460,7 +480,8 @@ module fgr_det
     logic [WIN-1:0][PTOT_W-1:0] p_line_r;
     sample_t b1_x16_r;
     sample_t b1_x8_r;
-    logic signed [PAIR_W-1:0] b1_x16_pair_r, b1_x8_pair_r;
+    sample_t b1_x4_r;
+    logic signed [PAIR_W-1:0] b1_x16_pair_r, b1_x8_pair_r, b1_x4_pair_r;
 
     always_ff @(posedge i_clk) begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
@@ -469,6 +490,8 @@ module fgr_det
           b1_x8_r       <= line_r[c][CW_LAG-1];
           b1_x16_pair_r <= PAIR_W'(line_r[c][LAG-1].re) - PAIR_W'(line_r[c][LAG-1].im);
           b1_x8_pair_r  <= PAIR_W'(line_r[c][CW_LAG-1].re) - PAIR_W'(line_r[c][CW_LAG-1].im);
+          b1_x4_r       <= line_r[c][CW4_LAG-1];
+          b1_x4_pair_r  <= PAIR_W'(line_r[c][CW4_LAG-1].re) - PAIR_W'(line_r[c][CW4_LAG-1].im);
         end
       end
     end
@@ -480,6 +503,9 @@ module fgr_det
       b2_l_common_r <= prod_t'(b1_r.x.re) * prod_t'(b1_x8_pair_r);
       b2_l_by_im_r  <= prod_t'(b1_x8_r.im) * prod_t'(b1_x_sum_r);
       b2_l_by_re_r  <= prod_t'(b1_x8_r.re) * prod_t'(b1_x_diff_r);
+      b2_f_common_r <= prod_t'(b1_r.x.re) * prod_t'(b1_x4_pair_r);
+      b2_f_by_im_r  <= prod_t'(b1_x4_r.im) * prod_t'(b1_x_sum_r);
+      b2_f_by_re_r  <= prod_t'(b1_x4_r.re) * prod_t'(b1_x_diff_r);
       b2_sq_re_r    <= (PWR_W - 1)'(prod_t'(b1_r.x.re) * prod_t'(b1_r.x.re));
       b2_sq_im_r    <= (PWR_W - 1)'(prod_t'(b1_r.x.im) * prod_t'(b1_r.x.im));
       b2_sq16_re_r  <= (PWR_W - 1)'(prod_t'(b1_x16_r.re) * prod_t'(b1_x16_r.re));
@@ -505,10 +531,10 @@ module fgr_det
   end
 
   // BEAT 3: WINDOW POWER, CHAIN SUMS AND LEVEL
-  prod_t b2_c_re, b2_c_im, b2_l_re, b2_l_im;
+  prod_t b2_c_re, b2_c_im, b2_l_re, b2_l_im, b2_f_re, b2_f_im;
   logic [PWR_W-1:0] b2_p, b2_p16;
   logic [PC_W-1:0] b2_pc_old, b2_pc_new;
-  sum_t b2_cs_re, b2_cs_im, b2_ls_re, b2_ls_im;
+  sum_t b2_cs_re, b2_cs_im, b2_ls_re, b2_ls_im, b2_fs_re, b2_fs_im;
   logic [PSUM_W-1:0] b2_ps;
   logic b2_clip_any;
   logic [NUM_CHAINS-1:0] b2_en_mask;
@@ -520,6 +546,8 @@ module fgr_det
     b2_c_im = b2_c_common_r + b2_c_by_re_r;
     b2_l_re = b2_l_common_r + b2_l_by_im_r;
     b2_l_im = b2_l_common_r + b2_l_by_re_r;
+    b2_f_re = b2_f_common_r + b2_f_by_im_r;
+    b2_f_im = b2_f_common_r + b2_f_by_re_r;
     b2_p = PWR_W'(b2_sq_re_r) + PWR_W'(b2_sq_im_r);
     b2_p16 = PWR_W'(b2_sq16_re_r) + PWR_W'(b2_sq16_im_r);
     b2_pc_old = '0;
@@ -531,6 +559,8 @@ module fgr_det
     b2_cs_im = (b2_first_r ? sum_t'(0) : cs_im_r) + (b2_en_r ? sum_t'(b2_c_im) : sum_t'(0));
     b2_ls_re = (b2_first_r ? sum_t'(0) : ls_re_r) + (b2_en_r ? sum_t'(b2_l_re) : sum_t'(0));
     b2_ls_im = (b2_first_r ? sum_t'(0) : ls_im_r) + (b2_en_r ? sum_t'(b2_l_im) : sum_t'(0));
+    b2_fs_re = (b2_first_r ? sum_t'(0) : fs_re_r) + (b2_en_r ? sum_t'(b2_f_re) : sum_t'(0));
+    b2_fs_im = (b2_first_r ? sum_t'(0) : fs_im_r) + (b2_en_r ? sum_t'(b2_f_im) : sum_t'(0));
     b2_ps = (b2_first_r ? '0 : ps_r) + (b2_en_r ? PSUM_W'(b2_p) : '0);
     b2_clip_any = (!b2_first_r && clip_r) || b2_clip_r;
     b2_en_mask = b2_first_r ? '0 : en_r;
@@ -553,6 +583,8 @@ module fgr_det
       cs_im_r  <= '0;
       ls_re_r  <= '0;
       ls_im_r  <= '0;
+      fs_re_r  <= '0;
+      fs_im_r  <= '0;
       ps_r     <= '0;
       clip_r   <= 1'b0;
       en_r     <= '0;
@@ -566,6 +598,8 @@ module fgr_det
         cs_im_r <= b2_cs_im;
         ls_re_r <= b2_ls_re;
         ls_im_r <= b2_ls_im;
+        fs_re_r <= b2_fs_re;
+        fs_im_r <= b2_fs_im;
         ps_r    <= b2_ps;
         clip_r  <= b2_clip_any;
         en_r    <= b2_en_mask;
@@ -584,6 +618,8 @@ module fgr_det
       t1_cs_im_r <= b2_cs_im;
       t1_ls_re_r <= b2_ls_re;
       t1_ls_im_r <= b2_ls_im;
+      t1_fs_re_r <= b2_fs_re;
+      t1_fs_im_r <= b2_fs_im;
       t1_ps_r    <= b2_ps;
       t1_clip_r  <= b2_clip_any;
       t1_en_r    <= b2_en_mask;
@@ -620,6 +656,9 @@ module fgr_det
   logic qual_first;
   logic part_first;
 
+  logic t1_blank_any;  // a blanked beat of an enabled chain
+
+  assign t1_blank_any = |(t1_blank_r & t1_en_r);
   assign in_qual = (state_r == QUAL);
   assign qual_first = (qcnt_r == '0);
   assign part_first = (qcnt_r[PART_LOG2-1:0] == '0);
@@ -664,7 +703,11 @@ module fgr_det
       r_im_r       <= '0;
       l_re_r       <= '0;
       l_im_r       <= '0;
+      f_re_r       <= '0;
+      f_im_r       <= '0;
       ps_acc_r     <= '0;
+      blank_age_r  <= BLANK_AGE_MAX;
+      blank_seen_r <= 1'b0;
       k_r          <= 1'b0;
       floor_r      <= '1;
       idle_floor_r <= '1;
@@ -698,9 +741,17 @@ module fgr_det
           r_im_r   <= (qual_first ? acc_t'(0) : r_im_r) + acc_t'(t1_cs_im_r);
           l_re_r   <= (part_first ? acc_t'(0) : l_re_r) + acc_t'(t1_ls_re_r);
           l_im_r   <= (part_first ? acc_t'(0) : l_im_r) + acc_t'(t1_ls_im_r);
+          f_re_r   <= (part_first ? acc_t'(0) : f_re_r) + acc_t'(t1_fs_re_r);
+          f_im_r   <= (part_first ? acc_t'(0) : f_im_r) + acc_t'(t1_fs_im_r);
           ps_acc_r <= (qual_first ? '0 : ps_acc_r) + S_W'(t1_ps_r);
           k_r      <= (!qual_first && k_r) || t1_clip_r;
+
+          // B also covers the 16 sample times up to the trigger.
+          blank_seen_r <= (qual_first ? (blank_age_r < BLANK_AGE_MAX) : blank_seen_r) ||
+              t1_blank_any;
         end
+        blank_age_r <= t1_blank_any ? '0 :
+            (blank_age_r == BLANK_AGE_MAX) ? BLANK_AGE_MAX : blank_age_r + 1'b1;
       end
     end
   end
@@ -775,6 +826,7 @@ module fgr_det
       t3_p_r           <= t2_p_r;
       t3_level_shift_r <= t2_level_shift_r;
       t3_mag_l_r       <= OPERAND_W'(stretch_mag >> stretch_mag_shift);
+      t3_mag_f_r       <= approx_mag((ACC_W + 1)'(f_re_r), (ACC_W + 1)'(f_im_r));
       t3_mag_l_shift_r <= stretch_mag_shift;
     end
   end
@@ -791,9 +843,17 @@ module fgr_det
   always_ff @(posedge i_clk) begin
     if (t4_vld_r && state_r == SEARCH) trig_power_r <= t1_p;
     if (in_qual && t2_vld_r) begin
-      rule_power_r <= power_drop[PTOT_W] ? '0 : (S_W + 2)'(power_drop[PTOT_W-1:0]);
+      // A gain step inside the span of R changes the power between P(t) and P(t+48), and
+      // blanking leaves no lag-16 product across it, so the excess is left out.
+      rule_power_r <= (power_drop[PTOT_W] || blank_seen_r) ?
+          '0 : (S_W + 2)'(power_drop[PTOT_W-1:0]);
     end else if (in_qual && t3_vld_r) begin
       rule_power_r <= rule_power_r + ((S_W + 2)'(ps_acc_r) << 1);
+    end
+
+    // lag-4 part magnitudes, added up at each part's last sample
+    if (in_qual && t3_vld_r && (qcnt_r[PART_LOG2-1:0] == '1)) begin
+      f_parts_r <= ((qcnt_r[5:PART_LOG2] == '0) ? '0 : f_parts_r) + (ACC_W + 3)'(t3_mag_f_r);
     end
   end
 
@@ -880,6 +940,7 @@ module fgr_det
   logic [RULE_W-1:0] cw_acc_r;  // weighted lag-8 magnitudes of the finished parts
   logic part_last;
   logic decide;
+  logic ratio_ok;  // lag-4 rule
 
   always_comb begin
     r16_scaled.re = CORR_W'(r_re_r >>> t4_shift_r);
@@ -891,6 +952,7 @@ module fgr_det
     rule_rhs = (RULE_W'(rule_power_r) << 6) + ((cw_acc_r + cw_term) << 1);
     part_last = (qcnt_r[PART_LOG2-1:0] == '1);
     periodic_ok = (rule_lhs > rule_rhs);
+    ratio_ok = ((RULE_W'(t4_mag_r_r) << 4) > ((RULE_W'(f_parts_r) << 3) + RULE_W'(f_parts_r)));
     decide = (state_r == QUAL) && (qcnt_r == LAST_QUAL);
   end
 
@@ -933,7 +995,7 @@ module fgr_det
             above_cnt_r <= 6'(above_total);
             if (part_last) cw_acc_r <= cw_acc_r + cw_term;
             if (decide) begin
-              if (plateau_ok && periodic_ok && !k_r) begin
+              if (plateau_ok && periodic_ok && ratio_ok && !k_r) begin
                 state_r       <= PLATEAU;
                 pcnt_r        <= '0;
                 o_qual        <= 1'b1;

@@ -144,12 +144,14 @@ module tb_det #(
   longint cs_hist_re[$], cs_hist_im[$];
   longint p_hist[$];
   longint pc[NUM_CHAINS], floor_m[NUM_CHAINS];
-  longint offset_re[NUM_CHAINS], offset_im[NUM_CHAINS];  // 16 times the blocked offset
+  longint offset_re[NUM_CHAINS], offset_im[NUM_CHAINS];  // 8 times the blocked offset
   longint c_re, c_im;
   int state;  // 0 search, 1 qual, 2 plateau
   int qcount, above_count, pcount;
   longint r_re, r_im, l_re, l_im, l_parts, ps_sum, p_trigger, power_term;
-  logic   k_flag;
+  longint f_re, f_im, f_parts;
+  logic   k_flag, b_flag;
+  int     blank_age = 16;  // sample times since a blanked beat, at most 16
   longint sidx = 0;
 
   // arm of a sample time, as in the clock two clocks after its first beat
@@ -199,9 +201,12 @@ module tb_det #(
   endfunction
 
   task automatic model_sample(longint fe_re[NUM_CHAINS], longint fe_im[NUM_CHAINS],
-                              logic clip[NUM_CHAINS], int unsigned last_cyc);
+                              logic clip[NUM_CHAINS], logic blank[NUM_CHAINS],
+                              int unsigned last_cyc);
     longint x_re[NUM_CHAINS], x_im[NUM_CHAINS];
-    longint cs_re, cs_im, ls_re, ls_im, ps, p_total, level, x16_re, x16_im, x8_re, x8_im;
+    longint cs_re, cs_im, ls_re, ls_im, fs_re, fs_im, ps, p_total, level;
+    longint x16_re, x16_im, x8_re, x8_im, x4_re, x4_im;
+    logic blank_any;
     longint m, old_re, old_im, cap;
     logic above, clip_any;
     int width;
@@ -210,21 +215,32 @@ module tb_det #(
     cs_im = 0;
     ls_re = 0;
     ls_im = 0;
+    fs_re = 0;
+    fs_im = 0;
     ps = 0;
     clip_any = 1'b0;
+    blank_any = 1'b0;
     p_total = 0;
     level = 0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      x_re[c] = clamp(reduce(fe_re[c]) - (offset_re[c] >>> 4));
-      x_im[c] = clamp(reduce(fe_im[c]) - (offset_im[c] >>> 4));
+      x_re[c] = clamp(reduce(fe_re[c]) - (offset_re[c] >>> 3));
+      x_im[c] = clamp(reduce(fe_im[c]) - (offset_im[c] >>> 3));
       offset_re[c] += x_re[c];
       offset_im[c] += x_im[c];
+      if (blank[c]) begin
+        x_re[c] = 0;
+        x_im[c] = 0;
+        offset_re[c] = 0;
+        offset_im[c] = 0;
+      end
     end
     for (int c = 0; c < NUM_CHAINS; c++) begin
       x16_re = hist_re[c][0];
       x16_im = hist_im[c][0];
       x8_re  = hist_re[c][8];
       x8_im  = hist_im[c][8];
+      x4_re  = hist_re[c][12];
+      x4_im  = hist_im[c][12];
       void'(hist_re[c].pop_front());
       void'(hist_im[c].pop_front());
       hist_re[c].push_back(x_re[c]);
@@ -235,6 +251,9 @@ module tb_det #(
         cs_im += x_im[c] * x16_re - x_re[c] * x16_im;
         ls_re += x_re[c] * x8_re + x_im[c] * x8_im;
         ls_im += x_im[c] * x8_re - x_re[c] * x8_im;
+        fs_re += x_re[c] * x4_re + x_im[c] * x4_im;
+        fs_im += x_im[c] * x4_re - x_re[c] * x4_im;
+        blank_any |= blank[c];
         ps += x_re[c] * x_re[c] + x_im[c] * x_im[c];
         clip_any |= clip[c];
         p_total += pc[c];
@@ -295,27 +314,38 @@ module tb_det #(
           l_re = 0;
           l_im = 0;
           l_parts = 0;
+          f_re = 0;
+          f_im = 0;
+          f_parts = 0;
           ps_sum = 0;
           k_flag = 1'b0;
+          b_flag = (blank_age < 16);
         end
         qcount++;
         r_re += cs_re;
         r_im += cs_im;
         l_re += ls_re;
         l_im += ls_im;
+        f_re += fs_re;
+        f_im += fs_im;
         if (qcount % 16 == 0) begin
           l_parts += leading18(mag(l_re, l_im));
           l_re = 0;
           l_im = 0;
+          f_parts += mag(f_re, f_im);
+          f_re = 0;
+          f_im = 0;
         end
+        b_flag |= blank_any;
         ps_sum += ps;
         k_flag |= clip_any;
         above_count += int'(above);
         if (qcount == DET_Q) begin
-          power_term = 2 * ps_sum + ((p_trigger > p_total) ? p_trigger - p_total : 0);
+          power_term = 2 * ps_sum + ((p_trigger > p_total && !b_flag) ? p_trigger - p_total : 0);
           if (above_count >= int'(cfg.det_plateau) && 256 * mag(
                   r_re, r_im
-              ) > 64 * power_term + 2 * longint'(cfg.det_cw) * l_parts && !k_flag) begin
+              ) > 64 * power_term + 2 * longint'(cfg.det_cw) * l_parts &&
+              16 * mag(r_re, r_im) > 9 * f_parts && !k_flag) begin
             width = (width_of(r_re) > width_of(r_im)) ? width_of(r_re) : width_of(r_im);
             ev.kind = EV_QUAL;
             ev.value = ps_sum;
@@ -341,6 +371,7 @@ module tb_det #(
         end
       end
     endcase
+    blank_age = blank_any ? 0 : ((blank_age < 16) ? blank_age + 1 : 16);
     sidx++;
   endtask
 
@@ -351,12 +382,15 @@ module tb_det #(
   int seed;
   string outdir;
 
+  bit blanking = 1'b0;  // beats of the next samples are blanked, as fe sends a gain step
+
   always_ff @(posedge clk) cyc <= cyc + 1;
 
   task automatic drive_sample(real x_re[NUM_CHAINS], real x_im[NUM_CHAINS]);
     /*verilator no_inline_task*/
     longint q_re[NUM_CHAINS], q_im[NUM_CHAINS];
     logic clip[NUM_CHAINS];
+    logic blank[NUM_CHAINS];
     int unsigned last_cyc;
     for (int c = 0; c < NUM_CHAINS; c++) begin
       q_re[c] = longint'(x_re[c]);
@@ -367,11 +401,13 @@ module tb_det #(
       if (q_re[c] < -16384) q_re[c] = -16384;
       if (q_im[c] > 16383) q_im[c] = 16383;
       if (q_im[c] < -16384) q_im[c] = -16384;
-      if (!cfg.chain_mask[c]) begin
+      blank[c] = blanking;
+      if (!cfg.chain_mask[c] || blanking) begin
         q_re[c] = 0;
         q_im[c] = 0;
         clip[c] = 1'b0;
       end
+      if (!cfg.chain_mask[c]) blank[c] = 1'b0;
     end
     for (int c = 0; c < NUM_CHAINS; c++) begin
       cs_vld <= 1'b1;
@@ -382,7 +418,7 @@ module tb_det #(
       cs.en <= cfg.chain_mask[c];
       cs.sat <= 1'b0;
       cs.clip <= clip[c];
-      cs.blank <= 1'b0;
+      cs.blank <= blank[c];
       cs.x.re <= SAMPLE_W'(q_re[c]);
       cs.x.im <= SAMPLE_W'(q_im[c]);
       @(posedge clk);
@@ -393,7 +429,7 @@ module tb_det #(
       cs_vld <= 1'b0;
       repeat (4 - NUM_CHAINS) @(posedge clk);
     end
-    model_sample(q_re, q_im, clip, last_cyc);
+    model_sample(q_re, q_im, clip, blank, last_cyc);
   endtask
 
   // SCENARIOS
@@ -767,14 +803,15 @@ module tb_det #(
     floor_queue.delete();
     for (int c = 0; c < NUM_CHAINS; c++) begin
       pc[c] = 0;
-      offset_re[c] = 0;
-      offset_im[c] = 0;
       floor_m[c] = (64'sd1 <<< 35) - 1;
       for (int k = 0; k < 16; k++) begin
         hist_re[c][k] = 0;
         hist_im[c][k] = 0;
       end
+      offset_re[c] = 0;
+      offset_im[c] = 0;
     end
+    blank_age = 16;
     for (int k = 0; k < 16; k++) begin
       cs_hist_re[k] = 0;
       cs_hist_im[k] = 0;
@@ -901,13 +938,13 @@ module tb_det #(
     arm = 1'b1;
     for (int c = 0; c < NUM_CHAINS; c++) begin
       pc[c] = 0;
-      offset_re[c] = 0;
-      offset_im[c] = 0;
       floor_m[c] = (64'sd1 <<< 35) - 1;
       for (int k = 0; k < 16; k++) begin
         hist_re[c].push_back(0);
         hist_im[c].push_back(0);
       end
+      offset_re[c] = 0;
+      offset_im[c] = 0;
     end
     for (int k = 0; k < 16; k++) begin
       cs_hist_re.push_back(0);
