@@ -244,8 +244,7 @@ Over the qualification stretch n = t+1 to t+48 the detector sums:
 - ``R = sum of cs(n)``, signed 32 bits
 - ``L1``, ``L2``, ``L3``: sums of ls(n) over the three parts n = t+1 to t+16,
   t+17 to t+32 and t+33 to t+48, signed 32 bits each
-- ``M1``, ``M2``, ``M3``: sums of fs(n) over the same three parts, signed 32 bits
-  each
+- ``M = sum of fs(n)``, signed 32 bits
 - ``S = sum of ps(n)``, unsigned 31 bits
 - ``A``, the number of sample times above threshold
 - ``K``, set when any enabled chain's beat has ``clip`` set
@@ -258,8 +257,8 @@ The trigger qualifies when all four hold:
 - periodic and not CW:
   ``256·mag(R) > 64·W + 2·det_cw·(lead(mag(L1)) + lead(mag(L2)) + lead(mag(L3)))``,
   with det_cw (u1.7) the weight of the lag-8 term
-- not CW at lag 4: ``16·mag(R) > 9·(mag(M1) + mag(M2) + mag(M3))``, where the
-  magnitudes are unsigned 33 bits, their sum 35 bits, and both sides are exact
+- not CW at lag 4: ``5·mag(R) > 8·mag(M)``, exact, with both magnitudes unsigned
+  33 bits
 - no clipping: K is clear
 
 The power term is ``W = 2·S + max(0, P(t) - P(t+48))``, unsigned 33 bits, with P the
@@ -316,22 +315,36 @@ at m times 1.25 MHz turns by m·π/2, so its lag-4 products point along 1, j, -1
 -j, and over 8 samples they point along 1 or -1. Two tones of similar power, one at
 an odd and one at an even multiple of 1.25 MHz, are periodic at lag 16, and their
 lag-8 products cancel in every part. Their lag-4 products are a quarter turn
-apart, so the lag-4 sums keep at least 0.71 of |R|. Two tones whose lag-4 products
-cancel (m1 - m2 = 2 mod 4) have lag-8 products in phase, which the lag-8 term
-rejects, and a single tone keeps both sums as large as |R|. A constant is a tone
-at m = 0, so a tone with a constant that the blocker has not yet removed is one of
-these pairs.
+apart, so M keeps at least 0.71 of |R|. Two tones whose lag-4 products cancel
+(m1 - m2 = 2 mod 4) have lag-8 products in phase, which the lag-8 term rejects, and
+a single tone keeps both sums as large as |R|. A constant is a tone at m = 0, so a
+tone with a constant that the blocker has not yet removed is one of these pairs.
+Two tones that follow each other inside the stretch cancel in M only when their
+lag-4 products are opposite, and then their lag-8 products agree, so M needs no
+parts.
 
 The STF's twelve tones (±1 to ±6 times 1.25 MHz, equal power) give a lag-8 sum of
-zero and a lag-4 sum of 1/6 of |R|. Noise and a multipath channel raise that ratio,
-so the rule sets the limit at 9/16, between the STF and the 0.71 of a tone pair.
+zero and a lag-4 sum of 1/6 of |R|. Noise, a multipath channel and a gain step
+inside the stretch raise that ratio, so the rule sets its limit at 5/8. A
+floating-point evaluation of the rules, made outside the project, found these
+ratios on one chain (400 draws each, CFO within ±200 kHz):
+
+=====================================================================  ==============
+input                                                                  mag(M) / mag(R)
+=====================================================================  ==============
+STF, flat channel, 6 dB, 99th percentile                               0.37
+STF, four-tap channel, 6 dB, 99th percentile                           0.51
+STF, four-tap channel, 6 dB or 15 dB, largest                          0.60
+STF, 40 dB, 6 dB gain step 22 to 69 samples in, largest                0.51
+two tones as above, within 0.003 cycles of a multiple, smallest        0.68
+=====================================================================  ==============
+
 The lag-4 rule is a ratio test of its own rather than a fourth term in the margin
-of |R| over W/4. As such a term the STF's 1/6 and the noise of three more part
-magnitudes would take most of the margin that the lag-8 term leaves at 6 dB, and a
-floating-point evaluation of the rules, made outside the project, lost 5 of 200
-one-chain bursts at 6 dB that way and none with the ratio test. A CW with equal power in each of the four
-classes of m modulo 4 has lag-4 and lag-8 sums of zero, as the STF nearly has, and
-neither rule rejects it.
+of |R| over W/4. As such a term the STF's 1/6 and the noise of M would take most
+of the margin that the lag-8 term leaves at 6 dB, and the same evaluation lost 5 of
+200 one-chain bursts at 6 dB that way and none with the ratio test. A CW with equal
+power in each of the four classes of m modulo 4 has lag-4 and lag-8 sums of zero,
+as the STF nearly has, and neither rule rejects it.
 
 A tone that holds both threshold rules true on its own triggers the detector every
 49 sample times, and the second rule rejects each of these triggers. When a burst starts
@@ -388,10 +401,8 @@ The sharing below changes no value of the sections above.
   products of the first two parts, formed at their last sample, are added into
   one register, and the third part's product joins them at the compare.
 - One magnitude circuit serves L (the running part sum) in the t2 clock and R in
-  the t3 clock. A second one forms the magnitude of the running lag-4 part sum in
-  the t2 clock, and the part magnitudes are added up in the t3 clock of each
-  part's last sample, so the decision clock only compares ``16·mag(R)`` with nine
-  times that sum (a shift and an add).
+  the t3 clock. A second one forms mag(M) in the t3 clock, and the decision clock
+  compares ``5·mag(R)`` (a shift and an add) with ``8·mag(M)``.
 - One adder pair updates the offset accumulator of the beat's chain in the clock
   after the input register, with the shift of the delay line. The input register's
   clock forms u_c, subtracts ``D_c >> 3`` of the beat's chain with its clamp and then

@@ -172,8 +172,6 @@ module fgr_det
   logic   [     PTOT_W:0] t3_p_r;
   logic   [  SHIFT_W-1:0] t3_level_shift_r;
   logic   [OPERAND_W-1:0] t3_mag_l_r;
-  logic   [      ACC_W:0] t3_mag_f_r;  // running lag-4 part sum
-  logic   [    ACC_W+2:0] f_parts_r;  // lag-4 magnitudes of the stretch's parts
   logic   [  SHIFT_W-1:0] t3_mag_l_shift_r;
 
   // SHARED PRODUCT
@@ -183,6 +181,7 @@ module fgr_det
   logic                   t4_vld_r;
   logic                   t4_above_r;
   logic   [      ACC_W:0] t4_mag_r_r;
+  logic   [      ACC_W:0] t4_mag_f_r;  // lag-4 sum of the stretch
   logic   [          5:0] t4_shift_r;
   logic   [  SHIFT_W-1:0] t4_mag_l_shift_r;
 
@@ -741,8 +740,8 @@ module fgr_det
           r_im_r   <= (qual_first ? acc_t'(0) : r_im_r) + acc_t'(t1_cs_im_r);
           l_re_r   <= (part_first ? acc_t'(0) : l_re_r) + acc_t'(t1_ls_re_r);
           l_im_r   <= (part_first ? acc_t'(0) : l_im_r) + acc_t'(t1_ls_im_r);
-          f_re_r   <= (part_first ? acc_t'(0) : f_re_r) + acc_t'(t1_fs_re_r);
-          f_im_r   <= (part_first ? acc_t'(0) : f_im_r) + acc_t'(t1_fs_im_r);
+          f_re_r   <= (qual_first ? acc_t'(0) : f_re_r) + acc_t'(t1_fs_re_r);
+          f_im_r   <= (qual_first ? acc_t'(0) : f_im_r) + acc_t'(t1_fs_im_r);
           ps_acc_r <= (qual_first ? '0 : ps_acc_r) + S_W'(t1_ps_r);
           k_r      <= (!qual_first && k_r) || t1_clip_r;
 
@@ -826,7 +825,6 @@ module fgr_det
       t3_p_r           <= t2_p_r;
       t3_level_shift_r <= t2_level_shift_r;
       t3_mag_l_r       <= OPERAND_W'(stretch_mag >> stretch_mag_shift);
-      t3_mag_f_r       <= approx_mag((ACC_W + 1)'(f_re_r), (ACC_W + 1)'(f_im_r));
       t3_mag_l_shift_r <= stretch_mag_shift;
     end
   end
@@ -849,11 +847,6 @@ module fgr_det
           '0 : (S_W + 2)'(power_drop[PTOT_W-1:0]);
     end else if (in_qual && t3_vld_r) begin
       rule_power_r <= rule_power_r + ((S_W + 2)'(ps_acc_r) << 1);
-    end
-
-    // lag-4 part magnitudes, added up at each part's last sample
-    if (in_qual && t3_vld_r && (qcnt_r[PART_LOG2-1:0] == '1)) begin
-      f_parts_r <= ((qcnt_r[5:PART_LOG2] == '0) ? '0 : f_parts_r) + (ACC_W + 3)'(t3_mag_f_r);
     end
   end
 
@@ -916,6 +909,7 @@ module fgr_det
     if (t3_vld_r) begin
       t4_above_r       <= t3_above;
       t4_mag_r_r       <= stretch_mag;
+      t4_mag_f_r       <= approx_mag((ACC_W + 1)'(f_re_r), (ACC_W + 1)'(f_im_r));
       t4_shift_r       <= t3_shift;
       t4_mag_l_shift_r <= t3_mag_l_shift_r;
     end
@@ -952,7 +946,7 @@ module fgr_det
     rule_rhs = (RULE_W'(rule_power_r) << 6) + ((cw_acc_r + cw_term) << 1);
     part_last = (qcnt_r[PART_LOG2-1:0] == '1);
     periodic_ok = (rule_lhs > rule_rhs);
-    ratio_ok = ((RULE_W'(t4_mag_r_r) << 4) > ((RULE_W'(f_parts_r) << 3) + RULE_W'(f_parts_r)));
+    ratio_ok = (((RULE_W'(t4_mag_r_r) << 2) + RULE_W'(t4_mag_r_r)) > (RULE_W'(t4_mag_f_r) << 3));
     decide = (state_r == QUAL) && (qcnt_r == LAST_QUAL);
   end
 

@@ -21,6 +21,8 @@ module tb_det #(
   localparam int HOP_LEN = 1000;  // samples between changes of the hopping CW
   localparam int HOP_COUNT = 100;
   localparam int DC_TONE_SAMPLES = 10000;
+  localparam int TONE_PAIRS = 6;
+  localparam int TONE_PAIR_SAMPLES = 5000;
 
   logic                             clk = 1'b0;
   logic                             rst_n = 1'b0;
@@ -144,12 +146,14 @@ module tb_det #(
   longint cs_hist_re[$], cs_hist_im[$];
   longint p_hist[$];
   longint pc[NUM_CHAINS], floor_m[NUM_CHAINS];
+  longint idle_m[NUM_CHAINS];  // idle floor H_c, i_hold tied low
+  int     settle_m[NUM_CHAINS];
   longint offset_re[NUM_CHAINS], offset_im[NUM_CHAINS];  // 8 times the blocked offset
   longint c_re, c_im;
   int state;  // 0 search, 1 qual, 2 plateau
   int qcount, above_count, pcount;
   longint r_re, r_im, l_re, l_im, l_parts, ps_sum, p_trigger, power_term;
-  longint f_re, f_im, f_parts;
+  longint f_re, f_im;
   logic   k_flag, b_flag;
   int     blank_age = 16;  // sample times since a blanked beat, at most 16
   longint sidx = 0;
@@ -266,6 +270,21 @@ module tb_det #(
     cs_hist_im.push_back(cs_im);
     c_re = c_re + cs_re - old_re;
     c_im = c_im + cs_im - old_im;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (blank[c]) begin
+        idle_m[c]   = (64'sd1 <<< 35) - 1;
+        settle_m[c] = 320;
+      end else if (state == 0) begin
+        if (256 * pc[c] < idle_m[c]) begin
+          idle_m[c] = idle_m[c] - ((idle_m[c] - 256 * pc[c]) >> 4);
+        end else begin
+          cap = (256 * pc[c] < 4 * idle_m[c]) ? 256 * pc[c] : 4 * idle_m[c];
+          idle_m[c] = idle_m[c] + ((cap - idle_m[c]) >> 12);
+        end
+        if (idle_m[c] < 4096) idle_m[c] = 4096;
+        if (settle_m[c] > 0) settle_m[c]--;
+      end
+    end
     if (state == 0) begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
         if (256 * pc[c] < floor_m[c]) begin
@@ -282,7 +301,10 @@ module tb_det #(
       entry.cyc = last_cyc + DET_LATENCY;
       entry.n   = sidx;
       for (int c = 0; c < NUM_CHAINS; c++) begin
-        entry.value[c] = ((floor_m[c] >> 8) > 65535) ? 65535 : (floor_m[c] >> 8);
+        entry.value[c] = ((idle_m[c] >> 8) > 65535) ? 65535 : (idle_m[c] >> 8);
+        if (settle_m[c] > 0 && ((floor_m[c] >> 8) > 65535 ? 65535 : (floor_m[c] >> 8)) <
+            entry.value[c])
+          entry.value[c] = ((floor_m[c] >> 8) > 65535) ? 65535 : (floor_m[c] >> 8);
       end
       floor_queue.push_back(entry);
     end
@@ -316,7 +338,6 @@ module tb_det #(
           l_parts = 0;
           f_re = 0;
           f_im = 0;
-          f_parts = 0;
           ps_sum = 0;
           k_flag = 1'b0;
           b_flag = (blank_age < 16);
@@ -332,9 +353,6 @@ module tb_det #(
           l_parts += leading18(mag(l_re, l_im));
           l_re = 0;
           l_im = 0;
-          f_parts += mag(f_re, f_im);
-          f_re = 0;
-          f_im = 0;
         end
         b_flag |= blank_any;
         ps_sum += ps;
@@ -345,7 +363,7 @@ module tb_det #(
           if (above_count >= int'(cfg.det_plateau) && 256 * mag(
                   r_re, r_im
               ) > 64 * power_term + 2 * longint'(cfg.det_cw) * l_parts &&
-              16 * mag(r_re, r_im) > 9 * f_parts && !k_flag) begin
+              5 * mag(r_re, r_im) > 8 * mag(f_re, f_im) && !k_flag) begin
             width = (width_of(r_re) > width_of(r_im)) ? width_of(r_re) : width_of(r_im);
             ev.kind = EV_QUAL;
             ev.value = ps_sum;
@@ -671,6 +689,8 @@ module tb_det #(
   // MONITOR
   int n_trig = 0, n_qual = 0, n_rej = 0, n_end = 0;
   event_t seen[$];
+  event_t observed[$];  // the unit's own events, sample time from o_trig_start
+  longint observed_trig_n = 0;
   longint last_rej_n = -1;
   longint rearm_max = 0;
   logic measure_rearm = 1'b0;
@@ -706,13 +726,22 @@ module tb_det #(
   always @(posedge clk) begin
     if (rst_n) begin
       if (trig) begin
+        event_t ev;
         n_trig++;
+        observed_trig_n = longint'(trig_start) + DET_LAG;
+        ev.kind = EV_TRIG;
+        ev.n = observed_trig_n;
+        observed.push_back(ev);
         check_event(EV_TRIG, longint'(trig_start), 0, 0);
         if (last_rej_n >= 0 && seen[$].n - last_rej_n > rearm_max)
           rearm_max = seen[$].n - last_rej_n;
         last_rej_n = -1;
       end
       if (qual) begin
+        event_t ev;
+        ev.kind = EV_QUAL;
+        ev.n = observed_trig_n + DET_Q;
+        observed.push_back(ev);
         n_qual++;
         check_event(EV_QUAL, longint'(qual_energy), to_long(r16.re), to_long(r16.im));
       end
@@ -804,6 +833,8 @@ module tb_det #(
     for (int c = 0; c < NUM_CHAINS; c++) begin
       pc[c] = 0;
       floor_m[c] = (64'sd1 <<< 35) - 1;
+      idle_m[c] = (64'sd1 <<< 35) - 1;
+      settle_m[c] = 320;
       for (int k = 0; k < 16; k++) begin
         hist_re[c][k] = 0;
         hist_im[c][k] = 0;
@@ -827,6 +858,231 @@ module tb_det #(
   task automatic idle();
     cs_vld <= 1'b0;
     repeat (DET_LATENCY + 8) @(posedge clk);
+  endtask
+
+  // A noise-like burst of another station and, gap samples after its last sample, an STF burst
+  // whose window opens lead samples before its start. i_arm follows the window as fgr_ctl opens
+  // it. The end of the first burst must not trigger the detector after its falling edge, and
+  // the second burst must qualify on a trigger whose estimated start lies in the window, the
+  // only trigger that fgr_ctl takes.
+  task automatic burst_after_burst(int gap, int lead, int window_len, int rounds);
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    real level[3] = '{400.0, 800.0, 1600.0};
+    real phase[NUM_CHAINS];
+    real amplitude, cfo, s_re, s_im, rot_re, rot_im;
+    longint last, start, open_at, t;
+    int first_event, len, edge_triggers, tail_triggers, found;
+    logic hit;
+    edge_triggers = 0;
+    tail_triggers = 0;
+    found = 0;
+    noise_sigma = 8.0 * 7.0 / $sqrt(2.0);
+    for (int round = 0; round < rounds; round++) begin
+      arm = 1'b0;
+      noise_samples(600);
+      first_event = observed.size();
+      amplitude = 8.0 * level[round%3] / $sqrt(2.0);
+      len = $urandom_range(500, 900);
+      repeat (len) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          x_re[c] = amplitude * gauss() + noise_sigma * gauss();
+          x_im[c] = amplitude * gauss() + noise_sigma * gauss();
+        end
+        drive_sample(x_re, x_im);
+      end
+      last = sidx - 1;
+      start = last + 1 + gap;
+      open_at = start - lead;
+      cfo = (30.0 + 50.0 * real'($urandom) / 4294967296.0) / 20000.0;
+      for (int c = 0; c < NUM_CHAINS; c++) phase[c] = 2.0 * PI * real'($urandom) / 4294967296.0;
+      for (int n = -gap; n < STF_LEN + 200 + 300; n++) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          s_re = 0.0;
+          s_im = 0.0;
+          if (n >= 0 && n < STF_LEN) begin
+            s_re = stf_re[n%16];
+            s_im = stf_im[n%16];
+          end else if (n >= STF_LEN && n < STF_LEN + 200) begin
+            s_re = gauss() * 0.7071;
+            s_im = gauss() * 0.7071;
+          end
+          rot_re = $cos(phase[c] + 2.0 * PI * cfo * n);
+          rot_im = $sin(phase[c] + 2.0 * PI * cfo * n);
+          x_re[c] = 8.0 * 400.0 * (s_re * rot_re - s_im * rot_im) + noise_sigma * gauss();
+          x_im[c] = 8.0 * 400.0 * (s_re * rot_im + s_im * rot_re) + noise_sigma * gauss();
+        end
+        arm = (sidx >= open_at) && (sidx < open_at + window_len);
+        drive_sample(x_re, x_im);
+      end
+      arm = 1'b0;
+      idle();
+      hit = 1'b0;
+      for (int k = first_event; k < observed.size(); k++) begin
+        if (observed[k].kind == EV_TRIG && observed[k].n > last && observed[k].n < last + 16) edge_triggers++;
+        if (observed[k].kind == EV_TRIG && observed[k].n >= last + 16 && observed[k].n < start + 8) begin
+          tail_triggers++;
+          $display("NOTE trigger at %0d, %0d samples after the end of the first burst", observed[k].n,
+                   observed[k].n - last);
+        end
+        t = observed[k].n - DET_Q;
+        if (observed[k].kind == EV_QUAL && t - DET_LAG >= open_at && t - DET_LAG < open_at + window_len
+            && t <= start + 79)
+          hit = 1'b1;
+      end
+      if (hit) found++;
+      else $display("NOTE burst at %0d after a gap of %0d missed", start, gap);
+    end
+    arm = 1'b1;
+    $display("MEASURE burst_after_burst gap %0d found %0d/%0d edge_triggers %0d tail_triggers %0d",
+             gap, found, rounds, edge_triggers, tail_triggers);
+    if (found != rounds || tail_triggers != 0) begin
+      $display("ERROR burst %0d samples after another: %0d of %0d found, %0d tail triggers", gap,
+               found, rounds, tail_triggers);
+      errors++;
+    end
+  endtask
+
+  // Two tones on together, one at an odd and one at an even multiple of 1.25 MHz, within
+  // 1.5 dB of each other, over noise of 4 codes rms. Their lag-8 products cancel.
+  task automatic tone_pair();
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    int odd[8] = '{1, 3, 5, 7, -1, -3, -5, -7};
+    int even[6] = '{2, 4, 6, -2, -4, -6};
+    real first, second, first_freq, second_freq;
+    int count_qual, count_trig;
+    count_qual  = n_qual;
+    count_trig  = n_trig;
+    noise_sigma = 8.0 * 4.0 / $sqrt(2.0);
+    noise_samples(GAP);
+    for (int segment = 0; segment < TONE_PAIRS; segment++) begin
+      if (segment == 0) begin
+        first_freq  = 3.0 / 16.0;
+        second_freq = -2.0 / 16.0;
+      end else begin
+        first_freq  = real'(odd[$urandom_range(0, 7)]) / 16.0;
+        second_freq = real'(even[$urandom_range(0, 5)]) / 16.0;
+      end
+      first = 8.0 * (150.0 + 250.0 * real'($urandom) / 4294967296.0);
+      second = first * (10.0 ** ((3.0 * real'($urandom) / 4294967296.0 - 1.5) / 20.0));
+      for (int n = 0; n < TONE_PAIR_SAMPLES; n++) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          x_re[c] = first * $cos(2.0 * PI * first_freq * n + c) +
+              second * $cos(2.0 * PI * second_freq * n + 2.0 * c + segment) + noise_sigma * gauss();
+          x_im[c] = first * $sin(2.0 * PI * first_freq * n + c) +
+              second * $sin(2.0 * PI * second_freq * n + 2.0 * c + segment) + noise_sigma * gauss();
+        end
+        drive_sample(x_re, x_im);
+      end
+    end
+    noise_samples(GAP);
+    idle();
+    $display("MEASURE tone_pair_triggers %0d qualified %0d in %0d samples", n_trig - count_trig,
+             n_qual - count_qual, TONE_PAIRS * TONE_PAIR_SAMPLES);
+    if (n_qual != count_qual) begin
+      $display("ERROR tone pair qualified %0d times", n_qual - count_qual);
+      errors++;
+    end
+  endtask
+
+  // A tone of 495 codes at -264.65 kHz steps to 107 codes at -1.245035 MHz, over noise of 4
+  // codes rms. i_arm rises 0 to 24 sample times after the step, so that the trigger falls at
+  // each place of the stretch against the step, and the new tone starts at four phase jumps.
+  task automatic deep_tone_step();
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    real old_phase, new_phase;
+    int count_qual, count_trig;
+    count_qual  = n_qual;
+    count_trig  = n_trig;
+    noise_sigma = 8.0 * 4.0 / $sqrt(2.0);
+    for (int jump = 0; jump < 4; jump++) begin
+      for (int delay = 0; delay <= 24; delay += 2) begin
+        arm = 1'b0;
+        noise_samples(100);
+        for (int n = -500; n < 400; n++) begin
+          for (int c = 0; c < NUM_CHAINS; c++) begin
+            old_phase = 2.0 * PI * (-0.26465 / 20.0) * n + c;
+            new_phase = 2.0 * PI * (-1.245035 / 20.0) * n + 0.5 * PI * jump + c;
+            if (n < 0) begin
+              x_re[c] = 8.0 * 495.0 * $cos(old_phase);
+              x_im[c] = 8.0 * 495.0 * $sin(old_phase);
+            end else begin
+              x_re[c] = 8.0 * 107.0 * $cos(new_phase);
+              x_im[c] = 8.0 * 107.0 * $sin(new_phase);
+            end
+            x_re[c] += noise_sigma * gauss();
+            x_im[c] += noise_sigma * gauss();
+          end
+          if (n == delay) arm = 1'b1;
+          if (n == delay + 60) arm = 1'b0;
+          drive_sample(x_re, x_im);
+        end
+      end
+    end
+    arm = 1'b1;
+    noise_samples(GAP);
+    idle();
+    $display("MEASURE deep_tone_step_triggers %0d qualified %0d of 52", n_trig - count_trig,
+             n_qual - count_qual);
+    if (n_qual != count_qual) begin
+      $display("ERROR stepping tone qualified %0d times", n_qual - count_qual);
+      errors++;
+    end
+  endtask
+
+  // An STF of 10 periods at 40 dB with an AGC step of 6 dB down at 26 to 34 samples into it,
+  // blanked for 16 samples, so the step lies between the trigger and the end of its stretch.
+  // The first trigger must qualify.
+  task automatic gain_step_in_stf();
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    real phase[NUM_CHAINS];
+    real gain, rot_re, rot_im;
+    longint start;
+    int first_event, first_ok, found;
+    found = 0;
+    for (int step = 26; step <= 34; step += 2) begin
+      noise_sigma = SIGNAL_RMS / $sqrt(2.0 * 10000.0);
+      noise_samples(2000);
+      first_event = observed.size();
+      start = sidx;
+      for (int c = 0; c < NUM_CHAINS; c++) phase[c] = 2.0 * PI * real'($urandom) / 4294967296.0;
+      for (int n = 0; n < 160 + 200; n++) begin
+        gain = (n < step) ? 1.0 : 0.5;
+        blanking = (n >= step) && (n < step + 16);
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          rot_re = $cos(phase[c]);
+          rot_im = $sin(phase[c]);
+          if (n < 160) begin
+            x_re[c] = SIGNAL_RMS * (stf_re[n%16] * rot_re - stf_im[n%16] * rot_im);
+            x_im[c] = SIGNAL_RMS * (stf_re[n%16] * rot_im + stf_im[n%16] * rot_re);
+          end else begin
+            x_re[c] = SIGNAL_RMS * 0.7071 * gauss();
+            x_im[c] = SIGNAL_RMS * 0.7071 * gauss();
+          end
+          x_re[c] = gain * (x_re[c] + noise_sigma * gauss());
+          x_im[c] = gain * (x_im[c] + noise_sigma * gauss());
+        end
+        drive_sample(x_re, x_im);
+      end
+      blanking = 1'b0;
+      noise_sigma = noise_sigma / 2.0;
+      noise_samples(GAP);
+      idle();
+      first_ok = 0;
+      for (int k = first_event; k < observed.size(); k++) begin
+        if (observed[k].kind == EV_TRIG && observed[k].n >= start - 16) begin
+          if (k + 1 < observed.size() && observed[k+1].kind == EV_QUAL) first_ok = 1;
+          $display("MEASURE gain_step_in_stf step s0+%0d first trigger s0+%0d qualified %0d", step,
+                   observed[k].n - start, first_ok);
+          break;
+        end
+      end
+      found += first_ok;
+    end
+    $display("MEASURE gain_step_in_stf first trigger qualified %0d of 5", found);
+    if (found != 5) begin
+      $display("ERROR gain step inside the stretch: first trigger qualified %0d of 5", found);
+      errors++;
+    end
   endtask
 
   task automatic snr_run(real snr_db, int bursts, int min_found);
@@ -939,6 +1195,8 @@ module tb_det #(
     for (int c = 0; c < NUM_CHAINS; c++) begin
       pc[c] = 0;
       floor_m[c] = (64'sd1 <<< 35) - 1;
+      idle_m[c] = (64'sd1 <<< 35) - 1;
+      settle_m[c] = 320;
       for (int k = 0; k < 16; k++) begin
         hist_re[c].push_back(0);
         hist_im[c].push_back(0);
@@ -1061,6 +1319,11 @@ module tb_det #(
     hopping_cw();
     stepping_cw();
     tone_with_dc();
+    tone_pair();
+    deep_tone_step();
+    burst_after_burst(40, 36, 96, 6);
+    burst_after_burst(20, 40, 120, 6);
+    gain_step_in_stf();
     offset_steps();
     tone_under_burst();
     begin
