@@ -578,9 +578,9 @@ the findings is fixed yet, and none is a test of the lists.
        at N = 128 TIMEOUT with NO_TIMING. With 128·S in place of 64·W the same
        input qualifies on the first trigger and is received at -33 dB.
      - high
-     - Not fixed. Leaving the excess out of W when a blanked beat lies in t - 15
-       to t + 48 would restore the first trigger.
-     - none (probe copy of ``latency_gain_step``)
+     - Fixed. W is 2·S when a beat of an enabled chain is blanked in t - 15 to
+       t + 48. With blanking of 16 or more no lag-16 product spans the step.
+     - ``det`` unit test (gain step 26 to 34 samples into the STF, both builds)
    * - R5-2
      - As R5-1 but a step of 3 dB at 24 or 28 samples into the STF, with or
        without W. A lands 49 samples late and the body lies at E - 38, ahead of

@@ -419,23 +419,24 @@ The sharing below changes no value of the sections above.
   33-bit adder in both builds, and no product (quick Yosys count of fgr_det alone,
   ``read_slang``, ``proc``, ``opt``, ``wreduce``, ``stat``).
 
-The same count for the whole detector, with and without the power term W and the
-offset blocker:
+The same count for the whole detector, with and without the lag-4 rule and B:
 
 ==========================================  ==============  ==============
 figure                                      one chain       four chains
 ==========================================  ==============  ==============
-flop bits, without W and the blocker        2,747           4,974
-flop bits, with both                        2,841           5,164
-adders and subtractors, without             56              87
-adders and subtractors, with                62              93
-compares, without                           19              40
-compares, with                              23              44
-products, either                            5               11
+flop bits, without the lag-4 rule and B     2,841           5,164
+flop bits, with both                        3,155           5,472
+adders and subtractors, without             62              93
+adders and subtractors, with                72              106
+compares, without                           23              44
+compares, with                              26              47
+products, without                           5               11
+products, with                              8               14
 ==========================================  ==============  ==============
 
-Of the flop bits the blocker takes 32 per chain and W takes 62. The blocker adds two
-adders, two subtractors and four clamping compares, and no product.
+Of the flop bits the lag-4 rule takes about 300 (the product registers, the sums of
+fs, M and its magnitude, and the x(n-4) operand registers) and B takes six. The
+blocker takes 30 per chain and W takes 62.
 
 The rebuild was measured with the quick Yosys count of the implementation
 document (section Products) and with a synthesis of fgr_det alone. That synthesis
@@ -523,8 +524,8 @@ a model written from this document. Bursts are 8 STF periods at 2000 LSB rms,
 phase per chain. A burst counts as detected when a trigger between s0-16 and s0+79
 qualifies.
 
-Figures from ``make test TEST=det`` (seed 1) for both builds, with the lag-8 term
-over three parts, the power term W and the offset blocker.
+Figures from ``make test TEST=det`` (seed 1) for both builds, with the rules of
+this document.
 
 ================================================  ==============  ==============
 check                                             large           small
@@ -532,8 +533,8 @@ check                                             large           small
 detected at 30 dB                                 10 of 10        10 of 10
 detected at 10 dB                                 20 of 20        20 of 20
 detected at 6 dB                                  100 of 100      100 of 100
-trigger offset t - s0 at 6 dB                     20 to 25        11 to 47
-o_stf_end - (s0+128) at 6 dB                      -5 to 2         -6 to 7
+trigger offset t - s0 at 6 dB                     21 to 25        11 to 27
+o_stf_end - (s0+128) at 6 dB                      -5 to 2         -6 to 9
 A of the detected bursts at 6 dB, least / mean    48 / 48.0       35 / 47.8
 CW, 20,000 samples: qualified                     0               0
 CW: rejection to next trigger                     1 sample        1 sample
@@ -544,18 +545,25 @@ tones -3 to 6 dB over noise: qualified            0               0
 hopping CW, 100,000 samples: qualified            0               0
 stepping CW, 6 trials: qualified                  0               0
 tone with a constant, 20,000 samples: qualified   0               0
+tone pair, 30,000 samples: qualified              0               0
+deep tone step, 52 trials: qualified              0               0
+burst 40 samples after another: found             6 of 6          6 of 6
+burst 20 samples after another: found             6 of 6          6 of 6
+triggers 16 or more samples after a burst's end   0               0
+gain step in the stretch: first trigger qualified 5 of 5          5 of 5
 full-scale offset steps: qualified                0               0
 burst with a tone 20 dB below: qualified          5 of 5          5 of 5
 burst under a tone 10 dB above: qualified         0 of 5          0 of 5
 detected at 6 dB with det_cw = 0xFF               20 of 20        20 of 20
 false detections in 240,000 samples               0               0
-coarse CFO error, noise-free, at most             0.65 kHz        0.71 kHz
+coarse CFO error, noise-free, at most             0.63 kHz        0.72 kHz
 ================================================  ==============  ==============
 
-The testbench ties i_hold low and drives no blanked beat, so there H_c follows F_c
-exactly and o_floor is checked against the model of F_c. The idle floor rules are
-exercised only by the top-level tests (``loss_after_gain_up``, ``loss_after_long`` and
-the gain step tests).
+The testbench ties i_hold low. Only the gain step case drives blanked beats, and
+the model keeps H_c and K_c by the rules of the idle floor, so o_floor is checked
+in every sample time. The idle floor with i_hold high is exercised only by the
+top-level tests (``loss_after_gain_up``, ``loss_after_long`` and the gain step
+tests).
 
 The tone sweep steps a tone from 3 dB below to 6 dB above the noise in 1 dB
 steps of 20,000 samples each, the range where a tone holds the lag-16 part of the
@@ -575,6 +583,30 @@ The tone with a constant is a tone of 300 codes at 1.25 MHz and then at -3.75 MH
 tone's power that differs per chain. Without the offset blocker it qualified 66
 times in both builds.
 
+The tone pair is six segments of 5,000 samples, each with a tone at an odd and one
+at an even multiple of 1.25 MHz (the first at +3.75 and -2.5 MHz, the others
+drawn), the first at 150 to 400 codes and the second within 1.5 dB of it, over
+noise of 4 codes rms.
+
+The deep tone step is a tone of 495 codes at -264.65 kHz that steps to 107 codes
+at -1.245035 MHz over noise of 4 codes rms. i_arm rises 0 to 24 sample times after
+the step in steps of two, so that the trigger falls at each place against the
+step, and the new tone starts at four phases.
+
+The burst after another is a noise-like burst of 500 to 900 samples at 400, 800
+or 1,600 codes rms over noise of 7 codes rms, and then an STF burst of 400 codes
+rms with a CFO of 30 to 80 kHz that starts 40 or 20 samples after the first
+burst's last sample. i_arm follows the window that fgr_ctl opens for the second
+burst, from 36 samples before its start for 96 samples or from 40 samples before
+it for 120 samples. The second burst counts as found when a trigger whose
+estimated start lies in that window qualifies by s0+79+48, because fgr_ctl takes no
+other trigger. Any trigger from 16 samples after the first burst's end until s0+8
+counts as a tail trigger.
+
+The gain step is an STF of 10 periods at 40 dB whose gain falls by 6 dB at 26,
+28, 30, 32 or 34 samples into it, with 16 blanked beats at the step and the noise
+following the gain. The first trigger (at s0+21 in every case) must qualify.
+
 The offset steps hold every chain at full scale for 300 samples, then at the
 opposite full scale and back, so that the blocked sample reaches both clamps.
 
@@ -582,20 +614,21 @@ The coarse CFO case sends bursts at 0, ±200 and ±625 kHz and takes the CFO fro
 angle of R16 as ``angle(R16)·20 MHz / (2π·16)``, folded into ±625 kHz. Noise-free,
 four bursts per CFO must qualify with an error below 1 kHz, and at 6 dB 40 bursts
 per CFO are measured without a limit. The table gives the largest error noise-free
-and the rms error at 6 dB in kHz, on the same draws, without the blocker and with
-it (make test TEST=det, seed 1).
+and the rms error at 6 dB in kHz (make test TEST=det, seed 1).
 
-=========  =====================  =====================  =====================  =====================
-CFO        noise-free, large      noise-free, small      6 dB rms, large        6 dB rms, small
-=========  =====================  =====================  =====================  =====================
-0          0.00 / 0.06            0.00 / 0.14            5.0 / 5.0              9.0 / 10.0
-+200 kHz   0.02 / 0.15            0.16 / 0.16            5.1 / 5.2              11.1 / 12.0
--200 kHz   0.04 / 0.15            0.15 / 0.23            4.0 / 3.9              9.8 / 9.8
-+625 kHz   0.05 / 0.65            0.06 / 0.71            5.5 / 5.4              6.8 / 7.1
--625 kHz   0.01 / 0.63            0.04 / 0.68            4.7 / 4.7              8.2 / 8.2
-=========  =====================  =====================  =====================  =====================
+=========  =================  =================  =================  =================
+CFO        noise-free, large  noise-free, small  6 dB rms, large    6 dB rms, small
+=========  =================  =================  =================  =================
+0          0.12               0.11               5.1                10.2
++200 kHz   0.24               0.24               5.1                11.8
+-200 kHz   0.15               0.18               3.9                9.9
++625 kHz   0.37               0.39               5.4                7.1
+-625 kHz   0.63               0.72               4.9                8.4
+=========  =================  =================  =================  =================
 
-The 40 bursts per CFO give the rms errors at 6 dB to about ±11 %.
+The 40 bursts per CFO give the rms errors at 6 dB to about ±11 %. Without a
+blocker the noise-free error stayed below 0.2 kHz on the same draws, so most of
+the noise-free error is the blocker's start transient.
 
 The i_arm case raises i_arm under a CW eight times, each round one clock later
 against the sample times, so every clock of the four-clock sample period is met
@@ -614,12 +647,16 @@ run, ``make test TEST=det`` with                                        large   
 same run: detected at 6 dB                                              2000 of 2000    2000 of 2000
 same run: trigger offset t - s0 at 6 dB                                 19 to 27        3 to 53
 same run: o_stf_end - (s0+128) at 6 dB                                  -5 to 4         -7 to 27
-same run: detected at 6 dB with det_cw = 0xFF                           20 of 20        18 of 20
-same run: coarse CFO error, noise-free, at most                         0.62 kHz        0.73 kHz
+same run: detected at 6 dB with det_cw = 0xFF                           20 of 20        17 of 20
+same run: coarse CFO error, noise-free, at most                         0.65 kHz        0.62 kHz
+same run: burst 40 samples after another, found                         6 of 6          6 of 6
+same run: triggers 16 or more samples after a burst's end               0               1
 ======================================================================  ==============  ==============
 
-The table gives these runs with the lag-8 term over three parts, the power term W
-and the offset blocker.
+The table gives these runs with the rules of this document. The one trigger after a
+burst's end in the small build came 39 samples after it, one sample before the
+next STF, in noise of 7 codes rms, where no tail of the blocker is left. Its
+estimated start lay inside the window, and the second burst was found.
 
 The whole receiver was run with the lag-8 term through the top-level tests, seed 1.
 These runs were made on the full-width detector of the previous revision and have
