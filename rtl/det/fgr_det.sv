@@ -1065,6 +1065,8 @@ module fgr_det
       (i_cs_vld && in_vld_r) |-> (i_cs.chain != in_r.chain));
   a_qcnt_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) qcnt_r <= LAST_QUAL);
+  a_blank_age_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) blank_age_r <= BLANK_AGE_MAX);
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r inside {SEARCH, QUAL, PLATEAU});
   a_no_x :
