@@ -115,13 +115,14 @@ last samples before the fall, and its samples 16 apart differ by the factor
 holds when ``4·a^16 > 1 + a^32``, that is for ``a^16`` above 0.27 or a time constant
 above about 12 samples. With 16 samples (``a^16`` = 0.36) the tail of every strong
 burst met both rules, and the trigger it caused kept the detector from a burst
-that followed closely. With 8 samples (``a^16`` = 0.12) the tail gives
-``4·|C|`` of at most 0.47 of ``P(n) + P(n-16)``. The same tail follows a tone that steps down in level and
-frequency, from the old tone's content near DC, and with 16 samples it carried a
-stretch across such a step past the qualification rules.
+that followed closely. With 8 samples (``a^16`` = 0.12) the tail gives ``4·|C|``
+of at most 0.47 of ``P(n) + P(n-16)``. The same tail follows a tone that steps
+down in level and frequency, from the old tone's content near DC, and with 16
+samples it carried a stretch across such a step past the qualification rules.
 
-The bound from below is the start transient of the STF, which biases R16. We
-measure it in the unit test (see Results).
+The bound from below is the start transient of the STF, which biases R16 and
+grows as the time constant shrinks. In the unit test the noise-free coarse CFO
+error stays below 0.75 kHz (see Results).
 
 For white noise the blocker raises the noise power by 1/15 and leaves a
 correlation of about -0.009 of the noise power at lag 16, -0.028 at lag 8 and
@@ -132,11 +133,10 @@ At the end of a strong burst the falling edge of the second threshold rule
 remains (see Metric). With one chain the lag-16 sum over a window that still holds
 a few samples of a noise-like burst exceeds the rule by chance, in the first 15
 samples after the last one, as it does without a blocker. A floating-point
-evaluation of the rules, made outside the project, found such a trigger after
-about 5 % of bursts at 35 dB.
-The trigger's estimated start then lies at least 17 samples before the end of the
-burst, and the detector is back in search 64 samples after that end at the
-latest.
+evaluation of the rules, made outside the project, found such a trigger after 5 to
+8 % of noise-like bursts of 800 codes rms over noise of 7 codes rms. The trigger's
+estimated start then lies at least 17 samples before the end of the burst, and the
+detector is back in search 64 samples after that end at the latest.
 
 P_c and the floors also take the blocked x_c. The power rules then compare C with
 the power of the same signal, and an offset left by fe does not raise the floor.
@@ -160,8 +160,8 @@ signal-loss check expect.
 
 The floor falls within tens of samples and rises by at most a factor of four in
 about 1,900 samples, so it settles on a low quantile of the noise window power and a
-short burst barely moves it. In white noise the unit test measures F_c at 0.54 to
-0.66 of the mean window power.
+short burst barely moves it. In white noise the unit test measures F_c at 0.56 to
+0.68 of the mean window power (default and long runs of both builds).
 
 Note that a blanked beat is a zero sample, so gain-step blanking pulls
 the floor down within tens of samples, and it rises again by at most a factor of
@@ -327,7 +327,8 @@ The STF's twelve tones (±1 to ±6 times 1.25 MHz, equal power) give a lag-8 sum
 zero and a lag-4 sum of 1/6 of |R|. Noise, a multipath channel and a gain step
 inside the stretch raise that ratio, so the rule sets its limit at 5/8. A
 floating-point evaluation of the rules, made outside the project, found these
-ratios on one chain (400 draws each, CFO within ±200 kHz):
+ratios on one chain (400 draws each with a CFO within ±200 kHz, and 288 draws of
+the gain step without CFO):
 
 =====================================================================  ==============
 input                                                                  mag(M) / mag(R)
@@ -341,8 +342,9 @@ two tones as above, within 0.003 cycles of a multiple, smallest        0.68
 
 The lag-4 rule is a ratio test of its own rather than a fourth term in the margin
 of |R| over W/4. As such a term the STF's 1/6 and the noise of M would take most
-of the margin that the lag-8 term leaves at 6 dB, and the same evaluation lost 5 of
-200 one-chain bursts at 6 dB that way and none with the ratio test. A CW with equal
+of the margin that the lag-8 term leaves at 6 dB. The same evaluation lost 5 of
+200 one-chain bursts at 6 dB that way, and none of 300 with the ratio test over a
+flat or a four-tap channel. A CW with equal
 power in each of the four classes of m modulo 4 has lag-4 and lag-8 sums of zero,
 as the STF nearly has, and neither rule rejects it.
 
@@ -658,9 +660,39 @@ burst's end in the small build came 39 samples after it, one sample before the
 next STF, in noise of 7 codes rms, where no tail of the blocker is left. Its
 estimated start lay inside the window, and the second burst was found.
 
-The whole receiver was run with the lag-8 term through the top-level tests, seed 1.
-These runs were made on the full-width detector of the previous revision and have
-not been repeated on the 12-bit detector:
+We ran the top-level tests that meet the detector on this revision (seed 1). In
+these runs the testbench's transaction-level model still followed the rules of the
+revision before (a blocker time constant of 16 samples, no lag-4 rule and no B),
+so where the two differ the scoreboard reports the model and not this document.
+The tone tests count the windows with a qualification from the records
+themselves, and false_detect and false_tones read the stream. Every test of the
+table except cw_pair had no scoreboard mismatch.
+
+==============================================================================  =======================  =======================
+run                                                                             large                    small
+==============================================================================  =======================  =======================
+``make test TEST=cw_pair``                                                      no window qualified      no window qualified
+``make test TEST=cw_dc``                                                        pass                     pass
+``make test TEST=cw_step_down``                                                 pass                     pass
+``make test TEST=cw_step_deep``                                                 pass                     pass
+``make test TEST=cw_hopping``                                                   pass                     pass
+``make test TEST=false_detect`` (100,000 samples)                               pass, 0                  pass, 0
+``make test TEST=false_tones`` (100,000 samples)                                pass, 0                  pass, 0
+``make test TEST=detect_6db PLUSARGS="+bursts=300"``                            300 of 300, pass         298 of 300, pass
+``make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``      1,998 of 2,000, pass     1,982 of 2,000, fails
+==============================================================================  =======================  =======================
+
+cw_pair fails on the scoreboard alone in both builds, because the model of the
+revision before qualifies the pair in every window. detect_6db runs every burst
+through a four-tap Rayleigh channel. In the small build's 2,000-burst run one
+found burst had its timing point 26 samples before the body, outside the prefix,
+so the run fails the test. Of its misses, the records list 8 TIMEOUT with cause
+NO_TIMING, 4 TRUNCATED with cause LOST and 3 TIMEOUT with cause NONE, where the
+detector qualified no trigger in the window.
+
+The tables below were run on earlier revisions and were not repeated on this one.
+The first was run with the lag-8 term through the top-level tests, seed 1, on the
+full-width detector, and has not been repeated on the 12-bit detector:
 
 ====================================================================================  ==============  ==============
 run                                                                                   large           small
@@ -698,10 +730,10 @@ triggers, each rejected or ending without timing) in 5 min 24 s, and
 ``make test BUILD=small TEST=detect_6db`` found 39 of 40 bursts, the same miss as
 before. The large build's runs and the 2,000-burst run were not repeated.
 
-We ran the top-level tests that meet the detector on this revision (power term W
-and offset blocker, seed 1) with the transaction-level model that follows this
-document. Each passed with the scoreboard matching every record and LLR, except
-where the table says otherwise.
+We ran the top-level tests that meet the detector on the revision that added the
+power term W and a blocker with a time constant of 16 samples (seed 1), with the
+transaction-level model that followed it. Each passed with the scoreboard matching
+every record and LLR, except where the table says otherwise.
 
 ==============================================================================  =====================  =====================
 run                                                                             large                  small
