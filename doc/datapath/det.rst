@@ -13,11 +13,11 @@ the plateau as a later event.
 Every value below is an exact integer. Shifts of signed values round towards minus
 infinity. The detector works on 12-bit samples from which a first-order blocker has
 removed the offset of each chain. With v the 16-bit ``x`` of chain c at sample time n
-as delivered by fgr_fe, and D_c the offset accumulator of chain c (signed 16 bits per
+as delivered by fgr_fe, and D_c the offset accumulator of chain c (signed 15 bits per
 component, cleared by reset), the beat of chain c does the following per component:
 
 - ``u_c(n) = min(max((v + 8) >> 4, -2047), 2047)``
-- ``x_c(n) = min(max(u_c(n) - (D_c >> 4), -2047), 2047)``
+- ``x_c(n) = min(max(u_c(n) - (D_c >> 3), -2047), 2047)``
 - then ``D_c = D_c + x_c(n)``
 
 A beat with ``blank`` set gives ``x_c(n) = 0`` and clears D_c instead, because the
@@ -53,13 +53,14 @@ Per chain and sample time:
 
 - ``c_c(n) = x_c(n)·conj(x_c(n-16))``, signed 24 bits per component
 - ``l_c(n) = x_c(n)·conj(x_c(n-8))``, signed 24 bits per component
+- ``f_c(n) = x_c(n)·conj(x_c(n-4))``, signed 24 bits per component
 - ``p_c(n) = |x_c(n)|²``, unsigned 23 bits
 - ``P_c(n) = sum of p_c(m) for m = n-15 to n``, unsigned 27 bits
 
 Samples before reset count as zero, and P_c runs on every chain whether enabled or
 not. Summed over the chains whose beat of sample time n has ``en`` set:
 
-- ``cs(n)``, ``ls(n)``, ``ps(n)``: sums of c_c, l_c and p_c
+- ``cs(n)``, ``ls(n)``, ``fs(n)``, ``ps(n)``: sums of c_c, l_c, f_c and p_c
 - ``C(n) = sum of cs(m) for m = n-15 to n``, signed 30 bits per component
 - ``P(n) = sum of P_c(n)``, unsigned 29 bits
 - ``Λ(n) = sum of (F_c >> 8)`` with the floors before the update at n (below),
@@ -89,45 +90,53 @@ first rule near -0.5 dB, so a full STF window triggers from about 0 dB.
 Offset blocker
 --------------
 
-We remove each chain's offset ahead of the delay lines because a constant defeats
-the lag-8 term of the qualification (see States and events). A tone at an odd
-multiple of 1.25 MHz plus a constant of similar power is periodic at lag 16 and not
-at lag 8, since the constant's lag-8 product cancels the tone's, and it differs
-from an STF only in bin 0. fe's DC tracker does
-not step under a strong CW, so a constant that appears under a CW stays in fe's
-output.
+We remove each chain's offset ahead of the delay lines because a constant is
+periodic at every lag. Under a strong CW it would raise C, P and the floors, and a
+tone with a constant of similar power defeats the lag-8 term (see States and
+events). fe's DC tracker does not step under a strong CW, so a constant that
+appears under a CW stays in fe's output.
 
 The blocker of the first section is the linear, time-invariant filter
-``H(z) = (1 - z^-1) / (1 - (15/16)·z^-1)`` with a time constant of 16 samples, and
+``H(z) = (1 - z^-1) / (1 - (7/8)·z^-1)`` with a time constant of 8 samples, and
 every lag product, square and window of the detector takes its output. Therefore:
 
-- a tone stays a tone of the same frequency, its lag-16 and lag-8 sums keep equal
-  magnitudes, and the CW rule holds as before;
-- a constant decays with the time constant, and the tone with a constant of the
-  unit test no longer qualifies;
+- a tone stays a tone of the same frequency, and its lag-16, lag-8 and lag-4 sums
+  keep equal magnitudes;
+- a constant decays by a factor of 0.12 every 16 samples;
 - the STF under a CFO stays a 16-periodic signal times the CFO phasor once the
   filter's transient has died away, so the angle of R16 is unbiased apart from
   that transient.
 
-The transient that the start of the STF leaves is the cost. Noise-free, it moves
-the coarse CFO by up to about 0.2 kHz at ±200 kHz and 0.7 kHz at ±625 kHz (see
-Results), where the detector without a blocker stays below 0.2 kHz. At 6 dB the
-noise dominates, and the error with the blocker matches the error without it. A
-longer time constant shrinks the transient but lets a constant that steps in with
-a tone qualify while the blocker settles. With 64 samples the one-chain unit test
-qualified the tone with a constant once. A floating-point calculation of the
-qualification rule, made outside the project, puts the limit for 16 samples at a
-constant of about three times the tone's amplitude that starts together with the
-tone. A larger step can qualify one stretch while the blocker settles.
+The time constant is bounded from above by the end of a strong burst. When the
+input falls, the blocker's output is a decaying constant of about the mean of the
+last samples before the fall, and its samples 16 apart differ by the factor
+``a^16`` with a the pole. The lag-16 products pair such a tail with itself, so
+|C| is ``a^16·P(n-16)`` and P(n) is ``a^32·P(n-16)``, and the second threshold rule
+holds when ``4·a^16 > 1 + a^32``, that is for ``a^16`` above 0.27 or a time constant
+above about 12 samples. With 16 samples (``a^16`` = 0.36) the tail of every strong
+burst met both rules, and the trigger it caused kept the detector from a burst
+that followed closely. With 8 samples (``a^16`` = 0.12) the tail gives ``4·|C|``
+of at most 0.47 of ``P(n) + P(n-16)``. The same tail follows a tone that steps
+down in level and frequency, from the old tone's content near DC, and with 16
+samples it carried a stretch across such a step past the qualification rules.
 
-For white noise the blocker leaves a correlation of about -0.020 of the noise power
-at lag 8 and -0.012 at lag 16 and raises the noise power by 3 %. The unit test
-finds no false detection with it, and its floors lie at 0.56 to 0.63 of the window
-power of the input noise, against 0.50 to 0.58 without the blocker on the same
-draws. Its gain at the STF's
-bins stays within 0.2 dB of one over the CFO range. On the same draws of the unit
-test the trigger offsets at 6 dB lie between 20 and 25 (four chains) and 11 and 47
-(one chain), against 20 to 25 and 12 to 45 without the blocker.
+The bound from below is the start transient of the STF, which biases R16 and
+grows as the time constant shrinks. In the unit test the noise-free coarse CFO
+error stays below 0.75 kHz (see Results).
+
+For white noise the blocker raises the noise power by 1/15 and leaves a
+correlation of about -0.009 of the noise power at lag 16, -0.028 at lag 8 and
+-0.042 at lag 4. Its gain at the STF's bins lies between 0.88 and 1.07 over the CFO
+range.
+
+At the end of a strong burst the falling edge of the second threshold rule
+remains (see Metric). With one chain the lag-16 sum over a window that still holds
+a few samples of a noise-like burst exceeds the rule by chance, in the first 15
+samples after the last one, as it does without a blocker. A floating-point
+evaluation of the rules, made outside the project, found such a trigger after 5 to
+8 % of noise-like bursts of 800 codes rms over noise of 7 codes rms. The trigger's
+estimated start then lies at least 17 samples before the end of the burst, and the
+detector is back in search 64 samples after that end at the latest.
 
 P_c and the floors also take the blocked x_c. The power rules then compare C with
 the power of the same signal, and an offset left by fe does not raise the floor.
@@ -151,8 +160,8 @@ signal-loss check expect.
 
 The floor falls within tens of samples and rises by at most a factor of four in
 about 1,900 samples, so it settles on a low quantile of the noise window power and a
-short burst barely moves it. In white noise the unit test measures F_c at 0.54 to
-0.66 of the mean window power.
+short burst barely moves it. In white noise the unit test measures F_c at 0.56 to
+0.68 of the mean window power (default and long runs of both builds).
 
 Note that a blanked beat is a zero sample, so gain-step blanking pulls
 the floor down within tens of samples, and it rises again by at most a factor of
@@ -235,20 +244,26 @@ Over the qualification stretch n = t+1 to t+48 the detector sums:
 - ``R = sum of cs(n)``, signed 32 bits
 - ``L1``, ``L2``, ``L3``: sums of ls(n) over the three parts n = t+1 to t+16,
   t+17 to t+32 and t+33 to t+48, signed 32 bits each
+- ``M = sum of fs(n)``, signed 32 bits
 - ``S = sum of ps(n)``, unsigned 31 bits
 - ``A``, the number of sample times above threshold
 - ``K``, set when any enabled chain's beat has ``clip`` set
+- ``B``, set when any enabled chain's beat has ``blank`` set in one of the sample
+  times t-15 to t+48
 
-The trigger qualifies when all three hold:
+The trigger qualifies when all four hold:
 
 - plateau: ``A >= det_plateau`` (a value above 48 never qualifies)
 - periodic and not CW:
   ``256·mag(R) > 64·W + 2·det_cw·(lead(mag(L1)) + lead(mag(L2)) + lead(mag(L3)))``,
   with det_cw (u1.7) the weight of the lag-8 term
+- not CW at lag 4: ``5·mag(R) > 8·mag(M)``, exact, with both magnitudes unsigned
+  33 bits
 - no clipping: K is clear
 
 The power term is ``W = 2·S + max(0, P(t) - P(t+48))``, unsigned 33 bits, with P the
 window power of the metric at the trigger t and at the last stretch sample t+48.
+When B is set, ``W = 2·S``.
 
 R pairs the stretch with the 48 samples 16 sample times earlier (t-15 to t+32), whose
 power is S + P(t) - P(t+48) while the chain enables stay the same. W is therefore S
@@ -258,6 +273,15 @@ that steps down in level just before the stretch. Its lag-16 products then pair 
 weak new tone with the strong old one. A step from 388 to 164 codes rms and from
 1.63 to 1.44 MHz gives |R| of about 1.4·S, and with 128·S in place of 64·W such a
 stretch passed.
+
+B marks a stretch that a gain step reaches. Blanking puts at least one zero
+sample between the two gains, and with a blanking length of 16 or more no lag-16
+product pairs a sample before the step with one after it. The excess of P(t) over
+P(t+48) then measures only the change of gain, and for an STF with a step down
+inside the stretch it would reject a stretch whose lag-16 products are all
+coherent. A step of 6 dB down 26 to 34 samples into the STF did so, and the next
+trigger came 49 sample times later. With a blanking length below 16, a CW whose
+gain steps down inside the stretch gets no protection from W.
 
 Without the lag-8 term the second rule asks that the lag-16 sum over the stretch
 holds at least half of its power. The STF gives s/(1+s) at an SNR of s, while
@@ -286,11 +310,43 @@ its own lag-8 magnitude, as large as its lag-16 one. For the STF the three parts
 are equal, because the STF repeats every 16 samples, so only the noise adds to the
 term. The cost shows at 6 dB (see Results).
 
-Two tones of similar power that are on together, one at an odd and one at an even
-multiple of 1.25 MHz, still pass. Their sum is periodic at lag 16, their lag-8
-products cancel in every part just as a tone's and a constant's did, and the sum
-differs from an STF only in its spectrum, which the detector does not look at.
-``make test TEST=cw_pair`` qualifies in every window in both builds.
+The lag-4 rule rejects tones that the lag-8 term misses. Over 4 samples a tone
+at m times 1.25 MHz turns by m·π/2, so its lag-4 products point along 1, j, -1 or
+-j, and over 8 samples they point along 1 or -1. Two tones of similar power, one at
+an odd and one at an even multiple of 1.25 MHz, are periodic at lag 16, and their
+lag-8 products cancel in every part. Their lag-4 products are a quarter turn
+apart, so M keeps at least 0.71 of |R|. Two tones whose lag-4 products cancel
+(m1 - m2 = 2 mod 4) have lag-8 products in phase, which the lag-8 term rejects, and
+a single tone keeps both sums as large as |R|. A constant is a tone at m = 0, so a
+tone with a constant that the blocker has not yet removed is one of these pairs.
+Two tones that follow each other inside the stretch cancel in M only when their
+lag-4 products are opposite, and then their lag-8 products agree, so M needs no
+parts.
+
+The STF's twelve tones (±1 to ±6 times 1.25 MHz, equal power) give a lag-8 sum of
+zero and a lag-4 sum of 1/6 of |R|. Noise, a multipath channel and a gain step
+inside the stretch raise that ratio, so the rule sets its limit at 5/8. A
+floating-point evaluation of the rules, made outside the project, found these
+ratios on one chain (400 draws each with a CFO within ±200 kHz, and 288 draws of
+the gain step without CFO):
+
+=====================================================================  ==============
+input                                                                  mag(M) / mag(R)
+=====================================================================  ==============
+STF, flat channel, 6 dB, 99th percentile                               0.37
+STF, four-tap channel, 6 dB, 99th percentile                           0.51
+STF, four-tap channel, 6 dB or 15 dB, largest                          0.60
+STF, 40 dB, 6 dB gain step 22 to 69 samples in, largest                0.51
+two tones as above, within 0.003 cycles of a multiple, smallest        0.68
+=====================================================================  ==============
+
+The lag-4 rule is a ratio test of its own rather than a fourth term in the margin
+of |R| over W/4. As such a term the STF's 1/6 and the noise of M would take most
+of the margin that the lag-8 term leaves at 6 dB. The same evaluation lost 5 of
+200 one-chain bursts at 6 dB that way, and none of 300 with the ratio test over a
+flat or a four-tap channel. A CW with equal
+power in each of the four classes of m modulo 4 has lag-4 and lag-8 sums of zero,
+as the STF nearly has, and neither rule rejects it.
 
 A tone that holds both threshold rules true on its own triggers the detector every
 49 sample times, and the second rule rejects each of these triggers. When a burst starts
@@ -329,8 +385,8 @@ The sharing below changes no value of the sections above.
   ``Re = k + v.im·(x.re + x.im)`` and ``Im = k + v.re·(x.im - x.re)``, on 12 by 13
   bits. The partial products are kept modulo 2^24, which is exact because every
   component fits in 24 bits.
-- The four-chain build takes one beat per clock, so it has ten multipliers per
-  beat: two lag products and the squares of x(n) and x(n-16).
+- The four-chain build takes one beat per clock, so it has thirteen multipliers
+  per beat: three lag products and the squares of x(n) and x(n-16).
 - The one-chain build gets a beat at most every fourth clock (fe issues sample
   times at least four clocks apart), so four multipliers serve it. The clock
   after the input register forms the lag-16 terms and x.re², the next one the
@@ -339,18 +395,25 @@ The sharing below changes no value of the sections above.
   32-sample line. cs(n-16) and P(n-16) then come from these terms (P(n-16) as a
   second running window beside P_c), and the 16-deep histories of cs and P that
   the four-chain build keeps are not needed. An assertion checks the spacing.
+  Three more multipliers form the lag-4 terms from x(n) and x(n-4) in the clock
+  after the input register.
 - One 8 by 18 multiplier forms ``det_thresh·(Λ >> e)`` in the t2 clock of a
   sample time and ``det_cw·(mag(L) >> e)`` in its t3 clock, and the products are
   shifted back by e at the compare. This is the lead() of the rules. The lag-8
   products of the first two parts, formed at their last sample, are added into
   one register, and the third part's product joins them at the compare.
 - One magnitude circuit serves L (the running part sum) in the t2 clock and R in
-  the t3 clock.
+  the t3 clock. A second one forms mag(M) in the t3 clock, and the decision clock
+  compares ``5·mag(R)`` (a shift and an add) with ``8·mag(M)``.
 - One adder pair updates the offset accumulator of the beat's chain in the clock
   after the input register, with the shift of the delay line. The input register's
-  clock forms u_c, subtracts ``D_c >> 4`` of the beat's chain with its clamp and then
+  clock forms u_c, subtracts ``D_c >> 3`` of the beat's chain with its clamp and then
   forms the operand sums of the lag products, three carry chains of 13 to 17 bits in
   series. This path has not been timed.
+- B comes from a count of the sample times since the last one with a blanked beat
+  of an enabled chain, saturating at 16. At the trigger B is set when the count is
+  at most 15, and every stretch sample with a blanked beat sets it. The excess of
+  P(t) over P(t+48) is taken as zero when B is set.
 - W is formed before the decision clock. The excess of P(t) over P(t+48) is
   registered in the t2 clock of the last stretch sample and 2·S is added to it in
   the t3 clock, so the decision clock keeps its three-operand sum and compare. With
@@ -358,23 +421,24 @@ The sharing below changes no value of the sections above.
   33-bit adder in both builds, and no product (quick Yosys count of fgr_det alone,
   ``read_slang``, ``proc``, ``opt``, ``wreduce``, ``stat``).
 
-The same count for the whole detector, with and without the power term W and the
-offset blocker:
+The same count for the whole detector, with and without the lag-4 rule and B:
 
 ==========================================  ==============  ==============
 figure                                      one chain       four chains
 ==========================================  ==============  ==============
-flop bits, without W and the blocker        2,747           4,974
-flop bits, with both                        2,841           5,164
-adders and subtractors, without             56              87
-adders and subtractors, with                62              93
-compares, without                           19              40
-compares, with                              23              44
-products, either                            5               11
+flop bits, without the lag-4 rule and B     2,841           5,164
+flop bits, with both                        3,155           5,472
+adders and subtractors, without             62              93
+adders and subtractors, with                72              106
+compares, without                           23              44
+compares, with                              26              47
+products, without                           5               11
+products, with                              8               14
 ==========================================  ==============  ==============
 
-Of the flop bits the blocker takes 32 per chain and W takes 62. The blocker adds two
-adders, two subtractors and four clamping compares, and no product.
+Of the flop bits the lag-4 rule takes about 300 (the product registers, the sums of
+fs, M and its magnitude, and the x(n-4) operand registers) and B takes six. The
+blocker takes 30 per chain and W takes 62.
 
 The rebuild was measured with the quick Yosys count of the implementation
 document (section Products) and with a synthesis of fgr_det alone. That synthesis
@@ -410,7 +474,8 @@ Reset
 -----
 
 The reset is synchronous. It clears the delay lines, window sums and stretch sums,
-clears the offset accumulators D_c, returns to SEARCH, sets every floor F_c and H_c to its maximum and every K_c to
+clears the offset accumulators D_c, sets the count behind B to 16, returns to
+SEARCH, sets every floor F_c and H_c to its maximum and every K_c to
 SETTLE, and drops the events in flight,
 including the outcome of an open trigger. A beat in the first clock after the reset
 is taken. No trigger can come until the floors have fallen to the noise, which takes
@@ -461,8 +526,8 @@ a model written from this document. Bursts are 8 STF periods at 2000 LSB rms,
 phase per chain. A burst counts as detected when a trigger between s0-16 and s0+79
 qualifies.
 
-Figures from ``make test TEST=det`` (seed 1) for both builds, with the lag-8 term
-over three parts, the power term W and the offset blocker.
+Figures from ``make test TEST=det`` (seed 1) for both builds, with the rules of
+this document.
 
 ================================================  ==============  ==============
 check                                             large           small
@@ -470,8 +535,8 @@ check                                             large           small
 detected at 30 dB                                 10 of 10        10 of 10
 detected at 10 dB                                 20 of 20        20 of 20
 detected at 6 dB                                  100 of 100      100 of 100
-trigger offset t - s0 at 6 dB                     20 to 25        11 to 47
-o_stf_end - (s0+128) at 6 dB                      -5 to 2         -6 to 7
+trigger offset t - s0 at 6 dB                     21 to 25        11 to 27
+o_stf_end - (s0+128) at 6 dB                      -5 to 2         -6 to 9
 A of the detected bursts at 6 dB, least / mean    48 / 48.0       35 / 47.8
 CW, 20,000 samples: qualified                     0               0
 CW: rejection to next trigger                     1 sample        1 sample
@@ -482,18 +547,25 @@ tones -3 to 6 dB over noise: qualified            0               0
 hopping CW, 100,000 samples: qualified            0               0
 stepping CW, 6 trials: qualified                  0               0
 tone with a constant, 20,000 samples: qualified   0               0
+tone pair, 30,000 samples: qualified              0               0
+deep tone step, 52 trials: qualified              0               0
+burst 40 samples after another: found             6 of 6          6 of 6
+burst 20 samples after another: found             6 of 6          6 of 6
+triggers 16 or more samples after a burst's end   0               0
+gain step in the stretch: first trigger qualified 5 of 5          5 of 5
 full-scale offset steps: qualified                0               0
 burst with a tone 20 dB below: qualified          5 of 5          5 of 5
 burst under a tone 10 dB above: qualified         0 of 5          0 of 5
 detected at 6 dB with det_cw = 0xFF               20 of 20        20 of 20
 false detections in 240,000 samples               0               0
-coarse CFO error, noise-free, at most             0.65 kHz        0.71 kHz
+coarse CFO error, noise-free, at most             0.63 kHz        0.72 kHz
 ================================================  ==============  ==============
 
-The testbench ties i_hold low and drives no blanked beat, so there H_c follows F_c
-exactly and o_floor is checked against the model of F_c. The idle floor rules are
-exercised only by the top-level tests (``loss_after_gain_up``, ``loss_after_long`` and
-the gain step tests).
+The testbench ties i_hold low. Only the gain step case drives blanked beats, and
+the model keeps H_c and K_c by the rules of the idle floor, so o_floor is checked
+in every sample time. The idle floor with i_hold high is exercised only by the
+top-level tests (``loss_after_gain_up``, ``loss_after_long`` and the gain step
+tests).
 
 The tone sweep steps a tone from 3 dB below to 6 dB above the noise in 1 dB
 steps of 20,000 samples each, the range where a tone holds the lag-16 part of the
@@ -513,6 +585,30 @@ The tone with a constant is a tone of 300 codes at 1.25 MHz and then at -3.75 MH
 tone's power that differs per chain. Without the offset blocker it qualified 66
 times in both builds.
 
+The tone pair is six segments of 5,000 samples, each with a tone at an odd and one
+at an even multiple of 1.25 MHz (the first at +3.75 and -2.5 MHz, the others
+drawn), the first at 150 to 400 codes and the second within 1.5 dB of it, over
+noise of 4 codes rms.
+
+The deep tone step is a tone of 495 codes at -264.65 kHz that steps to 107 codes
+at -1.245035 MHz over noise of 4 codes rms. i_arm rises 0 to 24 sample times after
+the step in steps of two, so that the trigger falls at each place against the
+step, and the new tone starts at four phases.
+
+The burst after another is a noise-like burst of 500 to 900 samples at 400, 800
+or 1,600 codes rms over noise of 7 codes rms, and then an STF burst of 400 codes
+rms with a CFO of 30 to 80 kHz that starts 40 or 20 samples after the first
+burst's last sample. i_arm follows the window that fgr_ctl opens for the second
+burst, from 36 samples before its start for 96 samples or from 40 samples before
+it for 120 samples. The second burst counts as found when a trigger whose
+estimated start lies in that window qualifies by s0+79+48, because fgr_ctl takes no
+other trigger. Any trigger from 16 samples after the first burst's end until s0+8
+counts as a tail trigger.
+
+The gain step is an STF of 10 periods at 40 dB whose gain falls by 6 dB at 26,
+28, 30, 32 or 34 samples into it, with 16 blanked beats at the step and the noise
+following the gain. The first trigger (at s0+21 in every case) must qualify.
+
 The offset steps hold every chain at full scale for 300 samples, then at the
 opposite full scale and back, so that the blocked sample reaches both clamps.
 
@@ -520,20 +616,21 @@ The coarse CFO case sends bursts at 0, ±200 and ±625 kHz and takes the CFO fro
 angle of R16 as ``angle(R16)·20 MHz / (2π·16)``, folded into ±625 kHz. Noise-free,
 four bursts per CFO must qualify with an error below 1 kHz, and at 6 dB 40 bursts
 per CFO are measured without a limit. The table gives the largest error noise-free
-and the rms error at 6 dB in kHz, on the same draws, without the blocker and with
-it (make test TEST=det, seed 1).
+and the rms error at 6 dB in kHz (make test TEST=det, seed 1).
 
-=========  =====================  =====================  =====================  =====================
-CFO        noise-free, large      noise-free, small      6 dB rms, large        6 dB rms, small
-=========  =====================  =====================  =====================  =====================
-0          0.00 / 0.06            0.00 / 0.14            5.0 / 5.0              9.0 / 10.0
-+200 kHz   0.02 / 0.15            0.16 / 0.16            5.1 / 5.2              11.1 / 12.0
--200 kHz   0.04 / 0.15            0.15 / 0.23            4.0 / 3.9              9.8 / 9.8
-+625 kHz   0.05 / 0.65            0.06 / 0.71            5.5 / 5.4              6.8 / 7.1
--625 kHz   0.01 / 0.63            0.04 / 0.68            4.7 / 4.7              8.2 / 8.2
-=========  =====================  =====================  =====================  =====================
+=========  =================  =================  =================  =================
+CFO        noise-free, large  noise-free, small  6 dB rms, large    6 dB rms, small
+=========  =================  =================  =================  =================
+0          0.12               0.11               5.1                10.2
++200 kHz   0.24               0.24               5.1                11.8
+-200 kHz   0.15               0.18               3.9                9.9
++625 kHz   0.37               0.39               5.4                7.1
+-625 kHz   0.63               0.72               4.9                8.4
+=========  =================  =================  =================  =================
 
-The 40 bursts per CFO give the rms errors at 6 dB to about ±11 %.
+The 40 bursts per CFO give the rms errors at 6 dB to about ±11 %. Without a
+blocker the noise-free error stayed below 0.2 kHz on the same draws, so most of
+the noise-free error is the blocker's start transient.
 
 The i_arm case raises i_arm under a CW eight times, each round one clock later
 against the sample times, so every clock of the four-clock sample period is met
@@ -552,16 +649,50 @@ run, ``make test TEST=det`` with                                        large   
 same run: detected at 6 dB                                              2000 of 2000    2000 of 2000
 same run: trigger offset t - s0 at 6 dB                                 19 to 27        3 to 53
 same run: o_stf_end - (s0+128) at 6 dB                                  -5 to 4         -7 to 27
-same run: detected at 6 dB with det_cw = 0xFF                           20 of 20        18 of 20
-same run: coarse CFO error, noise-free, at most                         0.62 kHz        0.73 kHz
+same run: detected at 6 dB with det_cw = 0xFF                           20 of 20        17 of 20
+same run: coarse CFO error, noise-free, at most                         0.65 kHz        0.62 kHz
+same run: burst 40 samples after another, found                         6 of 6          6 of 6
+same run: triggers 16 or more samples after a burst's end               0               1
 ======================================================================  ==============  ==============
 
-The table gives these runs with the lag-8 term over three parts, the power term W
-and the offset blocker.
+The table gives these runs with the rules of this document. The one trigger after a
+burst's end in the small build came 39 samples after it, one sample before the
+next STF, in noise of 7 codes rms, where no tail of the blocker is left. Its
+estimated start lay inside the window, and the second burst was found.
 
-The whole receiver was run with the lag-8 term through the top-level tests, seed 1.
-These runs were made on the full-width detector of the previous revision and have
-not been repeated on the 12-bit detector:
+We ran the top-level tests that meet the detector on this revision (seed 1). In
+these runs the testbench's transaction-level model still followed the rules of the
+revision before (a blocker time constant of 16 samples, no lag-4 rule and no B),
+so where the two differ the scoreboard reports the model and not this document.
+The tone tests count the windows with a qualification from the records
+themselves, and false_detect and false_tones read the stream. Every test of the
+table except cw_pair had no scoreboard mismatch.
+
+==============================================================================  =======================  =======================
+run                                                                             large                    small
+==============================================================================  =======================  =======================
+``make test TEST=cw_pair``                                                      no window qualified      no window qualified
+``make test TEST=cw_dc``                                                        pass                     pass
+``make test TEST=cw_step_down``                                                 pass                     pass
+``make test TEST=cw_step_deep``                                                 pass                     pass
+``make test TEST=cw_hopping``                                                   pass                     pass
+``make test TEST=false_detect`` (100,000 samples)                               pass, 0                  pass, 0
+``make test TEST=false_tones`` (100,000 samples)                                pass, 0                  pass, 0
+``make test TEST=detect_6db PLUSARGS="+bursts=300"``                            300 of 300, pass         298 of 300, pass
+``make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``      1,998 of 2,000, pass     1,982 of 2,000, fails
+==============================================================================  =======================  =======================
+
+cw_pair fails on the scoreboard alone in both builds, because the model of the
+revision before qualifies the pair in every window. detect_6db runs every burst
+through a four-tap Rayleigh channel. In the small build's 2,000-burst run one
+found burst had its timing point 26 samples before the body, outside the prefix,
+so the run fails the test. Of its misses, the records list 8 TIMEOUT with cause
+NO_TIMING, 4 TRUNCATED with cause LOST and 3 TIMEOUT with cause NONE, where the
+detector qualified no trigger in the window.
+
+The tables below were run on earlier revisions and were not repeated on this one.
+The first was run with the lag-8 term through the top-level tests, seed 1, on the
+full-width detector, and has not been repeated on the 12-bit detector:
 
 ====================================================================================  ==============  ==============
 run                                                                                   large           small
@@ -599,10 +730,10 @@ triggers, each rejected or ending without timing) in 5 min 24 s, and
 ``make test BUILD=small TEST=detect_6db`` found 39 of 40 bursts, the same miss as
 before. The large build's runs and the 2,000-burst run were not repeated.
 
-We ran the top-level tests that meet the detector on this revision (power term W
-and offset blocker, seed 1) with the transaction-level model that follows this
-document. Each passed with the scoreboard matching every record and LLR, except
-where the table says otherwise.
+We ran the top-level tests that meet the detector on the revision that added the
+power term W and a blocker with a time constant of 16 samples (seed 1), with the
+transaction-level model that followed it. Each passed with the scoreboard matching
+every record and LLR, except where the table says otherwise.
 
 ==============================================================================  =====================  =====================
 run                                                                             large                  small
