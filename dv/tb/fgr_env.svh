@@ -315,6 +315,8 @@ class fgr_env;
       "timing_early_cw_strong": test_timing_early_cw_strong();
       "timing_early_noise": test_timing_early_noise();
       "timing_cw_scan": test_timing_cw_scan();
+      "abort_both_slots": test_abort_both_slots();
+      "latency_one_train": test_latency_one_train();
       default: begin
         if (test.len() > 5 && test.substr(0, 4) == "case_") test_case(test.substr(5, test.len() - 1));
         else fail("unknown test");
@@ -821,4 +823,5 @@ class fgr_env;
   `include "dv/tb/fgr_env_cut.svh"
   `include "dv/tb/fgr_env_tone.svh"
   `include "dv/tb/fgr_env_start.svh"
+  `include "dv/tb/fgr_env_lat.svh"
 endclass
