@@ -10,7 +10,7 @@
     fgr_burst    first, second, next;
     longint      abort_sample, last_wend, clock, seen, prior, samples, last_beat;
     logic [31:0] status;
-    int          slots, state, tones;
+    int          slots, tones;
     cfg = new_cfg(7, 16, 'b0111 & all_chains());
     first  = new_burst(cfg, fgr_pkg::MOD_QPSK, 6, 3000);
     second = new_burst(cfg, fgr_pkg::MOD_QPSK, 2, first.start + first.length() + 24);
@@ -49,13 +49,15 @@
       @(posedge sys.clk);
     fw.read_status(status);
     slots = int'(status[fgr_regs_pkg::STATUS_SLOT_LSB+:fgr_regs_pkg::STATUS_SLOT_W]);
-    if (slots != 3) fail($sformatf("STATUS.slot_busy %0d before the abort, both slots expected", slots));
+    if (slots != 3)
+      fail($sformatf("STATUS.slot_busy %0d before the abort, both slots expected", slots));
     ctrl_at(abort_sample, fgr_regs_pkg::CTRL_ABORT, clock);
     expect_aborted(0, fgr_pkg::CAUSE_FW_ABORT, clock);
     expect_aborted(1, fgr_pkg::CAUSE_FW_ABORT, clock);
 
     // B ARMED
-    wait_seq((1 << fgr_regs_pkg::SEQ_SEARCH) | (1 << fgr_regs_pkg::SEQ_GRACE), 4 * 1000, seen, prior);
+    wait_seq((1 << fgr_regs_pkg::SEQ_SEARCH) | (1 << fgr_regs_pkg::SEQ_GRACE), 4 * 1000, seen,
+             prior);
     if (seen < 0) begin
       fail("B not armed within 1,000 sample times of the abort");
     end else begin
@@ -137,9 +139,14 @@
           continue;
         end
         early = probe.all[0].early_good ? "good" : "not good";
-        $display("latency_one_train: %s, %0d half samples left out, A = s0 + %0d, early peak at E %0d (%s), T = body %0d",
-                 label, left_out, late, probe.all[0].early_sp - probe.all[0].e_body, early,
+        $display("latency_one_train: %s, %0d half samples left out, A = s0 + %0d,", label, left_out,
+                 late);
+        $display("latency_one_train: %s, early peak at E %0d (%s), T = body %0d", label,
+                 probe.all[0].early_sp - probe.all[0].e_body, early,
                  probe.all[0].t_point - longint'(b.ltf_body()));
+        if (!probe.all[0].early_good)
+          fail($sformatf("%s: the model does not take the early window, so the case does not hold",
+                         label));
         run_scenario();
         require(0, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
         void'(check_latency(label));
