@@ -1831,14 +1831,13 @@ build), and ``timing_early_cw_strong`` took 5 s in each build.
 Latency and slot tests
 ~~~~~~~~~~~~~~~~~~~~~~
 
-These tests live in ``dv/tb/fgr_env_lat.svh`` and are in the large list only. The
-latency test runs four chains, and the abort case needs the latency of A's last
-symbol over three chains (in the small build, on chain 0 alone, B is armed 27 sample
-times after the write and the test passes). They compare every LLR and record with the model. The
-latency of every data symbol is measured as in ``latency``, from the clock that takes
-the last strobe of its window (window end plus backoff) to the clock that takes its
-last LLR beat. Maps with a pilot in every tone pair are covered by
-``latency_pilots_half`` (Early ends and rule tests).
+These tests live in ``dv/tb/fgr_env_lat.svh``. ``abort_both_slots`` is in both
+lists and runs on chain 0 alone in the small build, and ``latency_one_train`` needs
+four chains and is in the large list only. They compare every LLR and record with
+the model. The latency of every data symbol is measured as in ``latency``, from the
+clock that takes the last strobe of its window (window end plus backoff) to the
+clock that takes its last LLR beat. Maps with a pilot in every tone pair are
+covered by ``latency_pilots_half`` (Early ends and rule tests).
 
 ``abort_both_slots`` places CTRL.abort at A2's qualification plus 8 from a model run,
 as ``abort_to_search`` does, and gives the model the abort at that sample time. It
@@ -1853,48 +1852,58 @@ for each sample left out. The count goes up in half samples, with the last sampl
 left out sent at half amplitude, because whole samples skip A = s0 + 8 on this
 draw. For each count the scene is built again from the same seed and the model is
 run, and the first count whose A is s0 + 3 (then s0 + 8) is played. The test
-prints the count, A, the early window's peak against E and the timing point. With
-the flat channel the peak lies at the body, so it is at E - 3 and E - 8, and the
-early window is taken in both.
+prints the count, A, the early window's peak against E and the timing point, and
+fails when the model does not take the early window. With the flat channel the
+peak lies at the body, so it is at E - 3 and E - 8, and the early window is taken
+in both.
 
-=================  ===========================================================
-test               stimulus and checks
-=================  ===========================================================
-abort_both_slots   N = 128, cp 16, chains 0 to 2, default map, 52 dB, TREADY
-                   high; A (two training and six QPSK symbols), A2 (two QPSK
-                   symbols) 24 samples after A's end with its window around
-                   its start, B (four QPSK symbols) 200 samples after A2's end
-                   with its window open from 20 samples into A2; CTRL.abort at
-                   A2's qualification plus 8, at least 8 samples after A's
-                   last data window; both slots busy before the write, B
-                   armed within 64 sample times of it, A and A2 ABORTED
-                   FW_ABORT, A with six symbols delivered, B DONE
-                   (``MEASURE abort_both_slots``)
-latency_one_train  N = 64, cp 8, every chain, one training symbol and eight
-                   BPSK symbols at 336 codes RMS and 614 Hz, flat channel,
-                   TREADY high, on the default map and on a full map, each
-                   with A at s0 + 3 and s0 + 8 (four runs from reset); DONE
-                   and every data symbol within 576 clocks
-=================  ===========================================================
+=================  =====  =====================================================
+test               build  stimulus and checks
+=================  =====  =====================================================
+abort_both_slots   both   N = 128, cp 16, chains 0 to 2, default map, 52 dB; A
+                          (two training and six QPSK symbols), A2 (two QPSK
+                          symbols) 24 samples after A's end with its window
+                          around its start, B (four QPSK symbols) 200 samples
+                          after A2's end with its window open from 20 samples
+                          into A2; CTRL.abort at A2's qualification plus 8, at
+                          least 8 samples after A's last data window; both
+                          slots busy before the write, B armed within 64 sample
+                          times of it, A and A2 ABORTED FW_ABORT, A with six
+                          symbols delivered, B DONE; the scene runs twice from
+                          reset, with TREADY high and with TREADY low from 100
+                          sample times before the write to 200 after it
+                          (``MEASURE abort_both_slots_ready`` and ``_stalled``)
+latency_one_train  large  N = 64, cp 8, every chain, one training symbol and
+                          eight BPSK symbols at 336 codes RMS and 614 Hz, flat
+                          channel, TREADY high, on the default map and on a
+                          full map, each with A at s0 + 3 and s0 + 8 (four runs
+                          from reset); DONE and every data symbol within 576
+                          clocks
+=================  =====  =====================================================
 
-We ran both with seed 1 on this revision (``make test BUILD=large
-TEST=abort_both_slots`` and ``make test BUILD=large TEST=latency_one_train``), and
-both fail as listed in ``dv/tests/known_failures.txt``. The scoreboard matched
-every LLR and record with the model in both.
+We ran both with seed 1 on this revision (``make test BUILD=large|small
+TEST=<test>``), and every run fails as listed in ``dv/tests/known_failures.txt``.
+The scoreboard matched every LLR and record with the model in each of them.
 
-=================  ==============================================================
-test               result
-=================  ==============================================================
-abort_both_slots   fail: B armed 78 sample times after the write; A's last LLR
-                   beat 299 clocks after it; A, A2 and B end as required
-latency_one_train  fail: data symbol 0 takes 588 and 608 clocks (default map, A
-                   at s0 + 3 and s0 + 8) and 615 and 635 clocks (full map);
-                   with the full map data symbol 1 takes 583 and 603 clocks
-=================  ==============================================================
+=================  =======================================  ==============================
+test               large                                    small
+=================  =======================================  ==============================
+abort_both_slots   fail: B armed 78 sample times after the  fail: B armed 27 sample times
+                   write with TREADY high and 247 with the  after the write with TREADY
+                   stall; A's last LLR beat 299 and 976     high (pass) and 224 with the
+                   clocks after it; A, A2 and B end as      stall
+                   required
+latency_one_train  fail: data symbol 0 takes 588 and 608
+                   clocks (default map, A at s0 + 3 and
+                   s0 + 8) and 615 and 635 clocks (full
+                   map); with the full map data symbol 1
+                   takes 583 and 603 clocks
+=================  =======================================  ==============================
 
 With the full map data symbol 1 is 32 clocks faster than data symbol 0, which is
 the 4·cp clocks per symbol at which the FFT works off the backlog of the overdue
-window 0. The simulations took 0.7 s and 6 s of wall time.
+window 0. The simulations took at most 1.4 s (``abort_both_slots``) and 6 s
+(``latency_one_train``) of wall time.
 
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~
