@@ -1900,9 +1900,11 @@ latency_one_train  fail: data symbol 0 takes 588 and 608
                    takes 583 and 603 clocks
 =================  =======================================  ==============================
 
-With the full map data symbol 1 is 32 clocks faster than data symbol 0, which is
-the 4·cp clocks per symbol at which the FFT works off the backlog of the overdue
-window 0. The simulations took at most 1.4 s (``abort_both_slots``) and 6 s
+Data symbol 0's first LLR beat comes 517 clocks after its last sample with A at
+s0 + 3 and 537 with A at s0 + 8, on both maps, so the map changes only the length of
+its walk. With the full map data symbol 1 is 32 clocks faster than data symbol 0,
+which is the 4·cp clocks per symbol at which the FFT works off the backlog of the
+overdue window 0. The simulations took at most 1.4 s (``abort_both_slots``) and 6 s
 (``latency_one_train``) of wall time.
 
 Required corner cases

@@ -164,6 +164,11 @@
                          label));
         run_scenario();
         require(0, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
-        void'(check_latency(label));
+        if (check_latency(label) >= 0) begin
+          longint strobe;
+          strobe = adc_start_cycle + 1 + 4 * (expects[0].wend[0] + longint'(cfg.backoff));
+          $display("MEASURE latency_%s data symbol 0 beats from %0d to %0d clocks", label,
+                   sb.llr_cycles[0] - strobe, sb.llr_cycles[cfg.data_tones() - 1] - strobe);
+        end
       end
   endtask
