@@ -319,6 +319,8 @@ class fgr_env;
       "back_to_back_near": test_back_to_back_near();
       "cw_step_wide":   test_cw_step_wide();
       "stf_gain_down":  test_stf_gain_down();
+      "abort_both_slots": test_abort_both_slots();
+      "latency_one_train": test_latency_one_train();
       default: begin
         if (test.len() > 5 && test.substr(0, 4) == "case_") test_case(test.substr(5, test.len() - 1));
         else fail("unknown test");
@@ -827,4 +829,5 @@ class fgr_env;
   `include "dv/tb/fgr_env_start.svh"
   `include "dv/tb/fgr_env_tail.svh"
   `include "dv/tb/fgr_env_step.svh"
+  `include "dv/tb/fgr_env_lat.svh"
 endclass
