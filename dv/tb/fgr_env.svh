@@ -315,6 +315,11 @@ class fgr_env;
       "timing_early_cw_strong": test_timing_early_cw_strong();
       "timing_early_noise": test_timing_early_noise();
       "timing_cw_scan": test_timing_cw_scan();
+      "timing_rayleigh_latency": test_timing_rayleigh_latency();
+      "timing_late_latency": test_timing_late_latency();
+      "timing_truncated_next": test_timing_truncated_next();
+      "timing_late_swap": test_timing_late_swap();
+      "timing_step_late": test_timing_step_late();
       default: begin
         if (test.len() > 5 && test.substr(0, 4) == "case_") test_case(test.substr(5, test.len() - 1));
         else fail("unknown test");
@@ -821,4 +826,5 @@ class fgr_env;
   `include "dv/tb/fgr_env_cut.svh"
   `include "dv/tb/fgr_env_tone.svh"
   `include "dv/tb/fgr_env_start.svh"
+  `include "dv/tb/fgr_env_search.svh"
 endclass

@@ -1,0 +1,405 @@
+  // TIMING SEARCH TESTS
+  // Bursts that test which window the timing search takes, how soon its result comes and
+  // what the next descriptor sees. The latency is taken from the strobe of a data symbol's
+  // last transmitted sample to the clock of its last LLR beat.
+
+  // LLR BEAT CLOCKS
+  // Clock of every LLR beat, counted as the sink counts them, with the number of records
+  // before it since search_clear.
+  longint search_beat_clock[$];
+  int     search_beat_record[$];
+  int     search_records;
+  bit     search_running;
+
+  task search_monitor();
+    forever begin
+      @(posedge sys.clk);
+      if (axis_vif.tvalid === 1'b1 && axis_vif.tready === 1'b1) begin
+        if (axis_vif.tuser !== 1'b1) begin
+          search_beat_clock.push_back(sys.cycle + 1);
+          search_beat_record.push_back(search_records);
+        end else if (axis_vif.tlast === 1'b1) begin
+          search_records++;
+        end
+      end
+    end
+  endtask
+
+  function void search_clear();
+    search_beat_clock.delete();
+    search_beat_record.delete();
+    search_records = 0;
+    port_clear();
+    if (search_running) return;
+    search_running = 1;
+    fork
+      search_monitor();
+    join_none
+  endfunction
+
+  // Worst data symbol latency of a DONE record, or -1 when its beats are incomplete. Every
+  // symbol over limit fails.
+  function longint search_latency(int index, string label, int limit);
+    fgr_burst b;
+    longint   clocks[$];
+    longint   worst;
+    int       tones, worst_symbol;
+    b     = desc[index];
+    tones = b.cfg.data_tones();
+    foreach (search_beat_clock[i]) if (search_beat_record[i] == index) clocks.push_back(search_beat_clock[i]);
+    if (clocks.size() != b.n_sym * tones) begin
+      fail($sformatf("%s: tag %0d has %0d LLR beats, %0d expected, latency not measured", label,
+                     b.tag, clocks.size(), b.n_sym * tones));
+      return -1;
+    end
+    worst        = -1;
+    worst_symbol = 0;
+    for (int s = 0; s < b.n_sym; s++) begin
+      longint strobe, done;
+      strobe = adc_start_cycle + 1 + 4 * longint'(b.start + b.data_prefix(s) + b.sym_len() - 1);
+      done   = clocks[(s + 1) * tones - 1];
+      if (done - strobe > worst) begin
+        worst        = done - strobe;
+        worst_symbol = s;
+      end
+      if (done - strobe > longint'(limit))
+        fail($sformatf("%s: tag %0d data symbol %0d latency %0d clocks over %0d (%s)", label,
+                       b.tag, s, done - strobe, limit, search_lead_text(index)));
+    end
+    $display("MEASURE %s_latency_tag%0d %0d clocks at data symbol %0d (limit %0d, two symbol periods %0d, %s)",
+             label, b.tag, worst, worst_symbol, limit, 8 * b.sym_len(), search_lead_text(index));
+    return worst;
+  endfunction
+
+  function string search_lead_text(int index);
+    int lead;
+    lead = start_lead(index);
+    if (lead == -1) return "start not known to the model";
+    return $sformatf("A %0d samples before the STF in the model", lead);
+  endfunction
+
+  // Every tone a data tone except DC, N/2 and two more, with four pilots, at N = 64.
+  function void search_map(fgr_tb_cfg c);
+    c.full_map(rng);
+    for (int k = 0; k < c.n(); k++)
+      if (c.kind[k] == fgr_pkg::TONE_NULL) c.kind[k] = fgr_pkg::TONE_DATA;
+    c.kind[0]           = fgr_pkg::TONE_NULL;
+    c.kind[c.n() / 2]   = fgr_pkg::TONE_NULL;
+    c.kind[c.n() / 2 - 1] = fgr_pkg::TONE_NULL;
+    c.kind[c.n() / 2 + 1] = fgr_pkg::TONE_NULL;
+  endfunction
+
+  // Four taps one sample apart on every chain, Rayleigh with the power of tap t in proportion
+  // to exp(-t / spread) and unit energy on average.
+  function void search_rayleigh(fgr_burst b, real spread);
+    real power[4], total;
+    total = 0.0;
+    for (int t = 0; t < 4; t++) begin
+      power[t] = $exp(-real'(t) / spread);
+      total += power[t];
+    end
+    for (int c = 0; c < 4; c++)
+      for (int t = 0; t < 4; t++) begin
+        b.h_re[c][t] = rng.gauss() * $sqrt(power[t] / total / 2.0);
+        b.h_im[c][t] = rng.gauss() * $sqrt(power[t] / total / 2.0);
+      end
+  endfunction
+
+  // EARLY WINDOW UNDER A FOUR-TAP CHANNEL
+  // N = 64, cp 8, backoff 4, every chain, 40 dB, bursts of two training and three QPSK or
+  // 16-QAM symbols, each through a new four-tap Rayleigh draw with an exponential profile and
+  // a CFO within ±100 kHz. The tap powers fall by 1/e every two taps (+spread sets the taps
+  // per 1/e), so the taps share the body's energy and a good early peak is often not strong.
+  // Each burst must end DONE with its timing point in the prefix and every data symbol within
+  // two symbol periods. +bursts sets the number of bursts.
+  task test_timing_rayleigh_latency();
+    int  start, count, limit;
+    real spread;
+    if (!$value$plusargs("bursts=%d", count)) count = 30;
+    if (!$value$plusargs("spread=%f", spread)) spread = 2.0;
+    cfg = new_cfg(6, 8, all_chains());
+    cfg.backoff = 4;
+    search_map(cfg);
+    limit = 8 * (cfg.n() + cfg.cp);
+    start = 3000;
+    for (int i = 0; i < count; i++) begin
+      fgr_burst b;
+      b = new_burst(cfg, rng.chance(0.5) ? fgr_pkg::MOD_QPSK : fgr_pkg::MOD_QAM16, 3, start);
+      b.cfo_hz = 100.0e3 * (2.0 * rng.uniform() - 1.0);
+      search_rayleigh(b, spread);
+      desc.push_back(b);
+      start += b.length() + 700;
+    end
+    build_scene(start + 800);
+    draw_imbalance();
+    scene.convert(rng);
+    $display("timing_rayleigh_latency: %0d bursts, N %0d, cp %0d, backoff %0d, chain mask %0h",
+             count, cfg.n(), cfg.cp, cfg.backoff, cfg.chain_mask);
+    search_clear();
+    predict();
+    start_in_turn();
+    wait_done(4 * longint'(scene.length) + 20000);
+    foreach (desc[i]) begin
+      require(i, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
+      if (i >= sb.got_q.size() || sb.got_q[i].status != fgr_pkg::ST_DONE) continue;
+      judge_start(i, "timing_rayleigh_latency", -1, -20.0);
+      void'(search_latency(i, "timing_rayleigh_latency", limit));
+    end
+  endtask
+
+  // LATE PATH LATENCY
+  // N = 64, cp 8, backoff 4, every chain, QPSK bursts of three data symbols at 40 dB on a
+  // flat channel, in two runs from reset. In the first an AGC step of 3 dB down 8, 12 or 16
+  // samples into the STF makes det trigger after the blanking and place A late, so the body's
+  // peak lies before E - 8 and the early window is taken only after the late one. The gain
+  // returns 1,000 samples after each burst. In the second a tone 22.5 dB below the burst from
+  // 1,700 samples before it makes det trigger every 49 sample times, and the window start
+  // sets one trigger 0 to 14 samples ahead of the STF. When the training qualifies it, A lies
+  // that lead plus 32 samples early and the body in the late window. Every burst must end
+  // DONE with its timing point in the prefix or TIMEOUT NO_TIMING, and every data symbol of
+  // a DONE burst must come within 735 clocks, the latency of the late path at this
+  // numerology before the guard was added. The latency against two symbol periods is
+  // reported. Each run must have a burst that left the early window's first decision.
+  task test_timing_late_latency();
+    int offsets[3] = '{8, 12, 16};
+    int start, count, reach;
+
+    // LATE STARTS
+    cfg = new_cfg(6, 8, all_chains());
+    cfg.backoff = 4;
+    search_map(cfg);
+    start = 3000;
+    foreach (offsets[i]) begin
+      fgr_burst b;
+      b = new_burst(cfg, fgr_pkg::MOD_QPSK, 3, start);
+      desc.push_back(b);
+      start += b.length() + 2000;
+    end
+    build_scene(start);
+    foreach (offsets[i])
+      for (int c = 0; c < num_chains; c++) begin
+        scene.gain_step_by(c, desc[i].start + offsets[i], -3);
+        scene.gain_step_by(c, desc[i].start + desc[i].length() + 1000, 3);
+      end
+    scene.convert(rng);
+    $display("timing_late_latency: N %0d, cp %0d, backoff %0d, chain mask %0h, steps of -3 dB",
+             cfg.n(), cfg.cp, cfg.backoff, cfg.chain_mask);
+    show_scene();
+    search_clear();
+    run_scenario();
+    count = 0;
+    foreach (desc[i]) begin
+      judge_start(i, "timing_late_latency", -1, -20.0);
+      if (start_lead(i) < -8) count++;
+      if (i < sb.got_q.size() && sb.got_q[i].status == fgr_pkg::ST_DONE)
+        void'(search_latency(i, "timing_late_latency", 735));
+    end
+    $display("MEASURE timing_late_latency_late %0d of %0d bursts with A more than 8 samples late",
+             count, desc.size());
+    if (count == 0) fail("no burst had its start placed more than 8 samples late");
+
+    // STARTS PLACED EARLY
+    restart();
+    cfg = new_cfg(6, 8, all_chains());
+    cfg.backoff = 4;
+    search_map(cfg);
+    start = 3000;
+    for (int i = 0; i < 8; i++) begin
+      fgr_burst b;
+      b = new_burst(cfg, fgr_pkg::MOD_QPSK, 3, start);
+      b.cfo_hz       = 50.0e3 * (2.0 * rng.uniform() - 1.0);
+      b.window_start = start - 2 * i - 49 * (1500 / 49);
+      b.window_len   = 1800;
+      desc.push_back(b);
+      start += b.length() + 2500;
+    end
+    build_scene(start);
+    draw_imbalance();
+    foreach (desc[i]) begin
+      real hz;
+      hz = (rng.chance(0.5) ? 1.0 : -1.0) * (0.3e6 + 5.7e6 * rng.uniform());
+      scene.add_cw(desc[i].rms * $pow(10.0, -22.5 / 20.0), hz, desc[i].start - 1700,
+                   desc[i].start + desc[i].length(), rng);
+    end
+    scene.convert(rng);
+    $display("timing_late_latency: N %0d, cp %0d, backoff %0d, chain mask %0h, tone at -22.5 dB",
+             cfg.n(), cfg.cp, cfg.backoff, cfg.chain_mask);
+    search_clear();
+    run_scenario();
+
+    // The early window ends at E + 15 + min(cp, 16), and the body lies s0 - A after E.
+    reach = 15 + ((cfg.cp < 16) ? cfg.cp : 16);
+    count = 0;
+    foreach (desc[i]) begin
+      judge_start(i, "timing_late_latency", -1, -20.0);
+      if (start_lead(i) > reach) count++;
+      if (i < sb.got_q.size() && sb.got_q[i].status == fgr_pkg::ST_DONE)
+        void'(search_latency(i, "timing_late_latency", 735));
+    end
+    $display("MEASURE timing_late_latency_early %0d of %0d bursts with the body beyond the early window",
+             count, desc.size());
+    if (count == 0) fail("no burst had its body beyond the early window");
+  endtask
+
+  // NEXT BURST AFTER A TRUNCATED ONE
+  // N = 128, cp 16, chain 0, backoff 8, 52 dB. Burst A has one training and three QPSK
+  // symbols, and its transmitter stops 40 samples into its training body. Burst B has three
+  // training and three QPSK symbols and starts one sample after A's last sample, with its
+  // window from 60 samples before its start for 160 samples. A must end TRUNCATED PREAMBLE and
+  // B DONE with its timing point in the prefix and its own bits. The outcome and the LLRs are
+  // judged against the sent bits.
+  task test_timing_truncated_next();
+    fgr_burst first, second;
+    model = null;
+    cfg = new_cfg(7, 16, 1);
+    cfg.backoff = 8;
+    first = new_burst(cfg, fgr_pkg::MOD_QPSK, 3, 3000);
+    first.n_train = 1;
+    first.snr_db  = 52.0;
+    first.cut     = 16 * cfg.stf_reps + cfg.cp + 40;
+    second = new_burst(cfg, fgr_pkg::MOD_QPSK, 3, first.start + first.cut + 1);
+    second.n_train      = 3;
+    second.snr_db       = 52.0;
+    second.window_start = second.start - 60;
+    second.window_len   = 160;
+    desc.push_back(first);
+    desc.push_back(second);
+    build_scene(second.start + second.length() + 800);
+    scene.convert(rng);
+    $display("timing_truncated_next: A stops at %0d, B starts at %0d, B's window %0d to %0d",
+             first.start + first.cut, second.start, second.window_start,
+             second.window_start + second.window_len - 1);
+    search_clear();
+    run_free();
+    require(0, fgr_pkg::ST_TRUNCATED, fgr_pkg::CAUSE_PREAMBLE);
+    require(1, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
+    if (sb.got_q.size() > 1 && sb.got_q[1].status == fgr_pkg::ST_DONE)
+      judge_start(1, "timing_truncated_next", -1, -20.0);
+  endtask
+
+  // LATE START AFTER A DELAYED SWAP
+  // N = 64, cp 16, backoff 6, every chain, 16-QAM at 450 codes and 45 dB, two training and
+  // three data symbols. B starts 300 samples after A's end, and its descriptor follows a
+  // commit of a copy of the bank, so it needs a swap. B's window opens 200 samples before B
+  // and is 500 long. TREADY stays low until release samples before B's STF, so the swap and
+  // B's arming wait for A's record, and det is armed in B's short training. Each release is
+  // one run from reset. B must end DONE with its timing point in the prefix or TIMEOUT
+  // NO_TIMING. The outcome and the LLRs are judged against the sent bits.
+  task test_timing_late_swap();
+    int release_lead[8] = '{12, 8, 4, 0, -4, -8, -12, -16};
+    int armed_min, armed_max;
+    armed_min = 1 << 30;
+    armed_max = -(1 << 30);
+    foreach (release_lead[run_index]) begin
+      fgr_tb_cfg   next_cfg;
+      fgr_burst    first, second;
+      logic [31:0] status;
+      int          state, armed;
+      longint      clock;
+      if (run_index > 0) restart();
+      model = null;
+      cfg = new_cfg(6, 16, all_chains());
+      cfg.backoff = 6;
+      next_cfg = cfg.copy();
+      first  = new_burst(cfg, fgr_pkg::MOD_QAM16, 3, 3000);
+      second = new_burst(next_cfg, fgr_pkg::MOD_QAM16, 3, first.start + first.length() + 300);
+      first.rms     = 450.0;
+      second.rms    = 450.0;
+      first.snr_db  = 45.0;
+      second.snr_db = 45.0;
+      second.window_start = second.start - 200;
+      second.window_len   = 500;
+      desc.push_back(first);
+      desc.push_back(second);
+      build_scene(second.start + second.length() + 800);
+      scene.convert(rng);
+      search_clear();
+      expect_free();
+
+      fw.check_id();
+      fw.load_bank(cfg);
+      fw.commit();
+      fw.post(first);
+      for (int poll = 0; poll < 2000; poll++) begin
+        fw.read_status(status);
+        if (!status[fgr_regs_pkg::STATUS_COMMIT_PEND]) break;
+      end
+      if (status[fgr_regs_pkg::STATUS_COMMIT_PEND]) fail("first bank not swapped in");
+      fw.load_bank(next_cfg);
+      fw.commit();
+      fw.post(second);
+      sink.hold_low = 1 << 30;
+      start_adc_now();
+
+      // RELEASE, THEN THE ARM
+      while (sys.cycle < adc_start_cycle + 4 * longint'(second.start - release_lead[run_index]))
+        @(posedge sys.clk);
+      sink.hold_low = 0;
+      state = -1;
+      while (state != fgr_regs_pkg::SEQ_SEARCH &&
+             sys.cycle < adc_start_cycle + 4 * longint'(second.start + 400))
+        read_seq(state, clock);
+      armed = int'((clock - adc_start_cycle) / 4) - second.start;
+      if (armed < armed_min) armed_min = armed;
+      if (armed > armed_max) armed_max = armed;
+      $display("MEASURE timing_late_swap_%0d armed %0d samples into B's short training (TREADY released %0d before it)",
+               run_index, armed, release_lead[run_index]);
+      wait_done(4 * longint'(scene.length) + 20000);
+      judge_burst(0, 0, -20.0);
+      judge_start(1, $sformatf("timing_late_swap_%0d", run_index), -1, -20.0);
+    end
+    $display("MEASURE timing_late_swap_armed %0d to %0d samples into B's short training", armed_min,
+             armed_max);
+  endtask
+
+  // GAIN STEPS LATE IN THE SHORT TRAINING
+  // N = 64, cp 16, every chain, 40 dB, stf_reps 10, blank_len 16, and the long training of
+  // full_map drawn from seed 1 whatever the test's seed, because whether training symbol 1
+  // passes the prior and repeat tests depends on it. An AGC step of 6 dB down
+  // 26, 30 or 34 samples into the STF, or of 3 dB down 24 or 28 samples into it, lies between
+  // det's first trigger and the end of its stretch, so det triggers again about 49 samples
+  // later and places A that late. The gain returns 1,000 samples after each burst. +rounds
+  // sets the number of bursts per step (2). Each
+  // burst must end DONE with its timing point in the prefix and its own bits, or TIMEOUT,
+  // never DONE with the timing a training symbol late. The outcome and the LLRs are judged
+  // against the sent bits.
+  task test_timing_step_late();
+    int offsets[5] = '{26, 30, 34, 24, 28};
+    int deltas[5]  = '{-6, -6, -6, -3, -3};
+    int     start, rounds;
+    fgr_rng map_rng;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 2;
+    model = null;
+    cfg = new_cfg(6, 16, all_chains());
+    map_rng = new(1);
+    cfg.full_map(map_rng);
+    start = 3000;
+    for (int i = 0; i < 5 * rounds; i++) begin
+      fgr_burst b;
+      b = new_burst(cfg, fgr_pkg::MOD_QPSK, 4, start);
+      desc.push_back(b);
+      start += b.length() + 3000;
+    end
+    build_scene(start);
+    foreach (desc[i])
+      for (int c = 0; c < num_chains; c++) begin
+        scene.gain_step_by(c, desc[i].start + offsets[i % 5], deltas[i % 5]);
+        scene.gain_step_by(c, desc[i].start + desc[i].length() + 1000, -deltas[i % 5]);
+      end
+    scene.convert(rng);
+    show_scene();
+    search_clear();
+    expect_free();
+    start_in_turn();
+    wait_done(4 * longint'(scene.length) + 20000);
+    foreach (desc[i]) begin
+      $display("timing_step_late: tag %0d, step of %0d dB %0d samples into the STF", desc[i].tag,
+               deltas[i % 5], offsets[i % 5]);
+      if (i < sb.got_q.size() && sb.got_q[i].status == fgr_pkg::ST_TIMEOUT) begin
+        $display("MEASURE timing_step_late_tag%0d TIMEOUT %s", sb.got_q[i].tag,
+                 sb.got_q[i].cause.name());
+        continue;
+      end
+      judge_start(i, "timing_step_late", -1, -20.0, 1);
+    end
+  endtask
