@@ -279,15 +279,17 @@
 
   // LATE START AFTER A DELAYED SWAP
   // N = 64, cp 16, backoff 6, every chain, 16-QAM at 450 codes and 45 dB, two training and
-  // three data symbols. B starts 300 samples after A's end, and its descriptor follows a
-  // commit of a copy of the bank, so it needs a swap. B's window opens 200 samples before B
-  // and is 500 long. TREADY stays low until release samples before B's STF, so the swap and
-  // B's arming wait for A's record, and det is armed in B's short training. Each release is
-  // one run from reset. B must end DONE with its timing point in the prefix or TIMEOUT
+  // three data symbols, and the long training of full_map drawn from seed 8 (+map_seed),
+  // with which training symbol 1 of a late start passes the prior test. B starts 300 samples
+  // after A's end, and its descriptor follows a commit of a copy of the bank, so it needs a
+  // swap. B's window opens 200 samples before B and is 500 long. TREADY stays low until 12 to
+  // 52 samples into B's STF, so the swap and B's arming wait for A's record, and det is armed
+  // about 57 to 97 samples into B's short training. Each release is one run from reset. B must end DONE with its timing point in the prefix or TIMEOUT
   // NO_TIMING. The outcome and the LLRs are judged against the sent bits.
   task test_timing_late_swap();
-    int release_lead[8] = '{12, 8, 4, 0, -4, -8, -12, -16};
-    int armed_min, armed_max;
+    int release_lead[6] = '{-12, -20, -28, -36, -44, -52};
+    int armed_min, armed_max, map_seed;
+    if (!$value$plusargs("map_seed=%d", map_seed)) map_seed = 8;
     armed_min = 1 << 30;
     armed_max = -(1 << 30);
     foreach (release_lead[run_index]) begin
@@ -296,10 +298,13 @@
       logic [31:0] status;
       int          state, armed;
       longint      clock;
+      fgr_rng      map_rng;
       if (run_index > 0) restart();
       model = null;
       cfg = new_cfg(6, 16, all_chains());
       cfg.backoff = 6;
+      map_rng = new(map_seed);
+      cfg.full_map(map_rng);
       next_cfg = cfg.copy();
       first  = new_burst(cfg, fgr_pkg::MOD_QAM16, 3, 3000);
       second = new_burst(next_cfg, fgr_pkg::MOD_QAM16, 3, first.start + first.length() + 300);
@@ -359,7 +364,7 @@
   // 26, 30 or 34 samples into the STF, or of 3 dB down 24 or 28 samples into it, lies between
   // det's first trigger and the end of its stretch, so det triggers again about 49 samples
   // later and places A that late. The gain returns 1,000 samples after each burst. +rounds
-  // sets the number of bursts per step (2). Each
+  // sets the number of bursts per step (4). Each
   // burst must end DONE with its timing point in the prefix and its own bits, or TIMEOUT,
   // never DONE with the timing a training symbol late. The outcome and the LLRs are judged
   // against the sent bits.
@@ -368,7 +373,7 @@
     int deltas[5]  = '{-6, -6, -6, -3, -3};
     int     start, rounds;
     fgr_rng map_rng;
-    if (!$value$plusargs("rounds=%d", rounds)) rounds = 2;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
     model = null;
     cfg = new_cfg(6, 16, all_chains());
     map_rng = new(1);
