@@ -9,16 +9,19 @@ class fgr_model_burst;
   longint              e_body;            // expected start of training body 0
   longint              l_early;           // last start of the early search window L1
   longint              l_late;            // last start of the late search window L2
-  longint              l_end;             // last start that the search reads
+  longint              l_end;             // last start of the window that decides the search
   longint              early_peak;        // early window kept for the late decision
   longint              early_sp;
   bit                  early_coherent;
   bit                  early_usable;      // passed step 2 and clear
-  bit                  early_good;        // usable, coherent and not before E - 8
-  bit                  guarded;           // a peak is held for the guard
-  longint              held_peak;
-  longint              held_sp;
-  longint              guard_from;        // first start of the guard test
+  // guard after the timing report
+  bit                  guarded;           // guard starts left to check
+  longint              guard_peak;        // taken peak P
+  longint              guard_from;        // first and last start of the guard set
+  longint              guard_to;
+  bit                  guard_late;        // trip level of the late guard
+  bit                  withdrawn;
+  longint              withdraw_clock = -1; // clock of the withdrawal, as tim_clock
   longint              u_tim;             // sample time the timing result is out
   longint              tim_clock;         // clock of the timing result, 4 per sample time
   int                  skip;              // leading prefix samples left out of the correlation
@@ -124,6 +127,7 @@ class fgr_model;
   fgr_model_burst     all[$];
   bit                 trig_taken;
   longint             arm_from = -1;      // first sample time armed again after a failed search
+  longint             last_result_clock = -1; // clock of the latest o_tim_vld or o_tim_fail
   longint             trig_taken_start;
   longint             trig_taken_n;
   bit                 slot_busy[2];
@@ -417,7 +421,7 @@ class fgr_model;
     // TIMING, WINDOWS, PREFIX CORRELATION
     if (acq != null && n == acq.l_early + 65) early_window(n);
     if (acq != null && n == acq.l_late + 65) late_window(n);
-    if (acq != null && acq.guarded && n == acq.l_end + 65) guard(n);
+    foreach (flight[i]) guard(flight[i], n);
     foreach (flight[i]) if (flight[i].slot == 0) windows(flight[i], n);
     foreach (flight[i]) if (flight[i].slot == 1) windows(flight[i], n);
     while (slot0_clocks.size() > 0 && slot0_clocks[0] < 4 * n) void'(slot0_clocks.pop_front());
@@ -591,7 +595,6 @@ class fgr_model;
     head.l_late     = head.l_early + 24;
     head.l_end      = head.l_late;
     head.early_usable = 0;
-    head.early_good   = 0;
     head.guarded      = 0;
     head.cut_at     = -1;
     head.freeze_index = freeze_off_q.size() - 1;
@@ -721,12 +724,14 @@ class fgr_model;
     return prior;
   endfunction
 
-  // Repeat R, one symbol before the peak at N = 64 only
+  // Repeat R, the largest of the three starts around one symbol before the peak, at N = 64 only
   function longint window_repeat(longint sp);
-    longint s;
-    if (acq.nn != 64 || cfg.cp > 64) return 0;
-    s = sp - acq.nn - cfg.cp;
-    return (s >= 0) ? metric[s] : 0;
+    longint repeat_value;
+    if (acq.nn != 64) return 0;
+    repeat_value = 0;
+    for (longint s = sp - acq.nn - cfg.cp - 1; s <= sp - acq.nn - cfg.cp + 1; s++)
+      if (s >= 0 && metric[s] > repeat_value) repeat_value = metric[s];
+    return repeat_value;
   endfunction
 
   function bit window_clear(longint last, longint peak, longint sp);
@@ -751,15 +756,17 @@ class fgr_model;
   endfunction
 
   // EARLY WINDOW
+  // A good early window is taken at once, and its guard looks for the body's own peak
+  // 64 (N = 64) or 64 + cp (N >= 128, cp <= 16) starts after sp, three either side.
   function void early_window(longint n);
-    longint peak, sp, sum, energy;
-    bit     passes, clear, coherent, strong_peak;
+    longint peak, sp, sum, energy, centre;
+    bit     passes, clear, coherent, good;
     window_peak(acq.l_early, peak, sp, sum);
     energy      = window_energy(sp);
     passes      = peak_passes(peak, sum);
     clear       = window_clear(acq.l_early, peak, sp);
     coherent    = 2 * peak > energy;
-    strong_peak = 4 * peak > 3 * energy;
+    good        = passes && clear && coherent && sp >= acq.e_body - 8;
     if (trace)
       $display("model %0d: early window E %0d L %0d peak %0d at %0d, sum %0d, P0 %0d R %0d Q %0d",
                n, acq.e_body, acq.l_early, peak, sp, sum, window_prior(acq.l_early),
@@ -768,67 +775,90 @@ class fgr_model;
     acq.early_sp       = sp;
     acq.early_coherent = coherent;
     acq.early_usable   = passes && clear;
-    acq.early_good     = passes && clear && coherent && sp >= acq.e_body - 8;
-    if (acq.early_good && strong_peak) begin
-      acq.l_end = acq.l_early;
-      timing(n, peak, sp);
+    if (!good) return;
+    acq.l_end = acq.l_early;
+    if (acq.nn == 64 || cfg.cp <= 16) begin
+      centre = (acq.nn == 64) ? sp + 64 : sp + 64 + cfg.cp;
+      set_guard(peak, centre - 3, centre + 3, 0);
     end
+    timing(n, peak, sp);
   endfunction
 
   // LATE WINDOW
-  // Both later choices hold their peak for the guard, so L moves to L2 + 32.
+  // Both later choices report at once and guard the 32 starts after the late window.
   function void late_window(longint n);
     longint peak, sp, sum;
-    bit     ahead, outweighed;
+    bit     ahead;
     window_peak(acq.l_late, peak, sp, sum);
-    ahead      = acq.early_coherent && acq.early_sp < acq.l_late - 63 &&
-                 9 * acq.early_peak >= 8 * peak;
-    outweighed = acq.early_good && acq.early_peak >= peak;
+    ahead = acq.early_coherent && acq.early_sp < acq.l_late - 63 &&
+            9 * acq.early_peak >= 8 * peak;
     if (trace)
       $display("model %0d: late window L %0d peak %0d at %0d, sum %0d, P0 %0d R %0d, ahead %0d", n,
                acq.l_late, peak, sp, sum, window_prior(acq.l_late), window_repeat(sp), ahead);
-    if (peak_passes(peak, sum) && window_clear(acq.l_late, peak, sp) && !ahead && !outweighed)
-      hold_peak(peak, sp, sp + 4);
-    else if (acq.early_good ||
-             (acq.early_usable && acq.early_coherent && acq.early_peak >= peak))
-      hold_peak(acq.early_peak, acq.early_sp, acq.l_late + 1);
-    else
+    if (peak_passes(peak, sum) && window_clear(acq.l_late, peak, sp) && !ahead) begin
+      set_guard(peak, (sp + 4 > acq.l_late + 1) ? sp + 4 : acq.l_late + 1, acq.l_late + 32, 1);
+      timing(n, peak, sp);
+    end else if (acq.early_usable && acq.early_coherent && acq.early_peak >= peak) begin
+      set_guard(acq.early_peak, acq.l_late + 1, acq.l_late + 32, 1);
+      timing(n, acq.early_peak, acq.early_sp);
+    end else begin
       timing_failed(n);
-  endfunction
-
-  // The guard leaves out the three starts after a late peak, where the body's main path can
-  // lie behind a first path at the end of the late window.
-  function void hold_peak(longint peak, longint sp, longint first_start);
-    acq.guarded    = 1;
-    acq.held_peak  = peak;
-    acq.held_sp    = sp;
-    acq.l_end      = acq.l_late + 32;
-    acq.guard_from = (first_start > acq.l_late + 1) ? first_start : acq.l_late + 1;
-  endfunction
-
-  // GUARD
-  function void guard(longint n);
-    longint highest, highest_at;
-    highest    = -1;
-    highest_at = acq.guard_from;
-    for (longint s = acq.guard_from; s <= acq.l_end; s++) begin
-      bit beaten;
-      if (metric[s] > highest) begin
-        highest    = metric[s];
-        highest_at = s;
-      end
-      beaten = (acq.nn == 64) ? 2 * metric[s] >= 3 * acq.held_peak
-                              : 8 * metric[s] >= 9 * acq.held_peak;
-      if (beaten) begin
-        if (trace) $display("model %0d: guard turns down peak %0d at %0d, M(%0d) = %0d", n,
-                            acq.held_peak, acq.held_sp, s, metric[s]);
-        timing_failed(n);
-        return;
-      end
     end
-    if (trace) $display("model %0d: guard passes peak %0d at %0d, highest M(%0d) = %0d", n,
-                        acq.held_peak, acq.held_sp, highest_at, highest);
-    timing(n, acq.held_peak, acq.held_sp);
+  endfunction
+
+  function void set_guard(longint peak, longint first, longint last, bit late);
+    acq.guarded    = 1;
+    acq.guard_peak = peak;
+    acq.guard_from = first;
+    acq.guard_to   = last;
+    acq.guard_late = late;
+  endfunction
+
+  // GUARD AND WITHDRAWAL
+  // M(s) is known from the end of sample time s + 63, and a trip withdraws the timing 4
+  // clocks after that end, or in the clock after o_tim_vld when that is later. A result of
+  // the next search in the same clock puts the withdrawal one clock later.
+  function void guard(fgr_model_burst b, longint n);
+    while (b.guarded && !b.finished && b.guard_from <= b.guard_to && b.guard_from + 64 <= n) begin
+      longint s, m;
+      bit     trips;
+      s = b.guard_from;
+      m = metric[s];
+      b.guard_from++;
+      trips = b.guard_late ? ((b.nn == 64) ? 2 * m >= 3 * b.guard_peak : 8 * m >= 9 * b.guard_peak)
+                           : 4 * m >= 5 * b.guard_peak;
+      if (!trips) continue;
+      b.guarded = 0;
+      withdraw(b, n, (4 * (s + 64) > b.tim_clock + 1) ? 4 * (s + 64) : b.tim_clock + 1);
+      if (trace) $display("model %0d: guard of tag %0d trips at M(%0d) = %0d against peak %0d",
+                          n, b.desc.tag, s, m, b.guard_peak);
+    end
+    if (b.guard_from > b.guard_to) b.guarded = 0;
+  endfunction
+
+  // The slot stops its windows, prefix correlations and commit in the withdrawal clock.
+  // ctl ends a burst without an outcome as TIMEOUT NO_TIMING with the cut at SAMPLE_CNT + 1
+  // of the clock in which it receives the withdrawal.
+  function void withdraw(fgr_model_burst b, longint n, longint clock);
+    longint ctl_clock, counter;
+    if (clock == last_result_clock) clock++;
+    b.withdrawn      = 1;
+    b.withdraw_clock = clock;
+    if (b.next_cpc < b.desc.n_train) b.next_cpc = b.desc.n_train;
+    if (commit_pending && commit_burst == b && clock < 4 * (commit_target - 16)) commit_pending = 0;
+    ctl_clock = clock + fail_lag - 1;
+    counter   = (ctl_clock - end_lag + 1) / 4;
+    if (trace) $display("model %0d: withdrawal of tag %0d in clock 4n+%0d, cut %0d", n,
+                        b.desc.tag, clock - 4 * n, counter + 1);
+    if (b.ended) return;
+    b.exp.rec.status  = fgr_pkg::ST_TIMEOUT;
+    b.exp.rec.cause   = fgr_pkg::CAUSE_NO_TIMING;
+    b.exp.rec.sidx    = longint'(b.desc.window_start) + b.desc.window_len - 1;
+    b.exp.rec.mod     = b.desc.mod;
+    b.exp.rec.n_train = b.desc.n_train;
+    b.cut_at          = counter + 1;
+    b.ended           = 1;
+    end_hold(b, ctl_clock + 1);
   endfunction
 
   // First path, timing point and prefix skip from the taken window's peak.
@@ -884,6 +914,7 @@ class fgr_model;
     end
     acq.u_tim      = n;
     acq.tim_clock  = 4 * n;
+    last_result_clock = 4 * n;
     acq.sat_report = 4 * n + fail_lag - 1;
     acq.next_win   = 0;
     acq.last_clock = 4 * n;
@@ -893,6 +924,7 @@ class fgr_model;
 
   // The descriptor goes back to its window without a record.
   function void timing_failed(longint n);
+    last_result_clock = 4 * n;
     slot_busy[acq.slot] = 0;
     acq.tim_failed = 1;
     end_freeze(n, fail_lag);
@@ -923,6 +955,10 @@ class fgr_model;
       if (k < b.tim_clock + 1) k = b.tim_clock + 1;
       if (k < b.last_clock + 1) k = b.last_clock + 1;
       if (b.slot == 1) foreach (slot0_clocks[i]) if (slot0_clocks[i] == k) k++;
+      if (b.withdrawn && k >= b.withdraw_clock) begin
+        b.next_win = total;
+        return;
+      end
       if (k >= 4 * (n + 1)) return;
       u = k / 4;
 
