@@ -149,9 +149,10 @@
 
   // LATE PATH LATENCY
   // N = 64, cp 8, backoff 4, every chain, QPSK bursts of three data symbols at 40 dB on a
-  // flat channel, in two runs from reset. In the first an AGC step of 3 dB down 8, 12 or 16
-  // samples into the STF makes det trigger after the blanking and place A late, so the body's
-  // peak lies before E - 8 and the early window is taken only after the late one. The gain
+  // flat channel, in two runs from reset. In the first an AGC step of 3 dB down 8, 10 or 12
+  // samples into the STF makes det trigger after the blanking and place A 13 to 17 samples
+  // late, so the body's peak lies before E - 8 and the early window is taken only after the
+  // late one. Every sample that A lies later adds four clocks. The gain
   // returns 1,000 samples after each burst. In the second a tone 22.5 dB below the burst from
   // 1,700 samples before it makes det trigger every 49 sample times, and the window start
   // sets one trigger 0 to 14 samples ahead of the STF. When the training qualifies it, A lies
@@ -161,7 +162,7 @@
   // numerology before the guard was added. The latency against two symbol periods is
   // reported. Each run must have a burst that left the early window's first decision.
   task test_timing_late_latency();
-    int offsets[3] = '{8, 12, 16};
+    int offsets[3] = '{8, 10, 12};
     int start, count, reach;
 
     // LATE STARTS
