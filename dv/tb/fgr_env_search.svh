@@ -63,8 +63,8 @@
         worst_symbol = s;
       end
       if (done - strobe > longint'(limit))
-        fail($sformatf("%s: tag %0d data symbol %0d latency %0d clocks over %0d (%s)", label,
-                       b.tag, s, done - strobe, limit, search_lead_text(index)));
+        fail($sformatf("%s: tag %0d data symbol %0d latency %0d clocks over %0d", label, b.tag, s,
+                     done - strobe, limit));
     end
     $display("MEASURE %s_latency_tag%0d %0d clocks at data symbol %0d (limit %0d, two symbol periods %0d, %s)",
              label, b.tag, worst, worst_symbol, limit, 8 * b.sym_len(), search_lead_text(index));
@@ -72,10 +72,49 @@
   endfunction
 
   function string search_lead_text(int index);
-    int lead;
-    lead = start_lead(index);
-    if (lead == -1) return "start not known to the model";
-    return $sformatf("A %0d samples before the STF in the model", lead);
+    if (model == null) return "outcome judged without the model";
+    return $sformatf("A %0d samples before the STF in the model", start_lead(index));
+  endfunction
+
+  // DONE with its timing point in the prefix, every symbol delivered, at most half of the
+  // LLRs zero and a quarter of the others of wrong sign and a record EVM below evm_limit, or
+  // TIMEOUT NO_TIMING.
+  function void search_judge(int index, string label, real evm_limit);
+    fgr_record got;
+    longint    offset;
+    int        nonzero, wrong, total;
+    if (index >= sb.got_q.size()) begin
+      fail($sformatf("%s: record %0d missing", label, index));
+      return;
+    end
+    got = sb.got_q[index];
+    if (got.status == fgr_pkg::ST_TIMEOUT && got.cause == fgr_pkg::CAUSE_NO_TIMING) begin
+      $display("MEASURE %s_tag%0d TIMEOUT NO_TIMING, %s", label, got.tag, search_lead_text(index));
+      return;
+    end
+    if (got.status != fgr_pkg::ST_DONE) begin
+      fail($sformatf("%s: tag %0d is %s %s, expected DONE or TIMEOUT NO_TIMING", label, got.tag,
+                     got.status.name(), got.cause.name()));
+      return;
+    end
+    offset = timing_point(desc[index], got) - longint'(desc[index].ltf_body());
+    port_signs(index, nonzero, wrong);
+    total = desc[index].llr_beats() * fgr_pkg::bits_per_tone(desc[index].mod);
+    $display("MEASURE %s_tag%0d DONE, timing point %0d samples from the body (cp %0d), %0d of %0d LLR signs wrong, %0d zero, EVM %0.1f dB, %s",
+             label, got.tag, offset, desc[index].cfg.cp, wrong, nonzero, total - nonzero,
+             record_evm_db(index), search_lead_text(index));
+    if (offset < -longint'(desc[index].cfg.cp) || offset > 0)
+      fail($sformatf("%s: tag %0d is DONE with its timing point %0d samples from the body, outside the prefix",
+                     label, got.tag, offset));
+    if (got.delivered != desc[index].n_sym)
+      fail($sformatf("%s: tag %0d is DONE with %0d of %0d symbols", label, got.tag, got.delivered,
+                     desc[index].n_sym));
+    if (4 * wrong > nonzero || 2 * (total - nonzero) > total)
+      fail($sformatf("%s: tag %0d is DONE with %0d of %0d LLR signs wrong and %0d zero", label,
+                     got.tag, wrong, nonzero, total - nonzero));
+    if (record_evm_db(index) > evm_limit)
+      fail($sformatf("%s: tag %0d is DONE with EVM %0.1f dB, expected below %0.1f dB", label,
+                     got.tag, record_evm_db(index), evm_limit));
   endfunction
 
   // Every tone a data tone except DC, N/2 and two more, with four pilots, at N = 64.
@@ -142,7 +181,7 @@
     foreach (desc[i]) begin
       require(i, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
       if (i >= sb.got_q.size() || sb.got_q[i].status != fgr_pkg::ST_DONE) continue;
-      judge_start(i, "timing_rayleigh_latency", -1, -20.0);
+      search_judge(i, "timing_rayleigh_latency", -20.0);
       void'(search_latency(i, "timing_rayleigh_latency", limit));
     end
   endtask
@@ -190,7 +229,7 @@
     run_scenario();
     count = 0;
     foreach (desc[i]) begin
-      judge_start(i, "timing_late_latency", -1, -20.0);
+      search_judge(i, "timing_late_latency", -20.0);
       if (start_lead(i) < -8) count++;
       if (i < sb.got_q.size() && sb.got_q[i].status == fgr_pkg::ST_DONE)
         void'(search_latency(i, "timing_late_latency", 735));
@@ -232,7 +271,7 @@
     reach = 15 + ((cfg.cp < 16) ? cfg.cp : 16);
     count = 0;
     foreach (desc[i]) begin
-      judge_start(i, "timing_late_latency", -1, -20.0);
+      search_judge(i, "timing_late_latency", -20.0);
       if (start_lead(i) > reach) count++;
       if (i < sb.got_q.size() && sb.got_q[i].status == fgr_pkg::ST_DONE)
         void'(search_latency(i, "timing_late_latency", 735));
@@ -275,7 +314,7 @@
     require(0, fgr_pkg::ST_TRUNCATED, fgr_pkg::CAUSE_PREAMBLE);
     require(1, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
     if (sb.got_q.size() > 1 && sb.got_q[1].status == fgr_pkg::ST_DONE)
-      judge_start(1, "timing_truncated_next", -1, -20.0);
+      search_judge(1, "timing_truncated_next", -20.0);
   endtask
 
   // LATE START AFTER A DELAYED SWAP
@@ -352,7 +391,7 @@
                run_index, armed, release_lead[run_index]);
       wait_done(4 * longint'(scene.length) + 20000);
       judge_burst(0, 0, -20.0);
-      judge_start(1, $sformatf("timing_late_swap_%0d", run_index), -1, -20.0);
+      search_judge(1, $sformatf("timing_late_swap_%0d", run_index), -20.0);
     end
     $display("MEASURE timing_late_swap_armed %0d to %0d samples into B's short training", armed_min,
              armed_max);
@@ -406,6 +445,6 @@
                  sb.got_q[i].cause.name());
         continue;
       end
-      judge_start(i, "timing_step_late", -1, -20.0, 1);
+      search_judge(i, "timing_step_late", -20.0);
     end
   endtask
