@@ -756,10 +756,10 @@ class fgr_model;
   endfunction
 
   // EARLY WINDOW
-  // A good early window is taken at once, and its guard looks for the body's own peak
-  // 64 (N = 64) or 64 + cp (N >= 128, cp <= 16) starts after sp, three either side.
+  // A good early window is taken at once, and its guard covers the starts from the end of
+  // the peak's own spread up to 4 before training symbol 1 (N = 64) or up to sp + 83.
   function void early_window(longint n);
-    longint peak, sp, sum, energy, centre;
+    longint peak, sp, sum, energy, spread;
     bit     passes, clear, coherent, good;
     window_peak(acq.l_early, peak, sp, sum);
     energy      = window_energy(sp);
@@ -777,10 +777,8 @@ class fgr_model;
     acq.early_usable   = passes && clear;
     if (!good) return;
     acq.l_end = acq.l_early;
-    if (acq.nn == 64 || cfg.cp <= 16) begin
-      centre = (acq.nn == 64) ? sp + 64 : sp + 64 + cfg.cp;
-      set_guard(peak, centre - 3, centre + 3, 0);
-    end
+    spread    = (cfg.cp < 16) ? cfg.cp : 16;
+    set_guard(peak, sp + spread + 1, (acq.nn == 64) ? sp + acq.sym - 4 : sp + 83, 0);
     timing(n, peak, sp);
   endfunction
 
