@@ -259,27 +259,42 @@ documents tie it to sample times:
 - the signal-loss decision of data window s falls at sample time wend_s + 16, or in
   the fourth clock after an overdue window is taken.
 
-The timing search follows the Search section of the sync notes. For each of its two
-windows the model forms P, sp and ΣM, the prior P0 over the starts from L1 - 127 to
-L - 64, the repeat ``R = M(sp - N - cp)`` at N = 64 and the energy Q(sp) of the
-reduced samples of the chains enabled in the active bank. A start before sample
-time 0 has M = 0 and adds nothing to Q. The early window is decided at L1 + 65 and
-taken there when it is good and strong. Otherwise its Pe, sp, coherence, whether it
-is good and whether it passed step 2 and was clear are kept. The late decision at
-L2 + 65 then holds the late peak (second choice) or the early one (third choice) for
-the guard, or reports the failure. A held peak is compared with M of the starts
-L2 + 1 to L2 + 32, less those up to sp + 3 when the late peak is held, and the
-timing or the failure is reported at L2 + 97. Steps 3 to
-5 and the prefix skip D use P and sp of the taken window, with the last path
-searched from sp to L1.
+The timing search follows the Search and Timing result and withdrawal sections of the
+sync notes. For each of its two windows the model forms P, sp and ΣM, the prior P0
+over the starts from L1 - 127 to L - 64, the repeat R at N = 64 as the largest M of
+the three starts around sp - N - cp, and the energy Q(sp) of the reduced samples of
+the chains enabled in the active bank. A start before sample time 0 has M = 0 and
+adds nothing to Q. The early window is decided at L1 + 65 and reported there when it
+is good. Otherwise its Pe, sp, coherence and whether it passed step 2 and was clear
+are kept, and the late decision at L2 + 65 reports the late peak (second choice) or
+the early one (third choice), or the failure. Steps 3 to 5 and the prefix skip D use
+P and sp of the taken window, with the last path searched from sp to L1.
+
+After a report the model runs the guard of the taken window over M as it is
+produced:
+
+- an early take checks sp + min(cp, 16) + 1 to sp + N + cp - 4 at N = 64, and to
+  sp + 83 at larger N, against 5/4 of P;
+- a late take checks L2 + 1 to L2 + 32, less the starts up to sp + 3, and a third
+  choice the same starts without that gap, against 3/2 of P at N = 64 and 9/8 at
+  larger N.
+
+The first start s that trips withdraws the timing in clock 4·(s + 64), or in the
+clock after the report when that is later, and one clock later when the next
+search's result falls in that clock. From that clock the slot takes no window, the
+prefix correlations stop and a commit that has not been sent is dropped. ctl
+receives the withdrawal NUM_CHAINS + 31 clocks later, as it does the timing report,
+and a burst without an outcome ends there as TIMEOUT with cause NO_TIMING and
+sample index window_start + window_len - 1. Its cut is SAMPLE_CNT + 1 of that clock
+and the hold falls in the next clock. A burst that already has an outcome keeps it,
+but its windows stop all the same.
 
 The prefix correlation of training symbol t is formed at the first sample time that
 is later than U and not earlier than e_t, the last sample of its body. A correlation
-whose tail ends before the timing is known therefore waits for it, which includes
-training symbol 1 at N = 64 after the guard. The model keeps the sample time of each
-correlation and not its clock.
+whose tail ends before the timing is known therefore waits for it. The model keeps
+the sample time of each correlation and not its clock.
 
-Three points of the rule are read literally:
+Four points of the rules are read literally:
 
 - The late window is ruled out by a coherent early peak ahead of it that reaches 8/9
   of Pl, also when that early window failed step 2 or was not clear. The notes name
@@ -287,8 +302,10 @@ Three points of the rule are read literally:
   step 2 and clearness again before the early window is taken.
 - Pl in the third choice is the late window's peak whether or not that window passed
   step 2, because the notes compare the two peaks without a condition.
-- A held peak that the guard turns down gives o_tim_fail at L2 + 97 and not at the
-  start that beat it, because the notes set L to L2 + 32 whenever a peak is held.
+- A window that sync would take in the clock of a withdrawal is not taken, because
+  the withdrawal acts as a flush in its own clock.
+- A withdrawal that comes after the burst has an outcome but before its flush still
+  stops the windows that the cut would have let through.
 
 Signal loss follows the ctl section exactly. The block energies are summed from the
 fe output of the enabled chains (``q = x >>> 4``), Θ is 16 times the sum of the

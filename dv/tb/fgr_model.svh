@@ -913,6 +913,10 @@ class fgr_model;
     acq.u_tim      = n;
     acq.tim_clock  = 4 * n;
     last_result_clock = 4 * n;
+
+    // The next head is armed with the lag of a failed search, because ctl takes it up in the
+    // clock after i_tim_vld.
+    arm_from = n + (num_chains + 18 + 3) / 4;
     acq.sat_report = 4 * n + fail_lag - 1;
     acq.next_win   = 0;
     acq.last_clock = 4 * n;
