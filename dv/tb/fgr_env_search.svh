@@ -286,11 +286,9 @@
   // symbols, and its transmitter stops 40 samples into its training body. Burst B has three
   // training and three QPSK symbols and starts one sample after A's last sample, with its
   // window from 60 samples before its start for 160 samples. A must end TRUNCATED PREAMBLE and
-  // B DONE with its timing point in the prefix and its own bits. The outcome and the LLRs are
-  // judged against the sent bits.
+  // B DONE with its timing point in the prefix and its own bits.
   task test_timing_truncated_next();
     fgr_burst first, second;
-    model = null;
     cfg = new_cfg(7, 16, 1);
     cfg.backoff = 8;
     first = new_burst(cfg, fgr_pkg::MOD_QPSK, 3, 3000);
@@ -310,7 +308,7 @@
              first.start + first.cut, second.start, second.window_start,
              second.window_start + second.window_len - 1);
     search_clear();
-    run_free();
+    run_scenario();
     require(0, fgr_pkg::ST_TRUNCATED, fgr_pkg::CAUSE_PREAMBLE);
     require(1, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
     if (sb.got_q.size() > 1 && sb.got_q[1].status == fgr_pkg::ST_DONE)
