@@ -239,6 +239,11 @@ documents tie it to sample times:
   ``i_tim_fail`` and det reads ``i_arm`` for sample time n two clocks after the
   first beat of n. A tone that holds det above its thresholds triggers at exactly
   that sample time, as in ``cw_before_burst``;
+- after a timing report the next head is armed from sample time
+  U + ceil((NUM_CHAINS + 20)/4), because ctl takes it up two clocks after the clock
+  of ``i_tim_vld`` (the bank swap rule), shows WAIT in that clock and arms det in the
+  next one. A burst whose short training holds det above its thresholds then
+  triggers at exactly that sample time, as in ``timing_truncated_next``;
 - the summed corrections of a burst's last three data symbols reach cfo at the
   sample time after the last symbol's loop update, which the model places from
   the latency budget's bounds up to the eq pass, the pilot entries at their beat

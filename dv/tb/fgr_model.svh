@@ -914,9 +914,9 @@ class fgr_model;
     acq.tim_clock  = 4 * n;
     last_result_clock = 4 * n;
 
-    // The next head is armed with the lag of a failed search, because ctl takes it up in the
-    // clock after i_tim_vld.
-    arm_from = n + (num_chains + 18 + 3) / 4;
+    // ctl takes up the next head two clocks after the clock of i_tim_vld, shows WAIT there
+    // and arms det in the clock after, two clocks later than after i_tim_fail.
+    arm_from = n + (num_chains + 20 + 3) / 4;
     acq.sat_report = 4 * n + fail_lag - 1;
     acq.next_win   = 0;
     acq.last_clock = 4 * n;
