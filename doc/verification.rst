@@ -1850,6 +1850,94 @@ window's values and the highest metric among the guard's starts.
 The longest run took 66 s (``timing_early_cw``, small build, with the testbench
 build), and ``timing_early_cw_strong`` took 5 s in each build.
 
+Timing search tests
+~~~~~~~~~~~~~~~~~~~
+
+These tests live in ``dv/tb/fgr_env_search.svh``. They check what the timing search
+costs a burst: the latency when its result comes after the early window, the arming
+of the next descriptor, and a timing taken from another peak than the body of
+training symbol 0. The latency of a data symbol runs from the strobe of its last
+transmitted sample to the clock of its last LLR beat, and every data symbol of every
+DONE burst is checked. A DONE record must have its timing point in the prefix, taken
+from the record's sample index, its own bits (at most half of the LLRs zero and a
+quarter of the others of wrong sign) and an EVM below -20 dB. Where a test allows it,
+TIMEOUT with cause NO_TIMING is the other accepted outcome.
+
+=========================  =======  ================================================
+test                       builds   stimulus and checks
+=========================  =======  ================================================
+timing_rayleigh_latency    large    N = 64, cp 8, backoff 4, every chain, every tone
+                                    used but DC, N/2 and two more, four pilots, 30
+                                    bursts at 40 dB of two training and three QPSK or
+                                    16-QAM symbols, CFO within ±100 kHz, each through
+                                    a new four-tap Rayleigh draw whose tap powers fall
+                                    by 1/e every two taps; each DONE in the prefix
+                                    with every data symbol within 576 clocks
+timing_late_latency        large    same numerology, flat channel, QPSK, two runs: AGC
+                                    steps of -3 dB 8, 10 and 12 samples into the STF
+                                    (A 13 to 17 samples late), and a tone 22.5 dB below
+                                    the burst with triggers 0 to 14 samples ahead of
+                                    the STF (A 32 to 46 early, eight bursts); each DONE
+                                    in the prefix within 735 clocks, or TIMEOUT
+                                    NO_TIMING, and each run with at least one burst
+                                    off the early window
+timing_truncated_next      both     N = 128, cp 16, chain 0, backoff 8, 52 dB; A of
+                                    one training and three QPSK symbols stops 40
+                                    samples into its training body, B of three
+                                    training symbols starts one sample later with its
+                                    window from 60 samples before it for 160; A
+                                    TRUNCATED PREAMBLE, B DONE in the prefix
+timing_late_swap           large    N = 64, cp 16, backoff 6, every chain, 16-QAM at
+                                    450 codes and 45 dB, the long training of
+                                    ``full_map`` drawn from seed 8; B 300 samples after
+                                    A needs a bank swap, and TREADY stays low until 12
+                                    to 52 samples into B's STF, so det is armed 57 to
+                                    97 samples into it (six runs from reset); A DONE,
+                                    B DONE in the prefix or TIMEOUT NO_TIMING
+timing_step_late           both     N = 64, cp 16, every chain, 40 dB, the long
+                                    training of ``full_map`` drawn from seed 1, 20
+                                    QPSK bursts with an AGC step of -6 dB 26, 30 or 34
+                                    samples or of -3 dB 24 or 28 samples into the STF
+                                    (review findings R5-1 and R5-2); each DONE in the
+                                    prefix or TIMEOUT (any cause)
+=========================  =======  ================================================
+
+``timing_late_swap`` and ``timing_step_late`` judge the outcome and the LLRs against
+the sent bits only, because the model does not place the bank swap to the sample
+(``dc_mask_swap``) and the AGC steps inside the short training move det's trigger
+by the power term, which the tests are not about. The others are also checked by the
+scoreboard. Whether a late start gives a wrong peak depends on how well training
+symbol 1 correlates with the template, so those two tests fix their long training,
+with which the revision before the withdrawal gave DONE 71 and 73 samples after the
+body. Each sample by which det places A late adds four clocks to the late path, so
+``timing_late_latency`` keeps its late starts within the 17 samples of the 735-clock
+figure. At 21 samples late the same path took 740 clocks.
+
+The tests ran with seed 1 on the revised search with ctl's withdrawal (``make test
+BUILD=large|small TEST=<test>``), and all pass.
+
+=========================  ===========================================  ==================================
+test                       make test BUILD=large                        make test BUILD=small
+=========================  ===========================================  ==================================
+timing_rayleigh_latency    30 of 30 DONE at -4 or -3, 508 to 524        not run (four chains)
+                           clocks, 4.3 s
+timing_late_latency        late starts 708, 716 and 724 clocks, early   not run (four chains)
+                           starts 507 to 520 clocks, all DONE at -4,
+                           3.4 s
+timing_truncated_next      A TRUNCATED PREAMBLE, B DONE at -8, 0.5 s    as in the large build, 0.4 s
+timing_late_swap           B DONE at -6 armed 57 and 65 samples into    not run (four chains)
+                           the STF, TIMEOUT NO_TIMING from 73 on, 3.2 s
+timing_step_late           20 of 20 TIMEOUT NO_TIMING, 6.8 s            20 of 20 TIMEOUT NO_TIMING, 5.0 s
+=========================  ===========================================  ==================================
+
+On the revision before the withdrawal all five fail: 5 of the 30 Rayleigh bursts took
+676 to 744 clocks, the late starts 772 to 852, B of ``timing_truncated_next`` ended
+TIMEOUT NO_TIMING after det placed its start 74 samples late, three runs of
+``timing_late_swap`` ended DONE 73 samples after the body and two bursts of
+``timing_step_late`` DONE 71 samples after it, with EVM 0 dB. In ``timing_step_late``
+every burst now ends without timing, so the test shows no wrong timing but no
+received burst either. The walltimes are those of the simulation alone.
+
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~
 
