@@ -239,6 +239,11 @@ documents tie it to sample times:
   ``i_tim_fail`` and det reads ``i_arm`` for sample time n two clocks after the
   first beat of n. A tone that holds det above its thresholds triggers at exactly
   that sample time, as in ``cw_before_burst``;
+- after a timing report the next head is armed from sample time
+  U + ceil((NUM_CHAINS + 20)/4), because ctl takes it up two clocks after the clock
+  of ``i_tim_vld`` (the bank swap rule), shows WAIT in that clock and arms det in the
+  next one. A burst whose short training holds det above its thresholds then
+  triggers at exactly that sample time, as in ``timing_truncated_next``;
 - the summed corrections of a burst's last three data symbols reach cfo at the
   sample time after the last symbol's loop update, which the model places from
   the latency budget's bounds up to the eq pass, the pilot entries at their beat
@@ -259,27 +264,42 @@ documents tie it to sample times:
 - the signal-loss decision of data window s falls at sample time wend_s + 16, or in
   the fourth clock after an overdue window is taken.
 
-The timing search follows the Search section of the sync notes. For each of its two
-windows the model forms P, sp and ΣM, the prior P0 over the starts from L1 - 127 to
-L - 64, the repeat ``R = M(sp - N - cp)`` at N = 64 and the energy Q(sp) of the
-reduced samples of the chains enabled in the active bank. A start before sample
-time 0 has M = 0 and adds nothing to Q. The early window is decided at L1 + 65 and
-taken there when it is good and strong. Otherwise its Pe, sp, coherence, whether it
-is good and whether it passed step 2 and was clear are kept. The late decision at
-L2 + 65 then holds the late peak (second choice) or the early one (third choice) for
-the guard, or reports the failure. A held peak is compared with M of the starts
-L2 + 1 to L2 + 32, less those up to sp + 3 when the late peak is held, and the
-timing or the failure is reported at L2 + 97. Steps 3 to
-5 and the prefix skip D use P and sp of the taken window, with the last path
-searched from sp to L1.
+The timing search follows the Search and Timing result and withdrawal sections of the
+sync notes. For each of its two windows the model forms P, sp and ΣM, the prior P0
+over the starts from L1 - 127 to L - 64, the repeat R at N = 64 as the largest M of
+the three starts around sp - N - cp, and the energy Q(sp) of the reduced samples of
+the chains enabled in the active bank. A start before sample time 0 has M = 0 and
+adds nothing to Q. The early window is decided at L1 + 65 and reported there when it
+is good. Otherwise its Pe, sp, coherence and whether it passed step 2 and was clear
+are kept, and the late decision at L2 + 65 reports the late peak (second choice) or
+the early one (third choice), or the failure. Steps 3 to 5 and the prefix skip D use
+P and sp of the taken window, with the last path searched from sp to L1.
+
+After a report the model runs the guard of the taken window over M as it is
+produced:
+
+- an early take checks sp + min(cp, 16) + 1 to sp + N + cp - 4 at N = 64, and to
+  sp + 83 at larger N, against 5/4 of P;
+- a late take checks L2 + 1 to L2 + 32, less the starts up to sp + 3, and a third
+  choice the same starts without that gap, against 3/2 of P at N = 64 and 9/8 at
+  larger N.
+
+The first start s that trips withdraws the timing in clock 4·(s + 64), or in the
+clock after the report when that is later, and one clock later when the next
+search's result falls in that clock. From that clock the slot takes no window, the
+prefix correlations stop and a commit that has not been sent is dropped. ctl
+receives the withdrawal NUM_CHAINS + 31 clocks later, as it does the timing report,
+and a burst without an outcome ends there as TIMEOUT with cause NO_TIMING and
+sample index window_start + window_len - 1. Its cut is SAMPLE_CNT + 1 of that clock
+and the hold falls in the next clock. A burst that already has an outcome keeps it,
+but its windows stop all the same.
 
 The prefix correlation of training symbol t is formed at the first sample time that
 is later than U and not earlier than e_t, the last sample of its body. A correlation
-whose tail ends before the timing is known therefore waits for it, which includes
-training symbol 1 at N = 64 after the guard. The model keeps the sample time of each
-correlation and not its clock.
+whose tail ends before the timing is known therefore waits for it. The model keeps
+the sample time of each correlation and not its clock.
 
-Three points of the rule are read literally:
+Four points of the rules are read literally:
 
 - The late window is ruled out by a coherent early peak ahead of it that reaches 8/9
   of Pl, also when that early window failed step 2 or was not clear. The notes name
@@ -287,8 +307,10 @@ Three points of the rule are read literally:
   step 2 and clearness again before the early window is taken.
 - Pl in the third choice is the late window's peak whether or not that window passed
   step 2, because the notes compare the two peaks without a condition.
-- A held peak that the guard turns down gives o_tim_fail at L2 + 97 and not at the
-  start that beat it, because the notes set L to L2 + 32 whenever a peak is held.
+- A window that sync would take in the clock of a withdrawal is not taken, because
+  the withdrawal acts as a flush in its own clock.
+- A withdrawal that comes after the burst has an outcome but before its flush still
+  stops the windows that the cut would have let through.
 
 Signal loss follows the ctl section exactly. The block energies are summed from the
 fe output of the enabled chains (``q = x >>> 4``), Θ is 16 times the sum of the
@@ -2035,6 +2057,94 @@ its walk. With the full map data symbol 1 is 32 clocks faster than data symbol 0
 which is the 4·cp clocks per symbol at which the FFT works off the backlog of the
 overdue window 0. The simulations took at most 1.4 s (``abort_both_slots``) and 6 s
 (``latency_one_train``) of wall time.
+
+Timing search tests
+~~~~~~~~~~~~~~~~~~~
+
+These tests live in ``dv/tb/fgr_env_search.svh``. They check what the timing search
+costs a burst: the latency when its result comes after the early window, the arming
+of the next descriptor, and a timing taken from another peak than the body of
+training symbol 0. The latency of a data symbol runs from the strobe of its last
+transmitted sample to the clock of its last LLR beat, and every data symbol of every
+DONE burst is checked. A DONE record must have its timing point in the prefix, taken
+from the record's sample index, its own bits (at most half of the LLRs zero and a
+quarter of the others of wrong sign) and an EVM below -20 dB. Where a test allows it,
+TIMEOUT with cause NO_TIMING is the other accepted outcome.
+
+=========================  =======  ================================================
+test                       builds   stimulus and checks
+=========================  =======  ================================================
+timing_rayleigh_latency    large    N = 64, cp 8, backoff 4, every chain, every tone
+                                    used but DC, N/2 and two more, four pilots, 30
+                                    bursts at 40 dB of two training and three QPSK or
+                                    16-QAM symbols, CFO within ±100 kHz, each through
+                                    a new four-tap Rayleigh draw whose tap powers fall
+                                    by 1/e every two taps; each DONE in the prefix
+                                    with every data symbol within 576 clocks
+timing_late_latency        large    same numerology, flat channel, QPSK, two runs: AGC
+                                    steps of -3 dB 8, 10 and 12 samples into the STF
+                                    (A 13 to 17 samples late), and a tone 22.5 dB below
+                                    the burst with triggers 0 to 14 samples ahead of
+                                    the STF (A 32 to 46 early, eight bursts); each DONE
+                                    in the prefix within 735 clocks, or TIMEOUT
+                                    NO_TIMING, and each run with at least one burst
+                                    off the early window
+timing_truncated_next      both     N = 128, cp 16, chain 0, backoff 8, 52 dB; A of
+                                    one training and three QPSK symbols stops 40
+                                    samples into its training body, B of three
+                                    training symbols starts one sample later with its
+                                    window from 60 samples before it for 160; A
+                                    TRUNCATED PREAMBLE, B DONE in the prefix
+timing_late_swap           large    N = 64, cp 16, backoff 6, every chain, 16-QAM at
+                                    450 codes and 45 dB, the long training of
+                                    ``full_map`` drawn from seed 8; B 300 samples after
+                                    A needs a bank swap, and TREADY stays low until 12
+                                    to 52 samples into B's STF, so det is armed 57 to
+                                    97 samples into it (six runs from reset); A DONE,
+                                    B DONE in the prefix or TIMEOUT NO_TIMING
+timing_step_late           both     N = 64, cp 16, every chain, 40 dB, the long
+                                    training of ``full_map`` drawn from seed 1, 20
+                                    QPSK bursts with an AGC step of -6 dB 26, 30 or 34
+                                    samples or of -3 dB 24 or 28 samples into the STF
+                                    (review findings R5-1 and R5-2); each DONE in the
+                                    prefix or TIMEOUT (any cause)
+=========================  =======  ================================================
+
+``timing_late_swap`` and ``timing_step_late`` judge the outcome and the LLRs against
+the sent bits only, because the model does not place the bank swap to the sample
+(``dc_mask_swap``) and the AGC steps inside the short training move det's trigger
+by the power term, which the tests are not about. The others are also checked by the
+scoreboard. Whether a late start gives a wrong peak depends on how well training
+symbol 1 correlates with the template, so those two tests fix their long training,
+with which the revision before the withdrawal gave DONE 71 and 73 samples after the
+body. Each sample by which det places A late adds four clocks to the late path, so
+``timing_late_latency`` keeps its late starts within the 17 samples of the 735-clock
+figure. At 21 samples late the same path took 740 clocks.
+
+The tests ran with seed 1 on the revised search with ctl's withdrawal (``make test
+BUILD=large|small TEST=<test>``), and all pass.
+
+=========================  ===========================================  ==================================
+test                       make test BUILD=large                        make test BUILD=small
+=========================  ===========================================  ==================================
+timing_rayleigh_latency    30 of 30 DONE at -4 or -3, 508 to 524        not run (four chains)
+                           clocks, 4.3 s
+timing_late_latency        late starts 708, 716 and 724 clocks, early   not run (four chains)
+                           starts 507 to 520 clocks, all DONE at -4,
+                           3.4 s
+timing_truncated_next      A TRUNCATED PREAMBLE, B DONE at -8, 0.5 s    as in the large build, 0.4 s
+timing_late_swap           B DONE at -6 armed 57 and 65 samples into    not run (four chains)
+                           the STF, TIMEOUT NO_TIMING from 73 on, 3.2 s
+timing_step_late           20 of 20 TIMEOUT NO_TIMING, 6.8 s            20 of 20 TIMEOUT NO_TIMING, 5.0 s
+=========================  ===========================================  ==================================
+
+On the revision before the withdrawal all five fail: 5 of the 30 Rayleigh bursts took
+676 to 744 clocks, the late starts 772 to 852, B of ``timing_truncated_next`` ended
+TIMEOUT NO_TIMING after det placed its start 74 samples late, three runs of
+``timing_late_swap`` ended DONE 73 samples after the body and two bursts of
+``timing_step_late`` DONE 71 samples after it, with EVM 0 dB. In ``timing_step_late``
+every burst now ends without timing, so the test shows no wrong timing but no
+received burst either. The walltimes are those of the simulation alone.
 
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~

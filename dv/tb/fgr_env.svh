@@ -321,6 +321,11 @@ class fgr_env;
       "stf_gain_down":  test_stf_gain_down();
       "abort_both_slots": test_abort_both_slots();
       "latency_one_train": test_latency_one_train();
+      "timing_rayleigh_latency": test_timing_rayleigh_latency();
+      "timing_late_latency": test_timing_late_latency();
+      "timing_truncated_next": test_timing_truncated_next();
+      "timing_late_swap": test_timing_late_swap();
+      "timing_step_late": test_timing_step_late();
       default: begin
         if (test.len() > 5 && test.substr(0, 4) == "case_") test_case(test.substr(5, test.len() - 1));
         else fail("unknown test");
@@ -830,4 +835,5 @@ class fgr_env;
   `include "dv/tb/fgr_env_tail.svh"
   `include "dv/tb/fgr_env_step.svh"
   `include "dv/tb/fgr_env_lat.svh"
+  `include "dv/tb/fgr_env_search.svh"
 endclass
