@@ -119,6 +119,7 @@
         string     label, early;
         int        left_out;
         longint    late;
+        bit        good;
         if (run_index > 0) restart();
         run_index++;
         label    = $sformatf("%s_late%0d", maps[m], lates[l]);
@@ -153,13 +154,15 @@
                          lates[l]));
           continue;
         end
-        early = probe.all[0].early_good ? "good" : "not good";
+        good  = probe.all[0].early_usable && probe.all[0].early_coherent &&
+                probe.all[0].early_sp >= probe.all[0].e_body - 8;
+        early = good ? "good" : "not good";
         $display("latency_one_train: %s, %0d half samples left out, A = s0 + %0d,", label, left_out,
                  late);
         $display("latency_one_train: %s, early peak at E %0d (%s), T = body %0d", label,
                  probe.all[0].early_sp - probe.all[0].e_body, early,
                  probe.all[0].t_point - longint'(b.ltf_body()));
-        if (!probe.all[0].early_good)
+        if (!good)
           fail($sformatf("%s: the model does not take the early window, so the case does not hold",
                          label));
         run_scenario();
