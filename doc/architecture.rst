@@ -211,7 +211,7 @@ phase hold queue of training tones, 2-port      est     128 × 86         128 ×
 W and LLR scale per (pair, chain), 2-port       eq      1028 × 128 and   65 × 128 and
                                                         257 × 32         65 × 32
 estimate beats waiting for the solve, 2-port    eq      1024 × 141       128 × 141
-LMS delay of W words and observations, 2-port   eq      128 × 219        128 × 215
+LMS delay of W words and observations, 2-port   eq      1028 × 219       128 × 215
 output queue ahead of the rotation, 2-port      eq      1024 × 63        256 × 63
 tone map, both banks, 2-port                    ctl     256 × 24         64 × 24
 pair schedule, both banks, 2-port               ctl     514 × 28         130 × 28
@@ -243,8 +243,8 @@ clocks per beat in the large build and four in the small build, so it trails the
 stream and a beat buffer in eq holds the difference. The first data symbol does
 not wait for the whole solve. It may enter the eq pass once est's last beat is
 in, and its walk waits at an entry only while that entry's W is not yet
-written. At N = 64, cp = 8, four chains and a full tone map the walk waits for
-the solve's last entries, and that symbol's latency is 550 clocks against 576
+written. At N = 64, cp = 8, four chains and a full tone map the solve keeps ahead
+of the walk, and that symbol's latency is 527 clocks against 576
 (``make test BUILD=large TEST=latency``). At N = 512 the solve of 1,028 beats takes about one symbol
 period and ends well before the walk reaches its last entries.
 

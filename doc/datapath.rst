@@ -79,14 +79,19 @@ search reads (fine timing, Search). The FFT then starts the training symbols lat
 backlog off at 4·cp clocks per symbol with four chains. A burst whose correlation
 peak lies at E - 8 or later takes the early window, L = E + 15 + min(cp, 16), and
 the first data symbol at N = 64, cp = 8 with four chains and a full map then takes
-525 clocks (make test BUILD=large TEST=latency). A burst whose early window is turned
-down, by a CW ahead of the burst or by a start that det places late, gets its timing
-24 sample times later, also when the early window is taken in the end. That adds 96
-clocks there and misses the target.
+527 clocks (make test BUILD=large TEST=latency). A burst whose early window is not
+good, by a CW ahead of the burst or by a start that det places late, gets its
+timing at the late window's decision, 24 sample times later. That adds 96 clocks
+there and misses the target.
+
+With one training symbol data symbol 0 comes one symbol period after window 0, so
+the backlog has one symbol's 4·cp clocks to shrink, and every sample by which the
+body's peak lies before the end of the early window adds 4 clocks to data symbol 0.
+At N = 64, cp = 8 with four chains, with det's start 3 and 8 samples after the
+STF's first sample, data symbol 0 takes 588 and 608 clocks on the default map and
+615 and 635 on a full map against 576 (make test BUILD=large
+TEST=latency_one_train, listed in the known issues).
 
 The first data symbol of a burst can also wait in its walk for the last entries
-of the solve, which the table leaves out. At N = 64 with four chains a trace
-gave 7 clocks before the solve's four registers after the beat buffer were added,
-and they lengthen it by four. The registers after the Gram sums, the weight shift
-and the combiner's bit length add three more. The measured total is given with
-the equalizer's solve timing.
+of the solve, which the table leaves out. In the equalizer's solve timing the
+solve keeps ahead of the walk.

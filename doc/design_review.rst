@@ -268,12 +268,13 @@ reviewed in the same way, from the requirements and the documents alone.
        every updating symbol misses 576 clocks (649 with a pilot in every pair).
      - high
      - The single walk is the normal mode, with an output queue ahead of the
-       rotation that holds every output of the pilot entries of any map. A
-       symbol that updates W with more than 24, 32 or 48 pilot entries (four,
-       three, two or one chains) still walks them twice, because the LMS delay
-       memory would fill. Not fixed: listed in the known issues.
-     - ``latency_sweep`` (pilot-heavy maps); ``eq`` unit test (31 pilot
-       entries with and without the update)
+       rotation that holds every output of the pilot entries of any map. The
+       LMS delay memory and update queue hold every entry of the largest map,
+       so no symbol walks its pilot entries twice, and the pilots of an
+       updating symbol are rotated after its last data tone.
+     - ``latency_sweep`` (pilot-heavy maps); ``latency_pilots_half`` (a pilot
+       in every pair at N = 128 to 512); ``eq`` unit test (31 pilot entries
+       with and without the update)
    * - R2-2
      - The tone map in RAM has no reset, so a TMAP read in the first clock after
        reset returns the old word (X after power-up), and a burst posted before
@@ -556,8 +557,8 @@ Review of the detector's offset blocker and power term and the timing guard
 det's offset blocker and its power term W, and sync's strong test, order of
 choices and guard after the late window, were reviewed from the documents and the
 RTL by a reviewer who had no part in them. Each case was run in a copy of the
-design with the test's step position, size and numerology made plusargs. None of
-the findings is fixed yet, and none is a test of the lists.
+design with the test's step position, size and numerology made plusargs. R5-2 to
+R5-4 are fixed and R5-1 in part, and the table names the tests that cover them.
 
 .. list-table::
    :header-rows: 1
@@ -578,9 +579,14 @@ the findings is fixed yet, and none is a test of the lists.
        at N = 128 TIMEOUT with NO_TIMING. With 128·S in place of 64·W the same
        input qualifies on the first trigger and is received at -33 dB.
      - high
-     - Fixed. W is 2·S when a beat of an enabled chain is blanked in t - 15 to
-       t + 48. With blanking of 16 or more no lag-16 product spans the step.
-     - ``det`` unit test (gain step 26 to 34 samples into the STF, both builds)
+     - Fixed in part. W is 2·S when a beat of an enabled chain is blanked in
+       t - 15 to t + 48. With blanking of 16 or more no lag-16 product spans the
+       step. In the large build's top-level case at N = 128 with four chains the
+       first stretch of a step at 26 samples is still rejected, now by the lag-8
+       term, and the burst ends TIMEOUT with NO_TIMING (listed in the known
+       issues).
+     - ``det`` unit test (gain step 26 to 34 samples into the STF, both builds);
+       ``stf_gain_down`` (both builds, fails in the large build)
    * - R5-2
      - As R5-1 but a step of 3 dB at 24 or 28 samples into the STF, with or
        without W. A lands 49 samples late and the body lies at E - 38, ahead of
@@ -592,7 +598,8 @@ the findings is fixed yet, and none is a test of the lists.
      - high
      - Fixed. At N = 64 the repeat term is the largest M over sp - N - cp - 1 to
        sp - N - cp + 1, so the body's own peak turns training symbol 1 down.
-     - ``sync`` unit test (``repeat_offset``), both builds
+     - ``sync`` unit test (``repeat_offset``), both builds; ``timing_step_late``
+       and ``timing_late_swap``
    * - R5-3
      - det's section gave the top-level runs against a model that still followed
        128·S without the blocker, with four tests marked as differing.
