@@ -1227,7 +1227,7 @@ test              stimulus and checks                                         co
 ================  ==========================================================  ===============================
 latency_sweep     every N of the build at cp = 8 and N/4, chain mask 1 and    ``MEASURE latency_<point>``,
                   every chain, full tone map, reset LMS settings, 3 QPSK      every data symbol, FFT overrun
-                  data symbols (``+sweep_syms``); then 16 data symbols        at cp = 8, pilot passes
+                  data symbols (``+sweep_syms``); then 16 data symbols        at cp = 8, pilot-heavy maps
                   (``+long_syms``) at N = 2^FFT_LOG2_MAX, cp = 8 on every
                   chain; then, at N = 64, cp = 8 on every chain, the
                   pattern of ``pilots_many`` (12 pilot entries) and a pilot
@@ -3138,7 +3138,9 @@ Unreached lines
 ~~~~~~~~~~~~~~~
 
 These lines of the small build are reached by no test and are not excluded.
-Line numbers are those of this revision.
+Line numbers are those of the revision before the latest det, sync, ctl and eq
+changes and were not brought up to date, so ``coverage.txt`` of the run gives the
+current ones.
 
 =====  ====================================  ===============================================
 unit   lines                                 what it is, and why no test reaches it
@@ -3152,10 +3154,6 @@ ctl    ``fgr_ctl_slot.sv`` 399-400           window count of a cut burst whose d
 ctl    ``fgr_ctl_tables.sv`` 586-591         last schedule entry of a map whose highest pair
                                              holds a pilot and no data, or only pilots. The
                                              tone maps of the tests end in a data pair.
-eq     ``fgr_eq.sv`` 325-326, 713-716        pilot pass at the end of a walk. Taken only when
-                                             the LMS delay memory fills before the pilot phase
-                                             returns (more than 24 pilot entries, seen in the
-                                             large build only).
 eq     ``fgr_eq.sv`` 693-694                 a symbol dropped while the symbol sequencer waits
                                              for its go. Not traced.
 eq     ``fgr_eq_comb.sv`` 530-533            clamp of the combiner's shift to 0 or 63. The
@@ -3192,8 +3190,7 @@ eq     ``fgr_eq_apply.sv`` 533-536           the four-lane row sum, which only t
 
 The large build leaves the same lines unreached, with these differences:
 
-- it reaches ``fgr_eq.sv`` 325-326 and 699-702 (the pilot pass),
-  ``fgr_est_smooth.sv`` 125-126 and ``fgr_fft.sv`` 652-653;
+- it reaches ``fgr_est_smooth.sv`` 125-126 and ``fgr_fft.sv`` 652-653;
 - it leaves ``fgr_eq_solve.sv`` 211-214 unreached, the BEAT_CLOCKS = 1 arm that
   is the only one this build runs. Verilator counts no hit on this constant arm,
   which we did not trace further;
@@ -3227,7 +3224,7 @@ A test named ``case_<name>`` plays ``dv/tests/cases/<name>.case``: numerology,
 chain mask, tone kinds and a list of bursts (modulation, symbols, training, CFO,
 SNR and channel), one line each. The environment predicts the records with the
 model, and every burst must end DONE. The cases aim at bins of the table above
-and at the pilot-heavy maps that the walk's pilot pass needs.
+and at pilot-heavy maps.
 
 =====================  =====  ==========================================================
 case                   lists  scene

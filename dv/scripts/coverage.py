@@ -54,8 +54,8 @@ LINE_EXCLUSIONS = [
         (72, 'return values;'),
     ], CONSTANT),
     (BOTH, "rtl/eq/fgr_eq_pkg.sv", [
-        (105, 'function automatic phasor_table_t phasor_table();', 109, '+ 0.5)));'),
-        (111, 'return table_out;'),
+        (104, 'function automatic phasor_table_t phasor_table();', 108, '+ 0.5)));'),
+        (110, 'return table_out;'),
     ], CONSTANT),
     (BOTH, "rtl/lib/fgr_cordic.sv", [
         (38, 'function automatic table_t atan_table();', 43, '(2.0 ** ZW) + 0.5))));'),
@@ -94,7 +94,7 @@ LINE_EXCLUSIONS = [
         (28, 'MOD_BPSK, MOD_QPSK: return 1;', 32, 'default:            return 4;'),
     ], RETURN),
     (BOTH, "rtl/det/fgr_det.sv", [
-        (195, "if (rounded > (SAMPLE_W + 1)'(Q_MAX)) return Q_MAX;", 196, "if (rounded < -(SAMPLE_W + 1)'(Q_MAX)) return -Q_MAX;"),
+        (202, "if (rounded > (SAMPLE_W + 1)'(Q_MAX)) return Q_MAX;", 203, "if (rounded < -(SAMPLE_W + 1)'(Q_MAX)) return -Q_MAX;"),
     ], RETURN),
     (BOTH, "rtl/eq/fgr_eq_apply.sv", [
         (62, 'if (shifted > 32767) begin', 65, "return -16'sd32768;"),
@@ -111,27 +111,27 @@ LINE_EXCLUSIONS = [
         (637, "if (d[i] <= 0 && int'(bitlen_r(r[i])) > 15 + int'(d[i])) begin", 638, "return 1'b0;"),
     ], RETURN),
     (BOTH, "rtl/eq/fgr_eq_err.sv", [
-        (76, "if (rounded > DIFF_W'(127)) begin", 79, "return -8'sd128;"),
+        (79, "if (rounded > DIFF_W'(127)) begin", 82, "return -8'sd128;"),
     ], RETURN),
     (BOTH, "rtl/eq/fgr_eq_inv.sv", [
         (72, 'if (value > 32767) begin', 75, "return -16'sd32767;"),
     ], RETURN),
     (BOTH, "rtl/eq/fgr_eq_lms.sv", [
-        (470, "if (value > 40'sd131071) begin", 473, "return -18'sd131072;"),
-        (483, 'if (t > 0) begin'),
-        (485, "return sat_step((wide + (40'sd1 <<< (right - 5'd1))) >>> right);"),
-        (488, "if (left >= 6'd20) begin", 489, "return (value == '0) ? '0 : (value < 0) ? -18'sd131072 : 18'sd131071;"),
-        (498, "if (leak == '0) begin", 499, "return '0;"),
-        (510, "if (value > (STEP_W + 2)'(W_BOUND)) begin", 513, "return COEF_W'(-W_BOUND);"),
+        (577, "if (value > 40'sd131071) begin", 580, "return -18'sd131072;"),
+        (590, 'if (t > 0) begin'),
+        (592, "return sat_step((wide + (40'sd1 <<< (right - 5'd1))) >>> right);"),
+        (595, "if (left >= 6'd20) begin", 596, "return (value == '0) ? '0 : (value < 0) ? -18'sd131072 : 18'sd131071;"),
+        (605, "if (leak == '0) begin", 606, "return '0;"),
+        (617, "if (value > (STEP_W + 2)'(W_BOUND)) begin", 620, "return COEF_W'(-W_BOUND);"),
     ], RETURN),
     (BOTH, "rtl/eq/fgr_eq_out.sv", [
-        (380, 'if (value > 32767) begin', 383, "return -16'sd32768;"),
+        (427, 'if (value > 32767) begin', 430, "return -16'sd32768;"),
     ], RETURN),
     (BOTH, "rtl/eq/fgr_eq_pkg.sv", [
-        (43, "6'd0: return 9'sd0;", 74, "default: return 9'sd128;"),
-        (86, "2'd0: return '{cos: far, sin: near};", 89, "default: return '{cos: near, sin: -far};"),
-        (126, "2'd0: return '{cos: far, sin: near};", 129, "default: return '{cos: near, sin: -far};"),
-        (140, "if (value > 25'sd32767) begin", 143, "return -16'sd32768;"),
+        (42, "6'd0: return 9'sd0;", 73, "default: return 9'sd128;"),
+        (85, "2'd0: return '{cos: far, sin: near};", 88, "default: return '{cos: near, sin: -far};"),
+        (125, "2'd0: return '{cos: far, sin: near};", 128, "default: return '{cos: near, sin: -far};"),
+        (139, "if (value > 25'sd32767) begin", 142, "return -16'sd32768;"),
     ], RETURN),
     (BOTH, "rtl/eq/fgr_eq_solve.sv", [
         (238, '0:', 239, 'return'),
@@ -144,8 +144,8 @@ LINE_EXCLUSIONS = [
         (280, 'x3: a11.re,', 287, 'y0: a22.re'),
     ], RETURN),
     (BOTH, "rtl/est/fgr_est_div.sv", [
-        (66, 'if (value > 32767) begin', 69, "return -16'sd32767;"),
-        (76, "if (value < 18'sd1) begin", 79, "return 16'd65535;"),
+        (67, 'if (value > 32767) begin', 70, "return -16'sd32767;"),
+        (77, "if (value < 18'sd1) begin", 80, "return 16'd65535;"),
     ], RETURN),
     (BOTH, "rtl/est/fgr_est_moment.sv", [
         (272, 'if (biased > 32767) begin', 275, "return -16'sd32768;"),
@@ -156,7 +156,7 @@ LINE_EXCLUSIONS = [
         (85, 'if (biased > 32767) begin', 88, "return -16'sd32768;"),
     ], RETURN),
     (BOTH, "rtl/est/fgr_est_smooth.sv", [
-        (251, 'if (value > 32767) begin', 254, "return -16'sd32767;"),
+        (253, 'if (value > 32767) begin', 256, "return -16'sd32767;"),
     ], RETURN),
     (BOTH, "rtl/est/fgr_est_weight.sv", [
         (224, "3'd2: return value << 1;", 227, 'default: return value;'),
@@ -174,16 +174,16 @@ LINE_EXCLUSIONS = [
 
     # default arms
     (BOTH, "rtl/ctl/fgr_ctl_seq.sv", [
-        (353, 'default: front_r <= F_IDLE;'),
+        (362, 'default: front_r <= F_IDLE;'),
     ], DEFAULT),
     (BOTH, "rtl/det/fgr_det.sv", [
-        (957, 'default: state_r <= SEARCH;'),
+        (1013, 'default: state_r <= SEARCH;'),
     ], DEFAULT),
     (BOTH, "rtl/est/fgr_est.sv", [
-        (664, 'default: state_r <= ST_IDLE;'),
+        (666, 'default: state_r <= ST_IDLE;'),
     ], DEFAULT),
     (BOTH, "rtl/sync/fgr_sync_xcorr.sv", [
-        (921, 'default: begin'),
+        (1009, 'default: begin'),
     ], DEFAULT),
 
     # one chain
@@ -193,9 +193,6 @@ LINE_EXCLUSIONS = [
     (("small",), "rtl/eq/fgr_eq.sv", [
         (102, "assign entry_clocks = (BEAT_CLOCKS == 1 && chain_count < 2) ? (CHAIN_W + 3)'(2) :"),
     ], BEAT),
-    (("small",), "rtl/eq/fgr_eq.sv", [
-        (353, "3'd4: pilot_limit = PILOT_READS_ONE_WALK / 4;", 354, "3'd3: pilot_limit = PILOT_READS_ONE_WALK / 3;"),
-    ], CHAINS),
     (("small",), "rtl/eq/fgr_eq_comb.sv", [
         (107, "if (mask[c] && c > 32'(after)) begin", 108, "found = CHAIN_W'(c);"),
         (598, 'dly_r[i] <= dly_r[i-1];'),
@@ -204,8 +201,8 @@ LINE_EXCLUSIONS = [
         (211, 'if (BEAT_CLOCKS == 1) begin', 214, 's0       = fifo_in;'),
     ], BEAT),
     (("small",), "rtl/est/fgr_est.sv", [
-        (644, 'end else begin', 645, 'chain_r <= next_chain;'),
-        (660, 'end else begin', 661, 'chain_r <= next_chain;'),
+        (646, 'end else begin', 647, 'chain_r <= next_chain;'),
+        (662, 'end else begin', 663, 'chain_r <= next_chain;'),
     ], CHAINS),
     (("small",), "rtl/fe/fgr_fe_align.sv", [
         (168, 'end else begin', 170, "beat_r <= issue_chain + 1'b1;"),

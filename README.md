@@ -194,32 +194,38 @@ Each line is a failing test, a missed target, a feature not built or a weakness
 found by a test or by reasoning. The failing tests are also listed in
 `dv/tests/known_failures.txt`.
 
-- A burst whose timing comes after the late search window (a CW before the burst,
-  a start placed late or far early, or a faded body below 3/4 of the energy Q at
-  6 dB) gets window 0 after the late window and the guard's 32 starts, 56 sample
-  times later. At N = 64, cp = 8 with four chains that adds 224 clocks, and
-  `latency_gain_step` (large build) fails at 799 to 863 clocks against 576 (review
-  finding R3-3). In the large build's sync bench 16 of 120 four-tap cases at high
-  SNR take that path.
-- The timing search takes a peak only when it can be the body of training symbol
-  0, and otherwise ends without timing. A peak taken after the late window is held
-  against the 32 starts after it, which covers a start placed up to
-  71 + min(cp, 16) samples early. A wrong peak can still be taken when a partial
-  overlap in the early window reaches 3/4 of Q (0.71 seen), when a partial overlap
-  above a faded body's own peak lies in both windows (the burst 26 samples early in
-  the long run), or when a body beyond the late window reaches less than 9/8 of the
-  held peak (3/2 at N = 64). The 9/8 margin rests on 97 late-path bursts at N = 128,
-  one chain and 6 dB, and `timing_early_cw_strong` passes with its body at 1.24 of
-  the held peak. At N = 64 the guard's 3/2 margin against training symbol 1 of a
-  start placed late compares with 1.47 seen at 6 dB, and no top-level test has the
-  guard turn a peak down at N = 64. A body whose first path lies at the late
-  window's end with its main path four or more starts later ends without timing. A
-  start more than 112 - min(cp, 16) samples late at N of 128 or more is not guarded
-  against a later training symbol. The prior test can cost a burst its timing after a gain
-  drop of more than about 7 dB or a saturated run inside the prior starts, and at
-  6 dB the short training reached 1.08 of a faded body's peak against the 1.25
-  allowed. At N = 64 training symbol 1 reached 0.9 of the body's peak against the
-  8/9 rule. The long run keeps one burst with its timing 26 samples early.
+- A burst whose early window is not good (a CW before the burst, or a start placed
+  late or far early) gets its timing at the late window's decision, 24 sample
+  times after the early one. At N = 64, cp = 8 with four chains that adds 96
+  clocks, and `latency_gain_step` (large build) fails at 671 to 735 clocks against
+  576 (review finding R3-3). Each sample by which det places the start later adds
+  4 clocks there.
+- With one training symbol, data symbol 0 misses the latency target at N = 64,
+  cp = 8 with four chains when det places the start at or after the STF's first
+  sample: 588 and 608 clocks with the start 3 and 8 samples late on the default
+  map, 615 and 635 on a full map, against 576 (`latency_one_train`, large build).
+  Window 0 is overdue until the timing report, and the FFT has only one symbol's
+  4·cp clocks to work the backlog off before data symbol 0. Its walk does not
+  wait for the solve (doc/datapath/eq.rst, Solve timing). Taking window 0
+  earlier is not built.
+- The timing search reports its timing point at the window decision and then
+  checks guard starts after it, withdrawing the timing (TIMEOUT with NO_TIMING)
+  when one of them exceeds the taken peak by the guard's margin (3/2, or 9/8 after
+  the late window at N of 128 or more). A far-early partial overlap above about
+  2/3 of Q at high SNR can stay below the early guard's 3/2 (a body over overlap
+  ratio of about 1.41 at 37 dB, 1.64 to 2.22 in the far_start cases), and at
+  N = 64 a body behind an overlap at b - cp - 64 lies among the starts that the
+  early guard leaves out (this needs a start at least 64 samples early). At 6 dB a
+  true body's early guard starts reached 1.20 of its peak, so a good burst can
+  rarely be withdrawn. A partial overlap above a faded body's own peak in both
+  windows is still taken (the burst 26 samples early in the small build's long
+  detection run). With one training symbol at N = 64 a withdrawal can come after
+  data symbol 0's window, which is then delivered before the TIMEOUT record. A
+  start more than 112 - min(cp, 16) samples late at N of 128 or more is not
+  guarded against a later training symbol, and the prior test can cost a burst its
+  timing after a gain drop of more than about 7 dB or a saturated run inside the
+  prior starts. The one-clock deferral of a withdrawal that meets the next search's
+  result is not reached by any test.
 - `first_burst_cfo` (both builds) fails: the first burst after reset at 200 kHz
   reaches 24 to 28 dB of image rejection against 45 dB. The blind corrector
   starts from w = 0, and its stated convergence time is 2^17 signal samples. The
@@ -276,17 +282,16 @@ found by a test or by reasoning. The failing tests are also listed in
   phase of a map without pilots is only as good as the fine CFO estimate, whose
   error the design and the reference share, and `no_pilot_phase` passes at
   0.58 dB worst.
-- `cw_pair` (both builds) fails: two tones of similar power, one at an odd and
-  one at an even multiple of 1.25 MHz, qualify in every window. The pair is
-  periodic at lag 16 and its lag-8 sums cancel, so it differs from an STF only in
-  its spectrum, which det does not look at. The 4-million-sample run of steady,
-  stepping and hopping tones (`false_tones`) gives no false detection in either
-  build, and one in each build with an earlier form of det's offset removal. det's offset
-  blocker leaves a noise-free coarse CFO error of up to 0.73 kHz at ±625 kHz and
-  about 0.2 kHz at ±200 kHz from its transient at the STF start, against 0.05 and
-  0.16 kHz without it (`make test TEST=det`). A constant that steps in with a tone
-  of under about a third of its amplitude can still qualify one stretch while the
-  blocker settles (a floating-point calculation, not a make target).
+- det's lag-4 test has thin margins on both sides: a tone pair at an odd and an
+  even multiple of 1.25 MHz keeps at least 0.68 of |R| at lag 4 against the limit
+  of 5/8, and the short training through a one-chain four-tap channel reached
+  0.60. A CW whose power is spread equally over the four classes of its tone
+  index modulo 4 passes both the lag-4 and lag-8 tests. With one chain a burst can
+  still trigger det by chance in its last 15 samples (5 to 8 % of bursts in a
+  floating-point check), and with `blank_len` below 16 W keeps no excess term
+  against a CW that steps down under blanking. The offset blocker's time constant
+  of 8 samples leaves a coarse CFO error from its transient at the STF start
+  (`make test TEST=det` gives the figures).
 - EVM at larger N misses the target: the worst frame is 0.93 dB behind the
   floating-point receiver at N = 128 (four chains, 0.82 dB in the small build),
   2.48 dB at N = 256 (6 of 45 frames over 1.0 dB), 5.02 dB at N = 512 with four
@@ -296,14 +301,13 @@ found by a test or by reasoning. The failing tests are also listed in
   with one chain at N = 512 come from the revision before det's offset blocker
   and the timing guard. At N = 256 with four chains and N = 512 with one, `evm_float` also
   differs from the model (the corrector w a few LSB off, 187 and 3,142 mismatches).
-- A gain step inside the short training can cost a burst its timing or give it a
-  wrong one (review findings R5-1 and R5-2, `doc/design_review.rst`). A step of
-  6 dB down 26 to 34 samples into the STF makes det's power term reject the first
-  stretch, so det places the start 49 samples late, and at N = 64, cp = 16 the
-  burst ends DONE with its timing one training symbol late (EVM 0 dB). A step of
-  3 dB at 24 to 28 samples does the same with or without the power term, because
-  the repeat test reads the start one before the body's own peak. Both were found
-  in probe copies of `latency_gain_step` and are not tests of the lists.
+- A 6 dB AGC step down 26 samples into the short training still costs the burst
+  its first trigger in the large build (`stf_gain_down`, N = 128, four chains):
+  the power term no longer rejects the stretch, but the lag-8 term does, det
+  places the start 38 samples late and the burst ends TIMEOUT with NO_TIMING
+  (review finding R5-1, fixed in part). With the step at 34 samples the burst is
+  received, but its record CFO and est ratio differ from the model with chains 2
+  and 3 enabled, which was not located.
 - The DC window after a gain step is taken only by a chain less than 2^dc_shift
   tracker updates past the step. A hold that starts one to four time constants
   after a step restores a partly followed estimate (up to about 60% of the change
@@ -408,12 +412,17 @@ found by a test or by reasoning. The failing tests are also listed in
   12 dB fall the LLRs are 12 dB overconfident (their signs are right). Entry
   halving only lowers an entry's exponent, so a channel that rises again leaves W
   with fewer bits, and about 40% of entries are halved at their first update.
-  With one training symbol at N = 64 and four chains, data symbol 0 is
-  transformed behind the overdue window 0 and takes 4 clocks more for every
-  sample that det places the start later, so a start a few samples late misses
-  576 clocks. Its walk does not wait for the solve, which ends about 41 clocks
-  before the walk needs its last entry (doc/datapath/eq.rst, Solve timing), so
-  the clocks are lost in sync and fft, and no mend is built there.
+- A map with a pilot on every entry (DC and N/2 included) gives data symbol 0 of
+  a symbol that does not update W exactly 576 of 576 clocks at N = 64, cp = 8
+  with four chains, because its data tones wait for the phase (a probe copy of
+  the testbench, not a test of the lists). N = 128 to 512 keep 55 to 256 clocks.
+- ctl hands a finished record over to its queue entry and frees the slot only
+  when the burst ended other than DONE and none of its LLR beats is left in the
+  buffer. A DONE record that waits for its whole-burst noise, or any record behind
+  a stalled stream, keeps its slot, so an abort with both slots busy can then
+  still keep the next head out of search for more than 64 sample times. The
+  proofs of `make formal` do not cover the hand-over, which only simulation
+  assertions check.
 - The carrier loop is stable only for loop_kp of 2 or more and loop_ki of 5 or
   more. At ±40 ppm and N = 512 the first 20 data symbols are about 14 dB worse than
   the last 20, while the drift filter settles from zero.
