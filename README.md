@@ -98,18 +98,23 @@ Each figure names the make target that measured it (seed 1 unless given).
 | same, small build, one chain | 307 clocks | 576 | `make test BUILD=small TEST=latency` |
 | same, every data symbol at every N, cp 8 and N/4, one and four chains, full map | 3,647 of 4,160 clocks at N 512 and 527 of 576 at N 64 (large), 567 of 1,088 at N 128 (small); with 24 to 31 pilot pairs at N 64 and four chains 549 to 570 of 576 | 8(N + cp) | `make test TEST=latency_sweep` |
 | same with a pilot in every tone pair, four chains, cp 8, data symbols 0 to 3 | 1,015 of 1,088 (N 128), 1,971 of 2,112 (N 256), 3,886 of 4,160 (N 512) | 8(N + cp) | `make test BUILD=large TEST=latency_pilots_half` |
+| same, 30 bursts through a new four-tap Rayleigh channel each, N 64, cp 8, four chains, 40 dB | 508 to 524 clocks, every burst timed from the early window | 576 | `make test BUILD=large TEST=timing_rayleigh_latency` |
+| same, bursts whose start det places up to 17 samples late, timed from the late window | 708 to 724 clocks (fails the target, below the 735 of the earlier late path) | 576 | `make test BUILD=large TEST=timing_late_latency` |
+| same, one training symbol, det's start 3 and 8 samples late | 588 and 608 clocks (default map), 615 and 635 (full map), fails | 576 | `make test BUILD=large TEST=latency_one_train` |
+| abort with one slot in data and the other in acquisition to the next head armed | 17 sample times (both builds, also with the stream stalled) | 64 | `make test TEST=abort_both_slots` |
 | FFT SQNR, full-scale tones, N 64 to 512, worst | 70.6 dB | 70 dB | `make test BUILD=large TEST=fft` |
 | detection at 6 dB through the whole receiver, four-tap Rayleigh, CFO and imbalance, 2,000 bursts | 1,983 (small), 1,998 (large) | 99% | `make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"` |
 | timing point inside the prefix, bursts found in that run | 1,982 of 1,983 (small, the other 26 samples early, fails), 1,998 of 1,998 (large) | every burst | same |
 | false detections in 4 million samples of noise, CW and clipped input, whole receiver | 0 (both builds) | at most 1 | `make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
 | false detections on a CW that changes frequency and level every 1,000 samples, 200,000 samples | 0 (both builds) | at most 1 in 4 million | `make test TEST=cw_hopping` |
 | same on 4 million samples of steady, stepping and hopping tones, tones with DC and noise | 0 (both builds) | at most 1 | `make test TEST=false_tones PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
-| same on two tones at an odd and an even multiple of 1.25 MHz, 100,000 samples | 50 windows of 50 (both builds, fails) | at most 1 in 4 million | `make test TEST=cw_pair` |
+| same on two tones at an odd and an even multiple of 1.25 MHz, 100,000 samples | 0 (both builds) | at most 1 in 4 million | `make test TEST=cw_pair` |
+| our burst 24 to 256 samples after another station's burst, and two of our bursts 20 to 48 samples apart | every burst found (both builds) | every burst | `make test TEST=after_foreign_near`, `make test TEST=back_to_back_near` |
 | abort, flush, watchdog or signal loss to search, largest | 2 samples | 64 | `make test TEST=abort_to_search` |
 | EVM behind the floating-point receiver, data-aided, worst frame of the list run | 0.00 dB (large), 0.18 dB (small) | 1.0 dB | `make test TEST=evm_float` |
 | same at N 128, 256 and 512, 45 frames each | 0.93 dB (N 128), 2.48 dB (N 256, fails), 5.02 dB with four chains and 3.22 dB with one (N 512, fails); N 128 and 256 and one chain at N 512 on the revision before det's offset blocker and the timing guard | 1.0 dB | `make test BUILD=large TEST=evm_float PLUSARGS="+fft_log2=9 +sweep=1 +max_cycles=40000000"` |
 | same on a map without pilots, 16 frames, decision-directed | 0.58 dB (both builds) | 1.0 dB | `make test TEST=no_pilot_phase` |
-| same at N 512, QPSK, 8 frames | 3.45 dB (4 of 8 frames fail) | 1.0 dB | `make test BUILD=large TEST=no_pilot_512` |
+| same at N 512, QPSK, 8 frames | 3.78 dB (4 of 8 frames fail) | 1.0 dB | `make test BUILD=large TEST=no_pilot_512` |
 | same over the grid of 16-, 64- and 256-QAM, 15, 25 and 35 dB, CFO 0, ±100 and ±200 kHz, 45 frames per run | up to 1.70 dB (mask 1), 3.90 dB (mask 3), 0.26 dB (mask 7) and 0.35 dB (mask 15) in the large build, 1.70 dB (small), data-aided; 3 of 225 frames fail | 1.0 dB | `make test TEST=evm_float PLUSARGS="+sweep=1 +chain_mask=M"` |
 | EVM at 35 dB and 149 to 190 kHz, DC estimate held in the burst | -38.2 to -38.6 dB (large), -31.8 to -32.1 dB (small) | | `make test TEST=dc_hold_evm` |
 | whole-burst noise over training noise, mean of 40 (burst, chain) pairs | -0.04 dB (large), 0.42 dB (small) | -0.5 to 0.8 dB | `make test TEST=dc_hold_noise` |
@@ -123,20 +128,24 @@ Each figure names the make target that measured it (seed 1 unless given).
 | same with LMS off, last 20 symbols | -24.14 dB (large), -13.05 dB (small) | worse | same |
 | carrier step of 2 kHz after training, EVM of the last 20 of 100 symbols | -35.65 dB against -35.36 dB without the step (large), -29.54 against -29.40 dB (small) | within 1 dB | `make test TEST=cfo_step` |
 | ±40 ppm sampling offset at N 512, slips and EVM last 20 against first 20 | 2 slips each way, -34.26 and -34.09 dB against -20.51 and -20.62 dB | within 1 dB | `make test BUILD=large TEST=clock_ppm` |
-| multiplier bit-products, whole design, on the revision before this round's changes | 37,668 (large), 23,449 (small) | 28,000 (large), 14,000 (small) | Yosys count, `doc/implementation.rst` |
+| multiplier bit-products, whole design, on an earlier revision | 37,668 (large), 23,449 (small) | 28,000 (large), 14,000 (small) | Yosys count, `doc/implementation.rst` |
 | flop bits, whole design, same revision | 52,866 (large), 39,705 (small) | 40,000 (large), 22,000 (small) | same |
-| cells, whole design | 760,367 (small), 970,359 (large) | 400,000 (large), 250,000 (small) | `make synth BUILD=large`, `make synth BUILD=small` |
-| worst setup slack, slow corner, ideal wires, register and SRAM macro to register | -0.536 ns (small, sync's shared tap select through a chain of buffers; fails), -0.634 ns (large, chain mask into eq's combiner; fails) | 0 | same |
-| line coverage over the small build's unit and top-level tests, with the stated exclusions | 98.6 %, every unit 96.2 % or more; branches 97.1 %, every unit 95.4 % or more | 90 % per unit | `make cover BUILD=small COVER_TYPES=line` |
+| cells, whole design | 789,034 (small), 990,848 (large) | 400,000 (large), 250,000 (small) | `make synth BUILD=large`, `make synth BUILD=small` |
+| worst setup slack, slow corner, ideal wires, register and SRAM macro to register | +0.547 ns (small), -0.027 ns (large, chain mask into eq's combiner; fails) | 0 | same |
+| line coverage over the small build's unit and top-level tests, with the stated exclusions | 98.6 %, every unit 96.2 % or more; branches 97.2 %, every unit 95.5 % or more | 90 % per unit | `make cover BUILD=small COVER_TYPES=line` |
 | covergroup bins hit, small build | 80 of 86 (50 excluded), the five corner cases 7 of 7 | every bin | same |
 | sequencer and stream-buffer proofs | 6 of 6 pass by k-induction (the LLR buffer's order unbounded at DEPTH 8), and a cover run | | `make formal` |
 | mutants killed or proved equivalent | 71 of 72 (56 killed, 15 proved by a tool), 1 waived, none survives, 1,050 s |  30, at most 2 waived | `dv/mutants/run.sh -c -j 3 all`, rows as in `doc/mutants.rst` |
 
 The long detection, false-detection and EVM grid runs sit outside CI, and their
-short versions are in the test lists. They were repeated on this revision, except
-the EVM runs at N 128 and 256 and with one chain at N 512, which come from the
-revision before det's offset blocker and the timing guard. The other figures were measured on this
-revision with the test lists (`make test BUILD=large` and `make test BUILD=small`).
+short versions are in the test lists. On this revision we repeated the long
+detection runs. The 4-million-sample false-detection runs come from det's own
+revision of this round (the same det RTL, before the merge with the other units),
+and the EVM grid and the EVM runs at N 128 to 512 from earlier revisions (the runs
+at N 128 and 256 and with one chain at N 512 from the revision before det's
+offset blocker). They were not repeated. The other figures were measured on this
+revision with the test lists (`make test BUILD=large` and `make cover BUILD=small
+COVER_TYPES=line`).
 `doc/verification.rst` gives every figure with its options.
 
 ## Running
