@@ -356,8 +356,11 @@ core of a shared machine.
   where a group sum reaches -8192 and wraps, and the input limit of -511 keeps
   every group within 8,184. The script leaves the imaginary partial sums out of the
   comparison, asserts that the mutant's are the negation of the original's, and
-  states as invariants that every stored reduced sample is at least -511 (70 s,
-  NUM_CHAINS = 1). The delay line has no reset, so the invariants are assumed in the
+  states as invariants that every stored reduced sample is at least -511 (79 s,
+  NUM_CHAINS = 1). It also assumes that beats come at least four clocks apart, as
+  ``doc/datapath/sync.rst`` requires of this build, and asserts that the registered
+  turn bits of each group pair follow the beat's stage markers, so that no two
+  pairs sum their taps in the same clock. The delay line has no reset, so the invariants are assumed in the
   start state: the proof covers runs whose stored samples passed the limiter. At
   power-up a tap may hold -512, and the mutant then changes the metric of starts
   that reach back before the reset. ``doc/datapath/sync.rst`` never lets a search
