@@ -103,8 +103,8 @@ Each figure names the make target that measured it (seed 1 unless given).
 | same, one training symbol, det's start 3 and 8 samples late | 588 and 608 clocks (default map), 615 and 635 (full map), fails | 576 | `make test BUILD=large TEST=latency_one_train` |
 | abort with one slot in data and the other in acquisition to the next head armed | 17 sample times (both builds, also with the stream stalled) | 64 | `make test TEST=abort_both_slots` |
 | FFT SQNR, full-scale tones, N 64 to 512, worst | 70.6 dB | 70 dB | `make test BUILD=large TEST=fft` |
-| detection at 6 dB through the whole receiver, four-tap Rayleigh, CFO and imbalance, 2,000 bursts | 1,983 (small), 1,998 (large) | 99% | `make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"` |
-| timing point inside the prefix, bursts found in that run | 1,982 of 1,983 (small, the other 26 samples early, fails), 1,998 of 1,998 (large) | every burst | same |
+| detection at 6 dB through the whole receiver, four-tap Rayleigh, CFO and imbalance, 2,000 bursts | 1,982 (small), 1,998 (large) | 99% | `make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"` |
+| timing point inside the prefix, bursts found in that run | 1,981 of 1,982 (small, the other 26 samples early, fails), 1,998 of 1,998 (large) | every burst | same |
 | false detections in 4 million samples of noise, CW and clipped input, whole receiver | 0 (both builds) | at most 1 | `make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
 | false detections on a CW that changes frequency and level every 1,000 samples, 200,000 samples | 0 (both builds) | at most 1 in 4 million | `make test TEST=cw_hopping` |
 | same on 4 million samples of steady, stepping and hopping tones, tones with DC and noise | 0 (both builds) | at most 1 | `make test TEST=false_tones PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
@@ -257,10 +257,11 @@ found by a test or by reasoning. The failing tests are also listed in
   1.7 to 3.6 kHz off while the reference's is within 0.25 kHz, because a late
   timing point moves the last prefix pairs of the fine CFO into the next symbol.
 - `detect_6db` (small build) fails with 39 of 40 bursts found in its short run.
-  The long run on this revision found 1,983 of 2,000 (12 TIMEOUT with NO_TIMING,
-  1 TIMEOUT without a cause, 4 TRUNCATED LOST), 1,982 of them with the timing
+  The long run on this revision found 1,982 of 2,000 (12 TIMEOUT with NO_TIMING,
+  3 TIMEOUT without a cause, 3 TRUNCATED LOST), 1,981 of them with the timing
   inside the prefix and one 26 samples early, so the long run fails its timing
-  check. The large build's long run found 1,998 of 2,000, every one with its
+  check. The bursts that ended without a cause were not traced; det's lag-4 test
+  is a possible cause (its margin is given below). The large build's long run found 1,998 of 2,000, every one with its
   timing inside the prefix.
 - `dc_agc_step` (both builds) fails: with an RF DC offset ahead of the AGC gain and
   a step of -6 dB 8 samples before the STF, the record's EVM is -34.0 dB (large)
