@@ -722,35 +722,35 @@ running count and its value at the first counted sample time, read a clock
 earlier, and gives the same result in the same clock. ctl grew from 70,629 to
 83,717 cells in the small build, most of it in that history (2,322 flops).
 
-Offset blocker, power term and timing guard
--------------------------------------------
+Timing withdrawal, offset blocker and LMS delay memory
+------------------------------------------------------
 
-det's offset blocker and power term and sync's guard after the late window changed
-det and sync only. ``make synth`` of both builds on this RTL gave the table below.
+The latest revision changed det (offset blocker, lag-4 test), sync (search report
+and guards, registered turn select of the shared tap sums), ctl (record hand-over,
+timing withdrawal) and eq (LMS delay memory for every entry). ``make synth`` of both
+builds on this RTL gave the table below.
 
 =========  =========  =========  ======  =========  =========  ======
 unit       small      buffers    macros  large      buffers    macros
 =========  =========  =========  ======  =========  =========  ======
-eq         192,040    26,930     21      265,044    134,363    22
-est        160,414    46,198     16      169,906    49,475     16
-ctl        83,648     9,411      2       71,224     7,614      4
-sync       67,228     42,534     1       117,160    72,251     4
-fft        63,941     3,317      2       85,174     4,513      8
-cfo        63,665     9,750      0       65,951     10,919     0
-pilot      48,785     2,839      0       55,883     3,288      0
-det        30,836     8,649      0       57,809     55,155     0
-fe         29,296     7,882      0       61,879     55,373     0
-demap      20,512     1,077      0       20,327     1,082      0
-total      760,367    158,587    42      970,359    394,033    54
+eq         210,230    28,170     25      273,789    134,540    29
+est        160,402    46,218     16      169,935    49,450     16
+ctl        87,912     15,884     2       75,955     14,367     4
+sync       66,673     41,980     1       116,432    73,617     4
+fft        64,036     3,321      2       85,333     4,501      8
+cfo        63,464     9,734      0       66,124     10,969     0
+pilot      48,895     2,851      0       55,883     3,288      0
+det        37,612     10,580     0       65,007     61,377     0
+fe         29,296     7,882      0       61,856     55,376     0
+demap      20,512     1,077      0       20,532     1,089      0
+total      789,034    167,697    46      990,848    408,574    61
 =========  =========  =========  ======  =========  =========  ======
 
-Both builds now miss 12.5 ns at the slow corner with ideal wires, so ``make synth``
-fails in both. The large build misses by 0.634 ns on the chain-mask path into eq's
-combiner, as before. The small build misses by 0.536 ns from ``step_r`` of sync's
-shared tap sums (``g_taps_shared`` in fgr_sync_xcorr) to the held group sums
-``held_im_r``. The select fans out to every operand multiplexer of the two groups
-summed per clock, and the mapped netlist drives it through a chain of about 75
-buffers, which takes about 8 ns. That RTL did not change, but sync's buffers rose
-from 13,921 to 42,534 with the search logic added beside it. A registered one-hot
-select per group pair, which would cut the fanout of each bit, is not built.
-
+The small build meets 12.5 ns at the slow corner with ideal wires (+0.845 ns
+register to register, +0.547 ns on all paths), so ``make synth BUILD=small``
+passes. Each group pair of sync's shared tap sums now has its own registered turn
+bits, so no select fans out over all the tap multiplexers. The large build misses
+by 0.027 ns on the chain-mask path into eq's combiner (``o_cfg`` of ctl's tables to
+``o_w_wdata`` of ``u_comb``), so ``make synth BUILD=large`` fails. eq takes 29 SRAM
+macros in the large build and 25 in the small build, against 22 and 21 before its
+LMS delay memory and update queues were sized for every entry.
