@@ -1709,10 +1709,13 @@ We ran ``cw_dc`` and ``cw_step_down`` with seed 1 on the design before det's pow
 term W and offset blocker, and every test on this revision, by
 ``make test BUILD=large|small TEST=<test>``. ``cw_step_deep`` and ``cw_pair`` were
 not run on the design before W and the blocker. The model followed the same rules
-as the design in each run, and the scoreboard matched every record.
+as the design in each run, and the scoreboard matched every record. The right
+column is the revision with a blocker time constant of 16 samples and no lag-4
+test. On the current revision ``cw_pair`` passes in both builds (Burst tail and
+step tests).
 
 ====================  ==============================  ==============================
-test                  before W and the blocker        this revision
+test                  before W and the blocker        with W and the blocker
 ====================  ==============================  ==============================
 cw_dc, large          fail: 101 of 120 windows, 587   pass: no qualification in 4,428
                       qualifications                  triggers
