@@ -132,7 +132,8 @@ when ``2·P > Q(sp)``, and we call it good when it passes step 2, is clear and
 coherent, and its sp is at or after E - 8. With Pe and Pl the peaks of the early and
 the late window, the window is chosen in this order:
 
-- the early window at once, when it is good
+- the early window at once, when it is good at one of its decision points (Early
+  decision below)
 - otherwise the late window, when it passes step 2 and is clear, unless the early
   window is coherent, its sp lies before the late window's first start and
   ``9·Pe >= 8·Pl``
@@ -147,6 +148,31 @@ window:
 4. The first path is ``f = max(f1, sp - cp + 1 + backoff)`` when backoff < cp, and
    ``f = f1`` otherwise.
 5. ``T = f - backoff``.
+
+Early decision. Before L1 the early window is also evaluated at each start L from
+L1 - 23 to L1 - 1, once M(L) has arrived. At such an L, P, sp and ΣM are formed over
+the n = L - L1 + 64 starts L1 - 63 to L, and step 2 reads ``4·n·P > r·ΣM``, which at
+n = 64 is the usual ``256·P > r·ΣM``. P0 (starts L1 - 127 to L1 - 64), R and Q(sp)
+are formed as for the full window. The early window is taken at once at the first
+such L where ``sp <= L - min(cp, 16)`` and the window is good (it passes this step 2,
+is clear and coherent, and sp >= E - 8). If there is no such L, the early window is
+decided at L1 exactly as before: it is taken at once when good, and otherwise the
+late window follows, with the second and third choices unchanged. Note that
+sp >= E - 8 = L1 - 23 - min(cp, 16) and sp <= L - min(cp, 16) together need
+L >= L1 - 23, so no earlier start can decide.
+
+When the early window is taken at an L before L1, that L stands for L1 in everything
+after the decision. Steps 3 to 5 use it, the report (o_tim_vld with T, U = L + 65 and
+o_tim_end) comes from it, the guard set of the early take is placed relative to sp as
+in the table below, window 0 becomes overdue from the clock after that o_tim_vld, and
+the last path l runs from sp to L (Prefix correlation).
+
+A stronger path more than min(cp, 16) samples behind sp lies outside the spread that
+we allow between the first and the strongest path, and the early guard catches it as
+after a take at L1. Every start from sp + 1 to L has been seen, and none of them
+exceeds P. The partial overlaps of the short training lie before E - 24 for every
+body up to E+39 (below), so the E - 8 test keeps them out of an earlier decision too.
+A window that is not good at any earlier L behaves exactly as a window decided at L1.
 
 The timing is reported as soon as the window is chosen, and a guard then checks a
 set of later starts against the taken peak P. When one of them trips, the timing is
@@ -181,9 +207,12 @@ first start is ``E - 24 + min(cp, 16)``, so a strongest path up to 8 samples bef
 (16 at cp = 8) is still found there.
 
 We take every burst from the early window that does not need the late one, because at
-N = 64 window 0 is overdue and the FFT of the training symbols waits for it. A burst
-whose early window is not good gets its timing at the late window's decision, 24
-sample times later. The early window needs no more than coherence, because a
+N = 64 window 0 is overdue and the FFT of the training symbols waits for it. For the
+same reason the early window is decided as soon as its peak is followed by min(cp, 16)
+starts, rather than at L1 only. With one training symbol at N = 64, cp = 8 and four
+chains, a start placed a few samples late otherwise kept the timing until L1, and data
+symbol 0 missed the latency limit. A burst whose early window is not good gets its
+timing at the late window's decision, 24 sample times after L1. The early window needs no more than coherence, because a
 four-tap channel shares the body's energy among its taps, and such a body's peak
 often stays below 3/4 of Q.
 
@@ -317,13 +346,14 @@ search now and then lands one sample late. fp_window may exceed cp.
 Timing result and withdrawal
 ----------------------------
 
-From here on L is the last start of the window that decides the search. It is L1
-when the early window is taken at once, and L2 otherwise. M(L) is produced 2 clocks
+From here on L is the last start of the window that decides the search. It is the
+decision point of an early window taken at once (L1 - 23 to L1), and L2 otherwise. M(L) is produced 2 clocks
 after the end of sample time L+63. o_tim_vld (with o_tim = T and o_tim_slot) or
 o_tim_fail pulses exactly 8 clocks after the end of sample time L+63. With four
 clocks per sample that is no later than the end of ``U = L + 65``, and U is used
 below as the time at which the timing is known. An early window that is not taken at
-once gives no pulse.
+once gives no pulse, and neither does a decision point before L1 at which the early
+window is not taken.
 
 The guard of a search starts with its o_tim_vld. Let s be the first start of the
 guard set whose metric trips. The timing is then withdrawn: o_tim_fail pulses with
@@ -351,10 +381,11 @@ i_acq_vld must therefore come no later than the clock before M(L1-63) is produce
 2 clocks after the end of sample time L1. If it comes later, the search fails at the
 next sample end. ctl starts a search at the qualification, about 80 sample times
 after A, while L1-63 is at least A+96. The history is frozen from the clock after
-M(L1) is produced while the early window is decided, and from the clock after M(L2)
-is produced when the late window is searched. An early window that is not taken
-releases it after 3 clocks, when step 3 has read it and before the next sample end
-can come, so nothing is dropped, and its f and l are kept for the third choice. A
+M(L) is produced at every decision point L of the early window (L1 - 23 to L1), and
+from the clock after M(L2) is produced when the late window is searched. A decision
+point at which the early window is not taken releases it after 3 clocks, when step 3
+has read it and before the next sample end can come, so nothing is dropped. The f and
+l of the decision at L1 are kept for the third choice. A
 window that ends the search holds it for 5 clocks, and the values produced meanwhile
 are dropped, so two searches must end at least 128 sample times apart. The history
 runs on from the end of the hold. A new i_acq_vld replaces a search in progress
@@ -446,7 +477,9 @@ symbol t. The first D prefix samples are therefore left out, where D reaches the
 last path that the search sees and has a floor for the paths it cannot see:
 
 - The last path l is the latest s from sp to L1 with ``16·M(s) > fp_frac·P``, with
-  M, P and sp of the taken window, or sp when sp > L1. sp itself always qualifies.
+  M, P and sp of the taken window, or sp when sp > L1. An early window taken at a
+  decision point L before L1 runs it from sp to L instead. sp itself always
+  qualifies.
 - ``D = min(max(l - f, cp >> 2), cp - 4)``, fixed per burst.
 
 l stops at L1, the early window's end, because a start after it lies further behind a
