@@ -54,6 +54,10 @@ module fgr_sync_xcorr
   localparam logic [SIDX_W-1:0] LATE_MARGIN = 39;  // latest expected body start, 15, plus 24
   localparam logic [SIDX_W-1:0] EARLY_SHIFT = 24;  // late window end less early window end
   localparam int REPEAT_BASE = 63;  // history index of M(s - 64) when M(s) arrives
+  localparam int PRIOR_NEAR_BASE = 39;  // history index of M(s - 40) when M(s) arrives
+  localparam logic [CNT_W-1:0] PRIOR_NEAR_LAST = 39;  // early start L1 - 24 reads M(L1 - 64)
+  localparam int DECIDE_AHEAD = 23;  // first early decision point is L1 - 23
+  localparam int PART_P_W = METRIC_W / 2;  // halves of P in the product n·P
   localparam int CP_MIN = 8;
   localparam int CP_MAX_64 = 16;  // N/4 at N = 64
   localparam logic [CNT_W:0] GUARD_SKIP = 3;  // starts after a late peak left out
@@ -417,6 +421,11 @@ module fgr_sync_xcorr
   logic                 window_first;
   logic                 window_next;
   logic                 freeze_now;
+  logic    [SIDX_W-1:0] ahead;  // L1 less the arriving start
+  logic                 decide_ahead;  // the arriving start is an early decision point before L1
+  logic                 ahead_r;  // the decision under way is before L1
+  logic    [SIDX_W-1:0] decide_end_r;  // L of the decision under way
+  logic    [ CNT_W-1:0] decide_pos_r;  // position of L in its window
 
   assign early_end = expect_r - EARLY_SHIFT;
   assign window_end = late_r ? expect_r : early_end;
@@ -425,7 +434,21 @@ module fgr_sync_xcorr
   assign metric_evt = m_vld_r && m_last_r && state_r == S_WAIT && !frozen_r;
   assign window_first = metric_evt && !started_r && m_sidx_r == early_end;
   assign window_next = metric_evt && started_r;
-  assign freeze_now = window_next && m_sidx_r == window_end + SEARCH_END;
+  assign ahead = early_end + SEARCH_END - m_sidx_r;
+  assign decide_ahead = !late_r && ahead != '0 && ahead <= SIDX_W'(DECIDE_AHEAD);
+  assign freeze_now = window_next && (m_sidx_r == window_end + SEARCH_END || decide_ahead);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_r      <= 1'b0;
+      decide_end_r <= '0;
+      decide_pos_r <= '0;
+    end else if (freeze_now) begin
+      ahead_r      <= decide_ahead;
+      decide_end_r <= m_sidx_r - SEARCH_END;
+      decide_pos_r <= CNT_W'(TAPS - 1) - CNT_W'(decide_ahead ? ahead : '0);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -461,6 +484,8 @@ module fgr_sync_xcorr
   logic                 early_first_r;
   metric_t              win_value_r;
   metric_t              win_prior_r;  // M(s - 64) for the start s of win_value_r
+  metric_t              win_prior_near_r;  // M(s - 40)
+  metric_t              early_prior_in;
   metric_t              win_repeat_r;  // largest M(s - N - cp ± 1) at N = 64, otherwise 0
   metric_t              win_energy_r;  // Q(s)
   metric_t              repeat_value;
@@ -498,6 +523,11 @@ module fgr_sync_xcorr
   assign in_late      = win_vld_r && span_r >= LATE_FIRST;
   assign in_early     = win_vld_r && span_r <= EARLY_LAST;
 
+  // The early window's prior also takes M(s - 40) over its first 40 starts, so that P0 is
+  // complete at the first decision point and not only at L1.
+  assign early_prior_in = (early_pos <= PRIOR_NEAR_LAST && win_prior_near_r > win_prior_r)
+                        ? win_prior_near_r : win_prior_r;
+
   // The late window's prior starts include those of the early window, so a body that the
   // early window turned down for its own prior still rules out a lower late peak.
   always_ff @(posedge i_clk) begin
@@ -533,24 +563,26 @@ module fgr_sync_xcorr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      win_vld_r     <= 1'b0;
-      win_first_r   <= 1'b0;
-      early_first_r <= 1'b0;
-      win_value_r   <= '0;
-      win_prior_r   <= '0;
-      win_repeat_r  <= '0;
-      win_energy_r  <= '0;
-      span_r        <= '0;
+      win_vld_r        <= 1'b0;
+      win_first_r      <= 1'b0;
+      early_first_r    <= 1'b0;
+      win_value_r      <= '0;
+      win_prior_r      <= '0;
+      win_prior_near_r <= '0;
+      win_repeat_r     <= '0;
+      win_energy_r     <= '0;
+      span_r           <= '0;
     end else begin
       win_vld_r     <= window_first || window_next;
       win_first_r   <= window_next && span_nxt == LATE_FIRST;
       early_first_r <= window_first;
       if (window_first || window_next) begin
-        win_value_r  <= macc_nxt;
-        win_prior_r  <= hist_r[REPEAT_BASE];
-        win_repeat_r <= repeat_value;
-        win_energy_r <= eacc_nxt;
-        span_r       <= span_nxt;
+        win_value_r      <= macc_nxt;
+        win_prior_r      <= hist_r[REPEAT_BASE];
+        win_prior_near_r <= hist_r[PRIOR_NEAR_BASE];
+        win_repeat_r     <= repeat_value;
+        win_energy_r     <= eacc_nxt;
+        span_r           <= span_nxt;
       end
     end
   end
@@ -589,8 +621,8 @@ module fgr_sync_xcorr
       early_energy_r    <= '0;
     end else if (in_early) begin
       early_total_r <= (early_first_r ? '0 : early_total_r) + SUM_W'(win_value_r);
-      if (early_first_r || win_prior_r > early_prior_r) begin
-        early_prior_r <= win_prior_r;
+      if (early_first_r || early_prior_in > early_prior_r) begin
+        early_prior_r <= early_prior_in;
       end
       if (early_first_r || win_value_r > early_peak_r) begin
         early_peak_r      <= win_value_r;
@@ -644,6 +676,14 @@ module fgr_sync_xcorr
   logic                          late_ok;
   logic                          fallback_ok;
   logic [      CP_W-1:0]         spread;  // min(cp, 16)
+  logic [     CNT_W-1:0]         ahead_count;  // n, the starts up to a decision before L1
+  logic [PART_P_W+CNT_W-1:0]     ahead_low_r;  // n times the low half of P
+  logic [  PART_P_W-1:0]         ahead_high_r;  // high half of P
+  logic [PART_P_W+CNT_W-1:0]     ahead_high;  // n times the high half
+  logic [METRIC_W+CNT_W-1:0]     ahead_peak_r;  // n·P
+  logic                          ahead_pass;
+  logic                          ahead_back;  // sp <= L - min(cp, 16)
+  logic                          early_good;
 
   // window under evaluation
   assign sel_peak      = late_r ? peak_r : early_peak_r;
@@ -654,7 +694,7 @@ module fgr_sync_xcorr
   assign sel_prior     = late_r ? prior_r : early_prior_r;
   assign sel_repeat    = late_r ? repeat_r : early_repeat_r;
 
-  assign peak_idx = HIST_W'(CNT_W'(TAPS - 1) - sel_peak_pos);
+  assign peak_idx = HIST_W'(decide_pos_r - sel_peak_pos);
   // TIM_RATIO is 3 where the template covers the whole body (N = 64) and 2.75 beyond it,
   // because there the metric away from the peak is that of random data, not of the body's
   // own cyclic shifts, and a four-tap channel leaves the peak near three times the mean.
@@ -678,11 +718,36 @@ module fgr_sync_xcorr
   assign clear_now   = is_clear(sel_peak, sel_prior, sel_repeat);
   assign early_clear = is_clear(early_peak_r, early_prior_r, early_repeat_r);
 
+  // Before L1 the window holds n = pos(L) + 1 starts, and step 2 reads 4·n·P > r·ΣM. The
+  // product is formed from the peak before M(L), in two halves of P in two clocks, so that
+  // no multiplier operand exceeds 10 bits. A new peak at L gives sp = L, which is never
+  // taken before L1, so the older peak is the one that matters.
+  assign ahead_count = decide_pos_r + CNT_W'(1);
+  assign ahead_high  = ahead_count * ahead_high_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_low_r  <= '0;
+      ahead_high_r <= '0;
+      ahead_peak_r <= '0;
+    end else begin
+      ahead_low_r  <= ahead_count * early_peak_r[PART_P_W-1:0];
+      ahead_high_r <= early_peak_r[METRIC_W-1:PART_P_W];
+      ahead_peak_r <= {ahead_high, {PART_P_W{1'b0}}} + (METRIC_W + CNT_W)'(ahead_low_r);
+    end
+  end
+
+  assign ahead_pass = (SUM_W + 4)'({ahead_peak_r, 2'b0}) > ratio_total;
+
   // The early window is taken at once when its peak is at E - 8 or later and coherent.
-  // A far-early start can put a partial overlap there, and the guard withdraws it.
+  // A far-early start can put a partial overlap there, and the guard withdraws it. Before
+  // L1 the peak must also lie min(cp, 16) starts back, so that no stronger path of its
+  // spread is still to come.
   assign early_coherent = {early_peak_r, 1'b0} > {1'b0, early_energy_r};
-  assign early_take = pass_now && clear_now && early_coherent
+  assign ahead_back = {1'b0, early_peak_pos_r} + (CNT_W + 1)'(spread) <= {1'b0, decide_pos_r};
+  assign early_good = clear_now && early_coherent
                     && early_peak_pos_r >= EARLY_POS_MIN - CNT_W'(spread);
+  assign early_take = ahead_r ? ahead_pass && ahead_back && early_good : pass_now && early_good;
 
   // A coherent early peak before the late window's first start and of at least 8/9 of the
   // late one keeps the late window out. At N = 64 a later training symbol can reach 0.9
@@ -715,7 +780,7 @@ module fgr_sync_xcorr
         older_hit_r <= half_hit;
       end
       peak_idx_r <= peak_idx;
-      last_idx_r <= HIST_W'(CNT_W'(TAPS - 1) - sel_last_pos);
+      last_idx_r <= HIST_W'(decide_pos_r - sel_last_pos);
       fp_last_r  <= {1'b0, peak_idx} + (HIST_W + 1)'(i_cfg.fp_window);
       pass_r     <= pass_now;
       clear_r    <= clear_now;
@@ -766,8 +831,8 @@ module fgr_sync_xcorr
   localparam int NEAR_W = GOFF_W + 2;
   localparam logic [GOFF_W-1:0] LATE_GUARD_LEN = 32;
   localparam logic [GOFF_W-1:0] OPEN_GUARD_LEN = 127;  // until the early window is decided
-  localparam logic [GOFF_W-1:0] EARLY_GUARD_LAST = 20;  // sp + 83 is L1 + pos + 20
-  localparam logic [GOFF_W-1:0] EARLY_GUARD_BACK_64 = 3;  // sp + N + cp - 4 is L1 + pos + cp - 3
+  localparam logic [GOFF_W-1:0] EARLY_GUARD_LAST = 83;  // sp + 83
+  localparam logic [GOFF_W-1:0] EARLY_GUARD_LAST_64 = 60;  // sp + N + cp - 4 at N = 64
 
   logic                  guard_run_r;  // starts of the set still to come
   logic                  guard_act_r;  // timing reported, a withdrawal can follow
@@ -795,6 +860,7 @@ module fgr_sync_xcorr
   logic                  late_arm;
   logic                  early_arm;
   logic    [ GOFF_W-1:0] early_len;
+  logic    [ GOFF_W-1:0] early_back;  // L - sp of an early take
   metric_t               taken_peak;
   logic    [GUARD_W-1:0] late_limit;
 
@@ -806,7 +872,9 @@ module fgr_sync_xcorr
   assign guard_near_last = guard_early_r
                          ? NEAR_W'(early_peak_pos_r) + NEAR_W'(spread)
                          : NEAR_W'(peak_pos_r) + NEAR_W'(GUARD_SKIP);
-  assign guard_near      = NEAR_W'(guard_offset) + NEAR_W'(TAPS - 1) <= guard_near_last;
+  assign guard_near      = NEAR_W'(guard_offset)
+                         + (guard_early_r ? NEAR_W'(decide_pos_r) : NEAR_W'(TAPS - 1))
+                         <= guard_near_last;
   assign guard_sel       = guard_far_on_r ? guard_far_r : guard_max_r;
   assign guard_scaled    = GUARD_W'({guard_sel, 1'b0}) << guard_shift_r;
   assign guard_over      = guard_scaled >= guard_limit_r;
@@ -822,10 +890,11 @@ module fgr_sync_xcorr
   assign late_arm   = state_r == S_CALC && calc_r[4] && late_r && (late_ok || fallback_ok);
   assign early_arm  = state_r == S_CALC && calc_r[4] && !late_r;
 
-  // the last start less L1, with sp = L1 - 63 + pos
+  // the last start less L
+  assign early_back = GOFF_W'(decide_pos_r - early_peak_pos_r);
   assign early_len  = (i_cfg.fft_log2 == 4'd6)
-                    ? GOFF_W'(early_peak_pos_r) + GOFF_W'(i_cfg.cp) - EARLY_GUARD_BACK_64
-                    : GOFF_W'(early_peak_pos_r) + EARLY_GUARD_LAST;
+                    ? EARLY_GUARD_LAST_64 + GOFF_W'(i_cfg.cp) - early_back
+                    : EARLY_GUARD_LAST - early_back;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -864,7 +933,7 @@ module fgr_sync_xcorr
         guard_run_r   <= 1'b1;
         guard_early_r <= !late_r;
         guard_slot_r  <= slot_r;
-        guard_base_r  <= window_end + SEARCH_END;
+        guard_base_r  <= m_sidx_r;
         guard_len_r   <= late_r ? LATE_GUARD_LEN : OPEN_GUARD_LEN;
         guard_max_r   <= '0;
         guard_far_r   <= '0;
@@ -946,6 +1015,11 @@ module fgr_sync_xcorr
       o_tim_withdraw <= 1'b0;
       calc_r         <= {calc_r[3:0], freeze_now};
 
+      // a decision point before L1 that does not take the window ends its pipeline here
+      if (state_r == S_CALC && calc_r[2] && ahead_r && !early_take) begin
+        calc_r[3] <= 1'b0;
+      end
+
       case (state_r)
         S_WAIT: begin
           // the whole peak window must arrive after i_acq_vld
@@ -964,18 +1038,20 @@ module fgr_sync_xcorr
           // clock before the next sample end can come, and its first path is still formed
           // from the registered hits.
           if (calc_r[2] && !late_r && !early_take) begin
-            frozen_r     <= 1'b0;
-            late_r       <= 1'b1;
-            early_pass_r <= pass_now;
-            state_r      <= S_WAIT;
+            frozen_r <= 1'b0;
+            state_r  <= S_WAIT;
+            if (!ahead_r) begin
+              late_r       <= 1'b1;
+              early_pass_r <= pass_now;
+            end
           end
           if (calc_r[4] && !late_r) begin
             frozen_r     <= 1'b0;
             o_tim_vld    <= 1'b1;
             o_tim_slot   <= slot_r;
-            o_tim        <= window_end - SIDX_W'(first_idx_r) - SIDX_W'(i_cfg.backoff);
+            o_tim        <= decide_end_r - SIDX_W'(first_idx_r) - SIDX_W'(i_cfg.backoff);
             o_tim_spread <= 7'(first_idx_r - last_idx_r);
-            o_tim_end    <= window_end + RESULT_END;
+            o_tim_end    <= decide_end_r + RESULT_END;
             state_r      <= S_IDLE;
           end
           if (calc_r[4] && late_r) begin
@@ -1095,6 +1171,11 @@ module fgr_sync_xcorr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_tim_withdraw |-> o_tim_fail && reported_r[o_tim_slot])
   else $error("fgr_sync_xcorr: withdrawal without a timing of its slot");
+
+  a_ahead_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      early_arm && ahead_r |-> ahead_back && decide_pos_r >= CNT_W'(TAPS - 1 - DECIDE_AHEAD))
+  else $error("fgr_sync_xcorr: early take before L1 with its peak too late or too few starts");
 
   a_freeze_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(frozen_r) |-> ##[1:8] !frozen_r)

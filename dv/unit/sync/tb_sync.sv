@@ -18,6 +18,11 @@ module tb_sync
   localparam int PATHS_SINGLE = 3;
   localparam int PATHS_WIDE = 4;
   localparam int PATHS_NEAR = 5;
+  // template copies over the body
+  localparam int COPY_NONE = 0;
+  localparam int COPY_HALF = 1;  // taps 0 to 15 inverted, so 2·P = Q(sp)
+  localparam int COPY_FILL = 2;  // random signs ahead of the copy hold up step 2 until L1
+  localparam int COPY_NEXT = 3;  // a stronger copy at the guard's first start
 
   // DUT
   logic                           clk;
@@ -188,6 +193,18 @@ module tb_sync
   bit guard_copy;  // a stronger copy of the template beyond the late window
   bit repeat_offset;  // training symbol 1 peaks one start later than a symbol after the body
   bit early_copy;  // a stronger copy of the template just after the early window
+  int body_copy;  // one of COPY_*
+  int fill_level;  // reduced level of the random signs of COPY_FILL
+  bit fill_re[64];
+  bit fill_im[64];
+  int decide_hit_start;  // flush or start a search in the clocks of this decision point
+  int decide_hit_clock;  // clocks after the end of sample time decide_hit_start + 63
+  bit decide_hit_acq;  // i_acq_vld of the other slot instead of the flush
+  bit decide_hit_other;  // flush the other slot instead
+  int ahead_at;  // decision point of an early take before L1, -1 for none
+  bit ahead_ratio_short;  // a decision point before L1 failed only on step 2
+  bit ahead_incoherent;  // a decision point before L1 failed only on coherence
+  bit model_early;  // the model takes the early window at once
   int spread_taken;  // early windows taken at once below 3/4 of Q
 
   // recorded events
@@ -653,6 +670,27 @@ module tb_sync
     return m;
   endfunction
 
+  // M(s) of chain 0 from the samples before the stream, for a stimulus that needs it
+  function automatic int raw_metric(int s);
+    int re;
+    int im;
+    re = 0;
+    im = 0;
+    for (int t = 0; t < 64; t++) begin
+      int a;
+      int b;
+      int sr;
+      int si;
+      a  = reduce(raw_re[s+t][0]);
+      b  = reduce(raw_im[s+t][0]);
+      sr = template_taps[2*t] ? -1 : 1;
+      si = template_taps[2*t+1] ? -1 : 1;
+      re += a * sr + b * si;
+      im += b * sr - a * si;
+    end
+    return (re < 0 ? -re : re) + (im < 0 ? -im : im);
+  endfunction
+
   function automatic int sample_lead(int re, int im);
     int m;
     int bits;
@@ -897,6 +935,93 @@ module tb_sync
       end
     end
 
+    if (body_copy != COPY_NONE) begin
+      // COPY_HALF puts the template's signs at +-4096 on the body with taps 0 to 15
+      // inverted, so that the peak is exactly half of Q(sp) and the early window is not
+      // coherent. COPY_NEXT puts them at E and a copy at +-8704 on top from E + 17, the
+      // first start of the early guard after a take at E + 16. COPY_FILL puts them at
+      // E + 14 = L1 - min(cp, 16) - 1 after random signs from L1 - 63, at the lowest level
+      // that fails step 2 at the decision point L1 - 1 and passes it at L1, with the window
+      // good otherwise. The signs lie outside Q(sp), so the window stays coherent.
+      int copy_at;
+      int next_at;
+      int l1;
+      copy_at = body_copy == COPY_HALF ? body_start
+              : burst_start - acq_early + 16 * STF_REPS + cp + (body_copy == COPY_FILL ? 14 : 0);
+      next_at = copy_at + 17;
+      l1 = copy_at + (cp < 16 ? cp : 16) + 1;
+      for (int n = copy_at - 200; n < copy_at + 150; n++) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          int t;
+          raw_re[n][c] = 0;
+          raw_im[n][c] = 0;
+          t = n - copy_at;
+          if (t >= 0 && t < 64) begin
+            int amp;
+            amp = (body_copy == COPY_HALF && t < 16) ? -4096 : 4096;
+            raw_re[n][c] += template_taps[2*t] ? -amp : amp;
+            raw_im[n][c] += template_taps[2*t+1] ? -amp : amp;
+          end
+          t = n - next_at;
+          if (body_copy == COPY_NEXT && t >= 0 && t < 64) begin
+            raw_re[n][c] += template_taps[2*t] ? -8704 : 8704;
+            raw_im[n][c] += template_taps[2*t+1] ? -8704 : 8704;
+          end
+        end
+      end
+      // draws of the signs, each over rising levels
+      fill_level = 0;
+      for (int draw = 0; draw < 64 && body_copy == COPY_FILL && fill_level == 0; draw++) begin
+        for (int n = l1 - 63; n < copy_at; n++) begin
+          fill_re[n-l1+63] = 1'($urandom);
+          fill_im[n-l1+63] = 1'($urandom);
+        end
+        for (int level = 1; level < 512 && fill_level == 0; level++) begin
+          int m[128];
+          int at;
+          int sum;
+          int prior;
+          int repeat_at;
+          int energy_at;
+          for (int n = l1 - 63; n < copy_at; n++) begin
+            raw_re[n][0] = fill_re[n-l1+63] ? -64 * level : 64 * level;
+            raw_im[n][0] = fill_im[n-l1+63] ? -64 * level : 64 * level;
+          end
+          for (int j = 0; j < 128; j++) m[j] = raw_metric(l1 - 127 + j);
+          at = 127 - (l1 - copy_at);
+          sum = 0;
+          prior = 0;
+          repeat_at = 0;
+          for (int j = 64; j < 127; j++) sum += m[j];
+          for (int j = 0; j < 64; j++) if (m[j] > prior) prior = m[j];
+          for (int j = at - 65 - cp; j <= at - 63 - cp; j++) if (m[j] > repeat_at) repeat_at = m[j];
+          energy_at = 0;
+          for (int t = 0; t < 64; t++) begin
+            int a;
+            int b;
+            a = reduce(raw_re[copy_at+t][0]);
+            b = reduce(raw_im[copy_at+t][0]);
+            energy_at += (a < 0 ? -a : a) + (b < 0 ? -b : b);
+          end
+          if (4 * 63 * m[at] > 12 * sum) continue;
+          if (256 * m[at] <= 12 * (sum + m[127])) break;
+          fill_level = level;
+          for (int j = 64; j < 128; j++) if (j < at ? m[j] >= m[at] : m[j] > m[at]) fill_level = 0;
+          if (4 * prior >= 5 * m[at] || repeat_at >= m[at] || 2 * m[at] <= energy_at) fill_level = 0;
+        end
+      end
+      if (body_copy == COPY_FILL) begin
+        if (fill_level == 0) fail("ahead_ratio: no level of the random signs found");
+        for (int n = l1 - 63; n < copy_at; n++) begin
+          for (int c = 1; c < NUM_CHAINS; c++) begin
+            raw_re[n][c] = raw_re[n][0];
+            raw_im[n][c] = raw_im[n][0];
+          end
+        end
+        $display("MEASURE ahead_ratio level of the random signs %0d", fill_level);
+      end
+    end
+
     if (repeat_offset) begin
       // Training symbol 0 at the body start b as two paths, the template's signs at +-4096
       // from b and at +-2048 from b + 1, and training symbol 1 at b + 80 with +-2048 from
@@ -1013,6 +1138,20 @@ module tb_sync
       end else begin
         acq_vld <= 1'b0;
       end
+      if (decide_hit_start >= 0 && se_cycle[decide_hit_start+63] != 0
+          && cycle + 1 == se_cycle[decide_hit_start+63] + decide_hit_clock) begin
+        if (decide_hit_acq) begin
+          acq_vld   <= 1'b1;
+          acq.slot  <= SLOT_W'(1 - slot);
+          acq_start <= SIDX_W'(sidx + 100000);
+          flush_cycle = cycle + 1;
+        end else if (decide_hit_other) begin
+          flush[1-slot] <= 1'b1;
+        end else begin
+          flush[slot] <= 1'b1;
+          flush_cycle = cycle + 1;
+        end
+      end
     end
     while (rd_queue.size() > 0) @(posedge clk);
     repeat (10) @(posedge clk);
@@ -1020,18 +1159,59 @@ module tb_sync
     // timing model
     e = a + 16 * STF_REPS + cp;
     early_last = e + 15 + (cp < 16 ? cp : 16);
-    window_peak(early_last, peak, sp, total);
-    pass_exp = 256 * longint'(peak) > (log2n == 6 ? 12 : 11) * longint'(total);
-    early_clear = peak_clear(early_last - 127, early_last, peak, sp);
-    early_coherent = 2 * peak > energy(sp);
-    early_exp = pass_exp && early_clear && early_coherent && sp >= e - 8;
+
+    // early decision points L1 - 23 to L1 - 1 over the n starts from L1 - 63
+    ahead_at = -1;
+    ahead_ratio_short = 1'b0;
+    ahead_incoherent = 1'b0;
+    peak = -1;
+    sp = 0;
+    total = 0;
+    for (int l = early_last - 63; l < early_last && acq_at <= early_last; l++) begin
+      int  m;
+      bit  ratio_ok;
+      bit  coherent_ok;
+      bit  clear_ok;
+      m = metric(l);
+      total += m;
+      if (m > peak) begin
+        peak = m;
+        sp   = l;
+      end
+      if (l < early_last - 23 || sp > l - (cp < 16 ? cp : 16) || sp < e - 8) continue;
+      ratio_ok = 4 * longint'(l - early_last + 64) * peak > (log2n == 6 ? 12 : 11) * longint'(total);
+      coherent_ok = 2 * peak > energy(sp);
+      clear_ok = peak_clear(early_last - 127, early_last, peak, sp);
+      if (ratio_ok && coherent_ok && clear_ok) begin
+        ahead_at = l;
+        break;
+      end
+      if (!ratio_ok && coherent_ok && clear_ok) ahead_ratio_short = 1'b1;
+      if (ratio_ok && !coherent_ok && clear_ok) ahead_incoherent = 1'b1;
+    end
+
+    if (ahead_at >= 0) begin
+      pass_exp = 1'b1;
+      early_clear = 1'b1;
+      early_coherent = 1'b1;
+      early_exp = 1'b1;
+      $display("MEASURE %s_early_decision at L1 - %0d, sp at L - %0d, n %0d", label,
+               early_last - ahead_at, ahead_at - sp, ahead_at - early_last + 64);
+    end else begin
+      window_peak(early_last, peak, sp, total);
+      pass_exp = 256 * longint'(peak) > (log2n == 6 ? 12 : 11) * longint'(total);
+      early_clear = peak_clear(early_last - 127, early_last, peak, sp);
+      early_coherent = 2 * peak > energy(sp);
+      early_exp = pass_exp && early_clear && early_coherent && sp >= e - 8;
+    end
     if (early_exp && 4 * peak <= 3 * energy(sp)) begin
       spread_taken++;
       $display("MEASURE %s_early_below_3_4_of_q %0.2f of Q, taken at once", label,
                real'(peak) / energy(sp));
     end
 
-    last_start = early_last;
+    model_early = early_exp;
+    last_start = ahead_at >= 0 ? ahead_at : early_last;
     fallback   = 1'b0;
     if (!early_exp) begin
       early_peak  = peak;
@@ -1098,7 +1278,7 @@ module tb_sync
     end
     candidate = fp;
     lp = sp;
-    for (int s = sp; s <= early_last; s++) begin
+    for (int s = sp; s <= (ahead_at >= 0 ? ahead_at : early_last); s++) begin
       if (16 * metric(s) > fp_frac * peak) lp = s;
     end
     if (backoff < cp && fp < sp - cp + 1 + backoff) begin
@@ -1135,8 +1315,8 @@ module tb_sync
         fail($sformatf("%s: late window not taken on equal peaks", label));
     end
 
-    // flush in the search
-    if (flush_cycle >= 0 && flush_cycle < se_cycle[result_start+63]) begin
+    // flush in the search, up to 2 clocks before the result
+    if (flush_cycle >= 0 && flush_cycle <= se_cycle[result_start+63] + 6) begin
       if (tim_count != 0 || win_count != 0 || cpc_count != 0) begin
         fail($sformatf(
              "%s: %0d timing results, %0d windows and %0d prefix correlations after a flush in the search",
@@ -1146,8 +1326,8 @@ module tb_sync
              cpc_count
              ));
       end
-      $display("MEASURE %s_flush_in_search %0d sample times before the search ends", label,
-               result_start + 63 - flush_at);
+      $display("MEASURE %s_flush_in_search %0d clocks after the end of sample time L + 63",
+               label, flush_cycle - se_cycle[result_start+63]);
       return;
     end
 
@@ -1203,8 +1383,9 @@ module tb_sync
     $display(
         "MEASURE %s_first_path_offset %0d candidate_offset %0d peak_offset %0d timing_offset %0d peak_to_mean %0.2f late_window %0d fallback %0d",
         label, fp - body_start, candidate - body_start, sp - body_start, t_exp - body_start,
-        64.0 * peak / total, !early_exp, fallback);
+        real'(ahead_at >= 0 ? ahead_at - early_last + 64 : 64) * peak / total, !early_exp, fallback);
     if (withdraw_exp < 0 && !peak_tie && !late_tie && !guard_copy && !repeat_offset && !early_copy
+        && body_copy == COPY_NONE
         && t_exp > body_start - cp && t_exp <= body_start) begin
       if (early_exp && guard_ratio > early_guard_max) early_guard_max = guard_ratio;
       if (!early_exp && guard_ratio > late_guard_max) late_guard_max = guard_ratio;
@@ -1216,7 +1397,8 @@ module tb_sync
     end
     // peak_tie, late_tie, guard_copy and repeat_offset put their own sequence over the
     // body, and a withdrawn timing has no prefix to lie in
-    if (!peak_tie && !late_tie && !guard_copy && !repeat_offset && !early_copy && withdraw_exp < 0
+    if (!peak_tie && !late_tie && !guard_copy && !repeat_offset && !early_copy
+        && body_copy == COPY_NONE && withdraw_exp < 0
         && (t_exp <= body_start - cp || t_exp > body_start)) begin
       fail($sformatf(
            "%s: timing point %0d outside the prefix of the body at %0d", label, t_exp, body_start));
@@ -1521,6 +1703,12 @@ module tb_sync
     guard_copy = 1'b0;
     repeat_offset = 1'b0;
     early_copy = 1'b0;
+    body_copy = COPY_NONE;
+    fill_level = 0;
+    decide_hit_start = -1;
+    decide_hit_clock = 0;
+    decide_hit_acq = 1'b0;
+    decide_hit_other = 1'b0;
     acq_other = 1'b0;
     case_slot = 0;
     spread_taken = 0;
@@ -1827,11 +2015,75 @@ module tb_sync
       early_copy = 1'b1;
       run_case(7, 16, 2, 3, 1, 1'b1, 505, "early_copy");
       early_copy = 1'b0;
-      if (withdraw_count != 1 || withdraw_cycle != tim_cycle + 1) begin
-        fail($sformatf("early_copy: %0d withdrawals, %0d clocks after the timing", withdraw_count,
+      if (withdraw_count != 1 || ahead_at < 0) begin
+        fail($sformatf("early_copy: %0d withdrawals, %0d clocks after the timing, decided before L1 %0d",
+                       withdraw_count, withdraw_cycle - tim_cycle, ahead_at >= 0));
+      end
+    end
+
+    // EARLY DECISION
+    // The early window is decided at the first start from L1 - 23 on where it is good over
+    // the starts so far and its peak lies min(cp, 16) starts back. A flat channel with A 8
+    // samples late puts the peak at E - 8, so the first decision point takes it.
+    acq_early = -8;
+    void'($urandom(seed * 7919 + 6));
+    run_case(6, 8, 1, 4, 0, 1'b1, 505, "ahead_first", .paths(PATHS_SINGLE));
+    if (ahead_at != 400 - acq_early + 16 * STF_REPS + 8 + 15 + 8 - 23) begin
+      fail("ahead_first: not taken at the first decision point");
+    end
+
+    // The first path at E - 8 would be taken at E + 8, but the main path 5 starts later
+    // replaces the peak, so the decision waits for the main path's own 16 starts.
+    void'($urandom(seed * 7919 + 7));
+    run_case(6, 16, 2, 3, 1, 1'b1, 505, "ahead_later_peak");
+    if (ahead_at != body_start + 5 + 16) fail("ahead_later_peak: not taken 16 starts after the main path");
+
+    // A flush of the slot and an i_acq_vld of the other slot in the clocks of a decision
+    // point before L1 end the search without a result. A flush of the other slot there
+    // leaves the take as it is.
+    for (int hit = 0; hit < 3; hit++) begin
+      void'($urandom(seed * 7919 + 6));
+      decide_hit_start = 400 - acq_early + 16 * STF_REPS + 8 + 15 + 8 - 23;
+      decide_hit_clock = hit == 1 ? 3 : 5;
+      decide_hit_acq   = hit == 1;
+      decide_hit_other = hit == 2;
+      run_case(6, 8, 1, 4, 0, 1'b1, 505,
+               hit == 0 ? "ahead_flush" : hit == 1 ? "ahead_acq" : "ahead_flush_other",
+               .paths(PATHS_SINGLE));
+      decide_hit_start = -1;
+      decide_hit_acq   = 1'b0;
+      decide_hit_other = 1'b0;
+      if (tim_count != (hit == 2 ? 1 : 0) || ahead_at != 400 + 8 + 16 * STF_REPS + 8 + 15 + 8 - 23)
+        fail($sformatf("ahead hit %0d: %0d timing results", hit, tim_count));
+    end
+    acq_early = 8;
+
+    // Random signs ahead of the peak hold the sum of the metric just high enough that the
+    // decision point L1 - 1 fails step 2 with n = 63 and L1 passes it.
+    body_copy = COPY_FILL;
+    void'($urandom(seed * 7919 + 8));
+    run_case(6, 8, 2, 3, 0, 1'b1, 505, "ahead_ratio");
+    if (ahead_at >= 0 || !ahead_ratio_short || !model_early)
+      fail("ahead_ratio: not decided at L1 after a short ratio");
+
+    // Exactly 2·P = Q(sp), so the early window is never coherent and the late one takes it.
+    body_copy = COPY_HALF;
+    void'($urandom(seed * 7919 + 9));
+    run_case(6, 16, 2, 3, 1, 1'b1, 505, "ahead_incoherent");
+    if (ahead_at >= 0 || !ahead_incoherent) fail("ahead_incoherent: not decided at L1");
+
+    // A copy at 2.1 times the taken peak on the early guard's first start after a take at
+    // E + 16 withdraws the timing in the clock after o_tim_vld.
+    if (FFT_LOG2_MAX >= 7) begin
+      body_copy = COPY_NEXT;
+      void'($urandom(seed * 7919 + 10));
+      run_case(7, 16, 2, 3, 0, 1'b1, 505, "ahead_guard");
+      if (ahead_at < 0 || withdraw_count != 1 || withdraw_cycle != tim_cycle + 1) begin
+        fail($sformatf("ahead_guard: %0d withdrawals, %0d clocks after the timing", withdraw_count,
                        withdraw_cycle - tim_cycle));
       end
     end
+    body_copy = COPY_NONE;
 
     if (errors == 0) $display("RESULT PASS sync");
     $finish;
