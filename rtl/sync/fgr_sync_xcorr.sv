@@ -684,6 +684,7 @@ module fgr_sync_xcorr
   logic                          ahead_pass;
   logic                          ahead_back;  // sp <= L - min(cp, 16)
   logic                          early_good;
+  logic                          ahead_coherent;  // 3·P > 2·Q(sp)
 
   // window under evaluation
   assign sel_peak      = late_r ? peak_r : early_peak_r;
@@ -742,12 +743,15 @@ module fgr_sync_xcorr
   // The early window is taken at once when its peak is at E - 8 or later and coherent.
   // A far-early start can put a partial overlap there, and the guard withdraws it. Before
   // L1 the peak must also lie min(cp, 16) starts back, so that no stronger path of its
-  // spread is still to come.
+  // spread is still to come, and it must reach 2/3 of Q, because the body of a start
+  // placed far early may not have arrived yet to outweigh such an overlap.
   assign early_coherent = {early_peak_r, 1'b0} > {1'b0, early_energy_r};
+  assign ahead_coherent = {1'b0, early_peak_r, 1'b0} + {2'b0, early_peak_r}
+                        > {1'b0, early_energy_r, 1'b0};
   assign ahead_back = {1'b0, early_peak_pos_r} + (CNT_W + 1)'(spread) <= {1'b0, decide_pos_r};
-  assign early_good = clear_now && early_coherent
-                    && early_peak_pos_r >= EARLY_POS_MIN - CNT_W'(spread);
-  assign early_take = ahead_r ? ahead_pass && ahead_back && early_good : pass_now && early_good;
+  assign early_good = clear_now && early_peak_pos_r >= EARLY_POS_MIN - CNT_W'(spread);
+  assign early_take = ahead_r ? ahead_pass && ahead_back && ahead_coherent && early_good
+                              : pass_now && early_coherent && early_good;
 
   // A coherent early peak before the late window's first start and of at least 8/9 of the
   // late one keeps the late window out. At N = 64 a later training symbol can reach 0.9

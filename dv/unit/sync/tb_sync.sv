@@ -196,6 +196,7 @@ module tb_sync
   int body_copy;  // one of COPY_*
   int fill_level;  // reduced level of the random signs of COPY_FILL
   bit fill_re[64];
+  int next_level;  // reduced level of the second copy of COPY_NEXT
   bit fill_im[64];
   int decide_hit_start;  // flush or start a search in the clocks of this decision point
   int decide_hit_clock;  // clocks after the end of sample time decide_hit_start + 63
@@ -938,7 +939,7 @@ module tb_sync
     if (body_copy != COPY_NONE) begin
       // COPY_HALF puts the template's signs at +-4096 on the body with taps 0 to 15
       // inverted, so that the peak is exactly half of Q(sp) and the early window is not
-      // coherent. COPY_NEXT puts them at E and a copy at +-8704 on top from E + 17, the
+      // coherent. COPY_NEXT puts them at E and a stronger copy on top from E + 17, the
       // first start of the early guard after a take at E + 16. COPY_FILL puts them at
       // E + 14 = L1 - min(cp, 16) - 1 after random signs from L1 - 63, at the lowest level
       // that fails step 2 at the decision point L1 - 1 and passes it at L1, with the window
@@ -968,6 +969,55 @@ module tb_sync
             raw_im[n][c] += template_taps[2*t+1] ? -8704 : 8704;
           end
         end
+      end
+
+      // COPY_NEXT takes the lowest level of the second copy at which the first one reaches
+      // 2/3 of Q and the second 3/2 of the first.
+      next_level = 0;
+      for (int level = 65; level < 256 && body_copy == COPY_NEXT && next_level == 0; level++) begin
+        int peak_at;
+        int energy_at;
+        int peak_ok;
+        for (int n = copy_at; n < next_at + 64; n++) begin
+          int t;
+          raw_re[n][0] = 0;
+          raw_im[n][0] = 0;
+          t = n - copy_at;
+          if (t < 64) begin
+            raw_re[n][0] += template_taps[2*t] ? -4096 : 4096;
+            raw_im[n][0] += template_taps[2*t+1] ? -4096 : 4096;
+          end
+          t = n - next_at;
+          if (t >= 0) begin
+            raw_re[n][0] += template_taps[2*t] ? -64 * level : 64 * level;
+            raw_im[n][0] += template_taps[2*t+1] ? -64 * level : 64 * level;
+          end
+        end
+        peak_at = raw_metric(copy_at);
+        energy_at = 0;
+        for (int t = 0; t < 64; t++) begin
+          int a;
+          int b;
+          a = reduce(raw_re[copy_at+t][0]);
+          b = reduce(raw_im[copy_at+t][0]);
+          energy_at += (a < 0 ? -a : a) + (b < 0 ? -b : b);
+        end
+        peak_ok = 1;
+        for (int n = copy_at - 40; n < next_at; n++) begin
+          if (n != copy_at && raw_metric(n) >= peak_at) peak_ok = 0;
+        end
+        if (peak_ok != 0 && 3 * peak_at > 2 * energy_at && 2 * raw_metric(next_at) >= 3 * peak_at)
+          next_level = level;
+      end
+      if (body_copy == COPY_NEXT) begin
+        if (next_level == 0) fail("ahead_guard: no level of the second copy found");
+        for (int n = copy_at; n < next_at + 64; n++) begin
+          for (int c = 1; c < NUM_CHAINS; c++) begin
+            raw_re[n][c] = raw_re[n][0];
+            raw_im[n][c] = raw_im[n][0];
+          end
+        end
+        $display("MEASURE ahead_guard level of the second copy %0d", next_level);
       end
       // draws of the signs, each over rising levels
       fill_level = 0;
@@ -1180,7 +1230,7 @@ module tb_sync
       end
       if (l < early_last - 23 || sp > l - (cp < 16 ? cp : 16) || sp < e - 8) continue;
       ratio_ok = 4 * longint'(l - early_last + 64) * peak > (log2n == 6 ? 12 : 11) * longint'(total);
-      coherent_ok = 2 * peak > energy(sp);
+      coherent_ok = 3 * peak > 2 * energy(sp);
       clear_ok = peak_clear(early_last - 127, early_last, peak, sp);
       if (ratio_ok && coherent_ok && clear_ok) begin
         ahead_at = l;
@@ -1326,8 +1376,13 @@ module tb_sync
              cpc_count
              ));
       end
-      $display("MEASURE %s_flush_in_search %0d clocks after the end of sample time L + 63",
-               label, flush_cycle - se_cycle[result_start+63]);
+      if (flush_at >= 0) begin
+        $display("MEASURE %s_flush_in_search %0d sample times before the search ends", label,
+                 result_start + 63 - flush_at);
+      end else begin
+        $display("MEASURE %s_flush_in_search %0d clocks after the end of sample time L + 63",
+                 label, flush_cycle - se_cycle[result_start+63]);
+      end
       return;
     end
 
@@ -1521,8 +1576,8 @@ module tb_sync
       q    = -1;
       skip = lp - fp > cp / 4 ? lp - fp : cp / 4;
       if (skip > cp - 4) skip = cp - 4;
-      $display("MEASURE %s_prefix_skip %0d first_path_offset %0d last_path_offset %0d", label,
-               skip, fp - body_start, lp - body_start);
+      $display("MEASURE %s_prefix_skip %0d first_path_offset %0d last_path_offset %0d cp %0d",
+               label, skip, fp - body_start, lp - body_start, cp);
       for (int t = 0; t < ntrain; t++) begin
         longint re;
         longint im;
@@ -2072,8 +2127,8 @@ module tb_sync
     run_case(6, 16, 2, 3, 1, 1'b1, 505, "ahead_incoherent");
     if (ahead_at >= 0 || !ahead_incoherent) fail("ahead_incoherent: not decided at L1");
 
-    // A copy at 2.1 times the taken peak on the early guard's first start after a take at
-    // E + 16 withdraws the timing in the clock after o_tim_vld.
+    // A copy of 3/2 of the taken peak or more on the early guard's first start after a take
+    // at E + 16 withdraws the timing in the clock after o_tim_vld.
     if (FFT_LOG2_MAX >= 7) begin
       body_copy = COPY_NEXT;
       void'($urandom(seed * 7919 + 10));
