@@ -153,26 +153,34 @@ Early decision. Before L1 the early window is also evaluated at each start L fro
 L1 - 23 to L1 - 1, once M(L) has arrived. At such an L, P, sp and ΣM are formed over
 the n = L - L1 + 64 starts L1 - 63 to L, and step 2 reads ``4·n·P > r·ΣM``, which at
 n = 64 is the usual ``256·P > r·ΣM``. P0 (starts L1 - 127 to L1 - 64), R and Q(sp)
-are formed as for the full window. The early window is taken at once at the first
-such L where ``sp <= L - min(cp, 16)`` and the window is good (it passes this step 2,
-is clear and coherent, and sp >= E - 8). If there is no such L, the early window is
+are formed as for the full window, and coherence reads ``3·P > 2·Q(sp)`` there. The
+early window is taken at once at the first such L where ``sp <= L - min(cp, 16)`` and
+the window is good (it passes this step 2, is clear and coherent in this sense, and
+sp >= E - 8). If there is no such L, the early window is
 decided at L1 exactly as before: it is taken at once when good, and otherwise the
 late window follows, with the second and third choices unchanged. Note that
 sp >= E - 8 = L1 - 23 - min(cp, 16) and sp <= L - min(cp, 16) together need
 L >= L1 - 23, so no earlier start can decide.
 
 When the early window is taken at an L before L1, that L stands for L1 in everything
-after the decision. Steps 3 to 5 use it, the report (o_tim_vld with T, U = L + 65 and
-o_tim_end) comes from it, the guard set of the early take is placed relative to sp as
-in the table below, window 0 becomes overdue from the clock after that o_tim_vld, and
-the last path l runs from sp to L (Prefix correlation).
+after the decision. Steps 3 to 5 use it, the report (o_tim_vld with T, and the time
+U = L + 65 at which the timing is known) comes from it, the guard set of the early
+take is placed relative to sp as in the table below, window 0 becomes overdue from the
+clock after that o_tim_vld, and the last path l runs from sp to L (Prefix
+correlation).
 
 A stronger path more than min(cp, 16) samples behind sp lies outside the spread that
 we allow between the first and the strongest path, and the early guard catches it as
 after a take at L1. Every start from sp + 1 to L has been seen, and none of them
-exceeds P. The partial overlaps of the short training lie before E - 24 for every
-body up to E+39 (below), so the E - 8 test keeps them out of an earlier decision too.
-A window that is not good at any earlier L behaves exactly as a window decided at L1.
+exceeds P. A window that is not good at any earlier L behaves exactly as a window
+decided at L1. The stronger coherence is needed because a start placed about 30
+samples early or more puts the body near L1. The template against the end of the
+short training, the prefix and the start of the body then gives a partial overlap at
+or after E - 8, and it can pass 2·P > Q(sp) before the body has arrived to outweigh
+it. Such overlaps stayed below 2/3 of Q (0.51 to 0.56 in the
+far_start cases of Results). The figures quoted in this document from top-level runs
+(detect_6db, latency_gain_step and timing_early_cw_strong) were measured with the
+decision at L1 only and have not been repeated.
 
 The timing is reported as soon as the window is chosen, and a guard then checks a
 set of later starts against the taken peak P. When one of them trips, the timing is
@@ -310,6 +318,11 @@ The search can still take a wrong peak in these cases:
   the body at sp + N + cp, among the starts that the early guard leaves out, but it
   lies in the early window only with A at least 64 samples early, beyond what det
   gives on noise or under a CW.
+- A start placed far early puts a partial overlap at or after E - 8 and the body
+  near L1, and the overlap reaches 2/3 of Q. The early window is then taken on it at
+  a decision point before the body has arrived, and the body withdraws the timing only
+  when it reaches 3/2 of the overlap, where a decision at L1 would have taken the body
+  itself.
 - A peak of a true body is withdrawn when a later start of its early guard reaches
   3/2 of it. This needs a stronger path more than min(cp, 16) samples behind the
   taken one or a sidelobe or noise at that level, which reached 1.20 at 6 dB.
@@ -353,7 +366,8 @@ o_tim_fail pulses exactly 8 clocks after the end of sample time L+63. With four
 clocks per sample that is no later than the end of ``U = L + 65``, and U is used
 below as the time at which the timing is known. An early window that is not taken at
 once gives no pulse, and neither does a decision point before L1 at which the early
-window is not taken.
+window is not taken. A flush of the slot, or an i_acq_vld, that comes 2 or more clocks
+before the pulse ends the search without it.
 
 The guard of a search starts with its o_tim_vld. Let s be the first start of the
 guard set whose metric trips. The timing is then withdrawn: o_tim_fail pulses with
@@ -636,6 +650,10 @@ body's peak at 1.64 to 2.22 times the taken one, 38 to 63 starts after sp. The
 withdrawal came 3 to 33 sample times after o_tim_vld. In the large build the draw at
 30 early took the body's first path from the early window at once, and its main path
 5 starts later (1.91 times it) lies among the starts that the early guard leaves out.
+With 2·P > Q(sp) at the decision points before L1 this draw was taken at L1 - 18 on
+an overlap at 0.51 of Q, 33 samples before the body, and withdrawn. 3·P > 2·Q(sp)
+leaves it to the decision at L1, and every far_start case gave the same result as
+with the decision at L1 only.
 
 The near_end cases put the body's first path (0.6) at L2 - 1 or L2 and its main path
 (1.0) two samples later, beyond the late window. The late window is taken on the
@@ -659,10 +677,9 @@ E - 8 and is not good, and the late window takes the first copy. The second copy
 reaches 1.19 times it among the late guard's starts, so the timing must be
 withdrawn. In both builds it was withdrawn 16 clocks after o_tim_vld. In early_copy
 (N = 128, cp = 16) the template's signs lie at ±4096 from E and at ±8704 from
-L1 + 1 = E + 32. The early window takes the first copy at once, and the second
-reaches 1.65 times it at L1 + 1, whose metric is produced before the early window is
-decided. The timing
-must be withdrawn in the clock after o_tim_vld, as it was in both builds. In
+L1 + 1 = E + 32. The early window takes the first copy at the decision point
+E + 16 = L1 - 15, and the second reaches 1.65 times it at L1 + 1. The timing must be
+withdrawn, and in both builds it was withdrawn 60 clocks after o_tim_vld. In
 guard_copy and in the far_start cases a search of the other slot starts right after
 o_tim_vld, as ctl starts the next one, and the guard must still withdraw. The
 deferral of a withdrawal that meets the next search's result in the same clock is
@@ -671,8 +688,47 @@ not exercised by the testbench.
 The spread_body cases draw 16 four-tap channels at N = 64, cp = 8, backoff 4 and
 check them as the sweep does. In make test BUILD=large TEST=sync 4 of them had a
 good early window below 3/4 of Q (0.72 to 0.75), and in make test BUILD=small
-TEST=sync 2 (0.73 and 0.74). All were taken at once at L1, and the case fails when
-no draw lies below 3/4 of Q.
+TEST=sync 2 (0.73 and 0.74). All 16 draws of each build were taken at once before
+L1, at L1 - 7 and L1 - 6 in the large build and at L1 - 7 to L1 - 4 in the small one,
+and the case fails when no draw lies below 3/4 of Q.
+
+The ahead cases check the early decision at N = 64 unless noted. The copy cases put
+the template's own signs (±4096) in place of the burst around the body. Each decision
+point below is that of the integer model, and o_tim_vld came 8 clocks after the end of
+sample time L + 63 in every case, in both builds. The random signs of ahead_ratio are
+set to the lowest level, in steps of 64, at which its window fails step 2 at L1 - 1
+and passes it at L1. The testbench finds that level from the samples before they are
+sent (263 in the large build, 244 in the small one).
+
+==================  ===========================================  =======================
+case                stimulus                                     decision
+==================  ===========================================  =======================
+ahead_first         cp = 8, one training symbol, single path,    L1 - 23 (n = 41)
+                    A 8 samples late
+ahead_later_peak    cp = 16, two-path channel, A 8 samples late  L1 - 18, 16 starts after
+                                                                 the main path
+ahead_ratio         cp = 8, copy at L1 - 9 after random signs    L1, taken at once
+                    from L1 - 63
+ahead_incoherent    cp = 16, copy with taps 0 to 15 inverted,    not taken, late window
+                    so that 2·P = Q(sp)                          taken at L2
+ahead_guard         N = 128, cp = 16, copy at E and a stronger   L1 - 15, withdrawn in
+                    copy added from E + 17                       the clock after o_tim_vld
+ahead_flush         as ahead_first, flush of the slot 5 clocks   no result
+                    after the end of sample time L + 63
+ahead_acq           as ahead_first, i_acq_vld of the other slot  no result
+                    3 clocks after that end
+ahead_flush_other   as ahead_first, flush of the other slot 5    L1 - 23
+                    clocks after that end
+==================  ===========================================  =======================
+
+In ahead_first window 0 was taken 59 clocks after the end of its last sample, 92
+clocks before a decision at L1 would have allowed. In ahead_guard the second copy is
+added at the lowest level (107, in steps of 64) at which the first copy still reaches
+2/3 of Q and the second reaches 3/2 of the first at sp + 17, the first start of the
+early guard. It reached 1.51 times the taken peak there in both builds.
+Run against the revision that decides at L1 only, ahead_first, ahead_later_peak,
+ahead_flush_other, ahead_guard and early_copy fail, and ahead_ratio, ahead_incoherent,
+ahead_flush and ahead_acq pass there as well.
 
 In repeat_offset (N = 64, cp = 16, A 35 samples late) the body is built from the
 template's signs as two paths at b and b + 1 (±4096 and ±2048), and training symbol
@@ -732,10 +788,10 @@ measured                               make test BUILD=large        make test BU
 =====================================  ===========================  ===========================
 numerologies (N/cp)                    64/16, 128/32, 64/8, 512/32  64/16, 128/32, 64/8
 first path found, samples from body    0, -9, 2, 0                  0, 0, 2
-peak to mean of the taken window       5.5 to 6.8                   5.4 to 6.1
+peak to mean of the taken window       5.4 to 7.0                   5.4 to 6.3
 peak to mean without long training     2.53 (fails as it should)    2.46 (fails as it should)
-window 0, end of its last sample to    135 clocks at 64/16,         135 clocks at 64/16,
-o_win_vld                              79 at 64/8, 2 at 128/32,     79 at 64/8, 2 at 128/32
+window 0, end of its last sample to    127 clocks at 64/16,         127 clocks at 64/16,
+o_win_vld                              71 at 64/8, 2 at 128/32,     71 at 64/8, 2 at 128/32
                                        2 at 512/32
 later windows, same delay              2 clocks                     2 clocks
 late i_acq_vld                         fails                        fails
@@ -848,7 +904,7 @@ margin, and in a shorter run of the same test the late window of a late start pa
 This trace was made before the third choice and the tests on P0, R and Q of the
 Search section were built, and it has not been repeated.
 
-On this revision make test BUILD=small TEST=detect_6db PLUSARGS="+bursts=2000
+Before the early decision, make test BUILD=small TEST=detect_6db PLUSARGS="+bursts=2000
 +max_cycles=14000000" (seed 1) found 1,983 of 2,000 bursts, 1,982 of them with T in
 the prefix. Fourteen ended TIMEOUT and three TRUNCATED. The
 revision before the withdrawal, run on the same branch with the same options, found
@@ -884,14 +940,16 @@ paths (delay: amplitude)           cp    backoff   f   l   D   fine error, make 
 0: 0.6, 10: 1.0 (later strongest)  16    5         0   10  10  212 Hz             -7 Hz
 0: 1.0 (single path)               16    8         0   0   4   -50 Hz             -50 Hz
 0: 1.0, 14: 0.8                    16    8         0   14  12  not run            not run
-0: 1.0, 10: 0.6                    8     4         0   10  4   not run            not run
+0: 1.0, 10: 0.6                    8     4         0   0   2   not run            not run
 =================================  ====  ========  ==  ==  ==  =================  =================
 
-f and l are given in samples from the body start. Over the other cases of make
-test BUILD=large TEST=sync (seed 1), lead_last, cw_early and far_start left out, D was the floor (l - f at most cp/4) in 74 of 139, the limit (l - f at least
-cp - 4) in 32 and l - f in 33. Where l - f went above the floor, a path or a metric
-sidelobe passed the threshold, up to 23 samples after the body start (the last tap
-is at 3) or up to 44 samples before it.
+f and l are given in samples from the body start. At cp = 8 the early window is taken
+at sp + 8, before the path 10 samples on arrives, so l stays at the first path and D
+at the floor. Over the other cases of make test BUILD=large TEST=sync (seed 1),
+lead_last, cw_early and far_start left out, D was the floor (l - f at most cp/4) in
+89 of 180, the limit (l - f at least cp - 4) in 27 and l - f in 64. Where l - f went
+above the floor, a path or a metric sidelobe passed the threshold, up to 28 samples
+after the body start (the last tap is at 3) or up to 44 samples before it.
 
 The prefix correlations were timed over every case of both builds (seed 1).
 
