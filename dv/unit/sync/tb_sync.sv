@@ -2063,8 +2063,8 @@ module tb_sync
         "MEASURE guard_margin timings in the prefix reached %0.2f of P in the early guard, %0.2f in the late guard",
         early_guard_max, late_guard_max);
     // STRONGER COPY JUST AFTER THE EARLY WINDOW
-    // The early guard must see the first start after the early window, whose metric is
-    // produced before the window is decided, and withdraw in the clock after o_tim_vld.
+    // The early window takes the first copy at the decision point E + 16, and the early
+    // guard must withdraw it on the second copy at L1 + 1.
     if (FFT_LOG2_MAX >= 7) begin
       void'($urandom(seed * 7919 + 4));
       early_copy = 1'b1;
