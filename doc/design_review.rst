@@ -616,3 +616,84 @@ R5-4 are fixed and R5-1 in part, and the table names the tests that cover them.
        within one start of a symbol after the body. The review's probe was not run
        again. det's late trigger is R5-1's own fix.
      - ``sync`` unit test (``repeat_offset``), both builds
+
+Review of the early decision of the timing search
+-------------------------------------------------
+
+The early decision (``doc/datapath/sync.rst``, Search) evaluates the early window at
+every start from L1 - 23 on and reports the timing as soon as a good peak is
+followed by min(cp, 16) starts. It was reviewed from the requirements and the
+documents only. The cases were worked through with a numpy copy of the Search rules
+written for the review and kept outside the project, so no make target gives its
+figures (one chain, 802.11a short and long training with stf_reps = 8, the signs of
+the long symbol as template, N = 64). Neither the testbench nor the RTL was run on
+the rule, because the rule had not reached the RTL when the review was made.
+
+We found no fault in the guard bound G, which stays within 83 sample times because
+sp lies at least min(cp, 16) starts before an early report, in the ring bound of 215
+sample times, in the history freeze at each decision point, or in a flush or a new
+``i_acq_vld`` during a decision. The next search reads no start that a hold drops,
+because det is re-armed only at the report. For the open latency case (N = 64, cp =
+8, four chains, one training symbol) the decision comes at L = sp + 8, so data
+symbol 0 takes 516 clocks on the default map and 543 on a full map, against the 588
+to 635 of make test BUILD=large TEST=latency_one_train today, with 4 clocks for
+every start between sp and L. The model decided each of 1,000 bursts at 30 dB with A
+0 to 8 samples late at L = sp + 8, on a flat and on a four-tap channel alike, but it
+has one chain where that case has four.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 7 30 19
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R6-1
+     - N = 64, cp = 16, A 29 to 31 samples early, so the body lies at the end of the
+       early window, four-tap channel. The template against the end of the short
+       training, the prefix and the start of the body peaks at b - cp - 24 (0.41 of
+       the body's peak, 2·M/Q = 0.88 without noise), which is at or after E - 8 once
+       b >= E + 30. At 35 dB the rule takes it at L1 - 23 (sp = b - 39, partial
+       ratio 3.29) before the body arrives, and the body (1.77 of P) withdraws the
+       timing, so the burst ends TIMEOUT where the decision at L1 gave T = b - 8.
+       That happened in 5 of 3,000 such bursts at 35 dB and 9 at 15 dB. At 15 dB a
+       body of only 1.31 of P does not trip the guard, and T lands 53 samples before
+       the body. At 6 dB with A 16 to 45 early, 13 of 12,000 bursts went wrong in
+       this way, half of them because the partial window passed step 2 (3.00 to
+       3.05) where the full window failed (2.93 to 2.99).
+     - high
+     - Not fixed. Proposed: before L1 the window must meet 3·P > 2·Q(sp), while L1
+       keeps 2·P > Q(sp). In the same runs this removed every case, and 11 of
+       2,000 bursts with A 0 to 8 samples late at 30 dB fell back to L1 (143 at
+       6 dB).
+     - to be covered: ``sync`` unit case with A 30 samples early at N = 64,
+       cp = 16 through a four-tap channel, T in the prefix; ``detect_6db`` with
+       starts placed far early
+   * - R6-2
+     - Step 2 before L1 reads ``4·n·P > r·ΣM`` with n = 41 to 63. P is unsigned
+       20 bits, so built as written this is a multiplier with a 20-bit operand,
+       above the 18 bits that the requirements allow.
+     - low
+     - Not fixed. Proposed: keep n·P as a running sum while the peak holds. A new peak
+       at L sets sp = L, so no decision can come in the next min(cp, 16) starts,
+       and n·P is rebuilt by shift and add in that time.
+     - ``make synth`` of both builds, once the rule is built
+   * - R6-3
+     - The rule names ``o_tim_end`` in the timing report, but no document defines
+       that port, so its clock and use cannot be checked.
+     - low
+     - Not fixed. The port goes into sync's port table with its clock and its reader,
+       or the text drops it.
+     - none
+   * - R6-4
+     - The latency budget still places the decision of a good early window at L1
+       and counts 4 clocks per sample from the peak to L1. With the rule, data
+       symbol 0 of the open case takes 484 + 4·(L - sp) clocks on the default map
+       and 511 + 4·(L - sp) on a full map. A window that is good only at L1, or a
+       start 9 or more samples late (R3-3), still misses 576 clocks.
+     - low
+     - Not fixed. The Latency budget section counts from the decision point.
+     - ``latency_one_train`` (large build, to pass once the rule is built);
+       ``latency_gain_step`` for the late start
