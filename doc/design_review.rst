@@ -662,10 +662,12 @@ has one chain where that case has four.
        body of only 1.31 of P does not trip the guard, and T lands 53 samples before
        the body. At 6 dB with A 16 to 45 early, 13 of 12,000 bursts went wrong in
        this way, half of them because the partial window passed step 2 (3.00 to
-       3.05) where the full window failed (2.93 to 2.99).
+       3.05) where the full window failed (2.93 to 2.99). At N = 128 (a random
+       training symbol, 6 dB, A up to 48 early) 2 or 3 of 2,000 bursts per cp went
+       wrong on a noise peak 17 or 18 starts before the body.
      - high
      - Not fixed. Proposed: before L1 the window must meet 3·P > 2·Q(sp), while L1
-       keeps 2·P > Q(sp). In the same runs this removed every case, and 11 of
+       keeps 2·P > Q(sp). In the same runs this removed every case at both N, and 11 of
        2,000 bursts with A 0 to 8 samples late at 30 dB fell back to L1 (143 at
        6 dB).
      - to be covered: ``sync`` unit case with A 30 samples early at N = 64,
