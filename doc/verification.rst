@@ -2111,6 +2111,21 @@ timing_step_late           both     N = 64, cp 16, every chain, 40 dB, the long
                                     samples or of -3 dB 24 or 28 samples into the STF
                                     (review findings R5-1 and R5-2); each DONE in the
                                     prefix or TIMEOUT (any cause)
+timing_second_path         both     N = 64 with cp 8 and 16, N = 128 with cp 16,
+                                    backoff cp/2, every chain, 40 dB, QPSK; each
+                                    burst has a second path turned by 90 degrees
+                                    from the first, min(cp, 16) + 1 to min(cp, 16) +
+                                    12 samples later at 1.1, 1.3 or 1.6 times its
+                                    amplitude, and A is placed 0, 6 or 12 samples
+                                    before the STF (108 bursts per numerology, one
+                                    run each); each DONE in the prefix of the first
+                                    path or TIMEOUT NO_TIMING
+timing_early_sidelobe      both     N = 64 with cp 8 and 16, backoff cp/2, every
+                                    chain, 15 and 40 dB, 30 QPSK bursts per cp and
+                                    SNR, each through a new four-tap Rayleigh draw as
+                                    in ``timing_rayleigh_latency`` with A placed 10 to
+                                    15 samples before the STF; each DONE in the
+                                    prefix or TIMEOUT NO_TIMING
 =========================  =======  ================================================
 
 ``timing_late_swap`` and ``timing_step_late`` judge the outcome and the LLRs against

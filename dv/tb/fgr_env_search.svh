@@ -446,3 +446,299 @@
       search_judge(i, "timing_step_late", -20.0);
     end
   endtask
+
+  // PLACED STARTS AND A SECOND PATH
+  // Per descriptor, the planned s0 - A, the STF samples sent ahead of s0 (positive, the
+  // training's own period continued) or blanked from s0 on (negative), and a second path of
+  // the same signal delay samples later at gain times the first path's amplitude. The second
+  // path is turned by 90 degrees, which leaves |Re| + |Im| of its metric at exactly gain
+  // times the first path's. In phase, a path 8 samples (mod 16) late cancels most of the
+  // short training, because the STF changes sign every 8 samples, and det finds nothing.
+  int  search_outcome_q[$];
+  int  search_target[$];
+  int  search_shift[$];
+  int  search_delay[$];
+  real search_gain[$];
+
+  // One path of burst b, delay samples late and with its STF moved by shift. Only the first
+  // path carries the burst's noise, and a later path is turned by 90 degrees.
+  function void search_add_path(fgr_burst b, fgr_rng noise, int shift, int delay, real gain);
+    fgr_burst path;
+    int       head;
+    head = (shift > 0) ? shift : 0;
+    path = new(b.cfg);
+    path.start  = b.start + delay - head;
+    path.cfo_hz = b.cfo_hz;
+    path.rms    = b.rms;
+    path.snr_db = (delay == 0) ? b.snr_db : 300.0;
+    for (int c = 0; c < 4; c++)
+      for (int t = 0; t < 4; t++) begin
+        path.h_re[c][t] = (delay == 0) ? b.h_re[c][t] : -gain * b.h_im[c][t];
+        path.h_im[c][t] = (delay == 0) ? b.h_im[c][t] : gain * b.h_re[c][t];
+      end
+    path.tx_re = new[b.tx_re.size() + head];
+    path.tx_im = new[b.tx_im.size() + head];
+    for (int i = 0; i < path.tx_re.size(); i++) begin
+      int source;
+      source = (i < head) ? ((i - head) % 16 + 16) % 16 : i - head;
+      path.tx_re[i] = (i >= head && i - head < -shift) ? 0.0 : b.tx_re[source];
+      path.tx_im[i] = (i >= head && i - head < -shift) ? 0.0 : b.tx_im[source];
+    end
+    scene.add_burst(path, noise);
+  endfunction
+
+  // The scene is drawn again from noise_seed on every call, so only the moved STF samples
+  // differ between calls.
+  function void search_build(int length, longint noise_seed);
+    fgr_rng noise;
+    noise = new(noise_seed);
+    scene = new(length);
+    foreach (desc[i]) begin
+      if (desc[i].tx_re.size() == 0) fgr_tx::build(desc[i], rng);
+      search_add_path(desc[i], noise, search_shift[i], 0, 1.0);
+      if (search_delay[i] > 0)
+        search_add_path(desc[i], noise, search_shift[i], search_delay[i], search_gain[i]);
+    end
+    scene.convert(noise);
+  endfunction
+
+  // Moves each STF towards the planned lead of the model's det in up to five passes and
+  // keeps the shift that came closest, within 16 samples blanked and 24 sent ahead. A lead
+  // that is still off is reported by the test.
+  task search_place(int length, longint noise_seed);
+    int best_shift[$];
+    int best_error[$];
+    foreach (desc[i]) begin
+      best_shift.push_back(search_shift[i]);
+      best_error.push_back(1 << 30);
+    end
+    for (int pass = 0; pass < 5; pass++) begin
+      fgr_model  probe;
+      fgr_expect scratch[$];
+      int        moved;
+      search_build(length, noise_seed);
+      probe = new(num_chains, fft_log2_max);
+      probe.predict(cfg, desc, scene, scratch);
+      moved = 0;
+      foreach (desc[i]) begin
+        int lead, error;
+        if (i >= probe.all.size() || probe.all[i].qual_n <= 0) continue;
+        lead  = desc[i].start - int'(probe.all[i].trig_start);
+        error = (lead > search_target[i]) ? lead - search_target[i] : search_target[i] - lead;
+        if (error < best_error[i]) begin
+          best_error[i] = error;
+          best_shift[i] = search_shift[i];
+        end
+        if (error == 0) continue;
+        search_shift[i] += search_target[i] - lead;
+        if (search_shift[i] < -16) search_shift[i] = -16;
+        if (search_shift[i] > 24) search_shift[i] = 24;
+        moved++;
+      end
+      if (moved == 0) break;
+    end
+    foreach (desc[i]) search_shift[i] = best_shift[i];
+    search_build(length, noise_seed);
+  endtask
+
+  // Start of the peak that the model took, with its window's last start L = u_tim - 65.
+  function longint search_taken_sp(fgr_model_burst m);
+    if (m.u_tim - 65 <= m.l_early) return m.early_sp;
+    for (longint s = m.l_late - 63; s <= m.l_late; s++)
+      if (model.metric[s] == m.guard_peak) return s;
+    return m.early_sp;
+  endfunction
+
+  function string search_decision_text(int index);
+    fgr_model_burst m;
+    longint         body;
+    string          withdrawn;
+    if (model == null || index >= model.all.size() || model.all[index].qual_n <= 0)
+      return "no start in the model";
+    m    = model.all[index];
+    body = longint'(desc[index].ltf_body());
+    if (m.tim_failed) return $sformatf("A %0d early, no timing in the model", start_lead(index));
+    if (m.u_tim <= 0) return $sformatf("A %0d early, no search result in the model", start_lead(index));
+    withdrawn = "";
+    if (m.withdrawn) withdrawn = ", withdrawn";
+    return $sformatf("A %0d early, model decides at L - L1 = %0d, sp at body %0d, T at body %0d%s",
+                     start_lead(index), m.u_tim - 65 - m.l_early, search_taken_sp(m) - body,
+                     m.t_point - body, withdrawn);
+  endfunction
+
+  // DONE with the timing point in the prefix of the first path and every symbol (outcome 0),
+  // or TIMEOUT NO_TIMING (1). Anything else fails (2). Signs and EVM are only reported,
+  // because a strong path beyond the prefix spoils the data.
+  function int search_outcome(int index, string label);
+    fgr_record got;
+    longint    offset;
+    int        nonzero, wrong;
+    if (index >= sb.got_q.size()) begin
+      fail($sformatf("%s: record %0d missing", label, index));
+      return 2;
+    end
+    got = sb.got_q[index];
+    if (got.status == fgr_pkg::ST_TIMEOUT && got.cause == fgr_pkg::CAUSE_NO_TIMING) begin
+      $display("MEASURE %s_tag%0d TIMEOUT NO_TIMING, %s", label, got.tag,
+               search_decision_text(index));
+      return 1;
+    end
+    if (got.status != fgr_pkg::ST_DONE) begin
+      fail($sformatf("%s: tag %0d is %s %s, expected DONE or TIMEOUT NO_TIMING (%s)", label,
+                     got.tag, got.status.name(), got.cause.name(), search_decision_text(index)));
+      return 2;
+    end
+    offset = timing_point(desc[index], got) - longint'(desc[index].ltf_body());
+    port_signs(index, nonzero, wrong);
+    $display("MEASURE %s_tag%0d DONE, T at body %0d (cp %0d), %0d of %0d LLR signs wrong, EVM %0.1f dB, %s",
+             label, got.tag, offset, desc[index].cfg.cp, wrong, nonzero, record_evm_db(index),
+             search_decision_text(index));
+    if (offset < -longint'(desc[index].cfg.cp) || offset > 0) begin
+      fail($sformatf("%s: tag %0d is DONE with T %0d samples from the body, outside the prefix (%s)",
+                     label, got.tag, offset, search_decision_text(index)));
+      return 2;
+    end
+    if (got.delivered != desc[index].n_sym) begin
+      fail($sformatf("%s: tag %0d is DONE with %0d of %0d symbols", label, got.tag, got.delivered,
+                     desc[index].n_sym));
+      return 2;
+    end
+    return 0;
+  endfunction
+
+  // One scene of the bursts in desc, placed and judged against the model. Returns the
+  // count of each outcome.
+  task search_run(string label, int length, longint noise_seed, output int counts[3]);
+    int off_plan;
+    search_place(length, noise_seed);
+    port_clear();
+    predict();
+    start_in_turn();
+    wait_done(4 * longint'(scene.length) + 20000);
+    counts   = '{0, 0, 0};
+    off_plan = 0;
+    search_outcome_q.delete();
+    foreach (desc[i]) begin
+      search_outcome_q.push_back(search_outcome(i, label));
+      counts[search_outcome_q[i]]++;
+      if (start_lead(i) != search_target[i]) off_plan++;
+    end
+    if (off_plan > 0)
+      $display("%s: %0d of %0d bursts have A off the planned lead", label, off_plan, desc.size());
+  endtask
+
+  function void search_forget();
+    search_target.delete();
+    search_shift.delete();
+    search_delay.delete();
+    search_gain.delete();
+  endfunction
+
+  // STRONGER PATH OUTSIDE THE SPREAD
+  // Every chain sees the burst and a copy of it min(cp, 16) + 1 to min(cp, 16) + 12 samples
+  // later at 1.1, 1.3 or 1.6 times its amplitude, turned by 90 degrees and without noise of
+  // its own, at 40 dB. N 64 with cp 8 and 16 and N 128 with cp 16, backoff cp/2, and det's start
+  // A placed 0, 6 or 12 samples before the STF (+lead_step sets the step). An early
+  // decision can take the first path before the copy arrives, and the early guard must then
+  // withdraw it when the copy reaches 3/2 of it. Each burst must end DONE with T in the
+  // prefix of the first path or TIMEOUT NO_TIMING, and the scoreboard holds it to the model.
+  // Each numerology is one run from reset.
+  task test_timing_second_path();
+    int  fft_logs[3] = '{6, 6, 7};
+    int  cps[3]      = '{8, 16, 16};
+    real gains[3]    = '{1.1, 1.3, 1.6};
+    int  lead_step;
+    if (!$value$plusargs("lead_step=%d", lead_step)) lead_step = 6;
+    foreach (cps[run_index]) begin
+      int    start, spread, counts[3];
+      int    by_gain[3][3];
+      string label;
+      if (run_index > 0) restart();
+      search_forget();
+      label = $sformatf("timing_second_path_n%0d_cp%0d", 1 << fft_logs[run_index], cps[run_index]);
+      cfg = new_cfg(fft_logs[run_index], cps[run_index], all_chains());
+      cfg.backoff = cps[run_index] / 2;
+      spread = (cfg.cp < 16) ? cfg.cp : 16;
+      start  = 3000;
+      foreach (gains[g])
+        for (int step = 1; step <= 12; step++)
+          for (int lead = 0; lead <= 12; lead += lead_step) begin
+            fgr_burst b;
+            b = new_burst(cfg, fgr_pkg::MOD_QPSK, 2, start);
+            b.cfo_hz = 50.0e3 * (2.0 * rng.uniform() - 1.0);
+            desc.push_back(b);
+            search_target.push_back(lead);
+            search_shift.push_back(lead - 10);
+            search_delay.push_back(spread + step);
+            search_gain.push_back(gains[g]);
+            start += b.length() + 500;
+          end
+      $display("%s: %0d bursts, chain mask %0h, backoff %0d, second path %0d to %0d samples late",
+               label, desc.size(), cfg.chain_mask, cfg.backoff, spread + 1, spread + 12);
+      search_run(label, start + 800, longint'(seed) * 64 + run_index, counts);
+      foreach (by_gain[g]) by_gain[g] = '{0, 0, 0};
+      foreach (desc[i]) begin
+        int g;
+        g = (search_gain[i] < 1.2) ? 0 : (search_gain[i] < 1.4) ? 1 : 2;
+        by_gain[g][search_outcome_q[i]]++;
+        $display("%s: tag %0d, second path %0d late at %0.1f, %s", label, desc[i].tag,
+                 search_delay[i], search_gain[i], search_decision_text(i));
+      end
+      foreach (gains[g])
+        $display("MEASURE %s_gain%0d %0d DONE with T in the prefix, %0d TIMEOUT NO_TIMING, %0d failed (second path at %0.1f)",
+                 label, int'(gains[g] * 10.0), by_gain[g][0], by_gain[g][1], by_gain[g][2], gains[g]);
+      $display("MEASURE %s %0d DONE with T in the prefix, %0d TIMEOUT NO_TIMING, %0d failed",
+               label, counts[0], counts[1], counts[2]);
+    end
+  endtask
+
+  // EARLY SIDELOBES UNDER A FOUR-TAP CHANNEL
+  // det's start A placed 10 to 15 samples before the STF, so the body lies late in the early
+  // window, where a metric sidelobe ahead of it can be decided on before the body arrives.
+  // N 64 with cp 8 and 16, backoff cp/2, every chain, QPSK bursts of two training and three
+  // data symbols through a new four-tap Rayleigh draw each (exponential profile, 1/e per two
+  // taps) with a CFO within ±100 kHz, at 15 and 40 dB. +bursts sets the bursts per
+  // numerology and SNR (30). Each burst must end DONE with T in the prefix or TIMEOUT
+  // NO_TIMING, and the scoreboard holds it to the model. Each run starts from reset.
+  task test_timing_early_sidelobe();
+    int  cps[2]    = '{8, 16};
+    real snrs[2]   = '{15.0, 40.0};
+    int  count, run_index;
+    if (!$value$plusargs("bursts=%d", count)) count = 30;
+    run_index = 0;
+    foreach (cps[c])
+      foreach (snrs[s]) begin
+        int    start, counts[3];
+        string label;
+        if (run_index > 0) restart();
+        search_forget();
+        label = $sformatf("timing_early_sidelobe_cp%0d_%0ddb", cps[c], int'(snrs[s]));
+        cfg = new_cfg(6, cps[c], all_chains());
+        cfg.backoff = cps[c] / 2;
+        start = 3000;
+        for (int i = 0; i < count; i++) begin
+          fgr_burst b;
+          b = new_burst(cfg, fgr_pkg::MOD_QPSK, 3, start);
+          b.snr_db = snrs[s];
+          b.cfo_hz = 100.0e3 * (2.0 * rng.uniform() - 1.0);
+          search_rayleigh(b, 2.0);
+          desc.push_back(b);
+          search_target.push_back(10 + i % 6);
+          search_shift.push_back(i % 6);
+          search_delay.push_back(0);
+          search_gain.push_back(0.0);
+          start += b.length() + 700;
+        end
+        $display("%s: %0d bursts, chain mask %0h, backoff %0d", label, count, cfg.chain_mask,
+                 cfg.backoff);
+        search_run(label, start + 800, longint'(seed) * 64 + 16 + run_index, counts);
+        $display("MEASURE %s_done %0d of %0d bursts DONE with T in the prefix", label, counts[0],
+                 count);
+        $display("MEASURE %s_no_timing %0d of %0d bursts TIMEOUT NO_TIMING", label, counts[1],
+                 count);
+        if (counts[2] > 0)
+          $display("MEASURE %s_failed %0d of %0d bursts with another outcome or T outside the prefix",
+                   label, counts[2], count);
+        run_index++;
+      end
+  endtask
