@@ -2126,6 +2126,11 @@ timing_early_sidelobe      both     N = 64 with cp 8 and 16, backoff cp/2, every
                                     in ``timing_rayleigh_latency`` with A placed 10 to
                                     15 samples before the STF; each DONE in the
                                     prefix or TIMEOUT NO_TIMING
+timing_far_early_decide    both     as ``timing_early_sidelobe``, at 15 and 35 dB, 27
+                                    bursts per cp and SNR, with A placed 26 to 34
+                                    samples before the STF, where the template meets
+                                    the end of the short training, the prefix and the
+                                    start of the body near b - cp - 24
 =========================  =======  ================================================
 
 ``timing_late_swap`` and ``timing_step_late`` judge the outcome and the LLRs against

@@ -328,6 +328,7 @@ class fgr_env;
       "timing_step_late": test_timing_step_late();
       "timing_second_path": test_timing_second_path();
       "timing_early_sidelobe": test_timing_early_sidelobe();
+      "timing_far_early_decide": test_timing_far_early_decide();
       default: begin
         if (test.len() > 5 && test.substr(0, 4) == "case_") test_case(test.substr(5, test.len() - 1));
         else fail("unknown test");

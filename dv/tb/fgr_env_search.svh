@@ -503,7 +503,7 @@
   endfunction
 
   // Moves each STF towards the planned lead of the model's det in up to five passes and
-  // keeps the shift that came closest, within 16 samples blanked and 24 sent ahead. A lead
+  // keeps the shift that came closest, within 16 samples blanked and 32 sent ahead. A lead
   // that is still off is reported by the test.
   task search_place(int length, longint noise_seed);
     int best_shift[$];
@@ -532,7 +532,7 @@
         if (error == 0) continue;
         search_shift[i] += search_target[i] - lead;
         if (search_shift[i] < -16) search_shift[i] = -16;
-        if (search_shift[i] > 24) search_shift[i] = 24;
+        if (search_shift[i] > 32) search_shift[i] = 32;
         moved++;
       end
       if (moved == 0) break;
@@ -693,18 +693,19 @@
   endtask
 
   // EARLY SIDELOBES UNDER A FOUR-TAP CHANNEL
-  // det's start A placed 10 to 15 samples before the STF, so the body lies late in the early
-  // window, where a metric sidelobe ahead of it can be decided on before the body arrives.
   // N 64 with cp 8 and 16, backoff cp/2, every chain, QPSK bursts of two training and three
   // data symbols through a new four-tap Rayleigh draw each (exponential profile, 1/e per two
-  // taps) with a CFO within ±100 kHz, at 15 and 40 dB. +bursts sets the bursts per
-  // numerology and SNR (30). Each burst must end DONE with T in the prefix or TIMEOUT
-  // NO_TIMING, and the scoreboard holds it to the model. Each run starts from reset.
-  task test_timing_early_sidelobe();
-    int  cps[2]    = '{8, 16};
-    real snrs[2]   = '{15.0, 40.0};
-    int  count, run_index;
-    if (!$value$plusargs("bursts=%d", count)) count = 30;
+  // taps) with a CFO within ±100 kHz, at two SNRs, and det's start A placed first_lead to
+  // first_lead + leads - 1 samples before the STF in turn. Each burst must end DONE with T in
+  // the prefix or TIMEOUT NO_TIMING, and the scoreboard holds it to the model. Each cp and
+  // SNR is one run from reset.
+  task search_rayleigh_leads(string name, real snr_high, real snr_low, int first_lead,
+                             int leads, int count);
+    int  cps[2];
+    real snrs[2];
+    int  run_index;
+    cps       = '{8, 16};
+    snrs      = '{snr_low, snr_high};
     run_index = 0;
     foreach (cps[c])
       foreach (snrs[s]) begin
@@ -712,7 +713,7 @@
         string label;
         if (run_index > 0) restart();
         search_forget();
-        label = $sformatf("timing_early_sidelobe_cp%0d_%0ddb", cps[c], int'(snrs[s]));
+        label = $sformatf("%s_cp%0d_%0ddb", name, cps[c], int'(snrs[s]));
         cfg = new_cfg(6, cps[c], all_chains());
         cfg.backoff = cps[c] / 2;
         start = 3000;
@@ -723,15 +724,18 @@
           b.cfo_hz = 100.0e3 * (2.0 * rng.uniform() - 1.0);
           search_rayleigh(b, 2.0);
           desc.push_back(b);
-          search_target.push_back(10 + i % 6);
-          search_shift.push_back(i % 6);
+          search_target.push_back(first_lead + i % leads);
+          search_shift.push_back(first_lead + i % leads - 10);
           search_delay.push_back(0);
           search_gain.push_back(0.0);
           start += b.length() + 700;
         end
-        $display("%s: %0d bursts, chain mask %0h, backoff %0d", label, count, cfg.chain_mask,
-                 cfg.backoff);
-        search_run(label, start + 800, longint'(seed) * 64 + 16 + run_index, counts);
+        $display("%s: %0d bursts, chain mask %0h, backoff %0d, A planned %0d to %0d early", label,
+                 count, cfg.chain_mask, cfg.backoff, first_lead, first_lead + leads - 1);
+        search_run(label, start + 800, longint'(seed) * 64 + 16 * first_lead + run_index, counts);
+        foreach (desc[i])
+          $display("%s: tag %0d, body at %0d, %s", label, desc[i].tag, desc[i].ltf_body(),
+                   search_decision_text(i));
         $display("MEASURE %s_done %0d of %0d bursts DONE with T in the prefix", label, counts[0],
                  count);
         $display("MEASURE %s_no_timing %0d of %0d bursts TIMEOUT NO_TIMING", label, counts[1],
@@ -741,4 +745,23 @@
                    label, counts[2], count);
         run_index++;
       end
+  endtask
+
+  // A placed 10 to 15 samples early puts the body late in the early window, where a metric
+  // sidelobe ahead of it can be decided on before the body arrives. 15 and 40 dB, +bursts
+  // sets the bursts per cp and SNR (30).
+  task test_timing_early_sidelobe();
+    int count;
+    if (!$value$plusargs("bursts=%d", count)) count = 30;
+    search_rayleigh_leads("timing_early_sidelobe", 40.0, 15.0, 10, 6, count);
+  endtask
+
+  // A placed 26 to 34 samples early puts the body at the end of the early window, and the
+  // template against the end of the short training, the prefix and the start of the body
+  // peaks near b - cp - 24, at or after E - 8. That overlap must not be taken at a decision
+  // before L1. 15 and 35 dB, +bursts sets the bursts per cp and SNR (27).
+  task test_timing_far_early_decide();
+    int count;
+    if (!$value$plusargs("bursts=%d", count)) count = 27;
+    search_rayleigh_leads("timing_far_early_decide", 35.0, 15.0, 26, 9, count);
   endtask
