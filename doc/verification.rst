@@ -2169,6 +2169,52 @@ TIMEOUT NO_TIMING after det placed its start 74 samples late, three runs of
 every burst now ends without timing, so the test shows no wrong timing but no
 received burst either. The walltimes are those of the simulation alone.
 
+The last three tests check the early decision before L1. The testbench places det's
+start itself: it sends up to 32 samples of the short training's own period ahead of
+s0, or blanks up to 16 samples from s0 on, and asks the model's det in up to five
+passes which shift gives the planned lead. Det does not always follow, so every burst
+prints the lead that it got, together with the model's decision point (L - L1, 24 for
+the late window), its sp and its T, the last two from the body start of the first
+path. In ``timing_second_path`` the leads came out 8 samples late to 13 early (43
+early in four bursts), in ``timing_early_sidelobe`` 7 to 17 early and in
+``timing_far_early_decide`` 24 to 36 early.
+
+We ran the three tests with seed 1 (``make test BUILD=large|small TEST=<test>``) on
+this revision and on the revision before the early decision.
+
+=========================  ==============================  ==============================
+test                       make test BUILD=large           make test BUILD=small
+=========================  ==============================  ==============================
+timing_second_path         228 of 324 DONE in the prefix,  226 DONE in the prefix, 48
+                           44 TIMEOUT NO_TIMING, 52 DONE   TIMEOUT NO_TIMING, 50 DONE
+                           outside it (fails)              outside it (fails)
+timing_early_sidelobe      120 of 120 DONE in the prefix,  120 of 120 DONE in the prefix,
+                           91 decided before L1            78 decided before L1
+timing_far_early_decide    108 of 108 DONE in the prefix,  107 DONE in the prefix, 1
+                           none decided before L1          TIMEOUT NO_TIMING, none
+                                                           decided before L1
+=========================  ==============================  ==============================
+
+In ``timing_second_path`` every failing burst took the second path as sp, with T in
+its prefix as step 4 keeps it, 5 to 20 samples after the first path's body. Most
+were decided at L1, three before it and five (four in the small build) in the late
+window. The Search section takes the strongest path to lie within min(cp, 16)
+samples of the first, so it allows this outcome, and the test is listed as a known
+failure. Why the first path was not good at any decision point in these bursts was
+not traced. Every TIMEOUT NO_TIMING of the test was a withdrawal, 29 of them (32 in
+the small build) with the second path at 1.6. With the second path at 1.1, 104 of
+108 bursts (105) ended DONE in the prefix.
+
+On the revision before the early decision ``timing_early_sidelobe`` and
+``timing_far_early_decide`` gave the same outcome for every burst.
+``timing_second_path`` gave 101 DONE in the prefix (102 in the small build), 24 TIMEOUT
+NO_TIMING and 199 DONE outside the prefix (198), all of them on the second path at L1
+or in the late window. Its scoreboard also reported records that the model withdrew
+and the design did not, because that model tripped the early guard at 5/4 of P where
+the Search section gives 3/2. Of the bursts that failed there, 147 (148) end DONE in
+the prefix or TIMEOUT NO_TIMING now, and no burst that passed there fails now. The
+scoreboard found no mismatch in any of the three tests on this revision.
+
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~
 
