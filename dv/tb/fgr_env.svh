@@ -321,6 +321,7 @@ class fgr_env;
       "stf_gain_down":  test_stf_gain_down();
       "abort_both_slots": test_abort_both_slots();
       "latency_one_train": test_latency_one_train();
+      "latency_det_offset": test_latency_det_offset();
       "timing_rayleigh_latency": test_timing_rayleigh_latency();
       "timing_late_latency": test_timing_late_latency();
       "timing_truncated_next": test_timing_truncated_next();

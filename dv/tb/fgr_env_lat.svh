@@ -175,3 +175,220 @@
         end
       end
   endtask
+
+  // DET START OFFSETS
+  // Bursts whose det start A lies from 15 samples before to 8 samples after the first STF
+  // sample s0, so that the early window decides the search. A moves late when the first STF
+  // samples are left out, and early when the STF is extended before s0 by its own samples
+  // from 16 later, turned back by the CFO, so that det sees the repetition begin sooner.
+  // The shift is counted in 1/64 sample (positive left out, negative added), and its
+  // fraction sets the amplitude of the outermost sample changed. A moves by one sample per
+  // sample of shift, but the even offsets hold over a quarter sample of shift only.
+  localparam int SHIFT_UNIT = 64;
+
+  function void det_offset_stimulus(fgr_burst b, int shift);
+    int  count, first, part;
+    real angle, turn_re, turn_im;
+    if (shift > 0) begin
+      count = shift / SHIFT_UNIT;
+      part  = shift % SHIFT_UNIT;
+      for (int c = 0; c < 4; c++)
+        for (int n = b.start; n <= b.start + count; n++) begin
+          real scale;
+          scale = (n < b.start + count) ? 0.0 : 1.0 - real'(part) / real'(SHIFT_UNIT);
+          scene.sig_re[c][n] *= scale;
+          scene.sig_im[c][n] *= scale;
+        end
+    end else if (shift < 0) begin
+      count   = (SHIFT_UNIT - 1 - shift) / SHIFT_UNIT;
+      part    = (-shift) % SHIFT_UNIT;
+      first   = b.start - count;
+      angle   = -2.0 * fgr_math::PI * b.cfo_hz * 16.0 / fgr_scene::FS;
+      turn_re = $cos(angle);
+      turn_im = $sin(angle);
+      for (int c = 0; c < 4; c++) begin
+        for (int n = b.start - 1; n >= first; n--) begin
+          real re, im;
+          re = scene.sig_re[c][n+16];
+          im = scene.sig_im[c][n+16];
+          scene.sig_re[c][n] = re * turn_re - im * turn_im;
+          scene.sig_im[c][n] = re * turn_im + im * turn_re;
+        end
+        if (part != 0) begin
+          scene.sig_re[c][first] *= real'(part) / real'(SHIFT_UNIT);
+          scene.sig_im[c][first] *= real'(part) / real'(SHIFT_UNIT);
+        end
+      end
+    end
+  endfunction
+
+  function string signed_text(longint value);
+    return (value > 0) ? $sformatf("+ %0d", value) : (value < 0) ? $sformatf("- %0d", -value) : "+ 0";
+  endfunction
+
+  // Which window the model took and at which start, against L1.
+  function string det_offset_decision(fgr_model_burst mb);
+    if (mb.qual_n <= 0) return "no qualification";
+    if (mb.tim_failed) return "no timing";
+    if (mb.l_end == mb.l_early) return "early window at L1";
+    return $sformatf("late window at L1 + %0d", mb.l_end - mb.l_early);
+  endfunction
+
+  // One run from reset with a burst for every planned offset, 600 samples apart. The scene
+  // is built again from the same draws, with every burst's shift found by bisection until
+  // the model places its A as planned, at most 14 times. A shift that worked for the same
+  // offset in an earlier run is tried first.
+  task det_offset_run(string name, int fft_log2, int cp, bit full, int n_train, int planned[$],
+                      int run_index, ref int shift_hint[int]);
+    int        shift[$], reached[$], lower[$], upper[$];
+    int        first_tag, start, limit, attempts;
+    bit        searching;
+    fgr_model  probe;
+    fgr_expect scratch[$];
+    first_tag = next_tag;
+    foreach (planned[i]) begin
+      lower.push_back(-8 * SHIFT_UNIT);
+      upper.push_back(32 * SHIFT_UNIT);
+      shift.push_back(shift_hint.exists(planned[i]) ? shift_hint[planned[i]] :
+                      (planned[i] + 11) * SHIFT_UNIT);
+      reached.push_back(-100);
+    end
+    searching = 1;
+    for (attempts = 0; attempts < 14 && searching; attempts++) begin
+      rng      = new(longint'(seed) * 64 + longint'(run_index));
+      next_tag = first_tag;
+      cfg      = new_cfg(fft_log2, cp, all_chains());
+      if (full) cfg.full_map(rng);
+      desc.delete();
+      start = 3000;
+      foreach (planned[i]) begin
+        fgr_burst b;
+        b = new_burst(cfg, fgr_pkg::MOD_QPSK, 6, start);
+        b.n_train = n_train;
+        b.cfo_hz  = 20.0e3 * (2.0 * rng.uniform() - 1.0);
+        desc.push_back(b);
+        start += b.length() + 600;
+      end
+      build_scene(start + 800);
+      foreach (planned[i]) det_offset_stimulus(desc[i], shift[i]);
+      scene.convert(rng);
+      scratch.delete();
+      probe = new(num_chains, fft_log2_max);
+      probe.predict(cfg, desc, scene, scratch);
+
+      // BISECTION
+      searching = 0;
+      foreach (planned[i]) begin
+        reached[i] = (probe.all[i].qual_n > 0) ? int'(probe.all[i].trig_start) - desc[i].start :
+                     -100;
+        if (reached[i] == planned[i]) continue;
+        if (reached[i] < planned[i]) lower[i] = shift[i];
+        else upper[i] = shift[i];
+        if (upper[i] - lower[i] <= 1) continue;
+        shift[i]  = (lower[i] + upper[i]) / 2;
+        searching = 1;
+      end
+    end
+
+    // PLANNED AGAINST MODEL
+    foreach (planned[i]) begin
+      fgr_model_burst mb;
+      string          early;
+      mb    = probe.all[i];
+      early = "not good";
+      if (mb.early_usable && mb.early_coherent && mb.early_sp >= mb.e_body - 8) early = "good";
+      if (reached[i] != planned[i]) begin
+        fail($sformatf("%s: no shift gives A = s0 %s in %0d scene builds (tag %0d ends at s0 %s with a shift of %0d/%0d)",
+                       name, signed_text(planned[i]), attempts, desc[i].tag,
+                       signed_text(reached[i]), shift[i], SHIFT_UNIT));
+        continue;
+      end
+      shift_hint[planned[i]] = shift[i];
+      $display("latency_det_offset: %s tag %0d, A = s0 %s from a shift of %0d/%0d sample, early sp at E %s (%s), %s, T = body %s",
+               name, desc[i].tag, signed_text(reached[i]), shift[i], SHIFT_UNIT,
+               signed_text(mb.early_sp - mb.e_body),
+               early,
+               det_offset_decision(mb), signed_text(mb.t_point - longint'(desc[i].ltf_body())));
+    end
+    $display("latency_det_offset: %s, %0d bursts, %0d scene builds", name, planned.size(), attempts);
+
+    // RUN AND CHECK
+    search_clear();
+    predict();
+    start_in_turn();
+    wait_done(4 * longint'(scene.length) + 20000);
+    limit = 8 * (cfg.n() + cfg.cp);
+    foreach (planned[i]) begin
+      string label;
+      label = $sformatf("%s_a%s%0d", name, (planned[i] < 0) ? "m" : "p",
+                        (planned[i] < 0) ? -planned[i] : planned[i]);
+      require(i, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
+      if (i < sb.got_q.size() && sb.got_q[i].status == fgr_pkg::ST_DONE)
+        det_offset_latency(i, label, limit, det_offset_decision(model.all[i]));
+    end
+  endtask
+
+  // Worst data symbol latency of record index, from the strobe of each symbol's last sent
+  // sample to the clock of its last LLR beat. Every symbol over limit fails.
+  function void det_offset_latency(int index, string label, int limit, string decision);
+    fgr_burst b;
+    longint   clocks[$];
+    longint   worst, first;
+    int       tones, worst_symbol;
+    b     = desc[index];
+    tones = b.cfg.data_tones();
+    foreach (search_beat_clock[i])
+      if (search_beat_record[i] == index) clocks.push_back(search_beat_clock[i]);
+    if (clocks.size() != b.n_sym * tones) begin
+      fail($sformatf("%s: tag %0d has %0d LLR beats, %0d expected, latency not measured", label,
+                     b.tag, clocks.size(), b.n_sym * tones));
+      return;
+    end
+    worst        = -1;
+    worst_symbol = 0;
+    first        = 0;
+    for (int s = 0; s < b.n_sym; s++) begin
+      longint strobe, done;
+      strobe = adc_start_cycle + 1 + 4 * longint'(b.start + b.data_prefix(s) + b.sym_len() - 1);
+      done   = clocks[(s + 1) * tones - 1];
+      if (s == 0) first = clocks[0] - strobe;
+      if (done - strobe > worst) begin
+        worst        = done - strobe;
+        worst_symbol = s;
+      end
+      if (done - strobe > longint'(limit))
+        fail($sformatf("%s: data symbol %0d latency %0d clocks over %0d", label, s, done - strobe,
+                       limit));
+    end
+    $display("MEASURE latency_%s %0d clocks at data symbol %0d (limit %0d), symbol 0 beats from %0d, %s",
+             label, worst, worst_symbol, limit, first, decision);
+  endfunction
+
+  // Every offset from -15 to 8 at n_train 1 and 2, N = 64 with cp 8 and 16 and N = 128 with
+  // cp 8, default and full map, every chain, six QPSK symbols at 40 dB within 20 kHz, flat
+  // channel, TREADY high. One run from reset per configuration. +det_offset=<a> keeps one
+  // offset for diagnosis.
+  task test_latency_det_offset();
+    int    numerology[3][2] = '{'{6, 8}, '{6, 16}, '{7, 8}};
+    string maps[2] = '{"default", "full"};
+    int    run_index, only;
+    bit    one;
+    int    shift_hint[int];
+    one = $value$plusargs("det_offset=%d", only);
+    run_index = 0;
+    for (int n_train = 1; n_train <= 2; n_train++)
+      foreach (numerology[u])
+        foreach (maps[m]) begin
+          int    planned[$];
+          string name;
+          if (numerology[u][0] > fft_log2_max) continue;
+          for (int a = -15; a <= 8; a++)
+            if (!one || a == only) planned.push_back(a);
+          name = $sformatf("t%0d_n%0d_cp%0d_%s", n_train, 1 << numerology[u][0], numerology[u][1],
+                           maps[m]);
+          if (run_index > 0) restart();
+          det_offset_run(name, numerology[u][0], numerology[u][1], m == 1, n_train, planned,
+                         run_index, shift_hint);
+          run_index++;
+        end
+  endtask
