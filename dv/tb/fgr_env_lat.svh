@@ -226,12 +226,13 @@
     return (value > 0) ? $sformatf("+ %0d", value) : (value < 0) ? $sformatf("- %0d", -value) : "+ 0";
   endfunction
 
-  // Which window the model took and at which start, against L1.
+  // Which window the model took, and the last start L that its decision read.
   function string det_offset_decision(fgr_model_burst mb);
     if (mb.qual_n <= 0) return "no qualification";
-    if (mb.tim_failed) return "no timing";
-    if (mb.l_end == mb.l_early) return "early window at L1";
-    return $sformatf("late window at L1 + %0d", mb.l_end - mb.l_early);
+    if (mb.l_taken < 0) return "no decision";
+    if (mb.l_end != mb.l_early) return $sformatf("late window at L2 = L1 + %0d", mb.l_taken - mb.l_early);
+    if (mb.l_taken == mb.l_early) return "early window at L1";
+    return $sformatf("early window at L1 - %0d", mb.l_early - mb.l_taken);
   endfunction
 
   // One run from reset with a burst for every planned offset, 600 samples apart. The scene
