@@ -1985,13 +1985,17 @@ run                                                                         larg
 Latency and slot tests
 ~~~~~~~~~~~~~~~~~~~~~~
 
-These tests live in ``dv/tb/fgr_env_lat.svh``. ``abort_both_slots`` is in both
-lists and runs on chain 0 alone in the small build, and ``latency_one_train`` needs
-four chains and is in the large list only. They compare every LLR and record with
-the model. The latency of every data symbol is measured as in ``latency``, from the
-clock that takes the last strobe of its window (window end plus backoff) to the
-clock that takes its last LLR beat. Maps with a pilot in every tone pair are
-covered by ``latency_pilots_half`` (Early ends and rule tests).
+These tests live in ``dv/tb/fgr_env_lat.svh``. ``abort_both_slots`` and
+``latency_det_offset`` are in both lists and run on chain 0 alone in the small build,
+and ``latency_one_train`` needs four chains and is in the large list only. They
+compare every LLR and record with the model. In ``latency_one_train`` the latency of
+every data symbol is measured as in ``latency``, from the clock that takes the last
+strobe of its window (window end plus backoff) to the clock that takes its last LLR
+beat. ``latency_det_offset`` starts from the strobe of the symbol's last sent sample
+instead, as the timing search tests do, so its figure does not depend on the timing
+point. With a flat channel and T at the body minus backoff the two are the same.
+Maps with a pilot in every tone pair are covered by ``latency_pilots_half`` (Early
+ends and rule tests).
 
 ``abort_both_slots`` places CTRL.abort at A2's qualification plus 8 from a model run,
 as ``abort_to_search`` does, and gives the model the abort at that sample time. It
@@ -2011,33 +2015,60 @@ fails when the model does not take the early window. With the flat channel the
 peak lies at the body, so it is at E - 3 and E - 8, and the early window is taken
 in both.
 
-=================  =====  =====================================================
-test               build  stimulus and checks
-=================  =====  =====================================================
-abort_both_slots   both   N = 128, cp 16, chains 0 to 2, default map, 52 dB; A
-                          (two training and six QPSK symbols), A2 (two QPSK
-                          symbols) 24 samples after A's end with its window
-                          around its start, B (four QPSK symbols) 200 samples
-                          after A2's end with its window open from 20 samples
-                          into A2; CTRL.abort at A2's qualification plus 8, at
-                          least 8 samples after A's last data window; both
-                          slots busy before the write, B armed within 64 sample
-                          times of it, A and A2 ABORTED FW_ABORT, A with six
-                          symbols delivered, B DONE; the scene runs twice from
-                          reset, with TREADY high and with TREADY low from 100
-                          sample times before the write to 200 after it
-                          (``MEASURE abort_both_slots_ready`` and ``_stalled``)
-latency_one_train  large  N = 64, cp 8, every chain, one training symbol and
-                          eight BPSK symbols at 336 codes RMS and 614 Hz, flat
-                          channel, TREADY high, on the default map and on a
-                          full map, each with A at s0 + 3 and s0 + 8 (four runs
-                          from reset); DONE and every data symbol within 576
-                          clocks
-=================  =====  =====================================================
+``latency_det_offset`` covers every start on the early path. det places A from 15
+samples before to 8 samples after the first STF sample s0, one burst per sample, so
+the body lies from 15 samples after E to 8 before it. Leaving out the first STF
+samples moves A later, as in ``latency_one_train``. Sending the STF's own samples
+from 16 later ahead of s0, turned back by the CFO, moves it earlier, because det sees
+the repetition begin sooner. The shift is counted in 1/64 sample and its fraction
+sets the amplitude of the outermost sample changed. A follows the shift by one sample
+per sample, but the even offsets hold over about a quarter sample of shift only, so
+whole or half samples miss some of them. The 24 bursts of a configuration share one
+scene, 600 samples apart, and each burst's shift is found by bisection against the
+model's A, with the scene built again from the same draws for each step (at most 14
+builds, 9 on seed 1). A shift that worked for the same offset in an earlier
+configuration is tried first. For every burst the test prints the shift, A, the
+early window's sp against E and whether it is good, the window taken with the last
+start L that its decision read (from the model's ``l_taken``), and the timing point.
+The ``MEASURE latency_<configuration>_a<offset>`` line gives the worst data symbol,
+the first LLR beat of data symbol 0 and the decision again. ``+det_offset=<a>``
+keeps one offset.
 
-We ran both with seed 1 on this revision (``make test BUILD=large|small
-TEST=<test>``), and every run fails as listed in ``dv/tests/known_failures.txt``.
-The scoreboard matched every LLR and record with the model in each of them.
+==================  =====  =====================================================
+test                build  stimulus and checks
+==================  =====  =====================================================
+abort_both_slots    both   N = 128, cp 16, chains 0 to 2, default map, 52 dB; A
+                           (two training and six QPSK symbols), A2 (two QPSK
+                           symbols) 24 samples after A's end with its window
+                           around its start, B (four QPSK symbols) 200 samples
+                           after A2's end with its window open from 20 samples
+                           into A2; CTRL.abort at A2's qualification plus 8, at
+                           least 8 samples after A's last data window; both
+                           slots busy before the write, B armed within 64 sample
+                           times of it, A and A2 ABORTED FW_ABORT, A with six
+                           symbols delivered, B DONE; the scene runs twice from
+                           reset, with TREADY high and with TREADY low from 100
+                           sample times before the write to 200 after it
+                           (``MEASURE abort_both_slots_ready`` and ``_stalled``)
+latency_one_train   large  N = 64, cp 8, every chain, one training symbol and
+                           eight BPSK symbols at 336 codes RMS and 614 Hz, flat
+                           channel, TREADY high, on the default map and on a
+                           full map, each with A at s0 + 3 and s0 + 8 (four runs
+                           from reset); DONE and every data symbol within 576
+                           clocks
+latency_det_offset  both   A from s0 - 15 to s0 + 8 in steps of one sample (24
+                           bursts per run); one and two training symbols, N = 64
+                           with cp 8 and 16 and N = 128 with cp 8, default and
+                           full map (12 runs from reset); every chain, six QPSK
+                           symbols at 40 dB within ±20 kHz, flat channel, LMS
+                           on, TREADY high; each DONE and every data symbol
+                           within 8·(N + cp) clocks
+==================  =====  =====================================================
+
+We ran ``abort_both_slots`` and ``latency_one_train`` with seed 1 on the revision
+before the early decision (``make test BUILD=large|small TEST=<test>``), and every
+run fails as listed in ``dv/tests/known_failures.txt``. The scoreboard matched every
+LLR and record with the model in each of them.
 
 =================  =======================================  ==============================
 test               large                                    small
@@ -2060,6 +2091,47 @@ its walk. With the full map data symbol 1 is 32 clocks faster than data symbol 0
 which is the 4·cp clocks per symbol at which the FFT works off the backlog of the
 overdue window 0. The simulations took at most 1.4 s (``abort_both_slots``) and 6 s
 (``latency_one_train``) of wall time.
+
+With the early decision (sync document, Search) ``latency_one_train`` passes in the
+large build (``make test BUILD=large TEST=latency_one_train``, seed 1). Data symbol 0
+takes 516 clocks on the default map and 543 on the full map, with A at s0 + 3 and at
+s0 + 8 alike. ``abort_both_slots`` was not run again.
+
+We ran ``latency_det_offset`` with seed 1 in both builds, on the revision before the
+early decision and on the revision with it (``make test BUILD=large|small
+TEST=latency_det_offset``). Every burst reached its planned A and ended DONE, and the
+scoreboard matched every LLR and record with the model. The table gives the worst
+data symbol over the 24 offsets of each run, in clocks.
+
+===================  =====  ==================================  ===========  ==========
+run                  limit  large, before the early decision    large, with  small, both
+                                                                it           revisions
+===================  =====  ==================================  ===========  ==========
+t1_n64_cp8_default   576    516 to 608, over from A = s0 + 1    516          280
+t1_n64_cp8_full      576    543 to 635, over from A = s0 - 6    543          307
+t1_n64_cp16_default  640    516 to 608                          516          280
+t1_n64_cp16_full     640    543 to 635                          543          307
+t1_n128_cp8_default  1088   903                                 903          516
+t1_n128_cp8_full     1088   954                                 954          567
+t2_n64_cp8_default   576    484 to 576 (576 at A = s0 + 8)      484          280
+t2_n64_cp8_full      576    511 to 603, over from A = s0 + 2    511          307
+t2_n64_cp16_default  640    475 to 544                          475          280
+t2_n64_cp16_full     640    502 to 571                          502          307
+t2_n128_cp8_default  1088   903                                 903          516
+t2_n128_cp8_full     1088   954                                 954          567
+===================  =====  ==================================  ===========  ==========
+
+Before the early decision the worst data symbol of every run at N = 64 in the large
+build grows by up to 4 clocks per sample by which A lies later, because the timing is
+reported at L1 whatever the peak's position. The fault is therefore wider than the two starts of
+``latency_one_train``. With the full map and one training symbol it begins 6 samples
+before s0, and with two training symbols it begins 2 samples after s0 (37 data
+symbols over the limit in all). With the early decision the model takes every
+burst's early window at L1 - 15 - (A - s0), which is min(cp, 16) starts after the
+body, so the latency no longer depends on A and every run keeps the figure of
+A = s0 - 15. In the runs at N = 128 and in the small build the figure does not
+depend on A on either revision. The simulations took 120 and 109 s (large) and 83
+and 68 s (small) of wall time.
 
 Timing search tests
 ~~~~~~~~~~~~~~~~~~~

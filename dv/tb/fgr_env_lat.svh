@@ -223,14 +223,16 @@
   endfunction
 
   function string signed_text(longint value);
-    return (value > 0) ? $sformatf("+ %0d", value) : (value < 0) ? $sformatf("- %0d", -value) : "+ 0";
+    if (value < 0) return $sformatf("- %0d", -value);
+    return $sformatf("+ %0d", value);
   endfunction
 
   // Which window the model took, and the last start L that its decision read.
   function string det_offset_decision(fgr_model_burst mb);
     if (mb.qual_n <= 0) return "no qualification";
     if (mb.l_taken < 0) return "no decision";
-    if (mb.l_end != mb.l_early) return $sformatf("late window at L2 = L1 + %0d", mb.l_taken - mb.l_early);
+    if (mb.l_end != mb.l_early)
+      return $sformatf("late window at L2 = L1 + %0d", mb.l_taken - mb.l_early);
     if (mb.l_taken == mb.l_early) return "early window at L1";
     return $sformatf("early window at L1 - %0d", mb.l_early - mb.l_taken);
   endfunction
@@ -311,7 +313,8 @@
                early,
                det_offset_decision(mb), signed_text(mb.t_point - longint'(desc[i].ltf_body())));
     end
-    $display("latency_det_offset: %s, %0d bursts, %0d scene builds", name, planned.size(), attempts);
+    $display("latency_det_offset: %s, %0d bursts, %0d scene builds", name, planned.size(),
+             attempts);
 
     // RUN AND CHECK
     search_clear();
