@@ -547,6 +547,38 @@ training symbol by zero. With K = 18 every LLR beat and record field of
 the beats and fields that follow from a one-LSB difference in w remain. The model
 itself follows the sections, so the plusarg is never set in the lists.
 
+Early decision of the timing search
+-----------------------------------
+
+The front model in ``dv/tb/fgr_model.svh`` decides the early window as the early
+decision of the sync notes (Search) gives it. At the end of every sample time
+L + 65 with L from L1 - 23 to L1 - 1 it forms P, sp and ΣM over the starts
+L1 - 63 to L and applies step 2 as ``4·n·P > r·ΣM`` with n = L - L1 + 64. P0, R and
+Q(sp) are those of the full window. The early window is taken at the first such L at
+which it is good and ``sp <= L - min(cp, 16)``. The report then comes at U = L + 65,
+and steps 3 to 5, the guard and the last path use that L, so l is searched from sp
+to L. When no L before L1 qualifies, the decision at L1 and the late window run as
+before, and the third choice keeps the values of the decision at L1.
+
+The early guard now trips at ``2·M(s) >= 3·P``, as the guard table of the Search
+section gives it. The model used ``4·M(s) >= 5·P`` before.
+
+The tests read these fields of ``fgr_model_burst``:
+
+==================  ==============================================================
+field               value
+==================  ==============================================================
+``l_taken``         last start L read by the step that decided the search: L1 - 23
+                    to L1 for an early take, L2 for the later choices and for a
+                    failed search, -1 before the decision
+``l_end``           L1 when the early window is taken at any L, L2 otherwise
+``u_tim``           sample time U = l_taken + 65 of the report
+``early_sp``,       P and sp of the taken early window (over L1 - 63 to L), or of
+``early_peak``      the decision at L1 when no earlier L was taken
+``early_usable``,   passed step 2 and clear, and coherent, for the same window
+``early_coherent``
+==================  ==============================================================
+
 Rebuilt arithmetic
 ------------------
 

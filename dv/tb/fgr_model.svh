@@ -9,7 +9,8 @@ class fgr_model_burst;
   longint              e_body;            // expected start of training body 0
   longint              l_early;           // last start of the early search window L1
   longint              l_late;            // last start of the late search window L2
-  longint              l_end;             // last start of the window that decides the search
+  longint              l_end;             // L1 or L2, the end of the window that decides the search
+  longint              l_taken = -1;      // last start L read by the deciding step, -1 before it
   longint              early_peak;        // early window kept for the late decision
   longint              early_sp;
   bit                  early_coherent;
@@ -419,6 +420,7 @@ class fgr_model;
     end
 
     // TIMING, WINDOWS, PREFIX CORRELATION
+    if (acq != null && n >= acq.l_early + 42 && n < acq.l_early + 65) early_decision(n);
     if (acq != null && n == acq.l_early + 65) early_window(n);
     if (acq != null && n == acq.l_late + 65) late_window(n);
     foreach (flight[i]) guard(flight[i], n);
@@ -595,6 +597,7 @@ class fgr_model;
     head.l_late     = head.l_early + 24;
     head.l_end      = head.l_late;
     head.early_usable = 0;
+    head.l_taken      = -1;
     head.guarded      = 0;
     head.cut_at     = -1;
     head.freeze_index = freeze_off_q.size() - 1;
@@ -694,13 +697,13 @@ class fgr_model;
     metric[s] = total;
   endfunction
 
-  // Peak, earliest start reaching it and the sum of the 64 starts ending at last.
-  function void window_peak(longint last, output longint peak, output longint sp,
+  // Peak, earliest start reaching it and the sum of the starts first to last.
+  function void window_peak(longint first, longint last, output longint peak, output longint sp,
                             output longint sum);
     peak = -1;
     sum  = 0;
-    sp   = last - 63;
-    for (longint s = last - 63; s <= last; s++) begin
+    sp   = first;
+    for (longint s = first; s <= last; s++) begin
       longint m;
       m = (s >= 0) ? metric[s] : 0;
       sum += m;
@@ -711,8 +714,9 @@ class fgr_model;
     end
   endfunction
 
-  function bit peak_passes(longint peak, longint sum);
-    return 256 * peak > (acq.nn == 64 ? 12 : 11) * sum;
+  // Step 2 over a window of starts, 256·P > r·ΣM for the full 64.
+  function bit peak_passes(longint peak, longint sum, longint starts);
+    return 4 * starts * peak > (acq.nn == 64 ? 12 : 11) * sum;
   endfunction
 
   // Prior P0 over the history from L1 - 127 to the start before the window.
@@ -756,30 +760,63 @@ class fgr_model;
   endfunction
 
   // EARLY WINDOW
+  // Steps 1 and 2 over the starts L1 - 63 to last, with P0 from L1 - 127 to L1 - 64 and R
+  // and Q(sp) as for the full window.
+  function bit early_good(longint last, output longint peak, output longint sp,
+                          output bit coherent, output bit usable);
+    longint sum, energy;
+    bit     passes, clear;
+    window_peak(acq.l_early - 63, last, peak, sp, sum);
+    energy   = window_energy(sp);
+    passes   = peak_passes(peak, sum, last - acq.l_early + 64);
+    clear    = window_clear(acq.l_early, peak, sp);
+    coherent = 2 * peak > energy;
+    usable   = passes && clear;
+    if (trace && last == acq.l_early)
+      $display("model %0d: early window E %0d L %0d peak %0d at %0d, sum %0d, P0 %0d R %0d Q %0d",
+               last + 65, acq.e_body, last, peak, sp, sum, window_prior(acq.l_early),
+               window_repeat(sp), energy);
+    return usable && coherent && sp >= acq.e_body - 8;
+  endfunction
+
+  // Early decision at L = n - 65 before L1. The window is taken only once min(cp, 16)
+  // starts after its peak have been seen.
+  function void early_decision(longint n);
+    longint last, peak, sp;
+    bit     coherent, usable;
+    last = n - 65;
+    if (!early_good(last, peak, sp, coherent, usable)) return;
+    if (sp > last - spread()) return;
+    if (trace) $display("model %0d: early window taken at L1 - %0d", n, acq.l_early - last);
+    early_take(n, last, peak, sp);
+  endfunction
+
   // A good early window is taken at once, and its guard covers the starts from the end of
   // the peak's own spread up to 4 before training symbol 1 (N = 64) or up to sp + 83.
   function void early_window(longint n);
-    longint peak, sp, sum, energy, spread;
-    bit     passes, clear, coherent, good;
-    window_peak(acq.l_early, peak, sp, sum);
-    energy      = window_energy(sp);
-    passes      = peak_passes(peak, sum);
-    clear       = window_clear(acq.l_early, peak, sp);
-    coherent    = 2 * peak > energy;
-    good        = passes && clear && coherent && sp >= acq.e_body - 8;
-    if (trace)
-      $display("model %0d: early window E %0d L %0d peak %0d at %0d, sum %0d, P0 %0d R %0d Q %0d",
-               n, acq.e_body, acq.l_early, peak, sp, sum, window_prior(acq.l_early),
-               window_repeat(sp), energy);
+    longint peak, sp;
+    bit     coherent, usable, good;
+    good = early_good(acq.l_early, peak, sp, coherent, usable);
     acq.early_peak     = peak;
     acq.early_sp       = sp;
     acq.early_coherent = coherent;
-    acq.early_usable   = passes && clear;
-    if (!good) return;
-    acq.l_end = acq.l_early;
-    spread    = (cfg.cp < 16) ? cfg.cp : 16;
-    set_guard(peak, sp + spread + 1, (acq.nn == 64) ? sp + acq.sym - 4 : sp + 83, 0);
-    timing(n, peak, sp);
+    acq.early_usable   = usable;
+    if (good) early_take(n, acq.l_early, peak, sp);
+  endfunction
+
+  function void early_take(longint n, longint last, longint peak, longint sp);
+    acq.early_peak     = peak;
+    acq.early_sp       = sp;
+    acq.early_coherent = 1;
+    acq.early_usable   = 1;
+    acq.l_end          = acq.l_early;
+    acq.l_taken        = last;
+    set_guard(peak, sp + spread() + 1, (acq.nn == 64) ? sp + acq.sym - 4 : sp + 83, 0);
+    timing(n, peak, sp, last);
+  endfunction
+
+  function longint spread();
+    return (cfg.cp < 16) ? cfg.cp : 16;
   endfunction
 
   // LATE WINDOW
@@ -787,18 +824,19 @@ class fgr_model;
   function void late_window(longint n);
     longint peak, sp, sum;
     bit     ahead;
-    window_peak(acq.l_late, peak, sp, sum);
+    window_peak(acq.l_late - 63, acq.l_late, peak, sp, sum);
     ahead = acq.early_coherent && acq.early_sp < acq.l_late - 63 &&
             9 * acq.early_peak >= 8 * peak;
     if (trace)
       $display("model %0d: late window L %0d peak %0d at %0d, sum %0d, P0 %0d R %0d, ahead %0d", n,
                acq.l_late, peak, sp, sum, window_prior(acq.l_late), window_repeat(sp), ahead);
-    if (peak_passes(peak, sum) && window_clear(acq.l_late, peak, sp) && !ahead) begin
+    acq.l_taken = acq.l_late;
+    if (peak_passes(peak, sum, 64) && window_clear(acq.l_late, peak, sp) && !ahead) begin
       set_guard(peak, (sp + 4 > acq.l_late + 1) ? sp + 4 : acq.l_late + 1, acq.l_late + 32, 1);
-      timing(n, peak, sp);
+      timing(n, peak, sp, acq.l_early);
     end else if (acq.early_usable && acq.early_coherent && acq.early_peak >= peak) begin
       set_guard(acq.early_peak, acq.l_late + 1, acq.l_late + 32, 1);
-      timing(n, acq.early_peak, acq.early_sp);
+      timing(n, acq.early_peak, acq.early_sp, acq.l_early);
     end else begin
       timing_failed(n);
     end
@@ -823,8 +861,7 @@ class fgr_model;
       s = b.guard_from;
       m = metric[s];
       b.guard_from++;
-      trips = b.guard_late ? ((b.nn == 64) ? 2 * m >= 3 * b.guard_peak : 8 * m >= 9 * b.guard_peak)
-                           : 4 * m >= 5 * b.guard_peak;
+      trips = (b.guard_late && b.nn != 64) ? 8 * m >= 9 * b.guard_peak : 2 * m >= 3 * b.guard_peak;
       if (!trips) continue;
       b.guarded = 0;
       withdraw(b, n, (4 * (s + 64) > b.tim_clock + 1) ? 4 * (s + 64) : b.tim_clock + 1);
@@ -859,8 +896,9 @@ class fgr_model;
     end_hold(b, ctl_clock + 1);
   endfunction
 
-  // First path, timing point and prefix skip from the taken window's peak.
-  function void timing(longint n, longint peak, longint sp);
+  // First path, timing point and prefix skip from the taken window's peak. The last path
+  // is looked for up to last, L1 or the earlier L of an early decision.
+  function void timing(longint n, longint peak, longint sp, longint last);
     longint f, last_path, skip;
     if (trace) $display("model %0d: taken peak %0d at %0d", n, peak, sp);
     f = sp;
@@ -881,7 +919,7 @@ class fgr_model;
 
     // PREFIX PAIRS LEFT OUT
     last_path = sp;
-    for (longint s = acq.l_early; s > sp; s--) begin
+    for (longint s = last; s > sp; s--) begin
       if (16 * metric[s] > longint'(cfg.fp_frac) * peak) begin
         last_path = s;
         break;
