@@ -761,7 +761,8 @@ class fgr_model;
 
   // EARLY WINDOW
   // Steps 1 and 2 over the starts L1 - 63 to last, with P0 from L1 - 127 to L1 - 64 and R
-  // and Q(sp) as for the full window.
+  // and Q(sp) as for the full window. Before L1 coherence asks for 3·P > 2·Q(sp), because a
+  // partial overlap of a start placed far early can pass 2·P > Q(sp) before the body arrives.
   function bit early_good(longint last, output longint peak, output longint sp,
                           output bit coherent, output bit usable);
     longint sum, energy;
@@ -770,7 +771,7 @@ class fgr_model;
     energy   = window_energy(sp);
     passes   = peak_passes(peak, sum, last - acq.l_early + 64);
     clear    = window_clear(acq.l_early, peak, sp);
-    coherent = 2 * peak > energy;
+    coherent = (last < acq.l_early) ? 3 * peak > 2 * energy : 2 * peak > energy;
     usable   = passes && clear;
     if (trace && last == acq.l_early)
       $display("model %0d: early window E %0d L %0d peak %0d at %0d, sum %0d, P0 %0d R %0d Q %0d",
