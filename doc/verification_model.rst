@@ -554,8 +554,9 @@ The front model in ``dv/tb/fgr_model.svh`` decides the early window as the early
 decision of the sync notes (Search) gives it. At the end of every sample time
 L + 65 with L from L1 - 23 to L1 - 1 it forms P, sp and ΣM over the starts
 L1 - 63 to L and applies step 2 as ``4·n·P > r·ΣM`` with n = L - L1 + 64. P0, R and
-Q(sp) are those of the full window. The early window is taken at the first such L at
-which it is good and ``sp <= L - min(cp, 16)``. The report then comes at U = L + 65,
+Q(sp) are those of the full window, and coherence reads ``3·P > 2·Q(sp)`` there
+instead of ``2·P > Q(sp)``. The early window is taken at the first such L at which it
+is good and ``sp <= L - min(cp, 16)``. The report then comes at U = L + 65,
 and steps 3 to 5, the guard and the last path use that L, so l is searched from sp
 to L. When no L before L1 qualifies, the decision at L1 and the late window run as
 before, and the third choice keeps the values of the decision at L1.
@@ -578,6 +579,30 @@ field               value
 ``early_usable``,   passed step 2 and clear, and coherent, for the same window
 ``early_coherent``
 ==================  ==============================================================
+
+We ran both lists on the design with the early decision (seed 1). Outside the
+known-failures list every LLR beat and record field matched the model. The listed
+tests failed with their listed lines, except ``latency_one_train``, which now passes.
+
+======================================  ==================================================
+run                                     result
+======================================  ==================================================
+``make test BUILD=large``               132 passed, 7 listed failures as listed, and
+                                        ``latency_one_train`` passes while it is listed
+``make test BUILD=small``               122 passed, 5 listed failures as listed
+``latency_one_train``, large build      data symbol 0 in 516 clocks (default map) and 543
+                                        (full map), with A 3 and 8 samples late
+======================================  ==================================================
+
+The same model against the design that decides at L1 only differed in
+``sat_span`` (large build) and ``timing_truncated_next`` (both builds), because the
+report, the saturation count and the arming of the next head come earlier. A display
+of the early guard, which the model does not keep, showed that no guard start in
+either list reached a metric between 5/4 and 3/2 of P, so no top-level test tells
+the old trip level from the new one. The same display counted the searches, the
+testbench's own probe runs of the model included. The early window was taken before
+L1 in 669 of them in the large build and 430 in the small one, at L1 in 8 and 9, and
+not at L1 in 53 and 43.
 
 Rebuilt arithmetic
 ------------------
