@@ -269,17 +269,20 @@ sync notes. For each of its two windows the model forms P, sp and ΣM, the prior
 over the starts from L1 - 127 to L - 64, the repeat R at N = 64 as the largest M of
 the three starts around sp - N - cp, and the energy Q(sp) of the reduced samples of
 the chains enabled in the active bank. A start before sample time 0 has M = 0 and
-adds nothing to Q. The early window is decided at L1 + 65 and reported there when it
-is good. Otherwise its Pe, sp, coherence and whether it passed step 2 and was clear
-are kept, and the late decision at L2 + 65 reports the late peak (second choice) or
-the early one (third choice), or the failure. Steps 3 to 5 and the prefix skip D use
-P and sp of the taken window, with the last path searched from sp to L1.
+adds nothing to Q. The early window is checked at L + 65 for every decision point L
+from L1 - 23 to L1 - 1, over the starts L1 - 63 to L, and reported at the first one
+where it is good with sp at least min(cp, 16) starts before L. Otherwise it is decided
+at L1 + 65 and reported there when it is good, and its Pe, sp, coherence and whether
+it passed step 2 and was clear are kept. The late decision at L2 + 65 then reports the
+late peak (second choice) or the early one (third choice), or the failure. Steps 3 to
+5 and the prefix skip D use P and sp of the taken window, with the last path searched
+from sp to the L of an early take, or to L1.
 
 After a report the model runs the guard of the taken window over M as it is
 produced:
 
 - an early take checks sp + min(cp, 16) + 1 to sp + N + cp - 4 at N = 64, and to
-  sp + 83 at larger N, against 5/4 of P;
+  sp + 83 at larger N, against 3/2 of P;
 - a late take checks L2 + 1 to L2 + 32, less the starts up to sp + 3, and a third
   choice the same starts without that gap, against 3/2 of P at N = 64 and 9/8 at
   larger N.
