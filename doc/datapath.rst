@@ -74,23 +74,25 @@ is below 8·(N + cp) at every legal N.
 
 The table takes every window as taken when its last sample ends. At N = 64 window 0
 is overdue, because sync takes it only when the timing is known, 9 clocks after the
-end of sample time L+63, where L is the last start of the last window that the timing
-search reads (fine timing, Search). The FFT then starts the training symbols late and works the
-backlog off at 4·cp clocks per symbol with four chains. A burst whose correlation
-peak lies at E - 8 or later takes the early window, L = E + 15 + min(cp, 16), and
-the first data symbol at N = 64, cp = 8 with four chains and a full map then takes
-527 clocks (make test BUILD=large TEST=latency). A burst whose early window is not
-good, by a CW ahead of the burst or by a start that det places late, gets its
-timing at the late window's decision, 24 sample times later. That adds 96 clocks
-there and misses the target.
+end of sample time L+63, where L is the start at which the timing search decides
+(fine timing, Search). The FFT then starts the training symbols late and works the
+backlog off at 4·cp clocks per symbol with four chains. A good early window is
+decided as soon as its peak sp is followed by min(cp, 16) starts, so L = sp +
+min(cp, 16) for a peak from E - 8 on, and every start between sp and L adds 4 clocks
+to the first data symbol. A window that is good only over all its starts is decided
+at L1 = E + 15 + min(cp, 16). The first data symbol at N = 64, cp = 8 with four
+chains and a full map takes @LAT@ clocks (make test BUILD=large TEST=latency).
 
 With one training symbol data symbol 0 comes one symbol period after window 0, so
-the backlog has one symbol's 4·cp clocks to shrink, and every sample by which the
-body's peak lies before the end of the early window adds 4 clocks to data symbol 0.
-At N = 64, cp = 8 with four chains, with det's start 3 and 8 samples after the
-STF's first sample, data symbol 0 takes 588 and 608 clocks on the default map and
-615 and 635 on a full map against 576 (make test BUILD=large
-TEST=latency_one_train, listed in the known issues).
+the backlog has only one symbol's 4·cp clocks to shrink. At N = 64, cp = 8 with four
+chains and det's start 3 or 8 samples after the STF's first sample, the search
+decides at L = sp + 8 and data symbol 0 takes 516 clocks on the default map and 543
+on a full map against 576 (make test BUILD=large TEST=latency_one_train). A window
+decided at L1 with its peak more than 16 starts before L1 would still miss 576 on a
+full map, and so does a burst whose early window is not good, by a CW ahead of the
+burst or by a start that det places 9 or more samples late. That burst gets its
+timing at the late window's decision, 24 sample times after L1, which adds at least
+96 clocks (R3-3, listed in the known issues).
 
 The first data symbol of a burst can also wait in its walk for the last entries
 of the solve, which the table leaves out. In the equalizer's solve timing the

@@ -666,29 +666,29 @@ has one chain where that case has four.
        training symbol, 6 dB, A up to 48 early) 2 or 3 of 2,000 bursts per cp went
        wrong on a noise peak 17 or 18 starts before the body.
      - high
-     - Not fixed. Proposed: before L1 the window must meet 3·P > 2·Q(sp), while L1
-       keeps 2·P > Q(sp). In the same runs this removed every case at both N, and 11 of
+     - Fixed. Before L1 the window must meet 3·P > 2·Q(sp), while L1 keeps
+       2·P > Q(sp). In the review's runs this removed every case at both N, and 11 of
        2,000 bursts with A 0 to 8 samples late at 30 dB fell back to L1 (143 at
-       6 dB).
-     - to be covered: ``sync`` unit case with A 30 samples early at N = 64,
-       cp = 16 through a four-tap channel, T in the prefix; ``detect_6db`` with
-       starts placed far early
+       6 dB). An overlap above 2/3 of Q can still be taken before the body arrives
+       (sync notes, Search).
+     - ``make test TEST=timing_far_early_decide`` (A 24 to 36 samples early,
+       four-tap channel, cp 8 and 16, 15 and 35 dB, 108 bursts per build) and the
+       ``far_start`` cases of ``make unit-sync``. ``detect_6db`` with starts placed
+       far early was not run
    * - R6-2
      - Step 2 before L1 reads ``4·n·P > r·ΣM`` with n = 41 to 63. P is unsigned
        20 bits, so built as written this is a multiplier with a 20-bit operand,
        above the 18 bits that the requirements allow.
      - low
-     - Not fixed. Proposed: keep n·P as a running sum while the peak holds. A new peak
-       at L sets sp = L, so no decision can come in the next min(cp, 16) starts,
-       and n·P is rebuilt by shift and add in that time.
-     - ``make synth`` of both builds, once the rule is built
+     - Fixed. n·P is formed as two products of n with 10-bit halves of P, in two
+       clocks.
+     - ``make synth BUILD=small`` (implementation notes)
    * - R6-3
      - The rule names ``o_tim_end`` in the timing report, but no document defines
        that port, so its clock and use cannot be checked.
      - low
-     - Not fixed. The port goes into sync's port table with its clock and its reader,
-       or the text drops it.
-     - none
+     - Fixed. The rule's text no longer names it.
+     - none (document)
    * - R6-4
      - The latency budget still places the decision of a good early window at L1
        and counts 4 clocks per sample from the peak to L1. With the rule, data
@@ -696,6 +696,6 @@ has one chain where that case has four.
        and 511 + 4·(L - sp) on a full map. A window that is good only at L1, or a
        start 9 or more samples late (R3-3), still misses 576 clocks.
      - low
-     - Not fixed. The Latency budget section counts from the decision point.
-     - ``latency_one_train`` (large build, to pass once the rule is built);
-       ``latency_gain_step`` for the late start
+     - Fixed. The Latency budget section counts from the decision point.
+     - ``make test BUILD=large TEST=latency_one_train`` (516 and 543 clocks);
+       ``latency_gain_step`` for the late start (listed)

@@ -44,7 +44,8 @@ testbench under `dv/unit/`, and all of them run together in the top-level tests.
   carrier-loop corrections of the owning slot at a fixed sample after a window,
   every estimate and correction tagged with its burst slot.
 - Timing: template cross-correlation over chains, an early and a late search
-  window (the late one reaches bodies that a CW before the burst moves late), a
+  window (the late one reaches bodies that a CW before the burst moves late), the
+  early window decided as soon as a good peak is followed by min(cp, 16) starts, a
   peak taken only when it can be the body of training symbol 0 (prior, repeat and
   energy tests, and a guard over the 32 starts after the late window) and otherwise
   no timing, first-path search held inside
@@ -94,13 +95,15 @@ Each figure names the make target that measured it (seed 1 unless given).
 
 | figure | result | target | make target |
 | --- | --- | --- | --- |
-| latency, last sample of a symbol to its last LLR, N 64, cp 8, four chains, full map, LMS on | 527 clocks | 576 | `make test BUILD=large TEST=latency` |
+| latency, last sample of a symbol to its last LLR, N 64, cp 8, four chains, full map, LMS on | 511 clocks | 576 | `make test BUILD=large TEST=latency` |
 | same, small build, one chain | 307 clocks | 576 | `make test BUILD=small TEST=latency` |
-| same, every data symbol at every N, cp 8 and N/4, one and four chains, full map | 3,647 of 4,160 clocks at N 512 and 527 of 576 at N 64 (large), 567 of 1,088 at N 128 (small); with 24 to 31 pilot pairs at N 64 and four chains 549 to 570 of 576 | 8(N + cp) | `make test TEST=latency_sweep` |
+| same, every data symbol at every N, cp 8 and N/4, one and four chains, full map | 3,647 of 4,160 clocks at N 512 and 511 of 576 at N 64 (large), 567 of 1,088 at N 128 (small); with 24 to 31 pilot pairs at N 64 and four chains @PILOTS@ of 576 | 8(N + cp) | `make test TEST=latency_sweep` |
 | same with a pilot in every tone pair, four chains, cp 8, data symbols 0 to 3 | 1,015 of 1,088 (N 128), 1,971 of 2,112 (N 256), 3,886 of 4,160 (N 512) | 8(N + cp) | `make test BUILD=large TEST=latency_pilots_half` |
-| same, 30 bursts through a new four-tap Rayleigh channel each, N 64, cp 8, four chains, 40 dB | 508 to 524 clocks, every burst timed from the early window | 576 | `make test BUILD=large TEST=timing_rayleigh_latency` |
-| same, bursts whose start det places up to 17 samples late, timed from the late window | 708 to 724 clocks (fails the target, below the 735 of the earlier late path) | 576 | `make test BUILD=large TEST=timing_late_latency` |
-| same, one training symbol, det's start 3 and 8 samples late | 588 and 608 clocks (default map), 615 and 635 (full map), fails | 576 | `make test BUILD=large TEST=latency_one_train` |
+| same, 30 bursts through a new four-tap Rayleigh channel each, N 64, cp 8, four chains, 40 dB | 507 to 516 clocks, every burst timed from the early window | 576 | `make test BUILD=large TEST=timing_rayleigh_latency` |
+| same, bursts whose start det places up to 17 samples late, timed from the late window | 708 to 720 clocks (fails the target, below the 735 of the earlier late path) | 576 | `make test BUILD=large TEST=timing_late_latency` |
+| same, one training symbol, det's start 3 and 8 samples late | 516 clocks (default map), 543 (full map) | 576 | `make test BUILD=large TEST=latency_one_train` |
+| same, det's start from 15 samples early to 8 late, one and two training symbols, N 64 cp 8 and 16, N 128 cp 8, default and full map | at most 543 of 576 (N 64), 954 of 1,088 (N 128) in the large build, 307 and 567 in the small build | 8(N + cp) | `make test TEST=latency_det_offset` |
+| same, one training symbol, full map, 20 bursts through a new four-tap Rayleigh channel each, 40 dB | 543 to 547 clocks | 576 | `make test BUILD=large TEST=latency_one_train_rayleigh` |
 | abort with one slot in data and the other in acquisition to the next head armed | 17 sample times (both builds, also with the stream stalled) | 64 | `make test TEST=abort_both_slots` |
 | FFT SQNR, full-scale tones, N 64 to 512, worst | 70.6 dB | 70 dB | `make test BUILD=large TEST=fft` |
 | detection at 6 dB through the whole receiver, four-tap Rayleigh, CFO and imbalance, 2,000 bursts | 1,982 (small), 1,998 (large) | 99% | `make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"` |
@@ -209,14 +212,21 @@ found by a test or by reasoning. The failing tests are also listed in
   clocks, and `latency_gain_step` (large build) fails at 671 to 735 clocks against
   576 (review finding R3-3). Each sample by which det places the start later adds
   4 clocks there.
-- With one training symbol, data symbol 0 misses the latency target at N = 64,
-  cp = 8 with four chains when det places the start at or after the STF's first
-  sample: 588 and 608 clocks with the start 3 and 8 samples late on the default
-  map, 615 and 635 on a full map, against 576 (`latency_one_train`, large build).
-  Window 0 is overdue until the timing report, and the FFT has only one symbol's
-  4·cp clocks to work the backlog off before data symbol 0. Its walk does not
-  wait for the solve (doc/datapath/eq.rst, Solve timing). Taking window 0
-  earlier is not built.
+- The early window is decided as soon as a good peak is followed by min(cp, 16)
+  starts, but before L1 it must also meet 3·P > 2·Q(sp) (2·P > Q(sp) at L1), so a
+  four-tap body whose peak lies between 1/2 and 2/3 of Q is decided only at L1.
+  With one training symbol at N = 64, cp = 8, four chains and a full map, data
+  symbol 0 then takes about 511 + 4·(L1 - sp) clocks, over 576 once the peak lies
+  more than 16 starts before L1 (reasoning from the figures of `latency_one_train`;
+  `latency_one_train_rayleigh` had no such burst in its 20). A partial overlap of
+  the short training above 2/3 of Q can still be taken before the body arrives,
+  and the early guard then withdraws it or, below its 3/2, keeps the wrong peak.
+- `timing_second_path` (both builds) fails: a second path 1.1 to 1.6 times the
+  first and more than min(cp, 16) samples behind it is taken as the strongest path
+  in 52 of 324 bursts (50 in the small build), and step 4 keeps T in that path's
+  prefix, 5 to 20 samples after the first path's body. The search takes the
+  strongest path to lie within min(cp, 16) samples of the first, so design and
+  model agree. Before the early decision 199 of 324 ended this way.
 - The timing search reports its timing point at the window decision and then
   checks guard starts after it, withdrawing the timing (TIMEOUT with NO_TIMING)
   when one of them exceeds the taken peak by the guard's margin (3/2, or 9/8 after
