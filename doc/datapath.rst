@@ -81,7 +81,7 @@ decided as soon as its peak sp is followed by min(cp, 16) starts, so L = sp +
 min(cp, 16) for a peak from E - 8 on, and every start between sp and L adds 4 clocks
 to the first data symbol. A window that is good only over all its starts is decided
 at L1 = E + 15 + min(cp, 16). The first data symbol at N = 64, cp = 8 with four
-chains and a full map takes @LAT@ clocks (make test BUILD=large TEST=latency).
+chains and a full map takes 511 clocks (make test BUILD=large TEST=latency).
 
 With one training symbol data symbol 0 comes one symbol period after window 0, so
 the backlog has only one symbol's 4·cp clocks to shrink. At N = 64, cp = 8 with four
