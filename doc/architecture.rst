@@ -244,7 +244,7 @@ stream and a beat buffer in eq holds the difference. The first data symbol does
 not wait for the whole solve. It may enter the eq pass once est's last beat is
 in, and its walk waits at an entry only while that entry's W is not yet
 written. At N = 64, cp = 8, four chains and a full tone map the solve keeps ahead
-of the walk, and that symbol's latency is 527 clocks against 576
+of the walk, and that symbol's latency is 511 clocks against 576
 (``make test BUILD=large TEST=latency``). At N = 512 the solve of 1,028 beats takes about one symbol
 period and ends well before the walk reaches its last entries.
 

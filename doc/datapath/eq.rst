@@ -801,7 +801,7 @@ tone. The image terms are turned and the update is prepared without a clock of
 their own. The unit test fails when an updating symbol takes longer than data
 symbol 0 of its burst or reads an entry more than once per chain. From the last
 sample of a symbol to its last LLR, with the update on (lms_mu = 4), ``make test
-TEST=latency`` measured 527 clocks in the large build and 307 in the small
+TEST=latency`` measured 511 clocks in the large build and 307 in the small
 build.
 
 The same unit test runs eight bursts of three to eight data symbols with the
