@@ -97,9 +97,9 @@ Each figure names the make target that measured it (seed 1 unless given).
 | --- | --- | --- | --- |
 | latency, last sample of a symbol to its last LLR, N 64, cp 8, four chains, full map, LMS on | 511 clocks | 576 | `make test BUILD=large TEST=latency` |
 | same, small build, one chain | 307 clocks | 576 | `make test BUILD=small TEST=latency` |
-| same, every data symbol at every N, cp 8 and N/4, one and four chains, full map | 3,647 of 4,160 clocks at N 512 and 511 of 576 at N 64 (large), 567 of 1,088 at N 128 (small); with 24 to 31 pilot pairs at N 64 and four chains @PILOTS@ of 576 | 8(N + cp) | `make test TEST=latency_sweep` |
+| same, every data symbol at every N, cp 8 and N/4, one and four chains, full map | 3,647 of 4,160 clocks at N 512 and 511 of 576 at N 64 (large), 567 of 1,088 at N 128 (small); with 24 to 31 pilot pairs at N 64 and four chains 533 to 554 of 576 | 8(N + cp) | `make test TEST=latency_sweep` |
 | same with a pilot in every tone pair, four chains, cp 8, data symbols 0 to 3 | 1,015 of 1,088 (N 128), 1,971 of 2,112 (N 256), 3,886 of 4,160 (N 512) | 8(N + cp) | `make test BUILD=large TEST=latency_pilots_half` |
-| same, 30 bursts through a new four-tap Rayleigh channel each, N 64, cp 8, four chains, 40 dB | 507 to 516 clocks, every burst timed from the early window | 576 | `make test BUILD=large TEST=timing_rayleigh_latency` |
+| same, 30 bursts through a new four-tap Rayleigh channel each, N 64, cp 8, four chains, 40 dB | 507 to 516 clocks | 576 | `make test BUILD=large TEST=timing_rayleigh_latency` |
 | same, bursts whose start det places up to 17 samples late, timed from the late window | 708 to 720 clocks (fails the target, below the 735 of the earlier late path) | 576 | `make test BUILD=large TEST=timing_late_latency` |
 | same, one training symbol, det's start 3 and 8 samples late | 516 clocks (default map), 543 (full map) | 576 | `make test BUILD=large TEST=latency_one_train` |
 | same, det's start from 15 samples early to 8 late, one and two training symbols, N 64 cp 8 and 16, N 128 cp 8, default and full map | at most 543 of 576 (N 64), 954 of 1,088 (N 128) in the large build, 307 and 567 in the small build | 8(N + cp) | `make test TEST=latency_det_offset` |
