@@ -725,30 +725,32 @@ earlier, and gives the same result in the same clock. ctl grew from 70,629 to
 Timing withdrawal, offset blocker and LMS delay memory
 ------------------------------------------------------
 
-The latest revision changed det (offset blocker, lag-4 test), sync (search report
-and guards, registered turn select of the shared tap sums), ctl (record hand-over,
-timing withdrawal) and eq (LMS delay memory for every entry). ``make synth`` of both
-builds on this RTL gave the table below.
+The latest revision changed only sync (the early window's decision points). The
+small columns come from ``make synth BUILD=small`` on this RTL, and the large columns
+from ``make synth BUILD=large`` on the revision before it, which changed det (offset
+blocker, lag-4 test), sync (search report and guards, registered turn select of the
+shared tap sums), ctl (record hand-over, timing withdrawal) and eq (LMS delay memory
+for every entry).
 
 =========  =========  =========  ======  =========  =========  ======
 unit       small      buffers    macros  large      buffers    macros
 =========  =========  =========  ======  =========  =========  ======
-eq         210,230    28,170     25      273,789    134,540    29
-est        160,402    46,218     16      169,935    49,450     16
-ctl        87,912     15,884     2       75,955     14,367     4
-sync       66,673     41,980     1       116,432    73,617     4
-fft        64,036     3,321      2       85,333     4,501      8
-cfo        63,464     9,734      0       66,124     10,969     0
-pilot      48,895     2,851      0       55,883     3,288      0
-det        37,612     10,580     0       65,007     61,377     0
+eq         209,818    28,285     25      273,789    134,540    29
+est        161,484    46,910     16      169,935    49,450     16
+ctl        88,306     15,801     2       75,955     14,367     4
+sync       66,508     44,050     1       116,432    73,617     4
+fft        63,829     3,334      2       85,333     4,501      8
+cfo        63,668     9,815      0       66,124     10,969     0
+pilot      48,872     2,857      0       55,883     3,288      0
+det        37,770     10,609     0       65,007     61,377     0
 fe         29,296     7,882      0       61,856     55,376     0
-demap      20,512     1,077      0       20,532     1,089      0
-total      789,034    167,697    46      990,848    408,574    61
+demap      20,468     1,067      0       20,532     1,089      0
+total      790,021    170,610    46      990,848    408,574    61
 =========  =========  =========  ======  =========  =========  ======
 
-The small build meets 12.5 ns at the slow corner with ideal wires (+0.845 ns
-register to register, +0.547 ns on all paths), so ``make synth BUILD=small``
-passes. Each group pair of sync's shared tap sums now has its own registered turn
+The small build meets 12.5 ns at the slow corner with ideal wires (+0.490 ns on
+all paths and register to register), so ``make synth BUILD=small`` passes. Each
+group pair of sync's shared tap sums has its own registered turn
 bits, so no select fans out over all the tap multiplexers. The large build misses
 by 0.027 ns on the chain-mask path into eq's combiner (``o_cfg`` of ctl's tables to
 ``o_w_wdata`` of ``u_comb``), so ``make synth BUILD=large`` fails. eq takes 29 SRAM
