@@ -2063,6 +2063,11 @@ latency_det_offset  both   A from s0 - 15 to s0 + 8 in steps of one sample (24
                            symbols at 40 dB within ±20 kHz, flat channel, LMS
                            on, TREADY high; each DONE and every data symbol
                            within 8·(N + cp) clocks
+latency_one_train_  large  as ``latency_one_train`` on the full map with four
+rayleigh                   BPSK symbols, 20 bursts, each through a new four-tap
+                           Rayleigh draw as in ``timing_rayleigh_latency``, 40 dB,
+                           det's start as it comes; each DONE and every data
+                           symbol within 576 clocks
 ==================  =====  =====================================================
 
 We ran ``abort_both_slots`` and ``latency_one_train`` with seed 1 on the revision
@@ -2132,6 +2137,15 @@ body, so the latency no longer depends on A and every run keeps the figure of
 A = s0 - 15. In the runs at N = 128 and in the small build the figure does not
 depend on A on either revision. The simulations took 120 and 109 s (large) and 83
 and 68 s (small) of wall time.
+
+``latency_one_train_rayleigh`` asks whether a four-tap body whose early peak is
+coherent only at L1 (the stronger coherence before L1) still waits for window 0. For
+each burst it prints L - L1 and sp - L from the model (``l_taken`` and ``early_sp``).
+We ran it with seed 1 in the large build with the early decision only (``make test
+BUILD=large TEST=latency_one_train_rayleigh``, 3.1 s of wall time). All 20 bursts
+were DONE and took the early window before L1, at L1 - 3 to L1 - 6 with sp = L - 8, and
+the worst data symbol took 543 or 547 clocks against 576. No burst of this draw was
+decided at L1, so the case that the test is meant to catch did not occur.
 
 Timing search tests
 ~~~~~~~~~~~~~~~~~~~

@@ -322,6 +322,7 @@ class fgr_env;
       "abort_both_slots": test_abort_both_slots();
       "latency_one_train": test_latency_one_train();
       "latency_det_offset": test_latency_det_offset();
+      "latency_one_train_rayleigh": test_latency_one_train_rayleigh();
       "timing_rayleigh_latency": test_timing_rayleigh_latency();
       "timing_late_latency": test_timing_late_latency();
       "timing_truncated_next": test_timing_truncated_next();

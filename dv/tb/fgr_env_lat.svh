@@ -396,3 +396,46 @@
           run_index++;
         end
   endtask
+
+  // One training symbol at N = 64, cp 8, every chain, on a full map, four BPSK symbols at
+  // 336 codes RMS, 614 Hz and 40 dB, TREADY high, 20 bursts each through a new four-tap
+  // Rayleigh draw as in timing_rayleigh_latency, det's start as it comes. A body whose
+  // early peak is coherent at L1 but not before it is decided at L1, and data symbol 0
+  // then waits for window 0. Every burst must end DONE with every data symbol within 576
+  // clocks. +bursts sets the number of bursts.
+  task test_latency_one_train_rayleigh();
+    int start, count;
+    if (!$value$plusargs("bursts=%d", count)) count = 20;
+    cfg = new_cfg(6, 8, all_chains());
+    cfg.full_map(rng);
+    start = 3000;
+    for (int i = 0; i < count; i++) begin
+      fgr_burst b;
+      b = new_burst(cfg, fgr_pkg::MOD_BPSK, 4, start);
+      b.n_train = 1;
+      b.rms     = 336.0;
+      b.cfo_hz  = 614.0;
+      search_rayleigh(b, 2.0);
+      desc.push_back(b);
+      start += b.length() + 700;
+    end
+    build_scene(start + 800);
+    scene.convert(rng);
+    search_clear();
+    predict();
+    start_in_turn();
+    wait_done(4 * longint'(scene.length) + 20000);
+    foreach (desc[i]) begin
+      fgr_model_burst mb;
+      string          label;
+      mb    = model.all[i];
+      label = $sformatf("one_train_rayleigh_tag%0d", desc[i].tag);
+      $display("latency_one_train_rayleigh: tag %0d, A = s0 %s, L - L1 = %0d, sp - L = %0d, %s, T = body %s",
+               desc[i].tag, signed_text(mb.trig_start - longint'(desc[i].start)),
+               mb.l_taken - mb.l_early, mb.early_sp - mb.l_taken, det_offset_decision(mb),
+               signed_text(mb.t_point - longint'(desc[i].ltf_body())));
+      require(i, fgr_pkg::ST_DONE, fgr_pkg::CAUSE_NONE);
+      if (i < sb.got_q.size() && sb.got_q[i].status == fgr_pkg::ST_DONE)
+        det_offset_latency(i, label, 8 * (cfg.n() + cfg.cp), det_offset_decision(mb));
+    end
+  endtask
