@@ -1987,7 +1987,8 @@ Latency and slot tests
 
 These tests live in ``dv/tb/fgr_env_lat.svh``. ``abort_both_slots`` and
 ``latency_det_offset`` are in both lists and run on chain 0 alone in the small build,
-and ``latency_one_train`` needs four chains and is in the large list only. They
+and ``latency_one_train`` and ``latency_one_train_rayleigh`` need four chains and
+are in the large list only. They
 compare every LLR and record with the model. In ``latency_one_train`` the latency of
 every data symbol is measured as in ``latency``, from the clock that takes the last
 strobe of its window (window end plus backoff) to the clock that takes its last LLR
@@ -2034,41 +2035,41 @@ The ``MEASURE latency_<configuration>_a<offset>`` line gives the worst data symb
 the first LLR beat of data symbol 0 and the decision again. ``+det_offset=<a>``
 keeps one offset.
 
-==================  =====  =====================================================
-test                build  stimulus and checks
-==================  =====  =====================================================
-abort_both_slots    both   N = 128, cp 16, chains 0 to 2, default map, 52 dB; A
-                           (two training and six QPSK symbols), A2 (two QPSK
-                           symbols) 24 samples after A's end with its window
-                           around its start, B (four QPSK symbols) 200 samples
-                           after A2's end with its window open from 20 samples
-                           into A2; CTRL.abort at A2's qualification plus 8, at
-                           least 8 samples after A's last data window; both
-                           slots busy before the write, B armed within 64 sample
-                           times of it, A and A2 ABORTED FW_ABORT, A with six
-                           symbols delivered, B DONE; the scene runs twice from
-                           reset, with TREADY high and with TREADY low from 100
-                           sample times before the write to 200 after it
-                           (``MEASURE abort_both_slots_ready`` and ``_stalled``)
-latency_one_train   large  N = 64, cp 8, every chain, one training symbol and
-                           eight BPSK symbols at 336 codes RMS and 614 Hz, flat
-                           channel, TREADY high, on the default map and on a
-                           full map, each with A at s0 + 3 and s0 + 8 (four runs
-                           from reset); DONE and every data symbol within 576
-                           clocks
-latency_det_offset  both   A from s0 - 15 to s0 + 8 in steps of one sample (24
-                           bursts per run); one and two training symbols, N = 64
-                           with cp 8 and 16 and N = 128 with cp 8, default and
-                           full map (12 runs from reset); every chain, six QPSK
-                           symbols at 40 dB within ±20 kHz, flat channel, LMS
-                           on, TREADY high; each DONE and every data symbol
-                           within 8·(N + cp) clocks
-latency_one_train_  large  as ``latency_one_train`` on the full map with four
-rayleigh                   BPSK symbols, 20 bursts, each through a new four-tap
-                           Rayleigh draw as in ``timing_rayleigh_latency``, 40 dB,
-                           det's start as it comes; each DONE and every data
-                           symbol within 576 clocks
-==================  =====  =====================================================
+==========================  =====  =====================================================
+test                        build  stimulus and checks
+==========================  =====  =====================================================
+abort_both_slots            both   N = 128, cp 16, chains 0 to 2, default map, 52 dB; A
+                                   (two training and six QPSK symbols), A2 (two QPSK
+                                   symbols) 24 samples after A's end with its window
+                                   around its start, B (four QPSK symbols) 200 samples
+                                   after A2's end with its window open from 20 samples
+                                   into A2; CTRL.abort at A2's qualification plus 8, at
+                                   least 8 samples after A's last data window; both
+                                   slots busy before the write, B armed within 64 sample
+                                   times of it, A and A2 ABORTED FW_ABORT, A with six
+                                   symbols delivered, B DONE; the scene runs twice from
+                                   reset, with TREADY high and with TREADY low from 100
+                                   sample times before the write to 200 after it
+                                   (``MEASURE abort_both_slots_ready`` and ``_stalled``)
+latency_one_train           large  N = 64, cp 8, every chain, one training symbol and
+                                   eight BPSK symbols at 336 codes RMS and 614 Hz, flat
+                                   channel, TREADY high, on the default map and on a
+                                   full map, each with A at s0 + 3 and s0 + 8 (four runs
+                                   from reset); DONE and every data symbol within 576
+                                   clocks
+latency_det_offset          both   A from s0 - 15 to s0 + 8 in steps of one sample (24
+                                   bursts per run); one and two training symbols, N = 64
+                                   with cp 8 and 16 and N = 128 with cp 8, default and
+                                   full map (12 runs from reset); every chain, six QPSK
+                                   symbols at 40 dB within ±20 kHz, flat channel, LMS
+                                   on, TREADY high; each DONE and every data symbol
+                                   within 8·(N + cp) clocks
+latency_one_train_rayleigh  large  as ``latency_one_train`` on the full map with four
+                                   BPSK symbols, 20 bursts, each through a new four-tap
+                                   Rayleigh draw as in ``timing_rayleigh_latency``, 40 dB,
+                                   det's start as it comes; each DONE and every data
+                                   symbol within 576 clocks
+==========================  =====  =====================================================
 
 We ran ``abort_both_slots`` and ``latency_one_train`` with seed 1 on the revision
 before the early decision (``make test BUILD=large|small TEST=<test>``), and every
