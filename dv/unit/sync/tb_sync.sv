@@ -692,6 +692,20 @@ module tb_sync
     return (re < 0 ? -re : re) + (im < 0 ? -im : im);
   endfunction
 
+  // Q(s) of chain 0 from the samples before the stream
+  function automatic int raw_energy(int s);
+    int total;
+    total = 0;
+    for (int t = 0; t < 64; t++) begin
+      int a;
+      int b;
+      a = reduce(raw_re[s+t][0]);
+      b = reduce(raw_im[s+t][0]);
+      total += (a < 0 ? -a : a) + (b < 0 ? -b : b);
+    end
+    return total;
+  endfunction
+
   function automatic int sample_lead(int re, int im);
     int m;
     int bits;
@@ -994,14 +1008,7 @@ module tb_sync
           end
         end
         peak_at = raw_metric(copy_at);
-        energy_at = 0;
-        for (int t = 0; t < 64; t++) begin
-          int a;
-          int b;
-          a = reduce(raw_re[copy_at+t][0]);
-          b = reduce(raw_im[copy_at+t][0]);
-          energy_at += (a < 0 ? -a : a) + (b < 0 ? -b : b);
-        end
+        energy_at = raw_energy(copy_at);
         peak_ok = 1;
         for (int n = copy_at - 40; n < next_at; n++) begin
           if (n != copy_at && raw_metric(n) >= peak_at) peak_ok = 0;
@@ -1045,14 +1052,7 @@ module tb_sync
           for (int j = 64; j < 127; j++) sum += m[j];
           for (int j = 0; j < 64; j++) if (m[j] > prior) prior = m[j];
           for (int j = at - 65 - cp; j <= at - 63 - cp; j++) if (m[j] > repeat_at) repeat_at = m[j];
-          energy_at = 0;
-          for (int t = 0; t < 64; t++) begin
-            int a;
-            int b;
-            a = reduce(raw_re[copy_at+t][0]);
-            b = reduce(raw_im[copy_at+t][0]);
-            energy_at += (a < 0 ? -a : a) + (b < 0 ? -b : b);
-          end
+          energy_at = raw_energy(copy_at);
           if (4 * 63 * m[at] > 12 * sum) continue;
           if (256 * m[at] <= 12 * (sum + m[127])) break;
           fill_level = level;
