@@ -725,34 +725,32 @@ earlier, and gives the same result in the same clock. ctl grew from 70,629 to
 Timing withdrawal, offset blocker and LMS delay memory
 ------------------------------------------------------
 
-The latest revision changed only sync (the early window's decision points). The
-small columns come from ``make synth BUILD=small`` on this RTL, and the large columns
-from ``make synth BUILD=large`` on the revision before it, which changed det (offset
-blocker, lag-4 test), sync (search report and guards, registered turn select of the
-shared tap sums), ctl (record hand-over, timing withdrawal) and eq (LMS delay memory
-for every entry).
+The latest revision changed only sync (the early window's decision points).
+``make synth`` of both builds on this RTL gave the table below.
 
 =========  =========  =========  ======  =========  =========  ======
 unit       small      buffers    macros  large      buffers    macros
 =========  =========  =========  ======  =========  =========  ======
-eq         209,818    28,285     25      273,789    134,540    29
-est        161,484    46,910     16      169,935    49,450     16
-ctl        88,306     15,801     2       75,955     14,367     4
-sync       66,508     44,050     1       116,432    73,617     4
-fft        63,829     3,334      2       85,333     4,501      8
-cfo        63,668     9,815      0       66,124     10,969     0
-pilot      48,872     2,857      0       55,883     3,288      0
-det        37,770     10,609     0       65,007     61,377     0
-fe         29,296     7,882      0       61,856     55,376     0
-demap      20,468     1,067      0       20,532     1,089      0
-total      790,021    170,610    46      990,848    408,574    61
+eq         209,818    28,285     25      273,755    134,700    29
+est        161,484    46,910     16      171,036    50,250     16
+ctl        88,306     15,801     2       75,753     14,306     4
+sync       66,508     44,050     1       118,773    76,198     4
+fft        63,829     3,334      2       85,292     4,517      8
+cfo        63,668     9,815      0       66,060     10,852     0
+pilot      48,872     2,857      0       55,984     3,262      0
+det        37,770     10,609     0       64,630     61,134     0
+fe         29,296     7,882      0       61,968     55,420     0
+demap      20,468     1,067      0       20,546     1,085      0
+total      790,021    170,610    46      993,799    411,724    61
 =========  =========  =========  ======  =========  =========  ======
 
 The small build meets 12.5 ns at the slow corner with ideal wires (+0.490 ns on
 all paths and register to register), so ``make synth BUILD=small`` passes. Each
 group pair of sync's shared tap sums has its own registered turn
-bits, so no select fans out over all the tap multiplexers. The large build misses
-by 0.027 ns on the chain-mask path into eq's combiner (``o_cfg`` of ctl's tables to
-``o_w_wdata`` of ``u_comb``), so ``make synth BUILD=large`` fails. eq takes 29 SRAM
+bits, so no select fans out over all the tap multiplexers. The large build meets
+it by 0.017 ns on the chain-mask path into eq's combiner (``o_cfg`` of ctl's tables
+to ``o_w_wdata`` of ``u_comb``), which missed by 0.027 ns on the revision before with
+the same eq and ctl. A change elsewhere in the design moved that path by 0.044 ns, so
+its margin is not one to rely on. eq takes 29 SRAM
 macros in the large build and 25 in the small build, against 22 and 21 before its
 LMS delay memory and update queues were sized for every entry.

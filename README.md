@@ -133,8 +133,8 @@ Each figure names the make target that measured it (seed 1 unless given).
 | ±40 ppm sampling offset at N 512, slips and EVM last 20 against first 20 | 2 slips each way, -34.26 and -34.09 dB against -20.51 and -20.62 dB | within 1 dB | `make test BUILD=large TEST=clock_ppm` |
 | multiplier bit-products, whole design, on an earlier revision | 37,668 (large), 23,449 (small) | 28,000 (large), 14,000 (small) | Yosys count, `doc/implementation.rst` |
 | flop bits, whole design, same revision | 52,866 (large), 39,705 (small) | 40,000 (large), 22,000 (small) | same |
-| cells, whole design | 790,021 (small), 990,848 (large, revision before the early decision) | 400,000 (large), 250,000 (small) | `make synth BUILD=large`, `make synth BUILD=small` |
-| worst setup slack, slow corner, ideal wires, register and SRAM macro to register | +0.490 ns (small), -0.027 ns (large, revision before the early decision, chain mask into eq's combiner; fails) | 0 | same |
+| cells, whole design | 790,021 (small), 993,799 (large) | 400,000 (large), 250,000 (small) | `make synth BUILD=large`, `make synth BUILD=small` |
+| worst setup slack, slow corner, ideal wires, register and SRAM macro to register | +0.490 ns (small), +0.017 ns (large, chain mask into eq's combiner) | 0 | same |
 | line coverage over the small build's unit and top-level tests, with the stated exclusions | 98.6 %, every unit 96.2 % or more; branches 97.2 %, every unit 95.5 % or more | 90 % per unit | `make cover BUILD=small COVER_TYPES=line` |
 | covergroup bins hit, small build | 80 of 86 (50 excluded), the five corner cases 7 of 7 | every bin | same |
 | sequencer and stream-buffer proofs | 6 of 6 pass by k-induction (the LLR buffer's order unbounded at DEPTH 8), and a cover run | | `make formal` |
@@ -355,23 +355,19 @@ found by a test or by reasoning. The failing tests are also listed in
   The small build's eq shares its combiner and LMS over four clocks per beat but
   keeps the rotation and the LMS error at one output per clock.
 - The cell limits are missed in both builds after two rounds of the area rebuild
-  (`doc/implementation.rst`). `make synth BUILD=small` gives 760,367 cells on this
-  revision against 250,000, with every unit over its limit: eq 192,040 (45,000),
-  est 160,414 (35,000), ctl 83,648 (30,000), sync 67,228 (25,000), fft 63,941
-  (32,000), cfo 63,665 (20,000), pilot 48,785 (10,000), det 30,836 (18,000), fe
-  29,296 (15,000), demap 20,512 (10,000). `make synth BUILD=large` gives 970,359
-  cells against 400,000. ctl's count of saturated samples before the timing report keeps a running
-  count per sample time for 256 sample times (2,838 flops in the large build,
-  2,322 in the small one).
-- Both builds miss 12.5 ns at the slow corner with ideal wires, with the SRAM
-  macros' pins counted as registers, so `make synth` fails. The small build misses
-  by 0.536 ns on this revision from the select of sync's shared tap sums
-  (`step_r` in fgr_sync_xcorr) to the held group sums, whose net the flow buffers
-  as a chain of about 75 buffers. That RTL did not change, and the revision before
-  met the clock (+0.611 ns), so a registered one-hot select per group pair is the
-  likely fix, not built. The large build misses by 0.634 ns, from `chain_mask` in ctl's configuration flops through eq's combiner to
-  its W write data, because the mask has no register of its own in eq. A
-  registered copy in eq is not built.
+  (`doc/implementation.rst`). `make synth BUILD=small` gives 790,021 cells on this
+  revision against 250,000, with every unit over its limit: eq 209,818 (45,000),
+  est 161,484 (35,000), ctl 88,306 (30,000), sync 66,508 (25,000), fft 63,829
+  (32,000), cfo 63,668 (20,000), pilot 48,872 (10,000), det 37,770 (18,000), fe
+  29,296 (15,000), demap 20,468 (10,000). `make synth BUILD=large` gives 993,799
+  cells against 400,000. ctl's count of saturated samples before the timing report
+  keeps a running count per sample time for 256 sample times (2,838 flops in the
+  large build, 2,322 in the small one).
+- Both builds meet 12.5 ns at the slow corner with ideal wires on this revision, but
+  the large build only by 0.017 ns (`make synth BUILD=large`), on the path from
+  `chain_mask` in ctl's configuration flops through eq's combiner to its W write
+  data, because the mask has no register of its own in eq. The revision before
+  missed on the same path by 0.027 ns. A registered copy in eq is not built.
 - No layout from this flow has been signed off. `make pnr` now runs the timing
   repair after the clock tree and after global routing (hold with a margin of
   0.2 ns), times the routed design on its extracted parasitics per corner, and
