@@ -2104,7 +2104,8 @@ overdue window 0. The simulations took at most 1.4 s (``abort_both_slots``) and 
 With the early decision (sync document, Search) ``latency_one_train`` passes in the
 large build (``make test BUILD=large TEST=latency_one_train``, seed 1). Data symbol 0
 takes 516 clocks on the default map and 543 on the full map, with A at s0 + 3 and at
-s0 + 8 alike. ``abort_both_slots`` was not run again.
+s0 + 8 alike. ``abort_both_slots`` passes in ``make test BUILD=large`` and ``make cover
+BUILD=small`` on this revision, and its figures were not taken again.
 
 We ran ``latency_det_offset`` with seed 1 in both builds, on the revision before the
 early decision and on the revision with it (``make test BUILD=large|small
