@@ -2951,21 +2951,22 @@ Timed run
 We ran ``HOME= CI=true taskset -c 0,1 bash .ci/run`` on a fresh clone of this
 revision's RTL, tests and mutant table (the later changes are to documents only),
 with the compiler cache empty and other runs on the machine's other cores. The run
-passed in 2,786 s, so 13 minutes of the 60 remain.
+passed in 3,088 s, so 8 minutes of the 60 remain. The small build's step grew by
+about 150 s with this revision's new top-level tests.
 
 =============================================  ==========
 phase                                          wall clock
 =============================================  ==========
-installs and tool checks                       6 s
-lint, test, elab, large build                  710 s
-lint, test with line coverage, elab, small     807 s
-lint, elab and a test list with SRAM models    98 s
-proofs                                         214 s
-mutants (72 rows, 15 of them proofs)           951 s
-total                                          2,786 s
+installs and tool checks                       5 s
+lint, test, elab, large build                  712 s
+lint, test with line coverage, elab, small     958 s
+lint, elab and a test list with SRAM models    113 s
+proofs                                         242 s
+mutants (72 rows, 15 of them proofs)           1,058 s
+total                                          3,088 s
 =============================================  ==========
 
-The mutant stage printed ``mutants: 72 rows, 72 run in 1050 s: 56 killed, 15 proved
+The mutant stage printed ``mutants: 72 rows, 72 run in 1057 s: 56 killed, 15 proved
 equivalent, 1 waived, 0 listed survivors, 0 skipped, 0 other``. The proofs start
 first, and those of m52 (about 500 s) and m31 (about 350 s) hold two of the three
 slots for the first ten minutes.

@@ -173,8 +173,8 @@ The first six lines are what CI runs (`.ci/run`). `MACROS=1` builds the RAM
 wrappers on the SRAM models, as synthesis does, and runs a short list of the
 large build's tests with them. On a clean clone of this
 revision's RTL and tests with an empty HOME and two cores (`taskset -c 0,1`),
-`.ci/run` passed in 2,786 s against 60 minutes: large build 710 s, small build
-with coverage 807 s, SRAM models 98 s, formal 214 s and mutants 951 s
+`.ci/run` passed in 3,088 s against 60 minutes: large build 712 s, small build
+with coverage 958 s, SRAM models 113 s, formal 242 s and mutants 1,058 s
 (`doc/verification.rst`). They need Verilator 5.052
 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys, eqy, ccache and
 Python 3 with NumPy. `make test` runs every unit testbench under `dv/unit/` and
