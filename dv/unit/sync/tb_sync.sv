@@ -627,52 +627,31 @@ module tb_sync
     return 4 * prior < 5 * peak && repeat_at < peak;
   endfunction
 
-  // Q(s), the sum of |a| + |b| of the reduced samples under the template
-  function automatic int energy(int s);
+  // a sample of the stream as sync saw it, or of the stimulus before the stream
+  function automatic int sample_re(bit from_raw, int n, int c);
+    return from_raw ? raw_re[n][c] : x_re[n][c];
+  endfunction
+
+  function automatic int sample_im(bit from_raw, int n, int c);
+    return from_raw ? raw_im[n][c] : x_im[n][c];
+  endfunction
+
+  // Q(s) of one chain, the sum of |a| + |b| of the reduced samples under the template
+  function automatic int chain_energy(bit from_raw, int s, int c);
     int q;
     q = 0;
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      if (!mask[c]) continue;
-      for (int t = 0; t < 64; t++) begin
-        int a;
-        int b;
-        a = reduce(x_re[s+t][c]);
-        b = reduce(x_im[s+t][c]);
-        q += (a < 0 ? -a : a) + (b < 0 ? -b : b);
-      end
+    for (int t = 0; t < 64; t++) begin
+      int a;
+      int b;
+      a = reduce(sample_re(from_raw, s + t, c));
+      b = reduce(sample_im(from_raw, s + t, c));
+      q += (a < 0 ? -a : a) + (b < 0 ? -b : b);
     end
     return q;
   endfunction
 
-  function automatic int metric(int s);
-    /*verilator no_inline_task*/
-    int m;
-    m = 0;
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      int re;
-      int im;
-      if (!mask[c]) continue;
-      re = 0;
-      im = 0;
-      for (int t = 0; t < 64; t++) begin
-        int a;
-        int b;
-        int sr;
-        int si;
-        a  = (s + t >= 0) ? reduce(x_re[s+t][c]) : 0;
-        b  = (s + t >= 0) ? reduce(x_im[s+t][c]) : 0;
-        sr = template_taps[2*t] ? -1 : 1;
-        si = template_taps[2*t+1] ? -1 : 1;
-        re += a * sr + b * si;
-        im += b * sr - a * si;
-      end
-      m += (re < 0 ? -re : re) + (im < 0 ? -im : im);
-    end
-    return m;
-  endfunction
-
-  // M(s) of chain 0 from the samples before the stream, for a stimulus that needs it
-  function automatic int raw_metric(int s);
+  // M(s) of one chain, with zeros before sample time 0
+  function automatic int chain_metric(bit from_raw, int s, int c);
     int re;
     int im;
     re = 0;
@@ -682,8 +661,8 @@ module tb_sync
       int b;
       int sr;
       int si;
-      a  = reduce(raw_re[s+t][0]);
-      b  = reduce(raw_im[s+t][0]);
+      a  = (s + t >= 0) ? reduce(sample_re(from_raw, s + t, c)) : 0;
+      b  = (s + t >= 0) ? reduce(sample_im(from_raw, s + t, c)) : 0;
       sr = template_taps[2*t] ? -1 : 1;
       si = template_taps[2*t+1] ? -1 : 1;
       re += a * sr + b * si;
@@ -692,18 +671,28 @@ module tb_sync
     return (re < 0 ? -re : re) + (im < 0 ? -im : im);
   endfunction
 
-  // Q(s) of chain 0 from the samples before the stream
+  function automatic int energy(int s);
+    int q;
+    q = 0;
+    for (int c = 0; c < NUM_CHAINS; c++) if (mask[c]) q += chain_energy(0, s, c);
+    return q;
+  endfunction
+
+  function automatic int metric(int s);
+    /*verilator no_inline_task*/
+    int m;
+    m = 0;
+    for (int c = 0; c < NUM_CHAINS; c++) if (mask[c]) m += chain_metric(0, s, c);
+    return m;
+  endfunction
+
+  // M(s) and Q(s) of chain 0 from the samples before the stream, for a stimulus that needs them
+  function automatic int raw_metric(int s);
+    return chain_metric(1, s, 0);
+  endfunction
+
   function automatic int raw_energy(int s);
-    int total;
-    total = 0;
-    for (int t = 0; t < 64; t++) begin
-      int a;
-      int b;
-      a = reduce(raw_re[s+t][0]);
-      b = reduce(raw_im[s+t][0]);
-      total += (a < 0 ? -a : a) + (b < 0 ? -b : b);
-    end
-    return total;
+    return chain_energy(1, s, 0);
   endfunction
 
   function automatic int sample_lead(int re, int im);
