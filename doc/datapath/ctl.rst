@@ -317,8 +317,9 @@ hand-over takes place in the first clock in which all of these hold for slot s:
 The slot is free from the next clock, four clocks after its record became ready
 at the earliest, and the entry then gives the same eight beats from the
 queue. A head that waits in WAIT for a slot is armed in the clock after the slot
-is free. A DONE record is not handed over, and neither is a record whose beats
-still wait behind backpressure, so a full stall keeps both slots as before. A bank
+is free. A DONE record is not handed over, and neither is a record with LLR beats
+still in the buffer, so a stall keeps the slot of every burst whose beats wait
+behind it. A bank
 swap also waits until every handed-over record has been accepted, so the swap
 still follows every earlier burst's record. ``a_handover_finished`` checks that a
 slot is handed over only with its record ready, its flush issued and no
