@@ -53,6 +53,7 @@ Per chain and sample time:
 
 - ``c_c(n) = x_c(n)·conj(x_c(n-16))``, signed 24 bits per component
 - ``l_c(n) = x_c(n)·conj(x_c(n-8))``, signed 24 bits per component
+- ``h_c(n) = x_c(n)·conj(x_c(n-6))``, signed 24 bits per component
 - ``f_c(n) = x_c(n)·conj(x_c(n-4))``, signed 24 bits per component
 - ``p_c(n) = |x_c(n)|²``, unsigned 23 bits
 - ``P_c(n) = sum of p_c(m) for m = n-15 to n``, unsigned 27 bits
@@ -60,7 +61,8 @@ Per chain and sample time:
 Samples before reset count as zero, and P_c runs on every chain whether enabled or
 not. Summed over the chains whose beat of sample time n has ``en`` set:
 
-- ``cs(n)``, ``ls(n)``, ``fs(n)``, ``ps(n)``: sums of c_c, l_c, f_c and p_c
+- ``cs(n)``, ``ls(n)``, ``hs(n)``, ``fs(n)``, ``ps(n)``: sums of c_c, l_c, h_c, f_c
+  and p_c
 - ``C(n) = sum of cs(m) for m = n-15 to n``, signed 30 bits per component
 - ``P(n) = sum of P_c(n)``, unsigned 29 bits
 - ``Λ(n) = sum of (F_c >> 8)`` with the floors before the update at n (below),
@@ -100,8 +102,8 @@ The blocker of the first section is the linear, time-invariant filter
 ``H(z) = (1 - z^-1) / (1 - (7/8)·z^-1)`` with a time constant of 8 samples, and
 every lag product, square and window of the detector takes its output. Therefore:
 
-- a tone stays a tone of the same frequency, and its lag-16, lag-8 and lag-4 sums
-  keep equal magnitudes;
+- a tone stays a tone of the same frequency, and its lag-16, lag-8, lag-6 and
+  lag-4 sums keep equal magnitudes;
 - a constant decays by a factor of 0.12 every 16 samples;
 - the STF under a CFO stays a 16-periodic signal times the CFO phasor once the
   filter's transient has died away, so the angle of R16 is unbiased apart from
@@ -125,9 +127,9 @@ grows as the time constant shrinks. In the unit test the noise-free coarse CFO
 error stays below 0.75 kHz (see Results).
 
 For white noise the blocker raises the noise power by 1/15 and leaves a
-correlation of about -0.009 of the noise power at lag 16, -0.028 at lag 8 and
--0.042 at lag 4. Its gain at the STF's bins lies between 0.88 and 1.07 over the CFO
-range.
+correlation of about -0.008 of its output noise power at lag 16, -0.025 at lag 8,
+-0.032 at lag 6 and -0.042 at lag 4. Its gain at the STF's bins lies between
+0.88 and 1.07 over the CFO range.
 
 At the end of a strong burst the falling edge of the second threshold rule
 remains (see Metric). With one chain the lag-16 sum over a window that still holds
@@ -242,9 +244,13 @@ is back in search, and the idle floors also while i_hold is high.
 Over the qualification stretch n = t+1 to t+48 the detector sums:
 
 - ``R = sum of cs(n)``, signed 32 bits
+- ``R23``, the sum of cs(n) over n = t+17 to t+48, signed 32 bits
 - ``L1``, ``L2``, ``L3``: sums of ls(n) over the three parts n = t+1 to t+16,
   t+17 to t+32 and t+33 to t+48, signed 32 bits each
-- ``M = sum of fs(n)``, signed 32 bits
+- ``M1``, ``M2``, ``M3``: sums of fs(n) over the same three parts, signed 32 bits
+  each
+- ``N1``, ``N2``, ``N3``: sums of hs(n) over the same three parts, signed 32 bits
+  each
 - ``S = sum of ps(n)``, unsigned 31 bits
 - ``A``, the number of sample times above threshold
 - ``K``, set when any enabled chain's beat has ``clip`` set
@@ -257,9 +263,14 @@ The trigger qualifies when all four hold:
 - periodic and not CW:
   ``256·mag(R) > 64·W + 2·det_cw·(lead(mag(L1)) + lead(mag(L2)) + lead(mag(L3)))``,
   with det_cw (u1.7) the weight of the lag-8 term
-- not CW at lag 4: ``5·mag(R) > 8·mag(M)``, exact, with both magnitudes unsigned
-  33 bits
+- not CW at lags 4 and 6:
+  ``7·mag8(R) > 8·(mag8(M1) + mag8(M2) + mag8(M3) + mag8(N1) + mag8(N2) + mag8(N3))``,
+  exact, with every magnitude unsigned 33 bits
 - no clipping: K is clear
+
+This rule alone takes a closer magnitude, ``mag8(v) = max(a, a - (a >> 3) + (b >> 1))``
+with ``a = max(|re|, |im|)`` and ``b = min(|re|, |im|)``, unsigned, whose error lies
+between -3.0 % and +0.8 %. The lag-16 and lag-8 rules keep mag().
 
 The power term is ``W = 2·S + max(0, P(t) - P(t+48))``, unsigned 33 bits, with P the
 window power of the metric at the trigger t and at the last stretch sample t+48.
@@ -310,43 +321,52 @@ its own lag-8 magnitude, as large as its lag-16 one. For the STF the three parts
 are equal, because the STF repeats every 16 samples, so only the noise adds to the
 term. The cost shows at 6 dB (see Results).
 
-The lag-4 rule rejects tones that the lag-8 term misses. Over 4 samples a tone
-at m times 1.25 MHz turns by m·π/2, so its lag-4 products point along 1, j, -1 or
--j, and over 8 samples they point along 1 or -1. Two tones of similar power, one at
-an odd and one at an even multiple of 1.25 MHz, are periodic at lag 16, and their
-lag-8 products cancel in every part. Their lag-4 products are a quarter turn
-apart, so M keeps at least 0.71 of |R|. Two tones whose lag-4 products cancel
-(m1 - m2 = 2 mod 4) have lag-8 products in phase, which the lag-8 term rejects, and
-a single tone keeps both sums as large as |R|. A constant is a tone at m = 0, so a
-tone with a constant that the blocker has not yet removed is one of these pairs.
-Two tones that follow each other inside the stretch cancel in M only when their
-lag-4 products are opposite, and then their lag-8 products agree, so M needs no
-parts.
+The lag-4 and lag-6 rule rejects pairs of tones that the lag-8 term misses. A
+tone at m times 1.25 MHz turns by m·π/2 over 4 samples, by 3m·π/4 over 6 and by
+m·π over 8. Two tones of similar power, one at an odd and one at an even multiple
+of 1.25 MHz, are periodic at lag 16, and their lag-8 products cancel in every
+part. Their lag-4 products are a quarter turn apart and their lag-6 products
+π/4 or 3π/4 apart, so each part keeps a lag-4 sum of at least 0.71 and a lag-6
+sum of at least 0.38 of its share of |R|. Two tones whose lag-4 products cancel
+(m1 - m2 = 2 mod 4) have lag-8 products in phase, which the lag-8 term rejects,
+and a single tone keeps every sum as large as |R|. A constant is a tone at m = 0,
+so a tone with a constant that the blocker has not yet removed is one of these
+pairs.
+
+The sums are kept in three parts for the reason given for the lag-8 term. An even
+tone that moves between the classes 0 and 2 of m modulo 4 inside the stretch turns
+its lag-4 products over, so a single lag-4 sum would cancel across the change
+while R adds up. A change of either tone, or of both at once, lies in at most one
+part, and every other part keeps the magnitudes above. The lag-6 sums are added
+because two parts of lag-4 sums alone leave too little margin over the STF.
+
+The rule therefore rejects one or two tones, steady or with one or both of them
+changing once inside the stretch. It does not reject every set of three or more
+tones. Four tones of equal power, one in each class of m modulo 4, have lag-4 and
+lag-8 sums of zero and a lag-6 sum of 0.27 or 0.65 of |R|, so they pass it. Any
+tone set shaped like the STF passes it as well, because the rule cannot tell such
+a set from the short training.
 
 The STF's twelve tones (±1 to ±6 times 1.25 MHz, equal power) give a lag-8 sum of
-zero and a lag-4 sum of 1/6 of |R|. Noise, a multipath channel and a gain step
-inside the stretch raise that ratio, so the rule sets its limit at 5/8. A
-floating-point evaluation of the rules, made outside the project, found these
-ratios on one chain (400 draws each with a CFO within ±200 kHz, and 288 draws of
-the gain step without CFO):
+zero, a lag-4 sum of 1/6 and a lag-6 sum of 0.05 of |R|. Noise and a multipath
+channel raise these, and the noise adds to each of the six magnitudes, so the
+limit is set at 7/8. A floating-point evaluation of the rule, made outside the
+project on one chain with the blocker, gave the ratio of the six magnitudes to
+mag8(R) below. Its tone pairs lay within 1.5 dB at 100 to 400 codes over noise of
+4 codes rms, steady or with one or both tones changing anywhere in the stretch.
 
-=====================================================================  ==============
-input                                                                  mag(M) / mag(R)
-=====================================================================  ==============
-STF, flat channel, 6 dB, 99th percentile                               0.37
-STF, four-tap channel, 6 dB, 99th percentile                           0.51
-STF, four-tap channel, 6 dB or 15 dB, largest                          0.60
-STF, 40 dB, 6 dB gain step 22 to 69 samples in, largest                0.51
-two tones as above, within 0.003 cycles of a multiple, smallest        0.68
-=====================================================================  ==============
+===========================================================  =======================
+input                                                        ratio
+===========================================================  =======================
+tone pairs, smallest                                         0.93
+STF, four-tap Rayleigh channel, 6 dB, first triggers         above 0.875 on 0.4 %
+STF, flat channel at 6 dB, first triggers                    above 0.875 on < 0.1 %
+STF, four-tap Rayleigh channel, 15 dB, first triggers        above 0.875 on < 0.1 %
+===========================================================  =======================
 
-The lag-4 rule is a ratio test of its own rather than a fourth term in the margin
-of |R| over W/4. As such a term the STF's 1/6 and the noise of M would take most
-of the margin that the lag-8 term leaves at 6 dB. The same evaluation lost 5 of
-200 one-chain bursts at 6 dB that way, and none of 300 with the ratio test over a
-flat or a four-tap channel. A CW with equal
-power in each of the four classes of m modulo 4 has lag-4 and lag-8 sums of zero,
-as the STF nearly has, and neither rule rejects it.
+The rule is a ratio test of its own rather than a further term in the margin of
+|R| over W/4. As such a term the STF's own lag-4 and lag-6 sums and their noise
+would take most of the margin that the lag-8 term leaves at 6 dB.
 
 A tone that holds both threshold rules true on its own triggers the detector every
 49 sample times, and the second rule rejects each of these triggers. When a burst starts
@@ -355,15 +375,25 @@ it passes the plateau rule and the lag-8 term although its trigger came from the
 tone. Only the lag-16 part of the rule then limits how early the trigger can be.
 It needs more than about 32 STF samples in the stretch, so the trigger can come up to about 16 sample
 times before the STF and its estimated start up to about 48 sample times before it.
-The rule looks only at the stretch after the trigger and does not reject this
-case.
+The rules look only at the stretch after the trigger and do not reject this
+case, and a trigger before s0-1 leaves up to 15 of the 32 products of R16
+pairing the STF with the tone.
 
 ``o_qual_energy`` is S of the stretch, in the clock of o_qual. fgr_ctl does not use
 it, because the signal-loss check compares with the floors alone.
 
-R16 is R scaled to 24 bits by the smallest right shift that makes both components
-fit. With w the number of bits that the wider of the two needs as a signed value,
-``o_r16 = R >> max(0, w - 24)`` per component.
+R16 is R23 scaled to 24 bits by the smallest right shift that makes both
+components fit. With w the number of bits that the wider of the two needs as a
+signed value, ``o_r16 = R23 >> max(0, w - 24)`` per component.
+
+R23 leaves out the first 16 lag-16 products of the stretch, whose older samples
+lie before it, at t-15 to t. The older sample of every product in R23 lies at
+t+1 or later, so R16 pairs two STF samples whenever the trigger lies at s0-1 or
+later (see Timeline). A trigger in the first 16 samples of the STF is likely when
+a strong signal comes just before it (the end of a truncated burst, or another
+station's burst), and products that reach back before the STF would give R16
+part of that signal's angle. The qualification rules keep R over the whole
+stretch.
 
 Event timing
 ------------
@@ -385,8 +415,8 @@ The sharing below changes no value of the sections above.
   ``Re = k + v.im·(x.re + x.im)`` and ``Im = k + v.re·(x.im - x.re)``, on 12 by 13
   bits. The partial products are kept modulo 2^24, which is exact because every
   component fits in 24 bits.
-- The four-chain build takes one beat per clock, so it has thirteen multipliers
-  per beat: three lag products and the squares of x(n) and x(n-16).
+- The four-chain build takes one beat per clock, so it has sixteen multipliers
+  per beat: four lag products and the squares of x(n) and x(n-16).
 - The one-chain build gets a beat at most every fourth clock (fe issues sample
   times at least four clocks apart), so four multipliers serve it. The clock
   after the input register forms the lag-16 terms and x.re², the next one the
@@ -396,15 +426,22 @@ The sharing below changes no value of the sections above.
   second running window beside P_c), and the 16-deep histories of cs and P that
   the four-chain build keeps are not needed. An assertion checks the spacing.
   Three more multipliers form the lag-4 terms from x(n) and x(n-4) in the clock
-  after the input register.
+  after the input register and the lag-6 terms from x(n) and x(n-6) in the next.
 - One 8 by 18 multiplier forms ``det_thresh·(Λ >> e)`` in the t2 clock of a
   sample time and ``det_cw·(mag(L) >> e)`` in its t3 clock, and the products are
   shifted back by e at the compare. This is the lead() of the rules. The lag-8
   products of the first two parts, formed at their last sample, are added into
   one register, and the third part's product joins them at the compare.
 - One magnitude circuit serves L (the running part sum) in the t2 clock and R in
-  the t3 clock. A second one forms mag(M) in the t3 clock, and the decision clock
-  compares ``5·mag(R)`` (a shift and an add) with ``8·mag(M)``.
+  the t3 clock.
+- Three mag8 circuits serve the running parts of M and N and R. Each forms the
+  absolute values and their order in the t2 clock and the rest in the t3 clock.
+  At the last sample of each part the decision clock adds mag8 of the M and N
+  parts into one register. At the last stretch sample it compares
+  ``7·mag8(R)`` (a shift and a subtract) with 8 times the sum of that register and
+  the third part's two magnitudes.
+- R23 has an accumulator of its own beside R, which starts at t+17. The width of
+  R16's shift is found from it in the t3 clock.
 - One adder pair updates the offset accumulator of the beat's chain in the clock
   after the input register, with the shift of the delay line. The input register's
   clock forms u_c, subtracts ``D_c >> 3`` of the beat's chain with its clamp and then
@@ -495,14 +532,14 @@ event                        sample time                 note
 ===========================  ==========================  ============================
 trigger t                    s0+19 to s0+32              s0+21 at 30 dB
 estimated start t - 32       s0-13 to s0                 before the STF
-qualification and R16        t+48, at most s0+80         R16 spans t+1 to t+48
+qualification and R16        t+48, at most s0+80         R16 spans t+17 to t+48
 NCO loaded by fgr_cfo        at most s0+104              24 sample times later
 last STF sample              s0+127
 o_stf_end                    s0+121 to s0+144            estimate of s0+128
 ===========================  ==========================  ============================
 
 R16 therefore closes at least 47 sample times before the STF ends, and every product
-in it comes from two STF samples whenever the trigger lies between s0+16 and s0+79.
+in it comes from two STF samples whenever the trigger lies between s0-1 and s0+79.
 The bound Q between a trigger and its outcome is DET_Q = 48 sample times.
 
 At low SNR the trigger can come early, because while the STF enters the window the
@@ -526,8 +563,9 @@ a model written from this document. Bursts are 8 STF periods at 2000 LSB rms,
 phase per chain. A burst counts as detected when a trigger between s0-16 and s0+79
 qualifies.
 
-Figures from ``make test TEST=det`` (seed 1) for both builds, with the rules of
-this document.
+Figures from ``make test TEST=det`` (seed 1) for both builds. They were run with
+the lag-4 rule over one sum and R16 over all 48 products, before the rules of this
+document.
 
 ================================================  ==============  ==============
 check                                             large           small
@@ -655,15 +693,18 @@ same run: burst 40 samples after another, found                         6 of 6  
 same run: triggers 16 or more samples after a burst's end               0               1
 ======================================================================  ==============  ==============
 
-The table gives these runs with the rules of this document. The one trigger after a
+The table gives these runs with the lag-4 rule over one sum and R16 over all 48
+products. The one trigger after a
 burst's end in the small build came 39 samples after it, one sample before the
 next STF, in noise of 7 codes rms, where no tail of the blocker is left. Its
 estimated start lay inside the window, and the second burst was found.
 
-We ran the top-level tests that meet the detector on this revision (seed 1). In
-these runs the testbench's transaction-level model still followed the rules of the
-revision before (a blocker time constant of 16 samples, no lag-4 rule and no B),
-so where the two differ the scoreboard reports the model and not this document.
+We ran the top-level tests that meet the detector on the revision that added the
+lag-4 rule over one sum and B (seed 1). In these runs the testbench's
+transaction-level model still followed the rules of the revision before that (a
+blocker time constant of 16 samples, no lag-4 rule and no B),
+so where the two differ the scoreboard reports the model and not the rules of
+that revision.
 The tone tests count the windows with a qualification from the records
 themselves, and false_detect and false_tones read the stream. Every test of the
 table except cw_pair had no scoreboard mismatch.
@@ -683,9 +724,9 @@ run                                                                             
 ==============================================================================  =======================  =======================
 
 cw_pair failed on the scoreboard alone in these runs, because the model of the
-revision before qualified the pair in every window. With the model following these
-rules, ``make test TEST=cw_pair`` passes in both builds, as do the other tests of
-the table. detect_6db runs every burst
+revision before qualified the pair in every window. With the model following the
+rules of that revision, ``make test TEST=cw_pair`` passed in both builds, as did
+the other tests of the table. detect_6db runs every burst
 through a four-tap Rayleigh channel. In the small build's 2,000-burst run one
 found burst had its timing point 26 samples before the body, outside the prefix,
 so the run fails the test. Of its misses, the records list 8 TIMEOUT with cause
@@ -705,7 +746,7 @@ run                                                                             
 ``make test TEST=detect_6db`` (40 bursts)                                             40 of 40        39 of 40
 ====================================================================================  ==============  ==============
 
-We repeated the top-level runs on a merge of this revision with the current front
+We repeated the top-level runs on a merge of that revision with the then current front
 end, timing, control and transaction-level model, whose model follows the 12-bit
 arithmetic above (seed 1):
 
