@@ -233,10 +233,12 @@ PLATEAU  at the first n that is not above threshold, or at n = t+48+256,
 =======  ===================================================================
 
 i_arm is used only in SEARCH. The value that applies to sample time n is the one in
-the clock two clocks after the first beat of n is on i_cs. fgr_ctl opens and closes
-its window from the sample index of the same beats, two clocks after the beat, so
-the detector is armed for exactly the sample times of the window and its grace.
-A rejected trigger is back in search at t+49, so a new trigger can come one sample
+the clock two clocks after the first beat of n is on i_cs. fgr_ctl sets it from the
+sample index of the same beats. It arms the detector for n only while it searches
+for a head and n - 32, the estimated start of a trigger at n, lies inside the
+head's arrival window. Every trigger is therefore one that fgr_ctl takes, unless a
+flush comes during its qualification, and a trigger whose estimated start would lie
+before the window cannot occur. A rejected trigger is back in search at t+49, so a new trigger can come one sample
 time after o_rej, well inside REARM_MAX = 64. Only one
 trigger is open at a time. The floors F_c hold from the trigger until the detector
 is back in search, and the idle floors also while i_hold is high.
