@@ -34,7 +34,8 @@ module fgr_det
   localparam int PAIR_W = Q_W + 1;  // operand sums
   localparam int DC_SHIFT = 3;  // offset blocker, time constant of 8 samples
   localparam int DC_W = Q_W + DC_SHIFT;  // offset accumulator
-  localparam int CW4_LAG = 4;  // lag of the ratio rule
+  localparam int CW4_LAG = 4;  // lags of the ratio rule
+  localparam int CW6_LAG = 6;
   localparam int BLANK_AGE_W = 5;
   localparam logic [BLANK_AGE_W-1:0] BLANK_AGE_MAX = BLANK_AGE_W'(WIN);
   localparam int PROD_W = 2 * Q_W;  // x * conj(y) component
@@ -51,9 +52,11 @@ module fgr_det
   localparam int SHIFT_W = 5;
   localparam int THR_W = OPERAND_W + 8;  // shared product
   localparam int ACC_W = SUM_W + 6;  // R and L over the qualification stretch
-  localparam int PART_LOG2 = 4;  // L is summed over three 16-sample parts of the stretch
+  localparam int PART_LOG2 = 4;  // L, M and N are summed over three 16-sample parts of the stretch
+  localparam logic [5:0] LATE_FIRST = 6'd16;  // first stretch sample of R23
   localparam int S_W = PSUM_W + 6;  // S over the qualification stretch
   localparam int MAG_W = CWIN_W + 1;
+  localparam int RATIO_W = ACC_W + 4;  // sum of the six part magnitudes
   localparam int FLOOR_DOWN = 4;
   localparam int FLOOR_UP = 12;
   localparam logic [FLOOR_W-1:0] FLOOR_MIN = FLOOR_W'(4096);
@@ -118,6 +121,7 @@ module fgr_det
   logic [SIDX_W-1:0] b2_sidx_r;
   prod_t b2_c_common_r, b2_c_by_im_r, b2_c_by_re_r;
   prod_t b2_l_common_r, b2_l_by_im_r, b2_l_by_re_r;
+  prod_t b2_h_common_r, b2_h_by_im_r, b2_h_by_re_r;  // lag 6
   prod_t b2_f_common_r, b2_f_by_im_r, b2_f_by_re_r;  // lag 4
   logic [PWR_W-2:0] b2_sq_re_r, b2_sq_im_r, b2_sq16_re_r, b2_sq16_im_r;
   logic b2_arm_r;  // i_arm taken with the first beat
@@ -125,7 +129,7 @@ module fgr_det
 
   // BEAT ACCUMULATION
   logic [NUM_CHAINS-1:0][PC_W-1:0] pc_r;
-  sum_t cs_re_r, cs_im_r, ls_re_r, ls_im_r, fs_re_r, fs_im_r;
+  sum_t cs_re_r, cs_im_r, ls_re_r, ls_im_r, hs_re_r, hs_im_r, fs_re_r, fs_im_r;
   logic [    PSUM_W-1:0] ps_r;
   logic                  clip_r;
   logic [NUM_CHAINS-1:0] en_r;
@@ -134,7 +138,8 @@ module fgr_det
   // SAMPLE STAGE 1
   logic                  t1_vld_r;
   logic [    SIDX_W-1:0] t1_sidx_r;
-  sum_t t1_cs_re_r, t1_cs_im_r, t1_ls_re_r, t1_ls_im_r, t1_fs_re_r, t1_fs_im_r;
+  sum_t t1_cs_re_r, t1_cs_im_r, t1_ls_re_r, t1_ls_im_r, t1_hs_re_r, t1_hs_im_r;
+  sum_t t1_fs_re_r, t1_fs_im_r;
   logic [    PSUM_W-1:0]           t1_ps_r;
   logic                            t1_clip_r;
   logic [NUM_CHAINS-1:0]           t1_en_r;
@@ -160,7 +165,8 @@ module fgr_det
   logic [   PTOT_W:0]   t2_p_r;
   logic [OPERAND_W-1:0] t2_level_r;
   logic [  SHIFT_W-1:0] t2_level_shift_r;
-  acc_t r_re_r, r_im_r, l_re_r, l_im_r, f_re_r, f_im_r;
+  acc_t r_re_r, r_im_r, l_re_r, l_im_r, h_re_r, h_im_r, f_re_r, f_im_r;
+  acc_t r23_re_r, r23_im_r;  // lag-16 sum of the last two parts, for R16
   logic [   S_W-1:0] ps_acc_r;
   logic              k_r;
   logic [PTOT_W-1:0] trig_power_r;  // P at the trigger
@@ -169,27 +175,26 @@ module fgr_det
   // SAMPLE STAGE 3
   logic              t3_vld_r;
   logic [MAG_W-1:0] t3_larger_r, t3_smaller_r;
-  logic   [     PTOT_W:0] t3_p_r;
-  logic   [  SHIFT_W-1:0] t3_level_shift_r;
-  logic   [OPERAND_W-1:0] t3_mag_l_r;
-  logic   [  SHIFT_W-1:0] t3_mag_l_shift_r;
+  logic   [       PTOT_W:0] t3_p_r;
+  logic   [    SHIFT_W-1:0] t3_level_shift_r;
+  logic   [  OPERAND_W-1:0] t3_mag_l_r;
+  logic   [    SHIFT_W-1:0] t3_mag_l_shift_r;
 
   // SHARED PRODUCT
-  logic   [    THR_W-1:0] product_r;  // threshold in t3, CW term in t4
+  logic   [      THR_W-1:0] product_r;  // threshold in t3, CW term in t4
 
   // SAMPLE STAGE 4
-  logic                   t4_vld_r;
-  logic                   t4_above_r;
-  logic   [      ACC_W:0] t4_mag_r_r;
-  logic   [      ACC_W:0] t4_mag_f_r;  // lag-4 sum of the stretch
-  logic   [          5:0] t4_shift_r;
-  logic   [  SHIFT_W-1:0] t4_mag_l_shift_r;
+  logic                     t4_vld_r;
+  logic                     t4_above_r;
+  logic   [        ACC_W:0] t4_mag_r_r;
+  logic   [            5:0] t4_shift_r;
+  logic   [    SHIFT_W-1:0] t4_mag_l_shift_r;
 
   // CONTROL
-  state_e                 state_r;
-  logic   [          5:0] qcnt_r;
-  logic   [          5:0] above_cnt_r;
-  logic   [          8:0] pcnt_r;
+  state_e                   state_r;
+  logic   [            5:0] qcnt_r;
+  logic   [            5:0] above_cnt_r;
+  logic   [            8:0] pcnt_r;
   logic   [BLANK_AGE_W-1:0] blank_age_r;  // sample times since a blanked beat
   logic                     blank_seen_r;  // B of the open trigger
 
@@ -333,8 +338,9 @@ module fgr_det
     spare_e  spare_r;
     sample_t ahead16_r;
     sample_t ahead8_r;
+    sample_t ahead6_r;
     sample_t ahead4_r;
-    logic signed [PAIR_W-1:0] ahead16_pair_r, ahead8_pair_r, ahead4_pair_r;
+    logic signed [PAIR_W-1:0] ahead16_pair_r, ahead8_pair_r, ahead6_pair_r, ahead4_pair_r;
     logic signed [PAIR_W-1:0] old_pair_r, old_sum_r, old_diff_r;
     logic signed [Q_W-1:0] mul_a[4];
     logic signed [PAIR_W-1:0] mul_b[3];  // the fourth multiplier squares
@@ -351,6 +357,8 @@ module fgr_det
       ahead8_r       <= line_r[0][CW_LAG-1];
       ahead16_pair_r <= PAIR_W'(line_r[0][LAG-1].re) - PAIR_W'(line_r[0][LAG-1].im);
       ahead8_pair_r  <= PAIR_W'(line_r[0][CW_LAG-1].re) - PAIR_W'(line_r[0][CW_LAG-1].im);
+      ahead6_r       <= line_r[0][CW6_LAG-1];
+      ahead6_pair_r  <= PAIR_W'(line_r[0][CW6_LAG-1].re) - PAIR_W'(line_r[0][CW6_LAG-1].im);
       ahead4_r       <= line_r[0][CW4_LAG-1];
       ahead4_pair_r  <= PAIR_W'(line_r[0][CW4_LAG-1].re) - PAIR_W'(line_r[0][CW4_LAG-1].im);
       old_pair_r     <= PAIR_W'(line_r[0][2*LAG-1].re) - PAIR_W'(line_r[0][2*LAG-1].im);
@@ -400,12 +408,33 @@ module fgr_det
       end
     end
 
-    // LAG-4 MULTIPLIERS
+    // LAG-4 AND LAG-6 MULTIPLIERS
+    // The lag-4 terms take the clock of A and the lag-6 terms the clock of B, where the
+    // line has moved on and ahead6_r still holds x(n-6).
+    logic signed [Q_W-1:0] short_a[3];
+    logic signed [PAIR_W-1:0] short_b[3];
+    prod_t short_y[3];
+
+    always_comb begin
+      if (in_vld_r) begin
+        short_a = '{in_r.x.re, ahead4_r.im, ahead4_r.re};
+        short_b = '{ahead4_pair_r, in_x_sum_r, in_x_diff_r};
+      end else begin
+        short_a = '{b1_r.x.re, ahead6_r.im, ahead6_r.re};
+        short_b = '{ahead6_pair_r, b1_x_sum_r, b1_x_diff_r};
+      end
+      for (int m = 0; m < 3; m++) short_y[m] = prod_t'(short_a[m]) * prod_t'(short_b[m]);
+    end
+
     always_ff @(posedge i_clk) begin
       if (in_vld_r) begin
-        b2_f_common_r <= prod_t'(in_r.x.re) * prod_t'(ahead4_pair_r);
-        b2_f_by_im_r  <= prod_t'(ahead4_r.im) * prod_t'(in_x_sum_r);
-        b2_f_by_re_r  <= prod_t'(ahead4_r.re) * prod_t'(in_x_diff_r);
+        b2_f_common_r <= short_y[0];
+        b2_f_by_im_r  <= short_y[1];
+        b2_f_by_re_r  <= short_y[2];
+      end else if (b1_vld_r) begin
+        b2_h_common_r <= short_y[0];
+        b2_h_by_im_r  <= short_y[1];
+        b2_h_by_re_r  <= short_y[2];
       end
     end
 
@@ -479,8 +508,9 @@ module fgr_det
     logic [WIN-1:0][PTOT_W-1:0] p_line_r;
     sample_t b1_x16_r;
     sample_t b1_x8_r;
+    sample_t b1_x6_r;
     sample_t b1_x4_r;
-    logic signed [PAIR_W-1:0] b1_x16_pair_r, b1_x8_pair_r, b1_x4_pair_r;
+    logic signed [PAIR_W-1:0] b1_x16_pair_r, b1_x8_pair_r, b1_x6_pair_r, b1_x4_pair_r;
 
     always_ff @(posedge i_clk) begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
@@ -489,6 +519,8 @@ module fgr_det
           b1_x8_r       <= line_r[c][CW_LAG-1];
           b1_x16_pair_r <= PAIR_W'(line_r[c][LAG-1].re) - PAIR_W'(line_r[c][LAG-1].im);
           b1_x8_pair_r  <= PAIR_W'(line_r[c][CW_LAG-1].re) - PAIR_W'(line_r[c][CW_LAG-1].im);
+          b1_x6_r       <= line_r[c][CW6_LAG-1];
+          b1_x6_pair_r  <= PAIR_W'(line_r[c][CW6_LAG-1].re) - PAIR_W'(line_r[c][CW6_LAG-1].im);
           b1_x4_r       <= line_r[c][CW4_LAG-1];
           b1_x4_pair_r  <= PAIR_W'(line_r[c][CW4_LAG-1].re) - PAIR_W'(line_r[c][CW4_LAG-1].im);
         end
@@ -502,6 +534,9 @@ module fgr_det
       b2_l_common_r <= prod_t'(b1_r.x.re) * prod_t'(b1_x8_pair_r);
       b2_l_by_im_r  <= prod_t'(b1_x8_r.im) * prod_t'(b1_x_sum_r);
       b2_l_by_re_r  <= prod_t'(b1_x8_r.re) * prod_t'(b1_x_diff_r);
+      b2_h_common_r <= prod_t'(b1_r.x.re) * prod_t'(b1_x6_pair_r);
+      b2_h_by_im_r  <= prod_t'(b1_x6_r.im) * prod_t'(b1_x_sum_r);
+      b2_h_by_re_r  <= prod_t'(b1_x6_r.re) * prod_t'(b1_x_diff_r);
       b2_f_common_r <= prod_t'(b1_r.x.re) * prod_t'(b1_x4_pair_r);
       b2_f_by_im_r  <= prod_t'(b1_x4_r.im) * prod_t'(b1_x_sum_r);
       b2_f_by_re_r  <= prod_t'(b1_x4_r.re) * prod_t'(b1_x_diff_r);
@@ -530,10 +565,10 @@ module fgr_det
   end
 
   // BEAT 3: WINDOW POWER, CHAIN SUMS AND LEVEL
-  prod_t b2_c_re, b2_c_im, b2_l_re, b2_l_im, b2_f_re, b2_f_im;
+  prod_t b2_c_re, b2_c_im, b2_l_re, b2_l_im, b2_h_re, b2_h_im, b2_f_re, b2_f_im;
   logic [PWR_W-1:0] b2_p, b2_p16;
   logic [PC_W-1:0] b2_pc_old, b2_pc_new;
-  sum_t b2_cs_re, b2_cs_im, b2_ls_re, b2_ls_im, b2_fs_re, b2_fs_im;
+  sum_t b2_cs_re, b2_cs_im, b2_ls_re, b2_ls_im, b2_hs_re, b2_hs_im, b2_fs_re, b2_fs_im;
   logic [PSUM_W-1:0] b2_ps;
   logic b2_clip_any;
   logic [NUM_CHAINS-1:0] b2_en_mask;
@@ -545,6 +580,8 @@ module fgr_det
     b2_c_im = b2_c_common_r + b2_c_by_re_r;
     b2_l_re = b2_l_common_r + b2_l_by_im_r;
     b2_l_im = b2_l_common_r + b2_l_by_re_r;
+    b2_h_re = b2_h_common_r + b2_h_by_im_r;
+    b2_h_im = b2_h_common_r + b2_h_by_re_r;
     b2_f_re = b2_f_common_r + b2_f_by_im_r;
     b2_f_im = b2_f_common_r + b2_f_by_re_r;
     b2_p = PWR_W'(b2_sq_re_r) + PWR_W'(b2_sq_im_r);
@@ -558,6 +595,8 @@ module fgr_det
     b2_cs_im = (b2_first_r ? sum_t'(0) : cs_im_r) + (b2_en_r ? sum_t'(b2_c_im) : sum_t'(0));
     b2_ls_re = (b2_first_r ? sum_t'(0) : ls_re_r) + (b2_en_r ? sum_t'(b2_l_re) : sum_t'(0));
     b2_ls_im = (b2_first_r ? sum_t'(0) : ls_im_r) + (b2_en_r ? sum_t'(b2_l_im) : sum_t'(0));
+    b2_hs_re = (b2_first_r ? sum_t'(0) : hs_re_r) + (b2_en_r ? sum_t'(b2_h_re) : sum_t'(0));
+    b2_hs_im = (b2_first_r ? sum_t'(0) : hs_im_r) + (b2_en_r ? sum_t'(b2_h_im) : sum_t'(0));
     b2_fs_re = (b2_first_r ? sum_t'(0) : fs_re_r) + (b2_en_r ? sum_t'(b2_f_re) : sum_t'(0));
     b2_fs_im = (b2_first_r ? sum_t'(0) : fs_im_r) + (b2_en_r ? sum_t'(b2_f_im) : sum_t'(0));
     b2_ps = (b2_first_r ? '0 : ps_r) + (b2_en_r ? PSUM_W'(b2_p) : '0);
@@ -582,6 +621,8 @@ module fgr_det
       cs_im_r  <= '0;
       ls_re_r  <= '0;
       ls_im_r  <= '0;
+      hs_re_r  <= '0;
+      hs_im_r  <= '0;
       fs_re_r  <= '0;
       fs_im_r  <= '0;
       ps_r     <= '0;
@@ -597,6 +638,8 @@ module fgr_det
         cs_im_r <= b2_cs_im;
         ls_re_r <= b2_ls_re;
         ls_im_r <= b2_ls_im;
+        hs_re_r <= b2_hs_re;
+        hs_im_r <= b2_hs_im;
         fs_re_r <= b2_fs_re;
         fs_im_r <= b2_fs_im;
         ps_r    <= b2_ps;
@@ -617,6 +660,8 @@ module fgr_det
       t1_cs_im_r <= b2_cs_im;
       t1_ls_re_r <= b2_ls_re;
       t1_ls_im_r <= b2_ls_im;
+      t1_hs_re_r <= b2_hs_re;
+      t1_hs_im_r <= b2_hs_im;
       t1_fs_re_r <= b2_fs_re;
       t1_fs_im_r <= b2_fs_im;
       t1_ps_r    <= b2_ps;
@@ -654,6 +699,8 @@ module fgr_det
   logic in_qual;
   logic qual_first;
   logic part_first;
+  logic late_part;  // second or third part, summed into R23
+  logic late_first;
 
   logic t1_blank_any;  // a blanked beat of an enabled chain
 
@@ -661,6 +708,8 @@ module fgr_det
   assign in_qual = (state_r == QUAL);
   assign qual_first = (qcnt_r == '0);
   assign part_first = (qcnt_r[PART_LOG2-1:0] == '0);
+  assign late_part = (qcnt_r >= LATE_FIRST);
+  assign late_first = (qcnt_r == LATE_FIRST);
 
   always_comb begin
     t1_c_re = c_re_r + CWIN_W'(t1_cs_re_r) - CWIN_W'(old_cs_re);
@@ -702,8 +751,12 @@ module fgr_det
       r_im_r       <= '0;
       l_re_r       <= '0;
       l_im_r       <= '0;
+      h_re_r       <= '0;
+      h_im_r       <= '0;
       f_re_r       <= '0;
       f_im_r       <= '0;
+      r23_re_r     <= '0;
+      r23_im_r     <= '0;
       ps_acc_r     <= '0;
       blank_age_r  <= BLANK_AGE_MAX;
       blank_seen_r <= 1'b0;
@@ -736,14 +789,20 @@ module fgr_det
         // The previous sample time left the state four clocks ago, so the stretch sums of a
         // trigger start with the sample time after it.
         if (in_qual) begin
-          r_re_r   <= (qual_first ? acc_t'(0) : r_re_r) + acc_t'(t1_cs_re_r);
-          r_im_r   <= (qual_first ? acc_t'(0) : r_im_r) + acc_t'(t1_cs_im_r);
-          l_re_r   <= (part_first ? acc_t'(0) : l_re_r) + acc_t'(t1_ls_re_r);
-          l_im_r   <= (part_first ? acc_t'(0) : l_im_r) + acc_t'(t1_ls_im_r);
-          f_re_r   <= (qual_first ? acc_t'(0) : f_re_r) + acc_t'(t1_fs_re_r);
-          f_im_r   <= (qual_first ? acc_t'(0) : f_im_r) + acc_t'(t1_fs_im_r);
+          r_re_r <= (qual_first ? acc_t'(0) : r_re_r) + acc_t'(t1_cs_re_r);
+          r_im_r <= (qual_first ? acc_t'(0) : r_im_r) + acc_t'(t1_cs_im_r);
+          l_re_r <= (part_first ? acc_t'(0) : l_re_r) + acc_t'(t1_ls_re_r);
+          l_im_r <= (part_first ? acc_t'(0) : l_im_r) + acc_t'(t1_ls_im_r);
+          h_re_r <= (part_first ? acc_t'(0) : h_re_r) + acc_t'(t1_hs_re_r);
+          h_im_r <= (part_first ? acc_t'(0) : h_im_r) + acc_t'(t1_hs_im_r);
+          f_re_r <= (part_first ? acc_t'(0) : f_re_r) + acc_t'(t1_fs_re_r);
+          f_im_r <= (part_first ? acc_t'(0) : f_im_r) + acc_t'(t1_fs_im_r);
+          if (late_part) begin
+            r23_re_r <= (late_first ? acc_t'(0) : r23_re_r) + acc_t'(t1_cs_re_r);
+            r23_im_r <= (late_first ? acc_t'(0) : r23_im_r) + acc_t'(t1_cs_im_r);
+          end
           ps_acc_r <= (qual_first ? '0 : ps_acc_r) + S_W'(t1_ps_r);
-          k_r      <= (!qual_first && k_r) || t1_clip_r;
+          k_r <= (!qual_first && k_r) || t1_clip_r;
 
           // B also covers the 16 sample times up to the trigger.
           blank_seen_r <= (qual_first ? (blank_age_r < BLANK_AGE_MAX) : blank_seen_r) ||
@@ -829,6 +888,49 @@ module fgr_det
     end
   end
 
+  // LAG-4 AND LAG-6 MAGNITUDES
+  // mag8 is split like the magnitude of C, the absolute values and their order in the t2 clock
+  // and the blend in the t3 clock. The parts of M and N are taken at every sample time and
+  // used at the last one of each part, and R at the last stretch sample.
+  typedef struct packed {
+    logic [ACC_W-1:0] larger;
+    logic [ACC_W-1:0] smaller;
+  } acc_parts_t;
+
+  function automatic acc_parts_t acc_mag_parts(acc_t re, acc_t im);
+    logic [ACC_W-1:0] abs_re, abs_im;
+    abs_re = $unsigned(re[ACC_W-1] ? -re : re);
+    abs_im = $unsigned(im[ACC_W-1] ? -im : im);
+    return (abs_re > abs_im) ?
+    '{larger: abs_re, smaller: abs_im}
+    :
+    '{larger: abs_im, smaller: abs_re}
+    ;
+  endfunction
+
+  function automatic logic [ACC_W:0] mag8(acc_parts_t parts);
+    logic [ACC_W:0] larger, blend;
+    larger = (ACC_W + 1)'(parts.larger);
+    blend  = larger - (larger >> 3) + (ACC_W + 1)'(parts.smaller >> 1);
+    return (blend > larger) ? blend : larger;
+  endfunction
+
+  acc_parts_t t3_f_parts_r, t3_h_parts_r, t3_r_parts_r;
+  logic [ACC_W:0] t4_mag8_f_r, t4_mag8_h_r, t4_mag8_r_r;
+
+  always_ff @(posedge i_clk) begin
+    if (t2_vld_r) begin
+      t3_f_parts_r <= acc_mag_parts(f_re_r, f_im_r);
+      t3_h_parts_r <= acc_mag_parts(h_re_r, h_im_r);
+      t3_r_parts_r <= acc_mag_parts(r_re_r, r_im_r);
+    end
+    if (t3_vld_r) begin
+      t4_mag8_f_r <= mag8(t3_f_parts_r);
+      t4_mag8_h_r <= mag8(t3_h_parts_r);
+      t4_mag8_r_r <= mag8(t3_r_parts_r);
+    end
+  end
+
   // RULE POWER TERM
   // R also pairs the stretch with the 48 samples that lie 16 earlier, whose power is
   // S + P(t) - P(t+48). Where those are the stronger, the rule takes the mean of the two
@@ -892,8 +994,8 @@ module fgr_det
     t3_mag_scaled = ((MAG_W + 6)'(t3_larger_r) + (MAG_W + 6)'(t3_smaller_r >> 1)) << 5;
     t3_threshold = (MAG_W + 6)'(product_r) << t3_level_shift_r;
     t3_above = (t3_mag_scaled > t3_threshold) && ((t3_mag_scaled >> 3) > (MAG_W + 6)'(t3_p_r));
-    t3_width = (signed_width(r_re_r) > signed_width(r_im_r)) ? signed_width(r_re_r) :
-        signed_width(r_im_r);
+    t3_width = (signed_width(r23_re_r) > signed_width(r23_im_r)) ? signed_width(r23_re_r) :
+        signed_width(r23_im_r);
     t3_shift = (t3_width > R16_W) ? t3_width - R16_W : '0;
   end
 
@@ -909,7 +1011,6 @@ module fgr_det
     if (t3_vld_r) begin
       t4_above_r       <= t3_above;
       t4_mag_r_r       <= stretch_mag;
-      t4_mag_f_r       <= approx_mag((ACC_W + 1)'(f_re_r), (ACC_W + 1)'(f_im_r));
       t4_shift_r       <= t3_shift;
       t4_mag_l_shift_r <= t3_mag_l_shift_r;
     end
@@ -919,9 +1020,9 @@ module fgr_det
   // The stretch sums, the sample index and the arm of t1 are not written again until the next
   // sample time reaches t1, so they are read here as held. The shift found at t3 is applied to
   // the held R, which keeps the width search and the shift in separate clocks.
-  // L restarts every 16 samples and the CW term weighs the sum of the parts' magnitudes. Two
-  // tones a multiple of 1.25 MHz apart that follow each other inside the stretch would otherwise
-  // cancel in a single lag-8 sum while they add in R.
+  // L, M and N restart every 16 samples, and the rules weigh the sums of the parts'
+  // magnitudes. A tone that changes inside the stretch would otherwise cancel its own lag-8 or
+  // lag-4 sum across the change while it adds in R.
   localparam int RULE_W = ACC_W + 13;
 
   fgr_corr_t r16_scaled;
@@ -934,11 +1035,15 @@ module fgr_det
   logic [RULE_W-1:0] cw_acc_r;  // weighted lag-8 magnitudes of the finished parts
   logic part_last;
   logic decide;
-  logic ratio_ok;  // lag-4 rule
+  logic ratio_ok;  // lag-4 and lag-6 rule
+  logic [RATIO_W-1:0] ratio_sum;
+  logic [RATIO_W-1:0] ratio_acc_r;  // mag8 of the finished parts of M and N
+  logic [RATIO_W+3:0] ratio_lhs;
+  logic [RATIO_W+3:0] ratio_rhs;
 
   always_comb begin
-    r16_scaled.re = CORR_W'(r_re_r >>> t4_shift_r);
-    r16_scaled.im = CORR_W'(r_im_r >>> t4_shift_r);
+    r16_scaled.re = CORR_W'(r23_re_r >>> t4_shift_r);
+    r16_scaled.im = CORR_W'(r23_im_r >>> t4_shift_r);
     above_total = 7'(above_cnt_r) + 7'(t4_above_r);
     plateau_ok = (8'(above_total) >= i_cfg.det_plateau);
     rule_lhs = RULE_W'(t4_mag_r_r) << 8;
@@ -946,7 +1051,10 @@ module fgr_det
     rule_rhs = (RULE_W'(rule_power_r) << 6) + ((cw_acc_r + cw_term) << 1);
     part_last = (qcnt_r[PART_LOG2-1:0] == '1);
     periodic_ok = (rule_lhs > rule_rhs);
-    ratio_ok = (((RULE_W'(t4_mag_r_r) << 2) + RULE_W'(t4_mag_r_r)) > (RULE_W'(t4_mag_f_r) << 3));
+    ratio_sum = ratio_acc_r + RATIO_W'(t4_mag8_f_r) + RATIO_W'(t4_mag8_h_r);
+    ratio_lhs = ((RATIO_W + 4)'(t4_mag8_r_r) << 3) - (RATIO_W + 4)'(t4_mag8_r_r);
+    ratio_rhs = (RATIO_W + 4)'(ratio_sum) << 3;
+    ratio_ok = (ratio_lhs > ratio_rhs);
     decide = (state_r == QUAL) && (qcnt_r == LAST_QUAL);
   end
 
@@ -957,6 +1065,7 @@ module fgr_det
       above_cnt_r   <= '0;
       pcnt_r        <= '0;
       cw_acc_r      <= '0;
+      ratio_acc_r   <= '0;
       o_trig        <= 1'b0;
       o_trig_start  <= '0;
       o_qual        <= 1'b0;
@@ -980,6 +1089,7 @@ module fgr_det
               qcnt_r       <= '0;
               above_cnt_r  <= '0;
               cw_acc_r     <= '0;
+              ratio_acc_r  <= '0;
               o_trig       <= 1'b1;
               o_trig_start <= t1_sidx_r - START_LAG;
             end
@@ -988,6 +1098,7 @@ module fgr_det
             qcnt_r      <= decide ? '0 : qcnt_r + 1'b1;
             above_cnt_r <= 6'(above_total);
             if (part_last) cw_acc_r <= cw_acc_r + cw_term;
+            if (part_last) ratio_acc_r <= ratio_sum;
             if (decide) begin
               if (plateau_ok && periodic_ok && ratio_ok && !k_r) begin
                 state_r       <= PLATEAU;
@@ -1051,7 +1162,7 @@ module fgr_det
       t1_vld_r |-> !(t2_vld_r || t3_vld_r || t4_vld_r));
   a_r16_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (t3_vld_r || t4_vld_r) |-> $stable(
-      {r_re_r, r_im_r}
+      {r_re_r, r_im_r, r23_re_r, r23_im_r}
   ));
   // The accumulator cannot wrap, because x_c and the offset stay within +-2047.
   for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_offset_bound
