@@ -460,24 +460,30 @@ The sharing below changes no value of the sections above.
   33-bit adder in both builds, and no product (quick Yosys count of fgr_det alone,
   ``read_slang``, ``proc``, ``opt``, ``wreduce``, ``stat``).
 
-The same count for the whole detector, with and without the lag-4 rule and B:
+The same count for the whole detector, with the lag-4 rule over one sum and R16
+over all 48 products, and with the rules of this document. Flop bits are the
+widths of the flip-flop cells that ``stat -width`` lists, after ``read_slang -G
+NUM_CHAINS=1`` or ``4`` of the two packages and ``fgr_det.sv``, ``proc``, ``opt``,
+``wreduce`` and ``opt_clean``.
 
 ==========================================  ==============  ==============
 figure                                      one chain       four chains
 ==========================================  ==============  ==============
-flop bits, without the lag-4 rule and B     2,841           5,164
-flop bits, with both                        3,155           5,472
-adders and subtractors, without             62              93
-adders and subtractors, with                72              106
-compares, without                           23              44
-compares, with                              26              47
-products, without                           5               11
-products, with                              8               14
+flop bits, lag-4 rule over one sum          3,155           5,472
+flop bits, this document                    3,790           6,107
+adders and subtractors, lag-4 over one sum  72              106
+adders and subtractors, this document       88              125
+compares, lag-4 over one sum                26              47
+compares, this document                     32              53
+products, lag-4 over one sum                8               14
+products, this document                     8               17
 ==========================================  ==============  ==============
 
-Of the flop bits the lag-4 rule takes about 300 (the product registers, the sums of
-fs, M and its magnitude, and the x(n-4) operand registers) and B takes six. The
-blocker takes 30 per chain and W takes 62.
+The lag-6 sums, the mag8 stages and R23 add 635 flop bits in both builds: the
+lag-6 product and operand registers (109), the sums of hs in the beat and sample
+stages (104), N (64), R23 (64), the mag8 stages of M, N and R (291) and the sum of
+the finished parts (36), less the 33 bits of the former mag(M). Of the other flop
+bits B takes six, the blocker 30 per chain and W 62.
 
 The rebuild was measured with the quick Yosys count of the implementation
 document (section Products) and with a synthesis of fgr_det alone. That synthesis
