@@ -265,14 +265,23 @@ The trigger qualifies when all four hold:
 - periodic and not CW:
   ``256·mag(R) > 64·W + 2·det_cw·(lead(mag(L1)) + lead(mag(L2)) + lead(mag(L3)))``,
   with det_cw (u1.7) the weight of the lag-8 term
-- not CW at lags 4 and 6:
-  ``7·mag8(R) > 8·(mag8(M1) + mag8(M2) + mag8(M3) + mag8(N1) + mag8(N2) + mag8(N3))``,
-  exact, with every magnitude unsigned 33 bits
+- not CW at short lags, by the parts rule or the whole rule below
 - no clipping: K is clear
 
-This rule alone takes a closer magnitude, ``mag8(v) = max(a, a - (a >> 3) + (b >> 1))``
-with ``a = max(|re|, |im|)`` and ``b = min(|re|, |im|)``, unsigned, whose error lies
-between -3.0 % and +0.8 %. The lag-16 and lag-8 rules keep mag().
+The parts rule applies when B is clear and ``S >= 64·Λt``, with Λt = Λ(t) the
+summed floor at the trigger as the first threshold rule sees it (before the floor
+update at t, without lead()). Otherwise the whole rule applies.
+
+- parts rule:
+  ``7·mag8(R) > 8·(mag8(M1) + mag8(M2) + mag8(M3) + mag8(N1) + mag8(N2) + mag8(N3))``,
+  exact, with every magnitude unsigned 33 bits
+- whole rule: ``5·mag(R) > 8·mag(M1 + M2 + M3)``, exact, with both magnitudes
+  unsigned 33 bits
+
+The parts rule alone takes a closer magnitude,
+``mag8(v) = max(a, a - (a >> 3) + (b >> 1))`` with ``a = max(|re|, |im|)`` and
+``b = min(|re|, |im|)``, unsigned, whose error lies between -3.0 % and +0.8 %. The
+other rules keep mag().
 
 The power term is ``W = 2·S + max(0, P(t) - P(t+48))``, unsigned 33 bits, with P the
 window power of the metric at the trigger t and at the last stretch sample t+48.
@@ -323,52 +332,75 @@ its own lag-8 magnitude, as large as its lag-16 one. For the STF the three parts
 are equal, because the STF repeats every 16 samples, so only the noise adds to the
 term. The cost shows at 6 dB (see Results).
 
-The lag-4 and lag-6 rule rejects pairs of tones that the lag-8 term misses. A
-tone at m times 1.25 MHz turns by m·π/2 over 4 samples, by 3m·π/4 over 6 and by
-m·π over 8. Two tones of similar power, one at an odd and one at an even multiple
-of 1.25 MHz, are periodic at lag 16, and their lag-8 products cancel in every
-part. Their lag-4 products are a quarter turn apart and their lag-6 products
-π/4 or 3π/4 apart, so each part keeps a lag-4 sum of at least 0.71 and a lag-6
-sum of at least 0.38 of its share of |R|. Two tones whose lag-4 products cancel
-(m1 - m2 = 2 mod 4) have lag-8 products in phase, which the lag-8 term rejects,
-and a single tone keeps every sum as large as |R|. A constant is a tone at m = 0,
-so a tone with a constant that the blocker has not yet removed is one of these
-pairs.
+The short-lag rules reject pairs of tones that the lag-8 term misses. A tone at m
+times 1.25 MHz turns by m·π/2 over 4 samples, by 3m·π/4 over 6 and by m·π over 8.
+Two tones of similar power, one at an odd and one at an even multiple of 1.25 MHz,
+are periodic at lag 16, and their lag-8 products cancel in every part. Their lag-4
+products are a quarter turn apart and their lag-6 products π/4 or 3π/4 apart, so
+while both stay steady their lag-4 sum keeps at least 0.71 and their lag-6 sum at
+least 0.38 of the lag-16 sum, over the stretch and in every part. Two tones whose
+lag-4 products cancel (m1 - m2 = 2 mod 4) have lag-8 products in phase, which the
+lag-8 term rejects, and a single tone keeps every sum as large as |R|. A constant
+is a tone at m = 0, so a tone with a constant that the blocker has not yet
+removed is one of these pairs.
 
-The sums are kept in three parts for the reason given for the lag-8 term. An even
-tone that moves between the classes 0 and 2 of m modulo 4 inside the stretch turns
-its lag-4 products over, so a single lag-4 sum would cancel across the change
-while R adds up. A change of either tone, or of both at once, lies in at most one
-part, and every other part keeps the magnitudes above. The lag-6 sums are added
-because two parts of lag-4 sums alone leave too little margin over the STF.
+The parts rule keeps its sums in three parts for the reason given for the lag-8
+term. An even tone that moves between the classes 0 and 2 of m modulo 4 inside the
+stretch turns its lag-4 products over, so the whole lag-4 sum cancels across the
+change while R adds up. A change of either tone, or of both at once, lies in at
+most one part, and every other part keeps the magnitudes above. The lag-6 sums
+are added because two parts of lag-4 sums alone leave too little margin over the
+STF.
 
-The rule therefore rejects one or two tones, steady or with one or both of them
-changing once inside the stretch. It does not reject every set of three or more
-tones. Four tones of equal power, one in each class of m modulo 4, have lag-4 and
-lag-8 sums of zero and a lag-6 sum of 0.27 or 0.65 of |R|, so they pass it. Any
-tone set shaped like the STF passes it as well, because the rule cannot tell such
-a set from the short training.
+The parts rule is used only where it can be trusted, and the gate keeps the whole
+rule elsewhere:
+
+- A 16-sample part carries far more noise for its size than the whole stretch,
+  and the six magnitudes add that noise up. With the floor near 0.6 of the mean
+  noise window power, ``S >= 64·Λt`` holds from about 11 dB SNR over the stretch,
+  so the STF at 6 dB is judged by the whole rule, and a tone pair more than about
+  11 dB above the noise meets the parts rule.
+- A blank inside the stretch zeroes most of the products of R, while the parts
+  keep pieces of STF periods whose short-lag sums do not cancel. A 6 dB gain step
+  26 samples into an STF at 15 dB then failed the parts rule on 17 of 60 first
+  triggers in a floating-point evaluation made outside the project.
+
+The parts rule therefore rejects one or two tones, steady or with one or both of
+them changing once inside the stretch. What the rules leave:
+
+- A pair within about 11 dB of the noise, or with a blank in its stretch, is
+  judged by the whole rule, which rejects it while it is steady but not when its
+  even tone moves between the classes 0 and 2 of m modulo 4 inside the stretch.
+- Λt follows a sustained input. A CW that has been present for several thousand
+  sample times while the detector searched unarmed raises the floors until the
+  gate closes, and its stretches are then judged by the whole rule.
+- Neither rule rejects every set of three or more tones. Three tones of equal
+  power at +5, -2.5 and -3.75 MHz have lag-4 and lag-8 sums of 1/3 and a lag-6
+  sum of 0.14 of |R| and pass every rule. Four tones of equal power, one in each
+  class of m modulo 4, have lag-4 and lag-8 sums of zero and a lag-6 sum of 0.27
+  or 0.65 of |R|. Any tone set shaped like the STF passes as well, because no
+  rule can tell it from the short training.
 
 The STF's twelve tones (±1 to ±6 times 1.25 MHz, equal power) give a lag-8 sum of
 zero, a lag-4 sum of 1/6 and a lag-6 sum of 0.05 of |R|. Noise and a multipath
-channel raise these, and the noise adds to each of the six magnitudes, so the
-limit is set at 7/8. A floating-point evaluation of the rule, made outside the
-project on one chain with the blocker, gave the ratio of the six magnitudes to
-mag8(R) below. Its tone pairs lay within 1.5 dB at 100 to 400 codes over noise of
-4 codes rms, steady or with one or both tones changing anywhere in the stretch.
+channel raise these, so the parts rule sets its limit at 7/8 and the whole rule
+at 5/8. The same evaluation, on one chain with the blocker, found a ratio of the
+six magnitudes to mag8(R) of at least 0.93 for tone pairs within 1.5 dB at 100 to
+400 codes over noise of 4 codes rms, steady or with one or both tones changing
+anywhere in the stretch. For the STF with a CFO within ±200 kHz, the parts rule on
+its own rejected these first triggers that every other rule passed:
 
 ===========================================================  =======================
-input                                                        ratio
+input                                                        rejected
 ===========================================================  =======================
-tone pairs, smallest                                         0.93
-STF, four-tap Rayleigh channel, 6 dB, first triggers         above 0.875 on 0.4 %
-STF, flat channel at 6 dB, first triggers                    above 0.875 on < 0.1 %
-STF, four-tap Rayleigh channel, 15 dB, first triggers        above 0.875 on < 0.1 %
+STF, four-tap Rayleigh channel, 6 dB                         15 of 2,483
+STF, flat channel, 6 dB                                      0 of 2,981
+STF, four-tap Rayleigh channel, 15 dB                        2 of 2,990
 ===========================================================  =======================
 
-The rule is a ratio test of its own rather than a further term in the margin of
-|R| over W/4. As such a term the STF's own lag-4 and lag-6 sums and their noise
-would take most of the margin that the lag-8 term leaves at 6 dB.
+The short-lag rules are ratio tests of their own rather than a further term in
+the margin of |R| over W/4. As such a term the STF's own lag-4 and lag-6 sums and
+their noise would take most of the margin that the lag-8 term leaves at 6 dB.
 
 A tone that holds both threshold rules true on its own triggers the detector every
 49 sample times, and the second rule rejects each of these triggers. When a burst starts
@@ -442,6 +474,12 @@ The sharing below changes no value of the sections above.
   parts into one register. At the last stretch sample it compares
   ``7·mag8(R)`` (a shift and a subtract) with 8 times the sum of that register and
   the third part's two magnitudes.
+- The whole rule keeps M1 + M2 + M3 in an accumulator of its own beside the
+  parts. Its mag() is formed in the t3 clock, and the decision clock compares
+  ``5·mag(R)`` (a shift and an add) with ``8·mag(M1 + M2 + M3)``.
+- Λ(t) is captured at the trigger. The gate is registered in the t3 clock of
+  every stretch sample from S, Λt and B, so the decision clock only selects
+  between the two compares.
 - R23 has an accumulator of its own beside R, which starts at t+17. The width of
   R16's shift is found from it in the t3 clock.
 - One adder pair updates the offset accumulator of the beat's chain in the clock
@@ -470,19 +508,19 @@ NUM_CHAINS=1`` or ``4`` of the two packages and ``fgr_det.sv``, ``proc``, ``opt`
 figure                                      one chain       four chains
 ==========================================  ==============  ==============
 flop bits, lag-4 rule over one sum          3,155           5,472
-flop bits, this document                    3,790           6,107
+flop bits, this document                    3,917           6,234
 adders and subtractors, lag-4 over one sum  72              106
-adders and subtractors, this document       88              125
+adders and subtractors, this document       92              129
 compares, lag-4 over one sum                26              47
-compares, this document                     32              53
+compares, this document                     35              56
 products, lag-4 over one sum                8               14
 products, this document                     8               17
 ==========================================  ==============  ==============
 
-The lag-6 sums, the mag8 stages and R23 add 635 flop bits in both builds: the
-lag-6 product and operand registers (109), the sums of hs in the beat and sample
-stages (104), N (64), R23 (64), the mag8 stages of M, N and R (291) and the sum of
-the finished parts (36), less the 33 bits of the former mag(M). Of the other flop
+The parts rule, its gate and R23 add 762 flop bits in both builds: the lag-6
+product and operand registers (109), the sums of hs in the beat and sample stages
+(104), the parts of M and N (128), R23 (64), the mag8 stages of M, N and R (291),
+the sum of the finished parts (36), Λt (29) and the gate (1). Of the other flop
 bits B takes six, the blocker 30 per chain and W 62.
 
 The rebuild was measured with the quick Yosys count of the implementation

@@ -167,6 +167,7 @@ module fgr_det
   logic [  SHIFT_W-1:0] t2_level_shift_r;
   acc_t r_re_r, r_im_r, l_re_r, l_im_r, h_re_r, h_im_r, f_re_r, f_im_r;
   acc_t r23_re_r, r23_im_r;  // lag-16 sum of the last two parts, for R16
+  acc_t f_whole_re_r, f_whole_im_r;  // lag-4 sum of the stretch
   logic [   S_W-1:0] ps_acc_r;
   logic              k_r;
   logic [PTOT_W-1:0] trig_power_r;  // P at the trigger
@@ -187,6 +188,7 @@ module fgr_det
   logic                     t4_vld_r;
   logic                     t4_above_r;
   logic   [        ACC_W:0] t4_mag_r_r;
+  logic   [        ACC_W:0] t4_mag_f_whole_r;
   logic   [            5:0] t4_shift_r;
   logic   [    SHIFT_W-1:0] t4_mag_l_shift_r;
 
@@ -757,6 +759,8 @@ module fgr_det
       f_im_r       <= '0;
       r23_re_r     <= '0;
       r23_im_r     <= '0;
+      f_whole_re_r <= '0;
+      f_whole_im_r <= '0;
       ps_acc_r     <= '0;
       blank_age_r  <= BLANK_AGE_MAX;
       blank_seen_r <= 1'b0;
@@ -797,6 +801,8 @@ module fgr_det
           h_im_r <= (part_first ? acc_t'(0) : h_im_r) + acc_t'(t1_hs_im_r);
           f_re_r <= (part_first ? acc_t'(0) : f_re_r) + acc_t'(t1_fs_re_r);
           f_im_r <= (part_first ? acc_t'(0) : f_im_r) + acc_t'(t1_fs_im_r);
+          f_whole_re_r <= (qual_first ? acc_t'(0) : f_whole_re_r) + acc_t'(t1_fs_re_r);
+          f_whole_im_r <= (qual_first ? acc_t'(0) : f_whole_im_r) + acc_t'(t1_fs_im_r);
           if (late_part) begin
             r23_re_r <= (late_first ? acc_t'(0) : r23_re_r) + acc_t'(t1_cs_re_r);
             r23_im_r <= (late_first ? acc_t'(0) : r23_im_r) + acc_t'(t1_cs_im_r);
@@ -952,6 +958,19 @@ module fgr_det
     end
   end
 
+  // PARTS RULE GATE
+  // The parts rule needs a stretch well above the noise and without a blank, so S is compared
+  // with 64 times the summed floor at the trigger, in the t3 clock of every stretch sample.
+  logic [LEVEL_W-1:0] trig_level_r;  // summed floor at the trigger
+  logic               parts_gate_r;
+
+  always_ff @(posedge i_clk) begin
+    if (t4_vld_r && state_r == SEARCH) trig_level_r <= t1_level_r;
+    if (in_qual && t3_vld_r) begin
+      parts_gate_r <= !blank_seen_r && ((S_W + 6)'(ps_acc_r) >= ((S_W + 6)'(trig_level_r) << 6));
+    end
+  end
+
   // SHARED PRODUCT
   // Sample times are at least four clocks apart, so one multiplier forms the threshold of a
   // sample time in its t2 clock and the weighted lag-8 term in its t3 clock.
@@ -1011,6 +1030,7 @@ module fgr_det
     if (t3_vld_r) begin
       t4_above_r       <= t3_above;
       t4_mag_r_r       <= stretch_mag;
+      t4_mag_f_whole_r <= approx_mag((ACC_W + 1)'(f_whole_re_r), (ACC_W + 1)'(f_whole_im_r));
       t4_shift_r       <= t3_shift;
       t4_mag_l_shift_r <= t3_mag_l_shift_r;
     end
@@ -1035,7 +1055,9 @@ module fgr_det
   logic [RULE_W-1:0] cw_acc_r;  // weighted lag-8 magnitudes of the finished parts
   logic part_last;
   logic decide;
-  logic ratio_ok;  // lag-4 and lag-6 rule
+  logic ratio_ok;  // short-lag rule, parts or whole
+  logic parts_ok;
+  logic whole_ok;
   logic [RATIO_W-1:0] ratio_sum;
   logic [RATIO_W-1:0] ratio_acc_r;  // mag8 of the finished parts of M and N
   logic [RATIO_W+3:0] ratio_lhs;
@@ -1054,7 +1076,10 @@ module fgr_det
     ratio_sum = ratio_acc_r + RATIO_W'(t4_mag8_f_r) + RATIO_W'(t4_mag8_h_r);
     ratio_lhs = ((RATIO_W + 4)'(t4_mag8_r_r) << 3) - (RATIO_W + 4)'(t4_mag8_r_r);
     ratio_rhs = (RATIO_W + 4)'(ratio_sum) << 3;
-    ratio_ok = (ratio_lhs > ratio_rhs);
+    parts_ok = (ratio_lhs > ratio_rhs);
+    whole_ok = (((RULE_W'(t4_mag_r_r) << 2) + RULE_W'(t4_mag_r_r)) >
+                (RULE_W'(t4_mag_f_whole_r) << 3));
+    ratio_ok = parts_gate_r ? parts_ok : whole_ok;
     decide = (state_r == QUAL) && (qcnt_r == LAST_QUAL);
   end
 
