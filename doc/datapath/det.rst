@@ -243,21 +243,22 @@ time after o_rej, well inside REARM_MAX = 64. Only one
 trigger is open at a time. The floors F_c hold from the trigger until the detector
 is back in search, and the idle floors also while i_hold is high.
 
-Over the qualification stretch n = t+1 to t+48 the detector sums:
+Over the qualification stretch n = t+1 to t+48 the detector sums over the three
+parts n = t+1 to t+16, t+17 to t+32 and t+33 to t+48 (parts 1, 2 and 3):
 
-- ``R = sum of cs(n)``, signed 32 bits
-- ``R23``, the sum of cs(n) over n = t+17 to t+48, signed 32 bits
-- ``L1``, ``L2``, ``L3``: sums of ls(n) over the three parts n = t+1 to t+16,
-  t+17 to t+32 and t+33 to t+48, signed 32 bits each
-- ``M1``, ``M2``, ``M3``: sums of fs(n) over the same three parts, signed 32 bits
-  each
-- ``N1``, ``N2``, ``N3``: sums of hs(n) over the same three parts, signed 32 bits
-  each
+- ``R1``, ``R2``, ``R3``: sums of cs(n) over the parts, and ``R = R1 + R2 + R3``,
+  signed 32 bits each
+- ``L1``, ``L2``, ``L3``: sums of ls(n) over the parts, signed 32 bits each
+- ``M1``, ``M2``, ``M3``: sums of fs(n) over the parts, signed 32 bits each
+- ``N1``, ``N2``, ``N3``: sums of hs(n) over the parts, signed 32 bits each
 - ``S = sum of ps(n)``, unsigned 31 bits
-- ``A``, the number of sample times above threshold
+- ``A``, the number of sample times above threshold, and ``A1``, the number among
+  t+1 to t+16
 - ``K``, set when any enabled chain's beat has ``clip`` set
 - ``B``, set when any enabled chain's beat has ``blank`` set in one of the sample
   times t-15 to t+48
+- ``E1``, ``E2``, ``E3``: set when the part is clean, that is when no sample time n
+  of the part has a blanked beat of an enabled chain at any of n-6 to n
 
 The trigger qualifies when all four hold:
 
@@ -265,23 +266,20 @@ The trigger qualifies when all four hold:
 - periodic and not CW:
   ``256·mag(R) > 64·W + 2·det_cw·(lead(mag(L1)) + lead(mag(L2)) + lead(mag(L3)))``,
   with det_cw (u1.7) the weight of the lag-8 term
-- not CW at short lags, by the parts rule or the whole rule below
+- not CW at lags 4 and 6: ``7·mag8(R) > 8·Q``, exact, with Q the sum of
+  ``mag8(Mi) + mag8(Ni)`` over the clean parts i, every magnitude unsigned 33 bits
 - no clipping: K is clear
 
-The parts rule applies when B is clear and ``S >= 64·Λt``, with Λt = Λ(t) the
-summed floor at the trigger as the first threshold rule sees it (before the floor
-update at t, without lead()). Otherwise the whole rule applies.
+When no part is clean, Q is zero and the lag-4 and lag-6 rule holds, because the
+periodic rule already needs R to be non-zero. This rule alone takes a closer
+magnitude, ``mag8(v) = max(a, a - (a >> 3) + (b >> 1))`` with
+``a = max(|re|, |im|)`` and ``b = min(|re|, |im|)``, unsigned, whose error lies
+between -3.0 % and +0.8 %. The other rules keep mag().
 
-- parts rule:
-  ``7·mag8(R) > 8·(mag8(M1) + mag8(M2) + mag8(M3) + mag8(N1) + mag8(N2) + mag8(N3))``,
-  exact, with every magnitude unsigned 33 bits
-- whole rule: ``5·mag(R) > 8·mag(M1 + M2 + M3)``, exact, with both magnitudes
-  unsigned 33 bits
-
-The parts rule alone takes a closer magnitude,
-``mag8(v) = max(a, a - (a >> 3) + (b >> 1))`` with ``a = max(|re|, |im|)`` and
-``b = min(|re|, |im|)``, unsigned, whose error lies between -3.0 % and +0.8 %. The
-other rules keep mag().
+The detector finds E1 to E3 from the count behind B (see Products and sharing), the
+number of sample times since the last one with a blanked beat of an enabled chain,
+saturating at 16. A stretch sample n makes its part unclean when n itself has such
+a beat or when the count before the update at n is below 6.
 
 The power term is ``W = 2·S + max(0, P(t) - P(t+48))``, unsigned 33 bits, with P the
 window power of the metric at the trigger t and at the last stretch sample t+48.
@@ -332,63 +330,56 @@ its own lag-8 magnitude, as large as its lag-16 one. For the STF the three parts
 are equal, because the STF repeats every 16 samples, so only the noise adds to the
 term. The cost shows at 6 dB (see Results).
 
-The short-lag rules reject pairs of tones that the lag-8 term misses. A tone at m
-times 1.25 MHz turns by m·π/2 over 4 samples, by 3m·π/4 over 6 and by m·π over 8.
-Two tones of similar power, one at an odd and one at an even multiple of 1.25 MHz,
-are periodic at lag 16, and their lag-8 products cancel in every part. Their lag-4
-products are a quarter turn apart and their lag-6 products π/4 or 3π/4 apart, so
-while both stay steady their lag-4 sum keeps at least 0.71 and their lag-6 sum at
-least 0.38 of the lag-16 sum, over the stretch and in every part. Two tones whose
-lag-4 products cancel (m1 - m2 = 2 mod 4) have lag-8 products in phase, which the
-lag-8 term rejects, and a single tone keeps every sum as large as |R|. A constant
-is a tone at m = 0, so a tone with a constant that the blocker has not yet
-removed is one of these pairs.
+The lag-4 and lag-6 rule rejects pairs of tones that the lag-8 term misses. A
+tone at m times 1.25 MHz turns by m·π/2 over 4 samples, by 3m·π/4 over 6 and by
+m·π over 8. Two tones of similar power, one at an odd and one at an even multiple
+of 1.25 MHz, are periodic at lag 16, and their lag-8 products cancel in every
+part. Their lag-4 products are a quarter turn apart and their lag-6 products π/4
+or 3π/4 apart, so while both stay steady each part keeps a lag-4 sum of at least
+0.71 and a lag-6 sum of at least 0.38 of its lag-16 sum. Two tones whose lag-4
+products cancel (m1 - m2 = 2 mod 4) have lag-8 products in phase, which the lag-8
+term rejects, and a single tone keeps every sum as large as |R|. A constant is a
+tone at m = 0, so a tone with a constant that the blocker has not yet removed is
+one of these pairs.
 
-The parts rule keeps its sums in three parts for the reason given for the lag-8
-term. An even tone that moves between the classes 0 and 2 of m modulo 4 inside the
-stretch turns its lag-4 products over, so the whole lag-4 sum cancels across the
-change while R adds up. A change of either tone, or of both at once, lies in at
-most one part, and every other part keeps the magnitudes above. The lag-6 sums
+The sums are kept in three parts for the reason given for the lag-8 term. An even
+tone that moves between the classes 0 and 2 of m modulo 4 inside the stretch turns
+its lag-4 products over, so a lag-4 sum over the whole stretch would cancel across
+the change while R adds up. A change of either tone, or of both at once, lies in
+at most one part, and every other part keeps the magnitudes above. The lag-6 sums
 are added because two parts of lag-4 sums alone leave too little margin over the
 STF.
 
-The parts rule is used only where it can be trusted, and the gate keeps the whole
-rule elsewhere:
+A part that a blank reaches is left out. A blank zeroes the products of R that
+touch it, while the part keeps pieces of STF periods whose lag-4 and lag-6 sums do
+not cancel. With every part counted, a 6 dB gain step 26 samples into an STF at 15
+dB failed the rule on 17 of 60 first triggers in a floating-point evaluation made
+outside the project.
 
-- A 16-sample part carries far more noise for its size than the whole stretch,
-  and the six magnitudes add that noise up. With the floor near 0.6 of the mean
-  noise window power, ``S >= 64·Λt`` holds from about 11 dB SNR over the stretch,
-  so the STF at 6 dB is judged by the whole rule, and a tone pair more than about
-  11 dB above the noise meets the parts rule.
-- A blank inside the stretch zeroes most of the products of R, while the parts
-  keep pieces of STF periods whose short-lag sums do not cancel. A 6 dB gain step
-  26 samples into an STF at 15 dB then failed the parts rule on 17 of 60 first
-  triggers in a floating-point evaluation made outside the project.
+The rule therefore rejects one or two tones, steady or with one or both of them
+changing once inside the stretch, as long as a clean part is left. What it leaves:
 
-The parts rule therefore rejects one or two tones, steady or with one or both of
-them changing once inside the stretch. What the rules leave:
-
-- A pair within about 11 dB of the noise, or with a blank in its stretch, is
-  judged by the whole rule, which rejects it while it is steady but not when its
-  even tone moves between the classes 0 and 2 of m modulo 4 inside the stretch.
-- Λt follows a sustained input. A CW that has been present for several thousand
-  sample times while the detector searched unarmed raises the floors until the
-  gate closes, and its stretches are then judged by the whole rule.
-- Neither rule rejects every set of three or more tones. Three tones of equal
-  power at +5, -2.5 and -3.75 MHz have lag-4 and lag-8 sums of 1/3 and a lag-6
-  sum of 0.14 of |R| and pass every rule. Four tones of equal power, one in each
-  class of m modulo 4, have lag-4 and lag-8 sums of zero and a lag-6 sum of 0.27
-  or 0.65 of |R|. Any tone set shaped like the STF passes as well, because no
-  rule can tell it from the short training.
+- A blank of 16 sample times or more can reach all three parts, and such a stretch
+  passes the rule. Each part's products reach 6 sample times back, so a blank
+  reaches a part from up to 6 sample times before it.
+- It does not reject every set of three or more tones. Three tones of equal power
+  at +5, -2.5 and -3.75 MHz have lag-4 and lag-8 sums of 1/3 and a lag-6 sum of
+  0.14 of |R| and pass every rule. Four tones of equal power, one in each class of
+  m modulo 4, have lag-4 and lag-8 sums of zero and a lag-6 sum of 0.27 or 0.65 of
+  |R|. Any tone set shaped like the STF passes as well, because no rule can tell
+  it from the short training.
 
 The STF's twelve tones (±1 to ±6 times 1.25 MHz, equal power) give a lag-8 sum of
 zero, a lag-4 sum of 1/6 and a lag-6 sum of 0.05 of |R|. Noise and a multipath
-channel raise these, so the parts rule sets its limit at 7/8 and the whole rule
-at 5/8. The same evaluation, on one chain with the blocker, found a ratio of the
-six magnitudes to mag8(R) of at least 0.93 for tone pairs within 1.5 dB at 100 to
-400 codes over noise of 4 codes rms, steady or with one or both tones changing
-anywhere in the stretch. For the STF with a CFO within ±200 kHz, the parts rule on
-its own rejected these first triggers that every other rule passed:
+channel raise these, and the noise adds to each of the six magnitudes, so the
+limit is set at 7/8. The same evaluation, on one chain with the blocker, found a
+ratio of the six magnitudes to mag8(R) of at least 0.93 for tone pairs within
+1.5 dB at 100 to 400 codes over noise of 4 codes rms, steady or with one or both
+tones changing anywhere in the stretch. For the STF with a CFO within ±200 kHz,
+the rule rejected these first triggers that every other rule passed (3,000 bursts
+per line, four-tap channels of exponential profile). A lag-4 rule over the whole
+stretch (``5·mag(R) > 8·mag(M1 + M2 + M3)``) rejected 2 of the same 2,483 first
+triggers at 6 dB, so the rule costs the STF about 0.5 % of first triggers there.
 
 ===========================================================  =======================
 input                                                        rejected
@@ -398,7 +389,7 @@ STF, flat channel, 6 dB                                      0 of 2,981
 STF, four-tap Rayleigh channel, 15 dB                        2 of 2,990
 ===========================================================  =======================
 
-The short-lag rules are ratio tests of their own rather than a further term in
+The lag-4 and lag-6 rule is a ratio test of its own rather than a further term in
 the margin of |R| over W/4. As such a term the STF's own lag-4 and lag-6 sums and
 their noise would take most of the margin that the lag-8 term leaves at 6 dB.
 
@@ -410,24 +401,33 @@ tone. Only the lag-16 part of the rule then limits how early the trigger can be.
 It needs more than about 32 STF samples in the stretch, so the trigger can come up to about 16 sample
 times before the STF and its estimated start up to about 48 sample times before it.
 The rules look only at the stretch after the trigger and do not reject this
-case, and a trigger before s0-1 leaves up to 15 of the 32 products of R16
-pairing the STF with the tone.
+case. The tone also keeps part 1 above threshold, so R16 can take all 48 products
+(see below), and for a trigger at s0-16 31 of them pair the STF with the tone.
 
 ``o_qual_energy`` is S of the stretch, in the clock of o_qual. fgr_ctl does not use
 it, because the signal-loss check compares with the floors alone.
 
-R16 is R23 scaled to 24 bits by the smallest right shift that makes both
-components fit. With w the number of bits that the wider of the two needs as a
-signed value, ``o_r16 = R23 >> max(0, w - 24)`` per component.
+R16 takes the parts whose older samples the plateau shows to belong to the
+burst. The products of R1 pair the stretch with t-15 to t, those of R2 with part
+1 and those of R3 with part 2. With the source
 
-R23 leaves out the first 16 lag-16 products of the stretch, whose older samples
-lie before it, at t-15 to t. The older sample of every product in R23 lies at
-t+1 or later, so R16 pairs two STF samples whenever the trigger lies at s0-1 or
-later (see Timeline). A trigger in the first 16 samples of the STF is likely when
+- ``R1 + R2 + R3`` when A1 = 16,
+- ``R2 + R3`` when 8 <= A1 < 16,
+- ``R3`` when A1 < 8,
+
+R16 is the source scaled to 24 bits by the smallest right shift that makes both
+components fit. With w the number of bits that the wider of the two needs as a
+signed value, ``o_r16 = source >> max(0, w - 24)`` per component.
+
+A sample time of part 1 is above threshold only when its lag-16 window is
+periodic, which in the STF needs about s0+21 and later. A1 >= 8 therefore comes
+with t at about s0+12 or later and A1 = 16 with t at about s0+20 or later, with
+some margin at low SNR. A trigger in the first 16 samples of the STF is likely when
 a strong signal comes just before it (the end of a truncated burst, or another
 station's burst), and products that reach back before the STF would give R16
-part of that signal's angle. The qualification rules keep R over the whole
-stretch.
+part of that signal's angle. Such a trigger keeps R3 alone, whose older samples
+lie at t+17 or later. A trigger well inside the STF keeps all 48 products, so its
+coarse CFO has the noise of the full stretch. The qualification rules keep R.
 
 Event timing
 ------------
@@ -470,18 +470,16 @@ The sharing below changes no value of the sections above.
   the t3 clock.
 - Three mag8 circuits serve the running parts of M and N and R. Each forms the
   absolute values and their order in the t2 clock and the rest in the t3 clock.
-  At the last sample of each part the decision clock adds mag8 of the M and N
-  parts into one register. At the last stretch sample it compares
-  ``7·mag8(R)`` (a shift and a subtract) with 8 times the sum of that register and
-  the third part's two magnitudes.
-- The whole rule keeps M1 + M2 + M3 in an accumulator of its own beside the
-  parts. Its mag() is formed in the t3 clock, and the decision clock compares
-  ``5·mag(R)`` (a shift and an add) with ``8·mag(M1 + M2 + M3)``.
-- Λ(t) is captured at the trigger. The gate is registered in the t3 clock of
-  every stretch sample from S, Λt and B, so the decision clock only selects
-  between the two compares.
-- R23 has an accumulator of its own beside R, which starts at t+17. The width of
-  R16's shift is found from it in the t3 clock.
+  At the last sample of each clean part the decision clock adds mag8 of the M and
+  N parts into one register. At the last stretch sample it compares ``7·mag8(R)``
+  (a shift and a subtract) with 8 times the sum of that register and the third
+  part's two magnitudes if that part is clean.
+- One flag holds the cleanness of the running part. Its first sample sets it from
+  its own test, every later sample can only clear it, and both happen in the t1
+  clock with the count behind B.
+- R2 + R3 and R3 have accumulators of their own beside R, which start at t+17 and
+  t+33. A1 is taken from the plateau count at t+16. The t3 clock of the last
+  stretch sample selects the source of R16 and finds the width of its shift.
 - One adder pair updates the offset accumulator of the beat's chain in the clock
   after the input register, with the shift of the delay line. The input register's
   clock forms u_c, subtracts ``D_c >> 3`` of the beat's chain with its clamp and then
@@ -508,20 +506,21 @@ NUM_CHAINS=1`` or ``4`` of the two packages and ``fgr_det.sv``, ``proc``, ``opt`
 figure                                      one chain       four chains
 ==========================================  ==============  ==============
 flop bits, lag-4 rule over one sum          3,155           5,472
-flop bits, this document                    3,917           6,234
+flop bits, this document                    3,857           6,174
 adders and subtractors, lag-4 over one sum  72              106
-adders and subtractors, this document       92              129
+adders and subtractors, this document       90              127
 compares, lag-4 over one sum                26              47
 compares, this document                     35              56
 products, lag-4 over one sum                8               14
 products, this document                     8               17
 ==========================================  ==============  ==============
 
-The parts rule, its gate and R23 add 762 flop bits in both builds: the lag-6
-product and operand registers (109), the sums of hs in the beat and sample stages
-(104), the parts of M and N (128), R23 (64), the mag8 stages of M, N and R (291),
-the sum of the finished parts (36), Λt (29) and the gate (1). Of the other flop
-bits B takes six, the blocker 30 per chain and W 62.
+The lag-4 and lag-6 rule and the choice of R16 add 702 flop bits in both builds:
+the lag-6 product and operand registers (109), the sums of hs in the beat and
+sample stages (104), N (64), R2 + R3 and R3 (128), the mag8 stages of M, N and R
+(291), the sum of the clean parts (36), the part's flag (1) and the source of R16
+(2), less the 33 bits of mag() of the whole lag-4 sum. Of the other flop bits B
+takes six, the blocker 30 per chain and W 62.
 
 The rebuild was measured with the quick Yosys count of the implementation
 document (section Products) and with a synthesis of fgr_det alone. That synthesis
@@ -578,14 +577,16 @@ event                        sample time                 note
 ===========================  ==========================  ============================
 trigger t                    s0+19 to s0+32              s0+21 at 30 dB
 estimated start t - 32       s0-13 to s0                 before the STF
-qualification and R16        t+48, at most s0+80         R16 spans t+17 to t+48
+qualification and R16        t+48, at most s0+80         R16 spans t+1 to t+48
 NCO loaded by fgr_cfo        at most s0+104              24 sample times later
 last STF sample              s0+127
 o_stf_end                    s0+121 to s0+144            estimate of s0+128
 ===========================  ==========================  ============================
 
-R16 therefore closes at least 47 sample times before the STF ends, and every product
-in it comes from two STF samples whenever the trigger lies between s0-1 and s0+79.
+R16 therefore closes at least 47 sample times before the STF ends. Every product
+in it comes from two STF samples when the trigger lies at s0+79 at the latest and
+at s0+15, s0-1 or s0-17 at the earliest for the sources R1 + R2 + R3, R2 + R3 and
+R3.
 The bound Q between a trigger and its outcome is DET_Q = 48 sample times.
 
 At low SNR the trigger can come early, because while the STF enters the window the

@@ -53,7 +53,10 @@ module fgr_det
   localparam int THR_W = OPERAND_W + 8;  // shared product
   localparam int ACC_W = SUM_W + 6;  // R and L over the qualification stretch
   localparam int PART_LOG2 = 4;  // L, M and N are summed over three 16-sample parts of the stretch
-  localparam logic [5:0] LATE_FIRST = 6'd16;  // first stretch sample of R23
+  localparam logic [5:0] LATE_FIRST = 6'd16;  // first stretch samples of parts 2 and 3
+  localparam logic [5:0] LAST_FIRST = 6'd32;
+  localparam logic [5:0] PART1_LAST = 6'd15;
+  localparam logic [BLANK_AGE_W-1:0] SHORT_REACH = BLANK_AGE_W'(CW6_LAG);
   localparam int S_W = PSUM_W + 6;  // S over the qualification stretch
   localparam int MAG_W = CWIN_W + 1;
   localparam int RATIO_W = ACC_W + 4;  // sum of the six part magnitudes
@@ -166,8 +169,9 @@ module fgr_det
   logic [OPERAND_W-1:0] t2_level_r;
   logic [  SHIFT_W-1:0] t2_level_shift_r;
   acc_t r_re_r, r_im_r, l_re_r, l_im_r, h_re_r, h_im_r, f_re_r, f_im_r;
-  acc_t r23_re_r, r23_im_r;  // lag-16 sum of the last two parts, for R16
-  acc_t f_whole_re_r, f_whole_im_r;  // lag-4 sum of the stretch
+  acc_t r23_re_r, r23_im_r;  // lag-16 sum of the last two parts
+  acc_t r3_re_r, r3_im_r;  // lag-16 sum of the last part
+  logic              part_clean_r;  // no blanked sample reaches the running part
   logic [   S_W-1:0] ps_acc_r;
   logic              k_r;
   logic [PTOT_W-1:0] trig_power_r;  // P at the trigger
@@ -188,7 +192,6 @@ module fgr_det
   logic                     t4_vld_r;
   logic                     t4_above_r;
   logic   [        ACC_W:0] t4_mag_r_r;
-  logic   [        ACC_W:0] t4_mag_f_whole_r;
   logic   [            5:0] t4_shift_r;
   logic   [    SHIFT_W-1:0] t4_mag_l_shift_r;
 
@@ -701,8 +704,11 @@ module fgr_det
   logic in_qual;
   logic qual_first;
   logic part_first;
-  logic late_part;  // second or third part, summed into R23
+  logic late_part;  // second or third part, summed into R2 + R3
   logic late_first;
+  logic last_part;
+  logic last_first;
+  logic part_reached;  // a blanked sample at n-6 .. n
 
   logic t1_blank_any;  // a blanked beat of an enabled chain
 
@@ -712,6 +718,9 @@ module fgr_det
   assign part_first = (qcnt_r[PART_LOG2-1:0] == '0);
   assign late_part = (qcnt_r >= LATE_FIRST);
   assign late_first = (qcnt_r == LATE_FIRST);
+  assign last_part = (qcnt_r >= LAST_FIRST);
+  assign last_first = (qcnt_r == LAST_FIRST);
+  assign part_reached = t1_blank_any || (blank_age_r < SHORT_REACH);
 
   always_comb begin
     t1_c_re = c_re_r + CWIN_W'(t1_cs_re_r) - CWIN_W'(old_cs_re);
@@ -759,8 +768,9 @@ module fgr_det
       f_im_r       <= '0;
       r23_re_r     <= '0;
       r23_im_r     <= '0;
-      f_whole_re_r <= '0;
-      f_whole_im_r <= '0;
+      r3_re_r      <= '0;
+      r3_im_r      <= '0;
+      part_clean_r <= 1'b0;
       ps_acc_r     <= '0;
       blank_age_r  <= BLANK_AGE_MAX;
       blank_seen_r <= 1'b0;
@@ -801,11 +811,14 @@ module fgr_det
           h_im_r <= (part_first ? acc_t'(0) : h_im_r) + acc_t'(t1_hs_im_r);
           f_re_r <= (part_first ? acc_t'(0) : f_re_r) + acc_t'(t1_fs_re_r);
           f_im_r <= (part_first ? acc_t'(0) : f_im_r) + acc_t'(t1_fs_im_r);
-          f_whole_re_r <= (qual_first ? acc_t'(0) : f_whole_re_r) + acc_t'(t1_fs_re_r);
-          f_whole_im_r <= (qual_first ? acc_t'(0) : f_whole_im_r) + acc_t'(t1_fs_im_r);
+          part_clean_r <= (part_first || part_clean_r) && !part_reached;
           if (late_part) begin
             r23_re_r <= (late_first ? acc_t'(0) : r23_re_r) + acc_t'(t1_cs_re_r);
             r23_im_r <= (late_first ? acc_t'(0) : r23_im_r) + acc_t'(t1_cs_im_r);
+          end
+          if (last_part) begin
+            r3_re_r <= (last_first ? acc_t'(0) : r3_re_r) + acc_t'(t1_cs_re_r);
+            r3_im_r <= (last_first ? acc_t'(0) : r3_im_r) + acc_t'(t1_cs_im_r);
           end
           ps_acc_r <= (qual_first ? '0 : ps_acc_r) + S_W'(t1_ps_r);
           k_r <= (!qual_first && k_r) || t1_clip_r;
@@ -958,19 +971,6 @@ module fgr_det
     end
   end
 
-  // PARTS RULE GATE
-  // The parts rule needs a stretch well above the noise and without a blank, so S is compared
-  // with 64 times the summed floor at the trigger, in the t3 clock of every stretch sample.
-  logic [LEVEL_W-1:0] trig_level_r;  // summed floor at the trigger
-  logic               parts_gate_r;
-
-  always_ff @(posedge i_clk) begin
-    if (t4_vld_r && state_r == SEARCH) trig_level_r <= t1_level_r;
-    if (in_qual && t3_vld_r) begin
-      parts_gate_r <= !blank_seen_r && ((S_W + 6)'(ps_acc_r) >= ((S_W + 6)'(trig_level_r) << 6));
-    end
-  end
-
   // SHARED PRODUCT
   // Sample times are at least four clocks apart, so one multiplier forms the threshold of a
   // sample time in its t2 clock and the weighted lag-8 term in its t3 clock.
@@ -989,6 +989,39 @@ module fgr_det
 
   always_ff @(posedge i_clk) begin
     if (t2_vld_r || t3_vld_r) product_r <= THR_W'(product_weight) * THR_W'(product_operand);
+  end
+
+  // R16 SOURCE
+  // Part 1 above threshold throughout shows that t-15 .. t already belong to the burst, so R16
+  // takes all three parts. A trigger just before the STF leaves part 1 partly below threshold
+  // and keeps R16 to the parts whose older samples lie inside the stretch.
+  typedef enum logic [1:0] {
+    R16_ALL  = 2'd0,
+    R16_LATE = 2'd1,
+    R16_LAST = 2'd2
+  } r16_source_e;
+
+  localparam logic [6:0] A1_ALL = 7'd16;
+  localparam logic [6:0] A1_LATE = 7'd8;
+
+  r16_source_e r16_source_r;
+  acc_t r16_source_re, r16_source_im;
+
+  always_comb begin
+    case (r16_source_r)
+      R16_ALL: begin
+        r16_source_re = r_re_r;
+        r16_source_im = r_im_r;
+      end
+      R16_LATE: begin
+        r16_source_re = r23_re_r;
+        r16_source_im = r23_im_r;
+      end
+      default: begin
+        r16_source_re = r3_re_r;
+        r16_source_im = r3_im_r;
+      end
+    endcase
   end
 
   // SAMPLE 3: THRESHOLD AND R16 SCALING
@@ -1013,8 +1046,8 @@ module fgr_det
     t3_mag_scaled = ((MAG_W + 6)'(t3_larger_r) + (MAG_W + 6)'(t3_smaller_r >> 1)) << 5;
     t3_threshold = (MAG_W + 6)'(product_r) << t3_level_shift_r;
     t3_above = (t3_mag_scaled > t3_threshold) && ((t3_mag_scaled >> 3) > (MAG_W + 6)'(t3_p_r));
-    t3_width = (signed_width(r23_re_r) > signed_width(r23_im_r)) ? signed_width(r23_re_r) :
-        signed_width(r23_im_r);
+    t3_width = (signed_width(r16_source_re) > signed_width(r16_source_im)) ?
+        signed_width(r16_source_re) : signed_width(r16_source_im);
     t3_shift = (t3_width > R16_W) ? t3_width - R16_W : '0;
   end
 
@@ -1030,7 +1063,6 @@ module fgr_det
     if (t3_vld_r) begin
       t4_above_r       <= t3_above;
       t4_mag_r_r       <= stretch_mag;
-      t4_mag_f_whole_r <= approx_mag((ACC_W + 1)'(f_whole_re_r), (ACC_W + 1)'(f_whole_im_r));
       t4_shift_r       <= t3_shift;
       t4_mag_l_shift_r <= t3_mag_l_shift_r;
     end
@@ -1055,17 +1087,15 @@ module fgr_det
   logic [RULE_W-1:0] cw_acc_r;  // weighted lag-8 magnitudes of the finished parts
   logic part_last;
   logic decide;
-  logic ratio_ok;  // short-lag rule, parts or whole
-  logic parts_ok;
-  logic whole_ok;
+  logic ratio_ok;  // lag-4 and lag-6 rule over the clean parts
   logic [RATIO_W-1:0] ratio_sum;
   logic [RATIO_W-1:0] ratio_acc_r;  // mag8 of the finished parts of M and N
   logic [RATIO_W+3:0] ratio_lhs;
   logic [RATIO_W+3:0] ratio_rhs;
 
   always_comb begin
-    r16_scaled.re = CORR_W'(r23_re_r >>> t4_shift_r);
-    r16_scaled.im = CORR_W'(r23_im_r >>> t4_shift_r);
+    r16_scaled.re = CORR_W'(r16_source_re >>> t4_shift_r);
+    r16_scaled.im = CORR_W'(r16_source_im >>> t4_shift_r);
     above_total = 7'(above_cnt_r) + 7'(t4_above_r);
     plateau_ok = (8'(above_total) >= i_cfg.det_plateau);
     rule_lhs = RULE_W'(t4_mag_r_r) << 8;
@@ -1073,13 +1103,10 @@ module fgr_det
     rule_rhs = (RULE_W'(rule_power_r) << 6) + ((cw_acc_r + cw_term) << 1);
     part_last = (qcnt_r[PART_LOG2-1:0] == '1);
     periodic_ok = (rule_lhs > rule_rhs);
-    ratio_sum = ratio_acc_r + RATIO_W'(t4_mag8_f_r) + RATIO_W'(t4_mag8_h_r);
+    ratio_sum = ratio_acc_r + (part_clean_r ? RATIO_W'(t4_mag8_f_r) + RATIO_W'(t4_mag8_h_r) : '0);
     ratio_lhs = ((RATIO_W + 4)'(t4_mag8_r_r) << 3) - (RATIO_W + 4)'(t4_mag8_r_r);
     ratio_rhs = (RATIO_W + 4)'(ratio_sum) << 3;
-    parts_ok = (ratio_lhs > ratio_rhs);
-    whole_ok = (((RULE_W'(t4_mag_r_r) << 2) + RULE_W'(t4_mag_r_r)) >
-                (RULE_W'(t4_mag_f_whole_r) << 3));
-    ratio_ok = parts_gate_r ? parts_ok : whole_ok;
+    ratio_ok = (ratio_lhs > ratio_rhs);
     decide = (state_r == QUAL) && (qcnt_r == LAST_QUAL);
   end
 
@@ -1091,6 +1118,7 @@ module fgr_det
       pcnt_r        <= '0;
       cw_acc_r      <= '0;
       ratio_acc_r   <= '0;
+      r16_source_r  <= R16_ALL;
       o_trig        <= 1'b0;
       o_trig_start  <= '0;
       o_qual        <= 1'b0;
@@ -1124,6 +1152,10 @@ module fgr_det
             above_cnt_r <= 6'(above_total);
             if (part_last) cw_acc_r <= cw_acc_r + cw_term;
             if (part_last) ratio_acc_r <= ratio_sum;
+            if (qcnt_r == PART1_LAST) begin
+              r16_source_r <= (above_total == A1_ALL) ? R16_ALL :
+                  (above_total >= A1_LATE) ? R16_LATE : R16_LAST;
+            end
             if (decide) begin
               if (plateau_ok && periodic_ok && ratio_ok && !k_r) begin
                 state_r       <= PLATEAU;
@@ -1187,7 +1219,7 @@ module fgr_det
       t1_vld_r |-> !(t2_vld_r || t3_vld_r || t4_vld_r));
   a_r16_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (t3_vld_r || t4_vld_r) |-> $stable(
-      {r_re_r, r_im_r, r23_re_r, r23_im_r}
+      {r_re_r, r_im_r, r23_re_r, r23_im_r, r3_re_r, r3_im_r}
   ));
   // The accumulator cannot wrap, because x_c and the offset stay within +-2047.
   for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_offset_bound
