@@ -171,6 +171,11 @@ module fgr_det
   acc_t r_re_r, r_im_r, l_re_r, l_im_r, h_re_r, h_im_r, f_re_r, f_im_r;
   acc_t r23_re_r, r23_im_r;  // lag-16 sum of the last two parts
   acc_t r3_re_r, r3_im_r;  // lag-16 sum of the last part
+  acc_t r1_re_r, r1_im_r;  // lag-16 sum of the first part, taken from R at its end
+  acc_t part_r_re_r, part_r_im_r;  // lag-16 sum of the running part
+  acc_t clean_done_re_r, clean_done_im_r;  // lag-16 sum of the finished clean parts
+  acc_t clean_r_re_r, clean_r_im_r;  // RC, the lag-16 sum of the clean parts so far
+  acc_t f_whole_re_r, f_whole_im_r;  // lag-4 sum of the stretch
   logic              part_clean_r;  // no blanked sample reaches the running part
   logic [   S_W-1:0] ps_acc_r;
   logic              k_r;
@@ -193,6 +198,7 @@ module fgr_det
   logic                     t4_above_r;
   logic   [        ACC_W:0] t4_mag_r_r;
   logic   [            5:0] t4_shift_r;
+  logic   [        ACC_W:0] t4_mag_f_whole_r;  // mag() of M1 + M2 + M3
   logic   [    SHIFT_W-1:0] t4_mag_l_shift_r;
 
   // CONTROL
@@ -722,6 +728,27 @@ module fgr_det
   assign last_first = (qcnt_r == LAST_FIRST);
   assign part_reached = t1_blank_any || (blank_age_r < SHORT_REACH);
 
+  // RC follows the parts as they finish. At the first sample of a part the previous part's sum
+  // and flag are final, and the running part counts while it is still clean.
+  logic part_clean_new;
+  acc_t part_r_re_new, part_r_im_new;
+  acc_t clean_done_re_new, clean_done_im_new;
+
+  always_comb begin
+    part_clean_new = (part_first || part_clean_r) && !part_reached;
+    part_r_re_new = (part_first ? acc_t'(0) : part_r_re_r) + acc_t'(t1_cs_re_r);
+    part_r_im_new = (part_first ? acc_t'(0) : part_r_im_r) + acc_t'(t1_cs_im_r);
+    clean_done_re_new = clean_done_re_r;
+    clean_done_im_new = clean_done_im_r;
+    if (qual_first) begin
+      clean_done_re_new = '0;
+      clean_done_im_new = '0;
+    end else if (part_first && part_clean_r) begin
+      clean_done_re_new = clean_done_re_r + part_r_re_r;
+      clean_done_im_new = clean_done_im_r + part_r_im_r;
+    end
+  end
+
   always_comb begin
     t1_c_re = c_re_r + CWIN_W'(t1_cs_re_r) - CWIN_W'(old_cs_re);
     t1_c_im = c_im_r + CWIN_W'(t1_cs_im_r) - CWIN_W'(old_cs_im);
@@ -755,29 +782,37 @@ module fgr_det
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      c_re_r       <= '0;
-      c_im_r       <= '0;
-      t2_vld_r     <= 1'b0;
-      r_re_r       <= '0;
-      r_im_r       <= '0;
-      l_re_r       <= '0;
-      l_im_r       <= '0;
-      h_re_r       <= '0;
-      h_im_r       <= '0;
-      f_re_r       <= '0;
-      f_im_r       <= '0;
-      r23_re_r     <= '0;
-      r23_im_r     <= '0;
-      r3_re_r      <= '0;
-      r3_im_r      <= '0;
-      part_clean_r <= 1'b0;
-      ps_acc_r     <= '0;
-      blank_age_r  <= BLANK_AGE_MAX;
-      blank_seen_r <= 1'b0;
-      k_r          <= 1'b0;
-      floor_r      <= '1;
-      idle_floor_r <= '1;
-      settle_r     <= {NUM_CHAINS{SETTLE}};
+      c_re_r          <= '0;
+      c_im_r          <= '0;
+      t2_vld_r        <= 1'b0;
+      r_re_r          <= '0;
+      r_im_r          <= '0;
+      l_re_r          <= '0;
+      l_im_r          <= '0;
+      h_re_r          <= '0;
+      h_im_r          <= '0;
+      f_re_r          <= '0;
+      f_im_r          <= '0;
+      r23_re_r        <= '0;
+      r23_im_r        <= '0;
+      r3_re_r         <= '0;
+      r3_im_r         <= '0;
+      part_clean_r    <= 1'b0;
+      part_r_re_r     <= '0;
+      part_r_im_r     <= '0;
+      clean_done_re_r <= '0;
+      clean_done_im_r <= '0;
+      clean_r_re_r    <= '0;
+      clean_r_im_r    <= '0;
+      f_whole_re_r    <= '0;
+      f_whole_im_r    <= '0;
+      ps_acc_r        <= '0;
+      blank_age_r     <= BLANK_AGE_MAX;
+      blank_seen_r    <= 1'b0;
+      k_r             <= 1'b0;
+      floor_r         <= '1;
+      idle_floor_r    <= '1;
+      settle_r        <= {NUM_CHAINS{SETTLE}};
     end else begin
       t2_vld_r <= t1_vld_r;
       if (t1_vld_r) begin
@@ -811,7 +846,15 @@ module fgr_det
           h_im_r <= (part_first ? acc_t'(0) : h_im_r) + acc_t'(t1_hs_im_r);
           f_re_r <= (part_first ? acc_t'(0) : f_re_r) + acc_t'(t1_fs_re_r);
           f_im_r <= (part_first ? acc_t'(0) : f_im_r) + acc_t'(t1_fs_im_r);
-          part_clean_r <= (part_first || part_clean_r) && !part_reached;
+          part_clean_r <= part_clean_new;
+          part_r_re_r <= part_r_re_new;
+          part_r_im_r <= part_r_im_new;
+          clean_done_re_r <= clean_done_re_new;
+          clean_done_im_r <= clean_done_im_new;
+          clean_r_re_r <= clean_done_re_new + (part_clean_new ? part_r_re_new : acc_t'(0));
+          clean_r_im_r <= clean_done_im_new + (part_clean_new ? part_r_im_new : acc_t'(0));
+          f_whole_re_r <= (qual_first ? acc_t'(0) : f_whole_re_r) + acc_t'(t1_fs_re_r);
+          f_whole_im_r <= (qual_first ? acc_t'(0) : f_whole_im_r) + acc_t'(t1_fs_im_r);
           if (late_part) begin
             r23_re_r <= (late_first ? acc_t'(0) : r23_re_r) + acc_t'(t1_cs_re_r);
             r23_im_r <= (late_first ? acc_t'(0) : r23_im_r) + acc_t'(t1_cs_im_r);
@@ -935,18 +978,18 @@ module fgr_det
   endfunction
 
   acc_parts_t t3_f_parts_r, t3_h_parts_r, t3_r_parts_r;
-  logic [ACC_W:0] t4_mag8_f_r, t4_mag8_h_r, t4_mag8_r_r;
+  logic [ACC_W:0] t4_mag8_f_r, t4_mag8_h_r, t4_mag8_rc_r;
 
   always_ff @(posedge i_clk) begin
     if (t2_vld_r) begin
       t3_f_parts_r <= acc_mag_parts(f_re_r, f_im_r);
       t3_h_parts_r <= acc_mag_parts(h_re_r, h_im_r);
-      t3_r_parts_r <= acc_mag_parts(r_re_r, r_im_r);
+      t3_r_parts_r <= acc_mag_parts(clean_r_re_r, clean_r_im_r);
     end
     if (t3_vld_r) begin
-      t4_mag8_f_r <= mag8(t3_f_parts_r);
-      t4_mag8_h_r <= mag8(t3_h_parts_r);
-      t4_mag8_r_r <= mag8(t3_r_parts_r);
+      t4_mag8_f_r  <= mag8(t3_f_parts_r);
+      t4_mag8_h_r  <= mag8(t3_h_parts_r);
+      t4_mag8_rc_r <= mag8(t3_r_parts_r);
     end
   end
 
@@ -992,9 +1035,9 @@ module fgr_det
   end
 
   // R16 SOURCE
-  // Part 1 above threshold throughout shows that t-15 .. t already belong to the burst, so R16
-  // takes all three parts. A trigger just before the STF leaves part 1 partly below threshold
-  // and keeps R16 to the parts whose older samples lie inside the stretch.
+  // Part 1 above threshold throughout shows that t-15 .. t already belong to the burst, and R1
+  // pointing the way R2 + R3 does shows that they belong to the same one, so R16 takes all
+  // three parts. Otherwise R16 keeps to the parts whose older samples lie inside the stretch.
   typedef enum logic [1:0] {
     R16_ALL  = 2'd0,
     R16_LATE = 2'd1,
@@ -1004,11 +1047,26 @@ module fgr_det
   localparam logic [6:0] A1_ALL = 7'd16;
   localparam logic [6:0] A1_LATE = 7'd8;
 
-  r16_source_e r16_source_r;
+  r16_source_e a1_source_r;  // source by A1 alone, from the end of part 1
+  r16_source_e t4_source_r;
+  logic [ACC_W:0] t3_mag_all_r, t3_mag_first_r, t3_mag_late_r;
   acc_t r16_source_re, r16_source_im;
 
+  // The three magnitudes are taken in the t2 clock of every sample time and used at the last.
+  always_ff @(posedge i_clk) begin
+    if (in_qual && t2_vld_r && qcnt_r == PART1_LAST) begin
+      r1_re_r <= r_re_r;
+      r1_im_r <= r_im_r;
+    end
+    if (t2_vld_r) begin
+      t3_mag_all_r   <= approx_mag((ACC_W + 1)'(r_re_r), (ACC_W + 1)'(r_im_r));
+      t3_mag_first_r <= approx_mag((ACC_W + 1)'(r1_re_r), (ACC_W + 1)'(r1_im_r));
+      t3_mag_late_r  <= approx_mag((ACC_W + 1)'(r23_re_r), (ACC_W + 1)'(r23_im_r));
+    end
+  end
+
   always_comb begin
-    case (r16_source_r)
+    case (t4_source_r)
       R16_ALL: begin
         r16_source_re = r_re_r;
         r16_source_im = r_im_r;
@@ -1028,7 +1086,10 @@ module fgr_det
   logic t3_above;
   logic [MAG_W+5:0] t3_mag_scaled;
   logic [MAG_W+5:0] t3_threshold;
-  logic [5:0] t3_width;
+  logic [ACC_W+5:0] t3_mag_parts_sum;
+  logic t3_aligned;
+  r16_source_e t3_source;
+  logic [5:0] t3_width_all, t3_width_late, t3_width_last, t3_width;
   logic [5:0] t3_shift;
 
   function automatic logic [5:0] signed_width(acc_t value);
@@ -1046,8 +1107,25 @@ module fgr_det
     t3_mag_scaled = ((MAG_W + 6)'(t3_larger_r) + (MAG_W + 6)'(t3_smaller_r >> 1)) << 5;
     t3_threshold = (MAG_W + 6)'(product_r) << t3_level_shift_r;
     t3_above = (t3_mag_scaled > t3_threshold) && ((t3_mag_scaled >> 3) > (MAG_W + 6)'(t3_p_r));
-    t3_width = (signed_width(r16_source_re) > signed_width(r16_source_im)) ?
-        signed_width(r16_source_re) : signed_width(r16_source_im);
+
+    // R16 source and width, the widths of all three found beside the direction test
+    t3_mag_parts_sum = (ACC_W + 6)'(t3_mag_first_r) + (ACC_W + 6)'(t3_mag_late_r);
+    t3_aligned = (((ACC_W + 6)'(t3_mag_all_r) << 4) >=
+                  ((t3_mag_parts_sum << 4) - t3_mag_parts_sum));
+    if (a1_source_r == R16_ALL && t3_aligned) t3_source = R16_ALL;
+    else if (a1_source_r != R16_LAST) t3_source = R16_LATE;
+    else t3_source = R16_LAST;
+    t3_width_all = (signed_width(r_re_r) > signed_width(r_im_r)) ? signed_width(r_re_r) :
+        signed_width(r_im_r);
+    t3_width_late = (signed_width(r23_re_r) > signed_width(r23_im_r)) ? signed_width(r23_re_r) :
+        signed_width(r23_im_r);
+    t3_width_last = (signed_width(r3_re_r) > signed_width(r3_im_r)) ? signed_width(r3_re_r) :
+        signed_width(r3_im_r);
+    case (t3_source)
+      R16_ALL:  t3_width = t3_width_all;
+      R16_LATE: t3_width = t3_width_late;
+      default:  t3_width = t3_width_last;
+    endcase
     t3_shift = (t3_width > R16_W) ? t3_width - R16_W : '0;
   end
 
@@ -1064,6 +1142,8 @@ module fgr_det
       t4_above_r       <= t3_above;
       t4_mag_r_r       <= stretch_mag;
       t4_shift_r       <= t3_shift;
+      t4_source_r      <= t3_source;
+      t4_mag_f_whole_r <= approx_mag((ACC_W + 1)'(f_whole_re_r), (ACC_W + 1)'(f_whole_im_r));
       t4_mag_l_shift_r <= t3_mag_l_shift_r;
     end
   end
@@ -1087,7 +1167,10 @@ module fgr_det
   logic [RULE_W-1:0] cw_acc_r;  // weighted lag-8 magnitudes of the finished parts
   logic part_last;
   logic decide;
-  logic ratio_ok;  // lag-4 and lag-6 rule over the clean parts
+  logic ratio_ok;  // lag-4 and lag-6 rule
+  logic any_clean;
+  logic any_clean_r;  // a finished part was clean
+  logic whole_ok;
   logic [RATIO_W-1:0] ratio_sum;
   logic [RATIO_W-1:0] ratio_acc_r;  // mag8 of the finished parts of M and N
   logic [RATIO_W+3:0] ratio_lhs;
@@ -1104,9 +1187,12 @@ module fgr_det
     part_last = (qcnt_r[PART_LOG2-1:0] == '1);
     periodic_ok = (rule_lhs > rule_rhs);
     ratio_sum = ratio_acc_r + (part_clean_r ? RATIO_W'(t4_mag8_f_r) + RATIO_W'(t4_mag8_h_r) : '0);
-    ratio_lhs = ((RATIO_W + 4)'(t4_mag8_r_r) << 3) - (RATIO_W + 4)'(t4_mag8_r_r);
+    ratio_lhs = ((RATIO_W + 4)'(t4_mag8_rc_r) << 3) - (RATIO_W + 4)'(t4_mag8_rc_r);
     ratio_rhs = (RATIO_W + 4)'(ratio_sum) << 3;
-    ratio_ok = (ratio_lhs > ratio_rhs);
+    any_clean = any_clean_r || part_clean_r;
+    whole_ok = (((RULE_W'(t4_mag_r_r) << 2) + RULE_W'(t4_mag_r_r)) >
+                (RULE_W'(t4_mag_f_whole_r) << 3));
+    ratio_ok = any_clean ? (ratio_lhs > ratio_rhs) : whole_ok;
     decide = (state_r == QUAL) && (qcnt_r == LAST_QUAL);
   end
 
@@ -1118,7 +1204,8 @@ module fgr_det
       pcnt_r        <= '0;
       cw_acc_r      <= '0;
       ratio_acc_r   <= '0;
-      r16_source_r  <= R16_ALL;
+      any_clean_r   <= 1'b0;
+      a1_source_r   <= R16_ALL;
       o_trig        <= 1'b0;
       o_trig_start  <= '0;
       o_qual        <= 1'b0;
@@ -1143,6 +1230,7 @@ module fgr_det
               above_cnt_r  <= '0;
               cw_acc_r     <= '0;
               ratio_acc_r  <= '0;
+              any_clean_r  <= 1'b0;
               o_trig       <= 1'b1;
               o_trig_start <= t1_sidx_r - START_LAG;
             end
@@ -1152,8 +1240,9 @@ module fgr_det
             above_cnt_r <= 6'(above_total);
             if (part_last) cw_acc_r <= cw_acc_r + cw_term;
             if (part_last) ratio_acc_r <= ratio_sum;
+            if (part_last) any_clean_r <= any_clean;
             if (qcnt_r == PART1_LAST) begin
-              r16_source_r <= (above_total == A1_ALL) ? R16_ALL :
+              a1_source_r <= (above_total == A1_ALL) ? R16_ALL :
                   (above_total >= A1_LATE) ? R16_LATE : R16_LAST;
             end
             if (decide) begin
@@ -1219,7 +1308,7 @@ module fgr_det
       t1_vld_r |-> !(t2_vld_r || t3_vld_r || t4_vld_r));
   a_r16_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (t3_vld_r || t4_vld_r) |-> $stable(
-      {r_re_r, r_im_r, r23_re_r, r23_im_r, r3_re_r, r3_im_r}
+      {r_re_r, r_im_r, r1_re_r, r1_im_r, r23_re_r, r23_im_r, r3_re_r, r3_im_r}
   ));
   // The accumulator cannot wrap, because x_c and the offset stay within +-2047.
   for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_offset_bound
