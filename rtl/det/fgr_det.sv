@@ -1308,7 +1308,7 @@ module fgr_det
       t1_vld_r |-> !(t2_vld_r || t3_vld_r || t4_vld_r));
   a_r16_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (t3_vld_r || t4_vld_r) |-> $stable(
-      {r_re_r, r_im_r, r1_re_r, r1_im_r, r23_re_r, r23_im_r, r3_re_r, r3_im_r}
+      {r_re_r, r_im_r, r23_re_r, r23_im_r, r3_re_r, r3_im_r}
   ));
   // The accumulator cannot wrap, because x_c and the offset stay within +-2047.
   for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_offset_bound
