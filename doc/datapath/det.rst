@@ -638,41 +638,49 @@ a model written from this document. Bursts are 8 STF periods at 2000 LSB rms,
 phase per chain. A burst counts as detected when a trigger between s0-16 and s0+79
 qualifies.
 
-Figures from ``make test TEST=det`` (seed 1) for both builds. They were run with
-the lag-4 rule over one sum and R16 over all 48 products, before the rules of this
-document.
+Figures from ``make test TEST=det`` (seed 1) for both builds, with the rules of
+this document. The small build fails the bench on the burst after a station armed
+at s0, where the bench limits the coarse CFO error to 5 kHz. The split of R16
+comes from the bench's model.
 
-================================================  ==============  ==============
-check                                             large           small
-================================================  ==============  ==============
-detected at 30 dB                                 10 of 10        10 of 10
-detected at 10 dB                                 20 of 20        20 of 20
-detected at 6 dB                                  100 of 100      100 of 100
-trigger offset t - s0 at 6 dB                     21 to 25        11 to 27
-o_stf_end - (s0+128) at 6 dB                      -5 to 2         -6 to 9
-A of the detected bursts at 6 dB, least / mean    48 / 48.0       35 / 47.8
-CW, 20,000 samples: qualified                     0               0
-CW: rejection to next trigger                     1 sample        1 sample
-CW, i_arm rising at each clock phase: triggers    8 of 8          8 of 8
-clipped bursts (18000 LSB rms): qualified         0 of 5          0 of 5
-reset during a qualification, next burst          qualified       qualified
-tones -3 to 6 dB over noise: qualified            0               0
-hopping CW, 100,000 samples: qualified            0               0
-stepping CW, 6 trials: qualified                  0               0
-tone with a constant, 20,000 samples: qualified   0               0
-tone pair, 30,000 samples: qualified              0               0
-deep tone step, 52 trials: qualified              0               0
-burst 40 samples after another: found             6 of 6          6 of 6
-burst 20 samples after another: found             6 of 6          6 of 6
-triggers 16 or more samples after a burst's end   0               0
-gain step in the stretch: first trigger qualified 5 of 5          5 of 5
-full-scale offset steps: qualified                0               0
-burst with a tone 20 dB below: qualified          5 of 5          5 of 5
-burst under a tone 10 dB above: qualified         0 of 5          0 of 5
-detected at 6 dB with det_cw = 0xFF               20 of 20        20 of 20
-false detections in 240,000 samples               0               0
-coarse CFO error, noise-free, at most             0.63 kHz        0.72 kHz
-================================================  ==============  ==============
+====================================================  ==============  ==============
+check                                                 large           small
+====================================================  ==============  ==============
+detected at 30 dB                                     10 of 10        10 of 10
+detected at 10 dB                                     20 of 20        20 of 20
+detected at 6 dB                                      100 of 100      100 of 100
+trigger offset t - s0 at 6 dB                         21 to 25        11 to 27
+o_stf_end - (s0+128) at 6 dB                          -5 to 2         -6 to 9
+A of the detected bursts at 6 dB, least / mean        48 / 48.0       35 / 47.8
+CW, 20,000 samples: qualified                         0               0
+CW: rejection to next trigger                         1 sample        1 sample
+CW, i_arm rising at each clock phase: triggers        8 of 8          8 of 8
+clipped bursts (18000 LSB rms): qualified             0 of 5          0 of 5
+reset during a qualification, next burst              qualified       qualified
+tones -3 to 6 dB over noise: qualified                0               0
+hopping CW, 100,000 samples: qualified                0               0
+stepping CW, 6 trials: qualified                      0               0
+tone with a constant, 20,000 samples: qualified       0               0
+tone pair, 30,000 samples: qualified                  0               0
+tone pair, moving even tone, 48 changes               0               0
+tone pair, both tones moving, 16 changes              0               0
+deep tone step, 52 trials: qualified                  0               0
+burst 40 samples after another: found                 6 of 6          6 of 6
+burst 20 samples after another: found                 6 of 6          6 of 6
+triggers 16 or more samples after a burst's end       0               0
+burst after a station, armed at s0: found             32 of 32        32 of 32
+same: triggers before s0+16, largest CFO error        11, 0.07 kHz    20, 9.9 kHz
+burst after a station, armed at s0-28: found          32 of 32        32 of 32
+same: largest coarse CFO error                        0.54 kHz        0.57 kHz
+gain step in the stretch: first trigger qualified     5 of 5          5 of 5
+full-scale offset steps: qualified                    0               0
+burst with a tone 20 dB below: qualified              5 of 5          5 of 5
+burst under a tone 10 dB above: qualified             0 of 5          0 of 5
+detected at 6 dB with det_cw = 0xFF                   20 of 20        18 of 20
+false detections in 240,000 samples                   0               0
+coarse CFO error, noise-free, at most                 0.63 kHz        0.72 kHz
+R16 over 48, 32 and 16 products, qualifications       443, 3, 12      409, 23, 24
+====================================================  ==============  ==============
 
 The testbench ties i_hold low. Only the gain step case drives blanked beats, and
 the model keeps H_c and K_c by the rules of the idle floor, so o_floor is checked
@@ -703,6 +711,13 @@ at an even multiple of 1.25 MHz (the first at +3.75 and -2.5 MHz, the others
 drawn), the first at 150 to 400 codes and the second within 1.5 dB of it, over
 noise of 4 codes rms.
 
+The moving even tone is a steady tone at -8.75 MHz and a second tone within 0.75
+dB of it that moves to another even multiple of 1.25 MHz every 1,000 samples,
+over noise of 4 codes rms. Every frequency keeps the phase it would have had from
+the first sample. In the case with both tones moving, both move to a new odd and
+a new even multiple at once, the first at 150 to 400 codes and the second within
+1.5 dB of it.
+
 The deep tone step is a tone of 495 codes at -264.65 kHz that steps to 107 codes
 at -1.245035 MHz over noise of 4 codes rms. i_arm rises 0 to 24 sample times after
 the step in steps of two, so that the trigger falls at each place against the
@@ -717,6 +732,14 @@ it for 120 samples. The second burst counts as found when a trigger whose
 estimated start lies in that window qualifies by s0+79+48, because fgr_ctl takes no
 other trigger. Any trigger from 16 samples after the first burst's end until s0+8
 counts as a tail trigger.
+
+The burst after a station is another station's noise-like burst of 400 or 600
+codes rms, seen by every chain with its own phase, that ends 0 to 15 samples
+before an STF burst of 400 codes rms, with no other noise. i_arm rises at s0, or
+28 samples before it as fgr_ctl arms for a window that opens 60 samples early.
+Armed at s0, the last 32 samples of the other burst are drawn again until a
+floating-point copy of the blocker and of the second threshold rule triggers
+before s0+12, so that the trigger pairs the STF with that burst.
 
 The gain step is an STF of 10 periods at 40 dB whose gain falls by 6 dB at 26,
 28, 30, 32 or 34 samples into it, with 16 blanked beats at the step and the noise
@@ -734,11 +757,11 @@ and the rms error at 6 dB in kHz (make test TEST=det, seed 1).
 =========  =================  =================  =================  =================
 CFO        noise-free, large  noise-free, small  6 dB rms, large    6 dB rms, small
 =========  =================  =================  =================  =================
-0          0.12               0.11               5.1                10.2
-+200 kHz   0.24               0.24               5.1                11.8
--200 kHz   0.15               0.18               3.9                9.9
-+625 kHz   0.37               0.39               5.4                7.1
--625 kHz   0.63               0.72               4.9                8.4
+0          0.12               0.11               5.1                10.7
++200 kHz   0.24               0.24               5.1                12.6
+-200 kHz   0.15               0.18               4.0                10.5
++625 kHz   0.37               0.39               5.4                7.4
+-625 kHz   0.63               0.72               5.1                10.7
 =========  =================  =================  =================  =================
 
 The 40 bursts per CFO give the rms errors at 6 dB to about ±11 %. Without a
