@@ -381,14 +381,14 @@ changing once inside the stretch, as long as a clean part is left. What it leave
 The STF's twelve tones (±1 to ±6 times 1.25 MHz, equal power) give a lag-8 sum of
 zero, a lag-4 sum of 1/6 and a lag-6 sum of 0.05 of |R|. Noise and a multipath
 channel raise these, and the noise adds to each of the six magnitudes, so the
-limit is set at 7/8. The same evaluation, on one chain with the blocker, found a
+parts rule sets its limit at 7/8 and the whole rule at 5/8. The same evaluation, on one chain with the blocker, found a
 ratio of the six magnitudes to mag8(R) of at least 0.93 for tone pairs within
 1.5 dB at 100 to 400 codes over noise of 4 codes rms, steady or with one or both
-tones changing anywhere in the stretch. For the STF with a CFO within ±200 kHz,
-the rule rejected these first triggers that every other rule passed (3,000 bursts
-per line, four-tap channels of exponential profile). A lag-4 rule over the whole
-stretch (``5·mag(R) > 8·mag(M1 + M2 + M3)``) rejected 2 of the same 2,483 first
-triggers at 6 dB, so the rule costs the STF about 0.5 % of first triggers there.
+tones changing anywhere in the stretch. For the STF with a CFO within ±200 kHz
+and no blank, the parts rule rejected these first triggers that every other rule
+passed (3,000 bursts per line, four-tap channels of exponential profile). The
+whole rule rejected 2 of the same 2,483 first triggers at 6 dB, so the parts rule
+costs the STF about 0.5 % of first triggers there.
 
 ===========================================================  =======================
 input                                                        rejected
