@@ -953,7 +953,7 @@ module fgr_det
   // LAG-4 AND LAG-6 MAGNITUDES
   // mag8 is split like the magnitude of C, the absolute values and their order in the t2 clock
   // and the blend in the t3 clock. The parts of M and N are taken at every sample time and
-  // used at the last one of each part, and R at the last stretch sample.
+  // used at the last one of each part, and RC at the last stretch sample.
   typedef struct packed {
     logic [ACC_W-1:0] larger;
     logic [ACC_W-1:0] smaller;
@@ -1172,7 +1172,7 @@ module fgr_det
   logic any_clean_r;  // a finished part was clean
   logic whole_ok;
   logic [RATIO_W-1:0] ratio_sum;
-  logic [RATIO_W-1:0] ratio_acc_r;  // mag8 of the finished parts of M and N
+  logic [RATIO_W-1:0] ratio_acc_r;  // mag8 of the finished clean parts of M and N
   logic [RATIO_W+3:0] ratio_lhs;
   logic [RATIO_W+3:0] ratio_rhs;
 
