@@ -442,9 +442,13 @@ coarse CFO has the noise of the full stretch. The qualification rules keep R.
 
 A1 counts sample times above threshold whatever made them so. Another station's
 burst that ends just before the STF can keep part 1 above threshold on the
-products that pair it with the STF, and the test on R1 then keeps R1 out. For the
-STF, R1 and R2 + R3 share their angle, and mag() errs by the same factor on both
-sides, so the test passes up to about 45 degrees between them. In a
+products that pair it with the STF. The test on R1 keeps R1 out only where those
+products turn R1 more than about 45 degrees from R2 + R3, because for the STF the
+two share their angle and mag() errs by the same factor on both sides. It does
+not always do so. In the unit test's case of a burst after a station, one chain,
+5 of 104 early triggers over seeds 2 to 6 kept R1, one with a coarse CFO error of
+14.7 kHz, and the small build's long run below has one of 26.6 kHz. With four
+chains no kept R1 gave more than 0.43 kHz on seeds 1 to 4. In a
 floating-point evaluation made outside the project (one chain, four-tap channel,
 6 dB), 655 of 702 first qualifications kept all 48 products. The coarse CFO error
 of those with 32 products was about 1.3 times, and of those with 16 products about
@@ -639,9 +643,7 @@ phase per chain. A burst counts as detected when a trigger between s0-16 and s0+
 qualifies.
 
 Figures from ``make test TEST=det`` (seed 1) for both builds, with the rules of
-this document. The small build fails the bench on the burst after a station armed
-at s0, where the bench limits the coarse CFO error to 5 kHz. The split of R16
-comes from the bench's model.
+this document.
 
 ====================================================  ==============  ==============
 check                                                 large           small
@@ -664,22 +666,21 @@ tone with a constant, 20,000 samples: qualified       0               0
 tone pair, 30,000 samples: qualified                  0               0
 tone pair, moving even tone, 48 changes               0               0
 tone pair, both tones moving, 16 changes              0               0
+tone pair with a gain step, 16 trials                 0               0
 deep tone step, 52 trials: qualified                  0               0
 burst 40 samples after another: found                 6 of 6          6 of 6
 burst 20 samples after another: found                 6 of 6          6 of 6
 triggers 16 or more samples after a burst's end       0               0
-burst after a station, armed at s0: found             32 of 32        32 of 32
-same: triggers before s0+16, largest CFO error        11, 0.07 kHz    20, 9.9 kHz
-burst after a station, armed at s0-28: found          32 of 32        32 of 32
-same: largest coarse CFO error                        0.54 kHz        0.57 kHz
+burst after a station: found                          32 of 32        32 of 32
+same: triggers from s0 to s0+15                       14              20
+same: coarse CFO error, at most                       1.33 kHz        0.65 kHz
 gain step in the stretch: first trigger qualified     5 of 5          5 of 5
 full-scale offset steps: qualified                    0               0
 burst with a tone 20 dB below: qualified              5 of 5          5 of 5
 burst under a tone 10 dB above: qualified             0 of 5          0 of 5
-detected at 6 dB with det_cw = 0xFF                   20 of 20        18 of 20
+detected at 6 dB with det_cw = 0xFF                   20 of 20        17 of 20
 false detections in 240,000 samples                   0               0
 coarse CFO error, noise-free, at most                 0.63 kHz        0.72 kHz
-R16 over 48, 32 and 16 products, qualifications       443, 3, 12      409, 23, 24
 ====================================================  ==============  ==============
 
 The testbench ties i_hold low. Only the gain step case drives blanked beats, and
@@ -735,11 +736,18 @@ counts as a tail trigger.
 
 The burst after a station is another station's noise-like burst of 400 or 600
 codes rms, seen by every chain with its own phase, that ends 0 to 15 samples
-before an STF burst of 400 codes rms, with no other noise. i_arm rises at s0, or
-28 samples before it as fgr_ctl arms for a window that opens 60 samples early.
-Armed at s0, the last 32 samples of the other burst are drawn again until a
-floating-point copy of the blocker and of the second threshold rule triggers
-before s0+12, so that the trigger pairs the STF with that burst.
+before an STF burst of 400 codes rms, with no other noise. i_arm rises at s0. The
+last 32 samples of the other burst are drawn again until a floating-point copy of
+the blocker and of the second threshold rule triggers before s0+12, so that the
+trigger pairs the STF with that burst. The coarse CFO error must stay below 5 kHz.
+
+The tone pair with a gain step is a steady pair at +3.75 and -2.5 MHz, 300 codes
+each over noise of 4 codes rms, whose gain falls by 6 dB with 16 blanked beats.
+i_arm rises 0 to 45 sample times before the step in steps of three, so that the
+blank falls in every part of the stretch.
+
+The case with det_cw = 0xFF runs after the new cases of this table, which change
+its random draws. Without them it finds 20 of 20 bursts in both builds.
 
 The gain step is an STF of 10 periods at 40 dB whose gain falls by 6 dB at 26,
 28, 30, 32 or 34 samples into it, with 16 blanked beats at the step and the noise
@@ -786,16 +794,13 @@ same run: detected at 6 dB                                              2000 of 
 same run: trigger offset t - s0 at 6 dB                                 19 to 27        3 to 53
 same run: o_stf_end - (s0+128) at 6 dB                                  -5 to 4         -7 to 27
 same run: detected at 6 dB with det_cw = 0xFF                           20 of 20        17 of 20
-same run: coarse CFO error, noise-free, at most                         0.65 kHz        0.62 kHz
-same run: burst 40 samples after another, found                         6 of 6          6 of 6
-same run: triggers 16 or more samples after a burst's end               0               1
+same run: R16 over 48, 32 and 16 products                               2335, 8, 15     2211, 92, 52
+same run: burst after a station, coarse CFO error at most               within 5 kHz    26.6 kHz
 ======================================================================  ==============  ==============
 
-The table gives these runs with the lag-4 rule over one sum and R16 over all 48
-products. The one trigger after a
-burst's end in the small build came 39 samples after it, one sample before the
-next STF, in noise of 7 codes rms, where no tail of the blocker is left. Its
-estimated start lay inside the window, and the second burst was found.
+The small build's long run fails the test on the burst after a station. Its
+draws differ from those of the default run, and one trigger at s0 after a gap of 3
+samples had A1 = 16 and kept R1.
 
 We ran the top-level tests that meet the detector on the revision that added the
 lag-4 rule over one sum and B (seed 1). In these runs the testbench's
