@@ -436,8 +436,8 @@ with t at about s0+12 or later and A1 = 16 with t at about s0+20 or later, with
 some margin at low SNR. A trigger in the first 16 samples of the STF is likely when
 a strong signal comes just before it (the end of a truncated burst, or another
 station's burst), and products that reach back before the STF would give R16
-part of that signal's angle. Such a trigger keeps R3 alone, whose older samples
-lie at t+17 or later. A trigger well inside the STF keeps all 48 products, so its
+part of that signal's angle. Such a trigger normally has A1 below 8 and keeps R3
+alone, whose older samples lie at t+17 or later. A trigger well inside the STF keeps all 48 products, so its
 coarse CFO has the noise of the full stretch. The qualification rules keep R.
 
 A1 counts sample times above threshold whatever made them so. Another station's
@@ -445,11 +445,13 @@ burst that ends just before the STF can keep part 1 above threshold on the
 products that pair it with the STF. The test on R1 keeps R1 out only where those
 products turn R1 more than about 45 degrees from R2 + R3, because for the STF the
 two share their angle and mag() errs by the same factor on both sides. It does
-not always do so. In the unit test's case of a burst after a station, one chain,
-5 of 104 early triggers over seeds 2 to 6 kept R1, one with a coarse CFO error of
-14.7 kHz, and the small build's long run below has one of 26.6 kHz. With four
-chains no kept R1 gave more than 0.43 kHz on seeds 1 to 4. In a
-floating-point evaluation made outside the project (one chain, four-tap channel,
+not always do so. In the unit test's case of a burst after a station
+(``make test TEST=det SEED=2`` to ``6``, small build), 5 of 104 early triggers
+kept R1, one with a coarse CFO error of 14.7 kHz, and the small build's long run
+below has one of 26.6 kHz. In the large build no kept R1 gave more than 0.43 kHz
+with SEED 1 to 4.
+
+In a floating-point evaluation made outside the project (one chain, four-tap channel,
 6 dB), 655 of 702 first qualifications kept all 48 products. The coarse CFO error
 of those with 32 products was about 1.3 times, and of those with 16 products about
 2 times, what 48 products gave on the same bursts.
