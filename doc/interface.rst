@@ -286,9 +286,10 @@ seq     state    meaning
 0       IDLE     no descriptor waits to be received
 1       SWAP     the descriptor needs the committed bank
 2       WAIT     its window has not opened, or no burst slot is free
-3       SEARCH   the window is open and the detector is armed, or for one
-                 clock the window closed before the head could be armed
-4       GRACE    the window has closed and the detector is still armed
+3       SEARCH   the window is open and a detection is searched for, or for
+                 one clock the window closed before the head could search
+4       GRACE    the window has closed and a trigger from its last sample
+                 times can still arrive
 5       ACQ      a detection was accepted and fine timing is searched
 ======  =======  =========================================================
 
@@ -587,9 +588,10 @@ head it:
 1. swaps the banks if the descriptor was posted after a commit;
 2. waits until the window has opened and one of the two burst slots is free. A
    head whose window closes while it waits for a slot shows WAIT until a slot is
-   free. It is then armed for what is left of its grace and times out, unless a
+   free. It then searches for what is left of its grace and times out, unless a
    trigger taken in that time qualifies;
-3. arms the detector and searches;
+3. searches, with the detector armed only for the sample times whose trigger
+   it would take (below);
 4. takes a trigger whose estimated start lies inside the window, and on its
    qualification hands the burst to the datapath with the descriptor's plan and
    the estimated start;
@@ -608,8 +610,8 @@ event                                     outcome
 window and grace end with no qualified    TIMEOUT, cause NO_TIMING if a timing
 detection                                 search failed in the window, else NONE
 trigger rejected, or fine timing fails    back in search in the same window, the
-                                          detector armed again within 64 sample
-                                          times
+                                          detector back in its own search within
+                                          64 sample times
 fine timing withdraws the timing point    TIMEOUT, cause NO_TIMING, the symbols
 of a burst in flight                      whose windows reached ctl before the
                                           withdrawal delivered, the later ones
@@ -677,8 +679,8 @@ in the control unit's datapath section. In short:
 - training windows are not checked.
 
 The check holds nothing in the sequencer. The descriptor at the head keeps its own
-window and search, and its detector is armed as soon as its window is open and a
-burst slot is free, so with the other slot free the truncated burst delays no
+window and search, and it searches as soon as its window is open and a burst
+slot is free, so with the other slot free the truncated burst delays no
 search. The truncated burst stops asking for the AGC hold in the clock after the
 decision. Its record is ready once the requests of the symbols before the lost
 one have been answered and their beats written, which takes at most two symbol
@@ -717,10 +719,19 @@ The rules below decide the cases where events meet.
   when its estimated start s satisfies window_start ≤ s ≤ window_start +
   window_len - 1, in modulo-2^32 arithmetic, and ignored otherwise, also when it
   qualifies.
-- After the window's last sample the detector stays armed for DET_LAG + DET_Q =
-  80 more sample times (GRACE), whether or not a trigger is pending. TIMEOUT is
-  decided at the first sample time after the grace with no trigger pending, so a
-  trigger that is pending then is always resolved first.
+- The detector is armed for sample time n only while the sequencer is in SEARCH
+  or GRACE and (n - DET_LAG - window_start) mod 2^32 < window_len, with
+  DET_LAG = 32. A trigger at n has the estimated start n - DET_LAG, so every
+  trigger the detector gives lies in the window and is taken, and the detector
+  never spends a qualification on a trigger that the sequencer ignores. The
+  detector is armed from window_start + 32 to window_start + window_len + 31.
+  A flush that ends the search after the detector triggered is the one exception:
+  that trigger runs to its outcome in the detector and is ignored.
+- After the window's last sample the sequencer keeps searching for DET_LAG + DET_Q =
+  80 more sample times (GRACE), whether or not a trigger is pending, so that a
+  trigger from the last armed sample time is resolved. TIMEOUT is decided at the
+  first sample time after the grace with no trigger pending, so a trigger that is
+  pending then is always resolved first.
 - While a trigger taken for the head is pending, a data symbol of a burst in flight
   whose window ends at or after the trigger's estimated start does not enter the
   equalizer. If the trigger qualifies, every such symbol is dropped. If it is
@@ -772,10 +783,10 @@ The rules below decide the cases where events meet.
   DONE, whose record is ready and none of whose LLR beats remain in the buffer,
   hands its record to its queue entry and frees its slot. The slot is free four
   clocks after the record is ready when no symbol request of the burst is
-  outstanding, and a head that waits for a slot is armed in the next clock. The
+  outstanding, and a head that waits for a slot searches from the next clock. The
   record keeps its place in queue order. After an abort with both slots busy and
-  the later burst still in acquisition, the next head is therefore armed five
-  clocks after the sample counter reaches C + 16.
+  the later burst still in acquisition, the next head therefore searches from
+  five clocks after the sample counter reaches C + 16.
 - A data symbol enters the equalizer only with room for all of its LLR beats
   (its data tones) reserved in the 512-beat LLR buffer. When the room is missing
   the symbol is dropped and the burst ends as ABORTED with cause OVERFLOW.
@@ -815,7 +826,7 @@ comes later.
 The sequencer is therefore back in search for its head within W + 64 sample times
 of any event that fails to arrive, and a burst in flight has its record ready
 within 2·W sample times of its last event. Sending the record then depends only on
-``i_tready``. After any end of a burst the sequencer is armed again at most three
+``i_tready``. After any end of a burst the sequencer is back in SEARCH at most three
 clocks after the first clock in which the next head's window is open and a slot is
 free (both slots, and the new schedule built, when the head needs a bank swap), and
 ``make formal`` proves this bound together with the W bounds and the 2·W bound

@@ -155,7 +155,8 @@ Burst control
 =====================  ==================================================================
 port                   behaviour
 =====================  ==================================================================
-``o_det_arm``          high in SEARCH and GRACE
+``o_det_arm``          high in SEARCH and GRACE for the sample times whose
+                       trigger would be taken (below)
 ``o_trig_slot``        the free slot chosen when the window opened
 ``o_plan_vld``         one clock, the clock after the ``i_qual`` that is taken
 ``o_acq_vld``          same clock as ``o_plan_vld``, same plan
@@ -170,10 +171,28 @@ port                   behaviour
 ``o_sym_drop``         one clock, refuses it
 =====================  ==================================================================
 
-A trigger is taken when it arrives while ``o_det_arm`` is high and its estimated
-start lies inside the head's window. Only one trigger is pending at a time, and a
-trigger that arrives while another is pending is ignored. ``i_qual`` or ``i_rej``
-always ends the pending trigger.
+A trigger at sample time n has the estimated start n - DET_LAG (DET_LAG = 32),
+and ctl arms the detector only for the sample times whose trigger it would take.
+``o_det_arm`` is high in a clock when the front is in SEARCH or GRACE and the
+sample counter S of the previous clock satisfies, for the head's window::
+
+    (S - DET_LAG - window_start) mod 2^32 < window_len
+
+The test is registered from the counter, so it adds no logic in front of the
+output. det takes ``i_arm`` for sample time n two clocks after the first beat of n
+on ``i_cs``, and S is n in the clock before. det is therefore armed from
+n = window_start + 32 to n = window_start + window_len + 31, and never in the
+first 32 sample times of the window or in the last 48 sample times of the grace.
+
+A trigger is taken when it arrives while the front is in SEARCH or GRACE and its
+estimated start lies inside the head's window. The trigger reaches ctl a few sample
+times after det took ``i_arm`` for it, when ``o_det_arm`` may already have fallen,
+so the rule does not look at ``o_det_arm``. Every trigger that det gives is then
+taken, unless a flush has moved the front on in between, and a trigger whose start
+lies before the window cannot occur. ``a_armed_trigger_taken`` checks this against
+the arm that det took for the trigger's sample time. Only one trigger is pending
+at a time, and a trigger that arrives while another is pending is ignored.
+``i_qual`` or ``i_rej`` always ends the pending trigger.
 
 ``o_hold`` and ``o_iq_freeze`` rise in the clock after the ``i_trig`` that is
 taken. They stay high while that trigger is pending, and a qualified trigger hands
@@ -235,7 +254,7 @@ count, which comes a clock later.
 ``i_tim_vld`` is taken only while the front waits for timing and only with
 ``i_tim_slot`` equal to the acquiring slot. ``i_tim_fail`` with that slot in that
 state frees the slot without a record, sends ``o_flush`` for it and returns to
-SEARCH with the detector armed in the next clock.
+SEARCH in the next clock.
 
 Measurements are routed as follows:
 
@@ -316,8 +335,8 @@ hand-over takes place in the first clock in which all of these hold for slot s:
 
 The slot is free from the next clock, four clocks after its record became ready
 at the earliest, and the entry then gives the same eight beats from the
-queue. A head that waits in WAIT for a slot is armed in the clock after the slot
-is free. A DONE record is not handed over, and neither is a record with LLR beats
+queue. A head that waits in WAIT for a slot enters SEARCH in the clock after the
+slot is free. A DONE record is not handed over, and neither is a record with LLR beats
 still in the buffer, so a stall keeps the slot of every burst whose beats wait
 behind it. A bank
 swap also waits until every handed-over record has been accepted, so the swap
@@ -328,7 +347,7 @@ reservation left.
 For example, a firmware abort ends burst A in slot 0 during its data and burst A2
 in slot 1 during acquisition. A2's record is ready in the clock in which SAMPLE_CNT
 reaches C + 16, slot 1 is handed over three clocks later, and the next head is
-armed five clocks after that change of SAMPLE_CNT, while A's record still waits
+in SEARCH five clocks after that change of SAMPLE_CNT, while A's record still waits
 for the LLRs of its last admitted symbol.
 
 Whole-burst noise
