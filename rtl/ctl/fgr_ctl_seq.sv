@@ -253,6 +253,8 @@ module fgr_ctl_seq
   logic                                                window_over;
   logic                                                grace_over;
   logic                                                trig_in_window;
+  logic                                                searching;
+  logic                                                arm_window_r;
   logic                                                take_qual;
   logic                                                tim_ok;
   logic                                                tim_bad;
@@ -270,8 +272,8 @@ module fgr_ctl_seq
   assign window_over = $signed(sample_cnt_r - win_last_r) > 0;
   assign grace_over = $signed(sample_cnt_r - win_last_r) > GRACE;
   assign trig_in_window = (i_trig_start - head.window_start) < head.window_len;
-  assign take_qual      = i_qual && trig_pend_r && trig_in_r &&
-                          ((front_r == F_SEARCH) || (front_r == F_GRACE)) && !i_flush;
+  assign searching = (front_r == F_SEARCH) || (front_r == F_GRACE);
+  assign take_qual = i_qual && trig_pend_r && trig_in_r && searching && !i_flush;
   assign tim_ok = (front_r == F_ACQ) && i_tim_vld && (i_tim_slot == acq_slot_r);
   assign wd_limit = {i_watchdog, 4'b0000};
   assign front_wd_expired = front_tick && (front_wd_r >= wd_limit - 1'b1);
@@ -364,7 +366,21 @@ module fgr_ctl_seq
     end
   end
 
+  // DETECTOR ARM
+  // det takes the arm of sample time n two clocks after the first beat of n, when the counter
+  // of the clock before holds n. The arm covers only the n whose trigger start n - DET_LAG
+  // lies in the window, so det never qualifies a trigger that the front would ignore.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arm_window_r <= 1'b0;
+    end else begin
+      arm_window_r <= (sample_cnt_r - SIDX_W'(DET_LAG) - head.window_start) < head.window_len;
+    end
+  end
+
   // PENDING TRIGGER
+  // A trigger reaches ctl some clocks after det took the arm of its sample time, so it is
+  // taken by the front state and its start, whatever o_det_arm shows by then.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       trig_pend_r  <= 1'b0;
@@ -377,7 +393,7 @@ module fgr_ctl_seq
         trig_in_r   <= 1'b0;
       end else if (i_trig && !trig_pend_r) begin
         trig_pend_r  <= 1'b1;
-        trig_in_r    <= o_det_arm && trig_in_window;
+        trig_in_r    <= searching && trig_in_window;
         trig_start_r <= i_trig_start;
       end
       if (i_flush) begin
@@ -864,7 +880,7 @@ module fgr_ctl_seq
     end
   end
 
-  assign o_det_arm   = (front_r == F_SEARCH) || (front_r == F_GRACE);
+  assign o_det_arm   = searching && arm_window_r;
   assign o_trig_slot = acq_slot_r;
   assign o_hold      = (|slot_hold) || (trig_pend_r && trig_in_r);
   assign o_iq_freeze = (|slot_freeze) || (trig_pend_r && trig_in_r);
@@ -940,6 +956,30 @@ module fgr_ctl_seq
       front_stall_r <= front_stall_r + 1'b1;
     end
   end
+
+  // Arm that det took for each of the 16 latest sample times, cleared when the head changes
+  logic [ 1:0]      first_seen_r;
+  logic [ 1:0][3:0] first_sidx_r;
+  logic [15:0]      arm_taken_r;
+  logic [ 3:0]      trig_sample;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_seen_r <= '0;
+      first_sidx_r <= '0;
+      arm_taken_r  <= '0;
+    end else begin
+      first_seen_r <= {first_seen_r[0], i_fe_vld && sample_open_r};
+      first_sidx_r <= {first_sidx_r[0], i_fe_sidx[3:0]};
+      if (front_r == F_IDLE) begin
+        arm_taken_r <= '0;
+      end else if (first_seen_r[1]) begin
+        arm_taken_r[first_sidx_r[1]] <= o_det_arm;
+      end
+    end
+  end
+
+  assign trig_sample = i_trig_start[3:0] + 4'(DET_LAG);
 
   // Sample times since the last event of each slot
   localparam int BOUND_W = WD_W + 1;
@@ -1028,8 +1068,13 @@ module fgr_ctl_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(slot_llr_take[0] && slot_llr_take[1]));
 
   a_arm_only_in_search :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_det_arm |-> searching);
+
+  a_armed_trigger_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_det_arm |-> (front_r == F_SEARCH || front_r == F_GRACE));
+    (i_trig && !trig_pend_r && !i_qual && !i_rej && !i_flush && arm_taken_r[trig_sample]) |=>
+    (trig_pend_r && trig_in_r))
+  else $error("fgr_ctl_seq: trigger of an armed sample time not taken");
 
   a_flush_to_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> (front_r == F_IDLE));
@@ -1041,18 +1086,18 @@ module fgr_ctl_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((front_r == F_ACQ) && slot_ended[acq_slot_r] && !i_flush) |=> (front_r == F_IDLE));
 
-  a_timing_fail_rearms :
+  a_timing_fail_searches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (tim_bad && !advance && !i_flush) |=> o_det_arm);
+    (tim_bad && !advance && !i_flush) |=> searching);
 
   a_idle_moves_on :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((front_r == F_IDLE) && (waiting_r != '0) && !i_flush) |=>
     ((front_r == F_SWAP) || (front_r == F_WAIT)));
 
-  a_wait_arms :
+  a_wait_searches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((front_r == F_WAIT) && window_open && free_slot_any && !i_flush) |=> o_det_arm);
+    ((front_r == F_WAIT) && window_open && free_slot_any && !i_flush) |=> searching);
 
   a_front_wd_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1127,8 +1172,9 @@ module fgr_ctl_seq
     assume (!i_fe_vld || i_fe_sidx == tick_sidx_r + 1'b1);
     assume (i_watchdog != '0);
 
-    // The detector triggers only while armed and resolves only a pending trigger.
-    assume (!i_trig || o_det_arm);
+    // The detector triggers only while the front searches and resolves only a pending
+    // trigger. A trigger of the last armed sample times arrives after o_det_arm has fallen.
+    assume (!i_trig || searching);
     assume (!(i_qual || i_rej) || trig_pend_r);
 
     // The equalizer asks only for data windows, which only a running slot has.
@@ -1250,9 +1296,9 @@ module fgr_ctl_seq
       f_flush_to_idle : assert (!flush_r || front_r == F_IDLE);
       f_timeout_to_idle : assert (!timeout_r || front_r == F_IDLE);
       f_end_leaves_acq : assert (!end_in_acq_r || front_r == F_IDLE);
-      f_timing_fail_rearms : assert (!timing_fail_r || o_det_arm);
+      f_timing_fail_searches : assert (!timing_fail_r || searching);
       f_idle_moves_on : assert (!idle_go_r || front_r == F_SWAP || front_r == F_WAIT);
-      f_wait_arms : assert (!wait_go_r || o_det_arm);
+      f_wait_searches : assert (!wait_go_r || searching);
     end
     if (i_rst_n && reset_seen_r) begin
       f_front_wd_bounded :

@@ -13,6 +13,7 @@ module tb_ctl
   localparam int MAX_TONES = 1 << FFT_LOG2_MAX;
   localparam int CHAIN_MASK = (1 << NUM_CHAINS) - 1;
   localparam int NO_STEP = -1000;
+  localparam int GRACE_SAMPLES = DET_LAG + DET_Q;
   localparam int ACQ_STEPS[4] = '{2, -4, -5, -12};  // step sample times against t0
 
   // CLOCK AND RESET
@@ -284,6 +285,53 @@ module tb_ctl
     if (!rst_n) model_sample_cnt <= 0;
     else if (fe_vld) model_sample_cnt <= fe_cs.sidx;
   end
+
+  // DETECTOR ARM
+  // The arm as det takes it, two clocks after the first beat of each sample time. Every trigger
+  // of the detector model must fall on a sample time recorded as armed.
+  bit               armed_at[logic [31:0]];
+  logic [1:0]       arm_first_d = '0;
+  logic [1:0][31:0] arm_sidx_d = '0;
+  logic [31:0]      trig_checks[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arm_first_d <= '0;
+      armed_at.delete();
+      trig_checks.delete();
+    end else begin
+      arm_first_d <= {arm_first_d[0], fe_vld && fe_cs.first};
+      arm_sidx_d  <= {arm_sidx_d[0], fe_cs.sidx};
+      if (arm_first_d[1]) begin
+        armed_at[arm_sidx_d[1]] = det_arm;
+        if (armed_at.exists(arm_sidx_d[1] - 32'd8192)) armed_at.delete(arm_sidx_d[1] - 32'd8192);
+      end
+      if (trig) trig_checks.push_back(trig_start + DET_LAG);
+      while ((trig_checks.size() != 0) && armed_at.exists(trig_checks[0])) begin
+        check_eq($sformatf("det armed for the trigger at sample time %0d", trig_checks[0]),
+                 armed_at[trig_checks[0]], 1);
+        void'(trig_checks.pop_front());
+      end
+    end
+  end
+
+  // Samples from first to last that det took as armed differ from the range want_first to
+  // want_last.
+  task automatic check_armed_span(input string what, input logic [31:0] first,
+                                  input logic [31:0] last, input logic [31:0] want_first,
+                                  input logic [31:0] want_last);
+    int wrong;
+    wrong = 0;
+    for (logic [31:0] n = first; $signed(n - last) <= 0; n++) begin
+      bit want;
+      want = ($signed(n - want_first) >= 0) && ($signed(n - want_last) <= 0);
+      if (!armed_at.exists(n) || (armed_at[n] != want)) begin
+        if (wrong == 0) fail($sformatf("%s: arm of sample time %0d wrong", what, n));
+        wrong++;
+      end
+    end
+    check_eq({what, ": sample times armed wrongly"}, wrong, 0);
+  endtask
 
   function automatic bit in_range(input logic [31:0] n, input logic [31:0] from,
                                  input logic [31:0] to);
@@ -1004,6 +1052,7 @@ module tb_ctl
 
   // One burst: trigger, qualification, timing, windows and measurements.
   int tim_delay = 20;  // timing report after t0, in sample times
+  int trig_lag = 0;  // clocks from the first beat of the trigger sample time to the trigger
 
   task automatic run_burst(input logic [31:0] start, input int tag, input int ntrain,
                            input int nsym, output logic [31:0] last_wend, input bit fail_timing = 0,
@@ -1016,6 +1065,7 @@ module tb_ctl
     my_epoch = epoch;
     wait_sample(start + DET_LAG);
     @(negedge clk);
+    repeat (trig_lag) @(negedge clk);
     trig = 1;
     trig_start = start;
     @(negedge clk);
@@ -1752,6 +1802,61 @@ module tb_ctl
     wait_drained(8000);
     check_eq("late preamble leaves DONE", bursts[16'h0806].gos, 3);
     rd_check(REG_CNT_ABORT, 2);
+
+    // ARMING BY THE WINDOW
+    // Burst A ends 20 samples before B starts, and B's window opens 40 samples before B. A chance
+    // trigger on A's falling edge at window_start + 30 would have its start two samples before
+    // the window, so det must not be armed there. It is armed from window_start + DET_LAG, and B
+    // is taken.
+    begin
+      logic [31:0] ws_b;
+      ws = sidx_now + 100;
+      wend_a = burst_last_wend(ws + 10, 1, 2);
+      ws_b = wend_a + 20 - 40;
+      expect_burst(16'h0810, MOD_QPSK, 1, 2, wend_a);
+      expect_burst(16'h0811, MOD_QPSK, 1, 2, burst_last_wend(ws_b + 40, 1, 2));
+      post(ws, 100, MOD_QPSK, 1, 2, 16'h0810);
+      post(ws_b, 120, MOD_QPSK, 1, 2, 16'h0811);
+      fork
+        run_burst(ws + 10, 16'h0810, 1, 2, wend_b);
+        run_burst(ws_b + 40, 16'h0811, 1, 2, wend_b);
+        begin
+          wait_sample(ws_b + 30 + 1);
+          repeat (8) @(negedge clk);
+          check_eq("det armed for a trigger whose start lies before the window",
+                   armed_at.exists(ws_b + 30) && armed_at[ws_b + 30], 0);
+        end
+      join
+      check_armed_span("start of B's window", ws_b - 8, ws_b + 40, ws_b + DET_LAG, ws_b + 40 + DET_LAG);
+      wait_drained(8000);
+    end
+
+    // Descriptor C times out without a trigger, and det is armed from window_start + DET_LAG to
+    // the window's last sample + DET_LAG. D is taken on a trigger at its last armed sample time,
+    // which reaches ctl with det's latency after o_det_arm has fallen.
+    begin
+      logic [31:0] ws_d;
+      ws = sidx_now + 100;
+      ws_d = ws + 400;
+      expect_record(16'h0812, ST_TIMEOUT, CAUSE_NONE, ws + 99, 0, MOD_QPSK, 1, 0, 0);
+      expect_burst(16'h0813, MOD_QPSK, 1, 2, burst_last_wend(ws_d + 99, 1, 2));
+      post(ws, 100, MOD_QPSK, 1, 2, 16'h0812);
+      post(ws_d, 100, MOD_QPSK, 1, 2, 16'h0813);
+      wait_sample(ws + 99 + GRACE_SAMPLES + 4);
+      check_armed_span("window without a burst", ws - 8, ws + 99 + GRACE_SAMPLES + 1, ws + DET_LAG,
+                       ws + 99 + DET_LAG);
+      trig_lag = NUM_CHAINS + 7;
+      fork
+        run_burst(ws_d + 99, 16'h0813, 1, 2, wend_b);
+        begin
+          do @(posedge clk); while (!trig);
+          check_eq("o_det_arm fallen when the last armed trigger arrives", det_arm, 0);
+        end
+      join
+      trig_lag = 0;
+      wait_drained(8000);
+    end
+    $display("INFO arming checks done, %0d errors", errors);
 
     // CFO CREDIT BY SLOT
     // The last trim of a burst comes after the next burst, in the other slot, has qualified
