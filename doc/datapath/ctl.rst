@@ -646,6 +646,14 @@ from the interface document. It covers:
   window that arrives afterwards (``o_flush`` follows exactly two clocks after
   the later of SAMPLE_CNT reaching C + 16 and the answer to the earlier window's
   request, before the request of the window that ends at C);
+- the arm as det takes it, two clocks after the first beat of each sample time,
+  with every trigger of the detector model checked to fall on an armed sample
+  time: no arm for a chance trigger two samples before the next burst's window
+  (that burst is then taken), the arm from window_start + 32 exactly, the arm of a
+  window without a burst exactly from window_start + 32 to window_start +
+  window_len + 31, and a trigger of that last sample time that arrives
+  NUM_CHAINS + 7 clocks after its first beat, with ``o_det_arm`` already low,
+  taken and the burst DONE;
 - a second trigger in the clock of a qualification, which is ignored while
   ``o_hold`` stays high in every clock from the taken trigger to the timing
   point;
