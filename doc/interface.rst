@@ -722,8 +722,9 @@ The rules below decide the cases where events meet.
 - The detector is armed for sample time n only while the sequencer is in SEARCH
   or GRACE and (n - DET_LAG - window_start) mod 2^32 < window_len, with
   DET_LAG = 32. A trigger at n has the estimated start n - DET_LAG, so every
-  trigger the detector gives lies in the window and is taken, and the detector
-  never spends a qualification on a trigger that the sequencer ignores. The
+  trigger that the detector gives has its estimated start in the window and is
+  taken, and the detector never spends a qualification on a trigger that the
+  sequencer ignores. The
   detector is armed from window_start + 32 to window_start + window_len + 31.
   A flush that ends the search after the detector triggered is the one exception:
   that trigger runs to its outcome in the detector and is ignored.
