@@ -85,6 +85,14 @@ M(s) from L1-127 on (below), and L1-127 >= A+32, so it reads exact values whenev
 A >= r-32. Every start that det reports meets this, because det's lag-16 product is
 zero before r+16.
 
+Every M(s) is also written into a metric ring of 2·RING words of 20 bits at address
+``s mod 2·RING``. It holds the starts up to two symbol periods and one start back
+at every N and cp of the build, which the repeat test reads. The ring is not cleared by
+reset either. A read of a start before r gives 0, which sync keeps exact by counting
+the metrics produced since reset. The ring is a single-port RAM, written in the
+clock in which M(s) is produced and read in the two clocks after it, so sample ends
+must be at least four clocks apart, as they are in both builds.
+
 The correlator keeps ``u = a + b`` and ``v = a - b`` of every reduced sample
 ``q = (a, b)``. A tap then adds ±u to one component and ±v to the other, so each tap
 costs a select and a conditional complement, and the complement's missing one is
@@ -116,18 +124,28 @@ Steps 1 and 2 are applied to each window, with L its last start:
    starts, r = 12 for N = 64 and r = 11 for N >= 128. The peak must therefore exceed
    the mean by TIM_RATIO = 3 at N = 64 and by 2.75 at larger N.
 
-Three further values of a window decide whether its peak can be the body of training
+Four further values of a window decide whether its peak can be the body of training
 symbol 0:
 
 - The prior P0 is the largest M(s) over the history's starts before the window, from
   L1-127 to L-64. These are 64 starts for the early window and 88 for the late one.
-- The repeat R is the largest of ``M(sp - N - cp - 1)``, ``M(sp - N - cp)`` and
-  ``M(sp - N - cp + 1)`` when N = 64, and 0 otherwise.
+- The repeat R is the largest of ``M(sp - N - cp + i)`` for i = -1, 0 and 1. With
+  n_train >= 3 it also takes ``M(sp - 2·(N + cp) + i)`` for the same i. Starts
+  before r read as 0.
+- The prior sum S0 is the sum of M(s) over the 64 starts L1-127 to L1-64. Only the
+  early window uses it, and it is the same for every decision point.
 - The energy Q(sp) is the sum of ``|a| + |b|`` over the reduced samples sp to sp+63 of
   the chains whose beat at sp+63 has ``en`` set. It is kept as a running sum per chain
   and is exact for the same starts as M.
 
-A window is clear when ``4·P0 < 5·P`` and ``R < P``. The early window is coherent
+A window is repeated when its peak lies one symbol period (or, with n_train >= 3,
+two) after a start of similar height:
+
+- the late window when ``3·R >= 2·P``
+- the early window when ``R >= P``, or when ``256·R > r·S0`` and ``3·R >= 2·P`` at
+  N = 64 (``5·R >= 4·P`` at N >= 128)
+
+A window is clear when ``4·P0 < 5·P`` and it is not repeated. The early window is coherent
 when ``2·P > Q(sp)``, and we call it good when it passes step 2, is clear and
 coherent, and its sp is at or after E - 8. With Pe and Pl the peaks of the early and
 the late window, the window is chosen in this order:
@@ -238,14 +256,27 @@ samples early. The tests above keep the search off the wrong peaks in these case
   so a coherent early peak of 8/9 of the late one ahead of the late window also rules
   the late window out. The early window is taken as the third choice when it holds
   the body itself, and otherwise the search fails.
-- At N = 64 the history reaches one symbol back, so the repeat test turns down a peak
-  that a start one symbol earlier matches or exceeds. This holds for a later
-  training symbol whose predecessor correlates at least as well with the template,
-  also when the predecessor lies beyond the prior's starts. The repeat takes three
-  starts because the peak of a later training symbol need not lie exactly N + cp
-  starts after the body's own peak. Noise and a four-tap channel move either peak by
-  a start, and a single start one before the body's peak can read as little as 0.11
-  of it.
+- A start placed more than ``N + cp - 40 - min(cp, 16)`` samples late puts the body
+  ahead of the windows and training symbol 1 into them, one symbol period after the
+  body, and with n_train >= 3 training symbol 2 can follow two periods after it. The
+  cover on the upper tones keeps training symbol 1 near 0.8 of the body's peak, but
+  at 6 dB with one chain noise lifts it above the body, and then it passes the prior
+  test. The repeat test therefore turns down a peak that a start one symbol period
+  earlier reaches 2/3 of. With n_train >= 3 it also looks two periods back, where
+  training symbol t finds training symbol t - 2 with the same cover.
+- The repeat takes three starts because the peak of a later training symbol need
+  not lie exactly N + cp starts after the body's own peak. Noise and a four-tap
+  channel move either peak by a start, and a single start one before the body's
+  peak can read as little as 0.11 of it.
+- For a body in the early window the repeat's starts lie in the short training, whose
+  metric at 6 dB can also reach 2/3 of a faded body's peak. The early window holds
+  nearly every burst, so it is turned down on that height only when R also stands
+  out of the 64 starts before the window as a peak does (``256·R > r·S0``). The body
+  of a late start does, and the short training does not. At N >= 128 the template
+  covers only part of the body and the peak stands less far above the short
+  training's metric, so there the early window needs R at 4/5 of P. A late window holds a
+  body only after a start placed about 16 to 23 samples late or a CW before the
+  burst, so it is turned down on height alone.
 - A start placed far early can put a partial overlap in the early window at or
   after E - 8, and such a window is taken at once when the overlap passes step 2 and
   is coherent. In the far_start cases (Results) A lay 30 to 60 samples early, the
@@ -296,10 +327,12 @@ about 37 dB.
 The short training's own metric sets the margins of both tests. In make test
 BUILD=small TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000" (6 dB, one
 chain) the prior of the early window reached 1.08 times a faded body's peak, and the
-start one symbol before the body reached 0.76 of it, so the prior test allows 1.25
-and the repeat test 1. With the three starts of the repeat, the same run with the
-display of the guard's values gave R up to 0.83 of P for the 1,971 early takes and
-0.89 for the 15 late ones, and no timing of the run was withdrawn. In extra two-path cases of the unit testbench at about 37 dB
+start one symbol before the body reached 0.76 of it, so the prior test allows 1.25.
+With the three starts of the repeat, the same run with the display of the guard's
+values gave R up to 0.83 of P for the 1,971 early takes and 0.89 for the 15 late
+ones, and no timing of the run was withdrawn. That run was made before the repeated
+test of the Search section was built, and it shows why the early window also needs
+R to stand out of S0. In extra two-path cases of the unit testbench at about 37 dB
 with A up to 12 samples late the body's peak was 1.8 to 3.1 times the prior. A gain
 step that lowers the gain by more than about 7 dB inside the prior's starts can
 therefore cost a burst its timing, because the short training before the step is
@@ -328,12 +361,13 @@ The search can still take a wrong peak in these cases:
   taken one or a sidelobe or noise at that level, which reached 1.20 at 6 dB.
 - The body lies beyond the late window, and its peak stays below the late guard's
   margin over the taken peak (1.5 at N = 64, 1.125 at larger N).
-- A is placed so late that the body lies before the history, more than
-  ``112 - min(cp, 16)`` samples late, which needs a long STF and a trigger late in
-  it. A later training symbol in the windows is then turned down only by the repeat
-  test, and so only at N = 64.
-- At 6 dB training symbol 1 can exceed the body's peak (up to 1.47 times), and the
-  repeat test then does not turn it down when the body lies before the early window.
+- A start placed late puts a later training symbol in a window, and noise lifts it
+  above 3/2 of every start of the repeat (5/4 in the early window at N >= 128), or
+  in the early window the earlier symbol does not stand out of S0.
+
+The repeated test can also turn a true body down, when the short training one symbol
+period before it (or two with n_train >= 3) reaches 2/3 of its peak and, in the
+early window, stands out of S0. The search then ends without timing.
 
 TIM_RATIO is lower for N >= 128 because the template then covers only part of the
 body. Away from the peak the metric is that of random data rather than of the
