@@ -153,7 +153,8 @@ module fgr_sync
   logic [       6:0] tim_spread;
 
   fgr_sync_xcorr #(
-      .NUM_CHAINS(NUM_CHAINS)
+      .NUM_CHAINS  (NUM_CHAINS),
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
   ) u_xcorr (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -164,6 +165,7 @@ module fgr_sync
       .i_acq_vld     (i_acq_vld),
       .i_acq_slot    (i_acq.slot),
       .i_acq_start   (i_acq_start),
+      .i_acq_ntrain  (i_acq.n_train),
       .i_flush       (i_flush),
       .o_tim_vld     (tim_vld),
       .o_tim_fail    (tim_fail),

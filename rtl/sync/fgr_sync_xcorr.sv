@@ -2,7 +2,8 @@
 module fgr_sync_xcorr
   import fgr_pkg::*;
 #(
-    parameter int NUM_CHAINS = 4
+    parameter int NUM_CHAINS   = 4,
+    parameter int FFT_LOG2_MAX = 9
 ) (
     input logic                      i_clk,
     input logic                      i_rst_n,
@@ -12,10 +13,11 @@ module fgr_sync_xcorr
     input logic    i_cs_vld,
     input fgr_cs_t i_cs,
 
-    input logic              i_acq_vld,
-    input logic [SLOT_W-1:0] i_acq_slot,
-    input logic [SIDX_W-1:0] i_acq_start,
-    input logic [       1:0] i_flush,
+    input logic                i_acq_vld,
+    input logic [  SLOT_W-1:0] i_acq_slot,
+    input logic [  SIDX_W-1:0] i_acq_start,
+    input logic [NTRAIN_W-1:0] i_acq_ntrain,
+    input logic [         1:0] i_flush,
 
     output logic              o_tim_vld,
     output logic              o_tim_fail,
@@ -53,13 +55,14 @@ module fgr_sync_xcorr
   localparam logic [CP_W-1:0] SPREAD_MAX = 16;  // trailing margin limit
   localparam logic [SIDX_W-1:0] LATE_MARGIN = 39;  // latest expected body start, 15, plus 24
   localparam logic [SIDX_W-1:0] EARLY_SHIFT = 24;  // late window end less early window end
-  localparam int REPEAT_BASE = 63;  // history index of M(s - 64) when M(s) arrives
+  localparam int PRIOR_BASE = 63;  // history index of M(s - 64) when M(s) arrives
   localparam int PRIOR_NEAR_BASE = 39;  // history index of M(s - 40) when M(s) arrives
   localparam logic [CNT_W-1:0] PRIOR_NEAR_LAST = 39;  // early start L1 - 24 reads M(L1 - 64)
   localparam int DECIDE_AHEAD = 23;  // first early decision point is L1 - 23
   localparam int PART_P_W = METRIC_W / 2;  // halves of P in the product n·P
-  localparam int CP_MIN = 8;
-  localparam int CP_MAX_64 = 16;  // N/4 at N = 64
+  localparam int PRIOR_FAR_LAST = 23;  // M(s - 64) enters the prior sum up to start L1 - 40
+  localparam int MRING_AW = FFT_LOG2_MAX + 2;  // metric ring of 2·RING words
+  localparam int SINCE_W = MRING_AW + 1;
   localparam logic [CNT_W:0] GUARD_SKIP = 3;  // starts after a late peak left out
 
   typedef logic signed [U_W-1:0] pair_t;
@@ -515,6 +518,7 @@ module fgr_sync_xcorr
   metric_t              early_prior_r;  // largest M of the 64 starts before the window
   metric_t              early_repeat_r;
   metric_t              early_energy_r;  // Q at the peak
+  logic    [ SUM_W-1:0] prior_sum_r;  // S0, the sum of M over L1 - 127 to L1 - 64
 
   assign scaled_value = THR_W'(i_cfg.fp_frac) * THR_W'(win_value_r);
   assign span_nxt     = window_first ? '0 : span_r + SPAN_W'(1'b1);
@@ -538,27 +542,87 @@ module fgr_sync_xcorr
     end
   end
 
-  // At N = 64 the history reaches one symbol back, so a peak can be compared with the
-  // metrics N + cp - 1 to N + cp + 1 starts before it. A longer symbol leaves the
-  // history. The span takes three starts because the peaks of two training symbols
-  // can lie one start further or closer apart than a symbol.
+  // METRIC RING
+  // Every metric also goes into a ring that reaches two symbol periods back at every N,
+  // written when it is produced and read one and two periods back in the next two
+  // clocks. The reads fetch the newest start of the next start's three, so the three
+  // of each period are kept in registers as the starts go by. A start before the first
+  // sample time after reset reads as 0, because the delay lines held old samples then.
+  logic                          metric_end;
+  logic    [  SIDX_W-1:0]        period;  // N + cp
+  logic    [ SINCE_W-1:0]        since_r;  // metrics produced since reset, saturating
+  logic    [  SIDX_W-1:0]        ring_next_r;  // start s + 2 of the metric just written
+  logic    [         1:0]        ring_read_r;  // reads one and two periods back
+  logic    [         1:0]        ring_take_r;  // read data of one and two periods back
+  logic    [         1:0]        ring_ok_r;  // the start read lies after reset
+  logic    [         1:0]        ring_ok_nxt;
+  logic    [  SIDX_W-1:0]        ring_back;
+  logic                          ring_en;
+  logic    [MRING_AW-1:0]        ring_addr;
+  metric_t                       ring_rdata;
+  metric_t [         1:0][2:0]   back_r;  // per period: M(s - p + 1), M(s - p), M(s - p - 1)
+  logic                          two_back_r;  // n_train >= 3, also two periods back
+
+  assign metric_end = m_vld_r && m_last_r;
+  assign period = (SIDX_W'(1'b1) << i_cfg.fft_log2) + SIDX_W'(i_cfg.cp);
+  assign ring_back = ring_read_r[1] ? period << 1 : period;
+  assign ring_en = metric_end || ring_read_r != '0;
+  assign ring_addr = metric_end ? MRING_AW'(m_sidx_r - SEARCH_END)
+                                : MRING_AW'(ring_next_r - ring_back);
+
+  // the read start s + 2 - k·period lies at or after r when k·period + 61 metrics preceded
+  assign ring_ok_nxt[0] = {1'b0, since_r} >= (SINCE_W + 1)'(period) + (SINCE_W + 1)'(61);
+  assign ring_ok_nxt[1] = {1'b0, since_r} >= (SINCE_W + 1)'(period << 1) + (SINCE_W + 1)'(61);
+
+  fgr_ram_1p #(
+      .DEPTH(1 << MRING_AW),
+      .WIDTH(METRIC_W)
+  ) u_metric_ring (
+      .i_clk  (i_clk),
+      .i_en   (ring_en),
+      .i_we   (metric_end),
+      .i_addr (ring_addr),
+      .i_wdata(macc_nxt),
+      .o_rdata(ring_rdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_r     <= '0;
+      ring_next_r <= '0;
+      ring_read_r <= '0;
+      ring_take_r <= '0;
+      ring_ok_r   <= '0;
+      back_r      <= '0;
+      two_back_r  <= 1'b0;
+    end else begin
+      ring_read_r <= {ring_read_r[0], metric_end};
+      ring_take_r <= ring_read_r;
+      if (metric_end) begin
+        if (!(&since_r)) since_r <= since_r + SINCE_W'(1'b1);
+        ring_next_r <= m_sidx_r - SEARCH_END + SIDX_W'(2);
+        ring_ok_r   <= ring_ok_nxt;
+        for (int k = 0; k < 2; k++) begin
+          back_r[k][2] <= back_r[k][1];
+          back_r[k][1] <= back_r[k][0];
+        end
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (ring_take_r[k]) back_r[k][0] <= ring_ok_r[k] ? ring_rdata : '0;
+      end
+      if (i_acq_vld) two_back_r <= i_acq_ntrain >= NTRAIN_W'(3);
+    end
+  end
+
+  // The repeat of the arriving start s is the largest of M(s - N - cp + i), i = -1..1,
+  // and with three or more training symbols also of M(s - 2·(N + cp) + i).
   always_comb begin
-    metric_t near_value;
-    metric_t mid_value;
-    metric_t far_value;
-    near_value = '0;
-    mid_value  = '0;
-    far_value  = '0;
-    for (int c = CP_MIN; c <= CP_MAX_64; c++) begin
-      if (int'(i_cfg.cp) == c) begin
-        near_value = hist_r[REPEAT_BASE+c-1];
-        mid_value  = hist_r[REPEAT_BASE+c];
-        far_value  = hist_r[REPEAT_BASE+c+1];
+    repeat_value = '0;
+    for (int k = 0; k < 2; k++) begin
+      for (int i = 0; i < 3; i++) begin
+        if ((k == 0 || two_back_r) && back_r[k][i] > repeat_value) repeat_value = back_r[k][i];
       end
     end
-    repeat_value = near_value > mid_value ? near_value : mid_value;
-    repeat_value = far_value > repeat_value ? far_value : repeat_value;
-    if (i_cfg.fft_log2 != 4'd6) repeat_value = '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -578,7 +642,7 @@ module fgr_sync_xcorr
       early_first_r <= window_first;
       if (window_first || window_next) begin
         win_value_r      <= macc_nxt;
-        win_prior_r      <= hist_r[REPEAT_BASE];
+        win_prior_r      <= hist_r[PRIOR_BASE];
         win_prior_near_r <= hist_r[PRIOR_NEAR_BASE];
         win_repeat_r     <= repeat_value;
         win_energy_r     <= eacc_nxt;
@@ -619,8 +683,13 @@ module fgr_sync_xcorr
       early_prior_r     <= '0;
       early_repeat_r    <= '0;
       early_energy_r    <= '0;
+      prior_sum_r       <= '0;
     end else if (in_early) begin
       early_total_r <= (early_first_r ? '0 : early_total_r) + SUM_W'(win_value_r);
+      // M(s - 64) of the first 24 starts and M(s - 40) of the first 40 cover S0 once
+      prior_sum_r <= (early_first_r ? '0 : prior_sum_r)
+                   + (early_pos <= CNT_W'(PRIOR_FAR_LAST) ? SUM_W'(win_prior_r) : '0)
+                   + (early_pos <= PRIOR_NEAR_LAST ? SUM_W'(win_prior_near_r) : '0);
       if (early_first_r || early_prior_in > early_prior_r) begin
         early_prior_r <= early_prior_in;
       end
@@ -665,8 +734,11 @@ module fgr_sync_xcorr
   logic [     CNT_W-1:0]         sel_peak_pos;
   logic [     CNT_W-1:0]         sel_last_pos;
   metric_t                       sel_threshold;
-  metric_t                       sel_prior;
-  metric_t                       sel_repeat;
+  logic [ SUM_W+3:0]             prior_ratio;  // r·S0
+  logic                          early_stands;  // 256·R > r·S0
+  logic                          early_similar;
+  logic                          early_repeated;
+  logic                          late_repeated;
   logic                          pass_now;
   logic                          clear_now;
   logic                          early_clear;
@@ -692,8 +764,6 @@ module fgr_sync_xcorr
   assign sel_peak_pos  = late_r ? peak_pos_r : early_peak_pos_r;
   assign sel_last_pos  = late_r ? last_pos_r : early_last_pos_r;
   assign sel_threshold = late_r ? threshold_r : early_threshold_r;
-  assign sel_prior     = late_r ? prior_r : early_prior_r;
-  assign sel_repeat    = late_r ? repeat_r : early_repeat_r;
 
   assign peak_idx = HIST_W'(decide_pos_r - sel_peak_pos);
   // TIM_RATIO is 3 where the template covers the whole body (N = 64) and 2.75 beyond it,
@@ -707,17 +777,34 @@ module fgr_sync_xcorr
   assign fp_hold = CP_W'(i_cfg.backoff) < i_cfg.cp;
   assign pass_now = ((SUM_W + 4)'(sel_peak) << 8) > ratio_total;
 
-  // A peak is clear when no older start of the history reaches 1.25 times it and, at
-  // N = 64, the start one symbol earlier stays below it. A start that det places late can
-  // leave the body in the history and a later training symbol or a sidelobe in the
-  // window, and such a peak is never taken. The margin is there because at 6 dB the
-  // short training's own metric can come close to a faded body's peak.
-  function automatic logic is_clear(metric_t peak, metric_t prior, metric_t repeat_at);
-    return {1'b0, prior, 2'b0} < {3'b0, peak} + {1'b0, peak, 2'b0} && repeat_at < peak;
+  // A peak is clear when no older start of the history reaches 1.25 times it and it is
+  // not repeated. A start that det places late can leave the body in the history and a
+  // later training symbol or a sidelobe in the window, and such a peak is never taken.
+  // The margin is there because at 6 dB the short training's own metric can come close
+  // to a faded body's peak.
+  function automatic logic is_clear(metric_t peak, metric_t prior, logic repeated);
+    return {1'b0, prior, 2'b0} < {3'b0, peak} + {1'b0, peak, 2'b0} && !repeated;
   endfunction
 
-  assign clear_now   = is_clear(sel_peak, sel_prior, sel_repeat);
-  assign early_clear = is_clear(early_peak_r, early_prior_r, early_repeat_r);
+  // REPEATED PEAK
+  // A peak that a start one symbol period earlier (or two) reaches 2/3 of is a later
+  // training symbol after a late start. The early window's repeat starts lie in the
+  // short training for a true body, so it is turned down on that height only when the
+  // repeat also stands out of S0 as step 2 asks of a peak, and at N >= 128 only at 4/5.
+  assign prior_ratio   = ({4'b0, prior_sum_r} << 3) + ({4'b0, prior_sum_r} << 1)
+                       + ((i_cfg.fft_log2 == 4'd6) ? {4'b0, prior_sum_r} << 1 : {4'b0, prior_sum_r});
+  assign early_stands  = (SUM_W + 4)'({early_repeat_r, 8'b0}) > prior_ratio;
+  assign early_similar = (i_cfg.fft_log2 == 4'd6)
+                       ? {2'b0, early_repeat_r, 1'b0} + {3'b0, early_repeat_r}
+                         >= {2'b0, early_peak_r, 1'b0}
+                       : {1'b0, early_repeat_r, 2'b0} + {3'b0, early_repeat_r}
+                         >= {1'b0, early_peak_r, 2'b0};
+  assign early_repeated = early_repeat_r >= early_peak_r || (early_stands && early_similar);
+  assign late_repeated  = {1'b0, repeat_r, 1'b0} + {2'b0, repeat_r} >= {1'b0, peak_r, 1'b0};
+
+  assign clear_now   = late_r ? is_clear(peak_r, prior_r, late_repeated)
+                              : is_clear(early_peak_r, early_prior_r, early_repeated);
+  assign early_clear = is_clear(early_peak_r, early_prior_r, early_repeated);
 
   // Before L1 the window holds n = pos(L) + 1 starts, and step 2 reads 4·n·P > r·ΣM. The
   // product is formed from the peak before M(L), in two halves of P in two clocks, so that
@@ -1180,6 +1267,25 @@ module fgr_sync_xcorr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       early_arm && ahead_r |-> ahead_back && decide_pos_r >= CNT_W'(TAPS - 1 - DECIDE_AHEAD))
   else $error("fgr_sync_xcorr: early take before L1 with its peak too late or too few starts");
+
+  a_ring_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      metric_end |-> ##1 !metric_end [* 3])
+  else $error("fgr_sync_xcorr: metrics less than four clocks apart for the metric ring");
+
+  a_ring_reach :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_acq_vld |-> (period << 1) + SIDX_W'(2) <= SIDX_W'(1 << MRING_AW))
+  else $error("fgr_sync_xcorr: two symbol periods exceed the metric ring");
+
+  a_late_not_repeated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_arm && late_ok |-> !late_repeated)
+  else $error("fgr_sync_xcorr: late window taken on a repeated peak");
+
+  a_early_not_repeated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      early_arm || (late_arm && !late_ok) |-> !early_repeated)
+  else $error("fgr_sync_xcorr: early window taken on a repeated peak");
 
   a_freeze_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(frozen_r) |-> ##[1:8] !frozen_r)

@@ -2,6 +2,7 @@ rtl/lib/fgr_cordic_pre.sv
 rtl/lib/fgr_cordic_post.sv
 rtl/lib/fgr_cordic.sv
 rtl/lib/fgr_cordic_iter.sv
+rtl/lib/fgr_ram_1p.sv
 rtl/lib/fgr_ram_2p.sv
 rtl/cfo/fgr_cfo_bins.sv
 rtl/cfo/fgr_cfo.sv

@@ -192,6 +192,8 @@ module tb_sync
   bit late_tie;  // equal peaks in the late window, which is taken
   bit guard_copy;  // a stronger copy of the template beyond the late window
   bit repeat_offset;  // training symbol 1 peaks one start later than a symbol after the body
+  int train_offset[$];  // template copies at these offsets from the body start, none if empty
+  int train_level[$];  // and at these levels
   bit early_copy;  // a stronger copy of the template just after the early window
   int body_copy;  // one of COPY_*
   int fill_level;  // reduced level of the random signs of COPY_FILL
@@ -609,22 +611,44 @@ module tb_sync
     end
   endfunction
 
-  // A peak is clear of the prior starts from first to the start before its window, with a
-  // margin of 1.25, and at N = 64 of the three starts around one symbol earlier.
-  function automatic bit peak_clear(int first, int last, int peak, int sp);
-    int prior;
+  // The repeat: the largest metric of the three starts around one symbol period before
+  // sp, and with three or more training symbols also around two, starts before the
+  // first sample time after reset reading as 0.
+  function automatic int repeat_of(int sp);
     int repeat_at;
+    repeat_at = 0;
+    for (int k = 1; k <= (n_train >= 3 ? 2 : 1); k++) begin
+      for (int s = sp - k * (n_fft + n_cp) - 1; s <= sp - k * (n_fft + n_cp) + 1; s++) begin
+        if (s >= 0 && metric(s) > repeat_at) repeat_at = metric(s);
+      end
+    end
+    return repeat_at;
+  endfunction
+
+  // A window is repeated when the repeat reaches 2/3 of its peak. The early window also
+  // needs the repeat to stand out of the 64 starts before it (S0) as step 2 asks of a
+  // peak, and 4/5 of the peak at N >= 128, or else a repeat as high as the peak.
+  function automatic bit peak_repeated(int early_last, int peak, int repeat_at, bit late);
+    longint prior_sum;
+    bit     similar;
+    similar = 3 * longint'(repeat_at) >= 2 * longint'(peak);
+    if (late) return similar;
+    prior_sum = 0;
+    for (int s = early_last - 127; s <= early_last - 64; s++) prior_sum += metric(s);
+    if (n_fft != 64) similar = 5 * longint'(repeat_at) >= 4 * longint'(peak);
+    return repeat_at >= peak
+        || (256 * longint'(repeat_at) > (n_fft == 64 ? 12 : 11) * prior_sum && similar);
+  endfunction
+
+  // A peak is clear of the prior starts from first to the start before its window, with a
+  // margin of 1.25, and is not repeated.
+  function automatic bit peak_clear(int first, int last, int peak, int sp, bit late = 1'b0);
+    int prior;
     prior = 0;
     for (int s = first; s <= last - 64; s++) begin
       if (metric(s) > prior) prior = metric(s);
     end
-    repeat_at = 0;
-    if (n_fft == 64) begin
-      for (int s = sp - n_fft - n_cp - 1; s <= sp - n_fft - n_cp + 1; s++) begin
-        if (metric(s) > repeat_at) repeat_at = metric(s);
-      end
-    end
-    return 4 * prior < 5 * peak && repeat_at < peak;
+    return 4 * prior < 5 * peak && !peak_repeated(first + 127, peak, repeat_of(sp), late);
   endfunction
 
   // a sample of the stream as sync saw it, or of the stimulus before the stream
@@ -1027,6 +1051,7 @@ module tb_sync
           int at;
           int sum;
           int prior;
+          int prior_sum;
           int repeat_at;
           int energy_at;
           for (int n = l1 - 63; n < copy_at; n++) begin
@@ -1037,9 +1062,11 @@ module tb_sync
           at = 127 - (l1 - copy_at);
           sum = 0;
           prior = 0;
+          prior_sum = 0;
           repeat_at = 0;
           for (int j = 64; j < 127; j++) sum += m[j];
           for (int j = 0; j < 64; j++) if (m[j] > prior) prior = m[j];
+          for (int j = 0; j < 64; j++) prior_sum += m[j];
           for (int j = at - 65 - cp; j <= at - 63 - cp; j++) if (m[j] > repeat_at) repeat_at = m[j];
           energy_at = raw_energy(copy_at);
           if (4 * 63 * m[at] > 12 * sum) continue;
@@ -1047,6 +1074,7 @@ module tb_sync
           fill_level = level;
           for (int j = 64; j < 128; j++) if (j < at ? m[j] >= m[at] : m[j] > m[at]) fill_level = 0;
           if (4 * prior >= 5 * m[at] || repeat_at >= m[at] || 2 * m[at] <= energy_at) fill_level = 0;
+          if (256 * repeat_at > 12 * prior_sum && 3 * repeat_at >= 2 * m[at]) fill_level = 0;
         end
       end
       if (body_copy == COPY_FILL) begin
@@ -1083,6 +1111,24 @@ module tb_sync
             if (t >= 0 && t < 64) begin
               raw_re[n][c] += template_taps[2*t] ? -copy_amp[k] : copy_amp[k];
               raw_im[n][c] += template_taps[2*t+1] ? -copy_amp[k] : copy_amp[k];
+            end
+          end
+        end
+      end
+    end
+
+    if (train_offset.size() > 0) begin
+      // Training symbols as copies of the template's signs, with zeros around them.
+      for (int n = body_start - 200; n < body_start + train_offset[$] + 150; n++) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          raw_re[n][c] = 0;
+          raw_im[n][c] = 0;
+          foreach (train_offset[k]) begin
+            int t;
+            t = n - body_start - train_offset[k];
+            if (t >= 0 && t < 64) begin
+              raw_re[n][c] += template_taps[2*t] ? -train_level[k] : train_level[k];
+              raw_im[n][c] += template_taps[2*t+1] ? -train_level[k] : train_level[k];
             end
           end
         end
@@ -1260,7 +1306,7 @@ module tb_sync
       last_start  = early_last + 24;
       window_peak(last_start, peak, sp, total);
       pass_exp = 256 * longint'(peak) > (log2n == 6 ? 12 : 11) * longint'(total) &&
-          peak_clear(early_last - 127, last_start, peak, sp) &&
+          peak_clear(early_last - 127, last_start, peak, sp, 1'b1) &&
           !(early_coherent && early_sp < last_start - 63 && 9 * early_peak >= 8 * peak);
       late_taken++;
       // a clear, passing and coherent early window stands in when its peak is as high
@@ -2047,6 +2093,64 @@ module tb_sync
       fail($sformatf(
            "repeat_offset: T %0d from the body, training symbol 1 taken", tim_value - body_start));
     end
+
+    // LATER TRAINING SYMBOL AFTER A LATE START
+    // A start placed late leaves the body of training symbol 0 before the early window and
+    // puts a later training symbol in the late window. Where it is taller than the body
+    // (9088 against 8192), the prior test lets it through, and only the repeat one symbol
+    // period back turns it down. At N = 128 the body lies before the history, and with
+    // three training symbols a weak training symbol 1 (2048) lies one period back and the
+    // body two. Each search must end without timing. With one training symbol the late
+    // window holds data symbol 0, and the search must end without timing or with T in the
+    // prefix.
+    for (int i = 0; i < 5; i++) begin
+      int    log2n;
+      int    cp;
+      int    ntrain;
+      string label;
+      log2n = i == 3 ? 7 : 6;
+      cp = i == 3 ? 8 : 16;
+      ntrain = i == 4 ? 3 : i == 2 ? 1 : 2;
+      acq_early = i == 3 || i == 4 ? -120 : -38;
+      train_offset.delete();
+      train_level.delete();
+      case (i)
+        0: begin
+          train_offset = '{0, 80};
+          train_level  = '{4096, 4600};
+          label        = "late_repeat_taller";
+        end
+        1: begin
+          train_offset = '{0, 80};
+          train_level  = '{4096, 3700};
+          label        = "late_repeat_lower";
+        end
+        2: label = "late_repeat_one";
+        3: begin
+          train_offset = '{0, 136};
+          train_level  = '{4096, 4600};
+          label        = "late_repeat_n128";
+        end
+        default: begin
+          train_offset = '{0, 80, 160};
+          train_level  = '{4096, 1024, 4600};
+          label        = "late_repeat_two";
+        end
+      endcase
+      if (log2n > FFT_LOG2_MAX) continue;
+      void'($urandom(seed * 7919 + 20 + i));
+      run_case(log2n, cp, ntrain, 3, i % 2, 1'b1, 505, label);
+      train_offset.delete();
+      train_level.delete();
+      if (tim_ok != 0 && withdraw_count == 0) begin
+        if (i != 2 || tim_value <= body_start - cp || tim_value > body_start)
+          fail($sformatf("%s: T %0d from the body", label, tim_value - body_start));
+        else $display("MEASURE %s T %0d from the body", label, tim_value - body_start);
+      end else begin
+        $display("MEASURE %s no timing", label);
+      end
+    end
+    acq_early = 8;
 
     $display(
         "MEASURE guard_margin timings in the prefix reached %0.2f of P in the early guard, %0.2f in the late guard",
