@@ -675,12 +675,12 @@ N/cp        A             T, make test          T, make test
 64/16       30 early      -8                    withdrawn (early)
 64/16       45 early      -8                    withdrawn (early)
 64/16       60 early      withdrawn (early)     withdrawn (early)
-64/16       70 early      withdrawn (late)      withdrawn (late)
+64/16       70 early      no timing             no timing
 128/31      56 early      no timing             withdrawn (late)
 ==========  ============  ====================  ====================
 
 The withdrawn timings lay 48 to 77 samples before the body, and the guard saw the
-body's peak at 1.64 to 2.22 times the taken one, 38 to 63 starts after sp. The
+body's peak at 1.64 to 2.22 times the taken one, 38 to 55 starts after sp. The
 withdrawal came 3 to 33 sample times after o_tim_vld. In the large build the draw at
 30 early took the body's first path from the early window at once, and its main path
 5 starts later (1.91 times it) lies among the starts that the early guard leaves out.
@@ -772,6 +772,37 @@ prior test allows, and M(sp - N - cp) is the body's weaker path. The three start
 the repeat include the body's own peak, so the late window is not clear and the
 search ends without timing in both builds. The revision before this one took
 training symbol 1 there, with T 72 samples after the body.
+
+The late_repeat cases give sync a start placed late, with the training symbols
+replaced by copies of the template's signs and zeros around them. A copy at ±4096
+gives a metric of 8192 at its start, ±4600 gives 9088, ±3700 gives 7296 and ±1024
+gives 2048. Copies are given by their offset from the body start. Each case must end
+without timing, and late_repeat_one may also give T in the prefix.
+
+==================  ======  =======  ========  ==========================  ==============
+case                N/cp    n_train  A         stimulus                    result, both
+                                                                           builds
+==================  ======  =======  ========  ==========================  ==============
+late_repeat_taller  64/16   2        38 late   0: ±4096, 80: ±4600         no timing
+late_repeat_lower   64/16   2        38 late   0: ±4096, 80: ±3700         no timing
+late_repeat_one     64/16   1        38 late   burst, two-path channel     no timing
+late_repeat_n128    128/8   2        120 late  0: ±4096, 136: ±4600        no timing
+late_repeat_two     64/16   3        120 late  0: ±4096, 80: ±1024,        no timing
+                                               160: ±4600
+==================  ======  =======  ========  ==========================  ==============
+
+The results are those of make test BUILD=large TEST=sync and make test BUILD=small
+TEST=sync. In late_repeat_taller the late window's peak is training symbol 1 at 1.11
+times the body among its prior starts, which the prior test allows. In
+late_repeat_n128 the body lies 120 samples before E, ahead of every start that the
+history holds. In late_repeat_two training symbol 1 reaches only 0.23 of training
+symbol 2, so only the look two periods back turns training symbol 2 down. Run with the
+testbench of this revision against the revision before the repeated test (make
+unit-sync BUILD=small), late_repeat_taller, late_repeat_n128 and late_repeat_two took
+the later training symbol, with T 72, 132 and 152 samples after the body, and
+late_repeat_lower and late_repeat_one ended without timing there as well. The
+repeated test also turns down the late window of far_start at 70 samples early, which
+that revision took on a partial overlap and withdrew.
 
 Runs of make test BUILD=small TEST=sync with extra cases, which the testbench does not
 keep, printed the window values of the integer model in every search, and we applied
