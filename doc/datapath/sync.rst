@@ -129,9 +129,10 @@ symbol 0:
 
 - The prior P0 is the largest M(s) over the history's starts before the window, from
   L1-127 to L-64. These are 64 starts for the early window and 88 for the late one.
-- The repeat R is the largest of ``M(sp - N - cp + i)`` for i = -1, 0 and 1. With
-  n_train >= 3 it also takes ``M(sp - 2·(N + cp) + i)`` for the same i. Starts
-  before r read as 0.
+- The repeat R is the largest of ``M(sp - N - cp + i)`` for i = -1 to 1, and the
+  wide repeat Rw the same for i = -4 to 4. With n_train >= 3 both also take
+  ``M(sp - 2·(N + cp) + i)`` for the same i. Starts before A or before r read as 0,
+  and with n_train = 1 both are 0.
 - The prior sum S0 is the sum of M(s) over the 64 starts L1-127 to L1-64. Only the
   early window uses it, and it is the same for every decision point.
 - The energy Q(sp) is the sum of ``|a| + |b|`` over the reduced samples sp to sp+63 of
@@ -141,7 +142,7 @@ symbol 0:
 A window is repeated when its peak lies one symbol period (or, with n_train >= 3,
 two) after a start of similar height:
 
-- the late window when ``3·R >= 2·P``
+- the late window when ``3·R >= 2·P`` or ``5·Rw >= 4·P``
 - the early window when ``R >= P``, or when ``256·R > r·S0`` and ``3·R >= 2·P`` at
   N = 64 (``5·R >= 4·P`` at N >= 128)
 
@@ -264,10 +265,29 @@ samples early. The tests above keep the search off the wrong peaks in these case
   test. The repeat test therefore turns down a peak that a start one symbol period
   earlier reaches 2/3 of. With n_train >= 3 it also looks two periods back, where
   training symbol t finds training symbol t - 2 with the same cover.
-- The repeat takes three starts because the peak of a later training symbol need
-  not lie exactly N + cp starts after the body's own peak. Noise and a four-tap
-  channel move either peak by a start, and a single start one before the body's
-  peak can read as little as 0.11 of it.
+- Starts before A are left out of the repeat, because they hold whatever came before
+  the burst. A previous burst with the same tone map whose training symbol lies one
+  or two periods before the body would otherwise turn the body down. A late start
+  still finds its body after A, and at N = 64 the start one period before a true
+  body lies in the burst's own short training. With one training symbol nothing
+  follows the body to repeat, so R and Rw stay 0.
+- The peak of training symbol 1 need not lie exactly N + cp starts after the body's
+  own peak. Its cover splits its metric into two lobes, one start before and one
+  after each path, and under a four-tap channel its strongest lobe can lie up to
+  four starts from the start one period after the body's strongest path. The late
+  window therefore also compares its peak with the wide repeat over nine starts. That
+  span reads more of the short training before a true body, so it needs 4/5 of P.
+  In make test BUILD=small TEST=sync, run with a display of the repeats that the
+  testbench does not keep, Rw of near_end at N = 128, cp = 31 (A 55 early), whose
+  peak is a first path at 0.6 of the main path, reached 0.72 of P. The early window keeps three starts, because every further start of the
+  short training raises R for a true body there, and a single start one before the
+  body's peak can read as little as 0.11 of it.
+- The history holds only 128 starts, which reach one symbol period back at N = 64
+  alone, and the prior's largest start is often the short training rather than the
+  body. The repeat therefore reads a metric ring at fixed offsets. At N >= 128 a
+  start placed at least ``N + cp - 40 - min(cp, 16)`` samples late needs an STF of
+  11 or more repetitions, and training symbol 2 at N = 64 needs one of 12 or more,
+  but the ring covers them at every N and cp.
 - For a body in the early window the repeat's starts lie in the short training, whose
   metric at 6 dB can also reach 2/3 of a faded body's peak. The early window holds
   nearly every burst, so it is turned down on that height only when R also stands
@@ -362,12 +382,15 @@ The search can still take a wrong peak in these cases:
 - The body lies beyond the late window, and its peak stays below the late guard's
   margin over the taken peak (1.5 at N = 64, 1.125 at larger N).
 - A start placed late puts a later training symbol in a window, and noise lifts it
-  above 3/2 of every start of the repeat (5/4 in the early window at N >= 128), or
-  in the early window the earlier symbol does not stand out of S0.
+  above 3/2 of R and 5/4 of Rw in the late window, or above 3/2 of R (5/4 at
+  N >= 128) in the early window, or the earlier symbol does not stand out of S0
+  there.
 
 The repeated test can also turn a true body down, when the short training one symbol
 period before it (or two with n_train >= 3) reaches 2/3 of its peak and, in the
-early window, stands out of S0. The search then ends without timing.
+early window, stands out of S0. A CW before the burst raises the short training's
+metric in this way, for a body in the late window after a start placed 30 to 40
+samples early. The search then ends without timing.
 
 TIM_RATIO is lower for N >= 128 because the template then covers only part of the
 body. Away from the peak the metric is that of random data rather than of the
@@ -789,6 +812,7 @@ late_repeat_one     64/16   1        38 late   burst, two-path channel     no ti
 late_repeat_n128    128/8   2        120 late  0: ±4096, 136: ±4600        no timing
 late_repeat_two     64/16   3        120 late  0: ±4096, 80: ±1024,        no timing
                                                160: ±4600
+late_repeat_lobe    64/16   2        38 late   0: ±4096, 82: ±4600         no timing
 ==================  ======  =======  ========  ==========================  ==============
 
 The results are those of make test BUILD=large TEST=sync and make test BUILD=small
@@ -796,7 +820,9 @@ TEST=sync. In late_repeat_taller the late window's peak is training symbol 1 at 
 times the body among its prior starts, which the prior test allows. In
 late_repeat_n128 the body lies 120 samples before E, ahead of every start that the
 history holds. In late_repeat_two training symbol 1 reaches only 0.23 of training
-symbol 2, so only the look two periods back turns training symbol 2 down. Run with the
+symbol 2, so only the look two periods back turns training symbol 2 down. In
+late_repeat_lobe training symbol 1 peaks two starts later than one period after the
+body, as a lobe of its metric can, and only Rw turns it down. Run with the
 testbench of this revision against the revision before the repeated test (make
 unit-sync BUILD=small), late_repeat_taller, late_repeat_n128 and late_repeat_two took
 the later training symbol, with T 72, 132 and 152 samples after the body, and

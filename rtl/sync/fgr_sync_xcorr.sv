@@ -63,6 +63,8 @@ module fgr_sync_xcorr
   localparam int PRIOR_FAR_LAST = 23;  // M(s - 64) enters the prior sum up to start L1 - 40
   localparam int MRING_AW = FFT_LOG2_MAX + 2;  // metric ring of 2·RING words
   localparam int SINCE_W = MRING_AW + 1;
+  localparam int BACK_WIDE = 4;  // the late window's repeat spans 4 starts either side
+  localparam int BACK_N = 2 * BACK_WIDE + 1;
   localparam logic [CNT_W:0] GUARD_SKIP = 3;  // starts after a late peak left out
 
   typedef logic signed [U_W-1:0] pair_t;
@@ -489,7 +491,8 @@ module fgr_sync_xcorr
   metric_t              win_prior_r;  // M(s - 64) for the start s of win_value_r
   metric_t              win_prior_near_r;  // M(s - 40)
   metric_t              early_prior_in;
-  metric_t              win_repeat_r;  // largest M(s - N - cp ± 1) at N = 64, otherwise 0
+  metric_t              win_repeat_r;  // largest M(s - N - cp + i), i = -1..1
+  metric_t              win_repeat_wide_r;  // the same over i = -4..4
   metric_t              win_energy_r;  // Q(s)
   metric_t              repeat_value;
   logic    [SPAN_W-1:0] span_r;  // position of win_value_r in the span
@@ -507,7 +510,8 @@ module fgr_sync_xcorr
   logic    [ CNT_W-1:0] last_pos_r;
   metric_t              threshold_r;  // 16·M > fp_frac·P exactly when M > threshold_r
   metric_t              prior_r;  // largest M of the 88 starts before the window
-  metric_t              repeat_r;  // M one symbol before the peak
+  metric_t              repeat_r;  // repeat of the peak over 1 start either side
+  metric_t              repeat_wide_r;  // over 4 starts either side
 
   // early window
   metric_t              early_peak_r;
@@ -545,13 +549,13 @@ module fgr_sync_xcorr
   // METRIC RING
   // Every metric also goes into a ring that reaches two symbol periods back at every N,
   // written when it is produced and read one and two periods back in the next two
-  // clocks. The reads fetch the newest start of the next start's three, so the three
-  // of each period are kept in registers as the starts go by. A start before the first
+  // clocks. The reads fetch the newest start of the next start's span, so the span of
+  // each period is kept in registers as the starts go by. A start before the first
   // sample time after reset reads as 0, because the delay lines held old samples then.
   logic                          metric_end;
   logic    [  SIDX_W-1:0]        period;  // N + cp
   logic    [ SINCE_W-1:0]        since_r;  // metrics produced since reset, saturating
-  logic    [  SIDX_W-1:0]        ring_next_r;  // start s + 2 of the metric just written
+  logic    [  SIDX_W-1:0]        ring_next_r;  // newest start of the next start's span
   logic    [         1:0]        ring_read_r;  // reads one and two periods back
   logic    [         1:0]        ring_take_r;  // read data of one and two periods back
   logic    [         1:0]        ring_ok_r;  // the start read lies after reset
@@ -560,8 +564,12 @@ module fgr_sync_xcorr
   logic                          ring_en;
   logic    [MRING_AW-1:0]        ring_addr;
   metric_t                       ring_rdata;
-  metric_t [         1:0][2:0]   back_r;  // per period: M(s - p + 1), M(s - p), M(s - p - 1)
+  metric_t [         1:0][BACK_N-1:0] back_r;  // entry i holds M(s - k·period + 4 - i)
   logic                          two_back_r;  // n_train >= 3, also two periods back
+  logic                          repeat_on_r;  // n_train >= 2
+  logic    [         1:0][SIDX_W-1:0] back_base_r;  // A + k·period - 4, first start after A
+  logic    [         1:0][SIDX_W-1:0] back_after;  // s - back_base_r, entries from A on
+  metric_t                       repeat_wide;  // over 4 starts either side, for the late window
 
   assign metric_end = m_vld_r && m_last_r;
   assign period = (SIDX_W'(1'b1) << i_cfg.fft_log2) + SIDX_W'(i_cfg.cp);
@@ -570,9 +578,9 @@ module fgr_sync_xcorr
   assign ring_addr = metric_end ? MRING_AW'(m_sidx_r - SEARCH_END)
                                 : MRING_AW'(ring_next_r - ring_back);
 
-  // the read start s + 2 - k·period lies at or after r when k·period + 61 metrics preceded
-  assign ring_ok_nxt[0] = {1'b0, since_r} >= (SINCE_W + 1)'(period) + (SINCE_W + 1)'(61);
-  assign ring_ok_nxt[1] = {1'b0, since_r} >= (SINCE_W + 1)'(period << 1) + (SINCE_W + 1)'(61);
+  // the start s + 5 - k·period read next lies at or after r when k·period + 58 metrics preceded
+  assign ring_ok_nxt[0] = {1'b0, since_r} >= (SINCE_W + 1)'(period) + (SINCE_W + 1)'(58);
+  assign ring_ok_nxt[1] = {1'b0, since_r} >= (SINCE_W + 1)'(period << 1) + (SINCE_W + 1)'(58);
 
   fgr_ram_1p #(
       .DEPTH(1 << MRING_AW),
@@ -595,32 +603,49 @@ module fgr_sync_xcorr
       ring_ok_r   <= '0;
       back_r      <= '0;
       two_back_r  <= 1'b0;
+      repeat_on_r <= 1'b0;
+      back_base_r <= '0;
     end else begin
       ring_read_r <= {ring_read_r[0], metric_end};
       ring_take_r <= ring_read_r;
       if (metric_end) begin
         if (!(&since_r)) since_r <= since_r + SINCE_W'(1'b1);
-        ring_next_r <= m_sidx_r - SEARCH_END + SIDX_W'(2);
+        ring_next_r <= m_sidx_r - SEARCH_END + SIDX_W'(BACK_WIDE + 1);
         ring_ok_r   <= ring_ok_nxt;
         for (int k = 0; k < 2; k++) begin
-          back_r[k][2] <= back_r[k][1];
-          back_r[k][1] <= back_r[k][0];
+          back_r[k][BACK_N-1:1] <= back_r[k][BACK_N-2:0];
         end
       end
       for (int k = 0; k < 2; k++) begin
         if (ring_take_r[k]) back_r[k][0] <= ring_ok_r[k] ? ring_rdata : '0;
       end
-      if (i_acq_vld) two_back_r <= i_acq_ntrain >= NTRAIN_W'(3);
+      if (i_acq_vld) begin
+        two_back_r     <= i_acq_ntrain >= NTRAIN_W'(3);
+        repeat_on_r    <= i_acq_ntrain >= NTRAIN_W'(2);
+        back_base_r[0] <= i_acq_start + period - SIDX_W'(BACK_WIDE);
+        back_base_r[1] <= i_acq_start + (period << 1) - SIDX_W'(BACK_WIDE);
+      end
     end
   end
 
-  // The repeat of the arriving start s is the largest of M(s - N - cp + i), i = -1..1,
-  // and with three or more training symbols also of M(s - 2·(N + cp) + i).
+  // The repeat of the arriving start s is the largest of M(s - N - cp + i), over
+  // i = -1..1 and over i = -4..4, and with three or more training symbols also of
+  // M(s - 2·(N + cp) + i). Starts before A read as 0, because whatever lies there comes
+  // before the burst, such as the training of a previous burst with the same tone map.
+  // One training symbol has nothing after it to repeat, so its repeat stays 0.
   always_comb begin
     repeat_value = '0;
+    repeat_wide  = '0;
     for (int k = 0; k < 2; k++) begin
-      for (int i = 0; i < 3; i++) begin
-        if ((k == 0 || two_back_r) && back_r[k][i] > repeat_value) repeat_value = back_r[k][i];
+      back_after[k] = m_sidx_r - SEARCH_END - back_base_r[k];
+      for (int i = 0; i < BACK_N; i++) begin
+        if (repeat_on_r && (k == 0 || two_back_r) && !back_after[k][SIDX_W-1]
+            && back_after[k] >= SIDX_W'(i)) begin
+          if (back_r[k][i] > repeat_wide) repeat_wide = back_r[k][i];
+          if (i >= BACK_WIDE - 1 && i <= BACK_WIDE + 1 && back_r[k][i] > repeat_value) begin
+            repeat_value = back_r[k][i];
+          end
+        end
       end
     end
   end
@@ -633,7 +658,8 @@ module fgr_sync_xcorr
       win_value_r      <= '0;
       win_prior_r      <= '0;
       win_prior_near_r <= '0;
-      win_repeat_r     <= '0;
+      win_repeat_r      <= '0;
+      win_repeat_wide_r <= '0;
       win_energy_r     <= '0;
       span_r           <= '0;
     end else begin
@@ -644,7 +670,8 @@ module fgr_sync_xcorr
         win_value_r      <= macc_nxt;
         win_prior_r      <= hist_r[PRIOR_BASE];
         win_prior_near_r <= hist_r[PRIOR_NEAR_BASE];
-        win_repeat_r     <= repeat_value;
+        win_repeat_r      <= repeat_value;
+        win_repeat_wide_r <= repeat_wide;
         win_energy_r     <= eacc_nxt;
         span_r           <= span_nxt;
       end
@@ -658,7 +685,8 @@ module fgr_sync_xcorr
       peak_pos_r  <= '0;
       last_pos_r  <= '0;
       threshold_r <= '0;
-      repeat_r    <= '0;
+      repeat_r      <= '0;
+      repeat_wide_r <= '0;
     end else if (in_late) begin
       total_r <= (win_first_r ? '0 : total_r) + SUM_W'(win_value_r);
       if (win_first_r || win_value_r > peak_r) begin
@@ -666,7 +694,8 @@ module fgr_sync_xcorr
         peak_pos_r  <= win_pos;
         last_pos_r  <= win_pos;
         threshold_r <= METRIC_W'(scaled_value >> 4);
-        repeat_r    <= win_repeat_r;
+        repeat_r      <= win_repeat_r;
+        repeat_wide_r <= win_repeat_wide_r;
       end else if (win_value_r > threshold_r && win_pos <= LAST_POS_MAX) begin
         last_pos_r <= win_pos;
       end
@@ -788,7 +817,9 @@ module fgr_sync_xcorr
 
   // REPEATED PEAK
   // A peak that a start one symbol period earlier (or two) reaches 2/3 of is a later
-  // training symbol after a late start. The early window's repeat starts lie in the
+  // training symbol after a late start. The late window also looks 4 starts either side
+  // at 4/5, because the cover splits training symbol 1's metric into lobes beside each
+  // path. The early window's repeat starts lie in the
   // short training for a true body, so it is turned down on that height only when the
   // repeat also stands out of S0 as step 2 asks of a peak, and at N >= 128 only at 4/5.
   assign prior_ratio   = ({4'b0, prior_sum_r} << 3) + ({4'b0, prior_sum_r} << 1)
@@ -800,7 +831,9 @@ module fgr_sync_xcorr
                        : {1'b0, early_repeat_r, 2'b0} + {3'b0, early_repeat_r}
                          >= {1'b0, early_peak_r, 2'b0};
   assign early_repeated = early_repeat_r >= early_peak_r || (early_stands && early_similar);
-  assign late_repeated  = {1'b0, repeat_r, 1'b0} + {2'b0, repeat_r} >= {1'b0, peak_r, 1'b0};
+  assign late_repeated  = {1'b0, repeat_r, 1'b0} + {2'b0, repeat_r} >= {1'b0, peak_r, 1'b0}
+                        || {1'b0, repeat_wide_r, 2'b0} + {3'b0, repeat_wide_r}
+                           >= {1'b0, peak_r, 2'b0};
 
   assign clear_now   = late_r ? is_clear(peak_r, prior_r, late_repeated)
                               : is_clear(early_peak_r, early_prior_r, early_repeated);

@@ -192,6 +192,7 @@ module tb_sync
   bit late_tie;  // equal peaks in the late window, which is taken
   bit guard_copy;  // a stronger copy of the template beyond the late window
   bit repeat_offset;  // training symbol 1 peaks one start later than a symbol after the body
+  int start_a;  // det's start A of the case
   int train_offset[$];  // template copies at these offsets from the body start, none if empty
   int train_level[$];  // and at these levels
   bit early_copy;  // a stronger copy of the template just after the early window
@@ -611,28 +612,30 @@ module tb_sync
     end
   endfunction
 
-  // The repeat: the largest metric of the three starts around one symbol period before
-  // sp, and with three or more training symbols also around two, starts before the
-  // first sample time after reset reading as 0.
-  function automatic int repeat_of(int sp);
+  // The repeat: the largest metric of the starts within wide of one symbol period before
+  // sp, and with three or more training symbols also of two, starts before A or before
+  // the first sample time after reset reading as 0. One training symbol has no repeat.
+  function automatic int repeat_of(int sp, int wide);
     int repeat_at;
     repeat_at = 0;
-    for (int k = 1; k <= (n_train >= 3 ? 2 : 1); k++) begin
-      for (int s = sp - k * (n_fft + n_cp) - 1; s <= sp - k * (n_fft + n_cp) + 1; s++) begin
-        if (s >= 0 && metric(s) > repeat_at) repeat_at = metric(s);
+    for (int k = 1; k <= (n_train >= 3 ? 2 : n_train >= 2 ? 1 : 0); k++) begin
+      for (int s = sp - k * (n_fft + n_cp) - wide; s <= sp - k * (n_fft + n_cp) + wide; s++) begin
+        if (s >= 0 && s >= start_a && metric(s) > repeat_at) repeat_at = metric(s);
       end
     end
     return repeat_at;
   endfunction
 
-  // A window is repeated when the repeat reaches 2/3 of its peak. The early window also
+  // A window is repeated when the repeat reaches 2/3 of its peak. The late window also
+  // when the repeat over 4 starts either side reaches 4/5 of it. The early window also
   // needs the repeat to stand out of the 64 starts before it (S0) as step 2 asks of a
   // peak, and 4/5 of the peak at N >= 128, or else a repeat as high as the peak.
-  function automatic bit peak_repeated(int early_last, int peak, int repeat_at, bit late);
+  function automatic bit peak_repeated(int early_last, int peak, int repeat_at, int repeat_wide,
+                                       bit late);
     longint prior_sum;
     bit     similar;
     similar = 3 * longint'(repeat_at) >= 2 * longint'(peak);
-    if (late) return similar;
+    if (late) return similar || 5 * longint'(repeat_wide) >= 4 * longint'(peak);
     prior_sum = 0;
     for (int s = early_last - 127; s <= early_last - 64; s++) prior_sum += metric(s);
     if (n_fft != 64) similar = 5 * longint'(repeat_at) >= 4 * longint'(peak);
@@ -648,7 +651,8 @@ module tb_sync
     for (int s = first; s <= last - 64; s++) begin
       if (metric(s) > prior) prior = metric(s);
     end
-    return 4 * prior < 5 * peak && !peak_repeated(first + 127, peak, repeat_of(sp), late);
+    return 4 * prior < 5 * peak
+        && !peak_repeated(first + 127, peak, repeat_of(sp, 1), repeat_of(sp, 4), late);
   endfunction
 
   // a sample of the stream as sync saw it, or of the stimulus before the stream
@@ -1166,6 +1170,7 @@ module tb_sync
     run = 1'b1;
 
     a   = burst_start - acq_early;
+    start_a = a;
     if (through_cfo) begin
       // det's R16 over t+1 to t+48 with the trigger at t = burst start + 24
       int t;
@@ -2100,10 +2105,12 @@ module tb_sync
     // (9088 against 8192), the prior test lets it through, and only the repeat one symbol
     // period back turns it down. At N = 128 the body lies before the history, and with
     // three training symbols a weak training symbol 1 (2048) lies one period back and the
-    // body two. Each search must end without timing. With one training symbol the late
+    // body two. In the last case training symbol 1 peaks two starts later than a symbol
+    // after the body, as its lobes under a four-tap channel can. Each search must end
+    // without timing. With one training symbol the late
     // window holds data symbol 0, and the search must end without timing or with T in the
     // prefix.
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i < 6; i++) begin
       int    log2n;
       int    cp;
       int    ntrain;
@@ -2131,10 +2138,15 @@ module tb_sync
           train_level  = '{4096, 4600};
           label        = "late_repeat_n128";
         end
-        default: begin
+        4: begin
           train_offset = '{0, 80, 160};
           train_level  = '{4096, 1024, 4600};
           label        = "late_repeat_two";
+        end
+        default: begin
+          train_offset = '{0, 82};
+          train_level  = '{4096, 4600};
+          label        = "late_repeat_lobe";
         end
       endcase
       if (log2n > FFT_LOG2_MAX) continue;
