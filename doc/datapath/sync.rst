@@ -86,9 +86,9 @@ A >= r-32. Every start that det reports meets this, because det's lag-16 product
 zero before r+16.
 
 Every M(s) is also written into a metric ring of 2·RING words of 20 bits at address
-``s mod 2·RING``. It holds the starts up to two symbol periods and one start back
-at every N and cp of the build, which the repeat test reads. The ring is not cleared by
-reset either. A read of a start before r gives 0, which sync keeps exact by counting
+``s mod 2·RING``. It holds the starts up to two symbol periods and four starts back
+at every N and cp of the build, which the repeat test reads. The ring is not cleared
+by reset either. A read of a start before r gives 0, which sync keeps exact by counting
 the metrics produced since reset. The ring is a single-port RAM, written in the
 clock in which M(s) is produced and read in the two clocks after it, so sample ends
 must be at least four clocks apart, as they are in both builds.
@@ -146,8 +146,8 @@ two) after a start of similar height:
 - the early window when ``R >= P``, or when ``256·R > r·S0`` and ``3·R >= 2·P`` at
   N = 64 (``5·R >= 4·P`` at N >= 128)
 
-A window is clear when ``4·P0 < 5·P`` and it is not repeated. The early window is coherent
-when ``2·P > Q(sp)``, and we call it good when it passes step 2, is clear and
+A window is clear when ``4·P0 < 5·P`` and it is not repeated. The early window is
+coherent when ``2·P > Q(sp)``, and we call it good when it passes step 2, is clear and
 coherent, and its sp is at or after E - 8. With Pe and Pl the peaks of the early and
 the late window, the window is chosen in this order:
 
@@ -260,9 +260,9 @@ samples early. The tests above keep the search off the wrong peaks in these case
 - A start placed more than ``N + cp - 40 - min(cp, 16)`` samples late puts the body
   ahead of the windows and training symbol 1 into them, one symbol period after the
   body, and with n_train >= 3 training symbol 2 can follow two periods after it. The
-  cover on the upper tones keeps training symbol 1 near 0.8 of the body's peak, but
-  at 6 dB with one chain noise lifts it above the body, and then it passes the prior
-  test. The repeat test therefore turns down a peak that a start one symbol period
+  cover on the upper tones keeps training symbol 1's peak below the body's on
+  average, but at 6 dB with one chain noise lifts it above the body, and then it
+  passes the prior test. The repeat test therefore turns down a peak that a start one symbol period
   earlier reaches 2/3 of. With n_train >= 3 it also looks two periods back, where
   training symbol t finds training symbol t - 2 with the same cover.
 - Starts before A are left out of the repeat, because they hold whatever came before
@@ -279,9 +279,10 @@ samples early. The tests above keep the search off the wrong peaks in these case
   span reads more of the short training before a true body, so it needs 4/5 of P.
   In make test BUILD=small TEST=sync, run with a display of the repeats that the
   testbench does not keep, Rw of near_end at N = 128, cp = 31 (A 55 early), whose
-  peak is a first path at 0.6 of the main path, reached 0.72 of P. The early window keeps three starts, because every further start of the
-  short training raises R for a true body there, and a single start one before the
-  body's peak can read as little as 0.11 of it.
+  peak is a first path at 0.6 of the main path, reached 0.72 of P. The early window
+  keeps three starts, because every further start of the short training raises R
+  for a true body there, and a single start one before the body's peak can read as
+  little as 0.11 of it.
 - The history holds only 128 starts, which reach one symbol period back at N = 64
   alone, and the prior's largest start is often the short training rather than the
   body. The repeat therefore reads a metric ring at fixed offsets. At N >= 128 a
@@ -294,9 +295,9 @@ samples early. The tests above keep the search off the wrong peaks in these case
   out of the 64 starts before the window as a peak does (``256·R > r·S0``). The body
   of a late start does, and the short training does not. At N >= 128 the template
   covers only part of the body and the peak stands less far above the short
-  training's metric, so there the early window needs R at 4/5 of P. A late window holds a
-  body only after a start placed about 16 to 23 samples late or a CW before the
-  burst, so it is turned down on height alone.
+  training's metric, so there the early window needs R at 4/5 of P. A late window
+  holds a body only after a start placed about 16 to 23 samples late or a CW before
+  the burst, so it is turned down on height alone.
 - A start placed far early can put a partial overlap in the early window at or
   after E - 8, and such a window is taken at once when the overlap passes step 2 and
   is coherent. In the far_start cases (Results) A lay 30 to 60 samples early, the
@@ -824,11 +825,11 @@ symbol 2, so only the look two periods back turns training symbol 2 down. In
 late_repeat_lobe training symbol 1 peaks two starts later than one period after the
 body, as a lobe of its metric can, and only Rw turns it down. Run with the
 testbench of this revision against the revision before the repeated test (make
-unit-sync BUILD=small), late_repeat_taller, late_repeat_n128 and late_repeat_two took
-the later training symbol, with T 72, 132 and 152 samples after the body, and
-late_repeat_lower and late_repeat_one ended without timing there as well. The
-repeated test also turns down the late window of far_start at 70 samples early, which
-that revision took on a partial overlap and withdrew.
+unit-sync BUILD=small), late_repeat_taller, late_repeat_n128, late_repeat_two and
+late_repeat_lobe took the later training symbol, with T 72, 132, 152 and 74 samples
+after the body, and late_repeat_lower and late_repeat_one ended without timing there
+as well. The repeated test also turns down the late window of far_start at 70
+samples early, which that revision took on a partial overlap and withdrew.
 
 Runs of make test BUILD=small TEST=sync with extra cases, which the testbench does not
 keep, printed the window values of the integer model in every search, and we applied
