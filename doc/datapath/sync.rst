@@ -86,7 +86,7 @@ A >= r-32. Every start that det reports meets this, because det's lag-16 product
 zero before r+16.
 
 Every M(s) is also written into a metric ring of 2·RING words of 20 bits at address
-``s mod 2·RING``. It holds the starts up to two symbol periods and four starts back
+``s mod 2·RING``. It holds the starts up to two symbol periods and two starts back
 at every N and cp of the build, which the repeat test reads. The ring is not cleared
 by reset either. A read of a start before r gives 0, which sync keeps exact by counting
 the metrics produced since reset. The ring is a single-port RAM, written in the
@@ -130,7 +130,7 @@ symbol 0:
 - The prior P0 is the largest M(s) over the history's starts before the window, from
   L1-127 to L-64. These are 64 starts for the early window and 88 for the late one.
 - The repeat R is the largest of ``M(sp - N - cp + i)`` for i = -1 to 1, and the
-  wide repeat Rw the same for i = -4 to 4. With n_train >= 3 both also take
+  wide repeat Rw the same for i = -2 to 2. With n_train >= 3 both also take
   ``M(sp - 2·(N + cp) + i)`` for the same i. Starts before A or before r read as 0,
   and with n_train = 1 both are 0.
 - The prior sum S0 is the sum of M(s) over the 64 starts L1-127 to L1-64. Only the
@@ -273,16 +273,17 @@ samples early. The tests above keep the search off the wrong peaks in these case
   follows the body to repeat, so R and Rw stay 0.
 - The peak of training symbol 1 need not lie exactly N + cp starts after the body's
   own peak. Its cover splits its metric into two lobes, one start before and one
-  after each path, and under a four-tap channel its strongest lobe can lie up to
-  four starts from the start one period after the body's strongest path. The late
-  window therefore also compares its peak with the wide repeat over nine starts. That
-  span reads more of the short training before a true body, so it needs 4/5 of P.
-  In make test BUILD=small TEST=sync, run with a display of the repeats that the
-  testbench does not keep, Rw of near_end at N = 128, cp = 31 (A 55 early), whose
-  peak is a first path at 0.6 of the main path, reached 0.72 of P. The early window
-  keeps three starts, because every further start of the short training raises R
-  for a true body there, and a single start one before the body's peak can read as
-  little as 0.11 of it.
+  after each path, and under a four-tap channel its strongest lobe can lie two
+  starts or more from the start one period after the body's strongest path. The
+  late window therefore also compares its peak with the wide repeat over five
+  starts. That span reads more of the short training before a true body, so it needs
+  4/5 of P. The span stops at two starts, because the short training's metric peaks
+  every 16 starts and a wider span meets those peaks too often. In make test
+  BUILD=small TEST=timing_far_early_decide, run with a display of the repeats that
+  the RTL does not keep, the short training's metric at ``sp - N - cp - 3`` reached
+  0.90 of a faded body's peak at 35 dB. The early window keeps three starts, because every
+  further start of the short training raises R for a true body there, and a single
+  start one before the body's peak can read as little as 0.11 of it.
 - The history holds only 128 starts, which reach one symbol period back at N = 64
   alone, and the prior's largest start is often the short training rather than the
   body. The repeat therefore reads a metric ring at fixed offsets. At N >= 128 a
@@ -383,7 +384,8 @@ The search can still take a wrong peak in these cases:
 - The body lies beyond the late window, and its peak stays below the late guard's
   margin over the taken peak (1.5 at N = 64, 1.125 at larger N).
 - A start placed late puts a later training symbol in a window, and noise lifts it
-  above 3/2 of R and 5/4 of Rw in the late window, or above 3/2 of R (5/4 at
+  above 3/2 of R and 5/4 of Rw in the late window (its lobe three or more starts
+  off the body's strongest path), or above 3/2 of R (5/4 at
   N >= 128) in the early window, or the earlier symbol does not stand out of S0
   there.
 

@@ -63,8 +63,9 @@ module fgr_sync_xcorr
   localparam int PRIOR_FAR_LAST = 23;  // M(s - 64) enters the prior sum up to start L1 - 40
   localparam int MRING_AW = FFT_LOG2_MAX + 2;  // metric ring of 2·RING words
   localparam int SINCE_W = MRING_AW + 1;
-  localparam int BACK_WIDE = 4;  // the late window's repeat spans 4 starts either side
+  localparam int BACK_WIDE = 2;  // the late window's repeat spans 2 starts either side
   localparam int BACK_N = 2 * BACK_WIDE + 1;
+  localparam int RING_AFTER = TAPS - 2 - BACK_WIDE;  // metrics before the first exact read
   localparam logic [CNT_W:0] GUARD_SKIP = 3;  // starts after a late peak left out
 
   typedef logic signed [U_W-1:0] pair_t;
@@ -492,7 +493,7 @@ module fgr_sync_xcorr
   metric_t              win_prior_near_r;  // M(s - 40)
   metric_t              early_prior_in;
   metric_t              win_repeat_r;  // largest M(s - N - cp + i), i = -1..1
-  metric_t              win_repeat_wide_r;  // the same over i = -4..4
+  metric_t              win_repeat_wide_r;  // the same over i = -2..2
   metric_t              win_energy_r;  // Q(s)
   metric_t              repeat_value;
   logic    [SPAN_W-1:0] span_r;  // position of win_value_r in the span
@@ -511,7 +512,7 @@ module fgr_sync_xcorr
   metric_t              threshold_r;  // 16·M > fp_frac·P exactly when M > threshold_r
   metric_t              prior_r;  // largest M of the 88 starts before the window
   metric_t              repeat_r;  // repeat of the peak over 1 start either side
-  metric_t              repeat_wide_r;  // over 4 starts either side
+  metric_t              repeat_wide_r;  // over 2 starts either side
 
   // early window
   metric_t              early_peak_r;
@@ -564,12 +565,12 @@ module fgr_sync_xcorr
   logic                          ring_en;
   logic    [MRING_AW-1:0]        ring_addr;
   metric_t                       ring_rdata;
-  metric_t [         1:0][BACK_N-1:0] back_r;  // entry i holds M(s - k·period + 4 - i)
+  metric_t [         1:0][BACK_N-1:0] back_r;  // entry i holds M(s - k·period + 2 - i)
   logic                          two_back_r;  // n_train >= 3, also two periods back
   logic                          repeat_on_r;  // n_train >= 2
-  logic    [         1:0][SIDX_W-1:0] back_base_r;  // A + k·period - 4, first start after A
+  logic    [         1:0][SIDX_W-1:0] back_base_r;  // A + k·period - 2, first start after A
   logic    [         1:0][SIDX_W-1:0] back_after;  // s - back_base_r, entries from A on
-  metric_t                       repeat_wide;  // over 4 starts either side, for the late window
+  metric_t                       repeat_wide;  // over 2 starts either side, for the late window
 
   assign metric_end = m_vld_r && m_last_r;
   assign period = (SIDX_W'(1'b1) << i_cfg.fft_log2) + SIDX_W'(i_cfg.cp);
@@ -578,9 +579,10 @@ module fgr_sync_xcorr
   assign ring_addr = metric_end ? MRING_AW'(m_sidx_r - SEARCH_END)
                                 : MRING_AW'(ring_next_r - ring_back);
 
-  // the start s + 5 - k·period read next lies at or after r when k·period + 58 metrics preceded
-  assign ring_ok_nxt[0] = {1'b0, since_r} >= (SINCE_W + 1)'(period) + (SINCE_W + 1)'(58);
-  assign ring_ok_nxt[1] = {1'b0, since_r} >= (SINCE_W + 1)'(period << 1) + (SINCE_W + 1)'(58);
+  // the start s + 3 - k·period read next lies at or after r when k·period + 60 metrics preceded
+  assign ring_ok_nxt[0] = {1'b0, since_r} >= (SINCE_W + 1)'(period) + (SINCE_W + 1)'(RING_AFTER);
+  assign ring_ok_nxt[1] = {1'b0, since_r}
+                        >= (SINCE_W + 1)'(period << 1) + (SINCE_W + 1)'(RING_AFTER);
 
   fgr_ram_1p #(
       .DEPTH(1 << MRING_AW),
@@ -629,7 +631,7 @@ module fgr_sync_xcorr
   end
 
   // The repeat of the arriving start s is the largest of M(s - N - cp + i), over
-  // i = -1..1 and over i = -4..4, and with three or more training symbols also of
+  // i = -1..1 and over i = -2..2, and with three or more training symbols also of
   // M(s - 2·(N + cp) + i). Starts before A read as 0, because whatever lies there comes
   // before the burst, such as the training of a previous burst with the same tone map.
   // One training symbol has nothing after it to repeat, so its repeat stays 0.
@@ -817,9 +819,9 @@ module fgr_sync_xcorr
 
   // REPEATED PEAK
   // A peak that a start one symbol period earlier (or two) reaches 2/3 of is a later
-  // training symbol after a late start. The late window also looks 4 starts either side
+  // training symbol after a late start. The late window also looks 2 starts either side
   // at 4/5, because the cover splits training symbol 1's metric into lobes beside each
-  // path. The early window's repeat starts lie in the
+  // path. A wider span meets the short training's metric, which peaks every 16 starts. The early window's repeat starts lie in the
   // short training for a true body, so it is turned down on that height only when the
   // repeat also stands out of S0 as step 2 asks of a peak, and at N >= 128 only at 4/5.
   assign prior_ratio   = ({4'b0, prior_sum_r} << 3) + ({4'b0, prior_sum_r} << 1)

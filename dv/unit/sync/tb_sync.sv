@@ -627,7 +627,7 @@ module tb_sync
   endfunction
 
   // A window is repeated when the repeat reaches 2/3 of its peak. The late window also
-  // when the repeat over 4 starts either side reaches 4/5 of it. The early window also
+  // when the repeat over 2 starts either side reaches 4/5 of it. The early window also
   // needs the repeat to stand out of the 64 starts before it (S0) as step 2 asks of a
   // peak, and 4/5 of the peak at N >= 128, or else a repeat as high as the peak.
   function automatic bit peak_repeated(int early_last, int peak, int repeat_at, int repeat_wide,
@@ -652,7 +652,7 @@ module tb_sync
       if (metric(s) > prior) prior = metric(s);
     end
     return 4 * prior < 5 * peak
-        && !peak_repeated(first + 127, peak, repeat_of(sp, 1), repeat_of(sp, 4), late);
+        && !peak_repeated(first + 127, peak, repeat_of(sp, 1), repeat_of(sp, 2), late);
   endfunction
 
   // a sample of the stream as sync saw it, or of the stimulus before the stream
