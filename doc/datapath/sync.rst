@@ -1014,6 +1014,15 @@ both windows and exceeded the faded body's own peak, so it is still taken, and s
 the same options found 1,998 of 2,000 bursts, all with T in the prefix, as on the
 revision before the withdrawal.
 
+With the repeated test, make test BUILD=small TEST=detect_6db PLUSARGS="+bursts=2000
++max_cycles=14000000" (seed 1) found 1,982 of 2,000 bursts, the same bursts as the
+revision before the repeated test run with the same options, and 1,981 of them with T
+in the prefix (the one outside is the burst 26 samples early described above). Three
+bursts that the revision before ended TRUNCATED with cause LOST, after it had timed
+them, end TIMEOUT with cause NO_TIMING, and the other 15 are the same TIMEOUT records
+in both runs. No burst with its start placed as usual was turned down by the
+repeated test in this run.
+
 A burst timed from the late window now gets its timing at L2. In make test
 BUILD=large TEST=latency_gain_step (N = 64, cp = 8, four chains, A about 18 samples
 late, so the early window is taken as the third choice) data symbols 0 to 2 took 735,
