@@ -1020,8 +1020,7 @@ revision before the repeated test run with the same options, and 1,981 of them w
 in the prefix (the one outside is the burst 26 samples early described above). Three
 bursts that the revision before ended TRUNCATED with cause LOST, after it had timed
 them, end TIMEOUT with cause NO_TIMING, and the other 15 are the same TIMEOUT records
-in both runs. No burst with its start placed as usual was turned down by the
-repeated test in this run.
+in both runs.
 
 A burst timed from the late window now gets its timing at L2. In make test
 BUILD=large TEST=latency_gain_step (N = 64, cp = 8, four chains, A about 18 samples
