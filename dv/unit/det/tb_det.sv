@@ -16,6 +16,8 @@ module tb_det #(
   localparam int THRESH = 8'h30;
   localparam int PLATEAU = 16;
   localparam int CW_WEIGHT = 8'h60;
+  localparam int CW_LIMIT_NUM = 7;  // lag-4 and lag-6 limit, CW_LIMIT_NUM / CW_LIMIT_DEN of mag8(R)
+  localparam int CW_LIMIT_DEN = 8;
   localparam real TONE_FREQ = 0.0419;  // cycles per sample
   localparam int WEAK_CW_SAMPLES = 20000;
   localparam int HOP_LEN = 1000;  // samples between changes of the hopping CW
@@ -23,6 +25,12 @@ module tb_det #(
   localparam int DC_TONE_SAMPLES = 10000;
   localparam int TONE_PAIRS = 6;
   localparam int TONE_PAIR_SAMPLES = 5000;
+  localparam int EVEN_HOP_LEN = 1000;
+  localparam int EVEN_HOPS = 48;
+  localparam int PAIR_HOP_LEN = 2500;
+  localparam int PAIR_HOPS = 16;
+  localparam int STATION_ROUNDS = 32;
+  localparam real STATION_CFO_LIMIT = 5.0e3;  // Hz
 
   logic                             clk = 1'b0;
   logic                             rst_n = 1'b0;
@@ -132,6 +140,7 @@ module tb_det #(
   } event_t;
 
   event_t expected[$];
+  event_t modelled[$];  // every qualification of the model, in order
 
   // floors after each sample time, checked in the clock of that sample's events
   typedef struct {
@@ -153,7 +162,10 @@ module tb_det #(
   int state;  // 0 search, 1 qual, 2 plateau
   int qcount, above_count, pcount;
   longint r_re, r_im, l_re, l_im, l_parts, ps_sum, p_trigger, power_term;
-  longint f_re, f_im;
+  longint f_re, f_im, h_re, h_im, m_re, m_im, cw_parts, r23_re, r23_im;
+  longint level_trigger;  // summed floor at the trigger
+  logic   cw_parts_ok, cw_whole_ok;
+  int     parts_rule_count = 0, whole_rule_count = 0;  // model decisions under each lag-4 rule
   logic   k_flag, b_flag;
   int     blank_age = 16;  // sample times since a blanked beat, at most 16
   longint sidx = 0;
@@ -172,6 +184,20 @@ module tb_det #(
     a = (re < 0) ? -re : re;
     b = (im < 0) ? -im : im;
     return (a > b) ? a + (b >> 1) : b + (a >> 1);
+  endfunction
+
+  // magnitude of the lag-4 and lag-6 rule
+  function automatic longint mag8(longint re, longint im);
+    longint a, b, folded;
+    a = (re < 0) ? -re : re;
+    b = (im < 0) ? -im : im;
+    if (b > a) begin
+      folded = a;
+      a = b;
+      b = folded;
+    end
+    folded = a - (a >> 3) + (b >> 1);
+    return (folded > a) ? folded : a;
   endfunction
 
   function automatic int width_of(longint value);
@@ -208,8 +234,8 @@ module tb_det #(
                               logic clip[NUM_CHAINS], logic blank[NUM_CHAINS],
                               int unsigned last_cyc);
     longint x_re[NUM_CHAINS], x_im[NUM_CHAINS];
-    longint cs_re, cs_im, ls_re, ls_im, fs_re, fs_im, ps, p_total, level;
-    longint x16_re, x16_im, x8_re, x8_im, x4_re, x4_im;
+    longint cs_re, cs_im, ls_re, ls_im, fs_re, fs_im, hs_re, hs_im, ps, p_total, level;
+    longint x16_re, x16_im, x8_re, x8_im, x6_re, x6_im, x4_re, x4_im;
     logic blank_any;
     longint m, old_re, old_im, cap;
     logic above, clip_any;
@@ -221,6 +247,8 @@ module tb_det #(
     ls_im = 0;
     fs_re = 0;
     fs_im = 0;
+    hs_re = 0;
+    hs_im = 0;
     ps = 0;
     clip_any = 1'b0;
     blank_any = 1'b0;
@@ -243,6 +271,8 @@ module tb_det #(
       x16_im = hist_im[c][0];
       x8_re  = hist_re[c][8];
       x8_im  = hist_im[c][8];
+      x6_re  = hist_re[c][10];
+      x6_im  = hist_im[c][10];
       x4_re  = hist_re[c][12];
       x4_im  = hist_im[c][12];
       void'(hist_re[c].pop_front());
@@ -257,6 +287,8 @@ module tb_det #(
         ls_im += x_im[c] * x8_re - x_re[c] * x8_im;
         fs_re += x_re[c] * x4_re + x_im[c] * x4_im;
         fs_im += x_im[c] * x4_re - x_re[c] * x4_im;
+        hs_re += x_re[c] * x6_re + x_im[c] * x6_im;
+        hs_im += x_im[c] * x6_re - x_re[c] * x6_im;
         blank_any |= blank[c];
         ps += x_re[c] * x_re[c] + x_im[c] * x_im[c];
         clip_any |= clip[c];
@@ -324,6 +356,7 @@ module tb_det #(
           qcount = 0;
           above_count = 0;
           p_trigger = p_total;
+          level_trigger = level;
           ev.kind = EV_TRIG;
           ev.value = (sidx - 32) & 64'hFFFF_FFFF;
           expected.push_back(ev);
@@ -338,6 +371,13 @@ module tb_det #(
           l_parts = 0;
           f_re = 0;
           f_im = 0;
+          h_re = 0;
+          h_im = 0;
+          m_re = 0;
+          m_im = 0;
+          cw_parts = 0;
+          r23_re = 0;
+          r23_im = 0;
           ps_sum = 0;
           k_flag = 1'b0;
           b_flag = (blank_age < 16);
@@ -345,14 +385,27 @@ module tb_det #(
         qcount++;
         r_re += cs_re;
         r_im += cs_im;
+        if (qcount > 16) begin
+          r23_re += cs_re;
+          r23_im += cs_im;
+        end
         l_re += ls_re;
         l_im += ls_im;
         f_re += fs_re;
         f_im += fs_im;
+        m_re += fs_re;
+        m_im += fs_im;
+        h_re += hs_re;
+        h_im += hs_im;
         if (qcount % 16 == 0) begin
           l_parts += leading18(mag(l_re, l_im));
+          cw_parts += mag8(f_re, f_im) + mag8(h_re, h_im);
           l_re = 0;
           l_im = 0;
+          f_re = 0;
+          f_im = 0;
+          h_re = 0;
+          h_im = 0;
         end
         b_flag |= blank_any;
         ps_sum += ps;
@@ -360,16 +413,24 @@ module tb_det #(
         above_count += int'(above);
         if (qcount == DET_Q) begin
           power_term = 2 * ps_sum + ((p_trigger > p_total && !b_flag) ? p_trigger - p_total : 0);
+
+          // the parts rule holds only for a stretch well above the floor and without a blank
+          cw_parts_ok = CW_LIMIT_NUM * mag8(r_re, r_im) > CW_LIMIT_DEN * cw_parts;
+          cw_whole_ok = 5 * mag(r_re, r_im) > 8 * mag(m_re, m_im);
+          if (!b_flag && ps_sum >= 64 * level_trigger) parts_rule_count++;
+          else whole_rule_count++;
           if (above_count >= int'(cfg.det_plateau) && 256 * mag(
                   r_re, r_im
               ) > 64 * power_term + 2 * longint'(cfg.det_cw) * l_parts &&
-              5 * mag(r_re, r_im) > 8 * mag(f_re, f_im) && !k_flag) begin
-            width = (width_of(r_re) > width_of(r_im)) ? width_of(r_re) : width_of(r_im);
+              ((!b_flag && ps_sum >= 64 * level_trigger) ? cw_parts_ok : cw_whole_ok) &&
+              !k_flag) begin
+            width = (width_of(r23_re) > width_of(r23_im)) ? width_of(r23_re) : width_of(r23_im);
             ev.kind = EV_QUAL;
             ev.value = ps_sum;
             ev.above = above_count;
-            ev.r16_re = (width > 24) ? (r_re >>> (width - 24)) : r_re;
-            ev.r16_im = (width > 24) ? (r_im >>> (width - 24)) : r_im;
+            ev.r16_re = (width > 24) ? (r23_re >>> (width - 24)) : r23_re;
+            ev.r16_im = (width > 24) ? (r23_im >>> (width - 24)) : r23_im;
+            modelled.push_back(ev);
             state = 2;
             pcount = 0;
           end else begin
@@ -399,6 +460,7 @@ module tb_det #(
   int resets = 0;
   int seed;
   string outdir;
+  bit verbose;
 
   bit blanking = 1'b0;  // beats of the next samples are blanked, as fe sends a gain step
 
@@ -741,6 +803,8 @@ module tb_det #(
         event_t ev;
         ev.kind = EV_QUAL;
         ev.n = observed_trig_n + DET_Q;
+        ev.r16_re = to_long(r16.re);
+        ev.r16_im = to_long(r16.im);
         observed.push_back(ev);
         n_qual++;
         check_event(EV_QUAL, longint'(qual_energy), to_long(r16.re), to_long(r16.im));
@@ -984,6 +1048,287 @@ module tb_det #(
     end
   endtask
 
+  // Two tones, one steady at -8.75 MHz and one within 0.75 dB of it that moves every
+  // EVEN_HOP_LEN samples to another even multiple of 1.25 MHz, over noise of 4 codes rms. Every
+  // frequency keeps the phase it would have had from the first sample, so a change also jumps
+  // in phase. A change between the classes 0 and 2 mod 4 inside a stretch cancels the even
+  // tone's lag-4 sum over the stretch.
+  task automatic tone_pair_even_hops();
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    int even[6] = '{2, 4, 6, -2, -4, -6};
+    int pick, last_pick;
+    real steady, moving, moving_freq, phase;
+    int count_qual, count_trig, count_parts, count_whole;
+    longint n;
+    count_parts = parts_rule_count;
+    count_whole = whole_rule_count;
+    count_qual  = n_qual;
+    count_trig  = n_trig;
+    noise_sigma = 8.0 * 4.0 / $sqrt(2.0);
+    noise_samples(GAP);
+    steady = 8.0 * 210.0;
+    last_pick = -1;
+    n = 0;
+    for (int hop = 0; hop <= EVEN_HOPS; hop++) begin
+      do pick = $urandom_range(0, 5); while (pick == last_pick);
+      last_pick = pick;
+      moving_freq = real'(even[pick]) / 16.0;
+      moving = steady * (10.0 ** ((1.5 * real'($urandom) / 4294967296.0 - 0.75) / 20.0));
+      repeat (EVEN_HOP_LEN) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          phase = 2.0 * PI * moving_freq * real'(n) + 2.0 * c;
+          x_re[c] = steady * $cos(2.0 * PI * (-7.0 / 16.0) * real'(n) + c) +
+              moving * $cos(phase) + noise_sigma * gauss();
+          x_im[c] = steady * $sin(2.0 * PI * (-7.0 / 16.0) * real'(n) + c) +
+              moving * $sin(phase) + noise_sigma * gauss();
+        end
+        drive_sample(x_re, x_im);
+        n++;
+      end
+    end
+    noise_samples(GAP);
+    idle();
+    $display("MEASURE tone_pair_even_hops_triggers %0d qualified %0d in %0d changes, parts rule %0d of %0d",
+             n_trig - count_trig, n_qual - count_qual, EVEN_HOPS, parts_rule_count - count_parts,
+             parts_rule_count - count_parts + whole_rule_count - count_whole);
+    if (n_qual != count_qual) begin
+      $display("ERROR tone pair with a moving even tone qualified %0d times", n_qual - count_qual);
+      errors++;
+    end
+  endtask
+
+  // Two tones that both move every PAIR_HOP_LEN samples, to a new odd and a new even multiple
+  // of 1.25 MHz, the first at 150 to 400 codes and the second within 1.5 dB of it, over noise
+  // of 4 codes rms.
+  task automatic tone_pair_both_hop();
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    int odd[8] = '{1, 3, 5, 7, -1, -3, -5, -7};
+    int even[6] = '{2, 4, 6, -2, -4, -6};
+    int odd_pick, even_pick, last_odd, last_even;
+    real first, second, first_freq, second_freq;
+    int count_qual, count_trig, count_parts, count_whole;
+    longint n;
+    count_parts = parts_rule_count;
+    count_whole = whole_rule_count;
+    count_qual  = n_qual;
+    count_trig  = n_trig;
+    noise_sigma = 8.0 * 4.0 / $sqrt(2.0);
+    noise_samples(GAP);
+    last_odd = -1;
+    last_even = -1;
+    n = 0;
+    for (int hop = 0; hop <= PAIR_HOPS; hop++) begin
+      do odd_pick = $urandom_range(0, 7); while (odd_pick == last_odd);
+      do even_pick = $urandom_range(0, 5); while (even_pick == last_even);
+      last_odd = odd_pick;
+      last_even = even_pick;
+      first_freq = real'(odd[odd_pick]) / 16.0;
+      second_freq = real'(even[even_pick]) / 16.0;
+      first = 8.0 * (150.0 + 250.0 * real'($urandom) / 4294967296.0);
+      second = first * (10.0 ** ((3.0 * real'($urandom) / 4294967296.0 - 1.5) / 20.0));
+      repeat (PAIR_HOP_LEN) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          x_re[c] = first * $cos(2.0 * PI * first_freq * real'(n) + c) +
+              second * $cos(2.0 * PI * second_freq * real'(n) + 2.0 * c) + noise_sigma * gauss();
+          x_im[c] = first * $sin(2.0 * PI * first_freq * real'(n) + c) +
+              second * $sin(2.0 * PI * second_freq * real'(n) + 2.0 * c) + noise_sigma * gauss();
+        end
+        drive_sample(x_re, x_im);
+        n++;
+      end
+    end
+    noise_samples(GAP);
+    idle();
+    $display("MEASURE tone_pair_both_hop_triggers %0d qualified %0d in %0d changes, parts rule %0d of %0d",
+             n_trig - count_trig, n_qual - count_qual, PAIR_HOPS, parts_rule_count - count_parts,
+             parts_rule_count - count_parts + whole_rule_count - count_whole);
+    if (n_qual != count_qual) begin
+      $display("ERROR tone pair moving at once qualified %0d times", n_qual - count_qual);
+      errors++;
+    end
+  endtask
+
+  // Another station's burst of 400 or 600 codes rms, noise-like and seen by every chain with its
+  // own phase, ends 0 to 15 samples before an STF burst of 400 codes rms, with no other noise. i_arm rises at the
+  // STF's first sample s0. A trigger from s0 to s0+15 pairs the STF with the other burst in its
+  // window, and only some endings of the other burst give one. The last 32 samples of that
+  // burst are therefore drawn again until a float copy of the blocker and of the second
+  // threshold rule puts the first sample above threshold before s0+12.
+  task automatic cfo_after_station(int rounds);
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    real phase[NUM_CHAINS], other_phase[NUM_CHAINS];
+    real level[2] = '{400.0, 600.0};
+    real tail_re[32], tail_im[32];
+    real offset_re[NUM_CHAINS], offset_im[NUM_CHAINS];
+    real region_re[NUM_CHAINS][64], region_im[NUM_CHAINS][64];
+    real amplitude, cfo, s_re, s_im, rot_re, rot_im, error_hz, model_error_hz;
+    real blocked_re, blocked_im, c_sum_re, c_sum_im, p_now, p_old;
+    real early_max, late_max, model_max;
+    longint start, t;
+    int gap, len, found, early, first_event, first_model, offset_min, offset_max, tries, first_k;
+    found = 0;
+    early = 0;
+    early_max = 0.0;
+    late_max = 0.0;
+    model_max = 0.0;
+    offset_min = 1000;
+    offset_max = -1000;
+    noise_sigma = 0.0;
+    for (int round = 0; round < rounds; round++) begin
+      arm = 1'b0;
+      noise_samples(300);
+      first_event = observed.size();
+      first_model = modelled.size();
+      amplitude = 8.0 * level[round/16%2] / $sqrt(2.0);
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        other_phase[c] = 2.0 * PI * real'($urandom) / 4294967296.0;
+        phase[c] = 2.0 * PI * real'($urandom) / 4294967296.0;
+        offset_re[c] = 0.0;
+        offset_im[c] = 0.0;
+      end
+      gap = round % 16;
+      cfo = (real'($urandom_range(0, 400)) - 200.0) * 1.0e3;
+
+      // body of the other burst, with the float blocker alongside
+      len = $urandom_range(300, 600);
+      for (int n = 0; n < len - 32; n++) begin
+        s_re = amplitude * gauss();
+        s_im = amplitude * gauss();
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          x_re[c] = s_re * $cos(other_phase[c]) - s_im * $sin(other_phase[c]);
+          x_im[c] = s_re * $sin(other_phase[c]) + s_im * $cos(other_phase[c]);
+          blocked_re = x_re[c] / 16.0 - offset_re[c] / 8.0;
+          blocked_im = x_im[c] / 16.0 - offset_im[c] / 8.0;
+          offset_re[c] += blocked_re;
+          offset_im[c] += blocked_im;
+        end
+        drive_sample(x_re, x_im);
+      end
+
+      // ending of the other burst that triggers early
+      first_k = -1;
+      tries = 0;
+      while (first_k < 0 || first_k > 11) begin
+        for (int n = 0; n < 32; n++) begin
+          tail_re[n] = amplitude * gauss();
+          tail_im[n] = amplitude * gauss();
+        end
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          blocked_re = offset_re[c];
+          blocked_im = offset_im[c];
+          for (int n = 0; n < 32 + gap + 16; n++) begin
+            s_re = 0.0;
+            s_im = 0.0;
+            if (n < 32) begin
+              s_re = tail_re[n] * $cos(other_phase[c]) - tail_im[n] * $sin(other_phase[c]);
+              s_im = tail_re[n] * $sin(other_phase[c]) + tail_im[n] * $cos(other_phase[c]);
+            end else if (n >= 32 + gap) begin
+              rot_re = $cos(phase[c] + 2.0 * PI * cfo / 20.0e6 * (n - 32 - gap));
+              rot_im = $sin(phase[c] + 2.0 * PI * cfo / 20.0e6 * (n - 32 - gap));
+              s_re = 8.0 * 400.0 * (stf_re[n-32-gap] * rot_re - stf_im[n-32-gap] * rot_im);
+              s_im = 8.0 * 400.0 * (stf_re[n-32-gap] * rot_im + stf_im[n-32-gap] * rot_re);
+            end
+            region_re[c][n] = s_re / 16.0 - blocked_re / 8.0;
+            region_im[c][n] = s_im / 16.0 - blocked_im / 8.0;
+            blocked_re += region_re[c][n];
+            blocked_im += region_im[c][n];
+          end
+        end
+        for (int k = 0; k < 16 && first_k < 0; k++) begin
+          c_sum_re = 0.0;
+          c_sum_im = 0.0;
+          p_now = 0.0;
+          p_old = 0.0;
+          for (int c = 0; c < NUM_CHAINS; c++) begin
+            for (int m = 32 + gap + k - 15; m <= 32 + gap + k; m++) begin
+              c_sum_re += region_re[c][m] * region_re[c][m-16] + region_im[c][m] * region_im[c][m-16];
+              c_sum_im += region_im[c][m] * region_re[c][m-16] - region_re[c][m] * region_im[c][m-16];
+              p_now += region_re[c][m] ** 2 + region_im[c][m] ** 2;
+              p_old += region_re[c][m-16] ** 2 + region_im[c][m-16] ** 2;
+            end
+          end
+          if (4.0 * $sqrt(c_sum_re ** 2 + c_sum_im ** 2) > 1.1 * (p_now + p_old)) first_k = k;
+        end
+        tries++;
+        if (tries == 300) break;
+      end
+      for (int n = 0; n < 32; n++) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          x_re[c] = tail_re[n] * $cos(other_phase[c]) - tail_im[n] * $sin(other_phase[c]);
+          x_im[c] = tail_re[n] * $sin(other_phase[c]) + tail_im[n] * $cos(other_phase[c]);
+        end
+        drive_sample(x_re, x_im);
+      end
+      noise_samples(gap);
+
+      // STF burst, armed from its first sample
+      start = sidx;
+      arm = 1'b1;
+      for (int n = 0; n < STF_LEN + 200; n++) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          if (n < STF_LEN) begin
+            s_re = stf_re[n%16];
+            s_im = stf_im[n%16];
+          end else begin
+            s_re = gauss() * 0.7071;
+            s_im = gauss() * 0.7071;
+          end
+          rot_re = $cos(phase[c] + 2.0 * PI * cfo / 20.0e6 * n);
+          rot_im = $sin(phase[c] + 2.0 * PI * cfo / 20.0e6 * n);
+          x_re[c] = 8.0 * 400.0 * (s_re * rot_re - s_im * rot_im);
+          x_im[c] = 8.0 * 400.0 * (s_re * rot_im + s_im * rot_re);
+        end
+        if (n == 96) arm = 1'b0;
+        drive_sample(x_re, x_im);
+      end
+      arm = 1'b0;
+      noise_samples(100);
+      idle();
+
+      // coarse CFO of the qualified trigger, from the unit and from the model
+      for (int k = first_model; k < modelled.size(); k++) begin
+        t = modelled[k].n - DET_Q;
+        if (t < start || t > start + 79) continue;
+        model_error_hz = cfo_error(modelled[k].r16_re, modelled[k].r16_im, cfo);
+        if (model_error_hz > model_max) model_max = model_error_hz;
+        if (verbose)
+          $display("NOTE gap %0d level %0d tries %0d model trigger s0+%0d error %.0f Hz", gap,
+                   int'(level[round/16%2]), tries, t - start, model_error_hz);
+        break;
+      end
+      for (int k = first_event; k < observed.size(); k++) begin
+        if (observed[k].kind != EV_QUAL) continue;
+        t = observed[k].n - DET_Q;
+        if (t < start || t > start + 79) continue;
+        error_hz = cfo_error(observed[k].r16_re, observed[k].r16_im, cfo);
+        found++;
+        if (t - start < offset_min) offset_min = t - start;
+        if (t - start > offset_max) offset_max = t - start;
+        if (t - start < 16) begin
+          early++;
+          if (error_hz > early_max) early_max = error_hz;
+        end else if (error_hz > late_max) begin
+          late_max = error_hz;
+        end
+        if (error_hz > STATION_CFO_LIMIT) begin
+          $display("NOTE burst at %0d after a gap of %0d: trigger s0+%0d, coarse CFO error %.0f Hz",
+                   start, gap, t - start, error_hz);
+        end
+        break;
+      end
+    end
+    arm = 1'b1;
+    $display(
+        "MEASURE cfo_after_station found %0d/%0d trigger s0+%0d..s0+%0d early %0d error max early %.0f later %.0f model %.0f Hz",
+        found, rounds, offset_min, offset_max, early, early_max, late_max, model_max);
+    if (found != rounds || 2 * early < rounds || early_max > STATION_CFO_LIMIT ||
+        late_max > STATION_CFO_LIMIT) begin
+      $display("ERROR coarse CFO after another station: %0d of %0d found, %0d early, error up to %.0f Hz",
+               found, rounds, early, (early_max > late_max) ? early_max : late_max);
+      errors++;
+    end
+  endtask
+
   // A tone of 495 codes at -264.65 kHz steps to 107 codes at -1.245035 MHz, over noise of 4
   // codes rms. i_arm rises 0 to 24 sample times after the step, so that the trigger falls at
   // each place of the stretch against the step, and the new tone starts at four phase jumps.
@@ -1115,6 +1460,14 @@ module tb_det #(
   endtask
 
   // COARSE CFO
+  function automatic real cfo_error(longint r16_re, longint r16_im, real cfo_hz);
+    real error_hz;
+    error_hz = $atan2(real'(r16_im), real'(r16_re)) * 20.0e6 / (2.0 * PI * 16.0) - cfo_hz;
+    while (error_hz >= 625.0e3) error_hz -= 1.25e6;
+    while (error_hz < -625.0e3) error_hz += 1.25e6;
+    return (error_hz < 0.0) ? -error_hz : error_hz;
+  endfunction
+
   // The angle of R16 over 16 sample times gives the CFO, folded into +-625 kHz. A limit of
   // zero only measures.
   task automatic coarse_cfo_run(real snr_db, int bursts, real limit_hz);
@@ -1174,11 +1527,14 @@ module tb_det #(
     int fa_samples;
     int bursts_6db;
     int cfo_bursts;
+    int station_rounds;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
+    verbose = $test$plusargs("verbose");
     if (!$value$plusargs("fa_samples=%d", fa_samples)) fa_samples = 200000;
     if (!$value$plusargs("bursts_6db=%d", bursts_6db)) bursts_6db = 100;
     if (!$value$plusargs("cfo_bursts=%d", cfo_bursts)) cfo_bursts = 40;
+    if (!$value$plusargs("station_rounds=%d", station_rounds)) station_rounds = STATION_ROUNDS;
     void'($urandom(seed));
     make_stf();
     cfg = '0;
@@ -1320,9 +1676,12 @@ module tb_det #(
     stepping_cw();
     tone_with_dc();
     tone_pair();
+    tone_pair_even_hops();
+    tone_pair_both_hop();
     deep_tone_step();
     burst_after_burst(40, 36, 96, 6);
     burst_after_burst(20, 40, 120, 6);
+    cfo_after_station(station_rounds);
     gain_step_in_stf();
     offset_steps();
     tone_under_burst();
@@ -1363,6 +1722,8 @@ module tb_det #(
     end
 
     $display("MEASURE events trig %0d qual %0d rej %0d stf_end %0d", n_trig, n_qual, n_rej, n_end);
+    $display("MEASURE model decisions parts rule %0d whole-stretch rule %0d", parts_rule_count,
+             whole_rule_count);
     if (expected.size() != 0) begin
       $display("ERROR %0d model events never seen", expected.size());
       errors++;
