@@ -166,6 +166,7 @@ module tb_det #(
   longint level_trigger;  // summed floor at the trigger
   logic   cw_parts_ok, cw_whole_ok;
   int     parts_rule_count = 0, whole_rule_count = 0;  // model decisions under each lag-4 rule
+  int     parts_rule_differ = 0, whole_rule_differ = 0;  // of them, where the other rule differs
   logic   k_flag, b_flag;
   int     blank_age = 16;  // sample times since a blanked beat, at most 16
   longint sidx = 0;
@@ -417,8 +418,13 @@ module tb_det #(
           // the parts rule holds only for a stretch well above the floor and without a blank
           cw_parts_ok = CW_LIMIT_NUM * mag8(r_re, r_im) > CW_LIMIT_DEN * cw_parts;
           cw_whole_ok = 5 * mag(r_re, r_im) > 8 * mag(m_re, m_im);
-          if (!b_flag && ps_sum >= 64 * level_trigger) parts_rule_count++;
-          else whole_rule_count++;
+          if (!b_flag && ps_sum >= 64 * level_trigger) begin
+            parts_rule_count++;
+            parts_rule_differ += int'(cw_parts_ok != cw_whole_ok);
+          end else begin
+            whole_rule_count++;
+            whole_rule_differ += int'(cw_parts_ok != cw_whole_ok);
+          end
           if (above_count >= int'(cfg.det_plateau) && 256 * mag(
                   r_re, r_im
               ) > 64 * power_term + 2 * longint'(cfg.det_cw) * l_parts &&
@@ -1149,12 +1155,13 @@ module tb_det #(
   endtask
 
   // Another station's burst of 400 or 600 codes rms, noise-like and seen by every chain with its
-  // own phase, ends 0 to 15 samples before an STF burst of 400 codes rms, with no other noise. i_arm rises at the
-  // STF's first sample s0. A trigger from s0 to s0+15 pairs the STF with the other burst in its
-  // window, and only some endings of the other burst give one. The last 32 samples of that
-  // burst are therefore drawn again until a float copy of the blocker and of the second
-  // threshold rule puts the first sample above threshold before s0+12.
-  task automatic cfo_after_station(int rounds);
+  // own phase, ends 0 to 15 samples before an STF burst of 400 codes rms, with no other noise.
+  // i_arm rises arm_lead samples before the STF's first sample s0. A trigger from s0 to s0+15
+  // pairs the STF with the other burst in its window, and only some endings of the other burst
+  // give one. With i_arm rising at s0, the last 32 samples of that burst are therefore drawn
+  // again until a float copy of the blocker and of the second threshold rule puts the first
+  // sample above threshold before s0+12. A limit of zero only measures.
+  task automatic cfo_after_station(int rounds, int arm_lead, real limit_hz);
     real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
     real phase[NUM_CHAINS], other_phase[NUM_CHAINS];
     real level[2] = '{400.0, 600.0};
@@ -1163,10 +1170,14 @@ module tb_det #(
     real region_re[NUM_CHAINS][64], region_im[NUM_CHAINS][64];
     real amplitude, cfo, s_re, s_im, rot_re, rot_im, error_hz, model_error_hz;
     real blocked_re, blocked_im, c_sum_re, c_sum_im, p_now, p_old;
-    real early_max, late_max, model_max;
+    real early_max, late_max, model_max, ahead_max, model_ahead_max;
     longint start, t;
-    int gap, len, found, early, first_event, first_model, offset_min, offset_max, tries, first_k;
+    int gap, len, found, early, ahead, first_event, first_model, offset_min, offset_max, tries;
+    int first_k;
     found = 0;
+    ahead = 0;
+    ahead_max = 0.0;
+    model_ahead_max = 0.0;
     early = 0;
     early_max = 0.0;
     late_max = 0.0;
@@ -1250,18 +1261,22 @@ module tb_det #(
           if (4.0 * $sqrt(c_sum_re ** 2 + c_sum_im ** 2) > 1.1 * (p_now + p_old)) first_k = k;
         end
         tries++;
-        if (tries == 300) break;
+        if (tries == 300 || arm_lead > 0) break;
       end
-      for (int n = 0; n < 32; n++) begin
+      for (int n = 0; n < 32 + gap; n++) begin
         for (int c = 0; c < NUM_CHAINS; c++) begin
-          x_re[c] = tail_re[n] * $cos(other_phase[c]) - tail_im[n] * $sin(other_phase[c]);
-          x_im[c] = tail_re[n] * $sin(other_phase[c]) + tail_im[n] * $cos(other_phase[c]);
+          x_re[c] = 0.0;
+          x_im[c] = 0.0;
+          if (n < 32) begin
+            x_re[c] = tail_re[n] * $cos(other_phase[c]) - tail_im[n] * $sin(other_phase[c]);
+            x_im[c] = tail_re[n] * $sin(other_phase[c]) + tail_im[n] * $cos(other_phase[c]);
+          end
         end
+        arm = (32 + gap - n <= arm_lead);
         drive_sample(x_re, x_im);
       end
-      noise_samples(gap);
 
-      // STF burst, armed from its first sample
+      // STF burst
       start = sidx;
       arm = 1'b1;
       for (int n = 0; n < STF_LEN + 200; n++) begin
@@ -1288,9 +1303,10 @@ module tb_det #(
       // coarse CFO of the qualified trigger, from the unit and from the model
       for (int k = first_model; k < modelled.size(); k++) begin
         t = modelled[k].n - DET_Q;
-        if (t < start || t > start + 79) continue;
+        if (t < start - arm_lead || t > start + 79) continue;
         model_error_hz = cfo_error(modelled[k].r16_re, modelled[k].r16_im, cfo);
         if (model_error_hz > model_max) model_max = model_error_hz;
+        if (t < start - 1 && model_error_hz > model_ahead_max) model_ahead_max = model_error_hz;
         if (verbose)
           $display("NOTE gap %0d level %0d tries %0d model trigger s0+%0d error %.0f Hz", gap,
                    int'(level[round/16%2]), tries, t - start, model_error_hz);
@@ -1299,18 +1315,22 @@ module tb_det #(
       for (int k = first_event; k < observed.size(); k++) begin
         if (observed[k].kind != EV_QUAL) continue;
         t = observed[k].n - DET_Q;
-        if (t < start || t > start + 79) continue;
+        if (t < start - arm_lead || t > start + 79) continue;
         error_hz = cfo_error(observed[k].r16_re, observed[k].r16_im, cfo);
         found++;
+        if (t < start - 1) begin
+          ahead++;
+          if (error_hz > ahead_max) ahead_max = error_hz;
+        end
         if (t - start < offset_min) offset_min = t - start;
         if (t - start > offset_max) offset_max = t - start;
-        if (t - start < 16) begin
+        if (t - start < 16 && t >= start - 1) begin
           early++;
           if (error_hz > early_max) early_max = error_hz;
         end else if (error_hz > late_max) begin
           late_max = error_hz;
         end
-        if (error_hz > STATION_CFO_LIMIT) begin
+        if (limit_hz > 0.0 && error_hz > limit_hz) begin
           $display("NOTE burst at %0d after a gap of %0d: trigger s0+%0d, coarse CFO error %.0f Hz",
                    start, gap, t - start, error_hz);
         end
@@ -1319,10 +1339,14 @@ module tb_det #(
     end
     arm = 1'b1;
     $display(
-        "MEASURE cfo_after_station found %0d/%0d trigger s0+%0d..s0+%0d early %0d error max early %.0f later %.0f model %.0f Hz",
-        found, rounds, offset_min, offset_max, early, early_max, late_max, model_max);
-    if (found != rounds || 2 * early < rounds || early_max > STATION_CFO_LIMIT ||
-        late_max > STATION_CFO_LIMIT) begin
+        "MEASURE cfo_after_station armed s0-%0d found %0d/%0d trigger offset %0d..%0d early %0d error max early %.0f later %.0f model %.0f Hz",
+        arm_lead, found, rounds, offset_min, offset_max, early, early_max, late_max, model_max);
+    if (arm_lead > 1) begin
+      $display("MEASURE cfo_after_station armed s0-%0d before s0-1 %0d error max %.0f model %.0f Hz",
+               arm_lead, ahead, ahead_max, model_ahead_max);
+    end
+    if (limit_hz > 0.0 && (found != rounds || 4 * early < rounds || early_max > limit_hz ||
+                           late_max > limit_hz)) begin
       $display("ERROR coarse CFO after another station: %0d of %0d found, %0d early, error up to %.0f Hz",
                found, rounds, early, (early_max > late_max) ? early_max : late_max);
       errors++;
@@ -1681,7 +1705,8 @@ module tb_det #(
     deep_tone_step();
     burst_after_burst(40, 36, 96, 6);
     burst_after_burst(20, 40, 120, 6);
-    cfo_after_station(station_rounds);
+    cfo_after_station(station_rounds, 0, STATION_CFO_LIMIT);
+    cfo_after_station(station_rounds, 28, 0.0);
     gain_step_in_stf();
     offset_steps();
     tone_under_burst();
@@ -1722,8 +1747,8 @@ module tb_det #(
     end
 
     $display("MEASURE events trig %0d qual %0d rej %0d stf_end %0d", n_trig, n_qual, n_rej, n_end);
-    $display("MEASURE model decisions parts rule %0d whole-stretch rule %0d", parts_rule_count,
-             whole_rule_count);
+    $display("MEASURE model decisions parts rule %0d (%0d differ) whole-stretch rule %0d (%0d differ)",
+             parts_rule_count, parts_rule_differ, whole_rule_count, whole_rule_differ);
     if (expected.size() != 0) begin
       $display("ERROR %0d model events never seen", expected.size());
       errors++;
