@@ -137,6 +137,7 @@ module tb_det #(
     longint      r16_im;
     longint      n;
     int          above;   // A of a qualification
+    int          above_first;  // A1 of a qualification
   } event_t;
 
   event_t expected[$];
@@ -162,11 +163,11 @@ module tb_det #(
   int state;  // 0 search, 1 qual, 2 plateau
   int qcount, above_count, pcount;
   longint r_re, r_im, l_re, l_im, l_parts, ps_sum, p_trigger, power_term;
-  longint f_re, f_im, h_re, h_im, m_re, m_im, cw_parts, r23_re, r23_im;
-  longint level_trigger;  // summed floor at the trigger
-  logic   cw_parts_ok, cw_whole_ok;
-  int     parts_rule_count = 0, whole_rule_count = 0;  // model decisions under each lag-4 rule
-  int     parts_rule_differ = 0, whole_rule_differ = 0;  // of them, where the other rule differs
+  longint f_re, f_im, h_re, h_im, cw_parts, r23_re, r23_im, r3_re, r3_im, r16_sum_re, r16_sum_im;
+  int     above_first;  // A1, above threshold among t+1 to t+16
+  logic   part_clean;
+  int     r16_products[3] = '{0, 0, 0};  // qualifications with R16 over 48, 32 and 16 products
+  int     blanked_parts = 0;
   logic   k_flag, b_flag;
   int     blank_age = 16;  // sample times since a blanked beat, at most 16
   longint sidx = 0;
@@ -357,7 +358,6 @@ module tb_det #(
           qcount = 0;
           above_count = 0;
           p_trigger = p_total;
-          level_trigger = level;
           ev.kind = EV_TRIG;
           ev.value = (sidx - 32) & 64'hFFFF_FFFF;
           expected.push_back(ev);
@@ -374,11 +374,12 @@ module tb_det #(
           f_im = 0;
           h_re = 0;
           h_im = 0;
-          m_re = 0;
-          m_im = 0;
           cw_parts = 0;
+          part_clean = 1'b1;
           r23_re = 0;
           r23_im = 0;
+          r3_re = 0;
+          r3_im = 0;
           ps_sum = 0;
           k_flag = 1'b0;
           b_flag = (blank_age < 16);
@@ -390,17 +391,23 @@ module tb_det #(
           r23_re += cs_re;
           r23_im += cs_im;
         end
+        if (qcount > 32) begin
+          r3_re += cs_re;
+          r3_im += cs_im;
+        end
         l_re += ls_re;
         l_im += ls_im;
         f_re += fs_re;
         f_im += fs_im;
-        m_re += fs_re;
-        m_im += fs_im;
         h_re += hs_re;
         h_im += hs_im;
+        // a part whose lag-4 or lag-6 products may take a blanked sample is left out
+        if (blank_any || blank_age < 6) part_clean = 1'b0;
         if (qcount % 16 == 0) begin
           l_parts += leading18(mag(l_re, l_im));
-          cw_parts += mag8(f_re, f_im) + mag8(h_re, h_im);
+          if (part_clean) cw_parts += mag8(f_re, f_im) + mag8(h_re, h_im);
+          else blanked_parts++;
+          part_clean = 1'b1;
           l_re = 0;
           l_im = 0;
           f_re = 0;
@@ -412,30 +419,34 @@ module tb_det #(
         ps_sum += ps;
         k_flag |= clip_any;
         above_count += int'(above);
+        if (qcount == 16) above_first = above_count;
         if (qcount == DET_Q) begin
           power_term = 2 * ps_sum + ((p_trigger > p_total && !b_flag) ? p_trigger - p_total : 0);
 
-          // the parts rule holds only for a stretch well above the floor and without a blank
-          cw_parts_ok = CW_LIMIT_NUM * mag8(r_re, r_im) > CW_LIMIT_DEN * cw_parts;
-          cw_whole_ok = 5 * mag(r_re, r_im) > 8 * mag(m_re, m_im);
-          if (!b_flag && ps_sum >= 64 * level_trigger) begin
-            parts_rule_count++;
-            parts_rule_differ += int'(cw_parts_ok != cw_whole_ok);
+          // R16 keeps the parts whose older samples the plateau shows to be periodic
+          if (above_first == 16) begin
+            r16_sum_re = r_re;
+            r16_sum_im = r_im;
+          end else if (above_first >= 8) begin
+            r16_sum_re = r23_re;
+            r16_sum_im = r23_im;
           end else begin
-            whole_rule_count++;
-            whole_rule_differ += int'(cw_parts_ok != cw_whole_ok);
+            r16_sum_re = r3_re;
+            r16_sum_im = r3_im;
           end
           if (above_count >= int'(cfg.det_plateau) && 256 * mag(
                   r_re, r_im
               ) > 64 * power_term + 2 * longint'(cfg.det_cw) * l_parts &&
-              ((!b_flag && ps_sum >= 64 * level_trigger) ? cw_parts_ok : cw_whole_ok) &&
-              !k_flag) begin
-            width = (width_of(r23_re) > width_of(r23_im)) ? width_of(r23_re) : width_of(r23_im);
+              CW_LIMIT_NUM * mag8(r_re, r_im) > CW_LIMIT_DEN * cw_parts && !k_flag) begin
+            r16_products[(above_first == 16) ? 0 : (above_first >= 8) ? 1 : 2]++;
+            width = (width_of(r16_sum_re) > width_of(r16_sum_im)) ? width_of(r16_sum_re) :
+                width_of(r16_sum_im);
             ev.kind = EV_QUAL;
             ev.value = ps_sum;
             ev.above = above_count;
-            ev.r16_re = (width > 24) ? (r23_re >>> (width - 24)) : r23_re;
-            ev.r16_im = (width > 24) ? (r23_im >>> (width - 24)) : r23_im;
+            ev.above_first = above_first;
+            ev.r16_re = (width > 24) ? (r16_sum_re >>> (width - 24)) : r16_sum_re;
+            ev.r16_im = (width > 24) ? (r16_sum_im >>> (width - 24)) : r16_sum_im;
             modelled.push_back(ev);
             state = 2;
             pcount = 0;
@@ -1064,10 +1075,8 @@ module tb_det #(
     int even[6] = '{2, 4, 6, -2, -4, -6};
     int pick, last_pick;
     real steady, moving, moving_freq, phase;
-    int count_qual, count_trig, count_parts, count_whole;
+    int count_qual, count_trig;
     longint n;
-    count_parts = parts_rule_count;
-    count_whole = whole_rule_count;
     count_qual  = n_qual;
     count_trig  = n_trig;
     noise_sigma = 8.0 * 4.0 / $sqrt(2.0);
@@ -1094,9 +1103,8 @@ module tb_det #(
     end
     noise_samples(GAP);
     idle();
-    $display("MEASURE tone_pair_even_hops_triggers %0d qualified %0d in %0d changes, parts rule %0d of %0d",
-             n_trig - count_trig, n_qual - count_qual, EVEN_HOPS, parts_rule_count - count_parts,
-             parts_rule_count - count_parts + whole_rule_count - count_whole);
+    $display("MEASURE tone_pair_even_hops_triggers %0d qualified %0d in %0d changes",
+             n_trig - count_trig, n_qual - count_qual, EVEN_HOPS);
     if (n_qual != count_qual) begin
       $display("ERROR tone pair with a moving even tone qualified %0d times", n_qual - count_qual);
       errors++;
@@ -1112,10 +1120,8 @@ module tb_det #(
     int even[6] = '{2, 4, 6, -2, -4, -6};
     int odd_pick, even_pick, last_odd, last_even;
     real first, second, first_freq, second_freq;
-    int count_qual, count_trig, count_parts, count_whole;
+    int count_qual, count_trig;
     longint n;
-    count_parts = parts_rule_count;
-    count_whole = whole_rule_count;
     count_qual  = n_qual;
     count_trig  = n_trig;
     noise_sigma = 8.0 * 4.0 / $sqrt(2.0);
@@ -1145,9 +1151,8 @@ module tb_det #(
     end
     noise_samples(GAP);
     idle();
-    $display("MEASURE tone_pair_both_hop_triggers %0d qualified %0d in %0d changes, parts rule %0d of %0d",
-             n_trig - count_trig, n_qual - count_qual, PAIR_HOPS, parts_rule_count - count_parts,
-             parts_rule_count - count_parts + whole_rule_count - count_whole);
+    $display("MEASURE tone_pair_both_hop_triggers %0d qualified %0d in %0d changes",
+             n_trig - count_trig, n_qual - count_qual, PAIR_HOPS);
     if (n_qual != count_qual) begin
       $display("ERROR tone pair moving at once qualified %0d times", n_qual - count_qual);
       errors++;
@@ -1308,8 +1313,9 @@ module tb_det #(
         if (model_error_hz > model_max) model_max = model_error_hz;
         if (t < start - 1 && model_error_hz > model_ahead_max) model_ahead_max = model_error_hz;
         if (verbose)
-          $display("NOTE gap %0d level %0d tries %0d model trigger s0+%0d error %.0f Hz", gap,
-                   int'(level[round/16%2]), tries, t - start, model_error_hz);
+          $display("NOTE gap %0d level %0d tries %0d model trigger s0 + %0d A1 %0d error %.0f Hz", gap,
+                   int'(level[round/16%2]), tries, t - start, modelled[k].above_first,
+                   model_error_hz);
         break;
       end
       for (int k = first_event; k < observed.size(); k++) begin
@@ -1747,8 +1753,8 @@ module tb_det #(
     end
 
     $display("MEASURE events trig %0d qual %0d rej %0d stf_end %0d", n_trig, n_qual, n_rej, n_end);
-    $display("MEASURE model decisions parts rule %0d (%0d differ) whole-stretch rule %0d (%0d differ)",
-             parts_rule_count, parts_rule_differ, whole_rule_count, whole_rule_differ);
+    $display("MEASURE model R16 over 48, 32, 16 products %0d %0d %0d, parts left out for a blank %0d",
+             r16_products[0], r16_products[1], r16_products[2], blanked_parts);
     if (expected.size() != 0) begin
       $display("ERROR %0d model events never seen", expected.size());
       errors++;
