@@ -164,8 +164,10 @@ module tb_det #(
   int qcount, above_count, pcount;
   longint r_re, r_im, l_re, l_im, l_parts, ps_sum, p_trigger, power_term;
   longint f_re, f_im, h_re, h_im, cw_parts, r23_re, r23_im, r3_re, r3_im, r16_sum_re, r16_sum_im;
+  longint m_re, m_im, part_re, part_im, clean_re, clean_im;
   int     above_first;  // A1, above threshold among t+1 to t+16
-  logic   part_clean;
+  int     clean_parts, r16_source;
+  logic   part_clean, cw_ok;
   int     r16_products[3] = '{0, 0, 0};  // qualifications with R16 over 48, 32 and 16 products
   int     blanked_parts = 0;
   logic   k_flag, b_flag;
@@ -376,6 +378,13 @@ module tb_det #(
           h_im = 0;
           cw_parts = 0;
           part_clean = 1'b1;
+          clean_parts = 0;
+          m_re = 0;
+          m_im = 0;
+          part_re = 0;
+          part_im = 0;
+          clean_re = 0;
+          clean_im = 0;
           r23_re = 0;
           r23_im = 0;
           r3_re = 0;
@@ -387,6 +396,8 @@ module tb_det #(
         qcount++;
         r_re += cs_re;
         r_im += cs_im;
+        part_re += cs_re;
+        part_im += cs_im;
         if (qcount > 16) begin
           r23_re += cs_re;
           r23_im += cs_im;
@@ -399,15 +410,25 @@ module tb_det #(
         l_im += ls_im;
         f_re += fs_re;
         f_im += fs_im;
+        m_re += fs_re;
+        m_im += fs_im;
         h_re += hs_re;
         h_im += hs_im;
         // a part whose lag-4 or lag-6 products may take a blanked sample is left out
         if (blank_any || blank_age < 6) part_clean = 1'b0;
         if (qcount % 16 == 0) begin
           l_parts += leading18(mag(l_re, l_im));
-          if (part_clean) cw_parts += mag8(f_re, f_im) + mag8(h_re, h_im);
-          else blanked_parts++;
+          if (part_clean) begin
+            cw_parts += mag8(f_re, f_im) + mag8(h_re, h_im);
+            clean_re += part_re;
+            clean_im += part_im;
+            clean_parts++;
+          end else begin
+            blanked_parts++;
+          end
           part_clean = 1'b1;
+          part_re = 0;
+          part_im = 0;
           l_re = 0;
           l_im = 0;
           f_re = 0;
@@ -423,22 +444,33 @@ module tb_det #(
         if (qcount == DET_Q) begin
           power_term = 2 * ps_sum + ((p_trigger > p_total && !b_flag) ? p_trigger - p_total : 0);
 
+          // with no clean part the whole-stretch lag-4 rule stands in
+          if (clean_parts > 0) begin
+            cw_ok = CW_LIMIT_NUM * mag8(clean_re, clean_im) > CW_LIMIT_DEN * cw_parts;
+          end else begin
+            cw_ok = 5 * mag(r_re, r_im) > 8 * mag(m_re, m_im);
+          end
+
           // R16 keeps the parts whose older samples the plateau shows to be periodic
-          if (above_first == 16) begin
+          if (above_first == 16 && 16 * mag(r_re, r_im) >=
+                  15 * (mag(r_re - r23_re, r_im - r23_im) + mag(r23_re, r23_im))) begin
             r16_sum_re = r_re;
             r16_sum_im = r_im;
+            r16_source = 0;
           end else if (above_first >= 8) begin
             r16_sum_re = r23_re;
             r16_sum_im = r23_im;
+            r16_source = 1;
           end else begin
             r16_sum_re = r3_re;
             r16_sum_im = r3_im;
+            r16_source = 2;
           end
           if (above_count >= int'(cfg.det_plateau) && 256 * mag(
                   r_re, r_im
               ) > 64 * power_term + 2 * longint'(cfg.det_cw) * l_parts &&
-              CW_LIMIT_NUM * mag8(r_re, r_im) > CW_LIMIT_DEN * cw_parts && !k_flag) begin
-            r16_products[(above_first == 16) ? 0 : (above_first >= 8) ? 1 : 2]++;
+              cw_ok && !k_flag) begin
+            r16_products[r16_source]++;
             width = (width_of(r16_sum_re) > width_of(r16_sum_im)) ? width_of(r16_sum_re) :
                 width_of(r16_sum_im);
             ev.kind = EV_QUAL;
