@@ -1391,6 +1391,49 @@ module tb_det #(
     end
   endtask
 
+  // A steady pair at +3.75 and -2.5 MHz, 300 codes each over noise of 4 codes rms, whose gain
+  // falls by 6 dB with 16 blanked beats. i_arm rises 0 to 45 sample times before the step, so
+  // the blank falls in every part of the stretch and leaves some parts unclean.
+  task automatic tone_pair_gain_step();
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    real gain;
+    int count_qual, count_trig, trials;
+    count_qual = n_qual;
+    count_trig = n_trig;
+    trials = 0;
+    noise_sigma = 8.0 * 4.0 / $sqrt(2.0);
+    for (int lead = 0; lead <= 45; lead += 3) begin
+      arm = 1'b0;
+      noise_samples(300);
+      for (int n = -200; n < 300; n++) begin
+        gain = (n < 0) ? 1.0 : 0.5;
+        blanking = (n >= 0) && (n < 16);
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          x_re[c] = gain * (8.0 * 300.0 * ($cos(2.0 * PI * 3.0 / 16.0 * n + c) +
+                                           $cos(2.0 * PI * -2.0 / 16.0 * n + 2.0 * c + lead)) +
+                            noise_sigma * gauss());
+          x_im[c] = gain * (8.0 * 300.0 * ($sin(2.0 * PI * 3.0 / 16.0 * n + c) +
+                                           $sin(2.0 * PI * -2.0 / 16.0 * n + 2.0 * c + lead)) +
+                            noise_sigma * gauss());
+        end
+        if (n == -lead) arm = 1'b1;
+        if (n == 60) arm = 1'b0;
+        drive_sample(x_re, x_im);
+      end
+      blanking = 1'b0;
+      trials++;
+    end
+    arm = 1'b1;
+    noise_samples(GAP);
+    idle();
+    $display("MEASURE tone_pair_gain_step_triggers %0d qualified %0d of %0d", n_trig - count_trig,
+             n_qual - count_qual, trials);
+    if (n_qual != count_qual) begin
+      $display("ERROR tone pair with a gain step qualified %0d times", n_qual - count_qual);
+      errors++;
+    end
+  endtask
+
   // A tone of 495 codes at -264.65 kHz steps to 107 codes at -1.245035 MHz, over noise of 4
   // codes rms. i_arm rises 0 to 24 sample times after the step, so that the trigger falls at
   // each place of the stretch against the step, and the new tone starts at four phase jumps.
@@ -1740,6 +1783,7 @@ module tb_det #(
     tone_pair();
     tone_pair_even_hops();
     tone_pair_both_hop();
+    tone_pair_gain_step();
     deep_tone_step();
     burst_after_burst(40, 36, 96, 6);
     burst_after_burst(20, 40, 120, 6);
