@@ -266,15 +266,20 @@ The trigger qualifies when all four hold:
 - periodic and not CW:
   ``256·mag(R) > 64·W + 2·det_cw·(lead(mag(L1)) + lead(mag(L2)) + lead(mag(L3)))``,
   with det_cw (u1.7) the weight of the lag-8 term
-- not CW at lags 4 and 6: ``7·mag8(R) > 8·Q``, exact, with Q the sum of
-  ``mag8(Mi) + mag8(Ni)`` over the clean parts i, every magnitude unsigned 33 bits
+- not CW at lags 4 and 6, by the parts rule when at least one part is clean and
+  by the whole rule otherwise
 - no clipping: K is clear
 
-When no part is clean, Q is zero and the lag-4 and lag-6 rule holds, because the
-periodic rule already needs R to be non-zero. This rule alone takes a closer
-magnitude, ``mag8(v) = max(a, a - (a >> 3) + (b >> 1))`` with
-``a = max(|re|, |im|)`` and ``b = min(|re|, |im|)``, unsigned, whose error lies
-between -3.0 % and +0.8 %. The other rules keep mag().
+With RC the sum of Ri and Q the sum of ``mag8(Mi) + mag8(Ni)``, both over the
+clean parts i, and every magnitude unsigned 33 bits:
+
+- parts rule: ``7·mag8(RC) > 8·Q``, exact
+- whole rule: ``5·mag(R) > 8·mag(M1 + M2 + M3)``, exact
+
+The parts rule alone takes a closer magnitude,
+``mag8(v) = max(a, a - (a >> 3) + (b >> 1))`` with ``a = max(|re|, |im|)`` and
+``b = min(|re|, |im|)``, unsigned, whose error lies between -3.0 % and +0.8 %. The
+other rules keep mag().
 
 The detector finds E1 to E3 from the count behind B (see Products and sharing), the
 number of sample times since the last one with a blanked beat of an enabled chain,
@@ -354,14 +359,18 @@ A part that a blank reaches is left out. A blank zeroes the products of R that
 touch it, while the part keeps pieces of STF periods whose lag-4 and lag-6 sums do
 not cancel. With every part counted, a 6 dB gain step 26 samples into an STF at 15
 dB failed the rule on 17 of 60 first triggers in a floating-point evaluation made
-outside the project.
+outside the project. The clean parts are compared with the lag-16 sum of the same
+parts, because R keeps the products before a gain step at the old gain. Against
+the whole R, a steady tone pair with a 6 dB step down inside the stretch kept
+only 0.41 of its ratio in the one clean part after the step, and passed.
 
 The rule therefore rejects one or two tones, steady or with one or both of them
 changing once inside the stretch, as long as a clean part is left. What it leaves:
 
-- A blank of 16 sample times or more can reach all three parts, and such a stretch
-  passes the rule. Each part's products reach 6 sample times back, so a blank
-  reaches a part from up to 6 sample times before it.
+- A blank of 16 sample times or more can reach all three parts, because each
+  part's products reach 6 sample times back. Such a stretch is judged by the whole
+  rule, which rejects a steady pair but not one whose even tone moves between the
+  classes 0 and 2 of m modulo 4 inside the stretch.
 - It does not reject every set of three or more tones. Three tones of equal power
   at +5, -2.5 and -3.75 MHz have lag-4 and lag-8 sums of 1/3 and a lag-6 sum of
   0.14 of |R| and pass every rule. Four tones of equal power, one in each class of
@@ -372,14 +381,14 @@ changing once inside the stretch, as long as a clean part is left. What it leave
 The STF's twelve tones (±1 to ±6 times 1.25 MHz, equal power) give a lag-8 sum of
 zero, a lag-4 sum of 1/6 and a lag-6 sum of 0.05 of |R|. Noise and a multipath
 channel raise these, and the noise adds to each of the six magnitudes, so the
-limit is set at 7/8. The same evaluation, on one chain with the blocker, found a
+parts rule sets its limit at 7/8 and the whole rule at 5/8. The same evaluation, on one chain with the blocker, found a
 ratio of the six magnitudes to mag8(R) of at least 0.93 for tone pairs within
 1.5 dB at 100 to 400 codes over noise of 4 codes rms, steady or with one or both
-tones changing anywhere in the stretch. For the STF with a CFO within ±200 kHz,
-the rule rejected these first triggers that every other rule passed (3,000 bursts
-per line, four-tap channels of exponential profile). A lag-4 rule over the whole
-stretch (``5·mag(R) > 8·mag(M1 + M2 + M3)``) rejected 2 of the same 2,483 first
-triggers at 6 dB, so the rule costs the STF about 0.5 % of first triggers there.
+tones changing anywhere in the stretch. For the STF with a CFO within ±200 kHz
+and no blank, the parts rule rejected these first triggers that every other rule
+passed (3,000 bursts per line, four-tap channels of exponential profile). The
+whole rule rejected 2 of the same 2,483 first triggers at 6 dB, so the parts rule
+costs the STF about 0.5 % of first triggers there.
 
 ===========================================================  =======================
 input                                                        rejected
@@ -401,8 +410,9 @@ tone. Only the lag-16 part of the rule then limits how early the trigger can be.
 It needs more than about 32 STF samples in the stretch, so the trigger can come up to about 16 sample
 times before the STF and its estimated start up to about 48 sample times before it.
 The rules look only at the stretch after the trigger and do not reject this
-case. The tone also keeps part 1 above threshold, so R16 can take all 48 products
-(see below), and for a trigger at s0-16 31 of them pair the STF with the tone.
+case. The tone also keeps part 1 above threshold, so A1 can be 16, and R16 then
+takes all 48 products when R1 points within about 45 degrees of R2 + R3 (see
+below). For a trigger at s0-16, 31 of them pair the STF with the tone.
 
 ``o_qual_energy`` is S of the stretch, in the clock of o_qual. fgr_ctl does not use
 it, because the signal-loss check compares with the floors alone.
@@ -411,9 +421,10 @@ R16 takes the parts whose older samples the plateau shows to belong to the
 burst. The products of R1 pair the stretch with t-15 to t, those of R2 with part
 1 and those of R3 with part 2. With the source
 
-- ``R1 + R2 + R3`` when A1 = 16,
-- ``R2 + R3`` when 8 <= A1 < 16,
-- ``R3`` when A1 < 8,
+- ``R1 + R2 + R3`` when A1 = 16 and
+  ``16·mag(R1 + R2 + R3) >= 15·(mag(R1) + mag(R2 + R3))``,
+- otherwise ``R2 + R3`` when A1 >= 8,
+- otherwise ``R3``,
 
 R16 is the source scaled to 24 bits by the smallest right shift that makes both
 components fit. With w the number of bits that the wider of the two needs as a
@@ -428,6 +439,16 @@ station's burst), and products that reach back before the STF would give R16
 part of that signal's angle. Such a trigger keeps R3 alone, whose older samples
 lie at t+17 or later. A trigger well inside the STF keeps all 48 products, so its
 coarse CFO has the noise of the full stretch. The qualification rules keep R.
+
+A1 counts sample times above threshold whatever made them so. Another station's
+burst that ends just before the STF can keep part 1 above threshold on the
+products that pair it with the STF, and the test on R1 then keeps R1 out. For the
+STF, R1 and R2 + R3 share their angle, and mag() errs by the same factor on both
+sides, so the test passes up to about 45 degrees between them. In a
+floating-point evaluation made outside the project (one chain, four-tap channel,
+6 dB), 655 of 702 first qualifications kept all 48 products. The coarse CFO error
+of those with 32 products was about 1.3 times, and of those with 16 products about
+2 times, what 48 products gave on the same bursts.
 
 Event timing
 ------------
@@ -468,18 +489,24 @@ The sharing below changes no value of the sections above.
   one register, and the third part's product joins them at the compare.
 - One magnitude circuit serves L (the running part sum) in the t2 clock and R in
   the t3 clock.
-- Three mag8 circuits serve the running parts of M and N and R. Each forms the
+- Three mag8 circuits serve the running parts of M and N and RC. Each forms the
   absolute values and their order in the t2 clock and the rest in the t3 clock.
   At the last sample of each clean part the decision clock adds mag8 of the M and
-  N parts into one register. At the last stretch sample it compares ``7·mag8(R)``
-  (a shift and a subtract) with 8 times the sum of that register and the third
-  part's two magnitudes if that part is clean.
+  N parts into one register. At the last stretch sample it compares
+  ``7·mag8(RC)`` (a shift and a subtract) with 8 times the sum of that register
+  and the third part's two magnitudes if that part is clean.
 - One flag holds the cleanness of the running part. Its first sample sets it from
   its own test, every later sample can only clear it, and both happen in the t1
-  clock with the count behind B.
+  clock with the count behind B. The t1 clock also keeps the lag-16 sum of the
+  running part and of the finished clean parts, and RC as their sum while the
+  running part is clean.
+- The whole rule keeps M1 + M2 + M3 in an accumulator of its own. Its mag() is
+  formed in the t3 clock, and the decision clock selects between the two rules.
 - R2 + R3 and R3 have accumulators of their own beside R, which start at t+17 and
-  t+33. A1 is taken from the plateau count at t+16. The t3 clock of the last
-  stretch sample selects the source of R16 and finds the width of its shift.
+  t+33, and R1 is taken from R at t+16. A1 is taken from the plateau count at
+  t+16. The t2 clock forms mag() of R, R1 and R2 + R3, and the t3 clock of the last
+  stretch sample makes the test on R1, finds the widths of all three sources and
+  selects one.
 - One adder pair updates the offset accumulator of the beat's chain in the clock
   after the input register, with the shift of the delay line. The input register's
   clock forms u_c, subtracts ``D_c >> 3`` of the beat's chain with its clamp and then
@@ -506,21 +533,22 @@ NUM_CHAINS=1`` or ``4`` of the two packages and ``fgr_det.sv``, ``proc``, ``opt`
 figure                                      one chain       four chains
 ==========================================  ==============  ==============
 flop bits, lag-4 rule over one sum          3,155           5,472
-flop bits, this document                    3,857           6,174
+flop bits, this document                    4,312           6,629
 adders and subtractors, lag-4 over one sum  72              106
-adders and subtractors, this document       90              127
+adders and subtractors, this document       105             142
 compares, lag-4 over one sum                26              47
-compares, this document                     35              56
+compares, this document                     43              64
 products, lag-4 over one sum                8               14
 products, this document                     8               17
 ==========================================  ==============  ==============
 
-The lag-4 and lag-6 rule and the choice of R16 add 702 flop bits in both builds:
-the lag-6 product and operand registers (109), the sums of hs in the beat and
-sample stages (104), N (64), R2 + R3 and R3 (128), the mag8 stages of M, N and R
-(291), the sum of the clean parts (36), the part's flag (1) and the source of R16
-(2), less the 33 bits of mag() of the whole lag-4 sum. Of the other flop bits B
-takes six, the blocker 30 per chain and W 62.
+The lag-4 and lag-6 rule and the choice of R16 add 1,157 flop bits in both
+builds: the lag-6 product and operand registers (109), the sums of hs in the beat
+and sample stages (104), N (64), the whole lag-4 sum beside the parts (64), R1,
+R2 + R3 and R3 (192), the lag-16 sums of the running part, of the finished clean
+parts and RC (192), the mag8 stages of M, N and RC (291), the sum of the clean
+parts (36), the three mag() of the test on R1 (99), and two flags and two sources
+of R16 (6). Of the other flop bits B takes six, the blocker 30 per chain and W 62.
 
 The rebuild was measured with the quick Yosys count of the implementation
 document (section Products) and with a synthesis of fgr_det alone. That synthesis
@@ -610,41 +638,49 @@ a model written from this document. Bursts are 8 STF periods at 2000 LSB rms,
 phase per chain. A burst counts as detected when a trigger between s0-16 and s0+79
 qualifies.
 
-Figures from ``make test TEST=det`` (seed 1) for both builds. They were run with
-the lag-4 rule over one sum and R16 over all 48 products, before the rules of this
-document.
+Figures from ``make test TEST=det`` (seed 1) for both builds, with the rules of
+this document. The small build fails the bench on the burst after a station armed
+at s0, where the bench limits the coarse CFO error to 5 kHz. The split of R16
+comes from the bench's model.
 
-================================================  ==============  ==============
-check                                             large           small
-================================================  ==============  ==============
-detected at 30 dB                                 10 of 10        10 of 10
-detected at 10 dB                                 20 of 20        20 of 20
-detected at 6 dB                                  100 of 100      100 of 100
-trigger offset t - s0 at 6 dB                     21 to 25        11 to 27
-o_stf_end - (s0+128) at 6 dB                      -5 to 2         -6 to 9
-A of the detected bursts at 6 dB, least / mean    48 / 48.0       35 / 47.8
-CW, 20,000 samples: qualified                     0               0
-CW: rejection to next trigger                     1 sample        1 sample
-CW, i_arm rising at each clock phase: triggers    8 of 8          8 of 8
-clipped bursts (18000 LSB rms): qualified         0 of 5          0 of 5
-reset during a qualification, next burst          qualified       qualified
-tones -3 to 6 dB over noise: qualified            0               0
-hopping CW, 100,000 samples: qualified            0               0
-stepping CW, 6 trials: qualified                  0               0
-tone with a constant, 20,000 samples: qualified   0               0
-tone pair, 30,000 samples: qualified              0               0
-deep tone step, 52 trials: qualified              0               0
-burst 40 samples after another: found             6 of 6          6 of 6
-burst 20 samples after another: found             6 of 6          6 of 6
-triggers 16 or more samples after a burst's end   0               0
-gain step in the stretch: first trigger qualified 5 of 5          5 of 5
-full-scale offset steps: qualified                0               0
-burst with a tone 20 dB below: qualified          5 of 5          5 of 5
-burst under a tone 10 dB above: qualified         0 of 5          0 of 5
-detected at 6 dB with det_cw = 0xFF               20 of 20        20 of 20
-false detections in 240,000 samples               0               0
-coarse CFO error, noise-free, at most             0.63 kHz        0.72 kHz
-================================================  ==============  ==============
+====================================================  ==============  ==============
+check                                                 large           small
+====================================================  ==============  ==============
+detected at 30 dB                                     10 of 10        10 of 10
+detected at 10 dB                                     20 of 20        20 of 20
+detected at 6 dB                                      100 of 100      100 of 100
+trigger offset t - s0 at 6 dB                         21 to 25        11 to 27
+o_stf_end - (s0+128) at 6 dB                          -5 to 2         -6 to 9
+A of the detected bursts at 6 dB, least / mean        48 / 48.0       35 / 47.8
+CW, 20,000 samples: qualified                         0               0
+CW: rejection to next trigger                         1 sample        1 sample
+CW, i_arm rising at each clock phase: triggers        8 of 8          8 of 8
+clipped bursts (18000 LSB rms): qualified             0 of 5          0 of 5
+reset during a qualification, next burst              qualified       qualified
+tones -3 to 6 dB over noise: qualified                0               0
+hopping CW, 100,000 samples: qualified                0               0
+stepping CW, 6 trials: qualified                      0               0
+tone with a constant, 20,000 samples: qualified       0               0
+tone pair, 30,000 samples: qualified                  0               0
+tone pair, moving even tone, 48 changes               0               0
+tone pair, both tones moving, 16 changes              0               0
+deep tone step, 52 trials: qualified                  0               0
+burst 40 samples after another: found                 6 of 6          6 of 6
+burst 20 samples after another: found                 6 of 6          6 of 6
+triggers 16 or more samples after a burst's end       0               0
+burst after a station, armed at s0: found             32 of 32        32 of 32
+same: triggers before s0+16, largest CFO error        11, 0.07 kHz    20, 9.9 kHz
+burst after a station, armed at s0-28: found          32 of 32        32 of 32
+same: largest coarse CFO error                        0.54 kHz        0.57 kHz
+gain step in the stretch: first trigger qualified     5 of 5          5 of 5
+full-scale offset steps: qualified                    0               0
+burst with a tone 20 dB below: qualified              5 of 5          5 of 5
+burst under a tone 10 dB above: qualified             0 of 5          0 of 5
+detected at 6 dB with det_cw = 0xFF                   20 of 20        18 of 20
+false detections in 240,000 samples                   0               0
+coarse CFO error, noise-free, at most                 0.63 kHz        0.72 kHz
+R16 over 48, 32 and 16 products, qualifications       443, 3, 12      409, 23, 24
+====================================================  ==============  ==============
 
 The testbench ties i_hold low. Only the gain step case drives blanked beats, and
 the model keeps H_c and K_c by the rules of the idle floor, so o_floor is checked
@@ -675,6 +711,13 @@ at an even multiple of 1.25 MHz (the first at +3.75 and -2.5 MHz, the others
 drawn), the first at 150 to 400 codes and the second within 1.5 dB of it, over
 noise of 4 codes rms.
 
+The moving even tone is a steady tone at -8.75 MHz and a second tone within 0.75
+dB of it that moves to another even multiple of 1.25 MHz every 1,000 samples,
+over noise of 4 codes rms. Every frequency keeps the phase it would have had from
+the first sample. In the case with both tones moving, both move to a new odd and
+a new even multiple at once, the first at 150 to 400 codes and the second within
+1.5 dB of it.
+
 The deep tone step is a tone of 495 codes at -264.65 kHz that steps to 107 codes
 at -1.245035 MHz over noise of 4 codes rms. i_arm rises 0 to 24 sample times after
 the step in steps of two, so that the trigger falls at each place against the
@@ -689,6 +732,14 @@ it for 120 samples. The second burst counts as found when a trigger whose
 estimated start lies in that window qualifies by s0+79+48, because fgr_ctl takes no
 other trigger. Any trigger from 16 samples after the first burst's end until s0+8
 counts as a tail trigger.
+
+The burst after a station is another station's noise-like burst of 400 or 600
+codes rms, seen by every chain with its own phase, that ends 0 to 15 samples
+before an STF burst of 400 codes rms, with no other noise. i_arm rises at s0, or
+28 samples before it as fgr_ctl arms for a window that opens 60 samples early.
+Armed at s0, the last 32 samples of the other burst are drawn again until a
+floating-point copy of the blocker and of the second threshold rule triggers
+before s0+12, so that the trigger pairs the STF with that burst.
 
 The gain step is an STF of 10 periods at 40 dB whose gain falls by 6 dB at 26,
 28, 30, 32 or 34 samples into it, with 16 blanked beats at the step and the noise
@@ -706,11 +757,11 @@ and the rms error at 6 dB in kHz (make test TEST=det, seed 1).
 =========  =================  =================  =================  =================
 CFO        noise-free, large  noise-free, small  6 dB rms, large    6 dB rms, small
 =========  =================  =================  =================  =================
-0          0.12               0.11               5.1                10.2
-+200 kHz   0.24               0.24               5.1                11.8
--200 kHz   0.15               0.18               3.9                9.9
-+625 kHz   0.37               0.39               5.4                7.1
--625 kHz   0.63               0.72               4.9                8.4
+0          0.12               0.11               5.1                10.7
++200 kHz   0.24               0.24               5.1                12.6
+-200 kHz   0.15               0.18               4.0                10.5
++625 kHz   0.37               0.39               5.4                7.4
+-625 kHz   0.63               0.72               5.1                10.7
 =========  =================  =================  =================  =================
 
 The 40 bursts per CFO give the rms errors at 6 dB to about ±11 %. Without a
