@@ -1203,7 +1203,7 @@ module tb_det #(
     real phase[NUM_CHAINS], other_phase[NUM_CHAINS];
     real level[2] = '{400.0, 600.0};
     real tail_re[32], tail_im[32];
-    real offset_re[NUM_CHAINS], offset_im[NUM_CHAINS];
+    real blocker_re[NUM_CHAINS], blocker_im[NUM_CHAINS];
     real region_re[NUM_CHAINS][64], region_im[NUM_CHAINS][64];
     real amplitude, cfo, s_re, s_im, rot_re, rot_im, error_hz, model_error_hz;
     real blocked_re, blocked_im, c_sum_re, c_sum_im, p_now, p_old;
@@ -1231,8 +1231,8 @@ module tb_det #(
       for (int c = 0; c < NUM_CHAINS; c++) begin
         other_phase[c] = 2.0 * PI * real'($urandom) / 4294967296.0;
         phase[c] = 2.0 * PI * real'($urandom) / 4294967296.0;
-        offset_re[c] = 0.0;
-        offset_im[c] = 0.0;
+        blocker_re[c] = 0.0;
+        blocker_im[c] = 0.0;
       end
       gap = round % 16;
       cfo = (real'($urandom_range(0, 400)) - 200.0) * 1.0e3;
@@ -1245,10 +1245,10 @@ module tb_det #(
         for (int c = 0; c < NUM_CHAINS; c++) begin
           x_re[c] = s_re * $cos(other_phase[c]) - s_im * $sin(other_phase[c]);
           x_im[c] = s_re * $sin(other_phase[c]) + s_im * $cos(other_phase[c]);
-          blocked_re = x_re[c] / 16.0 - offset_re[c] / 8.0;
-          blocked_im = x_im[c] / 16.0 - offset_im[c] / 8.0;
-          offset_re[c] += blocked_re;
-          offset_im[c] += blocked_im;
+          blocked_re = x_re[c] / 16.0 - blocker_re[c] / 8.0;
+          blocked_im = x_im[c] / 16.0 - blocker_im[c] / 8.0;
+          blocker_re[c] += blocked_re;
+          blocker_im[c] += blocked_im;
         end
         drive_sample(x_re, x_im);
       end
@@ -1262,8 +1262,8 @@ module tb_det #(
           tail_im[n] = amplitude * gauss();
         end
         for (int c = 0; c < NUM_CHAINS; c++) begin
-          blocked_re = offset_re[c];
-          blocked_im = offset_im[c];
+          blocked_re = blocker_re[c];
+          blocked_im = blocker_im[c];
           for (int n = 0; n < 32 + gap + 16; n++) begin
             s_re = 0.0;
             s_im = 0.0;
@@ -1289,8 +1289,10 @@ module tb_det #(
           p_old = 0.0;
           for (int c = 0; c < NUM_CHAINS; c++) begin
             for (int m = 32 + gap + k - 15; m <= 32 + gap + k; m++) begin
-              c_sum_re += region_re[c][m] * region_re[c][m-16] + region_im[c][m] * region_im[c][m-16];
-              c_sum_im += region_im[c][m] * region_re[c][m-16] - region_re[c][m] * region_im[c][m-16];
+              c_sum_re += region_re[c][m] * region_re[c][m-16] +
+                  region_im[c][m] * region_im[c][m-16];
+              c_sum_im += region_im[c][m] * region_re[c][m-16] -
+                  region_re[c][m] * region_im[c][m-16];
               p_now += region_re[c][m] ** 2 + region_im[c][m] ** 2;
               p_old += region_re[c][m-16] ** 2 + region_im[c][m-16] ** 2;
             end
