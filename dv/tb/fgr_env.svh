@@ -310,6 +310,8 @@ class fgr_env;
       "cw_step_down":   test_cw_step_down();
       "cw_pair":        test_cw_pair();
       "cw_step_deep":   test_cw_step_deep();
+      "cw_pair_change": test_cw_pair_change();
+      "cw_pair_both":   test_cw_pair_both();
       "false_tones":    test_false_tones();
       "timing_early_cw": test_timing_early_cw();
       "timing_early_cw_strong": test_timing_early_cw_strong();

@@ -224,6 +224,97 @@
     judge_tone_windows(segments * segment);
   endtask
 
+  // One window over a pair of tones whose even member changes while det stays armed. The even
+  // tone's lag-4 products point along +1 at multiples 0 mod 4 and along -1 at 2 mod 4, so a
+  // change between the two classes in the middle of a stretch cancels its lag-4 sum there,
+  // while the odd tone keeps the lag-8 sums apart. Three changes in four move between the
+  // classes. Every segment of the changing tone takes the same phase at sample 0, as one
+  // synthesizer retuned in place would.
+  task test_cw_pair_change();
+    int  class0[2] = '{4, -4};
+    int  class2[4] = '{2, -2, 6, -6};
+    int  window, first, length, multiple, previous, changes, crossings;
+    real start_phase[4];
+    window = 40000;
+    first  = 1000;
+    length = first + window + 1000;
+    cfg    = new_cfg(6, 16, all_chains());
+    adjacent_windows(first, first + window, window);
+    build_scene(length);
+    scene.add_cw(210.0, -8.75e6, first, length, rng);
+
+    // CHANGING EVEN TONE
+    changes   = 0;
+    crossings = 0;
+    previous  = 0;
+    for (int from = first; from < length; from += 1000) begin
+      int  index;
+      real amplitude;
+      if (from == first) begin
+        multiple = class2[rng.range(0, 3)];
+      end else if ((from / 1000) % 4 != 0) begin
+        multiple = (previous % 4 == 0) ? class2[rng.range(0, 3)] : class0[rng.range(0, 1)];
+        crossings++;
+      end else if (previous % 4 == 0) begin
+        multiple = -previous;
+      end else begin
+        do multiple = class2[rng.range(0, 3)]; while (multiple == previous);
+      end
+      if (from > first) changes++;
+      amplitude = 210.0 * $pow(10.0, 0.75 * (2.0 * rng.uniform() - 1.0) / 20.0);
+      scene.add_cw(amplitude, 1.25e6 * multiple, from, from + 1000 < length ? from + 1000 : length,
+                   rng);
+      index = scene.cw_amp.size() - 1;
+      for (int c = 0; c < 4; c++) begin
+        if (from == first) start_phase[c] = scene.cw_phase[4 * index + c];
+        scene.cw_phase[4 * index + c] = start_phase[c];
+      end
+      previous = multiple;
+    end
+    scene.convert(rng);
+    $display("cw_pair_change: %0d changes of the even tone, %0d between the classes, window %0d to %0d, %0d chains",
+             changes, crossings, first, first + window - 1, num_chains);
+    run_in_turn();
+    judge_tone_windows(window);
+  endtask
+
+  // Both tones of the pair change at once every 2,500 samples, to a new odd and a new even
+  // multiple of 1.25 MHz, the first drawn from 150 to 400 steps and the second within 1.5 dB
+  // of it. Each change moves both tones to the other class modulo 4, so the lag-4 sums of
+  // both cancel across it. One window covers the whole input.
+  task test_cw_pair_both();
+    int odd[2][4]  = '{'{1, -3, 5, -7}, '{-1, 3, -5, 7}};
+    int even[2][4] = '{'{4, -4, 4, -4}, '{2, -2, 6, -6}};
+    int window, first, length, odd_class, even_class;
+    window = 30000;
+    first  = 1000;
+    length = first + window + 1000;
+    cfg    = new_cfg(6, 16, all_chains());
+    adjacent_windows(first, first + window, window);
+    build_scene(length);
+    odd_class  = rng.range(0, 1);
+    even_class = rng.range(0, 1);
+    for (int from = first; from < length; from += 2500) begin
+      int  stop, odd_multiple, even_multiple;
+      real amplitude;
+      stop = (from + 2500 < length) ? from + 2500 : length;
+      odd_class     = 1 - odd_class;
+      even_class    = 1 - even_class;
+      odd_multiple  = odd[odd_class][rng.range(0, 3)];
+      even_multiple = even[even_class][rng.range(0, 3)];
+      amplitude     = 150.0 + 250.0 * rng.uniform();
+      scene.add_cw(amplitude, 1.25e6 * odd_multiple, from, stop, rng);
+      scene.add_cw(amplitude * $pow(10.0, 1.5 * (2.0 * rng.uniform() - 1.0) / 20.0),
+                   1.25e6 * even_multiple, from, stop, rng);
+      $display("cw_pair_both: from %0d, %0.0f steps at %0.2f MHz and %0.2f MHz", from, amplitude,
+               1.25 * odd_multiple, 1.25 * even_multiple);
+    end
+    scene.convert(rng);
+    $display("cw_pair_both: window %0d to %0d, %0d chains", first, first + window - 1, num_chains);
+    run_in_turn();
+    judge_tone_windows(window);
+  endtask
+
   // FALSE DETECTIONS ON THE INPUTS OF THE TONE TESTS
   // 20,000-sample segments in turn: noise at a level drawn from 4 to 1,000 steps rms, a steady
   // CW over such noise, a CW that changes frequency and amplitude every 1,000 samples, a
