@@ -504,7 +504,11 @@ class fgr_model;
     if (slot_busy[0] && slot_busy[1]) return 0;
     head = queue[0];
     wend = longint'(head.desc.window_start) + head.desc.window_len - 1;
-    return n >= head.desc.window_start && n <= wend + fgr_pkg::DET_LAG + fgr_pkg::DET_Q;
+    if (n < head.desc.window_start || n > wend + fgr_pkg::DET_LAG + fgr_pkg::DET_Q) return 0;
+
+    // Armed only where ctl takes the trigger
+    return ((n - fgr_pkg::DET_LAG - longint'(head.desc.window_start)) &
+            ((longint'(1) << fgr_pkg::SIDX_W) - 1)) < longint'(head.desc.window_len);
   endfunction
 
   function void on_trigger(longint n);

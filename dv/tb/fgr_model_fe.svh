@@ -332,10 +332,15 @@ class fgr_model_det;
   longint  trig_n;
   longint  r_re, r_im, s_sum;
   longint  p_trig;                    // P at the trigger
+  longint  lambda_trig;               // summed floor Λ at the trigger
   longint  l_re[3];                   // lag-8 sums of the three 16-sample parts
   longint  l_im[3];
-  longint  m_re;                      // lag-4 sum of the stretch
-  longint  m_im;
+  longint  r23_re;                    // lag-16 sum of the last 32 stretch samples, for R16
+  longint  r23_im;
+  longint  m_re[3];                   // lag-4 sums of the three parts
+  longint  m_im[3];
+  longint  h_re[3];                   // lag-6 sums of the three parts
+  longint  h_im[3];
   int      above_count;
   bit      clipped;
   bit      blanked;                   // B, a blanked beat in t-15 to t+48
@@ -393,6 +398,20 @@ class fgr_model_det;
     return (a > b) ? a + (b >>> 1) : b + (a >>> 1);
   endfunction
 
+  // Magnitude of the lag-4 and lag-6 rule, -3.0 % to +0.7 %
+  static function longint mag8(longint re, longint im);
+    longint a, b, c;
+    a = (re < 0) ? -re : re;
+    b = (im < 0) ? -im : im;
+    if (b > a) begin
+      c = a;
+      a = b;
+      b = c;
+    end
+    c = a - (a >> 3) + (b >> 1);
+    return (c > a) ? c : a;
+  endfunction
+
   // The 18 leading bits of an unsigned value, as a product operand takes it.
   static function longint lead(longint value);
     int e;
@@ -432,7 +451,8 @@ class fgr_model_det;
   endfunction
 
   function void step(fgr_pkg::fgr_cfg_t cfg, fgr_model_fe fe, bit arm);
-    longint c_sum_re, c_sum_im, l_sum_re, l_sum_im, f_sum_re, f_sum_im, p_sum, cap_c_re, cap_c_im;
+    longint c_sum_re, c_sum_im, l_sum_re, l_sum_im, f_sum_re, f_sum_im, h_sum_re, h_sum_im;
+    longint p_sum, cap_c_re, cap_c_im;
     longint cap_p, lambda;
     longint pc[4];
     bit     above, any_blank;
@@ -449,12 +469,14 @@ class fgr_model_det;
     l_sum_im = 0;
     f_sum_re = 0;
     f_sum_im = 0;
+    h_sum_re = 0;
+    h_sum_im = 0;
     p_sum    = 0;
     cap_p    = 0;
     lambda   = 0;
     any_blank = 0;
     for (int c = 0; c < num_chains; c++) begin
-      longint xr, xi, dr, di, er, ei, gr, gi, p;
+      longint xr, xi, dr, di, er, ei, gr, gi, kr, ki, p;
       for (int i = 0; i < 16; i++) begin
         hist_re[c][i] = hist_re[c][i+1];
         hist_im[c][i] = hist_im[c][i+1];
@@ -483,6 +505,8 @@ class fgr_model_det;
       ei = longint'(hist_im[c][8]);
       gr = longint'(hist_re[c][12]);
       gi = longint'(hist_im[c][12]);
+      kr = longint'(hist_re[c][10]);
+      ki = longint'(hist_im[c][10]);
       p  = xr * xr + xi * xi;
       p_win[c][pos] = p;
       pc[c] = 0;
@@ -494,6 +518,8 @@ class fgr_model_det;
         l_sum_im += xi * er - xr * ei;
         f_sum_re += xr * gr + xi * gi;
         f_sum_im += xi * gr - xr * gi;
+        h_sum_re += xr * kr + xi * ki;
+        h_sum_im += xi * kr - xr * ki;
         p_sum    += p;
         cap_p    += pc[c];
         lambda   += floor_c[c] >> 8;
@@ -540,13 +566,18 @@ class fgr_model_det;
           trig_count++;
           r_re        = 0;
           r_im        = 0;
+          r23_re      = 0;
+          r23_im      = 0;
           l_re        = '{0, 0, 0};
           l_im        = '{0, 0, 0};
-          m_re        = 0;
-          m_im        = 0;
+          m_re        = '{0, 0, 0};
+          m_im        = '{0, 0, 0};
+          h_re        = '{0, 0, 0};
+          h_im        = '{0, 0, 0};
           blanked     = blank_age <= 15;
           s_sum       = 0;
           p_trig      = cap_p;
+          lambda_trig = lambda;
           above_count = 0;
           clipped     = 0;
           state       = QUAL;
@@ -557,29 +588,48 @@ class fgr_model_det;
         part = int'((n - trig_n - 1) / 16);
         r_re  += c_sum_re;
         r_im  += c_sum_im;
+        if (part > 0) begin
+          r23_re += c_sum_re;
+          r23_im += c_sum_im;
+        end
         l_re[part] += l_sum_re;
         l_im[part] += l_sum_im;
-        m_re  += f_sum_re;
-        m_im  += f_sum_im;
+        m_re[part] += f_sum_re;
+        m_im[part] += f_sum_im;
+        h_re[part] += h_sum_re;
+        h_im[part] += h_sum_im;
         if (any_blank) blanked = 1;
         s_sum += p_sum;
         if (above) above_count++;
         for (int c = 0; c < num_chains; c++) if (cfg.chain_mask[c] && fe.clip[c]) clipped = 1;
         if (n == trig_n + longint'(fgr_pkg::DET_Q)) begin
-          longint lag8, power;
-          lag8 = 0;
-          for (int i = 0; i < 3; i++) lag8 += lead(mag(l_re[i], l_im[i]));
+          longint lag8, lag46, power;
+          bit     not_cw;
+          lag8  = 0;
+          lag46 = 0;
+          for (int i = 0; i < 3; i++) begin
+            lag8  += lead(mag(l_re[i], l_im[i]));
+            lag46 += mag8(m_re[i], m_im[i]) + mag8(h_re[i], h_im[i]);
+          end
+
+          // Part sums at lags 4 and 6 only on a strong stretch without a blanked beat
+          if (!blanked && s_sum >= 64 * lambda_trig)
+            not_cw = 7 * mag8(r_re, r_im) > 8 * lag46;
+          else
+            not_cw = 5 * mag(r_re, r_im) > 8 * mag(m_re[0] + m_re[1] + m_re[2],
+                                                  m_im[0] + m_im[1] + m_im[2]);
 
           // Power of both stretches that R pairs, the excess left out across a gain step
           power = 2 * s_sum + ((p_trig > cap_p && !blanked) ? p_trig - cap_p : 0);
           if (above_count >= cfg.det_plateau &&
               256 * mag(r_re, r_im) > 64 * power + 2 * longint'(cfg.det_cw) * lag8 &&
-              5 * mag(r_re, r_im) > 8 * mag(m_re, m_im) && !clipped) begin
+              not_cw && !clipped) begin
             int shift;
-            shift   = bits_needed(r_re) > bits_needed(r_im) ? bits_needed(r_re) : bits_needed(r_im);
+            shift   = bits_needed(r23_re) > bits_needed(r23_im) ? bits_needed(r23_re) :
+                                                                  bits_needed(r23_im);
             shift   = (shift > 24) ? shift - 24 : 0;
-            r16_re  = int'(r_re >>> shift);
-            r16_im  = int'(r_im >>> shift);
+            r16_re  = int'(r23_re >>> shift);
+            r16_im  = int'(r23_im >>> shift);
             ev_qual = 1;
             state   = PLATEAU;
             qual_count++;
