@@ -1639,8 +1639,10 @@ one false detection in 4,000,000 samples, so a test fails when the number of suc
 windows times 4,000,000 exceeds its length. For the lengths in the lists that means
 any qualification at all.
 
-``cw_dc``, ``cw_step_down``, ``cw_step_deep`` and ``cw_pair`` run the model over
-the whole scene, so the
+``cw_pair_change`` and ``cw_pair_both`` post one window over the whole input
+instead, so the detector stays armed across every change of the tones.
+``cw_dc``, ``cw_step_down``, ``cw_step_deep``, ``cw_pair``, ``cw_pair_change`` and
+``cw_pair_both`` run the model over the whole scene, so the
 scoreboard checks every record against it, and they print the model's count of
 triggers and qualifications beside the windows. ``false_tones`` reads the stream
 itself, as ``false_detect`` does, and ``+fa_samples`` sets its length.
@@ -1672,6 +1674,18 @@ cw_pair               both   five 20,000-sample segments, each with two CWs from
                              one at an even non-zero multiple of 1.25 MHz, the
                              first at 100 to 600 steps and the second at 0.7 to
                              1.4 times that; 50 windows, no qualification
+cw_pair_change        both   one 40,000-sample window; a CW of 210 steps at
+                             -8.75 MHz and a second CW within 0.75 dB of it
+                             whose frequency changes every 1,000 samples among
+                             ±2.5, ±5.0 and ±7.5 MHz, three changes in four
+                             between the classes 0 and 2 of the multiple modulo
+                             4, every frequency with the same phase at sample 0;
+                             40 changes, no qualification
+cw_pair_both          both   one 30,000-sample window; a CW at an odd and one at
+                             an even multiple of 1.25 MHz, both replaced every
+                             2,500 samples by tones of the other class modulo 4,
+                             the first at 150 to 400 steps and the second within
+                             1.5 dB of it; 12 changes, no qualification
 false_tones           both   20,000-sample segments in turn: noise at 4 to 1,000
                              steps rms, a steady CW of 10 to 1,600 steps over such
                              noise, a CW whose frequency (within ±9.5 MHz) and
@@ -1707,6 +1721,14 @@ The inputs aim at the ways a tone can get past the qualification rule:
   even multiple of 1.25 MHz therefore cancel in the lag-8 sums as a tone and a
   constant did. Neither sits at DC, so det's offset blocker passes both, and W is
   2·S at their steady level. ``cw_pair`` covers this case.
+- An even tone that moves between the classes 0 and 2 of its multiple modulo 4
+  turns its lag-4 products over, so a lag-4 sum over the whole stretch cancels
+  across the change while R adds up. With the change near the middle of a stretch
+  the odd tone's half is left, below the whole-stretch limit of 5/8. A change of
+  the odd tone between the classes 1 and 3 does the same. ``cw_pair_change`` and
+  ``cw_pair_both`` cover these cases. With free draws of both multiples seed 1 put
+  no qualifying change into ``cw_pair_both``, so it moves both tones to the other
+  class at every change.
 
 We ran ``cw_dc`` and ``cw_step_down`` with seed 1 on the design before det's power
 term W and offset blocker, and every test on this revision, by
