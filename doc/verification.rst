@@ -234,6 +234,11 @@ documents tie it to sample times:
   sat_limit of them end the burst SATURATED at T, and hold and freeze fall two
   clocks after the report. Otherwise they seed the running count, which each window
   restarts for the beats after the clock in which it reaches ctl;
+- det is armed for sample time n only while ctl searches for the head and
+  (n - DET_LAG - window_start) mod 2^32 < window_len, that is from window_start + 32
+  to window_start + window_len + 31, so every trigger it gives has its estimated
+  start inside the window. The arm points below are therefore the later of their
+  own sample time and window_start + 32;
 - after a failed timing search det is armed again from sample time
   U + ceil((NUM_CHAINS + 18)/4), because ctl arms it in the clock after
   ``i_tim_fail`` and det reads ``i_arm`` for sample time n two clocks after the

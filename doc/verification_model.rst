@@ -653,23 +653,24 @@ Detector qualification and arming
 
 ``fgr_model_det`` in ``dv/tb/fgr_model_fe.svh`` follows the States and events
 section of the det notes. Besides R, the lag-8 parts, S, A, K and B, it keeps over
-the stretch the lag-4 sums M1 to M3 and the lag-6 sums N1 to N3 of the three
-16-sample parts, and R23, the lag-16 sum over t+17 to t+48. The lag-6 product of a
-chain pairs x_c(n) with x_c(n-6) from the same delay line as the other lags. At
-the trigger it keeps P(t) and Λ(t), the summed floor of the first threshold rule
-before lead() is applied.
+the stretch the lag-16 sums R1 to R3, the lag-4 sums M1 to M3 and the lag-6 sums N1
+to N3 of the three 16-sample parts, and A1, the number of sample times above
+threshold in the first part. The lag-6 product of a chain pairs x_c(n) with
+x_c(n-6) from the same delay line as the other lags.
 
-The CW test at short lags takes one of two forms:
+A part is clean when none of its sample times n has a blanked beat of an enabled
+chain at any of n-6 to n. The model takes that from the count of sample times since
+the last blanked one, which must be above 6 at every sample time of the part. The
+stretch is not CW at short lags when
 
-- When B is clear and S >= 64·Λ(t), the stretch passes when
-  ``7·mag8(R) > 8·(mag8(M1) + mag8(M2) + mag8(M3) + mag8(N1) + mag8(N2) + mag8(N3))``,
-  with ``mag8(v) = max(a, a - (a >> 3) + (b >> 1))`` over the larger and smaller
-  component magnitudes a and b.
-- Otherwise it passes when ``5·mag(R) > 8·mag(M1 + M2 + M3)``, the rule over the
-  whole stretch.
+``7·mag8(R) > 8·Σ (mag8(M_i) + mag8(N_i))``
 
-R16 is R23 shifted right by the smallest amount that makes both components fit in
-24 bits. R over the whole stretch still enters the periodic rule and the CW test.
+over the clean parts i, with ``mag8(v) = max(a, a - (a >> 3) + (b >> 1))`` over the
+larger and smaller component magnitudes a and b. With no clean part the sum is zero.
+
+R16 is formed from R1 + R2 + R3 when A1 is 16, from R2 + R3 when A1 is 8 to 15 and
+from R3 alone below 8, shifted right by the smallest amount that makes both
+components fit in 24 bits. R over the whole stretch enters the qualification rules.
 
 The model's ``armed(n)`` holds when ctl searches for the head (no acquisition, the
 head posted, its bank active, a slot free, n from window_start to the end of the
@@ -679,9 +680,7 @@ grace and not before the re-arm point of a failed search) and
 
 with DET_LAG = 32. det is therefore armed from window_start + 32 to
 window_start + window_len + 31, never in the first 32 sample times of the window
-and never in the last 48 of the grace. The re-arm points after a failed timing
-search and after a timing report become the later of their own sample time and
-window_start + 32. ``on_trigger`` takes every trigger that det gives while armed.
+and never in the last 48 of the grace. ``on_trigger`` takes every trigger that det gives while armed.
 It still checks the estimated start against the window, and that check now always
 holds.
 

@@ -332,16 +332,17 @@ class fgr_model_det;
   longint  trig_n;
   longint  r_re, r_im, s_sum;
   longint  p_trig;                    // P at the trigger
-  longint  lambda_trig;               // summed floor Λ at the trigger
   longint  l_re[3];                   // lag-8 sums of the three 16-sample parts
   longint  l_im[3];
-  longint  r23_re;                    // lag-16 sum of the last 32 stretch samples, for R16
-  longint  r23_im;
+  longint  rp_re[3];                  // lag-16 sums of the three parts, for R16
+  longint  rp_im[3];
   longint  m_re[3];                   // lag-4 sums of the three parts
   longint  m_im[3];
   longint  h_re[3];                   // lag-6 sums of the three parts
   longint  h_im[3];
   int      above_count;
+  int      above_first;               // A1, sample times above threshold in the first part
+  bit      part_blanked[3];           // a short-lag product of the part takes a blanked sample
   bit      clipped;
   bit      blanked;                   // B, a blanked beat in t-15 to t+48
 
@@ -566,8 +567,10 @@ class fgr_model_det;
           trig_count++;
           r_re        = 0;
           r_im        = 0;
-          r23_re      = 0;
-          r23_im      = 0;
+          rp_re       = '{0, 0, 0};
+          rp_im       = '{0, 0, 0};
+          part_blanked = '{0, 0, 0};
+          above_first = 0;
           l_re        = '{0, 0, 0};
           l_im        = '{0, 0, 0};
           m_re        = '{0, 0, 0};
@@ -577,7 +580,6 @@ class fgr_model_det;
           blanked     = blank_age <= 15;
           s_sum       = 0;
           p_trig      = cap_p;
-          lambda_trig = lambda;
           above_count = 0;
           clipped     = 0;
           state       = QUAL;
@@ -588,10 +590,9 @@ class fgr_model_det;
         part = int'((n - trig_n - 1) / 16);
         r_re  += c_sum_re;
         r_im  += c_sum_im;
-        if (part > 0) begin
-          r23_re += c_sum_re;
-          r23_im += c_sum_im;
-        end
+        rp_re[part] += c_sum_re;
+        rp_im[part] += c_sum_im;
+        if (blank_age <= 6) part_blanked[part] = 1;
         l_re[part] += l_sum_re;
         l_im[part] += l_sum_im;
         m_re[part] += f_sum_re;
@@ -601,35 +602,40 @@ class fgr_model_det;
         if (any_blank) blanked = 1;
         s_sum += p_sum;
         if (above) above_count++;
+        if (above && part == 0) above_first++;
         for (int c = 0; c < num_chains; c++) if (cfg.chain_mask[c] && fe.clip[c]) clipped = 1;
         if (n == trig_n + longint'(fgr_pkg::DET_Q)) begin
-          longint lag8, lag46, power;
-          bit     not_cw;
+          longint lag8, lag46, power, r16_src_re, r16_src_im;
           lag8  = 0;
           lag46 = 0;
           for (int i = 0; i < 3; i++) begin
-            lag8  += lead(mag(l_re[i], l_im[i]));
-            lag46 += mag8(m_re[i], m_im[i]) + mag8(h_re[i], h_im[i]);
+            lag8 += lead(mag(l_re[i], l_im[i]));
+            if (!part_blanked[i]) lag46 += mag8(m_re[i], m_im[i]) + mag8(h_re[i], h_im[i]);
           end
-
-          // Part sums at lags 4 and 6 only on a strong stretch without a blanked beat
-          if (!blanked && s_sum >= 64 * lambda_trig)
-            not_cw = 7 * mag8(r_re, r_im) > 8 * lag46;
-          else
-            not_cw = 5 * mag(r_re, r_im) > 8 * mag(m_re[0] + m_re[1] + m_re[2],
-                                                  m_im[0] + m_im[1] + m_im[2]);
 
           // Power of both stretches that R pairs, the excess left out across a gain step
           power = 2 * s_sum + ((p_trig > cap_p && !blanked) ? p_trig - cap_p : 0);
           if (above_count >= cfg.det_plateau &&
               256 * mag(r_re, r_im) > 64 * power + 2 * longint'(cfg.det_cw) * lag8 &&
-              not_cw && !clipped) begin
+              7 * mag8(r_re, r_im) > 8 * lag46 && !clipped) begin
             int shift;
-            shift   = bits_needed(r23_re) > bits_needed(r23_im) ? bits_needed(r23_re) :
-                                                                  bits_needed(r23_im);
+
+            // R16 from the parts whose older samples the first part's plateau shows as STF
+            r16_src_re = rp_re[2];
+            r16_src_im = rp_im[2];
+            if (above_first >= 8) begin
+              r16_src_re += rp_re[1];
+              r16_src_im += rp_im[1];
+            end
+            if (above_first == 16) begin
+              r16_src_re += rp_re[0];
+              r16_src_im += rp_im[0];
+            end
+            shift   = bits_needed(r16_src_re) > bits_needed(r16_src_im) ? bits_needed(r16_src_re) :
+                                                                          bits_needed(r16_src_im);
             shift   = (shift > 24) ? shift - 24 : 0;
-            r16_re  = int'(r23_re >>> shift);
-            r16_im  = int'(r23_im >>> shift);
+            r16_re  = int'(r16_src_re >>> shift);
+            r16_im  = int'(r16_src_im >>> shift);
             ev_qual = 1;
             state   = PLATEAU;
             qual_count++;
