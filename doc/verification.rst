@@ -1765,6 +1765,26 @@ cw_pair, small        not run                         fail: 50 of 50 windows, 29
                                                       299 triggers qualified
 ====================  ==============================  ==============================
 
+We ran ``cw_pair_change`` and ``cw_pair_both`` with seed 1 on the design before
+the lag-4 and lag-6 parts, with the model of that revision, and on the design with
+the parts, R16 from the parts that the plateau admits and the narrower arming, with
+the model that follows them, by ``make test BUILD=large|small TEST=<test>``. The
+model matched the record in every run. The design's qualifications before the parts
+were counted from its ``+trace_events`` lines. Each run simulated in at most 7 s.
+
+======================  ================================  ================================
+test, build             before the parts                  with the parts
+======================  ================================  ================================
+cw_pair_change, large   fail: 4 of 797 triggers           pass: no qualification in 817
+                        qualified, TIMEOUT NO_TIMING      triggers
+cw_pair_change, small   fail: 4 of 797 triggers           pass: no qualification in 817
+                        qualified                         triggers
+cw_pair_both, large     fail: 2 of 604 triggers           pass: no qualification in 613
+                        qualified                         triggers
+cw_pair_both, small     fail: 4 of 594 triggers           pass: no qualification in 613
+                        qualified                         triggers
+======================  ================================  ================================
+
 Every qualification of ``cw_step_down`` before W lay in the first ten steps of the
 sweep at a phase jump of 0. W does not reject every step of ``cw_step_deep`` by itself (a copy of the
 detector with W and an earlier form of the offset removal, which took the mean of

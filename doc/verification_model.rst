@@ -684,6 +684,30 @@ and never in the last 48 of the grace. ``on_trigger`` takes every trigger that d
 It still checks the estimated start against the window, and that check now always
 holds.
 
+We ran these tests with seed 1 on the design with the detector and arming rules
+above, by ``make test BUILD=large|small TEST=<test>``. Every record and LLR beat
+matched the model, and every test passed in both builds, except ``detect_6db`` (39
+of 40 bursts in the small build) and ``back_to_back_near`` (tag 263 in the small
+build), which failed with their lines of the known-failures list.
+
+==========================================================  ===================================
+tests                                                       result, large and small
+==========================================================  ===================================
+``cw_pair``, ``cw_pair_change``, ``cw_pair_both``,          no qualification
+``cw_dc``, ``cw_step_down``, ``cw_step_deep``,
+``cw_hopping``
+``false_detect``, ``false_tones`` (100,000 samples each)    no false detection
+``detect_6db``                                              40 of 40 (large), 39 of 40 (small)
+``cfo_edge``, ``stf8_cfo``                                  pass
+``cw_before_burst``, ``window_edge``, ``timeout``,          pass, apart from the listed
+``back_to_back``, ``back_to_back_near``,                    ``back_to_back_near`` of the small
+``after_foreign_near``, ``abort_both_slots``,               build
+``timing_truncated_next``, ``timing_arm_mid``
+==========================================================  ===================================
+
+In ``cw_before_burst`` det now triggers on the tone at window_start + 32, the first
+armed sample time, where the model places the trigger too.
+
 Gaps in the specification
 -------------------------
 
