@@ -660,17 +660,21 @@ x_c(n-6) from the same delay line as the other lags.
 
 A part is clean when none of its sample times n has a blanked beat of an enabled
 chain at any of n-6 to n. The model takes that from the count of sample times since
-the last blanked one, which must be above 6 at every sample time of the part. The
-stretch is not CW at short lags when
+the last blanked one, which must be above 6 at every sample time of the part. With
+C the clean parts, the stretch is not CW at short lags when
 
-``7·mag8(R) > 8·Σ (mag8(M_i) + mag8(N_i))``
+``7·mag8(RC) > 8·Σ (mag8(M_i) + mag8(N_i))``
 
-over the clean parts i, with ``mag8(v) = max(a, a - (a >> 3) + (b >> 1))`` over the
-larger and smaller component magnitudes a and b. With no clean part the sum is zero.
+with RC the sum of R_i and the sum over the same parts i in C, and
+``mag8(v) = max(a, a - (a >> 3) + (b >> 1))`` over the larger and smaller component
+magnitudes a and b. When no part is clean the rule over the whole stretch,
+``5·mag(R) > 8·mag(M1 + M2 + M3)``, applies instead.
 
-R16 is formed from R1 + R2 + R3 when A1 is 16, from R2 + R3 when A1 is 8 to 15 and
-from R3 alone below 8, shifted right by the smallest amount that makes both
-components fit in 24 bits. R over the whole stretch enters the qualification rules.
+R16 is formed from R2 + R3 when A1 is 8 or more and from R3 alone below 8. R1 joins
+them when A1 is 16 and ``16·mag(R) >= 15·(mag(R1) + mag(R2 + R3))``, that is when
+R1 points the way R2 + R3 does. The source is shifted right by the smallest amount
+that makes both components fit in 24 bits. R over the whole stretch enters the
+lag-16 rule.
 
 The model's ``armed(n)`` holds when ctl searches for the head (no acquisition, the
 head posted, its bank active, a slot free, n from window_start to the end of the

@@ -605,29 +605,47 @@ class fgr_model_det;
         if (above && part == 0) above_first++;
         for (int c = 0; c < num_chains; c++) if (cfg.chain_mask[c] && fe.clip[c]) clipped = 1;
         if (n == trig_n + longint'(fgr_pkg::DET_Q)) begin
-          longint lag8, lag46, power, r16_src_re, r16_src_im;
-          lag8  = 0;
-          lag46 = 0;
+          longint lag8, lag46, clean_re, clean_im, r16_src_re, r16_src_im, power;
+          bit     short_lags, any_clean;
+          lag8      = 0;
+          lag46     = 0;
+          clean_re  = 0;
+          clean_im  = 0;
+          any_clean = 0;
           for (int i = 0; i < 3; i++) begin
             lag8 += lead(mag(l_re[i], l_im[i]));
-            if (!part_blanked[i]) lag46 += mag8(m_re[i], m_im[i]) + mag8(h_re[i], h_im[i]);
+            if (!part_blanked[i]) begin
+              lag46    += mag8(m_re[i], m_im[i]) + mag8(h_re[i], h_im[i]);
+              clean_re += rp_re[i];
+              clean_im += rp_im[i];
+              any_clean = 1;
+            end
           end
+
+          // Clean parts against their own lag-16 sum, the whole stretch when none is clean
+          if (any_clean)
+            short_lags = 7 * mag8(clean_re, clean_im) > 8 * lag46;
+          else
+            short_lags = 5 * mag(r_re, r_im) > 8 * mag(m_re[0] + m_re[1] + m_re[2],
+                                                      m_im[0] + m_im[1] + m_im[2]);
 
           // Power of both stretches that R pairs, the excess left out across a gain step
           power = 2 * s_sum + ((p_trig > cap_p && !blanked) ? p_trig - cap_p : 0);
           if (above_count >= cfg.det_plateau &&
               256 * mag(r_re, r_im) > 64 * power + 2 * longint'(cfg.det_cw) * lag8 &&
-              7 * mag8(r_re, r_im) > 8 * lag46 && !clipped) begin
+              short_lags && !clipped) begin
             int shift;
 
-            // R16 from the parts whose older samples the first part's plateau shows as STF
+            // R16 from the parts whose older samples the first part's plateau shows as STF,
+            // with R1 only where it points the way R2 + R3 does
             r16_src_re = rp_re[2];
             r16_src_im = rp_im[2];
             if (above_first >= 8) begin
               r16_src_re += rp_re[1];
               r16_src_im += rp_im[1];
             end
-            if (above_first == 16) begin
+            if (above_first == 16 && 16 * mag(r_re, r_im) >=
+                15 * (mag(rp_re[0], rp_im[0]) + mag(r16_src_re, r16_src_im))) begin
               r16_src_re += rp_re[0];
               r16_src_im += rp_im[0];
             end
