@@ -648,6 +648,70 @@ clocks), and ``burst_rand``, ``iq_sweep``, ``latency``, ``lms_drift`` and
 ``mirror_null`` in the large build (latency 525 clocks). The rest of the lists
 was not run on the merged design.
 
+Detector qualification and arming
+---------------------------------
+
+``fgr_model_det`` in ``dv/tb/fgr_model_fe.svh`` follows the States and events
+section of the det notes. Besides R, the lag-8 parts, S, A, K and B, it keeps over
+the stretch the lag-16 sums R1 to R3, the lag-4 sums M1 to M3 and the lag-6 sums N1
+to N3 of the three 16-sample parts, and A1, the number of sample times above
+threshold in the first part. The lag-6 product of a chain pairs x_c(n) with
+x_c(n-6) from the same delay line as the other lags.
+
+A part is clean when none of its sample times n has a blanked beat of an enabled
+chain at any of n-6 to n. The model takes that from the count of sample times since
+the last blanked one, which must be above 6 at every sample time of the part. With
+C the clean parts, the stretch is not CW at short lags when
+
+``7·mag8(RC) > 8·Σ (mag8(M_i) + mag8(N_i))``
+
+with RC the sum of R_i and the sum over the same parts i in C, and
+``mag8(v) = max(a, a - (a >> 3) + (b >> 1))`` over the larger and smaller component
+magnitudes a and b. When no part is clean the rule over the whole stretch,
+``5·mag(R) > 8·mag(M1 + M2 + M3)``, applies instead.
+
+R16 is formed from R2 + R3 when A1 is 8 or more and from R3 alone below 8. R1 joins
+them when A1 is 16 and ``16·mag(R) >= 15·(mag(R1) + mag(R2 + R3))``, that is when
+R1 points the way R2 + R3 does. The source is shifted right by the smallest amount
+that makes both components fit in 24 bits. R over the whole stretch enters the
+lag-16 rule.
+
+The model's ``armed(n)`` holds when ctl searches for the head (no acquisition, the
+head posted, its bank active, a slot free, n from window_start to the end of the
+grace and not before the re-arm point of a failed search) and
+
+``(n - DET_LAG - window_start) mod 2^32 < window_len``
+
+with DET_LAG = 32. det is therefore armed from window_start + 32 to
+window_start + window_len + 31, never in the first 32 sample times of the window
+and never in the last 48 of the grace. ``on_trigger`` takes every trigger that det gives while armed.
+It still checks the estimated start against the window, and that check now always
+holds.
+
+We ran these tests with seed 1 on the design with the detector and arming rules
+above, by ``make test BUILD=large|small TEST=<test>``. Every record and LLR beat
+matched the model, and every test passed in both builds, except ``detect_6db`` (39
+of 40 bursts in the small build) and ``back_to_back_near`` (tag 263 in the small
+build), which failed with their lines of the known-failures list.
+
+==========================================================  ===================================
+tests                                                       result, large and small
+==========================================================  ===================================
+``cw_pair``, ``cw_pair_change``, ``cw_pair_both``,          no qualification
+``cw_dc``, ``cw_step_down``, ``cw_step_deep``,
+``cw_hopping``
+``false_detect``, ``false_tones`` (100,000 samples each)    no false detection
+``detect_6db``                                              40 of 40 (large), 39 of 40 (small)
+``cfo_edge``, ``stf8_cfo``                                  pass
+``cw_before_burst``, ``window_edge``, ``timeout``,          pass, apart from the listed
+``back_to_back``, ``back_to_back_near``,                    ``back_to_back_near`` of the small
+``after_foreign_near``, ``abort_both_slots``,               build
+``timing_truncated_next``, ``timing_arm_mid``
+==========================================================  ===================================
+
+In ``cw_before_burst`` det now triggers on the tone at window_start + 32, the first
+armed sample time, where the model places the trigger too.
+
 Gaps in the specification
 -------------------------
 
