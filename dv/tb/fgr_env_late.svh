@@ -6,9 +6,9 @@
   // of every burst are not sent. The stretch of det's first trigger then holds too few
   // periodic products and is rejected, and the next trigger comes about 49 sample times later
   // with A placed some 38 samples late. The body of training symbol 0 lies among the prior
-  // starts and training symbol 1 in the late window. Each burst must end DONE with T in the
-  // prefix or TIMEOUT NO_TIMING, and the scoreboard holds it to the model. +bursts sets the
-  // number of bursts (24).
+  // starts and training symbol 1 in the late window. Each burst that det finds must end DONE
+  // with T in the prefix or TIMEOUT NO_TIMING, and the scoreboard holds every burst to the
+  // model. +bursts sets the number of bursts (40).
   localparam int LATE_GAP_FROM = 24;
   localparam int LATE_GAP_LEN  = 16;
 
