@@ -728,18 +728,43 @@ class fgr_model;
     return prior;
   endfunction
 
-  // Repeat R, the largest of the three starts around one symbol before the peak, at N = 64 only
+  // Repeat R, the largest of the three starts around one symbol period before the peak, and
+  // around two periods before it with three or more training symbols. Starts before the
+  // first sample time read as 0.
   function longint window_repeat(longint sp);
     longint repeat_value;
-    if (acq.nn != 64) return 0;
+    int     periods;
+    periods      = (acq.desc.n_train >= 3) ? 2 : 1;
     repeat_value = 0;
-    for (longint s = sp - acq.nn - cfg.cp - 1; s <= sp - acq.nn - cfg.cp + 1; s++)
-      if (s >= 0 && metric[s] > repeat_value) repeat_value = metric[s];
+    for (int back = 1; back <= periods; back++)
+      for (longint s = sp - back * acq.sym - 1; s <= sp - back * acq.sym + 1; s++)
+        if (s >= 0 && metric[s] > repeat_value) repeat_value = metric[s];
     return repeat_value;
   endfunction
 
-  function bit window_clear(longint last, longint peak, longint sp);
-    return 4 * window_prior(last) < 5 * peak && window_repeat(sp) < peak;
+  // Prior sum S0 over the 64 starts L1 - 127 to L1 - 64, the same at every decision point.
+  function longint prior_sum();
+    longint total;
+    total = 0;
+    for (longint s = acq.l_early - 127; s <= acq.l_early - 64; s++) if (s >= 0) total += metric[s];
+    return total;
+  endfunction
+
+  // A peak one period after a start of similar height. The early window turns it down on
+  // height only when R also stands out of S0, because its repeat starts usually lie in the
+  // short training.
+  function bit window_repeated(bit late, longint peak, longint sp);
+    longint repeat_value;
+    repeat_value = window_repeat(sp);
+    if (late) return 3 * repeat_value >= 2 * peak;
+    if (repeat_value >= peak) return 1;
+    if (256 * repeat_value <= (acq.nn == 64 ? 12 : 11) * prior_sum()) return 0;
+    return (acq.nn == 64) ? 3 * repeat_value >= 2 * peak : 5 * repeat_value >= 4 * peak;
+  endfunction
+
+  function bit window_clear(bit late, longint peak, longint sp);
+    return 4 * window_prior(late ? acq.l_late : acq.l_early) < 5 * peak &&
+           !window_repeated(late, peak, sp);
   endfunction
 
   // Energy Q(s) of the reduced samples s to s + 63 of the enabled chains.
@@ -770,13 +795,13 @@ class fgr_model;
     window_peak(acq.l_early - 63, last, peak, sp, sum);
     energy   = window_energy(sp);
     passes   = peak_passes(peak, sum, last - acq.l_early + 64);
-    clear    = window_clear(acq.l_early, peak, sp);
+    clear    = window_clear(0, peak, sp);
     coherent = (last < acq.l_early) ? 3 * peak > 2 * energy : 2 * peak > energy;
     usable   = passes && clear;
     if (trace && last == acq.l_early)
-      $display("model %0d: early window E %0d L %0d peak %0d at %0d, sum %0d, P0 %0d R %0d Q %0d",
+      $display("model %0d: early window E %0d L %0d peak %0d at %0d, sum %0d, P0 %0d R %0d S0 %0d Q %0d",
                last + 65, acq.e_body, last, peak, sp, sum, window_prior(acq.l_early),
-               window_repeat(sp), energy);
+               window_repeat(sp), prior_sum(), energy);
     return usable && coherent && sp >= acq.e_body - 8;
   endfunction
 
@@ -832,7 +857,7 @@ class fgr_model;
       $display("model %0d: late window L %0d peak %0d at %0d, sum %0d, P0 %0d R %0d, ahead %0d", n,
                acq.l_late, peak, sp, sum, window_prior(acq.l_late), window_repeat(sp), ahead);
     acq.l_taken = acq.l_late;
-    if (peak_passes(peak, sum, 64) && window_clear(acq.l_late, peak, sp) && !ahead) begin
+    if (peak_passes(peak, sum, 64) && window_clear(1, peak, sp) && !ahead) begin
       set_guard(peak, (sp + 4 > acq.l_late + 1) ? sp + 4 : acq.l_late + 1, acq.l_late + 32, 1);
       timing(n, peak, sp, acq.l_early);
     end else if (acq.early_usable && acq.early_coherent && acq.early_peak >= peak) begin
