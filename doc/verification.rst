@@ -2222,6 +2222,16 @@ timing_far_early_decide    both     as ``timing_early_sidelobe``, at 15 and 35 d
                                     samples before the STF, where the template meets
                                     the end of the short training, the prefix and the
                                     start of the body near b - cp - 24
+timing_late_start          both     N = 64, cp 16, backoff 4, chain 0, the reset
+                                    detection settings and the default map, 40 QPSK
+                                    bursts of two training and one data symbol at 6
+                                    dB (400 codes rms over noise of 200), each flat or
+                                    through a new four-tap Rayleigh draw, 1 dB and 2
+                                    degrees, CFO within ±200 kHz; STF samples 24 to 39
+                                    are not sent, so det rejects its first trigger
+                                    and the next one places A 29 to 49 samples late;
+                                    each burst that det finds DONE in the prefix or
+                                    TIMEOUT NO_TIMING
 =========================  =======  ================================================
 
 ``timing_late_swap`` and ``timing_step_late`` judge the outcome and the LLRs against

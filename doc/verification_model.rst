@@ -604,6 +604,27 @@ testbench's own probe runs of the model included. The early window was taken bef
 L1 in 669 of them in the large build and 430 in the small one, at L1 in 8 and 9, and
 not at L1 in 53 and 43.
 
+Repeated peaks in the timing search
+-----------------------------------
+
+The front model turns a window down as repeated exactly as the sync notes (Search)
+state it. ``window_repeat`` forms R as the largest metric over the three starts
+around sp - (N + cp), and also around sp - 2·(N + cp) when the burst's plan has three
+or more training symbols. It does so at every N, and a start before the first sample
+time of the scene reads 0, as a read of the metric ring before r does. The early
+window also forms S0, the sum of M(s) over L1 - 127 to L1 - 64, and uses the same S0
+at every decision point. ``window_repeated`` then applies the two rules:
+
+- late window: ``3·R >= 2·P``
+- early window: ``R >= P``, or ``256·R > r·S0`` together with ``3·R >= 2·P`` at
+  N = 64 and ``5·R >= 4·P`` at N >= 128
+
+A window is clear when ``4·P0 < 5·P`` and it is not repeated. The choice order, the
+decision points, the guards and the result clocks are unchanged, so a search that
+none of the choices passes still ends in ``timing_failed`` at the usual sample time.
+The model does not keep a ring of its own, because it holds every metric of the
+scene, and the notes size the ring for every start that the repeat reads.
+
 Rebuilt arithmetic
 ------------------
 
