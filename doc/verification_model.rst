@@ -612,8 +612,8 @@ state it. ``window_repeat`` forms R as the largest metric over the three starts
 around sp - (N + cp), and also around sp - 2·(N + cp) when the burst's plan has three
 or more training symbols. The wide repeat Rw is formed in the same way over the nine
 starts from four before to four after each of those points. Both are formed at every
-N, and a start before the first sample time of the scene reads 0, as a read of the
-metric ring before r does. The early window also forms S0, the sum of M(s) over
+N. A start before A or before the first sample time of the scene reads 0, as a read
+of the metric ring before r does, and with one training symbol both are 0. The early window also forms S0, the sum of M(s) over
 L1 - 127 to L1 - 64, and uses the same S0 at every decision point. ``window_repeated`` then applies the two rules:
 
 - late window: ``3·R >= 2·P`` or ``5·Rw >= 4·P``

@@ -730,15 +730,15 @@ class fgr_model;
 
   // Repeat over the starts within span of one symbol period before the peak, and of two
   // periods with three or more training symbols: R for span 1, Rw for span 4. Starts before
-  // the first sample time read as 0.
+  // A or before the first sample time read as 0, and one training symbol has no repeat.
   function longint window_repeat(longint sp, int span = 1);
     longint repeat_value;
     int     periods;
-    periods      = (acq.desc.n_train >= 3) ? 2 : 1;
+    periods      = (acq.desc.n_train >= 3) ? 2 : acq.desc.n_train - 1;
     repeat_value = 0;
     for (int back = 1; back <= periods; back++)
       for (longint s = sp - back * acq.sym - span; s <= sp - back * acq.sym + span; s++)
-        if (s >= 0 && metric[s] > repeat_value) repeat_value = metric[s];
+        if (s >= 0 && s >= acq.trig_start && metric[s] > repeat_value) repeat_value = metric[s];
     return repeat_value;
   endfunction
 
