@@ -85,6 +85,14 @@ M(s) from L1-127 on (below), and L1-127 >= A+32, so it reads exact values whenev
 A >= r-32. Every start that det reports meets this, because det's lag-16 product is
 zero before r+16.
 
+Every M(s) is also written into a metric ring of 2·RING words of 20 bits at address
+``s mod 2·RING``. It holds the starts up to two symbol periods and four starts back
+at every N and cp of the build, which the repeat test reads. The ring is not cleared
+by reset either. A read of a start before r gives 0, which sync keeps exact by counting
+the metrics produced since reset. The ring is a single-port RAM, written in the
+clock in which M(s) is produced and read in the two clocks after it, so sample ends
+must be at least four clocks apart, as they are in both builds.
+
 The correlator keeps ``u = a + b`` and ``v = a - b`` of every reduced sample
 ``q = (a, b)``. A tap then adds ±u to one component and ±v to the other, so each tap
 costs a select and a conditional complement, and the complement's missing one is
@@ -116,19 +124,30 @@ Steps 1 and 2 are applied to each window, with L its last start:
    starts, r = 12 for N = 64 and r = 11 for N >= 128. The peak must therefore exceed
    the mean by TIM_RATIO = 3 at N = 64 and by 2.75 at larger N.
 
-Three further values of a window decide whether its peak can be the body of training
+Four further values of a window decide whether its peak can be the body of training
 symbol 0:
 
 - The prior P0 is the largest M(s) over the history's starts before the window, from
   L1-127 to L-64. These are 64 starts for the early window and 88 for the late one.
-- The repeat R is the largest of ``M(sp - N - cp - 1)``, ``M(sp - N - cp)`` and
-  ``M(sp - N - cp + 1)`` when N = 64, and 0 otherwise.
+- The repeat R is the largest of ``M(sp - N - cp + i)`` for i = -1 to 1, and the
+  wide repeat Rw the same for i = -4 to 4. With n_train >= 3 both also take
+  ``M(sp - 2·(N + cp) + i)`` for the same i. Starts before A or before r read as 0,
+  and with n_train = 1 both are 0.
+- The prior sum S0 is the sum of M(s) over the 64 starts L1-127 to L1-64. Only the
+  early window uses it, and it is the same for every decision point.
 - The energy Q(sp) is the sum of ``|a| + |b|`` over the reduced samples sp to sp+63 of
   the chains whose beat at sp+63 has ``en`` set. It is kept as a running sum per chain
   and is exact for the same starts as M.
 
-A window is clear when ``4·P0 < 5·P`` and ``R < P``. The early window is coherent
-when ``2·P > Q(sp)``, and we call it good when it passes step 2, is clear and
+A window is repeated when its peak lies one symbol period (or, with n_train >= 3,
+two) after a start of similar height:
+
+- the late window when ``3·R >= 2·P`` or ``5·Rw >= 4·P``
+- the early window when ``R >= P``, or when ``256·R > r·S0`` and ``3·R >= 2·P`` at
+  N = 64 (``5·R >= 4·P`` at N >= 128)
+
+A window is clear when ``4·P0 < 5·P`` and it is not repeated. The early window is
+coherent when ``2·P > Q(sp)``, and we call it good when it passes step 2, is clear and
 coherent, and its sp is at or after E - 8. With Pe and Pl the peaks of the early and
 the late window, the window is chosen in this order:
 
@@ -238,14 +257,47 @@ samples early. The tests above keep the search off the wrong peaks in these case
   so a coherent early peak of 8/9 of the late one ahead of the late window also rules
   the late window out. The early window is taken as the third choice when it holds
   the body itself, and otherwise the search fails.
-- At N = 64 the history reaches one symbol back, so the repeat test turns down a peak
-  that a start one symbol earlier matches or exceeds. This holds for a later
-  training symbol whose predecessor correlates at least as well with the template,
-  also when the predecessor lies beyond the prior's starts. The repeat takes three
-  starts because the peak of a later training symbol need not lie exactly N + cp
-  starts after the body's own peak. Noise and a four-tap channel move either peak by
-  a start, and a single start one before the body's peak can read as little as 0.11
-  of it.
+- A start placed more than ``N + cp - 40 - min(cp, 16)`` samples late puts the body
+  ahead of the windows and training symbol 1 into them, one symbol period after the
+  body, and with n_train >= 3 training symbol 2 can follow two periods after it. The
+  cover on the upper tones keeps training symbol 1's peak below the body's on
+  average, but at 6 dB with one chain noise lifts it above the body, and then it
+  passes the prior test. The repeat test therefore turns down a peak that a start one symbol period
+  earlier reaches 2/3 of. With n_train >= 3 it also looks two periods back, where
+  training symbol t finds training symbol t - 2 with the same cover.
+- Starts before A are left out of the repeat, because they hold whatever came before
+  the burst. A previous burst with the same tone map whose training symbol lies one
+  or two periods before the body would otherwise turn the body down. A late start
+  still finds its body after A, and at N = 64 the start one period before a true
+  body lies in the burst's own short training. With one training symbol nothing
+  follows the body to repeat, so R and Rw stay 0.
+- The peak of training symbol 1 need not lie exactly N + cp starts after the body's
+  own peak. Its cover splits its metric into two lobes, one start before and one
+  after each path, and under a four-tap channel its strongest lobe can lie up to
+  four starts from the start one period after the body's strongest path. The late
+  window therefore also compares its peak with the wide repeat over nine starts. That
+  span reads more of the short training before a true body, so it needs 4/5 of P.
+  In make test BUILD=small TEST=sync, run with a display of the repeats that the
+  testbench does not keep, Rw of near_end at N = 128, cp = 31 (A 55 early), whose
+  peak is a first path at 0.6 of the main path, reached 0.72 of P. The early window
+  keeps three starts, because every further start of the short training raises R
+  for a true body there, and a single start one before the body's peak can read as
+  little as 0.11 of it.
+- The history holds only 128 starts, which reach one symbol period back at N = 64
+  alone, and the prior's largest start is often the short training rather than the
+  body. The repeat therefore reads a metric ring at fixed offsets. At N >= 128 a
+  start placed at least ``N + cp - 40 - min(cp, 16)`` samples late needs an STF of
+  11 or more repetitions, and training symbol 2 at N = 64 needs one of 12 or more,
+  but the ring covers them at every N and cp.
+- For a body in the early window the repeat's starts lie in the short training, whose
+  metric at 6 dB can also reach 2/3 of a faded body's peak. The early window holds
+  nearly every burst, so it is turned down on that height only when R also stands
+  out of the 64 starts before the window as a peak does (``256·R > r·S0``). The body
+  of a late start does, and the short training does not. At N >= 128 the template
+  covers only part of the body and the peak stands less far above the short
+  training's metric, so there the early window needs R at 4/5 of P. A late window
+  holds a body only after a start placed about 16 to 23 samples late or a CW before
+  the burst, so it is turned down on height alone.
 - A start placed far early can put a partial overlap in the early window at or
   after E - 8, and such a window is taken at once when the overlap passes step 2 and
   is coherent. In the far_start cases (Results) A lay 30 to 60 samples early, the
@@ -296,10 +348,12 @@ about 37 dB.
 The short training's own metric sets the margins of both tests. In make test
 BUILD=small TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000" (6 dB, one
 chain) the prior of the early window reached 1.08 times a faded body's peak, and the
-start one symbol before the body reached 0.76 of it, so the prior test allows 1.25
-and the repeat test 1. With the three starts of the repeat, the same run with the
-display of the guard's values gave R up to 0.83 of P for the 1,971 early takes and
-0.89 for the 15 late ones, and no timing of the run was withdrawn. In extra two-path cases of the unit testbench at about 37 dB
+start one symbol before the body reached 0.76 of it, so the prior test allows 1.25.
+With the three starts of the repeat, the same run with the display of the guard's
+values gave R up to 0.83 of P for the 1,971 early takes and 0.89 for the 15 late
+ones, and no timing of the run was withdrawn. That run was made before the repeated
+test of the Search section was built, and it shows why the early window also needs
+R to stand out of S0. In extra two-path cases of the unit testbench at about 37 dB
 with A up to 12 samples late the body's peak was 1.8 to 3.1 times the prior. A gain
 step that lowers the gain by more than about 7 dB inside the prior's starts can
 therefore cost a burst its timing, because the short training before the step is
@@ -328,12 +382,16 @@ The search can still take a wrong peak in these cases:
   taken one or a sidelobe or noise at that level, which reached 1.20 at 6 dB.
 - The body lies beyond the late window, and its peak stays below the late guard's
   margin over the taken peak (1.5 at N = 64, 1.125 at larger N).
-- A is placed so late that the body lies before the history, more than
-  ``112 - min(cp, 16)`` samples late, which needs a long STF and a trigger late in
-  it. A later training symbol in the windows is then turned down only by the repeat
-  test, and so only at N = 64.
-- At 6 dB training symbol 1 can exceed the body's peak (up to 1.47 times), and the
-  repeat test then does not turn it down when the body lies before the early window.
+- A start placed late puts a later training symbol in a window, and noise lifts it
+  above 3/2 of R and 5/4 of Rw in the late window, or above 3/2 of R (5/4 at
+  N >= 128) in the early window, or the earlier symbol does not stand out of S0
+  there.
+
+The repeated test can also turn a true body down, when the short training one symbol
+period before it (or two with n_train >= 3) reaches 2/3 of its peak and, in the
+early window, stands out of S0. A CW before the burst raises the short training's
+metric in this way, for a body in the late window after a start placed 30 to 40
+samples early. The search then ends without timing.
 
 TIM_RATIO is lower for N >= 128 because the template then covers only part of the
 body. Away from the peak the metric is that of random data rather than of the
@@ -641,12 +699,12 @@ N/cp        A             T, make test          T, make test
 64/16       30 early      -8                    withdrawn (early)
 64/16       45 early      -8                    withdrawn (early)
 64/16       60 early      withdrawn (early)     withdrawn (early)
-64/16       70 early      withdrawn (late)      withdrawn (late)
+64/16       70 early      no timing             no timing
 128/31      56 early      no timing             withdrawn (late)
 ==========  ============  ====================  ====================
 
 The withdrawn timings lay 48 to 77 samples before the body, and the guard saw the
-body's peak at 1.64 to 2.22 times the taken one, 38 to 63 starts after sp. The
+body's peak at 1.64 to 2.22 times the taken one, 38 to 55 starts after sp. The
 withdrawal came 3 to 33 sample times after o_tim_vld. In the large build the draw at
 30 early took the body's first path from the early window at once, and its main path
 5 starts later (1.91 times it) lies among the starts that the early guard leaves out.
@@ -738,6 +796,40 @@ prior test allows, and M(sp - N - cp) is the body's weaker path. The three start
 the repeat include the body's own peak, so the late window is not clear and the
 search ends without timing in both builds. The revision before this one took
 training symbol 1 there, with T 72 samples after the body.
+
+The late_repeat cases give sync a start placed late, with the training symbols
+replaced by copies of the template's signs and zeros around them. A copy at ±4096
+gives a metric of 8192 at its start, ±4600 gives 9088, ±3700 gives 7296 and ±1024
+gives 2048. Copies are given by their offset from the body start. Each case must end
+without timing, and late_repeat_one may also give T in the prefix.
+
+==================  ======  =======  ========  ==========================  ==============
+case                N/cp    n_train  A         stimulus                    result, both
+                                                                           builds
+==================  ======  =======  ========  ==========================  ==============
+late_repeat_taller  64/16   2        38 late   0: ±4096, 80: ±4600         no timing
+late_repeat_lower   64/16   2        38 late   0: ±4096, 80: ±3700         no timing
+late_repeat_one     64/16   1        38 late   burst, two-path channel     no timing
+late_repeat_n128    128/8   2        120 late  0: ±4096, 136: ±4600        no timing
+late_repeat_two     64/16   3        120 late  0: ±4096, 80: ±1024,        no timing
+                                               160: ±4600
+late_repeat_lobe    64/16   2        38 late   0: ±4096, 82: ±4600         no timing
+==================  ======  =======  ========  ==========================  ==============
+
+The results are those of make test BUILD=large TEST=sync and make test BUILD=small
+TEST=sync. In late_repeat_taller the late window's peak is training symbol 1 at 1.11
+times the body among its prior starts, which the prior test allows. In
+late_repeat_n128 the body lies 120 samples before E, ahead of every start that the
+history holds. In late_repeat_two training symbol 1 reaches only 0.23 of training
+symbol 2, so only the look two periods back turns training symbol 2 down. In
+late_repeat_lobe training symbol 1 peaks two starts later than one period after the
+body, as a lobe of its metric can, and only Rw turns it down. Run with the
+testbench of this revision against the revision before the repeated test (make
+unit-sync BUILD=small), late_repeat_taller, late_repeat_n128, late_repeat_two and
+late_repeat_lobe took the later training symbol, with T 72, 132, 152 and 74 samples
+after the body, and late_repeat_lower and late_repeat_one ended without timing there
+as well. The repeated test also turns down the late window of far_start at 70
+samples early, which that revision took on a partial overlap and withdrew.
 
 Runs of make test BUILD=small TEST=sync with extra cases, which the testbench does not
 keep, printed the window values of the integer model in every search, and we applied
