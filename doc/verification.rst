@@ -2316,6 +2316,33 @@ the Search section gives 3/2. Of the bursts that failed there, 147 (148) end DON
 the prefix or TIMEOUT NO_TIMING now, and no burst that passed there fails now. The
 scoreboard found no mismatch in any of the three tests on this revision.
 
+``timing_late_start`` cuts STF samples 24 to 39 out of every burst. The stretch of
+det's first trigger then has too few periodic products, det rejects it, and the next
+trigger comes 49 sample times later. In seed 1 this placed A 29 to 49 samples late in
+all 40 bursts of both builds, which puts the body of training symbol 0 among the
+prior starts and training symbol 1 in the late window. In 17 of them (18 in the large
+build) training symbol 1 reached 4/5 of the body's peak, which the prior test allows.
+We ran it with seed 1 (``make test BUILD=large|small TEST=timing_late_start``) on this
+revision and on the revision before the repeated test of the Search section.
+
+=====================  ========================================  ========================================
+revision               make test BUILD=large                     make test BUILD=small
+=====================  ========================================  ========================================
+repeated test          2 DONE in the prefix, 37 TIMEOUT          2 DONE in the prefix, 38 TIMEOUT
+                       NO_TIMING, 1 TRUNCATED LOST with T 75     NO_TIMING, 3.4 s
+                       samples after the body (fails), 4.4 s
+before it              2 DONE in the prefix, 35 TIMEOUT          as in the large build, 3.1 s
+                       NO_TIMING, 3 TRUNCATED LOST with T 75
+                       samples after the body (fails), 3.9 s
+=====================  ========================================  ========================================
+
+Every wrong timing took training symbol 1 in the late window, and its single data
+window then ran past the end of the burst into signal loss. The burst that still fails
+in the large build has training symbol 1 at 1.26 times the body's peak, which the wide
+repeat lets through only below 5/4, so the test is listed as a known failure there.
+The scoreboard found no mismatch in either build. The walltimes are those of the
+simulation alone.
+
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -626,6 +626,36 @@ none of the choices passes still ends in ``timing_failed`` at the usual sample t
 The model does not keep a ring of its own, because it holds every metric of the
 scene, and the notes size the ring for every start that the repeat reads.
 
+We ran these tests with seed 1 on the design with the repeated test (``make test
+BUILD=large|small TEST=<test>``). Every LLR beat and record field matched the model,
+and the outcomes were those of the revision before it, except as noted below. The
+times are the walltimes of the simulation alone.
+
+=============================  =================================  =================================
+test                           make test BUILD=large              make test BUILD=small
+=============================  =================================  =================================
+timing_late_start              1 listed failure, 4.4 s            passes, 3.4 s
+detect_6db                     passes, 40 of 40 found, 4.5 s      listed failure as listed, 4.1 s
+timing_rayleigh_latency        passes, 4.6 s                      1 burst above the EVM limit as
+                                                                  before (not listed), 3.4 s
+latency                        passes, 511 clocks, 0.5 s          passes, 307 clocks, 0.4 s
+latency_det_offset             passes, 100 s                      passes, 66 s
+timing_late_latency            passes, 4.4 s                      2 bursts above the EVM limit as
+                                                                  before (not listed), 3.3 s
+timing_far_early_decide        passes, 30 s                       passes, 20 s
+timing_second_path             listed failure as listed, 114 s    listed failure as listed, 89 s
+=============================  =================================  =================================
+
+Only two outcomes changed. In ``timing_late_start`` the repeated test turned training
+symbol 1 down in 2 of the 3 bursts that took it before in the large build, and in all
+3 in the small build. In ``timing_far_early_decide`` (small build, cp 16 at 35 dB) one
+burst with A 32 samples early, whose body lay in the late window, now ends TIMEOUT
+NO_TIMING instead of DONE in the prefix. Its wide repeat read the short training at
+0.90 of the body's peak, above the 4/5 of the late window's rule, and the test
+accepts that outcome. ``timing_rayleigh_latency`` and ``timing_late_latency`` are in
+the large list only, and their one-chain runs miss the EVM limit of -20 dB on both
+revisions.
+
 Rebuilt arithmetic
 ------------------
 
