@@ -610,8 +610,8 @@ Repeated peaks in the timing search
 The front model turns a window down as repeated exactly as the sync notes (Search)
 state it. ``window_repeat`` forms R as the largest metric over the three starts
 around sp - (N + cp), and also around sp - 2·(N + cp) when the burst's plan has three
-or more training symbols. The wide repeat Rw is formed in the same way over the nine
-starts from four before to four after each of those points. Both are formed at every
+or more training symbols. The wide repeat Rw is formed in the same way over the five
+starts from two before to two after each of those points. Both are formed at every
 N. A start before A or before the first sample time of the scene reads 0, as a read
 of the metric ring before r does, and with one training symbol both are 0. The early window also forms S0, the sum of M(s) over
 L1 - 127 to L1 - 64, and uses the same S0 at every decision point. ``window_repeated`` then applies the two rules:

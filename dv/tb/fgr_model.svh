@@ -729,7 +729,7 @@ class fgr_model;
   endfunction
 
   // Repeat over the starts within span of one symbol period before the peak, and of two
-  // periods with three or more training symbols: R for span 1, Rw for span 4. Starts before
+  // periods with three or more training symbols: R for span 1, Rw for span 2. Starts before
   // A or before the first sample time read as 0, and one training symbol has no repeat.
   function longint window_repeat(longint sp, int span = 1);
     longint repeat_value;
@@ -751,13 +751,13 @@ class fgr_model;
   endfunction
 
   // A peak one period after a start of similar height. The late window also reads the wide
-  // repeat, because training symbol 1's lobes can lie up to four starts from the body's peak.
+  // repeat, because training symbol 1's lobes can lie two starts from the body's peak.
   // The early window turns a peak down on height only when R also stands out of S0, because
   // its repeat starts usually lie in the short training.
   function bit window_repeated(bit late, longint peak, longint sp);
     longint repeat_value;
     repeat_value = window_repeat(sp);
-    if (late) return 3 * repeat_value >= 2 * peak || 5 * window_repeat(sp, 4) >= 4 * peak;
+    if (late) return 3 * repeat_value >= 2 * peak || 5 * window_repeat(sp, 2) >= 4 * peak;
     if (repeat_value >= peak) return 1;
     if (256 * repeat_value <= (acq.nn == 64 ? 12 : 11) * prior_sum()) return 0;
     return (acq.nn == 64) ? 3 * repeat_value >= 2 * peak : 5 * repeat_value >= 4 * peak;
@@ -857,7 +857,7 @@ class fgr_model;
     if (trace)
       $display("model %0d: late window L %0d peak %0d at %0d, sum %0d, P0 %0d R %0d Rw %0d, ahead %0d",
                n, acq.l_late, peak, sp, sum, window_prior(acq.l_late), window_repeat(sp),
-               window_repeat(sp, 4), ahead);
+               window_repeat(sp, 2), ahead);
     acq.l_taken = acq.l_late;
     if (peak_passes(peak, sum, 64) && window_clear(1, peak, sp) && !ahead) begin
       set_guard(peak, (sp + 4 > acq.l_late + 1) ? sp + 4 : acq.l_late + 1, acq.l_late + 32, 1);
