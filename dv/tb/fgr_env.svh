@@ -331,6 +331,9 @@ class fgr_env;
       "timing_second_path": test_timing_second_path();
       "timing_early_sidelobe": test_timing_early_sidelobe();
       "timing_far_early_decide": test_timing_far_early_decide();
+      "coarse_after_cut": test_coarse_after_cut();
+      "coarse_after_station": test_coarse_after_station();
+      "tail_before_window": test_tail_before_window();
       default: begin
         if (test.len() > 5 && test.substr(0, 4) == "case_") test_case(test.substr(5, test.len() - 1));
         else fail("unknown test");
@@ -841,4 +844,5 @@ class fgr_env;
   `include "dv/tb/fgr_env_step.svh"
   `include "dv/tb/fgr_env_lat.svh"
   `include "dv/tb/fgr_env_search.svh"
+  `include "dv/tb/fgr_env_adjacent.svh"
 endclass
