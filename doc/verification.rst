@@ -2306,6 +2306,100 @@ the Search section gives 3/2. Of the bursts that failed there, 147 (148) end DON
 the prefix or TIMEOUT NO_TIMING now, and no burst that passed there fails now. The
 scoreboard found no mismatch in any of the three tests on this revision.
 
+Adjacent burst tests
+~~~~~~~~~~~~~~~~~~~~
+
+These tests live in ``dv/tb/fgr_env_adjacent.svh`` and are in both lists. Each sends
+pairs in which our burst B follows another signal closely, so that det can trigger on
+the end of that signal and qualify on B's short training. Every pair draws its data,
+channel phases, placement and noise from a seed of its own, and ``+pairs=COUNT`` runs
+the pairs of seeds 1 to COUNT in place of the list. Every burst is sent at 400 steps
+rms without noise of its own, through a flat channel with a random phase per chain,
+and the noise is complex Gaussian with the rms given per sample. The model checks
+every record and LLR, and every B must end DONE with all its symbols.
+
+=====================  =====  =====================================================
+test                   build  stimulus and checks
+=====================  =====  =====================================================
+coarse_after_cut       small  N = 128, cp 8, chain 0, pilots at ±7 and ±35 only,
+                              16-QAM, noise of 1.5 steps; A of one training and
+                              four data symbols stops inside data symbol 1 or 2, B
+                              of one training and two data symbols follows after 0
+                              to 15 idle samples, with its window from 60 samples
+                              before its start and 120 long; 15 pairs; B's record
+                              EVM at most -30 dB
+coarse_after_cut       large  same with cp 16; A stops 32 to 127 samples into the
+                              body of its training symbol, and B, with three
+                              training symbols, follows after one idle sample; 19
+                              pairs
+coarse_after_station   both   numerology of ``coarse_after_cut`` in each build, B of
+                              one training and two data symbols; another station
+                              sends complex Gaussian noise for 200 to 600 samples or
+                              an OFDM burst of the same numerology (random
+                              modulation, one or two training and two to five data
+                              symbols, CFO within ±50 kHz) at 400 steps with no
+                              descriptor, and stops 0 to 15 idle samples before B,
+                              so B's window opens while it is on the air; 12 pairs
+                              (11 large); B's record EVM at most -30 dB
+tail_before_window     both   N = 64, cp 16, every chain, reset detection settings,
+                              iq_mu 15, noise of 1 step; A and B of two training
+                              and three QPSK symbols, B's STF 20 to 48 samples
+                              after A's last sample (20 to 24 in three pairs of
+                              four), B's window from 40 samples before its start
+                              and 120 long; 11 pairs; A and B DONE
+=====================  =====  =====================================================
+
+A trigger in the first 16 samples of B's STF, or on the end of the signal before it,
+lets R16 pair B's first STF samples with that signal. The coarse CFO then carries the
+angle of those products, and B's training symbol is transformed with that error before
+the fine estimate corrects the record's CFO. At N = 128 a coarse error δ leaves about
+(π·δ·N/fs)²/3 of each tone's power in its neighbours, and the least-squares estimate
+takes that leakage into every data symbol. The limit of -30 dB is reached at a coarse
+error of about 2.7 kHz, nearly four times det's noise-free bound of 0.72 kHz, while the
+scene's noise alone gives about -49 dB on the data tones.
+
+A trigger in the first 15 samples after A's last sample has its start before B's
+window when B follows 20 to 24 samples later, and with 10 to 15 samples it reaches far
+enough into B's STF to qualify. det then holds its plateau through B's STF, so B is
+lost unless det is armed only for triggers that ctl would take.
+
+A chance trigger depends on the last few samples of A to the code, so the lists are
+fixed. In ``coarse_after_cut`` and ``coarse_after_station`` the corrector and the
+floors carry over from the pairs before, and a pair of a search can behave otherwise in
+the list. Their lists were taken from runs with ``+pairs=300`` (``+pairs=200`` for
+``coarse_after_station``) on the design before R16 took the late parts of the stretch,
+from the pairs whose B failed there with det's trigger 1 to 14 samples into B's STF or
+2 to 9 samples before it, after three or four pairs of normal triggers. In
+``tail_before_window`` iq_mu 15 holds the corrector at w = 0 without imbalance, and
+each pair's noise covers exactly the samples from 600 before A to 600 after B, so a
+pair has the same samples at det in the list as alone. Its eight pairs after the first
+three were found by stepping the model's front end and detector alone over seeds 1 to
+12,000, where 42 seeds gave an ignored trigger that qualified.
+
+We ran each test with seed 1 by ``make test BUILD=large|small TEST=<test>`` on the
+design before the mends, with the model of that revision.
+
+=========================  ========================================================
+test, build                before the mends
+=========================  ========================================================
+coarse_after_cut, small    fail: 9 of 15 B over the limit, -25.3 to -2.9 dB, det's
+                           trigger from s0 - 9 to s0 + 6, coarse error 3.3 to
+                           53.5 kHz
+coarse_after_cut, large    fail: 4 of 19 B over the limit, -17.4 to -13.5 dB,
+                           trigger s0 + 2 to s0 + 11, coarse error 8.2 to 13.9 kHz
+coarse_after_station,      fail: 7 of 12 B over the limit, -29.0 to -8.7 dB,
+small                      trigger s0 - 8 to s0 + 9, coarse error 2.4 to 31.2 kHz
+coarse_after_station,      fail: 4 of 11 B over the limit, -22.1 to -13.5 dB,
+large                      trigger s0 - 2 to s0 + 12, coarse error 4.5 to 12.6 kHz
+tail_before_window, small  fail: 8 of 11 B TIMEOUT NONE, every A DONE
+tail_before_window, large  fail: as small
+=========================  ========================================================
+
+The model matched every record and LLR of the design in these runs, and every other B
+ended DONE within the limit. The triggers and coarse errors are the model's. The
+longest simulation took 4.9 s (``coarse_after_cut``, large build, without the testbench
+build).
+
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -118,7 +118,7 @@
   // symbols, starts right after it. B's window opens 60 samples before its start.
   task test_coarse_after_cut();
     int small_seeds[] = '{1, 2, 3, 5, 11, 17, 42, 78, 91, 112, 115, 128, 131, 170, 285};
-    int large_seeds[] = '{1, 2, 3, 4, 15, 17, 27, 57, 75, 80, 161, 175};
+    int large_seeds[] = '{1, 2, 3, 4, 15, 17, 27, 57, 75, 80, 161, 175, 181, 196, 201, 213, 270, 285, 290};
     bit large_build;
     large_build = num_chains > 1;
     cfg   = adjacent_cfg(7, large_build ? 16 : 8, 1);
@@ -252,8 +252,12 @@
   // before B's start and 120 long. A chance trigger on A's falling edge can then place its
   // start just before B's window. Every burst must end DONE.
   task test_tail_before_window();
-    int seeds[] = '{1, 2, 3};
+    int seeds[] = '{1, 2, 3, 944, 1062, 1181, 1256, 1858, 1904, 1993, 2260};
+
+    // The corrector is held at w = 0, so that the samples that det sees in a pair do not
+    // depend on the pairs before it and a chance trigger of the list stays where it was found.
     cfg = new_cfg(6, 16, all_chains());
+    cfg.iq_mu = 15;
     adjacent_list(seeds);
     build_adjacent_tail();
     adjacent_run();
@@ -263,9 +267,16 @@
     end
   endtask
 
+  // Three pairs in four lie 20 to 24 samples apart, where a trigger on A's tail can both
+  // start before B's window and reach far enough into B's STF to qualify.
+  function int tail_gap(fgr_rng pair_rng);
+    return pair_rng.chance(0.75) ? pair_rng.range(20, 24) : pair_rng.range(25, 48);
+  endfunction
+
+  // Each pair's noise covers the samples from half a pitch before A to half a pitch after B,
+  // so a pair of the list has exactly the samples that it had alone.
   function void build_adjacent_tail();
     fgr_burst first[$], second[$];
-    int       region[$];
     int       start;
     start = 3000;
     foreach (adjacent_seeds[p]) begin
@@ -273,7 +284,7 @@
       fgr_burst a, b;
       int       gap;
       pair_rng = new(longint'(adjacent_seeds[p]) * 7919 + 31);
-      gap = pair_rng.range(20, 48);
+      gap = tail_gap(pair_rng);
       a = adjacent_burst(pair_rng, fgr_pkg::MOD_QPSK, 2, 3, start);
       b = adjacent_burst(pair_rng, fgr_pkg::MOD_QPSK, 2, 3, a.start + a.length() + gap);
       b.window_start = b.start - 40;
@@ -283,18 +294,21 @@
       desc.push_back(b);
       first.push_back(a);
       second.push_back(b);
-      region.push_back(p == 0 ? 0 : start - ADJACENT_PITCH / 2);
       $display("%s: pair %0d seed %0d, A at %0d, B at %0d (%0d after A's last)", test, p,
                adjacent_seeds[p], a.start, b.start, gap);
       start = b.start + b.length() + ADJACENT_PITCH;
     end
     adjacent_end = start;
     scene = new(start);
+    adjacent_noise(rng, 0, 3000 - ADJACENT_PITCH / 2, 1.0);
+    adjacent_noise(rng, start - ADJACENT_PITCH / 2, start, 1.0);
     foreach (first[p]) begin
-      fgr_rng pair_rng;
-      pair_rng = new(longint'(adjacent_seeds[p]) * 7919 + 32);
-      adjacent_noise(pair_rng, region[p], p + 1 < region.size() ? region[p+1] : start, 1.0);
-      adjacent_add(first[p], pair_rng);
-      adjacent_add(second[p], pair_rng);
+      fgr_rng data_rng, noise_rng;
+      data_rng  = new(longint'(adjacent_seeds[p]) * 7919 + 32);
+      noise_rng = new(longint'(adjacent_seeds[p]) * 7919 + 33);
+      adjacent_add(first[p], data_rng);
+      adjacent_add(second[p], data_rng);
+      adjacent_noise(noise_rng, first[p].start - ADJACENT_PITCH / 2,
+                     second[p].start + second[p].length() + ADJACENT_PITCH / 2, 1.0);
     end
   endfunction
