@@ -1,14 +1,12 @@
   // OUR BURST RIGHT AFTER ANOTHER SIGNAL
 
   // Every pair of these tests draws its data, phases, placement and noise from a seed of its
-  // own, so a pair of a list gives the same samples wherever it lies in the scene. The
-  // background noise is added per pair for the same reason, and scene.noise_rms stays 0.
+  // own. The background noise is added per pair for that reason, and scene.noise_rms stays 0.
   // +pairs=COUNT runs the pairs of seeds 1 to COUNT in place of the list.
   localparam int ADJACENT_PITCH = 1200;  // B's last sample to the next pair's first
 
   int adjacent_seeds[$];
   int adjacent_b[$];                     // descriptor index of each pair's B
-  int adjacent_end;                      // first sample after the last pair
 
   function void adjacent_list(int seeds[]);
     int count;
@@ -63,7 +61,8 @@
     scene.add_burst(b, pair_rng);
   endfunction
 
-  // Record EVM limit in dB for 16-QAM at N 128 with one chain, see doc/verification.rst.
+  // Record EVM limit of B. A coarse CFO error of about 2.7 kHz leaves -30 dB of leakage in
+  // the training symbol at N 128, far above the scene's own noise.
   localparam real ADJACENT_EVM_DB = -30.0;
 
   // B must end DONE with every symbol and a record EVM within the limit. The model's trigger
@@ -113,9 +112,9 @@
 
   // Small build: N 128, cp 8, chain 0, 16-QAM, noise of 1.5 steps rms. A has one training
   // and four data symbols and stops inside data symbol 1 or 2; B has one training and two
-  // data symbols and its STF starts 0 to 15 samples after A's last sample. Large build:
-  // cp 16, A stops inside the body of its training symbol and B, with three training
-  // symbols, starts right after it. B's window opens 60 samples before its start.
+  // data symbols and follows after 0 to 15 idle samples. Large build: cp 16, A stops 32 to
+  // 127 samples into the body of its training symbol and B, with three training symbols,
+  // follows after one idle sample. B's window opens 60 samples before its start.
   task test_coarse_after_cut();
     int small_seeds[] = '{1, 2, 3, 5, 11, 17, 42, 78, 91, 112, 115, 128, 131, 170, 285};
     int large_seeds[] = '{1, 2, 3, 4, 15, 17, 27, 57, 75, 80, 161, 175, 181, 196, 201, 213, 270, 285, 290};
@@ -163,7 +162,6 @@
                test, p, adjacent_seeds[p], a.start, a.cut, b.start, gap);
       start = b.start + b.length() + ADJACENT_PITCH;
     end
-    adjacent_end = start;
     scene = new(start);
     foreach (first[p]) begin
       fgr_rng pair_rng;
@@ -232,7 +230,6 @@
                b.start, gap);
       start = b.start + b.length() + ADJACENT_PITCH;
     end
-    adjacent_end = start;
     scene = new(start);
     foreach (ours[p]) begin
       fgr_rng pair_rng;
@@ -298,7 +295,6 @@
                adjacent_seeds[p], a.start, b.start, gap);
       start = b.start + b.length() + ADJACENT_PITCH;
     end
-    adjacent_end = start;
     scene = new(start);
     adjacent_noise(rng, 0, 3000 - ADJACENT_PITCH / 2, 1.0);
     adjacent_noise(rng, start - ADJACENT_PITCH / 2, start, 1.0);
