@@ -699,3 +699,195 @@ has one chain where that case has four.
      - Fixed. The Latency budget section counts from the decision point.
      - ``make test BUILD=large TEST=latency_one_train`` (516 and 543 clocks);
        ``latency_gain_step`` for the late start (listed)
+
+Review of the detector's CW parts and R16 source, the arming rule and the repeat test
+-------------------------------------------------------------------------------------
+
+det's lag-4 and lag-6 rule over three parts and its choice of the products that form
+R16, ctl's arming of the detector and sync's repeated test for a peak one or two
+symbol periods after a start of similar height were reviewed from the requirements
+and the documents only (``doc/datapath/det.rst``, ``ctl.rst``, ``sync.rst`` and
+``doc/interface.rst``), by a reviewer who had no part in them. The detector's rules
+changed twice during the review, and the table gives the findings against each
+version with the rule that now stands.
+
+We worked the cases through floating-point copies of det's rules (blocker, floors,
+W with B, the parts, mag8 and the R16 source) and of sync's Search at L1 and L2
+(without the decision points before L1), written for the review and kept outside
+the project, so no make target gives their figures. Unless a row says otherwise they
+used one chain, bursts of 400 codes rms with stf_reps = 8, a CFO within ±200 kHz, a
+four-tap Rayleigh channel with taps one sample apart and a power profile of e^-k,
+and at N = 64 a random map of 52 used tones.
+
+We found no fault in the widths of the parts and of mag8, in the arming rule for a
+window shorter than DET_LAG, at the wrap of the sample counter, at a bank swap, after
+a failed timing search, with an abort while a trigger is pending, or in the latency
+of the repeated test, which moves no decision point. A pair of tones without a gain
+step, steady or with one tone changing twice or both changing once in the stretch,
+kept a ratio of at least 0.90 in 40,000 draws. The repeated test took training
+symbol 1 in none of 200 searches of the late-start report's case (A 38 to 45 samples
+late at 6 dB), where the former search took it in 25.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 7 30 19
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R7-1
+     - 15 dB, stf_reps = 10, an AGC step of 6 dB down at s0 + 26 with
+       blank_len = 16. The trigger at s0 + 21 passes the plateau, the lag-8 term and
+       the clip test. The blank leaves R about seven sample powers, while parts 1 and
+       2 hold partial STF periods whose lag-4 and lag-6 sums do not cancel, so the
+       six magnitudes of the first version reach 7/8 of mag8(R) in 17 of 60 draws (6
+       of 40 with four chains), where the former rule passed all of them. The next
+       trigger comes 49 sample times later with the start placed late, as in R5-1.
+     - high
+     - Fixed. Only clean parts, none of whose lag-4 or lag-6 products takes a
+       blanked sample, enter the sum. The rule now rejects none of 420 first
+       triggers of steps at s0 + 22 to s0 + 34 at 15 dB.
+     - ``det`` unit test (gain step in the stretch, at 40 dB only); the step at
+       15 dB is not written
+   * - R7-2
+     - Detection at 6 dB with one chain, as in the small build's ``detect_6db``.
+       The parts rule rejects 3 of 628 first triggers that pass every other rule
+       (the plan gives 0.3 to 0.6 %), and each such burst qualifies 49 or more
+       sample times later with its start about 38 samples late, which the repeated
+       test ends as TIMEOUT NO_TIMING. The repeated test itself loses 0.10 to 0.15 %
+       of bursts with an on-time start (its designer's evaluation, 1 of 1,200 in
+       ours). Together that is about 8 to 15 more misses in 2,000 bursts, where the
+       small build found 1,974 to 1,984 and 1,980 are needed.
+     - high
+     - None. The cost is to be measured and stated in the detector and timing
+       sections.
+     - ``detect_6db`` with ``+bursts=2000``, run outside the test lists
+   * - R7-3
+     - The plan gave the error of mag8 as -3.0 % to +0.7 %. The largest
+       overestimate is at b/a = 4/7, where the ratio is √(1 + 1/64), +0.78 %.
+     - low
+     - Fixed. det.rst gives +0.8 %.
+     - none (document)
+   * - R7-4
+     - Three steady tones of 200 codes each at +5.0, -2.5 and -3.75 MHz over 4 codes
+       of noise. Their lag-4, lag-6 and lag-8 sums are 0.33, 0.14 and 0.33 of R, so
+       every trigger qualifies (66 of 66 in 20,000 samples, one and four chains), as
+       under the former rule. Of the sets of distinct multiples of 1.25 MHz at equal
+       power, 52 of the 455 sets of three pass (among them 1.25, 2.5 and 3.75 MHz, a
+       clock comb) and 888 of the 1,365 sets of four.
+     - medium
+     - None. det.rst states that three or more tones can pass. A lag-2 sum would
+       turn down every set of three at equal power, but it raises the STF's own
+       noise-free sum from 0.22 to 0.50 of R.
+     - none
+   * - R7-5
+     - The gate of the second version (parts only when S ≥ 64·Λ(t)) with the pair
+       of the CW report on the air for 9,000 sample times before the window opens,
+       while det searches unarmed. F_c rises in every such sample time, so Λ(t) has
+       passed S/64 while mag(C) still exceeds 1.5·Λ. The gate is shut on every one of
+       about 1,600 triggers of an 80,000-sample window, and 2 to 7 of them qualify
+       under the former rule (three runs each with one and four chains).
+     - high
+     - Fixed. The gate was dropped.
+     - ``cw_pair_change`` (the tones start with the window)
+   * - R7-6
+     - A steady pair of tones at an odd and an even multiple of 1.25 MHz, 200 codes
+       each, with an AGC step of 6 or 12 dB down 23 to 59 samples after the pair
+       appears (blank_len = 16). R keeps the products before the step at the old
+       gain, while the only clean part lies after it, so the clean sum falls with
+       the gain ratio (0.41 of R for 6 dB), and with no clean part the rule holds.
+       16 to 22 of about 135 triggers over these step positions qualify, with one
+       and with four chains, where the former rule and the first version rejected
+       all of them.
+     - high
+     - open. In the review's model, comparing the clean parts with the R of the
+       same parts, and using the former rule when no part is clean, rejected every
+       such stretch and cost 2 of 480 first triggers of the steps of R7-1.
+     - not written
+   * - R7-7
+     - The scene of the R16 report: a noise-like burst A of 400 codes, B's STF 0 to
+       15 samples after A's last sample, noise of 1.5 codes, B's window opening 60
+       samples before B. With R16 from the last 32 products, 27 of 600 bursts
+       qualify on a trigger at s0 - 10 to s0 - 2 where R16 still pairs up to 9
+       products with A or its tail through the blocker, and 9 of them are more than
+       2 kHz off, up to 29.6 kHz.
+     - high
+     - Fixed. R16 is formed from all three parts, the last two or the last one by
+       the count A1 of the first part's samples above threshold. In 800 bursts of
+       the scene one trigger at s0 - 2, with B right after A, still had A1 = 14 and
+       an error of 8.0 kHz.
+     - ``det`` unit test (``cfo_after_station`` arms det from s0, so it does not
+       meet a trigger before s0); not written
+   * - R7-8
+     - R16 over the last 32 products has 1.4 to 1.7 times the angle error of all
+       48, not √1.5 times, because a sample that enters two products of the span
+       adds no angle error to first order. The rms coarse error rose from 4.1 to
+       6.4 kHz at 15 dB and from 0.40 to 0.69 kHz at 35 dB, which at N = 512 raises
+       the training leakage (π·ε)²/3 of the CFO section from -34.6 to -29.9 dB at
+       35 dB.
+     - high
+     - Fixed by the rule of R7-7. At 6 dB 655 of 702 first qualifications keep 48
+       products, 37 keep 32 (rms 20.9 kHz) and 10 keep 16 (41.7 kHz), and the rms
+       error is 12.3 kHz against 11.2. At 15 dB 397 of 400 keep 48.
+     - ``det`` unit test, coarse CFO at 6 dB (measured without a limit)
+   * - R7-9
+     - Head H1 with the window 1000 to 1199 and no burst, H2 with the window 1200 to
+       1399 behind it, and H2's burst (30 dB, N = 64, cp = 16) starting 15 samples
+       into its window. H1 is armed up to n = 1231 but stays in GRACE to 1279 with
+       nothing pending, and H2 is armed from 1281. det triggers at s0 + 65 and places
+       the start 33 samples after s0, so the burst ends TIMEOUT NO_TIMING. Bursts
+       starting about 11 to 40 samples into H2's window are lost in this way.
+     - medium
+     - Not changed in this round and listed as a known limit. Deciding TIMEOUT
+       at window_start + window_len + 32 when no trigger is pending gave every
+       such burst its normal start in the review's model.
+     - not written
+   * - R7-10
+     - CFG4.watchdog = 1 to 3 (W = 16 to 48 sample times), which the commit
+       accepts. ctl counts every pending trigger as rejected before det resolves
+       it, det runs it to its outcome and plateau, and no burst is received.
+     - low
+     - open
+     - none
+   * - R7-11
+     - window_len above 2^31, for example 0xFFFF_FFFF. The arming test is an
+       unsigned compare modulo 2^32 and the window's end and membership are signed
+       differences, so the window has closed at its opening, det is armed for
+       window_start + 32 to window_start + 78 in GRACE, and every trigger there is
+       ignored.
+     - low
+     - open
+     - none
+   * - R7-12
+     - A burst whose STF is already on the air when the arm rises triggers at
+       window_start + 32 and gets A = window_start, up to about 90 samples late at
+       any SNR, where before the arming rule it ended TIMEOUT NONE. At 30 dB with
+       A 40 to 90 samples late the former search took a wrong peak in 35 of 300
+       searches and the repeated test in 1 of 300, where the body lay among the
+       starts of S0 and R stayed below 12/256 of S0.
+     - low
+     - open
+     - not written
+   * - R7-13
+     - Burst A with the same tone map, truncated at B's first STF sample, whose
+       training symbol 0 body starts exactly N + cp before B's body (or two symbol
+       periods before it when B has n_train ≥ 3). The repeat then reads A's peak,
+       and B's body is turned down in every case, 60 of 60 at N = 256, cp = 64, 40
+       of 40 at N = 512, cp = 128, and 80 of 80 at N = 128, cp = 32 two periods
+       back (30 dB). The former search timed all of them.
+     - medium
+     - open. Reading the repeat's starts before the estimated start A as 0 leaves
+       every start of the burst's own training.
+     - not written
+   * - R7-14
+     - n_train = 1, where no later training symbol exists for the repeat to turn
+       down, and a CW 4 dB below the burst at 15 dB with A 30 to 40 samples early,
+       so that the body lies in the late window. The repeated test turns down 2 of
+       300 bodies (6 of 1,200 with n_train = 2, 2 of 300 at N = 128) that the
+       former search timed.
+     - low
+     - open. The test gains nothing with n_train = 1.
+     - ``timing_early_cw_strong`` meets one CW level with n_train = 2; not
+       written for n_train = 1
