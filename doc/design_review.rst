@@ -47,8 +47,9 @@ First review
        samples were not derotated. That biases the fine CFO by 9 to 21 kHz and
        puts a false -24 dB image column into the LS.
      - high
-     - R16 is summed over the 48 sample times after the trigger and the NCO is
-       loaded within 24 more, before the STF ends for stf_reps = 8. The fine
+     - R16 is formed from the 48 sample times after the trigger (from their last
+       32 or 16 when the trigger comes early in the STF) and the NCO is loaded
+       within 24 more, before the STF ends for stf_reps = 8. The fine
        estimate uses only samples derotated after the load.
      - ``cfo`` unit test (load time); ``stf8_cfo``
    * - DR-4
