@@ -803,9 +803,10 @@ late at 6 dB), where the former search took it in 25.
        and with four chains, where the former rule and the first version rejected
        all of them.
      - high
-     - open. In the review's model, comparing the clean parts with the R of the
-       same parts, and using the former rule when no part is clean, rejected every
-       such stretch and cost 2 of 480 first triggers of the steps of R7-1.
+     - Fixed. The clean parts are compared with the lag-16 sum of the same parts,
+       and with no clean part the former rule applies. In the review's model that
+       rejected every such stretch and cost 2 of 480 first triggers of the steps of
+       R7-1.
      - not written
    * - R7-7
      - The scene of the R16 report: a noise-like burst A of 400 codes, B's STF 0 to
@@ -816,9 +817,10 @@ late at 6 dB), where the former search took it in 25.
        2 kHz off, up to 29.6 kHz.
      - high
      - Fixed. R16 is formed from all three parts, the last two or the last one by
-       the count A1 of the first part's samples above threshold. In 800 bursts of
-       the scene one trigger at s0 - 2, with B right after A, still had A1 = 14 and
-       an error of 8.0 kHz.
+       the count A1 of the first part's samples above threshold, and from all three
+       only when R1 points the way R2 + R3 does. In 1,000 bursts of the scene two
+       triggers with B right after A remained more than 2 kHz off, one at s0 - 2
+       with A1 = 14 (8.0 kHz) and one at s0 + 13 with A1 = 16 (3.1 kHz).
      - ``det`` unit test (``cfo_after_station`` arms det from s0, so it does not
        meet a trigger before s0); not written
    * - R7-8
@@ -829,9 +831,10 @@ late at 6 dB), where the former search took it in 25.
        the training leakage (π·ε)²/3 of the CFO section from -34.6 to -29.9 dB at
        35 dB.
      - high
-     - Fixed by the rule of R7-7. At 6 dB 655 of 702 first qualifications keep 48
-       products, 37 keep 32 (rms 20.9 kHz) and 10 keep 16 (41.7 kHz), and the rms
-       error is 12.3 kHz against 11.2. At 15 dB 397 of 400 keep 48.
+     - Fixed by the rule of R7-7. At 6 dB 650 of 702 first qualifications keep 48
+       products, 42 keep 32 and 10 keep 16 (rms 41.7 kHz), and the rms error is
+       12.7 kHz against 11.2. At 15 dB 397 of 400 keep 48 and the error is
+       unchanged.
      - ``det`` unit test, coarse CFO at 6 dB (measured without a limit)
    * - R7-9
      - Head H1 with the window 1000 to 1199 and no burst, H2 with the window 1200 to
