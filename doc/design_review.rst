@@ -882,16 +882,16 @@ late at 6 dB), where the former search took it in 25.
        of 40 at N = 512, cp = 128, and 80 of 80 at N = 128, cp = 32 two periods
        back (30 dB). The former search timed all of them.
      - medium
-     - open. Reading the repeat's starts before the estimated start A as 0 leaves
-       every start of the burst's own training.
-     - not written
+     - Fixed. The repeat's starts before the estimated start A read as 0. In the
+       review's model every one of these bodies was then timed.
+     - ``sync`` unit test (late_repeat cases); the burst before B is not written
    * - R7-14
      - n_train = 1, where no later training symbol exists for the repeat to turn
        down, and a CW 4 dB below the burst at 15 dB with A 30 to 40 samples early,
-       so that the body lies in the late window. The repeated test turns down 2 of
-       300 bodies (6 of 1,200 with n_train = 2, 2 of 300 at N = 128) that the
-       former search timed.
+       so that the body lies in the late window. The repeated test turned down 2 of
+       300 bodies that the former search timed. With n_train = 2 the final rule
+       (with the wider repeat Rw of the late window) turns down 6 of 600.
      - low
-     - open. The test gains nothing with n_train = 1.
-     - ``timing_early_cw_strong`` meets one CW level with n_train = 2; not
-       written for n_train = 1
+     - Fixed for n_train = 1, where the repeat reads 0. The cost with n_train ≥ 2
+       under a CW is stated in sync.rst without figures.
+     - ``timing_early_cw_strong`` meets one CW level with n_train = 2
