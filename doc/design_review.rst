@@ -725,9 +725,9 @@ window shorter than DET_LAG, at the wrap of the sample counter, at a bank swap, 
 a failed timing search, with an abort while a trigger is pending, or in the latency
 of the repeated test, which moves no decision point. A pair of tones without a gain
 step, steady or with one tone changing twice or both changing once in the stretch,
-kept a ratio of at least 0.90 in 40,000 draws. The repeated test took training
-symbol 1 in none of 200 searches of the late-start report's case (A 38 to 45 samples
-late at 6 dB), where the former search took it in 25.
+kept a ratio of at least 0.90 in 40,000 draws. In the late-start report's case (A
+38 to 45 samples late at 6 dB) the repeated test took a wrong peak in 4 of 300
+searches, where the former search took one in 61.
 
 .. list-table::
    :header-rows: 1
