@@ -115,7 +115,7 @@ $(OUT)/top/obj/Vtb_top: $(shell find rtl dv/tb -name '*.sv' -o -name '*.svh' -o 
 
 top-%: $(OUT)/top/obj/Vtb_top
 	@mkdir -p $(OUT)/top/$*
-	@cd $(OUT)/top/$* && timeout 1800 ../obj/Vtb_top +TEST=$* +seed=$(SEED) +verilator+seed+$(SEED) \
+	@cd $(OUT)/top/$* && timeout 1800 ../obj/Vtb_top +TEST=$* +root=$(ROOT) +seed=$(SEED) +verilator+seed+$(SEED) \
 	  +verilator+rand+reset+2 $(PLUSARGS) > sim.log 2>&1; rc=$$?; \
 	  if [ -n "$(TOP_CHECK_$*)" ] && [ $$rc -eq 0 ]; then \
 	    $(PYTHON) $(ROOT)/$(TOP_CHECK_$*) >> sim.log 2>&1; rc=$$?; fi; \

@@ -4,8 +4,10 @@
   // make runs each test some levels below the repository.
   function string case_path(string name);
     string path;
+    string root;
     int    handle;
     path = {"dv/tests/cases/", name, ".case"};
+    if ($value$plusargs("root=%s", root)) return {root, "/", path};
     for (int level = 0; level < 8; level++) begin
       handle = $fopen(path, "r");
       if (handle != 0) begin

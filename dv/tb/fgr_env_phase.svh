@@ -75,6 +75,7 @@
     int    list, status, last;
     bit    with_model;
     string script;
+    string root;
     with_model = $test$plusargs("with_model=1");
     last = desc.size() - 1;
     build_scene(desc[last].start + desc[last].length() + 800);
@@ -122,9 +123,10 @@
     $fclose(list);
     write_scene("scene.txt");
 
-    // The script is found upwards from the run folder, as the case files are.
+    // The script lies under +root, or is found upwards from the run folder.
     script = "dv/scripts/float_rx.py";
-    for (int level = 0; level < 8; level++) begin
+    if ($value$plusargs("root=%s", root)) script = {root, "/", script};
+    else for (int level = 0; level < 8; level++) begin
       int handle;
       handle = $fopen(script, "r");
       if (handle != 0) begin

@@ -248,7 +248,7 @@
       fgr_burst b;
       b = new_burst(cfg, fgr_pkg::MOD_QPSK, 3, start);
       b.cfo_hz       = 50.0e3 * (2.0 * rng.uniform() - 1.0);
-      b.window_start = start - 2 * i - 49 * (1500 / 49);
+      b.window_start = start - 2 * i - fgr_pkg::DET_LAG - 49 * (1500 / 49);
       b.window_len   = 1800;
       desc.push_back(b);
       start += b.length() + 2500;

@@ -56,9 +56,9 @@
   endfunction
 
   // CW CADENCE
-  // A tone cw_db below the burst from 1,700 samples before it makes det trigger at the window
-  // start and again every cadence sample times. The window start puts one trigger at
-  // s0 - lead, and when the training qualifies it, A lies lead + 32 samples before the STF. One run is eight bursts from reset, QPSK at 30 dB through their
+  // A tone cw_db below the burst from 1,700 samples before it makes det trigger as soon as it
+  // is armed, DET_LAG sample times after the window start, and again every cadence sample
+  // times. The window start puts one trigger at s0 - lead, and when the training qualifies it, A lies lead + 32 samples before the STF. One run is eight bursts from reset, QPSK at 30 dB through their
   // own four-tap channels, with the leads first_lead + i·lead_step.
   task run_cw_leads(string label, int fft_log2, int cp, int det_cw, int cadence, int first_lead,
                     int lead_step, real cw_db, bit on_null, real evm_limit, bit judge_signs);
@@ -74,7 +74,7 @@
       b = new_burst(cfg, fgr_pkg::MOD_QPSK, 2, start);
       b.snr_db       = 30.0;
       b.cfo_hz       = 50.0e3 * (2.0 * rng.uniform() - 1.0);
-      b.window_start = start - lead - cadence * (1500 / cadence);
+      b.window_start = start - lead - fgr_pkg::DET_LAG - cadence * (1500 / cadence);
       b.window_len   = 1800;
       b.rayleigh(rng);
       desc.push_back(b);
