@@ -654,48 +654,48 @@ module fgr_sync_xcorr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      win_vld_r        <= 1'b0;
-      win_first_r      <= 1'b0;
-      early_first_r    <= 1'b0;
-      win_value_r      <= '0;
-      win_prior_r      <= '0;
-      win_prior_near_r <= '0;
+      win_vld_r         <= 1'b0;
+      win_first_r       <= 1'b0;
+      early_first_r     <= 1'b0;
+      win_value_r       <= '0;
+      win_prior_r       <= '0;
+      win_prior_near_r  <= '0;
       win_repeat_r      <= '0;
       win_repeat_wide_r <= '0;
-      win_energy_r     <= '0;
-      span_r           <= '0;
+      win_energy_r      <= '0;
+      span_r            <= '0;
     end else begin
       win_vld_r     <= window_first || window_next;
       win_first_r   <= window_next && span_nxt == LATE_FIRST;
       early_first_r <= window_first;
       if (window_first || window_next) begin
-        win_value_r      <= macc_nxt;
-        win_prior_r      <= hist_r[PRIOR_BASE];
-        win_prior_near_r <= hist_r[PRIOR_NEAR_BASE];
+        win_value_r       <= macc_nxt;
+        win_prior_r       <= hist_r[PRIOR_BASE];
+        win_prior_near_r  <= hist_r[PRIOR_NEAR_BASE];
         win_repeat_r      <= repeat_value;
         win_repeat_wide_r <= repeat_wide;
-        win_energy_r     <= eacc_nxt;
-        span_r           <= span_nxt;
+        win_energy_r      <= eacc_nxt;
+        span_r            <= span_nxt;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      peak_r      <= '0;
-      total_r     <= '0;
-      peak_pos_r  <= '0;
-      last_pos_r  <= '0;
-      threshold_r <= '0;
+      peak_r        <= '0;
+      total_r       <= '0;
+      peak_pos_r    <= '0;
+      last_pos_r    <= '0;
+      threshold_r   <= '0;
       repeat_r      <= '0;
       repeat_wide_r <= '0;
     end else if (in_late) begin
       total_r <= (win_first_r ? '0 : total_r) + SUM_W'(win_value_r);
       if (win_first_r || win_value_r > peak_r) begin
-        peak_r      <= win_value_r;
-        peak_pos_r  <= win_pos;
-        last_pos_r  <= win_pos;
-        threshold_r <= METRIC_W'(scaled_value >> 4);
+        peak_r        <= win_value_r;
+        peak_pos_r    <= win_pos;
+        last_pos_r    <= win_pos;
+        threshold_r   <= METRIC_W'(scaled_value >> 4);
         repeat_r      <= win_repeat_r;
         repeat_wide_r <= win_repeat_wide_r;
       end else if (win_value_r > threshold_r && win_pos <= LAST_POS_MAX) begin
