@@ -142,7 +142,7 @@ symbol 0:
 A window is repeated when its peak lies one symbol period (or, with n_train >= 3,
 two) after a start of similar height:
 
-- the late window when ``3·R >= 2·P`` or ``5·Rw >= 4·P``
+- the late window when ``3·R >= 2·P`` or ``4·Rw >= 3·P``
 - the early window when ``R >= P``, or when ``256·R > r·S0`` and ``3·R >= 2·P`` at
   N = 64 (``5·R >= 4·P`` at N >= 128)
 
@@ -277,7 +277,7 @@ samples early. The tests above keep the search off the wrong peaks in these case
   starts or more from the start one period after the body's strongest path. The
   late window therefore also compares its peak with the wide repeat over five
   starts. That span reads more of the short training before a true body, so it needs
-  4/5 of P. The span stops at two starts, because the short training's metric peaks
+  3/4 of P. The span stops at two starts, because the short training's metric peaks
   every 16 starts and a wider span meets those peaks too often. In make test
   BUILD=small TEST=timing_far_early_decide, run with a display of the repeats that
   the RTL does not keep, the short training's metric at ``sp - N - cp - 3`` reached
@@ -384,7 +384,7 @@ The search can still take a wrong peak in these cases:
 - The body lies beyond the late window, and its peak stays below the late guard's
   margin over the taken peak (1.5 at N = 64, 1.125 at larger N).
 - A start placed late puts a later training symbol in a window, and noise lifts it
-  above 3/2 of R and 5/4 of Rw in the late window (its lobe three or more starts
+  above 3/2 of R and 4/3 of Rw in the late window (its lobe three or more starts
   off the body's strongest path), or above 3/2 of R (5/4 at
   N >= 128) in the early window, or the earlier symbol does not stand out of S0
   there.

@@ -820,7 +820,7 @@ module fgr_sync_xcorr
   // REPEATED PEAK
   // A peak that a start one symbol period earlier (or two) reaches 2/3 of is a later
   // training symbol after a late start. The late window also looks 2 starts either side
-  // at 4/5, because the cover splits training symbol 1's metric into lobes beside each
+  // at 3/4, because the cover splits training symbol 1's metric into lobes beside each
   // path. A wider span meets the short training's metric, which peaks every 16 starts. The early window's repeat starts lie in the
   // short training for a true body, so it is turned down on that height only when the
   // repeat also stands out of S0 as step 2 asks of a peak, and at N >= 128 only at 4/5.
@@ -834,8 +834,8 @@ module fgr_sync_xcorr
                          >= {1'b0, early_peak_r, 2'b0};
   assign early_repeated = early_repeat_r >= early_peak_r || (early_stands && early_similar);
   assign late_repeated  = {1'b0, repeat_r, 1'b0} + {2'b0, repeat_r} >= {1'b0, peak_r, 1'b0}
-                        || {1'b0, repeat_wide_r, 2'b0} + {3'b0, repeat_wide_r}
-                           >= {1'b0, peak_r, 2'b0};
+                        || {1'b0, repeat_wide_r, 2'b0}
+                           >= {2'b0, peak_r, 1'b0} + {3'b0, peak_r};
 
   assign clear_now   = late_r ? is_clear(peak_r, prior_r, late_repeated)
                               : is_clear(early_peak_r, early_prior_r, early_repeated);

@@ -627,7 +627,7 @@ module tb_sync
   endfunction
 
   // A window is repeated when the repeat reaches 2/3 of its peak. The late window also
-  // when the repeat over 2 starts either side reaches 4/5 of it. The early window also
+  // when the repeat over 2 starts either side reaches 3/4 of it. The early window also
   // needs the repeat to stand out of the 64 starts before it (S0) as step 2 asks of a
   // peak, and 4/5 of the peak at N >= 128, or else a repeat as high as the peak.
   function automatic bit peak_repeated(int early_last, int peak, int repeat_at, int repeat_wide,
@@ -635,7 +635,7 @@ module tb_sync
     longint prior_sum;
     bit     similar;
     similar = 3 * longint'(repeat_at) >= 2 * longint'(peak);
-    if (late) return similar || 5 * longint'(repeat_wide) >= 4 * longint'(peak);
+    if (late) return similar || 4 * longint'(repeat_wide) >= 3 * longint'(peak);
     prior_sum = 0;
     for (int s = early_last - 127; s <= early_last - 64; s++) prior_sum += metric(s);
     if (n_fft != 64) similar = 5 * longint'(repeat_at) >= 4 * longint'(peak);
