@@ -613,8 +613,9 @@ around sp - (N + cp), and also around sp - 2·(N + cp) when the burst's plan has
 or more training symbols. The wide repeat Rw is formed in the same way over the five
 starts from two before to two after each of those points. Both are formed at every
 N. A start before A or before the first sample time of the scene reads 0, as a read
-of the metric ring before r does, and with one training symbol both are 0. The early window also forms S0, the sum of M(s) over
-L1 - 127 to L1 - 64, and uses the same S0 at every decision point. ``window_repeated`` then applies the two rules:
+of the metric ring before r does, and with one training symbol both are 0. The early
+window also forms S0, the sum of M(s) over L1 - 127 to L1 - 64, and uses the same S0
+at every decision point. ``window_repeated`` then applies the two rules:
 
 - late window: ``3·R >= 2·P`` or ``5·Rw >= 4·P``
 - early window: ``R >= P``, or ``256·R > r·S0`` together with ``3·R >= 2·P`` at
@@ -634,27 +635,22 @@ times are the walltimes of the simulation alone.
 =============================  =================================  =================================
 test                           make test BUILD=large              make test BUILD=small
 =============================  =================================  =================================
-timing_late_start              1 listed failure, 4.4 s            passes, 3.4 s
-detect_6db                     passes, 40 of 40 found, 4.5 s      listed failure as listed, 4.1 s
-timing_rayleigh_latency        passes, 4.6 s                      1 burst above the EVM limit as
-                                                                  before (not listed), 3.4 s
-latency                        passes, 511 clocks, 0.5 s          passes, 307 clocks, 0.4 s
-latency_det_offset             passes, 100 s                      passes, 66 s
-timing_late_latency            passes, 4.4 s                      2 bursts above the EVM limit as
+timing_late_start              1 listed failure, 4.5 s            passes, 4.3 s
+detect_6db                     passes, 40 of 40 found, 5.5 s      listed failure as listed, 3.8 s
+timing_rayleigh_latency        passes, 4.3 s                      1 burst above the EVM limit as
                                                                   before (not listed), 3.3 s
-timing_far_early_decide        passes, 30 s                       passes, 20 s
-timing_second_path             listed failure as listed, 114 s    listed failure as listed, 89 s
+latency                        passes, 511 clocks, 0.6 s          passes, 307 clocks, 0.4 s
+latency_det_offset             passes, 100 s                      passes, 65 s
+timing_late_latency            passes, 3.7 s                      2 bursts above the EVM limit as
+                                                                  before (not listed), 2.6 s
+timing_far_early_decide        passes, 27 s                       passes, 18 s
+timing_second_path             listed failure as listed, 132 s    listed failure as listed, 94 s
 =============================  =================================  =================================
 
-Only two outcomes changed. In ``timing_late_start`` the repeated test turned training
-symbol 1 down in 2 of the 3 bursts that took it before in the large build, and in all
-3 in the small build. In ``timing_far_early_decide`` (small build, cp 16 at 35 dB) one
-burst with A 32 samples early, whose body lay in the late window, now ends TIMEOUT
-NO_TIMING instead of DONE in the prefix. Its wide repeat read the short training at
-0.90 of the body's peak, above the 4/5 of the late window's rule, and the test
-accepts that outcome. ``timing_rayleigh_latency`` and ``timing_late_latency`` are in
-the large list only, and their one-chain runs miss the EVM limit of -20 dB on both
-revisions.
+Only ``timing_late_start`` changed. The repeated test turned training symbol 1 down
+in 2 of the 3 bursts that took it before in the large build, and in all 3 in the
+small build. ``timing_rayleigh_latency`` and ``timing_late_latency`` are in the large list
+only, and their one-chain runs miss the EVM limit of -20 dB on both revisions.
 
 Rebuilt arithmetic
 ------------------
