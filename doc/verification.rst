@@ -2338,8 +2338,9 @@ before it              2 DONE in the prefix, 35 TIMEOUT          as in the large
 
 Every wrong timing took training symbol 1 in the late window, and its single data
 window then ran past the end of the burst into signal loss. The burst that still fails
-in the large build has training symbol 1 at 1.26 times the body's peak, which the wide
-repeat lets through only below 5/4, so the test is listed as a known failure there.
+in the large build has training symbol 1 at 1.26 times the body's peak, just above
+the 5/4 of the wide repeat that the repeated test turns down, so the test is listed as
+a known failure there.
 The scoreboard found no mismatch in either build. The walltimes are those of the
 simulation alone.
 
