@@ -2329,8 +2329,8 @@ revision and on the revision before the repeated test of the Search section.
 revision               make test BUILD=large                     make test BUILD=small
 =====================  ========================================  ========================================
 repeated test          2 DONE in the prefix, 37 TIMEOUT          2 DONE in the prefix, 38 TIMEOUT
-                       NO_TIMING, 1 TRUNCATED LOST with T 75     NO_TIMING, 4.3 s
-                       samples after the body (fails), 4.5 s
+                       NO_TIMING, 1 TRUNCATED LOST with T 75     NO_TIMING, 4.2 s
+                       samples after the body (fails), 5.3 s
 before it              2 DONE in the prefix, 35 TIMEOUT          as in the large build, 3.1 s
                        NO_TIMING, 3 TRUNCATED LOST with T 75
                        samples after the body (fails), 3.9 s

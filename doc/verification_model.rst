@@ -635,16 +635,16 @@ times are the walltimes of the simulation alone.
 =============================  =================================  =================================
 test                           make test BUILD=large              make test BUILD=small
 =============================  =================================  =================================
-timing_late_start              1 listed failure, 4.5 s            passes, 4.3 s
-detect_6db                     passes, 40 of 40 found, 5.5 s      listed failure as listed, 3.8 s
-timing_rayleigh_latency        passes, 4.3 s                      1 burst above the EVM limit as
-                                                                  before (not listed), 3.3 s
-latency                        passes, 511 clocks, 0.6 s          passes, 307 clocks, 0.4 s
-latency_det_offset             passes, 100 s                      passes, 65 s
-timing_late_latency            passes, 3.7 s                      2 bursts above the EVM limit as
-                                                                  before (not listed), 2.6 s
-timing_far_early_decide        passes, 27 s                       passes, 18 s
-timing_second_path             listed failure as listed, 132 s    listed failure as listed, 94 s
+timing_late_start              1 listed failure, 5.3 s            passes, 4.2 s
+detect_6db                     passes, 40 of 40 found, 7.1 s      listed failure as listed, 4.4 s
+timing_rayleigh_latency        passes, 7.3 s                      1 burst above the EVM limit as
+                                                                  before (not listed), 4.6 s
+latency                        passes, 511 clocks, 0.5 s          passes, 307 clocks, 0.6 s
+latency_det_offset             passes, 119 s                      passes, 81 s
+timing_late_latency            passes, 4.4 s                      2 bursts above the EVM limit as
+                                                                  before (not listed), 2.9 s
+timing_far_early_decide        passes, 28 s                       passes, 21 s
+timing_second_path             listed failure as listed, 108 s    listed failure as listed, 91 s
 =============================  =================================  =================================
 
 Only ``timing_late_start`` changed. The repeated test turned training symbol 1 down
