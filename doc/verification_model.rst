@@ -617,7 +617,7 @@ of the metric ring before r does, and with one training symbol both are 0. The e
 window also forms S0, the sum of M(s) over L1 - 127 to L1 - 64, and uses the same S0
 at every decision point. ``window_repeated`` then applies the two rules:
 
-- late window: ``3·R >= 2·P`` or ``5·Rw >= 4·P``
+- late window: ``3·R >= 2·P`` or ``4·Rw >= 3·P``
 - early window: ``R >= P``, or ``256·R > r·S0`` together with ``3·R >= 2·P`` at
   N = 64 and ``5·R >= 4·P`` at N >= 128
 

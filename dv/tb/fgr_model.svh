@@ -757,7 +757,7 @@ class fgr_model;
   function bit window_repeated(bit late, longint peak, longint sp);
     longint repeat_value;
     repeat_value = window_repeat(sp);
-    if (late) return 3 * repeat_value >= 2 * peak || 5 * window_repeat(sp, 2) >= 4 * peak;
+    if (late) return 3 * repeat_value >= 2 * peak || 4 * window_repeat(sp, 2) >= 3 * peak;
     if (repeat_value >= peak) return 1;
     if (256 * repeat_value <= (acq.nn == 64 ? 12 : 11) * prior_sum()) return 0;
     return (acq.nn == 64) ? 3 * repeat_value >= 2 * peak : 5 * repeat_value >= 4 * peak;
