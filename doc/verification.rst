@@ -2328,20 +2328,18 @@ revision and on the revision before the repeated test of the Search section.
 =====================  ========================================  ========================================
 revision               make test BUILD=large                     make test BUILD=small
 =====================  ========================================  ========================================
-repeated test          2 DONE in the prefix, 37 TIMEOUT          2 DONE in the prefix, 38 TIMEOUT
-                       NO_TIMING, 1 TRUNCATED LOST with T 75     NO_TIMING, 4.2 s
-                       samples after the body (fails), 5.3 s
+repeated test          2 DONE in the prefix, 38 TIMEOUT          as in the large build, 6.9 s
+                       NO_TIMING, 7.4 s
 before it              2 DONE in the prefix, 35 TIMEOUT          as in the large build, 3.1 s
                        NO_TIMING, 3 TRUNCATED LOST with T 75
                        samples after the body (fails), 3.9 s
 =====================  ========================================  ========================================
 
 Every wrong timing took training symbol 1 in the late window, and its single data
-window then ran past the end of the burst into signal loss. The burst that still fails
-in the large build has training symbol 1 at 1.26 times the body's peak, just above
-the 5/4 of the wide repeat that the repeated test turns down, so the test is listed as
-a known failure there.
-The scoreboard found no mismatch in either build. The walltimes are those of the
+window then ran past the end of the burst into signal loss. One of them (large build,
+A 38 samples late) had training symbol 1 at 1.26 times the body's peak, which only
+the wide repeat at 3/4 of P turns down. The scoreboard found no mismatch in either
+build. The walltimes are those of the
 simulation alone.
 
 Required corner cases
