@@ -635,21 +635,20 @@ times are the walltimes of the simulation alone.
 =============================  =================================  =================================
 test                           make test BUILD=large              make test BUILD=small
 =============================  =================================  =================================
-timing_late_start              1 listed failure, 5.3 s            passes, 4.2 s
-detect_6db                     passes, 40 of 40 found, 7.1 s      listed failure as listed, 4.4 s
-timing_rayleigh_latency        passes, 7.3 s                      1 burst above the EVM limit as
-                                                                  before (not listed), 4.6 s
-latency                        passes, 511 clocks, 0.5 s          passes, 307 clocks, 0.6 s
-latency_det_offset             passes, 119 s                      passes, 81 s
-timing_late_latency            passes, 4.4 s                      2 bursts above the EVM limit as
-                                                                  before (not listed), 2.9 s
-timing_far_early_decide        passes, 28 s                       passes, 21 s
-timing_second_path             listed failure as listed, 108 s    listed failure as listed, 91 s
+timing_late_start              passes, 7.4 s                      passes, 6.9 s
+detect_6db                     passes, 40 of 40 found, 5.0 s      listed failure as listed, 4.9 s
+timing_rayleigh_latency        passes, 4.7 s                      1 burst above the EVM limit as
+                                                                  before (not listed), 4.9 s
+latency                        passes, 511 clocks, 0.5 s          passes, 307 clocks, 0.3 s
+latency_det_offset             passes, 118 s                      passes, 70 s
+timing_late_latency            passes, 6.7 s                      2 bursts above the EVM limit as
+                                                                  before (not listed), 3.7 s
+timing_far_early_decide        passes, 34 s                       passes, 26 s
+timing_second_path             listed failure as listed, 112 s    listed failure as listed, 101 s
 =============================  =================================  =================================
 
 Only ``timing_late_start`` changed. The repeated test turned training symbol 1 down
-in 2 of the 3 bursts that took it before in the large build, and in all 3 in the
-small build. ``timing_rayleigh_latency`` and ``timing_late_latency`` are in the large list
+in all 3 bursts that took it before, in both builds. ``timing_rayleigh_latency`` and ``timing_late_latency`` are in the large list
 only, and their one-chain runs miss the EVM limit of -20 dB on both revisions.
 
 Rebuilt arithmetic
