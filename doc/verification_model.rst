@@ -648,8 +648,9 @@ timing_second_path             listed failure as listed, 112 s    listed failure
 =============================  =================================  =================================
 
 Only ``timing_late_start`` changed. The repeated test turned training symbol 1 down
-in all 3 bursts that took it before, in both builds. ``timing_rayleigh_latency`` and ``timing_late_latency`` are in the large list
-only, and their one-chain runs miss the EVM limit of -20 dB on both revisions.
+in all 3 bursts that took it before, in both builds. ``timing_rayleigh_latency`` and
+``timing_late_latency`` are in the large list only, and their one-chain runs miss the
+EVM limit of -20 dB on both revisions.
 
 Rebuilt arithmetic
 ------------------
