@@ -2377,28 +2377,44 @@ three were found by stepping the model's front end and detector alone over seeds
 12,000, where 42 seeds gave an ignored trigger that qualified.
 
 We ran each test with seed 1 by ``make test BUILD=large|small TEST=<test>`` on the
-design before the mends, with the model of that revision.
+design before the mends, with the model of that revision, and on a merge with det's
+mends (R16 from the parts that the plateau shows, the lag-4 and lag-6 rule over clean
+parts) and ctl's arming rule, with the model of that revision.
 
-=========================  ========================================================
-test, build                before the mends
-=========================  ========================================================
-coarse_after_cut, small    fail: 9 of 15 B over the limit, -25.3 to -2.9 dB, det's
-                           trigger from s0 - 9 to s0 + 6, coarse error 3.3 to
-                           53.5 kHz
-coarse_after_cut, large    fail: 4 of 19 B over the limit, -17.4 to -13.5 dB,
-                           trigger s0 + 2 to s0 + 11, coarse error 8.2 to 13.9 kHz
-coarse_after_station,      fail: 7 of 12 B over the limit, -29.0 to -8.7 dB,
-small                      trigger s0 - 8 to s0 + 9, coarse error 2.4 to 31.2 kHz
-coarse_after_station,      fail: 4 of 11 B over the limit, -22.1 to -13.5 dB,
-large                      trigger s0 - 2 to s0 + 12, coarse error 4.5 to 12.6 kHz
-tail_before_window, small  fail: 8 of 11 B TIMEOUT NONE, every A DONE
-tail_before_window, large  fail: as small
-=========================  ========================================================
+=======================  ==================================  ==================================
+test, build              before the mends                    with the mends
+=======================  ==================================  ==================================
+coarse_after_cut,        fail: 9 of 15 B over the limit,     pass
+small                    -25.3 to -2.9 dB, det's trigger
+                         from s0 - 9 to s0 + 6, coarse
+                         error 3.3 to 53.5 kHz
+coarse_after_cut,        fail: 4 of 19 B over the limit,     pass
+large                    -17.4 to -13.5 dB, trigger s0 + 2
+                         to s0 + 11, coarse error 8.2 to
+                         13.9 kHz
+coarse_after_station,    fail: 7 of 12 B over the limit,     fail: pair 1 (seed 2), trigger at
+small                    -29.0 to -8.7 dB, trigger s0 - 8    s0 - 4, coarse error 4.0 kHz,
+                         to s0 + 9, coarse error 2.4 to      -23.5 dB
+                         31.2 kHz
+coarse_after_station,    fail: 4 of 11 B over the limit,     fail: pair 1 (seed 2), trigger at
+large                    -22.1 to -13.5 dB, trigger s0 - 2   s0 + 12, coarse error 4.6 kHz,
+                         to s0 + 12, coarse error 4.5 to     -22.1 dB
+                         12.6 kHz
+tail_before_window,      fail: 8 of 11 B TIMEOUT NONE,       pass
+small                    every A DONE
+tail_before_window,      fail: as small                      pass
+large
+=======================  ==================================  ==================================
 
-The model matched every record and LLR of the design in these runs, and every other B
-ended DONE within the limit. The triggers and coarse errors are the model's. The
-longest simulation took 4.9 s (``coarse_after_cut``, large build, without the testbench
-build).
+The model matched every record and LLR of the design in every run, and every other B
+ended DONE within the limit. The triggers and coarse errors are the model's. In the
+failing pair of ``coarse_after_station`` the station's OFDM burst ends with two idle
+samples before B's STF. In the large build the trigger at s0 + 12 keeps the coarse
+error of the revision before, so R16 took R1 under the 15/16 test, which the detector's
+section on R16 says does not always keep it out. In the small build the trigger at
+s0 - 4 leaves only R3 free of the station's samples, so R16 took R2 or R1 as well.
+The longest simulation took 5.2 s (``coarse_after_cut``, large build, with the mends,
+without the testbench build).
 
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~
