@@ -726,7 +726,7 @@ a failed timing search, with an abort while a trigger is pending, or in the late
 of the repeated test, which moves no decision point. A pair of tones without a gain
 step, steady or with one tone changing twice or both changing once in the stretch,
 kept a ratio of at least 0.90 in 40,000 draws. In the late-start report's case (A
-38 to 45 samples late at 6 dB) the repeated test took a wrong peak in 4 of 300
+38 to 45 samples late at 6 dB) the repeated test took a wrong peak in 6 of 300
 searches, where the former search took one in 61.
 
 .. list-table::
@@ -763,7 +763,9 @@ searches, where the former search took one in 61.
        small build found 1,974 to 1,984 and 1,980 are needed.
      - high
      - None. The cost is to be measured and stated in the detector and timing
-       sections.
+       sections. The timing rule alone, in ``make test BUILD=small
+       TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``, found
+       1,982 bursts, the same ones as without it.
      - ``detect_6db`` with ``+bursts=2000``, run outside the test lists
    * - R7-3
      - The plan gave the error of mag8 as -3.0 % to +0.7 %. The largest
@@ -890,7 +892,8 @@ searches, where the former search took one in 61.
        down, and a CW 4 dB below the burst at 15 dB with A 30 to 40 samples early,
        so that the body lies in the late window. The repeated test turned down 2 of
        300 bodies that the former search timed. With n_train = 2 the final rule
-       (with the wider repeat Rw of the late window) turns down 6 of 600.
+       (with the repeat Rw over five starts in the late window) turns down 6 of
+       600.
      - low
      - Fixed for n_train = 1, where the repeat reads 0. The cost with n_train ≥ 2
        under a CW is stated in sync.rst without figures.
