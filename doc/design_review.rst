@@ -727,7 +727,8 @@ of the repeated test, which moves no decision point. A pair of tones without a g
 step, steady or with one tone changing twice or both changing once in the stretch,
 kept a ratio of at least 0.90 in 40,000 draws. In the late-start report's case (A
 38 to 45 samples late at 6 dB) the repeated test took a wrong peak in 6 of 300
-searches, where the former search took one in 61.
+searches, where the former search took one in 61, and ``timing_late_start`` still
+takes training symbol 1 for one burst in the large build (listed).
 
 .. list-table::
    :header-rows: 1
@@ -823,8 +824,9 @@ searches, where the former search took one in 61.
        only when R1 points the way R2 + R3 does. In 1,000 bursts of the scene two
        triggers with B right after A remained more than 2 kHz off, one at s0 - 2
        with A1 = 14 (8.0 kHz) and one at s0 + 13 with A1 = 16 (3.1 kHz).
-     - ``det`` unit test (``cfo_after_station`` arms det from s0, so it does not
-       meet a trigger before s0); not written
+     - ``coarse_after_cut`` and ``coarse_after_station`` (with the final rule one
+       pair per build of ``coarse_after_station`` is still 4.0 to 4.6 kHz off);
+       ``det`` unit test (``cfo_after_station``, armed from s0)
    * - R7-8
      - R16 over the last 32 products has 1.4 to 1.7 times the angle error of all
        48, not √1.5 times, because a sample that enters two products of the span
@@ -855,7 +857,7 @@ searches, where the former search took one in 61.
        accepts. ctl counts every pending trigger as rejected before det resolves
        it, det runs it to its outcome and plateau, and no burst is received.
      - low
-     - open
+     - None in this round. Listed as a known limit.
      - none
    * - R7-11
      - window_len above 2^31, for example 0xFFFF_FFFF. The arming test is an
@@ -864,7 +866,7 @@ searches, where the former search took one in 61.
        window_start + 32 to window_start + 78 in GRACE, and every trigger there is
        ignored.
      - low
-     - open
+     - None in this round. Listed as a known limit.
      - none
    * - R7-12
      - A burst whose STF is already on the air when the arm rises triggers at
