@@ -707,9 +707,9 @@ Review of the detector's CW parts and R16 source, the arming rule and the repeat
 det's lag-4 and lag-6 rule over three parts and its choice of the products that form
 R16, ctl's arming of the detector and sync's repeated test for a peak one or two
 symbol periods after a start of similar height were reviewed from the requirements
-and the documents only (``doc/datapath/det.rst``, ``ctl.rst``, ``sync.rst`` and
-``doc/interface.rst``), by a reviewer who had no part in them. The detector's rules
-changed twice during the review, and the table gives the findings against each
+and the documents only (the datapath sections on burst detection, the control unit
+and fine timing, and the interface document), by a reviewer who had no part in them.
+The detector's rules changed three times during the review, and the table gives the findings against each
 version with the rule that now stands.
 
 We worked the cases through floating-point copies of det's rules (blocker, floors,
@@ -725,8 +725,8 @@ window shorter than DET_LAG, at the wrap of the sample counter, at a bank swap, 
 a failed timing search, with an abort while a trigger is pending, or in the latency
 of the repeated test, which moves no decision point. A pair of tones without a gain
 step, steady or with one tone changing twice or both changing once in the stretch,
-kept a ratio of at least 0.90 in 40,000 draws. In the late-start report's case (A
-38 to 45 samples late at 6 dB) the repeated test took a wrong peak in 6 of 300
+kept a ratio of at least 0.90 in 40,000 draws. With A placed 38 to 45 samples late
+at 6 dB the repeated test took a wrong peak in 6 of 300
 searches, where the former search took one in 61, and ``timing_late_start`` still
 takes training symbol 1 for one burst in the large build (listed).
 
@@ -756,11 +756,10 @@ takes training symbol 1 for one burst in the large build (listed).
    * - R7-2
      - Detection at 6 dB with one chain, as in the small build's ``detect_6db``.
        The parts rule rejects 3 of 628 first triggers that pass every other rule
-       (the plan gives 0.3 to 0.6 %), and each such burst qualifies 49 or more
+       (0.3 to 0.6 % in the rule's own evaluation), and each such burst qualifies 49 or more
        sample times later with its start about 38 samples late, which the repeated
        test ends as TIMEOUT NO_TIMING. The repeated test itself loses 0.10 to 0.15 %
-       of bursts with an on-time start (its designer's evaluation, 1 of 1,200 in
-       ours). Together that is about 8 to 15 more misses in 2,000 bursts, where the
+       of bursts with an on-time start (1 of 1,200 in the review's model). Together that is about 8 to 15 more misses in 2,000 bursts, where the
        small build found 1,974 to 1,984 and 1,980 are needed.
      - high
      - None. The cost is to be measured and stated in the detector and timing
@@ -772,7 +771,7 @@ takes training symbol 1 for one burst in the large build (listed).
      - The plan gave the error of mag8 as -3.0 % to +0.7 %. The largest
        overestimate is at b/a = 4/7, where the ratio is √(1 + 1/64), +0.78 %.
      - low
-     - Fixed. det.rst gives +0.8 %.
+     - Fixed. The detector section gives +0.8 %.
      - none (document)
    * - R7-4
      - Three steady tones of 200 codes each at +5.0, -2.5 and -3.75 MHz over 4 codes
@@ -782,14 +781,15 @@ takes training symbol 1 for one burst in the large build (listed).
        power, 52 of the 455 sets of three pass (among them 1.25, 2.5 and 3.75 MHz, a
        clock comb) and 888 of the 1,365 sets of four.
      - medium
-     - None. det.rst states that three or more tones can pass. A lag-2 sum would
+     - None. The detector section states that three or more tones can pass. A lag-2 sum would
        turn down every set of three at equal power, but it raises the STF's own
        noise-free sum from 0.22 to 0.50 of R.
      - none
    * - R7-5
-     - The gate of the second version (parts only when S ≥ 64·Λ(t)) with the pair
-       of the CW report on the air for 9,000 sample times before the window opens,
-       while det searches unarmed. F_c rises in every such sample time, so Λ(t) has
+     - The gate of the second version (parts only when S ≥ 64·Λ(t)), with a tone at
+       -8.75 MHz of 210 codes and one within 0.75 dB changing every 1,000 samples
+       among ±2.5, ±5 and ±7.5 MHz over 4 codes of noise, on the air for 9,000
+       sample times before the window opens while det searches unarmed. F_c rises in every such sample time, so Λ(t) has
        passed S/64 while mag(C) still exceeds 1.5·Λ. The gate is shut on every one of
        about 1,600 triggers of an 80,000-sample window, and 2 to 7 of them qualify
        under the former rule (three runs each with one and four chains).
@@ -812,7 +812,7 @@ takes training symbol 1 for one burst in the large build (listed).
        R7-1.
      - not written
    * - R7-7
-     - The scene of the R16 report: a noise-like burst A of 400 codes, B's STF 0 to
+     - A noise-like burst A of 400 codes, B's STF 0 to
        15 samples after A's last sample, noise of 1.5 codes, B's window opening 60
        samples before B. With R16 from the last 32 products, 27 of 600 bursts
        qualify on a trigger at s0 - 10 to s0 - 2 where R16 still pairs up to 9
@@ -821,7 +821,7 @@ takes training symbol 1 for one burst in the large build (listed).
      - high
      - Fixed. R16 is formed from all three parts, the last two or the last one by
        the count A1 of the first part's samples above threshold, and from all three
-       only when R1 points the way R2 + R3 does. In 1,000 bursts of the scene two
+       only when R1 points the way R2 + R3 does. In 1,000 such bursts two
        triggers with B right after A remained more than 2 kHz off, one at s0 - 2
        with A1 = 14 (8.0 kHz) and one at s0 + 13 with A1 = 16 (3.1 kHz).
      - ``coarse_after_cut`` and ``coarse_after_station`` (with the final rule one
@@ -898,5 +898,5 @@ takes training symbol 1 for one burst in the large build (listed).
        600.
      - low
      - Fixed for n_train = 1, where the repeat reads 0. The cost with n_train ≥ 2
-       under a CW is stated in sync.rst without figures.
+       under a CW is stated in the fine timing section without figures.
      - ``timing_early_cw_strong`` meets one CW level with n_train = 2
