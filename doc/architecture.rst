@@ -103,8 +103,9 @@ Detection to timing
 
 1. det pulses ``trig`` with the estimated preamble start while ``det_arm`` is set.
 2. Exactly Q = 48 sample times after the trigger sample, det pulses either
-   ``qual``, together with ``r16_vld`` and R16 summed over those 48 sample times,
-   or ``rej``. After ``rej`` det is back in search within 64 sample times.
+   ``qual``, together with ``r16_vld`` and R16 summed over the last 48, 32 or 16 of
+   those sample times (det's section "States and events" gives the choice), or
+   ``rej``. After ``rej`` det is back in search within 64 sample times.
 3. On ``r16_vld`` cfo computes the coarse CFO, resolves the ±625 kHz ambiguity,
    and loads the NCO within 24 sample times, pulsing ``nco_load``. The load resets
    the NCO phase, trims and loop state and gives NCO ownership to ``trig_slot``.

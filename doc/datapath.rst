@@ -41,7 +41,7 @@ coarse NCO load takes effect               at most s + 90
 first LTF prefix sample                    s + 128
 =========================================  ==============================
 
-R16 is summed over the 48 sample times after the trigger, so it closes inside the
+R16 is summed over at most the 48 sample times after the trigger, so it closes inside the
 STF, and the NCO is loaded at least 38 sample times before the first LTF prefix
 sample reaches the derotator (DR-3). The trigger range and the load bound come
 from the detector and CFO sections and were measured by ``make test TEST=det``

@@ -132,6 +132,8 @@ memory                   macro                             large  small
 =======================  ================================  =====  =====
 sample ring (sync)       RM_IHPSG13_2P_1024x32_c2_bm_bist  4
 sample ring (sync)       RM_IHPSG13_2P_256x32_c2_bm_bist          1
+metric ring (sync)       RM_IHPSG13_1P_1024x32_c2_bm_bist  2
+metric ring (sync)       RM_IHPSG13_1P_512x32_c2_bm_bist          1
 SDF delay lines (fft)    RM_IHPSG13_2P_256x32_c2_bm_bist   4
 tone buffer (fft)        RM_IHPSG13_2P_1024x32_c2_bm_bist  4
 tone buffer (fft)        RM_IHPSG13_2P_256x32_c2_bm_bist          2
@@ -144,7 +146,7 @@ weights W (eq)           RM_IHPSG13_2P_1024x32_c2_bm_bist  4
 weights W (eq)           RM_IHPSG13_2P_256x32_c2_bm_bist          4
 LLR scale (eq)           RM_IHPSG13_2P_256x32_c2_bm_bist   1
 LLR buffer (ctl)         RM_IHPSG13_2P_512x32_c2_bm_bist   2      2
-total                                                      33     23
+total                                                      35     24
 =======================  ================================  =====  =====
 
 The small build's LLR scale (65 × 32) and every delay line of its FFT are

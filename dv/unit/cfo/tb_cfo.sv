@@ -185,7 +185,7 @@ module tb_cfo
     while (sidx < stop_at) @(posedge clk);
   endtask
 
-  // R16 as det forms it over sample times t+1 to t+48, scaled to 24 bits
+  // R16 over sample times t+1 to t+48 of a pure STF, scaled to 24 bits
   function automatic fgr_corr_t r16_of(int t);
     longint re;
     longint im;
