@@ -188,9 +188,14 @@ A trigger is taken when it arrives while the front is in SEARCH or GRACE and its
 estimated start lies inside the head's window. The trigger reaches ctl a few sample
 times after det took ``i_arm`` for it, when ``o_det_arm`` may already have fallen,
 so the rule does not look at ``o_det_arm``. Every trigger that det gives is then
-taken, unless a flush has moved the front on in between, and a trigger whose start
-lies before the window cannot occur. ``a_armed_trigger_taken`` checks this against
-the arm that det took for the trigger's sample time. Only one trigger is pending
+taken, unless the front has left SEARCH and GRACE in between, and a trigger whose
+start lies before the window cannot occur. The front leaves them in between after a
+flush, or when it takes the qualification of the trigger before and det's plateau
+ends at once (on a blanked beat, for example), so that det triggers again on a
+sample time armed just before. Such a trigger arrives in acquisition, is not taken,
+and runs to its outcome during the burst's own acquisition. ``a_armed_trigger_taken``
+checks, while the front searches, every trigger against the arm that det took for
+its sample time. Only one trigger is pending
 at a time, and a trigger that arrives while another is pending is ignored.
 ``i_qual`` or ``i_rej`` always ends the pending trigger.
 

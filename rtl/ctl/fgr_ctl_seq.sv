@@ -1070,9 +1070,12 @@ module fgr_ctl_seq
   a_arm_only_in_search :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_det_arm |-> searching);
 
+  // A trigger armed in the last sample times before the front took a qualification arrives in
+  // acquisition and is not taken, so the check holds only while the front still searches.
   a_armed_trigger_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_trig && !trig_pend_r && !i_qual && !i_rej && !i_flush && arm_taken_r[trig_sample]) |=>
+    (i_trig && !trig_pend_r && !i_qual && !i_rej && !i_flush && searching &&
+     arm_taken_r[trig_sample]) |=>
     (trig_pend_r && trig_in_r))
   else $error("fgr_ctl_seq: trigger of an armed sample time not taken");
 
