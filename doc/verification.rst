@@ -2970,8 +2970,9 @@ The proofs assume these rules at the inputs:
   count already past the new W at the next sample time instead of within W;
 - every beat on ``i_fe_vld`` carries the sample index one above that of the last
   beat with ``last`` set;
-- ``i_trig`` comes only while ``o_det_arm`` is high, and ``i_qual`` and ``i_rej``
-  only while a trigger is pending;
+- ``i_trig`` comes only while the front is in SEARCH or GRACE (the trigger of the
+  last armed sample times arrives after ``o_det_arm`` has fallen), and ``i_qual``
+  and ``i_rej`` only while a trigger is pending;
 - ``i_sym_req_vld`` comes only for a running slot;
 - ``i_rec_done`` comes only with ``o_rec_ready``;
 - a record of a slot that ended during acquisition is accepted less than 2^31

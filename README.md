@@ -398,8 +398,8 @@ found by a test or by reasoning. The failing tests are also listed in
   step, but the base case did not finish in 30 minutes.
 - The proofs (`make formal`) cover fgr_ctl_seq with its slots and loss check and
   fgr_ctl_out at DEPTH 8, not fgr_ctl as a whole. They rest on the input rules
-  listed in `doc/verification.rst` (det triggers only while armed, symbol requests
-  only for running slots, constant watchdog and tone count) and read about a dozen
+  listed in `doc/verification.rst` (det triggers only while the front searches,
+  symbol requests only for running slots, constant watchdog and tone count) and read about a dozen
   internal flops of fgr_ctl_slot and fgr_ctl_out by name to close the induction.
   The LLR count of a DONE record and one record per descriptor through the queue
   are checked in simulation only.
