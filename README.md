@@ -37,7 +37,10 @@ testbench under `dv/unit/`, and all of them run together in the top-level tests.
   a burst cannot lift and a gain step restarts,
   plateau qualification at exactly 48 sample times against the mean power of both
   stretches that the lag-16 sum pairs, with a lag-8 CW term summed over three
-  16-sample parts, clipping rejection.
+  16-sample parts, a lag-4 and lag-6 CW test over the parts that no blanked beat
+  reaches, clipping rejection, and R16 from the parts whose older samples the
+  plateau shows to be short training. det is armed only for sample times whose
+  trigger ctl takes.
 - CFO: coarse estimate from R16 with the ±625 kHz ambiguity resolved from the
   STF's empty bins, 24-bit NCO and CORDIC derotator, fine estimate from the prefix
   correlation, per-training-symbol residual phase, slot ownership of the NCO,
@@ -47,12 +50,12 @@ testbench under `dv/unit/`, and all of them run together in the top-level tests.
   window (the late one reaches bodies that a CW before the burst moves late), the
   early window decided as soon as a good peak is followed by min(cp, 16) starts, a
   peak taken only when it can be the body of training symbol 0 (prior, repeat and
-  energy tests, and a guard over the 32 starts after the late window) and otherwise
-  no timing, first-path search held inside
+  energy tests, a repeat one and two symbol periods back read from a metric ring,
+  and a guard over the 32 starts after the late window) and otherwise no timing, first-path search held inside
   the strongest path's prefix, backoff, a prefix correlation that leaves out the
   samples up to the last path it sees, symbol windows with their block-exponent
   lead, window slips of one sample from the drift estimate within the prefix,
-  ring buffers in 2-port RAM.
+  ring buffers in 2-port RAM and the metric ring in 1-port RAM.
 - FFT: radix-2² SDF, 64 to 512 points at run time, block exponents, ping-pong
   tone buffer with two tone-half banks, and a flush that drops a slot's queued
   windows, its transform in progress and its tones at once.
@@ -112,6 +115,11 @@ Each figure names the make target that measured it (seed 1 unless given).
 | false detections on a CW that changes frequency and level every 1,000 samples, 200,000 samples | 0 (both builds) | at most 1 in 4 million | `make test TEST=cw_hopping` |
 | same on 4 million samples of steady, stepping and hopping tones, tones with DC and noise | 0 (both builds) | at most 1 | `make test TEST=false_tones PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
 | same on two tones at an odd and an even multiple of 1.25 MHz, 100,000 samples | 0 (both builds) | at most 1 in 4 million | `make test TEST=cw_pair` |
+| same on two tones whose even tone moves between the classes 0 and 2 mod 4 of its multiple every 1,000 samples (40,000 samples), and on two tones that both change every 2,500 samples (30,000 samples) | no trigger qualified (both builds) | at most 1 in 4 million | `make test TEST=cw_pair_change`, `make test TEST=cw_pair_both` |
+| our burst right after a burst cut inside its data or training symbol, record EVM of the second burst | -30 dB or better in every pair (15 pairs small, 19 large) | -30 dB (the test's bound) | `make test TEST=coarse_after_cut` |
+| our burst right after another station's burst that ends 0 to 15 samples before it | one pair over the bound in each build (-23.5 dB small, -22.1 dB large; fails), the other 11 and 10 pairs -30 dB or better | -30 dB | `make test TEST=coarse_after_station` |
+| two of our bursts 20 to 48 samples apart, with det's chance trigger on the first burst's end just before the second one's window | every burst DONE (11 pairs, both builds) | every burst | `make test TEST=tail_before_window` |
+| start placed 29 to 49 samples late at 6 dB, one chain, 40 bursts | 2 DONE with the timing inside the prefix, 38 TIMEOUT NO_TIMING, no wrong timing (both builds) | no wrong timing | `make test TEST=timing_late_start` |
 | our burst 24 to 256 samples after another station's burst, and two of our bursts 20 to 48 samples apart | every burst found (both builds) | every burst | `make test TEST=after_foreign_near`, `make test TEST=back_to_back_near` |
 | abort, flush, watchdog or signal loss to search, largest | 2 samples | 64 | `make test TEST=abort_to_search` |
 | EVM behind the floating-point receiver, data-aided, worst frame of the list run | 0.00 dB (large), 0.18 dB (small) | 1.0 dB | `make test TEST=evm_float` |
@@ -302,16 +310,51 @@ found by a test or by reasoning. The failing tests are also listed in
   phase of a map without pilots is only as good as the fine CFO estimate, whose
   error the design and the reference share, and `no_pilot_phase` passes at
   0.58 dB worst.
-- det's lag-4 test has thin margins on both sides: a tone pair at an odd and an
-  even multiple of 1.25 MHz keeps at least 0.68 of |R| at lag 4 against the limit
-  of 5/8, and the short training through a one-chain four-tap channel reached
-  0.60. A CW whose power is spread equally over the four classes of its tone
-  index modulo 4 passes both the lag-4 and lag-8 tests. With one chain a burst can
+- det's CW test over lags 4 and 6 in three 16-sample parts rejects more short
+  training at 6 dB on one chain: a floating-point check outside the project
+  rejected 15 of 2,483 first triggers through a four-tap channel, against 2 for the
+  former whole-stretch lag-4 test, and such a burst gets its next trigger about 49
+  sample times later, which the timing search mostly ends without timing (review
+  R7-2). Three or more steady tones whose lag-4, lag-6 and lag-8 sums cancel (for
+  example +5, -2.5 and -3.75 MHz at equal power) still qualify, as does any tone
+  set shaped like the short training (R7-4). A stretch that a blank reaches in all
+  three parts falls back to the whole-stretch lag-4 test. With one chain a burst can
   still trigger det by chance in its last 15 samples (5 to 8 % of bursts in a
   floating-point check), and with `blank_len` below 16 W keeps no excess term
   against a CW that steps down under blanking. The offset blocker's time constant
   of 8 samples leaves a coarse CFO error from its transient at the STF start
   (`make test TEST=det` gives the figures).
+- R16 takes the first part of the stretch only when all of its sample times are
+  above threshold and its lag-16 sum points the way of the other two, but a strong
+  signal that ends just before the short training can pass both tests.
+  `coarse_after_station` (both builds) fails on one pair each: det triggers at
+  s0 - 4 (small) and s0 + 12 (large), the coarse CFO is 4.0 and 4.6 kHz off, and
+  the record EVM is -23.5 and -22.1 dB against the test's -30 dB. The det bench's
+  long run (`make unit-det BUILD=small PLUSARGS="+bursts_6db=2000
+  +fa_samples=4000000"`) fails its 5 kHz bound on one trigger after another
+  station's burst at 26.6 kHz. The blocker's remnant of such a signal also leaves 1
+  to 3 kHz of coarse error whichever parts R16 takes.
+- ctl arms det only for sample times whose trigger it would take, but the front
+  stays in GRACE for 48 sample times after the last armed one with nothing pending,
+  so a next head whose window opens right after loses a burst that starts about 11
+  to 40 samples into it (review R7-9). A watchdog below DET_Q drops a pending
+  trigger that det still runs to its outcome (R7-10), a window_len of 2^31 or more
+  is armed where the window test refuses (R7-11), and a burst already in its short
+  training when the arm rises gets its start at the window's start (R7-12, open). A
+  trigger armed just before the front takes a qualification arrives in acquisition
+  and det runs it to its outcome during that burst's acquisition, and a trigger
+  pending at a flush also runs to its outcome.
+- In the large build, when burst A stops 3 to 25 samples into its training body and
+  B follows one sample later, B ends TIMEOUT without a cause in 16 of 100 pairs,
+  because A's timing search keeps det unarmed past B's window (design and model
+  agree; found while building `coarse_after_cut`, whose list stops A from 32
+  samples into the body).
+- The timing search's repeat test turns down a true body in about 0.1 % of on-time
+  bursts at 6 dB and some bodies behind a CW, and a later training symbol can still
+  be taken in under 1 % of late starts at 6 dB on one chain, mostly in the early
+  window, whose repeat reads three starts (a floating-point model outside the
+  project, R7-14). Its metric ring takes two 1024 × 32 macros in the large build and
+  one 512 × 32 in the small one.
 - EVM at larger N misses the target: the worst frame is 0.93 dB behind the
   floating-point receiver at N = 128 (four chains, 0.82 dB in the small build),
   2.48 dB at N = 256 (6 of 45 frames over 1.0 dB), 5.02 dB at N = 512 with four
