@@ -1055,10 +1055,35 @@ module tb_det #(
     end
   endtask
 
+  // Two tones on every chain over noise_sigma, the second turned by 2c + offset on chain c
+  task automatic drive_pair(real first, real first_freq, real second, real second_freq,
+                            real offset, longint n);
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      x_re[c] = first * $cos(2.0 * PI * first_freq * real'(n) + c) +
+          second * $cos(2.0 * PI * second_freq * real'(n) + 2.0 * c + offset) +
+          noise_sigma * gauss();
+      x_im[c] = first * $sin(2.0 * PI * first_freq * real'(n) + c) +
+          second * $sin(2.0 * PI * second_freq * real'(n) + 2.0 * c + offset) +
+          noise_sigma * gauss();
+    end
+    drive_sample(x_re, x_im);
+  endtask
+
+  // Triggers and qualifications since the counts given, of which none may qualify
+  function automatic void no_qualification(string label, string what, int count_trig,
+                                           int count_qual, int total, string unit);
+    $display("MEASURE %s_triggers %0d qualified %0d in %0d %s", label, n_trig - count_trig,
+             n_qual - count_qual, total, unit);
+    if (n_qual != count_qual) begin
+      $display("ERROR %s qualified %0d times", what, n_qual - count_qual);
+      errors++;
+    end
+  endfunction
+
   // Two tones on together, one at an odd and one at an even multiple of 1.25 MHz, within
   // 1.5 dB of each other, over noise of 4 codes rms. Their lag-8 products cancel.
   task automatic tone_pair();
-    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
     int odd[8] = '{1, 3, 5, 7, -1, -3, -5, -7};
     int even[6] = '{2, 4, 6, -2, -4, -6};
     real first, second, first_freq, second_freq;
@@ -1078,23 +1103,13 @@ module tb_det #(
       first = 8.0 * (150.0 + 250.0 * real'($urandom) / 4294967296.0);
       second = first * (10.0 ** ((3.0 * real'($urandom) / 4294967296.0 - 1.5) / 20.0));
       for (int n = 0; n < TONE_PAIR_SAMPLES; n++) begin
-        for (int c = 0; c < NUM_CHAINS; c++) begin
-          x_re[c] = first * $cos(2.0 * PI * first_freq * n + c) +
-              second * $cos(2.0 * PI * second_freq * n + 2.0 * c + segment) + noise_sigma * gauss();
-          x_im[c] = first * $sin(2.0 * PI * first_freq * n + c) +
-              second * $sin(2.0 * PI * second_freq * n + 2.0 * c + segment) + noise_sigma * gauss();
-        end
-        drive_sample(x_re, x_im);
+        drive_pair(first, first_freq, second, second_freq, segment, n);
       end
     end
     noise_samples(GAP);
     idle();
-    $display("MEASURE tone_pair_triggers %0d qualified %0d in %0d samples", n_trig - count_trig,
-             n_qual - count_qual, TONE_PAIRS * TONE_PAIR_SAMPLES);
-    if (n_qual != count_qual) begin
-      $display("ERROR tone pair qualified %0d times", n_qual - count_qual);
-      errors++;
-    end
+    no_qualification("tone_pair", "tone pair", count_trig, count_qual,
+                     TONE_PAIRS * TONE_PAIR_SAMPLES, "samples");
   endtask
 
   // Two tones, one steady at -8.75 MHz and one within 0.75 dB of it that moves every
@@ -1103,10 +1118,9 @@ module tb_det #(
   // in phase. A change between the classes 0 and 2 mod 4 inside a stretch cancels the even
   // tone's lag-4 sum over the stretch.
   task automatic tone_pair_even_hops();
-    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
     int even[6] = '{2, 4, 6, -2, -4, -6};
     int pick, last_pick;
-    real steady, moving, moving_freq, phase;
+    real steady, moving, moving_freq;
     int count_qual, count_trig;
     longint n;
     count_qual  = n_qual;
@@ -1122,32 +1136,20 @@ module tb_det #(
       moving_freq = real'(even[pick]) / 16.0;
       moving = steady * (10.0 ** ((1.5 * real'($urandom) / 4294967296.0 - 0.75) / 20.0));
       repeat (EVEN_HOP_LEN) begin
-        for (int c = 0; c < NUM_CHAINS; c++) begin
-          phase = 2.0 * PI * moving_freq * real'(n) + 2.0 * c;
-          x_re[c] = steady * $cos(2.0 * PI * (-7.0 / 16.0) * real'(n) + c) +
-              moving * $cos(phase) + noise_sigma * gauss();
-          x_im[c] = steady * $sin(2.0 * PI * (-7.0 / 16.0) * real'(n) + c) +
-              moving * $sin(phase) + noise_sigma * gauss();
-        end
-        drive_sample(x_re, x_im);
+        drive_pair(steady, -7.0 / 16.0, moving, moving_freq, 0.0, n);
         n++;
       end
     end
     noise_samples(GAP);
     idle();
-    $display("MEASURE tone_pair_even_hops_triggers %0d qualified %0d in %0d changes",
-             n_trig - count_trig, n_qual - count_qual, EVEN_HOPS);
-    if (n_qual != count_qual) begin
-      $display("ERROR tone pair with a moving even tone qualified %0d times", n_qual - count_qual);
-      errors++;
-    end
+    no_qualification("tone_pair_even_hops", "tone pair with a moving even tone", count_trig,
+                     count_qual, EVEN_HOPS, "changes");
   endtask
 
   // Two tones that both move every PAIR_HOP_LEN samples, to a new odd and a new even multiple
   // of 1.25 MHz, the first at 150 to 400 codes and the second within 1.5 dB of it, over noise
   // of 4 codes rms.
   task automatic tone_pair_both_hop();
-    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
     int odd[8] = '{1, 3, 5, 7, -1, -3, -5, -7};
     int even[6] = '{2, 4, 6, -2, -4, -6};
     int odd_pick, even_pick, last_odd, last_even;
@@ -1171,24 +1173,14 @@ module tb_det #(
       first = 8.0 * (150.0 + 250.0 * real'($urandom) / 4294967296.0);
       second = first * (10.0 ** ((3.0 * real'($urandom) / 4294967296.0 - 1.5) / 20.0));
       repeat (PAIR_HOP_LEN) begin
-        for (int c = 0; c < NUM_CHAINS; c++) begin
-          x_re[c] = first * $cos(2.0 * PI * first_freq * real'(n) + c) +
-              second * $cos(2.0 * PI * second_freq * real'(n) + 2.0 * c) + noise_sigma * gauss();
-          x_im[c] = first * $sin(2.0 * PI * first_freq * real'(n) + c) +
-              second * $sin(2.0 * PI * second_freq * real'(n) + 2.0 * c) + noise_sigma * gauss();
-        end
-        drive_sample(x_re, x_im);
+        drive_pair(first, first_freq, second, second_freq, 0.0, n);
         n++;
       end
     end
     noise_samples(GAP);
     idle();
-    $display("MEASURE tone_pair_both_hop_triggers %0d qualified %0d in %0d changes",
-             n_trig - count_trig, n_qual - count_qual, PAIR_HOPS);
-    if (n_qual != count_qual) begin
-      $display("ERROR tone pair moving at once qualified %0d times", n_qual - count_qual);
-      errors++;
-    end
+    no_qualification("tone_pair_both_hop", "tone pair moving at once", count_trig, count_qual,
+                     PAIR_HOPS, "changes");
   endtask
 
   // Another station's burst of 400 or 600 codes rms, noise-like and seen by every chain with its
