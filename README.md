@@ -109,8 +109,8 @@ Each figure names the make target that measured it (seed 1 unless given).
 | same, one training symbol, full map, 20 bursts through a new four-tap Rayleigh channel each, 40 dB | 543 to 547 clocks | 576 | `make test BUILD=large TEST=latency_one_train_rayleigh` |
 | abort with one slot in data and the other in acquisition to the next head armed | 17 sample times (both builds, also with the stream stalled) | 64 | `make test TEST=abort_both_slots` |
 | FFT SQNR, full-scale tones, N 64 to 512, worst | 70.6 dB | 70 dB | `make test BUILD=large TEST=fft` |
-| detection at 6 dB through the whole receiver, four-tap Rayleigh, CFO and imbalance, 2,000 bursts | 1,982 (small), 1,998 (large) | 99% | `make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"` |
-| timing point inside the prefix, bursts found in that run | 1,981 of 1,982 (small, the other 26 samples early, fails), 1,998 of 1,998 (large) | every burst | same |
+| detection at 6 dB through the whole receiver, four-tap Rayleigh, CFO and imbalance, 2,000 bursts | 1,978 (small, fails), 1,998 (large) | 99% | `make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"` |
+| timing point inside the prefix, bursts found in that run | 1,977 of 1,978 (small, the other 26 samples early, fails), 1,998 of 1,998 (large) | every burst | same |
 | false detections in 4 million samples of noise, CW and clipped input, whole receiver | 0 (both builds) | at most 1 | `make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
 | false detections on a CW that changes frequency and level every 1,000 samples, 200,000 samples | 0 (both builds) | at most 1 in 4 million | `make test TEST=cw_hopping` |
 | same on 4 million samples of steady, stepping and hopping tones, tones with DC and noise | 0 (both builds) | at most 1 | `make test TEST=false_tones PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"` |
@@ -143,20 +143,18 @@ Each figure names the make target that measured it (seed 1 unless given).
 | flop bits, whole design, same revision | 52,866 (large), 39,705 (small) | 40,000 (large), 22,000 (small) | same |
 | cells, whole design | 790,021 (small), 993,799 (large) | 400,000 (large), 250,000 (small) | `make synth BUILD=large`, `make synth BUILD=small` |
 | worst setup slack, slow corner, ideal wires, register and SRAM macro to register | +0.490 ns (small), +0.017 ns (large, chain mask into eq's combiner) | 0 | same |
-| line coverage over the small build's unit and top-level tests, with the stated exclusions | 98.6 %, every unit 96.2 % or more; branches 97.2 %, every unit 95.5 % or more | 90 % per unit | `make cover BUILD=small COVER_TYPES=line` |
+| line coverage over the small build's unit and top-level tests, with the stated exclusions | 98.6 %, every unit 96.2 % or more; branches 97.3 %, every unit 95.5 % or more | 90 % per unit | `make cover BUILD=small COVER_TYPES=line` |
 | covergroup bins hit, small build | 80 of 86 (50 excluded), the five corner cases 7 of 7 | every bin | same |
 | sequencer and stream-buffer proofs | 6 of 6 pass by k-induction (the LLR buffer's order unbounded at DEPTH 8), and a cover run | | `make formal` |
 | mutants killed or proved equivalent | 71 of 72 (56 killed, 15 proved by a tool), 1 waived, none survives, 951 s |  30, at most 2 waived | `dv/mutants/run.sh -c -j 3 all`, rows as in `doc/mutants.rst` |
 
 The long detection, false-detection and EVM grid runs sit outside CI, and their
 short versions are in the test lists. On this revision we repeated the long
-detection runs. The 4-million-sample false-detection runs come from det's own
-revision of this round (the same det RTL, before the merge with the other units),
-and the EVM grid and the EVM runs at N 128 to 512 from earlier revisions (the runs
-at N 128 and 256 and with one chain at N 512 from the revision before det's
-offset blocker). They were not repeated. The other figures were measured on this
-revision with the test lists (`make test BUILD=large` and `make cover BUILD=small
-COVER_TYPES=line`).
+detection and false-detection runs in both builds. The EVM grid and the EVM runs at
+N 128 to 512 come from earlier revisions (the runs at N 128 and 256 and with one
+chain at N 512 from the revision before det's offset blocker) and were not
+repeated. The other figures were measured on this revision with the test lists
+(`make test BUILD=large` and `make cover BUILD=small COVER_TYPES=line`).
 `doc/verification.rst` gives every figure with its options.
 
 ## Running
@@ -275,12 +273,12 @@ found by a test or by reasoning. The failing tests are also listed in
   1.7 to 3.6 kHz off while the reference's is within 0.25 kHz, because a late
   timing point moves the last prefix pairs of the fine CFO into the next symbol.
 - `detect_6db` (small build) fails with 39 of 40 bursts found in its short run.
-  The long run on this revision found 1,982 of 2,000 (12 TIMEOUT with NO_TIMING,
-  3 TIMEOUT without a cause, 3 TRUNCATED LOST), 1,981 of them with the timing
-  inside the prefix and one 26 samples early, so the long run fails its timing
-  check. The bursts that ended without a cause were not traced; det's lag-4 test
-  is a possible cause (its margin is given below). The large build's long run found 1,998 of 2,000, every one with its
-  timing inside the prefix.
+  The long run on this revision found 1,978 of 2,000 against the 1,980 of the
+  target (1,982 on the revision before det's lag-4 and lag-6 test over the stretch
+  parts and the timing search's repeat test, whose costs at 6 dB on one chain the
+  review estimated at 0.3 to 0.6 % and 0.1 to 0.15 %, R7-2), 1,977 of them with the
+  timing inside the prefix and one 26 samples early. The large build's long run
+  found 1,998 of 2,000, every one with its timing inside the prefix.
 - `dc_agc_step` (both builds) fails: with an RF DC offset ahead of the AGC gain and
   a step of -6 dB 8 samples before the STF, the record's EVM is -34.0 dB (large)
   and -30.9 dB (small) against -41.2 and -34.4 dB before the step (-13.3 dB
