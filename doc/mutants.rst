@@ -356,8 +356,9 @@ core of a shared machine.
   where a group sum reaches -8192 and wraps, and the input limit of -511 keeps
   every group within 8,184. The script leaves the imaginary partial sums out of the
   comparison, asserts that the mutant's are the negation of the original's, and
-  states as invariants that every stored reduced sample is at least -511 (79 s,
-  NUM_CHAINS = 1). It also assumes that beats come at least four clocks apart, as
+  states as invariants that every stored reduced sample is at least -511 (about
+  170 s, NUM_CHAINS = 1 and FFT_LOG2_MAX = 7 as in the small build, with the metric
+  ring's RAM wrapper mapped to registers). It also assumes that beats come at least four clocks apart, as
   ``doc/datapath/sync.rst`` requires of this build, and asserts that the registered
   turn bits of each group pair follow the beat's stage markers, so that no two
   pairs sum their taps in the same clock. The delay line has no reset, so the invariants are assumed in the
@@ -368,7 +369,8 @@ core of a shared machine.
   ``neg_im = sign[0]`` or without the limit.
 - m70 resets ``se_r`` of fgr_sync_xcorr to one. The register is written in every
   clock and read only in S_FAIL, and every reset clock also puts the search in
-  S_IDLE, which the script asserts (59 s, NUM_CHAINS = 1). It does not pass when
+  S_IDLE, which the script asserts (about 100 s, NUM_CHAINS = 1 and FFT_LOG2_MAX = 7,
+  with the metric ring mapped to registers). It does not pass when
   ``se_r`` follows ``i_cs_vld``.
 - m73 makes the lower clamp of det's new floor inclusive. A floor that comes out at
   FLOOR_MIN is set to FLOOR_MIN again. The miter of fgr_det with NUM_CHAINS = 4
