@@ -179,9 +179,10 @@ The first six lines are what CI runs (`.ci/run`). `MACROS=1` builds the RAM
 wrappers on the SRAM models, as synthesis does, and runs a short list of the
 large build's tests with them. On a clean clone of this
 revision's RTL and tests with an empty HOME and two cores (`taskset -c 0,1`),
-`.ci/run` passed in 3,088 s against 60 minutes: large build 712 s, small build
-with coverage 958 s, SRAM models 113 s, formal 242 s and mutants 1,058 s
-(`doc/verification.rst`). They need Verilator 5.052
+`.ci/run` passed in 3,606 s against 60 minutes, with synthesis runs on the
+machine's other cores: large build 835 s, small build with coverage 1,078 s, SRAM
+models 127 s, formal 242 s and mutants 1,320 s (`doc/verification.rst`). That is
+over the 60 minutes by 6 s. They need Verilator 5.052
 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys, eqy, ccache and
 Python 3 with NumPy. `make test` runs every unit testbench under `dv/unit/` and
 every top-level test in `dv/tests/<build>.list`, and ends with a line of the form
@@ -411,6 +412,9 @@ found by a test or by reasoning. The failing tests are also listed in
   maximum of the timing search's repeat test (`fgr_sync_xcorr`). The revision
   before met it in both builds (+0.017 ns large, on the chain mask into eq's
   combiner, and +0.490 ns small).
+- `.ci/run` on two cores (`taskset -c 0,1`) took 3,606 s with both syntheses
+  running on the machine's other cores, 6 s over the 60 minutes that CI allows on a
+  two-core machine.
 - No layout from this flow has been signed off. `make pnr` now runs the timing
   repair after the clock tree and after global routing (hold with a margin of
   0.2 ns), times the routed design on its extracted parasitics per corner, and
