@@ -635,21 +635,43 @@ module fgr_sync_xcorr
   // M(s - 2·(N + cp) + i). Starts before A read as 0, because whatever lies there comes
   // before the burst, such as the training of a previous burst with the same tone map.
   // One training symbol has nothing after it to repeat, so its repeat stays 0.
+  // Both maxima are trees over the masked entries, to keep the path short.
+  localparam int CAND_N = 2 * BACK_N;
+  localparam int TREE_LEVELS = $clog2(CAND_N);
+
+  function automatic metric_t max_tree(metric_t [CAND_N-1:0] value);
+    metric_t [CAND_N-1:0] level;
+    int count;
+    level = value;
+    count = CAND_N;
+    for (int depth = 0; depth < TREE_LEVELS; depth++) begin
+      for (int j = 0; j < CAND_N; j++) begin
+        if (2 * j + 1 < count) level[j] = (level[2*j] > level[2*j+1]) ? level[2*j] : level[2*j+1];
+        else if (2 * j < count) level[j] = level[2*j];
+      end
+      count = (count + 1) / 2;
+    end
+    return level[0];
+  endfunction
+
+  metric_t [CAND_N-1:0] wide_cand;
+  metric_t [CAND_N-1:0] near_cand;
+
   always_comb begin
-    repeat_value = '0;
-    repeat_wide  = '0;
     for (int k = 0; k < 2; k++) begin
       back_after[k] = m_sidx_r - SEARCH_END - back_base_r[k];
       for (int i = 0; i < BACK_N; i++) begin
+        wide_cand[k*BACK_N+i] = '0;
         if (repeat_on_r && (k == 0 || two_back_r) && !back_after[k][SIDX_W-1]
             && back_after[k] >= SIDX_W'(i)) begin
-          if (back_r[k][i] > repeat_wide) repeat_wide = back_r[k][i];
-          if (i >= BACK_WIDE - 1 && i <= BACK_WIDE + 1 && back_r[k][i] > repeat_value) begin
-            repeat_value = back_r[k][i];
-          end
+          wide_cand[k*BACK_N+i] = back_r[k][i];
         end
+        near_cand[k*BACK_N+i] = (i >= BACK_WIDE - 1 && i <= BACK_WIDE + 1) ?
+            wide_cand[k*BACK_N+i] : '0;
       end
     end
+    repeat_wide  = max_tree(wide_cand);
+    repeat_value = max_tree(near_cand);
   end
 
   always_ff @(posedge i_clk) begin
