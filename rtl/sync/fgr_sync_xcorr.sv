@@ -569,7 +569,7 @@ module fgr_sync_xcorr
   logic                          two_back_r;  // n_train >= 3, also two periods back
   logic                          repeat_on_r;  // n_train >= 2
   logic    [         1:0][SIDX_W-1:0] back_base_r;  // A + k·period - 2, first start after A
-  logic    [         1:0][SIDX_W-1:0] back_after;  // s - back_base_r, entries from A on
+  logic    [         1:0][SIDX_W-1:0] back_after;  // next start less the base, entries from A on
   metric_t                       repeat_wide;  // over 2 starts either side, for the late window
 
   assign metric_end = m_vld_r && m_last_r;
@@ -656,14 +656,37 @@ module fgr_sync_xcorr
 
   metric_t [CAND_N-1:0] wide_cand;
   metric_t [CAND_N-1:0] near_cand;
+  logic    [       1:0][SIDX_W-1:0] back_base_nxt;
+  logic    [       1:0][BACK_N-1:0] back_ok_nxt;
+  logic    [       1:0][BACK_N-1:0] back_ok_r;  // entry i lies at or after A, for m_sidx_r
+
+  // The entries' places against A are found a clock ahead from the metric's next index, so
+  // only the maxima remain in the clock that takes the repeat.
+  always_comb begin
+    back_base_nxt[0] = i_acq_vld ? i_acq_start + period - SIDX_W'(BACK_WIDE) : back_base_r[0];
+    back_base_nxt[1] = i_acq_vld ? i_acq_start + (period << 1) - SIDX_W'(BACK_WIDE)
+                                 : back_base_r[1];
+    for (int k = 0; k < 2; k++) begin
+      back_after[k] = p_sidx_r - SEARCH_END - back_base_nxt[k];
+      for (int i = 0; i < BACK_N; i++) begin
+        back_ok_nxt[k][i] = !back_after[k][SIDX_W-1] && back_after[k] >= SIDX_W'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      back_ok_r <= '0;
+    end else begin
+      back_ok_r <= back_ok_nxt;
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      back_after[k] = m_sidx_r - SEARCH_END - back_base_r[k];
       for (int i = 0; i < BACK_N; i++) begin
         wide_cand[k*BACK_N+i] = '0;
-        if (repeat_on_r && (k == 0 || two_back_r) && !back_after[k][SIDX_W-1]
-            && back_after[k] >= SIDX_W'(i)) begin
+        if (repeat_on_r && (k == 0 || two_back_r) && back_ok_r[k][i]) begin
           wide_cand[k*BACK_N+i] = back_r[k][i];
         end
         near_cand[k*BACK_N+i] = (i >= BACK_WIDE - 1 && i <= BACK_WIDE + 1) ?
