@@ -141,8 +141,8 @@ Each figure names the make target that measured it (seed 1 unless given).
 | ±40 ppm sampling offset at N 512, slips and EVM last 20 against first 20 | 2 slips each way, -34.26 and -34.09 dB against -20.51 and -20.62 dB | within 1 dB | `make test BUILD=large TEST=clock_ppm` |
 | multiplier bit-products, whole design, on an earlier revision | 37,668 (large), 23,449 (small) | 28,000 (large), 14,000 (small) | Yosys count, `doc/implementation.rst` |
 | flop bits, whole design, same revision | 52,866 (large), 39,705 (small) | 40,000 (large), 22,000 (small) | same |
-| cells, whole design | 811,064 (small), 1,016,013 (large) | 400,000 (large), 250,000 (small) | `make synth BUILD=large`, `make synth BUILD=small` |
-| worst setup slack, slow corner, ideal wires, register and SRAM macro to register | -14.117 ns (small), -12.793 ns (large), both on the timing search's repeat maximum (fails) | 0 | same |
+| cells, whole design | 812,995 (small), 1,019,095 (large) | 400,000 (large), 250,000 (small) | `make synth BUILD=large`, `make synth BUILD=small` |
+| worst setup slack, slow corner, ideal wires, register and SRAM macro to register | +0.518 ns (small), -12.646 ns (large, det's sample valid into the enables of its stretch sums; fails) | 0 | same |
 | line coverage over the small build's unit and top-level tests, with the stated exclusions | 98.6 %, every unit 96.2 % or more; branches 97.3 %, every unit 95.5 % or more | 90 % per unit | `make cover BUILD=small COVER_TYPES=line` |
 | covergroup bins hit, small build | 80 of 86 (50 excluded), the five corner cases 7 of 7 | every bin | same |
 | sequencer and stream-buffer proofs | 6 of 6 pass by k-induction (the LLR buffer's order unbounded at DEPTH 8), and a cover run | | `make formal` |
@@ -397,21 +397,27 @@ found by a test or by reasoning. The failing tests are also listed in
   The small build's eq shares its combiner and LMS over four clocks per beat but
   keeps the rotation and the LMS error at one output per clock.
 - The cell limits are missed in both builds after two rounds of the area rebuild
-  (`doc/implementation.rst`). `make synth BUILD=small` gives 811,064 cells on this
-  revision against 250,000, with every unit over its limit: eq 209,597 (45,000),
-  est 161,264 (35,000), ctl 88,428 (30,000), sync 68,639 (25,000), fft 63,815
-  (32,000), cfo 63,691 (20,000), pilot 48,872 (10,000), det 56,992 (18,000), fe
-  29,296 (15,000), demap 20,468 (10,000). det grew by the lag-6 products and the
-  part sums of its CW test and R16 (19,222 cells in the small build). `make synth BUILD=large` gives 1,016,013
+  (`doc/implementation.rst`). `make synth BUILD=small` gives 812,995 cells on this
+  revision against 250,000, with every unit over its limit: eq 210,024 (45,000),
+  est 160,707 (35,000), ctl 88,385 (30,000), sync 70,977 (25,000), fft 63,689
+  (32,000), cfo 63,364 (20,000), pilot 48,872 (10,000), det 57,167 (18,000), fe
+  29,296 (15,000), demap 20,512 (10,000). det grew by the lag-6 products and the
+  part sums of its CW test and R16 (19,397 cells in the small build), and sync by
+  its metric ring's logic. `make synth BUILD=large` gives 1,019,095
   cells against 400,000. ctl's count of saturated samples before the timing report
   keeps a running count per sample time for 256 sample times (2,838 flops in the
   large build, 2,322 in the small one).
-- Both builds miss 12.5 ns at the slow corner with ideal wires on this revision:
-  `make synth BUILD=large` gives -12.793 ns and `make synth BUILD=small` -14.117 ns,
-  on the path from the metric's sample index through the masks and the serial
-  maximum of the timing search's repeat test (`fgr_sync_xcorr`). The revision
-  before met it in both builds (+0.017 ns large, on the chain mask into eq's
-  combiner, and +0.490 ns small).
+- The large build misses 12.5 ns at the slow corner with ideal wires:
+  `make synth BUILD=large` gives -12.646 ns on the path from det's sample valid
+  `t1_vld_r` into the enables of its stretch sums, whose fanout grew with the part
+  sums of the CW test and of R16 and which synthesis leaves unbuffered (20.5 ns on
+  the flop's output alone). A register per group of sums is not built. Counting
+  paths from the reset input, the large build's worst is -14.867 ns, from
+  `i_rst_n` with 4,071 loads that synthesis leaves unbuffered to the APB outputs;
+  the revision before met that too. The small
+  build meets it (+0.518 ns, `make synth BUILD=small`). On the revision before
+  this one both builds missed it by 12.8 and 14.1 ns on the timing search's repeat
+  maximum, which is now a tree over entries whose place is found a clock ahead.
 - `.ci/run` on two cores (`taskset -c 0,1`) took 3,606 s with both syntheses
   running on the machine's other cores, 6 s over the 60 minutes that CI allows on a
   two-core machine.
