@@ -569,6 +569,7 @@ module fgr_sync_xcorr
   logic                          two_back_r;  // n_train >= 3, also two periods back
   logic                          repeat_on_r;  // n_train >= 2
   logic    [         1:0][SIDX_W-1:0] back_base_r;  // A + k·period - 2, first start after A
+  logic    [         1:0][SIDX_W-1:0] back_base_nxt;
   logic    [         1:0][SIDX_W-1:0] back_after;  // next start less the base, entries from A on
   metric_t                       repeat_wide;  // over 2 starts either side, for the late window
 
@@ -624,9 +625,8 @@ module fgr_sync_xcorr
       if (i_acq_vld) begin
         two_back_r     <= i_acq_ntrain >= NTRAIN_W'(3);
         repeat_on_r    <= i_acq_ntrain >= NTRAIN_W'(2);
-        back_base_r[0] <= i_acq_start + period - SIDX_W'(BACK_WIDE);
-        back_base_r[1] <= i_acq_start + (period << 1) - SIDX_W'(BACK_WIDE);
       end
+      back_base_r <= back_base_nxt;
     end
   end
 
@@ -656,7 +656,6 @@ module fgr_sync_xcorr
 
   metric_t [CAND_N-1:0] wide_cand;
   metric_t [CAND_N-1:0] near_cand;
-  logic    [       1:0][SIDX_W-1:0] back_base_nxt;
   logic    [       1:0][BACK_N-1:0] back_ok_nxt;
   logic    [       1:0][BACK_N-1:0] back_ok_r;  // entry i lies at or after A, for m_sidx_r
 
