@@ -3145,24 +3145,24 @@ Timed run
 We ran ``HOME= CI=true taskset -c 0,1 bash .ci/run`` on a fresh clone of this
 revision's RTL, tests and mutant table (the later changes are to documents only),
 with the compiler cache empty and nothing else running on the machine. The run
-passed in 3,222 s. The proofs run beside the SRAM model step and the mutants,
-because their cover step holds one core for about 390 s, and the longest top-level
+passed in 3,136 s. The proofs run beside the SRAM model step and the mutants,
+because their cover step holds one core for about 360 s, and the longest top-level
 tests come first in both lists. The mutant stage grew against the revision before,
 mostly by the proofs of m69 and m70, which now map sync's metric ring to registers.
 
 =============================================  ==========
 phase                                          wall clock
 =============================================  ==========
-installs and tool checks                       5 s
-lint, test, elab, large build                  785 s
-lint, test with line coverage, elab, small     1,064 s
-lint, elab and a test list with SRAM models    160 s
-mutants (72 rows, 15 of them proofs)           1,208 s
-proofs, beside the two steps above             (391 s for the cover step)
-total                                          3,222 s
+installs and tool checks                       3 s
+lint, test, elab, large build                  737 s
+lint, test with line coverage, elab, small     967 s
+lint, elab and a test list with SRAM models    139 s
+mutants (72 rows, 15 of them proofs)           1,290 s
+proofs, beside the two steps above             (363 s for the cover step)
+total                                          3,136 s
 =============================================  ==========
 
-The mutant stage printed ``mutants: 72 rows, 72 run in 1207 s: 56 killed, 15 proved
+The mutant stage printed ``mutants: 72 rows, 72 run in 1289 s: 56 killed, 15 proved
 equivalent, 1 waived, 0 listed survivors, 0 skipped, 0 other``. The proofs start
 first, and those of m52 (about 430 s) and m31 (about 360 s) hold two of the three
 slots for the first ten minutes.

@@ -146,7 +146,7 @@ Each figure names the make target that measured it (seed 1 unless given).
 | line coverage over the small build's unit and top-level tests, with the stated exclusions | 98.6 %, every unit 96.2 % or more; branches 97.3 %, every unit 95.5 % or more | 90 % per unit | `make cover BUILD=small COVER_TYPES=line` |
 | covergroup bins hit, small build | 80 of 86 (50 excluded), the five corner cases 7 of 7 | every bin | same |
 | sequencer and stream-buffer proofs | 6 of 6 pass by k-induction (the LLR buffer's order unbounded at DEPTH 8), and a cover run | | `make formal` |
-| mutants killed or proved equivalent | 71 of 72 (56 killed, 15 proved by a tool), 1 waived, none survives, 1,207 s |  30, at most 2 waived | `dv/mutants/run.sh -c -j 3 all`, rows as in `doc/mutants.rst` |
+| mutants killed or proved equivalent | 71 of 72 (56 killed, 15 proved by a tool), 1 waived, none survives, 1,289 s |  30, at most 2 waived | `dv/mutants/run.sh -c -j 3 all`, rows as in `doc/mutants.rst` |
 
 The long detection, false-detection and EVM grid runs sit outside CI, and their
 short versions are in the test lists. On this revision we repeated the long
@@ -179,9 +179,9 @@ The first six lines are what CI runs (`.ci/run`). `MACROS=1` builds the RAM
 wrappers on the SRAM models, as synthesis does, and runs a short list of the
 large build's tests with them. On a clean clone of this
 revision's RTL and tests with an empty HOME and two cores (`taskset -c 0,1`),
-`.ci/run` passed in 3,222 s against 60 minutes: large build 785 s, small build
-with coverage 1,064 s, SRAM models 160 s and mutants 1,208 s, with the proofs
-(391 s for the longest) running beside the last two (`doc/verification.rst`). They need Verilator 5.052
+`.ci/run` passed in 3,136 s against 60 minutes: large build 737 s, small build
+with coverage 967 s, SRAM models 139 s and mutants 1,290 s, with the proofs
+running beside the last two (`doc/verification.rst`). They need Verilator 5.052
 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys, eqy, ccache and
 Python 3 with NumPy. `make test` runs every unit testbench under `dv/unit/` and
 every top-level test in `dv/tests/<build>.list`, and ends with a line of the form
