@@ -410,51 +410,101 @@ tone. Only the lag-16 part of the rule then limits how early the trigger can be.
 It needs more than about 32 STF samples in the stretch, so the trigger can come up to about 16 sample
 times before the STF and its estimated start up to about 48 sample times before it.
 The rules look only at the stretch after the trigger and do not reject this
-case. The tone also keeps part 1 above threshold, so A1 can be 16, and R16 then
-takes all 48 products when R1 points within about 45 degrees of R2 + R3 (see
-below). For a trigger at s0-16, 31 of them pair the STF with the tone.
+case. The tone also keeps part 1 above threshold, so A1 can be 16. For a trigger
+at s0-16, 31 of the 48 products pair the STF with the tone, and the coherence test
+below normally drops R1 for them.
 
-``o_qual_energy`` is S of the stretch, in the clock of o_qual. fgr_ctl does not use
-it, because the signal-loss check compares with the floors alone.
+R16 takes the parts of the stretch whose products pair the short training with
+itself. The products of R1 pair part 1 with t-15 to t, those of R2 pair part 2 with
+part 1 and those of R3 pair part 3 with part 2. Two tests decide which parts are
+kept. The plateau count shows whether a part's older samples lie inside the burst,
+and a coherence test shows whether the part's products all share one angle.
 
-R16 takes the parts whose older samples the plateau shows to belong to the
-burst. The products of R1 pair the stretch with t-15 to t, those of R2 with part
-1 and those of R3 with part 2. With the source
+The window powers of the newer and the older samples of part i are values of the
+metric's P, and the test uses a magnitude of its own:
 
-- ``R1 + R2 + R3`` when A1 = 16 and
-  ``16·mag(R1 + R2 + R3) >= 15·(mag(R1) + mag(R2 + R3))``,
-- otherwise ``R2 + R3`` when A1 >= 8,
-- otherwise ``R3``,
+- ``Pn_i = P(t + 16·i)`` and ``Po_i = P(t + 16·(i - 1))``, so ``Po_1 = P(t)``,
+  ``Pn_1 = Po_2 = P(t+16)``, ``Pn_2 = Po_3 = P(t+32)`` and ``Pn_3 = P(t+48)``
+- ``X_i = Pn_i + Po_i`` and ``Y_i = X_i + (X_i >> 3) + (X_i >> 5) + (X_i >> 7)``
+- ``magc(v)``: with a and b the larger and the smaller of ``|re|`` and ``|im|``,
+  start from x = a and y = b and take four vectoring steps, k = 1 to 4: when
+  y >= 0, ``x' = x + (y >> k)`` and ``y' = y - (x >> k)``, otherwise
+  ``x' = x - (y >> k)`` and ``y' = y + (x >> k)``; magc is the last x
+- the deficit ``Ds_i = Y_i - 2·magc(R_i)``, signed
+- part i is coherent (G_i) when ``64·Ds_i <= Y_i + 64·CK·Λ(t)``, exact, with CK = 16
+- part 1 is foreign (H_1) when ``4·Ds_1 > Y_1 + 4·CK·Λ(t)``, exact
+
+Λ(t) is the summed floor that the trigger rule used at the trigger. The floors hold
+from the trigger, so it stands for the noise over the whole stretch. magc is
+1.16368 times ``|v|`` times the cosine of a residual angle of at most 3.58 degrees,
+so it errs by -0.2 % to 0 apart from the floors of the shifts, and Y_i carries the
+same gain (1.1640625) on the power side.
+
+The plateau gives K_1 when A1 = 16 and
+``16·mag(R1 + R2 + R3) >= 15·(mag(R1) + mag(R2 + R3))``, and K_2 when A1 >= 8. The
+source of R16 is
+
+- when B is set: ``R1 + R2 + R3`` if K_1, otherwise ``R2 + R3`` if K_2, otherwise
+  ``R3``;
+- when B is clear: ``R1 + R2 + R3`` if K_1, G_1, G_2 and G_3, otherwise ``R2 + R3``
+  if K_2, G_2 and G_3 and not H_1, otherwise ``R3``.
 
 R16 is the source scaled to 24 bits by the smallest right shift that makes both
 components fit. With w the number of bits that the wider of the two needs as a
-signed value, ``o_r16 = source >> max(0, w - 24)`` per component.
+signed value, ``o_r16 = source >> max(0, w - 24)`` per component. The qualification
+rules keep R, so the choice of source changes only the coarse CFO of a qualified
+burst, never whether it qualifies.
 
 A sample time of part 1 is above threshold only when its lag-16 window is
 periodic, which in the STF needs about s0+21 and later. A1 >= 8 therefore comes
 with t at about s0+12 or later and A1 = 16 with t at about s0+20 or later, with
-some margin at low SNR. A trigger in the first 16 samples of the STF is likely when
-a strong signal comes just before it (the end of a truncated burst, or another
-station's burst), and products that reach back before the STF would give R16
-part of that signal's angle. Such a trigger normally has A1 below 8 and keeps R3
-alone, whose older samples lie at t+17 or later. A trigger well inside the STF keeps all 48 products, so its
-coarse CFO has the noise of the full stretch. The qualification rules keep R.
+some margin at low SNR. The test on R1 keeps it only when it points within about
+45 degrees of R2 + R3, because for the STF the two share their angle and mag()
+errs by the same factor on both sides.
 
-A1 counts sample times above threshold whatever made them so. Another station's
-burst that ends just before the STF can keep part 1 above threshold on the
-products that pair it with the STF. The test on R1 keeps R1 out only where those
-products turn R1 more than about 45 degrees from R2 + R3, because for the STF the
-two share their angle and mag() errs by the same factor on both sides. It does
-not always do so. In the unit test's case of a burst after a station
-(``make test TEST=det SEED=2`` to ``6``, small build), 5 of 104 early triggers
-kept R1, one with a coarse CFO error of 14.7 kHz, and the small build's long run
-below has one of 26.6 kHz. In the large build no kept R1 gave more than 0.43 kHz
-with SEED 1 to 4.
+A1 counts sample times above threshold whatever made them so. A strong signal just
+before the STF (the end of a truncated burst, or another station's burst) makes a
+trigger in the first 16 samples of the STF likely and can keep part 1 above
+threshold on the products that pair it with the STF. A few such products turn R1
+by a few degrees only, which the test on R1 cannot see, while they move the coarse
+CFO by kilohertz. The coherence test catches them. With exact magnitudes,
+``X_i - 2·|R_i|`` is the least energy of the difference between the part's newer samples and its older
+samples turned by one common angle. The STF under a CFO repeats every 16 samples up
+to that turn, so its parts leave only the noise, about twice the noise window power
+or 3.3·Λ, and the blocker's start transient. A product that pairs the STF with a
+foreign sample costs at least the power of the STF product that it replaces, that
+is 1/32 of X_i, and adds the foreign sample's power. The limit of 1/64 of X_i
+therefore catches one foreign product at high SNR, while magc's error takes at most
+0.4 % of X_i. CK·Λ covers the mean deficit of the noise and its spread at low SNR,
+where a foreign product that passes turns R16 by about as much as the noise does.
 
-In a floating-point evaluation made outside the project (one chain, four-tap channel,
-6 dB), 655 of 702 first qualifications kept all 48 products. The coarse CFO error
-of those with 32 products was about 1.3 times, and of those with 16 products about
-2 times, what 48 products gave on the same bursts.
+A foreign signal in the older samples of part 1 leaves the blocker's decaying
+offset on the first STF samples, the older samples of part 2, where it turns R2 by
+up to several kilohertz with a deficit inside the limit. It decays by a factor of
+0.12 every 16 samples. R2 is therefore left out with R1 when part 1's deficit
+exceeds a quarter of its power, which no part of the STF reaches above about 0 dB.
+A stretch whose third part fails the test takes R3 alone, because every other
+part's older samples lie before part 3's.
+
+A blank (B set) zeroes the products that touch it and leaves the other side's
+samples unpaired, so the test fails on a part that holds the STF. With part 2
+blanked every product of R3 has a zero older sample and R3 is near zero. Such a
+stretch therefore keeps the plateau's choice, whose zero products add no angle.
+
+What the coherence test does not catch:
+
+- A foreign signal whose products pass within the noise term at low SNR, and a
+  foreign signal well below the STF. These add about as much error as the noise.
+- Foreign products that keep the STF's angle, such as another STF at nearly the
+  same CFO. These do not bias R16.
+- A very early trigger, whose three parts all hold foreign products, takes R3 with
+  its foreign products (for example t at s0-18 after another station, 6 kHz in a
+  floating-point evaluation made outside the project).
+- A stretch with a blank keeps the plateau's choice, with the weakness of the test
+  on R1 described above.
+- The blocker's offset on part 3's older samples when the foreign signal ends
+  inside part 1, about 0.05 of its level at most.
+- Ds_i assumes that the chain enables stay the same from t-15 to t+48, as W does.
 
 Event timing
 ------------
@@ -511,8 +561,19 @@ The sharing below changes no value of the sections above.
 - R2 + R3 and R3 have accumulators of their own beside R, which start at t+17 and
   t+33, and R1 is taken from R at t+16. A1 is taken from the plateau count at
   t+16. The t2 clock forms mag() of R, R1 and R2 + R3, and the t3 clock of the last
-  stretch sample makes the test on R1, finds the widths of all three sources and
-  selects one.
+  stretch sample makes the test on R1, chooses the source by the plateau and finds
+  the shifts of all three sources. The decision clock scales all three and selects
+  one by the plateau's choice, the flags and the test of part 3, which comes late in
+  that clock.
+- The coherence test shares no circuit with the rules and takes no product. It
+  keeps Λ(t) and P of the running part's older window, taken in the decision clock
+  of the trigger and of the last samples of parts 1 and 2. The t2 clock of every
+  sample time takes the running part's sum (R in part 1, R2 + R3 in part 2, R3 in
+  part 3), forms its absolute values and their order, and forms Y from the two
+  window powers. The t3 clock takes the first two vectoring steps and forms
+  ``63·Y - 64·CK·Λ`` and ``3·Y - 4·CK·Λ``, and the decision clock takes the last two
+  steps and makes both compares. At the last samples of parts 1 and 2 the results
+  go into the flags G_1, H_1 and G_2.
 - One adder pair updates the offset accumulator of the beat's chain in the clock
   after the input register, with the shift of the delay line. The input register's
   clock forms u_c, subtracts ``D_c >> 3`` of the beat's chain with its clamp and then
@@ -539,11 +600,11 @@ NUM_CHAINS=1`` or ``4`` of the two packages and ``fgr_det.sv``, ``proc``, ``opt`
 figure                                      one chain       four chains
 ==========================================  ==============  ==============
 flop bits, lag-4 rule over one sum          3,155           5,472
-flop bits, this document                    4,312           6,629
+flop bits, this document                    4,628           6,945
 adders and subtractors, lag-4 over one sum  72              106
-adders and subtractors, this document       105             142
+adders and subtractors, this document       245             477
 compares, lag-4 over one sum                26              47
-compares, this document                     43              64
+compares, this document                     42              51
 products, lag-4 over one sum                8               14
 products, this document                     8               17
 ==========================================  ==============  ==============
@@ -555,6 +616,14 @@ R2 + R3 and R3 (192), the lag-16 sums of the running part, of the finished clean
 parts and RC (192), the mag8 stages of M, N and RC (291), the sum of the clean
 parts (36), the three mag() of the test on R1 (99), and two flags and two sources
 of R16 (6). Of the other flop bits B takes six, the blocker 30 per chain and W 62.
+The coherence test of R16 adds 316 flop bits in both builds (the window power of the
+older part, Λ(t), the absolute values and Y of the running part, the two vectoring steps
+of the t3 clock, the two thresholds, three flags and the shifts of all three sources),
+and no product. Its vectoring steps and compares and the floor updates are carry-select
+sums of 12-bit segments with two adders each, because with ripple carries both missed
+the clock in ``make synth BUILD=small``. That raised the adders and subtractors of the
+table from 127 to 245 (one chain) and from 164 to 477 (four chains), and the floor rule's
+compares became sign bits of its sums. The values are unchanged.
 
 The rebuild was measured with the quick Yosys count of the implementation
 document (section Products) and with a synthesis of fgr_det alone. That synthesis
@@ -675,8 +744,12 @@ burst 20 samples after another: found                 6 of 6          6 of 6
 triggers 16 or more samples after a burst's end       0               0
 burst after a station: found                          32 of 32        32 of 32
 same: triggers from s0 to s0+15                       14              20
-same: coarse CFO error, at most                       1.33 kHz        0.65 kHz
+same: coarse CFO error, at most                       0.62 kHz        1.15 kHz
+signal before the STF: coarse CFO error, at most      0.45 kHz        1.12 kHz
+same, our cut burst on chain 0 alone, at most         0.70 kHz        0.58 kHz
 gain step in the stretch: first trigger qualified     5 of 5          5 of 5
+gain step under a CFO: coarse CFO error, at most      1.04 kHz        1.06 kHz
+coarse CFO error at 30 and 35 dB, at most             1.23 kHz        1.36 kHz
 full-scale offset steps: qualified                    0               0
 burst with a tone 20 dB below: qualified              5 of 5          5 of 5
 burst under a tone 10 dB above: qualified             0 of 5          0 of 5
@@ -743,6 +816,19 @@ last 32 samples of the other burst are drawn again until a floating-point copy o
 the blocker and of the second threshold rule triggers before s0+12, so that the
 trigger pairs the STF with that burst. The coarse CFO error must stay below 5 kHz.
 
+The signal before the STF is another station's burst, noise-like or OFDM-like (random
+16-QAM on 64 points with a 16-sample prefix), at 400, 798 and 1,592 codes rms (0, +6 and
++12 dB against the STF), 48 rounds each, and our own burst of 400 codes rms cut inside a
+data symbol, 96 rounds, each ending 0 to 15 samples before s0 over noise of 1.5 codes
+rms. The endings are drawn again as for the burst after a station. In the large build our
+cut burst also runs with chain 0 alone. The coarse CFO error must stay below 5 kHz.
+
+The gain step under a CFO is the gain step below placed 30, 34, 38 and 42 samples into
+the STF, three bursts each with a CFO within ±200 kHz. The first qualification must have
+a coarse CFO error below 5 kHz. The high-SNR case sends 16 bursts per CFO of the coarse
+CFO case at 30 and 35 dB, whose error must stay below 3 kHz, and the coherence test must
+narrow no source there.
+
 The tone pair with a gain step is a steady pair at +3.75 and -2.5 MHz, 300 codes
 each over noise of 4 codes rms, whose gain falls by 6 dB with 16 blanked beats.
 i_arm rises 0 to 45 sample times before the step in steps of three, so that the
@@ -767,14 +853,17 @@ and the rms error at 6 dB in kHz (make test TEST=det, seed 1).
 =========  =================  =================  =================  =================
 CFO        noise-free, large  noise-free, small  6 dB rms, large    6 dB rms, small
 =========  =================  =================  =================  =================
-0          0.12               0.11               5.1                10.7
+0          0.12               0.11               8.6                14.6
 +200 kHz   0.24               0.24               5.1                12.6
 -200 kHz   0.15               0.18               4.0                10.5
 +625 kHz   0.37               0.39               5.4                7.4
 -625 kHz   0.63               0.72               5.1                10.7
 =========  =================  =================  =================  =================
 
-The 40 bursts per CFO give the rms errors at 6 dB to about ±11 %. Without a
+The 40 bursts per CFO give the rms errors at 6 dB to about ±11 %. The coherence test
+narrowed the source of 7 of the 200 bursts at 6 dB (large build), which raised the rms
+error at 0 kHz from 5.1 to 8.6 kHz (10.7 to 14.6 kHz in the small build) on the same
+draws. Without a
 blocker the noise-free error stayed below 0.2 kHz on the same draws, so most of
 the noise-free error is the blocker's start transient.
 
@@ -796,121 +885,5 @@ same run: detected at 6 dB                                              2000 of 
 same run: trigger offset t - s0 at 6 dB                                 19 to 27        3 to 53
 same run: o_stf_end - (s0+128) at 6 dB                                  -5 to 4         -7 to 27
 same run: detected at 6 dB with det_cw = 0xFF                           20 of 20        17 of 20
-same run: R16 over 48, 32 and 16 products                               2335, 8, 15     2211, 92, 52
-same run: burst after a station, coarse CFO error at most               within 5 kHz    26.6 kHz
+same run: burst after a station, coarse CFO error at most               0.44 kHz        0.69 kHz
 ======================================================================  ==============  ==============
-
-The small build's long run fails the test on the burst after a station. Its
-draws differ from those of the default run, and one trigger at s0 after a gap of 3
-samples had A1 = 16 and kept R1.
-
-We ran the top-level tests that meet the detector on the revision that added the
-lag-4 rule over one sum and B (seed 1). In these runs the testbench's
-transaction-level model still followed the rules of the revision before that (a
-blocker time constant of 16 samples, no lag-4 rule and no B),
-so where the two differ the scoreboard reports the model and not the rules of
-that revision.
-The tone tests count the windows with a qualification from the records
-themselves, and false_detect and false_tones read the stream. Every test of the
-table except cw_pair had no scoreboard mismatch.
-
-==============================================================================  =======================  =======================
-run                                                                             large                    small
-==============================================================================  =======================  =======================
-``make test TEST=cw_pair``                                                      no window qualified      no window qualified
-``make test TEST=cw_dc``                                                        pass                     pass
-``make test TEST=cw_step_down``                                                 pass                     pass
-``make test TEST=cw_step_deep``                                                 pass                     pass
-``make test TEST=cw_hopping``                                                   pass                     pass
-``make test TEST=false_detect`` (100,000 samples)                               pass, 0                  pass, 0
-``make test TEST=false_tones`` (100,000 samples)                                pass, 0                  pass, 0
-``make test TEST=detect_6db PLUSARGS="+bursts=300"``                            300 of 300, pass         298 of 300, pass
-``make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``      1,998 of 2,000, pass     1,982 of 2,000, fails
-==============================================================================  =======================  =======================
-
-cw_pair failed on the scoreboard alone in these runs, because the model of the
-revision before qualified the pair in every window. With the model following the
-rules of that revision, ``make test TEST=cw_pair`` passed in both builds, as did
-the other tests of the table. detect_6db runs every burst
-through a four-tap Rayleigh channel. In the small build's 2,000-burst run one
-found burst had its timing point 26 samples before the body, outside the prefix,
-so the run fails the test. Of its misses, the records list 8 TIMEOUT with cause
-NO_TIMING, 4 TRUNCATED with cause LOST and 3 TIMEOUT with cause NONE, where the
-detector qualified no trigger in the window.
-
-The tables below were run on earlier revisions and were not repeated on this one.
-The first was run with the lag-8 term through the top-level tests, seed 1, on the
-full-width detector, and has not been repeated on the 12-bit detector:
-
-====================================================================================  ==============  ==============
-run                                                                                   large           small
-====================================================================================  ==============  ==============
-``make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"``   0 in 4 M        0 in 4 M
-``make test TEST=detect_6db PLUSARGS="+bursts=200 +max_cycles=2000000"``              200 of 200      198 of 200
-``make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``            1,998 of 2,000  1,986 of 2,000
-``make test TEST=detect_6db`` (40 bursts)                                             40 of 40        39 of 40
-====================================================================================  ==============  ==============
-
-We repeated the top-level runs on a merge of that revision with the then current front
-end, timing, control and transaction-level model, whose model follows the 12-bit
-arithmetic above (seed 1):
-
-====================================================================================  ==============  ==============
-run                                                                                   large           small
-====================================================================================  ==============  ==============
-``make test TEST=false_detect PLUSARGS="+fa_samples=4000000 +max_cycles=20000000"``   not run         0 in 4 M
-``make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``            not run         1,974 of 2,000
-``make test TEST=detect_6db`` (40 bursts)                                             40 of 40        39 of 40
-``make test TEST=false_detect`` (100,000 samples)                                     0               0
-====================================================================================  ==============  ==============
-
-Of the 26 misses of the small build's long run, 24 ended TIMEOUT with cause
-NO_TIMING and 2 ended TRUNCATED with cause LOST, and 2 found bursts had their
-timing point outside the prefix (26 samples before and 56 after the body). The
-same merge with the full-width detector put back gave exactly the same misses and
-timing points, so the drop against the 1,986 above does not come from the 12-bit
-arithmetic. It fails the 99 % of the requirement, as the earlier run did.
-
-With the lag-8 term over three parts and fe's gated DC tracker, the small build's
-``make test BUILD=small TEST=false_detect PLUSARGS="+fa_samples=4000000
-+max_cycles=20000000"`` gave no false detection in 4 million samples (19,859
-triggers, each rejected or ending without timing) in 5 min 24 s, and
-``make test BUILD=small TEST=detect_6db`` found 39 of 40 bursts, the same miss as
-before. The large build's runs and the 2,000-burst run were not repeated.
-
-We ran the top-level tests that meet the detector on the revision that added the
-power term W and a blocker with a time constant of 16 samples (seed 1), with the
-transaction-level model that followed it. Each passed with the scoreboard matching
-every record and LLR, except where the table says otherwise.
-
-==============================================================================  =====================  =====================
-run                                                                             large                  small
-==============================================================================  =====================  =====================
-``make test TEST=cw_hopping``                                                   pass                   pass
-``make test TEST=false_detect``                                                 pass                   pass
-``make test TEST=cw_after_clip``                                                not in the list        pass
-``make test TEST=detect_6db`` (40 bursts)                                       pass                   39 of 40
-``make test TEST=cfo_step``                                                     pass                   pass
-``make test TEST=cfo_edge`` (±625 kHz)                                          pass                   pass
-``make test TEST=stf8_cfo`` (±200 kHz)                                          pass                   pass
-``make test TEST=iq_cfo``, ``iq_cfo_wide``                                      pass                   pass
-``make test TEST=cw_burst``                                                     pass                   pass
-``make test TEST=cw_pair``                                                      fails                  fails
-``make test TEST=detect_6db PLUSARGS="+bursts=2000 +max_cycles=14000000"``      1,998 of 2,000         1,983 of 2,000, fails
-==============================================================================  =====================  =====================
-
-In the small build's 40-burst detect_6db run the 39 found bursts had their timing
-point inside the prefix (6 to 8 samples before the body). Of the 17 misses of the
-2,000-burst run, 12 ended TIMEOUT with cause NO_TIMING, one TIMEOUT with cause NONE
-and 4 TRUNCATED with cause LOST. Of the 1,983 found bursts, 1,982 had their timing
-point inside the prefix, and one lay 26 samples before the body, outside the
-prefix, so the run fails the test.
-
-The lag-1 rule had given 49 (large) and 105 (small) false detections in the same
-4-million-sample run, nearly all in CW segments, and 1,998 (large) and 1,983
-(small) of 2,000 bursts in the long detection run. Every miss in the runs above
-ended TIMEOUT with cause NO_TIMING, so the detector qualified the burst and fine timing
-failed. In the small build's 2,000-burst run, 9 of the 14 misses had a CFO beyond
-400 kHz, and 2 of the found bursts had their timing point outside the prefix (26
-samples before and 14 after the body), so that run fails the test. Every burst
-that the large build found had its timing point inside the prefix.

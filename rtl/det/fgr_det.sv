@@ -56,10 +56,16 @@ module fgr_det
   localparam logic [5:0] LATE_FIRST = 6'd16;  // first stretch samples of parts 2 and 3
   localparam logic [5:0] LAST_FIRST = 6'd32;
   localparam logic [5:0] PART1_LAST = 6'd15;
+  localparam logic [5:0] PART2_LAST = 6'd31;
   localparam logic [BLANK_AGE_W-1:0] SHORT_REACH = BLANK_AGE_W'(CW6_LAG);
   localparam int S_W = PSUM_W + 6;  // S over the qualification stretch
   localparam int MAG_W = CWIN_W + 1;
   localparam int RATIO_W = ACC_W + 4;  // sum of the six part magnitudes
+  localparam int COH_NOISE_LOG2 = 4;  // CK = 16 floors allowed in a part's deficit
+  localparam int VEC_W = ACC_W + 3;  // vectoring magnitude, signed
+  localparam int COH_W = ACC_W + 12;  // coherence compares, signed
+  localparam int FAST_W = 48;  // carry-select sums of the coherence test
+  localparam int FAST_SEG = 12;
   localparam int FLOOR_DOWN = 4;
   localparam int FLOOR_UP = 12;
   localparam logic [FLOOR_W-1:0] FLOOR_MIN = FLOOR_W'(4096);
@@ -176,28 +182,31 @@ module fgr_det
   acc_t clean_done_re_r, clean_done_im_r;  // lag-16 sum of the finished clean parts
   acc_t clean_r_re_r, clean_r_im_r;  // RC, the lag-16 sum of the clean parts so far
   acc_t f_whole_re_r, f_whole_im_r;  // lag-4 sum of the stretch
-  logic              part_clean_r;  // no blanked sample reaches the running part
-  logic [   S_W-1:0] ps_acc_r;
-  logic              k_r;
-  logic [PTOT_W-1:0] trig_power_r;  // P at the trigger
-  logic [   S_W+1:0] rule_power_r;  // power term of the periodic rule
+  logic               part_clean_r;  // no blanked sample reaches the running part
+  logic [    S_W-1:0] ps_acc_r;
+  logic               k_r;
+  logic [ PTOT_W-1:0] trig_power_r;  // P at the trigger
+  logic [LEVEL_W-1:0] trig_level_r;  // summed floor at the trigger
+  logic [ PTOT_W-1:0] coh_older_r;  // P of the running part's older window
+  logic [    S_W+1:0] rule_power_r;  // power term of the periodic rule
 
   // SAMPLE STAGE 3
-  logic              t3_vld_r;
+  logic               t3_vld_r;
   logic [MAG_W-1:0] t3_larger_r, t3_smaller_r;
-  logic   [       PTOT_W:0] t3_p_r;
-  logic   [    SHIFT_W-1:0] t3_level_shift_r;
-  logic   [  OPERAND_W-1:0] t3_mag_l_r;
-  logic   [    SHIFT_W-1:0] t3_mag_l_shift_r;
+  logic [     PTOT_W:0] t3_p_r;
+  logic [  SHIFT_W-1:0] t3_level_shift_r;
+  logic [OPERAND_W-1:0] t3_mag_l_r;
+  logic [  SHIFT_W-1:0] t3_mag_l_shift_r;
+  logic [   PTOT_W+1:0] t3_coh_power_r;  // Y of the part ending here
 
   // SHARED PRODUCT
-  logic   [      THR_W-1:0] product_r;  // threshold in t3, CW term in t4
+  logic [    THR_W-1:0] product_r;  // threshold in t3, CW term in t4
 
   // SAMPLE STAGE 4
-  logic                     t4_vld_r;
-  logic                     t4_above_r;
-  logic   [        ACC_W:0] t4_mag_r_r;
-  logic   [            5:0] t4_shift_r;
+  logic                 t4_vld_r;
+  logic                 t4_above_r;
+  logic [      ACC_W:0] t4_mag_r_r;
+  logic [5:0] t4_shift_all_r, t4_shift_late_r, t4_shift_last_r;
   logic   [        ACC_W:0] t4_mag_f_whole_r;  // mag() of M1 + M2 + M3
   logic   [    SHIFT_W-1:0] t4_mag_l_shift_r;
 
@@ -699,13 +708,57 @@ module fgr_det
     return excess;
   endfunction
 
+  // FAST SUMS
+  typedef logic [FAST_W-1:0] fast_t;
+
+  // A ripple carry over the floor update and the vectoring steps misses the clock, so these
+  // sums select each segment's result by the carry from below.
+  function automatic fast_t fast_sum(fast_t a, fast_t b, logic carry_in);
+    fast_t sum;
+    logic  carry;
+    logic [FAST_SEG:0] with_zero, with_one;
+    carry = carry_in;
+    for (int low = 0; low < FAST_W; low += FAST_SEG) begin
+      with_zero = {1'b0, a[low+:FAST_SEG]} + {1'b0, b[low+:FAST_SEG]};
+      with_one = {1'b0, a[low+:FAST_SEG]} + {1'b0, b[low+:FAST_SEG]} + (FAST_SEG + 1)'(1);
+      sum[low+:FAST_SEG] = carry ? with_one[FAST_SEG-1:0] : with_zero[FAST_SEG-1:0];
+      carry = carry ? with_one[FAST_SEG] : with_zero[FAST_SEG];
+    end
+    return sum;
+  endfunction
+
+  // a + b + c + carry_in, one carry-save level ahead of the sum
+  function automatic fast_t fast_sum3(fast_t a, fast_t b, fast_t c, logic carry_in);
+    fast_t bits, majority;
+    bits = a ^ b ^ c;
+    majority = (a & b) | (a & c) | (b & c);
+    return fast_sum(bits, majority << 1, carry_in);
+  endfunction
+
+  // The floor rule with its three candidates formed side by side. A target equal to the floor
+  // takes the falling branch, which gives the floor back as the rising one would.
+  function automatic logic [FLOOR_W-1:0] floor_step(logic [FLOOR_W-1:0] floor,
+                                                    logic [FLOOR_W-1:0] target);
+    fast_t above, rise, over, triple, step;
+    logic [FLOOR_W-1:0] result;
+    above  = fast_sum(FAST_W'(floor), ~FAST_W'(target), 1'b1);
+    rise   = fast_sum(FAST_W'(target), ~FAST_W'(floor), 1'b1);
+    over   = fast_sum(FAST_W'(target), ~(FAST_W'(floor) << 2), 1'b1);
+    triple = fast_sum(FAST_W'(floor), FAST_W'(floor) << 1, 1'b0);
+    if (!above[FAST_W-1]) begin
+      result = FLOOR_W'(fast_sum(FAST_W'(floor), ~(above >> FLOOR_DOWN), 1'b1));
+    end else begin
+      step   = over[FAST_W-1] ? rise : triple;
+      result = FLOOR_W'(fast_sum(FAST_W'(floor), step >> FLOOR_UP, 1'b0));
+    end
+    return result;
+  endfunction
+
   // SAMPLE 1: WINDOW SUMS, FLOORS AND STRETCH SUMS
   logic signed [CWIN_W-1:0] t1_c_re, t1_c_im;
   logic [FLOOR_W-1:0] t1_floor_new[NUM_CHAINS];
   logic [FLOOR_W-1:0] t1_pc_scaled[NUM_CHAINS];
-  logic [FLOOR_W+1:0] t1_cap[NUM_CHAINS];
   logic [FLOOR_W-1:0] t1_idle_new[NUM_CHAINS];
-  logic [FLOOR_W+1:0] t1_idle_cap[NUM_CHAINS];
   logic [SHIFT_W-1:0] t1_level_shift;
   logic in_qual;
   logic qual_first;
@@ -756,25 +809,9 @@ module fgr_det
     for (int c = 0; c < NUM_CHAINS; c++) begin
       if (t1_en_r[c]) t1_p = t1_p + PTOT_W'(t1_pc_r[c]);
       t1_pc_scaled[c] = FLOOR_W'(t1_pc_r[c]) << FLOOR_FRAC;
-      t1_cap[c] = ((FLOOR_W + 2)'(t1_pc_scaled[c]) < ((FLOOR_W + 2)'(floor_r[c]) << 2))
-                  ? (FLOOR_W + 2)'(t1_pc_scaled[c]) : ((FLOOR_W + 2)'(floor_r[c]) << 2);
-      if (t1_pc_scaled[c] < floor_r[c]) begin
-        t1_floor_new[c] = floor_r[c] - ((floor_r[c] - t1_pc_scaled[c]) >> FLOOR_DOWN);
-      end else begin
-        t1_floor_new[c] = floor_r[c] +
-            FLOOR_W'((t1_cap[c] - (FLOOR_W + 2)'(floor_r[c])) >> FLOOR_UP);
-      end
+      t1_floor_new[c] = floor_step(floor_r[c], t1_pc_scaled[c]);
       if (t1_floor_new[c] < FLOOR_MIN) t1_floor_new[c] = FLOOR_MIN;
-
-      // idle floor, same rule
-      t1_idle_cap[c] = ((FLOOR_W + 2)'(t1_pc_scaled[c]) < ((FLOOR_W + 2)'(idle_floor_r[c]) << 2))
-                       ? (FLOOR_W + 2)'(t1_pc_scaled[c]) : ((FLOOR_W + 2)'(idle_floor_r[c]) << 2);
-      if (t1_pc_scaled[c] < idle_floor_r[c]) begin
-        t1_idle_new[c] = idle_floor_r[c] - ((idle_floor_r[c] - t1_pc_scaled[c]) >> FLOOR_DOWN);
-      end else begin
-        t1_idle_new[c] = idle_floor_r[c] +
-            FLOOR_W'((t1_idle_cap[c] - (FLOOR_W + 2)'(idle_floor_r[c])) >> FLOOR_UP);
-      end
+      t1_idle_new[c] = floor_step(idle_floor_r[c], t1_pc_scaled[c]);
       if (t1_idle_new[c] < FLOOR_MIN) t1_idle_new[c] = FLOOR_MIN;
     end
     t1_level_shift = excess_width((MAG_W + 2)'(t1_level_r));
@@ -1035,9 +1072,10 @@ module fgr_det
   end
 
   // R16 SOURCE
-  // Part 1 above threshold throughout shows that t-15 .. t already belong to the burst, and R1
-  // pointing the way R2 + R3 does shows that they belong to the same one, so R16 takes all
-  // three parts. Otherwise R16 keeps to the parts whose older samples lie inside the stretch.
+  // The plateau count and the direction of R1 give the parts that may belong to the burst.
+  // Without a blank in the stretch, a part is then kept only when it and every later part are
+  // coherent, and R2 + R3 also needs part 1 not to hold a foreign signal, whose blocker tail
+  // would ride on part 2.
   typedef enum logic [1:0] {
     R16_ALL  = 2'd0,
     R16_LATE = 2'd1,
@@ -1048,9 +1086,8 @@ module fgr_det
   localparam logic [6:0] A1_LATE = 7'd8;
 
   r16_source_e a1_source_r;  // source by A1 alone, from the end of part 1
-  r16_source_e t4_source_r;
+  r16_source_e t4_source_r;  // source by the plateau alone
   logic [ACC_W:0] t3_mag_all_r, t3_mag_first_r, t3_mag_late_r;
-  acc_t r16_source_re, r16_source_im;
 
   // The three magnitudes are taken in the t2 clock of every sample time and used at the last.
   always_ff @(posedge i_clk) begin
@@ -1065,21 +1102,109 @@ module fgr_det
     end
   end
 
+  // R16 COHERENCE
+  // The part ending at this sample is tested against its two windows. The magnitude takes
+  // four vectoring steps, two in the t3 clock and two in the t4 clock, so the window side is
+  // scaled by their gain (1.1640625) and the thresholds are ready in the t4 clock.
+  typedef struct packed {
+    logic signed [VEC_W-1:0] x;
+    logic signed [VEC_W-1:0] y;
+  } vector_t;
+
+  acc_parts_t t3_coh_parts_r;
+  vector_t t4_coh_vector_r;
+  logic signed [COH_W-1:0] t4_coh_pass_r;  // 64 CK floor - 63 Y
+  logic signed [COH_W-1:0] t4_coh_foreign_r;  // 4 CK floor - 3 Y
+  logic g1_r, g2_r, h1_r;  // parts 1 and 2 coherent, part 1 foreign
+  logic [PTOT_W:0] coh_sum;
+  acc_t coh_part_re, coh_part_im;
+  logic [LEVEL_W-1:0] coh_level;
+
+  function automatic vector_t vector_step(vector_t v, int k);
+    vector_t next;
+    fast_t x_shifted, y_shifted;
+    logic down;  // y below zero
+    x_shifted = FAST_W'(v.x >>> k);
+    y_shifted = FAST_W'(v.y >>> k);
+    down = v.y[VEC_W-1];
+    next.x = VEC_W'(fast_sum(FAST_W'(v.x), down ? ~y_shifted : y_shifted, down));
+    next.y = VEC_W'(fast_sum(FAST_W'(v.y), down ? x_shifted : ~x_shifted, !down));
+    return next;
+  endfunction
+
   always_comb begin
-    case (t4_source_r)
-      R16_ALL: begin
-        r16_source_re = r_re_r;
-        r16_source_im = r_im_r;
-      end
-      R16_LATE: begin
-        r16_source_re = r23_re_r;
-        r16_source_im = r23_im_r;
-      end
-      default: begin
-        r16_source_re = r3_re_r;
-        r16_source_im = r3_im_r;
-      end
-    endcase
+    coh_sum   = (PTOT_W + 1)'(coh_older_r) + (PTOT_W + 1)'(t1_p);
+    coh_level = trig_level_r;
+    if (!late_part) begin
+      coh_part_re = r_re_r;
+      coh_part_im = r_im_r;
+    end else if (!last_part) begin
+      coh_part_re = r23_re_r;
+      coh_part_im = r23_im_r;
+    end else begin
+      coh_part_re = r3_re_r;
+      coh_part_im = r3_im_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (t4_vld_r && state_r == SEARCH) trig_level_r <= t1_level_r;
+    if (t4_vld_r && (state_r == SEARCH || (in_qual && (qcnt_r == PART1_LAST ||
+        qcnt_r == PART2_LAST)))) begin
+      coh_older_r <= t1_p;
+    end
+    if (t2_vld_r) begin
+      t3_coh_parts_r <= acc_mag_parts(coh_part_re, coh_part_im);
+      t3_coh_power_r <= (PTOT_W + 2)'(coh_sum) + (PTOT_W + 2)'(coh_sum >> 3) +
+          (PTOT_W + 2)'(coh_sum >> 5) + (PTOT_W + 2)'(coh_sum >> 7);
+    end
+    if (t3_vld_r) begin
+      t4_coh_vector_r <= vector_step(
+          vector_step(
+              '{x: VEC_W'(t3_coh_parts_r.larger), y: VEC_W'(t3_coh_parts_r.smaller)}, 1
+          ),
+          2
+      );
+      t4_coh_pass_r <= (COH_W'(coh_level) << (6 + COH_NOISE_LOG2)) + COH_W'(t3_coh_power_r) -
+          (COH_W'(t3_coh_power_r) << 6);
+      t4_coh_foreign_r <= (COH_W'(coh_level) << (2 + COH_NOISE_LOG2)) -
+          (COH_W'(t3_coh_power_r) << 1) - COH_W'(t3_coh_power_r);
+    end
+  end
+
+  // The last step is folded into both compares. Each is formed for either sign of y and the
+  // sign then selects, so that the step's sum and the compare share one carry chain.
+  vector_t t4_coh_vector;
+  fast_t coh_x, coh_y_shifted;
+  fast_t pass_up, pass_down, foreign_up, foreign_down;
+  logic t4_coherent;
+  logic t4_foreign;
+
+  always_comb begin
+    t4_coh_vector = vector_step(t4_coh_vector_r, 3);
+    coh_x = FAST_W'(t4_coh_vector.x);
+    coh_y_shifted = FAST_W'(t4_coh_vector.y >>> 4);
+
+    // 128 magc - (63 Y - 64 CK floor) and 8 magc - (3 Y - 4 CK floor)
+    pass_up = fast_sum3(coh_x << 7, coh_y_shifted << 7, FAST_W'(t4_coh_pass_r), 1'b0);
+    pass_down = fast_sum3(coh_x << 7, ~(coh_y_shifted << 7), FAST_W'(t4_coh_pass_r), 1'b1);
+    foreign_up = fast_sum3(coh_x << 3, coh_y_shifted << 3, FAST_W'(t4_coh_foreign_r), 1'b0);
+    foreign_down = fast_sum3(coh_x << 3, ~(coh_y_shifted << 3), FAST_W'(t4_coh_foreign_r), 1'b1);
+    if (t4_coh_vector.y[VEC_W-1]) begin
+      t4_coherent = !pass_down[FAST_W-1];
+      t4_foreign  = foreign_down[FAST_W-1];
+    end else begin
+      t4_coherent = !pass_up[FAST_W-1];
+      t4_foreign  = foreign_up[FAST_W-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (t4_vld_r && in_qual && qcnt_r == PART1_LAST) begin
+      g1_r <= t4_coherent;
+      h1_r <= t4_foreign;
+    end
+    if (t4_vld_r && in_qual && qcnt_r == PART2_LAST) g2_r <= t4_coherent;
   end
 
   // SAMPLE 3: THRESHOLD AND R16 SCALING
@@ -1089,8 +1214,7 @@ module fgr_det
   logic [ACC_W+5:0] t3_mag_parts_sum;
   logic t3_aligned;
   r16_source_e t3_source;
-  logic [5:0] t3_width_all, t3_width_late, t3_width_last, t3_width;
-  logic [5:0] t3_shift;
+  logic [5:0] t3_width_all, t3_width_late, t3_width_last;
 
   function automatic logic [5:0] signed_width(acc_t value);
     acc_t folded;
@@ -1121,13 +1245,11 @@ module fgr_det
         signed_width(r23_im_r);
     t3_width_last = (signed_width(r3_re_r) > signed_width(r3_im_r)) ? signed_width(r3_re_r) :
         signed_width(r3_im_r);
-    case (t3_source)
-      R16_ALL:  t3_width = t3_width_all;
-      R16_LATE: t3_width = t3_width_late;
-      default:  t3_width = t3_width_last;
-    endcase
-    t3_shift = (t3_width > R16_W) ? t3_width - R16_W : '0;
   end
+
+  function automatic logic [5:0] r16_shift(logic [5:0] width);
+    return (width > R16_W) ? width - R16_W : '0;
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1141,7 +1263,9 @@ module fgr_det
     if (t3_vld_r) begin
       t4_above_r       <= t3_above;
       t4_mag_r_r       <= stretch_mag;
-      t4_shift_r       <= t3_shift;
+      t4_shift_all_r   <= r16_shift(t3_width_all);
+      t4_shift_late_r  <= r16_shift(t3_width_late);
+      t4_shift_last_r  <= r16_shift(t3_width_last);
       t4_source_r      <= t3_source;
       t4_mag_f_whole_r <= approx_mag((ACC_W + 1)'(f_whole_re_r), (ACC_W + 1)'(f_whole_im_r));
       t4_mag_l_shift_r <= t3_mag_l_shift_r;
@@ -1157,6 +1281,7 @@ module fgr_det
   // lag-4 sum across the change while it adds in R.
   localparam int RULE_W = ACC_W + 13;
 
+  r16_source_e r16_choice;
   fgr_corr_t r16_scaled;
   logic [6:0] above_total;
   logic plateau_ok;
@@ -1177,8 +1302,27 @@ module fgr_det
   logic [RATIO_W+3:0] ratio_rhs;
 
   always_comb begin
-    r16_scaled.re = CORR_W'(r16_source_re >>> t4_shift_r);
-    r16_scaled.im = CORR_W'(r16_source_im >>> t4_shift_r);
+    if (blank_seen_r) r16_choice = t4_source_r;
+    else if (!t4_coherent) r16_choice = R16_LAST;
+    else if (t4_source_r == R16_ALL && g1_r && g2_r) r16_choice = R16_ALL;
+    else if (t4_source_r != R16_LAST && g2_r && !h1_r) r16_choice = R16_LATE;
+    else r16_choice = R16_LAST;
+
+    // all three scaled ahead of the choice, which the last part's test makes late in the clock
+    case (r16_choice)
+      R16_ALL: begin
+        r16_scaled.re = CORR_W'(r_re_r >>> t4_shift_all_r);
+        r16_scaled.im = CORR_W'(r_im_r >>> t4_shift_all_r);
+      end
+      R16_LATE: begin
+        r16_scaled.re = CORR_W'(r23_re_r >>> t4_shift_late_r);
+        r16_scaled.im = CORR_W'(r23_im_r >>> t4_shift_late_r);
+      end
+      default: begin
+        r16_scaled.re = CORR_W'(r3_re_r >>> t4_shift_last_r);
+        r16_scaled.im = CORR_W'(r3_im_r >>> t4_shift_last_r);
+      end
+    endcase
     above_total = 7'(above_cnt_r) + 7'(t4_above_r);
     plateau_ok = (8'(above_total) >= i_cfg.det_plateau);
     rule_lhs = RULE_W'(t4_mag_r_r) << 8;
@@ -1320,6 +1464,12 @@ module fgr_det
   a_chain_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_cs_vld && in_vld_r) |-> (i_cs.chain != in_r.chain));
+  a_source_within_plateau :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (t4_vld_r && decide) |-> (2'(r16_choice) >= 2'(t4_source_r)));
+  a_blank_keeps_plateau_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (t4_vld_r && decide && blank_seen_r) |-> (r16_choice == t4_source_r));
   a_qcnt_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) qcnt_r <= LAST_QUAL);
   a_blank_age_bound :
