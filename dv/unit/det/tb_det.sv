@@ -31,6 +31,13 @@ module tb_det #(
   localparam int PAIR_HOPS = 16;
   localparam int STATION_ROUNDS = 32;
   localparam real STATION_CFO_LIMIT = 5.0e3;  // Hz
+  localparam int SIGNAL_ROUNDS = 48;
+  localparam int HIGH_SNR_BURSTS = 16;  // per CFO
+  localparam real HIGH_SNR_CFO_LIMIT = 3.0e3;  // Hz
+  localparam int COHERENCE_DEN = 64;  // a part's deficit may take 1/COHERENCE_DEN of its windows
+  localparam int COHERENCE_FLOOR = 16;  // and COHERENCE_FLOOR times the summed floor
+  localparam int FOREIGN_DEN = 4;  // a deficit over 1/FOREIGN_DEN marks a foreign part
+  localparam int GAIN_STEP_BURSTS = 3;  // per place of the step, each with its own CFO
 
   logic                             clk = 1'b0;
   logic                             rst_n = 1'b0;
@@ -138,6 +145,8 @@ module tb_det #(
     longint      n;
     int          above;   // A of a qualification
     int          above_first;  // A1 of a qualification
+    int          source;  // R16 over 48, 32 or 16 products
+    logic        narrowed;  // by the coherence test
   } event_t;
 
   event_t expected[$];
@@ -169,6 +178,9 @@ module tb_det #(
   int     clean_parts, r16_source;
   logic   part_clean, cw_ok;
   int     r16_products[3] = '{0, 0, 0};  // qualifications with R16 over 48, 32 and 16 products
+  int     r16_narrowed = 0;  // qualifications whose source the coherence test narrowed
+  longint p_part[4];  // P(t), P(t+16), P(t+32), P(t+48)
+  longint floor_trigger;  // summed floor at the trigger
   int     blanked_parts = 0;
   logic   k_flag, b_flag;
   int     blank_age = 16;  // sample times since a blanked beat, at most 16
@@ -202,6 +214,26 @@ module tb_det #(
     end
     folded = a - (a >> 3) + (b >> 1);
     return (folded > a) ? folded : a;
+  endfunction
+
+  // magnitude of the coherence test, four vectoring steps with a gain of 1.16368
+  function automatic longint magc(longint re, longint im);
+    longint a, b, x, y, x_next;
+    a = (re < 0) ? -re : re;
+    b = (im < 0) ? -im : im;
+    x = (a > b) ? a : b;
+    y = (a > b) ? b : a;
+    for (int k = 1; k <= 4; k++) begin
+      if (y >= 0) begin
+        x_next = x + (y >>> k);
+        y = y - (x >>> k);
+      end else begin
+        x_next = x - (y >>> k);
+        y = y + (x >>> k);
+      end
+      x = x_next;
+    end
+    return x;
   endfunction
 
   function automatic int width_of(longint value);
@@ -245,6 +277,11 @@ module tb_det #(
     logic above, clip_any;
     int width;
     event_t ev;
+    logic keep_first, keep_second;
+    logic coherent[3], foreign[3];
+    int plateau_source;
+    longint stretch_re[3], stretch_im[3];
+    longint windows, deficit;
     cs_re = 0;
     cs_im = 0;
     ls_re = 0;
@@ -360,6 +397,8 @@ module tb_det #(
           qcount = 0;
           above_count = 0;
           p_trigger = p_total;
+          p_part[0] = p_total;
+          floor_trigger = level;
           ev.kind = EV_TRIG;
           ev.value = (sidx - 32) & 64'hFFFF_FFFF;
           expected.push_back(ev);
@@ -441,6 +480,7 @@ module tb_det #(
         k_flag |= clip_any;
         above_count += int'(above);
         if (qcount == 16) above_first = above_count;
+        if (qcount % 16 == 0) p_part[qcount/16] = p_total;
         if (qcount == DET_Q) begin
           power_term = 2 * ps_sum + ((p_trigger > p_total && !b_flag) ? p_trigger - p_total : 0);
 
@@ -451,32 +491,59 @@ module tb_det #(
             cw_ok = 5 * mag(r_re, r_im) > 8 * mag(m_re, m_im);
           end
 
-          // R16 keeps the parts whose older samples the plateau shows to be periodic
-          if (above_first == 16 && 16 * mag(r_re, r_im) >=
-                  15 * (mag(r_re - r23_re, r_im - r23_im) + mag(r23_re, r23_im))) begin
-            r16_sum_re = r_re;
-            r16_sum_im = r_im;
-            r16_source = 0;
-          end else if (above_first >= 8) begin
-            r16_sum_re = r23_re;
-            r16_sum_im = r23_im;
-            r16_source = 1;
-          end else begin
-            r16_sum_re = r3_re;
-            r16_sum_im = r3_im;
-            r16_source = 2;
+          // R16 source, plateau first
+          keep_first = above_first == 16 && 16 * mag(r_re, r_im) >=
+              15 * (mag(r_re - r23_re, r_im - r23_im) + mag(r23_re, r23_im));
+          keep_second = above_first >= 8;
+          plateau_source = keep_first ? 0 : (keep_second ? 1 : 2);
+
+          // coherence of each part against the power of its two windows, scaled to magc
+          stretch_re = '{r_re - r23_re, r23_re - r3_re, r3_re};
+          stretch_im = '{r_im - r23_im, r23_im - r3_im, r3_im};
+          for (int i = 0; i < 3; i++) begin
+            windows = p_part[i+1] + p_part[i];
+            windows = windows + (windows >> 3) + (windows >> 5) + (windows >> 7);
+            deficit = windows - 2 * magc(stretch_re[i], stretch_im[i]);
+            coherent[i] = COHERENCE_DEN * deficit <= windows +
+                longint'(COHERENCE_DEN * COHERENCE_FLOOR) * floor_trigger;
+            foreign[i] = FOREIGN_DEN * deficit > windows +
+                longint'(FOREIGN_DEN * COHERENCE_FLOOR) * floor_trigger;
           end
+
+          // a foreign part 1 leaves its blocker tail on the older samples of part 2, and with B
+          // the plateau alone decides, because a blank zeroes the products that reach it
+          if (b_flag) r16_source = plateau_source;
+          else if (keep_first && coherent[0] && coherent[1] && coherent[2]) r16_source = 0;
+          else if (keep_second && coherent[1] && coherent[2] && !foreign[0]) r16_source = 1;
+          else r16_source = 2;
+          case (r16_source)
+            0: begin
+              r16_sum_re = r_re;
+              r16_sum_im = r_im;
+            end
+            1: begin
+              r16_sum_re = r23_re;
+              r16_sum_im = r23_im;
+            end
+            default: begin
+              r16_sum_re = r3_re;
+              r16_sum_im = r3_im;
+            end
+          endcase
           if (above_count >= int'(cfg.det_plateau) && 256 * mag(
                   r_re, r_im
               ) > 64 * power_term + 2 * longint'(cfg.det_cw) * l_parts &&
               cw_ok && !k_flag) begin
             r16_products[r16_source]++;
+            if (r16_source != plateau_source) r16_narrowed++;
             width = (width_of(r16_sum_re) > width_of(r16_sum_im)) ? width_of(r16_sum_re) :
                 width_of(r16_sum_im);
             ev.kind = EV_QUAL;
             ev.value = ps_sum;
             ev.above = above_count;
             ev.above_first = above_first;
+            ev.source = r16_source;
+            ev.narrowed = r16_source != plateau_source;
             ev.r16_re = (width > 24) ? (r16_sum_re >>> (width - 24)) : r16_sum_re;
             ev.r16_im = (width > 24) ? (r16_sum_im >>> (width - 24)) : r16_sum_im;
             modelled.push_back(ev);
@@ -1385,6 +1452,286 @@ module tb_det #(
     end
   endtask
 
+  // SIGNAL BEFORE THE STF
+  typedef enum int {
+    NOISE_LIKE,
+    OFDM_LIKE,
+    OWN_BURST
+  } foreign_e;
+
+  localparam int OFDM_N = 64;
+  localparam int OFDM_CP = 16;
+  localparam int OFDM_TONES = 26;  // used tones either side of DC
+  localparam int TAIL_MAX = OFDM_N + OFDM_CP;
+
+  real ofdm_re[OFDM_N+OFDM_CP], ofdm_im[OFDM_N+OFDM_CP];
+
+  // one symbol of random 16-QAM with its prefix, unit mean power
+  task automatic ofdm_symbol();
+    real tone_re[OFDM_N], tone_im[OFDM_N];
+    real levels[4] = '{-3.0, -1.0, 1.0, 3.0};
+    real scale, angle;
+    int  k;
+    for (int bin = 0; bin < OFDM_N; bin++) begin
+      tone_re[bin] = 0.0;
+      tone_im[bin] = 0.0;
+    end
+    for (int used = 1; used <= OFDM_TONES; used++) begin
+      tone_re[used] = levels[$urandom_range(0, 3)];
+      tone_im[used] = levels[$urandom_range(0, 3)];
+      tone_re[OFDM_N-used] = levels[$urandom_range(0, 3)];
+      tone_im[OFDM_N-used] = levels[$urandom_range(0, 3)];
+    end
+    scale = 1.0 / $sqrt(20.0 * OFDM_TONES);
+    for (int n = 0; n < OFDM_N + OFDM_CP; n++) begin
+      k = (n + OFDM_N - OFDM_CP) % OFDM_N;
+      ofdm_re[n] = 0.0;
+      ofdm_im[n] = 0.0;
+      for (int bin = 0; bin < OFDM_N; bin++) begin
+        if (tone_re[bin] == 0.0 && tone_im[bin] == 0.0) continue;
+        angle = 2.0 * PI * real'(bin * k) / real'(OFDM_N);
+        ofdm_re[n] += scale * (tone_re[bin] * $cos(angle) - tone_im[bin] * $sin(angle));
+        ofdm_im[n] += scale * (tone_re[bin] * $sin(angle) + tone_im[bin] * $cos(angle));
+      end
+    end
+  endtask
+
+  // A signal ends gap samples before an STF burst of 400 codes rms. It is another station's
+  // noise-like or OFDM-like burst at level codes rms, or a burst of ours at the STF's level whose
+  // transmitter stops inside a data symbol, and every chain sees it with its own phase. i_arm
+  // rises at s0, and the end of the signal is drawn again until a float copy of the blocker and of
+  // the second threshold rule puts the first sample above threshold before s0+16, so the trigger
+  // pairs the STF with that signal. Against a station 12 dB above the STF the power term W
+  // normally rejects such a trigger, and the burst qualifies on a later one.
+  task automatic signal_before_stf(foreign_e kind, real level, int rounds, real limit_hz);
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    real phase[NUM_CHAINS], other_phase[NUM_CHAINS];
+    real blocker_re[NUM_CHAINS], blocker_im[NUM_CHAINS];
+    real region_re[NUM_CHAINS][TAIL_MAX+32], region_im[NUM_CHAINS][TAIL_MAX+32];
+    real tail_re[TAIL_MAX], tail_im[TAIL_MAX];
+    real amplitude, cfo, other_cfo, s_re, s_im, rot_re, rot_im, error_hz, model_error_hz;
+    real blocked_re, blocked_im, c_sum_re, c_sum_im, p_now, p_old, error_max, model_max;
+    longint start, t, m;
+    int gap, symbols, tail_len, found, early, drawn, first_event, first_model, tries, first_k;
+    int products[3];
+    int narrowed;
+    string label, mark;
+    label = (kind == NOISE_LIKE) ? "noise" : ((kind == OFDM_LIKE) ? "ofdm" : "own");
+    found = 0;
+    early = 0;
+    drawn = 0;
+    error_max = 0.0;
+    model_max = 0.0;
+    products = r16_products;
+    narrowed = r16_narrowed;
+    noise_sigma = (kind == OWN_BURST) ? 8.0 * 1.5 / $sqrt(2.0) : 0.0;
+    for (int round = 0; round < rounds; round++) begin
+      arm = 1'b0;
+      noise_samples(300);
+      first_event = observed.size();
+      first_model = modelled.size();
+      amplitude = 8.0 * level;
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        other_phase[c] = 2.0 * PI * real'($urandom) / 4294967296.0;
+        phase[c] = 2.0 * PI * real'($urandom) / 4294967296.0;
+        blocker_re[c] = 0.0;
+        blocker_im[c] = 0.0;
+      end
+      gap = round % 16;
+      cfo = (real'($urandom_range(0, 400)) - 200.0) * 1.0e3 / 20.0e6;
+      other_cfo = (real'($urandom_range(0, 400)) - 200.0) * 1.0e3 / 20.0e6;
+
+      // body of the signal, with the float blocker alongside
+      m = 0;
+      if (kind == NOISE_LIKE) begin
+        symbols = 0;
+        tail_len = 32;
+        repeat ($urandom_range(268, 568)) begin
+          foreign_sample(amplitude * 0.7071 * gauss(), amplitude * 0.7071 * gauss(), m, other_cfo,
+                         other_phase, blocker_re, blocker_im);
+          m++;
+        end
+      end else begin
+        symbols = (kind == OWN_BURST) ? $urandom_range(1, 2) : $urandom_range(3, 6);
+        tail_len = $urandom_range(32, TAIL_MAX);
+        if (kind == OWN_BURST) begin
+          for (int n = 0; n < STF_LEN; n++) begin
+            foreign_sample(amplitude * stf_re[n%16], amplitude * stf_im[n%16], m, other_cfo,
+                           other_phase, blocker_re, blocker_im);
+            m++;
+          end
+        end
+        repeat (symbols) begin
+          ofdm_symbol();
+          for (int n = 0; n < OFDM_N + OFDM_CP; n++) begin
+            foreign_sample(amplitude * ofdm_re[n], amplitude * ofdm_im[n], m, other_cfo,
+                           other_phase, blocker_re, blocker_im);
+            m++;
+          end
+        end
+      end
+
+      // ending of the signal that triggers early
+      first_k = -1;
+      tries = 0;
+      while (first_k < 0) begin
+        if (kind == NOISE_LIKE) begin
+          for (int n = 0; n < tail_len; n++) begin
+            tail_re[n] = amplitude * 0.7071 * gauss();
+            tail_im[n] = amplitude * 0.7071 * gauss();
+          end
+        end else begin
+          ofdm_symbol();
+          for (int n = 0; n < tail_len; n++) begin
+            tail_re[n] = amplitude * ofdm_re[n];
+            tail_im[n] = amplitude * ofdm_im[n];
+          end
+        end
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          blocked_re = blocker_re[c];
+          blocked_im = blocker_im[c];
+          for (int n = 0; n < tail_len + gap + 16; n++) begin
+            s_re = 0.0;
+            s_im = 0.0;
+            if (n < tail_len) begin
+              rot_re = $cos(other_phase[c] + 2.0 * PI * other_cfo * real'(m + n));
+              rot_im = $sin(other_phase[c] + 2.0 * PI * other_cfo * real'(m + n));
+              s_re = tail_re[n] * rot_re - tail_im[n] * rot_im;
+              s_im = tail_re[n] * rot_im + tail_im[n] * rot_re;
+            end else if (n >= tail_len + gap) begin
+              rot_re = $cos(phase[c] + 2.0 * PI * cfo * real'(n - tail_len - gap));
+              rot_im = $sin(phase[c] + 2.0 * PI * cfo * real'(n - tail_len - gap));
+              s_re = 8.0 * 400.0 * (stf_re[n-tail_len-gap] * rot_re - stf_im[n-tail_len-gap] * rot_im);
+              s_im = 8.0 * 400.0 * (stf_re[n-tail_len-gap] * rot_im + stf_im[n-tail_len-gap] * rot_re);
+            end
+            region_re[c][n] = full_scale(s_re) / 16.0 - blocked_re / 8.0;
+            region_im[c][n] = full_scale(s_im) / 16.0 - blocked_im / 8.0;
+            blocked_re += region_re[c][n];
+            blocked_im += region_im[c][n];
+          end
+        end
+        for (int k = 0; k < 16 && first_k < 0; k++) begin
+          c_sum_re = 0.0;
+          c_sum_im = 0.0;
+          p_now = 0.0;
+          p_old = 0.0;
+          for (int c = 0; c < NUM_CHAINS; c++) begin
+            if (!cfg.chain_mask[c]) continue;
+            for (int n = tail_len + gap + k - 15; n <= tail_len + gap + k; n++) begin
+              c_sum_re += region_re[c][n] * region_re[c][n-16] + region_im[c][n] * region_im[c][n-16];
+              c_sum_im += region_im[c][n] * region_re[c][n-16] - region_re[c][n] * region_im[c][n-16];
+              p_now += region_re[c][n] ** 2 + region_im[c][n] ** 2;
+              p_old += region_re[c][n-16] ** 2 + region_im[c][n-16] ** 2;
+            end
+          end
+          if (4.0 * $sqrt(c_sum_re ** 2 + c_sum_im ** 2) > 1.1 * (p_now + p_old)) first_k = k;
+        end
+        tries++;
+        if (tries == 300) break;
+      end
+      if (first_k >= 0) drawn++;
+      for (int n = 0; n < tail_len + gap; n++) begin
+        if (n < tail_len) begin
+          foreign_sample(tail_re[n], tail_im[n], m, other_cfo, other_phase, blocker_re, blocker_im);
+          m++;
+        end else begin
+          noise_samples(1);
+        end
+      end
+
+      // STF burst
+      start = sidx;
+      arm = 1'b1;
+      for (int n = 0; n < STF_LEN + 200; n++) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          if (n < STF_LEN) begin
+            s_re = stf_re[n%16];
+            s_im = stf_im[n%16];
+          end else begin
+            s_re = gauss() * 0.7071;
+            s_im = gauss() * 0.7071;
+          end
+          rot_re = $cos(phase[c] + 2.0 * PI * cfo * n);
+          rot_im = $sin(phase[c] + 2.0 * PI * cfo * n);
+          x_re[c] = 8.0 * 400.0 * (s_re * rot_re - s_im * rot_im) + noise_sigma * gauss();
+          x_im[c] = 8.0 * 400.0 * (s_re * rot_im + s_im * rot_re) + noise_sigma * gauss();
+        end
+        if (n == 96) arm = 1'b0;
+        drive_sample(x_re, x_im);
+      end
+      arm = 1'b0;
+      noise_samples(100);
+      idle();
+
+      // coarse CFO of the qualified trigger, from the unit and from the model
+      for (int k = first_model; k < modelled.size(); k++) begin
+        t = modelled[k].n - DET_Q;
+        if (t < start || t > start + 79) continue;
+        model_error_hz = cfo_error(modelled[k].r16_re, modelled[k].r16_im, cfo * 20.0e6);
+        if (model_error_hz > model_max) model_max = model_error_hz;
+        if (verbose) begin
+          mark = modelled[k].narrowed ? " narrowed" : "";
+          $display("NOTE %s at %0d codes, gap %0d: model trigger s0+%0d A1 %0d products %0d%s error %.0f Hz",
+                   label, int'(level), gap, t - start, modelled[k].above_first,
+                   48 - 16 * modelled[k].source, mark, model_error_hz);
+        end
+        break;
+      end
+      for (int k = first_event; k < observed.size(); k++) begin
+        if (observed[k].kind != EV_QUAL) continue;
+        t = observed[k].n - DET_Q;
+        if (t < start || t > start + 79) continue;
+        error_hz = cfo_error(observed[k].r16_re, observed[k].r16_im, cfo * 20.0e6);
+        found++;
+        if (t - start < 16) early++;
+        if (error_hz > error_max) error_max = error_hz;
+        if (verbose || (limit_hz > 0.0 && error_hz > limit_hz)) begin
+          $display("NOTE %s at %0d codes, burst at %0d after a gap of %0d: trigger s0+%0d, coarse CFO error %.0f Hz",
+                   label, int'(level), start, gap, t - start, error_hz);
+        end
+        break;
+      end
+    end
+    arm = 1'b1;
+    $display("MEASURE cfo_after_%s %0d codes chains %0d found %0d/%0d drawn early %0d trigger before s0+16 %0d error max %.0f model %.0f Hz",
+             label, int'(level), $countones(cfg.chain_mask), found, rounds, drawn, early,
+             error_max, model_max);
+    $display("MEASURE cfo_after_%s %0d codes chains %0d model R16 over 48, 32, 16 products %0d %0d %0d narrowed %0d",
+             label, int'(level), $countones(cfg.chain_mask), r16_products[0] - products[0],
+             r16_products[1] - products[1], r16_products[2] - products[2],
+             r16_narrowed - narrowed);
+    if (found != rounds || error_max > limit_hz) begin
+      $display("ERROR coarse CFO after the %s signal of %0d codes: %0d of %0d found, error up to %.0f Hz",
+               label, int'(level), found, rounds, error_max);
+      errors++;
+    end
+  endtask
+
+  function automatic real full_scale(real value);
+    if (value > 16383.0) return 16383.0;
+    if (value < -16384.0) return -16384.0;
+    return value;
+  endfunction
+
+  // one sample of the signal before the STF, turned per chain, with the float blocker alongside
+  task automatic foreign_sample(real value_re, real value_im, longint m, real other_cfo,
+                                real other_phase[NUM_CHAINS], ref real blocker_re[NUM_CHAINS],
+                                ref real blocker_im[NUM_CHAINS]);
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    real rot_re, rot_im, blocked_re, blocked_im;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      rot_re = $cos(other_phase[c] + 2.0 * PI * other_cfo * real'(m));
+      rot_im = $sin(other_phase[c] + 2.0 * PI * other_cfo * real'(m));
+      x_re[c] = full_scale(value_re * rot_re - value_im * rot_im + noise_sigma * gauss());
+      x_im[c] = full_scale(value_re * rot_im + value_im * rot_re + noise_sigma * gauss());
+      blocked_re = x_re[c] / 16.0 - blocker_re[c] / 8.0;
+      blocked_im = x_im[c] / 16.0 - blocker_im[c] / 8.0;
+      blocker_re[c] += blocked_re;
+      blocker_im[c] += blocked_im;
+    end
+    drive_sample(x_re, x_im);
+  endtask
+
   // A steady pair at +3.75 and -2.5 MHz, 300 codes each over noise of 4 codes rms, whose gain
   // falls by 6 dB with 16 blanked beats. i_arm rises 0 to 45 sample times before the step, so
   // the blank falls in every part of the stretch and leaves some parts unclean.
@@ -1473,13 +1820,41 @@ module tb_det #(
     end
   endtask
 
+  // An STF of 10 periods and noise, 6 dB down with 16 blanked beats at step samples into it,
+  // then the noise at the new gain.
+  task automatic gain_step_burst(int step, real cfo_hz);
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    real phase[NUM_CHAINS];
+    real gain, rot_re, rot_im;
+    for (int c = 0; c < NUM_CHAINS; c++) phase[c] = 2.0 * PI * real'($urandom) / 4294967296.0;
+    for (int n = 0; n < 160 + 200; n++) begin
+      gain = (n < step) ? 1.0 : 0.5;
+      blanking = (n >= step) && (n < step + 16);
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        rot_re = $cos(phase[c] + 2.0 * PI * cfo_hz / 20.0e6 * n);
+        rot_im = $sin(phase[c] + 2.0 * PI * cfo_hz / 20.0e6 * n);
+        if (n < 160) begin
+          x_re[c] = SIGNAL_RMS * (stf_re[n%16] * rot_re - stf_im[n%16] * rot_im);
+          x_im[c] = SIGNAL_RMS * (stf_re[n%16] * rot_im + stf_im[n%16] * rot_re);
+        end else begin
+          x_re[c] = SIGNAL_RMS * 0.7071 * gauss();
+          x_im[c] = SIGNAL_RMS * 0.7071 * gauss();
+        end
+        x_re[c] = gain * (x_re[c] + noise_sigma * gauss());
+        x_im[c] = gain * (x_im[c] + noise_sigma * gauss());
+      end
+      drive_sample(x_re, x_im);
+    end
+    blanking = 1'b0;
+    noise_sigma = noise_sigma / 2.0;
+    noise_samples(GAP);
+    idle();
+  endtask
+
   // An STF of 10 periods at 40 dB with an AGC step of 6 dB down at 26 to 34 samples into it,
   // blanked for 16 samples, so the step lies between the trigger and the end of its stretch.
   // The first trigger must qualify.
   task automatic gain_step_in_stf();
-    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
-    real phase[NUM_CHAINS];
-    real gain, rot_re, rot_im;
     longint start;
     int first_event, first_ok, found;
     found = 0;
@@ -1488,29 +1863,7 @@ module tb_det #(
       noise_samples(2000);
       first_event = observed.size();
       start = sidx;
-      for (int c = 0; c < NUM_CHAINS; c++) phase[c] = 2.0 * PI * real'($urandom) / 4294967296.0;
-      for (int n = 0; n < 160 + 200; n++) begin
-        gain = (n < step) ? 1.0 : 0.5;
-        blanking = (n >= step) && (n < step + 16);
-        for (int c = 0; c < NUM_CHAINS; c++) begin
-          rot_re = $cos(phase[c]);
-          rot_im = $sin(phase[c]);
-          if (n < 160) begin
-            x_re[c] = SIGNAL_RMS * (stf_re[n%16] * rot_re - stf_im[n%16] * rot_im);
-            x_im[c] = SIGNAL_RMS * (stf_re[n%16] * rot_im + stf_im[n%16] * rot_re);
-          end else begin
-            x_re[c] = SIGNAL_RMS * 0.7071 * gauss();
-            x_im[c] = SIGNAL_RMS * 0.7071 * gauss();
-          end
-          x_re[c] = gain * (x_re[c] + noise_sigma * gauss());
-          x_im[c] = gain * (x_im[c] + noise_sigma * gauss());
-        end
-        drive_sample(x_re, x_im);
-      end
-      blanking = 1'b0;
-      noise_sigma = noise_sigma / 2.0;
-      noise_samples(GAP);
-      idle();
+      gain_step_burst(step, 0.0);
       first_ok = 0;
       for (int k = first_event; k < observed.size(); k++) begin
         if (observed[k].kind == EV_TRIG && observed[k].n >= start - 16) begin
@@ -1527,6 +1880,67 @@ module tb_det #(
       $display("ERROR gain step inside the stretch: first trigger qualified %0d of 5", found);
       errors++;
     end
+  endtask
+
+  // The gain step above at 30 to 42 samples into the STF, under a CFO within 200 kHz either way.
+  // The blank can leave part 3 of the stretch with a zero older sample in every product, so
+  // the burst must keep a coarse CFO from the parts that the plateau shows.
+  task automatic gain_step_cfo(real limit_hz);
+    real cfo_hz, error_hz, error_max, model_error_hz;
+    longint start;
+    int first_event, first_model, first_trig, found, total;
+    found = 0;
+    total = 0;
+    error_max = 0.0;
+    for (int step = 30; step <= 42; step += 4) begin
+      repeat (GAIN_STEP_BURSTS) begin
+        noise_sigma = SIGNAL_RMS / $sqrt(2.0 * 10000.0);
+        noise_samples(2000);
+        first_event = observed.size();
+        first_model = modelled.size();
+        start = sidx;
+        cfo_hz = (real'($urandom_range(0, 400)) - 200.0) * 1.0e3;
+        gain_step_burst(step, cfo_hz);
+        total++;
+
+        // first qualification whose trigger lies in the window of the burst
+        first_trig = -1000;
+        error_hz = -1.0;
+        for (int k = first_event; k < observed.size(); k++) begin
+          if (observed[k].kind == EV_TRIG && first_trig == -1000) first_trig = observed[k].n - start;
+          if (observed[k].kind == EV_QUAL && observed[k].n - DET_Q >= start - 16 &&
+              observed[k].n - DET_Q <= start + 79) begin
+            error_hz = cfo_error(observed[k].r16_re, observed[k].r16_im, cfo_hz);
+            break;
+          end
+        end
+        model_error_hz = -1.0;
+        for (int k = first_model; k < modelled.size(); k++) begin
+          if (modelled[k].n - DET_Q >= start - 16 && modelled[k].n - DET_Q <= start + 79) begin
+            model_error_hz = cfo_error(modelled[k].r16_re, modelled[k].r16_im, cfo_hz);
+            break;
+          end
+        end
+        $display(
+            "MEASURE gain_step_cfo step s0+%0d cfo %.0f kHz first trigger s0+%0d error %.0f model %.0f Hz",
+            step, cfo_hz / 1.0e3, first_trig, error_hz, model_error_hz);
+        if (error_hz < 0.0) begin
+          $display("ERROR gain step at s0+%0d with a CFO of %.0f kHz: no qualification", step,
+                   cfo_hz / 1.0e3);
+          errors++;
+        end else begin
+          found++;
+          if (error_hz > error_max) error_max = error_hz;
+          if (error_hz > limit_hz) begin
+            $display("ERROR gain step at s0+%0d with a CFO of %.0f kHz: coarse CFO %.0f Hz off",
+                     step, cfo_hz / 1.0e3, error_hz);
+            errors++;
+          end
+        end
+      end
+    end
+    $display("MEASURE gain_step_cfo qualified %0d of %0d error max %.0f Hz", found, total,
+             error_max);
   endtask
 
   task automatic snr_run(real snr_db, int bursts, int min_found);
@@ -1619,6 +2033,24 @@ module tb_det #(
     end
   endtask
 
+  // Bursts at high SNR keep the coarse CFO of the plateau rule. The coherence test must narrow
+  // no source there, and the error limit holds today's largest error with margin.
+  task automatic high_snr_cfo(real snr_db, int bursts);
+    int products[3];
+    int narrowed;
+    products = r16_products;
+    narrowed = r16_narrowed;
+    coarse_cfo_run(snr_db, bursts, HIGH_SNR_CFO_LIMIT);
+    $display("MEASURE coarse_cfo_%0ddB model R16 over 48, 32, 16 products %0d %0d %0d narrowed %0d",
+             int'(snr_db), r16_products[0] - products[0], r16_products[1] - products[1],
+             r16_products[2] - products[2], r16_narrowed - narrowed);
+    if (r16_narrowed != narrowed) begin
+      $display("ERROR coarse CFO at %0d dB: the coherence test narrowed %0d sources", int'(snr_db),
+               r16_narrowed - narrowed);
+      errors++;
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     int count_qual;
@@ -1627,6 +2059,10 @@ module tb_det #(
     int bursts_6db;
     int cfo_bursts;
     int station_rounds;
+    int signal_rounds;
+    int high_snr_bursts;
+    real station_level[3] = '{400.0, 798.0, 1592.0};  // 0, +6 and +12 dB over the STF
+    real high_snr[2] = '{30.0, 35.0};
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     verbose = $test$plusargs("verbose");
@@ -1634,6 +2070,8 @@ module tb_det #(
     if (!$value$plusargs("bursts_6db=%d", bursts_6db)) bursts_6db = 100;
     if (!$value$plusargs("cfo_bursts=%d", cfo_bursts)) cfo_bursts = 40;
     if (!$value$plusargs("station_rounds=%d", station_rounds)) station_rounds = STATION_ROUNDS;
+    if (!$value$plusargs("signal_rounds=%d", signal_rounds)) signal_rounds = SIGNAL_ROUNDS;
+    if (!$value$plusargs("high_snr_bursts=%d", high_snr_bursts)) high_snr_bursts = HIGH_SNR_BURSTS;
     void'($urandom(seed));
     make_stf();
     cfg = '0;
@@ -1822,9 +2260,23 @@ module tb_det #(
       errors++;
     end
 
+    // signals that end just before an STF, and bursts at high SNR
+    foreach (station_level[k]) begin
+      signal_before_stf(NOISE_LIKE, station_level[k], signal_rounds, STATION_CFO_LIMIT);
+      signal_before_stf(OFDM_LIKE, station_level[k], signal_rounds, STATION_CFO_LIMIT);
+    end
+    signal_before_stf(OWN_BURST, 400.0, 2 * signal_rounds, STATION_CFO_LIMIT);
+    if (NUM_CHAINS > 1) begin
+      cfg.chain_mask = MAX_CHAINS'(1);
+      signal_before_stf(OWN_BURST, 400.0, 2 * signal_rounds, STATION_CFO_LIMIT);
+      cfg.chain_mask = MAX_CHAINS'((1 << NUM_CHAINS) - 1);
+    end
+    foreach (high_snr[k]) high_snr_cfo(high_snr[k], high_snr_bursts);
+    gain_step_cfo(STATION_CFO_LIMIT);
+
     $display("MEASURE events trig %0d qual %0d rej %0d stf_end %0d", n_trig, n_qual, n_rej, n_end);
-    $display("MEASURE model R16 over 48, 32, 16 products %0d %0d %0d, parts left out for a blank %0d",
-             r16_products[0], r16_products[1], r16_products[2], blanked_parts);
+    $display("MEASURE model R16 over 48, 32, 16 products %0d %0d %0d, narrowed by coherence %0d, parts left out for a blank %0d",
+             r16_products[0], r16_products[1], r16_products[2], r16_narrowed, blanked_parts);
     if (expected.size() != 0) begin
       $display("ERROR %0d model events never seen", expected.size());
       errors++;
