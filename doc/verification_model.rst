@@ -718,10 +718,15 @@ with RC the sum of R_i and the sum over the same parts i in C, and
 magnitudes a and b. When no part is clean the rule over the whole stretch,
 ``5·mag(R) > 8·mag(M1 + M2 + M3)``, applies instead.
 
-R16 is formed from R2 + R3 when A1 is 8 or more and from R3 alone below 8. R1 joins
-them when A1 is 16 and ``16·mag(R) >= 15·(mag(R1) + mag(R2 + R3))``, that is when
-R1 points the way R2 + R3 does. The source is shifted right by the smallest amount
-that makes both components fit in 24 bits. R over the whole stretch enters the
+The plateau allows R2 + R3 when A1 is 8 or more and R1 as well when A1 is 16 and
+``16·mag(R) >= 15·(mag(R1) + mag(R2 + R3))``, that is when R1 points the way R2 + R3
+does. With a blanked beat in the stretch (B) R16 takes the plateau's choice. Otherwise
+the model keeps P at the trigger and at the ends of the three parts and tests each part
+by its deficit ``Y_i - 2·magc(R_i)`` against the scaled power of its two windows and the
+floor at the trigger, as det.rst gives them, and R16 takes the parts that the plateau
+allows and that are coherent with every later part, leaves out R2 after a foreign part
+1, and takes R3 alone when part 3 is not coherent. The source is shifted right by the
+smallest amount that makes both components fit in 24 bits. R over the whole stretch enters the
 lag-16 rule.
 
 The model's ``armed(n)`` holds when ctl searches for the head (no acquisition, the

@@ -332,6 +332,8 @@ class fgr_model_det;
   longint  trig_n;
   longint  r_re, r_im, s_sum;
   longint  p_trig;                    // P at the trigger
+  longint  p_part[4];                 // P(t), P(t+16), P(t+32), P(t+48)
+  longint  lambda_trig;               // summed floor at the trigger
   longint  l_re[3];                   // lag-8 sums of the three 16-sample parts
   longint  l_im[3];
   longint  rp_re[3];                  // lag-16 sums of the three parts, for R16
@@ -359,6 +361,11 @@ class fgr_model_det;
   int      qual_count;
 
   localparam int SETTLE = 320;
+
+  // Coherence test per part of R16
+  localparam int COHERENT_SHARE = 64;  // a coherent deficit is within 1/64 of the scaled windows
+  localparam int FOREIGN_SHARE = 4;    // a foreign deficit is over a quarter of them
+  localparam int COHERENT_CK = 16;     // both add this many summed floors
 
   function new(int num_chains_in);
     num_chains = num_chains_in;
@@ -411,6 +418,29 @@ class fgr_model_det;
     end
     c = a - (a >> 3) + (b >> 1);
     return (c > a) ? c : a;
+  endfunction
+
+  // Four vectoring steps, 1.16368 times |v| less 0.2 % at most
+  static function longint magc(longint re, longint im);
+    longint x, y, x_next;
+    x = (re < 0) ? -re : re;
+    y = (im < 0) ? -im : im;
+    if (y > x) begin
+      x_next = x;
+      x = y;
+      y = x_next;
+    end
+    for (int k = 1; k <= 4; k++) begin
+      if (y >= 0) begin
+        x_next = x + (y >>> k);
+        y      = y - (x >>> k);
+      end else begin
+        x_next = x - (y >>> k);
+        y      = y + (x >>> k);
+      end
+      x = x_next;
+    end
+    return x;
   endfunction
 
   // The 18 leading bits of an unsigned value, as a product operand takes it.
@@ -580,6 +610,8 @@ class fgr_model_det;
           blanked     = blank_age <= 15;
           s_sum       = 0;
           p_trig      = cap_p;
+          p_part      = '{cap_p, 0, 0, 0};
+          lambda_trig = lambda;
           above_count = 0;
           clipped     = 0;
           state       = QUAL;
@@ -603,6 +635,7 @@ class fgr_model_det;
         s_sum += p_sum;
         if (above) above_count++;
         if (above && part == 0) above_first++;
+        if ((n - trig_n) % 16 == 0) p_part[(n-trig_n)/16] = cap_p;
         for (int c = 0; c < num_chains; c++) if (cfg.chain_mask[c] && fe.clip[c]) clipped = 1;
         if (n == trig_n + longint'(fgr_pkg::DET_Q)) begin
           longint lag8, lag46, clean_re, clean_im, r16_src_re, r16_src_im, power;
@@ -635,17 +668,43 @@ class fgr_model_det;
               256 * mag(r_re, r_im) > 64 * power + 2 * longint'(cfg.det_cw) * lag8 &&
               short_lags && !clipped) begin
             int shift;
+            bit keep_first, keep_second;
+            bit coherent[3];
+            bit foreign[3];
 
             // R16 from the parts whose older samples the first part's plateau shows as STF,
             // with R1 only where it points the way R2 + R3 does
+            keep_first  = above_first == 16 &&
+                          16 * mag(r_re, r_im) >=
+                          15 * (mag(rp_re[0], rp_im[0]) +
+                                mag(rp_re[1] + rp_re[2], rp_im[1] + rp_im[2]));
+            keep_second = above_first >= 8;
+
+            // Deficit per part against its window powers scaled to the gain of magc
+            for (int i = 0; i < 3; i++) begin
+              longint windows, scaled, deficit, floor_term;
+              windows     = p_part[i] + p_part[i+1];
+              scaled      = windows + (windows >> 3) + (windows >> 5) + (windows >> 7);
+              deficit     = scaled - 2 * magc(rp_re[i], rp_im[i]);
+              floor_term  = longint'(COHERENT_CK) * lambda_trig;
+              coherent[i] = COHERENT_SHARE * deficit <= scaled + COHERENT_SHARE * floor_term;
+              foreign[i]  = FOREIGN_SHARE * deficit > scaled + FOREIGN_SHARE * floor_term;
+            end
+
+            // A foreign first part leaves the blocker's tail in the older samples of the second.
+            // A blank zeroes the products that reach it, so with B the plateau alone decides.
+            if (!blanked) begin
+              keep_first  = keep_first && coherent[0] && coherent[1] && coherent[2];
+              keep_second = keep_second && coherent[1] && coherent[2] && !foreign[0];
+            end
+
             r16_src_re = rp_re[2];
             r16_src_im = rp_im[2];
-            if (above_first >= 8) begin
+            if (keep_second) begin
               r16_src_re += rp_re[1];
               r16_src_im += rp_im[1];
             end
-            if (above_first == 16 && 16 * mag(r_re, r_im) >=
-                15 * (mag(rp_re[0], rp_im[0]) + mag(r16_src_re, r16_src_im))) begin
+            if (keep_first) begin
               r16_src_re += rp_re[0];
               r16_src_im += rp_im[0];
             end
