@@ -2424,6 +2424,17 @@ coarse_after_station   both   numerology of ``coarse_after_cut`` in each build, 
                               descriptor, and stops 0 to 15 idle samples before B,
                               so B's window opens while it is on the air; 12 pairs
                               (11 large); B's record EVM at most -30 dB
+station_strong         both   as ``coarse_after_station`` with every chain of the
+                              build, the station at 560 steps with its own phase
+                              on each chain, and B 6 to 12 dB below it; 8 pairs
+                              (5 large)
+cut_four_chains        large  the large scene of ``coarse_after_cut`` with every
+                              chain enabled, each chain with its own phase and
+                              noise; 3 pairs
+coarse_after_idle      both   the numerology and chains of ``station_strong`` with
+                              no other station, B after 1,200 samples of noise at
+                              30 to 35 dB SNR; 8 bursts; record EVM at most 6 dB
+                              above -SNR
 tail_before_window     both   N = 64, cp 16, every chain, reset detection settings,
                               iq_mu 15, noise of 1 step; A and B of two training
                               and three QPSK symbols, B's STF 20 to 48 samples
@@ -2459,45 +2470,38 @@ pair has the same samples at det in the list as alone. Its eight pairs after the
 three were found by stepping the model's front end and detector alone over seeds 1 to
 12,000, where 42 seeds gave an ignored trigger that qualified.
 
-We ran each test with seed 1 by ``make test BUILD=large|small TEST=<test>`` on the
-design before the mends, with the model of that revision, and on a merge with det's
-mends (R16 from the parts that the plateau shows, the lag-4 and lag-6 rule over clean
-parts) and ctl's arming rule, with the model of that revision.
+The lists of ``station_strong`` and ``cut_four_chains`` hold the pairs of searches with
+``+pairs=200`` whose trigger fell before s0 + 16 (small seeds 81, 112, 141 and 159,
+large seed 171, and seed 103 of the four-chain cut), beside the first pairs. A station
+6 to 12 dB stronger than B seldom gives such a trigger, because the second threshold
+rule holds the trigger off until the station has left the older window.
+
+Results with seed 1, ``make test BUILD=large|small TEST=<test>``, on this revision and
+on the revision before the coherence test of R16 (with the model of that revision):
 
 =======================  ==================================  ==================================
-test, build              before the mends                    with the mends
+test, build              before the coherence test           this revision
 =======================  ==================================  ==================================
-coarse_after_cut,        fail: 9 of 15 B over the limit,     pass
-small                    -25.3 to -2.9 dB, det's trigger
-                         from s0 - 9 to s0 + 6, coarse
-                         error 3.3 to 53.5 kHz
-coarse_after_cut,        fail: 4 of 19 B over the limit,     pass
-large                    -17.4 to -13.5 dB, trigger s0 + 2
-                         to s0 + 11, coarse error 8.2 to
-                         13.9 kHz
-coarse_after_station,    fail: 7 of 12 B over the limit,     fail: pair 1 (seed 2), trigger at
-small                    -29.0 to -8.7 dB, trigger s0 - 8    s0 - 4, coarse error 4.0 kHz,
-                         to s0 + 9, coarse error 2.4 to      -23.5 dB
-                         31.2 kHz
-coarse_after_station,    fail: 4 of 11 B over the limit,     fail: pair 1 (seed 2), trigger at
-large                    -22.1 to -13.5 dB, trigger s0 - 2   s0 + 12, coarse error 4.6 kHz,
-                         to s0 + 12, coarse error 4.5 to     -22.1 dB
-                         12.6 kHz
-tail_before_window,      fail: 8 of 11 B TIMEOUT NONE,       pass
-small                    every A DONE
-tail_before_window,      fail: as small                      pass
-large
+coarse_after_cut, both   pass                                pass
+coarse_after_station,    fail: pair 1 (seed 2), trigger at   pass
+small                    s0 - 4, coarse error 4.0 kHz,
+                         -23.5 dB
+coarse_after_station,    fail: pair 1 (seed 2), trigger at   pass
+large                    s0 + 12, coarse error 4.6 kHz,
+                         -22.1 dB
+station_strong, small    fail: seeds 2, 3 and 98 at -29.1,   fail: seeds 2 and 3 at -29.1 and
+                         -29.3 and -28.6 dB (search)         -29.3 dB, trigger at s0 + 21,
+                                                             coarse error 0.8 and 0.2 kHz
+station_strong, large    pass (search of 200 pairs)          pass
+cut_four_chains, large   pass (search of 200 pairs)          pass
+coarse_after_idle, both  not run                             pass
+tail_before_window, both pass                                pass
 =======================  ==================================  ==================================
 
-The model matched every record and LLR of the design in every run, and every other B
-ended DONE within the limit. The triggers and coarse errors are the model's. In the
-failing pair of ``coarse_after_station`` the station's OFDM burst ends with two idle
-samples before B's STF. In the large build the trigger at s0 + 12 keeps the coarse
-error of the revision before, so R16 took R1 under the 15/16 test, which the detector's
-section on R16 says does not always keep it out. In the small build the trigger at
-s0 - 4 leaves only R3 free of the station's samples, so R16 took R2 or R1 as well.
-The longest simulation took 5.2 s (``coarse_after_cut``, large build, with the mends,
-without the testbench build).
+The model matched every record and LLR of the design in every run. The two failures of
+``station_strong`` in the small build have an on-time trigger and a small coarse error,
+so they do not come from R16, and their cause was not traced (listed). The longest
+simulation took 6.1 s (``coarse_after_cut``, large build, without the testbench build).
 
 Required corner cases
 ~~~~~~~~~~~~~~~~~~~~~

@@ -337,6 +337,9 @@ class fgr_env;
       "coarse_after_cut": test_coarse_after_cut();
       "coarse_after_station": test_coarse_after_station();
       "tail_before_window": test_tail_before_window();
+      "station_strong": test_station_strong();
+      "cut_four_chains": test_cut_four_chains();
+      "coarse_after_idle": test_coarse_after_idle();
       default: begin
         if (test.len() > 5 && test.substr(0, 4) == "case_") test_case(test.substr(5, test.len() - 1));
         else fail("unknown test");
@@ -849,4 +852,5 @@ class fgr_env;
   `include "dv/tb/fgr_env_search.svh"
   `include "dv/tb/fgr_env_late.svh"
   `include "dv/tb/fgr_env_adjacent.svh"
+  `include "dv/tb/fgr_env_station.svh"
 endclass
