@@ -900,3 +900,93 @@ takes training symbol 1 for one burst in the large build (listed).
      - Fixed for n_train = 1, where the repeat reads 0. The cost with n_train ≥ 2
        under a CW is stated in the fine timing section without figures.
      - ``timing_early_cw_strong`` meets one CW level with n_train = 2
+
+Review of the detector's coherence test for R16
+-----------------------------------------------
+
+The coherence test per part that chooses the products of R16 was reviewed from the
+requirements and the detector section only, first in the version with mag8 and a limit
+of 1/16 and then in the version with the vectoring magnitude magc, the limit of 1/64, the
+foreign flag and R3 whenever part 3 fails, which R8-4 then changed for stretches with a
+blank. We worked the cases through a floating-point
+copy of det's rules (blocker, floors, both trigger rules, A and A1, W, the lag-8 term,
+the parts rule, the test on R1 and both versions of the test), written for the review and
+kept outside the project, so no make target gives its figures. The scene after a station
+follows the det unit test's: a noise-like burst of 400 or 600 codes rms ending 0 to 15
+samples before an STF of 400 codes rms, CFO within ±200 kHz, noise of 1.5 codes rms,
+with the station's last 32 samples drawn again until the float rule puts a sample above
+threshold before s0+12. Every trigger from s0 - 40 to s0 + 60 that the trigger rule and
+the qualification allow was counted, since a window can arm any of them.
+
+We found no fault in the widths. P is below 2^29, Pn_i + Po_i below 2^30 and R_i
+below 2^29 in magnitude, and because |R_i| cannot exceed (Pn_i + Po_i)/2 while the
+enables hold, D_i fits 31 signed bits. Λ(t) can be as large as 2^29 - 4 in the large
+build right after a reset, because a burst above about 890 codes rms meets the first
+trigger rule against floors at their maximum, so the compare with 16·CK·Λ needs 38 bits.
+The chain enables cannot change inside a stretch whose outcome fgr_ctl uses, because the
+banks swap only with both slots free and before the new head is armed. At ±625 kHz, at
+6 dB and at 35 dB the test changed no source of a normal burst in our runs, and with
+mag8 a limit of 1/32 still passed the STF at 35 dB at ±48.7 kHz, where mag8 errs most.
+A tone 15 dB below the burst turns R16 by itself (4.9 kHz rms at 30 dB), whichever parts
+are kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 7 30 19
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R8-1
+     - One chain, a station of 600 codes ending at s0 - 1, trigger at s0 + 1 with
+       A1 = 9. Part 1 fails the test, part 2 passes with a deficit of 0.3 to 0.5 %,
+       and R2 + R3 is kept. Its older samples are all STF, but the blocker's decaying
+       offset from the station (about 0.26 of the station's rms, 8 dB below the STF)
+       rides on them. With the trigger placed at s0 + 1, 51 of 200 bursts were more
+       than 2.2 kHz off (up to 8.5 kHz), where R3 alone stayed within 1.4 kHz. About
+       2.2 kHz already costs the -30 dB of EVM at N = 128.
+     - high
+     - Fixed. A part whose deficit exceeds a quarter of its power sets the foreign
+       flag, and R2 + R3 is kept only when part 1 has no such flag.
+     - ``det`` unit test (``cfo_after_station``, armed from s0, and
+       ``signal_before_stf``, stations at 0, +6 and +12 dB and our own cut burst);
+       a trigger placed right after the station's end is not written
+   * - R8-2
+     - One chain, a station of 400 codes ending at s0 - 1, trigger at s0 + 14 with
+       A1 = 16. R1 pairs s0 + 15 with the station's last sample, its deficit is
+       1.1 % against the limit of 1/16, and the test on R1 passes, so R16 keeps 48
+       products and is 4.23 kHz off. mag8 alone can take 3 % of the power of a
+       coherent part, so the limit cannot drop below the cost of one foreign product
+       at about 60 degrees.
+     - high
+     - Fixed. The test takes magc (four vectoring steps, -0.2 % to 0) against the
+       power scaled by its gain, with a limit of 1/64. Over 21,620 allowed triggers
+       of the station scene one was more than 2.2 kHz off (2.6 kHz), against 8 with
+       the first version and 179 with the plateau rule alone.
+     - as R8-1
+   * - R8-3
+     - Four chains, a station of 400 codes ending at s0 - 2, window opening 60
+       samples before the burst, trigger at s0 - 19 with A1 = 11. Part 3 fails the
+       test, and the plateau's choice R2 + R3 is 4.11 kHz off. With one chain and a
+       trigger at s0 - 18, R3 was 6.25 kHz off by either rule.
+     - medium
+     - Fixed for the first case. When part 3 fails the test the source is R3. A
+       stretch whose part 3 reaches before the STF has no clean source, and the
+       second case remains.
+     - not written
+   * - R8-4
+     - The fix of R8-3 with a gain step. One chain, 40 dB, 6 dB down at s0 + 38 with
+       16 blanked beats, trigger at s0 + 21, which qualifies. Part 2 is blank, so every
+       product of R3 has a zero older sample and R3 is exactly zero. R3 is taken
+       because part 3 fails the test, and the coarse CFO is off by the whole CFO (30 of
+       30 bursts, up to 190 kHz). Steps at s0 + 30 and s0 + 34, inside the unit test's
+       range, keep 4 to 12 products of R3 just after the blocker restarts, 2.1 kHz rms
+       against 0.9 kHz with the plateau's choice.
+     - high
+     - Fixed. When B is set, the source is the plateau's choice, as in the first
+       version. E3 does not suffice, because part 3's older samples t+17 to t+26 can
+       be blank while E3 is set.
+     - ``det`` unit test ``gain_step_cfo`` (steps at s0 + 30, 34, 38 and 42 under a
+       CFO, coarse error within 5 kHz)
