@@ -94,7 +94,7 @@ LINE_EXCLUSIONS = [
         (28, 'MOD_BPSK, MOD_QPSK: return 1;', 32, 'default:            return 4;'),
     ], RETURN),
     (BOTH, "rtl/det/fgr_det.sv", [
-        (202, "if (rounded > (SAMPLE_W + 1)'(Q_MAX)) return Q_MAX;", 203, "if (rounded < -(SAMPLE_W + 1)'(Q_MAX)) return -Q_MAX;"),
+        (227, "if (rounded > (SAMPLE_W + 1)'(Q_MAX)) return Q_MAX;", 228, "if (rounded < -(SAMPLE_W + 1)'(Q_MAX)) return -Q_MAX;"),
     ], RETURN),
     (BOTH, "rtl/eq/fgr_eq_apply.sv", [
         (62, 'if (shifted > 32767) begin', 65, "return -16'sd32768;"),
@@ -177,7 +177,7 @@ LINE_EXCLUSIONS = [
         (362, 'default: front_r <= F_IDLE;'),
     ], DEFAULT),
     (BOTH, "rtl/det/fgr_det.sv", [
-        (1013, 'default: state_r <= SEARCH;'),
+        (1414, 'default: state_r <= SEARCH;'),
     ], DEFAULT),
     (BOTH, "rtl/est/fgr_est.sv", [
         (666, 'default: state_r <= ST_IDLE;'),

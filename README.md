@@ -117,7 +117,8 @@ Each figure names the make target that measured it (seed 1 unless given).
 | same on two tones at an odd and an even multiple of 1.25 MHz, 100,000 samples | 0 (both builds) | at most 1 in 4 million | `make test TEST=cw_pair` |
 | same on two tones whose even tone moves between the classes 0 and 2 mod 4 of its multiple every 1,000 samples (40,000 samples), and on two tones that both change every 2,500 samples (30,000 samples) | no trigger qualified (both builds) | at most 1 in 4 million | `make test TEST=cw_pair_change`, `make test TEST=cw_pair_both` |
 | our burst right after a burst cut inside its data or training symbol, record EVM of the second burst | -30 dB or better in every pair (15 pairs small, 19 large) | -30 dB (the test's bound) | `make test TEST=coarse_after_cut` |
-| our burst right after another station's burst that ends 0 to 15 samples before it | one pair over the bound in each build (-23.5 dB small, -22.1 dB large; fails), the other 11 and 10 pairs -30 dB or better | -30 dB | `make test TEST=coarse_after_station` |
+| our burst right after another station's burst that ends 0 to 15 samples before it | -30 dB or better in every pair (12 pairs small, 11 large) | -30 dB | `make test TEST=coarse_after_station` |
+| same with the station 6 to 12 dB above our burst, every chain of the build | two pairs at -29.1 and -29.3 dB with an on-time trigger (small, fails), every pair -30 dB or better (large) | -30 dB | `make test TEST=station_strong` |
 | two of our bursts 20 to 48 samples apart, with det's chance trigger on the first burst's end just before the second one's window | every burst DONE (11 pairs, both builds) | every burst | `make test TEST=tail_before_window` |
 | start placed 29 to 49 samples late at 6 dB, one chain, 40 bursts | 2 DONE with the timing inside the prefix, 38 TIMEOUT NO_TIMING, no wrong timing (both builds) | no wrong timing | `make test TEST=timing_late_start` |
 | our burst 24 to 256 samples after another station's burst, and two of our bursts 20 to 48 samples apart | every burst found (both builds) | every burst | `make test TEST=after_foreign_near`, `make test TEST=back_to_back_near` |
@@ -278,7 +279,15 @@ found by a test or by reasoning. The failing tests are also listed in
   parts and the timing search's repeat test, whose costs at 6 dB on one chain the
   review estimated at 0.3 to 0.6 % and 0.1 to 0.15 %, R7-2), 1,977 of them with the
   timing inside the prefix and one 26 samples early. The large build's long run
-  found 1,998 of 2,000, every one with its timing inside the prefix.
+  found 1,998 of 2,000, every one with its timing inside the prefix. Of the 22
+  misses (traced in the model, which gives the same misses), 11 lost their first
+  trigger to the lag-4 and lag-6 test or the lag-8 term, and the next trigger placed
+  the start 40 to 46 samples late, so the timing search found no body; 5 had a
+  coarse CFO 1.25 MHz off at true CFOs of 542 to 617 kHz, where the empty-bin test
+  picked the wrong side (as did the burst timed 26 samples early); 5 had a faded
+  body whose peak ratio stayed below 3; and 2 never qualified. A limit of 29/32 for
+  the lag-4 and lag-6 test would find 1,980 in the model, one burst of margin, but
+  was not run against the false-detection lists and is not built.
 - `dc_agc_step` (both builds) fails: with an RF DC offset ahead of the AGC gain and
   a step of -6 dB 8 samples before the STF, the record's EVM is -34.0 dB (large)
   and -30.9 dB (small) against -41.2 and -34.4 dB before the step (-13.3 dB
@@ -322,16 +331,18 @@ found by a test or by reasoning. The failing tests are also listed in
   against a CW that steps down under blanking. The offset blocker's time constant
   of 8 samples leaves a coarse CFO error from its transient at the STF start
   (`make test TEST=det` gives the figures).
-- R16 takes the first part of the stretch only when all of its sample times are
-  above threshold and its lag-16 sum points the way of the other two, but a strong
-  signal that ends just before the short training can pass both tests.
-  `coarse_after_station` (both builds) fails on one pair each: det triggers at
-  s0 - 4 (small) and s0 + 12 (large), the coarse CFO is 4.0 and 4.6 kHz off, and
-  the record EVM is -23.5 and -22.1 dB against the test's -30 dB. The det bench's
-  long run (`make unit-det BUILD=small PLUSARGS="+bursts_6db=2000
-  +fa_samples=4000000"`) fails its 5 kHz bound on one trigger after another
-  station's burst at 26.6 kHz. The blocker's remnant of such a signal also leaves 1
-  to 3 kHz of coarse error whichever parts R16 takes.
+- R16 keeps a part of det's stretch only when the plateau allows it and a coherence
+  test finds that the part and every later part repeat at lag 16 (`doc/datapath/det.rst`).
+  A trigger so early that all three parts hold products of the signal before the
+  short training takes R3 with those products (6 kHz of coarse error after another
+  station in a floating-point evaluation outside the project), a stretch with a blank
+  keeps the plateau's choice, and the blocker's offset from a signal that ends inside
+  part 1 still reaches part 3 at about 0.05 of its level. A steady tone 15 dB below the
+  burst turns R16 by 4.9 kHz rms at 30 dB whichever parts are kept (design review of the coherence test).
+- `station_strong` (small build) fails on two pairs whose B ends DONE at -29.1 and
+  -29.3 dB against -30 dB, with det's trigger at s0 + 21 and a coarse error of 0.8 and
+  0.2 kHz, so R16 is not the cause; the model agrees with the design and the cause was
+  not traced.
 - ctl arms det only for sample times whose trigger it would take, but the front
   stays in GRACE for 48 sample times after the last armed one with nothing pending,
   so a next head whose window opens right after loses a burst that starts about 11
@@ -367,8 +378,13 @@ found by a test or by reasoning. The failing tests are also listed in
   the power term no longer rejects the stretch, but the lag-8 term does, det
   places the start 38 samples late and the burst ends TIMEOUT with NO_TIMING
   (review finding R5-1, fixed in part). With the step at 34 samples the burst is
-  received, but its record CFO and est ratio differ from the model with chains 2
-  and 3 enabled, which was not located.
+  received, but det triggers again one sample time after its qualification (the arm
+  for that sample was taken before ctl took the qualification), qualifies that
+  trigger too, and cfo loads the NCO a second time during the acquisition. The
+  record CFO and est ratio then differ from the model, whose arm ends at the
+  qualification. Whether a trigger that ctl does not take may reload the NCO is
+  not settled in ctl.rst or cfo.rst, and neither the design nor the model is
+  changed.
 - The DC window after a gain step is taken only by a chain less than 2^dc_shift
   tracker updates past the step. A hold that starts one to four time constants
   after a step restores a partly followed estimate (up to about 60% of the change
