@@ -339,6 +339,12 @@ found by a test or by reasoning. The failing tests are also listed in
   keeps the plateau's choice, and the blocker's offset from a signal that ends inside
   part 1 still reaches part 3 at about 0.05 of its level. A steady tone 15 dB below the
   burst turns R16 by 4.9 kHz rms at 30 dB whichever parts are kept (design review of the coherence test).
+- `back_to_back_near` (small build) fails on the scoreboard: every burst ends DONE,
+  but B of the fourth pair (short training 48 samples after A) differs from the model
+  in its corrector w, CFO, est ratio and LLRs. det agrees with the model, and fe's
+  output differs by one LSB only around A's release of the IQ freeze and B's new
+  freeze, so the timing of ctl's freeze hand-over and the control model disagree
+  there; neither is changed.
 - `station_strong` (small build) fails on two pairs whose B ends DONE at -29.1 and
   -29.3 dB against -30 dB, with det's trigger at s0 + 21 and a coarse error of 0.8 and
   0.2 kHz, so R16 is not the cause; the model agrees with the design and the cause was
