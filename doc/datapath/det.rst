@@ -569,10 +569,11 @@ The sharing below changes no value of the sections above.
   keeps Λ(t) and P of the running part's older window, taken in the decision clock
   of the trigger and of the last samples of parts 1 and 2. The t2 clock of every
   sample time takes the running part's sum (R in part 1, R2 + R3 in part 2, R3 in
-  part 3), forms its absolute values and their order, and forms Y from the two
-  window powers. The t3 clock takes the first two vectoring steps and forms
-  ``63·Y - 64·CK·Λ`` and ``3·Y - 4·CK·Λ``, and the decision clock takes the last two
-  steps and makes both compares. At the last samples of parts 1 and 2 the results
+  part 3), forms its absolute values and their order, and adds the two window
+  powers. The t3 clock takes the first two vectoring steps and forms Y,
+  ``64·CK·Λ - 63·Y`` and ``4·CK·Λ - 3·Y`` through carry-save sums, and the decision
+  clock takes the third step and folds the fourth into both compares, each formed
+  for either sign of y. At the last samples of parts 1 and 2 the results
   go into the flags G_1, H_1 and G_2.
 - One adder pair updates the offset accumulator of the beat's chain in the clock
   after the input register, with the shift of the delay line. The input register's

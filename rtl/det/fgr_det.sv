@@ -197,7 +197,7 @@ module fgr_det
   logic [  SHIFT_W-1:0] t3_level_shift_r;
   logic [OPERAND_W-1:0] t3_mag_l_r;
   logic [  SHIFT_W-1:0] t3_mag_l_shift_r;
-  logic [   PTOT_W+1:0] t3_coh_power_r;  // Y of the part ending here
+  logic [     PTOT_W:0] t3_coh_power_r;  // X of the part ending here
 
   // SHARED PRODUCT
   logic [    THR_W-1:0] product_r;  // threshold in t3, CW term in t4
@@ -727,12 +727,12 @@ module fgr_det
     return sum;
   endfunction
 
-  // a + b + c + carry_in, one carry-save level ahead of the sum
-  function automatic fast_t fast_sum3(fast_t a, fast_t b, fast_t c, logic carry_in);
+  // a + b + c + ones[1] + ones[0], one carry-save level ahead of the sum
+  function automatic fast_t fast_sum3(fast_t a, fast_t b, fast_t c, logic [1:0] ones);
     fast_t bits, majority;
     bits = a ^ b ^ c;
     majority = (a & b) | (a & c) | (b & c);
-    return fast_sum(bits, majority << 1, carry_in);
+    return fast_sum(bits, (majority << 1) | FAST_W'(ones[1]), ones[0]);
   endfunction
 
   // The floor rule with its three candidates formed side by side. A target equal to the floor
@@ -1147,6 +1147,22 @@ module fgr_det
     end
   end
 
+  // Y = X + (X >> 3) + (X >> 5) + (X >> 7), then 64 CK floor - 63 Y and 4 CK floor - 3 Y
+  fast_t coh_power, coh_bits, coh_major, coh_scaled;
+  logic [COH_W-1:0] coh_pass, coh_foreign;
+
+  always_comb begin
+    coh_power = FAST_W'(t3_coh_power_r);
+    coh_bits = coh_power ^ (coh_power >> 3) ^ (coh_power >> 5);
+    coh_major = (coh_power & (coh_power >> 3)) | (coh_power & (coh_power >> 5)) |
+        ((coh_power >> 3) & (coh_power >> 5));
+    coh_scaled = fast_sum3(coh_bits, coh_major << 1, coh_power >> 7, 2'b00);
+    coh_pass = COH_W'(fast_sum3(FAST_W'(coh_level) << (6 + COH_NOISE_LOG2), coh_scaled,
+                                ~(coh_scaled << 6), 2'b01));
+    coh_foreign = COH_W'(fast_sum3(FAST_W'(coh_level) << (2 + COH_NOISE_LOG2), ~(coh_scaled << 1),
+                                   ~coh_scaled, 2'b11));
+  end
+
   always_ff @(posedge i_clk) begin
     if (t4_vld_r && state_r == SEARCH) trig_level_r <= t1_level_r;
     if (t4_vld_r && (state_r == SEARCH || (in_qual && (qcnt_r == PART1_LAST ||
@@ -1155,8 +1171,7 @@ module fgr_det
     end
     if (t2_vld_r) begin
       t3_coh_parts_r <= acc_mag_parts(coh_part_re, coh_part_im);
-      t3_coh_power_r <= (PTOT_W + 2)'(coh_sum) + (PTOT_W + 2)'(coh_sum >> 3) +
-          (PTOT_W + 2)'(coh_sum >> 5) + (PTOT_W + 2)'(coh_sum >> 7);
+      t3_coh_power_r <= coh_sum;
     end
     if (t3_vld_r) begin
       t4_coh_vector_r <= vector_step(
@@ -1165,10 +1180,8 @@ module fgr_det
           ),
           2
       );
-      t4_coh_pass_r <= (COH_W'(coh_level) << (6 + COH_NOISE_LOG2)) + COH_W'(t3_coh_power_r) -
-          (COH_W'(t3_coh_power_r) << 6);
-      t4_coh_foreign_r <= (COH_W'(coh_level) << (2 + COH_NOISE_LOG2)) -
-          (COH_W'(t3_coh_power_r) << 1) - COH_W'(t3_coh_power_r);
+      t4_coh_pass_r <= coh_pass;
+      t4_coh_foreign_r <= coh_foreign;
     end
   end
 
@@ -1186,10 +1199,10 @@ module fgr_det
     coh_y_shifted = FAST_W'(t4_coh_vector.y >>> 4);
 
     // 128 magc - (63 Y - 64 CK floor) and 8 magc - (3 Y - 4 CK floor)
-    pass_up = fast_sum3(coh_x << 7, coh_y_shifted << 7, FAST_W'(t4_coh_pass_r), 1'b0);
-    pass_down = fast_sum3(coh_x << 7, ~(coh_y_shifted << 7), FAST_W'(t4_coh_pass_r), 1'b1);
-    foreign_up = fast_sum3(coh_x << 3, coh_y_shifted << 3, FAST_W'(t4_coh_foreign_r), 1'b0);
-    foreign_down = fast_sum3(coh_x << 3, ~(coh_y_shifted << 3), FAST_W'(t4_coh_foreign_r), 1'b1);
+    pass_up = fast_sum3(coh_x << 7, coh_y_shifted << 7, FAST_W'(t4_coh_pass_r), 2'b00);
+    pass_down = fast_sum3(coh_x << 7, ~(coh_y_shifted << 7), FAST_W'(t4_coh_pass_r), 2'b01);
+    foreign_up = fast_sum3(coh_x << 3, coh_y_shifted << 3, FAST_W'(t4_coh_foreign_r), 2'b00);
+    foreign_down = fast_sum3(coh_x << 3, ~(coh_y_shifted << 3), FAST_W'(t4_coh_foreign_r), 2'b01);
     if (t4_coh_vector.y[VEC_W-1]) begin
       t4_coherent = !pass_down[FAST_W-1];
       t4_foreign  = foreign_down[FAST_W-1];
