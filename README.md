@@ -142,8 +142,8 @@ Each figure names the make target that measured it (seed 1 unless given).
 | ±40 ppm sampling offset at N 512, slips and EVM last 20 against first 20 | 2 slips each way, -34.26 and -34.09 dB against -20.51 and -20.62 dB | within 1 dB | `make test BUILD=large TEST=clock_ppm` |
 | multiplier bit-products, whole design, on an earlier revision | 37,668 (large), 23,449 (small) | 28,000 (large), 14,000 (small) | Yosys count, `doc/implementation.rst` |
 | flop bits, whole design, same revision | 52,866 (large), 39,705 (small) | 40,000 (large), 22,000 (small) | same |
-| cells, whole design | 812,995 (small), 1,019,095 (large) | 400,000 (large), 250,000 (small) | `make synth BUILD=large`, `make synth BUILD=small` |
-| worst setup slack, slow corner, ideal wires, register and SRAM macro to register | +0.518 ns (small), -12.646 ns (large, det's sample valid into the enables of its stretch sums; fails) | 0 | same |
+| cells, whole design | 817,716 (small), 1,026,391 (large) | 400,000 (large), 250,000 (small) | `make synth BUILD=large`, `make synth BUILD=small` |
+| worst setup slack, slow corner, ideal wires, register and SRAM macro to register | +0.509 ns (small), -12.639 ns (large, det's sample valid into the enables of its stretch sums; fails) | 0 | same |
 | line coverage over the small build's unit and top-level tests, with the stated exclusions | 98.6 %, every unit 96.2 % or more; branches 97.3 %, every unit 95.5 % or more | 90 % per unit | `make cover BUILD=small COVER_TYPES=line` |
 | covergroup bins hit, small build | 80 of 86 (50 excluded), the five corner cases 7 of 7 | every bin | same |
 | sequencer and stream-buffer proofs | 6 of 6 pass by k-induction (the LLR buffer's order unbounded at DEPTH 8), and a cover run | | `make formal` |
@@ -418,25 +418,27 @@ found by a test or by reasoning. The failing tests are also listed in
   The small build's eq shares its combiner and LMS over four clocks per beat but
   keeps the rotation and the LMS error at one output per clock.
 - The cell limits are missed in both builds after two rounds of the area rebuild
-  (`doc/implementation.rst`). `make synth BUILD=small` gives 812,995 cells on this
-  revision against 250,000, with every unit over its limit: eq 210,024 (45,000),
-  est 160,707 (35,000), ctl 88,385 (30,000), sync 70,977 (25,000), fft 63,689
-  (32,000), cfo 63,364 (20,000), pilot 48,872 (10,000), det 57,167 (18,000), fe
+  (`doc/implementation.rst`). `make synth BUILD=small` gives 817,716 cells on this
+  revision against 250,000, with every unit over its limit: eq 209,598 (45,000),
+  est 160,466 (35,000), ctl 88,381 (30,000), sync 70,621 (25,000), fft 63,721
+  (32,000), cfo 63,398 (20,000), pilot 48,872 (10,000), det 62,849 (18,000), fe
   29,296 (15,000), demap 20,512 (10,000). det grew by the lag-6 products and the
-  part sums of its CW test and R16 (19,397 cells in the small build), and sync by
-  its metric ring's logic. `make synth BUILD=large` gives 1,019,095
-  cells against 400,000. ctl's count of saturated samples before the timing report
+  part sums of its CW test, by the coherence test of R16 and by the carry-select
+  sums of that test and of its floors (5,682 cells in the small build against the
+  revision before), and sync by its metric ring's logic. `make synth BUILD=large`
+  gives 1,026,391 cells against 400,000. ctl's count of saturated samples before the timing report
   keeps a running count per sample time for 256 sample times (2,838 flops in the
   large build, 2,322 in the small one).
 - The large build misses 12.5 ns at the slow corner with ideal wires:
-  `make synth BUILD=large` gives -12.646 ns on the path from det's sample valid
+  `make synth BUILD=large` gives -12.639 ns on the path from det's sample valid
   `t1_vld_r` into the enables of its stretch sums, whose fanout grew with the part
   sums of the CW test and of R16 and which synthesis leaves unbuffered (20.5 ns on
-  the flop's output alone). A register per group of sums is not built. Counting
-  paths from the reset input, the large build's worst is -14.867 ns, from
-  `i_rst_n` with 4,071 loads that synthesis leaves unbuffered to the APB outputs;
-  the revision before met that too. The small
-  build meets it (+0.518 ns, `make synth BUILD=small`). On the revision before
+  the flop's output alone). A register per group of sums is not built. The
+  coherence test of R16 misses by up to 0.18 ns in the large build for the same
+  reason, on paths from `t3_vld_r` with 649 unbuffered loads (8.7 ns on the flop's
+  output). Counting paths from the reset input, the large build's worst is
+  -16.635 ns, from `i_rst_n` with 4,078 loads that synthesis leaves unbuffered. The
+  small build meets it (+0.509 ns, `make synth BUILD=small`). On the revision before
   this one both builds missed it by 12.8 and 14.1 ns on the timing search's repeat
   maximum, which is now a tree over entries whose place is found a clock ahead.
 - No layout from this flow has been signed off. `make pnr` now runs the timing
