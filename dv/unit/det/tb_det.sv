@@ -1250,6 +1250,38 @@ module tb_det #(
                      PAIR_HOPS, "changes");
   endtask
 
+  // The STF burst after another signal: eight periods at 400 codes and 200 samples of
+  // noise-like signal under a CFO of cycles per sample, armed for its first 96 samples, with
+  // noise of the given sigma drawn when add_noise is set.
+  task automatic stf_after_signal(real phase[NUM_CHAINS], real cycles, bit add_noise, real noise,
+                                  output longint start);
+    real x_re[NUM_CHAINS], x_im[NUM_CHAINS];
+    real s_re, s_im, rot_re, rot_im;
+    start = sidx;
+    arm = 1'b1;
+    for (int n = 0; n < STF_LEN + 200; n++) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (n < STF_LEN) begin
+          s_re = stf_re[n%16];
+          s_im = stf_im[n%16];
+        end else begin
+          s_re = gauss() * 0.7071;
+          s_im = gauss() * 0.7071;
+        end
+        rot_re = $cos(phase[c] + 2.0 * PI * cycles * n);
+        rot_im = $sin(phase[c] + 2.0 * PI * cycles * n);
+        x_re[c] = 8.0 * 400.0 * (s_re * rot_re - s_im * rot_im);
+        x_im[c] = 8.0 * 400.0 * (s_re * rot_im + s_im * rot_re);
+        if (add_noise) begin
+          x_re[c] += noise * gauss();
+          x_im[c] += noise * gauss();
+        end
+      end
+      if (n == 96) arm = 1'b0;
+      drive_sample(x_re, x_im);
+    end
+  endtask
+
   // Another station's burst of 400 or 600 codes rms, noise-like and seen by every chain with its
   // own phase, ends 0 to 15 samples before an STF burst of 400 codes rms, with no other noise.
   // i_arm rises arm_lead samples before the STF's first sample s0. A trigger from s0 to s0+15
@@ -1374,26 +1406,7 @@ module tb_det #(
         drive_sample(x_re, x_im);
       end
 
-      // STF burst
-      start = sidx;
-      arm = 1'b1;
-      for (int n = 0; n < STF_LEN + 200; n++) begin
-        for (int c = 0; c < NUM_CHAINS; c++) begin
-          if (n < STF_LEN) begin
-            s_re = stf_re[n%16];
-            s_im = stf_im[n%16];
-          end else begin
-            s_re = gauss() * 0.7071;
-            s_im = gauss() * 0.7071;
-          end
-          rot_re = $cos(phase[c] + 2.0 * PI * cfo / 20.0e6 * n);
-          rot_im = $sin(phase[c] + 2.0 * PI * cfo / 20.0e6 * n);
-          x_re[c] = 8.0 * 400.0 * (s_re * rot_re - s_im * rot_im);
-          x_im[c] = 8.0 * 400.0 * (s_re * rot_im + s_im * rot_re);
-        end
-        if (n == 96) arm = 1'b0;
-        drive_sample(x_re, x_im);
-      end
+      stf_after_signal(phase, cfo / 20.0e6, 1'b0, 0.0, start);
       arm = 1'b0;
       noise_samples(100);
       idle();
@@ -1639,26 +1652,7 @@ module tb_det #(
         end
       end
 
-      // STF burst
-      start = sidx;
-      arm = 1'b1;
-      for (int n = 0; n < STF_LEN + 200; n++) begin
-        for (int c = 0; c < NUM_CHAINS; c++) begin
-          if (n < STF_LEN) begin
-            s_re = stf_re[n%16];
-            s_im = stf_im[n%16];
-          end else begin
-            s_re = gauss() * 0.7071;
-            s_im = gauss() * 0.7071;
-          end
-          rot_re = $cos(phase[c] + 2.0 * PI * cfo * n);
-          rot_im = $sin(phase[c] + 2.0 * PI * cfo * n);
-          x_re[c] = 8.0 * 400.0 * (s_re * rot_re - s_im * rot_im) + noise_sigma * gauss();
-          x_im[c] = 8.0 * 400.0 * (s_re * rot_im + s_im * rot_re) + noise_sigma * gauss();
-        end
-        if (n == 96) arm = 1'b0;
-        drive_sample(x_re, x_im);
-      end
+      stf_after_signal(phase, cfo, 1'b1, noise_sigma, start);
       arm = 1'b0;
       noise_samples(100);
       idle();
