@@ -3147,32 +3147,30 @@ Timed run
 ~~~~~~~~~
 
 We ran ``HOME= CI=true taskset -c 0,1 bash .ci/run`` on a fresh clone of this
-revision's RTL, tests and mutant table (the later changes are to documents only),
-with the compiler cache empty and nothing else running on the machine. The run
-passed in 3,136 s. The proofs run beside the SRAM model step and the mutants,
-because their cover step holds one core for about 360 s, and the longest top-level
-tests come first in both lists. The mutant stage grew against the revision before,
-mostly by the proofs of m69 and m70, which now map sync's metric ring to registers.
+revision's RTL, tests and mutant table (the later changes are documents and a task of
+the det bench that draws the same stimulus, whose runs gave the same figures), with
+the compiler cache empty. Two synthesis runs held other cores of the machine for the
+first 24 minutes, so the two build phases ran slower than alone (737 s and 967 s on
+the revision before, 3,136 s in all, with nothing else running). The run passed in 3,311 s. The
+proofs run beside the SRAM model step and the mutants, because their cover step holds
+one core for about 360 s, and the longest top-level tests come first in both lists.
 
 =============================================  ==========
 phase                                          wall clock
 =============================================  ==========
-installs and tool checks                       3 s
-lint, test, elab, large build                  737 s
-lint, test with line coverage, elab, small     967 s
-lint, elab and a test list with SRAM models    139 s
-mutants (72 rows, 15 of them proofs)           1,290 s
-proofs, beside the two steps above             (363 s for the cover step)
-total                                          3,136 s
+installs and tool checks                       5 s
+lint, test, elab, large build                  840 s
+lint, test with line coverage, elab, small     1,040 s
+lint, elab and a test list with SRAM models    155 s
+mutants (72 rows, 15 of them proofs)           1,271 s
+proofs, beside the two steps above             (362 s for the cover step)
+total                                          3,311 s
 =============================================  ==========
 
-The mutant stage printed ``mutants: 72 rows, 72 run in 1289 s: 56 killed, 15 proved
+The mutant stage printed ``mutants: 72 rows, 72 run in 1270 s: 56 killed, 15 proved
 equivalent, 1 waived, 0 listed survivors, 0 skipped, 0 other``. The proofs start
 first, and those of m52 (about 430 s) and m31 (about 360 s) hold two of the three
 slots for the first ten minutes.
-
-The previous timed run, with 68 mutant rows, 2 waived rows not run and two
-syntheses on the other cores, took 3,000 s (mutants 1,211 s).
 
 Mutants in CI
 ~~~~~~~~~~~~~

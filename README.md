@@ -180,9 +180,10 @@ The first six lines are what CI runs (`.ci/run`). `MACROS=1` builds the RAM
 wrappers on the SRAM models, as synthesis does, and runs a short list of the
 large build's tests with them. On a clean clone of this
 revision's RTL and tests with an empty HOME and two cores (`taskset -c 0,1`),
-`.ci/run` passed in 3,136 s against 60 minutes: large build 737 s, small build
-with coverage 967 s, SRAM models 139 s and mutants 1,290 s, with the proofs
-running beside the last two (`doc/verification.rst`). They need Verilator 5.052
+`.ci/run` passed in 3,311 s against 60 minutes, while two synthesis runs held
+other cores for its first 24 minutes: large build 840 s, small build with coverage
+1,040 s, SRAM models 155 s and mutants 1,271 s, with the proofs running beside the
+last two (`doc/verification.rst`). They need Verilator 5.052
 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys, eqy, ccache and
 Python 3 with NumPy. `make test` runs every unit testbench under `dv/unit/` and
 every top-level test in `dv/tests/<build>.list`, and ends with a line of the form
