@@ -177,7 +177,7 @@ LINE_EXCLUSIONS = [
         (362, 'default: front_r <= F_IDLE;'),
     ], DEFAULT),
     (BOTH, "rtl/det/fgr_det.sv", [
-        (1427, 'default: state_r <= SEARCH;'),
+        (1430, 'default: state_r <= SEARCH;'),
     ], DEFAULT),
     (BOTH, "rtl/est/fgr_est.sv", [
         (666, 'default: state_r <= ST_IDLE;'),

@@ -727,12 +727,18 @@ module fgr_det
     return sum;
   endfunction
 
+  function automatic fast_t majority(fast_t a, fast_t b, fast_t c);
+    return (a & b) | (a & c) | (b & c);
+  endfunction
+
   // a + b + c + ones[1] + ones[0], one carry-save level ahead of the sum
   function automatic fast_t fast_sum3(fast_t a, fast_t b, fast_t c, logic [1:0] ones);
-    fast_t bits, majority;
-    bits = a ^ b ^ c;
-    majority = (a & b) | (a & c) | (b & c);
-    return fast_sum(bits, (majority << 1) | FAST_W'(ones[1]), ones[0]);
+    return fast_sum(a ^ b ^ c, (majority(a, b, c) << 1) | FAST_W'(ones[1]), ones[0]);
+  endfunction
+
+  // a + b + c + d, two carry-save levels ahead of the sum
+  function automatic fast_t fast_sum4(fast_t a, fast_t b, fast_t c, fast_t d);
+    return fast_sum3(a ^ b ^ c, majority(a, b, c) << 1, d, 2'b00);
   endfunction
 
   // The floor rule with its three candidates formed side by side. A target equal to the floor
@@ -1148,15 +1154,12 @@ module fgr_det
   end
 
   // Y = X + (X >> 3) + (X >> 5) + (X >> 7), then 64 CK floor - 63 Y and 4 CK floor - 3 Y
-  fast_t coh_power, coh_bits, coh_major, coh_scaled;
+  fast_t coh_power, coh_scaled;
   logic [COH_W-1:0] coh_pass, coh_foreign;
 
   always_comb begin
     coh_power = FAST_W'(t3_coh_power_r);
-    coh_bits = coh_power ^ (coh_power >> 3) ^ (coh_power >> 5);
-    coh_major = (coh_power & (coh_power >> 3)) | (coh_power & (coh_power >> 5)) |
-        ((coh_power >> 3) & (coh_power >> 5));
-    coh_scaled = fast_sum3(coh_bits, coh_major << 1, coh_power >> 7, 2'b00);
+    coh_scaled = fast_sum4(coh_power, coh_power >> 3, coh_power >> 5, coh_power >> 7);
     coh_pass = COH_W'(fast_sum3(FAST_W'(coh_level) << (6 + COH_NOISE_LOG2), coh_scaled,
                                 ~(coh_scaled << 6), 2'b01));
     coh_foreign = COH_W'(fast_sum3(FAST_W'(coh_level) << (2 + COH_NOISE_LOG2), ~(coh_scaled << 1),
